@@ -1,0 +1,281 @@
+// Idaho-SCP shared definitions.
+//
+// The memory map, requester identities, error events, interrupt lines, hart control, debug
+// control, retirement trace, and the TCM and register-bus interfaces that connect the units.
+// The handshake and timing rules of each interface are in the architecture specification,
+// section "Internal interfaces"; this package only names the fields.
+package idscp_pkg;
+
+  // ------------------------------------------------------------------------------------------
+  // Widths
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned XLEN       = 32;
+  localparam int unsigned MaxHarts   = 4;
+  localparam int unsigned HartIdW    = 2;   // compute hart index
+  localparam int unsigned PhysAddrW  = 40;  // SoC (AXI4 manager) address width
+  localparam int unsigned TcmDataW   = 64;  // TCM port data width (one 64-bit lane)
+  localparam int unsigned TcmBeW     = TcmDataW / 8;
+
+  // ------------------------------------------------------------------------------------------
+  // Memory map of the 32-bit hart address space (both cores, and the AXI4 subordinate for the
+  // TCM and peripheral regions). The ITCM and DTCM regions are 1 MB each; the configured size
+  // is mapped from the region base, the rest of the region is unmapped.
+  // ------------------------------------------------------------------------------------------
+  localparam logic [31:0] ItcmBase       = 32'h0000_0000;
+  localparam logic [31:0] DtcmBase       = 32'h0010_0000;
+  localparam logic [31:0] TcmRegionMask  = 32'h000F_FFFF;
+  localparam logic [31:0] PeriphBase     = 32'h0200_0000;
+  localparam logic [31:0] PeriphMask     = 32'h0000_FFFF;
+  localparam logic [31:0] DevWinBase     = 32'h4000_0000;  // device window, 1 GB, uncached
+  localparam logic [31:0] DevWinMask     = 32'h3FFF_FFFF;
+  localparam logic [31:0] MemWinBase     = 32'h8000_0000;  // memory window, 2 GB, cacheable
+  localparam logic [31:0] MemWinMask     = 32'h7FFF_FFFF;
+
+  // Peripheral blocks, 4 KB each except the interrupt controller (32 KB).
+  localparam logic [15:0] PeriphSysctrlOffs = 16'h0000;
+  localparam logic [15:0] PeriphHrcOffs     = 16'h1000;
+  localparam logic [15:0] PeriphCtqOffs     = 16'h2000;
+  localparam logic [15:0] PeriphWdtOffs     = 16'h3000;
+  localparam logic [15:0] PeriphEmuOffs     = 16'h4000;
+  localparam logic [15:0] PeriphIntcOffs    = 16'h8000;
+
+  typedef enum logic [2:0] {
+    RegionItcm   = 3'd0,
+    RegionDtcm   = 3'd1,
+    RegionPeriph = 3'd2,
+    RegionDev    = 3'd3,
+    RegionMem    = 3'd4,
+    RegionNone   = 3'd7
+  } idscp_region_e;
+
+  // Region decode of a hart address. Sizes come from the configuration; an address inside a
+  // TCM region but past the configured size decodes to RegionNone.
+  function automatic idscp_region_e decode_region(logic [31:0] addr, int unsigned itcm_bytes,
+                                                  int unsigned dtcm_bytes);
+    idscp_region_e region;
+    region = RegionNone;
+    if ((addr & ~TcmRegionMask) == ItcmBase) begin
+      if ((addr & TcmRegionMask) < itcm_bytes) region = RegionItcm;
+    end else if ((addr & ~TcmRegionMask) == DtcmBase) begin
+      if ((addr & TcmRegionMask) < dtcm_bytes) region = RegionDtcm;
+    end else if ((addr & ~PeriphMask) == PeriphBase) begin
+      region = RegionPeriph;
+    end else if ((addr & ~DevWinMask) == DevWinBase) begin
+      region = RegionDev;
+    end else if ((addr & ~MemWinMask) == MemWinBase) begin
+      region = RegionMem;
+    end
+    return region;
+  endfunction
+
+  // The control core's private DTCM window: the lowest quarter of the DTCM. Compute harts can
+  // neither read nor write it, and can never write the ITCM (the TCM firewall).
+  function automatic bit in_ctrl_private_window(logic [31:0] addr, int unsigned dtcm_bytes);
+    return ((addr & ~TcmRegionMask) == DtcmBase) && ((addr & TcmRegionMask) < (dtcm_bytes / 4));
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Requester identity, carried on TCM and register-bus requests and in error records.
+  // ------------------------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    SrcCtrl   = 3'd0,  // control core (data or fetch port)
+    SrcHart   = 3'd1,  // compute hart; the hart field names which
+    SrcAxiSub = 3'd2,  // AXI4 subordinate (boot loading, register access)
+    SrcDebug  = 3'd3,  // debug module system bus access
+    SrcScrub  = 3'd4,  // TCM background scrubber
+    SrcCache  = 3'd5   // cache refill or write-back engines (no single hart)
+  } idscp_src_kind_e;
+
+  typedef struct packed {
+    idscp_src_kind_e      kind;
+    logic [HartIdW-1:0]   hart;
+  } idscp_src_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Error events: every protected array, voter and bus path reports through one of these. An
+  // event is a single-cycle pulse (valid); a unit that can raise two in one cycle has two ports.
+  // ------------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    SevCorrectable   = 2'd0,  // corrected in place, logged and counted
+    SevUncorrectable = 2'd1,  // data lost for one access: poisoned or access fault
+    SevFatal         = 2'd2   // state of the complex lost: raised to the SoC
+  } idscp_err_sev_e;
+
+  typedef enum logic [4:0] {
+    ErrSrcItcm         = 5'd0,   // ITCM SECDED
+    ErrSrcDtcm         = 5'd1,   // DTCM SECDED
+    ErrSrcIcacheTag    = 5'd2,   // instruction cache tag parity
+    ErrSrcIcacheData   = 5'd3,   // instruction cache data parity
+    ErrSrcDcacheTag    = 5'd4,   // data cache tag parity
+    ErrSrcDcacheData   = 5'd5,   // data cache SECDED
+    ErrSrcRegfile      = 5'd6,   // compute register file word parity
+    ErrSrcCtrlVoter    = 5'd7,   // control core voter disagreement
+    ErrSrcCtqVoter     = 5'd8,   // context transfer queue voter disagreement
+    ErrSrcFirewall     = 5'd9,   // TCM firewall violation
+    ErrSrcBusRead      = 5'd10,  // AXI4 manager read SLVERR/DECERR (precise on the hart)
+    ErrSrcBusWrite     = 5'd11,  // AXI4 manager write SLVERR/DECERR (imprecise record)
+    ErrSrcWatchdog     = 5'd12,  // watchdog timeout
+    ErrSrcSubordinate  = 5'd13,  // AXI4 subordinate access error
+    ErrSrcScrub        = 5'd14,  // scrubber found and wrote back an error
+    ErrSrcPeriph       = 5'd15,  // peripheral register access error
+    ErrSrcBtb          = 5'd16,  // predictor arrays (parity; the predictor only loses accuracy)
+    ErrSrcStoreBuf     = 5'd17   // store buffer or MSHR parity
+  } idscp_err_src_e;
+
+  typedef struct packed {
+    logic                 valid;
+    idscp_err_src_e       src;
+    idscp_err_sev_e       sev;
+    logic [PhysAddrW-1:0] addr;      // byte address of the failing access, zero-extended
+    logic [7:0]           syndrome;  // ECC syndrome, parity way/bit, or AXI resp
+    idscp_src_t           requester; // core or hart whose access saw the error
+  } idscp_err_event_t;
+
+  localparam idscp_err_event_t ErrEventNone = '0;
+
+  // ------------------------------------------------------------------------------------------
+  // Interrupt lines into one hart (the control core or a compute hart). Level-sensitive.
+  // ------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic meip;      // machine external (interrupt controller, per-hart context)
+    logic mtip;      // machine timer (interrupt controller's per-hart timer)
+    logic msip;      // machine software (interrupt controller's per-hart software bit)
+    logic ferr;      // firmware-first error (error management unit), control core: cause 16
+    logic handover;  // context hand-over (context transfer queue), compute harts: cause 17
+  } idscp_irq_t;
+
+  localparam logic [4:0] IrqCauseFerr     = 5'd16;
+  localparam logic [4:0] IrqCauseHandover = 5'd17;
+
+  // ------------------------------------------------------------------------------------------
+  // Hart control from the hart run controller to one compute hart, and its status back.
+  // ------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic        rst_req;     // hold the hart in reset (architectural state re-initialised)
+    logic        fetch_en;    // fetch gate: the hart fetches one cycle after this rises
+    logic        quiesce_req; // stop issue, drain or cancel outstanding requests
+    logic [31:0] boot_pc;     // pc taken when the hart leaves reset
+  } idscp_hart_ctrl_t;
+
+  typedef struct packed {
+    logic quiesced;   // no instruction in flight and no outstanding TCM/AXI request
+    logic sleeping;   // in WFI
+    logic running;    // out of reset and fetching
+    logic halted;     // halted in debug mode
+  } idscp_hart_status_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Debug control of one hart (from the debug module; tied inactive until it is built).
+  // ------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic        halt_req;
+    logic        resume_req;
+    logic        step;        // execute one instruction after resume, then halt again
+    logic        reg_req;     // abstract register access request (only while halted)
+    logic        reg_we;
+    logic [5:0]  reg_addr;    // 0-31 GPR, 32 pc (dpc)
+    logic [31:0] reg_wdata;
+  } idscp_dbg_req_t;
+
+  typedef struct packed {
+    logic        halted;
+    logic        running;
+    logic        reg_ack;     // one-cycle pulse completing reg_req
+    logic [31:0] reg_rdata;
+  } idscp_dbg_rsp_t;
+
+  localparam idscp_dbg_req_t DbgReqNone = '0;
+
+  // ------------------------------------------------------------------------------------------
+  // Retirement trace: one record per committed instruction or taken trap, per hart.
+  // ------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic        valid;
+    logic [31:0] pc;
+    logic [31:0] insn;       // as fetched: a compressed instruction in bits 15:0, 31:16 zero
+    logic        rd_we;      // a register was written (never for x0)
+    logic [4:0]  rd;
+    logic [31:0] rd_wdata;
+    logic        mem_valid;  // the instruction accessed memory
+    logic        mem_we;
+    logic [31:0] mem_addr;
+    logic [31:0] mem_wdata;  // store data, aligned to bit 0
+    logic        trap;       // the instruction did not commit: an exception or interrupt
+    logic [31:0] cause;      // mcause written by the trap
+    logic [31:0] tval;       // mtval written by the trap
+  } idscp_trace_t;
+
+  // ------------------------------------------------------------------------------------------
+  // TCM port. Handshake: req_valid / req_ready; a request is accepted when both are high.
+  // The response (rsp_valid) comes exactly one cycle after acceptance, in order, with no back
+  // pressure; every request, read or write, gets one. rdata is the whole 64-bit lane holding
+  // the address, corrected. err reports a firewall violation or an address outside the
+  // configured TCM; poison reports an uncorrectable ECC error in the data.
+  // ------------------------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    AmoNone = 4'd0,
+    AmoSwap = 4'd1,
+    AmoAdd  = 4'd2,
+    AmoXor  = 4'd3,
+    AmoAnd  = 4'd4,
+    AmoOr   = 4'd5,
+    AmoMin  = 4'd6,
+    AmoMax  = 4'd7,
+    AmoMinu = 4'd8,
+    AmoMaxu = 4'd9
+  } idscp_amo_e;
+
+  typedef struct packed {
+    logic [31:0]         addr;   // byte address; bits 2:0 are ignored, be selects bytes
+    logic                we;
+    logic [TcmBeW-1:0]   be;     // byte enables within the 64-bit lane
+    logic [TcmDataW-1:0] wdata;  // lane-aligned write data (AMO operand for amo != AmoNone)
+    idscp_amo_e          amo;    // atomic memory operation, 32-bit, DTCM only
+    idscp_src_t          src;
+  } idscp_tcm_req_t;
+
+  typedef struct packed {
+    logic [TcmDataW-1:0] rdata;  // lane-aligned; for an AMO, the old value
+    logic                err;
+    logic                poison;
+  } idscp_tcm_rsp_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Register bus (peripheral port). Handshake: req_valid / req_ready; the response
+  // (rsp_valid) comes one or more cycles after acceptance, in order, with no back pressure.
+  // A requester has at most one request outstanding. err answers an unmapped offset, a
+  // write to a read-only field, or an access the requester is not allowed to make.
+  // ------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic [31:0] addr;   // full byte address in the peripheral region, word aligned
+    logic        we;
+    logic [3:0]  be;
+    logic [31:0] wdata;
+    idscp_src_t  src;    // the control core's private port is kind SrcCtrl
+  } idscp_reg_req_t;
+
+  typedef struct packed {
+    logic [31:0] rdata;
+    logic        err;
+  } idscp_reg_rsp_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Configuration from the system control registers to the units.
+  // ------------------------------------------------------------------------------------------
+  // AXI4 windows: a hart address in the device window maps to dev_base + (addr & DevWinMask),
+  // one in the memory window to mem_base + (addr & MemWinMask). Only the AXI4 manager applies
+  // them; every client drives the 32-bit hart address zero-extended.
+  typedef struct packed {
+    logic [PhysAddrW-1:30] dev_base;  // 1 GB aligned
+    logic [PhysAddrW-1:31] mem_base;  // 2 GB aligned
+  } idscp_win_cfg_t;
+
+  localparam idscp_win_cfg_t WinCfgReset = '{dev_base: 10'h001, mem_base: 9'h001};
+
+  typedef struct packed {
+    logic [7:0]  starve_limit;    // compute port granted after this many denied cycles
+    logic        scrub_en;        // background scrubber on
+    logic [15:0] scrub_interval;  // cycles between two scrubber reads
+  } idscp_tcm_cfg_t;
+
+  endpackage
