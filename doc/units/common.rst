@@ -67,3 +67,155 @@ The port lists below are binding for the units that instantiate the cells.
 ``idscp_ram_2p #(Width, Depth)``
   ``clk_i, rd_req_i, rd_addr_i, rd_data_o, wr_req_i, wr_addr_i, wr_data_i``. One read and one
   write port, synchronous; a read of the address being written returns the old data.
+
+Files and file lists
+--------------------
+
+``rtl/common/common.f`` includes ``cells.f`` (every cell except the RAMs, in dependency order,
+the generated SECDED package first) and ``ram.f`` (the behavioural RAM models). ``rtl/common``
+holds the behavioural models that simulation, lint and ``make elab`` use. The asap7 flow reads
+``rtl/common/cells.f`` with ``syn/ram/ram.f`` instead of ``ram.f``: ``idscp_ram_macro_pkg``
+and the macro versions of ``idscp_ram_1p`` and ``idscp_ram_2p``, with the same names,
+parameters and ports. The macros' behavioural models, for simulating the wrappers or a
+netlist, are listed in ``syn/ram/models/models.f``. A file list, not an ``ifdef``, chooses the
+implementation.
+
+Latency and handshakes
+----------------------
+
+====================  ====================================================================
+cell                  timing
+====================  ====================================================================
+idscp_tmr_reg         one cycle, as a flop; ``q_o`` and ``mismatch_o`` are combinational
+                      from the three copies (a 3-input majority and a 3-way compare)
+SECDED enc/dec        combinational; encoder about four XOR2 levels, decoder a syndrome
+                      tree (five levels for 72,64), an 8-bit compare per data bit and the
+                      correcting XOR: plan one cycle for decode plus a lane select
+idscp_fifo_sync       push to pop: one cycle (``FallThrough = 0``) or zero (``= 1``);
+                      ``push_ready_o`` is registered state (not full), never a function of
+                      ``pop_ready_i``; ``count_o`` is registered
+idscp_arb_rr          combinational grant; the priority mask moves on the edge after a grant
+                      with ``advance_i``
+idscp_arb_fixed       combinational
+idscp_sync_2ff        two to three destination edges
+idscp_rst_sync        assertion immediate; release on the second edge after ``rst_ni`` rises
+idscp_pulse_sync      two to three destination edges; source pulses at least three
+                      destination cycles apart
+idscp_cdc_handshake   source accept to ``dst_valid_o``: two to three destination edges;
+                      ``src_ready_o`` again after the acknowledge returns and falls (a full
+                      four-phase round trip, about four synchronizer delays)
+idscp_clk_gate        none; enable sampled while the clock is low
+idscp_ram_1p / _2p    read data one cycle after the read request, held until the next read
+====================  ====================================================================
+
+Notes per cell
+--------------
+
+``idscp_tmr_reg``
+  The copies are ``copy_a_q``, ``copy_b_q``, ``copy_c_q`` (the names fault injection forces).
+  Each copy's declaration carries ``(* keep *)`` and so does each copy's ``always_ff``: Yosys
+  (``read_slang``) puts the attribute of the process on the flop cell it creates, and
+  ``opt_merge`` does not merge cells marked keep. Without the process attribute ``opt_merge``
+  merges the three flops into one; with it ``proc; opt; opt_merge -share_all; opt -full``
+  keeps three ``$adff`` cells of ``Width`` bits each (3 flops per bit). ``mismatch_o`` is the
+  OR over the bits of (a xor b) or (a xor c), one cycle wide per upset, because the upset copy
+  is overwritten by the vote on the next edge.
+
+``idscp_fifo_sync``
+  Storage is a flop array without reset; pointers and count are reset. ``flush_i`` has
+  priority over a push in the same cycle. Depth need not be a power of two (the pointers wrap
+  by compare, not by modulo, and the array index is guarded by a range check). ``CountW`` is a derived parameter (``$clog2(Depth + 1)``).
+
+``idscp_arb_rr``
+  The priority state is a mask of the indices above the last advanced grant (reset: empty, so
+  index 0 wins first). Holding ``advance_i`` low keeps the grant stable for a requester that
+  must wait for a downstream ready.
+
+``idscp_cdc_handshake``
+  ``dst_data_o`` is driven by the source-domain register, which is loaded only while the cell
+  is idle and therefore stable whenever ``dst_valid_o`` is high; the crossing needs a
+  max-delay constraint on that bus, not a synchronizer.
+
+``idscp_clk_gate``
+  ``clk_o = clk_i & en_latch``; ``en_latch`` follows ``en_i | test_en_i`` while ``clk_i`` is
+  low. This is the one intended latch of the common cells; the asap7 flow maps it onto the
+  library's integrated clock-gating cell.
+
+RAM wrappers (asap7)
+  Arrays of more than 4,096 bits are tiled from one macro kind: for ``idscp_ram_1p`` the
+  one-port ``fakeram7_*`` / ``fakeram_*`` macros, for ``idscp_ram_2p`` the 1R1W
+  ``fakeregfile_*`` macros. The kind is the one of least cost, where the cost is the total
+  macro area from the library plus 1,000 square microns per macro (halo and power straps), so
+  a large array is not cut into many small macros. Examples: 72 x 8,192 (ITCM) and 39 x 16,384
+  (a DTCM bank) take eight ``fakeram7_2048x39``; 64 x 128 one ``fakeram7_128x64``; 8 x 1,024
+  two ``fakeram_512x8``. The low address bits address the macro rows, the high bits enable one
+  bank of macros; the word is split across the macros of a bank and padded with zeros. The
+  one-port macros have no write mask, so every write is a whole word, as in the model; the
+  register-file macros get an all-ones bit mask. The bank of the last read is registered and
+  holds the output selection, so the wrapper keeps the model's "held until the next read"
+  behaviour given that a macro's output changes only on a read. Arrays up to 4,096 bits stay in
+  flops, written like the model.
+
+SECDED code layout
+------------------
+
+Both codes are Hsiao codes (minimum odd-weight-column SEC-DED). The code word is
+``{check, data}``: for (39,32) ``code[31:0]`` is the data and ``code[38:32]`` the seven check
+bits; for (72,64) ``code[63:0]`` the data and ``code[71:64]`` the eight check bits. Check bit
+*i* is the XOR of the data bits selected by ``Secded3932DataMask[i]`` / ``Secded7264DataMask[i]``
+(``idscp_secded_pkg``). The columns of H for the check bits are unit vectors; the data columns
+(``Secded3932Column[j]``, ``Secded7264Column[j]``) are distinct odd-weight vectors: (39,32)
+uses 32 of the 35 weight-3 columns of 7 bits, chosen greedily for equal row weights (14, 14, 14,
+14, 14, 13, 13); (72,64) uses all 56 weight-3 and eight weight-5 columns of 8 bits, every row of
+weight 26. ``util/gen_secded.py`` writes the package deterministically; rerun it and compare to
+check the committed file.
+
+Decoding: the syndrome is the recomputed check bits XOR the received check bits.
+
+===========================  ===============================  ===========================
+syndrome                     meaning                          outputs
+===========================  ===============================  ===========================
+zero                         no error                         none
+equal to data column *j*     data bit *j* wrong: corrected    ``err_single_o``
+unit vector (one bit set)    check bit wrong: data unchanged  ``err_single_o``
+any other non-zero value     two bits (even weight) or more   ``err_double_o``
+                             (odd weight, not a column)
+===========================  ===============================  ===========================
+
+The syndrome (7 or 8 bits) goes into the ``syndrome`` field of an error event unchanged. The
+all-zero word is a valid code word of both codes, so a unit that initialises an array by
+writing zeros need not encode; an all-ones word is not a code word of either.
+
+Assertions
+----------
+
+Every clocked cell asserts that its control inputs and outputs are known out of reset
+(``IDSCP_ASSERT_KNOWN``), and in addition:
+
+* ``idscp_fifo_sync``: count and pointers in range; a held push keeps its data while
+  ``push_valid_i`` stays high and ``push_ready_o`` low; a pop only from a non-empty FIFO or
+  through the fall-through path.
+* ``idscp_arb_rr``: ``gnt_o`` one-hot or zero, a grant only to a requester, some grant while
+  any request is high.
+* ``idscp_cdc_handshake``: the source keeps ``src_data_i`` stable while it waits; destination
+  data known while ``dst_valid_o``.
+* ``idscp_ram_1p`` / ``idscp_ram_2p``: request known, address known and in range when
+  requested (checked on every clock edge; the RAMs have no reset).
+* ``idscp_secded_*`` and ``idscp_arb_fixed`` are combinational with no clock; their users
+  assert on their outputs on their own clocks.
+
+Reset ports that an assertion's ``disable iff`` also samples carry a one-line Verilator waiver
+for ``SYNCASYNCNET`` with that reason (Verilator counts the sampling as a synchronous use).
+
+Verification status
+-------------------
+
+The committed tests of the cells are written separately from the specification. During
+design a throw-away self-check was run on the models: SECDED encode/decode of both codes with
+no error, a random single-bit error (corrected, ``err_single_o``) and a random double error
+(``err_double_o``) on 2,000 random words, and every single-bit and every double-bit pattern on
+20 further random words; the FIFO (depth 3, fall-through) against a queue model with
+random push/pop; round-robin rotation; a forced upset of one TMR copy (mismatch seen, scrubbed
+on the next edge). The asap7 RAM wrappers were simulated with the macro models against an
+array model for 72 x 8,192, 39 x 16,384, 100 x 300, 8 x 1,024 (one port) and 64 x 200, 46 x 32,
+64 x 256, 30 x 600 (two ports).

@@ -1,0 +1,2 @@
+-F cells.f
+-F ram.f

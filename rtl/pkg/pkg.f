@@ -2,3 +2,4 @@ idscp_cfg_pkg.sv
 idscp_pkg.sv
 idscp_axi_pkg.sv
 idscp_cmp_pkg.sv
+idscp_reg_pkg.sv

@@ -1,0 +1,15 @@
++incdir+.
+idscp_secded_pkg.sv
+idscp_tmr_reg.sv
+idscp_secded_39_32_enc.sv
+idscp_secded_39_32_dec.sv
+idscp_secded_72_64_enc.sv
+idscp_secded_72_64_dec.sv
+idscp_fifo_sync.sv
+idscp_arb_rr.sv
+idscp_arb_fixed.sv
+idscp_sync_2ff.sv
+idscp_rst_sync.sv
+idscp_pulse_sync.sv
+idscp_cdc_handshake.sv
+idscp_clk_gate.sv

@@ -1,0 +1,57 @@
+// Single-port synchronous RAM, behavioural model.
+//
+// One access per cycle when req_i is high: a read (we_i low) returns mem[addr_i] on rdata_o in
+// the next cycle and rdata_o holds it until the next read; a write (we_i high) stores wdata_i
+// whole (no write mask: partial writes are read-modify-writes in the unit above) and leaves
+// rdata_o unchanged. Contents are not reset. The asap7 file list replaces this file with the
+// macro wrapper of the same name and ports (syn/ram/idscp_ram_1p.sv).
+module idscp_ram_1p #(
+    parameter int unsigned Width = 32,
+    parameter int unsigned Depth = 256,
+    // Derived, do not override
+    parameter int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic             clk_i,
+    // Access port
+    input  logic             req_i,    // access in this cycle
+    input  logic             we_i,     // write (else read)
+    input  logic [AddrW-1:0] addr_i,   // word address
+    input  logic [Width-1:0] wdata_i,  // write data, whole word
+    output logic [Width-1:0] rdata_o   // read data, one cycle after a read, held
+);
+
+  `include "idscp_assert.svh"
+
+  `IDSCP_PARAM_CHECK(gen_width_check, Width >= 1, "idscp_ram_1p: Width must be at least 1")
+  `IDSCP_PARAM_CHECK(gen_depth_check, Depth >= 2, "idscp_ram_1p: Depth must be at least 2")
+  `IDSCP_PARAM_CHECK(gen_addrw_check, AddrW == $clog2(Depth),
+                     "idscp_ram_1p: AddrW is derived and must not be overridden")
+
+  logic [Width-1:0] mem_q   [Depth];
+  logic [Width-1:0] rdata_q;
+  logic             addr_ok;
+
+  // An address past Depth (non power-of-two depth) neither reads nor writes.
+  assign addr_ok = (32'(addr_i) < Depth);
+
+  always_ff @(posedge clk_i) begin
+    if (req_i && we_i && addr_ok) begin
+      mem_q[addr_i] <= wdata_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_i && !we_i && addr_ok) begin
+      rdata_q <= mem_q[addr_i];
+    end
+  end
+
+  assign rdata_o = rdata_q;
+
+  // No reset port: the checks run whenever the clock runs.
+  `IDSCP_ASSERT_KNOWN(ReqKnown, req_i, clk_i, 1'b1)
+  `IDSCP_ASSERT_KNOWN_IF(WeKnown, we_i, req_i, clk_i, 1'b1)
+  `IDSCP_ASSERT_KNOWN_IF(AddrKnown, addr_i, req_i, clk_i, 1'b1)
+  `IDSCP_ASSERT(AddrInRange, req_i |-> addr_ok, clk_i, 1'b1)
+
+endmodule

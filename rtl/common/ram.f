@@ -1,0 +1,2 @@
+idscp_ram_1p.sv
+idscp_ram_2p.sv

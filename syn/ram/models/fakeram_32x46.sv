@@ -1,0 +1,30 @@
+// Behavioural simulation model of the asap7 one-port RAM macro fakeram_32x46.
+//
+// 32 words of 46 bits, synchronous, no write mask. On a rising clk edge with ce_in high:
+// we_in high writes wd_in at addr_in; we_in low reads addr_in into rd_out. rd_out changes only
+// on a read and holds otherwise. Contents are not initialised. For netlist and wrapper
+// simulation only: synthesis takes the macro from its library view.
+module fakeram_32x46 (
+    input  logic        clk,      // clock
+    input  logic        ce_in,    // access enable
+    input  logic        we_in,    // write (else read)
+    input  logic [ 4:0] addr_in,  // word address
+    input  logic [45:0] wd_in,    // write data
+    output logic [45:0] rd_out    // read data, one cycle after the read
+);
+
+  logic [45:0] mem_q[32];
+
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem_q[addr_in] <= wd_in;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ce_in && !we_in) begin
+      rd_out <= mem_q[addr_in];
+    end
+  end
+
+endmodule

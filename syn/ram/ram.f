@@ -1,0 +1,4 @@
++incdir+../../rtl/common
+idscp_ram_macro_pkg.sv
+idscp_ram_1p.sv
+idscp_ram_2p.sv

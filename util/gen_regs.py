@@ -1,0 +1,410 @@
+#!/usr/bin/env python3
+"""Generate the Idaho-SCP register definitions from doc/regmap.yaml.
+
+Writes three files, each with a header saying it is generated:
+  rtl/pkg/idscp_reg_pkg.sv   offsets, field positions, masks, reset values and the allowed
+                             requester kinds as SystemVerilog localparams
+  sw/include/idscp_regs.h    the same for C
+  doc/registers.rst          the register tables
+
+Usage: util/gen_regs.py [--root DIR]
+"""
+
+import argparse
+import os
+import re
+import sys
+import textwrap
+
+import yaml
+
+SOURCE = "doc/regmap.yaml"
+PERIPH_BASE = 0x0200_0000
+
+# Requester kinds, as the values of idscp_pkg::idscp_src_kind_e.
+SRC_KIND = {"ctrl": 0, "hart": 1, "hart_own": 1, "ctx_own": None, "axi": 2, "debug": 3}
+WHO_TEXT = {
+    "ctrl": "control core",
+    "hart": "compute harts",
+    "hart_own": "own hart",
+    "ctx_own": "context's hart",
+    "axi": "AXI4 subordinate",
+    "debug": "debug module",
+}
+ACCESS = ("ro", "rw", "wo", "w1s", "w1c", "rpop")
+WRITABLE = ("rw", "wo", "w1s", "w1c")
+READABLE = ("ro", "rw", "w1c", "rpop")
+
+
+def fail(msg):
+    sys.exit("gen_regs.py: error: " + msg)
+
+
+def camel(name):
+    return "".join(part.capitalize() for part in name.lower().split("_"))
+
+
+def bits_of(field):
+    text = str(field["bits"])
+    if ":" in text:
+        msb, lsb = (int(x) for x in text.split(":"))
+    else:
+        msb = lsb = int(text)
+    if not 0 <= lsb <= msb <= 31:
+        fail("bad bits %s in field %s" % (text, field["name"]))
+    return msb, lsb
+
+
+def src_mask(who):
+    mask = 0
+    for kind in who:
+        if kind not in SRC_KIND:
+            fail("unknown requester %s" % kind)
+        value = SRC_KIND[kind]
+        if kind == "ctx_own":
+            # Context 0 is the control core, the others are compute harts.
+            mask |= (1 << SRC_KIND["ctrl"]) | (1 << SRC_KIND["hart"])
+        else:
+            mask |= 1 << value
+    return mask
+
+
+def who_split(reg, block):
+    who = reg.get("who", block["who"])
+    if isinstance(who, dict):
+        return list(who["read"]), list(who["write"])
+    return list(who), list(who)
+
+
+def who_text(reads, writes):
+    def names(lst):
+        return ", ".join(WHO_TEXT[w] for w in lst)
+    if reads == writes:
+        return names(reads)
+    return "read: %s; write: %s" % (names(reads), names(writes))
+
+
+class Reg:
+    """A register with its resolved offset inside the block (first instance of a group)."""
+
+    def __init__(self, block, spec, group=None):
+        self.block = block
+        self.spec = spec
+        self.group = group
+        self.name = spec["name"]
+        self.offset = int(spec["offset"]) + (int(group["offset"]) if group else 0)
+        self.fields = []
+        used = 0
+        for field in spec["fields"]:
+            if field["access"] not in ACCESS:
+                fail("bad access %s in %s.%s" % (field["access"], self.name, field["name"]))
+            msb, lsb = bits_of(field)
+            mask = ((1 << (msb - lsb + 1)) - 1) << lsb
+            if used & mask:
+                fail("overlapping fields in %s" % self.name)
+            used |= mask
+            reset = field.get("reset", 0)
+            cfg = reset if isinstance(reset, str) else None
+            value = 0 if cfg else int(reset)
+            if value >> (msb - lsb + 1):
+                fail("reset of %s.%s does not fit" % (self.name, field["name"]))
+            self.fields.append(dict(name=field["name"], msb=msb, lsb=lsb, mask=mask,
+                                    access=field["access"], reset=value, cfg=cfg,
+                                    desc=" ".join(str(field.get("desc", "")).split())))
+        self.reads, self.writes = who_split(spec, block)
+
+    @property
+    def wr_mask(self):
+        return sum(f["mask"] for f in self.fields if f["access"] in WRITABLE)
+
+    @property
+    def rd_mask(self):
+        return sum(f["mask"] for f in self.fields if f["access"] in READABLE)
+
+    @property
+    def reset(self):
+        return sum(f["reset"] << f["lsb"] for f in self.fields)
+
+    @property
+    def cfg_dependent(self):
+        return any(f["cfg"] for f in self.fields)
+
+    def access_summary(self):
+        kinds = sorted(set(f["access"] for f in self.fields), key=ACCESS.index)
+        return "/".join(kinds)
+
+
+def load(root):
+    with open(os.path.join(root, SOURCE), encoding="utf-8") as handle:
+        data = yaml.safe_load(handle)
+    blocks = []
+    for block in data["blocks"]:
+        regs = []
+        groups = []
+        for item in block["registers"]:
+            if "group" in item:
+                groups.append(item)
+                for spec in item["registers"]:
+                    regs.append(Reg(block, spec, item))
+            else:
+                regs.append(Reg(block, item))
+        # Check that every instance lies in the block and no two registers overlap.
+        seen = {}
+        for reg in regs:
+            count = int(reg.group["count"]) if reg.group else 1
+            stride = int(reg.group["stride"]) if reg.group else 0
+            for index in range(count):
+                addr = reg.offset + index * stride
+                if addr % 4 or addr >= int(block["size"]):
+                    fail("%s.%s instance %d at 0x%x outside the block or unaligned"
+                         % (block["name"], reg.name, index, addr))
+                if addr in seen:
+                    fail("%s.%s overlaps %s" % (block["name"], reg.name, seen[addr]))
+                seen[addr] = reg.name
+        blocks.append(dict(spec=block, regs=regs, groups=groups))
+    names = set()
+    for blk in blocks:
+        for reg in blk["regs"]:
+            key = (blk["spec"]["name"], reg.name)
+            if key in names:
+                fail("register %s.%s defined twice" % key)
+            names.add(key)
+    return data.get("requesters", []), blocks
+
+
+def header_lines(comment):
+    return [comment + " GENERATED FILE, do not edit: generated by util/gen_regs.py from "
+            + SOURCE + "."]
+
+
+# ---------------------------------------------------------------------------------------------
+# SystemVerilog package
+# ---------------------------------------------------------------------------------------------
+def emit_sv(requesters, blocks):
+    out = []
+    out += ["// Idaho-SCP register map: offsets, fields, masks and reset values.", "//"]
+    out += header_lines("//")
+    out += [
+        "// Offsets are byte offsets inside a block (the block offset is from the peripheral",
+        "// base). A register of a group is at <Group>Base + index * <Group>Stride + <Reg>Offs.",
+        "// WrMask and RdMask give the writable and readable bits; Reset is the reset value with",
+        "// configuration-dependent fields as zero. SrcMask, RdSrcMask and WrSrcMask have one bit",
+        "// per idscp_pkg::idscp_src_kind_e value naming the requester kinds that may access;",
+        "// finer rules (own hart, own context, key values) are applied by the block.",
+        "package idscp_reg_pkg;",
+        "",
+    ]
+
+    def lp(ptype, name, value):
+        out.append("  localparam %s %s = %s;" % (ptype, name, value))
+
+    out.append("  // Peripheral crossbar port indices.")
+    lp("int unsigned", "PeriphNumReq", str(len(requesters)))
+    for index, req in enumerate(requesters):
+        out.append("  // %s" % req["desc"])
+        lp("int unsigned", "PeriphReq" + camel(req["name"]), str(index))
+    lp("int unsigned", "PeriphNumTgt", str(len(blocks)))
+    for index, blk in enumerate(blocks):
+        lp("int unsigned", "PeriphTgt" + camel(blk["spec"]["name"]), str(index))
+    out.append("")
+
+    for blk in blocks:
+        spec = blk["spec"]
+        bname = camel(spec["name"])
+        out.append("  // " + "-" * 92)
+        out.append("  // %s (%s)" % (spec["title"], spec["status"]))
+        out.append("  // " + "-" * 92)
+        lp("logic [15:0]", bname + "Base", "16'h%04X" % int(spec["offset"]))
+        lp("int unsigned", bname + "Size", "32'h%X" % int(spec["size"]))
+        lp("logic [7:0]", bname + "SrcMask", "8'b%s" % format(src_mask(spec["who"]), "08b"))
+        for group in blk["groups"]:
+            gname = bname + camel(group["group"])
+            lp("logic [15:0]", gname + "Base", "16'h%04X" % int(group["offset"]))
+            lp("logic [15:0]", gname + "Stride", "16'h%04X" % int(group["stride"]))
+            lp("int unsigned", gname + "Count", str(int(group["count"])))
+        out.append("")
+        for reg in blk["regs"]:
+            rname = bname + camel(reg.name)
+            rel = int(reg.spec["offset"]) if reg.group else reg.offset
+            where = "in group %s" % reg.group["group"] if reg.group else "in block"
+            out.append("  // %s (%s)" % (reg.name, where))
+            lp("logic [15:0]", rname + "Offs", "16'h%04X" % rel)
+            lp("logic [31:0]", rname + "Reset", "32'h%08X" % reg.reset)
+            lp("logic [31:0]", rname + "WrMask", "32'h%08X" % reg.wr_mask)
+            lp("logic [31:0]", rname + "RdMask", "32'h%08X" % reg.rd_mask)
+            lp("logic [7:0]", rname + "RdSrcMask", "8'b%s" % format(src_mask(reg.reads), "08b"))
+            lp("logic [7:0]", rname + "WrSrcMask", "8'b%s" % format(src_mask(reg.writes), "08b"))
+            for field in reg.fields:
+                fname = rname + camel(field["name"])
+                lp("int unsigned", fname + "Lsb", str(field["lsb"]))
+                lp("int unsigned", fname + "Width", str(field["msb"] - field["lsb"] + 1))
+                lp("logic [31:0]", fname + "Mask", "32'h%08X" % field["mask"])
+                if field["cfg"]:
+                    out.append("  // %s reset: from the configuration (%s)"
+                               % (fname, field["cfg"][4:]))
+                else:
+                    lp("logic [31:0]", fname + "Reset", "32'h%08X" % field["reset"])
+            out.append("")
+    out.append("endpackage")
+    return out
+
+
+# ---------------------------------------------------------------------------------------------
+# C header
+# ---------------------------------------------------------------------------------------------
+def emit_h(blocks):
+    out = ["/* Idaho-SCP register map for software. */", "/*"]
+    out += [" *" + header_lines("")[0], " */", "#ifndef IDSCP_REGS_H", "#define IDSCP_REGS_H", ""]
+    out.append("#define IDSCP_PERIPH_BASE 0x%08Xu" % PERIPH_BASE)
+    out.append("")
+
+    def define(name, value):
+        out.append("#define %s %s" % (name, value))
+
+    for blk in blocks:
+        spec = blk["spec"]
+        bname = "IDSCP_" + spec["name"].upper()
+        out.append("/* %s (%s) */" % (spec["title"], spec["status"]))
+        define(bname + "_BASE", "(IDSCP_PERIPH_BASE + 0x%04Xu)" % int(spec["offset"]))
+        define(bname + "_SIZE", "0x%04Xu" % int(spec["size"]))
+        for group in blk["groups"]:
+            gname = bname + "_" + group["group"].upper()
+            define(gname + "_COUNT", "%du" % int(group["count"]))
+            define(gname + "_STRIDE", "0x%Xu" % int(group["stride"]))
+        for reg in blk["regs"]:
+            rname = bname + "_" + reg.name.upper()
+            if reg.group:
+                define(rname + "_OFFSET(i)", "(0x%04Xu + 0x%Xu * (unsigned)(i))"
+                       % (reg.offset, int(reg.group["stride"])))
+            else:
+                define(rname + "_OFFSET", "0x%04Xu" % reg.offset)
+            if not reg.cfg_dependent:
+                define(rname + "_RESET", "0x%08Xu" % reg.reset)
+            for field in reg.fields:
+                fname = rname + "_" + field["name"].upper()
+                define(fname + "_SHIFT", "%du" % field["lsb"])
+                define(fname + "_MASK", "0x%08Xu" % field["mask"])
+        out.append("")
+    out.append("#endif /* IDSCP_REGS_H */")
+    return out
+
+
+# ---------------------------------------------------------------------------------------------
+# reStructuredText tables
+# ---------------------------------------------------------------------------------------------
+RST_INTRO = """\
+All blocks sit in the peripheral region at 0x0200_0000 and are reached through the peripheral
+crossbar by the control core's private port, the compute harts' load-store unit, the AXI4
+subordinate and the debug module. Offsets below are from the block's base. A register of a
+group repeats every *stride* bytes; the index is given in the group's heading.
+
+Common rules
+------------
+
+* Registers are 32 bits and word aligned; byte enables select the bytes written.
+* A read of an unmapped offset, or a write to a register whose fields are all read only, is
+  answered with ``err``. Write data for the read-only fields of a register that has writable
+  fields is ignored.
+* An access by a requester that the register's "who" column does not name is answered with
+  ``err`` (access fault on a hart, SLVERR on the AXI4 subordinate) and reported as an
+  ``ErrSrcPeriph`` error event.
+* Instances of a group past the configuration (harts, interrupt sources, error banks) read as
+  zero and ignore writes.
+* Access types: ro read only; rw read/write; wo write only, reads zero; w1s write 1 to start,
+  reads zero; w1c status bit, write 1 to clear; rpop read returns the value and consumes it.
+* A reset value "cfg" comes from the build configuration.
+"""
+
+
+def wrap(text, indent=""):
+    return textwrap.wrap(" ".join(text.split()), width=100, initial_indent=indent,
+                         subsequent_indent=indent, break_on_hyphens=False)
+
+
+def rst_title(text, char):
+    return [text, char * len(text), ""]
+
+
+def emit_rst(blocks):
+    out = [".. " + header_lines("")[0].strip(), ""]
+    out += rst_title("Registers", "=")
+    out += RST_INTRO.splitlines()
+    out.append("")
+    out += rst_title("Block map", "-")
+    out += [".. list-table::", "   :header-rows: 1", "", "   * - offset", "     - block",
+            "     - size", "     - status", "     - who may access"]
+    for blk in blocks:
+        spec = blk["spec"]
+        status = "implemented" if spec["status"] == "implemented" else \
+            "specified, not yet implemented"
+        out += ["   * - 0x%04X" % int(spec["offset"]), "     - " + spec["title"],
+                "     - %d KB" % (int(spec["size"]) // 1024), "     - " + status,
+                "     - " + who_text(spec["who"], spec["who"])]
+    out.append("")
+    for blk in blocks:
+        spec = blk["spec"]
+        status = "implemented" if spec["status"] == "implemented" else \
+            "specified, not yet implemented"
+        out += rst_title("%s (0x%04X)" % (spec["title"], int(spec["offset"])), "-")
+        out += wrap("Status: %s. Base 0x%08X, %d KB. Default access: %s."
+                    % (status, PERIPH_BASE + int(spec["offset"]), int(spec["size"]) // 1024,
+                       who_text(spec["who"], spec["who"])))
+        out.append("")
+        out += wrap(str(spec["desc"]))
+        out.append("")
+        for group in blk["groups"]:
+            out += wrap("Group ``%s``: %d instances, stride 0x%X, index %s. %s"
+                        % (group["group"], int(group["count"]), int(group["stride"]),
+                           group["index"], str(group["desc"])))
+            out.append("")
+        out += [".. list-table::", "   :header-rows: 1", "   :widths: 10 18 46 10 6 10", "",
+                "   * - offset", "     - register", "     - fields", "     - reset",
+                "     - access", "     - who"]
+        for reg in blk["regs"]:
+            if reg.group:
+                offset = "0x%03X + 0x%X * i" % (reg.offset, int(reg.group["stride"]))
+            else:
+                offset = "0x%03X" % reg.offset
+            reset = "0x%08X" % reg.reset
+            if reg.cfg_dependent:
+                reset = "cfg"
+            out += ["   * - " + offset, "     - ``%s``" % reg.name]
+            desc = " ".join(str(reg.spec.get("desc", "")).split())
+            out += wrap(desc, "       ")
+            out[-len(wrap(desc, "       "))] = "     - " + out[-len(wrap(desc, "       "))][7:]
+            out.append("")
+            for field in reg.fields:
+                bits = "%d:%d" % (field["msb"], field["lsb"]) if field["msb"] != field["lsb"] \
+                    else "%d" % field["lsb"]
+                freset = "cfg" if field["cfg"] else "0x%X" % field["reset"]
+                item = wrap("``[%s]`` %s (%s, reset %s): %s"
+                            % (bits, field["name"], field["access"], freset, field["desc"]),
+                            "         ")
+                item[0] = "       * " + item[0][9:]
+                out += item
+            out += ["     - " + reset, "     - " + reg.access_summary(),
+                    "     - " + who_text(reg.reads, reg.writes)]
+        out.append("")
+    return out
+
+
+def write(root, rel, lines):
+    path = os.path.join(root, rel)
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines).rstrip("\n") + "\n")
+
+
+def main():
+    default_root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--root", default=default_root, help="repository root")
+    args = parser.parse_args()
+    requesters, blocks = load(args.root)
+    write(args.root, "rtl/pkg/idscp_reg_pkg.sv", emit_sv(requesters, blocks))
+    write(args.root, "sw/include/idscp_regs.h", emit_h(blocks))
+    write(args.root, "doc/registers.rst", emit_rst(blocks))
+
+
+if __name__ == "__main__":
+    main()
