@@ -1,0 +1,2 @@
+idscp_periph_xbar.sv
+idscp_sysctrl.sv

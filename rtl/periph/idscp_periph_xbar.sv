@@ -1,0 +1,322 @@
+// Peripheral crossbar: register-bus requesters to the register blocks.
+//
+// Requesters (index idscp_reg_pkg::PeriphReq*): control-core private port, compute load-store
+// unit, AXI4 subordinate, debug module. Targets (PeriphTgt*): system control, hart run
+// controller, context transfer queue, watchdog, error management unit, interrupt controller.
+// A request is decoded on its peripheral offset. Per target a round-robin arbiter picks one
+// requester and the request is registered in a one-entry slot toward the target (the slot
+// reloads in the cycle it empties). The src kind is set by the port index, the hart index of
+// the load-store unit's requests is forwarded, so targets enforce who may access. Each requester
+// has at most one request outstanding; its req_ready_o stays low until the response. Targets
+// answer in order; a per-target FIFO of requester indices routes their responses back
+// (combinational from the target's response). An absent target (TargetPresent) or an offset
+// outside every block is answered by the crossbar with err one cycle after acceptance. Every
+// err response raises an ErrSrcPeriph event on that requester's event port in the next cycle.
+// Latency: accept at cycle 0, target sees the request at cycle 1, response at cycle 2 or later.
+module idscp_periph_xbar
+  import idscp_pkg::*;
+  import idscp_reg_pkg::*;
+#(
+    parameter idscp_cfg_pkg::idscp_cfg_t Cfg = idscp_cfg_pkg::ServerMain,
+    parameter logic [PeriphNumTgt-1:0] TargetPresent = 6'b00_0011
+) (
+    input  logic                                clk_i,
+    // verilator lint_off SYNCASYNCNET
+    input  logic                                rst_ni,           // also sampled by assertions
+    // verilator lint_on SYNCASYNCNET
+    // Requester ports
+    input  logic             [PeriphNumReq-1:0] req_valid_i,
+    output logic             [PeriphNumReq-1:0] req_ready_o,
+    input  idscp_reg_req_t   [PeriphNumReq-1:0] req_i,
+    output logic             [PeriphNumReq-1:0] rsp_valid_o,
+    output idscp_reg_rsp_t   [PeriphNumReq-1:0] rsp_o,
+    // Target ports
+    output logic             [PeriphNumTgt-1:0] tgt_req_valid_o,
+    input  logic             [PeriphNumTgt-1:0] tgt_req_ready_i,
+    output idscp_reg_req_t   [PeriphNumTgt-1:0] tgt_req_o,
+    input  logic             [PeriphNumTgt-1:0] tgt_rsp_valid_i,
+    input  idscp_reg_rsp_t   [PeriphNumTgt-1:0] tgt_rsp_i,
+    // Error events: an err response to requester r, one cycle later
+    output idscp_err_event_t [PeriphNumReq-1:0] err_event_o
+);
+
+  `include "idscp_assert.svh"
+
+  localparam int unsigned NumReq = PeriphNumReq;
+  localparam int unsigned NumTgt = PeriphNumTgt;
+  localparam int unsigned ReqIdxW = $clog2(NumReq);
+  localparam int unsigned TgtIdxW = $clog2(NumTgt);
+  localparam int unsigned FifoCntW = $clog2(NumReq + 1);
+
+  // Base and size of each target's window in the peripheral region, in target index order.
+  localparam logic [NumTgt-1:0][15:0] TgtBase = {
+    IntcBase, EmuBase, WdtBase, CtqBase, HrcBase, SysctrlBase
+  };
+  localparam logic [NumTgt-1:0][15:0] TgtMask = {
+    16'(~(IntcSize - 1)),
+    16'(~(EmuSize - 1)),
+    16'(~(WdtSize - 1)),
+    16'(~(CtqSize - 1)),
+    16'(~(HrcSize - 1)),
+    16'(~(SysctrlSize - 1))
+  };
+  // Requester kind forced per port.
+  localparam idscp_src_kind_e [NumReq-1:0] PortKind = {SrcDebug, SrcAxiSub, SrcHart, SrcCtrl};
+
+  `IDSCP_PARAM_CHECK(gen_cfg_check, idscp_cfg_pkg::cfg_is_legal(Cfg),
+                     "idscp_periph_xbar: illegal configuration")
+  `IDSCP_PARAM_CHECK(gen_ports_check, (NumReq == 4) && (NumTgt == 6),
+                     "idscp_periph_xbar: the port lists assume 4 requesters and 6 targets")
+
+  // ------------------------------------------------------------------------------------------
+  // Requester side: decode, outstanding state
+  // ------------------------------------------------------------------------------------------
+  logic           [NumReq-1:0]             busy_q;  // a request is outstanding
+  logic           [NumReq-1:0]             local_err_q;  // crossbar answers err next cycle
+  logic           [NumReq-1:0]             in_region;  // address in the peripheral region
+  logic           [NumReq-1:0][NumTgt-1:0] dec_hit;  // one-hot target decode
+  logic           [NumReq-1:0]             dec_none;  // no present target claims it
+  logic           [NumReq-1:0]             req_accept;
+  logic           [NumReq-1:0]             req_accept_local;
+  logic           [NumReq-1:0][NumTgt-1:0] gnt_req_tgt;  // requester r granted by target t
+  idscp_reg_req_t [NumReq-1:0]             req_fwd;  // request with forced src kind
+
+  for (genvar r = 0; r < NumReq; r++) begin : gen_req_decode
+    assign in_region[r] = (req_i[r].addr & ~PeriphMask) == PeriphBase;
+
+    for (genvar t = 0; t < NumTgt; t++) begin : gen_tgt_decode
+      assign dec_hit[r][t] = TargetPresent[t] && in_region[r] &&
+                             ((req_i[r].addr[15:0] & TgtMask[t]) == TgtBase[t]);
+    end
+
+    assign dec_none[r] = !(|dec_hit[r]);
+
+    always_comb begin
+      req_fwd[r]          = req_i[r];
+      req_fwd[r].src.kind = PortKind[r];
+      if (PortKind[r] != SrcHart) begin
+        req_fwd[r].src.hart = '0;
+      end
+    end
+
+    // A request without a target is accepted at once and answered by the crossbar.
+    assign req_accept_local[r] = req_valid_i[r] && !busy_q[r] && dec_none[r];
+    assign req_accept[r]       = req_accept_local[r] || (|gnt_req_tgt[r]);
+    assign req_ready_o[r]      = !busy_q[r] && (dec_none[r] || (|gnt_req_tgt[r]));
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Target side: arbitration, request slot, order FIFO
+  // ------------------------------------------------------------------------------------------
+  logic [NumTgt-1:0][NumReq-1:0] tgt_rsp_owner;  // one-hot requester of a target response
+
+  for (genvar t = 0; t < NumTgt; t++) begin : gen_tgt
+    if (TargetPresent[t]) begin : gen_present
+      logic                          slot_valid_q;
+      idscp_reg_req_t                slot_q;
+      logic                          slot_free;
+      logic                          slot_load;
+      logic           [  NumReq-1:0] arb_req;
+      logic           [  NumReq-1:0] arb_gnt;
+      logic           [ ReqIdxW-1:0] arb_gnt_idx;
+      logic           [ ReqIdxW-1:0] order_head;  // requester of the oldest outstanding request
+      logic                          order_valid;
+      logic                          order_ready;
+      logic           [FifoCntW-1:0] order_count;
+
+      for (genvar r = 0; r < NumReq; r++) begin : gen_arb_req
+        assign arb_req[r]        = req_valid_i[r] && !busy_q[r] && dec_hit[r][t];
+        assign gnt_req_tgt[r][t] = arb_gnt[r];
+      end
+
+      // The slot takes a new request when it is empty or the target takes the held one.
+      assign slot_free = !slot_valid_q || tgt_req_ready_i[t];
+      assign slot_load = slot_free && (|arb_req);
+
+      idscp_arb_rr #(
+          .N(NumReq)
+      ) u_arb (
+          .clk_i    (clk_i),
+          .rst_ni   (rst_ni),
+          .req_i    (arb_req & {NumReq{slot_free}}),
+          .advance_i(slot_load),
+          .gnt_o    (arb_gnt),
+          .gnt_idx_o(arb_gnt_idx)
+      );
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          slot_valid_q <= 1'b0;
+        end else if (slot_load) begin
+          slot_valid_q <= 1'b1;
+        end else if (tgt_req_ready_i[t]) begin
+          slot_valid_q <= 1'b0;
+        end
+      end
+
+      // Request payload: datapath register, loaded with the granted request.
+      always_ff @(posedge clk_i) begin
+        if (slot_load) begin
+          slot_q <= req_fwd[arb_gnt_idx];
+        end
+      end
+
+      // Requester indices in acceptance order; the target answers in the same order. At most
+      // NumReq entries, because each requester has at most one request outstanding.
+      idscp_fifo_sync #(
+          .Width      (ReqIdxW),
+          .Depth      (NumReq),
+          .FallThrough(1'b0)
+      ) u_order (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .flush_i     (1'b0),
+          .push_valid_i(slot_load),
+          .push_ready_o(order_ready),
+          .push_data_i (arb_gnt_idx),
+          .pop_valid_o (order_valid),
+          .pop_ready_i (tgt_rsp_valid_i[t]),
+          .pop_data_o  (order_head),
+          .count_o     (order_count)
+      );
+
+      assign tgt_rsp_owner[t]   = tgt_rsp_valid_i[t] ? (NumReq'(1) << order_head) : '0;
+      assign tgt_req_valid_o[t] = slot_valid_q;
+      assign tgt_req_o[t]       = slot_q;
+
+      `IDSCP_ASSERT(OrderNoOverflow, slot_load |-> order_ready)
+      `IDSCP_ASSERT(OrderCountBound, 32'(order_count) <= NumReq)
+      `IDSCP_ASSERT(RspHasOwner, tgt_rsp_valid_i[t] |-> order_valid)
+      `IDSCP_ASSERT(ReqHeldToTarget,
+                    (tgt_req_valid_o[t] && !tgt_req_ready_i[t]) |=> (tgt_req_valid_o[t] && $stable(
+                        tgt_req_o[t]
+                    )))
+      `IDSCP_ASSERT_KNOWN_IF(TgtRspKnown, tgt_rsp_i[t], tgt_rsp_valid_i[t])
+      `IDSCP_ASSERT_KNOWN(TgtReadyKnown, tgt_req_ready_i[t])
+      `IDSCP_ASSERT_KNOWN(TgtRspValidKnown, tgt_rsp_valid_i[t])
+    end else begin : gen_absent
+      // No requester decodes to an absent target; its port is tied off.
+      for (genvar r = 0; r < NumReq; r++) begin : gen_arb_req
+        assign gnt_req_tgt[r][t] = 1'b0;
+      end
+      assign tgt_rsp_owner[t]   = '0;
+      assign tgt_req_valid_o[t] = 1'b0;
+      assign tgt_req_o[t]       = '0;
+
+      logic unused_tgt;
+      assign unused_tgt = tgt_req_ready_i[t] ^ tgt_rsp_valid_i[t] ^ (^tgt_rsp_i[t]);
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Responses back to the requesters
+  // ------------------------------------------------------------------------------------------
+  logic           [NumReq-1:0] rsp_from_tgt;
+  idscp_reg_rsp_t [NumReq-1:0] rsp_tgt_data;
+
+  // A target's response belongs to the requester at the head of its order FIFO. At most one
+  // target answers a requester in a cycle (one outstanding request per requester), so the
+  // responses are merged by AND-OR.
+  always_comb begin
+    rsp_from_tgt = '0;
+    rsp_tgt_data = '0;
+    for (int unsigned r = 0; r < NumReq; r++) begin
+      for (int unsigned t = 0; t < NumTgt; t++) begin
+        if (tgt_rsp_owner[t][r]) begin
+          rsp_from_tgt[r] = 1'b1;
+          rsp_tgt_data[r] = rsp_tgt_data[r] | tgt_rsp_i[t];
+        end
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NumReq; r++) begin : gen_rsp
+    assign rsp_valid_o[r] = rsp_from_tgt[r] || local_err_q[r];
+    always_comb begin
+      rsp_o[r] = rsp_tgt_data[r];
+      if (local_err_q[r]) begin
+        rsp_o[r].rdata = '0;
+        rsp_o[r].err   = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q      <= '0;
+      local_err_q <= '0;
+    end else begin
+      local_err_q <= req_accept_local;
+      busy_q      <= (busy_q | req_accept) & ~rsp_valid_o;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Error events: the address and requester of each outstanding request are kept for the
+  // event raised by an err response.
+  // ------------------------------------------------------------------------------------------
+  logic             [NumReq-1:0][31:0] pend_addr_q;
+  idscp_src_t       [NumReq-1:0]       pend_src_q;
+  logic             [NumReq-1:0]       event_valid_q;
+  idscp_err_event_t [NumReq-1:0]       event_q;
+
+  for (genvar r = 0; r < NumReq; r++) begin : gen_event
+    always_ff @(posedge clk_i) begin
+      if (req_accept[r]) begin
+        pend_addr_q[r] <= req_i[r].addr;
+        pend_src_q[r]  <= req_fwd[r].src;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        event_valid_q[r] <= 1'b0;
+      end else begin
+        event_valid_q[r] <= rsp_valid_o[r] && rsp_o[r].err;
+      end
+    end
+
+    // Event payload: datapath register, loaded with each err response.
+    always_ff @(posedge clk_i) begin
+      if (rsp_valid_o[r] && rsp_o[r].err) begin
+        event_q[r].src       <= ErrSrcPeriph;
+        event_q[r].sev       <= SevUncorrectable;
+        event_q[r].addr      <= PhysAddrW'(pend_addr_q[r]);
+        event_q[r].syndrome  <= '0;
+        event_q[r].requester <= pend_src_q[r];
+      end
+    end
+
+    always_comb begin
+      err_event_o[r]       = event_q[r];
+      err_event_o[r].valid = event_valid_q[r];
+    end
+
+    `IDSCP_ASSUME(ReqHeld,
+                  (req_valid_i[r] && !req_ready_o[r]) |=> (!req_valid_i[r] || $stable(req_i[r])))
+    `IDSCP_ASSERT(RspOnlyWhenBusy, rsp_valid_o[r] |-> busy_q[r])
+    `IDSCP_ASSERT(NoAcceptWhenBusy, req_accept[r] |-> !busy_q[r])
+    `IDSCP_ASSERT(GrantOneHot, $onehot0(gnt_req_tgt[r]))
+    `IDSCP_ASSERT(OneTargetRsp, $onehot0(
+                  {
+                    tgt_rsp_owner[5][r],
+                    tgt_rsp_owner[4][r],
+                    tgt_rsp_owner[3][r],
+                    tgt_rsp_owner[2][r],
+                    tgt_rsp_owner[1][r],
+                    tgt_rsp_owner[0][r]
+                  }
+                  ))
+    `IDSCP_ASSERT(OneRspSource, !(rsp_from_tgt[r] && local_err_q[r]))
+    `IDSCP_ASSERT_KNOWN(ReqValidKnown, req_valid_i[r])
+    `IDSCP_ASSERT_KNOWN_IF(ReqKnown, req_i[r], req_valid_i[r])
+    `IDSCP_ASSERT_KNOWN_IF(RspDataKnown, rsp_o[r], rsp_valid_o[r])
+    `IDSCP_ASSERT_KNOWN_IF(EventKnown, err_event_o[r], err_event_o[r].valid)
+  end
+
+  `IDSCP_ASSERT_KNOWN(ReqReadyKnown, req_ready_o)
+  `IDSCP_ASSERT_KNOWN(RspValidKnown, rsp_valid_o)
+  `IDSCP_ASSERT_KNOWN(TgtReqValidKnown, tgt_req_valid_o)
+  `IDSCP_ASSERT_KNOWN_IF(TgtReqKnown, tgt_req_o, |tgt_req_valid_o)
+
+endmodule
