@@ -1,0 +1,5 @@
+idscp_tcm_pkg.sv
+idscp_tcm_amo.sv
+idscp_tcm_arb.sv
+idscp_tcm_bank.sv
+idscp_tcm.sv

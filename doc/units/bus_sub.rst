@@ -1,0 +1,170 @@
+AXI4 subordinate
+================
+
+The AXI4 subordinate (``rtl/bus``, top module ``idscp_axi_sub``) lets the SoC reach the TCMs
+(boot loading) and the peripheral register blocks of the complex. It is a 32-bit AXI4 port
+(32-bit address, 4-bit ID) that turns each burst into single-beat requests on the TCM
+subsystem's ``sub`` port and on a register-bus requester port into the peripheral crossbar.
+
+Files
+-----
+
+========================  ===============================================================
+file                      contents
+========================  ===============================================================
+idscp_axi_sub_burst.sv    burst tracker: legality and region decode, beat address, count
+idscp_axi_sub_rd.sv       read engine: AR and R FIFOs, R credits, beat issue and return
+idscp_axi_sub_wr.sv       write engine: AW, W and B FIFOs, beat issue, ITCM write combining
+idscp_axi_sub.sv          top: the two engines and the sharing of the TCM and register ports
+========================  ===============================================================
+
+Parameters
+----------
+
+``Cfg`` (``idscp_cfg_t``, default ``ServerMain``): ``ItcmBytes`` and ``DtcmBytes`` give the
+mapped TCM sizes.
+
+Ports
+-----
+
+``clk_i``, ``rst_ni``
+  Core clock, asynchronous active-low reset.
+
+``axi_req_i`` (``axi_sub_req_t``), ``axi_rsp_o`` (``axi_sub_rsp_t``)
+  The AXI4 subordinate port: AW, W, B, AR, R channels with valid/ready.
+
+``tcm_req_valid_o``, ``tcm_req_ready_i``, ``tcm_req_o``, ``tcm_rsp_valid_i``, ``tcm_rsp_i``
+  TCM port requester (to the TCM subsystem's ``sub`` port), ``src.kind = SrcAxiSub``.
+
+``reg_req_valid_o``, ``reg_req_ready_i``, ``reg_req_o``, ``reg_rsp_valid_i``, ``reg_rsp_i``
+  Register-bus requester (to the peripheral crossbar), ``src.kind = SrcAxiSub``; at most one
+  request outstanding.
+
+``rd_err_o``, ``wr_err_o`` (``idscp_err_event_t``)
+  One registered single-cycle event per read or write burst that the subordinate itself
+  answers with an error (unmapped or malformed): ``ErrSrcSubordinate``, ``SevUncorrectable``,
+  the burst start address, syndrome = the AXI response code, ``requester.kind = SrcAxiSub``.
+  Errors reported by a target (TCM ECC, register access errors) are logged by that target.
+
+Channel registers and outstanding transactions
+----------------------------------------------
+
+Every AXI channel goes through an ``idscp_fifo_sync`` without fall-through: AW and AR depth 2,
+W depth 2, B depth 2, R depth 4. ``aw_ready``, ``w_ready`` and ``ar_ready`` are the FIFOs' "not
+full" flags and B and R come from FIFO registers, so no combinational path runs from an AXI
+input to an AXI output, and back-pressure is honoured on every channel. With the burst in its
+engine, up to three read and three write bursts are accepted at a time.
+
+Reads and writes have separate engines that progress independently. Each engine serves its
+bursts one at a time in acceptance order, so responses of one ID (and of all IDs) come back in
+request order. The engines share the TCM port and the register port: each of the two ports has a
+round-robin arbiter (``idscp_arb_rr``) between the read and the write engine, so a read and a
+write proceed in the same cycle when they go to different targets.
+
+Bursts
+------
+
+A burst is checked when its engine takes it from the address FIFO:
+
+======================================================  ========================================
+condition                                               answer
+======================================================  ========================================
+start address outside the configured ITCM, DTCM and     DECERR on every beat
+peripheral region (``idscp_pkg::decode_region``)
+``size`` above 2 (wider than the 32-bit bus)            SLVERR on every beat
+``burst`` = 3 (reserved)                                SLVERR on every beat
+WRAP with ``len`` not 1, 3, 7 or 15, or an address      SLVERR on every beat
+not aligned to ``size``
+FIXED with ``len`` above 15                             SLVERR on every beat
+INCR crossing a 4 KB boundary or into another region    SLVERR on every beat
+======================================================  ========================================
+
+An error burst touches no target: a read returns ``len + 1`` beats with the error response and
+``last`` on the final one; a write consumes ``len + 1`` W beats and answers one B with the error.
+The subordinate stays usable afterwards. The W beat count comes from ``len``; ``wlast`` is not
+used.
+
+Beat addresses: INCR adds the transfer size to the size-aligned address (the first beat may be
+unaligned, its strobes select the bytes); WRAP wraps inside the ``(len + 1) * size`` aligned
+container; FIXED repeats the address. ``lock`` (exclusive access) is not supported and answered
+as a normal access (OKAY, which tells the manager that the exclusive failed). ``cache``,
+``prot`` and ``qos`` are not used.
+
+Beats
+-----
+
+TCM beats (ITCM or DTCM address): the request carries the byte address, ``we``, ``be`` = the
+write strobes on the half of the 64-bit lane selected by ``addr[2]`` (reads: the whole half),
+``wdata`` = the W data on both halves. A read beat returns the half of ``rdata`` selected by
+``addr[2]``. ``err`` or ``poison`` in the TCM response gives SLVERR on that beat.
+
+ITCM write combining: in an INCR burst of 32-bit beats, a beat with full strobes at an address
+with ``addr[2:0] = 0`` is held, and when the next beat of the burst also has full strobes the two
+go to the ITCM as one 64-bit full-word write (no read-modify-write, and valid check bits even over
+an uninitialised word). If the next beat has partial strobes, the held beat is issued alone first.
+
+Register beats (peripheral region): ``addr`` word-aligned, ``be`` = the strobes (reads: all
+four), the register's 32-bit ``rdata`` on R. ``err`` gives SLVERR. One register request is
+outstanding at a time; an engine issues its next beat after the register response.
+
+Write responses: B carries the worst response of the burst's beats (DECERR above SLVERR above
+OKAY) once the last beat's response is back.
+
+Timing
+------
+
+Each engine issues at most one beat per cycle. A TCM read burst streams one beat per cycle: the
+beat is accepted in cycle *t*, its data pushed into the R FIFO in *t* + 1 and presented on R in
+*t* + 2. The R FIFO space is reserved by a credit counter before a beat is issued, so TCM responses
+(which cannot be back-pressured) always find room; the credit loop is three cycles long and the
+FIFO four deep, so back-to-back beats do not wait for credits. An AR or AW burst reaches its
+engine one cycle after acceptance and is loaded as the previous burst's last beat issues, so
+bursts follow each other without a gap. A register beat takes the register block's latency plus
+one cycle. Write combining sustains one beat per cycle (hold, then the 64-bit write); a
+partial 32-bit ITCM write is a read-modify-write in the TCM subsystem (two in four cycles).
+
+Longest paths (slow corner, 2.5 ns): the burst check at load (two region decodes, a 16-bit
+end-offset add); and the beat issue loop, from the engine registers through the read/write
+arbiter, out on ``tcm_req_valid_o``, through the TCM subsystem's port decode and bank arbiter,
+back on ``tcm_req_ready_i`` and into the FIFO pop, the burst counters and the beat address
+register. The loop crosses two units in one cycle; it is the path to watch in synthesis.
+
+Assertions
+----------
+
+Assumptions on the inputs (checked in simulation): the AXI4 manager holds AW, W and AR valid
+with a stable payload until ready; a TCM response comes exactly in the cycle after a TCM
+acceptance; a register response only while a register request is outstanding. Assertions: B and
+R held with a stable payload until ready; a return never meets a full R or B FIFO; R credits
+plus stored and in-flight beats equal the FIFO depth; B credits never exceed the free entries;
+at most one register request outstanding; an engine's TCM beat is answered in the next cycle;
+the write-combining steps are exclusive and only on the ITCM; arbiter grants one-hot; the
+burst tracker loads only when free; known outputs (ready and valid signals, request fields
+while valid, B, R control while valid, event valids).
+
+What was run
+------------
+
+* Verilator 5.052 ``--lint-only -Wall`` and slang 11, both configurations (through a wrapper
+  that sets ``Cfg = get_cfg(Config)``): no warning in this unit's files.
+* Yosys ``read_slang -D SYNTHESIS``, ``hierarchy -check``, ``proc``, ``check -assert``, both
+  configurations: no problem found.
+* ``verible-verilog-format`` leaves the files unchanged.
+* A designer's random bench, not part of the repository (the committed tests are written from
+  this page by the verification engineer): the subordinate on a TCM subsystem with a competing
+  control-core reader and a register responder with random latency; random INCR, WRAP and FIXED
+  bursts of 1, 2 and 4 bytes, random strobes, random IDs, unmapped, malformed and register-error
+  bursts, random valid gaps and B/R back-pressure, and rounds with concurrent reads and writes,
+  checked beat by beat against a byte model; eight seeds, both configurations, from random
+  initial state with assertions on: passing. The ITCM was initialised through write combining.
+  32 read beats (two INCR bursts of 16) took 44 cycles and 32 combined ITCM write beats 41
+  cycles, with about a fifth of the ITCM cycles taken by the control core. A read of an ITCM
+  word with a double-bit error returned SLVERR on both of its beats. The subordinate's error
+  events were counted, not checked one by one.
+* Not run: formal proofs, coverage, synthesis timing.
+
+Not built
+---------
+
+* Merging of two 32-bit beats into a 64-bit ITCM write outside INCR bursts (WRAP, FIXED, or
+  across bursts): those are read-modify-write partial writes.

@@ -1,0 +1,332 @@
+// AXI4 subordinate write engine: AW, W and B channel FIFOs, beat issue, ITCM write combining.
+//
+// AW bursts are taken in order from a two-entry FIFO, each only when a B FIFO entry can be
+// reserved for it (credit), and split into beats, each issued with the next W beat of the W
+// FIFO, one beat per cycle at most. TCM beats go out on tcm_valid_o (issued on tcm_gnt_i, answer
+// in the next cycle), register beats on reg_valid_o (the engine waits for the answer), beats of
+// an error burst consume their W beat and return their error in the next cycle. Two full-strobe
+// 32-bit beats of an INCR burst that fill one 64-bit ITCM word are sent as one full-word write:
+// the first is held, and the held beat goes alone (partial write) if the second has partial
+// strobes. B carries the worst response of the burst once its last beat's answer is back.
+// aw_ready and w_ready are FIFO "not full" flags and B comes from the B FIFO registers.
+module idscp_axi_sub_wr
+  import idscp_pkg::*;
+  import idscp_axi_pkg::*;
+  import idscp_axi_sub_pkg::*;
+#(
+    parameter idscp_cfg_pkg::idscp_cfg_t Cfg = idscp_cfg_pkg::ServerMain
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    // AXI4 write address, write data and write response channels
+    input  logic             aw_valid_i,
+    output logic             aw_ready_o,
+    input  axi_sub_ax_t      aw_i,
+    input  logic             w_valid_i,
+    output logic             w_ready_o,
+    input  axi_sub_w_t       w_i,
+    output logic             b_valid_o,
+    input  logic             b_ready_i,
+    output axi_sub_b_t       b_o,
+    // Beat requests to the shared ports
+    output logic             tcm_valid_o,
+    input  logic             tcm_gnt_i,        // the TCM beat was accepted this cycle
+    output logic             reg_valid_o,
+    input  logic             reg_gnt_i,        // the register beat was accepted this cycle
+    output sub_beat_t        beat_o,
+    // Responses
+    input  logic             tcm_rsp_valid_i,  // response to the TCM beat accepted last cycle
+    input  idscp_tcm_rsp_t   tcm_rsp_i,
+    input  logic             reg_rsp_valid_i,  // response to this engine's register beat
+    input  idscp_reg_rsp_t   reg_rsp_i,
+    // Burst error event
+    output idscp_err_event_t err_o
+);
+
+  `include "idscp_assert.svh"
+
+  localparam int unsigned AxW = $bits(axi_sub_ax_t);
+  localparam int unsigned WW = $bits(axi_sub_w_t);
+  localparam int unsigned BW = $bits(axi_sub_b_t);
+  localparam int unsigned CreditW = $clog2(SubBDepth + 1);
+  localparam logic [SubStrbW-1:0] FullStrb = '1;
+
+  // ------------------------------------------------------------------------------------------
+  // AW and W FIFOs, burst tracker
+  // ------------------------------------------------------------------------------------------
+  logic                                  aw_head_valid;
+  logic       [                 AxW-1:0] aw_head_bits;
+  logic       [$clog2(SubAxDepth+1)-1:0] aw_count;
+  logic                                  w_head_valid;
+  logic       [                  WW-1:0] w_head_bits;
+  axi_sub_w_t                            w_head;
+  logic       [ $clog2(SubWDepth+1)-1:0] w_count;
+  logic                                  w_pop;
+  logic                                  load;
+  logic                                  next;
+  logic                                  active;
+  logic       [                    31:0] beat_addr;
+  logic                                  beat_last;
+  logic       [              SubIdW-1:0] beat_id;
+  sub_tgt_e                              tgt;
+  axi_resp_e                             err_resp;
+  logic                                  itcm_pair;
+  logic       [             CreditW-1:0] credit_q;
+
+  idscp_fifo_sync #(
+      .Width      (AxW),
+      .Depth      (SubAxDepth),
+      .FallThrough(1'b0)
+  ) u_aw_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(aw_valid_i),
+      .push_ready_o(aw_ready_o),
+      .push_data_i (aw_i),
+      .pop_valid_o (aw_head_valid),
+      .pop_ready_i (load),
+      .pop_data_o  (aw_head_bits),
+      .count_o     (aw_count)
+  );
+
+  idscp_fifo_sync #(
+      .Width      (WW),
+      .Depth      (SubWDepth),
+      .FallThrough(1'b0)
+  ) u_w_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(w_valid_i),
+      .push_ready_o(w_ready_o),
+      .push_data_i (w_i),
+      .pop_valid_o (w_head_valid),
+      .pop_ready_i (w_pop),
+      .pop_data_o  (w_head_bits),
+      .count_o     (w_count)
+  );
+
+  assign w_head = axi_sub_w_t'(w_head_bits);
+
+  idscp_axi_sub_burst #(
+      .Cfg(Cfg)
+  ) u_burst (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .load_i     (load),
+      .ax_i       (axi_sub_ax_t'(aw_head_bits)),
+      .next_i     (next),
+      .active_o   (active),
+      .addr_o     (beat_addr),
+      .last_o     (beat_last),
+      .id_o       (beat_id),
+      .tgt_o      (tgt),
+      .err_resp_o (err_resp),
+      .itcm_pair_o(itcm_pair),
+      .err_o      (err_o)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Beat issue
+  // ------------------------------------------------------------------------------------------
+  logic                   hold_valid_q;  // first word of a 64-bit ITCM pair, waiting for the second
+  logic      [      31:0] hold_data_q;
+  logic                   inflight_valid_q;
+  sub_tgt_e               inflight_tgt_q;
+  logic                   inflight_last_q;
+  logic      [SubIdW-1:0] inflight_id_q;
+  axi_resp_e              inflight_resp_q;
+  logic                   reg_wait;
+  logic                   beat_ok;
+  logic                   full_strb;
+  logic                   do_hold;  // take the W beat into the hold register, nothing issued
+  logic                   do_alone;  // issue the held word alone, keep the current W beat
+  logic                   do_pair;  // issue the held word and the current W beat as 64 bits
+  logic                   issue;  // a request or an error beat leaves this cycle
+  logic                   issue_last;
+
+  assign reg_wait  = inflight_valid_q && (inflight_tgt_q == SubTgtReg);
+  assign beat_ok   = active && w_head_valid && !reg_wait;
+  assign full_strb = (w_head.strb == FullStrb);
+
+  // ITCM pairing. A held word is always followed by the second word of its pair.
+  assign do_pair   = beat_ok && hold_valid_q && full_strb;
+  assign do_alone  = beat_ok && hold_valid_q && !full_strb;
+  assign do_hold   = beat_ok && !hold_valid_q && itcm_pair && full_strb;
+
+  always_comb begin
+    beat_o = '0;
+    beat_o.we = 1'b1;
+    if (hold_valid_q) begin
+      beat_o.addr  = {beat_addr[31:3], 3'b000};
+      beat_o.be    = full_strb ? 8'hFF : 8'h0F;
+      beat_o.wdata = {w_head.data, hold_data_q};
+    end else begin
+      beat_o.addr  = beat_addr;
+      beat_o.be    = beat_addr[2] ? {w_head.strb, 4'h0} : {4'h0, w_head.strb};
+      beat_o.wdata = {w_head.data, w_head.data};
+    end
+  end
+
+  assign tcm_valid_o = beat_ok && !do_hold && (tgt == SubTgtTcm);
+  assign reg_valid_o = beat_ok && (tgt == SubTgtReg);
+  assign issue       = (beat_ok && (tgt == SubTgtErr)) ||
+                       (tcm_valid_o && tcm_gnt_i) || (reg_valid_o && reg_gnt_i);
+
+  // The W beat is consumed and the burst advances unless the held word goes alone.
+  assign next = do_hold || (issue && !do_alone);
+  assign w_pop = next;
+  assign issue_last = beat_last && !do_alone;
+
+  // A new burst is taken when idle or when its last beat leaves, and only with a B credit.
+  assign load = aw_head_valid && (credit_q != '0) && (!active || (next && beat_last));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+    end else begin
+      if (do_hold) begin
+        hold_valid_q <= 1'b1;
+      end else if (issue) begin
+        hold_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (do_hold) begin
+      hold_data_q <= w_head.data;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Beat in flight, response accumulation, B
+  // ------------------------------------------------------------------------------------------
+  logic                                 inflight_done;
+  axi_resp_e                            beat_resp;
+  axi_resp_e                            worst_resp;
+  axi_resp_e                            acc_resp_q;
+  logic                                 b_push;
+  logic                                 b_push_ready;
+  axi_sub_b_t                           b_push_data;
+  logic       [                 BW-1:0] b_head_bits;
+  logic       [$clog2(SubBDepth+1)-1:0] b_count;
+  logic                                 b_pop;
+
+  assign inflight_done = inflight_valid_q && ((inflight_tgt_q != SubTgtReg) || reg_rsp_valid_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_valid_q <= 1'b0;
+      inflight_tgt_q   <= SubTgtErr;
+    end else begin
+      if (issue) begin
+        inflight_valid_q <= 1'b1;
+        inflight_tgt_q   <= tgt;
+      end else if (inflight_done) begin
+        inflight_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      inflight_last_q <= issue_last;
+      inflight_id_q   <= beat_id;
+      inflight_resp_q <= err_resp;
+    end
+  end
+
+  always_comb begin
+    unique case (inflight_tgt_q)
+      SubTgtTcm: beat_resp = (tcm_rsp_i.err || tcm_rsp_i.poison) ? RespSlvErr : RespOkay;
+      SubTgtReg: beat_resp = reg_rsp_i.err ? RespSlvErr : RespOkay;
+      default:   beat_resp = inflight_resp_q;
+    endcase
+  end
+
+  // DECERR over SLVERR over OKAY: the encodings are ordered.
+  assign worst_resp = (beat_resp > acc_resp_q) ? beat_resp : acc_resp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_resp_q <= RespOkay;
+    end else if (inflight_done) begin
+      acc_resp_q <= inflight_last_q ? RespOkay : worst_resp;
+    end
+  end
+
+  assign b_push           = inflight_done && inflight_last_q;
+  assign b_push_data.id   = inflight_id_q;
+  assign b_push_data.resp = worst_resp;
+
+  idscp_fifo_sync #(
+      .Width      (BW),
+      .Depth      (SubBDepth),
+      .FallThrough(1'b0)
+  ) u_b_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(b_push),
+      .push_ready_o(b_push_ready),
+      .push_data_i (b_push_data),
+      .pop_valid_o (b_valid_o),
+      .pop_ready_i (b_ready_i),
+      .pop_data_o  (b_head_bits),
+      .count_o     (b_count)
+  );
+
+  assign b_o   = axi_sub_b_t'(b_head_bits);
+  assign b_pop = b_valid_o && b_ready_i;
+
+  // B credits: one per free B FIFO entry not yet promised to a loaded burst.
+  logic [CreditW-1:0] credit_d;
+
+  always_comb begin
+    credit_d = credit_q;
+    if (load && !b_pop) begin
+      credit_d = credit_q - 1'b1;
+    end else if (!load && b_pop) begin
+      credit_d = credit_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= CreditW'(SubBDepth);
+    end else begin
+      credit_q <= credit_d;
+    end
+  end
+
+  // Beats are counted from len, not from wlast; write answers carry no data.
+  logic unused_w;
+  assign unused_w = ^{aw_count, w_count, w_head.last, tcm_rsp_i.rdata, reg_rsp_i.rdata};
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+  `IDSCP_ASSERT_EXPR(credit_range_a, credit_q <= CreditW'(SubBDepth))
+  `IDSCP_ASSERT_EXPR(b_push_fits_a, !b_push || b_push_ready)
+  `IDSCP_ASSERT_EXPR(b_credit_covers_a, 32'(credit_q) + 32'(b_count) <= SubBDepth)
+  `IDSCP_ASSERT_EXPR(pair_ops_onehot_a, $onehot0({do_hold, do_pair, do_alone}))
+  `IDSCP_ASSERT_EXPR(hold_only_itcm_a, !hold_valid_q || (active && (tgt == SubTgtTcm)))
+  `IDSCP_ASSERT_EXPR(hold_second_word_a, !hold_valid_q || beat_addr[2])
+  `IDSCP_ASSERT_EXPR(tcm_rsp_expected_a,
+                     !(inflight_valid_q && (inflight_tgt_q == SubTgtTcm)) || tcm_rsp_valid_i)
+  `IDSCP_ASSERT_EXPR(reg_rsp_expected_a, !reg_rsp_valid_i || reg_wait)
+  `IDSCP_ASSERT_EXPR(one_request_a, !(tcm_valid_o && reg_valid_o))
+  `IDSCP_ASSERT_EXPR(tcm_gnt_needs_valid_a, !(tcm_gnt_i && !tcm_valid_o))
+  `IDSCP_ASSERT_EXPR(reg_gnt_needs_valid_a, !(reg_gnt_i && !reg_valid_o))
+  `IDSCP_ASSERT(b_hold_a, (b_valid_o && !b_ready_i) |=> (b_valid_o && $stable(b_o)))
+  `IDSCP_ASSERT_KNOWN(aw_ready_known_a, aw_ready_o)
+  `IDSCP_ASSERT_KNOWN(w_ready_known_a, w_ready_o)
+  `IDSCP_ASSERT_KNOWN(b_valid_known_a, b_valid_o)
+  `IDSCP_ASSERT_KNOWN_IF(b_known_a, b_o, b_valid_o)
+  `IDSCP_ASSERT_KNOWN(req_valid_known_a, {tcm_valid_o, reg_valid_o})
+  `IDSCP_ASSERT_KNOWN_IF(beat_ctrl_known_a, {beat_o.addr, beat_o.we, beat_o.be},
+                         tcm_valid_o || reg_valid_o)
+
+endmodule

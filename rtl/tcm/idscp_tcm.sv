@@ -1,0 +1,510 @@
+// TCM subsystem: 64-bit ITCM and two-bank DTCM with SECDED, arbitration and firewall.
+//
+// Five requester ports (control-core data and fetch, AXI4 subordinate, compute data and fetch)
+// with the TCM port handshake: a request is accepted when req_valid and req_ready are high, and
+// answered exactly one cycle later (rsp_valid, no back-pressure). Cycle 0 decodes each request
+// to a bank or to an error (outside the configured TCMs, not reachable from the port, malformed,
+// or a compute-port firewall violation) and arbitrates per bank; an error request is accepted at
+// once and touches no RAM. Cycle 1 carries the corrected data from the bank. Partial writes and
+// AMOs are read-modify-writes inside the banks (idscp_tcm_bank) and are answered in cycle 1 as
+// well. Firewall events leave in cycle 1, ECC events in cycle 2, each from a register.
+// req_ready is combinational from the requests and registers only; a requester must not derive
+// req_valid from req_ready. The background scrubber's arbiter slots are tied idle.
+module idscp_tcm
+  import idscp_pkg::*;
+  import idscp_tcm_pkg::*;
+#(
+    parameter idscp_cfg_pkg::idscp_cfg_t Cfg = idscp_cfg_pkg::ServerMain
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    // Configuration (system control registers)
+    input  idscp_tcm_cfg_t                   cfg_i,
+    // Control-core data port: ITCM and DTCM
+    input  logic                             ctrl_d_req_valid_i,
+    output logic                             ctrl_d_req_ready_o,
+    input  idscp_tcm_req_t                   ctrl_d_req_i,
+    output logic                             ctrl_d_rsp_valid_o,
+    output idscp_tcm_rsp_t                   ctrl_d_rsp_o,
+    // Control-core fetch port: ITCM
+    input  logic                             ctrl_if_req_valid_i,
+    output logic                             ctrl_if_req_ready_o,
+    input  idscp_tcm_req_t                   ctrl_if_req_i,
+    output logic                             ctrl_if_rsp_valid_o,
+    output idscp_tcm_rsp_t                   ctrl_if_rsp_o,
+    // AXI4 subordinate port: ITCM and DTCM
+    input  logic                             sub_req_valid_i,
+    output logic                             sub_req_ready_o,
+    input  idscp_tcm_req_t                   sub_req_i,
+    output logic                             sub_rsp_valid_o,
+    output idscp_tcm_rsp_t                   sub_rsp_o,
+    // Compute data port (load-store unit): ITCM read, DTCM outside the private window
+    input  logic                             cmp_d_req_valid_i,
+    output logic                             cmp_d_req_ready_o,
+    input  idscp_tcm_req_t                   cmp_d_req_i,
+    output logic                             cmp_d_rsp_valid_o,
+    output idscp_tcm_rsp_t                   cmp_d_rsp_o,
+    // Compute fetch port (instruction cache bypass): ITCM read
+    input  logic                             cmp_if_req_valid_i,
+    output logic                             cmp_if_req_ready_o,
+    input  idscp_tcm_req_t                   cmp_if_req_i,
+    output logic                             cmp_if_rsp_valid_o,
+    output idscp_tcm_rsp_t                   cmp_if_rsp_o,
+    // Error events (indices in idscp_tcm_pkg), registered single-cycle pulses
+    output idscp_err_event_t [TcmNumErr-1:0] err_o
+);
+
+  `include "idscp_assert.svh"
+
+  localparam int unsigned ItcmBytes = Cfg.ItcmBytes;
+  localparam int unsigned DtcmBytes = Cfg.DtcmBytes;
+
+  localparam bit ItcmPow2 = idscp_cfg_pkg::is_pow2(ItcmBytes);
+  localparam bit DtcmPow2 = idscp_cfg_pkg::is_pow2(DtcmBytes);
+  localparam bit ItcmSizeOk = ItcmPow2 && (ItcmBytes >= 1024) && (ItcmBytes <= 1024 * 1024);
+  localparam bit DtcmSizeOk = DtcmPow2 && (DtcmBytes >= 1024) && (DtcmBytes <= 1024 * 1024);
+
+  `IDSCP_PARAM_CHECK(gen_itcm_size_check, ItcmSizeOk,
+                     "idscp_tcm: ItcmBytes must be a power of two from 1 KB to 1 MB")
+  `IDSCP_PARAM_CHECK(gen_dtcm_size_check, DtcmSizeOk,
+                     "idscp_tcm: DtcmBytes must be a power of two from 1 KB to 1 MB")
+
+  `IDSCP_PARAM_CHECK(gen_err_idx_check, TcmErrDtcm1 == TcmErrDtcm0 + 1,
+                     "idscp_tcm: the DTCM bank event outputs must be adjacent")
+
+  localparam int unsigned ItcmAw = $clog2(ItcmBytes);  // byte address bits inside the ITCM
+  localparam int unsigned DtcmAw = $clog2(DtcmBytes);
+  localparam int unsigned ItcmDepth = ItcmBytes / 8;
+  localparam int unsigned DtcmDepth = DtcmBytes / 8;  // per bank
+  localparam int unsigned ItcmIdxW = $clog2(ItcmDepth);
+  localparam int unsigned DtcmIdxW = $clog2(DtcmDepth);
+
+  // What each port may reach, and which ports the firewall checks (bit = port index).
+  localparam logic [TcmNumPorts-1:0] PortDtcmReach = (TcmNumPorts'(1) << TcmPortCtrlD) |
+                                                     (TcmNumPorts'(1) << TcmPortSub) |
+                                                     (TcmNumPorts'(1) << TcmPortCmpD);
+  localparam logic [TcmNumPorts-1:0] PortFirewall  = (TcmNumPorts'(1) << TcmPortCmpD) |
+                                                     (TcmNumPorts'(1) << TcmPortCmpIf);
+
+  // Bank requester slots: ITCM fixed {ctrl_d, ctrl_if, sub}, compute {cmp_d, cmp_if}, scrub;
+  // DTCM fixed {ctrl_d, sub}, compute {cmp_d}, scrub.
+  localparam int unsigned ItcmNumHigh = 3;
+  localparam int unsigned ItcmNumCmp = 2;
+  localparam int unsigned ItcmNumReq = ItcmNumHigh + ItcmNumCmp + 1;
+  localparam int unsigned DtcmNumHigh = 2;
+  localparam int unsigned DtcmNumCmp = 1;
+  localparam int unsigned DtcmNumReq = DtcmNumHigh + DtcmNumCmp + 1;
+  localparam int unsigned NumDtcmBanks = 2;
+
+  // ------------------------------------------------------------------------------------------
+  // Port arrays
+  // ------------------------------------------------------------------------------------------
+  logic           [TcmNumPorts-1:0] port_req_valid;
+  idscp_tcm_req_t [TcmNumPorts-1:0] port_req;
+  logic           [TcmNumPorts-1:0] port_req_ready;
+  logic           [TcmNumPorts-1:0] port_rsp_valid;
+  idscp_tcm_rsp_t [TcmNumPorts-1:0] port_rsp;
+
+  assign port_req_valid[TcmPortCtrlD]  = ctrl_d_req_valid_i;
+  assign port_req_valid[TcmPortCtrlIf] = ctrl_if_req_valid_i;
+  assign port_req_valid[TcmPortSub]    = sub_req_valid_i;
+  assign port_req_valid[TcmPortCmpD]   = cmp_d_req_valid_i;
+  assign port_req_valid[TcmPortCmpIf]  = cmp_if_req_valid_i;
+
+  assign port_req[TcmPortCtrlD]        = ctrl_d_req_i;
+  assign port_req[TcmPortCtrlIf]       = ctrl_if_req_i;
+  assign port_req[TcmPortSub]          = sub_req_i;
+  assign port_req[TcmPortCmpD]         = cmp_d_req_i;
+  assign port_req[TcmPortCmpIf]        = cmp_if_req_i;
+
+  assign ctrl_d_req_ready_o            = port_req_ready[TcmPortCtrlD];
+  assign ctrl_if_req_ready_o           = port_req_ready[TcmPortCtrlIf];
+  assign sub_req_ready_o               = port_req_ready[TcmPortSub];
+  assign cmp_d_req_ready_o             = port_req_ready[TcmPortCmpD];
+  assign cmp_if_req_ready_o            = port_req_ready[TcmPortCmpIf];
+
+  assign ctrl_d_rsp_valid_o            = port_rsp_valid[TcmPortCtrlD];
+  assign ctrl_if_rsp_valid_o           = port_rsp_valid[TcmPortCtrlIf];
+  assign sub_rsp_valid_o               = port_rsp_valid[TcmPortSub];
+  assign cmp_d_rsp_valid_o             = port_rsp_valid[TcmPortCmpD];
+  assign cmp_if_rsp_valid_o            = port_rsp_valid[TcmPortCmpIf];
+
+  assign ctrl_d_rsp_o                  = port_rsp[TcmPortCtrlD];
+  assign ctrl_if_rsp_o                 = port_rsp[TcmPortCtrlIf];
+  assign sub_rsp_o                     = port_rsp[TcmPortSub];
+  assign cmp_d_rsp_o                   = port_rsp[TcmPortCmpD];
+  assign cmp_if_rsp_o                  = port_rsp[TcmPortCmpIf];
+
+  // ------------------------------------------------------------------------------------------
+  // Cycle 0: per-port decode and firewall
+  // ------------------------------------------------------------------------------------------
+  logic [TcmNumPorts-1:0]               port_to_itcm;  // valid request for the ITCM bank
+  logic [TcmNumPorts-1:0]               port_to_dtcm0;  // valid request for DTCM bank 0
+  logic [TcmNumPorts-1:0]               port_to_dtcm1;  // valid request for DTCM bank 1
+  logic [TcmNumPorts-1:0]               port_bad;  // valid request answered with err
+  logic [TcmNumPorts-1:0]               port_fw;  // valid request blocked by the firewall
+  logic [TcmNumPorts-1:0][         3:0] port_half_be;  // DTCM byte enables inside the selected half
+  logic [TcmNumPorts-1:0][ItcmIdxW-1:0] port_itcm_idx;
+  logic [TcmNumPorts-1:0][DtcmIdxW-1:0] port_dtcm_idx;
+
+  for (genvar p = 0; p < TcmNumPorts; p++) begin : gen_port_dec
+    logic [31:0] addr;
+    logic [ 7:0] be;
+    logic        in_itcm;
+    logic        in_dtcm;
+    logic        in_private;
+    logic        is_amo;
+    logic        is_write;
+    logic [ 3:0] other_be;
+    logic        dtcm_shape_bad;
+    logic        unreachable;
+    logic        fw;
+    logic        bad;
+    logic        unused_addr_lsb;
+
+    assign addr = port_req[p].addr;
+    assign be = port_req[p].be;
+    assign unused_addr_lsb = ^addr[1:0];  // be selects the bytes
+    assign is_amo = (port_req[p].amo != AmoNone);
+    assign is_write = port_req[p].we || is_amo;
+
+    // Region compares are zero tests on the bits above the configured size.
+    assign in_itcm = (addr[31:ItcmAw] == '0);
+    assign in_dtcm = (addr[31:20] == DtcmBase[31:20]) && (addr[19:DtcmAw] == '0);
+    assign in_private = in_dtcm && (addr[DtcmAw-1:DtcmAw-2] == 2'b00);
+
+    assign port_itcm_idx[p] = addr[3+:ItcmIdxW];
+    assign port_dtcm_idx[p] = addr[3+:DtcmIdxW];
+
+    // The DTCM takes at most 32 bits, inside the half that addr[2] selects; AMOs the whole
+    // word.
+    assign port_half_be[p] = addr[2] ? be[7:4] : be[3:0];
+    assign other_be = addr[2] ? be[3:0] : be[7:4];
+    assign dtcm_shape_bad = is_write && ((other_be != '0) || (is_amo && (port_half_be[p] != 4'hF)));
+
+    assign unreachable = !(in_itcm || (PortDtcmReach[p] && in_dtcm));
+    assign fw = PortFirewall[p] && ((in_itcm && is_write) || in_private);
+    assign bad = fw || unreachable || (in_itcm && is_amo) || (in_dtcm && dtcm_shape_bad);
+
+    assign port_fw[p] = port_req_valid[p] && fw;
+    assign port_bad[p] = port_req_valid[p] && bad;
+    assign port_to_itcm[p] = port_req_valid[p] && !bad && in_itcm;
+    assign port_to_dtcm0[p] = port_req_valid[p] && !bad && in_dtcm && !addr[2];
+    assign port_to_dtcm1[p] = port_req_valid[p] && !bad && in_dtcm && addr[2];
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // ITCM bank
+  // ------------------------------------------------------------------------------------------
+  // Slot order of the ITCM arbiter, highest priority first.
+  localparam int unsigned ItcmSlotPort[ItcmNumReq-1] = '{
+      TcmPortCtrlD,
+      TcmPortCtrlIf,
+      TcmPortSub,
+      TcmPortCmpD,
+      TcmPortCmpIf
+  };
+
+  logic       [ItcmNumReq-1:0]               itcm_req_valid;
+  logic       [ItcmNumReq-1:0][ItcmIdxW-1:0] itcm_req_idx;
+  logic       [ItcmNumReq-1:0]               itcm_req_we;
+  logic       [ItcmNumReq-1:0][         7:0] itcm_req_be;
+  logic       [ItcmNumReq-1:0][        63:0] itcm_req_wdata;
+  idscp_amo_e [ItcmNumReq-1:0]               itcm_req_amo;
+  idscp_src_t [ItcmNumReq-1:0]               itcm_req_src;
+  logic       [ItcmNumReq-1:0]               itcm_gnt;
+  logic                                      itcm_rsp_valid;
+  logic       [          63:0]               itcm_rsp_rdata;
+  logic                                      itcm_rsp_poison;
+
+  for (genvar s = 0; s < ItcmNumReq - 1; s++) begin : gen_itcm_slot
+    localparam int unsigned P = ItcmSlotPort[s];
+    assign itcm_req_valid[s] = port_to_itcm[P];
+    assign itcm_req_idx[s]   = port_itcm_idx[P];
+    assign itcm_req_we[s]    = port_req[P].we;
+    assign itcm_req_be[s]    = port_req[P].be;
+    assign itcm_req_wdata[s] = port_req[P].wdata;
+    assign itcm_req_amo[s]   = AmoNone;  // AMOs to the ITCM are answered with err
+    assign itcm_req_src[s]   = port_req[P].src;
+  end
+
+  // Background scrubber slot: not built yet, idle.
+  assign itcm_req_valid[ItcmNumReq-1] = 1'b0;
+  assign itcm_req_idx[ItcmNumReq-1]   = '0;
+  assign itcm_req_we[ItcmNumReq-1]    = 1'b0;
+  assign itcm_req_be[ItcmNumReq-1]    = '0;
+  assign itcm_req_wdata[ItcmNumReq-1] = '0;
+  assign itcm_req_amo[ItcmNumReq-1]   = AmoNone;
+  assign itcm_req_src[ItcmNumReq-1]   = '{kind: SrcScrub, hart: '0};
+
+  idscp_tcm_bank #(
+      .DataW   (64),
+      .Depth   (ItcmDepth),
+      .NumHigh (ItcmNumHigh),
+      .NumCmp  (ItcmNumCmp),
+      .AmoEn   (1'b0),
+      .ErrSrc  (ErrSrcItcm),
+      .AddrBase(ItcmBase)
+  ) u_itcm (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .starve_limit_i(cfg_i.starve_limit),
+      .req_valid_i   (itcm_req_valid),
+      .req_idx_i     (itcm_req_idx),
+      .req_we_i      (itcm_req_we),
+      .req_be_i      (itcm_req_be),
+      .req_wdata_i   (itcm_req_wdata),
+      .req_amo_i     (itcm_req_amo),
+      .req_src_i     (itcm_req_src),
+      .gnt_o         (itcm_gnt),
+      .rsp_valid_o   (itcm_rsp_valid),
+      .rsp_rdata_o   (itcm_rsp_rdata),
+      .rsp_poison_o  (itcm_rsp_poison),
+      .err_o         (err_o[TcmErrItcm])
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // DTCM banks
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned DtcmSlotPort[DtcmNumReq-1] = '{TcmPortCtrlD, TcmPortSub, TcmPortCmpD};
+
+  logic [NumDtcmBanks-1:0][TcmNumPorts-1:0] dtcm_port_req;
+  logic [NumDtcmBanks-1:0][TcmNumPorts-1:0] dtcm_port_gnt;
+  logic [NumDtcmBanks-1:0]                  dtcm_rsp_valid;
+  logic [NumDtcmBanks-1:0][           31:0] dtcm_rsp_rdata;
+  logic [NumDtcmBanks-1:0]                  dtcm_rsp_poison;
+
+  assign dtcm_port_req[0] = port_to_dtcm0;
+  assign dtcm_port_req[1] = port_to_dtcm1;
+
+  for (genvar b = 0; b < NumDtcmBanks; b++) begin : gen_dtcm_bank
+    logic       [DtcmNumReq-1:0]               req_valid;
+    logic       [DtcmNumReq-1:0][DtcmIdxW-1:0] req_idx;
+    logic       [DtcmNumReq-1:0]               req_we;
+    logic       [DtcmNumReq-1:0][         3:0] req_be;
+    logic       [DtcmNumReq-1:0][        31:0] req_wdata;
+    idscp_amo_e [DtcmNumReq-1:0]               req_amo;
+    idscp_src_t [DtcmNumReq-1:0]               req_src;
+    logic       [DtcmNumReq-1:0]               gnt;
+
+    for (genvar s = 0; s < DtcmNumReq - 1; s++) begin : gen_slot
+      localparam int unsigned P = DtcmSlotPort[s];
+      assign req_valid[s] = dtcm_port_req[b][P];
+      assign req_idx[s]   = port_dtcm_idx[P];
+      assign req_we[s]    = port_req[P].we;
+      assign req_be[s]    = port_half_be[P];
+      assign req_wdata[s] = port_req[P].wdata[32*b+:32];
+      assign req_amo[s]   = port_req[P].amo;
+      assign req_src[s]   = port_req[P].src;
+    end
+
+    // Background scrubber slot: not built yet, idle.
+    assign req_valid[DtcmNumReq-1] = 1'b0;
+    assign req_idx[DtcmNumReq-1]   = '0;
+    assign req_we[DtcmNumReq-1]    = 1'b0;
+    assign req_be[DtcmNumReq-1]    = '0;
+    assign req_wdata[DtcmNumReq-1] = '0;
+    assign req_amo[DtcmNumReq-1]   = AmoNone;
+    assign req_src[DtcmNumReq-1]   = '{kind: SrcScrub, hart: '0};
+
+    idscp_tcm_bank #(
+        .DataW   (32),
+        .Depth   (DtcmDepth),
+        .NumHigh (DtcmNumHigh),
+        .NumCmp  (DtcmNumCmp),
+        .AmoEn   (1'b1),
+        .ErrSrc  (ErrSrcDtcm),
+        .AddrBase(DtcmBase | (32'(b) << 2))
+    ) u_bank (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .starve_limit_i(cfg_i.starve_limit),
+        .req_valid_i   (req_valid),
+        .req_idx_i     (req_idx),
+        .req_we_i      (req_we),
+        .req_be_i      (req_be),
+        .req_wdata_i   (req_wdata),
+        .req_amo_i     (req_amo),
+        .req_src_i     (req_src),
+        .gnt_o         (gnt),
+        .rsp_valid_o   (dtcm_rsp_valid[b]),
+        .rsp_rdata_o   (dtcm_rsp_rdata[b]),
+        .rsp_poison_o  (dtcm_rsp_poison[b]),
+        .err_o         (err_o[TcmErrDtcm0+b])
+    );
+
+    // Grants back to port order; ports that cannot reach the DTCM never get one.
+    always_comb begin
+      dtcm_port_gnt[b] = '0;
+      for (int unsigned s = 0; s < DtcmNumReq - 1; s++) begin
+        dtcm_port_gnt[b][DtcmSlotPort[s]] = gnt[s];
+      end
+    end
+
+    logic unused_scrub_gnt;
+    assign unused_scrub_gnt = gnt[DtcmNumReq-1];
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Ready: an error request is taken at once; otherwise the target bank's grant.
+  // ------------------------------------------------------------------------------------------
+  logic [TcmNumPorts-1:0] itcm_port_gnt;
+  logic                   unused_itcm_scrub_gnt;
+
+  always_comb begin
+    itcm_port_gnt = '0;
+    for (int unsigned s = 0; s < ItcmNumReq - 1; s++) begin
+      itcm_port_gnt[ItcmSlotPort[s]] = itcm_gnt[s];
+    end
+  end
+
+  assign unused_itcm_scrub_gnt = itcm_gnt[ItcmNumReq-1];
+  assign port_req_ready = port_bad | itcm_port_gnt | dtcm_port_gnt[0] | dtcm_port_gnt[1];
+
+  // ------------------------------------------------------------------------------------------
+  // Cycle 1: responses
+  // ------------------------------------------------------------------------------------------
+  logic     [TcmNumPorts-1:0] port_accept;
+  logic     [TcmNumPorts-1:0] rsp_valid_q;
+  tcm_tgt_e [TcmNumPorts-1:0] rsp_tgt_q;
+
+  assign port_accept = port_req_valid & port_req_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= '0;
+      rsp_tgt_q   <= {TcmNumPorts{TcmTgtNone}};
+    end else begin
+      rsp_valid_q <= port_accept;
+      for (int unsigned p = 0; p < TcmNumPorts; p++) begin
+        if (port_accept[p]) begin
+          rsp_tgt_q[p] <= port_bad[p]         ? TcmTgtNone  :
+                          port_to_itcm[p]     ? TcmTgtItcm  :
+                          port_to_dtcm1[p]    ? TcmTgtDtcm1 : TcmTgtDtcm0;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < TcmNumPorts; p++) begin : gen_port_rsp
+    always_comb begin
+      port_rsp[p] = '0;
+      unique case (rsp_tgt_q[p])
+        TcmTgtNone: begin
+          port_rsp[p].err = 1'b1;
+        end
+        TcmTgtItcm: begin
+          port_rsp[p].rdata  = itcm_rsp_rdata;
+          port_rsp[p].poison = itcm_rsp_poison;
+        end
+        TcmTgtDtcm0: begin
+          port_rsp[p].rdata  = {32'h0, dtcm_rsp_rdata[0]};
+          port_rsp[p].poison = dtcm_rsp_poison[0];
+        end
+        TcmTgtDtcm1: begin
+          port_rsp[p].rdata  = {dtcm_rsp_rdata[1], 32'h0};
+          port_rsp[p].poison = dtcm_rsp_poison[1];
+        end
+        default: begin
+          port_rsp[p].err = 1'b1;
+        end
+      endcase
+    end
+  end
+
+  assign port_rsp_valid = rsp_valid_q;
+
+  // ------------------------------------------------------------------------------------------
+  // Firewall events, registered (cycle 1)
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned FwPort[2] = '{TcmPortCmpD, TcmPortCmpIf};
+  localparam int unsigned FwErr[2] = '{TcmErrFwCmpD, TcmErrFwCmpIf};
+
+  for (genvar f = 0; f < 2; f++) begin : gen_fw_event
+    localparam int unsigned P = FwPort[f];
+    logic             fw_valid_q;
+    idscp_err_event_t fw_event_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fw_valid_q <= 1'b0;
+      end else begin
+        fw_valid_q <= port_fw[P];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (port_fw[P]) begin
+        fw_event_q.valid     <= 1'b1;
+        fw_event_q.src       <= ErrSrcFirewall;
+        fw_event_q.sev       <= SevUncorrectable;
+        fw_event_q.addr      <= PhysAddrW'(port_req[P].addr);
+        fw_event_q.syndrome  <= '0;
+        fw_event_q.requester <= port_req[P].src;
+      end
+    end
+
+    always_comb begin
+      err_o[FwErr[f]]       = fw_event_q;
+      err_o[FwErr[f]].valid = fw_valid_q;
+    end
+  end
+
+  // The scrubber configuration belongs to the background scrubber, which is not built yet.
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i.scrub_en, cfg_i.scrub_interval};
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+  for (genvar p = 0; p < TcmNumPorts; p++) begin : gen_port_assert
+    `IDSCP_ASSERT_EXPR(one_target_a, $onehot0(
+                       {port_bad[p], port_to_itcm[p], port_to_dtcm0[p], port_to_dtcm1[p]}))
+    `IDSCP_ASSERT_EXPR(valid_has_target_a,
+                       !port_req_valid[p] ||
+                       (port_bad[p] || port_to_itcm[p] || port_to_dtcm0[p] || port_to_dtcm1[p]))
+    `IDSCP_ASSERT_EXPR(ready_needs_valid_a, !port_req_ready[p] || port_req_valid[p])
+    `IDSCP_ASSERT_EXPR(bad_taken_at_once_a, !port_bad[p] || port_req_ready[p])
+    `IDSCP_ASSERT(rsp_after_accept_a, port_accept[p] |=> port_rsp_valid[p])
+    `IDSCP_ASSERT(rsp_only_after_accept_a, port_rsp_valid[p] |-> $past(port_accept[p]))
+    `IDSCP_ASSERT_KNOWN(req_ready_known_a, port_req_ready[p])
+    `IDSCP_ASSERT_KNOWN(rsp_valid_known_a, port_rsp_valid[p])
+    `IDSCP_ASSERT_KNOWN_IF(rsp_err_known_a, port_rsp[p].err, port_rsp_valid[p])
+  end
+
+  // A bank answers exactly the port it granted in the previous cycle.
+  logic [NumDtcmBanks:0] bank_rsp_expected;  // index 0 ITCM, 1 + b DTCM bank b
+
+  always_comb begin
+    bank_rsp_expected = '0;
+    for (int unsigned p = 0; p < TcmNumPorts; p++) begin
+      bank_rsp_expected[0] |= rsp_valid_q[p] && (rsp_tgt_q[p] == TcmTgtItcm);
+      bank_rsp_expected[1] |= rsp_valid_q[p] && (rsp_tgt_q[p] == TcmTgtDtcm0);
+      bank_rsp_expected[2] |= rsp_valid_q[p] && (rsp_tgt_q[p] == TcmTgtDtcm1);
+    end
+  end
+
+  `IDSCP_ASSERT_EXPR(bank_rsp_matches_a, bank_rsp_expected == {dtcm_rsp_valid, itcm_rsp_valid})
+  `IDSCP_ASSERT_EXPR(dtcm_gnt_disjoint_a, (dtcm_port_gnt[0] & dtcm_port_gnt[1]) == '0)
+  `IDSCP_ASSERT_EXPR(gnt_disjoint_a, (itcm_port_gnt & (dtcm_port_gnt[0] | dtcm_port_gnt[1])) == '0)
+  // The firewall: no compute-port write ever reaches the ITCM, no compute port a DTCM bank
+  // inside the private window.
+  `IDSCP_ASSERT_EXPR(
+      fw_itcm_write_a,
+      !(itcm_port_gnt[TcmPortCmpD] && (cmp_d_req_i.we || (cmp_d_req_i.amo != AmoNone))))
+  `IDSCP_ASSERT_EXPR(fw_itcm_write_if_a, !(itcm_port_gnt[TcmPortCmpIf] && cmp_if_req_i.we))
+  logic cmp_d_in_private;  // for the assertion below
+  logic cmp_d_dtcm_gnt;
+  assign cmp_d_in_private = in_ctrl_private_window(cmp_d_req_i.addr, DtcmBytes);
+  assign cmp_d_dtcm_gnt   = dtcm_port_gnt[0][TcmPortCmpD] || dtcm_port_gnt[1][TcmPortCmpD];
+  `IDSCP_ASSERT_EXPR(fw_private_a, !(cmp_d_dtcm_gnt && cmp_d_in_private))
+  `IDSCP_ASSERT_EXPR(fw_event_is_bad_a, (port_fw & ~port_bad) == '0)
+  `IDSCP_ASSERT_KNOWN(fw_event_cmp_d_known_a, err_o[TcmErrFwCmpD].valid)
+  `IDSCP_ASSERT_KNOWN(fw_event_cmp_if_known_a, err_o[TcmErrFwCmpIf].valid)
+
+  logic unused_assert_only;  // used by the assertions only
+  assign unused_assert_only = ^{
+    dtcm_rsp_valid, itcm_rsp_valid, bank_rsp_expected, cmp_d_in_private, cmp_d_dtcm_gnt
+  };
+
+endmodule

@@ -1,0 +1,32 @@
+// Idaho-SCP TCM subsystem definitions.
+//
+// Indices of the requester ports inside the TCM subsystem (also their priority order in the
+// banks' arbiters) and of its error-event outputs. The integrator sizes the error-event
+// connection with TcmNumErr.
+package idscp_tcm_pkg;
+
+  // Requester ports of idscp_tcm, in bank arbitration order (fixed group first).
+  localparam int unsigned TcmNumPorts = 5;
+  localparam int unsigned TcmPortCtrlD = 0;  // control-core data
+  localparam int unsigned TcmPortCtrlIf = 1;  // control-core fetch
+  localparam int unsigned TcmPortSub = 2;  // AXI4 subordinate
+  localparam int unsigned TcmPortCmpD = 3;  // compute data (load-store unit)
+  localparam int unsigned TcmPortCmpIf = 4;  // compute fetch (instruction cache bypass)
+
+  // Error-event outputs (err_o index).
+  localparam int unsigned TcmNumErr = 5;
+  localparam int unsigned TcmErrItcm = 0;  // ITCM SECDED result
+  localparam int unsigned TcmErrDtcm0 = 1;  // DTCM bank 0 SECDED result
+  localparam int unsigned TcmErrDtcm1 = 2;  // DTCM bank 1 SECDED result
+  localparam int unsigned TcmErrFwCmpD = 3;  // firewall violation on cmp_d
+  localparam int unsigned TcmErrFwCmpIf = 4;  // firewall violation on cmp_if
+
+  // Target of an accepted request, kept for its response.
+  typedef enum logic [1:0] {
+    TcmTgtNone  = 2'd0,  // answered with err, no bank
+    TcmTgtItcm  = 2'd1,
+    TcmTgtDtcm0 = 2'd2,
+    TcmTgtDtcm1 = 2'd3
+  } tcm_tgt_e;
+
+endpackage
