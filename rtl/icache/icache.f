@@ -1,0 +1,4 @@
+idscp_icache_pkg.sv
+idscp_icache_way.sv
+idscp_icache_refill.sv
+idscp_icache.sv

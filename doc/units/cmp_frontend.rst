@@ -1,0 +1,285 @@
+Compute front end
+=================
+
+The compute front end (``idscp_cmp_frontend``) fetches for the ``Cfg.NumHarts`` (1 to 4)
+harts of the compute core. It selects one hart per cycle, reads an 8-byte fetch word from the
+instruction cache, predicts branches with a gshare predictor, a branch target buffer (BTB) and
+a return-address stack (RAS) per hart, aligns and expands compressed instructions, and keeps a
+two-entry fetch buffer of aligned instructions per hart whose heads the pipeline issues from.
+The compute core is the fast core of the full/partial heterogeneous protection scheme of *A
+RISC-V Fault-Tolerant Soft-Processor Based on Full/Partial Heterogeneous Dual-Core Protection*
+(section III.C, "HP-core"), where interleaved hardware threads hide branch hazards; the
+predictor lets a hart that runs alone keep the pipeline busy as well.
+
+Files: ``rtl/cmp/frontend.f`` lists them in dependency order.
+
+===============================  ==============================================================
+module                           function
+===============================  ==============================================================
+``idscp_cmp_frontend_pkg``       fetch-word queue entry and predecode types
+``idscp_cmp_frontend``           thread select, fetch request and response stage, per-hart
+                                 fetch pc, miss wait and kill of in-flight fetches
+``idscp_cmp_fe_bpred``           gshare counters, BTB, per-hart speculative global history
+``idscp_cmp_fe_ras``             one hart's speculative and resolved return-address stacks
+``idscp_cmp_fe_aligner``         one hart's fetch-word queue, aligner, predecode, prediction
+                                 decision and fetch buffer
+``idscp_cmp_fe_predecode``       control-transfer decode of one 16- or 32-bit instruction
+``idscp_cmp_fe_rvc_expand``      RV32C to 32-bit expander
+===============================  ==============================================================
+
+Parameters
+----------
+
+``Cfg`` (``idscp_cfg_pkg::idscp_cfg_t``, default ``ServerMain``). Fields used, checked at
+elaboration: ``NumHarts`` 1 to 4; ``GshareEntries`` a power of two, 16 to 512 (the history is
+``log2(GshareEntries)`` bits, at most ``idscp_cmp_pkg::GhrW``); ``BtbEntries`` a power of two,
+4 or more; ``RasEntries`` 1 or more; ``FetchBufEntries`` 2.
+
+Ports
+-----
+
+=====================  =====  ========================  =========================================
+port                   dir    type                      description
+=====================  =====  ========================  =========================================
+**clock and reset**
+``clk_i``              in     logic                     ``clk_core``
+``rst_ni``             in     logic                     asynchronous active-low reset
+**hart control**
+``hart_rst_i``         in     [NumHarts]                hart held in reset: its fetch state is
+                                                        dropped, pc <= ``hart_boot_pc_i``
+``hart_boot_pc_i``     in     [NumHarts][32]            pc taken while in reset
+``hart_fetch_en_i``    in     [NumHarts]                fetch gate; registered, so fetch starts
+                                                        the cycle after it rises
+``hart_sleep_i``       in     [NumHarts]                WFI or parked: no new fetch for the hart
+**instruction cache**
+``ic_req_valid_o``     out    logic                     fetch request
+``ic_req_ready_i``     in     logic                     request accepted when both are high
+``ic_req_o``           out    ``ic_req_t``              8-byte aligned address and hart
+``ic_rsp_valid_i``     in     logic                     response, exactly one cycle after
+                                                        acceptance
+``ic_rsp_i``           in     ``ic_rsp_t``              hit, fetch word, err
+``ic_wake_i``          in     [NumHarts]                the hart may retry after a ``hit = 0``
+**fetch buffers**
+``fe_valid_o``         out    [NumHarts]                head valid
+``fe_insn_o``          out    ``fe_insn_t`` [NumHarts]  head instruction, from flops
+``fe_pop_i``           in     [NumHarts]                pop the head (only when valid)
+**redirects**
+``redirect_i``         in     ``redirect_t`` [2]        0: execute, 1: writeback (wins for one
+                                                        hart in one cycle)
+``bp_update_i``        in     ``bp_update_t``           resolved control transfer from execute
+=====================  =====  ========================  =========================================
+
+Request rules: the front end may change or withdraw a request that is not accepted (the
+cache does not need it held). ``fe_insn_o[h]`` is stable while ``fe_valid_o[h]`` is high and
+not popped, unless hart *h* is redirected or reset.
+
+Pipeline
+--------
+
+=====  ===========================================================================================
+stage  what it holds and does
+=====  ===========================================================================================
+IF0    Thread select from registered state: a round-robin arbiter (``idscp_arb_rr``, advanced on
+       acceptance) over the harts that can fetch. The selected hart's fetch pc goes to the
+       cache, which indexes its RAMs in this cycle. Registers ``if1_valid/hart/pc/kill``.
+IF1    The cache answers (tag compare, way select). In parallel the predictor reads the BTB
+       (flop array, compare of hart and pc tag) and one gshare row indexed by the fetch pc
+       xor the hart's speculative history. When the BTB entry lies on the fetched path (at
+       or after the parcel where the path enters the word), is not in parcel 3, and is a jump
+       or a conditional branch whose counter says taken, the hart's next fetch address
+       becomes the BTB target at the end of this cycle (early redirect; a request of the same
+       hart in this cycle is discarded). The fetch word, ``err`` and the prediction of the
+       word (BTB hit, slot, target, direction, early redirect, history used) are written into
+       the hart's two-entry fetch-word queue at the end of the cycle.
+IF2    Aligner of each hart, from registered state only: it takes the next instruction from
+       the queue head (or the kept low half of a straddling instruction), predecodes it,
+       applies the registered prediction and the RAS top, expands a compressed instruction
+       and pushes the result into the fetch buffer. At the parcel of an early redirect, a
+       matching prediction (taken, same target) only ends the word; a differing one (a return
+       predicted from the RAS, a BTB hit on an instruction that is not a control transfer) or
+       an instruction that covers that parcel without starting there redirects fetch to the
+       right pc and drops the younger words (queue and in-flight fetch). Any other
+       predicted-taken instruction (a return, a branch in parcel 3) does the same.
+IS     The pipeline reads the fetch buffer heads (flops).
+=====  ===========================================================================================
+
+Longest logic per stage (slow corner, 2.5 ns): IF0: arbiter over four requests (0.4 ns) and a
+4:1 pc select into the cache RAM address (0.3 ns). IF1: BTB 32:1 read select and a 24-bit tag
+compare (0.8 ns), the 4:1 counter select of the gshare row (0.2 ns), the early-redirect
+decision (0.2 ns) into the fetch pc select (0.3 ns), where the cache's late hit/miss selects
+the missed-word rewind with priority; the cache response enters the queue registers after a
+2:1 enable mux only. IF2: 5:1 halfword select (0.3 ns), predecode (0.3 ns), taken decision
+and target select (0.4 ns) and the early-target compare (31 bits, 0.4 ns, in parallel) into
+the fetch pc; in parallel the 31-bit next-pc increment (0.7 ns) and the compressed expander
+(0.6 ns) into the fetch buffer.
+
+Latencies: a redirect in cycle *t* makes the first instruction at the new pc valid at the
+fetch buffer head in *t* + 4 (request *t* + 1, response *t* + 2, aligned *t* + 3) when the
+cache hits. An early redirect in IF1 (cycle *r*) requests the target in *r* + 1, so the target
+word is queued two cycles after the branch word; a hart that runs alone loses no issue slot on
+a predicted-taken branch when the aligner is at least one word behind fetch (loops of four or
+more 32-bit instructions). A taken prediction made only in IF2 (returns, branches in parcel 3,
+corrections) costs two slots: the target is at the head four cycles after the redirecting
+instruction was aligned.
+
+Thread select
+-------------
+
+A hart can fetch when it is not in reset, its registered ``hart_fetch_en`` is high, it is not
+sleeping, it is not waiting for a wake, it has not delivered a fetch error since its last
+redirect, and its fetch-word queue entries plus its in-flight fetch are fewer than two. One
+hart alone fetches back to back until its queue is full. Each accepted request advances the
+hart's fetch pc by 8; a redirect, an IF2 flush, a miss (back to the missed word) and an early
+redirect replace it, in that priority. The hart also keeps the parcel where its path enters
+the next fetch word (non-zero only after a jump into the middle of a word).
+
+Fetch-word queue, aligner and fetch buffer
+------------------------------------------
+
+Each hart has a two-entry queue of fetch words, an aligner and a ``FetchBufEntries``-entry
+fetch buffer (``idscp_fifo_sync``) of ``fe_insn_t``. The aligner produces at most one
+instruction per cycle per hart, when the fetch buffer is not full. The aligner pc points to
+the next instruction; its bits 2:1 give the halfword in the queue head. A 16-bit instruction
+uses one halfword, a 32-bit one two. A 32-bit instruction that starts in halfword 3 moves its
+low half to the leftover register (one cycle without output) and completes with halfword 0 of
+the next word. A queue entry is released when its last halfword is used.
+
+A fetch word with ``err`` produces one instruction with ``fetch_err`` set: ``pc`` is the
+aligner pc and ``fetch_tval`` is the pc, or pc + 2 when the low half came from the previous
+word. The hart then stops fetching and aligning until it is redirected (the pipeline traps on
+that instruction).
+
+The compressed expander maps each RV32C instruction to its 32-bit form. Reserved and
+illegal encodings (all-zero, C.ADDI4SPN with zero immediate, C.LWSP with rd = 0, C.JR with
+rs1 = 0, C.ADDI16SP and C.LUI with zero immediate, shifts with shamt[5] set, the RV64 and
+floating-point encodings, and the unallocated quadrant-1 and quadrant-2 codes) expand to the
+all-zero instruction, which the pipeline decodes as illegal; ``insn_raw`` keeps the 16 bits
+(upper half zero) and ``is_rvc`` is set. HINT encodings expand to their base instruction.
+
+Branch prediction
+-----------------
+
+gshare
+  ``GshareEntries`` 2-bit saturating counters in flops, reset to weakly not-taken (01). The
+  counter of a branch at pc *p* with history *g* is ``(p[H:1]) xor g`` with ``H = log2
+  (GshareEntries)``. The read in IF1 takes the row of four counters of the 8-byte word
+  (``p[H:3] xor g[H-1:2]``) and selects the counter of the BTB hit slot (``slot xor g[1:0]``).
+  The update uses ``bp_update_i`` registered once: every conditional branch moves its counter
+  towards the outcome.
+
+Global history
+  Per hart, ``H`` bits in flops, newest outcome in bit 0. The aligner shifts in the predicted
+  direction of every conditional branch it passes (not taken when the BTB has no entry for
+  it). The history recorded in ``fe_insn_t.ghr`` (zero-extended to ``GhrW``) is the one the
+  counter was read with: the hart's history when the fetch word was read in IF1. It can lag
+  the exact history by the conditional branches in older words still in the queue; the update
+  indexes with the recorded value, so read and update always address the same counter. On a
+  mispredict (``bp_update_i.mispredict``) the history is restored, in the next cycle, to the
+  recorded value with the real outcome shifted in (for a conditional branch) or to the
+  recorded value (for a jump), unless a writeback redirect for the same hart came in the same
+  cycle. A writeback redirect keeps the speculative history. Hart reset clears it.
+
+BTB
+  ``BtbEntries`` entries in flops, direct mapped, one entry per 8-byte fetch word. Index:
+  ``pc[3 +: log2(BtbEntries)]`` xor the hart in the top index bits, so that harts running the
+  same code use different entries; the entry holds a valid bit, the hart, the remaining pc
+  bits as tag, the halfword slot of the branch and the 31-bit target. It is written from the
+  registered ``bp_update_i`` for every taken conditional branch and jump that is not a
+  return, with a bit that says whether it is a conditional branch. A word with two branches
+  keeps the last written one. Reset clears the valid bits.
+
+Prediction
+  In IF1, the early redirect described under "Pipeline". In IF2: a conditional branch is predicted
+  taken when the BTB hit is for its slot and the counter's upper bit is set; JAL, C.J, C.JAL and
+  indirect jumps are taken when the BTB hit is for their slot; a return (JALR or C.JR/C.JALR with
+  rs1 = x1 or x5, and rd neither x1 nor x5 or rd different from rs1) is predicted taken to the RAS
+  top when the stack is not empty, else as an indirect jump. A BTB hit on an instruction that is
+  not a control transfer is ignored. A predicted-taken instruction carries ``pred_taken = 1`` and
+  ``pred_target``; otherwise ``pred_target`` is the next sequential pc.
+
+Return-address stack
+  Per hart, ``RasEntries`` entries in a circular stack (a push on a full stack overwrites the
+  oldest entry; a pop of an empty stack leaves it empty). Calls (JAL, JALR, C.JAL, C.JALR with
+  rd = x1 or x5) push pc + 2/4; returns pop; a JALR that is both pops then pushes. Restore
+  policy: a second stack per hart is updated from the registered ``bp_update_i``
+  (``is_call``/``is_ret``) by resolved instructions in execute; in the cycle after any
+  redirect of the hart the speculative stack is copied from it. A writeback redirect can leave
+  entries of instructions younger than the trapping one that had already passed execute. Hart
+  reset empties both stacks.
+
+Redirects, misses, wakes and errors
+-----------------------------------
+
+Redirect (either port) of hart *h* in cycle *t*: its fetch buffer, fetch-word queue, leftover
+half and wait state are dropped in that cycle, its in-flight fetch (request accepted in
+*t* - 1 or *t*) is discarded when it returns, and its fetch pc and aligner pc take the redirect
+pc so that it may request again in *t* + 1. Port 1 wins over port 0 for the same hart. Other
+harts are untouched. A hart held in reset is treated as redirected to its boot pc every cycle.
+
+``hit = 0``: the hart enters "wait for wake", its fetch pc returns to the missed word, and the
+request it may have sent in the same cycle is discarded when it returns. ``ic_wake_i[h]``
+ends the wait; a wake while not waiting is ignored. A wake in the cycle of a ``hit = 0``
+response of the same hart belongs to an earlier answer: the miss wins, and the cache pulses
+again for the new answer. A redirect or a predicted-taken flush of the hart also ends the
+wait (the missed word was on a path that is no longer fetched; a new miss gets a new wake).
+
+Response discard: a response is dropped when, in its request cycle, the same hart had a
+redirect, reset, IF2 flush, early redirect or ``hit = 0`` response, or when a redirect, reset
+or IF2 flush of the hart happens in the response cycle.
+
+Assertions
+----------
+
+Thread select one-hot, request only from an eligible hart with an aligned address, response
+exactly one cycle after acceptance with the hart of the request, at most one fetch in flight,
+no push into a full fetch-word queue, pop of at most one hart and only of a valid head,
+redirect harts in range, the leftover half only at parcel 3, no early parcel skipped by the
+aligner, no output while stopped, stack pointers and counts in range, known outputs (fetch
+buffer data only while valid).
+
+Error events
+------------
+
+None. The predictor arrays are flops without parity (``ErrSrcBtb`` is not raised): an upset
+only costs prediction accuracy, because every prediction is checked in execute.
+
+Status
+------
+
+Built as described above. What ran (in a private build folder, not in the committed test
+suite, which is written separately from this specification):
+
+* ``verilator --lint-only -Wall`` and ``slang`` on ``idscp_cmp_frontend`` alone and, through a
+  wrapper that connects it to ``idscp_icache``, in server-main and bringup-min: clean apart from
+  unused-parameter warnings of the shared packages.
+* ``yosys``: ``read_slang -D SYNTHESIS``, ``hierarchy -check; proc; check -assert`` on the
+  wrapper in both configurations: no latch, loop, undriven or multiply driven net.
+* ``verible-verilog-format`` with the project flags leaves the files unchanged.
+* A random bench of the front end with the instruction cache, an AXI4 memory model (random
+  latency and ``ar_ready``, SLVERR lines), a TCM model (random grant, poisoned words) and a
+  pipeline model that resolves every control transfer itself (random targets and directions,
+  a return stack of its own) and checks every popped instruction: pc, raw bits, ``is_rvc``,
+  ``fetch_err`` and ``fetch_tval``, sequential ``pred_target``; it redirects on mispredicts
+  (with ``bp_update_t``), traps after fetch errors, and adds hart resets, fetch-enable and
+  sleep changes, writeback redirects, invalidations and tag/data parity upsets. 16 seeds of
+  100,000 to 150,000 cycles per configuration passed with assertions on, from random initial
+  state.
+* The compressed expander was compared, for all 49,152 compressed parcels, with the GNU
+  binutils disassembly of the parcel and of its expansion: identical except the encodings that
+  are reserved on RV32 (shifts with shamt[5] set, C.ADDI16SP with a zero immediate), which the
+  expander makes illegal on purpose.
+* Measured in that bench with the heads popped every cycle, from the cache, loops of 32-bit
+  instructions closed by a predicted-taken branch: one hart alone supplies 0.98 instructions
+  per cycle for loops of four to eight instructions, 0.74 for three and 0.66 for two; two or
+  four harts together supply 0.99. The bench also exercises early redirects that IF2 confirms,
+  undoes (a return whose RAS target differs from its BTB entry) and that an instruction
+  crossing the early parcel cancels.
+
+Not built or limited:
+
+* Returns and branches in parcel 3 are predicted in IF2 only (two slots for a hart alone).
+* The history recorded with an instruction can lag the exact speculative history (see
+  "Global history"); a writeback redirect does not restore the history.
+* The return-address stack restore after a writeback redirect can keep entries of younger
+  instructions that passed execute.
+* One BTB entry per fetch word: a word with two taken control transfers keeps one of them.

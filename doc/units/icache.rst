@@ -1,0 +1,217 @@
+Instruction cache
+=================
+
+The instruction cache (``idscp_icache``) serves the compute front end's 8-byte fetches. It
+caches the memory window (``0x8000_0000`` to ``0xFFFF_FFFF``) in ``Cfg.IcacheBytes`` with
+``Cfg.IcacheWays`` ways of 32-byte lines, passes fetches from the ITCM region to the TCM
+subsystem uncached, and answers fetches from any other region with an instruction access
+fault. Tags and data carry parity; a parity error invalidates the line, the fetch is retried
+and the line refetched, and a correctable error event is raised. One refill per hart may be
+outstanding, so a miss of one hart does not stop the others from hitting.
+
+Files (``rtl/icache/icache.f``, dependency order):
+
+=========================  ===================================================================
+module                     function
+=========================  ===================================================================
+``idscp_icache_pkg``       line geometry, refill engine states
+``idscp_icache``           request and lookup stages, response, TCM bypass, wake, errors,
+                           invalidation walk, tag-write arbitration
+``idscp_icache_refill``    one refill engine per hart, AXI4 read address and data channels,
+                           data RAM writes
+``idscp_icache_way``       one way: tag RAM and data RAM (``idscp_ram_2p``) with parity
+                           generation and check
+=========================  ===================================================================
+
+Parameters
+----------
+
+``Cfg`` (default ``ServerMain``): ``NumHarts`` 1 to 4, ``IcacheBytes`` a power of two,
+``IcacheWays`` 1 or 2, ``LineBytes`` 32, at least 2 sets, and ``ItcmBytes``/``DtcmBytes`` for
+the region decode. server-main: 16 KB, 2 ways, 256 sets, 18-bit tags; bringup-min: 1 KB, 1
+way, 32 sets, 21-bit tags.
+
+Ports
+-----
+
+=====================  =====  ======================  ==========================================
+port                   dir    type                    description
+=====================  =====  ======================  ==========================================
+``clk_i``, ``rst_ni``  in     logic                   ``clk_core``, asynchronous reset
+**front end**
+``ic_req_valid_i``     in     logic                   fetch request
+``ic_req_ready_o``     out    logic                   low only during the invalidation walk
+``ic_req_i``           in     ``ic_req_t``            8-byte aligned address, hart
+``ic_rsp_valid_o``     out    logic                   exactly one cycle after acceptance
+``ic_rsp_o``           out    ``ic_rsp_t``            hart, hit, rdata, err
+``ic_wake_o``          out    [NumHarts]              the hart may retry after ``hit = 0``
+**invalidation**
+``inv_req_i``          in     logic                   pulse: invalidate every line
+``inv_busy_o``         out    logic                   from the pulse to the end of the walk
+**TCM requester**
+``tcm_req_valid_o``    out    logic                   ITCM-region fetch, in the request cycle
+``tcm_req_ready_i``    in     logic                   grant
+``tcm_req_o``          out    ``idscp_tcm_req_t``     read of the 64-bit lane, src SrcHart/hart
+``tcm_rsp_valid_i``    in     logic                   one cycle after the grant
+``tcm_rsp_i``          in     ``idscp_tcm_rsp_t``     rdata, err, poison
+**AXI4 client**
+``axi_req_o``          out    ``axi_mgr_req_t``       read address channel and ``r_ready`` only
+``axi_rsp_i``          in     ``axi_mgr_rsp_t``       ``ar_ready``, R channel
+**errors**
+``err_o``              out    ``idscp_err_event_t``   parity events, from a flop
+=====================  =====  ======================  ==========================================
+
+Front-end port timing
+---------------------
+
+Cycle 0: a request is accepted when ``ic_req_valid_i && ic_req_ready_o``. Cycle 1:
+``ic_rsp_valid_o`` is high with ``ic_rsp_o.hart`` of the request and one of:
+
+* ``hit = 1, err = 0``: ``rdata`` is the 8-byte word;
+* ``hit = 1, err = 1``: instruction access fault (device window, DTCM, peripherals,
+  unmapped, an ITCM ``err`` or ``poison``, or a bus error on the refill of this line by this
+  hart);
+* ``hit = 0``: not served. ``ic_wake_o[hart]`` pulses for one cycle, at the earliest in the
+  cycle after the response, once the condition that blocked the fetch is gone: the ITCM was
+  not granted (wake in cycle 2), the line missed (wake when the refill engine of the hart and
+  every refill to the same set are done), the set or the hart's engine was busy, or the
+  invalidation walk ran. Every ``hit = 0`` is followed by a later wake; two ``hit = 0``
+  answers for one hart before its wake give one wake (with the condition of the newer one). A
+  wake for an earlier answer can fire in the cycle of a newer ``hit = 0`` of the same hart;
+  the newer answer then gets its own later wake.
+
+``inv_req_i`` in cycle *i*: ``inv_busy_o`` is high from *i* until the last walk cycle
+(*i* + Sets); requests are not accepted from *i* + 1 to *i* + Sets. A fetch accepted in *i* is
+ordered before the invalidation. The walk also runs after reset.
+
+Pipeline
+--------
+
+======  ======================================================================================
+cycle   what it holds and does
+======  ======================================================================================
+C0      Region decode of the request address. Memory window: read the tag and data RAMs of
+        every way at the set (tag) and set/word (data) index. ITCM: drive the TCM request
+        combinationally from the fetch request. Registers ``c1_valid/hart/addr/region`` and
+        whether the TCM granted.
+C1      Parity check of each way's tag word and data word in parallel with the tag compare,
+        one-hot way select, data select, response. On a miss: refill allocation decision,
+        victim choice, wake condition and error event, all registered.
+======  ======================================================================================
+
+Longest logic (slow corner, 2.5 ns): C0: 32-bit region compare into the RAM read enable and
+the TCM request (0.4 ns). C1: RAM clock-to-output (macro, about 0.5 ns), 21-bit tag compare
+(0.5 ns), way select and 2:1 data select (0.3 ns), 33-input parity tree per 32-bit half in
+parallel (0.5 ns), response select with the TCM data (0.2 ns); the miss decision (set compare
+against the refill engines, 0.5 ns after the hit) ends in registers.
+
+Cross-unit path: the ITCM request is combinational from the front end's thread select (about
+0.7 ns) through the region decode (0.4 ns) into the TCM subsystem's arbiter and RAM address
+in the same cycle, as the TCM port's one-cycle response requires; it is the path to watch in
+synthesis. The memory-window RAM address comes from the same select without the decode.
+
+Arrays
+------
+
+Per way one tag RAM (``idscp_ram_2p``, ``Sets`` x ``TagW + 2``: even parity, valid, tag =
+address bits 30 down to 5 + log2(Sets); bit 31 is 1 for every cacheable address) and one data
+RAM (``idscp_ram_2p``, ``4 Sets`` x 66: parity of bits 63:32, parity of bits 31:0, data). Data
+parity is per 32 bits. The tag parity covers the valid bit, so an upset of an invalid entry is
+found as well. Lookups use the read ports; refills, invalidations and the walk use the write
+ports. A write and a read of the same entry in one cycle return the old value; the rules below
+make that harmless.
+
+Write port use, one tag write per cycle: the invalidation walk (every way at once) has the
+highest priority, then a parity invalidation, then the refill engines in hart order (fixed
+priority). Data writes come only from R beats, at most one per cycle.
+
+Refill
+------
+
+One engine per hart (``idscp_icache_refill``), states:
+
+=========  =================================================================================
+state      function
+=========  =================================================================================
+Idle       free
+Inval      write the victim's tag invalid (waits for the tag write port)
+Addr       request the AXI4 read address register (round-robin between engines)
+Data       receive four R beats, write each into the data RAM of the victim way
+Valid      write the tag valid (waits for the tag write port); skipped after a bus error or an
+           invalidation that arrived during the refill
+Done       one cycle in which the set still counts as busy, so that a lookup that read the old
+           tag in the validating cycle does not allocate the line twice
+=========  =================================================================================
+
+A miss allocates the hart's engine when the engine is Idle, no engine (of any hart) is busy
+with the same set and no invalidation walk runs; otherwise the fetch waits (``hit = 0``). So
+a second miss to a line being refilled waits for it, and two refills never write the same
+set. Hits to the other ways of a set being refilled, and to every other set, continue. The
+victim is the first invalid way (a way with a tag parity error counts as invalid), else a
+pseudo-random way (bit 0 of an 8-bit LFSR stepped every cycle); after a data parity error the
+failing way is the victim.
+
+AXI4: AR with ID ``{IdClassIcacheRefill, hart}``, the 32-bit line address zero-extended,
+``len = 3``, ``size = 3`` (8 bytes), INCR, ``cache = 1111``, ``prot = 100`` (instruction);
+held until ``ar_ready``. ``r_ready`` is always high. AW and W are never driven;
+``b_ready`` is high. A beat with SLVERR or DECERR marks the refill failed: the line is not
+validated and the hart's next miss on that line is answered ``hit = 1, err = 1`` (a per-hart
+record, cleared by that answer, by the hart's next refill or by an invalidation).
+
+Invalidation
+------------
+
+The walk writes invalid tags to every way of one set per cycle. A refill in progress when
+``inv_req_i`` arrives writes its data but is not validated. During the walk a missing lookup
+waits.
+
+Errors
+------
+
+``err_o`` (registered, one event per cycle): ``ErrSrcIcacheTag`` or ``ErrSrcIcacheData``,
+``SevCorrectable``, address = the line address of the lookup zero-extended, requester =
+``{SrcHart, hart}``, syndrome: tag errors bits 1:0 = mask of the failing ways; data errors bits
+1:0 = failing 32-bit halves, bit 4 = the way. A tag parity error invalidates that way; a data
+parity error on the hit way answers ``hit = 0``, invalidates the line and refills it if the
+hart's engine is free (else the retry refills it). When a tag and a data error occur in one
+lookup, the data event is reported and the tag error only invalidates.
+
+ITCM bypass
+-----------
+
+A fetch in the configured ITCM is sent to the TCM port in cycle 0 (``we = 0``, ``be = FF``,
+src ``{SrcHart, hart}``). Granted: the cycle-1 response carries the TCM data, ``err`` =
+``err | poison``. Not granted: ``hit = 0`` and a wake in cycle 2. The request is not held
+after a refusal (the front end re-requests after the wake).
+
+Assertions
+----------
+
+One-hot way hit, one-hot tag-write, allocation and AR grants, AR held until ready, R beats
+only for an engine in Data with ``last`` on the fourth, TCM response exactly when a request was
+granted, a wake pending after every ``hit = 0``, request hart in range and address aligned,
+known outputs.
+
+Status
+------
+
+Built as described above. What ran (private build folder; the committed tests are written
+separately from this specification): Verilator ``-Wall`` and ``slang`` lint of
+``idscp_icache`` alone and with the front end in both configurations, Yosys elaboration
+(``hierarchy -check; proc; check -assert``) in both configurations, the Verible format check,
+and the random front-end bench described on the front end's page. That bench runs harts that
+share code (hit-under-miss, a second miss to a line being refilled), a hart whose 32 KB code
+region thrashes the cache, a hart in the ITCM with random grants and poisoned words, lines
+answered with SLVERR, invalidation pulses during refills and random single-bit upsets of tag
+and data RAM words: every fetched instruction matched memory and every fault was delivered at
+the right pc. It does not count the error events against the upsets it injected.
+
+Not built or limited:
+
+* The ITCM path does not hold a refused TCM request; the front end retries after the wake
+  (the TCM subsystem accepts withdrawn requests and keeps its anti-starvation count).
+* Only one error event per cycle: when a tag and a data parity error occur in one lookup, the
+  tag error invalidates its way without an event of its own.
+* Refills are not cancelled by a hart restart (there is no hart-cancel input); a late refill
+  completes and validates its line, which is harmless.
+* Victim choice is pseudo-random, not LRU.

@@ -1,0 +1,344 @@
+// Aligner and fetch buffer of one compute hart (front end stage IF2).
+//
+// Fetch words from IF1 enter a two-entry queue. Each cycle the aligner takes at most one
+// instruction, from registered state only: a 16-bit parcel, two parcels of one word, or the
+// kept low half of a 32-bit instruction that straddles two words with parcel 0 of the next
+// word. It predecodes it, applies the word's registered BTB and gshare result and the
+// return-address stack top, expands a compressed instruction and pushes the fe_insn_t into the
+// FetchBufEntries-entry fetch buffer, whose head goes to the pipeline. When IF1 already sent
+// fetch to the BTB target of the word (early_taken), a matching prediction here only consumes
+// the word; otherwise a taken prediction, a differing one or an instruction that covers the
+// early parcel raises pred_flush_o with pred_target_o and drops the queue (the front end drops
+// the in-flight fetch). A word with err gives one instruction with fetch_err, after which the
+// aligner stops (fetch_stop_o) until flush_i (redirect or hart reset), which empties the queue,
+// the leftover half and the fetch buffer and loads the aligner pc from flush_pc_i.
+// Latency: a word written in cycle t gives its first instruction at the head in t + 2.
+module idscp_cmp_fe_aligner
+  import idscp_cmp_pkg::*;
+  import idscp_cmp_frontend_pkg::*;
+#(
+    parameter int unsigned FetchBufEntries = 2,
+    // Derived, do not override
+    parameter int unsigned WqCountW        = $clog2(WordQueueDepth + 1)
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    // Redirect or reset of the hart
+    input  logic                    flush_i,
+    input  logic     [        31:1] flush_pc_i,
+    // Fetch words from IF1
+    input  logic                    word_valid_i,
+    input  fe_word_t                word_i,
+    output logic     [WqCountW-1:0] wq_count_o,       // queued words (credit for thread select)
+    // Prediction result towards the hart's fetch pc
+    output logic                    pred_flush_o,     // predicted taken: fetch from pred_target_o
+    output logic     [        31:1] pred_target_o,
+    output logic                    fetch_stop_o,     // a fetch error was delivered
+    // Global history
+    output logic                    ghr_shift_o,      // a conditional branch was predicted
+    output logic                    ghr_taken_o,      // its predicted direction
+    // Return-address stack
+    input  logic     [        31:1] ras_top_i,
+    input  logic                    ras_valid_i,
+    output logic                    ras_push_o,
+    output logic                    ras_pop_o,
+    output logic     [        31:1] ras_push_addr_o,
+    // Fetch buffer head
+    output logic                    fe_valid_o,
+    output fe_insn_t                fe_insn_o,
+    input  logic                    fe_pop_i
+);
+
+  `include "idscp_assert.svh"
+
+  localparam int unsigned WordW = $bits(fe_word_t);
+  localparam int unsigned InsnW = $bits(fe_insn_t);
+  localparam int unsigned FbCntW = $clog2(FetchBufEntries + 1);
+  localparam logic [SlotW-1:0] LastSlot = SlotW'(HalfsPerWord - 1);
+
+  `IDSCP_PARAM_CHECK(gen_fb_check, FetchBufEntries >= 2,
+                     "idscp_cmp_fe_aligner: FetchBufEntries must be 2 or more")
+  `IDSCP_PARAM_CHECK(gen_wqcw_check, WqCountW == $clog2(WordQueueDepth + 1),
+                     "idscp_cmp_fe_aligner: WqCountW is derived and must not be overridden")
+
+  // ------------------------------------------------------------------------------------------
+  // Fetch-word queue
+  // ------------------------------------------------------------------------------------------
+  logic     wq_flush;
+  logic     wq_push_ready;
+  logic     wq_head_valid;
+  logic     wq_pop;
+  fe_word_t wq_head;
+
+  idscp_fifo_sync #(
+      .Width      (WordW),
+      .Depth      (WordQueueDepth),
+      .FallThrough(1'b0)
+  ) u_word_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (wq_flush),
+      .push_valid_i(word_valid_i),
+      .push_ready_o(wq_push_ready),
+      .push_data_i (word_i),
+      .pop_valid_o (wq_head_valid),
+      .pop_ready_i (wq_pop),
+      .pop_data_o  (wq_head),
+      .count_o     (wq_count_o)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Aligner state
+  // ------------------------------------------------------------------------------------------
+  logic [31:1] al_pc_q;  // pc of the next instruction
+  logic [31:1] al_pc_d;
+  logic lo_valid_q;  // low half of a straddling instruction kept; al_pc_q is its pc
+  logic lo_valid_d;
+  logic [15:0] lo_half_q;
+  logic lo_btb_hit_q;  // prediction of parcel 3 of the word it came from
+  logic [31:1] lo_target_q;
+  logic lo_dir_q;
+  logic [GhrW-1:0] lo_ghr_q;
+  logic stop_q;
+  logic stop_d;
+
+  // ------------------------------------------------------------------------------------------
+  // Instruction selection
+  // ------------------------------------------------------------------------------------------
+  logic [SlotW-1:0] al_slot;  // parcel of the head word where the instruction starts
+  logic [15:0] parcel[HalfsPerWord];
+  logic [15:0] first_half;
+  logic [15:0] second_half;
+  logic first_is_rvc;
+  logic fb_ready;
+  logic can_push;
+  logic sel_valid;  // an instruction (or an error) is available
+  logic sel_err;
+  logic sel_to_lo;  // 32-bit instruction in parcel 3: keep its low half
+  logic sel_rvc;
+  logic [31:0] sel_raw;
+  logic sel_pops_word;
+  logic push;
+  logic fb_push_ready;
+  logic [FbCntW-1:0] fb_count;
+
+  assign al_slot = lo_valid_q ? '0 : al_pc_q[2:1];
+
+  always_comb begin
+    for (int unsigned k = 0; k < HalfsPerWord; k++) begin
+      parcel[k] = wq_head.data[16*k+:16];
+    end
+  end
+
+  // Parcels of the instruction: the leftover and parcel 0, or parcels slot and slot + 1.
+  assign first_half = lo_valid_q ? lo_half_q : parcel[al_slot];
+  assign second_half  = lo_valid_q ? parcel[0] :
+                        (al_slot == LastSlot) ? 16'h0000 : parcel[al_slot + 1'b1];
+  assign first_is_rvc = (first_half[1:0] != 2'b11);
+
+  assign fb_ready = fb_push_ready && !stop_q;
+  assign sel_err = wq_head.err;
+  assign sel_valid = wq_head_valid && !stop_q;
+  assign sel_to_lo = sel_valid && !sel_err && !lo_valid_q && !first_is_rvc && (al_slot == LastSlot);
+  assign sel_rvc = !lo_valid_q && first_is_rvc;
+  assign sel_raw = sel_rvc ? {16'h0000, first_half} : {second_half, first_half};
+  assign can_push = sel_valid && !sel_to_lo && fb_ready && !flush_i;
+  assign push = can_push;
+
+  // The head word is used up by a compressed instruction in parcel 3, a 32-bit one in parcels
+  // 2 and 3, or by moving parcel 3 to the leftover register.
+  assign sel_pops_word = (!lo_valid_q && sel_rvc && (al_slot == LastSlot)) ||
+                         (!lo_valid_q && !sel_rvc && (al_slot == (LastSlot - 1'b1)));
+
+  // ------------------------------------------------------------------------------------------
+  // Predecode, prediction and next pc
+  // ------------------------------------------------------------------------------------------
+  fe_predecode_t            pd;
+  logic                     pred_slot_hit;
+  logic          [    31:1] pred_btb_target;
+  logic                     pred_dir;
+  logic          [GhrW-1:0] pred_ghr;
+  logic                     use_ras;
+  logic                     pred_taken;
+  logic          [    31:1] pred_target;
+  logic          [    31:1] pc_plus2;
+  logic          [    31:1] pc_plus4;
+  logic          [    31:1] next_seq_pc;
+  logic                     at_early_slot;  // the instruction IF1 already predicted taken
+  logic                     early_agree;  // ... and this stage predicts the same target
+  logic                     early_crossed;  // an instruction covers the early parcel
+  logic                     need_flush;
+
+  idscp_cmp_fe_predecode u_predecode (
+      .insn_i  (sel_raw),
+      .is_rvc_i(sel_rvc),
+      .pd_o    (pd)
+  );
+
+  assign pred_slot_hit   = lo_valid_q ? lo_btb_hit_q :
+                           (wq_head.btb_hit && (wq_head.btb_slot == al_slot));
+  assign pred_btb_target = lo_valid_q ? lo_target_q : wq_head.btb_target;
+  assign pred_dir = lo_valid_q ? lo_dir_q : wq_head.dir_taken;
+  assign pred_ghr = lo_valid_q ? lo_ghr_q : wq_head.ghr;
+
+  assign use_ras = pd.is_ret && ras_valid_i;
+  assign pred_taken  = use_ras ||
+                       (pred_slot_hit && ((pd.is_cond && pred_dir) || pd.is_jal || pd.is_jalr));
+  assign pred_target = use_ras ? ras_top_i : pred_btb_target;
+
+  assign pc_plus2 = al_pc_q + 31'd1;
+  assign pc_plus4 = al_pc_q + 31'd2;
+  assign next_seq_pc = sel_rvc ? pc_plus2 : pc_plus4;
+
+  // IF1 may already have sent fetch to the BTB target of the head word (early_taken). At that
+  // parcel the prediction here must match, else fetch is redirected again; an instruction that
+  // covers that parcel without starting there means the early target was not on the path.
+  assign at_early_slot = !lo_valid_q && wq_head.early_taken && (al_slot == wq_head.btb_slot);
+  assign early_agree = pred_taken && (pred_target == wq_head.btb_target);
+  assign early_crossed = wq_head.early_taken &&
+                         (lo_valid_q ? (wq_head.btb_slot == '0) :
+                                       (!sel_rvc && ((al_slot + 1'b1) == wq_head.btb_slot)));
+  assign need_flush = at_early_slot ? !early_agree : (pred_taken || early_crossed);
+
+  // A fetch error carries no prediction and pushes or pops nothing.
+  assign pred_flush_o = push && !sel_err && need_flush;
+  assign pred_target_o = pred_taken ? pred_target : next_seq_pc;
+  assign ghr_shift_o = push && !sel_err && pd.is_cond;
+  assign ghr_taken_o = pred_taken;
+  assign ras_push_o = push && !sel_err && pd.is_call;
+  assign ras_pop_o = push && !sel_err && pd.is_ret;
+  assign ras_push_addr_o = next_seq_pc;
+  assign fetch_stop_o = stop_q;
+
+  // ------------------------------------------------------------------------------------------
+  // Expansion and the fetch buffer entry
+  // ------------------------------------------------------------------------------------------
+  logic     [31:0] rvc_insn;
+  logic            rvc_illegal;
+  fe_insn_t        fb_entry;
+
+  idscp_cmp_fe_rvc_expand u_rvc_expand (
+      .rvc_i    (first_half),
+      .insn_o   (rvc_insn),
+      .illegal_o(rvc_illegal)
+  );
+
+  always_comb begin
+    fb_entry     = '0;
+    fb_entry.pc  = {al_pc_q, 1'b0};
+    fb_entry.ghr = pred_ghr;
+    if (sel_err) begin
+      // The access that failed: this word, which starts at pc + 2 after a leftover half.
+      fb_entry.fetch_err   = 1'b1;
+      fb_entry.fetch_tval  = lo_valid_q ? {pc_plus2, 1'b0} : {al_pc_q, 1'b0};
+      fb_entry.pred_target = {al_pc_q, 1'b0};
+    end else begin
+      fb_entry.insn        = sel_rvc ? rvc_insn : sel_raw;
+      fb_entry.insn_raw    = sel_raw;
+      fb_entry.is_rvc      = sel_rvc;
+      fb_entry.pred_taken  = pred_taken;
+      fb_entry.pred_target = pred_taken ? {pred_target, 1'b0} : {next_seq_pc, 1'b0};
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Fetch buffer
+  // ------------------------------------------------------------------------------------------
+  idscp_fifo_sync #(
+      .Width      (InsnW),
+      .Depth      (FetchBufEntries),
+      .FallThrough(1'b0)
+  ) u_fetch_buffer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .push_valid_i(push),
+      .push_ready_o(fb_push_ready),
+      .push_data_i (fb_entry),
+      .pop_valid_o (fe_valid_o),
+      .pop_ready_i (fe_pop_i),
+      .pop_data_o  (fe_insn_o),
+      .count_o     (fb_count)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Next state
+  // ------------------------------------------------------------------------------------------
+  assign wq_flush = flush_i || pred_flush_o;
+  // The head word is also done after an instruction whose early prediction was confirmed.
+  assign wq_pop = !wq_flush &&
+                  ((push && !sel_err && (sel_pops_word || at_early_slot)) || sel_to_lo);
+
+  always_comb begin
+    al_pc_d = al_pc_q;
+    if (flush_i) begin
+      al_pc_d = flush_pc_i;
+    end else if (push && !sel_err) begin
+      al_pc_d = pred_taken ? pred_target : next_seq_pc;
+    end
+  end
+
+  always_comb begin
+    lo_valid_d = lo_valid_q;
+    if (flush_i || pred_flush_o) begin
+      lo_valid_d = 1'b0;
+    end else if (sel_to_lo) begin
+      lo_valid_d = 1'b1;
+    end else if (push && !sel_err) begin
+      lo_valid_d = 1'b0;
+    end
+  end
+
+  always_comb begin
+    stop_d = stop_q;
+    if (flush_i) begin
+      stop_d = 1'b0;
+    end else if (push && sel_err) begin
+      stop_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      al_pc_q    <= '0;
+      lo_valid_q <= 1'b0;
+      stop_q     <= 1'b0;
+    end else begin
+      al_pc_q    <= al_pc_d;
+      lo_valid_q <= lo_valid_d;
+      stop_q     <= stop_d;
+    end
+  end
+
+  // Leftover half and the prediction of the parcel it came from: datapath.
+  always_ff @(posedge clk_i) begin
+    if (sel_to_lo && !flush_i) begin
+      lo_half_q    <= first_half;
+      lo_btb_hit_q <= wq_head.btb_hit && (wq_head.btb_slot == LastSlot);
+      lo_target_q  <= wq_head.btb_target;
+      lo_dir_q     <= wq_head.dir_taken;
+      lo_ghr_q     <= wq_head.ghr;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+  logic unused_fb_count;
+  logic unused_rvc_illegal;
+
+  assign unused_fb_count    = ^fb_count;
+  assign unused_rvc_illegal = rvc_illegal;  // the all-zero expansion already marks it
+
+  `IDSCP_ASSERT(WordQueueNoOverflow, word_valid_i |-> wq_push_ready)
+  `IDSCP_ASSERT(PopOnlyValid, fe_pop_i |-> fe_valid_o)
+  `IDSCP_ASSERT(LeftoverAtParcel3, lo_valid_q |-> (al_pc_q[2:1] == LastSlot))
+  `IDSCP_ASSERT(NoPushWhenStopped, stop_q |-> !push)
+  `IDSCP_ASSERT(EarlyParcelNotSkipped, (wq_pop && wq_head.early_taken) |-> at_early_slot)
+  `IDSCP_ASSERT_KNOWN(FeValidKnown, fe_valid_o)
+  `IDSCP_ASSERT_KNOWN_IF(FeInsnKnown, fe_insn_o, fe_valid_o)
+  `IDSCP_ASSERT_KNOWN(PredFlushKnown, pred_flush_o)
+  `IDSCP_ASSERT_KNOWN_IF(PredTargetKnown, pred_target_o, pred_flush_o)
+  `IDSCP_ASSERT_KNOWN(WqCountKnown, wq_count_o)
+
+endmodule

@@ -1,0 +1,451 @@
+// Compute front end: thread select, fetch, branch prediction, alignment and fetch buffers.
+//
+// IF0: a round-robin arbiter picks one hart among those that can fetch (out of reset, fetch
+// enabled, not sleeping, not waiting for a cache wake, no fetch error outstanding, fewer than
+// two fetch words queued or in flight) and requests its 8-byte fetch word from the cache.
+// IF1: the cache answers exactly one cycle after acceptance; in parallel the predictor reads
+// the BTB and gshare for the same word, and a taken prediction sends the hart's next fetch to
+// the BTB target; the word and its prediction enter the hart's queue. IF2: the hart's aligner
+// pushes one instruction per cycle into its fetch buffer, confirms or corrects the prediction
+// with the predecode and the return-address stack. A redirect (index 1 wins for one hart) or a
+// hart reset drops only that hart's buffers and in-flight fetch; it fetches from the new pc in
+// the next cycle. A hit = 0 answer parks the hart until its ic_wake_i bit; it then re-requests
+// the missed word. Responses younger than a redirect, flush or miss of their hart are dropped.
+// Branch updates are registered once before they train the predictor.
+module idscp_cmp_frontend
+  import idscp_pkg::*;
+  import idscp_cmp_pkg::*;
+  import idscp_cmp_frontend_pkg::*;
+#(
+    parameter idscp_cfg_pkg::idscp_cfg_t Cfg = idscp_cfg_pkg::ServerMain,
+    // Derived, do not override
+    parameter int unsigned NumHarts = Cfg.NumHarts
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // Hart control
+    input logic [NumHarts-1:0] hart_rst_i,  // held in reset: pc <= boot pc
+    input logic [NumHarts-1:0][31:0] hart_boot_pc_i,
+    input logic [NumHarts-1:0] hart_fetch_en_i,  // fetch starts the cycle after it rises
+    input logic [NumHarts-1:0] hart_sleep_i,  // WFI or parked: no fetch
+    // Instruction cache
+    output logic ic_req_valid_o,
+    input logic ic_req_ready_i,
+    output ic_req_t ic_req_o,
+    input logic ic_rsp_valid_i,  // one cycle after acceptance
+    input ic_rsp_t ic_rsp_i,
+    input logic [NumHarts-1:0] ic_wake_i,  // retry after hit = 0
+    // Fetch buffer heads
+    output logic [NumHarts-1:0] fe_valid_o,
+    output fe_insn_t [NumHarts-1:0] fe_insn_o,
+    input logic [NumHarts-1:0] fe_pop_i,
+    // Redirects and branch updates
+    input redirect_t [1:0] redirect_i,  // 0 execute, 1 writeback (wins)
+    input bp_update_t bp_update_i
+);
+
+  `include "idscp_assert.svh"
+
+  localparam int unsigned WqCountW = $clog2(WordQueueDepth + 1);
+  localparam int unsigned HartSelW = (NumHarts > 1) ? $clog2(NumHarts) : 1;
+  localparam logic [SlotW-1:0] LastSlot = SlotW'(HalfsPerWord - 1);
+
+  `IDSCP_PARAM_CHECK(gen_cfg_check, idscp_cfg_pkg::cfg_is_legal(Cfg),
+                     "idscp_cmp_frontend: illegal configuration")
+  `IDSCP_PARAM_CHECK(gen_harts_check, NumHarts == Cfg.NumHarts,
+                     "idscp_cmp_frontend: NumHarts is derived and must not be overridden")
+  `IDSCP_PARAM_CHECK(gen_ghr_check, $clog2(Cfg.GshareEntries) <= GhrW,
+                     "idscp_cmp_frontend: GshareEntries exceeds the history width GhrW")
+
+  // ------------------------------------------------------------------------------------------
+  // Redirect and reset decode per hart
+  // ------------------------------------------------------------------------------------------
+  logic [NumHarts-1:0]       redir0_hit;
+  logic [NumHarts-1:0]       redir1_hit;
+  logic [NumHarts-1:0]       flush;  // redirect or hart reset in this cycle
+  logic [NumHarts-1:0][31:1] flush_pc;
+
+  always_comb begin
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      redir0_hit[h] = redirect_i[0].valid && (32'(redirect_i[0].hart) == h);
+      redir1_hit[h] = redirect_i[1].valid && (32'(redirect_i[1].hart) == h);
+      flush[h]      = hart_rst_i[h] || redir0_hit[h] || redir1_hit[h];
+      if (hart_rst_i[h]) begin
+        flush_pc[h] = hart_boot_pc_i[h][31:1];
+      end else if (redir1_hit[h]) begin
+        flush_pc[h] = redirect_i[1].pc[31:1];
+      end else begin
+        flush_pc[h] = redirect_i[0].pc[31:1];
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Per-hart fetch state
+  // ------------------------------------------------------------------------------------------
+  logic [NumHarts-1:0]               fetch_en_q;  // registered fetch gate
+  logic [NumHarts-1:0][        31:3] fetch_pc_q;  // next fetch word
+  logic [NumHarts-1:0][        31:3] fetch_pc_d;
+  logic [NumHarts-1:0]               wait_q;  // waiting for ic_wake_i
+  logic [NumHarts-1:0][   SlotW-1:0] fetch_slot_q;  // entry parcel of the next fetch word
+  logic [NumHarts-1:0][   SlotW-1:0] fetch_slot_d;
+  logic [NumHarts-1:0]               wait_d;
+  logic [NumHarts-1:0][WqCountW-1:0] wq_count;
+  logic [NumHarts-1:0]               pred_flush;
+  logic [NumHarts-1:0][        31:1] pred_target;
+  logic [NumHarts-1:0]               fetch_stop;
+  logic [NumHarts-1:0]               inflight;
+  logic [NumHarts-1:0]               can_fetch;
+
+  // ------------------------------------------------------------------------------------------
+  // IF0: thread select and request
+  // ------------------------------------------------------------------------------------------
+  logic [NumHarts-1:0]               sel_gnt;
+  logic [HartSelW-1:0]               sel_idx;
+  logic                              req_accept;
+  logic [        31:3]               sel_pc;
+  logic [   SlotW-1:0]               sel_slot;
+
+  always_comb begin
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      // Words queued plus the one in flight must leave room for the new word.
+      can_fetch[h] = !hart_rst_i[h] && fetch_en_q[h] && !hart_sleep_i[h] && !wait_q[h] &&
+                     !fetch_stop[h] &&
+                     ((32'(wq_count[h]) + 32'(inflight[h])) < WordQueueDepth);
+    end
+  end
+
+  idscp_arb_rr #(
+      .N(NumHarts)
+  ) u_thread_select (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (can_fetch),
+      .advance_i(req_accept),
+      .gnt_o    (sel_gnt),
+      .gnt_idx_o(sel_idx)
+  );
+
+  // One-hot select of the granted hart's fetch pc.
+  always_comb begin
+    sel_pc   = '0;
+    sel_slot = '0;
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      if (sel_gnt[h]) begin
+        sel_pc   = sel_pc | fetch_pc_q[h];
+        sel_slot = sel_slot | fetch_slot_q[h];
+      end
+    end
+  end
+
+  assign ic_req_valid_o = |can_fetch;
+  assign ic_req_o.addr  = {sel_pc, 3'b000};
+  assign ic_req_o.hart  = HartIdW'(sel_idx);
+  assign req_accept     = ic_req_valid_o && ic_req_ready_i;
+
+  // ------------------------------------------------------------------------------------------
+  // IF1: response stage
+  // ------------------------------------------------------------------------------------------
+  logic                if1_valid_q;
+  logic                if1_kill_q;  // its hart was flushed or missed in the request cycle
+  logic [ HartIdW-1:0] if1_hart_q;
+  logic [        31:3] if1_pc_q;
+  logic [NumHarts-1:0] if1_hart_dec;
+  logic                rsp_live;
+  logic                rsp_miss;
+  logic [NumHarts-1:0] rsp_miss_hart;
+  logic [NumHarts-1:0] kill_now;
+  logic                req_kill;
+  logic [   SlotW-1:0] if1_slot_q;  // parcel where the fetched path enters the word
+  logic                if1_early;  // the word's BTB entry predicts a taken transfer
+  logic [NumHarts-1:0] early_redirect;  // IF1 sends the hart's fetch to the BTB target
+
+  always_comb begin
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      if1_hart_dec[h] = (32'(if1_hart_q) == h);
+      inflight[h]     = if1_valid_q && if1_hart_dec[h];
+    end
+  end
+
+  // A response survives unless its request was killed or its hart is flushed now.
+  assign rsp_live      = if1_valid_q && !if1_kill_q && !(|(if1_hart_dec & (flush | pred_flush)));
+  assign rsp_miss      = rsp_live && !ic_rsp_i.hit;
+  assign rsp_miss_hart = rsp_miss ? if1_hart_dec : '0;
+
+  // Anything that makes the hart's sequential fetch wrong in this cycle kills a request made
+  // for it in this cycle; its response is dropped next cycle.
+  assign kill_now      = flush | pred_flush | rsp_miss_hart | early_redirect;
+  assign req_kill      = |(sel_gnt & kill_now);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      if1_valid_q <= 1'b0;
+      if1_kill_q  <= 1'b0;
+      if1_hart_q  <= '0;
+      if1_slot_q  <= '0;
+    end else begin
+      if1_valid_q <= req_accept;
+      if1_kill_q  <= req_accept && req_kill;
+      if (req_accept) begin
+        if1_hart_q <= HartIdW'(sel_idx);
+        if1_slot_q <= sel_slot;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_accept) begin
+      if1_pc_q <= sel_pc;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Predictor
+  // ------------------------------------------------------------------------------------------
+  logic                      bpu_valid_q;  // registered branch update
+  bp_update_t                bpu_q;
+  logic                      bpu_wb_kill_q;  // a writeback redirect of its hart came with it
+  logic       [NumHarts-1:0] ghr_shift;
+  logic       [NumHarts-1:0] ghr_taken;
+  logic       [NumHarts-1:0] ghr_restore;
+  logic                      rd_btb_hit;
+  logic       [   SlotW-1:0] rd_btb_slot;
+  logic       [        31:1] rd_btb_target;
+  logic                      rd_btb_cond;
+  logic                      rd_dir_taken;
+  logic       [    GhrW-1:0] rd_ghr;
+  logic                      bpu_wb_kill;
+
+  assign bpu_wb_kill = redirect_i[1].valid && (redirect_i[1].hart == bp_update_i.hart);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bpu_valid_q   <= 1'b0;
+      bpu_wb_kill_q <= 1'b0;
+    end else begin
+      bpu_valid_q   <= bp_update_i.valid;
+      bpu_wb_kill_q <= bp_update_i.valid && bpu_wb_kill;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bp_update_i.valid) begin
+      bpu_q <= bp_update_i;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      ghr_restore[h] = bpu_valid_q && bpu_q.mispredict && !bpu_wb_kill_q &&
+                       (32'(bpu_q.hart) == h) && !hart_rst_i[h];
+    end
+  end
+
+  idscp_cmp_fe_bpred #(
+      .NumHarts     (NumHarts),
+      .GshareEntries(Cfg.GshareEntries),
+      .BtbEntries   (Cfg.BtbEntries)
+  ) u_bpred (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rd_hart_i      (if1_hart_q),
+      .rd_pc_i        (if1_pc_q),
+      .rd_btb_hit_o   (rd_btb_hit),
+      .rd_btb_slot_o  (rd_btb_slot),
+      .rd_btb_target_o(rd_btb_target),
+      .rd_btb_cond_o  (rd_btb_cond),
+      .rd_dir_taken_o (rd_dir_taken),
+      .rd_ghr_o       (rd_ghr),
+      .hart_clear_i   (hart_rst_i),
+      .ghr_shift_i    (ghr_shift),
+      .ghr_taken_i    (ghr_taken),
+      .ghr_restore_i  (ghr_restore),
+      .upd_valid_i    (bpu_valid_q),
+      .upd_i          (bpu_q)
+  );
+
+  fe_word_t if1_word;
+
+  always_comb begin
+    if1_word             = '0;
+    if1_word.data        = ic_rsp_i.rdata;
+    if1_word.err         = ic_rsp_i.err;
+    if1_word.btb_hit     = rd_btb_hit;
+    if1_word.btb_slot    = rd_btb_slot;
+    if1_word.btb_target  = rd_btb_target;
+    if1_word.dir_taken   = rd_dir_taken;
+    if1_word.early_taken = if1_early;
+    if1_word.ghr         = rd_ghr;
+  end
+
+  // Early redirect in IF1, from the predictor flops only (the cache hit gates nothing here: a
+  // miss rewinds the fetch pc with priority). The BTB entry must lie on the fetched path (at or
+  // after the entry parcel) and not in parcel 3, where a 32-bit instruction would need the
+  // next sequential word. The aligner confirms the prediction with the predecode and undoes it
+  // when it disagrees.
+  assign if1_early = rd_btb_hit && (rd_btb_slot != LastSlot) && (rd_btb_slot >= if1_slot_q) &&
+                     (!rd_btb_cond || rd_dir_taken);
+  assign early_redirect = (rsp_live && if1_early) ? if1_hart_dec : '0;
+
+  // Return address of a resolved call.
+  logic [31:1] bpu_ret_addr;
+
+  assign bpu_ret_addr = bpu_q.pc[31:1] + (bpu_q.is_rvc ? 31'd1 : 31'd2);
+
+  // ------------------------------------------------------------------------------------------
+  // Per hart: aligner, fetch buffer, return-address stack, fetch pc and wait state
+  // ------------------------------------------------------------------------------------------
+  logic [NumHarts-1:0] ras_restore_q;  // the hart was redirected in the previous cycle
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ras_restore_q <= '0;
+    end else begin
+      ras_restore_q <= flush & ~hart_rst_i;
+    end
+  end
+
+  for (genvar gh = 0; gh < NumHarts; gh++) begin : gen_hart
+    logic        word_valid;
+    logic [31:1] ras_top;
+    logic        ras_valid;
+    logic        ras_push;
+    logic        ras_pop;
+    logic [31:1] ras_push_addr;
+    logic        res_upd;
+
+    assign word_valid = rsp_live && ic_rsp_i.hit && if1_hart_dec[gh];
+
+    idscp_cmp_fe_aligner #(
+        .FetchBufEntries(Cfg.FetchBufEntries)
+    ) u_aligner (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .flush_i        (flush[gh]),
+        .flush_pc_i     (flush_pc[gh]),
+        .word_valid_i   (word_valid),
+        .word_i         (if1_word),
+        .wq_count_o     (wq_count[gh]),
+        .pred_flush_o   (pred_flush[gh]),
+        .pred_target_o  (pred_target[gh]),
+        .fetch_stop_o   (fetch_stop[gh]),
+        .ghr_shift_o    (ghr_shift[gh]),
+        .ghr_taken_o    (ghr_taken[gh]),
+        .ras_top_i      (ras_top),
+        .ras_valid_i    (ras_valid),
+        .ras_push_o     (ras_push),
+        .ras_pop_o      (ras_pop),
+        .ras_push_addr_o(ras_push_addr),
+        .fe_valid_o     (fe_valid_o[gh]),
+        .fe_insn_o      (fe_insn_o[gh]),
+        .fe_pop_i       (fe_pop_i[gh])
+    );
+
+    // Resolved calls and returns of this hart, unless an older trap flushed them.
+    assign res_upd = bpu_valid_q && !bpu_wb_kill_q && (32'(bpu_q.hart) == gh);
+
+    idscp_cmp_fe_ras #(
+        .Entries(Cfg.RasEntries)
+    ) u_ras (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .clear_i         (hart_rst_i[gh]),
+        .spec_push_i     (ras_push),
+        .spec_pop_i      (ras_pop),
+        .spec_push_addr_i(ras_push_addr),
+        .top_o           (ras_top),
+        .valid_o         (ras_valid),
+        .res_push_i      (res_upd && bpu_q.is_call),
+        .res_pop_i       (res_upd && bpu_q.is_ret),
+        .res_push_addr_i (bpu_ret_addr),
+        .restore_i       (ras_restore_q[gh])
+    );
+
+    // Fetch pc: reset or redirect, predicted target, return to a missed word, or advance.
+    always_comb begin
+      fetch_pc_d[gh] = fetch_pc_q[gh];
+      if (flush[gh]) begin
+        fetch_pc_d[gh] = flush_pc[gh][31:3];
+      end else if (pred_flush[gh]) begin
+        fetch_pc_d[gh] = pred_target[gh][31:3];
+      end else if (rsp_miss_hart[gh]) begin
+        fetch_pc_d[gh] = if1_pc_q;
+      end else if (early_redirect[gh]) begin
+        fetch_pc_d[gh] = rd_btb_target[31:3];
+      end else if (req_accept && sel_gnt[gh]) begin
+        fetch_pc_d[gh] = fetch_pc_q[gh] + 29'd1;
+      end
+    end
+
+    // Entry parcel of the next fetch word: nonzero only for the first word after a jump.
+    always_comb begin
+      fetch_slot_d[gh] = fetch_slot_q[gh];
+      if (flush[gh]) begin
+        fetch_slot_d[gh] = flush_pc[gh][2:1];
+      end else if (pred_flush[gh]) begin
+        fetch_slot_d[gh] = pred_target[gh][2:1];
+      end else if (rsp_miss_hart[gh]) begin
+        fetch_slot_d[gh] = if1_slot_q;
+      end else if (early_redirect[gh]) begin
+        fetch_slot_d[gh] = rd_btb_target[2:1];
+      end else if (req_accept && sel_gnt[gh]) begin
+        fetch_slot_d[gh] = '0;
+      end
+    end
+
+    // Wait for wake: set by a miss of a live response, ended by the wake or by a flush.
+    always_comb begin
+      wait_d[gh] = wait_q[gh];
+      if (flush[gh] || pred_flush[gh]) begin
+        wait_d[gh] = 1'b0;
+      end else if (rsp_miss_hart[gh]) begin
+        wait_d[gh] = 1'b1;
+      end else if (ic_wake_i[gh]) begin
+        wait_d[gh] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_en_q   <= '0;
+      wait_q       <= '0;
+      fetch_pc_q   <= '0;
+      fetch_slot_q <= '0;
+    end else begin
+      fetch_en_q   <= hart_fetch_en_i;
+      wait_q       <= wait_d;
+      fetch_pc_q   <= fetch_pc_d;
+      fetch_slot_q <= fetch_slot_d;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+  // The response valid and hart are implied by the request stage; they are only checked.
+  logic unused_rsp;
+
+  assign unused_rsp = ic_rsp_valid_i ^ (^ic_rsp_i.hart);
+
+  `IDSCP_ASSERT(SelOneHot, $onehot0(sel_gnt))
+  `IDSCP_ASSERT(SelOnlyEligible, (sel_gnt & ~can_fetch) == '0)
+  `IDSCP_ASSERT(ReqHasGrant, ic_req_valid_o |-> (|sel_gnt))
+  `IDSCP_ASSERT(RspOneCycleAfterReq, ic_rsp_valid_i == if1_valid_q)
+  `IDSCP_ASSERT(RspHartMatches, ic_rsp_valid_i |-> (ic_rsp_i.hart == if1_hart_q))
+  `IDSCP_ASSERT(ReqAddrAligned, ic_req_valid_o |-> (ic_req_o.addr[2:0] == 3'b000))
+  `IDSCP_ASSERT(Redirect0HartInRange, redirect_i[0].valid |-> (32'(redirect_i[0].hart) < NumHarts))
+  `IDSCP_ASSERT(Redirect1HartInRange, redirect_i[1].valid |-> (32'(redirect_i[1].hart) < NumHarts))
+  `IDSCP_ASSERT(PopOneHart, $onehot0(fe_pop_i))
+  `IDSCP_ASSERT(PopOnlyValidHead, (fe_pop_i & ~fe_valid_o) == '0)
+  `IDSCP_ASSERT(InflightAtMostOne, $onehot0(inflight))
+  `IDSCP_ASSERT_KNOWN(IcReqValidKnown, ic_req_valid_o)
+  `IDSCP_ASSERT_KNOWN_IF(IcReqKnown, ic_req_o, ic_req_valid_o)
+  `IDSCP_ASSERT_KNOWN(FeValidKnown, fe_valid_o)
+  `IDSCP_ASSERT_KNOWN_IF(RspKnown, {ic_rsp_i.hit, ic_rsp_i.err}, ic_rsp_valid_i)
+
+  for (genvar gh = 0; gh < NumHarts; gh++) begin : gen_assert_hart
+    `IDSCP_ASSERT_KNOWN_IF(FeInsnKnown, fe_insn_o[gh], fe_valid_o[gh])
+  end
+
+endmodule

@@ -1,0 +1,564 @@
+// Instruction cache of the compute core.
+//
+// Caches the memory window in Cfg.IcacheWays ways of 32-byte lines with parity on tags and on
+// each 32-bit half of the data; passes ITCM-region fetches to the TCM port uncached; answers
+// fetches from any other region with err. C0: a request is accepted when valid and ready
+// (ready is low only during the invalidation walk); the tag and data RAMs are read, or the
+// TCM request is driven. C1 (exactly one cycle after acceptance): tag compare, parity check,
+// way select and the response; hit = 0 when the fetch was not served (miss, set or refill
+// engine busy, TCM not granted, walk), followed by one ic_wake_o pulse for the hart, never in
+// the response cycle, once the hart may retry. A miss allocates the hart's refill engine
+// (idscp_icache_refill) when it is free and no refill touches the set; other harts keep
+// hitting. A parity error invalidates the way, answers as a miss and raises a correctable
+// event on err_o (registered). inv_req_i walks every set invalidating it (inv_busy_o); the
+// walk also runs after reset.
+module idscp_icache
+  import idscp_pkg::*;
+  import idscp_cmp_pkg::*;
+  import idscp_axi_pkg::*;
+  import idscp_icache_pkg::*;
+#(
+    parameter idscp_cfg_pkg::idscp_cfg_t Cfg = idscp_cfg_pkg::ServerMain,
+    // Derived, do not override
+    parameter int unsigned NumHarts = Cfg.NumHarts
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // Front end
+    input  logic                            ic_req_valid_i,
+    output logic                            ic_req_ready_o,
+    input  ic_req_t                         ic_req_i,
+    output logic                            ic_rsp_valid_o,   // one cycle after acceptance
+    output ic_rsp_t                         ic_rsp_o,
+    output logic             [NumHarts-1:0] ic_wake_o,        // the hart may retry after hit = 0
+    // Invalidation (FENCE.I, system control)
+    input  logic                            inv_req_i,        // pulse: invalidate every line
+    output logic                            inv_busy_o,
+    // TCM requester (ITCM fetches)
+    output logic                            tcm_req_valid_o,
+    input  logic                            tcm_req_ready_i,
+    output idscp_tcm_req_t                  tcm_req_o,
+    input  logic                            tcm_rsp_valid_i,
+    input  idscp_tcm_rsp_t                  tcm_rsp_i,
+    // AXI4 client (refills)
+    output axi_mgr_req_t                    axi_req_o,
+    input  axi_mgr_rsp_t                    axi_rsp_i,
+    // Errors
+    output idscp_err_event_t                err_o
+);
+
+  `include "idscp_assert.svh"
+
+  localparam int unsigned Ways = Cfg.IcacheWays;
+  localparam int unsigned Sets = idscp_cfg_pkg::cache_sets(
+      Cfg.IcacheBytes, Cfg.IcacheWays, Cfg.LineBytes
+  );
+  localparam int unsigned IdxW = $clog2(Sets);
+  localparam int unsigned TagLsb = LineOffW + IdxW;
+  localparam int unsigned TagW = 31 - TagLsb;  // bit 31 is 1 for every cached line
+  localparam int unsigned WayW = (Ways > 1) ? $clog2(Ways) : 1;
+  localparam int unsigned HartSelW = (NumHarts > 1) ? $clog2(NumHarts) : 1;
+  localparam logic [IdxW-1:0] LastSet = IdxW'(Sets - 1);
+
+  `IDSCP_PARAM_CHECK(gen_cfg_check, idscp_cfg_pkg::cfg_is_legal(Cfg),
+                     "idscp_icache: illegal configuration")
+  `IDSCP_PARAM_CHECK(gen_harts_check, NumHarts == Cfg.NumHarts,
+                     "idscp_icache: NumHarts is derived and must not be overridden")
+  `IDSCP_PARAM_CHECK(gen_geom_check, (Cfg.LineBytes == 32) && (Sets >= 2) && idscp_cfg_pkg::is_pow2(
+                     Sets), "idscp_icache: 32-byte lines and a power-of-two set count of 2 or more")
+
+  // ------------------------------------------------------------------------------------------
+  // Invalidation walk (also after reset)
+  // ------------------------------------------------------------------------------------------
+  logic            walk_active_q;
+  logic            walk_active_d;
+  logic [IdxW-1:0] walk_idx_q;
+  logic [IdxW-1:0] walk_idx_d;
+
+  always_comb begin
+    walk_active_d = walk_active_q;
+    walk_idx_d    = walk_idx_q;
+    if (walk_active_q) begin
+      walk_idx_d = walk_idx_q + 1'b1;
+      if (walk_idx_q == LastSet) begin
+        walk_active_d = 1'b0;
+      end
+    end else if (inv_req_i) begin
+      walk_active_d = 1'b1;
+      walk_idx_d    = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_active_q <= 1'b1;
+      walk_idx_q    <= '0;
+    end else begin
+      walk_active_q <= walk_active_d;
+      walk_idx_q    <= walk_idx_d;
+    end
+  end
+
+  assign inv_busy_o = inv_req_i || walk_active_q;
+
+  // ------------------------------------------------------------------------------------------
+  // C0: accept, region decode, RAM read or TCM request
+  // ------------------------------------------------------------------------------------------
+  idscp_region_e c0_region;
+  logic          req_accept;
+  logic          c0_mem;
+  logic          c0_itcm;
+
+  assign ic_req_ready_o  = !walk_active_q;
+  assign req_accept      = ic_req_valid_i && ic_req_ready_o;
+  assign c0_region       = decode_region(ic_req_i.addr, Cfg.ItcmBytes, Cfg.DtcmBytes);
+  assign c0_mem          = (c0_region == RegionMem);
+  assign c0_itcm         = (c0_region == RegionItcm);
+
+  assign tcm_req_valid_o = req_accept && c0_itcm;
+
+  always_comb begin
+    tcm_req_o          = '0;
+    tcm_req_o.addr     = ic_req_i.addr;
+    tcm_req_o.we       = 1'b0;
+    tcm_req_o.be       = '1;
+    tcm_req_o.amo      = AmoNone;
+    tcm_req_o.src.kind = SrcHart;
+    tcm_req_o.src.hart = ic_req_i.hart;
+  end
+
+  logic                        c1_valid_q;
+  logic          [HartIdW-1:0] c1_hart_q;
+  logic          [       31:3] c1_addr_q;
+  idscp_region_e               c1_region_q;
+  logic                        c1_tcm_gnt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c1_valid_q   <= 1'b0;
+      c1_hart_q    <= '0;
+      c1_region_q  <= RegionNone;
+      c1_tcm_gnt_q <= 1'b0;
+    end else begin
+      c1_valid_q   <= req_accept;
+      c1_tcm_gnt_q <= tcm_req_valid_o && tcm_req_ready_i;
+      if (req_accept) begin
+        c1_hart_q   <= ic_req_i.hart;
+        c1_region_q <= c0_region;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_accept) begin
+      c1_addr_q <= ic_req_i.addr[31:3];
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Ways
+  // ------------------------------------------------------------------------------------------
+  logic [         Ways-1:0]               rd_tag_valid;
+  logic [         Ways-1:0][    TagW-1:0] rd_tag;
+  logic [         Ways-1:0]               rd_tag_perr;
+  logic [         Ways-1:0][        63:0] rd_data;
+  logic [         Ways-1:0][DataParW-1:0] rd_data_perr;
+  logic [         Ways-1:0]               tag_we;
+  logic [         IdxW-1:0]               tag_wr_set;
+  logic                                   tag_wr_valid;
+  logic [         TagW-1:0]               tag_wr_tag;
+  logic                                   rf_data_we;
+  logic [         WayW-1:0]               rf_data_way;
+  logic [IdxW+WordSelW-1:0]               rf_data_addr;
+  logic [             63:0]               rf_data;
+
+  for (genvar gw = 0; gw < Ways; gw++) begin : gen_way
+    idscp_icache_way #(
+        .Sets(Sets),
+        .TagW(TagW)
+    ) u_way (
+        .clk_i         (clk_i),
+        .rd_req_i      (req_accept && c0_mem),
+        .rd_set_i      (ic_req_i.addr[LineOffW+:IdxW]),
+        .rd_word_i     (ic_req_i.addr[3+:WordSelW]),
+        .tag_valid_o   (rd_tag_valid[gw]),
+        .tag_o         (rd_tag[gw]),
+        .tag_perr_o    (rd_tag_perr[gw]),
+        .data_o        (rd_data[gw]),
+        .data_perr_o   (rd_data_perr[gw]),
+        .tag_we_i      (tag_we[gw]),
+        .tag_wr_set_i  (tag_wr_set),
+        .tag_wr_valid_i(tag_wr_valid),
+        .tag_wr_tag_i  (tag_wr_tag),
+        .data_we_i     (rf_data_we && (32'(rf_data_way) == gw)),
+        .data_wr_addr_i(rf_data_addr),
+        .data_wr_i     (rf_data)
+    );
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // C1: lookup
+  // ------------------------------------------------------------------------------------------
+  logic                c1_mem;
+  logic [    TagW-1:0] c1_tag;
+  logic [    IdxW-1:0] c1_set;
+  logic [ 31:LineOffW] c1_line;
+  logic [    Ways-1:0] way_ok;  // valid with a good tag parity
+  logic [    Ways-1:0] way_hit;
+  logic [    Ways-1:0] way_data_err;
+  logic [    Ways-1:0] tag_err_ways;
+  logic                hit_any;
+  logic                data_err;
+  logic [        63:0] hit_data;
+  logic [DataParW-1:0] hit_perr;
+  logic [    WayW-1:0] hit_way;
+
+  assign c1_mem  = c1_valid_q && (c1_region_q == RegionMem);
+  assign c1_tag  = c1_addr_q[30:TagLsb];
+  assign c1_set  = c1_addr_q[LineOffW+:IdxW];
+  assign c1_line = c1_addr_q[31:LineOffW];
+
+  always_comb begin
+    hit_data = '0;
+    hit_perr = '0;
+    hit_way  = '0;
+    for (int unsigned w = 0; w < Ways; w++) begin
+      way_ok[w]       = rd_tag_valid[w] && !rd_tag_perr[w];
+      way_hit[w]      = c1_mem && way_ok[w] && (rd_tag[w] == c1_tag);
+      way_data_err[w] = way_hit[w] && (|rd_data_perr[w]);
+      tag_err_ways[w] = c1_mem && rd_tag_perr[w];
+      if (way_hit[w]) begin
+        hit_data = hit_data | rd_data[w];
+        hit_perr = hit_perr | rd_data_perr[w];
+        hit_way  = hit_way | WayW'(w);
+      end
+    end
+  end
+
+  assign hit_any  = |way_hit;
+  assign data_err = |way_data_err;
+
+  // ------------------------------------------------------------------------------------------
+  // Refill engines and the state that blocks a miss
+  // ------------------------------------------------------------------------------------------
+  logic [NumHarts-1:0]              eng_busy;
+  logic [NumHarts-1:0][31:LineOffW] eng_line;
+  logic [NumHarts-1:0][   WayW-1:0] eng_way;
+  logic [NumHarts-1:0]              eng_fail;
+  logic [NumHarts-1:0]              eng_tag_req;
+  logic [NumHarts-1:0]              eng_tag_wr_valid;
+  logic [NumHarts-1:0]              eng_tag_gnt;
+  logic [NumHarts-1:0]              alloc;
+  logic [NumHarts-1:0]              c1_hart_dec;
+  logic                             c1_set_busy;
+  logic                             c1_eng_busy;
+  logic                             c1_fail_rec;  // the hart's failed refill of this line
+  logic [NumHarts-1:0]              fail_rec_valid_q;
+  logic [NumHarts-1:0][31:LineOffW] fail_rec_line_q;
+  logic [    WayW-1:0]              victim_way;
+  logic                             miss;
+  logic                             miss_alloc;
+  logic [         7:0]              lfsr_q;
+
+  always_comb begin
+    c1_set_busy = 1'b0;
+    c1_eng_busy = 1'b0;
+    c1_fail_rec = 1'b0;
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      c1_hart_dec[h] = (32'(c1_hart_q) == h);
+      if (eng_busy[h] && (eng_line[h][LineOffW+:IdxW] == c1_set)) begin
+        c1_set_busy = 1'b1;
+      end
+      if (c1_hart_dec[h]) begin
+        c1_eng_busy = eng_busy[h];
+        c1_fail_rec = fail_rec_valid_q[h] && (fail_rec_line_q[h] == c1_line);
+      end
+    end
+  end
+
+  // A memory-window fetch not served from the cache and not answered by a failed-refill record.
+  assign miss       = c1_mem && (!hit_any || data_err) && !c1_fail_rec;
+  assign miss_alloc = miss && !c1_eng_busy && !c1_set_busy && !walk_active_q;
+  assign alloc      = miss_alloc ? c1_hart_dec : '0;
+
+  // Victim: the failing way after a data error, else the first invalid way, else pseudo-random.
+  always_comb begin
+    victim_way = WayW'(lfsr_q[0]) & WayW'(Ways - 1);
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (!way_ok[w]) begin
+        victim_way = WayW'(w);
+      end
+    end
+    if (data_err) begin
+      victim_way = hit_way;
+    end
+  end
+
+  // 8-bit Galois LFSR, x^8 + x^6 + x^5 + x^4 + 1, stepped every cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lfsr_q <= 8'h01;
+    end else begin
+      lfsr_q <= {1'b0, lfsr_q[7:1]} ^ (lfsr_q[0] ? 8'hB8 : 8'h00);
+    end
+  end
+
+  idscp_icache_refill #(
+      .NumHarts(NumHarts),
+      .Ways    (Ways),
+      .Sets    (Sets)
+  ) u_refill (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alloc_i       (alloc),
+      .alloc_line_i  (c1_line),
+      .alloc_way_i   (victim_way),
+      .inv_i         (inv_req_i),
+      .eng_busy_o    (eng_busy),
+      .eng_line_o    (eng_line),
+      .eng_way_o     (eng_way),
+      .fail_o        (eng_fail),
+      .tag_req_o     (eng_tag_req),
+      .tag_wr_valid_o(eng_tag_wr_valid),
+      .tag_gnt_i     (eng_tag_gnt),
+      .data_we_o     (rf_data_we),
+      .data_way_o    (rf_data_way),
+      .data_addr_o   (rf_data_addr),
+      .data_o        (rf_data),
+      .axi_req_o     (axi_req_o),
+      .axi_rsp_i     (axi_rsp_i)
+  );
+
+  // Failed-refill records: set by a bus error, used once by the hart's next miss on the line.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_rec_valid_q <= '0;
+    end else begin
+      for (int unsigned h = 0; h < NumHarts; h++) begin
+        if (inv_req_i || alloc[h]) begin
+          fail_rec_valid_q[h] <= 1'b0;
+        end else if (eng_fail[h]) begin
+          fail_rec_valid_q[h] <= 1'b1;
+        end else if (c1_mem && c1_fail_rec && c1_hart_dec[h] && !hit_any) begin
+          fail_rec_valid_q[h] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      if (eng_fail[h]) begin
+        fail_rec_line_q[h] <= eng_line[h];
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Tag write port: walk, then parity invalidation, then the engines in hart order.
+  // ------------------------------------------------------------------------------------------
+  logic                perr_inv_valid_q;
+  logic [    IdxW-1:0] perr_inv_set_q;
+  logic [    Ways-1:0] perr_inv_ways_q;
+  logic [    Ways-1:0] perr_ways;
+  logic [NumHarts-1:0] eng_tag_req_open;
+  logic [HartSelW-1:0] eng_tag_gnt_idx;
+
+  assign perr_ways        = tag_err_ways | way_data_err;
+  assign eng_tag_req_open = (walk_active_q || perr_inv_valid_q) ? '0 : eng_tag_req;
+
+  idscp_arb_fixed #(
+      .N(NumHarts)
+  ) u_tag_arb (
+      .req_i    (eng_tag_req_open),
+      .gnt_o    (eng_tag_gnt),
+      .gnt_idx_o(eng_tag_gnt_idx)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perr_inv_valid_q <= 1'b0;
+    end else begin
+      perr_inv_valid_q <= |perr_ways;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|perr_ways) begin
+      perr_inv_set_q  <= c1_set;
+      perr_inv_ways_q <= perr_ways;
+    end
+  end
+
+  always_comb begin
+    tag_we       = '0;
+    tag_wr_set   = '0;
+    tag_wr_valid = 1'b0;
+    tag_wr_tag   = '0;
+    if (walk_active_q) begin
+      tag_we     = '1;
+      tag_wr_set = walk_idx_q;
+    end else if (perr_inv_valid_q) begin
+      tag_we     = perr_inv_ways_q;
+      tag_wr_set = perr_inv_set_q;
+    end else begin
+      for (int unsigned h = 0; h < NumHarts; h++) begin
+        if (eng_tag_gnt[h]) begin
+          tag_we       = Ways'(1) << eng_way[h];
+          tag_wr_set   = eng_line[h][LineOffW+:IdxW];
+          tag_wr_valid = eng_tag_wr_valid[h];
+          tag_wr_tag   = eng_line[h][30:TagLsb];
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Response
+  // ------------------------------------------------------------------------------------------
+  logic rsp_not_served;
+
+  always_comb begin
+    ic_rsp_o       = '0;
+    ic_rsp_o.hart  = c1_hart_q;
+    rsp_not_served = 1'b0;
+    unique case (c1_region_q)
+      RegionMem: begin
+        ic_rsp_o.rdata = hit_data;
+        if (hit_any && !data_err) begin
+          ic_rsp_o.hit = 1'b1;
+        end else if (c1_fail_rec) begin
+          ic_rsp_o.hit = 1'b1;
+          ic_rsp_o.err = 1'b1;
+        end else begin
+          rsp_not_served = 1'b1;
+        end
+      end
+      RegionItcm: begin
+        ic_rsp_o.rdata = tcm_rsp_i.rdata;
+        ic_rsp_o.hit   = c1_tcm_gnt_q;
+        ic_rsp_o.err   = c1_tcm_gnt_q && (tcm_rsp_i.err || tcm_rsp_i.poison);
+        rsp_not_served = !c1_tcm_gnt_q;
+      end
+      default: begin  // device window, DTCM, peripherals, unmapped: access fault
+        ic_rsp_o.hit = 1'b1;
+        ic_rsp_o.err = 1'b1;
+      end
+    endcase
+  end
+
+  assign ic_rsp_valid_o = c1_valid_q;
+
+  // ------------------------------------------------------------------------------------------
+  // Wake: one pulse per not-served response, after its blocking condition is gone.
+  // ------------------------------------------------------------------------------------------
+  logic [NumHarts-1:0]           wake_pend_q;
+  logic [NumHarts-1:0]           wake_mem_q;  // blocked by a refill or the walk
+  logic [NumHarts-1:0][IdxW-1:0] wake_set_q;
+  logic [NumHarts-1:0]           wake_ready;
+  logic [NumHarts-1:0]           not_served;
+
+  assign not_served = (c1_valid_q && rsp_not_served) ? c1_hart_dec : '0;
+
+  always_comb begin
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      wake_ready[h] = !eng_busy[h] && !walk_active_q;
+      for (int unsigned k = 0; k < NumHarts; k++) begin
+        if (eng_busy[k] && (eng_line[k][LineOffW+:IdxW] == wake_set_q[h])) begin
+          wake_ready[h] = 1'b0;
+        end
+      end
+      ic_wake_o[h] = wake_pend_q[h] && (!wake_mem_q[h] || wake_ready[h]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_pend_q <= '0;
+      wake_mem_q  <= '0;
+    end else begin
+      for (int unsigned h = 0; h < NumHarts; h++) begin
+        if (not_served[h]) begin
+          wake_pend_q[h] <= 1'b1;
+          wake_mem_q[h]  <= (c1_region_q == RegionMem);
+        end else if (ic_wake_o[h]) begin
+          wake_pend_q[h] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      if (not_served[h]) begin
+        wake_set_q[h] <= c1_set;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Error events (registered)
+  // ------------------------------------------------------------------------------------------
+  idscp_err_event_t err_d;
+  idscp_err_event_t err_q;
+
+  always_comb begin
+    err_d                = ErrEventNone;
+    err_d.sev            = SevCorrectable;
+    err_d.addr           = PhysAddrW'({c1_line, {LineOffW{1'b0}}});
+    err_d.requester.kind = SrcHart;
+    err_d.requester.hart = c1_hart_q;
+    if (data_err) begin
+      err_d.valid    = 1'b1;
+      err_d.src      = ErrSrcIcacheData;
+      err_d.syndrome = {3'b000, 1'(hit_way), 2'b00, hit_perr};
+    end else if (|tag_err_ways) begin
+      err_d.valid    = 1'b1;
+      err_d.src      = ErrSrcIcacheTag;
+      err_d.syndrome = 8'(tag_err_ways);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= ErrEventNone;
+    end else begin
+      err_q <= err_d.valid ? err_d : ErrEventNone;
+    end
+  end
+
+  assign err_o = err_q;
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+  logic unused_signals;
+
+  assign unused_signals = ^{eng_tag_gnt_idx, c1_addr_q[4:3], tcm_rsp_valid_i};
+
+  `IDSCP_ASSERT(WayHitOneHot, $onehot0(way_hit))
+  `IDSCP_ASSERT(TagGntOneHot, $onehot0(eng_tag_gnt))
+  `IDSCP_ASSERT(TagWeOneHotFromEngine, (!walk_active_q && !perr_inv_valid_q) |-> $onehot0(tag_we))
+  `IDSCP_ASSERT(AllocOneHot, $onehot0(alloc))
+  `IDSCP_ASSERT(TcmRspWhenGranted, tcm_rsp_valid_i == c1_tcm_gnt_q)
+  `IDSCP_ASSERT(ReqHartInRange, ic_req_valid_i |-> (32'(ic_req_i.hart) < NumHarts))
+  `IDSCP_ASSERT(ReqAligned, ic_req_valid_i |-> (ic_req_i.addr[2:0] == 3'b000))
+  `IDSCP_ASSERT(NotReadyOnlyInWalk, !ic_req_ready_o |-> walk_active_q)
+  `IDSCP_ASSERT_KNOWN(ReqReadyKnown, ic_req_ready_o)
+  `IDSCP_ASSERT_KNOWN(RspValidKnown, ic_rsp_valid_o)
+  `IDSCP_ASSERT_KNOWN_IF(RspCtrlKnown, {ic_rsp_o.hart, ic_rsp_o.hit, ic_rsp_o.err}, ic_rsp_valid_o)
+  `IDSCP_ASSERT_KNOWN_IF(RspDataKnown, ic_rsp_o.rdata,
+                         ic_rsp_valid_o && ic_rsp_o.hit && !ic_rsp_o.err)
+  `IDSCP_ASSERT_KNOWN(WakeKnown, ic_wake_o)
+  `IDSCP_ASSERT_KNOWN(InvBusyKnown, inv_busy_o)
+  `IDSCP_ASSERT_KNOWN(TcmReqValidKnown, tcm_req_valid_o)
+  `IDSCP_ASSERT_KNOWN_IF(TcmReqKnown, tcm_req_o, tcm_req_valid_o)
+  `IDSCP_ASSERT_KNOWN(ErrValidKnown, err_o.valid)
+  `IDSCP_ASSERT_KNOWN_IF(ErrKnown, err_o, err_o.valid)
+
+  // Every not-served answer leaves a wake pending, even when an older wake fires with it.
+  for (genvar gh = 0; gh < NumHarts; gh++) begin : gen_wake_assert
+    `IDSCP_ASSERT(WakePendsAfterNotServed, not_served[gh] |=> wake_pend_q[gh])
+  end
+
+endmodule

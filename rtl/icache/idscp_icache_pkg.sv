@@ -1,0 +1,23 @@
+// Instruction cache internal definitions.
+//
+// Line geometry shared by the cache's submodules and the refill engine states. The cache's
+// external interfaces use idscp_cmp_pkg, idscp_pkg and idscp_axi_pkg.
+package idscp_icache_pkg;
+
+  localparam int unsigned LineOffW = 5;  // 32-byte lines
+  localparam int unsigned WordSelW = 2;  // 8-byte word within a line
+  localparam int unsigned BeatsPerLine = 4;  // 64-bit AXI4 beats per line
+  localparam int unsigned DataParW = 2;  // data parity bits per 64-bit word (per 32 bits)
+  localparam int unsigned DataRamW = 64 + DataParW;
+
+  // Refill engine (one per hart).
+  typedef enum logic [2:0] {
+    RfIdle  = 3'd0,  // free
+    RfInval = 3'd1,  // write the victim's tag invalid
+    RfAddr  = 3'd2,  // waiting for the AXI4 read address register
+    RfData  = 3'd3,  // receiving the four data beats
+    RfValid = 3'd4,  // write the tag valid
+    RfDone  = 3'd5   // one cycle in which the set still counts as busy
+  } rf_state_e;
+
+endpackage

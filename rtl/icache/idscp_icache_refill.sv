@@ -1,0 +1,307 @@
+// Refill engines of the instruction cache: one per hart, AXI4 read channels, data writes.
+//
+// alloc_i[h] (from the lookup stage) starts engine h on line alloc_line_i into way
+// alloc_way_i. Each engine invalidates the victim's tag (tag_req_o until tag_gnt_i), requests
+// the shared AXI4 read address register (round-robin; the register holds AR stable until
+// ar_ready), receives four 64-bit INCR beats routed by ID index = hart and writes each into the
+// data RAM of its way (data_we_o, at most one beat per cycle), then writes the tag valid
+// (tag_req_o with tag_wr_valid_o) and spends one cycle in Done with its set still busy. A beat
+// with SLVERR or DECERR fails the refill: the tag is not validated and fail_o[h] pulses with
+// the engine's line still on eng_line_o. inv_i (invalidate all) stops every active refill
+// from validating its line. r_ready is always high; AW and W are never used.
+module idscp_icache_refill
+  import idscp_axi_pkg::*;
+  import idscp_icache_pkg::*;
+#(
+    parameter int unsigned NumHarts = 4,
+    parameter int unsigned Ways     = 2,
+    parameter int unsigned Sets     = 256,
+    // Derived, do not override
+    parameter int unsigned IdxW     = $clog2(Sets),
+    parameter int unsigned WayW     = (Ways > 1) ? $clog2(Ways) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // Allocation from the lookup stage
+    input logic [NumHarts-1:0] alloc_i,
+    input logic [31:LineOffW] alloc_line_i,
+    input logic [WayW-1:0] alloc_way_i,
+    input logic inv_i,  // invalidate-all pulse
+    // Engine status
+    output logic [NumHarts-1:0] eng_busy_o,
+    output logic [NumHarts-1:0][31:LineOffW] eng_line_o,
+    output logic [NumHarts-1:0][WayW-1:0] eng_way_o,
+    output logic [NumHarts-1:0] fail_o,  // refill ended with a bus error
+    // Tag writes (Inval: invalid, Valid: valid)
+    output logic [NumHarts-1:0] tag_req_o,
+    output logic [NumHarts-1:0] tag_wr_valid_o,
+    input logic [NumHarts-1:0] tag_gnt_i,
+    // Data RAM write
+    output logic data_we_o,
+    output logic [WayW-1:0] data_way_o,
+    output logic [IdxW+WordSelW-1:0] data_addr_o,
+    output logic [63:0] data_o,
+    // AXI4 client port
+    output axi_mgr_req_t axi_req_o,
+    input axi_mgr_rsp_t axi_rsp_i
+);
+
+  `include "idscp_assert.svh"
+
+  localparam int unsigned EngW = (NumHarts > 1) ? $clog2(NumHarts) : 1;
+  localparam logic [2:0] ArSizeWord = 3'd3;  // 8 bytes per beat
+  localparam logic [7:0] ArLenLine = 8'd3;  // four beats per line
+  localparam logic [2:0] ArProtInsn = 3'b100;  // instruction, secure, unprivileged
+  localparam logic [WordSelW-1:0] LastBeat = WordSelW'(BeatsPerLine - 1);
+
+  `IDSCP_PARAM_CHECK(gen_harts_check, (NumHarts >= 1) && (NumHarts <= 4),
+                     "idscp_icache_refill: NumHarts must be 1 to 4")
+  `IDSCP_PARAM_CHECK(gen_ways_check, (Ways == 1) || (Ways == 2),
+                     "idscp_icache_refill: Ways must be 1 or 2")
+
+  // ------------------------------------------------------------------------------------------
+  // Read address register, shared by the engines
+  // ------------------------------------------------------------------------------------------
+  logic                ar_valid_q;
+  logic [    EngW-1:0] ar_eng_q;
+  logic [ 31:LineOffW] ar_line_q;
+  logic                ar_free;  // the register can take a new address this cycle
+  logic [NumHarts-1:0] ar_req;  // engines in Addr
+  logic [NumHarts-1:0] ar_gnt;
+  logic [    EngW-1:0] ar_gnt_idx;
+  logic                ar_load;
+  logic [ 31:LineOffW] ar_gnt_line;
+
+  assign ar_free = !ar_valid_q || axi_rsp_i.ar_ready;
+  assign ar_load = ar_free && (|ar_req);
+
+  idscp_arb_rr #(
+      .N(NumHarts)
+  ) u_ar_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (ar_req),
+      .advance_i(ar_load),
+      .gnt_o    (ar_gnt),
+      .gnt_idx_o(ar_gnt_idx)
+  );
+
+  always_comb begin
+    ar_gnt_line = '0;
+    for (int unsigned e = 0; e < NumHarts; e++) begin
+      if (ar_gnt[e]) begin
+        ar_gnt_line = ar_gnt_line | eng_line_o[e];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_eng_q   <= '0;
+    end else if (ar_free) begin
+      ar_valid_q <= ar_load;
+      if (ar_load) begin
+        ar_eng_q <= ar_gnt_idx;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_load) begin
+      ar_line_q <= ar_gnt_line;
+    end
+  end
+
+  always_comb begin
+    axi_req_o          = '0;
+    axi_req_o.ar_valid = ar_valid_q;
+    axi_req_o.ar.id    = '{class_: IdClassIcacheRefill, index: 3'(ar_eng_q)};
+    axi_req_o.ar.addr  = MgrAddrW'({ar_line_q, {LineOffW{1'b0}}});
+    axi_req_o.ar.len   = ArLenLine;
+    axi_req_o.ar.size  = ArSizeWord;
+    axi_req_o.ar.burst = BurstIncr;
+    axi_req_o.ar.cache = CacheWbRwAlloc;
+    axi_req_o.ar.prot  = ArProtInsn;
+    axi_req_o.r_ready  = 1'b1;
+    axi_req_o.b_ready  = 1'b1;  // no writes are issued; a stray response is not held
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Read data routing
+  // ------------------------------------------------------------------------------------------
+  logic                r_beat;
+  logic [NumHarts-1:0] r_beat_eng;
+  logic                r_beat_err;
+
+  assign r_beat     = axi_rsp_i.r_valid && (axi_rsp_i.r.id.class_ == IdClassIcacheRefill);
+  assign r_beat_err = (axi_rsp_i.r.resp == RespSlvErr) || (axi_rsp_i.r.resp == RespDecErr);
+
+  always_comb begin
+    for (int unsigned e = 0; e < NumHarts; e++) begin
+      r_beat_eng[e] = r_beat && (32'(axi_rsp_i.r.id.index) == e);
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Engines
+  // ------------------------------------------------------------------------------------------
+  rf_state_e [NumHarts-1:0]               eng_state;
+  logic      [NumHarts-1:0][WordSelW-1:0] eng_beat;
+
+  for (genvar ge = 0; ge < NumHarts; ge++) begin : gen_eng
+    rf_state_e                state_q;
+    rf_state_e                state_d;
+    logic      [WordSelW-1:0] beat_q;
+    logic                     fail;
+    logic                     err_q;  // a beat of this refill had an error
+    logic                     err_d;
+    logic                     no_valid_q;  // an invalidation arrived: do not validate
+    logic                     no_valid_d;
+    logic      [WordSelW-1:0] beat_d;
+    logic                     beat_last;
+    logic      [ 31:LineOffW] line_q;
+    logic      [    WayW-1:0] way_q;
+
+    assign beat_last = r_beat_eng[ge] && (beat_q == LastBeat);
+
+    always_comb begin
+      state_d    = state_q;
+      err_d      = err_q;
+      no_valid_d = no_valid_q || (inv_i && (state_q != RfIdle));
+      beat_d     = beat_q;
+      fail       = 1'b0;
+      unique case (state_q)
+        // Free: a miss of this hart allocates it.
+        RfIdle: begin
+          if (alloc_i[ge]) begin
+            state_d    = RfInval;
+            err_d      = 1'b0;
+            no_valid_d = inv_i;
+            beat_d     = '0;
+          end
+        end
+        // Victim tag invalid before any data beat can reach the way.
+        RfInval: begin
+          if (tag_gnt_i[ge]) begin
+            state_d = RfAddr;
+          end
+        end
+        // Waiting for the read address register.
+        RfAddr: begin
+          if (ar_load && ar_gnt[ge]) begin
+            state_d = RfData;
+          end
+        end
+        // Beats in order of address; the fourth ends the data phase.
+        RfData: begin
+          if (r_beat_eng[ge]) begin
+            beat_d = beat_q + 1'b1;
+            err_d  = err_q || r_beat_err;
+            if (beat_last) begin
+              if (err_d) begin
+                fail    = 1'b1;
+                state_d = RfDone;
+              end else if (no_valid_d) begin
+                state_d = RfDone;
+              end else begin
+                state_d = RfValid;
+              end
+            end
+          end
+        end
+        // Tag valid, unless an invalidation arrived meanwhile.
+        RfValid: begin
+          if (no_valid_q || tag_gnt_i[ge]) begin
+            state_d = RfDone;
+          end
+        end
+        // The validated tag is visible to every lookup from the next cycle on.
+        RfDone: begin
+          state_d = RfIdle;
+        end
+        default: begin
+          state_d = RfIdle;
+        end
+      endcase
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        state_q    <= RfIdle;
+        err_q      <= 1'b0;
+        no_valid_q <= 1'b0;
+        beat_q     <= '0;
+      end else begin
+        state_q    <= state_d;
+        err_q      <= err_d;
+        no_valid_q <= no_valid_d;
+        beat_q     <= beat_d;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if ((state_q == RfIdle) && alloc_i[ge]) begin
+        line_q <= alloc_line_i;
+        way_q  <= alloc_way_i;
+      end
+    end
+
+    assign eng_state[ge]      = state_q;
+    assign eng_beat[ge]       = beat_q;
+    assign fail_o[ge]         = fail;
+    assign eng_busy_o[ge]     = (state_q != RfIdle);
+    assign eng_line_o[ge]     = line_q;
+    assign eng_way_o[ge]      = way_q;
+    assign ar_req[ge]         = (state_q == RfAddr);
+    assign tag_req_o[ge]      = (state_q == RfInval) || ((state_q == RfValid) && !no_valid_q);
+    assign tag_wr_valid_o[ge] = (state_q == RfValid);
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Data RAM write: the beat goes to its engine's way at set and beat index.
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    data_way_o  = '0;
+    data_addr_o = '0;
+    for (int unsigned e = 0; e < NumHarts; e++) begin
+      if (r_beat_eng[e]) begin
+        data_way_o  = data_way_o | eng_way_o[e];
+        data_addr_o = data_addr_o | {eng_line_o[e][LineOffW+:IdxW], eng_beat[e]};
+      end
+    end
+  end
+
+  assign data_we_o = |r_beat_eng;
+  assign data_o    = axi_rsp_i.r.data;
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+  logic unused_axi;
+
+  assign unused_axi = ^{axi_rsp_i.aw_ready, axi_rsp_i.w_ready, axi_rsp_i.b, axi_rsp_i.b_valid,
+                        axi_rsp_i.r.last, axi_rsp_i.r.id.index[2]};
+
+  for (genvar ge = 0; ge < NumHarts; ge++) begin : gen_eng_assert
+    `IDSCP_ASSERT(AllocOnlyIdle, alloc_i[ge] |-> (eng_state[ge] == RfIdle))
+    `IDSCP_ASSERT(BeatOnlyInData, r_beat_eng[ge] |-> (eng_state[ge] == RfData))
+    `IDSCP_ASSERT(LastBeatMarked,
+                  r_beat_eng[ge] |-> (axi_rsp_i.r.last == (eng_beat[ge] == LastBeat)))
+    `IDSCP_ASSERT(GntOnlyReq, tag_gnt_i[ge] |-> tag_req_o[ge])
+  end
+
+  `IDSCP_ASSERT(AllocOneHot, $onehot0(alloc_i))
+  `IDSCP_ASSERT(ArGntOneHot, $onehot0(ar_gnt))
+  `IDSCP_ASSERT(ArHeld, (ar_valid_q && !axi_rsp_i.ar_ready) |=> (ar_valid_q && $stable(ar_line_q)
+                        && $stable(ar_eng_q)))
+  `IDSCP_ASSERT(RBeatEngInRange, r_beat |-> (32'(axi_rsp_i.r.id.index) < NumHarts))
+  `IDSCP_ASSERT(RBeatOneHot, $onehot0(r_beat_eng))
+  `IDSCP_ASSERT_KNOWN(ArValidKnown, axi_req_o.ar_valid)
+  `IDSCP_ASSERT_KNOWN_IF(ArKnown, axi_req_o.ar, axi_req_o.ar_valid)
+  `IDSCP_ASSERT_KNOWN(RReadyKnown, axi_req_o.r_ready)
+  `IDSCP_ASSERT_KNOWN(EngBusyKnown, eng_busy_o)
+  `IDSCP_ASSERT_KNOWN(TagReqKnown, tag_req_o)
+  `IDSCP_ASSERT_KNOWN(DataWeKnown, data_we_o)
+
+endmodule
