@@ -45,7 +45,6 @@ module idscp_periph_xbar
   localparam int unsigned NumReq = PeriphNumReq;
   localparam int unsigned NumTgt = PeriphNumTgt;
   localparam int unsigned ReqIdxW = $clog2(NumReq);
-  localparam int unsigned TgtIdxW = $clog2(NumTgt);
   localparam int unsigned FifoCntW = $clog2(NumReq + 1);
 
   // Base and size of each target's window in the peripheral region, in target index order.

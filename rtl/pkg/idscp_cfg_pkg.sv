@@ -34,11 +34,11 @@ package idscp_cfg_pkg;
 
   localparam idscp_cfg_t ServerMain = '{
     NumHarts:          4,
-    ItcmBytes:         64 * 1024,
-    DtcmBytes:         128 * 1024,
-    IcacheBytes:       16 * 1024,
+    ItcmBytes:         65536,   // 64 KB
+    DtcmBytes:         131072,  // 128 KB
+    IcacheBytes:       16384,   // 16 KB
     IcacheWays:        2,
-    DcacheBytes:       16 * 1024,
+    DcacheBytes:       16384,   // 16 KB
     DcacheWays:        2,
     LineBytes:         32,
     GshareEntries:     512,
@@ -56,8 +56,8 @@ package idscp_cfg_pkg;
 
   localparam idscp_cfg_t BringupMin = '{
     NumHarts:          2,
-    ItcmBytes:         4 * 1024,
-    DtcmBytes:         4 * 1024,
+    ItcmBytes:         4096,
+    DtcmBytes:         4096,
     IcacheBytes:       1024,
     IcacheWays:        1,
     DcacheBytes:       1024,

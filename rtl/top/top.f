@@ -1,0 +1,1 @@
+idscp_top.sv

@@ -1,0 +1,77 @@
+# Idaho-SCP: build, lint, elaboration and test entry points. Every recipe calls the standard
+# tools directly; run `make help` for the list.
+
+# Each shipped configuration as name:value of the top-level Config parameter.
+CONFIGS      := server-main:0 bringup-min:1
+TOP          := idscp_top
+RTL_F        := rtl/idscp.f
+BUILD        := build
+JOBS         ?= $(shell nproc)
+RTL_SV       := $(shell git ls-files 'rtl/*.sv' 'rtl/*.svh')
+DV_SV        := $(shell git ls-files 'dv/*.sv' 'dv/*.svh')
+
+.PHONY: help setup lint lint-verilator lint-slang lint-format elab test run bench sw clean
+
+help:
+	@echo "make setup   install the tools this project uses (Debian packages)"
+	@echo "make lint    Verilator -Wall and slang on each configuration, Verible format check"
+	@echo "make elab    Yosys elaboration of each configuration: no latch, loop, undriven net"
+	@echo "make test    all self-checking tests; ends with 'N passed, N failed'"
+	@echo "make run     boot the default configuration and run the demonstration program"
+	@echo "make bench   throughput and latency figures against their targets"
+
+setup:
+	apt-get update
+	DEBIAN_FRONTEND=noninteractive apt-get install -y --no-install-recommends \
+	  gcc-riscv64-unknown-elf picolibc-riscv64-unknown-elf qemu-system-riscv make python3
+
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	@for p in $(CONFIGS); do c=$${p%%:*}; id=$${p##*:}; \
+	  echo "verilator -Wall: $$c"; \
+	  verilator --lint-only -Wall --top-module $(TOP) -GConfig=$$id \
+	    lint/verilator_waivers.vlt -F $(RTL_F) || exit 1; \
+	done
+
+lint-slang:
+	@for p in $(CONFIGS); do c=$${p%%:*}; id=$${p##*:}; \
+	  echo "slang: $$c"; \
+	  slang -q --top $(TOP) -G Config=$$id -F $(RTL_F) || exit 1; \
+	done
+
+lint-format:
+	@echo "verible format check: $(words $(RTL_SV) $(DV_SV)) files"
+	@verible-verilog-format --flagfile=lint/verible_format.flags --verify $(RTL_SV) $(DV_SV)
+	@echo "verible lint: rtl"
+	@verible-verilog-lint --rules_config=lint/verible.rules $(filter %.sv,$(RTL_SV))
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for p in $(CONFIGS); do c=$${p%%:*}; id=$${p##*:}; \
+	  echo "yosys elaboration: $$c"; \
+	  yosys -q -l $(BUILD)/elab/$$c.log -p "read_slang -D SYNTHESIS --top $(TOP) \
+	    -G Config=$$id -F $(RTL_F); hierarchy -check -top $(TOP); proc; \
+	    check -assert; select -assert-none t:$$$$dlatch t:$$$$adlatch t:$$$$dlatchsr; \
+	    tee -o $(BUILD)/elab/$$c.stat stat" || exit 1; \
+	done
+	@echo "yosys: control core flops after opt -full and opt_merge -share_all"
+	@yosys -q -l $(BUILD)/elab/ctrl_tmr.log -p "read_slang -D SYNTHESIS --top idscp_ctrl_core \
+	  -F $(RTL_F); hierarchy -check -top idscp_ctrl_core; proc; opt -full; \
+	  opt_merge -share_all; write_json $(BUILD)/elab/ctrl_core.json"
+	@python3 syn/check_tmr.py $(BUILD)/elab/ctrl_core.json idscp_ctrl_core
+
+test:
+	python3 dv/run_tests.py --jobs $(JOBS)
+
+sw:
+	$(MAKE) -C sw progs
+
+run:
+	python3 dv/run_tests.py --tb top --test top_demo --verbose
+
+bench:
+	python3 dv/run_tests.py --bench
+
+clean:
+	rm -rf $(BUILD)

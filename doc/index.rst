@@ -1,0 +1,22 @@
+Idaho-SCP documentation
+=======================
+
+.. toctree::
+   :maxdepth: 1
+
+   architecture
+   integration
+   registers
+   units/common
+   units/ctrl
+   units/cmp_frontend
+   units/cmp_pipeline
+   units/icache
+   units/lsu
+   units/tcm
+   units/bus_sub
+   units/bus_mgr
+   units/periph
+   units/hrc
+   testplan
+   known-issues
