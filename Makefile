@@ -42,7 +42,10 @@ lint-slang:
 
 lint-format:
 	@echo "verible format check: $(words $(RTL_SV) $(DV_SV)) files"
-	@verible-verilog-format --flagfile=lint/verible_format.flags --verify $(RTL_SV) $(DV_SV)
+	@for f in $(RTL_SV) $(DV_SV); do \
+	  verible-verilog-format --flagfile=lint/verible_format.flags --verify $$f || \
+	    { echo "not formatted: $$f"; exit 1; }; \
+	done
 	@echo "verible lint: rtl"
 	@verible-verilog-lint --rules_config=lint/verible.rules $(filter %.sv,$(RTL_SV))
 

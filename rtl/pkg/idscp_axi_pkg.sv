@@ -10,11 +10,11 @@ package idscp_axi_pkg;
   localparam int unsigned MgrAddrW = 40;
   localparam int unsigned MgrDataW = 64;
   localparam int unsigned MgrStrbW = MgrDataW / 8;
-  localparam int unsigned MgrIdW   = 6;
+  localparam int unsigned MgrIdW = 6;
   localparam int unsigned SubAddrW = 32;
   localparam int unsigned SubDataW = 32;
   localparam int unsigned SubStrbW = SubDataW / 8;
-  localparam int unsigned SubIdW   = 4;
+  localparam int unsigned SubIdW = 4;
 
   typedef enum logic [1:0] {
     BurstFixed = 2'b00,
@@ -45,8 +45,8 @@ package idscp_axi_pkg;
   } axi_mgr_id_t;
 
   // AxCACHE encodings used by the manager.
-  localparam logic [3:0] CacheDevice    = 4'b0000;  // device non-bufferable
-  localparam logic [3:0] CacheNormalNc  = 4'b0011;  // normal non-cacheable bufferable
+  localparam logic [3:0] CacheDevice = 4'b0000;  // device non-bufferable
+  localparam logic [3:0] CacheNormalNc = 4'b0011;  // normal non-cacheable bufferable
   localparam logic [3:0] CacheWbRwAlloc = 4'b1111;  // write-back, read and write allocate
 
   // ------------------------------------------------------------------------------------------

@@ -32,14 +32,14 @@ package idscp_cmp_pkg;
   // ------------------------------------------------------------------------------------------
   typedef struct packed {
     logic [31:0]     pc;
-    logic [31:0]     insn;        // expanded to its 32-bit form
-    logic [31:0]     insn_raw;    // as fetched: a compressed instruction in 15:0, 31:16 zero
-    logic            is_rvc;      // compressed: the next sequential pc is pc + 2
-    logic            pred_taken;  // the front end redirected fetch after this instruction
+    logic [31:0]     insn;         // expanded to its 32-bit form
+    logic [31:0]     insn_raw;     // as fetched: a compressed instruction in 15:0, 31:16 zero
+    logic            is_rvc;       // compressed: the next sequential pc is pc + 2
+    logic            pred_taken;   // the front end redirected fetch after this instruction
     logic [31:0]     pred_target;
-    logic [GhrW-1:0] ghr;         // this hart's global history before this instruction
-    logic            fetch_err;   // instruction access fault at pc (or pc + 2 for a straddle)
-    logic [31:0]     fetch_tval;  // address that faulted
+    logic [GhrW-1:0] ghr;          // this hart's global history before this instruction
+    logic            fetch_err;    // instruction access fault at pc (or pc + 2 for a straddle)
+    logic [31:0]     fetch_tval;   // address that faulted
   } fe_insn_t;
 
   // Redirect of one hart (pipeline -> front end). The front end drops that hart's fetch
@@ -111,8 +111,6 @@ package idscp_cmp_pkg;
   // Hart-level control of the load-store unit and instruction cache by the hart run
   // controller: cancel drops the hart's outstanding requests (late AXI responses are matched
   // by ID and dropped); idle reports that none remain.
-  typedef struct packed {
-    logic cancel;
-  } mem_hart_ctrl_t;
+  typedef struct packed {logic cancel;} mem_hart_ctrl_t;
 
 endpackage

@@ -9,35 +9,35 @@ package idscp_pkg;
   // ------------------------------------------------------------------------------------------
   // Widths
   // ------------------------------------------------------------------------------------------
-  localparam int unsigned XLEN       = 32;
-  localparam int unsigned MaxHarts   = 4;
-  localparam int unsigned HartIdW    = 2;   // compute hart index
-  localparam int unsigned PhysAddrW  = 40;  // SoC (AXI4 manager) address width
-  localparam int unsigned TcmDataW   = 64;  // TCM port data width (one 64-bit lane)
-  localparam int unsigned TcmBeW     = TcmDataW / 8;
+  localparam int unsigned XLEN = 32;
+  localparam int unsigned MaxHarts = 4;
+  localparam int unsigned HartIdW = 2;  // compute hart index
+  localparam int unsigned PhysAddrW = 40;  // SoC (AXI4 manager) address width
+  localparam int unsigned TcmDataW = 64;  // TCM port data width (one 64-bit lane)
+  localparam int unsigned TcmBeW = TcmDataW / 8;
 
   // ------------------------------------------------------------------------------------------
   // Memory map of the 32-bit hart address space (both cores, and the AXI4 subordinate for the
   // TCM and peripheral regions). The ITCM and DTCM regions are 1 MB each; the configured size
   // is mapped from the region base, the rest of the region is unmapped.
   // ------------------------------------------------------------------------------------------
-  localparam logic [31:0] ItcmBase       = 32'h0000_0000;
-  localparam logic [31:0] DtcmBase       = 32'h0010_0000;
-  localparam logic [31:0] TcmRegionMask  = 32'h000F_FFFF;
-  localparam logic [31:0] PeriphBase     = 32'h0200_0000;
-  localparam logic [31:0] PeriphMask     = 32'h0000_FFFF;
-  localparam logic [31:0] DevWinBase     = 32'h4000_0000;  // device window, 1 GB, uncached
-  localparam logic [31:0] DevWinMask     = 32'h3FFF_FFFF;
-  localparam logic [31:0] MemWinBase     = 32'h8000_0000;  // memory window, 2 GB, cacheable
-  localparam logic [31:0] MemWinMask     = 32'h7FFF_FFFF;
+  localparam logic [31:0] ItcmBase = 32'h0000_0000;
+  localparam logic [31:0] DtcmBase = 32'h0010_0000;
+  localparam logic [31:0] TcmRegionMask = 32'h000F_FFFF;
+  localparam logic [31:0] PeriphBase = 32'h0200_0000;
+  localparam logic [31:0] PeriphMask = 32'h0000_FFFF;
+  localparam logic [31:0] DevWinBase = 32'h4000_0000;  // device window, 1 GB, uncached
+  localparam logic [31:0] DevWinMask = 32'h3FFF_FFFF;
+  localparam logic [31:0] MemWinBase = 32'h8000_0000;  // memory window, 2 GB, cacheable
+  localparam logic [31:0] MemWinMask = 32'h7FFF_FFFF;
 
   // Peripheral blocks, 4 KB each except the interrupt controller (32 KB).
   localparam logic [15:0] PeriphSysctrlOffs = 16'h0000;
-  localparam logic [15:0] PeriphHrcOffs     = 16'h1000;
-  localparam logic [15:0] PeriphCtqOffs     = 16'h2000;
-  localparam logic [15:0] PeriphWdtOffs     = 16'h3000;
-  localparam logic [15:0] PeriphEmuOffs     = 16'h4000;
-  localparam logic [15:0] PeriphIntcOffs    = 16'h8000;
+  localparam logic [15:0] PeriphHrcOffs = 16'h1000;
+  localparam logic [15:0] PeriphCtqOffs = 16'h2000;
+  localparam logic [15:0] PeriphWdtOffs = 16'h3000;
+  localparam logic [15:0] PeriphEmuOffs = 16'h4000;
+  localparam logic [15:0] PeriphIntcOffs = 16'h8000;
 
   typedef enum logic [2:0] {
     RegionItcm   = 3'd0,
@@ -87,8 +87,8 @@ package idscp_pkg;
   } idscp_src_kind_e;
 
   typedef struct packed {
-    idscp_src_kind_e      kind;
-    logic [HartIdW-1:0]   hart;
+    idscp_src_kind_e    kind;
+    logic [HartIdW-1:0] hart;
   } idscp_src_t;
 
   // ------------------------------------------------------------------------------------------
@@ -102,33 +102,33 @@ package idscp_pkg;
   } idscp_err_sev_e;
 
   typedef enum logic [4:0] {
-    ErrSrcItcm         = 5'd0,   // ITCM SECDED
-    ErrSrcDtcm         = 5'd1,   // DTCM SECDED
-    ErrSrcIcacheTag    = 5'd2,   // instruction cache tag parity
-    ErrSrcIcacheData   = 5'd3,   // instruction cache data parity
-    ErrSrcDcacheTag    = 5'd4,   // data cache tag parity
-    ErrSrcDcacheData   = 5'd5,   // data cache SECDED
-    ErrSrcRegfile      = 5'd6,   // compute register file word parity
-    ErrSrcCtrlVoter    = 5'd7,   // control core voter disagreement
-    ErrSrcCtqVoter     = 5'd8,   // context transfer queue voter disagreement
-    ErrSrcFirewall     = 5'd9,   // TCM firewall violation
-    ErrSrcBusRead      = 5'd10,  // AXI4 manager read SLVERR/DECERR (precise on the hart)
-    ErrSrcBusWrite     = 5'd11,  // AXI4 manager write SLVERR/DECERR (imprecise record)
-    ErrSrcWatchdog     = 5'd12,  // watchdog timeout
-    ErrSrcSubordinate  = 5'd13,  // AXI4 subordinate access error
-    ErrSrcScrub        = 5'd14,  // scrubber found and wrote back an error
-    ErrSrcPeriph       = 5'd15,  // peripheral register access error
-    ErrSrcBtb          = 5'd16,  // predictor arrays (parity; the predictor only loses accuracy)
-    ErrSrcStoreBuf     = 5'd17   // store buffer or MSHR parity
+    ErrSrcItcm        = 5'd0,   // ITCM SECDED
+    ErrSrcDtcm        = 5'd1,   // DTCM SECDED
+    ErrSrcIcacheTag   = 5'd2,   // instruction cache tag parity
+    ErrSrcIcacheData  = 5'd3,   // instruction cache data parity
+    ErrSrcDcacheTag   = 5'd4,   // data cache tag parity
+    ErrSrcDcacheData  = 5'd5,   // data cache SECDED
+    ErrSrcRegfile     = 5'd6,   // compute register file word parity
+    ErrSrcCtrlVoter   = 5'd7,   // control core voter disagreement
+    ErrSrcCtqVoter    = 5'd8,   // context transfer queue voter disagreement
+    ErrSrcFirewall    = 5'd9,   // TCM firewall violation
+    ErrSrcBusRead     = 5'd10,  // AXI4 manager read SLVERR/DECERR (precise on the hart)
+    ErrSrcBusWrite    = 5'd11,  // AXI4 manager write SLVERR/DECERR (imprecise record)
+    ErrSrcWatchdog    = 5'd12,  // watchdog timeout
+    ErrSrcSubordinate = 5'd13,  // AXI4 subordinate access error
+    ErrSrcScrub       = 5'd14,  // scrubber found and wrote back an error
+    ErrSrcPeriph      = 5'd15,  // peripheral register access error
+    ErrSrcBtb         = 5'd16,  // predictor arrays (parity; the predictor only loses accuracy)
+    ErrSrcStoreBuf    = 5'd17   // store buffer or MSHR parity
   } idscp_err_src_e;
 
   typedef struct packed {
     logic                 valid;
     idscp_err_src_e       src;
     idscp_err_sev_e       sev;
-    logic [PhysAddrW-1:0] addr;      // byte address of the failing access, zero-extended
-    logic [7:0]           syndrome;  // ECC syndrome, parity way/bit, or AXI resp
-    idscp_src_t           requester; // core or hart whose access saw the error
+    logic [PhysAddrW-1:0] addr;       // byte address of the failing access, zero-extended
+    logic [7:0]           syndrome;   // ECC syndrome, parity way/bit, or AXI resp
+    idscp_src_t           requester;  // core or hart whose access saw the error
   } idscp_err_event_t;
 
   localparam idscp_err_event_t ErrEventNone = '0;
@@ -144,24 +144,24 @@ package idscp_pkg;
     logic handover;  // context hand-over (context transfer queue), compute harts: cause 17
   } idscp_irq_t;
 
-  localparam logic [4:0] IrqCauseFerr     = 5'd16;
+  localparam logic [4:0] IrqCauseFerr = 5'd16;
   localparam logic [4:0] IrqCauseHandover = 5'd17;
 
   // ------------------------------------------------------------------------------------------
   // Hart control from the hart run controller to one compute hart, and its status back.
   // ------------------------------------------------------------------------------------------
   typedef struct packed {
-    logic        rst_req;     // hold the hart in reset (architectural state re-initialised)
-    logic        fetch_en;    // fetch gate: the hart fetches one cycle after this rises
-    logic        quiesce_req; // stop issue, drain or cancel outstanding requests
-    logic [31:0] boot_pc;     // pc taken when the hart leaves reset
+    logic        rst_req;      // hold the hart in reset (architectural state re-initialised)
+    logic        fetch_en;     // fetch gate: the hart fetches one cycle after this rises
+    logic        quiesce_req;  // stop issue, drain or cancel outstanding requests
+    logic [31:0] boot_pc;      // pc taken when the hart leaves reset
   } idscp_hart_ctrl_t;
 
   typedef struct packed {
-    logic quiesced;   // no instruction in flight and no outstanding TCM/AXI request
-    logic sleeping;   // in WFI
-    logic running;    // out of reset and fetching
-    logic halted;     // halted in debug mode
+    logic quiesced;  // no instruction in flight and no outstanding TCM/AXI request
+    logic sleeping;  // in WFI
+    logic running;   // out of reset and fetching
+    logic halted;    // halted in debug mode
   } idscp_hart_status_t;
 
   // ------------------------------------------------------------------------------------------
@@ -180,7 +180,7 @@ package idscp_pkg;
   typedef struct packed {
     logic        halted;
     logic        running;
-    logic        reg_ack;     // one-cycle pulse completing reg_req
+    logic        reg_ack;    // one-cycle pulse completing reg_req
     logic [31:0] reg_rdata;
   } idscp_dbg_rsp_t;
 
@@ -235,7 +235,7 @@ package idscp_pkg;
   } idscp_tcm_req_t;
 
   typedef struct packed {
-    logic [TcmDataW-1:0] rdata;  // lane-aligned; for an AMO, the old value
+    logic [TcmDataW-1:0] rdata;   // lane-aligned; for an AMO, the old value
     logic                err;
     logic                poison;
   } idscp_tcm_rsp_t;
@@ -278,4 +278,4 @@ package idscp_pkg;
     logic [15:0] scrub_interval;  // cycles between two scrubber reads
   } idscp_tcm_cfg_t;
 
-  endpackage
+endpackage
