@@ -4,8 +4,8 @@ TCM subsystem
 The TCM subsystem (``rtl/tcm``, top module ``idscp_tcm``) holds the instruction TCM (ITCM) and
 the data TCM (DTCM) of the complex, both protected by SECDED ECC, with the arbitration between
 the five requester ports, the hardware firewall that keeps the compute harts out of the control
-core's memory, and the atomic memory operation (AMO) unit. It refines the TCM port and the
-firewall rules of :doc:`../architecture`.
+core's memory, the atomic memory operation (AMO) unit, and the engine that writes every word
+with zero after reset. It refines the TCM port and the firewall rules of :doc:`../architecture`.
 
 Files
 -----
@@ -13,10 +13,13 @@ Files
 ====================  =====================================================================
 file                  contents
 ====================  =====================================================================
-idscp_tcm_pkg.sv      port and error-event indices, the number of error-event outputs
+idscp_tcm_pkg.sv      port and error-event indices, the number of error-event outputs, the
+                      sweep engine's states
 idscp_tcm_amo.sv      32-bit AMO arithmetic (combinational)
 idscp_tcm_arb.sv      per-bank arbiter: fixed priority, anti-starvation counter, scrubber slot
-idscp_tcm_bank.sv     one SECDED bank: arbiter, RAM, read-modify-write, forwarding, ECC event
+idscp_tcm_sweep.sv    per-bank sweep engine: zero fill after reset, word address counter
+idscp_tcm_bank.sv     one SECDED bank: arbiter, sweep engine, RAM, background write port,
+                      read-modify-write, forwarding, ECC event
 idscp_tcm.sv          top: port decode and firewall, one ITCM and two DTCM banks, responses
 ====================  =====================================================================
 
@@ -60,6 +63,12 @@ port          requester                        may reach                  firewa
   ``TcmErrFwCmpD``, ``TcmErrFwCmpIf`` (firewall, one per compute port). Each is a single-cycle
   pulse from a register.
 
+``init_done_o`` (status, to system control)
+  High once every word of the ITCM and of both DTCM banks has been written with zero since the
+  last reset (see `Initialization after reset`_); low from reset until then, and it then stays
+  high until the next reset. It is the AND of the three banks' registered done flags, which only
+  rise, and nothing else.
+
 Handshake
 ---------
 
@@ -68,9 +77,30 @@ response (``rsp_valid`` high for one cycle) comes exactly one cycle after accept
 back-pressure; every request, read, write or AMO, gets one. ``req_ready`` is combinational from
 this port's and the other ports' ``req_valid`` and request fields and from registers of the
 subsystem; it never depends on a response or on anything outside the requests. A requester must
-not derive ``req_valid`` from ``req_ready``. The subsystem does not need a request that was not
-accepted to stay stable: a requester may withdraw it (the instruction cache and the load-store
-unit answer "not granted" to their own requester and retry later).
+not derive ``req_valid`` from ``req_ready``. No request is accepted before the memory it reaches
+is initialized (`Initialization after reset`_).
+
+Withdrawn requests
+~~~~~~~~~~~~~~~~~~
+
+:doc:`../architecture` asks a requester to keep its request stable while ``req_valid`` is high
+and ``req_ready`` low. The TCM subsystem does not need that: it accepts requests that are
+withdrawn or changed before they are accepted (the instruction cache and the load-store unit do
+this: they answer "not granted" to their own requester and retry later). It guarantees:
+
+* A request takes effect only in the cycle in which it is accepted (``req_valid`` and
+  ``req_ready`` high), with the field values of that cycle; it is performed once and answered
+  once, one cycle later. ``req_ready`` in a cycle refers to the request presented in that same
+  cycle.
+* A request that is presented but not accepted has no effect: no RAM read or write, no
+  response, no ECC event and no firewall event. In the next cycle the requester may drop
+  ``req_valid`` or change any field.
+* The only state a denied request changes is arbitration state: the bank's anti-starvation
+  counter counts the cycle as a denied compute cycle (for a compute port); a cycle without any
+  compute request holds the counter, so a compute requester that withdraws and retries keeps
+  its count. The round-robin pointer of the ITCM compute group moves only on a grant.
+* The waiting bound of `Arbitration`_ counts cycles in which the compute port presents a
+  request; a requester that withdraws gets no place reserved for the cycles it is absent.
 
 Response fields: ``rdata`` is the 64-bit lane. An ITCM read returns the whole corrected 64-bit
 word. A DTCM read returns the corrected 32-bit word in its half of the lane (``addr[2]`` = 0:
@@ -92,7 +122,9 @@ AMO must lie within that half. A request is answered with ``err`` (and touches n
   whose ``be`` does not cover the whole 32-bit word;
 * it violates the firewall (next section).
 
-Such a request is always accepted at once (``req_ready`` high), whatever the banks are doing.
+Once ``init_done_o`` is high, such a request is always accepted at once (``req_ready`` high),
+whatever the banks are doing. Before that it waits (``req_ready`` low), although it touches no
+RAM, so that no request of any kind is accepted before the subsystem is initialized.
 
 Firewall
 --------
@@ -102,7 +134,9 @@ The firewall is a property of the port, not of ``src``: every request on ``cmp_d
 addresses the control core's private DTCM window (``idscp_pkg::in_ctrl_private_window``: the
 lowest quarter of the DTCM) is not performed. It is answered with ``err`` one cycle later and
 reported on its port's firewall event output in that same cycle: ``ErrSrcFirewall``,
-``SevUncorrectable``, the request address, ``requester = req.src``, syndrome zero.
+``SevUncorrectable``, the request address, ``requester = req.src``, syndrome zero. The event is
+raised once per accepted violating request; one that waits (before ``init_done_o``) or is
+withdrawn raises none.
 
 Banks
 -----
@@ -143,8 +177,76 @@ waits at most ``starve_limit`` cycles of denial plus the cycles the bank is busy
 write. ``starve_limit = 0`` gives the compute group precedence always. The counter saturates at
 255. Within the compute group of the ITCM, ``cmp_d`` and ``cmp_if`` alternate (``idscp_arb_rr``).
 
-A bank is busy, for every requester, in the cycle its pending write (below) uses the RAM port;
-a request to an erroring address is never held up by a busy bank.
+A bank is busy, for every requester, in each cycle its background write port uses the RAM: the
+cycle of a pending write (below) and every cycle of the zero fill after reset. A request to an
+erroring address is never held up by a busy bank (only by the zero fill, see above). A compute
+request that waits through the zero fill counts as denied, so the counter may saturate there;
+the compute group is then served first until its next grant, as after any long denial.
+
+Initialization after reset
+--------------------------
+
+The RAMs power up with random contents, so most words would fail SECDED, and a partial write
+(a read-modify-write) over an uncorrectable word would be dropped with ``poison``. The
+subsystem therefore initializes its arrays itself: after reset each bank's sweep engine
+(``idscp_tcm_sweep``) writes every word of the bank with zero data and valid check bits (the
+all-zero word is a code word of both SECDED codes; it goes through the bank's encoder like any
+write), one word per cycle from index 0 up, the ITCM and both DTCM banks in parallel. While a
+bank fills, its arbiter grants nothing (``req_ready`` low for every request to that memory).
+ITCM and DTCM finish separately; both DTCM banks finish in the same cycle. Requests to the
+ITCM are accepted as soon as the ITCM is done, requests to the DTCM as soon as the DTCM is
+done, and error requests (which reach no bank) once both are done, when ``init_done_o`` rises.
+Requesters do nothing special: their requests wait, or they withdraw and retry.
+
+Timing, counting the first ``clk_i`` cycle after ``rst_ni`` is released as cycle 0 (``rst_ni``
+is the synchronized core reset, released on a clock edge): a bank of *D* words writes word *i*
+in cycle *i*, for *i* from 0 to *D* - 1, and accepts requests from cycle *D*; a request held
+from reset on is accepted in cycle *D* (if no higher-priority request is present).
+
+=============  ===========  ==============  ===============  ===============  ================
+config         ITCM words   DTCM words      ITCM requests    DTCM requests    ``init_done_o``
+               (fill)       per bank        from cycle       from cycle       high from cycle
+=============  ===========  ==============  ===============  ===============  ================
+server-main    8,192        16,384          8,192            16,384           16,384
+                                                                              (41.0 us)
+bringup-min    512          512             512              512              512 (1.3 us)
+=============  ===========  ==============  ===============  ===============  ================
+
+In general the ITCM takes ``ItcmBytes / 8`` cycles, the DTCM ``DtcmBytes / 8`` (each bank holds
+half the DTCM in 64-bit-spaced 32-bit words), and ``init_done_o`` rises at the larger of the two
+(times at 400 MHz). The fill raises no ECC event (nothing is read) and is not repeated until the
+next reset.
+
+Structure, in each bank: the sweep engine is a two-state machine (``ZeroFill``, ``Serving``,
+``tcm_sweep_state_e`` in ``idscp_tcm_pkg``) with a word counter of ``log2(Depth)`` bits, both
+reset. In ``ZeroFill`` the counter steps every cycle; after the last word the state becomes
+``Serving``, the counter has wrapped to 0, and ``init_done`` is the state register itself. The
+bank's *background write port* is the RAM access that does not come from a granted request:
+``bg_we = init_we | wr_valid_q`` selects, on the RAM's address, data and write-enable inputs,
+between the granted request and ``bg_idx`` / ``bg_data``, which are the sweep counter and zero
+during the fill and the pending-write register otherwise. ``bg_we`` is also the arbiter's
+``busy_i``. The two background sources never coincide: nothing is granted during the fill, so no
+read-modify-write is in flight.
+
+Reuse by the background scrubber
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scrubber (a later release) owns the lowest-priority slot of each bank's arbiter and reuses
+the sweep engine's counter and the background write port, so it adds nothing to the request
+path:
+
+* Address counter: in ``Serving`` the sweep counter advances by one, wrapping at the bank's
+  depth, in each cycle its ``step_i`` input is high (tied low today). The scrubber presents a
+  read on the bank's scrubber slot with word index ``idx_o`` (when ``cfg_i.scrub_en`` is set and
+  its ``scrub_interval`` timer expires) and raises ``step_i`` on that slot's grant, so it walks
+  the bank from word 0 after reset, in the same order as the fill.
+* Write path: a scrubber read whose decoder result is a correctable error loads the corrected
+  word into the bank's pending-write register, as a partial write with no byte enabled does, and
+  the word is written back in cycle 2 through the background write port and the bank's encoder
+  with fresh check bits. The forwarding and supersede rules of `Writes, read-modify-write and
+  forwarding`_ then order the write-back against a store to the same word accepted in the next
+  cycle (a younger full-word store drops the write-back; a younger read sees the corrected word;
+  a younger partial store merges onto it). An uncorrectable word is not written back.
 
 Pipeline timing
 ---------------
@@ -153,20 +255,32 @@ Pipeline timing
 cycle       work                                                                      stage
 ==========  ========================================================================  =========
 0           port decode and firewall, arbitration, request mux, SECDED encode of a    ``ac_``
-            full-word write, RAM address and write (full-word writes are written now)
+            full-word write, RAM address and write (a full-word write lands now)
 1           RAM read data, SECDED correction, forwarding from the pending write,      ``rd_``
             lane select and response; merge of a partial write, AMO arithmetic,
             load of the pending-write register; ECC event registered
 2           pending write: SECDED encode and RAM write; ECC event output              ``wr_``
 ==========  ========================================================================  =========
 
+During the zero fill after reset the banks do only cycle-0 work of their own: each writes one
+zero word per cycle and no request enters the pipeline.
+
 Longest paths (estimated for the slow corner, 2.5 ns): cycle 0, request valid and address to
-bank decode (a 12-bit zero compare), arbiter, the one-hot AND-OR request mux and the SECDED
-encoder (about four XOR levels) into the RAM inputs; cycle 1, RAM clock-to-data, the SECDED
+bank decode (a 12-bit zero compare), arbiter, the one-hot AND-OR request mux, the 2:1 mux
+between the request and the background write port, and the SECDED encoder (about four XOR
+levels) into the RAM inputs; cycle 1, RAM clock-to-data, the SECDED
 decoder (syndrome tree, syndrome compare, correcting XOR), the forwarding mux, then the AMO
 adder or comparator (about 1.1 ns) and the result mux into the pending-write register. The
 response leaves the subsystem after the decoder and the lane select; the requester registers it
 (see "Pipelining for the clock" in :doc:`../architecture`).
+
+The zero fill adds no logic to the path from ``req_valid`` to the RAM: the 2:1 mux between the
+request and the background write port was there for the pending write, and its select
+``bg_we`` is an OR of two flops; the choice between the sweep counter and the pending-write
+register (``bg_idx``, ``bg_data``) is made from registers only, in parallel with decode and
+arbitration. The arbiter's ``busy_i`` is the same early signal. The one addition on a ready path
+is an AND of ``init_done_o`` (three flops) with an error request's decode, which is shorter than
+the arbitration path.
 
 Writes, read-modify-write and forwarding
 ----------------------------------------
@@ -199,10 +313,9 @@ Hazards, all within one bank:
 Back-to-back read-modify-writes to one bank sustain two in four cycles; full-word writes and
 reads sustain one per cycle.
 
-A partial write into a word that was never written may find an uncorrectable word (RAMs power up
-with random contents). Software and the boot loader initialise a TCM with full-word writes before
-it uses partial writes (the AXI4 subordinate combines two 32-bit beats of a burst into one
-64-bit ITCM write, see :doc:`bus_sub`).
+Every word holds a valid code word from the end of the zero fill on, so a partial write (a
+control-core ``sb`` to its stack, a 32-bit write into a 64-bit ITCM word) into a word that
+software never wrote merges onto zero; software and boot loaders need not pre-write the TCMs.
 
 ECC events
 ----------
@@ -218,7 +331,9 @@ Not built yet
 -------------
 
 * Background scrubber: its requester slot is in each bank's arbiter, lowest priority, tied
-  idle; ``cfg_i.scrub_en`` and ``cfg_i.scrub_interval`` are unused until it is built.
+  idle, and the sweep counter's ``step_i`` is tied low; ``cfg_i.scrub_en`` and
+  ``cfg_i.scrub_interval`` are unused until it is built (see `Reuse by the background
+  scrubber`_).
 * Error-injection hooks (the error management unit's injection registers).
 
 Assertions
@@ -229,25 +344,39 @@ the formal tools can take them.
 
 * ``idscp_tcm_arb``: grant one-hot or zero, only to a requester, none while busy; some grant
   whenever there is a request and the bank is not busy; a starved compute group wins.
-* ``idscp_tcm_bank``: a pending write never coincides with a grant; a response exactly one
-  cycle after each grant and at no other time; a pending write only after a read-modify-write;
-  RAM control known.
+* ``idscp_tcm_sweep``: the counter stays in range (below the bank depth); exactly one of
+  ``init_we`` and ``init_done``; during the fill the counter steps by one each cycle, the fill
+  continues until the last word and ends right after it with the counter at 0; done stays
+  high; after the fill the counter holds without ``step_i``.
+* ``idscp_tcm_bank``: a pending write never coincides with a grant, nor any background write;
+  the RAM write sources (full-word request write, pending write, zero fill) are mutually
+  exclusive (one-hot or none); no grant before the fill is done; no read or pending write in
+  flight during the fill; a response exactly one cycle after each grant and at no other time; a
+  pending write only after a read-modify-write; RAM control known.
 * ``idscp_tcm``: each request has exactly one target (a bank or err); an error request is
-  accepted at once; ``req_ready`` only with ``req_valid``; a response exactly one cycle after
-  each acceptance; each bank answers exactly the ports it granted; the two DTCM banks and the
-  ITCM never grant the same port; no compute-port write reaches the ITCM and no compute access
-  to the private window reaches a DTCM bank; a firewall violation is always an error request.
+  accepted at once after ``init_done_o``; no request is accepted to the ITCM before the ITCM
+  fill is done, to the DTCM before the DTCM fill is done, nor an error request before
+  ``init_done_o``; ``init_done_o`` stays high once high; the DTCM banks finish together;
+  ``req_ready`` only with ``req_valid``; a response exactly one cycle after each acceptance;
+  each bank answers exactly the ports it granted; the two DTCM banks and the ITCM never grant
+  the same port; no compute-port write reaches the ITCM and no compute access to the private
+  window reaches a DTCM bank; a firewall violation is always an error request.
 * Known outputs: ``req_ready``, ``rsp_valid``, ``rsp.err`` while valid, the firewall event
-  valids. RAM data and what is derived from it (``rdata``, ``poison``, ECC events) are not
-  checked for X.
+  valids, ``init_done_o``. RAM data and what is derived from it (``rdata``, ``poison``, ECC
+  events) are not checked for X.
 
 Integration
 -----------
 
 Connect ``err_o[i]`` for ``i`` in ``0 .. idscp_tcm_pkg::TcmNumErr - 1`` to the error
-management unit. ``cfg_i.starve_limit`` resets to ``Cfg.StarveLimitReset`` in system control.
-The AXI4 subordinate connects to the ``sub`` port. A requester that cannot wait (the
-instruction cache bypass, the load-store unit) may drop a request that was not accepted.
+management unit. Connect ``init_done_o`` to a status bit of system control, so that software and
+a boot loader on the AXI4 subordinate can see when the TCMs are ready; nothing needs to wait for
+it, because requests wait by themselves, but an AXI4 boot write issued right after reset stalls
+for up to ``DtcmBytes / 8`` cycles (16,384 in server-main). A control core released with
+``ctrl_fetch_en_i`` before the fill ends simply waits for its first fetch. ``cfg_i.starve_limit``
+resets to ``Cfg.StarveLimitReset`` in system control. The AXI4 subordinate connects to the
+``sub`` port. A requester that cannot wait (the instruction cache bypass, the load-store unit)
+may drop a request that was not accepted (see `Withdrawn requests`_).
 
 What was run
 ------------
@@ -257,7 +386,7 @@ What was run
   shared packages).
 * Yosys ``read_slang -D SYNTHESIS``, ``hierarchy -check``, ``proc``, ``check -assert``, both
   configurations: no problem found.
-* ``verible-verilog-format`` leaves the files unchanged.
+* ``verible-verilog-format`` with the project's flags leaves the files unchanged.
 * A designer's random bench, not part of the repository (the committed tests are written from
   this page by the verification engineer): all five ports with random traffic, withdrawals,
   reads, full and partial writes, AMOs, firewall and out-of-range requests, random
@@ -265,5 +394,25 @@ What was run
   cycles, checked against a byte model of this page, including every ECC and firewall event;
   100,000 cycles on several seeds, both configurations, from random initial state with
   assertions on: passing. Forwarding and the dropped pending write were hit, and breaking either
-  in a copy of the RTL made the bench fail.
+  in a copy of the RTL made the bench fail. With the zero fill it starts its traffic once
+  ``init_done_o`` is high, and was rerun that way (100,000 cycles, three seeds, both
+  configurations): passing.
+* A designer's zero-fill bench, not part of the repository, both configurations, three seeds,
+  from random initial state (``--x-initial unique``, ``+verilator+rand+reset+2``; the ITCM
+  words checked before the fill were not zero) with assertions on: requests held or withdrawn
+  at random on all five ports from reset on (ITCM and DTCM byte writes, an ITCM read, an
+  unmapped request, a compute-fetch firewall violation); checked that nothing is accepted
+  before the cycle given in `Initialization after reset`_, that the held byte writes are
+  accepted exactly in cycles ``ItcmBytes / 8`` and ``DtcmBytes / 8``, that ``init_done_o``
+  rises in the documented cycle and stays high, that the firewall violation raises exactly one
+  event, after acceptance; then an ``sb`` to the private DTCM window and a 32-bit write into a
+  64-bit ITCM word in the first cycles after the fill (accepted at once, no poison), and a
+  read of every ITCM and DTCM word against a byte model (zero except the bytes written), with
+  no ECC event in the whole run: passing. Five faults in a copy of the RTL (no zero data, no
+  busy during the fill, error requests accepted early, firewall event without acceptance, fill
+  one word short) each made it fail.
+* The committed unit testbench (``dv/tb/tcm``, bringup-min, its four tests) was run against
+  the zero fill and fails in every test in the first cycle after reset: its model expects
+  grants from that cycle. It has to wait for ``init_done_o`` (or model the fill) after each
+  reset.
 * Not run: formal proofs, coverage, synthesis timing.

@@ -9,7 +9,11 @@
 // AMOs are read-modify-writes inside the banks (idscp_tcm_bank) and are answered in cycle 1 as
 // well. Firewall events leave in cycle 1, ECC events in cycle 2, each from a register.
 // req_ready is combinational from the requests and registers only; a requester must not derive
-// req_valid from req_ready. The background scrubber's arbiter slots are tied idle.
+// req_valid from req_ready, and may withdraw a request that was not accepted. After reset every
+// bank writes zero into all its words (one per cycle, banks in parallel, ItcmBytes / 8 and
+// DtcmBytes / 8 cycles); a memory accepts no request before its fill ends, an error request
+// waits for both, and init_done_o (from registers) rises when both are done. The background
+// scrubber's arbiter slots are tied idle.
 module idscp_tcm
   import idscp_pkg::*;
   import idscp_tcm_pkg::*;
@@ -51,7 +55,9 @@ module idscp_tcm
     output logic                             cmp_if_rsp_valid_o,
     output idscp_tcm_rsp_t                   cmp_if_rsp_o,
     // Error events (indices in idscp_tcm_pkg), registered single-cycle pulses
-    output idscp_err_event_t [TcmNumErr-1:0] err_o
+    output idscp_err_event_t [TcmNumErr-1:0] err_o,
+    // Status (system control): every ITCM and DTCM word written since reset, requests served
+    output logic                             init_done_o
 );
 
   `include "idscp_assert.svh"
@@ -216,6 +222,7 @@ module idscp_tcm
   logic                                      itcm_rsp_valid;
   logic       [          63:0]               itcm_rsp_rdata;
   logic                                      itcm_rsp_poison;
+  logic                                      itcm_init_done;
 
   for (genvar s = 0; s < ItcmNumReq - 1; s++) begin : gen_itcm_slot
     localparam int unsigned P = ItcmSlotPort[s];
@@ -260,7 +267,8 @@ module idscp_tcm
       .rsp_valid_o   (itcm_rsp_valid),
       .rsp_rdata_o   (itcm_rsp_rdata),
       .rsp_poison_o  (itcm_rsp_poison),
-      .err_o         (err_o[TcmErrItcm])
+      .err_o         (err_o[TcmErrItcm]),
+      .init_done_o   (itcm_init_done)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -273,6 +281,7 @@ module idscp_tcm
   logic [NumDtcmBanks-1:0]                  dtcm_rsp_valid;
   logic [NumDtcmBanks-1:0][           31:0] dtcm_rsp_rdata;
   logic [NumDtcmBanks-1:0]                  dtcm_rsp_poison;
+  logic [NumDtcmBanks-1:0]                  dtcm_bank_init_done;
 
   assign dtcm_port_req[0] = port_to_dtcm0;
   assign dtcm_port_req[1] = port_to_dtcm1;
@@ -330,7 +339,8 @@ module idscp_tcm
         .rsp_valid_o   (dtcm_rsp_valid[b]),
         .rsp_rdata_o   (dtcm_rsp_rdata[b]),
         .rsp_poison_o  (dtcm_rsp_poison[b]),
-        .err_o         (err_o[TcmErrDtcm0+b])
+        .err_o         (err_o[TcmErrDtcm0+b]),
+        .init_done_o   (dtcm_bank_init_done[b])
     );
 
     // Grants back to port order; ports that cannot reach the DTCM never get one.
@@ -346,7 +356,19 @@ module idscp_tcm
   end
 
   // ------------------------------------------------------------------------------------------
-  // Ready: an error request is taken at once; otherwise the target bank's grant.
+  // Zero fill status. The banks grant nothing before their own fill ends; an error request,
+  // which touches no bank, waits until both memories are done, so that no request of any kind
+  // is accepted earlier. Both DTCM banks have the same depth and finish in the same cycle.
+  // ------------------------------------------------------------------------------------------
+  logic dtcm_init_done;
+
+  assign dtcm_init_done = &dtcm_bank_init_done;
+  assign init_done_o    = itcm_init_done && dtcm_init_done;
+
+  // ------------------------------------------------------------------------------------------
+  // Ready: an error request is taken at once (after the zero fill); otherwise the target bank's
+  // grant. init_done_o is an AND of flops, so gating the error path adds one gate whose
+  // second input arrives early; the error decode is shorter than the arbitration path anyway.
   // ------------------------------------------------------------------------------------------
   logic [TcmNumPorts-1:0] itcm_port_gnt;
   logic                   unused_itcm_scrub_gnt;
@@ -359,7 +381,8 @@ module idscp_tcm
   end
 
   assign unused_itcm_scrub_gnt = itcm_gnt[ItcmNumReq-1];
-  assign port_req_ready = port_bad | itcm_port_gnt | dtcm_port_gnt[0] | dtcm_port_gnt[1];
+  assign port_req_ready = (port_bad & {TcmNumPorts{init_done_o}}) | itcm_port_gnt |
+                          dtcm_port_gnt[0] | dtcm_port_gnt[1];
 
   // ------------------------------------------------------------------------------------------
   // Cycle 1: responses
@@ -420,21 +443,26 @@ module idscp_tcm
   localparam int unsigned FwPort[2] = '{TcmPortCmpD, TcmPortCmpIf};
   localparam int unsigned FwErr[2] = '{TcmErrFwCmpD, TcmErrFwCmpIf};
 
+  // An event is raised once per accepted violation: a blocked request that waits (during the
+  // zero fill) or is withdrawn raises none.
   for (genvar f = 0; f < 2; f++) begin : gen_fw_event
     localparam int unsigned P = FwPort[f];
+    logic             fw_accept;
     logic             fw_valid_q;
     idscp_err_event_t fw_event_q;
+
+    assign fw_accept = port_fw[P] && port_accept[P];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         fw_valid_q <= 1'b0;
       end else begin
-        fw_valid_q <= port_fw[P];
+        fw_valid_q <= fw_accept;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (port_fw[P]) begin
+      if (fw_accept) begin
         fw_event_q.valid     <= 1'b1;
         fw_event_q.src       <= ErrSrcFirewall;
         fw_event_q.sev       <= SevUncorrectable;
@@ -464,7 +492,14 @@ module idscp_tcm
                        !port_req_valid[p] ||
                        (port_bad[p] || port_to_itcm[p] || port_to_dtcm0[p] || port_to_dtcm1[p]))
     `IDSCP_ASSERT_EXPR(ready_needs_valid_a, !port_req_ready[p] || port_req_valid[p])
-    `IDSCP_ASSERT_EXPR(bad_taken_at_once_a, !port_bad[p] || port_req_ready[p])
+    `IDSCP_ASSERT_EXPR(bad_taken_at_once_a, !port_bad[p] || !init_done_o || port_req_ready[p])
+    // Nothing is accepted before the zero fill of the memory it reaches (both for an error).
+    `IDSCP_ASSERT_EXPR(no_itcm_accept_before_init_a,
+                       !(port_accept[p] && port_to_itcm[p]) || itcm_init_done)
+    `IDSCP_ASSERT_EXPR(
+        no_dtcm_accept_before_init_a,
+        !(port_accept[p] && (port_to_dtcm0[p] || port_to_dtcm1[p])) || dtcm_init_done)
+    `IDSCP_ASSERT_EXPR(no_err_accept_before_init_a, !(port_accept[p] && port_bad[p]) || init_done_o)
     `IDSCP_ASSERT(rsp_after_accept_a, port_accept[p] |=> port_rsp_valid[p])
     `IDSCP_ASSERT(rsp_only_after_accept_a, port_rsp_valid[p] |-> $past(port_accept[p]))
     `IDSCP_ASSERT_KNOWN(req_ready_known_a, port_req_ready[p])
@@ -501,6 +536,9 @@ module idscp_tcm
   `IDSCP_ASSERT_EXPR(fw_event_is_bad_a, (port_fw & ~port_bad) == '0)
   `IDSCP_ASSERT_KNOWN(fw_event_cmp_d_known_a, err_o[TcmErrFwCmpD].valid)
   `IDSCP_ASSERT_KNOWN(fw_event_cmp_if_known_a, err_o[TcmErrFwCmpIf].valid)
+  `IDSCP_ASSERT_KNOWN(init_done_known_a, init_done_o)
+  `IDSCP_ASSERT(init_done_stays_a, init_done_o |=> init_done_o)
+  `IDSCP_ASSERT_EXPR(dtcm_banks_done_together_a, dtcm_bank_init_done[0] == dtcm_bank_init_done[1])
 
   logic unused_assert_only;  // used by the assertions only
   assign unused_assert_only = ^{

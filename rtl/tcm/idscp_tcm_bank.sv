@@ -8,7 +8,10 @@
 // of the word being written in cycle 2 takes the pending data instead of the RAM data, and a
 // full-word write accepted in cycle 1 to the word being merged drops the pending write. The
 // ECC result of every read (not forwarded) is registered and output in cycle 2 on err_o.
-// DataW is 64 (SECDED 72,64, ITCM) or 32 (SECDED 39,32, DTCM); AMOs need DataW = 32.
+// After reset the sweep engine (idscp_tcm_sweep) writes zero into every word, one per cycle
+// (Depth cycles), through the same background write port as the pending write; the bank grants
+// nothing until init_done_o is high. DataW is 64 (SECDED 72,64, ITCM) or 32 (SECDED 39,32,
+// DTCM); AMOs need DataW = 32.
 module idscp_tcm_bank
   import idscp_pkg::*;
 #(
@@ -41,7 +44,9 @@ module idscp_tcm_bank
     output logic [DataW-1:0] rsp_rdata_o,  // corrected word; zero for writes
     output logic rsp_poison_o,  // uncorrectable word, nothing written
     // ECC event, registered
-    output idscp_err_event_t err_o
+    output idscp_err_event_t err_o,
+    // Zero fill after reset
+    output logic init_done_o  // registered: every word written, requests may be granted
 );
 
   `include "idscp_assert.svh"
@@ -66,6 +71,7 @@ module idscp_tcm_bank
   logic [ DataW-1:0] wr_data_q;
 
   logic [NumReq-1:0] gnt;
+  logic              bg_we;
   logic              ac_valid;
   logic [  IdxW-1:0] ac_idx;
   logic              ac_we;
@@ -85,7 +91,7 @@ module idscp_tcm_bank
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .starve_limit_i(starve_limit_i),
-      .busy_i        (wr_valid_q),
+      .busy_i        (bg_we),
       .req_i         (req_valid_i),
       .gnt_o         (gnt)
   );
@@ -118,7 +124,36 @@ module idscp_tcm_bank
   assign ac_ret_data = ac_valid && (ac_is_amo || !ac_we);
 
   // ------------------------------------------------------------------------------------------
-  // RAM: the pending write has the port to itself (the arbiter grants nobody then).
+  // Background write port: the zero fill after reset, or the pending write of a
+  // read-modify-write (the later scrubber's write-back takes the pending-write path too). Its
+  // sources are registers and never coincide (the fill ends before the first grant), so the
+  // index and data muxes below sit off the request path.
+  // ------------------------------------------------------------------------------------------
+  logic             init_we;
+  logic             init_done;
+  logic [ IdxW-1:0] sweep_idx;
+  logic [ IdxW-1:0] bg_idx;
+  logic [DataW-1:0] bg_data;
+
+  idscp_tcm_sweep #(
+      .Depth(Depth)
+  ) u_sweep (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_we_o  (init_we),
+      .init_done_o(init_done),
+      .step_i     (1'b0),       // the background scrubber steps the counter; not built yet
+      .idx_o      (sweep_idx)
+  );
+
+  assign bg_we       = init_we || wr_valid_q;
+  assign bg_idx      = init_we ? sweep_idx : wr_idx_q;
+  assign bg_data     = init_we ? '0 : wr_data_q;  // zero encodes to the all-zero code word
+  assign init_done_o = init_done;
+
+  // ------------------------------------------------------------------------------------------
+  // RAM: the background write has the port to itself (the arbiter grants nobody then). The
+  // request (ac_idx, ac_wdata) passes one 2:1 mux whose select, bg_we, comes from registers.
   // ------------------------------------------------------------------------------------------
   logic             ram_req;
   logic             ram_we;
@@ -127,10 +162,10 @@ module idscp_tcm_bank
   logic [CodeW-1:0] ram_wdata;
   logic [CodeW-1:0] ram_rdata;
 
-  assign ram_req       = ac_valid || wr_valid_q;
-  assign ram_we        = wr_valid_q || ac_full_wr;
-  assign ram_addr      = wr_valid_q ? wr_idx_q : ac_idx;
-  assign ram_wdata_raw = wr_valid_q ? wr_data_q : ac_wdata;
+  assign ram_req       = ac_valid || bg_we;
+  assign ram_we        = bg_we || ac_full_wr;
+  assign ram_addr      = bg_we ? bg_idx : ac_idx;
+  assign ram_wdata_raw = bg_we ? bg_data : ac_wdata;
 
   idscp_ram_1p #(
       .Width(CodeW),
@@ -322,6 +357,10 @@ module idscp_tcm_bank
   // Assertions
   // ------------------------------------------------------------------------------------------
   `IDSCP_ASSERT_EXPR(pending_write_alone_a, !(wr_valid_q && ac_valid))
+  `IDSCP_ASSERT_EXPR(background_write_alone_a, !(bg_we && ac_valid))
+  `IDSCP_ASSERT_EXPR(write_sources_exclusive_a, $onehot0({ac_full_wr, wr_valid_q, init_we}))
+  `IDSCP_ASSERT_EXPR(no_gnt_before_init_a, !ac_valid || init_done)
+  `IDSCP_ASSERT_EXPR(fill_without_access_a, !(init_we && (rd_valid_q || wr_valid_q)))
   `IDSCP_ASSERT_EXPR(rmw_kind_a, !(rd_rmw_q && !rd_needs_data_q))
   `IDSCP_ASSERT_EXPR(kind_needs_valid_a, rd_valid_q || !(rd_needs_data_q || rd_rmw_q))
   `IDSCP_ASSERT(rsp_after_gnt_a, ac_valid |=> rsp_valid_o)
@@ -329,6 +368,7 @@ module idscp_tcm_bank
   `IDSCP_ASSERT(write_after_rmw_a, wr_valid_q |-> $past(rd_rmw_q))
   `IDSCP_ASSERT_KNOWN(gnt_known_a, gnt_o)
   `IDSCP_ASSERT_KNOWN(rsp_valid_known_a, rsp_valid_o)
+  `IDSCP_ASSERT_KNOWN(init_done_known_a, init_done_o)
   `IDSCP_ASSERT_KNOWN(ram_ctrl_known_a, {ram_req, ram_we})
   `IDSCP_ASSERT_KNOWN_IF(ram_addr_known_a, ram_addr, ram_req)
 

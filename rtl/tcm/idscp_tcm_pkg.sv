@@ -1,8 +1,8 @@
 // Idaho-SCP TCM subsystem definitions.
 //
 // Indices of the requester ports inside the TCM subsystem (also their priority order in the
-// banks' arbiters) and of its error-event outputs. The integrator sizes the error-event
-// connection with TcmNumErr.
+// banks' arbiters) and of its error-event outputs, the response target encoding and the states
+// of the banks' sweep engines. The integrator sizes the error-event connection with TcmNumErr.
 package idscp_tcm_pkg;
 
   // Requester ports of idscp_tcm, in bank arbitration order (fixed group first).
@@ -28,5 +28,11 @@ package idscp_tcm_pkg;
     TcmTgtDtcm0 = 2'd2,
     TcmTgtDtcm1 = 2'd3
   } tcm_tgt_e;
+
+  // State of a bank's sweep engine (idscp_tcm_sweep).
+  typedef enum logic {
+    ZeroFill = 1'b0,  // after reset: one zero word written per cycle, no request granted
+    Serving  = 1'b1   // every word written: requests granted, the counter free for the scrubber
+  } tcm_sweep_state_e;
 
 endpackage
