@@ -1,0 +1,493 @@
+Control core
+============
+
+The control core (``rtl/ctrl``, top module ``idscp_ctrl_core``) is the fully protected core of
+the complex: an RV32EMC hart with machine and user modes, four PMP regions and a four-stage
+in-order pipeline with full interlocks. It follows the protected core of *A RISC-V
+Fault-Tolerant Soft-Processor Based on Full/Partial Heterogeneous Dual-Core Protection*
+(section III.A "Conceptual basis" and section III.D "LP-core"): a simple single-thread pipeline
+that stalls on every register and branch hazard, in which every register is a triplicated,
+majority-voted component. Here every flop is an ``idscp_tmr_reg`` (three copies with keep
+attributes, bitwise majority, voted value fed back on every edge), so a single upset in any
+flop is scrubbed on the next edge and never changes a result. Voter disagreements are counted
+(``mtmrerr``) and reported as correctable error events. It refines the control-core rows of
+:doc:`../architecture`.
+
+Files
+-----
+
+==========================  =================================================================
+file                        contents
+==========================  =================================================================
+idscp_ctrl_pkg.sv           decoded-instruction and pipeline-register structs, encodings, CSR
+                            addresses, exception causes
+idscp_ctrl_pmp.sv           PMP check of one address (combinational)
+idscp_ctrl_compressed.sv    RVC expander (combinational)
+idscp_ctrl_decoder.sv       RV32EMC decoder and illegal-instruction detection (combinational)
+idscp_ctrl_regfile.sv       x1-x15, one TMR register per GPR, two read ports, one debug read
+                            port, one write port
+idscp_ctrl_fetch.sv         IF: fetch request register, fetch queue, fetch PMP, and the
+                            aligner of ID
+idscp_ctrl_id_stage.sv      ID: expand, decode, register read with write-back bypass; holds
+                            the register file
+idscp_ctrl_alu.sv           ALU and branch comparator (combinational)
+idscp_ctrl_mul.sv           two-cycle multiplier
+idscp_ctrl_div.sv           1-bit-per-cycle divider
+idscp_ctrl_ex_stage.sv      EX: the ID/EX register, forwarding, ALU, branch resolution,
+                            multiply/divide
+idscp_ctrl_mem_stage.sv     MEM/WB: the EX/MEM register, memory FSM, port drivers, load
+                            alignment, commit, traps, trace
+idscp_ctrl_csr.sv           CSRs, privilege, trap entry and return, interrupts, counters, PMP
+                            registers, mtmrerr
+idscp_ctrl_debug.sv         halt, resume, single step, abstract register access
+idscp_ctrl_core.sv          top: stages, front-end redirect registers, voter event
+==========================  =================================================================
+
+Parameters
+----------
+
+=========  ======================  =============================================================
+name       type                    use
+=========  ======================  =============================================================
+``Cfg``    ``idscp_cfg_t``         ``ItcmBytes`` and ``DtcmBytes`` (region decode of fetch and
+                                   data addresses); checked with ``cfg_is_legal`` at
+                                   elaboration; default ``ServerMain``
+=========  ======================  =============================================================
+
+Ports
+-----
+
+Clock and reset
+  ``clk_i``, ``rst_ni``: core clock and asynchronous active-low reset (released synchronously
+  by the top level).
+
+Boot
+  ``boot_addr_i[31:0]``, ``fetch_en_i``: after reset the core waits until ``fetch_en_i`` is
+  high (a level synchronous to ``clk_i``), then samples ``boot_addr_i`` and starts fetching
+  there. ``fetch_en_i`` is not sampled again.
+
+TCM fetch port (to the TCM subsystem's ``ctrl_if`` port)
+  ``if_req_valid_o``, ``if_req_ready_i``, ``if_req_o`` (``idscp_tcm_req_t``),
+  ``if_rsp_valid_i``, ``if_rsp_i`` (``idscp_tcm_rsp_t``). Reads of whole 64-bit words only
+  (``be = 8'hFF``, ``we = 0``, ``amo = AmoNone``, ``src.kind = SrcCtrl``). Request fields come
+  from flops (the request register, or in a redirect cycle the redirect register) and stay
+  stable from the first cycle a request is presented until it is accepted. One request is
+  accepted per cycle at most; ``if_rsp_valid_i`` must come exactly one cycle after acceptance
+  (checked by an assertion). ``err`` or ``poison`` marks the whole word faulting.
+
+TCM data port (to ``ctrl_d``)
+  ``d_req_valid_o``, ``d_req_ready_i``, ``d_req_o``, ``d_rsp_valid_i``, ``d_rsp_i``, same
+  types. Loads and stores to the ITCM and DTCM regions; byte enables and lane-aligned write
+  data for byte, half-word and word stores; ``src.kind = SrcCtrl``; no AMOs. ``err`` or
+  ``poison`` in the response is a load or store access fault.
+
+Register port (private port to the peripheral crossbar)
+  ``reg_req_valid_o``, ``reg_req_ready_i``, ``reg_req_o`` (``idscp_reg_req_t``),
+  ``reg_rsp_valid_i``, ``reg_rsp_i`` (``idscp_reg_rsp_t``). Accesses to the peripheral region:
+  word-aligned ``addr``, byte enables, data replicated in the word, ``src.kind = SrcCtrl``.
+  One request outstanding; any response latency of one cycle or more. ``err`` is an access
+  fault. Sub-word loads take their bytes from the returned word by address bits 1:0.
+
+AXI4 client port (to the AXI4 manager)
+  ``axi_req_o`` (``axi_mgr_req_t``), ``axi_rsp_i`` (``axi_mgr_rsp_t``). Device- and
+  memory-window accesses, single beats (``len = 0``, ``burst = INCR``, ``size`` = access size),
+  ID class ``IdClassCtrlUncached`` index 0, the 32-bit hart address zero-extended to 40 bits
+  (the manager applies the windows), ``cache = CacheDevice`` in the device window and
+  ``CacheNormalNc`` in the memory window, ``prot = {0, 0, privileged}``. One transaction at a
+  time: a load drives AR and waits for R; a store drives AW and W together (each held until its
+  own handshake) and waits for B before it commits. ``SLVERR``/``DECERR`` on R or B is an
+  access fault (load or store).
+
+Interrupts
+  ``irq_i`` (``idscp_irq_t``): ``meip``, ``mtip``, ``msip``, ``ferr`` (levels; ``handover`` is
+  unused). Registered once before use.
+
+Debug
+  ``dbg_req_i`` (``idscp_dbg_req_t``), ``dbg_rsp_o`` (``idscp_dbg_rsp_t``), see `Debug`_. The
+  top level ties ``dbg_req_i`` to ``DbgReqNone`` until the debug module exists.
+
+Status, trace and errors
+  ``sleeping_o``: high while a WFI waits. ``trace_o`` (``idscp_trace_t``): one record per
+  committed instruction or trap (combinational from the MEM/WB stage, for the testbench);
+  ``insn`` is zero for an instruction access fault, ``rd`` is 0-15, ``mem_wdata`` is the store
+  data masked to the access size, ``mem_valid`` and ``rd_we`` are low on a trap; a halt makes no
+  record.
+  ``err_o`` (``idscp_err_event_t``): a single-cycle ``SevCorrectable`` ``ErrSrcCtrlVoter``
+  event, requester ``SrcCtrl``, address and syndrome zero, in every cycle after a cycle in which
+  any voter of the core disagreed. ``tmr_mismatch_o``: the same pulse as a plain bit.
+
+Instruction set and privilege
+-----------------------------
+
+RV32E (x0-x15) with M, C and Zicsr, FENCE and FENCE.I, machine and user modes, MRET, ECALL,
+EBREAK and WFI. Everything else is an illegal instruction (cause 2, ``mtval`` = the instruction
+as fetched, a compressed one in bits 15:0):
+
+* any register field (rd, rs1, rs2, in 32-bit or expanded compressed form) naming x16-x31;
+* reserved and floating-point compressed encodings, ``c.addi4spn`` with zero immediate,
+  ``c.addi16sp``/``c.lui`` with zero immediate, ``c.lwsp`` with rd = x0, ``c.jr`` with
+  rs1 = x0, compressed shifts with shamt[5] = 1, the all-zero parcel;
+* a CSR that is not in the table below; a write (CSRRW/CSRRWI always, CSRRS/C with a nonzero
+  rs1 field) to a read-only CSR (address bits 11:10 = 11); any CSR access in user mode;
+* MRET or WFI in user mode (``mstatus.TW`` reads 0, but the core treats WFI as privileged;
+  QEMU executes a user-mode WFI, so programs compared with QEMU do not use it);
+* every other SYSTEM encoding (SRET, URET, SFENCE.VMA, ...).
+
+FENCE (all ``fm``/``pred``/``succ`` values) is a no-op: memory accesses complete in order and a
+store commits only after its response. FENCE.I flushes the pipeline and refetches the next
+instruction (the core has no instruction cache; the flush discards fetched words that a store
+may have changed).
+
+CSRs
+~~~~
+
+=============  =========  ================================================================
+CSR            address    implementation
+=============  =========  ================================================================
+mstatus        0x300      MIE (3), MPIE (7), MPP (12:11: 11 or 00; a write of 01 or 10 leaves
+                          MPP unchanged); other bits read 0
+misa           0x301      0x4010_1014 (MXL 32, C, E, M, U); writes ignored
+mie            0x304      MSIE (3), MTIE (7), MEIE (11), bit 16 (firmware-first error)
+mtvec          0x305      BASE (31:2), MODE (0: direct, 1: vectored); a write with bit 1 set
+                          is ignored
+mstatush       0x310      reads 0, writes ignored
+mcountinhibit  0x320      CY (0), IR (2)
+mscratch       0x340      32 bits
+mepc           0x341      bits 31:1, bit 0 reads 0
+mcause         0x342      32 bits (written whole by CSR writes)
+mtval          0x343      32 bits
+mip            0x344      MSIP (3), MTIP (7), MEIP (11), bit 16: the registered ``irq_i`` lines,
+                          read-only (writes ignored)
+pmpcfg0        0x3A0      four entries, each R, W, X, A (4:3), L (7); bits 6:5 read 0; a byte
+                          with W = 1 and R = 0 is not written; a locked byte is not written
+pmpaddr0-3     0x3B0-3    32 bits each (address bits 33:2); not written while locked
+mcycle(h)      0xB00/B80  64-bit cycle counter, counts unless CY
+minstret(h)    0xB02/B82  64-bit retired-instruction counter, counts unless IR
+mvendorid      0xF11      0
+marchid        0xF12      0
+mimpid         0xF13      0
+mhartid        0xF14      0
+mtmrerr        0xFC0      saturating 16-bit count of cycles with a voter disagreement
+                          (read-only, reset 0)
+=============  =========  ================================================================
+
+A counter written by a CSR instruction takes the written half; the other half takes the
+value the count would have had. An instruction that traps does not count as retired.
+
+PMP
+~~~
+
+Four entries, grain 4 bytes, modes OFF, TOR, NA4 and NAPOT. The lowest-numbered entry that
+matches decides; with no match machine mode is allowed and user mode denied. A matching entry
+without L applies to user mode only; with L it applies to machine mode as well, and locks its
+``pmpcfg0`` byte and ``pmpaddr`` (and ``pmpaddr`` of the entry below when it is TOR). Fetch is
+checked per 4-byte grain of each fetched 64-bit word for X; a 32-bit instruction whose halves
+lie in two grains is checked per half (``mtval`` is the address of the faulting half). Loads
+are checked for R, stores for W.
+
+Exceptions and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+All are precise: the trapping instruction and every younger one have no effect.
+
+==============================  =====  ============================================
+exception                       cause  mtval
+==============================  =====  ============================================
+instruction access fault        1      address of the faulting half-word parcel
+illegal instruction             2      the instruction as fetched
+breakpoint (EBREAK)             3      pc
+load address misaligned         4      address
+load access fault               5      address
+store address misaligned        6      address
+store access fault              7      address
+ECALL from U-mode               8      0
+ECALL from M-mode               11     0
+==============================  =====  ============================================
+
+Instruction address misaligned (cause 0) cannot occur: with C every target is 2-byte aligned.
+Instruction access faults come from fetch outside the ITCM, the fetch PMP check, and ``err`` or
+``poison`` on the fetch response. Load and store access faults come from the unmapped region,
+the data PMP check, ``err``/``poison`` on the TCM data port, ``err`` on the register port and
+``SLVERR``/``DECERR`` on AXI4 R or B. Misalignment is checked first.
+
+Interrupts, highest priority first: firmware-first error (cause 16, ``mie``/``mip`` bit 16),
+machine external (11), machine software (3), machine timer (7). An interrupt is taken when
+``mip & mie`` is nonzero and (``mstatus.MIE`` or the core is in user mode), at the first cycle
+of an instruction in MEM/WB, instead of that instruction (``mepc`` = its pc). In vectored mode
+interrupts go to ``BASE + 4 * cause``, exceptions to ``BASE``. WFI waits in MEM/WB until
+``mip & mie`` is nonzero (whatever ``mstatus.MIE``), a halt request or single step, then
+retires; a pending enabled interrupt is then taken at the next instruction.
+
+Pipeline
+--------
+
+::
+
+   IF                       ID                      EX                      MEM/WB
+   fetch request reg  ----> aligner, RVC expand,  ----> forwarding, ALU,  ----> PMP/region,
+   fetch queue (3x64b)      decode, regfile read,        branch, mul/div,        TCM / reg / AXI4,
+   fetch PMP                WB bypass                    EX/MEM reg              load align, CSR,
+                            ID/EX reg                                            commit, traps
+
+IF (``idscp_ctrl_fetch``)
+  A fetch request register (valid, 64-bit word address, per-grain PMP result) drives the TCM
+  fetch port from flops and holds while not accepted. The next word address (incrementer) and
+  its PMP (X) and region check are computed in the cycle before and registered. A redirect
+  arrives registered (``fe_flush_q`` with ``fe_pc_q`` from the core): in that cycle the target
+  word is requested directly from ``fe_pc_q`` (the request register is overridden unless it
+  holds a request already presented and not accepted, which must stay), and the word after
+  the target is loaded into the request register, so straight-line code after a redirect
+  runs without a bubble. A word outside the ITCM is not requested: its entry is made
+  internally with both halves faulting. A word the PMP denies in one or both grains is still
+  read (TCM reads have no side effects) and its denied halves are marked faulting.
+  Responses are written into a three-entry queue of 64-bit words with a fault bit per 32-bit
+  half, with no logic between ``if_rsp_i`` and the queue flops but the entry select; a
+  request is made only when the queue, the response in flight and the accepted request leave
+  room (pops are not credited). A redirect empties the queue and drops the response of every
+  request made before it (a stale bit travels with the request). Longest paths: next-address
+  mux, 29-bit incrementer and fetch PMP compare into the request register (about 2.0 ns);
+  ``if_req_ready_i`` through the occupancy count into the request-register enables (about
+  0.8 ns).
+
+ID (``idscp_ctrl_id_stage``)
+  The aligner takes the instruction at the decode pc (``dec_pc``, its bits 2:1 select the
+  parcel) from the two head queue entries; the instruction is valid when its first parcel is
+  there and, for a 32-bit instruction, its second. RVC expansion, decode, register read (x0
+  reads 0) with bypass of the write-back of this cycle, and ``pc_next`` = pc + 2 or 4 (which
+  also advances ``dec_pc``). Decode-time exceptions (fetch fault, illegal, ECALL, EBREAK) are
+  carried as a cause and an ``mtval`` selector. Longest path: queue flops, aligner, expander,
+  register-file read mux, bypass mux (about 1.5 ns).
+
+EX (``idscp_ctrl_ex_stage``)
+  Operands are forwarded from the instruction in MEM/WB. If that instruction is a load or CSR
+  read whose value is not there yet, EX waits; while EX waits or holds, its operand registers
+  reload the forwarded value so that a producer retiring meanwhile is never missed. The ALU
+  adder gives the result, the load/store address and the JALR target; a second adder gives
+  ``pc + imm`` for branches and JAL; a comparator resolves branches. A taken branch or jump is
+  resolved when it leaves EX: the younger instruction in ID is not taken into EX and the target
+  goes into the front-end redirect register (IF sees it the next cycle). Multiply: two cycles
+  (four 17x17 partial products registered, then summed). Divide/remainder: 34 cycles (operand
+  setup, 32 restoring steps of one bit, sign fix-up), no divide operator; killed by a flush.
+  Longest paths: write-back value mux in MEM/WB (load alignment), forwarding mux, 32-bit
+  adder or comparator, taken/kill logic into the redirect and ID/EX valid flops (about 2.0 ns);
+  forwarding mux and one 17x17 partial product (about 1.8 ns); the partial-product sum, two
+  explicit carry-save levels and one 48-bit adder (about 1.6 ns). The stage enables
+  (``ex_advance``, ``id_take``) depend on the MEM/WB flush, which includes the data PMP
+  check: PMP compare, fault, flush, advance and the enable fan-out (about 1.9 ns).
+
+MEM/WB (``idscp_ctrl_mem_stage``)
+  The commit point. An instruction spends one cycle here (ALU, branches, jumps, MRET, FENCE,
+  FENCE.I), two (CSR: read, then write and write-back) or more (memory). In its first cycle
+  (``MwExec``) a halt request, then an interrupt, then a decode-time exception is taken instead
+  of the instruction. A load or store checks misalignment, region and PMP on the registered
+  address and drives its port; it is held (``MwAccess``) until accepted, waits for the
+  response (``MwResp``), registers it after the lane select (``MwFinish``) and then commits
+  or traps. A store commits only after its response. The write-back value (ALU result, aligned
+  and extended load data, CSR old value) goes into the register file and is forwarded to EX
+  and ID. Traps, MRET, FENCE.I, CSR writes and halt flush EX, ID and the fetch queue through
+  the registered redirect. Longest paths: data PMP compare, region decode and fault to the
+  request valid of a port (about 1.3 ns, the rest of the cycle belongs to the arbiter); trap
+  vector adder (``mtvec + 4 * cause``) into the redirect register (about 1.6 ns).
+
+Voters
+  Every flop output passes the bitwise majority of its three copies and every flop input the
+  enable mux of ``idscp_tmr_reg`` (about two gate levels, 0.1 to 0.15 ns, on every path above,
+  included in the estimates).
+
+Hazards
+  Data: forwarding from MEM/WB to EX and write-back bypass into ID; EX waits for a load or CSR
+  value. Control: taken branches and jumps redirect from EX; traps, MRET, CSR writes and FENCE.I
+  redirect from MEM/WB. Structural: MEM/WB busy holds EX, EX busy (multiply, divide, operand
+  wait) holds ID, a full queue holds fetch.
+
+Timing in cycles
+~~~~~~~~~~~~~~~~
+
+=========================================  ==================================================
+event (TCM ready, measured in the bench)   cycles
+=========================================  ==================================================
+ALU instruction, back to back              1 per instruction (dependent ones too)
+taken branch or jump (resolved in EX)      4 from the branch to its target in MEM/WB (3
+                                           bubbles); 5 when the target is a 32-bit
+                                           instruction across two 64-bit words
+load from a TCM                            3 in MEM/WB (issue, response, write-back); a
+                                           dependent instruction follows directly
+store to a TCM                             3 in MEM/WB (it waits for the response)
+register-port access                       3 + response latency beyond one cycle
+AXI4 access                                2 + AR-to-R (load) or AW/W-to-B (store) time
+CSR read (CSRRS/C with rs1 = x0)           2 in MEM/WB
+CSR write                                  2 in MEM/WB; the next instruction reaches MEM/WB
+                                           5 cycles after the CSR instruction commits
+multiply                                   2 in EX
+divide, remainder                          34 in EX
+trap, MRET, FENCE.I                        the target instruction reaches MEM/WB 5 cycles
+                                           after the trap or commit
+interrupt line to trap                     1 (``mip`` register), then at the first cycle of
+                                           the next instruction in MEM/WB; ``mip`` shows the
+                                           line one cycle after it rises
+=========================================  ==================================================
+
+Memory routing
+--------------
+
+Data addresses are decoded with ``idscp_pkg::decode_region`` (configured ``ItcmBytes`` and
+``DtcmBytes``): ITCM and DTCM to the TCM data port, peripherals to the register port, device
+and memory windows to the AXI4 port, anything else (including the unmapped part of a TCM
+region) is an access fault without a request. Instruction fetch is allowed only from the ITCM.
+
+Debug
+-----
+
+``halt_req`` (registered once) halts the core at the next instruction that reaches the first
+cycle of MEM/WB: that instruction and younger ones are flushed, ``dpc`` takes its pc, fetch
+stops, ``halted`` rises. A waiting WFI retires first. While halted, ``reg_req`` reads or writes
+a GPR (``reg_addr`` 0-15; 16-31 read 0 and ignore writes) or ``dpc`` (32); ``reg_ack`` pulses
+the cycle after, with ``reg_rdata``; a request seen in the cycle of its own ``reg_ack`` is not
+taken again. ``resume_req`` while halted restarts fetch at ``dpc``; with ``step`` high the core
+executes one instruction (interrupts masked, a WFI retires at once) and halts before the next
+one (after a trap, at the handler's first instruction). EBREAK always raises a breakpoint
+exception. Halting needs an instruction in MEM/WB: before ``fetch_en_i`` a halt request waits.
+
+Triplication and fault injection
+--------------------------------
+
+Every flop of ``rtl/ctrl`` is an ``idscp_tmr_reg`` instance; there is no other ``always_ff``
+in the unit. Register instances are named ``u_<name>_q``; the three copies inside are
+``copy_a_q``, ``copy_b_q`` and ``copy_c_q``. To inject an upset, force one copy of one instance
+for one cycle, for example::
+
+   <core>.u_id_stage.u_regfile.gen_gpr[5].u_gpr_q.copy_b_q[7]
+
+A single forced copy never changes a result (the vote masks it and the next edge scrubs it),
+and is counted: every instance's ``mismatch_o`` goes through an OR tree into ``u_mismatch_q``,
+whose output increments ``mtmrerr`` and raises ``err_o``/``tmr_mismatch_o`` one cycle after the
+disagreement. A register-file entry (32 bits) has one mismatch output per register.
+
+Register instances
+~~~~~~~~~~~~~~~~~~
+
+The 64 ``idscp_tmr_reg`` instances of the core (``<core>`` is the instance path of
+``idscp_ctrl_core``), 2080 architectural bits in both configurations. Each instance holds the
+named register or a packed group of registers with the same enable, in the order of its
+``d_i`` concatenation in the source (the struct layout for ``u_ex_insn_q`` and
+``u_mw_insn_q``: ``ctrl_ex_t`` and ``ctrl_mw_t`` in ``idscp_ctrl_pkg``).
+
+===================================================  =====
+instance                                             bits
+===================================================  =====
+``<core>.u_csr.gen_pmpaddr[0].u_pmpaddr_q``          32
+``<core>.u_csr.gen_pmpaddr[1].u_pmpaddr_q``          32
+``<core>.u_csr.gen_pmpaddr[2].u_pmpaddr_q``          32
+``<core>.u_csr.gen_pmpaddr[3].u_pmpaddr_q``          32
+``<core>.u_csr.u_mcause_q``                          32
+``<core>.u_csr.u_mcountinhibit_q``                   2
+``<core>.u_csr.u_mcycle_q``                          64
+``<core>.u_csr.u_mepc_q``                            31
+``<core>.u_csr.u_mie_q``                             4
+``<core>.u_csr.u_minstret_q``                        64
+``<core>.u_csr.u_mip_q``                             4
+``<core>.u_csr.u_mscratch_q``                        32
+``<core>.u_csr.u_mstatus_q``                         4
+``<core>.u_csr.u_mtmrerr_q``                         16
+``<core>.u_csr.u_mtval_q``                           32
+``<core>.u_csr.u_mtvec_q``                           31
+``<core>.u_csr.u_pmpcfg_q``                          24
+``<core>.u_debug.u_ack_q``                           33
+``<core>.u_debug.u_dpc_q``                           31
+``<core>.u_debug.u_halt_req_q``                      1
+``<core>.u_debug.u_state_q``                         3
+``<core>.u_ex_stage.u_div.u_operand_q``              35
+``<core>.u_ex_stage.u_div.u_rem_quo_q``              64
+``<core>.u_ex_stage.u_div.u_state_q``                8
+``<core>.u_ex_stage.u_ex_insn_q``                    190
+``<core>.u_ex_stage.u_ex_rs1_q``                     32
+``<core>.u_ex_stage.u_ex_rs2_q``                     32
+``<core>.u_ex_stage.u_ex_valid_q``                   1
+``<core>.u_ex_stage.u_mul.u_done_q``                 1
+``<core>.u_ex_stage.u_mul.u_partial_q``              133
+``<core>.u_fe_ctrl_q``                               3
+``<core>.u_fe_pc_q``                                 31
+``<core>.u_fetch.gen_queue[0].u_entry_q``            66
+``<core>.u_fetch.gen_queue[1].u_entry_q``            66
+``<core>.u_fetch.gen_queue[2].u_entry_q``            66
+``<core>.u_fetch.u_count_q``                         2
+``<core>.u_fetch.u_dec_pc_q``                        31
+``<core>.u_fetch.u_fetch_addr_q``                    29
+``<core>.u_fetch.u_req_addr_q``                      32
+``<core>.u_fetch.u_req_stale_q``                     1
+``<core>.u_fetch.u_req_valid_q``                     1
+``<core>.u_fetch.u_req_wait_q``                      1
+``<core>.u_fetch.u_rsp_info_q``                      4
+``<core>.u_fetch.u_rsp_valid_q``                     1
+``<core>.u_id_stage.u_regfile.gen_gpr[10].u_gpr_q``  32
+``<core>.u_id_stage.u_regfile.gen_gpr[11].u_gpr_q``  32
+``<core>.u_id_stage.u_regfile.gen_gpr[12].u_gpr_q``  32
+``<core>.u_id_stage.u_regfile.gen_gpr[13].u_gpr_q``  32
+``<core>.u_id_stage.u_regfile.gen_gpr[14].u_gpr_q``  32
+``<core>.u_id_stage.u_regfile.gen_gpr[15].u_gpr_q``  32
+``<core>.u_id_stage.u_regfile.gen_gpr[1].u_gpr_q``   32
+``<core>.u_id_stage.u_regfile.gen_gpr[2].u_gpr_q``   32
+``<core>.u_id_stage.u_regfile.gen_gpr[3].u_gpr_q``   32
+``<core>.u_id_stage.u_regfile.gen_gpr[4].u_gpr_q``   32
+``<core>.u_id_stage.u_regfile.gen_gpr[5].u_gpr_q``   32
+``<core>.u_id_stage.u_regfile.gen_gpr[6].u_gpr_q``   32
+``<core>.u_id_stage.u_regfile.gen_gpr[7].u_gpr_q``   32
+``<core>.u_id_stage.u_regfile.gen_gpr[8].u_gpr_q``   32
+``<core>.u_id_stage.u_regfile.gen_gpr[9].u_gpr_q``   32
+``<core>.u_mem_stage.u_mw_axi_done_q``               2
+``<core>.u_mem_stage.u_mw_insn_q``                   194
+``<core>.u_mem_stage.u_mw_rsp_q``                    33
+``<core>.u_mem_stage.u_mw_state_q``                  4
+``<core>.u_mismatch_q``                              1
+===================================================  =====
+
+Verification status
+-------------------
+
+What ran, on the RTL as it stands:
+
+* ``verilator --lint-only -Wall`` of ``idscp_ctrl_core`` (and of a wrapper per configuration):
+  no warning from ``rtl/ctrl``; the only warnings are unused parameters of the shared
+  packages. ``slang`` of ``rtl/idscp.f`` with top ``idscp_ctrl_core``: clean.
+  ``verible-verilog-format`` with ``lint/verible_format.flags`` leaves every file unchanged and
+  ``verible-verilog-lint`` with ``lint/verible.rules`` reports nothing.
+* Yosys: ``read_slang -D SYNTHESIS``, ``hierarchy -check``, ``proc``, ``check -assert`` on a
+  wrapper that sets ``Cfg = get_cfg(0)`` and ``get_cfg(1)``: no latch, loop, undriven or
+  multiply-driven net. After ``proc; opt`` (``stat -width``) there are 6240 flop bits; of
+  the flattened netlist 2080 are in each of ``copy_a_q``, ``copy_b_q`` and ``copy_c_q`` and
+  none elsewhere, and the 64 instances' ``Width`` parameters add up to 2080: three flops per
+  architectural bit, in both configurations.
+* A throwaway bench (not committed; the committed testbench of the core is written
+  separately from this specification) with a TCM model (response one cycle after
+  acceptance, optional random ready), a register-port model (random ready and latency), an
+  AXI4 memory model (random ready and latency, SLVERR/DECERR at one address) and poisoned TCM
+  words, from random initial state with assertions on, in both configurations:
+
+  - a C program (RV32M corner values, shifts, compares, byte/half-word loads and stores,
+    recursion, a jump table, a sort) folded into a CRC; the signature equals the one QEMU
+    (``-cpu rv32e,m=true,c=true``) computes for the same program; also run with random
+    back-pressure, with a random software-interrupt storm (about 10,000 interrupts taken per
+    run), with a halt, register reads and writes, three single steps and a resume in the
+    middle, and with upsets: one copy of one randomly chosen instance of the 64 (all bits of
+    that copy inverted for one edge) every 97 to 211 cycles, about 10,000 to 19,000 upsets per
+    run in both configurations. The signature never changed, and ``mtmrerr`` and the
+    ``err_o`` event count were at least the number of upsets;
+  - a self-checking assembly program with expected values from this page: CSR reads and
+    writes and their WARL rules, every exception cause and ``mtval`` listed above (including
+    x16 use, reserved compressed encodings, unimplemented and read-only CSRs, misaligned and
+    unmapped accesses, register-port and AXI4 errors, poisoned TCM words, fetch outside the
+    ITCM and from the DTCM, a 32-bit instruction crossing the end of the ITCM), vectored
+    interrupts and their priority, WFI with ``mstatus.MIE`` clear, ``minstret`` counting and
+    inhibit, FENCE.I after a store into the ITCM, user mode with TOR, NA4 and NAPOT entries
+    and the illegal privileged instructions, and locked entries binding machine mode for
+    loads, stores and fetch.
+
+Not run: the committed unit testbench and its QEMU commit-stream comparison, coverage,
+formal proofs, synthesis and timing (the path estimates above are by hand), a debug module
+driving the debug port (the top ties it inactive), AXI4 B/R responses arriving with other
+IDs.
+
+Not built / limits: no ``mstatus.MPRV``, ``TW`` or ``mstatush`` fields (``mstatush`` reads
+zero), no ``mcounteren`` and no user-level counters, no ``mhpmcounter``/``mhpmevent``, PMP
+entries 4-15 and ``pmpcfg1-3`` are not implemented (access is illegal), no debug CSRs
+(``dcsr``, ``dpc`` are reached only through the debug port), no triggers.

@@ -1,0 +1,160 @@
+// Control-core debug control: halt, resume, single step, abstract register access.
+//
+// halt_req (registered once) asks MEM/WB to halt before its next instruction; when it does
+// (mw_halt_i), dpc takes that instruction's pc and the core is halted. While halted, reg_req
+// reads or writes a GPR (reg_addr 0-15; 16-31 read zero and ignore writes) or dpc (32);
+// reg_ack pulses in the next cycle with reg_rdata, and a request seen in the cycle of its own
+// reg_ack is not taken again. resume_req restarts fetch at dpc (resume_o); with step high
+// the core runs one instruction (interrupts masked) and halts before the next one.
+module idscp_ctrl_debug
+  import idscp_pkg::*;
+  import idscp_ctrl_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    // Debug module
+    input  idscp_dbg_req_t                dbg_req_i,
+    output logic                          halted_o,
+    output logic                          reg_ack_o,
+    output logic           [        31:0] reg_rdata_o,
+    // MEM/WB
+    output logic                          halt_req_o,    // halt before the next instruction
+    output logic                          step_o,        // single step in progress
+    input  logic                          mw_halt_i,     // halt taken
+    input  logic           [        31:1] mw_halt_pc_i,
+    input  logic                          mw_retire_i,   // an instruction committed or trapped
+    // Fetch restart
+    output logic                          resume_o,
+    output logic           [        31:1] dpc_o,
+    // Register-file access
+    output logic           [GprAddrW-1:0] rf_raddr_o,
+    input  logic           [        31:0] rf_rdata_i,
+    output logic                          rf_we_o,
+    output logic           [GprAddrW-1:0] rf_waddr_o,
+    output logic           [        31:0] rf_wdata_o,
+    // Voter status
+    output logic                          mismatch_o
+);
+
+  `include "idscp_assert.svh"
+
+  localparam logic [5:0] RegAddrDpc = 6'd32;
+
+  logic        halt_req_q;
+  logic        halted_q;
+  logic        step_q;
+  logic        step_done_q;
+  logic        halted_d;
+  logic        step_d;
+  logic        step_done_d;
+  logic [31:1] dpc_q;
+  logic [31:1] dpc_d;
+  logic        dpc_en;
+  logic        ack_q;
+  logic [31:0] rdata_q;
+  logic        reg_access;
+  logic        is_gpr;
+  logic [31:0] rdata_d;
+  logic [ 3:0] mm;
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_halt_req_q (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (dbg_req_i.halt_req),
+      .q_o       (halt_req_q),
+      .mismatch_o(mm[0])
+  );
+
+  assign resume_o   = halted_q && dbg_req_i.resume_req;
+  assign halt_req_o = !halted_q && (halt_req_q || (step_q && step_done_q));
+  assign step_o     = step_q;
+
+  always_comb begin : p_state
+    halted_d    = halted_q;
+    step_d      = step_q;
+    step_done_d = step_done_q;
+    if (mw_halt_i) begin
+      halted_d    = 1'b1;
+      step_d      = 1'b0;
+      step_done_d = 1'b0;
+    end else if (resume_o) begin
+      halted_d    = 1'b0;
+      step_d      = dbg_req_i.step;
+      step_done_d = 1'b0;
+    end else if (step_q && mw_retire_i) begin
+      step_done_d = 1'b1;
+    end
+  end
+
+  idscp_tmr_reg #(
+      .Width(3)
+  ) u_state_q (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       ({halted_d, step_d, step_done_d}),
+      .q_o       ({halted_q, step_q, step_done_q}),
+      .mismatch_o(mm[1])
+  );
+
+  // Abstract register access
+  assign reg_access = halted_q && dbg_req_i.reg_req && !ack_q;
+  assign is_gpr = (dbg_req_i.reg_addr[5:GprAddrW] == '0);
+  assign rf_raddr_o = dbg_req_i.reg_addr[GprAddrW-1:0];
+  assign rf_we_o    = reg_access && dbg_req_i.reg_we && is_gpr &&
+                      (dbg_req_i.reg_addr[GprAddrW-1:0] != '0);
+  assign rf_waddr_o = dbg_req_i.reg_addr[GprAddrW-1:0];
+  assign rf_wdata_o = dbg_req_i.reg_wdata;
+
+  always_comb begin : p_rdata
+    if (dbg_req_i.reg_addr == RegAddrDpc) begin
+      rdata_d = {dpc_q, 1'b0};
+    end else if (is_gpr) begin
+      rdata_d = rf_rdata_i;
+    end else begin
+      rdata_d = '0;
+    end
+  end
+
+  idscp_tmr_reg #(
+      .Width(1 + 32)
+  ) u_ack_q (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       ({reg_access, reg_access ? rdata_d : rdata_q}),
+      .q_o       ({ack_q, rdata_q}),
+      .mismatch_o(mm[2])
+  );
+
+  assign dpc_en = mw_halt_i ||
+                  (reg_access && dbg_req_i.reg_we && (dbg_req_i.reg_addr == RegAddrDpc));
+  assign dpc_d = mw_halt_i ? mw_halt_pc_i : dbg_req_i.reg_wdata[31:1];
+
+  idscp_tmr_reg #(
+      .Width(31)
+  ) u_dpc_q (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (dpc_en),
+      .d_i       (dpc_d),
+      .q_o       (dpc_q),
+      .mismatch_o(mm[3])
+  );
+
+  assign halted_o    = halted_q;
+  assign reg_ack_o   = ack_q;
+  assign reg_rdata_o = rdata_q;
+  assign dpc_o       = dpc_q;
+  assign mismatch_o  = |mm;
+
+  `IDSCP_ASSERT(HaltOnlyRunning, mw_halt_i |-> !halted_q)
+  `IDSCP_ASSERT(RetireNotHalted, mw_retire_i |-> !halted_q)
+  `IDSCP_ASSERT_KNOWN(HaltReqKnown, halt_req_o)
+  `IDSCP_ASSERT_KNOWN(ResumeKnown, resume_o)
+  `IDSCP_ASSERT_KNOWN(RfWeKnown, rf_we_o)
+
+endmodule

@@ -1,0 +1,600 @@
+// Control-core memory and write-back stage (MEM/WB), with the EX/MEM register.
+//
+// The commit point of the core. In the first cycle of an instruction (MwExec) a halt request,
+// then an enabled interrupt, then an exception from IF/ID is taken instead of it. A load or
+// store then checks alignment, region and PMP on its registered address and drives the TCM
+// data port, the register port or the AXI4 port; it holds the request until accepted
+// (MwAccess), waits for the response (MwResp), registers it after the lane select and commits
+// or traps in MwFinish. A CSR instruction reads its CSR in MwExec and writes it and rd in
+// MwFinish. A WFI waits in MwWfi. Traps, MRET, FENCE.I, CSR writes and halts flush EX, ID
+// and IF (mw_flush_o) and redirect fetch through the core's redirect register.
+// Latency in MEM/WB: 1 cycle (ALU, branch, jump, MRET, FENCE), 2 (CSR), 3 + port latency
+// beyond one cycle (TCM and register port), AXI4: request handshakes + response + 1.
+// Every request stays stable until accepted; one access is outstanding at a time.
+module idscp_ctrl_mem_stage
+  import idscp_pkg::*;
+  import idscp_axi_pkg::*;
+  import idscp_ctrl_pkg::*;
+#(
+    parameter idscp_cfg_pkg::idscp_cfg_t Cfg = idscp_cfg_pkg::ServerMain
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // From EX
+    input logic ex_advance_i,
+    input ctrl_mw_t ex_out_i,
+    output logic mw_ready_o,  // EX may hand over in this cycle
+    output logic mw_flush_o,  // flush EX, ID, IF; redirect
+    output logic [31:1] mw_redirect_pc_o,
+    // Forwarding to EX
+    output logic mw_fwd_valid_o,
+    output logic [GprAddrW-1:0] mw_fwd_rd_o,
+    output logic mw_fwd_ready_o,
+    output logic [31:0] mw_fwd_value_o,
+    // Register-file write-back
+    output logic wb_we_o,
+    output logic [GprAddrW-1:0] wb_rd_o,
+    output logic [31:0] wb_data_o,
+    // CSR unit
+    output logic [11:0] csr_addr_o,
+    input logic [31:0] csr_rdata_i,
+    output logic csr_we_o,
+    output logic [31:0] csr_wdata_o,
+    output logic trap_o,
+    output logic [31:0] trap_cause_o,
+    output logic [31:1] trap_epc_o,
+    output logic [31:0] trap_tval_o,
+    output logic mret_o,
+    output logic retire_o,  // an instruction committed
+    input ctrl_priv_e priv_i,
+    input ctrl_pmp_cfg_t [NumPmp-1:0] pmp_cfg_i,
+    input logic [NumPmp-1:0][31:0] pmp_addr_i,
+    input logic irq_pending_i,  // an interrupt may be taken
+    input logic [4:0] irq_cause_i,
+    input logic wfi_wake_i,  // mip & mie is nonzero
+    input logic [31:1] exc_target_i,  // mtvec base
+    input logic [31:1] irq_target_i,  // mtvec base (+ 4 * cause if vectored)
+    input logic [31:1] mepc_i,
+    // Debug
+    input logic dbg_halt_req_i,  // halt before the next instruction
+    input logic dbg_step_i,  // single step: interrupts masked
+    output logic mw_halt_o,  // halt taken, pc is mw_redirect_pc_o
+    // TCM data port
+    output logic d_req_valid_o,
+    input logic d_req_ready_i,
+    output idscp_tcm_req_t d_req_o,
+    input logic d_rsp_valid_i,
+    input idscp_tcm_rsp_t d_rsp_i,
+    // Register port
+    output logic reg_req_valid_o,
+    input logic reg_req_ready_i,
+    output idscp_reg_req_t reg_req_o,
+    input logic reg_rsp_valid_i,
+    input idscp_reg_rsp_t reg_rsp_i,
+    // AXI4 client port
+    output axi_mgr_req_t axi_req_o,
+    input axi_mgr_rsp_t axi_rsp_i,
+    // Status and trace
+    output logic sleeping_o,
+    output idscp_trace_t trace_o,
+    // Voter status
+    output logic mismatch_o
+);
+
+  `include "idscp_assert.svh"
+
+  logic                  mw_valid_q;
+  logic                  mw_valid_d;
+  ctrl_mw_state_e        mw_state_q;
+  ctrl_mw_state_e        mw_state_d;
+  ctrl_mw_t              mw_q;
+  logic           [31:0] mw_rsp_data_q;
+  logic                  mw_rsp_err_q;
+  logic           [31:0] mw_rsp_data_d;
+  logic                  mw_rsp_err_d;
+  logic                  mw_rsp_en;
+  logic                  aw_done_q;
+  logic                  w_done_q;
+  logic                  aw_done_d;
+  logic                  w_done_d;
+  logic           [ 4:0] mm;
+
+  // ------------------------------------------------------------------------------------------
+  // Address checks of a load or store (on the registered address)
+  // ------------------------------------------------------------------------------------------
+  logic           [31:0] mem_addr;
+  logic                  mem_op;
+  logic                  is_csr;
+  logic                  misaligned;
+  idscp_region_e         region;
+  ctrl_port_e            port;
+  logic                  pmp_allow;
+  logic                  mem_fault;
+
+  assign mem_addr = mw_q.result;
+  assign mem_op   = mw_q.load || mw_q.store;
+  assign is_csr   = (mw_q.csr_op != CsrOpNone);
+
+  always_comb begin : p_misaligned
+    unique case (mw_q.mem_size)
+      MemSizeHalf: misaligned = mem_addr[0];
+      MemSizeWord: misaligned = (mem_addr[1:0] != 2'b00);
+      default:     misaligned = 1'b0;
+    endcase
+  end
+
+  assign region = decode_region(mem_addr, Cfg.ItcmBytes, Cfg.DtcmBytes);
+
+  always_comb begin : p_port
+    unique case (region)
+      RegionItcm, RegionDtcm: port = PortTcm;
+      RegionPeriph:           port = PortReg;
+      RegionDev, RegionMem:   port = PortAxi;
+      default:                port = PortNone;
+    endcase
+  end
+
+  idscp_ctrl_pmp u_pmp (
+      .cfg_i  (pmp_cfg_i),
+      .addr_i (pmp_addr_i),
+      .priv_i (priv_i),
+      .grain_i(mem_addr[31:2]),
+      .acc_i  (mw_q.store ? PmpAccWrite : PmpAccRead),
+      .allow_o(pmp_allow)
+  );
+
+  assign mem_fault = misaligned || (port == PortNone) || !pmp_allow;
+
+  // ------------------------------------------------------------------------------------------
+  // First-cycle decisions and commit
+  // ------------------------------------------------------------------------------------------
+  logic exec;
+  logic take_halt;
+  logic take_irq;
+  logic take_exc;
+  logic normal;
+  logic mem_start;
+  logic mem_trap;
+  logic req_active;
+  logic req_accept;
+  logic rsp_arrive;
+  logic wake;
+  logic commit;
+  logic trap;
+  logic serialize;
+
+  assign exec      = mw_valid_q && (mw_state_q == MwExec);
+  assign take_halt = exec && dbg_halt_req_i;
+  assign take_irq  = exec && !dbg_halt_req_i && irq_pending_i && !dbg_step_i;
+  assign take_exc  = exec && !dbg_halt_req_i && !take_irq && mw_q.exc;
+  assign normal    = exec && !dbg_halt_req_i && !take_irq && !mw_q.exc;
+  assign mem_start = normal && mem_op && !mem_fault;
+  assign mem_trap  = normal && mem_op && mem_fault;
+  assign wake      = wfi_wake_i || dbg_halt_req_i || dbg_step_i;
+
+  always_comb begin : p_commit
+    commit = 1'b0;
+    unique case (mw_state_q)
+      MwExec:   commit = normal && !mem_op && !is_csr && (!mw_q.wfi || wake);
+      MwFinish: commit = !mw_rsp_err_q;
+      MwWfi:    commit = wake;
+      default:  commit = 1'b0;
+    endcase
+    commit = commit && mw_valid_q;
+  end
+
+  assign trap = take_irq || take_exc || mem_trap ||
+                (mw_valid_q && (mw_state_q == MwFinish) && mw_rsp_err_q);
+  assign serialize = commit && (mw_q.mret || mw_q.fence_i || (is_csr && mw_q.csr_write));
+
+  assign mw_halt_o = take_halt;
+  assign mw_flush_o = trap || take_halt || serialize;
+  assign mw_ready_o = !mw_valid_q || ((commit || trap || take_halt) && !mw_flush_o);
+  assign retire_o = commit;
+
+  // ------------------------------------------------------------------------------------------
+  // Trap cause, value and redirect target
+  // ------------------------------------------------------------------------------------------
+  logic [31:0] pc_full;
+
+  assign pc_full = {mw_q.pc, 1'b0};
+
+  always_comb begin : p_trap
+    trap_cause_o = '0;
+    trap_tval_o  = '0;
+    if (take_irq) begin
+      trap_cause_o = {1'b1, 26'b0, irq_cause_i};
+    end else if (take_exc) begin
+      trap_cause_o = {27'b0, mw_q.exc_cause};
+      unique case (mw_q.exc_tval)
+        TvalPc:      trap_tval_o = pc_full;
+        TvalPcPlus2: trap_tval_o = pc_full + 32'd2;
+        TvalInsn:    trap_tval_o = mw_q.insn;
+        default:     trap_tval_o = '0;
+      endcase
+    end else if (mem_trap && misaligned) begin
+      trap_cause_o = {27'b0, mw_q.store ? ExcStoreMisal : ExcLoadMisal};
+      trap_tval_o  = mem_addr;
+    end else begin
+      trap_cause_o = {27'b0, mw_q.store ? ExcStoreAccess : ExcLoadAccess};
+      trap_tval_o  = mem_addr;
+    end
+  end
+
+  assign trap_o     = trap;
+  assign trap_epc_o = mw_q.pc;
+  assign mret_o     = commit && mw_q.mret;
+
+  always_comb begin : p_redirect
+    if (take_irq) begin
+      mw_redirect_pc_o = irq_target_i;
+    end else if (trap) begin
+      mw_redirect_pc_o = exc_target_i;
+    end else if (take_halt) begin
+      mw_redirect_pc_o = mw_q.pc;
+    end else if (mw_q.mret) begin
+      mw_redirect_pc_o = mepc_i;
+    end else begin
+      mw_redirect_pc_o = mw_q.pc_next;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Memory requests
+  // ------------------------------------------------------------------------------------------
+  logic [ 3:0] size_mask;
+  logic [ 7:0] lane_be;
+  logic [31:0] word_data;
+
+  assign req_active = mem_start || (mw_valid_q && (mw_state_q == MwAccess));
+
+  always_comb begin : p_store_data
+    unique case (mw_q.mem_size)
+      MemSizeByte: begin
+        size_mask = 4'b0001;
+        word_data = {4{mw_q.store_data[7:0]}};
+      end
+      MemSizeHalf: begin
+        size_mask = 4'b0011;
+        word_data = {2{mw_q.store_data[15:0]}};
+      end
+      default: begin
+        size_mask = 4'b1111;
+        word_data = mw_q.store_data;
+      end
+    endcase
+    lane_be = {4'b0, size_mask} << mem_addr[2:0];
+  end
+
+  always_comb begin : p_tcm_req
+    d_req_valid_o    = req_active && (port == PortTcm);
+    d_req_o          = '0;
+    d_req_o.addr     = mem_addr;
+    d_req_o.we       = mw_q.store;
+    d_req_o.be       = lane_be;
+    d_req_o.wdata    = {2{word_data}};
+    d_req_o.amo      = AmoNone;
+    d_req_o.src.kind = SrcCtrl;
+    d_req_o.src.hart = '0;
+  end
+
+  always_comb begin : p_reg_req
+    reg_req_valid_o    = req_active && (port == PortReg);
+    reg_req_o          = '0;
+    reg_req_o.addr     = {mem_addr[31:2], 2'b00};
+    reg_req_o.we       = mw_q.store;
+    reg_req_o.be       = size_mask << mem_addr[1:0];
+    reg_req_o.wdata    = word_data;
+    reg_req_o.src.kind = SrcCtrl;
+    reg_req_o.src.hart = '0;
+  end
+
+  always_comb begin : p_axi_req
+    axi_mgr_ax_t ax;
+    ax                 = '0;
+    ax.id.class_       = IdClassCtrlUncached;
+    ax.id.index        = '0;
+    ax.addr            = {8'b0, mem_addr};
+    ax.len             = '0;
+    ax.size            = {1'b0, mw_q.mem_size};
+    ax.burst           = BurstIncr;
+    ax.lock            = 1'b0;
+    ax.cache           = (region == RegionDev) ? CacheDevice : CacheNormalNc;
+    ax.prot            = {2'b00, priv_i == PrivMachine};
+    ax.qos             = '0;
+    axi_req_o          = '0;
+    axi_req_o.aw       = ax;
+    axi_req_o.ar       = ax;
+    axi_req_o.w.data   = {2{word_data}};
+    axi_req_o.w.strb   = lane_be;
+    axi_req_o.w.last   = 1'b1;
+    axi_req_o.ar_valid = req_active && (port == PortAxi) && mw_q.load;
+    axi_req_o.aw_valid = req_active && (port == PortAxi) && mw_q.store && !aw_done_q;
+    axi_req_o.w_valid  = req_active && (port == PortAxi) && mw_q.store && !w_done_q;
+    axi_req_o.r_ready  = mw_valid_q && (mw_state_q == MwResp) && (port == PortAxi) && mw_q.load;
+    axi_req_o.b_ready  = mw_valid_q && (mw_state_q == MwResp) && (port == PortAxi) && mw_q.store;
+  end
+
+  always_comb begin : p_accept
+    unique case (port)
+      PortTcm: req_accept = d_req_ready_i;
+      PortReg: req_accept = reg_req_ready_i;
+      PortAxi: begin
+        if (mw_q.load) begin
+          req_accept = axi_rsp_i.ar_ready;
+        end else begin
+          req_accept = (aw_done_q || axi_rsp_i.aw_ready) && (w_done_q || axi_rsp_i.w_ready);
+        end
+      end
+      default: req_accept = 1'b0;
+    endcase
+    req_accept = req_accept && req_active;
+  end
+
+  // AW and W of a store handshake independently; each is driven until its own handshake.
+  always_comb begin : p_axi_done
+    aw_done_d = aw_done_q;
+    w_done_d  = w_done_q;
+    if (req_accept || !req_active) begin
+      aw_done_d = 1'b0;
+      w_done_d  = 1'b0;
+    end else begin
+      aw_done_d = aw_done_q || (axi_req_o.aw_valid && axi_rsp_i.aw_ready);
+      w_done_d  = w_done_q || (axi_req_o.w_valid && axi_rsp_i.w_ready);
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Responses: the lane holding the address is registered, nothing else.
+  // ------------------------------------------------------------------------------------------
+  always_comb begin : p_response
+    rsp_arrive    = 1'b0;
+    mw_rsp_data_d = '0;
+    mw_rsp_err_d  = 1'b0;
+    unique case (port)
+      PortTcm: begin
+        rsp_arrive    = d_rsp_valid_i;
+        mw_rsp_data_d = mem_addr[2] ? d_rsp_i.rdata[63:32] : d_rsp_i.rdata[31:0];
+        mw_rsp_err_d  = d_rsp_i.err || d_rsp_i.poison;
+      end
+      PortReg: begin
+        rsp_arrive    = reg_rsp_valid_i;
+        mw_rsp_data_d = reg_rsp_i.rdata;
+        mw_rsp_err_d  = reg_rsp_i.err;
+      end
+      PortAxi: begin
+        if (mw_q.load) begin
+          rsp_arrive    = axi_rsp_i.r_valid;
+          mw_rsp_data_d = mem_addr[2] ? axi_rsp_i.r.data[63:32] : axi_rsp_i.r.data[31:0];
+          mw_rsp_err_d  = axi_rsp_i.r.resp[1];
+        end else begin
+          rsp_arrive   = axi_rsp_i.b_valid;
+          mw_rsp_err_d = axi_rsp_i.b.resp[1];
+        end
+      end
+      default: begin
+      end
+    endcase
+    rsp_arrive = rsp_arrive && mw_valid_q && (mw_state_q == MwResp);
+    mw_rsp_en  = rsp_arrive || (normal && is_csr);
+    if (normal && is_csr) begin
+      mw_rsp_data_d = csr_rdata_i;
+      mw_rsp_err_d  = 1'b0;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // FSM
+  // ------------------------------------------------------------------------------------------
+  always_comb begin : p_fsm
+    mw_state_d = mw_state_q;
+    unique case (mw_state_q)
+      // First cycle: take a halt, interrupt or exception, or start the instruction.
+      MwExec: begin
+        if (normal && mem_op && !mem_fault) begin
+          mw_state_d = req_accept ? MwResp : MwAccess;
+        end else if (normal && is_csr) begin
+          mw_state_d = MwFinish;
+        end else if (normal && mw_q.wfi && !wake) begin
+          mw_state_d = MwWfi;
+        end
+      end
+      // Request driven until accepted.
+      MwAccess: begin
+        if (req_accept) begin
+          mw_state_d = MwResp;
+        end
+      end
+      // Waiting for the response.
+      MwResp: begin
+        if (rsp_arrive) begin
+          mw_state_d = MwFinish;
+        end
+      end
+      // Commit or trap in this cycle.
+      MwFinish: begin
+        mw_state_d = MwExec;
+      end
+      // WFI waits for an interrupt, a halt request or single step.
+      MwWfi: begin
+        if (wake) begin
+          mw_state_d = MwExec;
+        end
+      end
+      default: begin
+        mw_state_d = MwExec;
+      end
+    endcase
+    if (ex_advance_i || !mw_valid_d) begin
+      mw_state_d = MwExec;
+    end
+  end
+
+  always_comb begin : p_valid
+    if (ex_advance_i) begin
+      mw_valid_d = 1'b1;
+    end else if (commit || trap || take_halt) begin
+      mw_valid_d = 1'b0;
+    end else begin
+      mw_valid_d = mw_valid_q;
+    end
+  end
+
+  idscp_tmr_reg #(
+      .Width(1 + 3)
+  ) u_mw_state_q (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       ({mw_valid_d, mw_state_d}),
+      .q_o       ({mw_valid_q, mw_state_q}),
+      .mismatch_o(mm[0])
+  );
+
+  idscp_tmr_reg #(
+      .Width($bits(ctrl_mw_t))
+  ) u_mw_insn_q (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (ex_advance_i),
+      .d_i       (ex_out_i),
+      .q_o       (mw_q),
+      .mismatch_o(mm[1])
+  );
+
+  idscp_tmr_reg #(
+      .Width(32 + 1)
+  ) u_mw_rsp_q (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (mw_rsp_en),
+      .d_i       ({mw_rsp_data_d, mw_rsp_err_d}),
+      .q_o       ({mw_rsp_data_q, mw_rsp_err_q}),
+      .mismatch_o(mm[2])
+  );
+
+  idscp_tmr_reg #(
+      .Width(2)
+  ) u_mw_axi_done_q (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       ({aw_done_d, w_done_d}),
+      .q_o       ({aw_done_q, w_done_q}),
+      .mismatch_o(mm[3])
+  );
+
+  assign mm[4]      = 1'b0;
+  assign mismatch_o = |mm;
+
+  // ------------------------------------------------------------------------------------------
+  // Write-back value, forwarding, CSR write
+  // ------------------------------------------------------------------------------------------
+  logic [31:0] load_value;
+  logic [31:0] wb_value;
+
+  always_comb begin : p_load_align
+    logic [15:0] shifted;
+    shifted = 16'(mw_rsp_data_q >> {mem_addr[1:0], 3'b000});
+    unique case (mw_q.mem_size)
+      MemSizeByte: load_value = {{24{!mw_q.mem_unsigned && shifted[7]}}, shifted[7:0]};
+      MemSizeHalf: load_value = {{16{!mw_q.mem_unsigned && shifted[15]}}, shifted[15:0]};
+      default:     load_value = mw_rsp_data_q;
+    endcase
+  end
+
+  always_comb begin : p_wb_value
+    if (mw_q.load) begin
+      wb_value = load_value;
+    end else if (is_csr) begin
+      wb_value = mw_rsp_data_q;
+    end else begin
+      wb_value = mw_q.result;
+    end
+  end
+
+  assign mw_fwd_valid_o = mw_valid_q && mw_q.rd_we;
+  assign mw_fwd_rd_o    = mw_q.rd;
+  assign mw_fwd_ready_o = !(mw_q.load || is_csr) || (mw_state_q == MwFinish);
+  assign mw_fwd_value_o = wb_value;
+
+  assign wb_we_o   = commit && mw_q.rd_we;
+  assign wb_rd_o   = mw_q.rd;
+  assign wb_data_o = wb_value;
+
+  // CSR write in MwFinish: the old value is in the response register.
+  assign csr_addr_o = mw_q.csr_addr;
+  assign csr_we_o   = commit && is_csr && mw_q.csr_write && (mw_state_q == MwFinish);
+
+  always_comb begin : p_csr_wdata
+    unique case (mw_q.csr_op)
+      CsrOpSet:   csr_wdata_o = mw_rsp_data_q | mw_q.result;
+      CsrOpClear: csr_wdata_o = mw_rsp_data_q & ~mw_q.result;
+      default:    csr_wdata_o = mw_q.result;
+    endcase
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Status and trace
+  // ------------------------------------------------------------------------------------------
+  assign sleeping_o = mw_valid_q && (mw_state_q == MwWfi);
+
+  always_comb begin : p_trace
+    trace_o = '0;
+    trace_o.valid = commit || trap;
+    trace_o.pc = pc_full;
+    trace_o.insn = mw_q.insn;
+    trace_o.rd_we = commit && mw_q.rd_we;
+    trace_o.rd = {1'b0, mw_q.rd};
+    trace_o.rd_wdata = wb_value;
+    trace_o.mem_valid = commit && mem_op;
+    trace_o.mem_we = mw_q.store;
+    trace_o.mem_addr = mem_addr;
+    trace_o.mem_wdata = mw_q.store_data & {{8{size_mask[3]}}, {8{size_mask[2]}},
+                                           {8{size_mask[1]}}, {8{size_mask[0]}}};
+    trace_o.trap = trap;
+    trace_o.cause = trap_cause_o;
+    trace_o.tval = trap_tval_o;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+  `IDSCP_ASSERT(TcmReqStable, (d_req_valid_o && !d_req_ready_i) |=> (d_req_valid_o && $stable
+                              (d_req_o)))
+  `IDSCP_ASSERT(RegReqStable, (reg_req_valid_o && !reg_req_ready_i) |=> (reg_req_valid_o && $stable
+                              (reg_req_o)))
+  `IDSCP_ASSERT(ArStable,
+                (axi_req_o.ar_valid && !axi_rsp_i.ar_ready) |=> (axi_req_o.ar_valid && $stable
+                (axi_req_o.ar)))
+  `IDSCP_ASSERT(AwStable,
+                (axi_req_o.aw_valid && !axi_rsp_i.aw_ready) |=> (axi_req_o.aw_valid && $stable
+                (axi_req_o.aw)))
+  `IDSCP_ASSERT(WStable, (axi_req_o.w_valid && !axi_rsp_i.w_ready) |=> (axi_req_o.w_valid && $stable
+                         (axi_req_o.w)))
+  `IDSCP_ASSERT(TcmRspOnTime, (d_req_valid_o && d_req_ready_i) |=> d_rsp_valid_i)
+  `IDSCP_ASSERT(TcmRspExpected,
+                d_rsp_valid_i |-> (mw_valid_q && (mw_state_q == MwResp) && (port == PortTcm)))
+  `IDSCP_ASSERT(RegRspExpected,
+                reg_rsp_valid_i |-> (mw_valid_q && (mw_state_q == MwResp) && (port == PortReg)))
+  `IDSCP_ASSERT(AxiRIdOwn, axi_rsp_i.r_valid |-> (axi_rsp_i.r.id.class_ == IdClassCtrlUncached))
+  `IDSCP_ASSERT(AxiBIdOwn, axi_rsp_i.b_valid |-> (axi_rsp_i.b.id.class_ == IdClassCtrlUncached))
+  `IDSCP_ASSERT_KNOWN_IF(PmpKnown, pmp_allow, exec && mem_op)
+  `IDSCP_ASSERT(PortOneHot, $onehot0({d_req_valid_o, reg_req_valid_o,
+                                      axi_req_o.ar_valid || axi_req_o.aw_valid || axi_req_o.w_valid
+                                       }))
+  `IDSCP_ASSERT(OneEvent, $onehot0({commit, trap, take_halt}))
+  `IDSCP_ASSERT(AdvanceOnlyReady, ex_advance_i |-> mw_ready_o)
+  `IDSCP_ASSERT(StateLegal, mw_state_q inside {MwExec, MwAccess, MwResp, MwFinish, MwWfi})
+  `IDSCP_ASSERT_KNOWN(TcmReqValidKnown, d_req_valid_o)
+  `IDSCP_ASSERT_KNOWN_IF(TcmReqKnown, d_req_o, d_req_valid_o)
+  `IDSCP_ASSERT_KNOWN(RegReqValidKnown, reg_req_valid_o)
+  `IDSCP_ASSERT_KNOWN_IF(RegReqKnown, reg_req_o, reg_req_valid_o)
+  `IDSCP_ASSERT_KNOWN(AxiReqValidKnown, {axi_req_o.ar_valid, axi_req_o.aw_valid, axi_req_o.w_valid,
+                                         axi_req_o.r_ready, axi_req_o.b_ready})
+  `IDSCP_ASSERT_KNOWN(FlushKnown, mw_flush_o)
+  `IDSCP_ASSERT_KNOWN(ReadyKnown, mw_ready_o)
+  `IDSCP_ASSERT_KNOWN(SleepingKnown, sleeping_o)
+  `IDSCP_ASSERT_KNOWN(TraceValidKnown, trace_o.valid)
+
+endmodule

@@ -1,0 +1,303 @@
+// Control-core definitions.
+//
+// Encodings, CSR addresses, exception causes and the structs of the decoded instruction and of
+// the pipeline registers between the stages of the control core (IF, ID, EX, MEM/WB). Shared
+// interface types come from idscp_pkg; this package is private to rtl/ctrl.
+package idscp_ctrl_pkg;
+
+  localparam int unsigned NumGpr = 16;  // RV32E: x0-x15
+  localparam int unsigned GprAddrW = 4;
+  localparam int unsigned NumPmp = 4;
+  localparam int unsigned FetchQueueDepth = 3;
+
+  // ------------------------------------------------------------------------------------------
+  // Privilege levels (the encoding of mstatus.MPP)
+  // ------------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    PrivUser    = 2'b00,
+    PrivMachine = 2'b11
+  } ctrl_priv_e;
+
+  // ------------------------------------------------------------------------------------------
+  // Opcodes (instruction bits 6:0)
+  // ------------------------------------------------------------------------------------------
+  localparam logic [6:0] OpcLoad = 7'b0000011;
+  localparam logic [6:0] OpcMiscMem = 7'b0001111;
+  localparam logic [6:0] OpcOpImm = 7'b0010011;
+  localparam logic [6:0] OpcAuipc = 7'b0010111;
+  localparam logic [6:0] OpcStore = 7'b0100011;
+  localparam logic [6:0] OpcOp = 7'b0110011;
+  localparam logic [6:0] OpcLui = 7'b0110111;
+  localparam logic [6:0] OpcBranch = 7'b1100011;
+  localparam logic [6:0] OpcJalr = 7'b1100111;
+  localparam logic [6:0] OpcJal = 7'b1101111;
+  localparam logic [6:0] OpcSystem = 7'b1110011;
+
+  // Whole-instruction encodings of the SYSTEM instructions without operands.
+  localparam logic [31:0] InsnEcall = 32'h0000_0073;
+  localparam logic [31:0] InsnEbreak = 32'h0010_0073;
+  localparam logic [31:0] InsnMret = 32'h3020_0073;
+  localparam logic [31:0] InsnWfi = 32'h1050_0073;
+
+  // ------------------------------------------------------------------------------------------
+  // Functional encodings
+  // ------------------------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    AluAdd  = 4'd0,
+    AluSub  = 4'd1,
+    AluSll  = 4'd2,
+    AluSlt  = 4'd3,
+    AluSltu = 4'd4,
+    AluXor  = 4'd5,
+    AluSrl  = 4'd6,
+    AluSra  = 4'd7,
+    AluOr   = 4'd8,
+    AluAnd  = 4'd9
+  } ctrl_alu_op_e;
+
+  typedef enum logic [1:0] {
+    OpASrcRs1  = 2'd0,
+    OpASrcPc   = 2'd1,
+    OpASrcZero = 2'd2
+  } ctrl_op_a_e;
+
+  typedef enum logic {
+    OpBSrcRs2 = 1'b0,
+    OpBSrcImm = 1'b1
+  } ctrl_op_b_e;
+
+  // Branch conditions: the funct3 encoding of the BRANCH opcode.
+  typedef enum logic [2:0] {
+    BrEq  = 3'b000,
+    BrNe  = 3'b001,
+    BrLt  = 3'b100,
+    BrGe  = 3'b101,
+    BrLtu = 3'b110,
+    BrGeu = 3'b111
+  } ctrl_br_cond_e;
+
+  // Access size: funct3 bits 1:0 of LOAD and STORE.
+  typedef enum logic [1:0] {
+    MemSizeByte = 2'd0,
+    MemSizeHalf = 2'd1,
+    MemSizeWord = 2'd2
+  } ctrl_mem_size_e;
+
+  // Multiply/divide operation: funct3 of the M extension.
+  typedef enum logic [2:0] {
+    MdMul    = 3'd0,
+    MdMulh   = 3'd1,
+    MdMulhsu = 3'd2,
+    MdMulhu  = 3'd3,
+    MdDiv    = 3'd4,
+    MdDivu   = 3'd5,
+    MdRem    = 3'd6,
+    MdRemu   = 3'd7
+  } ctrl_md_op_e;
+
+  // CSR operation: funct3 bits 1:0 of the CSR instructions.
+  typedef enum logic [1:0] {
+    CsrOpNone  = 2'd0,
+    CsrOpWrite = 2'd1,
+    CsrOpSet   = 2'd2,
+    CsrOpClear = 2'd3
+  } ctrl_csr_op_e;
+
+  // Source of mtval for an exception detected before MEM/WB.
+  typedef enum logic [1:0] {
+    TvalZero    = 2'd0,
+    TvalPc      = 2'd1,
+    TvalPcPlus2 = 2'd2,
+    TvalInsn    = 2'd3
+  } ctrl_tval_sel_e;
+
+  // ------------------------------------------------------------------------------------------
+  // Exception and interrupt causes (mcause code field)
+  // ------------------------------------------------------------------------------------------
+  localparam logic [4:0] ExcInsnAccess = 5'd1;
+  localparam logic [4:0] ExcIllegal = 5'd2;
+  localparam logic [4:0] ExcBreakpoint = 5'd3;
+  localparam logic [4:0] ExcLoadMisal = 5'd4;
+  localparam logic [4:0] ExcLoadAccess = 5'd5;
+  localparam logic [4:0] ExcStoreMisal = 5'd6;
+  localparam logic [4:0] ExcStoreAccess = 5'd7;
+  localparam logic [4:0] ExcEcallU = 5'd8;
+  localparam logic [4:0] ExcEcallM = 5'd11;
+
+  localparam logic [4:0] IrqMsi = 5'd3;
+  localparam logic [4:0] IrqMti = 5'd7;
+  localparam logic [4:0] IrqMei = 5'd11;
+  localparam logic [4:0] IrqFerr = 5'd16;
+
+  // Bit positions of the implemented interrupts in mie and mip.
+  localparam int unsigned MipMsiBit = 3;
+  localparam int unsigned MipMtiBit = 7;
+  localparam int unsigned MipMeiBit = 11;
+  localparam int unsigned MipFerrBit = 16;
+
+  // The four implemented interrupt lines, in the order of the fields below.
+  typedef struct packed {
+    logic ferr;
+    logic mei;
+    logic msi;
+    logic mti;
+  } ctrl_irq_vec_t;
+
+  // ------------------------------------------------------------------------------------------
+  // CSR addresses
+  // ------------------------------------------------------------------------------------------
+  localparam logic [11:0] CsrMstatus = 12'h300;
+  localparam logic [11:0] CsrMisa = 12'h301;
+  localparam logic [11:0] CsrMie = 12'h304;
+  localparam logic [11:0] CsrMtvec = 12'h305;
+  localparam logic [11:0] CsrMstatush = 12'h310;
+  localparam logic [11:0] CsrMcountinhibit = 12'h320;
+  localparam logic [11:0] CsrMscratch = 12'h340;
+  localparam logic [11:0] CsrMepc = 12'h341;
+  localparam logic [11:0] CsrMcause = 12'h342;
+  localparam logic [11:0] CsrMtval = 12'h343;
+  localparam logic [11:0] CsrMip = 12'h344;
+  localparam logic [11:0] CsrPmpcfg0 = 12'h3A0;
+  localparam logic [11:0] CsrPmpaddr0 = 12'h3B0;
+  localparam logic [11:0] CsrPmpaddr1 = 12'h3B1;
+  localparam logic [11:0] CsrPmpaddr2 = 12'h3B2;
+  localparam logic [11:0] CsrPmpaddr3 = 12'h3B3;
+  localparam logic [11:0] CsrMcycle = 12'hB00;
+  localparam logic [11:0] CsrMinstret = 12'hB02;
+  localparam logic [11:0] CsrMcycleh = 12'hB80;
+  localparam logic [11:0] CsrMinstreth = 12'hB82;
+  localparam logic [11:0] CsrMvendorid = 12'hF11;
+  localparam logic [11:0] CsrMarchid = 12'hF12;
+  localparam logic [11:0] CsrMimpid = 12'hF13;
+  localparam logic [11:0] CsrMhartid = 12'hF14;
+  localparam logic [11:0] CsrMtmrerr = 12'hFC0;
+
+  // misa: MXL = 1 (32-bit), extensions C (2), E (4), M (12), U (20).
+  localparam logic [31:0] MisaValue = 32'h4010_1014;
+
+  // The CSRs this core implements (all machine level).
+  function automatic logic csr_implemented(logic [11:0] addr);
+    logic hit;
+    unique case (addr)
+      CsrMstatus, CsrMisa, CsrMie, CsrMtvec, CsrMstatush, CsrMcountinhibit, CsrMscratch,
+      CsrMepc, CsrMcause, CsrMtval, CsrMip, CsrPmpcfg0, CsrPmpaddr0, CsrPmpaddr1, CsrPmpaddr2,
+      CsrPmpaddr3, CsrMcycle, CsrMinstret, CsrMcycleh, CsrMinstreth, CsrMvendorid, CsrMarchid,
+      CsrMimpid, CsrMhartid, CsrMtmrerr:
+      hit = 1'b1;
+      default: hit = 1'b0;
+    endcase
+    return hit;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // PMP
+  // ------------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    PmpOff   = 2'd0,
+    PmpTor   = 2'd1,
+    PmpNa4   = 2'd2,
+    PmpNapot = 2'd3
+  } ctrl_pmp_mode_e;
+
+  // One pmpcfg byte without its two reserved bits.
+  typedef struct packed {
+    logic           lock;
+    ctrl_pmp_mode_e mode;
+    logic           x;
+    logic           w;
+    logic           r;
+  } ctrl_pmp_cfg_t;
+
+  typedef enum logic [1:0] {
+    PmpAccRead  = 2'd0,
+    PmpAccWrite = 2'd1,
+    PmpAccExec  = 2'd2
+  } ctrl_pmp_acc_e;
+
+  // ------------------------------------------------------------------------------------------
+  // Decoded instruction (ID output, held in the ID/EX register)
+  // ------------------------------------------------------------------------------------------
+  typedef struct packed {
+    ctrl_alu_op_e        alu_op;
+    ctrl_op_a_e          op_a_sel;
+    ctrl_op_b_e          op_b_sel;
+    logic [31:0]         imm;
+    logic                rd_we;         // writes rd (never set for x0)
+    logic [GprAddrW-1:0] rd;
+    logic                rs1_used;
+    logic [GprAddrW-1:0] rs1;
+    logic                rs2_used;
+    logic [GprAddrW-1:0] rs2;
+    logic                branch;
+    ctrl_br_cond_e       br_cond;
+    logic                jal;
+    logic                jalr;
+    logic                load;
+    logic                store;
+    ctrl_mem_size_e      mem_size;
+    logic                mem_unsigned;
+    logic                mul;
+    logic                div;
+    ctrl_md_op_e         md_op;
+    ctrl_csr_op_e        csr_op;        // CsrOpNone: not a CSR instruction
+    logic                csr_write;     // the CSR instruction writes its CSR
+    logic [11:0]         csr_addr;
+    logic                mret;
+    logic                wfi;
+    logic                fence_i;
+    logic                exc;           // exception detected in IF or ID
+    logic [4:0]          exc_cause;
+    ctrl_tval_sel_e      exc_tval;
+  } ctrl_dec_t;
+
+  // ID/EX register payload besides the operands.
+  typedef struct packed {
+    logic [31:1] pc;
+    logic [31:1] pc_next;
+    logic [31:0] insn;     // as fetched
+    ctrl_dec_t   dec;
+  } ctrl_ex_t;
+
+  // EX/MEM register payload (the MEM/WB stage register).
+  typedef struct packed {
+    logic [31:1]         pc;
+    logic [31:1]         pc_next;
+    logic [31:0]         insn;
+    logic                rd_we;
+    logic [GprAddrW-1:0] rd;
+    logic [31:0]         result;        // ALU, link, multiply/divide result; memory address; CSR
+                                        // operand
+    logic [31:0]         store_data;
+    logic                load;
+    logic                store;
+    ctrl_mem_size_e      mem_size;
+    logic                mem_unsigned;
+    ctrl_csr_op_e        csr_op;
+    logic                csr_write;
+    logic [11:0]         csr_addr;
+    logic                mret;
+    logic                wfi;
+    logic                fence_i;
+    logic                exc;
+    logic [4:0]          exc_cause;
+    ctrl_tval_sel_e      exc_tval;
+  } ctrl_mw_t;
+
+  // MEM/WB stage states.
+  typedef enum logic [2:0] {
+    MwExec   = 3'd0,  // first cycle: halt, interrupt, exception, or start of the instruction
+    MwAccess = 3'd1,  // memory request driven, waiting for acceptance
+    MwResp   = 3'd2,  // request accepted, waiting for the response
+    MwFinish = 3'd3,  // response (or CSR value) registered: commit or trap
+    MwWfi    = 3'd4   // WFI waiting for an interrupt
+  } ctrl_mw_state_e;
+
+  // Port a data access is routed to.
+  typedef enum logic [1:0] {
+    PortTcm  = 2'd0,
+    PortReg  = 2'd1,
+    PortAxi  = 2'd2,
+    PortNone = 2'd3
+  } ctrl_port_e;
+
+endpackage
