@@ -1,0 +1,202 @@
+#!/usr/bin/env python3
+"""Random instruction-stream generator for the Idaho-SCP cores.
+
+Writes self-contained test programs (assembly for sw/Makefile) for the control core
+(ctrl_rand_<seed>.S: RV32EMC, x0-x15 only) or a compute hart (cmp_rand_<seed>.S: RV32IMAC).
+Every program is legal for its core and stays within the memory map: data accesses go to the
+hart's 256-byte scratch area (s0) or to one unmapped address (an access fault); control flow
+is forward branches and jumps plus counted loops, so every program ends. The stream mixes
+ALU, shift, LUI/AUIPC, M, compressed forms (the assembler compresses what it can), loads and
+stores of every size, AMOs (compute), CSR accesses to mscratch, and traps (ECALL, EBREAK,
+illegal instructions, access faults) handled by dv/tests/cases/trap_skip.inc. Source
+registers are drawn preferably from the last destinations, which makes back-to-back
+dependent instructions (hazards) frequent.
+
+The programs do not check their own results: the testbench's reference model and the QEMU
+comparison (dv/scripts/qemu_compare.py) do. Seeds are fixed; the output goes to build/gen.
+Usage: gen_rand.py --out build/gen [--seeds 1 2 3] [--length 400]
+"""
+import argparse
+import os
+import random
+
+SPECIAL = [0, 1, -1, 0x7FFFFFFF, -0x80000000, 0x80, 0xFF, 0xFFFF, 2, 3, -2]
+ALU_R = ["add", "sub", "and", "or", "xor", "sll", "srl", "sra", "slt", "sltu"]
+ALU_I = ["addi", "andi", "ori", "xori", "slti", "sltiu"]
+SHIFT_I = ["slli", "srli", "srai"]
+MUL = ["mul", "mulh", "mulhsu", "mulhu", "div", "divu", "rem", "remu"]
+LOADS = [("lb", 1), ("lbu", 1), ("lh", 2), ("lhu", 2), ("lw", 4)]
+STORES = [("sb", 1), ("sh", 2), ("sw", 4)]
+BRANCHES = ["beq", "bne", "blt", "bge", "bltu", "bgeu"]
+AMOS = ["amoswap.w", "amoadd.w", "amoxor.w", "amoand.w", "amoor.w", "amomin.w",
+        "amomax.w", "amominu.w", "amomaxu.w"]
+UNMAPPED = 0x00200000
+
+
+class Gen:
+    def __init__(self, core, seed, length):
+        self.core = core
+        self.rng = random.Random(seed)
+        self.length = length
+        self.lines = []
+        self.label = 0
+        # Reserved: sp, gp, tp (crt0), t2 (loop counter), s0 (scratch base), s1 (trap count),
+        # a3-a5 (written by the trap handler), t0/t1 (clobbered by the handler) stay usable.
+        base = ["ra", "t0", "t1", "a0", "a1", "a2"]
+        if core == "cmp":
+            base += ["a6", "a7", "s2", "s3", "s4", "s5", "s6", "s7", "s8", "s9", "s10", "s11",
+                     "t3", "t4", "t5", "t6"]
+        self.regs = base
+        self.recent = []
+
+    def emit(self, text):
+        self.lines.append("  " + text)
+
+    def new_label(self):
+        self.label += 1
+        return f"r{self.label}"
+
+    def dst(self):
+        r = self.rng.choice(self.regs)
+        self.recent = ([r] + self.recent)[:3]
+        return r
+
+    def src(self):
+        if self.recent and self.rng.random() < 0.6:
+            return self.rng.choice(self.recent)
+        return self.rng.choice(self.regs + ["zero"])
+
+    def imm12(self):
+        return self.rng.choice([self.rng.randint(-2048, 2047), self.rng.choice([0, 1, -1,
+                                                                                 2047, -2048])])
+
+    def const(self):
+        if self.rng.random() < 0.4:
+            return self.rng.choice(SPECIAL)
+        return self.rng.randint(-0x80000000, 0x7FFFFFFF)
+
+    def one(self, allow_branch=True, in_loop=False):
+        kind = self.rng.choices(
+            ["alu_r", "alu_i", "shift", "lui", "li", "mul", "load", "store", "branch", "jal",
+             "csr", "trap", "amo", "fault"],
+            weights=[14, 12, 6, 3, 6, 8, 10, 9, 8 if allow_branch else 0,
+                     2 if allow_branch else 0, 2, 3 if not in_loop else 0,
+                     3 if self.core == "cmp" else 0, 1 if not in_loop else 0])[0]
+        if kind == "alu_r":
+            s1, s2 = self.src(), self.src()
+            self.emit(f"{self.rng.choice(ALU_R)} {self.dst()}, {s1}, {s2}")
+        elif kind == "alu_i":
+            s1 = self.src()
+            self.emit(f"{self.rng.choice(ALU_I)} {self.dst()}, {s1}, {self.imm12()}")
+        elif kind == "shift":
+            s1 = self.src()
+            self.emit(f"{self.rng.choice(SHIFT_I)} {self.dst()}, {s1}, {self.rng.randint(0, 31)}")
+        elif kind == "lui":
+            op = self.rng.choice(["lui", "auipc"])
+            self.emit(f"{op} {self.dst()}, {self.rng.randint(0, 0xFFFFF)}")
+        elif kind == "li":
+            self.emit(f"li {self.dst()}, {self.const()}")
+        elif kind == "mul":
+            s1, s2 = self.src(), self.src()
+            self.emit(f"{self.rng.choice(MUL)} {self.dst()}, {s1}, {s2}")
+        elif kind == "load":
+            op, n = self.rng.choice(LOADS)
+            off = self.rng.randrange(0, 256, n)
+            self.emit(f"{op} {self.dst()}, {off}(s0)")
+        elif kind == "store":
+            op, n = self.rng.choice(STORES)
+            off = self.rng.randrange(0, 256, n)
+            self.emit(f"{op} {self.src()}, {off}(s0)")
+        elif kind == "branch":
+            lab = self.new_label()
+            s1, s2 = self.src(), self.src()
+            self.emit(f"{self.rng.choice(BRANCHES)} {s1}, {s2}, {lab}")
+            for _ in range(self.rng.randint(1, 4)):
+                self.one(allow_branch=False, in_loop=in_loop)
+            self.lines.append(f"{lab}:")
+        elif kind == "jal":
+            lab = self.new_label()
+            self.emit(f"jal {self.dst()}, {lab}")
+            for _ in range(self.rng.randint(1, 3)):
+                self.one(allow_branch=False, in_loop=in_loop)
+            self.lines.append(f"{lab}:")
+        elif kind == "csr":
+            s1 = self.src()
+            op = self.rng.choice(["csrrw", "csrrs", "csrrc"])
+            self.emit(f"{op} {self.dst()}, mscratch, {s1}")
+        elif kind == "trap":
+            self.emit(self.rng.choice(["ecall", "ebreak", ".word 0xffffffff", ".half 0x0000"]))
+        elif kind == "amo":
+            op = self.rng.choice(AMOS)
+            off = self.rng.randrange(0, 256, 4)
+            self.emit(f"addi t1, s0, {off}")
+            self.emit(f"{op} {self.dst()}, {self.src()}, (t1)")
+        elif kind == "fault":
+            self.emit(f"li t1, {UNMAPPED:#x}")
+            op = self.rng.choice(["lw", "sw", "lbu"])
+            if op == "sw":
+                self.emit(f"sw {self.src()}, 0(t1)")
+            else:
+                self.emit(f"{op} {self.dst()}, 0(t1)")
+
+    def loop(self):
+        lab = self.new_label()
+        self.emit(f"li t2, {self.rng.randint(2, 6)}")
+        self.lines.append(f"{lab}:")
+        for _ in range(self.rng.randint(3, 8)):
+            self.one(allow_branch=self.rng.random() < 0.5, in_loop=True)
+        self.emit("addi t2, t2, -1")
+        self.emit(f"bnez t2, {lab}")
+
+    def program(self, seed):
+        hdr = [
+            f"/* Generated by dv/gen/gen_rand.py (seed {seed}, core {self.core}); do not edit. */",
+            '#include "idscp_test.h"',
+            "  .text",
+            "  .globl main",
+            "main:",
+            "  addi sp, sp, -16",
+            "  sw ra, 12(sp)",
+            "  la t0, trap_skip",
+            "  csrw mtvec, t0",
+            "  li s1, 0",
+            "  SCRATCH(s0)",
+        ]
+        for r in self.regs:
+            if r != "ra":
+                hdr.append(f"  li {r}, {self.const()}")
+        n = 0
+        while n < self.length:
+            if self.rng.random() < 0.05:
+                self.loop()
+                n += 8
+            else:
+                self.one()
+                n += 1
+        tail = [
+            "  lw ra, 12(sp)",
+            "  addi sp, sp, 16",
+            "  li a0, 0",
+            "  ret",
+            '#include "trap_skip.inc"',
+        ]
+        return "\n".join(hdr + self.lines + tail) + "\n"
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    ap.add_argument("--out", required=True)
+    ap.add_argument("--seeds", type=int, nargs="*", default=[1, 2, 3])
+    ap.add_argument("--length", type=int, default=400)
+    args = ap.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    for core in ("ctrl", "cmp"):
+        for seed in args.seeds:
+            text = Gen(core, seed * 1000 + (0 if core == "ctrl" else 1), args.length).program(seed)
+            path = os.path.join(args.out, f"{core}_rand_{seed}.S")
+            with open(path, "w") as f:
+                f.write(text)
+
+
+if __name__ == "__main__":
+    main()

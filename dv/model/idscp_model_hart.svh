@@ -1,0 +1,807 @@
+// Idaho-SCP reference model: instruction-set model of one hart.
+//
+// Executes one instruction per step() and returns the retirement record the hart must produce
+// (idscp_pkg::idscp_trace_t): RV32I or RV32E, M, C, Zicsr and Zifencei, and A when has_a is set;
+// machine mode and, when has_user is set, user mode; the machine-mode CSRs of the architecture
+// specification; exceptions (misaligned, access fault, illegal, breakpoint, ECALL from M and U)
+// and interrupts. The memory map and the access rules of the core are in access_check(),
+// which the control-core and compute-hart classes override.
+//
+// ECC: a poisoned TCM word faults every read until a write of the whole word; a poisoned
+// memory-window word (a data-cache double-bit error) faults one read or AMO, after which the
+// line is refilled clean (see idscp_model_mem).
+//
+// Values the model cannot know are taken from the DUT record passed to step() and the record
+// is flagged (from_dut): mcycle(h), minstret(h), mip, implementation-defined identification
+// CSRs (id_from_dut), loads from the peripheral region and the device window, and access
+// faults of those accesses (a register block or the bus may refuse them).
+//
+// Interrupts: the testbench keeps irq_lines current and calls interrupt() when the DUT record
+// is an interrupt; the model checks that the interrupt was enabled and pending, and enters
+// the trap. Exception priorities follow the privileged specification: fetch access fault,
+// illegal instruction, ECALL/EBREAK, then address-misaligned before access fault.
+class idscp_model_hart;
+
+  typedef enum int {
+    AccFetch = 0,
+    AccLoad  = 1,
+    AccStore = 2,
+    AccAmo   = 3,  // AMO (faults as a store)
+    AccLr    = 4,  // LR (faults as a load)
+    AccSc    = 5   // SC (faults as a store)
+  } acc_kind_e;
+
+  typedef enum int {
+    ChkOk     = 0,
+    ChkFault  = 1,
+    ChkDevice = 2   // performed outside the model: the result comes from the DUT
+  } chk_e;
+
+  // Exception causes.
+  localparam logic [31:0] ExcInsnFault = 32'd1;
+  localparam logic [31:0] ExcIllegal = 32'd2;
+  localparam logic [31:0] ExcBreakpoint = 32'd3;
+  localparam logic [31:0] ExcLoadMisal = 32'd4;
+  localparam logic [31:0] ExcLoadFault = 32'd5;
+  localparam logic [31:0] ExcStoreMisal = 32'd6;
+  localparam logic [31:0] ExcStoreFault = 32'd7;
+  localparam logic [31:0] ExcEcallU = 32'd8;
+  localparam logic [31:0] ExcEcallM = 32'd11;
+
+  // CSR addresses.
+  localparam logic [11:0] CsrMstatus = 12'h300;
+  localparam logic [11:0] CsrMisa = 12'h301;
+  localparam logic [11:0] CsrMie = 12'h304;
+  localparam logic [11:0] CsrMtvec = 12'h305;
+  localparam logic [11:0] CsrMstatush = 12'h310;
+  localparam logic [11:0] CsrMcountinh = 12'h320;
+  localparam logic [11:0] CsrMscratch = 12'h340;
+  localparam logic [11:0] CsrMepc = 12'h341;
+  localparam logic [11:0] CsrMcause = 12'h342;
+  localparam logic [11:0] CsrMtval = 12'h343;
+  localparam logic [11:0] CsrMip = 12'h344;
+  localparam logic [11:0] CsrMcycle = 12'hB00;
+  localparam logic [11:0] CsrMinstret = 12'hB02;
+  localparam logic [11:0] CsrMcycleh = 12'hB80;
+  localparam logic [11:0] CsrMinstreth = 12'hB82;
+  localparam logic [11:0] CsrMvendorid = 12'hF11;
+  localparam logic [11:0] CsrMarchid = 12'hF12;
+  localparam logic [11:0] CsrMimpid = 12'hF13;
+  localparam logic [11:0] CsrMhartid = 12'hF14;
+
+  // Opcodes.
+  localparam logic [6:0] OpLoad = 7'b0000011;
+  localparam logic [6:0] OpMisc = 7'b0001111;
+  localparam logic [6:0] OpImm = 7'b0010011;
+  localparam logic [6:0] OpAuipc = 7'b0010111;
+  localparam logic [6:0] OpStore = 7'b0100011;
+  localparam logic [6:0] OpAmo = 7'b0101111;
+  localparam logic [6:0] OpReg = 7'b0110011;
+  localparam logic [6:0] OpLui = 7'b0110111;
+  localparam logic [6:0] OpBranch = 7'b1100011;
+  localparam logic [6:0] OpJalr = 7'b1100111;
+  localparam logic [6:0] OpJal = 7'b1101111;
+  localparam logic [6:0] OpSystem = 7'b1110011;
+
+  // Identity and features.
+  string core_name;
+  int unsigned hartid;
+  bit rve;
+  bit has_a;
+  bit has_user;
+  bit id_from_dut;  // mvendorid, marchid, mimpid: take them from the DUT
+  bit wfi_user_ill;  // WFI in user mode is an illegal instruction
+  bit axi_wr_precise;  // an AXI4 write error is a precise store access fault
+  logic [31:0] misa_value;
+  int unsigned local_irq;  // cause of the core's local interrupt (16 or 17)
+  idscp_model_mem mem;
+  idscp_model_complex owner;  // the complex this hart belongs to (may be null)
+
+  // Architectural state.
+  logic [31:0] x[32];
+  logic [31:0] pc;
+  bit priv_m;
+  bit mstatus_mie;
+  bit mstatus_mpie;
+  logic [1:0] mstatus_mpp;
+  logic [31:0] mie;
+  logic [31:0] mtvec;
+  logic [31:0] mscratch;
+  logic [31:0] mepc;
+  logic [31:0] mcause;
+  logic [31:0] mtval;
+  logic [31:0] mcountinhibit;
+  bit resv_valid;
+  logic [31:0] resv_addr;
+
+  // Interrupt lines, kept current by the testbench.
+  idscp_pkg::idscp_irq_t irq_lines;
+
+  // Result of the last step.
+  bit from_dut;
+  string note;
+  longint unsigned retired;
+
+  function new(string core_name_i, int unsigned hartid_i, idscp_model_mem mem_i);
+    core_name      = core_name_i;
+    hartid         = hartid_i;
+    mem            = mem_i;
+    owner          = null;
+    rve            = 1'b0;
+    has_a          = 1'b0;
+    has_user       = 1'b1;
+    id_from_dut    = 1'b0;
+    wfi_user_ill   = 1'b0;
+    axi_wr_precise = 1'b0;
+    misa_value     = 32'h4000_0000;
+    local_irq      = 16;
+    reset(32'h0);
+  endfunction
+
+  virtual function void reset(logic [31:0] boot_pc);
+    for (int i = 0; i < 32; i++) x[i] = 32'h0;
+    pc            = boot_pc;
+    priv_m        = 1'b1;
+    mstatus_mie   = 1'b0;
+    mstatus_mpie  = 1'b0;
+    mstatus_mpp   = 2'b11;
+    mie           = 32'h0;
+    mtvec         = 32'h0;
+    mscratch      = 32'h0;
+    mepc          = 32'h0;
+    mcause        = 32'h0;
+    mtval         = 32'h0;
+    mcountinhibit = 32'h0;
+    resv_valid    = 1'b0;
+    resv_addr     = 32'h0;
+    irq_lines     = '0;
+    retired       = 0;
+  endfunction
+
+  // Writable interrupt-enable and pending bits: software, timer, external and the local one.
+  function logic [31:0] irq_mask();
+    return (32'h1 << 3) | (32'h1 << 7) | (32'h1 << 11) | (32'h1 << local_irq);
+  endfunction
+
+  virtual function logic [31:0] mip_value();
+    logic [31:0] v;
+    v = '0;
+    v[3] = irq_lines.msip;
+    v[7] = irq_lines.mtip;
+    v[11] = irq_lines.meip;
+    if (local_irq == 16) v[16] = irq_lines.ferr;
+    if (local_irq == 17) v[17] = irq_lines.handover;
+    return v;
+  endfunction
+
+  function logic [31:0] mstatus_value();
+    logic [31:0] v;
+    v        = '0;
+    v[3]     = mstatus_mie;
+    v[7]     = mstatus_mpie;
+    v[12:11] = mstatus_mpp;
+    return v;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Memory access rules. The base class allows everything in the model's memory; the core
+  // classes override this with their own map.
+  // ------------------------------------------------------------------------------------------
+  virtual function chk_e access_check(logic [31:0] addr, int unsigned nbytes, acc_kind_e kind);
+    return ChkOk;
+  endfunction
+
+  function bit fetch_ok(logic [31:0] addr);
+    if (access_check(addr, 2, AccFetch) != ChkOk) return 1'b0;
+    if (mem.is_poisoned(addr, 2)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // CSRs. csr_exists() lists the implemented CSRs; csr_read()/csr_write() implement them.
+  // ------------------------------------------------------------------------------------------
+  virtual function bit csr_exists(logic [11:0] csr);
+    unique case (csr)
+      CsrMstatus, CsrMisa, CsrMie, CsrMtvec, CsrMstatush, CsrMcountinh, CsrMscratch, CsrMepc,
+      CsrMcause, CsrMtval, CsrMip, CsrMcycle, CsrMinstret, CsrMcycleh, CsrMinstreth,
+      CsrMvendorid, CsrMarchid, CsrMimpid, CsrMhartid:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Returns the CSR value; sets from_dut when the value is taken from the DUT record.
+  virtual function logic [31:0] csr_read(logic [11:0] csr, idscp_pkg::idscp_trace_t dut,
+                                         logic [4:0] rd);
+    unique case (csr)
+      CsrMstatus:   return mstatus_value();
+      CsrMisa:      return misa_value;
+      CsrMie:       return mie;
+      CsrMtvec:     return mtvec;
+      CsrMstatush:  return 32'h0;
+      CsrMcountinh: return mcountinhibit;
+      CsrMscratch:  return mscratch;
+      CsrMepc:      return mepc;
+      CsrMcause:    return mcause;
+      CsrMtval:     return mtval;
+      CsrMhartid:   return hartid;
+      CsrMvendorid, CsrMarchid, CsrMimpid: begin
+        if (!id_from_dut) return 32'h0;
+        return dut_value(dut, rd, $sformatf("csr %03h", csr));
+      end
+      default:      return dut_value(dut, rd, $sformatf("csr %03h", csr));  // counters, mip
+    endcase
+  endfunction
+
+  virtual function void csr_write(logic [11:0] csr, logic [31:0] value);
+    unique case (csr)
+      CsrMstatus: begin
+        mstatus_mie  = value[3];
+        mstatus_mpie = value[7];
+        // MPP holds only implemented modes; other values leave it unchanged.
+        if ((value[12:11] == 2'b11) || ((value[12:11] == 2'b00) && has_user)) begin
+          mstatus_mpp = value[12:11];
+        end
+      end
+      CsrMie:       mie = value & irq_mask();
+      CsrMtvec:     if (value[1:0] < 2) mtvec = value;
+      CsrMcountinh: mcountinhibit = value & 32'h5;
+      CsrMscratch:  mscratch = value;
+      CsrMepc:      mepc = value & ~32'h1;
+      CsrMcause:    mcause = value;
+      CsrMtval:     mtval = value;
+      default:      ;  // counters (not modelled: reads come from the DUT), mstatush, mip
+    endcase
+  endfunction
+
+  function logic [31:0] dut_value(idscp_pkg::idscp_trace_t dut, logic [4:0] rd, string what);
+    from_dut = 1'b1;
+    note     = what;
+    if (dut.rd_we && (dut.rd == rd)) return dut.rd_wdata;
+    return 32'h0;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Traps.
+  // ------------------------------------------------------------------------------------------
+  function void take_trap(ref idscp_pkg::idscp_trace_t rec, input logic [31:0] cause,
+                          input logic [31:0] tval);
+    rec.trap      = 1'b1;
+    rec.cause     = cause;
+    rec.tval      = tval;
+    rec.rd_we     = 1'b0;
+    rec.rd        = '0;
+    rec.rd_wdata  = '0;
+    rec.mem_valid = 1'b0;
+    rec.mem_we    = 1'b0;
+    rec.mem_addr  = '0;
+    rec.mem_wdata = '0;
+    mepc          = pc;
+    mcause        = cause;
+    mtval         = tval;
+    mstatus_mpie  = mstatus_mie;
+    mstatus_mie   = 1'b0;
+    mstatus_mpp   = priv_m ? 2'b11 : 2'b00;
+    priv_m        = 1'b1;
+    if (cause[31] && mtvec[0]) pc = {mtvec[31:2], 2'b00} + {cause[29:0], 2'b00};
+    else pc = {mtvec[31:2], 2'b00};
+  endfunction
+
+  // Is the interrupt with this cause enabled and pending now?
+  function bit irq_legal(logic [31:0] cause);
+    int unsigned code;
+    if (!cause[31] || (cause[30:0] > 31)) return 1'b0;
+    code = 32'(cause[4:0]);
+    if (!mie[code] || !mip_value() [code]) return 1'b0;
+    return priv_m ? mstatus_mie : 1'b1;
+  endfunction
+
+  // The DUT took an interrupt before the instruction at pc. Returns 1 when it was legal.
+  function bit interrupt(input logic [31:0] cause, output idscp_pkg::idscp_trace_t rec);
+    bit legal;
+    legal = irq_legal(cause);
+    rec   = '0;
+    rec.valid = 1'b1;
+    rec.pc    = pc;
+    take_trap(rec, cause, 32'h0);
+    resv_valid = 1'b0;
+    return legal;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // One instruction.
+  // ------------------------------------------------------------------------------------------
+  function void step(input idscp_pkg::idscp_trace_t dut, output idscp_pkg::idscp_trace_t rec);
+    logic [15:0] lo;
+    logic [15:0] hi;
+    logic [31:0] raw;
+    logic [31:0] insn;
+    bit          illegal;
+    bit          is_c;
+    from_dut  = 1'b0;
+    note      = "";
+    rec       = '0;
+    rec.valid = 1'b1;
+    rec.pc    = pc;
+    if (!fetch_ok(pc)) begin
+      take_trap(rec, ExcInsnFault, pc);
+      return;
+    end
+    lo = 16'(mem.read(pc, 2));
+    if (lo[1:0] != 2'b11) begin
+      is_c = 1'b1;
+      raw  = {16'h0, lo};
+      idscp_model_rvc::expand(lo, insn, illegal);
+    end else begin
+      is_c = 1'b0;
+      if (!fetch_ok(pc + 2)) begin
+        take_trap(rec, ExcInsnFault, pc + 2);
+        return;
+      end
+      hi      = 16'(mem.read(pc + 2, 2));
+      raw     = {hi, lo};
+      insn    = raw;
+      illegal = 1'b0;
+    end
+    rec.insn = raw;
+    if (illegal) begin
+      take_trap(rec, ExcIllegal, raw);
+      return;
+    end
+    execute(insn, raw, is_c, dut, rec);
+  endfunction
+
+  // Register fields an instruction uses, for the RV32E limit (x16-x31 are illegal).
+  function bit regs_legal(logic [31:0] insn);
+    logic [6:0] op;
+    bit         use_rd;
+    bit         use_rs1;
+    bit         use_rs2;
+    if (!rve) return 1'b1;
+    op      = insn[6:0];
+    use_rd  = 1'b0;
+    use_rs1 = 1'b0;
+    use_rs2 = 1'b0;
+    unique case (op)
+      OpLui, OpAuipc, OpJal: use_rd = 1'b1;
+      OpJalr, OpLoad, OpImm: begin
+        use_rd  = 1'b1;
+        use_rs1 = 1'b1;
+      end
+      OpStore, OpBranch: begin
+        use_rs1 = 1'b1;
+        use_rs2 = 1'b1;
+      end
+      OpReg, OpAmo: begin
+        use_rd  = 1'b1;
+        use_rs1 = 1'b1;
+        use_rs2 = 1'b1;
+      end
+      OpSystem: begin
+        if (insn[14:12] != 3'b000) begin
+          use_rd  = 1'b1;
+          use_rs1 = !insn[14];
+        end
+      end
+      default: ;
+    endcase
+    if (use_rd && insn[11]) return 1'b0;
+    if (use_rs1 && insn[19]) return 1'b0;
+    if (use_rs2 && insn[24]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  static function logic [31:0] sext(logic [31:0] v, int unsigned bits);
+    logic [31:0] m;
+    m = 32'h1 << (bits - 1);
+    return (v ^ m) - m;
+  endfunction
+
+  function logic [31:0] mul_op(logic [2:0] f3, logic [31:0] a, logic [31:0] b);
+    logic signed [63:0] ss;
+    logic signed [63:0] su;
+    logic        [63:0] uu;
+    ss = $signed({{32{a[31]}}, a}) * $signed({{32{b[31]}}, b});
+    su = $signed({{32{a[31]}}, a}) * $signed({32'h0, b});
+    uu = {32'h0, a} * {32'h0, b};
+    unique case (f3)
+      3'b000: return ss[31:0];  // MUL
+      3'b001: return ss[63:32];  // MULH
+      3'b010: return su[63:32];  // MULHSU
+      3'b011: return uu[63:32];  // MULHU
+      3'b100: begin  // DIV
+        if (b == 0) return 32'hFFFF_FFFF;
+        if ((a == 32'h8000_0000) && (b == 32'hFFFF_FFFF)) return a;
+        return $signed(a) / $signed(b);
+      end
+      3'b101: begin  // DIVU
+        if (b == 0) return 32'hFFFF_FFFF;
+        return a / b;
+      end
+      3'b110: begin  // REM
+        if (b == 0) return a;
+        if ((a == 32'h8000_0000) && (b == 32'hFFFF_FFFF)) return 32'h0;
+        return $signed(a) % $signed(b);
+      end
+      default: begin  // REMU
+        if (b == 0) return a;
+        return a % b;
+      end
+    endcase
+  endfunction
+
+  function logic [31:0] alu_op(logic [2:0] f3, bit alt, logic [31:0] a, logic [31:0] b);
+    unique case (f3)
+      3'b000:  return alt ? a - b : a + b;
+      3'b001:  return a << b[4:0];
+      3'b010:  return {31'h0, $signed(a) < $signed(b)};
+      3'b011:  return {31'h0, a < b};
+      3'b100:  return a ^ b;
+      3'b101:  return alt ? 32'($signed(a) >>> b[4:0]) : a >> b[4:0];
+      3'b110:  return a | b;
+      default: return a & b;
+    endcase
+  endfunction
+
+  static function logic [31:0] store_mask(int unsigned nbytes);
+    return (nbytes >= 4) ? 32'hFFFF_FFFF : ((32'h1 << (8 * nbytes)) - 1);
+  endfunction
+
+  // Data access common to loads, stores and AMOs: misalignment, access rules, poison and bus
+  // errors, and the DUT's verdict on device accesses. Returns 1 when the access trapped.
+  function bit data_access_faults(
+      ref idscp_pkg::idscp_trace_t rec, input idscp_pkg::idscp_trace_t dut, input logic [31:0] addr,
+      input int unsigned nbytes, input acc_kind_e kind, output bit device);
+    bit          as_load;
+    logic [31:0] misal;
+    logic [31:0] fault;
+    chk_e        chk;
+    as_load = (kind == AccLoad) || (kind == AccLr);
+    misal   = as_load ? ExcLoadMisal : ExcStoreMisal;
+    fault   = as_load ? ExcLoadFault : ExcStoreFault;
+    device  = 1'b0;
+    if ((addr & (nbytes - 1)) != 0) begin
+      take_trap(rec, misal, addr);
+      return 1'b1;
+    end
+    chk = access_check(addr, nbytes, kind);
+    if (chk == ChkFault) begin
+      take_trap(rec, fault, addr);
+      return 1'b1;
+    end
+    if (chk == ChkDevice) begin
+      device = 1'b1;
+      if (dut.trap && (dut.cause == fault) && (dut.pc == pc)) begin
+        from_dut = 1'b1;
+        note     = "device access fault";
+        take_trap(rec, fault, dut.tval);
+        return 1'b1;
+      end
+      return 1'b0;
+    end
+    if (as_load || (kind == AccAmo) || mem.is_partial(addr, nbytes)) begin
+      if (mem.is_poisoned(addr, nbytes)) begin
+        take_trap(rec, fault, addr);
+        if (mem.region(addr) == idscp_pkg::RegionMem) mem.clear_poison(addr);
+        return 1'b1;
+      end
+    end
+    if ((as_load || axi_wr_precise) && mem.is_axi_err(addr)) begin
+      take_trap(rec, fault, addr);
+      return 1'b1;
+    end
+
+    return 1'b0;
+  endfunction
+
+  // Called after this hart wrote memory, so that the complex can clear other harts'
+  // reservations of the same word.
+  function void stored(logic [31:0] addr);
+    if (owner != null) owner.store_seen(this, addr);
+  endfunction
+
+  function void execute(input logic [31:0] insn, input logic [31:0] raw, input bit is_c,
+                        input idscp_pkg::idscp_trace_t dut, ref idscp_pkg::idscp_trace_t rec);
+    logic [ 6:0] op;
+    logic [ 4:0] rd;
+    logic [ 4:0] rs1;
+    logic [ 4:0] rs2;
+    logic [ 2:0] f3;
+    logic [ 6:0] f7;
+    logic [31:0] a;
+    logic [31:0] b;
+    logic [31:0] imm_i;
+    logic [31:0] imm_s;
+    logic [31:0] imm_b;
+    logic [31:0] imm_u;
+    logic [31:0] imm_j;
+    logic [31:0] next_pc;
+    logic [31:0] result;
+    bit          wr;
+    bit          illegal;
+    op      = insn[6:0];
+    rd      = insn[11:7];
+    f3      = insn[14:12];
+    rs1     = insn[19:15];
+    rs2     = insn[24:20];
+    f7      = insn[31:25];
+    a       = x[rs1];
+    b       = x[rs2];
+    imm_i   = sext({20'h0, insn[31:20]}, 12);
+    imm_s   = sext({20'h0, insn[31:25], insn[11:7]}, 12);
+    imm_b   = sext({19'h0, insn[31], insn[7], insn[30:25], insn[11:8], 1'b0}, 13);
+    imm_u   = {insn[31:12], 12'h0};
+    imm_j   = sext({11'h0, insn[31], insn[19:12], insn[20], insn[30:21], 1'b0}, 21);
+    next_pc = pc + (is_c ? 32'd2 : 32'd4);
+    result  = '0;
+    wr      = 1'b0;
+    illegal = !regs_legal(insn);
+    if (!illegal) begin
+      unique case (op)
+        OpLui: begin
+          result = imm_u;
+          wr     = 1'b1;
+        end
+        OpAuipc: begin
+          result = pc + imm_u;
+          wr     = 1'b1;
+        end
+        OpJal: begin
+          result  = next_pc;
+          wr      = 1'b1;
+          next_pc = pc + imm_j;
+        end
+        OpJalr: begin
+          if (f3 != 3'b000) begin
+            illegal = 1'b1;
+          end else begin
+            result  = next_pc;
+            wr      = 1'b1;
+            next_pc = (a + imm_i) & ~32'h1;
+          end
+        end
+        OpBranch: begin
+          bit taken;
+          unique case (f3)
+            3'b000: taken = (a == b);
+            3'b001: taken = (a != b);
+            3'b100: taken = ($signed(a) < $signed(b));
+            3'b101: taken = ($signed(a) >= $signed(b));
+            3'b110: taken = (a < b);
+            3'b111: taken = (a >= b);
+            default: begin
+              taken   = 1'b0;
+              illegal = 1'b1;
+            end
+          endcase
+          if (taken) next_pc = pc + imm_b;
+        end
+        OpImm: begin
+          if ((f3 == 3'b001) && (f7 != 7'b0)) illegal = 1'b1;
+          if ((f3 == 3'b101) && (f7 != 7'b0) && (f7 != 7'b0100000)) illegal = 1'b1;
+          result = alu_op(f3, (f3 == 3'b101) && f7[5], a,
+                          (f3[1:0] == 2'b01) ? {27'h0, insn[24:20]} : imm_i);
+          wr = 1'b1;
+        end
+        OpReg: begin
+          if (f7 == 7'b0000001) begin
+            result = mul_op(f3, a, b);
+          end else if ((f7 == 7'b0) || ((f7 == 7'b0100000) &&
+                                         ((f3 == 3'b000) || (f3 == 3'b101)))) begin
+            result = alu_op(f3, f7[5], a, b);
+          end else begin
+            illegal = 1'b1;
+          end
+          wr = 1'b1;
+        end
+        OpLoad: begin
+          int unsigned nbytes;
+          bit          device;
+          unique case (f3)
+            3'b000, 3'b100: nbytes = 1;
+            3'b001, 3'b101: nbytes = 2;
+            3'b010:         nbytes = 4;
+            default: begin
+              nbytes  = 4;
+              illegal = 1'b1;
+            end
+          endcase
+          if (!illegal) begin
+            logic [31:0] addr;
+            addr = a + imm_i;
+            if (data_access_faults(rec, dut, addr, nbytes, AccLoad, device)) return;
+            if (device) begin
+              result = dut_value(dut, rd, "device load");
+            end else begin
+              result = mem.read(addr, nbytes);
+              if (!f3[2] && (nbytes < 4)) result = sext(result, 8 * nbytes);
+            end
+            wr            = 1'b1;
+            rec.mem_valid = 1'b1;
+            rec.mem_addr  = addr;
+          end
+        end
+        OpStore: begin
+          int unsigned nbytes;
+          bit          device;
+          unique case (f3)
+            3'b000: nbytes = 1;
+            3'b001: nbytes = 2;
+            3'b010: nbytes = 4;
+            default: begin
+              nbytes  = 4;
+              illegal = 1'b1;
+            end
+          endcase
+          if (!illegal) begin
+            logic [31:0] addr;
+            addr = a + imm_s;
+            if (data_access_faults(rec, dut, addr, nbytes, AccStore, device)) return;
+            if (!device) begin
+              mem.write(addr, nbytes, b);
+              stored(addr);
+            end
+            rec.mem_valid = 1'b1;
+            rec.mem_we    = 1'b1;
+            rec.mem_addr  = addr;
+            rec.mem_wdata = b & store_mask(nbytes);
+          end
+        end
+        OpAmo: begin
+          if (!has_a || (f3 != 3'b010)) begin
+            illegal = 1'b1;
+          end else if (!execute_amo(insn, a, b, dut, rec, result)) begin
+            return;
+          end else begin
+            wr = 1'b1;
+          end
+        end
+        OpMisc: begin
+          if ((f3 != 3'b000) && (f3 != 3'b001)) illegal = 1'b1;  // FENCE, FENCE.I
+        end
+        OpSystem: begin
+          if (f3 == 3'b000) begin
+            unique case (insn)
+              32'h0000_0073: begin  // ECALL
+                take_trap(rec, priv_m ? ExcEcallM : ExcEcallU, 32'h0);
+                return;
+              end
+              32'h0010_0073: begin  // EBREAK
+                take_trap(rec, ExcBreakpoint, pc);
+                return;
+              end
+              32'h3020_0073: begin  // MRET
+                if (!priv_m) begin
+                  illegal = 1'b1;
+                end else begin
+                  next_pc      = mepc;
+                  priv_m       = (mstatus_mpp == 2'b11);
+                  mstatus_mie  = mstatus_mpie;
+                  mstatus_mpie = 1'b1;
+                  mstatus_mpp  = has_user ? 2'b00 : 2'b11;
+                end
+              end
+              32'h1050_0073: begin  // WFI: retires; the DUT waits for an interrupt
+                if (!priv_m && wfi_user_ill) illegal = 1'b1;
+              end
+              default: illegal = 1'b1;
+            endcase
+          end else if (f3 == 3'b100) begin
+            illegal = 1'b1;
+          end else begin
+            logic [11:0] csr;
+            logic [31:0] src;
+            logic [31:0] old;
+            bit          do_write;
+            csr      = insn[31:20];
+            src      = f3[2] ? {27'h0, rs1} : a;
+            do_write = (f3[1:0] == 2'b01) || (rs1 != 5'd0);
+            if (!csr_exists(
+                    csr
+                ) || ((csr[9:8] == 2'b11) && !priv_m) || (do_write && (csr[11:10] == 2'b11))) begin
+              illegal = 1'b1;
+            end else begin
+              old = csr_read(csr, dut, rd);
+              if (do_write) begin
+                unique case (f3[1:0])
+                  2'b01:   csr_write(csr, src);
+                  2'b10:   csr_write(csr, old | src);
+                  default: csr_write(csr, old & ~src);
+                endcase
+              end
+              result = old;
+              wr     = 1'b1;
+            end
+          end
+        end
+        default: illegal = 1'b1;
+      endcase
+    end
+    if (illegal) begin
+      take_trap(rec, ExcIllegal, raw);
+      return;
+    end
+    if (wr && (rd != 5'd0)) begin
+      x[rd]        = result;
+      rec.rd_we    = 1'b1;
+      rec.rd       = rd;
+      rec.rd_wdata = result;
+    end
+    pc = next_pc;
+    retired++;
+  endfunction
+
+  // LR, SC and AMOs. Returns 0 when the instruction trapped (rec holds the trap).
+  function bit execute_amo(input logic [31:0] insn, input logic [31:0] a, input logic [31:0] b,
+                           input idscp_pkg::idscp_trace_t dut, ref idscp_pkg::idscp_trace_t rec,
+                           output logic [31:0] result);
+    logic [ 4:0] funct5;
+    logic [31:0] old;
+    logic [31:0] value;
+    bit          device;
+    funct5 = insn[31:27];
+    result = '0;
+    if (funct5 == 5'b00010) begin  // LR.W
+      if (insn[24:20] != 5'd0) begin
+        take_trap(rec, ExcIllegal, insn);
+        return 1'b0;
+      end
+      if (data_access_faults(rec, dut, a, 4, AccLr, device)) return 1'b0;
+      result        = device ? dut_value(dut, insn[11:7], "device LR") : mem.read(a, 4);
+      resv_valid    = 1'b1;
+      resv_addr     = a;
+      rec.mem_valid = 1'b1;
+      rec.mem_addr  = a;
+      return 1'b1;
+    end
+    if (funct5 == 5'b00011) begin  // SC.W
+      if (data_access_faults(rec, dut, a, 4, AccSc, device)) return 1'b0;
+      if (resv_valid && (resv_addr == a)) begin
+        if (!device) begin
+          mem.write(a, 4, b);
+          stored(a);
+        end
+        rec.mem_valid = 1'b1;
+        rec.mem_we    = 1'b1;
+        rec.mem_addr  = a;
+        rec.mem_wdata = b;
+        result        = 32'h0;
+      end else begin
+        result = 32'h1;
+      end
+      resv_valid = 1'b0;
+      return 1'b1;
+    end
+    unique case (funct5)
+      5'b00001, 5'b00000, 5'b00100, 5'b01100, 5'b01000, 5'b10000, 5'b10100, 5'b11000, 5'b11100: ;
+      default: begin
+        take_trap(rec, ExcIllegal, insn);
+        return 1'b0;
+      end
+    endcase
+    if (data_access_faults(rec, dut, a, 4, AccAmo, device)) return 1'b0;
+    old = device ? dut_value(dut, insn[11:7], "device AMO") : mem.read(a, 4);
+    unique case (funct5)
+      5'b00001: value = b;  // AMOSWAP
+      5'b00000: value = old + b;  // AMOADD
+      5'b00100: value = old ^ b;  // AMOXOR
+      5'b01100: value = old & b;  // AMOAND
+      5'b01000: value = old | b;  // AMOOR
+      5'b10000: value = ($signed(old) < $signed(b)) ? old : b;  // AMOMIN
+      5'b10100: value = ($signed(old) > $signed(b)) ? old : b;  // AMOMAX
+      5'b11000: value = (old < b) ? old : b;  // AMOMINU
+      default:  value = (old > b) ? old : b;  // AMOMAXU
+    endcase
+    if (!device) begin
+      mem.write(a, 4, value);
+      stored(a);
+    end
+    rec.mem_valid = 1'b1;
+    rec.mem_we    = 1'b1;
+    rec.mem_addr  = a;
+    rec.mem_wdata = b;
+    result        = old;
+    return 1'b1;
+  endfunction
+
+endclass

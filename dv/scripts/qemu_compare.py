@@ -1,0 +1,169 @@
+#!/usr/bin/env python3
+"""Compare a testbench's trace.log with QEMU's commit stream of the same program.
+
+QEMU stands in for Spike (not served by any package registry reachable here); see
+qemu_trace.py for how the stream is derived and which QEMU machine runs which program.
+
+The testbench's records of one hart (--hartid; default 0 for ctrl_ programs, 1 for compute
+hart 0 otherwise) are compared in order with QEMU's, up to the program's write of tohost's
+high word. pc, instruction and traps (cause, tval) must match exactly, as must every register
+write and memory access, with these explicit exceptions, where QEMU cannot know the DUT's value:
+
+* CSR reads of mcycle, mcycleh, minstret, minstreth, cycle, time, instret (and high halves),
+  mip, mvendorid, marchid, mimpid, mhartid (QEMU's hart 0 is our compute hart 0 with
+  mhartid 1) and the custom mtmrerr (0xFC0);
+* loads from the peripheral region (0x0200_0000-0x0200_FFFF) and the device window
+  (0x4000_0000-0x7FFF_FFFF).
+
+Such a value is accepted and its destination register marked as differing; an instruction
+that reads a marked register may differ too and passes its mark on, and a register whose
+value matches again is unmarked. Control flow (the pc sequence) must never differ. A trace
+with interrupt records cannot be compared (QEMU sees no interrupt lines) and fails.
+
+Exit code 0 when the streams agree and the program passed (tohost = 1).
+"""
+import argparse
+import os
+import re
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import qemu_trace  # noqa: E402
+
+UNKNOWN_CSRS = {0xB00, 0xB80, 0xB02, 0xB82, 0xC00, 0xC01, 0xC02, 0xC80, 0xC81, 0xC82, 0x344,
+                0xF11, 0xF12, 0xF13, 0xF14, 0xFC0}
+DEVICE_RANGES = [(0x0200_0000, 0x0200_FFFF), (0x4000_0000, 0x7FFF_FFFF)]
+
+RE_LINE = re.compile(r"^(\w+) (\d+) ([0-9a-f]{8}) ([0-9a-f]{8})(.*)$")
+
+
+def parse_trace(path, hartid):
+    recs = []
+    with open(path) as f:
+        for n, text in enumerate(f, 1):
+            m = RE_LINE.match(text.strip())
+            if not m:
+                continue
+            if int(m.group(2)) != hartid:
+                continue
+            rec = {"line": n, "core": m.group(1), "pc": int(m.group(3), 16),
+                   "insn": int(m.group(4), 16)}
+            f_ = m.group(5).split()
+            i = 0
+            while i < len(f_):
+                tok = f_[i]
+                if tok.startswith("x") and "=" in tok:
+                    rd, val = tok[1:].split("=")
+                    rec["rd"] = (int(rd), int(val, 16))
+                    i += 1
+                elif tok == "ld":
+                    rec["ld"] = int(f_[i + 1], 16)
+                    i += 2
+                elif tok == "st":
+                    rec["st"] = (int(f_[i + 1], 16), int(f_[i + 2], 16))
+                    i += 3
+                elif tok == "trap":
+                    rec["trap"] = (int(f_[i + 1], 16), int(f_[i + 2], 16))
+                    i += 3
+                else:
+                    i += 1
+            recs.append(rec)
+    return recs
+
+
+def is_csr_read_unknown(q):
+    insn = q["insn"]
+    if (insn & 0x7F) == 0x73 and ((insn >> 12) & 3) != 0:
+        return (insn >> 20) in UNKNOWN_CSRS
+    return False
+
+
+def in_device(addr):
+    return any(lo <= addr <= hi for lo, hi in DEVICE_RANGES)
+
+
+def source_regs(q):
+    """Registers an instruction reads, from QEMU's disassembly operands."""
+    ops = qemu_trace.split_ops(q["ops"])
+    names = []
+    for i, op in enumerate(ops):
+        for tok in re.findall(r"[a-z][a-z0-9]*", op):
+            if tok in qemu_trace.REGNUM:
+                names.append((i, tok))
+    writes = "rd" in q
+    return {qemu_trace.REGNUM[t] for i, t in names if not (writes and i == 0)} - {0}
+
+
+def compare(tb, qm):
+    marked = set()
+    notes = []
+    for k, q in enumerate(qm):
+        if k >= len(tb):
+            return False, f"trace ends after {len(tb)} records; QEMU has {len(qm)}", notes
+        t = tb[k]
+        where = f"record {k} (trace.log line {t['line']}, pc {q['pc']:08x} {q['mnem']} " \
+                f"{q['ops']})"
+        if "trap" in t and t["trap"][0] & 0x8000_0000:
+            return False, f"{where}: interrupt record, not comparable with QEMU", notes
+        if t["pc"] != q["pc"]:
+            return False, f"{where}: pc {t['pc']:08x}, QEMU {q['pc']:08x}", notes
+        fetch_fault = "trap" in q and q["trap"][0] == 1
+        if t["insn"] != q["insn"] and not fetch_fault:
+            return False, f"{where}: insn {t['insn']:08x}, QEMU {q['insn']:08x}", notes
+        if t.get("trap") != q.get("trap"):
+            return False, f"{where}: trap {t.get('trap')}, QEMU {q.get('trap')}", notes
+        if "trap" in q:
+            continue
+        srcs_marked = bool(source_regs(q) & marked)
+        unknown = is_csr_read_unknown(q) or ("ld" in q and in_device(q["ld"]))
+        failed_sc = q["mnem"].startswith("sc.") and "st" not in q
+        if t.get("ld") != q.get("ld") and not srcs_marked and not failed_sc:
+            return False, f"{where}: load {t.get('ld')}, QEMU {q.get('ld')}", notes
+        if t.get("st") != q.get("st") and not srcs_marked:
+            return False, f"{where}: store {t.get('st')}, QEMU {q.get('st')}", notes
+        trd, qrd = t.get("rd"), q.get("rd")
+        if trd != qrd:
+            same_reg = trd is not None and qrd is not None and trd[0] == qrd[0]
+            if same_reg and (unknown or srcs_marked):
+                marked.add(qrd[0])
+                notes.append(f"{where}: x{qrd[0]} {trd[1]:08x} taken from the DUT "
+                             f"(QEMU {qrd[1]:08x})")
+                continue
+            return False, f"{where}: rd {trd}, QEMU {qrd}", notes
+        if qrd is not None:
+            marked.discard(qrd[0])
+    return True, f"{len(qm)} records agree", notes
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    ap.add_argument("--elf", required=True)
+    ap.add_argument("--trace", required=True)
+    ap.add_argument("--core", choices=["ctrl", "cmp"])
+    ap.add_argument("--hartid", type=int)
+    ap.add_argument("--machine", choices=["none", "spike"])
+    ap.add_argument("--timeout", type=float, default=20.0)
+    ap.add_argument("--verbose", action="store_true")
+    args = ap.parse_args()
+    core = args.core or qemu_trace.core_of(args.elf)
+    hartid = args.hartid if args.hartid is not None else qemu_trace.HARTID[core]
+    qm, tohost = qemu_trace.trace(args.elf, core, args.machine, args.timeout)
+    code = qemu_trace.exit_code(qm, tohost)
+    tb = parse_trace(args.trace, hartid)
+    ok, msg, notes = compare(tb, qm)
+    if args.verbose:
+        for n in notes:
+            print(f"qemu_compare: note: {n}")
+    print(f"qemu_compare: {len(notes)} values taken from the DUT")
+    if not ok:
+        print(f"qemu_compare: FAILED: {msg}")
+        return 1
+    if code != 1:
+        print(f"qemu_compare: FAILED: the program fails in QEMU (tohost = {code})")
+        return 1
+    print(f"qemu_compare: PASSED: {msg}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

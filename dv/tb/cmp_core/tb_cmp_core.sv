@@ -1,0 +1,596 @@
+// Idaho-SCP compute-core testbench.
+//
+// idscp_cmp_core with behavioural models of its neighbours, to the contracts of the
+// architecture specification ("Internal interfaces"):
+// * instruction cache: ic_req accepted when ic_req_ready (low in a random +stall percent of
+//   cycles), response exactly one cycle later; the first fetch of a 32-byte line and a random
+//   +ic_miss percent of fetches answer hit = 0 (+ic_cold=0: only the random ones), after
+//   which the hart's further fetches miss too until its ic_wake bit pulses 2 to 12 cycles
+//   later (never in the cycle of a miss response); err for fetches outside the ITCM
+//   and the memory window and for poisoned ITCM words;
+// * load-store unit: every request answered one cycle later; a random +lsu_replay percent of
+//   requests, and every first issue of a device-window or peripheral access (performed once,
+//   its result held for the re-issue), answer replay, with lsu_wake 1 to 8 cycles later;
+//   a hart's requests while it waits for its wake replay without side effect; firewall,
+//   region, AMO/LR/SC and poison rules of the reference model; LR/SC reservations per hart;
+// * hart control: every hart (or the first +harts=N) released at 0x8000_0000;
+// * interrupts: the testbench register of hart h at 0x0200_7000 + 4 * h (bits 3:0 meip, mtip,
+//   msip, handover; bits 15:8 the delay in cycles).
+// Every hart runs the program (+hex); each retirement is compared with that hart's model and
+// written to trace.log. The test passes when every running hart wrote tohost = 1 with no
+// mismatch. +test=cmp_rf_parity flips the parity bit of hart 0's x10 and expects the hart to
+// stop with an ErrSrcRegfile event while the other harts finish.
+module tb_cmp_core #(
+    parameter int unsigned Config = 0
+);
+
+  import idscp_pkg::*;
+  import idscp_cmp_pkg::*;
+  import idscp_model_pkg::*;
+  import core_tb_pkg::*;
+
+  localparam idscp_cfg_pkg::idscp_cfg_t Cfg = idscp_cfg_pkg::get_cfg(Config);
+  localparam int unsigned NumHarts = Cfg.NumHarts;
+  localparam logic [31:0] Tohost = 32'h8001_0000;
+  localparam logic [31:0] BootPc = 32'h8000_0000;
+  localparam logic [31:0] TbIrqReg = 32'h0200_7000;
+
+  logic                              clk;
+  logic                              rst_n;
+
+  idscp_hart_ctrl_t   [NumHarts-1:0] hart_ctrl;
+  idscp_hart_status_t [NumHarts-1:0] hart_status;
+  logic               [NumHarts-1:0] lsu_idle;
+  logic                              ic_req_valid;
+  logic                              ic_req_ready;
+  ic_req_t                           ic_req;
+  logic                              ic_rsp_valid;
+  ic_rsp_t                           ic_rsp;
+  logic               [NumHarts-1:0] ic_wake;
+  logic                              lsu_req_valid;
+  lsu_req_t                          lsu_req;
+  logic                              lsu_rsp_valid;
+  lsu_rsp_t                          lsu_rsp;
+  logic               [NumHarts-1:0] lsu_wake;
+  idscp_irq_t         [NumHarts-1:0] irq;
+  idscp_dbg_req_t     [NumHarts-1:0] dbg_req;
+  idscp_dbg_rsp_t     [NumHarts-1:0] dbg_rsp;
+  idscp_trace_t                      trace;
+  logic               [ HartIdW-1:0] trace_hart;
+  idscp_err_event_t                  err;
+
+  idscp_cmp_core #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .hart_ctrl_i    (hart_ctrl),
+      .hart_status_o  (hart_status),
+      .lsu_hart_idle_i(lsu_idle),
+      .ic_req_valid_o (ic_req_valid),
+      .ic_req_ready_i (ic_req_ready),
+      .ic_req_o       (ic_req),
+      .ic_rsp_valid_i (ic_rsp_valid),
+      .ic_rsp_i       (ic_rsp),
+      .ic_wake_i      (ic_wake),
+      .lsu_req_valid_o(lsu_req_valid),
+      .lsu_req_o      (lsu_req),
+      .lsu_rsp_valid_i(lsu_rsp_valid),
+      .lsu_rsp_i      (lsu_rsp),
+      .lsu_wake_i     (lsu_wake),
+      .irq_i          (irq),
+      .dbg_req_i      (dbg_req),
+      .dbg_rsp_o      (dbg_rsp),
+      .trace_o        (trace),
+      .trace_hart_o   (trace_hart),
+      .err_o          (err)
+  );
+
+  core_tb_args        args;
+  idscp_model_complex cpx;
+  idscp_model_mem     mem;
+  core_scoreboard     sb;
+  longint unsigned    cycle;
+  int unsigned        run_harts;
+  int unsigned        ic_miss_pct;
+  int unsigned        lsu_replay_pct;
+  bit                 ic_cold;
+  bit                 ic_log;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  function automatic bit chance(int unsigned pct);
+    return $urandom_range(99) < pct;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Instruction cache model.
+  // ------------------------------------------------------------------------------------------
+  bit ic_line_seen[bit        [26:0]];
+  bit ic_waiting  [NumHarts];
+  int ic_wake_cnt [NumHarts];
+
+  function automatic ic_rsp_t ic_serve(ic_req_t req);
+    ic_rsp_t       rsp;
+    idscp_region_e region;
+    int unsigned   h;
+    rsp      = '0;
+    h        = 32'(req.hart);
+    rsp.hart = req.hart;
+    if (ic_waiting[h] || (ic_cold && !ic_line_seen.exists(
+            req.addr[31:5]
+        )) || chance(
+            ic_miss_pct
+        )) begin
+      ic_line_seen[req.addr[31:5]] = 1'b1;
+      // The wake comes at least one cycle after this response, also when the hart is
+      // already waiting.
+      if (!ic_waiting[h]) begin
+        ic_waiting[h]  = 1'b1;
+        ic_wake_cnt[h] = $urandom_range(2, 12);
+      end else if (ic_wake_cnt[h] < 2) begin
+        ic_wake_cnt[h] = 2;
+      end
+      return rsp;
+    end
+    rsp.hit = 1'b1;
+    region  = mem.region(req.addr);
+    if (((region != RegionItcm) && (region != RegionMem)) || mem.in_private(req.addr)) begin
+      rsp.err = 1'b1;
+      return rsp;
+    end
+    if ((region == RegionItcm) && mem.is_poisoned(req.addr, 8)) rsp.err = 1'b1;
+    for (int i = 0; i < 8; i++) rsp.rdata[8*i+:8] = mem.read_byte({req.addr[31:3], 3'b0} + i);
+    return rsp;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ic_req_ready <= 1'b0;
+      ic_rsp_valid <= 1'b0;
+      ic_rsp       <= '0;
+      ic_wake      <= '0;
+    end else begin
+      ic_rsp_valid <= 1'b0;
+      if (ic_req_valid && ic_req_ready) begin
+        ic_rsp_t r;
+        r = ic_serve(ic_req);
+        ic_rsp_valid <= 1'b1;
+        ic_rsp       <= r;
+        if (ic_log)
+          $display(
+              "[ic] cycle %0d hart %0d addr %08h hit %0d err %0d",
+              cycle,
+              ic_req.hart,
+              ic_req.addr,
+              r.hit,
+              r.err
+          );
+      end
+      if (ic_log && (ic_wake != '0)) $display("[ic] cycle %0d wake %b", cycle, ic_wake);
+      for (int h = 0; h < NumHarts; h++) begin
+        ic_wake[h] <= 1'b0;
+        if (ic_waiting[h]) begin
+          if (ic_wake_cnt[h] == 0) begin
+            ic_wake[h] <= 1'b1;
+            ic_waiting[h] = 1'b0;
+          end else begin
+            ic_wake_cnt[h]--;
+          end
+        end
+      end
+      ic_req_ready <= !chance(args.stall_pct);
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Load-store unit model.
+  // ------------------------------------------------------------------------------------------
+  bit              lsu_waiting   [NumHarts];
+  int              lsu_wake_cnt  [NumHarts];
+  bit              resv_valid    [NumHarts];
+  logic     [31:0] resv_addr     [NumHarts];
+  bit              held_valid    [NumHarts];
+  lsu_req_t        held_req      [NumHarts];
+  lsu_rsp_t        held_rsp      [NumHarts];
+  logic     [ 3:0] irq_lines     [NumHarts];
+  logic     [ 3:0] irq_pend_lines[NumHarts];
+  int              irq_pend_delay[NumHarts];
+
+  function automatic int unsigned size_bytes(lsu_size_e size);
+    return (size == LsuSizeByte) ? 1 : (size == LsuSizeHalf) ? 2 : 4;
+  endfunction
+
+  function automatic void replay_hart(int unsigned h, int unsigned min_wait);
+    lsu_waiting[h]  = 1'b1;
+    lsu_wake_cnt[h] = $urandom_range(min_wait, 8);
+  endfunction
+
+  function automatic void clear_resv(int unsigned h, logic [31:0] addr);
+    for (int o = 0; o < NumHarts; o++) begin
+      if ((o != h) && resv_valid[o] && (resv_addr[o][31:2] == addr[31:2])) resv_valid[o] = 1'b0;
+    end
+  endfunction
+
+  function automatic void mem_store(int unsigned h, logic [31:0] addr, int unsigned n,
+                                    logic [31:0] data);
+    mem.write(addr, n, data);
+    clear_resv(h, addr);
+  endfunction
+
+  // Device-window and peripheral accesses (performed once, at the first issue).
+  function automatic lsu_rsp_t device_access(lsu_req_t req);
+    lsu_rsp_t    rsp;
+    int unsigned n;
+    rsp = '0;
+    rsp.hart = req.hart;
+    n = size_bytes(req.size);
+    if ((req.op != LsuLoad) && (req.op != LsuStore)) begin
+      rsp.fault = 1'b1;
+      return rsp;
+    end
+    if (mem.region(req.addr) == RegionPeriph) begin
+      int unsigned idx;
+      idx = 32'(req.addr[3:2]);
+      if ((req.addr[31:4] == TbIrqReg[31:4]) && (idx < NumHarts) && (n == 4)) begin
+        if (req.op == LsuStore) begin
+          irq_pend_lines[idx] = req.wdata[3:0];
+          irq_pend_delay[idx] = int'(req.wdata[15:8]);
+        end else begin
+          rsp.rdata = {28'h0, irq_lines[idx]};
+        end
+      end
+      return rsp;
+    end
+    if (req.op == LsuStore) begin
+      if (mem.is_axi_err(req.addr)) rsp.fault = 1'b1;
+      else mem.write(req.addr, n, req.wdata);
+    end else begin
+      if (mem.is_axi_err(req.addr)) rsp.fault = 1'b1;
+      rsp.rdata = mem.read(req.addr, n);
+      if (req.sign_ext && (n < 4)) rsp.rdata = idscp_model_hart::sext(rsp.rdata, 8 * n);
+    end
+    return rsp;
+  endfunction
+
+  function automatic lsu_rsp_t lsu_serve(lsu_req_t req);
+    lsu_rsp_t      rsp;
+    idscp_region_e region;
+    int unsigned   h;
+    int unsigned   n;
+    bit            is_load;
+    bit            is_write;
+    rsp      = '0;
+    h        = 32'(req.hart);
+    rsp.hart = req.hart;
+    n        = size_bytes(req.size);
+    if (lsu_waiting[h]) begin
+      rsp.replay = 1'b1;
+      return rsp;
+    end
+    if (chance(lsu_replay_pct)) begin
+      rsp.replay = 1'b1;
+      replay_hart(h, 1);
+      return rsp;
+    end
+    if ((req.op == LsuFence) || (req.op == LsuFenceI)) return rsp;
+    region = mem.region(req.addr);
+    if ((region == RegionPeriph) || (region == RegionDev)) begin
+      if (held_valid[h] && (held_req[h].op == req.op) && (held_req[h].addr == req.addr) &&
+          (held_req[h].size == req.size)) begin
+        held_valid[h] = 1'b0;
+        return held_rsp[h];
+      end
+      held_valid[h] = 1'b1;
+      held_req[h]   = req;
+      held_rsp[h]   = device_access(req);
+      rsp.replay    = 1'b1;
+      replay_hart(h, 2);
+      return rsp;
+    end
+    is_load  = (req.op == LsuLoad) || (req.op == LsuLr);
+    is_write = !is_load;
+    // Firewall and map.
+    if ((region == RegionNone) || mem.in_private(
+            req.addr
+        ) || (is_write && (region == RegionItcm)) ||
+            ((req.op inside {LsuLr, LsuSc, LsuAmo}) && (region == RegionItcm))) begin
+      rsp.fault = 1'b1;
+      return rsp;
+    end
+    // Uncorrectable data errors and bus errors.
+    if ((is_load || (req.op == LsuAmo)) && mem.is_poisoned(req.addr, n)) begin
+      rsp.fault  = 1'b1;
+      rsp.poison = 1'b1;
+      if (region == RegionMem) mem.clear_poison(req.addr);
+      return rsp;
+    end
+    if ((req.op == LsuStore) && mem.is_partial(req.addr, n) && mem.is_poisoned(req.addr, n)) begin
+      rsp.fault  = 1'b1;
+      rsp.poison = 1'b1;
+      return rsp;
+    end
+    if (is_load && (region == RegionMem) && mem.is_axi_err(req.addr)) begin
+      rsp.fault = 1'b1;
+      return rsp;
+    end
+    unique case (req.op)
+      LsuLoad, LsuLr: begin
+        rsp.rdata = mem.read(req.addr, n);
+        if (req.sign_ext && (n < 4)) rsp.rdata = idscp_model_hart::sext(rsp.rdata, 8 * n);
+        if (req.op == LsuLr) begin
+          resv_valid[h] = 1'b1;
+          resv_addr[h]  = req.addr;
+        end
+      end
+      LsuStore: mem_store(h, req.addr, n, req.wdata);
+      LsuSc: begin
+        if (resv_valid[h] && (resv_addr[h][31:2] == req.addr[31:2])) begin
+          mem_store(h, req.addr, 4, req.wdata);
+          rsp.rdata = 32'h0;
+        end else begin
+          rsp.rdata = 32'h1;
+        end
+        resv_valid[h] = 1'b0;
+      end
+      default: begin  // LsuAmo
+        logic [31:0] old;
+        logic [31:0] b;
+        logic [31:0] value;
+        old = mem.read(req.addr, 4);
+        b   = req.wdata;
+        unique case (req.amo)
+          AmoSwap: value = b;
+          AmoAdd:  value = old + b;
+          AmoXor:  value = old ^ b;
+          AmoAnd:  value = old & b;
+          AmoOr:   value = old | b;
+          AmoMin:  value = ($signed(old) < $signed(b)) ? old : b;
+          AmoMax:  value = ($signed(old) > $signed(b)) ? old : b;
+          AmoMinu: value = (old < b) ? old : b;
+          AmoMaxu: value = (old > b) ? old : b;
+          default: value = old;
+        endcase
+        mem_store(h, req.addr, 4, value);
+        rsp.rdata = old;
+      end
+    endcase
+    return rsp;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lsu_rsp_valid <= 1'b0;
+      lsu_rsp       <= '0;
+      lsu_wake      <= '0;
+    end else begin
+      lsu_rsp_valid <= 1'b0;
+      if (lsu_req_valid) begin
+        lsu_rsp_valid <= 1'b1;
+        lsu_rsp       <= lsu_serve(lsu_req);
+      end
+      for (int h = 0; h < NumHarts; h++) begin
+        lsu_wake[h] <= 1'b0;
+        if (lsu_waiting[h]) begin
+          if (lsu_wake_cnt[h] == 0) begin
+            lsu_wake[h] <= 1'b1;
+            lsu_waiting[h] = 1'b0;
+          end else begin
+            lsu_wake_cnt[h]--;
+          end
+        end
+        if (irq_pend_delay[h] == 0) begin
+          irq_lines[h] = irq_pend_lines[h];
+          if (ic_log) $display("[irq] cycle %0d hart %0d lines %b", cycle, h, irq_lines[h]);
+        end
+        if (irq_pend_delay[h] >= 0) irq_pend_delay[h]--;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int h = 0; h < NumHarts; h++) begin
+      irq[h]          = '0;
+      irq[h].meip     = irq_lines[h][0];
+      irq[h].mtip     = irq_lines[h][1];
+      irq[h].msip     = irq_lines[h][2];
+      irq[h].handover = irq_lines[h][3];
+      dbg_req[h]      = DbgReqNone;
+      lsu_idle[h]     = !lsu_waiting[h] && !held_valid[h];
+    end
+  end
+
+  idscp_irq_t [NumHarts-1:0] irq_hist[4];
+  always @(posedge clk) begin
+    irq_hist[3] <= irq_hist[2];
+    irq_hist[2] <= irq_hist[1];
+    irq_hist[1] <= irq_hist[0];
+    irq_hist[0] <= irq;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Retirement checking, end of test, watchdog.
+  // ------------------------------------------------------------------------------------------
+  bit                 hart_done          [NumHarts];
+  logic        [31:0] hart_result        [NumHarts];
+  int unsigned        rf_events;
+  int unsigned        rf_event_hart;
+  int unsigned        rf_event_reg;
+  int unsigned        retired_after_stop;
+  bit                 parity_injected;
+  bit                 x10_written;
+  bit                 all_done;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (err.valid) begin
+        if ((err.src == ErrSrcRegfile) && (err.sev == SevUncorrectable)) begin
+          rf_events++;
+          rf_event_hart = 32'(err.requester.hart);
+          rf_event_reg  = 32'(err.syndrome[4:0]);
+        end else begin
+          sb.error($sformatf(
+                   "cycle %0d: unexpected error event src %0d sev %0d", cycle, err.src, err.sev));
+        end
+      end
+      if (trace.valid) begin
+        int unsigned h;
+        h = 32'(trace_hart);
+        if (h >= run_harts) begin
+          sb.error($sformatf("cycle %0d: retirement of hart %0d, which was not started", cycle, h));
+        end else if (!hart_done[h]) begin
+          if ((rf_events != 0) && (h == rf_event_hart)) retired_after_stop++;
+          if ((h == 0) && !trace.trap && trace.rd_we && (trace.rd == 5'd10) &&
+              (trace.rd_wdata == 32'd5)) begin
+            x10_written = 1'b1;
+          end
+          if (!trace.trap && trace.mem_valid && trace.mem_we && (trace.mem_addr == Tohost)) begin
+            hart_result[h] = trace.mem_wdata;
+          end
+          if (sb.check(
+                  cpx.cmp[h],
+                  trace,
+                  irq[h] | irq_hist[0][h] | irq_hist[1][h] | irq_hist[2][h] | irq_hist[3][h],
+                  Tohost,
+                  cycle
+              )) begin
+            hart_done[h] = 1'b1;
+          end
+        end
+      end
+      all_done = 1'b1;
+      for (int h = 0; h < run_harts; h++) begin
+        if (!hart_done[h] && !(parity_injected && (rf_events != 0) && (h == 0))) all_done = 0;
+      end
+      if (cycle >= args.max_cycles) begin
+        $display("TEST FAILED: watchdog: no end of test after %0d cycles (%0d retirements)", cycle,
+                 sb.records);
+        sb.close();
+        $finish;
+      end
+    end
+  end
+
+  initial begin : main
+    string reason;
+    args           = new();
+    cpx            = new(Config);
+    mem            = new(Cfg.ItcmBytes, Cfg.DtcmBytes);
+    sb             = new(cpx, "trace.log");
+    run_harts      = NumHarts;
+    ic_miss_pct    = 5;
+    lsu_replay_pct = 10;
+    ic_cold        = 1'b1;
+    void'($value$plusargs("harts=%d", run_harts));
+    void'($value$plusargs("ic_cold=%d", ic_cold));
+    ic_log = $test$plusargs("ic_log");
+    void'($value$plusargs("ic_miss=%d", ic_miss_pct));
+    void'($value$plusargs("lsu_replay=%d", lsu_replay_pct));
+    if (run_harts > NumHarts) run_harts = NumHarts;
+    cycle = 0;
+    rf_events = 0;
+    retired_after_stop = 0;
+    parity_injected = 1'b0;
+    x10_written = 1'b0;
+    all_done = 1'b0;
+    for (int h = 0; h < NumHarts; h++) begin
+      hart_done[h]      = 1'b0;
+      hart_result[h]    = '0;
+      ic_waiting[h]     = 1'b0;
+      lsu_waiting[h]    = 1'b0;
+      resv_valid[h]     = 1'b0;
+      held_valid[h]     = 1'b0;
+      irq_lines[h]      = '0;
+      irq_pend_delay[h] = -1;
+    end
+    if ((args.hex == "") || (mem.load_hex(
+            args.hex
+        ) <= 0) || (cpx.mem.load_hex(
+            args.hex
+        ) <= 0)) begin
+      $display("TEST FAILED: cannot load program +hex=%s", args.hex);
+      $finish;
+    end
+    args.apply(mem);
+    args.apply(cpx.mem);
+    foreach (cpx.cmp[h]) cpx.cmp[h].reset(BootPc);
+    for (int h = 0; h < NumHarts; h++) begin
+      hart_ctrl[h]         = '0;
+      hart_ctrl[h].rst_req = 1'b1;
+      hart_ctrl[h].boot_pc = BootPc;
+    end
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+    for (int h = 0; h < run_harts; h++) hart_ctrl[h].rst_req = 1'b0;
+    @(posedge clk);
+    for (int h = 0; h < run_harts; h++) hart_ctrl[h].fetch_en = 1'b1;
+    wait (all_done);
+    repeat (10) @(posedge clk);
+    sb.close();
+    reason = "";
+    if (sb.mismatches != 0) begin
+      reason = $sformatf("%0d mismatches, first: %s", sb.mismatches, sb.first_error);
+    end
+    for (int h = 0; h < run_harts; h++) begin
+      if ((reason == "") && hart_done[h] && (hart_result[h] != 32'h1)) begin
+        reason = $sformatf(
+            "hart %0d reported failure: tohost = %08h (check %0d)",
+            h,
+            hart_result[h],
+            hart_result[h] >> 1
+        );
+      end
+    end
+    if ((reason == "") && parity_injected) begin
+      if (rf_events != 1) reason = $sformatf("%0d register-file parity events", rf_events);
+      else if ((rf_event_hart != 0) || (rf_event_reg != 10)) begin
+        reason = $sformatf("parity event names hart %0d x%0d, expected hart 0 x10", rf_event_hart,
+                           rf_event_reg);
+      end else if (retired_after_stop != 0) begin
+        reason =
+            $sformatf("hart 0 retired %0d instructions after its parity error", retired_after_stop);
+      end else if (!hart_status[0].halted) begin
+        reason = "hart 0 does not report halted after its parity error";
+      end
+    end
+    if ((reason == "") && !parity_injected && (rf_events != 0)) begin
+      reason = "register-file parity event without injection";
+    end
+    $display("tb_cmp_core: %0d harts, %0d retirements, %0d interrupts, %0d DUT values, %0d cycles",
+             run_harts, sb.records, sb.interrupts, sb.flagged, cycle);
+    if (reason == "") $display("TEST PASSED");
+    else $display("TEST FAILED: %s", reason);
+    $finish;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Register-file parity injection (+test=cmp_rf_parity): the parity bit of hart 0's x10 is
+  // inverted 200 cycles after the program wrote x10 = 5 (an upset that stays until x10 is
+  // rewritten); the program keeps reading x10.
+  // ------------------------------------------------------------------------------------------
+`ifndef TB_NO_RF_INJECT
+  initial begin : inject
+    logic [32:0] v;
+    void'($value$plusargs("test=%s", args.test));
+    wait (rst_n);
+    if (args.test == "cmp_rf_parity") begin
+      // After the program's write of x10 (li a0, 5 in cmp_rf_parity.S), within its loop.
+      wait (x10_written);
+      repeat (200) @(posedge clk);
+      @(negedge clk);
+      v = u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[10];
+      u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[10] = v ^ 33'h1_0000_0000;
+      parity_injected = 1'b1;
+      $display("tb_cmp_core: cycle %0d: parity of hart 0 x10 inverted (%09h -> %09h)", cycle, v,
+               u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[10]);
+    end
+  end
+`endif
+
+endmodule

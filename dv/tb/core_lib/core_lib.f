@@ -1,0 +1,2 @@
++incdir+.
+core_tb_pkg.sv

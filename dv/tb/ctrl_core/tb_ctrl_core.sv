@@ -1,0 +1,479 @@
+// Idaho-SCP control-core testbench.
+//
+// idscp_ctrl_core alone, with behavioural models of everything around it:
+// * TCM fetch and data ports: the response exactly one cycle after acceptance, req_ready low
+//   in a random +stall percent of cycles; err for addresses outside the configured TCMs;
+//   poison for reads of (and partial writes to) words listed in +poison;
+// * register port: one request outstanding, a response 1 to 3 cycles after acceptance; the
+//   testbench interrupt register at 0x0200_7000 (bits 3:0 meip, mtip, msip, ferr; bits 15:8
+//   the delay in cycles before the lines change; reads return the lines); other addresses
+//   read zero;
+// * AXI4 port: a memory over the whole image, single beats, random ready and a latency of 1
+//   to 6 cycles, SLVERR for words listed in +axierr.
+// The program (+hex) is loaded into the testbench memory and into the reference model. Every
+// retirement is compared with the model (core_scoreboard) and written to trace.log. The test
+// passes when the program writes tohost = 1 and no record mismatched. +test=ctrl_tmr_inject
+// also forces one copy of triplicated registers for one cycle while the program runs and
+// checks that the disagreements were counted (err_o, tmr_mismatch_o, mtmrerr).
+module tb_ctrl_core #(
+    parameter int unsigned Config = 0
+);
+
+  import idscp_pkg::*;
+  import idscp_axi_pkg::*;
+  import idscp_model_pkg::*;
+  import core_tb_pkg::*;
+
+  localparam idscp_cfg_pkg::idscp_cfg_t Cfg = idscp_cfg_pkg::get_cfg(Config);
+  localparam logic [31:0] Tohost = 32'h0010_0000;
+  localparam logic [31:0] TbIrqReg = 32'h0200_7000;
+
+  logic             clk;
+  logic             rst_n;
+  logic             fetch_en;
+
+  // DUT ports.
+  logic             if_req_valid;
+  logic             if_req_ready;
+  idscp_tcm_req_t   if_req;
+  logic             if_rsp_valid;
+  idscp_tcm_rsp_t   if_rsp;
+  logic             d_req_valid;
+  logic             d_req_ready;
+  idscp_tcm_req_t   d_req;
+  logic             d_rsp_valid;
+  idscp_tcm_rsp_t   d_rsp;
+  logic             reg_req_valid;
+  logic             reg_req_ready;
+  idscp_reg_req_t   reg_req;
+  logic             reg_rsp_valid;
+  idscp_reg_rsp_t   reg_rsp;
+  axi_mgr_req_t     axi_req;
+  axi_mgr_rsp_t     axi_rsp;
+  idscp_irq_t       irq;
+  idscp_dbg_rsp_t   dbg_rsp;
+  logic             sleeping;
+  idscp_trace_t     trace;
+  idscp_err_event_t err;
+  logic             tmr_mismatch;
+
+  idscp_ctrl_core #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .boot_addr_i    (32'h0000_0000),
+      .fetch_en_i     (fetch_en),
+      .if_req_valid_o (if_req_valid),
+      .if_req_ready_i (if_req_ready),
+      .if_req_o       (if_req),
+      .if_rsp_valid_i (if_rsp_valid),
+      .if_rsp_i       (if_rsp),
+      .d_req_valid_o  (d_req_valid),
+      .d_req_ready_i  (d_req_ready),
+      .d_req_o        (d_req),
+      .d_rsp_valid_i  (d_rsp_valid),
+      .d_rsp_i        (d_rsp),
+      .reg_req_valid_o(reg_req_valid),
+      .reg_req_ready_i(reg_req_ready),
+      .reg_req_o      (reg_req),
+      .reg_rsp_valid_i(reg_rsp_valid),
+      .reg_rsp_i      (reg_rsp),
+      .axi_req_o      (axi_req),
+      .axi_rsp_i      (axi_rsp),
+      .irq_i          (irq),
+      .dbg_req_i      (DbgReqNone),
+      .dbg_rsp_o      (dbg_rsp),
+      .sleeping_o     (sleeping),
+      .trace_o        (trace),
+      .err_o          (err),
+      .tmr_mismatch_o (tmr_mismatch)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Environment objects.
+  // ------------------------------------------------------------------------------------------
+  core_tb_args        args;
+  idscp_model_complex cpx;
+  idscp_model_mem     mem;  // the testbench's memory (the DUT's view), separate from the model's
+  core_scoreboard     sb;
+  longint unsigned    cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  function automatic bit stall();
+    return $urandom_range(99) < args.stall_pct;
+  endfunction
+
+  // One TCM access at acceptance: returns the response (the lane, err, poison) and performs
+  // the write.
+  function automatic idscp_tcm_rsp_t tcm_access(idscp_tcm_req_t req);
+    idscp_tcm_rsp_t        rsp;
+    idscp_region_e         region;
+    logic           [31:0] lane;
+    int unsigned           g;
+    bit                    partial;
+    rsp    = '0;
+    lane   = {req.addr[31:3], 3'b000};
+    region = mem.region(lane);
+    if ((region != RegionItcm) && (region != RegionDtcm)) begin
+      rsp.err = 1'b1;
+      return rsp;
+    end
+    for (int i = 0; i < 8; i++) rsp.rdata[8*i+:8] = mem.read_byte(lane + i);
+    if (!req.we) begin
+      for (int i = 0; i < 8; i++) begin
+        if (req.be[i] && mem.is_poisoned(lane + i, 1)) rsp.poison = 1'b1;
+      end
+      return rsp;
+    end
+    // A write that covers a granule only in part is a read-modify-write of that granule.
+    g = mem.granule_bytes(lane);
+    for (int i = 0; i < 8; i += g) begin
+      bit any;
+      bit all;
+      any = 1'b0;
+      all = 1'b1;
+      for (int j = i; j < i + g; j++) begin
+        any |= req.be[j];
+        all &= req.be[j];
+      end
+      partial = any && !all;
+      if (partial && mem.is_poisoned(lane + i, 1)) rsp.poison = 1'b1;
+    end
+    if (rsp.poison) return rsp;
+    for (int i = 0; i < 8; i++) begin
+      if (req.be[i]) mem.write(lane + i, 1, {24'h0, req.wdata[8*i+:8]});
+    end
+    for (int i = 0; i < 8; i += g) begin
+      bit all;
+      all = 1'b1;
+      for (int j = i; j < i + g; j++) all &= req.be[j];
+      if (all) mem.clear_poison(lane + i);
+    end
+    return rsp;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // TCM fetch and data ports.
+  // ------------------------------------------------------------------------------------------
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      if_req_ready <= 1'b0;
+      if_rsp_valid <= 1'b0;
+      if_rsp       <= '0;
+      d_req_ready  <= 1'b0;
+      d_rsp_valid  <= 1'b0;
+      d_rsp        <= '0;
+    end else begin
+      if_rsp_valid <= 1'b0;
+      d_rsp_valid  <= 1'b0;
+      if (if_req_valid && if_req_ready) begin
+        if_rsp_valid <= 1'b1;
+        if_rsp       <= tcm_access(if_req);
+      end
+      if (d_req_valid && d_req_ready) begin
+        d_rsp_valid <= 1'b1;
+        d_rsp       <= tcm_access(d_req);
+      end
+      if_req_ready <= !stall();
+      d_req_ready  <= !stall();
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Register port and the testbench interrupt register.
+  // ------------------------------------------------------------------------------------------
+  logic           [3:0] irq_lines;
+  logic           [3:0] irq_pend_lines;
+  int                   irq_pend_delay;
+  bit                   reg_busy;
+  int                   reg_wait;
+  idscp_reg_rsp_t       reg_pend;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_req_ready  <= 1'b0;
+      reg_rsp_valid  <= 1'b0;
+      reg_rsp        <= '0;
+      reg_busy       <= 1'b0;
+      irq_lines      <= '0;
+      irq_pend_delay <= -1;
+    end else begin
+      reg_rsp_valid <= 1'b0;
+      if (irq_pend_delay == 0) irq_lines <= irq_pend_lines;
+      if (irq_pend_delay >= 0) irq_pend_delay <= irq_pend_delay - 1;
+      if (reg_busy) begin
+        if (reg_wait == 0) begin
+          reg_rsp_valid <= 1'b1;
+          reg_rsp       <= reg_pend;
+          reg_busy      <= 1'b0;
+        end else begin
+          reg_wait <= reg_wait - 1;
+        end
+      end else if (reg_req_valid && reg_req_ready) begin
+        reg_pend <= '0;
+        if (reg_req.addr[31:12] == TbIrqReg[31:12]) begin
+          if (reg_req.we) begin
+            irq_pend_lines <= reg_req.wdata[3:0];
+            irq_pend_delay <= int'(reg_req.wdata[15:8]);
+          end else begin
+            reg_pend.rdata <= {28'h0, irq_lines};
+          end
+        end
+        reg_busy <= 1'b1;
+        reg_wait <= $urandom_range(2);
+      end
+      reg_req_ready <= !reg_busy && !stall();
+    end
+  end
+
+  always_comb begin
+    irq          = '0;
+    irq.meip     = irq_lines[0];
+    irq.mtip     = irq_lines[1];
+    irq.msip     = irq_lines[2];
+    irq.ferr     = irq_lines[3];
+    irq.handover = 1'b0;
+  end
+
+  // Lines of the last four cycles, for the interrupt legality check (the core registers them).
+  idscp_irq_t irq_hist[4];
+  idscp_irq_t irq_recent;
+  always @(posedge clk) begin
+    irq_hist[3] <= irq_hist[2];
+    irq_hist[2] <= irq_hist[1];
+    irq_hist[1] <= irq_hist[0];
+    irq_hist[0] <= irq;
+  end
+  always_comb irq_recent = irq | irq_hist[0] | irq_hist[1] | irq_hist[2] | irq_hist[3];
+
+  // ------------------------------------------------------------------------------------------
+  // AXI4 port: a memory, one read and one write at a time.
+  // ------------------------------------------------------------------------------------------
+  bit          ar_busy;
+  int          ar_wait;
+  axi_mgr_ax_t ar_q;
+  bit          aw_got;
+  bit          w_got;
+  int          b_wait;
+  axi_mgr_ax_t aw_q;
+  axi_mgr_w_t  w_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_rsp <= '0;
+      ar_busy <= 1'b0;
+      aw_got  <= 1'b0;
+      w_got   <= 1'b0;
+    end else begin
+      // Read channel.
+      if (axi_rsp.r_valid && axi_req.r_ready) begin
+        axi_rsp.r_valid <= 1'b0;
+        ar_busy         <= 1'b0;
+      end
+      if (!ar_busy && axi_req.ar_valid && axi_rsp.ar_ready) begin
+        ar_busy <= 1'b1;
+        ar_q    <= axi_req.ar;
+        ar_wait <= $urandom_range(5);
+      end else if (ar_busy && !axi_rsp.r_valid) begin
+        if (ar_wait == 0) begin
+          logic [31:0] lane;
+          lane = {ar_q.addr[31:3], 3'b000};
+          axi_rsp.r_valid <= 1'b1;
+          axi_rsp.r.id    <= ar_q.id;
+          axi_rsp.r.last  <= 1'b1;
+          axi_rsp.r.resp  <= mem.is_axi_err(ar_q.addr[31:0]) ? RespSlvErr : RespOkay;
+          for (int i = 0; i < 8; i++) axi_rsp.r.data[8*i+:8] <= mem.read_byte(lane + i);
+        end else begin
+          ar_wait <= ar_wait - 1;
+        end
+      end
+      axi_rsp.ar_ready <= !ar_busy && !stall();
+      // Write channels.
+      if (axi_rsp.b_valid && axi_req.b_ready) begin
+        axi_rsp.b_valid <= 1'b0;
+        aw_got          <= 1'b0;
+        w_got           <= 1'b0;
+      end
+      if (!aw_got && axi_req.aw_valid && axi_rsp.aw_ready) begin
+        aw_got <= 1'b1;
+        aw_q   <= axi_req.aw;
+        b_wait <= $urandom_range(5);
+      end
+      if (!w_got && axi_req.w_valid && axi_rsp.w_ready) begin
+        w_got <= 1'b1;
+        w_q   <= axi_req.w;
+      end
+      if (aw_got && w_got && !axi_rsp.b_valid) begin
+        if (b_wait == 0) begin
+          logic [31:0] lane;
+          lane = {aw_q.addr[31:3], 3'b000};
+          axi_rsp.b_valid <= 1'b1;
+          axi_rsp.b.id    <= aw_q.id;
+          if (mem.is_axi_err(aw_q.addr[31:0])) begin
+            axi_rsp.b.resp <= RespSlvErr;
+          end else begin
+            axi_rsp.b.resp <= RespOkay;
+            for (int i = 0; i < 8; i++) begin
+              if (w_q.strb[i]) mem.write(lane + i, 1, {24'h0, w_q.data[8*i+:8]});
+            end
+          end
+          // b_valid stays until b_ready; aw_got and w_got clear then.
+          b_wait <= -1;
+        end else if (b_wait > 0) begin
+          b_wait <= b_wait - 1;
+        end
+      end
+      axi_rsp.aw_ready <= !aw_got && !stall();
+      axi_rsp.w_ready  <= !w_got && !stall();
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Retirement checking, end of test, watchdog.
+  // ------------------------------------------------------------------------------------------
+  bit                 done;
+  int unsigned        err_events;
+  int unsigned        mismatch_pulses;
+  logic        [31:0] mtmrerr_read;
+  bit                 mtmrerr_seen;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (err.valid) begin
+        err_events++;
+        if ((err.src != ErrSrcCtrlVoter) || (err.sev != SevCorrectable)) begin
+          sb.error($sformatf(
+                   "cycle %0d: unexpected error event src %0d sev %0d", cycle, err.src, err.sev));
+        end
+      end
+      if (tmr_mismatch) mismatch_pulses++;
+      if (trace.valid && !done) begin
+        if (!trace.trap && trace.rd_we && (trace.insn[6:0] == 7'b1110011) &&
+            (trace.insn[31:20] == 12'hFC0)) begin
+          mtmrerr_read = trace.rd_wdata;
+          mtmrerr_seen = 1'b1;
+        end
+        if (sb.check(cpx.ctrl, trace, irq_recent, Tohost, cycle)) done = 1'b1;
+      end
+      if (cycle >= args.max_cycles) begin
+        $display("TEST FAILED: watchdog: no end of test after %0d cycles (%0d retirements)", cycle,
+                 sb.records);
+        sb.close();
+        $finish;
+      end
+    end
+  end
+
+  initial begin : main
+    string reason;
+    args = new();
+    cpx = new(Config);
+    mem = new(Cfg.ItcmBytes, Cfg.DtcmBytes);
+    sb = new(cpx, "trace.log");
+    cycle = 0;
+    done = 1'b0;
+    err_events = 0;
+    mismatch_pulses = 0;
+    mtmrerr_seen = 1'b0;
+    if ((args.hex == "") || (mem.load_hex(
+            args.hex
+        ) <= 0) || (cpx.mem.load_hex(
+            args.hex
+        ) <= 0)) begin
+      $display("TEST FAILED: cannot load program +hex=%s", args.hex);
+      $finish;
+    end
+    args.apply(mem);
+    args.apply(cpx.mem);
+    cpx.ctrl.reset(32'h0000_0000);
+    rst_n    = 1'b0;
+    fetch_en = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+    fetch_en = 1'b1;
+    wait (done);
+    repeat (10) @(posedge clk);
+    sb.close();
+    reason = "";
+    if (sb.mismatches != 0)
+      reason = $sformatf("%0d mismatches, first: %s", sb.mismatches, sb.first_error);
+    else if (mem.read(Tohost, 4) != 32'h1)
+      reason = $sformatf(
+          "program reported failure: tohost = %08h (check %0d)",
+          mem.read(
+              Tohost, 4
+          ),
+          mem.read(
+              Tohost, 4
+          ) >> 1
+      );
+    if ((reason == "") && (args.test == "ctrl_tmr_inject")) reason = tmr_verdict();
+    if ((reason == "") && (args.test != "ctrl_tmr_inject") && (err_events != 0)) begin
+      reason = $sformatf("%0d voter error events without fault injection", err_events);
+    end
+    $display("tb_ctrl_core: %0d retirements, %0d interrupts, %0d values from the DUT, %0d cycles",
+             sb.records, sb.interrupts, sb.flagged, cycle);
+    if (reason == "") $display("TEST PASSED");
+    else $display("TEST FAILED: %s", reason);
+    $finish;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Fault injection into triplicated registers (+test=ctrl_tmr_inject): one copy of a
+  // register-file entry is forced to the inverted value of a bit for one cycle, three times.
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned NumInjections = 3;
+
+  function automatic string tmr_verdict();
+    if (err_events < NumInjections) begin
+      return $sformatf("%0d voter error events for %0d injections", err_events, NumInjections);
+    end
+    if (mismatch_pulses < NumInjections) begin
+      return
+          $sformatf("%0d tmr_mismatch_o pulses for %0d injections", mismatch_pulses, NumInjections);
+    end
+    if (!mtmrerr_seen) return "the program did not read mtmrerr";
+    if (mtmrerr_read < NumInjections) begin
+      return $sformatf("mtmrerr = %0d after %0d injections", mtmrerr_read, NumInjections);
+    end
+    return "";
+  endfunction
+
+`ifndef TB_NO_TMR_INJECT
+  initial begin : inject
+    logic [31:0] v;
+    wait (fetch_en);
+    if (args.test == "ctrl_tmr_inject") begin
+      repeat (400) @(posedge clk);
+      @(negedge clk);
+      v = u_dut.u_id_stage.u_regfile.gen_gpr[10].u_gpr_q.copy_b_q;
+      force u_dut.u_id_stage.u_regfile.gen_gpr[10].u_gpr_q.copy_b_q = v ^ 32'h0000_0080;
+      @(posedge clk);
+      @(negedge clk);
+      release u_dut.u_id_stage.u_regfile.gen_gpr[10].u_gpr_q.copy_b_q;
+      repeat (300) @(posedge clk);
+      @(negedge clk);
+      v = u_dut.u_id_stage.u_regfile.gen_gpr[8].u_gpr_q.copy_a_q;
+      force u_dut.u_id_stage.u_regfile.gen_gpr[8].u_gpr_q.copy_a_q = v ^ 32'h0000_0001;
+      @(posedge clk);
+      @(negedge clk);
+      release u_dut.u_id_stage.u_regfile.gen_gpr[8].u_gpr_q.copy_a_q;
+      repeat (300) @(posedge clk);
+      @(negedge clk);
+      v = u_dut.u_id_stage.u_regfile.gen_gpr[2].u_gpr_q.copy_c_q;
+      force u_dut.u_id_stage.u_regfile.gen_gpr[2].u_gpr_q.copy_c_q = v ^ 32'h8000_0000;
+      @(posedge clk);
+      @(negedge clk);
+      release u_dut.u_id_stage.u_regfile.gen_gpr[2].u_gpr_q.copy_c_q;
+    end
+  end
+`endif
+
+endmodule
