@@ -180,8 +180,9 @@ All interface structs are in ``rtl/pkg``: ``idscp_pkg`` (shared), ``idscp_axi_pk
 ``idscp_cmp_pkg`` (compute core). The rules below bind every unit.
 
 TCM port (``idscp_tcm_req_t`` / ``idscp_tcm_rsp_t``)
-  ``req_valid``/``req_ready``; the request is accepted when both are high. A requester keeps the
-  request stable while ``req_valid`` is high and ``req_ready`` low. The response
+  ``req_valid``/``req_ready``; the request is accepted when both are high. A requester may
+  withdraw or change a request that was not accepted; only the request present in the cycle of
+  acceptance is performed. The response
   (``rsp_valid``) comes exactly one cycle after acceptance, with no back-pressure; writes get a
   response too. ``rdata`` is the whole 64-bit lane, corrected; ``err`` is an access error
   (firewall, outside the configured size); ``poison`` an uncorrectable ECC error. A partial
@@ -207,8 +208,10 @@ Instruction cache port (``ic_req_t`` / ``ic_rsp_t``)
   One request per cycle (``ic_req_valid``/``ic_req_ready``); the response exactly one cycle
   after acceptance. ``hit = 0`` means the request was not served (a miss, a refill in progress,
   the TCM fetch port not granted). The cache then pulses ``ic_wake[hart]`` when the hart may
-  try again; the front end discards that hart's younger fetches and re-requests the missed
-  address. A miss of one hart never blocks other harts' hits.
+  try again, at the earliest one cycle after the ``hit = 0`` response it answers (a wake in the
+  same cycle as a ``hit = 0`` answers an older miss); the front end discards that hart's
+  younger fetches and re-requests the missed address. A miss of one hart never blocks other
+  harts' hits.
 
 Fetch buffer heads (``fe_insn_t``)
   Per hart, ``fe_valid[h]`` with ``fe_insn[h]``; the pipeline pops with ``fe_pop[h]`` (at most
