@@ -1,0 +1,15 @@
+-F frontend.f
+idscp_cmp_pipe_pkg.sv
+idscp_cmp_decode.sv
+idscp_cmp_issue.sv
+idscp_cmp_regfile.sv
+idscp_cmp_alu.sv
+idscp_cmp_rr.sv
+idscp_cmp_ex.sv
+idscp_cmp_mul.sv
+idscp_cmp_div.sv
+idscp_cmp_csr.sv
+idscp_cmp_hart_ctl.sv
+idscp_cmp_wb.sv
+idscp_cmp_pipeline.sv
+idscp_cmp_core.sv

@@ -1,0 +1,298 @@
+Compute pipeline and compute core
+=================================
+
+The compute core (``idscp_cmp_core``) holds ``Cfg.NumHarts`` (1 to 4) fine-grained
+multithreaded RV32IMAC harts with Zicsr, FENCE and FENCE.I, machine and user modes. It is the
+fast, array-protected core of the full/partial heterogeneous protection scheme of *A RISC-V
+Fault-Tolerant Soft-Processor Based on Full/Partial Heterogeneous Dual-Core Protection*
+(section III.C, "HP-core"). The paper's fast core interleaves hardware threads in an in-order
+pipeline so that interleaving hides data and branch hazards; this one adds a per-hart
+scoreboard and forwarding so that a hart running alone also issues back to back.
+
+``idscp_cmp_core`` instantiates the front end (``idscp_cmp_frontend``, :doc:`cmp_frontend`)
+and the pipeline (``idscp_cmp_pipeline``), which this page describes, and has no logic of its
+own. The hart reset, boot pc and fetch enable of the hart control go straight to the front end.
+
+Files
+-----
+
+=============================  ===============================================================
+file                           contents
+=============================  ===============================================================
+idscp_cmp_pipe_pkg.sv          decoded instruction, exception record, stage registers, CSRs
+idscp_cmp_decode.sv            RV32IMA + Zicsr + Zifencei decoder (one per hart, in IS)
+idscp_cmp_issue.sv             IS: head decode, scoreboard, round-robin issue select
+idscp_cmp_regfile.sv           per-hart register file, 31 x (32 + parity), valid bits
+idscp_cmp_rr.sv                RR: forwarding and EX operand formation
+idscp_cmp_alu.sv               ALU and branch comparator
+idscp_cmp_ex.sv                EX: branch resolution, redirect 0, branch update, alignment
+idscp_cmp_mul.sv               two-stage multiplier
+idscp_cmp_div.sv               shared radix-2 restoring divider
+idscp_cmp_csr.sv               per-hart CSRs and privilege mode
+idscp_cmp_hart_ctl.sv          per-hart run state: WFI, park, stop, debug, architectural pc
+idscp_cmp_wb.sv                WB: commit, trap, replay decision, redirect 1, trace record
+idscp_cmp_pipeline.sv          stage registers, kills, divider ownership, wiring
+idscp_cmp_core.sv              front end + pipeline
+=============================  ===============================================================
+
+Pipeline
+--------
+
+Six stages, counting the front end's fetch. No stage after IS ever stalls: every hazard is
+resolved at issue, and an instruction that cannot complete (load-store replay) is flushed and
+executed again later. An instruction selected in cycle *t* is in RR at *t* + 1, EX at *t* + 2,
+MEM at *t* + 3 and WB at *t* + 4. Every flush concerns one hart only.
+
+=====  =========================================================================================
+stage  holds and does
+=====  =========================================================================================
+IS     the fetch buffer heads (``fe_insn_t``, from the front end's registers): decode of every
+       head in parallel, scoreboard and structural checks, round-robin pick of one ready hart,
+       pop (``fe_pop_o``), fetch-fault, illegal-instruction and EBREAK exceptions
+RR     ``rr_q`` (hart, pc, instruction as fetched, prediction, decode, exception): register read
+       of the hart's register file, word-parity check, forwarding, operand A/B, store data,
+       pc + 2/4 and pc + imm, into ``ex_q``
+EX     ``ex_q`` (operands, targets, parity flag): ALU, branch resolution, mispredict redirect
+       (``redirect_o[0]``) and RR flush, branch update (``bp_update_o``), address generation
+       and alignment check, multiplier stage 1, divider start, into ``mem_q``
+MEM    ``mem_q`` (result or address, store data, resolved next pc): load-store request
+       (``lsu_req_o``), multiplier stage 2, into ``wb_q`` and ``wb_mul_q``
+WB     ``wb_q``: load-store response, CSR read and write, commit or trap or replay or stop,
+       register write, trace record, redirect (``redirect_o[1]``), flush of younger
+       instructions of the hart, parity error event
+=====  =========================================================================================
+
+Timing of each stage
+~~~~~~~~~~~~~~~~~~~~
+
+Planned for 2.5 ns at the slow corner (32-bit add about 1.1 ns, 16x16 multiply about 1.5 ns).
+Not yet confirmed by synthesis; the figures are estimates of the longest logic.
+
+* IS: head decode (about 0.6 ns) in parallel per hart, source compare against the RR and EX
+  destination registers (0.3 ns), ready term, round-robin arbiter over at most four requests
+  (0.4 ns), 4:1 select of the decoded head (0.3 ns) into ``rr_q``: about 1.8 ns. The RR valid
+  bit also depends on the EX mispredict of the same cycle (see EX).
+* RR: 31:1 register-read multiplexer plus the hart select (0.7 ns) and the forwarding
+  multiplexer (0.3 ns) into ``ex_q``. The longest path of the stage starts in EX: the EX
+  operand registers, the ALU add or shift (1.1 to 1.3 ns), the result select (0.2 ns) and the
+  forwarding multiplexer (0.3 ns): about 2.0 ns. Parity (33-input XOR, 0.4 ns) and the two pc
+  adders run in parallel.
+* EX: branch compare (1.1 ns) into the mispredict decision (0.3 ns), then ``redirect_o[0]``,
+  the RR kill and the issue kill: about 1.6 ns here, and the front end registers the redirect.
+  The predicted target of a JALR is checked carry-free (a + b == c without the add), so the
+  JALR add does not lie on the mispredict path. Multiplier stage 1: four 17x17 signed partial
+  products (1.5 ns) into registers.
+* MEM: the load-store request starts at ``mem_q``; its valid is gated by the hart reset and the
+  part of the WB flush that starts at registers, never by the load-store response. Multiplier
+  stage 2: carry-save sum of four partial products and one 64-bit add (about 2 ns) into
+  ``wb_mul_q``.
+* WB: load-store response (its ``replay`` and ``fault``) into the flush and redirect, the CSR
+  read multiplexer and read-modify-write into the CSR registers (1.2 ns), the trap vector add
+  (1.1 ns, from registers), the destination value into the register-file write with parity
+  generation (0.6 ns) and into the RR forwarding multiplexer.
+
+Issue select
+~~~~~~~~~~~~
+
+A hart is ready when its head is valid and it is not in reset, not quiescing, not parked
+(load-store replay), not sleeping (WFI), not stopped (register parity error), not halted or
+halting (debug), not waiting for its own division, the divider does not reserve the slot, and
+the head has no hazard:
+
+* scoreboard: a used source register of the head is the destination of an instruction of the
+  same hart in RR or EX whose result comes late: load, LR, SC, AMO, multiply, CSR read. Every
+  other result is forwarded in time; a late result is forwarded from WB.
+* structural: the head is a division and the divider is owned by any hart.
+* memory ordering: the head is a load-store operation and the RR instruction (issued in the
+  previous cycle) is a load-store operation of the same hart. A replay or fault found in WB
+  therefore never meets a younger request of that hart in MEM, so no request is ever sent
+  past a possible flush and no path runs from ``lsu_rsp_i`` to ``lsu_req_valid_o``.
+
+``idscp_arb_rr`` picks one ready hart; a hart that is alone issues back to back. An
+instruction that enters RR in a cycle in which its hart is redirected or reset is dropped; the
+pop is still made, and the front end drops its buffer for the redirect anyway.
+
+Forwarding and result latency
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Forwarding happens at the end of RR into the EX operand registers, from the youngest older
+instruction of the same hart that writes the register: EX (ALU or link result), MEM (its
+registered ALU or link result), WB (load-store data, multiplier, ALU, link or CSR read), then
+the register file (written at the end of WB).
+
+=====================================  ===========================================================
+producer                               earliest dependent issue of the same hart
+=====================================  ===========================================================
+ALU, LUI, AUIPC, JAL, JALR             next cycle (no bubble)
+load, LR, SC, AMO, multiply, CSR read  three cycles later (two bubbles when the hart is alone)
+division                               the cycle after its result is written (see below)
+=====================================  ===========================================================
+
+Multiplier and divider
+~~~~~~~~~~~~~~~~~~~~~~
+
+The multiplier treats both operands as 33-bit signed numbers (sign- or zero-extended per
+operation) split into a signed upper 17 bits and an unsigned lower 16 bits; EX forms the four
+partial products, MEM sums them and selects the word.
+
+One radix-2 restoring divider is shared. A division claims it at issue; while it is owned no
+other division issues (that hart alone waits), and the owning hart issues nothing else until
+the result is written. The divider starts when the division is in EX, iterates 32 cycles
+(one 33-bit subtract each), corrects the signs in one more cycle, and holds the result from
+EX + 34. Division by zero and the signed overflow case give the ISA's results. The division
+passes WB as a commit without a register write (its pc is architectural from then on); the
+register write, the retire count and the trace record come when the result is written, in a
+cycle when WB holds no instruction. The divider reserves that slot: it holds issue for one cycle
+four cycles before its result is ready, so the empty slot reaches WB with the result (and holds
+issue every cycle if the result is ever not taken at once). A flush of the division before it
+passes WB (a mispredict or trap of an older instruction, an interrupt taken on it, a parity
+stop) or a reset of its hart kills it and frees the divider at once.
+
+Register files
+~~~~~~~~~~~~~~
+
+Per hart, 31 words of 32 bits plus one even-parity bit, in flops (two combinational read
+ports, one write port; RR reads, WB, the divider and debug write, never two in one cycle). A
+valid bit per word, reset and cleared by a hart reset, makes a never-written register read as
+zero without a parity check; the data flops have no reset. A parity mismatch on a used source
+that was not forwarded marks the instruction: it sends no load-store request, no redirect and
+no branch update, and does not start the divider. In WB it does not commit, the hart's younger
+instructions are flushed and the hart stops until a hart reset (``hart_status.halted`` = 1,
+``running`` = 0, ``hart_sleep_o`` high). One cycle later ``err_o`` carries ``ErrSrcRegfile``,
+``SevUncorrectable``, address = the instruction's pc, syndrome = ``{1'b0, hart, register}``,
+requester = ``{SrcHart, hart}``. Other harts keep running.
+
+Privileged architecture
+-----------------------
+
+Per hart CSRs (``idscp_cmp_csr``): mstatus (MIE, MPIE, MPP; MPP holds M or U, any other value
+written is taken as U; reset U as in QEMU), misa (0x4010_1105: RV32 A C I M U, read-only),
+mvendorid, marchid, mimpid (zero), mhartid (1 + hart index), mie and mip (MSI 3, MTI 7, MEI 11,
+hand-over 17), mtvec (direct, or vectored for interrupts; bit 1 reads zero), mscratch, mepc
+(bit 0 zero), mcause, mtval, mcycle/mcycleh (every cycle), minstret/minstreth (every commit).
+All are machine-mode CSRs: an access in user mode, an access to any other address, or a write
+to a read-only address is an illegal instruction. The user counters (cycle, instret) are not
+implemented.
+
+Exceptions are recorded in the stage that finds them and taken in WB in program order, the
+earliest finding first: instruction access fault (``fe_insn_t.fetch_err``, mtval = fetch_tval),
+illegal instruction (mtval = the instruction as fetched, 16 bits for a compressed one), EBREAK
+(mtval = pc), MRET or CSR access in user mode (illegal), ECALL (8 or 11), load / store-AMO
+address misaligned (EX; 4 for loads and LR, 6 for stores, SC and AMOs; mtval = address) and
+load / store-AMO access fault from the response (5 or 7, mtval = address; includes poison).
+
+Interrupts: the lines of ``irq_i`` are registered once into mip. An interrupt is taken in WB on
+the hart's next instruction that is not a load-store operation (so no memory access is ever
+performed twice), when ``mie & mip`` is non-zero and the hart is in user mode or mstatus.MIE is
+set. Priority: MEI, MSI, MTI, hand-over (17). mepc is the pc of that instruction, which does not
+commit. A hart with nothing in flight (WFI, waiting for its division) takes a pending interrupt
+on its next instruction.
+
+Redirect index 1 (WB): trap (to mtvec, or mtvec + 4 x cause for an interrupt in vectored mode),
+MRET (to mepc), replay (to the instruction itself), and to the next instruction after a CSR
+write, WFI and a completed FENCE.I. Each flushes the hart's younger instructions. WFI then sleeps
+the hart (``hart_sleep_o``, ``hart_status.sleeping``) until ``mie & mip`` is non-zero; with one
+pending already it does not sleep.
+
+Load-store interface
+--------------------
+
+``lsu_req_o`` leaves MEM (always accepted); ``lsu_rsp_i`` must come exactly one cycle later for
+the same hart (asserted). ``priv_m`` is the hart's mode. ``replay``: no commit, redirect to the
+instruction, and the hart is parked (no issue, ``hart_sleep_o``) until ``lsu_wake_i[hart]``; a
+wake in the same cycle as the replay response counts. ``fault``: precise access fault. FENCE
+goes as ``LsuFence``, FENCE.I as ``LsuFenceI`` (refetch after it completes without replay). The
+aq and rl bits of LR, SC and AMOs are not acted upon in the pipeline: the load-store unit keeps
+one hart's accesses in order. SC's result (0 success, 1 failure) comes in ``rdata``.
+
+Hart control and debug
+----------------------
+
+``hart_ctrl_i[h].rst_req`` holds the hart in reset: its instructions in every stage and its
+division are killed, its CSRs, register valid bits, run state and architectural pc (=
+``boot_pc``) are reset. ``quiesce_req`` stops issue and sleeps fetch; ``hart_status.quiesced``
+is high when issue is stopped (quiesce, reset, stop or debug halt), nothing of the hart is in
+RR to WB or owns the divider, and ``lsu_hart_idle_i[h]`` is high. ``running`` = out of reset,
+fetch enabled, not stopped or halted; ``halted`` = stopped by a parity error or halted by debug.
+
+Debug (``dbg_req_i`` / ``dbg_rsp_o``, tied inactive at the top until the debug module exists):
+``halt_req`` stops issue and reports halted once the hart is drained; abstract access
+(``reg_req``, addresses 0-31 GPRs, 32 the pc of the next instruction) is answered one cycle
+later with a one-cycle ``reg_ack``, and only while halted (otherwise acknowledged with zero and
+no effect); a GPR read borrows the halted hart's read port A; ``resume_req`` redirects the hart
+to its saved pc through redirect index 1 (in a cycle when WB does not redirect) and, with
+``step``, lets exactly one instruction issue before halting again.
+
+Trace
+-----
+
+``trace_o`` with ``trace_hart_o``: one record per committed instruction or trap (a division's
+record when its result is written), in program order per hart, combinational from WB.
+
+Interfaces
+----------
+
+=====================  ======  ================================================================
+port                   dir     meaning
+=====================  ======  ================================================================
+clk_i, rst_ni          in      clock, asynchronous active-low reset
+hart_ctrl_i[h]         in      idscp_hart_ctrl_t from the hart run controller
+hart_status_o[h]       out     idscp_hart_status_t
+lsu_hart_idle_i[h]     in      the load-store unit holds nothing of the hart
+ic_* (core only)       in/out  instruction cache port of the front end, passed through
+lsu_req_valid_o        out     load-store request from MEM, always accepted
+lsu_req_o              out     lsu_req_t
+lsu_rsp_valid_i        in      exactly one cycle after the request
+lsu_rsp_i              in      lsu_rsp_t
+lsu_wake_i[h]          in      a parked hart may issue again
+irq_i[h]               in      idscp_irq_t (meip, mtip, msip, handover; ferr unused)
+dbg_req_i[h]           in      idscp_dbg_req_t
+dbg_rsp_o[h]           out     idscp_dbg_rsp_t
+trace_o, trace_hart_o  out     retirement trace
+err_o                  out     register parity error event, from a register
+=====================  ======  ================================================================
+
+Pipeline only (to the front end): ``fe_valid_i``, ``fe_insn_i``, ``fe_pop_o`` (at most one bit,
+combinational from the heads), ``redirect_o[1:0]`` (index 0 from EX, index 1 from WB; for one
+hart in one cycle index 1 wins, and the pipeline then drops the index 0 instruction itself),
+``bp_update_o`` (every resolved control transfer, and a non-control-transfer instruction that
+was predicted taken, with ``mispredict``), ``hart_sleep_o`` (WFI, parked, stopped, halted or
+quiescing).
+
+Verification so far
+-------------------
+
+What ran, in the designer's own scratch bench (not committed; the committed tests and the
+reference model are written separately from this page):
+
+* Verilator 5.052 ``--lint-only -Wall`` of ``idscp_cmp_core`` in both configurations: no
+  warning from these files. slang: clean. Yosys ``read_slang``, ``hierarchy -check``, ``proc``,
+  ``check -assert`` of ``idscp_cmp_core`` in both configurations: passes. Verible format: the
+  files are unchanged by ``verible-verilog-format`` with the project flags.
+* Simulation with memory models behind the instruction cache and load-store ports (random
+  instruction-cache misses and load-store replays with delayed wakes), assertions on, random
+  initial state, both configurations, one to four harts: a directed ISA program (ALU,
+  branches, jumps, loads and stores of every size, M extension with edge cases, CSRs, ECALL,
+  EBREAK, illegal instructions, access faults, AMOs, LR/SC, FENCE.I over self-modified code,
+  user mode, compressed code), seven random instruction streams of 3000 to 4000 instructions,
+  a function-pointer and recursion program and table-driven CRC32; each single-hart commit
+  stream was compared instruction by instruction (pc and register writes) with QEMU's, and
+  matched except for the counter and mhartid values. Directed scenarios: interrupts of every
+  cause through WFI, register parity injection (hart stops, event fields, others finish),
+  debug halt, register read, three single steps and resume, quiesce, hart reset mid-program,
+  misaligned accesses of every kind (self-checking; QEMU does not trap misaligned loads).
+* Measured on CRC32 over 1 KB from caches that always hit: one hart 0.71 to 0.83 IPC (the
+  front end's cost for instructions that straddle fetch words depends on the loop's
+  alignment); four harts 0.998 aggregate IPC; bringup-min, two harts, 0.95.
+
+Not done: synthesis timing, formal proofs, coverage.
+
+Limitations
+-----------
+
+* The load-use gap is two issue slots (the response is kept out of the ALU path).
+* aq/rl are left to the load-store unit's per-hart ordering.
+* No user-level counters, no mcounteren, no PMP; misa is read-only.
+* Debug has no dcsr/dpc CSRs, no triggers and no halt cause; a halt drains the hart.
+* Under a continuous interrupt storm a hart may make no progress (every instruction that
+  reaches WB takes the next interrupt), as on any core whose handler is slower than the rate.

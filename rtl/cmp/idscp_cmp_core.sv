@@ -1,0 +1,129 @@
+// Compute core: NumHarts fine-grained multithreaded RV32IMAC harts.
+//
+// The front end (idscp_cmp_frontend: thread select, instruction cache port, branch predictor,
+// fetch buffers) feeds the pipeline (idscp_cmp_pipeline: issue select, register read, execute,
+// memory, writeback), six stages in all. Interfaces: the instruction cache port (request one
+// per cycle, response exactly one cycle after acceptance, ic_wake_i after a miss), the
+// load-store port (request from MEM always accepted, response exactly one cycle later in WB,
+// lsu_wake_i after a replay), per-hart control and status from and to the hart run
+// controller, per-hart interrupt lines, per-hart debug control, the retirement trace and the
+// register-file parity error event. The hart reset, boot pc and fetch enable of the hart
+// control go to the front end directly; the pipeline tells the front end which harts sleep
+// (WFI, parked, stopped, halted or quiescing). No logic of its own besides the wiring.
+module idscp_cmp_core
+  import idscp_cfg_pkg::*;
+  import idscp_pkg::*;
+  import idscp_cmp_pkg::*;
+#(
+    parameter idscp_cfg_t  Cfg      = ServerMain,
+    // Derived, do not override
+    parameter int unsigned NumHarts = Cfg.NumHarts
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    // Hart run controller
+    input  idscp_hart_ctrl_t   [NumHarts-1:0] hart_ctrl_i,
+    output idscp_hart_status_t [NumHarts-1:0] hart_status_o,
+    input  logic               [NumHarts-1:0] lsu_hart_idle_i,
+    // Instruction cache
+    output logic                              ic_req_valid_o,
+    input  logic                              ic_req_ready_i,
+    output ic_req_t                           ic_req_o,
+    input  logic                              ic_rsp_valid_i,
+    input  ic_rsp_t                           ic_rsp_i,
+    input  logic               [NumHarts-1:0] ic_wake_i,
+    // Load-store unit
+    output logic                              lsu_req_valid_o,
+    output lsu_req_t                          lsu_req_o,
+    input  logic                              lsu_rsp_valid_i,
+    input  lsu_rsp_t                          lsu_rsp_i,
+    input  logic               [NumHarts-1:0] lsu_wake_i,
+    // Interrupts
+    input  idscp_irq_t         [NumHarts-1:0] irq_i,
+    // Debug
+    input  idscp_dbg_req_t     [NumHarts-1:0] dbg_req_i,
+    output idscp_dbg_rsp_t     [NumHarts-1:0] dbg_rsp_o,
+    // Retirement trace
+    output idscp_trace_t                      trace_o,
+    output logic               [ HartIdW-1:0] trace_hart_o,
+    // Error events
+    output idscp_err_event_t                  err_o
+);
+
+  `include "idscp_assert.svh"
+
+  `IDSCP_PARAM_CHECK(gen_cfg_check, cfg_is_legal(Cfg), "idscp_cmp_core: illegal Cfg")
+  `IDSCP_PARAM_CHECK(gen_harts_check, NumHarts == Cfg.NumHarts,
+                     "idscp_cmp_core: NumHarts is derived and must not be overridden")
+
+  logic       [NumHarts-1:0]       hart_rst;
+  logic       [NumHarts-1:0][31:0] hart_boot_pc;
+  logic       [NumHarts-1:0]       hart_fetch_en;
+  logic       [NumHarts-1:0]       hart_sleep;
+  logic       [NumHarts-1:0]       fe_valid;
+  fe_insn_t   [NumHarts-1:0]       fe_insn;
+  logic       [NumHarts-1:0]       fe_pop;
+  redirect_t  [         1:0]       redirect;
+  bp_update_t                      bp_update;
+
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_hart_ctrl
+    assign hart_rst[h]      = hart_ctrl_i[h].rst_req;
+    assign hart_boot_pc[h]  = hart_ctrl_i[h].boot_pc;
+    assign hart_fetch_en[h] = hart_ctrl_i[h].fetch_en;
+  end
+
+  idscp_cmp_frontend #(
+      .Cfg(Cfg)
+  ) u_frontend (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .hart_rst_i     (hart_rst),
+      .hart_boot_pc_i (hart_boot_pc),
+      .hart_fetch_en_i(hart_fetch_en),
+      .hart_sleep_i   (hart_sleep),
+      .ic_req_valid_o (ic_req_valid_o),
+      .ic_req_ready_i (ic_req_ready_i),
+      .ic_req_o       (ic_req_o),
+      .ic_rsp_valid_i (ic_rsp_valid_i),
+      .ic_rsp_i       (ic_rsp_i),
+      .ic_wake_i      (ic_wake_i),
+      .fe_valid_o     (fe_valid),
+      .fe_insn_o      (fe_insn),
+      .fe_pop_i       (fe_pop),
+      .redirect_i     (redirect),
+      .bp_update_i    (bp_update)
+  );
+
+  idscp_cmp_pipeline #(
+      .Cfg(Cfg)
+  ) u_pipeline (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .hart_ctrl_i    (hart_ctrl_i),
+      .hart_status_o  (hart_status_o),
+      .lsu_hart_idle_i(lsu_hart_idle_i),
+      .fe_valid_i     (fe_valid),
+      .fe_insn_i      (fe_insn),
+      .fe_pop_o       (fe_pop),
+      .redirect_o     (redirect),
+      .bp_update_o    (bp_update),
+      .hart_sleep_o   (hart_sleep),
+      .lsu_req_valid_o(lsu_req_valid_o),
+      .lsu_req_o      (lsu_req_o),
+      .lsu_rsp_valid_i(lsu_rsp_valid_i),
+      .lsu_rsp_i      (lsu_rsp_i),
+      .lsu_wake_i     (lsu_wake_i),
+      .irq_i          (irq_i),
+      .dbg_req_i      (dbg_req_i),
+      .dbg_rsp_o      (dbg_rsp_o),
+      .trace_o        (trace_o),
+      .trace_hart_o   (trace_hart_o),
+      .err_o          (err_o)
+  );
+
+  `IDSCP_ASSERT_KNOWN(IcReqValidKnown, ic_req_valid_o)
+  `IDSCP_ASSERT_KNOWN(LsuReqValidKnown, lsu_req_valid_o)
+  `IDSCP_ASSERT_KNOWN(StatusKnown, hart_status_o)
+  `IDSCP_ASSERT_KNOWN(ErrKnown, err_o)
+
+endmodule

@@ -1,0 +1,270 @@
+// Compute hart control and status registers (one instance per hart).
+//
+// Machine-mode CSRs of one hart: mstatus (MIE, MPIE, MPP), misa, mvendorid, marchid, mimpid,
+// mhartid (1 + HartIndex), mie, mip, mtvec (direct or vectored), mscratch, mepc, mcause,
+// mtval, mcycle/mcycleh and minstret/minstreth, and the hart's privilege mode. Reads are
+// combinational from rd_addr_i (the WB stage's CSR instruction); writes, trap entry, MRET and
+// the retire count take effect on the edge, so the instruction after them sees the new value.
+// The interrupt lines are registered once into mip, so every interrupt decision in WB starts
+// at flops. clear_i (hart reset) returns every register to its reset value.
+module idscp_cmp_csr
+  import idscp_pkg::*;
+  import idscp_cmp_pipe_pkg::*;
+#(
+    parameter int unsigned HartIndex = 0
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    clear_i,        // hart reset
+    // Interrupt lines (level)
+    input  idscp_irq_t              irq_i,
+    // CSR instruction in WB
+    input  logic       [      11:0] rd_addr_i,
+    output logic       [      31:0] rd_data_o,
+    input  logic                    wr_en_i,
+    input  logic       [      11:0] wr_addr_i,
+    input  logic       [      31:0] wr_data_i,      // value to write (read-modify-write done)
+    // Trap entry and return
+    input  logic                    trap_i,
+    input  logic       [      31:0] trap_cause_i,   // mcause value, interrupt bit included
+    input  logic       [      31:0] trap_tval_i,
+    input  logic       [      31:0] trap_epc_i,
+    input  logic                    mret_i,
+    input  logic                    retire_i,       // one instruction committed
+    // State to the pipeline
+    output priv_e                   priv_o,
+    output logic       [      31:0] mtvec_o,
+    output logic       [      31:0] mepc_o,
+    output logic                    irq_pending_o,  // mie & mip non-zero (wakes WFI)
+    output logic                    irq_take_o,     // an interrupt is to be taken now
+    output logic       [CauseW-1:0] irq_cause_o     // highest-priority pending and enabled cause
+);
+
+  `include "idscp_assert.svh"
+
+  `IDSCP_PARAM_CHECK(gen_hart_check, HartIndex < MaxHarts, "idscp_cmp_csr: HartIndex out of range")
+
+  localparam logic [31:0] MhartidValue = 32'(HartIndex + 1);
+
+  priv_e        priv_q;
+  logic         mie_bit_q;  // mstatus.MIE
+  logic         mpie_q;  // mstatus.MPIE
+  priv_e        mpp_q;  // mstatus.MPP
+  logic  [31:0] mie_q;
+  logic  [31:0] mip_q;
+  logic  [31:0] mtvec_q;
+  logic  [31:0] mscratch_q;
+  logic  [31:0] mepc_q;
+  logic  [31:0] mcause_q;
+  logic  [31:0] mtval_q;
+  logic  [63:0] mcycle_q;
+  logic  [63:0] minstret_q;
+
+  logic  [31:0] mstatus_value;
+  logic  [31:0] mip_d;
+
+  assign mstatus_value = 32'({mpp_q, 3'b000, mpie_q, 3'b000, mie_bit_q, 3'b000});
+
+  assign mip_d = IrqMask & ((32'(irq_i.meip) << IrqMei) | (32'(irq_i.mtip) << IrqMti) |
+                            (32'(irq_i.msip) << IrqMsi) | (32'(irq_i.handover) << IrqHandover));
+
+  // Read multiplexer.
+  always_comb begin
+    unique case (rd_addr_i)
+      CsrMstatus:   rd_data_o = mstatus_value;
+      CsrMisa:      rd_data_o = MisaValue;
+      CsrMie:       rd_data_o = mie_q;
+      CsrMtvec:     rd_data_o = mtvec_q;
+      CsrMscratch:  rd_data_o = mscratch_q;
+      CsrMepc:      rd_data_o = mepc_q;
+      CsrMcause:    rd_data_o = mcause_q;
+      CsrMtval:     rd_data_o = mtval_q;
+      CsrMip:       rd_data_o = mip_q;
+      CsrMcycle:    rd_data_o = mcycle_q[31:0];
+      CsrMcycleh:   rd_data_o = mcycle_q[63:32];
+      CsrMinstret:  rd_data_o = minstret_q[31:0];
+      CsrMinstreth: rd_data_o = minstret_q[63:32];
+      CsrMhartid:   rd_data_o = MhartidValue;
+      default:      rd_data_o = '0;  // mvendorid, marchid, mimpid, and no CSR
+    endcase
+  end
+
+  // Writes by address.
+  logic wr_mstatus;
+  logic wr_mie;
+  logic wr_mtvec;
+  logic wr_mscratch;
+  logic wr_mepc;
+  logic wr_mcause;
+  logic wr_mtval;
+  logic wr_mcycle;
+  logic wr_mcycleh;
+  logic wr_minstret;
+  logic wr_minstreth;
+
+  assign wr_mstatus   = wr_en_i && (wr_addr_i == CsrMstatus);
+  assign wr_mie       = wr_en_i && (wr_addr_i == CsrMie);
+  assign wr_mtvec     = wr_en_i && (wr_addr_i == CsrMtvec);
+  assign wr_mscratch  = wr_en_i && (wr_addr_i == CsrMscratch);
+  assign wr_mepc      = wr_en_i && (wr_addr_i == CsrMepc);
+  assign wr_mcause    = wr_en_i && (wr_addr_i == CsrMcause);
+  assign wr_mtval     = wr_en_i && (wr_addr_i == CsrMtval);
+  assign wr_mcycle    = wr_en_i && (wr_addr_i == CsrMcycle);
+  assign wr_mcycleh   = wr_en_i && (wr_addr_i == CsrMcycleh);
+  assign wr_minstret  = wr_en_i && (wr_addr_i == CsrMinstret);
+  assign wr_minstreth = wr_en_i && (wr_addr_i == CsrMinstreth);
+
+  // Privilege and mstatus: trap entry, MRET, or a write of mstatus.
+  priv_e priv_d;
+  logic  mie_bit_d;
+  logic  mpie_d;
+  priv_e mpp_d;
+
+  always_comb begin
+    priv_d    = priv_q;
+    mie_bit_d = mie_bit_q;
+    mpie_d    = mpie_q;
+    mpp_d     = mpp_q;
+    if (trap_i) begin
+      priv_d    = PrivM;
+      mpie_d    = mie_bit_q;
+      mie_bit_d = 1'b0;
+      mpp_d     = priv_q;
+    end else if (mret_i) begin
+      priv_d    = mpp_q;
+      mie_bit_d = mpie_q;
+      mpie_d    = 1'b1;
+      mpp_d     = PrivU;
+    end else if (wr_mstatus) begin
+      mie_bit_d = wr_data_i[MstatusMie];
+      mpie_d    = wr_data_i[MstatusMpie];
+      // MPP holds M or U only: any other value is taken as U.
+      mpp_d     = (wr_data_i[MstatusMppHi:MstatusMppLo] == PrivM) ? PrivM : PrivU;
+    end
+  end
+
+  // Counters: a write of either half replaces that half in this cycle's increment.
+  logic [63:0] mcycle_inc;
+  logic [63:0] minstret_inc;
+  logic [63:0] mcycle_d;
+  logic [63:0] minstret_d;
+
+  assign mcycle_inc   = mcycle_q + 64'd1;
+  assign minstret_inc = minstret_q + 64'(retire_i);
+
+  always_comb begin
+    mcycle_d   = mcycle_inc;
+    minstret_d = minstret_inc;
+    if (wr_mcycle) begin
+      mcycle_d[31:0] = wr_data_i;
+    end
+    if (wr_mcycleh) begin
+      mcycle_d[63:32] = wr_data_i;
+    end
+    if (wr_minstret) begin
+      minstret_d[31:0] = wr_data_i;
+    end
+    if (wr_minstreth) begin
+      minstret_d[63:32] = wr_data_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      priv_q     <= PrivM;
+      mie_bit_q  <= 1'b0;
+      mpie_q     <= 1'b0;
+      mpp_q      <= PrivU;
+      mie_q      <= '0;
+      mip_q      <= '0;
+      mtvec_q    <= '0;
+      mscratch_q <= '0;
+      mepc_q     <= '0;
+      mcause_q   <= '0;
+      mtval_q    <= '0;
+      mcycle_q   <= '0;
+      minstret_q <= '0;
+    end else if (clear_i) begin
+      priv_q     <= PrivM;
+      mie_bit_q  <= 1'b0;
+      mpie_q     <= 1'b0;
+      mpp_q      <= PrivU;
+      mie_q      <= '0;
+      mip_q      <= '0;
+      mtvec_q    <= '0;
+      mscratch_q <= '0;
+      mepc_q     <= '0;
+      mcause_q   <= '0;
+      mtval_q    <= '0;
+      mcycle_q   <= '0;
+      minstret_q <= '0;
+    end else begin
+      priv_q     <= priv_d;
+      mie_bit_q  <= mie_bit_d;
+      mpie_q     <= mpie_d;
+      mpp_q      <= mpp_d;
+      mip_q      <= mip_d;
+      mcycle_q   <= mcycle_d;
+      minstret_q <= minstret_d;
+      if (wr_mie) begin
+        mie_q <= wr_data_i & IrqMask;
+      end
+      if (wr_mtvec) begin
+        mtvec_q <= {wr_data_i[31:2], 1'b0, wr_data_i[0]};
+      end
+      if (wr_mscratch) begin
+        mscratch_q <= wr_data_i;
+      end
+      if (trap_i) begin
+        mepc_q   <= {trap_epc_i[31:1], 1'b0};
+        mcause_q <= trap_cause_i;
+        mtval_q  <= trap_tval_i;
+      end else begin
+        if (wr_mepc) begin
+          mepc_q <= {wr_data_i[31:1], 1'b0};
+        end
+        if (wr_mcause) begin
+          mcause_q <= wr_data_i;
+        end
+        if (wr_mtval) begin
+          mtval_q <= wr_data_i;
+        end
+      end
+    end
+  end
+
+  // Interrupts: machine-level interrupts are always enabled in user mode, and in machine mode
+  // when mstatus.MIE is set. Priority: external, software, timer, hand-over.
+  logic [31:0] irq_enabled;
+
+  assign irq_enabled   = mie_q & mip_q;
+  assign irq_pending_o = |irq_enabled;
+  assign irq_take_o    = irq_pending_o && ((priv_q == PrivU) || mie_bit_q);
+
+  always_comb begin
+    if (irq_enabled[IrqMei]) begin
+      irq_cause_o = IrqMei;
+    end else if (irq_enabled[IrqMsi]) begin
+      irq_cause_o = IrqMsi;
+    end else if (irq_enabled[IrqMti]) begin
+      irq_cause_o = IrqMti;
+    end else begin
+      irq_cause_o = IrqHandover;
+    end
+  end
+
+  // ferr is the control core's interrupt; mepc holds even addresses only.
+  logic unused_inputs;
+  assign unused_inputs = ^{irq_i.ferr, trap_epc_i[0]};
+
+  assign priv_o = priv_q;
+  assign mtvec_o = mtvec_q;
+  assign mepc_o = mepc_q;
+
+  `IDSCP_ASSERT(TrapNotMret, !(trap_i && mret_i))
+  `IDSCP_ASSERT(TrapNotWrite, !(trap_i && wr_en_i))
+  `IDSCP_ASSERT_KNOWN(PrivKnown, priv_o)
+  `IDSCP_ASSERT_KNOWN(IrqTakeKnown, irq_take_o)
+  `IDSCP_ASSERT_KNOWN(IrqPendingKnown, irq_pending_o)
+
+endmodule

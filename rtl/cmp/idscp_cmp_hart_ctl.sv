@@ -1,0 +1,226 @@
+// Compute hart run state (one instance per hart).
+//
+// Holds the state that decides whether the hart may issue: WFI sleep, park after a load-store
+// replay, stop after a register parity error, and the debug state (halt, resume, single step,
+// abstract register access while halted). Keeps the hart's architectural pc (the pc of the next
+// instruction to commit), updated by the WB stage, for debug and for resuming. Builds the
+// hart's status for the hart run controller and its sleep request to the front end.
+//
+// Timing: every event from WB takes effect on the edge, so issue is blocked from the next
+// cycle; WB has already flushed the hart's younger instructions. An abstract register access
+// is answered one cycle after its request (reg_ack one-cycle pulse); a request is taken only
+// while halted, and one held high across the acknowledge is not taken twice. Resume asks the
+// pipeline for a redirect to the saved pc and continues once it is granted.
+module idscp_cmp_hart_ctl
+  import idscp_pkg::*;
+  import idscp_cmp_pipe_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    // Hart run controller
+    input idscp_hart_ctrl_t hart_ctrl_i,
+    output idscp_hart_status_t hart_status_o,
+    input logic lsu_idle_i,  // the load-store unit holds nothing of the hart
+    // Events from WB and the pipeline
+    input logic pc_we_i,  // a commit or trap: the next pc is pc_wdata_i
+    input logic [31:0] pc_wdata_i,
+    input logic wfi_i,  // WFI committed
+    input logic park_i,  // load-store replay
+    input logic stop_i,  // register parity error
+    input logic irq_pending_i,  // mie & mip non-zero
+    input logic lsu_wake_i,
+    input logic inflight_i,  // an instruction of the hart is in the pipeline
+    input logic issued_i,  // an instruction of the hart issued this cycle
+    // Issue permission and front end sleep
+    output logic issue_allow_o,
+    output logic sleep_o,
+    // Debug
+    input idscp_dbg_req_t dbg_req_i,
+    output idscp_dbg_rsp_t dbg_rsp_o,
+    output logic resume_req_o,  // redirect to resume_pc_o wanted
+    output logic [31:0] resume_pc_o,
+    input logic resume_gnt_i,
+    output logic dbg_rf_active_o,  // the register file read port A is debug's
+    output logic [RegAddrW-1:0] dbg_rf_addr_o,
+    input logic [31:0] dbg_rf_rdata_i,
+    output logic dbg_rf_we_o,
+    output logic [31:0] dbg_rf_wdata_o
+);
+
+  `include "idscp_assert.svh"
+
+  localparam logic [5:0] DbgRegPc = 6'd32;
+
+  typedef enum logic [2:0] {
+    DbgRun     = 3'd0,
+    DbgHalting = 3'd1,
+    DbgHalted  = 3'd2,
+    DbgResume  = 3'd3,
+    DbgStep    = 3'd4
+  } dbg_state_e;
+
+  dbg_state_e        dbg_state_q;
+  dbg_state_e        dbg_state_d;
+  logic              step_q;
+  logic              step_d;
+  logic              wfi_q;
+  logic              wfi_d;
+  logic              park_q;
+  logic              park_d;
+  logic              stop_q;
+  logic              stop_d;
+  logic       [31:0] pc_q;
+  logic       [31:0] pc_d;
+  logic              reg_ack_q;
+  logic              reg_ack_d;
+  logic       [31:0] reg_rdata_q;
+  logic       [31:0] reg_rdata_d;
+
+  logic              in_reset;
+  logic              reg_take;
+  logic              halted;
+
+  assign in_reset = hart_ctrl_i.rst_req;
+  assign halted   = (dbg_state_q == DbgHalted);
+
+  // Debug state machine.
+  always_comb begin
+    dbg_state_d = dbg_state_q;
+    step_d      = step_q;
+    unique case (dbg_state_q)
+      // Running; a halt request stops issue.
+      DbgRun: begin
+        if (dbg_req_i.halt_req) begin
+          dbg_state_d = DbgHalting;
+        end
+      end
+      // Issue stopped; halted once nothing of the hart is in flight.
+      DbgHalting: begin
+        if (!inflight_i) begin
+          dbg_state_d = DbgHalted;
+        end
+      end
+      // Halted: abstract register access; resume (optionally for one step).
+      DbgHalted: begin
+        if (dbg_req_i.resume_req && !dbg_req_i.reg_req) begin
+          dbg_state_d = DbgResume;
+          step_d      = dbg_req_i.step;
+        end
+      end
+      // Waiting for the redirect to the saved pc.
+      DbgResume: begin
+        if (resume_gnt_i) begin
+          dbg_state_d = step_q ? DbgStep : DbgRun;
+        end
+      end
+      // One instruction may issue, then halt again.
+      DbgStep: begin
+        if (issued_i) begin
+          dbg_state_d = DbgHalting;
+        end
+      end
+      default: begin
+        dbg_state_d = DbgRun;
+      end
+    endcase
+    if (in_reset) begin
+      dbg_state_d = DbgRun;
+      step_d      = 1'b0;
+    end
+  end
+
+  // Sleep, park and stop.
+  always_comb begin
+    wfi_d  = (wfi_q || wfi_i) && !irq_pending_i && !in_reset &&
+             (dbg_state_q != DbgHalting) && !dbg_req_i.halt_req;
+    park_d = (park_q || park_i) && !lsu_wake_i && !in_reset;
+    stop_d = (stop_q || stop_i) && !in_reset;
+  end
+
+  // Architectural pc.
+  always_comb begin
+    pc_d = pc_q;
+    if (in_reset) begin
+      pc_d = hart_ctrl_i.boot_pc;
+    end else if (pc_we_i) begin
+      pc_d = pc_wdata_i;
+    end else if (reg_take && dbg_req_i.reg_we && (dbg_req_i.reg_addr == DbgRegPc)) begin
+      pc_d = dbg_req_i.reg_wdata;
+    end
+  end
+
+  // Abstract register access.
+  assign reg_take = halted && dbg_req_i.reg_req && !reg_ack_q;
+
+  always_comb begin
+    reg_ack_d   = 1'b0;
+    reg_rdata_d = reg_rdata_q;
+    if (dbg_req_i.reg_req && !reg_ack_q) begin
+      reg_ack_d   = 1'b1;
+      reg_rdata_d = '0;
+      if (reg_take && (dbg_req_i.reg_addr == DbgRegPc)) begin
+        reg_rdata_d = pc_q;
+      end else if (reg_take && !dbg_req_i.reg_addr[5]) begin
+        reg_rdata_d = dbg_rf_rdata_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dbg_state_q <= DbgRun;
+      step_q      <= 1'b0;
+      wfi_q       <= 1'b0;
+      park_q      <= 1'b0;
+      stop_q      <= 1'b0;
+      pc_q        <= '0;
+      reg_ack_q   <= 1'b0;
+      reg_rdata_q <= '0;
+    end else begin
+      dbg_state_q <= dbg_state_d;
+      step_q      <= step_d;
+      wfi_q       <= wfi_d;
+      park_q      <= park_d;
+      stop_q      <= stop_d;
+      pc_q        <= pc_d;
+      reg_ack_q   <= reg_ack_d;
+      reg_rdata_q <= reg_rdata_d;
+    end
+  end
+
+  assign dbg_rf_active_o = halted;
+  assign dbg_rf_addr_o = dbg_req_i.reg_addr[RegAddrW-1:0];
+  assign dbg_rf_we_o = reg_take && dbg_req_i.reg_we && !dbg_req_i.reg_addr[5];
+  assign dbg_rf_wdata_o = dbg_req_i.reg_wdata;
+
+  assign resume_req_o = (dbg_state_q == DbgResume);
+  assign resume_pc_o = pc_q;
+
+  assign issue_allow_o = !in_reset && !wfi_q && !park_q && !stop_q &&
+                         !hart_ctrl_i.quiesce_req &&
+                         ((dbg_state_q == DbgRun) || (dbg_state_q == DbgStep)) &&
+                         !((dbg_state_q == DbgRun) && dbg_req_i.halt_req);
+
+  assign sleep_o = wfi_q || park_q || stop_q || halted || hart_ctrl_i.quiesce_req;
+
+  assign hart_status_o.quiesced = (hart_ctrl_i.quiesce_req || in_reset || stop_q || halted) &&
+                                  !inflight_i && lsu_idle_i;
+  assign hart_status_o.sleeping = wfi_q;
+  assign hart_status_o.running = !in_reset && hart_ctrl_i.fetch_en && !stop_q && !halted;
+  assign hart_status_o.halted = stop_q || halted;
+
+  assign dbg_rsp_o.halted = halted;
+  assign dbg_rsp_o.running = !in_reset && !halted && !stop_q;
+  assign dbg_rsp_o.reg_ack = reg_ack_q;
+  assign dbg_rsp_o.reg_rdata = reg_rdata_q;
+
+  `IDSCP_ASSERT(NoIssueWhenStopped, stop_q |-> !issued_i)
+  `IDSCP_ASSERT(NoIssueWhenParked, park_q |-> !issued_i)
+  `IDSCP_ASSERT(NoIssueWhenHalted, halted |-> !issued_i)
+  `IDSCP_ASSERT(HaltedDrained, halted |-> !inflight_i)
+  `IDSCP_ASSERT_KNOWN(IssueAllowKnown, issue_allow_o)
+  `IDSCP_ASSERT_KNOWN(SleepKnown, sleep_o)
+  `IDSCP_ASSERT_KNOWN(StatusKnown, hart_status_o)
+  `IDSCP_ASSERT_KNOWN(DbgRspKnown, dbg_rsp_o)
+
+endmodule

@@ -1,0 +1,138 @@
+// Compute pipeline issue select (IS stage).
+//
+// Decodes every hart's fetch buffer head in parallel, checks each against the hart's
+// scoreboard and the structural and ordering rules, and picks one ready hart per cycle with a
+// round-robin arbiter, so a hart that is alone issues back to back. The pick pops that hart's
+// head (fe_pop_o, combinational, at most one bit set) and hands the instruction and its decode
+// to the RR stage register in the pipeline. No state besides the arbiter's priority.
+//
+// Scoreboard: the results that cannot be forwarded in time are those of a load, LR, SC, AMO,
+// multiply or CSR instruction while it is in RR or EX (they become available in WB). A head
+// whose used source register is the destination of such an instruction of the same hart waits.
+// Structural: a division waits while the divider is owned. Ordering: a load-store operation
+// waits while the previous cycle's issue (now in RR) is a load-store operation of the same
+// hart, so a replay or fault in WB never meets a younger request of that hart in MEM.
+module idscp_cmp_issue
+  import idscp_pkg::*;
+  import idscp_cmp_pkg::*;
+  import idscp_cmp_pipe_pkg::*;
+#(
+    parameter int unsigned NumHarts = 4
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    // Fetch buffer heads
+    input  logic     [NumHarts-1:0] fe_valid_i,
+    input  fe_insn_t [NumHarts-1:0] fe_insn_i,
+    output logic     [NumHarts-1:0] fe_pop_o,
+    // Per-hart issue permission (hart state: reset, park, sleep, stop, debug, quiesce, division)
+    input  logic     [NumHarts-1:0] hart_allow_i,
+    input  logic                    issue_hold_i,   // divider reserves a writeback slot
+    input  logic                    div_owned_i,    // the divider is owned by a hart
+    // Scoreboard view of the RR and EX stages
+    input  logic                    rr_valid_i,
+    input  logic     [ HartIdW-1:0] rr_hart_i,
+    input  logic                    rr_late_we_i,   // RR writes rd with a late result
+    input  logic     [RegAddrW-1:0] rr_rd_i,
+    input  logic                    rr_is_lsu_i,
+    input  logic                    ex_valid_i,
+    input  logic     [ HartIdW-1:0] ex_hart_i,
+    input  logic                    ex_late_we_i,
+    input  logic     [RegAddrW-1:0] ex_rd_i,
+    // Issued instruction (to the RR stage register)
+    output logic                    issue_valid_o,
+    output logic     [ HartIdW-1:0] issue_hart_o,
+    output fe_insn_t                issue_insn_o,
+    output dec_t                    issue_dec_o
+);
+
+  `include "idscp_assert.svh"
+
+  `IDSCP_PARAM_CHECK(gen_harts_check, (NumHarts >= 1) && (NumHarts <= MaxHarts),
+                     "idscp_cmp_issue: NumHarts must be 1 to 4")
+
+  localparam int unsigned SelW = (NumHarts > 1) ? $clog2(NumHarts) : 1;
+
+  dec_t [NumHarts-1:0] head_dec;
+  logic [NumHarts-1:0] head_hazard;
+  logic [NumHarts-1:0] head_ready;
+  logic [NumHarts-1:0] gnt;
+  logic [    SelW-1:0] gnt_idx;
+
+  // Per hart: decode the head and check it against the scoreboard.
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_head
+    logic rr_same;
+    logic ex_same;
+    logic raw_rr;
+    logic raw_ex;
+    logic lsu_order;
+    logic div_busy;
+
+    dec_t raw_dec;
+
+    idscp_cmp_decode u_decode (
+        .insn_i(fe_insn_i[h].insn),
+        .dec_o (raw_dec)
+    );
+
+    // An instruction fetched with an access fault only traps.
+    assign head_dec[h] = fe_insn_i[h].fetch_err ? dec_squash(raw_dec) : raw_dec;
+
+    assign rr_same = rr_valid_i && (rr_hart_i == HartIdW'(h));
+    assign ex_same = ex_valid_i && (ex_hart_i == HartIdW'(h));
+
+    // Read-after-write on a late result in RR or EX (x0 is never a destination: rd_we is
+    // cleared for it by the decoder).
+    assign raw_rr = rr_same && rr_late_we_i &&
+                    ((head_dec[h].rs1_used && (head_dec[h].rs1 == rr_rd_i)) ||
+                     (head_dec[h].rs2_used && (head_dec[h].rs2 == rr_rd_i)));
+    assign raw_ex = ex_same && ex_late_we_i &&
+                    ((head_dec[h].rs1_used && (head_dec[h].rs1 == ex_rd_i)) ||
+                     (head_dec[h].rs2_used && (head_dec[h].rs2 == ex_rd_i)));
+
+    assign lsu_order = head_dec[h].is_lsu && rr_same && rr_is_lsu_i;
+    assign div_busy = head_dec[h].is_div && div_owned_i;
+
+    assign head_hazard[h] = raw_rr || raw_ex || lsu_order || div_busy;
+    assign head_ready[h] = fe_valid_i[h] && hart_allow_i[h] && !head_hazard[h] && !issue_hold_i;
+  end
+
+  idscp_arb_rr #(
+      .N(NumHarts)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (head_ready),
+      .advance_i(|head_ready),
+      .gnt_o    (gnt),
+      .gnt_idx_o(gnt_idx)
+  );
+
+  assign fe_pop_o      = gnt;
+  assign issue_valid_o = |gnt;
+
+  // The grant index is always a legal hart (the arbiter has NumHarts inputs).
+  always_comb begin
+    issue_hart_o = '0;
+    issue_insn_o = fe_insn_i[0];
+    issue_dec_o  = head_dec[0];
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      if (gnt_idx == SelW'(h)) begin
+        issue_hart_o = HartIdW'(h);
+        issue_insn_o = fe_insn_i[h];
+        issue_dec_o  = head_dec[h];
+      end
+    end
+  end
+
+  `IDSCP_ASSERT(PopOneHot, $onehot0(fe_pop_o))
+  `IDSCP_ASSERT(PopOnlyValid, (fe_pop_o & ~fe_valid_i) == '0)
+  `IDSCP_ASSERT(PopOnlyAllowed, (fe_pop_o & ~hart_allow_i) == '0)
+  `IDSCP_ASSERT(NoIssueOnHold, issue_hold_i |-> !issue_valid_o)
+  `IDSCP_ASSERT_KNOWN(FeValidKnown, fe_valid_i)
+  `IDSCP_ASSERT_KNOWN(PopKnown, fe_pop_o)
+  `IDSCP_ASSERT_KNOWN(IssueValidKnown, issue_valid_o)
+  `IDSCP_ASSERT_KNOWN_IF(IssueHartKnown, issue_hart_o, issue_valid_o)
+  `IDSCP_ASSERT_KNOWN_IF(IssueInsnKnown, issue_insn_o, issue_valid_o)
+
+endmodule

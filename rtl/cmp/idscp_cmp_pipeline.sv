@@ -1,0 +1,747 @@
+// Compute pipeline: issue select, register read, execute, memory and writeback of NumHarts
+// fine-grained multithreaded RV32IMAC harts (with the front end's fetch, six stages).
+//
+// IS picks one ready hart per cycle (idscp_cmp_issue) and pops its fetch buffer head; RR reads
+// the hart's register file, checks word parity and forwards from EX, MEM and WB into the EX
+// operand registers; EX runs the ALU, resolves branches (redirect_o[0], bp_update_o), generates
+// addresses and runs multiplier stage 1; MEM sends the load-store request (lsu_req_o, always
+// accepted) and runs multiplier stage 2; WB takes the load-store response (exactly one cycle
+// after the request), reads and writes CSRs, commits or traps, writes the register file and
+// the trace, and redirects the hart for traps, MRET, replays, WFI, FENCE.I and CSR writes
+// (redirect_o[1]). No stage after IS ever stalls: hazards are resolved at issue, and a
+// load-store replay flushes the hart from the replayed instruction and parks it until
+// lsu_wake_i. Every flush is per hart. The shared divider writes its result in a writeback
+// slot that it reserves at issue (see idscp_cmp_div).
+module idscp_cmp_pipeline
+  import idscp_cfg_pkg::*;
+  import idscp_pkg::*;
+  import idscp_cmp_pkg::*;
+  import idscp_cmp_pipe_pkg::*;
+#(
+    parameter idscp_cfg_t  Cfg      = ServerMain,
+    // Derived, do not override
+    parameter int unsigned NumHarts = Cfg.NumHarts
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    // Hart run controller
+    input  idscp_hart_ctrl_t   [NumHarts-1:0] hart_ctrl_i,
+    output idscp_hart_status_t [NumHarts-1:0] hart_status_o,
+    input  logic               [NumHarts-1:0] lsu_hart_idle_i,
+    // Front end: fetch buffer heads, redirects, branch updates, sleep
+    input  logic               [NumHarts-1:0] fe_valid_i,
+    input  fe_insn_t           [NumHarts-1:0] fe_insn_i,
+    output logic               [NumHarts-1:0] fe_pop_o,
+    output redirect_t          [         1:0] redirect_o,
+    output bp_update_t                        bp_update_o,
+    output logic               [NumHarts-1:0] hart_sleep_o,
+    // Load-store unit
+    output logic                              lsu_req_valid_o,
+    output lsu_req_t                          lsu_req_o,
+    input  logic                              lsu_rsp_valid_i,
+    input  lsu_rsp_t                          lsu_rsp_i,
+    input  logic               [NumHarts-1:0] lsu_wake_i,
+    // Interrupts
+    input  idscp_irq_t         [NumHarts-1:0] irq_i,
+    // Debug
+    input  idscp_dbg_req_t     [NumHarts-1:0] dbg_req_i,
+    output idscp_dbg_rsp_t     [NumHarts-1:0] dbg_rsp_o,
+    // Retirement trace
+    output idscp_trace_t                      trace_o,
+    output logic               [ HartIdW-1:0] trace_hart_o,
+    // Error events
+    output idscp_err_event_t                  err_o
+);
+
+  `include "idscp_assert.svh"
+
+  `IDSCP_PARAM_CHECK(gen_cfg_check, cfg_is_legal(Cfg), "idscp_cmp_pipeline: illegal Cfg")
+  `IDSCP_PARAM_CHECK(gen_harts_check, NumHarts == Cfg.NumHarts,
+                     "idscp_cmp_pipeline: NumHarts is derived and must not be overridden")
+
+  // Cycles from issue select to WB (IS, RR, EX, MEM, WB).
+  localparam int unsigned IssueToWb = 4;
+
+  // ------------------------------------------------------------------------------------------
+  // Per-hart state seen by every stage
+  // ------------------------------------------------------------------------------------------
+  logic [NumHarts-1:0] hart_rst;  // hart held in reset: its instructions are killed
+  logic [NumHarts-1:0] hart_allow;  // hart state allows issue
+  logic [NumHarts-1:0] hart_inflight;
+  logic [NumHarts-1:0] hart_issued;
+  logic [NumHarts-1:0] wb_flush_hart;  // WB flushes the hart's younger instructions
+  logic [NumHarts-1:0] ex_flush_hart;  // EX mispredict flushes the hart's RR instruction
+
+  priv_e [NumHarts-1:0] csr_priv;
+  logic [NumHarts-1:0][31:0] csr_mtvec;
+  logic [NumHarts-1:0][31:0] csr_mepc;
+  logic [NumHarts-1:0][31:0] csr_rdata;
+  logic [NumHarts-1:0] csr_irq_pending;
+  logic [NumHarts-1:0] csr_irq_take;
+  logic [NumHarts-1:0][CauseW-1:0] csr_irq_cause;
+
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_hart_rst
+    assign hart_rst[h] = hart_ctrl_i[h].rst_req;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Stage valid bits and registers
+  // ------------------------------------------------------------------------------------------
+  logic                      rr_valid_q;
+  logic                      ex_valid_q;
+  logic                      mem_valid_q;
+  logic                      wb_valid_q;
+  rr_stage_t                 rr_q;
+  ex_stage_t                 ex_q;
+  mem_stage_t                mem_q;
+  wb_stage_t                 wb_q;
+  logic       [        31:0] wb_mul_q;
+
+  rr_stage_t                 rr_d;
+  ex_stage_t                 ex_d;
+  mem_stage_t                mem_d;
+  wb_stage_t                 wb_d;
+
+  // Kills: a stage's instruction is dropped when its hart is flushed by an older instruction
+  // (WB for every stage, EX mispredict for RR and the issue entry) or held in reset.
+  logic                      issue_kill;
+  logic                      rr_kill;
+  logic                      ex_kill;
+  logic                      mem_kill;
+
+  // ------------------------------------------------------------------------------------------
+  // IS: issue select
+  // ------------------------------------------------------------------------------------------
+  logic                      issue_valid;
+  logic       [ HartIdW-1:0] issue_hart;
+  fe_insn_t                  issue_insn;
+  dec_t                      issue_dec;
+  logic                      div_hold;
+  logic                      div_own_valid_q;
+  logic       [ HartIdW-1:0] div_own_hart_q;
+  logic       [NumHarts-1:0] hart_allow_issue;
+
+  logic                      rr_late_we;
+  logic                      ex_late_we;
+
+  function automatic logic is_late(logic rd_we, res_sel_e res_sel);
+    return rd_we && ((res_sel == ResMul) || (res_sel == ResLsu) || (res_sel == ResCsr));
+  endfunction
+
+  assign rr_late_we = is_late(rr_q.dec.rd_we, rr_q.dec.res_sel);
+  assign ex_late_we = is_late(ex_q.dec.rd_we, ex_q.dec.res_sel);
+
+  // A hart that waits for its own division issues nothing else until the result is written.
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_allow
+    assign hart_allow_issue[h] = hart_allow[h] &&
+                                 !(div_own_valid_q && (div_own_hart_q == HartIdW'(h)));
+  end
+
+  idscp_cmp_issue #(
+      .NumHarts(NumHarts)
+  ) u_issue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .fe_valid_i   (fe_valid_i),
+      .fe_insn_i    (fe_insn_i),
+      .fe_pop_o     (fe_pop_o),
+      .hart_allow_i (hart_allow_issue),
+      .issue_hold_i (div_hold),
+      .div_owned_i  (div_own_valid_q),
+      .rr_valid_i   (rr_valid_q),
+      .rr_hart_i    (rr_q.hart),
+      .rr_late_we_i (rr_late_we),
+      .rr_rd_i      (rr_q.dec.rd),
+      .rr_is_lsu_i  (rr_q.dec.is_lsu),
+      .ex_valid_i   (ex_valid_q),
+      .ex_hart_i    (ex_q.hart),
+      .ex_late_we_i (ex_late_we),
+      .ex_rd_i      (ex_q.dec.rd),
+      .issue_valid_o(issue_valid),
+      .issue_hart_o (issue_hart),
+      .issue_insn_o (issue_insn),
+      .issue_dec_o  (issue_dec)
+  );
+
+  // Indexed by hart number; a hart index past NumHarts never occurs (HartIdW covers MaxHarts).
+  function automatic logic hart_bit(logic [NumHarts-1:0] vec, logic [HartIdW-1:0] hart);
+    logic result;
+    result = 1'b0;
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      if (hart == HartIdW'(h)) begin
+        result = vec[h];
+      end
+    end
+    return result;
+  endfunction
+
+  // The expanded encoding was decoded in IS; only the fetched form travels on.
+  logic [31:0] unused_issue_insn;
+  assign unused_issue_insn = issue_insn.insn;
+
+  assign issue_kill = hart_bit(wb_flush_hart | ex_flush_hart | hart_rst, issue_hart);
+
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_issued
+    assign hart_issued[h] = issue_valid && (issue_hart == HartIdW'(h));
+  end
+
+  // Into RR: exceptions found at fetch and decode, earliest first.
+  always_comb begin
+    rr_d.hart        = issue_hart;
+    rr_d.pc          = issue_insn.pc;
+    rr_d.insn_raw    = issue_insn.insn_raw;
+    rr_d.is_rvc      = issue_insn.is_rvc;
+    rr_d.pred_taken  = issue_insn.pred_taken;
+    rr_d.pred_target = issue_insn.pred_target;
+    rr_d.ghr         = issue_insn.ghr;
+    rr_d.dec         = issue_dec;
+    rr_d.exc         = ExcNone;
+    if (issue_insn.fetch_err) begin
+      rr_d.exc = '{valid: 1'b1, cause: ExcInsnAccess, tval: issue_insn.fetch_tval};
+    end else if (issue_dec.illegal) begin
+      rr_d.exc = '{valid: 1'b1, cause: ExcIllegal, tval: issue_insn.insn_raw};
+    end else if (issue_dec.is_ebreak) begin
+      rr_d.exc = '{valid: 1'b1, cause: ExcBreakpoint, tval: issue_insn.pc};
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // RR: register read, parity check, forwarding into the EX operand registers
+  // ------------------------------------------------------------------------------------------
+  logic [NumHarts-1:0][        31:0] rf_a_data;
+  logic [NumHarts-1:0]               rf_a_perr;
+  logic [NumHarts-1:0][        31:0] rf_b_data;
+  logic [NumHarts-1:0]               rf_b_perr;
+  logic [NumHarts-1:0]               rf_we;
+  logic [NumHarts-1:0][RegAddrW-1:0] rf_waddr;
+  logic [NumHarts-1:0][        31:0] rf_wdata;
+
+  logic [NumHarts-1:0]               dbg_rf_active;
+  logic [NumHarts-1:0][RegAddrW-1:0] dbg_rf_addr;
+  logic [NumHarts-1:0]               dbg_rf_we;
+  logic [NumHarts-1:0][        31:0] dbg_rf_wdata;
+
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_rf
+    logic [RegAddrW-1:0] rd_a_addr;
+
+    // A halted hart has nothing in RR: debug borrows its read port A.
+    assign rd_a_addr = dbg_rf_active[h] ? dbg_rf_addr[h] : rr_q.dec.rs1;
+
+    idscp_cmp_regfile u_regfile (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (hart_rst[h]),
+        .rd_a_addr_i(rd_a_addr),
+        .rd_a_data_o(rf_a_data[h]),
+        .rd_a_perr_o(rf_a_perr[h]),
+        .rd_b_addr_i(rr_q.dec.rs2),
+        .rd_b_data_o(rf_b_data[h]),
+        .rd_b_perr_o(rf_b_perr[h]),
+        .wr_en_i    (rf_we[h]),
+        .wr_addr_i  (rf_waddr[h]),
+        .wr_data_i  (rf_wdata[h])
+    );
+  end
+
+  logic [31:0] rr_rs1_rf;
+  logic [31:0] rr_rs2_rf;
+  logic        rr_rs1_perr;
+  logic        rr_rs2_perr;
+
+  always_comb begin
+    rr_rs1_rf   = rf_a_data[0];
+    rr_rs2_rf   = rf_b_data[0];
+    rr_rs1_perr = rf_a_perr[0];
+    rr_rs2_perr = rf_b_perr[0];
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      if (rr_q.hart == HartIdW'(h)) begin
+        rr_rs1_rf   = rf_a_data[h];
+        rr_rs2_rf   = rf_b_data[h];
+        rr_rs1_perr = rf_a_perr[h];
+        rr_rs2_perr = rf_b_perr[h];
+      end
+    end
+  end
+
+  logic [31:0] ex_fwd_value;
+  logic [31:0] wb_rd_value;
+  logic        wb_rd_write;  // WB writes its destination in this cycle if it commits
+  logic        fwd_used_ex;
+  logic        fwd_used_mem;
+
+  idscp_cmp_rr u_rr (
+      .rr_i          (rr_q),
+      .rs1_rf_i      (rr_rs1_rf),
+      .rs1_perr_i    (rr_rs1_perr),
+      .rs2_rf_i      (rr_rs2_rf),
+      .rs2_perr_i    (rr_rs2_perr),
+      .ex_valid_i    (ex_valid_q),
+      .ex_hart_i     (ex_q.hart),
+      .ex_rd_we_i    (ex_q.dec.rd_we),
+      .ex_rd_i       (ex_q.dec.rd),
+      .ex_value_i    (ex_fwd_value),
+      .mem_valid_i   (mem_valid_q),
+      .mem_hart_i    (mem_q.hart),
+      .mem_rd_we_i   (mem_q.dec.rd_we),
+      .mem_rd_i      (mem_q.dec.rd),
+      .mem_value_i   (mem_q.result),
+      .wb_valid_i    (wb_valid_q),
+      .wb_hart_i     (wb_q.hart),
+      .wb_rd_we_i    (wb_rd_write),
+      .wb_rd_i       (wb_q.dec.rd),
+      .wb_value_i    (wb_rd_value),
+      .fwd_used_ex_o (fwd_used_ex),
+      .fwd_used_mem_o(fwd_used_mem),
+      .ex_o          (ex_d)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // EX: ALU, branch resolution, address generation, multiplier stage 1, divider start
+  // ------------------------------------------------------------------------------------------
+  logic [NumHarts-1:0] ex_mispredict_hart;
+
+  idscp_cmp_ex #(
+      .NumHarts(NumHarts)
+  ) u_ex (
+      .ex_valid_i       (ex_valid_q),
+      .ex_i             (ex_q),
+      .ex_kill_i        (ex_kill),
+      .fwd_value_o      (ex_fwd_value),
+      .mispredict_hart_o(ex_mispredict_hart),
+      .redirect_o       (redirect_o[0]),
+      .bp_update_o      (bp_update_o),
+      .mem_o            (mem_d)
+  );
+
+  assign ex_flush_hart = ex_mispredict_hart;
+
+  // Multiplier: stage 1 loads in EX, stage 2 result in MEM, registered into WB.
+  logic [31:0] mem_mul_result;
+
+  idscp_cmp_mul u_mul (
+      .clk_i   (clk_i),
+      .en_i    (ex_valid_q && ex_q.dec.is_mul),
+      .op_i    (ex_q.dec.mul_op),
+      .a_i     (ex_q.opa),
+      .b_i     (ex_q.opb),
+      .result_o(mem_mul_result)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Divider, shared, owned by one hart from issue until its result is written or it is killed
+  // ------------------------------------------------------------------------------------------
+  logic                div_claim;
+  logic                div_start;
+  logic                div_kill;
+  logic                div_busy;
+  logic                div_done;
+  logic [        31:0] div_result;
+  logic                div_wb;  // the result is written in this cycle
+  logic                div_committed_q;
+  logic                div_commit;  // the division passes WB in this cycle
+  logic [        31:0] div_pc_q;
+  logic [        31:0] div_insn_q;
+  logic                div_rd_we_q;
+  logic [RegAddrW-1:0] div_rd_q;
+  logic                wb_commit;
+
+  assign div_claim = issue_valid && issue_dec.is_div && !issue_kill;
+  assign div_start = ex_valid_q && ex_q.dec.is_div && !ex_kill && !ex_q.exc.valid && !ex_q.perr;
+  // Only one division is in flight, so a kill of any stage holding a division is its kill.
+  assign div_kill  = (rr_valid_q && rr_q.dec.is_div && rr_kill) ||
+                     (ex_valid_q && ex_q.dec.is_div && ex_kill) ||
+                     (mem_valid_q && mem_q.dec.is_div && mem_kill) ||
+                     (wb_valid_q && wb_q.dec.is_div && !div_commit) ||
+                     (div_own_valid_q && hart_bit(
+      hart_rst, div_own_hart_q
+  ));
+  assign div_commit = wb_commit && wb_q.dec.is_div;
+  assign div_wb = div_own_valid_q && div_committed_q && div_done && !wb_valid_q && !hart_bit(
+      hart_rst, div_own_hart_q
+  );
+
+  idscp_cmp_div #(
+      .IssueToWb(IssueToWb)
+  ) u_div (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .start_i (div_start),
+      .op_i    (ex_q.dec.div_op),
+      .a_i     (ex_q.opa),
+      .b_i     (ex_q.opb),
+      .kill_i  (div_kill),
+      .busy_o  (div_busy),
+      .done_o  (div_done),
+      .result_o(div_result),
+      .ack_i   (div_wb),
+      .hold_o  (div_hold)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      div_own_valid_q <= 1'b0;
+      div_own_hart_q  <= '0;
+      div_committed_q <= 1'b0;
+    end else begin
+      if (div_kill || div_wb) begin
+        div_own_valid_q <= 1'b0;
+        div_committed_q <= 1'b0;
+      end else if (div_claim) begin
+        div_own_valid_q <= 1'b1;
+        div_own_hart_q  <= issue_hart;
+        div_committed_q <= 1'b0;
+      end else if (div_commit) begin
+        div_committed_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (div_commit) begin
+      div_pc_q    <= wb_q.pc;
+      div_insn_q  <= wb_q.insn_raw;
+      div_rd_we_q <= wb_q.dec.rd_we;
+      div_rd_q    <= wb_q.dec.rd;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // MEM: load-store request
+  // ------------------------------------------------------------------------------------------
+  logic [NumHarts-1:0] wb_flush_early_hart;  // WB flush known from registers alone
+
+  // The request is gated only by flush causes that start at registers (hart reset, and the WB
+  // flush decided without the load-store response): the issue ordering rule keeps a request
+  // of a hart out of MEM while an older load-store operation of that hart is in WB, so the
+  // response never has to cancel it and no path runs from lsu_rsp_i to lsu_req_valid_o.
+  assign lsu_req_valid_o = mem_valid_q && mem_q.dec.is_lsu && !mem_q.exc.valid &&
+                           !mem_q.perr && !hart_bit(
+      hart_rst, mem_q.hart
+  ) && !hart_bit(
+      wb_flush_early_hart, mem_q.hart
+  );
+
+  always_comb begin
+    lsu_req_o.hart     = mem_q.hart;
+    lsu_req_o.op       = mem_q.dec.lsu_op;
+    lsu_req_o.amo      = mem_q.dec.amo;
+    lsu_req_o.size     = mem_q.dec.lsu_size;
+    lsu_req_o.sign_ext = mem_q.dec.lsu_sign_ext;
+    lsu_req_o.addr     = mem_q.result;
+    lsu_req_o.wdata    = mem_q.store_data;
+    lsu_req_o.priv_m   = 1'b1;
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      if (mem_q.hart == HartIdW'(h)) begin
+        lsu_req_o.priv_m = (csr_priv[h] == PrivM);
+      end
+    end
+  end
+
+  always_comb begin
+    wb_d.hart       = mem_q.hart;
+    wb_d.pc         = mem_q.pc;
+    wb_d.insn_raw   = mem_q.insn_raw;
+    wb_d.dec        = mem_q.dec;
+    wb_d.exc        = mem_q.exc;
+    wb_d.result     = mem_q.result;
+    wb_d.store_data = mem_q.store_data;
+    wb_d.csr_wdata  = mem_q.csr_wdata;
+    wb_d.next_pc    = mem_q.next_pc;
+    wb_d.perr       = mem_q.perr;
+    wb_d.perr_reg   = mem_q.perr_reg;
+    wb_d.lsu_sent   = lsu_req_valid_o;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // WB: commit, traps, CSRs, register write, trace
+  // ------------------------------------------------------------------------------------------
+  logic        wb_stop;
+  logic        wb_trap;
+  logic        wb_replay;
+  logic        wb_redirect;
+  logic [31:0] wb_redirect_pc;
+  logic [31:0] wb_trap_cause;
+  logic [31:0] wb_trap_tval;
+  logic [31:0] wb_next_arch_pc;
+  logic [31:0] wb_csr_wdata;
+  logic        wb_csr_we;
+  logic        wb_flush_early;
+
+  idscp_cmp_wb #(
+      .NumHarts(NumHarts)
+  ) u_wb (
+      .wb_valid_i     (wb_valid_q),
+      .wb_i           (wb_q),
+      .wb_mul_i       (wb_mul_q),
+      .hart_rst_i     (hart_rst),
+      .lsu_rsp_valid_i(lsu_rsp_valid_i),
+      .lsu_rsp_i      (lsu_rsp_i),
+      .csr_priv_i     (csr_priv),
+      .csr_mtvec_i    (csr_mtvec),
+      .csr_mepc_i     (csr_mepc),
+      .csr_rdata_i    (csr_rdata),
+      .csr_irq_take_i (csr_irq_take),
+      .csr_irq_cause_i(csr_irq_cause),
+      .commit_o       (wb_commit),
+      .stop_o         (wb_stop),
+      .trap_o         (wb_trap),
+      .replay_o       (wb_replay),
+      .flush_early_o  (wb_flush_early),
+      .redirect_o     (wb_redirect),
+      .redirect_pc_o  (wb_redirect_pc),
+      .next_arch_pc_o (wb_next_arch_pc),
+      .trap_cause_o   (wb_trap_cause),
+      .trap_tval_o    (wb_trap_tval),
+      .rd_write_o     (wb_rd_write),
+      .rd_value_o     (wb_rd_value),
+      .csr_we_o       (wb_csr_we),
+      .csr_wdata_o    (wb_csr_wdata),
+      .div_wb_i       (div_wb),
+      .div_pc_i       (div_pc_q),
+      .div_insn_i     (div_insn_q),
+      .div_rd_we_i    (div_rd_we_q),
+      .div_rd_i       (div_rd_q),
+      .div_result_i   (div_result),
+      .div_hart_i     (div_own_hart_q),
+      .trace_o        (trace_o),
+      .trace_hart_o   (trace_hart_o)
+  );
+
+  // WB flushes: the hart's younger instructions in RR, EX, MEM and the issue entry are killed.
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_wb_flush
+    logic wb_same;
+    assign wb_same                = (wb_q.hart == HartIdW'(h));
+    assign wb_flush_hart[h]       = wb_same && (wb_redirect || wb_stop);
+    assign wb_flush_early_hart[h] = wb_same && wb_flush_early;
+  end
+
+  assign rr_kill  = hart_bit(wb_flush_hart | ex_flush_hart | hart_rst, rr_q.hart);
+  assign ex_kill  = hart_bit(wb_flush_hart | hart_rst, ex_q.hart);
+  assign mem_kill = hart_bit(wb_flush_hart | hart_rst, mem_q.hart);
+
+  // Redirect index 1: WB, or a debug resume when WB does not redirect.
+  logic [                             NumHarts-1:0]       resume_req;
+  logic [                             NumHarts-1:0][31:0] resume_pc;
+  logic [                             NumHarts-1:0]       resume_gnt;
+  logic [                              HartIdW-1:0]       resume_idx;
+  logic [(NumHarts > 1 ? $clog2(NumHarts) : 1)-1:0]       resume_gnt_idx;
+
+  idscp_arb_fixed #(
+      .N(NumHarts)
+  ) u_resume_arb (
+      .req_i    (wb_redirect ? '0 : resume_req),
+      .gnt_o    (resume_gnt),
+      .gnt_idx_o(resume_gnt_idx)
+  );
+
+  assign resume_idx = HartIdW'(resume_gnt_idx);
+
+  always_comb begin
+    redirect_o[1].valid = wb_redirect || (|resume_gnt);
+    redirect_o[1].hart  = wb_redirect ? wb_q.hart : resume_idx;
+    redirect_o[1].pc    = wb_redirect_pc;
+    if (!wb_redirect) begin
+      for (int unsigned h = 0; h < NumHarts; h++) begin
+        if (resume_idx == HartIdW'(h)) begin
+          redirect_o[1].pc = resume_pc[h];
+        end
+      end
+    end
+  end
+
+  // Register file writes: WB commit, divider result, or debug (each only for a hart that has
+  // nothing else writing: the divider's hart issues nothing while it waits, a halted hart has
+  // nothing in flight).
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_rf_write
+    logic wb_we;
+    logic div_we;
+    assign wb_we  = wb_commit && wb_rd_write && (wb_q.hart == HartIdW'(h));
+    assign div_we = div_wb && div_rd_we_q && (div_own_hart_q == HartIdW'(h));
+    assign rf_we[h]    = wb_we || div_we || dbg_rf_we[h];
+    assign rf_waddr[h] = wb_we ? wb_q.dec.rd : div_we ? div_rd_q : dbg_rf_addr[h];
+    assign rf_wdata[h] = wb_we ? wb_rd_value : div_we ? div_result : dbg_rf_wdata[h];
+
+    `IDSCP_ASSERT(RfOneWriter, $onehot0({wb_we, div_we, dbg_rf_we[h]}))
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Per-hart CSRs and run state
+  // ------------------------------------------------------------------------------------------
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_hart
+    logic wb_same;
+    logic wb_live;
+
+    assign wb_same = wb_valid_q && (wb_q.hart == HartIdW'(h));
+    assign wb_live = wb_same && !hart_rst[h];
+
+    idscp_cmp_csr #(
+        .HartIndex(h)
+    ) u_csr (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .clear_i(hart_rst[h]),
+        .irq_i(irq_i[h]),
+        .rd_addr_i(wb_q.dec.csr_addr),
+        .rd_data_o(csr_rdata[h]),
+        .wr_en_i(wb_same && wb_csr_we),
+        .wr_addr_i(wb_q.dec.csr_addr),
+        .wr_data_i(wb_csr_wdata),
+        .trap_i(wb_same && wb_trap),
+        .trap_cause_i(wb_trap_cause),
+        .trap_tval_i(wb_trap_tval),
+        .trap_epc_i(wb_q.pc),
+        .mret_i(wb_same && wb_commit && wb_q.dec.is_mret),
+        .retire_i      ((wb_same && wb_commit && !wb_q.dec.is_div) ||
+                      (div_wb && (div_own_hart_q == HartIdW'(h)))),
+        .priv_o(csr_priv[h]),
+        .mtvec_o(csr_mtvec[h]),
+        .mepc_o(csr_mepc[h]),
+        .irq_pending_o(csr_irq_pending[h]),
+        .irq_take_o(csr_irq_take[h]),
+        .irq_cause_o(csr_irq_cause[h])
+    );
+
+    assign hart_inflight[h] = (rr_valid_q && (rr_q.hart == HartIdW'(h))) ||
+                              (ex_valid_q && (ex_q.hart == HartIdW'(h))) ||
+                              (mem_valid_q && (mem_q.hart == HartIdW'(h))) ||
+                              wb_same ||
+                              (div_own_valid_q && (div_own_hart_q == HartIdW'(h)));
+
+    idscp_cmp_hart_ctl u_hart_ctl (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .hart_ctrl_i    (hart_ctrl_i[h]),
+        .hart_status_o  (hart_status_o[h]),
+        .lsu_idle_i     (lsu_hart_idle_i[h]),
+        .pc_we_i        (wb_live && (wb_commit || wb_trap)),
+        .pc_wdata_i     (wb_next_arch_pc),
+        .wfi_i          (wb_live && wb_commit && wb_q.dec.is_wfi),
+        .park_i         (wb_live && wb_replay),
+        .stop_i         (wb_live && wb_stop),
+        .irq_pending_i  (csr_irq_pending[h]),
+        .lsu_wake_i     (lsu_wake_i[h]),
+        .inflight_i     (hart_inflight[h]),
+        .issued_i       (hart_issued[h]),
+        .issue_allow_o  (hart_allow[h]),
+        .sleep_o        (hart_sleep_o[h]),
+        .dbg_req_i      (dbg_req_i[h]),
+        .dbg_rsp_o      (dbg_rsp_o[h]),
+        .resume_req_o   (resume_req[h]),
+        .resume_pc_o    (resume_pc[h]),
+        .resume_gnt_i   (resume_gnt[h]),
+        .dbg_rf_active_o(dbg_rf_active[h]),
+        .dbg_rf_addr_o  (dbg_rf_addr[h]),
+        .dbg_rf_rdata_i (rf_a_data[h]),
+        .dbg_rf_we_o    (dbg_rf_we[h]),
+        .dbg_rf_wdata_o (dbg_rf_wdata[h])
+    );
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Stage registers
+  // ------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_valid_q  <= 1'b0;
+      ex_valid_q  <= 1'b0;
+      mem_valid_q <= 1'b0;
+      wb_valid_q  <= 1'b0;
+    end else begin
+      rr_valid_q  <= issue_valid && !issue_kill;
+      ex_valid_q  <= rr_valid_q && !rr_kill;
+      mem_valid_q <= ex_valid_q && !ex_kill;
+      wb_valid_q  <= mem_valid_q && !mem_kill;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_valid) begin
+      rr_q <= rr_d;
+    end
+    if (rr_valid_q) begin
+      ex_q <= ex_d;
+    end
+    if (ex_valid_q) begin
+      mem_q <= mem_d;
+    end
+    if (mem_valid_q) begin
+      wb_q <= wb_d;
+    end
+    if (mem_valid_q && mem_q.dec.is_mul) begin
+      wb_mul_q <= mem_mul_result;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Error event: register parity error, registered once
+  // ------------------------------------------------------------------------------------------
+  idscp_err_event_t err_d;
+  idscp_err_event_t err_q;
+
+  always_comb begin
+    err_d = ErrEventNone;
+    if (wb_valid_q && wb_stop) begin
+      err_d.valid          = 1'b1;
+      err_d.src            = ErrSrcRegfile;
+      err_d.sev            = SevUncorrectable;
+      err_d.addr           = PhysAddrW'(wb_q.pc);
+      err_d.syndrome       = {1'b0, wb_q.hart, wb_q.perr_reg};
+      err_d.requester.kind = SrcHart;
+      err_d.requester.hart = wb_q.hart;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= ErrEventNone;
+    end else begin
+      err_q <= err_d;
+    end
+  end
+
+  assign err_o = err_q;
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+  // Scoreboard: a late result is never forwarded from EX or MEM.
+  logic mem_late_we;
+
+  assign mem_late_we = is_late(mem_q.dec.rd_we, mem_q.dec.res_sel);
+
+  `IDSCP_ASSERT(NoLateFwdEx, rr_valid_q && fwd_used_ex |-> !ex_late_we || ex_kill || rr_kill)
+  `IDSCP_ASSERT(NoLateFwdMem, rr_valid_q && fwd_used_mem |-> !mem_late_we || mem_kill || rr_kill)
+  // Divider ownership: one division at a time, started only by its owner.
+  `IDSCP_ASSERT(DivClaimFree, div_claim |-> !div_own_valid_q)
+  `IDSCP_ASSERT(DivStartOwner, div_start |-> div_own_valid_q && (div_own_hart_q == ex_q.hart))
+  `IDSCP_ASSERT(DivStartIdle, div_start |-> !div_busy)
+  `IDSCP_ASSERT(DivWbSlotFree, div_wb |-> !wb_valid_q)
+  // Load-store handshake: the response comes exactly one cycle after the request, for the
+  // same hart, and a request is never sent past a flush of its hart.
+  `IDSCP_ASSERT(LsuRspTiming, lsu_rsp_valid_i == (wb_valid_q && wb_q.lsu_sent))
+  `IDSCP_ASSERT(LsuRspHart, lsu_rsp_valid_i |-> (lsu_rsp_i.hart == wb_q.hart))
+  `IDSCP_ASSERT(LsuReqNotFlushed, lsu_req_valid_o |-> !hart_bit(wb_flush_hart, mem_q.hart))
+  `IDSCP_ASSERT(
+      LsuReqAligned,
+      lsu_req_valid_o && (lsu_req_o.size == LsuSizeWord) |-> (lsu_req_o.addr[1:0] == 2'b00))
+  // Redirects and pops.
+  `IDSCP_ASSERT(PopMatchesIssue, issue_valid |-> hart_bit(fe_pop_o, issue_hart))
+  `IDSCP_ASSERT(ResumeGntOneHot, $onehot0(resume_gnt))
+  // Outputs known.
+  `IDSCP_ASSERT_KNOWN(PopKnown, fe_pop_o)
+  `IDSCP_ASSERT_KNOWN(Redirect0ValidKnown, redirect_o[0].valid)
+  `IDSCP_ASSERT_KNOWN(Redirect1ValidKnown, redirect_o[1].valid)
+  `IDSCP_ASSERT_KNOWN_IF(Redirect0Known, redirect_o[0], redirect_o[0].valid)
+  `IDSCP_ASSERT_KNOWN_IF(Redirect1Known, redirect_o[1], redirect_o[1].valid)
+  `IDSCP_ASSERT_KNOWN(BpUpdateValidKnown, bp_update_o.valid)
+  `IDSCP_ASSERT_KNOWN_IF(BpUpdateKnown, bp_update_o, bp_update_o.valid)
+  `IDSCP_ASSERT_KNOWN(SleepKnown, hart_sleep_o)
+  `IDSCP_ASSERT_KNOWN(LsuReqValidKnown, lsu_req_valid_o)
+  `IDSCP_ASSERT_KNOWN_IF(LsuReqKnown, lsu_req_o, lsu_req_valid_o)
+  `IDSCP_ASSERT_KNOWN(TraceValidKnown, trace_o.valid)
+  `IDSCP_ASSERT_KNOWN_IF(TraceHartKnown, trace_hart_o, trace_o.valid)
+  `IDSCP_ASSERT_KNOWN(ErrKnown, err_o)
+  `IDSCP_ASSERT_KNOWN(StatusKnown, hart_status_o)
+  `IDSCP_ASSERT_KNOWN(DbgRspKnown, dbg_rsp_o)
+
+endmodule
