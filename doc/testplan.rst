@@ -335,6 +335,32 @@ All figures are counted by the testbench in ``clk_core`` cycles, one line each:
   streaming begin marker and the first hart's streaming end marker, divided by the cycles
   strictly between those markers.
 
+What ran
+~~~~~~~~
+
+On 2026-12-18, each test built with the runner's Verilator command (``--binary --timing
+--assert``, ``--x-assign unique --x-initial unique``, ``+verilator+rand+reset+2``, the
+runner's fixed seed per test) and run from a folder under ``build/``: all eleven lines of
+``dv/tb/top/tests.list`` passed in both configurations (``top_demo`` and ``top_crc4`` also
+with seeds 11 and 12 in server-main). A deliberately wrong ``+mem_win_base`` made
+``top_demo`` fail (watchdog), as it should. Figures measured (server-main, 20-cycle latency,
+no back-pressure):
+
+==========================  ========  ======  ==============================================
+figure                      measured  target  counts
+==========================  ========  ======  ==============================================
+``crc32_ipc_1hart``         0.712     0.55    10,268 instructions in 14,422 cycles
+``crc32_ipc_4hart``         1.000     0.85    40,971 instructions in 40,973 cycles
+``stream_bytes_per_cycle``  1.939     4       286,848 refill bytes in 147,963 cycles (missed)
+==========================  ========  ======  ==============================================
+
+In the streaming run the data cache issued 8,974 refill requests for 8,202 distinct lines
+(about one line in ten fetched twice); the streaming target is missed. The figures move
+while the load-store unit is being finished (an earlier run of the same test gave 2.126).
+Not run: the runner itself (``dv/run_tests.py``) on this testbench; no comparison of the
+top-level trace with QEMU (the top-level programs use the complex's registers, which QEMU's
+spike machine does not have).
+
 Environment and units
 ---------------------
 

@@ -1,0 +1,9 @@
+// Top-level testbench: the whole design, the verification environment, the testbench classes.
+-Wno-WIDTHCONCAT
++incdir+../../../rtl/common
++incdir+../../env
++incdir+.
+-F ../../../rtl/idscp.f
+-F ../../env/env.f
+tb_top_pkg.sv
+tb_top.sv
