@@ -70,11 +70,16 @@ test:
 sw:
 	$(MAKE) -C sw progs
 
+# The demonstration: the control core boots, releases compute hart 0, which runs CRC32 from the
+# caches; the control core checks the result and prints through the testbench console.
 run:
-	python3 dv/run_tests.py --tb top --test top_demo --verbose
+	python3 dv/run_tests.py --tb top --test top_demo
+	@grep -h -E 'CONSOLE|TEST (PASSED|FAILED)' $(BUILD)/test/top-server-main/top_demo/test.log
 
+# Figures measured in cycles by the top-level testbench (server-main, 20-cycle AXI4 latency).
 bench:
-	python3 dv/run_tests.py --bench
+	python3 dv/run_tests.py --tb top --test bench
+	@grep -h '^BENCH' $(BUILD)/test/top-server-main/*bench*/test.log
 
 clean:
 	rm -rf $(BUILD)
