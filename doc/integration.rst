@@ -101,7 +101,7 @@ class  client                                  index
 0      control core, uncached                  0
 1      instruction cache line refill           compute hart
 2      data cache line refill                  MSHR
-3      store buffer (write-through)            see the load-store unit page
+3      store buffer (write-through)            0 (one ID keeps write order)
 4      compute hart, uncached                  compute hart
 5      debug module system bus access          0
 =====  ======================================  =========================

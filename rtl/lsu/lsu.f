@@ -1,0 +1,9 @@
+idscp_lsu_pkg.sv
+idscp_lsu_amo.sv
+idscp_lsu_dcache.sv
+idscp_lsu_mshr.sv
+idscp_lsu_stbuf.sv
+idscp_lsu_unc.sv
+idscp_lsu_axi.sv
+idscp_lsu_hart.sv
+idscp_lsu.sv

@@ -34,7 +34,7 @@ package idscp_axi_pkg;
     IdClassCtrlUncached = 3'd0,  // control core uncached accesses (index 0)
     IdClassIcacheRefill = 3'd1,  // instruction cache line refill (index = hart)
     IdClassDcacheRefill = 3'd2,  // data cache line refill (index = MSHR)
-    IdClassStoreBuf     = 3'd3,  // store buffer write-through (index = hart of the entry)
+    IdClassStoreBuf     = 3'd3,  // store buffer write-through (index 0: one ID keeps order)
     IdClassCmpUncached  = 3'd4,  // compute hart uncached accesses (index = hart)
     IdClassDebug        = 3'd5   // debug module system bus access (index 0)
   } axi_id_class_e;

@@ -1,0 +1,414 @@
+Load-store unit and data cache
+==============================
+
+The load-store unit (``rtl/lsu``, top module ``idscp_lsu``) serves the memory stage of the
+compute pipeline for all harts. It routes each access by address to the TCM subsystem, the data
+cache (memory window), the uncached AXI4 path (device window) or the register bus
+(peripherals), holds the 16 KB write-through data cache with its miss status holding registers
+(MSHRs) and the merging store buffer, keeps the LR/SC reservations, performs the memory-window
+AMOs and raises the error events of its arrays and of the write-through path. It refines the
+load-store port, the TCM port, the register bus and the AXI4 client rules of
+:doc:`../architecture`.
+
+Files
+-----
+
+=======================  =====================================================================
+file                     contents
+=======================  =====================================================================
+idscp_lsu_pkg.sv         unit-local types: wait reasons, error-event indices, store-buffer and
+                         MSHR request structs, helper functions (lane formatting, alignment)
+idscp_lsu_amo.sv         32-bit AMO arithmetic for memory-window AMOs (combinational)
+idscp_lsu_dcache.sv      tag, shadow-tag and data arrays, hit/ECC/parity check, write port
+                         scheduling, write-pipeline forwarding, prefetched-line bits,
+                         invalidation sweep
+idscp_lsu_mshr.sv        MSHRs: refill bursts, fill buffers, completion; per-hart prefetch
+                         streams and their allocation
+idscp_lsu_stbuf.sv       merging store buffer and its AXI4 write path
+idscp_lsu_unc.sv         per-hart uncached accesses (device window on AXI4, register bus)
+idscp_lsu_axi.sv         AXI4 port: output registers, arbitration of the sources, R/B routing
+idscp_lsu_hart.sv        per-hart wait/wake, reservations, eviction protection, refill fault,
+                         FENCE.I engine, idle
+idscp_lsu.sv             top: request decode, request stage, decisions, TCM port, response
+=======================  =====================================================================
+
+Parameters
+----------
+
+=========  ======================  =============================================================
+name       type                    use
+=========  ======================  =============================================================
+``Cfg``    ``idscp_cfg_t``         ``NumHarts``, ``DcacheBytes``, ``DcacheWays`` (1 or 2),
+                                   ``LineBytes`` (32), ``NumMshr`` (1 to 4), ``StoreBufEntries``
+                                   (2 to 8), ``ItcmBytes``, ``DtcmBytes``; checked at
+                                   elaboration; default ``ServerMain``
+=========  ======================  =============================================================
+
+Constants in ``idscp_lsu_pkg``: ``ProtectCycles`` (64, eviction protection bound),
+``PrefetchDepth`` (3, lines a prefetch stream runs ahead of the demand line).
+
+Ports
+-----
+
+``clk_i``, ``rst_ni``
+  Core clock, asynchronous active-low reset.
+
+Pipeline (load-store port)
+  ``lsu_req_valid_i``, ``lsu_req_i`` (``lsu_req_t``): at most one request per cycle, always
+  accepted, driven from the registers of the pipeline's memory stage. ``lsu_rsp_valid_o``,
+  ``lsu_rsp_o`` (``lsu_rsp_t``): exactly one cycle after the request, for every request.
+  ``lsu_wake_o[NumHarts]``: a one-cycle pulse per hart; after a ``replay`` the hart is re-issued
+  once its bit has pulsed. The wake of a hart comes at the earliest in the cycle after the replay
+  response.
+
+Hart control
+  ``hart_cancel_i[NumHarts]``: while high, the hart's waits, uncached results, reservation,
+  eviction protection and pending refill fault are dropped, its requests are answered with
+  ``replay`` and no wake and have no side effect (no TCM request, no store, no refill). An
+  uncached AXI4 access already issued is left to complete and its response, recognised by its
+  ID, is dropped; a register-bus access likewise. Refills continue (they may serve other harts
+  and fill the cache); accepted stores drain. ``hart_idle_o[NumHarts]``: nothing of the hart is
+  outstanding: no wait, no uncached access in flight, no store-buffer entry, no request in the
+  request stage.
+
+Instruction cache invalidate (FENCE.I)
+  ``ic_inv_req_o``: one-cycle pulse. ``ic_inv_busy_i``: the instruction cache must raise it in
+  the cycle after the pulse at the latest and keep it high until the invalidation is complete;
+  the load-store unit treats the invalidation as done in the first cycle after the pulse in
+  which ``ic_inv_busy_i`` is low.
+
+Data cache invalidate (system control)
+  ``dc_inv_req_i``: one-cycle pulse. ``dc_inv_busy_o``: high from the cycle after the pulse (and
+  after reset) until every line is invalid.
+
+TCM compute data port
+  ``tcm_req_valid_o``, ``tcm_req_ready_i``, ``tcm_req_o`` (``idscp_tcm_req_t``),
+  ``tcm_rsp_valid_i``, ``tcm_rsp_i`` (``idscp_tcm_rsp_t``). The request is driven in the cycle
+  of the pipeline request (combinationally from the memory-stage registers); the response comes
+  one cycle after acceptance, which is the load-store response cycle. ``src`` is ``SrcHart`` with
+  the hart. A request not granted in its cycle is withdrawn and answered with ``replay``; the
+  hart's wake pulses in the next cycle.
+
+Register bus
+  ``reg_req_valid_o``, ``reg_req_ready_i``, ``reg_req_o`` (``idscp_reg_req_t``),
+  ``reg_rsp_valid_i``, ``reg_rsp_i`` (``idscp_reg_rsp_t``). One request outstanding. The request
+  is held stable until accepted.
+
+AXI4 client
+  ``axi_req_o`` (``axi_mgr_req_t``), ``axi_rsp_i`` (``axi_mgr_rsp_t``). All valid and payload
+  outputs come from registers. ``r_ready`` and ``b_ready`` are always high.
+
+Error events
+  ``err_o[LsuNumErr]`` (``idscp_err_event_t``), indices in ``idscp_lsu_pkg``: ``LsuErrData``
+  (data SECDED, correctable or uncorrectable, ``ErrSrcDcacheData``), ``LsuErrTag`` (tag parity,
+  correctable, ``ErrSrcDcacheTag``), ``LsuErrBus`` (write-through SLVERR/DECERR, imprecise,
+  ``ErrSrcBusWrite``, ``SevUncorrectable``, with the byte address of the store-buffer block
+  and the hart). Each is a one-cycle pulse from a register.
+
+Routing
+-------
+
+``idscp_pkg::decode_region`` of ``lsu_req_i.addr`` selects the path in cycle 0:
+
+==============  ==========================================================================
+region          path
+==============  ==========================================================================
+ITCM, DTCM      TCM compute data port; AMOs go to the TCM's AMO unit (``amo`` field), LR and
+                SC use the reservations of this unit
+memory window   data cache, store buffer, MSHRs; LR/SC and AMOs performed here
+device window   uncached AXI4 single beats, one access per hart at a time
+peripherals     register bus, one access per hart at a time
+unmapped        access fault
+==============  ==========================================================================
+
+AMOs, LR and SC outside the DTCM and the memory window fault. ``LsuFence`` and ``LsuFenceI``
+carry no address.
+
+Request timing
+--------------
+
+=======  ======================================================================================
+cycle    work
+=======  ======================================================================================
+0        region decode; tag RAMs (all ways) and the addressed data-word RAM (all ways) read
+         from ``lsu_req_i``; TCM request; the request is registered (request stage ``rq_``)
+1        tag compare and parity, SECDED decode of each way's word, way select, forwarding from
+         the cache write pipeline, decisions (hit, merge, allocate, replay reason), alignment
+         and sign extension, response; store-buffer write, MSHR allocation, reservation update
+         and cache write data registered at the end of the cycle
+2        cache data write of a store (SECDED encode of the merged word, RAM write); AMO
+         arithmetic, then AMO write data registered
+3        cache data write of an AMO
+=======  ======================================================================================
+
+The longest path of cycle 1 is the data RAM read, the SECDED decoder, the way multiplexer, the
+forwarding multiplexer, the byte alignment and sign extension. The tag compare and the MSHR and
+store-buffer compares run in parallel with the decoder from registered addresses. Decisions use
+only registered state and the tag compare.
+
+Data cache
+----------
+
+``DcacheBytes`` in ``DcacheWays`` ways of 32-byte lines (server-main 256 sets x 2 ways,
+bringup-min 32 sets x 1 way). Write-through, no write-allocate.
+
+Arrays (``idscp_ram_2p``, one read and one write port):
+
+* tag RAM per way: ``{parity, valid, tag}``, tag = address bits 31 down to the set index; even
+  parity over valid and tag;
+* data RAMs per way and per word of the line (8 per way): 39-bit SECDED codes
+  (``idscp_secded_39_32_*``), so that a refill writes a whole line in one cycle and a store one
+  word without a write mask. A lookup reads only the addressed word's RAM of each way;
+* a shadow copy of each tag RAM, written with the tags, read only by the prefetcher's probe (a
+  second tag read port without stealing cycles from the pipeline);
+* a prefetched-line bit per set and way in flops (reset): set when a prefetch refill writes
+  the line, cleared by the first demand hit and by any other write of that tag.
+
+A refill writes the eight words and the tag of the victim way in one cycle, so a line is never
+seen half written. Replacement: an invalid (or parity-failing) way first, else a round-robin
+bit advanced at every allocation; ways that are the victim of another active refill of the same
+set, or that are protected, are excluded; when no way is left the access replays until an MSHR
+completes or a protection ends.
+
+Stores: a store hit merges its bytes into the corrected word in cycle 1 (registered), the word is
+encoded and written in cycle 2. Loads issued in the two cycles before the RAM holds the new value
+take the word from the write pipeline (the word waiting to be written and the word written in
+the previous cycle), so a load always sees the youngest data of every hart's store hit.
+
+ECC: a correctable data error is corrected in the response and reported (``SevCorrectable``);
+the line is invalidated (the memory holds the data, the cache is write-through). An
+uncorrectable error invalidates the line, reports ``SevUncorrectable`` and answers ``fault`` with
+``poison`` (loads, LR, AMOs). A store whose word has an ECC error does not write the cache, goes
+to the store buffer and invalidates the line. A tag parity error makes that way miss, is
+reported correctable and invalidates the way; the refill then prefers that way.
+
+Invalidation: ``dc_inv_req_i`` and reset start a sweep that writes every tag invalid, one set
+per cycle (``Sets`` cycles); memory-window requests replay meanwhile and wake at its end. Refills
+in flight when the sweep starts complete without writing the cache.
+
+Miss handling (MSHRs)
+---------------------
+
+``NumMshr`` MSHRs, each with a 32-byte fill buffer (eight 39-bit codes, encoded as the beats
+arrive). A load, LR or AMO miss allocates a free MSHR (if the line has no store-buffer entry and
+a way is left) and replays; the hart waits for that MSHR. A later miss to the same line (any
+hart) merges and waits for the same MSHR. A store to a line with an active MSHR replays and
+waits for it. Other harts' hits proceed (hit under miss).
+
+Refill: one AXI4 read, ``len`` 3, ``size`` 3 (8 bytes), ``INCR`` from the line base (not critical
+word first: the replayed access reads the whole line from the cache after completion, so the
+order of the beats does not change the latency of the wake), ID class ``IdClassDcacheRefill``
+with the MSHR index, ``AxCACHE`` write-back read/write allocate. When the last beat is in, the
+MSHR waits for the cache write port (no store write to the same way, no invalidation of that way,
+no sweep, no AMO between its read and its write) and writes the line and its tag in one cycle;
+while an MSHR waits, store and AMO hits replay with a wake in the next cycle, so the port frees
+within two cycles. Waiting harts are woken in the cycle after the line is written. A refill with
+SLVERR or DECERR on any beat writes nothing and gives each waiting hart a pending fault: its
+replay (a load, LR or AMO of the same line) is answered with ``fault``; a waiting store simply
+retries (and goes to the store buffer as a miss).
+
+Races with the tag read of cycle 0 are closed by replaying (wake next cycle) any memory-window
+request whose set had a line written in its cycle 0, so a line is never allocated twice and a
+store never writes a word into a line that was just replaced.
+
+Eviction protection: when a refill wakes a hart, the line's set and way are protected for that
+hart until its next request (its replay), its cancel, an invalidation of that way, a sweep, or
+``ProtectCycles`` cycles, whichever is first. No refill (demand or prefetch) chooses a protected
+way, nor the victim way of another active MSHR of the same set.
+
+Prefetch. Each hart has a prefetch stream register. A demand miss of line X (allocating or
+merging), and the first demand hit on a prefetched line X, load the hart's stream with X + 1.
+Each cycle one stream (round robin) is examined: if its line is in an MSHR it moves on;
+otherwise, with an MSHR free, it probes the shadow tags (cycle A) and moves on. In cycle B the
+probed line gets a free MSHR and a victim way (the same exclusions as a demand miss; invalid way
+first, else a round-robin bit of its own) when it is absent from the cache, from every MSHR and
+from the store buffer (also not being written by the store of this cycle), no line of its set was
+written during the probe, and no demand miss takes the last free MSHR. A stream stops
+``PrefetchDepth`` lines past the line that loaded it, or at the end of the 4 KB page. A prefetch
+MSHR is an ordinary MSHR without a waiting hart: it writes its line into the cache and sets the
+line's prefetched bit. A prefetch that ends with a bus error writes nothing (the AXI4 manager
+still records the error).
+
+Streaming bandwidth. At 20 cycles of AXI4 latency a refill occupies an MSHR for about 29 cycles
+(allocation, AR through the load-store unit's and the manager's registers, 20 cycles, 4 beats, R
+through the manager's register, line write), so ``NumMshr`` MSHRs bound the refill bandwidth at
+``NumMshr`` x 32 bytes / 29 cycles, 4.4 bytes per cycle with four. Without prefetch each hart
+keeps at most one MSHR busy, and that MSHR idles while the hart replays and consumes the line
+(measured: 2.9 bytes per cycle for four harts). The prefetch streams keep the MSHRs busy while
+the harts consume lines already in the cache, and the next demand access of a stream finds its
+line there (a hit, which runs the stream on) instead of missing.
+
+Store buffer
+------------
+
+``StoreBufEntries`` (8) entries of one 8-byte block (address bits 31:3, 64-bit data, byte
+strobes, hart), in allocation order. A memory-window store (and a successful SC, and the write
+of an AMO) merges into a not-yet-issued entry of the same hart and block, or allocates a new
+entry; with neither possible it replays and waits for an entry to retire. Entries are issued in
+order as single-beat AXI4 writes (``size`` 3 with strobes, ``INCR``, ``AxCACHE`` write-back
+allocate) with one ID, ``IdClassStoreBuf`` index 0, for all harts: the AXI4 rule that writes of
+one ID complete in order then keeps every write-through write in program order, also between
+harts, and B responses retire entries in order. A store is merged into an entry only while that
+entry is not being issued.
+
+Loads do not forward from the store buffer: a store hit has already updated the cache, so a load
+hit reads the youngest data from the cache (with the write-pipeline forwarding above). A load,
+LR or AMO miss whose line has any store-buffer entry replays until an entry retires (and
+re-checks), so a refill never reads memory older than a buffered store. FENCE and FENCE.I
+complete only when the hart has no entry left (every B received). Device-window and peripheral
+accesses also wait until the hart has no entry left, so one hart's accesses reach the SoC in
+program order.
+
+A write-through SLVERR or DECERR raises ``LsuErrBus``; the cache keeps the stored data (the
+error is imprecise).
+
+LR/SC and AMOs
+--------------
+
+One reservation per hart, a 4-byte granule (word address). LR sets it (memory window: on a hit;
+DTCM: when the TCM answers without error). SC succeeds only when the hart's reservation is valid
+and matches; any SC clears it. A store, successful SC or AMO of another hart to the granule
+clears it (memory window: in cycle 1 when it is accepted; DTCM: when the TCM grants it), and so
+do a cancel of the hart and the DTCM SC's own use. A memory-window SC that succeeds is a store;
+if the store buffer is full it replays with the reservation kept. A DTCM SC without a valid
+reservation sends no TCM request and makes no access (it is answered ``rdata`` = 1, with no
+firewall check). A DTCM SC issued in the cycle after an LR or SC of the same hart (whose
+reservation update is not yet registered) is not sent and replays with a wake in the next
+cycle.
+
+Memory-window AMOs are performed in the cache: the access must hit (a miss refills first), the
+old value is the response in cycle 1, the new value is computed in cycle 2 and goes to the cache
+write pipeline and the store buffer. In cycle 2 every memory-window request is replayed (wake in
+the next cycle), so nothing observes the word between the read and the write: the AMO is atomic
+with respect to every hart of the complex. It is not atomic with respect to other AXI4
+managers of the SoC: the AXI4 exclusive path is a later release.
+
+Uncached accesses
+-----------------
+
+A device-window or peripheral access is performed once. The first issue answers ``replay``; the
+unit sends the access (AXI4 single beat with the access size, ``AxCACHE`` device, ID class
+``IdClassCmpUncached`` with the hart; or one register-bus request) and holds the result (data,
+error) per hart. The hart's wake pulses when the result is held; the replay with the same
+operation, address and size takes the held result and frees the slot. A replay that does not
+match drops the held result and starts the new access.
+
+Wake reasons
+------------
+
+=====================  ================================================================
+wait                   wake
+=====================  ================================================================
+next cycle             TCM not granted, an AMO between its read and its write, a line of
+                       the set written in cycle 0, a store or AMO hit while a refill waits
+                       for the write port
+MSHR                   the MSHR wrote its line or finished with an error
+store buffer retire    any store-buffer entry retired
+hart stores drained    the hart has no store-buffer entry (FENCE, ordering of uncached)
+MSHR or protection     an MSHR became free or a protection ended (no free MSHR or way)
+uncached result        the hart's uncached result is held (or its slot is free)
+sweep                  the invalidation sweep ended
+FENCE.I                the instruction cache invalidation ended
+=====================  ================================================================
+
+Error events
+------------
+
+============  ===================  ================  ============================================
+index         source               severity          when
+============  ===================  ================  ============================================
+LsuErrData    ErrSrcDcacheData     correctable /     data SECDED error of the hit way's word
+                                   uncorrectable     (syndrome: the 7-bit SECDED syndrome)
+LsuErrTag     ErrSrcDcacheTag      correctable       tag parity error of any way (one event,
+                                                     syndrome: a bit per failing way)
+LsuErrBus     ErrSrcBusWrite       uncorrectable     B of a store-buffer write with SLVERR or
+                                                     DECERR
+============  ===================  ================  ============================================
+
+A wait is registered at the end of cycle 1. An event of that same cycle (MSHR done, store-buffer
+retire, MSHR freed) already counts; level conditions are checked from the next cycle. The wake
+pulse leaves a register one cycle after the event and is masked while the hart's cancel is high.
+
+Pipeline timing
+---------------
+
+==============  ===========================================================================
+stage           holds; longest logic
+==============  ===========================================================================
+cycle 0         nothing registered in the unit: region decode (range compares) and the DTCM
+                SC reservation compare (30 bits) into ``tcm_req_valid_o``; array addresses
+                are bits of ``lsu_req_i``; about 0.5 ns before the TCM's ready logic
+request stage   the request, region, TCM grant, DTCM SC reservation result. Data path: RAM
+(cycle 1)       clock-to-output, 8:1 word select, SECDED decode, forwarding and way
+                multiplexers, alignment and sign extension (about 2 ns, the unit's critical
+                path). Decision path: tag compare (19 bits) or the registered MSHR/store-
+                buffer compares (27 to 29 bits), a priority chain, the enables of the
+                store-buffer, MSHR, reservation and wait registers (about 1.5 ns)
+write register  merged store word, set, word, way; SECDED encode into the data RAM write port
+(cycle 2)
+AMO stage       old value, operand, address, way; 32-bit AMO arithmetic (compare or add, then
+(cycle 2)       a result multiplexer, about 1.3 ns) into the write register and the store
+                buffer
+error events    registered one cycle after the response
+==============  ===========================================================================
+
+The MSHR side: R beat (from the manager's register) through two SECDED encoders into the fill
+buffer; fill buffer through a 4:1 multiplexer into the RAM write ports. The AXI4 outputs leave
+two-entry FIFOs (``idscp_fifo_sync``), whose ready is registered, so no AXI4 input reaches an
+output or a decision combinationally except the store buffer's merge exclusion of the entry
+being issued (FIFO ready, a registered signal, and the write arbiter).
+
+Verification status
+-------------------
+
+What ran (a throwaway debug bench in the author's build folder, not part of the committed test
+suite; the committed tests of this unit are written from this page by the verification
+engineers): the load-store unit with the AXI4 manager between it and an AXI4 memory model (1 to
+30 cycles of latency, 20 % back-pressure on every channel), a DTCM model with its AMO
+arithmetic, a register-bus model, four (server-main) or two (bringup-min) harts issuing random
+loads, stores, LR/SC, AMOs, FENCE, FENCE.I, DTCM, device and peripheral accesses, re-issuing on
+replay after the wake, all checked against a reference memory updated in completion order, and
+the AXI4 memory compared with it at the end. Variants: a small hot footprint (aliasing sets,
+back-to-back conflicts), refill SLVERR on one page (precise faults expected), single- and
+double-bit flips forced into the data RAMs and tag-parity flips (corrected data, events,
+poisoned loads), cancels of parked harts, invalidation pulses. About 200 seeded runs over both
+configurations passed, with assertions on, from random initial state; the failures found were
+fixed (one remaining failing seed is the bench forcing two flips into one word in a
+bringup-min run, reported as uncorrectable as designed).
+
+Streaming loads (word loads only, one request per cycle at most, 20 cycles AXI4 latency, no
+back-pressure; the bench re-issues a replayed load in the cycle after its wake, so a real
+pipeline's longer replay loop costs more):
+
+=======================  ==================================================================
+case                     measured
+=======================  ==================================================================
+server-main, 4 harts     3.91 bytes per cycle over 128 KB (the bench's limit is 4.0:
+                         one load per cycle)
+server-main, 1 hart      1.97 bytes per cycle (limit 2.0: one load of a hart every other
+                         cycle)
+bringup-min, 2 harts     2.08 bytes per cycle (two MSHRs: 2 x 32 bytes / 29 cycles)
+=======================  ==================================================================
+
+The verification engineers' committed testbench (``dv/tb/lsu``, written from this page) was
+also built and run here, with the runner's fixed seeds: ``lsu_random``, ``lsu_conflict`` and
+``lsu_errors`` pass in server-main, ``lsu_random`` and ``lsu_conflict`` in bringup-min.
+``lsu_stream`` measures the refill bandwidth (R bytes on refill IDs per cycle) of four harts
+whose streams are 32 KB apart, so that all four map to the same sets of the two ways: 3.996
+bytes per cycle against its 4.0 target at the runner's seed (3.94 to 4.02 over eight seeds,
+loads 3.69 to 3.88 bytes per cycle), so it fails by a small margin; the conflicts of four
+aliased streams in two ways, not the MSHRs, limit it (other victim choices were tried and were
+worse).
+
+Not run: the unit inside the complex; formal proofs; coverage.
+
+Not yet built
+-------------
+
+* AXI4 exclusive accesses for AMOs and LR/SC to the memory window (later release).
+* Coherence with other SoC managers writing the memory window: the cache is invalidated only by
+  ``dc_inv_req_i``.
+* A replay that does not match the held uncached result (for example after an interrupt was
+  taken in between) drops it, so that device read is performed again.
+* The write-through SLVERR/DECERR is reported twice: by ``LsuErrBus`` (hart address, hart) and
+  by the AXI4 manager (SoC address, requester ``SrcCache``).

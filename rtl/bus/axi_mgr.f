@@ -1,0 +1,3 @@
+idscp_axi_mgr_pkg.sv
+idscp_axi_mgr_resp.sv
+idscp_axi_mgr.sv

@@ -1,0 +1,432 @@
+// 64-bit AXI4 manager of the complex.
+//
+// NumClients client ports (0 control core, 1 instruction cache, 2 load-store unit, 3 debug
+// module) to the top-level AXI4 manager port. AR and AW are arbitrated round robin
+// (idscp_arb_rr) among eligible clients: a mapped address needs a credit (at most
+// AxiMaxOutstanding transactions out, counted by a credit counter) and room in its channel
+// FIFO; an unmapped one needs the local DECERR engine of its channel. An AW grant locks W to
+// that client until its beat with last (the first beat may pass in the grant cycle), so W beats
+// leave in AW order. The granted address is mapped through the device or memory window. AR,
+// AW and W leave through two-entry FIFOs, B and R enter through two-entry FIFOs
+// (idscp_axi_mgr_resp), so every AXI4 output is a register, no input reaches an output
+// combinationally and each channel keeps one beat per cycle. Latency: one cycle per direction.
+// Responses return to the client of their ID class; errors are reported by idscp_axi_mgr_resp.
+module idscp_axi_mgr
+  import idscp_pkg::*;
+  import idscp_axi_pkg::*;
+  import idscp_axi_mgr_pkg::*;
+#(
+    parameter idscp_cfg_pkg::idscp_cfg_t Cfg        = idscp_cfg_pkg::ServerMain,
+    parameter int unsigned               NumClients = 4
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    // Window bases from system control
+    input  idscp_win_cfg_t   win_cfg_i,
+    // Client ports
+    input  axi_mgr_req_t     client_req_i[  NumClients],
+    output axi_mgr_rsp_t     client_rsp_o[  NumClients],
+    // Top-level AXI4 manager port
+    output axi_mgr_req_t     mgr_req_o,
+    input  axi_mgr_rsp_t     mgr_rsp_i,
+    // Error events (indices AxiMgrErrRead, AxiMgrErrWrite)
+    output idscp_err_event_t err_o       [AxiMgrNumErr]
+);
+
+  `include "idscp_assert.svh"
+
+  localparam int unsigned MaxOut = Cfg.AxiMaxOutstanding;
+  localparam int unsigned CntW = $clog2(MaxOut + 1);
+  localparam int unsigned ClientW = (NumClients > 1) ? $clog2(NumClients) : 1;
+  localparam int unsigned AxW = $bits(axi_mgr_ax_t);
+  localparam int unsigned WW = $bits(axi_mgr_w_t);
+
+  `IDSCP_PARAM_CHECK(gen_maxout_check, (MaxOut >= 1) && (MaxOut <= 8),
+                     "idscp_axi_mgr: AxiMaxOutstanding must be 1 to 8")
+  `IDSCP_PARAM_CHECK(gen_clients_check, (NumClients >= 1) && (NumClients <= 8),
+                     "idscp_axi_mgr: NumClients must be 1 to 8")
+
+  // ------------------------------------------------------------------------------------------
+  // Credit counter
+  // ------------------------------------------------------------------------------------------
+  logic [CntW-1:0] credit_q;  // transactions out on the bus
+  logic            ar_take;
+  logic            aw_take;
+  logic            rel_r;
+  logic            rel_b;
+  logic            ar_credit;
+  logic            aw_credit;
+
+  assign ar_credit = (32'(credit_q) < MaxOut);
+  assign aw_credit = (32'(credit_q) + 32'(ar_take) < MaxOut);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= '0;
+    end else begin
+      credit_q <= credit_q + CntW'(ar_take) + CntW'(aw_take) - CntW'(rel_r) - CntW'(rel_b);
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // AR arbitration
+  // ------------------------------------------------------------------------------------------
+  logic        [NumClients-1:0] ar_mapped;
+  logic        [NumClients-1:0] ar_elig;
+  logic        [NumClients-1:0] ar_gnt;
+  logic        [   ClientW-1:0] ar_idx;
+  logic                         ar_any;
+  logic                         ar_push_ready;
+  logic                         lr_busy;
+  axi_mgr_ax_t                  ar_sel;
+  axi_mgr_ax_t                  ar_out;
+  logic                         ar_pop_valid;
+  logic        [       AxW-1:0] ar_pop_data;
+  logic        [           1:0] ar_count;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      ar_mapped[c] = addr_mapped(client_req_i[c].ar.addr[MgrAddrW-1:30]);
+      ar_elig[c]   = client_req_i[c].ar_valid &&
+                     (ar_mapped[c] ? (ar_credit && ar_push_ready) : !lr_busy);
+    end
+  end
+
+  idscp_arb_rr #(
+      .N(NumClients)
+  ) u_ar_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (ar_elig),
+      .advance_i(ar_any),
+      .gnt_o    (ar_gnt),
+      .gnt_idx_o(ar_idx)
+  );
+
+  assign ar_any  = |ar_elig;
+  assign ar_sel  = client_req_i[ar_idx].ar;
+  assign ar_take = ar_any && ar_mapped[ar_idx];
+
+  always_comb begin
+    ar_out      = ar_sel;
+    ar_out.addr = addr_window(ar_sel.addr[31:0], win_cfg_i);
+  end
+
+  idscp_fifo_sync #(
+      .Width      (AxW),
+      .Depth      (2),
+      .FallThrough(1'b0)
+  ) u_ar_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(ar_take),
+      .push_ready_o(ar_push_ready),
+      .push_data_i (ar_out),
+      .pop_valid_o (ar_pop_valid),
+      .pop_ready_i (mgr_rsp_i.ar_ready),
+      .pop_data_o  (ar_pop_data),
+      .count_o     (ar_count)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // AW arbitration and W lock
+  // ------------------------------------------------------------------------------------------
+  logic        [NumClients-1:0] aw_mapped;
+  logic        [NumClients-1:0] aw_elig;
+  logic        [NumClients-1:0] aw_gnt;
+  logic        [   ClientW-1:0] aw_idx;
+  logic                         aw_any;
+  logic                         aw_push_ready;
+  logic                         w_push_ready;
+  logic                         lb_busy;
+  logic                         lb_start;
+  axi_mgr_ax_t                  aw_sel;
+  axi_mgr_ax_t                  aw_out;
+  logic                         aw_pop_valid;
+  logic        [       AxW-1:0] aw_pop_data;
+  logic        [           1:0] aw_count;
+  logic                         w_lock_q;  // W belongs to w_client_q until its last beat
+  logic        [   ClientW-1:0] w_client_q;
+  logic                         w_discard_q;  // the locked write is answered locally
+  axi_mgr_id_t                  w_id_q;
+  logic        [  MgrAddrW-1:0] w_addr_q;
+  logic                         w_active;
+  logic        [   ClientW-1:0] w_client;
+  logic                         w_discard;
+  axi_mgr_id_t                  w_id;
+  logic        [  MgrAddrW-1:0] w_addr;
+  logic                         w_valid;
+  logic                         w_accept;
+  logic                         w_last_accept;
+  logic                         w_push;
+  logic                         w_pop_valid;
+  logic        [        WW-1:0] w_pop_data;
+  logic        [           1:0] w_count;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      aw_mapped[c] = addr_mapped(client_req_i[c].aw.addr[MgrAddrW-1:30]);
+      aw_elig[c]   = client_req_i[c].aw_valid && !w_lock_q &&
+                     (aw_mapped[c] ? (aw_credit && aw_push_ready) : !lb_busy);
+    end
+  end
+
+  idscp_arb_rr #(
+      .N(NumClients)
+  ) u_aw_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (aw_elig),
+      .advance_i(aw_any),
+      .gnt_o    (aw_gnt),
+      .gnt_idx_o(aw_idx)
+  );
+
+  assign aw_any  = |aw_elig;
+  assign aw_sel  = client_req_i[aw_idx].aw;
+  assign aw_take = aw_any && aw_mapped[aw_idx];
+
+  always_comb begin
+    aw_out      = aw_sel;
+    aw_out.addr = addr_window(aw_sel.addr[31:0], win_cfg_i);
+  end
+
+  idscp_fifo_sync #(
+      .Width      (AxW),
+      .Depth      (2),
+      .FallThrough(1'b0)
+  ) u_aw_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(aw_take),
+      .push_ready_o(aw_push_ready),
+      .push_data_i (aw_out),
+      .pop_valid_o (aw_pop_valid),
+      .pop_ready_i (mgr_rsp_i.aw_ready),
+      .pop_data_o  (aw_pop_data),
+      .count_o     (aw_count)
+  );
+
+  // The W owner: the locked client, or the client granted AW in this cycle.
+  assign w_active      = w_lock_q || aw_any;
+  assign w_client      = w_lock_q ? w_client_q : aw_idx;
+  assign w_discard     = w_lock_q ? w_discard_q : !aw_mapped[aw_idx];
+  assign w_id          = w_lock_q ? w_id_q : aw_sel.id;
+  assign w_addr        = w_lock_q ? w_addr_q : aw_sel.addr;
+  assign w_valid       = w_active && client_req_i[w_client].w_valid;
+  assign w_accept      = w_valid && (w_discard || w_push_ready);
+  assign w_push        = w_valid && !w_discard && w_push_ready;
+  assign w_last_accept = w_accept && client_req_i[w_client].w.last;
+  assign lb_start      = w_last_accept && w_discard;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_lock_q <= 1'b0;
+    end else if (w_last_accept) begin
+      w_lock_q <= 1'b0;
+    end else if (aw_any) begin
+      w_lock_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_any && !w_lock_q) begin
+      w_client_q  <= aw_idx;
+      w_discard_q <= !aw_mapped[aw_idx];
+      w_id_q      <= aw_sel.id;
+      w_addr_q    <= aw_sel.addr;
+    end
+  end
+
+  idscp_fifo_sync #(
+      .Width      (WW),
+      .Depth      (2),
+      .FallThrough(1'b0)
+  ) u_w_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(w_push),
+      .push_ready_o(w_push_ready),
+      .push_data_i (client_req_i[w_client].w),
+      .pop_valid_o (w_pop_valid),
+      .pop_ready_i (mgr_rsp_i.w_ready),
+      .pop_data_o  (w_pop_data),
+      .count_o     (w_count)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Response side
+  // ------------------------------------------------------------------------------------------
+  logic       [NumClients-1:0] cl_b_valid;
+  logic       [NumClients-1:0] cl_b_ready;
+  logic       [NumClients-1:0] cl_r_valid;
+  logic       [NumClients-1:0] cl_r_ready;
+  axi_mgr_b_t                  cl_b;
+  axi_mgr_r_t                  cl_r;
+  logic                        mgr_b_ready;
+  logic                        mgr_r_ready;
+  logic       [    MaxOut-1:0] table_valid;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      cl_b_ready[c] = client_req_i[c].b_ready;
+      cl_r_ready[c] = client_req_i[c].r_ready;
+    end
+  end
+
+  idscp_axi_mgr_resp #(
+      .MaxOut    (MaxOut),
+      .NumClients(NumClients)
+  ) u_resp (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ar_alloc_i      (ar_take),
+      .ar_alloc_id_i   (ar_sel.id),
+      .ar_alloc_addr_i (ar_out.addr),
+      .aw_alloc_i      (aw_take),
+      .aw_alloc_id_i   (aw_sel.id),
+      .aw_alloc_addr_i (aw_out.addr),
+      .rel_r_o         (rel_r),
+      .rel_b_o         (rel_b),
+      .table_valid_o   (table_valid),
+      .lr_start_i      (ar_any && !ar_mapped[ar_idx]),
+      .lr_id_i         (ar_sel.id),
+      .lr_len_i        (ar_sel.len),
+      .lr_addr_i       (ar_sel.addr),
+      .lr_client_i     (ar_idx),
+      .lr_busy_o       (lr_busy),
+      .lb_start_i      (lb_start),
+      .lb_id_i         (w_id),
+      .lb_addr_i       (w_addr),
+      .lb_client_i     (w_client),
+      .lb_busy_o       (lb_busy),
+      .mgr_b_valid_i   (mgr_rsp_i.b_valid),
+      .mgr_b_i         (mgr_rsp_i.b),
+      .mgr_b_ready_o   (mgr_b_ready),
+      .mgr_r_valid_i   (mgr_rsp_i.r_valid),
+      .mgr_r_i         (mgr_rsp_i.r),
+      .mgr_r_ready_o   (mgr_r_ready),
+      .client_b_valid_o(cl_b_valid),
+      .client_b_o      (cl_b),
+      .client_b_ready_i(cl_b_ready),
+      .client_r_valid_o(cl_r_valid),
+      .client_r_o      (cl_r),
+      .client_r_ready_i(cl_r_ready),
+      .err_o           (err_o)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Outputs
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      client_rsp_o[c]          = '0;
+      client_rsp_o[c].ar_ready = ar_gnt[c];
+      client_rsp_o[c].aw_ready = aw_gnt[c];
+      client_rsp_o[c].w_ready  = w_accept && (w_client == ClientW'(c));
+      client_rsp_o[c].b        = cl_b;
+      client_rsp_o[c].b_valid  = cl_b_valid[c];
+      client_rsp_o[c].r        = cl_r;
+      client_rsp_o[c].r_valid  = cl_r_valid[c];
+    end
+  end
+
+  always_comb begin
+    mgr_req_o          = '0;
+    mgr_req_o.aw       = axi_mgr_ax_t'(aw_pop_data);
+    mgr_req_o.aw_valid = aw_pop_valid;
+    mgr_req_o.w        = axi_mgr_w_t'(w_pop_data);
+    mgr_req_o.w_valid  = w_pop_valid;
+    mgr_req_o.b_ready  = mgr_b_ready;
+    mgr_req_o.ar       = axi_mgr_ax_t'(ar_pop_data);
+    mgr_req_o.ar_valid = ar_pop_valid;
+    mgr_req_o.r_ready  = mgr_r_ready;
+  end
+
+  // FIFO counts are checked by the FIFOs themselves.
+  logic unused_counts;
+  assign unused_counts = ^{ar_count, aw_count, w_count};
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+  logic aw_stall;
+  logic w_stall;
+  logic ar_stall;
+
+  assign aw_stall = mgr_req_o.aw_valid && !mgr_rsp_i.aw_ready;
+  assign w_stall  = mgr_req_o.w_valid && !mgr_rsp_i.w_ready;
+  assign ar_stall = mgr_req_o.ar_valid && !mgr_rsp_i.ar_ready;
+
+  `IDSCP_ASSERT(ArGrantOneHot, $onehot0(ar_gnt))
+  `IDSCP_ASSERT(AwGrantOneHot, $onehot0(aw_gnt))
+  `IDSCP_ASSERT(CreditInRange, 32'(credit_q) <= MaxOut)
+  `IDSCP_ASSERT(CreditMatchesTable, credit_q == CntW'($countones(table_valid)))
+  `IDSCP_ASSERT(NoReleaseWhenEmpty, ((32'(rel_r) + 32'(rel_b)) <= 32'(credit_q)))
+  `IDSCP_ASSERT(NoTakeBeyondLimit, ((32'(credit_q) + 32'(ar_take) + 32'(aw_take)) <= MaxOut))
+  `IDSCP_ASSERT(WLockNoNewAw, w_lock_q |-> !aw_any)
+  `IDSCP_ASSERT(MgrAwHeld, aw_stall |=> (mgr_req_o.aw_valid && $stable(mgr_req_o.aw)))
+  `IDSCP_ASSERT(MgrWHeld, w_stall |=> (mgr_req_o.w_valid && $stable(mgr_req_o.w)))
+  `IDSCP_ASSERT(MgrArHeld, ar_stall |=> (mgr_req_o.ar_valid && $stable(mgr_req_o.ar)))
+  `IDSCP_ASSERT_KNOWN(MgrAwValidKnown, mgr_req_o.aw_valid)
+  `IDSCP_ASSERT_KNOWN(MgrWValidKnown, mgr_req_o.w_valid)
+  `IDSCP_ASSERT_KNOWN(MgrArValidKnown, mgr_req_o.ar_valid)
+  `IDSCP_ASSERT_KNOWN(MgrBReadyKnown, mgr_req_o.b_ready)
+  `IDSCP_ASSERT_KNOWN(MgrRReadyKnown, mgr_req_o.r_ready)
+  `IDSCP_ASSERT_KNOWN_IF(MgrAwKnown, mgr_req_o.aw, mgr_req_o.aw_valid)
+  `IDSCP_ASSERT_KNOWN_IF(MgrWKnown, mgr_req_o.w, mgr_req_o.w_valid)
+  `IDSCP_ASSERT_KNOWN_IF(MgrArKnown, mgr_req_o.ar, mgr_req_o.ar_valid)
+
+  // Client channel state as packed vectors, one bit or field per client.
+  logic        [NumClients-1:0] cl_ar_stall;
+  logic        [NumClients-1:0] cl_aw_stall;
+  logic        [NumClients-1:0] cl_w_stall;
+  logic        [NumClients-1:0] cl_b_stall;
+  logic        [NumClients-1:0] cl_r_stall;
+  logic        [NumClients-1:0] cl_ar_valid;
+  logic        [NumClients-1:0] cl_aw_valid;
+  logic        [NumClients-1:0] cl_w_valid;
+  axi_mgr_ax_t [NumClients-1:0] cl_ar;
+  axi_mgr_ax_t [NumClients-1:0] cl_aw;
+  axi_mgr_w_t  [NumClients-1:0] cl_w;
+  axi_mgr_b_t  [NumClients-1:0] cl_b_out;
+  axi_mgr_r_t  [NumClients-1:0] cl_r_out;
+  logic        [NumClients-1:0] cl_b_out_valid;
+  logic        [NumClients-1:0] cl_r_out_valid;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      cl_ar_valid[c]    = client_req_i[c].ar_valid;
+      cl_aw_valid[c]    = client_req_i[c].aw_valid;
+      cl_w_valid[c]     = client_req_i[c].w_valid;
+      cl_ar[c]          = client_req_i[c].ar;
+      cl_aw[c]          = client_req_i[c].aw;
+      cl_w[c]           = client_req_i[c].w;
+      cl_b_out[c]       = client_rsp_o[c].b;
+      cl_r_out[c]       = client_rsp_o[c].r;
+      cl_b_out_valid[c] = client_rsp_o[c].b_valid;
+      cl_r_out_valid[c] = client_rsp_o[c].r_valid;
+      cl_ar_stall[c]    = client_req_i[c].ar_valid && !client_rsp_o[c].ar_ready;
+      cl_aw_stall[c]    = client_req_i[c].aw_valid && !client_rsp_o[c].aw_ready;
+      cl_w_stall[c]     = client_req_i[c].w_valid && !client_rsp_o[c].w_ready;
+      cl_b_stall[c]     = client_rsp_o[c].b_valid && !client_req_i[c].b_ready;
+      cl_r_stall[c]     = client_rsp_o[c].r_valid && !client_req_i[c].r_ready;
+    end
+  end
+
+  for (genvar c = 0; c < NumClients; c++) begin : gen_client_checks
+    `IDSCP_ASSUME(ClientArHeld, cl_ar_stall[c] |=> (cl_ar_valid[c] && $stable(cl_ar[c])))
+    `IDSCP_ASSUME(ClientAwHeld, cl_aw_stall[c] |=> (cl_aw_valid[c] && $stable(cl_aw[c])))
+    `IDSCP_ASSUME(ClientWHeld, cl_w_stall[c] |=> (cl_w_valid[c] && $stable(cl_w[c])))
+    `IDSCP_ASSERT(ClientBHeld, cl_b_stall[c] |=> (cl_b_out_valid[c] && $stable(cl_b_out[c])))
+    `IDSCP_ASSERT(ClientRHeld, cl_r_stall[c] |=> (cl_r_out_valid[c] && $stable(cl_r_out[c])))
+  end
+
+  `IDSCP_ASSERT_KNOWN(ClientArReadyKnown, ar_gnt)
+  `IDSCP_ASSERT_KNOWN(ClientAwReadyKnown, aw_gnt)
+  `IDSCP_ASSERT_KNOWN(ClientRspValidKnown, {cl_b_out_valid, cl_r_out_valid})
+
+endmodule

@@ -1,0 +1,949 @@
+// Compute core load-store unit with its write-through data cache.
+//
+// Serves the pipeline's memory stage for every hart: one request per cycle (lsu_req_valid_i),
+// always accepted, answered exactly one cycle later (lsu_rsp_valid_o). Cycle 0 decodes the
+// region, reads the cache arrays and drives the TCM request from the pipeline's registers; the
+// request stage (rq_*) holds the request in cycle 1, where the tag compare, SECDED decode, the
+// decisions and the response are made. A request that cannot complete is answered with replay
+// and the hart's lsu_wake_o bit pulses when it may retry (idscp_lsu_hart). Paths: ITCM/DTCM on
+// the TCM port (not granted: replay, wake next cycle), the memory window through the cache, the
+// MSHRs and the store buffer, the device window and the peripherals once per access through
+// the uncached slots (replay, then the held result), unmapped addresses fault. AXI4 traffic
+// leaves through idscp_lsu_axi with registered outputs. Error events leave from registers.
+module idscp_lsu
+  import idscp_pkg::*;
+  import idscp_axi_pkg::*;
+  import idscp_cmp_pkg::*;
+  import idscp_lsu_pkg::*;
+#(
+    parameter idscp_cfg_pkg::idscp_cfg_t Cfg      = idscp_cfg_pkg::ServerMain,
+    // Derived, do not override
+    parameter int unsigned               NumHarts = Cfg.NumHarts
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // Pipeline load-store port
+    input logic lsu_req_valid_i,  // memory stage request, always accepted
+    input lsu_req_t lsu_req_i,
+    output logic lsu_rsp_valid_o,  // one cycle after the request
+    output lsu_rsp_t lsu_rsp_o,
+    output logic [NumHarts-1:0] lsu_wake_o,  // replayed hart may re-issue
+    // Hart control
+    input logic [NumHarts-1:0] hart_cancel_i,  // drop the hart's outstanding requests
+    output logic [NumHarts-1:0] hart_idle_o,  // nothing of the hart outstanding
+    // Instruction cache invalidate (FENCE.I)
+    output logic ic_inv_req_o,  // one-cycle pulse
+    input logic ic_inv_busy_i,  // high from the next cycle until done
+    // Data cache invalidate (system control)
+    input logic dc_inv_req_i,  // one-cycle pulse
+    output logic dc_inv_busy_o,
+    // TCM compute data port
+    output logic tcm_req_valid_o,
+    input logic tcm_req_ready_i,
+    output idscp_tcm_req_t tcm_req_o,
+    input logic tcm_rsp_valid_i,  // one cycle after acceptance
+    input idscp_tcm_rsp_t tcm_rsp_i,
+    // Register bus requester (peripherals)
+    output logic reg_req_valid_o,
+    input logic reg_req_ready_i,
+    output idscp_reg_req_t reg_req_o,
+    input logic reg_rsp_valid_i,
+    input idscp_reg_rsp_t reg_rsp_i,
+    // AXI4 client port of the AXI4 manager
+    output axi_mgr_req_t axi_req_o,
+    input axi_mgr_rsp_t axi_rsp_i,
+    // Error events (indices LsuErrData, LsuErrTag, LsuErrBus)
+    output idscp_err_event_t err_o[LsuNumErr]
+);
+
+  `include "idscp_assert.svh"
+
+  localparam int unsigned Ways = Cfg.DcacheWays;
+  localparam int unsigned Sets = idscp_cfg_pkg::cache_sets(
+      Cfg.DcacheBytes, Cfg.DcacheWays, Cfg.LineBytes
+  );
+  localparam int unsigned IdxW = $clog2(Sets);
+  localparam int unsigned TagW = 32 - IdxW - LineOffW;
+  localparam int unsigned NumMshr = Cfg.NumMshr;
+  localparam int unsigned MshrIdxW = (NumMshr > 1) ? $clog2(NumMshr) : 1;
+  localparam int unsigned HartW = (NumHarts > 1) ? $clog2(NumHarts) : 1;
+
+  `IDSCP_PARAM_CHECK(gen_cfg_check, idscp_cfg_pkg::cfg_is_legal(Cfg),
+                     "idscp_lsu: illegal configuration")
+  `IDSCP_PARAM_CHECK(gen_ways_check, (Ways == 1) || (Ways == 2),
+                     "idscp_lsu: DcacheWays must be 1 or 2")
+  `IDSCP_PARAM_CHECK(gen_mshr_check, (NumMshr >= 1) && (NumMshr <= 4),
+                     "idscp_lsu: NumMshr must be 1 to 4")
+
+  // Request stage registers (cycle 1), declared first: cycle 0 looks at the older request.
+  logic rq_valid_q;
+  lsu_req_t rq_q;
+  idscp_region_e rq_region_q;
+  logic rq_tcm_gnt_q;
+  logic rq_resv_ok_q;  // DTCM SC: sent with a valid reservation
+  logic rq_resv_hazard_q;  // DTCM SC: held back behind the hart's LR or SC
+
+  // ------------------------------------------------------------------------------------------
+  // Cycle 0: decode, TCM request, cache read
+  // ------------------------------------------------------------------------------------------
+  idscp_region_e req_region;
+  logic req_fence;
+  logic req_atomic;
+  logic req_cancel;
+  logic req_resv_ok;
+  logic req_resv_hazard;
+  logic req_tcm_try;
+  logic req_tcm_gnt;
+  logic [3:0] req_word_be;
+  logic [31:0] req_word_wdata;
+  logic [HartW-1:0] req_h;
+  logic [NumHarts-1:0] resv_valid;
+  logic [NumHarts-1:0][29:0] resv_addr;
+
+  assign req_region = decode_region(lsu_req_i.addr, Cfg.ItcmBytes, Cfg.DtcmBytes);
+  assign req_fence = (lsu_req_i.op == LsuFence) || (lsu_req_i.op == LsuFenceI);
+  assign req_atomic     = (lsu_req_i.op == LsuLr) || (lsu_req_i.op == LsuSc) ||
+                          (lsu_req_i.op == LsuAmo);
+  assign req_h = HartW'(lsu_req_i.hart);
+  assign req_cancel = hart_cancel_i[req_h];
+  assign req_resv_ok = resv_valid[req_h] && (resv_addr[req_h] == lsu_req_i.addr[31:2]);
+  assign req_word_be = word_be(lsu_req_i.addr[1:0], lsu_req_i.size);
+  assign req_word_wdata = word_wdata(lsu_req_i.wdata, lsu_req_i.size);
+
+  // The request stage's LR or SC of the same hart updates the reservation only at the end of
+  // this cycle: a DTCM SC behind it is not sent and replays (wake in the next cycle).
+  assign req_resv_hazard = rq_valid_q && (rq_q.hart == lsu_req_i.hart) &&
+                           ((rq_q.op == LsuLr) || (rq_q.op == LsuSc));
+
+  // An SC without its reservation, and atomics outside the DTCM, never reach the TCM.
+  assign req_tcm_try = lsu_req_valid_i && !req_fence && !req_cancel &&
+                       ((req_region == RegionItcm) || (req_region == RegionDtcm)) &&
+                       (!req_atomic || (req_region == RegionDtcm)) &&
+                       ((lsu_req_i.op != LsuSc) || (req_resv_ok && !req_resv_hazard));
+  assign req_tcm_gnt = req_tcm_try && tcm_req_ready_i;
+
+  always_comb begin
+    tcm_req_o          = '0;
+    tcm_req_o.addr     = lsu_req_i.addr;
+    tcm_req_o.we       = (lsu_req_i.op == LsuStore) || (lsu_req_i.op == LsuSc);
+    tcm_req_o.be       = lsu_req_i.addr[2] ? {req_word_be, 4'b0000} : {4'b0000, req_word_be};
+    tcm_req_o.wdata    = {2{req_word_wdata}};
+    tcm_req_o.amo      = (lsu_req_i.op == LsuAmo) ? lsu_req_i.amo : AmoNone;
+    tcm_req_o.src.kind = SrcHart;
+    tcm_req_o.src.hart = lsu_req_i.hart;
+  end
+
+  assign tcm_req_valid_o = req_tcm_try;
+
+  // ------------------------------------------------------------------------------------------
+  // Request stage (cycle 1)
+  // ------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rq_valid_q <= 1'b0;
+    end else begin
+      rq_valid_q <= lsu_req_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lsu_req_valid_i) begin
+      rq_q             <= lsu_req_i;
+      rq_region_q      <= req_region;
+      rq_tcm_gnt_q     <= req_tcm_gnt;
+      rq_resv_ok_q     <= req_resv_ok;
+      rq_resv_hazard_q <= req_resv_hazard;
+    end
+  end
+
+  logic [    HartW-1:0] rq_h;
+  logic [LineAddrW-1:0] rq_line;
+  logic [     IdxW-1:0] rq_set;
+  logic                 rq_cancel;
+  logic [          3:0] rq_word_be;
+  logic [         31:0] rq_word_wdata;
+
+  assign rq_h          = HartW'(rq_q.hart);
+  assign rq_line       = rq_q.addr[31:LineOffW];
+  assign rq_set        = rq_q.addr[LineOffW+:IdxW];
+  assign rq_cancel     = hart_cancel_i[rq_h];
+  assign rq_word_be    = word_be(rq_q.addr[1:0], rq_q.size);
+  assign rq_word_wdata = word_wdata(rq_q.wdata, rq_q.size);
+
+  // ------------------------------------------------------------------------------------------
+  // Submodule signals
+  // ------------------------------------------------------------------------------------------
+  // Data cache
+  logic        [           Ways-1:0]                dc_way_hit;
+  logic        [           Ways-1:0]                dc_way_valid;
+  logic        [           Ways-1:0]                dc_tag_perr;
+  logic                                             dc_hit;
+  logic                                             dc_hit_way;
+  logic        [               31:0]                dc_rdata;
+  logic                                             dc_ecc_single;
+  logic                                             dc_ecc_double;
+  logic        [                6:0]                dc_syndrome;
+  logic                                             dc_st_en;
+  logic        [           Ways-1:0]                dc_inv;
+  logic                                             dc_fill_gnt;
+  logic        [           Ways-1:0]                dc_tag_inv;
+  logic        [           IdxW-1:0]                dc_tag_inv_set;
+  logic                                             dc_fill_prev_valid;
+  logic        [           IdxW-1:0]                dc_fill_prev_set;
+  logic                                             dc_sweep_busy;
+  logic                                             dc_pf_bit;
+  logic                                             dc_pf_clear;
+  logic                                             dc_pf_hit;
+  logic        [           Ways-1:0]                dc_pf_way_valid;
+  // MSHRs
+  logic                                             ms_lk_match;
+  logic        [       MshrIdxW-1:0]                ms_lk_idx;
+  logic        [           Ways-1:0]                ms_excl_way;
+  logic                                             ms_avail;
+  logic                                             ms_write_pend;
+  logic                                             ms_alloc;
+  logic                                             ms_way;
+  logic        [       MshrIdxW-1:0]                ms_alloc_idx;
+  logic                                             ms_pf_req;
+  logic                                             ms_pf_probe;
+  logic        [           IdxW-1:0]                ms_pf_probe_set;
+  logic        [      LineAddrW-1:0]                ms_pf_line;
+  logic                                             ms_fill_pf;
+  logic                                             ms_ar_valid;
+  axi_mgr_ax_t                                      ms_ar;
+  logic                                             ms_ar_ready;
+  logic                                             ms_fill_req;
+  logic        [           IdxW-1:0]                ms_fill_set;
+  logic                                             ms_fill_way;
+  logic        [           TagW-1:0]                ms_fill_tag;
+  logic        [LineWords*CodeW-1:0]                ms_fill_data;
+  logic        [        NumMshr-1:0]                ms_done;
+  logic        [        NumMshr-1:0]                ms_done_err;
+  logic                                             ms_avail_evt;
+  logic        [        NumMshr-1:0][LineAddrW-1:0] ms_line;
+  logic        [        NumMshr-1:0]                ms_line_way;
+  logic                                             ms_busy;
+  // Store buffer
+  logic                                             sb_st_valid;
+  logic        [        HartIdW-1:0]                sb_st_hart;
+  logic        [               31:0]                sb_st_addr;
+  logic        [                7:0]                sb_st_strb;
+  logic        [               63:0]                sb_st_data;
+  logic                                             sb_can_accept;
+  logic                                             sb_free;
+  logic                                             sb_lk_line_hit;
+  logic                                             sb_pf_line_hit;
+  logic        [       NumHarts-1:0]                sb_pending;
+  logic                                             sb_retire;
+  logic                                             sb_wr_valid;
+  axi_mgr_ax_t                                      sb_aw;
+  axi_mgr_w_t                                       sb_w;
+  logic                                             sb_wr_ready;
+  // Uncached slots
+  logic                                             un_start;
+  logic                                             un_consume;
+  logic                                             un_held_match;
+  logic                                             un_busy_lk;
+  logic        [               31:0]                un_rdata;
+  logic                                             un_err;
+  logic        [       NumHarts-1:0]                un_ready;
+  logic        [       NumHarts-1:0]                un_busy;
+  logic                                             un_ar_valid;
+  axi_mgr_ax_t                                      un_ar;
+  logic                                             un_ar_ready;
+  logic                                             un_wr_valid;
+  axi_mgr_ax_t                                      un_aw;
+  axi_mgr_w_t                                       un_w;
+  logic                                             un_wr_ready;
+  // AXI4 responses
+  logic                                             ax_mshr_r_valid;
+  logic                                             ax_unc_r_valid;
+  axi_mgr_r_t                                       ax_r;
+  logic                                             ax_sb_b_valid;
+  logic                                             ax_unc_b_valid;
+  axi_mgr_b_t                                       ax_b;
+  // Harts
+  logic                                             wait_set;
+  lsu_wait_e                                        wait_reason;
+  logic        [       MshrIdxW-1:0]                wait_mshr;
+  logic        [           Ways-1:0]                prot_excl_way;
+  logic        [           Ways-1:0]                pf_excl_way;
+  logic        [       NumHarts-1:0]                fault_pend;
+  logic        [       NumHarts-1:0][LineAddrW-1:0] fault_line;
+  logic                                             resv1_set;
+  logic                                             resv1_clear;
+  logic                                             resv1_write;
+  logic                                             resv0_write;
+  logic                                             resv0_sc;
+  logic                                             fi_start;
+  logic                                             fi_clear;
+  logic        [       NumHarts-1:0]                fi_done;
+  logic                                             fi_idle;
+  logic        [       NumHarts-1:0]                waiting;
+
+  // ------------------------------------------------------------------------------------------
+  // AMO second cycle (cycle 2): arithmetic, then the write into the cache and store buffer
+  // ------------------------------------------------------------------------------------------
+  logic                                             amo_start;
+  logic                                             amo_start_nowr;
+  logic                                             amo_valid_q;
+  logic        [        HartIdW-1:0]                amo_hart_q;
+  logic        [               31:0]                amo_addr_q;
+  idscp_amo_e                                       amo_op_q;
+  logic        [               31:0]                amo_operand_q;
+  logic        [               31:0]                amo_old_q;
+  logic                                             amo_way_q;
+  logic                                             amo_nowr_q;
+  logic        [               31:0]                amo_result;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      amo_valid_q <= 1'b0;
+    end else begin
+      amo_valid_q <= amo_start;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (amo_start) begin
+      amo_hart_q    <= rq_q.hart;
+      amo_addr_q    <= rq_q.addr;
+      amo_op_q      <= rq_q.amo;
+      amo_operand_q <= rq_q.wdata;
+      amo_old_q     <= dc_rdata;
+      amo_way_q     <= dc_hit_way;
+      amo_nowr_q    <= amo_start_nowr;
+    end
+  end
+
+  idscp_lsu_amo u_amo (
+      .amo_i    (amo_op_q),
+      .old_i    (amo_old_q),
+      .operand_i(amo_operand_q),
+      .result_o (amo_result)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Cycle 1 decisions
+  // ------------------------------------------------------------------------------------------
+  logic            rsp_replay;
+  logic            rsp_fault;
+  logic            rsp_poison;
+  logic [    31:0] rsp_rdata;
+  logic            st_stbuf;  // the request stage's store enters the store buffer
+  logic [Ways-1:0] victim_cand;
+  logic [Ways-1:0] victim_inval;
+  logic            victim_ok;
+  logic            victim_way;
+  logic            rr_way_q;
+  logic            pf_allowed;
+  logic            mem_ecc_err;
+  logic            fence_pending;
+  logic [    31:0] tcm_word;
+  logic            resv1_ok;
+
+  assign tcm_word      = rq_q.addr[2] ? tcm_rsp_i.rdata[63:32] : tcm_rsp_i.rdata[31:0];
+  assign resv1_ok      = resv_valid[rq_h] && (resv_addr[rq_h] == rq_q.addr[31:2]);
+  assign fence_pending = sb_pending[rq_h];
+  assign pf_allowed    = (rq_q.addr[11:LineOffW] != '1);
+  assign mem_ecc_err   = dc_hit && (dc_ecc_single || dc_ecc_double);
+
+  // Victim way: an invalid (or parity-failing) way first, else the round-robin way; ways that
+  // another refill of this set targets and protected ways are excluded.
+  always_comb begin
+    victim_cand  = ~(ms_excl_way | prot_excl_way);
+    victim_inval = victim_cand & ~dc_way_valid;
+    victim_ok    = |victim_cand;
+    if (Ways == 1) begin
+      victim_way = 1'b0;
+    end else if (|victim_inval) begin
+      victim_way = !victim_inval[0];
+    end else if (victim_cand[(Ways==2)?rr_way_q : 1'b0]) begin
+      victim_way = rr_way_q;
+    end else begin
+      victim_way = !victim_cand[0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_way_q <= 1'b0;
+    end else if (ms_alloc) begin
+      rr_way_q <= !rr_way_q;
+    end
+  end
+
+  always_comb begin
+    rsp_replay     = 1'b0;
+    rsp_fault      = 1'b0;
+    rsp_poison     = 1'b0;
+    rsp_rdata      = '0;
+    wait_set       = 1'b0;
+    wait_reason    = WaitNext;
+    wait_mshr      = '0;
+    st_stbuf       = 1'b0;
+    dc_st_en       = 1'b0;
+    ms_alloc       = 1'b0;
+    ms_way         = victim_way;
+    dc_pf_clear    = 1'b0;
+    ms_pf_req      = 1'b0;
+    un_start       = 1'b0;
+    un_consume     = 1'b0;
+    resv1_set      = 1'b0;
+    resv1_clear    = 1'b0;
+    resv1_write    = 1'b0;
+    fi_start       = 1'b0;
+    fi_clear       = 1'b0;
+    amo_start      = 1'b0;
+    amo_start_nowr = 1'b0;
+    if (rq_valid_q) begin
+      if (rq_cancel) begin
+        // Cancelled hart: no side effect and no wake.
+        rsp_replay = 1'b1;
+      end else if (rq_q.op == LsuFence) begin
+        if (fence_pending) begin
+          rsp_replay  = 1'b1;
+          wait_set    = 1'b1;
+          wait_reason = WaitDrain;
+        end
+      end else if (rq_q.op == LsuFenceI) begin
+        rsp_replay = 1'b1;
+        wait_set   = 1'b1;
+        if (fence_pending) begin
+          wait_reason = WaitDrain;
+        end else if (fi_done[rq_h]) begin
+          rsp_replay = 1'b0;
+          wait_set   = 1'b0;
+          fi_clear   = 1'b1;
+        end else begin
+          fi_start    = fi_idle;
+          wait_reason = WaitFenceI;
+        end
+      end else begin
+        unique case (rq_region_q)
+          // TCM: the response of the request sent in cycle 0.
+          RegionItcm, RegionDtcm: begin
+            if ((rq_q.op == LsuLr || rq_q.op == LsuSc || rq_q.op == LsuAmo) &&
+                (rq_region_q != RegionDtcm)) begin
+              rsp_fault = 1'b1;
+            end else if ((rq_q.op == LsuSc) && rq_resv_hazard_q) begin
+              rsp_replay  = 1'b1;
+              wait_set    = 1'b1;
+              wait_reason = WaitNext;
+            end else if ((rq_q.op == LsuSc) && !rq_resv_ok_q) begin
+              // A failing SC makes no access (no TCM request, no firewall check).
+              rsp_rdata = 32'd1;
+            end else if (!rq_tcm_gnt_q) begin
+              rsp_replay  = 1'b1;
+              wait_set    = 1'b1;
+              wait_reason = WaitNext;
+            end else begin
+              rsp_fault = tcm_rsp_i.err || tcm_rsp_i.poison;
+              rsp_poison = tcm_rsp_i.poison && !tcm_rsp_i.err;
+              rsp_rdata = (rq_q.op == LsuSc) ? 32'd0 :
+                  load_align(tcm_word, rq_q.addr[1:0], rq_q.size, rq_q.sign_ext);
+              resv1_set = (rq_q.op == LsuLr) && !rsp_fault;
+            end
+          end
+          // Device window and peripherals: once per access, result held for the replay.
+          RegionPeriph, RegionDev: begin
+            if (rq_q.op == LsuLr || rq_q.op == LsuSc || rq_q.op == LsuAmo) begin
+              rsp_fault = 1'b1;
+            end else if (un_held_match) begin
+              un_consume = 1'b1;
+              rsp_fault = un_err;
+              rsp_rdata = (rq_q.op == LsuStore) ? '0 :
+                  load_align(un_rdata, rq_q.addr[1:0], rq_q.size, rq_q.sign_ext);
+            end else if (un_busy_lk) begin
+              rsp_replay  = 1'b1;
+              wait_set    = 1'b1;
+              wait_reason = WaitUnc;
+            end else if (fence_pending) begin
+              // Earlier stores of the hart reach the SoC first.
+              rsp_replay  = 1'b1;
+              wait_set    = 1'b1;
+              wait_reason = WaitDrain;
+            end else begin
+              un_start    = 1'b1;
+              rsp_replay  = 1'b1;
+              wait_set    = 1'b1;
+              wait_reason = WaitUnc;
+            end
+          end
+          // Memory window: the data cache.
+          RegionMem: begin
+            if (dc_sweep_busy) begin
+              rsp_replay  = 1'b1;
+              wait_set    = 1'b1;
+              wait_reason = WaitSweep;
+            end else if (amo_valid_q || (dc_fill_prev_valid && (dc_fill_prev_set == rq_set))) begin
+              // An AMO between its read and its write, or a tag read that missed a line
+              // written in the same cycle.
+              rsp_replay  = 1'b1;
+              wait_set    = 1'b1;
+              wait_reason = WaitNext;
+            end else if (fault_pend[rq_h] && (fault_line[rq_h] == rq_line) &&
+                         (rq_q.op == LsuLoad || rq_q.op == LsuLr || rq_q.op == LsuAmo)) begin
+              // The refill this access waited for failed: precise access fault.
+              rsp_fault = 1'b1;
+            end else if (rq_q.op == LsuLoad || rq_q.op == LsuLr || rq_q.op == LsuAmo) begin
+              if (dc_hit) begin
+                if (dc_ecc_double) begin
+                  rsp_fault  = 1'b1;
+                  rsp_poison = 1'b1;
+                end else if ((rq_q.op == LsuAmo) && (!sb_free || ms_write_pend)) begin
+                  rsp_replay  = 1'b1;
+                  wait_set    = 1'b1;
+                  wait_reason = sb_free ? WaitNext : WaitRetire;
+                end else begin
+                  rsp_rdata      = load_align(dc_rdata, rq_q.addr[1:0], rq_q.size, rq_q.sign_ext);
+                  resv1_set      = (rq_q.op == LsuLr);
+                  amo_start      = (rq_q.op == LsuAmo);
+                  amo_start_nowr = dc_ecc_single;
+                  resv1_write    = (rq_q.op == LsuAmo);
+                  // First use of a prefetched line: the stream runs on.
+                  dc_pf_clear    = dc_pf_bit;
+                  ms_pf_req      = dc_pf_bit && pf_allowed;
+                end
+              end else begin
+                rsp_replay = 1'b1;
+                wait_set   = 1'b1;
+                if (ms_lk_match) begin
+                  // Secondary miss (or a line being prefetched): wait for the same refill;
+                  // the hart's prefetch stream continues past it.
+                  wait_reason = WaitMshr;
+                  wait_mshr   = ms_lk_idx;
+                  ms_pf_req   = pf_allowed;
+                end else if (sb_lk_line_hit) begin
+                  // Buffered stores of this line must reach memory before it is refilled.
+                  wait_reason = WaitRetire;
+                end else if (victim_ok && ms_avail) begin
+                  ms_alloc    = 1'b1;
+                  ms_pf_req   = pf_allowed;
+                  wait_reason = WaitMshr;
+                  wait_mshr   = ms_alloc_idx;
+                end else begin
+                  wait_reason = WaitResource;
+                end
+              end
+            end else begin
+              // Store or SC.
+              if ((rq_q.op == LsuSc) && !resv1_ok) begin
+                rsp_rdata   = 32'd1;
+                resv1_clear = 1'b1;
+              end else if (ms_lk_match) begin
+                rsp_replay  = 1'b1;
+                wait_set    = 1'b1;
+                wait_reason = WaitMshr;
+                wait_mshr   = ms_lk_idx;
+              end else if (dc_hit && ms_write_pend) begin
+                // A refill waits for the cache write port: let it have the next cycle.
+                rsp_replay  = 1'b1;
+                wait_set    = 1'b1;
+                wait_reason = WaitNext;
+              end else if (!sb_can_accept) begin
+                rsp_replay  = 1'b1;
+                wait_set    = 1'b1;
+                wait_reason = WaitRetire;
+              end else begin
+                st_stbuf    = 1'b1;
+                dc_st_en    = dc_hit && !dc_ecc_single && !dc_ecc_double;
+                resv1_write = 1'b1;
+                resv1_clear = (rq_q.op == LsuSc);
+              end
+            end
+          end
+          // Unmapped.
+          default: begin
+            rsp_fault = 1'b1;
+          end
+        endcase
+      end
+    end
+  end
+
+  // Invalidation: the hit way on a data ECC error, any way with a tag parity error.
+  logic mem_lookup;
+
+  assign mem_lookup = rq_valid_q && !rq_cancel && (rq_region_q == RegionMem) &&
+                      (rq_q.op != LsuFence) && (rq_q.op != LsuFenceI) && !dc_sweep_busy;
+
+  always_comb begin
+    dc_inv = '0;
+    if (mem_lookup) begin
+      dc_inv = dc_tag_perr;
+      if (mem_ecc_err) begin
+        dc_inv[(Ways==2)?dc_hit_way : 1'b0] = 1'b1;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Store buffer write: a store of the request stage, or an AMO's result in its cycle 2
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    if (amo_valid_q) begin
+      sb_st_valid = 1'b1;
+      sb_st_hart  = amo_hart_q;
+      sb_st_addr  = amo_addr_q;
+      sb_st_strb  = amo_addr_q[2] ? 8'hF0 : 8'h0F;
+      sb_st_data  = {2{amo_result}};
+    end else begin
+      sb_st_valid = st_stbuf;
+      sb_st_hart  = rq_q.hart;
+      sb_st_addr  = rq_q.addr;
+      sb_st_strb  = rq_q.addr[2] ? {rq_word_be, 4'b0000} : {4'b0000, rq_word_be};
+      sb_st_data  = {2{rq_word_wdata}};
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Reservation updates from cycle 0 (DTCM)
+  // ------------------------------------------------------------------------------------------
+  assign resv0_write = req_tcm_gnt && (req_region == RegionDtcm) &&
+                       ((lsu_req_i.op == LsuStore) || (lsu_req_i.op == LsuSc) ||
+                        (lsu_req_i.op == LsuAmo));
+  // A DTCM SC clears its own reservation when the TCM takes it (a failed SC finds none).
+  assign resv0_sc = req_tcm_gnt && (req_region == RegionDtcm) && (lsu_req_i.op == LsuSc);
+
+  // A prefetch must not read memory older than a buffered store, nor one written in this cycle.
+  logic pf_stbuf_hit;
+
+  assign pf_stbuf_hit = sb_pf_line_hit || (sb_st_valid && (sb_st_addr[31:LineOffW] == ms_pf_line));
+
+  // ------------------------------------------------------------------------------------------
+  // Submodules
+  // ------------------------------------------------------------------------------------------
+  idscp_lsu_dcache #(
+      .Cfg(Cfg)
+  ) u_dcache (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .rd_valid_i       (lsu_req_valid_i && (req_region == RegionMem) && !req_fence),
+      .rd_addr_i        (lsu_req_i.addr),
+      .lk_addr_i        (rq_q.addr),
+      .lk_way_hit_o     (dc_way_hit),
+      .lk_way_valid_o   (dc_way_valid),
+      .lk_tag_perr_o    (dc_tag_perr),
+      .lk_hit_o         (dc_hit),
+      .lk_hit_way_o     (dc_hit_way),
+      .lk_rdata_o       (dc_rdata),
+      .lk_ecc_single_o  (dc_ecc_single),
+      .lk_ecc_double_o  (dc_ecc_double),
+      .lk_syndrome_o    (dc_syndrome),
+      .st_en_i          (dc_st_en),
+      .st_be_i          (rq_word_be),
+      .st_wdata_i       (rq_word_wdata),
+      .amo_pend_i       (amo_valid_q),
+      .amo_en_i         (amo_valid_q && !amo_nowr_q),
+      .amo_addr_i       (amo_addr_q),
+      .amo_way_i        (amo_way_q),
+      .amo_data_i       (amo_result),
+      .inv_i            (dc_inv),
+      .fill_req_i       (ms_fill_req),
+      .fill_set_i       (ms_fill_set),
+      .fill_way_i       (ms_fill_way),
+      .fill_tag_i       (ms_fill_tag),
+      .fill_data_i      (ms_fill_data),
+      .fill_gnt_o       (dc_fill_gnt),
+      .fill_pf_i        (ms_fill_pf),
+      .pf_rd_valid_i    (ms_pf_probe),
+      .pf_rd_set_i      (ms_pf_probe_set),
+      .pf_lk_line_i     (ms_pf_line),
+      .pf_lk_hit_o      (dc_pf_hit),
+      .pf_lk_way_valid_o(dc_pf_way_valid),
+      .lk_pf_bit_o      (dc_pf_bit),
+      .lk_pf_clear_i    (dc_pf_clear),
+      .tag_inv_o        (dc_tag_inv),
+      .tag_inv_set_o    (dc_tag_inv_set),
+      .fill_prev_valid_o(dc_fill_prev_valid),
+      .fill_prev_set_o  (dc_fill_prev_set),
+      .sweep_start_i    (dc_inv_req_i),
+      .sweep_busy_o     (dc_sweep_busy)
+  );
+
+  idscp_lsu_mshr #(
+      .Cfg(Cfg)
+  ) u_mshr (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .lk_line_i           (rq_line),
+      .lk_match_o          (ms_lk_match),
+      .lk_idx_o            (ms_lk_idx),
+      .lk_excl_way_o       (ms_excl_way),
+      .avail_o             (ms_avail),
+      .write_pend_o        (ms_write_pend),
+      .alloc_i             (ms_alloc),
+      .alloc_way_i         (ms_way),
+      .alloc_idx_o         (ms_alloc_idx),
+      .pf_req_i            (ms_pf_req),
+      .pf_hart_i           (rq_q.hart),
+      .pf_line_i           (rq_line + 1'b1),
+      .pf_probe_o          (ms_pf_probe),
+      .pf_probe_set_o      (ms_pf_probe_set),
+      .pf_line_o           (ms_pf_line),
+      .pf_probe_hit_i      (dc_pf_hit),
+      .pf_probe_way_valid_i(dc_pf_way_valid),
+      .pf_fill_prev_i      (dc_fill_prev_valid && (dc_fill_prev_set == ms_pf_line[IdxW-1:0])),
+      .pf_prot_excl_i      (pf_excl_way),
+      .pf_stbuf_hit_i      (pf_stbuf_hit),
+      .sweep_start_i       (dc_inv_req_i),
+      .ar_valid_o          (ms_ar_valid),
+      .ar_o                (ms_ar),
+      .ar_ready_i          (ms_ar_ready),
+      .r_valid_i           (ax_mshr_r_valid),
+      .r_i                 (ax_r),
+      .fill_req_o          (ms_fill_req),
+      .fill_set_o          (ms_fill_set),
+      .fill_way_o          (ms_fill_way),
+      .fill_tag_o          (ms_fill_tag),
+      .fill_data_o         (ms_fill_data),
+      .fill_pf_o           (ms_fill_pf),
+      .fill_gnt_i          (dc_fill_gnt),
+      .done_o              (ms_done),
+      .done_err_o          (ms_done_err),
+      .avail_evt_o         (ms_avail_evt),
+      .line_o              (ms_line),
+      .way_o               (ms_line_way),
+      .busy_o              (ms_busy)
+  );
+
+  idscp_lsu_stbuf #(
+      .Cfg(Cfg)
+  ) u_stbuf (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .st_valid_i    (sb_st_valid),
+      .st_hart_i     (sb_st_hart),
+      .st_addr_i     (sb_st_addr),
+      .st_strb_i     (sb_st_strb),
+      .st_data_i     (sb_st_data),
+      .can_accept_o  (sb_can_accept),
+      .free_o        (sb_free),
+      .lk_line_i     (rq_line),
+      .lk_line_hit_o (sb_lk_line_hit),
+      .pf_line_i     (ms_pf_line),
+      .pf_line_hit_o (sb_pf_line_hit),
+      .hart_pending_o(sb_pending),
+      .retire_o      (sb_retire),
+      .wr_valid_o    (sb_wr_valid),
+      .wr_aw_o       (sb_aw),
+      .wr_w_o        (sb_w),
+      .wr_ready_i    (sb_wr_ready),
+      .b_valid_i     (ax_sb_b_valid),
+      .b_resp_i      (ax_b.resp),
+      .err_o         (err_o[LsuErrBus])
+  );
+
+  idscp_lsu_unc #(
+      .Cfg(Cfg)
+  ) u_unc (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (un_start),
+      .start_hart_i   (rq_q.hart),
+      .start_reg_i    (rq_region_q == RegionPeriph),
+      .start_we_i     (rq_q.op == LsuStore),
+      .start_addr_i   (rq_q.addr),
+      .start_size_i   (rq_q.size),
+      .start_wdata_i  (rq_word_wdata),
+      .start_priv_i   (rq_q.priv_m),
+      .consume_i      (un_consume),
+      .cancel_i       (hart_cancel_i),
+      .lk_hart_i      (rq_q.hart),
+      .lk_we_i        (rq_q.op == LsuStore),
+      .lk_addr_i      (rq_q.addr),
+      .lk_size_i      (rq_q.size),
+      .lk_held_match_o(un_held_match),
+      .lk_busy_o      (un_busy_lk),
+      .lk_rdata_o     (un_rdata),
+      .lk_err_o       (un_err),
+      .ready_o        (un_ready),
+      .busy_o         (un_busy),
+      .ar_valid_o     (un_ar_valid),
+      .ar_o           (un_ar),
+      .ar_ready_i     (un_ar_ready),
+      .wr_valid_o     (un_wr_valid),
+      .wr_aw_o        (un_aw),
+      .wr_w_o         (un_w),
+      .wr_ready_i     (un_wr_ready),
+      .r_valid_i      (ax_unc_r_valid),
+      .r_i            (ax_r),
+      .b_valid_i      (ax_unc_b_valid),
+      .b_i            (ax_b),
+      .reg_req_valid_o(reg_req_valid_o),
+      .reg_req_ready_i(reg_req_ready_i),
+      .reg_req_o      (reg_req_o),
+      .reg_rsp_valid_i(reg_rsp_valid_i),
+      .reg_rsp_i      (reg_rsp_i)
+  );
+
+  idscp_lsu_axi u_axi (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .mshr_ar_valid_i(ms_ar_valid),
+      .mshr_ar_i      (ms_ar),
+      .mshr_ar_ready_o(ms_ar_ready),
+      .unc_ar_valid_i (un_ar_valid),
+      .unc_ar_i       (un_ar),
+      .unc_ar_ready_o (un_ar_ready),
+      .sb_wr_valid_i  (sb_wr_valid),
+      .sb_aw_i        (sb_aw),
+      .sb_w_i         (sb_w),
+      .sb_wr_ready_o  (sb_wr_ready),
+      .unc_wr_valid_i (un_wr_valid),
+      .unc_aw_i       (un_aw),
+      .unc_w_i        (un_w),
+      .unc_wr_ready_o (un_wr_ready),
+      .mshr_r_valid_o (ax_mshr_r_valid),
+      .unc_r_valid_o  (ax_unc_r_valid),
+      .r_o            (ax_r),
+      .sb_b_valid_o   (ax_sb_b_valid),
+      .unc_b_valid_o  (ax_unc_b_valid),
+      .b_o            (ax_b),
+      .axi_req_o      (axi_req_o),
+      .axi_rsp_i      (axi_rsp_i)
+  );
+
+  idscp_lsu_hart #(
+      .Cfg(Cfg)
+  ) u_hart (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .wait_set_i      (wait_set),
+      .wait_hart_i     (rq_q.hart),
+      .wait_reason_i   (wait_reason),
+      .wait_mshr_i     (wait_mshr),
+      .mshr_done_i     (ms_done),
+      .mshr_done_err_i (ms_done_err),
+      .mshr_line_i     (ms_line),
+      .mshr_way_i      (ms_line_way),
+      .mshr_avail_evt_i(ms_avail_evt),
+      .stbuf_retire_i  (sb_retire),
+      .hart_pending_i  (sb_pending),
+      .unc_ready_i     (un_ready),
+      .sweep_busy_i    (dc_sweep_busy),
+      .cancel_i        (hart_cancel_i),
+      .rq_seen_i       (rq_valid_q),
+      .rq_hart_i       (rq_q.hart),
+      .lk_set_i        (rq_set),
+      .prot_excl_way_o (prot_excl_way),
+      .pf_set_i        (ms_pf_line[IdxW-1:0]),
+      .pf_excl_way_o   (pf_excl_way),
+      .tag_inv_i       (dc_tag_inv),
+      .tag_inv_set_i   (dc_tag_inv_set),
+      .fault_pend_o    (fault_pend),
+      .fault_line_o    (fault_line),
+      .resv0_write_i   (resv0_write),
+      .resv0_sc_i      (resv0_sc),
+      .resv0_hart_i    (lsu_req_i.hart),
+      .resv0_addr_i    (lsu_req_i.addr[31:2]),
+      .resv1_set_i     (resv1_set),
+      .resv1_clear_i   (resv1_clear),
+      .resv1_write_i   (resv1_write),
+      .resv1_hart_i    (rq_q.hart),
+      .resv1_addr_i    (rq_q.addr[31:2]),
+      .resv_valid_o    (resv_valid),
+      .resv_addr_o     (resv_addr),
+      .fi_start_i      (fi_start),
+      .fi_clear_i      (fi_clear),
+      .fi_done_o       (fi_done),
+      .fi_idle_o       (fi_idle),
+      .ic_inv_req_o    (ic_inv_req_o),
+      .ic_inv_busy_i   (ic_inv_busy_i),
+      .wake_o          (lsu_wake_o),
+      .waiting_o       (waiting)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Response
+  // ------------------------------------------------------------------------------------------
+  assign lsu_rsp_valid_o  = rq_valid_q;
+  assign lsu_rsp_o.hart   = rq_q.hart;
+  assign lsu_rsp_o.replay = rsp_replay;
+  assign lsu_rsp_o.fault  = rsp_fault;
+  assign lsu_rsp_o.poison = rsp_poison;
+  assign lsu_rsp_o.rdata  = rsp_rdata;
+
+  assign dc_inv_busy_o    = dc_sweep_busy;
+
+  always_comb begin
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      hart_idle_o[h] = !waiting[h] && !un_busy[h] && !sb_pending[h] &&
+                       !(rq_valid_q && (rq_q.hart == HartIdW'(h))) &&
+                       !(amo_valid_q && (amo_hart_q == HartIdW'(h))) &&
+                       !(lsu_req_valid_i && (lsu_req_i.hart == HartIdW'(h)));
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Cache error events (one cycle after the response)
+  // ------------------------------------------------------------------------------------------
+  idscp_err_event_t err_data_d;
+  idscp_err_event_t err_tag_d;
+  idscp_err_event_t err_data_q;
+  idscp_err_event_t err_tag_q;
+
+  always_comb begin
+    err_data_d                = ErrEventNone;
+    err_data_d.valid          = mem_lookup && mem_ecc_err;
+    err_data_d.src            = ErrSrcDcacheData;
+    err_data_d.sev            = dc_ecc_double ? SevUncorrectable : SevCorrectable;
+    err_data_d.addr           = {8'h00, rq_q.addr[31:2], 2'b00};
+    err_data_d.syndrome       = {1'b0, dc_syndrome};
+    err_data_d.requester.kind = SrcHart;
+    err_data_d.requester.hart = rq_q.hart;
+    err_tag_d                 = ErrEventNone;
+    err_tag_d.valid           = mem_lookup && (|dc_tag_perr);
+    err_tag_d.src             = ErrSrcDcacheTag;
+    err_tag_d.sev             = SevCorrectable;
+    err_tag_d.addr            = {8'h00, rq_q.addr[31:LineOffW], 5'h00};
+    err_tag_d.syndrome        = 8'(dc_tag_perr);
+    err_tag_d.requester.kind  = SrcHart;
+    err_tag_d.requester.hart  = rq_q.hart;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_data_q <= ErrEventNone;
+      err_tag_q  <= ErrEventNone;
+    end else begin
+      err_data_q <= err_data_d;
+      err_tag_q  <= err_tag_d;
+    end
+  end
+
+  assign err_o[LsuErrData] = err_data_q;
+  assign err_o[LsuErrTag]  = err_tag_q;
+
+  // Only the way-level hit vector's OR and the MSHR busy flag are used above.
+  logic unused_signals;
+  assign unused_signals = ^{dc_way_hit, ms_busy};
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+  `IDSCP_ASSERT(ReqHartInRange, lsu_req_valid_i |-> (32'(lsu_req_i.hart) < NumHarts))
+  `IDSCP_ASSERT(TcmRspWhenGranted, tcm_rsp_valid_i == (rq_valid_q && rq_tcm_gnt_q))
+  `IDSCP_ASSERT(ReplayXorFault, lsu_rsp_valid_o |-> !(rsp_replay && rsp_fault))
+  `IDSCP_ASSERT(PoisonIsFault, lsu_rsp_valid_o |-> (!rsp_poison || rsp_fault))
+  `IDSCP_ASSERT(OneStoreBufWriter, !(amo_valid_q && st_stbuf))
+  `IDSCP_ASSERT(AmoNotBackToBack, !(amo_valid_q && amo_start))
+  `IDSCP_ASSERT(WaitOnlyOnReplay, wait_set |-> rsp_replay)
+  `IDSCP_ASSERT_KNOWN(RspValidKnown, lsu_rsp_valid_o)
+  `IDSCP_ASSERT_KNOWN_IF(RspKnown, lsu_rsp_o, lsu_rsp_valid_o)
+  `IDSCP_ASSERT_KNOWN(WakeKnown, lsu_wake_o)
+  `IDSCP_ASSERT_KNOWN(IdleKnown, hart_idle_o)
+  `IDSCP_ASSERT_KNOWN(TcmReqValidKnown, tcm_req_valid_o)
+  `IDSCP_ASSERT_KNOWN_IF(TcmReqKnown, tcm_req_o, tcm_req_valid_o)
+  `IDSCP_ASSERT_KNOWN(RegReqValidKnown, reg_req_valid_o)
+  `IDSCP_ASSERT_KNOWN(IcInvReqKnown, ic_inv_req_o)
+  `IDSCP_ASSERT_KNOWN(DcInvBusyKnown, dc_inv_busy_o)
+  `IDSCP_ASSERT_KNOWN(AxiAwValidKnown, axi_req_o.aw_valid)
+  `IDSCP_ASSERT_KNOWN(AxiWValidKnown, axi_req_o.w_valid)
+  `IDSCP_ASSERT_KNOWN(AxiArValidKnown, axi_req_o.ar_valid)
+  `IDSCP_ASSERT_KNOWN(ErrDataKnown, err_o[LsuErrData].valid)
+  `IDSCP_ASSERT_KNOWN(ErrTagKnown, err_o[LsuErrTag].valid)
+  `IDSCP_ASSERT_KNOWN(ErrBusKnown, err_o[LsuErrBus].valid)
+
+endmodule

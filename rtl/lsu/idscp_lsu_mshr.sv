@@ -1,0 +1,533 @@
+// Load-store unit miss status holding registers (MSHRs) and next-line prefetcher.
+//
+// NumMshr MSHRs, each refilling one 32-byte line with one AXI4 read (INCR, 4 beats of 8 bytes,
+// ID class IdClassDcacheRefill, index = MSHR) into its own fill buffer (eight SECDED codes,
+// encoded as the beats arrive). A demand miss allocates an MSHR at the end of its cycle 1
+// (alloc_i) with its victim way. When the last beat is in, the MSHR requests the cache write
+// port (fill_req_o / fill_gnt_i) and pulses done_o when the line is written, or at once (with
+// done_err_o) after a SLVERR/DECERR beat, or without a write when a sweep started meanwhile.
+// Prefetch: each hart has a stream register (pf_req_i loads it with the next line); one stream
+// per cycle, round robin, probes the shadow tags (pf_probe_o, cycle A); in cycle B a line that
+// is absent from the cache, the MSHRs and the store buffer gets a free MSHR and a victim way
+// like a demand miss, and the stream moves on, up to PrefetchDepth lines ahead within the page.
+// The lookup (lk_*) compares the request stage's line with every MSHR from registers. AR
+// requests leave in index order (ar_valid_o / ar_ready_i); beats on r_valid_i are always taken.
+module idscp_lsu_mshr
+  import idscp_pkg::*;
+  import idscp_axi_pkg::*;
+  import idscp_lsu_pkg::*;
+#(
+    parameter idscp_cfg_pkg::idscp_cfg_t Cfg = idscp_cfg_pkg::ServerMain,
+    // Derived, do not override
+    parameter int unsigned NumMshr = Cfg.NumMshr,
+    parameter int unsigned NumHarts = Cfg.NumHarts,
+    parameter int unsigned Ways = Cfg.DcacheWays,
+    parameter int unsigned Sets = idscp_cfg_pkg::cache_sets(
+        Cfg.DcacheBytes, Cfg.DcacheWays, Cfg.LineBytes
+    ),
+    parameter int unsigned IdxW = $clog2(Sets),
+    parameter int unsigned TagW = 32 - IdxW - LineOffW,
+    parameter int unsigned MshrIdxW = (NumMshr > 1) ? $clog2(NumMshr) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // Lookup, cycle 1
+    input logic [LineAddrW-1:0] lk_line_i,
+    output logic lk_match_o,  // an MSHR holds the line
+    output logic [MshrIdxW-1:0] lk_idx_o,
+    output logic [Ways-1:0] lk_excl_way_o,  // victims of refills
+    output logic avail_o,  // an MSHR is free
+    output logic write_pend_o,  // a line waits for the port
+    // Demand allocation, end of cycle 1
+    input logic alloc_i,
+    input logic alloc_way_i,
+    output logic [MshrIdxW-1:0] alloc_idx_o,  // MSHR that alloc_i takes
+    // Prefetch stream requests, end of cycle 1
+    input logic pf_req_i,
+    input logic [HartIdW-1:0] pf_hart_i,
+    input logic [LineAddrW-1:0] pf_line_i,
+    // Prefetch probe: cycle A read of the shadow tags, cycle B result
+    output logic pf_probe_o,
+    output logic [IdxW-1:0] pf_probe_set_o,
+    output logic [LineAddrW-1:0] pf_line_o,  // line in cycle B
+    input logic pf_probe_hit_i,
+    input logic [Ways-1:0] pf_probe_way_valid_i,
+    input logic pf_fill_prev_i,  // a line of that set was
+                                 // written in cycle A
+    input logic [Ways-1:0] pf_prot_excl_i,  // protected ways of that set
+    input logic pf_stbuf_hit_i,  // store buffer holds the line
+                                 // or takes a store of it
+    // Invalidation sweep start
+    input logic sweep_start_i,
+    // AXI4 read
+    output logic ar_valid_o,
+    output axi_mgr_ax_t ar_o,
+    input logic ar_ready_i,
+    input logic r_valid_i,  // beat of class DcacheRefill
+    input axi_mgr_r_t r_i,
+    // Cache line write
+    output logic fill_req_o,
+    output logic [IdxW-1:0] fill_set_o,
+    output logic fill_way_o,
+    output logic [TagW-1:0] fill_tag_o,
+    output logic [LineWords*CodeW-1:0] fill_data_o,
+    output logic fill_pf_o,  // a prefetched line
+    input logic fill_gnt_i,
+    // Events and state for the harts
+    output logic [NumMshr-1:0] done_o,  // MSHR finished
+    output logic [NumMshr-1:0] done_err_o,  // finished with a bus error
+    output logic avail_evt_o,  // an MSHR became free
+    output logic [NumMshr-1:0][LineAddrW-1:0] line_o,
+    output logic [NumMshr-1:0] way_o,
+    output logic busy_o  // any MSHR not free
+);
+
+  `include "idscp_assert.svh"
+
+  localparam int unsigned BeatW = 2;
+  localparam int unsigned PfSelW = (NumHarts > 1) ? $clog2(NumHarts) : 1;
+
+  `IDSCP_PARAM_CHECK(gen_num_check, (NumMshr >= 1) && (NumMshr <= 4),
+                     "idscp_lsu_mshr: NumMshr must be 1 to 4")
+
+  lsu_mshr_state_e [NumMshr-1:0] state_q;
+  lsu_mshr_state_e [NumMshr-1:0] state_d;
+  logic [NumMshr-1:0][LineAddrW-1:0] line_q;
+  logic [NumMshr-1:0] pf_q;  // allocated by the prefetcher
+  logic [NumMshr-1:0] nofill_q;  // a sweep started meanwhile
+  logic [NumMshr-1:0] nofill_d;
+  logic [NumMshr-1:0] err_q;
+  logic [NumMshr-1:0] err_d;
+  logic [NumMshr-1:0] way_q;
+  logic [NumMshr-1:0][BeatW-1:0] beat_q;
+  logic [NumMshr-1:0][BeatW-1:0] beat_d;
+  logic [NumMshr-1:0][LineWords-1:0][CodeW-1:0] buf_q;
+
+  // ------------------------------------------------------------------------------------------
+  // Lookup
+  // ------------------------------------------------------------------------------------------
+  logic [NumMshr-1:0] live;  // holds a line that may still reach the cache
+  logic [NumMshr-1:0] lk_hit;
+  logic [NumMshr-1:0] is_free;
+  logic [IdxW-1:0] lk_set;
+
+  assign lk_set = lk_line_i[IdxW-1:0];
+
+  always_comb begin
+    lk_excl_way_o = '0;
+    for (int unsigned i = 0; i < NumMshr; i++) begin
+      is_free[i] = (state_q[i] == MshrFree);
+      live[i]    = !is_free[i] && !nofill_q[i];
+      lk_hit[i]  = live[i] && (line_q[i] == lk_line_i);
+      if (live[i] && (line_q[i][IdxW-1:0] == lk_set)) begin
+        lk_excl_way_o[(Ways==2)?way_q[i] : 1'b0] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    lk_idx_o    = '0;
+    alloc_idx_o = '0;
+    for (int i = NumMshr - 1; i >= 0; i--) begin
+      if (lk_hit[i]) begin
+        lk_idx_o = MshrIdxW'(i);
+      end
+      if (is_free[i]) begin
+        alloc_idx_o = MshrIdxW'(i);
+      end
+    end
+  end
+
+  assign lk_match_o = |lk_hit;
+  assign avail_o    = |is_free;
+
+  // ------------------------------------------------------------------------------------------
+  // Prefetch streams (cycle A): one register per hart, one examined per cycle
+  // ------------------------------------------------------------------------------------------
+  logic [ NumHarts-1:0]                pf_valid_q;
+  logic [ NumHarts-1:0][LineAddrW-1:0] pf_line_q;
+  logic [ NumHarts-1:0][          1:0] pf_step_q;
+  logic [ NumHarts-1:0]                pf_gnt;
+  logic [   PfSelW-1:0]                pf_sel;
+  logic                                pf_any;
+  logic [LineAddrW-1:0]                pfa_line;
+  logic [          1:0]                pfa_step;
+  logic                                pfa_dup;
+  logic                                pfa_room;
+  logic                                pfa_probe;
+  logic                                pfa_next;
+
+  assign pf_any = |pf_valid_q;
+
+  idscp_arb_rr #(
+      .N(NumHarts)
+  ) u_pf_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (pf_valid_q),
+      .advance_i(pf_any),
+      .gnt_o    (pf_gnt),
+      .gnt_idx_o(pf_sel)
+  );
+
+  assign pfa_line = pf_line_q[pf_sel];
+  assign pfa_step = pf_step_q[pf_sel];
+
+  always_comb begin
+    pfa_dup = 1'b0;
+    for (int unsigned i = 0; i < NumMshr; i++) begin
+      if (live[i] && (line_q[i] == pfa_line)) begin
+        pfa_dup = 1'b1;
+      end
+    end
+  end
+
+  // A prefetch needs a free MSHR now (it is allocated in cycle B if one is still free).
+  assign pfa_room = |is_free;
+  assign pfa_probe = pf_any && !pfa_dup && pfa_room && !sweep_start_i;
+  // A stream moves on after a probe, or when its line is already in an MSHR; it stops at
+  // PrefetchDepth lines past the demand line or at the end of the 4 KB page.
+  assign pfa_next  = (pfa_probe || pfa_dup) && (32'(pfa_step) < PrefetchDepth - 1) &&
+                     (pfa_line[6:0] != '1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_valid_q <= '0;
+      pf_step_q  <= '0;
+    end else begin
+      for (int unsigned h = 0; h < NumHarts; h++) begin
+        if (pf_req_i && (pf_hart_i == HartIdW'(h))) begin
+          pf_valid_q[h] <= 1'b1;
+          pf_step_q[h]  <= '0;
+        end else if (sweep_start_i) begin
+          pf_valid_q[h] <= 1'b0;
+        end else if (pf_gnt[h]) begin
+          // Without room the stream waits; otherwise it moves on or ends.
+          pf_valid_q[h] <= pfa_next || !(pfa_probe || pfa_dup);
+          if (pfa_next) begin
+            pf_step_q[h] <= pf_step_q[h] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      if (pf_req_i && (pf_hart_i == HartIdW'(h))) begin
+        pf_line_q[h] <= pf_line_i;
+      end else if (pf_gnt[h] && pfa_next) begin
+        pf_line_q[h] <= pf_line_q[h] + 1'b1;
+      end
+    end
+  end
+
+  assign pf_probe_o     = pfa_probe;
+  assign pf_probe_set_o = pfa_line[IdxW-1:0];
+
+  // ------------------------------------------------------------------------------------------
+  // Prefetch allocation (cycle B)
+  // ------------------------------------------------------------------------------------------
+  logic                 pfb_valid_q;
+  logic [LineAddrW-1:0] pfb_line_q;
+  logic                 pfb_dup;
+  logic [     Ways-1:0] pfb_excl;
+  logic [     Ways-1:0] pfb_cand;
+  logic [     Ways-1:0] pfb_inval;
+  logic                 pfb_way;
+  logic                 pfb_alloc;
+  logic [ MshrIdxW-1:0] pfb_idx;
+  logic [  NumMshr-1:0] pfb_free;
+  logic                 pf_rr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pfb_valid_q <= 1'b0;
+    end else begin
+      pfb_valid_q <= pfa_probe;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pfa_probe) begin
+      pfb_line_q <= pfa_line;
+    end
+  end
+
+  always_comb begin
+    pfb_dup  = alloc_i && (lk_line_i == pfb_line_q);
+    pfb_excl = pf_prot_excl_i;
+    for (int unsigned i = 0; i < NumMshr; i++) begin
+      if (live[i] && (line_q[i] == pfb_line_q)) begin
+        pfb_dup = 1'b1;
+      end
+      if (live[i] && (line_q[i][IdxW-1:0] == pfb_line_q[IdxW-1:0])) begin
+        pfb_excl[(Ways==2)?way_q[i] : 1'b0] = 1'b1;
+      end
+    end
+  end
+
+  // Victim: an invalid way first, else the prefetcher's round-robin way.
+  always_comb begin
+    pfb_cand  = ~pfb_excl;
+    pfb_inval = pfb_cand & ~pf_probe_way_valid_i;
+    if (Ways == 1) begin
+      pfb_way = 1'b0;
+    end else if (|pfb_inval) begin
+      pfb_way = !pfb_inval[0];
+    end else if (pfb_cand[(Ways==2)?pf_rr_q : 1'b0]) begin
+      pfb_way = pf_rr_q;
+    end else begin
+      pfb_way = !pfb_cand[0];
+    end
+  end
+
+  // A free MSHR that the demand allocation of this cycle does not take.
+  assign pfb_free = is_free & ~({NumMshr{alloc_i}} & (NumMshr'(1) << alloc_idx_o));
+
+  always_comb begin
+    pfb_idx = '0;
+    for (int i = NumMshr - 1; i >= 0; i--) begin
+      if (pfb_free[i]) begin
+        pfb_idx = MshrIdxW'(i);
+      end
+    end
+  end
+
+  // The probe is void if a line of its set was written while it read (cycle A).
+  assign pfb_alloc = pfb_valid_q && !pf_probe_hit_i && !pf_fill_prev_i && !pfb_dup &&
+                     !pf_stbuf_hit_i && (|pfb_cand) && (|pfb_free) && !sweep_start_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_rr_q <= 1'b0;
+    end else if (pfb_alloc) begin
+      pf_rr_q <= !pf_rr_q;
+    end
+  end
+
+  assign pf_line_o = pfb_line_q;
+
+  // ------------------------------------------------------------------------------------------
+  // AXI4 read address: lowest MSHR waiting for its AR
+  // ------------------------------------------------------------------------------------------
+  logic [ NumMshr-1:0] ar_want;
+  logic [ NumMshr-1:0] ar_gnt;
+  logic [MshrIdxW-1:0] ar_idx;
+  logic                ar_fire;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumMshr; i++) begin
+      ar_want[i] = (state_q[i] == MshrAr);
+    end
+  end
+
+  idscp_arb_fixed #(
+      .N(NumMshr)
+  ) u_ar_arb (
+      .req_i    (ar_want),
+      .gnt_o    (ar_gnt),
+      .gnt_idx_o(ar_idx)
+  );
+
+  assign ar_valid_o = |ar_want;
+  assign ar_fire    = ar_valid_o && ar_ready_i;
+
+  always_comb begin
+    ar_o           = '0;
+    ar_o.id.class_ = IdClassDcacheRefill;
+    ar_o.id.index  = 3'(ar_idx);
+    ar_o.addr      = {8'h00, line_q[ar_idx], 5'h00};
+    ar_o.len       = 8'(LineBeats - 1);
+    ar_o.size      = 3'd3;
+    ar_o.burst     = BurstIncr;
+    ar_o.cache     = CacheWbRwAlloc;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Read data: encode the two words of a beat into the MSHR's fill buffer
+  // ------------------------------------------------------------------------------------------
+  logic [MshrIdxW-1:0] r_idx;
+  logic                r_idx_ok;
+  logic [   CodeW-1:0] r_code_lo;
+  logic [   CodeW-1:0] r_code_hi;
+  logic                r_err;
+
+  assign r_idx    = r_i.id.index[MshrIdxW-1:0];
+  assign r_idx_ok = (32'(r_i.id.index) < NumMshr);
+  assign r_err    = (r_i.resp == RespSlvErr) || (r_i.resp == RespDecErr);
+
+  // The last flag of a beat is checked against the beat counter by an assertion only.
+  logic unused_r_last;
+  assign unused_r_last = r_i.last;
+
+  idscp_secded_39_32_enc u_enc_lo (
+      .data_i(r_i.data[31:0]),
+      .code_o(r_code_lo)
+  );
+
+  idscp_secded_39_32_enc u_enc_hi (
+      .data_i(r_i.data[63:32]),
+      .code_o(r_code_hi)
+  );
+
+  for (genvar i = 0; i < NumMshr; i++) begin : gen_buf
+    always_ff @(posedge clk_i) begin
+      if (r_valid_i && r_idx_ok && (r_idx == MshrIdxW'(i))) begin
+        buf_q[i][{beat_q[i], 1'b0}] <= r_code_lo;
+        buf_q[i][{beat_q[i], 1'b1}] <= r_code_hi;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Cache line write: lowest MSHR with a complete line
+  // ------------------------------------------------------------------------------------------
+  logic [ NumMshr-1:0] wr_want;
+  logic [ NumMshr-1:0] wr_gnt;
+  logic [MshrIdxW-1:0] wr_idx;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumMshr; i++) begin
+      wr_want[i] = (state_q[i] == MshrWrite);
+    end
+  end
+
+  idscp_arb_fixed #(
+      .N(NumMshr)
+  ) u_wr_arb (
+      .req_i    (wr_want),
+      .gnt_o    (wr_gnt),
+      .gnt_idx_o(wr_idx)
+  );
+
+  assign fill_req_o   = |wr_want;
+  assign write_pend_o = fill_req_o;
+  assign fill_set_o   = line_q[wr_idx][IdxW-1:0];
+  assign fill_tag_o   = line_q[wr_idx][LineAddrW-1-:TagW];
+  assign fill_way_o   = (Ways == 2) ? way_q[wr_idx] : 1'b0;
+  assign fill_data_o  = buf_q[wr_idx];
+  assign fill_pf_o    = pf_q[wr_idx];
+
+  // ------------------------------------------------------------------------------------------
+  // MSHR state
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    state_d     = state_q;
+    nofill_d    = nofill_q;
+    err_d       = err_q;
+    beat_d      = beat_q;
+    done_o      = '0;
+    done_err_o  = '0;
+    avail_evt_o = 1'b0;
+    for (int unsigned i = 0; i < NumMshr; i++) begin
+      logic is_alloc;
+      logic is_pf;
+      logic is_beat;
+      logic last_err;
+      is_alloc = alloc_i && (alloc_idx_o == MshrIdxW'(i));
+      is_pf    = pfb_alloc && (pfb_idx == MshrIdxW'(i));
+      is_beat  = r_valid_i && r_idx_ok && (r_idx == MshrIdxW'(i));
+      last_err = err_q[i] || r_err;
+      if (sweep_start_i) begin
+        nofill_d[i] = 1'b1;
+      end
+      unique case (state_q[i])
+        // MshrFree: takes a demand miss or a prefetch.
+        MshrFree: begin
+          if (is_alloc || is_pf) begin
+            state_d[i]  = MshrAr;
+            nofill_d[i] = 1'b0;
+            err_d[i]    = 1'b0;
+            beat_d[i]   = '0;
+          end
+        end
+        // MshrAr: the refill read waits for the AXI4 port.
+        MshrAr: begin
+          if (ar_fire && (ar_idx == MshrIdxW'(i))) begin
+            state_d[i] = MshrFill;
+          end
+        end
+        // MshrFill: beats arrive; after the last one the line is written unless it failed.
+        MshrFill: begin
+          if (is_beat) begin
+            beat_d[i] = beat_q[i] + 1'b1;
+            err_d[i]  = last_err;
+            if (beat_q[i] == BeatW'(LineBeats - 1)) begin
+              if (nofill_d[i] || last_err) begin
+                state_d[i]    = MshrFree;
+                done_o[i]     = 1'b1;
+                done_err_o[i] = last_err;
+                avail_evt_o   = 1'b1;
+              end else begin
+                state_d[i] = MshrWrite;
+              end
+            end
+          end
+        end
+        // MshrWrite: the line waits for the cache write port.
+        MshrWrite: begin
+          if ((fill_gnt_i && (wr_idx == MshrIdxW'(i))) || sweep_start_i) begin
+            state_d[i]  = MshrFree;
+            done_o[i]   = 1'b1;
+            avail_evt_o = 1'b1;
+          end
+        end
+        default: state_d[i] = MshrFree;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= '{default: MshrFree};
+      nofill_q <= '0;
+      err_q    <= '0;
+      beat_q   <= '0;
+    end else begin
+      state_q  <= state_d;
+      nofill_q <= nofill_d;
+      err_q    <= err_d;
+      beat_q   <= beat_d;
+    end
+  end
+
+  // Line address, victim way and origin: datapath, loaded on allocation.
+  for (genvar i = 0; i < NumMshr; i++) begin : gen_line
+    always_ff @(posedge clk_i) begin
+      if (alloc_i && (alloc_idx_o == MshrIdxW'(i))) begin
+        line_q[i] <= lk_line_i;
+        way_q[i]  <= alloc_way_i;
+        pf_q[i]   <= 1'b0;
+      end else if (pfb_alloc && (pfb_idx == MshrIdxW'(i))) begin
+        line_q[i] <= pfb_line_q;
+        way_q[i]  <= pfb_way;
+        pf_q[i]   <= 1'b1;
+      end
+    end
+  end
+
+  assign line_o = line_q;
+  assign way_o  = way_q;
+  assign busy_o = !(&is_free);
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+  `IDSCP_ASSERT(AllocNeedsFree, alloc_i |-> is_free[alloc_idx_o])
+  `IDSCP_ASSERT(PrefetchNeedsFree, pfb_alloc |-> is_free[pfb_idx])
+  `IDSCP_ASSERT(TwoAllocsTwoMshrs, (alloc_i && pfb_alloc) |-> (alloc_idx_o != pfb_idx))
+  `IDSCP_ASSERT(NoDuplicateLine, alloc_i |-> !lk_match_o)
+  `IDSCP_ASSERT(BeatForFillingMshr, r_valid_i |-> (r_idx_ok && (state_q[r_idx] == MshrFill)))
+  `IDSCP_ASSERT(LastOnFourthBeat, r_valid_i |-> (r_i.last == (beat_q[r_idx] == 2'd3)))
+  `IDSCP_ASSERT(ArGrantOneHot, $onehot0(ar_gnt))
+  `IDSCP_ASSERT(WrGrantOneHot, $onehot0(wr_gnt))
+  `IDSCP_ASSERT(PfGrantOneHot, $onehot0(pf_gnt))
+  `IDSCP_ASSERT(FillGntNeedsReq, fill_gnt_i |-> fill_req_o)
+  `IDSCP_ASSERT_KNOWN(ArValidKnown, ar_valid_o)
+  `IDSCP_ASSERT_KNOWN_IF(ArKnown, ar_o, ar_valid_o)
+  `IDSCP_ASSERT_KNOWN(FillReqKnown, fill_req_o)
+  `IDSCP_ASSERT_KNOWN(DoneKnown, done_o)
+  `IDSCP_ASSERT_KNOWN(ProbeKnown, pf_probe_o)
+
+endmodule

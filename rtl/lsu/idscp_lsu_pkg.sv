@@ -1,0 +1,100 @@
+// Idaho-SCP load-store unit definitions.
+//
+// Types and helper functions shared by the modules of the load-store unit only: the wait
+// reasons of a replayed hart, the error-event indices of the unit, the states of the MSHRs and
+// of the per-hart uncached slots, the eviction protection time and the prefetch depth, and the
+// byte-lane helpers used on every path (byte enables, store data replication,
+// load alignment with sign extension).
+package idscp_lsu_pkg;
+
+  import idscp_cmp_pkg::*;
+
+  // Error-event outputs of idscp_lsu.
+  localparam int unsigned LsuNumErr = 3;
+  localparam int unsigned LsuErrData = 0;  // data SECDED (ErrSrcDcacheData)
+  localparam int unsigned LsuErrTag = 1;  // tag parity (ErrSrcDcacheTag)
+  localparam int unsigned LsuErrBus = 2;  // write-through SLVERR/DECERR (ErrSrcBusWrite)
+
+  localparam int unsigned LineOffW = 5;  // 32-byte lines
+  localparam int unsigned LineWords = 8;  // 32-bit words per line
+  localparam int unsigned LineBeats = 4;  // 64-bit AXI4 beats per line
+  localparam int unsigned CodeW = 39;  // SECDED (39,32) code word
+  localparam int unsigned LineAddrW = 32 - LineOffW;
+  localparam int unsigned BlockAddrW = 29;  // store-buffer block: address bits 31:3
+
+  // A refilled line is protected from eviction for the hart it woke for at most this long.
+  localparam int unsigned ProtectCycles = 64;
+  localparam int unsigned ProtectCntW = 7;
+  // Lines a prefetch may run ahead of the demand line that requested it.
+  localparam int unsigned PrefetchDepth = 3;
+
+  // Why a replayed hart waits, and therefore which event pulses its wake.
+  typedef enum logic [3:0] {
+    WaitNext     = 4'd0,  // wake in the next cycle
+    WaitMshr     = 4'd1,  // the named MSHR wrote its line or finished with an error
+    WaitRetire   = 4'd2,  // any store-buffer entry retired
+    WaitDrain    = 4'd3,  // the hart has no store-buffer entry left
+    WaitResource = 4'd4,  // an MSHR became available or a protection ended
+    WaitUnc      = 4'd5,  // the hart's uncached slot holds a result or is free
+    WaitSweep    = 4'd6,  // the invalidation sweep ended
+    WaitFenceI   = 4'd7   // the instruction cache invalidation engine is idle
+  } lsu_wait_e;
+
+  typedef enum logic [1:0] {
+    MshrFree  = 2'd0,  // unused
+    MshrAr    = 2'd1,  // read address waiting for the AXI4 port
+    MshrFill  = 2'd2,  // beats arriving
+    MshrWrite = 2'd3   // line complete, waiting for the cache write port
+  } lsu_mshr_state_e;
+
+  typedef enum logic [2:0] {
+    UncIdle = 3'd0,  // free
+    UncPend = 3'd1,  // access captured, waiting for the AXI4 port or the register bus
+    UncWait = 3'd2,  // access sent, waiting for its response
+    UncHeld = 3'd3,  // result held for the hart's replay
+    UncDrop = 3'd4   // hart cancelled while the access was in flight: drop its response
+  } lsu_unc_state_e;
+
+  typedef enum logic [1:0] {
+    FenceIIdle = 2'd0,  // no invalidation in progress
+    FenceIReq  = 2'd1,  // pulse the request
+    FenceIWait = 2'd2   // wait for the instruction cache to finish
+  } lsu_fencei_state_e;
+
+  // Byte enables of an access within its 32-bit word.
+  function automatic logic [3:0] word_be(logic [1:0] offs, lsu_size_e size);
+    logic [3:0] be;
+    unique case (size)
+      LsuSizeByte: be = 4'b0001 << offs;
+      LsuSizeHalf: be = offs[1] ? 4'b1100 : 4'b0011;
+      default:     be = 4'b1111;
+    endcase
+    return be;
+  endfunction
+
+  // Store data aligned to bit 0, replicated over the byte lanes of a 32-bit word.
+  function automatic logic [31:0] word_wdata(logic [31:0] wdata, lsu_size_e size);
+    logic [31:0] lanes;
+    unique case (size)
+      LsuSizeByte: lanes = {4{wdata[7:0]}};
+      LsuSizeHalf: lanes = {2{wdata[15:0]}};
+      default:     lanes = wdata;
+    endcase
+    return lanes;
+  endfunction
+
+  // Load result from the 32-bit word holding it: shift down, then zero- or sign-extend.
+  function automatic logic [31:0] load_align(logic [31:0] word, logic [1:0] offs, lsu_size_e size,
+                                             logic sign_ext);
+    logic [31:0] shifted;
+    logic [31:0] result;
+    shifted = word >> {offs, 3'b000};
+    unique case (size)
+      LsuSizeByte: result = {{24{sign_ext & shifted[7]}}, shifted[7:0]};
+      LsuSizeHalf: result = {{16{sign_ext & shifted[15]}}, shifted[15:0]};
+      default:     result = shifted;
+    endcase
+    return result;
+  endfunction
+
+endpackage

@@ -1,0 +1,244 @@
+// Load-store unit merging store buffer.
+//
+// StoreBufEntries entries of one 8-byte block (hart, address bits 31:3, data, byte strobes) in
+// allocation order, between three pointers: head (oldest, waiting for its B), issue (next to
+// send) and tail (next free). A write (st_valid_i, end of the request's cycle 1 or of an AMO's
+// cycle 2) merges into a not-yet-issued entry of the same hart and block that is not being
+// issued in this cycle, or allocates at the tail; the caller checks can_accept_o (or free_o)
+// in the same cycle. Entries are issued in order as single-beat AXI4 writes with one ID
+// (IdClassStoreBuf, index 0), so B responses come back in order and retire the head. A
+// SLVERR/DECERR B raises an error event one cycle later. Lookups (lk_*, pf_*) compare a line
+// address with every entry from registers.
+module idscp_lsu_stbuf
+  import idscp_pkg::*;
+  import idscp_axi_pkg::*;
+  import idscp_lsu_pkg::*;
+#(
+    parameter idscp_cfg_pkg::idscp_cfg_t Cfg      = idscp_cfg_pkg::ServerMain,
+    // Derived, do not override
+    parameter int unsigned               Entries  = Cfg.StoreBufEntries,
+    parameter int unsigned               NumHarts = Cfg.NumHarts
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // Write
+    input logic st_valid_i,
+    input logic [HartIdW-1:0] st_hart_i,
+    input logic [31:0] st_addr_i,
+    input logic [7:0] st_strb_i,  // byte enables within the 8-byte block
+    input logic [63:0] st_data_i,  // lane-aligned data
+    output logic can_accept_o,  // a store of st_hart_i/st_addr_i fits
+    output logic free_o,  // an entry is free
+    // Lookups
+    input logic [LineAddrW-1:0] lk_line_i,
+    output logic lk_line_hit_o,  // an entry lies in the line
+    input logic [LineAddrW-1:0] pf_line_i,
+    output logic pf_line_hit_o,
+    output logic [NumHarts-1:0] hart_pending_o,  // the hart has an entry
+    output logic retire_o,  // an entry retired in this cycle
+    // AXI4 write (address and data together)
+    output logic wr_valid_o,
+    output axi_mgr_ax_t wr_aw_o,
+    output axi_mgr_w_t wr_w_o,
+    input logic wr_ready_i,
+    input logic b_valid_i,  // B of class StoreBuf
+    input axi_resp_e b_resp_i,
+    // Error event
+    output idscp_err_event_t err_o
+);
+
+  `include "idscp_assert.svh"
+
+  localparam int unsigned PtrW = (Entries > 1) ? $clog2(Entries) : 1;
+  localparam int unsigned CountW = $clog2(Entries + 1);
+  localparam logic [PtrW-1:0] LastPtr = PtrW'(Entries - 1);
+
+  `IDSCP_PARAM_CHECK(gen_entries_check, (Entries >= 2) && (Entries <= 8),
+                     "idscp_lsu_stbuf: StoreBufEntries must be 2 to 8")
+
+  logic [   Entries-1:0]                 valid_q;
+  logic [   Entries-1:0]                 issued_q;
+  logic [   Entries-1:0][   HartIdW-1:0] hart_q;
+  logic [   Entries-1:0][BlockAddrW-1:0] block_q;
+  logic [   Entries-1:0][          63:0] data_q;
+  logic [   Entries-1:0][           7:0] strb_q;
+  logic [      PtrW-1:0]                 head_q;
+  logic [      PtrW-1:0]                 iss_q;
+  logic [      PtrW-1:0]                 tail_q;
+  logic [    CountW-1:0]                 count_q;
+
+  logic [BlockAddrW-1:0]                 st_block;
+  logic                                  full;
+  logic                                  issue_fire;
+  logic [   Entries-1:0]                 merge_hit;
+  logic                                  do_merge;
+  logic                                  do_alloc;
+  logic                                  do_retire;
+
+  function automatic logic [PtrW-1:0] ptr_inc(logic [PtrW-1:0] ptr);
+    return (ptr == LastPtr) ? '0 : ptr + 1'b1;
+  endfunction
+
+  assign st_block = st_addr_i[31:3];
+
+  // The block holds the byte lanes; the offset within it is carried by the strobes.
+  logic unused_offs;
+  assign unused_offs = ^st_addr_i[2:0];
+  assign full        = (count_q == CountW'(Entries));
+  assign wr_valid_o  = valid_q[iss_q] && !issued_q[iss_q];
+  assign issue_fire  = wr_valid_o && wr_ready_i;
+  assign do_retire   = b_valid_i;
+
+  // Merge candidates: pending entries of the same hart and block, not leaving in this cycle.
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      merge_hit[e] = valid_q[e] && !issued_q[e] && (hart_q[e] == st_hart_i) &&
+                     (block_q[e] == st_block) && !(issue_fire && (iss_q == PtrW'(e)));
+    end
+  end
+
+  assign can_accept_o = (|merge_hit) || !full;
+  assign free_o       = !full;
+  assign do_merge     = st_valid_i && (|merge_hit);
+  assign do_alloc     = st_valid_i && !(|merge_hit);
+
+  // ------------------------------------------------------------------------------------------
+  // Lookups
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    lk_line_hit_o  = 1'b0;
+    pf_line_hit_o  = 1'b0;
+    hart_pending_o = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (valid_q[e] && (block_q[e][BlockAddrW-1:2] == lk_line_i)) begin
+        lk_line_hit_o = 1'b1;
+      end
+      if (valid_q[e] && (block_q[e][BlockAddrW-1:2] == pf_line_i)) begin
+        pf_line_hit_o = 1'b1;
+      end
+      for (int unsigned h = 0; h < NumHarts; h++) begin
+        if (valid_q[e] && (hart_q[e] == HartIdW'(h))) begin
+          hart_pending_o[h] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign retire_o = do_retire;
+
+  // ------------------------------------------------------------------------------------------
+  // Entry state and pointers
+  // ------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q  <= '0;
+      issued_q <= '0;
+      head_q   <= '0;
+      iss_q    <= '0;
+      tail_q   <= '0;
+      count_q  <= '0;
+    end else begin
+      if (do_alloc) begin
+        valid_q[tail_q]  <= 1'b1;
+        issued_q[tail_q] <= 1'b0;
+        tail_q           <= ptr_inc(tail_q);
+      end
+      if (issue_fire) begin
+        issued_q[iss_q] <= 1'b1;
+        iss_q           <= ptr_inc(iss_q);
+      end
+      if (do_retire) begin
+        valid_q[head_q] <= 1'b0;
+        head_q          <= ptr_inc(head_q);
+      end
+      if (do_alloc && !do_retire) begin
+        count_q <= count_q + 1'b1;
+      end else if (!do_alloc && do_retire) begin
+        count_q <= count_q - 1'b1;
+      end
+    end
+  end
+
+  // Entry payload: datapath, written on allocation and merge.
+  for (genvar e = 0; e < Entries; e++) begin : gen_entry
+    logic alloc_here;
+    logic merge_here;
+
+    assign alloc_here = do_alloc && (tail_q == PtrW'(e));
+    assign merge_here = do_merge && merge_hit[e];
+
+    always_ff @(posedge clk_i) begin
+      if (alloc_here) begin
+        hart_q[e]  <= st_hart_i;
+        block_q[e] <= st_block;
+        strb_q[e]  <= st_strb_i;
+        data_q[e]  <= st_data_i;
+      end else if (merge_here) begin
+        strb_q[e] <= strb_q[e] | st_strb_i;
+        for (int unsigned b = 0; b < 8; b++) begin
+          if (st_strb_i[b]) begin
+            data_q[e][8*b+:8] <= st_data_i[8*b+:8];
+          end
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // AXI4 write of the entry at the issue pointer
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    wr_aw_o           = '0;
+    wr_aw_o.id.class_ = IdClassStoreBuf;
+    wr_aw_o.id.index  = 3'd0;
+    wr_aw_o.addr      = {8'h00, block_q[iss_q], 3'b000};
+    wr_aw_o.len       = 8'd0;
+    wr_aw_o.size      = 3'd3;
+    wr_aw_o.burst     = BurstIncr;
+    wr_aw_o.cache     = CacheWbRwAlloc;
+    wr_w_o.data       = data_q[iss_q];
+    wr_w_o.strb       = strb_q[iss_q];
+    wr_w_o.last       = 1'b1;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Write error event
+  // ------------------------------------------------------------------------------------------
+  idscp_err_event_t err_d;
+
+  always_comb begin
+    err_d                = ErrEventNone;
+    err_d.valid          = do_retire && ((b_resp_i == RespSlvErr) || (b_resp_i == RespDecErr));
+    err_d.src            = ErrSrcBusWrite;
+    err_d.sev            = SevUncorrectable;
+    err_d.addr           = {8'h00, block_q[head_q], 3'b000};
+    err_d.syndrome       = {6'b0, b_resp_i};
+    err_d.requester.kind = SrcHart;
+    err_d.requester.hart = hart_q[head_q];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_o <= ErrEventNone;
+    end else begin
+      err_o <= err_d;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+  `IDSCP_ASSERT(WriteFits, st_valid_i |-> can_accept_o)
+  `IDSCP_ASSERT(CountInRange, count_q <= CountW'(Entries))
+  `IDSCP_ASSERT(BNeedsIssued, b_valid_i |-> (valid_q[head_q] && issued_q[head_q]))
+  `IDSCP_ASSERT(MergeOneHot, $onehot0(merge_hit))
+  `IDSCP_ASSERT(CountMatchesValid, count_q == CountW'($countones(valid_q)))
+  `IDSCP_ASSERT(HeadPtrInRange, 32'(head_q) < Entries)
+  `IDSCP_ASSERT(TailPtrInRange, 32'(tail_q) < Entries)
+  `IDSCP_ASSERT(IssPtrInRange, 32'(iss_q) < Entries)
+  `IDSCP_ASSERT_KNOWN(WrValidKnown, wr_valid_o)
+  `IDSCP_ASSERT_KNOWN_IF(WrPayloadKnown, {wr_aw_o, wr_w_o}, wr_valid_o)
+  `IDSCP_ASSERT_KNOWN(HartPendingKnown, hart_pending_o)
+  `IDSCP_ASSERT_KNOWN(ErrKnown, err_o.valid)
+
+endmodule
