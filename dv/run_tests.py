@@ -1,0 +1,235 @@
+#!/usr/bin/env python3
+"""Idaho-SCP test runner.
+
+Finds dv/tb/*/tests.list, builds each testbench once per configuration named in its list
+(Verilator --binary into build/test/<tb>-<config>/), runs every line with a fixed seed from
+random initial state, and prints one line per test and a closing line "N passed, N failed".
+
+tests.list line: <config> <test-name> [+plusarg ...] [prog=<name>] [qemu]
+A test passes on exit code 0 with "TEST PASSED" in its log and no "ASSERT FAILED" or "%Error";
+a qemu line must also pass dv/scripts/qemu_compare.py. A failing test whose name is listed in
+the table of doc/known-issues.rst is reported as a known failure and does not fail the run.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+import zlib
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+CONFIGS = {"server-main": 0, "bringup-min": 1}
+RUN_TIMEOUT_S = 900
+BUILD_TIMEOUT_S = 1800
+
+
+class Test:
+    def __init__(self, tb, config, name, plusargs, prog, qemu):
+        self.tb = tb
+        self.config = config
+        self.name = name
+        self.plusargs = plusargs
+        self.prog = prog
+        self.qemu = qemu
+        self.full_name = f"{tb}/{name}"
+        self.run_dir = os.path.join(ROOT, "build", "test", f"{tb}-{config}", name)
+        # Fixed seed per test, the same on every run.
+        self.seed = zlib.crc32(self.full_name.encode()) % 100000 + 1
+
+
+def parse_lists(tb_filter):
+    tests = []
+    tb_root = os.path.join(ROOT, "dv", "tb")
+    for tb in sorted(os.listdir(tb_root)):
+        path = os.path.join(tb_root, tb, "tests.list")
+        if not os.path.isfile(path) or (tb_filter and tb not in tb_filter):
+            continue
+        with open(path) as f:
+            for lineno, line in enumerate(f, 1):
+                words = line.split("#", 1)[0].split()
+                if not words:
+                    continue
+                if len(words) < 2 or words[0] not in CONFIGS:
+                    sys.exit(f"{path}:{lineno}: expected '<config> <test-name> ...'")
+                plusargs = [w for w in words[2:] if w.startswith("+")]
+                progs = [w[5:] for w in words[2:] if w.startswith("prog=")]
+                tests.append(Test(tb, words[0], words[1], plusargs,
+                                  progs[0] if progs else None, "qemu" in words[2:]))
+    return tests
+
+
+def known_failures():
+    """Tests named in the "Known failing tests" section of doc/known-issues.rst.
+
+    An item names a test as <tb>/<config>/<test> or <tb>/<test> (the first such word of a list
+    item or table row)."""
+    names = set()
+    path = os.path.join(ROOT, "doc", "known-issues.rst")
+    if not os.path.isfile(path):
+        return names
+    with open(path) as f:
+        lines = f.read().splitlines()
+    in_section = False
+    for i, line in enumerate(lines):
+        underline = i + 1 < len(lines) and re.fullmatch(r"[-=~^]{3,}", lines[i + 1].strip())
+        if underline and line.strip():
+            in_section = line.strip().lower() == "known failing tests"
+            continue
+        if not in_section:
+            continue
+        match = re.search(r"([\w.-]+/[\w.-]+(?:/[\w.-]+)?)", line.replace("`", " "))
+        if match and re.match(r"\s*([*-]|\|)", line):
+            names.add(match.group(1))
+    return names
+
+
+def build(tb, config, nproc):
+    out_dir = os.path.join(ROOT, "build", "test", f"{tb}-{config}")
+    os.makedirs(out_dir, exist_ok=True)
+    cmd = ["verilator", "--binary", "--timing", "--assert", "--x-assign", "unique",
+           "--x-initial", "unique", "--coverage-user", "-j", str(nproc),
+           "-F", os.path.join(ROOT, "dv", "tb", tb, "tb.f"), "--top-module", f"tb_{tb}",
+           f"-GConfig={CONFIGS[config]}", "-Mdir", os.path.join(out_dir, "obj"), "-o", "sim"]
+    log = os.path.join(out_dir, "build.log")
+    with open(log, "w") as f:
+        f.write(" ".join(cmd) + "\n")
+        f.flush()
+        try:
+            rc = subprocess.run(cmd, stdout=f, stderr=subprocess.STDOUT, cwd=out_dir,
+                                timeout=BUILD_TIMEOUT_S).returncode
+        except subprocess.TimeoutExpired:
+            rc = -1
+    return rc == 0, log
+
+
+def run_test(test, sim):
+    os.makedirs(test.run_dir, exist_ok=True)
+    log = os.path.join(test.run_dir, "test.log")
+    cmd = [sim, f"+verilator+seed+{test.seed}", "+verilator+rand+reset+2"] + test.plusargs
+    cmd.append(f"+test={test.name}")
+    if test.prog:
+        cmd += [f"+hex={os.path.join(ROOT, 'build', 'sw', test.prog + '.hex')}",
+                f"+elf={os.path.join(ROOT, 'build', 'sw', test.prog + '.elf')}"]
+    start = time.time()
+    with open(log, "w") as f:
+        f.write(" ".join(cmd) + "\n")
+        f.flush()
+        try:
+            rc = subprocess.run(cmd, stdout=f, stderr=subprocess.STDOUT, cwd=test.run_dir,
+                                timeout=RUN_TIMEOUT_S).returncode
+        except subprocess.TimeoutExpired:
+            rc = -1
+    with open(log, errors="replace") as f:
+        text = f.read()
+    elapsed = time.time() - start
+    if rc == -1:
+        return False, f"timed out after {RUN_TIMEOUT_S} s", elapsed
+    verdict = re.search(r"^TEST (PASSED|FAILED.*)$", text, re.M)
+    if "ASSERT FAILED" in text or "%Error" in text:
+        first = next(l for l in text.splitlines() if "ASSERT FAILED" in l or "%Error" in l)
+        return False, first.strip()[:160], elapsed
+    if verdict is None or verdict.group(1) != "PASSED" or rc != 0:
+        reason = verdict.group(0) if verdict else f"no verdict line (exit code {rc})"
+        return False, reason[:160], elapsed
+    if test.qemu:
+        qlog = os.path.join(test.run_dir, "qemu_compare.log")
+        qcmd = [sys.executable, os.path.join(ROOT, "dv", "scripts", "qemu_compare.py"),
+                "--elf", os.path.join(ROOT, "build", "sw", test.prog + ".elf"),
+                "--trace", os.path.join(test.run_dir, "trace.log")]
+        with open(qlog, "w") as f:
+            qrc = subprocess.run(qcmd, stdout=f, stderr=subprocess.STDOUT, cwd=ROOT).returncode
+        if qrc != 0:
+            return False, f"qemu_compare.py failed (see {os.path.relpath(qlog, ROOT)})", elapsed
+    return True, "", elapsed
+
+
+def coverage_summary(tests):
+    """Merges the covergroup bins of the tests' coverage.dat files (--coverage-user data)."""
+    hits = {}
+    for test in tests:
+        path = os.path.join(test.run_dir, "coverage.dat")
+        if not os.path.isfile(path):
+            continue
+        with open(path, encoding="latin-1") as f:
+            for line in f:
+                match = re.match(r"C '(.*)' (\d+)$", line.strip())
+                if not match:
+                    continue
+                fields = dict(p.split("\x02", 1) for p in match.group(1).split("\x01")
+                              if "\x02" in p)
+                if not fields.get("page", "").startswith("v_covergroup"):
+                    continue
+                name = f"{test.tb}:" + fields.get("h", "?").replace("__vlAnonCG_", "")
+                hits[name] = hits.get(name, 0) + int(match.group(2))
+    for name in sorted(hits):
+        print(f"COVER {name} {hits[name]}")
+    covered = sum(1 for n in hits.values() if n > 0)
+    print(f"COVER {covered} of {len(hits)} bins hit")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--tb", action="append", help="run only this testbench (repeatable)")
+    parser.add_argument("--test", help="run only tests whose name contains this text")
+    parser.add_argument("--jobs", type=int, default=1, help="tests run in parallel")
+    parser.add_argument("--coverage", action="store_true",
+                        help="print the covergroup bins hit by the tests that ran")
+    args = parser.parse_args()
+
+    tests = parse_lists(args.tb)
+    if args.test:
+        tests = [t for t in tests if args.test in t.name]
+    known = known_failures()
+    nproc = os.cpu_count() or 1
+
+    if any(t.prog for t in tests):
+        prog_ok = subprocess.run(["make", "-C", os.path.join(ROOT, "sw"), "progs"],
+                                 stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT
+                                 ).returncode == 0
+    else:
+        prog_ok = True
+
+    builds = sorted({(t.tb, t.config) for t in tests})
+    built = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(build, tb, cfg, nproc): (tb, cfg) for tb, cfg in builds}
+        for fut in concurrent.futures.as_completed(futures):
+            built[futures[fut]] = fut.result()
+
+    def one(test):
+        ok, log = built[(test.tb, test.config)]
+        if not ok:
+            return False, f"build failed (see {os.path.relpath(log, ROOT)})", 0.0
+        if test.prog and not prog_ok:
+            return False, "make -C sw progs failed", 0.0
+        sim = os.path.join(ROOT, "build", "test", f"{test.tb}-{test.config}", "obj", "sim")
+        return run_test(test, sim)
+
+    passed = failed = known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        results = pool.map(one, tests)
+        for test, (ok, reason, elapsed) in zip(tests, results):
+            label = f"{test.full_name} [{test.config}]"
+            if ok:
+                passed += 1
+                print(f"PASS  {label} ({elapsed:.1f} s)", flush=True)
+            elif (test.full_name in known or
+                  f"{test.tb}/{test.config}/{test.name}" in known):
+                known_failed += 1
+                print(f"KNOWN FAILURE  {label}: {reason}", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL  {label}: {reason}", flush=True)
+    if args.coverage:
+        coverage_summary(tests)
+    if known_failed:
+        print(f"{known_failed} known failures (doc/known-issues.rst)")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
