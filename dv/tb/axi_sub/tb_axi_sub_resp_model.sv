@@ -1,0 +1,60 @@
+// Expected responses of the AXI4 subordinate, from doc/units/bus_sub.rst: DECERR on every beat
+// for a start address outside the configured ITCM, DTCM and peripheral region; SLVERR on every
+// beat for a size above 2, the reserved burst type, an illegal WRAP, FIXED longer than 16 or an
+// INCR burst that crosses 4 KB or leaves its region; SLVERR on a register beat the register
+// block answers with err (tb_reg_responder: outside PeriphBase + 0x000-0x0FC); a write's B
+// carries the worst response of its beats.
+class tb_axi_sub_resp_model extends idscp_dv_pkg::idscp_axi_resp_model;
+
+  int unsigned itcm_bytes;
+  int unsigned dtcm_bytes;
+
+  function new(int unsigned itcm_bytes, int unsigned dtcm_bytes);
+    this.itcm_bytes = itcm_bytes;
+    this.dtcm_bytes = dtcm_bytes;
+  endfunction
+
+  function idscp_pkg::idscp_region_e region(bit [63:0] a);
+    return idscp_pkg::decode_region(a[31:0], itcm_bytes, dtcm_bytes);
+  endfunction
+
+  // Error of the whole burst (0: none).
+  function bit [1:0] burst_error(idscp_dv_pkg::idscp_axi_txn t);
+    idscp_pkg::idscp_region_e r = region(t.addr);
+    bit [63:0] last;
+    if (!(r inside {idscp_pkg::RegionItcm, idscp_pkg::RegionDtcm, idscp_pkg::RegionPeriph})) begin
+      return 2'b11;
+    end
+    if (idscp_dv_pkg::idscp_axi_util::illegal_reason(t.addr, t.size, t.len, t.burst, 4) != "") begin
+      return 2'b10;
+    end
+    if (t.burst == 2'b01) begin
+      last = idscp_dv_pkg::idscp_axi_util::beat_addr(t.addr, t.size, t.len, t.burst, 32'(t.len));
+      if (region(last) != r) return 2'b10;
+    end
+    return 2'b00;
+  endfunction
+
+  function bit reg_err(bit [63:0] a);
+    return region(a) == idscp_pkg::RegionPeriph && (a[31:0] & ~32'hFF) != idscp_pkg::PeriphBase;
+  endfunction
+
+  virtual function bit [1:0] expected(idscp_dv_pkg::idscp_axi_txn t);
+    bit [1:0] e = burst_error(t);
+    if (e != 0) return e;
+    for (int unsigned b = 0; b < t.num_beats(); b++) begin
+      if (reg_err(idscp_dv_pkg::idscp_axi_util::beat_addr(t.addr, t.size, t.len, t.burst, b))) begin
+        return 2'b10;
+      end
+    end
+    return 2'b00;
+  endfunction
+
+  virtual function bit [1:0] expected_beat(idscp_dv_pkg::idscp_axi_txn t, int unsigned beat);
+    bit [1:0] e = burst_error(t);
+    if (e != 0) return e;
+    return reg_err(idscp_dv_pkg::idscp_axi_util::beat_addr(t.addr, t.size, t.len, t.burst,
+                                                           beat)) ? 2'b10 : 2'b00;
+  endfunction
+
+endclass

@@ -1,0 +1,204 @@
+// Tests of the AXI4 subordinate. Every test first loads the ITCM and DTCM windows with INCR
+// bursts of full-strobe 32-bit beats (combined into full ITCM words) and writes the registers,
+// then:
+//   sub_bursts        random legal bursts of every type, narrow beats and sparse strobes, up to
+//                     six outstanding with eight IDs, over the ITCM, DTCM and register windows;
+//   sub_backpressure  the same with valid gaps and ready back-pressure on every AXI channel, a
+//                     slow register block and TCM port conflicts from the control core's port;
+//   sub_errors        malformed and unmapped bursts of every kind (reads and writes) mixed with
+//                     legal traffic: each answered with the specified error on every beat, one
+//                     error event each, and the port stays usable;
+//   sub_regs          register traffic only, with register errors and a slow register block;
+//   sub_reset         random traffic with resets under traffic; afterwards the port works.
+class test_axi_sub extends idscp_dv_test;
+
+  virtual idscp_axi_if vif;
+  int unsigned         txns;
+  bit [63:0]           itcm_hi;
+  bit [63:0]           dtcm_hi;
+
+  function new(string name, virtual idscp_axi_if vif, int unsigned txns);
+    idscp_axi_req_cfg cfg;
+    super.new(name);
+    this.vif  = vif;
+    this.txns = txns;
+    cfg = new();
+    cfg.data_bytes      = 4;
+    cfg.max_outstanding = 6;
+    env        = new("env");
+    resp_model = new(Cfg.ItcmBytes, Cfg.DtcmBytes);
+    req_agent  = new("axi_req", vif, cfg);
+    mem_sb     = new("mem_sb", 4, resp_model);
+    err_sb     = new("err_sb");
+    req_agent.driver.done_mbx = mem_sb.in_mbx;
+    req_agent.monitor.connect(order_mbx);
+    env.add_agent(req_agent);
+    env.add_scoreboard(mem_sb);
+    env.add_scoreboard(err_sb);
+    itcm_hi = 64'(ItcmBase) + 64'((Cfg.ItcmBytes < 4096) ? Cfg.ItcmBytes : 4096);
+    dtcm_hi = 64'(DtcmBase) + 64'((Cfg.DtcmBytes < 4096) ? Cfg.DtcmBytes : 4096);
+  endfunction
+
+  // Full-strobe INCR bursts of 16 beats over [lo, hi).
+  task load(bit [63:0] lo, bit [63:0] hi);
+    for (bit [63:0] a = lo; a < hi; a += 64) begin
+      idscp_axi_txn t = new();
+      t.is_write   = 1'b1;
+      t.id         = 8'(a[9:6]);
+      t.addr       = a;
+      t.len        = 8'd15;
+      t.size       = 3'd2;
+      t.burst      = 2'b01;
+      t.data_bytes = 4;
+      for (int i = 0; i < 16; i++) begin
+        t.data.push_back(64'($urandom));
+        t.strb.push_back(8'h0F);
+      end
+      req_agent.driver.seq_mbx.put(t);
+    end
+  endtask
+
+  task random_traffic(int unsigned n, bit with_tcm, bit with_regs);
+    idscp_axi_req_rand_seq seq;
+    for (int unsigned round = 0; round < 8; round++) begin
+      if (with_tcm) begin
+        seq = new("itcm_seq", req_agent.driver.seq_mbx, 64'(ItcmBase), itcm_hi);
+        seq.num_items = n / 20;
+        seq.max_id = 7;
+        seq.max_len = (round % 2 == 1) ? 40 : 15;
+        seq.body();
+        seq = new("dtcm_seq", req_agent.driver.seq_mbx, 64'(DtcmBase), dtcm_hi);
+        seq.num_items = n / 20;
+        seq.max_id = 7;
+        seq.max_len = (round % 2 == 1) ? 40 : 15;
+        seq.body();
+      end
+      if (with_regs) begin
+        seq = new("reg_seq", req_agent.driver.seq_mbx, 64'(PeriphBase), 64'(PeriphBase) + 64'h180);
+        seq.num_items = with_tcm ? n / 40 : n / 8;
+        seq.max_id = 7;
+        seq.body();
+      end
+      req_agent.driver.wait_idle();
+    end
+  endtask
+
+  function idscp_axi_txn bad(bit is_write, bit [63:0] addr, bit [7:0] len, bit [2:0] size,
+                             bit [1:0] burst);
+    idscp_axi_txn t = new();
+    bit [1:0] e;
+    t.is_write     = is_write;
+    t.id           = 8'($urandom_range(15));
+    t.addr         = addr;
+    t.len          = len;
+    t.size         = size;
+    t.burst        = burst;
+    t.data_bytes   = 4;
+    t.expect_error = 1'b1;
+    if (is_write) begin
+      for (int unsigned i = 0; i <= 32'(len); i++) begin
+        t.data.push_back(64'($urandom));
+        t.strb.push_back(8'h0F);
+      end
+    end
+    e = resp_model.burst_error(t);
+    void'(check(e != 0, {"malformed request expected to be legal: ", t.convert2string()}));
+    begin
+      idscp_err_expect x = err_sb.expect_event(ErrSrcSubordinate, SevUncorrectable, addr[39:0],
+                                               100000, t.convert2string());
+      x.check_syndrome = 1'b1;
+      x.syndrome = 8'(e);
+    end
+    return t;
+  endfunction
+
+  task error_traffic();
+    bit [63:0] i_a = 64'(ItcmBase) + 64'h100;
+    bit [63:0] d_a = 64'(DtcmBase) + 64'h200;
+    bit [63:0] itcm_end = 64'(ItcmBase) + 64'(Cfg.ItcmBytes);
+    vif.chk_burst_rules = 1'b0;
+    for (int rep = 0; rep < 6; rep++) begin
+      for (int w = 0; w < 2; w++) begin
+        idscp_axi_txn q[$];
+        q.push_back(bad(w == 1, i_a, 8'd3, 3'd2, 2'b11));             // reserved burst
+        q.push_back(bad(w == 1, d_a, 8'd1, 3'd3, 2'b01));             // size wider than bus
+        q.push_back(bad(w == 1, d_a, 8'd2, 3'd2, 2'b10));             // WRAP length 3
+        q.push_back(bad(w == 1, i_a + 2, 8'd3, 3'd2, 2'b10));         // WRAP unaligned
+        q.push_back(bad(w == 1, d_a, 8'd16, 3'd2, 2'b00));            // FIXED length 17
+        q.push_back(bad(w == 1, i_a + 64'hEF0, 8'd7, 3'd2, 2'b01));   // INCR across 4 KB
+        q.push_back(bad(w == 1, itcm_end - 8, 8'd3, 3'd2, 2'b01));    // INCR out of the ITCM
+        q.push_back(bad(w == 1, 64'h0030_0000, 8'd0, 3'd2, 2'b01));   // unmapped
+        q.push_back(bad(w == 1, 64'h000F_FF00, 8'd3, 3'd2, 2'b01));   // ITCM region reserve
+        q.push_back(bad(w == 1, 64'h4000_0000, 8'd1, 3'd2, 2'b01));   // device window
+        q.push_back(bad(w == 1, 64'h8000_1000, 8'd7, 3'd2, 2'b10));   // memory window
+        q.shuffle();
+        foreach (q[i]) req_agent.driver.seq_mbx.put(q[i]);
+      end
+      random_traffic(txns / 4, 1'b1, 1'b1);
+    end
+    req_agent.driver.wait_idle();
+    repeat (20) @(posedge vif.clk_i);
+    vif.chk_burst_rules = 1'b1;
+  endtask
+
+  function void zero_tcm_windows();
+    for (bit [63:0] a = 64'(ItcmBase); a < itcm_hi; a++) mem_sb.ref_mem.write_byte(a, 8'h0);
+    for (bit [63:0] a = 64'(DtcmBase); a < dtcm_hi; a++) mem_sb.ref_mem.write_byte(a, 8'h0);
+  endfunction
+
+  task reset_traffic();
+    for (int r = 0; r < 6; r++) begin
+      fork
+        random_traffic(txns / 4, 1'b1, 1'b1);
+        begin
+          repeat ($urandom_range(600, 100)) @(posedge vif.clk_i);
+          @(negedge vif.clk_i);
+          rst_n = 1'b0;
+          repeat ($urandom_range(3, 1)) @(posedge vif.clk_i);
+          @(negedge vif.clk_i);
+          rst_n = 1'b1;
+          // The TCM fills every word with zero after a reset (registers keep their values).
+          zero_tcm_windows();
+        end
+      join
+    end
+    random_traffic(txns / 2, 1'b1, 1'b1);
+  endtask
+
+  virtual task run();
+    int unsigned aborted = 0;
+    env.start();
+    load(64'(ItcmBase), itcm_hi);
+    load(64'(DtcmBase), dtcm_hi);
+    load(64'(PeriphBase), 64'(PeriphBase) + 64'h100);
+    req_agent.driver.wait_idle();
+    case (name)
+      "sub_bursts": random_traffic(txns, 1'b1, 1'b1);
+      "sub_backpressure": begin
+        req_agent.cfg.set_backpressure(50);
+        reg_ready_pct = 30;
+        cd_load_pct = 50;
+        random_traffic(txns, 1'b1, 1'b1);
+      end
+      "sub_errors": error_traffic();
+      "sub_regs": begin
+        reg_ready_pct = 25;
+        req_agent.cfg.set_backpressure(70);
+        random_traffic(txns, 1'b0, 1'b1);
+      end
+      "sub_reset": reset_traffic();
+      default: void'(check(1'b0, {"unknown test ", name}));
+    endcase
+    req_agent.driver.wait_idle();
+    repeat (50) @(posedge vif.clk_i);
+    void'(check(mem_sb.reads > 20 && mem_sb.writes > 20, $sformatf(
+        "too little traffic: %0d reads, %0d writes", mem_sb.reads, mem_sb.writes)));
+    void'(check(mem_sb.bytes_checked > 200, $sformatf("only %0d read bytes checked",
+                                                     mem_sb.bytes_checked)));
+    void'(check(order_checks > 40, "response order not checked"));
+    idscp_dv_report::info(name, $sformatf(
+        "%0d reads, %0d writes, %0d error responses, %0d bytes checked, %0d error events",
+        mem_sb.reads, mem_sb.writes, mem_sb.error_resps, mem_sb.bytes_checked, err_sb.seen));
+  endtask
+
+endclass

@@ -1,0 +1,11 @@
+// Clock periods and reset times are random or set by plusargs: delays computed at run time.
+-Wno-ZERODLY
+// The Depth = 1 FIFO instance makes a pointer compare in idscp_fifo_sync constant.
+-Wno-CMPCONST
++incdir+../../../rtl/common
++incdir+../../env
++incdir+.
+-F ../../../rtl/pkg/pkg.f
+-F ../../../rtl/common/common.f
+-F ../../env/env.f
+tb_cells.sv

@@ -1,0 +1,14 @@
+// idscp_cfg_pkg: the configuration struct literals (int fields) warn once a configuration is
+// selected with get_cfg(); the package belongs to the integrator and lints clean under -Wall.
+-Wno-WIDTHCONCAT
++incdir+../../../rtl/common
++incdir+../../env
++incdir+.
+-F ../../../rtl/pkg/pkg.f
+-F ../../../rtl/common/common.f
+-F ../../../rtl/tcm/tcm.f
+-F ../../../rtl/bus/axi_mgr.f
+-F ../../../rtl/lsu/lsu.f
+-F ../../env/env.f
+../axi_sub/tb_reg_responder.sv
+tb_lsu.sv

@@ -1,0 +1,9 @@
+// Forcing one copy of the triplicated register (hierarchical force) counts as a second driver.
+-Wno-MULTIDRIVEN
++incdir+../../../rtl/common
++incdir+../../env
++incdir+.
+-F ../../../rtl/pkg/pkg.f
+-F ../../../rtl/common/common.f
+-F ../../env/env.f
+tb_secded.sv

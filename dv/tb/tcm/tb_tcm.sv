@@ -1,0 +1,627 @@
+// Testbench of the TCM subsystem (idscp_tcm) against the reference model tcm_model, written
+// from doc/units/tcm.rst. One engine drives the five ports every cycle (requests at the falling
+// edge, decided from the model), checks each port's ready against the model's arbitration,
+// applies accepted requests to the model at the rising edge, checks the responses one cycle
+// later and every error event through the error-event scoreboard.
+// Tests: tcm_random, tcm_starve, tcm_ecc, tcm_reset (+cycles=<n>).
+module tb_tcm #(
+  parameter int unsigned Config = 0
+);
+
+  import idscp_pkg::*;
+  import idscp_dv_pkg::*;
+  import idscp_tcm_pkg::*;
+
+  localparam idscp_cfg_pkg::idscp_cfg_t Cfg = idscp_cfg_pkg::get_cfg(Config);
+  localparam int unsigned ItcmIdxW = $clog2(Cfg.ItcmBytes / 8);
+  localparam int unsigned DtcmIdxW = $clog2(Cfg.DtcmBytes / 8);
+
+  `include "tcm_model.sv"
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1250ps clk = ~clk;
+  end
+
+  idscp_dv_watchdog #(.DefaultMaxCycles(400_000)) u_watchdog (.clk_i(clk));
+
+  // Ports: 0 ctrl_d, 1 ctrl_if, 2 sub, 3 cmp_d, 4 cmp_if.
+  idscp_tcm_cfg_t                   tcm_cfg;
+  logic                             req_valid [5];
+  logic                             req_ready [5];
+  idscp_tcm_req_t                   req       [5];
+  logic                             rsp_valid [5];
+  idscp_tcm_rsp_t                   rsp       [5];
+  idscp_err_event_t [TcmNumErr-1:0] err;
+  logic                             init_done;
+
+  idscp_tcm #(.Cfg(Cfg)) u_dut (
+    .clk_i              (clk),
+    .rst_ni             (rst_n),
+    .cfg_i              (tcm_cfg),
+    .ctrl_d_req_valid_i (req_valid[0]),
+    .ctrl_d_req_ready_o (req_ready[0]),
+    .ctrl_d_req_i       (req[0]),
+    .ctrl_d_rsp_valid_o (rsp_valid[0]),
+    .ctrl_d_rsp_o       (rsp[0]),
+    .ctrl_if_req_valid_i(req_valid[1]),
+    .ctrl_if_req_ready_o(req_ready[1]),
+    .ctrl_if_req_i      (req[1]),
+    .ctrl_if_rsp_valid_o(rsp_valid[1]),
+    .ctrl_if_rsp_o      (rsp[1]),
+    .sub_req_valid_i    (req_valid[2]),
+    .sub_req_ready_o    (req_ready[2]),
+    .sub_req_i          (req[2]),
+    .sub_rsp_valid_o    (rsp_valid[2]),
+    .sub_rsp_o          (rsp[2]),
+    .cmp_d_req_valid_i  (req_valid[3]),
+    .cmp_d_req_ready_o  (req_ready[3]),
+    .cmp_d_req_i        (req[3]),
+    .cmp_d_rsp_valid_o  (rsp_valid[3]),
+    .cmp_d_rsp_o        (rsp[3]),
+    .cmp_if_req_valid_i (req_valid[4]),
+    .cmp_if_req_ready_o (req_ready[4]),
+    .cmp_if_req_i       (req[4]),
+    .cmp_if_rsp_valid_o (rsp_valid[4]),
+    .cmp_if_rsp_o       (rsp[4]),
+    .err_o              (err),
+    .init_done_o        (init_done)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Engine state
+  // ------------------------------------------------------------------------------------------
+  tcm_model            model;
+  idscp_err_scoreboard err_sb;
+  idscp_tcm_cov        cov;
+  int unsigned         checks = 0;
+  longint unsigned     cyc = 0;
+  // Expected responses of the requests accepted at the last edge.
+  bit                  exp_valid [5];
+  bit [63:0]           exp_rdata [5];
+  bit                  exp_err   [5];
+  bit                  exp_poison[5];
+  bit                  exp_dknown[5];
+  // Bank busy with a pending write: certain, or possible (the write may have been dropped).
+  bit                  busy_sure [3][longint unsigned];
+  bit                  busy_maybe[3][longint unsigned];
+  longint unsigned     rmw_cycle [3];
+  bit [31:0]           rmw_word  [3];
+  longint unsigned     last_touch[string];
+  // Directed requests per port (held until accepted), then random traffic.
+  idscp_tcm_req_t      dir_q     [5][$];
+  bit                  random_on = 1'b0;
+  int unsigned         valid_pct [5];
+  int unsigned         deny_run  [5];
+  int unsigned         max_deny_cmp = 0;
+  int unsigned         grants    [5];
+  int unsigned         par3 = 0;
+  int unsigned         injected = 0;
+  int unsigned         inject_pct = 0;
+  int unsigned         fill_cycles = 0;
+  int unsigned         fill_len = ((Cfg.ItcmBytes > Cfg.DtcmBytes) ? Cfg.ItcmBytes :
+                                   Cfg.DtcmBytes) / 8;
+  bit [7:0]            starve_limit_next;  // set by tests, applied by the engine
+  // Windows of random traffic.
+  bit [31:0]           itcm_lo;
+  bit [31:0]           itcm_hi;
+  bit [31:0]           dtcm_lo;
+  bit [31:0]           dtcm_hi;
+  bit [31:0]           priv_end;
+  bit [31:0]           hot_i [4];
+  bit [31:0]           hot_d [4];
+
+  function automatic bit tb_check(bit cond, string msg);
+    checks++;
+    return idscp_dv_report::check(cond, "tb_tcm", msg);
+  endfunction
+
+  function automatic idscp_src_t port_src(int port);
+    idscp_src_t s;
+    s.kind = (port <= 1) ? SrcCtrl : (port == 2) ? SrcAxiSub : SrcHart;
+    s.hart = (port >= 3) ? HartIdW'($urandom) : '0;
+    return s;
+  endfunction
+
+  function automatic idscp_tcm_req_t mk_req(int port, bit [31:0] addr, bit we, bit [7:0] be,
+                                            bit [63:0] wdata, idscp_amo_e amo);
+    idscp_tcm_req_t r;
+    r.addr  = addr;
+    r.we    = we;
+    r.be    = be;
+    r.wdata = wdata;
+    r.amo   = amo;
+    r.src   = port_src(port);
+    return r;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // ECC injection into the RAM models (hierarchical access to the arrays)
+  // ------------------------------------------------------------------------------------------
+  task automatic flip_ram(bit [31:0] addr, bit [71:0] mask);
+    int unsigned idx;
+    if (model.in_itcm(addr)) begin
+      idx = (addr & TcmRegionMask) >> 3;
+      u_dut.u_itcm.u_ram.mem_q[ItcmIdxW'(idx)] ^= mask;
+    end else begin
+      idx = (addr & TcmRegionMask) >> 3;
+      if (addr[2]) u_dut.gen_dtcm_bank[1].u_bank.u_ram.mem_q[DtcmIdxW'(idx)] ^= mask[38:0];
+      else u_dut.gen_dtcm_bank[0].u_bank.u_ram.mem_q[DtcmIdxW'(idx)] ^= mask[38:0];
+    end
+  endtask
+
+  // Flips nbits distinct bits of the stored code word of a known word.
+  task automatic inject(bit [31:0] addr, int unsigned nbits);
+    bit [71:0]   mask = '0;
+    int unsigned width = model.in_itcm(addr) ? 72 : 39;
+    string       k = model.key_of(addr);
+    while ($countones(mask) < nbits) mask[$urandom_range(width - 1)] = 1'b1;
+    flip_ram(addr, mask);
+    if (model.flips.exists(k)) model.flips[k] ^= mask;
+    else model.flips[k] = mask;
+    if (model.flips[k] == '0) model.flips.delete(k);
+    injected++;
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // Random request generation
+  // ------------------------------------------------------------------------------------------
+  function automatic bit [31:0] pick_itcm();
+    if ($urandom_range(1) == 1) return hot_i[$urandom_range(3)];
+    return itcm_lo + ($urandom_range((itcm_hi - itcm_lo) / 8 - 1) * 8);
+  endfunction
+
+  // A DTCM word; outside the private window when public is set.
+  function automatic bit [31:0] pick_dtcm(bit public_only);
+    bit [31:0] lo = (public_only && priv_end > dtcm_lo) ? priv_end : dtcm_lo;
+    if ($urandom_range(1) == 1) return hot_d[$urandom_range(3)];
+    return lo + ($urandom_range((dtcm_hi - lo) / 4 - 1) * 4);
+  endfunction
+
+  function automatic bit [31:0] pick_bad_addr();
+    case ($urandom_range(3))
+      0: return ItcmBase + Cfg.ItcmBytes + ($urandom_range(255) * 4);
+      1: return DtcmBase + Cfg.DtcmBytes + ($urandom_range(255) * 4);
+      2: return 32'h0300_0000 + ($urandom_range(255) * 4);
+      default: return 32'h000F_FFF8;
+    endcase
+  endfunction
+
+  function automatic bit [31:0] pick_priv();
+    return DtcmBase + ($urandom_range(Cfg.DtcmBytes / 16 - 1) * 4);
+  endfunction
+
+  function automatic bit [7:0] half_be(bit [31:0] addr, bit partial);
+    bit [3:0] b = partial ? 4'($urandom_range(14, 1)) : 4'hF;
+    return addr[2] ? {b, 4'h0} : {4'h0, b};
+  endfunction
+
+  function automatic idscp_tcm_req_t gen_random(int port);
+    int unsigned    pick = $urandom_range(99);
+    bit [31:0]      a;
+    bit [63:0]      wd = {$urandom, $urandom};
+    idscp_amo_e     amo = idscp_amo_e'($urandom_range(9, 1));
+    bit             cmp = (port >= 3);
+    if (port == 1 || port == 4) begin
+      // Fetch ports: ITCM reads, some errors.
+      if (pick < 88) return mk_req(port, pick_itcm(), 1'b0, 8'hFF, '0, AmoNone);
+      if (pick < 92) return mk_req(port, pick_dtcm(1'b1), 1'b0, 8'h0F, '0, AmoNone);
+      if (pick < 94) return mk_req(port, pick_bad_addr(), 1'b0, 8'hFF, '0, AmoNone);
+      if (pick < 97 && cmp) return mk_req(port, pick_itcm(), 1'b1, 8'hFF, wd, AmoNone);
+      if (cmp) return mk_req(port, pick_priv(), 1'b0, 8'h0F, '0, AmoNone);
+      return mk_req(port, pick_itcm(), 1'b0, 8'hFF, '0, AmoNone);
+    end
+    if (pick < 22) return mk_req(port, pick_itcm(), 1'b0, 8'hFF, '0, AmoNone);
+    if (pick < 30) begin
+      if (cmp) return mk_req(port, pick_itcm(), 1'b1, 8'hFF, wd, AmoNone);  // firewall
+      return mk_req(port, pick_itcm(), 1'b1, 8'hFF, wd, AmoNone);
+    end
+    if (pick < 36) begin
+      a = pick_itcm();
+      return mk_req(port, a, 1'b1, 8'($urandom_range(254, 1)), wd, AmoNone);
+    end
+    if (pick < 56) begin
+      a = pick_dtcm(cmp);
+      return mk_req(port, a, 1'b0, half_be(a, 1'b0), '0, AmoNone);
+    end
+    if (pick < 68) begin
+      a = pick_dtcm(cmp);
+      return mk_req(port, a, 1'b1, half_be(a, 1'b0), wd, AmoNone);
+    end
+    if (pick < 78) begin
+      a = pick_dtcm(cmp);
+      return mk_req(port, a, 1'b1, half_be(a, 1'b1), wd, AmoNone);
+    end
+    if (pick < 90 && port == 3) begin
+      a = pick_dtcm(1'b1);
+      return mk_req(port, a, 1'b1, half_be(a, 1'b0), wd, amo);
+    end
+    if (pick < 93) begin
+      return mk_req(port, pick_bad_addr(), ($urandom_range(1) == 1), 8'hFF, wd, AmoNone);
+    end
+    if (pick < 95) begin
+      // DTCM write with strobes in the other half, or an AMO with partial strobes.
+      a = pick_dtcm(cmp);
+      if (port == 3 && $urandom_range(1) == 1) begin
+        return mk_req(port, a, 1'b1, half_be(a, 1'b1), wd, amo);
+      end
+      return mk_req(port, a, 1'b1, a[2] ? 8'h01 : 8'h10, wd, AmoNone);
+    end
+    if (port == 3) begin
+      if (pick < 97) return mk_req(port, pick_itcm(), 1'b1, 8'hFF, wd, amo);  // AMO to ITCM
+      a = pick_priv();
+      return mk_req(port, a, ($urandom_range(1) == 1), half_be(a, 1'b0), wd, AmoNone);
+    end
+    a = pick_dtcm(1'b0);
+    return mk_req(port, a, 1'b0, half_be(a, 1'b0), '0, AmoNone);
+  endfunction
+
+  // A random request made predictable: partial writes, AMOs and reads need a known word.
+  function automatic bit legalize(int port, inout idscp_tcm_req_t r);
+    bit [7:0] full;
+    if (model.is_err(port, r) || model.known(r.addr)) return 1'b1;
+    if (port == 1 || port == 4) return 1'b0;
+    full = model.in_itcm(r.addr) ? 8'hFF : (r.addr[2] ? 8'hF0 : 8'h0F);
+    r.we  = 1'b1;
+    r.be  = full;
+    r.amo = AmoNone;
+    return 1'b1;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // One cycle of the engine
+  // ------------------------------------------------------------------------------------------
+  task automatic check_responses();
+    for (int p = 0; p < 5; p++) begin
+      void'(tb_check(rsp_valid[p] === exp_valid[p], $sformatf(
+          "cycle %0d port %0d: rsp_valid %0b, expected %0b", cyc, p, rsp_valid[p],
+          exp_valid[p])));
+      if (!exp_valid[p] || rsp_valid[p] !== 1'b1) continue;
+      void'(tb_check(rsp[p].err === exp_err[p], $sformatf(
+          "cycle %0d port %0d: err %0b, expected %0b", cyc, p, rsp[p].err, exp_err[p])));
+      if (exp_err[p] || !exp_dknown[p]) continue;
+      void'(tb_check(rsp[p].poison === exp_poison[p], $sformatf(
+          "cycle %0d port %0d: poison %0b, expected %0b", cyc, p, rsp[p].poison,
+          exp_poison[p])));
+      if (exp_poison[p]) continue;
+      void'(tb_check(rsp[p].rdata === exp_rdata[p], $sformatf(
+          "cycle %0d port %0d: rdata %016h, expected %016h", cyc, p, rsp[p].rdata,
+          exp_rdata[p])));
+    end
+  endtask
+
+  task automatic drive_requests();
+    for (int p = 0; p < 5; p++) begin
+      idscp_tcm_req_t r;
+      bit v = 1'b0;
+      if (dir_q[p].size() > 0) begin
+        r = dir_q[p][0];
+        v = 1'b1;
+      end else if (random_on && $urandom_range(99) < valid_pct[p]) begin
+        r = gen_random(p);
+        v = legalize(p, r);
+      end else begin
+        r = mk_req(p, {$urandom}, 1'b0, '0, '0, AmoNone);  // idle: payload is don't care
+      end
+      req_valid[p] = v;
+      req[p] = r;
+    end
+  endtask
+
+  // Checks the readies of the cycle against the model's arbitration and applies the accepted
+  // requests (called between the falling and the rising edge, inputs settled).
+  task automatic arbitrate_and_apply();
+    bit cand [3][5];
+    bit acc  [5];
+    int win  [3];
+    for (int b = 0; b < 3; b++) for (int p = 0; p < 5; p++) cand[b][p] = 1'b0;
+    for (int p = 0; p < 5; p++) begin
+      acc[p] = req_valid[p] && req_ready[p];
+      if (req_valid[p]) begin
+        int b = model.bank_of(p, req[p]);
+        if (b < 0) begin
+          void'(tb_check(req_ready[p], $sformatf(
+              "cycle %0d port %0d: erroring request %08h not accepted at once", cyc, p,
+              req[p].addr)));
+        end else begin
+          cand[b][p] = 1'b1;
+        end
+      end
+    end
+    for (int b = 0; b < 3; b++) begin
+      int n = 0;
+      int granted = -1;
+      int exp;
+      for (int p = 0; p < 5; p++) begin
+        if (cand[b][p]) n++;
+        if (cand[b][p] && acc[p]) begin
+          void'(tb_check(granted < 0, $sformatf("cycle %0d bank %0d: two grants", cyc, b)));
+          granted = p;
+        end
+      end
+      exp = model.winner(b, cand[b]);
+      if (busy_sure[b].exists(cyc)) begin
+        void'(tb_check(granted < 0, $sformatf(
+            "cycle %0d bank %0d: grant to port %0d while its pending write uses the RAM", cyc,
+            b, granted)));
+      end else if (!busy_maybe[b].exists(cyc) || granted >= 0) begin
+        void'(tb_check(granted == exp, $sformatf(
+            {"cycle %0d bank %0d: granted port %0d, model %0d ",
+             "(requests %0b%0b%0b%0b%0b, starve %0d/%0d)"},
+            cyc, b, granted, exp, cand[b][4], cand[b][3], cand[b][2], cand[b][1], cand[b][0],
+            model.starve[b], model.starve_limit)));
+      end
+      if (n >= 2 && granted >= 0) cov.sample_conflict(b, n, granted);
+      if (granted >= 3 && (cand[b][0] || cand[b][1] || cand[b][2])) cov.sample_starve();
+      model.arb_update(b, cand[b], granted);
+      win[b] = granted;
+    end
+    for (int b = 0; b < 3; b++) if (win[0] >= 0 && win[1] >= 0 && win[2] >= 0 && b == 0) par3++;
+    // Denial streaks of the compute ports.
+    for (int p = 3; p < 5; p++) begin
+      if (req_valid[p] && !acc[p]) deny_run[p]++;
+      else deny_run[p] = 0;
+      if (deny_run[p] > max_deny_cmp) max_deny_cmp = deny_run[p];
+    end
+    for (int p = 0; p < 5; p++) begin
+      exp_valid[p] = acc[p];
+      if (acc[p]) apply_one(p);
+    end
+  endtask
+
+  task automatic apply_one(int p);
+    bit [63:0] rdata;
+    bit        e;
+    bit        poison;
+    bit        dknown;
+    int        ecc;
+    bit [7:0]  syn;
+    bit        rmw;
+    int        b = model.bank_of(p, req[p]);
+    string     k = model.key_of(req[p].addr);
+    idscp_err_expect x;
+    grants[p]++;
+    if (dir_q[p].size() > 0) void'(dir_q[p].pop_front());
+    // A full-word write right after a read-modify-write of the same word drops its pending
+    // write: the bank may then not be busy.
+    if (b >= 0 && req[p].we && req[p].amo == AmoNone && rmw_cycle[b] + 1 == cyc &&
+        rmw_word[b] == (req[p].addr & ~32'(model.in_itcm(req[p].addr) ? 7 : 3)) &&
+        busy_sure[b].exists(cyc + 1)) begin
+      busy_sure[b].delete(cyc + 1);
+      busy_maybe[b][cyc + 1] = 1'b1;
+    end
+    model.apply(p, req[p], rdata, e, poison, dknown, ecc, syn, rmw);
+    exp_rdata[p]  = rdata;
+    exp_err[p]    = e;
+    exp_poison[p] = poison;
+    exp_dknown[p] = dknown;
+    if (b >= 0) last_touch[k] = cyc;
+    if (b >= 0 && (req[p].we || req[p].amo != AmoNone) &&
+        (req[p].be != (model.in_itcm(req[p].addr) ? 8'hFF :
+                       (req[p].addr[2] ? 8'hF0 : 8'h0F)) || req[p].amo != AmoNone)) begin
+      rmw_cycle[b] = cyc;
+      rmw_word[b]  = req[p].addr & ~32'(model.in_itcm(req[p].addr) ? 7 : 3);
+      if (rmw) busy_sure[b][cyc + 2] = 1'b1;
+      else busy_maybe[b][cyc + 2] = 1'b1;
+    end
+    if (model.firewall(p, req[p])) begin
+      x = err_sb.expect_event(ErrSrcFirewall, SevUncorrectable, 40'(req[p].addr), 3,
+                              $sformatf("firewall port %0d", p));
+      x.check_requester = 1'b1;
+      x.requester = req[p].src;
+      x.check_syndrome = 1'b1;
+      x.syndrome = '0;
+    end
+    if (ecc != 0) begin
+      x = err_sb.expect_event(model.in_itcm(req[p].addr) ? ErrSrcItcm : ErrSrcDtcm,
+                              (ecc == 1) ? SevCorrectable : SevUncorrectable,
+                              40'(req[p].addr), 4, $sformatf("ECC port %0d", p));
+      x.addr_mask = model.in_itcm(req[p].addr) ? ~40'h7 : ~40'h3;
+      x.check_requester = 1'b1;
+      x.requester = req[p].src;
+      x.check_syndrome = 1'b1;
+      x.syndrome = syn;
+    end
+  endtask
+
+  // Random injection into a known word of the windows not touched in the last four cycles.
+  task automatic maybe_inject();
+    bit [31:0] a;
+    string     k;
+    if (inject_pct == 0 || $urandom_range(999) >= inject_pct) return;
+    a = ($urandom_range(1) == 1) ? pick_itcm() : pick_dtcm(1'b0);
+    k = model.key_of(a);
+    if (!model.known(a)) return;
+    if (last_touch.exists(k) && last_touch[k] + 4 > cyc) return;
+    // At most two flipped bits per word (the codes promise nothing beyond), six words at once.
+    if (model.flips.exists(k) || model.flips.num() >= 6) return;
+    inject(a, $urandom_range(2, 1));
+  endtask
+
+  // After reset every bank writes zero into all its words and accepts nothing until the fill
+  // ends: random requests on every port must not be accepted, and no response may appear.
+  // Requests to a memory are driven only while no memory can have finished its fill; compute
+  // ports send erroring requests only (they wait for both fills and leave the anti-starvation
+  // counters alone).
+  task automatic fill_step();
+    int unsigned early = ((Cfg.ItcmBytes < Cfg.DtcmBytes) ? Cfg.ItcmBytes : Cfg.DtcmBytes) / 8;
+    for (int p = 0; p < 5; p++) begin
+      void'(tb_check(rsp_valid[p] !== 1'b1, $sformatf("port %0d: response during the fill", p)));
+      req_valid[p] = ($urandom_range(1) == 1);
+      req[p] = gen_random(p);
+      if (p >= 3 || fill_cycles + 4 >= early) begin
+        req[p].addr = pick_bad_addr();
+        req[p].amo = AmoNone;
+      end
+    end
+    #1;
+    for (int p = 0; p < 5; p++) begin
+      void'(tb_check(!(req_valid[p] && req_ready[p]), $sformatf(
+          "port %0d: request %08h accepted during the fill", p, req[p].addr)));
+    end
+    @(posedge clk);
+    fill_cycles++;
+  endtask
+
+  // Waits for the end of the fill; the model then holds zero in every word of the windows.
+  task automatic wait_fill();
+    while (init_done !== 1'b1) begin
+      @(negedge clk);
+      if (init_done === 1'b1) break;
+      fill_step();
+    end
+    for (int p = 0; p < 5; p++) req_valid[p] = 1'b0;
+    model.itcm.delete();
+    model.dtcm.delete();
+    model.flips.delete();
+    for (bit [31:0] a = itcm_lo; a < itcm_hi; a += 8) model.itcm[(a & TcmRegionMask) >> 3] = '0;
+    for (bit [31:0] a = dtcm_lo; a < dtcm_hi; a += 4) model.dtcm[(a & TcmRegionMask) >> 2] = '0;
+    void'(tb_check(fill_cycles + 2 >= fill_len, $sformatf(
+        "fill ended after %0d cycles, expected about %0d", fill_cycles, fill_len)));
+    fill_cycles = 0;
+  endtask
+
+  task automatic step();
+    @(negedge clk);
+    if (!rst_n) return;
+    check_responses();
+    maybe_inject();
+    tcm_cfg.starve_limit = starve_limit_next;
+    model.starve_limit = starve_limit_next;
+    drive_requests();
+    #1;
+    arbitrate_and_apply();
+    @(posedge clk);
+    cyc++;
+    #1;
+    foreach (err[i]) err_sb.observe(err[i]);
+    err_sb.tick();
+  endtask
+
+  // The engine runs as one process (one call site of step(), so that the simulator inlines it
+  // once); tests change its state between edges and wait for clock edges. A reset requested by
+  // a test is applied by the engine between two of its cycles.
+  bit engine_run = 1'b0;
+  bit reset_req = 1'b0;
+  bit filled = 1'b0;
+
+  initial begin : engine
+    wait (engine_run);
+    wait_fill();
+    filled = 1'b1;
+    forever begin
+      if (reset_req) begin
+        pulse_reset();
+        reset_req = 1'b0;
+      end
+      step();
+    end
+  end
+
+  // Waits until every directed request is accepted, then stops random traffic and lets the
+  // last responses and events arrive.
+  task automatic drain();
+    int unsigned guard = 0;
+    while ((dir_q[0].size() + dir_q[1].size() + dir_q[2].size() + dir_q[3].size() +
+            dir_q[4].size()) != 0 && guard < 200000) begin
+      @(posedge clk);
+      guard++;
+    end
+    random_on = 1'b0;
+    repeat (6) @(posedge clk);
+  endtask
+
+  task automatic request_reset();
+    reset_req = 1'b1;
+    while (reset_req) @(posedge clk);
+  endtask
+
+  // Full-word writes of random data over the traffic windows (ITCM through ctrl_d, DTCM
+  // through sub and ctrl_d), so that every word of the windows is known.
+  task automatic init_windows();
+    for (bit [31:0] a = itcm_lo; a < itcm_hi; a += 8) begin
+      dir_q[0].push_back(mk_req(0, a, 1'b1, 8'hFF, {$urandom, $urandom}, AmoNone));
+    end
+    for (bit [31:0] a = dtcm_lo; a < dtcm_hi; a += 4) begin
+      dir_q[a[2] ? 0 : 2].push_back(mk_req(a[2] ? 0 : 2, a, 1'b1, a[2] ? 8'hF0 : 8'h0F,
+                                           {$urandom, $urandom}, AmoNone));
+    end
+    drain();
+  endtask
+
+  // Resets the subsystem for a few cycles; the model forgets what the reset may have cut.
+  task automatic pulse_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    for (int p = 0; p < 5; p++) req_valid[p] = 1'b0;
+    foreach (err_sb.expected[i]) err_sb.expected[i].optional = 1'b1;
+    for (int p = 0; p < 5; p++) exp_valid[p] = 1'b0;
+    for (int b = 0; b < 3; b++) begin
+      busy_sure[b].delete();
+      busy_maybe[b].delete();
+    end
+    model.reset();
+    repeat ($urandom_range(3, 1)) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_fill();
+  endtask
+
+  `include "test_tcm_random.sv"
+  `include "test_tcm_starve.sv"
+  `include "test_tcm_ecc.sv"
+
+  initial begin
+    string       test_name;
+    int unsigned cycles;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "tcm_random";
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    model  = new(Cfg.ItcmBytes, Cfg.DtcmBytes);
+    err_sb = new("err_sb");
+    cov    = new();
+    tcm_cfg.starve_limit   = 8'(Cfg.StarveLimitReset);
+    tcm_cfg.scrub_en       = 1'b0;
+    tcm_cfg.scrub_interval = '0;
+    model.starve_limit     = tcm_cfg.starve_limit;
+    starve_limit_next      = tcm_cfg.starve_limit;
+    for (int p = 0; p < 5; p++) begin
+      req_valid[p] = 1'b0;
+      req[p] = '0;
+      exp_valid[p] = 1'b0;
+      valid_pct[p] = 50;
+      deny_run[p] = 0;
+      grants[p] = 0;
+    end
+    for (int b = 0; b < 3; b++) rmw_cycle[b] = '1;
+    // Traffic windows: a slice of the ITCM and a slice of the DTCM across the end of the
+    // control core's private window.
+    priv_end = DtcmBase + Cfg.DtcmBytes / 4;
+    itcm_lo  = ItcmBase;
+    itcm_hi  = ItcmBase + ((Cfg.ItcmBytes < 4096) ? Cfg.ItcmBytes : 4096);
+    dtcm_lo  = (Cfg.DtcmBytes <= 8192) ? DtcmBase : priv_end - 4096;
+    dtcm_hi  = (Cfg.DtcmBytes <= 8192) ? DtcmBase + Cfg.DtcmBytes : priv_end + 4096;
+    for (int i = 0; i < 4; i++) begin
+      hot_i[i] = itcm_lo + 32'(i * 8);
+      hot_d[i] = priv_end + 32'(i * 4);
+    end
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    engine_run = 1'b1;
+    wait (filled);
+    case (test_name)
+      "tcm_random": test_tcm_random(cycles, 1'b0);
+      "tcm_reset": test_tcm_random(cycles, 1'b1);
+      "tcm_starve": test_tcm_starve(cycles);
+      "tcm_ecc": test_tcm_ecc();
+      default: idscp_dv_report::error("tb_tcm", {"unknown test ", test_name});
+    endcase
+    err_sb.final_check();
+    idscp_dv_report::finish_test(checks + err_sb.checks);
+  end
+
+endmodule

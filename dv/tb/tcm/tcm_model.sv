@@ -1,0 +1,243 @@
+// Reference model of the TCM subsystem, written from its specification (doc/units/tcm.rst):
+// address decode and access rules, firewall, the per-bank arbitration with the anti-starvation
+// counter, the memory contents in acceptance order (read-modify-write, AMO, forwarding give the
+// same results as applying each accepted request in order), and the ECC state of every word
+// into which the testbench injected bit errors.
+class tcm_model;
+
+  // Port indices (idscp_tcm_pkg).
+  localparam int PCtrlD = 0;
+  localparam int PCtrlIf = 1;
+  localparam int PSub = 2;
+  localparam int PCmpD = 3;
+  localparam int PCmpIf = 4;
+  // Bank indices of the model: 0 ITCM, 1 DTCM bank 0, 2 DTCM bank 1, -1 none.
+
+  int unsigned       itcm_bytes;
+  int unsigned       dtcm_bytes;
+  bit [7:0]          starve_limit;
+  bit [63:0]         itcm[int unsigned];   // by word index
+  bit [31:0]         dtcm[int unsigned];   // by 32-bit word index (bank = index[0])
+  bit [71:0]         flips[string];        // injected bit errors by word key
+  int unsigned       starve[3];
+  int                rr_last;              // ITCM compute group: last granted compute port
+  idscp_secded_model ecc64;
+  idscp_secded_model ecc32;
+
+  function new(int unsigned itcm_bytes, int unsigned dtcm_bytes);
+    this.itcm_bytes = itcm_bytes;
+    this.dtcm_bytes = dtcm_bytes;
+    ecc64 = idscp_secded_model::create(64);
+    ecc32 = idscp_secded_model::create(32);
+    reset();
+  endfunction
+
+  function void reset();
+    foreach (starve[i]) starve[i] = 0;
+    rr_last = PCmpIf;  // the round-robin arbiter grants index 0 (cmp_d) first after reset
+  endfunction
+
+  function bit is_cmp(int port);
+    return port == PCmpD || port == PCmpIf;
+  endfunction
+
+  function bit in_itcm(bit [31:0] a);
+    return (a & ~idscp_pkg::TcmRegionMask) == idscp_pkg::ItcmBase &&
+           (a & idscp_pkg::TcmRegionMask) < itcm_bytes;
+  endfunction
+
+  function bit in_dtcm(bit [31:0] a);
+    return (a & ~idscp_pkg::TcmRegionMask) == idscp_pkg::DtcmBase &&
+           (a & idscp_pkg::TcmRegionMask) < dtcm_bytes;
+  endfunction
+
+  function bit firewall(int port, idscp_pkg::idscp_tcm_req_t r);
+    if (!is_cmp(port)) return 1'b0;
+    if (in_itcm(r.addr) && (r.we || r.amo != idscp_pkg::AmoNone)) return 1'b1;
+    return idscp_pkg::in_ctrl_private_window(r.addr, dtcm_bytes);
+  endfunction
+
+  // True when the request is answered with err and touches no bank.
+  function bit is_err(int port, idscp_pkg::idscp_tcm_req_t r);
+    bit [7:0] half;
+    if (firewall(port, r)) return 1'b1;
+    if (in_itcm(r.addr)) return r.amo != idscp_pkg::AmoNone;
+    if (!in_dtcm(r.addr)) return 1'b1;
+    if (port == PCtrlIf || port == PCmpIf) return 1'b1;  // fetch ports reach the ITCM only
+    half = r.addr[2] ? 8'hF0 : 8'h0F;
+    if ((r.we || r.amo != idscp_pkg::AmoNone) && (r.be & ~half) != 0) return 1'b1;
+    if (r.amo != idscp_pkg::AmoNone && r.be != half) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function int bank_of(int port, idscp_pkg::idscp_tcm_req_t r);
+    if (is_err(port, r)) return -1;
+    if (in_itcm(r.addr)) return 0;
+    return r.addr[2] ? 2 : 1;
+  endfunction
+
+  function string key_of(bit [31:0] a);
+    if (in_itcm(a)) return $sformatf("i%0d", (a & idscp_pkg::TcmRegionMask) >> 3);
+    return $sformatf("d%0d", (a & idscp_pkg::TcmRegionMask) >> 2);
+  endfunction
+
+  function bit known(bit [31:0] a);
+    if (in_itcm(a)) return itcm.exists((a & idscp_pkg::TcmRegionMask) >> 3);
+    return dtcm.exists((a & idscp_pkg::TcmRegionMask) >> 2);
+  endfunction
+
+  function void forget(bit [31:0] a);
+    if (in_itcm(a)) itcm.delete((a & idscp_pkg::TcmRegionMask) >> 3);
+    else dtcm.delete((a & idscp_pkg::TcmRegionMask) >> 2);
+    if (flips.exists(key_of(a))) flips.delete(key_of(a));
+  endfunction
+
+  // Expected winner of a bank among the requesting ports (valid, not err, to this bank),
+  // or -1 when none requests.
+  function int winner(int bank, bit cand[5]);
+    int fixed_order[3] = '{PCtrlD, PCtrlIf, PSub};
+    int fixed_win = -1;
+    int cmp_win = -1;
+    foreach (fixed_order[i]) begin
+      if (cand[fixed_order[i]] && fixed_win < 0) fixed_win = fixed_order[i];
+    end
+    if (cand[PCmpD] && cand[PCmpIf]) cmp_win = (rr_last == PCmpD) ? PCmpIf : PCmpD;
+    else if (cand[PCmpD]) cmp_win = PCmpD;
+    else if (cand[PCmpIf]) cmp_win = PCmpIf;
+    if (cmp_win >= 0 && (fixed_win < 0 || starve[bank] >= 32'(starve_limit))) return cmp_win;
+    return fixed_win;
+  endfunction
+
+  // Anti-starvation counter and compute round-robin after a cycle of a bank.
+  function void arb_update(int bank, bit cand[5], int granted);
+    if (granted == PCmpD || granted == PCmpIf) begin
+      starve[bank] = 0;
+      if (bank == 0) rr_last = granted;
+    end else if (cand[PCmpD] || cand[PCmpIf]) begin
+      if (starve[bank] < 255) starve[bank]++;
+    end
+  endfunction
+
+  function bit [31:0] amo_result(idscp_pkg::idscp_amo_e op, bit [31:0] old, bit [31:0] opnd);
+    case (op)
+      idscp_pkg::AmoSwap: return opnd;
+      idscp_pkg::AmoAdd:  return old + opnd;
+      idscp_pkg::AmoXor:  return old ^ opnd;
+      idscp_pkg::AmoAnd:  return old & opnd;
+      idscp_pkg::AmoOr:   return old | opnd;
+      idscp_pkg::AmoMin:  return ($signed(old) < $signed(opnd)) ? old : opnd;
+      idscp_pkg::AmoMax:  return ($signed(old) > $signed(opnd)) ? old : opnd;
+      idscp_pkg::AmoMinu: return (old < opnd) ? old : opnd;
+      idscp_pkg::AmoMaxu: return (old > opnd) ? old : opnd;
+      default:            return old;
+    endcase
+  endfunction
+
+  // Decode state of an injected word: 0 clean, 1 single (corrected), 2 uncorrectable; and the
+  // syndrome the decoder reports.
+  function int ecc_state(bit [31:0] a, output bit [7:0] syndrome);
+    bit [63:0] d;
+    bit [71:0] code;
+    bit [63:0] dd;
+    bit        s;
+    bit        db;
+    string     k = key_of(a);
+    syndrome = '0;
+    if (!flips.exists(k)) return 0;
+    if (in_itcm(a)) begin
+      d = itcm[(a & idscp_pkg::TcmRegionMask) >> 3];
+      code = ecc64.encode(d) ^ flips[k];
+      ecc64.decode(code, dd, syndrome, s, db);
+    end else begin
+      d = 64'(dtcm[(a & idscp_pkg::TcmRegionMask) >> 2]);
+      code = ecc32.encode(d) ^ flips[k];
+      ecc32.decode(code, dd, syndrome, s, db);
+    end
+    if (db) return 2;
+    return s ? 1 : 0;
+  endfunction
+
+  // Applies one accepted request to the model; returns the expected response and whether the
+  // response data and poison are predictable, the ECC event expected (ecc: 0 none, 1
+  // correctable, 2 uncorrectable) and whether the bank's RAM is written two cycles later.
+  function void apply(int port, idscp_pkg::idscp_tcm_req_t r, output bit [63:0] rdata,
+                      output bit err, output bit poison, output bit data_known, output int ecc,
+                      output bit [7:0] syndrome, output bit rmw_write);
+    int unsigned idx;
+    bit          half;
+    bit [31:0]   old32;
+    bit [31:0]   new32;
+    bit [63:0]   old64;
+    bit [63:0]   new64;
+    rdata = '0;
+    err = 1'b0;
+    poison = 1'b0;
+    data_known = 1'b1;
+    ecc = 0;
+    syndrome = '0;
+    rmw_write = 1'b0;
+    if (is_err(port, r)) begin
+      err = 1'b1;
+      data_known = 1'b0;
+      return;
+    end
+    data_known = known(r.addr);
+    ecc = data_known ? ecc_state(r.addr, syndrome) : 0;
+    if (in_itcm(r.addr)) begin
+      idx = (r.addr & idscp_pkg::TcmRegionMask) >> 3;
+      old64 = data_known ? itcm[idx] : '0;
+      if (!r.we) begin
+        rdata = old64;
+        poison = (ecc == 2);
+      end else if (r.be == 8'hFF) begin
+        itcm[idx] = r.wdata;
+        if (flips.exists(key_of(r.addr))) flips.delete(key_of(r.addr));
+        ecc = 0;
+        data_known = 1'b1;
+      end else begin
+        poison = (ecc == 2);
+        if (data_known && ecc != 2) begin
+          new64 = old64;
+          for (int b = 0; b < 8; b++) if (r.be[b]) new64[8*b +: 8] = r.wdata[8*b +: 8];
+          itcm[idx] = new64;
+          if (flips.exists(key_of(r.addr))) flips.delete(key_of(r.addr));
+          rmw_write = 1'b1;
+        end
+      end
+      if (r.we) rdata = '0;
+      return;
+    end
+    idx  = (r.addr & idscp_pkg::TcmRegionMask) >> 2;
+    half = r.addr[2];
+    old32 = data_known ? dtcm[idx] : '0;
+    if (r.amo != idscp_pkg::AmoNone) begin
+      poison = (ecc == 2);
+      rdata = half ? {old32, 32'h0} : {32'h0, old32};
+      if (data_known && ecc != 2) begin
+        dtcm[idx] = amo_result(r.amo, old32, half ? r.wdata[63:32] : r.wdata[31:0]);
+        if (flips.exists(key_of(r.addr))) flips.delete(key_of(r.addr));
+        rmw_write = 1'b1;
+      end
+    end else if (!r.we) begin
+      rdata = half ? {old32, 32'h0} : {32'h0, old32};
+      poison = (ecc == 2);
+    end else if (r.be == (half ? 8'hF0 : 8'h0F)) begin
+      dtcm[idx] = half ? r.wdata[63:32] : r.wdata[31:0];
+      if (flips.exists(key_of(r.addr))) flips.delete(key_of(r.addr));
+      ecc = 0;
+      data_known = 1'b1;
+    end else begin
+      poison = (ecc == 2);
+      if (data_known && ecc != 2) begin
+        new32 = old32;
+        for (int b = 0; b < 4; b++) begin
+          if (r.be[b + (half ? 4 : 0)]) new32[8*b +: 8] = r.wdata[8*(b + (half ? 4 : 0)) +: 8];
+        end
+        dtcm[idx] = new32;
+        if (flips.exists(key_of(r.addr))) flips.delete(key_of(r.addr));
+        rmw_write = 1'b1;
+      end
+    end
+  endfunction
+
+endclass

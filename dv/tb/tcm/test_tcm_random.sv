@@ -1,0 +1,41 @@
+// Test tcm_random / tcm_reset: the traffic windows are initialised with full-word writes; a
+// directed cycle sends one request to each of the ITCM and the two DTCM banks (all three must
+// be granted together); then random traffic on all five ports with random valid patterns
+// (reads, full and partial writes, AMOs, firewall violations, erroring addresses and strobes),
+// random ECC injections (single and double bit) into idle words and starve_limit changes, all
+// checked by the engine against the model. tcm_reset adds resets under traffic, each followed
+// by the zero fill of every bank (no request accepted meanwhile, all words zero afterwards).
+task automatic test_tcm_random(input int unsigned cycles, input bit with_reset);
+  int unsigned par_before;
+  bit [7:0]    limits[5] = '{8'd0, 8'd1, 8'd3, 8'd8, 8'd20};
+  init_windows();
+  // Bank parallelism: ITCM, DTCM bank 0 and DTCM bank 1 in one cycle.
+  par_before = par3;
+  dir_q[0].push_back(mk_req(0, itcm_lo + 8, 1'b0, 8'hFF, '0, AmoNone));
+  dir_q[2].push_back(mk_req(2, dtcm_lo + 8, 1'b0, 8'h0F, '0, AmoNone));
+  dir_q[3].push_back(mk_req(3, priv_end + 4, 1'b0, 8'hF0, '0, AmoNone));
+  drain();
+  void'(tb_check(par3 == par_before + 1, "ITCM, DTCM bank 0 and bank 1 not granted together"));
+  random_on  = 1'b1;
+  inject_pct = 6;
+  for (int unsigned c = 0; c < cycles; c++) begin
+    if (c % 250 == 0) begin
+      for (int p = 0; p < 5; p++) valid_pct[p] = $urandom_range(100, 0);
+    end
+    if (c % 2000 == 1000) begin
+      starve_limit_next = limits[$urandom_range(4)];
+    end
+    if (with_reset && c % 3000 == 1500) request_reset();
+    @(posedge clk);
+  end
+  inject_pct = 0;
+  drain();
+  for (int p = 0; p < 5; p++) begin
+    void'(tb_check(grants[p] > 100, $sformatf("port %0d granted only %0d times", p, grants[p])));
+  end
+  void'(tb_check(injected > 10, $sformatf("only %0d ECC injections", injected)));
+  idscp_dv_report::info("tb_tcm", $sformatf(
+      "grants %0d/%0d/%0d/%0d/%0d, %0d injections, %0d error events, longest compute denial %0d",
+      grants[0], grants[1], grants[2], grants[3], grants[4], injected, err_sb.seen,
+      max_deny_cmp));
+endtask
