@@ -628,29 +628,128 @@ At the end every memory-window byte the harts wrote must be in the memory agent'
   back-pressure; the refill bandwidth (R bytes on data-cache refill IDs per cycle, counted as
   the top-level benchmark counts it) is checked against the specified 4 bytes per cycle.
 
-Instruction cache (``dv/tb/icache``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``idscp_icache`` with ``idscp_axi_mgr`` (client 1) and the memory agent on its port and
-``idscp_tcm`` on its TCM port (the first 256 ITCM words written with random data through the
-control core's data port). Every hart fetches a random stream of 8-byte words; the testbench
-follows the front-end contract (one request per cycle, the response one cycle later, after
-``hit = 0`` the hart re-requests once its wake bit pulsed, a hart never woken within 20,000
-cycles is an error) and checks every served fetch: ``err`` for the device window, the DTCM,
-the peripherals and unmapped addresses (and the AXI4 error line), otherwise the memory agent's
-contents or the ITCM model. Random invalidations (requests not accepted meanwhile are retried).
-
-``ic_random``
-  Sequential runs, four shared lines, five tags of one set, ITCM fetches and faulting
-  regions; the memory agent with random latency, 70 % back-pressure and reordering.
-``ic_errors``
-  As ``ic_random`` plus an AXI4 read-error line: every fetch of it must fault.
-
 Not covered yet
 ~~~~~~~~~~~~~~~
 
-* Instruction cache parity injection; the ``inv_busy_o`` timing is not checked cycle by cycle.
 * Data-cache ECC and tag-parity injection, ``hart_cancel_i`` and reset under traffic in the
   load-store unit testbench.
 * The APB and interrupt agents are exercised by their self-tests only, until the debug module
   and the interrupt controller exist.
+
+Instruction fetch
+-----------------
+
+Three testbenches check the fetch path at the unit boundaries, written from the architecture
+specification ("Instruction cache port", "Fetch buffer heads", "Redirects"), the instruction
+cache and front end pages and the RISC-V C extension; every expected value comes from a model
+of the testbench. All run from random initial state with assertions on, in both
+configurations, on fixed seeds (the runner's).
+
+Instruction cache at its ports (``dv/tb/icache``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``idscp_icache`` alone: the AXI4 memory agent on its AXI4 port (memory preloaded with random
+words, random latency 1-30 cycles and back-pressure changed every 500 cycles, reordering across
+IDs, SLVERR/DECERR lines), a TCM responder on its TCM port (random grant, random ``err`` and
+``poison``) and a front-end driver that keeps the port contract: at most one request per cycle,
+the response checked exactly one cycle after acceptance, after ``hit = 0`` the hart requests
+again only after its ``ic_wake`` pulse (and, as the front end may, once in the response cycle
+itself). ``tb_icache_ref`` holds the memory map and contents.
+
+==================================  ==========================================================
+cover point                         check
+==================================  ==========================================================
+memory-window hit                   ``rdata`` equals the reference word of the address
+other regions (DTCM, peripherals,   ``hit = 1, err = 1``; no TCM request, no AR
+device window, unmapped, ITCM past
+its size)
+ITCM granted / refused              TCM request exactly for accepted ITCM fetches, fields
+                                    (``we = 0``, ``be = FF``, src hart); granted: TCM data,
+                                    ``err = err | poison``; refused: ``hit = 0`` and the wake
+                                    in the next cycle
+AR requests                         ID class and hart, line address, ``len = 3``, ``size = 3``,
+                                    INCR, ``cache = 1111``, ``prot = 100``; only for a line the
+                                    hart missed on; one refill per hart; no AW/W
+refill SLVERR and DECERR            first answer ``hit = 0``, then ``hit = 1, err = 1``; the line
+                                    is not kept (the next fetch misses and refetches: AR count);
+                                    after the error is removed the refetched line is kept
+wakes                               every ``hit = 0`` woken within 20,000 cycles; a wake in the
+                                    cycle of a newer ``hit = 0`` is ignored
+hit under miss                      with an 80-cycle latency, every fetch of the other harts
+                                    during hart 0's refill hits: other sets, and (two ways) the
+                                    same set; a second miss to the line being refilled waits and
+                                    hits after its wake without a second refill
+invalidation                        ``inv_busy_o`` from *i* to *i* + Sets, ready low from *i* + 1
+                                    to *i* + Sets, back at *i* + Sets + 1; every line cached
+                                    before misses afterwards; a refill in flight during the walk
+                                    is not validated (the retry misses, two refills)
+parity upsets                       one bit of a tag or data RAM word flipped by hierarchical
+                                    reference (``gen_way[w].u_way.u_tag_ram/u_data_ram.mem_q``):
+                                    tag of the hit way, data of the hit way, tag of the other
+                                    way; exactly one ``SevCorrectable`` event of
+                                    ``ErrSrcIcacheTag``/``ErrSrcIcacheData`` with the line
+                                    address, hart and syndrome (way mask; halves and way); the
+                                    fetch misses, the refetched data is right, the line is
+                                    cached again
+reset under traffic                 two resets during random traffic; ready within Sets + 2
+                                    cycles after reset
+==================================  ==========================================================
+
+Tests: ``icache_random`` (random traffic of all harts, invalidations, resets under traffic;
+counts the hits made while another hart's refill was in flight and requires some),
+``icache_errors`` (bus errors, ITCM err/poison, 18 parity upsets, then random traffic with error
+lines), ``icache_inv`` and ``icache_hum`` (measured counts printed).
+
+Front end (``dv/tb/frontend``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``idscp_cmp_frontend`` with a behavioural instruction cache at the ``ic_*`` port (random ready
+stalls, random ``hit = 0`` with a wake 1-12 cycles later, stale wakes in the cycle of a newer
+``hit = 0``, ``err`` for marked fetch words) and a pipeline model. ``tb_fe_prog`` generates a
+random legal RV32IC program per hart (ALU, loads, stores, illegal compressed parcels, 32-bit and
+compressed branches, JAL, C.J, C.JAL, returns, indirect jumps and calls; 32-bit instructions
+straddle fetch words) with a deterministic true control flow: backward branches taken
+*trip* - 1 times (trip 2-6), forward branches with a fixed choice per pc, returns to the
+model's call stack, indirect jumps through a small table.
+
+==================================  ==========================================================
+cover point                         check
+==================================  ==========================================================
+every popped head                   ``pc`` is where the hart's path continues (no lost or
+                                    duplicated instruction), ``insn_raw``, ``is_rvc``, ``insn``
+                                    = the reference expansion, ``pred_target`` = next
+                                    sequential pc when not predicted taken, no taken prediction
+                                    of a non-control instruction
+fetch errors                        ``fetch_err`` exactly for instructions in (or straddling
+                                    into) a marked word, ``fetch_tval`` pc or pc + 2; the trap
+                                    redirect resumes the hart
+mispredicts                         ``redirect_i[0]`` with ``bp_update_i`` (kind, target, ghr)
+                                    when ``pred_taken``/``pred_target`` differ from the truth;
+                                    wrong-path instructions popped before the redirect (execute
+                                    delay 0-5 cycles) are checked against memory and dropped
+traps                               ``redirect_i[1]`` at random, also in the cycle of a
+                                    ``redirect_i[0]`` of the same hart (port 1 wins)
+other harts                         streams of the other harts stay exact across every redirect,
+                                    reset, fetch-enable and sleep change
+hart control                        no request of a hart with fetch enable low in the previous
+                                    cycle, sleeping or in reset; no valid head in reset; after
+                                    reset the first instruction is the boot pc
+one-cycle wake                      with every other hart disabled, the first request of a hart
+                                    whose ``hart_fetch_en_i`` rose in cycle *t* is in *t* + 1
+progress                            a hart that may run pops within 3,000 cycles
+predictor accuracy                  printed for hart 0 alone on a loop-heavy program
+==================================  ==========================================================
+
+Tests: ``fe_random`` (per-hart programs, toggles, traps, then the accuracy measurement),
+``fe_redirect`` (traps in 6 % of the cycles, longer execute delay, more misses and stale
+wakes), ``fe_harts`` (one shared program, frequent hart resets and fetch-enable/sleep changes,
+then the one-cycle wake).
+
+Compressed expander (``dv/tb/rvc``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rvc_exhaustive``: all 49,152 parcels with bits 1:0 not 11 are applied to
+``idscp_cmp_fe_rvc_expand`` and compared with ``tb_rvc_ref_pkg::rvc_expand``, written from the
+RISC-V C extension listings for RV32C without F/D: ``insn_o`` equal, ``illegal_o`` exactly
+for the all-zero (reserved or illegal) result; HINTs expand to their base instruction. Four
+32-bit parcels must give zero and not illegal.

@@ -1,0 +1,333 @@
+// Testbench of the instruction cache (idscp_icache) at its own ports, written from the
+// architecture specification ("Instruction cache port") and the instruction cache's unit page.
+//
+// A front-end driver issues at most one fetch per cycle for the configuration's harts and keeps
+// the port contract: the response is checked exactly one cycle after acceptance, a hart that
+// got hit = 0 requests again only after its ic_wake pulse (or, as the front end may, once in
+// the response cycle itself when spec_issue_pct allows it). The AXI4 memory agent (random
+// latency, back-pressure, reordering, error lines) serves refills from a memory preloaded with
+// random words; a TCM responder grants ITCM fetches at random and injects err and poison. Every
+// hit is compared with tb_icache_ref; fetches outside the ITCM and memory window must fault;
+// AR requests, TCM requests, wakes, the invalidation timing and the error events are checked.
+// Parity upsets flip one bit of a tag or data RAM word (idscp_ram_2p mem_q) by hierarchical
+// reference. Tests: icache_random, icache_errors, icache_inv, icache_hum.
+module tb_icache #(
+  parameter int unsigned Config = 0
+);
+
+  import idscp_pkg::*;
+  import idscp_axi_pkg::*;
+  import idscp_cmp_pkg::*;
+  import idscp_dv_pkg::*;
+
+  localparam idscp_cfg_pkg::idscp_cfg_t Cfg = idscp_cfg_pkg::get_cfg(Config);
+  localparam int unsigned NumHarts = Cfg.NumHarts;
+  localparam int unsigned Ways = Cfg.IcacheWays;
+  localparam int unsigned Sets = Cfg.IcacheBytes / (Cfg.IcacheWays * Cfg.LineBytes);
+  localparam int unsigned IdxW = $clog2(Sets);
+  localparam int unsigned TagW = 31 - (5 + IdxW);
+  localparam int unsigned TagRamW = TagW + 2;
+  localparam int unsigned DataRamW = 66;
+  localparam int unsigned WaySpan = Sets * 32;  // bytes between two lines of one set
+
+  `include "tb_icache_ref.sv"
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1250ps clk = ~clk;
+  end
+
+  idscp_dv_watchdog #(.DefaultMaxCycles(2_000_000)) u_watchdog (.clk_i(clk));
+
+  // ------------------------------------------------------------------------------------------
+  // Design under test
+  // ------------------------------------------------------------------------------------------
+  logic                ic_req_valid;
+  logic                ic_req_ready;
+  ic_req_t             ic_req;
+  logic                ic_rsp_valid;
+  ic_rsp_t             ic_rsp;
+  logic [NumHarts-1:0] ic_wake;
+  logic                inv_req;
+  logic                inv_busy;
+  logic                tcm_req_valid;
+  logic                tcm_req_ready;
+  idscp_tcm_req_t      tcm_req;
+  logic                tcm_rsp_valid;
+  idscp_tcm_rsp_t      tcm_rsp;
+  axi_mgr_req_t        axi_req;
+  axi_mgr_rsp_t        axi_rsp;
+  idscp_err_event_t    err_ev;
+
+  idscp_icache #(.Cfg(Cfg)) u_dut (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .ic_req_valid_i (ic_req_valid),
+    .ic_req_ready_o (ic_req_ready),
+    .ic_req_i       (ic_req),
+    .ic_rsp_valid_o (ic_rsp_valid),
+    .ic_rsp_o       (ic_rsp),
+    .ic_wake_o      (ic_wake),
+    .inv_req_i      (inv_req),
+    .inv_busy_o     (inv_busy),
+    .tcm_req_valid_o(tcm_req_valid),
+    .tcm_req_ready_i(tcm_req_ready),
+    .tcm_req_o      (tcm_req),
+    .tcm_rsp_valid_i(tcm_rsp_valid),
+    .tcm_rsp_i      (tcm_rsp),
+    .axi_req_o      (axi_req),
+    .axi_rsp_i      (axi_rsp),
+    .err_o          (err_ev)
+  );
+
+  idscp_axi_if axi (.clk_i(clk), .rst_ni(rst_n));
+  idscp_axi_mgr_conn u_conn (.axi(axi), .req_i(axi_req), .rsp_o(axi_rsp));
+
+  idscp_axi_mem_agent mem_agent;
+  tb_icache_ref       ref_m;
+  int unsigned        checks = 0;
+  longint unsigned    cyc = 0;
+
+  function automatic bit tb_check(bit cond, string msg);
+    checks++;
+    return idscp_dv_report::check(cond, "tb_icache", $sformatf("cycle %0d: %s", cyc, msg));
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // TCM responder: random grant; a granted read is answered in the next cycle with the ITCM
+  // word, err and poison at random. The request must be driven exactly for accepted ITCM
+  // fetches, in the request cycle.
+  // ------------------------------------------------------------------------------------------
+  int unsigned tcm_grant_pct = 70;
+  int unsigned tcm_err_pct = 0;
+  bit          tcm_sent_err;
+  bit          tcm_sent_poison;
+  bit [63:0]   tcm_sent_data;
+  int unsigned tcm_grants = 0;
+  int unsigned tcm_refusals = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tcm_rsp_valid <= 1'b0;
+      tcm_req_ready <= 1'b0;
+    end else begin
+      tcm_rsp_valid <= tcm_req_valid && tcm_req_ready;
+      void'(tb_check(tcm_req_valid == (ic_req_valid && ic_req_ready &&
+                                       ref_m.region(ic_req.addr) == tb_icache_ref::RegItcm),
+                     $sformatf("TCM request valid %0b for fetch %08h (valid %0b ready %0b)",
+                               tcm_req_valid, ic_req.addr, ic_req_valid, ic_req_ready)));
+      if (tcm_req_valid) begin
+        void'(tb_check(tcm_req.we == 1'b0 && tcm_req.be == 8'hFF && tcm_req.amo == AmoNone &&
+                       tcm_req.src.kind == SrcHart && tcm_req.src.hart == ic_req.hart &&
+                       tcm_req.addr == ic_req.addr,
+                       $sformatf("TCM request fields: addr %08h we %0b be %02h src %0d/%0d",
+                                 tcm_req.addr, tcm_req.we, tcm_req.be, tcm_req.src.kind,
+                                 tcm_req.src.hart)));
+        if (tcm_req_ready) tcm_grants++;
+        else tcm_refusals++;
+      end
+      if (tcm_req_valid && tcm_req_ready) begin
+        tcm_sent_data   = ref_m.read_itcm(tcm_req.addr);
+        tcm_sent_err    = ($urandom_range(99) < tcm_err_pct);
+        tcm_sent_poison = ($urandom_range(99) < tcm_err_pct);
+        tcm_rsp.rdata  <= tcm_sent_data;
+        tcm_rsp.err    <= tcm_sent_err;
+        tcm_rsp.poison <= tcm_sent_poison;
+      end else begin
+        tcm_rsp <= '{rdata: {$urandom, $urandom}, err: 1'($urandom), poison: 1'($urandom)};
+      end
+      tcm_req_ready <= ($urandom_range(99) < tcm_grant_pct);
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // AXI4 requests: fields, and refills in flight per hart (the AR ID index is the hart).
+  // ------------------------------------------------------------------------------------------
+  bit              refill_open [4];
+  longint unsigned refill_open_since [4];
+  int unsigned     ar_count [bit [31:0]];      // line address -> refills requested
+  bit              miss_line [4][bit [31:0]];  // lines a hart got hit = 0 on, not yet hit
+
+  function automatic bit any_other_refill(int h);
+    for (int g = 0; g < NumHarts; g++) begin
+      if (g != h && refill_open[g]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int h = 0; h < 4; h++) refill_open[h] = 1'b0;
+    end else begin
+      void'(tb_check(!axi_req.aw_valid && !axi_req.w_valid && axi_req.b_ready &&
+                     axi_req.r_ready, "AW/W driven, or B/R not ready"));
+      if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+        automatic bit [31:0] line = axi_req.ar.addr[31:0];
+        automatic int h = int'(axi_req.ar.id.index);
+        void'(tb_check(axi_req.ar.id.class_ == IdClassIcacheRefill && h < NumHarts,
+                       $sformatf("AR ID %02h", axi_req.ar.id)));
+        void'(tb_check(axi_req.ar.addr[39:32] == 0 && line[31] && line[4:0] == 0 &&
+                       axi_req.ar.len == 8'd3 && axi_req.ar.size == 3'd3 &&
+                       axi_req.ar.burst == BurstIncr && axi_req.ar.cache == 4'b1111 &&
+                       axi_req.ar.prot == 3'b100, $sformatf(
+                       "AR fields: addr %010h len %0d size %0d burst %0d cache %b prot %b",
+                       axi_req.ar.addr, axi_req.ar.len, axi_req.ar.size, axi_req.ar.burst,
+                       axi_req.ar.cache, axi_req.ar.prot)));
+        if (h < NumHarts) begin
+          void'(tb_check(miss_line[h].exists(line), $sformatf(
+              "AR of hart %0d for line %08h on which it has no outstanding miss", h, line)));
+          void'(tb_check(!refill_open[h], $sformatf("second refill of hart %0d", h)));
+          refill_open[h] = 1'b1;
+          refill_open_since[h] = cyc;
+        end
+        if (ar_count.exists(line)) ar_count[line]++;
+        else ar_count[line] = 1;
+      end
+      if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.last) begin
+        refill_open[int'(axi_rsp.r.id.index) % 4] = 1'b0;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Error events: every event must match one expected upset, each upset gives exactly one.
+  // ------------------------------------------------------------------------------------------
+  typedef struct {
+    idscp_err_src_e  src;
+    bit [39:0]       addr;
+    bit [7:0]        syn;
+    bit [7:0]        syn_mask;
+    int              hart;
+    longint unsigned deadline;
+    bit              seen;
+  } exp_ev_t;
+
+  exp_ev_t     exp_ev[$];
+  int unsigned events_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && err_ev.valid) begin
+      automatic bit found = 1'b0;
+      events_seen++;
+      idscp_dv_report::info("tb_icache", $sformatf(
+          "cycle %0d: error event %s addr %010h syndrome %02h hart %0d", cyc, err_ev.src.name(),
+          err_ev.addr, err_ev.syndrome, err_ev.requester.hart));
+      foreach (exp_ev[i]) begin
+        if (!exp_ev[i].seen && exp_ev[i].src == err_ev.src && exp_ev[i].addr == err_ev.addr &&
+            ((err_ev.syndrome & exp_ev[i].syn_mask) == exp_ev[i].syn) &&
+            err_ev.requester.kind == SrcHart && int'(err_ev.requester.hart) == exp_ev[i].hart &&
+            err_ev.sev == SevCorrectable) begin
+          exp_ev[i].seen = 1'b1;
+          found = 1'b1;
+          break;
+        end
+      end
+      void'(tb_check(found, $sformatf(
+          "unexpected error event %s sev %s addr %010h syndrome %02h requester %0d/%0d",
+          err_ev.src.name(), err_ev.sev.name(), err_ev.addr, err_ev.syndrome,
+          err_ev.requester.kind, err_ev.requester.hart)));
+    end
+  end
+
+  // Checks that every expected event was seen by its deadline; drops the old entries.
+  task automatic check_events_done();
+    for (int i = exp_ev.size() - 1; i >= 0; i--) begin
+      if (exp_ev[i].seen) begin
+        checks++;
+        exp_ev.delete(i);
+      end else if (exp_ev[i].deadline < cyc) begin
+        void'(tb_check(1'b0, $sformatf("expected %s event (addr %010h hart %0d) not seen",
+                                       exp_ev[i].src.name(), exp_ev[i].addr, exp_ev[i].hart)));
+        exp_ev.delete(i);
+      end
+    end
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // Parity upsets: one bit of a tag or data RAM word of one way, flipped at a negative edge.
+  // ------------------------------------------------------------------------------------------
+  bit                 inj_req = 1'b0;
+  bit                 inj_data;
+  int unsigned        inj_way;
+  int unsigned        inj_idx;
+  int unsigned        inj_bit;
+  int unsigned        peek_set = 0;
+  logic [TagRamW-1:0] peek_tag [Ways];
+
+  for (genvar gw = 0; gw < Ways; gw++) begin : g_ram
+    assign peek_tag[gw] = u_dut.gen_way[gw].u_way.u_tag_ram.mem_q[peek_set];
+    always @(negedge clk) begin
+      if (inj_req && inj_way == gw) begin
+        if (inj_data) begin
+          u_dut.gen_way[gw].u_way.u_data_ram.mem_q[inj_idx][inj_bit] =
+              ~u_dut.gen_way[gw].u_way.u_data_ram.mem_q[inj_idx][inj_bit];
+        end else begin
+          u_dut.gen_way[gw].u_way.u_tag_ram.mem_q[inj_idx][inj_bit] =
+              ~u_dut.gen_way[gw].u_way.u_tag_ram.mem_q[inj_idx][inj_bit];
+        end
+      end
+    end
+  end
+
+  task automatic flip_bit(bit data, int unsigned way, int unsigned idx, int unsigned bit_i);
+    inj_data = data;
+    inj_way  = way;
+    inj_idx  = idx;
+    inj_bit  = bit_i;
+    inj_req  = 1'b1;
+    @(negedge clk);
+    #100ps;
+    inj_req = 1'b0;
+  endtask
+
+  // The way whose tag RAM word holds a valid tag of addr (array layout of the unit page:
+  // parity, valid, tag), or -1.
+  function automatic int way_of(bit [31:0] addr);
+    for (int w = 0; w < Ways; w++) begin
+      if (peek_tag[w][TagW] && peek_tag[w][TagW-1:0] == addr[30:5+IdxW]) return w;
+    end
+    return -1;
+  endfunction
+
+  `include "tb_icache_driver.sv"
+  `include "test_icache_random.sv"
+  `include "test_icache_errors.sv"
+  `include "test_icache_inv.sv"
+  `include "test_icache_hum.sv"
+
+  initial begin
+    string            test_name;
+    idscp_axi_mem_cfg mcfg;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "icache_random";
+    ic_req_valid = 1'b0;
+    ic_req       = '0;
+    inv_req      = 1'b0;
+    {axi.aw_ready, axi.w_ready, axi.ar_ready, axi.b_valid, axi.r_valid} = '0;
+    mcfg = new();
+    mem_agent = new("axi_mem", axi, mcfg);
+    ref_m = new(Cfg.ItcmBytes, Cfg.DtcmBytes, mem_agent.mem);
+    drv_init();
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    mem_agent.start();
+    @(negedge clk);
+    rst_n = 1'b1;
+    drv_run = 1'b1;
+    case (test_name)
+      "icache_random": test_icache_random();
+      "icache_errors": test_icache_errors();
+      "icache_inv":    test_icache_inv();
+      "icache_hum":    test_icache_hum();
+      default: idscp_dv_report::error("tb_icache", {"unknown test ", test_name});
+    endcase
+    drain();
+    check_events_done();
+    mem_agent.final_check();
+    print_stats();
+    idscp_dv_report::finish_test(checks);
+  end
+
+endmodule
