@@ -646,7 +646,7 @@ of the testbench. All run from random initial state with assertions on, in both
 configurations, on fixed seeds (the runner's).
 
 Instruction cache at its ports (``dv/tb/icache``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``idscp_icache`` alone: the AXI4 memory agent on its AXI4 port (memory preloaded with random
 words, random latency 1-30 cycles and back-pressure changed every 500 cycles, reordering across
