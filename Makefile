@@ -10,7 +10,8 @@ JOBS         ?= $(shell nproc)
 RTL_SV       := $(shell git ls-files 'rtl/*.sv' 'rtl/*.svh')
 DV_SV        := $(shell git ls-files 'dv/*.sv' 'dv/*.svh')
 
-.PHONY: help setup lint lint-verilator lint-slang lint-format elab test run bench sw clean
+.PHONY: help setup lint lint-verilator lint-slang lint-format elab test run bench sw clean \
+        synth pnr syn-tools
 
 help:
 	@echo "make setup   install the tools this project uses (Debian packages)"
@@ -19,6 +20,8 @@ help:
 	@echo "make test    all self-checking tests; ends with 'N passed, N failed'"
 	@echo "make run     boot the default configuration and run the demonstration program"
 	@echo "make bench   throughput and latency figures against their targets"
+	@echo "make synth   asap7 synthesis and slow-corner timing (UNIT=<module> for one unit)"
+	@echo "make pnr     the OpenROAD flow on bringup-min (outside CI)"
 
 setup:
 	apt-get update
@@ -83,3 +86,5 @@ bench:
 
 clean:
 	rm -rf $(BUILD)
+
+include syn/synth.mk

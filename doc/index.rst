@@ -18,5 +18,6 @@ Idaho-SCP documentation
    units/bus_mgr
    units/periph
    units/hrc
+   units/synthesis
    testplan
    known-issues

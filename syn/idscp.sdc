@@ -16,9 +16,9 @@ set aon_outputs [get_ports {sys_reset_req_o}]
 set clock_ports [get_ports {clk_core_i clk_aon_i}]
 
 set core_inputs  [all_inputs]
-set core_inputs  [remove_from_collection $core_inputs $clock_ports]
-set core_inputs  [remove_from_collection $core_inputs $aon_inputs]
-set core_outputs [remove_from_collection [all_outputs] $aon_outputs]
+set core_inputs  [delete_from_list $core_inputs $clock_ports]
+set core_inputs  [delete_from_list $core_inputs $aon_inputs]
+set core_outputs [delete_from_list [all_outputs] $aon_outputs]
 
 set_input_delay  [expr {$io_fraction * $core_period}] -clock clk_core $core_inputs
 set_output_delay [expr {$io_fraction * $core_period}] -clock clk_core $core_outputs

@@ -149,8 +149,10 @@ module idscp_cmp_csr
   logic [63:0] mcycle_d;
   logic [63:0] minstret_d;
 
+  // The increment does not depend on retire_i, which arrives late from writeback: the carry
+  // chain starts at the register, and retire_i only selects the incremented value.
   assign mcycle_inc   = mcycle_q + 64'd1;
-  assign minstret_inc = minstret_q + 64'(retire_i);
+  assign minstret_inc = retire_i ? (minstret_q + 64'd1) : minstret_q;
 
   always_comb begin
     mcycle_d   = mcycle_inc;

@@ -1,0 +1,188 @@
+Synthesis and timing flow
+=========================
+
+The asap7 flow runs the stock OpenROAD-flow-scripts (ORFS) with the settings in ``syn/``. It
+synthesizes with Yosys (slang front end), times the netlist with OpenSTA at the slow corner,
+and for a release lays out the bringup-min configuration.
+
+Files
+-----
+
+==================  ==========================================================================
+file                contents
+==================  ==========================================================================
+``synth.mk``        the ``synth`` and ``pnr`` targets, included by the top ``Makefile``
+``config.mk``       the ORFS design configuration: platform, sources, corners, RAM macros
+``idscp.sdc``       the top-level constraints (clk_core 2500 ps, clk_aon 10000 ps, port delays)
+``unit.sdc``        the constraints of a unit built alone: ``clk_i`` at 2500 ps, every other
+                    port delayed by 30 % of the period, as at the top
+``sta.tcl``         OpenSTA setup report of a synthesized netlist at the slow corner
+``flist.py``        flattens ``rtl/idscp.f`` for ORFS, reading ``syn/ram/ram.f`` (the asap7 RAM
+                    wrappers) in place of ``rtl/common/ram.f`` (the simulation models)
+``report.py``       summarizes the reports and fails on a missing report or section
+``ram/``            the asap7 versions of ``idscp_ram_1p`` and ``idscp_ram_2p`` and the macro
+                    models for netlist simulation
+==================  ==========================================================================
+
+Running
+-------
+
+``FLOW_HOME`` must name the ORFS ``flow`` folder; ``yosys``, ``openroad`` and ``sta`` must be
+on ``PATH``. The flow uses at most ``NUM_CORES`` (default 4) threads.
+
+``make synth``
+  Synthesizes ``idscp_top`` in server-main (``Config = 0``) and reports setup timing at the
+  slow corner with ``syn/idscp.sdc``.
+
+``make synth UNIT=<module>``
+  The same for one unit alone (its ``Cfg`` parameter set to ``idscp_cfg_pkg::ServerMain``)
+  with ``syn/unit.sdc``. ``SYN_CFG=bringup-min`` selects the other configuration for either
+  form.
+
+``make pnr``
+  The whole ORFS flow (synthesis, floorplan, placement, clock tree, routing, finishing) for
+  ``idscp_top`` in bringup-min (``Config = 1``), the release layout target, then the
+  release checks: no router DRC violation and no negative setup or hold slack at the slow
+  (WC) and fast (BC) corners. ``UNIT=<module>`` lays out one unit instead. It runs outside
+  CI.
+
+Reports go to ``build/synth/``: ``<design>-<config>.rpt`` (cells, area, worst setup slack and
+the critical path's end points) and ``<design>-<config>.timing.rpt`` (the full critical path,
+the 30 worst endpoints, the 10 worst register-to-register paths, unconstrained endpoints), and
+``<design>-bringup-min.pnr.rpt``. ORFS's own logs, reports and results sit under
+``build/synth/{logs,reports,results}/asap7/<design>/<config>/``. A target fails when a tool, a
+flow step, a report or a report section is missing; negative slack is reported, and fails
+only ``make pnr``.
+
+Settings
+--------
+
+* ``SYNTH_HDL_FRONTEND = slang``: the full SystemVerilog front end, with ``SYNTHESIS``
+  defined, so assertions and simulation-only code are left out.
+* ``SYNTH_ARGS = -noabc``: Yosys's generic script maps no gates itself; ORFS then maps once,
+  to the liberty cells, with ABC against the 2500 ps clock (``ABC_CLOCK_PERIOD_IN_PS``, set
+  in ``config.mk`` because the SDC files give their periods through Tcl variables).
+* ``ADDER_MAP_FILE`` is empty: adders are built from the flow's parallel-prefix
+  (Kogge-Stone) carry map and ABC, not from chains of the platform's full-adder cells.
+* ``CORNER = WC`` (synthesis and the single-corner reports at the slow corner, 0.63 V,
+  100 C); ``CORNERS = WC BC`` for the layout steps, each corner's libraries being the
+  platform's standard cells plus the RAM macros (``ADDITIONAL_LIBS``).
+* The 18 asap7 fakeram and fakeregfile macros are given in ``ADDITIONAL_LEFS`` and
+  ``ADDITIONAL_LIBS``; the RAM wrappers choose among them
+  (``syn/ram/idscp_ram_macro_pkg.sv``). ``MACRO_PLACE_HALO = 2 2`` (microns).
+* Before placement the clocks are ideal and the reset nets unbuffered, so ``sta.tcl`` times
+  data pins only; recovery and removal of the asynchronous resets and all hold checks are
+  left to ``make pnr``.
+
+Results
+-------
+
+Measured on 2026-12-18, one run each on the RTL of that day, at the slow corner (WC) and
+before placement (ideal clocks, no wires, reset nets unbuffered), each unit alone in
+server-main with ``syn/unit.sdc``. Cells include the RAM macros; area is the library area in
+square microns, standard cells and RAM macros apart. The worst slack is over all paths, ports
+included (their delays being 30 % of the period); the register-to-register column is the
+worst path between flops or macros only. Every unit row was measured by
+``make synth UNIT=<design>``; the ``idscp_top`` row by ``make synth`` (Yosys synthesis) and
+its timing step, run with ``syn/idscp.sdc`` corrected as described under `Failing paths`_.
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - cells (macros)
+     - area: cells + macros
+     - worst slack (ps)
+     - reg-to-reg slack (ps)
+     - critical path
+   * - ``idscp_top``
+     - 197,416 (100)
+     - 26,154 + 101,400
+     - +28.3
+     - +28.3
+     - ``u_cmp.u_frontend.if1_hart_q`` to the ITCM macros' ``addr_in``: compute fetch hart
+       select and fetch address, TCM port decode and arbitration, macro address; 1.45 ns of
+       it is two gates driving 38 loads and 8 macro pins, which placement buffers
+   * - ``idscp_tcm``
+     - 9,507 (24)
+     - 1,139 + 80,500
+     - +128.8
+     - +908.2
+     - ``cmp_d_req_i`` to ``cmp_d_req_ready_o``: request decode, firewall and bank
+       arbitration to ready, combinational through the unit
+   * - ``idscp_axi_sub``
+     - 4,589 (0)
+     - 628
+     - +1147.9
+     - +1826.1
+     - ``u_wr.u_burst.beats_left_q`` to ``reg_req_o``: burst state to the register request
+   * - ``idscp_periph_xbar``
+     - 2,904 (0)
+     - 393
+     - +528.1
+     - +1949.8
+     - ``req_i`` to ``req_ready_o``: address decode to ready, combinational
+   * - ``idscp_ctrl_core``
+     - 44,867 (0)
+     - 6,010
+     - +128.7
+     - +304.2
+     - ``u_csr.gen_pmpaddr[2].u_pmpaddr_q`` (voted) to ``trace_o``: PMP address vote,
+       NAPOT mask, region match and priority, access fault to the trace port; worst
+       register path ``u_csr.u_mie_q`` to ``u_csr.u_minstret_q`` (64-bit increment)
+   * - ``idscp_cmp_core``
+     - 102,944 (0)
+     - 13,429
+     - **-227.9** (TNS -2107)
+     - +383.0
+     - ``hart_ctrl_i[69]`` (hart 1 ``rst_req``) to
+       ``u_pipeline.gen_hart[2].u_csr.minstret_q[63]``: retire enable, then the 64-bit
+       ``minstret`` carry chain (see below)
+   * - ``idscp_lsu``
+     - 34,783 (40)
+     - 4,596 + 11,000
+     - +226.8
+     - +1081.0
+     - ``hart_cancel_i`` to ``lsu_rsp_o``: cancel gating of the load response,
+       combinational through the unit
+   * - ``idscp_icache``
+     - 4,903 (36)
+     - 598 + 9,910
+     - +375.8
+     - +1188.8
+     - ``axi_rsp_i`` to the data macros' ``waddr_in``: refill write address; 1 ns of it is
+       one gate driving 32 macro pins, which placement buffers
+   * - ``idscp_axi_mgr``
+     - 9,419 (0)
+     - 1,224
+     - +171.1
+     - +1270.7
+     - ``client_req_i`` to ``client_rsp_o``: request to response, combinational through the
+       unit
+
+Failing paths
+-------------
+
+``syn/idscp.sdc`` does not load: OpenSTA and OpenROAD have no ``remove_from_collection``
+(their command is ``delete_from_list``), so ``make synth`` stops at the flow's first
+OpenROAD step after Yosys, and every layout step would stop there too. The ``idscp_top`` row
+was timed with a copy of the file in which the three calls were replaced by
+``delete_from_list``.
+
+``idscp_cmp_core`` (``rtl/cmp/idscp_cmp_csr.sv``): 24 endpoints, all ``minstret_q[55:63]`` of
+the four harts, fail by up to 228 ps. ``minstret_inc = minstret_q + 64'(retire_i)`` puts the
+late ``retire_i`` (from the write-back stage and the hart controls) at the carry input of a
+64-bit adder, so the whole carry chain waits for it. Adding one unconditionally and selecting
+with ``retire_i`` (``minstret_d = retire_i ? minstret_q + 1 : minstret_q``) starts the chain
+at the register, as ``mcycle`` does (worst slack +457.7 ps). At the top, where
+``hart_ctrl_i`` comes from flops of the hart run controller, these paths pass.
+
+What was not run
+----------------
+
+* ``make pnr`` has not been run, so no figure here is after placement, with wires, with a
+  clock tree or at the fast corner, and no hold slack has been measured. The compute core
+  alone is past 40,000 cells, so bringup-min is expected to need the unit-by-unit layout
+  (``make pnr UNIT=<module>``).
+* The units and the top were synthesized in server-main only. Synthesis of the whole top
+  took 36 minutes (30 of them in ABC) with 4 cores; its timing took one minute.

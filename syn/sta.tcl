@@ -1,0 +1,57 @@
+# Idaho-SCP: setup timing of a synthesized netlist at the slow corner (WC) with OpenSTA.
+#
+# Run by syn/synth.mk through the OpenROAD flow's `make run`, whose environment gives the
+# netlist (RESULTS_DIR), the slow-corner libraries with the RAM macros (WC_LIB_FILES), the
+# design name and the SDC file; IDSCP_TIMING_RPT names the report. Before placement the
+# netlist has ideal clocks and unbuffered reset nets, so only data pins are timed here
+# (recovery and removal checks of the asynchronous resets are left to the layout flow, which
+# buffers the reset trees). Hold is not reported before clock tree synthesis.
+
+foreach lib $::env(WC_LIB_FILES) {
+  read_liberty $lib
+}
+read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
+link_design $::env(DESIGN_NAME)
+read_sdc $::env(SDC_FILE)
+set sta_recovery_removal_checks_enabled 0
+
+set rpt $::env(IDSCP_TIMING_RPT)
+set fh [open $rpt w]
+puts $fh "Design $::env(DESIGN_NAME), variant $::env(FLOW_VARIANT), corner WC (slow), OpenSTA"
+puts $fh "Netlist $::env(RESULTS_DIR)/1_2_yosys.v"
+puts $fh "Constraints $::env(SDC_FILE)"
+close $fh
+
+# Starts a report section; syn/report.py checks that every section is present.
+proc section { name } {
+  set fh [open $::rpt a]
+  puts $fh "\n== $name"
+  close $fh
+}
+
+section "Worst setup slack (ps)"
+report_worst_slack -max -digits 1 >> $rpt
+report_tns -max -digits 1 >> $rpt
+
+section "Clocks"
+report_clock_properties >> $rpt
+
+section "Critical path"
+report_checks -path_delay max -format full -fields {fanout cap slew input_pins} \
+  -digits 1 >> $rpt
+
+section "Worst endpoints"
+report_checks -path_delay max -group_path_count 30 -endpoint_path_count 1 -format end \
+  -digits 1 >> $rpt
+
+section "Worst register-to-register paths"
+set regs [all_registers -edge_triggered]
+report_checks -path_delay max -from $regs -to $regs -group_path_count 10 \
+  -endpoint_path_count 1 -format end -digits 1 >> $rpt
+report_checks -path_delay max -from $regs -to $regs -format full \
+  -fields {fanout input_pins} -digits 1 >> $rpt
+
+section "Unclocked and unconstrained checks"
+check_setup -verbose -unconstrained_endpoints -no_clock >> $rpt
+
+section "End of report"
