@@ -10,7 +10,9 @@ Known failing tests
 
 Each item is ``<testbench>/<config>/<test>``: reason.
 
-(none)
+* ``lsu/server-main/lsu_stream``: the load-store unit alone, four streams at 20-cycle AXI4
+  latency, measures 3.996 refill bytes per cycle against the specified 4 (3.94 to 4.02 over eight
+  seeds); the four streams are 32 KB apart and compete for the same sets of the two ways.
 
 Features not yet built
 ----------------------
@@ -34,4 +36,27 @@ Features not yet built
 Missed targets
 --------------
 
-(none measured yet)
+* Streaming loads at 20-cycle AXI4 latency: 2.126 bytes per cycle at the top level against the
+  specified 4 (``make bench``, ``BENCH stream_bytes_per_cycle``). The compute pipeline issues at
+  most one instruction per cycle across all harts and a load moves at most 4 bytes, so the
+  target needs a load in every cycle; the streaming kernel's loop overhead and the replay of
+  each missing load keep it near half of that. The load-store unit alone reaches 3.996 (see
+  ``lsu_stream`` above).
+
+Other limitations
+-----------------
+
+* A control-core access to a device-window or register target that never answers hangs the
+  core: there is no response timeout; the watchdog (not yet built) is the recovery.
+* A write-through store that receives SLVERR or DECERR is reported twice: by the load-store unit
+  (hart address and hart) and by the AXI4 manager (SoC address, requester kind cache).
+* The branch predictor arrays have no parity, so ``ErrSrcBtb`` is never raised (a corrupted
+  entry only costs a mispredict).
+* The instruction cache raises one error event per cycle: a tag and a data parity error in the
+  same lookup invalidate the line but report only the tag error.
+* The data cache's two-port RAMs (256 x 39 per word column) have no matching asap7 macro; the
+  synthesis flow builds them from the nearest macros through the RAM wrapper.
+* QEMU stands in for Spike as the independent instruction-set simulator. Programs whose
+  behaviour is outside QEMU's model (the RV32E register limit, trapping misaligned accesses,
+  poison, the firewall, testbench devices, interrupts) are compared with the reference model
+  only.
