@@ -54,8 +54,9 @@ Other limitations
   entry only costs a mispredict).
 * The instruction cache raises one error event per cycle: a tag and a data parity error in the
   same lookup invalidate the line but report only the tag error.
-* The data cache's two-port RAMs (256 x 39 per word column) have no matching asap7 macro; the
-  synthesis flow builds them from the nearest macros through the RAM wrapper.
+* The data cache's two-port RAMs (256 x 39 per word column) have no asap7 macro of that shape;
+  the RAM wrapper tiles them onto the platform's macros (``make synth UNIT=idscp_lsu``: 40
+  macros). No layout has been run with them yet.
 * QEMU stands in for Spike as the independent instruction-set simulator. Programs whose
   behaviour is outside QEMU's model (the RV32E register limit, trapping misaligned accesses,
   poison, the firewall, testbench devices, interrupts) are compared with the reference model
