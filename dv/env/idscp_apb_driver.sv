@@ -5,7 +5,7 @@ class idscp_apb_driver extends idscp_dv_driver #(idscp_apb_txn);
 
   virtual idscp_apb_if     vif;
   mailbox #(idscp_apb_txn) done_mbx;
-  int unsigned             max_wait = 1000;
+  int unsigned             max_wait  = 1000;
 
   function new(string name, virtual idscp_apb_if vif);
     super.new(name);

@@ -25,7 +25,7 @@ class idscp_apb_monitor extends idscp_dv_monitor #(idscp_apb_txn);
         t.rdata       = vif.prdata;
         t.slverr      = vif.pslverr;
         t.wait_states = waits;
-        waits = 0;
+        waits         = 0;
         publish(t);
       end
     end

@@ -4,7 +4,7 @@ class idscp_apb_rand_seq extends idscp_dv_sequence #(idscp_apb_txn);
   bit [31:0] addr_lo;
   bit [31:0] addr_hi;
 
-  function new(string name, mailbox #(idscp_apb_txn) out_mbx, bit [31:0] addr_lo,
+  function new(string name, mailbox#(idscp_apb_txn) out_mbx, bit [31:0] addr_lo,
                bit [31:0] addr_hi);
     super.new(name, out_mbx);
     this.addr_lo = addr_lo;

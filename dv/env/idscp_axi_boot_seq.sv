@@ -7,11 +7,11 @@ class idscp_axi_boot_seq extends idscp_dv_sequence #(idscp_axi_txn);
   idscp_hex_image      image;
   idscp_axi_req_driver driver;
   int unsigned         data_bytes = 4;
-  int unsigned         max_beats = 16;
-  int unsigned         num_ids = 4;
-  bit                  verify = 1'b0;
-  int unsigned         errors = 0;
-  int unsigned         bursts = 0;
+  int unsigned         max_beats  = 16;
+  int unsigned         num_ids    = 4;
+  bit                  verify     = 1'b0;
+  int unsigned         errors     = 0;
+  int unsigned         bursts     = 0;
 
   function new(string name, idscp_axi_req_driver driver, idscp_hex_image image);
     super.new(name, driver.seq_mbx);
@@ -34,24 +34,23 @@ class idscp_axi_boot_seq extends idscp_dv_sequence #(idscp_axi_txn);
   endfunction
 
   virtual task body();
-    bit [63:0]       words[$];
-    idscp_axi_txn    writes[$];
-    idscp_axi_txn    t;
-    longint unsigned a;
-    bit [63:0]       mask = ~(64'(data_bytes) - 1);
+    bit              [63:0] words                         [$];
+    idscp_axi_txn           writes                        [$];
+    idscp_axi_txn           t;
+    longint unsigned        a;
+    bit              [63:0] mask = ~(64'(data_bytes) - 1);
     // Distinct bus words of the image, ascending.
     if (image.bytes.first(a) != 0) begin
-      do begin
-        if (words.size() == 0 || words[$] != (64'(a) & mask)) words.push_back(64'(a) & mask);
-      end while (image.bytes.next(a) != 0);
+      do begin if (words.size() == 0 || words[$] != (64'(a) & mask)) words.push_back(64'(a) & mask);
+          end while (image.bytes.next(a) != 0);
     end
     t = null;
     foreach (words[i]) begin
       bit [63:0] data = '0;
-      bit [7:0]  strb = '0;
+      bit [ 7:0] strb = '0;
       for (int unsigned b = 0; b < data_bytes; b++) begin
         if (image.bytes.exists(longint'(words[i] + 64'(b))) != 0) begin
-          data[8*b +: 8] = image.bytes[longint'(words[i] + 64'(b))];
+          data[8*b+:8] = image.bytes[longint'(words[i]+64'(b))];
           strb[b] = 1'b1;
         end
       end
@@ -71,8 +70,8 @@ class idscp_axi_boot_seq extends idscp_dv_sequence #(idscp_axi_txn);
     foreach (writes[i]) begin
       if (writes[i].aborted || writes[i].resp[0] != 2'b00) begin
         errors++;
-        idscp_dv_report::error(name, $sformatf("boot write failed: %s",
-                                               writes[i].convert2string()));
+        idscp_dv_report::error(name, $sformatf("boot write failed: %s", writes[i].convert2string()
+                               ));
       end
     end
     if (!verify) return;
@@ -86,13 +85,14 @@ class idscp_axi_boot_seq extends idscp_dv_sequence #(idscp_axi_txn);
       for (int unsigned b = 0; b < writes[i].num_beats(); b++) begin
         bit [63:0] lanes = '0;
         for (int unsigned k = 0; k < 8; k++) begin
-          if (writes[i].strb[b][k]) lanes[8*k +: 8] = 8'hFF;
+          if (writes[i].strb[b][k]) lanes[8*k+:8] = 8'hFF;
         end
         if (r.resp.size() <= b || r.resp[b] != 2'b00 ||
             ((r.data[b] ^ writes[i].data[b]) & lanes) != 0) begin
           errors++;
-          idscp_dv_report::error(name, $sformatf("boot read-back mismatch at %0h",
-                                                 writes[i].addr + 64'(b * data_bytes)));
+          idscp_dv_report::error(
+              name, $sformatf("boot read-back mismatch at %0h", writes[i].addr + 64'(b * data_bytes)
+              ));
         end
       end
     end

@@ -5,8 +5,8 @@
 class idscp_axi_err_range;
 
   bit [63:0] lo;
-  bit [63:0] hi;        // inclusive
-  bit [1:0]  resp;      // 2'b10 SLVERR or 2'b11 DECERR
+  bit [63:0] hi;  // inclusive
+  bit [ 1:0] resp;  // 2'b10 SLVERR or 2'b11 DECERR
   bit        on_read;
   bit        on_write;
   bit        per_beat;

@@ -6,72 +6,74 @@
 // sends malformed requests on purpose) the burst type, size and length rules. WLAST/RLAST
 // placement needs the burst length and is checked by idscp_axi_monitor.
 interface idscp_axi_if (
-  input logic clk_i,
-  input logic rst_ni
+    input logic clk_i,
+    input logic rst_ni
 );
 
   `include "idscp_assert.svh"
 
   // Largest legal AxSIZE (log2 of the data bus width in bytes), set by the connector.
-  logic [2:0]  max_size;
+  logic [ 2:0] max_size;
   // Burst legality checks on the requests; cleared by tests of malformed requests.
   bit          chk_burst_rules = 1'b1;
 
   // Write address
   logic        aw_valid;
   logic        aw_ready;
-  logic [7:0]  aw_id;
+  logic [ 7:0] aw_id;
   logic [63:0] aw_addr;
-  logic [7:0]  aw_len;
-  logic [2:0]  aw_size;
-  logic [1:0]  aw_burst;
+  logic [ 7:0] aw_len;
+  logic [ 2:0] aw_size;
+  logic [ 1:0] aw_burst;
   logic        aw_lock;
-  logic [3:0]  aw_cache;
-  logic [2:0]  aw_prot;
-  logic [3:0]  aw_qos;
+  logic [ 3:0] aw_cache;
+  logic [ 2:0] aw_prot;
+  logic [ 3:0] aw_qos;
   // Write data
   logic        w_valid;
   logic        w_ready;
   logic [63:0] w_data;
-  logic [7:0]  w_strb;
+  logic [ 7:0] w_strb;
   logic        w_last;
   // Write response
   logic        b_valid;
   logic        b_ready;
-  logic [7:0]  b_id;
-  logic [1:0]  b_resp;
+  logic [ 7:0] b_id;
+  logic [ 1:0] b_resp;
   // Read address
   logic        ar_valid;
   logic        ar_ready;
-  logic [7:0]  ar_id;
+  logic [ 7:0] ar_id;
   logic [63:0] ar_addr;
-  logic [7:0]  ar_len;
-  logic [2:0]  ar_size;
-  logic [1:0]  ar_burst;
+  logic [ 7:0] ar_len;
+  logic [ 2:0] ar_size;
+  logic [ 1:0] ar_burst;
   logic        ar_lock;
-  logic [3:0]  ar_cache;
-  logic [2:0]  ar_prot;
-  logic [3:0]  ar_qos;
+  logic [ 3:0] ar_cache;
+  logic [ 2:0] ar_prot;
+  logic [ 3:0] ar_qos;
   // Read data
   logic        r_valid;
   logic        r_ready;
-  logic [7:0]  r_id;
+  logic [ 7:0] r_id;
   logic [63:0] r_data;
-  logic [1:0]  r_resp;
+  logic [ 1:0] r_resp;
   logic        r_last;
 
   logic        burst_rst_n;
   assign burst_rst_n = rst_ni && chk_burst_rules;
 
   // Handshake rules: valid held until ready, payload stable while waiting.
-  `IDSCP_ASSERT(a_aw_hold, aw_valid && !aw_ready |=> aw_valid &&
-                $stable({aw_id, aw_addr, aw_len, aw_size, aw_burst, aw_lock, aw_cache, aw_prot}))
+  `IDSCP_ASSERT(a_aw_hold, aw_valid && !aw_ready |=> aw_valid && $stable
+                           ({aw_id, aw_addr, aw_len, aw_size, aw_burst, aw_lock, aw_cache, aw_prot}
+                               ))
   `IDSCP_ASSERT(a_w_hold, w_valid && !w_ready |=> w_valid && $stable({w_data, w_strb, w_last}))
   `IDSCP_ASSERT(a_b_hold, b_valid && !b_ready |=> b_valid && $stable({b_id, b_resp}))
-  `IDSCP_ASSERT(a_ar_hold, ar_valid && !ar_ready |=> ar_valid &&
-                $stable({ar_id, ar_addr, ar_len, ar_size, ar_burst, ar_lock, ar_cache, ar_prot}))
-  `IDSCP_ASSERT(a_r_hold, r_valid && !r_ready |=> r_valid &&
-                $stable({r_id, r_data, r_resp, r_last}))
+  `IDSCP_ASSERT(a_ar_hold, ar_valid && !ar_ready |=> ar_valid && $stable
+                           ({ar_id, ar_addr, ar_len, ar_size, ar_burst, ar_lock, ar_cache, ar_prot}
+                               ))
+  `IDSCP_ASSERT(a_r_hold, r_valid && !r_ready |=> r_valid && $stable({r_id, r_data, r_resp, r_last}
+                                                                        ))
 
   // Valids are known out of reset, payloads while valid.
   `IDSCP_ASSERT_KNOWN(a_valid_known, {aw_valid, w_valid, b_valid, ar_valid, r_valid})

@@ -14,9 +14,9 @@ class idscp_axi_mem_agent extends idscp_dv_agent;
     end else begin
       this.cfg = cfg;
     end
-    mem      = new();
-    driver   = new({name, ".driver"}, vif, this.cfg, mem);
-    monitor  = new({name, ".monitor"}, vif, this.cfg.data_bytes);
+    mem     = new();
+    driver  = new({name, ".driver"}, vif, this.cfg, mem);
+    monitor = new({name, ".monitor"}, vif, this.cfg.data_bytes);
   endfunction
 
   virtual task start();
@@ -28,8 +28,8 @@ class idscp_axi_mem_agent extends idscp_dv_agent;
 
   virtual function void final_check();
     if (driver.outstanding() != 0) begin
-      idscp_dv_report::error(name, $sformatf("%0d transactions still open at the end",
-                                             driver.outstanding()));
+      idscp_dv_report::error(name, $sformatf(
+                             "%0d transactions still open at the end", driver.outstanding()));
     end
   endfunction
 

@@ -2,16 +2,16 @@
 // percent per cycle, ordering, outstanding limit and error ranges.
 class idscp_axi_mem_cfg;
 
-  int unsigned data_bytes      = 8;
-  int unsigned read_latency    = 2;    // cycles from AR acceptance to the first R beat
-  int unsigned write_latency   = 2;    // cycles from the last W beat (and AW) to B
-  int unsigned aw_ready_pct    = 100;  // probability of AWREADY in a cycle
-  int unsigned w_ready_pct     = 100;
-  int unsigned ar_ready_pct    = 100;
-  int unsigned b_valid_pct     = 100;  // probability of presenting a due B in a cycle
-  int unsigned r_valid_pct     = 100;  // probability of presenting a due R beat in a cycle
-  bit          reorder         = 1'b1; // responses out of order across IDs
-  int unsigned max_outstanding = 16;   // per direction; AxREADY low beyond it
+  int unsigned data_bytes = 8;
+  int unsigned read_latency = 2;  // cycles from AR acceptance to the first R beat
+  int unsigned write_latency = 2;  // cycles from the last W beat (and AW) to B
+  int unsigned aw_ready_pct = 100;  // probability of AWREADY in a cycle
+  int unsigned w_ready_pct = 100;
+  int unsigned ar_ready_pct = 100;
+  int unsigned b_valid_pct = 100;  // probability of presenting a due B in a cycle
+  int unsigned r_valid_pct = 100;  // probability of presenting a due R beat in a cycle
+  bit reorder = 1'b1;  // responses out of order across IDs
+  int unsigned max_outstanding = 16;  // per direction; AxREADY low beyond it
 
   idscp_axi_err_range err_ranges[$];
 
@@ -24,8 +24,8 @@ class idscp_axi_mem_cfg;
     r_valid_pct  = pct;
   endfunction
 
-  function void add_error(bit [63:0] lo, bit [63:0] hi, bit [1:0] resp, bit on_read,
-                          bit on_write, bit per_beat = 1'b0);
+  function void add_error(bit [63:0] lo, bit [63:0] hi, bit [1:0] resp, bit on_read, bit on_write,
+                          bit per_beat = 1'b0);
     idscp_axi_err_range r = new(lo, hi, resp, on_read, on_write, per_beat);
     err_ranges.push_back(r);
   endfunction

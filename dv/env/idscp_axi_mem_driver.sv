@@ -11,25 +11,25 @@
 class idscp_axi_mem_driver extends idscp_dv_driver #(idscp_axi_txn);
 
   virtual idscp_axi_if vif;
-  idscp_axi_mem_cfg    cfg;
-  idscp_dv_sparse_mem  mem;
+  idscp_axi_mem_cfg cfg;
+  idscp_dv_sparse_mem mem;
 
-  longint unsigned     cycle = 0;
-  idscp_axi_txn        aw_wait[$];     // AW accepted, data not complete, in AW order
-  bit [63:0]           wbuf_data[$];   // W beats not yet matched to an AW
-  bit [7:0]            wbuf_strb[$];
-  bit                  wbuf_last[$];
-  idscp_axi_txn        b_pend[$];      // writes waiting for their B
-  idscp_axi_txn        r_pend[$];      // reads waiting for their R burst
-  idscp_axi_txn        b_cur;          // B being presented
-  idscp_axi_txn        r_cur;          // read burst being returned
-  int unsigned         r_beat;
-  bit                  r_showing;      // an R beat is on the bus
-  int unsigned         writes_open = 0;
-  int unsigned         reads_open = 0;
-  int unsigned         writes_done = 0;
-  int unsigned         reads_done = 0;
-  int unsigned         protocol_errors = 0;
+  longint unsigned cycle = 0;
+  idscp_axi_txn aw_wait[$];  // AW accepted, data not complete, in AW order
+  bit [63:0] wbuf_data[$];  // W beats not yet matched to an AW
+  bit [7:0] wbuf_strb[$];
+  bit wbuf_last[$];
+  idscp_axi_txn b_pend[$];  // writes waiting for their B
+  idscp_axi_txn r_pend[$];  // reads waiting for their R burst
+  idscp_axi_txn b_cur;  // B being presented
+  idscp_axi_txn r_cur;  // read burst being returned
+  int unsigned r_beat;
+  bit r_showing;  // an R beat is on the bus
+  int unsigned writes_open = 0;
+  int unsigned reads_open = 0;
+  int unsigned writes_done = 0;
+  int unsigned reads_done = 0;
+  int unsigned protocol_errors = 0;
 
   function new(string name, virtual idscp_axi_if vif, idscp_axi_mem_cfg cfg,
                idscp_dv_sparse_mem mem);
@@ -80,9 +80,9 @@ class idscp_axi_mem_driver extends idscp_dv_driver #(idscp_axi_txn);
   // Applies a complete write to memory and queues its B.
   function void complete_write(idscp_axi_txn t);
     bit [63:0] addrs[$];
-    bit [1:0]  err;
-    bit [1:0]  beat_err;
-    bit [1:0]  first_beat_err = 2'b00;
+    bit [1:0] err;
+    bit [1:0] beat_err;
+    bit [1:0] first_beat_err = 2'b00;
     for (int unsigned i = 0; i < t.num_beats(); i++) begin
       addrs.push_back(idscp_axi_util::beat_addr(t.addr, t.size, t.len, t.burst, i));
     end
@@ -90,12 +90,18 @@ class idscp_axi_mem_driver extends idscp_dv_driver #(idscp_axi_txn);
     for (int unsigned i = 0; i < t.num_beats(); i++) begin
       bit [7:0] lanes = idscp_axi_util::lane_mask(addrs[i], t.size, cfg.data_bytes);
       if (t.last[i] != (i == t.num_beats() - 1)) begin
-        proto_error($sformatf("WLAST=%0d on beat %0d of %0d (%s)", t.last[i], i,
-                              t.num_beats(), t.convert2string()));
+        proto_error(
+            $sformatf(
+            "WLAST=%0d on beat %0d of %0d (%s)", t.last[i], i, t.num_beats(), t.convert2string()));
       end
       if ((t.strb[i] & ~lanes) != 0) begin
-        proto_error($sformatf("WSTRB %0h outside the lanes %0h of beat %0d (%s)", t.strb[i],
-                              lanes, i, t.convert2string()));
+        proto_error($sformatf(
+                    "WSTRB %0h outside the lanes %0h of beat %0d (%s)",
+                    t.strb[i],
+                    lanes,
+                    i,
+                    t.convert2string()
+                    ));
       end
       beat_err = cfg.beat_error(addrs[i], 1'b1);
       if (err == 0 && beat_err == 0) begin
@@ -123,13 +129,13 @@ class idscp_axi_mem_driver extends idscp_dv_driver #(idscp_axi_txn);
       if (!cfg.reorder) break;
     end
     if (cand.size() == 0) return -1;
-    return cand[$urandom_range(cand.size() - 1)];
+    return cand[$urandom_range(cand.size()-1)];
   endfunction
 
   // Read data and responses of a burst, taken from memory when it starts.
   function void fill_read(idscp_axi_txn t);
     bit [63:0] addrs[$];
-    bit [1:0]  err;
+    bit [ 1:0] err;
     for (int unsigned i = 0; i < t.num_beats(); i++) begin
       addrs.push_back(idscp_axi_util::beat_addr(t.addr, t.size, t.len, t.burst, i));
     end
@@ -137,19 +143,20 @@ class idscp_axi_mem_driver extends idscp_dv_driver #(idscp_axi_txn);
     t.data.delete();
     t.resp.delete();
     for (int unsigned i = 0; i < t.num_beats(); i++) begin
-      bit [63:0] word = mem.read(idscp_axi_util::bus_word(addrs[i], cfg.data_bytes),
-                                 cfg.data_bytes);
-      bit [1:0]  beat_err = cfg.beat_error(addrs[i], 1'b0);
+      bit [63:0] word = mem.read(
+          idscp_axi_util::bus_word(addrs[i], cfg.data_bytes), cfg.data_bytes
+      );
+      bit [1:0] beat_err = cfg.beat_error(addrs[i], 1'b0);
       if (beat_err != 0) word = ~word;
       t.data.push_back(word);
       t.resp.push_back(err != 0 ? err : beat_err);
     end
   endfunction
 
-  task sample();
+  task sample ();
     idscp_axi_txn t;
     if (vif.aw_valid && vif.aw_ready) begin
-      t = new();
+      t              = new();
       t.is_write     = 1'b1;
       t.id           = vif.aw_id;
       t.addr         = vif.aw_addr;
@@ -172,8 +179,9 @@ class idscp_axi_mem_driver extends idscp_dv_driver #(idscp_axi_txn);
       t.strb.push_back(wbuf_strb.pop_front());
       t.last.push_back(wbuf_last.pop_front());
       if (t.last[$] && t.data.size() < t.num_beats()) begin
-        proto_error($sformatf("WLAST on beat %0d of %0d (%s)", t.data.size() - 1,
-                              t.num_beats(), t.convert2string()));
+        proto_error(
+            $sformatf(
+            "WLAST on beat %0d of %0d (%s)", t.data.size() - 1, t.num_beats(), t.convert2string()));
       end
       if (t.data.size() == t.num_beats()) begin
         void'(aw_wait.pop_front());
@@ -181,7 +189,7 @@ class idscp_axi_mem_driver extends idscp_dv_driver #(idscp_axi_txn);
       end
     end
     if (vif.ar_valid && vif.ar_ready) begin
-      t = new();
+      t              = new();
       t.is_write     = 1'b0;
       t.id           = vif.ar_id;
       t.addr         = vif.ar_addr;
@@ -262,7 +270,7 @@ class idscp_axi_mem_driver extends idscp_dv_driver #(idscp_axi_txn);
         drive_idle();
       end else begin
         cycle++;
-        sample();
+        sample ();
         drive();
       end
     end

@@ -6,17 +6,17 @@
 class idscp_axi_monitor extends idscp_dv_monitor #(idscp_axi_txn);
 
   virtual idscp_axi_if vif;
-  int unsigned         data_bytes;
-  idscp_axi_cov        cov;
+  int unsigned data_bytes;
+  idscp_axi_cov cov;
 
-  longint unsigned     cycle = 0;
-  idscp_axi_txn        wr_open[$];    // writes in AW order
-  idscp_axi_txn        rd_open[$];    // reads in AR order
-  int unsigned         w_matched = 0; // AW entries in wr_open whose data is complete
-  bit [63:0]           wbuf_data[$];
-  bit [7:0]            wbuf_strb[$];
-  bit                  wbuf_last[$];
-  int unsigned         protocol_errors = 0;
+  longint unsigned cycle = 0;
+  idscp_axi_txn wr_open[$];  // writes in AW order
+  idscp_axi_txn rd_open[$];  // reads in AR order
+  int unsigned w_matched = 0;  // AW entries in wr_open whose data is complete
+  bit [63:0] wbuf_data[$];
+  bit [7:0] wbuf_strb[$];
+  bit wbuf_last[$];
+  int unsigned protocol_errors = 0;
 
   function new(string name, virtual idscp_axi_if vif, int unsigned data_bytes);
     super.new(name);
@@ -118,8 +118,13 @@ class idscp_axi_monitor extends idscp_dv_monitor #(idscp_axi_txn);
     t.resp.push_back(vif.r_resp);
     t.last.push_back(vif.r_last);
     if (vif.r_last != (t.data.size() == t.num_beats())) begin
-      proto_error($sformatf("RLAST=%0d on beat %0d of %0d (%s)", vif.r_last,
-                            t.data.size() - 1, t.num_beats(), t.convert2string()));
+      proto_error($sformatf(
+                  "RLAST=%0d on beat %0d of %0d (%s)",
+                  vif.r_last,
+                  t.data.size() - 1,
+                  t.num_beats(),
+                  t.convert2string()
+                  ));
     end
     if (vif.r_last || t.data.size() == t.num_beats()) begin
       t.done_cycle = cycle;

@@ -4,17 +4,23 @@
 // data and random strobes inside each beat's lanes.
 class idscp_axi_rand_txn extends idscp_axi_txn;
 
-  bit [63:0]   win_lo;
-  bit [63:0]   win_hi;      // exclusive; the window holds the whole burst
+  bit [63:0] win_lo;
+  bit [63:0] win_hi;  // exclusive; the window holds the whole burst
   int unsigned max_len = 15;
-  int unsigned max_id  = 3;
+  int unsigned max_id = 3;
   int unsigned strb_sparse_pct = 25;  // beats with random strobes instead of all lanes
-  int          force_write = -1;    // 0 or 1 overrides the random direction
+  int force_write = -1;  // 0 or 1 overrides the random direction
   rand bit [31:0] offset;
 
   rand bit [1:0] len_class;  // single beat, 2-4, 5-16, up to max_len
 
-  constraint c_burst {burst dist {2'b00 := 1, 2'b01 := 4, 2'b10 := 2};}
+  constraint c_burst {
+    burst dist {
+      2'b00 := 1,
+      2'b01 := 4,
+      2'b10 := 2
+    };
+  }
   constraint c_len {
     (burst == 2'b10) -> len inside {8'd1, 8'd3, 8'd7, 8'd15};
     (burst != 2'b10 && len_class == 2'd0) -> len == 8'd0;
@@ -40,7 +46,7 @@ class idscp_axi_rand_txn extends idscp_axi_txn;
     span   = nbytes * (64'(len) + 1);
     room   = win_hi - win_lo;
     if (span > room) begin
-      len  = 8'((room / nbytes) - 1);
+      len = 8'((room / nbytes) - 1);
       if (burst == 2'b10) burst = 2'b01;
       span = nbytes * (64'(len) + 1);
     end

@@ -2,10 +2,10 @@
 // with coverage, and blocking single-word helpers for register access and boot loading.
 class idscp_axi_req_agent extends idscp_dv_agent;
 
-  idscp_axi_req_cfg    cfg;
-  idscp_axi_req_driver driver;
-  idscp_axi_monitor    monitor;
-  bit [7:0]            helper_id = 8'h0;
+  idscp_axi_req_cfg          cfg;
+  idscp_axi_req_driver       driver;
+  idscp_axi_monitor          monitor;
+  bit                  [7:0] helper_id = 8'h0;
 
   function new(string name, virtual idscp_axi_if vif, idscp_axi_req_cfg cfg = null);
     super.new(name);
@@ -14,8 +14,8 @@ class idscp_axi_req_agent extends idscp_dv_agent;
     end else begin
       this.cfg = cfg;
     end
-    driver   = new({name, ".driver"}, vif, this.cfg);
-    monitor  = new({name, ".monitor"}, vif, this.cfg.data_bytes);
+    driver  = new({name, ".driver"}, vif, this.cfg);
+    monitor = new({name, ".monitor"}, vif, this.cfg.data_bytes);
   endfunction
 
   virtual task start();
@@ -57,8 +57,8 @@ class idscp_axi_req_agent extends idscp_dv_agent;
 
   virtual function void final_check();
     if (driver.outstanding() != 0) begin
-      idscp_dv_report::error(name, $sformatf("%0d transactions still open at the end",
-                                             driver.outstanding()));
+      idscp_dv_report::error(name, $sformatf(
+                             "%0d transactions still open at the end", driver.outstanding()));
     end
   endfunction
 

@@ -12,19 +12,19 @@ class idscp_axi_req_driver extends idscp_dv_driver #(idscp_axi_txn);
   idscp_axi_req_cfg        cfg;
   mailbox #(idscp_axi_txn) done_mbx;
 
-  longint unsigned         cycle = 0;
+  longint unsigned         cycle          = 0;
   idscp_axi_txn            next;
-  idscp_axi_txn            aw_q[$];
-  idscp_axi_txn            w_q[$];
-  idscp_axi_txn            ar_q[$];
+  idscp_axi_txn            aw_q      [$];
+  idscp_axi_txn            w_q       [$];
+  idscp_axi_txn            ar_q      [$];
   idscp_axi_txn            aw_cur;
   idscp_axi_txn            w_cur;
   idscp_axi_txn            ar_cur;
   int unsigned             w_beat;
   bit                      w_showing;
-  idscp_axi_txn            wr_open[$];
-  idscp_axi_txn            rd_open[$];
-  int unsigned             completed = 0;
+  idscp_axi_txn            wr_open   [$];
+  idscp_axi_txn            rd_open   [$];
+  int unsigned             completed      = 0;
 
   function new(string name, virtual idscp_axi_if vif, idscp_axi_req_cfg cfg);
     super.new(name);
@@ -112,7 +112,7 @@ class idscp_axi_req_driver extends idscp_dv_driver #(idscp_axi_txn);
     return 1'b0;
   endfunction
 
-  function void sample();
+  function void sample ();
     int idx;
     if (vif.aw_valid && vif.aw_ready) begin
       aw_cur.aw_sent = 1'b1;
@@ -133,8 +133,7 @@ class idscp_axi_req_driver extends idscp_dv_driver #(idscp_axi_txn);
         end
       end
       if (idx < 0) begin
-        idscp_dv_report::error(name, $sformatf("B for ID %0h with no write outstanding",
-                                               vif.b_id));
+        idscp_dv_report::error(name, $sformatf("B for ID %0h with no write outstanding", vif.b_id));
       end else begin
         wr_open[idx].resp.delete();
         wr_open[idx].resp.push_back(vif.b_resp);
@@ -151,8 +150,7 @@ class idscp_axi_req_driver extends idscp_dv_driver #(idscp_axi_txn);
         end
       end
       if (idx < 0) begin
-        idscp_dv_report::error(name, $sformatf("R for ID %0h with no read outstanding",
-                                               vif.r_id));
+        idscp_dv_report::error(name, $sformatf("R for ID %0h with no read outstanding", vif.r_id));
       end else begin
         rd_open[idx].data.push_back(vif.r_data);
         rd_open[idx].resp.push_back(vif.r_resp);
@@ -243,7 +241,7 @@ class idscp_axi_req_driver extends idscp_dv_driver #(idscp_axi_txn);
         drive_idle();
       end else begin
         cycle++;
-        sample();
+        sample ();
         issue();
         drive();
       end

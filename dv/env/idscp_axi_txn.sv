@@ -5,34 +5,34 @@
 // in resp[0]. Sequences randomize the scalars and fill the payload in post_randomize().
 class idscp_axi_txn extends idscp_dv_transaction;
 
-  rand bit        is_write;
-  rand bit [7:0]  id;
+  rand bit is_write;
+  rand bit [7:0] id;
   rand bit [63:0] addr;
-  rand bit [7:0]  len;
-  rand bit [2:0]  size;
-  rand bit [1:0]  burst;
-  bit             lock;
-  bit [3:0]       cache;
-  bit [2:0]       prot;
-  bit [3:0]       qos;
+  rand bit [7:0] len;
+  rand bit [2:0] size;
+  rand bit [1:0] burst;
+  bit lock;
+  bit [3:0] cache;
+  bit [2:0] prot;
+  bit [3:0] qos;
 
-  bit [63:0]      data[$];
-  bit [7:0]       strb[$];
-  bit [1:0]       resp[$];
-  bit             last[$];
+  bit [63:0] data[$];
+  bit [7:0] strb[$];
+  bit [1:0] resp[$];
+  bit last[$];
 
-  int unsigned    data_bytes = 8;
-  bit             fill_payload = 1'b1;  // post_randomize() fills data and strb of a write
-  bit             expect_error = 1'b0;  // set by sequences that send malformed requests
+  int unsigned data_bytes = 8;
+  bit fill_payload = 1'b1;  // post_randomize() fills data and strb of a write
+  bit expect_error = 1'b0;  // set by sequences that send malformed requests
 
   // Bookkeeping of the agents.
   longint unsigned issue_cycle;
   longint unsigned accept_cycle;
   longint unsigned due_cycle;
   longint unsigned done_cycle;
-  bit              done;
-  bit              aborted;         // ended by a reset before its response
-  bit              aw_sent;
+  bit done;
+  bit aborted;  // ended by a reset before its response
+  bit aw_sent;
 
   function new();
     super.new();
@@ -50,9 +50,8 @@ class idscp_axi_txn extends idscp_dv_transaction;
     if (!is_write) return;
     for (int unsigned i = 0; i < num_beats(); i++) begin
       data.push_back({$urandom, $urandom});
-      strb.push_back(idscp_axi_util::lane_mask(idscp_axi_util::beat_addr(addr, size, len,
-                                                                         burst, i),
-                                               size, data_bytes));
+      strb.push_back(idscp_axi_util::lane_mask(
+                     idscp_axi_util::beat_addr(addr, size, len, burst, i), size, data_bytes));
     end
   endfunction
 
@@ -87,8 +86,17 @@ class idscp_axi_txn extends idscp_dv_transaction;
   endfunction
 
   virtual function string convert2string();
-    return $sformatf("#%0d %s id=%0h addr=%0h len=%0d size=%0d burst=%0d resp=%0d", seq_num,
-                     is_write ? "WR" : "RD", id, addr, len, size, burst, worst_resp());
+    return $sformatf(
+        "#%0d %s id=%0h addr=%0h len=%0d size=%0d burst=%0d resp=%0d",
+        seq_num,
+        is_write ? "WR" : "RD",
+        id,
+        addr,
+        len,
+        size,
+        burst,
+        worst_resp()
+    );
   endfunction
 
 endclass

@@ -31,11 +31,11 @@ class idscp_axi_util;
   // Byte lanes of the data bus that a beat at beat_address with the given size carries.
   static function bit [7:0] lane_mask(bit [63:0] beat_address, bit [2:0] size,
                                       int unsigned data_bytes);
-    bit [7:0] mask = '0;
+    bit [ 7:0] mask = '0;
     bit [63:0] nbytes = 64'(beat_bytes(size));
     bit [63:0] container = beat_address & ~(nbytes - 1);
     for (bit [63:0] a = beat_address; a < container + nbytes; a++) begin
-      mask[3'(a % 64'(data_bytes))] = 1'b1;
+      mask[3'(a%64'(data_bytes))] = 1'b1;
     end
     return mask;
   endfunction
@@ -46,8 +46,8 @@ class idscp_axi_util;
   endfunction
 
   // Lowest byte address and one past the highest that a burst touches.
-  static function void txn_range(bit [63:0] addr, bit [2:0] size, bit [7:0] len,
-                                 bit [1:0] burst, output bit [63:0] lo, output bit [63:0] hi);
+  static function void txn_range(bit [63:0] addr, bit [2:0] size, bit [7:0] len, bit [1:0] burst,
+                                 output bit [63:0] lo, output bit [63:0] hi);
     bit [63:0] nbytes = 64'(beat_bytes(size));
     lo = '1;
     hi = '0;

@@ -1,6 +1,8 @@
 // Base driver: takes transactions from its mailbox and drives them on an interface. run() is
 // started once by the agent and runs until the end of the test.
-class idscp_dv_driver #(type T = idscp_dv_transaction);
+class idscp_dv_driver #(
+    type T = idscp_dv_transaction
+);
 
   string       name;
   mailbox #(T) seq_mbx;

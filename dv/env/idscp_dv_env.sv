@@ -3,7 +3,7 @@
 class idscp_dv_env;
 
   string              name;
-  idscp_dv_agent      agents[$];
+  idscp_dv_agent      agents     [$];
   idscp_dv_scoreboard scoreboards[$];
 
   function new(string name);

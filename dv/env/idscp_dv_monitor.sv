@@ -1,16 +1,18 @@
 // Base monitor: observes an interface passively and publishes every complete transaction to
 // the mailboxes connected to it (scoreboards, coverage).
-class idscp_dv_monitor #(type T = idscp_dv_transaction);
+class idscp_dv_monitor #(
+    type T = idscp_dv_transaction
+);
 
   string       name;
   mailbox #(T) subscribers[$];
-  int unsigned published = 0;
+  int unsigned published       = 0;
 
   function new(string name);
     this.name = name;
   endfunction
 
-  function void connect(mailbox #(T) mbx);
+  function void connect(mailbox#(T) mbx);
     subscribers.push_back(mbx);
   endfunction
 

@@ -4,8 +4,8 @@
 // tells whether a byte was written.
 class idscp_dv_sparse_mem;
 
-  bit [7:0]    bytes[longint unsigned];
-  bit [31:0]   pattern_seed;
+  bit [ 7:0] bytes[longint unsigned];
+  bit [31:0] pattern_seed;
 
   function new(bit [31:0] pattern_seed = 32'h5EED_1DA0);
     this.pattern_seed = pattern_seed;
@@ -38,7 +38,7 @@ class idscp_dv_sparse_mem;
   function bit [63:0] read(longint unsigned addr, int unsigned num_bytes);
     bit [63:0] value = '0;
     for (int unsigned i = 0; i < num_bytes && i < 8; i++) begin
-      value[8*i +: 8] = read_byte(addr + 64'(i));
+      value[8*i+:8] = read_byte(addr + 64'(i));
     end
     return value;
   endfunction
@@ -47,7 +47,7 @@ class idscp_dv_sparse_mem;
   function void write(longint unsigned addr, bit [63:0] data, bit [7:0] strb,
                       int unsigned num_bytes);
     for (int unsigned i = 0; i < num_bytes && i < 8; i++) begin
-      if (strb[i]) bytes[addr + 64'(i)] = data[8*i +: 8];
+      if (strb[i]) bytes[addr+64'(i)] = data[8*i+:8];
     end
   endfunction
 

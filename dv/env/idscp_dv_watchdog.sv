@@ -2,9 +2,9 @@
 // simulation when the test has not finished within max_cycles cycles of clk_i (plusarg
 // +max_cycles=<n> overrides the default).
 module idscp_dv_watchdog #(
-  parameter longint unsigned DefaultMaxCycles = 1_000_000
+    parameter longint unsigned DefaultMaxCycles = 1_000_000
 ) (
-  input logic clk_i
+    input logic clk_i
 );
 
   longint unsigned max_cycles;

@@ -5,16 +5,16 @@ class idscp_err_expect;
 
   idscp_pkg::idscp_err_src_e src;
   idscp_pkg::idscp_err_sev_e sev;
-  bit [39:0]                 addr;
-  bit [39:0]                 addr_mask = '1;
-  bit                        check_requester = 1'b0;
-  idscp_pkg::idscp_src_t     requester;
-  longint unsigned           deadline;
-  bit                        check_syndrome = 1'b0;
-  bit [7:0]                  syndrome;
-  bit                        optional = 1'b0;  // may be absent (a race the test cannot order)
-  bit                        matched = 1'b0;
-  string                     what;
+  bit [39:0] addr;
+  bit [39:0] addr_mask = '1;
+  bit check_requester = 1'b0;
+  idscp_pkg::idscp_src_t requester;
+  longint unsigned deadline;
+  bit check_syndrome = 1'b0;
+  bit [7:0] syndrome;
+  bit optional = 1'b0;  // may be absent (a race the test cannot order)
+  bit matched = 1'b0;
+  string what;
 
   function bit match_event(idscp_pkg::idscp_err_event_t ev);
     if (ev.src != src || ev.sev != sev) return 1'b0;
@@ -25,9 +25,17 @@ class idscp_err_expect;
   endfunction
 
   function string convert2string();
-    return $sformatf("%s sev=%s addr=%0h syn=%0h%s %s", src.name(), sev.name(), addr, syndrome,
-                     check_requester ? $sformatf(" req=%0d/%0d", requester.kind,
-                                                 requester.hart) : "", what);
+    return $sformatf(
+        "%s sev=%s addr=%0h syn=%0h%s %s",
+        src.name(),
+        sev.name(),
+        addr,
+        syndrome,
+        check_requester ? $sformatf(
+            " req=%0d/%0d", requester.kind, requester.hart
+        ) : "",
+        what
+    );
   endfunction
 
 endclass

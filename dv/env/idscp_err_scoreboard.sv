@@ -4,11 +4,11 @@
 // with a valid event and tick() once per cycle.
 class idscp_err_scoreboard extends idscp_dv_scoreboard;
 
-  idscp_err_expect expected[$];
+  idscp_err_expect expected   [                         $];
   bit              allowed_src[idscp_pkg::idscp_err_src_e];
   idscp_err_cov    cov;
-  longint unsigned cycle = 0;
-  int unsigned     seen = 0;
+  longint unsigned cycle                                    = 0;
+  int unsigned     seen                                     = 0;
 
   function new(string name);
     super.new(name);
@@ -44,9 +44,17 @@ class idscp_err_scoreboard extends idscp_dv_scoreboard;
       end
     end
     if (allowed_src.exists(ev.src)) return;
-    void'(check(1'b0, $sformatf(
-        "unexpected error event %s sev=%s addr=%0h syndrome=%0h req=%0d/%0d", ev.src.name(),
-        ev.sev.name(), ev.addr, ev.syndrome, ev.requester.kind, ev.requester.hart)));
+    void'(check(
+        1'b0,
+        $sformatf(
+            "unexpected error event %s sev=%s addr=%0h syndrome=%0h req=%0d/%0d",
+            ev.src.name(),
+            ev.sev.name(),
+            ev.addr,
+            ev.syndrome,
+            ev.requester.kind,
+            ev.requester.hart)
+    ));
   endfunction
 
   // Advances the cycle count and reports expectations past their deadline.

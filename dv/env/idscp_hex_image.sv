@@ -11,7 +11,9 @@ class idscp_hex_image;
     longint unsigned addr = 0;
     fd = $fopen(path, "r");
     if (fd == 0) return 1'b0;
-    while ($fscanf(fd, "%s", tok) == 1) begin
+    while ($fscanf(
+        fd, "%s", tok
+    ) == 1) begin
       if (tok.len() > 1 && tok[0] == "@") begin
         addr = 64'(tok.substr(1, tok.len() - 1).atohex());
       end else begin

@@ -5,15 +5,15 @@
 // different sources run in parallel.
 class idscp_irq_driver extends idscp_dv_driver #(idscp_irq_txn);
 
-  virtual idscp_irq_if     vif;
-  bit [63:0]               edge_mask = '0;
-  bit                      wait_ack = 1'b1;
-  int unsigned             ack_timeout = 5000;
-  bit [63:0]               level_q = '0;
-  bit [63:0]               busy = '0;
-  longint unsigned         cycle = 0;
-  int unsigned             raised[64];
-  mailbox #(idscp_irq_txn) done_mbx;
+  virtual idscp_irq_if            vif;
+  bit                      [63:0] edge_mask        = '0;
+  bit                             wait_ack         = 1'b1;
+  int unsigned                    ack_timeout      = 5000;
+  bit                      [63:0] level_q          = '0;
+  bit                      [63:0] busy             = '0;
+  longint unsigned                cycle            = 0;
+  int unsigned                    raised     [64];
+  mailbox #(idscp_irq_txn)        done_mbx;
 
   function new(string name, virtual idscp_irq_if vif);
     super.new(name);

@@ -1,8 +1,8 @@
 // Interrupt source lines into the interrupt controller, and per-source acknowledgements from
 // whatever services them in the testbench (a level source drops after its acknowledgement).
 interface idscp_irq_if (
-  input logic clk_i,
-  input logic rst_ni
+    input logic clk_i,
+    input logic rst_ni
 );
 
   `include "idscp_assert.svh"

@@ -2,11 +2,11 @@
 // counts the acknowledgements per source.
 class idscp_irq_monitor extends idscp_dv_monitor #(idscp_irq_txn);
 
-  virtual idscp_irq_if vif;
-  bit [63:0]           prev = '0;
-  int unsigned         rises[64];
-  int unsigned         acks[64];
-  longint unsigned     cycle = 0;
+  virtual idscp_irq_if        vif;
+  bit                  [63:0] prev       = '0;
+  int unsigned                rises[64];
+  int unsigned                acks [64];
+  longint unsigned            cycle      = 0;
 
   function new(string name, virtual idscp_irq_if vif);
     super.new(name);

@@ -3,7 +3,7 @@ class idscp_irq_rand_seq extends idscp_dv_sequence #(idscp_irq_txn);
 
   int unsigned num_src = 64;
 
-  function new(string name, mailbox #(idscp_irq_txn) out_mbx, int unsigned num_src);
+  function new(string name, mailbox#(idscp_irq_txn) out_mbx, int unsigned num_src);
     super.new(name, out_mbx);
     this.num_src = num_src;
   endfunction

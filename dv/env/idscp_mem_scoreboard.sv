@@ -11,9 +11,9 @@ class idscp_mem_scoreboard extends idscp_dv_scoreboard;
   idscp_axi_resp_model     resp_model;
   int unsigned             data_bytes;
   int unsigned             bytes_checked = 0;
-  int unsigned             writes = 0;
-  int unsigned             reads = 0;
-  int unsigned             error_resps = 0;
+  int unsigned             writes        = 0;
+  int unsigned             reads         = 0;
+  int unsigned             error_resps   = 0;
 
   function new(string name, int unsigned data_bytes, idscp_axi_resp_model resp_model = null);
     super.new(name);
@@ -47,8 +47,11 @@ class idscp_mem_scoreboard extends idscp_dv_scoreboard;
         void'(check(1'b0, $sformatf("write without response: %s", t.convert2string())));
         return;
       end
-      void'(check(t.resp[0] == exp, $sformatf("write response %0d, expected %0d: %s",
-                                              t.resp[0], exp, t.convert2string())));
+      void'(check(
+          t.resp[0] == exp,
+          $sformatf(
+              "write response %0d, expected %0d: %s", t.resp[0], exp, t.convert2string())
+      ));
       if (t.resp[0] != 2'b00 || exp != 2'b00) begin
         error_resps++;
         forget_txn(t);
@@ -56,24 +59,33 @@ class idscp_mem_scoreboard extends idscp_dv_scoreboard;
       end
       for (int unsigned b = 0; b < t.num_beats(); b++) begin
         bit [63:0] ba = idscp_axi_util::beat_addr(t.addr, t.size, t.len, t.burst, b);
-        bit [7:0]  lanes = idscp_axi_util::lane_mask(ba, t.size, data_bytes);
+        bit [ 7:0] lanes = idscp_axi_util::lane_mask(ba, t.size, data_bytes);
         ref_mem.write(idscp_axi_util::bus_word(ba, data_bytes), t.data[b], t.strb[b] & lanes,
                       data_bytes);
       end
     end else begin
       reads++;
-      if (!check(t.data.size() == t.num_beats(),
-                 $sformatf("read returned %0d beats: %s", t.data.size(),
-                           t.convert2string()))) begin
+      if (!check(
+              t.data.size() == t.num_beats(),
+              $sformatf(
+                  "read returned %0d beats: %s", t.data.size(), t.convert2string())
+          )) begin
         return;
       end
       for (int unsigned b = 0; b < t.num_beats(); b++) begin
         bit [63:0] ba = idscp_axi_util::beat_addr(t.addr, t.size, t.len, t.burst, b);
-        bit [7:0]  lanes = idscp_axi_util::lane_mask(ba, t.size, data_bytes);
+        bit [ 7:0] lanes = idscp_axi_util::lane_mask(ba, t.size, data_bytes);
         bit [63:0] word = idscp_axi_util::bus_word(ba, data_bytes);
-        bit [1:0]  eb = resp_model.expected_beat(t, b);
-        void'(check(t.resp[b] == eb, $sformatf("read beat %0d response %0d, expected %0d: %s",
-                                               b, t.resp[b], eb, t.convert2string())));
+        bit [ 1:0] eb = resp_model.expected_beat(t, b);
+        void'(check(
+            t.resp[b] == eb,
+            $sformatf(
+                "read beat %0d response %0d, expected %0d: %s",
+                b,
+                t.resp[b],
+                eb,
+                t.convert2string())
+        ));
         if (t.resp[b] != 2'b00) begin
           error_resps++;
           continue;
@@ -81,10 +93,19 @@ class idscp_mem_scoreboard extends idscp_dv_scoreboard;
         for (int unsigned k = 0; k < data_bytes; k++) begin
           if (lanes[k] && ref_mem.known(word + 64'(k))) begin
             bytes_checked++;
-            void'(check(t.data[b][8*k +: 8] == ref_mem.read_byte(word + 64'(k)),
-                        $sformatf("read byte %0h = %02h, expected %02h: %s", word + 64'(k),
-                                  t.data[b][8*k +: 8], ref_mem.read_byte(word + 64'(k)),
-                                  t.convert2string())));
+            void'(check(
+                t.data[b][8*k+:8] == ref_mem.read_byte(
+                    word + 64'(k)
+                ),
+                $sformatf(
+                    "read byte %0h = %02h, expected %02h: %s",
+                    word + 64'(k),
+                    t.data[b][8*k+:8],
+                    ref_mem.read_byte(
+                        word + 64'(k)
+                    ),
+                    t.convert2string())
+            ));
           end
         end
       end

@@ -47,7 +47,7 @@ class idscp_secded_model;
   function bit [71:0] encode(bit [63:0] data);
     bit [71:0] code = '0;
     for (int unsigned j = 0; j < k; j++) code[j] = data[j];
-    for (int unsigned i = 0; i < r; i++) code[k + i] = check_bits(data)[i];
+    for (int unsigned i = 0; i < r; i++) code[k+i] = check_bits(data) [i];
     return code;
   endfunction
 
@@ -55,9 +55,9 @@ class idscp_secded_model;
   function void decode(bit [71:0] code, output bit [63:0] data, output bit [7:0] syndrome,
                        output bit single, output bit double_err);
     bit [63:0] d = '0;
-    bit [7:0]  rc = '0;
+    bit [ 7:0] rc = '0;
     for (int unsigned j = 0; j < k; j++) d[j] = code[j];
-    for (int unsigned i = 0; i < r; i++) rc[i] = code[k + i];
+    for (int unsigned i = 0; i < r; i++) rc[i] = code[k+i];
     syndrome   = check_bits(d) ^ rc;
     single     = 1'b0;
     double_err = 1'b0;

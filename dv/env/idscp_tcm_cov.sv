@@ -9,36 +9,22 @@ class idscp_tcm_cov;
   bit          starve_grant;
 
   covergroup cg_tcm_conflict;
-    cp_bank: coverpoint bank {
-      bins itcm  = {0};
-      bins bank0 = {1};
-      bins bank1 = {2};
-    }
-    cp_num_req: coverpoint num_req {
-      bins two   = {2};
-      bins three = {3};
-      bins more  = {[4:5]};
-    }
+    cp_bank: coverpoint bank {bins itcm = {0}; bins bank0 = {1}; bins bank1 = {2};}
+    cp_num_req: coverpoint num_req {bins two = {2}; bins three = {3}; bins more = {[4 : 5]};}
     cp_winner: coverpoint winner {
-      bins port0 = {0};
-      bins port1 = {1};
-      bins port2 = {2};
-      bins port3 = {3};
-      bins port4 = {4};
+      bins port0 = {0}; bins port1 = {1}; bins port2 = {2}; bins port3 = {3}; bins port4 = {4};
     }
     x_bank_winner: cross cp_bank, cp_winner;
     x_bank_num: cross cp_bank, cp_num_req;
   endgroup
 
   covergroup cg_tcm_starve;
-    cp_starve: coverpoint starve_grant {
-      bins compute_over_ctrl = {1'b1};
-    }
+    cp_starve: coverpoint starve_grant {bins compute_over_ctrl = {1'b1};}
   endgroup
 
   function new();
     cg_tcm_conflict = new();
-    cg_tcm_starve = new();
+    cg_tcm_starve   = new();
   endfunction
 
   function void sample_conflict(int unsigned bank, int unsigned num_req, int unsigned winner);

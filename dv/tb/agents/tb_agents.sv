@@ -2,7 +2,7 @@
 // agent, APB agent against a trivial completer, interrupt agent against a trivial servicer.
 // Tests: axi_loopback (+data_bytes=4|8, +txns=N), apb_selftest, irq_selftest.
 module tb_agents #(
-  parameter int unsigned Config = 0
+    parameter int unsigned Config = 0
 );
 
   import idscp_dv_pkg::*;
@@ -22,20 +22,32 @@ module tb_agents #(
     forever #1250ps clk = ~clk;
   end
 
-  idscp_axi_if axi (.clk_i(clk), .rst_ni(rst_n));
-  idscp_apb_if apb (.clk_i(clk), .rst_ni(rst_n));
-  idscp_irq_if irq (.clk_i(clk), .rst_ni(rst_n));
+  idscp_axi_if axi (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+  idscp_apb_if apb (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+  idscp_irq_if irq (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
 
   assign axi.max_size = 3'($clog2(data_bytes));
 
   tb_apb_responder u_apb_resp (.apb(apb));
-  tb_irq_responder u_irq_resp (.irq(irq), .edge_mask(edge_mask));
+  tb_irq_responder u_irq_resp (
+      .irq(irq),
+      .edge_mask(edge_mask)
+  );
 
   idscp_dv_watchdog #(.DefaultMaxCycles(400_000)) u_watchdog (.clk_i(clk));
 
   initial begin
-    string       test_name;
-    int unsigned txns;
+    string        test_name;
+    int unsigned  txns;
     idscp_dv_test test;
     if (!$value$plusargs("test=%s", test_name)) test_name = "axi_loopback";
     if (!$value$plusargs("data_bytes=%d", data_bytes)) data_bytes = 8;

@@ -3,16 +3,16 @@
 // lowest pending source is claimed with a one-cycle acknowledgement, which clears a latched
 // edge. claims[i] counts the claims of source i.
 module tb_irq_responder (
-  idscp_irq_if irq,
-  input logic [63:0] edge_mask
+    idscp_irq_if irq,
+    input logic [63:0] edge_mask
 );
 
-  logic [63:0] prev;
-  logic [63:0] edge_pend;
-  logic [63:0] pending;
-  int unsigned claims [64];
-  int unsigned gap;
-  logic        ack_busy;
+  logic        [63:0] prev;
+  logic        [63:0] edge_pend;
+  logic        [63:0] pending;
+  int unsigned        claims    [64];
+  int unsigned        gap;
+  logic               ack_busy;
 
   initial begin
     prev      = '0;
@@ -40,7 +40,7 @@ module tb_irq_responder (
     end else if (!ack_busy && pending != '0) begin
       for (int i = 0; i < 64; i++) begin
         if (pending[i]) begin
-          ack_next[i] = 1'b1;
+          ack_next[i]  = 1'b1;
           edge_next[i] = 1'b0;
           claims[i] <= claims[i] + 1;
           break;

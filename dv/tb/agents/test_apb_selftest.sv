@@ -4,9 +4,9 @@
 // must have seen every transfer.
 class test_apb_selftest extends idscp_dv_pkg::idscp_dv_test;
 
-  idscp_dv_pkg::idscp_apb_agent apb;
-  bit [31:0]                    model[16];
-  int unsigned                  num_txns;
+  idscp_dv_pkg::idscp_apb_agent        apb;
+  bit                           [31:0] model    [16];
+  int unsigned                         num_txns;
 
   function new(virtual idscp_apb_if vif, int unsigned num_txns);
     super.new("test_apb_selftest");
@@ -28,23 +28,29 @@ class test_apb_selftest extends idscp_dv_pkg::idscp_dv_test;
     join_none
     for (int unsigned n = 0; n < num_txns; n++) begin
       apb.driver.done_mbx.get(t);
-      void'(check(t.slverr == (t.addr >= 32'h40), $sformatf("PSLVERR wrong: %s",
-                                                             t.convert2string())));
+      void'(check(
+          t.slverr == (t.addr >= 32'h40), $sformatf("PSLVERR wrong: %s", t.convert2string())
+      ));
       if (t.addr < 32'h40) begin
         if (t.write) begin
           for (int b = 0; b < 4; b++) begin
-            if (t.strb[b]) model[t.addr[5:2]][8*b +: 8] = t.wdata[8*b +: 8];
+            if (t.strb[b]) model[t.addr[5:2]][8*b+:8] = t.wdata[8*b+:8];
           end
         end else begin
-          void'(check(t.rdata == model[t.addr[5:2]], $sformatf("read %08h, expected %08h: %s",
-                                                               t.rdata, model[t.addr[5:2]],
-                                                               t.convert2string())));
+          void'(check(
+              t.rdata == model[t.addr[5:2]],
+              $sformatf(
+                  "read %08h, expected %08h: %s", t.rdata, model[t.addr[5:2]], t.convert2string())
+          ));
         end
       end
     end
     repeat (5) @(posedge apb.driver.vif.clk_i);
-    void'(check(apb.monitor.published == num_txns, $sformatf("monitor saw %0d of %0d",
-                                                              apb.monitor.published, num_txns)));
+    void'(check(
+        apb.monitor.published == num_txns,
+        $sformatf(
+            "monitor saw %0d of %0d", apb.monitor.published, num_txns)
+    ));
   endtask
 
 endclass

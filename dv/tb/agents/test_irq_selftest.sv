@@ -10,11 +10,11 @@ class test_irq_selftest extends idscp_dv_pkg::idscp_dv_test;
 
   function new(virtual idscp_irq_if vif, bit [63:0] edge_mask, int unsigned num_txns);
     super.new("test_irq_selftest");
-    this.vif      = vif;
-    this.num_txns = num_txns;
-    irq = new("irq", vif);
+    this.vif             = vif;
+    this.num_txns        = num_txns;
+    irq                  = new("irq", vif);
     irq.driver.edge_mask = edge_mask;
-    env = new("env");
+    env                  = new("env");
     env.add_agent(irq);
   endfunction
 
@@ -27,12 +27,22 @@ class test_irq_selftest extends idscp_dv_pkg::idscp_dv_test;
     while (!irq.driver.idle()) @(posedge vif.clk_i);
     repeat (10) @(posedge vif.clk_i);
     for (int i = 0; i < 64; i++) begin
-      void'(check(irq.monitor.rises[i] == irq.driver.raised[i],
-                  $sformatf("source %0d: %0d rises seen, %0d raised", i, irq.monitor.rises[i],
-                            irq.driver.raised[i])));
-      void'(check(tb_agents.u_irq_resp.claims[i] == irq.driver.raised[i],
-                  $sformatf("source %0d: %0d claims, %0d raised", i,
-                            tb_agents.u_irq_resp.claims[i], irq.driver.raised[i])));
+      void'(check(
+          irq.monitor.rises[i] == irq.driver.raised[i],
+          $sformatf(
+              "source %0d: %0d rises seen, %0d raised",
+              i,
+              irq.monitor.rises[i],
+              irq.driver.raised[i])
+      ));
+      void'(check(
+          tb_agents.u_irq_resp.claims[i] == irq.driver.raised[i],
+          $sformatf(
+              "source %0d: %0d claims, %0d raised",
+              i,
+              tb_agents.u_irq_resp.claims[i],
+              irq.driver.raised[i])
+      ));
     end
     void'(check(vif.src == '0, $sformatf("sources still high: %016h", vif.src)));
   endtask

@@ -7,7 +7,7 @@
 // load it with random reads (TCM port conflicts).
 // Tests: sub_bursts, sub_backpressure, sub_errors, sub_regs, sub_reset (+txns=<n>).
 module tb_axi_sub #(
-  parameter int unsigned Config = 0
+    parameter int unsigned Config = 0
 );
 
   import idscp_pkg::*;
@@ -28,117 +28,134 @@ module tb_axi_sub #(
 
   idscp_dv_watchdog #(.DefaultMaxCycles(600_000)) u_watchdog (.clk_i(clk));
 
-  idscp_axi_if axi (.clk_i(clk), .rst_ni(rst_n));
-
-  axi_sub_req_t     axi_req;
-  axi_sub_rsp_t     axi_rsp;
-  logic             tcm_req_valid;
-  logic             tcm_req_ready;
-  idscp_tcm_req_t   tcm_req;
-  logic             tcm_rsp_valid;
-  idscp_tcm_rsp_t   tcm_rsp;
-  logic             reg_req_valid;
-  logic             reg_req_ready;
-  idscp_reg_req_t   reg_req;
-  logic             reg_rsp_valid;
-  idscp_reg_rsp_t   reg_rsp;
-  idscp_err_event_t rd_err;
-  idscp_err_event_t wr_err;
-  idscp_tcm_cfg_t   tcm_cfg;
-  idscp_err_event_t [idscp_tcm_pkg::TcmNumErr-1:0] tcm_err;
-  logic             cd_valid;
-  logic             cd_ready;
-  idscp_tcm_req_t   cd_req;
-  logic             cd_rsp_valid;
-  idscp_tcm_rsp_t   cd_rsp;
-  idscp_tcm_rsp_t   unused_rsp [3];
-  logic             unused_ready [3];
-  logic             unused_rsp_valid [3];
-  logic             tcm_init_done;
-  int unsigned      reg_ready_pct;
-  int unsigned      cd_load_pct;
-
-  idscp_axi_sub_conn u_conn (.axi(axi), .req_o(axi_req), .rsp_i(axi_rsp));
-
-  idscp_axi_sub #(.Cfg(Cfg)) u_dut (
-    .clk_i          (clk),
-    .rst_ni         (rst_n),
-    .axi_req_i      (axi_req),
-    .axi_rsp_o      (axi_rsp),
-    .tcm_req_valid_o(tcm_req_valid),
-    .tcm_req_ready_i(tcm_req_ready),
-    .tcm_req_o      (tcm_req),
-    .tcm_rsp_valid_i(tcm_rsp_valid),
-    .tcm_rsp_i      (tcm_rsp),
-    .reg_req_valid_o(reg_req_valid),
-    .reg_req_ready_i(reg_req_ready),
-    .reg_req_o      (reg_req),
-    .reg_rsp_valid_i(reg_rsp_valid),
-    .reg_rsp_i      (reg_rsp),
-    .rd_err_o       (rd_err),
-    .wr_err_o       (wr_err)
+  idscp_axi_if axi (
+      .clk_i (clk),
+      .rst_ni(rst_n)
   );
 
-  idscp_tcm #(.Cfg(Cfg)) u_tcm (
-    .clk_i              (clk),
-    .rst_ni             (rst_n),
-    .cfg_i              (tcm_cfg),
-    .ctrl_d_req_valid_i (cd_valid),
-    .ctrl_d_req_ready_o (cd_ready),
-    .ctrl_d_req_i       (cd_req),
-    .ctrl_d_rsp_valid_o (cd_rsp_valid),
-    .ctrl_d_rsp_o       (cd_rsp),
-    .ctrl_if_req_valid_i(1'b0),
-    .ctrl_if_req_ready_o(unused_ready[0]),
-    .ctrl_if_req_i      ('0),
-    .ctrl_if_rsp_valid_o(unused_rsp_valid[0]),
-    .ctrl_if_rsp_o      (unused_rsp[0]),
-    .sub_req_valid_i    (tcm_req_valid),
-    .sub_req_ready_o    (tcm_req_ready),
-    .sub_req_i          (tcm_req),
-    .sub_rsp_valid_o    (tcm_rsp_valid),
-    .sub_rsp_o          (tcm_rsp),
-    .cmp_d_req_valid_i  (1'b0),
-    .cmp_d_req_ready_o  (unused_ready[1]),
-    .cmp_d_req_i        ('0),
-    .cmp_d_rsp_valid_o  (unused_rsp_valid[1]),
-    .cmp_d_rsp_o        (unused_rsp[1]),
-    .cmp_if_req_valid_i (1'b0),
-    .cmp_if_req_ready_o (unused_ready[2]),
-    .cmp_if_req_i       ('0),
-    .cmp_if_rsp_valid_o (unused_rsp_valid[2]),
-    .cmp_if_rsp_o       (unused_rsp[2]),
-    .err_o              (tcm_err),
-    .init_done_o        (tcm_init_done)
+  axi_sub_req_t                                    axi_req;
+  axi_sub_rsp_t                                    axi_rsp;
+  logic                                            tcm_req_valid;
+  logic                                            tcm_req_ready;
+  idscp_tcm_req_t                                  tcm_req;
+  logic                                            tcm_rsp_valid;
+  idscp_tcm_rsp_t                                  tcm_rsp;
+  logic                                            reg_req_valid;
+  logic                                            reg_req_ready;
+  idscp_reg_req_t                                  reg_req;
+  logic                                            reg_rsp_valid;
+  idscp_reg_rsp_t                                  reg_rsp;
+  idscp_err_event_t                                rd_err;
+  idscp_err_event_t                                wr_err;
+  idscp_tcm_cfg_t                                  tcm_cfg;
+  idscp_err_event_t [idscp_tcm_pkg::TcmNumErr-1:0] tcm_err;
+  logic                                            cd_valid;
+  logic                                            cd_ready;
+  idscp_tcm_req_t                                  cd_req;
+  logic                                            cd_rsp_valid;
+  idscp_tcm_rsp_t                                  cd_rsp;
+  idscp_tcm_rsp_t                                  unused_rsp      [3];
+  logic                                            unused_ready    [3];
+  logic                                            unused_rsp_valid[3];
+  logic                                            tcm_init_done;
+  int unsigned                                     reg_ready_pct;
+  int unsigned                                     cd_load_pct;
+
+  idscp_axi_sub_conn u_conn (
+      .axi  (axi),
+      .req_o(axi_req),
+      .rsp_i(axi_rsp)
+  );
+
+  idscp_axi_sub #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .axi_req_i      (axi_req),
+      .axi_rsp_o      (axi_rsp),
+      .tcm_req_valid_o(tcm_req_valid),
+      .tcm_req_ready_i(tcm_req_ready),
+      .tcm_req_o      (tcm_req),
+      .tcm_rsp_valid_i(tcm_rsp_valid),
+      .tcm_rsp_i      (tcm_rsp),
+      .reg_req_valid_o(reg_req_valid),
+      .reg_req_ready_i(reg_req_ready),
+      .reg_req_o      (reg_req),
+      .reg_rsp_valid_i(reg_rsp_valid),
+      .reg_rsp_i      (reg_rsp),
+      .rd_err_o       (rd_err),
+      .wr_err_o       (wr_err)
+  );
+
+  idscp_tcm #(
+      .Cfg(Cfg)
+  ) u_tcm (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .cfg_i              (tcm_cfg),
+      .ctrl_d_req_valid_i (cd_valid),
+      .ctrl_d_req_ready_o (cd_ready),
+      .ctrl_d_req_i       (cd_req),
+      .ctrl_d_rsp_valid_o (cd_rsp_valid),
+      .ctrl_d_rsp_o       (cd_rsp),
+      .ctrl_if_req_valid_i(1'b0),
+      .ctrl_if_req_ready_o(unused_ready[0]),
+      .ctrl_if_req_i      ('0),
+      .ctrl_if_rsp_valid_o(unused_rsp_valid[0]),
+      .ctrl_if_rsp_o      (unused_rsp[0]),
+      .sub_req_valid_i    (tcm_req_valid),
+      .sub_req_ready_o    (tcm_req_ready),
+      .sub_req_i          (tcm_req),
+      .sub_rsp_valid_o    (tcm_rsp_valid),
+      .sub_rsp_o          (tcm_rsp),
+      .cmp_d_req_valid_i  (1'b0),
+      .cmp_d_req_ready_o  (unused_ready[1]),
+      .cmp_d_req_i        ('0),
+      .cmp_d_rsp_valid_o  (unused_rsp_valid[1]),
+      .cmp_d_rsp_o        (unused_rsp[1]),
+      .cmp_if_req_valid_i (1'b0),
+      .cmp_if_req_ready_o (unused_ready[2]),
+      .cmp_if_req_i       ('0),
+      .cmp_if_rsp_valid_o (unused_rsp_valid[2]),
+      .cmp_if_rsp_o       (unused_rsp[2]),
+      .err_o              (tcm_err),
+      .init_done_o        (tcm_init_done)
   );
 
   tb_reg_responder u_regs (
-    .clk_i      (clk),
-    .rst_ni     (rst_n),
-    .req_valid_i(reg_req_valid),
-    .req_ready_o(reg_req_ready),
-    .req_i      (reg_req),
-    .rsp_valid_o(reg_rsp_valid),
-    .rsp_o      (reg_rsp),
-    .ready_pct  (reg_ready_pct)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .req_valid_i(reg_req_valid),
+      .req_ready_o(reg_req_ready),
+      .req_i      (reg_req),
+      .rsp_valid_o(reg_rsp_valid),
+      .rsp_o      (reg_rsp),
+      .ready_pct  (reg_ready_pct)
   );
 
   // Random reads on the control core's data port: the subordinate's TCM requests lose the
   // arbitration in those cycles.
   always @(negedge clk) begin
     cd_valid <= ($urandom_range(99) < cd_load_pct);
-    cd_req   <= '{addr: ($urandom_range(1) == 1) ? 32'h0000_0100 : 32'h0010_0100, we: 1'b0,
-                  be: 8'hFF, wdata: '0, amo: AmoNone, src: '{kind: SrcCtrl, hart: '0}};
+    cd_req <= '{
+        addr: ($urandom_range(1) == 1) ? 32'h0000_0100 : 32'h0010_0100,
+        we: 1'b0,
+        be: 8'hFF,
+        wdata: '0,
+        amo: AmoNone,
+        src: '{kind: SrcCtrl, hart: '0}
+    };
   end
 
-  idscp_dv_test        test;
-  idscp_axi_req_agent  req_agent;
-  idscp_mem_scoreboard mem_sb;
-  idscp_err_scoreboard err_sb;
+  idscp_dv_test         test;
+  idscp_axi_req_agent   req_agent;
+  idscp_mem_scoreboard  mem_sb;
+  idscp_err_scoreboard  err_sb;
   tb_axi_sub_resp_model resp_model;
-  int unsigned         order_checks = 0;
-  longint unsigned     last_rd_accept = 0;
-  longint unsigned     last_wr_accept = 0;
+  int unsigned          order_checks = 0;
+  longint unsigned      last_rd_accept = 0;
+  longint unsigned      last_wr_accept = 0;
 
   // Error events: the subordinate's own, and none from the TCM.
   always @(posedge clk) begin
@@ -157,12 +174,20 @@ module tb_axi_sub #(
     forever begin
       order_mbx.get(t);
       if (t.is_write) begin
-        void'(idscp_dv_report::check(t.accept_cycle >= last_wr_accept, "tb_axi_sub",
-                                     $sformatf("B out of request order: %s", t.convert2string())));
+        void'(idscp_dv_report::check(
+            t.accept_cycle >= last_wr_accept,
+            "tb_axi_sub",
+            $sformatf(
+                "B out of request order: %s", t.convert2string())
+        ));
         last_wr_accept = t.accept_cycle;
       end else begin
-        void'(idscp_dv_report::check(t.accept_cycle >= last_rd_accept, "tb_axi_sub",
-                                     $sformatf("R out of request order: %s", t.convert2string())));
+        void'(idscp_dv_report::check(
+            t.accept_cycle >= last_rd_accept,
+            "tb_axi_sub",
+            $sformatf(
+                "R out of request order: %s", t.convert2string())
+        ));
         last_rd_accept = t.accept_cycle;
       end
       order_checks++;
@@ -177,15 +202,15 @@ module tb_axi_sub #(
     test_axi_sub t;
     if (!$value$plusargs("test=%s", test_name)) test_name = "sub_bursts";
     if (!$value$plusargs("txns=%d", txns)) txns = 300;
-    tcm_cfg.starve_limit   = 8'(Cfg.StarveLimitReset);
-    tcm_cfg.scrub_en       = 1'b0;
-    tcm_cfg.scrub_interval = '0;
-    reg_ready_pct = 100;
-    cd_load_pct   = 0;
-    cd_valid      = 1'b0;
-    cd_req        = '0;
+    tcm_cfg.starve_limit                                                = 8'(Cfg.StarveLimitReset);
+    tcm_cfg.scrub_en                                                    = 1'b0;
+    tcm_cfg.scrub_interval                                              = '0;
+    reg_ready_pct                                                       = 100;
+    cd_load_pct                                                         = 0;
+    cd_valid                                                            = 1'b0;
+    cd_req                                                              = '0;
     {axi.aw_valid, axi.w_valid, axi.ar_valid, axi.b_ready, axi.r_ready} = '0;
-    rst_n = 1'b0;
+    rst_n                                                               = 1'b0;
     repeat (4) @(posedge clk);
     t = new(test_name, axi, txns);
     test = t;

@@ -53,8 +53,9 @@ class tb_axi_sub_resp_model extends idscp_dv_pkg::idscp_axi_resp_model;
   virtual function bit [1:0] expected_beat(idscp_dv_pkg::idscp_axi_txn t, int unsigned beat);
     bit [1:0] e = burst_error(t);
     if (e != 0) return e;
-    return reg_err(idscp_dv_pkg::idscp_axi_util::beat_addr(t.addr, t.size, t.len, t.burst,
-                                                           beat)) ? 2'b10 : 2'b00;
+    return reg_err(
+        idscp_dv_pkg::idscp_axi_util::beat_addr(t.addr, t.size, t.len, t.burst, beat)
+    ) ? 2'b10 : 2'b00;
   endfunction
 
 endclass

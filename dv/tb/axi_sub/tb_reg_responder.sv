@@ -5,21 +5,21 @@
 module tb_reg_responder
   import idscp_pkg::*;
 (
-  input  logic           clk_i,
-  input  logic           rst_ni,
-  input  logic           req_valid_i,
-  output logic           req_ready_o,
-  input  idscp_reg_req_t req_i,
-  output logic           rsp_valid_o,
-  output idscp_reg_rsp_t rsp_o,
-  input  int unsigned    ready_pct
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    input  logic           req_valid_i,
+    output logic           req_ready_o,
+    input  idscp_reg_req_t req_i,
+    output logic           rsp_valid_o,
+    output idscp_reg_rsp_t rsp_o,
+    input  int unsigned    ready_pct
 );
 
-  logic [31:0] regs [64];
-  int unsigned wait_left;
-  bit          busy;
-  int unsigned violations = 0;
-  int unsigned accepted = 0;
+  logic        [31:0] regs           [64];
+  int unsigned        wait_left;
+  bit                 busy;
+  int unsigned        violations = 0;
+  int unsigned        accepted = 0;
 
   initial begin
     foreach (regs[i]) regs[i] = '0;
@@ -49,7 +49,7 @@ module tb_reg_responder
         rsp_o.rdata <= ((req_i.addr & ~32'hFF) == PeriphBase) ? regs[req_i.addr[7:2]] : '0;
         if ((req_i.addr & ~32'hFF) == PeriphBase && req_i.we) begin
           for (int b = 0; b < 4; b++) begin
-            if (req_i.be[b]) regs[req_i.addr[7:2]][8*b +: 8] <= req_i.wdata[8*b +: 8];
+            if (req_i.be[b]) regs[req_i.addr[7:2]][8*b+:8] <= req_i.wdata[8*b+:8];
           end
         end
       end

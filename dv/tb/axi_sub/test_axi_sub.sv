@@ -12,24 +12,24 @@
 //   sub_reset         random traffic with resets under traffic; afterwards the port works.
 class test_axi_sub extends idscp_dv_test;
 
-  virtual idscp_axi_if vif;
-  int unsigned         txns;
-  bit [63:0]           itcm_hi;
-  bit [63:0]           dtcm_hi;
+  virtual idscp_axi_if        vif;
+  int unsigned                txns;
+  bit                  [63:0] itcm_hi;
+  bit                  [63:0] dtcm_hi;
 
   function new(string name, virtual idscp_axi_if vif, int unsigned txns);
     idscp_axi_req_cfg cfg;
     super.new(name);
-    this.vif  = vif;
-    this.txns = txns;
-    cfg = new();
-    cfg.data_bytes      = 4;
-    cfg.max_outstanding = 6;
-    env        = new("env");
-    resp_model = new(Cfg.ItcmBytes, Cfg.DtcmBytes);
-    req_agent  = new("axi_req", vif, cfg);
-    mem_sb     = new("mem_sb", 4, resp_model);
-    err_sb     = new("err_sb");
+    this.vif                  = vif;
+    this.txns                 = txns;
+    cfg                       = new();
+    cfg.data_bytes            = 4;
+    cfg.max_outstanding       = 6;
+    env                       = new("env");
+    resp_model                = new(Cfg.ItcmBytes, Cfg.DtcmBytes);
+    req_agent                 = new("axi_req", vif, cfg);
+    mem_sb                    = new("mem_sb", 4, resp_model);
+    err_sb                    = new("err_sb");
     req_agent.driver.done_mbx = mem_sb.in_mbx;
     req_agent.monitor.connect(order_mbx);
     env.add_agent(req_agent);
@@ -104,8 +104,9 @@ class test_axi_sub extends idscp_dv_test;
     e = resp_model.burst_error(t);
     void'(check(e != 0, {"malformed request expected to be legal: ", t.convert2string()}));
     begin
-      idscp_err_expect x = err_sb.expect_event(ErrSrcSubordinate, SevUncorrectable, addr[39:0],
-                                               100000, t.convert2string());
+      idscp_err_expect x = err_sb.expect_event(
+          ErrSrcSubordinate, SevUncorrectable, addr[39:0], 100000, t.convert2string()
+      );
       x.check_syndrome = 1'b1;
       x.syndrome = 8'(e);
     end
@@ -120,17 +121,17 @@ class test_axi_sub extends idscp_dv_test;
     for (int rep = 0; rep < 6; rep++) begin
       for (int w = 0; w < 2; w++) begin
         idscp_axi_txn q[$];
-        q.push_back(bad(w == 1, i_a, 8'd3, 3'd2, 2'b11));             // reserved burst
-        q.push_back(bad(w == 1, d_a, 8'd1, 3'd3, 2'b01));             // size wider than bus
-        q.push_back(bad(w == 1, d_a, 8'd2, 3'd2, 2'b10));             // WRAP length 3
-        q.push_back(bad(w == 1, i_a + 2, 8'd3, 3'd2, 2'b10));         // WRAP unaligned
-        q.push_back(bad(w == 1, d_a, 8'd16, 3'd2, 2'b00));            // FIXED length 17
-        q.push_back(bad(w == 1, i_a + 64'hEF0, 8'd7, 3'd2, 2'b01));   // INCR across 4 KB
-        q.push_back(bad(w == 1, itcm_end - 8, 8'd3, 3'd2, 2'b01));    // INCR out of the ITCM
-        q.push_back(bad(w == 1, 64'h0030_0000, 8'd0, 3'd2, 2'b01));   // unmapped
-        q.push_back(bad(w == 1, 64'h000F_FF00, 8'd3, 3'd2, 2'b01));   // ITCM region reserve
-        q.push_back(bad(w == 1, 64'h4000_0000, 8'd1, 3'd2, 2'b01));   // device window
-        q.push_back(bad(w == 1, 64'h8000_1000, 8'd7, 3'd2, 2'b10));   // memory window
+        q.push_back(bad(w == 1, i_a, 8'd3, 3'd2, 2'b11));  // reserved burst
+        q.push_back(bad(w == 1, d_a, 8'd1, 3'd3, 2'b01));  // size wider than bus
+        q.push_back(bad(w == 1, d_a, 8'd2, 3'd2, 2'b10));  // WRAP length 3
+        q.push_back(bad(w == 1, i_a + 2, 8'd3, 3'd2, 2'b10));  // WRAP unaligned
+        q.push_back(bad(w == 1, d_a, 8'd16, 3'd2, 2'b00));  // FIXED length 17
+        q.push_back(bad(w == 1, i_a + 64'hEF0, 8'd7, 3'd2, 2'b01));  // INCR across 4 KB
+        q.push_back(bad(w == 1, itcm_end - 8, 8'd3, 3'd2, 2'b01));  // INCR out of the ITCM
+        q.push_back(bad(w == 1, 64'h0030_0000, 8'd0, 3'd2, 2'b01));  // unmapped
+        q.push_back(bad(w == 1, 64'h000F_FF00, 8'd3, 3'd2, 2'b01));  // ITCM region reserve
+        q.push_back(bad(w == 1, 64'h4000_0000, 8'd1, 3'd2, 2'b01));  // device window
+        q.push_back(bad(w == 1, 64'h8000_1000, 8'd7, 3'd2, 2'b10));  // memory window
         q.shuffle();
         foreach (q[i]) req_agent.driver.seq_mbx.put(q[i]);
       end
@@ -177,7 +178,7 @@ class test_axi_sub extends idscp_dv_test;
       "sub_backpressure": begin
         req_agent.cfg.set_backpressure(50);
         reg_ready_pct = 30;
-        cd_load_pct = 50;
+        cd_load_pct   = 50;
         random_traffic(txns, 1'b1, 1'b1);
       end
       "sub_errors": error_traffic();
@@ -191,14 +192,26 @@ class test_axi_sub extends idscp_dv_test;
     endcase
     req_agent.driver.wait_idle();
     repeat (50) @(posedge vif.clk_i);
-    void'(check(mem_sb.reads > 20 && mem_sb.writes > 20, $sformatf(
-        "too little traffic: %0d reads, %0d writes", mem_sb.reads, mem_sb.writes)));
-    void'(check(mem_sb.bytes_checked > 200, $sformatf("only %0d read bytes checked",
-                                                     mem_sb.bytes_checked)));
+    void'(check(
+        mem_sb.reads > 20 && mem_sb.writes > 20,
+        $sformatf(
+            "too little traffic: %0d reads, %0d writes", mem_sb.reads, mem_sb.writes)
+    ));
+    void'(check(
+        mem_sb.bytes_checked > 200, $sformatf("only %0d read bytes checked", mem_sb.bytes_checked)
+    ));
     void'(check(order_checks > 40, "response order not checked"));
     idscp_dv_report::info(name, $sformatf(
-        "%0d reads, %0d writes, %0d error responses, %0d bytes checked, %0d error events",
-        mem_sb.reads, mem_sb.writes, mem_sb.error_resps, mem_sb.bytes_checked, err_sb.seen));
+                          {
+                            "%0d reads, %0d writes, %0d error responses, %0d bytes checked, %0d ",
+                            "error events"
+                          },
+                          mem_sb.reads,
+                          mem_sb.writes,
+                          mem_sb.error_resps,
+                          mem_sb.bytes_checked,
+                          err_sb.seen
+                          ));
   endtask
 
 endclass

@@ -2,7 +2,7 @@
 // synchronizer) against models written from the common cells' specification.
 // Tests: fifo, arb, cdc (+period_b_ps=<n>, +period_a_ps=<n>), rst_sync.
 module tb_cells #(
-  parameter int unsigned Config = 0
+    parameter int unsigned Config = 0
 );
 
   import idscp_dv_pkg::*;
@@ -37,53 +37,65 @@ module tb_cells #(
   endfunction
 
   // FIFOs: 0 = 16 x 4 registered, 1 = 8 x 3 fall-through, 2 = 8 x 1 registered.
-  logic        ff_flush[3];
-  logic        ff_push_valid[3];
-  logic        ff_push_ready[3];
-  logic [15:0] ff_push_data[3];
-  logic        ff_pop_valid[3];
-  logic        ff_pop_ready[3];
-  logic [15:0] ff_pop_data[3];
-  int unsigned ff_count[3];
-  logic [2:0]  cnt0;
-  logic [1:0]  cnt1;
-  logic [0:0]  cnt2;
+  logic               ff_flush     [3];
+  logic               ff_push_valid[3];
+  logic               ff_push_ready[3];
+  logic        [15:0] ff_push_data [3];
+  logic               ff_pop_valid [3];
+  logic               ff_pop_ready [3];
+  logic        [15:0] ff_pop_data  [3];
+  int unsigned        ff_count     [3];
+  logic        [ 2:0] cnt0;
+  logic        [ 1:0] cnt1;
+  logic        [ 0:0] cnt2;
 
-  idscp_fifo_sync #(.Width(16), .Depth(4), .FallThrough(1'b0)) u_fifo0 (
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .flush_i     (ff_flush[0]),
-    .push_valid_i(ff_push_valid[0]),
-    .push_ready_o(ff_push_ready[0]),
-    .push_data_i (ff_push_data[0]),
-    .pop_valid_o (ff_pop_valid[0]),
-    .pop_ready_i (ff_pop_ready[0]),
-    .pop_data_o  (ff_pop_data[0]),
-    .count_o     (cnt0)
+  idscp_fifo_sync #(
+      .Width(16),
+      .Depth(4),
+      .FallThrough(1'b0)
+  ) u_fifo0 (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .flush_i     (ff_flush[0]),
+      .push_valid_i(ff_push_valid[0]),
+      .push_ready_o(ff_push_ready[0]),
+      .push_data_i (ff_push_data[0]),
+      .pop_valid_o (ff_pop_valid[0]),
+      .pop_ready_i (ff_pop_ready[0]),
+      .pop_data_o  (ff_pop_data[0]),
+      .count_o     (cnt0)
   );
-  idscp_fifo_sync #(.Width(8), .Depth(3), .FallThrough(1'b1)) u_fifo1 (
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .flush_i     (ff_flush[1]),
-    .push_valid_i(ff_push_valid[1]),
-    .push_ready_o(ff_push_ready[1]),
-    .push_data_i (ff_push_data[1][7:0]),
-    .pop_valid_o (ff_pop_valid[1]),
-    .pop_ready_i (ff_pop_ready[1]),
-    .pop_data_o  (ff_pop_data[1][7:0]),
-    .count_o     (cnt1)
+  idscp_fifo_sync #(
+      .Width(8),
+      .Depth(3),
+      .FallThrough(1'b1)
+  ) u_fifo1 (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .flush_i     (ff_flush[1]),
+      .push_valid_i(ff_push_valid[1]),
+      .push_ready_o(ff_push_ready[1]),
+      .push_data_i (ff_push_data[1][7:0]),
+      .pop_valid_o (ff_pop_valid[1]),
+      .pop_ready_i (ff_pop_ready[1]),
+      .pop_data_o  (ff_pop_data[1][7:0]),
+      .count_o     (cnt1)
   );
-  idscp_fifo_sync #(.Width(8), .Depth(1), .FallThrough(1'b0)) u_fifo2 (
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .flush_i     (ff_flush[2]),
-    .push_valid_i(ff_push_valid[2]),
-    .push_ready_o(ff_push_ready[2]),
-    .push_data_i (ff_push_data[2][7:0]),
-    .pop_valid_o (ff_pop_valid[2]),
-    .pop_ready_i (ff_pop_ready[2]),
-    .pop_data_o  (ff_pop_data[2][7:0]),
-    .count_o     (cnt2)
+  idscp_fifo_sync #(
+      .Width(8),
+      .Depth(1),
+      .FallThrough(1'b0)
+  ) u_fifo2 (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .flush_i     (ff_flush[2]),
+      .push_valid_i(ff_push_valid[2]),
+      .push_ready_o(ff_push_ready[2]),
+      .push_data_i (ff_push_data[2][7:0]),
+      .pop_valid_o (ff_pop_valid[2]),
+      .pop_ready_i (ff_pop_ready[2]),
+      .pop_data_o  (ff_pop_data[2][7:0]),
+      .count_o     (cnt2)
   );
   assign ff_pop_data[1][15:8] = '0;
   assign ff_pop_data[2][15:8] = '0;
@@ -100,18 +112,22 @@ module tb_cells #(
   logic [5:0] fx_gnt;
   logic [2:0] fx_gnt_idx;
 
-  idscp_arb_rr #(.N(5)) u_rr (
-    .clk_i    (clk),
-    .rst_ni   (rst_n),
-    .req_i    (rr_req),
-    .advance_i(rr_advance),
-    .gnt_o    (rr_gnt),
-    .gnt_idx_o(rr_gnt_idx)
+  idscp_arb_rr #(
+      .N(5)
+  ) u_rr (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .req_i    (rr_req),
+      .advance_i(rr_advance),
+      .gnt_o    (rr_gnt),
+      .gnt_idx_o(rr_gnt_idx)
   );
-  idscp_arb_fixed #(.N(6)) u_fixed (
-    .req_i    (fx_req),
-    .gnt_o    (fx_gnt),
-    .gnt_idx_o(fx_gnt_idx)
+  idscp_arb_fixed #(
+      .N(6)
+  ) u_fixed (
+      .req_i    (fx_req),
+      .gnt_o    (fx_gnt),
+      .gnt_idx_o(fx_gnt_idx)
   );
 
   // Crossings from clk to clk_b.
@@ -125,24 +141,26 @@ module tb_cells #(
   logic [31:0] hs_dst_data;
 
   idscp_pulse_sync u_pulse (
-    .src_clk_i  (clk),
-    .src_rst_ni (rst_n),
-    .src_pulse_i(ps_src_pulse),
-    .dst_clk_i  (clk_b),
-    .dst_rst_ni (rst_b_n),
-    .dst_pulse_o(ps_dst_pulse)
+      .src_clk_i  (clk),
+      .src_rst_ni (rst_n),
+      .src_pulse_i(ps_src_pulse),
+      .dst_clk_i  (clk_b),
+      .dst_rst_ni (rst_b_n),
+      .dst_pulse_o(ps_dst_pulse)
   );
-  idscp_cdc_handshake #(.Width(32)) u_hs (
-    .src_clk_i  (clk),
-    .src_rst_ni (rst_n),
-    .src_valid_i(hs_src_valid),
-    .src_ready_o(hs_src_ready),
-    .src_data_i (hs_src_data),
-    .dst_clk_i  (clk_b),
-    .dst_rst_ni (rst_b_n),
-    .dst_valid_o(hs_dst_valid),
-    .dst_ready_i(hs_dst_ready),
-    .dst_data_o (hs_dst_data)
+  idscp_cdc_handshake #(
+      .Width(32)
+  ) u_hs (
+      .src_clk_i  (clk),
+      .src_rst_ni (rst_n),
+      .src_valid_i(hs_src_valid),
+      .src_ready_o(hs_src_ready),
+      .src_data_i (hs_src_data),
+      .dst_clk_i  (clk_b),
+      .dst_rst_ni (rst_b_n),
+      .dst_valid_o(hs_dst_valid),
+      .dst_ready_i(hs_dst_ready),
+      .dst_data_o (hs_dst_data)
   );
 
   // Reset synchronizer.
@@ -151,10 +169,10 @@ module tb_cells #(
   logic rs_rst_no;
 
   idscp_rst_sync u_rst_sync (
-    .clk_i      (clk),
-    .rst_ni     (rs_rst_n),
-    .test_mode_i(rs_test_mode),
-    .rst_no     (rs_rst_no)
+      .clk_i      (clk),
+      .rst_ni     (rs_rst_n),
+      .test_mode_i(rs_test_mode),
+      .rst_no     (rs_rst_no)
   );
 
   `include "test_fifo.sv"

@@ -22,13 +22,21 @@ task automatic test_arb(input int unsigned cycles);
         break;
       end
     end
-    void'(tb_check(rr_gnt == ((exp < 0) ? 5'h0 : 5'(1 << exp)), $sformatf(
-        "rr cycle %0d: req %05b last %0d gnt %05b, model index %0d", c, rr_req, last, rr_gnt,
-        exp)));
+    void'(tb_check(
+        rr_gnt == ((exp < 0) ? 5'h0 : 5'(1 << exp)),
+        $sformatf(
+            "rr cycle %0d: req %05b last %0d gnt %05b, model index %0d",
+            c,
+            rr_req,
+            last,
+            rr_gnt,
+            exp)
+    ));
     void'(tb_check($onehot0(rr_gnt) && ((rr_gnt & ~rr_req) == 0), "rr grant not one-hot"));
     if (exp >= 0) void'(tb_check(int'(rr_gnt_idx) == exp, "rr gnt_idx_o wrong"));
-    void'(tb_check(fx_gnt == (fx_req & -fx_req), $sformatf(
-        "fixed: req %06b gnt %06b", fx_req, fx_gnt)));
+    void'(tb_check(
+        fx_gnt == (fx_req & -fx_req), $sformatf("fixed: req %06b gnt %06b", fx_req, fx_gnt)
+    ));
     if (fx_req != 0) begin
       void'(tb_check(fx_gnt[fx_gnt_idx] && $onehot(fx_gnt), "fixed gnt_idx_o wrong"));
     end
@@ -39,7 +47,6 @@ task automatic test_arb(input int unsigned cycles);
     end
   end
   foreach (wins[i]) begin
-    void'(tb_check(wins[i] == 100, $sformatf("rr fairness: index %0d won %0d of 500", i,
-                                             wins[i])));
+    void'(tb_check(wins[i] == 100, $sformatf("rr fairness: index %0d won %0d of 500", i, wins[i])));
   end
 endtask

@@ -34,8 +34,9 @@ task automatic test_cdc(input int unsigned count);
         if (ps_dst_pulse) begin
           got++;
           void'(tb_check(ps_sent_time.size() >= got, "pulse out with no pulse in"));
-          void'(tb_check(edges_since <= 4, $sformatf("pulse %0d took %0d destination edges",
-                                                     got, edges_since)));
+          void'(tb_check(
+              edges_since <= 4, $sformatf("pulse %0d took %0d destination edges", got, edges_since)
+          ));
           edges_since = 0;
           @(negedge clk_b);
           void'(tb_check(!ps_dst_pulse, "destination pulse wider than one cycle"));
@@ -74,14 +75,18 @@ task automatic test_cdc(input int unsigned count);
           void'(tb_check(hs_q.size() > 0, "handshake value with nothing sent"));
           if (hs_q.size() > 0) begin
             bit [31:0] exp = hs_q.pop_front();
-            void'(tb_check(hs_dst_data == exp, $sformatf("handshake %0d: %08h, sent %08h",
-                                                         hs_got, hs_dst_data, exp)));
+            void'(tb_check(
+                hs_dst_data == exp,
+                $sformatf(
+                    "handshake %0d: %08h, sent %08h", hs_got, hs_dst_data, exp)
+            ));
           end
           hs_got++;
         end
       end
-      void'(tb_check(hs_got == count, $sformatf("handshake: %0d of %0d values arrived", hs_got,
-                                                count)));
+      void'(tb_check(
+          hs_got == count, $sformatf("handshake: %0d of %0d values arrived", hs_got, count)
+      ));
     end
   join
   void'(tb_check(got == sent, $sformatf("pulses: %0d sent, %0d received", sent, got)));

@@ -3,12 +3,12 @@
 // against a queue model: pop_valid, pop_data, push_ready and count_o are checked every cycle
 // before the edge, and the model is updated with the handshakes of the edge.
 task automatic test_fifo(input int unsigned cycles);
-  bit [15:0] q[3][$];
-  int unsigned depth[3] = '{4, 3, 1};
-  bit          ft[3] = '{1'b0, 1'b1, 1'b0};
-  int unsigned push_pct;
-  int unsigned pop_pct;
-  bit          hold[3] = '{1'b0, 1'b0, 1'b0};
+  bit          [15:0] q        [3]                       [$];
+  int unsigned        depth    [3] = '{4, 3, 1};
+  bit                 ft       [3] = '{1'b0, 1'b1, 1'b0};
+  int unsigned        push_pct;
+  int unsigned        pop_pct;
+  bit                 hold     [3] = '{1'b0, 1'b0, 1'b0};
   for (int unsigned c = 0; c < cycles; c++) begin
     if (c % 500 == 0) begin
       push_pct = $urandom_range(90, 10);
@@ -27,19 +27,35 @@ task automatic test_fifo(input int unsigned cycles);
     #1;
     for (int f = 0; f < 3; f++) begin
       bit        exp_valid = (q[f].size() > 0) || (ft[f] && ff_push_valid[f]);
-      bit [15:0] exp_data  = (q[f].size() > 0) ? q[f][0] : ff_push_data[f];
-      bit [15:0] mask      = (f == 0) ? 16'hFFFF : 16'h00FF;
-      void'(tb_check(ff_pop_valid[f] == exp_valid, $sformatf(
-          "fifo %0d cycle %0d: pop_valid %0d, model %0d", f, c, ff_pop_valid[f], exp_valid)));
+      bit [15:0] exp_data = (q[f].size() > 0) ? q[f][0] : ff_push_data[f];
+      bit [15:0] mask = (f == 0) ? 16'hFFFF : 16'h00FF;
+      void'(tb_check(
+          ff_pop_valid[f] == exp_valid,
+          $sformatf(
+              "fifo %0d cycle %0d: pop_valid %0d, model %0d", f, c, ff_pop_valid[f], exp_valid)
+      ));
       if (exp_valid) begin
-        void'(tb_check((ff_pop_data[f] & mask) == (exp_data & mask), $sformatf(
-            "fifo %0d cycle %0d: pop_data %04h, model %04h", f, c, ff_pop_data[f], exp_data)));
+        void'(tb_check(
+            (ff_pop_data[f] & mask) == (exp_data & mask),
+            $sformatf(
+                "fifo %0d cycle %0d: pop_data %04h, model %04h", f, c, ff_pop_data[f], exp_data)
+        ));
       end
-      void'(tb_check(ff_push_ready[f] == (q[f].size() < depth[f]), $sformatf(
-          "fifo %0d cycle %0d: push_ready %0d with %0d of %0d", f, c, ff_push_ready[f],
-          q[f].size(), depth[f])));
-      void'(tb_check(ff_count[f] == q[f].size(), $sformatf(
-          "fifo %0d cycle %0d: count %0d, model %0d", f, c, ff_count[f], q[f].size())));
+      void'(tb_check(
+          ff_push_ready[f] == (q[f].size() < depth[f]),
+          $sformatf(
+              "fifo %0d cycle %0d: push_ready %0d with %0d of %0d",
+              f,
+              c,
+              ff_push_ready[f],
+              q[f].size(),
+              depth[f])
+      ));
+      void'(tb_check(
+          ff_count[f] == q[f].size(),
+          $sformatf(
+              "fifo %0d cycle %0d: count %0d, model %0d", f, c, ff_count[f], q[f].size())
+      ));
     end
     @(posedge clk);
     for (int f = 0; f < 3; f++) begin

@@ -17,35 +17,35 @@ typedef struct {
   longint unsigned due;
 } pend_t;
 
-bit              pipe_run = 1'b0;
-int unsigned     pop_pct = 80;
-int unsigned     resolve_delay = 3;
-int unsigned     trap_pm = 4;
-int unsigned     rst_pm = 0;
-int unsigned     en_pm = 0;
-int unsigned     sleep_pm = 0;
-bit              toggles_on = 1'b0;
-bit [3:0]        pipe_hart_mask = 4'hF;  // harts popped and resolved
+bit pipe_run = 1'b0;
+int unsigned pop_pct = 80;
+int unsigned resolve_delay = 3;
+int unsigned trap_pm = 4;
+int unsigned rst_pm = 0;
+int unsigned en_pm = 0;
+int unsigned sleep_pm = 0;
+bit toggles_on = 1'b0;
+bit [3:0] pipe_hart_mask = 4'hF;  // harts popped and resolved
 
-bit [31:0]       exp_pc [4];
-pend_t           pend [4][$];
-bit [31:0]       cstack [4][$];
-int unsigned     visits [4][bit [31:0]];
-int unsigned     rst_left [4];
-int unsigned     en_left [4];
-int unsigned     sleep_left [4];
-longint unsigned idle_cycles [4];
+bit [31:0] exp_pc[4];
+pend_t pend[4][$];
+bit [31:0] cstack[4][$];
+int unsigned visits[4][bit [31:0]];
+int unsigned rst_left[4];
+int unsigned en_left[4];
+int unsigned sleep_left[4];
+longint unsigned idle_cycles[4];
 
-int unsigned     n_pop [4];
-int unsigned     n_ctrl = 0;
-int unsigned     n_mispred = 0;
-int unsigned     n_trap = 0;
-int unsigned     n_ferr = 0;
-int unsigned     n_wrong_path = 0;
-int unsigned     n_hart_rst = 0;
-int unsigned     n_both_ports = 0;
-int unsigned     acc_ctrl = 0;     // accuracy window counters (set by a test)
-int unsigned     acc_mispred = 0;
+int unsigned n_pop[4];
+int unsigned n_ctrl = 0;
+int unsigned n_mispred = 0;
+int unsigned n_trap = 0;
+int unsigned n_ferr = 0;
+int unsigned n_wrong_path = 0;
+int unsigned n_hart_rst = 0;
+int unsigned n_both_ports = 0;
+int unsigned acc_ctrl = 0;  // accuracy window counters (set by a test)
+int unsigned acc_mispred = 0;
 
 function automatic int unsigned total_pops();
   int unsigned s = 0;
@@ -60,17 +60,17 @@ endfunction
 // True next pc of the instruction at pc of hart h, and its branch-update fields. Called once
 // per instruction on the true path, in order.
 function automatic bit [31:0] true_next(int h, bit [31:0] pc, output bp_update_t u);
-  bit [31:0]   w = prog[h].insn32(pc);
-  bit [31:0]   raw = prog[h].raw_at(pc);
-  bit [31:0]   seq = pc + ((raw[1:0] == 2'b11) ? 32'd4 : 32'd2);
-  bit [31:0]   nxt = seq;
-  bit          is_br;
-  int unsigned v;
-  u           = '0;
-  u.hart      = HartIdW'(h);
-  u.pc        = pc;
-  u.is_rvc    = (raw[1:0] != 2'b11);
-  v           = visits[h].exists(pc) ? visits[h][pc] : 0;
+  bit          [31:0] w = prog[h].insn32(pc);
+  bit          [31:0] raw = prog[h].raw_at(pc);
+  bit          [31:0] seq = pc + ((raw[1:0] == 2'b11) ? 32'd4 : 32'd2);
+  bit          [31:0] nxt = seq;
+  bit                 is_br;
+  int unsigned        v;
+  u             = '0;
+  u.hart        = HartIdW'(h);
+  u.pc          = pc;
+  u.is_rvc      = (raw[1:0] != 2'b11);
+  v             = visits[h].exists(pc) ? visits[h][pc] : 0;
   visits[h][pc] = v + 1;
   case (w[6:0])
     7'b1101111: begin  // JAL
@@ -88,7 +88,7 @@ function automatic bit [31:0] true_next(int h, bit [31:0] pc, output bp_update_t
       u.is_ret  = is_link(w[19:15]) && (w[11:7] == 5'd0);
       u.taken   = 1'b1;
       if (u.is_ret && cstack[h].size() > 0) nxt = cstack[h].pop_back();
-      else nxt = prog[h].jalr_tab[v % prog[h].jalr_tab.size()];
+      else nxt = prog[h].jalr_tab[v%prog[h].jalr_tab.size()];
       if (u.is_call) cstack[h].push_back(seq);
       if (cstack[h].size() > 32) void'(cstack[h].pop_front());
     end
@@ -113,9 +113,14 @@ function automatic void check_pop(int h, fe_insn_t f);
   bit        err_lo = prog[h].is_err(exp_pc[h]);
   bit        err_hi = !rvc && (exp_pc[h][2:1] == 2'b11) && prog[h].is_err(exp_pc[h] + 2);
   n_pop[h]++;
-  void'(tb_check(f.pc == exp_pc[h], $sformatf(
-      "hart %0d popped pc %08h, expected %08h (lost, duplicated or misdirected instruction)",
-      h, f.pc, exp_pc[h])));
+  void'(tb_check(
+      f.pc == exp_pc[h],
+      $sformatf(
+          "hart %0d popped pc %08h, expected %08h (lost, duplicated or misdirected instruction)",
+          h,
+          f.pc,
+          exp_pc[h])
+  ));
   if (f.pc != exp_pc[h]) begin
     exp_pc[h] = f.pc;  // resynchronise to keep checking the rest of the stream
     raw = prog[h].raw_at(f.pc);
@@ -124,31 +129,68 @@ function automatic void check_pop(int h, fe_insn_t f);
     err_lo = prog[h].is_err(f.pc);
     err_hi = !rvc && (f.pc[2:1] == 2'b11) && prog[h].is_err(f.pc + 2);
   end
-  void'(tb_check(f.fetch_err == (err_lo || err_hi), $sformatf(
-      "hart %0d pc %08h: fetch_err %0b, expected %0b", h, f.pc, f.fetch_err, err_lo || err_hi)));
+  void'(tb_check(
+      f.fetch_err == (err_lo || err_hi),
+      $sformatf(
+          "hart %0d pc %08h: fetch_err %0b, expected %0b", h, f.pc, f.fetch_err, err_lo || err_hi)
+  ));
   if (f.fetch_err) begin
     n_ferr++;
     if (err_lo || err_hi) begin
-      void'(tb_check(f.fetch_tval == (err_lo ? f.pc : f.pc + 2), $sformatf(
-          "hart %0d pc %08h: fetch_tval %08h, expected %08h", h, f.pc, f.fetch_tval,
-          err_lo ? f.pc : f.pc + 2)));
+      void'(tb_check(
+          f.fetch_tval == (err_lo ? f.pc : f.pc + 2),
+          $sformatf(
+              "hart %0d pc %08h: fetch_tval %08h, expected %08h",
+              h,
+              f.pc,
+              f.fetch_tval,
+              err_lo ? f.pc : f.pc + 2)
+      ));
     end
     return;
   end
-  void'(tb_check(f.insn_raw == raw && f.is_rvc == rvc, $sformatf(
-      "hart %0d pc %08h: insn_raw %08h is_rvc %0b, memory %08h", h, f.pc, f.insn_raw,
-      f.is_rvc, raw)));
-  void'(tb_check(f.insn == (rvc ? tb_rvc_ref_pkg::rvc_expand(raw[15:0]) : raw), $sformatf(
-      "hart %0d pc %08h: insn %08h, expansion of %08h is %08h", h, f.pc, f.insn, raw,
-      rvc ? tb_rvc_ref_pkg::rvc_expand(raw[15:0]) : raw)));
+  void'(tb_check(
+      f.insn_raw == raw && f.is_rvc == rvc,
+      $sformatf(
+          "hart %0d pc %08h: insn_raw %08h is_rvc %0b, memory %08h",
+          h,
+          f.pc,
+          f.insn_raw,
+          f.is_rvc,
+          raw)
+  ));
+  void'(tb_check(
+      f.insn == (rvc ? tb_rvc_ref_pkg::rvc_expand(
+          raw[15:0]
+      ) : raw),
+      $sformatf(
+          "hart %0d pc %08h: insn %08h, expansion of %08h is %08h",
+          h,
+          f.pc,
+          f.insn,
+          raw,
+          rvc ? tb_rvc_ref_pkg::rvc_expand(
+              raw[15:0]
+          ) : raw)
+  ));
   if (!f.pred_taken) begin
-    void'(tb_check(f.pred_target == seq, $sformatf(
-        "hart %0d pc %08h: not predicted taken, pred_target %08h, expected %08h", h, f.pc,
-        f.pred_target, seq)));
+    void'(tb_check(
+        f.pred_target == seq,
+        $sformatf(
+            "hart %0d pc %08h: not predicted taken, pred_target %08h, expected %08h",
+            h,
+            f.pc,
+            f.pred_target,
+            seq)
+    ));
   end else begin
-    void'(tb_check(tb_rvc_ref_pkg::is_ctrl(f.insn), $sformatf(
-        "hart %0d pc %08h: %08h predicted taken but not a control transfer", h, f.pc,
-        f.insn)));
+    void'(tb_check(
+        tb_rvc_ref_pkg::is_ctrl(
+            f.insn
+        ),
+        $sformatf(
+            "hart %0d pc %08h: %08h predicted taken but not a control transfer", h, f.pc, f.insn)
+    ));
   end
   exp_pc[h] = f.pred_taken ? f.pred_target : seq;
 endfunction
@@ -159,9 +201,9 @@ function automatic void redirect_hart(int h, bit [31:0] pc);
 endfunction
 
 task automatic pipe_step();
-  bit          redir_h [4];
-  int          cand[$];
-  bp_update_t  u;
+  bit         redir_h[4];
+  int         cand   [$];
+  bp_update_t u;
   @(negedge clk);
   cyc++;
   fe_pop    = '0;
@@ -207,10 +249,10 @@ task automatic pipe_step();
     end
   end
   if (cand.size() > 0) begin
-    int        h = cand[$urandom_range(cand.size() - 1)];
-    fe_insn_t  f = pend[h][0].insn;
-    bit [31:0] nxt;
-    bit [31:0] pred;
+    int              h = cand[$urandom_range(cand.size()-1)];
+    fe_insn_t        f = pend[h][0].insn;
+    bit       [31:0] nxt;
+    bit       [31:0] pred;
     void'(pend[h].pop_front());
     if (f.fetch_err) begin
       redirect[1] = '{valid: 1'b1, hart: HartIdW'(h), pc: prog[h].random_start()};
@@ -268,14 +310,13 @@ task automatic pipe_step();
   end
   // Progress of harts that can run.
   for (int h = 0; h < NumHarts; h++) begin
-    if (!pipe_hart_mask[h] || hart_rst[h] || !hart_fetch_en[h] || hart_sleep[h] ||
-        fe_pop[h]) begin
+    if (!pipe_hart_mask[h] || hart_rst[h] || !hart_fetch_en[h] || hart_sleep[h] || fe_pop[h]) begin
       idle_cycles[h] = 0;
     end else begin
       idle_cycles[h]++;
       if (idle_cycles[h] == 3000) begin
-        void'(tb_check(1'b0, $sformatf("hart %0d made no progress for 3000 cycles (pc %08h)",
-                                       h, exp_pc[h])));
+        void'(tb_check(1'b0, $sformatf("hart %0d made no progress for 3000 cycles (pc %08h)", h,
+                                       exp_pc[h])));
       end
     end
   end
@@ -316,9 +357,23 @@ endtask
 
 function automatic void print_stats();
   idscp_dv_report::info("tb_frontend", $sformatf(
-      {"%0d instructions popped (%0d on wrong paths), %0d control transfers resolved, ",
-       "%0d mispredicts, %0d traps, %0d fetch errors, %0d hart resets, %0d same-hart ",
-       "two-port redirects; %0d fetches, %0d hit = 0, %0d stale wakes"},
-      total_pops(), n_wrong_path, n_ctrl, n_mispred, n_trap, n_ferr, n_hart_rst,
-      n_both_ports, n_fetch, n_fetch_miss, n_stale));
+                        {
+                          "%0d instructions popped (%0d on wrong paths), %0d control transfers ",
+                          "resolved, ",
+                          "%0d mispredicts, %0d traps, %0d fetch errors, %0d hart resets, %0d ",
+                          "same-hart ",
+                          "two-port redirects; %0d fetches, %0d hit = 0, %0d stale wakes"
+                        },
+                        total_pops(),
+                        n_wrong_path,
+                        n_ctrl,
+                        n_mispred,
+                        n_trap,
+                        n_ferr,
+                        n_hart_rst,
+                        n_both_ports,
+                        n_fetch,
+                        n_fetch_miss,
+                        n_stale
+                        ));
 endfunction

@@ -11,13 +11,13 @@
 // small table of instruction starts. A few fetch words can be marked as fetch errors.
 class tb_fe_prog;
 
-  bit [31:0]   base;
-  bit [31:0]   starts[$];           // instruction start addresses in order
-  bit [15:0]   half[bit [31:0]];    // program halfwords
-  int unsigned trip[bit [31:0]];    // backward conditional branch: taken trip - 1 times
-  bit          fwd_taken[bit [31:0]];
-  bit [31:0]   jalr_tab[$];
-  bit          err_word[bit [31:0]];  // 8-byte aligned fetch words answered with err
+  bit [31:0] base;
+  bit [31:0] starts[$];  // instruction start addresses in order
+  bit [15:0] half[bit [31:0]];  // program halfwords
+  int unsigned trip[bit [31:0]];  // backward conditional branch: taken trip - 1 times
+  bit fwd_taken[bit [31:0]];
+  bit [31:0] jalr_tab[$];
+  bit err_word[bit [31:0]];  // 8-byte aligned fetch words answered with err
 
   // Contents of any address: the program, or a fixed pattern outside it.
   function bit [15:0] read_half(bit [31:0] addr);
@@ -49,17 +49,19 @@ class tb_fe_prog;
   endfunction
 
   function bit [31:0] random_start();
-    return starts[$urandom_range(starts.size() - 1)];
+    return starts[$urandom_range(starts.size()-1)];
   endfunction
 
   // A legal 32-bit instruction that does not change control flow.
   function bit [31:0] alu32();
-    bit [4:0] rd = 5'($urandom);
-    bit [4:0] rs1 = 5'($urandom);
-    bit [4:0] rs2 = 5'($urandom);
-    bit [2:0] f3;
+    bit [ 4:0] rd = 5'($urandom);
+    bit [ 4:0] rs1 = 5'($urandom);
+    bit [ 4:0] rs2 = 5'($urandom);
+    bit [ 2:0] f3;
     bit [11:0] imm = 12'($urandom);
-    case ($urandom_range(4))
+    case ($urandom_range(
+        4
+    ))
       0: begin
         f3 = 3'($urandom_range(7));
         if (f3 == 3'b001) imm[11:5] = 7'b0;
@@ -68,12 +70,18 @@ class tb_fe_prog;
       end
       1: begin
         f3 = 3'($urandom_range(7));
-        return {($urandom_range(1) ? 7'b0000001 : ((f3 == 0 || f3 == 5) ? 7'b0100000 : 7'b0)),
-                rs2, rs1, f3, rd, 7'b0110011};
+        return {
+          ($urandom_range(1) ? 7'b0000001 : ((f3 == 0 || f3 == 5) ? 7'b0100000 : 7'b0)),
+          rs2,
+          rs1,
+          f3,
+          rd,
+          7'b0110011
+        };
       end
       2: return {20'($urandom), rd, ($urandom_range(1) ? 7'b0110111 : 7'b0010111)};
       3: begin
-        bit [2:0] ld [5] = '{3'd0, 3'd1, 3'd2, 3'd4, 3'd5};
+        bit [2:0] ld[5] = '{3'd0, 3'd1, 3'd2, 3'd4, 3'd5};
         return {imm, rs1, ld[$urandom_range(4)], rd, 7'b0000011};
       end
       default: return {imm[11:5], rs2, rs1, 3'($urandom_range(2)), imm[4:0], 7'b0100011};
@@ -98,8 +106,21 @@ class tb_fe_prog;
   endfunction
 
   typedef enum int {
-    KAlu32, KAlu16, KBr32, KBr16, KJal, KCj, KCall32, KCall16, KRet32, KRet16,
-    KInd32, KIndCall32, KInd16, KIndCall16, KBack
+    KAlu32,
+    KAlu16,
+    KBr32,
+    KBr16,
+    KJal,
+    KCj,
+    KCall32,
+    KCall16,
+    KRet32,
+    KRet16,
+    KInd32,
+    KIndCall32,
+    KInd16,
+    KIndCall16,
+    KBack
   } kind_e;
 
   function int unsigned ksize(kind_e k);
@@ -108,7 +129,7 @@ class tb_fe_prog;
 
   function void put(bit [31:0] a, bit [31:0] insn, int unsigned size);
     half[a] = insn[15:0];
-    if (size == 4) half[a + 2] = insn[31:16];
+    if (size == 4) half[a+2] = insn[31:16];
   endfunction
 
   // Index of a target instruction for the one at i: backward (loop) or forward, within range.
@@ -128,8 +149,8 @@ class tb_fe_prog;
   endfunction
 
   function void gen(bit [31:0] base, int n, bit loop_heavy, int n_err);
-    kind_e     kinds[$];
-    bit [31:0] a;
+    kind_e        kinds[$];
+    bit    [31:0] a;
     this.base = base;
     a = base;
     for (int i = 0; i < n; i++) begin
@@ -157,13 +178,13 @@ class tb_fe_prog;
       starts.push_back(a);
       a += ksize(k);
     end
-    for (int t = 0; t < 6; t++) jalr_tab.push_back(starts[$urandom_range(n - 2)]);
+    for (int t = 0; t < 6; t++) jalr_tab.push_back(starts[$urandom_range(n-2)]);
     for (int i = 0; i < n; i++) begin
-      bit [31:0] pc = starts[i];
-      int        j;
-      bit        back;
-      bit [31:0] off;
-      kind_e     k = kinds[i];
+      bit    [31:0] pc = starts[i];
+      int           j;
+      bit           back;
+      bit    [31:0] off;
+      kind_e        k = kinds[i];
       case (k)
         KAlu32: put(pc, alu32(), 4);
         KAlu16: put(pc, {16'h0, alu16()}, 2);
@@ -180,11 +201,20 @@ class tb_fe_prog;
           if (starts[j] < pc) trip[pc] = $urandom_range(6, 2);
           else fwd_taken[pc] = $urandom_range(1);
           if (k == KBr32) begin
-            put(pc, tb_rvc_ref_pkg::fmt_b(off[12:0], 5'($urandom), 5'($urandom),
-                                          ($urandom_range(1) ? 3'b000 : 3'b101)), 4);
+            put(pc, tb_rvc_ref_pkg::fmt_b(
+                off[12:0], 5'($urandom), 5'($urandom), ($urandom_range(1) ? 3'b000 : 3'b101)), 4);
           end else begin
-            put(pc, {16'h0, ($urandom_range(1) ? 3'b110 : 3'b111), off[8], off[4:3],
-                     3'($urandom), off[7:6], off[2:1], off[5], 2'b01}, 2);
+            put(pc, {
+                16'h0,
+                ($urandom_range(1) ? 3'b110 : 3'b111),
+                off[8],
+                off[4:3],
+                3'($urandom),
+                off[7:6],
+                off[2:1],
+                off[5],
+                2'b01
+                }, 2);
           end
         end
         KJal, KCj, KCall32, KCall16, KBack: begin
@@ -195,8 +225,19 @@ class tb_fe_prog;
           if (ksize(k) == 4) begin
             put(pc, tb_rvc_ref_pkg::fmt_j(off[20:0], (k == KCall32) ? 5'd1 : 5'd0), 4);
           end else begin
-            put(pc, {16'h0, (k == KCall16) ? 3'b001 : 3'b101, off[11], off[4], off[9:8],
-                     off[10], off[6], off[7], off[3:1], off[5], 2'b01}, 2);
+            put(pc, {
+                16'h0,
+                (k == KCall16) ? 3'b001 : 3'b101,
+                off[11],
+                off[4],
+                off[9:8],
+                off[10],
+                off[6],
+                off[7],
+                off[3:1],
+                off[5],
+                2'b01
+                }, 2);
           end
         end
         KRet32: put(pc, tb_rvc_ref_pkg::fmt_i(12'h0, 5'd1, 3'b000, 5'd0, 7'b1100111), 4);
@@ -207,8 +248,7 @@ class tb_fe_prog;
         default: put(pc, {16'h0, 3'b100, 1'b1, 5'd6, 5'd0, 2'b10}, 2);  // C.JALR x6
       endcase
       // Generator self-check: the encoded target decodes back to the chosen one.
-      if (k inside {KBr32, KBr16, KJal, KCj, KCall32, KCall16, KBack} &&
-          kinds[i] == k) begin
+      if (k inside {KBr32, KBr16, KJal, KCj, KCall32, KCall16, KBack} && kinds[i] == k) begin
         bit [31:0] t;
         bit        is_br;
         t = static_target(pc, is_br);
@@ -216,7 +256,7 @@ class tb_fe_prog;
       end
     end
     for (int e = 0; e < n_err; e++) begin
-      bit [31:0] w = starts[$urandom_range(n - 1, n / 4)];
+      bit [31:0] w = starts[$urandom_range(n-1, n/4)];
       w[2:0] = '0;
       err_word[w] = 1'b1;
     end

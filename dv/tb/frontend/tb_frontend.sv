@@ -12,7 +12,7 @@
 // random and on fetch errors. Hart reset, fetch enable and sleep change at random.
 // Tests: fe_random, fe_redirect, fe_harts (+pops=<n>).
 module tb_frontend #(
-  parameter int unsigned Config = 0
+    parameter int unsigned Config = 0
 );
 
   import idscp_pkg::*;
@@ -34,43 +34,45 @@ module tb_frontend #(
 
   idscp_dv_watchdog #(.DefaultMaxCycles(3_000_000)) u_watchdog (.clk_i(clk));
 
-  logic [NumHarts-1:0]       hart_rst;
-  logic [NumHarts-1:0][31:0] hart_boot_pc;
-  logic [NumHarts-1:0]       hart_fetch_en;
-  logic [NumHarts-1:0]       hart_sleep;
-  logic                      ic_req_valid;
-  logic                      ic_req_ready;
-  ic_req_t                   ic_req;
-  logic                      ic_rsp_valid;
-  ic_rsp_t                   ic_rsp;
-  logic [NumHarts-1:0]       ic_wake;
-  logic [NumHarts-1:0]       fe_valid;
-  fe_insn_t [NumHarts-1:0]   fe_insn;
-  logic [NumHarts-1:0]       fe_pop;
-  redirect_t [1:0]           redirect;
-  bp_update_t                bp_update;
+  logic       [NumHarts-1:0]       hart_rst;
+  logic       [NumHarts-1:0][31:0] hart_boot_pc;
+  logic       [NumHarts-1:0]       hart_fetch_en;
+  logic       [NumHarts-1:0]       hart_sleep;
+  logic                            ic_req_valid;
+  logic                            ic_req_ready;
+  ic_req_t                         ic_req;
+  logic                            ic_rsp_valid;
+  ic_rsp_t                         ic_rsp;
+  logic       [NumHarts-1:0]       ic_wake;
+  logic       [NumHarts-1:0]       fe_valid;
+  fe_insn_t   [NumHarts-1:0]       fe_insn;
+  logic       [NumHarts-1:0]       fe_pop;
+  redirect_t  [         1:0]       redirect;
+  bp_update_t                      bp_update;
 
-  idscp_cmp_frontend #(.Cfg(Cfg)) u_dut (
-    .clk_i          (clk),
-    .rst_ni         (rst_n),
-    .hart_rst_i     (hart_rst),
-    .hart_boot_pc_i (hart_boot_pc),
-    .hart_fetch_en_i(hart_fetch_en),
-    .hart_sleep_i   (hart_sleep),
-    .ic_req_valid_o (ic_req_valid),
-    .ic_req_ready_i (ic_req_ready),
-    .ic_req_o       (ic_req),
-    .ic_rsp_valid_i (ic_rsp_valid),
-    .ic_rsp_i       (ic_rsp),
-    .ic_wake_i      (ic_wake),
-    .fe_valid_o     (fe_valid),
-    .fe_insn_o      (fe_insn),
-    .fe_pop_i       (fe_pop),
-    .redirect_i     (redirect),
-    .bp_update_i    (bp_update)
+  idscp_cmp_frontend #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .hart_rst_i     (hart_rst),
+      .hart_boot_pc_i (hart_boot_pc),
+      .hart_fetch_en_i(hart_fetch_en),
+      .hart_sleep_i   (hart_sleep),
+      .ic_req_valid_o (ic_req_valid),
+      .ic_req_ready_i (ic_req_ready),
+      .ic_req_o       (ic_req),
+      .ic_rsp_valid_i (ic_rsp_valid),
+      .ic_rsp_i       (ic_rsp),
+      .ic_wake_i      (ic_wake),
+      .fe_valid_o     (fe_valid),
+      .fe_insn_o      (fe_insn),
+      .fe_pop_i       (fe_pop),
+      .redirect_i     (redirect),
+      .bp_update_i    (bp_update)
   );
 
-  tb_fe_prog       prog [4];
+  tb_fe_prog       prog       [4];
   int unsigned     checks = 0;
   longint unsigned cyc = 0;
 

@@ -34,11 +34,12 @@ task automatic test_fe_harts();
       @(posedge clk);
       if (ic_req_valid && int'(ic_req.hart) == h) lat = t;
     end
-    void'(tb_check(lat >= 0, $sformatf(
-        "hart %0d: no fetch request in the cycle after hart_fetch_en_i rose", h)));
-    idscp_dv_report::info("fe_harts", $sformatf(
-        "hart %0d: first request %0d cycle(s) after the cycle in which fetch enable rose", h,
-        lat));
+    void'(tb_check(
+        lat >= 0, $sformatf("hart %0d: no fetch request in the cycle after hart_fetch_en_i rose", h)
+    ));
+    idscp_dv_report::info(
+        "fe_harts", $sformatf(
+        "hart %0d: first request %0d cycle(s) after the cycle in which fetch enable rose", h, lat));
     repeat (30) @(posedge clk);
   end
   hart_fetch_en = '1;

@@ -25,7 +25,7 @@ task automatic test_fe_random();
   for (int h = 1; h < NumHarts; h++) hart_fetch_en[h] = 1'b0;
   miss_pct  = 2;
   ready_pct = 100;
-  prog[0] = new();
+  prog[0]   = new();
   prog[0].gen(32'h8008_0000, 300, 1'b1, 0);
   @(negedge clk);
   hart_boot_pc[0] = prog[0].starts[0];
@@ -41,10 +41,16 @@ task automatic test_fe_random();
     int unsigned     p0 = total_pops();
     run_pops(20000);
     idscp_dv_report::info("fe_random", $sformatf(
-        {"loop-heavy stream, hart 0 alone: %0d control transfers, %0d mispredicts, ",
-         "accuracy %0.2f%%, %0.3f instructions per cycle popped"},
-        acc_ctrl, acc_mispred, 100.0 * (acc_ctrl - acc_mispred) / (acc_ctrl == 0 ? 1 : acc_ctrl),
-        real'(total_pops() - p0) / real'(cyc - c0)));
+                          {
+                            "loop-heavy stream, hart 0 alone: %0d control transfers, %0d ",
+                            "mispredicts, ",
+                            "accuracy %0.2f%%, %0.3f instructions per cycle popped"
+                          },
+                          acc_ctrl,
+                          acc_mispred,
+                          100.0 * (acc_ctrl - acc_mispred) / (acc_ctrl == 0 ? 1 : acc_ctrl),
+                          real'(total_pops() - p0) / real'(cyc - c0)
+                          ));
     void'(tb_check(acc_ctrl > 1000, "loop-heavy stream resolved too few control transfers"));
   end
 endtask

@@ -16,6 +16,7 @@ task automatic test_fe_redirect();
   pop_pct        = 90;
   fe_start();
   run_pops(n);
-  void'(tb_check(n_both_ports > 0 || NumHarts == 1,
-                 "no cycle with both redirect ports for one hart"));
+  void'(tb_check(
+      n_both_ports > 0 || NumHarts == 1, "no cycle with both redirect ports for one hart"
+  ));
 endtask

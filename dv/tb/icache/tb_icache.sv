@@ -12,7 +12,7 @@
 // Parity upsets flip one bit of a tag or data RAM word (idscp_ram_2p mem_q) by hierarchical
 // reference. Tests: icache_random, icache_errors, icache_inv, icache_hum.
 module tb_icache #(
-  parameter int unsigned Config = 0
+    parameter int unsigned Config = 0
 );
 
   import idscp_pkg::*;
@@ -45,46 +45,55 @@ module tb_icache #(
   // ------------------------------------------------------------------------------------------
   // Design under test
   // ------------------------------------------------------------------------------------------
-  logic                ic_req_valid;
-  logic                ic_req_ready;
-  ic_req_t             ic_req;
-  logic                ic_rsp_valid;
-  ic_rsp_t             ic_rsp;
-  logic [NumHarts-1:0] ic_wake;
-  logic                inv_req;
-  logic                inv_busy;
-  logic                tcm_req_valid;
-  logic                tcm_req_ready;
-  idscp_tcm_req_t      tcm_req;
-  logic                tcm_rsp_valid;
-  idscp_tcm_rsp_t      tcm_rsp;
-  axi_mgr_req_t        axi_req;
-  axi_mgr_rsp_t        axi_rsp;
-  idscp_err_event_t    err_ev;
+  logic                            ic_req_valid;
+  logic                            ic_req_ready;
+  ic_req_t                         ic_req;
+  logic                            ic_rsp_valid;
+  ic_rsp_t                         ic_rsp;
+  logic             [NumHarts-1:0] ic_wake;
+  logic                            inv_req;
+  logic                            inv_busy;
+  logic                            tcm_req_valid;
+  logic                            tcm_req_ready;
+  idscp_tcm_req_t                  tcm_req;
+  logic                            tcm_rsp_valid;
+  idscp_tcm_rsp_t                  tcm_rsp;
+  axi_mgr_req_t                    axi_req;
+  axi_mgr_rsp_t                    axi_rsp;
+  idscp_err_event_t                err_ev;
 
-  idscp_icache #(.Cfg(Cfg)) u_dut (
-    .clk_i          (clk),
-    .rst_ni         (rst_n),
-    .ic_req_valid_i (ic_req_valid),
-    .ic_req_ready_o (ic_req_ready),
-    .ic_req_i       (ic_req),
-    .ic_rsp_valid_o (ic_rsp_valid),
-    .ic_rsp_o       (ic_rsp),
-    .ic_wake_o      (ic_wake),
-    .inv_req_i      (inv_req),
-    .inv_busy_o     (inv_busy),
-    .tcm_req_valid_o(tcm_req_valid),
-    .tcm_req_ready_i(tcm_req_ready),
-    .tcm_req_o      (tcm_req),
-    .tcm_rsp_valid_i(tcm_rsp_valid),
-    .tcm_rsp_i      (tcm_rsp),
-    .axi_req_o      (axi_req),
-    .axi_rsp_i      (axi_rsp),
-    .err_o          (err_ev)
+  idscp_icache #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .ic_req_valid_i (ic_req_valid),
+      .ic_req_ready_o (ic_req_ready),
+      .ic_req_i       (ic_req),
+      .ic_rsp_valid_o (ic_rsp_valid),
+      .ic_rsp_o       (ic_rsp),
+      .ic_wake_o      (ic_wake),
+      .inv_req_i      (inv_req),
+      .inv_busy_o     (inv_busy),
+      .tcm_req_valid_o(tcm_req_valid),
+      .tcm_req_ready_i(tcm_req_ready),
+      .tcm_req_o      (tcm_req),
+      .tcm_rsp_valid_i(tcm_rsp_valid),
+      .tcm_rsp_i      (tcm_rsp),
+      .axi_req_o      (axi_req),
+      .axi_rsp_i      (axi_rsp),
+      .err_o          (err_ev)
   );
 
-  idscp_axi_if axi (.clk_i(clk), .rst_ni(rst_n));
-  idscp_axi_mgr_conn u_conn (.axi(axi), .req_i(axi_req), .rsp_o(axi_rsp));
+  idscp_axi_if axi (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+  idscp_axi_mgr_conn u_conn (
+      .axi  (axi),
+      .req_i(axi_req),
+      .rsp_o(axi_rsp)
+  );
 
   idscp_axi_mem_agent mem_agent;
   tb_icache_ref       ref_m;
@@ -101,13 +110,13 @@ module tb_icache #(
   // word, err and poison at random. The request must be driven exactly for accepted ITCM
   // fetches, in the request cycle.
   // ------------------------------------------------------------------------------------------
-  int unsigned tcm_grant_pct = 70;
-  int unsigned tcm_err_pct = 0;
-  bit          tcm_sent_err;
-  bit          tcm_sent_poison;
-  bit [63:0]   tcm_sent_data;
-  int unsigned tcm_grants = 0;
-  int unsigned tcm_refusals = 0;
+  int unsigned        tcm_grant_pct = 70;
+  int unsigned        tcm_err_pct = 0;
+  bit                 tcm_sent_err;
+  bit                 tcm_sent_poison;
+  bit          [63:0] tcm_sent_data;
+  int unsigned        tcm_grants = 0;
+  int unsigned        tcm_refusals = 0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,17 +124,30 @@ module tb_icache #(
       tcm_req_ready <= 1'b0;
     end else begin
       tcm_rsp_valid <= tcm_req_valid && tcm_req_ready;
-      void'(tb_check(tcm_req_valid == (ic_req_valid && ic_req_ready &&
-                                       ref_m.region(ic_req.addr) == tb_icache_ref::RegItcm),
-                     $sformatf("TCM request valid %0b for fetch %08h (valid %0b ready %0b)",
-                               tcm_req_valid, ic_req.addr, ic_req_valid, ic_req_ready)));
+      void'(tb_check(
+          tcm_req_valid == (ic_req_valid && ic_req_ready && ref_m.region(
+              ic_req.addr
+          ) == tb_icache_ref::RegItcm),
+          $sformatf(
+              "TCM request valid %0b for fetch %08h (valid %0b ready %0b)",
+              tcm_req_valid,
+              ic_req.addr,
+              ic_req_valid,
+              ic_req_ready)
+      ));
       if (tcm_req_valid) begin
-        void'(tb_check(tcm_req.we == 1'b0 && tcm_req.be == 8'hFF && tcm_req.amo == AmoNone &&
+        void'(tb_check(
+            tcm_req.we == 1'b0 && tcm_req.be == 8'hFF && tcm_req.amo == AmoNone &&
                        tcm_req.src.kind == SrcHart && tcm_req.src.hart == ic_req.hart &&
                        tcm_req.addr == ic_req.addr,
-                       $sformatf("TCM request fields: addr %08h we %0b be %02h src %0d/%0d",
-                                 tcm_req.addr, tcm_req.we, tcm_req.be, tcm_req.src.kind,
-                                 tcm_req.src.hart)));
+            $sformatf(
+                "TCM request fields: addr %08h we %0b be %02h src %0d/%0d",
+                tcm_req.addr,
+                tcm_req.we,
+                tcm_req.be,
+                tcm_req.src.kind,
+                tcm_req.src.hart)
+        ));
         if (tcm_req_ready) tcm_grants++;
         else tcm_refusals++;
       end
@@ -146,10 +168,10 @@ module tb_icache #(
   // ------------------------------------------------------------------------------------------
   // AXI4 requests: fields, and refills in flight per hart (the AR ID index is the hart).
   // ------------------------------------------------------------------------------------------
-  bit              refill_open [4];
-  longint unsigned refill_open_since [4];
-  int unsigned     ar_count [bit [31:0]];      // line address -> refills requested
-  bit              miss_line [4][bit [31:0]];  // lines a hart got hit = 0 on, not yet hit
+  bit refill_open[4];
+  longint unsigned refill_open_since[4];
+  int unsigned ar_count[bit [31:0]];  // line address -> refills requested
+  bit miss_line[4][bit [31:0]];  // lines a hart got hit = 0 on, not yet hit
 
   function automatic bit any_other_refill(int h);
     for (int g = 0; g < NumHarts; g++) begin
@@ -162,23 +184,40 @@ module tb_icache #(
     if (!rst_n) begin
       for (int h = 0; h < 4; h++) refill_open[h] = 1'b0;
     end else begin
-      void'(tb_check(!axi_req.aw_valid && !axi_req.w_valid && axi_req.b_ready &&
-                     axi_req.r_ready, "AW/W driven, or B/R not ready"));
+      void'(tb_check(
+          !axi_req.aw_valid && !axi_req.w_valid && axi_req.b_ready && axi_req.r_ready,
+          "AW/W driven, or B/R not ready"
+      ));
       if (axi_req.ar_valid && axi_rsp.ar_ready) begin
         automatic bit [31:0] line = axi_req.ar.addr[31:0];
         automatic int h = int'(axi_req.ar.id.index);
-        void'(tb_check(axi_req.ar.id.class_ == IdClassIcacheRefill && h < NumHarts,
-                       $sformatf("AR ID %02h", axi_req.ar.id)));
-        void'(tb_check(axi_req.ar.addr[39:32] == 0 && line[31] && line[4:0] == 0 &&
+        void'(tb_check(
+            axi_req.ar.id.class_ == IdClassIcacheRefill && h < NumHarts,
+            $sformatf(
+                "AR ID %02h", axi_req.ar.id)
+        ));
+        void'(tb_check(
+            axi_req.ar.addr[39:32] == 0 && line[31] && line[4:0] == 0 &&
                        axi_req.ar.len == 8'd3 && axi_req.ar.size == 3'd3 &&
                        axi_req.ar.burst == BurstIncr && axi_req.ar.cache == 4'b1111 &&
-                       axi_req.ar.prot == 3'b100, $sformatf(
-                       "AR fields: addr %010h len %0d size %0d burst %0d cache %b prot %b",
-                       axi_req.ar.addr, axi_req.ar.len, axi_req.ar.size, axi_req.ar.burst,
-                       axi_req.ar.cache, axi_req.ar.prot)));
+                       axi_req.ar.prot == 3'b100,
+            $sformatf(
+                "AR fields: addr %010h len %0d size %0d burst %0d cache %b prot %b",
+                axi_req.ar.addr,
+                axi_req.ar.len,
+                axi_req.ar.size,
+                axi_req.ar.burst,
+                axi_req.ar.cache,
+                axi_req.ar.prot)
+        ));
         if (h < NumHarts) begin
-          void'(tb_check(miss_line[h].exists(line), $sformatf(
-              "AR of hart %0d for line %08h on which it has no outstanding miss", h, line)));
+          void'(tb_check(
+              miss_line[h].exists(
+                  line
+              ),
+              $sformatf(
+                  "AR of hart %0d for line %08h on which it has no outstanding miss", h, line)
+          ));
           void'(tb_check(!refill_open[h], $sformatf("second refill of hart %0d", h)));
           refill_open[h] = 1'b1;
           refill_open_since[h] = cyc;
@@ -187,7 +226,7 @@ module tb_icache #(
         else ar_count[line] = 1;
       end
       if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.last) begin
-        refill_open[int'(axi_rsp.r.id.index) % 4] = 1'b0;
+        refill_open[int'(axi_rsp.r.id.index)%4] = 1'b0;
       end
     end
   end
@@ -205,7 +244,7 @@ module tb_icache #(
     bit              seen;
   } exp_ev_t;
 
-  exp_ev_t     exp_ev[$];
+  exp_ev_t     exp_ev          [$];
   int unsigned events_seen = 0;
 
   always @(posedge clk) begin
@@ -213,8 +252,13 @@ module tb_icache #(
       automatic bit found = 1'b0;
       events_seen++;
       idscp_dv_report::info("tb_icache", $sformatf(
-          "cycle %0d: error event %s addr %010h syndrome %02h hart %0d", cyc, err_ev.src.name(),
-          err_ev.addr, err_ev.syndrome, err_ev.requester.hart));
+                            "cycle %0d: error event %s addr %010h syndrome %02h hart %0d",
+                            cyc,
+                            err_ev.src.name(),
+                            err_ev.addr,
+                            err_ev.syndrome,
+                            err_ev.requester.hart
+                            ));
       foreach (exp_ev[i]) begin
         if (!exp_ev[i].seen && exp_ev[i].src == err_ev.src && exp_ev[i].addr == err_ev.addr &&
             ((err_ev.syndrome & exp_ev[i].syn_mask) == exp_ev[i].syn) &&
@@ -225,10 +269,17 @@ module tb_icache #(
           break;
         end
       end
-      void'(tb_check(found, $sformatf(
-          "unexpected error event %s sev %s addr %010h syndrome %02h requester %0d/%0d",
-          err_ev.src.name(), err_ev.sev.name(), err_ev.addr, err_ev.syndrome,
-          err_ev.requester.kind, err_ev.requester.hart)));
+      void'(tb_check(
+          found,
+          $sformatf(
+              "unexpected error event %s sev %s addr %010h syndrome %02h requester %0d/%0d",
+              err_ev.src.name(),
+              err_ev.sev.name(),
+              err_ev.addr,
+              err_ev.syndrome,
+              err_ev.requester.kind,
+              err_ev.requester.hart)
+      ));
     end
   end
 
@@ -239,8 +290,14 @@ module tb_icache #(
         checks++;
         exp_ev.delete(i);
       end else if (exp_ev[i].deadline < cyc) begin
-        void'(tb_check(1'b0, $sformatf("expected %s event (addr %010h hart %0d) not seen",
-                                       exp_ev[i].src.name(), exp_ev[i].addr, exp_ev[i].hart)));
+        void'(tb_check(
+            1'b0,
+            $sformatf(
+                "expected %s event (addr %010h hart %0d) not seen",
+                exp_ev[i].src.name(),
+                exp_ev[i].addr,
+                exp_ev[i].hart)
+        ));
         exp_ev.delete(i);
       end
     end
@@ -249,13 +306,13 @@ module tb_icache #(
   // ------------------------------------------------------------------------------------------
   // Parity upsets: one bit of a tag or data RAM word of one way, flipped at a negative edge.
   // ------------------------------------------------------------------------------------------
-  bit                 inj_req = 1'b0;
-  bit                 inj_data;
-  int unsigned        inj_way;
-  int unsigned        inj_idx;
-  int unsigned        inj_bit;
-  int unsigned        peek_set = 0;
-  logic [TagRamW-1:0] peek_tag [Ways];
+  bit                        inj_req = 1'b0;
+  bit                        inj_data;
+  int unsigned               inj_way;
+  int unsigned               inj_idx;
+  int unsigned               inj_bit;
+  int unsigned               peek_set = 0;
+  logic        [TagRamW-1:0] peek_tag       [Ways];
 
   for (genvar gw = 0; gw < Ways; gw++) begin : g_ram
     assign peek_tag[gw] = u_dut.gen_way[gw].u_way.u_tag_ram.mem_q[peek_set];
@@ -303,8 +360,8 @@ module tb_icache #(
     idscp_axi_mem_cfg mcfg;
     if (!$value$plusargs("test=%s", test_name)) test_name = "icache_random";
     ic_req_valid = 1'b0;
-    ic_req       = '0;
-    inv_req      = 1'b0;
+    ic_req = '0;
+    inv_req = 1'b0;
     {axi.aw_ready, axi.w_ready, axi.ar_ready, axi.b_valid, axi.r_valid} = '0;
     mcfg = new();
     mem_agent = new("axi_mem", axi, mcfg);
@@ -314,7 +371,7 @@ module tb_icache #(
     repeat (4) @(posedge clk);
     mem_agent.start();
     @(negedge clk);
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
     drv_run = 1'b1;
     case (test_name)
       "icache_random": test_icache_random();

@@ -3,51 +3,51 @@
 // tb_icache_ref, takes the wakes, checks the invalidation and reset timing and then drives at
 // most one request of a hart that may fetch. Directed tests queue addresses per hart (fetch()).
 
-bit              drv_run = 1'b0;
-bit              active [4];
-int unsigned     issue_pct = 90;
-int unsigned     spec_issue_pct = 0;   // a request in the cycle of the hart's own hit = 0
-int unsigned     retry_same_pct = 85;  // after a wake, fetch the missed address again
-int unsigned     p_itcm = 10;
-int unsigned     p_bad = 6;
-int unsigned     p_errline = 0;
-int unsigned     wake_timeout = 20000;
+bit drv_run = 1'b0;
+bit active[4];
+int unsigned issue_pct = 90;
+int unsigned spec_issue_pct = 0;  // a request in the cycle of the hart's own hit = 0
+int unsigned retry_same_pct = 85;  // after a wake, fetch the missed address again
+int unsigned p_itcm = 10;
+int unsigned p_bad = 6;
+int unsigned p_errline = 0;
+int unsigned wake_timeout = 20000;
 
-bit              waiting [4];
-longint unsigned wait_since [4];
-bit              cur_valid [4];
-bit [31:0]       cur_addr [4];
-longint unsigned exp_wake_cycle [4];
-bit              dir_mode [4];
-bit [31:0]       dq [4][$];
-bit              dir_first [4];      // no response yet for the head of dq
-bit              dir_first_hit [4];
-int unsigned     dir_nmiss [4];
-bit              dir_err [4];
-bit              dir_done [4];
+bit waiting[4];
+longint unsigned wait_since[4];
+bit cur_valid[4];
+bit [31:0] cur_addr[4];
+longint unsigned exp_wake_cycle[4];
+bit dir_mode[4];
+bit [31:0] dq[4][$];
+bit dir_first[4];  // no response yet for the head of dq
+bit dir_first_hit[4];
+int unsigned dir_nmiss[4];
+bit dir_err[4];
+bit dir_done[4];
 
-bit              acc_prev = 1'b0;
-ic_req_t         prev_req;
-bit              inv_pulse = 1'b0;   // set by a test: pulse inv_req_i in the next step
+bit acc_prev = 1'b0;
+ic_req_t prev_req;
+bit inv_pulse = 1'b0;  // set by a test: pulse inv_req_i in the next step
 longint unsigned inv_cycle = 0;
-bit              inv_seen = 1'b0;
+bit inv_seen = 1'b0;
 longint unsigned rst_release_cycle = 0;
-bit              rst_ready_seen = 1'b1;
+bit rst_ready_seen = 1'b1;
 
-bit [31:0]       hot_lines[$];
-bit [31:0]       big_lines[$];
-bit [31:0]       conf_lines[$];
-bit [31:0]       top_lines[$];
-bit [31:0]       err_lines[$];
+bit [31:0] hot_lines[$];
+bit [31:0] big_lines[$];
+bit [31:0] conf_lines[$];
+bit [31:0] top_lines[$];
+bit [31:0] err_lines[$];
 
-int unsigned     n_rsp = 0;
-int unsigned     n_hit = 0;
-int unsigned     n_miss = 0;
-int unsigned     n_fault = 0;
-int unsigned     n_itcm = 0;
-int unsigned     n_hum = 0;        // memory hits while another hart's refill was in flight
-int unsigned     n_spurious_wake = 0;
-int unsigned     n_spec = 0;
+int unsigned n_rsp = 0;
+int unsigned n_hit = 0;
+int unsigned n_miss = 0;
+int unsigned n_fault = 0;
+int unsigned n_itcm = 0;
+int unsigned n_hum = 0;  // memory hits while another hart's refill was in flight
+int unsigned n_spurious_wake = 0;
+int unsigned n_spec = 0;
 
 function automatic void drv_init();
   for (int h = 0; h < 4; h++) begin
@@ -83,57 +83,84 @@ endfunction
 
 function automatic bit [31:0] gen_addr(int h);
   int unsigned p = $urandom_range(99);
-  bit [31:0]   w = 32'($urandom_range(3) * 8);
+  bit [31:0] w = 32'($urandom_range(3) * 8);
   if (p < p_itcm) return 32'($urandom_range(Cfg.ItcmBytes / 8 - 1) * 8);
   p -= p_itcm;
   if (p < p_bad) begin
-    case ($urandom_range(6))
-      0: return 32'(Cfg.ItcmBytes) + 32'($urandom_range(1023) * 8);  // past the ITCM size
-      1: return 32'h0010_0000 + 32'($urandom_range(4095) * 8);        // DTCM
-      2: return 32'h0200_0000 + 32'($urandom_range(8191) * 8);        // peripherals
-      3: return 32'h4000_0000 + 32'($urandom_range(65535) * 8);       // device window
-      4: return 32'h0300_0000;                                         // unmapped
-      5: return 32'h7FFF_FFF8;                                         // device window end
-      default: return 32'h2000_0040;                                   // unmapped
+    case ($urandom_range(
+        6
+    ))
+      0:       return 32'(Cfg.ItcmBytes) + 32'($urandom_range(1023) * 8);  // past the ITCM size
+      1:       return 32'h0010_0000 + 32'($urandom_range(4095) * 8);  // DTCM
+      2:       return 32'h0200_0000 + 32'($urandom_range(8191) * 8);  // peripherals
+      3:       return 32'h4000_0000 + 32'($urandom_range(65535) * 8);  // device window
+      4:       return 32'h0300_0000;  // unmapped
+      5:       return 32'h7FFF_FFF8;  // device window end
+      default: return 32'h2000_0040;  // unmapped
     endcase
   end
   p -= p_bad;
-  if (p < p_errline) return err_lines[$urandom_range(err_lines.size() - 1)] + w;
+  if (p < p_errline) return err_lines[$urandom_range(err_lines.size()-1)] + w;
   p = $urandom_range(99);
-  if (p < 55) return hot_lines[(h * 3 + $urandom_range(15)) % hot_lines.size()] + w;
-  if (p < 80) return big_lines[$urandom_range(big_lines.size() - 1)] + w;
-  if (p < 95) return conf_lines[$urandom_range(conf_lines.size() - 1)] + w;
-  return top_lines[$urandom_range(top_lines.size() - 1)] + w;
+  if (p < 55) return hot_lines[(h*3+$urandom_range(15))%hot_lines.size()] + w;
+  if (p < 80) return big_lines[$urandom_range(big_lines.size()-1)] + w;
+  if (p < 95) return conf_lines[$urandom_range(conf_lines.size()-1)] + w;
+  return top_lines[$urandom_range(top_lines.size()-1)] + w;
 endfunction
 
 // Checks one response against the reference (request r accepted in the previous cycle).
 function automatic void check_rsp(ic_req_t r);
-  int        h = int'(r.hart);
-  bit [31:0] a = r.addr;
-  bit [31:0] line = {a[31:5], 5'b0};
-  tb_icache_ref::region_e reg_e = ref_m.region(a);
+  int                            h = int'(r.hart);
+  bit                     [31:0] a = r.addr;
+  bit                     [31:0] line = {a[31:5], 5'b0};
+  tb_icache_ref::region_e        reg_e = ref_m.region(a);
   n_rsp++;
   case (reg_e)
     tb_icache_ref::RegBad: begin
-      void'(tb_check(ic_rsp.hit && ic_rsp.err, $sformatf(
-          "hart %0d fetch %08h outside the ITCM and memory window: hit %0b err %0b", h, a,
-          ic_rsp.hit, ic_rsp.err)));
+      void'(tb_check(
+          ic_rsp.hit && ic_rsp.err,
+          $sformatf(
+              "hart %0d fetch %08h outside the ITCM and memory window: hit %0b err %0b",
+              h,
+              a,
+              ic_rsp.hit,
+              ic_rsp.err)
+      ));
       n_fault++;
     end
     tb_icache_ref::RegItcm: begin
       n_itcm++;
       if (tcm_rsp_valid) begin
-        void'(tb_check(ic_rsp.hit && ic_rsp.err == (tcm_sent_err || tcm_sent_poison), $sformatf(
-            "hart %0d ITCM fetch %08h granted: hit %0b err %0b, TCM err %0b poison %0b", h, a,
-            ic_rsp.hit, ic_rsp.err, tcm_sent_err, tcm_sent_poison)));
+        void'(tb_check(
+            ic_rsp.hit && ic_rsp.err == (tcm_sent_err || tcm_sent_poison),
+            $sformatf(
+                "hart %0d ITCM fetch %08h granted: hit %0b err %0b, TCM err %0b poison %0b",
+                h,
+                a,
+                ic_rsp.hit,
+                ic_rsp.err,
+                tcm_sent_err,
+                tcm_sent_poison)
+        ));
         if (!ic_rsp.err) begin
-          void'(tb_check(ic_rsp.rdata == ref_m.read_itcm(a), $sformatf(
-              "hart %0d ITCM fetch %08h: rdata %016h, ITCM %016h", h, a, ic_rsp.rdata,
-              ref_m.read_itcm(a))));
+          void'(tb_check(
+              ic_rsp.rdata == ref_m.read_itcm(
+                  a
+              ),
+              $sformatf(
+                  "hart %0d ITCM fetch %08h: rdata %016h, ITCM %016h",
+                  h,
+                  a,
+                  ic_rsp.rdata,
+                  ref_m.read_itcm(
+                      a
+                  ))
+          ));
         end
       end else begin
-        void'(tb_check(!ic_rsp.hit, $sformatf(
-            "hart %0d ITCM fetch %08h not granted but answered hit", h, a)));
+        void'(tb_check(
+            !ic_rsp.hit, $sformatf("hart %0d ITCM fetch %08h not granted but answered hit", h, a)
+        ));
         if (!ic_rsp.hit) exp_wake_cycle[h] = cyc + 1;
       end
     end
@@ -141,13 +168,27 @@ function automatic void check_rsp(ic_req_t r);
       void'(tb_check(!tcm_rsp_valid, $sformatf("TCM answered a memory-window fetch %08h", a)));
       if (ic_rsp.hit) begin
         if (ref_m.is_err_line(a)) begin
-          void'(tb_check(ic_rsp.err, $sformatf(
-              "hart %0d fetch %08h: refill answered with an AXI4 error, hit without err", h, a)));
+          void'(tb_check(
+              ic_rsp.err,
+              $sformatf(
+                  "hart %0d fetch %08h: refill answered with an AXI4 error, hit without err", h, a)
+          ));
           n_fault++;
         end else begin
-          void'(tb_check(!ic_rsp.err && ic_rsp.rdata == ref_m.read_mem(a), $sformatf(
-              "hart %0d fetch %08h: err %0b rdata %016h, memory %016h", h, a, ic_rsp.err,
-              ic_rsp.rdata, ref_m.read_mem(a))));
+          void'(tb_check(
+              !ic_rsp.err && ic_rsp.rdata == ref_m.read_mem(
+                  a
+              ),
+              $sformatf(
+                  "hart %0d fetch %08h: err %0b rdata %016h, memory %016h",
+                  h,
+                  a,
+                  ic_rsp.err,
+                  ic_rsp.rdata,
+                  ref_m.read_mem(
+                      a
+                  ))
+          ));
           if (any_other_refill(h)) n_hum++;
         end
         if (miss_line[h].exists(line)) miss_line[h].delete(line);
@@ -182,7 +223,7 @@ task automatic drv_reset_state();
     cur_valid[h]      = 1'b0;
     exp_wake_cycle[h] = 0;
     miss_line[h].delete();
-    dir_first[h]      = 1'b1;
+    dir_first[h] = 1'b1;
   end
   acc_prev     = 1'b0;
   ic_req_valid = 1'b0;
@@ -191,8 +232,8 @@ task automatic drv_reset_state();
 endtask
 
 task automatic step();
-  bit rsp_now [4];
-  bit woke [4];
+  bit rsp_now[4];
+  bit woke[4];
   int cand[$];
   @(negedge clk);
   cyc++;
@@ -209,8 +250,11 @@ task automatic step();
   end
   if (acc_prev) begin
     void'(tb_check(ic_rsp_valid === 1'b1, "no response one cycle after acceptance"));
-    void'(tb_check(ic_rsp.hart == prev_req.hart, $sformatf(
-        "response for hart %0d, request of hart %0d", ic_rsp.hart, prev_req.hart)));
+    void'(tb_check(
+        ic_rsp.hart == prev_req.hart,
+        $sformatf(
+            "response for hart %0d, request of hart %0d", ic_rsp.hart, prev_req.hart)
+    ));
     if (ic_rsp_valid === 1'b1) begin
       rsp_now[prev_req.hart] = 1'b1;
       check_rsp(prev_req);
@@ -222,8 +266,11 @@ task automatic step();
   for (int h = 0; h < NumHarts; h++) begin
     if (exp_wake_cycle[h] == cyc) begin
       if (!rsp_now[h]) begin
-        void'(tb_check(ic_wake[h] === 1'b1, $sformatf(
-            "hart %0d: no wake in the cycle after an ITCM refusal", h)));
+        void'(tb_check(
+            ic_wake[h] === 1'b1,
+            $sformatf(
+                "hart %0d: no wake in the cycle after an ITCM refusal", h)
+        ));
       end
       exp_wake_cycle[h] = 0;
     end
@@ -238,8 +285,9 @@ task automatic step();
       end
     end
     if (waiting[h] && cyc - wait_since[h] > wake_timeout) begin
-      void'(tb_check(1'b0, $sformatf("hart %0d not woken %0d cycles after hit = 0", h,
-                                     wake_timeout)));
+      void'(tb_check(
+          1'b0, $sformatf("hart %0d not woken %0d cycles after hit = 0", h, wake_timeout)
+      ));
       waiting[h] = 1'b0;
     end
   end
@@ -270,7 +318,7 @@ task automatic step();
     else if (rsp_now[h] && !dir_mode[h] && $urandom_range(99) < spec_issue_pct) cand.push_back(h);
   end
   if (cand.size() > 0 && $urandom_range(99) < issue_pct) begin
-    int        h = cand[$urandom_range(cand.size() - 1)];
+    int        h = cand[$urandom_range(cand.size()-1)];
     bit [31:0] a;
     if (waiting[h]) begin
       // The front end's own request in the cycle of its hit = 0: the next sequential word.
@@ -299,17 +347,25 @@ endtask
 always @(posedge clk) begin
   if (rst_n && inv_seen && cyc >= inv_cycle) begin
     if (cyc <= inv_cycle + Sets) begin
-      void'(tb_check(inv_busy === 1'b1, $sformatf(
-          "inv_busy_o low %0d cycles after inv_req_i", cyc - inv_cycle)));
+      void'(tb_check(inv_busy === 1'b1,
+                     $sformatf("inv_busy_o low %0d cycles after inv_req_i", cyc - inv_cycle)));
     end
     if (cyc >= inv_cycle + 1 && cyc <= inv_cycle + Sets) begin
-      void'(tb_check(ic_req_ready === 1'b0, $sformatf(
-          "ready %0d cycles after inv_req_i (walk of %0d sets)", cyc - inv_cycle, Sets)));
+      void'(tb_check(
+          ic_req_ready === 1'b0,
+          $sformatf(
+              "ready %0d cycles after inv_req_i (walk of %0d sets)", cyc - inv_cycle, Sets)
+      ));
     end
     if (cyc == inv_cycle + Sets + 1) begin
-      void'(tb_check(ic_req_ready === 1'b1 && inv_busy === 1'b0, $sformatf(
-          "walk not over %0d cycles after inv_req_i: ready %b busy %b", Sets + 1,
-          ic_req_ready, inv_busy)));
+      void'(tb_check(
+          ic_req_ready === 1'b1 && inv_busy === 1'b0,
+          $sformatf(
+              "walk not over %0d cycles after inv_req_i: ready %b busy %b",
+              Sets + 1,
+              ic_req_ready,
+              inv_busy)
+      ));
       inv_seen = 1'b0;
     end
   end
@@ -367,9 +423,24 @@ endtask
 
 function automatic void print_stats();
   idscp_dv_report::info("tb_icache", $sformatf(
-      {"%0d responses: %0d hit, %0d hit = 0, %0d faults, %0d ITCM; %0d memory hits with ",
-       "another hart's refill in flight; %0d front-end same-cycle requests; %0d TCM grants, ",
-       "%0d refusals; %0d ARs; %0d error events; %0d unmatched wakes"},
-      n_rsp, n_hit, n_miss, n_fault, n_itcm, n_hum, n_spec, tcm_grants, tcm_refusals,
-      ar_count.sum(), events_seen, n_spurious_wake));
+                        {
+                          "%0d responses: %0d hit, %0d hit = 0, %0d faults, %0d ITCM; %0d ",
+                          "memory hits with ",
+                          "another hart's refill in flight; %0d front-end same-cycle requests; ",
+                          "%0d TCM grants, ",
+                          "%0d refusals; %0d ARs; %0d error events; %0d unmatched wakes"
+                        },
+                        n_rsp,
+                        n_hit,
+                        n_miss,
+                        n_fault,
+                        n_itcm,
+                        n_hum,
+                        n_spec,
+                        tcm_grants,
+                        tcm_refusals,
+                        ar_count.sum(),
+                        events_seen,
+                        n_spurious_wake
+                        ));
 endfunction

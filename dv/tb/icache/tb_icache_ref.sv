@@ -8,14 +8,14 @@ class tb_icache_ref;
   typedef enum int {
     RegItcm,
     RegMem,
-    RegBad  // DTCM, peripherals, device window, unmapped, ITCM past its size: access fault
+    RegBad    // DTCM, peripherals, device window, unmapped, ITCM past its size: access fault
   } region_e;
 
-  int unsigned        itcm_bytes;
-  int unsigned        dtcm_bytes;
-  bit [63:0]          mem_word[bit [31:0]];   // memory window, by 8-byte aligned address
-  bit [63:0]          itcm_word[bit [31:0]];  // ITCM, by 8-byte aligned address
-  bit [1:0]           err_line[bit [31:0]];   // line address -> AXI4 error answered
+  int unsigned itcm_bytes;
+  int unsigned dtcm_bytes;
+  bit [63:0] mem_word[bit [31:0]];  // memory window, by 8-byte aligned address
+  bit [63:0] itcm_word[bit [31:0]];  // ITCM, by 8-byte aligned address
+  bit [1:0] err_line[bit [31:0]];  // line address -> AXI4 error answered
   idscp_dv_pkg::idscp_dv_sparse_mem axi_mem;
 
   function new(int unsigned itcm_bytes, int unsigned dtcm_bytes,
@@ -37,7 +37,7 @@ class tb_icache_ref;
     line[4:0] = '0;
     for (int unsigned w = 0; w < 4; w++) begin
       bit [63:0] d = {$urandom, $urandom};
-      mem_word[line + 32'(8 * w)] = d;
+      mem_word[line+32'(8*w)] = d;
       axi_mem.write(64'(line + 32'(8 * w)), d, 8'hFF, 8);
     end
   endfunction

@@ -38,7 +38,7 @@ task automatic hum_phase(string what, bit [31:0] miss_addr, bit [31:0] b_addrs[$
       hum_window = 1'b1;
       while (refill_open[0]) begin
         for (int h = 1; h < NumHarts; h++) begin
-          if (dq[h].size() < 2) dq[h].push_back(b_addrs[$urandom_range(b_addrs.size() - 1)]);
+          if (dq[h].size() < 2) dq[h].push_back(b_addrs[$urandom_range(b_addrs.size()-1)]);
           dir_first[h] = 1'b0;
         end
         @(posedge clk);
@@ -51,18 +51,29 @@ task automatic hum_phase(string what, bit [31:0] miss_addr, bit [31:0] b_addrs[$
     end
   join
   idscp_dv_report::info("icache_hum", $sformatf(
-      "%s: %0d of %0d fetches of harts 1-%0d hit during hart 0's %0d-cycle refill", what,
-      hum_hits, hum_total, NumHarts - 1, t1 - t0));
-  void'(tb_check(hum_total >= 20 && hum_hits == hum_total, $sformatf(
-      "%s: %0d of %0d fetches hit under hart 0's miss", what, hum_hits, hum_total)));
+                        {
+                          "%s: %0d of %0d fetches of harts 1-%0d hit during hart 0's %0d-cycle ",
+                          "refill"
+                        },
+                        what,
+                        hum_hits,
+                        hum_total,
+                        NumHarts - 1,
+                        t1 - t0
+                        ));
+  void'(tb_check(
+      hum_total >= 20 && hum_hits == hum_total,
+      $sformatf(
+          "%s: %0d of %0d fetches hit under hart 0's miss", what, hum_hits, hum_total)
+  ));
 endtask
 
 task automatic test_icache_hum();
-  bit          fh;
-  bit          err;
-  int unsigned nm;
-  bit [31:0]   b_addrs[$];
-  bit [31:0]   w;
+  bit                 fh;
+  bit                 err;
+  int unsigned        nm;
+  bit          [31:0] b_addrs[$];
+  bit          [31:0] w;
   for (int h = 0; h < 4; h++) active[h] = (h < NumHarts);
   for (int h = 0; h < 4; h++) dir_mode[h] = 1'b1;
   mem_agent.cfg.set_backpressure(100);
@@ -98,8 +109,11 @@ task automatic test_icache_hum();
       int unsigned nm1;
       while (!refill_open[0]) @(posedge clk);
       fetch(1, w + 8, fh1, err1, nm1);
-      void'(tb_check(!fh1 && !err1, $sformatf(
-          "hart 1 fetch of the line under refill: first hit %0b err %0b", fh1, err1)));
+      void'(tb_check(
+          !fh1 && !err1,
+          $sformatf(
+              "hart 1 fetch of the line under refill: first hit %0b err %0b", fh1, err1)
+      ));
     end
   join
   void'(tb_check(ar_count[w] == 1, $sformatf("line %08h refilled %0d times", w, ar_count[w])));

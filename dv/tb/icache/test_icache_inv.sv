@@ -3,10 +3,10 @@
 // refill in flight during the walk is not validated (the retry misses and refetches), then
 // random traffic with an invalidation every 200 to 600 cycles.
 task automatic test_icache_inv();
-  bit          fh;
-  bit          err;
-  int unsigned nm;
-  bit [31:0]   lines[$];
+  bit                 fh;
+  bit                 err;
+  int unsigned        nm;
+  bit          [31:0] lines[$];
   for (int h = 0; h < 4; h++) active[h] = (h < NumHarts);
   for (int h = 0; h < 4; h++) dir_mode[h] = 1'b1;
   for (int i = 0; i < 12; i++) lines.push_back(hot_lines[i] + 32'((i % 4) * 8));
@@ -32,7 +32,7 @@ task automatic test_icache_inv();
   // A refill in flight when the invalidation arrives is not validated.
   mem_agent.cfg.read_latency = 40;
   for (int k = 0; k < 3; k++) begin
-    bit [31:0] a = big_lines[k * 7] + 8;
+    bit [31:0] a = big_lines[k*7] + 8;
     int unsigned n_before = ar_count.exists({a[31:5], 5'b0}) ? ar_count[{a[31:5], 5'b0}] : 0;
     fork
       fetch(0, a, fh, err, nm);
@@ -42,9 +42,14 @@ task automatic test_icache_inv();
         inv_pulse = 1'b1;
       end
     join
-    void'(tb_check(!fh && nm >= 2 && ar_count[{a[31:5], 5'b0}] == n_before + 2, $sformatf(
-        "refill of %08h during the walk: %0d answers hit = 0, %0d refills (expected 2 and 2)",
-        a, nm, ar_count[{a[31:5], 5'b0}] - n_before)));
+    void'(tb_check(
+        !fh && nm >= 2 && ar_count[{a[31:5], 5'b0}] == n_before + 2,
+        $sformatf(
+            "refill of %08h during the walk: %0d answers hit = 0, %0d refills (expected 2 and 2)",
+            a,
+            nm,
+            ar_count[{a[31:5], 5'b0}] - n_before)
+    ));
   end
   mem_agent.cfg.read_latency = 3;
   // Random traffic with invalidations.

@@ -6,18 +6,18 @@
 // hart with the clearing rules of the specification; the expected fault of an access.
 class lsu_model;
 
-  idscp_dv_sparse_mem mem;
-  bit [31:0]          dtcm[int unsigned];
-  int unsigned        itcm_bytes;
-  int unsigned        dtcm_bytes;
-  bit                 resv_valid[4];
-  bit [31:0]          resv_addr[4];
+  idscp_dv_sparse_mem        mem;
+  bit                 [31:0] dtcm[int unsigned];
+  int unsigned               itcm_bytes;
+  int unsigned               dtcm_bytes;
+  bit                        resv_valid         [4];
+  bit                 [31:0] resv_addr          [4];
   // Address ranges whose AXI4 reads fail (their loads fault) and whose writes fail (memory
   // contents there become unpredictable).
-  bit [31:0]          rd_err_lo;
-  bit [31:0]          rd_err_hi;
-  bit [31:0]          wr_err_lo;
-  bit [31:0]          wr_err_hi;
+  bit                 [31:0] rd_err_lo;
+  bit                 [31:0] rd_err_hi;
+  bit                 [31:0] wr_err_lo;
+  bit                 [31:0] wr_err_hi;
 
   function new(int unsigned itcm_bytes, int unsigned dtcm_bytes, bit [31:0] seed);
     this.itcm_bytes = itcm_bytes;
@@ -42,8 +42,8 @@ class lsu_model;
     bit [31:0] v = '0;
     if (region(a) == idscp_pkg::RegionDtcm) begin
       int unsigned k = 32'(a[31:2]);
-      bit [31:0]   w = dtcm.exists(k) ? dtcm[k] : '0;
-      for (int unsigned i = 0; i < n; i++) v[8*i +: 8] = w[8*(32'(a[1:0]) + i) +: 8];
+      bit [31:0] w = dtcm.exists(k) ? dtcm[k] : '0;
+      for (int unsigned i = 0; i < n; i++) v[8*i+:8] = w[8*(32'(a[1:0])+i)+:8];
       return v;
     end
     if (region(a) == idscp_pkg::RegionItcm) return '0;
@@ -53,8 +53,8 @@ class lsu_model;
   function void write(bit [31:0] a, bit [31:0] d, int unsigned n);
     if (region(a) == idscp_pkg::RegionDtcm) begin
       int unsigned k = 32'(a[31:2]);
-      bit [31:0]   w = dtcm.exists(k) ? dtcm[k] : '0;
-      for (int unsigned i = 0; i < n; i++) w[8*(32'(a[1:0]) + i) +: 8] = d[8*i +: 8];
+      bit [31:0] w = dtcm.exists(k) ? dtcm[k] : '0;
+      for (int unsigned i = 0; i < n; i++) w[8*(32'(a[1:0])+i)+:8] = d[8*i+:8];
       dtcm[k] = w;
       return;
     end
@@ -85,8 +85,9 @@ class lsu_model;
     if (idscp_pkg::in_ctrl_private_window(r.addr, dtcm_bytes)) return 1'b1;
     // tb_reg_responder answers err outside PeriphBase + 0x000-0x0FC.
     if (g == idscp_pkg::RegionPeriph && (r.addr & ~32'hFF) != idscp_pkg::PeriphBase) return 1'b1;
-    if (g == idscp_pkg::RegionMem && in_rd_err(r.addr) &&
-        !(r.op inside {idscp_cmp_pkg::LsuStore, idscp_cmp_pkg::LsuSc})) begin
+    if (g == idscp_pkg::RegionMem && in_rd_err(
+            r.addr
+        ) && !(r.op inside {idscp_cmp_pkg::LsuStore, idscp_cmp_pkg::LsuSc})) begin
       return 1'b1;
     end
     return 1'b0;
@@ -101,10 +102,10 @@ class lsu_model;
   // Applies a request answered without replay; returns the expected rdata (loads, LR, AMO, SC)
   // and whether it is predictable.
   function bit [31:0] apply(idscp_cmp_pkg::lsu_req_t r, output bit predictable);
-    int unsigned n = nbytes(r.size);
-    bit [31:0]   old;
-    bit [31:0]   res = '0;
-    int          h = int'(r.hart);
+    int unsigned        n = nbytes(r.size);
+    bit          [31:0] old;
+    bit          [31:0] res = '0;
+    int                 h = int'(r.hart);
     predictable = !in_wr_err(r.addr);
     case (r.op)
       idscp_cmp_pkg::LsuLoad: begin

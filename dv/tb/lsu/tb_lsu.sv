@@ -6,7 +6,7 @@
 // response against lsu_model. Error events go to the error-event scoreboard.
 // Tests: lsu_random, lsu_conflict, lsu_errors, lsu_stream (+ops=<n> per hart).
 module tb_lsu #(
-  parameter int unsigned Config = 0
+    parameter int unsigned Config = 0
 );
 
   import idscp_pkg::*;
@@ -30,72 +30,74 @@ module tb_lsu #(
   idscp_dv_watchdog #(.DefaultMaxCycles(1_500_000)) u_watchdog (.clk_i(clk));
 
   // Load-store unit
-  logic                 lsu_req_valid;
-  lsu_req_t             lsu_req;
-  logic                 lsu_rsp_valid;
-  lsu_rsp_t             lsu_rsp;
-  logic [NumHarts-1:0]  lsu_wake;
-  logic [NumHarts-1:0]  hart_cancel;
-  logic [NumHarts-1:0]  hart_idle;
-  logic                 ic_inv_req;
-  logic                 ic_inv_busy;
-  logic                 dc_inv_req;
-  logic                 dc_inv_busy;
-  logic                 tcm_req_valid;
-  logic                 tcm_req_ready;
-  idscp_tcm_req_t       tcm_req;
-  logic                 tcm_rsp_valid;
-  idscp_tcm_rsp_t       tcm_rsp;
-  logic                 reg_req_valid;
-  logic                 reg_req_ready;
-  idscp_reg_req_t       reg_req;
-  logic                 reg_rsp_valid;
-  idscp_reg_rsp_t       reg_rsp;
-  axi_mgr_req_t         lsu_axi_req;
-  axi_mgr_rsp_t         lsu_axi_rsp;
-  idscp_err_event_t     lsu_err [idscp_lsu_pkg::LsuNumErr];
+  logic lsu_req_valid;
+  lsu_req_t lsu_req;
+  logic lsu_rsp_valid;
+  lsu_rsp_t lsu_rsp;
+  logic [NumHarts-1:0] lsu_wake;
+  logic [NumHarts-1:0] hart_cancel;
+  logic [NumHarts-1:0] hart_idle;
+  logic ic_inv_req;
+  logic ic_inv_busy;
+  logic dc_inv_req;
+  logic dc_inv_busy;
+  logic tcm_req_valid;
+  logic tcm_req_ready;
+  idscp_tcm_req_t tcm_req;
+  logic tcm_rsp_valid;
+  idscp_tcm_rsp_t tcm_rsp;
+  logic reg_req_valid;
+  logic reg_req_ready;
+  idscp_reg_req_t reg_req;
+  logic reg_rsp_valid;
+  idscp_reg_rsp_t reg_rsp;
+  axi_mgr_req_t lsu_axi_req;
+  axi_mgr_rsp_t lsu_axi_rsp;
+  idscp_err_event_t lsu_err[idscp_lsu_pkg::LsuNumErr];
   // AXI4 manager
-  axi_mgr_req_t         client_req [4];
-  axi_mgr_rsp_t         client_rsp [4];
-  axi_mgr_req_t         mgr_req;
-  axi_mgr_rsp_t         mgr_rsp;
-  idscp_err_event_t     mgr_err [idscp_axi_mgr_pkg::AxiMgrNumErr];
+  axi_mgr_req_t client_req[4];
+  axi_mgr_rsp_t client_rsp[4];
+  axi_mgr_req_t mgr_req;
+  axi_mgr_rsp_t mgr_rsp;
+  idscp_err_event_t mgr_err[idscp_axi_mgr_pkg::AxiMgrNumErr];
   // TCM (compute data port only)
-  idscp_tcm_cfg_t       tcm_cfg;
+  idscp_tcm_cfg_t tcm_cfg;
   idscp_err_event_t [idscp_tcm_pkg::TcmNumErr-1:0] tcm_err;
-  logic                 tcm_init_done;
-  idscp_tcm_rsp_t       unused_rsp [4];
-  logic                 unused_ready [4];
-  logic                 unused_rsp_valid [4];
-  int unsigned          reg_ready_pct = 60;
+  logic tcm_init_done;
+  idscp_tcm_rsp_t unused_rsp[4];
+  logic unused_ready[4];
+  logic unused_rsp_valid[4];
+  int unsigned reg_ready_pct = 60;
 
-  idscp_lsu #(.Cfg(Cfg)) u_dut (
-    .clk_i          (clk),
-    .rst_ni         (rst_n),
-    .lsu_req_valid_i(lsu_req_valid),
-    .lsu_req_i      (lsu_req),
-    .lsu_rsp_valid_o(lsu_rsp_valid),
-    .lsu_rsp_o      (lsu_rsp),
-    .lsu_wake_o     (lsu_wake),
-    .hart_cancel_i  (hart_cancel),
-    .hart_idle_o    (hart_idle),
-    .ic_inv_req_o   (ic_inv_req),
-    .ic_inv_busy_i  (ic_inv_busy),
-    .dc_inv_req_i   (dc_inv_req),
-    .dc_inv_busy_o  (dc_inv_busy),
-    .tcm_req_valid_o(tcm_req_valid),
-    .tcm_req_ready_i(tcm_req_ready),
-    .tcm_req_o      (tcm_req),
-    .tcm_rsp_valid_i(tcm_rsp_valid),
-    .tcm_rsp_i      (tcm_rsp),
-    .reg_req_valid_o(reg_req_valid),
-    .reg_req_ready_i(reg_req_ready),
-    .reg_req_o      (reg_req),
-    .reg_rsp_valid_i(reg_rsp_valid),
-    .reg_rsp_i      (reg_rsp),
-    .axi_req_o      (lsu_axi_req),
-    .axi_rsp_i      (lsu_axi_rsp),
-    .err_o          (lsu_err)
+  idscp_lsu #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .lsu_req_valid_i(lsu_req_valid),
+      .lsu_req_i      (lsu_req),
+      .lsu_rsp_valid_o(lsu_rsp_valid),
+      .lsu_rsp_o      (lsu_rsp),
+      .lsu_wake_o     (lsu_wake),
+      .hart_cancel_i  (hart_cancel),
+      .hart_idle_o    (hart_idle),
+      .ic_inv_req_o   (ic_inv_req),
+      .ic_inv_busy_i  (ic_inv_busy),
+      .dc_inv_req_i   (dc_inv_req),
+      .dc_inv_busy_o  (dc_inv_busy),
+      .tcm_req_valid_o(tcm_req_valid),
+      .tcm_req_ready_i(tcm_req_ready),
+      .tcm_req_o      (tcm_req),
+      .tcm_rsp_valid_i(tcm_rsp_valid),
+      .tcm_rsp_i      (tcm_rsp),
+      .reg_req_valid_o(reg_req_valid),
+      .reg_req_ready_i(reg_req_ready),
+      .reg_req_o      (reg_req),
+      .reg_rsp_valid_i(reg_rsp_valid),
+      .reg_rsp_i      (reg_rsp),
+      .axi_req_o      (lsu_axi_req),
+      .axi_rsp_i      (lsu_axi_rsp),
+      .err_o          (lsu_err)
   );
 
   always_comb begin
@@ -106,62 +108,74 @@ module tb_lsu #(
   end
   assign lsu_axi_rsp = client_rsp[2];
 
-  idscp_axi_mgr #(.Cfg(Cfg), .NumClients(4)) u_mgr (
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .win_cfg_i   (WinCfgReset),
-    .client_req_i(client_req),
-    .client_rsp_o(client_rsp),
-    .mgr_req_o   (mgr_req),
-    .mgr_rsp_i   (mgr_rsp),
-    .err_o       (mgr_err)
+  idscp_axi_mgr #(
+      .Cfg(Cfg),
+      .NumClients(4)
+  ) u_mgr (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .win_cfg_i   (WinCfgReset),
+      .client_req_i(client_req),
+      .client_rsp_o(client_rsp),
+      .mgr_req_o   (mgr_req),
+      .mgr_rsp_i   (mgr_rsp),
+      .err_o       (mgr_err)
   );
 
-  idscp_axi_if axi (.clk_i(clk), .rst_ni(rst_n));
-  idscp_axi_mgr_conn u_conn (.axi(axi), .req_i(mgr_req), .rsp_o(mgr_rsp));
+  idscp_axi_if axi (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+  idscp_axi_mgr_conn u_conn (
+      .axi  (axi),
+      .req_i(mgr_req),
+      .rsp_o(mgr_rsp)
+  );
 
-  idscp_tcm #(.Cfg(Cfg)) u_tcm (
-    .clk_i              (clk),
-    .rst_ni             (rst_n),
-    .cfg_i              (tcm_cfg),
-    .ctrl_d_req_valid_i (1'b0),
-    .ctrl_d_req_ready_o (unused_ready[0]),
-    .ctrl_d_req_i       ('0),
-    .ctrl_d_rsp_valid_o (unused_rsp_valid[0]),
-    .ctrl_d_rsp_o       (unused_rsp[0]),
-    .ctrl_if_req_valid_i(1'b0),
-    .ctrl_if_req_ready_o(unused_ready[1]),
-    .ctrl_if_req_i      ('0),
-    .ctrl_if_rsp_valid_o(unused_rsp_valid[1]),
-    .ctrl_if_rsp_o      (unused_rsp[1]),
-    .sub_req_valid_i    (1'b0),
-    .sub_req_ready_o    (unused_ready[2]),
-    .sub_req_i          ('0),
-    .sub_rsp_valid_o    (unused_rsp_valid[2]),
-    .sub_rsp_o          (unused_rsp[2]),
-    .cmp_d_req_valid_i  (tcm_req_valid),
-    .cmp_d_req_ready_o  (tcm_req_ready),
-    .cmp_d_req_i        (tcm_req),
-    .cmp_d_rsp_valid_o  (tcm_rsp_valid),
-    .cmp_d_rsp_o        (tcm_rsp),
-    .cmp_if_req_valid_i (1'b0),
-    .cmp_if_req_ready_o (unused_ready[3]),
-    .cmp_if_req_i       ('0),
-    .cmp_if_rsp_valid_o (unused_rsp_valid[3]),
-    .cmp_if_rsp_o       (unused_rsp[3]),
-    .err_o              (tcm_err),
-    .init_done_o        (tcm_init_done)
+  idscp_tcm #(
+      .Cfg(Cfg)
+  ) u_tcm (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .cfg_i              (tcm_cfg),
+      .ctrl_d_req_valid_i (1'b0),
+      .ctrl_d_req_ready_o (unused_ready[0]),
+      .ctrl_d_req_i       ('0),
+      .ctrl_d_rsp_valid_o (unused_rsp_valid[0]),
+      .ctrl_d_rsp_o       (unused_rsp[0]),
+      .ctrl_if_req_valid_i(1'b0),
+      .ctrl_if_req_ready_o(unused_ready[1]),
+      .ctrl_if_req_i      ('0),
+      .ctrl_if_rsp_valid_o(unused_rsp_valid[1]),
+      .ctrl_if_rsp_o      (unused_rsp[1]),
+      .sub_req_valid_i    (1'b0),
+      .sub_req_ready_o    (unused_ready[2]),
+      .sub_req_i          ('0),
+      .sub_rsp_valid_o    (unused_rsp_valid[2]),
+      .sub_rsp_o          (unused_rsp[2]),
+      .cmp_d_req_valid_i  (tcm_req_valid),
+      .cmp_d_req_ready_o  (tcm_req_ready),
+      .cmp_d_req_i        (tcm_req),
+      .cmp_d_rsp_valid_o  (tcm_rsp_valid),
+      .cmp_d_rsp_o        (tcm_rsp),
+      .cmp_if_req_valid_i (1'b0),
+      .cmp_if_req_ready_o (unused_ready[3]),
+      .cmp_if_req_i       ('0),
+      .cmp_if_rsp_valid_o (unused_rsp_valid[3]),
+      .cmp_if_rsp_o       (unused_rsp[3]),
+      .err_o              (tcm_err),
+      .init_done_o        (tcm_init_done)
   );
 
   tb_reg_responder u_regs (
-    .clk_i      (clk),
-    .rst_ni     (rst_n),
-    .req_valid_i(reg_req_valid),
-    .req_ready_o(reg_req_ready),
-    .req_i      (reg_req),
-    .rsp_valid_o(reg_rsp_valid),
-    .rsp_o      (reg_rsp),
-    .ready_pct  (reg_ready_pct)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .req_valid_i(reg_req_valid),
+      .req_ready_o(reg_req_ready),
+      .req_i      (reg_req),
+      .rsp_valid_o(reg_rsp_valid),
+      .rsp_o      (reg_rsp),
+      .ready_pct  (reg_ready_pct)
   );
 
   // Instruction cache invalidation responder: busy from the cycle after the request for a few
@@ -176,25 +190,25 @@ module tb_lsu #(
   // ------------------------------------------------------------------------------------------
   // Harts and checking
   // ------------------------------------------------------------------------------------------
-  lsu_model            model;
-  idscp_axi_mem_agent  mem_agent;
+  lsu_model model;
+  idscp_axi_mem_agent mem_agent;
   idscp_err_scoreboard err_sb;
-  int unsigned         checks = 0;
-  longint unsigned     cyc = 0;
-  lsu_req_t            hart_op [4][$];    // remaining operations per hart
-  bit                  hart_wait [4];     // replayed, waiting for the wake
-  longint unsigned     wait_since [4];
-  int unsigned         replays = 0;
-  int unsigned         done_ops = 0;
-  int unsigned         faults_seen = 0;
-  int unsigned         sc_ok = 0;
-  int unsigned         sc_fail = 0;
-  longint unsigned     load_bytes = 0;
-  bit                  issued;
-  int                  issued_hart;
-  lsu_req_t            issued_req;
-  int unsigned         issue_pct = 90;
-  bit [31:0]           hot [8];
+  int unsigned checks = 0;
+  longint unsigned cyc = 0;
+  lsu_req_t hart_op[4][$];  // remaining operations per hart
+  bit hart_wait[4];  // replayed, waiting for the wake
+  longint unsigned wait_since[4];
+  int unsigned replays = 0;
+  int unsigned done_ops = 0;
+  int unsigned faults_seen = 0;
+  int unsigned sc_ok = 0;
+  int unsigned sc_fail = 0;
+  longint unsigned load_bytes = 0;
+  bit issued;
+  int issued_hart;
+  lsu_req_t issued_req;
+  int unsigned issue_pct = 90;
+  bit [31:0] hot[8];
 
   function automatic bit tb_check(bit cond, string msg);
     checks++;
@@ -241,22 +255,29 @@ module tb_lsu #(
       void'(tb_check(lsu_rsp.hart == HartIdW'(issued_hart), "response for the wrong hart"));
       if (idscp_dv_report::verbose) begin
         idscp_dv_report::debug("tb_lsu", $sformatf(
-            "cycle %0d hart %0d %s %s size %0d addr %08h wdata %08h", cyc, issued_hart,
-            issued_req.op.name(), issued_req.amo.name(), 32'(issued_req.size), issued_req.addr,
-            issued_req.wdata));
-        idscp_dv_report::debug("tb_lsu", $sformatf("  -> replay %0b fault %0b rdata %08h",
-                                                   lsu_rsp.replay, lsu_rsp.fault, lsu_rsp.rdata));
+                               "cycle %0d hart %0d %s %s size %0d addr %08h wdata %08h",
+                               cyc,
+                               issued_hart,
+                               issued_req.op.name(),
+                               issued_req.amo.name(),
+                               32'(issued_req.size),
+                               issued_req.addr,
+                               issued_req.wdata
+                               ));
+        idscp_dv_report::debug(
+            "tb_lsu", $sformatf(
+            "  -> replay %0b fault %0b rdata %08h", lsu_rsp.replay, lsu_rsp.fault, lsu_rsp.rdata));
       end
       if (lsu_rsp.replay) begin
         replays++;
-        hart_wait[issued_hart] = 1'b1;
+        hart_wait[issued_hart]  = 1'b1;
         wait_since[issued_hart] = cyc;
       end else begin
         check_done(issued_hart, issued_req);
       end
     end else begin
-      void'(tb_check(lsu_rsp_valid !== 1'b1, $sformatf("cycle %0d: response without request",
-                                                       cyc)));
+      void'(
+          tb_check(lsu_rsp_valid !== 1'b1, $sformatf("cycle %0d: response without request", cyc)));
     end
     for (int h = 0; h < NumHarts; h++) begin
       if (hart_wait[h] && lsu_wake[h] === 1'b1 && !(issued && issued_hart == h)) begin
@@ -275,7 +296,7 @@ module tb_lsu #(
         if (!hart_wait[h] && hart_op[h].size() > 0) cand.push_back(h);
       end
       if (cand.size() > 0) begin
-        issued_hart = cand[$urandom_range(cand.size() - 1)];
+        issued_hart = cand[$urandom_range(cand.size()-1)];
         issued_req = hart_op[issued_hart][0];
         issued = 1'b1;
         lsu_req_valid = 1'b1;
@@ -290,16 +311,27 @@ module tb_lsu #(
     bit [31:0] exp;
     void'(hart_op[h].pop_front());
     done_ops++;
-    void'(tb_check(lsu_rsp.fault == exp_fault, $sformatf(
-        "cycle %0d hart %0d op %s addr %08h: fault %0b, expected %0b", cyc, h, r.op.name(),
-        r.addr, lsu_rsp.fault, exp_fault)));
+    void'(tb_check(
+        lsu_rsp.fault == exp_fault,
+        $sformatf(
+            "cycle %0d hart %0d op %s addr %08h: fault %0b, expected %0b",
+            cyc,
+            h,
+            r.op.name(),
+            r.addr,
+            lsu_rsp.fault,
+            exp_fault)
+    ));
     if (lsu_rsp.fault) faults_seen++;
     // A compute access the TCM firewall blocks is reported by the TCM.
-    if (exp_fault && lsu_rsp.fault &&
-        ((model.region(r.addr) == RegionItcm && r.op != LsuLoad) ||
-         in_ctrl_private_window(r.addr, Cfg.DtcmBytes))) begin
-      idscp_err_expect x = err_sb.expect_event(ErrSrcFirewall, SevUncorrectable, 40'(r.addr), 3,
-                                               "LSU access blocked by the TCM firewall");
+    if (exp_fault && lsu_rsp.fault && ((model.region(
+            r.addr
+        ) == RegionItcm && r.op != LsuLoad) || in_ctrl_private_window(
+            r.addr, Cfg.DtcmBytes
+        ))) begin
+      idscp_err_expect x = err_sb.expect_event(
+          ErrSrcFirewall, SevUncorrectable, 40'(r.addr), 3, "LSU access blocked by the TCM firewall"
+      );
       x.check_requester = 1'b1;
       x.requester = '{kind: SrcHart, hart: HartIdW'(h)};
       x.optional = (r.op != LsuLoad && r.op != LsuStore);  // an atomic may fault in the LSU
@@ -312,10 +344,19 @@ module tb_lsu #(
     end
     if (r.op == LsuLoad) load_bytes += 64'(model.nbytes(r.size));
     if (predictable && r.op inside {LsuLoad, LsuLr, LsuSc, LsuAmo}) begin
-      void'(tb_check(lsu_rsp.rdata == exp, $sformatf(
-          "cycle %0d hart %0d %s%s size %0d addr %08h: rdata %08h, model %08h", cyc, h,
-          r.op.name(), (r.op == LsuAmo) ? {" ", r.amo.name()} : "", r.size, r.addr,
-          lsu_rsp.rdata, exp)));
+      void'(tb_check(
+          lsu_rsp.rdata == exp,
+          $sformatf(
+              "cycle %0d hart %0d %s%s size %0d addr %08h: rdata %08h, model %08h",
+              cyc,
+              h,
+              r.op.name(),
+              (r.op == LsuAmo) ? {" ", r.amo.name()} : "",
+              r.size,
+              r.addr,
+              lsu_rsp.rdata,
+              exp)
+      ));
     end
   endtask
 
@@ -335,14 +376,14 @@ module tb_lsu #(
     if (!$value$plusargs("test=%s", test_name)) test_name = "lsu_random";
     if (!$value$plusargs("ops=%d", ops)) ops = 1500;
     idscp_dv_report::verbose = $test$plusargs("dv_verbose");
-    tcm_cfg.starve_limit   = 8'(Cfg.StarveLimitReset);
-    tcm_cfg.scrub_en       = 1'b0;
-    tcm_cfg.scrub_interval = '0;
-    lsu_req_valid = 1'b0;
-    lsu_req       = '0;
-    hart_cancel   = '0;
-    dc_inv_req    = 1'b0;
-    issued        = 1'b0;
+    tcm_cfg.starve_limit     = 8'(Cfg.StarveLimitReset);
+    tcm_cfg.scrub_en         = 1'b0;
+    tcm_cfg.scrub_interval   = '0;
+    lsu_req_valid            = 1'b0;
+    lsu_req                  = '0;
+    hart_cancel              = '0;
+    dc_inv_req               = 1'b0;
+    issued                   = 1'b0;
     for (int h = 0; h < 4; h++) hart_wait[h] = 1'b0;
     {axi.aw_ready, axi.w_ready, axi.ar_ready, axi.b_valid, axi.r_valid} = '0;
     mcfg = new();

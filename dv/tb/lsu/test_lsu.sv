@@ -18,9 +18,9 @@ task automatic gen_ops(int h, int unsigned n, bit conflict_only, bit errors);
   for (int unsigned i = 0; i < n; i++) begin
     int unsigned pick = $urandom_range(99);
     int unsigned where = $urandom_range(99);
-    bit [31:0]   a;
-    lsu_size_e   sz = lsu_size_e'($urandom_range(2));
-    bit [31:0]   wd = $urandom;
+    bit [31:0] a;
+    lsu_size_e sz = lsu_size_e'($urandom_range(2));
+    bit [31:0] wd = $urandom;
     // Address by region.
     if (conflict_only || where < 30) begin
       a = hot[$urandom_range(7)] + 32'($urandom_range(7) * 4);
@@ -42,10 +42,12 @@ task automatic gen_ops(int h, int unsigned n, bit conflict_only, bit errors);
     end else if (where < 96 && errors) begin
       a = model.wr_err_lo + 32'($urandom_range(63) * 4);
     end else begin
-      case ($urandom_range(3))
-        0: a = 32'h0300_0000;
-        1: a = DtcmBase + 32'h10;                  // private window: firewall
-        2: a = ItcmBase + 32'h8;                   // ITCM store: firewall
+      case ($urandom_range(
+          3
+      ))
+        0:       a = 32'h0300_0000;
+        1:       a = DtcmBase + 32'h10;  // private window: firewall
+        2:       a = ItcmBase + 32'h8;  // ITCM store: firewall
         default: a = 32'h4000_0000 + 32'(h * 256);
       endcase
       if (a == ItcmBase + 32'h8) begin
@@ -68,13 +70,13 @@ task automatic gen_ops(int h, int unsigned n, bit conflict_only, bit errors);
       a = a & ~32'h3;
       hart_op[h].push_back(mk(h, LsuLr, a, LsuSizeWord, '0));
       if ($urandom_range(2) == 0) hart_op[h].push_back(mk(h, LsuLoad, a ^ 32'h4, LsuSizeWord, '0));
-      hart_op[h].push_back(mk(h, LsuSc, ($urandom_range(7) == 0) ? (a ^ 32'h8) : a, LsuSizeWord,
-                              wd));
+      hart_op[h].push_back(mk(h, LsuSc, ($urandom_range(7) == 0) ? (a ^ 32'h8) : a, LsuSizeWord, wd
+                           ));
     end else if (pick < 96) begin
       a = (model.region(a) inside {RegionMem, RegionDtcm} && !model.in_wr_err(a)) ? a :
           hot[$urandom_range(7)];
-      hart_op[h].push_back(mk(h, LsuAmo, a & ~32'h3, LsuSizeWord, wd,
-                              idscp_amo_e'($urandom_range(9, 1))));
+      hart_op[h].push_back(
+          mk(h, LsuAmo, a & ~32'h3, LsuSizeWord, wd, idscp_amo_e'($urandom_range(9, 1))));
     end else if (pick < 99) begin
       hart_op[h].push_back(mk(h, LsuFence, '0, LsuSizeWord, '0));
     end else begin
@@ -84,17 +86,17 @@ task automatic gen_ops(int h, int unsigned n, bit conflict_only, bit errors);
 endtask
 
 task automatic run_test(string name, int unsigned ops);
-  bit        conflict_only = (name == "lsu_conflict");
-  bit        errors = (name == "lsu_errors");
-  bit [31:0] way_step = 32'(Cfg.DcacheBytes / Cfg.DcacheWays);
-  longint unsigned start_cyc;
-  longint unsigned stream_end;
-  longint unsigned stream_refill0;
-  longint unsigned win_start = 0;
-  longint unsigned win_end = 0;
-  longint unsigned win_refill0 = 0;
-  longint unsigned win_bytes = 0;
-  int unsigned guard = 0;
+  bit                     conflict_only = (name == "lsu_conflict");
+  bit                     errors = (name == "lsu_errors");
+  bit              [31:0] way_step = 32'(Cfg.DcacheBytes / Cfg.DcacheWays);
+  longint unsigned        start_cyc;
+  longint unsigned        stream_end;
+  longint unsigned        stream_refill0;
+  longint unsigned        win_start = 0;
+  longint unsigned        win_end = 0;
+  longint unsigned        win_refill0 = 0;
+  longint unsigned        win_bytes = 0;
+  int unsigned            guard = 0;
   for (int i = 0; i < 8; i++) begin
     // Four shared lines, the last three in one set with different tags.
     hot[i] = 32'h8000_0000 + ((i < 2) ? 32'(i * 32) : way_step * 32'(i / 2)) + 32'((i % 2) * 64);
@@ -105,12 +107,12 @@ task automatic run_test(string name, int unsigned ops);
     issue_pct = 100;
     for (int h = 0; h < NumHarts; h++) begin
       for (int unsigned i = 0; i < ops; i++) begin
-        hart_op[h].push_back(mk(h, LsuLoad, 32'h8010_0000 + 32'(h * 32'h8000) + 32'(i * 4),
-                                LsuSizeWord, '0));
+        hart_op[h].push_back(
+            mk(h, LsuLoad, 32'h8010_0000 + 32'(h * 32'h8000) + 32'(i * 4), LsuSizeWord, '0));
       end
     end
   end else begin
-    mem_agent.cfg.read_latency = $urandom_range(20, 3);
+    mem_agent.cfg.read_latency  = $urandom_range(20, 3);
     mem_agent.cfg.write_latency = $urandom_range(20, 3);
     mem_agent.cfg.set_backpressure(70);
     if (errors) begin
@@ -133,11 +135,11 @@ task automatic run_test(string name, int unsigned ops);
     if (left == 0 && !issued) break;
     // Steady-state window of the streaming test: from 10 % to 90 % of the operations done.
     if (done_ops >= NumHarts * ops / 10 && win_start == 0) begin
-      win_start = cyc;
+      win_start   = cyc;
       win_refill0 = refill_bytes;
     end
     if (done_ops >= NumHarts * ops * 9 / 10 && win_end == 0) begin
-      win_end = cyc;
+      win_end   = cyc;
       win_bytes = refill_bytes - win_refill0;
     end
     @(posedge clk);
@@ -146,29 +148,50 @@ task automatic run_test(string name, int unsigned ops);
   stream_end = cyc;
   // Drain: fences on every hart push the store buffer out.
   for (int h = 0; h < NumHarts; h++) hart_op[h].push_back(mk(h, LsuFence, '0, LsuSizeWord, '0));
-  while (hart_op[0].size() + hart_op[NumHarts - 1].size() != 0 || issued) @(posedge clk);
+  while (hart_op[0].size() + hart_op[NumHarts-1].size() != 0 || issued) @(posedge clk);
   repeat (50) @(posedge clk);
-  void'(tb_check(done_ops >= NumHarts * ops, $sformatf("only %0d operations completed",
-                                                       done_ops)));
+  void'(tb_check(done_ops >= NumHarts * ops, $sformatf("only %0d operations completed", done_ops)));
   // Memory-window bytes written by the harts must have reached the AXI4 memory.
   foreach (model.mem.bytes[a]) begin
     if (a >= 64'h8000_0000 && !model.in_wr_err(32'(a))) begin
-      void'(tb_check(mem_agent.mem.read_byte(a) == model.mem.bytes[a], $sformatf(
-          "memory byte %08h: %02h, model %02h", a, mem_agent.mem.read_byte(a),
-          model.mem.bytes[a])));
+      void'(tb_check(
+          mem_agent.mem.read_byte(
+              a
+          ) == model.mem.bytes[a],
+          $sformatf(
+              "memory byte %08h: %02h, model %02h",
+              a,
+              mem_agent.mem.read_byte(
+                  a
+              ),
+              model.mem.bytes[a])
+      ));
     end
   end
   idscp_dv_report::info("tb_lsu", $sformatf(
-      "%0d operations, %0d replays, %0d faults, SC %0d ok / %0d failed, %0d cycles",
-      done_ops, replays, faults_seen, sc_ok, sc_fail, cyc - start_cyc));
+                        {
+                          "%0d operations, %0d replays, %0d faults, SC %0d ok / %0d failed, %0d ",
+                          "cycles"
+                        },
+                        done_ops,
+                        replays,
+                        faults_seen,
+                        sc_ok,
+                        sc_fail,
+                        cyc - start_cyc
+                        ));
   if (name == "lsu_stream") begin
     real bw = real'(win_bytes) / real'(win_end - win_start);
     real ld = real'(load_bytes) / real'(stream_end - start_cyc);
-    idscp_dv_report::info("tb_lsu", $sformatf(
-        "BENCH lsu_stream_refill_bytes_per_cycle %0.3f target 4 (loads %0.3f bytes/cycle)", bw,
-        ld));
-    void'(tb_check(bw >= 4.0, $sformatf(
-        "streaming loads at 20-cycle latency: %0.3f refill bytes/cycle, specified 4", bw)));
+    idscp_dv_report::info(
+        "tb_lsu", $sformatf(
+        "BENCH lsu_stream_refill_bytes_per_cycle %0.3f target 4 (loads %0.3f bytes/cycle)", bw, ld
+        ));
+    void'(tb_check(
+        bw >= 4.0,
+        $sformatf(
+            "streaming loads at 20-cycle latency: %0.3f refill bytes/cycle, specified 4", bw)
+    ));
   end else begin
     void'(tb_check(replays > 0 && sc_ok > 0, "no replay or no successful SC exercised"));
   end

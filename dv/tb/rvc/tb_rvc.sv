@@ -7,7 +7,7 @@
 // testbench steps a clock only for the watchdog.
 // Test: rvc_exhaustive.
 module tb_rvc #(
-  parameter int unsigned Config = 0
+    parameter int unsigned Config = 0
 );
 
   logic        clk;
@@ -23,9 +23,9 @@ module tb_rvc #(
   idscp_dv_watchdog #(.DefaultMaxCycles(200_000)) u_watchdog (.clk_i(clk));
 
   idscp_cmp_fe_rvc_expand u_dut (
-    .rvc_i    (rvc),
-    .insn_o   (insn),
-    .illegal_o(illegal)
+      .rvc_i    (rvc),
+      .insn_o   (insn),
+      .illegal_o(illegal)
   );
 
   `include "test_rvc_exhaustive.sv"

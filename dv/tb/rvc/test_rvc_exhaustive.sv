@@ -7,7 +7,7 @@ task automatic test_rvc_exhaustive();
   int unsigned n_illegal = 0;
   int unsigned n_ctrl = 0;
   int unsigned n_bad = 0;
-  bit [31:0]   exp;
+  bit [31:0] exp;
   for (int unsigned v = 0; v < 65536; v++) begin
     rvc = 16'(v);
     #1;
@@ -15,7 +15,8 @@ task automatic test_rvc_exhaustive();
       if ((v & 32'h3FFF) == 32'h3FFF || v == 32'h0003 || v == 32'h8003 || v == 32'h4003) begin
         rvc_checks++;
         if (insn !== 32'h0 || illegal !== 1'b0) begin
-          idscp_dv_pkg::idscp_dv_report::error("rvc_exhaustive", $sformatf(
+          idscp_dv_pkg::idscp_dv_report::error(
+              "rvc_exhaustive", $sformatf(
               "32-bit parcel %04h: insn %08h illegal %b, expected 0 and 0", rvc, insn, illegal));
         end
       end
@@ -29,13 +30,29 @@ task automatic test_rvc_exhaustive();
     if (insn !== exp || illegal !== (exp == 32'h0)) begin
       n_bad++;
       idscp_dv_pkg::idscp_dv_report::error("rvc_exhaustive", $sformatf(
-          "parcel %04h: insn %08h illegal %b, expected %08h illegal %b", rvc, insn, illegal,
-          exp, (exp == 32'h0)));
+                                           {
+                                             "parcel %04h: insn %08h illegal %b, expected %08h ",
+                                             "illegal %b"
+                                           },
+                                           rvc,
+                                           insn,
+                                           illegal,
+                                           exp,
+                                           (exp == 32'h0)
+                                           ));
     end
   end
   idscp_dv_pkg::idscp_dv_report::info("rvc_exhaustive", $sformatf(
-      "%0d parcels: %0d legal (%0d control transfers), %0d illegal, %0d mismatches",
-      n_legal + n_illegal, n_legal, n_ctrl, n_illegal, n_bad));
+                                      {
+                                        "%0d parcels: %0d legal (%0d control transfers), %0d ",
+                                        "illegal, %0d mismatches"
+                                      },
+                                      n_legal + n_illegal,
+                                      n_legal,
+                                      n_ctrl,
+                                      n_illegal,
+                                      n_bad
+                                      ));
   if (n_legal + n_illegal != 49152) begin
     idscp_dv_pkg::idscp_dv_report::error("rvc_exhaustive", "not every parcel was applied");
   end

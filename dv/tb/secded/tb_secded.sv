@@ -2,7 +2,7 @@
 // models written from the common cells' specification.
 // Tests: secded_39_32, secded_72_64, tmr_reg.
 module tb_secded #(
-  parameter int unsigned Config = 0
+    parameter int unsigned Config = 0
 );
 
   import idscp_dv_pkg::*;
@@ -24,32 +24,38 @@ module tb_secded #(
   logic [38:0] e32_code;
   logic [38:0] d32_code;
   logic [31:0] d32_data;
-  logic [6:0]  d32_syn;
+  logic [ 6:0] d32_syn;
   logic        d32_single;
   logic        d32_double;
   logic [63:0] e64_data;
   logic [71:0] e64_code;
   logic [71:0] d64_code;
   logic [63:0] d64_data;
-  logic [7:0]  d64_syn;
+  logic [ 7:0] d64_syn;
   logic        d64_single;
   logic        d64_double;
 
-  idscp_secded_39_32_enc u_enc32 (.data_i(e32_data), .code_o(e32_code));
-  idscp_secded_39_32_dec u_dec32 (
-    .code_i      (d32_code),
-    .data_o      (d32_data),
-    .syndrome_o  (d32_syn),
-    .err_single_o(d32_single),
-    .err_double_o(d32_double)
+  idscp_secded_39_32_enc u_enc32 (
+      .data_i(e32_data),
+      .code_o(e32_code)
   );
-  idscp_secded_72_64_enc u_enc64 (.data_i(e64_data), .code_o(e64_code));
+  idscp_secded_39_32_dec u_dec32 (
+      .code_i      (d32_code),
+      .data_o      (d32_data),
+      .syndrome_o  (d32_syn),
+      .err_single_o(d32_single),
+      .err_double_o(d32_double)
+  );
+  idscp_secded_72_64_enc u_enc64 (
+      .data_i(e64_data),
+      .code_o(e64_code)
+  );
   idscp_secded_72_64_dec u_dec64 (
-    .code_i      (d64_code),
-    .data_o      (d64_data),
-    .syndrome_o  (d64_syn),
-    .err_single_o(d64_single),
-    .err_double_o(d64_double)
+      .code_i      (d64_code),
+      .data_o      (d64_data),
+      .syndrome_o  (d64_syn),
+      .err_single_o(d64_single),
+      .err_double_o(d64_double)
   );
 
   logic        tmr_en;
@@ -57,13 +63,16 @@ module tb_secded #(
   logic [15:0] tmr_q;
   logic        tmr_mismatch;
 
-  idscp_tmr_reg #(.Width(16), .ResetVal(16'hA5C3)) u_tmr (
-    .clk_i     (clk),
-    .rst_ni    (rst_n),
-    .en_i      (tmr_en),
-    .d_i       (tmr_d),
-    .q_o       (tmr_q),
-    .mismatch_o(tmr_mismatch)
+  idscp_tmr_reg #(
+      .Width(16),
+      .ResetVal(16'hA5C3)
+  ) u_tmr (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .en_i      (tmr_en),
+      .d_i       (tmr_d),
+      .q_o       (tmr_q),
+      .mismatch_o(tmr_mismatch)
   );
 
   function automatic bit tb_check(bit cond, string msg);
@@ -103,28 +112,47 @@ module tb_secded #(
   task automatic dec_expect(int unsigned which, bit [71:0] code, bit [63:0] exp_data,
                             bit [7:0] exp_syn, bit exp_single, bit exp_double, string what);
     bit [63:0] data;
-    bit [7:0]  syn;
+    bit [ 7:0] syn;
     bit        single;
     bit        double_err;
     dec_apply(which, code, data, syn, single, double_err);
-    void'(tb_check(data == exp_data && syn == exp_syn && single == exp_single &&
-                   double_err == exp_double,
-                   $sformatf({"%s: code %018h -> data %016h syn %02h s%0d d%0d, ",
-                              "expected %016h %02h s%0d d%0d"},
-                             what, code, data, syn, single, double_err, exp_data, exp_syn,
-                             exp_single, exp_double)));
+    void'(tb_check(
+        data == exp_data && syn == exp_syn && single == exp_single && double_err == exp_double,
+        $sformatf(
+            {
+              "%s: code %018h -> data %016h syn %02h s%0d d%0d, ", "expected %016h %02h s%0d d%0d"
+            },
+            what,
+            code,
+            data,
+            syn,
+            single,
+            double_err,
+            exp_data,
+            exp_syn,
+            exp_single,
+            exp_double)
+    ));
   endtask
 
   task automatic dec_expect_double(int unsigned which, bit [71:0] code, bit [7:0] exp_syn,
                                    string what);
     bit [63:0] data;
-    bit [7:0]  syn;
+    bit [ 7:0] syn;
     bit        single;
     bit        double_err;
     dec_apply(which, code, data, syn, single, double_err);
-    void'(tb_check(double_err && !single && syn == exp_syn,
-                   $sformatf("%s: code %018h -> syn %02h s%0d d%0d, expected syn %02h double",
-                             what, code, syn, single, double_err, exp_syn)));
+    void'(tb_check(
+        double_err && !single && syn == exp_syn,
+        $sformatf(
+            "%s: code %018h -> syn %02h s%0d d%0d, expected syn %02h double",
+            what,
+            code,
+            syn,
+            single,
+            double_err,
+            exp_syn)
+    ));
   endtask
 
   `include "test_secded.sv"

@@ -6,18 +6,18 @@
 // specified column properties.
 task automatic test_secded(input int unsigned which, input int unsigned num_words,
                            input int unsigned num_exhaustive, input int unsigned num_random_dbl);
-  idscp_secded_model m;
-  int unsigned k = (which == 0) ? 32 : 64;
-  int unsigned r = (which == 0) ? 7 : 8;
-  int unsigned n = k + r;
-  bit [63:0]   data;
-  bit [71:0]   code;
-  bit [71:0]   bad;
-  bit [63:0]   m_data;
-  bit [7:0]    m_syn;
-  bit          m_single;
-  bit          m_double;
-  string       problem;
+  idscp_secded_model        m;
+  int unsigned              k = (which == 0) ? 32 : 64;
+  int unsigned              r = (which == 0) ? 7 : 8;
+  int unsigned              n = k + r;
+  bit                [63:0] data;
+  bit                [71:0] code;
+  bit                [71:0] bad;
+  bit                [63:0] m_data;
+  bit                [ 7:0] m_syn;
+  bit                       m_single;
+  bit                       m_double;
+  string                    problem;
   m = new(k, r);
   for (int unsigned i = 0; i < r; i++) begin
     m.mask[i] = (which == 0) ? 64'(idscp_secded_pkg::Secded3932DataMask[i]) :
@@ -29,8 +29,11 @@ task automatic test_secded(input int unsigned which, input int unsigned num_word
   for (int unsigned j = 0; j < k; j++) begin
     bit [7:0] col = (which == 0) ? 8'(idscp_secded_pkg::Secded3932Column[j]) :
                                    idscp_secded_pkg::Secded7264Column[j];
-    void'(tb_check(col == m.column[j], $sformatf("Column[%0d] %02h disagrees with the masks (%02h)",
-                                                 j, col, m.column[j])));
+    void'(tb_check(
+        col == m.column[j],
+        $sformatf(
+            "Column[%0d] %02h disagrees with the masks (%02h)", j, col, m.column[j])
+    ));
   end
   for (int unsigned w = 0; w < num_words; w++) begin
     case (w)
@@ -43,8 +46,13 @@ task automatic test_secded(input int unsigned which, input int unsigned num_word
     if (k == 32) data[63:32] = '0;
     code = m.encode(data);
     enc_apply(which, data);
-    void'(tb_check(enc_code(which) == code, $sformatf("encode %016h: %018h, model %018h", data,
-                                                      enc_code(which), code)));
+    void'(tb_check(
+        enc_code(
+            which
+        ) == code,
+        $sformatf(
+            "encode %016h: %018h, model %018h", data, enc_code(which), code)
+    ));
     dec_expect(which, code, data, 8'h0, 1'b0, 1'b0, "clean");
     for (int unsigned b = 0; b < n; b++) begin
       bad = code;

@@ -5,7 +5,7 @@
 // later and every error event through the error-event scoreboard.
 // Tests: tcm_random, tcm_starve, tcm_ecc, tcm_reset (+cycles=<n>).
 module tb_tcm #(
-  parameter int unsigned Config = 0
+    parameter int unsigned Config = 0
 );
 
   import idscp_pkg::*;
@@ -38,81 +38,82 @@ module tb_tcm #(
   idscp_err_event_t [TcmNumErr-1:0] err;
   logic                             init_done;
 
-  idscp_tcm #(.Cfg(Cfg)) u_dut (
-    .clk_i              (clk),
-    .rst_ni             (rst_n),
-    .cfg_i              (tcm_cfg),
-    .ctrl_d_req_valid_i (req_valid[0]),
-    .ctrl_d_req_ready_o (req_ready[0]),
-    .ctrl_d_req_i       (req[0]),
-    .ctrl_d_rsp_valid_o (rsp_valid[0]),
-    .ctrl_d_rsp_o       (rsp[0]),
-    .ctrl_if_req_valid_i(req_valid[1]),
-    .ctrl_if_req_ready_o(req_ready[1]),
-    .ctrl_if_req_i      (req[1]),
-    .ctrl_if_rsp_valid_o(rsp_valid[1]),
-    .ctrl_if_rsp_o      (rsp[1]),
-    .sub_req_valid_i    (req_valid[2]),
-    .sub_req_ready_o    (req_ready[2]),
-    .sub_req_i          (req[2]),
-    .sub_rsp_valid_o    (rsp_valid[2]),
-    .sub_rsp_o          (rsp[2]),
-    .cmp_d_req_valid_i  (req_valid[3]),
-    .cmp_d_req_ready_o  (req_ready[3]),
-    .cmp_d_req_i        (req[3]),
-    .cmp_d_rsp_valid_o  (rsp_valid[3]),
-    .cmp_d_rsp_o        (rsp[3]),
-    .cmp_if_req_valid_i (req_valid[4]),
-    .cmp_if_req_ready_o (req_ready[4]),
-    .cmp_if_req_i       (req[4]),
-    .cmp_if_rsp_valid_o (rsp_valid[4]),
-    .cmp_if_rsp_o       (rsp[4]),
-    .err_o              (err),
-    .init_done_o        (init_done)
+  idscp_tcm #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .cfg_i              (tcm_cfg),
+      .ctrl_d_req_valid_i (req_valid[0]),
+      .ctrl_d_req_ready_o (req_ready[0]),
+      .ctrl_d_req_i       (req[0]),
+      .ctrl_d_rsp_valid_o (rsp_valid[0]),
+      .ctrl_d_rsp_o       (rsp[0]),
+      .ctrl_if_req_valid_i(req_valid[1]),
+      .ctrl_if_req_ready_o(req_ready[1]),
+      .ctrl_if_req_i      (req[1]),
+      .ctrl_if_rsp_valid_o(rsp_valid[1]),
+      .ctrl_if_rsp_o      (rsp[1]),
+      .sub_req_valid_i    (req_valid[2]),
+      .sub_req_ready_o    (req_ready[2]),
+      .sub_req_i          (req[2]),
+      .sub_rsp_valid_o    (rsp_valid[2]),
+      .sub_rsp_o          (rsp[2]),
+      .cmp_d_req_valid_i  (req_valid[3]),
+      .cmp_d_req_ready_o  (req_ready[3]),
+      .cmp_d_req_i        (req[3]),
+      .cmp_d_rsp_valid_o  (rsp_valid[3]),
+      .cmp_d_rsp_o        (rsp[3]),
+      .cmp_if_req_valid_i (req_valid[4]),
+      .cmp_if_req_ready_o (req_ready[4]),
+      .cmp_if_req_i       (req[4]),
+      .cmp_if_rsp_valid_o (rsp_valid[4]),
+      .cmp_if_rsp_o       (rsp[4]),
+      .err_o              (err),
+      .init_done_o        (init_done)
   );
 
   // ------------------------------------------------------------------------------------------
   // Engine state
   // ------------------------------------------------------------------------------------------
-  tcm_model            model;
+  tcm_model model;
   idscp_err_scoreboard err_sb;
-  idscp_tcm_cov        cov;
-  int unsigned         checks = 0;
-  longint unsigned     cyc = 0;
+  idscp_tcm_cov cov;
+  int unsigned checks = 0;
+  longint unsigned cyc = 0;
   // Expected responses of the requests accepted at the last edge.
-  bit                  exp_valid [5];
-  bit [63:0]           exp_rdata [5];
-  bit                  exp_err   [5];
-  bit                  exp_poison[5];
-  bit                  exp_dknown[5];
+  bit exp_valid[5];
+  bit [63:0] exp_rdata[5];
+  bit exp_err[5];
+  bit exp_poison[5];
+  bit exp_dknown[5];
   // Bank busy with a pending write: certain, or possible (the write may have been dropped).
-  bit                  busy_sure [3][longint unsigned];
-  bit                  busy_maybe[3][longint unsigned];
-  longint unsigned     rmw_cycle [3];
-  bit [31:0]           rmw_word  [3];
-  longint unsigned     last_touch[string];
+  bit busy_sure[3][longint unsigned];
+  bit busy_maybe[3][longint unsigned];
+  longint unsigned rmw_cycle[3];
+  bit [31:0] rmw_word[3];
+  longint unsigned last_touch[string];
   // Directed requests per port (held until accepted), then random traffic.
-  idscp_tcm_req_t      dir_q     [5][$];
-  bit                  random_on = 1'b0;
-  int unsigned         valid_pct [5];
-  int unsigned         deny_run  [5];
-  int unsigned         max_deny_cmp = 0;
-  int unsigned         grants    [5];
-  int unsigned         par3 = 0;
-  int unsigned         injected = 0;
-  int unsigned         inject_pct = 0;
-  int unsigned         fill_cycles = 0;
-  int unsigned         fill_len = ((Cfg.ItcmBytes > Cfg.DtcmBytes) ? Cfg.ItcmBytes :
-                                   Cfg.DtcmBytes) / 8;
-  bit [7:0]            starve_limit_next;  // set by tests, applied by the engine
+  idscp_tcm_req_t dir_q[5][$];
+  bit random_on = 1'b0;
+  int unsigned valid_pct[5];
+  int unsigned deny_run[5];
+  int unsigned max_deny_cmp = 0;
+  int unsigned grants[5];
+  int unsigned par3 = 0;
+  int unsigned injected = 0;
+  int unsigned inject_pct = 0;
+  int unsigned fill_cycles = 0;
+  int unsigned fill_len = ((Cfg.ItcmBytes > Cfg.DtcmBytes) ? Cfg.ItcmBytes : Cfg.DtcmBytes) / 8;
+  bit [7:0] starve_limit_next;  // set by tests, applied by the engine
   // Windows of random traffic.
-  bit [31:0]           itcm_lo;
-  bit [31:0]           itcm_hi;
-  bit [31:0]           dtcm_lo;
-  bit [31:0]           dtcm_hi;
-  bit [31:0]           priv_end;
-  bit [31:0]           hot_i [4];
-  bit [31:0]           hot_d [4];
+  bit [31:0] itcm_lo;
+  bit [31:0] itcm_hi;
+  bit [31:0] dtcm_lo;
+  bit [31:0] dtcm_hi;
+  bit [31:0] priv_end;
+  bit [31:0] hot_i[4];
+  bit [31:0] hot_d[4];
 
   function automatic bit tb_check(bit cond, string msg);
     checks++;
@@ -155,10 +156,10 @@ module tb_tcm #(
 
   // Flips nbits distinct bits of the stored code word of a known word.
   task automatic inject(bit [31:0] addr, int unsigned nbits);
-    bit [71:0]   mask = '0;
-    int unsigned width = model.in_itcm(addr) ? 72 : 39;
-    string       k = model.key_of(addr);
-    while ($countones(mask) < nbits) mask[$urandom_range(width - 1)] = 1'b1;
+    bit          [71:0] mask = '0;
+    int unsigned        width = model.in_itcm(addr) ? 72 : 39;
+    string              k = model.key_of(addr);
+    while ($countones(mask) < nbits) mask[$urandom_range(width-1)] = 1'b1;
     flip_ram(addr, mask);
     if (model.flips.exists(k)) model.flips[k] ^= mask;
     else model.flips[k] = mask;
@@ -182,7 +183,9 @@ module tb_tcm #(
   endfunction
 
   function automatic bit [31:0] pick_bad_addr();
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: return ItcmBase + Cfg.ItcmBytes + ($urandom_range(255) * 4);
       1: return DtcmBase + Cfg.DtcmBytes + ($urandom_range(255) * 4);
       2: return 32'h0300_0000 + ($urandom_range(255) * 4);
@@ -200,11 +203,11 @@ module tb_tcm #(
   endfunction
 
   function automatic idscp_tcm_req_t gen_random(int port);
-    int unsigned    pick = $urandom_range(99);
-    bit [31:0]      a;
-    bit [63:0]      wd = {$urandom, $urandom};
-    idscp_amo_e     amo = idscp_amo_e'($urandom_range(9, 1));
-    bit             cmp = (port >= 3);
+    int unsigned        pick = $urandom_range(99);
+    bit          [31:0] a;
+    bit          [63:0] wd = {$urandom, $urandom};
+    idscp_amo_e         amo = idscp_amo_e'($urandom_range(9, 1));
+    bit                 cmp = (port >= 3);
     if (port == 1 || port == 4) begin
       // Fetch ports: ITCM reads, some errors.
       if (pick < 88) return mk_req(port, pick_itcm(), 1'b0, 8'hFF, '0, AmoNone);
@@ -264,7 +267,7 @@ module tb_tcm #(
     bit [7:0] full;
     if (model.is_err(port, r) || model.known(r.addr)) return 1'b1;
     if (port == 1 || port == 4) return 1'b0;
-    full = model.in_itcm(r.addr) ? 8'hFF : (r.addr[2] ? 8'hF0 : 8'h0F);
+    full  = model.in_itcm(r.addr) ? 8'hFF : (r.addr[2] ? 8'hF0 : 8'h0F);
     r.we  = 1'b1;
     r.be  = full;
     r.amo = AmoNone;
@@ -276,20 +279,29 @@ module tb_tcm #(
   // ------------------------------------------------------------------------------------------
   task automatic check_responses();
     for (int p = 0; p < 5; p++) begin
-      void'(tb_check(rsp_valid[p] === exp_valid[p], $sformatf(
-          "cycle %0d port %0d: rsp_valid %0b, expected %0b", cyc, p, rsp_valid[p],
-          exp_valid[p])));
+      void'(tb_check(
+          rsp_valid[p] === exp_valid[p],
+          $sformatf(
+              "cycle %0d port %0d: rsp_valid %0b, expected %0b", cyc, p, rsp_valid[p], exp_valid[p])
+      ));
       if (!exp_valid[p] || rsp_valid[p] !== 1'b1) continue;
-      void'(tb_check(rsp[p].err === exp_err[p], $sformatf(
-          "cycle %0d port %0d: err %0b, expected %0b", cyc, p, rsp[p].err, exp_err[p])));
+      void'(tb_check(
+          rsp[p].err === exp_err[p],
+          $sformatf(
+              "cycle %0d port %0d: err %0b, expected %0b", cyc, p, rsp[p].err, exp_err[p])
+      ));
       if (exp_err[p] || !exp_dknown[p]) continue;
-      void'(tb_check(rsp[p].poison === exp_poison[p], $sformatf(
-          "cycle %0d port %0d: poison %0b, expected %0b", cyc, p, rsp[p].poison,
-          exp_poison[p])));
+      void'(tb_check(
+          rsp[p].poison === exp_poison[p],
+          $sformatf(
+              "cycle %0d port %0d: poison %0b, expected %0b", cyc, p, rsp[p].poison, exp_poison[p])
+      ));
       if (exp_poison[p]) continue;
-      void'(tb_check(rsp[p].rdata === exp_rdata[p], $sformatf(
-          "cycle %0d port %0d: rdata %016h, expected %016h", cyc, p, rsp[p].rdata,
-          exp_rdata[p])));
+      void'(tb_check(
+          rsp[p].rdata === exp_rdata[p],
+          $sformatf(
+              "cycle %0d port %0d: rdata %016h, expected %016h", cyc, p, rsp[p].rdata, exp_rdata[p])
+      ));
     end
   endtask
 
@@ -314,18 +326,23 @@ module tb_tcm #(
   // Checks the readies of the cycle against the model's arbitration and applies the accepted
   // requests (called between the falling and the rising edge, inputs settled).
   task automatic arbitrate_and_apply();
-    bit cand [3][5];
-    bit acc  [5];
-    int win  [3];
+    bit cand[3] [5];
+    bit acc [5];
+    int win [3];
     for (int b = 0; b < 3; b++) for (int p = 0; p < 5; p++) cand[b][p] = 1'b0;
     for (int p = 0; p < 5; p++) begin
       acc[p] = req_valid[p] && req_ready[p];
       if (req_valid[p]) begin
         int b = model.bank_of(p, req[p]);
         if (b < 0) begin
-          void'(tb_check(req_ready[p], $sformatf(
-              "cycle %0d port %0d: erroring request %08h not accepted at once", cyc, p,
-              req[p].addr)));
+          void'(tb_check(
+              req_ready[p],
+              $sformatf(
+                  "cycle %0d port %0d: erroring request %08h not accepted at once",
+                  cyc,
+                  p,
+                  req[p].addr)
+          ));
         end else begin
           cand[b][p] = 1'b1;
         end
@@ -344,15 +361,34 @@ module tb_tcm #(
       end
       exp = model.winner(b, cand[b]);
       if (busy_sure[b].exists(cyc)) begin
-        void'(tb_check(granted < 0, $sformatf(
-            "cycle %0d bank %0d: grant to port %0d while its pending write uses the RAM", cyc,
-            b, granted)));
+        void'(tb_check(
+            granted < 0,
+            $sformatf(
+                "cycle %0d bank %0d: grant to port %0d while its pending write uses the RAM",
+                cyc,
+                b,
+                granted)
+        ));
       end else if (!busy_maybe[b].exists(cyc) || granted >= 0) begin
-        void'(tb_check(granted == exp, $sformatf(
-            {"cycle %0d bank %0d: granted port %0d, model %0d ",
-             "(requests %0b%0b%0b%0b%0b, starve %0d/%0d)"},
-            cyc, b, granted, exp, cand[b][4], cand[b][3], cand[b][2], cand[b][1], cand[b][0],
-            model.starve[b], model.starve_limit)));
+        void'(tb_check(
+            granted == exp,
+            $sformatf(
+                {
+                  "cycle %0d bank %0d: granted port %0d, model %0d ",
+                  "(requests %0b%0b%0b%0b%0b, starve %0d/%0d)"
+                },
+                cyc,
+                b,
+                granted,
+                exp,
+                cand[b][4],
+                cand[b][3],
+                cand[b][2],
+                cand[b][1],
+                cand[b][0],
+                model.starve[b],
+                model.starve_limit)
+        ));
       end
       if (n >= 2 && granted >= 0) cov.sample_conflict(b, n, granted);
       if (granted >= 3 && (cand[b][0] || cand[b][1] || cand[b][2])) cov.sample_starve();
@@ -373,25 +409,28 @@ module tb_tcm #(
   endtask
 
   task automatic apply_one(int p);
-    bit [63:0] rdata;
-    bit        e;
-    bit        poison;
-    bit        dknown;
-    int        ecc;
-    bit [7:0]  syn;
-    bit        rmw;
-    int        b = model.bank_of(p, req[p]);
-    string     k = model.key_of(req[p].addr);
-    idscp_err_expect x;
+    bit              [63:0] rdata;
+    bit                     e;
+    bit                     poison;
+    bit                     dknown;
+    int                     ecc;
+    bit              [ 7:0] syn;
+    bit                     rmw;
+    int                     b = model.bank_of(p, req[p]);
+    string                  k = model.key_of(req[p].addr);
+    idscp_err_expect        x;
     grants[p]++;
     if (dir_q[p].size() > 0) void'(dir_q[p].pop_front());
     // A full-word write right after a read-modify-write of the same word drops its pending
     // write: the bank may then not be busy.
     if (b >= 0 && req[p].we && req[p].amo == AmoNone && rmw_cycle[b] + 1 == cyc &&
-        rmw_word[b] == (req[p].addr & ~32'(model.in_itcm(req[p].addr) ? 7 : 3)) &&
-        busy_sure[b].exists(cyc + 1)) begin
+        rmw_word[b] == (req[p].addr & ~32'(model.in_itcm(
+            req[p].addr
+        ) ? 7 : 3)) && busy_sure[b].exists(
+            cyc + 1
+        )) begin
       busy_sure[b].delete(cyc + 1);
-      busy_maybe[b][cyc + 1] = 1'b1;
+      busy_maybe[b][cyc+1] = 1'b1;
     end
     model.apply(p, req[p], rdata, e, poison, dknown, ecc, syn, rmw);
     exp_rdata[p]  = rdata;
@@ -399,13 +438,13 @@ module tb_tcm #(
     exp_poison[p] = poison;
     exp_dknown[p] = dknown;
     if (b >= 0) last_touch[k] = cyc;
-    if (b >= 0 && (req[p].we || req[p].amo != AmoNone) &&
-        (req[p].be != (model.in_itcm(req[p].addr) ? 8'hFF :
-                       (req[p].addr[2] ? 8'hF0 : 8'h0F)) || req[p].amo != AmoNone)) begin
+    if (b >= 0 && (req[p].we || req[p].amo != AmoNone) && (req[p].be != (model.in_itcm(
+            req[p].addr
+        ) ? 8'hFF : (req[p].addr[2] ? 8'hF0 : 8'h0F)) || req[p].amo != AmoNone)) begin
       rmw_cycle[b] = cyc;
       rmw_word[b]  = req[p].addr & ~32'(model.in_itcm(req[p].addr) ? 7 : 3);
-      if (rmw) busy_sure[b][cyc + 2] = 1'b1;
-      else busy_maybe[b][cyc + 2] = 1'b1;
+      if (rmw) busy_sure[b][cyc+2] = 1'b1;
+      else busy_maybe[b][cyc+2] = 1'b1;
     end
     if (model.firewall(p, req[p])) begin
       x = err_sb.expect_event(ErrSrcFirewall, SevUncorrectable, 40'(req[p].addr), 3,
@@ -416,9 +455,16 @@ module tb_tcm #(
       x.syndrome = '0;
     end
     if (ecc != 0) begin
-      x = err_sb.expect_event(model.in_itcm(req[p].addr) ? ErrSrcItcm : ErrSrcDtcm,
-                              (ecc == 1) ? SevCorrectable : SevUncorrectable,
-                              40'(req[p].addr), 4, $sformatf("ECC port %0d", p));
+      x = err_sb.expect_event(
+          model.in_itcm(
+              req[p].addr
+          ) ? ErrSrcItcm : ErrSrcDtcm,
+          (ecc == 1) ? SevCorrectable : SevUncorrectable,
+          40'(req[p].addr),
+          4,
+          $sformatf(
+              "ECC port %0d", p)
+      );
       x.addr_mask = model.in_itcm(req[p].addr) ? ~40'h7 : ~40'h3;
       x.check_requester = 1'b1;
       x.requester = req[p].src;
@@ -429,8 +475,8 @@ module tb_tcm #(
 
   // Random injection into a known word of the windows not touched in the last four cycles.
   task automatic maybe_inject();
-    bit [31:0] a;
-    string     k;
+    bit    [31:0] a;
+    string        k;
     if (inject_pct == 0 || $urandom_range(999) >= inject_pct) return;
     a = ($urandom_range(1) == 1) ? pick_itcm() : pick_dtcm(1'b0);
     k = model.key_of(a);
@@ -454,13 +500,16 @@ module tb_tcm #(
       req[p] = gen_random(p);
       if (p >= 3 || fill_cycles + 4 >= early) begin
         req[p].addr = pick_bad_addr();
-        req[p].amo = AmoNone;
+        req[p].amo  = AmoNone;
       end
     end
     #1;
     for (int p = 0; p < 5; p++) begin
-      void'(tb_check(!(req_valid[p] && req_ready[p]), $sformatf(
-          "port %0d: request %08h accepted during the fill", p, req[p].addr)));
+      void'(tb_check(
+          !(req_valid[p] && req_ready[p]),
+          $sformatf(
+              "port %0d: request %08h accepted during the fill", p, req[p].addr)
+      ));
     end
     @(posedge clk);
     fill_cycles++;
@@ -477,10 +526,13 @@ module tb_tcm #(
     model.itcm.delete();
     model.dtcm.delete();
     model.flips.delete();
-    for (bit [31:0] a = itcm_lo; a < itcm_hi; a += 8) model.itcm[(a & TcmRegionMask) >> 3] = '0;
-    for (bit [31:0] a = dtcm_lo; a < dtcm_hi; a += 4) model.dtcm[(a & TcmRegionMask) >> 2] = '0;
-    void'(tb_check(fill_cycles + 2 >= fill_len, $sformatf(
-        "fill ended after %0d cycles, expected about %0d", fill_cycles, fill_len)));
+    for (bit [31:0] a = itcm_lo; a < itcm_hi; a += 8) model.itcm[(a&TcmRegionMask)>>3] = '0;
+    for (bit [31:0] a = dtcm_lo; a < dtcm_hi; a += 4) model.dtcm[(a&TcmRegionMask)>>2] = '0;
+    void'(tb_check(
+        fill_cycles + 2 >= fill_len,
+        $sformatf(
+            "fill ended after %0d cycles, expected about %0d", fill_cycles, fill_len)
+    ));
     fill_cycles = 0;
   endtask
 
@@ -490,7 +542,7 @@ module tb_tcm #(
     check_responses();
     maybe_inject();
     tcm_cfg.starve_limit = starve_limit_next;
-    model.starve_limit = starve_limit_next;
+    model.starve_limit   = starve_limit_next;
     drive_requests();
     #1;
     arbitrate_and_apply();
@@ -546,8 +598,8 @@ module tb_tcm #(
       dir_q[0].push_back(mk_req(0, a, 1'b1, 8'hFF, {$urandom, $urandom}, AmoNone));
     end
     for (bit [31:0] a = dtcm_lo; a < dtcm_hi; a += 4) begin
-      dir_q[a[2] ? 0 : 2].push_back(mk_req(a[2] ? 0 : 2, a, 1'b1, a[2] ? 8'hF0 : 8'h0F,
-                                           {$urandom, $urandom}, AmoNone));
+      dir_q[a[2]?0 : 2].push_back(
+          mk_req(a[2] ? 0 : 2, a, 1'b1, a[2] ? 8'hF0 : 8'h0F, {$urandom, $urandom}, AmoNone));
     end
     drain();
   endtask
@@ -579,9 +631,9 @@ module tb_tcm #(
     int unsigned cycles;
     if (!$value$plusargs("test=%s", test_name)) test_name = "tcm_random";
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
-    model  = new(Cfg.ItcmBytes, Cfg.DtcmBytes);
-    err_sb = new("err_sb");
-    cov    = new();
+    model                  = new(Cfg.ItcmBytes, Cfg.DtcmBytes);
+    err_sb                 = new("err_sb");
+    cov                    = new();
     tcm_cfg.starve_limit   = 8'(Cfg.StarveLimitReset);
     tcm_cfg.scrub_en       = 1'b0;
     tcm_cfg.scrub_interval = '0;

@@ -13,16 +13,16 @@ class tcm_model;
   localparam int PCmpIf = 4;
   // Bank indices of the model: 0 ITCM, 1 DTCM bank 0, 2 DTCM bank 1, -1 none.
 
-  int unsigned       itcm_bytes;
-  int unsigned       dtcm_bytes;
-  bit [7:0]          starve_limit;
-  bit [63:0]         itcm[int unsigned];   // by word index
-  bit [31:0]         dtcm[int unsigned];   // by 32-bit word index (bank = index[0])
-  bit [71:0]         flips[string];        // injected bit errors by word key
-  int unsigned       starve[3];
-  int                rr_last;              // ITCM compute group: last granted compute port
-  idscp_secded_model ecc64;
-  idscp_secded_model ecc32;
+  int unsigned              itcm_bytes;
+  int unsigned              dtcm_bytes;
+  bit                [ 7:0] starve_limit;
+  bit                [63:0] itcm[int unsigned];  // by word index
+  bit                [31:0] dtcm[int unsigned];  // by 32-bit word index (bank = index[0])
+  bit                [71:0] flips[string];  // injected bit errors by word key
+  int unsigned              starve                                                        [3];
+  int                       rr_last;  // ITCM compute group: last granted compute port
+  idscp_secded_model        ecc64;
+  idscp_secded_model        ecc32;
 
   function new(int unsigned itcm_bytes, int unsigned dtcm_bytes);
     this.itcm_bytes = itcm_bytes;
@@ -136,20 +136,20 @@ class tcm_model;
   // Decode state of an injected word: 0 clean, 1 single (corrected), 2 uncorrectable; and the
   // syndrome the decoder reports.
   function int ecc_state(bit [31:0] a, output bit [7:0] syndrome);
-    bit [63:0] d;
-    bit [71:0] code;
-    bit [63:0] dd;
-    bit        s;
-    bit        db;
-    string     k = key_of(a);
+    bit    [63:0] d;
+    bit    [71:0] code;
+    bit    [63:0] dd;
+    bit           s;
+    bit           db;
+    string        k = key_of(a);
     syndrome = '0;
     if (!flips.exists(k)) return 0;
     if (in_itcm(a)) begin
-      d = itcm[(a & idscp_pkg::TcmRegionMask) >> 3];
+      d = itcm[(a&idscp_pkg::TcmRegionMask)>>3];
       code = ecc64.encode(d) ^ flips[k];
       ecc64.decode(code, dd, syndrome, s, db);
     end else begin
-      d = 64'(dtcm[(a & idscp_pkg::TcmRegionMask) >> 2]);
+      d = 64'(dtcm[(a&idscp_pkg::TcmRegionMask)>>2]);
       code = ecc32.encode(d) ^ flips[k];
       ecc32.decode(code, dd, syndrome, s, db);
     end
@@ -163,12 +163,12 @@ class tcm_model;
   function void apply(int port, idscp_pkg::idscp_tcm_req_t r, output bit [63:0] rdata,
                       output bit err, output bit poison, output bit data_known, output int ecc,
                       output bit [7:0] syndrome, output bit rmw_write);
-    int unsigned idx;
-    bit          half;
-    bit [31:0]   old32;
-    bit [31:0]   new32;
-    bit [63:0]   old64;
-    bit [63:0]   new64;
+    int unsigned        idx;
+    bit                 half;
+    bit          [31:0] old32;
+    bit          [31:0] new32;
+    bit          [63:0] old64;
+    bit          [63:0] new64;
     rdata = '0;
     err = 1'b0;
     poison = 1'b0;
@@ -184,10 +184,10 @@ class tcm_model;
     data_known = known(r.addr);
     ecc = data_known ? ecc_state(r.addr, syndrome) : 0;
     if (in_itcm(r.addr)) begin
-      idx = (r.addr & idscp_pkg::TcmRegionMask) >> 3;
+      idx   = (r.addr & idscp_pkg::TcmRegionMask) >> 3;
       old64 = data_known ? itcm[idx] : '0;
       if (!r.we) begin
-        rdata = old64;
+        rdata  = old64;
         poison = (ecc == 2);
       end else if (r.be == 8'hFF) begin
         itcm[idx] = r.wdata;
@@ -198,7 +198,7 @@ class tcm_model;
         poison = (ecc == 2);
         if (data_known && ecc != 2) begin
           new64 = old64;
-          for (int b = 0; b < 8; b++) if (r.be[b]) new64[8*b +: 8] = r.wdata[8*b +: 8];
+          for (int b = 0; b < 8; b++) if (r.be[b]) new64[8*b+:8] = r.wdata[8*b+:8];
           itcm[idx] = new64;
           if (flips.exists(key_of(r.addr))) flips.delete(key_of(r.addr));
           rmw_write = 1'b1;
@@ -207,19 +207,19 @@ class tcm_model;
       if (r.we) rdata = '0;
       return;
     end
-    idx  = (r.addr & idscp_pkg::TcmRegionMask) >> 2;
-    half = r.addr[2];
+    idx   = (r.addr & idscp_pkg::TcmRegionMask) >> 2;
+    half  = r.addr[2];
     old32 = data_known ? dtcm[idx] : '0;
     if (r.amo != idscp_pkg::AmoNone) begin
       poison = (ecc == 2);
-      rdata = half ? {old32, 32'h0} : {32'h0, old32};
+      rdata  = half ? {old32, 32'h0} : {32'h0, old32};
       if (data_known && ecc != 2) begin
         dtcm[idx] = amo_result(r.amo, old32, half ? r.wdata[63:32] : r.wdata[31:0]);
         if (flips.exists(key_of(r.addr))) flips.delete(key_of(r.addr));
         rmw_write = 1'b1;
       end
     end else if (!r.we) begin
-      rdata = half ? {old32, 32'h0} : {32'h0, old32};
+      rdata  = half ? {old32, 32'h0} : {32'h0, old32};
       poison = (ecc == 2);
     end else if (r.be == (half ? 8'hF0 : 8'h0F)) begin
       dtcm[idx] = half ? r.wdata[63:32] : r.wdata[31:0];
@@ -231,7 +231,7 @@ class tcm_model;
       if (data_known && ecc != 2) begin
         new32 = old32;
         for (int b = 0; b < 4; b++) begin
-          if (r.be[b + (half ? 4 : 0)]) new32[8*b +: 8] = r.wdata[8*(b + (half ? 4 : 0)) +: 8];
+          if (r.be[b+(half?4 : 0)]) new32[8*b+:8] = r.wdata[8*(b+(half?4 : 0))+:8];
         end
         dtcm[idx] = new32;
         if (flips.exists(key_of(r.addr))) flips.delete(key_of(r.addr));

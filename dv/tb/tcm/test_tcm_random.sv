@@ -35,7 +35,17 @@ task automatic test_tcm_random(input int unsigned cycles, input bit with_reset);
   end
   void'(tb_check(injected > 10, $sformatf("only %0d ECC injections", injected)));
   idscp_dv_report::info("tb_tcm", $sformatf(
-      "grants %0d/%0d/%0d/%0d/%0d, %0d injections, %0d error events, longest compute denial %0d",
-      grants[0], grants[1], grants[2], grants[3], grants[4], injected, err_sb.seen,
-      max_deny_cmp));
+                        {
+                          "grants %0d/%0d/%0d/%0d/%0d, %0d injections, %0d error events, longest ",
+                          "compute denial %0d"
+                        },
+                        grants[0],
+                        grants[1],
+                        grants[2],
+                        grants[3],
+                        grants[4],
+                        injected,
+                        err_sb.seen,
+                        max_deny_cmp
+                        ));
 endtask

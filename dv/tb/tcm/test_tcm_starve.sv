@@ -14,17 +14,21 @@ task automatic test_tcm_starve(input int unsigned cycles);
           case (p)
             0, 2: dir_q[p].push_back(mk_req(p, hot_d[0], 1'b0, 8'h0F, '0, AmoNone));
             3: dir_q[p].push_back(mk_req(p, hot_d[2], 1'b0, 8'h0F, '0, AmoNone));
-            default: dir_q[p].push_back(mk_req(p, hot_i[p - 1], 1'b0, 8'hFF, '0, AmoNone));
+            default: dir_q[p].push_back(mk_req(p, hot_i[p-1], 1'b0, 8'hFF, '0, AmoNone));
           endcase
         end
       end
       @(posedge clk);
     end
-    void'(tb_check(max_deny_cmp <= 32'(limits[l]), $sformatf(
-        "starve_limit %0d: a compute port was denied %0d cycles in a row", limits[l],
-        max_deny_cmp)));
-    idscp_dv_report::info("tb_tcm", $sformatf("starve_limit %0d: longest compute denial %0d",
-                                              limits[l], max_deny_cmp));
+    void'(tb_check(
+        max_deny_cmp <= 32'(limits[l]),
+        $sformatf(
+            "starve_limit %0d: a compute port was denied %0d cycles in a row",
+            limits[l],
+            max_deny_cmp)
+    ));
+    idscp_dv_report::info("tb_tcm", $sformatf(
+                          "starve_limit %0d: longest compute denial %0d", limits[l], max_deny_cmp));
     drain();
   end
 endtask
