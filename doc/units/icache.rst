@@ -92,18 +92,26 @@ cycle   what it holds and does
 ======  ======================================================================================
 C0      Region decode of the request address. Memory window: read the tag and data RAMs of
         every way at the set (tag) and set/word (data) index. ITCM: drive the TCM request
-        combinationally from the fetch request. Registers ``c1_valid/hart/addr/region`` and
-        whether the TCM granted.
+        combinationally from the fetch request. Compare the request's set with the sets of
+        the parity invalidations that its RAM read cannot see (see `Errors`_). Registers
+        ``c1_valid/hart/addr/region``, whether the TCM granted, and ``c1_inv_ways`` (ways
+        of the set whose parity invalidation is pending).
 C1      Parity check of each way's tag word and data word in parallel with the tag compare,
-        one-hot way select, data select, response. On a miss: refill allocation decision,
-        victim choice, wake condition and error event, all registered.
+        one-hot way select, data select, response. A way in ``c1_inv_ways`` counts as
+        invalid. On a miss: refill allocation decision, victim choice, wake condition and
+        error event, all registered.
 ======  ======================================================================================
 
 Longest logic (slow corner, 2.5 ns): C0: 32-bit region compare into the RAM read enable and
-the TCM request (0.4 ns). C1: RAM clock-to-output (macro, about 0.5 ns), 21-bit tag compare
-(0.5 ns), way select and 2:1 data select (0.3 ns), 33-input parity tree per 32-bit half in
-parallel (0.5 ns), response select with the TCM data (0.2 ns); the miss decision (set compare
-against the refill engines, 0.5 ns after the hit) ends in registers.
+the TCM request (0.4 ns); the pending-invalidation check (two set compares of the request
+address, 8 bits at server-main, 0.3 ns, after the front end's select at about 0.7 ns; and
+C1's failing-way mask, which is ready about 1.2 ns into the cycle) ends in ``c1_inv_ways``,
+about 1.4 ns. C1: RAM clock-to-output (macro, about 0.5 ns), 21-bit tag compare (0.5 ns),
+way select and 2:1 data select (0.3 ns), 33-input parity tree per 32-bit half in parallel
+(0.5 ns), response select with the TCM data (0.2 ns); the miss decision (set compare against
+the refill engines, 0.5 ns after the hit) ends in registers. The pending-invalidation check
+adds one input, from the ``c1_inv_ways`` register, to the AND gate that forms each way's
+valid-and-good term in C1; there is no compare in C1 for it.
 
 Cross-unit path: the ITCM request is combinational from the front end's thread select (about
 0.7 ns) through the region decode (0.4 ns) into the TCM subsystem's arbiter and RAM address
@@ -176,6 +184,21 @@ parity error on the hit way answers ``hit = 0``, invalidates the line and refill
 hart's engine is free (else the retry refills it). When a tag and a data error occur in one
 lookup, the data event is reported and the tag error only invalidates.
 
+One upset gives one event. A failing way found in C1 of cycle *t* (tag or data) is written
+invalid in *t* + 1; a lookup of the same set whose RAM read is in *t* (its C1 is the cycle of
+the write) or in *t* + 1 (read during the write) gets the old word and would find the same
+upset again, whether from the same hart or another. In C0 each memory-window request's set
+is compared with the set of the current C1 (its failing ways are written in the next cycle)
+and with the set of the parity invalidation written in this cycle; the matching ways are
+registered as ``c1_inv_ways`` and count as invalid in that lookup's C1: no hit, no tag or
+data error, no event and no second invalidation. The lookup answers as it would after the
+invalidation (a miss when the masked way held the line, which allocates a refill into that
+way or waits for the refill the first lookup started; a hit on another way otherwise), so
+the line is invalidated once and refetched. The data parity error has the same window (the
+tag write that invalidates the hit way is the same port and the same timing) and is handled
+by the same check; refill data writes cannot race a lookup of the word, because the victim's
+tag is written invalid before the first beat.
+
 ITCM bypass
 -----------
 
@@ -187,7 +210,9 @@ after a refusal (the front end re-requests after the wake).
 Assertions
 ----------
 
-One-hot way hit, one-hot tag-write, allocation and AR grants, AR held until ready, R beats
+No failing way (event or invalidation) is found for a set and way whose parity invalidation
+is written in the lookup's C1 or was written in its C0 (``NoRepeatPerrInvInC1``,
+``NoRepeatPerrInvInC0``, per way, from the tag write registers). One-hot way hit, one-hot tag-write, allocation and AR grants, AR held until ready, R beats
 only for an engine in Data with ``last`` on the fourth, TCM response exactly when a request was
 granted, a wake pending after every ``hit = 0``, request hart in range and address aligned,
 known outputs.
@@ -206,6 +231,14 @@ answered with SLVERR, invalidation pulses during refills and random single-bit u
 and data RAM words: every fetched instruction matched memory and every fault was delivered at
 the right pc. It does not count the error events against the upsets it injected.
 
+Run on the current RTL: ``python3 dv/run_tests.py --tb icache --tb frontend --tb top``
+(the committed unit testbench ``dv/tb/icache`` with its four tests, ``icache_errors``
+matching exactly one event to each injected upset, and the front-end and top-level
+testbenches, both configurations: 25 passed, 0 failed), ``make lint-verilator lint-slang``,
+``make elab`` and the Verible format check of ``idscp_icache.sv``. The single-event check is
+covered by the directed upsets of ``icache_errors``; no test targets the case of another
+hart looking up the set in the window.
+
 Not built or limited:
 
 * The ITCM path does not hold a refused TCM request; the front end retries after the wake
@@ -215,3 +248,6 @@ Not built or limited:
 * Refills are not cancelled by a hart restart (there is no hart-cancel input); a late refill
   completes and validates its line, which is harmless.
 * Victim choice is pseudo-random, not LRU.
+* A second, independent upset in another word of a line whose parity invalidation is pending
+  (a lookup within two cycles of the first detection) is not reported: the way counts as
+  invalid for that lookup and the refill overwrites the word.

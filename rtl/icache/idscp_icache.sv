@@ -10,8 +10,9 @@
 // the response cycle, once the hart may retry. A miss allocates the hart's refill engine
 // (idscp_icache_refill) when it is free and no refill touches the set; other harts keep
 // hitting. A parity error invalidates the way, answers as a miss and raises a correctable
-// event on err_o (registered). inv_req_i walks every set invalidating it (inv_busy_o); the
-// walk also runs after reset.
+// event on err_o (registered); a lookup that read the set before that invalidation landed
+// treats the way as invalid, so one upset gives one event. inv_req_i walks every set
+// invalidating it (inv_busy_o); the walk also runs after reset.
 module idscp_icache
   import idscp_pkg::*;
   import idscp_cmp_pkg::*;
@@ -104,16 +105,18 @@ module idscp_icache
   // ------------------------------------------------------------------------------------------
   // C0: accept, region decode, RAM read or TCM request
   // ------------------------------------------------------------------------------------------
-  idscp_region_e c0_region;
-  logic          req_accept;
-  logic          c0_mem;
-  logic          c0_itcm;
+  idscp_region_e            c0_region;
+  logic                     req_accept;
+  logic                     c0_mem;
+  logic                     c0_itcm;
+  logic          [IdxW-1:0] c0_set;
 
   assign ic_req_ready_o  = !walk_active_q;
   assign req_accept      = ic_req_valid_i && ic_req_ready_o;
   assign c0_region       = decode_region(ic_req_i.addr, Cfg.ItcmBytes, Cfg.DtcmBytes);
   assign c0_mem          = (c0_region == RegionMem);
   assign c0_itcm         = (c0_region == RegionItcm);
+  assign c0_set          = ic_req_i.addr[LineOffW+:IdxW];
 
   assign tcm_req_valid_o = req_accept && c0_itcm;
 
@@ -179,7 +182,7 @@ module idscp_icache
     ) u_way (
         .clk_i         (clk_i),
         .rd_req_i      (req_accept && c0_mem),
-        .rd_set_i      (ic_req_i.addr[LineOffW+:IdxW]),
+        .rd_set_i      (c0_set),
         .rd_word_i     (ic_req_i.addr[3+:WordSelW]),
         .tag_valid_o   (rd_tag_valid[gw]),
         .tag_o         (rd_tag[gw]),
@@ -199,11 +202,15 @@ module idscp_icache
   // ------------------------------------------------------------------------------------------
   // C1: lookup
   // ------------------------------------------------------------------------------------------
+  // c1_inv_ways_q: ways of the looked-up set whose parity invalidation the RAM read missed (see
+  // "Parity invalidations not yet visible to a lookup" below); they count as invalid.
+  logic [    Ways-1:0] c1_inv_ways_q;
+
   logic                c1_mem;
   logic [    TagW-1:0] c1_tag;
   logic [    IdxW-1:0] c1_set;
   logic [ 31:LineOffW] c1_line;
-  logic [    Ways-1:0] way_ok;  // valid with a good tag parity
+  logic [    Ways-1:0] way_ok;  // valid, good tag parity, no parity invalidation pending
   logic [    Ways-1:0] way_hit;
   logic [    Ways-1:0] way_data_err;
   logic [    Ways-1:0] tag_err_ways;
@@ -223,10 +230,10 @@ module idscp_icache
     hit_perr = '0;
     hit_way  = '0;
     for (int unsigned w = 0; w < Ways; w++) begin
-      way_ok[w]       = rd_tag_valid[w] && !rd_tag_perr[w];
+      way_ok[w]       = rd_tag_valid[w] && !rd_tag_perr[w] && !c1_inv_ways_q[w];
       way_hit[w]      = c1_mem && way_ok[w] && (rd_tag[w] == c1_tag);
       way_data_err[w] = way_hit[w] && (|rd_data_perr[w]);
-      tag_err_ways[w] = c1_mem && rd_tag_perr[w];
+      tag_err_ways[w] = c1_mem && rd_tag_perr[w] && !c1_inv_ways_q[w];
       if (way_hit[w]) begin
         hit_data = hit_data | rd_data[w];
         hit_perr = hit_perr | rd_data_perr[w];
@@ -414,6 +421,36 @@ module idscp_icache
   end
 
   // ------------------------------------------------------------------------------------------
+  // Parity invalidations not yet visible to a lookup
+  // ------------------------------------------------------------------------------------------
+  // A failing way found in C1 of cycle t is written invalid in t + 1 (perr_inv_valid_q). A lookup
+  // whose RAM read is in t or in t + 1 gets the old word (read during write returns old data)
+  // and would report the same upset again. In C0 the request's set is compared with the set of
+  // the current C1 (its failing ways are written in the next cycle) and with the set written in
+  // this cycle; the matching ways are registered with the lookup and count as invalid in its C1,
+  // without an event and without a second invalidation. The compares use registered sets and
+  // the request address and end in c1_inv_ways_q, so C1 only gains one AND input per way.
+  logic [Ways-1:0] c0_inv_ways;
+
+  always_comb begin
+    c0_inv_ways = '0;
+    if (c1_set == c0_set) begin
+      c0_inv_ways = c0_inv_ways | perr_ways;
+    end
+    if (perr_inv_valid_q && (perr_inv_set_q == c0_set)) begin
+      c0_inv_ways = c0_inv_ways | perr_inv_ways_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c1_inv_ways_q <= '0;
+    end else begin
+      c1_inv_ways_q <= (req_accept && c0_mem) ? c0_inv_ways : '0;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
   // Response
   // ------------------------------------------------------------------------------------------
   logic rsp_not_served;
@@ -555,6 +592,19 @@ module idscp_icache
   `IDSCP_ASSERT_KNOWN_IF(TcmReqKnown, tcm_req_o, tcm_req_valid_o)
   `IDSCP_ASSERT_KNOWN(ErrValidKnown, err_o.valid)
   `IDSCP_ASSERT_KNOWN_IF(ErrKnown, err_o, err_o.valid)
+
+  // One upset gives one event: a lookup finds no failing way (event or invalidation) in a set
+  // and way whose parity invalidation is written in its C1 cycle or was written in its C0 cycle
+  // (its RAM read could see neither write).
+  for (genvar gw = 0; gw < Ways; gw++) begin : gen_perr_assert
+    `IDSCP_ASSERT(
+        NoRepeatPerrInvInC1,
+        (perr_inv_valid_q && perr_inv_ways_q[gw] && (perr_inv_set_q == c1_set)) |-> !perr_ways[gw])
+    `IDSCP_ASSERT(NoRepeatPerrInvInC0,
+                  $past(
+                      perr_inv_valid_q && perr_inv_ways_q[gw] && (perr_inv_set_q == c0_set)
+                  ) |-> !perr_ways[gw])
+  end
 
   // Every not-served answer leaves a wake pending, even when an older wake fires with it.
   for (genvar gh = 0; gh < NumHarts; gh++) begin : gen_wake_assert
