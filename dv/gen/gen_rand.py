@@ -12,6 +12,13 @@ illegal instructions, access faults) handled by dv/tests/cases/trap_skip.inc. So
 registers are drawn preferably from the last destinations, which makes back-to-back
 dependent instructions (hazards) frequent.
 
+Before the random stream, each program copies 64 non-zero pseudo-random words (drawn from the
+program's own seed, listed in its read-only data) into its scratch area, so that loads return
+data with every bit pattern. Some loads directly follow a store. Most loads and CSR reads are
+followed, after 0 to 2 unrelated ALU instructions, by a consumer of their result: a multiply
+or divide using it as rs1, as rs2 or as both (operands are captured when the operation
+starts), or a branch comparing it.
+
 The programs do not check their own results: the testbench's reference model and the QEMU
 comparison (dv/scripts/qemu_compare.py) do. Seeds are fixed; the output goes to build/gen.
 Usage: gen_rand.py --out build/gen [--seeds 1 2 3] [--length 400]
@@ -31,6 +38,7 @@ BRANCHES = ["beq", "bne", "blt", "bge", "bltu", "bgeu"]
 AMOS = ["amoswap.w", "amoadd.w", "amoxor.w", "amoand.w", "amoor.w", "amomin.w",
         "amomax.w", "amominu.w", "amomaxu.w"]
 UNMAPPED = 0x00200000
+SCRATCH_WORDS = 64
 
 
 class Gen:
@@ -56,8 +64,8 @@ class Gen:
         self.label += 1
         return f"r{self.label}"
 
-    def dst(self):
-        r = self.rng.choice(self.regs)
+    def dst(self, avoid=None):
+        r = self.rng.choice([x for x in self.regs if x != avoid])
         self.recent = ([r] + self.recent)[:3]
         return r
 
@@ -74,6 +82,31 @@ class Gen:
         if self.rng.random() < 0.4:
             return self.rng.choice(SPECIAL)
         return self.rng.randint(-0x80000000, 0x7FFFFFFF)
+
+    def branch_over(self, s1, s2, in_loop):
+        """A forward branch comparing s1 with s2 over 1 to 4 straight-line instructions."""
+        lab = self.new_label()
+        self.emit(f"{self.rng.choice(BRANCHES)} {s1}, {s2}, {lab}")
+        for _ in range(self.rng.randint(1, 4)):
+            self.one(allow_branch=False, in_loop=in_loop)
+        self.lines.append(f"{lab}:")
+
+    def consume(self, reg, allow_branch, in_loop):
+        """Most of the time, use reg (a load or CSR result) within 0 to 2 instructions: as rs1,
+        rs2 or both of a multiply or divide, or as an operand of a branch."""
+        if self.rng.random() < 0.3:
+            return
+        for _ in range(self.rng.choice([0, 0, 1, 2])):
+            s1 = self.src()
+            if s1 == reg:
+                s1 = "zero"
+            self.emit(f"{self.rng.choice(ALU_I)} {self.dst(avoid=reg)}, {s1}, {self.imm12()}")
+        other = self.rng.choice([r for r in self.regs if r != reg] + ["zero"])
+        s1, s2 = self.rng.choice([(reg, other), (other, reg), (reg, reg)])
+        if allow_branch and self.rng.random() < 0.3:
+            self.branch_over(s1, s2, in_loop)
+        else:
+            self.emit(f"{self.rng.choice(MUL)} {self.dst()}, {s1}, {s2}")
 
     def one(self, allow_branch=True, in_loop=False):
         kind = self.rng.choices(
@@ -102,18 +135,20 @@ class Gen:
         elif kind == "load":
             op, n = self.rng.choice(LOADS)
             off = self.rng.randrange(0, 256, n)
-            self.emit(f"{op} {self.dst()}, {off}(s0)")
+            if self.rng.random() < 0.3:
+                # A store just ahead can delay the load's result (the consumer must wait).
+                sop, sn = self.rng.choice(STORES)
+                self.emit(f"{sop} {self.src()}, {self.rng.randrange(0, 256, sn)}(s0)")
+            rd = self.dst()
+            self.emit(f"{op} {rd}, {off}(s0)")
+            self.consume(rd, allow_branch, in_loop)
         elif kind == "store":
             op, n = self.rng.choice(STORES)
             off = self.rng.randrange(0, 256, n)
             self.emit(f"{op} {self.src()}, {off}(s0)")
         elif kind == "branch":
-            lab = self.new_label()
             s1, s2 = self.src(), self.src()
-            self.emit(f"{self.rng.choice(BRANCHES)} {s1}, {s2}, {lab}")
-            for _ in range(self.rng.randint(1, 4)):
-                self.one(allow_branch=False, in_loop=in_loop)
-            self.lines.append(f"{lab}:")
+            self.branch_over(s1, s2, in_loop)
         elif kind == "jal":
             lab = self.new_label()
             self.emit(f"jal {self.dst()}, {lab}")
@@ -123,7 +158,9 @@ class Gen:
         elif kind == "csr":
             s1 = self.src()
             op = self.rng.choice(["csrrw", "csrrs", "csrrc"])
-            self.emit(f"{op} {self.dst()}, mscratch, {s1}")
+            rd = self.dst()
+            self.emit(f"{op} {rd}, mscratch, {s1}")
+            self.consume(rd, allow_branch, in_loop)
         elif kind == "trap":
             self.emit(self.rng.choice(["ecall", "ebreak", ".word 0xffffffff", ".half 0x0000"]))
         elif kind == "amo":
@@ -161,6 +198,16 @@ class Gen:
             "  csrw mtvec, t0",
             "  li s1, 0",
             "  SCRATCH(s0)",
+            "  /* Fill the scratch area with scratch_init (non-zero pseudo-random words). */",
+            "  la t0, scratch_init",
+            "  mv t1, s0",
+            f"  addi a0, s0, {4 * SCRATCH_WORDS}",
+            "scratch_fill:",
+            "  lw a1, 0(t0)",
+            "  sw a1, 0(t1)",
+            "  addi t0, t0, 4",
+            "  addi t1, t1, 4",
+            "  bne t1, a0, scratch_fill",
         ]
         for r in self.regs:
             if r != "ra":
@@ -179,7 +226,13 @@ class Gen:
             "  li a0, 0",
             "  ret",
             '#include "trap_skip.inc"',
+            "  .section .rodata",
+            "  .align 2",
+            "scratch_init:",
         ]
+        fill = random.Random(seed * 7919 + (0 if self.core == "ctrl" else 1))
+        for _ in range(SCRATCH_WORDS):
+            tail.append(f"  .word {fill.randint(1, 0xFFFFFFFF):#010x}")
         return "\n".join(hdr + self.lines + tail) + "\n"
 
 
