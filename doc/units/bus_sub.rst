@@ -42,9 +42,12 @@ Ports
 
 ``rd_err_o``, ``wr_err_o`` (``idscp_err_event_t``)
   One registered single-cycle event per read or write burst that the subordinate itself
-  answers with an error (unmapped or malformed): ``ErrSrcSubordinate``, ``SevUncorrectable``,
-  the burst start address, syndrome = the AXI response code, ``requester.kind = SrcAxiSub``.
-  Errors reported by a target (TCM ECC, register access errors) are logged by that target.
+  answers with an error (unmapped or malformed, or on ``wr_err_o`` a write burst whose WLAST
+  disagrees with its length, see `WLAST`_): ``ErrSrcSubordinate``, ``SevUncorrectable``, the
+  burst start address, syndrome = the AXI response code (SLVERR for a WLAST error),
+  ``requester.kind = SrcAxiSub``. A burst already answered as unmapped or malformed raises no
+  second event for a WLAST error. Errors reported by a target (TCM ECC, register access errors)
+  are logged by that target.
 
 Channel registers and outstanding transactions
 ----------------------------------------------
@@ -66,6 +69,9 @@ Bursts
 
 A burst is checked when its engine takes it from the address FIFO:
 
+The length limits are AXI4's: a WRAP burst has 2, 4, 8 or 16 beats, a FIXED burst at most 16
+(named constants in ``idscp_axi_sub_burst``).
+
 ======================================================  ========================================
 condition                                               answer
 ======================================================  ========================================
@@ -80,9 +86,33 @@ INCR crossing a 4 KB boundary or into another region    SLVERR on every beat
 ======================================================  ========================================
 
 An error burst touches no target: a read returns ``len + 1`` beats with the error response and
-``last`` on the final one; a write consumes ``len + 1`` W beats and answers one B with the error.
-The subordinate stays usable afterwards. The W beat count comes from ``len``; ``wlast`` is not
-used.
+``last`` on the final one; a write consumes its W beats (``len + 1`` of them when WLAST is where
+it belongs, otherwise as in `WLAST`_) and answers one B with the error. The subordinate stays
+usable afterwards.
+
+WLAST
+~~~~~
+
+The W beats of a write burst are its ``len + 1`` next W beats, and the last of them must carry
+WLAST (AXI4). The write engine checks WLAST on every W beat against the burst's own count. A
+burst whose WLAST disagrees is answered with SLVERR (DECERR stays DECERR on an unmapped burst)
+and raises one ``wr_err_o`` event, in the cycle after the engine handles the disagreeing beat.
+The W stream realigns on WLAST: the next burst's first W beat is the one after the
+first W beat with WLAST. Exactly:
+
+* The beats before the disagreeing one are performed normally (TCM and register writes). The
+  disagreeing W beat is not written. If it is the second word of a held ITCM pair (see
+  `Beats`_), the held word is first written alone as a 32-bit partial write.
+* Early WLAST (WLAST on a beat before the burst's last): the disagreeing beat is the one with
+  WLAST. The burst's remaining beats take no W beat and write nothing; they are counted off one
+  per cycle, then B (SLVERR) follows.
+* Missing WLAST (the burst's last beat has no WLAST): the disagreeing beat is that last beat.
+  The W beats after it are stray: each is consumed and discarded, without any write, up to and
+  including the next W beat with WLAST; B (SLVERR) follows that beat, so B never precedes the W
+  beat with WLAST. The next burst is loaded only after it.
+
+A manager that sends WLAST correctly sees none of this. The B of a burst always carries its
+own ID, and B order stays burst order.
 
 Beat addresses: INCR adds the transfer size to the size-aligned address (the first beat may be
 unaligned, its strobes select the bytes); WRAP wraps inside the ``(len + 1) * size`` aligned
@@ -138,9 +168,13 @@ acceptance; a register response only while a register request is outstanding. As
 R held with a stable payload until ready; a return never meets a full R or B FIFO; R credits
 plus stored and in-flight beats equal the FIFO depth; B credits never exceed the free entries;
 at most one register request outstanding; an engine's TCM beat is answered in the next cycle;
-the write-combining steps are exclusive and only on the ITCM; arbiter grants one-hot; the
-burst tracker loads only when free; known outputs (ready and valid signals, request fields
-while valid, B, R control while valid, event valids).
+the write-combining steps are exclusive and only on the ITCM, a held word only while the W
+stream is aligned; while aligned, every W beat a beat takes has WLAST exactly on the burst's
+last beat (the normal case), a burst that ends on a W beat ends on one with WLAST, and no W beat
+is taken while the rest of an early-WLAST burst is counted off; the tracker's event and the
+WLAST event never coincide; arbiter grants one-hot; the burst tracker loads only when free;
+known outputs (ready and valid signals, request fields while valid, B, R control while valid,
+event valids, the W alignment state).
 
 What was run
 ------------
@@ -161,6 +195,19 @@ What was run
   cycles, with about a fifth of the ITCM cycles taken by the control core. A read of an ITCM
   word with a double-bit error returned SLVERR on both of its beats. The subordinate's error
   events were counted, not checked one by one.
+* After WLAST checking was added (and the WRAP and FIXED length limits named): Verilator
+  ``-Wall``, slang and Yosys (``hierarchy -check``, ``proc``, ``check -assert``, no latch) on
+  the unit with the TCM subsystem, server-main, bringup-min and a 1 MB ITCM/DTCM configuration:
+  no warning in this unit's files, no problem found; Verible format check: unchanged; ``make
+  lint-verilator lint-slang elab`` on the committed design with these files: passing. The
+  committed tests (``dv/tb/axi_sub``, all eight) and the top-level tests (``dv/tb/top``, all
+  eleven) on the committed design with this unit's and the TCM subsystem's files: passing. A
+  designer's directed bench, not part of the repository (server-main, from random initial
+  state, assertions on, three seeds), against an always-ready TCM port: a normal burst; early
+  WLAST on a DTCM burst and on the second word of an ITCM pair (the held word written alone);
+  missing WLAST with two stray W beats; an unmapped burst with a missing WLAST (DECERR, one
+  event); a register burst with an early WLAST; each followed by a normal burst, checking every
+  TCM write (address, strobes, data), every B response and every event: passing.
 * Not run: formal proofs, coverage, synthesis timing.
 
 Not built

@@ -16,10 +16,12 @@ file                  contents
 idscp_tcm_pkg.sv      port and error-event indices, the number of error-event outputs, the
                       sweep engine's states
 idscp_tcm_amo.sv      32-bit AMO arithmetic (combinational)
-idscp_tcm_arb.sv      per-bank arbiter: fixed priority, anti-starvation counter, scrubber slot
+idscp_tcm_arb.sv      per-bank arbiter: fixed priority, anti-starvation counter and the fixed
+                      group's owed turn, scrubber slot
 idscp_tcm_sweep.sv    per-bank sweep engine: zero fill after reset, word address counter
-idscp_tcm_bank.sv     one SECDED bank: arbiter, sweep engine, RAM, background write port,
-                      read-modify-write, forwarding, ECC event
+idscp_tcm_bank.sv     one SECDED bank: arbiter, sweep engine, RAM, per-requester encoders,
+                      background write port, read-modify-write and repair, forwarding, ECC
+                      event
 idscp_tcm.sv          top: port decode and firewall, one ITCM and two DTCM banks, responses
 ====================  =====================================================================
 
@@ -30,7 +32,9 @@ Parameters
 name       type                    use
 =========  ======================  =============================================================
 ``Cfg``    ``idscp_cfg_t``         ``ItcmBytes`` and ``DtcmBytes`` (powers of two, 1 KB to
-                                   1 MB, checked at elaboration); default ``ServerMain``
+                                   1 MB, checked at elaboration; every legal size elaborates,
+                                   including 1 MB, where no region-offset bit lies above the
+                                   size); default ``ServerMain``
 =========  ======================  =============================================================
 
 Ports
@@ -40,7 +44,7 @@ Ports
   Core clock and asynchronous active-low reset.
 
 ``cfg_i`` (``idscp_tcm_cfg_t``)
-  ``starve_limit``: see `Arbitration`_. ``scrub_en`` and ``scrub_interval`` belong to the
+  ``starve_limit``: see `Arbitration`_ (0 acts as 1). ``scrub_en`` and ``scrub_interval`` belong to the
   background scrubber, which is not built yet; they are read by nothing.
 
 Five requester ports, each with the TCM port interface of :doc:`../architecture`:
@@ -77,7 +81,21 @@ response (``rsp_valid`` high for one cycle) comes exactly one cycle after accept
 back-pressure; every request, read, write or AMO, gets one. ``req_ready`` is combinational from
 this port's and the other ports' ``req_valid`` and request fields and from registers of the
 subsystem; it never depends on a response or on anything outside the requests. A requester must
-not derive ``req_valid`` from ``req_ready``. No request is accepted before the memory it reaches
+not derive ``req_valid`` from ``req_ready``.
+
+Which requests a ``req_ready`` depends on: a port's own request, and the ``req_valid`` of another
+port only when both address the same bank and that port can beat it there (`Arbitration`_). The
+target bank is decoded from each port's address, ``be``, ``we`` and ``amo`` without its
+``req_valid``, which is ANDed in last; so an ITCM request's ready never depends on a DTCM
+request and a DTCM bank-0 request's never on a bank-1 request. A fixed-group grant does not
+depend on the other fixed requests below it, a compute grant on the compute requests only through
+the round-robin choice. Gate depth from any ``req_valid`` to any ``req_ready`` (a late valid,
+such as the control core's data valid after its PMP check, sees only this): the AND2 with its
+own target decode; in the bank arbiter the OR of the requests of the other group (at most three
+inputs), the OR2 or NAND2 with the registered group order and the AND of the grant; then the
+OR4 of the port's bank grants and its error accept: five gate levels, four from a fixed request
+to the ready of a lower fixed requester (``idscp_arb_fixed``'s AND-NOT, the AND with the group
+term, the OR4). No request is accepted before the memory it reaches
 is initialized (`Initialization after reset`_).
 
 Withdrawn requests
@@ -171,11 +189,22 @@ The control core has fixed priority (its data port over its fetch port), then th
 subordinate, then the compute ports. The anti-starvation counter of a bank counts the cycles in
 which a compute request to that bank was denied since the last compute grant to that bank
 (cycles without a compute request leave it unchanged, so a requester that withdraws and retries
-keeps its count); a compute grant clears it. While the counter is at or above
-``cfg_i.starve_limit``, the compute group is served before the fixed group, so a compute port
-waits at most ``starve_limit`` cycles of denial plus the cycles the bank is busy with a pending
-write. ``starve_limit = 0`` gives the compute group precedence always. The counter saturates at
-255. Within the compute group of the ITCM, ``cmp_d`` and ``cmp_if`` alternate (``idscp_arb_rr``).
+keeps its count); a compute grant clears it. The counter saturates at 255. Let *L* be
+``cfg_i.starve_limit``, where 0 is taken as 1 (a limit of 0 would let a streaming compute port
+deny the control core without bound). While the counter is at or above *L*, the compute group is
+served before the fixed group, except that after a compute grant that beat a fixed request (a
+*starvation grant*) the fixed group is owed a turn: the compute group does not go first again
+until the fixed group has been granted in a cycle where both groups request. So:
+
+* a compute port waits at most *L* denied cycles in which the bank is free, plus the cycles the
+  bank is busy with a pending write;
+* starvation grants are at least *L* + 1 cycles apart (the counter restarts from 0 at each), and
+  between two of them the fixed group gets a grant: ``ctrl_d`` loses at most one cycle to
+  starvation in every *L* + 1 cycles and never two free cycles in a row while it requests; with
+  the pending writes of read-modify-writes (at most two busy cycles in a row) it waits at most
+  three cycles in a row. With *L* = 1 the two groups alternate on a contested bank.
+
+Within the compute group of the ITCM, ``cmp_d`` and ``cmp_if`` alternate (``idscp_arb_rr``).
 
 A bank is busy, for every requester, in each cycle its background write port uses the RAM: the
 cycle of a pending write (below) and every cycle of the zero fill after reset. A request to an
@@ -187,7 +216,9 @@ Initialization after reset
 --------------------------
 
 The RAMs power up with random contents, so most words would fail SECDED, and a partial write
-(a read-modify-write) over an uncorrectable word would be dropped with ``poison``. The
+(a read-modify-write) over an uncorrectable word would be dropped with ``poison`` (a compute
+write) or zero the bytes it does not write (a repair, see `Writes, read-modify-write and
+forwarding`_). The
 subsystem therefore initializes its arrays itself: after reset each bank's sweep engine
 (``idscp_tcm_sweep``) writes every word of the bank with zero data and valid check bits (the
 all-zero word is a code word of both SECDED codes; it goes through the bank's encoder like any
@@ -254,8 +285,9 @@ Pipeline timing
 ==========  ========================================================================  =========
 cycle       work                                                                      stage
 ==========  ========================================================================  =========
-0           port decode and firewall, arbitration, request mux, SECDED encode of a    ``ac_``
-            full-word write, RAM address and write (a full-word write lands now)
+0           port decode and firewall, arbitration, request mux; SECDED encode of      ``ac_``
+            every requester's write data in parallel; RAM address and write (a
+            full-word write lands now)
 1           RAM read data, SECDED correction, forwarding from the pending write,      ``rd_``
             lane select and response; merge of a partial write, AMO arithmetic,
             load of the pending-write register; ECC event registered
@@ -265,10 +297,15 @@ cycle       work                                                                
 During the zero fill after reset the banks do only cycle-0 work of their own: each writes one
 zero word per cycle and no request enters the pipeline.
 
-Longest paths (estimated for the slow corner, 2.5 ns): cycle 0, request valid and address to
-bank decode (a 12-bit zero compare), arbiter, the one-hot AND-OR request mux, the 2:1 mux
-between the request and the background write port, and the SECDED encoder (about four XOR
-levels) into the RAM inputs; cycle 1, RAM clock-to-data, the SECDED
+Longest paths (estimated for the slow corner, 2.5 ns): cycle 0, request valid to the arbiter
+(see `Handshake`_ for the gate depth), the grant into the one-hot AND-OR mux of the requesters'
+code words and the 2:1 mux between the request and the background write port into the RAM
+inputs. The SECDED encoders (about four XOR levels) are off that path: each bank encodes every
+requester's write data from the request fields, in parallel with decode and arbitration (five
+(72,64) encoders for the ITCM, three (39,32) per DTCM bank, plus one for the background word from
+registers), and the grant selects among code words; the data path from the requester's
+``wdata`` to the RAM is encoder plus mux, in parallel with the valid-to-grant path. Cycle 1, RAM
+clock-to-data, the SECDED
 decoder (syndrome tree, syndrome compare, correcting XOR), the forwarding mux, then the AMO
 adder or comparator (about 1.1 ns) and the result mux into the pending-write register. The
 response leaves the subsystem after the decoder and the lane select; the requester registers it
@@ -277,8 +314,8 @@ response leaves the subsystem after the decoder and the lane select; the request
 The zero fill adds no logic to the path from ``req_valid`` to the RAM: the 2:1 mux between the
 request and the background write port was there for the pending write, and its select
 ``bg_we`` is an OR of two flops; the choice between the sweep counter and the pending-write
-register (``bg_idx``, ``bg_data``) is made from registers only, in parallel with decode and
-arbitration. The arbiter's ``busy_i`` is the same early signal. The one addition on a ready path
+register (``bg_idx``, ``bg_data``) and its encoding are made from registers only, in parallel
+with decode and arbitration. The arbiter's ``busy_i`` is the same early signal. The one addition on a ready path
 is an AND of ``init_done_o`` (three flops) with an error request's decode, which is shorter than
 the arbitration path.
 
@@ -293,10 +330,20 @@ word is read in cycle 0 (data in cycle 1). In cycle 1 the corrected old word is 
 written bytes (or combined with the AMO operand) and the result loaded into the bank's
 pending-write register; in cycle 2 it is encoded and written, and the bank is busy (``req_ready``
 low for all its requesters). The response still comes in cycle 1: for an AMO it carries the old
-value. If the old word is uncorrectable, nothing is written, the response carries ``poison`` and
-an uncorrectable event is raised; the word keeps its bad check bits, so later reads see the
-error as well. A correctable error in the old word is corrected, and the merged word written back
-with fresh check bits.
+value. A correctable error in the old word is corrected, and the merged word written back with
+fresh check bits. If the old word is uncorrectable, an uncorrectable event is raised in every
+case, and:
+
+* a partial write (not an AMO) whose ``src.kind`` is ``SrcCtrl`` (the control core) or
+  ``SrcAxiSub`` (the AXI4 subordinate) *repairs* the word: the bytes it writes are written, the
+  bytes it does not write become zero, and the word gets fresh check bits, in cycle 2 like any
+  pending write. Its response has ``poison = 0`` and ``err = 0``. This is the only way the
+  control core can rewrite a poisoned ITCM word, since its data port writes at most 4 bytes of
+  the 8-byte word: firmware repairs it with two 32-bit stores (the first zeroes the other
+  half), a boot loader with a full-word write or a combined pair of beats;
+* any other read-modify-write (a compute partial write or AMO to the DTCM, and any AMO) writes
+  nothing and answers ``poison``; the word keeps its bad check bits, so later reads see the
+  error as well.
 
 Hazards, all within one bank:
 
@@ -313,6 +360,9 @@ Hazards, all within one bank:
 Back-to-back read-modify-writes to one bank sustain two in four cycles; full-word writes and
 reads sustain one per cycle.
 
+A repair is a pending write like any other, so the hazard rules apply to it unchanged (a
+younger full-word write drops it, a younger read is forwarded the repaired word).
+
 Every word holds a valid code word from the end of the zero fill on, so a partial write (a
 control-core ``sb`` to its stack, a 32-bit write into a 64-bit ITCM word) into a word that
 software never wrote merges onto zero; software and boot loaders need not pre-write the TCMs.
@@ -323,7 +373,8 @@ ECC events
 Each bank reports the ECC result of the word it read in cycle 1 (reads, partial writes and AMOs;
 not when the data was forwarded from the pending write), registered, on its event output in
 cycle 2: ``ErrSrcItcm`` or ``ErrSrcDtcm``, ``SevCorrectable`` for a corrected single error,
-``SevUncorrectable`` for an uncorrectable one (the response carried ``poison``), the byte address
+``SevUncorrectable`` for an uncorrectable one (the response carried ``poison``, or the access
+was a repair), the byte address
 of the word, the syndrome (zero-extended to 8 bits) and ``requester = req.src``. The read path
 does not write a corrected word back; the background scrubber will.
 
@@ -343,7 +394,11 @@ All written with the shared macros; the single-expression ones use ``IDSCP_ASSER
 the formal tools can take them.
 
 * ``idscp_tcm_arb``: grant one-hot or zero, only to a requester, none while busy; some grant
-  whenever there is a request and the bank is not busy; a starved compute group wins.
+  whenever there is a request and the bank is not busy; a starved compute group wins (unless the
+  fixed group is owed its turn); starvation grants at least *L* + 1 cycles apart (a history
+  counter of cycles since the last one, at least *L*), never one while the fixed group's turn is
+  owed, and requester 0 (``ctrl_d``) denied in at most one non-busy cycle in a row while it
+  requests.
 * ``idscp_tcm_sweep``: the counter stays in range (below the bank depth); exactly one of
   ``init_we`` and ``init_done``; during the fill the counter steps by one each cycle, the fill
   continues until the last word and ends right after it with the counter at 0; done stays
@@ -352,7 +407,9 @@ the formal tools can take them.
   the RAM write sources (full-word request write, pending write, zero fill) are mutually
   exclusive (one-hot or none); no grant before the fill is done; no read or pending write in
   flight during the fill; a response exactly one cycle after each grant and at no other time; a
-  pending write only after a read-modify-write; RAM control known.
+  pending write only after a read-modify-write; a repair only for a partial write, never
+  poisoned, and written unless superseded; a poisoned response never followed by a pending
+  write; RAM control known.
 * ``idscp_tcm``: each request has exactly one target (a bank or err); an error request is
   accepted at once after ``init_done_o``; no request is accepted to the ITCM before the ITCM
   fill is done, to the DTCM before the DTCM fill is done, nor an error request before
@@ -411,8 +468,31 @@ What was run
   no ECC event in the whole run: passing. Five faults in a copy of the RTL (no zero data, no
   busy during the fill, error requests accepted early, firewall event without acceptance, fill
   one word short) each made it fail.
-* The committed unit testbench (``dv/tb/tcm``, bringup-min, its four tests) was run against
-  the zero fill and fails in every test in the first cycle after reset: its model expects
-  grants from that cycle. It has to wait for ``init_done_o`` (or model the fill) after each
-  reset.
+* After the starvation bound (*L* = 0 taken as 1, the fixed group's owed turn), the per-requester
+  encoders, the repair of uncorrectable words and the 1 MB decode were added:
+
+  - Verilator ``-Wall`` and slang on the unit (with the AXI4 subordinate) in server-main,
+    bringup-min and a legal configuration with a 1 MB ITCM and a 1 MB DTCM (through a wrapper
+    that sets ``Cfg``): no warning in this unit's files; Yosys ``read_slang``, ``hierarchy
+    -check``, ``proc``, ``check -assert`` and no latch, in the same three configurations: no
+    problem found. Verible format check: unchanged. ``make lint-verilator lint-slang elab`` on
+    the committed design with this unit's and the AXI4 subordinate's files: passing.
+  - The committed tests (``dv/tb/tcm``, both configurations) on the committed design with this
+    unit's files: ``tcm_random``, ``tcm_reset`` and ``tcm_ecc`` fail with "port 0: poison 0,
+    expected 1" (the testbench's model expects a control-core partial write over an
+    uncorrectable word to be dropped with poison: the repair changed that), ``tcm_starve`` fails
+    because its model gives a compute port precedence when ``starve_limit`` is 0 (each test
+    stops at its first mismatch). With the
+    testbench's model changed to this page in a throw-away copy (repair; *L* = 0 as 1; the
+    owed turn; the ``tcm_ecc`` event count and the ``tcm_starve`` bound adjusted to match), all
+    eight tests passed, with assertions on (the new arbiter assertions included) and random
+    ``starve_limit`` values including 0.
+  - A designer's directed bench, not part of the repository (bringup-min, from random initial
+    state, assertions on, three seeds): a control-core partial write over a double-bit ITCM word
+    and an AXI4-subordinate and a control-core byte write over double-bit DTCM words in both
+    banks are answered without poison, raise one uncorrectable event each and leave the written
+    bytes with the others zero, read back without an event; a compute partial write over a
+    double-bit DTCM word is answered with poison and the word stays poisoned; ``ctrl_d`` and
+    ``cmp_d`` streaming random reads and byte writes to one DTCM bank for ``starve_limit`` 0 to
+    3: both get grants and ``ctrl_d`` waits at most three cycles in a row: passing.
 * Not run: formal proofs, coverage, synthesis timing.

@@ -36,6 +36,13 @@ module idscp_axi_sub_burst
   `include "idscp_assert.svh"
 
   localparam logic [2:0] MaxSize = 3'd2;  // 4 bytes: the 32-bit bus
+  // AXI4 burst length rules, as len = beats - 1: a WRAP burst has 2, 4, 8 or 16 beats, a FIXED
+  // burst at most 16.
+  localparam logic [7:0] WrapLen2 = 8'd1;
+  localparam logic [7:0] WrapLen4 = 8'd3;
+  localparam logic [7:0] WrapLen8 = 8'd7;
+  localparam logic [7:0] WrapLen16 = 8'd15;
+  localparam logic [7:0] FixedLenMax = 8'd15;
 
   // Exclusive access is not supported (answered as a normal access); the memory attributes
   // do not change how the TCMs and registers are accessed.
@@ -65,11 +72,11 @@ module idscp_axi_sub_burst
   assign ld_size_bad = (ax_i.size > MaxSize);
   assign ld_bytes = ld_size_bad ? 3'd4 : (3'd1 << ax_i.size[1:0]);
   assign ld_burst_bad = !(ax_i.burst inside {BurstFixed, BurstIncr, BurstWrap});
-  assign ld_wrap_len_ok = (ax_i.len == 8'd1) || (ax_i.len == 8'd3) || (ax_i.len == 8'd7) ||
-                          (ax_i.len == 8'd15);
+  assign ld_wrap_len_ok = (ax_i.len == WrapLen2) || (ax_i.len == WrapLen4) ||
+                          (ax_i.len == WrapLen8) || (ax_i.len == WrapLen16);
   assign ld_wrap_bad    = (ax_i.burst == BurstWrap) &&
                           (!ld_wrap_len_ok || ((ax_i.addr[2:0] & (ld_bytes - 3'd1)) != '0));
-  assign ld_fixed_bad = (ax_i.burst == BurstFixed) && (ax_i.len > 8'd15);
+  assign ld_fixed_bad = (ax_i.burst == BurstFixed) && (ax_i.len > FixedLenMax);
 
   assign ld_end_off  = {4'h0, ax_i.addr[11:0] & ~{9'h0, ld_bytes - 3'd1}} +
                        ({8'h0, ax_i.len} << ax_i.size[1:0]);

@@ -8,6 +8,9 @@
 // 32-bit beats of an INCR burst that fill one 64-bit ITCM word are sent as one full-word write:
 // the first is held, and the held beat goes alone (partial write) if the second has partial
 // strobes. B carries the worst response of the burst once its last beat's answer is back.
+// WLAST is checked against the burst length: on an early or missing WLAST the beat is not
+// written, the burst ends its W data at the W beat with WLAST (early: its remaining beats take
+// no W beat; missing: W beats are discarded up to WLAST), B is SLVERR and err_o is raised.
 // aw_ready and w_ready are FIFO "not full" flags and B comes from the B FIFO registers.
 module idscp_axi_sub_wr
   import idscp_pkg::*;
@@ -54,24 +57,27 @@ module idscp_axi_sub_wr
   // ------------------------------------------------------------------------------------------
   // AW and W FIFOs, burst tracker
   // ------------------------------------------------------------------------------------------
-  logic                                  aw_head_valid;
-  logic       [                 AxW-1:0] aw_head_bits;
-  logic       [$clog2(SubAxDepth+1)-1:0] aw_count;
-  logic                                  w_head_valid;
-  logic       [                  WW-1:0] w_head_bits;
-  axi_sub_w_t                            w_head;
-  logic       [ $clog2(SubWDepth+1)-1:0] w_count;
-  logic                                  w_pop;
-  logic                                  load;
-  logic                                  next;
-  logic                                  active;
-  logic       [                    31:0] beat_addr;
-  logic                                  beat_last;
-  logic       [              SubIdW-1:0] beat_id;
-  sub_tgt_e                              tgt;
-  axi_resp_e                             err_resp;
-  logic                                  itcm_pair;
-  logic       [             CreditW-1:0] credit_q;
+  logic                                        aw_head_valid;
+  logic             [                 AxW-1:0] aw_head_bits;
+  logic             [$clog2(SubAxDepth+1)-1:0] aw_count;
+  logic                                        w_head_valid;
+  logic             [                  WW-1:0] w_head_bits;
+  axi_sub_w_t                                  w_head;
+  logic             [ $clog2(SubWDepth+1)-1:0] w_count;
+  logic                                        w_pop;
+  logic                                        load;
+  logic                                        next;
+  logic                                        active;
+  logic             [                    31:0] beat_addr;
+  logic                                        beat_last;
+  logic             [              SubIdW-1:0] beat_id;
+  sub_tgt_e                                    tgt;
+  axi_resp_e                                   err_resp;
+  logic                                        itcm_pair;
+  logic             [             CreditW-1:0] credit_q;
+  logic             [                    31:0] burst_addr_q;  // start address (WLAST event)
+  axi_sub_ax_t                                 aw_head;
+  idscp_err_event_t                            burst_err;  // burst tracker's event
 
   idscp_fifo_sync #(
       .Width      (AxW),
@@ -107,7 +113,8 @@ module idscp_axi_sub_wr
       .count_o     (w_count)
   );
 
-  assign w_head = axi_sub_w_t'(w_head_bits);
+  assign w_head  = axi_sub_w_t'(w_head_bits);
+  assign aw_head = axi_sub_ax_t'(aw_head_bits);
 
   idscp_axi_sub_burst #(
       .Cfg(Cfg)
@@ -115,7 +122,7 @@ module idscp_axi_sub_wr
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .load_i     (load),
-      .ax_i       (axi_sub_ax_t'(aw_head_bits)),
+      .ax_i       (aw_head),
       .next_i     (next),
       .active_o   (active),
       .addr_o     (beat_addr),
@@ -124,43 +131,61 @@ module idscp_axi_sub_wr
       .tgt_o      (tgt),
       .err_resp_o (err_resp),
       .itcm_pair_o(itcm_pair),
-      .err_o      (err_o)
+      .err_o      (burst_err)
   );
 
   // ------------------------------------------------------------------------------------------
   // Beat issue
   // ------------------------------------------------------------------------------------------
-  logic                   hold_valid_q;  // first word of a 64-bit ITCM pair, waiting for the second
-  logic      [      31:0] hold_data_q;
-  logic                   inflight_valid_q;
-  sub_tgt_e               inflight_tgt_q;
-  logic                   inflight_last_q;
-  logic      [SubIdW-1:0] inflight_id_q;
-  axi_resp_e              inflight_resp_q;
-  logic                   reg_wait;
-  logic                   beat_ok;
-  logic                   full_strb;
-  logic                   do_hold;  // take the W beat into the hold register, nothing issued
-  logic                   do_alone;  // issue the held word alone, keep the current W beat
-  logic                   do_pair;  // issue the held word and the current W beat as 64 bits
-  logic                   issue;  // a request or an error beat leaves this cycle
-  logic                   issue_last;
+  logic                    hold_valid_q;  // first word of a 64-bit ITCM pair, held
+  logic       [      31:0] hold_data_q;
+  logic                    inflight_valid_q;
+  sub_tgt_e                inflight_tgt_q;
+  logic                    inflight_last_q;
+  logic       [SubIdW-1:0] inflight_id_q;
+  axi_resp_e               inflight_resp_q;
+  logic                    reg_wait;
+  logic                    beat_ok;
+  logic                    full_strb;
+  logic                    do_hold;  // take the W beat into the hold register, nothing issued
+  logic                    do_alone;  // issue the held word alone, keep the current W beat
+  logic                    do_pair;  // issue the held word and the current W beat as 64 bits
+  logic                    issue;  // a request or an error beat leaves this cycle
+  logic                    issue_last;
+  sub_wsync_e              wsync_d;
+  sub_wsync_e              wsync_q;
+  logic                    w_needed;  // this beat takes a W beat
+  logic                    w_mis;  // the W beat's WLAST disagrees with the burst length
+  logic                    pair_ok;  // the current W beat completes the held 64-bit word
+  logic                    own_err;  // the engine answers this beat itself: WLAST error
+  logic                    beat_done;  // the beat (or a hold) leaves, using its W beat if any
+  logic                    hold_burst;  // W beat used, the burst stays at its last beat
+  logic                    wlast_err;  // WLAST mismatch found in this cycle
 
-  assign reg_wait  = inflight_valid_q && (inflight_tgt_q == SubTgtReg);
-  assign beat_ok   = active && w_head_valid && !reg_wait;
+  assign reg_wait = inflight_valid_q && (inflight_tgt_q == SubTgtReg);
+  assign w_needed = (wsync_q != WSyncSkip);
+  assign beat_ok = active && (w_head_valid || !w_needed) && !reg_wait;
   assign full_strb = (w_head.strb == FullStrb);
+  assign w_mis = (wsync_q == WSyncAligned) && (w_head.last != beat_last);
+  assign pair_ok = full_strb && !w_mis;
 
-  // ITCM pairing. A held word is always followed by the second word of its pair.
-  assign do_pair   = beat_ok && hold_valid_q && full_strb;
-  assign do_alone  = beat_ok && hold_valid_q && !full_strb;
-  assign do_hold   = beat_ok && !hold_valid_q && itcm_pair && full_strb;
+  // A WLAST mismatch (a held word first goes out alone), and every beat after it in the burst,
+  // are answered by the engine: no target request.
+  assign own_err = beat_ok && ((wsync_q != WSyncAligned) || (w_mis && !hold_valid_q));
+
+  // ITCM pairing. A held word is always followed by the second word of its pair, or goes alone
+  // when that beat has partial strobes or a WLAST error.
+  assign do_pair = beat_ok && hold_valid_q && pair_ok;
+  assign do_alone = beat_ok && hold_valid_q && !pair_ok;
+  assign do_hold   = beat_ok && !hold_valid_q && (wsync_q == WSyncAligned) && itcm_pair &&
+                     full_strb && !w_mis;
 
   always_comb begin
     beat_o = '0;
     beat_o.we = 1'b1;
     if (hold_valid_q) begin
       beat_o.addr  = {beat_addr[31:3], 3'b000};
-      beat_o.be    = full_strb ? 8'hFF : 8'h0F;
+      beat_o.be    = pair_ok ? 8'hFF : 8'h0F;
       beat_o.wdata = {w_head.data, hold_data_q};
     end else begin
       beat_o.addr  = beat_addr;
@@ -169,15 +194,58 @@ module idscp_axi_sub_wr
     end
   end
 
-  assign tcm_valid_o = beat_ok && !do_hold && (tgt == SubTgtTcm);
-  assign reg_valid_o = beat_ok && (tgt == SubTgtReg);
-  assign issue       = (beat_ok && (tgt == SubTgtErr)) ||
+  assign tcm_valid_o = beat_ok && !do_hold && !own_err && (tgt == SubTgtTcm);
+  assign reg_valid_o = beat_ok && !own_err && (tgt == SubTgtReg);
+  assign issue       = (beat_ok && ((tgt == SubTgtErr) || own_err)) ||
                        (tcm_valid_o && tcm_gnt_i) || (reg_valid_o && reg_gnt_i);
 
-  // The W beat is consumed and the burst advances unless the held word goes alone.
-  assign next = do_hold || (issue && !do_alone);
-  assign w_pop = next;
-  assign issue_last = beat_last && !do_alone;
+  // The beat leaves unless the held word goes alone; it uses its W beat except while skipping.
+  // A missing WLAST keeps the burst at its last beat until the W beat with WLAST is discarded,
+  // which then ends it (and so carries the burst's B).
+  assign beat_done = do_hold || (issue && !do_alone);
+  assign hold_burst = own_err && (((wsync_q == WSyncAligned) && beat_last) ||
+                                  ((wsync_q == WSyncDrain) && !w_head.last));
+  assign next = beat_done && !hold_burst;
+  assign w_pop = beat_done && w_needed;
+  assign issue_last = beat_last && !do_alone && !hold_burst;
+
+  // W stream alignment.
+  always_comb begin
+    wsync_d   = wsync_q;
+    wlast_err = 1'b0;
+    unique case (wsync_q)
+      // W beats line up with the burst: a WLAST mismatch is answered and realigns at WLAST.
+      WSyncAligned: begin
+        if (own_err) begin
+          wlast_err = 1'b1;
+          wsync_d   = beat_last ? WSyncDrain : WSyncSkip;
+        end
+      end
+      // WLAST came early: the remaining beats of the burst are answered without W beats.
+      WSyncSkip: begin
+        if (next && beat_last) begin
+          wsync_d = WSyncAligned;
+        end
+      end
+      // WLAST missing: W beats are discarded up to and including the one with WLAST.
+      WSyncDrain: begin
+        if (w_pop && w_head.last) begin
+          wsync_d = WSyncAligned;
+        end
+      end
+      default: begin
+        wsync_d = WSyncAligned;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wsync_q <= WSyncAligned;
+    end else begin
+      wsync_q <= wsync_d;
+    end
+  end
 
   // A new burst is taken when idle or when its last beat leaves, and only with a B credit.
   assign load = aw_head_valid && (credit_q != '0) && (!active || (next && beat_last));
@@ -200,6 +268,12 @@ module idscp_axi_sub_wr
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      burst_addr_q <= aw_head.addr;
+    end
+  end
+
   // ------------------------------------------------------------------------------------------
   // Beat in flight, response accumulation, B
   // ------------------------------------------------------------------------------------------
@@ -213,6 +287,10 @@ module idscp_axi_sub_wr
   logic       [                 BW-1:0] b_head_bits;
   logic       [$clog2(SubBDepth+1)-1:0] b_count;
   logic                                 b_pop;
+  axi_resp_e                            own_resp;
+
+  // An engine-answered beat gets SLVERR, or the burst's own error if that is worse.
+  assign own_resp = (err_resp > RespSlvErr) ? err_resp : RespSlvErr;
 
   assign inflight_done = inflight_valid_q && ((inflight_tgt_q != SubTgtReg) || reg_rsp_valid_i);
 
@@ -223,7 +301,7 @@ module idscp_axi_sub_wr
     end else begin
       if (issue) begin
         inflight_valid_q <= 1'b1;
-        inflight_tgt_q   <= tgt;
+        inflight_tgt_q   <= own_err ? SubTgtErr : tgt;
       end else if (inflight_done) begin
         inflight_valid_q <= 1'b0;
       end
@@ -234,7 +312,7 @@ module idscp_axi_sub_wr
     if (issue) begin
       inflight_last_q <= issue_last;
       inflight_id_q   <= beat_id;
-      inflight_resp_q <= err_resp;
+      inflight_resp_q <= own_err ? own_resp : err_resp;
     end
   end
 
@@ -301,9 +379,49 @@ module idscp_axi_sub_wr
     end
   end
 
-  // Beats are counted from len, not from wlast; write answers carry no data.
+  // ------------------------------------------------------------------------------------------
+  // Error event: the burst tracker's (unmapped or malformed burst, the cycle after its load) or
+  // a WLAST mismatch on a burst the tracker accepted (the cycle after the mismatch). They never
+  // coincide: a mismatch is found at least one cycle after its burst's load, and the next
+  // burst loads at least one cycle after the mismatch.
+  // ------------------------------------------------------------------------------------------
+  logic             wl_err_valid_q;
+  idscp_err_event_t wl_err_q;
+  logic             wl_err_raise;
+
+  assign wl_err_raise = wlast_err && (tgt != SubTgtErr);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wl_err_valid_q <= 1'b0;
+    end else begin
+      wl_err_valid_q <= wl_err_raise;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wl_err_raise) begin
+      wl_err_q.valid     <= 1'b1;
+      wl_err_q.src       <= ErrSrcSubordinate;
+      wl_err_q.sev       <= SevUncorrectable;
+      wl_err_q.addr      <= PhysAddrW'(burst_addr_q);
+      wl_err_q.syndrome  <= 8'(RespSlvErr);
+      wl_err_q.requester <= '{kind: SrcAxiSub, hart: '0};
+    end
+  end
+
+  always_comb begin
+    if (burst_err.valid) begin
+      err_o = burst_err;
+    end else begin
+      err_o       = wl_err_q;
+      err_o.valid = wl_err_valid_q;
+    end
+  end
+
+  // Write answers carry no data.
   logic unused_w;
-  assign unused_w = ^{aw_count, w_count, w_head.last, tcm_rsp_i.rdata, reg_rsp_i.rdata};
+  assign unused_w = ^{aw_count, w_count, tcm_rsp_i.rdata, reg_rsp_i.rdata};
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -314,6 +432,15 @@ module idscp_axi_sub_wr
   `IDSCP_ASSERT_EXPR(pair_ops_onehot_a, $onehot0({do_hold, do_pair, do_alone}))
   `IDSCP_ASSERT_EXPR(hold_only_itcm_a, !hold_valid_q || (active && (tgt == SubTgtTcm)))
   `IDSCP_ASSERT_EXPR(hold_second_word_a, !hold_valid_q || beat_addr[2])
+  `IDSCP_ASSERT_EXPR(hold_only_aligned_a, !hold_valid_q || (wsync_q == WSyncAligned))
+  // The normal case: while aligned, every W beat a beat takes carries WLAST exactly on the
+  // burst's last beat; and whatever happened, a burst that ends on a W beat ends on WLAST.
+  `IDSCP_ASSERT_EXPR(
+      wlast_matches_a,
+      !(w_pop && (wsync_q == WSyncAligned) && !own_err) || (w_head.last == beat_last))
+  `IDSCP_ASSERT_EXPR(burst_ends_on_wlast_a, !(w_pop && next && beat_last) || w_head.last)
+  `IDSCP_ASSERT_EXPR(skip_takes_no_w_a, !((wsync_q == WSyncSkip) && w_pop))
+  `IDSCP_ASSERT_EXPR(err_events_apart_a, !(burst_err.valid && wl_err_valid_q))
   `IDSCP_ASSERT_EXPR(tcm_rsp_expected_a,
                      !(inflight_valid_q && (inflight_tgt_q == SubTgtTcm)) || tcm_rsp_valid_i)
   `IDSCP_ASSERT_EXPR(reg_rsp_expected_a, !reg_rsp_valid_i || reg_wait)
@@ -326,6 +453,8 @@ module idscp_axi_sub_wr
   `IDSCP_ASSERT_KNOWN(b_valid_known_a, b_valid_o)
   `IDSCP_ASSERT_KNOWN_IF(b_known_a, b_o, b_valid_o)
   `IDSCP_ASSERT_KNOWN(req_valid_known_a, {tcm_valid_o, reg_valid_o})
+  `IDSCP_ASSERT_KNOWN(wsync_known_a, wsync_q)
+  `IDSCP_ASSERT_KNOWN(err_valid_known_a, err_o.valid)
   `IDSCP_ASSERT_KNOWN_IF(beat_ctrl_known_a, {beat_o.addr, beat_o.we, beat_o.be},
                          tcm_valid_o || reg_valid_o)
 

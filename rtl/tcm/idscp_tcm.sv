@@ -84,6 +84,8 @@ module idscp_tcm
   localparam int unsigned DtcmDepth = DtcmBytes / 8;  // per bank
   localparam int unsigned ItcmIdxW = $clog2(ItcmDepth);
   localparam int unsigned DtcmIdxW = $clog2(DtcmDepth);
+  // Offset bits of the 1 MB DTCM region above the configured size (none for a 1 MB DTCM).
+  localparam logic [19:0] DtcmOffHighMask = ~20'(DtcmBytes - 1);
 
   // What each port may reach, and which ports the firewall checks (bit = port index).
   localparam logic [TcmNumPorts-1:0] PortDtcmReach = (TcmNumPorts'(1) << TcmPortCtrlD) |
@@ -153,6 +155,10 @@ module idscp_tcm
   logic [TcmNumPorts-1:0][ItcmIdxW-1:0] port_itcm_idx;
   logic [TcmNumPorts-1:0][DtcmIdxW-1:0] port_dtcm_idx;
 
+  // Each port's target (a bank or err) is decoded from its own address, be, we and amo, without
+  // its req_valid; req_valid is ANDed on last, so a late valid (the control core's data valid
+  // comes after its PMP check) enters the bank arbiters through one AND2 and reaches only the
+  // arbiter of the bank its address selects.
   for (genvar p = 0; p < TcmNumPorts; p++) begin : gen_port_dec
     logic [31:0] addr;
     logic [ 7:0] be;
@@ -166,6 +172,9 @@ module idscp_tcm
     logic        unreachable;
     logic        fw;
     logic        bad;
+    logic        dec_itcm;
+    logic        dec_dtcm0;
+    logic        dec_dtcm1;
     logic        unused_addr_lsb;
 
     assign addr = port_req[p].addr;
@@ -174,9 +183,10 @@ module idscp_tcm
     assign is_amo = (port_req[p].amo != AmoNone);
     assign is_write = port_req[p].we || is_amo;
 
-    // Region compares are zero tests on the bits above the configured size.
+    // Region compares are zero tests on the bits above the configured size. The DTCM offset is
+    // masked rather than sliced, so that a 1 MB DTCM (no offset bit above the size) elaborates.
     assign in_itcm = (addr[31:ItcmAw] == '0);
-    assign in_dtcm = (addr[31:20] == DtcmBase[31:20]) && (addr[19:DtcmAw] == '0);
+    assign in_dtcm = (addr[31:20] == DtcmBase[31:20]) && ((addr[19:0] & DtcmOffHighMask) == '0);
     assign in_private = in_dtcm && (addr[DtcmAw-1:DtcmAw-2] == 2'b00);
 
     assign port_itcm_idx[p] = addr[3+:ItcmIdxW];
@@ -192,11 +202,15 @@ module idscp_tcm
     assign fw = PortFirewall[p] && ((in_itcm && is_write) || in_private);
     assign bad = fw || unreachable || (in_itcm && is_amo) || (in_dtcm && dtcm_shape_bad);
 
+    assign dec_itcm = !bad && in_itcm;
+    assign dec_dtcm0 = !bad && in_dtcm && !addr[2];
+    assign dec_dtcm1 = !bad && in_dtcm && addr[2];
+
     assign port_fw[p] = port_req_valid[p] && fw;
     assign port_bad[p] = port_req_valid[p] && bad;
-    assign port_to_itcm[p] = port_req_valid[p] && !bad && in_itcm;
-    assign port_to_dtcm0[p] = port_req_valid[p] && !bad && in_dtcm && !addr[2];
-    assign port_to_dtcm1[p] = port_req_valid[p] && !bad && in_dtcm && addr[2];
+    assign port_to_itcm[p] = port_req_valid[p] && dec_itcm;
+    assign port_to_dtcm0[p] = port_req_valid[p] && dec_dtcm0;
+    assign port_to_dtcm1[p] = port_req_valid[p] && dec_dtcm1;
   end
 
   // ------------------------------------------------------------------------------------------
@@ -369,6 +383,12 @@ module idscp_tcm
   // Ready: an error request is taken at once (after the zero fill); otherwise the target bank's
   // grant. init_done_o is an AND of flops, so gating the error path adds one gate whose
   // second input arrives early; the error decode is shorter than the arbitration path anyway.
+  // A port's ready depends on another port's req_valid only through the arbiter of a bank both
+  // address, and only where that port can beat it there (idscp_tcm_arb). Depth from any
+  // req_valid to any req_ready: the AND2 with the target decode, in the arbiter the OR of the
+  // other group's requests, the OR2 with the registered group order and the AND3 of the grant,
+  // then this OR4 of the bank grants and the error accept: five gate levels (four from a fixed
+  // request to another fixed requester's ready).
   // ------------------------------------------------------------------------------------------
   logic [TcmNumPorts-1:0] itcm_port_gnt;
   logic                   unused_itcm_scrub_gnt;

@@ -4,9 +4,15 @@
 // the fixed-priority group (index 0 highest), the next NumCmp the compute group (round-robin
 // among themselves), the last one the background scrubber (lowest priority). A starvation
 // counter counts the cycles in which a compute request was denied since the last compute grant;
-// once it reaches starve_limit_i the compute group goes before the fixed group. busy_i (the
-// bank's RAM port is taken by a pending write) denies everybody. gnt_o is combinational from
-// req_i, busy_i and registers; the compute pointer and the counter update on the clock.
+// once it reaches the limit (starve_limit_i, where 0 counts as 1) the compute group goes before
+// the fixed group. After a compute grant that beat a fixed request, the compute group does not
+// go first again before the fixed group is granted in a cycle where both groups request, so
+// starvation grants are at least limit + 1 cycles apart with a fixed grant between any two of
+// them. busy_i (the bank's RAM port
+// is taken by its background write port) denies everybody. gnt_o is combinational from req_i,
+// busy_i and registers; each grant is written as the request ANDed with the absence of every
+// request that can beat it, whose priority terms come from registers only. The counter, the
+// fixed-group turn and the compute pointer update on the clock.
 module idscp_tcm_arb #(
     parameter  int unsigned NumHigh = 2,
     parameter  int unsigned NumCmp  = 1,
@@ -17,7 +23,7 @@ module idscp_tcm_arb #(
     // Configuration
     input  logic [       7:0] starve_limit_i,  // denied cycles before the compute group goes first
     // Requests and grants
-    input  logic              busy_i,          // RAM port used by a pending write: no grant
+    input  logic              busy_i,          // RAM port used by a background write: no grant
     input  logic [NumReq-1:0] req_i,
     output logic [NumReq-1:0] gnt_o
 );
@@ -31,22 +37,30 @@ module idscp_tcm_arb #(
 
   localparam int unsigned ScrubIdx = NumReq - 1;
   localparam logic [7:0] StarveMax = 8'hFF;
+  localparam logic [7:0] StarveLimitMin = 8'd1;  // a limit of 0 is taken as 1
   localparam int unsigned HighIdxW = (NumHigh > 1) ? $clog2(NumHigh) : 1;
 
   logic [ NumHigh-1:0] high_req;
+  logic [ NumHigh-1:0] high_first;  // fixed-priority choice inside the fixed group
   logic [ NumHigh-1:0] high_gnt;
   logic [HighIdxW-1:0] high_gnt_idx;  // not used: the one-hot grant drives the mux
   logic [  NumCmp-1:0] cmp_req;
+  logic [  NumCmp-1:0] cmp_first_rr;  // round-robin choice inside the compute group
   logic [  NumCmp-1:0] cmp_gnt;
   logic                scrub_req;
+  logic                scrub_gnt;
   logic                any_high;
   logic                any_cmp;
+  logic [         7:0] starve_limit;
+  logic                starved;
   logic                cmp_first;
   logic                high_win;
   logic                cmp_win;
-  logic                scrub_win;
+  logic                starve_win;
   logic [         7:0] starve_cnt_d;
   logic [         7:0] starve_cnt_q;
+  logic                high_turn_d;
+  logic                high_turn_q;
   logic                unused_gnt_idx;
 
   assign high_req  = req_i[NumHigh-1:0];
@@ -55,16 +69,17 @@ module idscp_tcm_arb #(
   assign any_high  = |high_req;
   assign any_cmp   = |cmp_req;
 
-  // Fixed priority inside the control / subordinate group.
+  // Fixed priority inside the control / subordinate group: depends on the fixed requests only.
   idscp_arb_fixed #(
       .N(NumHigh)
   ) u_high_arb (
       .req_i    (high_req),
-      .gnt_o    (high_gnt),
+      .gnt_o    (high_first),
       .gnt_idx_o(high_gnt_idx)
   );
 
-  // Round-robin inside the compute group; the pointer moves only on a compute grant.
+  // Round-robin inside the compute group; the pointer moves only on a compute grant. Depends on
+  // the compute requests only.
   if (NumCmp > 1) begin : gen_cmp_rr
     logic [$clog2(NumCmp)-1:0] cmp_gnt_idx;
 
@@ -75,23 +90,37 @@ module idscp_tcm_arb #(
         .rst_ni   (rst_ni),
         .req_i    (cmp_req),
         .advance_i(cmp_win),
-        .gnt_o    (cmp_gnt),
+        .gnt_o    (cmp_first_rr),
         .gnt_idx_o(cmp_gnt_idx)
     );
 
     assign unused_gnt_idx = ^{high_gnt_idx, cmp_gnt_idx};
   end else begin : gen_cmp_single
-    assign cmp_gnt        = cmp_req;
+    assign cmp_first_rr   = cmp_req;
     assign unused_gnt_idx = ^high_gnt_idx;
   end
 
-  // Group selection. The starvation compare uses only registers and the configuration.
-  assign cmp_first = (starve_cnt_q >= starve_limit_i);
-  assign high_win = !busy_i && any_high && !(cmp_first && any_cmp);
-  assign cmp_win = !busy_i && any_cmp && (cmp_first || !any_high);
-  assign scrub_win = !busy_i && scrub_req && !any_high && !any_cmp;
+  // Group order, from registers and the configuration only: the compute group goes first while
+  // it is starved, unless the fixed group is owed the next contested cycle.
+  assign starve_limit = (starve_limit_i < StarveLimitMin) ? StarveLimitMin : starve_limit_i;
+  assign starved = (starve_cnt_q >= starve_limit);
+  assign cmp_first = starved && !high_turn_q;
 
-  assign gnt_o = {scrub_win, cmp_gnt & {NumCmp{cmp_win}}, high_gnt & {NumHigh{high_win}}};
+  // Grants. A fixed request is beaten only by a higher fixed request (inside idscp_arb_fixed)
+  // or, while cmp_first, by a compute request; a compute request only by another compute
+  // request (round-robin) or, unless cmp_first, by a fixed request; the scrubber by everybody.
+  // Each request therefore enters the other requesters' grants through one AND with a register
+  // term and the final AND of its group.
+  assign high_win = !busy_i && !(cmp_first && any_cmp);
+  assign cmp_win = !busy_i && any_cmp && (cmp_first || !any_high);
+  assign high_gnt = high_first & {NumHigh{high_win}};
+  assign cmp_gnt = cmp_first_rr & {NumCmp{!busy_i && (cmp_first || !any_high)}};
+  assign scrub_gnt = scrub_req && !busy_i && !any_high && !any_cmp;
+
+  assign gnt_o = {scrub_gnt, cmp_gnt, high_gnt};
+
+  // A compute grant that beat a fixed request.
+  assign starve_win = cmp_win && any_high;
 
   // Starvation counter: cleared by a compute grant, counts denied compute cycles, holds in
   // cycles without a compute request, saturates.
@@ -104,21 +133,67 @@ module idscp_tcm_arb #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      starve_cnt_q <= '0;
-    end else begin
-      starve_cnt_q <= starve_cnt_d;
+  // Fixed-group turn: owed after a starvation grant, paid by the next fixed-group grant in a
+  // cycle where both groups request. While it is owed, busy cycles (which the counter counts
+  // as denials) cannot hand the compute group a second grant in a row.
+  always_comb begin
+    high_turn_d = high_turn_q;
+    if (starve_win) begin
+      high_turn_d = 1'b1;
+    end else if (any_high && any_cmp && high_win) begin
+      high_turn_d = 1'b0;
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      starve_cnt_q <= '0;
+      high_turn_q  <= 1'b0;
+    end else begin
+      starve_cnt_q <= starve_cnt_d;
+      high_turn_q  <= high_turn_d;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
   // Assertions
+  // ------------------------------------------------------------------------------------------
+  // History for the bound on the fixed group's wait: cycles since the last starvation grant
+  // (saturating; reset saturated, as if the last one were long ago), and the number of
+  // non-busy cycles in a row in which requester 0 (the control-core data port) was denied.
+  logic [7:0] since_starve_q;
+  logic [1:0] top_lost_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_starve_q <= StarveMax;
+      top_lost_q     <= '0;
+    end else begin
+      if (starve_win) begin
+        since_starve_q <= '0;
+      end else if (since_starve_q != StarveMax) begin
+        since_starve_q <= since_starve_q + 8'd1;
+      end
+      if (!req_i[0] || gnt_o[0]) begin
+        top_lost_q <= '0;
+      end else if (!busy_i && (top_lost_q != 2'd3)) begin
+        top_lost_q <= top_lost_q + 2'd1;
+      end
+    end
+  end
+
   `IDSCP_ASSERT_EXPR(gnt_onehot_a, $onehot0(gnt_o))
   `IDSCP_ASSERT_EXPR(gnt_only_req_a, (gnt_o & ~req_i) == '0)
   `IDSCP_ASSERT_EXPR(busy_no_gnt_a, !(busy_i && (gnt_o != '0)))
   `IDSCP_ASSERT_EXPR(work_conserving_a, busy_i || (req_i == '0) || (gnt_o != '0))
   `IDSCP_ASSERT_EXPR(starved_cmp_wins_a,
                      !(!busy_i && any_cmp && cmp_first) || (gnt_o[NumHigh+:NumCmp] != '0))
+  // The fixed group's bound: starvation grants are at least limit + 1 cycles apart (the
+  // previous one at least limit cycles before the cycle before this one), never two without a
+  // fixed grant between them, and requester 0 loses at most one non-busy cycle in a row.
+  `IDSCP_ASSERT_EXPR(starve_win_spacing_a, !starve_win || (since_starve_q >= starve_limit))
+  `IDSCP_ASSERT_EXPR(starve_win_turn_a, !(starve_win && high_turn_q))
+  `IDSCP_ASSERT_EXPR(top_wait_bound_a, top_lost_q <= 2'd1)
   `IDSCP_ASSERT_KNOWN(gnt_known_a, gnt_o)
 
 endmodule

@@ -1,13 +1,16 @@
 // One SECDED-protected TCM bank: arbiter, single-port RAM, read-modify-write and forwarding.
 //
 // Each cycle the bank grants at most one of its requesters (idscp_tcm_arb). Cycle 0 (ac_): the
-// granted request is muxed onto the RAM; a full-word write is encoded and written now. Cycle 1
-// (rd_): the RAM word is corrected, the response (rsp_*_o) leaves the bank; a partial write or
-// AMO merges the corrected word and loads the pending-write register. Cycle 2 (wr_): the pending
-// word is encoded and written; the bank grants nobody in that cycle. A request read in cycle 1
-// of the word being written in cycle 2 takes the pending data instead of the RAM data, and a
-// full-word write accepted in cycle 1 to the word being merged drops the pending write. The
-// ECC result of every read (not forwarded) is registered and output in cycle 2 on err_o.
+// granted request is muxed onto the RAM; a full-word write lands now, its code word muxed from
+// per-requester encoders that work in parallel with arbitration. Cycle 1 (rd_): the RAM word is
+// corrected, the response (rsp_*_o) leaves the bank; a partial write or AMO merges the corrected
+// word and loads the pending-write register. Over an uncorrectable word a partial write of the
+// control core or the AXI4 subordinate writes its bytes with the others zero (repair); any
+// other read-modify-write is dropped with poison. Cycle 2 (wr_): the pending word is encoded
+// and written; the bank grants nobody in that cycle. A request read in cycle 1 of the word
+// being written in cycle 2 takes the pending data instead of the RAM data, and a full-word
+// write accepted in cycle 1 to the word being merged drops the pending write. The ECC result
+// of every read (not forwarded) is registered and output in cycle 2 on err_o.
 // After reset the sweep engine (idscp_tcm_sweep) writes zero into every word, one per cycle
 // (Depth cycles), through the same background write port as the pending write; the bank grants
 // nothing until init_done_o is high. DataW is 64 (SECDED 72,64, ITCM) or 32 (SECDED 39,32,
@@ -42,7 +45,7 @@ module idscp_tcm_bank
     // Response to the request granted in the previous cycle
     output logic rsp_valid_o,
     output logic [DataW-1:0] rsp_rdata_o,  // corrected word; zero for writes
-    output logic rsp_poison_o,  // uncorrectable word, nothing written
+    output logic rsp_poison_o,  // uncorrectable word, nothing written (not for a repair)
     // ECC event, registered
     output idscp_err_event_t err_o,
     // Zero fill after reset
@@ -152,20 +155,61 @@ module idscp_tcm_bank
   assign init_done_o = init_done;
 
   // ------------------------------------------------------------------------------------------
+  // SECDED encoders. Every requester's write data is encoded in parallel with arbitration, so a
+  // full-word write reaches the RAM through the grant-selected AND-OR mux of code words only;
+  // the background word (zero fill or pending write, both registers) has its own encoder.
+  // ------------------------------------------------------------------------------------------
+  logic [NumReq-1:0][CodeW-1:0] req_code;
+  logic [ CodeW-1:0]            ac_code;
+  logic [ CodeW-1:0]            bg_code;
+
+  for (genvar i = 0; i < NumReq; i++) begin : gen_req_enc
+    if (DataW == 64) begin : gen_72_64
+      idscp_secded_72_64_enc u_enc (
+          .data_i(req_wdata_i[i]),
+          .code_o(req_code[i])
+      );
+    end else begin : gen_39_32
+      idscp_secded_39_32_enc u_enc (
+          .data_i(req_wdata_i[i]),
+          .code_o(req_code[i])
+      );
+    end
+  end
+
+  if (DataW == 64) begin : gen_bg_enc_72_64
+    idscp_secded_72_64_enc u_bg_enc (
+        .data_i(bg_data),
+        .code_o(bg_code)
+    );
+  end else begin : gen_bg_enc_39_32
+    idscp_secded_39_32_enc u_bg_enc (
+        .data_i(bg_data),
+        .code_o(bg_code)
+    );
+  end
+
+  always_comb begin
+    ac_code = '0;
+    for (int unsigned i = 0; i < NumReq; i++) begin
+      ac_code |= req_code[i] & {CodeW{gnt[i]}};
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
   // RAM: the background write has the port to itself (the arbiter grants nobody then). The
-  // request (ac_idx, ac_wdata) passes one 2:1 mux whose select, bg_we, comes from registers.
+  // request (ac_idx, ac_code) passes one 2:1 mux whose select, bg_we, comes from registers.
   // ------------------------------------------------------------------------------------------
   logic             ram_req;
   logic             ram_we;
   logic [ IdxW-1:0] ram_addr;
-  logic [DataW-1:0] ram_wdata_raw;
   logic [CodeW-1:0] ram_wdata;
   logic [CodeW-1:0] ram_rdata;
 
-  assign ram_req       = ac_valid || bg_we;
-  assign ram_we        = bg_we || ac_full_wr;
-  assign ram_addr      = bg_we ? bg_idx : ac_idx;
-  assign ram_wdata_raw = bg_we ? bg_data : ac_wdata;
+  assign ram_req   = ac_valid || bg_we;
+  assign ram_we    = bg_we || ac_full_wr;
+  assign ram_addr  = bg_we ? bg_idx : ac_idx;
+  assign ram_wdata = bg_we ? bg_code : ac_code;
 
   idscp_ram_1p #(
       .Width(CodeW),
@@ -180,7 +224,7 @@ module idscp_tcm_bank
   );
 
   // ------------------------------------------------------------------------------------------
-  // SECDED encoder (cycle 0 / cycle 2 write data) and decoder (cycle 1 read data)
+  // SECDED decoder (cycle 1 read data)
   // ------------------------------------------------------------------------------------------
   logic [DataW-1:0] dec_data;
   logic [ SynW-1:0] dec_syndrome;
@@ -188,10 +232,6 @@ module idscp_tcm_bank
   logic             dec_double;
 
   if (DataW == 64) begin : gen_secded_72_64
-    idscp_secded_72_64_enc u_enc (
-        .data_i(ram_wdata_raw),
-        .code_o(ram_wdata)
-    );
     idscp_secded_72_64_dec u_dec (
         .code_i      (ram_rdata),
         .data_o      (dec_data),
@@ -200,10 +240,6 @@ module idscp_tcm_bank
         .err_double_o(dec_double)
     );
   end else begin : gen_secded_39_32
-    idscp_secded_39_32_enc u_enc (
-        .data_i(ram_wdata_raw),
-        .code_o(ram_wdata)
-    );
     idscp_secded_39_32_dec u_dec (
         .code_i      (ram_rdata),
         .data_o      (dec_data),
@@ -263,20 +299,32 @@ module idscp_tcm_bank
   logic [DataW-1:0] rd_merged;
   logic [DataW-1:0] rd_new;
   logic             rd_superseded;
+  logic             rd_repair_ok;
+  logic             rd_repair;
 
   // The pending write lands in this cycle, after this word was read: take its data instead.
-  assign rd_fwd    = wr_valid_q && (wr_idx_q == rd_idx_q);
-  assign rd_data   = rd_fwd ? wr_data_q : dec_data;
-  assign rd_corr   = rd_needs_data_q && !rd_fwd && dec_single;
+  assign rd_fwd = wr_valid_q && (wr_idx_q == rd_idx_q);
+  assign rd_data = rd_fwd ? wr_data_q : dec_data;
+  assign rd_corr = rd_needs_data_q && !rd_fwd && dec_single;
   assign rd_uncorr = rd_needs_data_q && !rd_fwd && dec_double;
 
-  assign rsp_valid_o  = rd_valid_q;
-  assign rsp_rdata_o  = rd_ret_data_q ? rd_data : '0;
-  assign rsp_poison_o = rd_uncorr;
+  // Repair of an uncorrectable word: a partial write (not an AMO) of the control core or the
+  // AXI4 subordinate is the only way their firmware or boot loader can rewrite such a word (the
+  // control core writes at most 4 bytes, less than an ITCM word). It writes its bytes, zeroes
+  // the others and gets fresh check bits; the write is answered without poison, the
+  // uncorrectable event is raised as for any read of the word. The allowance comes from
+  // registers; only dec_double gates the merge, one AND per byte beside the merge mux.
+  assign rd_repair_ok = rd_rmw_q && !rd_is_amo_q &&
+                        ((rd_src_q.kind == SrcCtrl) || (rd_src_q.kind == SrcAxiSub));
+  assign rd_repair = rd_uncorr && rd_repair_ok;
+
+  assign rsp_valid_o = rd_valid_q;
+  assign rsp_rdata_o = rd_ret_data_q ? rd_data : '0;
+  assign rsp_poison_o = rd_uncorr && !rd_repair_ok;
 
   always_comb begin
     for (int unsigned b = 0; b < BeW; b++) begin
-      rd_merged[8*b+:8] = rd_be_q[b] ? rd_wdata_q[8*b+:8] : rd_data[8*b+:8];
+      rd_merged[8*b+:8] = rd_be_q[b] ? rd_wdata_q[8*b+:8] : (rd_data[8*b+:8] & {8{!rd_repair}});
     end
   end
 
@@ -309,7 +357,7 @@ module idscp_tcm_bank
     if (!rst_ni) begin
       wr_valid_q <= 1'b0;
     end else begin
-      wr_valid_q <= rd_rmw_q && !rd_uncorr && !rd_superseded;
+      wr_valid_q <= rd_rmw_q && (!rd_uncorr || rd_repair_ok) && !rd_superseded;
     end
   end
 
@@ -366,6 +414,12 @@ module idscp_tcm_bank
   `IDSCP_ASSERT(rsp_after_gnt_a, ac_valid |=> rsp_valid_o)
   `IDSCP_ASSERT(rsp_only_after_gnt_a, rsp_valid_o |-> $past(ac_valid))
   `IDSCP_ASSERT(write_after_rmw_a, wr_valid_q |-> $past(rd_rmw_q))
+  // A repair is a partial write of the control core or the AXI4 subordinate, never an AMO; it
+  // is answered without poison and written unless a younger full-word write supersedes it.
+  `IDSCP_ASSERT_EXPR(repair_kind_a, !rd_repair || (rd_rmw_q && !rd_is_amo_q))
+  `IDSCP_ASSERT_EXPR(repair_no_poison_a, !(rd_repair && rsp_poison_o))
+  `IDSCP_ASSERT(repair_written_a, (rd_repair && !rd_superseded) |=> wr_valid_q)
+  `IDSCP_ASSERT(poison_not_written_a, rsp_poison_o |=> !wr_valid_q)
   `IDSCP_ASSERT_KNOWN(gnt_known_a, gnt_o)
   `IDSCP_ASSERT_KNOWN(rsp_valid_known_a, rsp_valid_o)
   `IDSCP_ASSERT_KNOWN(init_done_known_a, init_done_o)
