@@ -565,6 +565,13 @@ module idscp_top
 
   assign ic_inv_req = lsu_ic_inv_req | sysctrl_ic_inv_req;
 
+  // A hart held in reset by the hart run controller has nothing outstanding in the load-store
+  // unit: its held uncached result, reservation and waits are dropped, and late AXI4
+  // responses for it are matched by ID and discarded.
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_hart_cancel
+    assign lsu_hart_cancel[h] = hart_ctrl[h].rst_req;
+  end
+
   idscp_icache #(
       .Cfg(Cfg)
   ) u_icache (
@@ -659,8 +666,8 @@ module idscp_top
   assign rtgt_req_ready[NumRegTgt-1:TgtCtq] = '0;
   assign rtgt_rsp_valid[NumRegTgt-1:TgtCtq] = '0;
   assign rtgt_rsp[NumRegTgt-1:TgtCtq]       = '0;
-  // Hart restart sequencing (quiesce, cancel): no hart is cancelled.
-  assign lsu_hart_cancel                    = '0;
+  // Hart restart sequencing (quiesce, then cancel with late responses dropped) is not built;
+  // see the cancel below, which drops a hart's load-store state while it is held in reset.
   // Error management unit and watchdog: error events are gathered below but not logged, and
   // nothing is raised toward the SoC.
   assign err_uncorrectable_o                = 1'b0;
