@@ -21,7 +21,8 @@ file                        contents
 ==========================  =================================================================
 idscp_ctrl_pkg.sv           decoded-instruction and pipeline-register structs, encodings, CSR
                             addresses, exception causes
-idscp_ctrl_pmp.sv           PMP check of one address (combinational)
+idscp_ctrl_pmp.sv           PMP check of one address (combinational), against the
+                            registered NAPOT care masks
 idscp_ctrl_compressed.sv    RVC expander (combinational)
 idscp_ctrl_decoder.sv       RV32EMC decoder and illegal-instruction detection (combinational)
 idscp_ctrl_regfile.sv       x1-x15, one TMR register per GPR, two read ports, one debug read
@@ -35,10 +36,12 @@ idscp_ctrl_mul.sv           two-cycle multiplier
 idscp_ctrl_div.sv           1-bit-per-cycle divider
 idscp_ctrl_ex_stage.sv      EX: the ID/EX register, forwarding, ALU, branch resolution,
                             multiply/divide
-idscp_ctrl_mem_stage.sv     MEM/WB: the EX/MEM register, memory FSM, port drivers, load
+idscp_ctrl_mem_ports.sv     MEM/WB port drivers (TCM data, register, AXI4) and response
+                            select, with the AW/W handshake flags
+idscp_ctrl_mem_stage.sv     MEM/WB: the EX/MEM register, address checks, memory FSM, load
                             alignment, commit, traps, trace
 idscp_ctrl_csr.sv           CSRs, privilege, trap entry and return, interrupts, counters, PMP
-                            registers, mtmrerr
+                            registers and care masks, mtmrerr
 idscp_ctrl_debug.sv         halt, resume, single step, abstract register access
 idscp_ctrl_core.sv          top: stages, front-end redirect registers, voter event
 ==========================  =================================================================
@@ -128,9 +131,11 @@ as fetched, a compressed one in bits 15:0):
   ``c.addi16sp``/``c.lui`` with zero immediate, ``c.lwsp`` with rd = x0, ``c.jr`` with
   rs1 = x0, compressed shifts with shamt[5] = 1, the all-zero parcel;
 * a CSR that is not in the table below; a write (CSRRW/CSRRWI always, CSRRS/C with a nonzero
-  rs1 field) to a read-only CSR (address bits 11:10 = 11); any CSR access in user mode;
-* MRET or WFI in user mode (``mstatus.TW`` reads 0, but the core treats WFI as privileged;
-  QEMU executes a user-mode WFI, so programs compared with QEMU do not use it);
+  rs1 field) to a read-only CSR (address bits 11:10 = 11); any CSR access in user mode (the
+  core has no user-level CSRs: ``cycle``, ``time`` and ``instret`` are illegal in both modes,
+  which is what ``mcounteren`` = 0 requires of user mode);
+* MRET in user mode; WFI in user mode while ``mstatus.TW`` = 1 (with TW = 0 a user-mode WFI
+  waits exactly as in machine mode);
 * every other SYSTEM encoding (SRET, URET, SFENCE.VMA, ...).
 
 FENCE (all ``fm``/``pred``/``succ`` values) is a no-op: memory accesses complete in order and a
@@ -145,13 +150,16 @@ CSRs
 CSR            address    implementation
 =============  =========  ================================================================
 mstatus        0x300      MIE (3), MPIE (7), MPP (12:11: 11 or 00; a write of 01 or 10 leaves
-                          MPP unchanged); other bits read 0
+                          MPP unchanged), MPRV (17), TW (21); other bits read 0; reset:
+                          all implemented fields 0
 misa           0x301      0x4010_1014 (MXL 32, C, E, M, U); writes ignored
 mie            0x304      MSIE (3), MTIE (7), MEIE (11), bit 16 (firmware-first error)
 mtvec          0x305      BASE (31:2), MODE (0: direct, 1: vectored); a write with bit 1 set
                           is ignored
+mcounteren     0x306      reads 0, writes ignored (no counter is visible to user mode)
 mstatush       0x310      reads 0, writes ignored
 mcountinhibit  0x320      CY (0), IR (2)
+mhpmevent3-31  0x323-33F  read 0, writes ignored
 mscratch       0x340      32 bits
 mepc           0x341      bits 31:1, bit 0 reads 0
 mcause         0x342      32 bits (written whole by CSR writes)
@@ -160,19 +168,36 @@ mip            0x344      MSIP (3), MTIP (7), MEIP (11), bit 16: the registered 
                           read-only (writes ignored)
 pmpcfg0        0x3A0      four entries, each R, W, X, A (4:3), L (7); bits 6:5 read 0; a byte
                           with W = 1 and R = 0 is not written; a locked byte is not written
+pmpcfg1-3      0x3A1-3    read 0, writes ignored (entries 4-15 are not implemented; the
+                          core has 16 PMP CSRs with entries 4-15 read-only zero)
 pmpaddr0-3     0x3B0-3    32 bits each (address bits 33:2); not written while locked
+pmpaddr4-15    0x3B4-F    read 0, writes ignored
 mcycle(h)      0xB00/B80  64-bit cycle counter, counts unless CY
 minstret(h)    0xB02/B82  64-bit retired-instruction counter, counts unless IR
+mhpmcounter3-  0xB03-B1F  read 0, writes ignored
+31(h)          0xB83-B9F
 mvendorid      0xF11      0
 marchid        0xF12      0
 mimpid         0xF13      0
 mhartid        0xF14      0
+mconfigptr     0xF15      0 (no configuration structure)
 mtmrerr        0xFC0      saturating 16-bit count of cycles with a voter disagreement
                           (read-only, reset 0)
 =============  =========  ================================================================
 
 A counter written by a CSR instruction takes the written half; the other half takes the
 value the count would have had. An instruction that traps does not count as retired.
+Each 64-bit counter is built as two 32-bit halves with one more register bit, "the low half
+is all ones", kept exact on every edge (the compare is made on the old value, or on the
+written value). The carry into the high half is that bit ANDed with the increment, so both
+halves change on the same edge: a read of ``mcycleh`` or ``minstreth`` in any cycle after the
+low half wrapped shows the incremented high half, with no cycle of delay.
+
+``mstatus.MPRV``: while it is set, loads and stores in machine mode are checked by the PMP
+with the privilege in MPP (and AXI4 ``prot[0]`` follows the same privilege); fetch always
+uses the current privilege. MRET clears MPRV when MPP is user mode. A trap leaves it
+unchanged. A CSR write of ``mstatus`` serializes, so the next load or store sees the new
+value.
 
 PMP
 ~~~
@@ -184,6 +209,15 @@ without L applies to user mode only; with L it applies to machine mode as well, 
 checked per 4-byte grain of each fetched 64-bit word for X; a 32-bit instruction whose halves
 lie in two grains is checked per half (``mtval`` is the address of the faulting half). Loads
 are checked for R, stores for W.
+
+The NAPOT care mask of each entry (bit *b* of ``pmpaddr`` is compared when bits *b-1:0* are
+not all ones) is computed when ``pmpaddr`` is written, with a log-depth prefix AND in the
+CSR write path, and held in a triplicated register beside ``pmpaddr`` (``u_pmpcare_q``,
+31 bits; bit 0 is never compared; reset to the mask of zero). The check of an access is then,
+per entry in parallel, one masked equality (NA4 compares every bit, NAPOT uses the mask) and
+one less-than comparator written as a balanced tree of (less, equal) pairs (TOR), followed by
+the mode select and the lowest-entry priority select. An assertion checks on every cycle that
+each registered mask equals the mask of its registered ``pmpaddr``.
 
 Exceptions and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -244,10 +278,15 @@ IF (``idscp_ctrl_fetch``)
   half, with no logic between ``if_rsp_i`` and the queue flops but the entry select; a
   request is made only when the queue, the response in flight and the accepted request leave
   room (pops are not credited). A redirect empties the queue and drops the response of every
-  request made before it (a stale bit travels with the request). Longest paths: next-address
-  mux, 29-bit incrementer and fetch PMP compare into the request register (about 2.0 ns);
-  ``if_req_ready_i`` through the occupancy count into the request-register enables (about
-  0.8 ns).
+  request made before it (a stale bit travels with the request). The word incrementers
+  (target + 1, target + 2 from ``fe_pc_q``, fetch address + 1 from its register) and the
+  next-address mux with its PMP and region check work from flops only; the queue room is
+  compared for both outcomes of the acceptance. ``if_req_ready_i`` therefore drives only the
+  final muxes (request register or held target, fetch address) and the register enables:
+  about six gate levels, plus the enable mux of the register (synthesized alone with
+  ``syn/unit.sdc``: 0.38 ns from ``if_req_ready_i`` to the fetch address and request
+  registers, against 0.93 ns with the incrementer after the ready). Longest path: the
+  next-address mux and the fetch PMP into the request register (1.54 ns).
 
 ID (``idscp_ctrl_id_stage``)
   The aligner takes the instruction at the decode pc (``dec_pc``, its bits 2:1 select the
@@ -273,7 +312,7 @@ EX (``idscp_ctrl_ex_stage``)
   forwarding mux and one 17x17 partial product (about 1.8 ns); the partial-product sum, two
   explicit carry-save levels and one 48-bit adder (about 1.6 ns). The stage enables
   (``ex_advance``, ``id_take``) depend on the MEM/WB flush, which includes the data PMP
-  check: PMP compare, fault, flush, advance and the enable fan-out (about 1.9 ns).
+  check: PMP check, fault, flush, advance and the enable fan-out (about 1.3 ns).
 
 MEM/WB (``idscp_ctrl_mem_stage``)
   The commit point. An instruction spends one cycle here (ALU, branches, jumps, MRET, FENCE,
@@ -285,9 +324,17 @@ MEM/WB (``idscp_ctrl_mem_stage``)
   or traps. A store commits only after its response. The write-back value (ALU result, aligned
   and extended load data, CSR old value) goes into the register file and is forwarded to EX
   and ID. Traps, MRET, FENCE.I, CSR writes and halt flush EX, ID and the fetch queue through
-  the registered redirect. Longest paths: data PMP compare, region decode and fault to the
-  request valid of a port (about 1.3 ns, the rest of the cycle belongs to the arbiter); trap
-  vector adder (``mtvec + 4 * cause``) into the redirect register (about 1.6 ns).
+  the registered redirect. The port drivers and the response select are
+  ``idscp_ctrl_mem_ports``. Longest paths: data PMP check against the registered care masks
+  (masked equality or tree comparator, priority select), misalignment and region decode,
+  the first-cycle decision and the port decode to the request valid of a port. As written
+  this is about 20 gate levels; synthesized alone (``syn/unit.sdc``, slow corner, before
+  placement) ``d_req_valid_o`` and ``reg_req_valid_o`` arrive at 1.24 ns and the AXI4 valids
+  at 1.28 ns (1.42 ns and 1.44 ns with the serial trailing-ones mask). The mapper (ABC, whose
+  only delay target is the 2.5 ns period) rebuilds the TOR comparator as a chain of 12
+  majority cells (about 0.5 ns), so the 0.9 ns aim for the request valids is not reached in
+  this flow; see `Timing notes`_. Trap vector adder (``mtvec + 4 * cause``) into the redirect
+  register: about 1.6 ns.
 
 Voters
   Every flop output passes the bitwise majority of its three copies and every flop input the
@@ -326,6 +373,40 @@ interrupt line to trap                     1 (``mip`` register), then at the fir
                                            the next instruction in MEM/WB; ``mip`` shows the
                                            line one cycle after it rises
 =========================================  ==================================================
+
+Timing notes
+~~~~~~~~~~~~
+
+``idscp_ctrl_core`` synthesized alone (``make -f syn/synth.mk synth UNIT=idscp_ctrl_core``,
+server-main, slow corner, before placement, every port delayed by 30 % of the 2.5 ns period):
+about 46,200 cells, worst slack +368 ps (an output of the testbench-only trace port).
+
+====================================================  =======  ===========================
+path (end point)                                      arrival  logic
+====================================================  =======  ===========================
+flop to ``d_req_valid_o`` and ``reg_req_valid_o``     1245 ps  data PMP (TOR compare),
+                                                               fault, first-cycle
+                                                               decision, port decode
+flop to the AXI4 request valids                       1285 ps  the same
+``if_req_ready_i`` (750 ps) to the fetch address reg  1133 ps  final muxes and enables
+next-address mux and fetch PMP to the request reg     1542 ps  mux, PMP, fault select
+flop to ``minstret``                                  1523 ps  incrementer, commit
+                                                               decision, write mux
+EX to the ID/EX register                              1706 ps  forwarding, adder,
+                                                               taken/kill
+worst register to register (multiplier products)      1821 ps  forwarding, 17x17 product
+====================================================  =======  ===========================
+
+At the top level the path "control-core data request valid, TCM arbiter, control-core
+fetch ready, fetch address register" is shortened by about 0.17 ns before the ready
+(``d_req_valid_o``) and 0.55 ns after it (the incrementer no longer follows the ready),
+about 0.72 ns in all; it measured 2726 ps against 2461 ps required before these changes and
+is estimated at about 2.0 ns now (not yet measured at the top level). The remaining depth of
+``d_req_valid_o`` is the TOR less-than comparator, which the mapper builds as a carry chain
+because it sees only the period as its delay target; reaching 0.9 ns needs either a flow
+that gives the mapper the port budget or the comparison moved off the path (for example a
+registered ``address >= pmpaddr`` per entry computed a cycle earlier), which would change
+the EX stage's longest path.
 
 Memory routing
 --------------
@@ -366,8 +447,8 @@ disagreement. A register-file entry (32 bits) has one mismatch output per regist
 Register instances
 ~~~~~~~~~~~~~~~~~~
 
-The 64 ``idscp_tmr_reg`` instances of the core (``<core>`` is the instance path of
-``idscp_ctrl_core``), 2080 architectural bits in both configurations. Each instance holds the
+The 68 ``idscp_tmr_reg`` instances of the core (``<core>`` is the instance path of
+``idscp_ctrl_core``), 2208 architectural bits in both configurations. Each instance holds the
 named register or a packed group of registers with the same enable, in the order of its
 ``d_i`` concatenation in the source (the struct layout for ``u_ex_insn_q`` and
 ``u_mw_insn_q``: ``ctrl_ex_t`` and ``ctrl_mw_t`` in ``idscp_ctrl_pkg``).
@@ -376,18 +457,22 @@ named register or a packed group of registers with the same enable, in the order
 instance                                             bits
 ===================================================  =====
 ``<core>.u_csr.gen_pmpaddr[0].u_pmpaddr_q``          32
+``<core>.u_csr.gen_pmpaddr[0].u_pmpcare_q``          31
 ``<core>.u_csr.gen_pmpaddr[1].u_pmpaddr_q``          32
+``<core>.u_csr.gen_pmpaddr[1].u_pmpcare_q``          31
 ``<core>.u_csr.gen_pmpaddr[2].u_pmpaddr_q``          32
+``<core>.u_csr.gen_pmpaddr[2].u_pmpcare_q``          31
 ``<core>.u_csr.gen_pmpaddr[3].u_pmpaddr_q``          32
+``<core>.u_csr.gen_pmpaddr[3].u_pmpcare_q``          31
 ``<core>.u_csr.u_mcause_q``                          32
 ``<core>.u_csr.u_mcountinhibit_q``                   2
-``<core>.u_csr.u_mcycle_q``                          64
+``<core>.u_csr.u_mcycle_q``                          65
 ``<core>.u_csr.u_mepc_q``                            31
 ``<core>.u_csr.u_mie_q``                             4
-``<core>.u_csr.u_minstret_q``                        64
+``<core>.u_csr.u_minstret_q``                        65
 ``<core>.u_csr.u_mip_q``                             4
 ``<core>.u_csr.u_mscratch_q``                        32
-``<core>.u_csr.u_mstatus_q``                         4
+``<core>.u_csr.u_mstatus_q``                         6
 ``<core>.u_csr.u_mtmrerr_q``                         16
 ``<core>.u_csr.u_mtval_q``                           32
 ``<core>.u_csr.u_mtvec_q``                           31
@@ -434,10 +519,10 @@ instance                                             bits
 ``<core>.u_id_stage.u_regfile.gen_gpr[7].u_gpr_q``   32
 ``<core>.u_id_stage.u_regfile.gen_gpr[8].u_gpr_q``   32
 ``<core>.u_id_stage.u_regfile.gen_gpr[9].u_gpr_q``   32
-``<core>.u_mem_stage.u_mw_axi_done_q``               2
 ``<core>.u_mem_stage.u_mw_insn_q``                   194
 ``<core>.u_mem_stage.u_mw_rsp_q``                    33
 ``<core>.u_mem_stage.u_mw_state_q``                  4
+``<core>.u_mem_stage.u_ports.u_mw_axi_done_q``       2
 ``<core>.u_mismatch_q``                              1
 ===================================================  =====
 
@@ -446,48 +531,43 @@ Verification status
 
 What ran, on the RTL as it stands:
 
-* ``verilator --lint-only -Wall`` of ``idscp_ctrl_core`` (and of a wrapper per configuration):
-  no warning from ``rtl/ctrl``; the only warnings are unused parameters of the shared
-  packages. ``slang`` of ``rtl/idscp.f`` with top ``idscp_ctrl_core``: clean.
-  ``verible-verilog-format`` with ``lint/verible_format.flags`` leaves every file unchanged and
-  ``verible-verilog-lint`` with ``lint/verible.rules`` reports nothing.
-* Yosys: ``read_slang -D SYNTHESIS``, ``hierarchy -check``, ``proc``, ``check -assert`` on a
-  wrapper that sets ``Cfg = get_cfg(0)`` and ``get_cfg(1)``: no latch, loop, undriven or
-  multiply-driven net. After ``proc; opt`` (``stat -width``) there are 6240 flop bits; of
-  the flattened netlist 2080 are in each of ``copy_a_q``, ``copy_b_q`` and ``copy_c_q`` and
-  none elsewhere, and the 64 instances' ``Width`` parameters add up to 2080: three flops per
-  architectural bit, in both configurations.
-* A throwaway bench (not committed; the committed testbench of the core is written
-  separately from this specification) with a TCM model (response one cycle after
-  acceptance, optional random ready), a register-port model (random ready and latency), an
-  AXI4 memory model (random ready and latency, SLVERR/DECERR at one address) and poisoned TCM
-  words, from random initial state with assertions on, in both configurations:
+* The committed testbench (``python3 dv/run_tests.py --tb ctrl_core --jobs 4``): 48 of 48
+  tests pass in both configurations (every retirement compared with the reference model, and
+  with QEMU's commit stream for the lines marked ``qemu``). No test program uses the
+  features below that the reference model does not know (``mstatus.MPRV`` and ``TW``,
+  ``mcounteren``, ``pmpcfg1-3``, ``pmpaddr4-15``, the ``mhpm`` CSRs, ``mconfigptr``), so they
+  are not covered by that bench yet.
+* ``make lint-verilator lint-slang elab``: Verilator ``-Wall`` and slang clean in both
+  configurations; Yosys finds no latch, loop, undriven or multiply-driven net, and the TMR
+  check of ``make elab`` (after ``opt -full`` and ``opt_merge -share_all``) reports 68
+  registers, 6624 flop bits, 2208 voted bits, three copies each.
+  ``verible-verilog-format --flagfile=lint/verible_format.flags --verify`` passes on every
+  file of ``rtl/ctrl``; ``verible-verilog-lint`` with ``lint/verible.rules`` reports nothing.
+* A SAT proof (Yosys ``miter -equiv``, ``sat -prove``) that ``idscp_ctrl_pmp`` with the care
+  masks computed as ``idscp_ctrl_csr`` computes them gives the same ``allow_o`` as a serial
+  reference of the PMP rules (the trailing-ones scan and ``<`` operators) for every input.
+* A throwaway bench of ``idscp_ctrl_csr`` (not committed): 200,000 cycles of random counter
+  writes (many near the wrap of a half), retirements and inhibits against a 64-bit reference,
+  reading a counter half every cycle: no difference; directed checks of ``mstatus.MPRV`` and
+  ``TW`` (read-back, data privilege, MRET to machine keeps MPRV, MRET to user clears it), the
+  read-zero CSRs and ignored writes, the care masks of three ``pmpaddr`` values and of reset,
+  and the ``pmpcfg`` field layout.
+* Earlier in the design, before the precomputed care masks, the split counters, MPRV, TW and
+  the read-zero CSRs, a throwaway bench (not committed; not rerun since) with a TCM model, a
+  register-port model and an AXI4 memory model with random back-pressure and errors ran a C
+  program against QEMU's signature, with interrupt storms, debug halt/step and about 10,000
+  to 19,000 single-copy upsets per run (the signature never changed; ``mtmrerr`` counted every
+  upset), and a self-checking assembly program of the CSR, exception, interrupt and PMP rules
+  of this page.
 
-  - a C program (RV32M corner values, shifts, compares, byte/half-word loads and stores,
-    recursion, a jump table, a sort) folded into a CRC; the signature equals the one QEMU
-    (``-cpu rv32e,m=true,c=true``) computes for the same program; also run with random
-    back-pressure, with a random software-interrupt storm (about 10,000 interrupts taken per
-    run), with a halt, register reads and writes, three single steps and a resume in the
-    middle, and with upsets: one copy of one randomly chosen instance of the 64 (all bits of
-    that copy inverted for one edge) every 97 to 211 cycles, about 10,000 to 19,000 upsets per
-    run in both configurations. The signature never changed, and ``mtmrerr`` and the
-    ``err_o`` event count were at least the number of upsets;
-  - a self-checking assembly program with expected values from this page: CSR reads and
-    writes and their WARL rules, every exception cause and ``mtval`` listed above (including
-    x16 use, reserved compressed encodings, unimplemented and read-only CSRs, misaligned and
-    unmapped accesses, register-port and AXI4 errors, poisoned TCM words, fetch outside the
-    ITCM and from the DTCM, a 32-bit instruction crossing the end of the ITCM), vectored
-    interrupts and their priority, WFI with ``mstatus.MIE`` clear, ``minstret`` counting and
-    inhibit, FENCE.I after a store into the ITCM, user mode with TOR, NA4 and NAPOT entries
-    and the illegal privileged instructions, and locked entries binding machine mode for
-    loads, stores and fetch.
+Not run: coverage, formal proofs of the core's control blocks, layout, a debug module driving
+the debug port (the top ties it inactive), AXI4 B/R responses arriving with other IDs.
 
-Not run: the committed unit testbench and its QEMU commit-stream comparison, coverage,
-formal proofs, synthesis and timing (the path estimates above are by hand), a debug module
-driving the debug port (the top ties it inactive), AXI4 B/R responses arriving with other
-IDs.
+No assertion bounds how long a TCM data request of the core waits: the bound depends on the
+TCM subsystem (its initialization after reset and its anti-starvation limit), not on anything
+visible at the core's ports, so it belongs to the TCM subsystem's checks.
 
-Not built / limits: no ``mstatus.MPRV``, ``TW`` or ``mstatush`` fields (``mstatush`` reads
-zero), no ``mcounteren`` and no user-level counters, no ``mhpmcounter``/``mhpmevent``, PMP
-entries 4-15 and ``pmpcfg1-3`` are not implemented (access is illegal), no debug CSRs
-(``dcsr``, ``dpc`` are reached only through the debug port), no triggers.
+Not built / limits: ``mstatush`` reads zero; no user-level counters (``cycle``, ``time``,
+``instret`` are illegal in both modes; ``mcounteren`` reads zero); the hardware performance
+counters and events read zero; PMP entries 4-15 read zero and cannot be configured; no debug
+CSRs (``dcsr``, ``dpc`` are reached only through the debug port), no triggers.

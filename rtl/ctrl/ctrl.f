@@ -9,6 +9,7 @@ idscp_ctrl_alu.sv
 idscp_ctrl_mul.sv
 idscp_ctrl_div.sv
 idscp_ctrl_ex_stage.sv
+idscp_ctrl_mem_ports.sv
 idscp_ctrl_mem_stage.sv
 idscp_ctrl_csr.sv
 idscp_ctrl_debug.sv

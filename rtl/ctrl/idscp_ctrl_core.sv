@@ -123,8 +123,11 @@ module idscp_ctrl_core
   logic                               mret;
   logic                               retire;
   ctrl_priv_e                         priv;
+  ctrl_priv_e                         data_priv;
+  logic                               tw;
   ctrl_pmp_cfg_t [  NumPmp-1:0]       pmp_cfg;
   logic          [  NumPmp-1:0][31:0] pmp_addr;
+  logic          [  NumPmp-1:0][31:0] pmp_care;
   logic                               irq_pending;
   logic          [         4:0]       irq_cause;
   logic                               wfi_wake;
@@ -211,6 +214,7 @@ module idscp_ctrl_core
       .fe_run_i      (fe_run_q),
       .pmp_cfg_i     (pmp_cfg),
       .pmp_addr_i    (pmp_addr),
+      .pmp_care_i    (pmp_care),
       .priv_i        (priv),
       .if_req_valid_o(if_req_valid_o),
       .if_req_ready_i(if_req_ready_i),
@@ -237,6 +241,7 @@ module idscp_ctrl_core
       .if_pc_i      (if_pc),
       .if_pc_next_i (if_pc_next),
       .priv_i       (priv),
+      .tw_i         (tw),
       .id_valid_o   (id_valid),
       .id_insn_o    (id_insn),
       .id_rs1_o     (id_rs1),
@@ -297,9 +302,10 @@ module idscp_ctrl_core
       .trap_tval_o     (trap_tval),
       .mret_o          (mret),
       .retire_o        (retire),
-      .priv_i          (priv),
+      .data_priv_i     (data_priv),
       .pmp_cfg_i       (pmp_cfg),
       .pmp_addr_i      (pmp_addr),
+      .pmp_care_i      (pmp_care),
       .irq_pending_i   (irq_pending),
       .irq_cause_i     (irq_cause),
       .wfi_wake_i      (wfi_wake),
@@ -342,8 +348,11 @@ module idscp_ctrl_core
       .irq_i         (irq_i),
       .tmr_mismatch_i(mismatch_q),
       .priv_o        (priv),
+      .data_priv_o   (data_priv),
+      .tw_o          (tw),
       .pmp_cfg_o     (pmp_cfg),
       .pmp_addr_o    (pmp_addr),
+      .pmp_care_o    (pmp_care),
       .irq_pending_o (irq_pending),
       .irq_cause_o   (irq_cause),
       .wfi_wake_o    (wfi_wake),

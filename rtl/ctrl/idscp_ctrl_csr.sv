@@ -1,14 +1,16 @@
 // Control-core CSRs, privilege, trap entry and return, interrupts and counters.
 //
 // Holds the machine CSRs of the control core (see the control-core unit page for the list),
-// the current privilege level, the four PMP entries and the mtmrerr voter-disagreement
-// counter. A CSR is read combinationally by address (MEM/WB registers the value) and written
-// in the cycle the CSR instruction commits. A trap writes mepc, mcause, mtval and mstatus and
-// enters machine mode; MRET restores the privilege from MPP and MIE from MPIE. The interrupt
-// lines are registered once (mip); the highest-priority enabled pending interrupt is offered
-// to MEM/WB with its vector. All registers are triplicated; writes take effect on the next
-// edge.
-// Timing: CSR read mux (about 0.6 ns); trap vector adder mtvec + 4 * cause (about 1.1 ns).
+// the current privilege level, the four PMP entries with their precomputed NAPOT care masks
+// and the mtmrerr voter-disagreement counter. A CSR is read combinationally by address (MEM/WB
+// registers the value) and written in the cycle the CSR instruction commits. A trap writes
+// mepc, mcause, mtval and mstatus and enters machine mode; MRET restores the privilege from
+// MPP and MIE from MPIE, and clears MPRV when it leaves machine mode. The interrupt lines are
+// registered once (mip); the highest-priority enabled pending interrupt is offered to MEM/WB
+// with its vector. All registers are triplicated; writes take effect on the next edge.
+// Timing: CSR read mux (about 0.6 ns); trap vector adder mtvec + 4 * cause (about 1.1 ns);
+// each 64-bit counter is two 32-bit incrementers whose carry between the halves comes from a
+// registered all-ones flag of the low half (about 1.5 ns with the commit decision).
 module idscp_ctrl_csr
   import idscp_pkg::*;
   import idscp_ctrl_pkg::*;
@@ -29,11 +31,14 @@ module idscp_ctrl_csr
     input  logic                             retire_i,
     // Interrupt lines and voter status
     input  idscp_irq_t                       irq_i,
-    input  logic                             tmr_mismatch_i,  // a voter disagreed (registered)
+    input  logic                             tmr_mismatch_i,  // a voter disagreed
     // State to the pipeline
-    output ctrl_priv_e                       priv_o,
+    output ctrl_priv_e                       priv_o,          // current privilege
+    output ctrl_priv_e                       data_priv_o,     // loads/stores (MPRV)
+    output logic                             tw_o,            // mstatus.TW
     output ctrl_pmp_cfg_t [NumPmp-1:0]       pmp_cfg_o,
     output logic          [NumPmp-1:0][31:0] pmp_addr_o,
+    output logic          [NumPmp-1:0][31:0] pmp_care_o,      // NAPOT care masks
     output logic                             irq_pending_o,
     output logic          [       4:0]       irq_cause_o,
     output logic                             wfi_wake_o,
@@ -46,61 +51,83 @@ module idscp_ctrl_csr
 
   `include "idscp_assert.svh"
 
-  localparam int unsigned NumMm = 16 + NumPmp;
+  // Mismatch outputs of the register instances, one slot each.
+  localparam int unsigned MmStatus = 0;
+  localparam int unsigned MmMip = 1;
+  localparam int unsigned MmMie = 2;
+  localparam int unsigned MmMtvec = 3;
+  localparam int unsigned MmMscratch = 4;
+  localparam int unsigned MmMepc = 5;
+  localparam int unsigned MmMcause = 6;
+  localparam int unsigned MmMtval = 7;
+  localparam int unsigned MmCountinhibit = 8;
+  localparam int unsigned MmMcycle = 9;
+  localparam int unsigned MmMinstret = 10;
+  localparam int unsigned MmMtmrerr = 11;
+  localparam int unsigned MmPmpcfg = 12;
+  localparam int unsigned MmPmpaddr = 13;  // NumPmp slots
+  localparam int unsigned MmPmpcare = MmPmpaddr + NumPmp;  // NumPmp slots
+  localparam int unsigned NumMm = MmPmpcare + NumPmp;
 
-  logic          [ NumMm-1:0] mm;
+  // A 64-bit counter is two halves; the low half carries an all-ones flag.
+  localparam int unsigned HalfW = 32;
+
+  logic          [ NumMm-1:0]       mm;
 
   // ------------------------------------------------------------------------------------------
   // Registers
   // ------------------------------------------------------------------------------------------
-  logic                       priv_m_q;  // 1: machine mode, 0: user mode
-  logic                       priv_m_d;
-  logic                       mstatus_mie_q;
-  logic                       mstatus_mpie_q;
-  logic                       mstatus_mpp_m_q;
-  logic                       mstatus_mie_d;
-  logic                       mstatus_mpie_d;
-  logic                       mstatus_mpp_m_d;
-  ctrl_irq_vec_t              mie_q;
-  ctrl_irq_vec_t              mie_d;
-  ctrl_irq_vec_t              mip_q;
-  ctrl_irq_vec_t              mip_d;
-  logic          [      31:2] mtvec_base_q;
-  logic                       mtvec_vectored_q;
-  logic          [      31:0] mscratch_q;
-  logic          [      31:1] mepc_q;
-  logic          [      31:1] mepc_d;
-  logic          [      31:0] mcause_q;
-  logic          [      31:0] mcause_d;
-  logic          [      31:0] mtval_q;
-  logic          [      31:0] mtval_d;
-  logic                       inhibit_cy_q;
-  logic                       inhibit_ir_q;
-  logic          [      63:0] mcycle_q;
-  logic          [      63:0] mcycle_d;
-  logic          [      63:0] minstret_q;
-  logic          [      63:0] minstret_d;
-  ctrl_pmp_cfg_t [NumPmp-1:0] pmp_cfg_q;
-  ctrl_pmp_cfg_t [NumPmp-1:0] pmp_cfg_d;
-  logic          [      31:0] pmp_addr_q                                 [NumPmp];
-  logic          [NumPmp-1:0] pmp_addr_en;
-  logic          [      15:0] mtmrerr_q;
-  logic          [      15:0] mtmrerr_d;
+  ctrl_status_t                     status_q;
+  ctrl_status_t                     status_d;
+  ctrl_irq_vec_t                    mie_q;
+  ctrl_irq_vec_t                    mie_d;
+  ctrl_irq_vec_t                    mip_q;
+  ctrl_irq_vec_t                    mip_d;
+  logic          [      31:2]       mtvec_base_q;
+  logic                             mtvec_vectored_q;
+  logic          [      31:0]       mscratch_q;
+  logic          [      31:1]       mepc_q;
+  logic          [      31:1]       mepc_d;
+  logic          [      31:0]       mcause_q;
+  logic          [      31:0]       mcause_d;
+  logic          [      31:0]       mtval_q;
+  logic          [      31:0]       mtval_d;
+  logic                             inhibit_cy_q;
+  logic                             inhibit_ir_q;
+  logic          [ HalfW-1:0]       mcycle_lo_q;
+  logic          [ HalfW-1:0]       mcycle_hi_q;
+  logic                             mcycle_lo_max_q;  // mcycle_lo_q is all ones
+  logic          [ HalfW-1:0]       mcycle_lo_d;
+  logic          [ HalfW-1:0]       mcycle_hi_d;
+  logic                             mcycle_lo_max_d;
+  logic          [ HalfW-1:0]       minstret_lo_q;
+  logic          [ HalfW-1:0]       minstret_hi_q;
+  logic                             minstret_lo_max_q;
+  logic          [ HalfW-1:0]       minstret_lo_d;
+  logic          [ HalfW-1:0]       minstret_hi_d;
+  logic                             minstret_lo_max_d;
+  ctrl_pmp_cfg_t [NumPmp-1:0]       pmp_cfg_q;
+  ctrl_pmp_cfg_t [NumPmp-1:0]       pmp_cfg_d;
+  logic          [NumPmp-1:0][31:0] pmp_addr_q;
+  logic          [NumPmp-1:0][31:1] pmp_care_q;
+  logic          [NumPmp-1:0]       pmp_addr_en;
+  logic          [      15:0]       mtmrerr_q;
+  logic          [      15:0]       mtmrerr_d;
 
   // Write strobes by address
-  logic                       we_mstatus;
-  logic                       we_mie;
-  logic                       we_mtvec;
-  logic                       we_mcountinhibit;
-  logic                       we_mscratch;
-  logic                       we_mepc;
-  logic                       we_mcause;
-  logic                       we_mtval;
-  logic                       we_pmpcfg;
-  logic                       we_mcycle;
-  logic                       we_mcycleh;
-  logic                       we_minstret;
-  logic                       we_minstreth;
+  logic                             we_mstatus;
+  logic                             we_mie;
+  logic                             we_mtvec;
+  logic                             we_mcountinhibit;
+  logic                             we_mscratch;
+  logic                             we_mepc;
+  logic                             we_mcause;
+  logic                             we_mtval;
+  logic                             we_pmpcfg;
+  logic                             we_mcycle;
+  logic                             we_mcycleh;
+  logic                             we_minstret;
+  logic                             we_minstreth;
 
   assign we_mstatus       = csr_we_i && (csr_addr_i == CsrMstatus);
   assign we_mie           = csr_we_i && (csr_addr_i == CsrMie);
@@ -120,42 +147,47 @@ module idscp_ctrl_csr
   // Privilege and mstatus: trap entry, MRET, CSR write
   // ------------------------------------------------------------------------------------------
   always_comb begin : p_mstatus
-    priv_m_d        = priv_m_q;
-    mstatus_mie_d   = mstatus_mie_q;
-    mstatus_mpie_d  = mstatus_mpie_q;
-    mstatus_mpp_m_d = mstatus_mpp_m_q;
+    logic [1:0] wpp;
+    wpp      = csr_wdata_i[MstatusMppLsb+:2];
+    status_d = status_q;
     if (trap_i) begin
-      priv_m_d        = 1'b1;
-      mstatus_mpie_d  = mstatus_mie_q;
-      mstatus_mie_d   = 1'b0;
-      mstatus_mpp_m_d = priv_m_q;
+      status_d.priv_m = 1'b1;
+      status_d.mpie   = status_q.mie;
+      status_d.mie    = 1'b0;
+      status_d.mpp_m  = status_q.priv_m;
     end else if (mret_i) begin
-      priv_m_d        = mstatus_mpp_m_q;
-      mstatus_mie_d   = mstatus_mpie_q;
-      mstatus_mpie_d  = 1'b1;
-      mstatus_mpp_m_d = 1'b0;
+      status_d.priv_m = status_q.mpp_m;
+      status_d.mie    = status_q.mpie;
+      status_d.mpie   = 1'b1;
+      status_d.mpp_m  = 1'b0;
+      // MRET to user mode clears MPRV.
+      if (!status_q.mpp_m) begin
+        status_d.mprv = 1'b0;
+      end
     end else if (we_mstatus) begin
-      mstatus_mie_d  = csr_wdata_i[3];
-      mstatus_mpie_d = csr_wdata_i[7];
+      status_d.mie  = csr_wdata_i[MstatusMieBit];
+      status_d.mpie = csr_wdata_i[MstatusMpieBit];
+      status_d.mprv = csr_wdata_i[MstatusMprvBit];
+      status_d.tw   = csr_wdata_i[MstatusTwBit];
       // MPP is WARL: only machine (11) and user (00) are legal; others leave it unchanged.
-      if (csr_wdata_i[12:11] == PrivMachine) begin
-        mstatus_mpp_m_d = 1'b1;
-      end else if (csr_wdata_i[12:11] == PrivUser) begin
-        mstatus_mpp_m_d = 1'b0;
+      if (wpp == PrivMachine) begin
+        status_d.mpp_m = 1'b1;
+      end else if (wpp == PrivUser) begin
+        status_d.mpp_m = 1'b0;
       end
     end
   end
 
   idscp_tmr_reg #(
-      .Width(4),
-      .ResetVal(4'b1000)
+      .Width($bits(ctrl_status_t)),
+      .ResetVal(StatusReset)
   ) u_mstatus_q (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .en_i      (1'b1),
-      .d_i       ({priv_m_d, mstatus_mie_d, mstatus_mpie_d, mstatus_mpp_m_d}),
-      .q_o       ({priv_m_q, mstatus_mie_q, mstatus_mpie_q, mstatus_mpp_m_q}),
-      .mismatch_o(mm[0])
+      .d_i       (status_d),
+      .q_o       (status_q),
+      .mismatch_o(mm[MmStatus])
   );
 
   // ------------------------------------------------------------------------------------------
@@ -180,7 +212,7 @@ module idscp_ctrl_csr
       .en_i      (1'b1),
       .d_i       (mip_d),
       .q_o       (mip_q),
-      .mismatch_o(mm[1])
+      .mismatch_o(mm[MmMip])
   );
 
   idscp_tmr_reg #(
@@ -191,7 +223,7 @@ module idscp_ctrl_csr
       .en_i      (we_mie),
       .d_i       (mie_d),
       .q_o       (mie_q),
-      .mismatch_o(mm[2])
+      .mismatch_o(mm[MmMie])
   );
 
   // Priority: firmware-first error, external, software, timer.
@@ -199,7 +231,7 @@ module idscp_ctrl_csr
     ctrl_irq_vec_t active;
     active        = mip_q & mie_q;
     wfi_wake_o    = |active;
-    irq_pending_o = wfi_wake_o && (mstatus_mie_q || !priv_m_q);
+    irq_pending_o = wfi_wake_o && (status_q.mie || !status_q.priv_m);
     if (active.ferr) begin
       irq_cause_o = IrqFerr;
     end else if (active.mei) begin
@@ -222,7 +254,7 @@ module idscp_ctrl_csr
       .en_i      (we_mtvec),
       .d_i       ({csr_wdata_i[31:2], csr_wdata_i[0]}),
       .q_o       ({mtvec_base_q, mtvec_vectored_q}),
-      .mismatch_o(mm[3])
+      .mismatch_o(mm[MmMtvec])
   );
 
   idscp_tmr_reg #(
@@ -233,7 +265,7 @@ module idscp_ctrl_csr
       .en_i      (we_mscratch),
       .d_i       (csr_wdata_i),
       .q_o       (mscratch_q),
-      .mismatch_o(mm[4])
+      .mismatch_o(mm[MmMscratch])
   );
 
   always_comb begin : p_trap_csrs
@@ -250,7 +282,7 @@ module idscp_ctrl_csr
       .en_i      (trap_i || we_mepc),
       .d_i       (mepc_d),
       .q_o       (mepc_q),
-      .mismatch_o(mm[5])
+      .mismatch_o(mm[MmMepc])
   );
 
   idscp_tmr_reg #(
@@ -261,7 +293,7 @@ module idscp_ctrl_csr
       .en_i      (trap_i || we_mcause),
       .d_i       (mcause_d),
       .q_o       (mcause_q),
-      .mismatch_o(mm[6])
+      .mismatch_o(mm[MmMcause])
   );
 
   idscp_tmr_reg #(
@@ -272,7 +304,7 @@ module idscp_ctrl_csr
       .en_i      (trap_i || we_mtval),
       .d_i       (mtval_d),
       .q_o       (mtval_q),
-      .mismatch_o(mm[7])
+      .mismatch_o(mm[MmMtval])
   );
 
   assign exc_target_o = {mtvec_base_q, 1'b0};
@@ -289,53 +321,75 @@ module idscp_ctrl_csr
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .en_i      (we_mcountinhibit),
-      .d_i       ({csr_wdata_i[2], csr_wdata_i[0]}),
+      .d_i       ({csr_wdata_i[CountinhibitIrBit], csr_wdata_i[CountinhibitCyBit]}),
       .q_o       ({inhibit_ir_q, inhibit_cy_q}),
-      .mismatch_o(mm[8])
+      .mismatch_o(mm[MmCountinhibit])
   );
 
-  // A CSR write to a counter half replaces that half of the value the count would have had.
+  // Next value of a 64-bit counter kept as two 32-bit halves. The carry into the high half is
+  // the increment ANDed with the registered flag "low half is all ones", so both halves step on
+  // the same edge and a read never sees a pending carry. Both incremented values are computed
+  // from flops; the increment (late: it depends on the commit decision) only drives the final
+  // muxes. A CSR write to one half replaces that half of the value the count would have had.
+  function automatic logic [2*HalfW:0] count_next(logic [HalfW-1:0] lo, logic [HalfW-1:0] hi,
+                                                  logic lo_max, logic inc, logic we_lo, logic we_hi,
+                                                  logic [HalfW-1:0] wdata);
+    logic [HalfW-1:0] lo_inc;
+    logic [HalfW-1:0] hi_inc;
+    logic [HalfW-1:0] lo_next;
+    logic [HalfW-1:0] hi_next;
+    logic             max_next;
+    lo_inc   = lo + HalfW'(1);
+    hi_inc   = hi + HalfW'(1);
+    lo_next  = inc ? lo_inc : lo;
+    hi_next  = (inc && lo_max) ? hi_inc : hi;
+    // lo + 1 is all ones exactly when lo is all ones but bit 0.
+    max_next = inc ? (lo == {{(HalfW - 1) {1'b1}}, 1'b0}) : lo_max;
+    if (we_lo) begin
+      lo_next  = wdata;
+      max_next = &wdata;
+    end
+    if (we_hi) begin
+      hi_next = wdata;
+    end
+    return {hi_next, lo_next, max_next};
+  endfunction
+
   always_comb begin : p_counters
-    logic [63:0] cycle_next;
-    logic [63:0] instret_next;
-    cycle_next   = mcycle_q + 64'(!inhibit_cy_q);
-    instret_next = minstret_q + 64'(retire_i && !inhibit_ir_q);
-    mcycle_d     = cycle_next;
-    minstret_d   = instret_next;
-    if (we_mcycle) begin
-      mcycle_d[31:0] = csr_wdata_i;
-    end
-    if (we_mcycleh) begin
-      mcycle_d[63:32] = csr_wdata_i;
-    end
-    if (we_minstret) begin
-      minstret_d[31:0] = csr_wdata_i;
-    end
-    if (we_minstreth) begin
-      minstret_d[63:32] = csr_wdata_i;
-    end
+    {mcycle_hi_d, mcycle_lo_d, mcycle_lo_max_d} =
+        count_next(mcycle_lo_q, mcycle_hi_q, mcycle_lo_max_q, !inhibit_cy_q, we_mcycle, we_mcycleh,
+                   csr_wdata_i);
+    {minstret_hi_d, minstret_lo_d, minstret_lo_max_d} = count_next(
+      minstret_lo_q,
+      minstret_hi_q,
+      minstret_lo_max_q,
+      retire_i && !inhibit_ir_q,
+      we_minstret,
+      we_minstreth,
+      csr_wdata_i
+    );
   end
 
   idscp_tmr_reg #(
-      .Width(64)
+      .Width(2 * HalfW + 1)
   ) u_mcycle_q (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .en_i      (1'b1),
-      .d_i       (mcycle_d),
-      .q_o       (mcycle_q),
-      .mismatch_o(mm[9])
+      .d_i       ({mcycle_hi_d, mcycle_lo_d, mcycle_lo_max_d}),
+      .q_o       ({mcycle_hi_q, mcycle_lo_q, mcycle_lo_max_q}),
+      .mismatch_o(mm[MmMcycle])
   );
 
   idscp_tmr_reg #(
-      .Width(64)
+      .Width(2 * HalfW + 1)
   ) u_minstret_q (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .en_i      (1'b1),
-      .d_i       (minstret_d),
-      .q_o       (minstret_q),
-      .mismatch_o(mm[10])
+      .d_i       ({minstret_hi_d, minstret_lo_d, minstret_lo_max_d}),
+      .q_o       ({minstret_hi_q, minstret_lo_q, minstret_lo_max_q}),
+      .mismatch_o(mm[MmMinstret])
   );
 
   // Saturating count of cycles with a voter disagreement.
@@ -349,7 +403,7 @@ module idscp_ctrl_csr
       .en_i      (tmr_mismatch_i),
       .d_i       (mtmrerr_d),
       .q_o       (mtmrerr_q),
-      .mismatch_o(mm[11])
+      .mismatch_o(mm[MmMtmrerr])
   );
 
   // ------------------------------------------------------------------------------------------
@@ -358,15 +412,13 @@ module idscp_ctrl_csr
   // A pmpcfg byte is written unless locked or reserved (W without R).
   always_comb begin : p_pmp_cfg
     for (int unsigned i = 0; i < NumPmp; i++) begin
-      logic [4:0] wbyte;
-      wbyte        = csr_wdata_i[8*i+:5];
+      logic          [PmpCfgByteW-1:0] wbyte;
+      ctrl_pmp_cfg_t                   wcfg;
+      wbyte        = csr_wdata_i[PmpCfgByteW*i+:PmpCfgByteW];
+      wcfg         = {wbyte[PmpCfgLockBit], wbyte[PmpCfgPermModeW-1:0]};
       pmp_cfg_d[i] = pmp_cfg_q[i];
-      if (we_pmpcfg && !pmp_cfg_q[i].lock && !(wbyte[1] && !wbyte[0])) begin
-        pmp_cfg_d[i].lock = csr_wdata_i[8*i+7];
-        pmp_cfg_d[i].mode = ctrl_pmp_mode_e'(wbyte[4:3]);
-        pmp_cfg_d[i].x    = wbyte[2];
-        pmp_cfg_d[i].w    = wbyte[1];
-        pmp_cfg_d[i].r    = wbyte[0];
+      if (we_pmpcfg && !pmp_cfg_q[i].lock && !(wcfg.w && !wcfg.r)) begin
+        pmp_cfg_d[i] = wcfg;
       end
     end
   end
@@ -379,10 +431,25 @@ module idscp_ctrl_csr
       .en_i      (we_pmpcfg),
       .d_i       (pmp_cfg_d),
       .q_o       (pmp_cfg_q),
-      .mismatch_o(mm[12])
+      .mismatch_o(mm[MmPmpcfg])
   );
 
-  // pmpaddr i is locked by its own entry, and by entry i + 1 when that is a locked TOR.
+  // NAPOT care mask of a pmpaddr value: the bits above its lowest zero (bit b is compared when
+  // pmpaddr[b-1:0] is not all ones). The prefix AND is a log-depth tree; it sits in the CSR
+  // write path only, so an access compares against a registered mask.
+  function automatic logic [31:1] napot_care(logic [PmpAddrW-1:0] addr);
+    logic [PmpAddrW-1:0] ones;  // ones[b]: addr[b:0] all ones
+    ones = addr;
+    for (int unsigned span = 1; span < PmpAddrW; span = span * 2) begin
+      for (int b = PmpAddrW - 1; b >= int'(span); b--) begin
+        ones[b] = ones[b] && ones[b-span];
+      end
+    end
+    return ~ones[PmpAddrW-2:0];
+  endfunction
+
+  // pmpaddr i is locked by its own entry, and by entry i + 1 when that is a locked TOR. The
+  // care mask is written with pmpaddr and resets to the mask of the reset value zero.
   for (genvar i = 0; i < NumPmp; i++) begin : gen_pmpaddr
     logic locked_above;
     if (i + 1 < NumPmp) begin : gen_above
@@ -393,20 +460,38 @@ module idscp_ctrl_csr
     assign pmp_addr_en[i] = csr_we_i && (csr_addr_i == (CsrPmpaddr0 + 12'(i))) &&
                             !pmp_cfg_q[i].lock && !locked_above;
     idscp_tmr_reg #(
-        .Width(32)
+        .Width(PmpAddrW)
     ) u_pmpaddr_q (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .en_i      (pmp_addr_en[i]),
         .d_i       (csr_wdata_i),
         .q_o       (pmp_addr_q[i]),
-        .mismatch_o(mm[16+i])
+        .mismatch_o(mm[MmPmpaddr+i])
+    );
+    idscp_tmr_reg #(
+        .Width(PmpAddrW - 1),
+        .ResetVal(napot_care('0))
+    ) u_pmpcare_q (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .en_i      (pmp_addr_en[i]),
+        .d_i       (napot_care(csr_wdata_i)),
+        .q_o       (pmp_care_q[i]),
+        .mismatch_o(mm[MmPmpcare+i])
     );
     assign pmp_addr_o[i] = pmp_addr_q[i];
+    assign pmp_care_o[i] = {pmp_care_q[i], 1'b0};
+    // The access check relies on the registered mask matching the registered address.
+    `IDSCP_ASSERT(CareMatchesAddr, pmp_care_q[i] == napot_care(pmp_addr_q[i]))
   end
 
   assign pmp_cfg_o = pmp_cfg_q;
-  assign priv_o    = priv_m_q ? PrivMachine : PrivUser;
+  assign priv_o = status_q.priv_m ? PrivMachine : PrivUser;
+  // MPRV: machine-mode loads and stores use the privilege in MPP.
+  assign data_priv_o = (status_q.priv_m && !(status_q.mprv && !status_q.mpp_m)) ? PrivMachine :
+                                                                                PrivUser;
+  assign tw_o = status_q.tw;
 
   // ------------------------------------------------------------------------------------------
   // Read mux
@@ -425,56 +510,64 @@ module idscp_ctrl_csr
     csr_rdata_o = '0;
     unique case (csr_addr_i)
       CsrMstatus: begin
-        csr_rdata_o[3]     = mstatus_mie_q;
-        csr_rdata_o[7]     = mstatus_mpie_q;
-        csr_rdata_o[12:11] = {2{mstatus_mpp_m_q}};
+        csr_rdata_o[MstatusMieBit]    = status_q.mie;
+        csr_rdata_o[MstatusMpieBit]   = status_q.mpie;
+        csr_rdata_o[MstatusMppLsb+:2] = {2{status_q.mpp_m}};
+        csr_rdata_o[MstatusMprvBit]   = status_q.mprv;
+        csr_rdata_o[MstatusTwBit]     = status_q.tw;
       end
-      CsrMisa:          csr_rdata_o = MisaValue;
-      CsrMie:           csr_rdata_o = irq_bits(mie_q);
-      CsrMtvec:         csr_rdata_o = {mtvec_base_q, 1'b0, mtvec_vectored_q};
-      CsrMcountinhibit: csr_rdata_o = {29'b0, inhibit_ir_q, 1'b0, inhibit_cy_q};
-      CsrMscratch:      csr_rdata_o = mscratch_q;
-      CsrMepc:          csr_rdata_o = {mepc_q, 1'b0};
-      CsrMcause:        csr_rdata_o = mcause_q;
-      CsrMtval:         csr_rdata_o = mtval_q;
-      CsrMip:           csr_rdata_o = irq_bits(mip_q);
+      CsrMisa:      csr_rdata_o = MisaValue;
+      CsrMie:       csr_rdata_o = irq_bits(mie_q);
+      CsrMtvec:     csr_rdata_o = {mtvec_base_q, 1'b0, mtvec_vectored_q};
+      CsrMcountinhibit: begin
+        csr_rdata_o[CountinhibitCyBit] = inhibit_cy_q;
+        csr_rdata_o[CountinhibitIrBit] = inhibit_ir_q;
+      end
+      CsrMscratch:  csr_rdata_o = mscratch_q;
+      CsrMepc:      csr_rdata_o = {mepc_q, 1'b0};
+      CsrMcause:    csr_rdata_o = mcause_q;
+      CsrMtval:     csr_rdata_o = mtval_q;
+      CsrMip:       csr_rdata_o = irq_bits(mip_q);
       CsrPmpcfg0: begin
         for (int unsigned i = 0; i < NumPmp; i++) begin
-          csr_rdata_o[8*i+:8] = {
-            pmp_cfg_q[i].lock,
-            2'b00,
-            pmp_cfg_q[i].mode,
-            pmp_cfg_q[i].x,
-            pmp_cfg_q[i].w,
-            pmp_cfg_q[i].r
-          };
+          csr_rdata_o[PmpCfgByteW*i+PmpCfgLockBit] = pmp_cfg_q[i].lock;
+          csr_rdata_o[PmpCfgByteW*i+:PmpCfgPermModeW] = pmp_cfg_q[i][PmpCfgPermModeW-1:0];
         end
       end
-      CsrPmpaddr0:      csr_rdata_o = pmp_addr_q[0];
-      CsrPmpaddr1:      csr_rdata_o = pmp_addr_q[1];
-      CsrPmpaddr2:      csr_rdata_o = pmp_addr_q[2];
-      CsrPmpaddr3:      csr_rdata_o = pmp_addr_q[3];
-      CsrMcycle:        csr_rdata_o = mcycle_q[31:0];
-      CsrMcycleh:       csr_rdata_o = mcycle_q[63:32];
-      CsrMinstret:      csr_rdata_o = minstret_q[31:0];
-      CsrMinstreth:     csr_rdata_o = minstret_q[63:32];
-      CsrMtmrerr:       csr_rdata_o = {16'b0, mtmrerr_q};
-      // mstatush, mvendorid, marchid, mimpid, mhartid read zero.
-      default:          csr_rdata_o = '0;
+      CsrPmpaddr0:  csr_rdata_o = pmp_addr_q[0];
+      CsrPmpaddr1:  csr_rdata_o = pmp_addr_q[1];
+      CsrPmpaddr2:  csr_rdata_o = pmp_addr_q[2];
+      CsrPmpaddr3:  csr_rdata_o = pmp_addr_q[3];
+      CsrMcycle:    csr_rdata_o = mcycle_lo_q;
+      CsrMcycleh:   csr_rdata_o = mcycle_hi_q;
+      CsrMinstret:  csr_rdata_o = minstret_lo_q;
+      CsrMinstreth: csr_rdata_o = minstret_hi_q;
+      CsrMtmrerr:   csr_rdata_o = {16'b0, mtmrerr_q};
+      // mcounteren, mstatush, pmpcfg1-3, pmpaddr4-15, mhpmcounter3-31(h), mhpmevent3-31,
+      // mvendorid, marchid, mimpid, mhartid and mconfigptr read zero; writes are ignored.
+      default:      csr_rdata_o = '0;
     endcase
   end
 
   // The hand-over interrupt belongs to compute harts; reserved pmpcfg bits are not stored.
   logic unused_inputs;
-  assign unused_inputs = irq_i.handover ^ (^csr_wdata_i[6:5]) ^ (^csr_wdata_i[14:13]) ^
-                         (^csr_wdata_i[22:21]) ^ (^csr_wdata_i[30:29]);
+  always_comb begin : p_unused
+    unused_inputs = irq_i.handover;
+    for (int unsigned i = 0; i < NumPmp; i++) begin
+      unused_inputs ^= ^csr_wdata_i[PmpCfgByteW*i+PmpCfgPermModeW+:2];
+    end
+  end
 
-  assign mm[15:13] = '0;
   assign mismatch_o = |mm;
 
   `IDSCP_PARAM_CHECK(gen_pmp_count, NumPmp == 4, "idscp_ctrl_csr: pmpcfg0 holds four entries")
+  `IDSCP_PARAM_CHECK(gen_cfg_layout, $bits(ctrl_pmp_cfg_t) == PmpCfgPermModeW + 1,
+                     "idscp_ctrl_csr: ctrl_pmp_cfg_t is the lock bit and the R/W/X/A bits")
   `IDSCP_ASSERT(TrapNotWithCsr, trap_i |-> !(csr_we_i || mret_i || retire_i))
+  `IDSCP_ASSERT(CountCarryExact, mcycle_lo_max_q == (&mcycle_lo_q))
+  `IDSCP_ASSERT(InstretCarryExact, minstret_lo_max_q == (&minstret_lo_q))
   `IDSCP_ASSERT_KNOWN(PrivKnown, priv_o)
+  `IDSCP_ASSERT_KNOWN(DataPrivKnown, data_priv_o)
   `IDSCP_ASSERT_KNOWN(IrqPendingKnown, irq_pending_o)
   `IDSCP_ASSERT_KNOWN(WakeKnown, wfi_wake_o)
 

@@ -6,7 +6,7 @@
 // fetch access fault passed in from the aligner). An illegal or faulting instruction has all
 // its side-effect bits cleared so that no later stage acts on it.
 // Illegal: unknown encodings, register fields naming x16-x31, unimplemented CSRs, writes to
-// read-only CSRs, CSR access, MRET and WFI in user mode.
+// read-only CSRs, CSR access and MRET in user mode, WFI in user mode with mstatus.TW set.
 module idscp_ctrl_decoder
   import idscp_ctrl_pkg::*;
 (
@@ -15,6 +15,7 @@ module idscp_ctrl_decoder
     input  logic              fetch_fault_i,     // a parcel of the instruction faulted in IF
     input  logic              fetch_fault_hi_i,  // only the second parcel faulted
     input  ctrl_priv_e        priv_i,
+    input  logic              tw_i,              // mstatus.TW: WFI is illegal in user mode
     output ctrl_dec_t         dec_o
 );
 
@@ -193,7 +194,7 @@ module idscp_ctrl_decoder
             end
             InsnWfi: begin
               dec.wfi = 1'b1;
-              illegal = !is_machine;
+              illegal = !is_machine && tw_i;
             end
             default: illegal = 1'b1;
           endcase

@@ -26,32 +26,36 @@ module idscp_ctrl_div
 
   `include "idscp_assert.svh"
 
+  localparam int unsigned NumSteps = 32;  // one quotient bit per step
+  localparam int unsigned StepW = $clog2(NumSteps + 1);
+  localparam int unsigned NumMm = 3;  // state, divisor/signs, remainder/quotient
+
   typedef enum logic [1:0] {
     DivIdle = 2'd0,  // no division
     DivStep = 2'd1,  // computing one quotient bit per cycle
     DivDone = 2'd2   // result valid
   } div_state_e;
 
-  div_state_e        state_q;
-  div_state_e        state_d;
-  logic       [ 5:0] step_q;
-  logic       [ 5:0] step_d;
-  logic       [31:0] rem_q;
-  logic       [31:0] rem_d;
-  logic       [31:0] quo_q;  // dividend bits still to shift in, then quotient bits
-  logic       [31:0] quo_d;
-  logic       [31:0] divisor_q;
-  logic              neg_quo_q;
-  logic              neg_rem_q;
-  logic              want_rem_q;
-  logic              load;
-  logic              step;
-  logic       [ 3:0] mm;
+  div_state_e             state_q;
+  div_state_e             state_d;
+  logic       [StepW-1:0] step_q;
+  logic       [StepW-1:0] step_d;
+  logic       [     31:0] rem_q;
+  logic       [     31:0] rem_d;
+  logic       [     31:0] quo_q;  // dividend bits still to shift in, then quotient bits
+  logic       [     31:0] quo_d;
+  logic       [     31:0] divisor_q;
+  logic                   neg_quo_q;
+  logic                   neg_rem_q;
+  logic                   want_rem_q;
+  logic                   load;
+  logic                   step;
+  logic       [NumMm-1:0] mm;
 
-  logic              op_signed;
-  logic       [31:0] a_mag;
-  logic       [31:0] b_mag;
-  logic       [32:0] trial;
+  logic                   op_signed;
+  logic       [     31:0] a_mag;
+  logic       [     31:0] b_mag;
+  logic       [     32:0] trial;
 
   // FSM
   always_comb begin : p_fsm
@@ -69,7 +73,7 @@ module idscp_ctrl_div
       // One step per cycle; the last step leads to DivDone.
       DivStep: begin
         step = 1'b1;
-        if (step_q == 6'd1) begin
+        if (step_q == StepW'(1)) begin
           state_d = DivDone;
         end
       end
@@ -88,7 +92,7 @@ module idscp_ctrl_div
   end
 
   idscp_tmr_reg #(
-      .Width(2 + 6)
+      .Width($bits(div_state_e) + StepW)
   ) u_state_q (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -111,11 +115,11 @@ module idscp_ctrl_div
     rem_d  = rem_q;
     quo_d  = quo_q;
     if (load) begin
-      step_d = 6'd32;
+      step_d = StepW'(NumSteps);
       rem_d  = '0;
       quo_d  = a_mag;
     end else if (step) begin
-      step_d = step_q - 6'd1;
+      step_d = step_q - StepW'(1);
       if (!trial[32]) begin
         rem_d = trial[31:0];
         quo_d = {quo_q[30:0], 1'b1};
@@ -164,7 +168,6 @@ module idscp_ctrl_div
 
   assign idle_o     = (state_q == DivIdle);
   assign done_o     = (state_q == DivDone);
-  assign mm[3]      = 1'b0;
   assign mismatch_o = |mm;
 
   `IDSCP_ASSERT(StartIdle, start_i |-> (state_q == DivIdle))

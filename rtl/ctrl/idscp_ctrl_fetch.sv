@@ -13,6 +13,8 @@
 // aligner selects the parcel at dec_pc[2:1] and, for a 32-bit instruction, the next parcel,
 // possibly from the next entry; each 32-bit half of an entry carries a fault bit.
 // Latency: redirect to first instruction at ID 3 cycles (request, response, aligner).
+// Timing: the word incrementers (fe_pc_i + 1, + 2, fetch address + 1) and the fetch PMP work
+// from flops; if_req_ready_i only drives the final muxes and register enables.
 module idscp_ctrl_fetch
   import idscp_pkg::*;
   import idscp_ctrl_pkg::*;
@@ -28,6 +30,7 @@ module idscp_ctrl_fetch
     // PMP registers and privilege
     input ctrl_pmp_cfg_t [NumPmp-1:0] pmp_cfg_i,
     input logic [NumPmp-1:0][31:0] pmp_addr_i,
+    input logic [NumPmp-1:0][31:0] pmp_care_i,
     input ctrl_priv_e priv_i,
     // TCM fetch port
     output logic if_req_valid_o,
@@ -51,7 +54,18 @@ module idscp_ctrl_fetch
 
   localparam int unsigned Depth = FetchQueueDepth;
   localparam int unsigned CountW = $clog2(Depth + 1);
-  localparam int unsigned NumMm = 10 + Depth;
+  // Mismatch outputs of the register instances, one slot each.
+  localparam int unsigned MmReqValid = 0;
+  localparam int unsigned MmReqAddr = 1;
+  localparam int unsigned MmReqStale = 2;
+  localparam int unsigned MmFetchAddr = 3;
+  localparam int unsigned MmRspValid = 4;
+  localparam int unsigned MmRspInfo = 5;
+  localparam int unsigned MmCount = 6;
+  localparam int unsigned MmDecPc = 7;
+  localparam int unsigned MmReqWait = 8;
+  localparam int unsigned MmQueue = 9;  // Depth slots
+  localparam int unsigned NumMm = MmQueue + Depth;
 
   typedef logic [CountW-1:0] count_t;
 
@@ -95,11 +109,16 @@ module idscp_ctrl_fetch
   logic               target_in_itcm;
   logic   [      1:0] target_allow;
   logic   [      1:0] target_fault;
+  logic   [     31:3] target_plus1;
+  logic   [     31:3] target_plus2;
+  logic   [     31:3] fetch_plus1;
   logic   [     31:3] load_addr;  // word loaded into the request register
+  logic   [     31:3] load_plus1;
   logic               load_in_itcm;
   logic   [      1:0] load_allow;
   logic   [      1:0] load_fault;
   logic   [     31:3] req_load_addr;
+  logic   [     31:3] req_load_plus1;
   logic   [      1:0] req_load_fault;
   logic               req_load_send;
   logic               req_send_q;
@@ -134,13 +153,22 @@ module idscp_ctrl_fetch
   assign direct_accept = direct && (!target_in_itcm || if_req_ready_i);
   assign direct_hold = direct_send && !if_req_ready_i;
 
+  // The incremented addresses come from flops only, so no incrementer sits after
+  // if_req_ready_i: the ready selects among them in p_req_next.
+  assign target_plus1 = target_addr + 29'd1;
+  assign target_plus2 = target_addr + 29'd2;
+  assign fetch_plus1 = fetch_addr_q + 29'd1;
+
   always_comb begin : p_load_addr
     if (direct) begin
-      load_addr = target_addr + 29'd1;
+      load_addr  = target_plus1;
+      load_plus1 = target_plus2;
     end else if (fe_flush_i) begin
-      load_addr = target_addr;
+      load_addr  = target_addr;
+      load_plus1 = target_plus1;
     end else begin
-      load_addr = fetch_addr_q;
+      load_addr  = fetch_addr_q;
+      load_plus1 = fetch_plus1;
     end
   end
   assign load_in_itcm = word_in_itcm(load_addr);
@@ -149,6 +177,7 @@ module idscp_ctrl_fetch
     idscp_ctrl_pmp u_target_pmp (
         .cfg_i  (pmp_cfg_i),
         .addr_i (pmp_addr_i),
+        .care_i (pmp_care_i),
         .priv_i (priv_i),
         .grain_i({target_addr, g[0]}),
         .acc_i  (PmpAccExec),
@@ -157,6 +186,7 @@ module idscp_ctrl_fetch
     idscp_ctrl_pmp u_load_pmp (
         .cfg_i  (pmp_cfg_i),
         .addr_i (pmp_addr_i),
+        .care_i (pmp_care_i),
         .priv_i (priv_i),
         .grain_i({load_addr, g[0]}),
         .acc_i  (PmpAccExec),
@@ -171,22 +201,25 @@ module idscp_ctrl_fetch
   assign rsp_push = rsp_valid_q && !rsp_stale_q && !fe_flush_i;
 
   // Entries after this cycle, not counting a pop (conservative): the queue, the response
-  // arriving now and a request accepted now. After a redirect the queue is empty.
-  assign occupancy = (CountW + 1)'(count_q) + (CountW + 1)'(rsp_push) +
-                     (CountW + 1)'(accept && !req_stale_q);
-  assign space_ok = fe_flush_i || (occupancy < (CountW + 1)'(Depth));
+  // arriving now and a request accepted now. After a redirect the queue is empty. Both
+  // compares come from flops; accept (which depends on if_req_ready_i) only selects one.
+  assign occupancy = (CountW + 1)'(count_q) + (CountW + 1)'(rsp_push);
+  assign space_ok = fe_flush_i || ((accept && !req_stale_q) ?
+                                   (occupancy < (CountW + 1)'(Depth - 1)) :
+                                   (occupancy < (CountW + 1)'(Depth)));
   assign load_req = req_free && fe_run_i && space_ok;
   assign req_load = load_req || direct_hold;
 
   always_comb begin : p_req_next
     req_load_addr  = direct_hold ? target_addr : load_addr;
+    req_load_plus1 = direct_hold ? target_plus1 : load_plus1;
     req_load_fault = direct_hold ? target_fault : load_fault;
     req_load_send  = direct_hold ? target_in_itcm : load_in_itcm;
     req_valid_d    = req_load || (use_reg && !accept);
     req_stale_en   = req_load || fe_flush_i;
     req_stale_d    = !req_load;
     fetch_addr_en  = req_load || fe_flush_i;
-    fetch_addr_d   = req_load ? req_load_addr + 29'd1 : target_addr;
+    fetch_addr_d   = req_load ? req_load_plus1 : target_addr;
   end
 
   idscp_tmr_reg #(
@@ -197,7 +230,7 @@ module idscp_ctrl_fetch
       .en_i      (1'b1),
       .d_i       (req_valid_d),
       .q_o       (req_valid_q),
-      .mismatch_o(mm[0])
+      .mismatch_o(mm[MmReqValid])
   );
 
   idscp_tmr_reg #(
@@ -208,7 +241,7 @@ module idscp_ctrl_fetch
       .en_i      (req_load),
       .d_i       ({req_load_addr, req_load_fault, req_load_send}),
       .q_o       ({req_addr_q, req_fault_q, req_send_q}),
-      .mismatch_o(mm[1])
+      .mismatch_o(mm[MmReqAddr])
   );
 
   idscp_tmr_reg #(
@@ -219,7 +252,7 @@ module idscp_ctrl_fetch
       .en_i      (req_stale_en),
       .d_i       (req_stale_d),
       .q_o       (req_stale_q),
-      .mismatch_o(mm[2])
+      .mismatch_o(mm[MmReqStale])
   );
 
   idscp_tmr_reg #(
@@ -230,7 +263,7 @@ module idscp_ctrl_fetch
       .en_i      (fetch_addr_en),
       .d_i       (fetch_addr_d),
       .q_o       (fetch_addr_q),
-      .mismatch_o(mm[3])
+      .mismatch_o(mm[MmFetchAddr])
   );
 
   idscp_tmr_reg #(
@@ -241,7 +274,7 @@ module idscp_ctrl_fetch
       .en_i      (1'b1),
       .d_i       (if_req_valid_o && !if_req_ready_i),
       .q_o       (req_wait_q),
-      .mismatch_o(mm[8])
+      .mismatch_o(mm[MmReqWait])
   );
 
   logic [3:0] rsp_info_d;
@@ -258,7 +291,7 @@ module idscp_ctrl_fetch
       .en_i      (1'b1),
       .d_i       (accept || direct_accept),
       .q_o       (rsp_valid_q),
-      .mismatch_o(mm[4])
+      .mismatch_o(mm[MmRspValid])
   );
 
   idscp_tmr_reg #(
@@ -269,7 +302,7 @@ module idscp_ctrl_fetch
       .en_i      (accept || direct_accept),
       .d_i       (rsp_info_d),
       .q_o       ({rsp_fault_q, rsp_fake_q, rsp_stale_q}),
-      .mismatch_o(mm[5])
+      .mismatch_o(mm[MmRspInfo])
   );
 
   // ------------------------------------------------------------------------------------------
@@ -396,7 +429,7 @@ module idscp_ctrl_fetch
         .en_i      (queue_en[i]),
         .d_i       ({queue_data_d[i], queue_fault_d[i]}),
         .q_o       ({queue_data_q[i], queue_fault_q[i]}),
-        .mismatch_o(mm[10+i])
+        .mismatch_o(mm[MmQueue+i])
     );
   end
 
@@ -408,7 +441,7 @@ module idscp_ctrl_fetch
       .en_i      (1'b1),
       .d_i       (count_d),
       .q_o       (count_q),
-      .mismatch_o(mm[6])
+      .mismatch_o(mm[MmCount])
   );
 
   // ------------------------------------------------------------------------------------------
@@ -425,10 +458,9 @@ module idscp_ctrl_fetch
       .en_i      (dec_pc_en),
       .d_i       (dec_pc_d),
       .q_o       (dec_pc_q),
-      .mismatch_o(mm[7])
+      .mismatch_o(mm[MmDecPc])
   );
 
-  assign mm[9]      = 1'b0;
   assign mismatch_o = |mm;
 
   // ------------------------------------------------------------------------------------------

@@ -22,6 +22,7 @@ module idscp_ctrl_id_stage
     input  logic       [        31:1] if_pc_next_i,
     // Privilege for decode checks
     input  ctrl_priv_e                priv_i,
+    input  logic                      tw_i,           // mstatus.TW
     // Decoded instruction and operands to the ID/EX register
     output logic                      id_valid_o,
     output ctrl_ex_t                  id_insn_o,
@@ -60,6 +61,7 @@ module idscp_ctrl_id_stage
       .fetch_fault_i   (if_fault_i),
       .fetch_fault_hi_i(if_fault_hi_i),
       .priv_i          (priv_i),
+      .tw_i            (tw_i),
       .dec_o           (dec)
   );
 

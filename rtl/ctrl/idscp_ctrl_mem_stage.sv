@@ -3,11 +3,12 @@
 // The commit point of the core. In the first cycle of an instruction (MwExec) a halt request,
 // then an enabled interrupt, then an exception from IF/ID is taken instead of it. A load or
 // store then checks alignment, region and PMP on its registered address and drives the TCM
-// data port, the register port or the AXI4 port; it holds the request until accepted
-// (MwAccess), waits for the response (MwResp), registers it after the lane select and commits
-// or traps in MwFinish. A CSR instruction reads its CSR in MwExec and writes it and rd in
-// MwFinish. A WFI waits in MwWfi. Traps, MRET, FENCE.I, CSR writes and halts flush EX, ID
-// and IF (mw_flush_o) and redirect fetch through the core's redirect register.
+// data port, the register port or the AXI4 port through idscp_ctrl_mem_ports; it holds the
+// request until accepted (MwAccess), waits for the response (MwResp), registers it after the
+// lane select and commits or traps in MwFinish. A CSR instruction reads its CSR in MwExec
+// and writes it and rd in MwFinish. A WFI waits in MwWfi. Traps, MRET, FENCE.I, CSR writes
+// and halts flush EX, ID and IF (mw_flush_o) and redirect fetch through the core's redirect
+// register.
 // Latency in MEM/WB: 1 cycle (ALU, branch, jump, MRET, FENCE), 2 (CSR), 3 + port latency
 // beyond one cycle (TCM and register port), AXI4: request handshakes + response + 1.
 // Every request stays stable until accepted; one access is outstanding at a time.
@@ -46,9 +47,10 @@ module idscp_ctrl_mem_stage
     output logic [31:0] trap_tval_o,
     output logic mret_o,
     output logic retire_o,  // an instruction committed
-    input ctrl_priv_e priv_i,
+    input ctrl_priv_e data_priv_i,  // privilege of loads and stores (mstatus.MPRV applied)
     input ctrl_pmp_cfg_t [NumPmp-1:0] pmp_cfg_i,
     input logic [NumPmp-1:0][31:0] pmp_addr_i,
+    input logic [NumPmp-1:0][31:0] pmp_care_i,
     input logic irq_pending_i,  // an interrupt may be taken
     input logic [4:0] irq_cause_i,
     input logic wfi_wake_i,  // mip & mie is nonzero
@@ -83,33 +85,36 @@ module idscp_ctrl_mem_stage
 
   `include "idscp_assert.svh"
 
-  logic                  mw_valid_q;
-  logic                  mw_valid_d;
-  ctrl_mw_state_e        mw_state_q;
-  ctrl_mw_state_e        mw_state_d;
-  ctrl_mw_t              mw_q;
-  logic           [31:0] mw_rsp_data_q;
-  logic                  mw_rsp_err_q;
-  logic           [31:0] mw_rsp_data_d;
-  logic                  mw_rsp_err_d;
-  logic                  mw_rsp_en;
-  logic                  aw_done_q;
-  logic                  w_done_q;
-  logic                  aw_done_d;
-  logic                  w_done_d;
-  logic           [ 4:0] mm;
+  // Mismatch outputs of the register instances and of the port drivers, one slot each.
+  localparam int unsigned MmState = 0;
+  localparam int unsigned MmInsn = 1;
+  localparam int unsigned MmRsp = 2;
+  localparam int unsigned MmPorts = 3;
+  localparam int unsigned NumMm = 4;
+
+  logic                       mw_valid_q;
+  logic                       mw_valid_d;
+  ctrl_mw_state_e             mw_state_q;
+  ctrl_mw_state_e             mw_state_d;
+  ctrl_mw_t                   mw_q;
+  logic           [     31:0] mw_rsp_data_q;
+  logic                       mw_rsp_err_q;
+  logic           [     31:0] mw_rsp_data_d;
+  logic                       mw_rsp_err_d;
+  logic                       mw_rsp_en;
+  logic           [NumMm-1:0] mm;
 
   // ------------------------------------------------------------------------------------------
   // Address checks of a load or store (on the registered address)
   // ------------------------------------------------------------------------------------------
-  logic           [31:0] mem_addr;
-  logic                  mem_op;
-  logic                  is_csr;
-  logic                  misaligned;
-  idscp_region_e         region;
-  ctrl_port_e            port;
-  logic                  pmp_allow;
-  logic                  mem_fault;
+  logic           [     31:0] mem_addr;
+  logic                       mem_op;
+  logic                       is_csr;
+  logic                       misaligned;
+  idscp_region_e              region;
+  ctrl_port_e                 port;
+  logic                       pmp_allow;
+  logic                       mem_fault;
 
   assign mem_addr = mw_q.result;
   assign mem_op   = mw_q.load || mw_q.store;
@@ -137,7 +142,8 @@ module idscp_ctrl_mem_stage
   idscp_ctrl_pmp u_pmp (
       .cfg_i  (pmp_cfg_i),
       .addr_i (pmp_addr_i),
-      .priv_i (priv_i),
+      .care_i (pmp_care_i),
+      .priv_i (data_priv_i),
       .grain_i(mem_addr[31:2]),
       .acc_i  (mw_q.store ? PmpAccWrite : PmpAccRead),
       .allow_o(pmp_allow)
@@ -240,146 +246,58 @@ module idscp_ctrl_mem_stage
   end
 
   // ------------------------------------------------------------------------------------------
-  // Memory requests
+  // Port drivers and response select; the response (or, for a CSR instruction, the CSR value
+  // read in MwExec) is registered in u_mw_rsp_q.
   // ------------------------------------------------------------------------------------------
   logic [ 3:0] size_mask;
-  logic [ 7:0] lane_be;
-  logic [31:0] word_data;
+  logic        rsp_wait;
+  logic [31:0] port_rsp_data;
+  logic        port_rsp_err;
 
   assign req_active = mem_start || (mw_valid_q && (mw_state_q == MwAccess));
+  assign rsp_wait   = mw_valid_q && (mw_state_q == MwResp);
 
-  always_comb begin : p_store_data
-    unique case (mw_q.mem_size)
-      MemSizeByte: begin
-        size_mask = 4'b0001;
-        word_data = {4{mw_q.store_data[7:0]}};
-      end
-      MemSizeHalf: begin
-        size_mask = 4'b0011;
-        word_data = {2{mw_q.store_data[15:0]}};
-      end
-      default: begin
-        size_mask = 4'b1111;
-        word_data = mw_q.store_data;
-      end
-    endcase
-    lane_be = {4'b0, size_mask} << mem_addr[2:0];
-  end
+  idscp_ctrl_mem_ports u_ports (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .req_active_i   (req_active),
+      .rsp_wait_i     (rsp_wait),
+      .port_i         (port),
+      .region_i       (region),
+      .addr_i         (mem_addr),
+      .load_i         (mw_q.load),
+      .store_i        (mw_q.store),
+      .size_i         (mw_q.mem_size),
+      .store_data_i   (mw_q.store_data),
+      .priv_i         (data_priv_i),
+      .req_accept_o   (req_accept),
+      .rsp_arrive_o   (rsp_arrive),
+      .rsp_data_o     (port_rsp_data),
+      .rsp_err_o      (port_rsp_err),
+      .size_mask_o    (size_mask),
+      .d_req_valid_o  (d_req_valid_o),
+      .d_req_ready_i  (d_req_ready_i),
+      .d_req_o        (d_req_o),
+      .d_rsp_valid_i  (d_rsp_valid_i),
+      .d_rsp_i        (d_rsp_i),
+      .reg_req_valid_o(reg_req_valid_o),
+      .reg_req_ready_i(reg_req_ready_i),
+      .reg_req_o      (reg_req_o),
+      .reg_rsp_valid_i(reg_rsp_valid_i),
+      .reg_rsp_i      (reg_rsp_i),
+      .axi_req_o      (axi_req_o),
+      .axi_rsp_i      (axi_rsp_i),
+      .mismatch_o     (mm[MmPorts])
+  );
 
-  always_comb begin : p_tcm_req
-    d_req_valid_o    = req_active && (port == PortTcm);
-    d_req_o          = '0;
-    d_req_o.addr     = mem_addr;
-    d_req_o.we       = mw_q.store;
-    d_req_o.be       = lane_be;
-    d_req_o.wdata    = {2{word_data}};
-    d_req_o.amo      = AmoNone;
-    d_req_o.src.kind = SrcCtrl;
-    d_req_o.src.hart = '0;
-  end
-
-  always_comb begin : p_reg_req
-    reg_req_valid_o    = req_active && (port == PortReg);
-    reg_req_o          = '0;
-    reg_req_o.addr     = {mem_addr[31:2], 2'b00};
-    reg_req_o.we       = mw_q.store;
-    reg_req_o.be       = size_mask << mem_addr[1:0];
-    reg_req_o.wdata    = word_data;
-    reg_req_o.src.kind = SrcCtrl;
-    reg_req_o.src.hart = '0;
-  end
-
-  always_comb begin : p_axi_req
-    axi_mgr_ax_t ax;
-    ax                 = '0;
-    ax.id.class_       = IdClassCtrlUncached;
-    ax.id.index        = '0;
-    ax.addr            = {8'b0, mem_addr};
-    ax.len             = '0;
-    ax.size            = {1'b0, mw_q.mem_size};
-    ax.burst           = BurstIncr;
-    ax.lock            = 1'b0;
-    ax.cache           = (region == RegionDev) ? CacheDevice : CacheNormalNc;
-    ax.prot            = {2'b00, priv_i == PrivMachine};
-    ax.qos             = '0;
-    axi_req_o          = '0;
-    axi_req_o.aw       = ax;
-    axi_req_o.ar       = ax;
-    axi_req_o.w.data   = {2{word_data}};
-    axi_req_o.w.strb   = lane_be;
-    axi_req_o.w.last   = 1'b1;
-    axi_req_o.ar_valid = req_active && (port == PortAxi) && mw_q.load;
-    axi_req_o.aw_valid = req_active && (port == PortAxi) && mw_q.store && !aw_done_q;
-    axi_req_o.w_valid  = req_active && (port == PortAxi) && mw_q.store && !w_done_q;
-    axi_req_o.r_ready  = mw_valid_q && (mw_state_q == MwResp) && (port == PortAxi) && mw_q.load;
-    axi_req_o.b_ready  = mw_valid_q && (mw_state_q == MwResp) && (port == PortAxi) && mw_q.store;
-  end
-
-  always_comb begin : p_accept
-    unique case (port)
-      PortTcm: req_accept = d_req_ready_i;
-      PortReg: req_accept = reg_req_ready_i;
-      PortAxi: begin
-        if (mw_q.load) begin
-          req_accept = axi_rsp_i.ar_ready;
-        end else begin
-          req_accept = (aw_done_q || axi_rsp_i.aw_ready) && (w_done_q || axi_rsp_i.w_ready);
-        end
-      end
-      default: req_accept = 1'b0;
-    endcase
-    req_accept = req_accept && req_active;
-  end
-
-  // AW and W of a store handshake independently; each is driven until its own handshake.
-  always_comb begin : p_axi_done
-    aw_done_d = aw_done_q;
-    w_done_d  = w_done_q;
-    if (req_accept || !req_active) begin
-      aw_done_d = 1'b0;
-      w_done_d  = 1'b0;
-    end else begin
-      aw_done_d = aw_done_q || (axi_req_o.aw_valid && axi_rsp_i.aw_ready);
-      w_done_d  = w_done_q || (axi_req_o.w_valid && axi_rsp_i.w_ready);
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
-  // Responses: the lane holding the address is registered, nothing else.
-  // ------------------------------------------------------------------------------------------
   always_comb begin : p_response
-    rsp_arrive    = 1'b0;
-    mw_rsp_data_d = '0;
-    mw_rsp_err_d  = 1'b0;
-    unique case (port)
-      PortTcm: begin
-        rsp_arrive    = d_rsp_valid_i;
-        mw_rsp_data_d = mem_addr[2] ? d_rsp_i.rdata[63:32] : d_rsp_i.rdata[31:0];
-        mw_rsp_err_d  = d_rsp_i.err || d_rsp_i.poison;
-      end
-      PortReg: begin
-        rsp_arrive    = reg_rsp_valid_i;
-        mw_rsp_data_d = reg_rsp_i.rdata;
-        mw_rsp_err_d  = reg_rsp_i.err;
-      end
-      PortAxi: begin
-        if (mw_q.load) begin
-          rsp_arrive    = axi_rsp_i.r_valid;
-          mw_rsp_data_d = mem_addr[2] ? axi_rsp_i.r.data[63:32] : axi_rsp_i.r.data[31:0];
-          mw_rsp_err_d  = axi_rsp_i.r.resp[1];
-        end else begin
-          rsp_arrive   = axi_rsp_i.b_valid;
-          mw_rsp_err_d = axi_rsp_i.b.resp[1];
-        end
-      end
-      default: begin
-      end
-    endcase
-    rsp_arrive = rsp_arrive && mw_valid_q && (mw_state_q == MwResp);
-    mw_rsp_en  = rsp_arrive || (normal && is_csr);
+    mw_rsp_en = rsp_arrive || (normal && is_csr);
     if (normal && is_csr) begin
       mw_rsp_data_d = csr_rdata_i;
       mw_rsp_err_d  = 1'b0;
+    end else begin
+      mw_rsp_data_d = port_rsp_data;
+      mw_rsp_err_d  = port_rsp_err;
     end
   end
 
@@ -448,7 +366,7 @@ module idscp_ctrl_mem_stage
       .en_i      (1'b1),
       .d_i       ({mw_valid_d, mw_state_d}),
       .q_o       ({mw_valid_q, mw_state_q}),
-      .mismatch_o(mm[0])
+      .mismatch_o(mm[MmState])
   );
 
   idscp_tmr_reg #(
@@ -459,7 +377,7 @@ module idscp_ctrl_mem_stage
       .en_i      (ex_advance_i),
       .d_i       (ex_out_i),
       .q_o       (mw_q),
-      .mismatch_o(mm[1])
+      .mismatch_o(mm[MmInsn])
   );
 
   idscp_tmr_reg #(
@@ -470,21 +388,9 @@ module idscp_ctrl_mem_stage
       .en_i      (mw_rsp_en),
       .d_i       ({mw_rsp_data_d, mw_rsp_err_d}),
       .q_o       ({mw_rsp_data_q, mw_rsp_err_q}),
-      .mismatch_o(mm[2])
+      .mismatch_o(mm[MmRsp])
   );
 
-  idscp_tmr_reg #(
-      .Width(2)
-  ) u_mw_axi_done_q (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .en_i      (1'b1),
-      .d_i       ({aw_done_d, w_done_d}),
-      .q_o       ({aw_done_q, w_done_q}),
-      .mismatch_o(mm[3])
-  );
-
-  assign mm[4]      = 1'b0;
   assign mismatch_o = |mm;
 
   // ------------------------------------------------------------------------------------------
@@ -560,38 +466,10 @@ module idscp_ctrl_mem_stage
   // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
-  `IDSCP_ASSERT(TcmReqStable, (d_req_valid_o && !d_req_ready_i) |=> (d_req_valid_o && $stable
-                              (d_req_o)))
-  `IDSCP_ASSERT(RegReqStable, (reg_req_valid_o && !reg_req_ready_i) |=> (reg_req_valid_o && $stable
-                              (reg_req_o)))
-  `IDSCP_ASSERT(ArStable,
-                (axi_req_o.ar_valid && !axi_rsp_i.ar_ready) |=> (axi_req_o.ar_valid && $stable
-                (axi_req_o.ar)))
-  `IDSCP_ASSERT(AwStable,
-                (axi_req_o.aw_valid && !axi_rsp_i.aw_ready) |=> (axi_req_o.aw_valid && $stable
-                (axi_req_o.aw)))
-  `IDSCP_ASSERT(WStable, (axi_req_o.w_valid && !axi_rsp_i.w_ready) |=> (axi_req_o.w_valid && $stable
-                         (axi_req_o.w)))
-  `IDSCP_ASSERT(TcmRspOnTime, (d_req_valid_o && d_req_ready_i) |=> d_rsp_valid_i)
-  `IDSCP_ASSERT(TcmRspExpected,
-                d_rsp_valid_i |-> (mw_valid_q && (mw_state_q == MwResp) && (port == PortTcm)))
-  `IDSCP_ASSERT(RegRspExpected,
-                reg_rsp_valid_i |-> (mw_valid_q && (mw_state_q == MwResp) && (port == PortReg)))
-  `IDSCP_ASSERT(AxiRIdOwn, axi_rsp_i.r_valid |-> (axi_rsp_i.r.id.class_ == IdClassCtrlUncached))
-  `IDSCP_ASSERT(AxiBIdOwn, axi_rsp_i.b_valid |-> (axi_rsp_i.b.id.class_ == IdClassCtrlUncached))
   `IDSCP_ASSERT_KNOWN_IF(PmpKnown, pmp_allow, exec && mem_op)
-  `IDSCP_ASSERT(PortOneHot, $onehot0({d_req_valid_o, reg_req_valid_o,
-                                      axi_req_o.ar_valid || axi_req_o.aw_valid || axi_req_o.w_valid
-                                       }))
   `IDSCP_ASSERT(OneEvent, $onehot0({commit, trap, take_halt}))
   `IDSCP_ASSERT(AdvanceOnlyReady, ex_advance_i |-> mw_ready_o)
   `IDSCP_ASSERT(StateLegal, mw_state_q inside {MwExec, MwAccess, MwResp, MwFinish, MwWfi})
-  `IDSCP_ASSERT_KNOWN(TcmReqValidKnown, d_req_valid_o)
-  `IDSCP_ASSERT_KNOWN_IF(TcmReqKnown, d_req_o, d_req_valid_o)
-  `IDSCP_ASSERT_KNOWN(RegReqValidKnown, reg_req_valid_o)
-  `IDSCP_ASSERT_KNOWN_IF(RegReqKnown, reg_req_o, reg_req_valid_o)
-  `IDSCP_ASSERT_KNOWN(AxiReqValidKnown, {axi_req_o.ar_valid, axi_req_o.aw_valid, axi_req_o.w_valid,
-                                         axi_req_o.r_ready, axi_req_o.b_ready})
   `IDSCP_ASSERT_KNOWN(FlushKnown, mw_flush_o)
   `IDSCP_ASSERT_KNOWN(ReadyKnown, mw_ready_o)
   `IDSCP_ASSERT_KNOWN(SleepingKnown, sleeping_o)

@@ -44,7 +44,7 @@ module idscp_ctrl_mul
   logic           done_q;
   logic           done_d;
   logic [   63:0] product;
-  logic [    3:0] mm;
+  logic [    1:0] mm;  // partial products, done
 
   assign a_signed = (op_i == MdMulh) || (op_i == MdMulhsu);
   assign b_signed = (op_i == MdMulh);
@@ -116,7 +116,6 @@ module idscp_ctrl_mul
 
   assign result_o   = high_q ? product[63:32] : product[31:0];
   assign done_o     = done_q;
-  assign mm[3:2]    = '0;
   assign mismatch_o = |mm;
 
   `IDSCP_ASSERT(StartIdle, start_i |-> !done_q)

@@ -8,6 +8,7 @@ package idscp_ctrl_pkg;
   localparam int unsigned NumGpr = 16;  // RV32E: x0-x15
   localparam int unsigned GprAddrW = 4;
   localparam int unsigned NumPmp = 4;
+  localparam int unsigned PmpAddrW = 32;  // pmpaddr: address bits 33:2
   localparam int unsigned FetchQueueDepth = 3;
 
   // ------------------------------------------------------------------------------------------
@@ -150,44 +151,92 @@ package idscp_ctrl_pkg;
   localparam logic [11:0] CsrMisa = 12'h301;
   localparam logic [11:0] CsrMie = 12'h304;
   localparam logic [11:0] CsrMtvec = 12'h305;
+  localparam logic [11:0] CsrMcounteren = 12'h306;
   localparam logic [11:0] CsrMstatush = 12'h310;
   localparam logic [11:0] CsrMcountinhibit = 12'h320;
+  localparam logic [11:0] CsrMhpmevent3 = 12'h323;
+  localparam logic [11:0] CsrMhpmevent31 = 12'h33F;
   localparam logic [11:0] CsrMscratch = 12'h340;
   localparam logic [11:0] CsrMepc = 12'h341;
   localparam logic [11:0] CsrMcause = 12'h342;
   localparam logic [11:0] CsrMtval = 12'h343;
   localparam logic [11:0] CsrMip = 12'h344;
   localparam logic [11:0] CsrPmpcfg0 = 12'h3A0;
+  localparam logic [11:0] CsrPmpcfg3 = 12'h3A3;  // pmpcfg1-3: entries 4-15, read zero
   localparam logic [11:0] CsrPmpaddr0 = 12'h3B0;
   localparam logic [11:0] CsrPmpaddr1 = 12'h3B1;
   localparam logic [11:0] CsrPmpaddr2 = 12'h3B2;
   localparam logic [11:0] CsrPmpaddr3 = 12'h3B3;
+  localparam logic [11:0] CsrPmpaddr15 = 12'h3BF;  // pmpaddr4-15: read zero
   localparam logic [11:0] CsrMcycle = 12'hB00;
   localparam logic [11:0] CsrMinstret = 12'hB02;
+  localparam logic [11:0] CsrMhpmcounter3 = 12'hB03;
+  localparam logic [11:0] CsrMhpmcounter31 = 12'hB1F;
   localparam logic [11:0] CsrMcycleh = 12'hB80;
   localparam logic [11:0] CsrMinstreth = 12'hB82;
+  localparam logic [11:0] CsrMhpmcounter3h = 12'hB83;
+  localparam logic [11:0] CsrMhpmcounter31h = 12'hB9F;
   localparam logic [11:0] CsrMvendorid = 12'hF11;
   localparam logic [11:0] CsrMarchid = 12'hF12;
   localparam logic [11:0] CsrMimpid = 12'hF13;
   localparam logic [11:0] CsrMhartid = 12'hF14;
+  localparam logic [11:0] CsrMconfigptr = 12'hF15;
   localparam logic [11:0] CsrMtmrerr = 12'hFC0;
 
   // misa: MXL = 1 (32-bit), extensions C (2), E (4), M (12), U (20).
   localparam logic [31:0] MisaValue = 32'h4010_1014;
 
-  // The CSRs this core implements (all machine level).
+  // The CSRs this core implements (all machine level). The PMP CSRs of entries 4-15, the
+  // hardware performance counters and events, mcounteren and mconfigptr read zero.
   function automatic logic csr_implemented(logic [11:0] addr);
     logic hit;
     unique case (addr)
-      CsrMstatus, CsrMisa, CsrMie, CsrMtvec, CsrMstatush, CsrMcountinhibit, CsrMscratch,
-      CsrMepc, CsrMcause, CsrMtval, CsrMip, CsrPmpcfg0, CsrPmpaddr0, CsrPmpaddr1, CsrPmpaddr2,
-      CsrPmpaddr3, CsrMcycle, CsrMinstret, CsrMcycleh, CsrMinstreth, CsrMvendorid, CsrMarchid,
-      CsrMimpid, CsrMhartid, CsrMtmrerr:
+      CsrMstatus, CsrMisa, CsrMie, CsrMtvec, CsrMcounteren, CsrMstatush, CsrMcountinhibit,
+      CsrMscratch, CsrMepc, CsrMcause, CsrMtval, CsrMip, CsrMcycle, CsrMinstret, CsrMcycleh,
+      CsrMinstreth, CsrMvendorid, CsrMarchid, CsrMimpid, CsrMhartid, CsrMconfigptr, CsrMtmrerr:
       hit = 1'b1;
       default: hit = 1'b0;
     endcase
+    hit |= (addr >= CsrPmpcfg0) && (addr <= CsrPmpcfg3);
+    hit |= (addr >= CsrPmpaddr0) && (addr <= CsrPmpaddr15);
+    hit |= (addr >= CsrMhpmevent3) && (addr <= CsrMhpmevent31);
+    hit |= (addr >= CsrMhpmcounter3) && (addr <= CsrMhpmcounter31);
+    hit |= (addr >= CsrMhpmcounter3h) && (addr <= CsrMhpmcounter31h);
     return hit;
   endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // mstatus: bit positions of the implemented fields, and the register that holds them with
+  // the current privilege (priv_m: 1 machine, 0 user; mpp_m: MPP is 11 rather than 00).
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned MstatusMieBit = 3;
+  localparam int unsigned MstatusMpieBit = 7;
+  localparam int unsigned MstatusMppLsb = 11;  // MPP is bits 12:11
+  localparam int unsigned MstatusMprvBit = 17;
+  localparam int unsigned MstatusTwBit = 21;
+
+  typedef struct packed {
+    logic priv_m;
+    logic tw;
+    logic mprv;
+    logic mie;
+    logic mpie;
+    logic mpp_m;
+  } ctrl_status_t;
+
+  // Reset: machine mode, interrupts disabled, MPRV and TW clear, MPP user.
+  localparam ctrl_status_t StatusReset = '{
+      priv_m: 1'b1,
+      tw: 1'b0,
+      mprv: 1'b0,
+      mie: 1'b0,
+      mpie: 1'b0,
+      mpp_m: 1'b0
+  };
+
+  // mcountinhibit: the implemented bits.
+  localparam int unsigned CountinhibitCyBit = 0;
+  localparam int unsigned CountinhibitIrBit = 2;
 
   // ------------------------------------------------------------------------------------------
   // PMP
@@ -198,6 +247,12 @@ package idscp_ctrl_pkg;
     PmpNa4   = 2'd2,
     PmpNapot = 2'd3
   } ctrl_pmp_mode_e;
+
+  // A pmpcfg byte: R (0), W (1), X (2), A (4:3), reserved (6:5), L (7). The stored part is
+  // bits 4:0 and L.
+  localparam int unsigned PmpCfgByteW = 8;
+  localparam int unsigned PmpCfgPermModeW = 5;  // R, W, X and A
+  localparam int unsigned PmpCfgLockBit = 7;
 
   // One pmpcfg byte without its two reserved bits.
   typedef struct packed {
