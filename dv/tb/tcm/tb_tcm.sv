@@ -2,7 +2,8 @@
 // from doc/units/tcm.rst. One engine drives the five ports every cycle (requests at the falling
 // edge, decided from the model), checks each port's ready against the model's arbitration,
 // applies accepted requests to the model at the rising edge, checks the responses one cycle
-// later and every error event through the error-event scoreboard.
+// later and every error event through the error-event scoreboard, and checks the starvation
+// bounds of the specification on every bank in every cycle.
 // Tests: tcm_random, tcm_starve, tcm_ecc, tcm_reset (+cycles=<n>).
 module tb_tcm #(
     parameter int unsigned Config = 0
@@ -99,6 +100,22 @@ module tb_tcm #(
   int unsigned valid_pct[5];
   int unsigned deny_run[5];
   int unsigned max_deny_cmp = 0;
+  // Starvation bounds, per bank: denied cycles of the compute group in which the bank was free
+  // since its last compute grant; the last starvation grant and whether the fixed group has
+  // since been granted in a contested cycle; ctrl_d's current run of denials to the bank and
+  // the free cycles in it.
+  int unsigned cmp_free_wait[3];
+  bit starve_seen[3];
+  longint unsigned starve_cyc[3];
+  bit fixed_turn[3];
+  int unsigned ctrl_run[3];
+  int unsigned ctrl_free_run[3];
+  int unsigned max_deny_ctrl = 0;
+  int unsigned starve_grants = 0;
+  // Last response seen on each port.
+  bit [63:0] last_rdata[5];
+  bit last_err[5];
+  bit last_poison[5];
   int unsigned grants[5];
   int unsigned par3 = 0;
   int unsigned injected = 0;
@@ -285,6 +302,9 @@ module tb_tcm #(
               "cycle %0d port %0d: rsp_valid %0b, expected %0b", cyc, p, rsp_valid[p], exp_valid[p])
       ));
       if (!exp_valid[p] || rsp_valid[p] !== 1'b1) continue;
+      last_rdata[p]  = rsp[p].rdata;
+      last_err[p]    = rsp[p].err;
+      last_poison[p] = rsp[p].poison;
       void'(tb_check(
           rsp[p].err === exp_err[p],
           $sformatf(
@@ -392,6 +412,7 @@ module tb_tcm #(
       end
       if (n >= 2 && granted >= 0) cov.sample_conflict(b, n, granted);
       if (granted >= 3 && (cand[b][0] || cand[b][1] || cand[b][2])) cov.sample_starve();
+      check_starve_bounds(b, cand[b], granted);
       model.arb_update(b, cand[b], granted);
       win[b] = granted;
     end
@@ -407,6 +428,82 @@ module tb_tcm #(
       if (acc[p]) apply_one(p);
     end
   endtask
+
+  // The starvation bounds of the specification, from the observed grants alone (a cycle with a
+  // request and no grant is a busy cycle): the compute group is denied in at most L free cycles
+  // since its last grant; starvation grants are at least L + 1 cycles apart and the fixed group
+  // is granted in a contested cycle between two of them; ctrl_d is denied in at most one free
+  // cycle and at most three cycles in a row while it requests the bank.
+  task automatic check_starve_bounds(int b, bit cand[5], int granted);
+    bit          fixed_req = cand[0] || cand[1] || cand[2];
+    bit          cmp_req = cand[3] || cand[4];
+    int unsigned lim = model.limit_eff();
+    if (granted >= 3) begin
+      cmp_free_wait[b] = 0;
+      if (fixed_req) begin
+        starve_grants++;
+        if (starve_seen[b]) begin
+          void'(tb_check(
+              cyc - starve_cyc[b] >= 64'(lim + 1),
+              $sformatf(
+                  "cycle %0d bank %0d: starvation grants %0d cycles apart, limit %0d",
+                  cyc,
+                  b,
+                  cyc - starve_cyc[b],
+                  lim)
+          ));
+          void'(tb_check(
+              fixed_turn[b],
+              $sformatf(
+                  "cycle %0d bank %0d: two starvation grants without a fixed-group turn", cyc, b)
+          ));
+        end
+        starve_seen[b] = 1'b1;
+        starve_cyc[b]  = cyc;
+        fixed_turn[b]  = 1'b0;
+      end
+    end else if (granted >= 0 && cmp_req) begin
+      cmp_free_wait[b]++;
+      fixed_turn[b] = 1'b1;
+      void'(tb_check(
+          cmp_free_wait[b] <= lim,
+          $sformatf(
+              "cycle %0d bank %0d: compute group denied in %0d free cycles, limit %0d",
+              cyc,
+              b,
+              cmp_free_wait[b],
+              lim)
+      ));
+    end
+    if (cand[0] && granted != 0) begin
+      ctrl_run[b]++;
+      if (granted >= 0) ctrl_free_run[b]++;
+      if (ctrl_run[b] > max_deny_ctrl) max_deny_ctrl = ctrl_run[b];
+      void'(tb_check(
+          ctrl_free_run[b] <= 1 && ctrl_run[b] <= 3,
+          $sformatf(
+              "cycle %0d bank %0d: ctrl_d denied %0d cycles in a row, %0d of them free",
+              cyc,
+              b,
+              ctrl_run[b],
+              ctrl_free_run[b])
+      ));
+    end else begin
+      ctrl_run[b] = 0;
+      ctrl_free_run[b] = 0;
+    end
+  endtask
+
+  // Clears the starvation-bound state (after reset the arbiters start afresh).
+  function automatic void clear_starve_bounds();
+    for (int b = 0; b < 3; b++) begin
+      cmp_free_wait[b] = 0;
+      starve_seen[b] = 1'b0;
+      fixed_turn[b] = 1'b0;
+      ctrl_run[b] = 0;
+      ctrl_free_run[b] = 0;
+    end
+  endfunction
 
   task automatic apply_one(int p);
     bit              [63:0] rdata;
@@ -616,6 +713,7 @@ module tb_tcm #(
       busy_maybe[b].delete();
     end
     model.reset();
+    clear_starve_bounds();
     repeat ($urandom_range(3, 1)) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -648,6 +746,7 @@ module tb_tcm #(
       grants[p] = 0;
     end
     for (int b = 0; b < 3; b++) rmw_cycle[b] = '1;
+    clear_starve_bounds();
     // Traffic windows: a slice of the ITCM and a slice of the DTCM across the end of the
     // control core's private window.
     priv_end = DtcmBase + Cfg.DtcmBytes / 4;

@@ -1,8 +1,9 @@
 // Reference model of the TCM subsystem, written from its specification (doc/units/tcm.rst):
 // address decode and access rules, firewall, the per-bank arbitration with the anti-starvation
-// counter, the memory contents in acceptance order (read-modify-write, AMO, forwarding give the
-// same results as applying each accepted request in order), and the ECC state of every word
-// into which the testbench injected bit errors.
+// counter and the fixed group's owed turn, the memory contents in acceptance order
+// (read-modify-write, AMO, forwarding give the same results as applying each accepted request in
+// order), the repair of an uncorrectable word by a control-core or AXI4-subordinate partial
+// write, and the ECC state of every word into which the testbench injected bit errors.
 class tcm_model;
 
   // Port indices (idscp_tcm_pkg).
@@ -13,16 +14,18 @@ class tcm_model;
   localparam int PCmpIf = 4;
   // Bank indices of the model: 0 ITCM, 1 DTCM bank 0, 2 DTCM bank 1, -1 none.
 
-  int unsigned              itcm_bytes;
-  int unsigned              dtcm_bytes;
-  bit                [ 7:0] starve_limit;
-  bit                [63:0] itcm[int unsigned];  // by word index
-  bit                [31:0] dtcm[int unsigned];  // by 32-bit word index (bank = index[0])
-  bit                [71:0] flips[string];  // injected bit errors by word key
-  int unsigned              starve                                                        [3];
-  int                       rr_last;  // ITCM compute group: last granted compute port
-  idscp_secded_model        ecc64;
-  idscp_secded_model        ecc32;
+  int unsigned itcm_bytes;
+  int unsigned dtcm_bytes;
+  bit [7:0] starve_limit;
+  bit [63:0] itcm[int unsigned];  // by word index
+  bit [31:0] dtcm[int unsigned];  // by 32-bit word index (bank = index[0])
+  bit [71:0] flips[string];  // injected bit errors by word key
+  int unsigned starve[3];
+  bit owed[3];
+  int unsigned repairs = 0;  // repairs applied (for the tests' reports)
+  int rr_last;  // ITCM compute group: last granted compute port
+  idscp_secded_model ecc64;
+  idscp_secded_model ecc32;
 
   function new(int unsigned itcm_bytes, int unsigned dtcm_bytes);
     this.itcm_bytes = itcm_bytes;
@@ -34,6 +37,7 @@ class tcm_model;
 
   function void reset();
     foreach (starve[i]) starve[i] = 0;
+    foreach (owed[i]) owed[i] = 1'b0;
     rr_last = PCmpIf;  // the round-robin arbiter grants index 0 (cmp_d) first after reset
   endfunction
 
@@ -92,6 +96,11 @@ class tcm_model;
     if (flips.exists(key_of(a))) flips.delete(key_of(a));
   endfunction
 
+  // The limit L of the anti-starvation rule: starve_limit, where 0 counts as 1.
+  function int unsigned limit_eff();
+    return (starve_limit == 0) ? 1 : 32'(starve_limit);
+  endfunction
+
   // Expected winner of a bank among the requesting ports (valid, not err, to this bank),
   // or -1 when none requests.
   function int winner(int bank, bit cand[5]);
@@ -104,18 +113,39 @@ class tcm_model;
     if (cand[PCmpD] && cand[PCmpIf]) cmp_win = (rr_last == PCmpD) ? PCmpIf : PCmpD;
     else if (cand[PCmpD]) cmp_win = PCmpD;
     else if (cand[PCmpIf]) cmp_win = PCmpIf;
-    if (cmp_win >= 0 && (fixed_win < 0 || starve[bank] >= 32'(starve_limit))) return cmp_win;
+    // The compute group goes first while starved, unless the fixed group is owed its turn.
+    if (cmp_win >= 0 && (fixed_win < 0 || (starve[bank] >= limit_eff() && !owed[bank]))) begin
+      return cmp_win;
+    end
     return fixed_win;
   endfunction
 
-  // Anti-starvation counter and compute round-robin after a cycle of a bank.
+  // Anti-starvation counter, owed turn and compute round-robin after a cycle of a bank. A
+  // compute grant that beats a fixed request (a starvation grant) owes the fixed group a turn,
+  // which it takes with a grant in a cycle where both groups request.
   function void arb_update(int bank, bit cand[5], int granted);
+    bit fixed_req = cand[PCtrlD] || cand[PCtrlIf] || cand[PSub];
+    bit cmp_req = cand[PCmpD] || cand[PCmpIf];
     if (granted == PCmpD || granted == PCmpIf) begin
       starve[bank] = 0;
+      if (fixed_req) owed[bank] = 1'b1;
       if (bank == 0) rr_last = granted;
-    end else if (cand[PCmpD] || cand[PCmpIf]) begin
+    end else if (cmp_req) begin
+      if (granted >= 0) owed[bank] = 1'b0;
       if (starve[bank] < 255) starve[bank]++;
     end
+  endfunction
+
+  // True for a starvation grant: a compute port granted while a fixed port requests the bank.
+  function bit is_starve_grant(bit cand[5], int granted);
+    return is_cmp(granted) && (cand[PCtrlD] || cand[PCtrlIf] || cand[PSub]);
+  endfunction
+
+  // A partial write (not an AMO) by the control core or the AXI4 subordinate repairs an
+  // uncorrectable word; every other read-modify-write over one is dropped with poison.
+  function bit repairs_word(idscp_pkg::idscp_tcm_req_t r);
+    return r.amo == idscp_pkg::AmoNone &&
+           (r.src.kind == idscp_pkg::SrcCtrl || r.src.kind == idscp_pkg::SrcAxiSub);
   endfunction
 
   function bit [31:0] amo_result(idscp_pkg::idscp_amo_e op, bit [31:0] old, bit [31:0] opnd);
@@ -159,7 +189,8 @@ class tcm_model;
 
   // Applies one accepted request to the model; returns the expected response and whether the
   // response data and poison are predictable, the ECC event expected (ecc: 0 none, 1
-  // correctable, 2 uncorrectable) and whether the bank's RAM is written two cycles later.
+  // correctable, 2 uncorrectable, also raised by a repair) and whether the bank's RAM is
+  // written two cycles later.
   function void apply(int port, idscp_pkg::idscp_tcm_req_t r, output bit [63:0] rdata,
                       output bit err, output bit poison, output bit data_known, output int ecc,
                       output bit [7:0] syndrome, output bit rmw_write);
@@ -169,6 +200,7 @@ class tcm_model;
     bit          [31:0] new32;
     bit          [63:0] old64;
     bit          [63:0] new64;
+    bit                 repair;
     rdata = '0;
     err = 1'b0;
     poison = 1'b0;
@@ -195,9 +227,11 @@ class tcm_model;
         ecc = 0;
         data_known = 1'b1;
       end else begin
-        poison = (ecc == 2);
-        if (data_known && ecc != 2) begin
-          new64 = old64;
+        repair = (ecc == 2) && repairs_word(r);
+        poison = (ecc == 2) && !repair;
+        if (repair && data_known) repairs++;
+        if (data_known && !poison) begin
+          new64 = repair ? '0 : old64;
           for (int b = 0; b < 8; b++) if (r.be[b]) new64[8*b+:8] = r.wdata[8*b+:8];
           itcm[idx] = new64;
           if (flips.exists(key_of(r.addr))) flips.delete(key_of(r.addr));
@@ -227,9 +261,11 @@ class tcm_model;
       ecc = 0;
       data_known = 1'b1;
     end else begin
-      poison = (ecc == 2);
-      if (data_known && ecc != 2) begin
-        new32 = old32;
+      repair = (ecc == 2) && repairs_word(r);
+      poison = (ecc == 2) && !repair;
+      if (repair && data_known) repairs++;
+      if (data_known && !poison) begin
+        new32 = repair ? '0 : old32;
         for (int b = 0; b < 4; b++) begin
           if (r.be[b+(half?4 : 0)]) new32[8*b+:8] = r.wdata[8*(b+(half?4 : 0))+:8];
         end

@@ -5,6 +5,7 @@
 // random ECC injections (single and double bit) into idle words and starve_limit changes, all
 // checked by the engine against the model. tcm_reset adds resets under traffic, each followed
 // by the zero fill of every bank (no request accepted meanwhile, all words zero afterwards).
+// Partial writes by ctrl_d and sub over injected double errors repair the words.
 task automatic test_tcm_random(input int unsigned cycles, input bit with_reset);
   int unsigned par_before;
   bit [7:0]    limits[5] = '{8'd0, 8'd1, 8'd3, 8'd8, 8'd20};
@@ -34,10 +35,12 @@ task automatic test_tcm_random(input int unsigned cycles, input bit with_reset);
     void'(tb_check(grants[p] > 100, $sformatf("port %0d granted only %0d times", p, grants[p])));
   end
   void'(tb_check(injected > 10, $sformatf("only %0d ECC injections", injected)));
+  void'(tb_check(model.repairs > 0, "no repair of an uncorrectable word"));
   idscp_dv_report::info("tb_tcm", $sformatf(
                         {
-                          "grants %0d/%0d/%0d/%0d/%0d, %0d injections, %0d error events, longest ",
-                          "compute denial %0d"
+                          "grants %0d/%0d/%0d/%0d/%0d, %0d injections, %0d repairs, %0d error ",
+                          "events, longest compute denial %0d, longest ctrl_d wait %0d, %0d ",
+                          "starvation grants"
                         },
                         grants[0],
                         grants[1],
@@ -45,7 +48,10 @@ task automatic test_tcm_random(input int unsigned cycles, input bit with_reset);
                         grants[3],
                         grants[4],
                         injected,
+                        model.repairs,
                         err_sb.seen,
-                        max_deny_cmp
+                        max_deny_cmp,
+                        max_deny_ctrl,
+                        starve_grants
                         ));
 endtask
