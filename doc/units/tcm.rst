@@ -477,16 +477,9 @@ What was run
     -check``, ``proc``, ``check -assert`` and no latch, in the same three configurations: no
     problem found. Verible format check: unchanged. ``make lint-verilator lint-slang elab`` on
     the committed design with this unit's and the AXI4 subordinate's files: passing.
-  - The committed tests (``dv/tb/tcm``, both configurations) on the committed design with this
-    unit's files: ``tcm_random``, ``tcm_reset`` and ``tcm_ecc`` fail with "port 0: poison 0,
-    expected 1" (the testbench's model expects a control-core partial write over an
-    uncorrectable word to be dropped with poison: the repair changed that), ``tcm_starve`` fails
-    because its model gives a compute port precedence when ``starve_limit`` is 0 (each test
-    stops at its first mismatch). With the
-    testbench's model changed to this page in a throw-away copy (repair; *L* = 0 as 1; the
-    owed turn; the ``tcm_ecc`` event count and the ``tcm_starve`` bound adjusted to match), all
-    eight tests passed, with assertions on (the new arbiter assertions included) and random
-    ``starve_limit`` values including 0.
+  - The committed tests (``dv/tb/tcm``, both configurations; ``python3 dv/run_tests.py --tb
+    tcm``): all eight pass. Their reference model follows this page (the repair, *L* = 0 taken
+    as 1, the owed turn), and they check the starvation bounds of this page grant by grant.
   - A designer's directed bench, not part of the repository (bringup-min, from random initial
     state, assertions on, three seeds): a control-core partial write over a double-bit ITCM word
     and an AXI4-subordinate and a control-core byte write over double-bit DTCM words in both
