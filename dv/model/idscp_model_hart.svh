@@ -4,8 +4,9 @@
 // (idscp_pkg::idscp_trace_t): RV32I or RV32E, M, C, Zicsr and Zifencei, and A when has_a is set;
 // machine mode and, when has_user is set, user mode; the machine-mode CSRs of the architecture
 // specification; exceptions (misaligned, access fault, illegal, breakpoint, ECALL from M and U)
-// and interrupts. The memory map and the access rules of the core are in access_check(),
-// which the control-core and compute-hart classes override.
+// and interrupts; mstatus.TW and mstatus.MPRV when has_tw_mprv is set (the control core). The
+// memory map and the access rules of the core are in access_check(), which the control-core
+// and compute-hart classes override.
 //
 // ECC: a poisoned TCM word faults every read until a write of the whole word; a poisoned
 // memory-window word (a data-cache double-bit error) faults one read or AMO, after which the
@@ -91,6 +92,7 @@ class idscp_model_hart;
   bit has_user;
   bit id_from_dut;  // mvendorid, marchid, mimpid: take them from the DUT
   bit wfi_user_ill;  // WFI in user mode is an illegal instruction
+  bit has_tw_mprv;  // mstatus.TW (WFI in user mode illegal while set) and mstatus.MPRV
   bit axi_wr_precise;  // an AXI4 write error is a precise store access fault
   logic [31:0] misa_value;
   int unsigned local_irq;  // cause of the core's local interrupt (16 or 17)
@@ -104,6 +106,8 @@ class idscp_model_hart;
   bit mstatus_mie;
   bit mstatus_mpie;
   logic [1:0] mstatus_mpp;
+  bit mstatus_mprv;
+  bit mstatus_tw;
   logic [31:0] mie;
   logic [31:0] mtvec;
   logic [31:0] mscratch;
@@ -132,6 +136,7 @@ class idscp_model_hart;
     has_user       = 1'b1;
     id_from_dut    = 1'b0;
     wfi_user_ill   = 1'b0;
+    has_tw_mprv    = 1'b0;
     axi_wr_precise = 1'b0;
     misa_value     = 32'h4000_0000;
     local_irq      = 16;
@@ -145,6 +150,8 @@ class idscp_model_hart;
     mstatus_mie   = 1'b0;
     mstatus_mpie  = 1'b0;
     mstatus_mpp   = 2'b11;
+    mstatus_mprv  = 1'b0;
+    mstatus_tw    = 1'b0;
     mie           = 32'h0;
     mtvec         = 32'h0;
     mscratch      = 32'h0;
@@ -180,6 +187,8 @@ class idscp_model_hart;
     v[3]     = mstatus_mie;
     v[7]     = mstatus_mpie;
     v[12:11] = mstatus_mpp;
+    v[17]    = has_tw_mprv && mstatus_mprv;
+    v[21]    = has_tw_mprv && mstatus_tw;
     return v;
   endfunction
 
@@ -189,6 +198,13 @@ class idscp_model_hart;
   // ------------------------------------------------------------------------------------------
   virtual function chk_e access_check(logic [31:0] addr, int unsigned nbytes, acc_kind_e kind);
     return ChkOk;
+  endfunction
+
+  // Privilege of loads and stores: with mstatus.MPRV set, machine mode accesses data with the
+  // privilege in MPP (fetch always uses the current privilege).
+  function bit data_priv_m();
+    if (priv_m && has_tw_mprv && mstatus_mprv) return mstatus_mpp == 2'b11;
+    return priv_m;
   endfunction
 
   function bit fetch_ok(logic [31:0] addr);
@@ -241,6 +257,10 @@ class idscp_model_hart;
         // MPP holds only implemented modes; other values leave it unchanged.
         if ((value[12:11] == 2'b11) || ((value[12:11] == 2'b00) && has_user)) begin
           mstatus_mpp = value[12:11];
+        end
+        if (has_tw_mprv) begin
+          mstatus_mprv = value[17];
+          mstatus_tw   = value[21];
         end
       end
       CsrMie:       mie = value & irq_mask();
@@ -676,13 +696,15 @@ class idscp_model_hart;
                 end else begin
                   next_pc      = mepc;
                   priv_m       = (mstatus_mpp == 2'b11);
+                  // MPRV is cleared when MRET leaves machine mode.
+                  if (!priv_m) mstatus_mprv = 1'b0;
                   mstatus_mie  = mstatus_mpie;
                   mstatus_mpie = 1'b1;
                   mstatus_mpp  = has_user ? 2'b00 : 2'b11;
                 end
               end
               32'h1050_0073: begin  // WFI: retires; the DUT waits for an interrupt
-                if (!priv_m && wfi_user_ill) illegal = 1'b1;
+                if (!priv_m && (wfi_user_ill || (has_tw_mprv && mstatus_tw))) illegal = 1'b1;
               end
               default: illegal = 1'b1;
             endcase
