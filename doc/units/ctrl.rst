@@ -531,12 +531,12 @@ Verification status
 
 What ran, on the RTL as it stands:
 
-* The committed testbench (``python3 dv/run_tests.py --tb ctrl_core --jobs 4``): 48 of 48
-  tests pass in both configurations (every retirement compared with the reference model, and
-  with QEMU's commit stream for the lines marked ``qemu``). No test program uses the
-  features below that the reference model does not know (``mstatus.MPRV`` and ``TW``,
-  ``mcounteren``, ``pmpcfg1-3``, ``pmpaddr4-15``, the ``mhpm`` CSRs, ``mconfigptr``), so they
-  are not covered by that bench yet.
+* The committed testbench (``python3 dv/run_tests.py --tb ctrl_core --jobs 4``): every test
+  passes in both configurations (every retirement compared with the reference model, and with
+  QEMU's commit stream for the lines marked ``qemu``). ``ctrl_csr_priv`` covers
+  ``mstatus.MPRV`` and ``TW``, ``mcounteren``, ``pmpcfg1-3``, ``pmpaddr4-15``, the ``mhpm``
+  CSRs and ``mconfigptr`` against the reference model; ``ctrl_csr_priv_qemu`` repeats the
+  parts on which QEMU follows this page and is compared with QEMU too.
 * ``make lint-verilator lint-slang elab``: Verilator ``-Wall`` and slang clean in both
   configurations; Yosys finds no latch, loop, undriven or multiply-driven net, and the TMR
   check of ``make elab`` (after ``opt -full`` and ``opt_merge -share_all``) reports 68
