@@ -79,14 +79,30 @@ Not yet confirmed by synthesis; the figures are estimates of the longest logic.
   adders run in parallel.
 * EX: branch compare (1.1 ns) into the mispredict decision (0.3 ns), then ``redirect_o[0]``,
   the RR kill and the issue kill: about 1.6 ns here, and the front end registers the redirect.
+  The redirect and the RR and issue kill (``ex_flush_hart``) are gated only by the hart reset
+  and the early WB flush (``wb_flush_early_hart``: the WB decision without the load-store
+  response, from registers, in parallel with the branch compare), never by the response's
+  ``replay`` or ``fault``. A flush that only the response decides (a replay, an access fault,
+  a completed FENCE.I) always comes with ``redirect_o[1]`` for the same hart, which the front
+  end takes over index 0, and it kills the hart's RR and issue instructions itself; so a
+  redirect index 0 of an instruction killed that way is harmless, and no path runs from
+  ``lsu_rsp_i`` to ``redirect_o[0]`` or the front end's fetch pc select (checked with Yosys on
+  the logic-only input cone of ``redirect_o[0].valid``). ``bp_update_o.valid`` keeps the full
+  kill, response included: the front end drops the history and return-stack parts of an
+  update that comes with a redirect index 1 of its hart, but would still train the gshare
+  counters and the BTB from it. That path (load-store decision about 1.5 ns, WB trap and
+  replay, the hart select of the kill, 0.5 ns) ends at the front end's update register and its
+  enable, about 2.1 ns.
   The predicted target of a JALR is checked carry-free (a + b == c without the add), so the
   JALR add does not lie on the mispredict path. Multiplier stage 1: four 17x17 signed partial
   products (1.5 ns) into registers.
 * MEM: the load-store request starts at ``mem_q``; its valid is gated by the hart reset and the
-  part of the WB flush that starts at registers, never by the load-store response. Multiplier
+  part of the WB flush that starts at registers, never by the load-store response (checked with
+  Yosys as for ``redirect_o[0]``). Multiplier
   stage 2: carry-save sum of four partial products and one 64-bit add (about 2 ns) into
   ``wb_mul_q``.
-* WB: load-store response (its ``replay`` and ``fault``) into the flush and redirect, the CSR
+* WB: load-store response (its ``replay`` and ``fault``) into the flush, ``redirect_o[1]``, the
+  stage-valid registers of RR, EX and MEM, the divider kill and ``bp_update_o.valid``, the CSR
   read multiplexer and read-modify-write into the CSR registers (1.2 ns), the trap vector add
   (1.1 ns, from registers), the destination value into the register-file write with parity
   generation (0.6 ns) and into the RR forwarding multiplexer.
@@ -221,7 +237,10 @@ Debug (``dbg_req_i`` / ``dbg_rsp_o``, tied inactive at the top until the debug m
 later with a one-cycle ``reg_ack``, and only while halted (otherwise acknowledged with zero and
 no effect); a GPR read borrows the halted hart's read port A; ``resume_req`` redirects the hart
 to its saved pc through redirect index 1 (in a cycle when WB does not redirect) and, with
-``step``, lets exactly one instruction issue before halting again.
+``step``, lets one instruction issue, blocks issue until that instruction commits or traps,
+then halts again (once drained). A stepped instruction that leaves the pipeline without
+either (killed in its issue cycle, or replayed by the load-store unit) lets the next one
+issue, so each step executes exactly one instruction.
 
 Trace
 -----
@@ -256,8 +275,11 @@ Pipeline only (to the front end): ``fe_valid_i``, ``fe_insn_i``, ``fe_pop_o`` (a
 combinational from the heads), ``redirect_o[1:0]`` (index 0 from EX, index 1 from WB; for one
 hart in one cycle index 1 wins, and the pipeline then drops the index 0 instruction itself),
 ``bp_update_o`` (every resolved control transfer, and a non-control-transfer instruction that
-was predicted taken, with ``mispredict``), ``hart_sleep_o`` (WFI, parked, stopped, halted or
-quiescing).
+was predicted taken, with ``mispredict``; ``is_call`` and ``is_ret`` follow the return-address
+stack hints of the RISC-V unprivileged specification, as the front end's predecode does: a JAL
+or JALR writing x1 (ra) or x5 (t0) is a call, a JALR through x1 or x5 is a return unless it
+writes that same register, and a JALR from one of them into the other is both),
+``hart_sleep_o`` (WFI, parked, stopped, halted or quiescing).
 
 Verification so far
 -------------------
@@ -284,6 +306,23 @@ reference model are written separately from this page):
 * Measured on CRC32 over 1 KB from caches that always hit: one hart 0.71 to 0.83 IPC (the
   front end's cost for instructions that straddle fetch words depends on the loop's
   alignment); four harts 0.998 aggregate IPC; bringup-min, two harts, 0.95.
+
+After the EX redirect was moved onto the early kill, the call and return classification was
+aligned with the hints table and the single step was made to wait for a commit or trap:
+
+* The committed cmp_core and top testbenches (``python3 dv/run_tests.py --tb cmp_core --tb
+  top``, both configurations): all pass, as before the change. No committed test exercises
+  debug halt or step (the debug request is tied inactive at the top).
+* A scratch unit bench of ``idscp_cmp_hart_ctl`` (not committed): a step whose issue is killed
+  in its issue cycle, a step whose instruction is replayed, and a step that traps each halt
+  only after one instruction commits or traps, and no second instruction issues meanwhile. The
+  earlier step logic fails the first case.
+* Yosys, on ``idscp_cmp_pipeline`` flattened with its flops removed: ``lsu_rsp_i`` is not in
+  the input cone of ``redirect_o[0].valid`` (it was before) nor of ``lsu_req_valid_o``; it is
+  in that of ``redirect_o[1].valid``, as it must be.
+* New assertions: the early EX kill implies the full one, and a redirect index 0 whose
+  instruction is killed comes with a redirect index 1 of the same hart; the single step
+  issues nothing while its instruction is in flight.
 
 Not done: synthesis timing, formal proofs, coverage.
 

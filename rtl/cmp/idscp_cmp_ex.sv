@@ -7,7 +7,9 @@
 // alignment check of load-store operations, and the MEM stage's next register value. The
 // result forwarded to RR (fwd_value_o) is the ALU or link result. Longest paths: the branch
 // compare (about 1.1 ns) into the mispredict decision, and the JALR target check, which is
-// carry-free and so runs in parallel with the add.
+// carry-free and so runs in parallel with the add. The redirect and the RR flush are gated only
+// by the kill terms that start at registers (ex_kill_early_i), never by the load-store
+// response; the branch update is gated by the full kill, since the front end would apply it.
 module idscp_cmp_ex
   import idscp_pkg::*;
   import idscp_cmp_pkg::*;
@@ -19,6 +21,7 @@ module idscp_cmp_ex
     input  logic                      ex_valid_i,
     input  ex_stage_t                 ex_i,
     input  logic                      ex_kill_i,          // flushed by WB or hart reset
+    input  logic                      ex_kill_early_i,    // ex_kill_i without lsu response
     // Results
     output logic       [        31:0] fwd_value_o,        // ALU or link result
     output logic       [NumHarts-1:0] mispredict_hart_o,  // flush that hart's younger work
@@ -31,6 +34,10 @@ module idscp_cmp_ex
 
   `IDSCP_PARAM_CHECK(gen_harts_check, (NumHarts >= 1) && (NumHarts <= MaxHarts),
                      "idscp_cmp_ex: NumHarts must be 1 to 4")
+
+  // Link registers of the return-address stack hints of the RISC-V unprivileged specification.
+  localparam logic [RegAddrW-1:0] RegRa = RegAddrW'(1);  // x1, ra
+  localparam logic [RegAddrW-1:0] RegT0 = RegAddrW'(5);  // x5, t0
 
   logic [31:0] alu_result;
   logic        br_taken;
@@ -49,7 +56,8 @@ module idscp_cmp_ex
   logic [31:0] ex_target;
   logic [31:0] ex_next_pc;
   logic        ex_mispredict;
-  logic        ex_resolve;  // the instruction's control flow is acted upon
+  logic        ex_redirect_ok;  // not killed by a flush known from registers
+  logic        ex_resolve;  // not killed at all: the branch update is applied
 
   assign ex_is_cti  = ex_i.dec.is_branch || ex_i.dec.is_jal || ex_i.dec.is_jalr;
   assign ex_taken   = ex_i.dec.is_branch ? br_taken : (ex_i.dec.is_jal || ex_i.dec.is_jalr);
@@ -75,19 +83,37 @@ module idscp_cmp_ex
   assign ex_mispredict = ex_is_cti ?
                          ((ex_taken != ex_i.pred_taken) || (ex_taken && !target_ok)) :
                          ex_i.pred_taken;
-  assign ex_resolve = ex_valid_i && !ex_kill_i && !ex_i.exc.valid && !ex_i.perr;
+  // Timing: a kill that only the load-store response decides (a replay, an access fault or a
+  // FENCE.I completion in WB) always comes with redirect index 1 for the same hart, which the
+  // front end takes over index 0, and it already kills the hart's RR instruction and issue
+  // entry; so the redirect and the RR flush need only the early kill, and the path from the
+  // load-store response into the front end's fetch pc select does not exist. The front end
+  // would still train its counters and target buffer from a killed update, so the branch update
+  // takes the full kill (it ends at the front end's update register).
+  assign ex_redirect_ok = ex_valid_i && !ex_kill_early_i && !ex_i.exc.valid && !ex_i.perr;
+  assign ex_resolve = ex_redirect_ok && !ex_kill_i;
 
   assign fwd_value_o = (ex_i.dec.res_sel == ResLink) ? ex_i.pc_next : alu_result;
 
   for (genvar h = 0; h < NumHarts; h++) begin : gen_mispredict
-    assign mispredict_hart_o[h] = ex_resolve && ex_mispredict && (ex_i.hart == HartIdW'(h));
+    assign mispredict_hart_o[h] = ex_redirect_ok && ex_mispredict && (ex_i.hart == HartIdW'(h));
   end
 
   always_comb begin
-    redirect_o.valid = ex_resolve && ex_mispredict;
+    redirect_o.valid = ex_redirect_ok && ex_mispredict;
     redirect_o.hart  = ex_i.hart;
     redirect_o.pc    = ex_next_pc;
   end
+
+  // Return-address stack use, by the hints table: a jump that writes a link register is a call
+  // (push); a JALR through a link register is a return (pop) unless it writes that same
+  // register; a JALR from one link register into the other is both (pop, then push). rd_we is
+  // low for rd = x0, so JALR x0, 0(x1) is a return only and JALR x1, 0(x1) a call only.
+  logic ex_rd_link;
+  logic ex_rs1_link;
+
+  assign ex_rd_link  = ex_i.dec.rd_we && ((ex_i.dec.rd == RegRa) || (ex_i.dec.rd == RegT0));
+  assign ex_rs1_link = (ex_i.dec.rs1 == RegRa) || (ex_i.dec.rs1 == RegT0);
 
   always_comb begin
     bp_update_o.valid = ex_resolve && (ex_is_cti || ex_i.pred_taken);
@@ -95,10 +121,9 @@ module idscp_cmp_ex
     bp_update_o.pc = ex_i.pc;
     bp_update_o.is_cond = ex_i.dec.is_branch;
     bp_update_o.is_jump = ex_i.dec.is_jal || ex_i.dec.is_jalr;
-    bp_update_o.is_call    = (ex_i.dec.is_jal || ex_i.dec.is_jalr) && ex_i.dec.rd_we &&
-                             ((ex_i.dec.rd == 5'd1) || (ex_i.dec.rd == 5'd5));
-    bp_update_o.is_ret     = ex_i.dec.is_jalr && !ex_i.dec.rd_we &&
-                             ((ex_i.dec.rs1 == 5'd1) || (ex_i.dec.rs1 == 5'd5));
+    bp_update_o.is_call = (ex_i.dec.is_jal || ex_i.dec.is_jalr) && ex_rd_link;
+    bp_update_o.is_ret  = ex_i.dec.is_jalr && ex_rs1_link &&
+                          !(ex_rd_link && (ex_i.dec.rd == ex_i.dec.rs1));
     bp_update_o.is_rvc = ex_i.is_rvc;
     bp_update_o.taken = ex_taken;
     bp_update_o.target = ex_next_pc;

@@ -10,7 +10,9 @@
 // cycle; WB has already flushed the hart's younger instructions. An abstract register access
 // is answered one cycle after its request (reg_ack one-cycle pulse); a request is taken only
 // while halted, and one held high across the acknowledge is not taken twice. Resume asks the
-// pipeline for a redirect to the saved pc and continues once it is granted.
+// pipeline for a redirect to the saved pc and continues once it is granted. A single step lets
+// one instruction issue, then waits until it commits or traps; one that was killed or replayed
+// instead lets the next issue, so every step executes exactly one instruction.
 module idscp_cmp_hart_ctl
   import idscp_pkg::*;
   import idscp_cmp_pipe_pkg::*;
@@ -56,7 +58,8 @@ module idscp_cmp_hart_ctl
     DbgHalting = 3'd1,
     DbgHalted  = 3'd2,
     DbgResume  = 3'd3,
-    DbgStep    = 3'd4
+    DbgStep    = 3'd4,
+    DbgStepRun = 3'd5
   } dbg_state_e;
 
   dbg_state_e        dbg_state_q;
@@ -113,10 +116,19 @@ module idscp_cmp_hart_ctl
           dbg_state_d = step_q ? DbgStep : DbgRun;
         end
       end
-      // One instruction may issue, then halt again.
+      // One instruction may issue.
       DbgStep: begin
         if (issued_i) begin
+          dbg_state_d = DbgStepRun;
+        end
+      end
+      // Issue stopped; halt once the stepped instruction commits or traps. If it is gone
+      // without either (killed at issue, replayed by the load-store unit), step again.
+      DbgStepRun: begin
+        if (pc_we_i) begin
           dbg_state_d = DbgHalting;
+        end else if (!inflight_i) begin
+          dbg_state_d = DbgStep;
         end
       end
       default: begin
@@ -218,6 +230,7 @@ module idscp_cmp_hart_ctl
   `IDSCP_ASSERT(NoIssueWhenParked, park_q |-> !issued_i)
   `IDSCP_ASSERT(NoIssueWhenHalted, halted |-> !issued_i)
   `IDSCP_ASSERT(HaltedDrained, halted |-> !inflight_i)
+  `IDSCP_ASSERT(StepOneIssue, (dbg_state_q == DbgStepRun) |-> !issued_i)
   `IDSCP_ASSERT_KNOWN(IssueAllowKnown, issue_allow_o)
   `IDSCP_ASSERT_KNOWN(SleepKnown, sleep_o)
   `IDSCP_ASSERT_KNOWN(StatusKnown, hart_status_o)

@@ -70,6 +70,7 @@ module idscp_cmp_pipeline
   logic [NumHarts-1:0] hart_inflight;
   logic [NumHarts-1:0] hart_issued;
   logic [NumHarts-1:0] wb_flush_hart;  // WB flushes the hart's younger instructions
+  logic [NumHarts-1:0] wb_flush_early_hart;  // WB flush known from registers alone
   logic [NumHarts-1:0] ex_flush_hart;  // EX mispredict flushes the hart's RR instruction
 
   priv_e [NumHarts-1:0] csr_priv;
@@ -103,10 +104,13 @@ module idscp_cmp_pipeline
   wb_stage_t                 wb_d;
 
   // Kills: a stage's instruction is dropped when its hart is flushed by an older instruction
-  // (WB for every stage, EX mispredict for RR and the issue entry) or held in reset.
+  // (WB for every stage, EX mispredict for RR and the issue entry) or held in reset. The early
+  // EX kill leaves out the WB flush that depends on the load-store response: it gates the EX
+  // redirect (see idscp_cmp_ex).
   logic                      issue_kill;
   logic                      rr_kill;
   logic                      ex_kill;
+  logic                      ex_kill_early;
   logic                      mem_kill;
 
   // ------------------------------------------------------------------------------------------
@@ -306,6 +310,7 @@ module idscp_cmp_pipeline
       .ex_valid_i       (ex_valid_q),
       .ex_i             (ex_q),
       .ex_kill_i        (ex_kill),
+      .ex_kill_early_i  (ex_kill_early),
       .fwd_value_o      (ex_fwd_value),
       .mispredict_hart_o(ex_mispredict_hart),
       .redirect_o       (redirect_o[0]),
@@ -344,6 +349,9 @@ module idscp_cmp_pipeline
   logic                div_rd_we_q;
   logic [RegAddrW-1:0] div_rd_q;
   logic                wb_commit;
+  logic                div_own_rst;  // the owning hart is held in reset
+
+  assign div_own_rst = hart_bit(hart_rst, div_own_hart_q);
 
   assign div_claim = issue_valid && issue_dec.is_div && !issue_kill;
   assign div_start = ex_valid_q && ex_q.dec.is_div && !ex_kill && !ex_q.exc.valid && !ex_q.perr;
@@ -352,13 +360,9 @@ module idscp_cmp_pipeline
                      (ex_valid_q && ex_q.dec.is_div && ex_kill) ||
                      (mem_valid_q && mem_q.dec.is_div && mem_kill) ||
                      (wb_valid_q && wb_q.dec.is_div && !div_commit) ||
-                     (div_own_valid_q && hart_bit(
-      hart_rst, div_own_hart_q
-  ));
+                     (div_own_valid_q && div_own_rst);
   assign div_commit = wb_commit && wb_q.dec.is_div;
-  assign div_wb = div_own_valid_q && div_committed_q && div_done && !wb_valid_q && !hart_bit(
-      hart_rst, div_own_hart_q
-  );
+  assign div_wb = div_own_valid_q && div_committed_q && div_done && !wb_valid_q && !div_own_rst;
 
   idscp_cmp_div #(
       .IssueToWb(IssueToWb)
@@ -408,18 +412,15 @@ module idscp_cmp_pipeline
   // ------------------------------------------------------------------------------------------
   // MEM: load-store request
   // ------------------------------------------------------------------------------------------
-  logic [NumHarts-1:0] wb_flush_early_hart;  // WB flush known from registers alone
-
   // The request is gated only by flush causes that start at registers (hart reset, and the WB
   // flush decided without the load-store response): the issue ordering rule keeps a request
   // of a hart out of MEM while an older load-store operation of that hart is in WB, so the
   // response never has to cancel it and no path runs from lsu_rsp_i to lsu_req_valid_o.
-  assign lsu_req_valid_o = mem_valid_q && mem_q.dec.is_lsu && !mem_q.exc.valid &&
-                           !mem_q.perr && !hart_bit(
-      hart_rst, mem_q.hart
-  ) && !hart_bit(
-      wb_flush_early_hart, mem_q.hart
-  );
+  logic mem_kill_early;
+
+  assign mem_kill_early = hart_bit(wb_flush_early_hart | hart_rst, mem_q.hart);
+  assign lsu_req_valid_o = mem_valid_q && mem_q.dec.is_lsu && !mem_q.exc.valid && !mem_q.perr &&
+                           !mem_kill_early;
 
   always_comb begin
     lsu_req_o.hart     = mem_q.hart;
@@ -515,8 +516,9 @@ module idscp_cmp_pipeline
     assign wb_flush_early_hart[h] = wb_same && wb_flush_early;
   end
 
-  assign rr_kill  = hart_bit(wb_flush_hart | ex_flush_hart | hart_rst, rr_q.hart);
-  assign ex_kill  = hart_bit(wb_flush_hart | hart_rst, ex_q.hart);
+  assign rr_kill = hart_bit(wb_flush_hart | ex_flush_hart | hart_rst, rr_q.hart);
+  assign ex_kill = hart_bit(wb_flush_hart | hart_rst, ex_q.hart);
+  assign ex_kill_early = hart_bit(wb_flush_early_hart | hart_rst, ex_q.hart);
   assign mem_kill = hart_bit(wb_flush_hart | hart_rst, mem_q.hart);
 
   // Redirect index 1: WB, or a debug resume when WB does not redirect.
@@ -724,7 +726,12 @@ module idscp_cmp_pipeline
   `IDSCP_ASSERT(
       LsuReqAligned,
       lsu_req_valid_o && (lsu_req_o.size == LsuSizeWord) |-> (lsu_req_o.addr[1:0] == 2'b00))
-  // Redirects and pops.
+  // Redirects and pops. A redirect index 0 of an instruction that the load-store response
+  // kills is always overridden by redirect index 1 of the same hart.
+  `IDSCP_ASSERT(ExKillEarlyInKill, ex_kill_early |-> ex_kill)
+  `IDSCP_ASSERT(
+      Redirect0LateKillCovered,
+      redirect_o[0].valid && ex_kill |-> redirect_o[1].valid && (redirect_o[1].hart == ex_q.hart))
   `IDSCP_ASSERT(PopMatchesIssue, issue_valid |-> hart_bit(fe_pop_o, issue_hart))
   `IDSCP_ASSERT(ResumeGntOneHot, $onehot0(resume_gnt))
   // Outputs known.
