@@ -694,8 +694,8 @@ class idscp_model_hart;
                 if (!priv_m) begin
                   illegal = 1'b1;
                 end else begin
-                  next_pc      = mepc;
-                  priv_m       = (mstatus_mpp == 2'b11);
+                  next_pc = mepc;
+                  priv_m  = (mstatus_mpp == 2'b11);
                   // MPRV is cleared when MRET leaves machine mode.
                   if (!priv_m) mstatus_mprv = 1'b0;
                   mstatus_mie  = mstatus_mpie;
