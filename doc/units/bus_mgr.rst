@@ -41,11 +41,11 @@ Ports
   Window bases from system control; sampled when an address is granted.
 
 Client ports ``client_req_i[NumClients]`` (``axi_mgr_req_t``), ``client_rsp_o[NumClients]``
-  Client ports (``client_rsp_o`` is ``axi_mgr_rsp_t``). At the top level: 0 control core (uncached), 1 instruction cache, 2 load-store
-  unit, 3 debug module (tied idle until it exists). A client drives the 32-bit hart address
-  zero-extended and the ID class of its port. Each client must have at most one transaction in
-  flight per ID for which it may receive a local DECERR (see below); the clients of this complex
-  do (the store buffer's single write ID only addresses the memory window).
+  Client ports (``client_rsp_o`` is ``axi_mgr_rsp_t``). At the top level: 0 control core (uncached),
+  1 instruction cache, 2 load-store unit, 3 debug module (tied idle until it exists). A client
+  drives the 32-bit hart address zero-extended and the ID class of its port. Each client must have
+  at most one transaction in flight per ID for which it may receive a local DECERR (see below); the
+  clients of this complex do (the store buffer's single write ID only addresses the memory window).
 
 ``mgr_req_o`` (``axi_mgr_req_t``), ``mgr_rsp_i`` (``axi_mgr_rsp_t``)
   The top-level AXI4 manager port. Every output comes from a register; no input reaches an
@@ -117,14 +117,16 @@ Assertions
 ----------
 
 Handshake stability (valid held until ready, payload stable) on every channel of the bus port
-(assertions on the outputs, the same checks on B and R at the response FIFOs' inputs) and of each
-client port (assumptions on the client's AR, AW and W, assertions on its B and R); one-hot AR and
-AW grants, one-hot response routing and table matches; credit counter at most
-``AxiMaxOutstanding``, never incremented past it, never decremented below zero, and equal to the
-number of valid table entries; local engines started only when free; assert-known on the
-outputs. The per-client checks read packed per-client vectors built at module level: a copy of a
-client's struct declared inside the generate loop made Verilator 5.052 evaluate the checks of two
-clients on wrong samples.
+(assertions on the outputs AW, W and AR; assumptions on the inputs B and R, which the bus drives,
+checked at the response FIFOs' inputs) and of each client port (assumptions on the client's AR, AW
+and W, assertions on its B and R); one-hot AR and AW grants, one-hot response routing and table
+matches; credit counter at most ``AxiMaxOutstanding``, never incremented past it, never decremented
+below zero, and equal to the number of valid table entries; local engines started only when free;
+assert-known on the outputs: every valid and ready, the AW, W and AR payloads and each client's B
+and R payloads (``client_rsp_o``) while their valid is high, and the error events (``valid`` always,
+the whole event while ``valid`` is high). The per-client checks read packed per-client vectors built
+at module level: a copy of a client's struct declared inside the generate loop made Verilator 5.052
+evaluate the checks of two clients on wrong samples.
 
 Verification status
 -------------------

@@ -29,7 +29,9 @@ idscp_lsu_unc.sv         per-hart uncached accesses (device window on AXI4, regi
 idscp_lsu_axi.sv         AXI4 port: output registers, arbitration of the sources, R/B routing
 idscp_lsu_hart.sv        per-hart wait/wake, reservations, eviction protection, refill fault,
                          FENCE.I engine, idle
-idscp_lsu.sv             top: request decode, request stage, decisions, TCM port, response
+idscp_lsu_decide.sv      cycle-1 decision (combinational): response, wait reason, enables of
+                         every side effect, victim way
+idscp_lsu.sv             top: request decode, request stage, TCM port, AMO stage, response
 =======================  =====================================================================
 
 Parameters
@@ -62,14 +64,17 @@ Pipeline (load-store port)
   response.
 
 Hart control
-  ``hart_cancel_i[NumHarts]``: while high, the hart's waits, uncached results, reservation,
-  eviction protection and pending refill fault are dropped, its requests are answered with
-  ``replay`` and no wake and have no side effect (no TCM request, no store, no refill). An
-  uncached AXI4 access already issued is left to complete and its response, recognised by its
-  ID, is dropped; a register-bus access likewise. Refills continue (they may serve other harts
-  and fill the cache); accepted stores drain. ``hart_idle_o[NumHarts]``: nothing of the hart is
-  outstanding: no wait, no uncached access in flight, no store-buffer entry, no request in the
-  request stage.
+  ``hart_cancel_i[NumHarts]``: while high, the hart's waits, held uncached result, reservation,
+  eviction protection, pending refill fault, prefetch stream and FENCE.I completion (also that of an
+  instruction cache invalidation still running for it) are dropped, its requests are answered with
+  ``replay`` and no wake and have no side effect (no TCM request, no store, no refill). The
+  integrator holds the bit high for as long as the hart is held in reset, so a restarted hart finds
+  none of its earlier state. A request whose hart number is not below ``NumHarts`` (excluded by an
+  assertion) is treated as cancelled. An uncached AXI4 access already issued is left to complete and
+  its response, recognised by its ID, is dropped; a register-bus access likewise. Refills continue
+  (they may serve other harts and fill the cache); accepted stores drain. ``hart_idle_o[NumHarts]``:
+  nothing of the hart is outstanding: no wait, no uncached access in flight, no store-buffer entry,
+  no request in the request stage.
 
 Instruction cache invalidate (FENCE.I)
   ``ic_inv_req_o``: one-cycle pulse. ``ic_inv_busy_i``: the instruction cache must raise it in
@@ -190,22 +195,30 @@ Miss handling (MSHRs)
 ---------------------
 
 ``NumMshr`` MSHRs, each with a 32-byte fill buffer (eight 39-bit codes, encoded as the beats
-arrive). A load, LR or AMO miss allocates a free MSHR (if the line has no store-buffer entry and
-a way is left) and replays; the hart waits for that MSHR. A later miss to the same line (any
-hart) merges and waits for the same MSHR. A store to a line with an active MSHR replays and
-waits for it. Other harts' hits proceed (hit under miss).
+arrive). A load, LR or AMO miss allocates a free MSHR (if a way is left) and replays; the hart
+waits for that MSHR. A later miss to the same line (any hart) merges and waits for the same
+MSHR. A store to a line with an active MSHR replays and waits for it. Other harts' hits proceed
+(hit under miss).
 
-Refill: one AXI4 read, ``len`` 3, ``size`` 3 (8 bytes), ``INCR`` from the line base (not critical
-word first: the replayed access reads the whole line from the cache after completion, so the
-order of the beats does not change the latency of the wake), ID class ``IdClassDcacheRefill``
-with the MSHR index, ``AxCACHE`` write-back read/write allocate. When the last beat is in, the
-MSHR waits for the cache write port (no store write to the same way, no invalidation of that way,
-no sweep, no AMO between its read and its write) and writes the line and its tag in one cycle;
-while an MSHR waits, store and AMO hits replay with a wake in the next cycle, so the port frees
-within two cycles. Waiting harts are woken in the cycle after the line is written. A refill with
-SLVERR or DECERR on any beat writes nothing and gives each waiting hart a pending fault: its
-replay (a load, LR or AMO of the same line) is answered with ``fault``; a waiting store simply
-retries (and goes to the store buffer as a miss).
+Store-buffer entries of the line at allocation: the MSHR records which entries hold a store of
+its line (a bit per entry) and holds its AR until each of them has its B, so the refill never
+reads memory older than a buffered store. Stores to the line issued after the allocation wait
+for the MSHR, so that set of entries only shrinks, and the miss completes within the time the
+older entries take to retire, however often other harts store to the line (no write-allocate:
+without the early allocation a hart storing to the line faster than the B round trip kept the
+line's entries present and the load replaying forever).
+
+Refill: once the older store-buffer entries of the line have retired, one AXI4 read, ``len`` 3,
+``size`` 3 (8 bytes), ``INCR`` from the line base (not critical word first: the replayed access
+reads the whole line from the cache after completion, so the order of the beats does not change the
+latency of the wake), ID class ``IdClassDcacheRefill`` with the MSHR index, ``AxCACHE`` write-back
+read/write allocate. When the last beat is in, the MSHR waits for the cache write port (no store
+write to the same way, no invalidation of that way, no sweep, no AMO between its read and its write)
+and writes the line and its tag in one cycle; while an MSHR waits, store and AMO hits replay with a
+wake in the next cycle, so the port frees within two cycles. Waiting harts are woken in the cycle
+after the line is written. A refill with SLVERR or DECERR on any beat writes nothing and gives each
+waiting hart a pending fault: its replay (a load, LR or AMO of the same line) is answered with
+``fault``; a waiting store simply retries (and goes to the store buffer as a miss).
 
 Races with the tag read of cycle 0 are closed by replaying (wake next cycle) any memory-window
 request whose set had a line written in its cycle 0, so a line is never allocated twice and a
@@ -242,9 +255,14 @@ Store buffer
 ------------
 
 ``StoreBufEntries`` (8) entries of one 8-byte block (address bits 31:3, 64-bit data, byte
-strobes, hart), in allocation order. A memory-window store (and a successful SC, and the write
-of an AMO) merges into a not-yet-issued entry of the same hart and block, or allocates a new
-entry; with neither possible it replays and waits for an entry to retire. Entries are issued in
+strobes, hart), in allocation order. A memory-window store merges into the youngest entry of the
+buffer when that entry is of the same hart and block, not issued and not being issued, and not
+the result of an SC or AMO; otherwise it allocates a new entry; with neither possible it replays
+and waits for an entry to retire. A successful SC and the write of an AMO always allocate an
+entry of their own, which takes no later merge (the pipeline's request carries no ``aq``/``rl``
+bits, so every SC and AMO is treated as ordered). Merging only into the youngest entry keeps
+each hart's writes in program order: a store is never moved ahead of an older store of another
+block. Entries are issued in
 order as single-beat AXI4 writes (``size`` 3 with strobes, ``INCR``, ``AxCACHE`` write-back
 allocate) with one ID, ``IdClassStoreBuf`` index 0, for all harts: the AXI4 rule that writes of
 one ID complete in order then keeps every write-through write in program order, also between
@@ -253,8 +271,9 @@ entry is not being issued.
 
 Loads do not forward from the store buffer: a store hit has already updated the cache, so a load
 hit reads the youngest data from the cache (with the write-pipeline forwarding above). A load,
-LR or AMO miss whose line has any store-buffer entry replays until an entry retires (and
-re-checks), so a refill never reads memory older than a buffered store. FENCE and FENCE.I
+LR or AMO miss whose line has store-buffer entries allocates its MSHR at once; the MSHR's AR
+waits for those entries (see Miss handling), so a refill never reads memory older than a
+buffered store. FENCE and FENCE.I
 complete only when the hart has no entry left (every B received). Device-window and peripheral
 accesses also wait until the hart has no entry left, so one hart's accesses reach the SoC in
 program order.
@@ -290,8 +309,11 @@ A device-window or peripheral access is performed once. The first issue answers 
 unit sends the access (AXI4 single beat with the access size, ``AxCACHE`` device, ID class
 ``IdClassCmpUncached`` with the hart; or one register-bus request) and holds the result (data,
 error) per hart. The hart's wake pulses when the result is held; the replay with the same
-operation, address and size takes the held result and frees the slot. A replay that does not
-match drops the held result and starts the new access.
+operation, address and size, and for a store the same data, takes the held result and frees the
+slot. Any other request of the hart (of any region) frees the slot and the result is dropped; a
+non-matching device or peripheral access then starts as a new access. A held result is
+therefore never returned to a different access, and two stores of different data to the same
+register are both performed.
 
 Wake reasons
 ------------
@@ -341,9 +363,11 @@ cycle 0         nothing registered in the unit: region decode (range compares) a
 request stage   the request, region, TCM grant, DTCM SC reservation result. Data path: RAM
 (cycle 1)       clock-to-output, 8:1 word select, SECDED decode, forwarding and way
                 multiplexers, alignment and sign extension (about 2 ns, the unit's critical
-                path). Decision path: tag compare (19 bits) or the registered MSHR/store-
-                buffer compares (27 to 29 bits), a priority chain, the enables of the
-                store-buffer, MSHR, reservation and wait registers (about 1.5 ns)
+                path). Decision path (``idscp_lsu_decide``): tag compare (19 bits) or the
+                registered MSHR/store-buffer compares (27 to 29 bits), a priority chain, the
+                enables of the store-buffer, MSHR, reservation and wait registers (about
+                1.5 ns). The store buffer's merge check compares only its youngest entry
+                (29-bit block and hart)
 write register  merged store word, set, word, way; SECDED encode into the data RAM write port
 (cycle 2)
 AMO stage       old value, operand, address, way; 32-bit AMO arithmetic (compare or add, then
@@ -352,11 +376,13 @@ AMO stage       old value, operand, address, way; 32-bit AMO arithmetic (compare
 error events    registered one cycle after the response
 ==============  ===========================================================================
 
-The MSHR side: R beat (from the manager's register) through two SECDED encoders into the fill
-buffer; fill buffer through a 4:1 multiplexer into the RAM write ports. The AXI4 outputs leave
-two-entry FIFOs (``idscp_fifo_sync``), whose ready is registered, so no AXI4 input reaches an
-output or a decision combinationally except the store buffer's merge exclusion of the entry
-being issued (FIFO ready, a registered signal, and the write arbiter).
+The MSHR side: the AR request of an MSHR is gated by an AND-OR of its registered set of older
+store-buffer entries with the store buffer's valid bits (eight bits). R beat (from the manager's
+register) through two SECDED encoders into the fill buffer; fill buffer through a 4:1 multiplexer
+into the RAM write ports. The AXI4 outputs leave two-entry FIFOs (``idscp_fifo_sync``), whose ready
+is registered, so no AXI4 input reaches an output or a decision combinationally except the store
+buffer's merge exclusion of the entry being issued (FIFO ready, a registered signal, and the write
+arbiter).
 
 Verification status
 -------------------
@@ -400,7 +426,21 @@ loads 3.69 to 3.88 bytes per cycle), so it fails by a small margin; the conflict
 aliased streams in two ways, not the MSHRs, limit it (other victim choices were tried and were
 worse).
 
-Not run: the unit inside the complex; formal proofs; coverage.
+Review fixes (held uncached results, load starvation behind other harts' stores, store-buffer
+merge order, hart cancel, index guards): a directed bench in the designer's build folder (not
+committed) showed, before the fixes and then after them: two stores of different data to one
+peripheral register, with no replay in between, reach the register bus twice (before: once);
+a load of a line to which another hart stores every 6, 16 or 24 cycles completes after one
+replay (before: never, while the stores went on); stores to blocks 0x300, 0x340, 0x100, 0x200,
+then 0x104 leave on AW in that order (before: the 0x104 store was merged into the 0x100 entry,
+ahead of the 0x200 store); a held peripheral read result is dropped by a cancel of the hart and by
+another request of the hart, and the next read goes to the register bus again. The unit also
+passed ``verilator --lint-only -Wall`` and slang in a wrapper with three harts, three MSHRs and
+six store-buffer entries. The committed suites ``lsu``, ``cmp_core`` and ``top`` pass in both
+configurations except ``lsu_stream`` (known, 3.996 bytes per cycle against 4.0).
+
+Not run: formal proofs; coverage; a committed test of the cases above (the directed bench is
+not part of the suite).
 
 Not yet built
 -------------
@@ -408,7 +448,13 @@ Not yet built
 * AXI4 exclusive accesses for AMOs and LR/SC to the memory window (later release).
 * Coherence with other SoC managers writing the memory window: the cache is invalidated only by
   ``dc_inv_req_i``.
-* A replay that does not match the held uncached result (for example after an interrupt was
-  taken in between) drops it, so that device read is performed again.
+* A request of the hart between an uncached access and its replay (for example after an
+  interrupt was taken in between) drops the held result, so that device access is performed
+  again.
+* DTCM reservations are broken only by this unit's own DTCM writes: writes from the other TCM
+  ports (control core, AXI4 subordinate, scrubber) do not clear them.
+* Timing: the paths through the load-store response (data RAM, SECDED decode, way and
+  forwarding multiplexers, alignment into ``lsu_rsp_o``) have not been closed against the
+  2.5 ns clock in synthesis.
 * The write-through SLVERR/DECERR is reported twice: by ``LsuErrBus`` (hart address, hart) and
   by the AXI4 manager (SoC address, requester ``SrcCache``).

@@ -423,10 +423,16 @@ module idscp_axi_mgr
     `IDSCP_ASSUME(ClientWHeld, cl_w_stall[c] |=> (cl_w_valid[c] && $stable(cl_w[c])))
     `IDSCP_ASSERT(ClientBHeld, cl_b_stall[c] |=> (cl_b_out_valid[c] && $stable(cl_b_out[c])))
     `IDSCP_ASSERT(ClientRHeld, cl_r_stall[c] |=> (cl_r_out_valid[c] && $stable(cl_r_out[c])))
+    `IDSCP_ASSERT_KNOWN_IF(ClientBKnown, cl_b_out[c], cl_b_out_valid[c])
+    `IDSCP_ASSERT_KNOWN_IF(ClientRKnown, cl_r_out[c], cl_r_out_valid[c])
   end
 
   `IDSCP_ASSERT_KNOWN(ClientArReadyKnown, ar_gnt)
   `IDSCP_ASSERT_KNOWN(ClientAwReadyKnown, aw_gnt)
   `IDSCP_ASSERT_KNOWN(ClientRspValidKnown, {cl_b_out_valid, cl_r_out_valid})
+  `IDSCP_ASSERT_KNOWN(ErrRdValidKnown, err_o[AxiMgrErrRead].valid)
+  `IDSCP_ASSERT_KNOWN(ErrWrValidKnown, err_o[AxiMgrErrWrite].valid)
+  `IDSCP_ASSERT_KNOWN_IF(ErrRdKnown, err_o[AxiMgrErrRead], err_o[AxiMgrErrRead].valid)
+  `IDSCP_ASSERT_KNOWN_IF(ErrWrKnown, err_o[AxiMgrErrWrite], err_o[AxiMgrErrWrite].valid)
 
 endmodule

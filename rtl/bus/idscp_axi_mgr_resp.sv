@@ -458,8 +458,9 @@ module idscp_axi_mgr_resp
   `IDSCP_ASSERT(LocalStartsWhenFree, !(lr_start_i && lr_valid_q) && !(lb_start_i && lb_valid_q))
   `IDSCP_ASSERT(LocalRdClientInRange, lr_valid_q |-> (32'(lr_client_q) < NumClients))
   `IDSCP_ASSERT(LocalWrClientInRange, lb_valid_q |-> (32'(lb_client_q) < NumClients))
-  `IDSCP_ASSERT(BusBHeld, (mgr_b_valid_i && !mgr_b_ready_o) |=> (mgr_b_valid_i && $stable(mgr_b_i)))
-  `IDSCP_ASSERT(BusRHeld, (mgr_r_valid_i && !mgr_r_ready_o) |=> (mgr_r_valid_i && $stable(mgr_r_i)))
+  // The bus side of the B and R handshakes is the environment's: assumed, not asserted.
+  `IDSCP_ASSUME(BusBHeld, (mgr_b_valid_i && !mgr_b_ready_o) |=> (mgr_b_valid_i && $stable(mgr_b_i)))
+  `IDSCP_ASSUME(BusRHeld, (mgr_r_valid_i && !mgr_r_ready_o) |=> (mgr_r_valid_i && $stable(mgr_r_i)))
   `IDSCP_ASSERT(ClientBHeld, cl_b_stall |=> ($stable(client_b_valid_o) && $stable(client_b_o)))
   `IDSCP_ASSERT(ClientRHeld, cl_r_stall |=> ($stable(client_r_valid_o) && $stable(client_r_o)))
   `IDSCP_ASSERT_KNOWN(MgrBReadyKnown, mgr_b_ready_o)
@@ -468,5 +469,7 @@ module idscp_axi_mgr_resp
   `IDSCP_ASSERT_KNOWN(ClientRValidKnown, client_r_valid_o)
   `IDSCP_ASSERT_KNOWN(ErrRdKnown, err_o[AxiMgrErrRead].valid)
   `IDSCP_ASSERT_KNOWN(ErrWrKnown, err_o[AxiMgrErrWrite].valid)
+  `IDSCP_ASSERT_KNOWN_IF(ClientBKnown, client_b_o, |client_b_valid_o)
+  `IDSCP_ASSERT_KNOWN_IF(ClientRKnown, client_r_o, |client_r_valid_o)
 
 endmodule

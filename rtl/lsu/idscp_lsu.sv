@@ -65,6 +65,7 @@ module idscp_lsu
   localparam int unsigned IdxW = $clog2(Sets);
   localparam int unsigned TagW = 32 - IdxW - LineOffW;
   localparam int unsigned NumMshr = Cfg.NumMshr;
+  localparam int unsigned SbEntries = Cfg.StoreBufEntries;
   localparam int unsigned MshrIdxW = (NumMshr > 1) ? $clog2(NumMshr) : 1;
   localparam int unsigned HartW = (NumHarts > 1) ? $clog2(NumHarts) : 1;
 
@@ -104,8 +105,13 @@ module idscp_lsu
   assign req_fence = (lsu_req_i.op == LsuFence) || (lsu_req_i.op == LsuFenceI);
   assign req_atomic     = (lsu_req_i.op == LsuLr) || (lsu_req_i.op == LsuSc) ||
                           (lsu_req_i.op == LsuAmo);
-  assign req_h = HartW'(lsu_req_i.hart);
-  assign req_cancel = hart_cancel_i[req_h];
+  // Hart-indexed state is read with an index forced into range; a request of a hart number past
+  // NumHarts (excluded by an assertion) is treated as cancelled and has no side effect.
+  logic req_h_ok;
+
+  assign req_h_ok = (32'(lsu_req_i.hart) < NumHarts);
+  assign req_h = req_h_ok ? HartW'(lsu_req_i.hart) : '0;
+  assign req_cancel = !req_h_ok || hart_cancel_i[req_h];
   assign req_resv_ok = resv_valid[req_h] && (resv_addr[req_h] == lsu_req_i.addr[31:2]);
   assign req_word_be = word_be(lsu_req_i.addr[1:0], lsu_req_i.size);
   assign req_word_wdata = word_wdata(lsu_req_i.wdata, lsu_req_i.size);
@@ -163,10 +169,13 @@ module idscp_lsu
   logic [          3:0] rq_word_be;
   logic [         31:0] rq_word_wdata;
 
-  assign rq_h          = HartW'(rq_q.hart);
+  logic                 rq_h_ok;
+
+  assign rq_h_ok       = (32'(rq_q.hart) < NumHarts);
+  assign rq_h          = rq_h_ok ? HartW'(rq_q.hart) : '0;
   assign rq_line       = rq_q.addr[31:LineOffW];
   assign rq_set        = rq_q.addr[LineOffW+:IdxW];
-  assign rq_cancel     = hart_cancel_i[rq_h];
+  assign rq_cancel     = !rq_h_ok || hart_cancel_i[rq_h];
   assign rq_word_be    = word_be(rq_q.addr[1:0], rq_q.size);
   assign rq_word_wdata = word_wdata(rq_q.wdata, rq_q.size);
 
@@ -229,9 +238,11 @@ module idscp_lsu
   logic        [               31:0]                sb_st_addr;
   logic        [                7:0]                sb_st_strb;
   logic        [               63:0]                sb_st_data;
+  logic                                             sb_st_nomerge;
   logic                                             sb_can_accept;
   logic                                             sb_free;
-  logic                                             sb_lk_line_hit;
+  logic        [      SbEntries-1:0]                sb_lk_line_entries;
+  logic        [      SbEntries-1:0]                sb_valid;
   logic                                             sb_pf_line_hit;
   logic        [       NumHarts-1:0]                sb_pending;
   logic                                             sb_retire;
@@ -326,241 +337,78 @@ module idscp_lsu
   // ------------------------------------------------------------------------------------------
   // Cycle 1 decisions
   // ------------------------------------------------------------------------------------------
-  logic            rsp_replay;
-  logic            rsp_fault;
-  logic            rsp_poison;
-  logic [    31:0] rsp_rdata;
-  logic            st_stbuf;  // the request stage's store enters the store buffer
-  logic [Ways-1:0] victim_cand;
-  logic [Ways-1:0] victim_inval;
-  logic            victim_ok;
-  logic            victim_way;
-  logic            rr_way_q;
-  logic            pf_allowed;
-  logic            mem_ecc_err;
-  logic            fence_pending;
-  logic [    31:0] tcm_word;
-  logic            resv1_ok;
+  logic        rsp_replay;
+  logic        rsp_fault;
+  logic        rsp_poison;
+  logic [31:0] rsp_rdata;
+  logic        st_stbuf;  // the request stage's store enters the store buffer
+  logic        mem_ecc_err;
 
-  assign tcm_word      = rq_q.addr[2] ? tcm_rsp_i.rdata[63:32] : tcm_rsp_i.rdata[31:0];
-  assign resv1_ok      = resv_valid[rq_h] && (resv_addr[rq_h] == rq_q.addr[31:2]);
-  assign fence_pending = sb_pending[rq_h];
-  assign pf_allowed    = (rq_q.addr[11:LineOffW] != '1);
-  assign mem_ecc_err   = dc_hit && (dc_ecc_single || dc_ecc_double);
+  assign mem_ecc_err = dc_hit && (dc_ecc_single || dc_ecc_double);
 
-  // Victim way: an invalid (or parity-failing) way first, else the round-robin way; ways that
-  // another refill of this set targets and protected ways are excluded.
-  always_comb begin
-    victim_cand  = ~(ms_excl_way | prot_excl_way);
-    victim_inval = victim_cand & ~dc_way_valid;
-    victim_ok    = |victim_cand;
-    if (Ways == 1) begin
-      victim_way = 1'b0;
-    end else if (|victim_inval) begin
-      victim_way = !victim_inval[0];
-    end else if (victim_cand[(Ways==2)?rr_way_q : 1'b0]) begin
-      victim_way = rr_way_q;
-    end else begin
-      victim_way = !victim_cand[0];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rr_way_q <= 1'b0;
-    end else if (ms_alloc) begin
-      rr_way_q <= !rr_way_q;
-    end
-  end
-
-  always_comb begin
-    rsp_replay     = 1'b0;
-    rsp_fault      = 1'b0;
-    rsp_poison     = 1'b0;
-    rsp_rdata      = '0;
-    wait_set       = 1'b0;
-    wait_reason    = WaitNext;
-    wait_mshr      = '0;
-    st_stbuf       = 1'b0;
-    dc_st_en       = 1'b0;
-    ms_alloc       = 1'b0;
-    ms_way         = victim_way;
-    dc_pf_clear    = 1'b0;
-    ms_pf_req      = 1'b0;
-    un_start       = 1'b0;
-    un_consume     = 1'b0;
-    resv1_set      = 1'b0;
-    resv1_clear    = 1'b0;
-    resv1_write    = 1'b0;
-    fi_start       = 1'b0;
-    fi_clear       = 1'b0;
-    amo_start      = 1'b0;
-    amo_start_nowr = 1'b0;
-    if (rq_valid_q) begin
-      if (rq_cancel) begin
-        // Cancelled hart: no side effect and no wake.
-        rsp_replay = 1'b1;
-      end else if (rq_q.op == LsuFence) begin
-        if (fence_pending) begin
-          rsp_replay  = 1'b1;
-          wait_set    = 1'b1;
-          wait_reason = WaitDrain;
-        end
-      end else if (rq_q.op == LsuFenceI) begin
-        rsp_replay = 1'b1;
-        wait_set   = 1'b1;
-        if (fence_pending) begin
-          wait_reason = WaitDrain;
-        end else if (fi_done[rq_h]) begin
-          rsp_replay = 1'b0;
-          wait_set   = 1'b0;
-          fi_clear   = 1'b1;
-        end else begin
-          fi_start    = fi_idle;
-          wait_reason = WaitFenceI;
-        end
-      end else begin
-        unique case (rq_region_q)
-          // TCM: the response of the request sent in cycle 0.
-          RegionItcm, RegionDtcm: begin
-            if ((rq_q.op == LsuLr || rq_q.op == LsuSc || rq_q.op == LsuAmo) &&
-                (rq_region_q != RegionDtcm)) begin
-              rsp_fault = 1'b1;
-            end else if ((rq_q.op == LsuSc) && rq_resv_hazard_q) begin
-              rsp_replay  = 1'b1;
-              wait_set    = 1'b1;
-              wait_reason = WaitNext;
-            end else if ((rq_q.op == LsuSc) && !rq_resv_ok_q) begin
-              // A failing SC makes no access (no TCM request, no firewall check).
-              rsp_rdata = 32'd1;
-            end else if (!rq_tcm_gnt_q) begin
-              rsp_replay  = 1'b1;
-              wait_set    = 1'b1;
-              wait_reason = WaitNext;
-            end else begin
-              rsp_fault = tcm_rsp_i.err || tcm_rsp_i.poison;
-              rsp_poison = tcm_rsp_i.poison && !tcm_rsp_i.err;
-              rsp_rdata = (rq_q.op == LsuSc) ? 32'd0 :
-                  load_align(tcm_word, rq_q.addr[1:0], rq_q.size, rq_q.sign_ext);
-              resv1_set = (rq_q.op == LsuLr) && !rsp_fault;
-            end
-          end
-          // Device window and peripherals: once per access, result held for the replay.
-          RegionPeriph, RegionDev: begin
-            if (rq_q.op == LsuLr || rq_q.op == LsuSc || rq_q.op == LsuAmo) begin
-              rsp_fault = 1'b1;
-            end else if (un_held_match) begin
-              un_consume = 1'b1;
-              rsp_fault = un_err;
-              rsp_rdata = (rq_q.op == LsuStore) ? '0 :
-                  load_align(un_rdata, rq_q.addr[1:0], rq_q.size, rq_q.sign_ext);
-            end else if (un_busy_lk) begin
-              rsp_replay  = 1'b1;
-              wait_set    = 1'b1;
-              wait_reason = WaitUnc;
-            end else if (fence_pending) begin
-              // Earlier stores of the hart reach the SoC first.
-              rsp_replay  = 1'b1;
-              wait_set    = 1'b1;
-              wait_reason = WaitDrain;
-            end else begin
-              un_start    = 1'b1;
-              rsp_replay  = 1'b1;
-              wait_set    = 1'b1;
-              wait_reason = WaitUnc;
-            end
-          end
-          // Memory window: the data cache.
-          RegionMem: begin
-            if (dc_sweep_busy) begin
-              rsp_replay  = 1'b1;
-              wait_set    = 1'b1;
-              wait_reason = WaitSweep;
-            end else if (amo_valid_q || (dc_fill_prev_valid && (dc_fill_prev_set == rq_set))) begin
-              // An AMO between its read and its write, or a tag read that missed a line
-              // written in the same cycle.
-              rsp_replay  = 1'b1;
-              wait_set    = 1'b1;
-              wait_reason = WaitNext;
-            end else if (fault_pend[rq_h] && (fault_line[rq_h] == rq_line) &&
-                         (rq_q.op == LsuLoad || rq_q.op == LsuLr || rq_q.op == LsuAmo)) begin
-              // The refill this access waited for failed: precise access fault.
-              rsp_fault = 1'b1;
-            end else if (rq_q.op == LsuLoad || rq_q.op == LsuLr || rq_q.op == LsuAmo) begin
-              if (dc_hit) begin
-                if (dc_ecc_double) begin
-                  rsp_fault  = 1'b1;
-                  rsp_poison = 1'b1;
-                end else if ((rq_q.op == LsuAmo) && (!sb_free || ms_write_pend)) begin
-                  rsp_replay  = 1'b1;
-                  wait_set    = 1'b1;
-                  wait_reason = sb_free ? WaitNext : WaitRetire;
-                end else begin
-                  rsp_rdata      = load_align(dc_rdata, rq_q.addr[1:0], rq_q.size, rq_q.sign_ext);
-                  resv1_set      = (rq_q.op == LsuLr);
-                  amo_start      = (rq_q.op == LsuAmo);
-                  amo_start_nowr = dc_ecc_single;
-                  resv1_write    = (rq_q.op == LsuAmo);
-                  // First use of a prefetched line: the stream runs on.
-                  dc_pf_clear    = dc_pf_bit;
-                  ms_pf_req      = dc_pf_bit && pf_allowed;
-                end
-              end else begin
-                rsp_replay = 1'b1;
-                wait_set   = 1'b1;
-                if (ms_lk_match) begin
-                  // Secondary miss (or a line being prefetched): wait for the same refill;
-                  // the hart's prefetch stream continues past it.
-                  wait_reason = WaitMshr;
-                  wait_mshr   = ms_lk_idx;
-                  ms_pf_req   = pf_allowed;
-                end else if (sb_lk_line_hit) begin
-                  // Buffered stores of this line must reach memory before it is refilled.
-                  wait_reason = WaitRetire;
-                end else if (victim_ok && ms_avail) begin
-                  ms_alloc    = 1'b1;
-                  ms_pf_req   = pf_allowed;
-                  wait_reason = WaitMshr;
-                  wait_mshr   = ms_alloc_idx;
-                end else begin
-                  wait_reason = WaitResource;
-                end
-              end
-            end else begin
-              // Store or SC.
-              if ((rq_q.op == LsuSc) && !resv1_ok) begin
-                rsp_rdata   = 32'd1;
-                resv1_clear = 1'b1;
-              end else if (ms_lk_match) begin
-                rsp_replay  = 1'b1;
-                wait_set    = 1'b1;
-                wait_reason = WaitMshr;
-                wait_mshr   = ms_lk_idx;
-              end else if (dc_hit && ms_write_pend) begin
-                // A refill waits for the cache write port: let it have the next cycle.
-                rsp_replay  = 1'b1;
-                wait_set    = 1'b1;
-                wait_reason = WaitNext;
-              end else if (!sb_can_accept) begin
-                rsp_replay  = 1'b1;
-                wait_set    = 1'b1;
-                wait_reason = WaitRetire;
-              end else begin
-                st_stbuf    = 1'b1;
-                dc_st_en    = dc_hit && !dc_ecc_single && !dc_ecc_double;
-                resv1_write = 1'b1;
-                resv1_clear = (rq_q.op == LsuSc);
-              end
-            end
-          end
-          // Unmapped.
-          default: begin
-            rsp_fault = 1'b1;
-          end
-        endcase
-      end
-    end
-  end
+  idscp_lsu_decide #(
+      .Cfg(Cfg)
+  ) u_decide (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .rq_valid_i      (rq_valid_q),
+      .rq_i            (rq_q),
+      .rq_region_i     (rq_region_q),
+      .rq_cancel_i     (rq_cancel),
+      .rq_tcm_gnt_i    (rq_tcm_gnt_q),
+      .rq_resv_ok_i    (rq_resv_ok_q),
+      .rq_resv_hazard_i(rq_resv_hazard_q),
+      .drain_pend_i    (sb_pending[rq_h]),
+      .resv_ok_i       (resv_valid[rq_h] && (resv_addr[rq_h] == rq_q.addr[31:2])),
+      .fault_pend_i    (fault_pend[rq_h] && (fault_line[rq_h] == rq_line)),
+      .fi_done_i       (fi_done[rq_h]),
+      .fi_idle_i       (fi_idle),
+      .tcm_rsp_i       (tcm_rsp_i),
+      .un_held_match_i (un_held_match),
+      .un_busy_i       (un_busy_lk),
+      .un_rdata_i      (un_rdata),
+      .un_err_i        (un_err),
+      .sweep_busy_i    (dc_sweep_busy),
+      .amo_busy_i      (amo_valid_q),
+      .fill_prev_hit_i (dc_fill_prev_valid && (dc_fill_prev_set == rq_set)),
+      .dc_hit_i        (dc_hit),
+      .dc_way_valid_i  (dc_way_valid),
+      .dc_rdata_i      (dc_rdata),
+      .dc_ecc_single_i (dc_ecc_single),
+      .dc_ecc_double_i (dc_ecc_double),
+      .dc_pf_bit_i     (dc_pf_bit),
+      .ms_lk_match_i   (ms_lk_match),
+      .ms_lk_idx_i     (ms_lk_idx),
+      .ms_excl_way_i   (ms_excl_way),
+      .ms_avail_i      (ms_avail),
+      .ms_write_pend_i (ms_write_pend),
+      .ms_alloc_idx_i  (ms_alloc_idx),
+      .prot_excl_way_i (prot_excl_way),
+      .sb_free_i       (sb_free),
+      .sb_can_accept_i (sb_can_accept),
+      .rsp_replay_o    (rsp_replay),
+      .rsp_fault_o     (rsp_fault),
+      .rsp_poison_o    (rsp_poison),
+      .rsp_rdata_o     (rsp_rdata),
+      .wait_set_o      (wait_set),
+      .wait_reason_o   (wait_reason),
+      .wait_mshr_o     (wait_mshr),
+      .st_stbuf_o      (st_stbuf),
+      .dc_st_en_o      (dc_st_en),
+      .ms_alloc_o      (ms_alloc),
+      .ms_way_o        (ms_way),
+      .dc_pf_clear_o   (dc_pf_clear),
+      .ms_pf_req_o     (ms_pf_req),
+      .un_start_o      (un_start),
+      .un_consume_o    (un_consume),
+      .resv1_set_o     (resv1_set),
+      .resv1_clear_o   (resv1_clear),
+      .resv1_write_o   (resv1_write),
+      .fi_start_o      (fi_start),
+      .fi_clear_o      (fi_clear),
+      .amo_start_o     (amo_start),
+      .amo_start_nowr_o(amo_start_nowr)
+  );
 
   // Invalidation: the hit way on a data ECC error, any way with a tag parity error.
   logic mem_lookup;
@@ -586,14 +434,16 @@ module idscp_lsu
       sb_st_valid = 1'b1;
       sb_st_hart  = amo_hart_q;
       sb_st_addr  = amo_addr_q;
-      sb_st_strb  = amo_addr_q[2] ? 8'hF0 : 8'h0F;
-      sb_st_data  = {2{amo_result}};
+      sb_st_strb    = amo_addr_q[2] ? StrbUpperWord : StrbLowerWord;
+      sb_st_data    = {2{amo_result}};
+      sb_st_nomerge = 1'b1;
     end else begin
       sb_st_valid = st_stbuf;
       sb_st_hart  = rq_q.hart;
       sb_st_addr  = rq_q.addr;
       sb_st_strb  = rq_q.addr[2] ? {rq_word_be, 4'b0000} : {4'b0000, rq_word_be};
-      sb_st_data  = {2{rq_word_wdata}};
+      sb_st_data    = {2{rq_word_wdata}};
+      sb_st_nomerge = (rq_q.op == LsuSc);
     end
   end
 
@@ -675,6 +525,8 @@ module idscp_lsu
       .write_pend_o        (ms_write_pend),
       .alloc_i             (ms_alloc),
       .alloc_way_i         (ms_way),
+      .alloc_sb_wait_i     (sb_lk_line_entries),
+      .sb_valid_i          (sb_valid),
       .alloc_idx_o         (ms_alloc_idx),
       .pf_req_i            (ms_pf_req),
       .pf_hart_i           (rq_q.hart),
@@ -688,6 +540,7 @@ module idscp_lsu
       .pf_prot_excl_i      (pf_excl_way),
       .pf_stbuf_hit_i      (pf_stbuf_hit),
       .sweep_start_i       (dc_inv_req_i),
+      .cancel_i            (hart_cancel_i),
       .ar_valid_o          (ms_ar_valid),
       .ar_o                (ms_ar),
       .ar_ready_i          (ms_ar_ready),
@@ -711,28 +564,30 @@ module idscp_lsu
   idscp_lsu_stbuf #(
       .Cfg(Cfg)
   ) u_stbuf (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .st_valid_i    (sb_st_valid),
-      .st_hart_i     (sb_st_hart),
-      .st_addr_i     (sb_st_addr),
-      .st_strb_i     (sb_st_strb),
-      .st_data_i     (sb_st_data),
-      .can_accept_o  (sb_can_accept),
-      .free_o        (sb_free),
-      .lk_line_i     (rq_line),
-      .lk_line_hit_o (sb_lk_line_hit),
-      .pf_line_i     (ms_pf_line),
-      .pf_line_hit_o (sb_pf_line_hit),
-      .hart_pending_o(sb_pending),
-      .retire_o      (sb_retire),
-      .wr_valid_o    (sb_wr_valid),
-      .wr_aw_o       (sb_aw),
-      .wr_w_o        (sb_w),
-      .wr_ready_i    (sb_wr_ready),
-      .b_valid_i     (ax_sb_b_valid),
-      .b_resp_i      (ax_b.resp),
-      .err_o         (err_o[LsuErrBus])
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .st_valid_i       (sb_st_valid),
+      .st_hart_i        (sb_st_hart),
+      .st_addr_i        (sb_st_addr),
+      .st_strb_i        (sb_st_strb),
+      .st_data_i        (sb_st_data),
+      .st_nomerge_i     (sb_st_nomerge),
+      .can_accept_o     (sb_can_accept),
+      .free_o           (sb_free),
+      .lk_line_i        (rq_line),
+      .lk_line_entries_o(sb_lk_line_entries),
+      .valid_o          (sb_valid),
+      .pf_line_i        (ms_pf_line),
+      .pf_line_hit_o    (sb_pf_line_hit),
+      .hart_pending_o   (sb_pending),
+      .retire_o         (sb_retire),
+      .wr_valid_o       (sb_wr_valid),
+      .wr_aw_o          (sb_aw),
+      .wr_w_o           (sb_w),
+      .wr_ready_i       (sb_wr_ready),
+      .b_valid_i        (ax_sb_b_valid),
+      .b_resp_i         (ax_b.resp),
+      .err_o            (err_o[LsuErrBus])
   );
 
   idscp_lsu_unc #(
@@ -750,10 +605,12 @@ module idscp_lsu
       .start_priv_i   (rq_q.priv_m),
       .consume_i      (un_consume),
       .cancel_i       (hart_cancel_i),
+      .lk_valid_i     (rq_valid_q && !rq_cancel),
       .lk_hart_i      (rq_q.hart),
       .lk_we_i        (rq_q.op == LsuStore),
       .lk_addr_i      (rq_q.addr),
       .lk_size_i      (rq_q.size),
+      .lk_wdata_i     (rq_word_wdata),
       .lk_held_match_o(un_held_match),
       .lk_busy_o      (un_busy_lk),
       .lk_rdata_o     (un_rdata),
@@ -889,7 +746,7 @@ module idscp_lsu
     err_data_d.valid          = mem_lookup && mem_ecc_err;
     err_data_d.src            = ErrSrcDcacheData;
     err_data_d.sev            = dc_ecc_double ? SevUncorrectable : SevCorrectable;
-    err_data_d.addr           = {8'h00, rq_q.addr[31:2], 2'b00};
+    err_data_d.addr           = PhysAddrW'({rq_q.addr[31:2], 2'b00});
     err_data_d.syndrome       = {1'b0, dc_syndrome};
     err_data_d.requester.kind = SrcHart;
     err_data_d.requester.hart = rq_q.hart;
@@ -897,7 +754,7 @@ module idscp_lsu
     err_tag_d.valid           = mem_lookup && (|dc_tag_perr);
     err_tag_d.src             = ErrSrcDcacheTag;
     err_tag_d.sev             = SevCorrectable;
-    err_tag_d.addr            = {8'h00, rq_q.addr[31:LineOffW], 5'h00};
+    err_tag_d.addr            = PhysAddrW'({rq_line, LineOffW'(0)});
     err_tag_d.syndrome        = 8'(dc_tag_perr);
     err_tag_d.requester.kind  = SrcHart;
     err_tag_d.requester.hart  = rq_q.hart;
@@ -945,5 +802,8 @@ module idscp_lsu
   `IDSCP_ASSERT_KNOWN(ErrDataKnown, err_o[LsuErrData].valid)
   `IDSCP_ASSERT_KNOWN(ErrTagKnown, err_o[LsuErrTag].valid)
   `IDSCP_ASSERT_KNOWN(ErrBusKnown, err_o[LsuErrBus].valid)
+  `IDSCP_ASSERT_KNOWN_IF(ErrDataEventKnown, err_o[LsuErrData], err_o[LsuErrData].valid)
+  `IDSCP_ASSERT_KNOWN_IF(ErrTagEventKnown, err_o[LsuErrTag], err_o[LsuErrTag].valid)
+  `IDSCP_ASSERT_KNOWN_IF(ErrBusEventKnown, err_o[LsuErrBus], err_o[LsuErrBus].valid)
 
 endmodule

@@ -7,9 +7,9 @@
 // event in that same cycle (MSHR done, store-buffer retire, resource freed) already counts, and
 // level conditions are checked from the next cycle, so no wake is lost. lsu_wake pulses one
 // cycle after the event. A cancel drops the hart's wait (no wake), reservation, protection,
-// pending fault and FENCE.I completion. Reservations take two updates per cycle: from cycle 0
-// (DTCM stores, SC and AMOs when the TCM grants them) and from cycle 1; breaks by another hart's
-// write apply after the sets.
+// pending fault and FENCE.I completion (also that of an invalidation still running).
+// Reservations take two updates per cycle: from cycle 0 (DTCM stores, SC and AMOs when the TCM
+// grants them) and from cycle 1; breaks by another hart's write apply after the sets.
 module idscp_lsu_hart
   import idscp_pkg::*;
   import idscp_lsu_pkg::*;
@@ -102,8 +102,17 @@ module idscp_lsu_hart
 
   assign resource_evt = mshr_avail_evt_i || (|prot_end);
 
-  function automatic logic mshr_done_at(logic [NumMshr-1:0] done, logic [MshrIdxW-1:0] idx);
-    return done[idx];
+  // MSHR-indexed vectors are read through mshr_bit: an index past NumMshr (possible when
+  // NumMshr is not a power of two) reads 0 instead of past the vector.
+  function automatic logic mshr_bit(logic [NumMshr-1:0] vec, logic [MshrIdxW-1:0] idx);
+    logic bit_value;
+    bit_value = 1'b0;
+    for (int unsigned i = 0; i < NumMshr; i++) begin
+      if (idx == MshrIdxW'(i)) begin
+        bit_value = vec[i];
+      end
+    end
+    return bit_value;
   endfunction
 
   always_comb begin
@@ -115,14 +124,14 @@ module idscp_lsu_hart
       // A new wait: events of this cycle count (level conditions from the next cycle).
       unique case (wait_reason_i)
         WaitNext:     new_fire = 1'b1;
-        WaitMshr:     new_fire = mshr_done_at(mshr_done_i, wait_mshr_i);
+        WaitMshr:     new_fire = mshr_bit(mshr_done_i, wait_mshr_i);
         WaitRetire:   new_fire = stbuf_retire_i;
         WaitResource: new_fire = resource_evt;
         default:      new_fire = 1'b0;
       endcase
       unique case (wait_reason_q[h])
         WaitNext:     old_fire = 1'b1;
-        WaitMshr:     old_fire = mshr_done_at(mshr_done_i, wait_mshr_q[h]);
+        WaitMshr:     old_fire = mshr_bit(mshr_done_i, wait_mshr_q[h]);
         WaitRetire:   old_fire = stbuf_retire_i;
         WaitDrain:    old_fire = !hart_pending_i[h];
         WaitResource: old_fire = resource_evt;
@@ -180,7 +189,7 @@ module idscp_lsu_hart
   always_comb begin
     for (int unsigned h = 0; h < NumHarts; h++) begin
       rq_seen_h[h] = rq_seen_i && (rq_hart_i == HartIdW'(h));
-      woke_err[h] = mshr_done_err_i[woke_mshr[h]];
+      woke_err[h] = mshr_bit(mshr_done_err_i, woke_mshr[h]);
       inv_hit[h] = tag_inv_i[(Ways==2)?prot_way_q[h] : 1'b0] && (tag_inv_set_i == prot_set_q[h]);
       prot_end[h]  = prot_valid_q[h] && (rq_seen_h[h] || cancel_i[h] || inv_hit[h] ||
                                          sweep_busy_i || (prot_cnt_q[h] == '0));
@@ -211,12 +220,29 @@ module idscp_lsu_hart
     end
   end
 
+  // Line and way of the MSHR that woke each hart; an index past NumMshr selects MSHR 0.
+  logic [NumHarts-1:0][LineAddrW-1:0] woke_line;
+  logic [NumHarts-1:0]                woke_way;
+
+  always_comb begin
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      woke_line[h] = mshr_line_i[0];
+      woke_way[h]  = mshr_way_i[0];
+      for (int unsigned i = 1; i < NumMshr; i++) begin
+        if (woke_mshr[h] == MshrIdxW'(i)) begin
+          woke_line[h] = mshr_line_i[i];
+          woke_way[h]  = mshr_way_i[i];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int unsigned h = 0; h < NumHarts; h++) begin
       if (woke_by_mshr[h]) begin
-        prot_set_q[h]   <= mshr_line_i[woke_mshr[h]][IdxW-1:0];
-        prot_way_q[h]   <= mshr_way_i[woke_mshr[h]];
-        fault_line_q[h] <= mshr_line_i[woke_mshr[h]];
+        prot_set_q[h]   <= woke_line[h][IdxW-1:0];
+        prot_way_q[h]   <= woke_way[h];
+        fault_line_q[h] <= woke_line[h];
       end
     end
   end
@@ -301,6 +327,18 @@ module idscp_lsu_hart
   lsu_fencei_state_e                fi_state_d;
   logic              [ HartIdW-1:0] fi_owner_q;
   logic              [NumHarts-1:0] fi_done_q;
+  logic                             fi_void_q;  // the owner was cancelled during the engine's run
+  logic                             fi_owner_cancel;
+
+  // The owner is found by comparison, so a hart number past NumHarts matches no cancel bit.
+  always_comb begin
+    fi_owner_cancel = 1'b0;
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      if (fi_owner_q == HartIdW'(h)) begin
+        fi_owner_cancel = cancel_i[h];
+      end
+    end
+  end
 
   always_comb begin
     fi_state_d = fi_state_q;
@@ -330,15 +368,20 @@ module idscp_lsu_hart
       fi_state_q <= FenceIIdle;
       fi_owner_q <= '0;
       fi_done_q  <= '0;
+      fi_void_q  <= 1'b0;
     end else begin
       fi_state_q <= fi_state_d;
       if (fi_start_i && (fi_state_q == FenceIIdle)) begin
         fi_owner_q <= rq_hart_i;
+        fi_void_q  <= 1'b0;
+      end else if ((fi_state_q != FenceIIdle) && fi_owner_cancel) begin
+        // A cancelled owner must not find a completion from before its cancel.
+        fi_void_q <= 1'b1;
       end
       for (int unsigned h = 0; h < NumHarts; h++) begin
         if (cancel_i[h] || (fi_clear_i && (rq_hart_i == HartIdW'(h)))) begin
           fi_done_q[h] <= 1'b0;
-        end else if ((fi_state_q == FenceIWait) && !ic_inv_busy_i &&
+        end else if ((fi_state_q == FenceIWait) && !ic_inv_busy_i && !fi_void_q &&
                      (fi_owner_q == HartIdW'(h))) begin
           fi_done_q[h] <= 1'b1;
         end

@@ -3,9 +3,11 @@
 // NumMshr MSHRs, each refilling one 32-byte line with one AXI4 read (INCR, 4 beats of 8 bytes,
 // ID class IdClassDcacheRefill, index = MSHR) into its own fill buffer (eight SECDED codes,
 // encoded as the beats arrive). A demand miss allocates an MSHR at the end of its cycle 1
-// (alloc_i) with its victim way. When the last beat is in, the MSHR requests the cache write
-// port (fill_req_o / fill_gnt_i) and pulses done_o when the line is written, or at once (with
-// done_err_o) after a SLVERR/DECERR beat, or without a write when a sweep started meanwhile.
+// (alloc_i) with its victim way and the store-buffer entries of its line, whose writes its AR
+// waits for (so the refill never reads memory older than a buffered store). When the last beat
+// is in, the MSHR requests the cache write port (fill_req_o / fill_gnt_i) and pulses done_o
+// when the line is written, or at once (with done_err_o) after a SLVERR/DECERR beat, or without
+// a write when a sweep started meanwhile.
 // Prefetch: each hart has a stream register (pf_req_i loads it with the next line); one stream
 // per cycle, round robin, probes the shadow tags (pf_probe_o, cycle A); in cycle B a line that
 // is absent from the cache, the MSHRs and the store buffer gets a free MSHR and a victim way
@@ -27,7 +29,8 @@ module idscp_lsu_mshr
     ),
     parameter int unsigned IdxW = $clog2(Sets),
     parameter int unsigned TagW = 32 - IdxW - LineOffW,
-    parameter int unsigned MshrIdxW = (NumMshr > 1) ? $clog2(NumMshr) : 1
+    parameter int unsigned MshrIdxW = (NumMshr > 1) ? $clog2(NumMshr) : 1,
+    parameter int unsigned SbEntries = Cfg.StoreBufEntries
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -41,7 +44,10 @@ module idscp_lsu_mshr
     // Demand allocation, end of cycle 1
     input logic alloc_i,
     input logic alloc_way_i,
+    input logic [SbEntries-1:0] alloc_sb_wait_i,  // store-buffer entries of the line
     output logic [MshrIdxW-1:0] alloc_idx_o,  // MSHR that alloc_i takes
+    // Store-buffer entries still waiting for their B
+    input logic [SbEntries-1:0] sb_valid_i,
     // Prefetch stream requests, end of cycle 1
     input logic pf_req_i,
     input logic [HartIdW-1:0] pf_hart_i,
@@ -57,8 +63,9 @@ module idscp_lsu_mshr
     input logic [Ways-1:0] pf_prot_excl_i,  // protected ways of that set
     input logic pf_stbuf_hit_i,  // store buffer holds the line
                                  // or takes a store of it
-    // Invalidation sweep start
+    // Invalidation sweep start, hart cancel (ends the hart's prefetch stream)
     input logic sweep_start_i,
+    input logic [NumHarts-1:0] cancel_i,
     // AXI4 read
     output logic ar_valid_o,
     output axi_mgr_ax_t ar_o,
@@ -102,6 +109,11 @@ module idscp_lsu_mshr
   logic [NumMshr-1:0][BeatW-1:0] beat_q;
   logic [NumMshr-1:0][BeatW-1:0] beat_d;
   logic [NumMshr-1:0][LineWords-1:0][CodeW-1:0] buf_q;
+  // Store-buffer entries of the line that were buffered before the allocation: the refill read
+  // must not overtake their writes, so the AR waits until each has its B. Later stores of the
+  // line wait for the MSHR (they see it in their lookup), so the set only shrinks.
+  logic [NumMshr-1:0][SbEntries-1:0] sb_wait_q;
+  logic [NumMshr-1:0] sb_older;  // an older store of the line is still buffered
 
   // ------------------------------------------------------------------------------------------
   // Lookup
@@ -188,7 +200,7 @@ module idscp_lsu_mshr
   // A stream moves on after a probe, or when its line is already in an MSHR; it stops at
   // PrefetchDepth lines past the demand line or at the end of the 4 KB page.
   assign pfa_next  = (pfa_probe || pfa_dup) && (32'(pfa_step) < PrefetchDepth - 1) &&
-                     (pfa_line[6:0] != '1);
+                     (pfa_line[PageLineW-1:0] != '1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -196,7 +208,10 @@ module idscp_lsu_mshr
       pf_step_q  <= '0;
     end else begin
       for (int unsigned h = 0; h < NumHarts; h++) begin
-        if (pf_req_i && (pf_hart_i == HartIdW'(h))) begin
+        if (cancel_i[h]) begin
+          // A cancelled (restarted) hart keeps no prefetch stream of its earlier program.
+          pf_valid_q[h] <= 1'b0;
+        end else if (pf_req_i && (pf_hart_i == HartIdW'(h))) begin
           pf_valid_q[h] <= 1'b1;
           pf_step_q[h]  <= '0;
         end else if (sweep_start_i) begin
@@ -318,7 +333,26 @@ module idscp_lsu_mshr
 
   always_comb begin
     for (int unsigned i = 0; i < NumMshr; i++) begin
-      ar_want[i] = (state_q[i] == MshrAr);
+      sb_older[i] = |(sb_wait_q[i] & sb_valid_i);
+      ar_want[i]  = (state_q[i] == MshrAr) && !sb_older[i];
+    end
+  end
+
+  // An entry leaves the set when it retires (its valid bit falls); it cannot be allocated
+  // again before the set has been registered without it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sb_wait_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NumMshr; i++) begin
+        if (alloc_i && (alloc_idx_o == MshrIdxW'(i))) begin
+          sb_wait_q[i] <= alloc_sb_wait_i;
+        end else if (pfb_alloc && (pfb_idx == MshrIdxW'(i))) begin
+          sb_wait_q[i] <= '0;
+        end else begin
+          sb_wait_q[i] <= sb_wait_q[i] & sb_valid_i;
+        end
+      end
     end
   end
 
@@ -337,9 +371,9 @@ module idscp_lsu_mshr
     ar_o           = '0;
     ar_o.id.class_ = IdClassDcacheRefill;
     ar_o.id.index  = 3'(ar_idx);
-    ar_o.addr      = {8'h00, line_q[ar_idx], 5'h00};
+    ar_o.addr      = MgrAddrW'({line_q[ar_idx], LineOffW'(0)});
     ar_o.len       = 8'(LineBeats - 1);
-    ar_o.size      = 3'd3;
+    ar_o.size      = AxSize8Bytes;
     ar_o.burst     = BurstIncr;
     ar_o.cache     = CacheWbRwAlloc;
   end
@@ -524,6 +558,7 @@ module idscp_lsu_mshr
   `IDSCP_ASSERT(WrGrantOneHot, $onehot0(wr_gnt))
   `IDSCP_ASSERT(PfGrantOneHot, $onehot0(pf_gnt))
   `IDSCP_ASSERT(FillGntNeedsReq, fill_gnt_i |-> fill_req_o)
+  `IDSCP_ASSERT(AllocSbWaitValid, alloc_i |-> ((alloc_sb_wait_i & ~sb_valid_i) == '0))
   `IDSCP_ASSERT_KNOWN(ArValidKnown, ar_valid_o)
   `IDSCP_ASSERT_KNOWN_IF(ArKnown, ar_o, ar_valid_o)
   `IDSCP_ASSERT_KNOWN(FillReqKnown, fill_req_o)

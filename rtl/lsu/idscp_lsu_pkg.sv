@@ -21,6 +21,15 @@ package idscp_lsu_pkg;
   localparam int unsigned CodeW = 39;  // SECDED (39,32) code word
   localparam int unsigned LineAddrW = 32 - LineOffW;
   localparam int unsigned BlockAddrW = 29;  // store-buffer block: address bits 31:3
+  localparam int unsigned BlockOffW = 3;  // byte offset within an 8-byte block
+  localparam int unsigned PageOffW = 12;  // 4 KB page: a prefetch stream stays within it
+  localparam int unsigned PageLineW = PageOffW - LineOffW;  // line index within a page
+
+  // AxSIZE of a 64-bit beat (8 bytes), used by refills and store-buffer writes.
+  localparam logic [2:0] AxSize8Bytes = 3'd3;
+  // Byte strobes of the lower and upper 32-bit word of an 8-byte block.
+  localparam logic [7:0] StrbLowerWord = 8'h0F;
+  localparam logic [7:0] StrbUpperWord = 8'hF0;
 
   // A refilled line is protected from eviction for the hart it woke for at most this long.
   localparam int unsigned ProtectCycles = 64;

@@ -3,8 +3,9 @@
 // StoreBufEntries entries of one 8-byte block (hart, address bits 31:3, data, byte strobes) in
 // allocation order, between three pointers: head (oldest, waiting for its B), issue (next to
 // send) and tail (next free). A write (st_valid_i, end of the request's cycle 1 or of an AMO's
-// cycle 2) merges into a not-yet-issued entry of the same hart and block that is not being
-// issued in this cycle, or allocates at the tail; the caller checks can_accept_o (or free_o)
+// cycle 2) merges into the youngest entry when that one is of the same hart and block, not
+// issued nor being issued, and neither it nor the write is an SC or AMO; else it allocates at
+// the tail; the caller checks can_accept_o (or free_o)
 // in the same cycle. Entries are issued in order as single-beat AXI4 writes with one ID
 // (IdClassStoreBuf, index 0), so B responses come back in order and retire the head. A
 // SLVERR/DECERR B raises an error event one cycle later. Lookups (lk_*, pf_*) compare a line
@@ -27,11 +28,13 @@ module idscp_lsu_stbuf
     input logic [31:0] st_addr_i,
     input logic [7:0] st_strb_i,  // byte enables within the 8-byte block
     input logic [63:0] st_data_i,  // lane-aligned data
+    input logic st_nomerge_i,  // an SC or AMO result: a new entry that takes no later merge
     output logic can_accept_o,  // a store of st_hart_i/st_addr_i fits
     output logic free_o,  // an entry is free
     // Lookups
     input logic [LineAddrW-1:0] lk_line_i,
-    output logic lk_line_hit_o,  // an entry lies in the line
+    output logic [Entries-1:0] lk_line_entries_o,  // entries that lie in the line
+    output logic [Entries-1:0] valid_o,  // entries holding a store (until their B)
     input logic [LineAddrW-1:0] pf_line_i,
     output logic pf_line_hit_o,
     output logic [NumHarts-1:0] hart_pending_o,  // the hart has an entry
@@ -58,6 +61,7 @@ module idscp_lsu_stbuf
 
   logic [   Entries-1:0]                 valid_q;
   logic [   Entries-1:0]                 issued_q;
+  logic [   Entries-1:0]                 closed_q;  // written by an SC or AMO: no merge
   logic [   Entries-1:0][   HartIdW-1:0] hart_q;
   logic [   Entries-1:0][BlockAddrW-1:0] block_q;
   logic [   Entries-1:0][          63:0] data_q;
@@ -79,7 +83,15 @@ module idscp_lsu_stbuf
     return (ptr == LastPtr) ? '0 : ptr + 1'b1;
   endfunction
 
-  assign st_block = st_addr_i[31:3];
+  function automatic logic [PtrW-1:0] ptr_dec(logic [PtrW-1:0] ptr);
+    return (ptr == '0) ? LastPtr : ptr - 1'b1;
+  endfunction
+
+  logic [PtrW-1:0] young_ptr;  // youngest entry, just below the tail
+
+  assign young_ptr = ptr_dec(tail_q);
+
+  assign st_block  = st_addr_i[31:3];
 
   // The block holds the byte lanes; the offset within it is carried by the strobes.
   logic unused_offs;
@@ -89,11 +101,15 @@ module idscp_lsu_stbuf
   assign issue_fire  = wr_valid_o && wr_ready_i;
   assign do_retire   = b_valid_i;
 
-  // Merge candidates: pending entries of the same hart and block, not leaving in this cycle.
+  // Merge candidate: only the youngest entry, when it is of the same hart and block, not issued
+  // nor leaving in this cycle, and not an SC or AMO result. Merging into an older entry would
+  // move the store ahead of the hart's stores to other blocks between them, and the writes must
+  // reach the SoC in program order; an SC or AMO is never merged, in either direction.
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      merge_hit[e] = valid_q[e] && !issued_q[e] && (hart_q[e] == st_hart_i) &&
-                     (block_q[e] == st_block) && !(issue_fire && (iss_q == PtrW'(e)));
+      merge_hit[e] = (young_ptr == PtrW'(e)) && valid_q[e] && !issued_q[e] && !closed_q[e] &&
+                     !st_nomerge_i && (hart_q[e] == st_hart_i) && (block_q[e] == st_block) &&
+                     !(issue_fire && (iss_q == PtrW'(e)));
     end
   end
 
@@ -106,12 +122,12 @@ module idscp_lsu_stbuf
   // Lookups
   // ------------------------------------------------------------------------------------------
   always_comb begin
-    lk_line_hit_o  = 1'b0;
-    pf_line_hit_o  = 1'b0;
-    hart_pending_o = '0;
+    lk_line_entries_o = '0;
+    pf_line_hit_o     = 1'b0;
+    hart_pending_o    = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
       if (valid_q[e] && (block_q[e][BlockAddrW-1:2] == lk_line_i)) begin
-        lk_line_hit_o = 1'b1;
+        lk_line_entries_o[e] = 1'b1;
       end
       if (valid_q[e] && (block_q[e][BlockAddrW-1:2] == pf_line_i)) begin
         pf_line_hit_o = 1'b1;
@@ -125,6 +141,7 @@ module idscp_lsu_stbuf
   end
 
   assign retire_o = do_retire;
+  assign valid_o  = valid_q;
 
   // ------------------------------------------------------------------------------------------
   // Entry state and pointers
@@ -133,6 +150,7 @@ module idscp_lsu_stbuf
     if (!rst_ni) begin
       valid_q  <= '0;
       issued_q <= '0;
+      closed_q <= '0;
       head_q   <= '0;
       iss_q    <= '0;
       tail_q   <= '0;
@@ -141,6 +159,7 @@ module idscp_lsu_stbuf
       if (do_alloc) begin
         valid_q[tail_q]  <= 1'b1;
         issued_q[tail_q] <= 1'b0;
+        closed_q[tail_q] <= st_nomerge_i;
         tail_q           <= ptr_inc(tail_q);
       end
       if (issue_fire) begin
@@ -191,9 +210,9 @@ module idscp_lsu_stbuf
     wr_aw_o           = '0;
     wr_aw_o.id.class_ = IdClassStoreBuf;
     wr_aw_o.id.index  = 3'd0;
-    wr_aw_o.addr      = {8'h00, block_q[iss_q], 3'b000};
+    wr_aw_o.addr      = MgrAddrW'({block_q[iss_q], BlockOffW'(0)});
     wr_aw_o.len       = 8'd0;
-    wr_aw_o.size      = 3'd3;
+    wr_aw_o.size      = AxSize8Bytes;
     wr_aw_o.burst     = BurstIncr;
     wr_aw_o.cache     = CacheWbRwAlloc;
     wr_w_o.data       = data_q[iss_q];
@@ -211,7 +230,7 @@ module idscp_lsu_stbuf
     err_d.valid          = do_retire && ((b_resp_i == RespSlvErr) || (b_resp_i == RespDecErr));
     err_d.src            = ErrSrcBusWrite;
     err_d.sev            = SevUncorrectable;
-    err_d.addr           = {8'h00, block_q[head_q], 3'b000};
+    err_d.addr           = PhysAddrW'({block_q[head_q], BlockOffW'(0)});
     err_d.syndrome       = {6'b0, b_resp_i};
     err_d.requester.kind = SrcHart;
     err_d.requester.hart = hart_q[head_q];

@@ -33,10 +33,12 @@ module idscp_lsu_unc
     input logic consume_i,  // the request stage's hart takes its result
     input logic [NumHarts-1:0] cancel_i,
     // Lookup of the request stage's hart
+    input logic lk_valid_i,  // the request stage holds a request of lk_hart_i
     input logic [HartIdW-1:0] lk_hart_i,
     input logic lk_we_i,
     input logic [31:0] lk_addr_i,
     input lsu_size_e lk_size_i,
+    input logic [31:0] lk_wdata_i,  // replicated like start_wdata_i
     output logic lk_held_match_o,  // a held result of this very access
     output logic lk_busy_o,  // the slot is in use and not held
     output logic [31:0] lk_rdata_o,  // held word
@@ -155,7 +157,7 @@ module idscp_lsu_unc
     ar_o           = '0;
     ar_o.id.class_ = IdClassCmpUncached;
     ar_o.id.index  = 3'(ar_hart);
-    ar_o.addr      = {8'h00, addr_q[ar_hart]};
+    ar_o.addr      = MgrAddrW'(addr_q[ar_hart]);
     ar_o.len       = 8'd0;
     ar_o.size      = {1'b0, size_q[ar_hart]};
     ar_o.burst     = BurstIncr;
@@ -167,7 +169,7 @@ module idscp_lsu_unc
     wr_aw_o = '0;
     wr_aw_o.id.class_ = IdClassCmpUncached;
     wr_aw_o.id.index = 3'(wr_hart);
-    wr_aw_o.addr = {8'h00, addr_q[wr_hart]};
+    wr_aw_o.addr = MgrAddrW'(addr_q[wr_hart]);
     wr_aw_o.len = 8'd0;
     wr_aw_o.size = {1'b0, size_q[wr_hart]};
     wr_aw_o.burst = BurstIncr;
@@ -265,13 +267,14 @@ module idscp_lsu_unc
             state_d[h] = UncDrop;
           end
         end
-        // UncHeld: result waiting for the replay; a new start replaces it.
+        // UncHeld: result waiting for the replay; a new start replaces it, and the hart's next
+        // request frees the slot whether it takes the result (consume_i) or not.
         UncHeld: begin
           if (cancel_i[h]) begin
             state_d[h] = UncIdle;
           end else if (is_start) begin
             state_d[h] = UncPend;
-          end else if (consume_i && (lk_hart_i == HartIdW'(h))) begin
+          end else if (lk_valid_i && (lk_hart_i == HartIdW'(h))) begin
             state_d[h] = UncIdle;
           end
         end
@@ -332,11 +335,16 @@ module idscp_lsu_unc
   // ------------------------------------------------------------------------------------------
   logic [HartW-1:0] lk_h;
   logic             lk_ok;
+  logic             lk_data_ok;
 
-  assign lk_h = HartW'(lk_hart_i);
+  // The index is forced to 0 for a hart number past NumHarts, and lk_ok masks the result.
   assign lk_ok = (32'(lk_hart_i) < NumHarts);
+  assign lk_h = lk_ok ? HartW'(lk_hart_i) : '0;
+  // A store matches only with the same data: a second store of other data is a new access.
+  assign lk_data_ok = !lk_we_i || (wdata_q[lk_h] == lk_wdata_i);
   assign lk_held_match_o = lk_ok && (state_q[lk_h] == UncHeld) && (we_q[lk_h] == lk_we_i) &&
-                           (addr_q[lk_h] == lk_addr_i) && (size_q[lk_h] == lk_size_i);
+                           (addr_q[lk_h] == lk_addr_i) && (size_q[lk_h] == lk_size_i) &&
+                           lk_data_ok;
   assign lk_busy_o = lk_ok && (state_q[lk_h] != UncIdle) && (state_q[lk_h] != UncHeld);
   assign lk_rdata_o = rdata_q[lk_h];
   assign lk_err_o = err_q[lk_h];
@@ -351,7 +359,7 @@ module idscp_lsu_unc
   // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
-  `IDSCP_ASSERT(ConsumeHartInRange, consume_i |-> lk_ok)
+  `IDSCP_ASSERT(ConsumeHartInRange, consume_i |-> (lk_ok && lk_valid_i && lk_held_match_o))
   logic start_slot_free;
   logic r_slot_waiting;
   logic b_slot_waiting;
