@@ -131,21 +131,15 @@ evaluate the checks of two clients on wrong samples.
 Verification status
 -------------------
 
-What ran (throwaway debug benches in the author's build folder, not part of the committed test
-suite):
+What ran, in the repository: the load-store unit's testbench (``python3 dv/run_tests.py --tb
+lsu``) drives the manager as client 2 against an AXI4 memory agent with random latency,
+back-pressure and SLVERR/DECERR injection; the top-level tests (``--tb top``) run all three
+built clients through it with non-identity windows. ``make lint`` and ``make elab`` cover it in
+both configurations.
 
-* with the load-store unit as client 2 and an AXI4 memory model (random latency and
-  back-pressure, SLVERR on one page): about 200 seeded runs, see :doc:`lsu`;
-* alone, with four clients issuing random single reads and writes of 1 to 4 beats (W before or
-  after AW, random ready on B and R), 10 % unmapped addresses, non-identity windows
-  (``dev_base`` 0x005, ``mem_base`` 0x007), a bus memory with random latency and back-pressure:
-  every bus address inside a window, read data equal to the client-side reference, DECERR for
-  every unmapped access with no bus traffic, one error event per DECERR; four seeds of 40,000
-  cycles passed with assertions on (in one of them the last error event fell after the end of
-  the run and was not counted).
-
-Not run: the credit limit at eight outstanding with several clients (the load-store unit bench
-reaches it), reordering of responses of different IDs by the bus, formal proofs, coverage.
+Not run: a testbench of the manager alone with four clients; the credit limit at eight
+outstanding with several clients at once; reordering of responses of different IDs by the bus;
+formal proofs; coverage closure.
 
 Not yet built
 -------------

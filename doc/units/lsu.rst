@@ -68,7 +68,7 @@ Hart control
   eviction protection, pending refill fault, prefetch stream and FENCE.I completion (also that of an
   instruction cache invalidation still running for it) are dropped, its requests are answered with
   ``replay`` and no wake and have no side effect (no TCM request, no store, no refill). The
-  integrator holds the bit high for as long as the hart is held in reset, so a restarted hart finds
+  top level holds the bit high for as long as the hart is held in reset, so a restarted hart finds
   none of its earlier state. A request whose hart number is not below ``NumHarts`` (excluded by an
   assertion) is treated as cancelled. An uncached AXI4 access already issued is left to complete and
   its response, recognised by its ID, is dropped; a register-bus access likewise. Refills continue
@@ -387,60 +387,23 @@ arbiter).
 Verification status
 -------------------
 
-What ran (a throwaway debug bench in the author's build folder, not part of the committed test
-suite; the committed tests of this unit are written from this page by the verification
-engineers): the load-store unit with the AXI4 manager between it and an AXI4 memory model (1 to
-30 cycles of latency, 20 % back-pressure on every channel), a DTCM model with its AMO
-arithmetic, a register-bus model, four (server-main) or two (bringup-min) harts issuing random
-loads, stores, LR/SC, AMOs, FENCE, FENCE.I, DTCM, device and peripheral accesses, re-issuing on
-replay after the wake, all checked against a reference memory updated in completion order, and
-the AXI4 memory compared with it at the end. Variants: a small hot footprint (aliasing sets,
-back-to-back conflicts), refill SLVERR on one page (precise faults expected), single- and
-double-bit flips forced into the data RAMs and tag-parity flips (corrected data, events,
-poisoned loads), cancels of parked harts, invalidation pulses. About 200 seeded runs over both
-configurations passed, with assertions on, from random initial state; the failures found were
-fixed (one remaining failing seed is the bench forcing two flips into one word in a
-bringup-min run, reported as uncorrectable as designed).
+What ran, in the repository:
 
-Streaming loads (word loads only, one request per cycle at most, 20 cycles AXI4 latency, no
-back-pressure; the bench re-issues a replayed load in the cycle after its wake, so a real
-pipeline's longer replay loop costs more):
+* ``python3 dv/run_tests.py --tb lsu`` (run by ``make test``): the unit's testbench, written
+  from this page, with the AXI4 manager and an AXI4 memory agent. ``lsu_random``,
+  ``lsu_conflict`` and ``lsu_errors`` pass in server-main, ``lsu_random`` and ``lsu_conflict``
+  in bringup-min. ``lsu_stream`` measures the refill bandwidth (R bytes on refill IDs per
+  cycle) of four harts whose streams are 32 KB apart, so that all four map to the same sets of
+  the two ways: 3.996 bytes per cycle against the specified 4 at the runner's seed; it is in
+  the known-issues list. The conflicts of four aliased streams in two ways, not the MSHRs,
+  limit it.
+* ``python3 dv/run_tests.py --tb cmp_core --tb top``: the compute core and the whole complex
+  with this unit, including the top-level streaming benchmark of ``make bench``.
+* ``make lint`` and ``make elab`` on the whole design in both configurations.
 
-=======================  ==================================================================
-case                     measured
-=======================  ==================================================================
-server-main, 4 harts     3.91 bytes per cycle over 128 KB (the bench's limit is 4.0:
-                         one load per cycle)
-server-main, 1 hart      1.97 bytes per cycle (limit 2.0: one load of a hart every other
-                         cycle)
-bringup-min, 2 harts     2.08 bytes per cycle (two MSHRs: 2 x 32 bytes / 29 cycles)
-=======================  ==================================================================
-
-The verification engineers' committed testbench (``dv/tb/lsu``, written from this page) was
-also built and run here, with the runner's fixed seeds: ``lsu_random``, ``lsu_conflict`` and
-``lsu_errors`` pass in server-main, ``lsu_random`` and ``lsu_conflict`` in bringup-min.
-``lsu_stream`` measures the refill bandwidth (R bytes on refill IDs per cycle) of four harts
-whose streams are 32 KB apart, so that all four map to the same sets of the two ways: 3.996
-bytes per cycle against its 4.0 target at the runner's seed (3.94 to 4.02 over eight seeds,
-loads 3.69 to 3.88 bytes per cycle), so it fails by a small margin; the conflicts of four
-aliased streams in two ways, not the MSHRs, limit it (other victim choices were tried and were
-worse).
-
-Review fixes (held uncached results, load starvation behind other harts' stores, store-buffer
-merge order, hart cancel, index guards): a directed bench in the designer's build folder (not
-committed) showed, before the fixes and then after them: two stores of different data to one
-peripheral register, with no replay in between, reach the register bus twice (before: once);
-a load of a line to which another hart stores every 6, 16 or 24 cycles completes after one
-replay (before: never, while the stores went on); stores to blocks 0x300, 0x340, 0x100, 0x200,
-then 0x104 leave on AW in that order (before: the 0x104 store was merged into the 0x100 entry,
-ahead of the 0x200 store); a held peripheral read result is dropped by a cancel of the hart and by
-another request of the hart, and the next read goes to the register bus again. The unit also
-passed ``verilator --lint-only -Wall`` and slang in a wrapper with three harts, three MSHRs and
-six store-buffer entries. The committed suites ``lsu``, ``cmp_core`` and ``top`` pass in both
-configurations except ``lsu_stream`` (known, 3.996 bytes per cycle against 4.0).
-
-Not run: formal proofs; coverage; a committed test of the cases above (the directed bench is
-not part of the suite).
+Not run: formal proofs; coverage closure; a committed directed test of the held uncached
+result, of a load under other harts' store pressure and of the write order (being added to
+``dv/tb/lsu``).
 
 Not yet built
 -------------
