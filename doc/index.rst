@@ -18,6 +18,11 @@ Idaho-SCP documentation
    units/bus_mgr
    units/periph
    units/hrc
+   units/ctq
+   units/wdt
+   units/emu
+   units/intc
+   units/dbg
    units/synthesis
    testplan
    known-issues
