@@ -11,8 +11,9 @@ Known failing tests
 Each item is ``<testbench>/<config>/<test>``: reason.
 
 * ``lsu/server-main/lsu_stream``: the load-store unit alone, four streams at 20-cycle AXI4
-  latency, measures 3.996 refill bytes per cycle against the specified 4 (3.94 to 4.02 over eight
-  seeds); the four streams are 32 KB apart and compete for the same sets of the two ways.
+  latency, measures 3.996 refill bytes per cycle against the specified 4 (``make test``, at the
+  runner's seed); the four streams are 32 KB apart and compete for the same sets of the two
+  ways.
 
 Features not yet built
 ----------------------

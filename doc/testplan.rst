@@ -338,13 +338,14 @@ All figures are counted by the testbench in ``clk_core`` cycles, one line each:
 What ran
 ~~~~~~~~
 
-On 2026-12-18, each test built with the runner's Verilator command (``--binary --timing
---assert``, ``--x-assign unique --x-initial unique``, ``+verilator+rand+reset+2``, the
-runner's fixed seed per test) and run from a folder under ``build/``: all eleven lines of
-``dv/tb/top/tests.list`` passed in both configurations (``top_demo`` and ``top_crc4`` also
-with seeds 11 and 12 in server-main). A deliberately wrong ``+mem_win_base`` made
-``top_demo`` fail (watchdog), as it should. Figures measured (server-main, 20-cycle latency,
-no back-pressure):
+On 2026-12-18, each test built with the runner's Verilator command (``--binary --timing --assert``,
+``--x-assign unique --x-initial unique``, ``+verilator+rand+reset+2``, the runner's fixed seed per
+test) and run from a folder under ``build/``: all eleven lines of ``dv/tb/top/tests.list`` passed in
+both configurations. A deliberately wrong ``+mem_win_base`` made ``top_demo`` fail (watchdog), as it
+should. ``make test`` runs the same lines through the runner (``python3 dv/run_tests.py --tb top``).
+Figures measured by the three benchmark tests that ``make bench`` runs (``python3 dv/run_tests.py
+--tb top --test bench``), here built and run with the runner's command as above (server-main,
+20-cycle latency, no back-pressure):
 
 ==========================  ========  ======  ==============================================
 figure                      measured  target  counts
@@ -357,9 +358,8 @@ figure                      measured  target  counts
 In the streaming run the data cache issued 8,974 refill requests for 8,202 distinct lines
 (about one line in ten fetched twice); the streaming target is missed. The figures move
 while the load-store unit is being finished (an earlier run of the same test gave 2.126).
-Not run: the runner itself (``dv/run_tests.py``) on this testbench; no comparison of the
-top-level trace with QEMU (the top-level programs use the complex's registers, which QEMU's
-spike machine does not have).
+Not run: a comparison of the top-level trace with QEMU (the top-level programs use the
+complex's registers, which QEMU's spike machine does not have).
 
 Environment and units
 ---------------------

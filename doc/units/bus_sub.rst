@@ -184,31 +184,27 @@ What was run
 * Yosys ``read_slang -D SYNTHESIS``, ``hierarchy -check``, ``proc``, ``check -assert``, both
   configurations: no problem found.
 * ``verible-verilog-format`` leaves the files unchanged.
-* A designer's random bench, not part of the repository (the committed tests are written from
-  this page by the verification engineer): the subordinate on a TCM subsystem with a competing
-  control-core reader and a register responder with random latency; random INCR, WRAP and FIXED
-  bursts of 1, 2 and 4 bytes, random strobes, random IDs, unmapped, malformed and register-error
-  bursts, random valid gaps and B/R back-pressure, and rounds with concurrent reads and writes,
-  checked beat by beat against a byte model; eight seeds, both configurations, from random
-  initial state with assertions on: passing. The ITCM was initialised through write combining.
-  32 read beats (two INCR bursts of 16) took 44 cycles and 32 combined ITCM write beats 41
-  cycles, with about a fifth of the ITCM cycles taken by the control core. A read of an ITCM
-  word with a double-bit error returned SLVERR on both of its beats. The subordinate's error
-  events were counted, not checked one by one.
+* The committed tests (``dv/tb/axi_sub``, written from this page, run by ``make test``) cover
+  the behaviour of this page on a TCM subsystem and a register responder, every beat checked
+  against a model: ``sub_bursts``, random INCR, WRAP and FIXED bursts with narrow beats,
+  sparse strobes and eight IDs over the ITCM, DTCM and register windows, after loading the
+  ITCM through write combining; ``sub_backpressure``, the same with valid gaps, back-pressure
+  on every channel, a slow register block and TCM conflicts from the control core's port;
+  ``sub_errors``, malformed and unmapped bursts of every kind, each answered with the
+  specified error on every beat and one error event each; ``sub_regs``, register traffic with
+  register errors; ``sub_reset``, resets under traffic. No committed test reads a TCM word
+  with a double-bit error through the subordinate or measures the cycles of a burst.
 * After WLAST checking was added (and the WRAP and FIXED length limits named): Verilator
   ``-Wall``, slang and Yosys (``hierarchy -check``, ``proc``, ``check -assert``, no latch) on
   the unit with the TCM subsystem, server-main, bringup-min and a 1 MB ITCM/DTCM configuration:
   no warning in this unit's files, no problem found; Verible format check: unchanged; ``make
   lint-verilator lint-slang elab`` on the committed design with these files: passing. The
   committed tests (``dv/tb/axi_sub``, all eight) and the top-level tests (``dv/tb/top``, all
-  eleven) on the committed design with this unit's and the TCM subsystem's files: passing. A
-  designer's directed bench, not part of the repository (server-main, from random initial
-  state, assertions on, three seeds), against an always-ready TCM port: a normal burst; early
-  WLAST on a DTCM burst and on the second word of an ITCM pair (the held word written alone);
-  missing WLAST with two stray W beats; an unmapped burst with a missing WLAST (DECERR, one
-  event); a register burst with an early WLAST; each followed by a normal burst, checking every
-  TCM write (address, strobes, data), every B response and every event: passing.
-* Not run: formal proofs, coverage, synthesis timing.
+  eleven) on the committed design with this unit's and the TCM subsystem's files: passing. No
+  committed test sends an early or a missing WLAST (the testbench's AXI4 driver always places
+  WLAST on the last beat), so the WLAST checks are not covered by a committed test.
+* Not run: formal proofs, coverage, layout. Synthesis timing of the unit alone: the
+  ``idscp_axi_sub`` row of the synthesis page (``make synth UNIT=idscp_axi_sub``).
 
 Not built
 ---------

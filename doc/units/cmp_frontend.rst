@@ -246,8 +246,7 @@ only costs prediction accuracy, because every prediction is checked in execute.
 Status
 ------
 
-Built as described above. What ran (in a private build folder, not in the committed test
-suite, which is written separately from this specification):
+Built as described above. What ran:
 
 * ``verilator --lint-only -Wall`` and ``slang`` on ``idscp_cmp_frontend`` alone and, through a
   wrapper that connects it to ``idscp_icache``, in server-main and bringup-min: clean apart from
@@ -255,25 +254,17 @@ suite, which is written separately from this specification):
 * ``yosys``: ``read_slang -D SYNTHESIS``, ``hierarchy -check; proc; check -assert`` on the
   wrapper in both configurations: no latch, loop, undriven or multiply driven net.
 * ``verible-verilog-format`` with the project flags leaves the files unchanged.
-* A random bench of the front end with the instruction cache, an AXI4 memory model (random
-  latency and ``ar_ready``, SLVERR lines), a TCM model (random grant, poisoned words) and a
-  pipeline model that resolves every control transfer itself (random targets and directions,
-  a return stack of its own) and checks every popped instruction: pc, raw bits, ``is_rvc``,
-  ``fetch_err`` and ``fetch_tval``, sequential ``pred_target``; it redirects on mispredicts
-  (with ``bp_update_t``), traps after fetch errors, and adds hart resets, fetch-enable and
-  sleep changes, writeback redirects, invalidations and tag/data parity upsets. 16 seeds of
-  100,000 to 150,000 cycles per configuration passed with assertions on, from random initial
-  state.
-* The compressed expander was compared, for all 49,152 compressed parcels, with the GNU
-  binutils disassembly of the parcel and of its expansion: identical except the encodings that
-  are reserved on RV32 (shifts with shamt[5] set, C.ADDI16SP with a zero immediate), which the
-  expander makes illegal on purpose.
-* Measured in that bench with the heads popped every cycle, from the cache, loops of 32-bit
-  instructions closed by a predicted-taken branch: one hart alone supplies 0.98 instructions
-  per cycle for loops of four to eight instructions, 0.74 for three and 0.66 for two; two or
-  four harts together supply 0.99. The bench also exercises early redirects that IF2 confirms,
-  undoes (a return whose RAS target differs from its BTB entry) and that an instruction
-  crossing the early parcel cancels.
+
+The committed tests that cover this page (run by ``make test``; written separately from this
+specification) are ``dv/tb/frontend``, the front end between an instruction-cache model and a
+pipeline model that checks every popped instruction: ``fe_random`` (random programs on every hart
+with fetch-error words, cache misses, stalls and stale wakes, traps, hart resets, fetch-enable and
+sleep changes), ``fe_redirect`` (frequent traps, also in the cycle of a mispredict redirect, and
+more wrong-path instructions) and ``fe_harts`` (a shared program from different start pcs with
+frequent hart resets and the one-cycle wake of fetch enable); and ``dv/tb/rvc``, ``rvc_exhaustive``,
+all 49,152 compressed parcels against an independent expander written from the RISC-V C extension
+specification. No committed test measures the rate at which the front end supplies instructions; the
+IPC at the top level is measured by ``make bench``.
 
 Not built or limited:
 

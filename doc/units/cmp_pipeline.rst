@@ -284,47 +284,38 @@ writes that same register, and a JALR from one of them into the other is both),
 Verification so far
 -------------------
 
-What ran, in the designer's own scratch bench (not committed; the committed tests and the
-reference model are written separately from this page):
+What ran:
 
 * Verilator 5.052 ``--lint-only -Wall`` of ``idscp_cmp_core`` in both configurations: no
   warning from these files. slang: clean. Yosys ``read_slang``, ``hierarchy -check``, ``proc``,
   ``check -assert`` of ``idscp_cmp_core`` in both configurations: passes. Verible format: the
   files are unchanged by ``verible-verilog-format`` with the project flags.
-* Simulation with memory models behind the instruction cache and load-store ports (random
-  instruction-cache misses and load-store replays with delayed wakes), assertions on, random
-  initial state, both configurations, one to four harts: a directed ISA program (ALU,
-  branches, jumps, loads and stores of every size, M extension with edge cases, CSRs, ECALL,
-  EBREAK, illegal instructions, access faults, AMOs, LR/SC, FENCE.I over self-modified code,
-  user mode, compressed code), seven random instruction streams of 3000 to 4000 instructions,
-  a function-pointer and recursion program and table-driven CRC32; each single-hart commit
-  stream was compared instruction by instruction (pc and register writes) with QEMU's, and
-  matched except for the counter and mhartid values. Directed scenarios: interrupts of every
-  cause through WFI, register parity injection (hart stops, event fields, others finish),
-  debug halt, register read, three single steps and resume, quiesce, hart reset mid-program,
-  misaligned accesses of every kind (self-checking; QEMU does not trap misaligned loads).
-* Measured on CRC32 over 1 KB from caches that always hit: one hart 0.71 to 0.83 IPC (the
-  front end's cost for instructions that straddle fetch words depends on the loop's
-  alignment); four harts 0.998 aggregate IPC; bringup-min, two harts, 0.95.
-
-After the EX redirect was moved onto the early kill, the call and return classification was
-aligned with the hints table and the single step was made to wait for a commit or trap:
-
-* The committed cmp_core and top testbenches (``python3 dv/run_tests.py --tb cmp_core --tb
-  top``, both configurations): all pass, as before the change. No committed test exercises
-  debug halt or step (the debug request is tied inactive at the top).
-* A scratch unit bench of ``idscp_cmp_hart_ctl`` (not committed): a step whose issue is killed
-  in its issue cycle, a step whose instruction is replayed, and a step that traps each halt
-  only after one instruction commits or traps, and no second instruction issues meanwhile. The
-  earlier step logic fails the first case.
-* Yosys, on ``idscp_cmp_pipeline`` flattened with its flops removed: ``lsu_rsp_i`` is not in
-  the input cone of ``redirect_o[0].valid`` (it was before) nor of ``lsu_req_valid_o``; it is
-  in that of ``redirect_o[1].valid``, as it must be.
+* The committed cmp_core and top testbenches (``python3 dv/run_tests.py --tb cmp_core --tb top``,
+  both configurations), after the EX redirect was moved onto the early kill, the call and return
+  classification was aligned with the hints table and the single step was made to wait for a commit
+  or trap: all pass. The cmp_core tests (``dv/tb/cmp_core``, written separately from this page
+  together with the reference model) run every hart of the configuration with behavioural models of
+  the instruction cache and the load-store unit at its ports and compare every retirement with the
+  reference model, and hart 0's commit stream with QEMU's for the lines marked ``qemu``: the
+  directed ISA programs (``cmp_alu``, ``cmp_shift``, ``cmp_branch``, ``cmp_jump``, ``cmp_mul``,
+  ``cmp_rvc``, ``cmp_csr``, ``cmp_trap``, ``cmp_ldst``, ``cmp_illegal``, ``cmp_amo``,
+  ``cmp_hazard``, ``cmp_branchy``, ``cmp_divflush``), three random instruction streams
+  (``cmp_rand_1`` to ``cmp_rand_3``), table-driven CRC32 (``cmp_crc32``), interrupts through WFI
+  (``cmp_irq``), register parity injection (``cmp_rf_parity``: the hart stops, the others finish),
+  misaligned accesses (``cmp_misaligned``), and random instruction-cache misses and load-store
+  replays with delayed wakes (the ``_stress`` lines).
+* The IPC figures on CRC32 from the caches are measured by ``make bench`` at the top level
+  (``top_bench_ipc1``, ``top_bench_ipc4``); see the test plan's benchmark results.
 * New assertions: the early EX kill implies the full one, and a redirect index 0 whose
   instruction is killed comes with a redirect index 1 of the same hart; the single step
   issues nothing while its instruction is in flight.
 
-Not done: synthesis timing, formal proofs, coverage.
+No committed test exercises debug halt, register access or step (the debug request is tied
+inactive at the top and in the cmp_core testbench), quiesce, a hart reset in the middle of a
+program, or FENCE.I over modified code.
+
+Not done: formal proofs, coverage, layout. Synthesis timing of the core alone: the
+``idscp_cmp_core`` row of the synthesis page (``make synth UNIT=idscp_cmp_core``).
 
 Limitations
 -----------

@@ -122,9 +122,10 @@ Notes per cell
   is overwritten by the vote on the next edge.
 
 ``idscp_fifo_sync``
-  Storage is a flop array without reset; pointers and count are reset. ``flush_i`` has
-  priority over a push in the same cycle. Depth need not be a power of two (the pointers wrap
-  by compare, not by modulo, and the array index is guarded by a range check). ``CountW`` is a derived parameter (``$clog2(Depth + 1)``).
+  Storage is a flop array without reset; pointers and count are reset. ``flush_i`` has priority over
+  a push in the same cycle. Depth need not be a power of two (the pointers wrap by compare, not by
+  modulo, and the array index is guarded by a range check). ``CountW`` is a derived parameter
+  (``$clog2(Depth + 1)``).
 
 ``idscp_arb_rr``
   The priority state is a mask of the indices above the last advanced grant (reset: empty, so
@@ -210,12 +211,13 @@ for ``SYNCASYNCNET`` with that reason (Verilator counts the sampling as a synchr
 Verification status
 -------------------
 
-The committed tests of the cells are written separately from the specification. During
-design a throw-away self-check was run on the models: SECDED encode/decode of both codes with
-no error, a random single-bit error (corrected, ``err_single_o``) and a random double error
-(``err_double_o``) on 2,000 random words, and every single-bit and every double-bit pattern on
-20 further random words; the FIFO (depth 3, fall-through) against a queue model with
-random push/pop; round-robin rotation; a forced upset of one TMR copy (mismatch seen, scrubbed
-on the next edge). The asap7 RAM wrappers were simulated with the macro models against an
-array model for 72 x 8,192, 39 x 16,384, 100 x 300, 8 x 1,024 (one port) and 64 x 200, 46 x 32,
-64 x 256, 30 x 600 (two ports).
+The committed tests of the cells, written from this page and run by ``make test``
+(``python3 dv/run_tests.py --tb secded --tb cells``), cover: SECDED encode and decode of both
+codes with no error, every single-bit error and every double-bit error of the first words and
+random double errors of the rest (``dv/tb/secded``, ``secded_39_32`` and ``secded_72_64``); a
+forced upset of one TMR copy, with the mismatch seen and the copy scrubbed on the next edge
+(``dv/tb/secded``, ``tmr_reg``); the FIFO, registered and fall-through, against a queue model
+with random push, pop and flush (``dv/tb/cells``, ``fifo``); the round-robin rotation and the
+fixed priority (``dv/tb/cells``, ``arb``); the pulse synchronizer and the four-phase handshake
+between unrelated clocks (``cdc``, ``cdc_fast_dst``) and the reset synchronizer (``rst_sync``).
+No committed test simulates the asap7 RAM wrappers with the macro models.

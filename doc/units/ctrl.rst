@@ -351,7 +351,7 @@ Timing in cycles
 ~~~~~~~~~~~~~~~~
 
 =========================================  ==================================================
-event (TCM ready, measured in the bench)   cycles
+event (TCM always ready)                   cycles
 =========================================  ==================================================
 ALU instruction, back to back              1 per instruction (dependent ones too)
 taken branch or jump (resolved in EX)      4 from the branch to its target in MEM/WB (3
@@ -543,22 +543,13 @@ What ran, on the RTL as it stands:
   registers, 6624 flop bits, 2208 voted bits, three copies each.
   ``verible-verilog-format --flagfile=lint/verible_format.flags --verify`` passes on every
   file of ``rtl/ctrl``; ``verible-verilog-lint`` with ``lint/verible.rules`` reports nothing.
-* A SAT proof (Yosys ``miter -equiv``, ``sat -prove``) that ``idscp_ctrl_pmp`` with the care
-  masks computed as ``idscp_ctrl_csr`` computes them gives the same ``allow_o`` as a serial
-  reference of the PMP rules (the trailing-ones scan and ``<`` operators) for every input.
-* A throwaway bench of ``idscp_ctrl_csr`` (not committed): 200,000 cycles of random counter
-  writes (many near the wrap of a half), retirements and inhibits against a 64-bit reference,
-  reading a counter half every cycle: no difference; directed checks of ``mstatus.MPRV`` and
-  ``TW`` (read-back, data privilege, MRET to machine keeps MPRV, MRET to user clears it), the
-  read-zero CSRs and ignored writes, the care masks of three ``pmpaddr`` values and of reset,
-  and the ``pmpcfg`` field layout.
-* Earlier in the design, before the precomputed care masks, the split counters, MPRV, TW and
-  the read-zero CSRs, a throwaway bench (not committed; not rerun since) with a TCM model, a
-  register-port model and an AXI4 memory model with random back-pressure and errors ran a C
-  program against QEMU's signature, with interrupt storms, debug halt/step and about 10,000
-  to 19,000 single-copy upsets per run (the signature never changed; ``mtmrerr`` counted every
-  upset), and a self-checking assembly program of the CSR, exception, interrupt and PMP rules
-  of this page.
+* Among the committed tests (run by ``make test``): ``ctrl_tmr_inject`` forces one copy of a
+  triplicated register for one cycle, three times during the ``ctrl_tmr`` workload, and checks
+  that every retirement still matches the reference model, that each upset raises an error
+  event and a ``tmr_mismatch_o`` pulse and that ``mtmrerr`` counts it; ``ctrl_irq`` covers the
+  interrupt rules, ``ctrl_pmp`` and ``ctrl_csr_priv`` the PMP rules, ``ctrl_axi`` AXI4 error
+  responses. The counters are read and written by ``ctrl_csr``, but no committed test checks
+  the carry from one 32-bit half into the other near the wrap of a half.
 
 Not run: coverage, formal proofs of the core's control blocks, layout, a debug module driving
 the debug port (the top ties it inactive), AXI4 B/R responses arriving with other IDs.

@@ -93,14 +93,14 @@ Verification status
 -------------------
 
 Run: ``verilator --lint-only -Wall`` and ``slang`` clean; Yosys ``read_slang -D SYNTHESIS``,
-``hierarchy -check``, ``proc``, ``check -assert`` clean standalone and, through the designer's
-wrapper with the crossbar, in both configurations. A designer's directed self-check (not a
-committed test) ran in both configurations: reset values (held in reset, fetch disabled, boot
-0x8000_0000), a ``HART_BOOT_PC`` write, a ``HART_CTRL`` write releasing reset and enabling fetch
-(output high two cycles after the crossbar's acceptance), status read-back, ``HART_STATUS``
-write err, ``HART_RESTART_PC`` read as written, a compute hart's access err, offset 0x040 err,
-and (bringup-min) an unbuilt hart slot reading zero. The committed tests come from the
-verification engineers.
+``hierarchy -check``, ``proc``, ``check -assert`` clean standalone and, through a wrapper with the
+crossbar, in both configurations. The committed top-level tests (``dv/tb/top``, both configurations,
+run by ``make test``) cover the reset values of every hart's ``HART_CTRL`` and ``HART_BOOT_PC``
+(``top_boot``), and a ``HART_BOOT_PC`` write read back followed by a ``HART_CTRL`` write that
+releases reset and enables fetch (``top_demo``, ``top_crc4``, ``top_stream``: the released harts run
+their image). No committed test covers the ``HART_STATUS`` read-back or write error,
+``HART_RESTART_PC``, the error answer to a compute hart's access or to offset 0x040, or an unbuilt
+hart slot reading zero.
 
 Not yet built
 -------------

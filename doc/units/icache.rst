@@ -210,26 +210,20 @@ after a refusal (the front end re-requests after the wake).
 Assertions
 ----------
 
-No failing way (event or invalidation) is found for a set and way whose parity invalidation
-is written in the lookup's C1 or was written in its C0 (``NoRepeatPerrInvInC1``,
-``NoRepeatPerrInvInC0``, per way, from the tag write registers). One-hot way hit, one-hot tag-write, allocation and AR grants, AR held until ready, R beats
-only for an engine in Data with ``last`` on the fourth, TCM response exactly when a request was
-granted, a wake pending after every ``hit = 0``, request hart in range and address aligned,
-known outputs.
+No failing way (event or invalidation) is found for a set and way whose parity invalidation is
+written in the lookup's C1 or was written in its C0 (``NoRepeatPerrInvInC1``,
+``NoRepeatPerrInvInC0``, per way, from the tag write registers). One-hot way hit, one-hot tag-write,
+allocation and AR grants, AR held until ready, R beats only for an engine in Data with ``last`` on
+the fourth, TCM response exactly when a request was granted, a wake pending after every ``hit = 0``,
+request hart in range and address aligned, known outputs.
 
 Status
 ------
 
-Built as described above. What ran (private build folder; the committed tests are written
-separately from this specification): Verilator ``-Wall`` and ``slang`` lint of
+Built as described above. What ran: Verilator ``-Wall`` and ``slang`` lint of
 ``idscp_icache`` alone and with the front end in both configurations, Yosys elaboration
-(``hierarchy -check; proc; check -assert``) in both configurations, the Verible format check,
-and the random front-end bench described on the front end's page. That bench runs harts that
-share code (hit-under-miss, a second miss to a line being refilled), a hart whose 32 KB code
-region thrashes the cache, a hart in the ITCM with random grants and poisoned words, lines
-answered with SLVERR, invalidation pulses during refills and random single-bit upsets of tag
-and data RAM words: every fetched instruction matched memory and every fault was delivered at
-the right pc. It does not count the error events against the upsets it injected.
+(``hierarchy -check; proc; check -assert``) in both configurations and the Verible format
+check.
 
 Run on the current RTL: ``python3 dv/run_tests.py --tb icache --tb frontend --tb top``
 (the committed unit testbench ``dv/tb/icache`` with its four tests, ``icache_errors``

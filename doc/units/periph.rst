@@ -171,19 +171,14 @@ Verification status
 Run so far: ``verilator --lint-only -Wall`` and ``slang`` clean on both modules; Yosys
 (``read_slang -D SYNTHESIS``, ``hierarchy -check``, ``proc``, ``check -assert``) clean on the
 modules standalone and, through a small wrapper that connects the crossbar to system control and
-the hart run controller, in both configurations. A designer's directed self-check (not part of
-the committed tests) ran in both configurations: ID and CONFIG read back, window and scrubber
-writes with byte enables reach the outputs, a compute hart's access and a write to ``ID`` get
-err, absent targets, the hole at 0x5000 and addresses outside the region get err, each err
-raises one event, the invalidate pulse is one cycle, and four simultaneous requests (three to
-system control, one to the hart run controller) all complete. A second throw-away check drove
-the crossbar alone with random traffic from all four requesters (random addresses over every
-block, the holes and outside the region, random src fields) into target models with random
-ready and random in-order response delays, with all six targets present and with only two,
-over four seeds and 12,000 transactions each: every response carried the data and err of its
-own request, every request reached the target its address decodes to with the port's src
-kind, and the event count equalled the err-response count per requester. Not run: reset under
-traffic; the committed tests are written separately.
+the hart run controller, in both configurations. The committed top-level tests (``dv/tb/top``,
+both configurations, run by ``make test``) reach both blocks through the crossbar from the
+control core: ``top_boot`` reads ``ID`` and ``CONFIG`` and checks them, and checks the window
+registers' reset values and a write read back; ``top_demo``, ``top_crc4`` and ``top_stream``
+set the windows and release harts through the hart run controller. No committed test covers the
+error answers (a compute hart's access, a write to ``ID``, absent targets, the hole at 0x5000,
+addresses outside the region) or their events, the scrubber and invalidation registers,
+simultaneous requests from several requesters, or reset under traffic.
 
 Not yet built
 -------------

@@ -84,7 +84,8 @@ square microns, standard cells and RAM macros apart. The worst slack is over all
 included (their delays being 30 % of the period); the register-to-register column is the
 worst path between flops or macros only. Every unit row was measured by
 ``make synth UNIT=<design>``; the ``idscp_top`` row by ``make synth`` (Yosys synthesis) and
-its timing step, run with ``syn/idscp.sdc`` corrected as described under `Failing paths`_.
+its timing step, run with ``syn/idscp.sdc`` corrected as the committed file now is (see
+`Failing paths`_).
 
 .. list-table::
    :header-rows: 1
@@ -163,19 +164,22 @@ its timing step, run with ``syn/idscp.sdc`` corrected as described under `Failin
 Failing paths
 -------------
 
-``syn/idscp.sdc`` does not load: OpenSTA and OpenROAD have no ``remove_from_collection``
-(their command is ``delete_from_list``), so ``make synth`` stops at the flow's first
-OpenROAD step after Yosys, and every layout step would stop there too. The ``idscp_top`` row
-was timed with a copy of the file in which the three calls were replaced by
-``delete_from_list``.
+When the results above were measured, ``syn/idscp.sdc`` did not load: OpenSTA and OpenROAD
+have no ``remove_from_collection`` (their command is ``delete_from_list``), so ``make synth``
+stopped at the flow's first OpenROAD step after Yosys. The ``idscp_top`` row was timed with the
+three calls replaced by ``delete_from_list``, which is how the committed file now has them;
+``make synth`` has not been rerun with the committed file.
 
-``idscp_cmp_core`` (``rtl/cmp/idscp_cmp_csr.sv``): 24 endpoints, all ``minstret_q[55:63]`` of
-the four harts, fail by up to 228 ps. ``minstret_inc = minstret_q + 64'(retire_i)`` puts the
-late ``retire_i`` (from the write-back stage and the hart controls) at the carry input of a
-64-bit adder, so the whole carry chain waits for it. Adding one unconditionally and selecting
-with ``retire_i`` (``minstret_d = retire_i ? minstret_q + 1 : minstret_q``) starts the chain
-at the register, as ``mcycle`` does (worst slack +457.7 ps). At the top, where
-``hart_ctrl_i`` comes from flops of the hart run controller, these paths pass.
+``idscp_cmp_core`` (``rtl/cmp/idscp_cmp_csr.sv``), as measured: 24 endpoints, all
+``minstret_q[55:63]`` of the four harts, fail by up to 228 ps. ``minstret_inc = minstret_q +
+64'(retire_i)`` put the late ``retire_i`` (from the write-back stage and the hart controls) at
+the carry input of a 64-bit adder, so the whole carry chain waited for it. The committed RTL
+adds one unconditionally and selects with ``retire_i`` (``minstret_inc = retire_i ?
+minstret_q + 1 : minstret_q``), which starts the chain at the register, as ``mcycle`` does
+(``mcycle`` endpoints in the ``make synth UNIT=idscp_cmp_core`` run: worst slack
++457.7 ps); ``make synth
+UNIT=idscp_cmp_core`` has not been rerun on it. At the top, where ``hart_ctrl_i`` comes from
+flops of the hart run controller, these paths pass.
 
 What was not run
 ----------------

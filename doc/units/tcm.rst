@@ -44,8 +44,8 @@ Ports
   Core clock and asynchronous active-low reset.
 
 ``cfg_i`` (``idscp_tcm_cfg_t``)
-  ``starve_limit``: see `Arbitration`_ (0 acts as 1). ``scrub_en`` and ``scrub_interval`` belong to the
-  background scrubber, which is not built yet; they are read by nothing.
+  ``starve_limit``: see `Arbitration`_ (0 acts as 1). ``scrub_en`` and ``scrub_interval`` belong to
+  the background scrubber, which is not built yet; they are read by nothing.
 
 Five requester ports, each with the TCM port interface of :doc:`../architecture`:
 ``<port>_req_valid_i``, ``<port>_req_ready_o``, ``<port>_req_i`` (``idscp_tcm_req_t``),
@@ -312,12 +312,12 @@ response leaves the subsystem after the decoder and the lane select; the request
 (see "Pipelining for the clock" in :doc:`../architecture`).
 
 The zero fill adds no logic to the path from ``req_valid`` to the RAM: the 2:1 mux between the
-request and the background write port was there for the pending write, and its select
-``bg_we`` is an OR of two flops; the choice between the sweep counter and the pending-write
-register (``bg_idx``, ``bg_data``) and its encoding are made from registers only, in parallel
-with decode and arbitration. The arbiter's ``busy_i`` is the same early signal. The one addition on a ready path
-is an AND of ``init_done_o`` (three flops) with an error request's decode, which is shorter than
-the arbitration path.
+request and the background write port was there for the pending write, and its select ``bg_we`` is
+an OR of two flops; the choice between the sweep counter and the pending-write register (``bg_idx``,
+``bg_data``) and its encoding are made from registers only, in parallel with decode and arbitration.
+The arbiter's ``busy_i`` is the same early signal. The one addition on a ready path is an AND of
+``init_done_o`` (three flops) with an error request's decode, which is shorter than the arbitration
+path.
 
 Writes, read-modify-write and forwarding
 ----------------------------------------
@@ -444,30 +444,16 @@ What was run
 * Yosys ``read_slang -D SYNTHESIS``, ``hierarchy -check``, ``proc``, ``check -assert``, both
   configurations: no problem found.
 * ``verible-verilog-format`` with the project's flags leaves the files unchanged.
-* A designer's random bench, not part of the repository (the committed tests are written from
-  this page by the verification engineer): all five ports with random traffic, withdrawals,
-  reads, full and partial writes, AMOs, firewall and out-of-range requests, random
-  ``starve_limit``, and single and double bit errors injected into the RAM arrays in idle
-  cycles, checked against a byte model of this page, including every ECC and firewall event;
-  100,000 cycles on several seeds, both configurations, from random initial state with
-  assertions on: passing. Forwarding and the dropped pending write were hit, and breaking either
-  in a copy of the RTL made the bench fail. With the zero fill it starts its traffic once
-  ``init_done_o`` is high, and was rerun that way (100,000 cycles, three seeds, both
-  configurations): passing.
-* A designer's zero-fill bench, not part of the repository, both configurations, three seeds,
-  from random initial state (``--x-initial unique``, ``+verilator+rand+reset+2``; the ITCM
-  words checked before the fill were not zero) with assertions on: requests held or withdrawn
-  at random on all five ports from reset on (ITCM and DTCM byte writes, an ITCM read, an
-  unmapped request, a compute-fetch firewall violation); checked that nothing is accepted
-  before the cycle given in `Initialization after reset`_, that the held byte writes are
-  accepted exactly in cycles ``ItcmBytes / 8`` and ``DtcmBytes / 8``, that ``init_done_o``
-  rises in the documented cycle and stays high, that the firewall violation raises exactly one
-  event, after acceptance; then an ``sb`` to the private DTCM window and a 32-bit write into a
-  64-bit ITCM word in the first cycles after the fill (accepted at once, no poison), and a
-  read of every ITCM and DTCM word against a byte model (zero except the bytes written), with
-  no ECC event in the whole run: passing. Five faults in a copy of the RTL (no zero data, no
-  busy during the fill, error requests accepted early, firewall event without acceptance, fill
-  one word short) each made it fail.
+* The committed tests (``dv/tb/tcm``, written from this page, run by ``make test``) cover the
+  behaviour of this page with a model of it: ``tcm_random``, all five ports with random
+  traffic, withdrawals, reads, full and partial writes, AMOs, firewall and out-of-range
+  requests, random ``starve_limit`` and single and double bit errors injected into idle words,
+  every response and event checked; ``tcm_reset``, the same with resets under traffic, each
+  followed by the zero fill (no request accepted and no response during the fill, every word
+  zero afterwards); ``tcm_starve``, the starvation bounds grant by grant; ``tcm_ecc``, the
+  directed ECC cases of every bank, including the repair of uncorrectable words by partial
+  writes. No committed test checks the exact cycle in which a held request is accepted after
+  the fill or in which ``init_done_o`` rises (`Initialization after reset`_).
 * After the starvation bound (*L* = 0 taken as 1, the fixed group's owed turn), the per-requester
   encoders, the repair of uncorrectable words and the 1 MB decode were added:
 
@@ -480,12 +466,5 @@ What was run
   - The committed tests (``dv/tb/tcm``, both configurations; ``python3 dv/run_tests.py --tb
     tcm``): all eight pass. Their reference model follows this page (the repair, *L* = 0 taken
     as 1, the owed turn), and they check the starvation bounds of this page grant by grant.
-  - A designer's directed bench, not part of the repository (bringup-min, from random initial
-    state, assertions on, three seeds): a control-core partial write over a double-bit ITCM word
-    and an AXI4-subordinate and a control-core byte write over double-bit DTCM words in both
-    banks are answered without poison, raise one uncorrectable event each and leave the written
-    bytes with the others zero, read back without an event; a compute partial write over a
-    double-bit DTCM word is answered with poison and the word stays poisoned; ``ctrl_d`` and
-    ``cmp_d`` streaming random reads and byte writes to one DTCM bank for ``starve_limit`` 0 to
-    3: both get grants and ``ctrl_d`` waits at most three cycles in a row: passing.
-* Not run: formal proofs, coverage, synthesis timing.
+* Not run: formal proofs, coverage, layout. Synthesis timing of the unit alone: the
+  ``idscp_tcm`` row of the synthesis page (``make synth UNIT=idscp_tcm``).

@@ -2,7 +2,7 @@
 //
 // Indices of the requester ports inside the TCM subsystem (also their priority order in the
 // banks' arbiters) and of its error-event outputs, the response target encoding and the states
-// of the banks' sweep engines. The integrator sizes the error-event connection with TcmNumErr.
+// of the banks' sweep engines. The top level sizes the error-event connection with TcmNumErr.
 package idscp_tcm_pkg;
 
   // Requester ports of idscp_tcm, in bank arbitration order (fixed group first).

@@ -1,5 +1,5 @@
 // idscp_cfg_pkg: the configuration struct literals (int fields) warn once a configuration is
-// selected with get_cfg(); the package belongs to the integrator and lints clean under -Wall.
+// selected with get_cfg(); the shared package itself lints clean under -Wall.
 -Wno-WIDTHCONCAT
 +incdir+../../../rtl/common
 +incdir+../../env

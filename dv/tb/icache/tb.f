@@ -1,5 +1,5 @@
 // idscp_cfg_pkg: the configuration struct literals warn once a configuration is selected with
-// get_cfg(); the package belongs to the integrator.
+// get_cfg().
 -Wno-WIDTHCONCAT
 // Testbench arithmetic mixes 32-bit counts with 64-bit cycle numbers and 20-bit fields.
 -Wno-WIDTHEXPAND

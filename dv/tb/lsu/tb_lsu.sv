@@ -4,7 +4,8 @@
 // AMOs and fences; the testbench follows the pipeline contract (one request per cycle, response
 // one cycle later, a replayed request is re-issued after the hart's wake pulse) and checks every
 // response against lsu_model. Error events go to the error-event scoreboard.
-// Tests: lsu_random, lsu_conflict, lsu_errors, lsu_stream (+ops=<n> per hart).
+// Tests: lsu_random, lsu_conflict, lsu_errors, lsu_stream (+ops=<n> per hart); directed:
+// lsu_unc_repeat, lsu_store_pressure, lsu_store_order (one file each, test_lsu_<name>.sv).
 module tb_lsu #(
     parameter int unsigned Config = 0
 );
@@ -209,6 +210,18 @@ module tb_lsu #(
   lsu_req_t issued_req;
   int unsigned issue_pct = 90;
   bit [31:0] hot[8];
+  // Directed tests: a held hart is not issued; a replay of a hart with hold_on_replay set holds
+  // it (the pipeline keeps it parked past its wake).
+  bit hart_hold[4];
+  bit hold_on_replay[4];
+  // Response of the last operation each hart completed (directed tests).
+  bit [31:0] done_rdata[4];
+  longint unsigned done_cyc[4];
+  // Register-bus requests in acceptance order and AXI4 transactions as the monitor publishes
+  // them (writes at their B, reads at their last beat).
+  idscp_reg_req_t reg_log[$];
+  idscp_axi_txn axi_log[$];
+  mailbox #(idscp_axi_txn) axi_mbx = new();
 
   function automatic bit tb_check(bit cond, string msg);
     checks++;
@@ -220,6 +233,18 @@ module tb_lsu #(
   always @(posedge clk) begin
     if (rst_n && axi.r_valid && axi.r_ready && axi.r_id[5:3] == 3'(IdClassDcacheRefill)) begin
       refill_bytes <= refill_bytes + 8;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && reg_req_valid === 1'b1 && reg_req_ready === 1'b1) reg_log.push_back(reg_req);
+  end
+
+  initial begin : axi_collect
+    idscp_axi_txn t;
+    forever begin
+      axi_mbx.get(t);
+      axi_log.push_back(t);
     end
   end
 
@@ -270,6 +295,7 @@ module tb_lsu #(
       end
       if (lsu_rsp.replay) begin
         replays++;
+        if (hold_on_replay[issued_hart]) hart_hold[issued_hart] = 1'b1;
         hart_wait[issued_hart]  = 1'b1;
         wait_since[issued_hart] = cyc;
       end else begin
@@ -293,7 +319,7 @@ module tb_lsu #(
     if ($urandom_range(99) < issue_pct) begin
       int cand[$];
       for (int h = 0; h < NumHarts; h++) begin
-        if (!hart_wait[h] && hart_op[h].size() > 0) cand.push_back(h);
+        if (!hart_wait[h] && !hart_hold[h] && hart_op[h].size() > 0) cand.push_back(h);
       end
       if (cand.size() > 0) begin
         issued_hart = cand[$urandom_range(cand.size()-1)];
@@ -311,6 +337,8 @@ module tb_lsu #(
     bit [31:0] exp;
     void'(hart_op[h].pop_front());
     done_ops++;
+    done_rdata[h] = lsu_rsp.rdata;
+    done_cyc[h]   = cyc;
     void'(tb_check(
         lsu_rsp.fault == exp_fault,
         $sformatf(
@@ -368,6 +396,9 @@ module tb_lsu #(
   end
 
   `include "test_lsu.sv"
+  `include "test_lsu_unc_repeat.sv"
+  `include "test_lsu_store_pressure.sv"
+  `include "test_lsu_store_order.sv"
 
   initial begin
     string test_name;
@@ -384,10 +415,15 @@ module tb_lsu #(
     hart_cancel              = '0;
     dc_inv_req               = 1'b0;
     issued                   = 1'b0;
-    for (int h = 0; h < 4; h++) hart_wait[h] = 1'b0;
+    for (int h = 0; h < 4; h++) begin
+      hart_wait[h]      = 1'b0;
+      hart_hold[h]      = 1'b0;
+      hold_on_replay[h] = 1'b0;
+    end
     {axi.aw_ready, axi.w_ready, axi.ar_ready, axi.b_valid, axi.r_valid} = '0;
     mcfg = new();
     mem_agent = new("axi_mem", axi, mcfg);
+    mem_agent.monitor.connect(axi_mbx);
     model = new(Cfg.ItcmBytes, Cfg.DtcmBytes, mem_agent.mem.pattern_seed);
     err_sb = new("err_sb");
     // The register slots read zero before they are written (tb_reg_responder).
@@ -399,7 +435,12 @@ module tb_lsu #(
     rst_n = 1'b1;
     while (tcm_init_done !== 1'b1) @(posedge clk);
     engine_run = 1'b1;
-    run_test(test_name, ops);
+    case (test_name)
+      "lsu_unc_repeat":     test_unc_repeat();
+      "lsu_store_pressure": test_store_pressure();
+      "lsu_store_order":    test_store_order();
+      default:              run_test(test_name, ops);
+    endcase
     err_sb.final_check();
     idscp_dv_report::finish_test(checks + err_sb.checks);
   end

@@ -146,28 +146,8 @@ task automatic run_test(string name, int unsigned ops);
     guard++;
   end
   stream_end = cyc;
-  // Drain: fences on every hart push the store buffer out.
-  for (int h = 0; h < NumHarts; h++) hart_op[h].push_back(mk(h, LsuFence, '0, LsuSizeWord, '0));
-  while (hart_op[0].size() + hart_op[NumHarts-1].size() != 0 || issued) @(posedge clk);
-  repeat (50) @(posedge clk);
+  drain_and_compare();
   void'(tb_check(done_ops >= NumHarts * ops, $sformatf("only %0d operations completed", done_ops)));
-  // Memory-window bytes written by the harts must have reached the AXI4 memory.
-  foreach (model.mem.bytes[a]) begin
-    if (a >= 64'h8000_0000 && !model.in_wr_err(32'(a))) begin
-      void'(tb_check(
-          mem_agent.mem.read_byte(
-              a
-          ) == model.mem.bytes[a],
-          $sformatf(
-              "memory byte %08h: %02h, model %02h",
-              a,
-              mem_agent.mem.read_byte(
-                  a
-              ),
-              model.mem.bytes[a])
-      ));
-    end
-  end
   idscp_dv_report::info("tb_lsu", $sformatf(
                         {
                           "%0d operations, %0d replays, %0d faults, SC %0d ok / %0d failed, %0d ",
@@ -195,4 +175,41 @@ task automatic run_test(string name, int unsigned ops);
   end else begin
     void'(tb_check(replays > 0 && sc_ok > 0, "no replay or no successful SC exercised"));
   end
+endtask
+
+// Drain: fences on every hart push the store buffer out; then every memory-window byte the
+// harts wrote must have reached the AXI4 memory.
+task automatic drain_and_compare();
+  for (int h = 0; h < NumHarts; h++) hart_op[h].push_back(mk(h, LsuFence, '0, LsuSizeWord, '0));
+  while (ops_left() != 0 || issued) @(posedge clk);
+  repeat (50) @(posedge clk);
+  // Memory-window bytes written by the harts must have reached the AXI4 memory.
+  foreach (model.mem.bytes[a]) begin
+    if (a >= 64'h8000_0000 && !model.in_wr_err(32'(a))) begin
+      void'(tb_check(
+          mem_agent.mem.read_byte(
+              a
+          ) == model.mem.bytes[a],
+          $sformatf(
+              "memory byte %08h: %02h, model %02h",
+              a,
+              mem_agent.mem.read_byte(
+                  a
+              ),
+              model.mem.bytes[a])
+      ));
+    end
+  end
+endtask
+
+// Operations not yet completed over all harts.
+function automatic int unsigned ops_left();
+  int unsigned n = 0;
+  for (int h = 0; h < NumHarts; h++) n += hart_op[h].size();
+  return n;
+endfunction
+
+// Waits until hart h has completed every queued operation (guarded by the watchdog).
+task automatic wait_hart_done(int h);
+  while (hart_op[h].size() != 0 || (issued && issued_hart == h)) @(posedge clk);
 endtask

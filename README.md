@@ -36,10 +36,10 @@ Each item is in RTL, wired into `idscp_top` and exercised by `make test`:
 
 - **Control core**: RV32EMC with machine and user modes, 4 PMP regions (OFF, TOR, NA4, NAPOT,
   lock), precise traps, vectored interrupts and WFI, debug halt, resume, single step and
-  abstract register access (the debug module that drives it is not built yet). Every flop is
-  one of three voted copies that are scrubbed on the next edge; disagreements are counted in
-  the `mtmrerr` CSR and reported as error events. `make elab` checks that all 6,240 flop bits
-  of the core are triplicated copies.
+  abstract register access (the debug module that drives it is not built yet, so no test
+  exercises these). Every flop is one of three voted copies that are scrubbed on the next
+  edge; disagreements are counted in the `mtmrerr` CSR and reported as error events. `make
+  elab` checks that all 6,624 flop bits of the core are triplicated copies.
 - **Compute core**: four harts (two in bringup-min) with round-robin thread select, per-hart
   gshare history, a BTB tagged by hart, return-address stacks and two-entry fetch buffers; a
   six-stage pipeline with per-hart scoreboard and forwarding, a two-stage multiplier, a shared
@@ -60,8 +60,8 @@ Each item is in RTL, wired into `idscp_top` and exercised by `make test`:
   hart run controller's per-hart reset, fetch enable, boot pc and status registers.
 
 Specified but not yet built: context transfer queue, watchdog, error management unit, interrupt
-controller, debug module, hart restart sequencing and the TCM scrubber. See
-[doc/known-issues.rst](doc/known-issues.rst) for these and every other open item.
+controller, debug module, hart restart sequencing and the TCM scrubber. See the
+[known-issues list](doc/known-issues.rst) for these and every other open item.
 
 ## Configurations
 
