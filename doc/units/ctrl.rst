@@ -377,7 +377,7 @@ interrupt line to trap                     1 (``mip`` register), then at the fir
 Timing notes
 ~~~~~~~~~~~~
 
-``idscp_ctrl_core`` synthesized alone (``make -f syn/synth.mk synth UNIT=idscp_ctrl_core``,
+``idscp_ctrl_core`` synthesized alone (``make synth UNIT=idscp_ctrl_core``,
 server-main, slow corner, before placement, every port delayed by 30 % of the 2.5 ns period):
 about 46,200 cells, worst slack +368 ps (an output of the testbench-only trace port).
 
@@ -400,8 +400,9 @@ worst register to register (multiplier products)      1821 ps  forwarding, 17x17
 At the top level the path "control-core data request valid, TCM arbiter, control-core
 fetch ready, fetch address register" is shortened by about 0.17 ns before the ready
 (``d_req_valid_o``) and 0.55 ns after it (the incrementer no longer follows the ready),
-about 0.72 ns in all; it measured 2726 ps against 2461 ps required before these changes and
-is estimated at about 2.0 ns now (not yet measured at the top level). The remaining depth of
+about 0.72 ns in all; OpenSTA on the ``make synth`` netlist of the whole top measured it at
+2726 ps against 2461 ps required before these changes; it is estimated at about 2.0 ns now
+and has not been measured at the top level since. The remaining depth of
 ``d_req_valid_o`` is the TOR less-than comparator, which the mapper builds as a carry chain
 because it sees only the period as its delay target; reaching 0.9 ns needs either a flow
 that gives the mapper the port budget or the comparison moved off the path (for example a
