@@ -44,6 +44,14 @@ Missed targets
   each missing load keep it near half of that. The load-store unit alone reaches 3.996 (see
   ``lsu_stream`` above).
 
+* Setup timing at 2.5 ns: ``make synth`` (server-main, slow corner, before placement) gives a
+  worst slack of -28.7 ps (TNS -35.6 ps) on the path from a data-cache RAM through the SECDED
+  correction, the load-store response and the writeback retire decision into a compute hart's
+  ``minstret``. Moving the ``minstret`` carry chain ahead of the retire select (the first
+  attempt) left the retire decision itself late; the planned fix registers the load data in
+  writeback (one more load-use cycle). An earlier run, before the control-core and TCM timing
+  changes, gave +28 ps with the compute fetch to ITCM macro address as the worst path.
+
 Other limitations
 -----------------
 

@@ -97,13 +97,13 @@ its timing step, run with ``syn/idscp.sdc`` corrected as the committed file now 
      - reg-to-reg slack (ps)
      - critical path
    * - ``idscp_top``
-     - 197,416 (100)
-     - 26,154 + 101,400
-     - +28.3
-     - +28.3
-     - ``u_cmp.u_frontend.if1_hart_q`` to the ITCM macros' ``addr_in``: compute fetch hart
-       select and fetch address, TCM port decode and arbitration, macro address; 1.45 ns of
-       it is two gates driving 38 loads and 8 macro pins, which placement buffers
+     - 198,843 (100)
+     - 26,387 + 101,400
+     - -28.7 (TNS -35.6)
+     - -28.7
+     - a data-cache RAM (``u_lsu.u_dcache``) through the SECDED correction, the load-store
+       response and the compute writeback retire decision into ``minstret_q[62]`` of hart 1;
+       measured by ``make synth`` with the committed ``syn/idscp.sdc``
    * - ``idscp_tcm``
      - 9,507 (24)
      - 1,139 + 80,500
@@ -164,22 +164,14 @@ its timing step, run with ``syn/idscp.sdc`` corrected as the committed file now 
 Failing paths
 -------------
 
-When the results above were measured, ``syn/idscp.sdc`` did not load: OpenSTA and OpenROAD
-have no ``remove_from_collection`` (their command is ``delete_from_list``), so ``make synth``
-stopped at the flow's first OpenROAD step after Yosys. The ``idscp_top`` row was timed with the
-three calls replaced by ``delete_from_list``, which is how the committed file now has them;
-``make synth`` has not been rerun with the committed file.
-
-``idscp_cmp_core`` (``rtl/cmp/idscp_cmp_csr.sv``), as measured: 24 endpoints, all
-``minstret_q[55:63]`` of the four harts, fail by up to 228 ps. ``minstret_inc = minstret_q +
-64'(retire_i)`` put the late ``retire_i`` (from the write-back stage and the hart controls) at
-the carry input of a 64-bit adder, so the whole carry chain waited for it. The committed RTL
-adds one unconditionally and selects with ``retire_i`` (``minstret_inc = retire_i ?
-minstret_q + 1 : minstret_q``), which starts the chain at the register, as ``mcycle`` does
-(``mcycle`` endpoints in the ``make synth UNIT=idscp_cmp_core`` run: worst slack
-+457.7 ps); ``make synth
-UNIT=idscp_cmp_core`` has not been rerun on it. At the top, where ``hart_ctrl_i`` comes from
-flops of the hart run controller, these paths pass.
+``idscp_top`` (``make synth``, server-main): the worst path above ends at a compute hart's
+``minstret``. The counter's carry chain already starts at the register (``minstret_inc =
+retire_i ? minstret_q + 1 : minstret_q``); what is late is ``retire_i`` itself, which waits for
+the load-store unit's response (data RAM, SECDED correction, fault and replay decision). The
+fix belongs in the pipeline: register the load data and the response in writeback before the
+retire decision (one more load-use cycle), as the known-issues list says. The unit rows above
+were measured before the latest control-core, TCM, compute-pipeline and load-store changes and
+have not been rerun.
 
 What was not run
 ----------------

@@ -105,7 +105,7 @@ cores' retirements are compared with (see the test plan).
 | streaming loads, 20-cycle AXI4 latency | 2.126 bytes/cycle | 4 | `make bench` (missed, see known issues) |
 | 32-word context broadcast to four harts | not measured | 200 cycles | context transfer queue not built |
 | uncorrectable TCM error to logged record | not measured | 6 cycles | error management unit not built |
-| worst setup slack, server-main, slow corner, before placement | +28 ps | >= 0 | `make synth` |
+| worst setup slack, server-main, slow corner, before placement | -28.7 ps | >= 0 | `make synth` (missed, see known issues) |
 
 The synthesis figure is from Yosys and OpenSTA without placement or wires; no layout has been
 run.
