@@ -401,9 +401,12 @@ What ran, in the repository:
   with this unit, including the top-level streaming benchmark of ``make bench``.
 * ``make lint`` and ``make elab`` on the whole design in both configurations.
 
-Not run: formal proofs; coverage closure; a committed directed test of the held uncached
-result, of a load under other harts' store pressure and of the write order (being added to
-``dv/tb/lsu``).
+  Directed tests of the same testbench: ``lsu_unc_repeat`` (repeated uncached stores and loads,
+  each performed once, and a cancel dropping a held result), ``lsu_store_pressure`` (a polling
+  load completes within a stated bound while another hart stores to the line) and
+  ``lsu_store_order`` (one hart's writes reach AXI4 in program order under AW back-pressure).
+
+Not run: formal proofs; coverage closure.
 
 Not yet built
 -------------

@@ -424,7 +424,7 @@ module tb_lsu #(
     mcfg = new();
     mem_agent = new("axi_mem", axi, mcfg);
     mem_agent.monitor.connect(axi_mbx);
-    model = new(Cfg.ItcmBytes, Cfg.DtcmBytes, mem_agent.mem.pattern_seed);
+    model  = new(Cfg.ItcmBytes, Cfg.DtcmBytes, mem_agent.mem.pattern_seed);
     err_sb = new("err_sb");
     // The register slots read zero before they are written (tb_reg_responder).
     for (int unsigned a = 0; a < 256; a++) model.mem.write_byte(64'(PeriphBase) + 64'(a), 8'h0);
