@@ -46,8 +46,8 @@ lint-slang:
 lint-format:
 	@echo "verible format check: $(words $(RTL_SV) $(DV_SV)) files"
 	@for f in $(RTL_SV) $(DV_SV); do \
-	  verible-verilog-format --flagfile=lint/verible_format.flags --verify $$f || \
-	    { echo "not formatted: $$f"; exit 1; }; \
+	  msg=$$(verible-verilog-format --flagfile=lint/verible_format.flags --verify $$f 2>&1 \
+	    >/dev/null) && [ -z "$$msg" ] || { echo "not formatted: $$f: $$msg" | head -3; exit 1; }; \
 	done
 	@echo "verible lint: rtl"
 	@verible-verilog-lint --rules_config=lint/verible.rules $(filter %.sv,$(RTL_SV))

@@ -2,11 +2,13 @@
 // idscp_axi_if on which the AXI4 memory agent responds.
 module idscp_axi_mgr_conn
   import idscp_axi_pkg::*;
+// verilog_format: off  // the formatter does not converge on this interface-port list
 (
   idscp_axi_if         axi,
   input  axi_mgr_req_t req_i,  // from the design's manager port
   output axi_mgr_rsp_t rsp_o   // to the design's manager port
 );
+// verilog_format: on
 
   assign axi.max_size = 3'd3;
 

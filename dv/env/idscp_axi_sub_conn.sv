@@ -3,11 +3,13 @@
 // the port's widths; the agent never drives bits above them.
 module idscp_axi_sub_conn
   import idscp_axi_pkg::*;
+// verilog_format: off  // the formatter does not converge on this interface-port list
 (
   idscp_axi_if         axi,
   output axi_sub_req_t req_o,  // to the design's subordinate port
   input  axi_sub_rsp_t rsp_i   // from the design's subordinate port
 );
+// verilog_format: on
 
   assign axi.max_size = 3'd2;
 
