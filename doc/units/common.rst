@@ -25,6 +25,13 @@ The port lists below are binding for the units that instantiate the cells.
   (corrected), ``err_double_o`` (uncorrectable). Combinational. The parity-check matrices are
   generated tables (``rtl/common/idscp_secded_pkg.sv``), written by ``util/gen_secded.py``.
 
+``idscp_parity #(Width, GroupW, Odd)``
+  ``data_i[Width], parity_i[Groups], parity_o[Groups], err_o[Groups]`` with ``Groups = Width /
+  GroupW``. Even (``Odd = 0``) or odd parity of each ``GroupW``-bit group, group 0 in the low
+  bits; ``err_o`` flags the groups whose stored ``parity_i`` differs. Combinational. Tested by
+  ``dv/tb/cells`` test ``parity``. The instruction cache and the compute register files still
+  compute their parity inline with the reduction operator.
+
 ``idscp_fifo_sync #(Width, Depth, FallThrough)``
   ``clk_i, rst_ni, flush_i, push_valid_i, push_ready_o, push_data_i, pop_valid_o, pop_ready_i,
   pop_data_o, count_o``. Valid/ready on both sides. ``FallThrough = 1`` lets a push into an

@@ -1,6 +1,6 @@
 // Testbench of the common cells (FIFO, arbiters, pulse synchronizer, CDC handshake, reset
 // synchronizer) against models written from the common cells' specification.
-// Tests: fifo, arb, cdc (+period_b_ps=<n>, +period_a_ps=<n>), rst_sync.
+// Tests: fifo, parity, arb, cdc (+period_b_ps=<n>, +period_a_ps=<n>), rst_sync.
 module tb_cells #(
     parameter int unsigned Config = 0
 );
@@ -175,7 +175,40 @@ module tb_cells #(
       .rst_no     (rs_rst_no)
   );
 
+  // Parity cells: 0 = 32 bits in four even-parity bytes, 1 = 39 bits in three odd 13-bit groups.
+  logic [31:0] pa_data0;
+  logic [ 3:0] pa_parity_in0;
+  logic [ 3:0] pa_parity0;
+  logic [ 3:0] pa_err0;
+  logic [38:0] pa_data1;
+  logic [ 2:0] pa_parity_in1;
+  logic [ 2:0] pa_parity1;
+  logic [ 2:0] pa_err1;
+
+  idscp_parity #(
+      .Width (32),
+      .GroupW(8),
+      .Odd   (1'b0)
+  ) u_parity0 (
+      .data_i  (pa_data0),
+      .parity_i(pa_parity_in0),
+      .parity_o(pa_parity0),
+      .err_o   (pa_err0)
+  );
+
+  idscp_parity #(
+      .Width (39),
+      .GroupW(13),
+      .Odd   (1'b1)
+  ) u_parity1 (
+      .data_i  (pa_data1),
+      .parity_i(pa_parity_in1),
+      .parity_o(pa_parity1),
+      .err_o   (pa_err1)
+  );
+
   `include "test_fifo.sv"
+  `include "test_parity.sv"
   `include "test_arb.sv"
   `include "test_cdc.sv"
   `include "test_rst_sync.sv"
@@ -191,6 +224,10 @@ module tb_cells #(
       ff_push_data[f] = '0;
       ff_pop_ready[f] = 1'b0;
     end
+    pa_data0 = '0;
+    pa_parity_in0 = '0;
+    pa_data1 = '0;
+    pa_parity_in1 = '0;
     rr_req = '0;
     rr_advance = 1'b0;
     fx_req = '0;
@@ -211,6 +248,7 @@ module tb_cells #(
     case (test_name)
       "fifo": test_fifo(count);
       "arb": test_arb(count);
+      "parity": test_parity(count);
       "cdc", "cdc_fast_dst": test_cdc(count);
       "rst_sync": test_rst_sync(count);
       default: idscp_dv_report::error("tb_cells", {"unknown test ", test_name});
