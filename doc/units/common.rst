@@ -24,6 +24,8 @@ The port lists below are binding for the units that instantiate the cells.
   top). Decoder: ``code_i`` to ``data_o`` (corrected), ``syndrome_o``, ``err_single_o``
   (corrected), ``err_double_o`` (uncorrectable). Combinational. The parity-check matrices are
   generated tables (``rtl/common/idscp_secded_pkg.sv``), written by ``util/gen_secded.py``.
+  Each of the four is a thin wrapper of the width-generic ``idscp_secded_enc`` /
+  ``idscp_secded_dec #(DataW, CheckW, DataMask, Column)`` with its code's tables.
 
 ``idscp_parity #(Width, GroupW, Odd)``
   ``data_i[Width], parity_i[Groups], parity_o[Groups], err_o[Groups]`` with ``Groups = Width /

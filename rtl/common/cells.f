@@ -2,6 +2,8 @@
 idscp_secded_pkg.sv
 idscp_tmr_reg.sv
 idscp_parity.sv
+idscp_secded_enc.sv
+idscp_secded_dec.sv
 idscp_secded_39_32_enc.sv
 idscp_secded_39_32_dec.sv
 idscp_secded_72_64_enc.sv

@@ -1,11 +1,8 @@
-// Hsiao (39,32) SECDED decoder.
+// Hsiao (39,32) SECDED decoder: idscp_secded_dec with the generated (39,32) tables.
 //
-// code_i = {check, data}. The syndrome is the recomputed check bits XOR the received ones. A
-// syndrome equal to the column of data bit j flips that bit; a unit syndrome is an error in a
-// check bit (data unchanged). err_single_o: one bit was wrong and data_o is corrected.
-// err_double_o: a non-zero syndrome that is not a column of H (even weight: two bits wrong;
-// odd weight outside H: three or more), data_o is the uncorrected data. Combinational, no
-// handshake: syndrome XOR tree, a 7-bit compare per data bit, and the correcting XOR.
+// code_i = {check, data}. data_o is corrected for a single error (err_single_o); err_double_o
+// flags an uncorrectable word, whose data_o is the uncorrected data. Combinational, no
+// handshake.
 module idscp_secded_39_32_dec
   import idscp_secded_pkg::*;
 (
@@ -18,40 +15,20 @@ module idscp_secded_39_32_dec
 
   `include "idscp_assert.svh"
 
-  localparam int unsigned DataW = Secded3932DataW;
-  localparam int unsigned CheckW = Secded3932CheckW;
-
-  `IDSCP_PARAM_CHECK(gen_width_check, (DataW == 32) && (CheckW == 7),
+  `IDSCP_PARAM_CHECK(gen_width_check, (Secded3932DataW == 32) && (Secded3932CheckW == 7),
                      "idscp_secded_39_32_dec: table widths do not match the code")
 
-  logic [ DataW-1:0] data_in;
-  logic [CheckW-1:0] check_in;
-  logic [CheckW-1:0] syndrome;
-  logic [ DataW-1:0] flip;
-  logic              check_bit_err;
-
-  assign data_in  = code_i[DataW-1:0];
-  assign check_in = code_i[DataW+:CheckW];
-
-  always_comb begin
-    for (int unsigned i = 0; i < CheckW; i++) begin
-      syndrome[i] = (^(data_in & Secded3932DataMask[i])) ^ check_in[i];
-    end
-  end
-
-  // One compare per data bit: at most one matches, because the columns are distinct.
-  always_comb begin
-    for (int unsigned j = 0; j < DataW; j++) begin
-      flip[j] = (syndrome == Secded3932Column[j]);
-    end
-  end
-
-  // A unit syndrome (exactly one bit set) is a single error in a check bit.
-  assign check_bit_err = (syndrome != '0) && ((syndrome & (syndrome - 1'b1)) == '0);
-
-  assign data_o        = data_in ^ flip;
-  assign syndrome_o    = syndrome;
-  assign err_single_o  = (|flip) || check_bit_err;
-  assign err_double_o  = (syndrome != '0) && !err_single_o;
+  idscp_secded_dec #(
+      .DataW   (Secded3932DataW),
+      .CheckW  (Secded3932CheckW),
+      .DataMask(Secded3932DataMask),
+      .Column  (Secded3932Column)
+  ) u_dec (
+      .code_i      (code_i),
+      .data_o      (data_o),
+      .syndrome_o  (syndrome_o),
+      .err_single_o(err_single_o),
+      .err_double_o(err_double_o)
+  );
 
 endmodule

@@ -1,8 +1,7 @@
-// Hsiao (39,32) SECDED encoder.
+// Hsiao (39,32) SECDED encoder: idscp_secded_enc with the generated (39,32) table.
 //
-// code_o = {check, data}: the 7 check bits sit above the 32 data bits. Check bit i is the
-// XOR of the data bits selected by Secded3932DataMask[i] (generated table in
-// idscp_secded_pkg). Combinational, no handshake; about four XOR levels deep.
+// code_o = {check, data}: the 7 check bits sit above the 32 data bits. Combinational, no
+// handshake.
 module idscp_secded_39_32_enc
   import idscp_secded_pkg::*;
 (
@@ -12,20 +11,16 @@ module idscp_secded_39_32_enc
 
   `include "idscp_assert.svh"
 
-  localparam int unsigned DataW = Secded3932DataW;
-  localparam int unsigned CheckW = Secded3932CheckW;
-
-  `IDSCP_PARAM_CHECK(gen_width_check, (DataW == 32) && (CheckW == 7),
+  `IDSCP_PARAM_CHECK(gen_width_check, (Secded3932DataW == 32) && (Secded3932CheckW == 7),
                      "idscp_secded_39_32_enc: table widths do not match the code")
 
-  logic [CheckW-1:0] check;
-
-  always_comb begin
-    for (int unsigned i = 0; i < CheckW; i++) begin
-      check[i] = ^(data_i & Secded3932DataMask[i]);
-    end
-  end
-
-  assign code_o = {check, data_i};
+  idscp_secded_enc #(
+      .DataW   (Secded3932DataW),
+      .CheckW  (Secded3932CheckW),
+      .DataMask(Secded3932DataMask)
+  ) u_enc (
+      .data_i(data_i),
+      .code_o(code_o)
+  );
 
 endmodule

@@ -1,8 +1,7 @@
-// Hsiao (72,64) SECDED encoder.
+// Hsiao (72,64) SECDED encoder: idscp_secded_enc with the generated (72,64) table.
 //
-// code_o = {check, data}: the 8 check bits sit above the 64 data bits. Check bit i is the
-// XOR of the data bits selected by Secded7264DataMask[i] (generated table in
-// idscp_secded_pkg). Combinational, no handshake; about four XOR levels deep.
+// code_o = {check, data}: the 8 check bits sit above the 64 data bits. Combinational, no
+// handshake.
 module idscp_secded_72_64_enc
   import idscp_secded_pkg::*;
 (
@@ -12,20 +11,16 @@ module idscp_secded_72_64_enc
 
   `include "idscp_assert.svh"
 
-  localparam int unsigned DataW = Secded7264DataW;
-  localparam int unsigned CheckW = Secded7264CheckW;
-
-  `IDSCP_PARAM_CHECK(gen_width_check, (DataW == 64) && (CheckW == 8),
+  `IDSCP_PARAM_CHECK(gen_width_check, (Secded7264DataW == 64) && (Secded7264CheckW == 8),
                      "idscp_secded_72_64_enc: table widths do not match the code")
 
-  logic [CheckW-1:0] check;
-
-  always_comb begin
-    for (int unsigned i = 0; i < CheckW; i++) begin
-      check[i] = ^(data_i & Secded7264DataMask[i]);
-    end
-  end
-
-  assign code_o = {check, data_i};
+  idscp_secded_enc #(
+      .DataW   (Secded7264DataW),
+      .CheckW  (Secded7264CheckW),
+      .DataMask(Secded7264DataMask)
+  ) u_enc (
+      .data_i(data_i),
+      .code_o(code_o)
+  );
 
 endmodule
