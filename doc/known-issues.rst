@@ -57,6 +57,11 @@ Other limitations
 
 * A control-core access to a device-window or register target that never answers hangs the
   core: there is no response timeout; the watchdog (not yet built) is the recovery.
+* DTCM LR/SC reservations are cleared only by the load-store unit's own writes: a store by the
+  control core or the AXI4 subordinate to a reserved DTCM word does not make the SC fail.
+* The context transfer queue's page proposes register-map additions (a context source reader,
+  a per-hart register loader, wider word counts) that the 200-cycle broadcast target needs;
+  they are not yet in the register map.
 * A write-through store that receives SLVERR or DECERR is reported twice: by the load-store unit
   (hart address and hart) and by the AXI4 manager (SoC address, requester kind cache).
 * The branch predictor arrays have no parity, so ``ErrSrcBtb`` is never raised (a corrupted
