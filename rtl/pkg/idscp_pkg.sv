@@ -134,6 +134,36 @@ package idscp_pkg;
   localparam idscp_err_event_t ErrEventNone = '0;
 
   // ------------------------------------------------------------------------------------------
+  // Error injection: one register per protected array in the error management unit, whose
+  // level output goes to the array's owner. While arm is high the owner inverts bit bit_a (and
+  // bit_b when double_err) of the next word written into the array, by any requester, and
+  // pulses its injection-done input, which clears arm. A bit index past the stored word's width
+  // inverts nothing and still completes. The index constants name the INJ_CTRL registers.
+  // ------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic       arm;
+    logic       double_err;
+    logic [6:0] bit_a;
+    logic [6:0] bit_b;
+  } idscp_err_inj_t;
+
+  localparam idscp_err_inj_t ErrInjNone = '0;
+
+  localparam int unsigned InjItcm = 0;  // ITCM word (72 bits: 64 data, 8 check)
+  localparam int unsigned InjDtcm0 = 1;  // DTCM bank 0 word (39 bits: 32 data, 7 check)
+  localparam int unsigned InjDtcm1 = 2;  // DTCM bank 1 word
+  localparam int unsigned InjIcacheTag = 3;  // instruction cache tag and its parity
+  localparam int unsigned InjIcacheData = 4;  // instruction cache data and its parity
+  localparam int unsigned InjDcacheTag = 5;  // data cache tag and its parity
+  localparam int unsigned InjDcacheData = 6;  // data cache data word and its check bits
+  localparam int unsigned InjRegfile0 = 7;  // compute hart h register file: InjRegfile0 + h
+  localparam int unsigned InjCtq = 11;  // context transfer queue entry, copy A
+  localparam int unsigned InjCtrlVoter = 12;  // control core voted registers, copy A
+  localparam int unsigned InjBtb = 13;  // branch predictor arrays
+  localparam int unsigned InjStoreBuf = 14;  // store buffer entries
+  localparam int unsigned NumInj = 15;
+
+  // ------------------------------------------------------------------------------------------
   // Interrupt lines into one hart (the control core or a compute hart). Level-sensitive.
   // ------------------------------------------------------------------------------------------
   typedef struct packed {
@@ -185,6 +215,22 @@ package idscp_pkg;
   } idscp_dbg_rsp_t;
 
   localparam idscp_dbg_req_t DbgReqNone = '0;
+
+  // Trigger configuration of one hart from the debug module: four address triggers, each with
+  // three match enables. Execute matches the pc of an instruction before it executes; load and
+  // store match an address within the bytes of the access (AMOs and SC count as both).
+  // action_exc selects a breakpoint exception (mcause 3) instead of entering debug mode.
+  localparam int unsigned NumTrig = 4;
+
+  typedef struct packed {
+    logic [NumTrig-1:0]       exec_en;
+    logic [NumTrig-1:0]       load_en;
+    logic [NumTrig-1:0]       store_en;
+    logic [NumTrig-1:0]       action_exc;
+    logic [NumTrig-1:0][31:0] addr;
+  } idscp_dbg_trig_t;
+
+  localparam idscp_dbg_trig_t DbgTrigNone = '0;
 
   // ------------------------------------------------------------------------------------------
   // Retirement trace: one record per committed instruction or taken trap, per hart.
@@ -277,5 +323,16 @@ package idscp_pkg;
     logic        scrub_en;        // background scrubber on
     logic [15:0] scrub_interval;  // cycles between two scrubber reads
   } idscp_tcm_cfg_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Register blocks: byte-masked write of the writable bits of one 32-bit register. be_bits is
+  // the request's byte enables expanded to bits (idscp_reg_target.acc_be_bits_o).
+  // ------------------------------------------------------------------------------------------
+  function automatic logic [31:0] reg_write_masked(logic [31:0] cur, logic [31:0] wdata,
+                                                   logic [31:0] be_bits, logic [31:0] wr_mask);
+    logic [31:0] sel;
+    sel = be_bits & wr_mask;
+    return (cur & ~sel) | (wdata & sel);
+  endfunction
 
 endpackage
