@@ -1,12 +1,15 @@
 // Triplicated register with majority vote and scrubbing feedback.
 //
-// Three copies of a Width-bit register. q_o is the bitwise majority of the copies. On every
-// clock edge each copy loads en_i ? d_i : q_o, so a single upset in one copy is overwritten by
-// the voted value on the next edge whether or not the register is enabled. mismatch_o is high
+// Three copies of a Width-bit register. Each copy has its own voter and its own next-state
+// select, kept apart by keep attributes, so that a transient in one voter or select reaches one
+// copy only and is outvoted on the next edge. On every clock edge each copy loads en_i ? d_i :
+// its own vote, so a single upset in one copy is overwritten by the voted value on the next
+// edge whether or not the register is enabled. q_o is copy A's voter output. mismatch_o is high
 // in a cycle in which any bit of the three copies disagrees (combinational from the copies).
-// Latency: one cycle, as a plain register. All copies reset asynchronously to ResetVal.
-// The copies carry keep attributes (and the flops keep, for Yosys) so that synthesis cannot
-// merge them; each copy is a separate named signal so fault injection can force one of them.
+// inj_i inverts the selected bits of copy A's next state only (error injection for the voter
+// self-test); tie it to zero where unused. Latency: one cycle, as a plain register. All copies
+// reset asynchronously to ResetVal. Each copy is a separate named signal so fault injection can
+// force one of them.
 module idscp_tmr_reg #(
     parameter int unsigned             Width    = 1,
     parameter logic        [Width-1:0] ResetVal = '0
@@ -16,6 +19,7 @@ module idscp_tmr_reg #(
     // Load interface
     input  logic             en_i,       // load d_i on this edge
     input  logic [Width-1:0] d_i,
+    input  logic [Width-1:0] inj_i,      // bits of copy A's next state to invert
     // Voted state
     output logic [Width-1:0] q_o,        // bitwise majority of the three copies
     output logic             mismatch_o  // some bit of the copies disagrees
@@ -31,17 +35,43 @@ module idscp_tmr_reg #(
   logic [Width-1:0] copy_b_q;
   (* keep *)
   logic [Width-1:0] copy_c_q;
-  logic [Width-1:0] vote;
-  logic [Width-1:0] next_state;
+  (* keep *)
+  logic [Width-1:0] vote_a;
+  (* keep *)
+  logic [Width-1:0] vote_b;
+  (* keep *)
+  logic [Width-1:0] vote_c;
+  (* keep *)
+  logic [Width-1:0] next_a;
+  (* keep *)
+  logic [Width-1:0] next_b;
+  (* keep *)
+  logic [Width-1:0] next_c;
 
-  // Bitwise majority of the three copies.
+  // Bitwise majority of the three copies, computed three times, one voter per copy.
   always_comb begin
-    vote = (copy_a_q & copy_b_q) | (copy_a_q & copy_c_q) | (copy_b_q & copy_c_q);
+    vote_a = (copy_a_q & copy_b_q) | (copy_a_q & copy_c_q) | (copy_b_q & copy_c_q);
   end
 
-  // Every copy loads the new value or, when not enabled, the voted value (scrubbing).
   always_comb begin
-    next_state = en_i ? d_i : vote;
+    vote_b = (copy_a_q & copy_b_q) | (copy_a_q & copy_c_q) | (copy_b_q & copy_c_q);
+  end
+
+  always_comb begin
+    vote_c = (copy_a_q & copy_b_q) | (copy_a_q & copy_c_q) | (copy_b_q & copy_c_q);
+  end
+
+  // Each copy loads the new value or, when not enabled, its own voted value (scrubbing).
+  always_comb begin
+    next_a = (en_i ? d_i : vote_a) ^ inj_i;
+  end
+
+  always_comb begin
+    next_b = en_i ? d_i : vote_b;
+  end
+
+  always_comb begin
+    next_c = en_i ? d_i : vote_c;
   end
 
   (* keep *)
@@ -49,7 +79,7 @@ module idscp_tmr_reg #(
     if (!rst_ni) begin
       copy_a_q <= ResetVal;
     end else begin
-      copy_a_q <= next_state;
+      copy_a_q <= next_a;
     end
   end
 
@@ -58,7 +88,7 @@ module idscp_tmr_reg #(
     if (!rst_ni) begin
       copy_b_q <= ResetVal;
     end else begin
-      copy_b_q <= next_state;
+      copy_b_q <= next_b;
     end
   end
 
@@ -67,15 +97,16 @@ module idscp_tmr_reg #(
     if (!rst_ni) begin
       copy_c_q <= ResetVal;
     end else begin
-      copy_c_q <= next_state;
+      copy_c_q <= next_c;
     end
   end
 
-  assign q_o        = vote;
+  assign q_o        = vote_a;
   assign mismatch_o = |((copy_a_q ^ copy_b_q) | (copy_a_q ^ copy_c_q));
 
   `IDSCP_ASSERT_KNOWN(QKnown, q_o)
   `IDSCP_ASSERT_KNOWN(MismatchKnown, mismatch_o)
   `IDSCP_ASSERT_KNOWN(EnKnown, en_i)
+  `IDSCP_ASSERT_KNOWN(InjKnown, inj_i)
 
 endmodule

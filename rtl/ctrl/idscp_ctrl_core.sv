@@ -186,6 +186,7 @@ module idscp_ctrl_core
       .rst_ni    (rst_ni),
       .en_i      (1'b1),
       .d_i       ({booted_d, fe_run_d, fe_flush_d}),
+      .inj_i     ('0),
       .q_o       ({booted_q, fe_run_q, fe_flush_q}),
       .mismatch_o(mm[0])
   );
@@ -197,6 +198,7 @@ module idscp_ctrl_core
       .rst_ni    (rst_ni),
       .en_i      (fe_flush_d),
       .d_i       (fe_pc_d),
+      .inj_i     ('0),
       .q_o       (fe_pc_q),
       .mismatch_o(mm[1])
   );
@@ -404,6 +406,7 @@ module idscp_ctrl_core
       .rst_ni    (rst_ni),
       .en_i      (1'b1),
       .d_i       (mismatch_any),
+      .inj_i     ('0),
       .q_o       (mismatch_q),
       .mismatch_o(mm[8])
   );

@@ -186,6 +186,7 @@ module idscp_ctrl_csr
       .rst_ni    (rst_ni),
       .en_i      (1'b1),
       .d_i       (status_d),
+      .inj_i     ('0),
       .q_o       (status_q),
       .mismatch_o(mm[MmStatus])
   );
@@ -211,6 +212,7 @@ module idscp_ctrl_csr
       .rst_ni    (rst_ni),
       .en_i      (1'b1),
       .d_i       (mip_d),
+      .inj_i     ('0),
       .q_o       (mip_q),
       .mismatch_o(mm[MmMip])
   );
@@ -222,6 +224,7 @@ module idscp_ctrl_csr
       .rst_ni    (rst_ni),
       .en_i      (we_mie),
       .d_i       (mie_d),
+      .inj_i     ('0),
       .q_o       (mie_q),
       .mismatch_o(mm[MmMie])
   );
@@ -253,6 +256,7 @@ module idscp_ctrl_csr
       .rst_ni    (rst_ni),
       .en_i      (we_mtvec),
       .d_i       ({csr_wdata_i[31:2], csr_wdata_i[0]}),
+      .inj_i     ('0),
       .q_o       ({mtvec_base_q, mtvec_vectored_q}),
       .mismatch_o(mm[MmMtvec])
   );
@@ -264,6 +268,7 @@ module idscp_ctrl_csr
       .rst_ni    (rst_ni),
       .en_i      (we_mscratch),
       .d_i       (csr_wdata_i),
+      .inj_i     ('0),
       .q_o       (mscratch_q),
       .mismatch_o(mm[MmMscratch])
   );
@@ -281,6 +286,7 @@ module idscp_ctrl_csr
       .rst_ni    (rst_ni),
       .en_i      (trap_i || we_mepc),
       .d_i       (mepc_d),
+      .inj_i     ('0),
       .q_o       (mepc_q),
       .mismatch_o(mm[MmMepc])
   );
@@ -292,6 +298,7 @@ module idscp_ctrl_csr
       .rst_ni    (rst_ni),
       .en_i      (trap_i || we_mcause),
       .d_i       (mcause_d),
+      .inj_i     ('0),
       .q_o       (mcause_q),
       .mismatch_o(mm[MmMcause])
   );
@@ -303,6 +310,7 @@ module idscp_ctrl_csr
       .rst_ni    (rst_ni),
       .en_i      (trap_i || we_mtval),
       .d_i       (mtval_d),
+      .inj_i     ('0),
       .q_o       (mtval_q),
       .mismatch_o(mm[MmMtval])
   );
@@ -322,6 +330,7 @@ module idscp_ctrl_csr
       .rst_ni    (rst_ni),
       .en_i      (we_mcountinhibit),
       .d_i       ({csr_wdata_i[CountinhibitIrBit], csr_wdata_i[CountinhibitCyBit]}),
+      .inj_i     ('0),
       .q_o       ({inhibit_ir_q, inhibit_cy_q}),
       .mismatch_o(mm[MmCountinhibit])
   );
@@ -377,6 +386,7 @@ module idscp_ctrl_csr
       .rst_ni    (rst_ni),
       .en_i      (1'b1),
       .d_i       ({mcycle_hi_d, mcycle_lo_d, mcycle_lo_max_d}),
+      .inj_i     ('0),
       .q_o       ({mcycle_hi_q, mcycle_lo_q, mcycle_lo_max_q}),
       .mismatch_o(mm[MmMcycle])
   );
@@ -388,6 +398,7 @@ module idscp_ctrl_csr
       .rst_ni    (rst_ni),
       .en_i      (1'b1),
       .d_i       ({minstret_hi_d, minstret_lo_d, minstret_lo_max_d}),
+      .inj_i     ('0),
       .q_o       ({minstret_hi_q, minstret_lo_q, minstret_lo_max_q}),
       .mismatch_o(mm[MmMinstret])
   );
@@ -402,6 +413,7 @@ module idscp_ctrl_csr
       .rst_ni    (rst_ni),
       .en_i      (tmr_mismatch_i),
       .d_i       (mtmrerr_d),
+      .inj_i     ('0),
       .q_o       (mtmrerr_q),
       .mismatch_o(mm[MmMtmrerr])
   );
@@ -430,6 +442,7 @@ module idscp_ctrl_csr
       .rst_ni    (rst_ni),
       .en_i      (we_pmpcfg),
       .d_i       (pmp_cfg_d),
+      .inj_i     ('0),
       .q_o       (pmp_cfg_q),
       .mismatch_o(mm[MmPmpcfg])
   );
@@ -466,6 +479,7 @@ module idscp_ctrl_csr
         .rst_ni    (rst_ni),
         .en_i      (pmp_addr_en[i]),
         .d_i       (csr_wdata_i),
+        .inj_i     ('0),
         .q_o       (pmp_addr_q[i]),
         .mismatch_o(mm[MmPmpaddr+i])
     );
@@ -477,6 +491,7 @@ module idscp_ctrl_csr
         .rst_ni    (rst_ni),
         .en_i      (pmp_addr_en[i]),
         .d_i       (napot_care(csr_wdata_i)),
+        .inj_i     ('0),
         .q_o       (pmp_care_q[i]),
         .mismatch_o(mm[MmPmpcare+i])
     );

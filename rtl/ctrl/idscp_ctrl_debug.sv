@@ -64,6 +64,7 @@ module idscp_ctrl_debug
       .rst_ni    (rst_ni),
       .en_i      (1'b1),
       .d_i       (dbg_req_i.halt_req),
+      .inj_i     ('0),
       .q_o       (halt_req_q),
       .mismatch_o(mm[0])
   );
@@ -96,6 +97,7 @@ module idscp_ctrl_debug
       .rst_ni    (rst_ni),
       .en_i      (1'b1),
       .d_i       ({halted_d, step_d, step_done_d}),
+      .inj_i     ('0),
       .q_o       ({halted_q, step_q, step_done_q}),
       .mismatch_o(mm[1])
   );
@@ -126,6 +128,7 @@ module idscp_ctrl_debug
       .rst_ni    (rst_ni),
       .en_i      (1'b1),
       .d_i       ({reg_access, reg_access ? rdata_d : rdata_q}),
+      .inj_i     ('0),
       .q_o       ({ack_q, rdata_q}),
       .mismatch_o(mm[2])
   );
@@ -141,6 +144,7 @@ module idscp_ctrl_debug
       .rst_ni    (rst_ni),
       .en_i      (dpc_en),
       .d_i       (dpc_d),
+      .inj_i     ('0),
       .q_o       (dpc_q),
       .mismatch_o(mm[3])
   );

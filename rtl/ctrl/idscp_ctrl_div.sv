@@ -98,6 +98,7 @@ module idscp_ctrl_div
       .rst_ni    (rst_ni),
       .en_i      (1'b1),
       .d_i       ({state_d, step_d}),
+      .inj_i     ('0),
       .q_o       ({state_q, step_q}),
       .mismatch_o(mm[0])
   );
@@ -137,6 +138,7 @@ module idscp_ctrl_div
       .rst_ni    (rst_ni),
       .en_i      (load || step),
       .d_i       ({rem_d, quo_d}),
+      .inj_i     ('0),
       .q_o       ({rem_q, quo_q}),
       .mismatch_o(mm[1])
   );
@@ -154,6 +156,7 @@ module idscp_ctrl_div
         op_signed && a_i[31],
         (op_i == MdRem) || (op_i == MdRemu)
       }),
+      .inj_i('0),
       .q_o({divisor_q, neg_quo_q, neg_rem_q, want_rem_q}),
       .mismatch_o(mm[2])
   );

@@ -183,6 +183,7 @@ module idscp_ctrl_ex_stage
       .rst_ni    (rst_ni),
       .en_i      (1'b1),
       .d_i       (ex_valid_d),
+      .inj_i     ('0),
       .q_o       (ex_valid_q),
       .mismatch_o(mm[0])
   );
@@ -194,6 +195,7 @@ module idscp_ctrl_ex_stage
       .rst_ni    (rst_ni),
       .en_i      (id_take_o && id_valid_i),
       .d_i       (id_insn_i),
+      .inj_i     ('0),
       .q_o       (ex_insn_q),
       .mismatch_o(mm[1])
   );
@@ -205,6 +207,7 @@ module idscp_ctrl_ex_stage
       .rst_ni    (rst_ni),
       .en_i      (ex_rs1_en),
       .d_i       (ex_rs1_d),
+      .inj_i     ('0),
       .q_o       (ex_rs1_q),
       .mismatch_o(mm[2])
   );
@@ -216,6 +219,7 @@ module idscp_ctrl_ex_stage
       .rst_ni    (rst_ni),
       .en_i      (ex_rs2_en),
       .d_i       (ex_rs2_d),
+      .inj_i     ('0),
       .q_o       (ex_rs2_q),
       .mismatch_o(mm[3])
   );

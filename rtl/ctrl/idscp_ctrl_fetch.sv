@@ -229,6 +229,7 @@ module idscp_ctrl_fetch
       .rst_ni    (rst_ni),
       .en_i      (1'b1),
       .d_i       (req_valid_d),
+      .inj_i     ('0),
       .q_o       (req_valid_q),
       .mismatch_o(mm[MmReqValid])
   );
@@ -240,6 +241,7 @@ module idscp_ctrl_fetch
       .rst_ni    (rst_ni),
       .en_i      (req_load),
       .d_i       ({req_load_addr, req_load_fault, req_load_send}),
+      .inj_i     ('0),
       .q_o       ({req_addr_q, req_fault_q, req_send_q}),
       .mismatch_o(mm[MmReqAddr])
   );
@@ -251,6 +253,7 @@ module idscp_ctrl_fetch
       .rst_ni    (rst_ni),
       .en_i      (req_stale_en),
       .d_i       (req_stale_d),
+      .inj_i     ('0),
       .q_o       (req_stale_q),
       .mismatch_o(mm[MmReqStale])
   );
@@ -262,6 +265,7 @@ module idscp_ctrl_fetch
       .rst_ni    (rst_ni),
       .en_i      (fetch_addr_en),
       .d_i       (fetch_addr_d),
+      .inj_i     ('0),
       .q_o       (fetch_addr_q),
       .mismatch_o(mm[MmFetchAddr])
   );
@@ -273,6 +277,7 @@ module idscp_ctrl_fetch
       .rst_ni    (rst_ni),
       .en_i      (1'b1),
       .d_i       (if_req_valid_o && !if_req_ready_i),
+      .inj_i     ('0),
       .q_o       (req_wait_q),
       .mismatch_o(mm[MmReqWait])
   );
@@ -290,6 +295,7 @@ module idscp_ctrl_fetch
       .rst_ni    (rst_ni),
       .en_i      (1'b1),
       .d_i       (accept || direct_accept),
+      .inj_i     ('0),
       .q_o       (rsp_valid_q),
       .mismatch_o(mm[MmRspValid])
   );
@@ -301,6 +307,7 @@ module idscp_ctrl_fetch
       .rst_ni    (rst_ni),
       .en_i      (accept || direct_accept),
       .d_i       (rsp_info_d),
+      .inj_i     ('0),
       .q_o       ({rsp_fault_q, rsp_fake_q, rsp_stale_q}),
       .mismatch_o(mm[MmRspInfo])
   );
@@ -428,6 +435,7 @@ module idscp_ctrl_fetch
         .rst_ni    (rst_ni),
         .en_i      (queue_en[i]),
         .d_i       ({queue_data_d[i], queue_fault_d[i]}),
+        .inj_i     ('0),
         .q_o       ({queue_data_q[i], queue_fault_q[i]}),
         .mismatch_o(mm[MmQueue+i])
     );
@@ -440,6 +448,7 @@ module idscp_ctrl_fetch
       .rst_ni    (rst_ni),
       .en_i      (1'b1),
       .d_i       (count_d),
+      .inj_i     ('0),
       .q_o       (count_q),
       .mismatch_o(mm[MmCount])
   );
@@ -457,6 +466,7 @@ module idscp_ctrl_fetch
       .rst_ni    (rst_ni),
       .en_i      (dec_pc_en),
       .d_i       (dec_pc_d),
+      .inj_i     ('0),
       .q_o       (dec_pc_q),
       .mismatch_o(mm[MmDecPc])
   );

@@ -165,6 +165,7 @@ module idscp_ctrl_mem_ports
       .rst_ni    (rst_ni),
       .en_i      (1'b1),
       .d_i       ({aw_done_d, w_done_d}),
+      .inj_i     ('0),
       .q_o       ({aw_done_q, w_done_q}),
       .mismatch_o(mismatch_o)
   );

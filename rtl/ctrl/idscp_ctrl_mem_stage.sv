@@ -365,6 +365,7 @@ module idscp_ctrl_mem_stage
       .rst_ni    (rst_ni),
       .en_i      (1'b1),
       .d_i       ({mw_valid_d, mw_state_d}),
+      .inj_i     ('0),
       .q_o       ({mw_valid_q, mw_state_q}),
       .mismatch_o(mm[MmState])
   );
@@ -376,6 +377,7 @@ module idscp_ctrl_mem_stage
       .rst_ni    (rst_ni),
       .en_i      (ex_advance_i),
       .d_i       (ex_out_i),
+      .inj_i     ('0),
       .q_o       (mw_q),
       .mismatch_o(mm[MmInsn])
   );
@@ -387,6 +389,7 @@ module idscp_ctrl_mem_stage
       .rst_ni    (rst_ni),
       .en_i      (mw_rsp_en),
       .d_i       ({mw_rsp_data_d, mw_rsp_err_d}),
+      .inj_i     ('0),
       .q_o       ({mw_rsp_data_q, mw_rsp_err_q}),
       .mismatch_o(mm[MmRsp])
   );

@@ -66,6 +66,7 @@ module idscp_ctrl_mul
       .rst_ni    (rst_ni),
       .en_i      (start_i),
       .d_i       ({pp_ll, pp_lh, pp_hl, pp_hh, op_i != MdMul}),
+      .inj_i     ('0),
       .q_o       ({pp_ll_q, pp_lh_q, pp_hl_q, pp_hh_q, high_q}),
       .mismatch_o(mm[0])
   );
@@ -79,6 +80,7 @@ module idscp_ctrl_mul
       .rst_ni    (rst_ni),
       .en_i      (1'b1),
       .d_i       (done_d),
+      .inj_i     ('0),
       .q_o       (done_q),
       .mismatch_o(mm[1])
   );

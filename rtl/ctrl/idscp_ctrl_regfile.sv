@@ -45,6 +45,7 @@ module idscp_ctrl_regfile
         .rst_ni    (rst_ni),
         .en_i      (gpr_en),
         .d_i       (wdata_i),
+        .inj_i     ('0),
         .q_o       (gpr_q[i]),
         .mismatch_o(gpr_mismatch[i])
     );

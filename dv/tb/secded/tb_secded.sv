@@ -71,6 +71,7 @@ module tb_secded #(
       .rst_ni    (rst_n),
       .en_i      (tmr_en),
       .d_i       (tmr_d),
+      .inj_i     ('0),
       .q_o       (tmr_q),
       .mismatch_o(tmr_mismatch)
   );
