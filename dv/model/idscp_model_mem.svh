@@ -31,12 +31,29 @@ class idscp_model_mem;
     dtcm_bytes = dtcm_bytes_i;
   endfunction
 
+  // Region decode, written from the memory map of the architecture specification ("Memory
+  // map") as ranges, independently of the design's package function: ITCM from 0x0000_0000 and
+  // DTCM from 0x0010_0000, each mapped for its configured size only; peripherals
+  // 0x0200_0000 to 0x0200_FFFF; device window 0x4000_0000 to 0x7FFF_FFFF; memory window from
+  // 0x8000_0000; everything else unmapped.
   function idscp_pkg::idscp_region_e region(logic [31:0] addr);
-    return idscp_pkg::decode_region(addr, itcm_bytes, dtcm_bytes);
+    longint unsigned a;
+    a = longint'(addr);
+    if (a < longint'(itcm_bytes)) return idscp_pkg::RegionItcm;
+    if (a >= 64'h0010_0000 && a < 64'h0010_0000 + longint'(dtcm_bytes)) begin
+      return idscp_pkg::RegionDtcm;
+    end
+    if (a >= 64'h0200_0000 && a <= 64'h0200_FFFF) return idscp_pkg::RegionPeriph;
+    if (a >= 64'h4000_0000 && a <= 64'h7FFF_FFFF) return idscp_pkg::RegionDev;
+    if (a >= 64'h8000_0000) return idscp_pkg::RegionMem;
+    return idscp_pkg::RegionNone;
   endfunction
 
+  // The control core's private window: the lowest quarter of the configured DTCM.
   function bit in_private(logic [31:0] addr);
-    return idscp_pkg::in_ctrl_private_window(addr, dtcm_bytes);
+    longint unsigned a;
+    a = longint'(addr);
+    return (a >= 64'h0010_0000) && (a < 64'h0010_0000 + longint'(dtcm_bytes) / 4);
   endfunction
 
   // ECC granule size in bytes at addr (0: the region has no ECC in the model).
