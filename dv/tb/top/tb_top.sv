@@ -11,6 +11,11 @@
 // (default 80, 100 with +bench: no back-pressure); +mem_win_base=<hex SoC address> (default
 // 1080000000, the mapping the top_ programs set); +bench (print the BENCH lines);
 // +test=<name> (top_stream*: check each hart's sum); +max_cycles=<n> (watchdog).
+// The APB4 debug port is driven by the APB agent (apb_agent) and the interrupt sources by the
+// interrupt agent (irq_agent). Testbench interrupt devices in the device window, written by
+// any core: TOP_IRQ_RAISE (bits 5:0 source, bit 7 edge, bits 23:8 delay in cycles) makes the
+// agent raise that source; TOP_IRQ_ACK (bits 5:0 source) acknowledges it (a level source
+// drops). Each raise cycle is kept for the latency figures.
 module tb_top #(
     parameter int unsigned Config = 0
 );
@@ -28,6 +33,8 @@ module tb_top #(
   localparam logic [31:0] TohostCtrl = 32'h0010_0000;
   localparam logic [31:0] TohostCmp = 32'h8001_0000;
   localparam logic [31:0] ConsoleAddr = 32'h4000_0000;
+  localparam logic [31:0] IrqRaiseAddr = 32'h4000_0010;
+  localparam logic [31:0] IrqAckAddr = 32'h4000_0014;
   localparam logic [31:0] MarkBase = 32'h8004_0100;
   localparam logic [31:0] StreamBase = 32'h8010_0000;
   localparam int unsigned StreamBytes = 32'h0001_0000;
@@ -69,6 +76,14 @@ module tb_top #(
       .rst_ni(rst_core_n)
   );
   idscp_axi_if s_if (
+      .clk_i (clk_core),
+      .rst_ni(rst_core_n)
+  );
+  idscp_apb_if apb_if (
+      .clk_i (clk_core),
+      .rst_ni(rst_core_n)
+  );
+  idscp_irq_if irq_if (
       .clk_i (clk_core),
       .rst_ni(rst_core_n)
   );
@@ -202,64 +217,69 @@ module tb_top #(
       .s_axi_rlast_o      (s_rlast),
       .s_axi_rvalid_o     (s_rvalid),
       .s_axi_rready_i     (s_if.r_ready),
-      .apb_psel_i         (1'b0),
-      .apb_penable_i      (1'b0),
-      .apb_pwrite_i       (1'b0),
-      .apb_paddr_i        (12'h000),
-      .apb_pwdata_i       (32'h0),
-      .apb_pstrb_i        (4'h0),
-      .apb_pprot_i        (3'h0),
+      .apb_psel_i         (apb_if.psel),
+      .apb_penable_i      (apb_if.penable),
+      .apb_pwrite_i       (apb_if.pwrite),
+      .apb_paddr_i        (apb_if.paddr[11:0]),
+      .apb_pwdata_i       (apb_if.pwdata),
+      .apb_pstrb_i        (apb_if.pstrb),
+      .apb_pprot_i        (apb_if.pprot),
       .apb_prdata_o       (apb_prdata),
       .apb_pready_o       (apb_pready),
       .apb_pslverr_o      (apb_pslverr),
-      .irq_src_i          ({NumIrqSrc{1'b0}}),
+      .irq_src_i          (irq_if.src[NumIrqSrc-1:0]),
       .err_uncorrectable_o(err_uncorrectable),
       .err_fatal_o        (err_fatal),
       .sys_reset_req_o    (sys_reset_req)
   );
 
   // Manager port into the memory agent's interface.
-  assign m_if.max_size = 3'd3;
-  assign m_if.aw_valid = m_awvalid;
-  assign m_if.aw_id    = 8'(m_awid);
-  assign m_if.aw_addr  = 64'(m_awaddr);
-  assign m_if.aw_len   = m_awlen;
-  assign m_if.aw_size  = m_awsize;
-  assign m_if.aw_burst = m_awburst;
-  assign m_if.aw_lock  = m_awlock;
-  assign m_if.aw_cache = m_awcache;
-  assign m_if.aw_prot  = m_awprot;
-  assign m_if.aw_qos   = m_awqos;
-  assign m_if.w_valid  = m_wvalid;
-  assign m_if.w_data   = m_wdata;
-  assign m_if.w_strb   = m_wstrb;
-  assign m_if.w_last   = m_wlast;
-  assign m_if.b_ready  = m_bready;
-  assign m_if.ar_valid = m_arvalid;
-  assign m_if.ar_id    = 8'(m_arid);
-  assign m_if.ar_addr  = 64'(m_araddr);
-  assign m_if.ar_len   = m_arlen;
-  assign m_if.ar_size  = m_arsize;
-  assign m_if.ar_burst = m_arburst;
-  assign m_if.ar_lock  = m_arlock;
-  assign m_if.ar_cache = m_arcache;
-  assign m_if.ar_prot  = m_arprot;
-  assign m_if.ar_qos   = m_arqos;
-  assign m_if.r_ready  = m_rready;
+  assign m_if.max_size  = 3'd3;
+  assign m_if.aw_valid  = m_awvalid;
+  assign m_if.aw_id     = 8'(m_awid);
+  assign m_if.aw_addr   = 64'(m_awaddr);
+  assign m_if.aw_len    = m_awlen;
+  assign m_if.aw_size   = m_awsize;
+  assign m_if.aw_burst  = m_awburst;
+  assign m_if.aw_lock   = m_awlock;
+  assign m_if.aw_cache  = m_awcache;
+  assign m_if.aw_prot   = m_awprot;
+  assign m_if.aw_qos    = m_awqos;
+  assign m_if.w_valid   = m_wvalid;
+  assign m_if.w_data    = m_wdata;
+  assign m_if.w_strb    = m_wstrb;
+  assign m_if.w_last    = m_wlast;
+  assign m_if.b_ready   = m_bready;
+  assign m_if.ar_valid  = m_arvalid;
+  assign m_if.ar_id     = 8'(m_arid);
+  assign m_if.ar_addr   = 64'(m_araddr);
+  assign m_if.ar_len    = m_arlen;
+  assign m_if.ar_size   = m_arsize;
+  assign m_if.ar_burst  = m_arburst;
+  assign m_if.ar_lock   = m_arlock;
+  assign m_if.ar_cache  = m_arcache;
+  assign m_if.ar_prot   = m_arprot;
+  assign m_if.ar_qos    = m_arqos;
+  assign m_if.r_ready   = m_rready;
+
+  // APB4 debug port and interrupt sources.
+  assign apb_if.prdata  = apb_prdata;
+  assign apb_if.pready  = apb_pready;
+  assign apb_if.pslverr = apb_pslverr;
 
   // Subordinate port from the requester agent's interface.
-  assign s_if.max_size = 3'd2;
-  assign s_if.aw_ready = s_awready;
-  assign s_if.w_ready  = s_wready;
-  assign s_if.b_valid  = s_bvalid;
-  assign s_if.b_id     = 8'(s_bid);
-  assign s_if.b_resp   = s_bresp;
-  assign s_if.ar_ready = s_arready;
-  assign s_if.r_valid  = s_rvalid;
-  assign s_if.r_id     = 8'(s_rid);
-  assign s_if.r_data   = 64'(s_rdata);
-  assign s_if.r_resp   = s_rresp;
-  assign s_if.r_last   = s_rlast;
+  assign s_if.max_size  = 3'd2;
+  assign s_if.aw_ready  = s_awready;
+  assign s_if.w_ready   = s_wready;
+  assign s_if.b_valid   = s_bvalid;
+  assign s_if.b_id      = 8'(s_bid);
+  assign s_if.b_resp    = s_bresp;
+  assign s_if.ar_ready  = s_arready;
+  assign s_if.r_valid   = s_rvalid;
+  assign s_if.r_id      = 8'(s_rid);
+  assign s_if.r_data    = 64'(s_rdata);
+  assign s_if.r_resp    = s_rresp;
+  assign s_if.r_last    = s_rlast;
 
   // ------------------------------------------------------------------------------------------
   // Test state
@@ -270,6 +290,10 @@ module tb_top #(
   tb_top_trace               trace;
   tb_top_console             console;
   tb_top_bench               bench;
+  idscp_apb_agent            apb_agent;
+  idscp_irq_agent            irq_agent;
+  logic               [63:0] irq_ack_pulse = '0;
+  longint unsigned           irq_raise_cycle                 [      64];
 
   string                     test_name = "";
   bit                        bench_on = 1'b0;
@@ -309,6 +333,7 @@ module tb_top #(
     if (r.trap) ctrl_traps++;
     if (!is_store(r)) return;
     if (r.mem_addr == ConsoleAddr) console.putc(r.mem_wdata[7:0]);
+    on_irq_device(r);
     if (r.mem_addr == TohostCtrl && r.mem_wdata[0] && !ended) begin
       ended     = 1'b1;
       exit_word = r.mem_wdata;
@@ -316,10 +341,28 @@ module tb_top #(
     end
   endfunction
 
+  // Testbench interrupt devices: a store to TOP_IRQ_RAISE queues a raise of one source with
+  // the interrupt agent; a store to TOP_IRQ_ACK acknowledges a source in the next cycle.
+  function automatic void on_irq_device(idscp_trace_t r);
+    idscp_irq_txn t;
+    if (!is_store(r)) return;
+    if (r.mem_addr == IrqRaiseAddr) begin
+      t                                 = new();
+      t.src                             = int'(r.mem_wdata[5:0]);
+      t.delay                           = int'(r.mem_wdata[23:8]);
+      t.width                           = 2;
+      irq_agent.driver.edge_mask[t.src] = r.mem_wdata[7];
+      irq_raise_cycle[t.src]            = cycle + longint'(t.delay);
+      void'(irq_agent.driver.seq_mbx.try_put(t));
+    end
+    if (r.mem_addr == IrqAckAddr) irq_ack_pulse[r.mem_wdata[5:0]] = 1'b1;
+  endfunction
+
   function automatic void on_cmp(idscp_trace_t r, int unsigned h);
     int unsigned marker = 0;
     trace.write("cmp", h + 1, r);
     if (r.trap) cmp_traps++;
+    on_irq_device(r);
     if (is_store(r)) begin
       if (r.mem_addr == MarkBase + 32'(4 * h)) marker = int'(r.mem_wdata[3:0]);
       if (h < NumHarts && r.mem_addr == MboxBase + 32'(MboxStride * h + MboxResultOff)) begin
@@ -339,6 +382,8 @@ module tb_top #(
   endfunction
 
   always @(posedge clk_core) begin
+    irq_if.ack <= irq_ack_pulse;
+    irq_ack_pulse = '0;
     if (running) begin
       cycle++;
       if (bench_on) begin
@@ -440,6 +485,9 @@ module tb_top #(
     mem_agent = new("m_axi", m_if, mem_cfg);
     // Requester agent on the subordinate port.
     sub_agent = new("s_axi", s_if);
+    // APB agent on the debug port, interrupt agent on the sources.
+    apb_agent = new("apb", apb_if);
+    irq_agent = new("irq", irq_if);
     info_line = $sformatf("config %0d (%0d harts), test %s, ", Config, NumHarts, test_name);
     info_line = {
       info_line,
@@ -473,6 +521,8 @@ module tb_top #(
 
     mem_agent.start();
     sub_agent.start();
+    apb_agent.start();
+    irq_agent.start();
 
     // Resets: the always-on reset is released first, the core reset later, independently.
     repeat (3) @(posedge clk_aon);

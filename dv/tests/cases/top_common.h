@@ -6,6 +6,8 @@
  * retirement trace by their hart address, the store itself goes out on the AXI4 manager):
  *   TOP_CONSOLE       control core: sb of one character; '\n' ends a line, which the
  *                     testbench prints as "CONSOLE: <line>"
+ *   TOP_IRQ_RAISE     any core: the interrupt agent raises a source after a delay
+ *   TOP_IRQ_ACK       any core: acknowledges a source (a level source drops)
  * Benchmark markers (compute harts, cacheable stores into the memory window):
  *   TOP_MARK(h)       hart h: sw of TOP_MARK_CRC_BEGIN / _END around the measured CRC32
  *                     passes, TOP_MARK_STREAM_BEGIN / _END around the streaming loads
@@ -21,6 +23,8 @@
 #define TOP_COMMON_H
 
 #define TOP_CONSOLE          0x40000000u
+#define TOP_IRQ_RAISE        0x40000010u  /* sw (delay << 8) | (edge << 7) | source */
+#define TOP_IRQ_ACK          0x40000014u  /* sw source: acknowledge (a level source drops) */
 #define TOP_MEM_WIN_FIELD    0x021u  /* MEM_WIN_BASE.BASE: 0x21 * 2 GB = 0x10_8000_0000 */
 #define TOP_DEV_WIN_FIELD    0x041u  /* DEV_WIN_BASE.BASE: 0x41 * 1 GB = 0x10_4000_0000 */
 
