@@ -1,7 +1,7 @@
 # Idaho-SCP timing constraints (asap7: times in picoseconds).
 # clk_core 400 MHz and clk_aon 100 MHz are asynchronous; every crossing between them passes
-# through the synchronizer cells, so the two clock groups are declared asynchronous instead of
-# listing false paths. Every port has a delay against its own clock (30 % of the period).
+# through the synchronizer and handshake cells and is constrained in the section "Clock-domain
+# crossings" below. Every port has a delay against its own clock (30 % of the period).
 
 set core_period 2500
 set aon_period  10000
@@ -9,7 +9,6 @@ set io_fraction 0.3
 
 create_clock -name clk_core -period $core_period [get_ports clk_core_i]
 create_clock -name clk_aon  -period $aon_period  [get_ports clk_aon_i]
-set_clock_groups -asynchronous -group {clk_core} -group {clk_aon}
 
 set aon_inputs  [get_ports {rst_aon_ni}]
 set aon_outputs [get_ports {sys_reset_req_o}]
@@ -24,3 +23,36 @@ set_input_delay  [expr {$io_fraction * $core_period}] -clock clk_core $core_inpu
 set_output_delay [expr {$io_fraction * $core_period}] -clock clk_core $core_outputs
 set_input_delay  [expr {$io_fraction * $aon_period}]  -clock clk_aon  $aon_inputs
 set_output_delay [expr {$io_fraction * $aon_period}]  -clock clk_aon  $aon_outputs
+
+# ------------------------------------------------------------------------------------------------
+# Clock-domain crossings
+#
+# The paths between clk_core and clk_aon are those into the first flop (sync_meta_q) of each
+# idscp_sync_2ff (the request and acknowledge levels of idscp_cdc_handshake, the pulse level of
+# idscp_pulse_sync, the watchdog's status levels) and the held data bus of each
+# idscp_cdc_handshake (src_data_q into the destination's logic). The clocks are not declared
+# as asynchronous groups: a clock group would override the max-delay bounds below, which the
+# handshake data buses need.
+#
+# Setup: every crossing path is bounded to one clk_core period, measured without clock latency,
+# so that the bound is a data-path limit that holds before and after clock-tree synthesis.
+# Reason for the data buses: the destination uses a handshake's data no earlier than two of its
+# own edges after the request level reaches the first synchronizer flop (two flops, then the
+# register that samples dst_valid_o), that is at least one clk_core period (2,500 ps) and, into
+# clk_aon, at least 10,000 ps after the request flop; a data path shorter than one clk_core
+# period therefore settles before it is used, whatever the phase of the two clocks. The same
+# bound on the request and acknowledge paths keeps the skew between a request level and its
+# data bus below one clk_core period, so the data never lags its request by a sampling edge.
+# Reason for the level synchronizers: the bound limits the crossing latency to the two to three
+# destination edges that the unit pages state and leaves a resolution time of nearly a full
+# destination period to sync_meta_q.
+# Hold: the synchronizers accept a value that changes at any time, so no hold relation exists
+# between the two clocks; hold is not checked across them.
+set cdc_max_delay $core_period
+
+set_max_delay $cdc_max_delay -ignore_clock_latency \
+  -from [get_clocks clk_core] -to [get_clocks clk_aon]
+set_max_delay $cdc_max_delay -ignore_clock_latency \
+  -from [get_clocks clk_aon] -to [get_clocks clk_core]
+set_false_path -hold -from [get_clocks clk_core] -to [get_clocks clk_aon]
+set_false_path -hold -from [get_clocks clk_aon] -to [get_clocks clk_core]

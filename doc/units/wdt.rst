@@ -1,7 +1,8 @@
 Watchdog
 ========
 
-Status: specified, not built.
+Status: built (RTL in ``rtl/wdt``, lint- and elaboration-clean in both configurations); its
+unit testbench is written separately from this page.
 
 The watchdog (``rtl/wdt``, top module ``idscp_wdt``) is the always-on supervisor of the
 complex. It follows the core-controlled watchdog timer of *A RISC-V Fault-Tolerant
@@ -10,9 +11,9 @@ Soft-Processor Based on Full/Partial Heterogeneous Dual-Core Protection* (sectio
 of its own, so that a failure of the fast core cannot keep it alive; the fast core's harts can
 only set their own flags; the protected core checks the flags and restarts a hart that omitted
 them; and if the protected core itself stops kicking, the watchdog times out and the whole
-system is reset. This page refines the watchdog rows of ``doc/architecture.rst`` ("Clocks and
-resets", "Memory map") and the register block of ``doc/registers.rst``, section "Watchdog
-(0x3000)".
+system is reset. This page refines the watchdog rows of the architecture specification
+("Clocks and resets", "Memory map") and the register block of the register map, section
+"Watchdog (0x3000)".
 
 Function and boundary
 ---------------------
@@ -20,21 +21,41 @@ Function and boundary
 * A system stage counter, kicked by the control core's private port only. Its first expiry
   sets ``STATUS.STAGE1`` (reported to the control core) and starts the second stage; the second
   expiry, with ``CTRL.RST_EN``, raises ``sys_reset_req_o`` to the SoC.
-* One counter per compute hart, reloaded by that hart's heartbeat write only. Its expiry sets
-  ``STATUS.HART_TIMEOUT[h]`` (the per-hart timeout, reported to the control core).
+* An optional kick window (``CTRL.WIN_EN``, ``WINDOW``): a kick in the first stage while the
+  count is still above ``WINDOW`` is early; it is refused, answered with err and logged.
+* One counter per compute hart, reloaded by that hart's heartbeat write only. The heartbeat
+  also sets the hart's heartbeat flag ``STATUS.BEAT[h]``. The counter's expiry sets
+  ``STATUS.HART_TIMEOUT[h]``, the per-hart timeout, which interrupts the control core.
+* A lock (``CTRL.LOCK``) that freezes ``CTRL``, ``TIMEOUT``, ``SECOND_STAGE`` and ``WINDOW``
+  until the always-on reset.
 * All counters, configuration and status live in the ``clk_aon`` domain, reset only by
   ``rst_aon_ni``, so they keep counting, and can request the system reset, while the core
   domain is stuck or in reset.
 * A core-domain register interface that checks access rights, carries allowed accesses across
   to ``clk_aon`` through ``idscp_cdc_handshake`` and brings the response back through a second
-  one; and synchronizers that bring the status into ``clk_core`` as error events.
+  one; synchronizers that bring the status into ``clk_core`` as the interrupt and as error
+  events; and an error event for every refused access.
 
 The watchdog does not restart a hart itself: the control core's firmware does, through the hart
 run controller and the context transfer queue (`Recovery`_).
 
-Files (planned): ``idscp_wdt_pkg.sv`` (offsets, states), ``idscp_wdt_regif.sv`` (core domain:
-access check, handshake source, response, status synchronizers and events),
-``idscp_wdt_aon.sv`` (aon domain: registers, counters, stage FSM), ``idscp_wdt.sv`` (top).
+Files (``rtl/wdt/wdt.f``, after the packages and common cells):
+
+==========================  ======================================================================
+file                        contents
+==========================  ======================================================================
+``idscp_wdt_pkg.sv``        register selects, the request and response words that cross, the
+                            stage states, the kick key and the access-event syndromes
+``idscp_wdt_regif.sv``      core domain: offset decode, rights check, handshake source,
+                            response, access event
+``idscp_wdt_aon.sv``        aon domain: registers, system counter and stage FSM, per-hart
+                            counters, status, reset request
+``idscp_wdt.sv``            top: the two handshakes, the interface reset synchronizer, the
+                            status synchronizer, interrupt and events
+==========================  ======================================================================
+
+No new common cell: the crossings use ``idscp_cdc_handshake``, ``idscp_sync_2ff`` and
+``idscp_rst_sync``.
 
 Parameters
 ----------
@@ -44,17 +65,22 @@ parameter     type             server-main     bringup-min     use
 ============  ===============  ==============  ==============  ================================
 ``Cfg``       ``idscp_cfg_t``  ``ServerMain``  ``BringupMin``  checked with ``cfg_is_legal``
 ``NumHarts``  (from ``Cfg``)   4               2               per-hart counters, heartbeat
-                                                               registers, events
+                                                               registers, events (derived, do
+                                                               not override)
 ============  ===============  ==============  ==============  ================================
 
 Ports
 -----
 
-Clocks and resets
-  ``clk_core_i``, ``rst_core_ni``: core clock and reset (the register interface and the event
-  outputs). ``clk_aon_i``, ``rst_aon_ni``: always-on clock and reset (everything else). Both
-  resets are asynchronous active low and released synchronously in their own domain by the top
-  level (``idscp_rst_sync``); the two clocks are asynchronous.
+Clocks, resets and DFT
+  ``clk_core_i``, ``rst_core_ni``: core clock and reset (the register interface and the
+  outputs in ``clk_core``). ``clk_aon_i``, ``rst_aon_ni``: always-on clock and reset (the
+  registers and counters). Both resets are asynchronous active low and released synchronously
+  in their own domain by the top level (``idscp_rst_sync``); the two clocks are asynchronous.
+  ``test_mode_i``: bypass of the unit's own reset synchronizer (below), as for the top level's.
+  Inside, ``rst_aon_ni`` is released a second time in ``clk_core`` (``idscp_rst_sync``): this
+  interface reset resets the core-side halves of the two handshakes, so that a core-domain
+  reset never cuts a four-phase transfer (`Behaviour across a core-domain reset`_).
 
 Register target (``clk_core``, from the crossbar's target slot ``PeriphTgtWdt``)
 
@@ -64,16 +90,17 @@ signal             dir  type                    when it may change
 ``req_valid_i``    in   logic                   held with its payload by the crossbar's slot
                                                 until ``req_ready_o``
 ``req_ready_o``    out  logic                   from a flop: high while no access is in
-                                                progress; low from acceptance until the cycle
+                                                progress and the request handshake is idle;
+                                                low from the accepting cycle until the cycle
                                                 after the response
 ``req_i``          in   ``idscp_reg_req_t``     stable while ``req_valid_i``
 ``rsp_valid_o``    out  logic                   one-cycle pulse from a flop: one cycle after a
-                                                refused access, about 20 cycles after an
+                                                refused access, 12 to 17 cycles after an
                                                 allowed one (`Timing`_)
-``rsp_o``          out  ``idscp_reg_rsp_t``     valid with ``rsp_valid_o``
+``rsp_o``          out  ``idscp_reg_rsp_t``     valid with ``rsp_valid_o``, from flops
 =================  ===  ======================  ===============================================
 
-Status and events (``clk_core``)
+Status, interrupt and events (``clk_core``)
 
 =========================  ===  ======================  =====================================
 signal                     dir  type                    when it may change
@@ -84,12 +111,19 @@ signal                     dir  type                    when it may change
                                                         behind the aon flop
 ``stage1_o``               out  logic                   ``STATUS.STAGE1`` synchronized, the
                                                         same way
-``err_o[NumHarts]``        out  ``idscp_err_event_t``   one event output per compute hart:
+``irq_o``                  out  ``idscp_irq_t``         only ``ferr`` is driven: a level from
+                                                        a flop, the OR of ``hart_timeout_o``
+                                                        and ``stage1_o`` one cycle later;
+                                                        the other fields are 0
+``err_o[h]``               out  ``idscp_err_event_t``   one event output per compute hart:
                                                         a single-cycle pulse from a flop, one
                                                         cycle after ``hart_timeout_o[h]``
                                                         rises
 ``err_stage1_o``           out  ``idscp_err_event_t``   pulse one cycle after ``stage1_o``
                                                         rises
+``err_access_o``           out  ``idscp_err_event_t``   pulse from flops in the cycle of an
+                                                        err response (``rsp_valid_o`` with
+                                                        ``err``)
 =========================  ===  ======================  =====================================
 
 System reset request (``clk_aon``)
@@ -101,51 +135,102 @@ signal                 dir  type   when it may change
                                    ``CTRL.RST_EN``; stays high until ``rst_aon_ni``
 =====================  ===  =====  ========================================================
 
+Top-level connection
+~~~~~~~~~~~~~~~~~~~~
+
+=========================  ==================================================================
+port                       connect to
+=========================  ==================================================================
+``clk_core_i``             ``clk_core_i`` of the top level
+``rst_core_ni``            ``rst_core_n``, the synchronized core reset (``u_rst_sync_core``)
+``clk_aon_i``              ``clk_aon_i`` of the top level
+``rst_aon_ni``             ``rst_aon_n``, the synchronized always-on reset (``u_rst_sync_aon``)
+``test_mode_i``            ``test_mode_i`` of the top level
+``req_*``, ``rsp_*``       the crossbar's target port ``PeriphTgtWdt``; set that bit of the
+                           crossbar's ``TargetPresent``
+``irq_o``                  ORed into the control core's interrupt input with the error
+                           management unit's and the interrupt controller's context-0 lines:
+                           ``ctrl_irq = intc_irq[0] | emu_irq | wdt_irq`` (field by field);
+                           ``ferr`` is then high while the error management unit or the
+                           watchdog has a cause pending
+``err_o[h]``               error management unit inputs 20 + *h* (after the crossbar's
+                           events 16 to 19)
+``err_stage1_o``           error management unit input 20 + ``NumHarts`` (24 in
+                           server-main, 22 in bringup-min)
+``err_access_o``           error management unit input 21 + ``NumHarts`` (25 in
+                           server-main, 23 in bringup-min), one past the page's input map
+``hart_timeout_o``,        optional status (the firmware reads ``STATUS``); leave open
+``stage1_o``
+``sys_reset_req_o``        ``sys_reset_req_o`` of the top level
+=========================  ==================================================================
+
+The watchdog's per-hart timeout therefore reaches the control core as an interrupt on its own
+line (``ferr``, cause 16), not through the interrupt controller: the interrupt controller's
+sources are the SoC's ``irq_src_i`` only. Until the error management unit is built, the top
+level connects ``ctrl_irq.ferr = wdt_irq.ferr``.
+
 Registers
 ---------
 
-The layout is ``doc/registers.rst``, section "Watchdog (0x3000)". Counts are ``clk_aon``
-cycles (10 ns).
+The layout is the register map, section "Watchdog (0x3000)". Counts are ``clk_aon`` cycles
+(10 ns). Every err answer of the watchdog raises ``err_access_o`` (`Error events`_); the
+crossbar raises its ``ErrSrcPeriph`` event for the same answer.
 
 Access rights by requester kind (checked in the core domain, before the crossing)
-  ``KICK``: ``SrcCtrl`` only, with the key 0x4B49_434B in all four bytes (``be`` = 0xF); any
-  other requester, key or byte-enable pattern is answered with err and is not a kick.
-  ``HEARTBEAT[h]``: ``SrcHart`` with ``src.hart`` = *h* only; a write by another hart, the
-  control core, the AXI4 subordinate or the debug module is answered with err. ``CTRL``,
-  ``TIMEOUT``, ``SECOND_STAGE``, ``STATUS`` writes: ``SrcCtrl`` only. Reads of ``CTRL``,
-  ``TIMEOUT``, ``SECOND_STAGE``, ``STATUS``, ``COUNT``: ``SrcCtrl``, ``SrcAxiSub``,
-  ``SrcDebug``. A refused access never crosses to the aon domain; it is answered in the cycle
-  after acceptance (the crossbar raises the ``ErrSrcPeriph`` event). Heartbeat registers of
-  harts at or past ``NumHarts`` read zero and ignore writes.
+  ``KICK`` write: ``SrcCtrl`` only, with the key 0x4B49_434B in all four bytes (``be`` = 0xF);
+  any other requester, key or byte-enable pattern is answered with err and is not a kick.
+  ``KICK`` read: ``SrcCtrl`` reads 0; any other requester gets err. ``HEARTBEAT[h]``:
+  ``SrcHart`` with ``src.hart`` = *h* only; an access by another hart, the control core, the
+  AXI4 subordinate or the debug module is answered with err. Heartbeat slots of harts at or
+  past ``NumHarts`` have no own hart, so every access to them is answered with err. The own
+  hart's read of its heartbeat reads 0. ``CTRL``, ``TIMEOUT``, ``SECOND_STAGE``, ``WINDOW``,
+  ``STATUS`` writes: ``SrcCtrl`` only. Reads of ``CTRL``, ``TIMEOUT``, ``SECOND_STAGE``,
+  ``WINDOW``, ``STATUS``, ``COUNT``: ``SrcCtrl``, ``SrcAxiSub``, ``SrcDebug``. A write to
+  ``COUNT`` and any access to an unmapped offset get err. A refused access and the two reads
+  that read 0 never cross to the aon domain; they are answered in the cycle after acceptance.
+
+Checks made in the aon domain, on registered state, at the edge that performs the access
+  A write to ``CTRL``, ``TIMEOUT``, ``SECOND_STAGE`` or ``WINDOW`` while ``CTRL.LOCK`` is set
+  is ignored and answered with err. A write to ``CTRL`` while ``STATUS.STAGE1`` is set (and
+  the lock is clear) is ignored and answered with err. An early kick (below) is not a kick and
+  is answered with err.
 
 ``CTRL``
-  Written while ``STATUS.STAGE1`` is clear; a write while it is set is answered with err and
-  ignored. ``EN`` and ``RST_EN``, once set, are cleared only by ``rst_aon_ni`` (a write of 0 is
-  ignored without err), so that firmware gone wild cannot switch the system stage off. ``EN``
-  rising loads the system counter with ``TIMEOUT``; ``HART_EN[h]`` rising loads hart *h*'s
-  counter with ``TIMEOUT``; ``HART_EN[h]`` low stops hart *h*'s counter.
+  ``EN``, ``RST_EN`` and ``LOCK``, once set, are cleared only by ``rst_aon_ni`` (a write of 0
+  is ignored without err), so that firmware gone wild cannot switch the system stage off or
+  unlock the configuration. ``EN`` rising loads the system counter with ``TIMEOUT``;
+  ``HART_EN[h]`` rising loads hart *h*'s counter with ``TIMEOUT``; ``HART_EN[h]`` low stops
+  hart *h*'s counter. ``WIN_EN`` switches the kick window on and off. A write that sets
+  ``LOCK`` is itself performed (the lock applies from the next access).
 
-``TIMEOUT``, ``SECOND_STAGE``
-  Take effect at the next reload. A value of 0 is taken as 1.
+``TIMEOUT``, ``SECOND_STAGE``, ``WINDOW``
+  Take effect at the next reload (``WINDOW`` at the next kick). A value of 0 is taken as 1.
+  ``WINDOW`` resets to all ones (the window is always open).
 
 ``KICK`` (accepted)
-  Loads the system counter with ``TIMEOUT``. In the second stage it also returns to the first
-  stage (the control core is alive again); ``STATUS.STAGE1`` stays set until cleared.
+  In the first stage with ``CTRL.WIN_EN`` set, the kick is early if ``COUNT`` > ``WINDOW`` in
+  the aon cycle that performs it: it changes nothing, is answered with err and logged. Any
+  other kick loads the system counter with ``TIMEOUT``; in the second stage or after the
+  expiry it also returns to the first stage (the control core is alive again), and
+  ``STATUS.STAGE1`` stays set until cleared. The window applies to the first stage only. A
+  kick while ``CTRL.EN`` is clear changes nothing and is answered without err.
 
-``HEARTBEAT[h]`` write with ``BEAT`` = 1
-  Loads hart *h*'s counter with ``TIMEOUT`` and sets the hart's heartbeat flag (proposed field
-  ``STATUS.BEAT[h]``, bits 19:16, w1c, not in the generated tables yet). The flag is the
+``HEARTBEAT[h]`` write with ``BEAT`` = 1 (byte 0 enabled)
+  Loads hart *h*'s counter with ``TIMEOUT`` and sets the heartbeat flag ``STATUS.BEAT[h]``,
+  also while ``HART_EN[h]`` is clear (the counter then stays loaded). The flag is the
   heartbeat flag of the reference scheme: the control core reads it, clears it, and kicks only
-  if every monitored hart's flag was set; the hardware does not tie the kick to the flags.
+  if every monitored hart's flag was set; the hardware does not tie the kick to the flags. A
+  write with ``BEAT`` = 0 changes nothing and is answered without err.
 
 ``STATUS``
-  ``HART_TIMEOUT[h]`` and ``STAGE1`` are set by hardware only. Clearing ``HART_TIMEOUT[h]``
-  (write 1, ``SrcCtrl``) also reloads hart *h*'s counter, so a restarted hart starts with a full
-  period. Clearing ``STAGE1`` in the second stage is answered without err and does not leave the
-  second stage (only a kick does).
+  ``HART_TIMEOUT[h]`` and ``STAGE1`` are set by hardware only; ``BEAT[h]`` by the heartbeat.
+  Writing 1 to ``HART_TIMEOUT[h]`` (``SrcCtrl``) clears it and reloads hart *h*'s counter,
+  whether or not the bit was set, so a restarted hart starts with a full period. Clearing
+  ``STAGE1`` in the second stage is answered without err and does not leave the second stage
+  (only a kick does). ``STATUS`` writes are allowed while locked.
 
 ``COUNT``
-  The system counter, read in the aon cycle that performs the read (it is stable on the
+  The system counter, read in the aon cycle that performs the read (it is held in the
   response handshake until the core side takes it).
 
 Counters and stages
@@ -153,26 +238,32 @@ Counters and stages
 
 Every counter is a 32-bit down counter in ``clk_aon``. Loaded with *N*, it expires on the
 *N*-th edge after the load, where it would step from 1 to 0; the expiry edge is the one that
-sets the status bit. A hart counter stops at 0 after its expiry until it is reloaded.
+sets the status bit. A hart counter stops at 0 after its expiry until it is reloaded; a hart
+counter whose ``HART_EN`` is clear holds its value.
 
-System stage FSM (``idscp_wdt_aon``): ``StOff`` (``EN`` = 0, counter held), ``StFirst``
-(counting ``TIMEOUT``), ``StSecond`` (counting ``SECOND_STAGE``), ``StExpired`` (second stage
-over; ``sys_reset_req_o`` high if ``RST_EN``). A kick in ``StFirst``, ``StSecond`` or
-``StExpired`` goes to ``StFirst`` with the counter loaded; in ``StExpired`` with ``RST_EN`` the
-reset request, once raised, stays high (the SoC resets the complex). Priority in one aon cycle,
-highest first: kick, expiry, count.
+System stage FSM (``idscp_wdt_aon``): ``WdtStOff`` (``EN`` = 0, counter held at 0),
+``WdtStFirst`` (counting ``TIMEOUT``), ``WdtStSecond`` (counting ``SECOND_STAGE``),
+``WdtStExpired`` (second stage over, counter 0; ``sys_reset_req_o`` high if ``RST_EN`` was set
+at the expiry edge). A kick in ``WdtStFirst``, ``WdtStSecond`` or ``WdtStExpired`` goes to
+``WdtStFirst`` with the counter loaded; the reset request, once raised, stays high (the SoC
+resets the complex). Priority in one aon cycle, highest first: reload (kick, heartbeat,
+``EN`` or ``HART_EN`` rising, ``HART_TIMEOUT`` clear), expiry, count. ``STAGE1``: a set by
+the expiry wins over a clear written on the same edge. ``HART_TIMEOUT[h]``: a clear on the
+expiry edge reloads the counter, so the expiry does not happen.
 
 Corner case: a kick and a timeout on the same always-on edge
   The kick reaches the aon logic as the registered ``dst_valid_o`` of the request handshake
   (its data stable, no metastable decision), and the counter's expiry is a compare of a
-  registered count, so both are ordinary inputs of the same next-state logic. If a kick is
-  performed on the edge where the counter would expire, the kick wins: the counter is
-  reloaded, ``STAGE1`` is not set, no event is raised, and the kick's response is not an error.
-  The same holds in the second stage (no reset request) and for a heartbeat against its hart's
-  expiry (the heartbeat wins). A kick that the control core issued before the expiry but that
-  reaches the aon domain one edge later is performed in the second stage: ``STAGE1`` is set and
-  reported, and the kick returns the watchdog to the first stage. The ordering is therefore
-  decided in one place, on one clock, and firmware sees exactly one of the two outcomes.
+  registered count with 1, so both are ordinary inputs of the same next-state logic and the
+  rule is decided on one clock, in one place. If a kick is performed on the edge where the
+  counter would expire, the kick wins: the counter is reloaded with ``TIMEOUT``, ``STAGE1`` is
+  not set, no event or interrupt is raised, and the kick's response has no err (the count is 1
+  on that edge, so the kick is inside any window). The same holds in the second stage (the
+  kick returns to the first stage, no reset request) and for a heartbeat against its hart's
+  expiry (the heartbeat wins, ``HART_TIMEOUT`` stays clear). A kick that the control core
+  issued before the expiry but that reaches the aon domain one edge later is performed in the
+  second stage: ``STAGE1`` is set and reported, and the kick returns the watchdog to the first
+  stage. Firmware sees exactly one of the two outcomes, and ``STATUS`` tells which.
 
 Timing
 ------
@@ -185,39 +276,53 @@ step                        where                                               
 ==========================  ======================================================  =========
 accept, access check        core: offset decode, kind and key compare, into the     1
                             handshake source register
-request crossing            aon: ``dst_valid_o`` after two to three aon edges       8 to 12
-perform                     aon: register write or read, counter reload; response   4
-                            loaded into the response handshake source
+request crossing, perform   aon: two synchronizer edges, then the performing edge   8 to 12
+                            (register write or read, counter reload, response
+                            loaded into the response handshake source)
 response crossing           core: two to three core edges                           2 to 3
 respond                     core: response flop                                     1
 ==========================  ======================================================  =========
 
-An allowed access is answered about 16 to 21 core cycles after acceptance; a refused one in
-the next cycle. The request handshake must finish its four-phase return before the next access
-starts, so accesses follow each other at most every 30 core cycles or so; the unit keeps
-``req_ready_o`` low meanwhile and the crossbar's slot holds the next request. A timeout becomes
-an event about 3 to 4 core cycles after its aon edge.
+An allowed access is answered 12 to 17 core cycles after acceptance (measured in a scratch
+simulation at a 4:1 ratio: 12 to 15); a refused one in the next cycle. The request handshake
+must finish its four-phase return before the next access starts (another two synchronizer
+delays in each domain), so allowed accesses follow each other at most every 40 to 50 core
+cycles; the unit keeps ``req_ready_o`` low meanwhile and the crossbar's slot holds the next
+request. A timeout becomes an event 3 to 4 core cycles after its aon edge, and ``irq_o.ferr``
+rises in the same cycle as the event.
 
-Longest paths: aon side, a 32-bit decrement and compare with the reload multiplexer (about
-1.5 ns against 10 ns); core side, the 12-bit offset decode and the 32-bit key compare into the
-handshake source register (under 1 ns). The handshake data buses need the max-delay constraint
-of ``doc/units/common.rst`` ("idscp_cdc_handshake"); ``syn/idscp.sdc`` must name both cells.
+Longest paths: aon side, a 32-bit decrement, the compare with 1 and the window compare with
+the reload multiplexer (about 1.5 ns against 10 ns); core side, the 12-bit offset decode and
+the 32-bit key compare into the handshake source register (under 1 ns). The crossing paths are
+bounded in the timing constraints (section "Clock-domain crossings" of the SDC): one
+``clk_core`` period of data-path delay on every path between the two clocks, the handshake
+data buses included, and no hold check between them.
 
 Behaviour across a core-domain reset
 ------------------------------------
 
-* Counters, ``CTRL``, ``TIMEOUT``, ``SECOND_STAGE``, ``STATUS`` and ``sys_reset_req_o`` are not
-  affected; a core reset is not a kick, so firmware must kick within ``TIMEOUT`` of leaving
-  reset (boot code kicks first).
-* An access in flight when ``rst_core_ni`` asserts is either performed completely in the aon
-  domain or not at all (the request handshake delivers the whole word or nothing); its response
-  is lost. After the core-side release the register interface accepts nothing
-  (``req_ready_o`` low) until the request handshake is idle again and no response is pending,
-  so no stale response is ever given to a new request.
-* The core-side edge detectors reset to 0: a status bit that is still set after a core reset
-  raises its event once more, for the error management unit, which was reset with the core
-  domain and lost its records.
-* ``sys_reset_req_o`` is meant to reset both domains; it is released only by ``rst_aon_ni``.
+* Counters, ``CTRL``, ``TIMEOUT``, ``SECOND_STAGE``, ``WINDOW``, ``STATUS`` and
+  ``sys_reset_req_o`` are not affected; a core reset is not a kick, so firmware must kick
+  within ``TIMEOUT`` of leaving reset (boot code kicks first).
+* The core-side halves of both handshakes are reset by the interface reset (``rst_aon_ni``
+  released in ``clk_core``), not by ``rst_core_ni``. An access already handed to the request
+  handshake therefore completes its four-phase transfer and is performed in the aon domain;
+  its response arrives at the core side, which always takes it, and is dropped because no
+  access waits for it. An access accepted in the cycle of the reset either reached the
+  handshake source register or did not: it is performed completely or not at all. Limit: a
+  core reset whose assertion falls inside the setup window of the accepting edge may leave
+  the handshake source register partly loaded, as for any flop that is not in the reset
+  domain; once loaded, the held request cannot be torn.
+* After the core-side release ``req_ready_o`` stays low until the request handshake is idle
+  again; the late response of the old access always arrives before that (it is launched on
+  the same aon edge as the acknowledge, which must still travel to the core, fall, and travel
+  back), so no stale response is ever given to a new request.
+* The core-side edge detectors and the status synchronizer reset with the core domain: a
+  status bit that is still set after a core reset raises its event once more, for the error
+  management unit, which was reset with the core domain and lost its records.
+* ``rst_aon_ni`` is asserted only together with or before ``rst_core_ni`` (power-on, or the
+  system reset that ``sys_reset_req_o`` asks for); an always-on reset alone while an access is
+  in flight would leave that access unanswered.
 
 Error events
 ------------
@@ -229,25 +334,40 @@ output              source, severity           address, syndrome   requester
                     ``SevUncorrectable``       + 4h; syndrome *h*
 ``err_stage1_o``    ``ErrSrcWatchdog``,        block base + 0x10;  ``{SrcCtrl, 0}``
                     ``SevFatal``               syndrome 0x80
+``err_access_o``    ``ErrSrcWatchdog``,        the access's        the access's requester
+                    ``SevUncorrectable``       address; syndrome
+                                               0x40 + code
 ==================  =========================  ==================  ========================
 
-The watchdog has no line of its own in ``idscp_irq_t``: its interrupts to the control core are
-these events, which the error management unit turns into firmware-first interrupts (``ferr``,
-cause 16; uncorrectable and fatal causes are enabled at reset). A hart timeout is uncorrectable
-(the hart's work is lost, the complex recovers it); a first-stage expiry is fatal (the
-protected core has stopped kicking) and also drives ``err_fatal_o`` to the SoC ahead of the
-reset request.
+Access-event codes (``wdt_log_e``): 1 ``KICK`` refused (requester, key or byte enables), 2
+``HEARTBEAT`` refused (not the own hart; a heartbeat write by the control core or by another
+hart), 3 other access refused (requester not allowed, write to ``COUNT``, unmapped offset), 4
+configuration write while locked, 5 ``CTRL`` write while ``STAGE1``, 6 early kick. Codes 1 to 3
+are raised one cycle after acceptance, 4 to 6 with the response of the crossing access.
+
+A hart timeout is uncorrectable (the hart's work is lost, the complex recovers it); a
+first-stage expiry is fatal (the protected core has stopped kicking) and also drives
+``err_fatal_o`` to the SoC through the error management unit, ahead of the reset request. A
+refused access is uncorrectable: a hart or the control core acted outside its rights, which
+firmware must see.
+
+Interrupt to the control core
+  ``irq_o.ferr`` is high while any ``STATUS.HART_TIMEOUT[h]`` or ``STATUS.STAGE1`` is set (as
+  seen through the synchronizer, plus one flop). The handler for cause 16 reads the error
+  management unit's records and the watchdog's ``STATUS``. After the write that clears the
+  last status bit is answered, the line falls within one further core cycle (the response and
+  the status take separate synchronizers); a handler that returns at once may be entered once
+  more and then finds nothing set.
 
 Recovery
 --------
 
 The watchdog's recovery path is a hart restart driven by the control core's firmware through
-the hart run controller (``doc/units/hrc.rst``, whose restart sequencing is not built yet; the
-steps below are its specification), the load-store unit's per-hart cancel and the context
-transfer queue:
+the hart run controller (whose restart sequencing is specified by the steps below), the
+load-store unit's per-hart cancel and the context transfer queue:
 
-1. **Detect.** ``err_o[h]`` gives a firmware-first interrupt; the handler reads the record and
-   ``STATUS.HART_TIMEOUT``.
+1. **Detect.** ``irq_o.ferr`` (and ``err_o[h]`` through the error management unit) gives a
+   firmware-first interrupt; the handler reads ``STATUS.HART_TIMEOUT`` and the record.
 2. **Quiesce.** ``HART_CTRL.QUIESCE`` = 1: the hart stops issuing and fetching and drains;
    ``HART_STATUS.QUIESCED`` rises once nothing of the hart is in flight (pipeline, divider,
    load-store unit). Firmware waits a bounded time (for example 256 cycles, longer than the
@@ -268,7 +388,7 @@ transfer queue:
    pc = ``HART_BOOT_PC``.
 6. **Restart from a known-good context.** Either release with ``RST`` = 0, ``QUIESCE`` = 0 and
    ``FETCH_EN`` = 1 at ``HART_BOOT_PC`` (no context), or start a register-load hand-over of the
-   context transfer queue to the hart before the release (``doc/units/ctq.rst``, "Register
+   context transfer queue to the hart before the release (its page, "Register
    loader"): the hart leaves reset halted, gets x1 to x31 and its restart pc, and resumes there.
 7. **Re-arm.** Clear ``STATUS.HART_TIMEOUT[h]`` (reloads the hart's counter) and the record.
 
@@ -277,14 +397,30 @@ transfer queue:
 Assertions
 ----------
 
-Core side: one access at a time (``req_ready_o`` low while one is in progress); a response
-exactly once per accepted request; a refused access never starts the handshake; events single
-cycle; known outputs. Aon side: exactly one stage state; ``sys_reset_req_o`` never falls
-without reset; a kick and an expiry in the same cycle never set ``STAGE1``; counters never
-below zero. The handshake cells carry their own assertions.
+Core side (``idscp_wdt_regif``): the request handshake is idle whenever a request is handed to
+it (one access at a time); ``req_ready_o`` low while an access waits or is answered; a local
+answer exactly one cycle after acceptance; a refused access never starts the handshake; an
+access event exactly with each err response; known outputs. Top: events single cycle; known
+status, interrupt and events. Aon side (``idscp_wdt_aon``): known stage state and outputs;
+``sys_reset_req_o`` never falls without reset; a kick in the first stage never sets ``STAGE1``
+on the next edge; the counter is never 0 while counting and is 0 after the expiry; a heartbeat
+access names a configured hart. The handshake and synchronizer cells carry their own
+assertions.
+
+Checks run
+----------
+
+``verilator --lint-only -Wall`` and ``slang`` on ``idscp_wdt`` in both configurations (through
+a wrapper selecting ``Cfg``), Verible format and lint, and Yosys ``read_slang; hierarchy;
+proc; check -assert`` with no latch, in both configurations: clean. A scratch simulation
+with the two clocks at 2.5 ns and 9.98 ns exercised the refused accesses, a kick, heartbeats,
+an early kick, the lock, both expiries up to the reset request and a core reset in the middle
+of an access; it is not a test of the repository. The unit testbench (two clocks of random
+phase and ratio jitter) is written from this page by another engineer.
 
 Not built
 ---------
 
-Everything on this page. No RTL, no tests. The firmware restart routine and the cancel counts
-per ID in the load-store unit and instruction cache are requirements on those units.
+The firmware restart routine and the cancel counts per ID in the load-store unit and the
+instruction cache are requirements on those units. The access event ``err_access_o`` needs an
+input of the error management unit one past the input map of its page.

@@ -359,7 +359,7 @@ package idscp_reg_pkg;
   localparam logic [31:0] CtqHartAckAckReset = 32'h00000000;
 
   // --------------------------------------------------------------------------------------------
-  // Watchdog (specified)
+  // Watchdog (implemented)
   // --------------------------------------------------------------------------------------------
   localparam logic [15:0] WdtBase = 16'h3000;
   localparam int unsigned WdtSize = 32'h1000;
@@ -371,8 +371,8 @@ package idscp_reg_pkg;
   // CTRL (in block)
   localparam logic [15:0] WdtCtrlOffs = 16'h0000;
   localparam logic [31:0] WdtCtrlReset = 32'h00000000;
-  localparam logic [31:0] WdtCtrlWrMask = 32'h000001F1;
-  localparam logic [31:0] WdtCtrlRdMask = 32'h000001F1;
+  localparam logic [31:0] WdtCtrlWrMask = 32'h000013F1;
+  localparam logic [31:0] WdtCtrlRdMask = 32'h000013F1;
   localparam logic [7:0] WdtCtrlRdSrcMask = 8'b00001101;
   localparam logic [7:0] WdtCtrlWrSrcMask = 8'b00000001;
   localparam int unsigned WdtCtrlEnLsb = 0;
@@ -387,6 +387,14 @@ package idscp_reg_pkg;
   localparam int unsigned WdtCtrlRstEnWidth = 1;
   localparam logic [31:0] WdtCtrlRstEnMask = 32'h00000100;
   localparam logic [31:0] WdtCtrlRstEnReset = 32'h00000000;
+  localparam int unsigned WdtCtrlWinEnLsb = 9;
+  localparam int unsigned WdtCtrlWinEnWidth = 1;
+  localparam logic [31:0] WdtCtrlWinEnMask = 32'h00000200;
+  localparam logic [31:0] WdtCtrlWinEnReset = 32'h00000000;
+  localparam int unsigned WdtCtrlLockLsb = 12;
+  localparam int unsigned WdtCtrlLockWidth = 1;
+  localparam logic [31:0] WdtCtrlLockMask = 32'h00001000;
+  localparam logic [31:0] WdtCtrlLockReset = 32'h00000000;
 
   // TIMEOUT (in block)
   localparam logic [15:0] WdtTimeoutOffs = 16'h0004;
@@ -427,8 +435,8 @@ package idscp_reg_pkg;
   // STATUS (in block)
   localparam logic [15:0] WdtStatusOffs = 16'h0010;
   localparam logic [31:0] WdtStatusReset = 32'h00000000;
-  localparam logic [31:0] WdtStatusWrMask = 32'h0000010F;
-  localparam logic [31:0] WdtStatusRdMask = 32'h0000010F;
+  localparam logic [31:0] WdtStatusWrMask = 32'h000F010F;
+  localparam logic [31:0] WdtStatusRdMask = 32'h000F010F;
   localparam logic [7:0] WdtStatusRdSrcMask = 8'b00001101;
   localparam logic [7:0] WdtStatusWrSrcMask = 8'b00000001;
   localparam int unsigned WdtStatusHartTimeoutLsb = 0;
@@ -439,6 +447,10 @@ package idscp_reg_pkg;
   localparam int unsigned WdtStatusStage1Width = 1;
   localparam logic [31:0] WdtStatusStage1Mask = 32'h00000100;
   localparam logic [31:0] WdtStatusStage1Reset = 32'h00000000;
+  localparam int unsigned WdtStatusBeatLsb = 16;
+  localparam int unsigned WdtStatusBeatWidth = 4;
+  localparam logic [31:0] WdtStatusBeatMask = 32'h000F0000;
+  localparam logic [31:0] WdtStatusBeatReset = 32'h00000000;
 
   // COUNT (in block)
   localparam logic [15:0] WdtCountOffs = 16'h0014;
@@ -451,6 +463,18 @@ package idscp_reg_pkg;
   localparam int unsigned WdtCountCyclesWidth = 32;
   localparam logic [31:0] WdtCountCyclesMask = 32'hFFFFFFFF;
   localparam logic [31:0] WdtCountCyclesReset = 32'h00000000;
+
+  // WINDOW (in block)
+  localparam logic [15:0] WdtWindowOffs = 16'h0018;
+  localparam logic [31:0] WdtWindowReset = 32'hFFFFFFFF;
+  localparam logic [31:0] WdtWindowWrMask = 32'hFFFFFFFF;
+  localparam logic [31:0] WdtWindowRdMask = 32'hFFFFFFFF;
+  localparam logic [7:0] WdtWindowRdSrcMask = 8'b00001101;
+  localparam logic [7:0] WdtWindowWrSrcMask = 8'b00000001;
+  localparam int unsigned WdtWindowCyclesLsb = 0;
+  localparam int unsigned WdtWindowCyclesWidth = 32;
+  localparam logic [31:0] WdtWindowCyclesMask = 32'hFFFFFFFF;
+  localparam logic [31:0] WdtWindowCyclesReset = 32'hFFFFFFFF;
 
   // HEARTBEAT (in group HEARTBEAT)
   localparam logic [15:0] WdtHeartbeatOffs = 16'h0000;

@@ -1,0 +1,271 @@
+// Watchdog, core-domain register interface: offset decode, access-rights check (requester
+// kind, own hart, kick key and byte enables), the source side of the request crossing, the
+// response and the access-event output.
+//
+// Handshake: req_ready_o comes from a flop; it is high while no access is in progress and the
+// request handshake is idle, low from the accepting cycle until the cycle after the response.
+// A refused access, a KICK read by the control core and a HEARTBEAT read by its own hart are
+// answered here, one cycle after acceptance; every other access is handed to the request
+// handshake in the accepting cycle (aon_req_valid_o, the cell registers it) and answered one
+// cycle after the response handshake delivers the always-on result. A response that arrives
+// while no access waits for one (after a core-domain reset) is dropped. Every err answer also
+// raises err_access_o, a single-cycle event from flops in the cycle of the response.
+module idscp_wdt_regif
+  import idscp_pkg::*;
+  import idscp_reg_pkg::*;
+  import idscp_wdt_pkg::*;
+#(
+    parameter int unsigned NumHarts = 4
+) (
+    input  logic             clk_i,            // clk_core
+    // verilator lint_off SYNCASYNCNET
+    input  logic             rst_ni,           // core reset, also sampled by assertions
+    // verilator lint_on SYNCASYNCNET
+    // Register target port
+    input  logic             req_valid_i,
+    output logic             req_ready_o,
+    input  idscp_reg_req_t   req_i,
+    output logic             rsp_valid_o,
+    output idscp_reg_rsp_t   rsp_o,
+    // Request handshake, source side
+    output logic             aon_req_valid_o,
+    input  logic             aon_req_ready_i,
+    output wdt_aon_req_t     aon_req_o,
+    // Response handshake, destination side (always taken)
+    input  logic             aon_rsp_valid_i,
+    input  wdt_aon_rsp_t     aon_rsp_i,
+    // Refused-access event
+    output idscp_err_event_t err_access_o
+);
+
+  `include "idscp_assert.svh"
+
+  `IDSCP_PARAM_CHECK(gen_harts_check, (NumHarts >= 1) && (NumHarts <= WdtHeartbeatCount),
+                     "idscp_wdt_regif: NumHarts must be 1 to 4")
+  localparam bit LayoutOk = (WdtHeartbeatBase == 16'h0020) && (WdtHeartbeatStride == 16'h0004) &&
+                            (WdtHeartbeatCount == 4);
+
+  `IDSCP_PARAM_CHECK(gen_layout_check, LayoutOk,
+                     "idscp_wdt_regif: the decode assumes four heartbeat words at 0x020")
+
+  // ------------------------------------------------------------------------------------------
+  // Offset decode
+  // ------------------------------------------------------------------------------------------
+  logic     [11:0] offset;
+  logic            mapped;
+  wdt_reg_e        sel;
+  logic     [ 1:0] beat_idx;
+  logic     [ 7:0] kind_bit;  // one-hot requester kind, to match the generated masks
+
+  assign offset   = req_i.addr[11:0];
+  assign beat_idx = offset[3:2];
+  assign kind_bit = 8'(1) << req_i.src.kind;
+
+  always_comb begin
+    mapped = 1'b1;
+    sel    = WdtRegCtrl;
+    if (offset[11:4] == WdtHeartbeatBase[11:4]) begin
+      sel = WdtRegHeartbeat;
+    end else begin
+      unique case ({
+        4'h0, offset
+      })
+        WdtCtrlOffs:        sel = WdtRegCtrl;
+        WdtTimeoutOffs:     sel = WdtRegTimeout;
+        WdtSecondStageOffs: sel = WdtRegSecond;
+        WdtKickOffs:        sel = WdtRegKick;
+        WdtStatusOffs:      sel = WdtRegStatus;
+        WdtCountOffs:       sel = WdtRegCount;
+        WdtWindowOffs:      sel = WdtRegWindow;
+        default:            mapped = 1'b0;
+      endcase
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Rights check: to_aon (performed in clk_aon), or answer here with or without err
+  // ------------------------------------------------------------------------------------------
+  logic     rd_ok;
+  logic     wr_ok;
+  logic     own_hart;
+  logic     key_ok;
+  logic     to_aon;
+  logic     refuse;
+  wdt_log_e refuse_log;
+
+  always_comb begin
+    unique case (sel)
+      WdtRegCtrl: begin
+        rd_ok = |(kind_bit & WdtCtrlRdSrcMask);
+        wr_ok = |(kind_bit & WdtCtrlWrSrcMask);
+      end
+      WdtRegTimeout: begin
+        rd_ok = |(kind_bit & WdtTimeoutRdSrcMask);
+        wr_ok = |(kind_bit & WdtTimeoutWrSrcMask);
+      end
+      WdtRegSecond: begin
+        rd_ok = |(kind_bit & WdtSecondStageRdSrcMask);
+        wr_ok = |(kind_bit & WdtSecondStageWrSrcMask);
+      end
+      WdtRegWindow: begin
+        rd_ok = |(kind_bit & WdtWindowRdSrcMask);
+        wr_ok = |(kind_bit & WdtWindowWrSrcMask);
+      end
+      WdtRegStatus: begin
+        rd_ok = |(kind_bit & WdtStatusRdSrcMask);
+        wr_ok = |(kind_bit & WdtStatusWrSrcMask);
+      end
+      WdtRegCount: begin
+        rd_ok = |(kind_bit & WdtCountRdSrcMask);
+        wr_ok = 1'b0;  // all fields read only
+      end
+      default: begin
+        rd_ok = 1'b0;
+        wr_ok = 1'b0;
+      end
+    endcase
+  end
+
+  // The own hart of HEARTBEAT[i] is SrcHart with hart index i; slots past NumHarts have none.
+  assign own_hart = (req_i.src.kind == SrcHart) && (req_i.src.hart == beat_idx) &&
+                    (32'(beat_idx) < NumHarts);
+  assign key_ok = (req_i.src.kind == SrcCtrl) && (req_i.be == 4'hF) && (req_i.wdata == WdtKickKey);
+
+  always_comb begin
+    to_aon     = 1'b0;
+    refuse     = 1'b0;
+    refuse_log = WdtLogNone;
+    if (!mapped) begin
+      refuse     = 1'b1;
+      refuse_log = WdtLogOtherRefused;
+    end else if (sel == WdtRegKick) begin
+      // A write with the key is a kick; a read by the control core reads zero here.
+      to_aon     = req_i.we && key_ok;
+      refuse     = req_i.we ? !key_ok : (req_i.src.kind != SrcCtrl);
+      refuse_log = refuse ? WdtLogKickRefused : WdtLogNone;
+    end else if (sel == WdtRegHeartbeat) begin
+      // A write by the own hart crosses; its read reads zero here.
+      to_aon     = req_i.we && own_hart;
+      refuse     = !own_hart;
+      refuse_log = refuse ? WdtLogBeatRefused : WdtLogNone;
+    end else begin
+      to_aon     = req_i.we ? wr_ok : rd_ok;
+      refuse     = !to_aon;
+      refuse_log = refuse ? WdtLogOtherRefused : WdtLogNone;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Access state
+  // ------------------------------------------------------------------------------------------
+  logic accept;
+  logic accept_local;
+  logic rsp_from_aon;
+  logic ready_q;
+  logic wait_q;
+  logic wait_d;
+  logic rsp_valid_d;
+
+  assign accept          = req_valid_i && ready_q;
+  assign accept_local    = accept && !to_aon;
+  assign aon_req_valid_o = accept && to_aon;
+  assign rsp_from_aon    = wait_q && aon_rsp_valid_i;
+  assign wait_d          = (wait_q && !aon_rsp_valid_i) || aon_req_valid_o;
+  assign rsp_valid_d     = accept_local || rsp_from_aon;
+
+  // Ready again once nothing is accepted, waited for or answered, and the request handshake
+  // has finished its four-phase return (it only leaves idle by this unit's own request).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+      wait_q  <= 1'b0;
+    end else begin
+      ready_q <= !accept && !wait_d && !rsp_valid_d && aon_req_ready_i;
+      wait_q  <= wait_d;
+    end
+  end
+
+  always_comb begin
+    aon_req_o.sel   = sel;
+    aon_req_o.we    = req_i.we;
+    aon_req_o.hart  = beat_idx;
+    aon_req_o.be    = req_i.be;
+    aon_req_o.wdata = req_i.wdata;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Response and access event
+  // ------------------------------------------------------------------------------------------
+  logic              rsp_valid_q;
+  logic              rsp_err_q;
+  logic       [31:0] rsp_rdata_q;
+  logic              ev_valid_q;
+  wdt_log_e          ev_log_q;
+  logic       [31:0] acc_addr_q;
+  idscp_src_t        acc_src_q;
+  logic              ev_valid_d;
+
+  assign ev_valid_d = (accept_local && refuse) || (rsp_from_aon && aon_rsp_i.err);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      ev_valid_q  <= 1'b0;
+    end else begin
+      rsp_valid_q <= rsp_valid_d;
+      ev_valid_q  <= ev_valid_d;
+    end
+  end
+
+  // Datapath registers: the response payload, and the accepted request's address and
+  // requester, held until its response for the event record.
+  always_ff @(posedge clk_i) begin
+    if (accept_local) begin
+      rsp_err_q   <= refuse;
+      rsp_rdata_q <= '0;
+      ev_log_q    <= refuse_log;
+    end else if (rsp_from_aon) begin
+      rsp_err_q   <= aon_rsp_i.err;
+      rsp_rdata_q <= aon_rsp_i.err ? '0 : aon_rsp_i.rdata;
+      ev_log_q    <= aon_rsp_i.log;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      acc_addr_q <= req_i.addr;
+      acc_src_q  <= req_i.src;
+    end
+  end
+
+  assign req_ready_o = ready_q;
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_o.rdata = rsp_rdata_q;
+  assign rsp_o.err   = rsp_err_q;
+
+  always_comb begin
+    err_access_o           = ErrEventNone;
+    err_access_o.valid     = ev_valid_q;
+    err_access_o.src       = ErrSrcWatchdog;
+    err_access_o.sev       = SevUncorrectable;
+    err_access_o.addr      = PhysAddrW'(acc_addr_q);
+    err_access_o.syndrome  = WdtSyndAccess | 8'(ev_log_q);
+    err_access_o.requester = acc_src_q;
+  end
+
+  `IDSCP_ASSERT_KNOWN(ReqValidKnown, req_valid_i)
+  `IDSCP_ASSERT_KNOWN_IF(ReqKnown, req_i, req_valid_i)
+  `IDSCP_ASSERT_KNOWN(ReadyKnown, req_ready_o)
+  `IDSCP_ASSERT_KNOWN(RspValidKnown, rsp_valid_o)
+  `IDSCP_ASSERT_KNOWN_IF(RspKnown, rsp_o, rsp_valid_o)
+  `IDSCP_ASSERT_KNOWN(EventValidKnown, err_access_o.valid)
+  `IDSCP_ASSERT_KNOWN_IF(EventKnown, err_access_o, err_access_o.valid)
+  // One access at a time: the request handshake is idle whenever a request is handed to it.
+  `IDSCP_ASSERT(HandshakeIdleOnRequest, aon_req_valid_o |-> aon_req_ready_i)
+  `IDSCP_ASSERT(NoReadyWhileBusy, (wait_q || rsp_valid_q) |-> !req_ready_o)
+  `IDSCP_ASSERT(LocalAnswerNextCycle, accept_local |=> rsp_valid_o)
+  `IDSCP_ASSERT(RefusedNeverCrosses, (accept && refuse) |-> !aon_req_valid_o)
+  `IDSCP_ASSERT(EventOnlyWithErr, err_access_o.valid |-> (rsp_valid_o && rsp_o.err))
+  `IDSCP_ASSERT(ErrHasEvent, (rsp_valid_o && rsp_o.err) |-> err_access_o.valid)
+
+endmodule
