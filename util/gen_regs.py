@@ -134,42 +134,49 @@ class Reg:
         return "/".join(kinds)
 
 
+def parse_block(block):
+    """Registers and groups of one block, with the offsets checked against its size."""
+    regs = []
+    groups = []
+    for item in block["registers"]:
+        if "group" in item:
+            groups.append(item)
+            for spec in item["registers"]:
+                regs.append(Reg(block, spec, item))
+        else:
+            regs.append(Reg(block, item))
+    # Check that every instance lies in the block and no two registers overlap.
+    seen = {}
+    for reg in regs:
+        count = int(reg.group["count"]) if reg.group else 1
+        stride = int(reg.group["stride"]) if reg.group else 0
+        for index in range(count):
+            addr = reg.offset + index * stride
+            if addr % 4 or addr >= int(block["size"]):
+                fail("%s.%s instance %d at 0x%x outside the block or unaligned"
+                     % (block["name"], reg.name, index, addr))
+            if addr in seen:
+                fail("%s.%s overlaps %s" % (block["name"], reg.name, seen[addr]))
+            seen[addr] = reg.name
+    names = set()
+    for reg in regs:
+        if reg.name in names:
+            fail("register %s.%s defined twice" % (block["name"], reg.name))
+        names.add(reg.name)
+    return dict(spec=block, regs=regs, groups=groups)
+
+
 def load(root):
     with open(os.path.join(root, SOURCE), encoding="utf-8") as handle:
         data = yaml.safe_load(handle)
-    blocks = []
-    for block in data["blocks"]:
-        regs = []
-        groups = []
-        for item in block["registers"]:
-            if "group" in item:
-                groups.append(item)
-                for spec in item["registers"]:
-                    regs.append(Reg(block, spec, item))
-            else:
-                regs.append(Reg(block, item))
-        # Check that every instance lies in the block and no two registers overlap.
-        seen = {}
-        for reg in regs:
-            count = int(reg.group["count"]) if reg.group else 1
-            stride = int(reg.group["stride"]) if reg.group else 0
-            for index in range(count):
-                addr = reg.offset + index * stride
-                if addr % 4 or addr >= int(block["size"]):
-                    fail("%s.%s instance %d at 0x%x outside the block or unaligned"
-                         % (block["name"], reg.name, index, addr))
-                if addr in seen:
-                    fail("%s.%s overlaps %s" % (block["name"], reg.name, seen[addr]))
-                seen[addr] = reg.name
-        blocks.append(dict(spec=block, regs=regs, groups=groups))
-    names = set()
-    for blk in blocks:
-        for reg in blk["regs"]:
-            key = (blk["spec"]["name"], reg.name)
-            if key in names:
-                fail("register %s.%s defined twice" % key)
-            names.add(key)
-    return data.get("requesters", []), blocks
+    blocks = [parse_block(block) for block in data["blocks"]]
+    debug = None
+    if "debug_port" in data:
+        # The debug port is an address space of its own: no requester kinds.
+        spec = dict(data["debug_port"])
+        spec.setdefault("who", [])
+        debug = parse_block(spec)
+    return data.get("requesters", []), blocks, debug
 
 
 def header_lines(comment):
@@ -180,7 +187,7 @@ def header_lines(comment):
 # ---------------------------------------------------------------------------------------------
 # SystemVerilog package
 # ---------------------------------------------------------------------------------------------
-def emit_sv(requesters, blocks):
+def emit_sv(requesters, blocks, debug=None):
     out = []
     out += ["// Idaho-SCP register map: offsets, fields, masks and reset values.", "//"]
     out += header_lines("//")
@@ -245,14 +252,59 @@ def emit_sv(requesters, blocks):
                 else:
                     lp("logic [31:0]", fname + "Reset", "32'h%08X" % field["reset"])
             out.append("")
+    if debug:
+        out += emit_sv_debug(debug)
     out.append("endpackage")
+    return out
+
+
+def emit_sv_debug(blk):
+    """Debug port constants: offsets on the APB port, no requester masks."""
+    out = []
+
+    def lp(ptype, name, value):
+        out.append("  localparam %s %s = %s;" % (ptype, name, value))
+
+    spec = blk["spec"]
+    bname = camel(spec["name"])
+    out.append("  // " + "-" * 92)
+    out.append("  // %s (%s): APB4 debug port of the debug module, offsets on the APB port"
+               % (spec["title"], spec["status"]))
+    out.append("  // " + "-" * 92)
+    lp("int unsigned", bname + "Size", "32'h%X" % int(spec["size"]))
+    for group in blk["groups"]:
+        gname = bname + camel(group["group"])
+        lp("logic [11:0]", gname + "Base", "12'h%03X" % int(group["offset"]))
+        lp("logic [11:0]", gname + "Stride", "12'h%03X" % int(group["stride"]))
+        lp("int unsigned", gname + "Count", str(int(group["count"])))
+    out.append("")
+    for reg in blk["regs"]:
+        rname = bname + camel(reg.name)
+        rel = int(reg.spec["offset"]) if reg.group else reg.offset
+        where = "in group %s" % reg.group["group"] if reg.group else "on the port"
+        out.append("  // %s (%s)" % (reg.name, where))
+        lp("logic [11:0]", rname + "Offs", "12'h%03X" % rel)
+        lp("logic [31:0]", rname + "Reset", "32'h%08X" % reg.reset)
+        lp("logic [31:0]", rname + "WrMask", "32'h%08X" % reg.wr_mask)
+        lp("logic [31:0]", rname + "RdMask", "32'h%08X" % reg.rd_mask)
+        for field in reg.fields:
+            fname = rname + camel(field["name"])
+            lp("int unsigned", fname + "Lsb", str(field["lsb"]))
+            lp("int unsigned", fname + "Width", str(field["msb"] - field["lsb"] + 1))
+            lp("logic [31:0]", fname + "Mask", "32'h%08X" % field["mask"])
+            if field["cfg"]:
+                out.append("  // %s reset: from the configuration (%s)"
+                           % (fname, field["cfg"][4:]))
+            else:
+                lp("logic [31:0]", fname + "Reset", "32'h%08X" % field["reset"])
+        out.append("")
     return out
 
 
 # ---------------------------------------------------------------------------------------------
 # C header
 # ---------------------------------------------------------------------------------------------
-def emit_h(blocks):
+def emit_h(blocks, debug=None):
     out = ["/* Idaho-SCP register map for software. */", "/*"]
     out += [" *" + header_lines("")[0], " */", "#ifndef IDSCP_REGS_H", "#define IDSCP_REGS_H", ""]
     out.append("#define IDSCP_PERIPH_BASE 0x%08Xu" % PERIPH_BASE)
@@ -285,7 +337,41 @@ def emit_h(blocks):
                 define(fname + "_SHIFT", "%du" % field["lsb"])
                 define(fname + "_MASK", "0x%08Xu" % field["mask"])
         out.append("")
+    if debug:
+        out += emit_h_debug(debug)
     out.append("#endif /* IDSCP_REGS_H */")
+    return out
+
+
+def emit_h_debug(blk):
+    """Debug port macros: offsets on the APB port (no base address)."""
+    out = []
+
+    def define(name, value):
+        out.append("#define %s %s" % (name, value))
+
+    spec = blk["spec"]
+    bname = "IDSCP_" + spec["name"].upper()
+    out.append("/* %s (%s): offsets on the APB4 debug port */" % (spec["title"], spec["status"]))
+    define(bname + "_SIZE", "0x%04Xu" % int(spec["size"]))
+    for group in blk["groups"]:
+        gname = bname + "_" + group["group"].upper()
+        define(gname + "_COUNT", "%du" % int(group["count"]))
+        define(gname + "_STRIDE", "0x%Xu" % int(group["stride"]))
+    for reg in blk["regs"]:
+        rname = bname + "_" + reg.name.upper()
+        if reg.group:
+            define(rname + "_OFFSET(i)", "(0x%03Xu + 0x%Xu * (unsigned)(i))"
+                   % (reg.offset, int(reg.group["stride"])))
+        else:
+            define(rname + "_OFFSET", "0x%03Xu" % reg.offset)
+        if not reg.cfg_dependent:
+            define(rname + "_RESET", "0x%08Xu" % reg.reset)
+        for field in reg.fields:
+            fname = rname + "_" + field["name"].upper()
+            define(fname + "_SHIFT", "%du" % field["lsb"])
+            define(fname + "_MASK", "0x%08Xu" % field["mask"])
+    out.append("")
     return out
 
 
@@ -325,7 +411,42 @@ def rst_title(text, char):
     return [text, char * len(text), ""]
 
 
-def emit_rst(blocks):
+def rst_reg_table(blk, with_who=True):
+    """The register table of one block; with_who adds the requester column."""
+    widths = "10 18 46 10 6 10" if with_who else "10 18 56 10 6"
+    out = [".. list-table::", "   :header-rows: 1", "   :widths: " + widths, "",
+           "   * - offset", "     - register", "     - fields", "     - reset", "     - access"]
+    if with_who:
+        out.append("     - who")
+    for reg in blk["regs"]:
+        if reg.group:
+            offset = "0x%03X + 0x%X * i" % (reg.offset, int(reg.group["stride"]))
+        else:
+            offset = "0x%03X" % reg.offset
+        reset = "0x%08X" % reg.reset
+        if reg.cfg_dependent:
+            reset = "cfg"
+        out += ["   * - " + offset, "     - ``%s``" % reg.name]
+        desc = " ".join(str(reg.spec.get("desc", "")).split())
+        out += wrap(desc, "       ")
+        out[-len(wrap(desc, "       "))] = "     - " + out[-len(wrap(desc, "       "))][7:]
+        out.append("")
+        for field in reg.fields:
+            bits = "%d:%d" % (field["msb"], field["lsb"]) if field["msb"] != field["lsb"] \
+                else "%d" % field["lsb"]
+            freset = "cfg" if field["cfg"] else "0x%X" % field["reset"]
+            item = wrap("``[%s]`` %s (%s, reset %s): %s"
+                        % (bits, field["name"], field["access"], freset, field["desc"]),
+                        "         ")
+            item[0] = "       * " + item[0][9:]
+            out += item
+        out += ["     - " + reset, "     - " + reg.access_summary()]
+        if with_who:
+            out.append("     - " + who_text(reg.reads, reg.writes))
+    return out
+
+
+def emit_rst(blocks, debug=None):
     out = [".. " + header_lines("")[0].strip(), ""]
     out += rst_title("Registers", "=")
     out += RST_INTRO.splitlines()
@@ -357,34 +478,27 @@ def emit_rst(blocks):
                         % (group["group"], int(group["count"]), int(group["stride"]),
                            group["index"], str(group["desc"])))
             out.append("")
-        out += [".. list-table::", "   :header-rows: 1", "   :widths: 10 18 46 10 6 10", "",
-                "   * - offset", "     - register", "     - fields", "     - reset",
-                "     - access", "     - who"]
-        for reg in blk["regs"]:
-            if reg.group:
-                offset = "0x%03X + 0x%X * i" % (reg.offset, int(reg.group["stride"]))
-            else:
-                offset = "0x%03X" % reg.offset
-            reset = "0x%08X" % reg.reset
-            if reg.cfg_dependent:
-                reset = "cfg"
-            out += ["   * - " + offset, "     - ``%s``" % reg.name]
-            desc = " ".join(str(reg.spec.get("desc", "")).split())
-            out += wrap(desc, "       ")
-            out[-len(wrap(desc, "       "))] = "     - " + out[-len(wrap(desc, "       "))][7:]
-            out.append("")
-            for field in reg.fields:
-                bits = "%d:%d" % (field["msb"], field["lsb"]) if field["msb"] != field["lsb"] \
-                    else "%d" % field["lsb"]
-                freset = "cfg" if field["cfg"] else "0x%X" % field["reset"]
-                item = wrap("``[%s]`` %s (%s, reset %s): %s"
-                            % (bits, field["name"], field["access"], freset, field["desc"]),
-                            "         ")
-                item[0] = "       * " + item[0][9:]
-                out += item
-            out += ["     - " + reset, "     - " + reg.access_summary(),
-                    "     - " + who_text(reg.reads, reg.writes)]
+        out += rst_reg_table(blk)
         out.append("")
+    if debug:
+        out += emit_rst_debug(debug)
+    return out
+
+
+def emit_rst_debug(blk):
+    spec = blk["spec"]
+    out = rst_title("%s registers (APB)" % spec["title"], "-")
+    out += wrap("Status: %s. An address space of its own: 12-bit offsets on the APB4 debug port "
+                "of the debug module, not in the peripheral region; the debug module page "
+                "describes their behaviour. %s" % (spec["status"], str(spec["desc"])))
+    out.append("")
+    for group in blk["groups"]:
+        out += wrap("Group ``%s``: %d instances, stride 0x%X, index %s. %s"
+                    % (group["group"], int(group["count"]), int(group["stride"]),
+                       group["index"], str(group["desc"])))
+        out.append("")
+    out += rst_reg_table(blk, with_who=False)
+    out.append("")
     return out
 
 
@@ -400,10 +514,10 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--root", default=default_root, help="repository root")
     args = parser.parse_args()
-    requesters, blocks = load(args.root)
-    write(args.root, "rtl/pkg/idscp_reg_pkg.sv", emit_sv(requesters, blocks))
-    write(args.root, "sw/include/idscp_regs.h", emit_h(blocks))
-    write(args.root, "doc/registers.rst", emit_rst(blocks))
+    requesters, blocks, debug = load(args.root)
+    write(args.root, "rtl/pkg/idscp_reg_pkg.sv", emit_sv(requesters, blocks, debug))
+    write(args.root, "sw/include/idscp_regs.h", emit_h(blocks, debug))
+    write(args.root, "doc/registers.rst", emit_rst(blocks, debug))
 
 
 if __name__ == "__main__":

@@ -1,15 +1,18 @@
 Debug module
 ============
 
-Status: specified, not built.
+Status: built (``rtl/dbg``, file list ``rtl/dbg/dbg.f``); not yet wired into the top level and
+without a unit testbench of its own (see `Verification status`_).
 
 The debug module (``rtl/dbg``, top module ``idscp_dbg``) gives an external debugger control of
 every hart of the complex through an APB4 debug port with the project's own register map: halt,
-resume and single step per hart, abstract access to each hart's integer registers and pc,
-system bus access, and four address triggers per hart. It refines the "debug module" row of
+resume and single step per hart, abstract access to each hart's integer registers, pc and
+CSRs, system bus access, and four address triggers per hart. It refines the "debug module" row of
 ``doc/architecture.rst`` ("Units") and the APB debug port of ``doc/integration.rst``. Its
-register map is on this page (the debug port is not in the peripheral region, so it is not in
-``doc/registers.rst``).
+register map is the ``debug_port`` section of ``doc/regmap.yaml``, an address space of its own
+(the debug port is not in the peripheral region); the generator emits it as the ``Dbg*``
+constants of ``idscp_reg_pkg``, the ``IDSCP_DBG_*`` macros of the C header and the "Debug port
+registers (APB)" section of :doc:`../registers`.
 
 Function and boundary
 ---------------------
@@ -21,11 +24,12 @@ Function and boundary
 * A context channel per compute hart through which the context transfer queue's register
   loader reaches the hart (``doc/units/ctq.rst``, "Register loader"), arbitrated against the
   debugger.
-* A system bus access engine with two paths: an AXI4 client of the manager (ID class 5,
-  ``IdClassDebug``, index 0) for the device and memory windows, and a register-bus requester
+* A system bus access engine with two paths: an AXI4 client of the manager (client index 3,
+  ID ``{IdClassDebug, 0}``) for the device and memory windows, and a register-bus requester
   (the crossbar's ``PeriphReqDebug`` port, ``src.kind`` ``SrcDebug``) for the peripheral
   region.
-* Trigger registers, four per hart, whose configuration goes to the harts, which match and halt.
+* Trigger registers, four per hart, whose configuration goes to the harts, which match and
+  halt or take a breakpoint exception.
 
 Authentication and lock: none. Whoever drives the APB port has full debug access;
 ``apb_pprot_i`` is ignored. The SoC restricts access to the port (for example in its debug
@@ -35,10 +39,21 @@ It cannot reach the TCMs by system bus access (the AXI4 manager does not map the
 register bus does not reach them; see `System bus access`_), and it has no reset of its own to
 give: it is reset with the core domain.
 
-Files (planned): ``idscp_dbg_pkg.sv`` (offsets, states, proposed trigger type),
-``idscp_dbg_apb.sv`` (APB4 target and registers), ``idscp_dbg_hart.sv`` (one hart controller
-and its context-channel arbitration), ``idscp_dbg_sba.sv`` (system bus access),
-``idscp_dbg.sv`` (top).
+Files:
+
+======================  ==================================================================
+file                    contents
+======================  ==================================================================
+idscp_dbg_pkg.sv        register selects, the write strobe type, error kinds, the abstract
+                        register numbering and which numbers each kind of hart implements
+idscp_dbg_apb.sv        APB4 target: protocol, offset decode, refusal checks, DBG_STATUS,
+                        the read data flop
+idscp_dbg_hart.sv       one hart controller: halt, resume, step, the context-channel owner
+idscp_dbg_abs.sv        abstract register access engine (ABS_CMD, ABS_DATA, ABS_STATUS)
+idscp_dbg_sba.sv        system bus access (SB_* registers, AXI4 and register-bus paths)
+idscp_dbg_trig.sv       the four trigger registers of one hart
+idscp_dbg.sv            top: read multiplexer, HALT/RESUME/STEP, instances
+======================  ==================================================================
 
 Parameters
 ----------
@@ -95,12 +110,12 @@ signal                 dir  type                    when it may change
                                                     ``reg_rdata``
 ``trig_o[c]``          out  ``idscp_dbg_trig_t``    trigger configuration, from the trigger
                                                     registers (levels)
-``trig_hit_i[c]``      in   logic [3:0]             one-cycle pulse per trigger that halted the
+``trig_hit_i[c]``      in   logic [3:0]             one-cycle pulse per trigger that fired on the
                                                     hart
 =====================  ===  ======================  ===========================================
 
-``idscp_dbg_trig_t`` is a proposed additive type of ``idscp_pkg``: per trigger ``t`` of 4,
-``exec_en[t]``, ``load_en[t]``, ``store_en[t]`` and ``addr[t][31:0]``.
+``idscp_dbg_trig_t`` (``idscp_pkg``): per trigger ``t`` of 4, ``exec_en[t]``, ``load_en[t]``,
+``store_en[t]``, ``action_exc[t]`` (``TRIG_CTRL.ACTION``) and ``addr[t][31:0]``.
 
 Context channel, per compute hart *h* (from the context transfer queue)
 
@@ -136,10 +151,16 @@ signal                 dir  type                    when it may change
 Register map
 ------------
 
-Offsets on the APB port (12-bit address). Registers are 32 bits; ``apb_pstrb_i`` selects the
-bytes written. Hart masks have one bit per hart in ``mhartid`` order (bit 0 the control core);
-bits of harts past ``NumCtx`` read zero and are ignored. An unmapped offset, or a write to a
-read-only register, is answered with ``apb_pslverr_o`` and changes nothing.
+Offsets on the APB port (12-bit address); the generated tables are in :doc:`../registers`,
+section "Debug port registers (APB)". Registers are 32 bits; ``apb_pstrb_i`` selects the bytes
+written. Hart masks have one bit per hart in ``mhartid`` order (bit 0 the control core); bits of
+harts past ``NumCtx`` read zero and are ignored.
+
+A refused access changes nothing, is answered with ``apb_pslverr_o`` and sets
+``DBG_STATUS.APB_ERR`` with ``APB_ERR_KIND``: 1 a reserved offset (read or write), 2 a write
+to a read-only register (``DBG_ID``, ``DBG_CONFIG``, ``HART_STATE``), 3 a write with
+``apb_pstrb_i`` = 0. Reading a write-only register (``HALT``, ``RESUME``, ``ABS_CMD``,
+``SB_CMD``) returns zero without error. Byte offset bits 1:0 are ignored.
 
 ========  ==============  ======  =======================================================
 offset    register        access  fields
@@ -147,19 +168,25 @@ offset    register        access  fields
 0x000     ``DBG_ID``      ro      0x1D5C_DB01: debug module of Idaho-SCP, version 1
 0x004     ``DBG_CONFIG``  ro      [2:0] harts under debug (``NumCtx``); [11:8] triggers
                                   per hart (4); [16] system bus access present (1)
+0x008     ``DBG_STATUS``  w1c/ro  [0] APB error (w1c); [5:4] kind of the last one (ro)
 0x010     ``HALT``        w1s     [4:0] write 1: request a halt of the hart (held until
                                   it halts)
 0x014     ``RESUME``      w1s     [4:0] write 1: resume the halted hart (with a step if
-                                  its ``STEP`` bit is set); ignored for a running hart
+                                  its ``STEP`` bit is set); ignored for a hart that is
+                                  not halted for the debugger
 0x018     ``STEP``        rw      [4:0] 1: the next resume executes one instruction
                                   and halts again
 0x01C     ``HART_STATE``  ro      [4:0] halted; [12:8] running; [20:16] halt pending;
                                   [28:24] owned by the context channel
 0x020     ``ABS_CMD``     wo      write: start an abstract access. [5:0] register
-                                  (0-31 GPR, 32 pc); [8] write; [14:12] hart
+                                  number (`Abstract register numbers`_); [8] write;
+                                  [14:12] hart
 0x024     ``ABS_DATA``    rw      data written by, or read back by, the access
-0x028     ``ABS_STATUS``  ro/w1c  [0] busy (ro); [1] error (w1c): the hart was not
-                                  halted, out of range, or the command came while busy
+0x028     ``ABS_STATUS``  ro/w1c  [0] busy (ro); [1] error (w1c); [5:4] kind of the last
+                                  error (ro): 1 hart not halted for the debugger (or it
+                                  left the halt during the access), 2 register number not
+                                  implemented by the hart, 3 command while busy, hart
+                                  past ``NumCtx``, or ``ABS_DATA`` written while busy
 0x040     ``SB_ADDR``     rw      [31:0] hart address of the next access
 0x044     ``SB_DATA``     rw      data written by, or read back by, the access (aligned
                                   to bit 0)
@@ -168,15 +195,18 @@ offset    register        access  fields
                                   size after a successful access
 0x04C     ``SB_STATUS``   ro/w1c  [0] busy (ro); [1] error (w1c); [5:4] error kind (ro):
                                   1 bus or register error, 2 address not reachable,
-                                  3 misaligned or command while busy
+                                  3 misaligned, size 3, command while busy, or
+                                  ``SB_ADDR``/``SB_DATA`` written while busy
 0x100     ``TRIG_ADDR``   rw      hart *c*, trigger *t* at 0x100 + 0x20 *c* + 8 *t*:
                                   [31:0] address
 0x104     ``TRIG_CTRL``   rw/w1c  at 0x104 + 0x20 *c* + 8 *t*: [0] execute; [1] load;
-                                  [2] store; [8] hit (w1c)
+                                  [2] store; [4] action (0 enter debug mode, 1 breakpoint
+                                  exception); [8] hit (w1c)
 ========  ==============  ======  =======================================================
 
-Reset values: all zero except ``DBG_ID`` and ``DBG_CONFIG``. The map is a candidate for
-``doc/regmap.yaml`` as a block of its own, so that the header and this table are generated.
+Trigger instances of harts past ``NumCtx`` (up to offset 0x19F) read zero and ignore writes;
+offsets 0x1A0 and above are reserved. Reset values: all zero except ``DBG_ID`` and
+``DBG_CONFIG``. The error bits are sticky until cleared; a new error overwrites the kind.
 
 Halt, resume and single step
 ----------------------------
@@ -187,31 +217,75 @@ and debug"):
 
 * ``HALT`` sets the hart's halt-pending bit; the controller holds ``halt_req`` high until
   ``halted``, then drops it. A hart in reset, or a control core waiting for
-  ``ctrl_fetch_en_i``, keeps the halt pending and halts before its first instruction. The
-  halted hart's pc (``dpc``) is abstract register 32.
-* ``RESUME`` of a halted hart raises ``resume_req``, with ``step`` = its ``STEP`` bit, until
-  ``halted`` falls. With ``step`` the hart executes one instruction (or takes one trap) and
-  halts again by itself; the controller then shows it halted with no request outstanding.
-* ``HALT`` and ``RESUME`` of one hart written together: the halt is ignored (the write resumes).
-  A ``HALT`` while a resume is in progress is taken once the resume completes.
+  ``ctrl_fetch_en_i``, keeps the halt pending and halts before its first instruction.
+* ``RESUME`` of a hart halted for the debugger (not owned by the context channel, no abstract
+  access in progress) raises ``resume_req``, with ``step`` = its ``STEP`` bit at the time of the
+  write, until ``halted`` falls. With ``step`` the hart executes one instruction (or takes one
+  trap) and halts again by itself; the controller then shows it halted with no request
+  outstanding.
+* A ``HALT`` while a resume is in progress is taken once the resume completes (``halt_req`` is
+  never high together with ``resume_req``). ``HALT`` and ``RESUME`` are separate registers, so
+  one transfer cannot write both.
+* A hart also halts by itself on a trigger with the enter-debug action, or at the end of a step;
+  ``HART_STATE`` shows it like any halt.
 
 Abstract register access
 ------------------------
 
-``ABS_CMD`` to a halted hart, while not busy: the controller sets busy, presents ``reg_req``
-with the register, the write bit and ``ABS_DATA`` in the next cycle, holds it until
+``ABS_CMD`` is checked in the cycle it is accepted. While busy, to a hart past ``NumCtx``, to a
+hart that is not halted for the debugger (running, in reset, resuming or owned by the context
+channel), or with a register number the hart does not implement: no request, ``ABS_STATUS``
+error set with its kind. Otherwise the engine sets busy, presents ``reg_req`` to that hart in
+the next cycle with the number, the write bit and ``ABS_DATA``, all from flops, holds it until
 ``reg_ack``, and in the ack cycle loads ``reg_rdata`` into ``ABS_DATA`` for a read and clears
-busy. To a running hart, to a hart past ``NumCtx``, or while busy: no request, ``ABS_STATUS``
-error set. The control core has x0 to x15: registers 16 to 31 read zero and ignore writes (its
-behaviour, not checked here). The whole access takes three cycles, less than one APB transfer,
-so a debugger that reads ``ABS_DATA`` right after writing ``ABS_CMD`` already sees the result;
-``busy`` is there for a faster port.
+busy. If the hart stops being halted before it answers (a reset by the hart run controller),
+the access ends with kind 1 instead of waiting. With the control core's one-cycle answer the
+access ends three cycles after the ``ABS_CMD`` write, less than one APB transfer, so a debugger
+that reads ``ABS_DATA`` right after writing ``ABS_CMD`` already sees the result; ``busy`` is
+there for a faster port or a slower hart.
+
+Abstract register numbers
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``reg_addr`` of ``idscp_dbg_req_t`` is 6 bits. The numbering is shared by the debug module and
+both cores; a number a hart does not implement is refused by the debug module (kind 2), so the
+hart never sees it.
+
+=======  ===================  =========================  ==================================
+number   register             control core               compute harts
+=======  ===================  =========================  ==================================
+0-15     x0-x15               yes (x0 reads 0)           yes
+16-31    x16-x31              no (RV32E)                 yes
+32       dpc                  yes                        yes (the pc of the next
+                                                         instruction)
+33       dcsr                 yes (see below)            yes
+34-48    mstatus, misa, mie,  yes                        yes
+         mtvec, mscratch,
+         mepc, mcause, mtval,
+         mip, mcycle,
+         mcycleh, minstret,
+         minstreth, mhartid,
+         mcountinhibit
+49-53    pmpcfg0,             yes                        no
+         pmpaddr0-3
+54-56    mtmrerr, mtmrthr,    yes                        no
+         mtimeout
+57-63    -                    no                         no
+=======  ===================  =========================  ==================================
+
+A CSR number accesses that CSR with the core's own CSR write rules (read-only fields and
+locked PMP entries are not written). ``dcsr``: bits 31:28 ``xdebugver`` = 15 (external debug
+that does not follow the RISC-V debug specification), 8:6 ``cause`` of the last halt (1 EBREAK,
+unused here; 2 trigger; 3 halt request; 4 step), 1:0 ``prv`` (the privilege the hart halted
+in); writes are ignored. The control core implements the whole table; the compute pipeline
+implements 0-32 today and is to add 33-48 (until then a read of those returns zero and a write
+is ignored).
 
 System bus access
 -----------------
 
-``SB_CMD`` starts one access at ``SB_ADDR`` (misaligned or while busy: error kind 3, nothing
-issued). The address is decoded with ``idscp_pkg::decode_region``:
+``SB_CMD`` starts one access at ``SB_ADDR`` (while busy, with size 3 or misaligned: error kind
+3, nothing issued). The address is decoded with ``idscp_pkg::decode_region``:
 
 ==============================  ==========================================================
 region                          path
@@ -232,25 +306,30 @@ device and memory windows       one AXI4 single beat (``len`` 0, ``INCR``, ``siz
 ITCM, DTCM, unmapped            error kind 2, nothing issued
 ==============================  ==========================================================
 
-One access at a time; ``busy`` until the response. The memory window is accessed uncached: a
-debugger that writes memory that a compute hart may hold in its caches invalidates them
-afterwards through ``ICACHE_CTRL`` and ``DCACHE_CTRL`` of system control (reachable by system
-bus access). The TCMs are loaded by the SoC through the AXI4 subordinate, or by a halted hart
-on the debugger's behalf.
+One access at a time; ``busy`` until the response. ``SB_ADDR`` and ``SB_DATA`` written while
+busy are not changed (error kind 3), so the request payload stays stable. The memory window is
+accessed uncached: a debugger that writes memory that a compute hart may hold in its caches
+invalidates them afterwards through ``ICACHE_CTRL`` and ``DCACHE_CTRL`` of system control
+(reachable by system bus access). The TCMs are loaded by the SoC through the AXI4 subordinate,
+or by a halted hart on the debugger's behalf.
 
 Triggers
 --------
 
-Four per hart, each an address with three enables. The hart compares, in its pipeline:
+Four per hart, each an address with three enables and an action. The hart compares, in its
+pipeline:
 
-* execute: the pc of an instruction equal to ``TRIG_ADDR``; the hart halts before the
-  instruction executes (``dpc`` = that pc);
+* execute: the pc of an instruction equal to ``TRIG_ADDR``; the hart acts before the
+  instruction executes (``dpc`` or ``mepc`` = that pc);
 * load, store: ``TRIG_ADDR`` within the bytes of a load or store (AMOs and SC count as both);
-  the hart halts before the access is performed (``dpc`` = the instruction's pc).
+  the hart acts before the access is performed (``dpc`` or ``mepc`` = the instruction's pc).
 
-A hit sets ``TRIG_CTRL.HIT`` through ``trig_hit_i``. A trigger does not fire on the instruction
-a resume or step starts with, so resuming from a trigger halt makes progress. The matching is a
-requirement on the control core and the compute pipeline; neither implements it yet.
+Action 0 halts the hart (``dcsr.cause`` 2); action 1 takes a breakpoint exception (``mcause``
+3, ``mtval`` the pc for an execute match, the access address for a load or store match). A hit
+of either action sets ``TRIG_CTRL.HIT`` through ``trig_hit_i``. A trigger does not fire on the
+instruction a resume or step starts with, so resuming from a trigger halt makes progress. The
+control core implements the matching (``doc/units/ctrl.rst``, "Triggers"); the compute
+pipeline's matching is built separately.
 
 Context channel arbitration
 ---------------------------
@@ -258,16 +337,18 @@ Context channel arbitration
 For compute hart *h* the controller chooses, in a registered owner state, between the debugger
 and the context channel:
 
-* The channel owns the hart from the cycle its ``halt_req`` is passed until its
-  ``resume_req`` completes (``halted`` falls) or its ``halt_req`` falls without a halt; while it
-  owns, ``dbg_req_o`` is ``ctx_req_i`` through a multiplexer whose select is a flop (no added
-  cycle, so the queue's two cycles per register write hold) and ``ctx_rsp_o`` is ``dbg_rsp_i``.
-* The channel's ``halt_req`` is passed only when the debugger has no halt pending, no resume in
-  progress and the hart is not halted by the debugger; otherwise the channel waits (it sees
-  ``halted`` = 0).
+* The channel takes the hart in the cycle after its ``halt_req`` comes while the debugger has
+  no halt pending, no resume and no abstract access in progress and the hart is not halted;
+  otherwise the channel waits (it sees ``halted`` = 0). The debug module thus keeps its own
+  halt until the loader has resumed the hart.
+* The channel keeps the hart until the hart is not halted and the channel drives none of
+  ``halt_req``, ``resume_req`` and ``reg_req`` (its resume completed, or its ``halt_req`` was
+  withdrawn without a halt). While it owns, ``dbg_req_o`` is ``ctx_req_i`` through a
+  multiplexer whose select is a flop (no added cycle, so the queue's two cycles per register
+  write hold) and ``ctx_rsp_o`` is ``dbg_rsp_i``; otherwise ``ctx_rsp_o`` is all zero.
 * A ``HALT`` of a hart the channel owns stays pending until the channel releases the hart, then
-  halts it (the hart may execute a few instructions at its restart pc first). An ``ABS_CMD`` or
-  ``RESUME`` to such a hart sets the error (``ABS_STATUS``) or is ignored (``RESUME``).
+  halts it (the hart may execute a few instructions at its restart pc first). An ``ABS_CMD`` to
+  such a hart is refused (kind 1) and a ``RESUME`` is ignored.
 
 Pipeline timing
 ---------------
@@ -287,9 +368,9 @@ abstract access completes three cycles after its ``ABS_CMD`` write; a register-b
 access takes about five cycles (the crossbar's request slot, the target's response, the
 response register); an AXI4 access about three cycles plus the bus latency. Longest paths: the
 12-bit offset decode and the read multiplexer over about 60 registers into the ``apb_prdata_o``
-flop (about 1.2 ns); the region decode of ``SB_ADDR`` (the constant compares of
-``decode_region``); the context-channel multiplexer sits between flops of the queue and the
-hart's input register.
+flop (about 1.2 ns); the region decode of ``SB_ADDR`` and the command checks (the constant
+compares of ``decode_region``); the context-channel multiplexer sits between flops of the queue
+and the hart's input register.
 
 Corner cases
 ------------
@@ -298,6 +379,7 @@ Corner cases
   WFI first.
 * Halt of a hart whose restart is in progress through the hart run controller: pending through
   the reset; halts before the first instruction.
+* A hart reset during an abstract access: the access ends with ``ABS_STATUS`` kind 1.
 * Single step over an instruction that traps: the hart halts at the handler's first instruction.
 * Single step of a compute hart whose instruction is replayed by the load-store unit: the hart
   pipeline guarantees one instruction per step (``doc/units/cmp_pipeline.rst``).
@@ -312,19 +394,50 @@ Error events
 
 The unit raises none itself: a register-bus error of a system bus access is reported by the
 crossbar (``ErrSrcPeriph``, requester ``SrcDebug``), an AXI4 error by the manager
-(``ErrSrcBusRead``/``ErrSrcBusWrite``). APB errors answer ``apb_pslverr_o`` only.
+(``ErrSrcBusRead``/``ErrSrcBusWrite``). APB errors answer ``apb_pslverr_o`` and set
+``DBG_STATUS``.
 
 Assertions
 ----------
 
-APB: ``apb_pready_o`` only in an access phase, exactly once per transfer; per hart:
-``halt_req`` and ``resume_req`` never together, ``reg_req`` only while halted and held stable
-until ``reg_ack``, the owner select one-hot or idle and changed only while the hart is idle;
-system bus: one access at a time, AW and W of one write issued together, requests held until
-their handshake; known outputs.
+APB: ``apb_pready_o`` only in an access phase, never two cycles in a row, ``apb_pslverr_o`` only
+with it, address and direction stable in the transfer; per hart: ``halt_req`` and
+``resume_req`` never together, ``reg_req`` starts only while the hart is halted for the
+debugger and its payload is stable until ``reg_ack``, the owner changes only while no abstract
+access is requested and no abstract access while the channel owns; abstract engine: one hart
+requested at a time, only while busy, acknowledges only from the requested hart; system bus:
+legal state, AXI valids only in the request state, AW and W raised together, every request
+held stable until its handshake, responses only when awaited and with the debug ID; known
+outputs.
 
-Not built
----------
+Integration
+-----------
 
-Everything on this page. No RTL, no tests. The trigger matching in the two cores and the
-proposed types are requirements on other units.
+``idscp_dbg #(.Cfg(Cfg))`` in the ``clk_core`` domain with the core-domain reset; file list
+``rtl/dbg/dbg.f`` after the packages and common cells. Top-level connections:
+
+* ``apb_*``: the top-level APB debug port of :doc:`../integration`.
+* ``dbg_req_o[0]`` / ``dbg_rsp_i[0]`` / ``trig_o[0]`` / ``trig_hit_i[0]``: the control core's
+  ``dbg_req_i``, ``dbg_rsp_o``, ``trig_i``, ``trig_hit_o``; index 1 + *h*: compute hart *h*'s
+  debug port, trigger configuration and trigger hits.
+* ``ctx_req_i[h]`` / ``ctx_rsp_o[h]``: the context transfer queue's register loader of hart *h*
+  (tie ``ctx_req_i`` to ``DbgReqNone`` until the queue is built).
+* ``axi_req_o`` / ``axi_rsp_i``: AXI4 manager client index 3 (``ClientDbg``).
+* ``reg_req_*`` / ``reg_rsp_*``: crossbar requester port ``PeriphReqDebug`` (``ReqDbg``).
+
+Verification status
+-------------------
+
+What ran: Verilator ``-Wall`` and slang clean in both configurations (through a wrapper that
+sets ``Cfg`` from the configuration number), Verible format and lint clean, Yosys
+``read_slang; hierarchy; proc; check -assert`` with no latch in both configurations, and a
+scratch smoke simulation of the APB port against behavioural harts, a register responder and an
+AXI4 responder (identification, every APB refusal kind, halt, resume, halt pending through a
+reset, abstract reads and writes and every refusal kind, system bus accesses on both paths with
+each error kind and the increment, trigger configuration and hit, context-channel ownership
+with a pending debugger halt taken after the release). The smoke test is not in the
+repository.
+
+Not yet run: a unit testbench with a reference model of the register map (to be written
+separately), the debug module at the top level, and the compute pipeline's trigger matching and
+CSR numbers 33-48.

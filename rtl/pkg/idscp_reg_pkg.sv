@@ -916,4 +916,244 @@ package idscp_reg_pkg;
   localparam logic [31:0] IntcMsipMsipMask = 32'h00000001;
   localparam logic [31:0] IntcMsipMsipReset = 32'h00000000;
 
+  // --------------------------------------------------------------------------------------------
+  // Debug port (implemented): APB4 debug port of the debug module, offsets on the APB port
+  // --------------------------------------------------------------------------------------------
+  localparam int unsigned DbgSize = 32'h1000;
+  localparam logic [11:0] DbgTrigBase = 12'h100;
+  localparam logic [11:0] DbgTrigStride = 12'h008;
+  localparam int unsigned DbgTrigCount = 20;
+
+  // ID (on the port)
+  localparam logic [11:0] DbgIdOffs = 12'h000;
+  localparam logic [31:0] DbgIdReset = 32'h1D5CDB01;
+  localparam logic [31:0] DbgIdWrMask = 32'h00000000;
+  localparam logic [31:0] DbgIdRdMask = 32'hFFFFFFFF;
+  localparam int unsigned DbgIdIdLsb = 0;
+  localparam int unsigned DbgIdIdWidth = 32;
+  localparam logic [31:0] DbgIdIdMask = 32'hFFFFFFFF;
+  localparam logic [31:0] DbgIdIdReset = 32'h1D5CDB01;
+
+  // CONFIG (on the port)
+  localparam logic [11:0] DbgConfigOffs = 12'h004;
+  localparam logic [31:0] DbgConfigReset = 32'h00010400;
+  localparam logic [31:0] DbgConfigWrMask = 32'h00000000;
+  localparam logic [31:0] DbgConfigRdMask = 32'h00010F07;
+  localparam int unsigned DbgConfigHartsLsb = 0;
+  localparam int unsigned DbgConfigHartsWidth = 3;
+  localparam logic [31:0] DbgConfigHartsMask = 32'h00000007;
+  // DbgConfigHarts reset: from the configuration (NumCtx)
+  localparam int unsigned DbgConfigTriggersLsb = 8;
+  localparam int unsigned DbgConfigTriggersWidth = 4;
+  localparam logic [31:0] DbgConfigTriggersMask = 32'h00000F00;
+  localparam logic [31:0] DbgConfigTriggersReset = 32'h00000004;
+  localparam int unsigned DbgConfigSbaLsb = 16;
+  localparam int unsigned DbgConfigSbaWidth = 1;
+  localparam logic [31:0] DbgConfigSbaMask = 32'h00010000;
+  localparam logic [31:0] DbgConfigSbaReset = 32'h00000001;
+
+  // STATUS (on the port)
+  localparam logic [11:0] DbgStatusOffs = 12'h008;
+  localparam logic [31:0] DbgStatusReset = 32'h00000000;
+  localparam logic [31:0] DbgStatusWrMask = 32'h00000001;
+  localparam logic [31:0] DbgStatusRdMask = 32'h00000031;
+  localparam int unsigned DbgStatusApbErrLsb = 0;
+  localparam int unsigned DbgStatusApbErrWidth = 1;
+  localparam logic [31:0] DbgStatusApbErrMask = 32'h00000001;
+  localparam logic [31:0] DbgStatusApbErrReset = 32'h00000000;
+  localparam int unsigned DbgStatusApbErrKindLsb = 4;
+  localparam int unsigned DbgStatusApbErrKindWidth = 2;
+  localparam logic [31:0] DbgStatusApbErrKindMask = 32'h00000030;
+  localparam logic [31:0] DbgStatusApbErrKindReset = 32'h00000000;
+
+  // HALT (on the port)
+  localparam logic [11:0] DbgHaltOffs = 12'h010;
+  localparam logic [31:0] DbgHaltReset = 32'h00000000;
+  localparam logic [31:0] DbgHaltWrMask = 32'h0000001F;
+  localparam logic [31:0] DbgHaltRdMask = 32'h00000000;
+  localparam int unsigned DbgHaltHaltLsb = 0;
+  localparam int unsigned DbgHaltHaltWidth = 5;
+  localparam logic [31:0] DbgHaltHaltMask = 32'h0000001F;
+  localparam logic [31:0] DbgHaltHaltReset = 32'h00000000;
+
+  // RESUME (on the port)
+  localparam logic [11:0] DbgResumeOffs = 12'h014;
+  localparam logic [31:0] DbgResumeReset = 32'h00000000;
+  localparam logic [31:0] DbgResumeWrMask = 32'h0000001F;
+  localparam logic [31:0] DbgResumeRdMask = 32'h00000000;
+  localparam int unsigned DbgResumeResumeLsb = 0;
+  localparam int unsigned DbgResumeResumeWidth = 5;
+  localparam logic [31:0] DbgResumeResumeMask = 32'h0000001F;
+  localparam logic [31:0] DbgResumeResumeReset = 32'h00000000;
+
+  // STEP (on the port)
+  localparam logic [11:0] DbgStepOffs = 12'h018;
+  localparam logic [31:0] DbgStepReset = 32'h00000000;
+  localparam logic [31:0] DbgStepWrMask = 32'h0000001F;
+  localparam logic [31:0] DbgStepRdMask = 32'h0000001F;
+  localparam int unsigned DbgStepStepLsb = 0;
+  localparam int unsigned DbgStepStepWidth = 5;
+  localparam logic [31:0] DbgStepStepMask = 32'h0000001F;
+  localparam logic [31:0] DbgStepStepReset = 32'h00000000;
+
+  // HART_STATE (on the port)
+  localparam logic [11:0] DbgHartStateOffs = 12'h01C;
+  localparam logic [31:0] DbgHartStateReset = 32'h00000000;
+  localparam logic [31:0] DbgHartStateWrMask = 32'h00000000;
+  localparam logic [31:0] DbgHartStateRdMask = 32'h1F1F1F1F;
+  localparam int unsigned DbgHartStateHaltedLsb = 0;
+  localparam int unsigned DbgHartStateHaltedWidth = 5;
+  localparam logic [31:0] DbgHartStateHaltedMask = 32'h0000001F;
+  localparam logic [31:0] DbgHartStateHaltedReset = 32'h00000000;
+  localparam int unsigned DbgHartStateRunningLsb = 8;
+  localparam int unsigned DbgHartStateRunningWidth = 5;
+  localparam logic [31:0] DbgHartStateRunningMask = 32'h00001F00;
+  localparam logic [31:0] DbgHartStateRunningReset = 32'h00000000;
+  localparam int unsigned DbgHartStateHaltPendLsb = 16;
+  localparam int unsigned DbgHartStateHaltPendWidth = 5;
+  localparam logic [31:0] DbgHartStateHaltPendMask = 32'h001F0000;
+  localparam logic [31:0] DbgHartStateHaltPendReset = 32'h00000000;
+  localparam int unsigned DbgHartStateCtxOwnedLsb = 24;
+  localparam int unsigned DbgHartStateCtxOwnedWidth = 5;
+  localparam logic [31:0] DbgHartStateCtxOwnedMask = 32'h1F000000;
+  localparam logic [31:0] DbgHartStateCtxOwnedReset = 32'h00000000;
+
+  // ABS_CMD (on the port)
+  localparam logic [11:0] DbgAbsCmdOffs = 12'h020;
+  localparam logic [31:0] DbgAbsCmdReset = 32'h00000000;
+  localparam logic [31:0] DbgAbsCmdWrMask = 32'h0000713F;
+  localparam logic [31:0] DbgAbsCmdRdMask = 32'h00000000;
+  localparam int unsigned DbgAbsCmdRegLsb = 0;
+  localparam int unsigned DbgAbsCmdRegWidth = 6;
+  localparam logic [31:0] DbgAbsCmdRegMask = 32'h0000003F;
+  localparam logic [31:0] DbgAbsCmdRegReset = 32'h00000000;
+  localparam int unsigned DbgAbsCmdWriteLsb = 8;
+  localparam int unsigned DbgAbsCmdWriteWidth = 1;
+  localparam logic [31:0] DbgAbsCmdWriteMask = 32'h00000100;
+  localparam logic [31:0] DbgAbsCmdWriteReset = 32'h00000000;
+  localparam int unsigned DbgAbsCmdHartLsb = 12;
+  localparam int unsigned DbgAbsCmdHartWidth = 3;
+  localparam logic [31:0] DbgAbsCmdHartMask = 32'h00007000;
+  localparam logic [31:0] DbgAbsCmdHartReset = 32'h00000000;
+
+  // ABS_DATA (on the port)
+  localparam logic [11:0] DbgAbsDataOffs = 12'h024;
+  localparam logic [31:0] DbgAbsDataReset = 32'h00000000;
+  localparam logic [31:0] DbgAbsDataWrMask = 32'hFFFFFFFF;
+  localparam logic [31:0] DbgAbsDataRdMask = 32'hFFFFFFFF;
+  localparam int unsigned DbgAbsDataDataLsb = 0;
+  localparam int unsigned DbgAbsDataDataWidth = 32;
+  localparam logic [31:0] DbgAbsDataDataMask = 32'hFFFFFFFF;
+  localparam logic [31:0] DbgAbsDataDataReset = 32'h00000000;
+
+  // ABS_STATUS (on the port)
+  localparam logic [11:0] DbgAbsStatusOffs = 12'h028;
+  localparam logic [31:0] DbgAbsStatusReset = 32'h00000000;
+  localparam logic [31:0] DbgAbsStatusWrMask = 32'h00000002;
+  localparam logic [31:0] DbgAbsStatusRdMask = 32'h00000033;
+  localparam int unsigned DbgAbsStatusBusyLsb = 0;
+  localparam int unsigned DbgAbsStatusBusyWidth = 1;
+  localparam logic [31:0] DbgAbsStatusBusyMask = 32'h00000001;
+  localparam logic [31:0] DbgAbsStatusBusyReset = 32'h00000000;
+  localparam int unsigned DbgAbsStatusErrLsb = 1;
+  localparam int unsigned DbgAbsStatusErrWidth = 1;
+  localparam logic [31:0] DbgAbsStatusErrMask = 32'h00000002;
+  localparam logic [31:0] DbgAbsStatusErrReset = 32'h00000000;
+  localparam int unsigned DbgAbsStatusErrKindLsb = 4;
+  localparam int unsigned DbgAbsStatusErrKindWidth = 2;
+  localparam logic [31:0] DbgAbsStatusErrKindMask = 32'h00000030;
+  localparam logic [31:0] DbgAbsStatusErrKindReset = 32'h00000000;
+
+  // SB_ADDR (on the port)
+  localparam logic [11:0] DbgSbAddrOffs = 12'h040;
+  localparam logic [31:0] DbgSbAddrReset = 32'h00000000;
+  localparam logic [31:0] DbgSbAddrWrMask = 32'hFFFFFFFF;
+  localparam logic [31:0] DbgSbAddrRdMask = 32'hFFFFFFFF;
+  localparam int unsigned DbgSbAddrAddrLsb = 0;
+  localparam int unsigned DbgSbAddrAddrWidth = 32;
+  localparam logic [31:0] DbgSbAddrAddrMask = 32'hFFFFFFFF;
+  localparam logic [31:0] DbgSbAddrAddrReset = 32'h00000000;
+
+  // SB_DATA (on the port)
+  localparam logic [11:0] DbgSbDataOffs = 12'h044;
+  localparam logic [31:0] DbgSbDataReset = 32'h00000000;
+  localparam logic [31:0] DbgSbDataWrMask = 32'hFFFFFFFF;
+  localparam logic [31:0] DbgSbDataRdMask = 32'hFFFFFFFF;
+  localparam int unsigned DbgSbDataDataLsb = 0;
+  localparam int unsigned DbgSbDataDataWidth = 32;
+  localparam logic [31:0] DbgSbDataDataMask = 32'hFFFFFFFF;
+  localparam logic [31:0] DbgSbDataDataReset = 32'h00000000;
+
+  // SB_CMD (on the port)
+  localparam logic [11:0] DbgSbCmdOffs = 12'h048;
+  localparam logic [31:0] DbgSbCmdReset = 32'h00000000;
+  localparam logic [31:0] DbgSbCmdWrMask = 32'h00000113;
+  localparam logic [31:0] DbgSbCmdRdMask = 32'h00000000;
+  localparam int unsigned DbgSbCmdSizeLsb = 0;
+  localparam int unsigned DbgSbCmdSizeWidth = 2;
+  localparam logic [31:0] DbgSbCmdSizeMask = 32'h00000003;
+  localparam logic [31:0] DbgSbCmdSizeReset = 32'h00000000;
+  localparam int unsigned DbgSbCmdWriteLsb = 4;
+  localparam int unsigned DbgSbCmdWriteWidth = 1;
+  localparam logic [31:0] DbgSbCmdWriteMask = 32'h00000010;
+  localparam logic [31:0] DbgSbCmdWriteReset = 32'h00000000;
+  localparam int unsigned DbgSbCmdIncLsb = 8;
+  localparam int unsigned DbgSbCmdIncWidth = 1;
+  localparam logic [31:0] DbgSbCmdIncMask = 32'h00000100;
+  localparam logic [31:0] DbgSbCmdIncReset = 32'h00000000;
+
+  // SB_STATUS (on the port)
+  localparam logic [11:0] DbgSbStatusOffs = 12'h04C;
+  localparam logic [31:0] DbgSbStatusReset = 32'h00000000;
+  localparam logic [31:0] DbgSbStatusWrMask = 32'h00000002;
+  localparam logic [31:0] DbgSbStatusRdMask = 32'h00000033;
+  localparam int unsigned DbgSbStatusBusyLsb = 0;
+  localparam int unsigned DbgSbStatusBusyWidth = 1;
+  localparam logic [31:0] DbgSbStatusBusyMask = 32'h00000001;
+  localparam logic [31:0] DbgSbStatusBusyReset = 32'h00000000;
+  localparam int unsigned DbgSbStatusErrLsb = 1;
+  localparam int unsigned DbgSbStatusErrWidth = 1;
+  localparam logic [31:0] DbgSbStatusErrMask = 32'h00000002;
+  localparam logic [31:0] DbgSbStatusErrReset = 32'h00000000;
+  localparam int unsigned DbgSbStatusErrKindLsb = 4;
+  localparam int unsigned DbgSbStatusErrKindWidth = 2;
+  localparam logic [31:0] DbgSbStatusErrKindMask = 32'h00000030;
+  localparam logic [31:0] DbgSbStatusErrKindReset = 32'h00000000;
+
+  // TRIG_ADDR (in group TRIG)
+  localparam logic [11:0] DbgTrigAddrOffs = 12'h000;
+  localparam logic [31:0] DbgTrigAddrReset = 32'h00000000;
+  localparam logic [31:0] DbgTrigAddrWrMask = 32'hFFFFFFFF;
+  localparam logic [31:0] DbgTrigAddrRdMask = 32'hFFFFFFFF;
+  localparam int unsigned DbgTrigAddrAddrLsb = 0;
+  localparam int unsigned DbgTrigAddrAddrWidth = 32;
+  localparam logic [31:0] DbgTrigAddrAddrMask = 32'hFFFFFFFF;
+  localparam logic [31:0] DbgTrigAddrAddrReset = 32'h00000000;
+
+  // TRIG_CTRL (in group TRIG)
+  localparam logic [11:0] DbgTrigCtrlOffs = 12'h004;
+  localparam logic [31:0] DbgTrigCtrlReset = 32'h00000000;
+  localparam logic [31:0] DbgTrigCtrlWrMask = 32'h00000117;
+  localparam logic [31:0] DbgTrigCtrlRdMask = 32'h00000117;
+  localparam int unsigned DbgTrigCtrlExecLsb = 0;
+  localparam int unsigned DbgTrigCtrlExecWidth = 1;
+  localparam logic [31:0] DbgTrigCtrlExecMask = 32'h00000001;
+  localparam logic [31:0] DbgTrigCtrlExecReset = 32'h00000000;
+  localparam int unsigned DbgTrigCtrlLoadLsb = 1;
+  localparam int unsigned DbgTrigCtrlLoadWidth = 1;
+  localparam logic [31:0] DbgTrigCtrlLoadMask = 32'h00000002;
+  localparam logic [31:0] DbgTrigCtrlLoadReset = 32'h00000000;
+  localparam int unsigned DbgTrigCtrlStoreLsb = 2;
+  localparam int unsigned DbgTrigCtrlStoreWidth = 1;
+  localparam logic [31:0] DbgTrigCtrlStoreMask = 32'h00000004;
+  localparam logic [31:0] DbgTrigCtrlStoreReset = 32'h00000000;
+  localparam int unsigned DbgTrigCtrlActionLsb = 4;
+  localparam int unsigned DbgTrigCtrlActionWidth = 1;
+  localparam logic [31:0] DbgTrigCtrlActionMask = 32'h00000010;
+  localparam logic [31:0] DbgTrigCtrlActionReset = 32'h00000000;
+  localparam int unsigned DbgTrigCtrlHitLsb = 8;
+  localparam int unsigned DbgTrigCtrlHitWidth = 1;
+  localparam logic [31:0] DbgTrigCtrlHitMask = 32'h00000100;
+  localparam logic [31:0] DbgTrigCtrlHitReset = 32'h00000000;
+
 endpackage
