@@ -185,14 +185,14 @@
 #define IDSCP_WDT_HEARTBEAT_BEAT_SHIFT 0u
 #define IDSCP_WDT_HEARTBEAT_BEAT_MASK 0x00000001u
 
-/* Error management unit (specified) */
+/* Error management unit (implemented) */
 #define IDSCP_EMU_BASE (IDSCP_PERIPH_BASE + 0x4000u)
 #define IDSCP_EMU_SIZE 0x1000u
 #define IDSCP_EMU_CNT_COUNT 8u
 #define IDSCP_EMU_CNT_STRIDE 0x8u
 #define IDSCP_EMU_REC_COUNT 8u
 #define IDSCP_EMU_REC_STRIDE 0x20u
-#define IDSCP_EMU_INJ_COUNT 10u
+#define IDSCP_EMU_INJ_COUNT 15u
 #define IDSCP_EMU_INJ_STRIDE 0x4u
 #define IDSCP_EMU_STATUS_OFFSET 0x0000u
 #define IDSCP_EMU_STATUS_RESET 0x00000000u
