@@ -1,0 +1,54 @@
+// One register-bus access to the queue's register target: the requester (kind and hart), the
+// block offset, read or write, data and byte enables; filled in by the driver with the
+// acceptance cycle, the response and the model's expected response.
+class ctq_reg_txn extends idscp_dv_transaction;
+
+  idscp_pkg::idscp_src_kind_e        kind;
+  bit                         [ 1:0] hart;
+  bit                         [11:0] off;
+  bit                                we;
+  bit                         [31:0] wdata;
+  bit                         [ 3:0] be         = 4'hF;
+  // Results
+  bit                                done       = 1'b0;
+  bit                                err;
+  bit                         [31:0] rdata;
+  longint unsigned                   acc_cycle;
+  bit                                exp_err;
+  bit                         [31:0] exp_rdata;
+  bit                         [31:0] exp_dc;
+
+  function new(idscp_pkg::idscp_src_kind_e kind, bit [1:0] hart, bit [11:0] off, bit we,
+               bit [31:0] wdata);
+    super.new();
+    this.kind  = kind;
+    this.hart  = hart;
+    this.off   = off;
+    this.we    = we;
+    this.wdata = wdata;
+  endfunction
+
+  // Requester queue index of the driver: 0 control core, 1 + h compute hart h, 5 AXI4
+  // subordinate, 6 debug module.
+  function int unsigned port();
+    case (kind)
+      idscp_pkg::SrcCtrl:   return 0;
+      idscp_pkg::SrcHart:   return 1 + int'(hart);
+      idscp_pkg::SrcAxiSub: return 5;
+      default:              return 6;
+    endcase
+  endfunction
+
+  virtual function string convert2string();
+    return $sformatf(
+        "#%0d %s/%0d %s %03h wdata %08h",
+        seq_num,
+        kind.name(),
+        hart,
+        we ? "write" : "read",
+        off,
+        wdata
+    );
+  endfunction
+
+endclass

@@ -1,0 +1,159 @@
+// Testbench of the context transfer queue (idscp_ctq) against the reference model ctq_model,
+// written from doc/units/ctq.rst. The environment ctq_env drives the register target, the
+// source reader's TCM port, each hart's debug port and reset, and the injection input, and
+// checks every response, interrupt, loader request and error event in every cycle.
+// Tests (+test=<name>): ctq_random (+handovers=<n>), ctq_loader, ctq_abort_loader,
+// ctq_abort_sw, ctq_hart_reset, ctq_forbidden, ctq_inj (+rounds=<n>), ctq_force.
+module tb_ctq #(
+    parameter int unsigned Config = 0
+);
+
+  import idscp_pkg::*;
+  import idscp_dv_pkg::*;
+
+  localparam idscp_cfg_pkg::idscp_cfg_t Cfg = idscp_cfg_pkg::get_cfg(Config);
+  localparam int unsigned NumHarts = Cfg.NumHarts;
+
+  `include "ctq_model.sv"
+  `include "ctq_reg_txn.sv"
+  `include "ctq_reg_driver.sv"
+  `include "ctq_hart_model.sv"
+  `include "ctq_tcm_responder.sv"
+  `include "ctq_rst_driver.sv"
+  `include "ctq_env.sv"
+  `include "ctq_test_base.sv"
+  `include "test_ctq_random.sv"
+  `include "test_ctq_loader.sv"
+  `include "test_ctq_abort_loader.sv"
+  `include "test_ctq_abort_sw.sv"
+  `include "test_ctq_hart_reset.sv"
+  `include "test_ctq_forbidden.sv"
+  `include "test_ctq_inj.sv"
+  `include "test_ctq_force.sv"
+
+  logic clk;
+
+  initial begin
+    clk = 1'b0;
+    forever #1250ps clk = ~clk;
+  end
+
+  tb_ctq_if vif (.clk_i(clk));
+
+  idscp_dv_watchdog #(.DefaultMaxCycles(600_000)) u_watchdog (.clk_i(clk));
+
+  idscp_irq_t     [NumHarts-1:0] irq;
+  idscp_dbg_req_t [NumHarts-1:0] dbg_req;
+  idscp_dbg_rsp_t [NumHarts-1:0] dbg_rsp;
+  logic           [NumHarts-1:0] hart_rst;
+
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_hart
+    assign vif.irq[h]     = irq[h];
+    assign vif.dbg_req[h] = dbg_req[h];
+    assign dbg_rsp[h]     = vif.dbg_rsp[h];
+    assign hart_rst[h]    = vif.hart_rst[h];
+  end
+  for (genvar h = NumHarts; h < MaxHarts; h++) begin : gen_absent
+    assign vif.irq[h]     = '0;
+    assign vif.dbg_req[h] = '0;
+  end
+
+  idscp_ctq #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (vif.rst_n),
+      .req_valid_i    (vif.req_valid),
+      .req_ready_o    (vif.req_ready),
+      .req_i          (vif.req),
+      .rsp_valid_o    (vif.rsp_valid),
+      .rsp_o          (vif.rsp),
+      .src_req_valid_o(vif.src_req_valid),
+      .src_req_ready_i(vif.src_req_ready),
+      .src_req_o      (vif.src_req),
+      .src_rsp_valid_i(vif.src_rsp_valid),
+      .src_rsp_i      (vif.src_rsp),
+      .irq_o          (irq),
+      .ctx_dbg_req_o  (dbg_req),
+      .ctx_dbg_rsp_i  (dbg_rsp),
+      .hart_rst_i     (hart_rst),
+      .err_o          (vif.err),
+      .inj_i          (vif.inj),
+      .inj_done_o     (vif.inj_done)
+  );
+
+  initial begin
+    string        test_name;
+    int unsigned  n;
+    ctq_env       env;
+    idscp_dv_test test;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "ctq_random";
+    vif.rst_n = 1'b0;
+    vif.req_valid = 1'b0;
+    vif.req = '0;
+    vif.src_req_ready = 1'b0;
+    vif.src_rsp_valid = 1'b0;
+    vif.src_rsp = '0;
+    vif.inj = '0;
+    for (int h = 0; h < MaxHarts; h++) begin
+      vif.dbg_rsp[h]  = '0;
+      vif.hart_rst[h] = 1'b0;
+    end
+    env = new("env", vif, NumHarts, Cfg.CtqEntries);
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    vif.rst_n = 1'b1;
+    fork
+      env.run();
+    join_none
+    repeat (2) @(posedge clk);
+    case (test_name)
+      "ctq_random": begin
+        if (!$value$plusargs("handovers=%d", n)) n = 60;
+        begin
+          automatic test_ctq_random t = new(env, n);
+          test = t;
+        end
+      end
+      "ctq_loader": begin
+        automatic test_ctq_loader t = new(env);
+        test = t;
+      end
+      "ctq_abort_loader": begin
+        automatic test_ctq_abort_loader t = new(env);
+        test = t;
+      end
+      "ctq_abort_sw": begin
+        automatic test_ctq_abort_sw t = new(env);
+        test = t;
+      end
+      "ctq_hart_reset": begin
+        automatic test_ctq_hart_reset t = new(env);
+        test = t;
+      end
+      "ctq_forbidden": begin
+        automatic test_ctq_forbidden t = new(env);
+        test = t;
+      end
+      "ctq_inj": begin
+        if (!$value$plusargs("rounds=%d", n)) n = 16;
+        begin
+          automatic test_ctq_inj t = new(env, n);
+          test = t;
+        end
+      end
+      "ctq_force": begin
+        automatic test_ctq_force t = new(env);
+        test = t;
+      end
+      default: begin
+        $display("TEST FAILED: unknown test %s", test_name);
+        $finish;
+      end
+    endcase
+    test.run();
+    repeat (8) @(posedge clk);
+    test.finish();
+  end
+
+endmodule

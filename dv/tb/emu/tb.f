@@ -1,0 +1,12 @@
+// idscp_cfg_pkg: the configuration struct literals (int fields) warn once a configuration is
+// selected with get_cfg(); the shared package itself lints clean under -Wall.
+-Wno-WIDTHCONCAT
++incdir+../../../rtl/common
++incdir+../../env
++incdir+.
+-F ../../../rtl/pkg/pkg.f
+-F ../../../rtl/common/common.f
+-F ../../../rtl/emu/emu.f
+-F ../../env/env.f
+tb_emu_if.sv
+tb_emu.sv

@@ -1,0 +1,61 @@
+// Test emu_rec_clear: REC_CLEAR racing allocations. An event is presented in cycle E and a
+// REC_CLEAR of bank 0 is accepted in cycle E + d for d = 0 to 4 (E + 2 is the allocation
+// cycle), in two situations: bank 0 valid and another bank free (the allocation in the clear's
+// cycle sees bank 0 still valid and uses the free bank), and every bank full with a record of
+// the event's source in bank 0 (the overflow-count update and the clear meet: the clear wins
+// and STATUS.OVERFLOW is set). The model checks every read; the test checks the outcome.
+class test_emu_rec_clear extends emu_test_base;
+
+  function new(emu_env env_e);
+    super.new("emu_rec_clear", env_e);
+  endfunction
+
+  virtual task run();
+    bit [31:0] v;
+    bit [31:0] rec[6];
+    emu_reg_txn t;
+    env_e.reg_drv.idle_pct = 0;
+    for (int fi = 0; fi < 2; fi++) begin
+      bit full = (fi == 1);
+      for (int d = 0; d <= 4; d++) begin
+        longint unsigned e_cyc;
+        clear_all();
+        wait_cycles(3);
+        // Bank 0 (and, when full, every bank) holds a record of the DTCM source.
+        for (int b = 0; b < (full ? int'(nb) : 1); b++) begin
+          event_at(2 * b, 1, idscp_pkg::ErrSrcDtcm, idscp_pkg::SevCorrectable);
+        end
+        wait_cycles(2 * nb + 2);
+        drain();
+        wr(OffStatus, 32'h100);
+        e_cyc = env_e.cyc + 4;
+        event_at(4, 1, idscp_pkg::ErrSrcDtcm, idscp_pkg::SevCorrectable);
+        access (idscp_pkg::SrcCtrl, OffRec + 12'd24, 1'b1, 32'h1, t, e_cyc + 64'(d));
+        void'(check(
+            t.acc_cycle == e_cyc + 64'(d),
+            $sformatf(
+                "REC_CLEAR accepted at E + %0d, wanted E + %0d", t.acc_cycle - e_cyc, d)
+        ));
+        drain();
+        rd(OffStatus, v);
+        if (!full) begin
+          // The event's record is in bank 0 if the clear came before the allocation cycle,
+          // else in bank 1 (bank 0 freed by the clear).
+          read_rec((d < 2 || nb == 1) ? 0 : 1, rec);
+          void'(check(
+              rec[0][31] && rec[0][4:0] == idscp_pkg::ErrSrcDtcm,
+              $sformatf(
+                  "clear at E + %0d: record not in the expected bank (STATUS %08h)", d, v)
+          ));
+        end else begin
+          void'(check(v[8], $sformatf("clear at E + %0d with full banks: OVERFLOW clear", d)));
+        end
+        idscp_dv_report::info(
+            name, $sformatf(
+            "%s, clear at E + %0d: STATUS %08h", full ? "full banks" : "free bank", d, v));
+      end
+    end
+    void'(check(env_e.model.n_clear_race > 0, "no clear raced an overflow-count update"));
+  endtask
+
+endclass
