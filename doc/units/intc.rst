@@ -1,16 +1,17 @@
 Interrupt controller
 ====================
 
-Status: specified, not built.
+Status: built (RTL in ``rtl/intc``, lint- and elaboration-clean in both configurations); its
+unit testbench is written separately from this page.
 
 The interrupt controller (``rtl/intc``, top module ``idscp_intc``) takes the SoC's external
 interrupt sources and the complex's timer and software interrupts to the five harts: the
 control core and the compute harts, as contexts numbered like ``mhartid`` (context 0 the control
-core, context 1 + *h* compute hart *h*). It has its own register layout, described in
-``doc/registers.rst``, section "Interrupt controller (0x8000)", and refines the "Interrupts"
-interface and "Hart numbering" of ``doc/architecture.rst``. Its scheme is that of a
-platform-level interrupt controller (per-source priority and pending, per-context enables,
-threshold and claim/complete) with a machine timer and software interrupt per hart beside it.
+core, context 1 + *h* compute hart *h*). It has its own register layout, described in the
+register map, section "Interrupt controller (0x8000)", and refines the "Interrupts" interface
+and "Hart numbering" of the architecture specification. Its scheme is that of a platform-level
+interrupt controller (per-source priority and pending, per-context enables, threshold and
+claim/complete) with a machine timer and software interrupt per hart beside it.
 
 Function and boundary
 ---------------------
@@ -19,18 +20,30 @@ Function and boundary
   level or rising-edge sources, each with a priority 0 (never) to 7.
 * ``NumCtx`` = 1 + ``NumHarts`` contexts, each with an enable per source, a priority threshold
   and a claim/complete register; ``meip`` of a context is high while an enabled pending source
-  has a priority above its threshold.
-* One shared 64-bit ``mtime`` counting ``clk_core`` cycles, a ``mtimecmp`` per hart (``mtip``)
-  and an ``MSIP`` bit per hart (``msip``).
+  has a priority above its threshold (as seen two cycles before).
+* One shared 64-bit ``mtime`` counting ``clk_core`` cycles (2.5 ns), a ``mtimecmp`` per context
+  (``mtip``) and an ``MSIP`` bit per context (``msip``).
 
-The controller does not drive ``ferr`` (the error management unit does) nor ``handover`` (the
-context transfer queue does); the top level ORs the three units' ``idscp_irq_t`` outputs per
-hart.
+The controller does not drive ``ferr`` (the error management unit and the watchdog do) nor
+``handover`` (the context transfer queue does); the top level ORs the units' ``idscp_irq_t``
+outputs per hart (`Top-level connection`_). The sources are the SoC's ``irq_src_i`` only: the
+watchdog's timeouts reach the control core on ``ferr``, not through a source of this unit.
 
-Files (planned): ``idscp_intc_pkg.sv``, ``idscp_intc_gateway.sv`` (synchronizer, trigger,
-pending and in-service state per source), ``idscp_intc_best.sv`` (per-context best-source
-selection, two stages), ``idscp_intc_timer.sv`` (``mtime``, ``mtimecmp``, ``MSIP``),
-``idscp_intc_regs.sv`` (register target), ``idscp_intc.sv`` (top).
+Files (``rtl/intc/intc.f``, after the packages and common cells):
+
+==========================  ======================================================================
+file                        contents
+==========================  ======================================================================
+``idscp_intc_pkg.sv``       widths, the selection candidate and its compare, the timer register
+                            selects
+``idscp_intc_gateway.sv``   synchronizer, trigger, pending, deferred and in-service state and
+                            the claiming context per source
+``idscp_intc_best.sv``      one context's best-source selection, two registered stages
+``idscp_intc_timer.sv``     ``mtime``, ``mtimecmp``, ``MSIP``, ``mtip``
+``idscp_intc_regs.sv``      register target (``idscp_reg_target``), decode, rights,
+                            configuration registers, claim and completion, read multiplexer
+``idscp_intc.sv``           top
+==========================  ======================================================================
 
 Parameters
 ----------
@@ -44,37 +57,65 @@ parameter      type             server-main     bringup-min     use
 ``NumCtx``     derived          5               3               1 + ``NumHarts`` contexts
 =============  ===============  ==============  ==============  ===============================
 
+``NumIrqSrc``, ``NumHarts`` and ``NumCtx`` are derived and must not be overridden (checked).
 Register groups past the configuration (sources past ``NumIrqSrc``, contexts past ``NumCtx``)
-read zero and ignore writes, without err.
+read zero and ignore writes, without err, for the requesters that may access them.
 
 Ports
 -----
 
-All in ``clk_core`` except ``irq_src_i``. Clock and reset: ``clk_i``, ``rst_ni``.
+All in ``clk_core`` except ``irq_src_i``.
 
-Register target (``PeriphTgtIntc``): ``req_valid_i``, ``req_ready_o`` (constant 1), ``req_i``
-(``idscp_reg_req_t``), ``rsp_valid_o`` (exactly one cycle after acceptance, from a flop),
-``rsp_o`` (``idscp_reg_rsp_t``), as the other register blocks (``doc/units/hrc.rst``,
-"Ports").
+=========================  ===  ======================  =========================================
+signal                     dir  type                    when it may change
+=========================  ===  ======================  =========================================
+``clk_i``                  in   logic                   ``clk_core``
+``rst_ni``                 in   logic                   core reset, asynchronous assertion,
+                                                        released synchronously
+``req_valid_i``            in   logic                   register target (``PeriphTgtIntc``);
+                                                        a request is accepted in the cycle it
+                                                        is presented
+``req_ready_o``            out  logic                   constant 1
+``req_i``                  in   ``idscp_reg_req_t``     valid with ``req_valid_i``
+``rsp_valid_o``            out  logic                   exactly one cycle after acceptance, from
+                                                        a flop
+``rsp_o``                  out  ``idscp_reg_rsp_t``     valid with ``rsp_valid_o``, from flops
+``irq_src_i[NumIrqSrc]``   in   logic                   asynchronous, any time; a level source
+                                                        holds its level until serviced; an edge
+                                                        source holds each level for at least two
+                                                        ``clk_core`` cycles (5 ns), or an edge
+                                                        may be missed (`Sources`_)
+``hart_rst_i[NumHarts]``   in   logic                   ``idscp_hart_ctrl_t.rst_req`` of each
+                                                        compute hart, from the hart run
+                                                        controller (a level)
+``irq_o[NumCtx]``          out  ``idscp_irq_t``         ``meip``, ``mtip``, ``msip`` from flops;
+                                                        ``ferr`` and ``handover`` always 0;
+                                                        levels
+=========================  ===  ======================  =========================================
 
-========================  ===  ================  =============================================
-signal                    dir  type              when it may change
-========================  ===  ================  =============================================
-``irq_src_i[NumIrqSrc]``  in   logic             asynchronous, any time; a level source holds
-                                                 its level until serviced; an edge source
-                                                 holds each level for at least two
-                                                 ``clk_core`` cycles (5 ns), or an edge may be
-                                                 missed
-``irq_o[NumCtx]``         out  ``idscp_irq_t``   ``meip``, ``mtip``, ``msip`` from flops;
-                                                 ``ferr`` and ``handover`` always 0; levels
-``hart_rst_i[NumHarts]``  in   logic             ``idscp_hart_ctrl_t.rst_req`` of each compute
-                                                 hart, from the hart run controller
-========================  ===  ================  =============================================
+Top-level connection
+~~~~~~~~~~~~~~~~~~~~
+
+=========================  ==================================================================
+port                       connect to
+=========================  ==================================================================
+``clk_i``, ``rst_ni``      ``clk_core_i``, ``rst_core_n`` (the synchronized core reset)
+``req_*``, ``rsp_*``       the crossbar's target port ``PeriphTgtIntc``; set that bit of the
+                           crossbar's ``TargetPresent``
+``irq_src_i``              the top level's ``irq_src_i`` (``NumIrqSrc`` bits)
+``hart_rst_i[h]``          ``hart_ctrl[h].rst_req`` from the hart run controller
+``irq_o[0]``               the control core's ``irq_i``, ORed field by field with the
+                           watchdog's ``irq_o`` and the error management unit's ``irq_o``
+                           (they drive ``ferr`` only)
+``irq_o[1 + h]``           compute hart *h*'s interrupt line (``cmp_irq[h]``), ORed field by
+                           field with the context transfer queue's ``irq_o[h]`` (it drives
+                           ``handover`` only)
+=========================  ==================================================================
 
 Registers
 ---------
 
-The layout is ``doc/registers.rst``, section "Interrupt controller (0x8000)". Access rights by
+The layout is the register map, section "Interrupt controller (0x8000)". Access rights by
 requester kind, from the tables, with the own-context rule made exact: the *own* hart of
 context 0 is ``SrcCtrl``, of context 1 + *h* ``SrcHart`` with ``src.hart`` = *h*.
 
@@ -92,23 +133,30 @@ register                     read                        write
 ===========================  ==========================  ============================
 
 Here ctrl, axi and debug stand for ``SrcCtrl``, ``SrcAxiSub`` and ``SrcDebug``; all requesters
-adds every ``SrcHart``.
+adds every ``SrcHart``. Any other requester kind (``SrcScrub``, ``SrcCache``), an access the
+table does not allow, a write to ``PENDING_*`` and an unmapped offset are answered with err
+(and the crossbar raises its ``ErrSrcPeriph`` event). ``CLAIM`` of a context past ``NumCtx``
+has no own hart and is always answered with err.
 
 So the control core may configure every context but claims only in context 0; the debug module
 and the AXI4 subordinate never claim (a claim is a read with a side effect). Behaviour the
 tables cannot state:
 
-* ``CLAIM`` read: see `Claim and complete`_. A claim that finds nothing returns 0 (``VALID`` =
-  0) without err.
-* ``CLAIM`` write: completes the source in ``ID`` if it is in service and was claimed by this
-  context; otherwise ignored without err.
+* ``CLAIM`` read: see `Claim and complete`_. A claim that finds nothing eligible returns 0
+  (``VALID`` = 0, ``ID`` = 0) without err.
+* ``CLAIM`` write (byte 0 enabled): completes the source in ``ID`` if it is in service and was
+  claimed by this context; otherwise (not claimed, claimed by another context, an ``ID`` past
+  ``NumIrqSrc``) it is ignored without err. A write without byte 0 completes nothing.
 * ``PRIORITY`` = 0: the source is never claimed and never raises ``meip``; its ``PENDING`` bit
   still shows its state.
-* ``TRIGGER`` changes apply from the next cycle; a pending edge-triggered source stays pending
-  when switched to level.
+* ``TRIGGER`` changes apply from the next cycle. A source switched to level follows its level
+  from then on (a pending edge is dropped if the level is low, the deferred edge is dropped); a
+  source switched to edge keeps its pending bit and needs a new rising edge to become pending
+  again after it is claimed.
 * ``MTIME_LO``/``MTIME_HI`` writes replace that half at the end of the accepting cycle; the
   count continues from the written value (the other half keeps counting, so firmware writes
-  ``MTIME_LO`` = 0 first, then ``MTIME_HI``, then ``MTIME_LO``).
+  ``MTIME_LO`` = 0 first, then ``MTIME_HI``, then ``MTIME_LO``). The high half does not step on
+  the edge that writes the low half.
 
 Sources
 -------
@@ -122,14 +170,25 @@ Gateway, per source *s*
   * Level: ``pending[s]`` = synchronized level and not ``in_service[s]``, registered each
     cycle, so a source that withdraws its request before it is claimed is no longer pending.
   * Edge: a rising edge of the synchronized level (against its registered copy) sets
-    ``pending[s]`` if the source is not in service; an edge while in service sets
-    ``deferred[s]``, which becomes ``pending[s]`` at completion (one edge is remembered; further
-    edges during service are merged into it).
+    ``pending[s]`` if the source is not in service; an edge while in service (the claim cycle
+    included) sets ``deferred[s]``, which becomes ``pending[s]`` at completion (one edge is
+    remembered; further edges during service are merged into it). Edges while the source is
+    already pending merge into that one interrupt.
   * A claim of *s* clears ``pending[s]`` and sets ``in_service[s]`` with ``claimer[s]`` = the
     context. A completion clears ``in_service[s]``; a level source still high is pending again
     in the next cycle.
-  * ``hart_rst_i[h]`` completes every source claimed by context 1 + *h*, so a hart restarted in
-    the middle of a handler does not keep its sources in service forever.
+  * ``hart_rst_i[h]`` completes every source claimed by context 1 + *h* (in every cycle it is
+    high), so a hart restarted in the middle of a handler does not keep its sources in service
+    forever.
+
+A source faster than its synchronizer
+  The controller sees only what the synchronizer's output shows: a level held for less than
+  one ``clk_core`` period may be missed altogether or seen for one cycle; two edges closer than
+  two cycles may be seen as one. An edge source therefore must hold each level for at least two
+  cycles; an edge seen at the synchronizer output counts once, edges while pending or in
+  service merge as above, and the controller never produces an edge that the synchronizer
+  output does not show. A level source that pulses is pending only while its synchronized
+  level is high and not in service. Nothing becomes metastable past the synchronizer.
 
 Claim and complete
 ------------------
@@ -139,17 +198,20 @@ enable and a priority above the context's threshold, the one with the highest pr
 lowest index on a tie. It is computed in two registered stages (`Pipeline timing`_), so its
 result ``best[c]`` (valid, index) describes the state of two cycles before.
 
-``meip`` of context *c* is ``best[c].valid``, registered.
+``meip`` of context *c* is ``best[c].valid``, which is a flop.
 
 A claim (a ``CLAIM`` read by the own hart) in cycle *t* takes ``best[c]`` and re-checks, on the
 current state, that the source is still pending, enabled for *c* and above the threshold: if
 so, it returns ``{VALID = 1, ID}`` and claims it at the end of cycle *t*; if not (claimed by
-another context, withdrawn, disabled in the last two cycles), it returns ``VALID`` = 0 and
-changes nothing. The register bus serializes accesses, so at most one claim is performed per
-cycle and two contexts never claim the same source. A source that became pending in the last
-two cycles with a higher priority than ``best[c]`` is returned by the next claim. ``meip``
-falls at most three cycles after the claim that took the last eligible source; a handler
-that returns and re-enters within those cycles gets a claim with ``VALID`` = 0.
+another context, withdrawn, disabled in the last two cycles), it returns 0 and changes nothing.
+The re-check of every context is computed from registered state in parallel and selected by
+the context of the access. The register bus serializes accesses, so at most one claim is
+performed per cycle and two contexts never claim the same source. A source that became pending
+in the last two cycles with a higher priority than ``best[c]`` is returned by the next claim.
+When two contexts' best source is the same and one claims it, the other's claim in the next
+two cycles returns 0 even if it has another eligible source; ``meip`` stays high and the
+handler claims again. ``meip`` falls at most three cycles after the claim that took the last
+eligible source; a handler that returns and re-enters within those cycles gets a claim of 0.
 
 Timer and software interrupts
 -----------------------------
@@ -157,10 +219,11 @@ Timer and software interrupts
 ``mtime`` is a 64-bit counter that increments every ``clk_core`` cycle. Its increment is split
 like the control core's counters: a 32-bit low half and a registered "low half is all ones"
 bit, so the high half increments on the same edge as the wrap with no 64-bit carry chain in one
-cycle. ``mtip`` of hart *c* is ``mtime >= mtimecmp[c]``, compared as two 32-bit halves whose
-(greater, equal) results are combined, and registered: ``mtip`` follows a change of
-``mtime`` or of ``mtimecmp`` one cycle later. ``MTIMECMP`` resets to all ones, so no timer
-interrupt is pending after reset. ``msip`` is the ``MSIP`` bit, registered.
+cycle, and (high, low) is a consistent value in every cycle. ``mtip`` of context *c* is
+``mtime >= mtimecmp[c]``, compared as two 32-bit halves whose (greater, equal) results are
+combined, and registered: ``mtip`` follows a change of ``mtime`` or of ``mtimecmp`` one cycle
+later. ``MTIMECMP`` resets to all ones, so no timer interrupt is pending after reset. ``msip``
+is the ``MSIP`` bit itself (a flop).
 
 Pipeline timing
 ---------------
@@ -172,32 +235,33 @@ cycle       work, from a source's rising pin to its hart
 3           gateway: ``pending`` registered
 4           best-source stage 1: eligibility (pending, enable, priority above threshold)
             and the winner of each group of 8 sources, registered per context
-5           best-source stage 2: the winner of up to 8 groups, registered as ``best[c]``;
-            ``meip`` flop loads
+5           best-source stage 2: the winner of up to 8 groups, registered as ``best[c]``,
+            which is ``meip``
 6           ``meip`` high at the hart; the hart registers it into ``mip``
 ==========  ================================================================================
 
 About six to seven cycles from the pin to the hart's ``mip``. Longest paths (2.5 ns): a
 best-source stage, three levels of (3-bit priority compare, 2:1 select of priority and index)
-over eight candidates with the eligibility AND in front (about 1.2 ns); the claim re-check, a
-64:1 select of the pending, enable and priority of ``best[c]`` (about 0.8 ns) into the response
-and the gateway state; the 32-bit ``mtime`` increment and the two-half compare (about 1.2 ns
-each). The register read multiplexer covers a 32 KB window but only five register kinds;
-decoding is by offset fields, not a flat compare per register.
+over eight candidates with the eligibility AND and threshold compare in front (about 1.2 ns);
+the claim: the offset decode and context select (a 5:1 select of the registered re-checks,
+each a 64:1 select of pending, enable and priority from flops) into the response flop and,
+through a 6-bit index compare per source, into the gateway state (about 1.2 ns); the 32-bit
+``mtime`` increment and the two-half compare (about 1.2 ns each). The register read
+multiplexer covers a 32 KB window but only a few register kinds; decoding is by offset fields
+(region in bits 14:12, group index, register), not a flat compare per register.
 
 Corner cases
 ------------
 
-* A level source deasserting between ``meip`` and the claim: the claim re-check returns
-  ``VALID`` = 0; the handler returns.
+* A level source deasserting between ``meip`` and the claim: the claim re-check returns 0; the
+  handler returns.
 * An edge source pulsing while in service: remembered in ``deferred`` and pending again at
   completion; two such pulses give one interrupt.
 * An edge source pulsing shorter than two cycles: it may be missed (the pin rule above); the
   controller never produces an edge from a glitch shorter than the synchronizer sees.
-* Two harts enabled for one source, both claiming: the first claim takes it, the second gets
-  ``VALID`` = 0.
+* Two harts enabled for one source, both claiming: the first claim takes it, the second gets 0.
 * Completion by a context that did not claim the source, or of a source not in service:
-  ignored.
+  ignored, without err.
 * A hart reset while in its handler: its claimed sources are completed (see `Sources`_).
 * ``MTIMECMP`` written in two halves: ``mtip`` may rise for a cycle between the two writes if
   the first half makes the compare true; firmware writes ``MTIMECMP_LO`` = all ones first, then
@@ -206,14 +270,26 @@ Corner cases
 Assertions
 ----------
 
-A source is never both pending and in service; ``claimer`` only for a source in service; at
-most one claim per cycle; a claimed source was eligible for the claiming context in the claim
-cycle; ``meip`` only if some source is eligible for that context two or three cycles before;
-response exactly one cycle after each request; known outputs (``irq_src_i`` is asynchronous and
-is not checked before the synchronizer).
+Gateway: a source is never both pending and in service; deferred only in service; ``claimer``
+names a configured context while in service; a claim only of a pending source and only of a
+configured source and context; known pending, trigger and reset inputs. Selection: the best
+index is a configured source; ``meip`` only if some source was eligible for that context two
+cycles before. Registers: at most one claim or completion per cycle; a claimed source is
+eligible for the claiming context in the claim cycle; known configuration. Timer: the "low half
+is all ones" bit is exact; a per-context write names a configured context. Top: a claimed
+source was not in service; a response exactly one cycle after each request; known outputs
+(``irq_src_i`` is asynchronous and is not checked before the synchronizer). The register target
+cell checks its own handshake.
 
-Not built
----------
+Checks run
+----------
 
-Everything on this page. No RTL, no tests. The watchdog and error management unit do not
-use external sources: they reach the control core through ``ferr``.
+``verilator --lint-only -Wall`` and ``slang`` on ``idscp_intc`` in both configurations (through
+a wrapper selecting ``Cfg``), Verible format and lint, and Yosys ``read_slang; hierarchy;
+proc; check -assert`` with no latch, in both configurations: clean. Scratch simulations (not
+tests of the repository) ran the directed cases of this page (priority and tie order, claims
+by two contexts, completion by the wrong context, hart reset completion, edge deferral,
+threshold, ``mtime`` wrap, ``mtip``, ``msip``, rights and unmapped offsets) and 20,000 cycles
+of random sources, claims, completions, priority and threshold writes in both configurations
+with the assertions on, without a failure. The unit testbench with random sources is written
+from this page by another engineer.

@@ -729,7 +729,7 @@ package idscp_reg_pkg;
   localparam logic [31:0] EmuInjCtrlBitBReset = 32'h00000000;
 
   // --------------------------------------------------------------------------------------------
-  // Interrupt controller (specified)
+  // Interrupt controller (implemented)
   // --------------------------------------------------------------------------------------------
   localparam logic [15:0] IntcBase = 16'h8000;
   localparam int unsigned IntcSize = 32'h8000;

@@ -281,7 +281,7 @@
 #define IDSCP_EMU_INJ_CTRL_BIT_B_SHIFT 16u
 #define IDSCP_EMU_INJ_CTRL_BIT_B_MASK 0x007F0000u
 
-/* Interrupt controller (specified) */
+/* Interrupt controller (implemented) */
 #define IDSCP_INTC_BASE (IDSCP_PERIPH_BASE + 0x8000u)
 #define IDSCP_INTC_SIZE 0x8000u
 #define IDSCP_INTC_SRC_COUNT 64u
