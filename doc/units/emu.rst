@@ -151,27 +151,32 @@ core and the debug module (``SrcCtrl``, ``SrcDebug``: ``Emu*WrSrcMask``). A comp
 any other requester kind) gets err for a read or a write; an AXI4 subordinate write gets err;
 neither has any side effect (no record cleared, no count, threshold, enable or injection
 changed). An unmapped offset and a write to a read-only register (``REC_SOURCE`` to
-``REC_OVERFLOW``) also get err. Banks past ``ErrBanks`` read zero and ignore writes, without
-err. Behaviour the tables cannot state:
+``REC_OVERFLOW``) of a configured bank also get err. Banks past ``ErrBanks`` read zero and
+ignore every write without err, whatever the register. Behaviour the tables cannot state:
 
 * ``STATUS.VALID[b]`` is ``REC_SOURCE[b].VALID``. ``STATUS.UNCORR`` and ``STATUS.FATAL`` are
   the OR over the valid banks of severity ``SevUncorrectable`` and ``SevFatal``, registered
-  from the banks' next state; they change in the cycle after a record is written, and fall in
-  the cycle after the last such bank is cleared.
+  from the banks' next state: they change in the same cycle as ``STATUS.VALID`` and the record
+  registers (*E* + 3 for an event of cycle *E*), and fall in the cycle after the one that
+  accepts the ``REC_CLEAR`` of the last such bank.
 * ``STATUS.OVERFLOW`` is set whenever an event is not logged: it arrived while its input's hold
   was occupied, it found every bank full of records of equal or higher severity, or its record
   was overwritten by a higher severity. A set wins over a write-1 clear of the same cycle.
 * ``REC_CLEAR`` write 1 frees the bank at the end of the accepting cycle; the record registers
-  then read zero. If the allocation of the same cycle overwrites that bank (rule 2 below), the
-  new record is kept; if it updates the bank's overflow count (rule 3), the clear wins and the
-  lost event has set ``STATUS.OVERFLOW``, so it is not lost silently.
-* ``CORR_COUNT`` write sets the count; if a correctable event of the group is added in the
-  same cycle, the write wins. ``CORR_THRESH`` = 0 disables the threshold.
+  then read zero. If the allocation of the same cycle writes that bank (a rule-2 overwrite, or a
+  clear of a bank that is already free), the new record is kept; if it updates the bank's
+  overflow count (rule 3), the clear wins and the lost event has set ``STATUS.OVERFLOW``, so it
+  is not lost silently.
+* ``CORR_COUNT`` write sets the count; correctable events of the group that arrive in the
+  same cycle are discarded (the write wins). ``CORR_THRESH`` = 0 disables the threshold.
 * ``IRQ_STATUS`` bits are set by hardware in the cycle after capture (`Pipeline timing`_) and
   cleared by writing 1; if a set and a clear of one bit meet in a cycle, the set wins.
-  ``UNCORR``, ``FATAL`` and ``CORR`` are set for every event of that severity that arrives,
-  whether or not it is logged (one that is not also sets ``OVERFLOW``). ``ferr`` is
-  ``|(IRQ_STATUS & IRQ_ENABLE)``, registered from the next state of both registers.
+  ``UNCORR``, ``FATAL`` and ``CORR`` are set in the cycle after the arrival of every event of
+  that severity, whether or not it is captured or logged: an event lost because its input's
+  hold is occupied still sets its severity bit (and ``OVERFLOW``), so an uncorrectable or
+  fatal event raises ``ferr`` while its cause is enabled even when ``IRQ_ENABLE.OVERFLOW`` is
+  off. ``ferr`` is ``|(IRQ_STATUS & IRQ_ENABLE)``, registered from the next state of both
+  registers.
 * ``INJ_CTRL`` write with ``ARM`` = 1 while already armed replaces the fields; ``ARM`` = 0
   disarms. The owner samples the fields on the write it injects into and pulses
   ``inj_done_i``; ``ARM`` then reads 0. A register write in the cycle of ``inj_done_i`` wins.
@@ -195,9 +200,10 @@ event is ever uncounted. Each event of severity ``SevCorrectable`` adds one to t
 its group; a group that receives several events in one cycle adds their number (up to
 ``NumErrIn``). Counting takes two stages: in the arrival cycle *E* a balanced adder tree per
 group counts the group's correctable events into a registered increment; in *E* + 1 the
-counter adds it, saturating at 0xFFFF, so ``CORR_COUNT`` shows the event from *E* + 2.
-``IRQ_STATUS.CORR_THR`` is set at the end of *E* + 1 when a counter steps from below its
-non-zero threshold to at or above it (not when firmware writes the count).
+counter register adds it, saturating at 0xFFFF. ``CORR_COUNT`` reads the counter plus the
+pending increment (saturated), so it shows the event from *E* + 1, as if the counter had
+added it in *E*. ``IRQ_STATUS.CORR_THR`` is set at the end of *E* + 1 when the count steps
+from below its non-zero threshold to at or above it (not when firmware writes the count).
 
 =====  ================================  ================================================
 group  name                              event sources
@@ -288,12 +294,13 @@ cycle            work (an event presented by its source in cycle *E*)
 ===============  =======================================================================
 *E*              the hold register loads it at the end of *E*; the arrival strobe of its
                  severity and the per-group correctable increment are registered
-*E* + 1          ``IRQ_STATUS`` bit of its severity set (and ``CORR_THR`` if a threshold
-                 is reached) and ``ferr`` computed from the next state of ``IRQ_STATUS``,
-                 both registered at the end of *E* + 1; counters add the increment;
-                 candidate select over the holds, registered as the allocation winner
+*E* + 1          ``CORR_COUNT`` reads the count with the event; ``IRQ_STATUS`` bit of its
+                 severity set (and ``CORR_THR`` if a threshold is reached) and ``ferr``
+                 computed from the next state of ``IRQ_STATUS``, both registered at the end
+                 of *E* + 1; counter registers add the increment; candidate select over the
+                 holds, registered as the allocation winner
 *E* + 2          ``ferr`` high at the control core's input; bank select and record write at
-                 the end of *E* + 2; ``CORR_COUNT`` readable with the event
+                 the end of *E* + 2
 *E* + 3          record readable (``STATUS.VALID``, ``REC_*``); ``STATUS.UNCORR``/``FATAL``
                  and the SoC outputs updated
 ===============  =======================================================================
@@ -311,9 +318,9 @@ and the arbiter's priority-mask update from the grant index; *E* + 2, the free-b
 priority encoders over eight banks and the eight 5-bit source compares, in parallel, into the
 bank write enables and the OR of the banks' next severities into ``STATUS.UNCORR``/``FATAL``;
 *E*, the per-group adder tree over up to 48 inputs (six levels of small adders); *E* + 1, a
-16-bit add of the 6-bit increment with saturation and the threshold compare, into
-``IRQ_STATUS`` and ``ferr``. All outputs come from flops. No figure of this unit has been
-measured by synthesis yet.
+16-bit add of the 6-bit increment with saturation, then the threshold compare into
+``IRQ_STATUS`` and ``ferr``, and the 8:1 group select into the register read data. All
+outputs come from flops. No figure of this unit has been measured by synthesis yet.
 
 Meeting the 6-cycle target
 --------------------------

@@ -5,11 +5,13 @@
 // is lost and lost_o is high in E + 1. arrived_o[s] is high in E + 1 for every event of
 // severity s that arrived in E, logged or not. Counting is two stages: in E the correctable
 // events of each group are counted (an adder tree over the inputs) into a registered
-// increment; in E + 1 each counter adds it, saturating at 0xFFFF, so CORR_COUNT shows the event
-// from E + 2. thr_hit_o is high in E + 1 when a counter steps from below its non-zero threshold
-// to at or above it. A counter or threshold write (cnt_wr_i / thr_wr_i, value in *_wdata_i)
-// takes effect at the end of its cycle and wins over the count added in that cycle. Handshakes:
-// none; every input is a single-cycle strobe. All outputs except thr_hit_o come from flops.
+// increment; in E + 1 the counter register adds it, saturating at 0xFFFF. count_o is the
+// counter plus the pending increment, so the count includes the event from E + 1. thr_hit_o is
+// high in E + 1 when a count steps from below its non-zero threshold to at or above it. A count
+// write (cnt_wr_i, value in cnt_wdata_i, computed from count_o) sets the count at the end of
+// its cycle and discards the events of that cycle; a threshold write takes effect at the end
+// of its cycle. Handshakes: none; every input is a single-cycle strobe. count_o and thr_hit_o
+// are one adder behind flops; the other outputs come from flops.
 module idscp_emu_capture
   import idscp_pkg::*;
   import idscp_emu_pkg::*;
@@ -143,7 +145,10 @@ module idscp_emu_capture
     if (!rst_ni) begin
       inc_q <= '0;
     end else begin
-      inc_q <= inc_d;
+      for (int unsigned k = 0; k < NumGroups; k++) begin
+        // A count write wins over the events of its own cycle.
+        inc_q[k] <= cnt_wr_i[k] ? '0 : inc_d[k];
+      end
     end
   end
 
@@ -152,18 +157,18 @@ module idscp_emu_capture
   // ------------------------------------------------------------------------------------------
   logic [NumGroups-1:0][CountW-1:0] count_q;
   logic [NumGroups-1:0][CountW-1:0] count_d;
+  logic [NumGroups-1:0][CountW-1:0] count_add;  // the count including the pending increment
   logic [NumGroups-1:0][CountW-1:0] thresh_q;
   logic [NumGroups-1:0]             hit;
 
   for (genvar k = 0; k < NumGroups; k++) begin : gen_counter
-    logic [  CountW:0] sum;
-    logic [CountW-1:0] count_add;
+    logic [CountW:0] sum;
 
     assign sum = {1'b0, count_q[k]} + (CountW + 1)'(inc_q[k]);
-    assign count_add = sum[CountW] ? CountMax : sum[CountW-1:0];
-    assign count_d[k] = cnt_wr_i[k] ? cnt_wdata_i : count_add;
+    assign count_add[k] = sum[CountW] ? CountMax : sum[CountW-1:0];
+    assign count_d[k] = cnt_wr_i[k] ? cnt_wdata_i : count_add[k];
     assign hit[k] = (thresh_q[k] != '0) && (count_q[k] < thresh_q[k])
-                    && (count_add >= thresh_q[k]) && !cnt_wr_i[k];
+                    && (count_add[k] >= thresh_q[k]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -181,7 +186,7 @@ module idscp_emu_capture
     `IDSCP_ASSERT(CountNoWrap, (count_q[k] == CountMax) && !cnt_wr_i[k] |=> count_q[k] == CountMax)
   end
 
-  assign count_o   = count_q;
+  assign count_o   = count_add;
   assign thresh_o  = thresh_q;
   assign thr_hit_o = |hit;
 

@@ -149,6 +149,7 @@ module idscp_emu_regs
   logic     [ 7:0] rd_src_mask;
   logic     [ 7:0] wr_src_mask;
   logic     [31:0] wr_mask;
+  logic            rec_absent;
   logic            inj_absent;
   logic            wr_fire;
 
@@ -265,9 +266,15 @@ module idscp_emu_regs
     endcase
   end
 
+  // A bank past ErrBanks ignores every write without err, even to its read-only registers; an
+  // absent injection register answers a write with err.
+  assign rec_absent = (reg_sel inside {RegRecSource, RegRecAddrLo, RegRecAddrHi, RegRecSyndrome,
+                                       RegRecHart, RegRecOverflow, RegRecClear})
+                      && (32'(bank) >= ErrBanks);
   assign inj_absent = (reg_sel == RegInjCtrl) && !InjPresent[inj_idx];
   assign acc_err = (reg_sel == RegNone)
-                   || (acc_we ? (!wr_src_mask[acc_src.kind] || (wr_mask == '0) || inj_absent)
+                   || (acc_we ? (!wr_src_mask[acc_src.kind] || ((wr_mask == '0) && !rec_absent)
+                                 || inj_absent)
                               : !rd_src_mask[acc_src.kind]);
   assign wr_fire = acc_valid && acc_we && !acc_err;
 
