@@ -286,6 +286,13 @@ package idscp_pkg;
     logic                poison;
   } idscp_tcm_rsp_t;
 
+  // Write snoop of the TCM subsystem: an accepted write or AMO to the DTCM by a port other than
+  // the compute data port, reported one cycle after acceptance (for LR/SC reservations).
+  typedef struct packed {
+    logic        valid;
+    logic [31:2] addr;
+  } idscp_tcm_snoop_t;
+
   // ------------------------------------------------------------------------------------------
   // Register bus (peripheral port). Handshake: req_valid / req_ready; the response
   // (rsp_valid) comes one or more cycles after acceptance, in order, with no back pressure.

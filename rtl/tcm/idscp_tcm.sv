@@ -12,8 +12,9 @@
 // req_valid from req_ready, and may withdraw a request that was not accepted. After reset every
 // bank writes zero into all its words (one per cycle, banks in parallel, ItcmBytes / 8 and
 // DtcmBytes / 8 cycles); a memory accepts no request before its fill ends, an error request
-// waits for both, and init_done_o (from registers) rises when both are done. The background
-// scrubber's arbiter slots are tied idle.
+// waits for both, and init_done_o (from registers) rises when both are done. Each bank has a
+// background scrubber (cfg_i.scrub_en, scrub_interval) and takes error injections (inj_i).
+// wr_snoop_o reports, one cycle after acceptance, each DTCM write or AMO of ctrl_d and sub.
 module idscp_tcm
   import idscp_pkg::*;
   import idscp_tcm_pkg::*;
@@ -57,7 +58,13 @@ module idscp_tcm
     // Error events (indices in idscp_tcm_pkg), registered single-cycle pulses
     output idscp_err_event_t [TcmNumErr-1:0] err_o,
     // Status (system control): every ITCM and DTCM word written since reset, requests served
-    output logic                             init_done_o
+    output logic                             init_done_o,
+    // Error injection (error management unit), index InjItcm, InjDtcm0, InjDtcm1
+    input  idscp_err_inj_t   [          2:0] inj_i,
+    output logic             [          2:0] inj_done_o,           // registered pulse: injected
+    // DTCM write snoop per DTCM bank (index = addr[2]), registered: accepted writes and AMOs
+    // of ctrl_d and sub, for the load-store unit's LR/SC reservations
+    output idscp_tcm_snoop_t [          1:0] wr_snoop_o
 );
 
   `include "idscp_assert.svh"
@@ -77,6 +84,8 @@ module idscp_tcm
 
   `IDSCP_PARAM_CHECK(gen_err_idx_check, TcmErrDtcm1 == TcmErrDtcm0 + 1,
                      "idscp_tcm: the DTCM bank event outputs must be adjacent")
+  `IDSCP_PARAM_CHECK(gen_inj_idx_check, (InjItcm == 0) && (InjDtcm0 == 1) && (InjDtcm1 == 2),
+                     "idscp_tcm: inj_i is indexed InjItcm, InjDtcm0, InjDtcm1")
 
   localparam int unsigned ItcmAw = $clog2(ItcmBytes);  // byte address bits inside the ITCM
   localparam int unsigned DtcmAw = $clog2(DtcmBytes);
@@ -249,7 +258,7 @@ module idscp_tcm
     assign itcm_req_src[s]   = port_req[P].src;
   end
 
-  // Background scrubber slot: not built yet, idle.
+  // Scrubber slot: driven inside the bank.
   assign itcm_req_valid[ItcmNumReq-1] = 1'b0;
   assign itcm_req_idx[ItcmNumReq-1]   = '0;
   assign itcm_req_we[ItcmNumReq-1]    = 1'b0;
@@ -267,22 +276,26 @@ module idscp_tcm
       .ErrSrc  (ErrSrcItcm),
       .AddrBase(ItcmBase)
   ) u_itcm (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .starve_limit_i(cfg_i.starve_limit),
-      .req_valid_i   (itcm_req_valid),
-      .req_idx_i     (itcm_req_idx),
-      .req_we_i      (itcm_req_we),
-      .req_be_i      (itcm_req_be),
-      .req_wdata_i   (itcm_req_wdata),
-      .req_amo_i     (itcm_req_amo),
-      .req_src_i     (itcm_req_src),
-      .gnt_o         (itcm_gnt),
-      .rsp_valid_o   (itcm_rsp_valid),
-      .rsp_rdata_o   (itcm_rsp_rdata),
-      .rsp_poison_o  (itcm_rsp_poison),
-      .err_o         (err_o[TcmErrItcm]),
-      .init_done_o   (itcm_init_done)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .starve_limit_i  (cfg_i.starve_limit),
+      .scrub_en_i      (cfg_i.scrub_en),
+      .scrub_interval_i(cfg_i.scrub_interval),
+      .inj_i           (inj_i[InjItcm]),
+      .inj_done_o      (inj_done_o[InjItcm]),
+      .req_valid_i     (itcm_req_valid),
+      .req_idx_i       (itcm_req_idx),
+      .req_we_i        (itcm_req_we),
+      .req_be_i        (itcm_req_be),
+      .req_wdata_i     (itcm_req_wdata),
+      .req_amo_i       (itcm_req_amo),
+      .req_src_i       (itcm_req_src),
+      .gnt_o           (itcm_gnt),
+      .rsp_valid_o     (itcm_rsp_valid),
+      .rsp_rdata_o     (itcm_rsp_rdata),
+      .rsp_poison_o    (itcm_rsp_poison),
+      .err_o           (err_o[TcmErrItcm]),
+      .init_done_o     (itcm_init_done)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -321,7 +334,7 @@ module idscp_tcm
       assign req_src[s]   = port_req[P].src;
     end
 
-    // Background scrubber slot: not built yet, idle.
+    // Scrubber slot: driven inside the bank.
     assign req_valid[DtcmNumReq-1] = 1'b0;
     assign req_idx[DtcmNumReq-1]   = '0;
     assign req_we[DtcmNumReq-1]    = 1'b0;
@@ -339,22 +352,26 @@ module idscp_tcm
         .ErrSrc  (ErrSrcDtcm),
         .AddrBase(DtcmBase | (32'(b) << 2))
     ) u_bank (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .starve_limit_i(cfg_i.starve_limit),
-        .req_valid_i   (req_valid),
-        .req_idx_i     (req_idx),
-        .req_we_i      (req_we),
-        .req_be_i      (req_be),
-        .req_wdata_i   (req_wdata),
-        .req_amo_i     (req_amo),
-        .req_src_i     (req_src),
-        .gnt_o         (gnt),
-        .rsp_valid_o   (dtcm_rsp_valid[b]),
-        .rsp_rdata_o   (dtcm_rsp_rdata[b]),
-        .rsp_poison_o  (dtcm_rsp_poison[b]),
-        .err_o         (err_o[TcmErrDtcm0+b]),
-        .init_done_o   (dtcm_bank_init_done[b])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .starve_limit_i  (cfg_i.starve_limit),
+        .scrub_en_i      (cfg_i.scrub_en),
+        .scrub_interval_i(cfg_i.scrub_interval),
+        .inj_i           (inj_i[InjDtcm0+b]),
+        .inj_done_o      (inj_done_o[InjDtcm0+b]),
+        .req_valid_i     (req_valid),
+        .req_idx_i       (req_idx),
+        .req_we_i        (req_we),
+        .req_be_i        (req_be),
+        .req_wdata_i     (req_wdata),
+        .req_amo_i       (req_amo),
+        .req_src_i       (req_src),
+        .gnt_o           (gnt),
+        .rsp_valid_o     (dtcm_rsp_valid[b]),
+        .rsp_rdata_o     (dtcm_rsp_rdata[b]),
+        .rsp_poison_o    (dtcm_rsp_poison[b]),
+        .err_o           (err_o[TcmErrDtcm0+b]),
+        .init_done_o     (dtcm_bank_init_done[b])
     );
 
     // Grants back to port order; ports that cannot reach the DTCM never get one.
@@ -405,29 +422,49 @@ module idscp_tcm
                           dtcm_port_gnt[0] | dtcm_port_gnt[1];
 
   // ------------------------------------------------------------------------------------------
-  // Cycle 1: responses
+  // Cycle 1: responses. The response valids and targets are one triplicated register
+  // (idscp_tmr_reg): an upset there would answer a port that asked nothing, or with another
+  // bank's data, without any check failing.
   // ------------------------------------------------------------------------------------------
+  localparam int unsigned TgtW = $bits(tcm_tgt_e);
+  localparam int unsigned RspStateW = TcmNumPorts * (1 + TgtW);
+
   logic     [TcmNumPorts-1:0] port_accept;
   logic     [TcmNumPorts-1:0] rsp_valid_q;
   tcm_tgt_e [TcmNumPorts-1:0] rsp_tgt_q;
+  logic     [TcmNumPorts-1:0] rsp_valid_d;
+  tcm_tgt_e [TcmNumPorts-1:0] rsp_tgt_d;
+  logic     [  RspStateW-1:0] rsp_state_q;
+  logic                       unused_rsp_mismatch;
 
   assign port_accept = port_req_valid & port_req_ready;
+  assign rsp_valid_d = port_accept;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_valid_q <= '0;
-      rsp_tgt_q   <= {TcmNumPorts{TcmTgtNone}};
-    end else begin
-      rsp_valid_q <= port_accept;
-      for (int unsigned p = 0; p < TcmNumPorts; p++) begin
-        if (port_accept[p]) begin
-          rsp_tgt_q[p] <= port_bad[p]         ? TcmTgtNone  :
-                          port_to_itcm[p]     ? TcmTgtItcm  :
-                          port_to_dtcm1[p]    ? TcmTgtDtcm1 : TcmTgtDtcm0;
-        end
+  always_comb begin
+    rsp_tgt_d = rsp_tgt_q;
+    for (int unsigned p = 0; p < TcmNumPorts; p++) begin
+      if (port_accept[p]) begin
+        rsp_tgt_d[p] = port_bad[p]         ? TcmTgtNone  :
+                       port_to_itcm[p]     ? TcmTgtItcm  :
+                       port_to_dtcm1[p]    ? TcmTgtDtcm1 : TcmTgtDtcm0;
       end
     end
   end
+
+  idscp_tmr_reg #(
+      .Width   (RspStateW),
+      .ResetVal('0)
+  ) u_rsp_state (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       ({rsp_valid_d, rsp_tgt_d}),
+      .inj_i     ('0),
+      .q_o       (rsp_state_q),
+      .mismatch_o(unused_rsp_mismatch)
+  );
+
+  assign {rsp_valid_q, rsp_tgt_q} = rsp_state_q;
 
   for (genvar p = 0; p < TcmNumPorts; p++) begin : gen_port_rsp
     always_comb begin
@@ -498,9 +535,54 @@ module idscp_tcm
     end
   end
 
-  // The scrubber configuration belongs to the background scrubber, which is not built yet.
-  logic unused_cfg;
-  assign unused_cfg = ^{cfg_i.scrub_en, cfg_i.scrub_interval};
+  // ------------------------------------------------------------------------------------------
+  // DTCM write snoop, registered (cycle 1): every write or AMO accepted by a DTCM bank from a
+  // port other than cmp_d (ctrl_d and sub; the fetch ports cannot reach the DTCM). The
+  // scrubber's write-backs and the banks' pending writes are not requests and are not
+  // reported. Each bank can accept one request per cycle, so one entry per bank suffices.
+  // ------------------------------------------------------------------------------------------
+  localparam logic [TcmNumPorts-1:0] PortSnoop = (TcmNumPorts'(1) << TcmPortCtrlD) |
+                                                 (TcmNumPorts'(1) << TcmPortSub);
+
+  for (genvar b = 0; b < NumDtcmBanks; b++) begin : gen_snoop
+    logic [TcmNumPorts-1:0] snoop_hit;
+    logic                   snoop_valid_q;
+    logic [           31:2] snoop_addr_q;
+    logic [           31:2] snoop_addr;
+
+    for (genvar p = 0; p < TcmNumPorts; p++) begin : gen_port
+      assign snoop_hit[p] = PortSnoop[p] && dtcm_port_gnt[b][p] &&
+                            (port_req[p].we || (port_req[p].amo != AmoNone));
+    end
+
+    always_comb begin
+      snoop_addr = '0;
+      for (int unsigned p = 0; p < TcmNumPorts; p++) begin
+        snoop_addr |= port_req[p].addr[31:2] & {30{snoop_hit[p]}};
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        snoop_valid_q <= 1'b0;
+      end else begin
+        snoop_valid_q <= |snoop_hit;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (|snoop_hit) begin
+        snoop_addr_q <= snoop_addr;
+      end
+    end
+
+    assign wr_snoop_o[b].valid = snoop_valid_q;
+    assign wr_snoop_o[b].addr  = snoop_addr_q;
+
+    `IDSCP_ASSERT_EXPR(snoop_one_port_a, $onehot0(snoop_hit))
+    `IDSCP_ASSERT_KNOWN(snoop_valid_known_a, wr_snoop_o[b].valid)
+    `IDSCP_ASSERT_KNOWN_IF(snoop_addr_known_a, wr_snoop_o[b].addr, wr_snoop_o[b].valid)
+  end
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -557,6 +639,7 @@ module idscp_tcm
   `IDSCP_ASSERT_KNOWN(fw_event_cmp_d_known_a, err_o[TcmErrFwCmpD].valid)
   `IDSCP_ASSERT_KNOWN(fw_event_cmp_if_known_a, err_o[TcmErrFwCmpIf].valid)
   `IDSCP_ASSERT_KNOWN(init_done_known_a, init_done_o)
+  `IDSCP_ASSERT_KNOWN(inj_done_known_a, inj_done_o)
   `IDSCP_ASSERT(init_done_stays_a, init_done_o |=> init_done_o)
   `IDSCP_ASSERT_EXPR(dtcm_banks_done_together_a, dtcm_bank_init_done[0] == dtcm_bank_init_done[1])
 

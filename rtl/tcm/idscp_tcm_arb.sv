@@ -8,11 +8,12 @@
 // the fixed group. After a compute grant that beat a fixed request, the compute group does not
 // go first again before the fixed group is granted in a cycle where both groups request, so
 // starvation grants are at least limit + 1 cycles apart with a fixed grant between any two of
-// them. busy_i (the bank's RAM port
-// is taken by its background write port) denies everybody. gnt_o is combinational from req_i,
-// busy_i and registers; each grant is written as the request ANDed with the absence of every
-// request that can beat it, whose priority terms come from registers only. The counter, the
-// fixed-group turn and the compute pointer update on the clock.
+// them. The scrubber's request goes before both groups while scrub_urgent_i is high (its
+// bounded wait ran out), except in a cycle where the fixed group is owed its turn and requests;
+// an urgent scrubber grant that beats a fixed request owes the fixed group a turn as well.
+// busy_i (the bank's RAM port is taken by its background write port) denies everybody. gnt_o is
+// combinational from req_i, busy_i and registers; each grant is the request ANDed with the
+// absence of every request that can beat it, whose priority terms come from registers only.
 module idscp_tcm_arb #(
     parameter  int unsigned NumHigh = 2,
     parameter  int unsigned NumCmp  = 1,
@@ -24,6 +25,7 @@ module idscp_tcm_arb #(
     input  logic [       7:0] starve_limit_i,  // denied cycles before the compute group goes first
     // Requests and grants
     input  logic              busy_i,          // RAM port used by a background write: no grant
+    input  logic              scrub_urgent_i,  // registered: the scrubber's wait ran out
     input  logic [NumReq-1:0] req_i,
     output logic [NumReq-1:0] gnt_o
 );
@@ -61,6 +63,9 @@ module idscp_tcm_arb #(
   logic [         7:0] starve_cnt_q;
   logic                high_turn_d;
   logic                high_turn_q;
+  logic                scrub_urgent;
+  logic                scrub_first;
+  logic                scrub_beat_high;
   logic                unused_gnt_idx;
 
   assign high_req  = req_i[NumHigh-1:0];
@@ -111,16 +116,23 @@ module idscp_tcm_arb #(
   // request (round-robin) or, unless cmp_first, by a fixed request; the scrubber by everybody.
   // Each request therefore enters the other requesters' grants through one AND with a register
   // term and the final AND of its group.
-  assign high_win = !busy_i && !(cmp_first && any_cmp);
-  assign cmp_win = !busy_i && any_cmp && (cmp_first || !any_high);
+  // An urgent scrubber beats the compute group always and the fixed group unless that group is
+  // owed its turn (then a fixed request wins this cycle and pays the turn). The fixed grants
+  // see only registers here: a fixed grant implies a fixed request, so the owed turn alone
+  // decides.
+  assign scrub_urgent = scrub_urgent_i && scrub_req;
+  assign scrub_first = scrub_urgent && !(high_turn_q && any_high);
+  assign high_win = !busy_i && !(cmp_first && any_cmp) && !(scrub_urgent && !high_turn_q);
+  assign cmp_win = !busy_i && any_cmp && (cmp_first || !any_high) && !scrub_urgent;
   assign high_gnt = high_first & {NumHigh{high_win}};
-  assign cmp_gnt = cmp_first_rr & {NumCmp{!busy_i && (cmp_first || !any_high)}};
-  assign scrub_gnt = scrub_req && !busy_i && !any_high && !any_cmp;
+  assign cmp_gnt = cmp_first_rr & {NumCmp{!busy_i && (cmp_first || !any_high) && !scrub_urgent}};
+  assign scrub_gnt = scrub_req && !busy_i && (scrub_first || (!any_high && !any_cmp));
 
   assign gnt_o = {scrub_gnt, cmp_gnt, high_gnt};
 
-  // A compute grant that beat a fixed request.
+  // A compute grant that beat a fixed request, and an urgent scrubber grant that did.
   assign starve_win = cmp_win && any_high;
+  assign scrub_beat_high = scrub_gnt && any_high;
 
   // Starvation counter: cleared by a compute grant, counts denied compute cycles, holds in
   // cycles without a compute request, saturates.
@@ -133,14 +145,15 @@ module idscp_tcm_arb #(
     end
   end
 
-  // Fixed-group turn: owed after a starvation grant, paid by the next fixed-group grant in a
-  // cycle where both groups request. While it is owed, busy cycles (which the counter counts
-  // as denials) cannot hand the compute group a second grant in a row.
+  // Fixed-group turn: owed after a starvation grant or an urgent scrubber grant over a fixed
+  // request, paid by the next fixed-group grant in a cycle where a compute request or an urgent
+  // scrubber competes. While it is owed, busy cycles (which the counter counts as denials)
+  // cannot hand the compute group or the scrubber a second grant in a row.
   always_comb begin
     high_turn_d = high_turn_q;
-    if (starve_win) begin
+    if (starve_win || scrub_beat_high) begin
       high_turn_d = 1'b1;
-    end else if (any_high && any_cmp && high_win) begin
+    end else if (any_high && (any_cmp || scrub_urgent) && high_win) begin
       high_turn_d = 1'b0;
     end
   end
@@ -186,8 +199,11 @@ module idscp_tcm_arb #(
   `IDSCP_ASSERT_EXPR(gnt_only_req_a, (gnt_o & ~req_i) == '0)
   `IDSCP_ASSERT_EXPR(busy_no_gnt_a, !(busy_i && (gnt_o != '0)))
   `IDSCP_ASSERT_EXPR(work_conserving_a, busy_i || (req_i == '0) || (gnt_o != '0))
-  `IDSCP_ASSERT_EXPR(starved_cmp_wins_a,
-                     !(!busy_i && any_cmp && cmp_first) || (gnt_o[NumHigh+:NumCmp] != '0))
+  `IDSCP_ASSERT_EXPR(
+      starved_cmp_wins_a,
+      !(!busy_i && any_cmp && cmp_first && !scrub_urgent) || (gnt_o[NumHigh+:NumCmp] != '0))
+  `IDSCP_ASSERT_EXPR(urgent_scrub_wins_a, !(!busy_i && scrub_first) || scrub_gnt)
+  `IDSCP_ASSERT_EXPR(scrub_turn_a, !(scrub_beat_high && high_turn_q))
   // The fixed group's bound: starvation grants are at least limit + 1 cycles apart (the
   // previous one at least limit cycles before the cycle before this one), never two without a
   // fixed grant between them, and requester 0 loses at most one non-busy cycle in a row.
@@ -195,5 +211,6 @@ module idscp_tcm_arb #(
   `IDSCP_ASSERT_EXPR(starve_win_turn_a, !(starve_win && high_turn_q))
   `IDSCP_ASSERT_EXPR(top_wait_bound_a, top_lost_q <= 2'd1)
   `IDSCP_ASSERT_KNOWN(gnt_known_a, gnt_o)
+  `IDSCP_ASSERT_KNOWN(scrub_urgent_known_a, scrub_urgent_i)
 
 endmodule

@@ -1,20 +1,19 @@
-// One SECDED-protected TCM bank: arbiter, single-port RAM, read-modify-write and forwarding.
+// One SECDED-protected TCM bank: arbiter, scrubber, RAM, read-modify-write and forwarding.
 //
-// Each cycle the bank grants at most one of its requesters (idscp_tcm_arb). Cycle 0 (ac_): the
-// granted request is muxed onto the RAM; a full-word write lands now, its code word muxed from
-// per-requester encoders that work in parallel with arbitration. Cycle 1 (rd_): the RAM word is
-// corrected, the response (rsp_*_o) leaves the bank; a partial write or AMO merges the corrected
-// word and loads the pending-write register. Over an uncorrectable word a partial write of the
-// control core or the AXI4 subordinate writes its bytes with the others zero (repair); any
-// other read-modify-write is dropped with poison. Cycle 2 (wr_): the pending word is encoded
-// and written; the bank grants nobody in that cycle. A request read in cycle 1 of the word
-// being written in cycle 2 takes the pending data instead of the RAM data, and a full-word
-// write accepted in cycle 1 to the word being merged drops the pending write. The ECC result
-// of every read (not forwarded) is registered and output in cycle 2 on err_o.
-// After reset the sweep engine (idscp_tcm_sweep) writes zero into every word, one per cycle
-// (Depth cycles), through the same background write port as the pending write; the bank grants
-// nothing until init_done_o is high. DataW is 64 (SECDED 72,64, ITCM) or 32 (SECDED 39,32,
-// DTCM); AMOs need DataW = 32.
+// Cycle 0 (ac_): the granted request (idscp_tcm_arb) is muxed onto the RAM; a full-word write
+// lands now, its code word muxed from per-requester encoders. Cycle 1 (rd_): the RAM word is
+// corrected and the response leaves; a partial write or AMO merges the corrected word into the
+// pending-write register, and so does a read or scrubber read of a corrected single error (the
+// write-back). Over an uncorrectable word a control-core or AXI4-subordinate partial write
+// repairs it; other read-modify-writes are dropped with poison. Cycle 2 (wr_): the pending word
+// is encoded and written; the bank grants nobody then. A read in cycle 1 of the word written in
+// cycle 2 is forwarded the pending data; a full-word write accepted in cycle 1 drops the pending
+// write. ECC events leave in cycle 2 on err_o. The scrubber (idscp_tcm_scrub) reads the word of
+// the sweep counter at the programmed interval. Held request state is a code word or carries
+// parity, the pending word is duplicated, control flops are triplicated: an upset there is
+// reported (syndrome TcmSynHeldState), never written with fresh check bits. inj_i inverts code
+// word bits of the next write. After reset the sweep engine zero-fills every word (Depth
+// cycles). DataW 64: SECDED (72,64), ITCM; 32: (39,32), DTCM, with AMOs.
 module idscp_tcm_bank
   import idscp_pkg::*;
 #(
@@ -33,7 +32,13 @@ module idscp_tcm_bank
     input logic rst_ni,
     // Configuration
     input logic [7:0] starve_limit_i,
-    // Requests decoded to this bank: fixed group, compute group, scrubber (see idscp_tcm_arb)
+    input logic scrub_en_i,  // background scrubber on
+    input logic [15:0] scrub_interval_i,  // cycles between two scrubber reads
+    // Error injection into the next write (error management unit)
+    input idscp_err_inj_t inj_i,
+    output logic inj_done_o,  // registered pulse: the injection was written
+    // Requests decoded to this bank: fixed group, compute group; the last slot (the scrubber)
+    // is driven inside the bank and its inputs are not used
     input logic [NumReq-1:0] req_valid_i,
     input logic [NumReq-1:0][IdxW-1:0] req_idx_i,  // word index in the bank
     input logic [NumReq-1:0] req_we_i,
@@ -58,6 +63,12 @@ module idscp_tcm_bank
   localparam int unsigned SynW = (DataW == 64) ? 8 : 7;
   localparam int unsigned SrcW = $bits(idscp_src_t);
   localparam int unsigned AmoW = $bits(idscp_amo_e);
+  localparam int unsigned ScrubIdx = NumReq - 1;
+  localparam int unsigned BitIdxW = 7;  // width of the injection bit indices
+  // Check bits inverted in a pending word whose two copies disagree: two bits, so that the
+  // word reads back as uncorrectable.
+  localparam logic [CodeW-1:0] HeldBadMask = {2'b11, {(CodeW - 2) {1'b0}}};
+  localparam idscp_src_t ScrubSrc = '{kind: SrcScrub, hart: '0};
 
   `IDSCP_PARAM_CHECK(gen_data_w_check, (DataW == 32) || (DataW == 64),
                      "idscp_tcm_bank: DataW must be 32 or 64")
@@ -67,25 +78,110 @@ module idscp_tcm_bank
                      "idscp_tcm_bank: AMOs are 32-bit, AmoEn needs DataW = 32")
 
   // ------------------------------------------------------------------------------------------
-  // Cycle 0: arbitration and request mux
+  // Control registers of the pipeline, triplicated (idscp_tmr_reg): an upset in a valid or kind
+  // flop would otherwise answer the wrong port or write a stale word with fresh check bits.
   // ------------------------------------------------------------------------------------------
-  logic              wr_valid_q;
-  logic [  IdxW-1:0] wr_idx_q;
-  logic [ DataW-1:0] wr_data_q;
+  localparam int unsigned CtlW = 7;
 
-  logic [NumReq-1:0] gnt;
-  logic              bg_we;
-  logic              ac_valid;
-  logic [  IdxW-1:0] ac_idx;
-  logic              ac_we;
-  logic [   BeW-1:0] ac_be;
-  logic [ DataW-1:0] ac_wdata;
-  logic [  AmoW-1:0] ac_amo_bits;
-  logic [  SrcW-1:0] ac_src_bits;
-  logic              ac_is_amo;
-  logic              ac_full_wr;
-  logic              ac_rmw;
-  logic              ac_ret_data;
+  logic            rd_valid_q;
+  logic            rd_needs_data_q;  // read, partial write or AMO: the RAM word was read
+  logic            rd_ret_data_q;  // read or AMO: the response carries the word
+  logic            rd_rmw_q;  // partial write or AMO: a pending write follows
+  logic            rd_is_amo_q;
+  logic            rd_scrub_q;  // scrubber read: no response
+  logic            wr_valid_q;
+  logic            rd_valid_d;
+  logic            rd_needs_data_d;
+  logic            rd_ret_data_d;
+  logic            rd_rmw_d;
+  logic            rd_is_amo_d;
+  logic            rd_scrub_d;
+  logic            wr_valid_d;
+  logic [CtlW-1:0] ctl_q;
+  logic            unused_ctl_mismatch;
+
+  idscp_tmr_reg #(
+      .Width(CtlW)
+  ) u_ctl (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .en_i(1'b1),
+      .d_i({
+        rd_valid_d, rd_needs_data_d, rd_ret_data_d, rd_rmw_d, rd_is_amo_d, rd_scrub_d, wr_valid_d
+      }),
+      .inj_i('0),
+      .q_o(ctl_q),
+      .mismatch_o(unused_ctl_mismatch)
+  );
+
+  assign {rd_valid_q, rd_needs_data_q, rd_ret_data_q, rd_rmw_q, rd_is_amo_q, rd_scrub_q,
+          wr_valid_q} = ctl_q;
+
+  // ------------------------------------------------------------------------------------------
+  // Cycle 0: scrubber slot, arbitration and request mux
+  // ------------------------------------------------------------------------------------------
+  logic       [  IdxW-1:0]            wr_idx_q;
+  logic       [ DataW-1:0]            wr_data_q;
+
+  logic       [NumReq-1:0]            gnt;
+  logic                               bg_we;
+  logic                               ac_valid;
+  logic       [  IdxW-1:0]            ac_idx;
+  logic                               ac_we;
+  logic       [   BeW-1:0]            ac_be;
+  logic       [  AmoW-1:0]            ac_amo_bits;
+  logic       [  SrcW-1:0]            ac_src_bits;
+  logic                               ac_idx_par;
+  logic                               ac_ctl_par;
+  logic                               ac_is_amo;
+  logic                               ac_full_wr;
+  logic                               ac_rmw;
+  logic                               ac_ret_data;
+  logic                               ac_scrub;
+
+  logic                               init_we;
+  logic                               init_done;
+  logic       [  IdxW-1:0]            sweep_idx;
+  logic                               scrub_req;
+  logic                               scrub_urgent;
+
+  // The request slots as the bank sees them: the last one is the scrubber's read of the word
+  // under the sweep counter.
+  logic       [NumReq-1:0]            slot_valid;
+  logic       [NumReq-1:0][ IdxW-1:0] slot_idx;
+  logic       [NumReq-1:0]            slot_we;
+  logic       [NumReq-1:0][  BeW-1:0] slot_be;
+  logic       [NumReq-1:0][DataW-1:0] slot_wdata;
+  idscp_amo_e [NumReq-1:0]            slot_amo;
+  idscp_src_t [NumReq-1:0]            slot_src;
+
+  always_comb begin
+    slot_valid           = req_valid_i;
+    slot_idx             = req_idx_i;
+    slot_we              = req_we_i;
+    slot_be              = req_be_i;
+    slot_wdata           = req_wdata_i;
+    slot_amo             = req_amo_i;
+    slot_src             = req_src_i;
+    slot_valid[ScrubIdx] = scrub_req;
+    slot_idx[ScrubIdx]   = sweep_idx;
+    slot_we[ScrubIdx]    = 1'b0;
+    slot_be[ScrubIdx]    = '0;
+    slot_wdata[ScrubIdx] = '0;
+    slot_amo[ScrubIdx]   = AmoNone;
+    slot_src[ScrubIdx]   = ScrubSrc;
+  end
+
+  logic unused_scrub_slot_in;
+  assign unused_scrub_slot_in = ^{
+    req_valid_i[ScrubIdx],
+    req_idx_i[ScrubIdx],
+    req_we_i[ScrubIdx],
+    req_be_i[ScrubIdx],
+    req_wdata_i[ScrubIdx],
+    req_amo_i[ScrubIdx],
+    req_src_i[ScrubIdx]
+  };
 
   idscp_tcm_arb #(
       .NumHigh(NumHigh),
@@ -95,28 +191,42 @@ module idscp_tcm_bank
       .rst_ni        (rst_ni),
       .starve_limit_i(starve_limit_i),
       .busy_i        (bg_we),
-      .req_i         (req_valid_i),
+      .scrub_urgent_i(scrub_urgent),
+      .req_i         (slot_valid),
       .gnt_o         (gnt)
   );
 
   assign gnt_o    = gnt;
   assign ac_valid = |gnt;
+  assign ac_scrub = gnt[ScrubIdx];
+
+  // Parity of the held request state, per slot in parallel with arbitration: the word index,
+  // and the byte enables a write keeps (zero for a read) with the AMO operation.
+  logic [NumReq-1:0] slot_idx_par;
+  logic [NumReq-1:0] slot_ctl_par;
+
+  for (genvar i = 0; i < NumReq; i++) begin : gen_slot_par
+    assign slot_idx_par[i] = ^slot_idx[i];
+    assign slot_ctl_par[i] = ^{slot_be[i] &{BeW{slot_we[i]}}, slot_amo[i]};
+  end
 
   // One-hot AND-OR mux of the granted request.
   always_comb begin
     ac_idx      = '0;
     ac_we       = 1'b0;
     ac_be       = '0;
-    ac_wdata    = '0;
     ac_amo_bits = '0;
     ac_src_bits = '0;
+    ac_idx_par  = 1'b0;
+    ac_ctl_par  = 1'b0;
     for (int unsigned i = 0; i < NumReq; i++) begin
-      ac_idx |= req_idx_i[i] & {IdxW{gnt[i]}};
-      ac_we |= req_we_i[i] & gnt[i];
-      ac_be |= req_be_i[i] & {BeW{gnt[i]}};
-      ac_wdata |= req_wdata_i[i] & {DataW{gnt[i]}};
-      ac_amo_bits |= req_amo_i[i] & {AmoW{gnt[i]}};
-      ac_src_bits |= req_src_i[i] & {SrcW{gnt[i]}};
+      ac_idx |= slot_idx[i] & {IdxW{gnt[i]}};
+      ac_we |= slot_we[i] & gnt[i];
+      ac_be |= slot_be[i] & {BeW{gnt[i]}};
+      ac_amo_bits |= slot_amo[i] & {AmoW{gnt[i]}};
+      ac_src_bits |= slot_src[i] & {SrcW{gnt[i]}};
+      ac_idx_par |= slot_idx_par[i] & gnt[i];
+      ac_ctl_par |= slot_ctl_par[i] & gnt[i];
     end
   end
 
@@ -127,14 +237,11 @@ module idscp_tcm_bank
   assign ac_ret_data = ac_valid && (ac_is_amo || !ac_we);
 
   // ------------------------------------------------------------------------------------------
-  // Background write port: the zero fill after reset, or the pending write of a
-  // read-modify-write (the later scrubber's write-back takes the pending-write path too). Its
-  // sources are registers and never coincide (the fill ends before the first grant), so the
-  // index and data muxes below sit off the request path.
+  // Background write port: the zero fill after reset, or the pending write (read-modify-write,
+  // repair, or the write-back of a corrected read). Its sources are registers and never
+  // coincide (the fill ends before the first grant), so the index and data muxes below sit off
+  // the request path.
   // ------------------------------------------------------------------------------------------
-  logic             init_we;
-  logic             init_done;
-  logic [ IdxW-1:0] sweep_idx;
   logic [ IdxW-1:0] bg_idx;
   logic [DataW-1:0] bg_data;
 
@@ -145,8 +252,21 @@ module idscp_tcm_bank
       .rst_ni     (rst_ni),
       .init_we_o  (init_we),
       .init_done_o(init_done),
-      .step_i     (1'b0),       // the background scrubber steps the counter; not built yet
+      .step_i     (ac_scrub),
       .idx_o      (sweep_idx)
+  );
+
+  idscp_tcm_scrub #(
+      .MaxWait(idscp_tcm_pkg::TcmScrubMaxWait)
+  ) u_scrub (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .scrub_en_i (scrub_en_i),
+      .interval_i (scrub_interval_i),
+      .init_done_i(init_done),
+      .req_o      (scrub_req),
+      .urgent_o   (scrub_urgent),
+      .gnt_i      (ac_scrub)
   );
 
   assign bg_we       = init_we || wr_valid_q;
@@ -166,12 +286,12 @@ module idscp_tcm_bank
   for (genvar i = 0; i < NumReq; i++) begin : gen_req_enc
     if (DataW == 64) begin : gen_72_64
       idscp_secded_72_64_enc u_enc (
-          .data_i(req_wdata_i[i]),
+          .data_i(slot_wdata[i]),
           .code_o(req_code[i])
       );
     end else begin : gen_39_32
       idscp_secded_39_32_enc u_enc (
-          .data_i(req_wdata_i[i]),
+          .data_i(slot_wdata[i]),
           .code_o(req_code[i])
       );
     end
@@ -197,19 +317,73 @@ module idscp_tcm_bank
   end
 
   // ------------------------------------------------------------------------------------------
+  // Error injection: while armed (after the zero fill), the next RAM write stores its code word
+  // with the selected bits inverted. The mask and the arm flag are registers; the arm drops in
+  // the cycle after the injected write and stays down until inj_i.arm has been seen low, so
+  // one arming injects one word.
+  // ------------------------------------------------------------------------------------------
+  logic             inj_arm_q;
+  logic             inj_spent_q;
+  logic             inj_spent_d;
+  logic             inj_fire;
+  logic             inj_done_q;
+  logic [CodeW-1:0] inj_mask_q;
+  logic [CodeW-1:0] inj_mask_d;
+  logic [CodeW-1:0] inj_mask;
+  logic             wr_write;  // the pending write reaches the RAM in this cycle
+
+  always_comb begin
+    inj_mask_d = '0;
+    for (int unsigned k = 0; k < CodeW; k++) begin
+      inj_mask_d[k] = (inj_i.bit_a == BitIdxW'(k)) || (inj_i.double_err &&
+                                                      (inj_i.bit_b == BitIdxW'(k)));
+    end
+  end
+
+  assign inj_mask = inj_mask_q & {CodeW{inj_arm_q}};
+  assign inj_fire = inj_arm_q && (ac_full_wr || wr_write);
+  assign inj_spent_d = inj_fire || (inj_spent_q && inj_i.arm);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_arm_q   <= 1'b0;
+      inj_spent_q <= 1'b0;
+      inj_done_q  <= 1'b0;
+    end else begin
+      inj_arm_q   <= inj_i.arm && init_done && !inj_spent_d;
+      inj_spent_q <= inj_spent_d;
+      inj_done_q  <= inj_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (inj_i.arm) begin
+      inj_mask_q <= inj_mask_d;
+    end
+  end
+
+  assign inj_done_o = inj_done_q;
+
+  // ------------------------------------------------------------------------------------------
   // RAM: the background write has the port to itself (the arbiter grants nobody then). The
-  // request (ac_idx, ac_code) passes one 2:1 mux whose select, bg_we, comes from registers.
+  // request (ac_idx, ac_code) passes one 2:1 mux whose select, bg_we, comes from registers. A
+  // pending word whose copies disagree is written with two check bits inverted; one whose index
+  // fails its parity is not written (wr_write low).
   // ------------------------------------------------------------------------------------------
   logic             ram_req;
   logic             ram_we;
   logic [ IdxW-1:0] ram_addr;
   logic [CodeW-1:0] ram_wdata;
   logic [CodeW-1:0] ram_rdata;
+  logic [CodeW-1:0] bg_code_out;
+  logic             wr_data_bad;  // the two copies of the pending word disagree
+  logic             wr_idx_bad;  // the pending word index fails its parity
 
-  assign ram_req   = ac_valid || bg_we;
-  assign ram_we    = bg_we || ac_full_wr;
-  assign ram_addr  = bg_we ? bg_idx : ac_idx;
-  assign ram_wdata = bg_we ? bg_code : ac_code;
+  assign bg_code_out = bg_code ^ (HeldBadMask & {CodeW{wr_data_bad && !init_we}});
+  assign ram_req     = ac_valid || bg_we;
+  assign ram_we      = init_we || wr_write || ac_full_wr;
+  assign ram_addr    = bg_we ? bg_idx : ac_idx;
+  assign ram_wdata   = (bg_we ? bg_code_out : ac_code) ^ inj_mask;
 
   idscp_ram_1p #(
       .Width(CodeW),
@@ -224,12 +398,18 @@ module idscp_tcm_bank
   );
 
   // ------------------------------------------------------------------------------------------
-  // SECDED decoder (cycle 1 read data)
+  // SECDED decoders (cycle 1): the RAM word, and the held write data of the request, which is
+  // kept as its code word so that an upset in it is seen before it is merged.
   // ------------------------------------------------------------------------------------------
+  logic [CodeW-1:0] rd_wcode_q;
   logic [DataW-1:0] dec_data;
   logic [ SynW-1:0] dec_syndrome;
   logic             dec_single;
   logic             dec_double;
+  logic [DataW-1:0] wc_data;
+  logic [ SynW-1:0] wc_syndrome;
+  logic             wc_single;
+  logic             wc_double;
 
   if (DataW == 64) begin : gen_secded_72_64
     idscp_secded_72_64_dec u_dec (
@@ -239,6 +419,13 @@ module idscp_tcm_bank
         .err_single_o(dec_single),
         .err_double_o(dec_double)
     );
+    idscp_secded_72_64_dec u_wc_dec (
+        .code_i      (rd_wcode_q),
+        .data_o      (wc_data),
+        .syndrome_o  (wc_syndrome),
+        .err_single_o(wc_single),
+        .err_double_o(wc_double)
+    );
   end else begin : gen_secded_39_32
     idscp_secded_39_32_dec u_dec (
         .code_i      (ram_rdata),
@@ -247,47 +434,50 @@ module idscp_tcm_bank
         .err_single_o(dec_single),
         .err_double_o(dec_double)
     );
+    idscp_secded_39_32_dec u_wc_dec (
+        .code_i      (rd_wcode_q),
+        .data_o      (wc_data),
+        .syndrome_o  (wc_syndrome),
+        .err_single_o(wc_single),
+        .err_double_o(wc_double)
+    );
   end
+
+  // The merge takes the held data bits as they are: a word whose code fails is not written.
+  logic unused_wc;
+  assign unused_wc = ^{wc_data, wc_syndrome};
 
   // ------------------------------------------------------------------------------------------
   // Cycle 1 registers
   // ------------------------------------------------------------------------------------------
-  logic                   rd_valid_q;
-  logic                   rd_needs_data_q;  // read, partial write or AMO: the RAM word was read
-  logic                   rd_ret_data_q;  // read or AMO: the response carries the word
-  logic                   rd_rmw_q;  // partial write or AMO: a pending write follows
-  logic                   rd_is_amo_q;
   logic       [ IdxW-1:0] rd_idx_q;
-  logic       [  BeW-1:0] rd_be_q;
-  logic       [DataW-1:0] rd_wdata_q;
+  logic       [  BeW-1:0] rd_be_q;  // bytes written (zero for reads)
   logic       [ AmoW-1:0] rd_amo_q;
+  logic                   rd_idx_par_q;
+  logic                   rd_ctl_par_q;
   idscp_src_t             rd_src_q;
+  logic       [DataW-1:0] rd_wdata;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_valid_q      <= 1'b0;
-      rd_needs_data_q <= 1'b0;
-      rd_ret_data_q   <= 1'b0;
-      rd_rmw_q        <= 1'b0;
-      rd_is_amo_q     <= 1'b0;
-    end else begin
-      rd_valid_q      <= ac_valid;
-      rd_needs_data_q <= ac_ret_data || ac_rmw;
-      rd_ret_data_q   <= ac_ret_data;
-      rd_rmw_q        <= ac_rmw;
-      rd_is_amo_q     <= ac_valid && ac_is_amo;
-    end
-  end
+  assign rd_valid_d      = ac_valid;
+  assign rd_needs_data_d = ac_ret_data || ac_rmw;
+  assign rd_ret_data_d   = ac_ret_data && !ac_scrub;
+  assign rd_rmw_d        = ac_rmw;
+  assign rd_is_amo_d     = ac_valid && ac_is_amo;
+  assign rd_scrub_d      = ac_scrub;
 
   always_ff @(posedge clk_i) begin
     if (ac_valid) begin
-      rd_idx_q   <= ac_idx;
-      rd_be_q    <= ac_be;
-      rd_wdata_q <= ac_wdata;
-      rd_amo_q   <= ac_amo_bits;
-      rd_src_q   <= idscp_src_t'(ac_src_bits);
+      rd_idx_q     <= ac_idx;
+      rd_be_q      <= ac_be & {BeW{ac_we}};
+      rd_wcode_q   <= ac_code;
+      rd_amo_q     <= ac_amo_bits;
+      rd_idx_par_q <= ac_idx_par;
+      rd_ctl_par_q <= ac_ctl_par;
+      rd_src_q     <= idscp_src_t'(ac_src_bits);
     end
   end
+
+  assign rd_wdata = rd_wcode_q[DataW-1:0];
 
   // ------------------------------------------------------------------------------------------
   // Cycle 1: correction, forwarding, response, merge
@@ -296,6 +486,10 @@ module idscp_tcm_bank
   logic [DataW-1:0] rd_data;
   logic             rd_corr;
   logic             rd_uncorr;
+  logic             rd_held_bad;
+  logic             rd_fwd_bad;
+  logic             rd_bad;
+  logic             rd_wb;
   logic [DataW-1:0] rd_merged;
   logic [DataW-1:0] rd_new;
   logic             rd_superseded;
@@ -308,6 +502,14 @@ module idscp_tcm_bank
   assign rd_corr = rd_needs_data_q && !rd_fwd && dec_single;
   assign rd_uncorr = rd_needs_data_q && !rd_fwd && dec_double;
 
+  // Held state of this access that failed its check: the index or the kept byte enables and
+  // operation (parity), the write data of a merge (its code word), or a forwarded pending word
+  // that is itself bad. The access then writes nothing and answers poison.
+  assign rd_held_bad = (^rd_idx_q != rd_idx_par_q) || (^{rd_be_q, rd_amo_q} != rd_ctl_par_q) ||
+                       (rd_rmw_q && (wc_single || wc_double));
+  assign rd_fwd_bad = rd_fwd && (wr_data_bad || wr_idx_bad);
+  assign rd_bad = rd_needs_data_q && (rd_held_bad || rd_fwd_bad);
+
   // Repair of an uncorrectable word: a partial write (not an AMO) of the control core or the
   // AXI4 subordinate is the only way their firmware or boot loader can rewrite such a word (the
   // control core writes at most 4 bytes, less than an ITCM word). It writes its bytes, zeroes
@@ -318,13 +520,17 @@ module idscp_tcm_bank
                         ((rd_src_q.kind == SrcCtrl) || (rd_src_q.kind == SrcAxiSub));
   assign rd_repair = rd_uncorr && rd_repair_ok;
 
-  assign rsp_valid_o = rd_valid_q;
+  // A read (any port, or the scrubber) of a corrected single error writes the corrected word
+  // back through the pending-write register, like a partial write with no byte written.
+  assign rd_wb = rd_corr && !rd_rmw_q;
+
+  assign rsp_valid_o = rd_valid_q && !rd_scrub_q;
   assign rsp_rdata_o = rd_ret_data_q ? rd_data : '0;
-  assign rsp_poison_o = rd_uncorr && !rd_repair_ok;
+  assign rsp_poison_o = (rd_uncorr && !rd_repair_ok) || rd_bad;
 
   always_comb begin
     for (int unsigned b = 0; b < BeW; b++) begin
-      rd_merged[8*b+:8] = rd_be_q[b] ? rd_wdata_q[8*b+:8] : (rd_data[8*b+:8] & {8{!rd_repair}});
+      rd_merged[8*b+:8] = rd_be_q[b] ? rd_wdata[8*b+:8] : (rd_data[8*b+:8] & {8{!rd_repair}});
     end
   end
 
@@ -334,7 +540,7 @@ module idscp_tcm_bank
     idscp_tcm_amo u_amo (
         .op_i     (idscp_amo_e'(rd_amo_q)),
         .old_i    (rd_data),
-        .operand_i(rd_wdata_q),
+        .operand_i(rd_wdata),
         .result_o (rd_amo_result)
     );
 
@@ -351,47 +557,71 @@ module idscp_tcm_bank
   assign rd_superseded = ac_full_wr && (ac_idx == rd_idx_q);
 
   // ------------------------------------------------------------------------------------------
-  // Cycle 2: pending write register
+  // Cycle 2: pending write register, held twice (the copies are compared before the write)
+  // with the parity of its index
   // ------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_valid_q <= 1'b0;
-    end else begin
-      wr_valid_q <= rd_rmw_q && (!rd_uncorr || rd_repair_ok) && !rd_superseded;
-    end
-  end
+  logic       [DataW-1:0] wr_data_b_q;
+  logic                   wr_idx_par_q;
+  idscp_src_t             wr_src_q;
+  logic                   rd_pend;
+
+  assign rd_pend    = (rd_rmw_q && (!rd_uncorr || rd_repair_ok)) || rd_wb;
+  assign wr_valid_d = rd_pend && !rd_bad && !rd_superseded;
 
   always_ff @(posedge clk_i) begin
-    if (rd_rmw_q) begin
-      wr_idx_q  <= rd_idx_q;
-      wr_data_q <= rd_new;
+    if (rd_pend) begin
+      wr_idx_q     <= rd_idx_q;
+      wr_data_q    <= rd_new;
+      wr_data_b_q  <= rd_new;
+      wr_idx_par_q <= rd_idx_par_q;
+      wr_src_q     <= rd_src_q;
     end
   end
 
+  assign wr_data_bad = wr_valid_q && (wr_data_q != wr_data_b_q);
+  assign wr_idx_bad  = wr_valid_q && (^wr_idx_q != wr_idx_par_q);
+  assign wr_write    = wr_valid_q && !wr_idx_bad;
+
   // ------------------------------------------------------------------------------------------
-  // ECC event, registered: the word read in cycle 1 (not a forwarded one)
+  // ECC event, registered: the word read in cycle 1 (not a forwarded one), or an upset of held
+  // state. A scrubber correction is reported as ErrSrcScrub; every uncorrectable result keeps
+  // the bank's own source. An upset of the pending write (seen in cycle 2) takes the event
+  // register before the result of the access behind it, which is then not reported.
   // ------------------------------------------------------------------------------------------
   logic                    err_valid_q;
   idscp_err_event_t        err_q;
   logic             [31:0] rd_byte_addr;
+  logic             [31:0] wr_byte_addr;
+  logic                    rd_event;
+  logic                    wr_event;
 
   assign rd_byte_addr = AddrBase | (32'(rd_idx_q) << 3);
+  assign wr_byte_addr = AddrBase | (32'(wr_idx_q) << 3);
+  assign rd_event     = rd_corr || rd_uncorr || rd_bad;
+  assign wr_event     = wr_data_bad || wr_idx_bad;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
     end else begin
-      err_valid_q <= rd_corr || rd_uncorr;
+      err_valid_q <= rd_event || wr_event;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rd_corr || rd_uncorr) begin
+    if (wr_event) begin
       err_q.valid     <= 1'b1;
       err_q.src       <= ErrSrc;
-      err_q.sev       <= rd_uncorr ? SevUncorrectable : SevCorrectable;
+      err_q.sev       <= SevUncorrectable;
+      err_q.addr      <= PhysAddrW'(wr_byte_addr);
+      err_q.syndrome  <= idscp_tcm_pkg::TcmSynHeldState;
+      err_q.requester <= wr_src_q;
+    end else if (rd_event) begin
+      err_q.valid     <= 1'b1;
+      err_q.src       <= (rd_scrub_q && rd_corr && !rd_bad) ? ErrSrcScrub : ErrSrc;
+      err_q.sev       <= (rd_uncorr || rd_bad) ? SevUncorrectable : SevCorrectable;
       err_q.addr      <= PhysAddrW'(rd_byte_addr);
-      err_q.syndrome  <= 8'(dec_syndrome);
+      err_q.syndrome  <= rd_bad ? idscp_tcm_pkg::TcmSynHeldState : 8'(dec_syndrome);
       err_q.requester <= rd_src_q;
     end
   end
@@ -410,19 +640,25 @@ module idscp_tcm_bank
   `IDSCP_ASSERT_EXPR(no_gnt_before_init_a, !ac_valid || init_done)
   `IDSCP_ASSERT_EXPR(fill_without_access_a, !(init_we && (rd_valid_q || wr_valid_q)))
   `IDSCP_ASSERT_EXPR(rmw_kind_a, !(rd_rmw_q && !rd_needs_data_q))
-  `IDSCP_ASSERT_EXPR(kind_needs_valid_a, rd_valid_q || !(rd_needs_data_q || rd_rmw_q))
-  `IDSCP_ASSERT(rsp_after_gnt_a, ac_valid |=> rsp_valid_o)
-  `IDSCP_ASSERT(rsp_only_after_gnt_a, rsp_valid_o |-> $past(ac_valid))
-  `IDSCP_ASSERT(write_after_rmw_a, wr_valid_q |-> $past(rd_rmw_q))
+  `IDSCP_ASSERT_EXPR(kind_needs_valid_a, rd_valid_q || !(rd_needs_data_q || rd_rmw_q || rd_scrub_q))
+  `IDSCP_ASSERT_EXPR(scrub_is_read_a, !rd_scrub_q || (!rd_rmw_q && !rd_ret_data_q))
+  `IDSCP_ASSERT(rsp_after_gnt_a, (ac_valid && !ac_scrub) |=> rsp_valid_o)
+  `IDSCP_ASSERT(rsp_only_after_gnt_a, rsp_valid_o |-> $past(ac_valid && !ac_scrub))
+  `IDSCP_ASSERT(write_after_pend_a, wr_valid_q |-> $past(rd_pend))
+  `IDSCP_ASSERT(writeback_written_a, (rd_wb && !rd_superseded && !rd_bad) |=> wr_valid_q)
+  `IDSCP_ASSERT(no_writeback_of_uncorr_a, (rd_uncorr && !rd_repair) |=> !wr_valid_q)
+  `IDSCP_ASSERT(inj_done_once_a, inj_done_o |=> !inj_done_o)
   // A repair is a partial write of the control core or the AXI4 subordinate, never an AMO; it
   // is answered without poison and written unless a younger full-word write supersedes it.
   `IDSCP_ASSERT_EXPR(repair_kind_a, !rd_repair || (rd_rmw_q && !rd_is_amo_q))
-  `IDSCP_ASSERT_EXPR(repair_no_poison_a, !(rd_repair && rsp_poison_o))
-  `IDSCP_ASSERT(repair_written_a, (rd_repair && !rd_superseded) |=> wr_valid_q)
+  `IDSCP_ASSERT_EXPR(repair_no_poison_a, !(rd_repair && !rd_bad && rsp_poison_o))
+  `IDSCP_ASSERT(repair_written_a, (rd_repair && !rd_superseded && !rd_bad) |=> wr_valid_q)
   `IDSCP_ASSERT(poison_not_written_a, rsp_poison_o |=> !wr_valid_q)
   `IDSCP_ASSERT_KNOWN(gnt_known_a, gnt_o)
   `IDSCP_ASSERT_KNOWN(rsp_valid_known_a, rsp_valid_o)
   `IDSCP_ASSERT_KNOWN(init_done_known_a, init_done_o)
+  `IDSCP_ASSERT_KNOWN(inj_done_known_a, inj_done_o)
+  `IDSCP_ASSERT_KNOWN(inj_arm_known_a, inj_i.arm)
   `IDSCP_ASSERT_KNOWN(ram_ctrl_known_a, {ram_req, ram_we})
   `IDSCP_ASSERT_KNOWN_IF(ram_addr_known_a, ram_addr, ram_req)
 

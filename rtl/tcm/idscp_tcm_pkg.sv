@@ -1,8 +1,9 @@
 // Idaho-SCP TCM subsystem definitions.
 //
 // Indices of the requester ports inside the TCM subsystem (also their priority order in the
-// banks' arbiters) and of its error-event outputs, the response target encoding and the states
-// of the banks' sweep engines. The top level sizes the error-event connection with TcmNumErr.
+// banks' arbiters) and of its error-event outputs, the scrubber's wait bound, the response
+// target encoding and the states of the banks' sweep engines. The top level sizes the
+// error-event connection with TcmNumErr.
 package idscp_tcm_pkg;
 
   // Requester ports of idscp_tcm, in bank arbitration order (fixed group first).
@@ -20,6 +21,12 @@ package idscp_tcm_pkg;
   localparam int unsigned TcmErrDtcm1 = 2;  // DTCM bank 1 SECDED result
   localparam int unsigned TcmErrFwCmpD = 3;  // firewall violation on cmp_d
   localparam int unsigned TcmErrFwCmpIf = 4;  // firewall violation on cmp_if
+
+  // Background scrubber: denied cycles after which its read goes before every requester. The
+  // syndrome field of an uncorrectable event that reports an upset of a bank's held request or
+  // pending-write state rather than a RAM word.
+  localparam int unsigned TcmScrubMaxWait = 16;
+  localparam logic [7:0] TcmSynHeldState = 8'hFF;
 
   // Target of an accepted request, kept for its response.
   typedef enum logic [1:0] {

@@ -6,10 +6,11 @@
 // no request meanwhile. In the cycle after the last word init_done_o rises and stays high until
 // the next reset; idx_o has wrapped to 0. From then on the counter advances by one, wrapping
 // at Depth, in each cycle where step_i is high: the background scrubber steps it on each of its
-// granted reads and takes the read address from idx_o (the scrubber is not built yet; the bank
-// ties step_i low). Latency: counting the first cycle after reset release as cycle 0,
-// init_we_o is high in cycles 0 to Depth - 1 and init_done_o from cycle Depth on. Every output
-// comes from a register or a compare of registers only.
+// granted reads and takes the read address from idx_o (idscp_tcm_scrub). The state is a
+// triplicated register (idscp_tmr_reg): an upset that flipped it back to ZeroFill would zero
+// the whole bank. Latency: counting the first cycle after reset release as cycle 0, init_we_o
+// is high in cycles 0 to Depth - 1 and init_done_o from cycle Depth on. Every output comes from
+// a register or a compare of registers only.
 module idscp_tcm_sweep
   import idscp_tcm_pkg::*;
 #(
@@ -35,6 +36,8 @@ module idscp_tcm_sweep
 
   tcm_sweep_state_e            state_d;
   tcm_sweep_state_e            state_q;
+  logic                        state_bit;
+  logic                        unused_state_mismatch;
   logic                        idx_step;
   logic             [IdxW-1:0] idx_d;
   logic             [IdxW-1:0] idx_q;
@@ -67,13 +70,26 @@ module idscp_tcm_sweep
   // Depth is a power of two, so the increment wraps from Depth - 1 to 0 by itself.
   assign idx_d = idx_step ? (idx_q + IdxW'(1)) : idx_q;
 
+  idscp_tmr_reg #(
+      .Width   (1),
+      .ResetVal(ZeroFill)
+  ) u_state (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (state_d),
+      .inj_i     (1'b0),
+      .q_o       (state_bit),
+      .mismatch_o(unused_state_mismatch)
+  );
+
+  assign state_q = tcm_sweep_state_e'(state_bit);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= ZeroFill;
-      idx_q   <= '0;
+      idx_q <= '0;
     end else begin
-      state_q <= state_d;
-      idx_q   <= idx_d;
+      idx_q <= idx_d;
     end
   end
 

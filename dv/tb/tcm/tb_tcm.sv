@@ -3,8 +3,11 @@
 // edge, decided from the model), checks each port's ready against the model's arbitration,
 // applies accepted requests to the model at the rising edge, checks the responses one cycle
 // later and every error event through the error-event scoreboard, and checks the starvation
-// bounds of the specification on every bank in every cycle.
-// Tests: tcm_random, tcm_starve, tcm_ecc, tcm_reset (+cycles=<n>).
+// bounds of the specification on every bank in every cycle, and the DTCM write snoop one cycle
+// after each acceptance. While a test lets the background scrubber run, a cycle in which a bank
+// grants no port may be a scrubber grant or write-back (scrub_relaxed).
+// Tests: tcm_random, tcm_starve, tcm_ecc, tcm_reset, tcm_scrub, tcm_scrub_wait,
+// tcm_scrub_collide, tcm_inject (+cycles=<n>).
 module tb_tcm #(
     parameter int unsigned Config = 0
 );
@@ -38,6 +41,9 @@ module tb_tcm #(
   idscp_tcm_rsp_t                   rsp       [5];
   idscp_err_event_t [TcmNumErr-1:0] err;
   logic                             init_done;
+  idscp_err_inj_t   [          2:0] inj;
+  logic             [          2:0] inj_done;
+  idscp_tcm_snoop_t [          1:0] wr_snoop;
 
   idscp_tcm #(
       .Cfg(Cfg)
@@ -71,7 +77,10 @@ module tb_tcm #(
       .cmp_if_rsp_valid_o (rsp_valid[4]),
       .cmp_if_rsp_o       (rsp[4]),
       .err_o              (err),
-      .init_done_o        (init_done)
+      .init_done_o        (init_done),
+      .inj_i              (inj),
+      .inj_done_o         (inj_done),
+      .wr_snoop_o         (wr_snoop)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -88,6 +97,18 @@ module tb_tcm #(
   bit exp_err[5];
   bit exp_poison[5];
   bit exp_dknown[5];
+  // Expected DTCM write snoop of the requests accepted at the last edge, per DTCM bank.
+  bit exp_snoop_valid[2];
+  bit [31:2] exp_snoop_addr[2];
+  int unsigned snoops = 0;
+  // The scrubber may take bank cycles that the model does not predict.
+  bit scrub_relaxed = 1'b0;
+  int unsigned scrub_events = 0;  // ErrSrcScrub events seen
+  int unsigned scrub_run[3];  // current run of denied cycles of each bank's scrubber request
+  int unsigned scrub_run_max[3];
+  int unsigned scrub_gnts[3];
+  int unsigned inj_done_cnt[3];
+  longint unsigned last_acc_cyc[5];
   // Bank busy with a pending write: certain, or possible (the write may have been dropped).
   bit busy_sure[3][longint unsigned];
   bit busy_maybe[3][longint unsigned];
@@ -123,6 +144,8 @@ module tb_tcm #(
   int unsigned fill_cycles = 0;
   int unsigned fill_len = ((Cfg.ItcmBytes > Cfg.DtcmBytes) ? Cfg.ItcmBytes : Cfg.DtcmBytes) / 8;
   bit [7:0] starve_limit_next;  // set by tests, applied by the engine
+  bit scrub_en_next = 1'b0;  // likewise for the scrubber settings
+  bit [15:0] scrub_interval_next = '0;
   // Windows of random traffic.
   bit [31:0] itcm_lo;
   bit [31:0] itcm_hi;
@@ -295,6 +318,33 @@ module tb_tcm #(
   // One cycle of the engine
   // ------------------------------------------------------------------------------------------
   task automatic check_responses();
+    for (int b = 0; b < 2; b++) begin
+      void'(tb_check(
+          wr_snoop[b].valid === exp_snoop_valid[b],
+          $sformatf(
+              "cycle %0d DTCM bank %0d: snoop valid %0b, expected %0b",
+              cyc,
+              b,
+              wr_snoop[b].valid,
+              exp_snoop_valid[b])
+      ));
+      if (exp_snoop_valid[b] && wr_snoop[b].valid === 1'b1) begin
+        snoops++;
+        void'(tb_check(
+            wr_snoop[b].addr === exp_snoop_addr[b],
+            $sformatf(
+                "cycle %0d DTCM bank %0d: snoop address %08h, expected %08h",
+                cyc,
+                b,
+                {
+                  wr_snoop[b].addr, 2'b00
+                },
+                {
+                  exp_snoop_addr[b], 2'b00
+                })
+        ));
+      end
+    end
     for (int p = 0; p < 5; p++) begin
       void'(tb_check(
           rsp_valid[p] === exp_valid[p],
@@ -389,7 +439,7 @@ module tb_tcm #(
                 b,
                 granted)
         ));
-      end else if (!busy_maybe[b].exists(cyc) || granted >= 0) begin
+      end else if ((!busy_maybe[b].exists(cyc) && !scrub_relaxed) || granted >= 0) begin
         void'(tb_check(
             granted == exp,
             $sformatf(
@@ -423,6 +473,7 @@ module tb_tcm #(
       else deny_run[p] = 0;
       if (deny_run[p] > max_deny_cmp) max_deny_cmp = deny_run[p];
     end
+    for (int b = 0; b < 2; b++) exp_snoop_valid[b] = 1'b0;
     for (int p = 0; p < 5; p++) begin
       exp_valid[p] = acc[p];
       if (acc[p]) apply_one(p);
@@ -517,6 +568,7 @@ module tb_tcm #(
     string                  k = model.key_of(req[p].addr);
     idscp_err_expect        x;
     grants[p]++;
+    last_acc_cyc[p] = cyc;
     if (dir_q[p].size() > 0) void'(dir_q[p].pop_front());
     // A full-word write right after a read-modify-write of the same word drops its pending
     // write: the bank may then not be busy.
@@ -530,6 +582,16 @@ module tb_tcm #(
       busy_maybe[b][cyc+1] = 1'b1;
     end
     model.apply(p, req[p], rdata, e, poison, dknown, ecc, syn, rmw);
+    if (model.snooped(p, req[p])) begin
+      exp_snoop_valid[b-1] = 1'b1;
+      exp_snoop_addr[b-1]  = req[p].addr[31:2];
+    end
+    // A read that corrects a single error writes the word back two cycles later.
+    if (b >= 0 && ecc == 1 && !req[p].we && req[p].amo == AmoNone) begin
+      rmw_cycle[b] = cyc;
+      rmw_word[b] = req[p].addr & ~32'(model.in_itcm(req[p].addr) ? 7 : 3);
+      busy_sure[b][cyc+2] = 1'b1;
+    end
     exp_rdata[p]  = rdata;
     exp_err[p]    = e;
     exp_poison[p] = poison;
@@ -638,16 +700,49 @@ module tb_tcm #(
     if (!rst_n) return;
     check_responses();
     maybe_inject();
-    tcm_cfg.starve_limit = starve_limit_next;
-    model.starve_limit   = starve_limit_next;
+    tcm_cfg.starve_limit   = starve_limit_next;
+    model.starve_limit     = starve_limit_next;
+    tcm_cfg.scrub_en       = scrub_en_next;
+    tcm_cfg.scrub_interval = scrub_interval_next;
     drive_requests();
     #1;
     arbitrate_and_apply();
+    scrub_monitor();
     @(posedge clk);
     cyc++;
     #1;
-    foreach (err[i]) err_sb.observe(err[i]);
+    foreach (err[i]) begin
+      if (err[i].valid === 1'b1 && err[i].src == ErrSrcScrub) scrub_events++;
+      err_sb.observe(err[i]);
+    end
     err_sb.tick();
+    // The error management unit clears arm once the array owner reports the injection.
+    for (int k = 0; k < 3; k++) begin
+      if (inj_done[k] === 1'b1) begin
+        inj_done_cnt[k]++;
+        inj[k].arm = 1'b0;
+      end
+    end
+  endtask
+
+  // Scrubber requests and grants of each bank in this cycle (observed in the banks): the run of
+  // denied cycles of a request and the number of grants.
+  function automatic void scrub_observe(int b, logic rq, logic gt);
+    if (rq === 1'b1 && gt !== 1'b1) begin
+      scrub_run[b]++;
+      if (scrub_run[b] > scrub_run_max[b]) scrub_run_max[b] = scrub_run[b];
+    end else begin
+      scrub_run[b] = 0;
+    end
+    if (gt === 1'b1) scrub_gnts[b]++;
+  endfunction
+
+  task automatic scrub_monitor();
+    scrub_observe(0, u_dut.u_itcm.u_scrub.req_o, u_dut.u_itcm.u_scrub.gnt_i);
+    scrub_observe(1, u_dut.gen_dtcm_bank[0].u_bank.u_scrub.req_o,
+                  u_dut.gen_dtcm_bank[0].u_bank.u_scrub.gnt_i);
+    scrub_observe(2, u_dut.gen_dtcm_bank[1].u_bank.u_scrub.req_o,
+                  u_dut.gen_dtcm_bank[1].u_bank.u_scrub.gnt_i);
   endtask
 
   // The engine runs as one process (one call site of step(), so that the simulator inlines it
@@ -708,6 +803,7 @@ module tb_tcm #(
     for (int p = 0; p < 5; p++) req_valid[p] = 1'b0;
     foreach (err_sb.expected[i]) err_sb.expected[i].optional = 1'b1;
     for (int p = 0; p < 5; p++) exp_valid[p] = 1'b0;
+    for (int b = 0; b < 2; b++) exp_snoop_valid[b] = 1'b0;
     for (int b = 0; b < 3; b++) begin
       busy_sure[b].delete();
       busy_maybe[b].delete();
@@ -723,6 +819,8 @@ module tb_tcm #(
   `include "test_tcm_random.sv"
   `include "test_tcm_starve.sv"
   `include "test_tcm_ecc.sv"
+  `include "test_tcm_scrub.sv"
+  `include "test_tcm_inject.sv"
 
   initial begin
     string       test_name;
@@ -735,8 +833,10 @@ module tb_tcm #(
     tcm_cfg.starve_limit   = 8'(Cfg.StarveLimitReset);
     tcm_cfg.scrub_en       = 1'b0;
     tcm_cfg.scrub_interval = '0;
-    model.starve_limit     = tcm_cfg.starve_limit;
-    starve_limit_next      = tcm_cfg.starve_limit;
+    inj                    = '0;
+    for (int b = 0; b < 2; b++) exp_snoop_valid[b] = 1'b0;
+    model.starve_limit = tcm_cfg.starve_limit;
+    starve_limit_next  = tcm_cfg.starve_limit;
     for (int p = 0; p < 5; p++) begin
       req_valid[p] = 1'b0;
       req[p] = '0;
@@ -746,6 +846,12 @@ module tb_tcm #(
       grants[p] = 0;
     end
     for (int b = 0; b < 3; b++) rmw_cycle[b] = '1;
+    for (int b = 0; b < 3; b++) begin
+      scrub_run[b] = 0;
+      scrub_run_max[b] = 0;
+      scrub_gnts[b] = 0;
+      inj_done_cnt[b] = 0;
+    end
     clear_starve_bounds();
     // Traffic windows: a slice of the ITCM and a slice of the DTCM across the end of the
     // control core's private window.
@@ -769,6 +875,10 @@ module tb_tcm #(
       "tcm_reset": test_tcm_random(cycles, 1'b1);
       "tcm_starve": test_tcm_starve(cycles);
       "tcm_ecc": test_tcm_ecc();
+      "tcm_scrub": test_tcm_scrub();
+      "tcm_scrub_wait": test_tcm_scrub_wait(cycles);
+      "tcm_scrub_collide": test_tcm_scrub_collide();
+      "tcm_inject": test_tcm_inject();
       default: idscp_dv_report::error("tb_tcm", {"unknown test ", test_name});
     endcase
     err_sb.final_check();

@@ -3,7 +3,9 @@
 // counter and the fixed group's owed turn, the memory contents in acceptance order
 // (read-modify-write, AMO, forwarding give the same results as applying each accepted request in
 // order), the repair of an uncorrectable word by a control-core or AXI4-subordinate partial
-// write, and the ECC state of every word into which the testbench injected bit errors.
+// write, the ECC state of every word into which the testbench injected bit errors, the
+// write-back of a corrected word by a read or by the background scrubber, the error injection
+// of the error management unit, and the DTCM write snoop.
 class tcm_model;
 
   // Port indices (idscp_tcm_pkg).
@@ -40,6 +42,10 @@ class tcm_model;
     foreach (owed[i]) owed[i] = 1'b0;
     rr_last = PCmpIf;  // the round-robin arbiter grants index 0 (cmp_d) first after reset
   endfunction
+
+  // Denied cycles after which the scrubber's read goes before every other requester
+  // (specification: "Background scrubber").
+  localparam int unsigned ScrubMaxWait = 16;
 
   function bit is_cmp(int port);
     return port == PCmpD || port == PCmpIf;
@@ -94,6 +100,33 @@ class tcm_model;
     if (in_itcm(a)) itcm.delete((a & idscp_pkg::TcmRegionMask) >> 3);
     else dtcm.delete((a & idscp_pkg::TcmRegionMask) >> 2);
     if (flips.exists(key_of(a))) flips.delete(key_of(a));
+  endfunction
+
+  // The DTCM write snoop reports an accepted write or AMO to a DTCM bank by any port but cmp_d.
+  function bit snooped(int port, idscp_pkg::idscp_tcm_req_t r);
+    if (port == PCmpD || bank_of(port, r) < 1) return 1'b0;
+    return r.we || r.amo != idscp_pkg::AmoNone;
+  endfunction
+
+  // A scrubber read of the word at a: the event it raises (0 none, 1 correctable ErrSrcScrub,
+  // 2 uncorrectable with the array's source) and its syndrome. A corrected word is written
+  // back clean; an uncorrectable one is left as it is.
+  function int scrub_read(bit [31:0] a, output bit [7:0] syndrome);
+    int st = ecc_state(a, syndrome);
+    if (st == 1) flips.delete(key_of(a));
+    return st;
+  endfunction
+
+  // Error injection into the next write of a word: the code word bits bit_a (and bit_b for a
+  // double) are inverted; an index past the code word width inverts nothing.
+  function void injected_write(bit [31:0] a, bit double_err, int unsigned bit_a,
+                               int unsigned bit_b);
+    bit [71:0] mask = '0;
+    int unsigned width = in_itcm(a) ? 72 : 39;
+    if (bit_a < width) mask[bit_a] = 1'b1;
+    if (double_err && bit_b < width) mask[bit_b] = 1'b1;
+    if (mask == '0) flips.delete(key_of(a));
+    else flips[key_of(a)] = mask;
   endfunction
 
   // The limit L of the anti-starvation rule: starve_limit, where 0 counts as 1.
@@ -215,6 +248,8 @@ class tcm_model;
     end
     data_known = known(r.addr);
     ecc = data_known ? ecc_state(r.addr, syndrome) : 0;
+    // A read that corrects a single error writes the word back clean.
+    if (ecc == 1 && !r.we && r.amo == idscp_pkg::AmoNone) flips.delete(key_of(r.addr));
     if (in_itcm(r.addr)) begin
       idx   = (r.addr & idscp_pkg::TcmRegionMask) >> 3;
       old64 = data_known ? itcm[idx] : '0;

@@ -1,7 +1,7 @@
 // Test tcm_ecc: directed ECC cases on the ITCM and on both DTCM banks, each error injected by
 // flipping bits of the stored code word in the RAM model. A single error is corrected on read
-// with a correctable event carrying the model's syndrome, and is seen again on the next read
-// (no write-back on the read path); a partial write or AMO over a single error writes the
+// with a correctable event carrying the model's syndrome and written back, so the next read
+// sees a clean word and raises nothing; a partial write or AMO over a single error writes the
 // merged word back clean. A double error gives poison and an uncorrectable event on reads. A
 // partial write by ctrl_d or sub over it repairs the word: answered without poison or err, one
 // uncorrectable event, and the word then reads back with the written bytes and zero elsewhere
@@ -62,22 +62,25 @@ task automatic test_tcm_ecc();
       end
       repair = !amo && wp != 3;
       for (int b = 0; b < 8; b++) fixed_word[8*b+:8] = part[b] ? wd[8*b+:8] : 8'h00;
-      // Single error: read twice, then a partial write (or AMO) cleans it.
+      // Single error: a read corrects and writes it back, the second read is clean; then a
+      // second single error is cleaned by a partial write (or AMO).
       seen0 = err_sb.seen;
       inject(a, 1);
       dir_q[0].push_back(mk_req(0, a, 1'b0, full, '0, AmoNone));
       drain();
+      void'(tb_check(!model.flips.exists(model.key_of(a)), "model still holds the error"));
       dir_q[2].push_back(mk_req(2, a, 1'b0, full, '0, AmoNone));
       drain();
+      inject(a, 1);
       if (amo) dir_q[wp].push_back(mk_req(wp, a, 1'b1, full, {$urandom, $urandom}, AmoAdd));
       else dir_q[wp].push_back(mk_req(wp, a, 1'b1, part, {$urandom, $urandom}, AmoNone));
       drain();
       dir_q[0].push_back(mk_req(0, a, 1'b0, full, '0, AmoNone));
       drain();
       void'(tb_check(
-          err_sb.seen == seen0 + 3,
+          err_sb.seen == seen0 + 2,
           $sformatf(
-              "word %08h single error: %0d events, expected 3", a, err_sb.seen - seen0)
+              "word %08h single errors: %0d events, expected 2", a, err_sb.seen - seen0)
       ));
       void'(tb_check(!model.flips.exists(model.key_of(a)), "model still holds the error"));
       // Double error: read, partial write (or AMO), read, full write, read.
