@@ -7,9 +7,11 @@
 // load-store port (request from MEM always accepted, response exactly one cycle later in WB,
 // lsu_wake_i after a replay), per-hart control and status from and to the hart run
 // controller, per-hart interrupt lines, per-hart debug control, the retirement trace and the
-// register-file parity error event. The hart reset, boot pc and fetch enable of the hart
-// control go to the front end directly; the pipeline tells the front end which harts sleep
-// (WFI, parked, stopped, halted or quiescing). No logic of its own besides the wiring.
+// register-file parity error event, the debug triggers and hits, and the register-file error
+// injection. The hart reset, boot pc and fetch enable of the hart control go to the front end
+// directly; the pipeline tells the front end which harts sleep (WFI, parked, stopped, halted
+// or quiescing) and takes its per-hart fetch idle for HART_STATUS.QUIESCED. No logic of its
+// own besides the wiring.
 module idscp_cmp_core
   import idscp_cfg_pkg::*;
   import idscp_pkg::*;
@@ -19,35 +21,40 @@ module idscp_cmp_core
     // Derived, do not override
     parameter int unsigned NumHarts = Cfg.NumHarts
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
     // Hart run controller
-    input  idscp_hart_ctrl_t   [NumHarts-1:0] hart_ctrl_i,
-    output idscp_hart_status_t [NumHarts-1:0] hart_status_o,
-    input  logic               [NumHarts-1:0] lsu_hart_idle_i,
+    input  idscp_hart_ctrl_t   [NumHarts-1:0]              hart_ctrl_i,
+    output idscp_hart_status_t [NumHarts-1:0]              hart_status_o,
+    input  logic               [NumHarts-1:0]              lsu_hart_idle_i,
     // Instruction cache
-    output logic                              ic_req_valid_o,
-    input  logic                              ic_req_ready_i,
-    output ic_req_t                           ic_req_o,
-    input  logic                              ic_rsp_valid_i,
-    input  ic_rsp_t                           ic_rsp_i,
-    input  logic               [NumHarts-1:0] ic_wake_i,
+    output logic                                           ic_req_valid_o,
+    input  logic                                           ic_req_ready_i,
+    output ic_req_t                                        ic_req_o,
+    input  logic                                           ic_rsp_valid_i,
+    input  ic_rsp_t                                        ic_rsp_i,
+    input  logic               [NumHarts-1:0]              ic_wake_i,
     // Load-store unit
-    output logic                              lsu_req_valid_o,
-    output lsu_req_t                          lsu_req_o,
-    input  logic                              lsu_rsp_valid_i,
-    input  lsu_rsp_t                          lsu_rsp_i,
-    input  logic               [NumHarts-1:0] lsu_wake_i,
+    output logic                                           lsu_req_valid_o,
+    output lsu_req_t                                       lsu_req_o,
+    input  logic                                           lsu_rsp_valid_i,
+    input  lsu_rsp_t                                       lsu_rsp_i,
+    input  logic               [NumHarts-1:0]              lsu_wake_i,
     // Interrupts
-    input  idscp_irq_t         [NumHarts-1:0] irq_i,
+    input  idscp_irq_t         [NumHarts-1:0]              irq_i,
     // Debug
-    input  idscp_dbg_req_t     [NumHarts-1:0] dbg_req_i,
-    output idscp_dbg_rsp_t     [NumHarts-1:0] dbg_rsp_o,
+    input  idscp_dbg_req_t     [NumHarts-1:0]              dbg_req_i,
+    output idscp_dbg_rsp_t     [NumHarts-1:0]              dbg_rsp_o,
+    input  idscp_dbg_trig_t    [NumHarts-1:0]              trig_i,
+    output logic               [NumHarts-1:0][NumTrig-1:0] trig_hit_o,
+    // Register-file error injection (error management unit, InjRegfile0 + h)
+    input  idscp_err_inj_t     [NumHarts-1:0]              inj_i,
+    output logic               [NumHarts-1:0]              inj_done_o,
     // Retirement trace
-    output idscp_trace_t                      trace_o,
-    output logic               [ HartIdW-1:0] trace_hart_o,
+    output idscp_trace_t                                   trace_o,
+    output logic               [ HartIdW-1:0]              trace_hart_o,
     // Error events
-    output idscp_err_event_t                  err_o
+    output idscp_err_event_t                               err_o
 );
 
   `include "idscp_assert.svh"
@@ -60,6 +67,7 @@ module idscp_cmp_core
   logic       [NumHarts-1:0][31:0] hart_boot_pc;
   logic       [NumHarts-1:0]       hart_fetch_en;
   logic       [NumHarts-1:0]       hart_sleep;
+  logic       [NumHarts-1:0]       fe_idle;
   logic       [NumHarts-1:0]       fe_valid;
   fe_insn_t   [NumHarts-1:0]       fe_insn;
   logic       [NumHarts-1:0]       fe_pop;
@@ -81,6 +89,7 @@ module idscp_cmp_core
       .hart_boot_pc_i (hart_boot_pc),
       .hart_fetch_en_i(hart_fetch_en),
       .hart_sleep_i   (hart_sleep),
+      .hart_idle_o    (fe_idle),
       .ic_req_valid_o (ic_req_valid_o),
       .ic_req_ready_i (ic_req_ready_i),
       .ic_req_o       (ic_req_o),
@@ -102,6 +111,7 @@ module idscp_cmp_core
       .hart_ctrl_i    (hart_ctrl_i),
       .hart_status_o  (hart_status_o),
       .lsu_hart_idle_i(lsu_hart_idle_i),
+      .fe_idle_i      (fe_idle),
       .fe_valid_i     (fe_valid),
       .fe_insn_i      (fe_insn),
       .fe_pop_o       (fe_pop),
@@ -116,6 +126,10 @@ module idscp_cmp_core
       .irq_i          (irq_i),
       .dbg_req_i      (dbg_req_i),
       .dbg_rsp_o      (dbg_rsp_o),
+      .trig_i         (trig_i),
+      .trig_hit_o     (trig_hit_o),
+      .inj_i          (inj_i),
+      .inj_done_o     (inj_done_o),
       .trace_o        (trace_o),
       .trace_hart_o   (trace_hart_o),
       .err_o          (err_o)

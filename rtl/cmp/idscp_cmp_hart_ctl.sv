@@ -2,7 +2,8 @@
 //
 // Holds the state that decides whether the hart may issue: WFI sleep, park after a load-store
 // replay, stop after a register parity error, and the debug state (halt, resume, single step,
-// abstract register access while halted). Keeps the hart's architectural pc (the pc of the next
+// abstract register access while halted, halt by a trigger). A halt request already high when
+// the hart leaves reset blocks its first issue. Keeps the hart's architectural pc (the pc of the next
 // instruction to commit), updated by the WB stage, for debug and for resuming. Builds the
 // hart's status for the hart run controller and its sleep request to the front end.
 //
@@ -12,7 +13,8 @@
 // while halted, and one held high across the acknowledge is not taken twice. Resume asks the
 // pipeline for a redirect to the saved pc and continues once it is granted. A single step lets
 // one instruction issue, then waits until it commits or traps; one that was killed or replayed
-// instead lets the next issue, so every step executes exactly one instruction.
+// instead lets the next issue, so every step executes exactly one instruction. The trigger
+// skip flag marks the first instruction issued after a resume (again after its replay).
 module idscp_cmp_hart_ctl
   import idscp_pkg::*;
   import idscp_cmp_pipe_pkg::*;
@@ -33,6 +35,11 @@ module idscp_cmp_hart_ctl
     input logic lsu_wake_i,
     input logic inflight_i,  // an instruction of the hart is in the pipeline
     input logic issued_i,  // an instruction of the hart issued this cycle
+    input logic issue_take_i,  // ... and was not killed in its issue cycle
+    input logic fe_idle_i,  // the front end has no fetch of the hart in flight
+    input logic trig_halt_i,  // WB: a trigger halts the hart before its instruction
+    input logic replay_skip_i,  // WB: the replayed instruction carried the trigger skip
+    output logic trig_skip_o,  // the next issued instruction matches no trigger
     // Issue permission and front end sleep
     output logic issue_allow_o,
     output logic sleep_o,
@@ -78,6 +85,8 @@ module idscp_cmp_hart_ctl
   logic              reg_ack_d;
   logic       [31:0] reg_rdata_q;
   logic       [31:0] reg_rdata_d;
+  logic              skip_q;
+  logic              skip_d;
 
   logic              in_reset;
   logic              reg_take;
@@ -99,7 +108,7 @@ module idscp_cmp_hart_ctl
       end
       // Issue stopped; halted once nothing of the hart is in flight.
       DbgHalting: begin
-        if (!inflight_i) begin
+        if (!inflight_i && !trig_halt_i) begin
           dbg_state_d = DbgHalted;
         end
       end
@@ -125,7 +134,7 @@ module idscp_cmp_hart_ctl
       // Issue stopped; halt once the stepped instruction commits or traps. If it is gone
       // without either (killed at issue, replayed by the load-store unit), step again.
       DbgStepRun: begin
-        if (pc_we_i) begin
+        if (pc_we_i || trig_halt_i) begin
           dbg_state_d = DbgHalting;
         end else if (!inflight_i) begin
           dbg_state_d = DbgStep;
@@ -135,6 +144,10 @@ module idscp_cmp_hart_ctl
         dbg_state_d = DbgRun;
       end
     endcase
+    // A trigger halt comes from WB for an instruction of a running or stepping hart.
+    if (trig_halt_i && (dbg_state_q != DbgStepRun)) begin
+      dbg_state_d = DbgHalting;
+    end
     if (in_reset) begin
       dbg_state_d = DbgRun;
       step_d      = 1'b0;
@@ -148,6 +161,10 @@ module idscp_cmp_hart_ctl
     park_d = (park_q || park_i) && !lsu_wake_i && !in_reset;
     stop_d = (stop_q || stop_i) && !in_reset;
   end
+
+  // Trigger skip: set by the resume, taken by the first instruction that issues, restored when
+  // that instruction is replayed (it issues again as the first one).
+  assign skip_d = !in_reset && (resume_gnt_i || replay_skip_i || (skip_q && !issue_take_i));
 
   // Architectural pc.
   always_comb begin
@@ -188,6 +205,7 @@ module idscp_cmp_hart_ctl
       pc_q        <= '0;
       reg_ack_q   <= 1'b0;
       reg_rdata_q <= '0;
+      skip_q      <= 1'b0;
     end else begin
       dbg_state_q <= dbg_state_d;
       step_q      <= step_d;
@@ -197,6 +215,7 @@ module idscp_cmp_hart_ctl
       pc_q        <= pc_d;
       reg_ack_q   <= reg_ack_d;
       reg_rdata_q <= reg_rdata_d;
+      skip_q      <= skip_d;
     end
   end
 
@@ -206,6 +225,7 @@ module idscp_cmp_hart_ctl
   assign dbg_rf_wdata_o = dbg_req_i.reg_wdata;
 
   assign resume_req_o = (dbg_state_q == DbgResume);
+  assign trig_skip_o = skip_q;
   assign resume_pc_o = pc_q;
 
   assign issue_allow_o = !in_reset && !wfi_q && !park_q && !stop_q &&
@@ -216,7 +236,7 @@ module idscp_cmp_hart_ctl
   assign sleep_o = wfi_q || park_q || stop_q || halted || hart_ctrl_i.quiesce_req;
 
   assign hart_status_o.quiesced = (hart_ctrl_i.quiesce_req || in_reset || stop_q || halted) &&
-                                  !inflight_i && lsu_idle_i;
+                                  !inflight_i && lsu_idle_i && fe_idle_i;
   assign hart_status_o.sleeping = wfi_q;
   assign hart_status_o.running = !in_reset && hart_ctrl_i.fetch_en && !stop_q && !halted;
   assign hart_status_o.halted = stop_q || halted;
@@ -230,6 +250,8 @@ module idscp_cmp_hart_ctl
   `IDSCP_ASSERT(NoIssueWhenParked, park_q |-> !issued_i)
   `IDSCP_ASSERT(NoIssueWhenHalted, halted |-> !issued_i)
   `IDSCP_ASSERT(HaltedDrained, halted |-> !inflight_i)
+  `IDSCP_ASSERT(TakeIsIssue, issue_take_i |-> issued_i)
+  `IDSCP_ASSERT(TrigHaltRunning, trig_halt_i |-> !halted)
   `IDSCP_ASSERT(StepOneIssue, (dbg_state_q == DbgStepRun) |-> !issued_i)
   `IDSCP_ASSERT_KNOWN(IssueAllowKnown, issue_allow_o)
   `IDSCP_ASSERT_KNOWN(SleepKnown, sleep_o)

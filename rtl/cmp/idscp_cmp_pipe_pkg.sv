@@ -140,6 +140,9 @@ package idscp_cmp_pipe_pkg;
   localparam logic [CauseW-1:0] ExcStoreAccess = 5'd7;
   localparam logic [CauseW-1:0] ExcEcallU = 5'd8;
   localparam logic [CauseW-1:0] ExcEcallM = 5'd11;
+  // Internal code of a trigger whose action is to enter debug mode: WB halts the hart before
+  // the instruction instead of trapping; the code is never written to mcause.
+  localparam logic [CauseW-1:0] ExcDebugTrig = 5'd31;
 
   // Interrupt codes (mcause with the interrupt bit set) and their mie/mip bit positions.
   localparam logic [CauseW-1:0] IrqMsi = 5'd3;
@@ -215,6 +218,50 @@ package idscp_cmp_pipe_pkg;
     result.is_wfi    = 1'b0;
     result.res_sel   = ResAlu;
     return result;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Triggers (debug module configuration, idscp_dbg_trig_t). Side-band of every stage after
+  // IS: the triggers that matched the instruction, and whether it is the instruction a resume
+  // or step starts with (it never matches).
+  // ------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic [NumTrig-1:0] hit;
+    logic               skip;
+  } trig_info_t;
+
+  // Execute triggers: the pc of the instruction equals the trigger address.
+  function automatic logic [NumTrig-1:0] trig_exec_hits(
+      logic [NumTrig-1:0] exec_en, logic [NumTrig-1:0][31:0] trig_addr, logic [31:0] pc);
+    logic [NumTrig-1:0] hits;
+    for (int unsigned t = 0; t < NumTrig; t++) begin
+      hits[t] = exec_en[t] && (trig_addr[t] == pc);
+    end
+    return hits;
+  endfunction
+
+  // Load and store triggers: the trigger address lies within the bytes of a naturally aligned
+  // access (the word matches and, for a halfword or byte, the lanes). AMOs and SC count as
+  // both a load and a store; FENCE and FENCE.I access nothing.
+  function automatic logic [NumTrig-1:0] trig_data_hits(
+      logic [NumTrig-1:0] load_en, logic [NumTrig-1:0] store_en,
+      logic [NumTrig-1:0][31:0] trig_addr, logic [31:0] addr, lsu_size_e size, lsu_op_e op);
+    logic [NumTrig-1:0] hits;
+    logic               is_load;
+    logic               is_store;
+    logic               lane_ok;
+    is_load  = (op == LsuLoad) || (op == LsuLr) || (op == LsuSc) || (op == LsuAmo);
+    is_store = (op == LsuStore) || (op == LsuSc) || (op == LsuAmo);
+    for (int unsigned t = 0; t < NumTrig; t++) begin
+      unique case (size)
+        LsuSizeByte: lane_ok = (trig_addr[t][1:0] == addr[1:0]);
+        LsuSizeHalf: lane_ok = (trig_addr[t][1] == addr[1]);
+        default:     lane_ok = 1'b1;
+      endcase
+      hits[t] = ((load_en[t] && is_load) || (store_en[t] && is_store)) &&
+                (trig_addr[t][31:2] == addr[31:2]) && lane_ok;
+    end
+    return hits;
   endfunction
 
   // ------------------------------------------------------------------------------------------

@@ -11,7 +11,9 @@
 // (redirect_o[1]). No stage after IS ever stalls: hazards are resolved at issue, and a
 // load-store replay flushes the hart from the replayed instruction and parks it until
 // lsu_wake_i. Every flush is per hart. The shared divider writes its result in a writeback
-// slot that it reserves at issue (see idscp_cmp_div).
+// slot that it reserves at issue (see idscp_cmp_div). Triggers match the pc in RR and the
+// access address in EX and act in WB (breakpoint trap or debug halt, trig_hit_o one cycle
+// later); an armed register-file injection inverts bits of the hart's next register write.
 module idscp_cmp_pipeline
   import idscp_cfg_pkg::*;
   import idscp_pkg::*;
@@ -22,35 +24,41 @@ module idscp_cmp_pipeline
     // Derived, do not override
     parameter int unsigned NumHarts = Cfg.NumHarts
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Hart run controller
-    input  idscp_hart_ctrl_t   [NumHarts-1:0] hart_ctrl_i,
+    input idscp_hart_ctrl_t [NumHarts-1:0] hart_ctrl_i,
     output idscp_hart_status_t [NumHarts-1:0] hart_status_o,
-    input  logic               [NumHarts-1:0] lsu_hart_idle_i,
+    input logic [NumHarts-1:0] lsu_hart_idle_i,
+    input logic [NumHarts-1:0] fe_idle_i,  // no fetch of the hart in flight
     // Front end: fetch buffer heads, redirects, branch updates, sleep
-    input  logic               [NumHarts-1:0] fe_valid_i,
-    input  fe_insn_t           [NumHarts-1:0] fe_insn_i,
-    output logic               [NumHarts-1:0] fe_pop_o,
-    output redirect_t          [         1:0] redirect_o,
-    output bp_update_t                        bp_update_o,
-    output logic               [NumHarts-1:0] hart_sleep_o,
+    input logic [NumHarts-1:0] fe_valid_i,
+    input fe_insn_t [NumHarts-1:0] fe_insn_i,
+    output logic [NumHarts-1:0] fe_pop_o,
+    output redirect_t [1:0] redirect_o,
+    output bp_update_t bp_update_o,
+    output logic [NumHarts-1:0] hart_sleep_o,
     // Load-store unit
-    output logic                              lsu_req_valid_o,
-    output lsu_req_t                          lsu_req_o,
-    input  logic                              lsu_rsp_valid_i,
-    input  lsu_rsp_t                          lsu_rsp_i,
-    input  logic               [NumHarts-1:0] lsu_wake_i,
+    output logic lsu_req_valid_o,
+    output lsu_req_t lsu_req_o,
+    input logic lsu_rsp_valid_i,
+    input lsu_rsp_t lsu_rsp_i,
+    input logic [NumHarts-1:0] lsu_wake_i,
     // Interrupts
-    input  idscp_irq_t         [NumHarts-1:0] irq_i,
+    input idscp_irq_t [NumHarts-1:0] irq_i,
     // Debug
-    input  idscp_dbg_req_t     [NumHarts-1:0] dbg_req_i,
-    output idscp_dbg_rsp_t     [NumHarts-1:0] dbg_rsp_o,
+    input idscp_dbg_req_t [NumHarts-1:0] dbg_req_i,
+    output idscp_dbg_rsp_t [NumHarts-1:0] dbg_rsp_o,
+    input idscp_dbg_trig_t [NumHarts-1:0] trig_i,
+    output logic [NumHarts-1:0][NumTrig-1:0] trig_hit_o,
+    // Register-file error injection (error management unit, InjRegfile0 + h)
+    input idscp_err_inj_t [NumHarts-1:0] inj_i,
+    output logic [NumHarts-1:0] inj_done_o,
     // Retirement trace
-    output idscp_trace_t                      trace_o,
-    output logic               [ HartIdW-1:0] trace_hart_o,
+    output idscp_trace_t trace_o,
+    output logic [HartIdW-1:0] trace_hart_o,
     // Error events
-    output idscp_err_event_t                  err_o
+    output idscp_err_event_t err_o
 );
 
   `include "idscp_assert.svh"
@@ -102,6 +110,16 @@ module idscp_cmp_pipeline
   ex_stage_t                 ex_d;
   mem_stage_t                mem_d;
   wb_stage_t                 wb_d;
+
+  // Trigger side-band of each stage, loaded with the stage register.
+  trig_info_t                rr_trig_q;
+  trig_info_t                ex_trig_q;
+  trig_info_t                mem_trig_q;
+  trig_info_t                wb_trig_q;
+  trig_info_t                rr_trig_d;
+  trig_info_t                ex_trig_d;
+  trig_info_t                mem_trig_d;
+  logic       [NumHarts-1:0] trig_skip;  // per hart: the next issue matches no trigger
 
   // Kills: a stage's instruction is dropped when its hart is flushed by an older instruction
   // (WB for every stage, EX mispredict for RR and the issue entry) or held in reset. The early
@@ -200,6 +218,8 @@ module idscp_cmp_pipeline
     rr_d.ghr         = issue_insn.ghr;
     rr_d.dec         = issue_dec;
     rr_d.exc         = ExcNone;
+    rr_trig_d.hit    = '0;
+    rr_trig_d.skip   = hart_bit(trig_skip, issue_hart);
     if (issue_insn.fetch_err) begin
       rr_d.exc = '{valid: 1'b1, cause: ExcInsnAccess, tval: issue_insn.fetch_tval};
     end else if (issue_dec.illegal) begin
@@ -219,6 +239,7 @@ module idscp_cmp_pipeline
   logic [NumHarts-1:0]               rf_we;
   logic [NumHarts-1:0][RegAddrW-1:0] rf_waddr;
   logic [NumHarts-1:0][        31:0] rf_wdata;
+  logic [NumHarts-1:0][        32:0] rf_wflip;
 
   logic [NumHarts-1:0]               dbg_rf_active;
   logic [NumHarts-1:0][RegAddrW-1:0] dbg_rf_addr;
@@ -243,7 +264,8 @@ module idscp_cmp_pipeline
         .rd_b_perr_o(rf_b_perr[h]),
         .wr_en_i    (rf_we[h]),
         .wr_addr_i  (rf_waddr[h]),
-        .wr_data_i  (rf_wdata[h])
+        .wr_data_i  (rf_wdata[h]),
+        .wr_flip_i  (rf_wflip[h])
     );
   end
 
@@ -267,11 +289,12 @@ module idscp_cmp_pipeline
     end
   end
 
-  logic [31:0] ex_fwd_value;
-  logic [31:0] wb_rd_value;
-  logic        wb_rd_write;  // WB writes its destination in this cycle if it commits
-  logic        fwd_used_ex;
-  logic        fwd_used_mem;
+  ex_stage_t        ex_rr;  // RR result before the execute triggers
+  logic      [31:0] ex_fwd_value;
+  logic      [31:0] wb_rd_value;
+  logic             wb_rd_write;  // WB writes its destination in this cycle if it commits
+  logic             fwd_used_ex;
+  logic             fwd_used_mem;
 
   idscp_cmp_rr u_rr (
       .rr_i          (rr_q),
@@ -296,13 +319,52 @@ module idscp_cmp_pipeline
       .wb_value_i    (wb_rd_value),
       .fwd_used_ex_o (fwd_used_ex),
       .fwd_used_mem_o(fwd_used_mem),
-      .ex_o          (ex_d)
+      .ex_o          (ex_rr)
   );
+
+  // Execute triggers on the RR pc (flops against the trigger registers): an enter-debug
+  // match wins over a breakpoint match and over the exceptions found at fetch and decode.
+  idscp_dbg_trig_t               rr_trig_cfg;
+  logic            [NumTrig-1:0] rr_exec_hit;
+  logic            [NumTrig-1:0] rr_exec_dbg;
+
+  always_comb begin
+    rr_trig_cfg = trig_i[0];
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      if (rr_q.hart == HartIdW'(h)) begin
+        rr_trig_cfg = trig_i[h];
+      end
+    end
+  end
+
+  assign rr_exec_hit = rr_trig_q.skip ? '0 : trig_exec_hits(
+      rr_trig_cfg.exec_en, rr_trig_cfg.addr, rr_q.pc
+  );
+
+  // Execute triggers are matched in RR, so the RR side-band carries no hits yet.
+  // The load and store enables of the RR selection are used in EX.
+  logic [NumTrig-1:0] unused_rr_hit;
+  assign unused_rr_hit = rr_trig_q.hit ^ rr_trig_cfg.load_en ^ rr_trig_cfg.store_en;
+  assign rr_exec_dbg   = rr_exec_hit & ~rr_trig_cfg.action_exc;
+
+  always_comb begin
+    ex_d           = ex_rr;
+    ex_trig_d.skip = rr_trig_q.skip;
+    ex_trig_d.hit  = '0;
+    if (rr_exec_dbg != '0) begin
+      ex_d.exc      = '{valid: 1'b1, cause: ExcDebugTrig, tval: rr_q.pc};
+      ex_trig_d.hit = rr_exec_dbg;
+    end else if (rr_exec_hit != '0) begin
+      ex_d.exc      = '{valid: 1'b1, cause: ExcBreakpoint, tval: rr_q.pc};
+      ex_trig_d.hit = rr_exec_hit;
+    end
+  end
 
   // ------------------------------------------------------------------------------------------
   // EX: ALU, branch resolution, address generation, multiplier stage 1, divider start
   // ------------------------------------------------------------------------------------------
-  logic [NumHarts-1:0] ex_mispredict_hart;
+  logic       [NumHarts-1:0] ex_mispredict_hart;
+  mem_stage_t                mem_ex;  // EX result before the load and store triggers
 
   idscp_cmp_ex #(
       .NumHarts(NumHarts)
@@ -315,8 +377,50 @@ module idscp_cmp_pipeline
       .mispredict_hart_o(ex_mispredict_hart),
       .redirect_o       (redirect_o[0]),
       .bp_update_o      (bp_update_o),
-      .mem_o            (mem_d)
+      .mem_o            (mem_ex)
   );
+
+  // Load and store triggers on the EX address, for an access with no earlier exception and
+  // no misalignment (a misaligned access takes its misaligned exception and matches nothing).
+  idscp_dbg_trig_t               ex_trig_cfg;
+  logic            [NumTrig-1:0] ex_data_hit;
+  logic            [NumTrig-1:0] ex_data_dbg;
+
+  always_comb begin
+    ex_trig_cfg = trig_i[0];
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      if (ex_q.hart == HartIdW'(h)) begin
+        ex_trig_cfg = trig_i[h];
+      end
+    end
+  end
+
+  assign ex_data_hit = (ex_trig_q.skip || !ex_q.dec.is_lsu || mem_ex.exc.valid) ? '0 :
+                       trig_data_hits(
+      ex_trig_cfg.load_en,
+      ex_trig_cfg.store_en,
+      ex_trig_cfg.addr,
+      mem_ex.result,
+      ex_q.dec.lsu_size,
+      ex_q.dec.lsu_op
+  );
+  assign ex_data_dbg = ex_data_hit & ~ex_trig_cfg.action_exc;
+
+  // The execute enables of the EX selection are used in RR.
+  logic [NumTrig-1:0] unused_ex_exec_en;
+  assign unused_ex_exec_en = ex_trig_cfg.exec_en;
+
+  always_comb begin
+    mem_d      = mem_ex;
+    mem_trig_d = ex_trig_q;
+    if (ex_data_dbg != '0) begin
+      mem_d.exc      = '{valid: 1'b1, cause: ExcDebugTrig, tval: mem_ex.result};
+      mem_trig_d.hit = ex_data_dbg;
+    end else if (ex_data_hit != '0) begin
+      mem_d.exc      = '{valid: 1'b1, cause: ExcBreakpoint, tval: mem_ex.result};
+      mem_trig_d.hit = ex_data_hit;
+    end
+  end
 
   assign ex_flush_hart = ex_mispredict_hart;
 
@@ -457,6 +561,7 @@ module idscp_cmp_pipeline
   // WB: commit, traps, CSRs, register write, trace
   // ------------------------------------------------------------------------------------------
   logic        wb_stop;
+  logic        wb_dbg_halt;
   logic        wb_trap;
   logic        wb_replay;
   logic        wb_redirect;
@@ -485,6 +590,7 @@ module idscp_cmp_pipeline
       .csr_irq_cause_i(csr_irq_cause),
       .commit_o       (wb_commit),
       .stop_o         (wb_stop),
+      .dbg_halt_o     (wb_dbg_halt),
       .trap_o         (wb_trap),
       .replay_o       (wb_replay),
       .flush_early_o  (wb_flush_early),
@@ -512,7 +618,7 @@ module idscp_cmp_pipeline
   for (genvar h = 0; h < NumHarts; h++) begin : gen_wb_flush
     logic wb_same;
     assign wb_same                = (wb_q.hart == HartIdW'(h));
-    assign wb_flush_hart[h]       = wb_same && (wb_redirect || wb_stop);
+    assign wb_flush_hart[h]       = wb_same && (wb_redirect || wb_stop || wb_dbg_halt);
     assign wb_flush_early_hart[h] = wb_same && wb_flush_early;
   end
 
@@ -564,6 +670,61 @@ module idscp_cmp_pipeline
     assign rf_wdata[h] = wb_we ? wb_rd_value : div_we ? div_result : dbg_rf_wdata[h];
 
     `IDSCP_ASSERT(RfOneWriter, $onehot0({wb_we, div_we, dbg_rf_we[h]}))
+  end
+
+  // Register-file error injection: while inj_i[h].arm is high, the hart's next register write
+  // (x1 to x31, by WB, the divider or debug) stores its word {parity, data} with bit_a (and
+  // bit_b with double_err) inverted; an index past 32 inverts nothing. inj_done_o comes from a
+  // flop one cycle later; inj_used keeps a second write from being injected until arm falls.
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_rf_inj
+    logic        inj_used_q;
+    logic        inj_done_q;
+    logic        inj_fire;
+    logic [32:0] inj_mask;
+
+    always_comb begin
+      for (int unsigned b = 0; b < 33; b++) begin
+        inj_mask[b] = (inj_i[h].bit_a == 7'(b)) || (inj_i[h].double_err && (inj_i[h].bit_b == 7'(b)));
+      end
+    end
+
+    assign inj_fire    = inj_i[h].arm && !inj_used_q && rf_we[h] && (rf_waddr[h] != '0);
+    assign rf_wflip[h] = inj_fire ? inj_mask : '0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        inj_used_q <= 1'b0;
+        inj_done_q <= 1'b0;
+      end else begin
+        inj_used_q <= (inj_used_q || inj_fire) && inj_i[h].arm;
+        inj_done_q <= inj_fire;
+      end
+    end
+
+    assign inj_done_o[h] = inj_done_q;
+
+    `IDSCP_ASSERT_KNOWN(InjArmKnown, inj_i[h].arm)
+    `IDSCP_ASSERT(InjOncePerArm, inj_done_q |-> !inj_fire)
+  end
+
+  // Trigger hits reported to the debug module: the triggers whose action WB took (a debug
+  // halt, or a breakpoint trap that no interrupt displaced), one cycle later from a flop.
+  logic trig_fire;
+
+  assign trig_fire = wb_dbg_halt || (wb_trap && !wb_trap_cause[31] && (wb_trig_q.hit != '0));
+
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_trig_hit
+    logic [NumTrig-1:0] trig_hit_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        trig_hit_q <= '0;
+      end else begin
+        trig_hit_q <= (trig_fire && (wb_q.hart == HartIdW'(h))) ? wb_trig_q.hit : '0;
+      end
+    end
+
+    assign trig_hit_o[h] = trig_hit_q;
   end
 
   // ------------------------------------------------------------------------------------------
@@ -624,6 +785,11 @@ module idscp_cmp_pipeline
         .lsu_wake_i     (lsu_wake_i[h]),
         .inflight_i     (hart_inflight[h]),
         .issued_i       (hart_issued[h]),
+        .issue_take_i   (hart_issued[h] && !issue_kill),
+        .fe_idle_i      (fe_idle_i[h]),
+        .trig_halt_i    (wb_live && wb_dbg_halt),
+        .replay_skip_i  (wb_live && wb_replay && wb_trig_q.skip),
+        .trig_skip_o    (trig_skip[h]),
         .issue_allow_o  (hart_allow[h]),
         .sleep_o        (hart_sleep_o[h]),
         .dbg_req_i      (dbg_req_i[h]),
@@ -658,16 +824,20 @@ module idscp_cmp_pipeline
 
   always_ff @(posedge clk_i) begin
     if (issue_valid) begin
-      rr_q <= rr_d;
+      rr_q      <= rr_d;
+      rr_trig_q <= rr_trig_d;
     end
     if (rr_valid_q) begin
-      ex_q <= ex_d;
+      ex_q      <= ex_d;
+      ex_trig_q <= ex_trig_d;
     end
     if (ex_valid_q) begin
-      mem_q <= mem_d;
+      mem_q      <= mem_d;
+      mem_trig_q <= mem_trig_d;
     end
     if (mem_valid_q) begin
-      wb_q <= wb_d;
+      wb_q      <= wb_d;
+      wb_trig_q <= mem_trig_q;
     end
     if (mem_valid_q && mem_q.dec.is_mul) begin
       wb_mul_q <= mem_mul_result;
@@ -750,5 +920,8 @@ module idscp_cmp_pipeline
   `IDSCP_ASSERT_KNOWN(ErrKnown, err_o)
   `IDSCP_ASSERT_KNOWN(StatusKnown, hart_status_o)
   `IDSCP_ASSERT_KNOWN(DbgRspKnown, dbg_rsp_o)
+  `IDSCP_ASSERT_KNOWN(TrigHitKnown, trig_hit_o)
+  `IDSCP_ASSERT_KNOWN(InjDoneKnown, inj_done_o)
+  `IDSCP_ASSERT(TrigHaltNotTrap, wb_dbg_halt |-> !wb_trap && !wb_commit && !wb_redirect)
 
 endmodule

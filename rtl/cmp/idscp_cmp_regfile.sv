@@ -5,7 +5,8 @@
 // parity over its 32 data bits; a read reports a parity error when the stored word and its
 // parity bit disagree. A valid bit per word, reset and cleared by clear_i (hart reset), makes a
 // word that was never written read as zero with no parity check, so the data flops need no
-// reset. x0 reads as zero and is never written.
+// reset. x0 reads as zero and is never written. wr_flip_i inverts bits of the stored word
+// {parity, data} (error injection); the parity of a write is always made from wr_data_i.
 module idscp_cmp_regfile
   import idscp_cmp_pipe_pkg::*;
 (
@@ -23,7 +24,8 @@ module idscp_cmp_regfile
     // Write port
     input  logic                wr_en_i,
     input  logic [RegAddrW-1:0] wr_addr_i,
-    input  logic [        31:0] wr_data_i
+    input  logic [        31:0] wr_data_i,
+    input  logic [        32:0] wr_flip_i     // bits of the stored word to invert
 );
 
   `include "idscp_assert.svh"
@@ -37,7 +39,7 @@ module idscp_cmp_regfile
   // Words: written whole, no reset (guarded by the valid bits).
   always_ff @(posedge clk_i) begin
     if (wr_en_i && (wr_addr_i != '0)) begin
-      mem_q[wr_addr_i] <= {^wr_data_i, wr_data_i};
+      mem_q[wr_addr_i] <= {^wr_data_i, wr_data_i} ^ wr_flip_i;
     end
   end
 
@@ -79,6 +81,7 @@ module idscp_cmp_regfile
   `IDSCP_ASSERT_KNOWN(WrEnKnown, wr_en_i)
   `IDSCP_ASSERT_KNOWN_IF(WrAddrKnown, wr_addr_i, wr_en_i)
   `IDSCP_ASSERT_KNOWN_IF(WrDataKnown, wr_data_i, wr_en_i)
+  `IDSCP_ASSERT_KNOWN_IF(WrFlipKnown, wr_flip_i, wr_en_i)
   `IDSCP_ASSERT_KNOWN(ValidKnown, valid_q)
 
 endmodule

@@ -1,7 +1,8 @@
 // Compute pipeline writeback decision (WB stage, combinational).
 //
 // For the instruction in WB, decides in priority order: stop (register parity error: no
-// commit, the hart halts), trap (interrupt, an exception found earlier, a privilege violation
+// commit, the hart halts), debug halt (a trigger with the enter-debug action: no commit, no
+// redirect, the hart halts before the instruction), trap (interrupt, an exception found earlier, a privilege violation
 // of a CSR access or MRET in user mode, ECALL, or a load-store access fault), replay (the
 // load-store unit did not perform the access), or commit. It forms the trap cause, value and
 // vector, the redirect of the hart (index 1: traps, replays, MRET, WFI, FENCE.I and CSR
@@ -36,6 +37,7 @@ module idscp_cmp_wb
     // Decision
     output logic                                    commit_o,
     output logic                                    stop_o,
+    output logic                                    dbg_halt_o,       // trigger enters debug
     output logic                                    trap_o,
     output logic                                    replay_o,
     output logic                                    flush_early_o,
@@ -113,10 +115,12 @@ module idscp_cmp_wb
   assign serialise    = wb_i.dec.is_mret || wb_i.dec.is_wfi || wb_i.dec.csr_write ||
                         (wb_i.dec.is_lsu && (wb_i.dec.lsu_op == LsuFenceI));
 
+  // A trigger's debug halt wins over an interrupt, which stays pending for the resume.
   assign stop_o = live && wb_i.perr;
-  assign trap_o = live && !wb_i.perr && (take_irq || early_exc || rsp_fault);
-  assign replay_o = live && !wb_i.perr && !trap_o && rsp_replay;
-  assign commit_o = live && !wb_i.perr && !trap_o && !replay_o;
+  assign dbg_halt_o = live && !wb_i.perr && wb_i.exc.valid && (wb_i.exc.cause == ExcDebugTrig);
+  assign trap_o = live && !wb_i.perr && !dbg_halt_o && (take_irq || early_exc || rsp_fault);
+  assign replay_o = live && !wb_i.perr && !dbg_halt_o && !trap_o && rsp_replay;
+  assign commit_o = live && !wb_i.perr && !dbg_halt_o && !trap_o && !replay_o;
 
   assign flush_early_o = wb_valid_i && (wb_i.perr || take_irq || early_exc ||
                                         wb_i.dec.is_mret || wb_i.dec.is_wfi ||

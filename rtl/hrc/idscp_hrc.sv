@@ -1,16 +1,17 @@
-// Hart run controller, first part: per-hart control and status registers.
+// Hart run controller: per-hart control and status registers and the hart restart sequence.
 //
-// Register target on the peripheral crossbar (layout: doc/registers.rst, "Hart run
-// controller"): per compute hart h at 0x10 * h, HART_CTRL (reset hold, fetch enable, quiesce
-// request), HART_BOOT_PC, HART_STATUS and HART_RESTART_PC (reserved for the restart sequence,
-// reads as written). The hart_ctrl_o fields come straight from the registers, so a write
-// accepted in cycle n reaches the hart in cycle n + 1 (fetch_en: the front end fetches in cycle
-// n + 2, the one-cycle wake). HART_STATUS reads the hart's status inputs of the accepting
-// cycle. Only the control core, the AXI4 subordinate and the debug module may access; another
-// requester kind, an offset past the four hart slots or a write to HART_STATUS gets err.
-// Slots of harts past Cfg.NumHarts read as zero and ignore writes. Handshake: always ready,
-// the response comes in the cycle after acceptance, from registers. After reset every hart is
-// held in reset with fetch disabled and its boot address at 0x8000_0000.
+// Register target on the peripheral crossbar through idscp_reg_target (layout: the register
+// map, "Hart run controller"): per compute hart h at 0x10 * h HART_CTRL, HART_BOOT_PC,
+// HART_STATUS and HART_RESTART_PC, and RESTART_TIMEOUT at 0x040. Always ready; the response
+// comes in the cycle after acceptance, from flops. Only the control core, the AXI4
+// subordinate and the debug module may access.
+// Restart sequence per hart (HART_CTRL.RESTART): QUIESCE (quiesce_req high until the hart and
+// its memory side report idle, or RESTART_TIMEOUT + 1 cycles), RESET (rst_req and hart_cancel
+// high for at least two cycles, until the instruction cache and the load-store unit report
+// the hart idle or the time-out), then HELD while HART_CTRL.RESTART_HOLD is set, then release
+// at HART_RESTART_PC with RST and QUIESCE cleared and FETCH_EN set. A hart already held in
+// reset skips QUIESCE. Every output comes from a flop (boot_pc through a 2:1 multiplexer whose
+// select is a flop), so a register write accepted in cycle n reaches the hart in cycle n + 1.
 module idscp_hrc
   import idscp_pkg::*;
   import idscp_reg_pkg::*;
@@ -21,7 +22,7 @@ module idscp_hrc
 ) (
     input  logic                              clk_i,
     // verilator lint_off SYNCASYNCNET
-    input  logic                              rst_ni,        // also sampled by assertions
+    input  logic                              rst_ni,          // also sampled by assertions
     // verilator lint_on SYNCASYNCNET
     // Register target port
     input  logic                              req_valid_i,
@@ -29,55 +30,90 @@ module idscp_hrc
     input  idscp_reg_req_t                    req_i,
     output logic                              rsp_valid_o,
     output idscp_reg_rsp_t                    rsp_o,
-    // Per-hart control and status
+    // Per-hart control and status (compute core)
     output idscp_hart_ctrl_t   [NumHarts-1:0] hart_ctrl_o,
-    input  idscp_hart_status_t [NumHarts-1:0] hart_status_i
+    input  idscp_hart_status_t [NumHarts-1:0] hart_status_i,
+    // Per-hart memory side (instruction cache, load-store unit, AXI4 manager)
+    output logic               [NumHarts-1:0] hart_cancel_o,   // level: drop the hart's state
+    input  logic               [NumHarts-1:0] ic_hart_idle_i,  // nothing of the hart pending
+    input  logic               [NumHarts-1:0] lsu_hart_idle_i
 );
 
   `include "idscp_assert.svh"
 
   localparam int unsigned SlotW = $clog2(HrcHartCount);
+  localparam int unsigned TimeoutW = HrcRestartTimeoutCyclesWidth;
 
   `IDSCP_PARAM_CHECK(gen_cfg_check, idscp_cfg_pkg::cfg_is_legal(Cfg),
                      "idscp_hrc: illegal configuration")
   `IDSCP_PARAM_CHECK(gen_harts_check, (NumHarts == Cfg.NumHarts) && (NumHarts <= HrcHartCount),
                      "idscp_hrc: NumHarts is derived from Cfg and must not be overridden")
-  `IDSCP_PARAM_CHECK(gen_layout_check,
-                     (HrcHartStride == 16'h0010) && (HrcHartBase == '0) && (HrcHartCount == 4),
-                     "idscp_hrc: the decode assumes four 16-byte hart slots at offset 0")
+  `IDSCP_PARAM_CHECK(
+      gen_layout_check,
+      (HrcHartStride == 16'h0010) && (HrcHartBase == '0) && (HrcHartCount == 4) && (HrcRestartTimeoutOffs == 16'h0040) && (HrcHartStatusStateWidth == 2),
+      "idscp_hrc: the decode assumes four 16-byte hart slots, then the time-out")
 
   typedef enum logic [2:0] {
     RegCtrl,
     RegBootPc,
     RegStatus,
     RegRestartPc,
+    RegTimeout,
     RegNone
   } hrc_reg_e;
 
-  // ------------------------------------------------------------------------------------------
-  // Access decode: offset bits 5:4 select the hart slot, bits 3:0 the register.
-  // ------------------------------------------------------------------------------------------
-  logic                 req_fire;
-  logic     [     11:0] offset;
-  logic     [SlotW-1:0] slot;
-  logic                 slot_built;  // the slot belongs to a configured hart
-  hrc_reg_e             reg_sel;
-  logic                 src_ok;
-  logic                 acc_err;
-  logic                 wr_fire;
-  logic     [     31:0] be_mask;
+  // Restart sequence state, as HART_STATUS.STATE reads it.
+  typedef enum logic [1:0] {
+    SeqIdle    = 2'd0,
+    SeqQuiesce = 2'd1,
+    SeqReset   = 2'd2,
+    SeqHeld    = 2'd3
+  } seq_state_e;
 
-  assign req_ready_o = 1'b1;
-  assign req_fire    = req_valid_i;
-  assign offset      = req_i.addr[11:0];
-  assign slot        = offset[5:4];
-  assign slot_built  = (32'(slot) < NumHarts);
+  // ------------------------------------------------------------------------------------------
+  // Register front end and access decode: offset bits 5:4 select the hart slot, bits 3:0 the
+  // register; offset 0x040 is the time-out.
+  // ------------------------------------------------------------------------------------------
+  logic                   acc_valid;
+  logic                   acc_we;
+  logic       [     11:0] acc_offset;
+  logic       [     31:0] acc_wdata;
+  logic       [     31:0] acc_be_bits;
+  idscp_src_t             acc_src;
+  logic                   acc_err;
+  logic       [     31:0] acc_rdata;
+
+  logic       [SlotW-1:0] slot;
+  hrc_reg_e               reg_sel;
+  logic                   wr_fire;
+
+  idscp_reg_target #(
+      .OffsetW(12)
+  ) u_reg_target (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_valid_i  (req_valid_i),
+      .req_ready_o  (req_ready_o),
+      .req_i        (req_i),
+      .rsp_valid_o  (rsp_valid_o),
+      .rsp_o        (rsp_o),
+      .acc_valid_o  (acc_valid),
+      .acc_we_o     (acc_we),
+      .acc_offset_o (acc_offset),
+      .acc_wdata_o  (acc_wdata),
+      .acc_be_bits_o(acc_be_bits),
+      .acc_src_o    (acc_src),
+      .acc_err_i    (acc_err),
+      .acc_rdata_i  (acc_rdata)
+  );
+
+  assign slot = acc_offset[5:4];
 
   always_comb begin
     reg_sel = RegNone;
-    if (offset[11:6] == '0) begin
+    if (acc_offset[11:6] == '0) begin
       unique case ({
-        12'h000, offset[3:0]
+        12'h000, acc_offset[3:0]
       })
         HrcHartCtrlOffs:      reg_sel = RegCtrl;
         HrcHartBootPcOffs:    reg_sel = RegBootPc;
@@ -85,39 +121,183 @@ module idscp_hrc
         HrcHartRestartPcOffs: reg_sel = RegRestartPc;
         default:              reg_sel = RegNone;
       endcase
+    end else if ({4'h0, acc_offset} == HrcRestartTimeoutOffs) begin
+      reg_sel = RegTimeout;
     end
   end
 
-  assign src_ok  = HrcSrcMask[req_i.src.kind];
-  assign acc_err = !src_ok || (reg_sel == RegNone) || (req_i.we && (reg_sel == RegStatus));
-  assign wr_fire = req_fire && req_i.we && !acc_err && slot_built;
-  assign be_mask = {{8{req_i.be[3]}}, {8{req_i.be[2]}}, {8{req_i.be[1]}}, {8{req_i.be[0]}}};
+  assign acc_err = !HrcSrcMask[acc_src.kind] || (reg_sel == RegNone) ||
+                   (acc_we && (reg_sel == RegStatus));
+  assign wr_fire = acc_valid && acc_we && !acc_err;
 
-  // Byte-masked write of the writable bits of one register.
-  function automatic logic [31:0] write_reg(logic [31:0] cur, logic [31:0] wdata,
-                                            logic [31:0] be_bits, logic [31:0] wr_mask);
-    logic [31:0] sel;
-    sel = be_bits & wr_mask;
-    return (cur & ~sel) | (wdata & sel);
-  endfunction
+  // Access rights depend on the requester kind only.
+  logic unused_src_hart;
+  assign unused_src_hart = ^acc_src.hart;
 
   // ------------------------------------------------------------------------------------------
-  // Per-hart registers
+  // Restart time-out, shared by every hart
+  // ------------------------------------------------------------------------------------------
+  logic [31:0] timeout_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timeout_q <= HrcRestartTimeoutReset;
+    end else if (wr_fire && (reg_sel == RegTimeout)) begin
+      timeout_q <= reg_write_masked(timeout_q, acc_wdata, acc_be_bits, HrcRestartTimeoutWrMask);
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Per-hart registers and restart sequence
   // ------------------------------------------------------------------------------------------
   logic [NumHarts-1:0][31:0] ctrl_q;
   logic [NumHarts-1:0][31:0] boot_pc_q;
   logic [NumHarts-1:0][31:0] restart_pc_q;
-  logic [NumHarts-1:0]       hart_sel;
+  logic [NumHarts-1:0][31:0] status_word;
 
   for (genvar h = 0; h < NumHarts; h++) begin : gen_hart
-    assign hart_sel[h] = wr_fire && (slot == SlotW'(h));
+    logic                      wr_ctrl;
+    logic                      restart_cmd;  // RESTART written 1 in this cycle
+    logic                      hold_d;  // RESTART_HOLD after this cycle's write
+    logic                      quiesced;
+    logic                      mem_idle;
+    logic                      timer_zero;
+    logic                      release_now;
+    logic       [        31:0] ctrl_d;
+    seq_state_e                seq_q;
+    seq_state_e                seq_d;
+    logic       [TimeoutW-1:0] timer_q;
+    logic       [TimeoutW-1:0] timer_d;
+    logic                      first_q;  // first cycle of the reset phase
+    logic                      first_d;
+    logic                      q_timeout_q;
+    logic                      q_timeout_d;
+    logic                      c_timeout_q;
+    logic                      c_timeout_d;
+    logic                      rst_out_q;
+    logic                      quiesce_out_q;
+    logic                      fetch_en_out_q;
+    logic                      pc_sel_restart_q;  // boot_pc output shows HART_RESTART_PC
 
-    // Control state: reset holds the hart, fetch disabled, no quiesce request.
+    assign wr_ctrl = wr_fire && (slot == SlotW'(h)) && (reg_sel == RegCtrl);
+    assign restart_cmd = wr_ctrl && acc_be_bits[HrcHartCtrlRestartLsb] &&
+                         acc_wdata[HrcHartCtrlRestartLsb];
+    assign hold_d = wr_ctrl ? reg_write_masked(
+        ctrl_q[h], acc_wdata, acc_be_bits, HrcHartCtrlWrMask
+    ) [HrcHartCtrlRestartHoldLsb] : ctrl_q[h][HrcHartCtrlRestartHoldLsb];
+
+    // QUIESCED covers the pipeline and front end (the core's status) and the memory side.
+    assign mem_idle = ic_hart_idle_i[h] && lsu_hart_idle_i[h];
+    assign quiesced = hart_status_i[h].quiesced && mem_idle;
+    assign timer_zero = (timer_q == '0);
+
+    // Sequence: next state and phase timer.
+    always_comb begin
+      seq_d       = seq_q;
+      timer_d     = timer_q;
+      first_d     = 1'b0;
+      q_timeout_d = q_timeout_q;
+      c_timeout_d = c_timeout_q;
+      release_now = 1'b0;
+      unique case (seq_q)
+        // No restart: a RESTART write starts one; a hart already in reset needs no quiesce.
+        SeqIdle: begin
+          if (restart_cmd) begin
+            q_timeout_d = 1'b0;
+            c_timeout_d = 1'b0;
+            timer_d     = timeout_q[TimeoutW-1:0];
+            if (ctrl_q[h][HrcHartCtrlRstLsb]) begin
+              seq_d   = SeqReset;
+              first_d = 1'b1;
+            end else begin
+              seq_d = SeqQuiesce;
+            end
+          end
+        end
+        // quiesce_req high: wait for the hart and its memory side, at most the time-out.
+        SeqQuiesce: begin
+          if (quiesced || timer_zero) begin
+            seq_d       = SeqReset;
+            first_d     = 1'b1;
+            timer_d     = timeout_q[TimeoutW-1:0];
+            q_timeout_d = !quiesced;
+          end else begin
+            timer_d = timer_q - TimeoutW'(1);
+          end
+        end
+        // rst_req and hart_cancel high: at least two cycles, then until the memory side is
+        // idle, at most the time-out; then hold or release.
+        SeqReset: begin
+          if (!first_q && (mem_idle || timer_zero)) begin
+            c_timeout_d = !mem_idle;
+            if (hold_d) begin
+              seq_d = SeqHeld;
+            end else begin
+              seq_d       = SeqIdle;
+              release_now = 1'b1;
+            end
+          end else if (!timer_zero) begin
+            timer_d = timer_q - TimeoutW'(1);
+          end
+        end
+        // Held in reset for a context hand-over: RESTART_HOLD cleared releases; a new
+        // RESTART runs the reset phase again.
+        SeqHeld: begin
+          if (restart_cmd) begin
+            seq_d       = SeqReset;
+            first_d     = 1'b1;
+            timer_d     = timeout_q[TimeoutW-1:0];
+            q_timeout_d = 1'b0;
+            c_timeout_d = 1'b0;
+          end else if (!hold_d) begin
+            seq_d       = SeqIdle;
+            release_now = 1'b1;
+          end
+        end
+        default: begin
+          seq_d = SeqIdle;
+        end
+      endcase
+    end
+
+    // HART_CTRL: the release clears RST and QUIESCE and sets FETCH_EN; a register write in
+    // the same cycle is applied after it. RESTART is a command and never stored.
+    always_comb begin
+      ctrl_d = ctrl_q[h];
+      if (release_now) begin
+        ctrl_d[HrcHartCtrlRstLsb]     = 1'b0;
+        ctrl_d[HrcHartCtrlQuiesceLsb] = 1'b0;
+        ctrl_d[HrcHartCtrlFetchEnLsb] = 1'b1;
+      end
+      if (wr_ctrl) begin
+        ctrl_d = reg_write_masked(ctrl_d, acc_wdata, acc_be_bits,
+                                  HrcHartCtrlWrMask & ~HrcHartCtrlRestartMask);
+      end
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        ctrl_q[h] <= HrcHartCtrlReset;
-      end else if (hart_sel[h] && (reg_sel == RegCtrl)) begin
-        ctrl_q[h] <= write_reg(ctrl_q[h], req_i.wdata, be_mask, HrcHartCtrlWrMask);
+        ctrl_q[h]        <= HrcHartCtrlReset;
+        seq_q            <= SeqIdle;
+        timer_q          <= '0;
+        first_q          <= 1'b0;
+        q_timeout_q      <= 1'b0;
+        c_timeout_q      <= 1'b0;
+        rst_out_q        <= HrcHartCtrlReset[HrcHartCtrlRstLsb];
+        quiesce_out_q    <= HrcHartCtrlReset[HrcHartCtrlQuiesceLsb];
+        fetch_en_out_q   <= HrcHartCtrlReset[HrcHartCtrlFetchEnLsb];
+        pc_sel_restart_q <= 1'b0;
+      end else begin
+        ctrl_q[h]        <= ctrl_d;
+        seq_q            <= seq_d;
+        timer_q          <= timer_d;
+        first_q          <= first_d;
+        q_timeout_q      <= q_timeout_d;
+        c_timeout_q      <= c_timeout_d;
+        rst_out_q        <= ctrl_d[HrcHartCtrlRstLsb] || (seq_d == SeqReset) || (seq_d == SeqHeld);
+        quiesce_out_q    <= ctrl_d[HrcHartCtrlQuiesceLsb] || (seq_d == SeqQuiesce);
+        fetch_en_out_q   <= ctrl_d[HrcHartCtrlFetchEnLsb];
+        pc_sel_restart_q <= (seq_d == SeqReset) || (seq_d == SeqHeld);
       end
     end
 
@@ -126,89 +306,70 @@ module idscp_hrc
         boot_pc_q[h]    <= HrcHartBootPcReset;
         restart_pc_q[h] <= HrcHartRestartPcReset;
       end else begin
-        if (hart_sel[h] && (reg_sel == RegBootPc)) begin
-          boot_pc_q[h] <= write_reg(boot_pc_q[h], req_i.wdata, be_mask, HrcHartBootPcWrMask);
+        if (wr_fire && (slot == SlotW'(h)) && (reg_sel == RegBootPc)) begin
+          boot_pc_q[h] <=
+              reg_write_masked(boot_pc_q[h], acc_wdata, acc_be_bits, HrcHartBootPcWrMask);
         end
-        if (hart_sel[h] && (reg_sel == RegRestartPc)) begin
+        if (wr_fire && (slot == SlotW'(h)) && (reg_sel == RegRestartPc)) begin
           restart_pc_q[h] <=
-              write_reg(restart_pc_q[h], req_i.wdata, be_mask, HrcHartRestartPcWrMask);
+              reg_write_masked(restart_pc_q[h], acc_wdata, acc_be_bits, HrcHartRestartPcWrMask);
         end
       end
     end
 
     always_comb begin
-      hart_ctrl_o[h].rst_req     = ctrl_q[h][HrcHartCtrlRstLsb];
-      hart_ctrl_o[h].fetch_en    = ctrl_q[h][HrcHartCtrlFetchEnLsb];
-      hart_ctrl_o[h].quiesce_req = ctrl_q[h][HrcHartCtrlQuiesceLsb];
-      hart_ctrl_o[h].boot_pc     = boot_pc_q[h] & HrcHartBootPcRdMask;
+      hart_ctrl_o[h].rst_req = rst_out_q;
+      hart_ctrl_o[h].fetch_en = fetch_en_out_q;
+      hart_ctrl_o[h].quiesce_req = quiesce_out_q;
+      hart_ctrl_o[h].boot_pc     = pc_sel_restart_q ? (restart_pc_q[h] & HrcHartRestartPcRdMask) :
+                                                      (boot_pc_q[h] & HrcHartBootPcRdMask);
     end
+
+    // The memory side drops the hart's state whenever the hart is held in reset.
+    assign hart_cancel_o[h] = rst_out_q;
+
+    always_comb begin
+      status_word[h] = '0;
+      status_word[h][HrcHartStatusRunningLsb] = hart_status_i[h].running;
+      status_word[h][HrcHartStatusSleepingLsb] = hart_status_i[h].sleeping;
+      status_word[h][HrcHartStatusQuiescedLsb] = quiesced;
+      status_word[h][HrcHartStatusHaltedLsb] = hart_status_i[h].halted;
+      status_word[h][HrcHartStatusStateLsb+:2] = seq_q;
+      status_word[h][HrcHartStatusQuiesceTimeoutLsb] = q_timeout_q;
+      status_word[h][HrcHartStatusCancelTimeoutLsb] = c_timeout_q;
+    end
+
+    `IDSCP_ASSERT(ResetPhaseHoldsReset, (seq_q == SeqReset) |-> hart_ctrl_o[h].rst_req)
+    `IDSCP_ASSERT(HeldHoldsReset, (seq_q == SeqHeld) |-> hart_ctrl_o[h].rst_req)
+    `IDSCP_ASSERT(QuiescePhaseRequests, (seq_q == SeqQuiesce) |-> hart_ctrl_o[h].quiesce_req)
+    `IDSCP_ASSERT(ResetAtLeastTwoCycles,
+                  (seq_q == SeqReset) && $past(seq_q) != SeqReset |=> (seq_q == SeqReset))
+    `IDSCP_ASSERT(ReleaseSetsFetch, release_now |=> hart_ctrl_o[h].fetch_en || $past(wr_ctrl))
   end
 
   // ------------------------------------------------------------------------------------------
-  // Read data and response
+  // Read data. Slots of harts past Cfg.NumHarts read as zero and ignore writes.
   // ------------------------------------------------------------------------------------------
-  logic [31:0] status_word;
-  logic [31:0] rdata;
-  logic        rsp_valid_q;
-  logic        rsp_err_q;
-  logic [31:0] rsp_rdata_q;
-
   always_comb begin
-    status_word = '0;
-    for (int unsigned h = 0; h < NumHarts; h++) begin
-      if (slot == SlotW'(h)) begin
-        status_word[HrcHartStatusRunningLsb]  = hart_status_i[h].running;
-        status_word[HrcHartStatusSleepingLsb] = hart_status_i[h].sleeping;
-        status_word[HrcHartStatusQuiescedLsb] = hart_status_i[h].quiesced;
-        status_word[HrcHartStatusHaltedLsb]   = hart_status_i[h].halted;
-      end
+    acc_rdata = '0;
+    if (reg_sel == RegTimeout) begin
+      acc_rdata = timeout_q & HrcRestartTimeoutRdMask;
     end
-  end
-
-  always_comb begin
-    rdata = '0;
     for (int unsigned h = 0; h < NumHarts; h++) begin
       if (slot == SlotW'(h)) begin
         unique case (reg_sel)
-          RegCtrl:      rdata = ctrl_q[h] & HrcHartCtrlRdMask;
-          RegBootPc:    rdata = boot_pc_q[h] & HrcHartBootPcRdMask;
-          RegStatus:    rdata = status_word;
-          RegRestartPc: rdata = restart_pc_q[h] & HrcHartRestartPcRdMask;
-          default:      rdata = '0;
+          RegCtrl:      acc_rdata = ctrl_q[h] & HrcHartCtrlRdMask;
+          RegBootPc:    acc_rdata = boot_pc_q[h] & HrcHartBootPcRdMask;
+          RegStatus:    acc_rdata = status_word[h];
+          RegRestartPc: acc_rdata = restart_pc_q[h] & HrcHartRestartPcRdMask;
+          default:      ;
         endcase
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_valid_q <= 1'b0;
-    end else begin
-      rsp_valid_q <= req_fire;
-    end
-  end
-
-  // Response payload: datapath registers loaded with each accepted request.
-  always_ff @(posedge clk_i) begin
-    if (req_fire) begin
-      rsp_err_q   <= acc_err;
-      rsp_rdata_q <= (acc_err || req_i.we) ? '0 : rdata;
-    end
-  end
-
-  assign rsp_valid_o = rsp_valid_q;
-  assign rsp_o.rdata = rsp_rdata_q;
-  assign rsp_o.err   = rsp_err_q;
-
-  // Address bits above the block offset are decoded by the crossbar.
-  logic unused_req;
-  assign unused_req = ^{req_i.addr[31:12], req_i.src.hart};
-
-  `IDSCP_ASSERT_KNOWN(ReqValidKnown, req_valid_i)
-  `IDSCP_ASSERT_KNOWN_IF(ReqKnown, req_i, req_valid_i)
-  `IDSCP_ASSERT_KNOWN(RspValidKnown, rsp_valid_o)
-  `IDSCP_ASSERT_KNOWN_IF(RspKnown, rsp_o, rsp_valid_o)
   `IDSCP_ASSERT_KNOWN(HartCtrlKnown, hart_ctrl_o)
-  `IDSCP_ASSERT(RspOneCycle, req_valid_i |=> rsp_valid_o)
+  `IDSCP_ASSERT_KNOWN(HartCancelKnown, hart_cancel_o)
+  `IDSCP_ASSERT_KNOWN(IdleKnown, {ic_hart_idle_i, lsu_hart_idle_i})
 
 endmodule

@@ -6,4 +6,5 @@
 -F ../../../rtl/cmp/cmp.f
 -F ../../model/model.f
 -F ../core_lib/core_lib.f
++incdir+.
 tb_cmp_core.sv

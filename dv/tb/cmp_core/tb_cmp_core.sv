@@ -19,7 +19,8 @@
 // Every hart runs the program (+hex); each retirement is compared with that hart's model and
 // written to trace.log. The test passes when every running hart wrote tohost = 1 with no
 // mismatch. +test=cmp_rf_parity flips the parity bit of hart 0's x10 and expects the hart to
-// stop with an ErrSrcRegfile event while the other harts finish.
+// stop with an ErrSrcRegfile event while the other harts finish. The tests of restart, debug,
+// triggers and register-file injection are in the included test_cmp_*.svh files.
 module tb_cmp_core #(
     parameter int unsigned Config = 0
 );
@@ -35,29 +36,36 @@ module tb_cmp_core #(
   localparam logic [31:0] BootPc = 32'h8000_0000;
   localparam logic [31:0] TbIrqReg = 32'h0200_7000;
 
-  logic                              clk;
-  logic                              rst_n;
+  logic                                           clk;
+  logic                                           rst_n;
 
-  idscp_hart_ctrl_t   [NumHarts-1:0] hart_ctrl;
-  idscp_hart_status_t [NumHarts-1:0] hart_status;
-  logic               [NumHarts-1:0] lsu_idle;
-  logic                              ic_req_valid;
-  logic                              ic_req_ready;
-  ic_req_t                           ic_req;
-  logic                              ic_rsp_valid;
-  ic_rsp_t                           ic_rsp;
-  logic               [NumHarts-1:0] ic_wake;
-  logic                              lsu_req_valid;
-  lsu_req_t                          lsu_req;
-  logic                              lsu_rsp_valid;
-  lsu_rsp_t                          lsu_rsp;
-  logic               [NumHarts-1:0] lsu_wake;
-  idscp_irq_t         [NumHarts-1:0] irq;
-  idscp_dbg_req_t     [NumHarts-1:0] dbg_req;
-  idscp_dbg_rsp_t     [NumHarts-1:0] dbg_rsp;
-  idscp_trace_t                      trace;
-  logic               [ HartIdW-1:0] trace_hart;
-  idscp_err_event_t                  err;
+  idscp_hart_ctrl_t   [NumHarts-1:0]              hart_ctrl;
+  idscp_hart_status_t [NumHarts-1:0]              hart_status;
+  logic               [NumHarts-1:0]              lsu_idle;
+  logic                                           ic_req_valid;
+  logic                                           ic_req_ready;
+  ic_req_t                                        ic_req;
+  logic                                           ic_rsp_valid;
+  ic_rsp_t                                        ic_rsp;
+  logic               [NumHarts-1:0]              ic_wake;
+  logic                                           lsu_req_valid;
+  lsu_req_t                                       lsu_req;
+  logic                                           lsu_rsp_valid;
+  lsu_rsp_t                                       lsu_rsp;
+  logic               [NumHarts-1:0]              lsu_wake;
+  idscp_irq_t         [NumHarts-1:0]              irq;
+  idscp_dbg_req_t     [NumHarts-1:0]              dbg_req;
+  idscp_dbg_rsp_t     [NumHarts-1:0]              dbg_rsp;
+  idscp_dbg_trig_t    [NumHarts-1:0]              trig;
+  idscp_dbg_req_t     [NumHarts-1:0]              dbg_drv;  // driven by the debug tests
+  idscp_dbg_trig_t    [NumHarts-1:0]              trig_drv;
+  idscp_err_inj_t     [NumHarts-1:0]              inj_drv;
+  logic               [NumHarts-1:0][NumTrig-1:0] trig_hit;
+  idscp_err_inj_t     [NumHarts-1:0]              inj;
+  logic               [NumHarts-1:0]              inj_done;
+  idscp_trace_t                                   trace;
+  logic               [ HartIdW-1:0]              trace_hart;
+  idscp_err_event_t                               err;
 
   idscp_cmp_core #(
       .Cfg(Cfg)
@@ -81,6 +89,10 @@ module tb_cmp_core #(
       .irq_i          (irq),
       .dbg_req_i      (dbg_req),
       .dbg_rsp_o      (dbg_rsp),
+      .trig_i         (trig),
+      .trig_hit_o     (trig_hit),
+      .inj_i          (inj),
+      .inj_done_o     (inj_done),
       .trace_o        (trace),
       .trace_hart_o   (trace_hart),
       .err_o          (err)
@@ -398,7 +410,9 @@ module tb_cmp_core #(
       irq[h].mtip     = irq_lines[h][1];
       irq[h].msip     = irq_lines[h][2];
       irq[h].handover = irq_lines[h][3];
-      dbg_req[h]      = DbgReqNone;
+      dbg_req[h]      = dbg_drv[h];
+      trig[h]         = trig_drv[h];
+      inj[h]          = inj_drv[h];
       lsu_idle[h]     = !lsu_waiting[h] && !held_valid[h];
     end
   end
@@ -414,19 +428,35 @@ module tb_cmp_core #(
   // ------------------------------------------------------------------------------------------
   // Retirement checking, end of test, watchdog.
   // ------------------------------------------------------------------------------------------
-  bit                 hart_done          [NumHarts];
-  logic        [31:0] hart_result        [NumHarts];
-  int unsigned        rf_events;
-  int unsigned        rf_event_hart;
-  int unsigned        rf_event_reg;
-  int unsigned        retired_after_stop;
-  bit                 parity_injected;
-  bit                 x10_written;
-  bit                 all_done;
+  bit hart_done[NumHarts];
+  logic [31:0] hart_result[NumHarts];
+  int unsigned rf_events;
+  int unsigned rf_event_hart;
+  int unsigned rf_event_reg;
+  int unsigned retired_after_stop;
+  bit parity_injected;
+  bit x10_written;
+  bit all_done;
+  int unsigned rf_expect_reg;  // register the parity event must name
+  int unsigned retired_cnt[NumHarts];
+  bit fetch_seen[NumHarts];
+  int unsigned trig_hit_pulses[NumHarts];
+  logic [3:0] trig_hit_seen[NumHarts];
+  int unsigned last_wr_rd[NumHarts];  // the hart's latest register write
+  logic [31:0] last_wr_val[NumHarts];
+  longint unsigned last_wr_cycle[NumHarts];
+  bit dbg_checks_done;  // the test's own sequence has finished
 
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
+      if (ic_req_valid && ic_req_ready) fetch_seen[32'(ic_req.hart)] = 1'b1;
+      for (int h = 0; h < NumHarts; h++) begin
+        if (trig_hit[h] != '0) begin
+          trig_hit_pulses[h]++;
+          trig_hit_seen[h] = trig_hit_seen[h] | trig_hit[h];
+        end
+      end
       if (err.valid) begin
         if ((err.src == ErrSrcRegfile) && (err.sev == SevUncorrectable)) begin
           rf_events++;
@@ -443,6 +473,13 @@ module tb_cmp_core #(
         if (h >= run_harts) begin
           sb.error($sformatf("cycle %0d: retirement of hart %0d, which was not started", cycle, h));
         end else if (!hart_done[h]) begin
+          retired_cnt[h]++;
+          if (trace.rd_we) begin
+            last_wr_rd[h]    = 32'(trace.rd);
+            last_wr_val[h]   = trace.rd_wdata;
+            last_wr_cycle[h] = cycle;
+          end
+          trig_learn(h, trace);
           if ((rf_events != 0) && (h == rf_event_hart)) retired_after_stop++;
           if ((h == 0) && !trace.trap && trace.rd_we && (trace.rd == 5'd10) &&
               (trace.rd_wdata == 32'd5)) begin
@@ -451,7 +488,9 @@ module tb_cmp_core #(
           if (!trace.trap && trace.mem_valid && trace.mem_we && (trace.mem_addr == Tohost)) begin
             hart_result[h] = trace.mem_wdata;
           end
-          if (sb.check(
+          if (trig_check(h, trace)) begin
+            // A breakpoint trap of a trigger, checked by the trigger test.
+          end else if (sb.check(
                   cpx.cmp[h],
                   trace,
                   irq[h] | irq_hist[0][h] | irq_hist[1][h] | irq_hist[2][h] | irq_hist[3][h],
@@ -477,6 +516,7 @@ module tb_cmp_core #(
 
   initial begin : main
     string reason;
+    string test_kind;
     args           = new();
     cpx            = new(Config);
     mem            = new(Cfg.ItcmBytes, Cfg.DtcmBytes);
@@ -497,15 +537,32 @@ module tb_cmp_core #(
     parity_injected = 1'b0;
     x10_written = 1'b0;
     all_done = 1'b0;
+    rf_expect_reg = 10;
+    dbg_checks_done = 1'b1;
+    restarts_done = 0;
+    trig_active = 1'b0;
+    bp_traps = 0;
+    learnt = '0;
+    dbg_drv = '0;
+    trig_drv = '0;
+    inj_drv = '0;
     for (int h = 0; h < NumHarts; h++) begin
-      hart_done[h]      = 1'b0;
-      hart_result[h]    = '0;
-      ic_waiting[h]     = 1'b0;
-      lsu_waiting[h]    = 1'b0;
-      resv_valid[h]     = 1'b0;
-      held_valid[h]     = 1'b0;
-      irq_lines[h]      = '0;
-      irq_pend_delay[h] = -1;
+      hart_done[h]       = 1'b0;
+      hart_result[h]     = '0;
+      ic_waiting[h]      = 1'b0;
+      lsu_waiting[h]     = 1'b0;
+      resv_valid[h]      = 1'b0;
+      held_valid[h]      = 1'b0;
+      irq_lines[h]       = '0;
+      irq_pend_delay[h]  = -1;
+      retired_cnt[h]     = 0;
+      fetch_seen[h]      = 1'b0;
+      trig_hit_pulses[h] = 0;
+      trig_hit_seen[h]   = '0;
+      last_wr_cycle[h]   = 0;
+      trig_first[h]      = 1'b0;
+      inj_done_cnt[h]    = 0;
+      dbg_reg_up[h]      = 1'b0;
     end
     if ((args.hex == "") || (mem.load_hex(
             args.hex
@@ -523,6 +580,15 @@ module tb_cmp_core #(
       hart_ctrl[h].rst_req = 1'b1;
       hart_ctrl[h].boot_pc = BootPc;
     end
+    // cmp_dbg: hart 0 leaves reset with its halt request already high.
+    if (args.test == "cmp_dbg") dbg_drv[0].halt_req = 1'b1;
+    // A test name with a suffix (cmp_restart_stress) runs the same sequence.
+    test_kind = args.test;
+    if (test_kind.len() > 11 && (test_kind.substr(0, 10) == "cmp_restart"))
+      test_kind = "cmp_restart";
+    if (test_kind inside {"cmp_dbg", "cmp_trig", "cmp_rf_inject", "cmp_restart"}) begin
+      dbg_checks_done = 1'b0;
+    end
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -530,7 +596,22 @@ module tb_cmp_core #(
     for (int h = 0; h < run_harts; h++) hart_ctrl[h].rst_req = 1'b0;
     @(posedge clk);
     for (int h = 0; h < run_harts; h++) hart_ctrl[h].fetch_en = 1'b1;
-    wait (all_done);
+    fork
+      begin
+        unique case (test_kind)
+          "cmp_dbg":       test_dbg();
+          "cmp_trig":      test_trig();
+          "cmp_rf_inject": test_rf_inject();
+          "cmp_restart": begin
+            test_restart();
+            if (restarts_done != 2) sb.error($sformatf("%0d restarts", restarts_done));
+            dbg_checks_done = 1'b1;
+          end
+          default:         ;
+        endcase
+      end
+    join_none
+    wait (all_done && dbg_checks_done);
     repeat (10) @(posedge clk);
     sb.close();
     reason = "";
@@ -549,9 +630,13 @@ module tb_cmp_core #(
     end
     if ((reason == "") && parity_injected) begin
       if (rf_events != 1) reason = $sformatf("%0d register-file parity events", rf_events);
-      else if ((rf_event_hart != 0) || (rf_event_reg != 10)) begin
-        reason = $sformatf("parity event names hart %0d x%0d, expected hart 0 x10", rf_event_hart,
-                           rf_event_reg);
+      else if ((rf_event_hart != 0) || (rf_event_reg != rf_expect_reg)) begin
+        reason = $sformatf(
+            "parity event names hart %0d x%0d, expected hart 0 x%0d",
+            rf_event_hart,
+            rf_event_reg,
+            rf_expect_reg
+        );
       end else if (retired_after_stop != 0) begin
         reason =
             $sformatf("hart 0 retired %0d instructions after its parity error", retired_after_stop);
@@ -592,5 +677,11 @@ module tb_cmp_core #(
     end
   end
 `endif
+
+  `include "tb_cmp_dbg_driver.svh"
+  `include "test_cmp_restart.svh"
+  `include "test_cmp_dbg.svh"
+  `include "test_cmp_trig.svh"
+  `include "test_cmp_rf_inject.svh"
 
 endmodule
