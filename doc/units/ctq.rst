@@ -1,8 +1,6 @@
 Context transfer queue
 ======================
 
-Status: specified, not built.
-
 The context transfer queue (``rtl/ctq``, top module ``idscp_ctq``) carries a known-good context
 from the control core to one or more compute harts. It follows the context switch TMR FIFO of
 *A RISC-V Fault-Tolerant Soft-Processor Based on Full/Partial Heterogeneous Dual-Core
@@ -35,6 +33,12 @@ A hand-over therefore has a source (control-core pushes through ``DATA``, or the
 and a delivery (software pops by the hart after the hand-over interrupt, or the register
 loader). Any combination is legal; the performance target is stated for the source reader with
 the register loader.
+
+Files: ``idscp_ctq_pkg.sv`` (configuration type, loader states), ``idscp_ctq_regs.sv``
+(register target, access checks, hand-over control, interrupts), ``idscp_ctq_store.sv``
+(entries, reader masks, pointers and counts, error injection), ``idscp_ctq_reader.sv`` (source
+reader), ``idscp_ctq_loader.sv`` (one register loader), ``idscp_ctq.sv`` (top, voter error
+event); file list ``rtl/ctq/ctq.f``.
 
 It does not decide *when* a hart is restarted: the control core's firmware does, through the
 hart run controller (``doc/units/hrc.rst`` and `Use in the hart restart sequence`_). It does not
@@ -125,13 +129,15 @@ signal             dir  type                    when it may change
 =================  ===  ======================  =============================================
 ``err_o``          out  ``idscp_err_event_t``   single-cycle pulse from a flop, the cycle
                                                 after a voter disagreement
-``inj_i``          in   ``idscp_err_inj_t``     from the error management unit's
-                                                ``INJ_CTRL[7]``; level, see `Error injection`_
-``inj_done_o``     out  logic                   one-cycle pulse when the injection was made
+``inj_i``          in   ``idscp_err_inj_t``     from the error management unit's ``INJ_CTRL``
+                                                register ``InjCtq`` (``idscp_pkg``); level,
+                                                see `Error injection`_
+``inj_done_o``     out  logic                   one-cycle pulse from a flop, the cycle after
+                                                the push that was injected
 =================  ===  ======================  =============================================
 
-``idscp_err_inj_t`` (``arm``, ``double_err``, ``bit_a[6:0]``, ``bit_b[6:0]``) is a proposed
-additive type of ``idscp_pkg``, shared by every array owner (see ``doc/units/emu.rst``).
+``idscp_err_inj_t`` (``arm``, ``double_err``, ``bit_a[6:0]``, ``bit_b[6:0]``) is the type of
+``idscp_pkg`` shared by every array owner (see ``doc/units/emu.rst``).
 
 Registers
 ---------
@@ -148,11 +154,15 @@ Access rights by requester kind
   past ``NumHarts`` read zero and ignore writes, without err.
 
 ``CONFIG`` write
-  Ignored (answered without err) while ``STATUS.BUSY``. Otherwise the value is stored and a
-  hand-over starts in the next cycle if ``HART_MASK`` restricted to the present harts is not
-  zero and ``COUNT`` is 1 to ``MaxWords``; else nothing starts and ``BUSY`` stays clear. Starting
-  clears the queue and every read position; an ``ABORTED`` flag stays set until its hart's
-  ``HART_ACK``.
+  Ignored (answered without err) while ``STATUS.BUSY``. Otherwise, if ``HART_MASK`` restricted
+  to the present harts is not zero, ``COUNT`` is 1 to ``MaxWords``, and ``LOAD`` is not set
+  without ``BCAST`` for more than one destination, the value (merged by byte enables with the
+  stored one) is stored and the hand-over starts at the end of the accepting cycle (``BUSY``
+  reads 1 from the next cycle). Any other value is answered with ``err``, is not stored and
+  starts nothing. Starting clears the queue and every read position; an ``ABORTED`` flag stays
+  set until its hart's ``HART_ACK``. ``HART_MASK`` reads back as written, including bits of
+  absent harts. The register loader always gives every destination the whole context, so a
+  ``LOAD`` hand-over to one hart runs as a broadcast whatever ``BCAST`` says.
 
 ``DATA`` write
   Pushes one word. Answered with ``err`` (and nothing pushed) when no hand-over is busy, when
@@ -164,12 +174,14 @@ Access rights by requester kind
   Returns the word at the hart's read position and advances it, if the hart is a destination
   of the busy hand-over in software delivery, its ``ABORTED`` flag is clear and a word is
   available to it now; otherwise ``err`` with zero data and no change. Broadcast: the word
-  stays in the queue until every destination hart has read it. Shared mode: the pop takes the
-  oldest word, whichever destination hart reads it.
+  stays in the queue until every destination hart has read it. Shared mode (``BCAST`` clear):
+  the pop takes the oldest word not yet popped, whichever destination hart reads it.
 
 ``HART_AVAIL.WORDS``
-  Words available to this hart *now* (pushed and not yet read by it), not the words left in
-  the hand-over.
+  Words available to this hart *now* (pushed and not yet read by it, in shared mode not yet
+  popped by any destination), not the words left in the hand-over; zero for a hart that is not
+  a destination of the busy hand-over or whose ``ABORTED`` flag is set. For a register-load
+  destination it counts the words its loader has not yet taken.
 
 ``HART_ACK`` write 1
   Clears the hart's ``PENDING`` and its ``ABORTED`` flag.
@@ -178,26 +190,33 @@ Access rights by requester kind
   See `Abort`_. A write of 0 is answered without err and does nothing.
 
 Interrupt
-  ``PENDING[h]`` (software delivery only) is set in the cycle the queue holds
+  ``PENDING[h]`` (software delivery only) is set once per hand-over, when the queue holds
   ``min(COUNT, CtqEntries)`` words not yet read by hart *h*, or the hand-over's last word has
-  been pushed, whichever is first; it is cleared by ``HART_ACK`` of the hart, by ``ABORT``
-  and by ``hart_rst_i[h]``. ``irq_o[h].handover`` is the registered ``PENDING[h]``.
+  been pushed, whichever is first. The condition is evaluated on the registered counts, so
+  ``PENDING[h]`` and ``irq_o[h].handover`` (the ``PENDING[h]`` flop itself) rise in the second
+  cycle after the push that meets it. It is cleared by ``HART_ACK`` of the hart, by ``ABORT``
+  (and a source error) and while ``hart_rst_i[h]`` is high; a hart held in reset gets its
+  ``PENDING`` after the release if the hand-over still includes it. A set and a ``HART_ACK`` in
+  the same cycle leave it set.
 
-Changes the register map needs (proposed for ``doc/regmap.yaml``, not in the generated tables
-yet):
+Completion
+  ``BUSY`` falls at the end of the cycle in which the completion condition (`Queue
+  organisation`_) holds on the registered state, and the queue is emptied in that cycle (words
+  that no remaining destination will read are dropped).
 
-* ``CONFIG.COUNT`` widened to bits 13:8 with the range 1 to 32 (the target is a 32-word
-  context; the queue streams, so a hand-over may be longer than ``CtqEntries``);
-  ``HART_AVAIL.WORDS`` widened to bits 5:0.
-* ``CONFIG.LOAD`` (bit 17): 1 selects the register loader as the delivery.
-* ``CONFIG.SRC`` (bit 18): 1 selects the source reader; ``SRC_ADDR`` (new, offset 0x010, rw,
-  write ``SrcCtrl`` only, bits 31:2, word-aligned address in the ITCM or DTCM) gives the first
-  word.
-* ``STATUS.SRC_ERR`` (bit 17, w1c): the source reader got ``err`` or ``poison``;
-  ``STATUS.HELD`` (bits 23:20, ro): harts that the register loader keeps halted after a failed
-  hand-over.
-* ``HART_AVAIL.ABORTED`` (bit 9, ro): the hart's software hand-over was aborted; its pops
-  answer err until its ``HART_ACK``.
+The register map carries the fields this unit needs beyond the first layout: ``CONFIG.COUNT``
+at bits 13:8 (1 to 32: the target is a 32-word context and the queue streams, so a hand-over
+may be longer than ``CtqEntries``), ``CONFIG.LOAD`` (bit 17, register loader delivery),
+``CONFIG.SRC`` (bit 18, source reader), ``SRC_ADDR`` (offset 0x010, rw, written by
+``SrcCtrl`` only, bits 31:2, a word address in the ITCM or DTCM), ``STATUS.SRC_ERR`` (bit 17,
+w1c: the source reader got ``err`` or ``poison``), ``STATUS.HELD`` (bits 23:20, ro: harts the
+register loader keeps halted after a failed hand-over), ``HART_AVAIL.WORDS`` at bits 5:0 and
+``HART_AVAIL.ABORTED`` (bit 9, ro: the hart's software hand-over was aborted; its pops answer
+err until its ``HART_ACK``).
+
+The unit uses the shared register-target cell for acceptance and the access interface, and
+answers from its own triplicated response registers (valid, err, read data); the cell's
+response flops, which are not triplicated, are only compared with them by an assertion.
 
 Queue organisation
 ------------------
@@ -205,8 +224,8 @@ Queue organisation
 The storage is ``CtqEntries`` data words and, per entry, a ``NumHarts``-bit reader mask, all in
 ``idscp_tmr_reg`` instances, with a write pointer, a free pointer (the oldest entry still held)
 and, per hart, a read pointer and a consumed count. A push writes the entry at the write
-pointer and sets its reader mask to the destination mask (broadcast) or to a single "unread"
-bit (shared mode). A read by hart *h* in broadcast clears bit *h* of the entry at its read
+pointer and sets its reader mask to the destination mask (broadcast and register load) or to a
+single "unread" bit, bit 0 (shared mode). A read by hart *h* in broadcast clears bit *h* of the entry at its read
 pointer; a shared read clears the entry at the shared pointer. The free pointer advances over
 the oldest entry once its mask is zero, one entry per cycle; this is the only path that frees
 space, so a slow hart holds the queue for the others (the writer then waits, never a reader).
@@ -214,16 +233,19 @@ No search: each reader reads exactly its own pointer, and pointers wrap by compa
 ``CtqEntries - 1``.
 
 ``STATUS.LEVEL`` is the number of entries between the free pointer and the write pointer.
-``BUSY`` clears once every destination hart's consumed count reaches ``COUNT`` (broadcast),
-the shared count reaches ``COUNT`` (shared mode), and, with the register loader, every
-destination hart has been resumed.
+``BUSY`` clears once every remaining destination hart's consumed count reaches ``COUNT``
+(broadcast), the shared count reaches ``COUNT`` (shared mode), or, with the register loader,
+every remaining destination hart has been resumed; also once no destination remains.
 
 Register loader
 ---------------
 
-One engine per hart, a three-part FSM: ``LdIdle``, ``LdHalt`` (``halt_req`` high, waiting for
-``halted``), ``LdWrite`` (one ``reg_req`` with ``reg_we`` per word), ``LdResume``
-(``resume_req`` until ``halted`` falls), ``LdHeld`` (keeps ``halt_req`` after a failed hand-over).
+One engine per hart (``idscp_ctq_loader``), an FSM with its state and every request in
+triplicated flops: ``LdIdle``, ``LdHalt`` (``halt_req`` high, waiting for ``halted``),
+``LdWrite`` (one ``reg_req`` with ``reg_we`` per word), ``LdResume`` (``resume_req`` until
+``halted`` falls), ``LdHeld`` (keeps ``halt_req`` after a failed hand-over), and for a failed
+hand-over with nothing written ``LdCancel`` (``halt_req`` held until ``halted``) and
+``LdRelease`` (``resume_req`` until ``halted`` falls, the hart continuing at its own pc).
 Word *i* of the hand-over is written to register *i* + 1 (``reg_addr`` 1 to 31: x1 to x31) for
 *i* < ``COUNT`` - 1, and the last word to ``reg_addr`` 32, the pc the hart resumes at. So a
 32-word context is x1 to x31 and the restart pc, and a 1-word hand-over sets the pc only.
@@ -234,12 +256,20 @@ queue, holds it until ``reg_ack``, takes the word from the queue in the ``reg_ac
 (clearing its reader bit), and presents the next one in the following cycle (a request seen in
 the cycle of its own ``reg_ack`` is not taken again): two cycles per word. After the last
 ``reg_ack`` it drops ``halt_req`` and raises ``resume_req`` until ``halted`` falls; the hart
-resumes at the written pc.
+resumes at the written pc, and the loader counts as done for ``BUSY``. ``halt_req`` stays high
+from the start to the last ``reg_ack``; if ``halted`` falls while the loader writes (the debug
+module resumed the hart), it presents no further ``reg_req`` and waits in ``LdHalt`` for the
+hart to halt again. A loader that is still resuming its hart after a failed hand-over when the
+next register load to that hart starts finishes the resume first and then starts.
 
 Hart reset: a *rising* ``hart_rst_i[h]`` during a hand-over removes hart *h* from it: the
 engine returns to ``LdIdle`` and drops every request at once (the hart's state is being
-re-initialised anyway), its reader bits of the held entries are cleared in the same cycle, its
-``PENDING`` is cleared, and the hand-over completes for the other destinations. A hand-over
+re-initialised anyway), its reader bits of the held entries are cleared in the same cycle (in
+broadcast and loader hand-overs; a shared hand-over continues with the other destinations),
+its ``PENDING`` is cleared, and the hand-over completes for the other destinations; with no
+destination left it completes at once. A rising ``hart_rst_i[h]`` also returns a loader in
+``LdHeld``, ``LdCancel`` or ``LdRelease`` to ``LdIdle``. A rise in the cycle a hand-over is
+started does not remove the hart: it counts as a hart already in reset. A hand-over
 started while the hart is *already* held in reset keeps it: the engine presents ``halt_req``
 through the reset, and the hart halts before its first instruction once released (the restart
 sequence relies on this, see `Use in the hart restart sequence`_).
@@ -332,7 +362,8 @@ restart pc. bringup-min (4 entries, 2 harts) runs the same way with no target.
 Abort
 -----
 
-An ``ABORT`` write takes effect at the end of its accepting cycle:
+An ``ABORT`` write of 1 while ``BUSY`` takes effect at the end of its accepting cycle (a source
+reader failure, `Source reader`_, has the same effect at the end of its response cycle):
 
 * the queue is emptied (write, free and read pointers equal, reader masks cleared), the
   pushed and consumed counts cleared, ``BUSY`` cleared;
@@ -340,11 +371,15 @@ An ``ABORT`` write takes effect at the end of its accepting cycle:
   that had not yet taken the interrupt does not take it (the line is a level);
 * the source reader stops; a read in flight is answered by the TCM one cycle later and its word
   is dropped;
-* each register loader: a hart not yet halted gets ``halt_req`` dropped; a hart halted with no
-  word written gets ``resume_req`` and continues at its own pc; a hart with at least one
-  register written and not yet resumed goes to ``LdHeld``: its ``reg_req`` in flight completes
-  (held until ``reg_ack``), then it stays halted and ``STATUS.HELD[h]`` is set. A resumed hart is
-  not affected;
+* each register loader of the hand-over: a hart with at least one register written, or with
+  its first ``reg_req`` in flight, and not yet resumed goes to ``LdHeld``: its ``reg_req`` in
+  flight completes (held until ``reg_ack``), then it stays halted and ``STATUS.HELD[h]`` is set;
+  a hart halted with no word written gets ``resume_req`` (``LdRelease``) and continues at its
+  own pc; a hart held in reset gets ``halt_req`` dropped at once; a hart still halting keeps
+  ``halt_req`` until it reports ``halted`` (``LdCancel``) and is then resumed the same way,
+  because the hart's port rule is that ``halt_req`` is held until ``halted`` and a compute
+  hart that has started to drain halts whether or not the request stays. A hart being resumed
+  with its complete context (``LdResume``) is not affected;
 * each software destination that had popped at least one word, or had its interrupt pending,
   gets ``ABORTED`` set; its pops answer err until it writes ``HART_ACK``.
 
@@ -385,38 +420,54 @@ Error events
 ``err_o``: ``ErrSrcCtqVoter``, ``SevCorrectable``, address the block base 0x0200_2000
 zero-extended, syndrome the index of the lowest disagreeing queue entry (0 to
 ``CtqEntries - 1``) or 0xFF when only control state disagreed, requester ``{SrcCtrl, 0}``; also
-sets ``STATUS.VOTE_ERR``. One event per cycle with a disagreement (the upset copy is scrubbed on
-the next edge, so a single upset gives one event). Register access errors are reported by the
+sets ``STATUS.VOTE_ERR``. The disagreement of cycle *n* (copies differing after edge *n*) is
+ORed over every ``idscp_tmr_reg`` of the unit, including the ``err_o`` flops themselves, into
+the ``err_o`` flop, so the event is valid in cycle *n* + 1 and ``STATUS.VOTE_ERR`` reads 1 from
+cycle *n* + 1. One event per cycle with a disagreement (the upset copy is scrubbed on the next
+edge, so a single upset gives one event). An entry disagrees when its data word or its reader
+mask does. Register access errors are reported by the
 crossbar; TCM errors of the source reader by the TCM subsystem.
 
 Error injection
 ---------------
 
-While ``inj_i.arm`` is high, the next push writes copy A of the entry with bit ``bit_a`` (and
-``bit_b`` when ``double_err``) of the 32-bit word inverted, copies B and C correct; bit indices
-past 31 are taken modulo nothing: they inject nothing and still complete. ``inj_done_o`` pulses
-in the push cycle. The vote masks the upset, the next edge scrubs it and one ``ErrSrcCtqVoter``
-event follows. This needs a one-copy inversion input on ``idscp_tmr_reg`` (proposed: an
-additive cell variant with an ``inj_i[Width]`` port XORed into copy A's input only).
+While ``inj_i.arm`` is high, the next push (``DATA`` or source reader) writes copy A of the
+entry with bit ``bit_a`` (and ``bit_b`` when ``double_err``) of the 32-bit word inverted,
+copies B and C correct, through the ``inj_i`` port of ``idscp_tmr_reg`` (XORed into copy A's
+next state only); bit indices past 31 inject nothing and still complete. ``inj_done_o``
+pulses from a flop in the cycle after the push. After an injection the queue injects nothing
+more until ``inj_i.arm`` has been low for a cycle, so an arm that the error management unit
+clears one or two cycles after ``inj_done_o`` gives exactly one injection. The vote masks the
+upset, the next edge scrubs it, and one ``ErrSrcCtqVoter`` event follows with the entry's
+index: the push in cycle *n* gives the disagreement in cycle *n* + 1 and the event in cycle
+*n* + 2.
 
 Assertions
 ----------
 
-Response exactly one cycle after each request; pointers and counts in range; a read never from
-an empty view; the free pointer never passes a write or read pointer; pushes never beyond
-``COUNT`` nor into a full queue; per loader, ``reg_req`` held with stable fields until
-``reg_ack``, ``halt_req`` and ``resume_req`` never together, ``reg_req`` only while the hart is
-halted; ``handover`` only for a destination of a software hand-over; the source reader never
-has more than two reads in flight; known-value checks on every output and on the request while
-valid.
+All through the shared assertion macros, in the module that owns the signals: response
+exactly one cycle after each request, and equal to the register-target cell's response;
+pointers and counts in range (level, pushed, consumed and shared counts); a read never from an
+empty view (a take only of a pushed word that still holds the reader's bit); the free pointer
+frees only held entries and never passes a destination's read position; pushes never beyond
+``COUNT`` nor into a full queue, from one source at a time and only while ``BUSY``; pops only by
+destinations of a software hand-over whose ``ABORTED`` flag is clear; per loader, ``reg_req``
+held with stable fields until ``reg_ack`` (unless a hart reset drops it), ``halt_req`` and
+``resume_req`` never together, ``resume_req`` never with ``reg_req``, ``reg_req`` only while the
+hart is halted and only to registers 1 to 32; ``handover`` rises only for a destination of a
+busy software hand-over; the source reader's responses only for its reads and exactly one cycle
+after, and its reads in flight never more than two nor beyond the free entries; known-value
+checks on every output, on the inputs, and on the requests while valid.
 
 Integration
 -----------
 
-* The source reader needs a TCM requester port. Proposed: share the TCM subsystem's ``sub``
-  port with the AXI4 subordinate through a fixed-priority 2:1 selection at the top level
-  (subordinate first; a request not accepted may be withdrawn, which the TCM allows). Both are
-  in the TCM's fixed group, below the control core.
+* The source reader needs a TCM requester port. It shares the TCM subsystem's ``sub`` port
+  with the AXI4 subordinate through a fixed-priority 2:1 selection at the top level
+  (subordinate first; a request not accepted may be withdrawn, which the TCM allows); the top
+  level keeps in a flop which of the two had its request accepted and steers the response,
+  one cycle later, to that one only. Both are in the TCM's fixed group, below the control
+  core.
 * ``ctx_dbg_req_o[h]`` / ``ctx_dbg_rsp_i[h]`` connect to the debug module's context channel of
   hart *h* (``doc/units/dbg.rst``), which passes them to the hart without a register stage.
   Until the debug module is built the top level connects them to the hart directly.
@@ -434,7 +485,12 @@ control core resets the hart through the hart run controller, keeps a known-good
 its private DTCM window, and starts a register-load hand-over to the hart; the hart resumes at
 the context's restart pc with its registers set.
 
-Not built
----------
+Verification
+------------
 
-Everything on this page. No RTL, no tests.
+The RTL was checked with Verilator ``-Wall`` and slang lint, Verible format and lint, and a
+Yosys elaboration (``read_slang``, ``hierarchy -check``, ``proc``, ``check -assert``, no latch)
+in both configurations, and run in a scratch harness (not part of the repository) through a
+broadcast with the source reader and the register loader, a software hand-over and an abort.
+The unit testbench ``dv/tb/ctq`` checks the unit against a model written from this page; its
+tests and results are in the test plan.

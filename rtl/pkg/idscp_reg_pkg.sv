@@ -175,8 +175,8 @@ package idscp_reg_pkg;
   // HART_CTRL (in group HART)
   localparam logic [15:0] HrcHartCtrlOffs = 16'h0000;
   localparam logic [31:0] HrcHartCtrlReset = 32'h00000001;
-  localparam logic [31:0] HrcHartCtrlWrMask = 32'h0000001F;
-  localparam logic [31:0] HrcHartCtrlRdMask = 32'h00000017;
+  localparam logic [31:0] HrcHartCtrlWrMask = 32'h00000007;
+  localparam logic [31:0] HrcHartCtrlRdMask = 32'h00000007;
   localparam logic [7:0] HrcHartCtrlRdSrcMask = 8'b00001101;
   localparam logic [7:0] HrcHartCtrlWrSrcMask = 8'b00001101;
   localparam int unsigned HrcHartCtrlRstLsb = 0;
@@ -191,14 +191,6 @@ package idscp_reg_pkg;
   localparam int unsigned HrcHartCtrlQuiesceWidth = 1;
   localparam logic [31:0] HrcHartCtrlQuiesceMask = 32'h00000004;
   localparam logic [31:0] HrcHartCtrlQuiesceReset = 32'h00000000;
-  localparam int unsigned HrcHartCtrlRestartLsb = 3;
-  localparam int unsigned HrcHartCtrlRestartWidth = 1;
-  localparam logic [31:0] HrcHartCtrlRestartMask = 32'h00000008;
-  localparam logic [31:0] HrcHartCtrlRestartReset = 32'h00000000;
-  localparam int unsigned HrcHartCtrlRestartHoldLsb = 4;
-  localparam int unsigned HrcHartCtrlRestartHoldWidth = 1;
-  localparam logic [31:0] HrcHartCtrlRestartHoldMask = 32'h00000010;
-  localparam logic [31:0] HrcHartCtrlRestartHoldReset = 32'h00000000;
 
   // HART_BOOT_PC (in group HART)
   localparam logic [15:0] HrcHartBootPcOffs = 16'h0004;
@@ -216,7 +208,7 @@ package idscp_reg_pkg;
   localparam logic [15:0] HrcHartStatusOffs = 16'h0008;
   localparam logic [31:0] HrcHartStatusReset = 32'h00000000;
   localparam logic [31:0] HrcHartStatusWrMask = 32'h00000000;
-  localparam logic [31:0] HrcHartStatusRdMask = 32'h000000FF;
+  localparam logic [31:0] HrcHartStatusRdMask = 32'h0000000F;
   localparam logic [7:0] HrcHartStatusRdSrcMask = 8'b00001101;
   localparam logic [7:0] HrcHartStatusWrSrcMask = 8'b00001101;
   localparam int unsigned HrcHartStatusRunningLsb = 0;
@@ -235,45 +227,21 @@ package idscp_reg_pkg;
   localparam int unsigned HrcHartStatusHaltedWidth = 1;
   localparam logic [31:0] HrcHartStatusHaltedMask = 32'h00000008;
   localparam logic [31:0] HrcHartStatusHaltedReset = 32'h00000000;
-  localparam int unsigned HrcHartStatusStateLsb = 4;
-  localparam int unsigned HrcHartStatusStateWidth = 2;
-  localparam logic [31:0] HrcHartStatusStateMask = 32'h00000030;
-  localparam logic [31:0] HrcHartStatusStateReset = 32'h00000000;
-  localparam int unsigned HrcHartStatusQuiesceTimeoutLsb = 6;
-  localparam int unsigned HrcHartStatusQuiesceTimeoutWidth = 1;
-  localparam logic [31:0] HrcHartStatusQuiesceTimeoutMask = 32'h00000040;
-  localparam logic [31:0] HrcHartStatusQuiesceTimeoutReset = 32'h00000000;
-  localparam int unsigned HrcHartStatusCancelTimeoutLsb = 7;
-  localparam int unsigned HrcHartStatusCancelTimeoutWidth = 1;
-  localparam logic [31:0] HrcHartStatusCancelTimeoutMask = 32'h00000080;
-  localparam logic [31:0] HrcHartStatusCancelTimeoutReset = 32'h00000000;
 
   // HART_RESTART_PC (in group HART)
   localparam logic [15:0] HrcHartRestartPcOffs = 16'h000C;
-  localparam logic [31:0] HrcHartRestartPcReset = 32'h80000000;
-  localparam logic [31:0] HrcHartRestartPcWrMask = 32'hFFFFFFFE;
-  localparam logic [31:0] HrcHartRestartPcRdMask = 32'hFFFFFFFE;
+  localparam logic [31:0] HrcHartRestartPcReset = 32'h00000000;
+  localparam logic [31:0] HrcHartRestartPcWrMask = 32'hFFFFFFFF;
+  localparam logic [31:0] HrcHartRestartPcRdMask = 32'hFFFFFFFF;
   localparam logic [7:0] HrcHartRestartPcRdSrcMask = 8'b00001101;
   localparam logic [7:0] HrcHartRestartPcWrSrcMask = 8'b00001101;
-  localparam int unsigned HrcHartRestartPcPcLsb = 1;
-  localparam int unsigned HrcHartRestartPcPcWidth = 31;
-  localparam logic [31:0] HrcHartRestartPcPcMask = 32'hFFFFFFFE;
-  localparam logic [31:0] HrcHartRestartPcPcReset = 32'h40000000;
-
-  // RESTART_TIMEOUT (in block)
-  localparam logic [15:0] HrcRestartTimeoutOffs = 16'h0040;
-  localparam logic [31:0] HrcRestartTimeoutReset = 32'h00000100;
-  localparam logic [31:0] HrcRestartTimeoutWrMask = 32'h0000FFFF;
-  localparam logic [31:0] HrcRestartTimeoutRdMask = 32'h0000FFFF;
-  localparam logic [7:0] HrcRestartTimeoutRdSrcMask = 8'b00001101;
-  localparam logic [7:0] HrcRestartTimeoutWrSrcMask = 8'b00001101;
-  localparam int unsigned HrcRestartTimeoutCyclesLsb = 0;
-  localparam int unsigned HrcRestartTimeoutCyclesWidth = 16;
-  localparam logic [31:0] HrcRestartTimeoutCyclesMask = 32'h0000FFFF;
-  localparam logic [31:0] HrcRestartTimeoutCyclesReset = 32'h00000100;
+  localparam int unsigned HrcHartRestartPcPcLsb = 0;
+  localparam int unsigned HrcHartRestartPcPcWidth = 32;
+  localparam logic [31:0] HrcHartRestartPcPcMask = 32'hFFFFFFFF;
+  localparam logic [31:0] HrcHartRestartPcPcReset = 32'h00000000;
 
   // --------------------------------------------------------------------------------------------
-  // Context transfer queue (specified)
+  // Context transfer queue (implemented)
   // --------------------------------------------------------------------------------------------
   localparam logic [15:0] CtqBase = 16'h2000;
   localparam int unsigned CtqSize = 32'h1000;
@@ -285,8 +253,8 @@ package idscp_reg_pkg;
   // CONFIG (in block)
   localparam logic [15:0] CtqConfigOffs = 16'h0000;
   localparam logic [31:0] CtqConfigReset = 32'h00000000;
-  localparam logic [31:0] CtqConfigWrMask = 32'h00011F0F;
-  localparam logic [31:0] CtqConfigRdMask = 32'h00011F0F;
+  localparam logic [31:0] CtqConfigWrMask = 32'h00073F0F;
+  localparam logic [31:0] CtqConfigRdMask = 32'h00073F0F;
   localparam logic [7:0] CtqConfigRdSrcMask = 8'b00001101;
   localparam logic [7:0] CtqConfigWrSrcMask = 8'b00000001;
   localparam int unsigned CtqConfigHartMaskLsb = 0;
@@ -294,13 +262,21 @@ package idscp_reg_pkg;
   localparam logic [31:0] CtqConfigHartMaskMask = 32'h0000000F;
   localparam logic [31:0] CtqConfigHartMaskReset = 32'h00000000;
   localparam int unsigned CtqConfigCountLsb = 8;
-  localparam int unsigned CtqConfigCountWidth = 5;
-  localparam logic [31:0] CtqConfigCountMask = 32'h00001F00;
+  localparam int unsigned CtqConfigCountWidth = 6;
+  localparam logic [31:0] CtqConfigCountMask = 32'h00003F00;
   localparam logic [31:0] CtqConfigCountReset = 32'h00000000;
   localparam int unsigned CtqConfigBcastLsb = 16;
   localparam int unsigned CtqConfigBcastWidth = 1;
   localparam logic [31:0] CtqConfigBcastMask = 32'h00010000;
   localparam logic [31:0] CtqConfigBcastReset = 32'h00000000;
+  localparam int unsigned CtqConfigLoadLsb = 17;
+  localparam int unsigned CtqConfigLoadWidth = 1;
+  localparam logic [31:0] CtqConfigLoadMask = 32'h00020000;
+  localparam logic [31:0] CtqConfigLoadReset = 32'h00000000;
+  localparam int unsigned CtqConfigSrcLsb = 18;
+  localparam int unsigned CtqConfigSrcWidth = 1;
+  localparam logic [31:0] CtqConfigSrcMask = 32'h00040000;
+  localparam logic [31:0] CtqConfigSrcReset = 32'h00000000;
 
   // DATA (in block)
   localparam logic [15:0] CtqDataOffs = 16'h0004;
@@ -317,8 +293,8 @@ package idscp_reg_pkg;
   // STATUS (in block)
   localparam logic [15:0] CtqStatusOffs = 16'h0008;
   localparam logic [31:0] CtqStatusReset = 32'h00000000;
-  localparam logic [31:0] CtqStatusWrMask = 32'h00010000;
-  localparam logic [31:0] CtqStatusRdMask = 32'h0001F11F;
+  localparam logic [31:0] CtqStatusWrMask = 32'h00030000;
+  localparam logic [31:0] CtqStatusRdMask = 32'h00F3F11F;
   localparam logic [7:0] CtqStatusRdSrcMask = 8'b00001101;
   localparam logic [7:0] CtqStatusWrSrcMask = 8'b00001101;
   localparam int unsigned CtqStatusLevelLsb = 0;
@@ -337,6 +313,14 @@ package idscp_reg_pkg;
   localparam int unsigned CtqStatusVoteErrWidth = 1;
   localparam logic [31:0] CtqStatusVoteErrMask = 32'h00010000;
   localparam logic [31:0] CtqStatusVoteErrReset = 32'h00000000;
+  localparam int unsigned CtqStatusSrcErrLsb = 17;
+  localparam int unsigned CtqStatusSrcErrWidth = 1;
+  localparam logic [31:0] CtqStatusSrcErrMask = 32'h00020000;
+  localparam logic [31:0] CtqStatusSrcErrReset = 32'h00000000;
+  localparam int unsigned CtqStatusHeldLsb = 20;
+  localparam int unsigned CtqStatusHeldWidth = 4;
+  localparam logic [31:0] CtqStatusHeldMask = 32'h00F00000;
+  localparam logic [31:0] CtqStatusHeldReset = 32'h00000000;
 
   // ABORT (in block)
   localparam logic [15:0] CtqAbortOffs = 16'h000C;
@@ -349,6 +333,18 @@ package idscp_reg_pkg;
   localparam int unsigned CtqAbortAbortWidth = 1;
   localparam logic [31:0] CtqAbortAbortMask = 32'h00000001;
   localparam logic [31:0] CtqAbortAbortReset = 32'h00000000;
+
+  // SRC_ADDR (in block)
+  localparam logic [15:0] CtqSrcAddrOffs = 16'h0010;
+  localparam logic [31:0] CtqSrcAddrReset = 32'h00000000;
+  localparam logic [31:0] CtqSrcAddrWrMask = 32'hFFFFFFFC;
+  localparam logic [31:0] CtqSrcAddrRdMask = 32'hFFFFFFFC;
+  localparam logic [7:0] CtqSrcAddrRdSrcMask = 8'b00001101;
+  localparam logic [7:0] CtqSrcAddrWrSrcMask = 8'b00000001;
+  localparam int unsigned CtqSrcAddrAddrLsb = 2;
+  localparam int unsigned CtqSrcAddrAddrWidth = 30;
+  localparam logic [31:0] CtqSrcAddrAddrMask = 32'hFFFFFFFC;
+  localparam logic [31:0] CtqSrcAddrAddrReset = 32'h00000000;
 
   // HART_POP (in group HART)
   localparam logic [15:0] CtqHartPopOffs = 16'h0000;
@@ -366,17 +362,21 @@ package idscp_reg_pkg;
   localparam logic [15:0] CtqHartAvailOffs = 16'h0004;
   localparam logic [31:0] CtqHartAvailReset = 32'h00000000;
   localparam logic [31:0] CtqHartAvailWrMask = 32'h00000000;
-  localparam logic [31:0] CtqHartAvailRdMask = 32'h0000011F;
+  localparam logic [31:0] CtqHartAvailRdMask = 32'h0000033F;
   localparam logic [7:0] CtqHartAvailRdSrcMask = 8'b00001111;
   localparam logic [7:0] CtqHartAvailWrSrcMask = 8'b00001111;
   localparam int unsigned CtqHartAvailWordsLsb = 0;
-  localparam int unsigned CtqHartAvailWordsWidth = 5;
-  localparam logic [31:0] CtqHartAvailWordsMask = 32'h0000001F;
+  localparam int unsigned CtqHartAvailWordsWidth = 6;
+  localparam logic [31:0] CtqHartAvailWordsMask = 32'h0000003F;
   localparam logic [31:0] CtqHartAvailWordsReset = 32'h00000000;
   localparam int unsigned CtqHartAvailPendingLsb = 8;
   localparam int unsigned CtqHartAvailPendingWidth = 1;
   localparam logic [31:0] CtqHartAvailPendingMask = 32'h00000100;
   localparam logic [31:0] CtqHartAvailPendingReset = 32'h00000000;
+  localparam int unsigned CtqHartAvailAbortedLsb = 9;
+  localparam int unsigned CtqHartAvailAbortedWidth = 1;
+  localparam logic [31:0] CtqHartAvailAbortedMask = 32'h00000200;
+  localparam logic [31:0] CtqHartAvailAbortedReset = 32'h00000000;
 
   // HART_ACK (in group HART)
   localparam logic [15:0] CtqHartAckOffs = 16'h0008;
