@@ -14,6 +14,7 @@ idscp_arb_rr.sv
 idscp_arb_fixed.sv
 idscp_sync_2ff.sv
 idscp_rst_sync.sv
+idscp_rst_sync_tmr.sv
 idscp_pulse_sync.sv
 idscp_cdc_handshake.sv
 idscp_clk_gate.sv
