@@ -175,8 +175,8 @@ package idscp_reg_pkg;
   // HART_CTRL (in group HART)
   localparam logic [15:0] HrcHartCtrlOffs = 16'h0000;
   localparam logic [31:0] HrcHartCtrlReset = 32'h00000001;
-  localparam logic [31:0] HrcHartCtrlWrMask = 32'h00000007;
-  localparam logic [31:0] HrcHartCtrlRdMask = 32'h00000007;
+  localparam logic [31:0] HrcHartCtrlWrMask = 32'h0000001F;
+  localparam logic [31:0] HrcHartCtrlRdMask = 32'h00000017;
   localparam logic [7:0] HrcHartCtrlRdSrcMask = 8'b00001101;
   localparam logic [7:0] HrcHartCtrlWrSrcMask = 8'b00001101;
   localparam int unsigned HrcHartCtrlRstLsb = 0;
@@ -191,6 +191,14 @@ package idscp_reg_pkg;
   localparam int unsigned HrcHartCtrlQuiesceWidth = 1;
   localparam logic [31:0] HrcHartCtrlQuiesceMask = 32'h00000004;
   localparam logic [31:0] HrcHartCtrlQuiesceReset = 32'h00000000;
+  localparam int unsigned HrcHartCtrlRestartLsb = 3;
+  localparam int unsigned HrcHartCtrlRestartWidth = 1;
+  localparam logic [31:0] HrcHartCtrlRestartMask = 32'h00000008;
+  localparam logic [31:0] HrcHartCtrlRestartReset = 32'h00000000;
+  localparam int unsigned HrcHartCtrlRestartHoldLsb = 4;
+  localparam int unsigned HrcHartCtrlRestartHoldWidth = 1;
+  localparam logic [31:0] HrcHartCtrlRestartHoldMask = 32'h00000010;
+  localparam logic [31:0] HrcHartCtrlRestartHoldReset = 32'h00000000;
 
   // HART_BOOT_PC (in group HART)
   localparam logic [15:0] HrcHartBootPcOffs = 16'h0004;
@@ -208,7 +216,7 @@ package idscp_reg_pkg;
   localparam logic [15:0] HrcHartStatusOffs = 16'h0008;
   localparam logic [31:0] HrcHartStatusReset = 32'h00000000;
   localparam logic [31:0] HrcHartStatusWrMask = 32'h00000000;
-  localparam logic [31:0] HrcHartStatusRdMask = 32'h0000000F;
+  localparam logic [31:0] HrcHartStatusRdMask = 32'h000000FF;
   localparam logic [7:0] HrcHartStatusRdSrcMask = 8'b00001101;
   localparam logic [7:0] HrcHartStatusWrSrcMask = 8'b00001101;
   localparam int unsigned HrcHartStatusRunningLsb = 0;
@@ -227,18 +235,42 @@ package idscp_reg_pkg;
   localparam int unsigned HrcHartStatusHaltedWidth = 1;
   localparam logic [31:0] HrcHartStatusHaltedMask = 32'h00000008;
   localparam logic [31:0] HrcHartStatusHaltedReset = 32'h00000000;
+  localparam int unsigned HrcHartStatusStateLsb = 4;
+  localparam int unsigned HrcHartStatusStateWidth = 2;
+  localparam logic [31:0] HrcHartStatusStateMask = 32'h00000030;
+  localparam logic [31:0] HrcHartStatusStateReset = 32'h00000000;
+  localparam int unsigned HrcHartStatusQuiesceTimeoutLsb = 6;
+  localparam int unsigned HrcHartStatusQuiesceTimeoutWidth = 1;
+  localparam logic [31:0] HrcHartStatusQuiesceTimeoutMask = 32'h00000040;
+  localparam logic [31:0] HrcHartStatusQuiesceTimeoutReset = 32'h00000000;
+  localparam int unsigned HrcHartStatusCancelTimeoutLsb = 7;
+  localparam int unsigned HrcHartStatusCancelTimeoutWidth = 1;
+  localparam logic [31:0] HrcHartStatusCancelTimeoutMask = 32'h00000080;
+  localparam logic [31:0] HrcHartStatusCancelTimeoutReset = 32'h00000000;
 
   // HART_RESTART_PC (in group HART)
   localparam logic [15:0] HrcHartRestartPcOffs = 16'h000C;
-  localparam logic [31:0] HrcHartRestartPcReset = 32'h00000000;
-  localparam logic [31:0] HrcHartRestartPcWrMask = 32'hFFFFFFFF;
-  localparam logic [31:0] HrcHartRestartPcRdMask = 32'hFFFFFFFF;
+  localparam logic [31:0] HrcHartRestartPcReset = 32'h80000000;
+  localparam logic [31:0] HrcHartRestartPcWrMask = 32'hFFFFFFFE;
+  localparam logic [31:0] HrcHartRestartPcRdMask = 32'hFFFFFFFE;
   localparam logic [7:0] HrcHartRestartPcRdSrcMask = 8'b00001101;
   localparam logic [7:0] HrcHartRestartPcWrSrcMask = 8'b00001101;
-  localparam int unsigned HrcHartRestartPcPcLsb = 0;
-  localparam int unsigned HrcHartRestartPcPcWidth = 32;
-  localparam logic [31:0] HrcHartRestartPcPcMask = 32'hFFFFFFFF;
-  localparam logic [31:0] HrcHartRestartPcPcReset = 32'h00000000;
+  localparam int unsigned HrcHartRestartPcPcLsb = 1;
+  localparam int unsigned HrcHartRestartPcPcWidth = 31;
+  localparam logic [31:0] HrcHartRestartPcPcMask = 32'hFFFFFFFE;
+  localparam logic [31:0] HrcHartRestartPcPcReset = 32'h40000000;
+
+  // RESTART_TIMEOUT (in block)
+  localparam logic [15:0] HrcRestartTimeoutOffs = 16'h0040;
+  localparam logic [31:0] HrcRestartTimeoutReset = 32'h00000100;
+  localparam logic [31:0] HrcRestartTimeoutWrMask = 32'h0000FFFF;
+  localparam logic [31:0] HrcRestartTimeoutRdMask = 32'h0000FFFF;
+  localparam logic [7:0] HrcRestartTimeoutRdSrcMask = 8'b00001101;
+  localparam logic [7:0] HrcRestartTimeoutWrSrcMask = 8'b00001101;
+  localparam int unsigned HrcRestartTimeoutCyclesLsb = 0;
+  localparam int unsigned HrcRestartTimeoutCyclesWidth = 16;
+  localparam logic [31:0] HrcRestartTimeoutCyclesMask = 32'h0000FFFF;
+  localparam logic [31:0] HrcRestartTimeoutCyclesReset = 32'h00000100;
 
   // --------------------------------------------------------------------------------------------
   // Context transfer queue (implemented)
