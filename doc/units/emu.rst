@@ -320,7 +320,14 @@ bank write enables and the OR of the banks' next severities into ``STATUS.UNCORR
 *E*, the per-group adder tree over up to 48 inputs (six levels of small adders); *E* + 1, a
 16-bit add of the 6-bit increment with saturation, then the threshold compare into
 ``IRQ_STATUS`` and ``ferr``, and the 8:1 group select into the register read data. All
-outputs come from flops. No figure of this unit has been measured by synthesis yet.
+outputs come from flops.
+
+Measured (server-main, ``NumErrIn`` = 30; the flow of ``make synth UNIT=idscp_emu``: Yosys and
+ABC to asap7 cells, OpenSTA at the slow corner with the unit constraints, 750 ps input and
+output delays, ideal clock, before placement): 17,746 cells, 2,564 square micrometres, worst
+setup slack +809 ps, on the path from ``err_i`` through the adder tree into the per-group
+increment; the worst register-to-register path is the select into the allocation winner,
+1,093 ps (slack +1,388 ps).
 
 Meeting the 6-cycle target
 --------------------------
@@ -436,7 +443,8 @@ What was run
 
 Verilator ``-Wall`` lint, slang and Yosys elaboration (``read_slang``, ``hierarchy -check``,
 ``proc``, ``check -assert``, no latch) of ``idscp_emu`` for both configurations with
-``NumErrIn`` = 1, 30 and 48, and Verible format and lint of the unit's files. The unit
+``NumErrIn`` = 1, 30 and 48, Verible format and lint of the unit's files, and the unit
+synthesis above. The unit
 testbench (``dv/tb/emu``) and the top-level connection are separate work; until they land, no
 committed test exercises this unit. The record banks are plain flops (the unit is not
 triplicated); an upset in a record corrupts one record only.
