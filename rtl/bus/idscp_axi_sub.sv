@@ -7,7 +7,9 @@
 // requester port (one request outstanding), each through a two-way round-robin arbiter. Unmapped
 // bursts get DECERR on every beat, malformed ones SLVERR, a target error or a poisoned TCM read
 // SLVERR on its beat; rd_err_o / wr_err_o report the bursts answered with an error by the
-// subordinate itself. Every AXI channel is registered in a FIFO: no combinational path runs from
+// subordinate itself, among them the bursts its firewall refuses (SLVERR: a non-secure access
+// to the ITCM or the control core's private DTCM window, and while sub_lock_i is set any write
+// or unprivileged read there). Every AXI channel is registered in a FIFO: no combinational path runs from
 // an AXI input to an AXI output. tcm_req_valid_o and reg_req_valid_o do not depend on the ready
 // inputs.
 module idscp_axi_sub
@@ -19,6 +21,8 @@ module idscp_axi_sub
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
+    // Firewall lock (system control SUB_LOCK.LOCK), a level from a register
+    input  logic             sub_lock_i,
     // AXI4 subordinate port
     input  axi_sub_req_t     axi_req_i,
     output axi_sub_rsp_t     axi_rsp_o,
@@ -65,6 +69,7 @@ module idscp_axi_sub
   ) u_rd (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .lock_i         (sub_lock_i),
       .ar_valid_i     (axi_req_i.ar_valid),
       .ar_ready_o     (axi_rsp_o.ar_ready),
       .ar_i           (axi_req_i.ar),
@@ -88,6 +93,7 @@ module idscp_axi_sub
   ) u_wr (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .lock_i         (sub_lock_i),
       .aw_valid_i     (axi_req_i.aw_valid),
       .aw_ready_o     (axi_rsp_o.aw_ready),
       .aw_i           (axi_req_i.aw),

@@ -3,8 +3,10 @@
 // load_i takes ax_i as the new burst (the caller loads only when idle or while the last beat
 // of the current burst is issued). At load the burst is checked: an unmapped start address gives
 // DECERR, a malformed burst (size above the bus, reserved type, WRAP length or alignment, FIXED
-// above 16 beats, INCR across a 4 KB page or a region end) SLVERR; either makes the burst an
-// error burst (tgt_o = SubTgtErr) and raises err_o one cycle later. next_i advances to the next
+// above 16 beats, INCR across a 4 KB page or a region end) SLVERR, and so does a burst that the
+// firewall refuses (a protected window: the ITCM or the control core's private DTCM window,
+// with a non-secure AxPROT, or while lock_i is set a write or an unprivileged read); any of
+// these makes the burst an error burst (tgt_o = SubTgtErr) and raises err_o one cycle later. next_i advances to the next
 // beat (INCR, WRAP or FIXED address rule). Outputs are registers. Longest path: at load, the
 // 16-bit end-offset add and two region decodes of the FIFO head.
 module idscp_axi_sub_burst
@@ -12,10 +14,13 @@ module idscp_axi_sub_burst
   import idscp_axi_pkg::*;
   import idscp_axi_sub_pkg::*;
 #(
-    parameter idscp_cfg_pkg::idscp_cfg_t Cfg = idscp_cfg_pkg::ServerMain
+    parameter idscp_cfg_pkg::idscp_cfg_t Cfg = idscp_cfg_pkg::ServerMain,
+    parameter bit IsWrite = 1'b0  // the tracker of the write engine
 ) (
     input logic clk_i,
     input logic rst_ni,
+    // Firewall lock (system control SUB_LOCK), a level from a register
+    input logic lock_i,
     // Address channel head
     input logic load_i,  // start the burst in ax_i
     input axi_sub_ax_t ax_i,
@@ -44,10 +49,14 @@ module idscp_axi_sub_burst
   localparam logic [7:0] WrapLen16 = 8'd15;
   localparam logic [7:0] FixedLenMax = 8'd15;
 
+  // AxPROT bits (AXI4): 0 privileged, 1 non-secure, 2 instruction.
+  localparam int unsigned ProtPrivBit = 0;
+  localparam int unsigned ProtNonSecureBit = 1;
+
   // Exclusive access is not supported (answered as a normal access); the memory attributes
-  // do not change how the TCMs and registers are accessed.
+  // and the instruction bit of AxPROT do not change how the TCMs and registers are accessed.
   logic unused_attr;
-  assign unused_attr = ^{ax_i.lock, ax_i.cache, ax_i.prot, ax_i.qos};
+  assign unused_attr = ^{ax_i.lock, ax_i.cache, ax_i.prot[2], ax_i.qos};
 
   // ------------------------------------------------------------------------------------------
   // Burst check of the address channel head
@@ -68,6 +77,8 @@ module idscp_axi_sub_burst
   sub_tgt_e             ld_tgt;
   axi_resp_e            ld_err_resp;
   logic          [ 5:0] ld_wrap_mask;
+  logic                 ld_protected;
+  logic                 ld_refused;
 
   assign ld_size_bad = (ax_i.size > MaxSize);
   assign ld_bytes = ld_size_bad ? 3'd4 : (3'd1 << ax_i.size[1:0]);
@@ -89,13 +100,24 @@ module idscp_axi_sub_burst
   assign ld_unmapped = !(ld_region inside {RegionItcm, RegionDtcm, RegionPeriph});
   assign ld_malformed = ld_size_bad || ld_burst_bad || ld_wrap_bad || ld_fixed_bad || ld_incr_bad;
 
+  // Firewall. The protected windows are the ITCM and the control core's private DTCM window
+  // (the lowest quarter of the DTCM). A burst reaches a protected window exactly when its start
+  // address does: INCR bursts run upwards and stay in one region, the private window is the
+  // bottom of the DTCM and ends on a 1 KB boundary, and WRAP and FIXED bursts stay inside an
+  // aligned container of at most 64 bytes.
+  assign ld_protected = (ld_region == RegionItcm) || in_ctrl_private_window(
+      ax_i.addr, Cfg.DtcmBytes
+  );
+  assign ld_refused = ld_protected && (ax_i.prot[ProtNonSecureBit] ||
+                                       (lock_i && (IsWrite || !ax_i.prot[ProtPrivBit])));
+
   always_comb begin
     ld_tgt      = SubTgtTcm;
     ld_err_resp = RespOkay;
     if (ld_unmapped) begin
       ld_tgt      = SubTgtErr;
       ld_err_resp = RespDecErr;
-    end else if (ld_malformed) begin
+    end else if (ld_malformed || ld_refused) begin
       ld_tgt      = SubTgtErr;
       ld_err_resp = RespSlvErr;
     end else if (ld_region == RegionPeriph) begin
@@ -230,5 +252,8 @@ module idscp_axi_sub_burst
   `IDSCP_ASSERT_KNOWN(active_known_a, active_o)
   `IDSCP_ASSERT_KNOWN_IF(beat_known_a, {addr_o, last_o, id_o, tgt_o}, active_o)
   `IDSCP_ASSERT_KNOWN(err_valid_known_a, err_o.valid)
+  `IDSCP_ASSERT_KNOWN(lock_known_a, lock_i)
+  // A refused burst never reaches a target.
+  `IDSCP_ASSERT_EXPR(refused_is_error_a, !(load_i && ld_refused) || (ld_tgt == SubTgtErr))
 
 endmodule

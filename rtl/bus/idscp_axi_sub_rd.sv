@@ -18,6 +18,8 @@ module idscp_axi_sub_rd
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
+    // Firewall lock (system control SUB_LOCK)
+    input  logic             lock_i,
     // AXI4 read address and read data channels
     input  logic             ar_valid_i,
     output logic             ar_ready_o,
@@ -80,10 +82,12 @@ module idscp_axi_sub_rd
   );
 
   idscp_axi_sub_burst #(
-      .Cfg(Cfg)
+      .Cfg    (Cfg),
+      .IsWrite(1'b0)
   ) u_burst (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .lock_i     (lock_i),
       .load_i     (load),
       .ax_i       (axi_sub_ax_t'(ar_head_bits)),
       .next_i     (issue),

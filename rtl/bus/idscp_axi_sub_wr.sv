@@ -21,6 +21,8 @@ module idscp_axi_sub_wr
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
+    // Firewall lock (system control SUB_LOCK)
+    input  logic             lock_i,
     // AXI4 write address, write data and write response channels
     input  logic             aw_valid_i,
     output logic             aw_ready_o,
@@ -117,10 +119,12 @@ module idscp_axi_sub_wr
   assign aw_head = axi_sub_ax_t'(aw_head_bits);
 
   idscp_axi_sub_burst #(
-      .Cfg(Cfg)
+      .Cfg    (Cfg),
+      .IsWrite(1'b1)
   ) u_burst (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .lock_i     (lock_i),
       .load_i     (load),
       .ax_i       (aw_head),
       .next_i     (next),

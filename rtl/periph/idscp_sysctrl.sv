@@ -2,14 +2,16 @@
 //
 // Register target on the peripheral crossbar (layout: doc/registers.rst, "System control"):
 // identification and configuration (read only), the AXI4 window bases, the TCM anti-starvation
-// limit, the scrubber control, and the instruction and data cache invalidation commands. Only
-// the control core, the AXI4 subordinate and the debug module may access it; any other
-// requester kind, an unmapped offset or a write to a read-only register is answered with err
-// and changes nothing. Handshake: always ready; the response comes in the cycle after
-// acceptance, from registers. A write takes effect on the configuration outputs in the cycle
-// after acceptance. A write of 1 to ICACHE_CTRL.INV (DCACHE_CTRL.INV) while the cache is not
-// busy raises ic_inv_req_o (dc_inv_req_o) for one cycle; BUSY reads the cache's busy input ORed
-// with that pulse, so a poll right after the write already sees the invalidation pending.
+// limit, the scrubber control, the instruction and data cache invalidation commands and the AXI4
+// subordinate's firewall lock. The accept and response logic is the shared register-target
+// front end (idscp_reg_target): always ready, the response in the cycle after acceptance, from
+// registers. Only the control core, the AXI4 subordinate and the debug module may access it, and
+// only the control core may write SUB_LOCK; any other requester, an unmapped offset or a write to
+// a read-only register is answered with err and changes nothing. A write takes effect on the
+// configuration outputs in the cycle after acceptance. A write of 1 to ICACHE_CTRL.INV
+// (DCACHE_CTRL.INV) while the cache is not busy raises ic_inv_req_o (dc_inv_req_o) for one
+// cycle; BUSY reads the cache's busy input ORed with that pulse. SUB_LOCK.LOCK is set by a write
+// of 1 and cleared only by reset.
 module idscp_sysctrl
   import idscp_pkg::*;
   import idscp_reg_pkg::*;
@@ -33,7 +35,10 @@ module idscp_sysctrl
     output logic           ic_inv_req_o,   // one-cycle request: invalidate the I-cache
     input  logic           ic_inv_busy_i,  // I-cache invalidation in progress
     output logic           dc_inv_req_o,   // one-cycle request: invalidate the D-cache
-    input  logic           dc_inv_busy_i   // D-cache invalidation in progress
+    input  logic           dc_inv_busy_i,  // D-cache invalidation in progress
+    // AXI4 subordinate firewall
+    output logic           sub_lock_o      // from a flop: refuse subordinate writes to the ITCM
+                                           // and the private DTCM window
 );
 
   `include "idscp_assert.svh"
@@ -72,24 +77,46 @@ module idscp_sysctrl
     RegScrub,
     RegIcache,
     RegDcache,
+    RegSubLock,
     RegNone
   } sysctrl_reg_e;
 
   // ------------------------------------------------------------------------------------------
-  // Access decode
+  // Front end and access decode
   // ------------------------------------------------------------------------------------------
-  logic                req_fire;
+  logic                acc_valid;
+  logic                acc_we;
   logic         [11:0] offset;
+  logic         [31:0] acc_wdata;
+  logic         [31:0] be_mask;
+  idscp_src_t          acc_src;
   sysctrl_reg_e        reg_sel;
   logic                src_ok;
+  logic                wr_src_ok;
   logic                ro_reg;
   logic                acc_err;
   logic                wr_fire;
-  logic         [31:0] be_mask;
+  logic         [31:0] rdata;
 
-  assign req_ready_o = 1'b1;
-  assign req_fire    = req_valid_i;
-  assign offset      = req_i.addr[11:0];
+  idscp_reg_target #(
+      .OffsetW(12)
+  ) u_target (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_valid_i  (req_valid_i),
+      .req_ready_o  (req_ready_o),
+      .req_i        (req_i),
+      .rsp_valid_o  (rsp_valid_o),
+      .rsp_o        (rsp_o),
+      .acc_valid_o  (acc_valid),
+      .acc_we_o     (acc_we),
+      .acc_offset_o (offset),
+      .acc_wdata_o  (acc_wdata),
+      .acc_be_bits_o(be_mask),
+      .acc_src_o    (acc_src),
+      .acc_err_i    (acc_err),
+      .acc_rdata_i  (rdata)
+  );
 
   always_comb begin
     unique case ({
@@ -103,15 +130,17 @@ module idscp_sysctrl
       SysctrlScrubCtrlOffs:      reg_sel = RegScrub;
       SysctrlIcacheCtrlOffs:     reg_sel = RegIcache;
       SysctrlDcacheCtrlOffs:     reg_sel = RegDcache;
+      SysctrlSubLockOffs:        reg_sel = RegSubLock;
       default:                   reg_sel = RegNone;
     endcase
   end
 
-  assign src_ok  = SysctrlSrcMask[req_i.src.kind];
-  assign ro_reg  = (reg_sel == RegId) || (reg_sel == RegConfig);
-  assign acc_err = !src_ok || (reg_sel == RegNone) || (req_i.we && ro_reg);
-  assign wr_fire = req_fire && req_i.we && !acc_err;
-  assign be_mask = {{8{req_i.be[3]}}, {8{req_i.be[2]}}, {8{req_i.be[1]}}, {8{req_i.be[0]}}};
+  // SUB_LOCK is written by the control core only (its own write list in the register map).
+  assign src_ok    = SysctrlSrcMask[acc_src.kind];
+  assign wr_src_ok = (reg_sel != RegSubLock) || SysctrlSubLockWrSrcMask[acc_src.kind];
+  assign ro_reg    = (reg_sel == RegId) || (reg_sel == RegConfig);
+  assign acc_err   = !src_ok || (reg_sel == RegNone) || (acc_we && (ro_reg || !wr_src_ok));
+  assign wr_fire   = acc_valid && acc_we && !acc_err;
 
   // ------------------------------------------------------------------------------------------
   // Registers
@@ -124,14 +153,7 @@ module idscp_sysctrl
   logic        dcache_inv_q;
   logic        icache_busy;
   logic        dcache_busy;
-
-  // Byte-masked write of the writable bits of one register.
-  function automatic logic [31:0] write_reg(logic [31:0] cur, logic [31:0] wdata,
-                                            logic [31:0] be_bits, logic [31:0] wr_mask);
-    logic [31:0] sel;
-    sel = be_bits & wr_mask;
-    return (cur & ~sel) | (wdata & sel);
-  endfunction
+  logic        sub_lock_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -142,16 +164,16 @@ module idscp_sysctrl
     end else if (wr_fire) begin
       unique case (reg_sel)
         RegDevWin: begin
-          dev_win_q <= write_reg(dev_win_q, req_i.wdata, be_mask, SysctrlDevWinBaseWrMask);
+          dev_win_q <= reg_write_masked(dev_win_q, acc_wdata, be_mask, SysctrlDevWinBaseWrMask);
         end
         RegMemWin: begin
-          mem_win_q <= write_reg(mem_win_q, req_i.wdata, be_mask, SysctrlMemWinBaseWrMask);
+          mem_win_q <= reg_write_masked(mem_win_q, acc_wdata, be_mask, SysctrlMemWinBaseWrMask);
         end
         RegStarve: begin
-          starve_q <= write_reg(starve_q, req_i.wdata, be_mask, SysctrlTcmStarveLimitWrMask);
+          starve_q <= reg_write_masked(starve_q, acc_wdata, be_mask, SysctrlTcmStarveLimitWrMask);
         end
         RegScrub: begin
-          scrub_q <= write_reg(scrub_q, req_i.wdata, be_mask, SysctrlScrubCtrlWrMask);
+          scrub_q <= reg_write_masked(scrub_q, acc_wdata, be_mask, SysctrlScrubCtrlWrMask);
         end
         default: begin
         end
@@ -168,54 +190,40 @@ module idscp_sysctrl
       icache_inv_q <= 1'b0;
       dcache_inv_q <= 1'b0;
     end else begin
-      icache_inv_q <= wr_fire && (reg_sel == RegIcache) && req_i.be[0] &&
-                      req_i.wdata[SysctrlIcacheCtrlInvLsb] && !icache_busy;
-      dcache_inv_q <= wr_fire && (reg_sel == RegDcache) && req_i.be[0] &&
-                      req_i.wdata[SysctrlDcacheCtrlInvLsb] && !dcache_busy;
+      icache_inv_q <= wr_fire && (reg_sel == RegIcache) && be_mask[SysctrlIcacheCtrlInvLsb] &&
+                      acc_wdata[SysctrlIcacheCtrlInvLsb] && !icache_busy;
+      dcache_inv_q <= wr_fire && (reg_sel == RegDcache) && be_mask[SysctrlDcacheCtrlInvLsb] &&
+                      acc_wdata[SysctrlDcacheCtrlInvLsb] && !dcache_busy;
     end
   end
 
-  // ------------------------------------------------------------------------------------------
-  // Read data and response
-  // ------------------------------------------------------------------------------------------
-  logic [31:0] rdata;
-  logic        rsp_valid_q;
-  logic        rsp_err_q;
-  logic [31:0] rsp_rdata_q;
-
-  always_comb begin
-    unique case (reg_sel)
-      RegId:     rdata = SysctrlIdReset;
-      RegConfig: rdata = ConfigValue;
-      RegDevWin: rdata = dev_win_q & SysctrlDevWinBaseRdMask;
-      RegMemWin: rdata = mem_win_q & SysctrlMemWinBaseRdMask;
-      RegStarve: rdata = starve_q & SysctrlTcmStarveLimitRdMask;
-      RegScrub:  rdata = scrub_q & SysctrlScrubCtrlRdMask;
-      RegIcache: rdata = 32'(icache_busy) << SysctrlIcacheCtrlBusyLsb;
-      RegDcache: rdata = 32'(dcache_busy) << SysctrlDcacheCtrlBusyLsb;
-      default:   rdata = '0;
-    endcase
-  end
-
+  // Firewall lock: set by a write of 1, never cleared but by reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rsp_valid_q <= 1'b0;
-    end else begin
-      rsp_valid_q <= req_fire;
+      sub_lock_q <= 1'b0;
+    end else if (wr_fire && (reg_sel == RegSubLock) && be_mask[SysctrlSubLockLockLsb] &&
+                 acc_wdata[SysctrlSubLockLockLsb]) begin
+      sub_lock_q <= 1'b1;
     end
   end
 
-  // Response payload: datapath registers loaded with each accepted request.
-  always_ff @(posedge clk_i) begin
-    if (req_fire) begin
-      rsp_err_q   <= acc_err;
-      rsp_rdata_q <= (acc_err || req_i.we) ? '0 : rdata;
-    end
+  // ------------------------------------------------------------------------------------------
+  // Read data (registered by the front end)
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    unique case (reg_sel)
+      RegId:      rdata = SysctrlIdReset;
+      RegConfig:  rdata = ConfigValue;
+      RegDevWin:  rdata = dev_win_q & SysctrlDevWinBaseRdMask;
+      RegMemWin:  rdata = mem_win_q & SysctrlMemWinBaseRdMask;
+      RegStarve:  rdata = starve_q & SysctrlTcmStarveLimitRdMask;
+      RegScrub:   rdata = scrub_q & SysctrlScrubCtrlRdMask;
+      RegIcache:  rdata = 32'(icache_busy) << SysctrlIcacheCtrlBusyLsb;
+      RegDcache:  rdata = 32'(dcache_busy) << SysctrlDcacheCtrlBusyLsb;
+      RegSubLock: rdata = 32'(sub_lock_q) << SysctrlSubLockLockLsb;
+      default:    rdata = '0;
+    endcase
   end
-
-  assign rsp_valid_o = rsp_valid_q;
-  assign rsp_o.rdata = rsp_rdata_q;
-  assign rsp_o.err = rsp_err_q;
 
   // ------------------------------------------------------------------------------------------
   // Configuration outputs
@@ -229,19 +237,19 @@ module idscp_sysctrl
     scrub_q[SysctrlScrubCtrlIntervalLsb+:SysctrlScrubCtrlIntervalWidth];
   assign ic_inv_req_o = icache_inv_q;
   assign dc_inv_req_o = dcache_inv_q;
+  assign sub_lock_o = sub_lock_q;
 
-  // Address bits above the block offset are decoded by the crossbar.
-  logic unused_req;
-  assign unused_req = ^{req_i.addr[31:12], req_i.src.hart};
+  // The hart index of the requester does not matter here.
+  logic unused_src_hart;
+  assign unused_src_hart = ^acc_src.hart;
 
-  `IDSCP_ASSERT_KNOWN(ReqValidKnown, req_valid_i)
-  `IDSCP_ASSERT_KNOWN_IF(ReqKnown, req_i, req_valid_i)
-  `IDSCP_ASSERT_KNOWN(RspValidKnown, rsp_valid_o)
-  `IDSCP_ASSERT_KNOWN_IF(RspKnown, rsp_o, rsp_valid_o)
   `IDSCP_ASSERT_KNOWN(WinCfgKnown, win_cfg_o)
   `IDSCP_ASSERT_KNOWN(TcmCfgKnown, tcm_cfg_o)
   `IDSCP_ASSERT_KNOWN(InvKnown, {ic_inv_req_o, dc_inv_req_o})
   `IDSCP_ASSERT(RspOneCycle, req_valid_i |=> rsp_valid_o)
   `IDSCP_ASSERT(InvPulse, ic_inv_req_o |=> !ic_inv_req_o)
+  `IDSCP_ASSERT(DcInvPulse, dc_inv_req_o |=> !dc_inv_req_o)
+  `IDSCP_ASSERT_KNOWN(SubLockKnown, sub_lock_o)
+  `IDSCP_ASSERT(SubLockSticky, sub_lock_o |=> sub_lock_o)
 
 endmodule

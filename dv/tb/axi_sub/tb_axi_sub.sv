@@ -4,8 +4,10 @@
 // tb_axi_sub_resp_model and every read byte against its reference memory; the error-event
 // scoreboard checks the subordinate's own error events and that the TCM reports none; responses
 // must come back in request order per direction. The control core's data port of the TCM can
-// load it with random reads (TCM port conflicts).
-// Tests: sub_bursts, sub_backpressure, sub_errors, sub_regs, sub_reset (+txns=<n>).
+// load it with random reads (TCM port conflicts). sub_lock stands in for system control's
+// SUB_LOCK.LOCK.
+// Tests: sub_bursts, sub_backpressure, sub_errors, sub_regs, sub_reset, sub_firewall
+// (+txns=<n>).
 module tb_axi_sub #(
     parameter int unsigned Config = 0
 );
@@ -58,6 +60,9 @@ module tb_axi_sub #(
   logic                                            unused_ready    [3];
   logic                                            unused_rsp_valid[3];
   logic                                            tcm_init_done;
+  logic                                            sub_lock;
+  logic             [                         2:0] unused_inj_done;
+  idscp_tcm_snoop_t [                         1:0] unused_snoop;
   int unsigned                                     reg_ready_pct;
   int unsigned                                     cd_load_pct;
 
@@ -72,6 +77,7 @@ module tb_axi_sub #(
   ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .sub_lock_i     (sub_lock),
       .axi_req_i      (axi_req),
       .axi_rsp_o      (axi_rsp),
       .tcm_req_valid_o(tcm_req_valid),
@@ -120,7 +126,10 @@ module tb_axi_sub #(
       .cmp_if_rsp_valid_o (unused_rsp_valid[2]),
       .cmp_if_rsp_o       (unused_rsp[2]),
       .err_o              (tcm_err),
-      .init_done_o        (tcm_init_done)
+      .init_done_o        (tcm_init_done),
+      .inj_i              ('0),
+      .inj_done_o         (unused_inj_done),
+      .wr_snoop_o         (unused_snoop)
   );
 
   tb_reg_responder u_regs (
@@ -206,6 +215,7 @@ module tb_axi_sub #(
     tcm_cfg.scrub_en                                                    = 1'b0;
     tcm_cfg.scrub_interval                                              = '0;
     reg_ready_pct                                                       = 100;
+    sub_lock                                                            = 1'b0;
     cd_load_pct                                                         = 0;
     cd_valid                                                            = 1'b0;
     cd_req                                                              = '0;

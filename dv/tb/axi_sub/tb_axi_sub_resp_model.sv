@@ -2,12 +2,15 @@
 // for a start address outside the configured ITCM, DTCM and peripheral region; SLVERR on every
 // beat for a size above 2, the reserved burst type, an illegal WRAP, FIXED longer than 16 or an
 // INCR burst that crosses 4 KB or leaves its region; SLVERR on a register beat the register
-// block answers with err (tb_reg_responder: outside PeriphBase + 0x000-0x0FC); a write's B
-// carries the worst response of its beats.
+// block answers with err (tb_reg_responder: outside PeriphBase + 0x000-0x0FC); SLVERR on every
+// beat of a burst the firewall refuses: one starting in a protected window (the ITCM or the
+// control core's private DTCM window) with a non-secure AxPROT, or, while the lock is set, a
+// write or an unprivileged read there; a write's B carries the worst response of its beats.
 class tb_axi_sub_resp_model extends idscp_dv_pkg::idscp_axi_resp_model;
 
   int unsigned itcm_bytes;
   int unsigned dtcm_bytes;
+  bit          lock        = 1'b0;  // system control's SUB_LOCK.LOCK
 
   function new(int unsigned itcm_bytes, int unsigned dtcm_bytes);
     this.itcm_bytes = itcm_bytes;
@@ -32,7 +35,19 @@ class tb_axi_sub_resp_model extends idscp_dv_pkg::idscp_axi_resp_model;
       last = idscp_dv_pkg::idscp_axi_util::beat_addr(t.addr, t.size, t.len, t.burst, 32'(t.len));
       if (region(last) != r) return 2'b10;
     end
+    if (refused(t)) return 2'b10;
     return 2'b00;
+  endfunction
+
+  // The firewall: AxPROT bit 0 privileged, bit 1 non-secure.
+  function bit refused(idscp_dv_pkg::idscp_axi_txn t);
+    bit prot_win = region(
+        t.addr
+    ) == idscp_pkg::RegionItcm || idscp_pkg::in_ctrl_private_window(
+        t.addr[31:0], dtcm_bytes
+    );
+    if (!prot_win) return 1'b0;
+    return t.prot[1] || (lock && (t.is_write || !t.prot[0]));
   endfunction
 
   function bit reg_err(bit [63:0] a);

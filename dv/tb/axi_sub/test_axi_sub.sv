@@ -9,7 +9,12 @@
 //                     legal traffic: each answered with the specified error on every beat, one
 //                     error event each, and the port stays usable;
 //   sub_regs          register traffic only, with register errors and a slow register block;
-//   sub_reset         random traffic with resets under traffic; afterwards the port works.
+//   sub_reset         random traffic with resets under traffic; afterwards the port works;
+//   sub_firewall      bursts into the ITCM, the private DTCM window and the public DTCM with
+//                     every AxPROT privilege and security combination, unlocked and locked:
+//                     refused bursts get SLVERR on every beat and one error event each, refused
+//                     writes leave the words as they were (read back with a privileged secure
+//                     read), allowed ones complete.
 class test_axi_sub extends idscp_dv_test;
 
   virtual idscp_axi_if        vif;
@@ -142,6 +147,107 @@ class test_axi_sub extends idscp_dv_test;
     vif.chk_burst_rules = 1'b1;
   endtask
 
+  // One INCR burst of 32-bit beats with full strobes, and its expected error event when the
+  // model refuses it.
+  function idscp_axi_txn fw_txn(bit is_write, bit [63:0] addr, bit [2:0] prot, bit [31:0] data[4]);
+    idscp_axi_txn t = new();
+    t.is_write   = is_write;
+    t.id         = 8'($urandom_range(15));
+    t.addr       = addr;
+    t.len        = 8'd3;
+    t.size       = 3'd2;
+    t.burst      = 2'b01;
+    t.prot       = prot;
+    t.data_bytes = 4;
+    if (is_write) begin
+      for (int i = 0; i < 4; i++) begin
+        t.data.push_back(64'(data[i]));
+        t.strb.push_back(8'h0F);
+      end
+    end
+    if (resp_model.refused(t)) begin
+      idscp_err_expect x;
+      t.expect_error = 1'b1;
+      x = err_sb.expect_event(ErrSrcSubordinate, SevUncorrectable, addr[39:0], 100000,
+                              t.convert2string());
+      x.check_syndrome = 1'b1;
+      x.syndrome = 8'(RespSlvErr);
+      fw_refused++;
+    end
+    return t;
+  endfunction
+
+  task fw_run(idscp_axi_txn t);
+    req_agent.driver.seq_mbx.put(t);
+    req_agent.driver.wait_idle();
+  endtask
+
+  // A privileged secure read of four words that must hold data.
+  task fw_check_words(bit [63:0] addr, bit [31:0] data[4], string what);
+    bit [31:0] none[4] = '{default: '0};
+    idscp_axi_txn t = fw_txn(1'b0, addr, 3'b001, none);
+    fw_run(t);
+    void'(check(t.data.size() == 4, {what, ": read incomplete"}));
+    for (int i = 0; i < 4 && i < t.data.size(); i++) begin
+      void'(check(
+          t.data[i][31:0] == data[i],
+          $sformatf(
+              "%s: word %0d reads %08h, expected %08h", what, i, t.data[i][31:0], data[i])
+      ));
+    end
+  endtask
+
+  int unsigned fw_refused = 0;
+
+  task firewall_traffic();
+    bit [63:0] i_a = 64'(ItcmBase) + 64'h200;
+    bit [63:0] p_a = 64'(DtcmBase) + 64'h40;
+    bit [63:0] u_a = 64'(DtcmBase) + 64'(Cfg.DtcmBytes / 4) + 64'h40;
+    bit [31:0] d_i[4];
+    bit [31:0] d_p[4];
+    bit [31:0] d_x[4];
+    foreach (d_i[k]) begin
+      d_i[k] = $urandom;
+      d_p[k] = $urandom;
+      d_x[k] = $urandom;
+    end
+    // Unlocked: secure accesses of either privilege pass, non-secure ones to the protected
+    // windows are refused; the public DTCM takes any.
+    fw_run(fw_txn(1'b1, i_a, 3'b000, d_i));
+    fw_run(fw_txn(1'b1, p_a, 3'b001, d_p));
+    for (int prot = 0; prot < 8; prot++) begin
+      fw_run(fw_txn(1'b1, i_a, 3'(prot) | 3'b010, d_x));
+      fw_run(fw_txn(1'b0, i_a, 3'(prot) | 3'b010, d_x));
+      fw_run(fw_txn(1'b1, p_a, 3'(prot) | 3'b010, d_x));
+      fw_run(fw_txn(1'b0, p_a, 3'(prot) | 3'b010, d_x));
+      fw_run(fw_txn(1'b1, u_a, 3'(prot), d_x));
+      fw_run(fw_txn(1'b0, u_a, 3'(prot), d_x));
+      fw_run(fw_txn(1'b0, i_a, 3'(prot) & 3'b101, d_x));
+    end
+    fw_check_words(i_a, d_i, "ITCM after refused non-secure writes");
+    fw_check_words(p_a, d_p, "private DTCM after refused non-secure writes");
+    // Locked: every write to the protected windows and every unprivileged read there is
+    // refused; privileged secure reads still pass, the public DTCM and the registers work.
+    @(negedge vif.clk_i);
+    sub_lock = 1'b1;
+    resp_model.lock = 1'b1;
+    for (int prot = 0; prot < 8; prot++) begin
+      fw_run(fw_txn(1'b1, i_a, 3'(prot), d_x));
+      fw_run(fw_txn(1'b1, p_a, 3'(prot), d_x));
+      fw_run(fw_txn(1'b0, i_a, 3'(prot), d_x));
+      fw_run(fw_txn(1'b0, p_a, 3'(prot), d_x));
+      fw_run(fw_txn(1'b1, u_a, 3'(prot), d_x));
+    end
+    fw_check_words(i_a, d_i, "ITCM after refused locked writes");
+    fw_check_words(p_a, d_p, "private DTCM after refused locked writes");
+    load(64'(PeriphBase), 64'(PeriphBase) + 64'h40);
+    random_traffic(txns / 4, 1'b0, 1'b1);
+    void'(check(fw_refused >= 60, $sformatf("only %0d refused bursts", fw_refused)));
+    @(negedge vif.clk_i);
+    sub_lock = 1'b0;
+    resp_model.lock = 1'b0;
+  endtask
+
   function void zero_tcm_windows();
     for (bit [63:0] a = 64'(ItcmBase); a < itcm_hi; a++) mem_sb.ref_mem.write_byte(a, 8'h0);
     for (bit [63:0] a = 64'(DtcmBase); a < dtcm_hi; a++) mem_sb.ref_mem.write_byte(a, 8'h0);
@@ -188,6 +294,7 @@ class test_axi_sub extends idscp_dv_test;
         random_traffic(txns, 1'b0, 1'b1);
       end
       "sub_reset": reset_traffic();
+      "sub_firewall": firewall_traffic();
       default: void'(check(1'b0, {"unknown test ", name}));
     endcase
     req_agent.driver.wait_idle();
