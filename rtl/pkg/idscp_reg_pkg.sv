@@ -162,6 +162,18 @@ package idscp_reg_pkg;
   localparam logic [31:0] SysctrlDcacheCtrlBusyMask = 32'h00000002;
   localparam logic [31:0] SysctrlDcacheCtrlBusyReset = 32'h00000000;
 
+  // SUB_LOCK (in block)
+  localparam logic [15:0] SysctrlSubLockOffs = 16'h0020;
+  localparam logic [31:0] SysctrlSubLockReset = 32'h00000000;
+  localparam logic [31:0] SysctrlSubLockWrMask = 32'h00000001;
+  localparam logic [31:0] SysctrlSubLockRdMask = 32'h00000001;
+  localparam logic [7:0] SysctrlSubLockRdSrcMask = 8'b00001101;
+  localparam logic [7:0] SysctrlSubLockWrSrcMask = 8'b00000001;
+  localparam int unsigned SysctrlSubLockLockLsb = 0;
+  localparam int unsigned SysctrlSubLockLockWidth = 1;
+  localparam logic [31:0] SysctrlSubLockLockMask = 32'h00000001;
+  localparam logic [31:0] SysctrlSubLockLockReset = 32'h00000000;
+
   // --------------------------------------------------------------------------------------------
   // Hart run controller (implemented)
   // --------------------------------------------------------------------------------------------
