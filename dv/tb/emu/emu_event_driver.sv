@@ -2,8 +2,7 @@
 // and severities of the unit output it stands for (the page's input map), with random
 // addresses, syndromes and requesters. Per cycle it fires random events at a per-mille rate
 // per input, a burst of every input at once, a storm on one input in every cycle, or
-// directed events queued by a test. A cycle never carries more than four correctable events
-// of one counter group (the counters add at most four at a time).
+// directed events queued by a test.
 class emu_event_driver extends idscp_dv_driver #(idscp_dv_transaction);
 
   virtual tb_emu_if vif;
@@ -18,6 +17,7 @@ class emu_event_driver extends idscp_dv_driver #(idscp_dv_transaction);
   int dir_in[int unsigned][$];
   idscp_pkg::idscp_err_event_t cur[48];
   int unsigned fired = 0;
+  int unsigned max_per_group = 48;  // correctable events of one group in a cycle
 
   function new(string name, virtual tb_emu_if vif, int unsigned ni, int unsigned nh);
     super.new(name);
@@ -112,7 +112,7 @@ class emu_event_driver extends idscp_dv_driver #(idscp_dv_transaction);
     burst_next = 1'b0;
     for (int i = 0; i < int'(ni); i++) begin
       if (!cur[i].valid || cur[i].sev != idscp_pkg::SevCorrectable) continue;
-      if (ncorr[group_of[cur[i].src]] >= 4) cur[i] = '0;
+      if (ncorr[group_of[cur[i].src]] >= max_per_group) cur[i] = '0;
       else ncorr[group_of[cur[i].src]]++;
     end
     for (int i = 0; i < 48; i++) begin

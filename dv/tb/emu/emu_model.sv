@@ -35,11 +35,12 @@ class emu_model extends idscp_dv_scoreboard;
 
   // Capture
   idscp_pkg::idscp_err_event_t hold[48];
-  bit hold_new[48];
   // Allocation winner (registered candidate)
   bit win_v;
   idscp_pkg::idscp_err_event_t win;
-  int unsigned rr_ptr;  // round-robin: the first input index considered among equals
+  // Round robin per severity: the lowest requesting index at or above rr_ptr wins, else the
+  // lowest requesting index; the pointer moves past the grant when its severity won.
+  int unsigned rr_ptr[3];
   // Record banks
   bit bv[8];
   idscp_pkg::idscp_err_event_t bank[8];
@@ -53,7 +54,12 @@ class emu_model extends idscp_dv_scoreboard;
   bit unc_q;
   bit fatal_q;
   idscp_pkg::idscp_err_inj_t inj[NumInj];
-  // IRQ_STATUS bits whose set cycle the page leaves one cycle open: don't care until then.
+  // Arrival strobes registered at the end of the arrival cycle, applied one cycle later:
+  // threshold crossings, the severities that arrived, and hold overflows.
+  bit thr_pend;
+  bit [2:0] arr_sev;
+  bit arr_ovf;
+  // IRQ_STATUS bits whose set cycle is left open: don't care until then (unused by default).
   longint unsigned irq_dc_until[5];
   longint unsigned ovf_dc_until = 0;
   // Statistics
@@ -92,12 +98,14 @@ class emu_model extends idscp_dv_scoreboard;
   function void reset();
     for (int i = 0; i < 48; i++) begin
       hold[i] = '0;
-      hold_new[i] = 1'b0;
       recs_of_in[i] = 0;
     end
     win_v = 1'b0;
-    win = '0;
-    rr_ptr = 0;
+    win   = '0;
+    for (int v = 0; v < 3; v++) rr_ptr[v] = 0;
+    thr_pend = '0;
+    arr_sev  = '0;
+    arr_ovf  = 1'b0;
     for (int b = 0; b < 8; b++) begin
       bv[b]   = 1'b0;
       bank[b] = '0;
@@ -183,6 +191,10 @@ class emu_model extends idscp_dv_scoreboard;
     int unsigned add[8] = '{default: 0};
     bit unc_n = 1'b0;
     bit fatal_n = 1'b0;
+    bit thr_now = 1'b0;
+    bit [2:0] sev_now = '0;
+    bit ovf_now = 1'b0;
+    int wrote_b = -1;
     r.err = 1'b0;
     r.rdata = '0;
     r.dc = '0;
@@ -218,72 +230,69 @@ class emu_model extends idscp_dv_scoreboard;
         cnt[g] = cnt_wv;
       end else if (add[g] != 0) begin
         if (thr[g] != 0 && cnt[g] < thr[g] && 16'(nxt) >= thr[g]) begin
-          st_set[0] = 1'b1;
+          thr_now = 1'b1;
           n_thr++;
-          irq_dc_until[0] = cycle + 1;
         end
         cnt[g] = 16'(nxt);
       end
     end
     if (thr_wk >= 0) thr[thr_wk] = thr_wv;
-
-    // Registered SoC outputs from the banks of this cycle.
-    for (int b = 0; b < int'(nb); b++) begin
-      if (bv[b] && bank[b].sev == idscp_pkg::SevUncorrectable) unc_n = 1'b1;
-      if (bv[b] && bank[b].sev == idscp_pkg::SevFatal) fatal_n = 1'b1;
+    // Strobes registered last cycle set IRQ_STATUS (and STATUS.OVERFLOW) at the end of this one.
+    if (thr_pend) st_set[0] = 1'b1;
+    if (arr_sev[0]) st_set[4] = 1'b1;
+    if (arr_sev[1]) st_set[1] = 1'b1;
+    if (arr_sev[2]) st_set[2] = 1'b1;
+    if (arr_ovf) begin
+      st_set[3] = 1'b1;
+      ovf_set   = 1'b1;
     end
 
     // Allocation of last cycle's candidate.
-    if (win_v) allocate(clr_b, ovf_set, st_set);
+    if (win_v) allocate(clr_b, ovf_set, st_set, wrote_b);
     win_v = 1'b0;
 
-    // Candidate select over the holds and IRQ_STATUS bits of the events captured last cycle.
+    // Candidate select over the holds: the highest severity held, round robin within it.
     best  = idscp_pkg::SevCorrectable;
     for (int i = 0; i < int'(ni); i++) begin
       if (!hold[i].valid) continue;
-      if (hold_new[i]) begin
-        case (hold[i].sev)
-          idscp_pkg::SevCorrectable: st_set[4] = 1'b1;
-          idscp_pkg::SevUncorrectable: st_set[1] = 1'b1;
-          default: st_set[2] = 1'b1;
-        endcase
-      end
       if (sel < 0 || hold[i].sev > best) begin
         sel  = i;
         best = hold[i].sev;
       end
     end
     if (sel >= 0) begin
-      // Round-robin among the holds of the winning severity, from rr_ptr on.
       sel = -1;
-      for (int k = 0; k < int'(ni); k++) begin
-        int i = int'((rr_ptr + k) % ni);
+      for (int i = int'(rr_ptr[best]); i < int'(ni); i++) begin
         if (hold[i].valid && hold[i].sev == best) begin
           sel = i;
           break;
+        end
+      end
+      if (sel < 0) begin
+        for (int i = 0; i < int'(ni); i++) begin
+          if (hold[i].valid && hold[i].sev == best) begin
+            sel = i;
+            break;
+          end
         end
       end
       win_v = 1'b1;
       win = hold[sel];
       win_in = sel;
       hold[sel] = '0;
-      rr_ptr = (sel + 1 == int'(ni)) ? 0 : sel + 1;
+      rr_ptr[best] = sel + 1;
     end
-    for (int i = 0; i < int'(ni); i++) hold_new[i] = 1'b0;
 
     // Capture of this cycle's events; an occupied hold loses the event.
     for (int i = 0; i < int'(ni); i++) begin
       if (!in.ev[i].valid) continue;
       n_events++;
+      sev_now[in.ev[i].sev] = 1'b1;
       if (hold[i].valid) begin
-        ovf_set   = 1'b1;
-        st_set[3] = 1'b1;
+        ovf_now = 1'b1;
         n_hold_ovf++;
-        irq_dc_until[3] = cycle + 1;
-        ovf_dc_until = cycle + 1;
       end else begin
         hold[i] = in.ev[i];
-        hold_new[i] = 1'b1;
       end
     end
 
@@ -291,10 +300,19 @@ class emu_model extends idscp_dv_scoreboard;
     if (en_we) irq_en = en_w;
     irq_st = (irq_st & ~st_clr) | st_set;
     st_ovf = (st_ovf && !ovf_clr) || ovf_set;
-    if (clr_b >= 0) begin
+    // A clear frees its bank unless this cycle's allocation wrote a new record into it.
+    if (clr_b >= 0 && clr_b != wrote_b) begin
       bv[clr_b]   = 1'b0;
       bank[clr_b] = '0;
       bovf[clr_b] = '0;
+    end
+    thr_pend = thr_now;
+    arr_sev  = sev_now;
+    arr_ovf  = ovf_now;
+    // STATUS.UNCORR/FATAL and the SoC outputs, registered from the banks' next state.
+    for (int b = 0; b < int'(nb); b++) begin
+      if (bv[b] && bank[b].sev == idscp_pkg::SevUncorrectable) unc_n = 1'b1;
+      if (bv[b] && bank[b].sev == idscp_pkg::SevFatal) fatal_n = 1'b1;
     end
     unc_q   = unc_n;
     fatal_q = fatal_n;
@@ -311,7 +329,7 @@ class emu_model extends idscp_dv_scoreboard;
 
   // Allocation rules 1 to 3 for the registered winner, against the banks of this cycle (a
   // REC_CLEAR of this cycle frees its bank only at the end of the cycle).
-  function void allocate(int clr_b, inout bit ovf_set, inout bit [4:0] st_set);
+  function void allocate(int clr_b, inout bit ovf_set, inout bit [4:0] st_set, inout int wrote_b);
     int fb = -1;
     int vb = -1;
     int mb = -1;
@@ -322,8 +340,10 @@ class emu_model extends idscp_dv_scoreboard;
     end
     if (fb >= 0) begin
       write_bank(fb);
+      wrote_b = fb;
     end else if (win.sev != idscp_pkg::SevCorrectable && vb >= 0) begin
       write_bank(vb);
+      wrote_b = vb;
       n_overwrites++;
       ovf_set   = 1'b1;
       st_set[3] = 1'b1;
@@ -334,7 +354,7 @@ class emu_model extends idscp_dv_scoreboard;
       st_set[3] = 1'b1;
       if (mb >= 0) begin
         if (mb == clr_b) n_clear_race++;
-        else if (bovf[mb] != 16'hFFFF) bovf[mb]++;
+        if (bovf[mb] != 16'hFFFF) bovf[mb]++;
         n_ovf_counts++;
       end
     end
@@ -413,6 +433,7 @@ class emu_model extends idscp_dv_scoreboard;
       int b = int'(off[7:5]);
       int rg = int'(off[4:2]);
       if (rg == 7) begin
+        // Offset 0x1C of a bank is no register: unmapped in every bank.
         r.err = 1'b1;
       end else if (b >= int'(nb)) begin
         r.rdata = '0;

@@ -31,7 +31,8 @@ class emu_test_base extends idscp_dv_test;
 
   task access (idscp_pkg::idscp_src_kind_e kind, bit [11:0] off, bit we, bit [31:0] wdata,
                output emu_reg_txn t, input longint unsigned at_cycle = 0);
-    t = new(kind, 2'($urandom), off, we, wdata);
+    bit [1:0] h = 2'($urandom_range(3));
+    t = new(kind, h, off, we, wdata);
     t.at_cycle = at_cycle;
     env_e.reg_drv.add(t);
     while (!t.done) @(posedge vif.clk_i);

@@ -81,6 +81,7 @@ module tb_emu #(
     idscp_dv_test test;
     if (!$value$plusargs("test=%s", test_name)) test_name = "emu_random";
     if (!$value$plusargs("cycles=%d", n)) n = 20000;
+    if ($test$plusargs("verbose")) idscp_dv_report::verbose = 1'b1;
     vif.rst_n = 1'b0;
     vif.req_valid = 1'b0;
     vif.req = '0;

@@ -87,7 +87,10 @@ class test_emu_all_at_once extends emu_test_base;
               nb)
       ));
       idscp_dv_report::info(name, $sformatf(
-                            "round %0d: %0d events (%0d fatal, %0d uncorrectable), banks hold %0d/%0d/%0d",
+                            {
+                              "round %0d: %0d events (%0d fatal, %0d uncorrectable), banks hold ",
+                              "%0d/%0d/%0d"
+                            },
                             round,
                             env_e.ev_drv.fired - fired0,
                             nsev[2],

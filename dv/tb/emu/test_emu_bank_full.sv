@@ -52,34 +52,36 @@ class test_emu_bank_full extends emu_test_base;
         $sformatf(
             "STATUS %08h / SoC output %0b after an overwrite", v, vif.err_unc)
     ));
-    // Fatal over the next record of lower severity.
-    event_at(0, int'(ni) - 1, idscp_pkg::ErrSrcWatchdog, idscp_pkg::SevFatal);
-    drain();
-    if (nb > 1) expect_rec(1, idscp_pkg::ErrSrcWatchdog, idscp_pkg::SevFatal, 0, "fatal");
-    else expect_rec(0, idscp_pkg::ErrSrcWatchdog, idscp_pkg::SevFatal, 0, "fatal");
-    void'(check(vif.err_fatal === 1'b1, "fatal SoC output low"));
-    // Fill the rest with uncorrectable records.
-    for (int b = 2; b < int'(nb); b++) begin
+    // Uncorrectable over the remaining correctable records, in bank order.
+    for (int b = 1; b < int'(nb); b++) begin
       event_at(0, 3, idscp_pkg::ErrSrcFirewall, idscp_pkg::SevUncorrectable);
       drain();
       expect_rec(b, idscp_pkg::ErrSrcFirewall, idscp_pkg::SevUncorrectable, 0, "fill");
     end
-    // Lost: uncorrectable of a held source counts in the lowest such bank; correctable too.
+    // Fatal over the lowest record of lower severity (the uncorrectable one in bank 0).
+    event_at(0, int'(ni) - 1, idscp_pkg::ErrSrcWatchdog, idscp_pkg::SevFatal);
+    drain();
+    expect_rec(0, idscp_pkg::ErrSrcWatchdog, idscp_pkg::SevFatal, 0, "fatal over uncorrectable");
+    void'(check(vif.err_fatal === 1'b1 && vif.err_unc === (nb > 1), "SoC outputs after fatal"));
+    // Every bank uncorrectable or fatal: an uncorrectable event is lost and counts in the
+    // lowest bank with its source, twice; a correctable event of that source as well.
     wr(OffStatus, 32'h100);
-    event_at(0, 12, idscp_pkg::ErrSrcBusRead, idscp_pkg::SevUncorrectable);
-    drain();
-    event_at(0, 12, idscp_pkg::ErrSrcBusRead, idscp_pkg::SevUncorrectable);
-    drain();
-    if (nb > 1) expect_rec(0, idscp_pkg::ErrSrcBusRead, idscp_pkg::SevUncorrectable, 2, "lost");
-    event_at(0, 5, idscp_pkg::ErrSrcCtrlVoter, idscp_pkg::SevCorrectable);
+    event_at(0, 3, idscp_pkg::ErrSrcFirewall, idscp_pkg::SevUncorrectable);
     drain();
     rd(OffStatus, v);
-    void'(check(v[8], "OVERFLOW not set by a lost event"));
-    if (nb > 2) begin
-      event_at(0, 0, idscp_pkg::ErrSrcFirewall, idscp_pkg::SevCorrectable);
-      drain();
-      expect_rec(2, idscp_pkg::ErrSrcFirewall, idscp_pkg::SevUncorrectable, 1, "lost correctable");
+    void'(check(v[8], "OVERFLOW not set by a lost uncorrectable event"));
+    event_at(0, 3, idscp_pkg::ErrSrcFirewall, idscp_pkg::SevUncorrectable);
+    drain();
+    event_at(0, 4, idscp_pkg::ErrSrcFirewall, idscp_pkg::SevCorrectable);
+    drain();
+    expect_rec(1, idscp_pkg::ErrSrcFirewall, idscp_pkg::SevUncorrectable, 3, "lost events");
+    for (int b = 2; b < int'(nb); b++) begin
+      expect_rec(b, idscp_pkg::ErrSrcFirewall, idscp_pkg::SevUncorrectable, 0, "untouched");
     end
+    // A lost event of a source no record holds counts nowhere.
+    event_at(0, 5, idscp_pkg::ErrSrcCtrlVoter, idscp_pkg::SevCorrectable);
+    drain();
+    expect_rec(0, idscp_pkg::ErrSrcWatchdog, idscp_pkg::SevFatal, 0, "fatal kept");
     // Clearing: the outputs fall after the last such bank is freed.
     clear_all();
     wait_cycles(3);

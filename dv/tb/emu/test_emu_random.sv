@@ -19,25 +19,29 @@ class test_emu_random extends emu_test_base;
     int unsigned pick = $urandom_range(19);
     int b = $urandom_range(7);
     int g = $urandom_range(7);
+    bit [31:0] rv = $urandom_range(31);
+    bit [31:0] cv = 32'($urandom_range(3)) << (4 * $urandom_range(3));
+    bit [11:0] ro = 12'(4 * $urandom_range(1023));
+    bit rw = ($urandom_range(1) == 1);
     case (pick)
       0, 1, 2: rd(OffStatus, v);
       3, 4: rd(OffRec + 12'(32 * b + 4 * $urandom_range(6)), v);
       5, 6: wr(OffRec + 12'(32 * b + 24), 32'h1);
-      7: wr(OffIrqSt, 32'($urandom_range(31)));
+      7: wr(OffIrqSt, rv);
       8: wr(OffStatus, 32'h100);
       9: rd(OffIrqSt, v);
       10: rd(OffCnt + 12'(8 * g), v);
-      11: wr(OffCnt + 12'(8 * g), 32'($urandom_range(3)) << (4 * $urandom_range(3)));
+      11: wr(OffCnt + 12'(8 * g), cv);
       12: wr(OffThr + 12'(8 * g), ($urandom_range(2) == 0) ? 0 : $urandom_range(40, 1));
-      13: wr(OffIrqEn, 32'($urandom_range(31)));
+      13: wr(OffIrqEn, rv);
       14: begin
         int k = $urandom_range(idscp_pkg::NumInj - 1);
         access (($urandom_range(1) == 1) ? idscp_pkg::SrcDebug : idscp_pkg::SrcCtrl,
                 OffInj + 12'(4 * k), 1'b1, $urandom, t);
       end
-      15: access (idscp_pkg::SrcAxiSub, 12'(4 * $urandom_range(1023)), 1'b0, '0, t);
-      16: access (idscp_pkg::SrcAxiSub, 12'(4 * $urandom_range(1023)), 1'b1, $urandom, t);
-      17: access (idscp_pkg::SrcHart, 12'(4 * $urandom_range(1023)), 1'($urandom), $urandom, t);
+      15: access (idscp_pkg::SrcAxiSub, ro, 1'b0, '0, t);
+      16: access (idscp_pkg::SrcAxiSub, ro, 1'b1, $urandom, t);
+      17: access (idscp_pkg::SrcHart, ro, rw, $urandom, t);
       18: rd(OffInj + 12'(4 * $urandom_range(idscp_pkg::NumInj - 1)), v);
       default: rd(OffCnt + 12'(8 * g + 4), v);
     endcase
@@ -64,7 +68,7 @@ class test_emu_random extends emu_test_base;
     wait_cycles(20);
     drain();
     void'(check(
-        env_e.model.n_records > 50 && env_e.model.n_lost > 0 && env_e.model.n_thr > 0,
+        env_e.model.n_records > 5 * nb && env_e.model.n_lost > 0 && env_e.model.n_thr > 0,
         $sformatf(
             "too little activity: %0d records, %0d lost, %0d threshold crossings",
             env_e.model.n_records,

@@ -47,8 +47,22 @@ class test_emu_rec_clear extends emu_test_base;
               $sformatf(
                   "clear at E + %0d: record not in the expected bank (STATUS %08h)", d, v)
           ));
+        end else if (d < 2) begin
+          // The clear freed bank 0 before the allocation cycle: the event takes it.
+          read_rec(0, rec);
+          void'(check(
+              rec[0][31] && rec[5] == 0 && !v[8],
+              $sformatf(
+                  "full banks, clear at E + %0d: bank 0 %08h, STATUS %08h", d, rec[0], v)
+          ));
         end else begin
+          // Allocation at E + 2 finds the banks full: lost (OVERFLOW); at E + 2 the clear wins
+          // over the overflow count of bank 0.
           void'(check(v[8], $sformatf("clear at E + %0d with full banks: OVERFLOW clear", d)));
+          read_rec(0, rec);
+          void'(check(
+              !rec[0][31], $sformatf("full banks, clear at E + %0d: bank 0 still valid", d)
+          ));
         end
         idscp_dv_report::info(
             name, $sformatf(

@@ -72,7 +72,10 @@ class test_emu_storm extends emu_test_base;
       void'(check(env_e.model.recs_of_in[i] > 0, $sformatf("input %0d never got a record", i)));
     end
     idscp_dv_report::info(name, $sformatf(
-                          "%0d storm events, %0d records of the storm source read, %0d other sources seen",
+                          {
+                            "%0d storm events, %0d records of the storm source read, %0d other ",
+                            "sources seen"
+                          },
                           storm_ev,
                           seen_src[idscp_pkg::ErrSrcCtrlVoter],
                           other_srcs
