@@ -3,21 +3,28 @@
 // NumClients client ports (0 control core, 1 instruction cache, 2 load-store unit, 3 debug
 // module) to the top-level AXI4 manager port. AR and AW are arbitrated round robin
 // (idscp_arb_rr) among eligible clients: a mapped address needs a credit (at most
-// AxiMaxOutstanding transactions out, counted by a credit counter) and room in its channel
-// FIFO; an unmapped one needs the local DECERR engine of its channel. An AW grant locks W to
-// that client until its beat with last (the first beat may pass in the grant cycle), so W beats
-// leave in AW order. The granted address is mapped through the device or memory window. AR,
-// AW and W leave through two-entry FIFOs, B and R enter through two-entry FIFOs
+// AxiMaxOutstanding transactions out, counted by a credit counter; with one credit left AR and
+// AW take turns, so neither grant depends on the other channel's requests) and room in its
+// channel FIFO; an unmapped one needs the local DECERR engine of its channel; a client in
+// RspBuffered also needs room in its own response buffer for every beat of the answer. Each AW
+// grant pushes its client into a two-entry W order FIFO; W beats pass for the client at its head
+// until the beat with last, so W leaves in AW order and the W grant depends only on registers
+// and the head client's own W. The granted address is mapped through the device or memory
+// window. AR, AW and W leave through two-entry FIFOs, B and R enter through two-entry FIFOs
 // (idscp_axi_mgr_resp), so every AXI4 output is a register, no input reaches an output
-// combinationally and each channel keeps one beat per cycle. Latency: one cycle per direction.
-// Responses return to the client of their ID class; errors are reported by idscp_axi_mgr_resp.
+// combinationally and each channel keeps one beat per cycle. Latency: one cycle per direction
+// (two for a buffered client's responses). Responses return to the client of their ID class
+// without waiting for any other client; errors are reported by idscp_axi_mgr_resp.
 module idscp_axi_mgr
   import idscp_pkg::*;
   import idscp_axi_pkg::*;
   import idscp_axi_mgr_pkg::*;
 #(
-    parameter idscp_cfg_pkg::idscp_cfg_t Cfg        = idscp_cfg_pkg::ServerMain,
-    parameter int unsigned               NumClients = 4
+    parameter idscp_cfg_pkg::idscp_cfg_t                  Cfg         = idscp_cfg_pkg::ServerMain,
+    parameter int unsigned                                NumClients  = 4,
+    // Clients whose b_ready or r_ready may be low: their responses are buffered (at most two
+    // beats of each channel in flight); every other client keeps both high.
+    parameter logic                      [NumClients-1:0] RspBuffered = NumClients'(4'b1001)
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -49,22 +56,69 @@ module idscp_axi_mgr
   // ------------------------------------------------------------------------------------------
   // Credit counter
   // ------------------------------------------------------------------------------------------
+  // The eligibility of each channel comes from registers only: with two or more credits free
+  // both channels may take one; with one free the channel whose turn it is (aw_turn_q, toggled
+  // every cycle) may take it.
   logic [CntW-1:0] credit_q;  // transactions out on the bus
+  logic            aw_turn_q;
   logic            ar_take;
   logic            aw_take;
   logic            rel_r;
   logic            rel_b;
   logic            ar_credit;
   logic            aw_credit;
+  logic            two_free;
+  logic            one_free;
 
-  assign ar_credit = (32'(credit_q) < MaxOut);
-  assign aw_credit = (32'(credit_q) + 32'(ar_take) < MaxOut);
+  assign two_free  = (32'(credit_q) + 2 <= MaxOut);
+  assign one_free  = (32'(credit_q) + 1 == MaxOut);
+  assign ar_credit = two_free || (one_free && !aw_turn_q);
+  assign aw_credit = two_free || (one_free && aw_turn_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credit_q <= '0;
+      credit_q  <= '0;
+      aw_turn_q <= 1'b0;
     end else begin
-      credit_q <= credit_q + CntW'(ar_take) + CntW'(aw_take) - CntW'(rel_r) - CntW'(rel_b);
+      credit_q  <= credit_q + CntW'(ar_take) + CntW'(aw_take) - CntW'(rel_r) - CntW'(rel_b);
+      aw_turn_q <= !aw_turn_q;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Response-buffer room of the buffered clients (beats granted and not yet taken)
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned BufBeats = 2;
+
+  logic [NumClients-1:0][1:0] buf_r_pend_q;
+  logic [NumClients-1:0][1:0] buf_b_pend_q;
+  logic [NumClients-1:0]      ar_room;
+  logic [NumClients-1:0]      aw_room;
+  logic [NumClients-1:0]      ar_gnt;
+  logic [NumClients-1:0]      aw_gnt;
+  logic [NumClients-1:0]      cl_r_take;
+  logic [NumClients-1:0]      cl_b_take;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      ar_room[c] = !RspBuffered[c] ||
+                   ((32'(buf_r_pend_q[c]) + 32'(client_req_i[c].ar.len) + 1) <= BufBeats);
+      aw_room[c] = !RspBuffered[c] || (32'(buf_b_pend_q[c]) < BufBeats);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_r_pend_q <= '0;
+      buf_b_pend_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumClients; c++) begin
+        if (RspBuffered[c]) begin
+          buf_r_pend_q[c] <= buf_r_pend_q[c] - 2'(cl_r_take[c]) +
+                             (ar_gnt[c] ? 2'(client_req_i[c].ar.len + 8'd1) : 2'd0);
+          buf_b_pend_q[c] <= buf_b_pend_q[c] - 2'(cl_b_take[c]) + 2'(aw_gnt[c]);
+        end
+      end
     end
   end
 
@@ -73,7 +127,6 @@ module idscp_axi_mgr
   // ------------------------------------------------------------------------------------------
   logic        [NumClients-1:0] ar_mapped;
   logic        [NumClients-1:0] ar_elig;
-  logic        [NumClients-1:0] ar_gnt;
   logic        [   ClientW-1:0] ar_idx;
   logic                         ar_any;
   logic                         ar_push_ready;
@@ -87,7 +140,7 @@ module idscp_axi_mgr
   always_comb begin
     for (int unsigned c = 0; c < NumClients; c++) begin
       ar_mapped[c] = addr_mapped(client_req_i[c].ar.addr[MgrAddrW-1:30]);
-      ar_elig[c]   = client_req_i[c].ar_valid &&
+      ar_elig[c]   = client_req_i[c].ar_valid && ar_room[c] &&
                      (ar_mapped[c] ? (ar_credit && ar_push_ready) : !lr_busy);
     end
   end
@@ -130,28 +183,29 @@ module idscp_axi_mgr
   );
 
   // ------------------------------------------------------------------------------------------
-  // AW arbitration and W lock
+  // AW arbitration and W order
   // ------------------------------------------------------------------------------------------
+  // W order entry: client, local answer (unmapped), ID and address for the local engine.
+  localparam int unsigned WoW = ClientW + 1 + $bits(axi_mgr_id_t) + MgrAddrW;
+
   logic        [NumClients-1:0] aw_mapped;
   logic        [NumClients-1:0] aw_elig;
-  logic        [NumClients-1:0] aw_gnt;
   logic        [   ClientW-1:0] aw_idx;
   logic                         aw_any;
   logic                         aw_push_ready;
+  logic                         wo_push_ready;
   logic                         w_push_ready;
-  logic                         lb_busy;
+  logic                         lb_pend_q;  // an unmapped write is between AW grant and its B
+  logic                         lb_fire;
   logic                         lb_start;
   axi_mgr_ax_t                  aw_sel;
   axi_mgr_ax_t                  aw_out;
   logic                         aw_pop_valid;
   logic        [       AxW-1:0] aw_pop_data;
   logic        [           1:0] aw_count;
-  logic                         w_lock_q;  // W belongs to w_client_q until its last beat
-  logic        [   ClientW-1:0] w_client_q;
-  logic                         w_discard_q;  // the locked write is answered locally
-  axi_mgr_id_t                  w_id_q;
-  logic        [  MgrAddrW-1:0] w_addr_q;
-  logic                         w_active;
+  logic                         wo_valid;
+  logic        [       WoW-1:0] wo_data;
+  logic        [           1:0] wo_count;
   logic        [   ClientW-1:0] w_client;
   logic                         w_discard;
   axi_mgr_id_t                  w_id;
@@ -167,8 +221,8 @@ module idscp_axi_mgr
   always_comb begin
     for (int unsigned c = 0; c < NumClients; c++) begin
       aw_mapped[c] = addr_mapped(client_req_i[c].aw.addr[MgrAddrW-1:30]);
-      aw_elig[c]   = client_req_i[c].aw_valid && !w_lock_q &&
-                     (aw_mapped[c] ? (aw_credit && aw_push_ready) : !lb_busy);
+      aw_elig[c]   = client_req_i[c].aw_valid && wo_push_ready && aw_room[c] &&
+                     (aw_mapped[c] ? (aw_credit && aw_push_ready) : !lb_pend_q);
     end
   end
 
@@ -209,34 +263,38 @@ module idscp_axi_mgr
       .count_o     (aw_count)
   );
 
-  // The W owner: the locked client, or the client granted AW in this cycle.
-  assign w_active      = w_lock_q || aw_any;
-  assign w_client      = w_lock_q ? w_client_q : aw_idx;
-  assign w_discard     = w_lock_q ? w_discard_q : !aw_mapped[aw_idx];
-  assign w_id          = w_lock_q ? w_id_q : aw_sel.id;
-  assign w_addr        = w_lock_q ? w_addr_q : aw_sel.addr;
-  assign w_valid       = w_active && client_req_i[w_client].w_valid;
-  assign w_accept      = w_valid && (w_discard || w_push_ready);
-  assign w_push        = w_valid && !w_discard && w_push_ready;
-  assign w_last_accept = w_accept && client_req_i[w_client].w.last;
-  assign lb_start      = w_last_accept && w_discard;
+  idscp_fifo_sync #(
+      .Width      (WoW),
+      .Depth      (2),
+      .FallThrough(1'b0)
+  ) u_w_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(aw_any),
+      .push_ready_o(wo_push_ready),
+      .push_data_i ({aw_idx, !aw_mapped[aw_idx], aw_sel.id, aw_sel.addr}),
+      .pop_valid_o (wo_valid),
+      .pop_ready_i (w_last_accept),
+      .pop_data_o  (wo_data),
+      .count_o     (wo_count)
+  );
+
+  assign {w_client, w_discard, w_id, w_addr} = wo_data;
+
+  assign w_valid                             = wo_valid && client_req_i[w_client].w_valid;
+  assign w_accept                            = w_valid && (w_discard || w_push_ready);
+  assign w_push                              = w_valid && !w_discard && w_push_ready;
+  assign w_last_accept                       = w_accept && client_req_i[w_client].w.last;
+  assign lb_start                            = w_last_accept && w_discard;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_lock_q <= 1'b0;
-    end else if (w_last_accept) begin
-      w_lock_q <= 1'b0;
-    end else if (aw_any) begin
-      w_lock_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (aw_any && !w_lock_q) begin
-      w_client_q  <= aw_idx;
-      w_discard_q <= !aw_mapped[aw_idx];
-      w_id_q      <= aw_sel.id;
-      w_addr_q    <= aw_sel.addr;
+      lb_pend_q <= 1'b0;
+    end else if (aw_any && !aw_mapped[aw_idx]) begin
+      lb_pend_q <= 1'b1;
+    end else if (lb_fire) begin
+      lb_pend_q <= 1'b0;
     end
   end
 
@@ -264,11 +322,12 @@ module idscp_axi_mgr
   logic       [NumClients-1:0] cl_b_ready;
   logic       [NumClients-1:0] cl_r_valid;
   logic       [NumClients-1:0] cl_r_ready;
-  axi_mgr_b_t                  cl_b;
-  axi_mgr_r_t                  cl_r;
+  axi_mgr_b_t [NumClients-1:0] cl_b;
+  axi_mgr_r_t [NumClients-1:0] cl_r;
   logic                        mgr_b_ready;
   logic                        mgr_r_ready;
   logic       [    MaxOut-1:0] table_valid;
+  logic                        lb_busy;
 
   always_comb begin
     for (int unsigned c = 0; c < NumClients; c++) begin
@@ -277,9 +336,13 @@ module idscp_axi_mgr
     end
   end
 
+  assign cl_b_take = cl_b_valid & cl_b_ready;
+  assign cl_r_take = cl_r_valid & cl_r_ready;
+
   idscp_axi_mgr_resp #(
       .MaxOut    (MaxOut),
-      .NumClients(NumClients)
+      .NumClients(NumClients),
+      .Buffered  (RspBuffered)
   ) u_resp (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -303,6 +366,7 @@ module idscp_axi_mgr
       .lb_addr_i       (w_addr),
       .lb_client_i     (w_client),
       .lb_busy_o       (lb_busy),
+      .lb_fire_o       (lb_fire),
       .mgr_b_valid_i   (mgr_rsp_i.b_valid),
       .mgr_b_i         (mgr_rsp_i.b),
       .mgr_b_ready_o   (mgr_b_ready),
@@ -327,9 +391,9 @@ module idscp_axi_mgr
       client_rsp_o[c].ar_ready = ar_gnt[c];
       client_rsp_o[c].aw_ready = aw_gnt[c];
       client_rsp_o[c].w_ready  = w_accept && (w_client == ClientW'(c));
-      client_rsp_o[c].b        = cl_b;
+      client_rsp_o[c].b        = cl_b[c];
       client_rsp_o[c].b_valid  = cl_b_valid[c];
-      client_rsp_o[c].r        = cl_r;
+      client_rsp_o[c].r        = cl_r[c];
       client_rsp_o[c].r_valid  = cl_r_valid[c];
     end
   end
@@ -348,7 +412,7 @@ module idscp_axi_mgr
 
   // FIFO counts are checked by the FIFOs themselves.
   logic unused_counts;
-  assign unused_counts = ^{ar_count, aw_count, w_count};
+  assign unused_counts = ^{ar_count, aw_count, w_count, wo_count, lb_busy};
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -367,7 +431,8 @@ module idscp_axi_mgr
   `IDSCP_ASSERT(CreditMatchesTable, credit_q == CntW'($countones(table_valid)))
   `IDSCP_ASSERT(NoReleaseWhenEmpty, ((32'(rel_r) + 32'(rel_b)) <= 32'(credit_q)))
   `IDSCP_ASSERT(NoTakeBeyondLimit, ((32'(credit_q) + 32'(ar_take) + 32'(aw_take)) <= MaxOut))
-  `IDSCP_ASSERT(WLockNoNewAw, w_lock_q |-> !aw_any)
+  `IDSCP_ASSERT(LocalWrOnePending, (aw_any && !aw_mapped[aw_idx]) |-> !lb_pend_q)
+  `IDSCP_ASSERT(WOnlyHeadClient, (w_accept |-> wo_valid))
   `IDSCP_ASSERT(MgrAwHeld, aw_stall |=> (mgr_req_o.aw_valid && $stable(mgr_req_o.aw)))
   `IDSCP_ASSERT(MgrWHeld, w_stall |=> (mgr_req_o.w_valid && $stable(mgr_req_o.w)))
   `IDSCP_ASSERT(MgrArHeld, ar_stall |=> (mgr_req_o.ar_valid && $stable(mgr_req_o.ar)))
@@ -425,6 +490,10 @@ module idscp_axi_mgr
     `IDSCP_ASSERT(ClientRHeld, cl_r_stall[c] |=> (cl_r_out_valid[c] && $stable(cl_r_out[c])))
     `IDSCP_ASSERT_KNOWN_IF(ClientBKnown, cl_b_out[c], cl_b_out_valid[c])
     `IDSCP_ASSERT_KNOWN_IF(ClientRKnown, cl_r_out[c], cl_r_out_valid[c])
+    if (RspBuffered[c]) begin : gen_buf_checks
+      `IDSCP_ASSERT(BufRPendInRange, 32'(buf_r_pend_q[c]) <= BufBeats)
+      `IDSCP_ASSERT(BufBPendInRange, 32'(buf_b_pend_q[c]) <= BufBeats)
+    end
   end
 
   `IDSCP_ASSERT_KNOWN(ClientArReadyKnown, ar_gnt)

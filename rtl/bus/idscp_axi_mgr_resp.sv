@@ -1,23 +1,27 @@
 // AXI4 manager response side.
 //
 // Holds the outstanding-transaction table (MaxOut entries: direction, ID, SoC address, order
-// among the entries of the same direction and ID, first error response), allocated when the
-// top grants a mapped AR or AW. B and R from the bus pass a two-entry FIFO each (registered
+// among the entries of the same direction and ID, first error response, poison), allocated when
+// the top grants a mapped AR or AW. B and R from the bus pass a two-entry FIFO each (registered
 // ready), are matched with the oldest entry of their direction and ID, and are routed to the
-// client of their ID class; a response of an unknown class or without an entry is dropped.
-// The local DECERR engines answer one unmapped read (len + 1 beats) and one unmapped write
-// (one B) at a time, in cycles where no bus response is presented on that channel. Error
-// events (SLVERR, DECERR, dropped responses) leave from registers one cycle later; a read
-// burst is reported once, at its last beat.
+// client of their ID class; a response of an unknown class or without an entry is dropped. The
+// response side never waits for a client: a client marked in Buffered gets a two-entry B and R
+// FIFO of its own, whose room the top checks before granting that client's address; every
+// other client keeps b_ready and r_ready high (assumed). The local DECERR engines answer one
+// unmapped read (len + 1 beats) and one unmapped write (one B) at a time; a local beat and a bus
+// beat for the same client in one cycle take turns (the loser wins the next cycle), so neither
+// starves the other. Error events (SLVERR, DECERR, RUSER poison, dropped responses) leave from
+// registers one cycle later; a read burst is reported once, at its last beat.
 module idscp_axi_mgr_resp
   import idscp_pkg::*;
   import idscp_axi_pkg::*;
   import idscp_axi_mgr_pkg::*;
 #(
-    parameter int unsigned MaxOut     = 8,
-    parameter int unsigned NumClients = 4,
+    parameter int unsigned                  MaxOut     = 8,
+    parameter int unsigned                  NumClients = 4,
+    parameter logic        [NumClients-1:0] Buffered   = '0,
     // Derived, do not override
-    parameter int unsigned ClientW    = (NumClients > 1) ? $clog2(NumClients) : 1
+    parameter int unsigned                  ClientW    = (NumClients > 1) ? $clog2(NumClients) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -43,6 +47,7 @@ module idscp_axi_mgr_resp
     input logic [MgrAddrW-1:0] lb_addr_i,
     input logic [ClientW-1:0] lb_client_i,
     output logic lb_busy_o,
+    output logic lb_fire_o,  // the local B leaves this cycle
     // Bus responses
     input logic mgr_b_valid_i,
     input axi_mgr_b_t mgr_b_i,
@@ -52,10 +57,10 @@ module idscp_axi_mgr_resp
     output logic mgr_r_ready_o,
     // Client responses
     output logic [NumClients-1:0] client_b_valid_o,
-    output axi_mgr_b_t client_b_o,
+    output axi_mgr_b_t [NumClients-1:0] client_b_o,
     input logic [NumClients-1:0] client_b_ready_i,
     output logic [NumClients-1:0] client_r_valid_o,
-    output axi_mgr_r_t client_r_o,
+    output axi_mgr_r_t [NumClients-1:0] client_r_o,
     input logic [NumClients-1:0] client_r_ready_i,
     // Error events
     output idscp_err_event_t err_o[AxiMgrNumErr]
@@ -137,6 +142,7 @@ module idscp_axi_mgr_resp
   logic        [MaxOut-1:0][MgrAddrW-1:0] addr_q;
   logic        [MaxOut-1:0][  OrderW-1:0] order_q;
   axi_resp_e   [MaxOut-1:0]               err_resp_q;
+  logic        [MaxOut-1:0]               poison_q;
   logic        [MaxOut-1:0]               b_match;
   logic        [MaxOut-1:0]               r_match;
   logic        [ SlotW-1:0]               b_slot;
@@ -173,12 +179,14 @@ module idscp_axi_mgr_resp
   assign r_known  = (|r_match) && (r_client < NumClients);
   assign b_cl     = ClientW'(b_client);
   assign r_cl     = ClientW'(r_client);
-  // Local engines. A local response, once presented, keeps its channel until accepted.
+
+  // Local engines.
   logic                       lb_valid_q;
   axi_mgr_id_t                lb_id_q;
   logic        [MgrAddrW-1:0] lb_addr_q;
   logic        [ ClientW-1:0] lb_client_q;
   logic                       lb_fire;
+  logic                       lb_turn_q;  // the local B lost its turn last cycle
   logic                       lr_valid_q;
   axi_mgr_id_t                lr_id_q;
   logic        [         7:0] lr_left_q;
@@ -186,52 +194,30 @@ module idscp_axi_mgr_resp
   logic        [ ClientW-1:0] lr_client_q;
   logic                       lr_fire;
   logic                       lr_last;
-  logic                       lb_sel;
-  logic                       lr_sel;
-  logic                       lb_hold_q;
-  logic                       lr_hold_q;
+  logic                       lr_turn_q;  // the local R lost its turn last cycle
+  logic                       b_same;  // bus and local B for the same client
+  logic                       r_same;
 
+  // Every sink (client or its buffer) takes a beat in every cycle, so a beat leaves unless the
+  // other source of its client has the turn.
   assign lr_last = (lr_left_q == '0);
-  assign lb_sel  = lb_valid_q && (lb_hold_q || !b_valid);
-  assign lr_sel  = lr_valid_q && (lr_hold_q || !r_valid);
-  assign lb_fire = lb_sel && client_b_ready_i[lb_client_q];
-  assign lr_fire = lr_sel && client_r_ready_i[lr_client_q];
-  assign b_pop   = b_valid && !lb_sel && (!b_known || client_b_ready_i[b_cl]);
-  assign r_pop   = r_valid && !lr_sel && (!r_known || client_r_ready_i[r_cl]);
-
-  always_comb begin
-    client_b_valid_o = '0;
-    client_r_valid_o = '0;
-    client_b_o       = b;
-    client_r_o       = r;
-    if (lb_sel) begin
-      client_b_valid_o[lb_client_q] = 1'b1;
-      client_b_o.id                 = lb_id_q;
-      client_b_o.resp               = RespDecErr;
-    end else if (b_valid && b_known) begin
-      client_b_valid_o[b_cl] = 1'b1;
-    end
-    if (lr_sel) begin
-      client_r_valid_o[lr_client_q] = 1'b1;
-      client_r_o.id                 = lr_id_q;
-      client_r_o.data               = '0;
-      client_r_o.resp               = RespDecErr;
-      client_r_o.last               = lr_last;
-    end else if (r_valid && r_known) begin
-      client_r_valid_o[r_cl] = 1'b1;
-    end
-  end
+  assign b_same  = b_valid && b_known && lb_valid_q && (lb_client_q == b_cl);
+  assign r_same  = r_valid && r_known && lr_valid_q && (lr_client_q == r_cl);
+  assign lb_fire = lb_valid_q && (!b_same || lb_turn_q);
+  assign lr_fire = lr_valid_q && (!r_same || lr_turn_q);
+  assign b_pop   = b_valid && !(b_same && lb_fire);
+  assign r_pop   = r_valid && !(r_same && lr_fire);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lb_valid_q <= 1'b0;
       lr_valid_q <= 1'b0;
       lr_left_q  <= '0;
-      lb_hold_q  <= 1'b0;
-      lr_hold_q  <= 1'b0;
+      lb_turn_q  <= 1'b0;
+      lr_turn_q  <= 1'b0;
     end else begin
-      lb_hold_q <= lb_sel && !lb_fire;
-      lr_hold_q <= lr_sel && !lr_fire;
+      lb_turn_q <= lb_valid_q && !lb_fire;
+      lr_turn_q <= lr_valid_q && !lr_fire;
       if (lb_start_i) begin
         lb_valid_q <= 1'b1;
       end else if (lb_fire) begin
@@ -262,6 +248,104 @@ module idscp_axi_mgr_resp
 
   assign lb_busy_o = lb_valid_q;
   assign lr_busy_o = lr_valid_q;
+  assign lb_fire_o = lb_fire;
+
+  // Beats towards each client this cycle: the local beat when it fires, else the bus beat.
+  axi_mgr_b_t                  lb_beat;
+  axi_mgr_r_t                  lr_beat;
+  logic       [NumClients-1:0] sink_b_valid;
+  axi_mgr_b_t [NumClients-1:0] sink_b;
+  logic       [NumClients-1:0] sink_r_valid;
+  axi_mgr_r_t [NumClients-1:0] sink_r;
+
+  always_comb begin
+    lb_beat      = '0;
+    lb_beat.id   = lb_id_q;
+    lb_beat.resp = RespDecErr;
+    lr_beat      = '0;
+    lr_beat.id   = lr_id_q;
+    lr_beat.resp = RespDecErr;
+    lr_beat.last = lr_last;
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      if (lb_fire && (lb_client_q == ClientW'(c))) begin
+        sink_b_valid[c] = 1'b1;
+        sink_b[c]       = lb_beat;
+      end else begin
+        sink_b_valid[c] = b_pop && b_known && (b_cl == ClientW'(c));
+        sink_b[c]       = b;
+      end
+      if (lr_fire && (lr_client_q == ClientW'(c))) begin
+        sink_r_valid[c] = 1'b1;
+        sink_r[c]       = lr_beat;
+      end else begin
+        sink_r_valid[c] = r_pop && r_known && (r_cl == ClientW'(c));
+        sink_r[c]       = r;
+      end
+    end
+  end
+
+  // Per-client buffers or direct outputs.
+  logic [NumClients-1:0] buf_b_ready;
+  logic [NumClients-1:0] buf_r_ready;
+
+  for (genvar gc = 0; gc < NumClients; gc++) begin : gen_client_out
+    if (Buffered[gc]) begin : gen_buffered
+      logic [BW-1:0] pop_b;
+      logic [RW-1:0] pop_r;
+      logic [   1:0] cnt_b;
+      logic [   1:0] cnt_r;
+
+      idscp_fifo_sync #(
+          .Width      (BW),
+          .Depth      (2),
+          .FallThrough(1'b0)
+      ) u_cl_b_fifo (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .flush_i     (1'b0),
+          .push_valid_i(sink_b_valid[gc]),
+          .push_ready_o(buf_b_ready[gc]),
+          .push_data_i (sink_b[gc]),
+          .pop_valid_o (client_b_valid_o[gc]),
+          .pop_ready_i (client_b_ready_i[gc]),
+          .pop_data_o  (pop_b),
+          .count_o     (cnt_b)
+      );
+
+      idscp_fifo_sync #(
+          .Width      (RW),
+          .Depth      (2),
+          .FallThrough(1'b0)
+      ) u_cl_r_fifo (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .flush_i     (1'b0),
+          .push_valid_i(sink_r_valid[gc]),
+          .push_ready_o(buf_r_ready[gc]),
+          .push_data_i (sink_r[gc]),
+          .pop_valid_o (client_r_valid_o[gc]),
+          .pop_ready_i (client_r_ready_i[gc]),
+          .pop_data_o  (pop_r),
+          .count_o     (cnt_r)
+      );
+
+      assign client_b_o[gc] = axi_mgr_b_t'(pop_b);
+      assign client_r_o[gc] = axi_mgr_r_t'(pop_r);
+
+      logic unused_cnt;
+      assign unused_cnt = ^{cnt_b, cnt_r};
+    end else begin : gen_direct
+      assign client_b_valid_o[gc] = sink_b_valid[gc];
+      assign client_b_o[gc]       = sink_b[gc];
+      assign client_r_valid_o[gc] = sink_r_valid[gc];
+      assign client_r_o[gc]       = sink_r[gc];
+      assign buf_b_ready[gc]      = 1'b1;
+      assign buf_r_ready[gc]      = 1'b1;
+    end
+  end
 
   // ------------------------------------------------------------------------------------------
   // Outstanding table: allocation and release
@@ -318,11 +402,16 @@ module idscp_axi_mgr_resp
     end
   end
 
+  logic r_beat_poison;
+
+  assign r_beat_poison = r.user[RUserPoison];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q    <= '0;
       order_q    <= '0;
       err_resp_q <= '{default: RespOkay};
+      poison_q   <= '0;
     end else begin
       for (int unsigned e = 0; e < MaxOut; e++) begin
         // Younger entries of the released ID move up in order.
@@ -340,16 +429,21 @@ module idscp_axi_mgr_resp
             ) && (err_resp_q[e] == RespOkay)) begin
           err_resp_q[e] <= r.resp;
         end
+        if (r_pop && r_known && (r_slot == SlotW'(e)) && r_beat_poison) begin
+          poison_q[e] <= 1'b1;
+        end
       end
       if (ar_alloc_i) begin
         valid_q[ar_slot]    <= 1'b1;
         order_q[ar_slot]    <= order_of(1'b0, ar_alloc_id_i, leaving);
         err_resp_q[ar_slot] <= RespOkay;
+        poison_q[ar_slot]   <= 1'b0;
       end
       if (aw_alloc_i) begin
         valid_q[aw_slot]    <= 1'b1;
         order_q[aw_slot]    <= order_of(1'b1, aw_alloc_id_i, leaving);
         err_resp_q[aw_slot] <= RespOkay;
+        poison_q[aw_slot]   <= 1'b0;
       end
     end
   end
@@ -377,9 +471,12 @@ module idscp_axi_mgr_resp
   idscp_err_event_t err_rd_q;
   idscp_err_event_t err_wr_q;
   axi_resp_e        r_first_err;
+  logic             r_poisoned;
 
   assign r_first_err = (err_resp_q[r_slot] != RespOkay) ? err_resp_q[r_slot] : r.resp;
+  assign r_poisoned  = poison_q[r_slot] || r_beat_poison;
 
+  // Syndrome of a read error: bits 1:0 the first error response, bit 2 RUSER poison.
   always_comb begin
     err_rd_d     = ErrEventNone;
     err_rd_d.src = ErrSrcBusRead;
@@ -388,10 +485,10 @@ module idscp_axi_mgr_resp
       err_rd_d.valid     = 1'b1;
       err_rd_d.syndrome  = {2'b00, r.id};
       err_rd_d.requester = id_requester(r.id);
-    end else if (r_rel && is_err(r_first_err)) begin
+    end else if (r_rel && (is_err(r_first_err) || r_poisoned)) begin
       err_rd_d.valid     = 1'b1;
       err_rd_d.addr      = addr_q[r_slot];
-      err_rd_d.syndrome  = {6'b0, r_first_err};
+      err_rd_d.syndrome  = {5'b0, r_poisoned, r_first_err};
       err_rd_d.requester = id_requester(r.id);
     end else if (lr_fire && lr_last) begin
       err_rd_d.valid     = 1'b1;
@@ -442,34 +539,31 @@ module idscp_axi_mgr_resp
   // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
-  logic cl_b_stall;
-  logic cl_r_stall;
-
-  assign cl_b_stall = |(client_b_valid_o & ~client_b_ready_i);
-  assign cl_r_stall = |(client_r_valid_o & ~client_r_ready_i);
-
   `IDSCP_ASSERT(BMatchOneHot, $onehot0(b_match))
   `IDSCP_ASSERT(RMatchOneHot, $onehot0(r_match))
-  `IDSCP_ASSERT(ClientBOneHot, $onehot0(client_b_valid_o))
-  `IDSCP_ASSERT(ClientROneHot, $onehot0(client_r_valid_o))
   `IDSCP_ASSERT(ArAllocFree, ar_alloc_i |-> !valid_q[ar_slot])
   `IDSCP_ASSERT(AwAllocFree, aw_alloc_i |-> !valid_q[aw_slot])
   `IDSCP_ASSERT(TwoAllocsTwoSlots, (ar_alloc_i && aw_alloc_i) |-> (ar_slot != aw_slot))
   `IDSCP_ASSERT(LocalStartsWhenFree, !(lr_start_i && lr_valid_q) && !(lb_start_i && lb_valid_q))
   `IDSCP_ASSERT(LocalRdClientInRange, lr_valid_q |-> (32'(lr_client_q) < NumClients))
   `IDSCP_ASSERT(LocalWrClientInRange, lb_valid_q |-> (32'(lb_client_q) < NumClients))
+  // A local beat that lost its turn leaves in the next cycle.
+  `IDSCP_ASSERT(LocalRNotStarved, (lr_valid_q && !lr_fire) |=> lr_fire)
+  `IDSCP_ASSERT(LocalBNotStarved, (lb_valid_q && !lb_fire) |=> lb_fire)
+  // The top grants a buffered client only with room for every beat it will get.
+  `IDSCP_ASSERT(SinkBRoom, (sink_b_valid & ~buf_b_ready) == '0)
+  `IDSCP_ASSERT(SinkRRoom, (sink_r_valid & ~buf_r_ready) == '0)
+  // A client without a buffer takes every beat.
+  `IDSCP_ASSUME(DirectBReady, (client_b_valid_o & ~Buffered & ~client_b_ready_i) == '0)
+  `IDSCP_ASSUME(DirectRReady, (client_r_valid_o & ~Buffered & ~client_r_ready_i) == '0)
   // The bus side of the B and R handshakes is the environment's: assumed, not asserted.
   `IDSCP_ASSUME(BusBHeld, (mgr_b_valid_i && !mgr_b_ready_o) |=> (mgr_b_valid_i && $stable(mgr_b_i)))
   `IDSCP_ASSUME(BusRHeld, (mgr_r_valid_i && !mgr_r_ready_o) |=> (mgr_r_valid_i && $stable(mgr_r_i)))
-  `IDSCP_ASSERT(ClientBHeld, cl_b_stall |=> ($stable(client_b_valid_o) && $stable(client_b_o)))
-  `IDSCP_ASSERT(ClientRHeld, cl_r_stall |=> ($stable(client_r_valid_o) && $stable(client_r_o)))
   `IDSCP_ASSERT_KNOWN(MgrBReadyKnown, mgr_b_ready_o)
   `IDSCP_ASSERT_KNOWN(MgrRReadyKnown, mgr_r_ready_o)
   `IDSCP_ASSERT_KNOWN(ClientBValidKnown, client_b_valid_o)
   `IDSCP_ASSERT_KNOWN(ClientRValidKnown, client_r_valid_o)
   `IDSCP_ASSERT_KNOWN(ErrRdKnown, err_o[AxiMgrErrRead].valid)
   `IDSCP_ASSERT_KNOWN(ErrWrKnown, err_o[AxiMgrErrWrite].valid)
-  `IDSCP_ASSERT_KNOWN_IF(ClientBKnown, client_b_o, |client_b_valid_o)
-  `IDSCP_ASSERT_KNOWN_IF(ClientRKnown, client_r_o, |client_r_valid_o)
 
 endmodule

@@ -11,8 +11,13 @@
 // (idscp_icache_refill) when it is free and no refill touches the set; other harts keep
 // hitting. A parity error invalidates the way, answers as a miss and raises a correctable
 // event on err_o (registered); a lookup that read the set before that invalidation landed
-// treats the way as invalid, so one upset gives one event. inv_req_i walks every set
-// invalidating it (inv_busy_o); the walk also runs after reset.
+// treats the way as invalid, so one upset gives one event per array (a tag and a data error of
+// one lookup are both reported, on their own ports). inv_req_i walks every set invalidating it
+// (inv_busy_o); the walk also runs after reset. hart_cancel_i[h] (level) answers the hart's
+// fetches hit = 0 without a wake and without any access, clears its failed-refill record and
+// wake, and drops or orphans its refill; hart_idle_o[h] is high when nothing of the hart is
+// pending (an orphaned refill excepted). inj_i arms an inversion of bits of the next tag
+// validation or refill data word written.
 module idscp_icache
   import idscp_pkg::*;
   import idscp_cmp_pkg::*;
@@ -23,29 +28,34 @@ module idscp_icache
     // Derived, do not override
     parameter int unsigned NumHarts = Cfg.NumHarts
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Front end
-    input  logic                            ic_req_valid_i,
-    output logic                            ic_req_ready_o,
-    input  ic_req_t                         ic_req_i,
-    output logic                            ic_rsp_valid_o,   // one cycle after acceptance
-    output ic_rsp_t                         ic_rsp_o,
-    output logic             [NumHarts-1:0] ic_wake_o,        // the hart may retry after hit = 0
+    input logic ic_req_valid_i,
+    output logic ic_req_ready_o,
+    input ic_req_t ic_req_i,
+    output logic ic_rsp_valid_o,  // one cycle after acceptance
+    output ic_rsp_t ic_rsp_o,
+    output logic [NumHarts-1:0] ic_wake_o,  // the hart may retry after hit = 0
+    // Hart control (hart run controller)
+    input logic [NumHarts-1:0] hart_cancel_i,  // level: drop the hart's state
+    output logic [NumHarts-1:0] hart_idle_o,  // nothing of the hart pending
     // Invalidation (FENCE.I, system control)
-    input  logic                            inv_req_i,        // pulse: invalidate every line
-    output logic                            inv_busy_o,
+    input logic inv_req_i,  // pulse: invalidate every line
+    output logic inv_busy_o,
     // TCM requester (ITCM fetches)
-    output logic                            tcm_req_valid_o,
-    input  logic                            tcm_req_ready_i,
-    output idscp_tcm_req_t                  tcm_req_o,
-    input  logic                            tcm_rsp_valid_i,
-    input  idscp_tcm_rsp_t                  tcm_rsp_i,
+    output logic tcm_req_valid_o,
+    input logic tcm_req_ready_i,
+    output idscp_tcm_req_t tcm_req_o,
+    input logic tcm_rsp_valid_i,
+    input idscp_tcm_rsp_t tcm_rsp_i,
     // AXI4 client (refills)
-    output axi_mgr_req_t                    axi_req_o,
-    input  axi_mgr_rsp_t                    axi_rsp_i,
-    // Errors
-    output idscp_err_event_t                err_o
+    output axi_mgr_req_t axi_req_o,
+    input axi_mgr_rsp_t axi_rsp_i,
+    // Error injection (InjIcacheTag, InjIcacheData) and errors (IcacheErr* indices)
+    input idscp_err_inj_t inj_i[IcacheNumInj],
+    output logic inj_done_o[IcacheNumInj],
+    output idscp_err_event_t err_o[IcacheNumErr]
 );
 
   `include "idscp_assert.svh"
@@ -110,15 +120,17 @@ module idscp_icache
   logic                     c0_mem;
   logic                     c0_itcm;
   logic          [IdxW-1:0] c0_set;
+  logic                     c0_cancel;  // the requesting hart is cancelled
 
-  assign ic_req_ready_o  = !walk_active_q;
-  assign req_accept      = ic_req_valid_i && ic_req_ready_o;
-  assign c0_region       = decode_region(ic_req_i.addr, Cfg.ItcmBytes, Cfg.DtcmBytes);
-  assign c0_mem          = (c0_region == RegionMem);
-  assign c0_itcm         = (c0_region == RegionItcm);
-  assign c0_set          = ic_req_i.addr[LineOffW+:IdxW];
+  assign ic_req_ready_o = !walk_active_q;
+  assign req_accept = ic_req_valid_i && ic_req_ready_o;
+  assign c0_region = decode_region(ic_req_i.addr, Cfg.ItcmBytes, Cfg.DtcmBytes);
+  assign c0_mem = (c0_region == RegionMem);
+  assign c0_itcm = (c0_region == RegionItcm);
+  assign c0_set = ic_req_i.addr[LineOffW+:IdxW];
+  assign c0_cancel = (32'(ic_req_i.hart) >= NumHarts) || hart_cancel_i[HartSelW'(ic_req_i.hart)];
 
-  assign tcm_req_valid_o = req_accept && c0_itcm;
+  assign tcm_req_valid_o = req_accept && c0_itcm && !c0_cancel;
 
   always_comb begin
     tcm_req_o          = '0;
@@ -135,6 +147,7 @@ module idscp_icache
   logic          [       31:3] c1_addr_q;
   idscp_region_e               c1_region_q;
   logic                        c1_tcm_gnt_q;
+  logic                        c1_cancel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -142,12 +155,14 @@ module idscp_icache
       c1_hart_q    <= '0;
       c1_region_q  <= RegionNone;
       c1_tcm_gnt_q <= 1'b0;
+      c1_cancel_q  <= 1'b0;
     end else begin
       c1_valid_q   <= req_accept;
       c1_tcm_gnt_q <= tcm_req_valid_o && tcm_req_ready_i;
       if (req_accept) begin
         c1_hart_q   <= ic_req_i.hart;
         c1_region_q <= c0_region;
+        c1_cancel_q <= c0_cancel;
       end
     end
   end
@@ -174,6 +189,8 @@ module idscp_icache
   logic [         WayW-1:0]               rf_data_way;
   logic [IdxW+WordSelW-1:0]               rf_data_addr;
   logic [             63:0]               rf_data;
+  logic [         TagW+1:0]               tag_flip;  // error injection into the written word
+  logic [     DataRamW-1:0]               data_flip;
 
   for (genvar gw = 0; gw < Ways; gw++) begin : gen_way
     idscp_icache_way #(
@@ -181,7 +198,7 @@ module idscp_icache
         .TagW(TagW)
     ) u_way (
         .clk_i         (clk_i),
-        .rd_req_i      (req_accept && c0_mem),
+        .rd_req_i      (req_accept && c0_mem && !c0_cancel),
         .rd_set_i      (c0_set),
         .rd_word_i     (ic_req_i.addr[3+:WordSelW]),
         .tag_valid_o   (rd_tag_valid[gw]),
@@ -193,9 +210,11 @@ module idscp_icache
         .tag_wr_set_i  (tag_wr_set),
         .tag_wr_valid_i(tag_wr_valid),
         .tag_wr_tag_i  (tag_wr_tag),
+        .tag_wr_flip_i (tag_flip),
         .data_we_i     (rf_data_we && (32'(rf_data_way) == gw)),
         .data_wr_addr_i(rf_data_addr),
-        .data_wr_i     (rf_data)
+        .data_wr_i     (rf_data),
+        .data_wr_flip_i(data_flip)
     );
   end
 
@@ -220,7 +239,7 @@ module idscp_icache
   logic [DataParW-1:0] hit_perr;
   logic [    WayW-1:0] hit_way;
 
-  assign c1_mem  = c1_valid_q && (c1_region_q == RegionMem);
+  assign c1_mem  = c1_valid_q && (c1_region_q == RegionMem) && !c1_cancel_q;
   assign c1_tag  = c1_addr_q[30:TagLsb];
   assign c1_set  = c1_addr_q[LineOffW+:IdxW];
   assign c1_line = c1_addr_q[31:LineOffW];
@@ -252,6 +271,7 @@ module idscp_icache
   logic [NumHarts-1:0][31:LineOffW] eng_line;
   logic [NumHarts-1:0][   WayW-1:0] eng_way;
   logic [NumHarts-1:0]              eng_fail;
+  logic [NumHarts-1:0]              eng_orphan;
   logic [NumHarts-1:0]              eng_tag_req;
   logic [NumHarts-1:0]              eng_tag_wr_valid;
   logic [NumHarts-1:0]              eng_tag_gnt;
@@ -286,7 +306,8 @@ module idscp_icache
   // A memory-window fetch not served from the cache and not answered by a failed-refill record.
   assign miss       = c1_mem && (!hit_any || data_err) && !c1_fail_rec;
   assign miss_alloc = miss && !c1_eng_busy && !c1_set_busy && !walk_active_q;
-  assign alloc      = miss_alloc ? c1_hart_dec : '0;
+  // A hart cancelled after its lookup was accepted allocates nothing either.
+  assign alloc      = miss_alloc ? (c1_hart_dec & ~hart_cancel_i) : '0;
 
   // Victim: the failing way after a data error, else the first invalid way, else pseudo-random.
   always_comb begin
@@ -321,9 +342,11 @@ module idscp_icache
       .alloc_line_i  (c1_line),
       .alloc_way_i   (victim_way),
       .inv_i         (inv_req_i),
+      .cancel_i      (hart_cancel_i),
       .eng_busy_o    (eng_busy),
       .eng_line_o    (eng_line),
       .eng_way_o     (eng_way),
+      .eng_orphan_o  (eng_orphan),
       .fail_o        (eng_fail),
       .tag_req_o     (eng_tag_req),
       .tag_wr_valid_o(eng_tag_wr_valid),
@@ -332,6 +355,7 @@ module idscp_icache
       .data_way_o    (rf_data_way),
       .data_addr_o   (rf_data_addr),
       .data_o        (rf_data),
+      .err_o         (err_o[IcacheErrRefill]),
       .axi_req_o     (axi_req_o),
       .axi_rsp_i     (axi_rsp_i)
   );
@@ -342,7 +366,7 @@ module idscp_icache
       fail_rec_valid_q <= '0;
     end else begin
       for (int unsigned h = 0; h < NumHarts; h++) begin
-        if (inv_req_i || alloc[h]) begin
+        if (inv_req_i || alloc[h] || hart_cancel_i[h]) begin
           fail_rec_valid_q[h] <= 1'b0;
         end else if (eng_fail[h]) begin
           fail_rec_valid_q[h] <= 1'b1;
@@ -459,7 +483,7 @@ module idscp_icache
     ic_rsp_o       = '0;
     ic_rsp_o.hart  = c1_hart_q;
     rsp_not_served = 1'b0;
-    unique case (c1_region_q)
+    unique case (c1_cancel_q ? RegionNone : c1_region_q)
       RegionMem: begin
         ic_rsp_o.rdata = hit_data;
         if (hit_any && !data_err) begin
@@ -478,8 +502,8 @@ module idscp_icache
         rsp_not_served = !c1_tcm_gnt_q;
       end
       default: begin  // device window, DTCM, peripherals, unmapped: access fault
-        ic_rsp_o.hit = 1'b1;
-        ic_rsp_o.err = 1'b1;
+        ic_rsp_o.hit = !c1_cancel_q;
+        ic_rsp_o.err = !c1_cancel_q;
       end
     endcase
   end
@@ -495,6 +519,7 @@ module idscp_icache
   logic [NumHarts-1:0]           wake_ready;
   logic [NumHarts-1:0]           not_served;
 
+  // A cancelled hart's fetch is answered hit = 0 without a wake: the hart is held in reset.
   assign not_served = (c1_valid_q && rsp_not_served) ? c1_hart_dec : '0;
 
   always_comb begin
@@ -505,7 +530,7 @@ module idscp_icache
           wake_ready[h] = 1'b0;
         end
       end
-      ic_wake_o[h] = wake_pend_q[h] && (!wake_mem_q[h] || wake_ready[h]);
+      ic_wake_o[h] = wake_pend_q[h] && (!wake_mem_q[h] || wake_ready[h]) && !hart_cancel_i[h];
     end
   end
 
@@ -515,7 +540,9 @@ module idscp_icache
       wake_mem_q  <= '0;
     end else begin
       for (int unsigned h = 0; h < NumHarts; h++) begin
-        if (not_served[h]) begin
+        if (hart_cancel_i[h]) begin
+          wake_pend_q[h] <= 1'b0;
+        end else if (not_served[h]) begin
           wake_pend_q[h] <= 1'b1;
           wake_mem_q[h]  <= (c1_region_q == RegionMem);
         end else if (ic_wake_o[h]) begin
@@ -534,37 +561,107 @@ module idscp_icache
   end
 
   // ------------------------------------------------------------------------------------------
-  // Error events (registered)
+  // Error events (registered): tag and data parity on their own ports, so a lookup with both
+  // reports both.
   // ------------------------------------------------------------------------------------------
-  idscp_err_event_t err_d;
-  idscp_err_event_t err_q;
+  idscp_err_event_t err_base;
+  idscp_err_event_t err_tag_d;
+  idscp_err_event_t err_data_d;
+  idscp_err_event_t err_tag_q;
+  idscp_err_event_t err_data_q;
 
   always_comb begin
-    err_d                = ErrEventNone;
-    err_d.sev            = SevCorrectable;
-    err_d.addr           = PhysAddrW'({c1_line, {LineOffW{1'b0}}});
-    err_d.requester.kind = SrcHart;
-    err_d.requester.hart = c1_hart_q;
-    if (data_err) begin
-      err_d.valid    = 1'b1;
-      err_d.src      = ErrSrcIcacheData;
-      err_d.syndrome = {3'b000, 1'(hit_way), 2'b00, hit_perr};
-    end else if (|tag_err_ways) begin
-      err_d.valid    = 1'b1;
-      err_d.src      = ErrSrcIcacheTag;
-      err_d.syndrome = 8'(tag_err_ways);
-    end
+    err_base                = ErrEventNone;
+    err_base.sev            = SevCorrectable;
+    err_base.addr           = PhysAddrW'({c1_line, {LineOffW{1'b0}}});
+    err_base.requester.kind = SrcHart;
+    err_base.requester.hart = c1_hart_q;
+    err_data_d              = err_base;
+    err_data_d.valid        = data_err;
+    err_data_d.src          = ErrSrcIcacheData;
+    err_data_d.syndrome     = {3'b000, 1'(hit_way), 2'b00, hit_perr};
+    err_tag_d               = err_base;
+    err_tag_d.valid         = |tag_err_ways;
+    err_tag_d.src           = ErrSrcIcacheTag;
+    err_tag_d.syndrome      = 8'(tag_err_ways);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_q <= ErrEventNone;
+      err_tag_q  <= ErrEventNone;
+      err_data_q <= ErrEventNone;
     end else begin
-      err_q <= err_d.valid ? err_d : ErrEventNone;
+      err_tag_q  <= err_tag_d.valid ? err_tag_d : ErrEventNone;
+      err_data_q <= err_data_d.valid ? err_data_d : ErrEventNone;
     end
   end
 
-  assign err_o = err_q;
+  assign err_o[IcacheErrTag]  = err_tag_q;
+  assign err_o[IcacheErrData] = err_data_q;
+
+  // ------------------------------------------------------------------------------------------
+  // Error injection: the next tag validation (line fill) or refill data beat written stores its
+  // word with bit_a (and bit_b when double_err) inverted. An injection is performed once; the
+  // array ignores arm from then until arm falls (inj_done_o is a registered pulse, so the
+  // injection register clears one cycle after the write). A bit past the word inverts nothing.
+  // ------------------------------------------------------------------------------------------
+  logic [IcacheNumInj-1:0] inj_used_q;  // performed, arm not yet cleared
+  logic [IcacheNumInj-1:0] inj_fire;
+  logic [IcacheNumInj-1:0] inj_done_q;
+  logic                    tag_fill_write;
+
+  function automatic logic [DataRamW-1:0] inj_mask(logic [6:0] bit_a, logic [6:0] bit_b,
+                                                   logic double_err);
+    logic [DataRamW-1:0] m;
+    m = '0;
+    for (int unsigned i = 0; i < DataRamW; i++) begin
+      if ((32'(bit_a) == i) || (double_err && (32'(bit_b) == i))) begin
+        m[i] = 1'b1;
+      end
+    end
+    return m;
+  endfunction
+
+  assign tag_fill_write = (|tag_we) && tag_wr_valid;
+  assign inj_fire[IcacheInjTag]   = inj_i[IcacheInjTag].arm && !inj_used_q[IcacheInjTag] &&
+                                    tag_fill_write;
+  assign inj_fire[IcacheInjData]  = inj_i[IcacheInjData].arm && !inj_used_q[IcacheInjData] &&
+                                    rf_data_we;
+  assign tag_flip = inj_fire[IcacheInjTag] ? (TagW + 2)'(inj_mask(
+      inj_i[IcacheInjTag].bit_a, inj_i[IcacheInjTag].bit_b, inj_i[IcacheInjTag].double_err
+  )) : '0;
+  assign data_flip = inj_fire[IcacheInjData] ? inj_mask(
+      inj_i[IcacheInjData].bit_a, inj_i[IcacheInjData].bit_b, inj_i[IcacheInjData].double_err
+  ) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_used_q <= '0;
+      inj_done_q <= '0;
+    end else begin
+      inj_done_q <= inj_fire;
+      for (int unsigned k = 0; k < IcacheNumInj; k++) begin
+        if (!inj_i[k].arm) begin
+          inj_used_q[k] <= 1'b0;
+        end else if (inj_fire[k]) begin
+          inj_used_q[k] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign inj_done_o[IcacheInjTag]  = inj_done_q[IcacheInjTag];
+  assign inj_done_o[IcacheInjData] = inj_done_q[IcacheInjData];
+
+  // ------------------------------------------------------------------------------------------
+  // Idle: no refill (an orphaned one excepted), no wake, no record, no fetch in C1.
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      hart_idle_o[h] = !(eng_busy[h] && !eng_orphan[h]) && !wake_pend_q[h] &&
+                       !fail_rec_valid_q[h] && !(c1_valid_q && !c1_cancel_q && c1_hart_dec[h]);
+    end
+  end
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -590,8 +687,14 @@ module idscp_icache
   `IDSCP_ASSERT_KNOWN(InvBusyKnown, inv_busy_o)
   `IDSCP_ASSERT_KNOWN(TcmReqValidKnown, tcm_req_valid_o)
   `IDSCP_ASSERT_KNOWN_IF(TcmReqKnown, tcm_req_o, tcm_req_valid_o)
-  `IDSCP_ASSERT_KNOWN(ErrValidKnown, err_o.valid)
-  `IDSCP_ASSERT_KNOWN_IF(ErrKnown, err_o, err_o.valid)
+  `IDSCP_ASSERT_KNOWN(ErrTagValidKnown, err_o[IcacheErrTag].valid)
+  `IDSCP_ASSERT_KNOWN_IF(ErrTagKnown, err_o[IcacheErrTag], err_o[IcacheErrTag].valid)
+  `IDSCP_ASSERT_KNOWN(ErrDataValidKnown, err_o[IcacheErrData].valid)
+  `IDSCP_ASSERT_KNOWN_IF(ErrDataKnown, err_o[IcacheErrData], err_o[IcacheErrData].valid)
+  `IDSCP_ASSERT_KNOWN(IdleKnown, hart_idle_o)
+  `IDSCP_ASSERT_KNOWN(InjDoneKnown, {inj_done_o[IcacheInjTag], inj_done_o[IcacheInjData]})
+  `IDSCP_ASSERT(NoWakeWhileCancelled, (ic_wake_o & hart_cancel_i) == '0)
+  `IDSCP_ASSERT(NoTcmWhileCancelled, tcm_req_valid_o |-> !c0_cancel)
 
   // One upset gives one event: a lookup finds no failing way (event or invalidation) in a set
   // and way whose parity invalidation is written in its C1 cycle or was written in its C0 cycle
@@ -608,7 +711,9 @@ module idscp_icache
 
   // Every not-served answer leaves a wake pending, even when an older wake fires with it.
   for (genvar gh = 0; gh < NumHarts; gh++) begin : gen_wake_assert
-    `IDSCP_ASSERT(WakePendsAfterNotServed, not_served[gh] |=> wake_pend_q[gh])
+    `IDSCP_ASSERT(WakePendsAfterNotServed,
+                  (not_served[gh] && !hart_cancel_i[gh]) |=> wake_pend_q[gh])
+    `IDSCP_ASSERT(NoAllocWhileCancelled, alloc[gh] |-> !hart_cancel_i[gh])
   end
 
 endmodule

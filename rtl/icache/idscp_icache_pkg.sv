@@ -10,6 +10,21 @@ package idscp_icache_pkg;
   localparam int unsigned DataParW = 2;  // data parity bits per 64-bit word (per 32 bits)
   localparam int unsigned DataRamW = 64 + DataParW;
 
+  // Error-event ports of idscp_icache.
+  localparam int unsigned IcacheNumErr = 3;
+  localparam int unsigned IcacheErrTag = 0;  // ErrSrcIcacheTag, tag parity
+  localparam int unsigned IcacheErrData = 1;  // ErrSrcIcacheData, data parity
+  localparam int unsigned IcacheErrRefill = 2;  // ErrSrcBusRead, refill burst length violation
+
+  // Error-injection inputs of idscp_icache, in the order of the Inj* indices of idscp_pkg.
+  localparam int unsigned IcacheNumInj = 2;
+  localparam int unsigned IcacheInjTag = 0;  // InjIcacheTag
+  localparam int unsigned IcacheInjData = 1;  // InjIcacheData
+
+  // Syndrome bits of an IcacheErrRefill event.
+  localparam int unsigned RefillSynShort = 0;  // RLAST before the fourth beat
+  localparam int unsigned RefillSynLong = 1;  // no RLAST on the fourth beat
+
   // Refill engine (one per hart).
   typedef enum logic [2:0] {
     RfIdle  = 3'd0,  // free

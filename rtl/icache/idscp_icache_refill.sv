@@ -6,9 +6,14 @@
 // ar_ready), receives four 64-bit INCR beats routed by ID index = hart and writes each into the
 // data RAM of its way (data_we_o, at most one beat per cycle), then writes the tag valid
 // (tag_req_o with tag_wr_valid_o) and spends one cycle in Done with its set still busy. A beat
-// with SLVERR or DECERR fails the refill: the tag is not validated and fail_o[h] pulses with
-// the engine's line still on eng_line_o. inv_i (invalidate all) stops every active refill
-// from validating its line. r_ready is always high; AW and W are never used.
+// with SLVERR, DECERR or RUSER poison fails the refill: the tag is not validated and fail_o[h]
+// pulses with the engine's line still on eng_line_o. RLAST is checked: a burst that ends early
+// or runs past four beats fails the refill as well (surplus beats are taken and not written, so
+// the engine leaves Data only with the beat carrying RLAST) and raises err_o. inv_i
+// (invalidate all) stops every active refill from validating its line. cancel_i[h] drops engine
+// h before its AR is sent; once sent, the engine is orphaned: it keeps its ID busy until the
+// burst's last beat, writes nothing valid and raises no failure. r_ready is always high; AW and
+// W are never used.
 module idscp_icache_refill
   import idscp_axi_pkg::*;
   import idscp_icache_pkg::*;
@@ -27,10 +32,12 @@ module idscp_icache_refill
     input logic [31:LineOffW] alloc_line_i,
     input logic [WayW-1:0] alloc_way_i,
     input logic inv_i,  // invalidate-all pulse
+    input logic [NumHarts-1:0] cancel_i,  // hart restart: drop or orphan the hart's engine
     // Engine status
     output logic [NumHarts-1:0] eng_busy_o,
     output logic [NumHarts-1:0][31:LineOffW] eng_line_o,
     output logic [NumHarts-1:0][WayW-1:0] eng_way_o,
+    output logic [NumHarts-1:0] eng_orphan_o,  // busy only until a cancelled burst ends
     output logic [NumHarts-1:0] fail_o,  // refill ended with a bus error
     // Tag writes (Inval: invalid, Valid: valid)
     output logic [NumHarts-1:0] tag_req_o,
@@ -41,6 +48,8 @@ module idscp_icache_refill
     output logic [WayW-1:0] data_way_o,
     output logic [IdxW+WordSelW-1:0] data_addr_o,
     output logic [63:0] data_o,
+    // Burst length violation (ErrSrcBusRead, registered)
+    output idscp_pkg::idscp_err_event_t err_o,
     // AXI4 client port
     output axi_mgr_req_t axi_req_o,
     input axi_mgr_rsp_t axi_rsp_i
@@ -134,8 +143,9 @@ module idscp_icache_refill
   logic [NumHarts-1:0] r_beat_eng;
   logic                r_beat_err;
 
-  assign r_beat     = axi_rsp_i.r_valid && (axi_rsp_i.r.id.class_ == IdClassIcacheRefill);
-  assign r_beat_err = (axi_rsp_i.r.resp == RespSlvErr) || (axi_rsp_i.r.resp == RespDecErr);
+  assign r_beat = axi_rsp_i.r_valid && (axi_rsp_i.r.id.class_ == IdClassIcacheRefill);
+  assign r_beat_err = (axi_rsp_i.r.resp == RespSlvErr) || (axi_rsp_i.r.resp == RespDecErr) ||
+                      axi_rsp_i.r.user[RUserPoison];
 
   always_comb begin
     for (int unsigned e = 0; e < NumHarts; e++) begin
@@ -148,6 +158,9 @@ module idscp_icache_refill
   // ------------------------------------------------------------------------------------------
   rf_state_e [NumHarts-1:0]               eng_state;
   logic      [NumHarts-1:0][WordSelW-1:0] eng_beat;
+  logic      [NumHarts-1:0]               eng_drain;  // surplus beats: taken, not written
+  logic      [NumHarts-1:0]               eng_short;  // this beat ends the burst early
+  logic      [NumHarts-1:0]               eng_long;  // the fourth beat lacks RLAST
 
   for (genvar ge = 0; ge < NumHarts; ge++) begin : gen_eng
     rf_state_e                state_q;
@@ -158,48 +171,72 @@ module idscp_icache_refill
     logic                     err_d;
     logic                     no_valid_q;  // an invalidation arrived: do not validate
     logic                     no_valid_d;
+    logic                     orphan_q;  // the hart was cancelled after the AR was sent
+    logic                     orphan_d;
+    logic                     drain_q;  // four beats in, RLAST not yet seen
+    logic                     drain_d;
     logic      [WordSelW-1:0] beat_d;
     logic                     beat_last;
+    logic                     burst_end;
     logic      [ 31:LineOffW] line_q;
     logic      [    WayW-1:0] way_q;
 
-    assign beat_last = r_beat_eng[ge] && (beat_q == LastBeat);
+    assign beat_last = r_beat_eng[ge] && (beat_q == LastBeat) && !drain_q;
+    assign burst_end = r_beat_eng[ge] && axi_rsp_i.r.last;
 
     always_comb begin
       state_d    = state_q;
       err_d      = err_q;
-      no_valid_d = no_valid_q || (inv_i && (state_q != RfIdle));
+      no_valid_d = no_valid_q || (inv_i && (state_q != RfIdle)) || cancel_i[ge];
+      orphan_d   = orphan_q;
+      drain_d    = drain_q;
       beat_d     = beat_q;
       fail       = 1'b0;
       unique case (state_q)
         // Free: a miss of this hart allocates it.
         RfIdle: begin
+          no_valid_d = no_valid_q;
           if (alloc_i[ge]) begin
             state_d    = RfInval;
             err_d      = 1'b0;
             no_valid_d = inv_i;
+            orphan_d   = 1'b0;
+            drain_d    = 1'b0;
             beat_d     = '0;
           end
         end
-        // Victim tag invalid before any data beat can reach the way.
+        // Victim tag invalid before any data beat can reach the way. A cancel drops the
+        // engine; the victim stays invalid, which is harmless.
         RfInval: begin
-          if (tag_gnt_i[ge]) begin
+          if (cancel_i[ge]) begin
+            state_d = RfIdle;
+          end else if (tag_gnt_i[ge]) begin
             state_d = RfAddr;
           end
         end
-        // Waiting for the read address register.
+        // Waiting for the read address register (not requested while cancelled).
         RfAddr: begin
-          if (ar_load && ar_gnt[ge]) begin
+          if (cancel_i[ge]) begin
+            state_d = RfIdle;
+          end else if (ar_load && ar_gnt[ge]) begin
             state_d = RfData;
           end
         end
-        // Beats in order of address; the fourth ends the data phase.
+        // Beats in order of address; the beat with RLAST ends the data phase. RLAST before the
+        // fourth beat, or a fourth beat without it, is an error; beats past the fourth are
+        // drained.
         RfData: begin
+          orphan_d = orphan_q || cancel_i[ge];
           if (r_beat_eng[ge]) begin
             beat_d = beat_q + 1'b1;
-            err_d  = err_q || r_beat_err;
-            if (beat_last) begin
-              if (err_d) begin
+            err_d  = err_q || r_beat_err || eng_short[ge] || eng_long[ge];
+            if (beat_last && !burst_end) begin
+              drain_d = 1'b1;
+            end
+            if (burst_end) begin
+              if (orphan_d) begin
+                state_d = RfDone;
+              end else if (err_d) begin
                 fail    = 1'b1;
                 state_d = RfDone;
               end else if (no_valid_d) begin
@@ -210,7 +247,7 @@ module idscp_icache_refill
             end
           end
         end
-        // Tag valid, unless an invalidation arrived meanwhile.
+        // Tag valid, unless an invalidation or a cancel arrived meanwhile.
         RfValid: begin
           if (no_valid_q || tag_gnt_i[ge]) begin
             state_d = RfDone;
@@ -231,11 +268,15 @@ module idscp_icache_refill
         state_q    <= RfIdle;
         err_q      <= 1'b0;
         no_valid_q <= 1'b0;
+        orphan_q   <= 1'b0;
+        drain_q    <= 1'b0;
         beat_q     <= '0;
       end else begin
         state_q    <= state_d;
         err_q      <= err_d;
         no_valid_q <= no_valid_d;
+        orphan_q   <= orphan_d;
+        drain_q    <= drain_d;
         beat_q     <= beat_d;
       end
     end
@@ -247,16 +288,52 @@ module idscp_icache_refill
       end
     end
 
-    assign eng_state[ge]      = state_q;
-    assign eng_beat[ge]       = beat_q;
-    assign fail_o[ge]         = fail;
-    assign eng_busy_o[ge]     = (state_q != RfIdle);
-    assign eng_line_o[ge]     = line_q;
-    assign eng_way_o[ge]      = way_q;
-    assign ar_req[ge]         = (state_q == RfAddr);
-    assign tag_req_o[ge]      = (state_q == RfInval) || ((state_q == RfValid) && !no_valid_q);
+    assign eng_state[ge] = state_q;
+    assign eng_beat[ge] = beat_q;
+    assign eng_drain[ge] = drain_q;
+    assign eng_short[ge] = r_beat_eng[ge] && axi_rsp_i.r.last && (beat_q != LastBeat) && !drain_q;
+    assign eng_long[ge] = beat_last && !axi_rsp_i.r.last;
+    assign fail_o[ge] = fail;
+    assign eng_busy_o[ge] = (state_q != RfIdle);
+    assign eng_orphan_o[ge] = orphan_q && (state_q != RfIdle);
+    assign eng_line_o[ge] = line_q;
+    assign eng_way_o[ge] = way_q;
+    assign ar_req[ge] = (state_q == RfAddr) && !cancel_i[ge];
+    assign tag_req_o[ge] = (state_q == RfInval) || ((state_q == RfValid) && !no_valid_q);
     assign tag_wr_valid_o[ge] = (state_q == RfValid);
   end
+
+  // ------------------------------------------------------------------------------------------
+  // Burst length violations: at most one R beat per cycle, so one event per cycle.
+  // ------------------------------------------------------------------------------------------
+  idscp_pkg::idscp_err_event_t err_d;
+  idscp_pkg::idscp_err_event_t err_q;
+
+  always_comb begin
+    err_d                = idscp_pkg::ErrEventNone;
+    err_d.src            = idscp_pkg::ErrSrcBusRead;
+    err_d.sev            = idscp_pkg::SevUncorrectable;
+    err_d.requester.kind = idscp_pkg::SrcHart;
+    for (int unsigned e = 0; e < NumHarts; e++) begin
+      if (eng_short[e] || eng_long[e]) begin
+        err_d.valid                    = 1'b1;
+        err_d.addr                     = idscp_pkg::PhysAddrW'({eng_line_o[e], {LineOffW{1'b0}}});
+        err_d.syndrome[RefillSynShort] = eng_short[e];
+        err_d.syndrome[RefillSynLong]  = eng_long[e];
+        err_d.requester.hart           = idscp_pkg::HartIdW'(e);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= idscp_pkg::ErrEventNone;
+    end else begin
+      err_q <= err_d;
+    end
+  end
+
+  assign err_o = err_q;
 
   // ------------------------------------------------------------------------------------------
   // Data RAM write: the beat goes to its engine's way at set and beat index.
@@ -265,14 +342,14 @@ module idscp_icache_refill
     data_way_o  = '0;
     data_addr_o = '0;
     for (int unsigned e = 0; e < NumHarts; e++) begin
-      if (r_beat_eng[e]) begin
+      if (r_beat_eng[e] && !eng_drain[e]) begin
         data_way_o  = data_way_o | eng_way_o[e];
         data_addr_o = data_addr_o | {eng_line_o[e][LineOffW+:IdxW], eng_beat[e]};
       end
     end
   end
 
-  assign data_we_o = |r_beat_eng;
+  assign data_we_o = |(r_beat_eng & ~eng_drain);
   assign data_o    = axi_rsp_i.r.data;
 
   // ------------------------------------------------------------------------------------------
@@ -281,13 +358,12 @@ module idscp_icache_refill
   logic unused_axi;
 
   assign unused_axi = ^{axi_rsp_i.aw_ready, axi_rsp_i.w_ready, axi_rsp_i.b, axi_rsp_i.b_valid,
-                        axi_rsp_i.r.last, axi_rsp_i.r.id.index[2]};
+                        axi_rsp_i.r.id.index[2]};
 
   for (genvar ge = 0; ge < NumHarts; ge++) begin : gen_eng_assert
     `IDSCP_ASSERT(AllocOnlyIdle, alloc_i[ge] |-> (eng_state[ge] == RfIdle))
     `IDSCP_ASSERT(BeatOnlyInData, r_beat_eng[ge] |-> (eng_state[ge] == RfData))
-    `IDSCP_ASSERT(LastBeatMarked,
-                  r_beat_eng[ge] |-> (axi_rsp_i.r.last == (eng_beat[ge] == LastBeat)))
+    `IDSCP_ASSERT(NoArWhileCancelled, (ar_load && ar_gnt[ge]) |-> !cancel_i[ge])
     `IDSCP_ASSERT(GntOnlyReq, tag_gnt_i[ge] |-> tag_req_o[ge])
   end
 
@@ -303,5 +379,7 @@ module idscp_icache_refill
   `IDSCP_ASSERT_KNOWN(EngBusyKnown, eng_busy_o)
   `IDSCP_ASSERT_KNOWN(TagReqKnown, tag_req_o)
   `IDSCP_ASSERT_KNOWN(DataWeKnown, data_we_o)
+  `IDSCP_ASSERT_KNOWN(ErrValidKnown, err_o.valid)
+  `IDSCP_ASSERT_KNOWN_IF(ErrKnown, err_o, err_o.valid)
 
 endmodule

@@ -5,7 +5,8 @@
 // gives the tag word of rd_set_i and the data word rd_set_i/rd_word_i in cycle 1, with the
 // parity checks (tag_perr_o, data_perr_o) combinational on the RAM outputs. Writes: one tag
 // write and one data write per cycle through the RAMs' write ports; a read of the entry being
-// written returns the old value. Arrays are idscp_ram_2p; contents are not reset.
+// written returns the old value. Arrays are idscp_ram_2p; contents are not reset. The flip
+// masks invert bits of the stored word (parity included) for error injection.
 module idscp_icache_way
   import idscp_icache_pkg::*;
 #(
@@ -29,10 +30,12 @@ module idscp_icache_way
     input  logic [         IdxW-1:0] tag_wr_set_i,
     input  logic                     tag_wr_valid_i,
     input  logic [         TagW-1:0] tag_wr_tag_i,
+    input  logic [         TagW+1:0] tag_wr_flip_i,   // bits of {parity, valid, tag} to invert
     // Data write (refill beat)
     input  logic                     data_we_i,
     input  logic [IdxW+WordSelW-1:0] data_wr_addr_i,
-    input  logic [             63:0] data_wr_i
+    input  logic [             63:0] data_wr_i,
+    input  logic [     DataRamW-1:0] data_wr_flip_i   // bits of {parity, data} to invert
 );
 
   `include "idscp_assert.svh"
@@ -49,8 +52,9 @@ module idscp_icache_way
   logic [DataRamW-1:0] data_wr_word;
   logic [DataRamW-1:0] data_rd_word;
 
-  assign tag_wr_word  = {^{tag_wr_valid_i, tag_wr_tag_i}, tag_wr_valid_i, tag_wr_tag_i};
-  assign data_wr_word = {^data_wr_i[63:32], ^data_wr_i[31:0], data_wr_i};
+  assign tag_wr_word  = {^{tag_wr_valid_i, tag_wr_tag_i}, tag_wr_valid_i, tag_wr_tag_i} ^
+                        tag_wr_flip_i;
+  assign data_wr_word = {^data_wr_i[63:32], ^data_wr_i[31:0], data_wr_i} ^ data_wr_flip_i;
 
   idscp_ram_2p #(
       .Width(TagRamW),

@@ -11,6 +11,8 @@ package idscp_axi_pkg;
   localparam int unsigned MgrDataW = 64;
   localparam int unsigned MgrStrbW = MgrDataW / 8;
   localparam int unsigned MgrIdW = 6;
+  localparam int unsigned MgrRUserW = 1;  // R channel user bits from the SoC
+  localparam int unsigned RUserPoison = 0;  // RUSER bit: the beat's data is poisoned
   localparam int unsigned SubAddrW = 32;
   localparam int unsigned SubDataW = 32;
   localparam int unsigned SubStrbW = SubDataW / 8;
@@ -76,10 +78,11 @@ package idscp_axi_pkg;
   } axi_mgr_b_t;
 
   typedef struct packed {
-    axi_mgr_id_t         id;
-    logic [MgrDataW-1:0] data;
-    axi_resp_e           resp;
-    logic                last;
+    axi_mgr_id_t          id;
+    logic [MgrDataW-1:0]  data;
+    axi_resp_e            resp;
+    logic                 last;
+    logic [MgrRUserW-1:0] user;
   } axi_mgr_r_t;
 
   typedef struct packed {

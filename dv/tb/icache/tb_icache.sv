@@ -10,7 +10,10 @@
 // hit is compared with tb_icache_ref; fetches outside the ITCM and memory window must fault;
 // AR requests, TCM requests, wakes, the invalidation timing and the error events are checked.
 // Parity upsets flip one bit of a tag or data RAM word (idscp_ram_2p mem_q) by hierarchical
-// reference. Tests: icache_random, icache_errors, icache_inv, icache_hum.
+// reference. An R-channel modifier between the memory agent and the cache ends a chosen burst
+// early, extends it past four beats or sets the RUSER poison bit on one beat. Hart cancel and
+// error injection are driven by the tests. Tests: icache_random, icache_errors, icache_inv,
+// icache_hum, icache_cancel, icache_inject, icache_burst.
 module tb_icache #(
     parameter int unsigned Config = 0
 );
@@ -60,7 +63,13 @@ module tb_icache #(
   idscp_tcm_rsp_t                  tcm_rsp;
   axi_mgr_req_t                    axi_req;
   axi_mgr_rsp_t                    axi_rsp;
-  idscp_err_event_t                err_ev;
+  axi_mgr_req_t                    conn_req;
+  axi_mgr_rsp_t                    axi_rsp_raw;
+  idscp_err_event_t                err_ev        [3];
+  logic             [NumHarts-1:0] hart_cancel;
+  logic             [NumHarts-1:0] hart_idle;
+  idscp_err_inj_t                  inj           [2];
+  logic                            inj_done      [2];
 
   idscp_icache #(
       .Cfg(Cfg)
@@ -73,6 +82,8 @@ module tb_icache #(
       .ic_rsp_valid_o (ic_rsp_valid),
       .ic_rsp_o       (ic_rsp),
       .ic_wake_o      (ic_wake),
+      .hart_cancel_i  (hart_cancel),
+      .hart_idle_o    (hart_idle),
       .inv_req_i      (inv_req),
       .inv_busy_o     (inv_busy),
       .tcm_req_valid_o(tcm_req_valid),
@@ -82,6 +93,8 @@ module tb_icache #(
       .tcm_rsp_i      (tcm_rsp),
       .axi_req_o      (axi_req),
       .axi_rsp_i      (axi_rsp),
+      .inj_i          (inj),
+      .inj_done_o     (inj_done),
       .err_o          (err_ev)
   );
 
@@ -91,9 +104,87 @@ module tb_icache #(
   );
   idscp_axi_mgr_conn u_conn (
       .axi  (axi),
-      .req_i(axi_req),
-      .rsp_o(axi_rsp)
+      .req_i(conn_req),
+      .rsp_o(axi_rsp_raw)
   );
+
+  // ------------------------------------------------------------------------------------------
+  // R-channel modifier, one burst at a time per refill ID index (armed by a test, disarmed at
+  // the end of that burst): MgShort sets RLAST on the second beat and hides the third and
+  // fourth; MgLong clears RLAST on the fourth beat and adds a fifth beat with RLAST (the agent
+  // is held meanwhile); MgPoison sets the RUSER poison bit on beat mg_poison_beat.
+  // ------------------------------------------------------------------------------------------
+  typedef enum int {
+    MgNone,
+    MgShort,
+    MgLong,
+    MgPoison
+  } mg_mode_e;
+
+  mg_mode_e    mg_mode                         [8];
+  int unsigned mg_beat                         [8];
+  int unsigned mg_poison_beat = 0;
+  bit          mg_extra = 1'b0;
+  axi_mgr_id_t mg_extra_id;
+  int unsigned mg_done = 0;  // bursts modified
+
+  initial foreach (mg_mode[i]) mg_mode[i] = MgNone;
+
+  always_comb begin
+    automatic int unsigned idx = int'(axi_rsp_raw.r.id.index);
+    axi_rsp  = axi_rsp_raw;
+    conn_req = axi_req;
+    if (mg_extra) begin
+      axi_rsp.r_valid  = 1'b1;
+      axi_rsp.r.id     = mg_extra_id;
+      axi_rsp.r.data   = 64'hDEAD_BEEF_0BAD_F00D;
+      axi_rsp.r.resp   = RespOkay;
+      axi_rsp.r.last   = 1'b1;
+      axi_rsp.r.user   = '0;
+      conn_req.r_ready = 1'b0;
+    end else if (axi_rsp_raw.r_valid) begin
+      unique case (mg_mode[idx])
+        MgShort: begin
+          if (mg_beat[idx] == 1) axi_rsp.r.last = 1'b1;
+          if (mg_beat[idx] >= 2) axi_rsp.r_valid = 1'b0;
+        end
+        MgLong: begin
+          if (mg_beat[idx] == 3) axi_rsp.r.last = 1'b0;
+        end
+        MgPoison: begin
+          if (mg_beat[idx] == mg_poison_beat) axi_rsp.r.user[RUserPoison] = 1'b1;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (mg_beat[i]) mg_beat[i] <= 0;
+      mg_extra <= 1'b0;
+    end else if (mg_extra) begin
+      mg_extra <= 1'b0;
+    end else if (rst_n && axi_rsp_raw.r_valid && conn_req.r_ready) begin
+      automatic int unsigned idx = int'(axi_rsp_raw.r.id.index);
+      mg_beat[idx] <= mg_beat[idx] + 1;
+      if (axi_rsp_raw.r.last) begin
+        mg_beat[idx] <= 0;
+        if (mg_mode[idx] != MgNone) mg_done++;
+        if (mg_mode[idx] == MgLong) begin
+          mg_extra    <= 1'b1;
+          mg_extra_id <= axi_rsp_raw.r.id;
+        end
+        mg_mode[idx] <= MgNone;
+      end
+    end
+  end
+
+  function automatic bit cancel_of(int h);
+    for (int g = 0; g < NumHarts; g++) if (g == h) return hart_cancel[g];
+    return 1'b1;
+  endfunction
 
   idscp_axi_mem_agent mem_agent;
   tb_icache_ref       ref_m;
@@ -127,7 +218,9 @@ module tb_icache #(
       void'(tb_check(
           tcm_req_valid == (ic_req_valid && ic_req_ready && ref_m.region(
               ic_req.addr
-          ) == tb_icache_ref::RegItcm),
+          ) == tb_icache_ref::RegItcm && !cancel_of(
+              int'(ic_req.hart)
+          )),
           $sformatf(
               "TCM request valid %0b for fetch %08h (valid %0b ready %0b)",
               tcm_req_valid,
@@ -236,6 +329,7 @@ module tb_icache #(
   // ------------------------------------------------------------------------------------------
   typedef struct {
     idscp_err_src_e  src;
+    idscp_err_sev_e  sev;
     bit [39:0]       addr;
     bit [7:0]        syn;
     bit [7:0]        syn_mask;
@@ -247,39 +341,51 @@ module tb_icache #(
   exp_ev_t     exp_ev          [$];
   int unsigned events_seen = 0;
 
+  // Port of each source (unit page, "Errors").
+  function automatic int unsigned ev_port(idscp_err_src_e src);
+    if (src == ErrSrcIcacheTag) return 0;
+    if (src == ErrSrcIcacheData) return 1;
+    return 2;
+  endfunction
+
   always @(posedge clk) begin
-    if (rst_n && err_ev.valid) begin
-      automatic bit found = 1'b0;
-      events_seen++;
-      idscp_dv_report::info("tb_icache", $sformatf(
-                            "cycle %0d: error event %s addr %010h syndrome %02h hart %0d",
-                            cyc,
-                            err_ev.src.name(),
-                            err_ev.addr,
-                            err_ev.syndrome,
-                            err_ev.requester.hart
-                            ));
-      foreach (exp_ev[i]) begin
-        if (!exp_ev[i].seen && exp_ev[i].src == err_ev.src && exp_ev[i].addr == err_ev.addr &&
-            ((err_ev.syndrome & exp_ev[i].syn_mask) == exp_ev[i].syn) &&
-            err_ev.requester.kind == SrcHart && int'(err_ev.requester.hart) == exp_ev[i].hart &&
-            err_ev.sev == SevCorrectable) begin
-          exp_ev[i].seen = 1'b1;
-          found = 1'b1;
-          break;
+    for (int p = 0; p < 3; p++) begin
+      if (rst_n && err_ev[p].valid) begin
+        automatic bit found = 1'b0;
+        events_seen++;
+        idscp_dv_report::info("tb_icache", $sformatf(
+                              "cycle %0d: error event %s addr %010h syndrome %02h hart %0d",
+                              cyc,
+                              err_ev[p].src.name(),
+                              err_ev[p].addr,
+                              err_ev[p].syndrome,
+                              err_ev[p].requester.hart
+                              ));
+        foreach (exp_ev[i]) begin
+          if (!exp_ev[i].seen && exp_ev[i].src == err_ev[p].src && ev_port(
+                  exp_ev[i].src
+              ) == p && exp_ev[i].addr == err_ev[p].addr &&
+                  ((err_ev[p].syndrome & exp_ev[i].syn_mask) == exp_ev[i].syn) &&
+                  err_ev[p].requester.kind == SrcHart && int'(err_ev[p].requester.hart) ==
+                  exp_ev[i].hart && err_ev[p].sev == exp_ev[i].sev) begin
+            exp_ev[i].seen = 1'b1;
+            found = 1'b1;
+            break;
+          end
         end
+        void'(tb_check(
+            found,
+            $sformatf(
+                "unexpected event on port %0d: %s sev %s addr %010h syndrome %02h hart %0d/%0d",
+                p,
+                err_ev[p].src.name(),
+                err_ev[p].sev.name(),
+                err_ev[p].addr,
+                err_ev[p].syndrome,
+                err_ev[p].requester.kind,
+                err_ev[p].requester.hart)
+        ));
       end
-      void'(tb_check(
-          found,
-          $sformatf(
-              "unexpected error event %s sev %s addr %010h syndrome %02h requester %0d/%0d",
-              err_ev.src.name(),
-              err_ev.sev.name(),
-              err_ev.addr,
-              err_ev.syndrome,
-              err_ev.requester.kind,
-              err_ev.requester.hart)
-      ));
     end
   end
 
@@ -354,6 +460,9 @@ module tb_icache #(
   `include "test_icache_errors.sv"
   `include "test_icache_inv.sv"
   `include "test_icache_hum.sv"
+  `include "test_icache_cancel.sv"
+  `include "test_icache_inject.sv"
+  `include "test_icache_burst.sv"
 
   initial begin
     string            test_name;
@@ -362,6 +471,9 @@ module tb_icache #(
     ic_req_valid = 1'b0;
     ic_req = '0;
     inv_req = 1'b0;
+    hart_cancel = '0;
+    inj[0] = ErrInjNone;
+    inj[1] = ErrInjNone;
     {axi.aw_ready, axi.w_ready, axi.ar_ready, axi.b_valid, axi.r_valid} = '0;
     mcfg = new();
     mem_agent = new("axi_mem", axi, mcfg);
@@ -378,6 +490,9 @@ module tb_icache #(
       "icache_errors": test_icache_errors();
       "icache_inv":    test_icache_inv();
       "icache_hum":    test_icache_hum();
+      "icache_cancel": test_icache_cancel();
+      "icache_inject": test_icache_inject();
+      "icache_burst":  test_icache_burst();
       default: idscp_dv_report::error("tb_icache", {"unknown test ", test_name});
     endcase
     drain();

@@ -28,6 +28,10 @@ bit dir_done[4];
 
 bit acc_prev = 1'b0;
 ic_req_t prev_req;
+bit prev_cancel = 1'b0;  // the previous request's hart was cancelled when it was issued
+int unsigned cancel_cycles[4];  // cycles the hart's cancel has been high
+bit cancel_set[4];  // set by a test: hart_cancel_i from the next step on
+int unsigned n_cancelled_rsp = 0;
 bit inv_pulse = 1'b0;  // set by a test: pulse inv_req_i in the next step
 longint unsigned inv_cycle = 0;
 bit inv_seen = 1'b0;
@@ -51,6 +55,8 @@ int unsigned n_spec = 0;
 
 function automatic void drv_init();
   for (int h = 0; h < 4; h++) begin
+    cancel_cycles[h]  = 0;
+    cancel_set[h]     = 1'b0;
     active[h]         = (h < NumHarts);
     waiting[h]        = 1'b0;
     cur_valid[h]      = 1'b0;
@@ -115,6 +121,14 @@ function automatic void check_rsp(ic_req_t r);
   bit                     [31:0] line = {a[31:5], 5'b0};
   tb_icache_ref::region_e        reg_e = ref_m.region(a);
   n_rsp++;
+  if (prev_cancel) begin
+    // Hart cancel: not served, no wake (unit page, "Hart cancel").
+    void'(tb_check(
+        !ic_rsp.hit, $sformatf("cancelled hart %0d fetch %08h answered hit %0b", h, a, ic_rsp.hit)
+    ));
+    n_cancelled_rsp++;
+    return;
+  end
   case (reg_e)
     tb_icache_ref::RegBad: begin
       void'(tb_check(
@@ -262,8 +276,28 @@ task automatic step();
   end else begin
     void'(tb_check(ic_rsp_valid !== 1'b1, "response without an accepted request"));
   end
+  // Cancel: the hart's wait is dropped, no wake comes, and the hart is idle from the second
+  // cycle of its cancel on (an orphaned refill does not count).
+  for (int h = 0; h < NumHarts; h++) begin
+    if (hart_cancel[h] === 1'b1) begin
+      void'(tb_check(ic_wake[h] !== 1'b1, $sformatf("hart %0d woken while cancelled", h)));
+      if (cancel_cycles[h] >= 2) begin
+        void'(tb_check(
+            hart_idle[h] === 1'b1,
+            $sformatf(
+                "hart %0d not idle %0d cycles into its cancel", h, cancel_cycles[h])
+        ));
+      end
+      cancel_cycles[h]++;
+      waiting[h]        = 1'b0;
+      exp_wake_cycle[h] = 0;
+    end else begin
+      cancel_cycles[h] = 0;
+    end
+  end
   // Wakes.
   for (int h = 0; h < NumHarts; h++) begin
+    if (hart_cancel[h] === 1'b1) continue;
     if (exp_wake_cycle[h] == cyc) begin
       if (!rsp_now[h]) begin
         void'(tb_check(
@@ -307,6 +341,8 @@ task automatic step();
     inv_cycle = cyc;
     inv_seen  = 1'b1;
   end
+  // Cancel levels requested by the test, applied with the request of this cycle.
+  for (int h = 0; h < NumHarts; h++) hart_cancel[h] = cancel_set[h];
   // Request.
   ic_req_valid = 1'b0;
   acc_prev     = 1'b0;
@@ -339,6 +375,7 @@ task automatic step();
     ic_req.addr  = a;
     ic_req.hart  = HartIdW'(h);
     prev_req     = ic_req;
+    prev_cancel  = (hart_cancel[h] === 1'b1);
     acc_prev     = (ic_req_ready === 1'b1);
   end
 endtask

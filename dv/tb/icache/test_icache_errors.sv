@@ -95,6 +95,7 @@ task automatic test_icache_errors();
     e.addr = 40'(line);
     e.hart = h;
     e.seen = 1'b0;
+    e.sev  = SevCorrectable;
     if (kind == 1) begin
       bit_i      = $urandom_range(DataRamW - 1);
       e.src      = ErrSrcIcacheData;
