@@ -9,8 +9,9 @@ Fault-Tolerant Soft-Processor Based on Full/Partial Heterogeneous Dual-Core Prot
 that stalls on every register and branch hazard, in which every register is a triplicated,
 majority-voted component. Here every flop is an ``idscp_tmr_reg`` (three copies with keep
 attributes, bitwise majority, voted value fed back on every edge), so a single upset in any
-flop is scrubbed on the next edge and never changes a result. Voter disagreements are counted
-(``mtmrerr``) and reported as correctable error events. It refines the control-core rows of
+flop is scrubbed on the next edge and never changes a result. Voter disagreement events are
+counted (``mtmrerr``, with an interrupt threshold) and reported as correctable error events,
+and a voter self-test injection makes one on request. It refines the control-core rows of
 :doc:`../architecture`.
 
 Files
@@ -36,13 +37,18 @@ idscp_ctrl_mul.sv           two-cycle multiplier
 idscp_ctrl_div.sv           1-bit-per-cycle divider
 idscp_ctrl_ex_stage.sv      EX: the ID/EX register, forwarding, ALU, branch resolution,
                             multiply/divide
+idscp_ctrl_mem_guard.sv     access time-out of register-port and AXI4 accesses, and the
+                            count and drop of late responses
 idscp_ctrl_mem_ports.sv     MEM/WB port drivers (TCM data, register, AXI4) and response
                             select, with the AW/W handshake flags
+idscp_ctrl_trig.sv          trigger match of the instruction in MEM/WB (combinational)
 idscp_ctrl_mem_stage.sv     MEM/WB: the EX/MEM register, address checks, memory FSM, load
                             alignment, commit, traps, trace
+idscp_ctrl_csr_err.sv       mtmrerr, mtmrthr, mtimeout and the voter self-test injection
 idscp_ctrl_csr.sv           CSRs, privilege, trap entry and return, interrupts, counters, PMP
-                            registers and care masks, mtmrerr
-idscp_ctrl_debug.sv         halt, resume, single step, abstract register access
+                            registers and care masks
+idscp_ctrl_debug.sv         halt, resume, single step, abstract register access, dcsr, the
+                            trigger skip after a resume
 idscp_ctrl_core.sv          top: stages, front-end redirect registers, voter event
 ==========================  =================================================================
 
@@ -90,6 +96,9 @@ Register port (private port to the peripheral crossbar)
   word-aligned ``addr``, byte enables, data replicated in the word, ``src.kind = SrcCtrl``.
   One request outstanding; any response latency of one cycle or more. ``err`` is an access
   fault. Sub-word loads take their bytes from the returned word by address bits 1:0.
+  An access may end by time-out (see `Access time-out`_): a request not yet accepted is then
+  withdrawn, and the response of one already accepted is awaited before the next register
+  request and dropped when it comes.
 
 AXI4 client port (to the AXI4 manager)
   ``axi_req_o`` (``axi_mgr_req_t``), ``axi_rsp_i`` (``axi_mgr_rsp_t``). Device- and
@@ -99,15 +108,26 @@ AXI4 client port (to the AXI4 manager)
   ``CacheNormalNc`` in the memory window, ``prot = {0, 0, privileged}``. One transaction at a
   time: a load drives AR and waits for R; a store drives AW and W together (each held until its
   own handshake) and waits for B before it commits. ``SLVERR``/``DECERR`` on R or B is an
-  access fault (load or store).
+  access fault (load or store). An access whose R or B does not come within ``mtimeout``
+  cycles of the request handshake ends with an access fault; ``r_ready`` and ``b_ready`` then
+  stay high until the owed late responses (up to 7 per channel; the core uses one ID, so they
+  return in order) have come, and those are dropped.
 
 Interrupts
   ``irq_i`` (``idscp_irq_t``): ``meip``, ``mtip``, ``msip``, ``ferr`` (levels; ``handover`` is
-  unused). Registered once before use.
+  unused). Registered once before use. ``mip`` bit 16 is ``ferr`` ORed with the ``mtmrerr``
+  threshold (see `CSRs`_).
 
-Debug
-  ``dbg_req_i`` (``idscp_dbg_req_t``), ``dbg_rsp_o`` (``idscp_dbg_rsp_t``), see `Debug`_. The
-  top level ties ``dbg_req_i`` to ``DbgReqNone`` until the debug module exists.
+Debug and triggers
+  ``dbg_req_i`` (``idscp_dbg_req_t``), ``dbg_rsp_o`` (``idscp_dbg_rsp_t``), see `Debug`_;
+  ``trig_i`` (``idscp_dbg_trig_t``, levels from the debug module's trigger registers) and
+  ``trig_hit_o[3:0]`` (a one-cycle pulse per trigger that fired, in the cycle the core halts
+  or traps for it), see `Triggers`_. Connected to the debug module's ``dbg_req_o[0]``,
+  ``dbg_rsp_i[0]``, ``trig_o[0]`` and ``trig_hit_i[0]``.
+
+Voter self-test injection
+  ``inj_i`` (``idscp_err_inj_t``, the error management unit's register ``InjCtrlVoter``),
+  ``inj_done_o`` (one-cycle pulse), see `Triplication and fault injection`_.
 
 Status, trace and errors
   ``sleeping_o``: high while a WFI waits. ``trace_o`` (``idscp_trace_t``): one record per
@@ -116,8 +136,12 @@ Status, trace and errors
   data masked to the access size, ``mem_valid`` and ``rd_we`` are low on a trap; a halt makes no
   record.
   ``err_o`` (``idscp_err_event_t``): a single-cycle ``SevCorrectable`` ``ErrSrcCtrlVoter``
-  event, requester ``SrcCtrl``, address and syndrome zero, in every cycle after a cycle in which
-  any voter of the core disagreed. ``tmr_mismatch_o``: the same pulse as a plain bit.
+  event, requester ``SrcCtrl``, address and syndrome zero, for each voter disagreement event
+  (two cycles after a cycle with a disagreement that the cycle before did not have).
+  ``tmr_mismatch_o``: the same pulse as a plain bit. ``err_timeout_o``: a single-cycle
+  ``SevUncorrectable`` event for each access time-out, source ``ErrSrcPeriph`` (register
+  port) or ``ErrSrcBusRead``/``ErrSrcBusWrite`` (AXI4 load/store), the access address, syndrome
+  0xFF, requester ``SrcCtrl``, in the cycle the access ends (combinational from MEM/WB).
 
 Instruction set and privilege
 -----------------------------
@@ -181,8 +205,16 @@ marchid        0xF12      0
 mimpid         0xF13      0
 mhartid        0xF14      0
 mconfigptr     0xF15      0 (no configuration structure)
-mtmrerr        0xFC0      saturating 16-bit count of cycles with a voter disagreement
-                          (read-only, reset 0)
+mtmrerr        0x7C0      saturating 16-bit count of voter disagreement events (a
+                          disagreement absent in the cycle before); a write sets it to the
+                          written bits 15:0 (write 0 to clear; the write wins over an event
+                          in the same cycle); bits 31:16 read 0; reset 0
+mtmrthr        0x7C1      16-bit threshold: while nonzero and ``mtmrerr`` >= ``mtmrthr``,
+                          ``mip`` bit 16 (firmware-first) is raised, ORed with
+                          ``irq_i.ferr``, until ``mtmrerr`` is written below it or the
+                          threshold is changed; reset 0 (off)
+mtimeout       0x7C2      16-bit access time-out in cycles (see `Access time-out`_); 0
+                          disables; reset 1024
 =============  =========  ================================================================
 
 A counter written by a CSR instruction takes the written half; the other half takes the
@@ -230,6 +262,7 @@ exception                       cause  mtval
 instruction access fault        1      address of the faulting half-word parcel
 illegal instruction             2      the instruction as fetched
 breakpoint (EBREAK)             3      pc
+breakpoint (trigger, action 1)  3      pc (execute), the access address (load, store)
 load address misaligned         4      address
 load access fault               5      address
 store address misaligned        6      address
@@ -241,8 +274,9 @@ ECALL from M-mode               11     0
 Instruction address misaligned (cause 0) cannot occur: with C every target is 2-byte aligned.
 Instruction access faults come from fetch outside the ITCM, the fetch PMP check, and ``err`` or
 ``poison`` on the fetch response. Load and store access faults come from the unmapped region,
-the data PMP check, ``err``/``poison`` on the TCM data port, ``err`` on the register port and
-``SLVERR``/``DECERR`` on AXI4 R or B. Misalignment is checked first.
+the data PMP check, ``err``/``poison`` on the TCM data port, ``err`` on the register port,
+``SLVERR``/``DECERR`` on AXI4 R or B, and the access time-out. A load or store trigger comes
+before misalignment, which is checked before the access faults.
 
 Interrupts, highest priority first: firmware-first error (cause 16, ``mie``/``mip`` bit 16),
 machine external (11), machine software (3), machine timer (7). An interrupt is taken when
@@ -317,24 +351,26 @@ EX (``idscp_ctrl_ex_stage``)
 MEM/WB (``idscp_ctrl_mem_stage``)
   The commit point. An instruction spends one cycle here (ALU, branches, jumps, MRET, FENCE,
   FENCE.I), two (CSR: read, then write and write-back) or more (memory). In its first cycle
-  (``MwExec``) a halt request, then an interrupt, then a decode-time exception is taken instead
-  of the instruction. A load or store checks misalignment, region and PMP on the registered
-  address and drives its port; it is held (``MwAccess``) until accepted, waits for the
-  response (``MwResp``), registers it after the lane select (``MwFinish``) and then commits
-  or traps. A store commits only after its response. The write-back value (ALU result, aligned
-  and extended load data, CSR old value) goes into the register file and is forwarded to EX
-  and ID. Traps, MRET, FENCE.I, CSR writes and halt flush EX, ID and the fetch queue through
-  the registered redirect. The port drivers and the response select are
-  ``idscp_ctrl_mem_ports``. Longest paths: data PMP check against the registered care masks
-  (masked equality or tree comparator, priority select), misalignment and region decode,
-  the first-cycle decision and the port decode to the request valid of a port. As written
-  this is about 20 gate levels; synthesized alone (``syn/unit.sdc``, slow corner, before
-  placement) ``d_req_valid_o`` and ``reg_req_valid_o`` arrive at 1.24 ns and the AXI4 valids
-  at 1.28 ns (1.42 ns and 1.44 ns with the serial trailing-ones mask). The mapper (ABC, whose
-  only delay target is the 2.5 ns period) rebuilds the TOR comparator as a chain of 12
-  majority cells (about 0.5 ns), so the 0.9 ns aim for the request valids is not reached in
-  this flow; see `Timing notes`_. Trap vector adder (``mtvec + 4 * cause``) into the redirect
-  register: about 1.6 ns.
+  (``MwExec``) a halt request, then an interrupt, then an execute trigger, then a decode-time
+  exception, then a load or store trigger is taken instead of the instruction. A load or store
+  checks misalignment, region and PMP on the registered address and drives its port; it is held
+  (``MwAccess``) until accepted, waits for the response (``MwResp``), registers it after the lane
+  select (``MwFinish``) and then commits or traps. A store commits only after its response. The
+  write-back value (ALU result, aligned and extended load data, CSR old value) goes into the
+  register file and is forwarded to EX and ID. Traps, MRET, FENCE.I, CSR writes and halt flush EX,
+  ID and the fetch queue through the registered redirect. The port drivers and the response select
+  are ``idscp_ctrl_mem_ports``. The trigger compares (a 31-bit and a 30-bit equality per trigger and
+  a byte select) run beside the PMP check and join the first-cycle decision with one more gate; the
+  time-out gate on the register request valid is a 16-bit equality of two flops, also beside the PMP
+  check (both estimated, not yet synthesized). Longest paths: data PMP check against the registered
+  care masks (masked equality or tree comparator, priority select), misalignment and region decode,
+  the first-cycle decision and the port decode to the request valid of a port. As written this is
+  about 20 gate levels; synthesized alone (``syn/unit.sdc``, slow corner, before placement)
+  ``d_req_valid_o`` and ``reg_req_valid_o`` arrive at 1.24 ns and the AXI4 valids at 1.28 ns (1.42
+  ns and 1.44 ns with the serial trailing-ones mask). The mapper (ABC, whose only delay target is
+  the 2.5 ns period) rebuilds the TOR comparator as a chain of 12 majority cells (about 0.5 ns), so
+  the 0.9 ns aim for the request valids is not reached in this flow; see `Timing notes`_. Trap
+  vector adder (``mtvec + 4 * cause``) into the redirect register: about 1.6 ns.
 
 Voters
   Every flop output passes the bitwise majority of its three copies and every flop input the
@@ -423,12 +459,67 @@ Debug
 ``halt_req`` (registered once) halts the core at the next instruction that reaches the first
 cycle of MEM/WB: that instruction and younger ones are flushed, ``dpc`` takes its pc, fetch
 stops, ``halted`` rises. A waiting WFI retires first. While halted, ``reg_req`` reads or writes
-a GPR (``reg_addr`` 0-15; 16-31 read 0 and ignore writes) or ``dpc`` (32); ``reg_ack`` pulses
-the cycle after, with ``reg_rdata``; a request seen in the cycle of its own ``reg_ack`` is not
-taken again. ``resume_req`` while halted restarts fetch at ``dpc``; with ``step`` high the core
-executes one instruction (interrupts masked, a WFI retires at once) and halts before the next
-one (after a trap, at the handler's first instruction). EBREAK always raises a breakpoint
-exception. Halting needs an instruction in MEM/WB: before ``fetch_en_i`` a halt request waits.
+an abstract register (numbering of ``doc/units/dbg.rst``, "Abstract register numbers"): a GPR
+(``reg_addr`` 0-15; 16-31 read 0 and ignore writes; the debug module refuses them), ``dpc``
+(32), ``dcsr`` (33: ``xdebugver`` 15, ``cause`` 2 trigger, 3 halt request, 4 step, ``prv`` the
+privilege at the halt; writes ignored) or a CSR (34-56, through the CSR read multiplexer and
+write port with the CSR unit's own write rules; MEM/WB is empty while halted); ``reg_ack``
+pulses the cycle after, with ``reg_rdata``; a request seen in the cycle of its own ``reg_ack``
+is not taken again. ``resume_req`` while halted restarts fetch at ``dpc``; with ``step`` high
+the core executes one instruction (interrupts masked, a WFI retires at once) and halts before
+the next one (after a trap, at the handler's first instruction). EBREAK always raises a
+breakpoint exception. Halting needs an instruction in MEM/WB: before ``fetch_en_i`` a halt
+request waits.
+
+Triggers
+--------
+
+``trig_i`` holds four triggers (``idscp_dbg_trig_t``), matched in the first cycle of MEM/WB
+(``idscp_ctrl_trig``, in parallel with the data PMP check):
+
+* execute (``exec_en``): ``addr`` equal to the instruction's pc;
+* load, store (``load_en``, ``store_en``): the byte at ``addr`` among the bytes the access
+  covers within the aligned word of its address (a misaligned access, which traps anyway, is
+  compared within its first word).
+
+A fired trigger acts before the instruction executes or its access is made. Priority: a halt
+request, then an interrupt, then an execute trigger, then an exception from IF/ID, then a load
+or store trigger. With ``action_exc`` = 0 the core halts (``dpc`` = the instruction's pc,
+``dcsr.cause`` = 2); with 1 it takes a breakpoint exception (``mcause`` 3, ``mepc`` the pc,
+``mtval`` the pc for an execute trigger and the access address for a load or store trigger).
+When triggers of both actions fire together the core halts. ``trig_hit_o`` pulses, in that
+cycle, for every trigger that fired (execute triggers when any fired, else load/store ones).
+No trigger fires on the instruction a resume or step starts with (``u_trig_skip_q``, set by
+the resume, cleared when the first instruction after it commits, traps or halts), so resuming
+from a trigger halt makes progress; a breakpoint-exception handler must skip the instruction or
+change the trigger, or it traps again on return.
+
+Access time-out
+---------------
+
+A register-port access, or an AXI4 access (device or memory window), counts its cycles in
+``u_mw_timeout_q`` (``idscp_ctrl_mem_guard``): from its first request cycle to its acceptance,
+and again from the acceptance to its response, saturating at ``mtimeout``. When the count
+reaches a nonzero ``mtimeout`` the access ends in ``MwFinish`` with a load or store access
+fault (``mtval`` the address) and ``err_timeout_o`` pulses:
+
+* waiting for a register response, or presenting a register request that was not accepted
+  (the register bus allows a requester to withdraw a request; the valid is gated off in that
+  cycle, so the request cannot be accepted as the access ends);
+* waiting for an AXI4 R or B after the request handshakes. An AXI4 valid is never withdrawn,
+  so an AXI4 access waits for its request handshakes however long the manager takes (the
+  manager's outstanding limit bounds that).
+
+A time-out after acceptance leaves a response owed (``u_mw_late_q``): one on the register
+port, up to 7 per AXI4 channel. An owed response is dropped when it comes and never taken as
+the answer to a later access. While a register response is owed, the next register request is
+held back (one outstanding per requester), so a register target that never answers keeps the
+core's register port blocked: every later register access times out in its request phase. A
+new AXI4 access may be issued while responses are owed (its answer comes after them, same ID);
+with 7 owed on its channel it is held back and may time out there. The reset value 1024 covers
+the slowest legal register target and the AXI4 latencies the SoC specifies; software lowers it
+or disables it (0). TCM accesses are not timed (the TCM subsystem answers one cycle after
+acceptance and bounds the wait for acceptance itself).
 
 Triplication and fault injection
 --------------------------------
@@ -442,90 +533,118 @@ for one cycle, for example::
 
 A single forced copy never changes a result (the vote masks it and the next edge scrubs it),
 and is counted: every instance's ``mismatch_o`` goes through an OR tree into ``u_mismatch_q``,
-whose output increments ``mtmrerr`` and raises ``err_o``/``tmr_mismatch_o`` one cycle after the
-disagreement. A register-file entry (32 bits) has one mismatch output per register.
+which also holds the event bit: a disagreement in a cycle whose previous cycle had none is one
+event, which increments ``mtmrerr`` and raises ``err_o``/``tmr_mismatch_o`` two cycles after
+the disagreement (an upset that is scrubbed on the next edge is one event; a disagreement
+lasting several cycles is one event). A register-file entry (32 bits) has one mismatch output
+per register.
+
+Voter self-test injection: while ``inj_i.arm`` is high and no injection was made in this arm
+period, the core inverts, for one cycle, the copy-A next state of bit ``bit_a[4:0]`` of the
+register selected by ``bit_a[6:5]`` (and of bit ``bit_b`` when ``double_err``), through the
+``inj_i`` port of that ``idscp_tmr_reg``; ``inj_done_o`` pulses in the next cycle. The error
+management unit clears ``arm`` on ``inj_done_o``; the next injection needs ``arm`` to fall
+first. The disagreement is then counted and reported as a natural one (one event, even for two
+bits). The registers (``u_csr``):
+
+=========  =====================  ====  =============================================
+bit_a 6:5  register               bits  note
+=========  =====================  ====  =============================================
+0          ``u_mscratch_q``       32
+1          ``u_mepc_q``           31    mepc bits 31:1; index 31 inverts nothing (no
+                                        event) and still completes
+2          ``u_mcause_q``         32
+3          ``u_mtval_q``          32
+=========  =====================  ====  =============================================
 
 Register instances
 ~~~~~~~~~~~~~~~~~~
 
-The 68 ``idscp_tmr_reg`` instances of the core (``<core>`` is the instance path of
-``idscp_ctrl_core``), 2208 architectural bits in both configurations. Each instance holds the
+The 75 ``idscp_tmr_reg`` instances of the core (``<core>`` is the instance path of
+``idscp_ctrl_core``), 2271 architectural bits in both configurations. Each instance holds the
 named register or a packed group of registers with the same enable, in the order of its
 ``d_i`` concatenation in the source (the struct layout for ``u_ex_insn_q`` and
 ``u_mw_insn_q``: ``ctrl_ex_t`` and ``ctrl_mw_t`` in ``idscp_ctrl_pkg``).
 
-===================================================  =====
-instance                                             bits
-===================================================  =====
-``<core>.u_csr.gen_pmpaddr[0].u_pmpaddr_q``          32
-``<core>.u_csr.gen_pmpaddr[0].u_pmpcare_q``          31
-``<core>.u_csr.gen_pmpaddr[1].u_pmpaddr_q``          32
-``<core>.u_csr.gen_pmpaddr[1].u_pmpcare_q``          31
-``<core>.u_csr.gen_pmpaddr[2].u_pmpaddr_q``          32
-``<core>.u_csr.gen_pmpaddr[2].u_pmpcare_q``          31
-``<core>.u_csr.gen_pmpaddr[3].u_pmpaddr_q``          32
-``<core>.u_csr.gen_pmpaddr[3].u_pmpcare_q``          31
-``<core>.u_csr.u_mcause_q``                          32
-``<core>.u_csr.u_mcountinhibit_q``                   2
-``<core>.u_csr.u_mcycle_q``                          65
-``<core>.u_csr.u_mepc_q``                            31
-``<core>.u_csr.u_mie_q``                             4
-``<core>.u_csr.u_minstret_q``                        65
-``<core>.u_csr.u_mip_q``                             4
-``<core>.u_csr.u_mscratch_q``                        32
-``<core>.u_csr.u_mstatus_q``                         6
-``<core>.u_csr.u_mtmrerr_q``                         16
-``<core>.u_csr.u_mtval_q``                           32
-``<core>.u_csr.u_mtvec_q``                           31
-``<core>.u_csr.u_pmpcfg_q``                          24
-``<core>.u_debug.u_ack_q``                           33
-``<core>.u_debug.u_dpc_q``                           31
-``<core>.u_debug.u_halt_req_q``                      1
-``<core>.u_debug.u_state_q``                         3
-``<core>.u_ex_stage.u_div.u_operand_q``              35
-``<core>.u_ex_stage.u_div.u_rem_quo_q``              64
-``<core>.u_ex_stage.u_div.u_state_q``                8
-``<core>.u_ex_stage.u_ex_insn_q``                    190
-``<core>.u_ex_stage.u_ex_rs1_q``                     32
-``<core>.u_ex_stage.u_ex_rs2_q``                     32
-``<core>.u_ex_stage.u_ex_valid_q``                   1
-``<core>.u_ex_stage.u_mul.u_done_q``                 1
-``<core>.u_ex_stage.u_mul.u_partial_q``              133
-``<core>.u_fe_ctrl_q``                               3
-``<core>.u_fe_pc_q``                                 31
-``<core>.u_fetch.gen_queue[0].u_entry_q``            66
-``<core>.u_fetch.gen_queue[1].u_entry_q``            66
-``<core>.u_fetch.gen_queue[2].u_entry_q``            66
-``<core>.u_fetch.u_count_q``                         2
-``<core>.u_fetch.u_dec_pc_q``                        31
-``<core>.u_fetch.u_fetch_addr_q``                    29
-``<core>.u_fetch.u_req_addr_q``                      32
-``<core>.u_fetch.u_req_stale_q``                     1
-``<core>.u_fetch.u_req_valid_q``                     1
-``<core>.u_fetch.u_req_wait_q``                      1
-``<core>.u_fetch.u_rsp_info_q``                      4
-``<core>.u_fetch.u_rsp_valid_q``                     1
-``<core>.u_id_stage.u_regfile.gen_gpr[10].u_gpr_q``  32
-``<core>.u_id_stage.u_regfile.gen_gpr[11].u_gpr_q``  32
-``<core>.u_id_stage.u_regfile.gen_gpr[12].u_gpr_q``  32
-``<core>.u_id_stage.u_regfile.gen_gpr[13].u_gpr_q``  32
-``<core>.u_id_stage.u_regfile.gen_gpr[14].u_gpr_q``  32
-``<core>.u_id_stage.u_regfile.gen_gpr[15].u_gpr_q``  32
-``<core>.u_id_stage.u_regfile.gen_gpr[1].u_gpr_q``   32
-``<core>.u_id_stage.u_regfile.gen_gpr[2].u_gpr_q``   32
-``<core>.u_id_stage.u_regfile.gen_gpr[3].u_gpr_q``   32
-``<core>.u_id_stage.u_regfile.gen_gpr[4].u_gpr_q``   32
-``<core>.u_id_stage.u_regfile.gen_gpr[5].u_gpr_q``   32
-``<core>.u_id_stage.u_regfile.gen_gpr[6].u_gpr_q``   32
-``<core>.u_id_stage.u_regfile.gen_gpr[7].u_gpr_q``   32
-``<core>.u_id_stage.u_regfile.gen_gpr[8].u_gpr_q``   32
-``<core>.u_id_stage.u_regfile.gen_gpr[9].u_gpr_q``   32
-``<core>.u_mem_stage.u_mw_insn_q``                   194
-``<core>.u_mem_stage.u_mw_rsp_q``                    33
-``<core>.u_mem_stage.u_mw_state_q``                  4
-``<core>.u_mem_stage.u_ports.u_mw_axi_done_q``       2
-``<core>.u_mismatch_q``                              1
-===================================================  =====
+=====================================================  =====
+instance                                               bits
+=====================================================  =====
+``<core>.u_csr.gen_pmpaddr[0].u_pmpaddr_q``            32
+``<core>.u_csr.gen_pmpaddr[0].u_pmpcare_q``            31
+``<core>.u_csr.gen_pmpaddr[1].u_pmpaddr_q``            32
+``<core>.u_csr.gen_pmpaddr[1].u_pmpcare_q``            31
+``<core>.u_csr.gen_pmpaddr[2].u_pmpaddr_q``            32
+``<core>.u_csr.gen_pmpaddr[2].u_pmpcare_q``            31
+``<core>.u_csr.gen_pmpaddr[3].u_pmpaddr_q``            32
+``<core>.u_csr.gen_pmpaddr[3].u_pmpcare_q``            31
+``<core>.u_csr.u_err.u_inj_q``                         2
+``<core>.u_csr.u_err.u_mtimeout_q``                    16
+``<core>.u_csr.u_err.u_mtmrerr_q``                     16
+``<core>.u_csr.u_err.u_mtmrthr_q``                     16
+``<core>.u_csr.u_mcause_q``                            32
+``<core>.u_csr.u_mcountinhibit_q``                     2
+``<core>.u_csr.u_mcycle_q``                            65
+``<core>.u_csr.u_mepc_q``                              31
+``<core>.u_csr.u_mie_q``                               4
+``<core>.u_csr.u_minstret_q``                          65
+``<core>.u_csr.u_mip_q``                               4
+``<core>.u_csr.u_mscratch_q``                          32
+``<core>.u_csr.u_mstatus_q``                           6
+``<core>.u_csr.u_mtval_q``                             32
+``<core>.u_csr.u_mtvec_q``                             31
+``<core>.u_csr.u_pmpcfg_q``                            24
+``<core>.u_debug.u_ack_q``                             33
+``<core>.u_debug.u_dcsr_q``                            4
+``<core>.u_debug.u_dpc_q``                             31
+``<core>.u_debug.u_halt_req_q``                        1
+``<core>.u_debug.u_state_q``                           3
+``<core>.u_debug.u_trig_skip_q``                       1
+``<core>.u_ex_stage.u_div.u_operand_q``                35
+``<core>.u_ex_stage.u_div.u_rem_quo_q``                64
+``<core>.u_ex_stage.u_div.u_state_q``                  8
+``<core>.u_ex_stage.u_ex_insn_q``                      190
+``<core>.u_ex_stage.u_ex_rs1_q``                       32
+``<core>.u_ex_stage.u_ex_rs2_q``                       32
+``<core>.u_ex_stage.u_ex_valid_q``                     1
+``<core>.u_ex_stage.u_mul.u_done_q``                   1
+``<core>.u_ex_stage.u_mul.u_partial_q``                133
+``<core>.u_fe_ctrl_q``                                 3
+``<core>.u_fe_pc_q``                                   31
+``<core>.u_fetch.gen_queue[0].u_entry_q``              66
+``<core>.u_fetch.gen_queue[1].u_entry_q``              66
+``<core>.u_fetch.gen_queue[2].u_entry_q``              66
+``<core>.u_fetch.u_count_q``                           2
+``<core>.u_fetch.u_dec_pc_q``                          31
+``<core>.u_fetch.u_fetch_addr_q``                      29
+``<core>.u_fetch.u_req_addr_q``                        32
+``<core>.u_fetch.u_req_stale_q``                       1
+``<core>.u_fetch.u_req_valid_q``                       1
+``<core>.u_fetch.u_req_wait_q``                        1
+``<core>.u_fetch.u_rsp_info_q``                        4
+``<core>.u_fetch.u_rsp_valid_q``                       1
+``<core>.u_id_stage.u_regfile.gen_gpr[10].u_gpr_q``    32
+``<core>.u_id_stage.u_regfile.gen_gpr[11].u_gpr_q``    32
+``<core>.u_id_stage.u_regfile.gen_gpr[12].u_gpr_q``    32
+``<core>.u_id_stage.u_regfile.gen_gpr[13].u_gpr_q``    32
+``<core>.u_id_stage.u_regfile.gen_gpr[14].u_gpr_q``    32
+``<core>.u_id_stage.u_regfile.gen_gpr[15].u_gpr_q``    32
+``<core>.u_id_stage.u_regfile.gen_gpr[1].u_gpr_q``     32
+``<core>.u_id_stage.u_regfile.gen_gpr[2].u_gpr_q``     32
+``<core>.u_id_stage.u_regfile.gen_gpr[3].u_gpr_q``     32
+``<core>.u_id_stage.u_regfile.gen_gpr[4].u_gpr_q``     32
+``<core>.u_id_stage.u_regfile.gen_gpr[5].u_gpr_q``     32
+``<core>.u_id_stage.u_regfile.gen_gpr[6].u_gpr_q``     32
+``<core>.u_id_stage.u_regfile.gen_gpr[7].u_gpr_q``     32
+``<core>.u_id_stage.u_regfile.gen_gpr[8].u_gpr_q``     32
+``<core>.u_id_stage.u_regfile.gen_gpr[9].u_gpr_q``     32
+``<core>.u_mem_stage.u_mw_insn_q``                     194
+``<core>.u_mem_stage.u_mw_rsp_q``                      33
+``<core>.u_mem_stage.u_mw_state_q``                    4
+``<core>.u_mem_stage.u_ports.u_guard.u_mw_late_q``     7
+``<core>.u_mem_stage.u_ports.u_guard.u_mw_timeout_q``  16
+``<core>.u_mem_stage.u_ports.u_mw_axi_done_q``         2
+``<core>.u_mismatch_q``                                2
+=====================================================  =====
 
 Verification status
 -------------------
@@ -538,10 +657,9 @@ What ran, on the RTL as it stands:
   ``mstatus.MPRV`` and ``TW``, ``mcounteren``, ``pmpcfg1-3``, ``pmpaddr4-15``, the ``mhpm``
   CSRs and ``mconfigptr`` against the reference model; ``ctrl_csr_priv_qemu`` repeats the
   parts on which QEMU follows this page and is compared with QEMU too.
-* ``make lint-verilator lint-slang elab``: Verilator ``-Wall`` and slang clean in both
-  configurations; Yosys finds no latch, loop, undriven or multiply-driven net, and the TMR
-  check of ``make elab`` (after ``opt -full`` and ``opt_merge -share_all``) reports 68
-  registers, 6624 flop bits, 2208 voted bits, three copies each.
+* Verilator ``-Wall`` and slang on ``idscp_ctrl_core``, Yosys ``check -assert`` with no
+  latch, and the TMR check of ``make elab`` (after ``opt -full`` and ``opt_merge
+  -share_all``): 75 registers, 6813 flop bits, 2271 voted bits, three copies each.
   ``verible-verilog-format --flagfile=lint/verible_format.flags --verify`` passes on every
   file of ``rtl/ctrl``; ``verible-verilog-lint`` with ``lint/verible.rules`` reports nothing.
 * Among the committed tests (run by ``make test``): ``ctrl_tmr_inject`` forces one copy of a
@@ -551,9 +669,26 @@ What ran, on the RTL as it stands:
   interrupt rules, ``ctrl_pmp`` and ``ctrl_csr_priv`` the PMP rules, ``ctrl_axi`` AXI4 error
   responses. The counters are read and written by ``ctrl_csr``, but no committed test checks
   the carry from one 32-bit half into the other near the wrap of a half.
+* Directed tests of the debug and error features (expected values written from this page; the
+  testbench's register responder stands in for the debug module's trigger registers and the
+  error management unit's injection register, and its debug host answers halts):
+  ``ctrl_trig`` (execute, load, half-word load and store triggers with the breakpoint
+  exception, an execute and a load trigger with the enter-debug action: dpc, dcsr, mscratch
+  read and x10 written by abstract access, resume without refiring, one hit pulse per firing);
+  ``ctrl_tmr_cnt`` (voter self-test injection into each of the four registers and with two
+  bits, one event each with the voted values unchanged, ``mtmrerr`` cleared by a write, the
+  threshold interrupt at the second event); ``ctrl_timeout`` (``mtimeout`` reset value, a late
+  register answer and a late AXI4 B and R timed out and dropped with the next access getting
+  its own answer, the late answer taken with the time-out disabled, a register target that
+  never answers; each event checked for source, address, syndrome and delay). ``ctrl_tmr_inject``
+  now checks that ``mtmrerr`` counts exactly the three forced upsets.
 
-Not run: coverage, formal proofs of the core's control blocks, layout, a debug module driving
-the debug port (the top ties it inactive), AXI4 B/R responses arriving with other IDs.
+Not run: coverage, formal proofs of the core's control blocks, layout, the debug module driving
+the debug port (not yet wired at the top level), AXI4 B/R responses arriving with other IDs,
+abstract writes of CSRs through the debug port (reads of mscratch are tested), single step
+from a trigger halt, more than one owed AXI4 response at a time, and synthesis timing of the
+trigger compares and the time-out gate on the register request valid (estimated, not
+measured).
 
 No assertion bounds how long a TCM data request of the core waits: the bound depends on the
 TCM subsystem (its initialization after reset and its anti-starvation limit), not on anything
@@ -561,5 +696,6 @@ visible at the core's ports, so it belongs to the TCM subsystem's checks.
 
 Not built / limits: ``mstatush`` reads zero; no user-level counters (``cycle``, ``time``,
 ``instret`` are illegal in both modes; ``mcounteren`` reads zero); the hardware performance
-counters and events read zero; PMP entries 4-15 read zero and cannot be configured; no debug
-CSRs (``dcsr``, ``dpc`` are reached only through the debug port), no triggers.
+counters and events read zero; PMP entries 4-15 read zero and cannot be configured; ``dcsr``
+and ``dpc`` are reached only through the debug port (not as CSRs of the core), and ``dcsr``
+cannot be written (no ``ebreakm``, ``step`` or ``prv`` control through it).

@@ -251,27 +251,24 @@ Abstract register numbers
 both cores; a number a hart does not implement is refused by the debug module (kind 2), so the
 hart never sees it.
 
-=======  ===================  =========================  ==================================
-number   register             control core               compute harts
-=======  ===================  =========================  ==================================
-0-15     x0-x15               yes (x0 reads 0)           yes
-16-31    x16-x31              no (RV32E)                 yes
-32       dpc                  yes                        yes (the pc of the next
-                                                         instruction)
-33       dcsr                 yes (see below)            yes
-34-48    mstatus, misa, mie,  yes                        yes
-         mtvec, mscratch,
-         mepc, mcause, mtval,
-         mip, mcycle,
-         mcycleh, minstret,
-         minstreth, mhartid,
-         mcountinhibit
-49-53    pmpcfg0,             yes                        no
-         pmpaddr0-3
-54-56    mtmrerr, mtmrthr,    yes                        no
+=======  ========================  ======================  ======================================
+number   register                  control core            compute harts
+=======  ========================  ======================  ======================================
+0-15     x0-x15                    yes (x0 reads 0)        yes
+16-31    x16-x31                   no (RV32E)              yes
+32       dpc                       yes                     yes (the pc of the next instruction)
+33       dcsr                      yes (see below)         yes
+34-48    mstatus, misa, mie,       yes                     yes
+         mtvec, mscratch, mepc,
+         mcause, mtval, mip,
+         mcycle, mcycleh,
+         minstret, minstreth,
+         mhartid, mcountinhibit
+49-53    pmpcfg0, pmpaddr0-3       yes                     no
+54-56    mtmrerr, mtmrthr,         yes                     no
          mtimeout
-57-63    -                    no                         no
-=======  ===================  =========================  ==================================
+57-63    -                         no                      no
+=======  ========================  ======================  ======================================
 
 A CSR number accesses that CSR with the core's own CSR write rules (read-only fields and
 locked PMP entries are not written). ``dcsr``: bits 31:28 ``xdebugver`` = 15 (external debug

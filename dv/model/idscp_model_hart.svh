@@ -17,6 +17,11 @@
 // CSRs (id_from_dut), loads from the peripheral region and the device window, and access
 // faults of those accesses (a register block or the bus may refuse them).
 //
+// Triggers: trig_exec_hit() and trig_data_hit() (none in this class; the control-core class
+// models its trigger registers) give a breakpoint exception (mcause 3, mtval the pc or the data
+// address) before the instruction executes or before the access; trig_skip, set by the
+// testbench at a debug resume, suppresses them for the next instruction.
+//
 // Interrupts: the testbench keeps irq_lines current and calls interrupt() when the DUT record
 // is an interrupt; the model checks that the interrupt was enabled and pending, and enters
 // the trap. Exception priorities follow the privileged specification: fetch access fault,
@@ -121,6 +126,10 @@ class idscp_model_hart;
   // Interrupt lines, kept current by the testbench.
   idscp_pkg::idscp_irq_t irq_lines;
 
+  // No trigger fires on the instruction a debug resume starts with.
+  bit trig_skip;
+  bit trig_skip_now;  // trig_skip as it was at the start of this step
+
   // Result of the last step.
   bit from_dut;
   string note;
@@ -163,6 +172,7 @@ class idscp_model_hart;
     resv_addr     = 32'h0;
     irq_lines     = '0;
     retired       = 0;
+    trig_skip     = 1'b0;
   endfunction
 
   // Writable interrupt-enable and pending bits: software, timer, external and the local one.
@@ -320,12 +330,22 @@ class idscp_model_hart;
   function bit interrupt(input logic [31:0] cause, output idscp_pkg::idscp_trace_t rec);
     bit legal;
     legal = irq_legal(cause);
+    trig_skip = 1'b0;
     rec   = '0;
     rec.valid = 1'b1;
     rec.pc    = pc;
     take_trap(rec, cause, 32'h0);
     resv_valid = 1'b0;
     return legal;
+  endfunction
+
+  // Triggers with the breakpoint-exception action; the base class has none.
+  virtual function bit trig_exec_hit(logic [31:0] addr);
+    return 1'b0;
+  endfunction
+
+  virtual function bit trig_data_hit(logic [31:0] addr, int unsigned nbytes, acc_kind_e kind);
+    return 1'b0;
   endfunction
 
   // ------------------------------------------------------------------------------------------
@@ -338,11 +358,13 @@ class idscp_model_hart;
     logic [31:0] insn;
     bit          illegal;
     bit          is_c;
-    from_dut  = 1'b0;
-    note      = "";
-    rec       = '0;
-    rec.valid = 1'b1;
-    rec.pc    = pc;
+    from_dut      = 1'b0;
+    note          = "";
+    rec           = '0;
+    rec.valid     = 1'b1;
+    rec.pc        = pc;
+    trig_skip_now = trig_skip;
+    trig_skip     = 1'b0;
     if (!fetch_ok(pc)) begin
       take_trap(rec, ExcInsnFault, pc);
       return;
@@ -364,6 +386,10 @@ class idscp_model_hart;
       illegal = 1'b0;
     end
     rec.insn = raw;
+    if (!trig_skip_now && trig_exec_hit(pc)) begin
+      take_trap(rec, ExcBreakpoint, pc);
+      return;
+    end
     if (illegal) begin
       take_trap(rec, ExcIllegal, raw);
       return;
@@ -480,6 +506,10 @@ class idscp_model_hart;
     misal   = as_load ? ExcLoadMisal : ExcStoreMisal;
     fault   = as_load ? ExcLoadFault : ExcStoreFault;
     device  = 1'b0;
+    if (!trig_skip_now && trig_data_hit(addr, nbytes, kind)) begin
+      take_trap(rec, ExcBreakpoint, addr);
+      return 1'b1;
+    end
     if ((addr & (nbytes - 1)) != 0) begin
       take_trap(rec, misal, addr);
       return 1'b1;

@@ -9,8 +9,11 @@ idscp_ctrl_alu.sv
 idscp_ctrl_mul.sv
 idscp_ctrl_div.sv
 idscp_ctrl_ex_stage.sv
+idscp_ctrl_mem_guard.sv
 idscp_ctrl_mem_ports.sv
+idscp_ctrl_trig.sv
 idscp_ctrl_mem_stage.sv
+idscp_ctrl_csr_err.sv
 idscp_ctrl_csr.sv
 idscp_ctrl_debug.sv
 idscp_ctrl_core.sv

@@ -6,11 +6,12 @@
 // redirect goes through the front-end registers here (fe_flush_q, fe_pc_q), so fetch sees it
 // one cycle later from flops. Fetch starts at boot_addr_i once fetch_en_i is high.
 // Every flop is an idscp_tmr_reg; all voter mismatch outputs are ORed and registered
-// (u_mismatch_q), which drives tmr_mismatch_o, err_o and the mtmrerr counter one cycle after
-// the disagreement.
+// (u_mismatch_q); a rising disagreement is one event, which drives tmr_mismatch_o, err_o and
+// the mtmrerr counter two cycles after the disagreement begins.
 // Ports: TCM fetch and data ports (response one cycle after acceptance), private register
-// port (one outstanding), AXI4 client port (single beats, one transaction), interrupts, debug,
-// trace (one record per committed instruction or trap), sleeping, voter events.
+// port (one outstanding), AXI4 client port (single beats; late responses after a time-out are
+// dropped), interrupts, debug and triggers, voter self-test injection, trace (one record per
+// committed instruction or trap), sleeping, voter and access time-out events.
 module idscp_ctrl_core
   import idscp_pkg::*;
   import idscp_axi_pkg::*;
@@ -52,11 +53,17 @@ module idscp_ctrl_core
     // Debug
     input  idscp_dbg_req_t          dbg_req_i,
     output idscp_dbg_rsp_t          dbg_rsp_o,
+    input  idscp_dbg_trig_t         trig_i,           // trigger configuration (levels)
+    output logic             [ 3:0] trig_hit_o,       // triggers that fired, one-cycle pulses
+    // Voter self-test injection (error management unit, InjCtrlVoter)
+    input  idscp_err_inj_t          inj_i,
+    output logic                    inj_done_o,       // one-cycle pulse: injection made
     // Status, trace and errors
     output logic                    sleeping_o,       // a WFI is waiting
     output idscp_trace_t            trace_o,          // retirement trace (testbench)
     output idscp_err_event_t        err_o,            // voter disagreement event
-    output logic                    tmr_mismatch_o    // the same event as a plain pulse
+    output idscp_err_event_t        err_timeout_o,    // access time-out event
+    output logic                    tmr_mismatch_o    // the voter event as a plain pulse
 );
 
   `include "idscp_assert.svh"
@@ -116,6 +123,16 @@ module idscp_ctrl_core
   logic          [        31:0]       csr_rdata;
   logic                               csr_we;
   logic          [        31:0]       csr_wdata;
+  logic          [        11:0]       mw_csr_addr;
+  logic                               mw_csr_we;
+  logic          [        31:0]       mw_csr_wdata;
+  logic                               dbg_csr_active;
+  logic          [        11:0]       dbg_csr_sel;
+  logic                               dbg_csr_we;
+  logic          [        31:0]       dbg_csr_wdata;
+  logic                               dbg_trig_skip;
+  logic                               mw_halt_trig;
+  logic          [        15:0]       mtimeout;
   logic                               trap;
   logic          [        31:0]       trap_cause;
   logic          [        31:1]       trap_epc;
@@ -152,6 +169,7 @@ module idscp_ctrl_core
 
   logic                               mismatch_any;
   logic                               mismatch_q;
+  logic                               tmr_event_q;
 
   // ------------------------------------------------------------------------------------------
   // Front-end control: boot, redirects, halt and resume. MEM/WB flushes take precedence over
@@ -294,10 +312,10 @@ module idscp_ctrl_core
       .wb_we_o         (wb_we),
       .wb_rd_o         (wb_rd),
       .wb_data_o       (wb_data),
-      .csr_addr_o      (csr_addr),
+      .csr_addr_o      (mw_csr_addr),
       .csr_rdata_i     (csr_rdata),
-      .csr_we_o        (csr_we),
-      .csr_wdata_o     (csr_wdata),
+      .csr_we_o        (mw_csr_we),
+      .csr_wdata_o     (mw_csr_wdata),
       .trap_o          (trap),
       .trap_cause_o    (trap_cause),
       .trap_epc_o      (trap_epc),
@@ -317,6 +335,12 @@ module idscp_ctrl_core
       .dbg_halt_req_i  (dbg_halt_req),
       .dbg_step_i      (dbg_step),
       .mw_halt_o       (mw_halt),
+      .mw_halt_trig_o  (mw_halt_trig),
+      .trig_i          (trig_i),
+      .trig_skip_i     (dbg_trig_skip),
+      .trig_hit_o      (trig_hit_o),
+      .timeout_i       (mtimeout),
+      .err_timeout_o   (err_timeout_o),
       .d_req_valid_o   (d_req_valid_o),
       .d_req_ready_i   (d_req_ready_i),
       .d_req_o         (d_req_o),
@@ -335,59 +359,75 @@ module idscp_ctrl_core
   );
 
   idscp_ctrl_csr u_csr (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .csr_addr_i    (csr_addr),
-      .csr_rdata_o   (csr_rdata),
-      .csr_we_i      (csr_we),
-      .csr_wdata_i   (csr_wdata),
-      .trap_i        (trap),
-      .trap_cause_i  (trap_cause),
-      .trap_epc_i    (trap_epc),
-      .trap_tval_i   (trap_tval),
-      .mret_i        (mret),
-      .retire_i      (retire),
-      .irq_i         (irq_i),
-      .tmr_mismatch_i(mismatch_q),
-      .priv_o        (priv),
-      .data_priv_o   (data_priv),
-      .tw_o          (tw),
-      .pmp_cfg_o     (pmp_cfg),
-      .pmp_addr_o    (pmp_addr),
-      .pmp_care_o    (pmp_care),
-      .irq_pending_o (irq_pending),
-      .irq_cause_o   (irq_cause),
-      .wfi_wake_o    (wfi_wake),
-      .exc_target_o  (exc_target),
-      .irq_target_o  (irq_target),
-      .mepc_o        (mepc),
-      .mismatch_o    (mm[6])
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .csr_addr_i   (csr_addr),
+      .csr_rdata_o  (csr_rdata),
+      .csr_we_i     (csr_we),
+      .csr_wdata_i  (csr_wdata),
+      .trap_i       (trap),
+      .trap_cause_i (trap_cause),
+      .trap_epc_i   (trap_epc),
+      .trap_tval_i  (trap_tval),
+      .mret_i       (mret),
+      .retire_i     (retire),
+      .irq_i        (irq_i),
+      .tmr_event_i  (tmr_event_q),
+      .inj_i        (inj_i),
+      .inj_done_o   (inj_done_o),
+      .timeout_o    (mtimeout),
+      .priv_o       (priv),
+      .data_priv_o  (data_priv),
+      .tw_o         (tw),
+      .pmp_cfg_o    (pmp_cfg),
+      .pmp_addr_o   (pmp_addr),
+      .pmp_care_o   (pmp_care),
+      .irq_pending_o(irq_pending),
+      .irq_cause_o  (irq_cause),
+      .wfi_wake_o   (wfi_wake),
+      .exc_target_o (exc_target),
+      .irq_target_o (irq_target),
+      .mepc_o       (mepc),
+      .mismatch_o   (mm[6])
   );
 
   idscp_ctrl_debug u_debug (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .dbg_req_i   (dbg_req_i),
-      .halted_o    (dbg_halted),
-      .reg_ack_o   (dbg_rsp_o.reg_ack),
-      .reg_rdata_o (dbg_rsp_o.reg_rdata),
-      .halt_req_o  (dbg_halt_req),
-      .step_o      (dbg_step),
-      .mw_halt_i   (mw_halt),
-      .mw_halt_pc_i(mw_redirect_pc),
-      .mw_retire_i (retire || trap),
-      .resume_o    (dbg_resume),
-      .dpc_o       (dbg_dpc),
-      .rf_raddr_o  (dbg_rf_raddr),
-      .rf_rdata_i  (dbg_rf_rdata),
-      .rf_we_o     (dbg_rf_we),
-      .rf_waddr_o  (dbg_rf_waddr),
-      .rf_wdata_o  (dbg_rf_wdata),
-      .mismatch_o  (mm[7])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .dbg_req_i     (dbg_req_i),
+      .halted_o      (dbg_halted),
+      .reg_ack_o     (dbg_rsp_o.reg_ack),
+      .reg_rdata_o   (dbg_rsp_o.reg_rdata),
+      .halt_req_o    (dbg_halt_req),
+      .step_o        (dbg_step),
+      .mw_halt_i     (mw_halt),
+      .mw_halt_pc_i  (mw_redirect_pc),
+      .mw_retire_i   (retire || trap),
+      .mw_halt_trig_i(mw_halt_trig),
+      .priv_i        (priv),
+      .trig_skip_o   (dbg_trig_skip),
+      .resume_o      (dbg_resume),
+      .dpc_o         (dbg_dpc),
+      .rf_raddr_o    (dbg_rf_raddr),
+      .rf_rdata_i    (dbg_rf_rdata),
+      .rf_we_o       (dbg_rf_we),
+      .rf_waddr_o    (dbg_rf_waddr),
+      .rf_wdata_o    (dbg_rf_wdata),
+      .csr_active_o  (dbg_csr_active),
+      .csr_addr_o    (dbg_csr_sel),
+      .csr_rdata_i   (csr_rdata),
+      .csr_we_o      (dbg_csr_we),
+      .csr_wdata_o   (dbg_csr_wdata),
+      .mismatch_o    (mm[7])
   );
 
   assign dbg_rsp_o.halted  = dbg_halted;
   assign dbg_rsp_o.running = booted_q && !dbg_halted;
+
+  // CSR port: MEM/WB, or debug access while halted (MEM/WB is empty then).
+  assign csr_addr  = dbg_csr_active ? dbg_csr_sel : mw_csr_addr;
+  assign csr_we    = mw_csr_we || dbg_csr_we;
+  assign csr_wdata = dbg_csr_we ? dbg_csr_wdata : mw_csr_wdata;
 
   // Register-file write port: write-back, or debug access while halted (MEM/WB is empty).
   assign rf_we    = wb_we || dbg_rf_we;
@@ -395,38 +435,44 @@ module idscp_ctrl_core
   assign rf_wdata = dbg_rf_we ? dbg_rf_wdata : wb_data;
 
   // ------------------------------------------------------------------------------------------
-  // Voter disagreement: OR of every instance's mismatch, registered.
+  // Voter disagreement: OR of every instance's mismatch, registered; a disagreement that was
+  // absent in the cycle before is one event (a disagreement lasting several cycles, or a new
+  // one in the cycle after, counts once).
   // ------------------------------------------------------------------------------------------
   assign mismatch_any = |mm;
 
   idscp_tmr_reg #(
-      .Width(1)
+      .Width(2)
   ) u_mismatch_q (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .en_i      (1'b1),
-      .d_i       (mismatch_any),
+      .d_i       ({mismatch_any, mismatch_any && !mismatch_q}),
       .inj_i     ('0),
-      .q_o       (mismatch_q),
+      .q_o       ({mismatch_q, tmr_event_q}),
       .mismatch_o(mm[8])
   );
 
   always_comb begin : p_err_event
     err_o                = ErrEventNone;
-    err_o.valid          = mismatch_q;
+    err_o.valid          = tmr_event_q;
     err_o.src            = ErrSrcCtrlVoter;
     err_o.sev            = SevCorrectable;
     err_o.requester.kind = SrcCtrl;
     err_o.requester.hart = '0;
   end
 
-  assign tmr_mismatch_o = mismatch_q;
+  assign tmr_mismatch_o = tmr_event_q;
 
   // The pc is 2-byte aligned; bit 0 of the boot address is ignored.
   logic unused_boot_addr;
   assign unused_boot_addr = boot_addr_i[0];
 
   `IDSCP_ASSERT(DebugWriteHalted, dbg_rf_we |-> !wb_we)
+  `IDSCP_ASSERT(DebugCsrHalted, (dbg_csr_active || dbg_csr_we) |-> !mw_csr_we)
+  `IDSCP_ASSERT_KNOWN(TrigHitKnown, trig_hit_o)
+  `IDSCP_ASSERT_KNOWN(InjDoneKnown, inj_done_o)
+  `IDSCP_ASSERT_KNOWN(ErrTimeoutKnown, err_timeout_o.valid)
   `IDSCP_ASSERT(RedirectExclusive, !(ex_redirect && mw_flush))
   `IDSCP_ASSERT_KNOWN(IfReqValidKnown, if_req_valid_o)
   `IDSCP_ASSERT_KNOWN(DReqValidKnown, d_req_valid_o)

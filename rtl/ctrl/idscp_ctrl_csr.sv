@@ -1,52 +1,57 @@
 // Control-core CSRs, privilege, trap entry and return, interrupts and counters.
 //
-// Holds the machine CSRs of the control core (see the control-core unit page for the list),
-// the current privilege level, the four PMP entries with their precomputed NAPOT care masks
-// and the mtmrerr voter-disagreement counter. A CSR is read combinationally by address (MEM/WB
-// registers the value) and written in the cycle the CSR instruction commits. A trap writes
-// mepc, mcause, mtval and mstatus and enters machine mode; MRET restores the privilege from
-// MPP and MIE from MPIE, and clears MPRV when it leaves machine mode. The interrupt lines are
-// registered once (mip); the highest-priority enabled pending interrupt is offered to MEM/WB
-// with its vector. All registers are triplicated; writes take effect on the next edge.
-// Timing: CSR read mux (about 0.6 ns); trap vector adder mtvec + 4 * cause (about 1.1 ns);
+// Holds the machine CSRs of the control core (see the control-core unit page for the list), the
+// current privilege level and the four PMP entries with their precomputed NAPOT care masks; the
+// error CSRs (mtmrerr, mtmrthr, mtimeout) and the voter self-test injection into mscratch, mepc,
+// mcause and mtval are in idscp_ctrl_csr_err. A CSR is read combinationally by address (MEM/WB
+// registers the value) and written in the cycle the CSR instruction commits. A trap writes mepc,
+// mcause, mtval and mstatus and enters machine mode; MRET restores the privilege from MPP and MIE
+// from MPIE, and clears MPRV when it leaves machine mode. The interrupt lines are registered once
+// (mip, bit 16 ORed with the mtmrerr threshold); the highest-priority enabled pending interrupt is
+// offered to MEM/WB with its vector. All registers are triplicated; writes take effect on the next
+// edge. Timing: CSR read mux (about 0.6 ns); trap vector adder mtvec + 4 * cause (about 1.1 ns);
 // each 64-bit counter is two 32-bit incrementers whose carry between the halves comes from a
 // registered all-ones flag of the low half (about 1.5 ns with the commit decision).
 module idscp_ctrl_csr
   import idscp_pkg::*;
   import idscp_ctrl_pkg::*;
 (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
     // CSR access from MEM/WB
-    input  logic          [      11:0]       csr_addr_i,
-    output logic          [      31:0]       csr_rdata_o,
-    input  logic                             csr_we_i,
-    input  logic          [      31:0]       csr_wdata_i,
+    input  logic           [      11:0]       csr_addr_i,
+    output logic           [      31:0]       csr_rdata_o,
+    input  logic                              csr_we_i,
+    input  logic           [      31:0]       csr_wdata_i,
     // Trap entry and return, retirement
-    input  logic                             trap_i,
-    input  logic          [      31:0]       trap_cause_i,
-    input  logic          [      31:1]       trap_epc_i,
-    input  logic          [      31:0]       trap_tval_i,
-    input  logic                             mret_i,
-    input  logic                             retire_i,
+    input  logic                              trap_i,
+    input  logic           [      31:0]       trap_cause_i,
+    input  logic           [      31:1]       trap_epc_i,
+    input  logic           [      31:0]       trap_tval_i,
+    input  logic                              mret_i,
+    input  logic                              retire_i,
     // Interrupt lines and voter status
-    input  idscp_irq_t                       irq_i,
-    input  logic                             tmr_mismatch_i,  // a voter disagreed
+    input  idscp_irq_t                        irq_i,
+    input  logic                              tmr_event_i,    // a voter disagreement event
+    // Voter self-test injection and access time-out
+    input  idscp_err_inj_t                    inj_i,
+    output logic                              inj_done_o,
+    output logic           [      15:0]       timeout_o,      // mtimeout
     // State to the pipeline
-    output ctrl_priv_e                       priv_o,          // current privilege
-    output ctrl_priv_e                       data_priv_o,     // loads/stores (MPRV)
-    output logic                             tw_o,            // mstatus.TW
-    output ctrl_pmp_cfg_t [NumPmp-1:0]       pmp_cfg_o,
-    output logic          [NumPmp-1:0][31:0] pmp_addr_o,
-    output logic          [NumPmp-1:0][31:0] pmp_care_o,      // NAPOT care masks
-    output logic                             irq_pending_o,
-    output logic          [       4:0]       irq_cause_o,
-    output logic                             wfi_wake_o,
-    output logic          [      31:1]       exc_target_o,
-    output logic          [      31:1]       irq_target_o,
-    output logic          [      31:1]       mepc_o,
+    output ctrl_priv_e                        priv_o,         // current privilege
+    output ctrl_priv_e                        data_priv_o,    // loads/stores (MPRV)
+    output logic                              tw_o,           // mstatus.TW
+    output ctrl_pmp_cfg_t  [NumPmp-1:0]       pmp_cfg_o,
+    output logic           [NumPmp-1:0][31:0] pmp_addr_o,
+    output logic           [NumPmp-1:0][31:0] pmp_care_o,     // NAPOT care masks
+    output logic                              irq_pending_o,
+    output logic           [       4:0]       irq_cause_o,
+    output logic                              wfi_wake_o,
+    output logic           [      31:1]       exc_target_o,
+    output logic           [      31:1]       irq_target_o,
+    output logic           [      31:1]       mepc_o,
     // Voter status
-    output logic                             mismatch_o
+    output logic                              mismatch_o
 );
 
   `include "idscp_assert.svh"
@@ -63,7 +68,7 @@ module idscp_ctrl_csr
   localparam int unsigned MmCountinhibit = 8;
   localparam int unsigned MmMcycle = 9;
   localparam int unsigned MmMinstret = 10;
-  localparam int unsigned MmMtmrerr = 11;
+  localparam int unsigned MmErr = 11;
   localparam int unsigned MmPmpcfg = 12;
   localparam int unsigned MmPmpaddr = 13;  // NumPmp slots
   localparam int unsigned MmPmpcare = MmPmpaddr + NumPmp;  // NumPmp slots
@@ -111,8 +116,12 @@ module idscp_ctrl_csr
   logic          [NumPmp-1:0][31:0] pmp_addr_q;
   logic          [NumPmp-1:0][31:1] pmp_care_q;
   logic          [NumPmp-1:0]       pmp_addr_en;
-  logic          [      15:0]       mtmrerr_q;
-  logic          [      15:0]       mtmrerr_d;
+  logic          [      31:0]       err_rdata;
+  logic                             thr_irq;
+  logic          [      31:0]       inj_mscratch;
+  logic          [      30:0]       inj_mepc;
+  logic          [      31:0]       inj_mcause;
+  logic          [      31:0]       inj_mtval;
 
   // Write strobes by address
   logic                             we_mstatus;
@@ -195,7 +204,7 @@ module idscp_ctrl_csr
   // Interrupts
   // ------------------------------------------------------------------------------------------
   always_comb begin : p_irq_regs
-    mip_d.ferr = irq_i.ferr;
+    mip_d.ferr = irq_i.ferr || thr_irq;
     mip_d.mei  = irq_i.meip;
     mip_d.msi  = irq_i.msip;
     mip_d.mti  = irq_i.mtip;
@@ -268,7 +277,7 @@ module idscp_ctrl_csr
       .rst_ni    (rst_ni),
       .en_i      (we_mscratch),
       .d_i       (csr_wdata_i),
-      .inj_i     ('0),
+      .inj_i     (inj_mscratch),
       .q_o       (mscratch_q),
       .mismatch_o(mm[MmMscratch])
   );
@@ -286,7 +295,7 @@ module idscp_ctrl_csr
       .rst_ni    (rst_ni),
       .en_i      (trap_i || we_mepc),
       .d_i       (mepc_d),
-      .inj_i     ('0),
+      .inj_i     (inj_mepc),
       .q_o       (mepc_q),
       .mismatch_o(mm[MmMepc])
   );
@@ -298,7 +307,7 @@ module idscp_ctrl_csr
       .rst_ni    (rst_ni),
       .en_i      (trap_i || we_mcause),
       .d_i       (mcause_d),
-      .inj_i     ('0),
+      .inj_i     (inj_mcause),
       .q_o       (mcause_q),
       .mismatch_o(mm[MmMcause])
   );
@@ -310,7 +319,7 @@ module idscp_ctrl_csr
       .rst_ni    (rst_ni),
       .en_i      (trap_i || we_mtval),
       .d_i       (mtval_d),
-      .inj_i     ('0),
+      .inj_i     (inj_mtval),
       .q_o       (mtval_q),
       .mismatch_o(mm[MmMtval])
   );
@@ -403,19 +412,24 @@ module idscp_ctrl_csr
       .mismatch_o(mm[MmMinstret])
   );
 
-  // Saturating count of cycles with a voter disagreement.
-  assign mtmrerr_d = (mtmrerr_q == 16'hFFFF) ? mtmrerr_q : mtmrerr_q + 16'd1;
-
-  idscp_tmr_reg #(
-      .Width(16)
-  ) u_mtmrerr_q (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .en_i      (tmr_mismatch_i),
-      .d_i       (mtmrerr_d),
-      .inj_i     ('0),
-      .q_o       (mtmrerr_q),
-      .mismatch_o(mm[MmMtmrerr])
+  // Error CSRs and the voter self-test injection.
+  idscp_ctrl_csr_err u_err (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .csr_addr_i    (csr_addr_i),
+      .csr_we_i      (csr_we_i),
+      .csr_wdata_i   (csr_wdata_i),
+      .rdata_o       (err_rdata),
+      .tmr_event_i   (tmr_event_i),
+      .thr_irq_o     (thr_irq),
+      .timeout_o     (timeout_o),
+      .inj_i         (inj_i),
+      .inj_done_o    (inj_done_o),
+      .inj_mscratch_o(inj_mscratch),
+      .inj_mepc_o    (inj_mepc),
+      .inj_mcause_o  (inj_mcause),
+      .inj_mtval_o   (inj_mtval),
+      .mismatch_o    (mm[MmErr])
   );
 
   // ------------------------------------------------------------------------------------------
@@ -531,36 +545,36 @@ module idscp_ctrl_csr
         csr_rdata_o[MstatusMprvBit]   = status_q.mprv;
         csr_rdata_o[MstatusTwBit]     = status_q.tw;
       end
-      CsrMisa:      csr_rdata_o = MisaValue;
-      CsrMie:       csr_rdata_o = irq_bits(mie_q);
-      CsrMtvec:     csr_rdata_o = {mtvec_base_q, 1'b0, mtvec_vectored_q};
+      CsrMisa:                             csr_rdata_o = MisaValue;
+      CsrMie:                              csr_rdata_o = irq_bits(mie_q);
+      CsrMtvec:                            csr_rdata_o = {mtvec_base_q, 1'b0, mtvec_vectored_q};
       CsrMcountinhibit: begin
         csr_rdata_o[CountinhibitCyBit] = inhibit_cy_q;
         csr_rdata_o[CountinhibitIrBit] = inhibit_ir_q;
       end
-      CsrMscratch:  csr_rdata_o = mscratch_q;
-      CsrMepc:      csr_rdata_o = {mepc_q, 1'b0};
-      CsrMcause:    csr_rdata_o = mcause_q;
-      CsrMtval:     csr_rdata_o = mtval_q;
-      CsrMip:       csr_rdata_o = irq_bits(mip_q);
+      CsrMscratch:                         csr_rdata_o = mscratch_q;
+      CsrMepc:                             csr_rdata_o = {mepc_q, 1'b0};
+      CsrMcause:                           csr_rdata_o = mcause_q;
+      CsrMtval:                            csr_rdata_o = mtval_q;
+      CsrMip:                              csr_rdata_o = irq_bits(mip_q);
       CsrPmpcfg0: begin
         for (int unsigned i = 0; i < NumPmp; i++) begin
           csr_rdata_o[PmpCfgByteW*i+PmpCfgLockBit] = pmp_cfg_q[i].lock;
           csr_rdata_o[PmpCfgByteW*i+:PmpCfgPermModeW] = pmp_cfg_q[i][PmpCfgPermModeW-1:0];
         end
       end
-      CsrPmpaddr0:  csr_rdata_o = pmp_addr_q[0];
-      CsrPmpaddr1:  csr_rdata_o = pmp_addr_q[1];
-      CsrPmpaddr2:  csr_rdata_o = pmp_addr_q[2];
-      CsrPmpaddr3:  csr_rdata_o = pmp_addr_q[3];
-      CsrMcycle:    csr_rdata_o = mcycle_lo_q;
-      CsrMcycleh:   csr_rdata_o = mcycle_hi_q;
-      CsrMinstret:  csr_rdata_o = minstret_lo_q;
-      CsrMinstreth: csr_rdata_o = minstret_hi_q;
-      CsrMtmrerr:   csr_rdata_o = {16'b0, mtmrerr_q};
+      CsrPmpaddr0:                         csr_rdata_o = pmp_addr_q[0];
+      CsrPmpaddr1:                         csr_rdata_o = pmp_addr_q[1];
+      CsrPmpaddr2:                         csr_rdata_o = pmp_addr_q[2];
+      CsrPmpaddr3:                         csr_rdata_o = pmp_addr_q[3];
+      CsrMcycle:                           csr_rdata_o = mcycle_lo_q;
+      CsrMcycleh:                          csr_rdata_o = mcycle_hi_q;
+      CsrMinstret:                         csr_rdata_o = minstret_lo_q;
+      CsrMinstreth:                        csr_rdata_o = minstret_hi_q;
+      CsrMtmrerr, CsrMtmrthr, CsrMtimeout: csr_rdata_o = err_rdata;
       // mcounteren, mstatush, pmpcfg1-3, pmpaddr4-15, mhpmcounter3-31(h), mhpmevent3-31,
       // mvendorid, marchid, mimpid, mhartid and mconfigptr read zero; writes are ignored.
-      default:      csr_rdata_o = '0;
+      default:                             csr_rdata_o = '0;
     endcase
   end
 

@@ -1,11 +1,15 @@
-// Control-core debug control: halt, resume, single step, abstract register access.
+// Control-core debug control: halt, resume, single step, abstract register access, dcsr.
 //
 // halt_req (registered once) asks MEM/WB to halt before its next instruction; when it does
-// (mw_halt_i), dpc takes that instruction's pc and the core is halted. While halted, reg_req
-// reads or writes a GPR (reg_addr 0-15; 16-31 read zero and ignore writes) or dpc (32);
-// reg_ack pulses in the next cycle with reg_rdata, and a request seen in the cycle of its own
-// reg_ack is not taken again. resume_req restarts fetch at dpc (resume_o); with step high
-// the core runs one instruction (interrupts masked) and halts before the next one.
+// (mw_halt_i, also on a trigger with the enter-debug action), dpc takes that instruction's pc,
+// dcsr the cause and the privilege, and the core is halted. While halted, reg_req reads or
+// writes a GPR (reg_addr 0-15; 16-31 read zero and ignore writes), dpc (32), dcsr (33, writes
+// ignored) or a CSR (34-56, through the CSR unit's read multiplexer and write port, with the
+// CSR unit's write rules); reg_ack pulses in the next cycle with reg_rdata, and a request seen
+// in the cycle of its own reg_ack is not taken again. resume_req restarts fetch at dpc
+// (resume_o); with step high the core runs one instruction (interrupts masked) and halts
+// before the next one. trig_skip_o is high from a resume until the first instruction
+// commits, traps or halts: no trigger fires on the instruction a resume or step starts with.
 module idscp_ctrl_debug
   import idscp_pkg::*;
   import idscp_ctrl_pkg::*;
@@ -18,11 +22,14 @@ module idscp_ctrl_debug
     output logic                          reg_ack_o,
     output logic           [        31:0] reg_rdata_o,
     // MEM/WB
-    output logic                          halt_req_o,    // halt before the next instruction
-    output logic                          step_o,        // single step in progress
-    input  logic                          mw_halt_i,     // halt taken
+    output logic                          halt_req_o,      // halt before the next instruction
+    output logic                          step_o,          // single step in progress
+    input  logic                          mw_halt_i,       // halt taken
     input  logic           [        31:1] mw_halt_pc_i,
-    input  logic                          mw_retire_i,   // an instruction committed or trapped
+    input  logic                          mw_retire_i,     // an instruction committed or trapped
+    input  logic                          mw_halt_trig_i,  // the halt is a trigger's
+    input  ctrl_priv_e                    priv_i,
+    output logic                          trig_skip_o,
     // Fetch restart
     output logic                          resume_o,
     output logic           [        31:1] dpc_o,
@@ -32,13 +39,18 @@ module idscp_ctrl_debug
     output logic                          rf_we_o,
     output logic           [GprAddrW-1:0] rf_waddr_o,
     output logic           [        31:0] rf_wdata_o,
+    // CSR access (while halted)
+    output logic                          csr_active_o,    // the CSR address is debug's
+    output logic           [        11:0] csr_addr_o,
+    input  logic           [        31:0] csr_rdata_i,
+    output logic                          csr_we_o,
+    output logic           [        31:0] csr_wdata_o,
     // Voter status
     output logic                          mismatch_o
 );
 
   `include "idscp_assert.svh"
 
-  localparam logic [5:0] RegAddrDpc = 6'd32;
 
   logic        halt_req_q;
   logic        halted_q;
@@ -55,7 +67,14 @@ module idscp_ctrl_debug
   logic        reg_access;
   logic        is_gpr;
   logic [31:0] rdata_d;
-  logic [ 3:0] mm;
+  logic        is_csr;
+  logic        skip_q;
+  logic        skip_d;
+  logic [ 2:0] cause_q;
+  logic        prv_m_q;
+  logic [ 2:0] cause_d;
+  logic [31:0] dcsr;
+  logic [ 5:0] mm;
 
   idscp_tmr_reg #(
       .Width(1)
@@ -105,6 +124,12 @@ module idscp_ctrl_debug
   // Abstract register access
   assign reg_access = halted_q && dbg_req_i.reg_req && !ack_q;
   assign is_gpr = (dbg_req_i.reg_addr[5:GprAddrW] == '0);
+  assign is_csr = (dbg_req_i.reg_addr >= DbgRegCsrFirst);
+
+  assign csr_active_o = halted_q && dbg_req_i.reg_req && is_csr;
+  assign csr_addr_o = dbg_csr_addr(dbg_req_i.reg_addr);
+  assign csr_we_o = reg_access && dbg_req_i.reg_we && is_csr;
+  assign csr_wdata_o = dbg_req_i.reg_wdata;
   assign rf_raddr_o = dbg_req_i.reg_addr[GprAddrW-1:0];
   assign rf_we_o    = reg_access && dbg_req_i.reg_we && is_gpr &&
                       (dbg_req_i.reg_addr[GprAddrW-1:0] != '0);
@@ -112,8 +137,12 @@ module idscp_ctrl_debug
   assign rf_wdata_o = dbg_req_i.reg_wdata;
 
   always_comb begin : p_rdata
-    if (dbg_req_i.reg_addr == RegAddrDpc) begin
+    if (dbg_req_i.reg_addr == DbgRegDpc) begin
       rdata_d = {dpc_q, 1'b0};
+    end else if (dbg_req_i.reg_addr == DbgRegDcsr) begin
+      rdata_d = dcsr;
+    end else if (is_csr) begin
+      rdata_d = csr_rdata_i;
     end else if (is_gpr) begin
       rdata_d = rf_rdata_i;
     end else begin
@@ -134,7 +163,7 @@ module idscp_ctrl_debug
   );
 
   assign dpc_en = mw_halt_i ||
-                  (reg_access && dbg_req_i.reg_we && (dbg_req_i.reg_addr == RegAddrDpc));
+                  (reg_access && dbg_req_i.reg_we && (dbg_req_i.reg_addr == DbgRegDpc));
   assign dpc_d = mw_halt_i ? mw_halt_pc_i : dbg_req_i.reg_wdata[31:1];
 
   idscp_tmr_reg #(
@@ -149,6 +178,59 @@ module idscp_ctrl_debug
       .mismatch_o(mm[3])
   );
 
+  // dcsr: cause and privilege of the last halt (trigger, then halt request, then step).
+  always_comb begin : p_cause
+    if (mw_halt_trig_i) begin
+      cause_d = DbgCauseTrigger;
+    end else if (halt_req_q) begin
+      cause_d = DbgCauseHaltReq;
+    end else begin
+      cause_d = DbgCauseStep;
+    end
+  end
+
+  idscp_tmr_reg #(
+      .Width(3 + 1)
+  ) u_dcsr_q (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (mw_halt_i),
+      .d_i       ({cause_d, priv_i == PrivMachine}),
+      .inj_i     ('0),
+      .q_o       ({cause_q, prv_m_q}),
+      .mismatch_o(mm[4])
+  );
+
+  always_comb begin : p_dcsr
+    dcsr = '0;
+    dcsr[DcsrXdebugverLsb+:4] = DcsrXdebugver;
+    dcsr[DcsrCauseLsb+:3] = cause_q;
+    dcsr[1:0] = {2{prv_m_q}};
+  end
+
+  // Trigger skip from a resume to the first instruction that leaves MEM/WB.
+  always_comb begin : p_skip
+    skip_d = skip_q;
+    if (resume_o) begin
+      skip_d = 1'b1;
+    end else if (mw_retire_i || mw_halt_i) begin
+      skip_d = 1'b0;
+    end
+  end
+
+  idscp_tmr_reg #(
+      .Width(1)
+  ) u_trig_skip_q (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (1'b1),
+      .d_i       (skip_d),
+      .inj_i     ('0),
+      .q_o       (skip_q),
+      .mismatch_o(mm[5])
+  );
+
+  assign trig_skip_o = skip_q;
   assign halted_o    = halted_q;
   assign reg_ack_o   = ack_q;
   assign reg_rdata_o = rdata_q;

@@ -7,7 +7,10 @@
 // AW and W, which handshake independently and are each held until their own handshake).
 // While rsp_wait_i is high the response of the port is selected: rsp_arrive_o with the
 // 32-bit lane holding the address and an error bit (err or poison on the TCM, err on the
-// register port, SLVERR or DECERR on AXI4 R or B). MEM/WB registers them.
+// register port, SLVERR or DECERR on AXI4 R or B). MEM/WB registers them. The access
+// time-out and the drop of late responses are in idscp_ctrl_mem_guard: a register request
+// or an AXI4 request is held back while responses are owed as described there, and a late
+// response is consumed (r_ready, b_ready high) without reaching MEM/WB.
 // Latency: none (combinational) except the AW/W handshake flags. Timing: the request valids
 // are a gate from req_active_i and the port decode; the response select is a lane mux.
 module idscp_ctrl_mem_ports
@@ -20,6 +23,7 @@ module idscp_ctrl_mem_ports
     // Access from MEM/WB
     input  logic                  req_active_i,     // drive the request of this access
     input  logic                  rsp_wait_i,       // the access waits for its response
+    input  logic                  req_wait_i,       // MwAccess: the request awaits acceptance
     input  ctrl_port_e            port_i,
     input  idscp_region_e         region_i,
     input  logic           [31:0] addr_i,
@@ -33,6 +37,9 @@ module idscp_ctrl_mem_ports
     output logic           [31:0] rsp_data_o,
     output logic                  rsp_err_o,
     output logic           [ 3:0] size_mask_o,      // bytes of the access within its word
+    // Access time-out
+    input  logic           [15:0] timeout_i,        // mtimeout, 0 disables
+    output logic                  timed_out_o,      // the access ends with an access fault
     // TCM data port
     output logic                  d_req_valid_o,
     input  logic                  d_req_ready_i,
@@ -54,6 +61,14 @@ module idscp_ctrl_mem_ports
 
   `include "idscp_assert.svh"
 
+  logic        expired;
+  logic        reg_hold;
+  logic        ar_hold;
+  logic        aw_hold;
+  logic        reg_drop;
+  logic        r_drop;
+  logic        b_drop;
+  logic [ 1:0] mm;
   logic        aw_done_q;
   logic        w_done_q;
   logic        aw_done_d;
@@ -95,7 +110,7 @@ module idscp_ctrl_mem_ports
   end
 
   always_comb begin : p_reg_req
-    reg_req_valid_o    = req_active_i && (port_i == PortReg);
+    reg_req_valid_o    = req_active_i && (port_i == PortReg) && !reg_hold && !expired;
     reg_req_o          = '0;
     reg_req_o.addr     = {addr_i[31:2], 2'b00};
     reg_req_o.we       = store_i;
@@ -124,22 +139,23 @@ module idscp_ctrl_mem_ports
     axi_req_o.w.data   = {2{word_data}};
     axi_req_o.w.strb   = lane_be;
     axi_req_o.w.last   = 1'b1;
-    axi_req_o.ar_valid = req_active_i && (port_i == PortAxi) && load_i;
-    axi_req_o.aw_valid = req_active_i && (port_i == PortAxi) && store_i && !aw_done_q;
-    axi_req_o.w_valid  = req_active_i && (port_i == PortAxi) && store_i && !w_done_q;
-    axi_req_o.r_ready  = rsp_wait_i && (port_i == PortAxi) && load_i;
-    axi_req_o.b_ready  = rsp_wait_i && (port_i == PortAxi) && store_i;
+    axi_req_o.ar_valid = req_active_i && (port_i == PortAxi) && load_i && !ar_hold;
+    axi_req_o.aw_valid = req_active_i && (port_i == PortAxi) && store_i && !aw_done_q && !aw_hold;
+    axi_req_o.w_valid  = req_active_i && (port_i == PortAxi) && store_i && !w_done_q && !aw_hold;
+    axi_req_o.r_ready  = (rsp_wait_i && (port_i == PortAxi) && load_i) || r_drop;
+    axi_req_o.b_ready  = (rsp_wait_i && (port_i == PortAxi) && store_i) || b_drop;
   end
 
   always_comb begin : p_accept
     unique case (port_i)
       PortTcm: req_accept_o = d_req_ready_i;
-      PortReg: req_accept_o = reg_req_ready_i;
+      PortReg: req_accept_o = reg_req_ready_i && !reg_hold && !expired;
       PortAxi: begin
         if (load_i) begin
-          req_accept_o = axi_rsp_i.ar_ready;
+          req_accept_o = axi_rsp_i.ar_ready && !ar_hold;
         end else begin
-          req_accept_o = (aw_done_q || axi_rsp_i.aw_ready) && (w_done_q || axi_rsp_i.w_ready);
+          req_accept_o = (aw_done_q || axi_rsp_i.aw_ready) && (w_done_q || axi_rsp_i.w_ready) &&
+                         !aw_hold;
         end
       end
       default: req_accept_o = 1'b0;
@@ -167,8 +183,34 @@ module idscp_ctrl_mem_ports
       .d_i       ({aw_done_d, w_done_d}),
       .inj_i     ('0),
       .q_o       ({aw_done_q, w_done_q}),
-      .mismatch_o(mismatch_o)
+      .mismatch_o(mm[0])
   );
+
+  idscp_ctrl_mem_guard u_guard (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .port_i         (port_i),
+      .load_i         (load_i),
+      .req_active_i   (req_active_i),
+      .req_wait_i     (req_wait_i),
+      .rsp_wait_i     (rsp_wait_i),
+      .accept_i       (req_accept_o),
+      .timeout_i      (timeout_i),
+      .reg_rsp_valid_i(reg_rsp_valid_i),
+      .r_valid_i      (axi_rsp_i.r_valid),
+      .b_valid_i      (axi_rsp_i.b_valid),
+      .expired_o      (expired),
+      .timed_out_o    (timed_out_o),
+      .reg_hold_o     (reg_hold),
+      .ar_hold_o      (ar_hold),
+      .aw_hold_o      (aw_hold),
+      .reg_drop_o     (reg_drop),
+      .r_drop_o       (r_drop),
+      .b_drop_o       (b_drop),
+      .mismatch_o     (mm[1])
+  );
+
+  assign mismatch_o = |mm;
 
   // ------------------------------------------------------------------------------------------
   // Responses: the lane holding the address and the error bit, nothing else.
@@ -184,17 +226,17 @@ module idscp_ctrl_mem_ports
         rsp_err_o    = d_rsp_i.err || d_rsp_i.poison;
       end
       PortReg: begin
-        rsp_arrive_o = reg_rsp_valid_i;
+        rsp_arrive_o = reg_rsp_valid_i && !reg_drop;
         rsp_data_o   = reg_rsp_i.rdata;
         rsp_err_o    = reg_rsp_i.err;
       end
       PortAxi: begin
         if (load_i) begin
-          rsp_arrive_o = axi_rsp_i.r_valid;
+          rsp_arrive_o = axi_rsp_i.r_valid && !r_drop;
           rsp_data_o   = addr_i[2] ? axi_rsp_i.r.data[63:32] : axi_rsp_i.r.data[31:0];
           rsp_err_o    = axi_rsp_i.r.resp[1];
         end else begin
-          rsp_arrive_o = axi_rsp_i.b_valid;
+          rsp_arrive_o = axi_rsp_i.b_valid && !b_drop;
           rsp_err_o    = axi_rsp_i.b.resp[1];
         end
       end
@@ -219,14 +261,17 @@ module idscp_ctrl_mem_ports
 
   `IDSCP_ASSERT(TcmReqStable, (d_req_valid_o && !d_req_ready_i) |=> (d_req_valid_o && $stable
                               (d_req_o)))
-  `IDSCP_ASSERT(RegReqStable, (reg_req_valid_o && !reg_req_ready_i) |=> (reg_req_valid_o && $stable
-                              (reg_req_o)))
+  `IDSCP_ASSERT(RegReqStable,
+                (reg_req_valid_o && !reg_req_ready_i) |=> (!reg_req_valid_o || $stable(reg_req_o)))
   `IDSCP_ASSERT(ArStable, ar_wait |=> (axi_req_o.ar_valid && $stable(axi_req_o.ar)))
   `IDSCP_ASSERT(AwStable, aw_wait |=> (axi_req_o.aw_valid && $stable(axi_req_o.aw)))
   `IDSCP_ASSERT(WStable, w_wait |=> (axi_req_o.w_valid && $stable(axi_req_o.w)))
   `IDSCP_ASSERT(TcmRspOnTime, (d_req_valid_o && d_req_ready_i) |=> d_rsp_valid_i)
   `IDSCP_ASSERT(TcmRspExpected, d_rsp_valid_i |-> (rsp_wait_i && (port_i == PortTcm)))
-  `IDSCP_ASSERT(RegRspExpected, reg_rsp_valid_i |-> (rsp_wait_i && (port_i == PortReg)))
+  `IDSCP_ASSERT(RegRspExpected,
+                reg_rsp_valid_i |-> (reg_drop || (rsp_wait_i && (port_i == PortReg))))
+  `IDSCP_ASSERT(RExpected, axi_rsp_i.r_valid |-> (r_drop || (rsp_wait_i && (port_i == PortAxi))))
+  `IDSCP_ASSERT(BExpected, axi_rsp_i.b_valid |-> (b_drop || (rsp_wait_i && (port_i == PortAxi))))
   `IDSCP_ASSERT(AxiRIdOwn, axi_rsp_i.r_valid |-> (axi_rsp_i.r.id.class_ == IdClassCtrlUncached))
   `IDSCP_ASSERT(AxiBIdOwn, axi_rsp_i.b_valid |-> (axi_rsp_i.b.id.class_ == IdClassCtrlUncached))
   `IDSCP_ASSERT(PortOneHot, $onehot0({d_req_valid_o, reg_req_valid_o, axi_req_any}))

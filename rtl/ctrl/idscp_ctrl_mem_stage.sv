@@ -1,11 +1,15 @@
 // Control-core memory and write-back stage (MEM/WB), with the EX/MEM register.
 //
 // The commit point of the core. In the first cycle of an instruction (MwExec) a halt request,
-// then an enabled interrupt, then an exception from IF/ID is taken instead of it. A load or
+// then an enabled interrupt, then an execute trigger, then an exception from IF/ID, then a
+// load or store trigger is taken instead of it (a trigger halts, or takes a breakpoint
+// exception, per its action; none fires while trig_skip_i). A load or
 // store then checks alignment, region and PMP on its registered address and drives the TCM
 // data port, the register port or the AXI4 port through idscp_ctrl_mem_ports; it holds the
 // request until accepted (MwAccess), waits for the response (MwResp), registers it after the
-// lane select and commits or traps in MwFinish. A CSR instruction reads its CSR in MwExec
+// lane select and commits or traps in MwFinish; a register-port or AXI4 access that waits
+// longer than mtimeout ends in MwFinish with an access fault and an error event (the port
+// drivers drop its late response). A CSR instruction reads its CSR in MwExec
 // and writes it and rd in MwFinish. A WFI waits in MwWfi. Traps, MRET, FENCE.I, CSR writes
 // and halts flush EX, ID and IF (mw_flush_o) and redirect fetch through the core's redirect
 // register.
@@ -61,6 +65,14 @@ module idscp_ctrl_mem_stage
     input logic dbg_halt_req_i,  // halt before the next instruction
     input logic dbg_step_i,  // single step: interrupts masked
     output logic mw_halt_o,  // halt taken, pc is mw_redirect_pc_o
+    output logic mw_halt_trig_o,  // the halt is a trigger's
+    // Triggers
+    input idscp_dbg_trig_t trig_i,
+    input logic trig_skip_i,  // first instruction after a resume: no trigger fires
+    output logic [NumTrig-1:0] trig_hit_o,  // triggers that fired, one-cycle pulses
+    // Access time-out
+    input logic [15:0] timeout_i,  // mtimeout, 0 disables
+    output idscp_err_event_t err_timeout_o,
     // TCM data port
     output logic d_req_valid_o,
     input logic d_req_ready_i,
@@ -154,29 +166,63 @@ module idscp_ctrl_mem_stage
   // ------------------------------------------------------------------------------------------
   // First-cycle decisions and commit
   // ------------------------------------------------------------------------------------------
-  logic exec;
-  logic take_halt;
-  logic take_irq;
-  logic take_exc;
-  logic normal;
-  logic mem_start;
-  logic mem_trap;
-  logic req_active;
-  logic req_accept;
-  logic rsp_arrive;
-  logic wake;
-  logic commit;
-  logic trap;
-  logic serialize;
+  logic [        3:0] size_mask;
+  logic [NumTrig-1:0] exec_hit;
+  logic [NumTrig-1:0] data_hit;
+  logic [NumTrig-1:0] fired;
+  logic [        3:0] acc_bytes;
+  logic               trig_exec;
+  logic               trig_data;
+  logic               trig_fire;
+  logic               trig_halt;
+  logic               trig_exc;
+  logic               timed_out;
 
-  assign exec      = mw_valid_q && (mw_state_q == MwExec);
-  assign take_halt = exec && dbg_halt_req_i;
-  assign take_irq  = exec && !dbg_halt_req_i && irq_pending_i && !dbg_step_i;
-  assign take_exc  = exec && !dbg_halt_req_i && !take_irq && mw_q.exc;
-  assign normal    = exec && !dbg_halt_req_i && !take_irq && !mw_q.exc;
-  assign mem_start = normal && mem_op && !mem_fault;
-  assign mem_trap  = normal && mem_op && mem_fault;
-  assign wake      = wfi_wake_i || dbg_halt_req_i || dbg_step_i;
+  logic               exec;
+  logic               take_halt;
+  logic               take_irq;
+  logic               take_exc;
+  logic               normal;
+  logic               mem_start;
+  logic               mem_trap;
+  logic               req_active;
+  logic               req_accept;
+  logic               rsp_arrive;
+  logic               wake;
+  logic               commit;
+  logic               trap;
+  logic               serialize;
+
+  // Triggers: execute before an exception from IF/ID, load/store only without one.
+  idscp_ctrl_trig u_trig (
+      .trig_i    (trig_i),
+      .pc_i      (mw_q.pc),
+      .addr_i    (mem_addr[31:2]),
+      .load_i    (mw_q.load),
+      .store_i   (mw_q.store),
+      .bytes_i   (acc_bytes),
+      .exec_hit_o(exec_hit),
+      .data_hit_o(data_hit)
+  );
+
+  assign acc_bytes  = size_mask << mem_addr[1:0];
+  assign trig_exec  = !trig_skip_i && (exec_hit != '0);
+  assign trig_data  = !trig_skip_i && !mw_q.exc && (data_hit != '0);
+  assign fired      = trig_exec ? exec_hit : data_hit;
+  // Enter-debug wins over the exception when triggers of both actions fire together.
+  assign trig_fire  = exec && !dbg_halt_req_i && !take_irq && (trig_exec || trig_data);
+  assign trig_halt  = trig_fire && ((fired & ~trig_i.action_exc) != '0);
+  assign trig_exc   = trig_fire && !trig_halt;
+  assign trig_hit_o = trig_fire ? fired : '0;
+
+  assign exec       = mw_valid_q && (mw_state_q == MwExec);
+  assign take_halt  = exec && (dbg_halt_req_i || trig_halt);
+  assign take_irq   = exec && !dbg_halt_req_i && irq_pending_i && !dbg_step_i;
+  assign take_exc   = exec && !dbg_halt_req_i && !take_irq && !trig_fire && mw_q.exc;
+  assign normal     = exec && !dbg_halt_req_i && !take_irq && !trig_fire && !mw_q.exc;
+  assign mem_start  = normal && mem_op && !mem_fault;
+  assign mem_trap   = normal && mem_op && mem_fault;
+  assign wake       = wfi_wake_i || dbg_halt_req_i || dbg_step_i;
 
   always_comb begin : p_commit
     commit = 1'b0;
@@ -189,11 +235,12 @@ module idscp_ctrl_mem_stage
     commit = commit && mw_valid_q;
   end
 
-  assign trap = take_irq || take_exc || mem_trap ||
+  assign trap = take_irq || take_exc || trig_exc || mem_trap ||
                 (mw_valid_q && (mw_state_q == MwFinish) && mw_rsp_err_q);
   assign serialize = commit && (mw_q.mret || mw_q.fence_i || (is_csr && mw_q.csr_write));
 
   assign mw_halt_o = take_halt;
+  assign mw_halt_trig_o = trig_halt;
   assign mw_flush_o = trap || take_halt || serialize;
   assign mw_ready_o = !mw_valid_q || ((commit || trap || take_halt) && !mw_flush_o);
   assign retire_o = commit;
@@ -210,6 +257,9 @@ module idscp_ctrl_mem_stage
     trap_tval_o  = '0;
     if (take_irq) begin
       trap_cause_o = {1'b1, 26'b0, irq_cause_i};
+    end else if (trig_exc) begin
+      trap_cause_o = {27'b0, ExcBreakpoint};
+      trap_tval_o  = trig_exec ? pc_full : mem_addr;
     end else if (take_exc) begin
       trap_cause_o = {27'b0, mw_q.exc_cause};
       unique case (mw_q.exc_tval)
@@ -249,7 +299,6 @@ module idscp_ctrl_mem_stage
   // Port drivers and response select; the response (or, for a CSR instruction, the CSR value
   // read in MwExec) is registered in u_mw_rsp_q.
   // ------------------------------------------------------------------------------------------
-  logic [ 3:0] size_mask;
   logic        rsp_wait;
   logic [31:0] port_rsp_data;
   logic        port_rsp_err;
@@ -262,6 +311,7 @@ module idscp_ctrl_mem_stage
       .rst_ni         (rst_ni),
       .req_active_i   (req_active),
       .rsp_wait_i     (rsp_wait),
+      .req_wait_i     (mw_valid_q && (mw_state_q == MwAccess)),
       .port_i         (port),
       .region_i       (region),
       .addr_i         (mem_addr),
@@ -275,6 +325,8 @@ module idscp_ctrl_mem_stage
       .rsp_data_o     (port_rsp_data),
       .rsp_err_o      (port_rsp_err),
       .size_mask_o    (size_mask),
+      .timeout_i      (timeout_i),
+      .timed_out_o    (timed_out),
       .d_req_valid_o  (d_req_valid_o),
       .d_req_ready_i  (d_req_ready_i),
       .d_req_o        (d_req_o),
@@ -291,13 +343,13 @@ module idscp_ctrl_mem_stage
   );
 
   always_comb begin : p_response
-    mw_rsp_en = rsp_arrive || (normal && is_csr);
+    mw_rsp_en = rsp_arrive || timed_out || (normal && is_csr);
     if (normal && is_csr) begin
       mw_rsp_data_d = csr_rdata_i;
       mw_rsp_err_d  = 1'b0;
     end else begin
       mw_rsp_data_d = port_rsp_data;
-      mw_rsp_err_d  = port_rsp_err;
+      mw_rsp_err_d  = port_rsp_err || timed_out;
     end
   end
 
@@ -317,15 +369,17 @@ module idscp_ctrl_mem_stage
           mw_state_d = MwWfi;
         end
       end
-      // Request driven until accepted.
+      // Request driven until accepted (or the time-out ends the access).
       MwAccess: begin
-        if (req_accept) begin
+        if (timed_out) begin
+          mw_state_d = MwFinish;
+        end else if (req_accept) begin
           mw_state_d = MwResp;
         end
       end
-      // Waiting for the response.
+      // Waiting for the response (or the time-out).
       MwResp: begin
-        if (rsp_arrive) begin
+        if (rsp_arrive || timed_out) begin
           mw_state_d = MwFinish;
         end
       end
@@ -466,9 +520,31 @@ module idscp_ctrl_mem_stage
     trace_o.tval = trap_tval_o;
   end
 
+  // Time-out event: register targets report as peripheral errors, AXI4 accesses as bus errors;
+  // syndrome 0xFF marks a time-out (an AXI4 error response carries its resp code instead).
+  always_comb begin : p_err_timeout
+    err_timeout_o                = ErrEventNone;
+    err_timeout_o.valid          = timed_out;
+    err_timeout_o.sev            = SevUncorrectable;
+    err_timeout_o.addr           = {{(PhysAddrW - 32) {1'b0}}, mem_addr};
+    err_timeout_o.syndrome       = 8'hFF;
+    err_timeout_o.requester.kind = SrcCtrl;
+    err_timeout_o.requester.hart = '0;
+    if (port == PortReg) begin
+      err_timeout_o.src = ErrSrcPeriph;
+    end else if (mw_q.store) begin
+      err_timeout_o.src = ErrSrcBusWrite;
+    end else begin
+      err_timeout_o.src = ErrSrcBusRead;
+    end
+  end
+
   // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
+  `IDSCP_ASSERT(TimeoutOnlyWaiting,
+                timed_out |-> (mw_valid_q && (mw_state_q inside {MwAccess, MwResp}) && !rsp_arrive))
+  `IDSCP_ASSERT(TrigHitOnlyFired, (trig_hit_o != '0) |-> (trap || take_halt))
   `IDSCP_ASSERT_KNOWN_IF(PmpKnown, pmp_allow, exec && mem_op)
   `IDSCP_ASSERT(OneEvent, $onehot0({commit, trap, take_halt}))
   `IDSCP_ASSERT(AdvanceOnlyReady, ex_advance_i |-> mw_ready_o)

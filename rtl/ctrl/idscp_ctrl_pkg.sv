@@ -181,7 +181,12 @@ package idscp_ctrl_pkg;
   localparam logic [11:0] CsrMimpid = 12'hF13;
   localparam logic [11:0] CsrMhartid = 12'hF14;
   localparam logic [11:0] CsrMconfigptr = 12'hF15;
-  localparam logic [11:0] CsrMtmrerr = 12'hFC0;
+  // Custom machine read/write CSRs: voter disagreement count, its interrupt threshold, and the
+  // time-out of register-port and AXI4 accesses.
+  localparam logic [11:0] CsrMtmrerr = 12'h7C0;
+  localparam logic [11:0] CsrMtmrthr = 12'h7C1;
+  localparam logic [11:0] CsrMtimeout = 12'h7C2;
+  localparam logic [15:0] MtimeoutReset = 16'd1024;
 
   // misa: MXL = 1 (32-bit), extensions C (2), E (4), M (12), U (20).
   localparam logic [31:0] MisaValue = 32'h4010_1014;
@@ -193,7 +198,8 @@ package idscp_ctrl_pkg;
     unique case (addr)
       CsrMstatus, CsrMisa, CsrMie, CsrMtvec, CsrMcounteren, CsrMstatush, CsrMcountinhibit,
       CsrMscratch, CsrMepc, CsrMcause, CsrMtval, CsrMip, CsrMcycle, CsrMinstret, CsrMcycleh,
-      CsrMinstreth, CsrMvendorid, CsrMarchid, CsrMimpid, CsrMhartid, CsrMconfigptr, CsrMtmrerr:
+      CsrMinstreth, CsrMvendorid, CsrMarchid, CsrMimpid, CsrMhartid, CsrMconfigptr, CsrMtmrerr,
+      CsrMtmrthr, CsrMtimeout:
       hit = 1'b1;
       default: hit = 1'b0;
     endcase
@@ -346,6 +352,67 @@ package idscp_ctrl_pkg;
     MwFinish = 3'd3,  // response (or CSR value) registered: commit or trap
     MwWfi    = 3'd4   // WFI waiting for an interrupt
   } ctrl_mw_state_e;
+
+  // ------------------------------------------------------------------------------------------
+  // Debug: abstract register numbers (idscp_dbg_req_t.reg_addr) and dcsr
+  // ------------------------------------------------------------------------------------------
+  localparam logic [5:0] DbgRegDpc = 6'd32;
+  localparam logic [5:0] DbgRegDcsr = 6'd33;
+  localparam logic [5:0] DbgRegCsrFirst = 6'd34;
+
+  // CSR address of abstract register numbers 34-56; zero (no CSR) for other numbers.
+  function automatic logic [11:0] dbg_csr_addr(logic [5:0] num);
+    logic [11:0] addr;
+    unique case (num)
+      6'd34:   addr = CsrMstatus;
+      6'd35:   addr = CsrMisa;
+      6'd36:   addr = CsrMie;
+      6'd37:   addr = CsrMtvec;
+      6'd38:   addr = CsrMscratch;
+      6'd39:   addr = CsrMepc;
+      6'd40:   addr = CsrMcause;
+      6'd41:   addr = CsrMtval;
+      6'd42:   addr = CsrMip;
+      6'd43:   addr = CsrMcycle;
+      6'd44:   addr = CsrMcycleh;
+      6'd45:   addr = CsrMinstret;
+      6'd46:   addr = CsrMinstreth;
+      6'd47:   addr = CsrMhartid;
+      6'd48:   addr = CsrMcountinhibit;
+      6'd49:   addr = CsrPmpcfg0;
+      6'd50:   addr = CsrPmpaddr0;
+      6'd51:   addr = CsrPmpaddr1;
+      6'd52:   addr = CsrPmpaddr2;
+      6'd53:   addr = CsrPmpaddr3;
+      6'd54:   addr = CsrMtmrerr;
+      6'd55:   addr = CsrMtmrthr;
+      6'd56:   addr = CsrMtimeout;
+      default: addr = 12'h000;
+    endcase
+    return addr;
+  endfunction
+
+  // dcsr: xdebugver 15 (external debug not following the RISC-V debug specification), the
+  // cause of the last halt and the privilege the hart halted in.
+  localparam logic [3:0] DcsrXdebugver = 4'd15;
+  localparam int unsigned DcsrCauseLsb = 6;
+  localparam int unsigned DcsrXdebugverLsb = 28;
+
+  typedef enum logic [2:0] {
+    DbgCauseNone    = 3'd0,
+    DbgCauseTrigger = 3'd2,
+    DbgCauseHaltReq = 3'd3,
+    DbgCauseStep    = 3'd4
+  } ctrl_dbg_cause_e;
+
+  // Voter self-test injection (idscp_err_inj_t bit indices): bits 6:5 select the register,
+  // bits 4:0 the bit of it whose copy A is inverted for one cycle.
+  typedef enum logic [1:0] {
+    InjRegMscratch = 2'd0,  // u_csr.u_mscratch_q, 32 bits
+    InjRegMepc     = 2'd1,  // u_csr.u_mepc_q, 31 bits (mepc 31:1); bit 31 inverts nothing
+    InjRegMcause   = 2'd2,  // u_csr.u_mcause_q, 32 bits
+    InjRegMtval    = 2'd3   // u_csr.u_mtval_q, 32 bits
+  } ctrl_inj_reg_e;
 
   // Port a data access is routed to.
   typedef enum logic [1:0] {

@@ -4,17 +4,20 @@
 // * TCM fetch and data ports: the response exactly one cycle after acceptance, req_ready low
 //   in a random +stall percent of cycles; err for addresses outside the configured TCMs;
 //   poison for reads of (and partial writes to) words listed in +poison;
-// * register port: one request outstanding, a response 1 to 3 cycles after acceptance; the
-//   testbench interrupt register at 0x0200_7000 (bits 3:0 meip, mtip, msip, ferr; bits 15:8
-//   the delay in cycles before the lines change; reads return the lines); other addresses
-//   read zero;
+// * register port: tb_ctrl_reg_responder (interrupt lines, trigger configuration, voter
+//   self-test injection requests, a target that never answers and one that answers late);
 // * AXI4 port: a memory over the whole image, single beats, random ready and a latency of 1
-//   to 6 cycles, SLVERR for words listed in +axierr.
+//   to 6 cycles, SLVERR for words listed in +axierr, a late answer (AxiLateCycles) for the
+//   word at AxiLateAddr;
+// * debug port: tb_ctrl_dbg_host answers trigger halts (dpc, dcsr, mscratch, a GPR write).
 // The program (+hex) is loaded into the testbench memory and into the reference model. Every
 // retirement is compared with the model (core_scoreboard) and written to trace.log. The test
 // passes when the program writes tohost = 1 and no record mismatched. +test=ctrl_tmr_inject
 // also forces one copy of triplicated registers for one cycle while the program runs and
-// checks that the disagreements were counted (err_o, tmr_mismatch_o, mtmrerr).
+// checks that the disagreements were counted (err_o, tmr_mismatch_o, mtmrerr). Directed
+// checks by test name (expected values from the specification): ctrl_trig (trigger hits and
+// halts), ctrl_tmr_cnt (voter events of the self-test injection), ctrl_timeout (access
+// time-out events, in order, with source and address).
 module tb_ctrl_core #(
     parameter int unsigned Config = 0
 );
@@ -26,36 +29,44 @@ module tb_ctrl_core #(
 
   localparam idscp_cfg_pkg::idscp_cfg_t Cfg = idscp_cfg_pkg::get_cfg(Config);
   localparam logic [31:0] Tohost = 32'h0010_0000;
-  localparam logic [31:0] TbIrqReg = 32'h0200_7000;
+  localparam logic [31:0] TbTrigReg = 32'h0200_7100;
+  localparam logic [31:0] AxiLateAddr = 32'h4000_0F00;
+  localparam int unsigned AxiLateCycles = 100;
 
-  logic             clk;
-  logic             rst_n;
-  logic             fetch_en;
+  logic                   clk;
+  logic                   rst_n;
+  logic                   fetch_en;
 
   // DUT ports.
-  logic             if_req_valid;
-  logic             if_req_ready;
-  idscp_tcm_req_t   if_req;
-  logic             if_rsp_valid;
-  idscp_tcm_rsp_t   if_rsp;
-  logic             d_req_valid;
-  logic             d_req_ready;
-  idscp_tcm_req_t   d_req;
-  logic             d_rsp_valid;
-  idscp_tcm_rsp_t   d_rsp;
-  logic             reg_req_valid;
-  logic             reg_req_ready;
-  idscp_reg_req_t   reg_req;
-  logic             reg_rsp_valid;
-  idscp_reg_rsp_t   reg_rsp;
-  axi_mgr_req_t     axi_req;
-  axi_mgr_rsp_t     axi_rsp;
-  idscp_irq_t       irq;
-  idscp_dbg_rsp_t   dbg_rsp;
-  logic             sleeping;
-  idscp_trace_t     trace;
-  idscp_err_event_t err;
-  logic             tmr_mismatch;
+  logic                   if_req_valid;
+  logic                   if_req_ready;
+  idscp_tcm_req_t         if_req;
+  logic                   if_rsp_valid;
+  idscp_tcm_rsp_t         if_rsp;
+  logic                   d_req_valid;
+  logic                   d_req_ready;
+  idscp_tcm_req_t         d_req;
+  logic                   d_rsp_valid;
+  idscp_tcm_rsp_t         d_rsp;
+  logic                   reg_req_valid;
+  logic                   reg_req_ready;
+  idscp_reg_req_t         reg_req;
+  logic                   reg_rsp_valid;
+  idscp_reg_rsp_t         reg_rsp;
+  axi_mgr_req_t           axi_req;
+  axi_mgr_rsp_t           axi_rsp;
+  idscp_irq_t             irq;
+  idscp_dbg_req_t         dbg_req;
+  idscp_dbg_rsp_t         dbg_rsp;
+  idscp_dbg_trig_t        trig;
+  logic             [3:0] trig_hit;
+  idscp_err_inj_t         inj;
+  logic                   inj_done;
+  idscp_err_event_t       err_timeout;
+  logic                   sleeping;
+  idscp_trace_t           trace;
+  idscp_err_event_t       err;
+  logic                   tmr_mismatch;
 
   idscp_ctrl_core #(
       .Cfg(Cfg)
@@ -82,11 +93,16 @@ module tb_ctrl_core #(
       .axi_req_o      (axi_req),
       .axi_rsp_i      (axi_rsp),
       .irq_i          (irq),
-      .dbg_req_i      (DbgReqNone),
+      .dbg_req_i      (dbg_req),
       .dbg_rsp_o      (dbg_rsp),
+      .trig_i         (trig),
+      .trig_hit_o     (trig_hit),
+      .inj_i          (inj),
+      .inj_done_o     (inj_done),
       .sleeping_o     (sleeping),
       .trace_o        (trace),
       .err_o          (err),
+      .err_timeout_o  (err_timeout),
       .tmr_mismatch_o (tmr_mismatch)
   );
 
@@ -185,49 +201,55 @@ module tb_ctrl_core #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Register port and the testbench interrupt register.
+  // Register port and the testbench registers; debug host.
   // ------------------------------------------------------------------------------------------
-  logic           [3:0] irq_lines;
-  logic           [3:0] irq_pend_lines;
-  int                   irq_pend_delay;
-  bit                   reg_busy;
-  int                   reg_wait;
-  idscp_reg_rsp_t       reg_pend;
+  logic        [ 3:0] irq_lines;
+  int unsigned        stall_pct;
+  int unsigned        inj_requests;
+  logic        [31:0] exp_pc;
+  logic        [31:0] exp_mscratch;
+  logic               host_gpr_we;
+  logic               host_resume;
+  int unsigned        host_halts;
+  int unsigned        host_errors;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_req_ready  <= 1'b0;
-      reg_rsp_valid  <= 1'b0;
-      reg_rsp        <= '0;
-      reg_busy       <= 1'b0;
-      irq_lines      <= '0;
-      irq_pend_delay <= -1;
-    end else begin
-      reg_rsp_valid <= 1'b0;
-      if (irq_pend_delay == 0) irq_lines <= irq_pend_lines;
-      if (irq_pend_delay >= 0) irq_pend_delay <= irq_pend_delay - 1;
-      if (reg_busy) begin
-        if (reg_wait == 0) begin
-          reg_rsp_valid <= 1'b1;
-          reg_rsp       <= reg_pend;
-          reg_busy      <= 1'b0;
-        end else begin
-          reg_wait <= reg_wait - 1;
-        end
-      end else if (reg_req_valid && reg_req_ready) begin
-        reg_pend <= '0;
-        if (reg_req.addr[31:12] == TbIrqReg[31:12]) begin
-          if (reg_req.we) begin
-            irq_pend_lines <= reg_req.wdata[3:0];
-            irq_pend_delay <= int'(reg_req.wdata[15:8]);
-          end else begin
-            reg_pend.rdata <= {28'h0, irq_lines};
-          end
-        end
-        reg_busy <= 1'b1;
-        reg_wait <= $urandom_range(2);
-      end
-      reg_req_ready <= !reg_busy && !stall();
+  tb_ctrl_reg_responder u_reg_responder (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .stall_pct_i   (stall_pct),
+      .req_valid_i   (reg_req_valid),
+      .req_ready_o   (reg_req_ready),
+      .req_i         (reg_req),
+      .rsp_valid_o   (reg_rsp_valid),
+      .rsp_o         (reg_rsp),
+      .irq_lines_o   (irq_lines),
+      .trig_o        (trig),
+      .inj_o         (inj),
+      .inj_done_i    (inj_done),
+      .inj_requests_o(inj_requests)
+  );
+
+  tb_ctrl_dbg_host u_dbg_host (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .dbg_req_o     (dbg_req),
+      .dbg_rsp_i     (dbg_rsp),
+      .trig_hit_i    (trig_hit),
+      .exp_pc_i      (exp_pc),
+      .exp_mscratch_i(exp_mscratch),
+      .gpr_we_o      (host_gpr_we),
+      .resume_o      (host_resume),
+      .halts_o       (host_halts),
+      .errors_o      (host_errors)
+  );
+
+  // The model follows the debug host: its register write and the trigger skip of a resume.
+  always @(negedge clk) begin
+    if (cpx != null) begin
+      exp_pc       = cpx.ctrl.pc;
+      exp_mscratch = cpx.ctrl.mscratch;
+      if (host_gpr_we) cpx.ctrl.x[10] = u_dbg_host.GprValue;
+      if (host_resume) cpx.ctrl.trig_skip = 1'b1;
     end
   end
 
@@ -278,7 +300,7 @@ module tb_ctrl_core #(
       if (!ar_busy && axi_req.ar_valid && axi_rsp.ar_ready) begin
         ar_busy <= 1'b1;
         ar_q    <= axi_req.ar;
-        ar_wait <= $urandom_range(5);
+        ar_wait <= (axi_req.ar.addr[31:0] == AxiLateAddr) ? AxiLateCycles : $urandom_range(5);
       end else if (ar_busy && !axi_rsp.r_valid) begin
         if (ar_wait == 0) begin
           logic [31:0] lane;
@@ -302,7 +324,7 @@ module tb_ctrl_core #(
       if (!aw_got && axi_req.aw_valid && axi_rsp.aw_ready) begin
         aw_got <= 1'b1;
         aw_q   <= axi_req.aw;
-        b_wait <= $urandom_range(5);
+        b_wait <= (axi_req.aw.addr[31:0] == AxiLateAddr) ? AxiLateCycles : $urandom_range(5);
       end
       if (!w_got && axi_req.w_valid && axi_rsp.w_ready) begin
         w_got <= 1'b1;
@@ -338,6 +360,12 @@ module tb_ctrl_core #(
   // ------------------------------------------------------------------------------------------
   bit                 done;
   int unsigned        err_events;
+  int unsigned        timeout_events;
+  int unsigned        trig_traps;
+  int unsigned        hit_pulses;
+  int unsigned        thr_events;
+  bit                 thr_irq_exp;
+  string              dir_error;
   int unsigned        mismatch_pulses;
   logic        [31:0] mtmrerr_read;
   bit                 mtmrerr_seen;
@@ -353,13 +381,20 @@ module tb_ctrl_core #(
         end
       end
       if (tmr_mismatch) mismatch_pulses++;
+      if (trig_hit != '0) hit_pulses += $countones(trig_hit);
+      if (err_timeout.valid) check_timeout_event();
       if (trace.valid && !done) begin
         if (!trace.trap && trace.rd_we && (trace.insn[6:0] == 7'b1110011) &&
-            (trace.insn[31:20] == 12'hFC0)) begin
+            (trace.insn[31:20] == 12'h7C0)) begin
           mtmrerr_read = trace.rd_wdata;
           mtmrerr_seen = 1'b1;
         end
-        if (sb.check(cpx.ctrl, trace, irq_recent, Tohost, cycle)) done = 1'b1;
+        if (trace.trap && (trace.cause == 32'd3) && (trace.insn != 32'h0010_0073) &&
+            (trace.insn[15:0] != 16'h9002)) begin
+          trig_traps++;
+        end
+        if (sb.check(cpx.ctrl, trace, irq_recent | thr_lines(), Tohost, cycle)) done = 1'b1;
+        follow_trace(trace);
       end
       if (cycle >= args.max_cycles) begin
         $display("TEST FAILED: watchdog: no end of test after %0d cycles (%0d retirements)", cycle,
@@ -379,6 +414,12 @@ module tb_ctrl_core #(
     cycle = 0;
     done = 1'b0;
     err_events = 0;
+    timeout_events = 0;
+    trig_traps = 0;
+    hit_pulses = 0;
+    thr_events = 0;
+    thr_irq_exp = 1'b0;
+    dir_error = "";
     mismatch_pulses = 0;
     mtmrerr_seen = 1'b0;
     if ((args.hex == "") || (mem.load_hex(
@@ -389,6 +430,7 @@ module tb_ctrl_core #(
       $display("TEST FAILED: cannot load program +hex=%s", args.hex);
       $finish;
     end
+    stall_pct = args.stall_pct;
     args.apply(mem);
     args.apply(cpx.mem);
     cpx.ctrl.reset(32'h0000_0000);
@@ -415,8 +457,18 @@ module tb_ctrl_core #(
           ) >> 1
       );
     if ((reason == "") && (args.test == "ctrl_tmr_inject")) reason = tmr_verdict();
-    if ((reason == "") && (args.test != "ctrl_tmr_inject") && (err_events != 0)) begin
+    if ((reason == "") && (args.test == "ctrl_trig")) reason = trig_verdict();
+    if ((reason == "") && (args.test == "ctrl_tmr_cnt")) reason = tmr_cnt_verdict();
+    if ((reason == "") && (args.test == "ctrl_timeout")) reason = timeout_verdict();
+    if ((reason == "") && (dir_error != "")) reason = dir_error;
+    if ((reason == "") && (host_errors != 0))
+      reason = $sformatf("%0d debug host errors", host_errors);
+    if ((reason == "") && !(args.test inside {"ctrl_tmr_inject", "ctrl_tmr_cnt"}) &&
+        (err_events != 0)) begin
       reason = $sformatf("%0d voter error events without fault injection", err_events);
+    end
+    if ((reason == "") && (args.test != "ctrl_timeout") && (timeout_events != 0)) begin
+      reason = $sformatf("%0d access time-out events", timeout_events);
     end
     $display("tb_ctrl_core: %0d retirements, %0d interrupts, %0d values from the DUT, %0d cycles",
              sb.records, sb.interrupts, sb.flagged, cycle);
@@ -427,24 +479,27 @@ module tb_ctrl_core #(
 
   // ------------------------------------------------------------------------------------------
   // Fault injection into triplicated registers (+test=ctrl_tmr_inject): one copy of a
-  // register-file entry is forced to the inverted value of a bit for one cycle, three times.
+  // register-file entry is forced to the inverted value of a bit, three times (the last one
+  // for three cycles); each is one disagreement event.
   // ------------------------------------------------------------------------------------------
   localparam int unsigned NumInjections = 3;
 
   function automatic string tmr_verdict();
-    if (err_events < NumInjections) begin
+    if (err_events != NumInjections) begin
       return $sformatf("%0d voter error events for %0d injections", err_events, NumInjections);
     end
-    if (mismatch_pulses < NumInjections) begin
+    if (mismatch_pulses != NumInjections) begin
       return
           $sformatf("%0d tmr_mismatch_o pulses for %0d injections", mismatch_pulses, NumInjections);
     end
     if (!mtmrerr_seen) return "the program did not read mtmrerr";
-    if (mtmrerr_read < NumInjections) begin
+    if (mtmrerr_read != NumInjections) begin
       return $sformatf("mtmrerr = %0d after %0d injections", mtmrerr_read, NumInjections);
     end
     return "";
   endfunction
+
+  `include "tb_ctrl_directed.svh"
 
 `ifndef TB_NO_TMR_INJECT
   initial begin : inject
@@ -468,8 +523,9 @@ module tb_ctrl_core #(
       repeat (300) @(posedge clk);
       @(negedge clk);
       v = u_dut.u_id_stage.u_regfile.gen_gpr[2].u_gpr_q.copy_c_q;
+      // Held for three cycles: one disagreement event, not three.
       force u_dut.u_id_stage.u_regfile.gen_gpr[2].u_gpr_q.copy_c_q = v ^ 32'h8000_0000;
-      @(posedge clk);
+      repeat (3) @(posedge clk);
       @(negedge clk);
       release u_dut.u_id_stage.u_regfile.gen_gpr[2].u_gpr_q.copy_c_q;
     end

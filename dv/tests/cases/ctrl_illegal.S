@@ -50,7 +50,7 @@ main:
   ILL32(0x00004073)   /* SYSTEM funct3 100 */
   ILL32(0x7b200073)   /* dret */
   TEST_NUM(6)
-  ILL32(0x7c002573)   /* csrr a0, 0x7c0 (unimplemented custom) */
+  ILL32(0x7c302573)   /* csrr a0, 0x7c3 (unimplemented custom) */
   ILL32(0x18002573)   /* csrr a0, satp */
   ILL32(0xf1451073)   /* csrw mhartid, a0 (read-only) */
   ILL32(0xf1156073)   /* csrrsi zero, mvendorid, 10 (read-only) */

@@ -1,8 +1,9 @@
 /* Control core: workload for the triplication fault-injection test. A loop of ALU,
- * multiply, load and store work whose checksum is checked (expected value from a Python replica of the loop), then a read of mtmrerr (the
- * voter disagreement count), kept in s1 and stored to the scratch area. The testbench forces
- * one copy of a triplicated register for one cycle while the loop runs (+inject=) and checks
- * that every retirement still matches the model and that mtmrerr counted the disagreement. */
+ * multiply, load and store work whose checksum is checked (expected value from a Python
+ * replica of the loop), then a read of mtmrerr (0x7c0, the voter disagreement event count),
+ * kept in s1 and stored to the scratch area. The testbench forces one copy of a triplicated
+ * register while the loop runs and checks that every retirement still matches the model and
+ * that mtmrerr counted each disagreement once. */
 #include "idscp_test.h"
   .text
   .globl main
@@ -27,6 +28,6 @@ main:
   bnez  a2, 1b
   TEST_NUM(1)
   CHECK(a0, 0x00c2cdc0)
-  csrr  s1, 0xfc0
+  csrr  s1, 0x7c0
   sw    s1, 252(s0)
   PASS
