@@ -4,8 +4,9 @@ TCM subsystem
 The TCM subsystem (``rtl/tcm``, top module ``idscp_tcm``) holds the instruction TCM (ITCM) and
 the data TCM (DTCM) of the complex, both protected by SECDED ECC, with the arbitration between
 the five requester ports, the hardware firewall that keeps the compute harts out of the control
-core's memory, the atomic memory operation (AMO) unit, and the engine that writes every word
-with zero after reset. It refines the TCM port and the firewall rules of :doc:`../architecture`.
+core's memory, the atomic memory operation (AMO) unit, the engine that writes every word
+with zero after reset, the background scrubber, the write-back of corrected words, the error
+injection of the error management unit and the DTCM write snoop for LR/SC reservations. It refines the TCM port and the firewall rules of :doc:`../architecture`.
 
 Files
 -----
@@ -14,15 +15,18 @@ Files
 file                  contents
 ====================  =====================================================================
 idscp_tcm_pkg.sv      port and error-event indices, the number of error-event outputs, the
-                      sweep engine's states
+                      scrubber's wait bound, the held-state syndrome, the sweep engine's
+                      states
 idscp_tcm_amo.sv      32-bit AMO arithmetic (combinational)
 idscp_tcm_arb.sv      per-bank arbiter: fixed priority, anti-starvation counter and the fixed
                       group's owed turn, scrubber slot
 idscp_tcm_sweep.sv    per-bank sweep engine: zero fill after reset, word address counter
-idscp_tcm_bank.sv     one SECDED bank: arbiter, sweep engine, RAM, per-requester encoders,
-                      background write port, read-modify-write and repair, forwarding, ECC
-                      event
-idscp_tcm.sv          top: port decode and firewall, one ITCM and two DTCM banks, responses
+idscp_tcm_scrub.sv    per-bank scrubber: read interval timer, bounded-wait counter
+idscp_tcm_bank.sv     one SECDED bank: arbiter, sweep engine, scrubber, RAM, per-requester
+                      encoders, background write port, read-modify-write and repair,
+                      write-back, forwarding, injection, held-state checks, ECC event
+idscp_tcm.sv          top: port decode and firewall, one ITCM and two DTCM banks, responses,
+                      write snoop
 ====================  =====================================================================
 
 Parameters
@@ -44,8 +48,8 @@ Ports
   Core clock and asynchronous active-low reset.
 
 ``cfg_i`` (``idscp_tcm_cfg_t``)
-  ``starve_limit``: see `Arbitration`_ (0 acts as 1). ``scrub_en`` and ``scrub_interval`` belong to
-  the background scrubber, which is not built yet; they are read by nothing.
+  ``starve_limit``: see `Arbitration`_ (0 acts as 1). ``scrub_en`` and ``scrub_interval``: see
+  `Background scrubber`_ (an interval of 0 acts as 1).
 
 Five requester ports, each with the TCM port interface of :doc:`../architecture`:
 ``<port>_req_valid_i``, ``<port>_req_ready_o``, ``<port>_req_i`` (``idscp_tcm_req_t``),
@@ -63,9 +67,19 @@ port          requester                        may reach                  firewa
 
 ``err_o[TcmNumErr-1:0]`` (``idscp_err_event_t``)
   One event output per source that can fire in a cycle (indices in ``idscp_tcm_pkg``):
-  ``TcmErrItcm``, ``TcmErrDtcm0``, ``TcmErrDtcm1`` (the ECC result of each bank's read), and
+  ``TcmErrItcm``, ``TcmErrDtcm0``, ``TcmErrDtcm1`` (the ECC result of each bank's read, the
+  scrubber's corrections and the held-state upsets of the bank, see `ECC events`_), and
   ``TcmErrFwCmpD``, ``TcmErrFwCmpIf`` (firewall, one per compute port). Each is a single-cycle
   pulse from a register.
+
+``inj_i[2:0]`` (``idscp_err_inj_t``), ``inj_done_o[2:0]``
+  Error injection from the error management unit, indexed like its registers ``InjItcm`` (0),
+  ``InjDtcm0`` (1), ``InjDtcm1`` (2); see `Error injection`_. ``inj_done_o[k]`` is a one-cycle
+  pulse from a register.
+
+``wr_snoop_o[1:0]`` (``idscp_tcm_snoop_t``: ``valid``, ``addr[31:2]``)
+  DTCM write snoop, one entry per DTCM bank (index = ``addr[2]``), from registers; see `DTCM write
+  snoop`_.
 
 ``init_done_o`` (status, to system control)
   High once every word of the ITCM and of both DTCM banks has been written with zero since the
@@ -177,13 +191,13 @@ Arbitration
 Each bank has its own arbiter (``idscp_tcm_arb``) and grants at most one request per cycle.
 Requesters of a bank, in priority order:
 
-==========  ===========================================  ==============================
-group       ITCM                                         DTCM (each bank)
-==========  ===========================================  ==============================
-fixed       ``ctrl_d``, ``ctrl_if``, ``sub``              ``ctrl_d``, ``sub``
-compute     ``cmp_d``, ``cmp_if`` (round-robin)          ``cmp_d``
-scrubber    background scrubber (lowest, idle)           background scrubber
-==========  ===========================================  ==============================
+==========  =============================================  ==============================
+group       ITCM                                           DTCM (each bank)
+==========  =============================================  ==============================
+fixed       ``ctrl_d``, ``ctrl_if``, ``sub``                ``ctrl_d``, ``sub``
+compute     ``cmp_d``, ``cmp_if`` (round-robin)            ``cmp_d``
+scrubber    background scrubber (last; first when urgent)  background scrubber
+==========  =============================================  ==============================
 
 The control core has fixed priority (its data port over its fetch port), then the AXI4
 subordinate, then the compute ports. The anti-starvation counter of a bank counts the cycles in
@@ -197,7 +211,8 @@ served before the fixed group, except that after a compute grant that beat a fix
 until the fixed group has been granted in a cycle where both groups request. So:
 
 * a compute port waits at most *L* denied cycles in which the bank is free, plus the cycles the
-  bank is busy with a pending write;
+  bank is busy with a pending write and the cycles taken by urgent scrubber reads (at most one
+  in every ``TcmScrubMaxWait`` + 1 cycles, see below);
 * starvation grants are at least *L* + 1 cycles apart (the counter restarts from 0 at each), and
   between two of them the fixed group gets a grant: ``ctrl_d`` loses at most one cycle to
   starvation in every *L* + 1 cycles and never two free cycles in a row while it requests; with
@@ -205,6 +220,18 @@ until the fixed group has been granted in a cycle where both groups request. So:
   three cycles in a row. With *L* = 1 the two groups alternate on a contested bank.
 
 Within the compute group of the ITCM, ``cmp_d`` and ``cmp_if`` alternate (``idscp_arb_rr``).
+
+The background scrubber's read (see `Background scrubber`_) is granted in a free cycle in which
+no port requests the bank. Its bounded wait: after ``TcmScrubMaxWait`` (16) denied cycles of one
+request it is *urgent* and goes before both groups, except that in a cycle where the fixed group
+is owed its turn and requests, the fixed group is granted (and the turn paid). An urgent grant
+that beats a fixed request owes the fixed group a turn, exactly like a starvation grant, and
+the turn is paid by a fixed grant in a cycle where a compute request or an urgent scrubber
+competes. So a scrubber read waits at most ``TcmScrubMaxWait`` + 1 denied free cycles however
+the ports stream (``TcmScrubMaxWait`` when no fixed requester owes it a turn), and the bounds on
+``ctrl_d`` above still hold: an urgent grant and a starvation grant are never in consecutive
+contested cycles without a fixed grant between them. The urgent flag and the scrubber's request
+are registers, so they enter the grants like the group order.
 
 A bank is busy, for every requester, in each cycle its background write port uses the RAM: the
 cycle of a pending write (below) and every cycle of the zero fill after reset. A request to an
@@ -259,25 +286,33 @@ during the fill and the pending-write register otherwise. ``bg_we`` is also the 
 ``busy_i``. The two background sources never coincide: nothing is granted during the fill, so no
 read-modify-write is in flight.
 
-Reuse by the background scrubber
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Background scrubber
+-------------------
 
-The scrubber (a later release) owns the lowest-priority slot of each bank's arbiter and reuses
-the sweep engine's counter and the background write port, so it adds nothing to the request
-path:
+Each bank has a scrubber (``idscp_tcm_scrub``) that owns the last slot of the bank's arbiter
+and reuses the sweep engine's counter and the background write port, so it adds nothing to the
+request path.
 
+* Requests: while ``cfg_i.scrub_en`` is set and the bank's fill is done, the scrubber requests
+  one read of word ``idx_o`` of the sweep counter. After each grant the next request comes
+  ``scrub_interval`` cycles later (0 acts as 1: a request in every cycle), counted by a
+  down-counter loaded on the grant; clearing ``scrub_en`` withdraws a request not yet granted,
+  and the first request after ``scrub_en`` rises comes at once. On an idle bank the scrubber
+  therefore reads one word every ``scrub_interval`` cycles (plus one cycle after each
+  correction, the write-back), and sweeps the bank in ``Depth * scrub_interval`` cycles: 8,192
+  words for the ITCM and 16,384 per DTCM bank in server-main, 512 each in bringup-min. After
+  reset the sweep starts at word 0, in the order of the fill.
 * Address counter: in ``Serving`` the sweep counter advances by one, wrapping at the bank's
-  depth, in each cycle its ``step_i`` input is high (tied low today). The scrubber presents a
-  read on the bank's scrubber slot with word index ``idx_o`` (when ``cfg_i.scrub_en`` is set and
-  its ``scrub_interval`` timer expires) and raises ``step_i`` on that slot's grant, so it walks
-  the bank from word 0 after reset, in the same order as the fill.
-* Write path: a scrubber read whose decoder result is a correctable error loads the corrected
-  word into the bank's pending-write register, as a partial write with no byte enabled does, and
-  the word is written back in cycle 2 through the background write port and the bank's encoder
-  with fresh check bits. The forwarding and supersede rules of `Writes, read-modify-write and
-  forwarding`_ then order the write-back against a store to the same word accepted in the next
-  cycle (a younger full-word store drops the write-back; a younger read sees the corrected word;
-  a younger partial store merges onto it). An uncorrectable word is not written back.
+  depth, in each cycle its ``step_i`` input (the scrubber's grant) is high.
+* Bounded wait: a counter of denied cycles of the current request, saturating at
+  ``TcmScrubMaxWait``; at that value the request is urgent (`Arbitration`_).
+* Result: a scrubber read is answered to nobody (no port response). A corrected single error is
+  written back (`Writes, read-modify-write and forwarding`_) and reported as ``ErrSrcScrub``,
+  ``SevCorrectable``, the word's byte address, the syndrome and ``requester.kind = SrcScrub``. An
+  uncorrectable word is not written and is reported as ``ErrSrcItcm`` or ``ErrSrcDtcm``,
+  ``SevUncorrectable``, requester ``SrcScrub``; it is found again, and reported again, on every
+  later sweep until software rewrites it (a full-word write or a repair). A word whose read was
+  forwarded from a pending write raises nothing and is not written back.
 
 Pipeline timing
 ---------------
@@ -290,8 +325,10 @@ cycle       work                                                                
             full-word write lands now)
 1           RAM read data, SECDED correction, forwarding from the pending write,      ``rd_``
             lane select and response; merge of a partial write, AMO arithmetic,
-            load of the pending-write register; ECC event registered
-2           pending write: SECDED encode and RAM write; ECC event output              ``wr_``
+            load of the pending-write register (also the write-back of a corrected
+            read); held-state checks; ECC event registered
+2           pending write: compare of its two copies, index parity, SECDED encode     ``wr_``
+            and RAM write; ECC event output
 ==========  ========================================================================  =========
 
 During the zero fill after reset the banks do only cycle-0 work of their own: each writes one
@@ -310,6 +347,18 @@ decoder (syndrome tree, syndrome compare, correcting XOR), the forwarding mux, t
 adder or comparator (about 1.1 ns) and the result mux into the pending-write register. The
 response leaves the subsystem after the decoder and the lane select; the requester registers it
 (see "Pipelining for the clock" in :doc:`../architecture`).
+
+What the protection of `Control and held state`_ adds to these paths: in cycle 0 one XOR level on
+the RAM write data after the 2:1 mux (the injection mask, from registers; zero unless armed), and
+two parity bits per requester computed beside the encoders and muxed with the grant like the
+other fields; in cycle 1 a second decoder on the held write code word and two parity checks of
+flops, all in parallel with the RAM decoder and shorter than it, into the poison output and the
+pending-write enable; in cycle 2 a 64-bit (32-bit) compare of the two pending-word copies (about
+seven levels) beside the encoder, into two check bits of the RAM write data, and a 14-bit
+parity of the index into the RAM write enable. The arbiter's ``busy_i`` stays the OR of two
+flops. The uncorrectable-event timing is unchanged: an ECC event is registered at the end of
+cycle 1 and on ``err_o`` in cycle 2 (the "Meeting the 6-cycle target" table of
+:doc:`emu`).
 
 The zero fill adds no logic to the path from ``req_valid`` to the RAM: the 2:1 mux between the
 request and the background write port was there for the pending write, and its select ``bg_we`` is
@@ -363,6 +412,18 @@ reads sustain one per cycle.
 A repair is a pending write like any other, so the hazard rules apply to it unchanged (a
 younger full-word write drops it, a younger read is forwarded the repaired word).
 
+Write-back of corrected words (correct-on-read): a read on any port, or a scrubber read, whose
+word has a corrected single error loads the corrected word into the pending-write register,
+like a partial write with no byte written, and it is written with fresh check bits in cycle 2;
+the bank is busy in that cycle, as for any pending write. So single errors do not accumulate
+into double ones, and the hazard rules above order the write-back against every younger access
+to the word: a full-word write accepted in the next cycle drops it (the write's data stays), a
+read or partial write accepted in the next cycle is forwarded the corrected word (a partial
+write merges onto it), and neither raises a second event. Requests accepted later read the
+corrected RAM word. An uncorrectable word is never written back. The corner case of a scrubber
+write-back and a control-core store to the same word therefore ends with the store's data in the
+word with valid check bits and exactly one event, the scrubber's.
+
 Every word holds a valid code word from the end of the zero fill on, so a partial write (a
 control-core ``sb`` to its stack, a 32-bit write into a 64-bit ITCM word) into a word that
 software never wrote merges onto zero; software and boot loaders need not pre-write the TCMs.
@@ -370,22 +431,92 @@ software never wrote merges onto zero; software and boot loaders need not pre-wr
 ECC events
 ----------
 
-Each bank reports the ECC result of the word it read in cycle 1 (reads, partial writes and AMOs;
-not when the data was forwarded from the pending write), registered, on its event output in
-cycle 2: ``ErrSrcItcm`` or ``ErrSrcDtcm``, ``SevCorrectable`` for a corrected single error,
-``SevUncorrectable`` for an uncorrectable one (the response carried ``poison``, or the access
-was a repair), the byte address
-of the word, the syndrome (zero-extended to 8 bits) and ``requester = req.src``. The read path
-does not write a corrected word back; the background scrubber will.
+Each bank reports the ECC result of the word it read in cycle 1 (reads, scrubber reads, partial
+writes and AMOs; not when the data was forwarded from the pending write), registered, on its
+event output in cycle 2: ``ErrSrcItcm`` or ``ErrSrcDtcm`` (``ErrSrcScrub`` for a correction by
+the scrubber), ``SevCorrectable`` for a corrected single error, ``SevUncorrectable`` for an
+uncorrectable one (the response carried ``poison``, or the access was a repair), the byte address
+of the word, the syndrome (zero-extended to 8 bits) and ``requester = req.src`` (``SrcScrub`` for
+the scrubber). A corrected word read on any path is written back (`Writes, read-modify-write and
+forwarding`_). An upset of the bank's held state (`Control and held state`_) is reported as
+``ErrSrcItcm`` or ``ErrSrcDtcm``, ``SevUncorrectable``, syndrome ``TcmSynHeldState`` (0xFF),
+the word address the bank held: from cycle 1 for the access itself (in place of its ECC result),
+or in cycle 3 for a pending write; the latter takes the event register before the result of the
+access behind it, which is then not reported (two independent faults in two cycles).
+
+Error injection
+---------------
+
+``inj_i[k]`` comes from the error management unit's ``INJ_CTRL`` registers (``InjItcm``,
+``InjDtcm0``, ``InjDtcm1``). While ``arm`` is high, the next write into that bank after the zero
+fill (a full-word write, a pending write of a read-modify-write or repair, or a write-back; by
+any requester) stores its code word with bit ``bit_a``, and ``bit_b`` when ``double_err``, of
+the stored code word inverted (bits 0 to 63 or 0 to 31 are data, above them the check bits; 72
+and 39 bits in all). An index past the code word inverts nothing and the injection still
+completes. ``inj_done_o[k]`` pulses in the cycle after that write. The bank registers ``arm``
+and the bit mask (so an injection armed in cycle *n* applies to writes from cycle *n* + 1), and
+after an injection it ignores ``arm`` until it has seen it low, so one arming injects one word
+even though the error management unit clears ``arm`` a cycle after the pulse. The error then
+appears when the word is next read (or scrubbed), like a natural one.
+
+Control and held state
+----------------------
+
+An upset in a flop of the TCM's control must not change data silently. Three measures:
+
+* Response valids and routing: the per-port response valid and target registers of
+  ``idscp_tcm`` (five valids, five 2-bit targets) are one triplicated register
+  (``idscp_tmr_reg``, voted and scrubbed every cycle). In each bank the cycle-1 and cycle-2
+  control flops (access valid, needs-data, returns-data, read-modify-write, AMO, scrubber read,
+  pending-write valid) are triplicated too, and so is each sweep engine's state, whose upset
+  would zero-fill a bank.
+* Held request state (cycle 1): the write data and AMO operand are kept as their SECDED code word
+  (the code word each requester's encoder made in cycle 0 for the full-word path, so it costs no
+  logic), checked by a second decoder in cycle 1; the word index carries a parity bit, and the
+  kept byte enables and AMO operation another, both computed per requester in cycle 0 beside
+  the encoders. A failed check makes the access write nothing (no pending write, no
+  write-back), answer ``poison`` and raise the held-state event.
+* Pending write (cycle 2): the merged word is loaded into two registers; before it is encoded the
+  two are compared, and on a mismatch the word is written with its two highest check bits
+  inverted, so that
+  it reads back as uncorrectable (never wrong data with fresh check bits), and the held-state
+  event is raised. The pending index carries the parity bit from cycle 0; on a failure the word
+  is not written at all (writing it elsewhere would spoil another word) and the event is raised.
+  A read forwarded from a failed pending word is answered with ``poison``.
+
+Why duplication and not a code word or parity for the pending word: the merged word (or AMO
+result) exists only at the end of cycle 1, after the RAM decoder, the merge and the 32-bit AMO
+adder; encoding it, or computing its parity, there would add four to six XOR levels to the
+longest path of the bank. A second copy costs no logic in cycle 1, and the compare runs in
+cycle 2 in parallel with the encoder that is there anyway. For the held request the code word is
+free (the encoders exist for the full-word path), and the parity bits of the index and byte
+enables come from request fields in cycle 0, off the grant path.
+
+Not covered: a transient in combinational logic (outside the single-flop upset model), and an
+upset in the RAM word itself, which SECDED handles. The scrubber's timer, wait counter and sweep
+counter and the arbitration counters are not protected: an upset there only moves a scrubber read
+or a grant by some cycles.
+
+DTCM write snoop
+----------------
+
+The LR/SC reservations of the compute harts live in the load-store unit; a reservation must be
+broken by a write to its word from another requester. ``wr_snoop_o[b]`` reports, one cycle after
+acceptance and from registers, every write or AMO accepted by DTCM bank *b* from a port other
+than ``cmp_d``: the control core's data port and the AXI4 subordinate (the fetch ports cannot
+reach the DTCM). ``valid`` is a one-cycle pulse and ``addr`` the byte address bits 31:2 of the
+written word (the request address). Erroring requests (firewall, out of range, bad strobes)
+write nothing and are not reported; neither are the banks' own writes (pending writes of an
+accepted request, which was reported when accepted, write-backs and the zero fill). A bank
+accepts at most one request per cycle, so the two entries report up to two writes per cycle.
+The compute data port's own writes are not reported: the load-store unit sees them itself.
 
 Not built yet
 -------------
 
-* Background scrubber: its requester slot is in each bank's arbiter, lowest priority, tied
-  idle, and the sweep counter's ``step_i`` is tied low; ``cfg_i.scrub_en`` and
-  ``cfg_i.scrub_interval`` are unused until it is built (see `Reuse by the background
-  scrubber`_).
-* Error-injection hooks (the error management unit's injection registers).
+* A status bit of system control for ``init_done_o`` (see `Integration`_).
+* A register for the scrubber's wait bound: ``TcmScrubMaxWait`` is a constant of
+  ``idscp_tcm_pkg`` (16), because ``idscp_tcm_cfg_t`` has no field for it.
 
 Assertions
 ----------
@@ -398,7 +529,11 @@ the formal tools can take them.
   fixed group is owed its turn); starvation grants at least *L* + 1 cycles apart (a history
   counter of cycles since the last one, at least *L*), never one while the fixed group's turn is
   owed, and requester 0 (``ctrl_d``) denied in at most one non-busy cycle in a row while it
-  requests.
+  requests; a starved compute group wins unless an urgent scrubber goes first; an urgent
+  scrubber wins unless the fixed group takes its owed turn, and never beats a fixed request
+  while that turn is owed.
+* ``idscp_tcm_scrub``: a grant only to a request; the wait counter in range and the urgent
+  flag only at its bound; a request that is not granted stays until granted or disabled.
 * ``idscp_tcm_sweep``: the counter stays in range (below the bank depth); exactly one of
   ``init_we`` and ``init_done``; during the fill the counter steps by one each cycle, the fill
   continues until the last word and ends right after it with the counter at 0; done stays
@@ -406,10 +541,14 @@ the formal tools can take them.
 * ``idscp_tcm_bank``: a pending write never coincides with a grant, nor any background write;
   the RAM write sources (full-word request write, pending write, zero fill) are mutually
   exclusive (one-hot or none); no grant before the fill is done; no read or pending write in
-  flight during the fill; a response exactly one cycle after each grant and at no other time; a
-  pending write only after a read-modify-write; a repair only for a partial write, never
-  poisoned, and written unless superseded; a poisoned response never followed by a pending
-  write; RAM control known.
+  flight during the fill; a response exactly one cycle after each port grant (none for the
+  scrubber) and at no other time; a pending write only after a read-modify-write or a
+  write-back; a scrubber access is a read; a corrected read is written back unless superseded or
+  its held state failed; an uncorrectable read (not a repair) is never written; a repair only for
+  a partial write, never poisoned, and written unless superseded; a poisoned response never
+  followed by a pending write; ``inj_done_o`` a single pulse; RAM control and ``inj_i.arm``
+  known. No assertion checks that the held-state checks pass: they fail exactly when an upset
+  is being caught.
 * ``idscp_tcm``: each request has exactly one target (a bank or err); an error request is
   accepted at once after ``init_done_o``; no request is accepted to the ITCM before the ITCM
   fill is done, to the DTCM before the DTCM fill is done, nor an error request before
@@ -417,9 +556,10 @@ the formal tools can take them.
   ``req_ready`` only with ``req_valid``; a response exactly one cycle after each acceptance;
   each bank answers exactly the ports it granted; the two DTCM banks and the ITCM never grant
   the same port; no compute-port write reaches the ITCM and no compute access to the private
-  window reaches a DTCM bank; a firewall violation is always an error request.
+  window reaches a DTCM bank; a firewall violation is always an error request; at most one port
+  writes a DTCM bank per cycle (the snoop); the snoop valids and, while valid, addresses known.
 * Known outputs: ``req_ready``, ``rsp_valid``, ``rsp.err`` while valid, the firewall event
-  valids, ``init_done_o``. RAM data and what is derived from it (``rdata``, ``poison``, ECC
+  valids, ``init_done_o``, ``inj_done_o``. RAM data and what is derived from it (``rdata``, ``poison``, ECC
   events) are not checked for X.
 
 Integration
@@ -433,7 +573,12 @@ for up to ``DtcmBytes / 8`` cycles (16,384 in server-main). A control core relea
 ``ctrl_fetch_en_i`` before the fill ends simply waits for its first fetch. ``cfg_i.starve_limit``
 resets to ``Cfg.StarveLimitReset`` in system control. The AXI4 subordinate connects to the
 ``sub`` port. A requester that cannot wait (the instruction cache bypass, the load-store unit)
-may drop a request that was not accepted (see `Withdrawn requests`_).
+may drop a request that was not accepted (see `Withdrawn requests`_). ``cfg_i.scrub_en`` and
+``cfg_i.scrub_interval`` come from system control's ``SCRUB_CTRL``. Connect ``inj_i`` to the
+error management unit's injection outputs ``InjItcm`` to ``InjDtcm1`` (three consecutive
+indices) and ``inj_done_o`` to its injection-done inputs of the same indices. Connect
+``wr_snoop_o`` (both entries) to the load-store unit's snoop input, which breaks every LR/SC
+reservation on a reported word.
 
 What was run
 ------------
@@ -466,5 +611,36 @@ What was run
   - The committed tests (``dv/tb/tcm``, both configurations; ``python3 dv/run_tests.py --tb
     tcm``): all eight pass. Their reference model follows this page (the repair, *L* = 0 taken
     as 1, the owed turn), and they check the starvation bounds of this page grant by grant.
+* After the scrubber, the write-back of corrected reads, error injection, the protection of the
+  control and held state and the DTCM write snoop were added:
+
+  - Verilator ``-Wall`` and slang on the unit (through a wrapper that sets ``Cfg``), server-main
+    and bringup-min: no warning in this unit's files; Yosys ``read_slang -D SYNTHESIS``,
+    ``hierarchy -check``, ``proc``, ``check -assert`` and no latch in both: no problem found.
+    Verible format check: unchanged. Not run on the whole design: the top level does not
+    connect the new ports yet (``inj_i``, ``inj_done_o``, ``wr_snoop_o``), so ``make lint``
+    warns about missing pins until it does. Not rerun: the 1 MB configuration.
+  - ``python3 dv/run_tests.py --tb tcm``: all eighteen pass (the eight earlier tests, and per
+    configuration ``tcm_scrub``, ``tcm_scrub_wait``, ``tcm_scrub_collide``, ``tcm_inject``,
+    ``tcm_upset``). The model now predicts the write-back of every corrected read (the bank busy
+    two cycles later, the word clean afterwards; ``tcm_ecc`` expects one event where the second
+    read used to raise another) and the write snoop of every accepted request, checked in every
+    test. ``tcm_scrub``: four single errors and one double error per bank, one sweep at interval
+    2, each single logged exactly once with its syndrome and requester ``SrcScrub``, the double
+    as uncorrectable, then read back. ``tcm_scrub_wait``: streaming ``cmp_d`` and ``ctrl_if``
+    reads, the longest scrubber wait exactly 16 cycles on the DTCM bank and 17 on the ITCM (the
+    owed turn). ``tcm_scrub_collide``: a control-core store accepted in the cycle after the
+    scrubber's read of a corrupted word (full and partial, DTCM and ITCM): the store's data read
+    back clean, exactly one event. ``tcm_inject``: single, double and out-of-range injections on
+    each array. ``tcm_upset``: upsets deposited into the pending-word copy, the pending index,
+    the held write code word and the held index. The bringup-min ``tcm_reset`` runs 12,000
+    cycles (it ran 8,000), so that its random double errors meet a repairing write on its fixed
+    seed. Each new test was checked to fail on a one-line fault of the feature it covers (no
+    write-back, no supersede of a write-back, no urgent scrubber, no injection, snoop of every
+    port, no check-bit inversion).
+  - Not covered by a test: an injection armed during the zero fill, an injection into a
+    read-modify-write or write-back, the held-state parity of the byte enables and AMO
+    operation, and the triplicated registers (their voting is tested with ``idscp_tmr_reg``).
 * Not run: formal proofs, coverage, layout. Synthesis timing of the unit alone: the
-  ``idscp_tcm`` row of the synthesis page (``make synth UNIT=idscp_tcm``).
+  ``idscp_tcm`` row of the synthesis page (``make synth UNIT=idscp_tcm``); not rerun since these
+  additions.

@@ -1,6 +1,9 @@
 // idscp_cfg_pkg: the configuration struct literals (int fields) warn once a configuration is
 // selected with get_cfg(); the shared package itself lints clean under -Wall.
 -Wno-WIDTHCONCAT
+// tcm_upset deposits single upsets into bank registers from the testbench, which therefore
+// also write variables of the banks' always_ff blocks.
+-Wno-MULTIDRIVEN
 +incdir+../../../rtl/common
 +incdir+../../env
 +incdir+.

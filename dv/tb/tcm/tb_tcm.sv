@@ -7,7 +7,7 @@
 // after each acceptance. While a test lets the background scrubber run, a cycle in which a bank
 // grants no port may be a scrubber grant or write-back (scrub_relaxed).
 // Tests: tcm_random, tcm_starve, tcm_ecc, tcm_reset, tcm_scrub, tcm_scrub_wait,
-// tcm_scrub_collide, tcm_inject (+cycles=<n>).
+// tcm_scrub_collide, tcm_inject, tcm_upset (+cycles=<n>).
 module tb_tcm #(
     parameter int unsigned Config = 0
 );
@@ -821,6 +821,7 @@ module tb_tcm #(
   `include "test_tcm_ecc.sv"
   `include "test_tcm_scrub.sv"
   `include "test_tcm_inject.sv"
+  `include "test_tcm_upset.sv"
 
   initial begin
     string       test_name;
@@ -879,6 +880,7 @@ module tb_tcm #(
       "tcm_scrub_wait": test_tcm_scrub_wait(cycles);
       "tcm_scrub_collide": test_tcm_scrub_collide();
       "tcm_inject": test_tcm_inject();
+      "tcm_upset": test_tcm_upset();
       default: idscp_dv_report::error("tb_tcm", {"unknown test ", test_name});
     endcase
     err_sb.final_check();

@@ -129,6 +129,15 @@ class tcm_model;
     else flips[key_of(a)] = mask;
   endfunction
 
+  // A pending word whose two copies disagree is written with its two highest check bits
+  // inverted.
+  function void held_bad_write(bit [31:0] a);
+    bit [71:0] mask = '0;
+    if (in_itcm(a)) mask[71:70] = 2'b11;
+    else mask[38:37] = 2'b11;
+    flips[key_of(a)] = mask;
+  endfunction
+
   // The limit L of the anti-starvation rule: starve_limit, where 0 counts as 1.
   function int unsigned limit_eff();
     return (starve_limit == 0) ? 1 : 32'(starve_limit);
