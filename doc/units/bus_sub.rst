@@ -30,6 +30,10 @@ Ports
 ``clk_i``, ``rst_ni``
   Core clock, asynchronous active-low reset.
 
+``sub_lock_i``
+  Firewall lock, a level from system control's ``SUB_LOCK.LOCK`` register (set by the control
+  core, cleared only by reset); see `Firewall`_.
+
 ``axi_req_i`` (``axi_sub_req_t``), ``axi_rsp_o`` (``axi_sub_rsp_t``)
   The AXI4 subordinate port: AW, W, B, AR, R channels with valid/ready.
 
@@ -42,8 +46,8 @@ Ports
 
 ``rd_err_o``, ``wr_err_o`` (``idscp_err_event_t``)
   One registered single-cycle event per read or write burst that the subordinate itself
-  answers with an error (unmapped or malformed, or on ``wr_err_o`` a write burst whose WLAST
-  disagrees with its length, see `WLAST`_): ``ErrSrcSubordinate``, ``SevUncorrectable``, the
+  answers with an error (unmapped, malformed or refused by the firewall, or on ``wr_err_o`` a
+  write burst whose WLAST disagrees with its length, see `WLAST`_): ``ErrSrcSubordinate``, ``SevUncorrectable``, the
   burst start address, syndrome = the AXI response code (SLVERR for a WLAST error),
   ``requester.kind = SrcAxiSub``. A burst already answered as unmapped or malformed raises no
   second event for a WLAST error. Errors reported by a target (TCM ECC, register access errors)
@@ -83,7 +87,11 @@ WRAP with ``len`` not 1, 3, 7 or 15, or an address      SLVERR on every beat
 not aligned to ``size``
 FIXED with ``len`` above 15                             SLVERR on every beat
 INCR crossing a 4 KB boundary or into another region    SLVERR on every beat
+refused by the firewall (`Firewall`_)                   SLVERR on every beat
 ======================================================  ========================================
+
+The conditions are checked in the order of the table: an unmapped burst gets DECERR even when it
+is also malformed, and the firewall applies to well-formed bursts.
 
 An error burst touches no target: a read returns ``len + 1`` beats with the error response and
 ``last`` on the final one; a write consumes its W beats (``len + 1`` of them when WLAST is where
@@ -118,7 +126,32 @@ Beat addresses: INCR adds the transfer size to the size-aligned address (the fir
 unaligned, its strobes select the bytes); WRAP wraps inside the ``(len + 1) * size`` aligned
 container; FIXED repeats the address. ``lock`` (exclusive access) is not supported and answered
 as a normal access (OKAY, which tells the manager that the exclusive failed). ``cache``,
-``prot`` and ``qos`` are not used.
+``qos`` and the instruction bit of ``prot`` are not used; the privilege and security bits of
+``prot`` feed the firewall.
+
+Firewall
+~~~~~~~~
+
+The *protected windows* are the ITCM and the control core's private DTCM window (the lowest
+quarter of the DTCM, ``idscp_pkg::in_ctrl_private_window``). A burst is refused when it starts in
+a protected window and
+
+* its AxPROT is non-secure (``prot[1]`` = 1), read or write, whether locked or not: only a
+  secure agent (the boot loader, a secure debugger) may touch the control core's code and data;
+* or ``sub_lock_i`` is set and it is a write (any ``prot``), or a read with ``prot[0]`` = 0
+  (unprivileged). A privileged secure read still passes, so a secure monitor can read the
+  firmware back after the lock.
+
+A secure access of either privilege passes while unlocked, so a boot loader that drives
+``prot`` = 0 loads the TCMs as before, and the control core sets ``SUB_LOCK`` when boot is done.
+The public part of the DTCM and the peripheral region are not protected (register blocks make
+their own access checks). A burst reaches a protected window exactly when its start address
+does: INCR bursts run upwards and stay in one region, the private window is the bottom of the
+DTCM and ends on a 1 KB boundary, and WRAP and FIXED bursts stay inside an aligned container of
+at most 64 bytes; so the check is made on the start address at load, beside the region decode,
+from ``prot``, the direction of the engine (a parameter of the tracker) and the lock register.
+A refused burst is an error burst like a malformed one: SLVERR on every beat (B for a write, after
+its W beats), no TCM access, and one ``rd_err_o`` or ``wr_err_o`` event with syndrome SLVERR.
 
 Beats
 -----
@@ -153,8 +186,8 @@ bursts follow each other without a gap. A register beat takes the register block
 one cycle. Write combining sustains one beat per cycle (hold, then the 64-bit write); a
 partial 32-bit ITCM write is a read-modify-write in the TCM subsystem (two in four cycles).
 
-Longest paths (slow corner, 2.5 ns): the burst check at load (two region decodes, a 16-bit
-end-offset add); and the beat issue loop, from the engine registers through the read/write
+Longest paths (slow corner, 2.5 ns): the burst check at load (two region decodes and the
+private-window compare, a 16-bit end-offset add); and the beat issue loop, from the engine registers through the read/write
 arbiter, out on ``tcm_req_valid_o``, through the TCM subsystem's port decode and bank arbiter,
 back on ``tcm_req_ready_i`` and into the FIFO pop, the burst counters and the beat address
 register. The loop crosses two units in one cycle; it is the path to watch in synthesis.
@@ -168,7 +201,8 @@ acceptance; a register response only while a register request is outstanding. As
 R held with a stable payload until ready; a return never meets a full R or B FIFO; R credits
 plus stored and in-flight beats equal the FIFO depth; B credits never exceed the free entries;
 at most one register request outstanding; an engine's TCM beat is answered in the next cycle;
-the write-combining steps are exclusive and only on the ITCM, a held word only while the W
+the write-combining steps are exclusive and only on the ITCM, a refused burst is an error
+burst, a held word only while the W
 stream is aligned; while aligned, every W beat a beat takes has WLAST exactly on the burst's
 last beat (the normal case), a burst that ends on a W beat ends on one with WLAST, and no W beat
 is taken while the rest of an early-WLAST burst is counted off; the tracker's event and the
@@ -192,7 +226,12 @@ What was run
   on every channel, a slow register block and TCM conflicts from the control core's port;
   ``sub_errors``, malformed and unmapped bursts of every kind, each answered with the
   specified error on every beat and one error event each; ``sub_regs``, register traffic with
-  register errors; ``sub_reset``, resets under traffic. No committed test reads a TCM word
+  register errors; ``sub_reset``, resets under traffic; ``sub_firewall``, bursts into the ITCM,
+  the private DTCM window and the public DTCM with all eight ``prot`` values, unlocked and
+  locked (the testbench drives ``sub_lock_i``): each refused burst answered with SLVERR on every
+  beat and one event, the refused writes leaving the words as they were (read back by a
+  privileged secure read and compared with the words written before), the allowed bursts
+  completing. No committed test reads a TCM word
   with a double-bit error through the subordinate or measures the cycles of a burst.
 * After WLAST checking was added (and the WRAP and FIXED length limits named): Verilator
   ``-Wall``, slang and Yosys (``hierarchy -check``, ``proc``, ``check -assert``, no latch) on
@@ -203,6 +242,12 @@ What was run
   eleven) on the committed design with this unit's and the TCM subsystem's files: passing. No
   committed test sends an early or a missing WLAST (the testbench's AXI4 driver always places
   WLAST on the last beat), so the WLAST checks are not covered by a committed test.
+* After the firewall was added: Verilator ``-Wall``, slang and Yosys (``hierarchy -check``,
+  ``proc``, ``check -assert``, no latch) on the unit through a wrapper, server-main and
+  bringup-min: no warning in this unit's files, no problem found; Verible format check:
+  unchanged. ``python3 dv/run_tests.py --tb axi_sub``: all ten pass (the eight earlier ones and
+  ``sub_firewall`` in both configurations). Not run on the whole design: the top level does not
+  connect ``sub_lock_i`` yet. No test sets the lock through system control's register.
 * Not run: formal proofs, coverage, layout. Synthesis timing of the unit alone: the
   ``idscp_axi_sub`` row of the synthesis page (``make synth UNIT=idscp_axi_sub``).
 
