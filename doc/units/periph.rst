@@ -128,7 +128,8 @@ idscp_sysctrl
 -------------
 
 A target of the crossbar holding the system-control registers (offset 0x0000). Parameter:
-``Cfg``.
+``Cfg``. The accept and response logic is the shared register-target front end
+(``idscp_reg_target``); the block decodes the access of the cycle and performs its writes.
 
 ========================  =========  ==========================================================
 signal                    direction  meaning
@@ -146,24 +147,33 @@ signal                    direction  meaning
 ``ic_inv_busy_i``         in         instruction cache invalidation in progress
 ``dc_inv_req_o``          out        one-cycle pulse: invalidate the data cache
 ``dc_inv_busy_i``         in         data cache invalidation in progress
+``sub_lock_o``            out        ``SUB_LOCK.LOCK``, from a flop, to the AXI4 subordinate's
+                                     ``sub_lock_i`` (its firewall)
 ========================  =========  ==========================================================
 
 * Registers: ``ID`` (0x1D5C_0100), ``CONFIG`` (compute harts, cache ways, ITCM and DTCM size
   log2, configuration id: 0 server-main, 1 bringup-min), ``DEV_WIN_BASE``, ``MEM_WIN_BASE``
   (reset 0x001, the identity mapping), ``TCM_STARVE_LIMIT`` (reset ``Cfg.StarveLimitReset``),
-  ``SCRUB_CTRL`` (enable reset 0, interval reset 0x0100), ``ICACHE_CTRL``, ``DCACHE_CTRL``.
+  ``SCRUB_CTRL`` (enable reset 0, interval reset 0x0100), ``ICACHE_CTRL``, ``DCACHE_CTRL``,
+  ``SUB_LOCK`` (0x020, ``LOCK`` reset 0).
 * Access rules: a requester kind other than ``SrcCtrl``, ``SrcAxiSub`` or ``SrcDebug``
   (``SysctrlSrcMask``), an offset that is not a register, or a write to ``ID`` or ``CONFIG``
-  is answered with err and changes nothing. Byte enables select the bytes written.
+  is answered with err and changes nothing; so is a write to ``SUB_LOCK`` by a requester other
+  than ``SrcCtrl`` (its write list in the register map: the control core only). Byte enables
+  select the bytes written.
+* ``SUB_LOCK.LOCK``: a write with bit 0 set (byte 0 enabled) sets it; writing 0 leaves it; only
+  a reset clears it. While it is set the AXI4 subordinate refuses writes, and unprivileged reads,
+  to the ITCM and the control core's private DTCM window (:doc:`bus_sub`, "Firewall").
 * Writes take effect at the edge ending the accepting cycle, so the configuration outputs
   change in the cycle after acceptance (two cycles after the crossbar accepted the request).
 * ``INV``: a write with bit 0 set while the cache is not busy raises the cache's invalidate
   output for one cycle. ``BUSY`` reads ``busy_i`` ORed with that pulse, so software that polls
   ``BUSY`` right after its write never misses the invalidation. A write while busy is ignored.
-* Timing: a 12-bit offset compare and an 8:1 read multiplexer in front of the response
-  register; the configuration outputs come straight from flops.
+* Timing: a 12-bit offset compare and a 9:1 read multiplexer in front of the front end's
+  response register; the configuration outputs and ``sub_lock_o`` come straight from flops.
 * Assertions: response exactly one cycle after each request, invalidate outputs are single
-  pulses, known-value checks on all outputs and on the request while valid.
+  pulses, the lock never falls out of reset, known-value checks on all outputs; the front end
+  checks the request while valid and the response.
 
 Verification status
 -------------------
@@ -178,7 +188,12 @@ registers' reset values and a write read back; ``top_demo``, ``top_crc4`` and ``
 set the windows and release harts through the hart run controller. No committed test covers the
 error answers (a compute hart's access, a write to ``ID``, absent targets, the hole at 0x5000,
 addresses outside the region) or their events, the scrubber and invalidation registers,
-simultaneous requests from several requesters, or reset under traffic.
+simultaneous requests from several requesters, or reset under traffic. After system control was
+moved onto ``idscp_reg_target`` and ``SUB_LOCK`` was added: Verilator ``-Wall`` and slang on
+the block alone (no warning in its file), Yosys ``hierarchy -check``, ``proc``, ``check
+-assert``, no latch: no problem found; Verible format check: unchanged. No test was run on it:
+the top level does not connect ``sub_lock_o`` yet, and no committed test writes ``SUB_LOCK`` or
+checks that a write by another requester gets err.
 
 Not yet built
 -------------
