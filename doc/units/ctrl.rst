@@ -673,8 +673,9 @@ What ran, on the RTL as it stands:
   testbench's register responder stands in for the debug module's trigger registers and the
   error management unit's injection register, and its debug host answers halts):
   ``ctrl_trig`` (execute, load, half-word load and store triggers with the breakpoint
-  exception, an execute and a load trigger with the enter-debug action: dpc, dcsr, mscratch
-  read and x10 written by abstract access, resume without refiring, one hit pulse per firing);
+  exception, an execute and a load trigger with the enter-debug action: dpc, dcsr and
+  mscratch read, x10 and mscratch written and read back by abstract access, resume without
+  refiring, one hit pulse per firing);
   ``ctrl_tmr_cnt`` (voter self-test injection into each of the four registers and with two
   bits, one event each with the voted values unchanged, ``mtmrerr`` cleared by a write, the
   threshold interrupt at the second event); ``ctrl_timeout`` (``mtimeout`` reset value, a late
@@ -685,7 +686,7 @@ What ran, on the RTL as it stands:
 
 Not run: coverage, formal proofs of the core's control blocks, layout, the debug module driving
 the debug port (not yet wired at the top level), AXI4 B/R responses arriving with other IDs,
-abstract writes of CSRs through the debug port (reads of mscratch are tested), single step
+abstract access to CSRs other than mscratch (read and written by ``ctrl_trig``), single step
 from a trigger halt, more than one owed AXI4 response at a time, and synthesis timing of the
 trigger compares and the time-out gate on the register request valid (estimated, not
 measured).

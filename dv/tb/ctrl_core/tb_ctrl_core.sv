@@ -209,6 +209,8 @@ module tb_ctrl_core #(
   logic        [31:0] exp_pc;
   logic        [31:0] exp_mscratch;
   logic               host_gpr_we;
+  logic               host_csr_we;
+  logic        [31:0] host_csr;
   logic               host_resume;
   int unsigned        host_halts;
   int unsigned        host_errors;
@@ -238,6 +240,8 @@ module tb_ctrl_core #(
       .exp_pc_i      (exp_pc),
       .exp_mscratch_i(exp_mscratch),
       .gpr_we_o      (host_gpr_we),
+      .csr_we_o      (host_csr_we),
+      .csr_o         (host_csr),
       .resume_o      (host_resume),
       .halts_o       (host_halts),
       .errors_o      (host_errors)
@@ -249,6 +253,7 @@ module tb_ctrl_core #(
       exp_pc       = cpx.ctrl.pc;
       exp_mscratch = cpx.ctrl.mscratch;
       if (host_gpr_we) cpx.ctrl.x[10] = u_dbg_host.GprValue;
+      if (host_csr_we) cpx.ctrl.mscratch = host_csr;
       if (host_resume) cpx.ctrl.trig_skip = 1'b1;
     end
   end

@@ -1,15 +1,17 @@
 // Control-core testbench: the debug host that answers halts on the core's debug port.
 //
 // In the tests that use triggers with the enter-debug action the core halts by itself. For
-// each halt the host checks, with the values the specification requires: exactly one trigger
-// hit pulse with the halt (a trigger of the enter-debug action), dpc (abstract register 32)
-// equal to the pc of the next instruction of the reference model (exp_pc_i), dcsr (33) with
-// xdebugver 15 and cause 2 (trigger), mscratch (38) equal to the model's (exp_mscratch_i).
-// It then writes GprValue into x10 (abstract register 10; gpr_we_o tells the testbench to do the
-// same in the model), and resumes (resume_o pulses when the core leaves the halt). Mismatches
-// are counted in errors_o with a message.
+// each halt the host checks, with the values the specification requires: one trigger hit
+// pulse in the cycle before halted rises (a trigger of the enter-debug action), dpc (abstract
+// register 32) equal to the pc of the next instruction of the reference model (exp_pc_i), dcsr
+// (33) with xdebugver 15 and cause 2 (trigger), mscratch (38) equal to the model's
+// (exp_mscratch_i). It then writes GprValue into x10 (abstract register 10) and CsrBase + the
+// halt number into mscratch (38), reads both back (gpr_we_o and csr_we_o tell the testbench to
+// do the same in the model), and resumes (resume_o pulses when the core leaves the halt).
+// Mismatches are counted in errors_o with a message.
 module tb_ctrl_dbg_host #(
-    parameter logic [31:0] GprValue = 32'h5A5A_5A5A
+    parameter logic [31:0] GprValue = 32'h5A5A_5A5A,
+    parameter logic [31:0] CsrBase  = 32'h600D_0000
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
@@ -19,6 +21,8 @@ module tb_ctrl_dbg_host #(
     input  logic                      [31:0] exp_pc_i,
     input  logic                      [31:0] exp_mscratch_i,
     output logic                             gpr_we_o,        // one cycle: model x10 = GprValue
+    output logic                             csr_we_o,        // one cycle: model mscratch = csr_o
+    output logic                      [31:0] csr_o,
     output logic                             resume_o,        // one cycle: the core resumed
     output int unsigned                      halts_o,
     output int unsigned                      errors_o
@@ -29,6 +33,8 @@ module tb_ctrl_dbg_host #(
   initial begin
     dbg_req_o = '0;
     gpr_we_o  = 1'b0;
+    csr_we_o  = 1'b0;
+    csr_o     = '0;
     resume_o  = 1'b0;
     halts_o   = 0;
     errors_o  = 0;
@@ -73,6 +79,13 @@ module tb_ctrl_dbg_host #(
         gpr_we_o = 1'b0;
         access (6'd10, 1'b0, '0, v);
         if (v != GprValue) fail($sformatf("x10 read back %08h", v));
+        csr_o = CsrBase + halts_o;
+        access (6'd38, 1'b1, csr_o, v);
+        csr_we_o = 1'b1;
+        @(negedge clk_i);
+        csr_we_o = 1'b0;
+        access (6'd38, 1'b0, '0, v);
+        if (v != csr_o) fail($sformatf("mscratch read back %08h, written %08h", v, csr_o));
         dbg_req_o.resume_req = 1'b1;
         do @(negedge clk_i); while (dbg_rsp_i.halted);
         dbg_req_o.resume_req = 1'b0;

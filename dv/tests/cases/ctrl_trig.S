@@ -5,7 +5,8 @@
  * word load and a half-word load covering the byte, mtval the access address; missed by a byte
  * load of another byte), a store trigger (the store is not performed). Enter-debug action: an
  * execute trigger and a load trigger; the testbench's debug host checks dpc, dcsr and
- * mscratch, writes 0x5A5A5A5A into a0 and resumes, and the instruction then executes once.
+ * mscratch, writes 0x5A5A5A5A into a0 and 0x600D0000 + n into mscratch at its n-th halt by
+ * abstract access, and resumes; the instruction then executes once.
  * The handler (trap_skip.inc) skips the trapping instruction. Expected values from the
  * specification. */
 #include "idscp_test.h"
@@ -80,6 +81,8 @@ main:
 2:
   addi  a0, a0, 1
   CHECK(a0, 0x5A5A5A5B)
+  csrr  a1, mscratch
+  CHECK(a1, 0x600D0001)
 
   /* Load trigger, enter debug mode: the load runs after the resume. */
   TEST_NUM(5)
@@ -88,6 +91,8 @@ main:
   lw    a1, 0(a2)
   CHECK(a1, 0x11223344)
   CHECK(a0, 0x5A5A5A5A)
+  csrr  a1, mscratch
+  CHECK(a1, 0x600D0002)
   TRIG_OFF(3)
   CHECK(s1, 4)
   PASS
