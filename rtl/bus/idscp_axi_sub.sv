@@ -9,9 +9,9 @@
 // SLVERR on its beat; rd_err_o / wr_err_o report the bursts answered with an error by the
 // subordinate itself, among them the bursts its firewall refuses (SLVERR: a non-secure access
 // to the ITCM or the control core's private DTCM window, and while sub_lock_i is set any write
-// or unprivileged read there). Every AXI channel is registered in a FIFO: no combinational path runs from
-// an AXI input to an AXI output. tcm_req_valid_o and reg_req_valid_o do not depend on the ready
-// inputs.
+// or unprivileged read there). Every AXI channel is registered in a FIFO: no combinational
+// path runs from an AXI input to an AXI output. tcm_req_valid_o and reg_req_valid_o do not
+// depend on the ready inputs.
 module idscp_axi_sub
   import idscp_pkg::*;
   import idscp_axi_pkg::*;

@@ -6,9 +6,9 @@
 // above 16 beats, INCR across a 4 KB page or a region end) SLVERR, and so does a burst that the
 // firewall refuses (a protected window: the ITCM or the control core's private DTCM window,
 // with a non-secure AxPROT, or while lock_i is set a write or an unprivileged read); any of
-// these makes the burst an error burst (tgt_o = SubTgtErr) and raises err_o one cycle later. next_i advances to the next
-// beat (INCR, WRAP or FIXED address rule). Outputs are registers. Longest path: at load, the
-// 16-bit end-offset add and two region decodes of the FIFO head.
+// these makes the burst an error burst (tgt_o = SubTgtErr) and raises err_o one cycle later.
+// next_i advances to the next beat (INCR, WRAP or FIXED address rule). Outputs are registers.
+// Longest path: at load, the 16-bit end-offset add and two region decodes of the FIFO head.
 module idscp_axi_sub_burst
   import idscp_pkg::*;
   import idscp_axi_pkg::*;
