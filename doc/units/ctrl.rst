@@ -110,7 +110,7 @@ AXI4 client port (to the AXI4 manager)
   own handshake) and waits for B before it commits. ``SLVERR``/``DECERR`` on R or B is an
   access fault (load or store). An access whose R or B does not come within ``mtimeout``
   cycles of the request handshake ends with an access fault; ``r_ready`` and ``b_ready`` then
-  stay high until the owed late responses (up to 7 per channel; the core uses one ID, so they
+  stay high until the owed late responses (up to 2 per channel; the core uses one ID, so they
   return in order) have come, and those are dropped.
 
 Interrupts
@@ -510,16 +510,17 @@ fault (``mtval`` the address) and ``err_timeout_o`` pulses:
   so an AXI4 access waits for its request handshakes however long the manager takes (the
   manager's outstanding limit bounds that).
 
-A time-out after acceptance leaves a response owed (``u_mw_late_q``): one on the register
-port, up to 7 per AXI4 channel. An owed response is dropped when it comes and never taken as
-the answer to a later access. While a register response is owed, the next register request is
-held back (one outstanding per requester), so a register target that never answers keeps the
-core's register port blocked: every later register access times out in its request phase. A
-new AXI4 access may be issued while responses are owed (its answer comes after them, same ID);
-with 7 owed on its channel it is held back and may time out there. The reset value 1024 covers
-the slowest legal register target and the AXI4 latencies the SoC specifies; software lowers it
-or disables it (0). TCM accesses are not timed (the TCM subsystem answers one cycle after
-acceptance and bounds the wait for acceptance itself).
+A time-out after acceptance leaves a response owed (``u_mw_late_q``): one on the register port, up
+to 2 per AXI4 channel. An owed response is dropped when it comes and never taken as the answer to a
+later access. While a register response is owed, the next register request is held back (one
+outstanding per requester), so a register target that never answers keeps the core's register port
+blocked: every later register access times out in its request phase. A new AXI4 access may be issued
+while responses are owed (its answer comes after them, same ID); with 2 owed on its channel (the
+AXI4 manager buffers two responses per channel for the control core and would not accept it) it is
+held back and may time out there. The reset value 1024 covers the slowest legal register target and
+the AXI4 latencies the SoC specifies; software lowers it or disables it (0). TCM accesses are not
+timed (the TCM subsystem answers one cycle after acceptance and bounds the wait for acceptance
+itself).
 
 Triplication and fault injection
 --------------------------------
@@ -561,7 +562,7 @@ Register instances
 ~~~~~~~~~~~~~~~~~~
 
 The 75 ``idscp_tmr_reg`` instances of the core (``<core>`` is the instance path of
-``idscp_ctrl_core``), 2271 architectural bits in both configurations. Each instance holds the
+``idscp_ctrl_core``), 2269 architectural bits in both configurations. Each instance holds the
 named register or a packed group of registers with the same enable, in the order of its
 ``d_i`` concatenation in the source (the struct layout for ``u_ex_insn_q`` and
 ``u_mw_insn_q``: ``ctrl_ex_t`` and ``ctrl_mw_t`` in ``idscp_ctrl_pkg``).
@@ -640,7 +641,7 @@ instance                                               bits
 ``<core>.u_mem_stage.u_mw_insn_q``                     194
 ``<core>.u_mem_stage.u_mw_rsp_q``                      33
 ``<core>.u_mem_stage.u_mw_state_q``                    4
-``<core>.u_mem_stage.u_ports.u_guard.u_mw_late_q``     7
+``<core>.u_mem_stage.u_ports.u_guard.u_mw_late_q``     5
 ``<core>.u_mem_stage.u_ports.u_guard.u_mw_timeout_q``  16
 ``<core>.u_mem_stage.u_ports.u_mw_axi_done_q``         2
 ``<core>.u_mismatch_q``                                2
@@ -659,7 +660,7 @@ What ran, on the RTL as it stands:
   parts on which QEMU follows this page and is compared with QEMU too.
 * Verilator ``-Wall`` and slang on ``idscp_ctrl_core``, Yosys ``check -assert`` with no
   latch, and the TMR check of ``make elab`` (after ``opt -full`` and ``opt_merge
-  -share_all``): 75 registers, 6813 flop bits, 2271 voted bits, three copies each.
+  -share_all``): 75 registers, 6807 flop bits, 2269 voted bits, three copies each.
   ``verible-verilog-format --flagfile=lint/verible_format.flags --verify`` passes on every
   file of ``rtl/ctrl``; ``verible-verilog-lint`` with ``lint/verible.rules`` reports nothing.
 * Among the committed tests (run by ``make test``): ``ctrl_tmr_inject`` forces one copy of a

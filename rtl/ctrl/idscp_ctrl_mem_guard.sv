@@ -44,8 +44,11 @@ module idscp_ctrl_mem_guard
 
   `include "idscp_assert.svh"
 
-  localparam int unsigned LateW = 3;
-  localparam logic [LateW-1:0] MaxLate = '1;
+  // The AXI4 manager buffers at most two responses of each channel for the control core and
+  // accepts no request whose answer it could not buffer: with two owed, a new request is held
+  // back here (not driven, so it may still time out) instead of waiting on the manager.
+  localparam int unsigned LateW = 2;
+  localparam logic [LateW-1:0] MaxLate = 2'd2;
 
   logic [     15:0] count_q;
   logic [     15:0] count_d;
