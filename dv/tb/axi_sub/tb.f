@@ -12,6 +12,7 @@
 ../../../rtl/bus/idscp_axi_sub_rd.sv
 ../../../rtl/bus/idscp_axi_sub_wr.sv
 ../../../rtl/bus/idscp_axi_sub.sv
+../../../rtl/periph/idscp_sysctrl.sv
 -F ../../env/env.f
 tb_reg_responder.sv
 tb_axi_sub.sv

@@ -4,10 +4,11 @@
 // tb_axi_sub_resp_model and every read byte against its reference memory; the error-event
 // scoreboard checks the subordinate's own error events and that the TCM reports none; responses
 // must come back in request order per direction. The control core's data port of the TCM can
-// load it with random reads (TCM port conflicts). sub_lock stands in for system control's
-// SUB_LOCK.LOCK.
-// Tests: sub_bursts, sub_backpressure, sub_errors, sub_regs, sub_reset, sub_firewall
-// (+txns=<n>).
+// load it with random reads (TCM port conflicts). The subordinate's lock input is sub_lock
+// (driven by the tests) ORed with the SUB_LOCK.LOCK output of a system-control block, which the
+// tests reach through its own register port (sysctrl_access).
+// Tests: sub_bursts, sub_backpressure, sub_errors, sub_regs, sub_reset, sub_firewall,
+// sub_lock_reg (+txns=<n>).
 module tb_axi_sub #(
     parameter int unsigned Config = 0
 );
@@ -61,6 +62,15 @@ module tb_axi_sub #(
   logic                                            unused_rsp_valid[3];
   logic                                            tcm_init_done;
   logic                                            sub_lock;
+  logic                                            sc_lock;
+  logic                                            sc_req_valid;
+  logic                                            sc_req_ready;
+  idscp_reg_req_t                                  sc_req;
+  logic                                            sc_rsp_valid;
+  idscp_reg_rsp_t                                  sc_rsp;
+  idscp_win_cfg_t                                  unused_win_cfg;
+  idscp_tcm_cfg_t                                  unused_tcm_cfg;
+  logic             [                         1:0] unused_inv;
   logic             [                         2:0] unused_inj_done;
   idscp_tcm_snoop_t [                         1:0] unused_snoop;
   int unsigned                                     reg_ready_pct;
@@ -77,7 +87,7 @@ module tb_axi_sub #(
   ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
-      .sub_lock_i     (sub_lock),
+      .sub_lock_i     (sub_lock || sc_lock),
       .axi_req_i      (axi_req),
       .axi_rsp_o      (axi_rsp),
       .tcm_req_valid_o(tcm_req_valid),
@@ -131,6 +141,46 @@ module tb_axi_sub #(
       .inj_done_o         (unused_inj_done),
       .wr_snoop_o         (unused_snoop)
   );
+
+  idscp_sysctrl #(
+      .Cfg(Cfg)
+  ) u_sysctrl (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .req_valid_i  (sc_req_valid),
+      .req_ready_o  (sc_req_ready),
+      .req_i        (sc_req),
+      .rsp_valid_o  (sc_rsp_valid),
+      .rsp_o        (sc_rsp),
+      .win_cfg_o    (unused_win_cfg),
+      .tcm_cfg_o    (unused_tcm_cfg),
+      .ic_inv_req_o (unused_inv[0]),
+      .ic_inv_busy_i(1'b0),
+      .dc_inv_req_o (unused_inv[1]),
+      .dc_inv_busy_i(1'b0),
+      .sub_lock_o   (sc_lock)
+  );
+
+  // One access to the system-control block, driven at the falling edge; returns the response.
+  task automatic sysctrl_access(input bit we, input bit [11:0] offset, input bit [31:0] wdata,
+                                input bit [3:0] be, input idscp_src_kind_e kind,
+                                output bit [31:0] rdata, output bit err);
+    @(negedge clk);
+    sc_req_valid = 1'b1;
+    sc_req.addr = PeriphBase | 32'(offset);
+    sc_req.we = we;
+    sc_req.be = be;
+    sc_req.wdata = wdata;
+    sc_req.src.kind = kind;
+    sc_req.src.hart = '0;
+    @(negedge clk);
+    sc_req_valid = 1'b0;
+    void'(idscp_dv_report::check(
+        sc_rsp_valid === 1'b1, "tb_axi_sub", "system control: no response one cycle after"
+    ));
+    rdata = sc_rsp.rdata;
+    err   = sc_rsp.err;
+  endtask
 
   tb_reg_responder u_regs (
       .clk_i      (clk),
@@ -216,6 +266,8 @@ module tb_axi_sub #(
     tcm_cfg.scrub_interval                                              = '0;
     reg_ready_pct                                                       = 100;
     sub_lock                                                            = 1'b0;
+    sc_req_valid                                                        = 1'b0;
+    sc_req                                                              = '0;
     cd_load_pct                                                         = 0;
     cd_valid                                                            = 1'b0;
     cd_req                                                              = '0;

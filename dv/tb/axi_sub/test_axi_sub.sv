@@ -14,7 +14,13 @@
 //                     every AxPROT privilege and security combination, unlocked and locked:
 //                     refused bursts get SLVERR on every beat and one error event each, refused
 //                     writes leave the words as they were (read back with a privileged secure
-//                     read), allowed ones complete.
+//                     read), allowed ones complete;
+//   sub_lock_reg      system control's SUB_LOCK: reads as 0 after reset, a write by the AXI4
+//                     subordinate or the debug module is answered with err and does not lock, a
+//                     compute hart gets err even for a read, the control core's write of 0 does
+//                     nothing, its write of 1 locks, a later write of 0 does not unlock; with
+//                     the lock from the register, an ITCM write burst is refused and a
+//                     privileged secure read still passes; a reset clears the lock.
 class test_axi_sub extends idscp_dv_test;
 
   virtual idscp_axi_if        vif;
@@ -248,6 +254,66 @@ class test_axi_sub extends idscp_dv_test;
     resp_model.lock = 1'b0;
   endtask
 
+  // SUB_LOCK reads, checked against the value expected from the register map.
+  task lock_expect(bit exp_lock, string what);
+    bit [31:0] rd;
+    bit        e;
+    sysctrl_access(1'b0, idscp_reg_pkg::SysctrlSubLockOffs[11:0], '0, 4'hF, SrcCtrl, rd, e);
+    void'(check(
+        !e && rd == 32'(exp_lock),
+        $sformatf(
+            "%s: SUB_LOCK reads %08h err %0b, expected %0d", what, rd, e, exp_lock)
+    ));
+  endtask
+
+  task lock_write(bit [31:0] wdata, idscp_src_kind_e kind, bit exp_err, string what);
+    bit [31:0] rd;
+    bit        e;
+    sysctrl_access(1'b1, idscp_reg_pkg::SysctrlSubLockOffs[11:0], wdata, 4'hF, kind, rd, e);
+    void'(check(e == exp_err, $sformatf("%s: err %0b, expected %0b", what, e, exp_err)));
+  endtask
+
+  task lock_reg_traffic();
+    bit [31:0] d  [4];
+    bit [31:0] x  [4];
+    bit [31:0] rd;
+    bit        e;
+    foreach (d[k]) begin
+      d[k] = $urandom;
+      x[k] = $urandom;
+    end
+    lock_expect(1'b0, "after reset");
+    lock_write(32'h1, SrcAxiSub, 1'b1, "write by the AXI4 subordinate");
+    lock_write(32'h1, SrcDebug, 1'b1, "write by the debug module");
+    lock_write(32'h1, SrcHart, 1'b1, "write by a compute hart");
+    sysctrl_access(1'b0, idscp_reg_pkg::SysctrlSubLockOffs[11:0], '0, 4'hF, SrcHart, rd, e);
+    void'(check(e, "read by a compute hart not answered with err"));
+    lock_expect(1'b0, "after refused writes");
+    lock_write(32'h0, SrcCtrl, 1'b0, "control core writes 0");
+    lock_expect(1'b0, "after writing 0");
+    lock_write(32'h1, SrcCtrl, 1'b0, "control core writes 1");
+    lock_expect(1'b1, "after writing 1");
+    lock_write(32'h0, SrcCtrl, 1'b0, "control core writes 0 while locked");
+    lock_expect(1'b1, "after writing 0 while locked");
+    // The register's lock reaches the subordinate (the model is told the specified value).
+    resp_model.lock = 1'b1;
+    fw_run(fw_txn(1'b1, 64'(ItcmBase) + 64'h300, 3'b001, x));
+    void'(check(fw_refused == 1, "ITCM write not refused under the register lock"));
+    fw_run(fw_txn(1'b0, 64'(ItcmBase) + 64'h300, 3'b001, x));
+    // A reset clears the lock.
+    @(negedge vif.clk_i);
+    rst_n = 1'b0;
+    repeat (2) @(posedge vif.clk_i);
+    @(negedge vif.clk_i);
+    rst_n = 1'b1;
+    resp_model.lock = 1'b0;
+    zero_tcm_windows();
+    lock_expect(1'b0, "after reset");
+    load(64'(ItcmBase), itcm_hi);
+    req_agent.driver.wait_idle();
+    random_traffic(txns / 2, 1'b1, 1'b1);
+  endtask
+
   function void zero_tcm_windows();
     for (bit [63:0] a = 64'(ItcmBase); a < itcm_hi; a++) mem_sb.ref_mem.write_byte(a, 8'h0);
     for (bit [63:0] a = 64'(DtcmBase); a < dtcm_hi; a++) mem_sb.ref_mem.write_byte(a, 8'h0);
@@ -295,6 +361,7 @@ class test_axi_sub extends idscp_dv_test;
       end
       "sub_reset": reset_traffic();
       "sub_firewall": firewall_traffic();
+      "sub_lock_reg": lock_reg_traffic();
       default: void'(check(1'b0, {"unknown test ", name}));
     endcase
     req_agent.driver.wait_idle();
