@@ -65,6 +65,7 @@ module idscp_ctq_loader
   logic                     more;
   logic                     avail;
   logic                     written;
+  logic                     issue;  // present the next word (or resume) from next cycle
   logic      [         1:0] mm;
 
   assign halted   = dbg_rsp_i.halted;
@@ -84,6 +85,7 @@ module idscp_ctq_loader
     st_d      = st_q;
     st_d.rreq = hold_req;
     wdata_en  = 1'b0;
+    issue     = 1'b0;
     unique case (st_q.state)
       // No request to the hart; a busy register load that has not finished here restarts.
       LdIdle: begin
@@ -94,11 +96,13 @@ module idscp_ctq_loader
           st_d.halt  = 1'b1;
         end
       end
-      // Waiting for the hart to halt (also through a reset the hand-over started in).
+      // Waiting for the hart to halt (also through a reset the hand-over started in); the
+      // first request is presented in the cycle after halted is seen.
       LdHalt: begin
         st_d.halt = 1'b1;
         if (halted && !st_q.rreq) begin
           st_d.state = LdWrite;
+          issue      = 1'b1;
         end
       end
       // One register write per word, the next loaded in the reg_ack cycle of the previous.
@@ -107,15 +111,7 @@ module idscp_ctq_loader
         if (!halted && !st_q.rreq) begin
           st_d.state = LdHalt;
         end else if (!st_q.rreq || take_o) begin
-          if (!more) begin
-            st_d.state  = LdResume;
-            st_d.halt   = 1'b0;
-            st_d.resume = 1'b1;
-          end else if (avail && halted) begin
-            st_d.rreq  = 1'b1;
-            st_d.raddr = (idx == count_i - WordCntW'(1)) ? DbgRegResumePc : 6'(idx + 1'b1);
-            wdata_en   = 1'b1;
-          end
+          issue = 1'b1;
         end
       end
       // Context complete: resume until the hart runs.
@@ -156,6 +152,19 @@ module idscp_ctq_loader
         st_d = LdReset;
       end
     endcase
+
+    // Next word, or the resume once every word is written.
+    if (issue) begin
+      if (!more) begin
+        st_d.state  = LdResume;
+        st_d.halt   = 1'b0;
+        st_d.resume = 1'b1;
+      end else if (avail && halted) begin
+        st_d.rreq  = 1'b1;
+        st_d.raddr = (idx == count_i - WordCntW'(1)) ? DbgRegResumePc : 6'(idx + 1'b1);
+        wdata_en   = 1'b1;
+      end
+    end
 
     // The busy hand-over fails: only harts not yet resumed with a complete context.
     if (abort_i && ((st_q.state == LdHalt) || (st_q.state == LdWrite))) begin
@@ -249,7 +258,8 @@ module idscp_ctq_loader
   `IDSCP_ASSERT_KNOWN(StateKnown, st_q.state)
   `IDSCP_ASSERT(HaltResumeExclusive, !(dbg_req_o.halt_req && dbg_req_o.resume_req))
   `IDSCP_ASSERT(ResumeNotWithReg, !(dbg_req_o.resume_req && dbg_req_o.reg_req))
-  `IDSCP_ASSERT(RegReqWhileHalted, dbg_req_o.reg_req |-> dbg_rsp_i.halted)
+  // A hart entering reset may drop halted before the loader drops its request.
+  `IDSCP_ASSERT(RegReqWhileHalted, (dbg_req_o.reg_req && !hart_rst_i) |-> dbg_rsp_i.halted)
   `IDSCP_ASSERT(
       RegReqHeld,
       (dbg_req_o.reg_req && !dbg_rsp_i.reg_ack && !rst_rise_i) |=> (dbg_req_o.reg_req && $stable

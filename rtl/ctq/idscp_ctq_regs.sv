@@ -303,6 +303,7 @@ module idscp_ctq_regs
   logic     [NumHarts-1:0] new_dest;
   logic                    cfg_new_ok;
   logic                    func_err;
+  logic                    absent;
   logic                    acc_ok;
   logic                    cfg_start;
   logic                    abort_wr;
@@ -340,7 +341,9 @@ module idscp_ctq_regs
     endcase
   end
 
-  assign acc_err = rights_err || func_err;
+  // A mapped register of a window past NumHarts reads zero and ignores writes, without err.
+  assign absent = in_win && (32'(slot) >= NumHarts) && (reg_sel != RegNone);
+  assign acc_err = !absent && (rights_err || func_err);
   assign acc_ok = acc_valid && !acc_err;
   // A CONFIG write while BUSY is answered without err and ignored.
   assign cfg_start = acc_ok && acc_we && (reg_sel == RegConfig) && !ctl_q.busy;
@@ -377,7 +380,8 @@ module idscp_ctq_regs
   // ------------------------------------------------------------------------------------------
   for (genvar h = 0; h < NumHarts; h++) begin : gen_pend
     // Set once per hand-over, when min(COUNT, Entries) words are unread by the hart or the
-    // last word is pushed; never while the hart is held in reset (it is set after release).
+    // last word is pushed, from the registered counts; never while the hart is held in reset
+    // (it is set after release).
     assign pend_set[h] = ctl_q.busy && !cfg_q.load && ctl_q.dest[h] && !ctl_q.irq_raised[h] &&
                          ((unread[h] >= WordCntW'(Entries)) || (pushed_i == cfg_q.count)) &&
                          !hart_rst_i[h] && !abort_ev;
