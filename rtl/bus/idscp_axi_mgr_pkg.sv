@@ -32,15 +32,16 @@ package idscp_axi_mgr_pkg;
     return client;
   endfunction
 
-  // Requester of an error record: the hart from the ID index for the per-hart classes.
+  // Requester of an error record: the hart from the ID index for the per-hart classes (the
+  // store buffer writes with the ID index of the hart whose store it carries).
   function automatic idscp_src_t id_requester(axi_mgr_id_t id);
     idscp_src_t src;
     src.hart = id.index[HartIdW-1:0];
     unique case (id.class_)
-      IdClassCtrlUncached:                     src.kind = SrcCtrl;
-      IdClassIcacheRefill, IdClassCmpUncached: src.kind = SrcHart;
-      IdClassDebug:                            src.kind = SrcDebug;
-      default:                                 src.kind = SrcCache;
+      IdClassCtrlUncached:                                      src.kind = SrcCtrl;
+      IdClassIcacheRefill, IdClassCmpUncached, IdClassStoreBuf: src.kind = SrcHart;
+      IdClassDebug:                                             src.kind = SrcDebug;
+      default:                                                  src.kind = SrcCache;
     endcase
     if (src.kind != SrcHart) begin
       src.hart = '0;

@@ -10,6 +10,11 @@
 // MSHRs and the store buffer, the device window and the peripherals once per access through
 // the uncached slots (replay, then the held result), unmapped addresses fault. AXI4 traffic
 // leaves through idscp_lsu_axi with registered outputs. Error events leave from registers.
+// hart_cancel_i (level) drops the hart's waits, reservation, protection, pending fault, held
+// uncached result and prefetch stream and refuses its requests (replay, no wake, no side
+// effect); an uncached access in flight is orphaned and its response dropped by ID; refills and
+// accepted stores complete. tcm_wr_snoop_i breaks reservations on DTCM writes of other ports.
+// inj_i arms injections into the tag, data and store-buffer arrays.
 module idscp_lsu
   import idscp_pkg::*;
   import idscp_axi_pkg::*;
@@ -30,7 +35,8 @@ module idscp_lsu
     output logic [NumHarts-1:0] lsu_wake_o,  // replayed hart may re-issue
     // Hart control
     input logic [NumHarts-1:0] hart_cancel_i,  // drop the hart's outstanding requests
-    output logic [NumHarts-1:0] hart_idle_o,  // nothing of the hart outstanding
+    output logic [NumHarts-1:0] hart_idle_o,  // nothing of the hart outstanding (orphaned
+                                              // uncached accesses excepted)
     // Instruction cache invalidate (FENCE.I)
     output logic ic_inv_req_o,  // one-cycle pulse
     input logic ic_inv_busy_i,  // high from the next cycle until done
@@ -43,6 +49,8 @@ module idscp_lsu
     output idscp_tcm_req_t tcm_req_o,
     input logic tcm_rsp_valid_i,  // one cycle after acceptance
     input idscp_tcm_rsp_t tcm_rsp_i,
+    // DTCM writes of the control core and the AXI4 subordinate (per bank, from the TCM)
+    input idscp_tcm_snoop_t [1:0] tcm_wr_snoop_i,
     // Register bus requester (peripherals)
     output logic reg_req_valid_o,
     input logic reg_req_ready_i,
@@ -52,7 +60,10 @@ module idscp_lsu
     // AXI4 client port of the AXI4 manager
     output axi_mgr_req_t axi_req_o,
     input axi_mgr_rsp_t axi_rsp_i,
-    // Error events (indices LsuErrData, LsuErrTag, LsuErrBus)
+    // Error injection (indices LsuInjTag, LsuInjData, LsuInjStoreBuf)
+    input idscp_err_inj_t inj_i[LsuNumInj],
+    output logic inj_done_o[LsuNumInj],
+    // Error events (indices LsuErrData, LsuErrTag, LsuErrBus, LsuErrStoreBuf, LsuErrRefill)
     output idscp_err_event_t err_o[LsuNumErr]
 );
 
@@ -228,6 +239,7 @@ module idscp_lsu
   logic        [LineWords*CodeW-1:0]                ms_fill_data;
   logic        [        NumMshr-1:0]                ms_done;
   logic        [        NumMshr-1:0]                ms_done_err;
+  logic        [        NumMshr-1:0]                ms_done_poison;
   logic                                             ms_avail_evt;
   logic        [        NumMshr-1:0][LineAddrW-1:0] ms_line;
   logic        [        NumMshr-1:0]                ms_line_way;
@@ -257,6 +269,8 @@ module idscp_lsu
   logic                                             un_busy_lk;
   logic        [               31:0]                un_rdata;
   logic                                             un_err;
+  logic                                             un_poison;
+  logic        [       NumHarts-1:0]                un_orphan;
   logic        [       NumHarts-1:0]                un_ready;
   logic        [       NumHarts-1:0]                un_busy;
   logic                                             un_ar_valid;
@@ -281,6 +295,7 @@ module idscp_lsu
   logic        [           Ways-1:0]                pf_excl_way;
   logic        [       NumHarts-1:0]                fault_pend;
   logic        [       NumHarts-1:0][LineAddrW-1:0] fault_line;
+  logic        [       NumHarts-1:0]                fault_poison;
   logic                                             resv1_set;
   logic                                             resv1_clear;
   logic                                             resv1_write;
@@ -361,6 +376,7 @@ module idscp_lsu
       .drain_pend_i    (sb_pending[rq_h]),
       .resv_ok_i       (resv_valid[rq_h] && (resv_addr[rq_h] == rq_q.addr[31:2])),
       .fault_pend_i    (fault_pend[rq_h] && (fault_line[rq_h] == rq_line)),
+      .fault_poison_i  (fault_poison[rq_h]),
       .fi_done_i       (fi_done[rq_h]),
       .fi_idle_i       (fi_idle),
       .tcm_rsp_i       (tcm_rsp_i),
@@ -368,6 +384,7 @@ module idscp_lsu
       .un_busy_i       (un_busy_lk),
       .un_rdata_i      (un_rdata),
       .un_err_i        (un_err),
+      .un_poison_i     (un_poison),
       .sweep_busy_i    (dc_sweep_busy),
       .amo_busy_i      (amo_valid_q),
       .fill_prev_hit_i (dc_fill_prev_valid && (dc_fill_prev_set == rq_set)),
@@ -509,7 +526,11 @@ module idscp_lsu
       .fill_prev_valid_o(dc_fill_prev_valid),
       .fill_prev_set_o  (dc_fill_prev_set),
       .sweep_start_i    (dc_inv_req_i),
-      .sweep_busy_o     (dc_sweep_busy)
+      .sweep_busy_o     (dc_sweep_busy),
+      .inj_tag_i        (inj_i[LsuInjTag]),
+      .inj_data_i       (inj_i[LsuInjData]),
+      .inj_tag_done_o   (inj_done_o[LsuInjTag]),
+      .inj_data_done_o  (inj_done_o[LsuInjData])
   );
 
   idscp_lsu_mshr #(
@@ -555,6 +576,8 @@ module idscp_lsu
       .fill_gnt_i          (dc_fill_gnt),
       .done_o              (ms_done),
       .done_err_o          (ms_done_err),
+      .done_poison_o       (ms_done_poison),
+      .burst_err_o         (err_o[LsuErrRefill]),
       .avail_evt_o         (ms_avail_evt),
       .line_o              (ms_line),
       .way_o               (ms_line_way),
@@ -586,8 +609,12 @@ module idscp_lsu
       .wr_w_o           (sb_w),
       .wr_ready_i       (sb_wr_ready),
       .b_valid_i        (ax_sb_b_valid),
+      .b_hart_i         (HartIdW'(ax_b.id.index)),
       .b_resp_i         (ax_b.resp),
-      .err_o            (err_o[LsuErrBus])
+      .inj_i            (inj_i[LsuInjStoreBuf]),
+      .inj_done_o       (inj_done_o[LsuInjStoreBuf]),
+      .err_o            (err_o[LsuErrBus]),
+      .perr_o           (err_o[LsuErrStoreBuf])
   );
 
   idscp_lsu_unc #(
@@ -615,8 +642,10 @@ module idscp_lsu
       .lk_busy_o      (un_busy_lk),
       .lk_rdata_o     (un_rdata),
       .lk_err_o       (un_err),
+      .lk_poison_o    (un_poison),
       .ready_o        (un_ready),
       .busy_o         (un_busy),
+      .orphan_o       (un_orphan),
       .ar_valid_o     (un_ar_valid),
       .ar_o           (un_ar),
       .ar_ready_i     (un_ar_ready),
@@ -665,51 +694,54 @@ module idscp_lsu
   idscp_lsu_hart #(
       .Cfg(Cfg)
   ) u_hart (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .wait_set_i      (wait_set),
-      .wait_hart_i     (rq_q.hart),
-      .wait_reason_i   (wait_reason),
-      .wait_mshr_i     (wait_mshr),
-      .mshr_done_i     (ms_done),
-      .mshr_done_err_i (ms_done_err),
-      .mshr_line_i     (ms_line),
-      .mshr_way_i      (ms_line_way),
-      .mshr_avail_evt_i(ms_avail_evt),
-      .stbuf_retire_i  (sb_retire),
-      .hart_pending_i  (sb_pending),
-      .unc_ready_i     (un_ready),
-      .sweep_busy_i    (dc_sweep_busy),
-      .cancel_i        (hart_cancel_i),
-      .rq_seen_i       (rq_valid_q),
-      .rq_hart_i       (rq_q.hart),
-      .lk_set_i        (rq_set),
-      .prot_excl_way_o (prot_excl_way),
-      .pf_set_i        (ms_pf_line[IdxW-1:0]),
-      .pf_excl_way_o   (pf_excl_way),
-      .tag_inv_i       (dc_tag_inv),
-      .tag_inv_set_i   (dc_tag_inv_set),
-      .fault_pend_o    (fault_pend),
-      .fault_line_o    (fault_line),
-      .resv0_write_i   (resv0_write),
-      .resv0_sc_i      (resv0_sc),
-      .resv0_hart_i    (lsu_req_i.hart),
-      .resv0_addr_i    (lsu_req_i.addr[31:2]),
-      .resv1_set_i     (resv1_set),
-      .resv1_clear_i   (resv1_clear),
-      .resv1_write_i   (resv1_write),
-      .resv1_hart_i    (rq_q.hart),
-      .resv1_addr_i    (rq_q.addr[31:2]),
-      .resv_valid_o    (resv_valid),
-      .resv_addr_o     (resv_addr),
-      .fi_start_i      (fi_start),
-      .fi_clear_i      (fi_clear),
-      .fi_done_o       (fi_done),
-      .fi_idle_o       (fi_idle),
-      .ic_inv_req_o    (ic_inv_req_o),
-      .ic_inv_busy_i   (ic_inv_busy_i),
-      .wake_o          (lsu_wake_o),
-      .waiting_o       (waiting)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .wait_set_i        (wait_set),
+      .wait_hart_i       (rq_q.hart),
+      .wait_reason_i     (wait_reason),
+      .wait_mshr_i       (wait_mshr),
+      .mshr_done_i       (ms_done),
+      .mshr_done_err_i   (ms_done_err),
+      .mshr_done_poison_i(ms_done_poison),
+      .mshr_line_i       (ms_line),
+      .mshr_way_i        (ms_line_way),
+      .mshr_avail_evt_i  (ms_avail_evt),
+      .stbuf_retire_i    (sb_retire),
+      .hart_pending_i    (sb_pending),
+      .unc_ready_i       (un_ready),
+      .sweep_busy_i      (dc_sweep_busy),
+      .cancel_i          (hart_cancel_i),
+      .rq_seen_i         (rq_valid_q),
+      .rq_hart_i         (rq_q.hart),
+      .lk_set_i          (rq_set),
+      .prot_excl_way_o   (prot_excl_way),
+      .pf_set_i          (ms_pf_line[IdxW-1:0]),
+      .pf_excl_way_o     (pf_excl_way),
+      .tag_inv_i         (dc_tag_inv),
+      .tag_inv_set_i     (dc_tag_inv_set),
+      .fault_pend_o      (fault_pend),
+      .fault_line_o      (fault_line),
+      .fault_poison_o    (fault_poison),
+      .tcm_wr_snoop_i    (tcm_wr_snoop_i),
+      .resv0_write_i     (resv0_write),
+      .resv0_sc_i        (resv0_sc),
+      .resv0_hart_i      (lsu_req_i.hart),
+      .resv0_addr_i      (lsu_req_i.addr[31:2]),
+      .resv1_set_i       (resv1_set),
+      .resv1_clear_i     (resv1_clear),
+      .resv1_write_i     (resv1_write),
+      .resv1_hart_i      (rq_q.hart),
+      .resv1_addr_i      (rq_q.addr[31:2]),
+      .resv_valid_o      (resv_valid),
+      .resv_addr_o       (resv_addr),
+      .fi_start_i        (fi_start),
+      .fi_clear_i        (fi_clear),
+      .fi_done_o         (fi_done),
+      .fi_idle_o         (fi_idle),
+      .ic_inv_req_o      (ic_inv_req_o),
+      .ic_inv_busy_i     (ic_inv_busy_i),
+      .wake_o            (lsu_wake_o),
+      .waiting_o         (waiting)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -726,10 +758,12 @@ module idscp_lsu
 
   always_comb begin
     for (int unsigned h = 0; h < NumHarts; h++) begin
-      hart_idle_o[h] = !waiting[h] && !un_busy[h] && !sb_pending[h] &&
-                       !(rq_valid_q && (rq_q.hart == HartIdW'(h))) &&
+      // A cancelled hart's requests have no side effect and do not count; nor does an
+      // orphaned uncached access (its late response is dropped by ID).
+      hart_idle_o[h] = !waiting[h] && !(un_busy[h] && !un_orphan[h]) && !sb_pending[h] &&
+                       !(rq_valid_q && (rq_q.hart == HartIdW'(h)) && !hart_cancel_i[h]) &&
                        !(amo_valid_q && (amo_hart_q == HartIdW'(h))) &&
-                       !(lsu_req_valid_i && (lsu_req_i.hart == HartIdW'(h)));
+                       !(lsu_req_valid_i && (lsu_req_i.hart == HartIdW'(h)) && !hart_cancel_i[h]);
     end
   end
 
@@ -745,7 +779,8 @@ module idscp_lsu
     err_data_d                = ErrEventNone;
     err_data_d.valid          = mem_lookup && mem_ecc_err;
     err_data_d.src            = ErrSrcDcacheData;
-    err_data_d.sev            = dc_ecc_double ? SevUncorrectable : SevCorrectable;
+    // Correctable also for a double error: the line is clean and is refetched from memory.
+    err_data_d.sev            = SevCorrectable;
     err_data_d.addr           = PhysAddrW'({rq_q.addr[31:2], 2'b00});
     err_data_d.syndrome       = {1'b0, dc_syndrome};
     err_data_d.requester.kind = SrcHart;
@@ -805,5 +840,9 @@ module idscp_lsu
   `IDSCP_ASSERT_KNOWN_IF(ErrDataEventKnown, err_o[LsuErrData], err_o[LsuErrData].valid)
   `IDSCP_ASSERT_KNOWN_IF(ErrTagEventKnown, err_o[LsuErrTag], err_o[LsuErrTag].valid)
   `IDSCP_ASSERT_KNOWN_IF(ErrBusEventKnown, err_o[LsuErrBus], err_o[LsuErrBus].valid)
+  `IDSCP_ASSERT_KNOWN(ErrSbKnown, err_o[LsuErrStoreBuf].valid)
+  `IDSCP_ASSERT_KNOWN(ErrRefillKnown, err_o[LsuErrRefill].valid)
+  `IDSCP_ASSERT_KNOWN(InjDoneKnown, {inj_done_o[LsuInjTag], inj_done_o[LsuInjData],
+                                     inj_done_o[LsuInjStoreBuf]})
 
 endmodule

@@ -10,8 +10,11 @@
 // A refill writes the eight words and the tag of one way in one cycle when granted
 // (fill_req_i / fill_gnt_o): never together with a write-register write to the same way, an
 // invalidation of that way, a sweep or an AMO that has not yet loaded the write register.
-// Invalidations (inv_i, end of cycle 1) are written in the next cycle. The sweep writes every
-// set invalid, one set per cycle, after reset and after sweep_start_i.
+// Invalidations (inv_i, end of cycle 1) are written in the next cycle; a lookup whose read could
+// not see such a write (read in the cycle of inv_i or of the write) treats those ways as invalid,
+// so one upset is found and reported once. The sweep writes every set invalid, one set per cycle,
+// after reset and after sweep_start_i. An armed injection inverts bits of the tag word of the
+// next refill, or of the next data word written (word 0 of a refill, or a store's word).
 module idscp_lsu_dcache
   import idscp_lsu_pkg::*;
 #(
@@ -24,60 +27,65 @@ module idscp_lsu_dcache
     parameter int unsigned IdxW = $clog2(Sets),
     parameter int unsigned TagW = 32 - IdxW - LineOffW
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Read, cycle 0
-    input  logic                       rd_valid_i,         // read tags and the addressed word
-    input  logic [               31:0] rd_addr_i,
+    input logic rd_valid_i,  // read tags and the addressed word
+    input logic [31:0] rd_addr_i,
     // Lookup, cycle 1: address of the request stage
-    input  logic [               31:0] lk_addr_i,
-    output logic [           Ways-1:0] lk_way_hit_o,       // valid, parity good, tag equal
-    output logic [           Ways-1:0] lk_way_valid_o,     // valid and parity good
-    output logic [           Ways-1:0] lk_tag_perr_o,      // tag parity error
-    output logic                       lk_hit_o,
-    output logic                       lk_hit_way_o,
-    output logic [               31:0] lk_rdata_o,         // hit way's word, corrected
-    output logic                       lk_ecc_single_o,    // hit way's word: corrected error
-    output logic                       lk_ecc_double_o,    // hit way's word: uncorrectable
-    output logic [                6:0] lk_syndrome_o,
+    input logic [31:0] lk_addr_i,
+    output logic [Ways-1:0] lk_way_hit_o,  // valid, parity good, tag equal
+    output logic [Ways-1:0] lk_way_valid_o,  // valid and parity good
+    output logic [Ways-1:0] lk_tag_perr_o,  // tag parity error
+    output logic lk_hit_o,
+    output logic lk_hit_way_o,
+    output logic [31:0] lk_rdata_o,  // hit way's word, corrected
+    output logic lk_ecc_single_o,  // hit way's word: corrected error
+    output logic lk_ecc_double_o,  // hit way's word: uncorrectable
+    output logic [6:0] lk_syndrome_o,
     // Store hit write, end of cycle 1: merge into the hit way's word
-    input  logic                       st_en_i,
-    input  logic [                3:0] st_be_i,
-    input  logic [               31:0] st_wdata_i,         // replicated over the byte lanes
+    input logic st_en_i,
+    input logic [3:0] st_be_i,
+    input logic [31:0] st_wdata_i,  // replicated over the byte lanes
     // AMO write, end of the AMO's cycle 2
-    input  logic                       amo_pend_i,         // an AMO is in its cycle 2
-    input  logic                       amo_en_i,
-    input  logic [               31:0] amo_addr_i,
-    input  logic                       amo_way_i,
-    input  logic [               31:0] amo_data_i,
+    input logic amo_pend_i,  // an AMO is in its cycle 2
+    input logic amo_en_i,
+    input logic [31:0] amo_addr_i,
+    input logic amo_way_i,
+    input logic [31:0] amo_data_i,
     // Invalidation of ways of the lookup set, end of cycle 1
-    input  logic [           Ways-1:0] inv_i,
+    input logic [Ways-1:0] inv_i,
     // Refill line write
-    input  logic                       fill_req_i,
-    input  logic [           IdxW-1:0] fill_set_i,
-    input  logic                       fill_way_i,
-    input  logic [           TagW-1:0] fill_tag_i,
-    input  logic [LineWords*CodeW-1:0] fill_data_i,        // word k in bits k*39 +: 39
-    output logic                       fill_gnt_o,         // the line is written in this cycle
-    input  logic                       fill_pf_i,          // the line was prefetched
+    input logic fill_req_i,
+    input logic [IdxW-1:0] fill_set_i,
+    input logic fill_way_i,
+    input logic [TagW-1:0] fill_tag_i,
+    input logic [LineWords*CodeW-1:0] fill_data_i,  // word k in bits k*39 +: 39
+    output logic fill_gnt_o,  // the line is written in this cycle
+    input logic fill_pf_i,  // the line was prefetched
     // Prefetch probe of the shadow tags: read in cycle A, compare in cycle B
-    input  logic                       pf_rd_valid_i,
-    input  logic [           IdxW-1:0] pf_rd_set_i,
-    input  logic [      LineAddrW-1:0] pf_lk_line_i,       // the probed line, cycle B
-    output logic                       pf_lk_hit_o,
-    output logic [           Ways-1:0] pf_lk_way_valid_o,
+    input logic pf_rd_valid_i,
+    input logic [IdxW-1:0] pf_rd_set_i,
+    input logic [LineAddrW-1:0] pf_lk_line_i,  // the probed line, cycle B
+    output logic pf_lk_hit_o,
+    output logic [Ways-1:0] pf_lk_way_valid_o,
     // Prefetched-line bits of the lookup
-    output logic                       lk_pf_bit_o,        // the hit line was prefetched and
-                                                           // not yet used
-    input  logic                       lk_pf_clear_i,      // clear it, end of cycle 1
+    output logic lk_pf_bit_o,  // the hit line was prefetched and
+                               // not yet used
+    input logic lk_pf_clear_i,  // clear it, end of cycle 1
     // Tag write events
-    output logic [           Ways-1:0] tag_inv_o,          // way invalidated in this cycle
-    output logic [           IdxW-1:0] tag_inv_set_o,      // set of those invalidations
-    output logic                       fill_prev_valid_o,  // a line was written last cycle
-    output logic [           IdxW-1:0] fill_prev_set_o,
+    output logic [Ways-1:0] tag_inv_o,  // way invalidated in this cycle
+    output logic [IdxW-1:0] tag_inv_set_o,  // set of those invalidations
+    output logic fill_prev_valid_o,  // a line was written last cycle
+    output logic [IdxW-1:0] fill_prev_set_o,
     // Invalidation sweep
-    input  logic                       sweep_start_i,
-    output logic                       sweep_busy_o
+    input logic sweep_start_i,
+    output logic sweep_busy_o,
+    // Error injection (InjDcacheTag, InjDcacheData)
+    input idscp_pkg::idscp_err_inj_t inj_tag_i,
+    input idscp_pkg::idscp_err_inj_t inj_data_i,
+    output logic inj_tag_done_o,
+    output logic inj_data_done_o
 );
 
   `include "idscp_assert.svh"
@@ -243,6 +251,32 @@ module idscp_lsu_dcache
     end
   end
 
+  // Invalidations a lookup's RAM read cannot see: the ways invalidated at the end of the current
+  // cycle 1 (written in the next cycle, when this read returns the old word) and the ways being
+  // written in this cycle. They count as invalid in the lookup's cycle 1: no hit, no parity
+  // error, no second event. The set compares use registered sets and the read address; inv_i
+  // (late in cycle 1) only enters an AND gate into the register.
+  logic [Ways-1:0] rd_inv_ways;
+  logic [Ways-1:0] lk_inv_ways_q;
+
+  always_comb begin
+    rd_inv_ways = '0;
+    if (lk_set == rd_set) begin
+      rd_inv_ways = rd_inv_ways | inv_i;
+    end
+    if (inv_set_q == rd_set) begin
+      rd_inv_ways = rd_inv_ways | inv_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lk_inv_ways_q <= '0;
+    end else begin
+      lk_inv_ways_q <= rd_valid_i ? rd_inv_ways : '0;
+    end
+  end
+
   // ------------------------------------------------------------------------------------------
   // Refill write grant
   // ------------------------------------------------------------------------------------------
@@ -270,11 +304,61 @@ module idscp_lsu_dcache
   // ------------------------------------------------------------------------------------------
   // Arrays and per-way lookup
   // ------------------------------------------------------------------------------------------
-  logic [Ways-1:0]       pf_way_hit;
-  logic [Ways-1:0][31:0] way_word;
-  logic [Ways-1:0]       way_single;
-  logic [Ways-1:0]       way_double;
-  logic [Ways-1:0][ 6:0] way_syndrome;
+  logic [     Ways-1:0]       pf_way_hit;
+  logic [     Ways-1:0][31:0] way_word;
+  logic [     Ways-1:0]       way_single;
+  logic [     Ways-1:0]       way_double;
+  logic [     Ways-1:0][ 6:0] way_syndrome;
+
+  // ------------------------------------------------------------------------------------------
+  // Error injection: performed once per arm; inj_*_done_o is a registered pulse and the array
+  // ignores arm until it falls. A bit past the word inverts nothing.
+  // ------------------------------------------------------------------------------------------
+  logic                       inj_tag_fire;
+  logic                       inj_data_fire;
+  logic                       inj_tag_used_q;
+  logic                       inj_data_used_q;
+  logic                       inj_tag_done_q;
+  logic                       inj_data_done_q;
+  logic [TagEntryW-1:0]       inj_tag_flip;
+  logic [    CodeW-1:0]       inj_data_flip;
+
+  assign inj_tag_fire  = inj_tag_i.arm && !inj_tag_used_q && fill_gnt_o;
+  assign inj_data_fire = inj_data_i.arm && !inj_data_used_q && (fill_gnt_o || wr_valid_q);
+
+  always_comb begin
+    inj_tag_flip  = '0;
+    inj_data_flip = '0;
+    for (int unsigned i = 0; i < TagEntryW; i++) begin
+      if (inj_tag_fire && ((32'(inj_tag_i.bit_a) == i) ||
+                           (inj_tag_i.double_err && (32'(inj_tag_i.bit_b) == i)))) begin
+        inj_tag_flip[i] = 1'b1;
+      end
+    end
+    for (int unsigned i = 0; i < CodeW; i++) begin
+      if (inj_data_fire && ((32'(inj_data_i.bit_a) == i) ||
+                            (inj_data_i.double_err && (32'(inj_data_i.bit_b) == i)))) begin
+        inj_data_flip[i] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_tag_used_q  <= 1'b0;
+      inj_data_used_q <= 1'b0;
+      inj_tag_done_q  <= 1'b0;
+      inj_data_done_q <= 1'b0;
+    end else begin
+      inj_tag_done_q  <= inj_tag_fire;
+      inj_data_done_q <= inj_data_fire;
+      inj_tag_used_q  <= inj_tag_i.arm && (inj_tag_used_q || inj_tag_fire);
+      inj_data_used_q <= inj_data_i.arm && (inj_data_used_q || inj_data_fire);
+    end
+  end
+
+  assign inj_tag_done_o  = inj_tag_done_q;
+  assign inj_data_done_o = inj_data_done_q;
 
   for (genvar w = 0; w < Ways; w++) begin : gen_way
     logic                            tag_wr_req;
@@ -323,7 +407,7 @@ module idscp_lsu_dcache
         .rd_data_o(tag_rd_data),
         .wr_req_i (tag_wr_req),
         .wr_addr_i(tag_wr_set),
-        .wr_data_i(tag_wr_data)
+        .wr_data_i(tag_wr_data ^ (fill_this_way && !sweep_busy_o && !inv_q[w] ? inj_tag_flip : '0))
     );
 
     // Shadow copy of the tags, written with the tags, read by the prefetcher's probe.
@@ -349,8 +433,8 @@ module idscp_lsu_dcache
                                   (pf_tag_rd_data[TagW] &&
                                    (pf_tag_rd_data[TagW-1:0] == pf_lk_line_i[LineAddrW-1-:TagW]));
 
-    assign lk_tag_perr_o[w] = ^tag_rd_data;
-    assign lk_way_valid_o[w] = tag_rd_data[TagW] && !lk_tag_perr_o[w];
+    assign lk_tag_perr_o[w] = (^tag_rd_data) && !lk_inv_ways_q[w];
+    assign lk_way_valid_o[w] = tag_rd_data[TagW] && !(^tag_rd_data) && !lk_inv_ways_q[w];
     assign lk_way_hit_o[w] = lk_way_valid_o[w] && (tag_rd_data[TagW-1:0] == lk_tag);
 
     for (genvar k = 0; k < LineWords; k++) begin : gen_word
@@ -360,9 +444,12 @@ module idscp_lsu_dcache
       logic             wr_this_word;
 
       assign wr_this_word = wr_valid_q && (wr_q.way == 1'(w)) && (wr_q.word == WordIdxW'(k));
-      assign wr_req       = fill_this_way || wr_this_word;
-      assign wr_set       = fill_this_way ? fill_set_i : wr_q.set;
-      assign wr_data      = fill_this_way ? fill_data_i[k*CodeW+:CodeW] : wr_code;
+      assign wr_req = fill_this_way || wr_this_word;
+      assign wr_set = fill_this_way ? fill_set_i : wr_q.set;
+      // Injection: word 0 of a refill, else the store's word (a refill has the port first).
+      assign wr_data      = fill_this_way ?
+                            (fill_data_i[k*CodeW+:CodeW] ^ ((k == 0) ? inj_data_flip : '0)) :
+                            (wr_code ^ (fill_gnt_o ? '0 : inj_data_flip));
 
       idscp_ram_2p #(
           .Width(CodeW),
@@ -496,6 +583,12 @@ module idscp_lsu_dcache
   `IDSCP_ASSERT_KNOWN(SweepBusyKnown, sweep_busy_o)
   `IDSCP_ASSERT_KNOWN(FillGntKnown, fill_gnt_o)
   `IDSCP_ASSERT_KNOWN(TagInvKnown, tag_inv_o)
+  `IDSCP_ASSERT_KNOWN(InjDoneKnown, {inj_tag_done_o, inj_data_done_o})
+  // One upset, one event: no parity error is found in a way whose invalidation the lookup's read
+  // could not see.
+  for (genvar gw = 0; gw < Ways; gw++) begin : gen_inv_assert
+    `IDSCP_ASSERT(NoPerrOnPendingInv, lk_inv_ways_q[gw] |-> !lk_tag_perr_o[gw])
+  end
   `IDSCP_ASSERT_KNOWN(FillPrevKnown, fill_prev_valid_o)
 
 endmodule

@@ -35,6 +35,7 @@ module idscp_lsu_decide
     input logic drain_pend_i,  // the hart has store-buffer entries
     input logic resv_ok_i,  // its reservation is valid and matches the word
     input logic fault_pend_i,  // its refill of this line failed
+    input logic fault_poison_i,  // that failure was RUSER poison
     input logic fi_done_i,  // its FENCE.I invalidation is complete
     input logic fi_idle_i,  // the FENCE.I engine is free
     // TCM response
@@ -44,6 +45,7 @@ module idscp_lsu_decide
     input logic un_busy_i,
     input logic [31:0] un_rdata_i,
     input logic un_err_i,
+    input logic un_poison_i,
     // Data cache lookup and hazards
     input logic sweep_busy_i,
     input logic amo_busy_i,  // an AMO between its read and its write
@@ -215,7 +217,8 @@ module idscp_lsu_decide
               rsp_fault_o = 1'b1;
             end else if (un_held_match_i) begin
               un_consume_o = 1'b1;
-              rsp_fault_o = un_err_i;
+              rsp_fault_o = un_err_i || un_poison_i;
+              rsp_poison_o = un_poison_i && !un_err_i;
               rsp_rdata_o = (rq_i.op == LsuStore) ? '0 :
                   load_align(un_rdata_i, rq_i.addr[1:0], rq_i.size, rq_i.sign_ext);
             end else if (un_busy_i) begin
@@ -248,13 +251,19 @@ module idscp_lsu_decide
               wait_reason_o = WaitNext;
             end else if (fault_pend_i &&
                          (rq_i.op == LsuLoad || rq_i.op == LsuLr || rq_i.op == LsuAmo)) begin
-              // The refill this access waited for failed: precise access fault.
-              rsp_fault_o = 1'b1;
+              // The refill this access waited for failed: precise access fault, with poison
+              // when the SoC marked the data poisoned.
+              rsp_fault_o  = 1'b1;
+              rsp_poison_o = fault_poison_i;
             end else if (rq_i.op == LsuLoad || rq_i.op == LsuLr || rq_i.op == LsuAmo) begin
               if (dc_hit_i) begin
                 if (dc_ecc_double_i) begin
-                  rsp_fault_o  = 1'b1;
-                  rsp_poison_o = 1'b1;
+                  // The line is clean (write-through, and a refill waits for the buffered stores
+                  // of its line): it is invalidated at the end of this cycle and the replay
+                  // refetches it from memory.
+                  rsp_replay_o  = 1'b1;
+                  wait_set_o    = 1'b1;
+                  wait_reason_o = WaitNext;
                 end else if ((rq_i.op == LsuAmo) && (!sb_free_i || ms_write_pend_i)) begin
                   rsp_replay_o  = 1'b1;
                   wait_set_o    = 1'b1;

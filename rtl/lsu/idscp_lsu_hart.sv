@@ -9,7 +9,9 @@
 // cycle after the event. A cancel drops the hart's wait (no wake), reservation, protection,
 // pending fault and FENCE.I completion (also that of an invalidation still running).
 // Reservations take two updates per cycle: from cycle 0 (DTCM stores, SC and AMOs when the TCM
-// grants them) and from cycle 1; breaks by another hart's write apply after the sets.
+// grants them) and from cycle 1; breaks by another hart's write apply after the sets. A DTCM
+// write of another TCM port (tcm_wr_snoop_i) breaks every hart's reservation of that word. A
+// refill fault also records whether it was RUSER poison.
 module idscp_lsu_hart
   import idscp_pkg::*;
   import idscp_lsu_pkg::*;
@@ -25,60 +27,64 @@ module idscp_lsu_hart
     parameter int unsigned IdxW = $clog2(Sets),
     parameter int unsigned MshrIdxW = (NumMshr > 1) ? $clog2(NumMshr) : 1
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Wait registration, end of cycle 1
-    input  logic                                    wait_set_i,
-    input  logic      [ HartIdW-1:0]                wait_hart_i,
-    input  lsu_wait_e                               wait_reason_i,
-    input  logic      [MshrIdxW-1:0]                wait_mshr_i,
+    input logic wait_set_i,
+    input logic [HartIdW-1:0] wait_hart_i,
+    input lsu_wait_e wait_reason_i,
+    input logic [MshrIdxW-1:0] wait_mshr_i,
     // Events and levels
-    input  logic      [ NumMshr-1:0]                mshr_done_i,
-    input  logic      [ NumMshr-1:0]                mshr_done_err_i,
-    input  logic      [ NumMshr-1:0][LineAddrW-1:0] mshr_line_i,
-    input  logic      [ NumMshr-1:0]                mshr_way_i,
-    input  logic                                    mshr_avail_evt_i,
-    input  logic                                    stbuf_retire_i,
-    input  logic      [NumHarts-1:0]                hart_pending_i,    // store-buffer entries
-    input  logic      [NumHarts-1:0]                unc_ready_i,
-    input  logic                                    sweep_busy_i,
-    input  logic      [NumHarts-1:0]                cancel_i,
+    input logic [NumMshr-1:0] mshr_done_i,
+    input logic [NumMshr-1:0] mshr_done_err_i,
+    input logic [NumMshr-1:0] mshr_done_poison_i,  // RUSER poison
+    input logic [NumMshr-1:0][LineAddrW-1:0] mshr_line_i,
+    input logic [NumMshr-1:0] mshr_way_i,
+    input logic mshr_avail_evt_i,
+    input logic stbuf_retire_i,
+    input logic [NumHarts-1:0] hart_pending_i,  // store-buffer entries
+    input logic [NumHarts-1:0] unc_ready_i,
+    input logic sweep_busy_i,
+    input logic [NumHarts-1:0] cancel_i,
     // The request stage holds a request of this hart (after the wake: its replay)
-    input  logic                                    rq_seen_i,
-    input  logic      [ HartIdW-1:0]                rq_hart_i,
+    input logic rq_seen_i,
+    input logic [HartIdW-1:0] rq_hart_i,
     // Eviction protection
-    input  logic      [    IdxW-1:0]                lk_set_i,
-    output logic      [    Ways-1:0]                prot_excl_way_o,   // protected ways of lk_set_i
-    input  logic      [    IdxW-1:0]                pf_set_i,          // set of a prefetch
-    output logic      [    Ways-1:0]                pf_excl_way_o,     // protected ways of pf_set_i
-    input  logic      [    Ways-1:0]                tag_inv_i,
-    input  logic      [    IdxW-1:0]                tag_inv_set_i,
+    input logic [IdxW-1:0] lk_set_i,
+    output logic [Ways-1:0] prot_excl_way_o,  // protected ways of lk_set_i
+    input logic [IdxW-1:0] pf_set_i,  // set of a prefetch
+    output logic [Ways-1:0] pf_excl_way_o,  // protected ways of pf_set_i
+    input logic [Ways-1:0] tag_inv_i,
+    input logic [IdxW-1:0] tag_inv_set_i,
     // Pending refill fault
-    output logic      [NumHarts-1:0]                fault_pend_o,
-    output logic      [NumHarts-1:0][LineAddrW-1:0] fault_line_o,
+    output logic [NumHarts-1:0] fault_pend_o,
+    output logic [NumHarts-1:0][LineAddrW-1:0] fault_line_o,
+    output logic [NumHarts-1:0] fault_poison_o,  // the fault is a poison
+    // DTCM writes of the other TCM ports (one per bank), one cycle after acceptance
+    input idscp_pkg::idscp_tcm_snoop_t [1:0] tcm_wr_snoop_i,
     // Reservations: cycle-0 port
-    input  logic                                    resv0_write_i,     // DTCM write granted
-    input  logic                                    resv0_sc_i,        // DTCM SC: clears its own
-    input  logic      [ HartIdW-1:0]                resv0_hart_i,
-    input  logic      [        31:2]                resv0_addr_i,
+    input logic resv0_write_i,  // DTCM write granted
+    input logic resv0_sc_i,  // DTCM SC: clears its own
+    input logic [HartIdW-1:0] resv0_hart_i,
+    input logic [31:2] resv0_addr_i,
     // Reservations: cycle-1 port
-    input  logic                                    resv1_set_i,       // LR
-    input  logic                                    resv1_clear_i,     // SC (either outcome)
-    input  logic                                    resv1_write_i,     // store, SC or AMO accepted
-    input  logic      [ HartIdW-1:0]                resv1_hart_i,
-    input  logic      [        31:2]                resv1_addr_i,
-    output logic      [NumHarts-1:0]                resv_valid_o,
-    output logic      [NumHarts-1:0][         29:0] resv_addr_o,
+    input logic resv1_set_i,  // LR
+    input logic resv1_clear_i,  // SC (either outcome)
+    input logic resv1_write_i,  // store, SC or AMO accepted
+    input logic [HartIdW-1:0] resv1_hart_i,
+    input logic [31:2] resv1_addr_i,
+    output logic [NumHarts-1:0] resv_valid_o,
+    output logic [NumHarts-1:0][29:0] resv_addr_o,
     // FENCE.I engine
-    input  logic                                    fi_start_i,
-    input  logic                                    fi_clear_i,        // rq hart consumed its done
-    output logic      [NumHarts-1:0]                fi_done_o,
-    output logic                                    fi_idle_o,
-    output logic                                    ic_inv_req_o,
-    input  logic                                    ic_inv_busy_i,
+    input logic fi_start_i,
+    input logic fi_clear_i,  // rq hart consumed its done
+    output logic [NumHarts-1:0] fi_done_o,
+    output logic fi_idle_o,
+    output logic ic_inv_req_o,
+    input logic ic_inv_busy_i,
     // Wake and status
-    output logic      [NumHarts-1:0]                wake_o,
-    output logic      [NumHarts-1:0]                waiting_o
+    output logic [NumHarts-1:0] wake_o,
+    output logic [NumHarts-1:0] waiting_o
 );
 
   `include "idscp_assert.svh"
@@ -180,6 +186,8 @@ module idscp_lsu_hart
   logic [NumHarts-1:0]                  prot_way_q;
   logic [NumHarts-1:0][ProtectCntW-1:0] prot_cnt_q;
   logic [NumHarts-1:0]                  fault_q;
+  logic [NumHarts-1:0]                  fault_poison_q;
+  logic [NumHarts-1:0]                  woke_poison;
   logic [NumHarts-1:0][  LineAddrW-1:0] fault_line_q;
 
   logic [NumHarts-1:0]                  rq_seen_h;  // the request stage holds a request of the hart
@@ -190,6 +198,7 @@ module idscp_lsu_hart
     for (int unsigned h = 0; h < NumHarts; h++) begin
       rq_seen_h[h] = rq_seen_i && (rq_hart_i == HartIdW'(h));
       woke_err[h] = mshr_bit(mshr_done_err_i, woke_mshr[h]);
+      woke_poison[h] = mshr_bit(mshr_done_poison_i, woke_mshr[h]);
       inv_hit[h] = tag_inv_i[(Ways==2)?prot_way_q[h] : 1'b0] && (tag_inv_set_i == prot_set_q[h]);
       prot_end[h]  = prot_valid_q[h] && (rq_seen_h[h] || cancel_i[h] || inv_hit[h] ||
                                          sweep_busy_i || (prot_cnt_q[h] == '0));
@@ -240,9 +249,10 @@ module idscp_lsu_hart
   always_ff @(posedge clk_i) begin
     for (int unsigned h = 0; h < NumHarts; h++) begin
       if (woke_by_mshr[h]) begin
-        prot_set_q[h]   <= woke_line[h][IdxW-1:0];
-        prot_way_q[h]   <= woke_way[h];
+        prot_set_q[h] <= woke_line[h][IdxW-1:0];
+        prot_way_q[h] <= woke_way[h];
         fault_line_q[h] <= woke_line[h];
+        fault_poison_q[h] <= woke_poison[h];
       end
     end
   end
@@ -260,8 +270,9 @@ module idscp_lsu_hart
     end
   end
 
-  assign fault_pend_o = fault_q;
-  assign fault_line_o = fault_line_q;
+  assign fault_pend_o   = fault_q;
+  assign fault_line_o   = fault_line_q;
+  assign fault_poison_o = fault_poison_q;
 
   // ------------------------------------------------------------------------------------------
   // Reservations
@@ -294,6 +305,15 @@ module idscp_lsu_hart
       end
       if (resv1_set_i && own1 && resv0_write_i && !own0 && (resv1_addr_i == resv0_addr_i)) begin
         resv_valid_d[h] = 1'b0;
+      end
+      // A DTCM write of the control core or the AXI4 subordinate to the granule.
+      // The compare uses the address the reservation holds after this cycle's LR.
+      for (int unsigned b = 0; b < 2; b++) begin
+        if (tcm_wr_snoop_i[b].valid && (tcm_wr_snoop_i[b].addr ==
+                                        ((resv1_set_i && own1) ? resv1_addr_i : resv_addr_q[h])))
+        begin
+          resv_valid_d[h] = 1'b0;
+        end
       end
       if (cancel_i[h]) begin
         resv_valid_d[h] = 1'b0;

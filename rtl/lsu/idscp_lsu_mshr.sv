@@ -6,8 +6,10 @@
 // (alloc_i) with its victim way and the store-buffer entries of its line, whose writes its AR
 // waits for (so the refill never reads memory older than a buffered store). When the last beat
 // is in, the MSHR requests the cache write port (fill_req_o / fill_gnt_i) and pulses done_o
-// when the line is written, or at once (with done_err_o) after a SLVERR/DECERR beat, or without
-// a write when a sweep started meanwhile.
+// when the line is written, or at once (with done_err_o) after a SLVERR/DECERR or RUSER poison
+// beat (done_poison_o for poison) or a burst whose RLAST is early or missing (surplus beats are
+// taken and dropped until RLAST; burst_err_o reports it), or without a write when a sweep started
+// meanwhile.
 // Prefetch: each hart has a stream register (pf_req_i loads it with the next line); one stream
 // per cycle, round robin, probes the shadow tags (pf_probe_o, cycle A); in cycle B a line that
 // is absent from the cache, the MSHRs and the store buffer gets a free MSHR and a victim way
@@ -83,6 +85,8 @@ module idscp_lsu_mshr
     // Events and state for the harts
     output logic [NumMshr-1:0] done_o,  // MSHR finished
     output logic [NumMshr-1:0] done_err_o,  // finished with a bus error
+    output logic [NumMshr-1:0] done_poison_o,  // the error was RUSER poison
+    output idscp_err_event_t burst_err_o,  // RLAST violation (ErrSrcBusRead), registered
     output logic avail_evt_o,  // an MSHR became free
     output logic [NumMshr-1:0][LineAddrW-1:0] line_o,
     output logic [NumMshr-1:0] way_o,
@@ -105,6 +109,10 @@ module idscp_lsu_mshr
   logic [NumMshr-1:0] nofill_d;
   logic [NumMshr-1:0] err_q;
   logic [NumMshr-1:0] err_d;
+  logic [NumMshr-1:0] poison_q;  // a beat carried RUSER poison
+  logic [NumMshr-1:0] poison_d;
+  logic [NumMshr-1:0] drain_q;  // four beats in without RLAST: drop beats until it
+  logic [NumMshr-1:0] drain_d;
   logic [NumMshr-1:0] way_q;
   logic [NumMshr-1:0][BeatW-1:0] beat_q;
   logic [NumMshr-1:0][BeatW-1:0] beat_d;
@@ -391,9 +399,33 @@ module idscp_lsu_mshr
   assign r_idx_ok = (32'(r_i.id.index) < NumMshr);
   assign r_err    = (r_i.resp == RespSlvErr) || (r_i.resp == RespDecErr);
 
-  // The last flag of a beat is checked against the beat counter by an assertion only.
-  logic unused_r_last;
-  assign unused_r_last = r_i.last;
+  // RLAST against the beat count of the addressed MSHR.
+  logic r_short;  // RLAST before the fourth beat
+  logic r_long;  // the fourth beat without RLAST
+  assign r_short = r_valid_i && r_idx_ok && !drain_q[r_idx] && r_i.last &&
+                   (beat_q[r_idx] != BeatW'(LineBeats - 1));
+  assign r_long  = r_valid_i && r_idx_ok && !drain_q[r_idx] && !r_i.last &&
+                   (beat_q[r_idx] == BeatW'(LineBeats - 1));
+
+  idscp_err_event_t burst_err_d;
+
+  always_comb begin
+    burst_err_d                = ErrEventNone;
+    burst_err_d.valid          = r_short || r_long;
+    burst_err_d.src            = ErrSrcBusRead;
+    burst_err_d.sev            = SevUncorrectable;
+    burst_err_d.addr           = PhysAddrW'({line_q[r_idx], LineOffW'(0)});
+    burst_err_d.syndrome       = {6'b0, r_long, r_short};
+    burst_err_d.requester.kind = SrcCache;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_err_o <= ErrEventNone;
+    end else begin
+      burst_err_o <= burst_err_d;
+    end
+  end
 
   idscp_secded_39_32_enc u_enc_lo (
       .data_i(r_i.data[31:0]),
@@ -407,7 +439,7 @@ module idscp_lsu_mshr
 
   for (genvar i = 0; i < NumMshr; i++) begin : gen_buf
     always_ff @(posedge clk_i) begin
-      if (r_valid_i && r_idx_ok && (r_idx == MshrIdxW'(i))) begin
+      if (r_valid_i && r_idx_ok && (r_idx == MshrIdxW'(i)) && !drain_q[i]) begin
         buf_q[i][{beat_q[i], 1'b0}] <= r_code_lo;
         buf_q[i][{beat_q[i], 1'b1}] <= r_code_hi;
       end
@@ -447,13 +479,16 @@ module idscp_lsu_mshr
   // MSHR state
   // ------------------------------------------------------------------------------------------
   always_comb begin
-    state_d     = state_q;
-    nofill_d    = nofill_q;
-    err_d       = err_q;
-    beat_d      = beat_q;
-    done_o      = '0;
-    done_err_o  = '0;
-    avail_evt_o = 1'b0;
+    state_d       = state_q;
+    nofill_d      = nofill_q;
+    err_d         = err_q;
+    poison_d      = poison_q;
+    drain_d       = drain_q;
+    beat_d        = beat_q;
+    done_o        = '0;
+    done_err_o    = '0;
+    done_poison_o = '0;
+    avail_evt_o   = 1'b0;
     for (int unsigned i = 0; i < NumMshr; i++) begin
       logic is_alloc;
       logic is_pf;
@@ -462,7 +497,7 @@ module idscp_lsu_mshr
       is_alloc = alloc_i && (alloc_idx_o == MshrIdxW'(i));
       is_pf    = pfb_alloc && (pfb_idx == MshrIdxW'(i));
       is_beat  = r_valid_i && r_idx_ok && (r_idx == MshrIdxW'(i));
-      last_err = err_q[i] || r_err;
+      last_err = err_q[i] || r_err || r_i.user[RUserPoison] || r_short || r_long;
       if (sweep_start_i) begin
         nofill_d[i] = 1'b1;
       end
@@ -473,6 +508,8 @@ module idscp_lsu_mshr
             state_d[i]  = MshrAr;
             nofill_d[i] = 1'b0;
             err_d[i]    = 1'b0;
+            poison_d[i] = 1'b0;
+            drain_d[i]  = 1'b0;
             beat_d[i]   = '0;
           end
         end
@@ -484,15 +521,22 @@ module idscp_lsu_mshr
         end
         // MshrFill: beats arrive; after the last one the line is written unless it failed.
         MshrFill: begin
+          // The beat with RLAST ends the burst: early is an error, and a fourth beat without
+          // it is an error whose surplus beats are dropped.
           if (is_beat) begin
-            beat_d[i] = beat_q[i] + 1'b1;
-            err_d[i]  = last_err;
-            if (beat_q[i] == BeatW'(LineBeats - 1)) begin
+            beat_d[i]   = beat_q[i] + 1'b1;
+            err_d[i]    = last_err;
+            poison_d[i] = poison_q[i] || r_i.user[RUserPoison];
+            if ((beat_q[i] == BeatW'(LineBeats - 1)) && !r_i.last) begin
+              drain_d[i] = 1'b1;
+            end
+            if (r_i.last) begin
               if (nofill_d[i] || last_err) begin
-                state_d[i]    = MshrFree;
-                done_o[i]     = 1'b1;
-                done_err_o[i] = last_err;
-                avail_evt_o   = 1'b1;
+                state_d[i]       = MshrFree;
+                done_o[i]        = 1'b1;
+                done_err_o[i]    = last_err;
+                done_poison_o[i] = poison_d[i];
+                avail_evt_o      = 1'b1;
               end else begin
                 state_d[i] = MshrWrite;
               end
@@ -517,11 +561,15 @@ module idscp_lsu_mshr
       state_q  <= '{default: MshrFree};
       nofill_q <= '0;
       err_q    <= '0;
+      poison_q <= '0;
+      drain_q  <= '0;
       beat_q   <= '0;
     end else begin
       state_q  <= state_d;
       nofill_q <= nofill_d;
       err_q    <= err_d;
+      poison_q <= poison_d;
+      drain_q  <= drain_d;
       beat_q   <= beat_d;
     end
   end
@@ -553,7 +601,6 @@ module idscp_lsu_mshr
   `IDSCP_ASSERT(TwoAllocsTwoMshrs, (alloc_i && pfb_alloc) |-> (alloc_idx_o != pfb_idx))
   `IDSCP_ASSERT(NoDuplicateLine, alloc_i |-> !lk_match_o)
   `IDSCP_ASSERT(BeatForFillingMshr, r_valid_i |-> (r_idx_ok && (state_q[r_idx] == MshrFill)))
-  `IDSCP_ASSERT(LastOnFourthBeat, r_valid_i |-> (r_i.last == (beat_q[r_idx] == 2'd3)))
   `IDSCP_ASSERT(ArGrantOneHot, $onehot0(ar_gnt))
   `IDSCP_ASSERT(WrGrantOneHot, $onehot0(wr_gnt))
   `IDSCP_ASSERT(PfGrantOneHot, $onehot0(pf_gnt))

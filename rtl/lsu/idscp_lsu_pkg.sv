@@ -10,10 +10,18 @@ package idscp_lsu_pkg;
   import idscp_cmp_pkg::*;
 
   // Error-event outputs of idscp_lsu.
-  localparam int unsigned LsuNumErr = 3;
+  localparam int unsigned LsuNumErr = 5;
   localparam int unsigned LsuErrData = 0;  // data SECDED (ErrSrcDcacheData)
   localparam int unsigned LsuErrTag = 1;  // tag parity (ErrSrcDcacheTag)
   localparam int unsigned LsuErrBus = 2;  // write-through SLVERR/DECERR (ErrSrcBusWrite)
+  localparam int unsigned LsuErrStoreBuf = 3;  // store-buffer entry parity (ErrSrcStoreBuf)
+  localparam int unsigned LsuErrRefill = 4;  // refill RLAST violation (ErrSrcBusRead)
+
+  // Error-injection inputs of idscp_lsu, in the order of the Inj* indices of idscp_pkg.
+  localparam int unsigned LsuNumInj = 3;
+  localparam int unsigned LsuInjTag = 0;  // InjDcacheTag
+  localparam int unsigned LsuInjData = 1;  // InjDcacheData
+  localparam int unsigned LsuInjStoreBuf = 2;  // InjStoreBuf
 
   localparam int unsigned LineOffW = 5;  // 32-byte lines
   localparam int unsigned LineWords = 8;  // 32-bit words per line

@@ -1,15 +1,20 @@
 // Load-store unit merging store buffer.
 //
-// StoreBufEntries entries of one 8-byte block (hart, address bits 31:3, data, byte strobes) in
-// allocation order, between three pointers: head (oldest, waiting for its B), issue (next to
-// send) and tail (next free). A write (st_valid_i, end of the request's cycle 1 or of an AMO's
-// cycle 2) merges into the youngest entry when that one is of the same hart and block, not
+// StoreBufEntries entries of one 8-byte block (hart, address bits 31:3, data, byte strobes, even
+// parity over all of them) in allocation order, between three pointers: head (oldest), issue
+// (next to send) and tail (next free). A write (st_valid_i, end of the request's cycle 1 or of an
+// AMO's cycle 2) merges into the youngest entry when that one is of the same hart and block, not
 // issued nor being issued, and neither it nor the write is an SC or AMO; else it allocates at
-// the tail; the caller checks can_accept_o (or free_o)
-// in the same cycle. Entries are issued in order as single-beat AXI4 writes with one ID
-// (IdClassStoreBuf, index 0), so B responses come back in order and retire the head. A
-// SLVERR/DECERR B raises an error event one cycle later. Lookups (lk_*, pf_*) compare a line
-// address with every entry from registers.
+// the tail; the caller checks can_accept_o (or free_o) in the same cycle. Entries are issued in
+// order as single-beat AXI4 writes with the hart's ID (IdClassStoreBuf, index = hart): writes of
+// one hart complete in order; an entry is not issued while an older issued entry of another hart
+// to the same block waits for its B, so two harts' writes of one block reach memory in order. A B
+// acknowledges the oldest issued entry of its hart; the head retires once acknowledged (retire_o).
+// An entry is pending (valid_o, lookups, hart_pending_o) until its B. The entry's parity is
+// checked at issue: a failing entry is not written (its address or data cannot be trusted), is
+// acknowledged at once and raises an uncorrectable ErrSrcStoreBuf event. An armed injection
+// inverts bits of the next word written (allocation or merge). A SLVERR/DECERR B raises an error
+// event one cycle later. Lookups (lk_*, pf_*) compare a line address with every entry.
 module idscp_lsu_stbuf
   import idscp_pkg::*;
   import idscp_axi_pkg::*;
@@ -45,9 +50,14 @@ module idscp_lsu_stbuf
     output axi_mgr_w_t wr_w_o,
     input logic wr_ready_i,
     input logic b_valid_i,  // B of class StoreBuf
+    input logic [HartIdW-1:0] b_hart_i,  // its ID index
     input axi_resp_e b_resp_i,
-    // Error event
-    output idscp_err_event_t err_o
+    // Error injection (InjStoreBuf)
+    input idscp_err_inj_t inj_i,
+    output logic inj_done_o,
+    // Error events: write-through bus error, entry parity
+    output idscp_err_event_t err_o,
+    output idscp_err_event_t perr_o
 );
 
   `include "idscp_assert.svh"
@@ -61,6 +71,8 @@ module idscp_lsu_stbuf
 
   logic [   Entries-1:0]                 valid_q;
   logic [   Entries-1:0]                 issued_q;
+  logic [   Entries-1:0]                 acked_q;  // B received (or dropped on parity error)
+  logic [   Entries-1:0]                 par_q;  // even parity of the entry
   logic [   Entries-1:0]                 closed_q;  // written by an SC or AMO: no merge
   logic [   Entries-1:0][   HartIdW-1:0] hart_q;
   logic [   Entries-1:0][BlockAddrW-1:0] block_q;
@@ -78,6 +90,11 @@ module idscp_lsu_stbuf
   logic                                  do_merge;
   logic                                  do_alloc;
   logic                                  do_retire;
+  logic [   Entries-1:0]                 pend;  // valid and not yet acknowledged
+  logic [   Entries-1:0]                 b_sel;  // entry acknowledged by this cycle's B
+  logic                                  iss_perr;  // the entry at the issue pointer fails
+  logic                                  iss_block;  // an older write of its block is open
+  logic                                  iss_drop;  // failing entry: acknowledged unsent
 
   function automatic logic [PtrW-1:0] ptr_inc(logic [PtrW-1:0] ptr);
     return (ptr == LastPtr) ? '0 : ptr + 1'b1;
@@ -97,9 +114,50 @@ module idscp_lsu_stbuf
   logic unused_offs;
   assign unused_offs = ^st_addr_i[2:0];
   assign full        = (count_q == CountW'(Entries));
-  assign wr_valid_o  = valid_q[iss_q] && !issued_q[iss_q];
+  assign pend        = valid_q & ~acked_q;
+  assign wr_valid_o  = valid_q[iss_q] && !issued_q[iss_q] && !iss_perr && !iss_block;
   assign issue_fire  = wr_valid_o && wr_ready_i;
-  assign do_retire   = b_valid_i;
+  assign iss_drop    = valid_q[iss_q] && !issued_q[iss_q] && iss_perr;
+  assign do_retire   = valid_q[head_q] && acked_q[head_q];
+
+  // Position of an entry after the head (allocation order), to find the oldest of a hart.
+  function automatic logic [PtrW-1:0] age_of(logic [PtrW-1:0] ptr, logic [PtrW-1:0] head);
+    return (ptr >= head) ? (ptr - head) : PtrW'(32'(ptr) + Entries - 32'(head));
+  endfunction
+
+  // The B of a hart acknowledges its oldest issued, unacknowledged entry.
+  logic [Entries-1:0] b_cand;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      b_cand[e] = b_valid_i && pend[e] && issued_q[e] && (hart_q[e] == b_hart_i);
+    end
+  end
+
+  always_comb begin
+    logic [PtrW-1:0] best_age;
+    b_sel    = '0;
+    best_age = '1;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (b_cand[e] && ((b_sel == '0) || (age_of(PtrW'(e), head_q) < best_age))) begin
+        b_sel    = '0;
+        b_sel[e] = 1'b1;
+        best_age = age_of(PtrW'(e), head_q);
+      end
+    end
+  end
+
+  // An older write of the same block by another hart still open: the AXI4 IDs differ, so the
+  // bus could reorder the two; the younger waits for the older's B.
+  always_comb begin
+    iss_block = 1'b0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (pend[e] && issued_q[e] && (block_q[e] == block_q[iss_q]) &&
+          (hart_q[e] != hart_q[iss_q])) begin
+        iss_block = 1'b1;
+      end
+    end
+  end
 
   // Merge candidate: only the youngest entry, when it is of the same hart and block, not issued
   // nor leaving in this cycle, and not an SC or AMO result. Merging into an older entry would
@@ -126,14 +184,14 @@ module idscp_lsu_stbuf
     pf_line_hit_o     = 1'b0;
     hart_pending_o    = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
-      if (valid_q[e] && (block_q[e][BlockAddrW-1:2] == lk_line_i)) begin
+      if (pend[e] && (block_q[e][BlockAddrW-1:2] == lk_line_i)) begin
         lk_line_entries_o[e] = 1'b1;
       end
-      if (valid_q[e] && (block_q[e][BlockAddrW-1:2] == pf_line_i)) begin
+      if (pend[e] && (block_q[e][BlockAddrW-1:2] == pf_line_i)) begin
         pf_line_hit_o = 1'b1;
       end
       for (int unsigned h = 0; h < NumHarts; h++) begin
-        if (valid_q[e] && (hart_q[e] == HartIdW'(h))) begin
+        if (pend[e] && (hart_q[e] == HartIdW'(h))) begin
           hart_pending_o[h] = 1'b1;
         end
       end
@@ -141,7 +199,7 @@ module idscp_lsu_stbuf
   end
 
   assign retire_o = do_retire;
-  assign valid_o  = valid_q;
+  assign valid_o  = pend;
 
   // ------------------------------------------------------------------------------------------
   // Entry state and pointers
@@ -150,6 +208,7 @@ module idscp_lsu_stbuf
     if (!rst_ni) begin
       valid_q  <= '0;
       issued_q <= '0;
+      acked_q  <= '0;
       closed_q <= '0;
       head_q   <= '0;
       iss_q    <= '0;
@@ -159,12 +218,21 @@ module idscp_lsu_stbuf
       if (do_alloc) begin
         valid_q[tail_q]  <= 1'b1;
         issued_q[tail_q] <= 1'b0;
+        acked_q[tail_q]  <= 1'b0;
         closed_q[tail_q] <= st_nomerge_i;
         tail_q           <= ptr_inc(tail_q);
       end
-      if (issue_fire) begin
+      if (issue_fire || iss_drop) begin
         issued_q[iss_q] <= 1'b1;
         iss_q           <= ptr_inc(iss_q);
+      end
+      if (iss_drop) begin
+        acked_q[iss_q] <= 1'b1;
+      end
+      for (int unsigned e = 0; e < Entries; e++) begin
+        if (b_sel[e]) begin
+          acked_q[e] <= 1'b1;
+        end
       end
       if (do_retire) begin
         valid_q[head_q] <= 1'b0;
@@ -178,30 +246,82 @@ module idscp_lsu_stbuf
     end
   end
 
-  // Entry payload: datapath, written on allocation and merge.
+  // Entry payload: datapath, written on allocation and merge. The stored word is
+  // {parity, hart, block, strobes, data}; a merge updates the parity from the bytes it replaces,
+  // so an upset of a kept byte stays visible. An armed injection inverts bit_a (and bit_b) of the
+  // word written.
+  localparam int unsigned WordW = 64 + 8 + BlockAddrW + HartIdW + 1;
+
+  logic [WordW-1:0] inj_flip;
+  logic             inj_fire;
+  logic             inj_used_q;
+  logic             inj_done_q;
+
+  always_comb begin
+    inj_flip = '0;
+    for (int unsigned i = 0; i < WordW; i++) begin
+      if (inj_fire && ((32'(inj_i.bit_a) == i) || (inj_i.double_err && (32'(inj_i.bit_b) == i))))
+      begin
+        inj_flip[i] = 1'b1;
+      end
+    end
+  end
+
+  assign inj_fire = inj_i.arm && !inj_used_q && st_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_used_q <= 1'b0;
+      inj_done_q <= 1'b0;
+    end else begin
+      inj_done_q <= inj_fire;
+      if (!inj_i.arm) begin
+        inj_used_q <= 1'b0;
+      end else if (inj_fire) begin
+        inj_used_q <= 1'b1;
+      end
+    end
+  end
+
+  assign inj_done_o = inj_done_q;
+
   for (genvar e = 0; e < Entries; e++) begin : gen_entry
-    logic alloc_here;
-    logic merge_here;
+    logic             alloc_here;
+    logic             merge_here;
+    logic [     63:0] lane_mask;
+    logic [     63:0] merged_data;
+    logic [      7:0] merged_strb;
+    logic             merged_par;
+    logic [WordW-1:0] alloc_word;
+    logic [WordW-1:0] merge_word;
 
     assign alloc_here = do_alloc && (tail_q == PtrW'(e));
     assign merge_here = do_merge && merge_hit[e];
 
+    always_comb begin
+      for (int unsigned b = 0; b < 8; b++) begin
+        lane_mask[8*b+:8] = {8{st_strb_i[b]}};
+      end
+    end
+
+    assign merged_data = (data_q[e] & ~lane_mask) | (st_data_i & lane_mask);
+    assign merged_strb = strb_q[e] | st_strb_i;
+    assign merged_par  = par_q[e] ^ (^(data_q[e] & lane_mask)) ^ (^(st_data_i & lane_mask)) ^
+                         (^strb_q[e]) ^ (^merged_strb);
+    assign alloc_word  = {^{st_hart_i, st_block, st_strb_i, st_data_i}, st_hart_i, st_block,
+                          st_strb_i, st_data_i} ^ inj_flip;
+    assign merge_word = {merged_par, hart_q[e], block_q[e], merged_strb, merged_data} ^ inj_flip;
+
     always_ff @(posedge clk_i) begin
       if (alloc_here) begin
-        hart_q[e]  <= st_hart_i;
-        block_q[e] <= st_block;
-        strb_q[e]  <= st_strb_i;
-        data_q[e]  <= st_data_i;
+        {par_q[e], hart_q[e], block_q[e], strb_q[e], data_q[e]} <= alloc_word;
       end else if (merge_here) begin
-        strb_q[e] <= strb_q[e] | st_strb_i;
-        for (int unsigned b = 0; b < 8; b++) begin
-          if (st_strb_i[b]) begin
-            data_q[e][8*b+:8] <= st_data_i[8*b+:8];
-          end
-        end
+        {par_q[e], hart_q[e], block_q[e], strb_q[e], data_q[e]} <= merge_word;
       end
     end
   end
+
+  assign iss_perr = ^{par_q[iss_q], hart_q[iss_q], block_q[iss_q], strb_q[iss_q], data_q[iss_q]};
 
   // ------------------------------------------------------------------------------------------
   // AXI4 write of the entry at the issue pointer
@@ -209,7 +329,7 @@ module idscp_lsu_stbuf
   always_comb begin
     wr_aw_o           = '0;
     wr_aw_o.id.class_ = IdClassStoreBuf;
-    wr_aw_o.id.index  = 3'd0;
+    wr_aw_o.id.index  = 3'(hart_q[iss_q]);
     wr_aw_o.addr      = MgrAddrW'({block_q[iss_q], BlockOffW'(0)});
     wr_aw_o.len       = 8'd0;
     wr_aw_o.size      = AxSize8Bytes;
@@ -227,20 +347,40 @@ module idscp_lsu_stbuf
 
   always_comb begin
     err_d                = ErrEventNone;
-    err_d.valid          = do_retire && ((b_resp_i == RespSlvErr) || (b_resp_i == RespDecErr));
+    err_d.valid          = b_valid_i && ((b_resp_i == RespSlvErr) || (b_resp_i == RespDecErr));
     err_d.src            = ErrSrcBusWrite;
     err_d.sev            = SevUncorrectable;
-    err_d.addr           = PhysAddrW'({block_q[head_q], BlockOffW'(0)});
     err_d.syndrome       = {6'b0, b_resp_i};
     err_d.requester.kind = SrcHart;
-    err_d.requester.hart = hart_q[head_q];
+    err_d.requester.hart = b_hart_i;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (b_sel[e]) begin
+        err_d.addr = PhysAddrW'({block_q[e], BlockOffW'(0)});
+      end
+    end
+  end
+
+  // Parity error of the entry at the issue pointer: the store is lost, reported uncorrectable.
+  idscp_err_event_t perr_d;
+
+  always_comb begin
+    perr_d                = ErrEventNone;
+    perr_d.valid          = iss_drop;
+    perr_d.src            = ErrSrcStoreBuf;
+    perr_d.sev            = SevUncorrectable;
+    perr_d.addr           = PhysAddrW'({block_q[iss_q], BlockOffW'(0)});
+    perr_d.syndrome       = 8'(iss_q);
+    perr_d.requester.kind = SrcHart;
+    perr_d.requester.hart = hart_q[iss_q];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_o <= ErrEventNone;
+      err_o  <= ErrEventNone;
+      perr_o <= ErrEventNone;
     end else begin
-      err_o <= err_d;
+      err_o  <= err_d;
+      perr_o <= perr_d;
     end
   end
 
@@ -249,7 +389,9 @@ module idscp_lsu_stbuf
   // ------------------------------------------------------------------------------------------
   `IDSCP_ASSERT(WriteFits, st_valid_i |-> can_accept_o)
   `IDSCP_ASSERT(CountInRange, count_q <= CountW'(Entries))
-  `IDSCP_ASSERT(BNeedsIssued, b_valid_i |-> (valid_q[head_q] && issued_q[head_q]))
+  `IDSCP_ASSERT(BNeedsIssued, b_valid_i |-> (b_sel != '0))
+  `IDSCP_ASSERT(BSelOneHot, $onehot0(b_sel))
+  `IDSCP_ASSERT(AckedWasIssued, (acked_q & valid_q & ~issued_q) == '0)
   `IDSCP_ASSERT(MergeOneHot, $onehot0(merge_hit))
   `IDSCP_ASSERT(CountMatchesValid, count_q == CountW'($countones(valid_q)))
   `IDSCP_ASSERT(HeadPtrInRange, 32'(head_q) < Entries)
@@ -259,5 +401,7 @@ module idscp_lsu_stbuf
   `IDSCP_ASSERT_KNOWN_IF(WrPayloadKnown, {wr_aw_o, wr_w_o}, wr_valid_o)
   `IDSCP_ASSERT_KNOWN(HartPendingKnown, hart_pending_o)
   `IDSCP_ASSERT_KNOWN(ErrKnown, err_o.valid)
+  `IDSCP_ASSERT_KNOWN(PerrKnown, perr_o.valid)
+  `IDSCP_ASSERT_KNOWN(InjDoneKnown, inj_done_o)
 
 endmodule

@@ -43,9 +43,11 @@ module idscp_lsu_unc
     output logic lk_busy_o,  // the slot is in use and not held
     output logic [31:0] lk_rdata_o,  // held word
     output logic lk_err_o,  // held error
+    output logic lk_poison_o,  // held RUSER poison of a device read
     // Per-hart status
     output logic [NumHarts-1:0] ready_o,  // slot free or result held
     output logic [NumHarts-1:0] busy_o,  // access captured, in flight or dropping
+    output logic [NumHarts-1:0] orphan_o,  // cancelled in flight: its response is dropped
     // AXI4 read and write sources
     output logic ar_valid_o,
     output axi_mgr_ax_t ar_o,
@@ -83,6 +85,7 @@ module idscp_lsu_unc
   logic           [NumHarts-1:0]       priv_q;
   logic           [NumHarts-1:0][31:0] rdata_q;
   logic           [NumHarts-1:0]       err_q;
+  logic           [NumHarts-1:0]       poison_q;
 
   // ------------------------------------------------------------------------------------------
   // Source selection: round robin among the harts waiting for each path
@@ -318,14 +321,17 @@ module idscp_lsu_unc
         priv_q[h]  <= start_priv_i;
       end
       if (r_here) begin
-        rdata_q[h] <= addr_q[h][2] ? r_i.data[63:32] : r_i.data[31:0];
-        err_q[h]   <= r_err;
+        rdata_q[h]  <= addr_q[h][2] ? r_i.data[63:32] : r_i.data[31:0];
+        err_q[h]    <= r_err;
+        poison_q[h] <= r_i.user[RUserPoison];
       end else if (b_here) begin
-        rdata_q[h] <= '0;
-        err_q[h]   <= b_err;
+        rdata_q[h]  <= '0;
+        err_q[h]    <= b_err;
+        poison_q[h] <= 1'b0;
       end else if (reg_here) begin
-        rdata_q[h] <= reg_rsp_i.rdata;
-        err_q[h]   <= reg_rsp_i.err;
+        rdata_q[h]  <= reg_rsp_i.rdata;
+        err_q[h]    <= reg_rsp_i.err;
+        poison_q[h] <= 1'b0;
       end
     end
   end
@@ -348,11 +354,13 @@ module idscp_lsu_unc
   assign lk_busy_o = lk_ok && (state_q[lk_h] != UncIdle) && (state_q[lk_h] != UncHeld);
   assign lk_rdata_o = rdata_q[lk_h];
   assign lk_err_o = err_q[lk_h];
+  assign lk_poison_o = poison_q[lk_h];
 
   always_comb begin
     for (int unsigned h = 0; h < NumHarts; h++) begin
-      ready_o[h] = (state_q[h] == UncIdle) || (state_q[h] == UncHeld);
-      busy_o[h]  = !ready_o[h];
+      ready_o[h]  = (state_q[h] == UncIdle) || (state_q[h] == UncHeld);
+      busy_o[h]   = !ready_o[h];
+      orphan_o[h] = (state_q[h] == UncDrop);
     end
   end
 

@@ -55,6 +55,16 @@ module tb_lsu #(
   axi_mgr_req_t lsu_axi_req;
   axi_mgr_rsp_t lsu_axi_rsp;
   idscp_err_event_t lsu_err[idscp_lsu_pkg::LsuNumErr];
+  idscp_err_inj_t lsu_inj[idscp_lsu_pkg::LsuNumInj];
+  logic lsu_inj_done[idscp_lsu_pkg::LsuNumInj];
+  idscp_tcm_snoop_t [1:0] tcm_snoop;
+  idscp_err_inj_t [2:0] tcm_inj;
+  logic [2:0] tcm_inj_done;
+  // Control-core data port of the TCM, driven by directed tests (DTCM writes that the
+  // reservations must see)
+  logic ctrl_d_valid;
+  logic ctrl_d_ready;
+  idscp_tcm_req_t ctrl_d_req;
   // AXI4 manager
   axi_mgr_req_t client_req[4];
   axi_mgr_rsp_t client_rsp[4];
@@ -91,6 +101,7 @@ module tb_lsu #(
       .tcm_req_o      (tcm_req),
       .tcm_rsp_valid_i(tcm_rsp_valid),
       .tcm_rsp_i      (tcm_rsp),
+      .tcm_wr_snoop_i (tcm_snoop),
       .reg_req_valid_o(reg_req_valid),
       .reg_req_ready_i(reg_req_ready),
       .reg_req_o      (reg_req),
@@ -98,6 +109,8 @@ module tb_lsu #(
       .reg_rsp_i      (reg_rsp),
       .axi_req_o      (lsu_axi_req),
       .axi_rsp_i      (lsu_axi_rsp),
+      .inj_i          (lsu_inj),
+      .inj_done_o     (lsu_inj_done),
       .err_o          (lsu_err)
   );
 
@@ -139,9 +152,9 @@ module tb_lsu #(
       .clk_i              (clk),
       .rst_ni             (rst_n),
       .cfg_i              (tcm_cfg),
-      .ctrl_d_req_valid_i (1'b0),
-      .ctrl_d_req_ready_o (unused_ready[0]),
-      .ctrl_d_req_i       ('0),
+      .ctrl_d_req_valid_i (ctrl_d_valid),
+      .ctrl_d_req_ready_o (ctrl_d_ready),
+      .ctrl_d_req_i       (ctrl_d_req),
       .ctrl_d_rsp_valid_o (unused_rsp_valid[0]),
       .ctrl_d_rsp_o       (unused_rsp[0]),
       .ctrl_if_req_valid_i(1'b0),
@@ -165,7 +178,10 @@ module tb_lsu #(
       .cmp_if_rsp_valid_o (unused_rsp_valid[3]),
       .cmp_if_rsp_o       (unused_rsp[3]),
       .err_o              (tcm_err),
-      .init_done_o        (tcm_init_done)
+      .init_done_o        (tcm_init_done),
+      .inj_i              (tcm_inj),
+      .inj_done_o         (tcm_inj_done),
+      .wr_snoop_o         (tcm_snoop)
   );
 
   tb_reg_responder u_regs (
@@ -413,6 +429,10 @@ module tb_lsu #(
     lsu_req_valid            = 1'b0;
     lsu_req                  = '0;
     hart_cancel              = '0;
+    ctrl_d_valid             = 1'b0;
+    ctrl_d_req               = '0;
+    tcm_inj                  = '0;
+    foreach (lsu_inj[i]) lsu_inj[i] = ErrInjNone;
     dc_inv_req               = 1'b0;
     issued                   = 1'b0;
     for (int h = 0; h < 4; h++) begin
