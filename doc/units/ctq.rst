@@ -31,8 +31,9 @@ The unit holds:
 
 A hand-over therefore has a source (control-core pushes through ``DATA``, or the source reader)
 and a delivery (software pops by the hart after the hand-over interrupt, or the register
-loader). Any combination is legal; the performance target is stated for the source reader with
-the register loader.
+loader). Any combination is legal (a register load to several harts needs ``BCAST``, see
+`Registers`_); the performance target is stated for the source reader with the register
+loader.
 
 Files: ``idscp_ctq_pkg.sv`` (configuration type, loader states), ``idscp_ctq_regs.sv``
 (register target, access checks, hand-over control, interrupts), ``idscp_ctq_store.sv``
@@ -490,7 +491,9 @@ Verification
 
 The RTL was checked with Verilator ``-Wall`` and slang lint, Verible format and lint, and a
 Yosys elaboration (``read_slang``, ``hierarchy -check``, ``proc``, ``check -assert``, no latch)
-in both configurations, and run in a scratch harness (not part of the repository) through a
+in both configurations; ``syn/check_tmr.py`` on the netlist after ``opt -full`` and
+``opt_merge -share_all`` found every flop of ``idscp_ctq`` (server-main: 2,925 bits, 975 voted)
+to be a copy of a triplicated register. It was also run in a scratch harness (not part of the repository) through a
 broadcast with the source reader and the register loader, a software hand-over and an abort.
 The unit testbench ``dv/tb/ctq`` checks the unit against a model written from this page; its
 tests and results are in the test plan.
