@@ -362,7 +362,7 @@ MEM/WB (``idscp_ctrl_mem_stage``)
   are ``idscp_ctrl_mem_ports``. The trigger compares (a 31-bit and a 30-bit equality per trigger and
   a byte select) run beside the PMP check and join the first-cycle decision with one more gate; the
   time-out gate on the register request valid is a 16-bit equality of two flops, also beside the PMP
-  check (both estimated, not yet synthesized). Longest paths: data PMP check against the registered
+  check (see `Timing notes`_ for the measured arrivals). Longest paths: data PMP check against the registered
   care masks (masked equality or tree comparator, priority select), misalignment and region decode,
   the first-cycle decision and the port decode to the request valid of a port. As written this is
   about 20 gate levels; synthesized alone (``syn/unit.sdc``, slow corner, before placement)
@@ -432,6 +432,18 @@ EX to the ID/EX register                              1706 ps  forwarding, adder
                                                                taken/kill
 worst register to register (multiplier products)      1821 ps  forwarding, 17x17 product
 ====================================================  =======  ===========================
+
+With the triggers, the access time-out, the error CSRs and the self-test injection (the same
+``make synth UNIT=idscp_ctrl_core``, server-main, slow corner, before placement): about
+59,000 cells, worst slack +162.7 ps, from ``trig_i`` (port delay 750 ps) through the trigger
+compare and the trap decision into ``trace_o``; ``d_req_valid_o`` 1361 ps and
+``reg_req_valid_o`` 1362 ps, the AXI4 valids 1452 ps, ``trig_hit_o`` 1241 ps (all limited by
+the 750 ps delay on ``trig_i``, which at the top level comes from flops of the debug module);
+worst register to register 1805 ps (the multiplier, unchanged), into ``u_mw_timeout_q``
+1541 ps. The table above is from before these additions. The cell count grew by about 12,800,
+more than the added logic (about 3,000 cells estimated); the mapper sizes up the logic on the
+new ``trig_i`` paths, which the unit's port delays make the critical ones. Not analysed
+further.
 
 At the top level the path "control-core data request valid, TCM arbiter, control-core
 fetch ready, fetch address register" is shortened by about 0.17 ns before the ready
