@@ -359,18 +359,19 @@ MEM/WB (``idscp_ctrl_mem_stage``)
   write-back value (ALU result, aligned and extended load data, CSR old value) goes into the
   register file and is forwarded to EX and ID. Traps, MRET, FENCE.I, CSR writes and halt flush EX,
   ID and the fetch queue through the registered redirect. The port drivers and the response select
-  are ``idscp_ctrl_mem_ports``. The trigger compares (a 31-bit and a 30-bit equality per trigger and
-  a byte select) run beside the PMP check and join the first-cycle decision with one more gate; the
-  time-out gate on the register request valid is a 16-bit equality of two flops, also beside the PMP
-  check (see `Timing notes`_ for the measured arrivals). Longest paths: data PMP check against the registered
-  care masks (masked equality or tree comparator, priority select), misalignment and region decode,
-  the first-cycle decision and the port decode to the request valid of a port. As written this is
-  about 20 gate levels; synthesized alone (``syn/unit.sdc``, slow corner, before placement)
-  ``d_req_valid_o`` and ``reg_req_valid_o`` arrive at 1.24 ns and the AXI4 valids at 1.28 ns (1.42
-  ns and 1.44 ns with the serial trailing-ones mask). The mapper (ABC, whose only delay target is
-  the 2.5 ns period) rebuilds the TOR comparator as a chain of 12 majority cells (about 0.5 ns), so
-  the 0.9 ns aim for the request valids is not reached in this flow; see `Timing notes`_. Trap
-  vector adder (``mtvec + 4 * cause``) into the redirect register: about 1.6 ns.
+  are ``idscp_ctrl_mem_ports``. The trigger compares (a 31-bit and a 30-bit equality per trigger
+  and a byte select) run beside the PMP check and join the first-cycle decision with one more
+  gate; the time-out gate on the register request valid is a 16-bit equality of two flops, also
+  beside the PMP check (see `Timing notes`_ for the measured arrivals). Longest paths: data PMP
+  check against the registered care masks (masked equality or tree comparator, priority select),
+  misalignment and region decode, the first-cycle decision and the port decode to the request
+  valid of a port. As written this is about 20 gate levels; synthesized alone (``syn/unit.sdc``,
+  slow corner, before placement) ``d_req_valid_o`` and ``reg_req_valid_o`` arrive at 1.24 ns and
+  the AXI4 valids at 1.28 ns (1.42 ns and 1.44 ns with the serial trailing-ones mask). The mapper
+  (ABC, whose only delay target is the 2.5 ns period) rebuilds the TOR comparator as a chain of 12
+  majority cells (about 0.5 ns), so the 0.9 ns aim for the request valids is not reached in this
+  flow; see `Timing notes`_. Trap vector adder (``mtvec + 4 * cause``) into the redirect register:
+  about 1.6 ns.
 
 Voters
   Every flop output passes the bitwise majority of its three copies and every flop input the
