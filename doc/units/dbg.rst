@@ -433,7 +433,11 @@ AXI4 responder (identification, every APB refusal kind, halt, resume, halt pendi
 reset, abstract reads and writes and every refusal kind, system bus accesses on both paths with
 each error kind and the increment, trigger configuration and hit, context-channel ownership
 with a pending debugger halt taken after the release). The smoke test is not in the
-repository.
+repository. Mapped with Yosys and ABC to the asap7 slow-corner cells and timed with OpenSTA
+against ``syn/unit.sdc`` (outside the project's synthesis flow, whose file list does not
+include ``rtl/dbg``; server-main, before placement): about 5,000 cells, worst setup slack
++493 ps, on the path from ``apb_pstrb_i`` (port delay 750 ps) through the write decode into a
+register.
 
 Not yet run: a unit testbench with a reference model of the register map (to be written
 separately), the debug module at the top level, and the compute pipeline's trigger matching and
