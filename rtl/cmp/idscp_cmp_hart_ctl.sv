@@ -2,9 +2,9 @@
 //
 // Holds the state that decides whether the hart may issue: WFI sleep, park after a load-store
 // replay, stop after a register parity error, and the debug state (halt, resume, single step,
-// abstract register access while halted, halt by a trigger). A halt request already high when
-// the hart leaves reset blocks its first issue. Keeps the hart's architectural pc (the pc of the next
-// instruction to commit), updated by the WB stage, for debug and for resuming. Builds the
+// abstract access to GPRs, pc, dcsr and CSRs while halted, halt by a trigger). A halt request
+// already high when the hart leaves reset blocks its first issue. Keeps the architectural pc
+// (of the next instruction to commit), updated by WB, for debug and for resuming. Builds the
 // hart's status for the hart run controller and its sleep request to the front end.
 //
 // Timing: every event from WB takes effect on the edge, so issue is blocked from the next
@@ -53,12 +53,53 @@ module idscp_cmp_hart_ctl
     output logic [RegAddrW-1:0] dbg_rf_addr_o,
     input logic [31:0] dbg_rf_rdata_i,
     output logic dbg_rf_we_o,
-    output logic [31:0] dbg_rf_wdata_o
+    output logic [31:0] dbg_rf_wdata_o,
+    input logic [1:0] priv_i,  // the hart's privilege (dcsr.prv)
+    output logic dbg_csr_active_o,  // the CSR read port is debug's
+    output logic [11:0] dbg_csr_addr_o,
+    input logic [31:0] dbg_csr_rdata_i,
+    output logic dbg_csr_we_o,
+    output logic [31:0] dbg_csr_wdata_o
 );
 
   `include "idscp_assert.svh"
 
+  // Abstract register numbers of the debug module page: 0-31 GPRs, 32 dpc, 33 dcsr, 34-48
+  // the standard machine CSRs.
   localparam logic [5:0] DbgRegPc = 6'd32;
+  localparam logic [5:0] DbgRegDcsr = 6'd33;
+  localparam logic [5:0] DbgRegCsrFirst = 6'd34;
+  localparam logic [5:0] DbgRegCsrLast = 6'd48;
+
+  // dcsr: xdebugver 15 (external debug of this project's own form) and the halt cause.
+  localparam logic [3:0] DcsrDebugVer = 4'd15;
+  localparam logic [2:0] CauseTrigger = 3'd2;
+  localparam logic [2:0] CauseHaltReq = 3'd3;
+  localparam logic [2:0] CauseStep = 3'd4;
+
+  // CSR address of an abstract register number 34-48 (mcountinhibit, 48, is not implemented:
+  // its address reads zero and ignores writes in idscp_cmp_csr).
+  function automatic logic [11:0] dbg_csr_addr(logic [5:0] num);
+    logic [11:0] addr;
+    unique case (num)
+      6'd34:   addr = CsrMstatus;
+      6'd35:   addr = CsrMisa;
+      6'd36:   addr = CsrMie;
+      6'd37:   addr = CsrMtvec;
+      6'd38:   addr = CsrMscratch;
+      6'd39:   addr = CsrMepc;
+      6'd40:   addr = CsrMcause;
+      6'd41:   addr = CsrMtval;
+      6'd42:   addr = CsrMip;
+      6'd43:   addr = CsrMcycle;
+      6'd44:   addr = CsrMcycleh;
+      6'd45:   addr = CsrMinstret;
+      6'd46:   addr = CsrMinstreth;
+      6'd47:   addr = CsrMhartid;
+      default: addr = 12'h320;  // mcountinhibit
+    endcase
+    return addr;
+  endfunction
 
   typedef enum logic [2:0] {
     DbgRun     = 3'd0,
@@ -87,6 +128,9 @@ module idscp_cmp_hart_ctl
   logic       [31:0] reg_rdata_d;
   logic              skip_q;
   logic              skip_d;
+  logic       [ 2:0] cause_q;  // dcsr.cause of the current or last halt
+  logic       [ 2:0] cause_d;
+  logic              reg_is_csr;
 
   logic              in_reset;
   logic              reg_take;
@@ -162,6 +206,18 @@ module idscp_cmp_hart_ctl
     stop_d = (stop_q || stop_i) && !in_reset;
   end
 
+  // Halt cause, recorded as the hart starts to halt.
+  always_comb begin
+    cause_d = cause_q;
+    if (trig_halt_i) begin
+      cause_d = CauseTrigger;
+    end else if ((dbg_state_q == DbgStepRun) && pc_we_i) begin
+      cause_d = CauseStep;
+    end else if ((dbg_state_q == DbgRun) && dbg_req_i.halt_req) begin
+      cause_d = CauseHaltReq;
+    end
+  end
+
   // Trigger skip: set by the resume, taken by the first instruction that issues, restored when
   // that instruction is replayed (it issues again as the first one).
   assign skip_d = !in_reset && (resume_gnt_i || replay_skip_i || (skip_q && !issue_take_i));
@@ -189,6 +245,10 @@ module idscp_cmp_hart_ctl
       reg_rdata_d = '0;
       if (reg_take && (dbg_req_i.reg_addr == DbgRegPc)) begin
         reg_rdata_d = pc_q;
+      end else if (reg_take && (dbg_req_i.reg_addr == DbgRegDcsr)) begin
+        reg_rdata_d = {DcsrDebugVer, 19'b0, cause_q, 4'b0, priv_i};
+      end else if (reg_take && reg_is_csr) begin
+        reg_rdata_d = dbg_csr_rdata_i;
       end else if (reg_take && !dbg_req_i.reg_addr[5]) begin
         reg_rdata_d = dbg_rf_rdata_i;
       end
@@ -206,6 +266,7 @@ module idscp_cmp_hart_ctl
       reg_ack_q   <= 1'b0;
       reg_rdata_q <= '0;
       skip_q      <= 1'b0;
+      cause_q     <= '0;
     end else begin
       dbg_state_q <= dbg_state_d;
       step_q      <= step_d;
@@ -216,8 +277,18 @@ module idscp_cmp_hart_ctl
       reg_ack_q   <= reg_ack_d;
       reg_rdata_q <= reg_rdata_d;
       skip_q      <= skip_d;
+      cause_q     <= cause_d;
     end
   end
+
+  assign reg_is_csr = (dbg_req_i.reg_addr >= DbgRegCsrFirst) &&
+                      (dbg_req_i.reg_addr <= DbgRegCsrLast);
+
+  // A halted hart has nothing in WB: debug borrows its CSR port (dcsr writes are ignored).
+  assign dbg_csr_active_o = halted;
+  assign dbg_csr_addr_o = dbg_csr_addr(dbg_req_i.reg_addr);
+  assign dbg_csr_we_o = reg_take && dbg_req_i.reg_we && reg_is_csr;
+  assign dbg_csr_wdata_o = dbg_req_i.reg_wdata;
 
   assign dbg_rf_active_o = halted;
   assign dbg_rf_addr_o = dbg_req_i.reg_addr[RegAddrW-1:0];

@@ -684,7 +684,8 @@ module idscp_cmp_pipeline
 
     always_comb begin
       for (int unsigned b = 0; b < 33; b++) begin
-        inj_mask[b] = (inj_i[h].bit_a == 7'(b)) || (inj_i[h].double_err && (inj_i[h].bit_b == 7'(b)));
+        inj_mask[b] = (inj_i[h].bit_a == 7'(b)) ||
+                      (inj_i[h].double_err && (inj_i[h].bit_b == 7'(b)));
       end
     end
 
@@ -737,6 +738,12 @@ module idscp_cmp_pipeline
     assign wb_same = wb_valid_q && (wb_q.hart == HartIdW'(h));
     assign wb_live = wb_same && !hart_rst[h];
 
+    logic        dbg_csr_active;
+    logic [11:0] dbg_csr_addr;
+    logic        dbg_csr_we;
+    logic [31:0] dbg_csr_wdata;
+
+    // A halted hart has nothing in WB, so an abstract CSR access borrows the hart's CSR port.
     idscp_cmp_csr #(
         .HartIndex(h)
     ) u_csr (
@@ -744,11 +751,11 @@ module idscp_cmp_pipeline
         .rst_ni(rst_ni),
         .clear_i(hart_rst[h]),
         .irq_i(irq_i[h]),
-        .rd_addr_i(wb_q.dec.csr_addr),
+        .rd_addr_i(dbg_csr_active ? dbg_csr_addr : wb_q.dec.csr_addr),
         .rd_data_o(csr_rdata[h]),
-        .wr_en_i(wb_same && wb_csr_we),
-        .wr_addr_i(wb_q.dec.csr_addr),
-        .wr_data_i(wb_csr_wdata),
+        .wr_en_i((wb_same && wb_csr_we) || dbg_csr_we),
+        .wr_addr_i(dbg_csr_we ? dbg_csr_addr : wb_q.dec.csr_addr),
+        .wr_data_i(dbg_csr_we ? dbg_csr_wdata : wb_csr_wdata),
         .trap_i(wb_same && wb_trap),
         .trap_cause_i(wb_trap_cause),
         .trap_tval_i(wb_trap_tval),
@@ -771,38 +778,46 @@ module idscp_cmp_pipeline
                               (div_own_valid_q && (div_own_hart_q == HartIdW'(h)));
 
     idscp_cmp_hart_ctl u_hart_ctl (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .hart_ctrl_i    (hart_ctrl_i[h]),
-        .hart_status_o  (hart_status_o[h]),
-        .lsu_idle_i     (lsu_hart_idle_i[h]),
-        .pc_we_i        (wb_live && (wb_commit || wb_trap)),
-        .pc_wdata_i     (wb_next_arch_pc),
-        .wfi_i          (wb_live && wb_commit && wb_q.dec.is_wfi),
-        .park_i         (wb_live && wb_replay),
-        .stop_i         (wb_live && wb_stop),
-        .irq_pending_i  (csr_irq_pending[h]),
-        .lsu_wake_i     (lsu_wake_i[h]),
-        .inflight_i     (hart_inflight[h]),
-        .issued_i       (hart_issued[h]),
-        .issue_take_i   (hart_issued[h] && !issue_kill),
-        .fe_idle_i      (fe_idle_i[h]),
-        .trig_halt_i    (wb_live && wb_dbg_halt),
-        .replay_skip_i  (wb_live && wb_replay && wb_trig_q.skip),
-        .trig_skip_o    (trig_skip[h]),
-        .issue_allow_o  (hart_allow[h]),
-        .sleep_o        (hart_sleep_o[h]),
-        .dbg_req_i      (dbg_req_i[h]),
-        .dbg_rsp_o      (dbg_rsp_o[h]),
-        .resume_req_o   (resume_req[h]),
-        .resume_pc_o    (resume_pc[h]),
-        .resume_gnt_i   (resume_gnt[h]),
-        .dbg_rf_active_o(dbg_rf_active[h]),
-        .dbg_rf_addr_o  (dbg_rf_addr[h]),
-        .dbg_rf_rdata_i (rf_a_data[h]),
-        .dbg_rf_we_o    (dbg_rf_we[h]),
-        .dbg_rf_wdata_o (dbg_rf_wdata[h])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .hart_ctrl_i     (hart_ctrl_i[h]),
+        .hart_status_o   (hart_status_o[h]),
+        .lsu_idle_i      (lsu_hart_idle_i[h]),
+        .pc_we_i         (wb_live && (wb_commit || wb_trap)),
+        .pc_wdata_i      (wb_next_arch_pc),
+        .wfi_i           (wb_live && wb_commit && wb_q.dec.is_wfi),
+        .park_i          (wb_live && wb_replay),
+        .stop_i          (wb_live && wb_stop),
+        .irq_pending_i   (csr_irq_pending[h]),
+        .lsu_wake_i      (lsu_wake_i[h]),
+        .inflight_i      (hart_inflight[h]),
+        .issued_i        (hart_issued[h]),
+        .issue_take_i    (hart_issued[h] && !issue_kill),
+        .fe_idle_i       (fe_idle_i[h]),
+        .trig_halt_i     (wb_live && wb_dbg_halt),
+        .replay_skip_i   (wb_live && wb_replay && wb_trig_q.skip),
+        .trig_skip_o     (trig_skip[h]),
+        .issue_allow_o   (hart_allow[h]),
+        .sleep_o         (hart_sleep_o[h]),
+        .dbg_req_i       (dbg_req_i[h]),
+        .dbg_rsp_o       (dbg_rsp_o[h]),
+        .resume_req_o    (resume_req[h]),
+        .resume_pc_o     (resume_pc[h]),
+        .resume_gnt_i    (resume_gnt[h]),
+        .dbg_rf_active_o (dbg_rf_active[h]),
+        .dbg_rf_addr_o   (dbg_rf_addr[h]),
+        .dbg_rf_rdata_i  (rf_a_data[h]),
+        .dbg_rf_we_o     (dbg_rf_we[h]),
+        .dbg_rf_wdata_o  (dbg_rf_wdata[h]),
+        .priv_i          (csr_priv[h]),
+        .dbg_csr_active_o(dbg_csr_active),
+        .dbg_csr_addr_o  (dbg_csr_addr),
+        .dbg_csr_rdata_i (csr_rdata[h]),
+        .dbg_csr_we_o    (dbg_csr_we),
+        .dbg_csr_wdata_o (dbg_csr_wdata)
     );
+
+    `IDSCP_ASSERT(DbgCsrNoWb, dbg_csr_active |-> !wb_same)
   end
 
   // ------------------------------------------------------------------------------------------

@@ -2,16 +2,16 @@
 //
 // For the instruction in WB, decides in priority order: stop (register parity error: no
 // commit, the hart halts), debug halt (a trigger with the enter-debug action: no commit, no
-// redirect, the hart halts before the instruction), trap (interrupt, an exception found earlier, a privilege violation
-// of a CSR access or MRET in user mode, ECALL, or a load-store access fault), replay (the
-// load-store unit did not perform the access), or commit. It forms the trap cause, value and
-// vector, the redirect of the hart (index 1: traps, replays, MRET, WFI, FENCE.I and CSR
-// writes), the destination value (load-store response, CSR read, multiplier, ALU or link), the
-// CSR write value, and the retirement trace record. Interrupts are taken only on an
-// instruction that is not a load-store operation, so a memory access is never performed twice.
-// flush_early_o is the part of the flush decision that starts at registers (everything but the
-// load-store response): the MEM stage gates its request with it. The divider's late result
-// uses the trace port in a cycle when WB holds no instruction.
+// redirect, the hart halts before the instruction), trap (interrupt, an exception found
+// earlier, a privilege violation of a CSR access or MRET in user mode, ECALL, or a load-store
+// access fault), replay (the load-store unit did not perform the access), or commit. It forms
+// the trap cause, value and vector, the redirect of the hart (index 1: traps, replays, MRET,
+// WFI, FENCE.I and CSR writes), the destination value (load-store response, CSR read,
+// multiplier, ALU or link), the CSR write value, and the retirement trace record. Interrupts
+// are taken only on an instruction that is not a load-store operation, so a memory access is
+// never performed twice. flush_early_o is the part of the flush decision that starts at
+// registers (everything but the load-store response): the MEM stage gates its request with it.
+// The divider's late result uses the trace port in a cycle when WB holds no instruction.
 module idscp_cmp_wb
   import idscp_pkg::*;
   import idscp_cmp_pkg::*;

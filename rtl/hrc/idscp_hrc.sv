@@ -48,10 +48,12 @@ module idscp_hrc
                      "idscp_hrc: illegal configuration")
   `IDSCP_PARAM_CHECK(gen_harts_check, (NumHarts == Cfg.NumHarts) && (NumHarts <= HrcHartCount),
                      "idscp_hrc: NumHarts is derived from Cfg and must not be overridden")
-  `IDSCP_PARAM_CHECK(
-      gen_layout_check,
-      (HrcHartStride == 16'h0010) && (HrcHartBase == '0) && (HrcHartCount == 4) && (HrcRestartTimeoutOffs == 16'h0040) && (HrcHartStatusStateWidth == 2),
-      "idscp_hrc: the decode assumes four 16-byte hart slots, then the time-out")
+  localparam bit LayoutOk = (HrcHartStride == 16'h0010) && (HrcHartBase == '0) &&
+      (HrcHartCount == 4) && (HrcRestartTimeoutOffs == 16'h0040) &&
+      (HrcHartStatusStateWidth == 2);
+
+  `IDSCP_PARAM_CHECK(gen_layout_check, LayoutOk,
+                     "idscp_hrc: the decode assumes four 16-byte hart slots, then the time-out")
 
   typedef enum logic [2:0] {
     RegCtrl,
@@ -342,9 +344,10 @@ module idscp_hrc
     `IDSCP_ASSERT(ResetPhaseHoldsReset, (seq_q == SeqReset) |-> hart_ctrl_o[h].rst_req)
     `IDSCP_ASSERT(HeldHoldsReset, (seq_q == SeqHeld) |-> hart_ctrl_o[h].rst_req)
     `IDSCP_ASSERT(QuiescePhaseRequests, (seq_q == SeqQuiesce) |-> hart_ctrl_o[h].quiesce_req)
-    `IDSCP_ASSERT(ResetAtLeastTwoCycles,
-                  (seq_q == SeqReset) && $past(seq_q) != SeqReset |=> (seq_q == SeqReset))
-    `IDSCP_ASSERT(ReleaseSetsFetch, release_now |=> hart_ctrl_o[h].fetch_en || $past(wr_ctrl))
+    // The reset phase lasts at least two cycles: its first cycle never leaves it.
+    `IDSCP_ASSERT(ResetEntrySetsFirst, (seq_d == SeqReset) && (seq_q != SeqReset) |-> first_d)
+    `IDSCP_ASSERT(ResetFirstStays, first_q |-> (seq_q == SeqReset) && (seq_d == SeqReset))
+    `IDSCP_ASSERT(ReleaseSetsFetch, release_now && !wr_ctrl |-> ctrl_d[HrcHartCtrlFetchEnLsb])
   end
 
   // ------------------------------------------------------------------------------------------

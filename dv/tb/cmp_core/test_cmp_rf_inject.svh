@@ -1,7 +1,8 @@
 // +test=cmp_rf_inject (included in tb_cmp_core), program cmp_rf_parity: register-file error
 // injection through inj_i as the error management unit drives it (arm held until inj_done).
-// Hart 0 is armed inside the program's loop with bit_a = 5: its next register write must store the word with data bit 5
-// inverted (the stored word is read back through the register file's array), inj_done must
+// Hart 0 is armed inside the program's loop with bit_a = 5: its next register write must
+// store the word with data bit 5 inverted (read back through the register file's array),
+// inj_done must
 // pulse once, the cycle after that write, and the parity check must stop hart 0 with an
 // ErrSrcRegfile event naming that register when it is next read (every register the loop
 // writes is read before it is written again), while the other harts finish. Hart 1 is armed

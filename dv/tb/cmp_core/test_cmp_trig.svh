@@ -197,6 +197,7 @@ task automatic test_trig();
             sb.error($sformatf("%s: no progress after resuming at the trigger", what));
           end
           dbg_expect(0, 6'd32, cpx.cmp[0].pc, "pc at a trigger halt");
+          dbg_expect(0, 6'd33, dcsr_value(3'd2), "dcsr at a trigger halt");
           dbg_reg_idle(0);
           if (mem.read(learn_store_addr, 4) != cpx.mem.read(learn_store_addr, 4)) begin
             sb.error($sformatf("%s: the store before the halt was performed", what));
