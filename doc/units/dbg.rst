@@ -433,7 +433,12 @@ AXI4 responder (identification, every APB refusal kind, halt, resume, halt pendi
 reset, abstract reads and writes and every refusal kind, system bus accesses on both paths with
 each error kind and the increment, trigger configuration and hit, context-channel ownership
 with a pending debugger halt taken after the release). The smoke test is not in the
-repository. Mapped with Yosys and ABC to the asap7 slow-corner cells and timed with OpenSTA
+repository, nor is a second scratch run of the debug module driving a real control core
+(``idscp_ctrl_core`` fetching a two-instruction loop over the APB port: halt, ``dcsr`` causes
+halt request, step and trigger, abstract reads of ``misa``, ``mhartid`` and ``mtimeout``,
+abstract writes and reads of ``mscratch``, x5 and ``dpc``, the refusal of x20, single step,
+an execute trigger with the enter-debug action, its hit bit, and the resume that executes the
+triggering instruction once). Mapped with Yosys and ABC to the asap7 slow-corner cells and timed with OpenSTA
 against ``syn/unit.sdc`` (outside the project's synthesis flow, whose file list does not
 include ``rtl/dbg``; server-main, before placement): about 5,000 cells, worst setup slack
 +493 ps, on the path from ``apb_pstrb_i`` (port delay 750 ps) through the write decode into a
