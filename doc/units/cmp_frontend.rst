@@ -50,7 +50,11 @@ port                   dir    type                      description
 ``hart_boot_pc_i``     in     [NumHarts][32]            pc taken while in reset
 ``hart_fetch_en_i``    in     [NumHarts]                fetch gate; registered, so fetch starts
                                                         the cycle after it rises
-``hart_sleep_i``       in     [NumHarts]                WFI or parked: no new fetch for the hart
+``hart_sleep_i``       in     [NumHarts]                WFI, parked, stopped, halted or
+                                                        quiescing: no new fetch for the hart
+``hart_idle_o``        out    [NumHarts]                no fetch of the hart in flight (its
+                                                        accepted request is answered in the
+                                                        next cycle); part of QUIESCED
 **instruction cache**
 ``ic_req_valid_o``     out    logic                     fetch request
 ``ic_req_ready_i``     in     logic                     request accepted when both are high
@@ -227,10 +231,20 @@ Response discard: a response is dropped when, in its request cycle, the same har
 redirect, reset, IF2 flush, early redirect or ``hit = 0`` response, or when a redirect, reset
 or IF2 flush of the hart happens in the response cycle.
 
+Quiesce
+-------
+
+A hart whose ``hart_sleep_i`` is high sends no new request from that cycle on; the request
+accepted in the cycle before is answered in the next, so ``hart_idle_o`` is high from the
+second cycle of the sleep. A ``hit = 0`` answer leaves the refill to the instruction cache (its
+``ic_hart_idle`` reports it to the hart run controller); the hart keeps its wait state, which a
+hart reset clears. The fetch buffer and word queue keep their contents (nothing outstanding);
+a reset drops them.
+
 Assertions
 ----------
 
-Thread select one-hot, request only from an eligible hart with an aligned address, response
+Thread select one-hot, no request for a sleeping hart, request only from an eligible hart with an aligned address, response
 exactly one cycle after acceptance with the hart of the request, at most one fetch in flight,
 no push into a full fetch-word queue, pop of at most one hart and only of a valid head,
 redirect harts in range, the leftover half only at parcel 3, no early parcel skipped by the

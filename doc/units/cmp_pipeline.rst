@@ -11,7 +11,8 @@ scoreboard and forwarding so that a hart running alone also issues back to back.
 
 ``idscp_cmp_core`` instantiates the front end (``idscp_cmp_frontend``, :doc:`cmp_frontend`)
 and the pipeline (``idscp_cmp_pipeline``), which this page describes, and has no logic of its
-own. The hart reset, boot pc and fetch enable of the hart control go straight to the front end.
+own. The hart reset, boot pc and fetch enable of the hart control go straight to the front end;
+the front end's per-hart fetch idle goes to the pipeline for ``hart_status.quiesced``.
 
 Files
 -----
@@ -29,9 +30,11 @@ idscp_cmp_ex.sv                EX: branch resolution, redirect 0, branch update,
 idscp_cmp_mul.sv               two-stage multiplier
 idscp_cmp_div.sv               shared radix-2 restoring divider
 idscp_cmp_csr.sv               per-hart CSRs and privilege mode
-idscp_cmp_hart_ctl.sv          per-hart run state: WFI, park, stop, debug, architectural pc
+idscp_cmp_hart_ctl.sv          per-hart run state: WFI, park, stop, debug (halt, step, abstract
+                               access, halt cause, trigger skip), architectural pc
 idscp_cmp_wb.sv                WB: commit, trap, replay decision, redirect 1, trace record
-idscp_cmp_pipeline.sv          stage registers, kills, divider ownership, wiring
+idscp_cmp_pipeline.sv          stage registers, kills, divider ownership, trigger matching,
+                               register-file injection, wiring
 idscp_cmp_core.sv              front end + pipeline
 =============================  ===============================================================
 
@@ -226,21 +229,74 @@ Hart control and debug
 
 ``hart_ctrl_i[h].rst_req`` holds the hart in reset: its instructions in every stage and its
 division are killed, its CSRs, register valid bits, run state and architectural pc (=
-``boot_pc``) are reset. ``quiesce_req`` stops issue and sleeps fetch; ``hart_status.quiesced``
-is high when issue is stopped (quiesce, reset, stop or debug halt), nothing of the hart is in
-RR to WB or owns the divider, and ``lsu_hart_idle_i[h]`` is high. ``running`` = out of reset,
-fetch enabled, not stopped or halted; ``halted`` = stopped by a parity error or halted by debug.
+``boot_pc``) are reset. ``quiesce_req`` stops issue and sleeps fetch (the front end sends no
+new request for the hart from the cycle it sees the request; the one in flight is answered in
+the next cycle, and a miss leaves the refill to the instruction cache, whose
+``ic_hart_idle`` the hart run controller adds); ``hart_status.quiesced`` is high when issue is
+stopped (quiesce, reset, stop or debug halt), nothing of the hart is in RR to WB or owns the
+divider, the front end has no fetch of the hart in flight, and ``lsu_hart_idle_i[h]`` is high.
+``running`` = out of reset, fetch enabled, not stopped or halted; ``halted`` = stopped by a
+parity error or halted by debug. Restarting a hart (quiesce, reset, release) leaves the other
+harts running; the hart run controller's page gives the sequence.
 
-Debug (``dbg_req_i`` / ``dbg_rsp_o``, tied inactive at the top until the debug module exists):
-``halt_req`` stops issue and reports halted once the hart is drained; abstract access
-(``reg_req``, addresses 0-31 GPRs, 32 the pc of the next instruction) is answered one cycle
+Debug (``dbg_req_i`` / ``dbg_rsp_o``): ``halt_req`` stops issue and reports halted once the
+hart is drained. A ``halt_req`` that is already high while the hart is held in reset blocks
+its first issue after the release, so the hart halts before its first instruction with
+``dpc`` = its boot pc (the register loader of the context transfer queue relies on this).
+
+Abstract access (``reg_req``, the numbering of the debug module page): 0-31 the GPRs (x0 reads
+zero, its write is ignored), 32 ``dpc`` (the pc of the next instruction), 33 ``dcsr`` (read
+only: ``xdebugver`` 15 in bits 31:28, the cause of the last halt in bits 8:6, 2 trigger, 3 halt
+request, 4 step, and the privilege in bits 1:0; writes ignored), 34-48 mstatus, misa, mie,
+mtvec, mscratch, mepc, mcause, mtval, mip, mcycle, mcycleh, minstret, minstreth, mhartid,
+mcountinhibit (the CSR write rules apply: read-only CSRs ignore the write; mcountinhibit is not
+implemented and reads zero), 49-63 read zero and ignore writes. A request is answered one cycle
 later with a one-cycle ``reg_ack``, and only while halted (otherwise acknowledged with zero and
-no effect); a GPR read borrows the halted hart's read port A; ``resume_req`` redirects the hart
-to its saved pc through redirect index 1 (in a cycle when WB does not redirect) and, with
-``step``, lets one instruction issue, blocks issue until that instruction commits or traps,
-then halts again (once drained). A stepped instruction that leaves the pipeline without
-either (killed in its issue cycle, or replayed by the load-store unit) lets the next one
-issue, so each step executes exactly one instruction.
+no effect). A request seen in the cycle of its own ``reg_ack`` is not taken again, so a
+requester that presents the next word in the cycle after the acknowledge gets one access every
+two cycles. A GPR read borrows the halted hart's read port A, a CSR access the hart's CSR port
+(a halted hart has nothing in WB).
+
+``resume_req`` redirects the hart to its saved pc through redirect index 1 (in a cycle when WB
+does not redirect) and, with ``step``, lets one instruction issue, blocks issue until that
+instruction commits or traps, then halts again (once drained). A stepped instruction that
+leaves the pipeline without either (killed in its issue cycle, or replayed by the load-store
+unit) lets the next one issue, so each step executes exactly one instruction.
+
+Triggers (``trig_i[h]``, ``idscp_dbg_trig_t``, levels from the debug module): four per hart.
+
+* Execute: ``exec_en[t]`` and the RR instruction's pc equal to ``addr[t]``; matched in RR from
+  flops (four 32-bit compares, about 0.6 ns, in parallel with the register read).
+* Load, store: ``load_en[t]`` (loads, LR, SC, AMOs) or ``store_en[t]`` (stores, SC, AMOs) and
+  ``addr[t]`` within the bytes of the access: the word of the EX address and, for a halfword
+  or byte, its lanes; matched in EX after the address add (about 1.1 ns plus 0.5 ns into the
+  MEM exception field). An access that already has an exception, or is misaligned (it takes
+  its misaligned exception), matches nothing; FENCE and FENCE.I access nothing.
+* Action (``action_exc[t]``): 0 enters debug mode, 1 takes a breakpoint exception. A match
+  with the enter-debug action wins over one with the exception action and over the exceptions
+  found at fetch and decode. The matched instruction carries an exception record from its
+  stage on, so it sends no load-store request, no redirect and no branch update and starts no
+  division. In WB, enter-debug halts the hart before the instruction: no commit, no trace
+  record, no redirect, the younger instructions are flushed, ``dpc`` = its pc, ``dcsr.cause``
+  = 2; it wins over an interrupt, which stays pending. The exception action traps with mcause
+  3 and mtval the pc (execute) or the access address (load, store), unless an interrupt is
+  taken on the instruction instead.
+* ``trig_hit_o[h][t]``: a one-cycle pulse, from a flop, the cycle after WB took the action of
+  trigger *t* (the triggers of the action taken; none when an interrupt displaced a breakpoint).
+* A trigger does not fire on the instruction a resume or step starts with: the hart's skip flag
+  is set by the resume, taken by the first instruction that issues, and set again when that
+  instruction is replayed by the load-store unit (it issues again as the first one). Resuming
+  at a trigger therefore executes the instruction and makes progress.
+
+Register-file error injection (``inj_i[h]``, ``idscp_err_inj_t``, register ``InjRegfile0`` +
+*h* of the error management unit): while ``arm`` is high, the hart's next register write (x1
+to x31, from WB, the divider or debug) stores its 33-bit word {parity, data} with bit
+``bit_a`` inverted, and also ``bit_b`` when ``double_err`` (the same index twice inverts it
+once); an index past 32 inverts nothing. ``inj_done_o[h]`` pulses, from a flop, in the cycle
+after that write; until ``arm`` falls no further write is injected. The inverted word then
+fails the parity check on its next read, and the hart stops as for a natural error (two data
+bits inverted pass the parity check: that is the limit of word parity). The predictor arrays
+have no parity, so there is no ``InjBtb`` injection in the compute core.
 
 Trace
 -----
@@ -267,11 +323,16 @@ lsu_wake_i[h]          in      a parked hart may issue again
 irq_i[h]               in      idscp_irq_t (meip, mtip, msip, handover; ferr unused)
 dbg_req_i[h]           in      idscp_dbg_req_t
 dbg_rsp_o[h]           out     idscp_dbg_rsp_t
+trig_i[h]              in      idscp_dbg_trig_t, trigger configuration (levels)
+trig_hit_o[h][3:0]     out     one-cycle pulse per trigger whose action was taken, from a flop
+inj_i[h]               in      idscp_err_inj_t, register-file injection (level)
+inj_done_o[h]          out     one-cycle pulse after the injected write, from a flop
 trace_o, trace_hart_o  out     retirement trace
 err_o                  out     register parity error event, from a register
 =====================  ======  ================================================================
 
-Pipeline only (to the front end): ``fe_valid_i``, ``fe_insn_i``, ``fe_pop_o`` (at most one bit,
+Pipeline only (to the front end): ``fe_idle_i`` (no fetch of the hart in flight),
+``fe_valid_i``, ``fe_insn_i``, ``fe_pop_o`` (at most one bit,
 combinational from the heads), ``redirect_o[1:0]`` (index 0 from EX, index 1 from WB; for one
 hart in one cycle index 1 wins, and the pipeline then drops the index 0 instruction itself),
 ``bp_update_o`` (every resolved control transfer, and a non-control-transfer instruction that
@@ -310,9 +371,34 @@ What ran:
   instruction is killed comes with a redirect index 1 of the same hart; the single step
   issues nothing while its instruction is in flight.
 
-No committed test exercises debug halt, register access or step (the debug request is tied
-inactive at the top and in the cmp_core testbench), quiesce, a hart reset in the middle of a
-program, or FENCE.I over modified code.
+Restart, debug, triggers and injection (``dv/tb/cmp_core``, both configurations, all pass;
+expected values from the reference model or from this page and the debug module page):
+
+* ``cmp_restart``, ``cmp_restart_stress``: the last hart is quiesced and restarted twice while
+  the others run (the stress line with port stalls, cache misses and load-store replays):
+  ``QUIESCED`` within 64 cycles, no retirement and no fetch of the hart for 100 cycles while
+  quiesced, the other harts retiring meanwhile, and every hart's commit stream equal to the
+  model's (the restarted hart's from a model reset at the boot pc).
+* ``cmp_dbg``: hart 0 leaves reset with ``halt_req`` high and halts before its first
+  instruction; abstract reads of the pc, ``dcsr`` (cause 3), x1 to x31 (zero), mhartid, misa
+  and mstatus; writes of x1 to x31, x0 (ignored), the pc and mscratch at two cycles a word;
+  the resume, whose first commit shows the written s6; a halt in the middle of the loop with
+  every GPR, the pc and seven CSRs read back equal to the model; three single steps that
+  retire one instruction each (``dcsr`` cause 4).
+* ``cmp_trig``: on hart 0, execute, load and store triggers, each with both actions, on
+  different trigger indices, the addresses taken from the checked commit stream: the debug
+  halt before the matching instruction (the model's next instruction matches, ``dpc`` = the
+  model's pc, ``dcsr`` cause 2, the store not performed, one ``trig_hit`` pulse with the
+  trigger's bit), progress on resuming at the trigger, and breakpoint traps with mcause 3 and
+  mtval as specified, one pulse each. The match prediction is written from the page over the
+  model's state.
+* ``cmp_rf_inject``: hart 0 armed with data bit 5: the next write stores the inverted word,
+  ``inj_done`` pulses once in the next cycle, hart 0 stops with an ``ErrSrcRegfile`` event
+  naming that register; hart 1 armed with bit 40 stores its word unchanged, gets its pulse and
+  finishes; the other harts finish.
+
+No committed test exercises FENCE.I over modified code, a trigger on an AMO or SC, or the
+debug module driving the hart (the debug module's own tests model the hart).
 
 Not done: formal proofs, coverage, layout. Synthesis timing of the core alone: the
 ``idscp_cmp_core`` row of the synthesis page (``make synth UNIT=idscp_cmp_core``).
@@ -323,6 +409,12 @@ Limitations
 * The load-use gap is two issue slots (the response is kept out of the ALU path).
 * aq/rl are left to the load-store unit's per-hart ordering.
 * No user-level counters, no mcounteren, no PMP; misa is read-only.
-* Debug has no dcsr/dpc CSRs, no triggers and no halt cause; a halt drains the hart.
+* A halt drains the hart; ``dcsr`` is read only (no ``step`` or ``ebreakm`` bits: EBREAK
+  always traps).
+* A misaligned access matches no load or store trigger (it takes the misaligned exception,
+  which the privileged specification ranks below a breakpoint).
+* A halt request already high at reset release is also covered by the fetch latency: the
+  fetch buffer is empty when the hart leaves reset, so removing the issue block alone would
+  not be seen by a test.
 * Under a continuous interrupt storm a hart may make no progress (every instruction that
   reaches WB takes the next interrupt), as on any core whose handler is slower than the rate.

@@ -2,12 +2,12 @@ Hart run controller
 ===================
 
 ``rtl/hrc/idscp_hrc.sv`` is the register block (offset 0x1000) through which the control core
-holds, releases, gates and quiesces each compute hart. This release builds the first part: the
-per-hart control, boot address and status registers and the control outputs. The restart
-sequence (quiesce, cancel or drain the hart's TCM and AXI requests, drop late responses by ID,
-restart at a known-good context) and the watchdog come in a later release; the register they
-will use, ``HART_RESTART_PC``, is reserved now and reads as written. The register layout is in
-:doc:`../registers`.
+holds, releases, gates, quiesces and restarts each compute hart. It implements the restart
+sequence of the watchdog's recovery path (:doc:`wdt`, "Recovery"): quiesce the hart, reset it
+with its memory-side state cancelled, and release it at a restart address or hold it for a
+register-load hand-over of the context transfer queue (:doc:`ctq`, "Use in the hart restart
+sequence"). Its register accesses go through the shared register-target front end
+(``idscp_reg_target``). The register layout is in :doc:`../registers`.
 
 Parameters
 ----------
@@ -22,46 +22,140 @@ parameter     type                 default           meaning
 Ports
 -----
 
-=====================  =========  ============================================================
-signal                 direction  meaning
-=====================  =========  ============================================================
-``clk_i``              in         core clock
-``rst_ni``             in         asynchronous active-low reset
-``req_valid_i``        in         register request from the crossbar
-``req_ready_o``        out        constant 1
-``req_i``              in         ``idscp_reg_req_t``
-``rsp_valid_o``        out        one cycle after every accepted request
-``rsp_o``              out        read data (zero for writes and errors) and err
-``hart_ctrl_o[h]``     out        ``idscp_hart_ctrl_t`` per hart: ``rst_req``, ``fetch_en``,
-                                  ``quiesce_req``, ``boot_pc``; straight from flops
-``hart_status_i[h]``   in         ``idscp_hart_status_t`` per hart: ``running``,
-                                  ``sleeping``, ``quiesced``, ``halted``
-=====================  =========  ============================================================
+=======================  =========  ==========================================================
+signal                   direction  meaning
+=======================  =========  ==========================================================
+``clk_i``                in         core clock
+``rst_ni``               in         asynchronous active-low reset
+``req_valid_i``          in         register request from the crossbar
+``req_ready_o``          out        constant 1
+``req_i``                in         ``idscp_reg_req_t``
+``rsp_valid_o``          out        one cycle after every accepted request
+``rsp_o``                out        read data (zero for writes and errors) and err
+``hart_ctrl_o[h]``       out        ``idscp_hart_ctrl_t`` per hart: ``rst_req``, ``fetch_en``,
+                                    ``quiesce_req``, ``boot_pc``; from flops (``boot_pc``
+                                    through a 2:1 multiplexer whose select is a flop)
+``hart_status_i[h]``     in         ``idscp_hart_status_t`` per hart from the compute core:
+                                    ``running``, ``sleeping``, ``quiesced`` (issue stopped,
+                                    nothing of the hart in the pipeline or the front end, and
+                                    the load-store unit's idle as the core sees it),
+                                    ``halted``
+``hart_cancel_o[h]``     out        level, from a flop, equal to ``hart_ctrl_o[h].rst_req``:
+                                    while high the instruction cache, the load-store unit and
+                                    the AXI4 manager drop the hart's state, refuse its new
+                                    requests and orphan its outstanding AXI4 transactions,
+                                    whose late responses they drop by ID; an ID is not reused
+                                    for the hart until its late response has returned
+``ic_hart_idle_i[h]``    in         the instruction cache holds nothing of the hart: no refill
+                                    for it outstanding or pending (orphaned transactions
+                                    excepted)
+``lsu_hart_idle_i[h]``   in         the load-store unit holds nothing of the hart (the same
+                                    rule)
+=======================  =========  ==========================================================
 
 Registers
 ---------
 
-Per hart *h* at 0x10 * *h* (four slots, 0x000 to 0x03F):
+Per hart *h* at 0x10 * *h* (four slots, 0x000 to 0x03F), then one block register:
 
 * ``HART_CTRL`` (+0x0): ``RST`` (bit 0, reset 1: held in reset), ``FETCH_EN`` (bit 1, reset
-  0), ``QUIESCE`` (bit 2, reset 0). Drives ``rst_req``, ``fetch_en``, ``quiesce_req``.
-* ``HART_BOOT_PC`` (+0x4): bits 31:1, reset 0x8000_0000; bit 0 reads zero. Drives
-  ``boot_pc``, which the hart takes when it leaves reset.
-* ``HART_STATUS`` (+0x8): read only, ``RUNNING``, ``SLEEPING``, ``QUIESCED``, ``HALTED``
-  (bits 0 to 3) from ``hart_status_i`` in the accepting cycle.
-* ``HART_RESTART_PC`` (+0xC): reserved for the restart sequence, 32 bits, reads as written,
-  no effect.
+  0), ``QUIESCE`` (bit 2, reset 0), ``RESTART`` (bit 3, write 1 starts the restart sequence,
+  reads 0), ``RESTART_HOLD`` (bit 4, reset 0). Drives ``rst_req``, ``fetch_en`` and
+  ``quiesce_req`` together with the sequence (see below).
+* ``HART_BOOT_PC`` (+0x4): bits 31:1, reset 0x8000_0000; bit 0 reads zero. The pc the hart
+  takes when it leaves reset through ``RST``.
+* ``HART_STATUS`` (+0x8): read only. ``RUNNING``, ``SLEEPING``, ``HALTED`` (bits 0, 1, 3) from
+  ``hart_status_i`` in the accepting cycle; ``QUIESCED`` (bit 2) =
+  ``hart_status_i.quiesced && ic_hart_idle_i && lsu_hart_idle_i``; ``STATE`` (bits 5:4) the
+  restart sequence (0 ``IDLE``, 1 ``QUIESCE``, 2 ``RESET``, 3 ``HELD``); ``QUIESCE_TIMEOUT``
+  (bit 6) the last restart's quiesce phase timed out; ``CANCEL_TIMEOUT`` (bit 7) the last
+  restart left its reset phase on the time-out. Both flags clear when a restart starts.
+* ``HART_RESTART_PC`` (+0xC): bits 31:1, reset 0x8000_0000; bit 0 reads zero. The pc the hart
+  takes when the restart sequence releases it.
+* ``RESTART_TIMEOUT`` (0x040): ``CYCLES`` (bits 15:0, reset 256), the time-out of the quiesce
+  and reset phases of every hart's sequence.
 
 Access rules
 ------------
 
 * Only ``SrcCtrl``, ``SrcAxiSub`` and ``SrcDebug`` (``HrcSrcMask``) may access; a compute hart
-  gets err (and the crossbar raises an ``ErrSrcPeriph`` event).
-* An offset at or past 0x040, or a hole inside a slot, gets err; so does a write to
-  ``HART_STATUS``.
+  (or any other kind) gets err and changes nothing (the crossbar raises an ``ErrSrcPeriph``
+  event).
+* An offset at or past 0x044, a misaligned offset, or an offset other than 0x040 between 0x040
+  and 0xFFF gets err; so does a write to ``HART_STATUS``.
 * Slots of harts past ``Cfg.NumHarts`` (harts 2 and 3 in bringup-min) read as zero and ignore
-  writes, without err.
-* Byte enables select the bytes written.
+  writes (``RESTART`` included), without err.
+* Byte enables select the bytes written; ``RESTART`` and ``RESTART_HOLD`` are in byte 0.
+
+Restart sequence
+----------------
+
+One sequence per hart, independent of the others: the other harts keep running through it.
+
+============  =================================================================================
+state         behaviour
+============  =================================================================================
+``IDLE``      Outputs follow ``HART_CTRL``. A ``RESTART`` write starts the sequence: the two
+              time-out flags clear, the phase timer loads ``RESTART_TIMEOUT``, and the sequence
+              goes to ``QUIESCE``, or straight to ``RESET`` when ``RST`` is already 1 (the hart
+              is held in reset, there is nothing to quiesce).
+``QUIESCE``   ``quiesce_req`` high: the hart stops issue, its front end stops fetching and its
+              in-flight fetch completes, its pipeline drains. The phase ends in the cycle
+              ``QUIESCED`` is high, or at the latest in its (``CYCLES`` + 1)-th cycle; in the
+              second case ``QUIESCE_TIMEOUT`` is set and the cancellation of the reset phase is
+              forced on whatever is still outstanding.
+``RESET``     ``rst_req`` and ``hart_cancel`` high, ``boot_pc`` = ``HART_RESTART_PC``. The hart's
+              instructions and division are killed, its architectural state re-initialised;
+              the memory side drops the hart's state. The phase lasts at least two cycles
+              (cancel is seen for at least one full cycle before the idle inputs are used),
+              then ends in the first cycle ``ic_hart_idle`` and ``lsu_hart_idle`` are both high,
+              or at the latest in its (``CYCLES`` + 1)-th cycle (``CANCEL_TIMEOUT`` set). It
+              then goes to ``HELD`` if ``RESTART_HOLD`` is 1, else releases the hart.
+``HELD``      ``rst_req``, ``hart_cancel`` and the restart ``boot_pc`` stay. Writing
+              ``RESTART_HOLD`` = 0 releases the hart; a ``RESTART`` write runs the reset phase
+              again (timer reloaded, flags cleared).
+============  =================================================================================
+
+Release: at the end of the cycle that leaves ``RESET`` or ``HELD``, ``HART_CTRL.RST`` and
+``QUIESCE`` are cleared and ``FETCH_EN`` is set (a ``HART_CTRL`` write accepted in the same
+cycle is applied after this update). ``rst_req`` falls in the next cycle and the hart starts at
+``HART_RESTART_PC``, which it took while in reset. The outputs during the sequence are
+``rst_req`` = ``RST`` or ``RESET`` or ``HELD``, ``quiesce_req`` = ``QUIESCE`` or ``QUIESCE``
+phase, ``fetch_en`` = ``FETCH_EN``.
+
+Restart with a context (register-load hand-over): write ``HART_CTRL`` with ``RESTART``,
+``RESTART_HOLD`` and ``FETCH_EN``; wait for ``STATE`` = ``HELD``; write the context transfer
+queue's ``CONFIG`` for the hart (its loader raises ``halt_req`` through the reset); write
+``HART_CTRL`` with ``RESTART_HOLD`` = 0 and ``FETCH_EN`` = 1. The hart leaves reset with
+``halt_req`` high and halts before its first instruction (:doc:`cmp_pipeline`, "Hart control
+and debug"); the loader writes x1 to x31 and the pc and resumes it. The hand-over must start
+while the hart is held: a hand-over running when the hart enters reset is left by that hart
+(the queue page, "Register loader"). Without a context, ``RESTART`` alone releases the hart at
+``HART_RESTART_PC`` with its registers reset.
+
+Defined corner cases (none can hang: every phase is bounded by the time-out, and ``HELD`` is
+left only by firmware, which asked for it):
+
+* **Restart of a hart in debug halt.** A halted hart has nothing in flight, so ``QUIESCED``
+  rises as soon as its memory side is idle and the quiesce phase ends at once. The reset ends
+  the debug halt. The hart runs from ``HART_RESTART_PC``, unless the debug module still holds
+  ``halt_req``, in which case it halts before its first instruction (the debug module page:
+  a halt request stays pending through a reset).
+* **Restart of a hart already held in reset** (``RST`` = 1): no quiesce phase; the reset phase
+  runs (at least two cycles, cancel high) and the release clears ``RST``.
+* **Restarts back to back.** A ``RESTART`` written while the sequence is in ``QUIESCE`` or
+  ``RESET`` is ignored (answered without err; the running sequence already restarts the
+  hart). A ``RESTART`` in ``HELD`` runs the reset phase again. A ``RESTART`` in the cycle
+  after a release starts a new sequence from ``IDLE``.
+* **A hart that never quiesces** (a load waiting on an AXI4 response that does not come):
+  the quiesce phase times out and the reset phase cancels the access; ``QUIESCE_TIMEOUT``.
+* **A memory side that never reports idle**: the reset phase times out and releases the hart
+  anyway with ``CANCEL_TIMEOUT`` set, so that firmware sees the fault; a later restart can hold
+  the hart instead (``RESTART_HOLD``).
+* **``RST`` written during a sequence**: the bit is stored and holds the hart in reset; the
+  release clears it. ``QUIESCE`` written 1 during a sequence is cleared by the release too.
+* **``RESTART_TIMEOUT`` = 0**: each phase ends in its first cycle it may (the quiesce phase in
+  its first cycle, the reset phase in its second).
 
 Timing
 ------
@@ -78,34 +172,49 @@ cycle    a write of ``HART_CTRL.FETCH_EN`` through the crossbar
          cycle after it sees ``fetch_en``: the one-cycle wake)
 =======  ========================================================================================
 
-The controller's own latency is one cycle from acceptance to output and to response. Longest
-paths: the 12-bit offset decode with the 4:1 slot and 4:1 register multiplexers into the
-response flops, and the byte-masked write into the register flops; both well under half the
-2.5 ns cycle. The outputs come straight from flops.
+A ``RESTART`` accepted in cycle *n* raises ``quiesce_req`` (or ``rst_req`` and ``hart_cancel``
+for a hart in reset) in cycle *n* + 1. A hart that is already quiesced leaves the quiesce
+phase in its first cycle, so ``rst_req`` rises in *n* + 2 and, with an idle memory side, falls
+in *n* + 4; the hart fetches ``HART_RESTART_PC`` in *n* + 4 (in *n* + 5 when ``FETCH_EN`` was 0,
+since the release sets it).
+
+The controller's latency is one cycle from acceptance to output and to response. Longest
+paths: the 12-bit offset decode with the 4:1 slot and 5:1 register multiplexers into the
+response flops; the byte-masked write into the register flops; the sequence's next state from
+``hart_status_i.quiesced`` and the idle inputs (an AND and a 2:1 choice) and the 16-bit timer
+decrement with its zero test into the state, timer and output flops; all well under half the
+2.5 ns cycle. The idle and status inputs should come from flops in their units.
 
 Assertions
 ----------
 
-Response exactly one cycle after each request; known-value checks on the request while valid,
-on the response while valid and on ``hart_ctrl_o`` at all times out of reset.
+Response exactly one cycle after each request (in ``idscp_reg_target``); per hart, the reset
+phase and ``HELD`` hold ``rst_req``, the quiesce phase holds ``quiesce_req``, entering the reset
+phase marks its first cycle and that cycle never leaves it, a release sets ``FETCH_EN`` unless
+a write of the same cycle clears it; known-value checks on ``hart_ctrl_o``, ``hart_cancel_o``
+and the idle inputs at all times out of reset.
 
 Verification status
 -------------------
 
-Run: ``verilator --lint-only -Wall`` and ``slang`` clean; Yosys ``read_slang -D SYNTHESIS``,
-``hierarchy -check``, ``proc``, ``check -assert`` clean standalone and, through a wrapper with the
-crossbar, in both configurations. The committed top-level tests (``dv/tb/top``, both configurations,
-run by ``make test``) cover the reset values of every hart's ``HART_CTRL`` and ``HART_BOOT_PC``
-(``top_boot``), and a ``HART_BOOT_PC`` write read back followed by a ``HART_CTRL`` write that
-releases reset and enables fetch (``top_demo``, ``top_crc4``, ``top_stream``: the released harts run
-their image). No committed test covers the ``HART_STATUS`` read-back or write error,
-``HART_RESTART_PC``, the error answer to a compute hart's access or to offset 0x040, or an unbuilt
-hart slot reading zero.
+Run: ``verilator --lint-only -Wall``, ``slang``, Verible format and lint, and Yosys
+``read_slang -D SYNTHESIS; hierarchy -check; proc; check -assert`` of the controller through a
+configuration wrapper, in both configurations: clean.
 
-Not yet built
--------------
+``dv/tb/hrc`` (``python3 dv/run_tests.py --tb hrc``, both configurations, all pass) drives the
+register port and stands in for each hart and its memory side (a programmable quiesce delay,
+debug halt, and a memory side busy for a number of cycles or until cancelled). Its reference
+model, written from this page, is stepped every cycle and every output and response is
+compared with it in every cycle: ``hrc_access`` (reset values, byte enables, read-only and
+unmapped offsets, refused requesters, unbuilt slots, the time-out register's width),
+``hrc_restart`` (on each hart while the others run: a running hart, a hart in debug halt, a hart
+held in reset, ``RESTART_HOLD`` with a ``RESTART`` while held, two ``RESTART`` writes back to back
+and one right after a release, a memory side busy until cancelled), ``hrc_timeout`` (a hart that
+never quiesces, a memory side that never goes idle, time-out 0, flags cleared by the next
+restart), ``hrc_random`` (3,000 random accesses of every requester kind at random offsets with
+random byte enables and random hart behaviour, then every sequence must end).
 
-* Restart sequencing: quiesce with a time-out, cancellation or draining of the hart's TCM and
-  AXI requests, dropping late responses by ID, restart from ``HART_RESTART_PC`` with the
-  context delivered by the context transfer queue.
-* The watchdog interface (per-hart timeout interrupts feeding an automatic restart).
+The compute-core side of the sequence (quiesce, reset while other harts run, halt at reset
+release, abstract register writes) is tested in ``dv/tb/cmp_core`` (:doc:`cmp_pipeline`). No
+top-level test runs the sequence yet: the top level does not yet connect ``hart_cancel_o`` and
+the idle inputs to the instruction cache and the load-store unit.
