@@ -614,12 +614,15 @@ What was run
 * After the scrubber, the write-back of corrected reads, error injection, the protection of the
   control and held state and the DTCM write snoop were added:
 
-  - Verilator ``-Wall`` and slang on the unit (through a wrapper that sets ``Cfg``), server-main
-    and bringup-min: no warning in this unit's files; Yosys ``read_slang -D SYNTHESIS``,
-    ``hierarchy -check``, ``proc``, ``check -assert`` and no latch in both: no problem found.
-    Verible format check: unchanged. Not run on the whole design: the top level does not
-    connect the new ports yet (``inj_i``, ``inj_done_o``, ``wr_snoop_o``), so ``make lint``
-    warns about missing pins until it does. Not rerun: the 1 MB configuration.
+  - Verilator ``-Wall`` and slang on the unit (through a wrapper that sets ``Cfg``), server-main,
+    bringup-min and a 1 MB ITCM and DTCM configuration: no warning in this unit's files; Yosys
+    ``read_slang -D SYNTHESIS``, ``hierarchy -check``, ``proc``, ``check -assert`` and no latch
+    in the same three: no problem found. Verible format check: unchanged. Not run on the whole
+    design: the top level does not connect the new ports yet (``inj_i``, ``inj_done_o``,
+    ``wr_snoop_o``), so ``make lint`` warns about missing pins until it does. In a scratch copy
+    of the committed design with these ports tied off, ``top_boot`` passes in both
+    configurations; the other top-level tests stop before this unit matters (a compute hart
+    released by the control core never finishes, with or without these changes).
   - ``python3 dv/run_tests.py --tb tcm``: all eighteen pass (the eight earlier tests, and per
     configuration ``tcm_scrub``, ``tcm_scrub_wait``, ``tcm_scrub_collide``, ``tcm_inject``,
     ``tcm_upset``). The model now predicts the write-back of every corrected read (the bank busy
@@ -640,7 +643,7 @@ What was run
     port, no check-bit inversion).
   - Not covered by a test: an injection armed during the zero fill, an injection into a
     read-modify-write or write-back, the held-state parity of the byte enables and AMO
-    operation, and the triplicated registers (their voting is tested with ``idscp_tmr_reg``).
+    operation, and an upset of the triplicated registers (the voting cell has its own test).
 * Not run: formal proofs, coverage, layout. Synthesis timing of the unit alone: the
   ``idscp_tcm`` row of the synthesis page (``make synth UNIT=idscp_tcm``); not rerun since these
   additions.
