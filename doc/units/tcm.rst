@@ -6,7 +6,8 @@ the data TCM (DTCM) of the complex, both protected by SECDED ECC, with the arbit
 the five requester ports, the hardware firewall that keeps the compute harts out of the control
 core's memory, the atomic memory operation (AMO) unit, the engine that writes every word
 with zero after reset, the background scrubber, the write-back of corrected words, the error
-injection of the error management unit and the DTCM write snoop for LR/SC reservations. It refines the TCM port and the firewall rules of :doc:`../architecture`.
+injection of the error management unit and the DTCM write snoop for LR/SC reservations. It
+refines the TCM port and the firewall rules of :doc:`../architecture`.
 
 Files
 -----
