@@ -47,8 +47,9 @@ Ports
 ``rd_err_o``, ``wr_err_o`` (``idscp_err_event_t``)
   One registered single-cycle event per read or write burst that the subordinate itself
   answers with an error (unmapped, malformed or refused by the firewall, or on ``wr_err_o`` a
-  write burst whose WLAST disagrees with its length, see `WLAST`_): ``ErrSrcSubordinate``, ``SevUncorrectable``, the
-  burst start address, syndrome = the AXI response code (SLVERR for a WLAST error),
+  write burst whose WLAST disagrees with its length, see `WLAST`_): ``ErrSrcSubordinate``,
+  ``SevUncorrectable``, the burst start address, syndrome = the AXI response code (SLVERR for
+  a WLAST error),
   ``requester.kind = SrcAxiSub``. A burst already answered as unmapped or malformed raises no
   second event for a WLAST error. Errors reported by a target (TCM ECC, register access errors)
   are logged by that target.
@@ -187,8 +188,8 @@ one cycle. Write combining sustains one beat per cycle (hold, then the 64-bit wr
 partial 32-bit ITCM write is a read-modify-write in the TCM subsystem (two in four cycles).
 
 Longest paths (slow corner, 2.5 ns): the burst check at load (two region decodes and the
-private-window compare, a 16-bit end-offset add); and the beat issue loop, from the engine registers through the read/write
-arbiter, out on ``tcm_req_valid_o``, through the TCM subsystem's port decode and bank arbiter,
+private-window compare, a 16-bit end-offset add); and the beat issue loop, from the engine
+registers through the read/write arbiter, out on ``tcm_req_valid_o``, through the TCM subsystem's port decode and bank arbiter,
 back on ``tcm_req_ready_i`` and into the FIFO pop, the burst counters and the beat address
 register. The loop crosses two units in one cycle; it is the path to watch in synthesis.
 

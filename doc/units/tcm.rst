@@ -560,8 +560,8 @@ the formal tools can take them.
   window reaches a DTCM bank; a firewall violation is always an error request; at most one port
   writes a DTCM bank per cycle (the snoop); the snoop valids and, while valid, addresses known.
 * Known outputs: ``req_ready``, ``rsp_valid``, ``rsp.err`` while valid, the firewall event
-  valids, ``init_done_o``, ``inj_done_o``. RAM data and what is derived from it (``rdata``, ``poison``, ECC
-  events) are not checked for X.
+  valids, ``init_done_o``, ``inj_done_o``. RAM data and what is derived from it (``rdata``,
+  ``poison``, ECC events) are not checked for X.
 
 Integration
 -----------
