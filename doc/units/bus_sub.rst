@@ -191,7 +191,8 @@ Longest paths (slow corner, 2.5 ns): the burst check at load (two region decodes
 private-window compare, a 16-bit end-offset add); and the beat issue loop, from the engine
 registers through the read/write arbiter, out on ``tcm_req_valid_o``, through the TCM
 subsystem's port decode and bank arbiter, back on ``tcm_req_ready_i`` and into the FIFO pop,
-the burst counters and the beat address register. The loop crosses two units in one cycle; it is the path to watch in synthesis.
+the burst counters and the beat address register. The loop crosses two units in one cycle; it
+is the path to watch in synthesis.
 
 Assertions
 ----------
