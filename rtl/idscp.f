@@ -9,4 +9,9 @@
 -F cmp/cmp.f
 -F icache/icache.f
 -F lsu/lsu.f
+-F ctq/ctq.f
+-F wdt/wdt.f
+-F emu/emu.f
+-F intc/intc.f
+-F dbg/dbg.f
 -F top/top.f

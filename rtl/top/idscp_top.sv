@@ -1,13 +1,14 @@
 // Idaho-SCP top level: the whole system control complex.
 //
 // Instantiates the control core, the compute core with its instruction cache and load-store
-// unit, the TCM subsystem, the AXI4 manager and subordinate, the peripheral crossbar with the
-// system-control and hart-run-controller register blocks, and the reset and clock-domain cells.
-// Config selects server-main (0) or bringup-min (1); every size derives from it.
-// Units that are not built yet have their inputs driven inactive in the one section marked
-// "Units not yet built" below; each is listed in the known-issues list.
-// Latency and handshakes: see the integration guide; all AXI4 and APB ports are in the
-// clk_core domain, sys_reset_req_o in the clk_aon domain.
+// unit, the TCM subsystem, the AXI4 manager and subordinate, the peripheral crossbar with its
+// register blocks (system control, hart run controller, context transfer queue, watchdog,
+// error management unit, interrupt controller), the debug module, and the reset and
+// clock-domain cells. Config selects server-main (0) or bringup-min (1); every size derives
+// from it. Every error event of every unit ends in the error management unit; interrupt lines
+// are merged per hart from the interrupt controller, the error management unit, the watchdog
+// and the context transfer queue. Latency and handshakes: see the integration guide; all AXI4
+// and APB ports are in the clk_core domain, sys_reset_req_o in the clk_aon domain.
 `include "idscp_assert.svh"
 
 module idscp_top
@@ -70,6 +71,7 @@ module idscp_top
     input  logic [          1:0] m_axi_rresp_i,
     input  logic                 m_axi_rlast_i,
     input  logic                 m_axi_rvalid_i,
+    input  logic [MgrRUserW-1:0] m_axi_ruser_i,        // bit RUserPoison: the beat is poisoned
     output logic                 m_axi_rready_o,
     // AXI4 subordinate: write address
     input  logic [   SubIdW-1:0] s_axi_awid_i,
@@ -148,10 +150,38 @@ module idscp_top
   localparam int unsigned TgtSysctrl = idscp_reg_pkg::PeriphTgtSysctrl;
   localparam int unsigned TgtHrc = idscp_reg_pkg::PeriphTgtHrc;
   localparam int unsigned TgtCtq = idscp_reg_pkg::PeriphTgtCtq;
-  // Built register targets: system control and hart run controller. The context transfer
-  // queue, watchdog, error management unit and interrupt controller are answered by the
-  // crossbar with an error until they are built.
-  localparam logic [NumRegTgt-1:0] TargetPresent = NumRegTgt'((1 << TgtSysctrl) | (1 << TgtHrc));
+  localparam int unsigned TgtWdt = idscp_reg_pkg::PeriphTgtWdt;
+  localparam int unsigned TgtEmu = idscp_reg_pkg::PeriphTgtEmu;
+  localparam int unsigned TgtIntc = idscp_reg_pkg::PeriphTgtIntc;
+  localparam logic [NumRegTgt-1:0] TargetPresent = '1;
+
+  // Interrupt contexts of the interrupt controller and the debug module: the control core is
+  // context 0, compute hart h is context 1 + h.
+  localparam int unsigned NumCtx = NumHarts + 1;
+
+  // Error management unit inputs, in the order of the input map of the unit page
+  // (doc/units/emu.rst, "Input map"). Severity and a round robin decide the allocation order,
+  // not the position.
+  localparam int unsigned TcmNumErr = idscp_tcm_pkg::TcmNumErr;
+  localparam int unsigned IcNumErr = idscp_icache_pkg::IcacheNumErr;
+  localparam int unsigned LsuNumErr = idscp_lsu_pkg::LsuNumErr;
+  localparam int unsigned MgrNumErr = idscp_axi_mgr_pkg::AxiMgrNumErr;
+  localparam int unsigned EvTcm = 0;
+  localparam int unsigned EvCtrl = EvTcm + TcmNumErr;
+  localparam int unsigned EvCtrlTimeout = EvCtrl + 1;
+  localparam int unsigned EvTcmMux = EvCtrlTimeout + 1;
+  localparam int unsigned EvCtq = EvTcmMux + 1;
+  localparam int unsigned EvCmp = EvCtq + 1;
+  localparam int unsigned EvIcache = EvCmp + 1;
+  localparam int unsigned EvLsu = EvIcache + IcNumErr;
+  localparam int unsigned EvAxiMgr = EvLsu + LsuNumErr;
+  localparam int unsigned EvAxiSubRd = EvAxiMgr + MgrNumErr;
+  localparam int unsigned EvAxiSubWr = EvAxiSubRd + 1;
+  localparam int unsigned EvPeriph = EvAxiSubWr + 1;
+  localparam int unsigned EvWdtAccess = EvPeriph + NumRegReq;
+  localparam int unsigned EvWdtStage1 = EvWdtAccess + 1;
+  localparam int unsigned EvWdtHart = EvWdtStage1 + 1;
+  localparam int unsigned NumErrIn = EvWdtHart + NumHarts;
 
   `IDSCP_PARAM_CHECK(gen_config_check,
                      (Config <= idscp_cfg_pkg::CfgBringupMin) && idscp_cfg_pkg::cfg_is_legal(Cfg),
@@ -164,7 +194,9 @@ module idscp_top
   logic rst_aon_n;
   logic ctrl_fetch_en;
 
-  idscp_rst_sync u_rst_sync_core (
+  // The core-domain reset synchronizer is triplicated: a single upset in one of its flops
+  // cannot reset the control core.
+  idscp_rst_sync_tmr u_rst_sync_core (
       .clk_i      (clk_core_i),
       .rst_ni     (rst_core_ni),
       .test_mode_i(test_mode_i),
@@ -255,7 +287,6 @@ module idscp_top
   idscp_hart_ctrl_t [NumHarts-1:0] hart_ctrl;
   idscp_hart_status_t [NumHarts-1:0] hart_status;
   logic [NumHarts-1:0] lsu_hart_idle;
-  logic [NumHarts-1:0] lsu_hart_cancel;
   logic ic_req_valid;
   logic ic_req_ready;
   ic_req_t ic_req;
@@ -268,13 +299,45 @@ module idscp_top
   lsu_rsp_t lsu_rsp;
   logic [NumHarts-1:0] lsu_wake;
 
-  // Interrupts and debug
+  // Hart run controller to the memory side
+  logic [NumHarts-1:0] hart_cancel;
+  logic [NumHarts-1:0] ic_hart_idle;
+  logic [NumHarts-1:0] hart_rst;
+
+  // Interrupts: per-source lines merged per hart
+  idscp_irq_t [NumCtx-1:0] intc_irq;
+  idscp_irq_t emu_irq;
+  idscp_irq_t wdt_irq;
+  idscp_irq_t [NumHarts-1:0] ctq_irq;
   idscp_irq_t ctrl_irq;
   idscp_irq_t [NumHarts-1:0] cmp_irq;
-  idscp_dbg_req_t ctrl_dbg_req;
-  idscp_dbg_rsp_t ctrl_dbg_rsp;
+
+  // Debug: the debug module's per-context ports, the context transfer queue's loader channel
+  idscp_dbg_req_t [NumCtx-1:0] dbg_req;
+  idscp_dbg_rsp_t [NumCtx-1:0] dbg_rsp;
+  idscp_dbg_trig_t [NumCtx-1:0] dbg_trig;
+  logic [NumCtx-1:0][NumTrig-1:0] dbg_trig_hit;
+  idscp_dbg_req_t [NumHarts-1:0] ctx_dbg_req;
+  idscp_dbg_rsp_t [NumHarts-1:0] ctx_dbg_rsp;
   idscp_dbg_req_t [NumHarts-1:0] cmp_dbg_req;
   idscp_dbg_rsp_t [NumHarts-1:0] cmp_dbg_rsp;
+  idscp_dbg_trig_t [NumHarts-1:0] cmp_trig;
+  logic [NumHarts-1:0][NumTrig-1:0] cmp_trig_hit;
+
+  // Context transfer queue source reader, sharing the TCM sub port with the AXI4 subordinate
+  logic ctq_tcm_req_valid;
+  logic ctq_tcm_req_ready;
+  idscp_tcm_req_t ctq_tcm_req;
+  logic ctq_tcm_rsp_valid;
+  idscp_tcm_rsp_t ctq_tcm_rsp;
+  logic tcm_sub_req_valid;
+  logic tcm_sub_req_ready;
+  idscp_tcm_req_t tcm_sub_req;
+  logic tcm_sub_rsp_valid;
+  idscp_tcm_rsp_t tcm_sub_rsp;
+  logic tcm_mux_mismatch;
+  idscp_tcm_snoop_t [1:0] tcm_wr_snoop;
+  logic sub_lock;
 
   // Trace (testbench only) and status
   idscp_trace_t ctrl_trace;
@@ -282,17 +345,35 @@ module idscp_top
   logic [HartIdW-1:0] cmp_trace_hart;
   logic ctrl_sleeping;
   logic ctrl_tmr_mismatch;
+  logic [NumHarts-1:0] wdt_hart_timeout;
+  logic wdt_stage1;
 
-  // Error events, gathered for the error management unit.
+  // Error events and injection
   idscp_err_event_t ctrl_err;
+  idscp_err_event_t ctrl_timeout_err;
+  idscp_err_event_t tcm_mux_err_q;
+  idscp_err_event_t ctq_err;
   idscp_err_event_t cmp_err;
-  idscp_err_event_t icache_err;
-  idscp_err_event_t lsu_err[idscp_lsu_pkg::LsuNumErr];
-  idscp_err_event_t axi_mgr_err[idscp_axi_mgr_pkg::AxiMgrNumErr];
-  idscp_err_event_t [idscp_tcm_pkg::TcmNumErr-1:0] tcm_err;
+  idscp_err_event_t icache_err[IcNumErr];
+  idscp_err_event_t lsu_err[LsuNumErr];
+  idscp_err_event_t axi_mgr_err[MgrNumErr];
+  idscp_err_event_t [TcmNumErr-1:0] tcm_err;
   idscp_err_event_t axi_sub_rd_err;
   idscp_err_event_t axi_sub_wr_err;
   idscp_err_event_t [NumRegReq-1:0] periph_err;
+  idscp_err_event_t wdt_access_err;
+  idscp_err_event_t wdt_stage1_err;
+  idscp_err_event_t [NumHarts-1:0] wdt_hart_err;
+  idscp_err_event_t [NumErrIn-1:0] emu_err_in;
+  idscp_err_inj_t [NumInj-1:0] inj;
+  logic [NumInj-1:0] inj_done;
+  idscp_err_inj_t icache_inj[idscp_icache_pkg::IcacheNumInj];
+  logic icache_inj_done[idscp_icache_pkg::IcacheNumInj];
+  idscp_err_inj_t lsu_inj[idscp_lsu_pkg::LsuNumInj];
+  logic lsu_inj_done[idscp_lsu_pkg::LsuNumInj];
+  idscp_err_inj_t [NumHarts-1:0] cmp_inj;
+  logic [NumHarts-1:0] cmp_inj_done;
+  logic [2:0] tcm_inj_done;
 
   // ------------------------------------------------------------------------------------------
   // Top-level AXI4 ports to and from the internal structs
@@ -336,6 +417,7 @@ module idscp_top
     m_axi_rsp.r.data   = m_axi_rdata_i;
     m_axi_rsp.r.resp   = axi_resp_e'(m_axi_rresp_i);
     m_axi_rsp.r.last   = m_axi_rlast_i;
+    m_axi_rsp.r.user   = m_axi_ruser_i;
     m_axi_rsp.r_valid  = m_axi_rvalid_i;
   end
 
@@ -409,11 +491,16 @@ module idscp_top
       .axi_req_o      (axi_client_req[ClientCtrl]),
       .axi_rsp_i      (axi_client_rsp[ClientCtrl]),
       .irq_i          (ctrl_irq),
-      .dbg_req_i      (ctrl_dbg_req),
-      .dbg_rsp_o      (ctrl_dbg_rsp),
+      .dbg_req_i      (dbg_req[0]),
+      .dbg_rsp_o      (dbg_rsp[0]),
+      .trig_i         (dbg_trig[0]),
+      .trig_hit_o     (dbg_trig_hit[0]),
+      .inj_i          (inj[InjCtrlVoter]),
+      .inj_done_o     (inj_done[InjCtrlVoter]),
       .sleeping_o     (ctrl_sleeping),
       .trace_o        (ctrl_trace),
       .err_o          (ctrl_err),
+      .err_timeout_o  (ctrl_timeout_err),
       .tmr_mismatch_o (ctrl_tmr_mismatch)
   );
 
@@ -446,14 +533,57 @@ module idscp_top
       .cmp_d_req_i        (cmp_d_req),
       .cmp_d_rsp_valid_o  (cmp_d_rsp_valid),
       .cmp_d_rsp_o        (cmp_d_rsp),
-      .sub_req_valid_i    (sub_tcm_req_valid),
-      .sub_req_ready_o    (sub_tcm_req_ready),
-      .sub_req_i          (sub_tcm_req),
-      .sub_rsp_valid_o    (sub_tcm_rsp_valid),
-      .sub_rsp_o          (sub_tcm_rsp),
+      .sub_req_valid_i    (tcm_sub_req_valid),
+      .sub_req_ready_o    (tcm_sub_req_ready),
+      .sub_req_i          (tcm_sub_req),
+      .sub_rsp_valid_o    (tcm_sub_rsp_valid),
+      .sub_rsp_o          (tcm_sub_rsp),
       .err_o              (tcm_err),
-      .init_done_o        (tcm_init_done)
+      .init_done_o        (tcm_init_done),
+      .inj_i              ({inj[InjDtcm1], inj[InjDtcm0], inj[InjItcm]}),
+      .inj_done_o         (tcm_inj_done),
+      .wr_snoop_o         (tcm_wr_snoop)
   );
+
+  assign inj_done[InjItcm]  = tcm_inj_done[0];
+  assign inj_done[InjDtcm0] = tcm_inj_done[1];
+  assign inj_done[InjDtcm1] = tcm_inj_done[2];
+
+  // The AXI4 subordinate and the context transfer queue's source reader share the TCM sub
+  // port, the subordinate first.
+  idscp_tcm_port_mux u_tcm_port_mux (
+      .clk_i          (clk_core_i),
+      .rst_ni         (rst_core_n),
+      .sub_req_valid_i(sub_tcm_req_valid),
+      .sub_req_ready_o(sub_tcm_req_ready),
+      .sub_req_i      (sub_tcm_req),
+      .sub_rsp_valid_o(sub_tcm_rsp_valid),
+      .sub_rsp_o      (sub_tcm_rsp),
+      .ctq_req_valid_i(ctq_tcm_req_valid),
+      .ctq_req_ready_o(ctq_tcm_req_ready),
+      .ctq_req_i      (ctq_tcm_req),
+      .ctq_rsp_valid_o(ctq_tcm_rsp_valid),
+      .ctq_rsp_o      (ctq_tcm_rsp),
+      .tcm_req_valid_o(tcm_sub_req_valid),
+      .tcm_req_ready_i(tcm_sub_req_ready),
+      .tcm_req_o      (tcm_sub_req),
+      .tcm_rsp_valid_i(tcm_sub_rsp_valid),
+      .tcm_rsp_i      (tcm_sub_rsp),
+      .mismatch_o     (tcm_mux_mismatch)
+  );
+
+  // The routing flop's voter disagreement, as a control-domain voter event from a flop.
+  always_ff @(posedge clk_core_i or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      tcm_mux_err_q <= ErrEventNone;
+    end else begin
+      tcm_mux_err_q          <= ErrEventNone;
+      tcm_mux_err_q.valid    <= tcm_mux_mismatch;
+      tcm_mux_err_q.src      <= ErrSrcCtrlVoter;
+      tcm_mux_err_q.sev      <= SevCorrectable;
+      tcm_mux_err_q.syndrome <= 8'hFE;
+    end
+  end
 
   // ------------------------------------------------------------------------------------------
   // AXI4 subordinate (boot loading, register access)
@@ -463,6 +593,7 @@ module idscp_top
   ) u_axi_sub (
       .clk_i          (clk_core_i),
       .rst_ni         (rst_core_n),
+      .sub_lock_i     (sub_lock),
       .axi_req_i      (s_axi_req),
       .axi_rsp_o      (s_axi_rsp),
       .tcm_req_valid_o(sub_tcm_req_valid),
@@ -516,26 +647,182 @@ module idscp_top
       .ic_inv_req_o (sysctrl_ic_inv_req),
       .ic_inv_busy_i(ic_inv_busy),
       .dc_inv_req_o (sysctrl_dc_inv_req),
-      .dc_inv_busy_i(dc_inv_busy)
+      .dc_inv_busy_i(dc_inv_busy),
+      .sub_lock_o   (sub_lock)
   );
 
   idscp_hrc #(
       .Cfg(Cfg)
   ) u_hrc (
-      .clk_i        (clk_core_i),
-      .rst_ni       (rst_core_n),
-      .req_valid_i  (rtgt_req_valid[TgtHrc]),
-      .req_ready_o  (rtgt_req_ready[TgtHrc]),
-      .req_i        (rtgt_req[TgtHrc]),
-      .rsp_valid_o  (rtgt_rsp_valid[TgtHrc]),
-      .rsp_o        (rtgt_rsp[TgtHrc]),
-      .hart_ctrl_o  (hart_ctrl),
-      .hart_status_i(hart_status)
+      .clk_i          (clk_core_i),
+      .rst_ni         (rst_core_n),
+      .req_valid_i    (rtgt_req_valid[TgtHrc]),
+      .req_ready_o    (rtgt_req_ready[TgtHrc]),
+      .req_i          (rtgt_req[TgtHrc]),
+      .rsp_valid_o    (rtgt_rsp_valid[TgtHrc]),
+      .rsp_o          (rtgt_rsp[TgtHrc]),
+      .hart_ctrl_o    (hart_ctrl),
+      .hart_status_i  (hart_status),
+      .hart_cancel_o  (hart_cancel),
+      .ic_hart_idle_i (ic_hart_idle),
+      .lsu_hart_idle_i(lsu_hart_idle)
   );
+
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_hart_rst
+    assign hart_rst[h] = hart_ctrl[h].rst_req;
+  end
+
+  idscp_ctq #(
+      .Cfg(Cfg)
+  ) u_ctq (
+      .clk_i          (clk_core_i),
+      .rst_ni         (rst_core_n),
+      .req_valid_i    (rtgt_req_valid[TgtCtq]),
+      .req_ready_o    (rtgt_req_ready[TgtCtq]),
+      .req_i          (rtgt_req[TgtCtq]),
+      .rsp_valid_o    (rtgt_rsp_valid[TgtCtq]),
+      .rsp_o          (rtgt_rsp[TgtCtq]),
+      .src_req_valid_o(ctq_tcm_req_valid),
+      .src_req_ready_i(ctq_tcm_req_ready),
+      .src_req_o      (ctq_tcm_req),
+      .src_rsp_valid_i(ctq_tcm_rsp_valid),
+      .src_rsp_i      (ctq_tcm_rsp),
+      .irq_o          (ctq_irq),
+      .ctx_dbg_req_o  (ctx_dbg_req),
+      .ctx_dbg_rsp_i  (ctx_dbg_rsp),
+      .hart_rst_i     (hart_rst),
+      .err_o          (ctq_err),
+      .inj_i          (inj[InjCtq]),
+      .inj_done_o     (inj_done[InjCtq])
+  );
+
+  idscp_wdt #(
+      .Cfg(Cfg)
+  ) u_wdt (
+      .clk_core_i     (clk_core_i),
+      .rst_core_ni    (rst_core_n),
+      .clk_aon_i      (clk_aon_i),
+      .rst_aon_ni     (rst_aon_n),
+      .test_mode_i    (test_mode_i),
+      .req_valid_i    (rtgt_req_valid[TgtWdt]),
+      .req_ready_o    (rtgt_req_ready[TgtWdt]),
+      .req_i          (rtgt_req[TgtWdt]),
+      .rsp_valid_o    (rtgt_rsp_valid[TgtWdt]),
+      .rsp_o          (rtgt_rsp[TgtWdt]),
+      .hart_timeout_o (wdt_hart_timeout),
+      .stage1_o       (wdt_stage1),
+      .irq_o          (wdt_irq),
+      .err_o          (wdt_hart_err),
+      .err_stage1_o   (wdt_stage1_err),
+      .err_access_o   (wdt_access_err),
+      .sys_reset_req_o(sys_reset_req_o)
+  );
+
+  idscp_emu #(
+      .Cfg     (Cfg),
+      .NumErrIn(NumErrIn)
+  ) u_emu (
+      .clk_i              (clk_core_i),
+      .rst_ni             (rst_core_n),
+      .req_valid_i        (rtgt_req_valid[TgtEmu]),
+      .req_ready_o        (rtgt_req_ready[TgtEmu]),
+      .req_i              (rtgt_req[TgtEmu]),
+      .rsp_valid_o        (rtgt_rsp_valid[TgtEmu]),
+      .rsp_o              (rtgt_rsp[TgtEmu]),
+      .err_i              (emu_err_in),
+      .irq_o              (emu_irq),
+      .err_uncorrectable_o(err_uncorrectable_o),
+      .err_fatal_o        (err_fatal_o),
+      .inj_o              (inj),
+      .inj_done_i         (inj_done)
+  );
+
+  idscp_intc #(
+      .Cfg(Cfg)
+  ) u_intc (
+      .clk_i      (clk_core_i),
+      .rst_ni     (rst_core_n),
+      .req_valid_i(rtgt_req_valid[TgtIntc]),
+      .req_ready_o(rtgt_req_ready[TgtIntc]),
+      .req_i      (rtgt_req[TgtIntc]),
+      .rsp_valid_o(rtgt_rsp_valid[TgtIntc]),
+      .rsp_o      (rtgt_rsp[TgtIntc]),
+      .irq_src_i  (irq_src_i),
+      .hart_rst_i (hart_rst),
+      .irq_o      (intc_irq)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Interrupt lines: the control core takes the interrupt controller's context 0 and the
+  // firmware-first lines of the error management unit and the watchdog; compute hart h takes
+  // context 1 + h and its hand-over line. Every input is a level from a flop.
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    ctrl_irq      = intc_irq[0];
+    ctrl_irq.ferr = emu_irq.ferr || wdt_irq.ferr;
+  end
+
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_cmp_irq
+    always_comb begin
+      cmp_irq[h]          = intc_irq[1+h];
+      cmp_irq[h].handover = ctq_irq[h].handover;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Debug module
+  // ------------------------------------------------------------------------------------------
+  idscp_dbg #(
+      .Cfg(Cfg)
+  ) u_dbg (
+      .clk_i          (clk_core_i),
+      .rst_ni         (rst_core_n),
+      .apb_psel_i     (apb_psel_i),
+      .apb_penable_i  (apb_penable_i),
+      .apb_pwrite_i   (apb_pwrite_i),
+      .apb_paddr_i    (apb_paddr_i),
+      .apb_pwdata_i   (apb_pwdata_i),
+      .apb_pstrb_i    (apb_pstrb_i),
+      .apb_pprot_i    (apb_pprot_i),
+      .apb_prdata_o   (apb_prdata_o),
+      .apb_pready_o   (apb_pready_o),
+      .apb_pslverr_o  (apb_pslverr_o),
+      .dbg_req_o      (dbg_req),
+      .dbg_rsp_i      (dbg_rsp),
+      .trig_o         (dbg_trig),
+      .trig_hit_i     (dbg_trig_hit),
+      .ctx_req_i      (ctx_dbg_req),
+      .ctx_rsp_o      (ctx_dbg_rsp),
+      .axi_req_o      (axi_client_req[ClientDbg]),
+      .axi_rsp_i      (axi_client_rsp[ClientDbg]),
+      .reg_req_valid_o(rreq_valid[ReqDbg]),
+      .reg_req_ready_i(rreq_ready[ReqDbg]),
+      .reg_req_o      (rreq[ReqDbg]),
+      .reg_rsp_valid_i(rrsp_valid[ReqDbg]),
+      .reg_rsp_i      (rrsp[ReqDbg])
+  );
+
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_cmp_dbg
+    assign cmp_dbg_req[h]    = dbg_req[1+h];
+    assign dbg_rsp[1+h]      = cmp_dbg_rsp[h];
+    assign cmp_trig[h]       = dbg_trig[1+h];
+    assign dbg_trig_hit[1+h] = cmp_trig_hit[h];
+  end
 
   // ------------------------------------------------------------------------------------------
   // Compute core, instruction cache, load-store unit
   // ------------------------------------------------------------------------------------------
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_cmp_inj
+    assign cmp_inj[h]              = inj[InjRegfile0+h];
+    assign inj_done[InjRegfile0+h] = cmp_inj_done[h];
+  end
+
+  // Register files of harts that the configuration does not have: the error management unit
+  // answers their injection registers with an error, so they never arm.
+  for (genvar h = NumHarts; h < MaxHarts; h++) begin : gen_absent_inj
+    assign inj_done[InjRegfile0+h] = 1'b0;
+  end
+
   idscp_cmp_core #(
       .Cfg(Cfg)
   ) u_cmp (
@@ -558,6 +845,10 @@ module idscp_top
       .irq_i          (cmp_irq),
       .dbg_req_i      (cmp_dbg_req),
       .dbg_rsp_o      (cmp_dbg_rsp),
+      .trig_i         (cmp_trig),
+      .trig_hit_o     (cmp_trig_hit),
+      .inj_i          (cmp_inj),
+      .inj_done_o     (cmp_inj_done),
       .trace_o        (cmp_trace),
       .trace_hart_o   (cmp_trace_hart),
       .err_o          (cmp_err)
@@ -565,12 +856,10 @@ module idscp_top
 
   assign ic_inv_req = lsu_ic_inv_req | sysctrl_ic_inv_req;
 
-  // A hart held in reset by the hart run controller has nothing outstanding in the load-store
-  // unit: its held uncached result, reservation and waits are dropped, and late AXI4
-  // responses for it are matched by ID and discarded.
-  for (genvar h = 0; h < NumHarts; h++) begin : gen_hart_cancel
-    assign lsu_hart_cancel[h] = hart_ctrl[h].rst_req;
-  end
+  assign icache_inj[idscp_icache_pkg::IcacheInjTag] = inj[InjIcacheTag];
+  assign icache_inj[idscp_icache_pkg::IcacheInjData] = inj[InjIcacheData];
+  assign inj_done[InjIcacheTag] = icache_inj_done[idscp_icache_pkg::IcacheInjTag];
+  assign inj_done[InjIcacheData] = icache_inj_done[idscp_icache_pkg::IcacheInjData];
 
   idscp_icache #(
       .Cfg(Cfg)
@@ -583,6 +872,8 @@ module idscp_top
       .ic_rsp_valid_o (ic_rsp_valid),
       .ic_rsp_o       (ic_rsp),
       .ic_wake_o      (ic_wake),
+      .hart_cancel_i  (hart_cancel),
+      .hart_idle_o    (ic_hart_idle),
       .inv_req_i      (ic_inv_req),
       .inv_busy_o     (ic_inv_busy),
       .tcm_req_valid_o(cmp_if_req_valid),
@@ -592,8 +883,21 @@ module idscp_top
       .tcm_rsp_i      (cmp_if_rsp),
       .axi_req_o      (axi_client_req[ClientIc]),
       .axi_rsp_i      (axi_client_rsp[ClientIc]),
+      .inj_i          (icache_inj),
+      .inj_done_o     (icache_inj_done),
       .err_o          (icache_err)
   );
+
+  assign lsu_inj[idscp_lsu_pkg::LsuInjTag]      = inj[InjDcacheTag];
+  assign lsu_inj[idscp_lsu_pkg::LsuInjData]     = inj[InjDcacheData];
+  assign lsu_inj[idscp_lsu_pkg::LsuInjStoreBuf] = inj[InjStoreBuf];
+  assign inj_done[InjDcacheTag]                 = lsu_inj_done[idscp_lsu_pkg::LsuInjTag];
+  assign inj_done[InjDcacheData]                = lsu_inj_done[idscp_lsu_pkg::LsuInjData];
+  assign inj_done[InjStoreBuf]                  = lsu_inj_done[idscp_lsu_pkg::LsuInjStoreBuf];
+
+  // The predictor arrays carry no parity: an injection there completes with no effect (see the
+  // known-issues list).
+  assign inj_done[InjBtb]                       = inj[InjBtb].arm;
 
   idscp_lsu #(
       .Cfg(Cfg)
@@ -605,7 +909,7 @@ module idscp_top
       .lsu_rsp_valid_o(lsu_rsp_valid),
       .lsu_rsp_o      (lsu_rsp),
       .lsu_wake_o     (lsu_wake),
-      .hart_cancel_i  (lsu_hart_cancel),
+      .hart_cancel_i  (hart_cancel),
       .hart_idle_o    (lsu_hart_idle),
       .ic_inv_req_o   (lsu_ic_inv_req),
       .ic_inv_busy_i  (ic_inv_busy),
@@ -616,6 +920,7 @@ module idscp_top
       .tcm_req_o      (cmp_d_req),
       .tcm_rsp_valid_i(cmp_d_rsp_valid),
       .tcm_rsp_i      (cmp_d_rsp),
+      .tcm_wr_snoop_i (tcm_wr_snoop),
       .reg_req_valid_o(rreq_valid[ReqLsu]),
       .reg_req_ready_i(rreq_ready[ReqLsu]),
       .reg_req_o      (rreq[ReqLsu]),
@@ -623,6 +928,8 @@ module idscp_top
       .reg_rsp_i      (rrsp[ReqLsu]),
       .axi_req_o      (axi_client_req[ClientLsu]),
       .axi_rsp_i      (axi_client_rsp[ClientLsu]),
+      .inj_i          (lsu_inj),
+      .inj_done_o     (lsu_inj_done),
       .err_o          (lsu_err)
   );
 
@@ -643,48 +950,36 @@ module idscp_top
       .err_o       (axi_mgr_err)
   );
 
-  // ==========================================================================================
-  // Units not yet built: context transfer queue, watchdog, error management unit, interrupt
-  // controller, debug module, hart restart sequencing. Their inputs to the built units are
-  // driven inactive here, and their outputs to the SoC are held at their idle values. Each
-  // is listed in the known-issues list.
-  // ==========================================================================================
-  // Interrupt controller and error management unit: no interrupt reaches a hart.
-  assign ctrl_irq                           = '0;
-  assign cmp_irq                            = '0;
-  // Debug module: no halt request; the APB port answers every access with PSLVERR.
-  assign ctrl_dbg_req                       = DbgReqNone;
-  assign cmp_dbg_req                        = {NumHarts{DbgReqNone}};
-  assign apb_prdata_o                       = '0;
-  assign apb_pready_o                       = 1'b1;
-  assign apb_pslverr_o                      = 1'b1;
-  // Debug module system bus access: the AXI4 manager client and register requester are idle.
-  assign axi_client_req[ClientDbg]          = '0;
-  assign rreq_valid[ReqDbg]                 = 1'b0;
-  assign rreq[ReqDbg]                       = '0;
-  // Absent register targets: the crossbar answers them itself (TargetPresent).
-  assign rtgt_req_ready[NumRegTgt-1:TgtCtq] = '0;
-  assign rtgt_rsp_valid[NumRegTgt-1:TgtCtq] = '0;
-  assign rtgt_rsp[NumRegTgt-1:TgtCtq]       = '0;
-  // Hart restart sequencing (quiesce, then cancel with late responses dropped) is not built;
-  // see the cancel below, which drops a hart's load-store state while it is held in reset.
-  // Error management unit and watchdog: error events are gathered below but not logged, and
-  // nothing is raised toward the SoC.
-  assign err_uncorrectable_o                = 1'b0;
-  assign err_fatal_o                        = 1'b0;
-  assign sys_reset_req_o                    = 1'b0;
+  // ------------------------------------------------------------------------------------------
+  // Error events into the error management unit (the input map of its page)
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned i = 0; i < TcmNumErr; i++) emu_err_in[EvTcm+i] = tcm_err[i];
+    emu_err_in[EvCtrl]        = ctrl_err;
+    emu_err_in[EvCtrlTimeout] = ctrl_timeout_err;
+    emu_err_in[EvTcmMux]      = tcm_mux_err_q;
+    emu_err_in[EvCtq]         = ctq_err;
+    emu_err_in[EvCmp]         = cmp_err;
+    for (int unsigned i = 0; i < IcNumErr; i++) emu_err_in[EvIcache+i] = icache_err[i];
+    for (int unsigned i = 0; i < LsuNumErr; i++) emu_err_in[EvLsu+i] = lsu_err[i];
+    for (int unsigned i = 0; i < MgrNumErr; i++) emu_err_in[EvAxiMgr+i] = axi_mgr_err[i];
+    emu_err_in[EvAxiSubRd] = axi_sub_rd_err;
+    emu_err_in[EvAxiSubWr] = axi_sub_wr_err;
+    for (int unsigned i = 0; i < NumRegReq; i++) emu_err_in[EvPeriph+i] = periph_err[i];
+    emu_err_in[EvWdtAccess] = wdt_access_err;
+    emu_err_in[EvWdtStage1] = wdt_stage1_err;
+    for (int unsigned h = 0; h < NumHarts; h++) emu_err_in[EvWdtHart+h] = wdt_hart_err[h];
+  end
 
-  // Inputs that only the units above will use.
-  logic unused_inputs;
-  assign unused_inputs = ^{irq_src_i, scan_en_i, rst_aon_n, apb_psel_i, apb_penable_i,
-                           apb_pwrite_i, apb_paddr_i, apb_pwdata_i, apb_pstrb_i, apb_pprot_i,
-                           axi_client_rsp[ClientDbg], rrsp_valid[ReqDbg], rrsp[ReqDbg],
-                           rreq_ready[ReqDbg], rtgt_req_valid[NumRegTgt-1:TgtCtq],
-                           rtgt_req[NumRegTgt-1:TgtCtq], ctrl_dbg_rsp, cmp_dbg_rsp,
-                           ctrl_sleeping, ctrl_tmr_mismatch, ctrl_trace, cmp_trace,
-                           cmp_trace_hart, ctrl_err, cmp_err, icache_err, lsu_err[0], lsu_err[1],
-                           lsu_err[2], axi_mgr_err[0], axi_mgr_err[1],
-                           tcm_err, tcm_init_done, axi_sub_rd_err, axi_sub_wr_err, periph_err};
+  // Status and trace outputs that only the testbench probes, the TCM initialization flag (the
+  // TCM holds its ports until it is done), the synchronized watchdog levels (the watchdog's
+  // interrupt and events carry them) and the DFT scan enable (no scan chain is inserted yet).
+  logic unused_status;
+  assign unused_status = ^{scan_en_i, ctrl_sleeping, ctrl_tmr_mismatch, ctrl_trace, cmp_trace,
+                           cmp_trace_hart, tcm_init_done, wdt_hart_timeout, wdt_stage1,
+                           emu_irq.meip, emu_irq.mtip, emu_irq.msip, emu_irq.handover,
+                           wdt_irq.meip, wdt_irq.mtip, wdt_irq.msip, wdt_irq.handover,
+                           ctq_irq, intc_irq[0].handover, intc_irq[0].ferr};
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -698,5 +993,8 @@ module idscp_top
                       clk_core_i, rst_core_n)
   `IDSCP_ASSERT_KNOWN(s_axi_valid_known, {s_axi_bvalid_o, s_axi_rvalid_o}, clk_core_i, rst_core_n)
   `IDSCP_ASSERT_KNOWN(err_out_known, {err_uncorrectable_o, err_fatal_o}, clk_core_i, rst_core_n)
+  `IDSCP_ASSERT_KNOWN(irq_known, {ctrl_irq, cmp_irq}, clk_core_i, rst_core_n)
+  `IDSCP_ASSERT_KNOWN(apb_known, {apb_pready_o, apb_pslverr_o}, clk_core_i, rst_core_n)
+  `IDSCP_ASSERT_KNOWN(reset_req_known, sys_reset_req_o, clk_aon_i, rst_aon_n)
 
 endmodule
