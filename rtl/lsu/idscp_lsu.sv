@@ -478,6 +478,12 @@ module idscp_lsu
 
   assign pf_stbuf_hit = sb_pf_line_hit || (sb_st_valid && (sb_st_addr[31:LineOffW] == ms_pf_line));
 
+  // A store lost to a store-buffer parity error may already be in a cache line that memory will
+  // never match: the whole cache is invalidated (the event pulse starts the sweep).
+  logic sweep_start;
+
+  assign sweep_start = dc_inv_req_i || err_o[LsuErrStoreBuf].valid;
+
   // ------------------------------------------------------------------------------------------
   // Submodules
   // ------------------------------------------------------------------------------------------
@@ -525,7 +531,7 @@ module idscp_lsu
       .tag_inv_set_o    (dc_tag_inv_set),
       .fill_prev_valid_o(dc_fill_prev_valid),
       .fill_prev_set_o  (dc_fill_prev_set),
-      .sweep_start_i    (dc_inv_req_i),
+      .sweep_start_i    (sweep_start),
       .sweep_busy_o     (dc_sweep_busy),
       .inj_tag_i        (inj_i[LsuInjTag]),
       .inj_data_i       (inj_i[LsuInjData]),
@@ -560,7 +566,7 @@ module idscp_lsu
       .pf_fill_prev_i      (dc_fill_prev_valid && (dc_fill_prev_set == ms_pf_line[IdxW-1:0])),
       .pf_prot_excl_i      (pf_excl_way),
       .pf_stbuf_hit_i      (pf_stbuf_hit),
-      .sweep_start_i       (dc_inv_req_i),
+      .sweep_start_i       (sweep_start),
       .cancel_i            (hart_cancel_i),
       .ar_valid_o          (ms_ar_valid),
       .ar_o                (ms_ar),

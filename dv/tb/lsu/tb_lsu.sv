@@ -140,11 +140,81 @@ module tb_lsu #(
       .clk_i (clk),
       .rst_ni(rst_n)
   );
+  axi_mgr_req_t conn_req;
+  axi_mgr_rsp_t mgr_rsp_raw;
+
   idscp_axi_mgr_conn u_conn (
       .axi  (axi),
-      .req_i(mgr_req),
-      .rsp_o(mgr_rsp)
+      .req_i(conn_req),
+      .rsp_o(mgr_rsp_raw)
   );
+
+  // R-channel modifier between the SoC port and the manager, armed by a test for the next burst
+  // of one ID (then disarmed): MgShort sets RLAST on the second beat and hides the rest; MgLong
+  // clears RLAST on the fourth beat and adds a fifth beat with RLAST (the memory is held
+  // meanwhile); MgPoison sets the RUSER poison bit on beat mg_poison_beat.
+  typedef enum int {
+    MgNone,
+    MgShort,
+    MgLong,
+    MgPoison
+  } mg_mode_e;
+
+  mg_mode_e          mg_mode = MgNone;
+  bit          [5:0] mg_id;
+  int unsigned       mg_beat = 0;
+  int unsigned       mg_poison_beat = 0;
+  bit                mg_extra = 1'b0;
+  int unsigned       mg_done = 0;
+
+  always_comb begin
+    mgr_rsp  = mgr_rsp_raw;
+    conn_req = mgr_req;
+    if (mg_extra) begin
+      mgr_rsp.r_valid  = 1'b1;
+      mgr_rsp.r.id     = axi_mgr_id_t'(mg_id);
+      mgr_rsp.r.data   = 64'h0BAD_0BAD_0BAD_0BAD;
+      mgr_rsp.r.resp   = RespOkay;
+      mgr_rsp.r.last   = 1'b1;
+      mgr_rsp.r.user   = '0;
+      conn_req.r_ready = 1'b0;
+    end else if (mgr_rsp_raw.r_valid && mg_mode != MgNone && 6'(mgr_rsp_raw.r.id) == mg_id) begin
+      unique case (mg_mode)
+        MgShort: begin
+          if (mg_beat == 1) mgr_rsp.r.last = 1'b1;
+          if (mg_beat >= 2) mgr_rsp.r_valid = 1'b0;
+        end
+        MgLong: begin
+          if (mg_beat == 3) mgr_rsp.r.last = 1'b0;
+        end
+        default: begin
+          if (mg_beat == mg_poison_beat) mgr_rsp.r.user[RUserPoison] = 1'b1;
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mg_extra <= 1'b0;
+      mg_beat  <= 0;
+    end else if (mg_extra) begin
+      mg_extra <= 1'b0;
+    end else if (mgr_rsp_raw.r_valid && conn_req.r_ready && mg_mode != MgNone &&
+                 6'(mgr_rsp_raw.r.id) == mg_id) begin
+      // Only the mode's own burst is counted; the ready of the manager's R FIFO is taken from
+      // the request it drives.
+      if (mgr_req.r_ready) begin
+        mg_beat <= mg_beat + 1;
+        if (mgr_rsp_raw.r.last) begin
+          mg_beat <= 0;
+          mg_done++;
+          if (mg_mode == MgLong) mg_extra <= 1'b1;
+          mg_mode <= MgNone;
+        end
+      end
+    end
+  end
 
   idscp_tcm #(
       .Cfg(Cfg)
@@ -216,12 +286,15 @@ module tb_lsu #(
   bit hart_wait[4];  // replayed, waiting for the wake
   longint unsigned wait_since[4];
   int unsigned replays = 0;
+  int unsigned n_cancelled = 0;
   int unsigned done_ops = 0;
   int unsigned faults_seen = 0;
   int unsigned sc_ok = 0;
   int unsigned sc_fail = 0;
   longint unsigned load_bytes = 0;
   bit issued;
+  bit issued_cancel;  // the issued request's hart was cancelled
+  bit cancel_set[4];  // set by a test: hart_cancel_i from the next request on
   int issued_hart;
   lsu_req_t issued_req;
   int unsigned issue_pct = 90;
@@ -309,7 +382,20 @@ module tb_lsu #(
             "tb_lsu", $sformatf(
             "  -> replay %0b fault %0b rdata %08h", lsu_rsp.replay, lsu_rsp.fault, lsu_rsp.rdata));
       end
-      if (lsu_rsp.replay) begin
+      if (issued_cancel) begin
+        // A cancelled hart's request: refused (replay), no wake, no effect; the operation stays
+        // queued for the test to drop or keep.
+        void'(tb_check(
+            lsu_rsp.replay && !lsu_rsp.fault,
+            $sformatf(
+                "cycle %0d: cancelled hart %0d answered replay %0b fault %0b",
+                cyc,
+                issued_hart,
+                lsu_rsp.replay,
+                lsu_rsp.fault)
+        ));
+        n_cancelled++;
+      end else if (lsu_rsp.replay) begin
         replays++;
         if (hold_on_replay[issued_hart]) hart_hold[issued_hart] = 1'b1;
         hart_wait[issued_hart]  = 1'b1;
@@ -322,6 +408,14 @@ module tb_lsu #(
           tb_check(lsu_rsp_valid !== 1'b1, $sformatf("cycle %0d: response without request", cyc)));
     end
     for (int h = 0; h < NumHarts; h++) begin
+      if (hart_cancel[h] === 1'b1) begin
+        // The wait of a cancelled hart is dropped (no wake comes), and so is its reservation.
+        void'(tb_check(
+            lsu_wake[h] !== 1'b1, $sformatf("cycle %0d: hart %0d woken while cancelled", cyc, h)
+        ));
+        hart_wait[h] = 1'b0;
+        model.resv_valid[h] = 1'b0;
+      end
       if (hart_wait[h] && lsu_wake[h] === 1'b1 && !(issued && issued_hart == h)) begin
         hart_wait[h] = 1'b0;
       end
@@ -332,6 +426,8 @@ module tb_lsu #(
     end
     issued = 1'b0;
     lsu_req_valid = 1'b0;
+    // Cancel levels requested by a test take effect with this cycle's request.
+    for (int h = 0; h < NumHarts; h++) hart_cancel[h] = cancel_set[h];
     if ($urandom_range(99) < issue_pct) begin
       int cand[$];
       for (int h = 0; h < NumHarts; h++) begin
@@ -341,6 +437,7 @@ module tb_lsu #(
         issued_hart = cand[$urandom_range(cand.size()-1)];
         issued_req = hart_op[issued_hart][0];
         issued = 1'b1;
+        issued_cancel = (hart_cancel[issued_hart] === 1'b1);
         lsu_req_valid = 1'b1;
         lsu_req = issued_req;
       end
@@ -415,6 +512,8 @@ module tb_lsu #(
   `include "test_lsu_unc_repeat.sv"
   `include "test_lsu_store_pressure.sv"
   `include "test_lsu_store_order.sv"
+  `include "test_lsu_cancel.sv"
+  `include "test_lsu_inject.sv"
 
   initial begin
     string test_name;
@@ -433,10 +532,11 @@ module tb_lsu #(
     ctrl_d_req               = '0;
     tcm_inj                  = '0;
     foreach (lsu_inj[i]) lsu_inj[i] = ErrInjNone;
-    dc_inv_req               = 1'b0;
-    issued                   = 1'b0;
+    dc_inv_req = 1'b0;
+    issued     = 1'b0;
     for (int h = 0; h < 4; h++) begin
       hart_wait[h]      = 1'b0;
+      cancel_set[h]     = 1'b0;
       hart_hold[h]      = 1'b0;
       hold_on_replay[h] = 1'b0;
     end
@@ -459,6 +559,8 @@ module tb_lsu #(
       "lsu_unc_repeat":     test_unc_repeat();
       "lsu_store_pressure": test_store_pressure();
       "lsu_store_order":    test_store_order();
+      "lsu_cancel":         test_lsu_cancel();
+      "lsu_inject":         test_lsu_inject();
       default:              run_test(test_name, ops);
     endcase
     err_sb.final_check();

@@ -85,6 +85,14 @@ task automatic gen_ops(int h, int unsigned n, bit conflict_only, bit errors);
   end
 endtask
 
+// Four shared lines, the last three in one set with different tags.
+function automatic void init_hot();
+  bit [31:0] way_step = 32'(Cfg.DcacheBytes / Cfg.DcacheWays);
+  for (int i = 0; i < 8; i++) begin
+    hot[i] = 32'h8000_0000 + ((i < 2) ? 32'(i * 32) : way_step * 32'(i / 2)) + 32'((i % 2) * 64);
+  end
+endfunction
+
 task automatic run_test(string name, int unsigned ops);
   bit                     conflict_only = (name == "lsu_conflict");
   bit                     errors = (name == "lsu_errors");
@@ -97,10 +105,7 @@ task automatic run_test(string name, int unsigned ops);
   longint unsigned        win_refill0 = 0;
   longint unsigned        win_bytes = 0;
   int unsigned            guard = 0;
-  for (int i = 0; i < 8; i++) begin
-    // Four shared lines, the last three in one set with different tags.
-    hot[i] = 32'h8000_0000 + ((i < 2) ? 32'(i * 32) : way_step * 32'(i / 2)) + 32'((i % 2) * 64);
-  end
+  init_hot();
   if (name == "lsu_stream") begin
     mem_agent.cfg.read_latency = 20;
     mem_agent.cfg.write_latency = 20;

@@ -174,7 +174,7 @@ task automatic unc_cancel(bit on_axi, bit held);
     repeat (2) @(posedge clk);
     void'(tb_check(unc_reads(0, a, on_axi) == n0 + 1, {what, ": access not performed once"}));
   end
-  hart_cancel[0] = 1'b1;
+  cancel_set[0] = 1'b1;
   // Another hart writes a new value while hart 0 is cancelled.
   nv = model.read(a, 4) ^ 32'hA5C3_0F96;
   hart_op[1].push_back(mk(1, LsuStore, a, LsuSizeWord, nv));
@@ -188,7 +188,7 @@ task automatic unc_cancel(bit on_axi, bit held);
     guard++;
   end
   repeat (40) @(posedge clk);
-  hart_cancel[0]    = 1'b0;
+  cancel_set[0]     = 1'b0;
   hold_on_replay[0] = 1'b0;
   hart_wait[0]      = 1'b0;  // the restarted hart issues the load again
   n1                = unc_reads(0, a, on_axi);
