@@ -374,8 +374,8 @@ What ran:
 Restart, debug, triggers and injection (``dv/tb/cmp_core``, both configurations, all pass;
 expected values from the reference model or from this page and the debug module page):
 
-* ``cmp_restart``, ``cmp_restart_stress``: the last hart is quiesced and restarted twice while
-  the others run (the stress line with port stalls, cache misses and load-store replays):
+* ``cmp_restart``, ``cmp_restart_stress``: the last hart is quiesced and restarted three times
+  (the third time from a debug halt, which the reset ends) while the others run (the stress line with port stalls, cache misses and load-store replays):
   ``QUIESCED`` within 64 cycles, no retirement and no fetch of the hart for 100 cycles while
   quiesced, the other harts retiring meanwhile, and every hart's commit stream equal to the
   model's (the restarted hart's from a model reset at the boot pc).

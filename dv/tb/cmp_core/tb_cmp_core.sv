@@ -604,7 +604,7 @@ module tb_cmp_core #(
           "cmp_rf_inject": test_rf_inject();
           "cmp_restart": begin
             test_restart();
-            if (restarts_done != 2) sb.error($sformatf("%0d restarts", restarts_done));
+            if (restarts_done != 3) sb.error($sformatf("%0d restarts", restarts_done));
             dbg_checks_done = 1'b1;
           end
           default:         ;

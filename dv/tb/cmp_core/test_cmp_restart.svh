@@ -1,6 +1,6 @@
-// +test=cmp_restart (included in tb_cmp_core): the last hart is quiesced and restarted twice
-// while the other harts run, as the hart run controller's restart sequence does it (its page,
-// "Restart sequence"): quiesce_req until HART_STATUS.QUIESCED (issue stopped, nothing of the
+// +test=cmp_restart (included in tb_cmp_core): the last hart is quiesced and restarted three
+// times (the third time from a debug halt) while the other harts run, as the hart run
+// controller's restart sequence does it (its page, "Restart sequence"): quiesce_req until HART_STATUS.QUIESCED (issue stopped, nothing of the
 // hart in the pipeline, the front end or the load-store unit), then rst_req for three cycles,
 // in which the load-store model drops the hart's held results and reservation as hart_cancel
 // would, then release with quiesce_req low at the boot pc. Expected from the specification:
@@ -16,8 +16,11 @@ task automatic test_restart();
   int unsigned n;
   int unsigned base[NumHarts];
   r = run_harts - 1;
-  for (int k = 0; k < 2; k++) begin
+  for (int k = 0; k < 3; k++) begin
     wait (retired_cnt[r] >= 200 * (k + 1));
+    // The third restart is of a hart in debug halt: it is drained, so it quiesces at once,
+    // and the reset ends the halt.
+    if (k == 2) dbg_halt(r, 50);
     @(negedge clk);
     for (int h = 0; h < NumHarts; h++) base[h] = retired_cnt[h];
     hart_ctrl[r].quiesce_req = 1'b1;
@@ -45,6 +48,8 @@ task automatic test_restart();
     repeat (3) @(negedge clk);
     hart_ctrl[r].rst_req     = 1'b0;
     hart_ctrl[r].quiesce_req = 1'b0;
+    @(negedge clk);
+    if (dbg_rsp[r].halted) sb.error($sformatf("hart %0d still halted after its restart", r));
     restarts_done++;
     $display("tb_cmp_core: cycle %0d: hart %0d restarted (%0d)", cycle, r, restarts_done);
     for (int h = 0; h < run_harts; h++) begin
