@@ -1,13 +1,14 @@
 // +test=cmp_restart (included in tb_cmp_core): the last hart is quiesced and restarted three
 // times (the third time from a debug halt) while the other harts run, as the hart run
-// controller's restart sequence does it (its page, "Restart sequence"): quiesce_req until HART_STATUS.QUIESCED (issue stopped, nothing of the
-// hart in the pipeline, the front end or the load-store unit), then rst_req for three cycles,
-// in which the load-store model drops the hart's held results and reservation as hart_cancel
-// would, then release with quiesce_req low at the boot pc. Expected from the specification:
-// QUIESCED within 64 cycles (no stage after issue stalls, a fetch is answered in one cycle,
-// the load-store model wakes a parked hart within 8), no retirement and no fetch of the hart
-// while it is quiesced, the other harts retiring throughout, and the restarted hart's commit
-// stream equal to the reference model's from a reset at the boot pc (the scoreboard).
+// controller's restart sequence does it (its page, "Restart sequence"): quiesce_req until
+// HART_STATUS.QUIESCED (issue stopped, nothing of the hart in the pipeline, the front end or
+// the load-store unit), then rst_req for three cycles, in which the load-store model drops the
+// hart's held results and reservation as hart_cancel would, then release with quiesce_req low
+// at the boot pc. Expected from the specification: QUIESCED within 64 cycles (no stage after
+// issue stalls, a fetch is answered in one cycle, the load-store model wakes a parked hart
+// within 8), no retirement and no fetch of the hart while it is quiesced, the other harts
+// retiring throughout, the hart no longer halted after its restart, and the restarted hart's
+// commit stream equal to the reference model's from a reset at the boot pc (the scoreboard).
 
 int unsigned restarts_done;
 
