@@ -7,20 +7,30 @@
 // after they settle steps the model with the inputs of the cycle.
 class ctq_env extends idscp_dv_env;
 
-  virtual tb_ctq_if          vif;
-  int unsigned               nh;
-  int unsigned               ne;
-  ctq_model                  model;
-  ctq_reg_driver             reg_drv;
-  ctq_tcm_responder          tcm;
-  ctq_hart_model             harts      [4];
-  ctq_rst_driver             rst;
-  idscp_err_scoreboard       err_sb;
-  idscp_pkg::idscp_err_inj_t inj_cur         = '0;
-  int unsigned               inj_dones       = 0;
-  longint unsigned           cyc             = 0;
-  int unsigned               vote_events     = 0;
-  int                        force_entry     = -2;  // syndrome expected by a force test
+  virtual tb_ctq_if                 vif;
+  int unsigned                      nh;
+  int unsigned                      ne;
+  ctq_model                         model;
+  ctq_reg_driver                    reg_drv;
+  ctq_tcm_responder                 tcm;
+  ctq_hart_model                    harts        [4];
+  ctq_rst_driver                    rst;
+  idscp_err_scoreboard              err_sb;
+  idscp_pkg::idscp_err_inj_t        inj_cur           = '0;
+  int unsigned                      inj_dones         = 0;
+  longint unsigned                  cyc               = 0;
+  int unsigned                      vote_events       = 0;
+  int                               force_entry       = -2;  // syndrome expected by a force test
+  // Upset request for the testbench module's force block
+  bit                               force_req         = 1'b0;
+  int                               force_target;
+  int unsigned                      force_copy;
+  bit                        [31:0] force_mask;
+  // Cycle of the latest rise of each hart's halt_req and resume_req
+  longint unsigned                  halt_rise    [4];
+  longint unsigned                  res_rise     [4];
+  bit                               halt_last    [4];
+  bit                               res_last     [4];
 
   function new(string name, virtual tb_ctq_if vif, int unsigned nh, int unsigned ne);
     super.new(name);
@@ -44,8 +54,13 @@ class ctq_env extends idscp_dv_env;
   function void check_outputs();
     for (int h = 0; h < int'(nh); h++) begin
       idscp_pkg::idscp_dbg_req_t q = vif.dbg_req[h];
-      bit exp_halt = model.ld[h] inside {ctq_model::LdHalt, ctq_model::LdWrite, ctq_model::LdHeld};
-      bit exp_res = (model.ld[h] == ctq_model::LdResume);
+      bit exp_halt = model.ld[h] inside {ctq_model::LdHalt, ctq_model::LdWrite,
+                                          ctq_model::LdHeld, ctq_model::LdCancel};
+      bit exp_res = model.ld[h] inside {ctq_model::LdResume, ctq_model::LdRelease};
+      if (q.halt_req === 1'b1 && !halt_last[h]) halt_rise[h] = cyc;
+      if (q.resume_req === 1'b1 && !res_last[h]) res_rise[h] = cyc;
+      halt_last[h] = (q.halt_req === 1'b1);
+      res_last[h]  = (q.resume_req === 1'b1);
       void'(model.check(
           vif.irq[h] === idscp_pkg::idscp_irq_t'({4'b0, model.pending[h]}),
           $sformatf(
@@ -137,6 +152,14 @@ class ctq_env extends idscp_dv_env;
     forever begin
       @(negedge vif.clk_i);
       if (vif.rst_n !== 1'b1) continue;
+      if (idscp_dv_report::verbose) begin
+        idscp_dv_report::debug(name, $sformatf(
+                               "cycle %0d at the falling edge: irq0 %0b irq1 %0b",
+                               cyc,
+                               vif.irq[0].handover,
+                               vif.irq[1].handover
+                               ));
+      end
       check_outputs();
       observe_err();
       err_sb.tick();
@@ -160,6 +183,26 @@ class ctq_env extends idscp_dv_env;
         in.hart_rst[h] = vif.hart_rst[h];
       end
       in.inj = vif.inj;
+      if (idscp_dv_report::verbose) begin
+        idscp_dv_report::debug(name, $sformatf(
+                               {
+                                 "cycle %0d: busy %0b pushed %0d/%0d level %0d pending %04b ",
+                                 "fired %04b irq0 %0b src acc %0b rsp %0b reg %0b %03h"
+                               },
+                               cyc,
+                               model.busy,
+                               model.pushed,
+                               model.count,
+                               model.level,
+                               model.pending,
+                               model.fired,
+                               vif.irq[0].handover,
+                               in.src_acc,
+                               in.src_rsp_valid,
+                               in.reg_valid,
+                               in.reg_req.addr[11:0]
+                               ));
+      end
       r = model.step(in);
       reg_drv.accepted(cyc, r.err, r.rdata, r.dc);
       void'(model.check(

@@ -16,7 +16,9 @@ class ctq_model extends idscp_dv_scoreboard;
     LdHalt,
     LdWrite,
     LdResume,
-    LdHeld
+    LdHeld,
+    LdCancel,
+    LdRelease
   } ld_state_e;
 
   // Inputs of one cycle, sampled after they settled.
@@ -91,6 +93,9 @@ class ctq_model extends idscp_dv_scoreboard;
   bit [31:0] lwdata[4];
   int unsigned lacks[4];
   bit lpend[4];  // abort seen while a request was in flight
+  bit lstart[4];  // a new load waits for a release to complete
+  bit inj_done_due = 1'b0;  // inj_done expected in the next cycle
+  bit inj_block = 1'b0;  // no injection until inj_i.arm was low for a cycle
   // Expectations of the current cycle (set by step) and for the voter event.
   bit exp_inj_done;
   bit exp_vote_event;
@@ -146,7 +151,10 @@ class ctq_model extends idscp_dv_scoreboard;
       lwdata[h] = '0;
       lacks[h] = 0;
       lpend[h] = 1'b0;
+      lstart[h] = 1'b0;
     end
+    inj_done_due = 1'b0;
+    inj_block = 1'b0;
   endfunction
 
   function void clear_queue();
@@ -206,27 +214,52 @@ class ctq_model extends idscp_dv_scoreboard;
     int pop_h = -1;
     int ack_h = -1;
     bit rise[4];
-    // Next-state copies of what several actions touch.
-    bit [3:0] pending_n;
-    bit [3:0] aborted_n;
+    bit [3:0] pend_set = '0;
     bit [3:0] held_n;
-    bit busy_n;
-    bit [3:0] dest_n;
+    bit done = 1'b0;
+    bit was_dest;
+    bit free_adv;
     int unsigned level_s = level;
     int unsigned pushed_s = pushed;
-    bit free_adv;
     ld_state_e pre_ld[4];
     bit pre_req[4];
     int unsigned pre_acks[4];
     r.err = 1'b0;
     r.rdata = '0;
     r.dc = '0;
-    exp_inj_done = 1'b0;
     exp_vote_event = 1'b0;
     held_set = '0;
+    held_n = held;
+    // Injection completion of last cycle's push is due in this cycle.
+    exp_inj_done = inj_done_due;
+    inj_done_due = 1'b0;
+    if (!in.inj.arm) inj_block = 1'b0;
     for (int h = 0; h < 4; h++) begin
-      rise[h] = (h < nh) && in.hart_rst[h] && !prev_rst[h];
+      rise[h] = (h < int'(nh)) && in.hart_rst[h] && !prev_rst[h];
       prev_rst[h] = in.hart_rst[h];
+    end
+
+    // Decisions on the registered state: interrupt sets and completion.
+    if (busy && !load) begin
+      int unsigned need = (count < ne) ? count : ne;
+      for (int h = 0; h < int'(nh); h++) begin
+        if (!dest[h] || fired[h] || in.hart_rst[h]) continue;
+        if ((bcast ? pushed - cons[h] : pushed - scons) >= need || pushed == count) begin
+          pend_set[h] = 1'b1;
+        end
+      end
+    end
+    if (busy) begin
+      done = 1'b1;
+      for (int h = 0; h < int'(nh); h++) begin
+        if (!dest[h]) continue;
+        if (load) begin
+          if (ld[h] != LdIdle) done = 1'b0;
+        end else if (bcast && cons[h] != count) begin
+          done = 1'b0;
+        end
+      end
+      if (!load && !bcast && dest != 0 && scons != count) done = 1'b0;
     end
 
     // Register access
@@ -234,7 +267,7 @@ class ctq_model extends idscp_dv_scoreboard;
       r = reg_access(in.reg_req, do_cfg, cfg_new, do_push, push_word, do_abort, pop_h, ack_h);
     if (in.reg_valid && r.err) n_acc_err++;
 
-    // Source reader: acceptance of a read and the response of the read accepted last cycle.
+    // Source reader: the response of the read accepted last cycle, and this cycle's read.
     if (in.src_rsp_valid) begin
       void'(check(fl_addr.size() > 0, $sformatf("cycle %0d: TCM response without a read", cycle)));
       if (fl_addr.size() > 0) begin
@@ -274,12 +307,6 @@ class ctq_model extends idscp_dv_scoreboard;
       fl_live.push_back(1'b1);
     end
 
-    pending_n = pending;
-    aborted_n = aborted;
-    held_n = held;
-    dest_n = dest;
-    busy_n = busy;
-
     // Free pointer: over the oldest entry once its (registered) reader mask is zero.
     free_adv = (level_s > 0) && (qmask[fr] == '0);
 
@@ -304,7 +331,9 @@ class ctq_model extends idscp_dv_scoreboard;
       pre_req[h]  = lreq[h];
       pre_acks[h] = lacks[h];
     end
-    for (int h = 0; h < nh; h++) step_loader(h, in.halted[h], in.reg_ack[h], pushed_s);
+    for (int h = 0; h < int'(nh); h++) begin
+      step_loader(h, in.halted[h], in.reg_ack[h], in.hart_rst[h], pushed_s);
+    end
 
     // Push (DATA or source reader) with injection into copy A
     if (do_push) begin
@@ -317,8 +346,9 @@ class ctq_model extends idscp_dv_scoreboard;
     if (do_push) begin
       qdata[wr] = push_word;
       qmask[wr] = bcast ? dest : 4'b0001;
-      if (in.inj.arm) begin
-        exp_inj_done = 1'b1;
+      if (in.inj.arm && !inj_block) begin
+        inj_done_due = 1'b1;
+        inj_block = 1'b1;
         n_inj++;
         exp_vote_event = (in.inj.bit_a < 32) || (in.inj.double_err && in.inj.bit_b < 32);
       end
@@ -332,123 +362,102 @@ class ctq_model extends idscp_dv_scoreboard;
       level--;
     end
 
-    // Acknowledge
+    // Acknowledge (a set of the same cycle wins), interrupt sets, resets.
     if (ack_h >= 0) begin
-      pending_n[ack_h] = 1'b0;
-      aborted_n[ack_h] = 1'b0;
+      pending[ack_h] = 1'b0;
+      aborted[ack_h] = 1'b0;
     end
-
-    // Hart resets: the hart leaves the hand-over and its loader is released.
-    for (int h = 0; h < nh; h++) begin
+    pending |= pend_set;
+    fired |= pend_set;
+    for (int h = 0; h < int'(nh); h++) begin
+      if (in.hart_rst[h]) pending[h] = 1'b0;
       if (!rise[h]) continue;
-      pending_n[h] = 1'b0;
-      if (busy && dest[h]) begin
-        dest_n[h] = 1'b0;
+      // A rising reset removes the hart from a busy hand-over and releases its loader.
+      was_dest = busy && dest[h];
+      if (was_dest) begin
+        dest[h] = 1'b0;
         if (bcast) for (int i = 0; i < 16; i++) qmask[i][h] = 1'b0;
       end
-      held_n[h] = 1'b0;
+      if ((was_dest && load) || ld[h] inside {LdHeld, LdCancel, LdRelease}) begin
+        ld[h] = LdIdle;
+        lreq[h] = 1'b0;
+        lpend[h] = 1'b0;
+        lstart[h] = 1'b0;
+      end
+      held_n[h]   = 1'b0;
       held_set[h] = 1'b0;
-      ld[h] = LdIdle;
-      lreq[h] = 1'b0;
-      lpend[h] = 1'b0;
-      held_dc[h] = 1'b0;
     end
-    dest = dest_n;
 
-    // Abort (register write or failed source read): at the end of this cycle.
+    // Abort (register write or failed source read) at the end of this cycle.
     if (src_fail) begin
       src_err = 1'b1;
       n_src_fail++;
     end
     if ((do_abort || src_fail) && busy) begin
       n_abort++;
-      for (int h = 0; h < nh; h++) begin
+      for (int h = 0; h < int'(nh); h++) begin
         if (!dest[h]) continue;
         if (load) begin
-          abort_loader(h, pre_ld[h], pre_req[h], pre_acks[h], in.halted[h], in.reg_ack[h], held_n);
-        end else if (popped[h] || pending[h]) begin
-          aborted_n[h] = 1'b1;
+          abort_loader(h, pre_ld[h], pre_req[h], pre_acks[h], in.halted[h], in.reg_ack[h],
+                       in.hart_rst[h], held_n);
+        end else if (popped[h] || pending[h] || pend_set[h]) begin
+          aborted[h] = 1'b1;
         end
       end
-      clear_queue();
-      for (int i = 0; i < fl_live.size(); i++) fl_live[i] = 1'b0;
-      rdr_on = 1'b0;
-      busy_n = 1'b0;
-      pending_n = '0;
+      end_handover();
+      pending = '0;
+      done = 1'b0;
+    end else if (done) begin
+      // Completion: BUSY falls and the queue is emptied.
+      n_done++;
+      end_handover();
     end
 
-    // CONFIG write: stored; starts a hand-over when legal.
+    // CONFIG write: stored and started when legal (checked in reg_access).
     if (do_cfg) begin
       bit [3:0] m = cfg_new[3:0] & present;
-      int unsigned c = 32'(cfg_new[13:8]);
+      n_start++;
       cfg_q = cfg_new & CfgMask;
-      if (m != 0 && c >= 1 && c <= MaxWords) begin
-        n_start++;
-        busy_n = 1'b1;
-        dest   = m;
-        count  = c;
-        bcast  = cfg_new[16];
-        load   = cfg_new[17];
-        srcm   = cfg_new[18];
-        clear_queue();
-        fired  = '0;
-        popped = '0;
-        rdr_on = srcm;
-        issued = 0;
-        for (int h = 0; h < nh; h++) begin
-          if (!(load && m[h])) continue;
-          ld[h] = LdHalt;
+      busy  = 1'b1;
+      dest  = m;
+      count = 32'(cfg_new[13:8]);
+      load  = cfg_new[17];
+      bcast = cfg_new[16] || cfg_new[17];
+      srcm  = cfg_new[18];
+      clear_queue();
+      fired  = '0;
+      popped = '0;
+      rdr_on = srcm;
+      issued = 0;
+      for (int h = 0; h < int'(nh); h++) begin
+        if (!(load && m[h])) continue;
+        if (ld[h] inside {LdCancel, LdRelease}) begin
+          lstart[h] = 1'b1;
+        end else begin
+          ld[h]   = LdHalt;
           lreq[h] = 1'b0;
-          lacks[h] = 0;
-          lpend[h] = 1'b0;
-          held_n[h] = 1'b0;
-          held_dc[h] = 1'b0;
         end
+        lacks[h] = 0;
+        lpend[h] = 1'b0;
+        held_n[h] = 1'b0;
+        held_set[h] = 1'b0;
+        held_dc[h] = 1'b0;
       end
     end
-
-    // Completion
-    busy_dc = 1'b0;
-    if (busy_n && busy && !do_cfg) begin
-      bit done = 1'b1;
-      for (int h = 0; h < nh; h++) begin
-        if (!dest[h]) continue;
-        if (bcast && cons[h] != count) done = 1'b0;
-        if (load && ld[h] != LdIdle) done = 1'b0;
-      end
-      if (!bcast && scons != count) done = 1'b0;
-      if (done) begin
-        busy_n  = 1'b0;
-        busy_dc = 1'b1;
-        rdr_on  = 1'b0;
-        n_done++;
-      end
-    end
-    busy = busy_n;
-
-    // Hand-over interrupt: once per hand-over and hart, when the queue holds
-    // min(COUNT, CtqEntries) words not yet read by the hart or the last word was pushed.
-    if (busy && !load) begin
-      int unsigned need = (count < ne) ? count : ne;
-      for (int h = 0; h < nh; h++) begin
-        int unsigned w;
-        if (!dest[h] || fired[h]) continue;
-        w = bcast ? pushed - cons[h] : pushed - scons;
-        if (w >= need || pushed == count) begin
-          pending_n[h] = 1'b1;
-          fired[h] = 1'b1;
-        end
-      end
-    end
-    pending = pending_n;
-    aborted = aborted_n;
     held = held_n | held_set;
     cycle++;
     return r;
   endfunction
 
+  function void end_handover();
+    clear_queue();
+    for (int i = 0; i < fl_live.size(); i++) fl_live[i] = 1'b0;
+    rdr_on = 1'b0;
+    busy   = 1'b0;
+  endfunction
+
   // One loader's cycle (normal operation; abort and reset are applied afterwards).
-  function void step_loader(int h, bit halted, bit ack, int unsigned pushed_s);
+  function void step_loader(int h, bit halted, bit ack, bit in_rst, int unsigned pushed_s);
     case (ld[h])
       LdHalt: begin
         if (halted) begin
@@ -472,19 +481,28 @@ class ctq_model extends idscp_dv_scoreboard;
             rdp[h] = inc(rdp[h]);
             cons[h]++;
             if (lacks[h] == count) ld[h] = LdResume;
-            else present_word(h, pushed_s);
+            else if (halted) present_word(h, pushed_s);
           end
         end else if (!lreq[h] && !lpend[h]) begin
-          present_word(h, pushed_s);
+          if (!halted) ld[h] = LdHalt;
+          else present_word(h, pushed_s);
         end
-        void'(check(
-            halted || !lreq[h] || lpend[h],
-            $sformatf(
-                "cycle %0d hart %0d: hart not halted while written", cycle, h)
-        ));
       end
       LdResume: begin
         if (!halted) ld[h] = LdIdle;
+      end
+      LdCancel: begin
+        if (halted) ld[h] = LdRelease;
+      end
+      LdRelease: begin
+        if (!halted) begin
+          if (lstart[h]) begin
+            lstart[h] = 1'b0;
+            ld[h] = LdHalt;
+          end else begin
+            ld[h] = LdIdle;
+          end
+        end
       end
       default: ;
     endcase
@@ -499,15 +517,18 @@ class ctq_model extends idscp_dv_scoreboard;
   endfunction
 
   // Abort seen by the loader of destination hart h, from its state at the start of the cycle
-  // (pre_*) and this cycle's acknowledgement; overrides the result of this cycle's step.
+  // (pre_*) and this cycle's inputs; overrides the result of this cycle's step.
   function void abort_loader(int h, ld_state_e pre_ld, bit pre_req, int unsigned pre_acks,
-                             bit halted, bit ack, inout bit [3:0] held_n);
+                             bit halted, bit ack, bit in_rst, inout bit [3:0] held_n);
     int unsigned acks_now = pre_acks + ((pre_req && ack) ? 1 : 0);
     case (pre_ld)
       LdHalt: begin
-        // Not yet seen halted: the halt request is dropped; halted now: resumed unchanged.
-        ld[h]   = halted ? LdResume : LdIdle;
+        // Held in reset: halt_req dropped at once; halted now: released (resumed at its own
+        // pc); still halting: halt_req kept until halted, then released.
         lreq[h] = 1'b0;
+        if (in_rst) ld[h] = LdIdle;
+        else if (halted) ld[h] = LdRelease;
+        else ld[h] = LdCancel;
       end
       LdWrite: begin
         if (pre_req && !ack) begin
@@ -517,7 +538,7 @@ class ctq_model extends idscp_dv_scoreboard;
           lpend[h]   = 1'b1;
           held_dc[h] = 1'b1;
         end else if (acks_now == 0) begin
-          ld[h]   = LdResume;
+          ld[h]   = halted ? LdRelease : LdCancel;
           lreq[h] = 1'b0;
         end else begin
           ld[h] = LdHeld;
@@ -596,8 +617,18 @@ class ctq_model extends idscp_dv_scoreboard;
           r.err = 1'b1;
         end else if (q.we) begin
           if (!busy) begin
-            do_cfg  = 1'b1;
+            bit [3:0] m;
+            int unsigned c;
             cfg_new = idscp_pkg::reg_write_masked(cfg_q, q.wdata, be_bits, CfgMask);
+            m = cfg_new[3:0] & present;
+            c = 32'(cfg_new[13:8]);
+            if (m != 0 && c >= 1 && c <= MaxWords && !(cfg_new[17] && !cfg_new[16] && $countones(
+                    m
+                ) > 1)) begin
+              do_cfg = 1'b1;
+            end else begin
+              r.err = 1'b1;
+            end
           end
         end else begin
           r.rdata = cfg_q;

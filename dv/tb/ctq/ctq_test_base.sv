@@ -136,6 +136,23 @@ class ctq_test_base extends idscp_dv_test;
     end
   endtask
 
+  // Runs sw_handler on every hart of mask in parallel and returns when all have returned.
+  task handlers(bit [3:0] mask, int unsigned want, bit shared, int unsigned max_wait = 4000,
+                int unsigned gap_max = 4);
+    fork
+      begin
+        for (int h = 0; h < int'(nh); h++) begin
+          if (!mask[h]) continue;
+          fork
+            automatic int hh = h;
+            sw_handler(hh, want, shared, max_wait, gap_max);
+          join_none
+        end
+        wait fork;
+      end
+    join
+  endtask
+
   function void rand_words(int unsigned n, output bit [31:0] words[$]);
     words.delete();
     for (int unsigned i = 0; i < n; i++) words.push_back($urandom);

@@ -82,12 +82,51 @@ module tb_ctq #(
       .inj_done_o     (vif.inj_done)
   );
 
+  // One-cycle upset of one copy of a named triplicated register, on the environment's request:
+  // forced after a falling edge and released at once, so the copy keeps the upset value until
+  // the next rising edge scrubs it.
+  ctq_env env;
+
+  `define CTQ_UPSET(path)                                      \
+    case (env.force_copy)                                     \
+      0: begin                                                \
+        force path.copy_a_q = path.copy_a_q ^ $bits(path.copy_a_q)'(env.force_mask); \
+        #1 release path.copy_a_q;                             \
+      end                                                     \
+      1: begin                                                \
+        force path.copy_b_q = path.copy_b_q ^ $bits(path.copy_b_q)'(env.force_mask); \
+        #1 release path.copy_b_q;                             \
+      end                                                     \
+      default: begin                                          \
+        force path.copy_c_q = path.copy_c_q ^ $bits(path.copy_c_q)'(env.force_mask); \
+        #1 release path.copy_c_q;                             \
+      end                                                     \
+    endcase
+
+  initial begin : upset_block
+    wait (env != null);
+    forever begin
+      @(negedge clk);
+      #2;
+      if (!env.force_req) continue;
+      case (env.force_target)
+        0: `CTQ_UPSET(u_dut.u_store.gen_entry[0].u_data_q)
+        1: `CTQ_UPSET(u_dut.u_store.gen_entry[1].u_data_q)
+        2: `CTQ_UPSET(u_dut.u_store.gen_entry[2].u_data_q)
+        3: `CTQ_UPSET(u_dut.u_store.gen_entry[3].u_data_q)
+        4: `CTQ_UPSET(u_dut.u_store.u_state_q)
+        default: `CTQ_UPSET(u_dut.u_regs.u_ctl_q)
+      endcase
+      env.force_req = 1'b0;
+    end
+  end
+
   initial begin
     string        test_name;
     int unsigned  n;
-    ctq_env       env;
     idscp_dv_test test;
     if (!$value$plusargs("test=%s", test_name)) test_name = "ctq_random";
+    if ($test$plusargs("verbose")) idscp_dv_report::verbose = 1'b1;
     vif.rst_n = 1'b0;
     vif.req_valid = 1'b0;
     vif.req = '0;

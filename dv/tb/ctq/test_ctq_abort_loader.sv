@@ -4,7 +4,8 @@
 // slowly, and the last hart takes 60 cycles to halt. The control core aborts when hart 0 has
 // 16 registers written. Afterwards no hart may have resumed with a partly written context:
 // every hart with a register written stays halted and its STATUS.HELD bit is set; a hart
-// with nothing written runs on at its own pc. Hart 0 is then recovered by a new hand-over to
+// with nothing written (the slow one halts after the abort and is then released) runs on at
+// its own pc. Hart 0 is then recovered by a new hand-over to
 // it alone (all 32 words written, resumed at the new pc, HELD[0] clear) and every other held
 // hart by a hart reset (HELD clear).
 class test_ctq_abort_loader extends ctq_test_base;
@@ -44,7 +45,8 @@ class test_ctq_abort_loader extends ctq_test_base;
     // The ABORT write is accepted in the next cycle the driver presents it.
     ctrl_wr(OffAbort, 32'h1, t);
     for (int h = 0; h < int'(nh); h++) wr_at_abort[h] = env_c.harts[h].n_writes;
-    wait_cycles(30);
+    // A hart still halting keeps its halt request until it halts, then it is released.
+    wait_cycles(120);
     ctrl_rd(OffStatus, s);
     void'(check(!s[8], "BUSY still set after the abort"));
     for (int h = 0; h < int'(nh); h++) begin

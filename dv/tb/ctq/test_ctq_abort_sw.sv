@@ -19,6 +19,7 @@ class test_ctq_abort_sw extends ctq_test_base;
     ctq_reg_txn tc;
     longint unsigned acc;
     bit [3:0] all = 4'((1 << nh) - 1);
+    bit others_done;
     env_c.reg_drv.idle_pct = 0;
     rand_words(32, words);
     rand_words(8, words2);
@@ -27,13 +28,14 @@ class test_ctq_abort_sw extends ctq_test_base;
       push_words(words, 0);
     join_none
     // With fewer than 16 entries the other harts must read too for hart 0 to get 16 words.
+    others_done = (ne >= 16);
     if (ne < 16) begin
-      for (int h = 1; h < int'(nh); h++) begin
-        fork
-          automatic int hh = h;
-          sw_handler(hh, 16 - ne, 1'b0, 2000, 3);
-        join_none
-      end
+      fork
+        begin
+          handlers(all & ~4'b0001, 16 - ne, 1'b0, 2000, 3);
+          others_done = 1'b1;
+        end
+      join_none
     end
     while (vif.irq[0].handover !== 1'b1) @(posedge vif.clk_i);
     access (idscp_pkg::SrcHart, 2'd0, OffAck, 1'b1, 32'h1, t);
@@ -51,7 +53,7 @@ class test_ctq_abort_sw extends ctq_test_base;
     stop_push = 1'b1;
     while (pushing) @(posedge vif.clk_i);
     stop_push = 1'b0;
-    wait fork;
+    while (!others_done) @(posedge vif.clk_i);
     // ABORT and the next CONFIG back to back from the control core.
     ta = new(idscp_pkg::SrcCtrl, 2'd0, OffAbort, 1'b1, 32'h1);
     tc = new(idscp_pkg::SrcCtrl, 2'd0, OffConfig, 1'b1, cfg_word(all, 8, 1'b1, 1'b0, 1'b0));
@@ -80,13 +82,7 @@ class test_ctq_abort_sw extends ctq_test_base;
             "hart 0 HART_AVAIL %08h after the abort, expected ABORTED = 1, WORDS = 0", t.rdata)
     ));
     void'(check(t.rdata[8], "hart 0: the new hand-over's PENDING not set"));
-    for (int h = 0; h < int'(nh); h++) begin
-      fork
-        automatic int hh = h;
-        sw_handler(hh, 8, 1'b0, 500, 2);
-      join_none
-    end
-    wait fork;
+    handlers(all, 8, 1'b0, 500, 2);
     wait_not_busy();
     for (int h = 0; h < int'(nh); h++) begin
       void'(check(

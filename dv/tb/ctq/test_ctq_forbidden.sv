@@ -5,8 +5,8 @@
 // and the debug module; HART_AVAIL writes and another hart's HART_AVAIL read; unmapped
 // offsets; a push while idle, into a full queue, past COUNT and in source-reader mode; a pop
 // by a non-destination hart, with no word available and in register-loader mode. CONFIG
-// writes with an empty mask (or only absent harts), COUNT 0, 33 and 63 are stored but start
-// nothing, and a CONFIG write while BUSY is ignored; none of these is answered with err.
+// writes with an empty mask (or only absent harts), COUNT 0, 33 and 63, and LOAD without BCAST
+// to two harts are refused and not stored; a CONFIG write while BUSY is ignored without err.
 class test_ctq_forbidden extends ctq_test_base;
 
   int unsigned n_refused = 0;
@@ -16,9 +16,9 @@ class test_ctq_forbidden extends ctq_test_base;
   endfunction
 
   task refused(idscp_pkg::idscp_src_kind_e kind, bit [1:0] hart, bit [11:0] off, bit we,
-               string what);
+               string what, input bit [31:0] wdata = 32'hFFFF_FFFF);
     ctq_reg_txn t;
-    access (kind, hart, off, we, we ? 32'hFFFF_FFFF : '0, t);
+    access (kind, hart, off, we, we ? wdata : '0, t);
     void'(check(
         t.err && t.rdata == 0,
         $sformatf(
@@ -32,6 +32,19 @@ class test_ctq_forbidden extends ctq_test_base;
     ctq_reg_txn t;
     access (kind, hart, off, we, wdata, t);
     void'(check(!t.err, $sformatf("%s answered with err", what)));
+  endtask
+
+  // A CONFIG value the page refuses: err, CONFIG unchanged, BUSY stays clear.
+  task config_refused(bit [31:0] v, string what);
+    bit [31:0] cfg_before;
+    bit [31:0] cfg_after;
+    ctrl_rd(OffConfig, cfg_before);
+    refused(idscp_pkg::SrcCtrl, 2'd0, OffConfig, 1'b1, {"CONFIG with ", what}, v);
+    ctrl_rd(OffConfig, cfg_after);
+    void'(check(
+        cfg_after == cfg_before, $sformatf("CONFIG with %s stored: %08h", what, cfg_after)
+    ));
+    expect_status(1'b0, {"CONFIG with ", what});
   endtask
 
   task expect_status(bit busy, string what);
@@ -83,26 +96,16 @@ class test_ctq_forbidden extends ctq_test_base;
     end
     // Push while idle
     refused(idscp_pkg::SrcCtrl, 2'd0, OffData, 1'b1, "push while idle");
-    // Illegal CONFIG values: stored, nothing starts, no err.
-    accepted_noerr(idscp_pkg::SrcCtrl, 2'd0, OffConfig, 1'b1, cfg_word(4'h0, 8, 1, 0, 0),
-                   "CONFIG empty mask");
-    expect_status(1'b0, "CONFIG with an empty mask");
-    ctrl_rd(OffConfig, v);
-    void'(check(v == cfg_word(4'h0, 8, 1, 0, 0), $sformatf("CONFIG read back %08h", v)));
-    if (nh < 4) begin
-      accepted_noerr(idscp_pkg::SrcCtrl, 2'd0, OffConfig, 1'b1, cfg_word(4'hC, 8, 1, 0, 0),
-                     "CONFIG absent harts");
-      expect_status(1'b0, "CONFIG with absent harts only");
-    end
-    accepted_noerr(idscp_pkg::SrcCtrl, 2'd0, OffConfig, 1'b1, cfg_word(all, 0, 1, 0, 0),
-                   "CONFIG count 0");
-    expect_status(1'b0, "CONFIG with COUNT 0");
-    accepted_noerr(idscp_pkg::SrcCtrl, 2'd0, OffConfig, 1'b1, cfg_word(all, 33, 1, 0, 0),
-                   "CONFIG count 33");
-    expect_status(1'b0, "CONFIG with COUNT 33");
-    accepted_noerr(idscp_pkg::SrcCtrl, 2'd0, OffConfig, 1'b1, cfg_word(all, 63, 1, 0, 0),
-                   "CONFIG count 63");
-    expect_status(1'b0, "CONFIG with COUNT 63");
+    // Illegal CONFIG values: answered with err, not stored, nothing starts.
+    accepted_noerr(idscp_pkg::SrcCtrl, 2'd0, OffConfig, 1'b1, cfg_word(4'h1, 8, 1, 0, 0),
+                   "legal CONFIG");
+    ctrl_wr(OffAbort, 32'h1, t);
+    config_refused(cfg_word(4'h0, 8, 1, 0, 0), "empty mask");
+    if (nh < 4) config_refused(cfg_word(4'hC, 8, 1, 0, 0), "absent harts only");
+    config_refused(cfg_word(all, 0, 1, 0, 0), "COUNT 0");
+    config_refused(cfg_word(all, 33, 1, 0, 0), "COUNT 33");
+    config_refused(cfg_word(all, 63, 1, 0, 0), "COUNT 63");
+    if (nh > 1) config_refused(cfg_word(4'h3, 8, 0, 1, 0), "LOAD without BCAST to two harts");
     // Push past COUNT, then into a full queue, with a non-destination hart's pop.
     start(4'b0001, 3, 1'b1, 1'b0, 1'b0, '0, acc);
     rand_words(3, words);
@@ -133,9 +136,9 @@ class test_ctq_forbidden extends ctq_test_base;
     ));
     ctrl_wr(OffAbort, 32'h0, t);
     void'(check(!t.err, "ABORT write of 0 answered with err"));
-    expect_status(1'b1, "after an ABORT write of 0");
+    expect_status(1'b1, "cfg_after an ABORT write of 0");
     ctrl_wr(OffAbort, 32'h1, t);
-    expect_status(1'b0, "after ABORT");
+    expect_status(1'b0, "cfg_after ABORT");
     ctrl_wr(OffAbort, 32'h1, t);
     void'(check(!t.err, "ABORT while idle answered with err"));
     for (int h = 0; h < int'(nh); h++) begin

@@ -47,14 +47,8 @@ class test_ctq_hart_reset extends ctq_test_base;
         access (idscp_pkg::SrcHart, 2'd0, OffPop, 1'b0, '0, t);
         void'(check(t.err, "pop by a hart removed by reset not refused"));
       end
-      for (int h = 1; h < int'(nh); h++) begin
-        fork
-          automatic int hh = h;
-          sw_handler(hh, 32, 1'b0, 3000, 2);
-        join_none
-      end
+      handlers(all & ~4'b0001, 32, 1'b0, 3000, 2);
     join
-    wait fork;
     wait_not_busy();
     for (int h = 1; h < int'(nh); h++) begin
       void'(check(

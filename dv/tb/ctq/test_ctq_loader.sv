@@ -20,7 +20,6 @@ class test_ctq_loader extends ctq_test_base;
     longint unsigned last_run = 0;
     longint unsigned first_halt_req = 0;
     bit seen_halt_req = 1'b0;
-    bit seen_res[4] = '{default: 1'b0};
     bit [31:0] addr = 32'h0010_0000 + 32'($urandom_range(63) * 4);
     int unsigned resumes0[4];
     for (int h = 0; h < int'(nh); h++) begin
@@ -34,23 +33,13 @@ class test_ctq_loader extends ctq_test_base;
     fork
       if (!src) push_words(words, 0);
       begin
-        // Watch the requests cycle by cycle until every hart resumed.
+        // Wait until every destination hart resumed.
         int unsigned guard = 0;
         forever begin
           bit all = 1'b1;
           @(negedge vif.clk_i);
           for (int h = 0; h < int'(nh); h++) begin
-            if (!mask[h]) continue;
-            if (vif.dbg_req[h].halt_req === 1'b1 && !seen_halt_req) begin
-              seen_halt_req  = 1'b1;
-              first_halt_req = env_c.cyc;
-            end
-            if (vif.dbg_req[h].resume_req === 1'b1 && !seen_res[h]) begin
-              seen_res[h] = 1'b1;
-              if (env_c.cyc > last_res) last_res = env_c.cyc;
-            end
-            if (env_c.harts[h].n_resumes == resumes0[h]) all = 1'b0;
-            else if (env_c.harts[h].resume_cycle > last_run) last_run = env_c.harts[h].resume_cycle;
+            if (mask[h] && env_c.harts[h].n_resumes == resumes0[h]) all = 1'b0;
           end
           if (all) break;
           guard++;
@@ -61,6 +50,14 @@ class test_ctq_loader extends ctq_test_base;
         end
       end
     join
+    for (int h = 0; h < int'(nh); h++) begin
+      if (!mask[h]) continue;
+      if (!seen_halt_req || env_c.halt_rise[h] < first_halt_req)
+        first_halt_req = env_c.halt_rise[h];
+      seen_halt_req = 1'b1;
+      if (env_c.res_rise[h] > last_res) last_res = env_c.res_rise[h];
+      if (env_c.harts[h].resume_cycle > last_run) last_run = env_c.harts[h].resume_cycle;
+    end
     wait_not_busy();
     for (int h = 0; h < int'(nh); h++) begin
       if (!mask[h]) continue;
@@ -135,8 +132,10 @@ class test_ctq_loader extends ctq_test_base;
     env_c.reg_drv.idle_pct = 20;
     one(all, 32, 1'b1, 1'b0, "loader broadcast, random timing");
     for (int i = 0; i < 6; i++) begin
-      one(4'($urandom_range(all, 1)), $urandom_range(31, 1), ($urandom_range(1) == 1), 1'b0,
-          $sformatf("loader hand-over %0d", i));
+      bit [3:0] m = 4'($urandom_range(all, 1));
+      int unsigned c = $urandom_range(31, 1);
+      bit src = ($urandom_range(1) == 1);
+      one(m, c, src, 1'b0, $sformatf("loader hand-over %0d", i));
     end
   endtask
 

@@ -55,7 +55,8 @@ class test_ctq_random extends ctq_test_base;
       end
       7: begin
         bit [11:0] un[5] = '{12'h014, 12'h020, 12'h0FC, 12'h200, 12'hFFC};
-        access (rk, 2'd0, un[$urandom_range(4)], 1'($urandom), $urandom, t);
+        bit rw = ($urandom_range(1) == 1);
+        access (rk, 2'd0, un[$urandom_range(4)], rw, $urandom, t);
         void'(check(t.err, "unmapped offset not refused"));
       end
       8: begin
@@ -88,7 +89,8 @@ class test_ctq_random extends ctq_test_base;
     forever begin
       bit busy_ld = 1'b0;
       for (int h = 0; h < int'(nh); h++) begin
-        if (env_c.model.ld[h] inside {ctq_model::LdResume, ctq_model::LdHalt} ||
+        if (env_c.model.ld[h] inside {ctq_model::LdResume, ctq_model::LdHalt,
+                                      ctq_model::LdCancel, ctq_model::LdRelease} ||
             env_c.model.lpend[h])
           busy_ld = 1'b1;
       end
@@ -111,6 +113,9 @@ class test_ctq_random extends ctq_test_base;
     int unsigned n_load = 0;
     int unsigned n_src = 0;
     int unsigned n_shared = 0;
+    int unsigned n_src_bad = 0;
+    int unsigned bad0;
+    int unsigned n_src_err = 0;
     fork
       background();
     join_none
@@ -134,6 +139,13 @@ class test_ctq_random extends ctq_test_base;
       end
       if (src) fill_buffer(addr, count, words);
       else rand_words(count, words);
+      // A source read answered with err or poison fails some source-reader hand-overs.
+      env_c.tcm.bad_at = -1;
+      bad0 = env_c.tcm.n_bad;
+      if (src && $urandom_range(5) == 0) begin
+        env_c.tcm.bad_at = int'(env_c.tcm.n_acc) + $urandom_range(count - 1);
+        n_src_bad++;
+      end
       n_load += load;
       n_src += src;
       n_shared += !bcast;
@@ -185,7 +197,7 @@ class test_ctq_random extends ctq_test_base;
           end
         end
       end
-      if (load && !do_abort && !do_rst) begin
+      if (load && !do_abort && !do_rst && env_c.tcm.n_bad == bad0) begin
         for (int h = 0; h < int'(nh); h++) begin
           if (mask[h]) check_loaded(h, words, $sformatf("hand-over %0d", n));
         end
@@ -201,7 +213,10 @@ class test_ctq_random extends ctq_test_base;
         end
       end
       wait_cycles(4);
-      if (s[17]) ctrl_wr(OffStatus, 32'h0002_0000, t);
+      if (s[17]) begin
+        n_src_err++;
+        ctrl_wr(OffStatus, 32'h0002_0000, t);
+      end
       ctrl_rd(OffStatus, s);
       void'(check(
           s[23:20] == 0, $sformatf("hand-over %0d: STATUS.HELD %0h after recovery", n, s[23:20])
@@ -221,11 +236,13 @@ class test_ctq_random extends ctq_test_base;
         env_c.model.n_pop > 0 && env_c.model.n_ld_words > 0 && env_c.tcm.n_acc > 0,
         "no pops, loader writes or source reads"
     ));
+    void'(check(n_src_err > 0 || n_src_bad == 0, "no source read error reached STATUS.SRC_ERR"));
     idscp_dv_report::info(name, $sformatf(
                           {
                             "%0d hand-overs (%0d loader, %0d source reader, %0d shared), %0d ",
                             "completed, %0d aborted, %0d hart resets, %0d pushes, %0d pops, %0d ",
-                            "loader writes, %0d held, %0d refused accesses, %0d background"
+                            "loader writes, %0d held, %0d refused accesses, %0d background, %0d ",
+                            "source read errors"
                           },
                           n_handovers,
                           n_load,
@@ -239,7 +256,8 @@ class test_ctq_random extends ctq_test_base;
                           env_c.model.n_ld_words,
                           env_c.model.n_held,
                           env_c.model.n_acc_err,
-                          n_bg
+                          n_bg,
+                          n_src_err
                           ));
   endtask
 

@@ -30,9 +30,12 @@ class emu_reg_driver extends idscp_dv_driver #(emu_reg_txn);
               "cycle %0d: no response one cycle after %s", cyc, last.convert2string())
       ));
       last.err = vif.rsp.err;
-      idscp_dv_report::debug(
-          name, $sformatf(
-          "cycle %0d: %s err %0b exp %0b", cyc, last.convert2string(), vif.rsp.err, last.exp_err));
+      if (idscp_dv_report::verbose) begin
+        idscp_dv_report::debug(
+            name, $sformatf(
+            "cycle %0d: %s err %0b exp %0b", cyc, last.convert2string(), vif.rsp.err, last.exp_err
+            ));
+      end
       last.rdata = vif.rsp.rdata;
       void'(sb.check(
           vif.rsp.err === last.exp_err,
