@@ -401,6 +401,14 @@ module tb_top #(
   end
 
   // ------------------------------------------------------------------------------------------
+  // Feature tests: each file adds its probes, stimulus and checks for the tests it names, and
+  // defines a <feature>_end_checks() function that the end of the test sequence calls.
+  // ------------------------------------------------------------------------------------------
+  `include "tb_top_restart.svh"
+  `include "tb_top_errors.svh"
+  `include "tb_top_irq_dbg.svh"
+
+  // ------------------------------------------------------------------------------------------
   // Test sequence
   // ------------------------------------------------------------------------------------------
   task automatic boot_load(idscp_hex_image tcm_img);
@@ -557,6 +565,9 @@ module tb_top #(
           "control core exit code %0d (TOP_ERR_* in dv/tests/cases/top_common.h)", exit_word >> 1));
     end
     if (test_name.substr(0, 9) == "top_stream") check_stream();
+    restart_end_checks();
+    errors_end_checks();
+    irq_dbg_end_checks();
     if (bench_on) bench.report();
     for (int i = 0; i < 4000 && mem_agent.driver.outstanding() != 0; i++) @(posedge clk_core);
     mem_agent.final_check();

@@ -1,0 +1,6 @@
+// Top-level testbench, included in module tb_top: probes, stimulus and checks of the tests of
+// error injection, logging and the scrubber. errors_end_checks() runs at the end of every test and checks only the tests this file
+// names.
+
+function automatic void errors_end_checks();
+endfunction
