@@ -382,7 +382,8 @@ reader failure, `Source reader`_, has the same effect at the end of its response
   hart that has started to drain halts whether or not the request stays. A hart being resumed
   with its complete context (``LdResume``) is not affected;
 * each software destination that had popped at least one word, or had its interrupt pending,
-  gets ``ABORTED`` set; its pops answer err until it writes ``HART_ACK``. "Pending" is the
+  gets ``ABORTED`` set (a pop accepted in the cycle of a source failure counts); its pops
+  answer err until it writes ``HART_ACK``. "Pending" is the
   ``PENDING`` flop at the start of the abort's cycle (the line the hart could have seen): a
   ``PENDING`` whose condition is met only in the abort's cycle is not set and sets no
   ``ABORTED``.

@@ -393,9 +393,11 @@ module idscp_ctq_regs
     ctl_d.pending    = pend_set | (ctl_q.pending & ~ack & ~hart_rst_i & {NumHarts{!abort_ev}});
     ctl_d.irq_raised = cfg_start ? '0 : (ctl_q.irq_raised | pend_set);
     ctl_d.aborted    = ctl_q.aborted & ~ack;
+    // A pop accepted in the cycle of a source failure has returned a word of the failed
+    // hand-over, so it counts.
     for (int unsigned h = 0; h < NumHarts; h++) begin
       if (abort_ev && ctl_q.dest[h] && !cfg_q.load &&
-          ((consumed_i[h] != '0) || ctl_q.pending[h])) begin
+          ((consumed_i[h] != '0) || pop[h] || ctl_q.pending[h])) begin
         ctl_d.aborted[h] = 1'b1;
       end
     end
