@@ -33,8 +33,10 @@ idscp_cmp_csr.sv               per-hart CSRs and privilege mode
 idscp_cmp_hart_ctl.sv          per-hart run state: WFI, park, stop, debug (halt, step, abstract
                                access, halt cause, trigger skip), architectural pc
 idscp_cmp_wb.sv                WB: commit, trap, replay decision, redirect 1, trace record
-idscp_cmp_pipeline.sv          stage registers, kills, divider ownership, trigger matching,
-                               register-file injection, wiring
+idscp_cmp_trig.sv              trigger matching (execute in RR, load and store in EX) and the
+                               registered hit pulses
+idscp_cmp_rf_inj.sv            one hart's register-file error injection
+idscp_cmp_pipeline.sv          stage registers, kills, divider ownership, wiring
 idscp_cmp_core.sv              front end + pipeline
 =============================  ===============================================================
 

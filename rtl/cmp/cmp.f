@@ -11,5 +11,7 @@ idscp_cmp_div.sv
 idscp_cmp_csr.sv
 idscp_cmp_hart_ctl.sv
 idscp_cmp_wb.sv
+idscp_cmp_trig.sv
+idscp_cmp_rf_inj.sv
 idscp_cmp_pipeline.sv
 idscp_cmp_core.sv

@@ -322,41 +322,29 @@ module idscp_cmp_pipeline
       .ex_o          (ex_rr)
   );
 
-  // Execute triggers on the RR pc (flops against the trigger registers): an enter-debug
-  // match wins over a breakpoint match and over the exceptions found at fetch and decode.
-  idscp_dbg_trig_t               rr_trig_cfg;
-  logic            [NumTrig-1:0] rr_exec_hit;
-  logic            [NumTrig-1:0] rr_exec_dbg;
-
-  always_comb begin
-    rr_trig_cfg = trig_i[0];
-    for (int unsigned h = 0; h < NumHarts; h++) begin
-      if (rr_q.hart == HartIdW'(h)) begin
-        rr_trig_cfg = trig_i[h];
-      end
-    end
-  end
-
-  assign rr_exec_hit = rr_trig_q.skip ? '0 : trig_exec_hits(
-      rr_trig_cfg.exec_en, rr_trig_cfg.addr, rr_q.pc
-  );
+  // Triggers: execute matches on the RR pc, load and store matches on the EX address (the
+  // access's own exception or misalignment leaves nothing to match). An enter-debug match
+  // wins over a breakpoint match and over the exceptions found at fetch and decode.
+  logic [NumTrig-1:0] rr_trig_hit;
+  logic               rr_trig_dbg;
+  logic [NumTrig-1:0] ex_trig_hit;
+  logic               ex_trig_dbg;
+  logic               trig_fire;
 
   // Execute triggers are matched in RR, so the RR side-band carries no hits yet.
-  // The load and store enables of the RR selection are used in EX.
   logic [NumTrig-1:0] unused_rr_hit;
-  assign unused_rr_hit = rr_trig_q.hit ^ rr_trig_cfg.load_en ^ rr_trig_cfg.store_en;
-  assign rr_exec_dbg   = rr_exec_hit & ~rr_trig_cfg.action_exc;
+  assign unused_rr_hit = rr_trig_q.hit;
 
   always_comb begin
     ex_d           = ex_rr;
     ex_trig_d.skip = rr_trig_q.skip;
-    ex_trig_d.hit  = '0;
-    if (rr_exec_dbg != '0) begin
-      ex_d.exc      = '{valid: 1'b1, cause: ExcDebugTrig, tval: rr_q.pc};
-      ex_trig_d.hit = rr_exec_dbg;
-    end else if (rr_exec_hit != '0) begin
-      ex_d.exc      = '{valid: 1'b1, cause: ExcBreakpoint, tval: rr_q.pc};
-      ex_trig_d.hit = rr_exec_hit;
+    ex_trig_d.hit  = rr_trig_hit;
+    if (rr_trig_hit != '0) begin
+      ex_d.exc = '{
+          valid: 1'b1,
+          cause: rr_trig_dbg ? ExcDebugTrig : ExcBreakpoint,
+          tval: rr_q.pc
+      };
     end
   end
 
@@ -380,47 +368,42 @@ module idscp_cmp_pipeline
       .mem_o            (mem_ex)
   );
 
-  // Load and store triggers on the EX address, for an access with no earlier exception and
-  // no misalignment (a misaligned access takes its misaligned exception and matches nothing).
-  idscp_dbg_trig_t               ex_trig_cfg;
-  logic            [NumTrig-1:0] ex_data_hit;
-  logic            [NumTrig-1:0] ex_data_dbg;
-
-  always_comb begin
-    ex_trig_cfg = trig_i[0];
-    for (int unsigned h = 0; h < NumHarts; h++) begin
-      if (ex_q.hart == HartIdW'(h)) begin
-        ex_trig_cfg = trig_i[h];
-      end
-    end
-  end
-
-  assign ex_data_hit = (ex_trig_q.skip || !ex_q.dec.is_lsu || mem_ex.exc.valid) ? '0 :
-                       trig_data_hits(
-      ex_trig_cfg.load_en,
-      ex_trig_cfg.store_en,
-      ex_trig_cfg.addr,
-      mem_ex.result,
-      ex_q.dec.lsu_size,
-      ex_q.dec.lsu_op
-  );
-  assign ex_data_dbg = ex_data_hit & ~ex_trig_cfg.action_exc;
-
-  // The execute enables of the EX selection are used in RR.
-  logic [NumTrig-1:0] unused_ex_exec_en;
-  assign unused_ex_exec_en = ex_trig_cfg.exec_en;
-
   always_comb begin
     mem_d      = mem_ex;
     mem_trig_d = ex_trig_q;
-    if (ex_data_dbg != '0) begin
-      mem_d.exc      = '{valid: 1'b1, cause: ExcDebugTrig, tval: mem_ex.result};
-      mem_trig_d.hit = ex_data_dbg;
-    end else if (ex_data_hit != '0) begin
-      mem_d.exc      = '{valid: 1'b1, cause: ExcBreakpoint, tval: mem_ex.result};
-      mem_trig_d.hit = ex_data_hit;
+    if (ex_trig_hit != '0) begin
+      mem_d.exc = '{
+          valid: 1'b1,
+          cause: ex_trig_dbg ? ExcDebugTrig : ExcBreakpoint,
+          tval: mem_ex.result
+      };
+      mem_trig_d.hit = ex_trig_hit;
     end
   end
+
+  idscp_cmp_trig #(
+      .NumHarts(NumHarts)
+  ) u_trig (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .trig_i     (trig_i),
+      .rr_hart_i  (rr_q.hart),
+      .rr_pc_i    (rr_q.pc),
+      .rr_skip_i  (rr_trig_q.skip),
+      .rr_hit_o   (rr_trig_hit),
+      .rr_dbg_o   (rr_trig_dbg),
+      .ex_hart_i  (ex_q.hart),
+      .ex_check_i (ex_q.dec.is_lsu && !mem_ex.exc.valid && !ex_trig_q.skip),
+      .ex_addr_i  (mem_ex.result),
+      .ex_size_i  (ex_q.dec.lsu_size),
+      .ex_op_i    (ex_q.dec.lsu_op),
+      .ex_hit_o   (ex_trig_hit),
+      .ex_dbg_o   (ex_trig_dbg),
+      .fire_i     (trig_fire),
+      .fire_hart_i(wb_q.hart),
+      .fire_hits_i(wb_trig_q.hit),
+      .trig_hit_o (trig_hit_o)
+  );
 
   assign ex_flush_hart = ex_mispredict_hart;
 
@@ -672,61 +655,22 @@ module idscp_cmp_pipeline
     `IDSCP_ASSERT(RfOneWriter, $onehot0({wb_we, div_we, dbg_rf_we[h]}))
   end
 
-  // Register-file error injection: while inj_i[h].arm is high, the hart's next register write
-  // (x1 to x31, by WB, the divider or debug) stores its word {parity, data} with bit_a (and
-  // bit_b with double_err) inverted; an index past 32 inverts nothing. inj_done_o comes from a
-  // flop one cycle later; inj_used keeps a second write from being injected until arm falls.
+  // Register-file error injection: the hart's next register write of x1 to x31 (WB, the
+  // divider or debug) stores its word with the armed bits inverted.
   for (genvar h = 0; h < NumHarts; h++) begin : gen_rf_inj
-    logic        inj_used_q;
-    logic        inj_done_q;
-    logic        inj_fire;
-    logic [32:0] inj_mask;
-
-    always_comb begin
-      for (int unsigned b = 0; b < 33; b++) begin
-        inj_mask[b] = (inj_i[h].bit_a == 7'(b)) ||
-                      (inj_i[h].double_err && (inj_i[h].bit_b == 7'(b)));
-      end
-    end
-
-    assign inj_fire    = inj_i[h].arm && !inj_used_q && rf_we[h] && (rf_waddr[h] != '0);
-    assign rf_wflip[h] = inj_fire ? inj_mask : '0;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        inj_used_q <= 1'b0;
-        inj_done_q <= 1'b0;
-      end else begin
-        inj_used_q <= (inj_used_q || inj_fire) && inj_i[h].arm;
-        inj_done_q <= inj_fire;
-      end
-    end
-
-    assign inj_done_o[h] = inj_done_q;
-
-    `IDSCP_ASSERT_KNOWN(InjArmKnown, inj_i[h].arm)
-    `IDSCP_ASSERT(InjOncePerArm, inj_done_q |-> !inj_fire)
+    idscp_cmp_rf_inj u_rf_inj (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .inj_i (inj_i[h]),
+        .we_i  (rf_we[h] && (rf_waddr[h] != '0)),
+        .flip_o(rf_wflip[h]),
+        .done_o(inj_done_o[h])
+    );
   end
 
   // Trigger hits reported to the debug module: the triggers whose action WB took (a debug
-  // halt, or a breakpoint trap that no interrupt displaced), one cycle later from a flop.
-  logic trig_fire;
-
+  // halt, or a breakpoint trap that no interrupt displaced).
   assign trig_fire = wb_dbg_halt || (wb_trap && !wb_trap_cause[31] && (wb_trig_q.hit != '0));
-
-  for (genvar h = 0; h < NumHarts; h++) begin : gen_trig_hit
-    logic [NumTrig-1:0] trig_hit_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        trig_hit_q <= '0;
-      end else begin
-        trig_hit_q <= (trig_fire && (wb_q.hart == HartIdW'(h))) ? wb_trig_q.hit : '0;
-      end
-    end
-
-    assign trig_hit_o[h] = trig_hit_q;
-  end
 
   // ------------------------------------------------------------------------------------------
   // Per-hart CSRs and run state
@@ -935,7 +879,6 @@ module idscp_cmp_pipeline
   `IDSCP_ASSERT_KNOWN(ErrKnown, err_o)
   `IDSCP_ASSERT_KNOWN(StatusKnown, hart_status_o)
   `IDSCP_ASSERT_KNOWN(DbgRspKnown, dbg_rsp_o)
-  `IDSCP_ASSERT_KNOWN(TrigHitKnown, trig_hit_o)
   `IDSCP_ASSERT_KNOWN(InjDoneKnown, inj_done_o)
   `IDSCP_ASSERT(TrigHaltNotTrap, wb_dbg_halt |-> !wb_trap && !wb_commit && !wb_redirect)
 
