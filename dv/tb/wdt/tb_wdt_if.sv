@@ -1,0 +1,29 @@
+// Signals of the watchdog testbench: both clocks and resets, the register target, the status,
+// interrupt and event outputs (sized for four harts; the testbench connects NumHarts of them)
+// and the system reset request.
+interface tb_wdt_if (
+    input logic clk_core_i,
+    input logic clk_aon_i
+);
+
+  import idscp_pkg::*;
+
+  logic             rst_core_n;
+  logic             rst_aon_n;
+  // Register target (clk_core)
+  logic             req_valid;
+  idscp_reg_req_t   req;
+  logic             req_ready;
+  logic             rsp_valid;
+  idscp_reg_rsp_t   rsp;
+  // Status, interrupt and events (clk_core)
+  logic             hart_timeout  [4];
+  logic             stage1;
+  idscp_irq_t       irq;
+  idscp_err_event_t err           [4];
+  idscp_err_event_t err_stage1;
+  idscp_err_event_t err_access;
+  // System reset request (clk_aon)
+  logic             sys_reset_req;
+
+endinterface
