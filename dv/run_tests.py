@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Idaho-SCP test runner.
 
-Finds dv/tb/*/tests.list, builds each testbench once per configuration named in its list
+Finds dv/tb/*/tests.list (and tests_<area>.list beside it), builds each testbench once per configuration named in its list
 (Verilator --binary into build/test/<tb>-<config>/), runs every line with a fixed seed from
 random initial state, and prints one line per test and a closing line "N passed, N failed".
 
@@ -44,20 +44,23 @@ def parse_lists(tb_filter):
     tests = []
     tb_root = os.path.join(ROOT, "dv", "tb")
     for tb in sorted(os.listdir(tb_root)):
-        path = os.path.join(tb_root, tb, "tests.list")
-        if not os.path.isfile(path) or (tb_filter and tb not in tb_filter):
+        tb_dir = os.path.join(tb_root, tb)
+        if not os.path.isdir(tb_dir) or (tb_filter and tb not in tb_filter):
             continue
-        with open(path) as f:
-            for lineno, line in enumerate(f, 1):
-                words = line.split("#", 1)[0].split()
-                if not words:
-                    continue
-                if len(words) < 2 or words[0] not in CONFIGS:
-                    sys.exit(f"{path}:{lineno}: expected '<config> <test-name> ...'")
-                plusargs = [w for w in words[2:] if w.startswith("+")]
-                progs = [w[5:] for w in words[2:] if w.startswith("prog=")]
-                tests.append(Test(tb, words[0], words[1], plusargs,
-                                  progs[0] if progs else None, "qemu" in words[2:]))
+        lists = sorted(n for n in os.listdir(tb_dir) if re.fullmatch(r"tests(_\w+)?\.list", n))
+        for name in lists:
+            path = os.path.join(tb_dir, name)
+            with open(path) as f:
+                for lineno, line in enumerate(f, 1):
+                    words = line.split("#", 1)[0].split()
+                    if not words:
+                        continue
+                    if len(words) < 2 or words[0] not in CONFIGS:
+                        sys.exit(f"{path}:{lineno}: expected '<config> <test-name> ...'")
+                    plusargs = [w for w in words[2:] if w.startswith("+")]
+                    progs = [w[5:] for w in words[2:] if w.startswith("prog=")]
+                    tests.append(Test(tb, words[0], words[1], plusargs,
+                                      progs[0] if progs else None, "qemu" in words[2:]))
     return tests
 
 
