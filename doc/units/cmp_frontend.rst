@@ -52,9 +52,6 @@ port                   dir    type                      description
                                                         the cycle after it rises
 ``hart_sleep_i``       in     [NumHarts]                WFI, parked, stopped, halted or
                                                         quiescing: no new fetch for the hart
-``hart_idle_o``        out    [NumHarts]                no fetch of the hart in flight (its
-                                                        accepted request is answered in the
-                                                        next cycle); part of QUIESCED
 **instruction cache**
 ``ic_req_valid_o``     out    logic                     fetch request
 ``ic_req_ready_i``     in     logic                     request accepted when both are high
@@ -234,9 +231,12 @@ or IF2 flush of the hart happens in the response cycle.
 Quiesce
 -------
 
-A hart whose ``hart_sleep_i`` is high sends no new request from that cycle on; the request
-accepted in the cycle before is answered in the next, so ``hart_idle_o`` is high from the
-second cycle of the sleep. A ``hit = 0`` answer leaves the refill to the instruction cache (its
+A hart whose ``hart_sleep_i`` is high sends no new request from that cycle on (asserted); the
+request accepted in the cycle before is answered in the next, so from the second cycle of the
+sleep the hart has no fetch in flight. The compute core derives that from the cache port
+itself: a hart's fetch is in flight exactly when the cycle's response is the hart's (one fetch
+in flight at most, answered one cycle after acceptance), and ``HART_STATUS.QUIESCED`` waits for
+it. A ``hit = 0`` answer leaves the refill to the instruction cache (its
 ``ic_hart_idle`` reports it to the hart run controller); the hart keeps its wait state, which a
 hart reset clears. The fetch buffer and word queue keep their contents (nothing outstanding);
 a reset drops them.

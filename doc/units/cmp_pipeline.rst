@@ -11,8 +11,10 @@ scoreboard and forwarding so that a hart running alone also issues back to back.
 
 ``idscp_cmp_core`` instantiates the front end (``idscp_cmp_frontend``, :doc:`cmp_frontend`)
 and the pipeline (``idscp_cmp_pipeline``), which this page describes, and has no logic of its
-own. The hart reset, boot pc and fetch enable of the hart control go straight to the front end;
-the front end's per-hart fetch idle goes to the pipeline for ``hart_status.quiesced``.
+own but one decode: a hart's fetch is in flight while the instruction cache's response of the
+cycle is the hart's (the front end has one fetch in flight at most, answered one cycle after
+acceptance), which ``hart_status.quiesced`` excludes. The hart reset, boot pc and fetch enable
+of the hart control go straight to the front end.
 
 Files
 -----
@@ -333,8 +335,8 @@ trace_o, trace_hart_o  out     retirement trace
 err_o                  out     register parity error event, from a register
 =====================  ======  ================================================================
 
-Pipeline only (to the front end): ``fe_idle_i`` (no fetch of the hart in flight),
-``fe_valid_i``, ``fe_insn_i``, ``fe_pop_o`` (at most one bit,
+Pipeline only: ``fe_idle_i`` (no fetch of the hart in flight, from the core's decode); to the
+front end ``fe_valid_i``, ``fe_insn_i``, ``fe_pop_o`` (at most one bit,
 combinational from the heads), ``redirect_o[1:0]`` (index 0 from EX, index 1 from WB; for one
 hart in one cycle index 1 wins, and the pipeline then drops the index 0 instruction itself),
 ``bp_update_o`` (every resolved control transfer, and a non-control-transfer instruction that

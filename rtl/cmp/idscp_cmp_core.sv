@@ -10,8 +10,8 @@
 // register-file parity error event, the debug triggers and hits, and the register-file error
 // injection. The hart reset, boot pc and fetch enable of the hart control go to the front end
 // directly; the pipeline tells the front end which harts sleep (WFI, parked, stopped, halted
-// or quiescing) and takes its per-hart fetch idle for HART_STATUS.QUIESCED. No logic of its
-// own besides the wiring.
+// or quiescing); a hart's fetch is in flight while the cache's response of the cycle is the
+// hart's, which HART_STATUS.QUIESCED excludes. No logic of its own besides that decode.
 module idscp_cmp_core
   import idscp_cfg_pkg::*;
   import idscp_pkg::*;
@@ -75,6 +75,13 @@ module idscp_cmp_core
   redirect_t  [         1:0]       redirect;
   bp_update_t                      bp_update;
 
+  // The front end has at most one fetch in flight, answered exactly one cycle after its
+  // acceptance with the hart of the request: a hart's fetch is in flight exactly when this
+  // cycle's response is the hart's (a sleeping or quiescing hart sends no new request).
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_fe_idle
+    assign fe_idle[h] = !(ic_rsp_valid_i && (ic_rsp_i.hart == HartIdW'(h)));
+  end
+
   for (genvar h = 0; h < NumHarts; h++) begin : gen_hart_ctrl
     assign hart_rst[h]      = hart_ctrl_i[h].rst_req;
     assign hart_boot_pc[h]  = hart_ctrl_i[h].boot_pc;
@@ -90,7 +97,6 @@ module idscp_cmp_core
       .hart_boot_pc_i (hart_boot_pc),
       .hart_fetch_en_i(hart_fetch_en),
       .hart_sleep_i   (hart_sleep),
-      .hart_idle_o    (fe_idle),
       .ic_req_valid_o (ic_req_valid_o),
       .ic_req_ready_i (ic_req_ready_i),
       .ic_req_o       (ic_req_o),

@@ -11,8 +11,7 @@
 // hart reset drops only that hart's buffers and in-flight fetch; it fetches from the new pc in
 // the next cycle. A hit = 0 answer parks the hart until its ic_wake_i bit; it then re-requests
 // the missed word. Responses younger than a redirect, flush or miss of their hart are dropped.
-// Branch updates are registered once before they train the predictor. hart_idle_o: no fetch
-// of the hart is in flight (a quiesced or sleeping hart sends none, so it stays idle).
+// Branch updates are registered once before they train the predictor.
 module idscp_cmp_frontend
   import idscp_pkg::*;
   import idscp_cmp_pkg::*;
@@ -29,7 +28,6 @@ module idscp_cmp_frontend
     input logic [NumHarts-1:0][31:0] hart_boot_pc_i,
     input logic [NumHarts-1:0] hart_fetch_en_i,  // fetch starts the cycle after it rises
     input logic [NumHarts-1:0] hart_sleep_i,  // WFI or parked: no fetch
-    output logic [NumHarts-1:0] hart_idle_o,  // no fetch request of the hart in flight
     // Instruction cache
     output logic ic_req_valid_o,
     input logic ic_req_ready_i,
@@ -168,9 +166,6 @@ module idscp_cmp_frontend
       inflight[h]     = if1_valid_q && if1_hart_dec[h];
     end
   end
-
-  // A request accepted in this cycle is answered in the next; a sleeping hart sends none.
-  assign hart_idle_o   = ~inflight;
 
   // A response survives unless its request was killed or its hart is flushed now.
   assign rsp_live      = if1_valid_q && !if1_kill_q && !(|(if1_hart_dec & (flush | pred_flush)));
@@ -447,7 +442,6 @@ module idscp_cmp_frontend
   `IDSCP_ASSERT_KNOWN(IcReqValidKnown, ic_req_valid_o)
   `IDSCP_ASSERT_KNOWN_IF(IcReqKnown, ic_req_o, ic_req_valid_o)
   `IDSCP_ASSERT_KNOWN(FeValidKnown, fe_valid_o)
-  `IDSCP_ASSERT_KNOWN(HartIdleKnown, hart_idle_o)
   `IDSCP_ASSERT(SleepSendsNothing, ic_req_valid_o |-> !(|(sel_gnt & hart_sleep_i)))
   `IDSCP_ASSERT_KNOWN_IF(RspKnown, {ic_rsp_i.hit, ic_rsp_i.err}, ic_rsp_valid_i)
 
