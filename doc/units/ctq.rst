@@ -374,7 +374,9 @@ reader failure, `Source reader`_, has the same effect at the end of its response
   is dropped;
 * each register loader of the hand-over: a hart with at least one register written, or with
   its first ``reg_req`` in flight, and not yet resumed goes to ``LdHeld``: its ``reg_req`` in
-  flight completes (held until ``reg_ack``), then it stays halted and ``STATUS.HELD[h]`` is set;
+  flight completes (held until ``reg_ack``), then it stays halted and ``STATUS.HELD[h]`` is set
+  (it reads 1 from the cycle after that ``reg_ack``, or from the cycle after the abort when no
+  write was in flight);
   a hart halted with no word written gets ``resume_req`` (``LdRelease``) and continues at its
   own pc; a hart held in reset gets ``halt_req`` dropped at once; a hart still halting keeps
   ``halt_req`` until it reports ``halted`` (``LdCancel``) and is then resumed the same way,

@@ -234,7 +234,8 @@ module idscp_ctq_loader
 
   assign mismatch_o = |mm;
   assign fin_o      = st_q.fin;
-  assign held_o     = (st_q.state == LdHeld);
+  // STATUS.HELD once the write in flight at the failure has completed.
+  assign held_o     = (st_q.state == LdHeld) && !st_q.rreq;
 
   always_comb begin
     dbg_req_o            = DbgReqNone;
