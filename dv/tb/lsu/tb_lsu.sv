@@ -114,8 +114,11 @@ module tb_lsu #(
       .err_o          (lsu_err)
   );
 
+  // Client 0 of the manager (the control core's port at the top level), driven by directed tests.
+  axi_mgr_req_t cl0_req;
+
   always_comb begin
-    client_req[0] = '0;
+    client_req[0] = cl0_req;
     client_req[1] = '0;
     client_req[2] = lsu_axi_req;
     client_req[3] = '0;
@@ -150,7 +153,7 @@ module tb_lsu #(
   );
 
   // R-channel modifier between the SoC port and the manager, armed by a test for the next burst
-  // of one ID (then disarmed): MgShort sets RLAST on the second beat and hides the rest; MgLong
+  // of one ID class (then disarmed): MgShort sets RLAST on the second beat and hides the rest; MgLong
   // clears RLAST on the fourth beat and adds a fifth beat with RLAST (the memory is held
   // meanwhile); MgPoison sets the RUSER poison bit on beat mg_poison_beat.
   typedef enum int {
@@ -160,12 +163,13 @@ module tb_lsu #(
     MgPoison
   } mg_mode_e;
 
-  mg_mode_e          mg_mode = MgNone;
-  bit          [5:0] mg_id;
-  int unsigned       mg_beat = 0;
-  int unsigned       mg_poison_beat = 0;
-  bit                mg_extra = 1'b0;
-  int unsigned       mg_done = 0;
+  mg_mode_e            mg_mode = MgNone;
+  axi_id_class_e       mg_class;
+  bit            [5:0] mg_id;  // ID of the burst being modified
+  int unsigned         mg_beat = 0;
+  int unsigned         mg_poison_beat = 0;
+  bit                  mg_extra = 1'b0;
+  int unsigned         mg_done = 0;
 
   always_comb begin
     mgr_rsp  = mgr_rsp_raw;
@@ -178,7 +182,8 @@ module tb_lsu #(
       mgr_rsp.r.last   = 1'b1;
       mgr_rsp.r.user   = '0;
       conn_req.r_ready = 1'b0;
-    end else if (mgr_rsp_raw.r_valid && mg_mode != MgNone && 6'(mgr_rsp_raw.r.id) == mg_id) begin
+    end else if (mgr_rsp_raw.r_valid && mg_mode != MgNone && mgr_rsp_raw.r.id.class_ == mg_class &&
+                 (mg_beat == 0 || 6'(mgr_rsp_raw.r.id) == mg_id)) begin
       unique case (mg_mode)
         MgShort: begin
           if (mg_beat == 1) mgr_rsp.r.last = 1'b1;
@@ -201,10 +206,12 @@ module tb_lsu #(
     end else if (mg_extra) begin
       mg_extra <= 1'b0;
     end else if (mgr_rsp_raw.r_valid && conn_req.r_ready && mg_mode != MgNone &&
-                 6'(mgr_rsp_raw.r.id) == mg_id) begin
+                 mgr_rsp_raw.r.id.class_ == mg_class &&
+                 (mg_beat == 0 || 6'(mgr_rsp_raw.r.id) == mg_id)) begin
       // Only the mode's own burst is counted; the ready of the manager's R FIFO is taken from
       // the request it drives.
       if (mgr_req.r_ready) begin
+        mg_id   <= 6'(mgr_rsp_raw.r.id);
         mg_beat <= mg_beat + 1;
         if (mgr_rsp_raw.r.last) begin
           mg_beat <= 0;
@@ -295,6 +302,9 @@ module tb_lsu #(
   bit issued;
   bit issued_cancel;  // the issued request's hart was cancelled
   bit cancel_set[4];  // set by a test: hart_cancel_i from the next request on
+  // Set by a directed test: the hart's next completed operation must fault, with this poison.
+  bit force_fault[4];
+  bit force_poison[4];
   int issued_hart;
   lsu_req_t issued_req;
   int unsigned issue_pct = 90;
@@ -445,7 +455,7 @@ module tb_lsu #(
   endtask
 
   task automatic check_done(int h, lsu_req_t r);
-    bit        exp_fault = model.faults(r);
+    bit        exp_fault = model.faults(r) || force_fault[h];
     bit        predictable;
     bit [31:0] exp;
     void'(hart_op[h].pop_front());
@@ -463,6 +473,21 @@ module tb_lsu #(
             lsu_rsp.fault,
             exp_fault)
     ));
+    if (force_fault[h]) begin
+      void'(tb_check(
+          lsu_rsp.poison == force_poison[h],
+          $sformatf(
+              "cycle %0d hart %0d op %s addr %08h: poison %0b, expected %0b",
+              cyc,
+              h,
+              r.op.name(),
+              r.addr,
+              lsu_rsp.poison,
+              force_poison[h])
+      ));
+      force_fault[h]  = 1'b0;
+      force_poison[h] = 1'b0;
+    end
     if (lsu_rsp.fault) faults_seen++;
     // A compute access the TCM firewall blocks is reported by the TCM.
     if (exp_fault && lsu_rsp.fault && ((model.region(
@@ -514,6 +539,9 @@ module tb_lsu #(
   `include "test_lsu_store_order.sv"
   `include "test_lsu_cancel.sv"
   `include "test_lsu_inject.sv"
+  `include "test_lsu_burst.sv"
+  `include "test_lsu_snoop.sv"
+  `include "test_lsu_mgr.sv"
 
   initial begin
     string test_name;
@@ -529,6 +557,7 @@ module tb_lsu #(
     lsu_req                  = '0;
     hart_cancel              = '0;
     ctrl_d_valid             = 1'b0;
+    cl0_req                  = '0;
     ctrl_d_req               = '0;
     tcm_inj                  = '0;
     foreach (lsu_inj[i]) lsu_inj[i] = ErrInjNone;
@@ -537,6 +566,8 @@ module tb_lsu #(
     for (int h = 0; h < 4; h++) begin
       hart_wait[h]      = 1'b0;
       cancel_set[h]     = 1'b0;
+      force_fault[h]    = 1'b0;
+      force_poison[h]   = 1'b0;
       hart_hold[h]      = 1'b0;
       hold_on_replay[h] = 1'b0;
     end
@@ -561,6 +592,9 @@ module tb_lsu #(
       "lsu_store_order":    test_store_order();
       "lsu_cancel":         test_lsu_cancel();
       "lsu_inject":         test_lsu_inject();
+      "lsu_burst":          test_lsu_burst();
+      "lsu_snoop":          test_lsu_snoop();
+      "lsu_mgr":            test_lsu_mgr();
       default:              run_test(test_name, ops);
     endcase
     err_sb.final_check();
