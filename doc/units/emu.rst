@@ -122,24 +122,34 @@ Input map
 
 The unit does not depend on this map: allocation priority comes from the severity and a round
 robin among the inputs, and an input's position only sets its place in the round robin. The
-top level fills the inputs in this order (counts for server-main):
+top level (``rtl/top/idscp_top.sv``, the ``Ev*`` constants) fills the inputs in this order;
+*H* is the number of compute harts, so ``NumErrIn`` = 28 + *H*: 32 in server-main, 30 in
+bringup-min.
 
-=======  ==============================================  ==================================
-index    source unit and output                          sources carried
-=======  ==============================================  ==================================
-0-4      TCM subsystem ``err_o[0..4]``                   ITCM, DTCM banks, firewall
-5        control core ``err_o``                          control-core voter
-6        context transfer queue ``err_o``                queue voter
-7        compute pipeline ``err_o``                      register parity
-8        instruction cache ``err_o``                     tag and data parity
-9-11     load-store unit ``err_o[0..2]``                 D-cache data, tag, write-through
-                                                         bus error
-12-13    AXI4 manager ``err_o[0..1]``                    bus read, bus write
-14-15    AXI4 subordinate read and write errors          subordinate access errors
-16-19    peripheral crossbar ``err_event_o[0..3]``       register access errors
-20-23    watchdog ``err_o[h]``                           per-hart timeout
-24       watchdog ``err_stage1_o``                       first-stage expiry
-=======  ==============================================  ==================================
+=========  ==============================================  ===================================
+index      source unit and output                          sources carried
+=========  ==============================================  ===================================
+0-4        TCM subsystem ``err_o[0..4]``                   ITCM (with its scrubber), DTCM bank
+                                                           0 and 1 (with theirs), firewall on
+                                                           the compute data and fetch ports
+5          control core ``err_o``                          control-core voter
+6          control core ``err_timeout_o``                  register or device access time-out
+7          TCM port multiplexer (top level)                voter of its response-routing flop
+8          context transfer queue ``err_o``                queue voter
+9          compute pipeline ``err_o``                      register parity
+10-12      instruction cache ``err_o[0..2]``               tag parity, data parity, refill
+                                                           burst length
+13-17      load-store unit ``err_o[0..4]``                 D-cache data, tag, write-through
+                                                           bus error, store buffer, refill
+                                                           burst length
+18-19      AXI4 manager ``err_o[0..1]``                    bus read, bus write
+20-21      AXI4 subordinate read and write errors          subordinate access and firewall
+                                                           refusals
+22-25      peripheral crossbar ``err_event_o[0..3]``       register access errors per requester
+26         watchdog ``err_access_o``                       refused watchdog access, early kick
+27         watchdog ``err_stage1_o``                       first-stage expiry
+28-31      watchdog ``err_o[h]``                           per-hart timeout
+=========  ==============================================  ===================================
 
 Registers
 ---------

@@ -45,11 +45,11 @@ module idscp_cmp_core
     // Debug
     input  idscp_dbg_req_t     [NumHarts-1:0]              dbg_req_i,
     output idscp_dbg_rsp_t     [NumHarts-1:0]              dbg_rsp_o,
-    // Triggers and injection default to inactive when the port is left open.
-    input  idscp_dbg_trig_t    [NumHarts-1:0]              trig_i = '0,
+    // Trigger configuration from the debug module, and the triggers that fired
+    input  idscp_dbg_trig_t    [NumHarts-1:0]              trig_i,
     output logic               [NumHarts-1:0][NumTrig-1:0] trig_hit_o,
     // Register-file error injection (error management unit, InjRegfile0 + h)
-    input  idscp_err_inj_t     [NumHarts-1:0]              inj_i = '0,
+    input  idscp_err_inj_t     [NumHarts-1:0]              inj_i,
     output logic               [NumHarts-1:0]              inj_done_o,
     // Retirement trace
     output idscp_trace_t                                   trace_o,

@@ -22,7 +22,7 @@ module idscp_hrc
 ) (
     input  logic                              clk_i,
     // verilator lint_off SYNCASYNCNET
-    input  logic                              rst_ni,               // also sampled by assertions
+    input  logic                              rst_ni,          // also sampled by assertions
     // verilator lint_on SYNCASYNCNET
     // Register target port
     input  logic                              req_valid_i,
@@ -33,11 +33,10 @@ module idscp_hrc
     // Per-hart control and status (compute core)
     output idscp_hart_ctrl_t   [NumHarts-1:0] hart_ctrl_o,
     input  idscp_hart_status_t [NumHarts-1:0] hart_status_i,
-    // Per-hart memory side (instruction cache, load-store unit, AXI4 manager); an idle input
-    // left open reads idle
-    output logic               [NumHarts-1:0] hart_cancel_o,        // level: drop the hart's state
-    input  logic               [NumHarts-1:0] ic_hart_idle_i = '1,  // nothing of the hart pending
-    input  logic               [NumHarts-1:0] lsu_hart_idle_i = '1
+    // Per-hart memory side (instruction cache, load-store unit, AXI4 manager)
+    output logic               [NumHarts-1:0] hart_cancel_o,   // level: drop the hart's state
+    input  logic               [NumHarts-1:0] ic_hart_idle_i,  // nothing of the hart pending
+    input  logic               [NumHarts-1:0] lsu_hart_idle_i
 );
 
   `include "idscp_assert.svh"
