@@ -385,10 +385,9 @@ reader failure, `Source reader`_, has the same effect at the end of its response
   with its complete context (``LdResume``) is not affected;
 * each software destination that had popped at least one word, or had its interrupt pending,
   gets ``ABORTED`` set (a pop accepted in the cycle of a source failure counts); its pops
-  answer err until it writes ``HART_ACK``. "Pending" is the
-  ``PENDING`` flop at the start of the abort's cycle (the line the hart could have seen): a
-  ``PENDING`` whose condition is met only in the abort's cycle is not set and sets no
-  ``ABORTED``.
+  answer err until it writes ``HART_ACK``. "Pending" includes a ``PENDING`` whose condition is
+  met in the abort's cycle (the abort keeps it from being set, but the words were there for the
+  hart).
 
 Corner case, "an abort mid-broadcast after one hart has consumed half the context" (register
 loader): hart 0 has x1 to x16 written, the others have fewer or more. After the abort no hart

@@ -315,6 +315,7 @@ module idscp_ctq_regs
   logic                    stop;
   logic     [NumHarts-1:0] rst_rise;
   logic     [NumHarts-1:0] remove;
+  logic     [NumHarts-1:0] pend_due;  // PENDING's condition is met in this cycle
   logic     [NumHarts-1:0] pend_set;
 
   assign cfg_new = cfg_from_word(
@@ -382,9 +383,10 @@ module idscp_ctq_regs
     // Set once per hand-over, when min(COUNT, Entries) words are unread by the hart or the
     // last word is pushed, from the registered counts; never while the hart is held in reset
     // (it is set after release).
-    assign pend_set[h] = ctl_q.busy && !cfg_q.load && ctl_q.dest[h] && !ctl_q.irq_raised[h] &&
+    assign pend_due[h] = ctl_q.busy && !cfg_q.load && ctl_q.dest[h] && !ctl_q.irq_raised[h] &&
                          ((unread[h] >= WordCntW'(Entries)) || (pushed_i == cfg_q.count)) &&
-                         !hart_rst_i[h] && !abort_ev;
+                         !hart_rst_i[h];
+    assign pend_set[h] = pend_due[h] && !abort_ev;
   end
 
   always_comb begin
@@ -394,10 +396,10 @@ module idscp_ctq_regs
     ctl_d.irq_raised = cfg_start ? '0 : (ctl_q.irq_raised | pend_set);
     ctl_d.aborted    = ctl_q.aborted & ~ack;
     // A pop accepted in the cycle of a source failure has returned a word of the failed
-    // hand-over, so it counts.
+    // hand-over, and a PENDING due in the abort's cycle is dropped by it: both count.
     for (int unsigned h = 0; h < NumHarts; h++) begin
       if (abort_ev && ctl_q.dest[h] && !cfg_q.load &&
-          ((consumed_i[h] != '0) || pop[h] || ctl_q.pending[h])) begin
+          ((consumed_i[h] != '0) || pop[h] || ctl_q.pending[h] || pend_due[h])) begin
         ctl_d.aborted[h] = 1'b1;
       end
     end
