@@ -16,20 +16,25 @@ Files
 file                      contents
 ========================  ==================================================================
 idscp_axi_mgr_pkg.sv      unit-local types (outstanding-table entry, error-port indices)
-idscp_axi_mgr_resp.sv     outstanding-transaction table, response routing, local DECERR
-                          responses, error events
-idscp_axi_mgr.sv          top: arbitration, windows, W lock, credit counter, channel registers
+idscp_axi_mgr_resp.sv     outstanding-transaction table, response routing, per-client response
+                          buffers, local DECERR responses, error events
+idscp_axi_mgr.sv          top: arbitration, windows, W order FIFO, credit counter, channel
+                          registers
 ========================  ==================================================================
 
 Parameters
 ----------
 
-==============  ======================  ========================================================
-name            type                    use
-==============  ======================  ========================================================
-``Cfg``         ``idscp_cfg_t``         ``AxiMaxOutstanding`` (1 to 8); default ``ServerMain``
-``NumClients``  ``int unsigned``        client ports, 1 to 8; default 4
-==============  ======================  ========================================================
+===============  ======================  =======================================================
+name             type                    use
+===============  ======================  =======================================================
+``Cfg``          ``idscp_cfg_t``         ``AxiMaxOutstanding`` (1 to 8); default ``ServerMain``
+``NumClients``   ``int unsigned``        client ports, 1 to 8; default 4
+``RspBuffered``  ``logic [NumClients]``  clients whose ``b_ready``/``r_ready`` may be low: their
+                                         responses are buffered (default ``4'b1001``: control
+                                         core and debug module); every other client must keep
+                                         ``b_ready`` and ``r_ready`` high (assumed)
+===============  ======================  =======================================================
 
 Ports
 -----
@@ -49,26 +54,38 @@ Client ports ``client_req_i[NumClients]`` (``axi_mgr_req_t``), ``client_rsp_o[Nu
 
 ``mgr_req_o`` (``axi_mgr_req_t``), ``mgr_rsp_i`` (``axi_mgr_rsp_t``)
   The top-level AXI4 manager port. Every output comes from a register; no input reaches an
-  output combinationally.
+  output combinationally. ``mgr_rsp_i.r.user`` carries the SoC's RUSER bits
+  (``MgrRUserW`` = 1): bit ``RUserPoison`` (bit 0) set on an R beat marks its data poisoned. The
+  top level drives it from the port ``m_axi_ruser_i`` (tied to 0 where the SoC has no poison);
+  the manager forwards it to the client with the beat.
 
 ``err_o[AxiMgrNumErr]`` (``idscp_err_event_t``)
   Index ``AxiMgrErrRead``: ``ErrSrcBusRead``; index ``AxiMgrErrWrite``: ``ErrSrcBusWrite``;
-  both ``SevUncorrectable``, with the SoC address (the hart address for a local DECERR) and the
-  resp (or, for a dropped response, the ID) in the syndrome. The requester is ``SrcHart`` with
-  the ID index for the per-hart classes (``IdClassIcacheRefill``, ``IdClassCmpUncached``),
+  both ``SevUncorrectable``, with the SoC address (the hart address for a local DECERR) and in
+  the syndrome the first error resp in bits 1:0 and, for reads, RUSER poison in bit 2 (or, for
+  a dropped response, the ID). A read is reported once, at its last beat, when any beat had an
+  error resp or the poison bit. The requester is ``SrcHart`` with the ID index for the
+  per-hart classes (``IdClassIcacheRefill``, ``IdClassCmpUncached``, ``IdClassStoreBuf``),
   ``SrcCtrl`` for the control core, ``SrcDebug`` for the debug module and ``SrcCache`` for the
-  data cache refills and the store buffer (its ID index is not a hart). One-cycle pulses from
-  registers.
+  data cache refills (their ID index is an MSHR). One-cycle pulses from registers.
 
 Function
 --------
 
 Address channels. AR and AW each have a round-robin arbiter (``idscp_arb_rr``) over the
 clients. A client is eligible when its address is mapped and a credit is free, or when its
-address is unmapped and the local response engine of that channel is free. An AW is granted only
-when the W channel is not locked; the grant locks W to that client until the beat with
-``last``, and its first beat may pass in the grant cycle, so single-beat writes of one client
-go out at one per cycle.
+address is unmapped and the local response engine of that channel is free (for writes: no
+unmapped write between its AW grant and its local B); a client in ``RspBuffered`` also needs
+room in its response buffer for every beat of the answer (reads: ``len + 1`` beats; at most two
+beats of each channel in flight per buffered client, so such a client issues single beats).
+
+W order. Every AW grant pushes its client (with the local-answer flag, ID and address) into a
+two-entry W order FIFO; W beats are taken from the client at the head until the beat with
+``last``, which pops it. AW is eligible while the W order FIFO has room. The W grant therefore
+depends only on registers and on the head client's own ``w_valid``, never on another client's
+requests in the same cycle; W leaves in AW order. A write's first W beat passes at the earliest
+in the cycle after its AW grant; single-beat writes of one client still go out at one per cycle
+(the next AW is granted while the previous W passes).
 
 Windows, applied to the granted address:
 
@@ -88,8 +105,10 @@ above.
 
 Outstanding limit. A credit counter counts the transactions sent out (AR and AW grants of mapped
 addresses, two in one cycle when both channels grant) minus the completed ones (R with
-``last``, B). An address is granted only if the counter stays at or below
-``AxiMaxOutstanding``; the AW arbiter sees the credits left after this cycle's AR grant.
+``last``, B). The eligibility of both channels comes from the registered count: with two or
+more credits free both channels may take one; with exactly one free, the channel whose turn it
+is (a bit toggled every cycle) may take it. So neither channel's grant depends on the other
+channel's requests in the same cycle, and neither can starve the other of the last credit.
 
 Outstanding table. ``AxiMaxOutstanding`` entries, allocated at the grant, each holding the
 direction, the ID, the 40-bit address and an order number among the entries of the same
@@ -101,13 +120,23 @@ forwarded, no credit returned) and reported.
 
 Response routing. B and R go to the client named by the ID class (control core
 ``IdClassCtrlUncached`` to client 0, ``IdClassIcacheRefill`` to 1, ``IdClassDcacheRefill``,
-``IdClassStoreBuf``, ``IdClassCmpUncached`` to 2, ``IdClassDebug`` to 3); ``ready`` comes from
-that client.
+``IdClassStoreBuf``, ``IdClassCmpUncached`` to 2, ``IdClassDebug`` to 3). The response side
+never waits for a client: each client's response goes either straight to the client (which
+keeps ``ready`` high) or into that client's two-entry B and R buffers (``idscp_fifo_sync``),
+whose room was reserved at the address grant, so the bus B and R FIFOs pop in every cycle
+and a client that is not ready holds up nobody else. Each client port carries its own
+payload, so responses to different clients leave in the same cycle.
+
+Local DECERR responses take the client's response channel in any cycle in which no bus
+response goes to the same client; when a local beat and a bus beat want the same client in
+one cycle, they take turns (the one that lost wins the next cycle), so a stream of bus reads
+cannot starve a local DECERR and a local burst cannot block bus responses (which wait in the
+bus FIFO for that cycle).
 
 Channel registers. AW, W and AR towards the bus and B and R from the bus each pass a two-entry
 ``idscp_fifo_sync`` (registered valid, data and ready), so the port keeps one beat per cycle on
 every channel and no path runs from an AXI input to an AXI output. Latency through the manager:
-one cycle on each direction.
+one cycle on each direction, one more for the responses of a buffered client.
 
 Timing: the longest path is a client's address valid through the round-robin arbiter, the
 window multiplexer and the credit check into the AW or AR register (about 1 ns); the response
@@ -122,6 +151,11 @@ checked at the response FIFOs' inputs) and of each client port (assumptions on t
 and W, assertions on its B and R); one-hot AR and AW grants, one-hot response routing and table
 matches; credit counter at most ``AxiMaxOutstanding``, never incremented past it, never decremented
 below zero, and equal to the number of valid table entries; local engines started only when free;
+a local beat that lost its turn leaves in the next cycle (``LocalRNotStarved``,
+``LocalBNotStarved``); no beat is pushed into a full client buffer (``SinkBRoom``,
+``SinkRRoom``) and a buffered client's reserved beats stay within its buffer; clients without a
+buffer keep ``b_ready`` and ``r_ready`` high (assumed, ``DirectBReady``, ``DirectRReady``); at
+most one unmapped write between AW grant and local B; W accepted only for the W order head;
 assert-known on the outputs: every valid and ready, the AW, W and AR payloads and each client's B
 and R payloads (``client_rsp_o``) while their valid is high, and the error events (``valid`` always,
 the whole event while ``valid`` is high). The per-client checks read packed per-client vectors built
@@ -133,13 +167,20 @@ Verification status
 
 What ran, in the repository: the load-store unit's testbench (``python3 dv/run_tests.py --tb
 lsu``) drives the manager as client 2 against an AXI4 memory agent with random latency,
-back-pressure and SLVERR/DECERR injection; the top-level tests (``--tb top``) run all three
-built clients through it with non-identity windows. ``make lint`` and ``make elab`` cover it in
-both configurations.
+back-pressure and SLVERR/DECERR injection, and client 0 from its directed test ``lsu_mgr``:
+client 0 holds ``r_ready`` low with two reads outstanding for 600 cycles while client 2's
+responses keep flowing (the same test fails on a manager with one shared response FIFO: no R
+beat reached client 2), then receives both words; unmapped reads of client 0 under streaming
+refills of client 2 are answered within 16 cycles and reported; writes of client 0 with W
+offered five cycles after AW complete while client 2 stores. ``lsu_burst`` sets the RUSER poison
+bit on refill and device-read beats and checks the manager's event (syndrome bit 2). Lint
+(Verilator ``-Wall``, slang), Yosys elaboration (``hierarchy -check; proc; check -assert``, no
+latch) of the manager alone and the Verible format check ran in both configurations.
 
 Not run: a testbench of the manager alone with four clients; the credit limit at eight
 outstanding with several clients at once; reordering of responses of different IDs by the bus;
-formal proofs; coverage closure.
+formal proofs; coverage closure; the top-level tests with this manager (they need the top level
+to connect ``m_axi_ruser_i`` and the new unit ports first).
 
 Not yet built
 -------------

@@ -45,6 +45,10 @@ port                   dir    type                    description
 ``ic_rsp_valid_o``     out    logic                   exactly one cycle after acceptance
 ``ic_rsp_o``           out    ``ic_rsp_t``            hart, hit, rdata, err
 ``ic_wake_o``          out    [NumHarts]              the hart may retry after ``hit = 0``
+**hart control**
+``hart_cancel_i``      in     [NumHarts]              level: the hart is cancelled (restart)
+``hart_idle_o``        out    [NumHarts]              nothing of the hart pending (an orphaned
+                                                      refill excepted)
 **invalidation**
 ``inv_req_i``          in     logic                   pulse: invalidate every line
 ``inv_busy_o``         out    logic                   from the pulse to the end of the walk
@@ -58,7 +62,11 @@ port                   dir    type                    description
 ``axi_req_o``          out    ``axi_mgr_req_t``       read address channel and ``r_ready`` only
 ``axi_rsp_i``          in     ``axi_mgr_rsp_t``       ``ar_ready``, R channel
 **errors**
-``err_o``              out    ``idscp_err_event_t``   parity events, from a flop
+``inj_i``              in     ``idscp_err_inj_t``     [2]: ``IcacheInjTag`` (``InjIcacheTag``),
+                                                      ``IcacheInjData`` (``InjIcacheData``)
+``inj_done_o``         out    logic                   [2]: registered pulse, injection done
+``err_o``              out    ``idscp_err_event_t``   [3]: ``IcacheErrTag``, ``IcacheErrData``,
+                                                      ``IcacheErrRefill``; from flops
 =====================  =====  ======================  ==========================================
 
 Front-end port timing
@@ -162,9 +170,42 @@ failing way is the victim.
 AXI4: AR with ID ``{IdClassIcacheRefill, hart}``, the 32-bit line address zero-extended,
 ``len = 3``, ``size = 3`` (8 bytes), INCR, ``cache = 1111``, ``prot = 100`` (instruction);
 held until ``ar_ready``. ``r_ready`` is always high. AW and W are never driven;
-``b_ready`` is high. A beat with SLVERR or DECERR marks the refill failed: the line is not
-validated and the hart's next miss on that line is answered ``hit = 1, err = 1`` (a per-hart
-record, cleared by that answer, by the hart's next refill or by an invalidation).
+``b_ready`` is high. A beat with SLVERR or DECERR, or with the RUSER poison bit (AXI4 manager
+page), marks the refill failed: the line is not validated and the hart's next miss on that line
+is answered ``hit = 1, err = 1`` (a per-hart record, cleared by that answer, by the hart's next
+refill, by an invalidation or by a cancel of the hart). The AXI4 manager reports the error.
+
+RLAST is checked against the beat count: RLAST before the fourth beat ends the burst early,
+a fourth beat without RLAST makes the engine take and drop the surplus beats (not written) until
+the beat with RLAST. Either fails the refill like a bus error, so a wrong burst length gives an
+access fault, never a corrupt line or a hang, and raises one ``IcacheErrRefill`` event
+(``ErrSrcBusRead``, ``SevUncorrectable``, the line address, requester ``{SrcHart, hart}``,
+syndrome bit 0 short, bit 1 long).
+
+Hart cancel
+-----------
+
+``hart_cancel_i[h]`` is a level from the hart run controller, high while the hart is held for
+its restart. While it is high:
+
+* the hart's fetches are accepted and answered ``hit = 0`` with no wake, no RAM read, no TCM
+  request, no allocation and no error event (the hart is in reset and refetches after it);
+* its failed-refill record and its pending wake are cleared; ``ic_wake_o[h]`` stays low;
+* its refill engine is dropped before its AR is sent (Inval, Addr: back to Idle; the victim
+  way stays invalid, which is harmless). After the AR, the engine is orphaned: it stays busy,
+  takes the remaining beats of its burst by ID (writing them into the victim way, whose tag is
+  invalid), never validates the line and records no failure. ID ``{IdClassIcacheRefill, h}``
+  is therefore not reused until the late burst has ended: the restarted hart's first miss
+  waits (``hit = 0``, wake when its engine is free), exactly as for a busy engine.
+
+The victim way of a refill is invalidated before its first beat and the set counts as busy
+for every hart until the engine is Idle, so no hart can hit the way being filled, a second miss
+of the line waits, and hits of other harts on the other ways of the set return their data
+while an orphaned refill fills its way.
+
+``hart_idle_o[h]`` is high when the hart's engine is Idle or orphaned, no wake is pending, no
+failed-refill record is held and no fetch of the hart (not cancelled) is in C1; it is combined
+from registers.
 
 Invalidation
 ------------
@@ -176,13 +217,14 @@ waits.
 Errors
 ------
 
-``err_o`` (registered, one event per cycle): ``ErrSrcIcacheTag`` or ``ErrSrcIcacheData``,
-``SevCorrectable``, address = the line address of the lookup zero-extended, requester =
-``{SrcHart, hart}``, syndrome: tag errors bits 1:0 = mask of the failing ways; data errors bits
-1:0 = failing 32-bit halves, bit 4 = the way. A tag parity error invalidates that way; a data
-parity error on the hit way answers ``hit = 0``, invalidates the line and refills it if the
-hart's engine is free (else the retry refills it). When a tag and a data error occur in one
-lookup, the data event is reported and the tag error only invalidates.
+``err_o[IcacheErrTag]`` (``ErrSrcIcacheTag``) and ``err_o[IcacheErrData]``
+(``ErrSrcIcacheData``), registered, one event per port and cycle: ``SevCorrectable``, address =
+the line address of the lookup zero-extended, requester = ``{SrcHart, hart}``, syndrome: tag
+errors bits 1:0 = mask of the failing ways; data errors bits 1:0 = failing 32-bit halves, bit 4
+= the way. A tag parity error invalidates that way; a data parity error on the hit way answers
+``hit = 0``, invalidates the line and refills it if the hart's engine is free (else the retry
+refills it). When a tag and a data error occur in one lookup, both are reported, each on its
+port, in the same cycle. ``err_o[IcacheErrRefill]``: see `Refill`_.
 
 One upset gives one event. A failing way found in C1 of cycle *t* (tag or data) is written
 invalid in *t* + 1; a lookup of the same set whose RAM read is in *t* (its C1 is the cycle of
@@ -198,6 +240,21 @@ the line is invalidated once and refetched. The data parity error has the same w
 tag write that invalidates the hit way is the same port and the same timing) and is handled
 by the same check; refill data writes cannot race a lookup of the word, because the victim's
 tag is written invalid before the first beat.
+
+Error injection
+---------------
+
+``inj_i[IcacheInjTag]`` and ``inj_i[IcacheInjData]`` come from the error management unit's
+``INJ_CTRL`` registers ``InjIcacheTag`` and ``InjIcacheData`` (error management unit page,
+"Error injection"). While ``arm`` is high, the next tag validation of a line fill stores its
+tag word ``{parity, valid, tag}`` (bit 0 = tag bit 0, bit ``TagW`` = valid, bit ``TagW + 1`` =
+parity), or the next refill data beat stores its data word ``{parity 63:32, parity 31:0,
+data}`` (bits 0 to 63 data, 64 and 65 parity), with bit ``bit_a`` (and ``bit_b`` when
+``double_err``) inverted. ``inj_done_o`` pulses one cycle after that write; the array ignores
+``arm`` from the write until ``arm`` falls, so one arm gives one injection. A bit past the word
+inverts nothing and still completes. A single inverted bit is found by the next lookup of that
+word as a parity error (reported and refetched as above); two inverted bits in one parity group
+are not detectable by parity.
 
 ITCM bypass
 -----------
@@ -215,33 +272,37 @@ written in the lookup's C1 or was written in its C0 (``NoRepeatPerrInvInC1``,
 ``NoRepeatPerrInvInC0``, per way, from the tag write registers). One-hot way hit, one-hot tag-write,
 allocation and AR grants, AR held until ready, R beats only for an engine in Data with ``last`` on
 the fourth, TCM response exactly when a request was granted, a wake pending after every ``hit = 0``,
-request hart in range and address aligned, known outputs.
+request hart in range and address aligned, known outputs; no wake, TCM request, allocation or
+AR for a cancelled hart.
 
 Status
 ------
 
 Built as described above. What ran: Verilator ``-Wall`` and ``slang`` lint of
-``idscp_icache`` alone and with the front end in both configurations, Yosys elaboration
-(``hierarchy -check; proc; check -assert``) in both configurations and the Verible format
-check.
-
-Run on the current RTL: ``python3 dv/run_tests.py --tb icache --tb frontend --tb top``
-(the committed unit testbench ``dv/tb/icache`` with its four tests, ``icache_errors``
-matching exactly one event to each injected upset, and the front-end and top-level
-testbenches, both configurations: 25 passed, 0 failed), ``make lint-verilator lint-slang``,
-``make elab`` and the Verible format check of ``idscp_icache.sv``. The single-event check is
-covered by the directed upsets of ``icache_errors``; no test targets the case of another
-hart looking up the set in the window.
+``idscp_icache`` in both configurations, Yosys elaboration (``hierarchy -check; proc; check
+-assert``, no latch) in both configurations and the Verible format check;
+``python3 dv/run_tests.py --tb icache`` (both configurations, 14 passed): the four earlier tests
+and ``icache_cancel`` (a refill of hart 0 in flight with 300-cycle read latency while hart 1 keeps
+fetching lines of the same set; hart 0 cancelled and released; its first new miss is not
+requested before the cancelled burst ends and gets memory data; the cancelled line is not
+valid afterwards; then random traffic with random cancels of random harts, checking hit = 0
+without a wake and ``hart_idle_o``), ``icache_inject`` (tag and data injections inside and past
+the word, single and double data bits, one event each and a refetch, one done pulse per arm; a
+tag and a data upset in one lookup give both events), ``icache_burst`` (short and long bursts
+and RUSER poison on refills: access fault, one event for a length violation, the line refetched
+afterwards). ``python3 dv/run_tests.py --tb frontend`` passes (it models the cache). The
+top-level tests were not run with these ports (the top level must connect them first).
 
 Not built or limited:
 
 * The ITCM path does not hold a refused TCM request; the front end retries after the wake
   (the TCM subsystem accepts withdrawn requests and keeps its anti-starvation count).
-* Only one error event per cycle: when a tag and a data parity error occur in one lookup, the
-  tag error invalidates its way without an event of its own.
-* Refills are not cancelled by a hart restart (there is no hart-cancel input); a late refill
-  completes and validates its line, which is harmless.
+* A cancelled hart's fetch gets ``hit = 0`` without a wake, an exception to the front-end port
+  rule; the hart is held in reset while it is cancelled.
+* An orphaned refill still writes its beats into its (invalid) victim way; the line is never
+  validated.
 * Victim choice is pseudo-random, not LRU.
 * A second, independent upset in another word of a line whose parity invalidation is pending
   (a lookup within two cycles of the first detection) is not reported: the way counts as
   invalid for that lookup and the refill overwrites the word.
+* Two injected bits in one parity group (tag word, or one 32-bit data half) are not detected.

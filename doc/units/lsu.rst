@@ -70,11 +70,17 @@ Hart control
   ``replay`` and no wake and have no side effect (no TCM request, no store, no refill). The
   top level holds the bit high for as long as the hart is held in reset, so a restarted hart finds
   none of its earlier state. A request whose hart number is not below ``NumHarts`` (excluded by an
-  assertion) is treated as cancelled. An uncached AXI4 access already issued is left to complete and
-  its response, recognised by its ID, is dropped; a register-bus access likewise. Refills continue
-  (they may serve other harts and fill the cache); accepted stores drain. ``hart_idle_o[NumHarts]``:
-  nothing of the hart is outstanding: no wait, no uncached access in flight, no store-buffer entry,
-  no request in the request stage.
+  assertion) is treated as cancelled. An uncached AXI4 access already issued is orphaned: its slot
+  stays busy until the response, recognised by its ID ``{IdClassCmpUncached, hart}``, has
+  returned and been dropped, so the restarted hart's first uncached access waits (``replay``, wake
+  when the slot is free) and the ID is never reused while the late response is outstanding; a
+  register-bus access likewise. An access captured but not yet sent is dropped. Refills continue
+  (they may serve other harts and fill the cache with memory data, never with the hart's new
+  context); accepted stores drain (they are committed stores of the old context).
+  ``hart_idle_o[NumHarts]``: nothing of the hart is outstanding or pending: no wait, no uncached
+  access in flight other than an orphaned one, no store-buffer entry waiting for its B, no AMO in
+  its second cycle and no request of the hart (when not cancelled) in cycle 0 or the request
+  stage. While the hart is cancelled it rises within two cycles unless stores are draining.
 
 Instruction cache invalidate (FENCE.I)
   ``ic_inv_req_o``: one-cycle pulse. ``ic_inv_busy_i``: the instruction cache must raise it in
@@ -92,7 +98,10 @@ TCM compute data port
   of the pipeline request (combinationally from the memory-stage registers); the response comes
   one cycle after acceptance, which is the load-store response cycle. ``src`` is ``SrcHart`` with
   the hart. A request not granted in its cycle is withdrawn and answered with ``replay``; the
-  hart's wake pulses in the next cycle.
+  hart's wake pulses in the next cycle. ``tcm_wr_snoop_i`` (``idscp_tcm_snoop_t [1:0]``, one per
+  DTCM bank, from the TCM subsystem's ``wr_snoop_o``): a DTCM write or AMO of the control core or
+  the AXI4 subordinate, one cycle after its acceptance; it breaks every hart's reservation of
+  that word (see `LR/SC and AMOs`_).
 
 Register bus
   ``reg_req_valid_o``, ``reg_req_ready_i``, ``reg_req_o`` (``idscp_reg_req_t``),
@@ -101,14 +110,19 @@ Register bus
 
 AXI4 client
   ``axi_req_o`` (``axi_mgr_req_t``), ``axi_rsp_i`` (``axi_mgr_rsp_t``). All valid and payload
-  outputs come from registers. ``r_ready`` and ``b_ready`` are always high.
+  outputs come from registers. ``r_ready`` and ``b_ready`` are always high. Bit ``RUserPoison``
+  of ``r.user`` (AXI4 manager page) marks a poisoned R beat.
+
+Error injection
+  ``inj_i[LsuNumInj]`` (``idscp_err_inj_t``), indices in ``idscp_lsu_pkg``: ``LsuInjTag``
+  (``InjDcacheTag``), ``LsuInjData`` (``InjDcacheData``), ``LsuInjStoreBuf`` (``InjStoreBuf``);
+  ``inj_done_o[LsuNumInj]``: a registered pulse one cycle after the injected write. See
+  `Error injection`_.
 
 Error events
-  ``err_o[LsuNumErr]`` (``idscp_err_event_t``), indices in ``idscp_lsu_pkg``: ``LsuErrData``
-  (data SECDED, correctable or uncorrectable, ``ErrSrcDcacheData``), ``LsuErrTag`` (tag parity,
-  correctable, ``ErrSrcDcacheTag``), ``LsuErrBus`` (write-through SLVERR/DECERR, imprecise,
-  ``ErrSrcBusWrite``, ``SevUncorrectable``, with the byte address of the store-buffer block
-  and the hart). Each is a one-cycle pulse from a register.
+  ``err_o[LsuNumErr]`` (``idscp_err_event_t``, ``LsuNumErr`` = 5), indices in
+  ``idscp_lsu_pkg``: ``LsuErrData``, ``LsuErrTag``, ``LsuErrBus``, ``LsuErrStoreBuf``,
+  ``LsuErrRefill`` (table in `Error events`_). Each is a one-cycle pulse from a register.
 
 Routing
 -------
@@ -181,11 +195,21 @@ take the word from the write pipeline (the word waiting to be written and the wo
 the previous cycle), so a load always sees the youngest data of every hart's store hit.
 
 ECC: a correctable data error is corrected in the response and reported (``SevCorrectable``);
-the line is invalidated (the memory holds the data, the cache is write-through). An
-uncorrectable error invalidates the line, reports ``SevUncorrectable`` and answers ``fault`` with
-``poison`` (loads, LR, AMOs). A store whose word has an ECC error does not write the cache, goes
-to the store buffer and invalidates the line. A tag parity error makes that way miss, is
-reported correctable and invalidates the way; the refill then prefers that way.
+the line is invalidated (the memory holds the data, the cache is write-through). A double-bit
+error is also recoverable, because every line is clean: the cache is write-through and a refill
+waits for the buffered stores of its line, so memory holds the line's data. The line is
+invalidated, the access (load, LR, AMO) replays with a wake in the next cycle, misses and
+refetches the line, and the error is reported ``SevCorrectable``. A store whose word has an ECC
+error does not write the cache, goes to the store buffer and invalidates the line. A tag parity
+error makes that way miss, is reported correctable and invalidates the way; the refill then
+prefers that way.
+
+One upset, one event: an invalidation decided in cycle 1 of cycle *t* is written in *t* + 1; a
+lookup whose RAM read is in *t* or *t* + 1 would read the old word and find the same upset
+again. In cycle 0 the request's set is compared with the set of the current cycle 1 and with the
+set being invalidated in this cycle; the matching ways are registered with the lookup and count
+as invalid in its cycle 1 (no hit, no parity or ECC event, no second invalidation), so the
+lookup answers as after the invalidation.
 
 Invalidation: ``dc_inv_req_i`` and reset start a sweep that writes every tag invalid, one set
 per cycle (``Sets`` cycles); memory-window requests replay meanwhile and wake at its end. Refills
@@ -216,9 +240,15 @@ read/write allocate. When the last beat is in, the MSHR waits for the cache writ
 write to the same way, no invalidation of that way, no sweep, no AMO between its read and its write)
 and writes the line and its tag in one cycle; while an MSHR waits, store and AMO hits replay with a
 wake in the next cycle, so the port frees within two cycles. Waiting harts are woken in the cycle
-after the line is written. A refill with SLVERR or DECERR on any beat writes nothing and gives each
-waiting hart a pending fault: its replay (a load, LR or AMO of the same line) is answered with
-``fault``; a waiting store simply retries (and goes to the store buffer as a miss).
+after the line is written. A refill with SLVERR or DECERR on any beat, with the RUSER poison
+bit on any beat, or whose RLAST comes before the fourth beat or is missing on it (surplus
+beats are taken and dropped until RLAST, so the ID is free only after the whole burst) writes
+nothing and gives each waiting
+hart a pending fault: its replay (a load, LR or AMO of the same line) is answered with
+``fault``, and also with ``poison`` when the refill was poisoned, the precise access fault of a
+TCM poison; a waiting store simply retries (and goes to the store buffer as a miss). A burst
+length violation raises ``LsuErrRefill``; SLVERR, DECERR and poison are reported by the AXI4
+manager.
 
 Races with the tag read of cycle 0 are closed by replaying (wake next cycle) any memory-window
 request whose set had a line written in its cycle 0, so a line is never allocated twice and a
@@ -264,10 +294,23 @@ bits, so every SC and AMO is treated as ordered). Merging only into the youngest
 each hart's writes in program order: a store is never moved ahead of an older store of another
 block. Entries are issued in
 order as single-beat AXI4 writes (``size`` 3 with strobes, ``INCR``, ``AxCACHE`` write-back
-allocate) with one ID, ``IdClassStoreBuf`` index 0, for all harts: the AXI4 rule that writes of
-one ID complete in order then keeps every write-through write in program order, also between
-harts, and B responses retire entries in order. A store is merged into an entry only while that
-entry is not being issued.
+allocate) with the ID ``{IdClassStoreBuf, hart}`` of the hart whose store the entry holds: the
+AXI4 rule that writes of one ID complete in order keeps each hart's write-through writes in
+program order, and a late response can be attributed to its hart by ID. Writes of different
+harts may complete out of order; so that two harts' writes of one block cannot reach memory in
+the wrong order, an entry is not issued while an older issued entry of another hart to the same
+block waits for its B. A B acknowledges the oldest issued entry of its hart; the oldest entry
+retires (frees its slot) once acknowledged. An entry counts as pending (for MSHRs, prefetch
+exclusion, FENCE and the drain of uncached accesses) until its B. A store is merged into an
+entry only while that entry is not being issued.
+
+Each entry holds even parity over ``{hart, block, strobes, data}``; a merge updates it from the
+bytes it replaces, so an upset of a kept byte stays visible. The parity is checked when the
+entry is at the issue pointer: a failing entry is not written (its address or data cannot be
+trusted), is acknowledged at once, raises ``LsuErrStoreBuf`` (``SevUncorrectable``, the block
+address and the hart as stored) and starts the cache invalidation sweep, because the lost store
+may already be in a cache line that memory will never match. The store is lost; the error is
+reported.
 
 Loads do not forward from the store buffer: a store hit has already updated the cache, so a load
 hit reads the youngest data from the cache (with the write-pipeline forwarding above). A load,
@@ -288,7 +331,11 @@ One reservation per hart, a 4-byte granule (word address). LR sets it (memory wi
 DTCM: when the TCM answers without error). SC succeeds only when the hart's reservation is valid
 and matches; any SC clears it. A store, successful SC or AMO of another hart to the granule
 clears it (memory window: in cycle 1 when it is accepted; DTCM: when the TCM grants it), and so
-do a cancel of the hart and the DTCM SC's own use. A memory-window SC that succeeds is a store;
+do a cancel of the hart and the DTCM SC's own use. A DTCM write or AMO of the control core or
+the AXI4 subordinate (``tcm_wr_snoop_i``, one cycle after the TCM accepted it) clears every
+hart's reservation of that word; the compare uses the address the reservation holds after the
+cycle's LR. The snoop arrives before any LR whose read the write could follow, since a bank
+accepts one request per cycle. A memory-window SC that succeeds is a store;
 if the store buffer is full it replays with the reservation kept. A DTCM SC without a valid
 reservation sends no TCM request and makes no access (it is answered ``rdata`` = 1, with no
 firewall check). A DTCM SC issued in the cycle after an LR or SC of the same hart (whose
@@ -310,7 +357,9 @@ unit sends the access (AXI4 single beat with the access size, ``AxCACHE`` device
 ``IdClassCmpUncached`` with the hart; or one register-bus request) and holds the result (data,
 error) per hart. The hart's wake pulses when the result is held; the replay with the same
 operation, address and size, and for a store the same data, takes the held result and frees the
-slot. Any other request of the hart (of any region) frees the slot and the result is dropped; a
+slot. A device-window read whose R beat carries the RUSER poison bit holds a poisoned result:
+the replay is answered ``fault`` with ``poison``. Any other request of the hart (of any region)
+frees the slot and the result is dropped; a
 non-matching device or peripheral access then starts as a new access. A held result is
 therefore never returned to a different access, and two stores of different data to the same
 register are both performed.
@@ -336,16 +385,39 @@ FENCE.I                the instruction cache invalidation ended
 Error events
 ------------
 
-============  ===================  ================  ============================================
-index         source               severity          when
-============  ===================  ================  ============================================
-LsuErrData    ErrSrcDcacheData     correctable /     data SECDED error of the hit way's word
-                                   uncorrectable     (syndrome: the 7-bit SECDED syndrome)
-LsuErrTag     ErrSrcDcacheTag      correctable       tag parity error of any way (one event,
-                                                     syndrome: a bit per failing way)
-LsuErrBus     ErrSrcBusWrite       uncorrectable     B of a store-buffer write with SLVERR or
-                                                     DECERR
-============  ===================  ================  ============================================
+==============  ===================  ================  ==========================================
+index           source               severity          when
+==============  ===================  ================  ==========================================
+LsuErrData      ErrSrcDcacheData     correctable       data SECDED error (single or double) of
+                                                       the hit way's word (syndrome: the 7-bit
+                                                       SECDED syndrome)
+LsuErrTag       ErrSrcDcacheTag      correctable       tag parity error of any way (one event,
+                                                       syndrome: a bit per failing way)
+LsuErrBus       ErrSrcBusWrite       uncorrectable     B of a store-buffer write with SLVERR or
+                                                       DECERR (block address, the B's hart)
+LsuErrStoreBuf  ErrSrcStoreBuf       uncorrectable     store-buffer entry parity error at issue
+                                                       (block address and hart as stored,
+                                                       syndrome: the entry index)
+LsuErrRefill    ErrSrcBusRead        uncorrectable     refill burst whose RLAST is early
+                                                       (syndrome bit 0) or missing (bit 1); line
+                                                       address, requester ``SrcCache``
+==============  ===================  ================  ==========================================
+
+Error injection
+---------------
+
+Each armed injection (error management unit page, "Error injection") inverts bit ``bit_a``
+(and ``bit_b`` with ``double_err``) of the next word written into its array, once per arm;
+``inj_done_o`` pulses one cycle after the write and the array ignores ``arm`` until it falls.
+A bit past the word inverts nothing and still completes.
+
+* ``LsuInjTag``: the tag word ``{parity, valid, tag}`` (bit 0 = tag bit 0) of the next refill's
+  tag write (the main tag RAM, not its shadow copy).
+* ``LsuInjData``: the 39-bit SECDED code of the next data write: word 0 of a refill's line, or
+  the word of a store or AMO when no refill writes in that cycle.
+* ``LsuInjStoreBuf``: the store-buffer word ``{parity, hart, block, strobes, data}`` (bits 0 to
+  63 data, 64 to 71 strobes, 72 to 100 block, 101 to 102 hart, 103 parity) of the next
+  allocation or merge.
 
 A wait is registered at the end of cycle 1. An event of that same cycle (MSHR done, store-buffer
 retire, MSHR freed) already counts; level conditions are checked from the next cycle. The wake
@@ -397,16 +469,27 @@ What ran, in the repository:
   the two ways: 3.996 bytes per cycle against the specified 4 at the runner's seed; it is in
   the known-issues list. The conflicts of four aliased streams in two ways, not the MSHRs,
   limit it.
-* ``python3 dv/run_tests.py --tb cmp_core --tb top``: the compute core and the whole complex
-  with this unit, including the top-level streaming benchmark of ``make bench``.
-* ``make lint`` and ``make elab`` on the whole design in both configurations.
+* Directed tests of the same testbench, both configurations: ``lsu_unc_repeat`` (repeated
+  uncached stores and loads, each performed once, and a cancel dropping a held result),
+  ``lsu_store_pressure`` (a polling load completes within a stated bound while another hart
+  stores to the line), ``lsu_store_order`` (one hart's writes reach AXI4 in program order under
+  AW back-pressure), ``lsu_cancel`` (hart 0 cancelled with a device read in flight while the
+  other harts run: idle during the cancel, requests refused without a wake, its first access
+  after the cancel not sent before the orphaned read's response, memory data returned, its
+  reservation gone; a variant in which the orphaned slot is freed at the cancel fails it),
+  ``lsu_inject`` (tag, data and store-buffer injections inside and past the word, single and
+  double data bits: one event each, data refetched, the lost store absent from memory, one done
+  pulse per arm), ``lsu_burst`` (RUSER poison on refill and device reads: fault with poison and
+  the manager's event; short and long refill bursts: fault and one ``LsuErrRefill`` event; the
+  line refetched), ``lsu_snoop`` (control-core DTCM writes through the TCM break every
+  reservation of the word and no other) and ``lsu_mgr`` (the AXI4 manager's non-blocking
+  responses, see its page). 21 passed, 1 known failure (``lsu_stream``).
+* Verilator ``-Wall`` and ``slang`` lint of ``idscp_lsu``, Yosys elaboration (``hierarchy
+  -check; proc; check -assert``, no latch) and the Verible format check, both configurations.
 
-  Directed tests of the same testbench: ``lsu_unc_repeat`` (repeated uncached stores and loads,
-  each performed once, and a cancel dropping a held result), ``lsu_store_pressure`` (a polling
-  load completes within a stated bound while another hart stores to the line) and
-  ``lsu_store_order`` (one hart's writes reach AXI4 in program order under AW back-pressure).
-
-Not run: formal proofs; coverage closure.
+Not run: the top-level tests with the new ports (the top level must connect them first);
+formal proofs; coverage closure. No test targets a second lookup of a set inside the two-cycle
+invalidation window (the single-event check is covered by assertions only).
 
 Not yet built
 -------------
@@ -417,10 +500,14 @@ Not yet built
 * A request of the hart between an uncached access and its replay (for example after an
   interrupt was taken in between) drops the held result, so that device access is performed
   again.
-* DTCM reservations are broken only by this unit's own DTCM writes: writes from the other TCM
-  ports (control core, AXI4 subordinate, scrubber) do not clear them.
+* The scrubber's DTCM write-backs are not snooped (they rewrite the same data) and do not break
+  reservations.
+* A double-bit error that persists in the RAM (a stuck cell pair) makes the access refetch the
+  line again at every try: each try is reported correctable, and the hart does not progress.
+* A store-buffer parity error loses the store (reported uncorrectable); the cache is
+  invalidated, but a load between the cache write and the sweep sees the lost value.
 * Timing: the paths through the load-store response (data RAM, SECDED decode, way and
   forwarding multiplexers, alignment into ``lsu_rsp_o``) have not been closed against the
   2.5 ns clock in synthesis.
 * The write-through SLVERR/DECERR is reported twice: by ``LsuErrBus`` (hart address, hart) and
-  by the AXI4 manager (SoC address, requester ``SrcCache``).
+  by the AXI4 manager (SoC address, requester ``SrcHart`` with the hart).

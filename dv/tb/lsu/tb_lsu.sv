@@ -153,8 +153,8 @@ module tb_lsu #(
   );
 
   // R-channel modifier between the SoC port and the manager, armed by a test for the next burst
-  // of one ID class (then disarmed): MgShort sets RLAST on the second beat and hides the rest; MgLong
-  // clears RLAST on the fourth beat and adds a fifth beat with RLAST (the memory is held
+  // of one ID class (then disarmed): MgShort sets RLAST on the second beat and hides the rest;
+  // MgLong clears RLAST on the fourth beat and adds a fifth beat with RLAST (the memory is held
   // meanwhile); MgPoison sets the RUSER poison bit on beat mg_poison_beat.
   typedef enum int {
     MgNone,
