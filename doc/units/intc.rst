@@ -135,8 +135,9 @@ register                     read                        write
 Here ctrl, axi and debug stand for ``SrcCtrl``, ``SrcAxiSub`` and ``SrcDebug``; all requesters
 adds every ``SrcHart``. Any other requester kind (``SrcScrub``, ``SrcCache``), an access the
 table does not allow, a write to ``PENDING_*`` and an unmapped offset are answered with err
-(and the crossbar raises its ``ErrSrcPeriph`` event). ``CLAIM`` of a context past ``NumCtx``
-has no own hart and is always answered with err.
+(and the crossbar raises its ``ErrSrcPeriph`` event). A context past ``NumCtx`` has no own
+hart, whatever hart index a request carries: its ``CLAIM`` is always answered with err, and
+its other registers are open to ctrl, axi and debug only (they read zero and ignore writes).
 
 So the control core may configure every context but claims only in context 0; the debug module
 and the AXI4 subordinate never claim (a claim is a read with a side effect). Behaviour the

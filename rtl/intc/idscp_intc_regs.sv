@@ -201,9 +201,10 @@ module idscp_intc_regs
   assign kind_bit = 8'(1) << acc_src.kind;
   assign trusted  = (acc_src.kind == SrcCtrl) || (acc_src.kind == SrcAxiSub) ||
                     (acc_src.kind == SrcDebug);
-  assign own      = (ctx_idx == '0) ? (acc_src.kind == SrcCtrl) :
+  // A context past NumCtx has no own hart (its hart does not exist, whatever the request says).
+  assign own      = ctx_built && ((ctx_idx == '0) ? (acc_src.kind == SrcCtrl) :
                     ((acc_src.kind == SrcHart) &&
-                     (IntcCtxIdxW'(acc_src.hart) == ctx_idx - IntcCtxIdxW'(1)));
+                     (IntcCtxIdxW'(acc_src.hart) == ctx_idx - IntcCtxIdxW'(1))));
 
   always_comb begin
     unique case (reg_sel)
