@@ -396,9 +396,10 @@ module idscp_ctq_regs
     ctl_d.irq_raised = cfg_start ? '0 : (ctl_q.irq_raised | pend_set);
     ctl_d.aborted    = ctl_q.aborted & ~ack;
     // A pop accepted in the cycle of a source failure has returned a word of the failed
-    // hand-over, and a PENDING due in the abort's cycle is dropped by it: both count.
+    // hand-over, and a PENDING due in the abort's cycle is dropped by it: both count. A hart
+    // whose reset rises in that cycle leaves the hand-over instead.
     for (int unsigned h = 0; h < NumHarts; h++) begin
-      if (abort_ev && ctl_q.dest[h] && !cfg_q.load &&
+      if (abort_ev && ctl_q.dest[h] && !remove[h] && !cfg_q.load &&
           ((consumed_i[h] != '0) || pop[h] || ctl_q.pending[h] || pend_due[h])) begin
         ctl_d.aborted[h] = 1'b1;
       end
