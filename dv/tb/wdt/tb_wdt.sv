@@ -4,7 +4,8 @@
 // test's fixed seed). The environment wdt_env drives the register target as each requester
 // kind and checks every answer, the synchronized status, ferr, the events and the system reset
 // request. Tests (+test=<name>): wdt_random (+accesses=<n>), wdt_alive, wdt_hart_timeout,
-// wdt_stages, wdt_window, wdt_lock, wdt_bad_access, wdt_kick_race.
+// wdt_stages, wdt_window, wdt_lock, wdt_bad_access, wdt_kick_race,
+// wdt_core_reset.
 module tb_wdt #(
     parameter int unsigned Config = 0
 );
@@ -30,6 +31,7 @@ module tb_wdt #(
   `include "test_wdt_lock.sv"
   `include "test_wdt_bad_access.sv"
   `include "test_wdt_kick_race.sv"
+  `include "test_wdt_core_reset.sv"
 
   logic            clk_core;
   logic            clk_aon;
@@ -165,6 +167,10 @@ module tb_wdt #(
       end
       "wdt_kick_race": begin
         automatic test_wdt_kick_race t = new(env);
+        test = t;
+      end
+      "wdt_core_reset": begin
+        automatic test_wdt_core_reset t = new(env);
         test = t;
       end
       default: begin

@@ -9,26 +9,29 @@ class wdt_env extends idscp_dv_env;
 
   localparam int unsigned Hist = 4;
 
-  virtual tb_wdt_if       vif;
-  int unsigned            nh;
-  wdt_model               model;
-  wdt_aon_clock           aon_clk;
-  wdt_reg_driver          reg_drv;
-  longint unsigned        kc                 = 0;  // clk_core rising edges
-  int unsigned            ae                 = 0;  // clk_aon rising edges
+  virtual tb_wdt_if vif;
+  int unsigned nh;
+  wdt_model model;
+  wdt_aon_clock aon_clk;
+  wdt_reg_driver reg_drv;
+  longint unsigned kc = 0;  // clk_core rising edges
+  int unsigned ae = 0;  // clk_aon rising edges
   // Model status at the last core edges: [0] the latest
-  bit               [3:0] hist_hto   [Hist];
-  bit                     hist_s1    [Hist];
+  bit [3:0] hist_hto[Hist];
+  bit hist_s1[Hist];
   // Synchronized outputs seen in the last two cycles: [0] this cycle
-  bit               [3:0] seen_hto   [   2];
-  bit                     seen_s1    [   2];
-  bit               [3:0] prev_hto           = '0;  // synchronized outputs two cycles ago
-  bit                     prev_s1            = 1'b0;
-  int unsigned            n_ferr_rise        = 0;
-  int unsigned            n_hart_ev          = 0;
-  int unsigned            n_stage1_ev        = 0;
-  bit                     ferr_q             = 1'b0;
-  bit                     check_on           = 1'b1;
+  bit [3:0] seen_hto[2];
+  bit seen_s1[2];
+  bit [3:0] prev_hto = '0;  // synchronized outputs two cycles ago
+  bit prev_s1 = 1'b0;
+  int unsigned n_ferr_rise = 0;
+  int unsigned n_hart_ev = 0;
+  int unsigned n_stage1_ev = 0;
+  bit ferr_q = 1'b0;
+  bit check_on = 1'b1;
+  bit in_core_rst = 1'b1;
+  int unsigned rst_cycles = 0;  // core cycles since the core reset was released
+  int unsigned n_ferr_fall_checks = 0;
 
   function new(string name, virtual tb_wdt_if vif, int unsigned nh, wdt_aon_clock aon_clk);
     super.new(name);
@@ -63,9 +66,10 @@ class wdt_env extends idscp_dv_env;
       ));
       // Output after edge k: the aon flop as sampled at edge k-1 or k-2
       void'(model.check(
+          // Just after a core reset the synchronizer still holds its reset value
           in_hist2(
               hto_o[h], hist_hto[1][h], hist_hto[2][h]
-          ),
+          ) || (rst_cycles <= 2 && !hto_o[h]),
           $sformatf(
               "cycle %0d: hart_timeout_o[%0d] %0b, expected %0b or %0b",
               kc,
@@ -78,7 +82,7 @@ class wdt_env extends idscp_dv_env;
     void'(model.check(
         in_hist2(
             s1_o, hist_s1[1], hist_s1[2]
-        ),
+        ) || (rst_cycles <= 2 && !s1_o),
         $sformatf(
             "cycle %0d: stage1_o %0b, expected %0b or %0b", kc, s1_o, hist_s1[1], hist_s1[2])
     ));
@@ -98,6 +102,17 @@ class wdt_env extends idscp_dv_env;
         $sformatf(
             "cycle %0d: irq_o fields other than ferr driven", kc)
     ));
+    // ferr falls within one core cycle after the answer of the write that cleared the last
+    // status bit (unless a new expiry came meanwhile)
+    if (reg_drv.clear_rsp_cycle != 0 && kc == reg_drv.clear_rsp_cycle + 1 &&
+        hist_hto[0] == 0 && !hist_s1[0]) begin
+      n_ferr_fall_checks++;
+      void'(model.check(
+          vif.irq.ferr === 1'b0,
+          $sformatf(
+              "cycle %0d: ferr still high one cycle after the status was cleared", kc)
+      ));
+    end
     if (vif.irq.ferr === 1'b1 && !ferr_q) n_ferr_rise++;
     ferr_q = (vif.irq.ferr === 1'b1);
     // Events: one cycle after the synchronized bit rises
@@ -205,7 +220,20 @@ class wdt_env extends idscp_dv_env;
       hist_hto[0] = model.hto;
       hist_s1[0]  = model.stage1;
       #100ps;
-      if (vif.rst_core_n !== 1'b1) continue;
+      if (vif.rst_core_n !== 1'b1) begin
+        // The core-side synchronizer, edge detectors and ferr restart from reset
+        if (!in_core_rst) reg_drv.core_reset();
+        in_core_rst = 1'b1;
+        rst_cycles  = 0;
+        seen_hto    = '{default: '0};
+        seen_s1     = '{default: 1'b0};
+        prev_hto    = '0;
+        prev_s1     = 1'b0;
+        ferr_q      = 1'b0;
+        continue;
+      end
+      in_core_rst = 1'b0;
+      rst_cycles++;
       if (check_on) check_core();
       reg_drv.cycle(kc, ae, edge_ps);
     end

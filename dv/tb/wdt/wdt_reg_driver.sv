@@ -14,19 +14,21 @@ class wdt_reg_driver extends idscp_dv_driver #(wdt_reg_txn);
   localparam int unsigned PerformEdge = 3;
 
   virtual tb_wdt_if vif;
-  wdt_model         model;
-  wdt_aon_clock     aon_clk;
-  wdt_reg_txn       waitq                                  [$];
-  wdt_reg_txn       cur;  // presented in the current cycle
-  wdt_reg_txn       out;  // accepted, not yet answered
-  bit               ready_q                                     = 1'b0;
-  int unsigned      idle_pct                                    = 10;
-  int unsigned      n_local                                     = 0;
-  int unsigned      n_cross                                     = 0;
-  int unsigned      n_err                                       = 0;
-  int unsigned      lat_min                                     = 1000;
-  int unsigned      lat_max                                     = 0;
-  bit               placed_miss                                 = 1'b0;
+  wdt_model model;
+  wdt_aon_clock aon_clk;
+  wdt_reg_txn waitq[$];
+  wdt_reg_txn cur;  // presented in the current cycle
+  wdt_reg_txn out;  // accepted, not yet answered
+  wdt_reg_txn dropped;  // accepted before a core reset: performed, never answered
+  bit ready_q = 1'b0;
+  int unsigned idle_pct = 10;
+  int unsigned n_local = 0;
+  int unsigned n_cross = 0;
+  int unsigned n_err = 0;
+  int unsigned lat_min = 1000;
+  int unsigned lat_max = 0;
+  bit placed_miss = 1'b0;
+  longint unsigned clear_rsp_cycle = 0;  // answer of a write that cleared the status
 
   function new(string name, virtual tb_wdt_if vif, wdt_model model, wdt_aon_clock aon_clk);
     super.new(name);
@@ -50,7 +52,25 @@ class wdt_reg_driver extends idscp_dv_driver #(wdt_reg_txn);
   function wdt_reg_txn aon_op(int unsigned edge_n);
     if (out != null && !out.exp_local && !out.performed && out.acc_aon + PerformEdge == edge_n)
       return out;
+    if (dropped != null && !dropped.performed && dropped.acc_aon + PerformEdge == edge_n)
+      return dropped;
     return null;
+  endfunction
+
+  // Core-domain reset: an accepted crossing access is still performed in the aon domain,
+  // but its answer is dropped; a request not yet accepted is withdrawn.
+  function void core_reset();
+    if (out != null) begin
+      if (!out.exp_local) dropped = out;
+      out.done = 1'b1;
+      out = null;
+    end
+    if (cur != null) begin
+      cur.done = 1'b1;
+      cur = null;
+    end
+    ready_q = 1'b0;
+    vif.req_valid = 1'b0;
   endfunction
 
   function void check_rsp(longint unsigned kc);
@@ -95,6 +115,9 @@ class wdt_reg_driver extends idscp_dv_driver #(wdt_reg_txn);
       ));
     end
     if (out.exp_err) n_err++;
+    if (!out.exp_local && out.we && out.off == wdt_model::OffStatus && !out.exp_err &&
+        model.hto == 0 && !model.stage1)
+      clear_rsp_cycle = kc;
     void'(model.check(
         vif.rsp.err === out.exp_err,
         $sformatf(
