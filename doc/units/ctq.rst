@@ -388,7 +388,8 @@ reader failure, `Source reader`_, has the same effect at the end of its response
   answer err until it writes ``HART_ACK``. "Pending" includes a ``PENDING`` whose condition is
   met in the abort's cycle (the abort keeps it from being set, but the words were there for the
   hart). A hart whose ``hart_rst_i`` rises in the abort's cycle leaves the hand-over instead and
-  gets no ``ABORTED``.
+  gets no ``ABORTED``. A ``HART_ACK`` of the hart in the cycle of a source failure does not
+  clear the ``ABORTED`` it sets (the set wins, as for every sticky flag of the complex).
 
 Corner case, "an abort mid-broadcast after one hart has consumed half the context" (register
 loader): hart 0 has x1 to x16 written, the others have fewer or more. After the abort no hart
