@@ -187,7 +187,8 @@ class ctq_env extends idscp_dv_env;
         idscp_dv_report::debug(name, $sformatf(
                                {
                                  "cycle %0d: busy %0b pushed %0d/%0d level %0d pending %04b ",
-                                 "fired %04b irq0 %0b src acc %0b rsp %0b reg %0b %03h"
+                                 "fired %04b irq0 %0b src acc %0b rsp %0b reg %0b %03h ",
+                                 "ld %s %s dest %04b aborted %04b popped %04b held %04b rst %0b%0b"
                                },
                                cyc,
                                model.busy,
@@ -200,7 +201,15 @@ class ctq_env extends idscp_dv_env;
                                in.src_acc,
                                in.src_rsp_valid,
                                in.reg_valid,
-                               in.reg_req.addr[11:0]
+                               in.reg_req.addr[11:0],
+                               model.ld[0].name(),
+                               model.ld[1].name(),
+                               model.dest,
+                               model.aborted,
+                               model.popped,
+                               model.held,
+                               in.hart_rst[0],
+                               in.hart_rst[1]
                                ));
       end
       r = model.step(in);

@@ -189,8 +189,7 @@ class ctq_model extends idscp_dv_scoreboard;
   function bit [31:0] status_dc();
     bit [31:0] dc = '0;
     if (busy_dc) dc[8] = 1'b1;
-    if (cycle <= vote_dc_until) dc[16] = 1'b1;
-    dc[23:20] = held_dc;
+    // VOTE_ERR follows the observed event (note_vote_event); HELD is exact.
     return dc;
   endfunction
 

@@ -56,7 +56,9 @@ class emu_model extends idscp_dv_scoreboard;
   idscp_pkg::idscp_err_inj_t inj[NumInj];
   // Arrival strobes registered at the end of the arrival cycle, applied one cycle later:
   // threshold crossings, the severities that arrived, and hold overflows.
-  bit thr_pend;
+  bit step_v[8];  // a counter stepped last cycle, from step_old to step_new
+  bit [15:0] step_old[8];
+  bit [15:0] step_new[8];
   bit [2:0] arr_sev;
   bit arr_ovf;
   // IRQ_STATUS bits whose set cycle is left open: don't care until then (unused by default).
@@ -103,9 +105,9 @@ class emu_model extends idscp_dv_scoreboard;
     win_v = 1'b0;
     win   = '0;
     for (int v = 0; v < 3; v++) rr_ptr[v] = 0;
-    thr_pend = '0;
-    arr_sev  = '0;
-    arr_ovf  = 1'b0;
+    for (int g = 0; g < 8; g++) step_v[g] = 1'b0;
+    arr_sev = '0;
+    arr_ovf = 1'b0;
     for (int b = 0; b < 8; b++) begin
       bv[b]   = 1'b0;
       bank[b] = '0;
@@ -191,7 +193,6 @@ class emu_model extends idscp_dv_scoreboard;
     int unsigned add[8] = '{default: 0};
     bit unc_n = 1'b0;
     bit fatal_n = 1'b0;
-    bit thr_now = 1'b0;
     bit [2:0] sev_now = '0;
     bit ovf_now = 1'b0;
     int wrote_b = -1;
@@ -217,6 +218,14 @@ class emu_model extends idscp_dv_scoreboard;
       if (r.err) n_acc_err++;
     end
 
+    // Last cycle's counter steps against the thresholds of this cycle: IRQ_STATUS.CORR_THR.
+    for (int g = 0; g < 8; g++) begin
+      if (step_v[g] && thr[g] != 0 && step_old[g] < thr[g] && step_new[g] >= thr[g]) begin
+        st_set[0] = 1'b1;
+        n_thr++;
+      end
+      step_v[g] = 1'b0;
+    end
     // Counters count the correctable events at arrival; a write of the same cycle wins.
     for (int i = 0; i < int'(ni); i++) begin
       if (in.ev[i].valid && in.ev[i].sev == idscp_pkg::SevCorrectable) begin
@@ -229,16 +238,28 @@ class emu_model extends idscp_dv_scoreboard;
       if (g == cnt_wk) begin
         cnt[g] = cnt_wv;
       end else if (add[g] != 0) begin
-        if (thr[g] != 0 && cnt[g] < thr[g] && 16'(nxt) >= thr[g]) begin
-          thr_now = 1'b1;
-          n_thr++;
-        end
-        cnt[g] = 16'(nxt);
+        // The step is compared with the threshold one cycle later (end of E + 1).
+        step_v[g]   = 1'b1;
+        step_old[g] = cnt[g];
+        step_new[g] = 16'(nxt);
+        cnt[g]      = 16'(nxt);
       end
+    end
+    if (idscp_dv_report::verbose && (cnt_wk >= 0 || thr_wk >= 0 || add[0] + add[1] + add[2] +
+                                     add[3] + add[4] + add[5] + add[6] + add[7] != 0)) begin
+      idscp_dv_report::debug(name, $sformatf(
+                             "cycle %0d: count write %0d=%0d thresh write %0d=%0d %p %p",
+                             cycle,
+                             cnt_wk,
+                             cnt_wv,
+                             thr_wk,
+                             thr_wv,
+                             cnt,
+                             thr
+                             ));
     end
     if (thr_wk >= 0) thr[thr_wk] = thr_wv;
     // Strobes registered last cycle set IRQ_STATUS (and STATUS.OVERFLOW) at the end of this one.
-    if (thr_pend) st_set[0] = 1'b1;
     if (arr_sev[0]) st_set[4] = 1'b1;
     if (arr_sev[1]) st_set[1] = 1'b1;
     if (arr_sev[2]) st_set[2] = 1'b1;
@@ -306,9 +327,8 @@ class emu_model extends idscp_dv_scoreboard;
       bank[clr_b] = '0;
       bovf[clr_b] = '0;
     end
-    thr_pend = thr_now;
-    arr_sev  = sev_now;
-    arr_ovf  = ovf_now;
+    arr_sev = sev_now;
+    arr_ovf = ovf_now;
     // STATUS.UNCORR/FATAL and the SoC outputs, registered from the banks' next state.
     for (int b = 0; b < int'(nb); b++) begin
       if (bv[b] && bank[b].sev == idscp_pkg::SevUncorrectable) unc_n = 1'b1;

@@ -3,7 +3,10 @@
 // cycle), in two situations: bank 0 valid and another bank free (the allocation in the clear's
 // cycle sees bank 0 still valid and uses the free bank), and every bank full with a record of
 // the event's source in bank 0 (the overflow-count update and the clear meet: the clear wins
-// and STATUS.OVERFLOW is set). The model checks every read; the test checks the outcome.
+// and STATUS.OVERFLOW is set). Then the writes that beat a clear of the same cycle: every bank
+// full of correctable records and an uncorrectable event whose rule-2 overwrite of bank 0 meets
+// the clear of bank 0 (the new record is kept), and a clear of the already free bank the
+// allocation writes (kept as well). The model checks every read; the test checks the outcome.
 class test_emu_rec_clear extends emu_test_base;
 
   function new(emu_env env_e);
@@ -70,6 +73,35 @@ class test_emu_rec_clear extends emu_test_base;
       end
     end
     void'(check(env_e.model.n_clear_race > 0, "no clear raced an overflow-count update"));
+    for (int fi = 0; fi < 2; fi++) begin
+      longint unsigned e_cyc;
+      clear_all();
+      wait_cycles(3);
+      // fi = 0: every bank correctable, the event is uncorrectable (rule 2 over bank 0);
+      // fi = 1: every bank free, the event takes bank 0 (rule 1).
+      if (fi == 0) begin
+        for (int b = 0; b < int'(nb); b++) begin
+          event_at(2 * b, 1, idscp_pkg::ErrSrcDtcm, idscp_pkg::SevCorrectable);
+        end
+        wait_cycles(2 * nb + 2);
+        drain();
+      end
+      e_cyc = env_e.cyc + 4;
+      event_at(4, 12, idscp_pkg::ErrSrcBusRead, idscp_pkg::SevUncorrectable);
+      access (idscp_pkg::SrcCtrl, OffRec + 12'd24, 1'b1, 32'h1, t, e_cyc + 2);
+      void'(check(t.acc_cycle == e_cyc + 2, "REC_CLEAR not accepted in the allocation cycle"));
+      drain();
+      read_rec(0, rec);
+      void'(check(
+          rec[0] == ((32'(1) << 31) | (32'(idscp_pkg::SevUncorrectable) << 8) |
+                             32'(idscp_pkg::ErrSrcBusRead)),
+          $sformatf(
+              "%s: bank 0 after a clear in the allocation cycle: %08h",
+              (fi == 0) ? "overwrite" : "free bank",
+              rec[0])
+      ));
+      void'(check(vif.err_unc === 1'b1, "uncorrectable output low with the kept record"));
+    end
   endtask
 
 endclass
