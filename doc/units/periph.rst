@@ -191,15 +191,15 @@ addresses outside the region) or their events, the scrubber and invalidation reg
 simultaneous requests from several requesters, or reset under traffic. After system control was
 moved onto ``idscp_reg_target`` and ``SUB_LOCK`` was added: Verilator ``-Wall`` and slang on
 the block alone (no warning in its file), Yosys ``hierarchy -check``, ``proc``, ``check
--assert``, no latch: no problem found; Verible format check: unchanged. No test was run on it:
-the top level does not connect ``sub_lock_o`` yet, and no committed test writes ``SUB_LOCK`` or
-checks that a write by another requester gets err.
+-assert``, no latch: no problem found; Verible format check: unchanged. The top level connects ``sub_lock_o`` to the AXI4 subordinate; the top-level error tests
+write ``SUB_LOCK`` (see the test plan).
 
-Not yet built
--------------
+Targets at the top level
+------------------------
 
-The context transfer queue, watchdog, error management unit and interrupt controller targets
-are absent (``TargetPresent = 6'b00_0011``); accesses to them are answered with err by the
-crossbar. The watchdog target's register accesses will cross to ``clk_aon`` in that unit
-(``idscp_cdc_handshake``), so its ready and response come several cycles later; the crossbar
-needs no change for that.
+``idscp_top`` sets every ``TargetPresent`` bit: system control, the hart run controller, the
+context transfer queue, the watchdog, the error management unit and the interrupt controller
+are all built and connected. The watchdog target's register accesses cross to ``clk_aon``
+inside that unit (``idscp_cdc_handshake``), so its ready and response come several cycles
+later; the crossbar needs no change for that. The crossbar's error events go to the error
+management unit (inputs 22 to 25 of its input map).
