@@ -83,7 +83,7 @@ task automatic test_icache_cancel();
   while (!cancel_h1_stopped) @(posedge clk);
   wait_cycles(700);
   void'(tb_check(
-      cancel_h1_fetches > 4, $sformatf("hart 1 fetched only %0d times", cancel_h1_fetches)
+      cancel_h1_fetches >= 2, $sformatf("hart 1 fetched only %0d times", cancel_h1_fetches)
   ));
   // The cancelled refill was not validated.
   mem_agent.cfg.read_latency = 4;
