@@ -33,7 +33,7 @@ bit rst_bench_pc_set = 1'b0;
 longint unsigned rst_bench_t0 = 0;
 bit rst_bench_armed = 1'b0;
 bit rst_bench_is_bcast = 1'b0;
-logic [NumHarts-1:0] rst_bench_wait = '0;
+logic [3:0] rst_bench_wait = '0;  // one bit per hart, four wide in every configuration
 longint unsigned rst_bench_last = 0;
 longint unsigned rst_bcast_cycles[$];
 longint unsigned rst_restart_cycles[$];
@@ -90,19 +90,19 @@ function automatic void rst_bench_sample();
       rst_bench_armed    = 1'b1;
       rst_bench_is_bcast = 1'b1;
       rst_bench_t0       = cycle;
-      rst_bench_wait     = q.wdata[NumHarts-1:0];
+      rst_bench_wait     = 4'(q.wdata[NumHarts-1:0]);
     end else if (q.addr >= RstHrcBase && q.addr < RstHrcBase + 32'(16 * NumHarts) &&
                  q.addr[3:0] == 4'h0 && q.wdata[3]) begin
-      rst_bench_armed             = 1'b1;
-      rst_bench_is_bcast          = 1'b0;
-      rst_bench_t0                = cycle;
-      rst_bench_wait              = '0;
-      rst_bench_wait[q.addr[5:4]] = 1'b1;
+      rst_bench_armed                   = 1'b1;
+      rst_bench_is_bcast                = 1'b0;
+      rst_bench_t0                      = cycle;
+      rst_bench_wait                    = '0;
+      rst_bench_wait[int'(q.addr[5:4])] = 1'b1;
     end
   end
   if (rst_bench_armed && u_dut.ic_req_valid && u_dut.ic_req_ready &&
-      u_dut.ic_req.addr == {rst_bench_pc[31:3], 3'b000} && rst_bench_wait[u_dut.ic_req.hart]) begin
-    rst_bench_wait[u_dut.ic_req.hart] = 1'b0;
+      u_dut.ic_req.addr == {rst_bench_pc[31:3], 3'b000} && rst_bench_wait[int'(u_dut.ic_req.hart)]) begin
+    rst_bench_wait[int'(u_dut.ic_req.hart)] = 1'b0;
     if (rst_bench_wait == '0) begin
       rst_bench_armed = 1'b0;
       if (rst_bench_is_bcast) rst_bcast_cycles.push_back(cycle - rst_bench_t0);
@@ -127,6 +127,10 @@ function automatic int rst_expected_cancels(int unsigned h);
     return 0;
   end
   if (test_name == "top_rst_wdt") return (h == 1) ? 1 : 0;
+  if (test_name == "top_rst_sw" || test_name == "top_rst_bench_bcast") return 0;
+  // hart 0: from the debug halt, the back-to-back pair, the restart held twice; hart 1 once.
+  if (test_name == "top_rst_bad") return (h == 0) ? 3 : ((h == 1) ? 1 : 0);
+  if (test_name == "top_rst_bench_restart") return (h == 0) ? 1 : 0;
   return -1;
 endfunction
 

@@ -39,7 +39,23 @@ struct rst_args {
   uint32_t beat;       /* nonzero: heartbeat to the watchdog every RST_CHUNK bytes */
   uint32_t fault_hart; /* this hart tries the forbidden queue accesses first */
   uint32_t stream;     /* nonzero: harts other than 0 first stream TOP_STREAM passes */
+  uint32_t sw_rx;      /* nonzero: the harts take software hand-overs (cause 17) */
 };
+
+/* Software delivery state of one hart, RST_SW_OFF bytes past the mailboxes: len is written by
+ * the control core before each hand-over; the hart's hand-over handler adds every popped word
+ * into sum (sum = sum * 33 + word) and count, and once count reaches len it writes result and
+ * increments completed, then acknowledges. aborted counts the hand-overs it found ABORTED. */
+struct rst_sw {
+  volatile uint32_t len;
+  volatile uint32_t sum;
+  volatile uint32_t count;
+  volatile uint32_t aborted;
+  volatile uint32_t result;
+  volatile uint32_t completed;
+  uint32_t          pad[2];
+};
+#define RST_SW_OFF 0x80u
 
 struct rst_info {
   volatile uint32_t entry;

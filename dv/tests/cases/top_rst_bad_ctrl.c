@@ -23,7 +23,7 @@ int main(void) {
   uint32_t       i;
   int            rc;
   con_puts("top_rst_bad: control core running\n");
-  rc = rst_setup(&s, 3, RST_NO_HANG, 0, 0, 0);
+  rc = rst_setup(&s, 3, RST_NO_HANG, 0, 0, 0, 0);
   if (rc != 0) return rc;
   last = s.nharts - 1u;
   ((struct rst_args *)TOP_ARGS)->fault_hart = last;

@@ -25,7 +25,7 @@ int main(void) {
   uint32_t       mask;
   int            rc;
   con_puts("top_rst_bench_bcast: control core running\n");
-  rc = rst_setup(&s, 2, RST_NO_HANG, 0, RST_NO_HANG, 0);
+  rc = rst_setup(&s, 2, RST_NO_HANG, 0, RST_NO_HANG, 0, 0);
   if (rc != 0) return rc;
   mask = (1u << s.nharts) - 1u;
   rc = rst_release_all(&s);

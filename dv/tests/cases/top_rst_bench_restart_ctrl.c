@@ -13,7 +13,7 @@ int main(void) {
   uint32_t       ctx[4] = {0, 0, 0, 0};
   int            rc;
   con_puts("top_rst_bench_restart: control core running\n");
-  rc = rst_setup(&s, 3, RST_NO_HANG, 0, RST_NO_HANG, 2);
+  rc = rst_setup(&s, 3, RST_NO_HANG, 0, RST_NO_HANG, 2, 0);
   if (rc != 0) return rc;
   rc = rst_release_all(&s);
   if (rc != 0) return rc;

@@ -5,6 +5,8 @@
  * rst_args.beat is set. It writes the result and then the done word to its mailbox and waits.
  * A restart by reset enters at _start (crt0) and redoes everything; a restart with a context
  * enters at rst_ctx_entry, which checks the context's s2 to s11 and then redoes the work.
+ * With rst_args.sw_rx the harts take software hand-overs of the queue in their hand-over
+ * interrupt handler (struct rst_sw) while they compute.
  * With rst_args.stream, harts other than 0 first stream over their regions (top_common.h).
  * rst_args.hang_hart stops its heartbeat after its first pass and spins forever, unless it was
  * started from a context. rst_args.fault_hart first tries a push and a CONFIG write to the
@@ -99,6 +101,48 @@ static void __attribute__((interrupt("machine"), aligned(4))) fault_handler(void
   __asm__ volatile("csrw mepc, %0" : : "r"(epc));
 }
 
+/* Hand-over interrupt (cause 17): HART_AVAIL first, so that a pop is only made for a word
+ * available now and an aborted hand-over is seen as ABORTED, never as a faulting pop. */
+static void __attribute__((interrupt("machine"), aligned(4))) handover_handler(void) {
+  const volatile struct rst_args *a = (const volatile struct rst_args *)TOP_ARGS;
+  uint32_t       h = 0;
+  struct rst_sw *sw;
+  uint32_t       cause;
+  __asm__ volatile("mv %0, tp" : "=r"(h));
+  __asm__ volatile("csrr %0, mcause" : "=r"(cause));
+  if (cause != 0x80000011u) {
+    top_wr32(0x80010000u, ((0x600u + (cause & 0xFFu)) << 1) | 1u);
+    for (;;) {
+    }
+  }
+  sw = (struct rst_sw *)(a->base.mbox + RST_SW_OFF) + h;
+  for (;;) {
+    uint32_t avail = top_rd32(IDSCP_CTQ_BASE + IDSCP_CTQ_HART_AVAIL_OFFSET(h));
+    uint32_t n = (avail & IDSCP_CTQ_HART_AVAIL_WORDS_MASK) >> IDSCP_CTQ_HART_AVAIL_WORDS_SHIFT;
+    if (avail & IDSCP_CTQ_HART_AVAIL_ABORTED_MASK) {
+      sw->aborted = sw->aborted + 1u;
+      sw->sum = 0;
+      sw->count = 0;
+      top_wr32(IDSCP_CTQ_BASE + IDSCP_CTQ_HART_ACK_OFFSET(h), 1u);
+      continue;
+    }
+    if (n == 0u) return;
+    for (uint32_t i = 0; i < n; i++) {
+      uint32_t w = top_rd32(IDSCP_CTQ_BASE + IDSCP_CTQ_HART_POP_OFFSET(h));
+      sw->sum = sw->sum * 33u + w;
+      sw->count = sw->count + 1u;
+    }
+    if (sw->count >= sw->len) {
+      sw->result = sw->sum;
+      sw->completed = sw->completed + 1u;
+      sw->sum = 0;
+      sw->count = 0;
+      top_wr32(IDSCP_CTQ_BASE + IDSCP_CTQ_HART_ACK_OFFSET(h), 1u);
+      return;
+    }
+  }
+}
+
 static void heartbeat(uint32_t h) {
   top_wr32(IDSCP_WDT_BASE + IDSCP_WDT_HEARTBEAT_OFFSET(h), IDSCP_WDT_HEARTBEAT_BEAT_MASK);
 }
@@ -153,6 +197,11 @@ void __attribute__((noreturn, used)) rst_main(uint32_t from_ctx, uint32_t bad_re
     }
   }
   if (beat) heartbeat(h);
+  if (a->sw_rx != 0u) {
+    __asm__ volatile("csrw mtvec, %0" : : "r"((uint32_t)handover_handler));
+    __asm__ volatile("csrs mie, %0" : : "r"(1u << 17));
+    __asm__ volatile("csrsi mstatus, 8");
+  }
   if (h == a->fault_hart) {
     fault_count = 0;
     fault_probe();

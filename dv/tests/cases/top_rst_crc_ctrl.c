@@ -32,7 +32,7 @@ int main(void) {
   uint32_t       last;
   int            rc;
   con_puts("top_rst_crc: control core running\n");
-  rc = rst_setup(&s, 4, RST_NO_HANG, 0, RST_NO_HANG, 0);
+  rc = rst_setup(&s, 4, RST_NO_HANG, 0, RST_NO_HANG, 0, 0);
   if (rc != 0) return rc;
   rc = rst_release_all(&s);
   if (rc != 0) return rc;

@@ -80,7 +80,7 @@ static uint32_t rst_starts(const struct top_sys *s, uint32_t h) {
 
 /* Probe, windows, argument block, mailboxes and release of every hart at the image entry. */
 static int rst_setup(struct top_sys *s, uint32_t passes, uint32_t hang, uint32_t beat,
-                     uint32_t fault, uint32_t stream) {
+                     uint32_t fault, uint32_t stream, uint32_t sw_rx) {
   volatile struct rst_args *a = (volatile struct rst_args *)TOP_ARGS;
   int rc = top_probe(s);
   if (rc != 0) return rc;
@@ -91,6 +91,7 @@ static int rst_setup(struct top_sys *s, uint32_t passes, uint32_t hang, uint32_t
   a->beat = beat;
   a->fault_hart = fault;
   a->stream = stream;
+  a->sw_rx = sw_rx;
   if (a->passes != passes || a->hang_hart != hang || a->fault_hart != fault) return TOP_ERR_ARGS;
   for (uint32_t h = 0; h < s->nharts; h++) {
     struct rst_info *in = rst_info(s, h);
@@ -153,12 +154,14 @@ static void rst_ctx_start(uint32_t mask) {
              IDSCP_CTQ_CONFIG_LOAD_MASK | IDSCP_CTQ_CONFIG_SRC_MASK);
 }
 
-/* Waits until the queue is no longer busy and holds no hart. */
-static int rst_ctq_wait(void) {
+/* Waits until the queue is no longer busy and holds none of the harts of <mask>. */
+static int rst_ctq_wait_held(uint32_t mask) {
   for (uint32_t i = 0; i < 4000u; i++) {
     uint32_t st = ctq_rd(IDSCP_CTQ_STATUS_OFFSET);
     if ((st & IDSCP_CTQ_STATUS_BUSY_MASK) == 0u) {
-      if ((st & (IDSCP_CTQ_STATUS_HELD_MASK | IDSCP_CTQ_STATUS_SRC_ERR_MASK)) != 0u) break;
+      if ((st & ((mask << IDSCP_CTQ_STATUS_HELD_SHIFT) | IDSCP_CTQ_STATUS_SRC_ERR_MASK)) != 0u) {
+        break;
+      }
       return 0;
     }
   }
@@ -166,6 +169,10 @@ static int rst_ctq_wait(void) {
   con_hex(ctq_rd(IDSCP_CTQ_STATUS_OFFSET));
   con_putc('\n');
   return RST_ERR_CTQ;
+}
+
+static int rst_ctq_wait(void) {
+  return rst_ctq_wait_held(0xFu);
 }
 
 /* Restarts hart h through the hart run controller in one of the RST_MODE_* ways and waits

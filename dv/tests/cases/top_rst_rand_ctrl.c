@@ -7,14 +7,14 @@
  */
 #include "top_rst_lib.h"
 
-#define RAND_RESTARTS 8u
+#define RAND_RESTARTS 10u
 #define RAND_SEED     0x1D5C0A7Bu
 
 static uint32_t lcg;
 
 static uint32_t next_rand(void) {
   lcg = lcg * 1103515245u + 12345u;
-  return lcg >> 8;
+  return lcg >> 16;
 }
 
 int main(void) {
@@ -24,7 +24,7 @@ int main(void) {
   int            rc;
   con_puts("top_rst_rand: control core running\n");
   lcg = RAND_SEED;
-  rc = rst_setup(&s, 3, RST_NO_HANG, 0, RST_NO_HANG, 0);
+  rc = rst_setup(&s, 3, RST_NO_HANG, 0, RST_NO_HANG, 0, 0);
   if (rc != 0) return rc;
   rc = rst_release_all(&s);
   if (rc != 0) return rc;

@@ -58,7 +58,7 @@ int main(void) {
   uint32_t       i;
   int            rc;
   con_puts("top_rst_wdt: control core running\n");
-  rc = rst_setup(&s, 3, HANG_HART, 1, RST_NO_HANG, 0);
+  rc = rst_setup(&s, 3, HANG_HART, 1, RST_NO_HANG, 0, 0);
   if (rc != 0) return rc;
   mask = (1u << s.nharts) - 1u;
   wdt_wr(IDSCP_WDT_TIMEOUT_OFFSET, WDT_TIMEOUT);
