@@ -37,8 +37,8 @@ int main(void) {
   }
   rst_build_ctx(0, rst_info(&s, 0)->entry);
   rst_ctx_start(all);
-  for (volatile uint32_t i = 0; i < 6u; i++) {
-  }
+  /* About 30 cycles: the loaders are then writing registers (the broadcast takes about 75). */
+  __asm__ volatile(".rept 30\n nop\n .endr" ::: "memory");
   ctq_wr(IDSCP_CTQ_ABORT_OFFSET, 1);
   /* The loaders finish the request in flight, then hold their harts. */
   for (volatile uint32_t i = 0; i < 20u; i++) {

@@ -1,7 +1,8 @@
 /* top_rst_wdt, control-core part: watchdog recovery (watchdog page, "Recovery"). Every hart
  * runs CRC32 passes with a heartbeat every RST_CHUNK bytes; hart 1 stops its heartbeat after
  * its first pass and spins. The control core enables the system stage with the reset request
- * and every hart's counter, and kicks the watchdog in its main loop. The hart's timeout
+ * and every hart's counter, and kicks the watchdog in its main loop; a hart that has finished
+ * its work (and so stops its heartbeat) is taken out of HART_EN. The hart's timeout
  * raises the firmware-first interrupt (cause 16): the handler reads the watchdog STATUS,
  * records the timed-out harts, clears the error management unit's interrupt status and masks
  * the cause. The main loop then restarts each recorded hart through the hart run controller
@@ -72,7 +73,20 @@ int main(void) {
   if (rc != 0) return rc;
   for (i = 0; i < 200000u && !all_done(&s, starts); i++) {
     uint32_t pend;
+    uint32_t fin = 0;
     wdt_wr(IDSCP_WDT_KICK_OFFSET, WDT_KICK_KEY);
+    /* A hart that has finished stops its heartbeat: it is no longer monitored. */
+    for (uint32_t h = 0; h < s.nharts; h++) {
+      if ((mask & (1u << h)) && rst_starts(&s, h) == starts[h] &&
+          rst_mbox(&s, h)->done == TOP_DONE(h)) {
+        fin |= 1u << h;
+      }
+    }
+    if (fin != 0u) {
+      mask &= ~fin;
+      wdt_wr(IDSCP_WDT_CTRL_OFFSET, IDSCP_WDT_CTRL_EN_MASK | IDSCP_WDT_CTRL_RST_EN_MASK |
+                                        (mask << IDSCP_WDT_CTRL_HART_EN_SHIFT));
+    }
     pend = wdt_pending;
     if (pend == 0u) continue;
     for (uint32_t h = 0; h < s.nharts; h++) {
