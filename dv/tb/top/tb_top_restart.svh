@@ -101,7 +101,8 @@ function automatic void rst_bench_sample();
     end
   end
   if (rst_bench_armed && u_dut.ic_req_valid && u_dut.ic_req_ready &&
-      u_dut.ic_req.addr == {rst_bench_pc[31:3], 3'b000} && rst_bench_wait[int'(u_dut.ic_req.hart)]) begin
+      u_dut.ic_req.addr == {rst_bench_pc[31:3], 3'b000} &&
+      rst_bench_wait[int'(u_dut.ic_req.hart)]) begin
     rst_bench_wait[int'(u_dut.ic_req.hart)] = 1'b0;
     if (rst_bench_wait == '0) begin
       rst_bench_armed = 1'b0;
