@@ -131,6 +131,7 @@ module tb_top #(
   logic                err_uncorrectable;
   logic                err_fatal;
   logic                sys_reset_req;
+  logic                err_ruser;  // RUSER poison of one beat (tb_top_errors.svh)
 
   idscp_top #(
       .Config(Config)
@@ -179,7 +180,7 @@ module tb_top #(
       .m_axi_rresp_i      (m_if.r_resp),
       .m_axi_rlast_i      (m_if.r_last),
       .m_axi_rvalid_i     (m_if.r_valid),
-      .m_axi_ruser_i      (1'b0),
+      .m_axi_ruser_i      (err_ruser),
       .m_axi_rready_o     (m_rready),
       .s_axi_awid_i       (s_if.aw_id[SubIdW-1:0]),
       .s_axi_awaddr_i     (s_if.aw_addr[SubAddrW-1:0]),
