@@ -128,6 +128,20 @@ always @(posedge clk_core) begin
   end
 end
 
+// Voter self-test: cycles in which the copies of mscratch disagree (one copy flipped).
+int unsigned err_voter_mm_cycles = 0;
+
+always @(posedge clk_core) begin
+  if (running && u_dut.u_ctrl.u_csr.u_mscratch_q.mismatch_o) err_voter_mm_cycles++;
+end
+
+function automatic bit err_copies_agree();
+  return u_dut.u_ctrl.u_csr.u_mscratch_q.copy_a_q == u_dut.u_ctrl.u_csr.u_mscratch_q.copy_b_q &&
+      u_dut.u_ctrl.u_csr.u_mscratch_q.copy_a_q == u_dut.u_ctrl.u_csr.u_mscratch_q.copy_c_q &&
+      u_dut.u_ctrl.u_csr.u_mcause_q.copy_a_q == u_dut.u_ctrl.u_csr.u_mcause_q.copy_b_q &&
+      u_dut.u_ctrl.u_csr.u_mcause_q.copy_a_q == u_dut.u_ctrl.u_csr.u_mcause_q.copy_c_q;
+endfunction
+
 // Program requests.
 always @(posedge clk_core) begin
   if (running && is_store(ctrl_tr)) begin
@@ -156,9 +170,10 @@ function automatic void errors_end_checks();
   longint worse;
   if (test_name.substr(0, 11) == "top_err_lock") begin
     checks++;
-    if (err_sub_writes < 5) begin
+    if (err_sub_writes != 6 || err_sub_bad != 0) begin
       idscp_dv_report::error("top", $sformatf(
-                             "lock: %0d subordinate writes requested, expected 5", err_sub_writes));
+                             "lock: %0d subordinate writes (%0d wrong responses), expected 6",
+                             err_sub_writes, err_sub_bad));
     end
   end
   if (test_name.substr(0, 13) == "top_err_poison" || test_name.substr(0, 12) == "top_err_flush")
@@ -170,7 +185,19 @@ function automatic void errors_end_checks();
                              err_poison_beats, err_poison_armed));
     end
   end
-  if (test_name.substr(0, 11) == "top_err_ue6") begin
+  if (test_name.substr(0, 12) == "top_err_voter") begin
+    checks++;
+    if (err_voter_mm_cycles == 0 || !err_copies_agree()) begin
+      idscp_dv_report::error("top", $sformatf(
+                             "voter: mscratch copies disagreed in %0d cycles, agree at end %0d",
+                             err_voter_mm_cycles, err_copies_agree()));
+    end else begin
+      idscp_dv_report::info("top", $sformatf(
+                            "voter: mscratch copies disagreed in %0d cycles, agree at end",
+                            err_voter_mm_cycles));
+    end
+  end
+  if (test_name.substr(0, 10) == "top_err_ue6") begin
     checks++;
     if (err_bench_mip < 0 || err_bench_rec < 0) begin
       idscp_dv_report::error("top", $sformatf(

@@ -11,13 +11,13 @@
 
 #include <stdint.h>
 #include "top_ctrl_lib.h"
+#include "top_err_common.h"
 
 /* Testbench devices (control-core stores). */
 #define ERR_SUB_ADDR  0x40000020u  /* address of the next subordinate write; bit 0: SLVERR due */
 #define ERR_SUB_DATA  0x40000024u  /* data: the testbench performs the write, then replies */
 #define ERR_POISON    0x40000028u  /* hart address: next read beat holding it has RUSER poison */
 #define ERR_BENCH     0x4000002Cu  /* DTCM word: its next control-core read starts the bench */
-#define ERR_REPLY_OFF 0x100u       /* reply word: mailbox base + ERR_REPLY_OFF */
 
 /* Error sources, severities, requester kinds (idscp_pkg). */
 #define SRC_ITCM    0u
@@ -62,7 +62,8 @@ volatile uint32_t err_trap_cause;
 volatile uint32_t err_trap_tval;
 
 /* Trap recorder: keeps mcause and mtval, counts, and resumes after the faulting instruction
- * (its length read from memory). Interrupts stay disabled in these tests. */
+ * (its length read from memory). An interrupt (only the firmware-first one is ever enabled)
+ * resumes at mepc after writing mtmrthr to 0, which drops the voter-threshold source. */
 __asm__(
     "  .text\n"
     "  .align 6\n"
@@ -80,6 +81,11 @@ __asm__(
     "  lw   t0, 0(t1)\n"
     "  addi t0, t0, 1\n"
     "  sw   t0, 0(t1)\n"
+    "  csrr t0, mcause\n"
+    "  bgez t0, 2f\n"
+    "  csrw 0x7c1, zero\n"
+    "  j    3f\n"
+    "2:\n"
     "  csrr t0, mepc\n"
     "  lhu  t1, 0(t0)\n"
     "  andi t1, t1, 3\n"
@@ -89,6 +95,7 @@ __asm__(
     "  addi t0, t0, 2\n"
     "1:\n"
     "  csrw mepc, t0\n"
+    "3:\n"
     "  lw   t0, 0(sp)\n"
     "  lw   t1, 4(sp)\n"
     "  addi sp, sp, 8\n"
@@ -102,6 +109,15 @@ static void err_trap_install(void) {
 
 static uint32_t emu_rd(uint32_t off) { return top_rd32(EMU(off)); }
 static void emu_wr(uint32_t off, uint32_t v) { top_wr32(EMU(off), v); }
+
+static void err_fail(const char *what, uint32_t got, uint32_t exp) {
+  con_puts(what);
+  con_puts(" ");
+  con_hex(got);
+  con_puts(" expected ");
+  con_hex(exp);
+  con_putc('\n');
+}
 
 static uint32_t err_nbanks;
 
@@ -119,8 +135,14 @@ static void emu_reset_state(uint32_t nbanks) {
 static int emu_inject(uint32_t k, uint32_t a, uint32_t b) {
   uint32_t v = IDSCP_EMU_INJ_CTRL_ARM_MASK | (a << IDSCP_EMU_INJ_CTRL_BIT_A_SHIFT);
   if (b != ANY) v |= IDSCP_EMU_INJ_CTRL_DOUBLE_MASK | (b << IDSCP_EMU_INJ_CTRL_BIT_B_SHIFT);
+  uint32_t r;
   emu_wr(IDSCP_EMU_INJ_CTRL_OFFSET(k), v);
-  if (emu_rd(IDSCP_EMU_INJ_CTRL_OFFSET(k)) != v) return ERR_RC_INJ;
+  /* An owner that injects at once (the control core) may have cleared ARM already. */
+  r = emu_rd(IDSCP_EMU_INJ_CTRL_OFFSET(k));
+  if ((r & ~IDSCP_EMU_INJ_CTRL_ARM_MASK) != (v & ~IDSCP_EMU_INJ_CTRL_ARM_MASK)) {
+    err_fail("INJ_CTRL read back", r, v);
+    return ERR_RC_INJ;
+  }
   return 0;
 }
 
@@ -157,15 +179,6 @@ static int emu_find(uint32_t src, uint32_t polls) {
     }
   }
   return -1;
-}
-
-static void err_fail(const char *what, uint32_t got, uint32_t exp) {
-  con_puts(what);
-  con_puts(" ");
-  con_hex(got);
-  con_puts(" expected ");
-  con_hex(exp);
-  con_putc('\n');
 }
 
 /* Checks the record of bank b; ANY skips a field. */

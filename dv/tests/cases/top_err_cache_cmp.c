@@ -1,0 +1,26 @@
+/* top_err_cache, compute part (hart 0 only): first of all, before any other cached load, the
+ * hart reads the eight words of the line ERR_DC_LINE under the trap recorder (so the line's
+ * refill is the first write into the data cache after the control core armed an injection),
+ * then reads any faulting word again; it reports in value a bit per word that read wrong
+ * (after the reload) and, in the trap record, the fault of the first pass. Then it runs the
+ * CRC32 of its buffer, whose code comes through the instruction cache.
+ */
+#include "top_err_cmp.h"
+
+int main(void) {
+  const volatile struct top_args *a = (const volatile struct top_args *)TOP_ARGS;
+  uint32_t h = hart_index();
+  uint32_t bad = 0;
+  uint32_t traps;
+  uint32_t v;
+  if (h != 0) park();
+  err_cmp_trap_install();
+  for (uint32_t i = 0; i < 8; i++) {
+    traps = err_cmp_trap[h][0];
+    v = err_lw(ERR_DC_LINE + 4u * i);
+    if (err_cmp_trap[h][0] != traps) v = err_lw(ERR_DC_LINE + 4u * i);
+    if (v != ERR_DC_WORD(i)) bad |= 1u << i;
+  }
+  if (a->magic != TOP_ARGS_MAGIC || h >= a->nharts) park();
+  err_report(a, h, err_crc(h, a->len), bad);
+}
