@@ -11,15 +11,15 @@ int main(void) {
   const volatile struct top_args *a = (const volatile struct top_args *)TOP_ARGS;
   uint32_t h = hart_index();
   uint32_t bad = 0;
-  uint32_t traps;
-  uint32_t v;
+  uint32_t v[8];
   if (h != 0) park();
   err_cmp_trap_install();
+  /* The first cached loads: a faulting load leaves its register unwritten, so a word that
+   * reads wrong is read again (its line was invalidated and is refetched). */
+  for (uint32_t i = 0; i < 8; i++) v[i] = err_lw(ERR_DC_LINE + 4u * i);
   for (uint32_t i = 0; i < 8; i++) {
-    traps = err_cmp_trap[h][0];
-    v = err_lw(ERR_DC_LINE + 4u * i);
-    if (err_cmp_trap[h][0] != traps) v = err_lw(ERR_DC_LINE + 4u * i);
-    if (v != ERR_DC_WORD(i)) bad |= 1u << i;
+    if (v[i] != ERR_DC_WORD(i)) v[i] = err_lw(ERR_DC_LINE + 4u * i);
+    if (v[i] != ERR_DC_WORD(i)) bad |= 1u << i;
   }
   if (a->magic != TOP_ARGS_MAGIC || h >= a->nharts) park();
   err_report(a, h, err_crc(h, a->len), bad);

@@ -1,21 +1,22 @@
 /* top_err_cache, control-core part: injection into the instruction-cache tags and data
- * (INJ_CTRL[3], [4]: performed on the next line fill) and the data-cache tags and data
- * (INJ_CTRL[5], [6], single and double). One round each: both caches invalidated through system
- * control, the injection armed, compute hart 0 released (its first instruction fill is the
- * line at TOP_CMP_ENTRY; its first data refill is the line ERR_DC_LINE, which the control core
- * wrote beforehand), the report awaited, hart 0 put back into reset. Checked (error management
- * unit page, mapping table and injection table; instruction cache page, "Errors"; load-store
- * unit page, ECC and error events; architecture specification, "Error handling"):
- * - I-cache data and tag parity: the line is invalidated and refetched, the CRC32 is right, one
- *   correctable record ErrSrcIcacheData / ErrSrcIcacheTag with the line address TOP_CMP_ENTRY,
- *   requester {SrcHart, 0}, syndrome within its defined bits, counted in group 2;
- * - D-cache single data error (check bit 3: syndrome 0x08): every word of the line reads
- *   right, one correctable ErrSrcDcacheData record with an address in the line, group 3;
- * - D-cache double data error (check bits 1 and 4: syndrome 0x12): one load access fault
- *   (mcause 5, mtval in the line), the word reads right after the refetch, one uncorrectable
- *   ErrSrcDcacheData record whose address is mtval, no count;
- * - D-cache tag parity: the way misses and is refetched, every word right, one correctable
- *   ErrSrcDcacheTag record with an address in the line, group 3.
+ * (INJ_CTRL[3], [4]) and the data-cache tags and data (INJ_CTRL[5], [6], single and double).
+ * One round each: both caches invalidated through system control, the injection armed,
+ * compute hart 0 released (its first instruction fill is the line at TOP_CMP_ENTRY; its first
+ * data refill is the line ERR_DC_LINE, which the control core wrote beforehand), the report
+ * awaited, hart 0 put back into reset. Checked (error management unit page, injection table;
+ * instruction cache page, "Errors" and "Error injection"; load-store unit page, "ECC" and
+ * "Error injection"):
+ * - I-cache data bit 0 (the first refill beat, data bit 0: the lower 32-bit half) and tag bit 0
+ *   (the line fill's tag validation): the line is invalidated and refetched, the CRC32 is
+ *   right, one correctable record ErrSrcIcacheData / ErrSrcIcacheTag with the line address
+ *   TOP_CMP_ENTRY, requester {SrcHart, 0}, syndrome: data half mask 01 (bit 4 the way), tag a
+ *   one-way mask; counted in group 2;
+ * - D-cache data, single (check bit 3: syndrome 0x08) and double (check bits 1 and 4: syndrome
+ *   0x12) in word 0 of the refilled line: the line is clean (write-through), so both are
+ *   invalidated, refetched and reported correctable; every word reads right, no trap; one
+ *   ErrSrcDcacheData record with address ERR_DC_LINE; group 3;
+ * - D-cache tag bit 0: the way misses and is refetched, every word right, one correctable
+ *   ErrSrcDcacheTag record with an address in the line, a one-way mask; group 3.
  */
 #include "top_err_lib.h"
 #include "top_expected.h"
@@ -85,17 +86,18 @@ static int round_for(const struct top_sys *s, const char *name, uint32_t inj, ui
       err_fail("REC_ADDR_LO (line address)", addr, TOP_CMP_ENTRY);
       return ERR_RC_REC;
     }
-    if ((v & 3u) == 0 || (v & ~defined) != 0) {
+    if ((src == SRC_IC_TAG && v != 1u && v != 2u) ||
+        (src == SRC_IC_DATA && (v & 3u) != 1u) || (v & ~defined) != 0) {
       err_fail("REC_SYNDROME (defined bits)", v, defined);
       return ERR_RC_REC;
     }
   } else {
-    if ((addr & ~0x1Fu) != ERR_DC_LINE) {
+    if ((src == SRC_DC_TAG) ? ((addr & ~0x1Fu) != ERR_DC_LINE) : (addr != ERR_DC_LINE)) {
       err_fail("REC_ADDR_LO (in the line)", addr, ERR_DC_LINE);
       return ERR_RC_REC;
     }
     if (src == SRC_DC_TAG) {
-      if (v == 0 || (v & ~3u) != 0) {
+      if (v != 1u && v != 2u) {
         err_fail("REC_SYNDROME (way mask)", v, 1);
         return ERR_RC_REC;
       }
@@ -153,7 +155,7 @@ int main(void) {
                  SEV_CORR, 3);
   if (rc != 0) return rc;
   rc = round_for(&s, "D-cache data double, check bits 1 and 4", INJ_DC_DATA, 33, 36, SRC_DC_DATA,
-                 SEV_UNCORR, 3);
+                 SEV_CORR, 3);
   if (rc != 0) return rc;
   rc = round_for(&s, "D-cache tag, bit 0", INJ_DC_TAG, 0, ANY, SRC_DC_TAG, SEV_CORR, 3);
   if (rc != 0) return rc;

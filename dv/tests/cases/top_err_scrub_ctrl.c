@@ -28,6 +28,8 @@ int main(void) {
   uint32_t       found = 0;
   uint32_t       total = 0;
   uint32_t       v;
+  uint32_t       interval;
+  uint32_t       polls;
   int            rc;
   err_trap_install();
   con_puts("top_err_scrub: control core running\n");
@@ -37,9 +39,9 @@ int main(void) {
   t = s.mbox + 0x300u;
   itcm = s.itcm_bytes - 0x40u;
   w[0] = (struct word){INJ_DTCM0, t + 0x00u, 32u + 0u, 1u << 0, 0x11111111u, 0};
-  w[1] = (struct word){INJ_DTCM0, t + 0x28u, 32u + 4u, 1u << 4, 0x22222222u, 0};
+  w[1] = (struct word){INJ_DTCM0, t + 0x80u, 32u + 4u, 1u << 4, 0x22222222u, 0};
   w[2] = (struct word){INJ_DTCM1, t + 0x04u, 32u + 1u, 1u << 1, 0x33333333u, 0};
-  w[3] = (struct word){INJ_DTCM1, t + 0x3Cu, 32u + 6u, 1u << 6, 0x44444444u, 0};
+  w[3] = (struct word){INJ_DTCM1, t + 0xC4u, 32u + 6u, 1u << 6, 0x44444444u, 0};
   w[4] = (struct word){INJ_ITCM, itcm + 0x00u, 64u + 2u, 1u << 2, 0x55555555u, 0};
   w[5] = (struct word){INJ_ITCM, itcm + 0x18u, 64u + 7u, 1u << 7, 0x66666666u, 0};
   emu_reset_state(err_nbanks);
@@ -53,10 +55,15 @@ int main(void) {
   rc = emu_check_n(ANY, 0);
   if (rc != 0) return rc;
 
-  sysctrl_wr(IDSCP_SYSCTRL_SCRUB_CTRL_OFFSET, (1u << IDSCP_SYSCTRL_SCRUB_CTRL_INTERVAL_SHIFT) |
-                                                  IDSCP_SYSCTRL_SCRUB_CTRL_EN_MASK);
-  /* Collect records as they come (bringup-min has two banks); each is checked and freed. */
-  for (uint32_t poll = 0; poll < 200000u && found < NWORDS; poll++) {
+  /* Interval 1 in server-main (eight banks hold every record); 64 in bringup-min, whose two
+   * banks must be freed by this loop between two reports (the words lie at least eight words
+   * apart in each bank, and the three banks sweep in parallel). */
+  interval = (err_nbanks == 8u) ? 1u : 64u;
+  sysctrl_wr(IDSCP_SYSCTRL_SCRUB_CTRL_OFFSET,
+             (interval << IDSCP_SYSCTRL_SCRUB_CTRL_INTERVAL_SHIFT) |
+                 IDSCP_SYSCTRL_SCRUB_CTRL_EN_MASK);
+  /* Collect records as they come; each is checked and freed. */
+  for (uint32_t poll = 0; poll < 20000u && found < NWORDS; poll++) {
     for (uint32_t b = 0; b < err_nbanks; b++) {
       uint32_t src = emu_rd(IDSCP_EMU_REC_SOURCE_OFFSET(b));
       uint32_t addr;
@@ -83,13 +90,16 @@ int main(void) {
       emu_clear((int)b);
     }
   }
-  if (found != NWORDS) {
+  if (found != NWORDS || (emu_rd(IDSCP_EMU_STATUS_OFFSET) & IDSCP_EMU_STATUS_OVERFLOW_MASK)) {
+    err_fail("STATUS", emu_rd(IDSCP_EMU_STATUS_OFFSET), 0);
     err_fail("words reported by the scrubber", found, NWORDS);
     return ERR_RC_TIMEOUT;
   }
-  /* Let the sweep pass each word again (server-main: one ITCM sweep is 8,192 reads, one DTCM
-   * bank sweep 16,384), so that a word not corrected in memory would be logged again. */
-  for (uint32_t i = 0; i < 800u; i++) {
+  /* Let the sweep pass each word again (server-main: one DTCM bank sweep is 16,384 reads at
+   * interval 1; bringup-min: 512 reads at interval 64), so that a word not corrected in
+   * memory would be logged again: one poll of every bank takes more than 40 cycles. */
+  polls = (err_nbanks == 8u) ? 500u : 4000u;
+  for (uint32_t i = 0; i < polls; i++) {
     if (emu_count(ANY) != 0) {
       err_fail("records after every word was reported", emu_count(ANY), 0);
       return ERR_RC_REC;
