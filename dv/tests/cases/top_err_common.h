@@ -15,6 +15,8 @@
 #define ERR_POISON_WORD 0x80050008u  /* memory-window word whose read beat is poisoned */
 #define ERR_POISON_DATA 0x13572468u
 #define ERR_DC_LINE     0x80060000u  /* line read first by hart 0 in top_err_cache */
+#define ERR_CTQ_WORDS   4u           /* top_err_ctq: words of the hand-over */
+#define ERR_CTQ_WORD(i) (0xC0DE0000u ^ (0x01010101u * ((uint32_t)(i) + 1u)))
 #define ERR_DC_WORD(i)  (0x01234567u * ((uint32_t)(i) + 1u))
 
 struct err_res {
