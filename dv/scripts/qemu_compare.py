@@ -11,7 +11,7 @@ write and memory access, with these explicit exceptions, where QEMU cannot know 
 
 * CSR reads of mcycle, mcycleh, minstret, minstreth, cycle, time, instret (and high halves),
   mip, mvendorid, marchid, mimpid, mhartid (QEMU's hart 0 is our compute hart 0 with
-  mhartid 1) and the custom mtmrerr (0xFC0);
+  mhartid 1) and the custom mtmrerr, mtmrthr and mtimeout (0x7C0 to 0x7C2);
 * loads from the peripheral region (0x0200_0000-0x0200_FFFF) and the device window
   (0x4000_0000-0x7FFF_FFFF).
 
@@ -31,7 +31,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import qemu_trace  # noqa: E402
 
 UNKNOWN_CSRS = {0xB00, 0xB80, 0xB02, 0xB82, 0xC00, 0xC01, 0xC02, 0xC80, 0xC81, 0xC82, 0x344,
-                0xF11, 0xF12, 0xF13, 0xF14, 0xFC0}
+                0xF11, 0xF12, 0xF13, 0xF14, 0x7C0, 0x7C1, 0x7C2}
 DEVICE_RANGES = [(0x0200_0000, 0x0200_FFFF), (0x4000_0000, 0x7FFF_FFFF)]
 
 RE_LINE = re.compile(r"^(\w+) (\d+) ([0-9a-f]{8}) ([0-9a-f]{8})(.*)$")
