@@ -214,6 +214,7 @@ class ctq_model extends idscp_dv_scoreboard;
     int ack_h = -1;
     bit rise[4];
     bit [3:0] pend_set = '0;
+    bit [3:0] pending_s = pending;  // PENDING at the start of the cycle (before an ACK)
     bit [3:0] held_n;
     bit done = 1'b0;
     bit was_dest;
@@ -377,7 +378,7 @@ class ctq_model extends idscp_dv_scoreboard;
         dest[h] = 1'b0;
         if (bcast) for (int i = 0; i < 16; i++) qmask[i][h] = 1'b0;
       end
-      if ((was_dest && load) || ld[h] inside {LdHeld, LdCancel, LdRelease}) begin
+      if ((was_dest && load) || lpend[h] || ld[h] inside {LdHeld, LdCancel, LdRelease}) begin
         ld[h] = LdIdle;
         lreq[h] = 1'b0;
         lpend[h] = 1'b0;
@@ -399,7 +400,7 @@ class ctq_model extends idscp_dv_scoreboard;
         if (load) begin
           abort_loader(h, pre_ld[h], pre_req[h], pre_acks[h], in.halted[h], in.reg_ack[h],
                        in.hart_rst[h], held_n);
-        end else if (popped[h] || pending[h] || pend_set[h]) begin
+        end else if (popped[h] || pending_s[h] || pend_set[h]) begin
           aborted[h] = 1'b1;
         end
       end
