@@ -100,33 +100,37 @@ shared packages and the RISC-V specifications, never from the RTL:
   (``interrupt()``: enabled in ``mie``, pending in the lines the testbench passes, and
   ``mstatus.MIE`` or user mode).
 * ``idscp_model_ctrl`` and ``idscp_model_cmp``: the two cores' memory rules and CSR sets
-  (control core: PMP, ``mtmrerr``, WFI illegal in U, precise AXI4 write errors; compute hart:
-  firewall, AMO/LR/SC regions, no ``mcountinhibit``/``mstatush``, imprecise AXI4 write errors).
+  (control core: PMP; the custom CSRs of :doc:`units/ctrl`, that is ``mtmrerr`` at 0x7C0 (read
+  from the DUT), ``mtmrthr`` at 0x7C1 and ``mtimeout`` at 0x7C2 (reset 1024), both 16-bit
+  read/write; ``mstatus.TW`` and ``MPRV``; precise AXI4 write errors, the trigger configuration
+  (``set_trigger()``; only the breakpoint-exception action is visible to the model); compute
+  hart: firewall, AMO/LR/SC regions, no ``mcountinhibit``/``mstatush``, imprecise AXI4 write
+  errors).
 * ``idscp_model_retire``: record comparison and the trace line.
 * ``idscp_model_complex``: one control-core and ``NumHarts`` compute-hart models over one image;
   a store clears other harts' reservations.
 
 Values the model cannot know are taken from the DUT record and counted as flagged: ``mcycle``,
 ``mcycleh``, ``minstret``, ``minstreth``, ``mip``, ``mtmrerr``, loads and LR/AMO results from
-the peripheral region and the device window, and the access faults of those accesses.
+the peripheral region and the device window, and the access faults of those accesses (bus
+errors and access time-outs).
 
 QEMU comparison
 ~~~~~~~~~~~~~~~
 
-QEMU stands in for Spike (not served by any package registry here). ``qemu_trace.py`` runs a
-program on ``qemu-system-riscv32`` with ``-d in_asm,cpu,nochain,int`` and one instruction per
-translation block and derives the commit stream; ``qemu_compare.py`` compares it with a
-``trace.log`` record by record. Compute programs run on the ``spike`` machine (HTIF ends QEMU);
-control-core programs on the ``none`` machine with 2 MB of RAM from address 0, because the
-spike machine has no memory at the TCM addresses (the script stops QEMU after the tohost
-write). CPUs: ``rv32e,m,c,u,zicsr,zifencei,pmp`` and ``rv32i,m,a,c,u,zicsr,zifencei``
-(priv 1.12). Values QEMU cannot match are accepted and followed through the registers they
-feed (the list is in the script's header: counters, ``mip``, identification CSRs,
-``mhartid``, ``mtmrerr``, peripheral and device loads). Differences between QEMU and the
-specification that keep a program out of the comparison: QEMU does not check the RV32E
-register limit (``ctrl_rve``), performs misaligned accesses in RAM and keeps ``mepc`` bit 0
-(``*_misaligned``), implements more ``mie`` bits, and has no firewall, testbench devices,
-poison or bus errors.
+QEMU stands in for Spike (not served by any package registry here). ``qemu_trace.py`` runs a program
+on ``qemu-system-riscv32`` with ``-d in_asm,cpu,nochain,int`` and one instruction per translation
+block and derives the commit stream; ``qemu_compare.py`` compares it with a ``trace.log`` record by
+record. Compute programs run on the ``spike`` machine (HTIF ends QEMU); control-core programs on the
+``none`` machine with 2 MB of RAM from address 0, because the spike machine has no memory at the TCM
+addresses (the script stops QEMU after the tohost write). CPUs: ``rv32e,m,c,u,zicsr,zifencei,pmp``
+and ``rv32i,m,a,c,u,zicsr,zifencei`` (priv 1.12). Values QEMU cannot match are accepted and followed
+through the registers they feed (the list is in the script's header: counters, ``mip``,
+identification CSRs, ``mhartid``, the custom CSRs 0x7C0 to 0x7C2, peripheral and device loads).
+Differences between QEMU and the specification that keep a program out of the comparison: QEMU does
+not check the RV32E register limit (``ctrl_rve``), performs misaligned accesses in RAM and keeps
+``mepc`` bit 0 (``*_misaligned``), implements more ``mie`` bits, and has no firewall, testbench
+devices, poison or bus errors.
 
 Core testbenches
 ~~~~~~~~~~~~~~~~
@@ -147,14 +151,91 @@ memory and into the model, compare every retirement (``core_scoreboard``) and pa
 * interrupt register at ``0x0200_7000`` (+ 4 * hart on the compute core): bits 3:0 meip, mtip,
   msip, ferr/handover, bits 15:8 a delay in cycles; the scoreboard checks each interrupt
   record against the lines of the last four cycles (the cores register their lines);
-* ``+test=ctrl_tmr_inject``: three register-file copies (``gen_gpr[n].u_gpr_q.copy_x_q``) are
-  forced to an inverted bit for one cycle; the test needs every record to match, three voter
-  events (``err_o``, ``tmr_mismatch_o``) and ``mtmrerr`` read back as at least 3;
+* control-core register responder (``tb_ctrl_reg_responder``), besides the interrupt
+  register: trigger registers at ``0x0200_7100 + 8 t`` (address, control: exec 0, load 1,
+  store 2, action 4) driven to ``trig_i``, standing in for the debug module; a voter self-test
+  injection register at ``0x0200_7200`` that holds ``inj_o`` until ``inj_done_i`` and counts
+  the requests, standing in for the error management unit; a target at ``0x0200_7F00`` that
+  accepts and never answers and one at ``0x0200_7F04`` that answers late; on the AXI4 port the
+  word at ``0x4000_0F00`` answers after 100 cycles;
+* control-core debug host (``tb_ctrl_dbg_host``): for each trigger halt it checks one hit pulse
+  in the cycle before ``halted``, dpc equal to the model's next pc, dcsr (xdebugver 15, cause 2)
+  and mscratch equal to the model's, writes x10 and mscratch by abstract access, reads both
+  back (the model takes the same writes) and resumes;
+* compute-core debug driver (``tb_cmp_dbg_driver.svh``), to the request rules of the debug
+  module page ("Hart control"): halt request held until halted, resume (with step) held until
+  halted falls, abstract register accesses answered exactly one cycle later, two cycles a word
+  as the context transfer queue's loader presents them; a broken rule is a scoreboard error;
+* ``+test=ctrl_tmr_inject``: register-file copies (``gen_gpr[n].u_gpr_q.copy_x_q`` of x10, x8
+  and x2, one copy each) are forced to an inverted bit three times, the last for three cycles;
+  the test needs every record to match, exactly three voter events (``err_o``,
+  ``tmr_mismatch_o``) and ``mtmrerr`` read back as exactly 3;
 * ``+test=cmp_rf_parity``: the parity bit of hart 0's x10 (``gen_rf[0].u_regfile.mem_q[10]``)
   is inverted after the program wrote it; the test needs one ``ErrSrcRegfile`` event naming
   hart 0 and x10, no further retirement of hart 0, hart 0 reporting halted, and the other
   harts passing;
 * a cycle watchdog (``+max_cycles``, default 2,000,000).
+
+Directed checks by test name, besides the retirement comparison (expected values from
+:doc:`units/ctrl`, the compute pipeline and debug module pages, and the error management unit
+page):
+
+``ctrl_trig`` (program ``ctrl_trig``)
+  The trigger configuration the program stores to the testbench trigger registers reaches the
+  model when the store retires. Expected: four breakpoint traps (execute, load, half-word
+  load, store) and two enter-debug halts (execute, load), each with one trigger hit pulse and
+  no other hit; every halt is checked by the debug host as above.
+``ctrl_tmr_cnt`` (program ``ctrl_tmr_cnt``)
+  Eight voter self-test injections requested through the testbench injection register (each
+  voted register, and with two bits): each must give one ``err_o`` event, one
+  ``tmr_mismatch_o`` pulse and one ``inj_done_o`` pulse. A CSR write of ``mtmrerr`` (0x7C0)
+  restarts the count; while the model's ``mtmrthr`` (0x7C1) is nonzero and the events since
+  that write reach it, the firmware-first line (``mip`` bit 16) is expected and given to the
+  scoreboard's interrupt check.
+``ctrl_timeout`` (program ``ctrl_timeout``)
+  Four access time-out events in order: a register read answered late (``0x0200_7F04``), an
+  AXI4 store and an AXI4 load answered late (``0x4000_0F00``), a register read never answered
+  (``0x0200_7F00``). Each must be uncorrectable, from the control core, syndrome 0xFF, with the
+  access address and source (``ErrSrcPeriph``, ``ErrSrcBusWrite``, ``ErrSrcBusRead``), and come
+  between ``mtimeout`` (0x7C2, from the model) and ``mtimeout`` + 2 cycles after the request was
+  accepted. The program itself checks the reset value 1024, that the next access gets its own
+  answer, and that a late answer is taken with the time-out disabled.
+``cmp_restart``, ``cmp_restart_stress`` (programs ``cmp_crc32``, ``cmp_rand_2``)
+  The last hart is quiesced and restarted three times (the third from a debug halt) while the
+  other harts run, as the hart run controller's restart sequence does it: ``quiesce_req`` until
+  ``HART_STATUS.QUIESCED``, ``rst_req`` for three cycles (the load-store model drops the hart's
+  held results and reservation as ``hart_cancel`` would), release at the boot pc. Expected:
+  QUIESCED within 64 cycles, no retirement and no fetch of the hart while quiesced, the other
+  harts retiring throughout, the hart no longer halted after its restart, and its commit
+  stream equal to the model's from a reset at the boot pc. The stress line adds 40 % stalls,
+  20 % cache misses and 30 % replays.
+``cmp_dbg`` (program ``cmp_dbg``)
+  Hart 0 has ``halt_req`` high through its reset and must halt before its first instruction.
+  Abstract reads of the pc (the boot pc) and x1-x31 (zero), writes of x1-x31 and the pc at two
+  cycles a word, resume: the written s6 shows in the first commit (checked by the model, which
+  takes the same writes). Then a halt in the middle of the loop: every abstract read equals the
+  model's register and pc; three single steps retire exactly one instruction each; dcsr reads
+  xdebugver 15, the cause (3 halt request, 4 step) and privilege M; the machine CSRs (abstract
+  registers 34-47) read as the model holds them, mhartid 1 + hart and misa 0x4010_1105; an
+  mscratch write reads back.
+``cmp_trig`` (program ``cmp_dbg``)
+  Hart 0's triggers, each kind (execute on the loop's increment, load and store on its scratch
+  words, addresses learnt from its checked commit stream) with each action, on a different
+  trigger index each time. Enter debug: the hart halts before the matching instruction (the
+  model's next instruction matches, the abstract pc equals the model's pc, a store's word is
+  unchanged), one hit pulse with the trigger's bit, and resuming with the trigger still set
+  retires the instruction and halts at its next instance. Breakpoint: the instruction traps
+  with mcause 3 and mtval its pc or the access address, with one hit pulse. The match is
+  predicted from the specification over the model's state; a predicted trap record is checked
+  by the test instead of the scoreboard.
+``cmp_rf_inject`` (program ``cmp_rf_parity``)
+  Register-file injection through ``inj_i`` as the error management unit drives it (arm held
+  until ``inj_done``). Hart 0 with ``bit_a`` = 5: its next register write stores the word with
+  data bit 5 inverted (read back from the register-file array), ``inj_done`` pulses once in the
+  cycle after that write, and the parity check stops hart 0 with an ``ErrSrcRegfile`` event
+  naming that register when it is next read, while the other harts finish. Hart 1 with
+  ``bit_a`` = 40 (past the 33-bit word): stored unchanged, ``inj_done`` still pulses once, the
+  hart runs to its end with every commit checked.
 
 Features and tests
 ~~~~~~~~~~~~~~~~~~
@@ -162,65 +243,110 @@ Features and tests
 Every program runs in both configurations; ``Q`` marks a QEMU comparison in the core
 testbench, ``M`` a model-only run against QEMU in ``dv/tb/model``.
 
-=====================================  ================================================  ==========================
-feature                                cover points                                      tests
-=====================================  ================================================  ==========================
-ALU, LUI, AUIPC                        every R/I operation, x0 destination, overflow     ctrl_alu, cmp_alu (Q, M)
-shifts                                 amounts 0, 1, 31, > 31 by register                ctrl_shift, cmp_shift (Q, M)
-branches                               six conditions taken/not, back and forward,       ctrl_branch, cmp_branch,
-                                       signed/unsigned bounds; data-dependent patterns   cmp_branchy (Q, M)
-jumps                                  JAL, JALR bit 0, rd = rs1, C.J/JAL/JR/JALR,       ctrl_jump, cmp_jump (Q, M)
-                                       calls and returns; recursion beyond the RAS       cmp_branchy
-loads and stores                       every size and sign, byte lanes, ITCM reads and   ctrl_ldst, cmp_ldst (Q, M)
-                                       control-core ITCM writes, load-use
-M extension                            all eight, divide by zero, overflow, chains       ctrl_mul, cmp_mul (Q, M)
-C extension                            every RV32C integer instruction                   ctrl_rvc, cmp_rvc (Q, M)
-A extension                            nine AMOs, aq/rl, LR/SC success and failure,      cmp_amo (Q, M),
-                                       memory window and DTCM                            cmp_amo_tcm
-CSRs                                   each CSR read/write/set/clear, WARL fields,       ctrl_csr, cmp_csr (Q, M),
-                                       read-only and unimplemented CSRs                  ctrl_misaligned, ctrl_illegal
-exceptions                             causes 1, 2, 3, 4, 5, 6, 7, 8, 11 with mtval and  ctrl_trap, cmp_trap (Q, M),
-                                       mepc; MRET to U and M                             ctrl/cmp_misaligned
-illegal encodings                      reserved/FP/RV64 compressed, funct fields, CSR    ctrl_illegal, cmp_illegal
-                                       rules, U-mode MRET and CSRs                       (Q, M)
-RV32E limit                            x16-x31 in every format and in C forms            ctrl_rve
-PMP                                    NA4, TOR, NAPOT, OFF, priority, no match in U,    ctrl_pmp (Q, M)
-                                       execute-only, lock in M, locked writes ignored
-interrupts and WFI                     MSI, MTI, MEI, local (16/17), direct/vectored,    ctrl_irq, cmp_irq
-                                       WFI with MIE = 0, mie masking, U-mode
-ECC poison                             DTCM/ITCM load, partial store, full-store clear,  ctrl_ecc
-                                       poisoned fetch; fetch outside the ITCM
-AXI4 paths                             memory and device windows, every size, SLVERR     ctrl_axi, cmp_axi
-                                       on load and store (precise on the control core,
-                                       imprecise for compute stores)
-firewall and map (compute)             ITCM write, private window, AMO regions, fetch    cmp_firewall
-                                       from DTCM/device, unmapped
-hazards                                ALU/load/mul/div/CSR/link forwarding, younger     cmp_hazard (Q, M),
-                                       write wins, store data forwarding                 cmp_hazard_no_replay
-division with flushes                  divide after taken branch/jump/trap, before a     cmp_divflush (Q, M),
-                                       mispredict, overwritten result, shared divider    cmp_divflush_stress
-multithreading                         all harts on one program, stalls, misses and      every compute test,
-                                       replays at high rates                             cmp_rand_1_stress
-TMR voting                             upset in one copy: no result change, counted      ctrl_tmr_inject, ctrl_tmr
-register-file parity                   stop before commit, event contents, halted        cmp_rf_parity,
-                                                                                         cmp_rf_parity_clean
-CRC32 (reference paper, V.C)           256-entry table, expected from zlib               ctrl_crc32, cmp_crc32,
-                                                                                         cmp_crc32_one_hart (Q, M)
-streaming loads                        eight independent loads per iteration, 16 KB      cmp_stream (Q, M)
-random streams                         dv/gen seeds 1-3 per core, traps, loops           ctrl/cmp_rand_1-3 (Q, M)
-=====================================  ================================================  ==========================
+============================  ========================================  ============================
+feature                       cover points                              tests
+============================  ========================================  ============================
+ALU, LUI, AUIPC               every R/I operation, x0 destination,      ctrl_alu, cmp_alu (Q, M)
+                              overflow
+shifts                        amounts 0, 1, 31, > 31 by register        ctrl_shift, cmp_shift (Q, M)
+branches                      six conditions taken/not, back and        ctrl_branch, cmp_branch,
+                              forward, signed/unsigned bounds;          cmp_branchy (Q, M)
+                              data-dependent patterns
+jumps                         JAL, JALR bit 0, rd = rs1,                ctrl_jump, cmp_jump (Q, M);
+                              C.J/JAL/JR/JALR, calls and returns;       cmp_branchy
+                              recursion beyond the RAS
+loads and stores              every size and sign, byte lanes, ITCM     ctrl_ldst, cmp_ldst (Q, M)
+                              reads and control-core ITCM writes,
+                              load-use
+M extension                   all eight, divide by zero, overflow,      ctrl_mul, cmp_mul (Q, M)
+                              chains
+C extension                   every RV32C integer instruction           ctrl_rvc, cmp_rvc (Q, M)
+A extension                   nine AMOs, aq/rl, LR/SC success and       cmp_amo (Q, M), cmp_amo_tcm
+                              failure, memory window and DTCM
+CSRs                          each CSR read/write/set/clear, WARL       ctrl_csr, cmp_csr (Q, M),
+                              fields, read-only and unimplemented CSRs  ctrl_misaligned,
+                                                                        ctrl_illegal
+control-core CSR rules        read-zero CSRs after writes of all ones,  ctrl_csr_priv,
+                              mconfigptr writes illegal, no user        ctrl_csr_priv_qemu (Q, M)
+                              counters, mstatus.TW and WFI,
+                              mstatus.MPRV with PMP
+exceptions                    causes 1, 2, 3, 4, 5, 6, 7, 8, 11 with    ctrl_trap, cmp_trap (Q, M),
+                              mtval and mepc; MRET to U and M           ctrl/cmp_misaligned
+illegal encodings             reserved/FP/RV64 compressed, funct        ctrl_illegal, cmp_illegal
+                              fields, CSR rules, U-mode MRET and CSRs   (Q, M)
+RV32E limit                   x16-x31 in every format and in C forms    ctrl_rve
+PMP                           NA4, TOR, NAPOT, OFF, priority, no match  ctrl_pmp (Q, M)
+                              in U, execute-only, lock in M, locked
+                              writes ignored
+interrupts and WFI            MSI, MTI, MEI, local (16/17),             ctrl_irq, cmp_irq
+                              direct/vectored, WFI with MIE = 0, mie
+                              masking, U-mode
+ECC poison                    DTCM/ITCM load, partial store,            ctrl_ecc
+                              full-store clear, poisoned fetch; fetch
+                              outside the ITCM
+AXI4 paths                    memory and device windows, every size,    ctrl_axi, cmp_axi
+                              SLVERR on load and store (precise on the
+                              control core, imprecise for compute
+                              stores)
+access time-out               mtimeout reset value, late register       ctrl_timeout
+                              answer, late AXI4 B and R, target that
+                              never answers, time-out disabled
+firewall and map (compute)    ITCM write, private window, AMO regions,  cmp_firewall
+                              fetch from DTCM/device, unmapped
+hazards                       ALU/load/mul/div/CSR/link forwarding,     cmp_hazard (Q, M),
+                              younger write wins, store data            cmp_hazard_no_replay
+                              forwarding
+division with flushes         divide after taken branch/jump/trap,      cmp_divflush (Q, M),
+                              before a mispredict, overwritten result,  cmp_divflush_stress
+                              shared divider
+multithreading                all harts on one program, stalls, misses  every compute test,
+                              and replays at high rates                 cmp_rand_1_stress
+TMR voting                    upset in one copy: no result change,      ctrl_tmr_inject, ctrl_tmr
+                              counted; mtmrerr exact
+voter self-test               injection into each voted register and    ctrl_tmr_cnt
+                              with two bits, mtmrerr cleared, mtmrthr
+                              threshold interrupt
+triggers                      execute, load, half-word load and store   ctrl_trig, cmp_trig
+                              with breakpoint exception and with
+                              enter-debug halt
+debug halt and access         halt at reset, abstract register          cmp_dbg
+                              read/write, single step, dcsr and CSRs
+hart restart                  quiesce, reset, release at the boot pc    cmp_restart,
+                              under other harts' traffic, from a debug  cmp_restart_stress
+                              halt
+register-file parity          stop before commit, event contents,       cmp_rf_parity,
+                              halted                                    cmp_rf_parity_clean
+register-file injection       inj_i bit inside and past the word,       cmp_rf_inject
+                              inj_done, stop with event
+CRC32 (reference paper, V.C)  256-entry table, expected from zlib       ctrl_crc32, cmp_crc32,
+                                                                        cmp_crc32_one_hart (Q, M)
+streaming loads               eight independent loads per iteration,    cmp_stream (Q, M)
+                              16 KB
+random streams                dv/gen seeds 1-3 per core, traps, loops   ctrl/cmp_rand_1-3 (Q, M)
+============================  ========================================  ============================
 
-Not covered here: debug (halt, resume, step, abstract access), hart reset and quiesce through
-``hart_ctrl``, instruction-cache ``err`` from bus errors, compute-hart device-window faults,
-and cross-hart data exchange (the model steps harts in retirement order, which is exact only
-for harts that share no data while running). The bandwidth and IPC figures are measured by the
+Not covered here: the debug module itself (the core testbenches drive the cores' debug ports
+directly), abstract access to control-core CSRs other than mscratch, single step from a trigger
+halt on the control core, the hart run controller itself (``cmp_restart`` drives the hart
+control lines as its page describes), the carry of the 64-bit counters near the wrap of a
+32-bit half, instruction-cache ``err`` from bus errors, compute-hart device-window faults, and
+cross-hart data exchange (the model steps harts in retirement order, which is exact only for
+harts that share no data while running). The bandwidth and IPC figures are measured by the
 top-level benchmarks; ``cmp_stream`` and ``cmp_crc32`` are their kernels.
 
 Top level
 ---------
 
 The top-level testbench (``dv/tb/top``, module ``tb_top``) runs whole-complex programs on
-``idscp_top`` in both shipped configurations. Its tests are listed in ``dv/tb/top/tests.list``.
+``idscp_top`` in both shipped configurations. Its tests are listed in ``dv/tb/top/tests.list``
+(boot, demonstration, CRC32, streaming and the benchmarks), ``tests_restart.list`` (hart
+restart, context hand-over, watchdog recovery; probes and checks in ``tb_top_restart.svh``)
+and ``tests_errors.list`` (error injection, logging, scrubber, subordinate lock, poison;
+``tb_top_errors.svh``). Each feature file adds its probes, stimulus and checks for the tests
+it names and an end-check function that the end of every test calls. ``tb_top_irq_dbg.svh``,
+for the interrupt and debug tests, holds only an empty end check, and there is no
+``tests_irq_dbg.list``: the interrupt and debug tests at the top level are not in the
+repository.
 
 Testbench
 ~~~~~~~~~
@@ -243,6 +369,18 @@ Testbench
 * Read-only hierarchical probes of ``u_ctrl.trace_o`` and ``u_cmp.trace_o`` /
   ``trace_hart_o`` (testbench only) write ``trace.log`` in the format of `Trace format`_ and
   drive the console, the end of test, the benchmark markers and the mailbox checks below.
+* APB agent (``idscp_apb_agent``) on the APB4 debug port. Its only use: a control-core store
+  of a hart index *h* to ``RST_DBG_HALT`` (``0x4000_0020``, ``tb_top_restart.svh``) makes it
+  write the debug module's HALT register with the bit of that compute hart (*h* + 1). The
+  forwarding is not limited to the ``top_rst_`` tests, and ``ERR_SUB_ADDR`` of the error tests
+  has the same address: each of its stores also makes the agent write HALT with bit (value +
+  1), which is no bit at all for every stored value above 30.
+* Interrupt agent (``idscp_irq_agent``) on the 64 interrupt sources, with two testbench
+  devices in the device window that any core may store to: ``TOP_IRQ_RAISE``
+  (``0x4000_0010``; bits 5:0 source, bit 7 edge, bits 23:8 delay in cycles) makes the agent
+  raise that source, ``TOP_IRQ_ACK`` (``0x4000_0014``; bits 5:0 source) acknowledges it in the
+  next cycle (a level source drops). The raise cycle of each source is kept for latency
+  figures. No program in the repository stores to these devices yet.
 * Cycle watchdog (``+max_cycles``, default 3,000,000 core cycles). The verdict is one line
   ``TEST PASSED`` or ``TEST FAILED: <reason>``.
 
@@ -313,6 +451,165 @@ Tests
   back-pressure, with the benchmark lines below. A wrong result fails these tests; a missed
   target does not (it is reported in the log).
 
+Restart, hand-over and watchdog tests (``tests_restart.list``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One compute image, ``top_rst_cmp.c``, serves every test: each released hart clears its done
+word, counts its start, builds its CRC32 table and buffer (byte *i* = (7 *i* + 3 + *h*) mod
+256) and runs ``rst_args.passes`` passes, with a heartbeat to the watchdog every 64 bytes when
+asked; a restart by reset enters at ``_start`` and redoes everything, a restart with a context
+enters at ``rst_ctx_entry``, which checks the context's s2-s11 (``rst_ctx_value(reg, hart)``,
+``top_rst.h``) before it redoes the work. A context is 32 words, x1-x31 then the restart pc,
+in the register loader's order. Options in the argument block: software hand-overs taken in
+the hand-over interrupt handler, streaming before the CRC32 work, a hart that stops its
+heartbeat and spins, a hart that first tries the queue accesses only the control core may
+make. The control-core programs compare every hart's CRC32 with ``top_expected.py``
+(``zlib.crc32``), its start count with the starts they caused and its context starts with
+the hand-overs it got.
+
+Testbench checks (``tb_top_restart.svh``, read-only probes): rising edges of each hart's
+``hart_cancel`` (the hart run controller's reset phase) are counted and compared at the end with the
+restarts the program makes (``top_rst_crc``, ``_wdt``, ``_bad``, ``_sw`` and the two benchmarks);
+rising edges of each hart's synchronized watchdog timeout are counted; in every ``top_rst_`` test
+``sys_reset_req_o`` must never rise.
+
+``top_rst_crc`` (both configurations)
+  Under the other harts' CRC32 traffic the control core restarts hart 1 with ``RESTART``
+  (quiesce, cancel, release at ``HART_RESTART_PC``), hart 0 with ``RESTART_HOLD`` (released by
+  clearing it), and the last hart with a register-load hand-over of a context from its private
+  DTCM window (``RESTART_HOLD``, ``CONFIG`` with LOAD and SRC, hold cleared); each restart must
+  come before the hart finished; the context hart must have seen the context's registers.
+``top_rst_rand`` (both configurations)
+  Ten restarts chosen by a fixed-seed linear congruential generator: hart, delay after the
+  hart's latest start, and way (``RESTART``, ``RESTART_HOLD`` or a register-load hand-over).
+  The cancel count is not compared.
+``top_rst_wdt`` (both configurations)
+  Watchdog recovery (watchdog page, "Recovery"): every hart beats every 64 bytes, hart 1 stops
+  after its first pass and spins; the control core enables the system stage with the reset
+  request and every hart's counter, kicks in its main loop and removes finished harts from
+  ``HART_EN``. The timeout's firmware-first interrupt (cause 16) handler records the harts from
+  the watchdog ``STATUS``; the main loop restarts each with a context from the queue and clears
+  its ``HART_TIMEOUT``. Expected: hart 1 recovered exactly once from a context, one timeout
+  rise on hart 1 and none on the others, one cancel rise on hart 1 only, no timeout or first
+  stage left in ``STATUS``, no system reset request.
+``top_rst_bad`` (both configurations)
+  The hart run controller page's corner cases under CRC32 traffic: hart 0 halted by the debug
+  module (APB agent) and restarted (the reset ends the halt); hart 1 put in reset with
+  ``HART_CTRL.RST`` and restarted from there (no quiesce phase); hart 0 given two ``RESTART``
+  writes back to back (one restart) and a ``RESTART`` while ``HELD``; the last hart tries a push
+  and a ``CONFIG`` write to the queue at every start, each a store access fault. Every register
+  access of the control core must answer without err; expected cancel rises: hart 0 three,
+  hart 1 one.
+``top_rst_sw`` (both configurations)
+  Software delivery: 8 words to hart 1; a 12-word broadcast to every hart; a 32-word broadcast
+  aborted once every hart has consumed 16 words (``BUSY`` and ``PENDING`` clear, every
+  ``HART_AVAIL`` shows ABORTED with no word); a 4-word broadcast that each hart takes after
+  acknowledging the abort. Each hand-over's checksum (sum = sum * 33 + word) is computed by the
+  control core from the words pushed and compared with each hart's; no cancel rise.
+``top_rst_held`` (both configurations)
+  Abort of a 32-word register-load broadcast (LOAD, SRC, every hart) about 30 cycles after its
+  start, while the loaders write: every hart with a register written must be held
+  (``STATUS.HELD``) and none may resume with part of the context; harts with nothing written
+  continue. Held harts are recovered alternately by a new hand-over of their own context and by
+  a restart; either must clear ``HELD``. The program fails if the abort left no hart held. The
+  cancel count is not compared.
+``top_rst_bench_bcast``, ``top_rst_bench_restart`` (server-main, ``+bench``)
+  The two restart benchmarks below. ``top_rst_bench_bcast``: a 32-word context from the
+  private DTCM window to every hart (``CONFIG``: all harts, COUNT 32, BCAST, LOAD, SRC), once
+  with the harts idle in WFI and once while they run their CRC32 loop; the harts resume at
+  ``rst_bench_entry`` and redo their work. ``top_rst_bench_restart``: hart 0 restarted with
+  ``RESTART`` while harts 1-3 stream over their regions. Results are checked at the end.
+
+Error tests (``tests_errors.list``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The control-core programs (``top_err_*_ctrl.c``, helpers in ``top_err_lib.h``) arm the error
+management unit's ``INJ_CTRL`` registers, provoke the error, and check each record (source,
+severity, address, syndrome, requester), the correctable counter of its group and that
+``ARM`` was cleared. Expected values come from the error management unit page (mapping of the
+error table to records), the TCM page and the SECDED layout of the common cells page: an
+inverted check bit *k* gives syndrome 1 << *k*, two check bits the XOR of their unit vectors,
+a data bit an odd-weight column. Compute parts record their traps and report through a result
+block in the public DTCM. Testbench devices (``tb_top_errors.svh``, control-core stores seen in
+the trace): ``ERR_SUB_ADDR``/``ERR_SUB_DATA`` (``0x4000_0020``/``0x4000_0024``: the requester
+agent performs one secure privileged subordinate write, checks OKAY or SLVERR as announced and
+writes a reply word into the public DTCM), ``ERR_POISON`` (``0x4000_0028``: the memory agent
+returns the beat holding that word with RUSER bit 0 set, once), ``ERR_BENCH``
+(``0x4000_002C``: starts the latency measurement). All lines run in both configurations
+except the benchmark.
+
+``top_err_tcm``
+  ``INJ_CTRL`` 0-2 (ITCM, DTCM banks 0 and 1), single and double errors, each written and then
+  read by the control core: corrected data or a load access fault with mtval the address, the
+  record, the counter, a clean second read without a new record for a single error; then the
+  injection registers of the register files of harts past the configuration answer err and
+  read zero.
+``top_err_ue6_bench`` (server-main, ``+bench``)
+  ``top_err_tcm``; the DTCM bank-0 double error is the measured access of ``ue_to_irq_cycles``.
+  Unlike the other benchmarks, a figure above 6 fails the test, as does an end point never
+  seen.
+``top_err_voter``
+  Voter self-test through ``INJ_CTRL[12]`` into copy A of mscratch, mepc, mcause and mtval: the
+  voted value unchanged, one event in ``mtmrerr``, one correctable ``ErrSrcCtrlVoter`` record,
+  group 5; a two-bit injection is one event; mepc index 31 inverts nothing and still completes;
+  ``mtmrthr`` at or below ``mtmrerr`` raises ``mip`` bit 16 until ``mtmrerr`` is written below
+  it, and the firmware-first interrupt is taken with ``mie`` bit 16 and MIE. The testbench
+  requires cycles in which the mscratch copies disagreed and all copies of mscratch and mcause
+  equal at the end.
+``top_err_scrub``
+  Single errors (one check bit each) in two words of each DTCM bank and two ITCM words, not
+  read; the scrubber enabled through ``SCRUB_CTRL`` (EN, INTERVAL 1): each word logged exactly
+  once as ``ErrSrcScrub``, correctable, with its address and syndrome, requester ``SrcScrub``,
+  counted in group 7 and not in groups 0 and 1; with the scrubber off every word reads back its
+  data without a new record.
+``top_err_lock``
+  Subordinate writes: unlocked, a public DTCM write answers OKAY and lands; after the control
+  core sets ``SUB_LOCK``, writes to the ITCM and the private window answer SLVERR, change
+  nothing and each log one ``ErrSrcSubordinate`` record (syndrome 2); a public DTCM write still
+  lands; subordinate writes to ``CORR_THRESH`` and to ``SUB_LOCK`` answer SLVERR and log
+  ``ErrSrcPeriph``. The testbench requires six subordinate writes, each with its announced
+  response.
+``top_err_poison``
+  RUSER poison on the refill beat of a compute hart 0 load: a precise load access fault
+  (mcause 5, mtval the address), the reload returns memory data, every hart's CRC32 right,
+  exactly one record (``ErrSrcBusRead``, uncorrectable, an address in the line, requester
+  ``SrcCache``). The testbench requires exactly one poisoned beat.
+``top_err_rf``
+  ``INJ_CTRL[7 + h]`` (parity bit, index 32) into each hart in turn while it waits in a loop
+  whose only register write is a load of t1 read eight instructions later: the hart stops at
+  the check branch (``HART_STATUS.HALTED``), the others compute their CRC32; one record each
+  (``ErrSrcRegfile``, uncorrectable, the branch's pc, syndrome {hart, register 6}), no
+  correctable count.
+``top_err_badreg``
+  Compute hart 0 writes ``CORR_THRESH[1]`` and ``INJ_CTRL[7]`` and reads ``STATUS`` of the error
+  management unit: three access faults (7, 7, 5), nothing changed, ``ErrSrcPeriph`` records with
+  requester {``SrcHart``, 0}, the first in the lowest bank.
+``top_err_cache``
+  Injection into the instruction-cache data and tag (``INJ_CTRL`` 3, 4) and data-cache data,
+  single and double, and tag (5, 6), one round each with both caches invalidated and hart 0
+  released: the line invalidated and refetched, the CRC32 and every word right, no trap, one
+  correctable record with the line address and the syndrome the pages give.
+``top_err_ctq``
+  ``INJ_CTRL[11]`` (copy A of the next pushed queue entry, bit 7) during a 4-word software
+  hand-over to hart 0: every word popped unchanged, one correctable ``ErrSrcCtqVoter`` record
+  (block base ``0x0200_2000``, syndrome 0, requester the control core), group 6,
+  ``STATUS.VOTE_ERR`` set.
+``top_err_wrongpath``
+  The corner case "poison arriving for a load that a mispredict is flushing": RUSER poison is
+  armed for a word that hart 0 loads only on the mispredicted last iteration of a 16-iteration
+  loop. Expected, from the compute pipeline page (a load on a mispredicted path never reaches
+  the data cache): no trap, the correct-path sum right, no record; then the same word loaded on
+  the correct path faults and is logged exactly once. The testbench requires one poisoned beat.
+
+Interrupt and debug tests
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Not in the repository: ``tb_top_irq_dbg.svh`` has no probes or checks and there is no
+``tests_irq_dbg.list``. At the top level, nothing tests the interrupt controller's sources,
+claim and complete, timer or software interrupts, or the debug module's resume, step,
+abstract access, system bus access and triggers through the APB port; the only debug-module
+access is the HALT write of ``top_rst_bad``.
+
 Benchmarks
 ~~~~~~~~~~
 
@@ -334,6 +631,22 @@ All figures are counted by the testbench in ``clk_core`` cycles, one line each:
   on IDs of the data-cache refill class (ID bits 5:3 = 2), strictly between the last hart's
   streaming begin marker and the first hart's streaming end marker, divided by the cycles
   strictly between those markers.
+``ctq_broadcast_cycles`` (target 200; ``top_rst_bench_bcast``)
+  From the peripheral crossbar's acceptance of the queue's ``CONFIG`` write to the last
+  destination hart's first instruction-cache request at the restart pc that the program named
+  beforehand (``RST_BENCH_PC``, ``0x4000_0024``). Printed as
+  ``ctq_broadcast_cycles_idle`` (harts waiting in WFI), ``ctq_broadcast_cycles_running`` (harts
+  in their CRC32 loop) and ``ctq_broadcast_cycles``, the worse of the two; the test fails unless
+  exactly two broadcasts were measured.
+``hart_restart_cycles`` (no target; ``top_rst_bench_restart``)
+  From the crossbar's acceptance of a ``HART_CTRL`` write with ``RESTART`` to the restarted
+  hart's first instruction-cache request at the restart pc, while the other harts stream. The
+  line is ``BENCH hart_restart_cycles <value>``, without a target.
+``ue_to_irq_cycles`` (target 6; ``top_err_ue6_bench``)
+  From the TCM's acceptance of the control core's read of the word with the injected double
+  error (named through ``ERR_BENCH``) to ``mip`` bit 16 of the control core and to the first
+  record bank that became valid; the figure is the later of the two. A figure above 6 fails the
+  test.
 
 What ran
 ~~~~~~~~
@@ -359,21 +672,32 @@ In the streaming run the data cache issued 8,974 refill requests for 8,202 disti
 (about one line in ten fetched twice); the streaming target is missed. The figures move
 while the load-store unit is being finished (an earlier run of the same test gave 2.126).
 Not run: a comparison of the top-level trace with QEMU (the top-level programs use the
-complex's registers, which QEMU's spike machine does not have).
+complex's registers, which QEMU's spike machine does not have). The record above covers
+``tests.list`` only; the lines of ``tests_restart.list`` and ``tests_errors.list`` and the
+three benchmarks ``ctq_broadcast_cycles``, ``hart_restart_cycles`` and ``ue_to_irq_cycles``
+have no recorded run in this plan: their results are in the runner's output.
 
 Environment and units
 ---------------------
 
 This part covers the verification environment (``dv/env``), the unit testbenches of the
-common cells, the SECDED codes, the TCM subsystem, the AXI4 subordinate and the load-store unit
-with the AXI4 manager (``dv/tb/<unit>``), and the test runner (``dv/run_tests.py``). Every
-expected value comes from a reference model or an independent implementation written from the
-unit pages under ``units/`` and from :doc:`architecture`; no test reads the design's internal
-state to predict a result. The only hierarchical accesses into the design are the fault
-injections the pages name: the copies ``copy_a_q``/``copy_b_q``/``copy_c_q`` of
-``idscp_tmr_reg`` (forced for one cycle) and the ``mem_q`` array of the ``idscp_ram_1p`` model
-inside each TCM bank (``u_itcm.u_ram``, ``gen_dtcm_bank[b].u_bank.u_ram``), whose stored code
-words get bits flipped.
+common cells, the SECDED codes, the TCM subsystem, the AXI4 subordinate, the load-store unit
+with the AXI4 manager, the context transfer queue, the error management unit, the watchdog,
+the interrupt controller and the hart run controller (``dv/tb/<unit>``), and the test runner
+(``dv/run_tests.py``). Every expected value comes from a reference model or an independent
+implementation written from the unit pages under ``units/``, the register map and
+:doc:`architecture`; no test reads the design's internal state to predict a result. The
+hierarchical accesses into the design are the fault injections the pages name, and a few
+read-backs of what an injection stored:
+
+* the copies ``copy_a_q``/``copy_b_q``/``copy_c_q`` of ``idscp_tmr_reg``, forced for one
+  cycle (``tmr_reg``, ``ctrl_tmr_inject``, ``ctq_force``);
+* the ``mem_q`` array of the RAM model inside each TCM bank (``u_itcm.u_ram``,
+  ``gen_dtcm_bank[b].u_bank.u_ram``), whose stored code words get bits flipped, and the held
+  state of a bank (pending word, pending index, held write code word, held read index),
+  inverted in the cycle it holds an access (``tcm_upset``);
+* the instruction cache's tag and data RAM words (parity upsets) and a compute hart's
+  register-file array (``cmp_rf_parity``; read back by ``cmp_rf_inject``).
 
 Environment (``dv/env``)
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -442,7 +766,10 @@ Coverage
 
 Covergroups use plain coverpoints and crosses only and are read from each run's
 ``coverage.dat`` (``--coverage-user``), never through ``get_coverage()``;
-``dv/run_tests.py --coverage`` merges the bins of the tests that ran.
+``dv/run_tests.py --coverage`` merges the bins of the tests that ran. The testbenches of the
+context transfer queue, the error management unit, the watchdog, the interrupt controller and
+the hart run controller have no covergroups of their own: their cover points are the directed
+tests listed with them, not measured bins.
 
 ======================  ======================================================================
 covergroup              cover points
@@ -464,18 +791,20 @@ Runner (``dv/run_tests.py``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The runner implements the test registration contract of the project: it reads every
-``dv/tb/<tb>/tests.list``, builds each testbench once per configuration named there (Verilator
+``dv/tb/<tb>/tests.list`` and every ``tests_<area>.list`` beside it (``dv/tb/top`` has
+``tests_restart.list`` and ``tests_errors.list``), builds each testbench once per configuration
+named there (Verilator
 ``--binary --timing --assert --x-assign unique --x-initial unique --coverage-user``, ``-j`` the
-number of processors, ``-GConfig=N``, into ``build/test/<tb>-<config>/obj``; the testbench's
-own waivers, each with its reason, are in its ``tb.f``), runs each line in its own folder
+number of processors, ``-GConfig=N``, into ``build/test/<tb>-<config>/obj``; the testbench's own
+waivers, each with its reason, are in its ``tb.f``), runs each line in its own folder
 ``build/test/<tb>-<config>/<test>/`` with a seed fixed per test name and
 ``+verilator+rand+reset+2``, builds the programs first (``make -C sw progs``) when a line has
-``prog=``, and runs ``dv/scripts/qemu_compare.py`` after a passing ``qemu`` line. A test passes
-on exit code 0 with ``TEST PASSED`` and no ``ASSERT FAILED`` or ``%Error`` in its log. A failing
-test named in the "Known failing tests" section of :doc:`known-issues` is reported as a known
-failure and does not fail the run; a testbench that does not build fails all its tests. The
-last line is ``N passed, N failed``. Options: ``--tb <name>`` (repeatable), ``--test <text>``,
-``--jobs N`` (builds and tests in parallel), ``--coverage``.
+``prog=``, and runs ``dv/scripts/qemu_compare.py`` after a passing ``qemu`` line. A test passes on
+exit code 0 with ``TEST PASSED`` and no ``ASSERT FAILED`` or ``%Error`` in its log. A failing test
+named in the "Known failing tests" section of :doc:`known-issues` is reported as a known failure and
+does not fail the run; a testbench that does not build fails all its tests. The last line is
+``N passed, N failed``. Options: ``--tb <name>`` (repeatable), ``--test <text>``, ``--jobs N``
+(builds and tests in parallel), ``--coverage``.
 
 Agent self-tests (``dv/tb/agents``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -551,7 +880,11 @@ accepted at once. ECC errors are injected by flipping one or two bits of a store
 the model predicts the decode (corrected data or poison), the ECC event (source, severity,
 word address, requester, syndrome) and that a read does not write back while a partial write
 or AMO does. After every reset the banks zero-fill: no request may be accepted meanwhile, and
-every word reads zero afterwards.
+every word reads zero afterwards. In every cycle the engine also checks the starvation bounds
+of the specification on every bank and, one cycle after each acceptance, the DTCM write snoop
+(valid and word address for an accepted write or AMO to a DTCM bank by any port but
+``cmp_d``). While a test lets the background scrubber run, a cycle in which a bank grants no
+port is allowed as a scrubber grant or write-back.
 
 ``tcm_random``
   Windows initialised with full-word writes; one cycle with a request on each of the three
@@ -569,13 +902,48 @@ every word reads zero afterwards.
   write-back), partial writes and AMOs over single errors (merged word written clean), double
   errors on reads, partial writes and AMOs (poison, nothing written), cleared by a full-word
   write; the number of events per case is checked.
+``tcm_scrub``
+  Single errors and one double error in idle words of every bank; with the scrubber on and no
+  other traffic, one sweep corrects each single error and logs it exactly once
+  (``ErrSrcScrub``, correctable, word address, the model's syndrome, requester ``SrcScrub``)
+  and logs the double error as uncorrectable with the array's source without writing it; read
+  back afterwards, the corrected words are clean and the double error is still poisoned.
+``tcm_scrub_wait``
+  ``cmp_d`` streams reads into DTCM bank 0 and ``ctrl_if`` into the ITCM in every cycle while
+  the scrubber requests in every cycle: a scrubber request is denied at most ``ScrubMaxWait``
+  (16) cycles on the compute-only bank and 17 on the ITCM (the fixed group's owed turn), and
+  the streams keep flowing.
+``tcm_scrub_collide``
+  The corner case "a scrubber write-back colliding with a control-core store to the same
+  word": a control-core store to a word, accepted in the cycle after the scrubber read that
+  word with a single error (the write-back would land one cycle later), full and partial, DTCM
+  and ITCM. The store's data must end in the word with valid check bits (read back clean) and
+  exactly one event, the scrubber's, is logged.
+``tcm_inject``
+  Error injection on each array (``inj_i`` index ``InjItcm``, ``InjDtcm0``, ``InjDtcm1``): the
+  next full-word write of the control core stores its code word with ``bit_a`` (and ``bit_b``
+  for a double) inverted, ``inj_done`` pulses once for that array only and the testbench then
+  clears arm. The next read reports what the model predicts from the flipped word: a single
+  error corrected (correctable event, written back, the next read clean), a double error
+  poisoned on both reads with an uncorrectable event each and nothing written back. A bit
+  index past the code word inverts nothing and still completes.
+``tcm_upset``
+  Single upsets of the held state of DTCM bank 0 and the ITCM (specification: "Control and held
+  state"), in the cycle it holds an access: a bit of the second copy of the pending word (the
+  word is written with its two highest check bits inverted, so the next read is
+  uncorrectable), a bit of the pending index (nothing written, the word keeps its old data), a
+  bit of the held write code word of a partial write (answered with poison, nothing written)
+  and a bit of the held read index (answered with poison). Each raises one uncorrectable event
+  with syndrome 0xFF; no case may write wrong data with fresh check bits.
 
 AXI4 subordinate (``dv/tb/axi_sub``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``idscp_axi_sub`` with ``idscp_tcm`` on its TCM port and ``tb_reg_responder`` (64 registers,
 random ready, one to three cycles of latency, err outside them, and a check that at most one
-request is outstanding) on its register port, driven by the requester agent. The memory
+request is outstanding) on its register port, driven by the requester agent. The
+subordinate's lock input is a test-driven ``sub_lock`` ORed with ``SUB_LOCK.LOCK`` of a
+system-control block that the tests reach through its own register port. The memory
 scoreboard applies ``tb_axi_sub_resp_model`` (the error table of :doc:`units/bus_sub`:
 DECERR for an unmapped start, SLVERR for size, reserved type, WRAP, FIXED and INCR rules and
 for register errors, B the worst of its beats); the error-event scoreboard expects one
@@ -597,6 +965,17 @@ request order. Every test first loads 4 KB of ITCM and DTCM with full-strobe INC
   Register traffic only, with register errors and a slow register block.
 ``sub_reset``
   Random traffic with six resets under traffic; after each the TCM zero-fill is expected.
+``sub_firewall``
+  Bursts into the ITCM, the private DTCM window and the public DTCM with every AxPROT
+  privilege and security combination, unlocked and locked: refused bursts get SLVERR on every
+  beat and one error event each, refused writes leave the words as they were (read back with
+  a privileged secure read), allowed ones complete.
+``sub_lock_reg``
+  System control's ``SUB_LOCK``: reads 0 after reset; a write by the subordinate or the debug
+  module answers err and does not lock; a compute hart gets err even for a read; the control
+  core's write of 0 does nothing, its write of 1 locks and a later 0 does not unlock; with the
+  lock from the register an ITCM write burst is refused while a privileged secure read passes;
+  a reset clears the lock.
 
 Load-store unit and AXI4 manager (``dv/tb/lsu``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -625,16 +1004,409 @@ At the end every memory-window byte the harts wrote must be in the memory agent'
   write-error range (imprecise write errors; bus error events allowed).
 ``lsu_stream``
   Every hart loads consecutive words of its own region at 20-cycle AXI4 latency without
-  back-pressure; the refill bandwidth (R bytes on data-cache refill IDs per cycle, counted as
-  the top-level benchmark counts it) is checked against the specified 4 bytes per cycle.
+  back-pressure (server-main only); the refill bandwidth (R bytes on data-cache refill IDs per
+  cycle, counted as the top-level benchmark counts it, between 10 % and 90 % of the loads done)
+  is printed as ``BENCH lsu_stream_refill_bytes_per_cycle`` and the test fails below the
+  specified 4 bytes per cycle.
+
+Directed tests (server-main and bringup-min, one file each, ``test_lsu_<name>.sv``):
+
+``lsu_unc_repeat``
+  An uncached access is performed once per issue, its result held for the replay of the same
+  operation, and a cancel drops the held result: hart 0 alone, then with the other harts'
+  traffic, stores and loads to a register-bus register and a device-window word; then a
+  replayed uncached load cancelled in flight or once held, another hart storing a new value,
+  and the re-issued load performed again and returning the new value. Hart 0's accesses must
+  appear on the buses exactly once each, in program order, with their own data and strobes.
+``lsu_store_pressure``
+  Hart 0 polls a memory-window word while hart 1 stores to that line every 6, 16 or 24 cycles
+  (20-cycle latency, no back-pressure); each poll must complete within
+  ``StoreBufEntries * (write_latency + 10) + 3 * 29`` cycles (327 here, derived from the miss
+  handling and store buffer of :doc:`units/lsu`) and return a value the reference memory held
+  between its queueing and its completion.
+``lsu_store_order``
+  With AWREADY held low for a while, hart 0 stores to blocks A, B, C and A again (variants with
+  an AMO swap or an LR/SC pair in between and other harts storing): the AXI4 writes at hart 0's
+  blocks, in AW order, must split its stores into runs of consecutive stores of one block, in
+  program order, each with exactly the run's strobes and, per byte, the youngest store's data.
+``lsu_cancel``
+  Hart 0 cancelled while its device-window load is in flight (150-cycle latency) and the
+  other harts run random traffic: hart 0 idle from the third cycle of its cancel, its
+  requests answered replay without a wake; its next device load is not sent before the
+  orphaned read's response returned (no second read of ID {``CmpUncached``, 0} outstanding) and
+  returns memory data, not the late data; its LR reservation does not survive the cancel.
+``lsu_inject``
+  Injection (error management unit page, "Error injection") into the data-cache tag (one
+  correctable ``ErrSrcDcacheTag`` event, refill again, memory data; a bit past the word changes
+  nothing), the data code of a refill word or a store's word (one correctable
+  ``ErrSrcDcacheData`` event and the right data; two bits in a clean line: invalidated,
+  refetched, one correctable event) and the store buffer (the entry fails its parity check, is
+  not written, one uncorrectable ``ErrSrcStoreBuf`` event with block address and hart). One done
+  pulse per arm.
+``lsu_burst``
+  RUSER poison (AXI4 manager page) on a refill beat: the waiting load takes a precise access
+  fault with poison, the line is not kept, one uncorrectable ``ErrSrcBusRead`` event from the
+  manager with syndrome bit 2; the same on a device-window read. A refill burst ending on its
+  second beat or running to a fifth: the load faults without poison, the line is not kept, one
+  uncorrectable ``ErrSrcBusRead`` event from the load-store unit (syndrome bit 0 short, bit 1
+  long); the next load refetches memory data.
+``lsu_snoop``
+  A DTCM write of the control core (through the TCM subsystem's port, whose write snoop feeds
+  the load-store unit) breaks every hart's reservation of that word and no other: SCs on the
+  word fail and leave it as the control core wrote it, the others succeed.
+``lsu_mgr``
+  The AXI4 manager's response side never waits for a client: client 0 holds ``r_ready`` low for
+  600 cycles with two reads outstanding while the harts run through client 2, which must
+  receive at least 16 R beats meanwhile, then client 0 gets both words; unmapped reads of
+  client 0 answered by the manager's local DECERR within 16 cycles (one R, RLAST) and reported;
+  a client-0 write with W 5 cycles after AW completes with OKAY and lands.
+
+Context transfer queue (``dv/tb/ctq``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``idscp_ctq`` against ``ctq_model``, written from the context transfer queue page and the
+register table "Context transfer queue (0x2000)". The model is stepped once per cycle with the
+inputs of that cycle (register request, source-reader acceptance and response, the harts'
+debug responses, hart resets, injection) and predicts every register response, each hart's
+hand-over interrupt in every cycle, the register loaders' debug requests in every cycle, the
+source reader's addresses and pushes, injection completion and voter events. Where the page
+leaves a transition cycle open (``BUSY`` falling, ``HELD`` of a hart whose last request is
+completing after an abort), those status bits are don't-care in that cycle only. Around the
+queue: a register driver that accesses as any requester kind; a TCM responder for the source
+reader (random ready, the answer one cycle after acceptance, err or poison on chosen or random
+responses; it checks 32-bit reads by the control core's requester and no AMO); one debug-port
+stand-in per compute hart (halts, acknowledges register writes and resumes after random
+delays, records the registers written and the pc, does nothing in reset, and checks the
+channel rules: halt and resume requests never together, register requests only while halted
+and stable until acknowledged, step always 0); a hart-reset driver; the injection input
+driven as the error management unit drives it (arm held until ``inj_done``); the error-event
+scoreboard. Both configurations run every test.
+
+``ctq_random``
+  200 (150 in bringup-min) random hand-overs: destination mask, 1 to 32 words, broadcast or
+  shared, software delivery or register loader, control-core pushes or source reader; random
+  reader, hart and pop timing; aborts at random points; hart resets during broadcasts;
+  background accesses by every requester kind. After each hand-over, the words each software
+  hart received and the registers of each loaded hart are compared with the words sent.
+``ctq_loader``
+  A 32-word broadcast to every hart with the source reader and the register loader (TCM always
+  ready, harts halting within 8 cycles, each write acknowledged one cycle after the request):
+  the first source read and the halt requests in the cycle after the ``CONFIG`` write's
+  acceptance, every hart holding x1-x31 and resuming at the 32nd word; the cycles to the last
+  resume request and to the last hart leaving halt are printed (the unit's part of the
+  200-cycle target). Then the same with random timing, and loader hand-overs of 1 to 31 words
+  from control-core pushes.
+``ctq_abort_loader``, ``ctq_abort_sw``
+  The corner case "an abort mid-broadcast after one hart has consumed half the context".
+  Loader: a 32-word broadcast aborted when hart 0 has 16 registers written; no hart may resume
+  with a partly written context: every hart with a register written stays halted with
+  ``STATUS.HELD`` set, a hart with nothing written runs on; hart 0 is recovered by a new
+  hand-over to it alone (32 words, new pc, ``HELD`` clear), the others by a hart reset.
+  Software: hart 0 pops 16 words of a 32-word broadcast, then ``ABORT`` and a new 8-word
+  broadcast configured in the next cycle: hart 0's next pop answers err and its
+  ``HART_AVAIL`` reads ABORTED with no word while the new words are pushed; every other hart's
+  first interrupt fell at the abort; after ``HART_ACK`` each hart pops exactly the new words.
+``ctq_hart_reset``
+  A hart reset after the first registers of a loader broadcast (its requests dropped at once,
+  the others complete), a reset of hart 0 after 5 pops of a software broadcast (its interrupt
+  falls, the queue is not held by it), and a loader hand-over to a hart held in reset (the halt
+  request is presented through the reset; the hart is loaded once released).
+``ctq_forbidden``
+  Every access the page forbids answers err without side effect (the model checks every later
+  read): writes by the subordinate, the debug module and compute harts; reads of ``STATUS`` and
+  ``CONFIG`` by a hart; pops and acknowledgements by the wrong requester; another hart's
+  ``HART_AVAIL``; unmapped offsets; a push while idle, into a full queue, past ``COUNT`` and in
+  source-reader mode; a pop by a non-destination, with no word and in loader mode. Refused
+  ``CONFIG`` values (empty or absent mask, ``COUNT`` 0, 33, 63, LOAD without BCAST to two
+  harts) are not stored; a ``CONFIG`` write while ``BUSY`` is ignored without err.
+``ctq_inj``
+  Queue-entry injection for pushes by the control core and by the source reader, single and
+  double inversions and bit indices past 31: ``inj_done`` in the push cycle; a bit inside the
+  word gives exactly one ``ErrSrcCtqVoter`` event (correctable, block base, entry index as
+  syndrome) and ``STATUS.VOTE_ERR``; an index past 31 gives none; every word reaches the harts
+  unchanged.
+``ctq_force``
+  One copy of a voted flop forced for one cycle: copy A, B or C of the data of entries 0 to 3
+  holding words of a software hand-over, a copy of the pointer and count state, a copy of the
+  register block's control state. Each upset must give exactly one ``ErrSrcCtqVoter`` event
+  (syndrome the entry index, 0xFF for control state) and ``STATUS.VOTE_ERR``, and every word
+  popped afterwards must be the one pushed.
+
+Not covered: the 200-cycle broadcast target end to end (measured at the top level by
+``ctq_broadcast_cycles``), and source-reader responses with both err and poison at once.
+
+Error management unit (``dv/tb/emu``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``idscp_emu`` against ``emu_model``, written from the error management unit page and the
+register table "Error management unit (0x4000)", with 30 event inputs in server-main and 22 in
+bringup-min (the page's counts). The model follows the page's pipeline: an event of cycle
+*E* is counted and held in its input's hold at the end of *E*; in *E* + 1 the ``IRQ_STATUS``
+bit of its severity is set and the allocation candidate chosen (highest severity,
+round-robin among equal ones); in *E* + 2 the record is written (free bank, overwrite of a
+lower severity, or loss counted in the overflow count of a record of the same source); in
+*E* + 3 it is readable and the registered ``STATUS.UNCORR``/``FATAL`` and SoC outputs follow.
+It predicts every register read, ``ferr``, the SoC outputs and the injection outputs in every
+cycle. Around the unit: an event driver (each input carries the sources and severities of the
+unit output it stands for, random addresses, syndromes and requesters; random rates, bursts
+of every input, storms, directed events), a register driver (one request a cycle at most,
+each response checked one cycle later) and one owner per injection register (performs the
+injection after a random delay, pulses ``inj_done`` and waits for arm to fall). Both
+configurations run every test.
+
+``emu_random``
+  Random events at changing rates with firmware-like traffic: record reads, ``REC_CLEAR``,
+  ``IRQ_STATUS`` and ``STATUS.OVERFLOW`` clears, counter and threshold writes, ``IRQ_ENABLE``
+  changes and injection arms from the control core, the debug module and the subordinate
+  (reads); 80,000 cycles (50,000 in bringup-min).
+``emu_all_at_once``
+  Every input fires in one cycle, four times: correctable events counted at once, holds drained
+  one record a cycle (fatal, uncorrectable, correctable), overwrites and losses with
+  ``OVERFLOW``; the banks must hold the highest severities present and the counters each
+  group's correctable events.
+``emu_storm``
+  A control-core voter disagreement in every cycle for thousands of cycles while the other
+  inputs fire slowly: the voter group's counter counts every event and every other input that
+  fired still gets records (round-robin: the storm cannot starve another correctable source).
+``emu_bank_full``
+  Banks full of correctable records: uncorrectable and fatal events overwrite the lowest-index
+  record of lower severity (``OVERFLOW``, SoC output); with every bank uncorrectable or fatal,
+  further events are lost and counted in ``REC_OVERFLOW`` of the lowest bank with their source.
+``emu_rec_clear``
+  ``REC_CLEAR`` of bank 0 accepted 0 to 4 cycles after an event (2 is the allocation cycle),
+  with a free bank and with full banks (the clear wins over the overflow update and
+  ``STATUS.OVERFLOW`` is set); an overwrite or an allocation meeting a clear of the same bank in
+  the same cycle keeps the new record.
+``emu_counter_race``
+  ``CORR_COUNT`` writes in the cycle of counted events (the write wins) and around it; threshold
+  crossings (``IRQ_STATUS.CORR_THR``, ``ferr`` when enabled; threshold 0 never fires; only a step
+  from below counts); several events of a group in one cycle; saturation at 0xFFFF.
+``emu_latency``
+  The unit's part of the 6-cycle target: an uncorrectable DTCM event in cycle *E*: ``ferr`` low
+  in *E* + 1 and high in *E* + 2; a ``STATUS`` read accepted in *E* + 2 shows no record and one in
+  *E* + 3 shows it, with ``REC_SOURCE``; the same for a fatal event. One line is printed.
+``emu_access``
+  Access rights: a compute hart gets err on every register; the subordinate reads but every
+  write is refused; the control core and the debug module read and write; unmapped offsets,
+  writes to read-only record registers and ``REC_*`` offset 0x1C answer err; banks past
+  ``ErrBanks`` read zero and ignore writes; absent register files' injection registers refuse
+  writes (bringup-min); each refused write is read back unchanged.
+``emu_inj``
+  Every present ``INJ_CTRL`` armed with random fields by the control core or the debug module:
+  the output carries the fields from the next cycle, ``ARM`` reads 0 after the owner's
+  ``inj_done`` with the other fields kept, a write while armed replaces the fields, a write of
+  ``ARM`` = 0 disarms without ``inj_done``.
+
+Not covered here: the arrays' side of each injection (checked by the TCM, cache, load-store,
+queue and core testbenches and at the top level by ``top_err_*``) and the 6-cycle target end
+to end (``ue_to_irq_cycles``).
+
+Watchdog (``dv/tb/wdt``)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``idscp_wdt`` against ``wdt_model``, written from the watchdog page (Registers, Counters and
+stages, Error events) and the register map, section "Watchdog (0x3000)". Two clocks:
+``clk_core`` at 400 MHz with a random phase, and ``clk_aon`` at a nominal 100 MHz whose
+half-period varies by up to 3 % on every edge, from the test's fixed seed (``wdt_aon_clock``).
+The edges are computed ahead, so that the environment can name the aon edge that will perform
+an access, and every rising aon edge is kept at least a guard time from every rising core edge
+(a zero-delay simulation has no metastable window, so which edge comes first is never left to
+a simulator race). The model's ``decide()`` is the core-domain access check at acceptance
+(refusals and the two reads answered locally); ``step()`` is one aon edge: the crossing access
+of that edge, then reload, expiry or count of every counter. The environment runs one engine
+per clock: at every aon edge it steps the model and then checks ``sys_reset_req_o``; at every
+core edge it checks the synchronized status against the model's status two to three core
+edges earlier (the page's synchronizer latency), ``irq_o.ferr`` and the per-hart and stage
+events, and runs the register driver, which checks each answer (one cycle for a local answer,
+12 to 17 for a crossing one, err, the access-event code, read data) and ``err_access_o``; a
+crossing access is performed on the third aon edge after its acceptance. Both configurations
+run every test.
+
+``wdt_random``
+  500 (400 in bringup-min) random accesses from every requester kind (control core, each
+  compute hart index, subordinate, debug module, scrubber, cache engines): kicks with right
+  and wrong keys and strobes, heartbeats to every slot, status clears, reads, configurations
+  with short timeouts (both stages and hart timeouts expire), ``COUNT`` writes, unmapped
+  offsets, the lock late in the run.
+``wdt_alive``
+  The reference scheme's supervision loop (beat every hart, read ``STATUS``, clear, kick) with a
+  400-cycle timeout for 25 rounds: nothing expires, ``ferr`` never rises.
+``wdt_hart_timeout``
+  Each hart in turn stops beating: only it times out (``HART_TIMEOUT[h]``, ``hart_timeout_o[h]``,
+  one ``err_o[h]`` event, ``ferr``); clearing the bit reloads a full period; a disabled hart's
+  counter holds.
+``wdt_stages``
+  First-stage expiry (``STAGE1``, ``stage1_o``, ``err_stage1_o``, ``ferr``) starts the second stage;
+  a ``CTRL`` write in it is refused (code 5); a kick returns to the first stage with ``STAGE1``
+  kept until cleared; a clear alone does not leave it; the second-stage expiry with ``RST_EN``
+  raises ``sys_reset_req_o``, which stays high after a later kick.
+``wdt_window``
+  With ``CTRL.WIN_EN`` a kick while ``COUNT`` is above ``WINDOW`` answers err (code 6) and changes
+  nothing, a kick inside the window is taken, the window does not apply in the second stage,
+  and without ``WIN_EN`` the early kick is taken.
+``wdt_lock``
+  ``EN``, ``RST_EN`` and ``LOCK`` are set-only; after ``LOCK``, ``CTRL``, ``TIMEOUT``,
+  ``SECOND_STAGE`` and ``WINDOW`` writes are refused (code 4) and unchanged, while status
+  clears, kicks and heartbeats still work.
+``wdt_bad_access``
+  Every requester kind reads and writes every offset and some unmapped ones; kicks with a wrong
+  key and partial strobes; heartbeats with ``BEAT`` = 0 and without byte 0. The model gives each
+  refusal and code; the test also checks the two refusals the requirements name: a heartbeat
+  from the control core and a kick from a compute hart.
+``wdt_kick_race``
+  The corner case "a watchdog kick and a timeout crossing on the same always-on edge", forced
+  both ways from the model's predicted expiry edge *X*: a kick performed on *X* wins (no
+  ``STAGE1``, no event, no err); on *X* + 1 ``STAGE1`` is set and reported and the kick returns to
+  the first stage; a kick on the second stage's expiry edge returns to the first stage without
+  a reset request; a heartbeat on its hart's expiry edge keeps ``HART_TIMEOUT`` clear, on
+  *X* + 1 it is set.
+``wdt_core_reset``
+  A core-domain reset under traffic: the aon state is untouched (counters keep counting, a set
+  ``HART_TIMEOUT`` survives and raises its event once more after the release); an access
+  accepted just before the reset is still performed (read back) and its late answer dropped;
+  ``req_ready`` stays low until the request handshake is idle; later accesses are answered
+  normally.
+
+Not covered: an always-on reset under traffic, and the system reset request's effect on the
+rest of the complex (``top_rst_*`` only check that it never rises).
+
+Interrupt controller (``dv/tb/intc``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``idscp_intc`` against ``intc_model``, written from the interrupt controller page (Registers,
+Sources, Claim and complete, Timer and software interrupts, Pipeline timing) and the register
+map, section "Interrupt controller (0x8000)". ``step()`` is one core edge: it takes the pins as
+the synchronizer's first flop samples them, the access of the cycle and the hart resets,
+answers the access from the registered state and computes the two synchronizer flops, the
+gateway (pending, in service, deferred, claimer), the two selection stages, ``mtime``,
+``mtip`` and ``MSIP``. The sources come from the interrupt agent (level and edge, pulses of 1
+to 3 cycles, random delays) ORed with sub-cycle pulses (``intc_glitch_driver``; kept away
+from the 100 ps before each rising edge where the pins are sampled for the model). A register
+driver accesses as any requester kind and checks each answer one cycle later with
+``req_ready`` high; one handler per context claims while its ``meip`` is high (a ``CLAIM`` read
+by the context's own hart), acknowledges the device and completes after a random service time.
+At each falling edge every context's ``meip``, ``mtip`` and ``msip`` is checked against the
+model (``ferr`` and ``handover`` must be 0). Both configurations run every test.
+
+``intc_random``
+  40,000 (30,000 in bringup-min) cycles of random sources with a handler per context, devices
+  withdrawing long-waiting level requests, random register traffic from every requester kind
+  (priorities, thresholds, enables, trigger types, ``MSIP``, ``MTIMECMP``, reads, refused
+  accesses), hart resets in the middle of a handler, and sub-cycle pulses.
+``intc_prio``
+  Level sources with priorities 3, 6, 6, 1, 0 raised together: claims return them highest
+  first, the lowest index on a tie; a source at or below the threshold never raises ``meip``;
+  priority 0 never interrupts while ``PENDING`` shows it; the pin-to-``meip`` latency is the
+  page's (pin in cycle 0, ``meip`` high in cycle 5).
+``intc_claim_empty``
+  A claim with nothing pending, of a source pending but not enabled for the context, and a
+  second claim after another context took the source return 0 without err.
+``intc_complete_unclaimed``
+  Completions of a source not in service, claimed by another context, with an ID past
+  ``NumIrqSrc`` or without byte 0 are ignored without err; the right completion makes a still
+  high level source pending again in the next cycle.
+``intc_ro_write``
+  Writes to ``PENDING``, ``CLAIM`` of contexts past ``NumCtx``, unmapped offsets and the scrubber
+  and cache requester kinds answer err; every register kind is read and written by every
+  requester kind against the page's rights table; groups past the configuration read zero and
+  ignore writes.
+``intc_timer``
+  ``mtime`` counts core cycles; ``MTIME_LO`` and ``MTIME_HI`` writes, the carry between the halves;
+  ``mtip`` follows ``mtime >= MTIMECMP`` one cycle later per context, also with one half written;
+  ``MTIMECMP`` resets to all ones.
+``intc_msip``
+  ``MSIP`` of each context written by every requester kind that may, driving only that
+  context's ``msip``; other bits read zero; a write without byte 0 changes nothing.
+``intc_hart_reset``
+  A compute hart reset completes every source its context claimed (a still high level source
+  interrupts again); other contexts' sources stay in service; enables, threshold,
+  ``MTIMECMP`` and ``MSIP`` are kept.
+``intc_glitch``
+  Sources faster than the synchronizer: an edge pulse between two edges is missed; a pulse
+  shorter than a cycle spanning one edge is one interrupt; two pulses on alternate samples are
+  two edges, and a third while in service merges into one deferred interrupt; a level pulse
+  between edges never becomes pending.
+
+Not covered: interrupts taken by the cores from the controller's lines (no top-level test, see
+`Interrupt and debug tests`_).
+
+Hart run controller (``dv/tb/hrc``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``idscp_hrc`` against ``hrc_model``, written from the unit page (Registers, Access rules,
+Restart sequence) with the register map's offsets, fields and reset values. ``step()`` takes the
+inputs of one cycle (the request accepted, the hart status, the memory side's idle lines) and
+advances by the clock edge; the environment compares every output (``hart_ctrl``,
+``hart_cancel``, the response) with the model at each falling edge. ``hrc_hart_resp`` stands in
+for each compute hart and its memory side: it reports QUIESCED after a quiesce request, reset
+or debug halt has lasted a set delay (or never), ends a debug halt at reset, and keeps its
+memory side busy for a set time (or forever) unless ``hart_cancel`` has been high for a set
+delay. Both configurations run every test.
+
+``hrc_access``
+  Reset values of every register, byte-enabled writes, ``RESTART`` reading zero,
+  ``HART_STATUS`` read-only (a write answers err and changes nothing), offsets 0x044, 0x100,
+  0xFFC and a misaligned offset answering err, a compute hart's access answering err, slots of
+  absent harts reading zero and ignoring writes, ``RESTART_TIMEOUT`` keeping 16 bits.
+``hrc_restart``
+  The restart sequence on every hart in turn while the others run: a running hart (QUIESCE
+  until quiesced and idle, RESET with ``boot_pc`` = ``HART_RESTART_PC``, release with ``RST`` and
+  ``QUIESCE`` clear and ``FETCH_EN`` set); a hart in debug halt (quiesced at once, the reset ends
+  the halt); a hart held in reset (no quiesce phase); ``RESTART_HOLD`` (held until cleared, a
+  ``RESTART`` while ``HELD`` runs the reset phase again); two ``RESTART`` writes back to back (the
+  second ignored) and one right after a release (a new sequence); a memory side busy until
+  cancel has been high for 4 cycles. Each sequence must end (``STATE`` back to IDLE within a
+  bound) with the expected release count.
+``hrc_timeout``
+  ``RESTART_TIMEOUT`` = 20: a hart that never quiesces is forced to cancellation after 21
+  cycles with ``QUIESCE_TIMEOUT``; a memory side never idle ends the reset phase after 21 cycles
+  with ``CANCEL_TIMEOUT``; a time-out of 0 forces cancellation in the second cycle; a new
+  restart clears both flags; no sequence hangs.
+``hrc_random``
+  3,000 random accesses from allowed and refused requesters at random offsets and strobes,
+  including ``RESTART``, ``RESTART_HOLD``, ``RST``, ``QUIESCE`` and small time-outs, while the
+  stand-ins change their behaviour at random; at the end every sequence must reach IDLE.
+
+Not covered here: the real harts' and memory side's quiesce and cancel (``cmp_restart``,
+``icache_cancel``, ``lsu_cancel`` and ``top_rst_*``).
 
 Not covered yet
 ~~~~~~~~~~~~~~~
 
-* Data-cache ECC and tag-parity injection, ``hart_cancel_i`` and reset under traffic in the
-  load-store unit testbench.
-* The APB and interrupt agents are exercised by their self-tests only, until the debug module
-  and the interrupt controller exist.
+* Reset under traffic in the load-store unit testbench.
+* The debug module has no testbench of its own and no test drives its APB port beyond the
+  HALT write of ``top_rst_bad``: halt, resume, step, abstract access, system bus access and
+  the trigger registers through the debug module are not covered (the cores' debug ports and
+  trigger inputs are covered by the core testbenches).
+
+Fault injection
+~~~~~~~~~~~~~~~
+
+The fault injections in the repository are single directed upsets: one copy of a triplicated
+register forced for one cycle (``tmr_reg``, ``ctrl_tmr_inject``, ``ctq_force``), held TCM state
+(``tcm_upset``), stored code words and cache words flipped (``tcm_*``, ``icache_errors``,
+``cmp_rf_parity``), and the error management unit's injection registers driven as firmware
+drives them (``tcm_inject``, ``icache_inject``, ``lsu_inject``, ``ctq_inj``, ``cmp_rf_inject``,
+``ctrl_tmr_cnt``, ``top_err_*``). Not in the repository: the time-frame upset campaign on a
+CRC32 run with P_FAIL per core, before and after watchdog recovery (``make seu``), and its
+sample in ``make test``.
+
+Corner cases of the requirements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Poison arriving for a load that a mispredict is flushing
+  ``top_err_wrongpath`` (the load never issues on the mispredicted path; the armed poison is
+  then taken on the correct path).
+A hart restart while its refill is filling a way another hart is hitting
+  ``icache_cancel`` (hart 0 cancelled during a refill into a set whose other lines hart 1 keeps
+  hitting). Not covered for the data cache (``lsu_cancel`` cancels an uncached load) and not as
+  a directed case at the top level.
+A watchdog kick and a timeout crossing on the same always-on edge
+  ``wdt_kick_race``.
+An abort mid-broadcast after one hart has consumed half the context
+  ``ctq_abort_loader``, ``ctq_abort_sw``, ``top_rst_held``, ``top_rst_sw`` (step 3).
+A scrubber write-back colliding with a control-core store to the same word
+  ``tcm_scrub_collide``.
 
 Instruction fetch
 -----------------
@@ -648,13 +1420,14 @@ configurations, on fixed seeds (the runner's).
 Instruction cache at its ports (``dv/tb/icache``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``idscp_icache`` alone: the AXI4 memory agent on its AXI4 port (memory preloaded with random
-words, random latency 1-30 cycles and back-pressure changed every 500 cycles, reordering across
-IDs, SLVERR/DECERR lines), a TCM responder on its TCM port (random grant, random ``err`` and
-``poison``) and a front-end driver that keeps the port contract: at most one request per cycle,
-the response checked exactly one cycle after acceptance, after ``hit = 0`` the hart requests
-again only after its ``ic_wake`` pulse (and, as the front end may, once in the response cycle
-itself). ``tb_icache_ref`` holds the memory map and contents.
+``idscp_icache`` alone: the AXI4 memory agent on its AXI4 port (memory preloaded with random words,
+random latency 1-30 cycles and back-pressure changed every 500 cycles, reordering across IDs,
+SLVERR/DECERR lines; an R-channel modifier between them can end a chosen burst early, extend it past
+four beats or set the RUSER poison bit on one beat), a TCM responder on its TCM port (random grant,
+random ``err`` and ``poison``) and a front-end driver that keeps the port contract: at most one
+request per cycle, the response checked exactly one cycle after acceptance, after ``hit = 0`` the
+hart requests again only after its ``ic_wake`` pulse (and, as the front end may, once in the
+response cycle itself). ``tb_icache_ref`` holds the memory map and contents.
 
 ==================================  ==========================================================
 cover point                         check
@@ -698,7 +1471,29 @@ reset under traffic                 two resets during random traffic; ready with
 Tests: ``icache_random`` (random traffic of all harts, invalidations, resets under traffic;
 counts the hits made while another hart's refill was in flight and requires some),
 ``icache_errors`` (bus errors, ITCM err/poison, 18 parity upsets, then random traffic with error
-lines), ``icache_inv`` and ``icache_hum`` (measured counts printed).
+lines), ``icache_inv`` and ``icache_hum`` (measured counts printed), and:
+
+``icache_cancel``
+  Hart cancel (unit page, "Hart cancel"). Directed: hart 0's refill in flight (long latency)
+  into a set whose other lines hart 1 keeps fetching; hart 0 is cancelled, released and misses
+  a new line before the late beats return. Expected: hart 1's hits carry memory data; hart 0's
+  new line is not requested before the cancelled burst has ended (the AR checker flags a second
+  refill of one ID); the cancelled line is not validated (its next fetch refills); hart 0's new
+  line arrives with memory data. Random: traffic of every hart with random cancel windows;
+  cancelled fetches are answered ``hit = 0`` without a wake and the hart is idle from the
+  second cycle of its cancel.
+``icache_inject``
+  Error injection: an armed injection inverts ``bit_a`` (and ``bit_b``) of the next tag word of a
+  line fill or data word of a refill beat; ``inj_done`` pulses once and the testbench clears
+  arm. A tag bit gives one correctable tag event and a refetch, a data bit one data event with
+  the failing half (both halves for two bits in different halves) and a refetch, a bit past
+  the word nothing; a tag and a data upset in one lookup give both events.
+``icache_burst``
+  A refill burst ending before its fourth beat or running past it, or a beat with RUSER
+  poison, fails the refill: the retry is answered ``hit = 1, err = 1``, the line is not kept and
+  the next fetch refills it with memory data. A length violation raises one uncorrectable
+  ``ErrSrcBusRead`` event (syndrome bit 0 short, bit 1 long) with line and hart; poison raises
+  none here (the AXI4 manager reports it). Then random traffic with such bursts.
 
 Front end (``dv/tb/frontend``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
