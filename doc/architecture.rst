@@ -68,9 +68,13 @@ compute pipeline            rtl/cmp       fetch buffer heads, load-store port, C
 instruction cache           rtl/icache    front end port, TCM compute fetch port, AXI client
 data cache and LSU          rtl/lsu       pipeline port, TCM compute data port, register port,
                                           AXI client, error events
-TCM subsystem               rtl/tcm       five requester ports, configuration, error events
-context transfer queue      rtl/ctq       register port (writer: control core; readers: harts)
-hart run controller         rtl/hrc       register port, per-hart control and status
+TCM subsystem               rtl/tcm       five requester ports (the sub port shared by the AXI4
+                                          subordinate and the queue's source reader), scrubber,
+                                          configuration, injection, write snoop, error events
+context transfer queue      rtl/ctq       register port (writer: control core; readers: harts),
+                                          TCM source reader, per-hart register loader
+hart run controller         rtl/hrc       register port, per-hart control and status, restart
+                                          sequence (quiesce, cancel, release)
 watchdog                    rtl/wdt       register port through a CDC handshake, clk_aon
 error management unit       rtl/emu       error events in, register port, interrupts, SoC outputs
 interrupt controller        rtl/intc      sources in, register port, per-hart interrupt lines
@@ -90,7 +94,10 @@ a common cell: ``idscp_sync_2ff`` for levels, ``idscp_pulse_sync`` for events, a
 ``idscp_cdc_handshake`` for multi-bit values (the watchdog's register accesses).
 
 ``rst_core_ni`` and ``rst_aon_ni`` are asynchronous active-low resets, asserted asynchronously
-and released through ``idscp_rst_sync`` in their own domain (bypassed by ``test_mode_i``). Each
+and released in their own domain (bypassed by ``test_mode_i``): the core reset through the
+triplicated ``idscp_rst_sync_tmr``, whose output asserts only when two of its three chains do,
+so that a single upset in a synchronizer flop cannot reset the control core; the always-on reset
+through ``idscp_rst_sync``. Each
 compute hart has a further synchronous reset request owned by the control core through the hart
 run controller; after the complex reset every hart is held in reset with fetch disabled, and the
 control core releases harts by register write. The control core itself starts fetching at
@@ -267,11 +274,20 @@ TCM double bit      none                               poisoned response: access
                                                        requester; uncorrectable record
 I-cache parity      line invalidated and refetched     correctable record
 D-cache single bit  corrected                          correctable record
-D-cache double bit  line invalidated, data poisoned    precise access fault on that hart
+D-cache double bit  line invalidated and refetched     the write-through line is clean, so memory
+                                                       still holds the good data: correctable
+                                                       record, the load returns refetched data
+AXI RUSER poison    none                               poisoned beat: precise access fault on
+                                                       that hart; uncorrectable record
 D-cache tag parity  treated as a miss, line refetched  correctable record
 register parity     none                               hart stopped before commit; record
 control core voter  scrubbed on the next edge          counted; correctable record
 firewall            access blocked                     access fault; record
 AXI SLVERR/DECERR   none                               read: precise access fault; write:
                                                        imprecise record
+scrubber            corrected word written back        correctable record (ErrSrcScrub)
+watchdog timeout    hart restarted by firmware         uncorrectable record; firmware-first
+                                                       interrupt; second stage: fatal, system
+                                                       reset request
+access time-out     access ended                       control core: access fault; record
 ==================  =================================  ==========================================

@@ -87,11 +87,15 @@ ctrl_fetch_en_i      in     the control core starts fetching once this is high (
 AXI4 manager (m_axi, clk_core domain)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-64-bit data, 40-bit addresses, 6-bit IDs, AXI4 without user signals. Signals follow the AMBA
+64-bit data, 40-bit addresses, 6-bit IDs. One read-channel user bit comes from the SoC:
+``m_axi_ruser_i[0]`` (``RUserPoison``) marks a read beat whose data the SoC knows to be
+uncorrectable; the requesting hart takes the same precise access fault as for a TCM poison,
+and the AXI4 manager logs an ``ErrSrcBusRead`` record (syndrome bit 2). Tie it to 0 where the
+SoC has no poison. Signals follow the AMBA
 AXI4 names with the prefix ``m_axi_`` and the suffix ``_o``/``_i``: awid, awaddr, awlen,
 awsize, awburst, awlock, awcache, awprot, awqos, awvalid, awready; wdata, wstrb, wlast,
 wvalid, wready; bid, bresp, bvalid, bready; arid, araddr, arlen, arsize, arburst, arlock,
-arcache, arprot, arqos, arvalid, arready; rid, rdata, rresp, rlast, rvalid, rready.
+arcache, arprot, arqos, arvalid, arready; rid, rdata, rresp, rlast, rvalid, rready, ruser.
 
 ID assignment (ID bits 5:3 the class, 2:0 the index):
 
@@ -101,26 +105,35 @@ class  client                                  index
 0      control core, uncached                  0
 1      instruction cache line refill           compute hart
 2      data cache line refill                  MSHR
-3      store buffer (write-through)            0 (one ID keeps write order)
+3      store buffer (write-through)            compute hart (write order per hart)
 4      compute hart, uncached                  compute hart
 5      debug module system bus access          0
 =====  ======================================  =========================
 
 At most 8 transactions are outstanding. Responses for different IDs may return in any order.
-The manager never issues exclusive accesses (AxLOCK = 0).
+The manager never issues exclusive accesses (AxLOCK = 0). When a compute hart is restarted, its
+outstanding transactions are orphaned: their responses are still accepted and dropped, and
+their IDs are not reused for that hart until the last response has returned, so a late
+response never reaches the restarted hart.
 
 AXI4 subordinate (s_axi, clk_core domain)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 32-bit data, 32-bit addresses, 4-bit IDs; the same signal names with the prefix ``s_axi_``.
 It reaches the ITCM, the DTCM and the peripheral registers at the addresses of
-:doc:`architecture`; anything else answers DECERR.
+:doc:`architecture`; anything else answers DECERR. Firewall: the ITCM and the control core's
+private DTCM window refuse a non-secure access (AxPROT[1] = 1) at any time, and, once the
+control core has set ``SUB_LOCK`` after boot (cleared only by reset), also every write and every
+unprivileged read; refusals answer SLVERR and are logged (``ErrSrcSubordinate``). Boot-load
+with AxPROT = 0.
 
 APB debug port (apb, clk_core domain)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 APB4: apb_psel_i, apb_penable_i, apb_pwrite_i, apb_paddr_i[11:0], apb_pwdata_i[31:0],
-apb_pstrb_i[3:0], apb_pprot_i[2:0], apb_prdata_o[31:0], apb_pready_o, apb_pslverr_o.
+apb_pstrb_i[3:0], apb_pprot_i[2:0], apb_prdata_o[31:0], apb_pready_o, apb_pslverr_o. The debug
+module's register map is in :doc:`registers` ("Debug port registers"); a reserved address or a
+write with PSTRB zero answers PSLVERR.
 
 Interrupts and errors
 ~~~~~~~~~~~~~~~~~~~~~
@@ -130,10 +143,19 @@ port                    dir    description
 ======================  =====  ===================================================================
 irq_src_i[N-1:0]        in     external interrupt sources, N = 64 (server-main) or 16
                                (bringup-min); asynchronous, synchronized inside
-err_uncorrectable_o     out    level: an uncorrectable error is logged (to the SoC aggregator)
-err_fatal_o             out    level: a fatal error is logged
+err_uncorrectable_o     out    level from a flop: a record of severity uncorrectable is held by
+                               the error management unit (to the SoC aggregator); falls when
+                               firmware clears the last such record
+err_fatal_o             out    level from a flop: a fatal record is held (the watchdog's first
+                               stage is reported as fatal)
 sys_reset_req_o         out    clk_aon domain: the watchdog's second stage asks for system reset
 ======================  =====  ===================================================================
+
+Interrupt routing inside the complex: the interrupt controller has one context per hart
+(context 0 the control core, context 1 + *h* compute hart *h*) and drives each hart's machine
+external, timer and software lines; the error management unit and the watchdog drive the
+control core's firmware-first line (cause 16); the context transfer queue drives each compute
+hart's hand-over line (cause 17).
 
 Reset sequence
 --------------
@@ -143,10 +165,14 @@ Reset sequence
 3. Raise ``ctrl_fetch_en_i``: the control core fetches from ``boot_addr_i``.
 4. The control core firmware sets the AXI windows and releases compute harts through the hart
    run controller (``HART_BOOT_PC``, then ``HART_CTRL``).
+5. When boot is done the control core sets ``SUB_LOCK``; from then on the subordinate can no
+   longer write the ITCM or the private DTCM window.
 
 Clock constraints
 -----------------
 
 ``syn/idscp.sdc`` declares both clocks, makes them asynchronous to each other, and puts input and
 output delays on every port. The only paths between the domains pass through the synchronizer
-cells (``idscp_sync_2ff``, ``idscp_pulse_sync``, ``idscp_cdc_handshake``, ``idscp_rst_sync``).
+cells (``idscp_sync_2ff``, ``idscp_pulse_sync``, ``idscp_cdc_handshake``, ``idscp_rst_sync``,
+``idscp_rst_sync_tmr``); the SDC's clock-domain-crossing section bounds their data paths with
+max-delay constraints.

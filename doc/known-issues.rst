@@ -18,21 +18,15 @@ Each item is ``<testbench>/<config>/<test>``: reason.
 Features not yet built
 ----------------------
 
-* Context transfer queue: specified (architecture, registers), not built; the top level drives
-  its register target absent, so accesses answer an error.
-* Watchdog (always-on domain): specified, not built; ``sys_reset_req_o`` is held low.
-* Error management unit: specified, not built; error events are gathered at the top level but
-  not logged; ``err_uncorrectable_o`` and ``err_fatal_o`` are held low and no firmware-first
-  interrupt reaches the control core.
-* Interrupt controller: specified, not built; no external, timer or software interrupt reaches
-  a hart.
-* Debug module: specified, not built; the APB port answers every access with PSLVERR and the
-  cores' debug request inputs are tied inactive.
-* Hart restart sequencing (quiesce, cancel, late-response drop): the per-hart reset, fetch enable
-  and boot pc registers exist; the restart sequence does not.
-* TCM background scrubber: its arbiter slot exists; the scrubber does not.
-* Error-injection registers of the protected arrays: not built (part of the error management
-  unit).
+* Register-pair loads and stores (the Zilsd extension) on the compute harts: not built; the
+  streaming target below needs them.
+* The SEU time-frame campaign (``make seu``) and its sample in ``make test``: see the test plan,
+  section "Fault injection"; where this line is still present, the campaign is not in the
+  repository.
+* Predictor arrays: no parity, so ``ErrSrcBtb`` is never raised and the predictor's injection
+  register (``INJ_CTRL`` index 13) completes with no effect (a corrupted entry only costs a
+  mispredict).
+* Scan insertion: ``scan_en_i`` is reserved and unused.
 
 Missed targets
 --------------
@@ -42,35 +36,47 @@ Missed targets
   most one instruction per cycle across all harts and a load moves at most 4 bytes, so the
   target needs a load in every cycle; the streaming kernel's loop overhead and the replay of
   each missing load keep it near half of that. The load-store unit alone reaches 3.996 (see
-  ``lsu_stream`` above).
+  ``lsu_stream`` above). The planned fix is register-pair loads (above).
+* Setup margin at 400 MHz: the specification's synthesis target for this release is a worst
+  setup slack of at least +250 ps before placement in both configurations. The last whole-top
+  figure is in the synthesis page with the commit it was measured at; bringup-min was not
+  synthesized whole.
 
-* Setup timing at 2.5 ns: ``make synth`` (server-main, slow corner, before placement) gives a
-  worst slack of -28.7 ps (TNS -35.6 ps) on the path from a data-cache RAM through the SECDED
-  correction, the load-store response and the writeback retire decision into a compute hart's
-  ``minstret``. Moving the ``minstret`` carry chain ahead of the retire select (the first
-  attempt) left the retire decision itself late; the planned fix registers the load data in
-  writeback (one more load-use cycle). An earlier run, before the control-core and TCM timing
-  changes, gave +28 ps with the compute fetch to ITCM macro address as the worst path.
+Limitations found in review and by the tests
+--------------------------------------------
 
-Other limitations
------------------
-
-* A control-core access to a device-window or register target that never answers hangs the
-  core: there is no response timeout; the watchdog (not yet built) is the recovery.
-* DTCM LR/SC reservations are cleared only by the load-store unit's own writes: a store by the
-  control core or the AXI4 subordinate to a reserved DTCM word does not make the SC fail.
-* The context transfer queue's page proposes register-map additions (a context source reader,
-  a per-hart register loader, wider word counts) that the 200-cycle broadcast target needs;
-  they are not yet in the register map.
-* A write-through store that receives SLVERR or DECERR is reported twice: by the load-store unit
-  (hart address and hart) and by the AXI4 manager (SoC address, requester kind cache).
-* The branch predictor arrays have no parity, so ``ErrSrcBtb`` is never raised (a corrupted
-  entry only costs a mispredict).
-* The instruction cache raises one error event per cycle: a tag and a data parity error in the
-  same lookup invalidate the line but report only the tag error.
-* The data cache's two-port RAMs (256 x 39 per word column) have no asap7 macro of that shape;
-  the RAM wrapper tiles them onto the platform's macros (``make synth UNIT=idscp_lsu``: 40
-  macros). No layout has been run with them yet.
+* A control-core access to a register target that never answers ends after ``mtimeout`` cycles
+  with an access fault and an error record, but the core allows one register request
+  outstanding, so every later register access also times out: the core keeps running, its
+  register port does not recover until reset. An AXI4 request already presented is never
+  withdrawn; the time-out covers only the wait for its response.
+* TCM: an upset caught in the held write of a bank replaces the error event of the access behind
+  it in the same cycle, so that event is not logged.
+* Data cache: a double-bit error that stays in the RAM (stuck cells) makes the access refetch
+  and log a correctable record on every try; the hart makes no progress.
+* Data cache: a store lost to a store-buffer parity error stays visible to loads until the sweep
+  that follows it ends.
+* A compute-hart store to ITCM addresses 0x0 to 0x1C was seen by the load-store unit's testbench
+  to raise no firewall event; not investigated.
+* The watchdog's refused accesses are logged twice: by the crossbar (``ErrSrcPeriph``) and by the
+  watchdog (``ErrSrcWatchdog`` access record). A write-through store that receives SLVERR or
+  DECERR is likewise reported by the load-store unit and by the AXI4 manager.
+* Interrupt controller: a claim within two cycles after a claim or completion by the same context
+  can return 0 while another source is eligible; ``meip`` stays high and the next claim returns
+  it.
+* Watchdog: an always-on reset alone (without a core reset) during a register access leaves that
+  access unanswered; the integration guide asks for the core reset with it.
+* AXI4 manager: the clients with response buffers (control core, debug module) are limited to
+  single-beat accesses, and their responses take one more cycle.
+* ``rtl/lsu/idscp_lsu.sv`` is about 850 lines, past the coding standard's 600.
+* The corner case "poison arriving for a load that a mispredict is flushing" cannot occur: a
+  wrong-path load never reaches the memory system (branches resolve in EX, loads issue in MEM
+  behind them). ``top_err_wrongpath`` arms poison for a load on a mispredicted path and checks
+  that it is taken only on the correct path.
+* ``BENCH ctq_broadcast_cycles`` is measured with the harts running a loop and with the harts
+  waiting in WFI; a hart held quiesced by the hart run controller does not fetch its restart pc
+  until firmware clears ``QUIESCE``, so that case is not measured.
+* The triplicated reset synchronizer has no committed test of its own.
 * QEMU stands in for Spike as the independent instruction-set simulator. Programs whose
   behaviour is outside QEMU's model (the RV32E register limit, trapping misaligned accesses,
   poison, the firewall, testbench devices, interrupts) are compared with the reference model

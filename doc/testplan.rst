@@ -370,11 +370,9 @@ Testbench
   ``trace_hart_o`` (testbench only) write ``trace.log`` in the format of `Trace format`_ and
   drive the console, the end of test, the benchmark markers and the mailbox checks below.
 * APB agent (``idscp_apb_agent``) on the APB4 debug port. Its only use: a control-core store
-  of a hart index *h* to ``RST_DBG_HALT`` (``0x4000_0020``, ``tb_top_restart.svh``) makes it
+  of a hart index *h* to ``RST_DBG_HALT`` (``0x4000_0040``, ``tb_top_restart.svh``) makes it
   write the debug module's HALT register with the bit of that compute hart (*h* + 1). The
-  forwarding is not limited to the ``top_rst_`` tests, and ``ERR_SUB_ADDR`` of the error tests
-  has the same address: each of its stores also makes the agent write HALT with bit (value +
-  1), which is no bit at all for every stored value above 30.
+  testbench devices of the feature files have distinct addresses.
 * Interrupt agent (``idscp_irq_agent``) on the 64 interrupt sources, with two testbench
   devices in the device window that any core may store to: ``TOP_IRQ_RAISE``
   (``0x4000_0010``; bits 5:0 source, bit 7 edge, bits 23:8 delay in cycles) makes the agent
@@ -634,7 +632,7 @@ All figures are counted by the testbench in ``clk_core`` cycles, one line each:
 ``ctq_broadcast_cycles`` (target 200; ``top_rst_bench_bcast``)
   From the peripheral crossbar's acceptance of the queue's ``CONFIG`` write to the last
   destination hart's first instruction-cache request at the restart pc that the program named
-  beforehand (``RST_BENCH_PC``, ``0x4000_0024``). Printed as
+  beforehand (``RST_BENCH_PC``, ``0x4000_0044``). Printed as
   ``ctq_broadcast_cycles_idle`` (harts waiting in WFI), ``ctq_broadcast_cycles_running`` (harts
   in their CRC32 loop) and ``ctq_broadcast_cycles``, the worse of the two; the test fails unless
   exactly two broadcasts were measured.

@@ -198,7 +198,10 @@ def main():
     builds = sorted({(t.tb, t.config) for t in tests})
     built = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(build, tb, cfg, nproc): (tb, cfg) for tb, cfg in builds}
+        # Builds run side by side, so each C++ compile gets a share of the machine: the total
+        # number of compiler processes stays near twice the core count, within memory.
+        cc_jobs = max(2, (2 * nproc) // max(1, args.jobs))
+        futures = {pool.submit(build, tb, cfg, cc_jobs): (tb, cfg) for tb, cfg in builds}
         for fut in concurrent.futures.as_completed(futures):
             built[futures[fut]] = fut.result()
 

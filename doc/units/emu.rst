@@ -277,7 +277,8 @@ TCM double bit         the same               uncorrectable  word address; syndr
 I-cache parity         ``ErrSrcIcacheTag``,   correctable    fetch address; way, bit   2
                        ``ErrSrcIcacheData``
 D-cache single bit     ``ErrSrcDcacheData``   correctable    address; syndrome         3
-D-cache double bit     ``ErrSrcDcacheData``   uncorrectable  address; syndrome         none
+D-cache double bit     ``ErrSrcDcacheData``   correctable    address; syndrome         3
+                       (clean line refetched)
 D-cache tag parity     ``ErrSrcDcacheTag``    correctable    address; way              3
 register parity        ``ErrSrcRegfile``      uncorrectable  pc; hart, register        none
 control-core voter     ``ErrSrcCtrlVoter``    correctable    zero                      5

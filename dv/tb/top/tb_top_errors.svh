@@ -15,7 +15,7 @@
 // of the control core's voted mscratch and mcause (voter self-test).
 // End checks: top_err_lock (six subordinate writes, each with its expected response),
 // top_err_poison (one poisoned beat), top_err_voter (copies disagreed, agree at the end),
-// top_err_ue6 (prints BENCH ue_to_irq_cycles, the worse of the two end points; target 6).
+// top_err_ue6_bench (prints BENCH ue_to_irq_cycles, the worse of the two end points; target 6).
 
 localparam logic [31:0] ErrSubAddrDev = 32'h4000_0020;
 localparam logic [31:0] ErrSubDataDev = 32'h4000_0024;

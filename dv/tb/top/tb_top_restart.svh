@@ -14,8 +14,8 @@
 //   hart_restart_cycles from the acceptance of a HART_CTRL write with RESTART to the
 //   restarted hart's first request at that pc.
 
-localparam logic [31:0] RstDbgHaltAddr = 32'h4000_0020;
-localparam logic [31:0] RstBenchPcAddr = 32'h4000_0024;
+localparam logic [31:0] RstDbgHaltAddr = 32'h4000_0040;
+localparam logic [31:0] RstBenchPcAddr = 32'h4000_0044;
 localparam logic [31:0] RstCtqConfigAddr = 32'h0200_2000;
 localparam logic [31:0] RstHrcBase = 32'h0200_1000;
 localparam int unsigned RstBroadcastTarget = 200;

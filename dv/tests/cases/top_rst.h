@@ -26,8 +26,8 @@
 #define RST_NO_HANG     0xFFu
 #define RST_INFO_OFF    0x40u
 #define RST_CHUNK       64u   /* bytes of CRC32 between two heartbeats */
-#define RST_DBG_HALT    0x40000020u  /* testbench: debug HALT of the hart index stored */
-#define RST_BENCH_PC    0x40000024u  /* testbench: restart pc of the next measurement */
+#define RST_DBG_HALT    0x40000040u  /* testbench: debug HALT of the hart index stored */
+#define RST_BENCH_PC    0x40000044u  /* testbench: restart pc of the next measurement */
 
 #ifndef __ASSEMBLER__
 #include <stdint.h>
