@@ -11,57 +11,73 @@ Full/Partial Heterogeneous Dual-Core Protection* (section III).
                  +------------------------+        +------------------------------+
   boot_addr ---->| control core (TMR)     |--if--->| TCM subsystem                |<== s_axi
   fetch_en       | RV32EMC, M/U, 4 PMP,   |--d---->| ITCM 64-bit SECDED, DTCM two |   AXI4
-                 | 4 stages, voted flops  |        | banks SECDED, firewall, AMO, |   subordinate
-                 +---+---------+----------+        | arbiter, anti-starvation,    |   (boot, regs)
-                     | private | uncached          | reset-time initialization    |
-                     v         |                   +---------------^--------------+
-                 +--------+    |      +----------------------------+---------------+
-                 | periph |<---+------| compute core: 4 harts RV32IMAC (2 in        |
-                 | xbar   |    |      | bringup-min); thread select, gshare, BTB,  |
-                 +--+-----+    |      | RAS, fetch buffers; 6 stages, scoreboard,  |
-     system control,|          |      | forwarding, 2-stage multiplier, shared div |
-     hart run ctrl  |          |      +------+--------------------------+----------+
-                    |          |        I-cache 16 KB 2-way     LSU + D-cache 16 KB 2-way
-                    |          |        parity, hit-under-miss  SECDED, 4 MSHRs, store buf
-                    |          v             v                          v
-                    |    +-----------------------------------------------------------+
-                    |    | AXI4 manager: 64-bit data, 40-bit address, windows, IDs,  |==> m_axi
-                    |    | 8 outstanding, SLVERR/DECERR error events                 |
-                    |    +-----------------------------------------------------------+
+                 | 4 stages, voted flops, |        | banks SECDED, scrubber,      |   subordinate
+                 | triggers, time-outs    |        | firewall, AMO, injection     |   (boot, regs,
+                 +---+---------+----------+        +------^---------------^-------+   firewall
+                     | private | uncached                 | source reader |            lock)
+                     v         |      +-------------------+--+            |
+  irq_src ===> +-----------+   |      | context transfer     |   +--------+--------------+
+               | periph    |---+----->| queue (TMR, 16 x 32, |   | compute core: 4 harts |
+               | xbar      |   |      | broadcast, loaders)  |   | RV32IMAC, 6 stages,   |
+               +-----+-----+   |      +----------+-----------+   | gshare, BTB, RAS,     |
+  system control, hart run    |                 | register      | triggers, parity RF   |
+  controller (restart), error |                 +-- loads ----->+---+---------------+---+
+  management unit, interrupt  |                                     | I-cache 16 KB | LSU +
+  controller, watchdog (aon)  |                                     | 2-way parity  | D-cache
+                              |     +-----------------------+       |               | SECDED
+  apb ======> debug module ---+---->| AXI4 manager: 64-bit, |<------+---------------+
+              (halt, step,          | 40-bit, per-hart IDs, |==> m_axi
+               abstract, SBA)       | poison, 8 outstanding |
+                                    +-----------------------+
 ```
 
 ## What works
 
-Each item is in RTL, wired into `idscp_top` and exercised by `make test`:
+Each item is in RTL, wired into `idscp_top` in both configurations and exercised by `make test`
+(unit testbenches and top-level programs; the test plan lists them):
 
 - **Control core**: RV32EMC with machine and user modes, 4 PMP regions (OFF, TOR, NA4, NAPOT,
-  lock), precise traps, vectored interrupts and WFI, debug halt, resume, single step and
-  abstract register access (the debug module that drives it is not built yet, so no test
-  exercises these). Every flop is one of three voted copies that are scrubbed on the next
-  edge; disagreements are counted in the `mtmrerr` CSR and reported as error events. `make
-  elab` checks that all 6,624 flop bits of the core are triplicated copies.
+  lock), precise traps, vectored interrupts and WFI, four triggers, and a programmable time-out
+  on register and device accesses. Every flop is one of three voted copies, each with its own
+  voter, scrubbed on the next edge; disagreement events are counted in `mtmrerr` with a
+  threshold interrupt, and a voter self-test flips one copy on request. `make elab` checks that
+  every flop bit of the core is a triplicated copy.
 - **Compute core**: four harts (two in bringup-min) with round-robin thread select, per-hart
   gshare history, a BTB tagged by hart, return-address stacks and two-entry fetch buffers; a
   six-stage pipeline with per-hart scoreboard and forwarding, a two-stage multiplier, a shared
-  divider with per-hart ownership and kill on flush, and register files with word parity that
-  stop only the offending hart.
+  divider with per-hart ownership and kill on flush, register files with word parity that stop
+  only the offending hart, triggers, and debug halt, step and abstract register access.
 - **Caches and LSU**: instruction cache with parity, invalidate-and-refetch and hit-under-miss
-  across harts; write-through data cache with SECDED data and parity tags, MSHRs with
-  hit-under-miss and secondary-miss merging, an 8-entry merging store buffer, per-hart LR/SC
-  reservations, poisoned loads taking a precise access fault on that hart only.
-- **TCM subsystem**: 64-bit ITCM and two-bank DTCM with SECDED, read-modify-write for partial
-  writes, AMO unit, fixed priority for the control core with an anti-starvation counter for the
-  compute core, and a hardware firewall that keeps compute harts from writing the ITCM or
-  touching the control core's private DTCM window.
+  across harts; write-through data cache with SECDED data and parity tags, MSHRs, an 8-entry
+  merging store buffer with parity, per-hart LR/SC reservations broken by every TCM writer,
+  poisoned loads (TCM, or RUSER from the SoC) taking a precise access fault on that hart only,
+  per-hart cancel with late AXI4 responses dropped by ID.
+- **TCM subsystem**: 64-bit ITCM and two-bank DTCM with SECDED, a background scrubber with a
+  bounded wait, corrected words written back on read, error injection, protected control and
+  held state, AMO unit, fixed priority for the control core with an anti-starvation counter,
+  and a hardware firewall.
+- **Context transfer queue**: 16 triplicated entries (4 in bringup-min), destination mask, word
+  count, broadcast and shared modes, abort, hand-over interrupts, a source reader from the TCM
+  and a per-hart register loader through the debug path.
+- **Hart run controller**: per-hart reset, fetch gating and a restart sequence that quiesces the
+  hart, cancels what is left after a programmable time-out, and releases it at its restart pc
+  or into a register-load hand-over, while the other harts run.
+- **Watchdog** (clk_aon): per-hart heartbeats that only compute harts can set, a kick only from
+  the control core's private port, windowed mode, lock, per-hart timeout interrupt and a second
+  stage that requests system reset; register access through CDC handshake cells.
+- **Error management unit**: every error event of the complex ends here; record banks with
+  overflow counts, correctable counters with thresholds, firmware-first interrupt, the
+  uncorrectable and fatal outputs, and one injection register per protected array.
+- **Interrupt controller**: 64 level or edge sources (16 in bringup-min), 7 priorities, enables,
+  thresholds and claim/complete for all five harts, per-hart timer and software interrupts.
+- **Debug module**: APB4 port with its own register map; halt, resume and step per hart,
+  abstract register access, system bus access, four triggers per hart.
 - **Bus interfaces**: AXI4 manager (64-bit, 40-bit addresses through window registers, per-hart
-  IDs, 8 outstanding) and AXI4 subordinate (INCR, WRAP and FIXED bursts, narrow transfers,
-  SLVERR and DECERR, error answers to malformed bursts) for boot loading and register access.
-- **Register blocks**: system control (AXI windows, TCM settings, cache invalidation) and the
-  hart run controller's per-hart reset, fetch enable, boot pc and status registers.
+  IDs, 8 outstanding, non-blocking responses per client, RLAST checks) and AXI4 subordinate
+  (bursts, narrow transfers, SLVERR and DECERR, a firewall with a lock bit and AxPROT rules).
 
-Specified but not yet built: context transfer queue, watchdog, error management unit, interrupt
-controller, debug module, hart restart sequencing and the TCM scrubber. See the
-[known-issues list](doc/known-issues.rst) for these and every other open item.
+What is not built, every missed target and every known limitation are in the
+[known-issues list](doc/known-issues.rst).
 
 ## Configurations
 
