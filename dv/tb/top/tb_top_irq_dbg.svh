@@ -13,12 +13,12 @@ localparam logic [31:0] IrqBenchCmpAddr = 32'h8004_0200;
 localparam logic [31:0] IrqBenchCtrlAddr = 32'h8004_0204;
 localparam logic [31:0] IrqBenchArmAddr = 32'h8004_0208;
 
-logic            [31:0] irq_handler_pc    [2];
-bit                     irq_handler_known [2];
-bit                     irq_lat_armed     [2];
-int unsigned            irq_lat_src       [2];
-longint unsigned        irq_lat_cycles    [2];
-bit                     irq_lat_done      [2];
+logic            [31:0] irq_handler_pc   [2];
+bit                     irq_handler_known[2];
+bit                     irq_lat_armed    [2];
+int unsigned            irq_lat_src      [2];
+longint unsigned        irq_lat_cycles   [2];
+bit                     irq_lat_done     [2];
 
 // Latency probe of one retirement record; ctx 0 is the control core, ctx 1 compute hart 0.
 function automatic void irq_lat_record(int unsigned ctx, idscp_trace_t r);
@@ -96,12 +96,12 @@ localparam int unsigned DbgPollLimit = 4000;
 localparam logic [31:0] DbgDoneAddr = 32'h8004_0410;
 localparam logic [31:0] DbgDoneValue = 32'hD0DE_B600;
 
-logic            [31:0] dbg_loop_pc                [2];
-logic            [31:0] dbg_ld_addr                [2];
-logic            [31:0] dbg_st_addr                [2];
-bit                     dbg_loop_known             [2];
-bit                     dbg_seq_done = 1'b0;
-bit                     dbg_seq_started = 1'b0;
+logic [31:0] dbg_loop_pc            [2];
+logic [31:0] dbg_ld_addr            [2];
+logic [31:0] dbg_st_addr            [2];
+bit          dbg_loop_known         [2];
+bit          dbg_seq_done = 1'b0;
+bit          dbg_seq_started = 1'b0;
 
 function automatic logic [11:0] dbg_trig_addr_offs(int unsigned c, int unsigned t);
   return 12'(32'h100 + 32'h20 * c + 32'h8 * t);
@@ -122,10 +122,20 @@ function automatic void dbg_mark_store(idscp_trace_t r);
   endcase
 endfunction
 
+// Retirement records per context (0 the control core, 1 + h compute hart h): a halted hart
+// must retire nothing while the others keep retiring.
+longint unsigned dbg_retired[NumHarts + 1];
+
 always @(posedge clk_core) begin
   if (running) begin
-    if (ctrl_tr.valid) dbg_mark_store(ctrl_tr);
-    if (cmp_tr.valid && cmp_hart == '0) dbg_mark_store(cmp_tr);
+    if (ctrl_tr.valid) begin
+      dbg_mark_store(ctrl_tr);
+      dbg_retired[0]++;
+    end
+    if (cmp_tr.valid) begin
+      if (cmp_hart == '0) dbg_mark_store(cmp_tr);
+      dbg_retired[1+int'(cmp_hart)]++;
+    end
   end
 end
 
@@ -137,8 +147,8 @@ task automatic dbg_wr(logic [11:0] a, logic [31:0] d);
 endtask
 
 task automatic dbg_rd(logic [11:0] a, output logic [31:0] d);
-  bit          e;
-  bit   [31:0] v;
+  bit        e;
+  bit [31:0] v;
   apb_agent.read(32'(a), v, e);
   d = v;
   checks++;
@@ -202,8 +212,9 @@ task automatic dbg_abs(int unsigned c, int unsigned regno, bit we, logic [31:0] 
     dbg_rd(DbgAbsDataOffs, rdata);
   end else begin
     if (!st[1] || int'(st[5:4]) != want_kind) begin
-      idscp_dbg_fail($sformatf("hart %0d reg %0d: ABS_STATUS %08h, expected error kind %0d", c,
-                               regno, st, want_kind));
+      idscp_dbg_fail(
+          $sformatf(
+          "hart %0d reg %0d: ABS_STATUS %08h, expected error kind %0d", c, regno, st, want_kind));
     end
     dbg_wr(DbgAbsStatusOffs, 32'h2);
     dbg_rd(DbgAbsStatusOffs, st);
@@ -249,14 +260,14 @@ endtask
 // Directed sequence on one hart (k 0: the control core, context 0; k 1: compute hart 0,
 // context 1) while it runs the known loop.
 task automatic dbg_directed(int unsigned k);
-  int unsigned c = k;
-  logic [31:0] base;
-  logic [31:0] pc;
-  logic [31:0] a0;
-  logic [31:0] a1;
-  logic [31:0] a2;
-  logic [31:0] v;
-  int          tries = 0;
+  int unsigned        c = k;
+  logic        [31:0] base;
+  logic        [31:0] pc;
+  logic        [31:0] a0;
+  logic        [31:0] a1;
+  logic        [31:0] a2;
+  logic        [31:0] v;
+  int                 tries = 0;
   for (int i = 0; i < 200000 && !dbg_loop_known[k]; i++) @(posedge clk_core);
   checks++;
   if (!dbg_loop_known[k]) begin
@@ -349,7 +360,8 @@ task automatic dbg_directed(int unsigned k);
   idscp_dv_report::info("top_dbg", $sformatf("hart %0d: directed debug sequence done", c));
 endtask
 
-// Random halts, steps and resumes of the compute harts running CRC32 (fixed seed).
+// Random halts, steps and resumes (fixed seed) of the compute harts running CRC32 and of the
+// control core in its known loop; a halted hart retires nothing, the others keep retiring.
 task automatic dbg_random(int unsigned ops);
   logic [31:0] v;
   logic [31:0] pc0;
@@ -363,11 +375,27 @@ task automatic dbg_random(int unsigned ops);
   // An abstract command to a running hart is refused (kind 1).
   dbg_abs(2, DbgRegA0, 1'b0, '0, v, 1);
   for (int unsigned n = 0; n < ops; n++) begin
-    int unsigned h = $urandom_range(NumHarts - 1, 1);
-    int unsigned steps = $urandom_range(3, 0);
-    int unsigned c = h + 1;
-    if (hart_reported[h]) continue;
+    // A compute hart running CRC32 (context 2 and up), or the control core in its loop.
+    int unsigned     h = $urandom_range(NumHarts - 1, 1);
+    int unsigned     steps = $urandom_range(3, 0);
+    int unsigned     c = ($urandom_range(3, 0) == 0) ? 0 : h + 1;
+    longint unsigned seen                                        [NumHarts + 1];
+    if (c != 0 && hart_reported[h]) continue;
     dbg_halt(c);
+    seen = dbg_retired;
+    repeat (200) @(posedge clk_core);
+    checks++;
+    if (dbg_retired[c] != seen[c]) begin
+      idscp_dbg_fail($sformatf(
+                     "hart %0d retired %0d records while halted", c, dbg_retired[c] - seen[c]));
+    end
+    for (int unsigned o = 2; o <= NumHarts; o++) begin
+      if (o == c || hart_reported[o-1]) continue;
+      checks++;
+      if (dbg_retired[o] == seen[o]) begin
+        idscp_dbg_fail($sformatf("hart %0d stopped retiring while hart %0d was halted", o, c));
+      end
+    end
     dbg_rdreg(c, DbgRegDpc, pc0);
     for (int unsigned s = 0; s < steps; s++) begin
       dbg_resume(c, 1'b1);
@@ -379,7 +407,7 @@ task automatic dbg_random(int unsigned ops);
     dbg_resume(c, 1'b0);
     repeat ($urandom_range(400, 20)) @(posedge clk_core);
   end
-  idscp_dv_report::info("top_dbg", $sformatf("random halts and steps of %0d harts done", NumHarts - 1));
+  idscp_dv_report::info("top_dbg", $sformatf("%0d random halts and steps done", ops));
 endtask
 
 // System bus access: memory window over AXI4, a peripheral register, and the errors.
@@ -403,8 +431,8 @@ task automatic dbg_sba_cmd(logic [31:0] addr, bit we, logic [31:0] wdata, int un
     end
   end else begin
     if (!st[1] || int'(st[5:4]) != want_kind) begin
-      idscp_dbg_fail($sformatf("SBA at %08h: SB_STATUS %08h, expected error kind %0d", addr, st,
-                               want_kind));
+      idscp_dbg_fail($sformatf(
+                     "SBA at %08h: SB_STATUS %08h, expected error kind %0d", addr, st, want_kind));
     end
     dbg_wr(DbgSbStatusOffs, 32'h2);
     dbg_rd(DbgSbStatusOffs, st);
@@ -457,8 +485,8 @@ task automatic dbg_apb_bad(logic [11:0] a, bit we, logic [3:0] strb, int unsigne
   if (we) apb_agent.write(32'(a), 32'h0000_001F, strb, e);
   else apb_agent.read(32'(a), d, e);
   checks++;
-  if (!e) idscp_dbg_fail($sformatf("APB %s %03h strb %h: no PSLVERR", we ? "write" : "read", a,
-                                   strb));
+  if (!e)
+    idscp_dbg_fail($sformatf("APB %s %03h strb %h: no PSLVERR", we ? "write" : "read", a, strb));
   dbg_rd(DbgStatusOffs, st);
   dbg_expect($sformatf("DBG_STATUS after the refusal at %03h", a), st, 32'h1 | (32'(kind) << 4));
   dbg_wr(DbgStatusOffs, 32'h1);
@@ -496,7 +524,7 @@ initial begin
     for (int i = 0; i < 400000 && !(dbg_loop_known[0] && dbg_loop_known[1]); i++) begin
       @(posedge clk_core);
     end
-    dbg_random(12);
+    dbg_random(16);
     dbg_directed(1);
     dbg_directed(0);
     dbg_sba();
@@ -517,11 +545,11 @@ function automatic void irq_dbg_end_checks();
     for (int unsigned c = 0; c < 2; c++) begin
       checks++;
       if (!irq_lat_done[c]) begin
-        idscp_dv_report::error(
-            "top", $sformatf("irq: no latency measured on the %s context", names[c]));
+        idscp_dv_report::error("top", $sformatf(
+                               "irq: no latency measured on the %s context", names[c]));
       end else begin
-        idscp_dv_report::info(
-            "top", $sformatf("irq: latency %s %0d cycles", names[c], irq_lat_cycles[c]));
+        idscp_dv_report::info("top", $sformatf(
+                              "irq: latency %s %0d cycles", names[c], irq_lat_cycles[c]));
         if (bench_on) $display("BENCH irq_latency_cycles_%s %0d", names[c], irq_lat_cycles[c]);
       end
     end
