@@ -106,7 +106,8 @@ make test       # all self-checking tests; ends with "N passed, N failed"
 `make run` boot-loads the TCMs over the AXI4 subordinate, lets the control core release compute
 hart 0, which computes a CRC32 from the caches, and prints the control core's console lines.
 `make lint` and `make elab` are the other two CI checks; `make bench` prints the measured
-figures; `make synth` and `make pnr` run the asap7 flow (outside CI).
+figures; `make synth` and `make pnr` run the asap7 flow (outside CI). `make test` runs about
+400 tests; on an 8-core machine it takes about a quarter of an hour.
 
 QEMU stands in for Spike: Spike is not served by any package registry this project can reach,
 so `qemu-system-riscv32` is the independent instruction-set simulator whose commit stream the
@@ -119,12 +120,14 @@ cores' retirements are compared with (see the test plan).
 | CRC32 from cache, one hart | 0.712 IPC | 0.55 | `make bench` |
 | CRC32 from cache, four harts | 1.000 IPC | 0.85 | `make bench` |
 | streaming loads, 20-cycle AXI4 latency | 2.126 bytes/cycle | 4 | `make bench` (missed, see known issues) |
-| 32-word context broadcast to four harts | not measured | 200 cycles | context transfer queue not built |
-| uncorrectable TCM error to logged record | not measured | 6 cycles | error management unit not built |
-| worst setup slack, server-main, slow corner, before placement | -28.7 ps | >= 0 | `make synth` (missed, see known issues) |
+| 32-word context broadcast to four harts, CONFIG write to the last restart-pc fetch | 75 cycles | 200 | `make bench` |
+| uncorrectable TCM error to logged record and interrupt pending at the control core | 5 cycles | 6 | `make bench` |
+| hart restart request to restart-pc fetch, three harts streaming | 8 cycles | none given | `make bench` |
+| interrupt pin to first handler instruction, control core / compute hart | 13 / 22 cycles | none given | `make bench` |
 
-The synthesis figure is from Yosys and OpenSTA without placement or wires; no layout has been
-run.
+Every figure is counted in clk_core cycles by the top-level testbench in server-main at 20-cycle
+AXI4 latency. No synthesis or layout figure of this release is claimed here; the synthesis page
+records what was run and at which commit.
 
 ## Documentation
 
