@@ -31,7 +31,10 @@ idscp_lsu_hart.sv        per-hart wait/wake, reservations, eviction protection, 
                          FENCE.I engine, idle
 idscp_lsu_decide.sv      cycle-1 decision (combinational): response, wait reason, enables of
                          every side effect, victim way
-idscp_lsu.sv             top: request decode, request stage, TCM port, AMO stage, response
+idscp_lsu_front.sv       cycle 0 (region decode, DTCM SC reservation check, TCM request) and
+                         the request-stage registers
+idscp_lsu.sv             top: submodules, store-buffer write select, AMO stage, response,
+                         idle, cache error events
 =======================  =====================================================================
 
 Parameters
@@ -257,7 +260,9 @@ store never writes a word into a line that was just replaced.
 Eviction protection: when a refill wakes a hart, the line's set and way are protected for that
 hart until its next request (its replay), its cancel, an invalidation of that way, a sweep, or
 ``ProtectCycles`` cycles, whichever is first. No refill (demand or prefetch) chooses a protected
-way, nor the victim way of another active MSHR of the same set.
+way, nor the victim way of another active MSHR of the same set. A demand allocation and a
+prefetch allocation of the same set in one cycle: the prefetch excludes the demand's victim way
+(with one way it is dropped), so two refills never fill the same way of a set.
 
 Prefetch. Each hart has a prefetch stream register. A demand miss of line X (allocating or
 merging), and the first demand hit on a prefetched line X, load the hart's stream with X + 1.
@@ -285,14 +290,19 @@ Store buffer
 ------------
 
 ``StoreBufEntries`` (8) entries of one 8-byte block (address bits 31:3, 64-bit data, byte
-strobes, hart), in allocation order. A memory-window store merges into the youngest entry of the
-buffer when that entry is of the same hart and block, not issued and not being issued, and not
-the result of an SC or AMO; otherwise it allocates a new entry; with neither possible it replays
+strobes, hart), in allocation order. A memory-window store merges into the youngest entry of its
+block (any position in the buffer) when that entry is of the same hart, not issued and not being
+issued, and not the result of an SC or AMO; it writes only the bytes of its strobes. Otherwise
+it allocates a new entry; with neither possible it replays
 and waits for an entry to retire. A successful SC and the write of an AMO always allocate an
 entry of their own, which takes no later merge (the pipeline's request carries no ``aq``/``rl``
-bits, so every SC and AMO is treated as ordered). Merging only into the youngest entry keeps
-each hart's writes in program order: a store is never moved ahead of an older store of another
-block. Entries are issued in
+bits, so every SC and AMO is treated as ordered). A younger entry of the block, of any hart,
+takes the merge away from the older ones (a bit per entry marks the youngest entry of its
+block), so the writes of one block reach memory in the order of the stores. A merge into an
+older entry can move a store ahead of the hart's younger entries of other blocks, which the
+RISC-V memory model (RVWMO) permits; a FENCE and every device or peripheral access wait until
+the hart has no entry left, so software that orders its stores with a fence sees them in
+order. Entries are issued in
 order as single-beat AXI4 writes (``size`` 3 with strobes, ``INCR``, ``AxCACHE`` write-back
 allocate) with the ID ``{IdClassStoreBuf, hart}`` of the hart whose store the entry holds: the
 AXI4 rule that writes of one ID complete in order keeps each hart's write-through writes in
@@ -358,11 +368,15 @@ unit sends the access (AXI4 single beat with the access size, ``AxCACHE`` device
 error) per hart. The hart's wake pulses when the result is held; the replay with the same
 operation, address and size, and for a store the same data, takes the held result and frees the
 slot. A device-window read whose R beat carries the RUSER poison bit holds a poisoned result:
-the replay is answered ``fault`` with ``poison``. Any other request of the hart (of any region)
-frees the slot and the result is dropped; a
-non-matching device or peripheral access then starts as a new access. A held result is
-therefore never returned to a different access, and two stores of different data to the same
-register are both performed.
+the replay is answered ``fault`` with ``poison``. Requests of the hart to other regions (memory
+window, TCM, FENCE) keep the held result: when the hart takes an interrupt between the first
+issue and the replay, its handler runs first and the replay after the return still takes the
+result, so the access is performed exactly once. Any other device or peripheral request of the
+hart frees the slot and the result is dropped; a non-matching one then starts as a new access.
+A held result is therefore never returned to a different device or peripheral access of the
+hart, and two stores of different data to the same register are both performed. An interrupt
+handler that itself makes a device or peripheral access drops the held result, and the
+interrupted access is then performed again after the return.
 
 Wake reasons
 ------------
@@ -438,8 +452,8 @@ request stage   the request, region, TCM grant, DTCM SC reservation result. Data
                 path). Decision path (``idscp_lsu_decide``): tag compare (19 bits) or the
                 registered MSHR/store-buffer compares (27 to 29 bits), a priority chain, the
                 enables of the store-buffer, MSHR, reservation and wait registers (about
-                1.5 ns). The store buffer's merge check compares only its youngest entry
-                (29-bit block and hart)
+                1.5 ns). The store buffer's merge check compares every entry (29-bit block
+                and hart, in parallel) and selects the one marked youngest of its block
 write register  merged store word, set, word, way; SECDED encode into the data RAM write port
 (cycle 2)
 AMO stage       old value, operand, address, way; 32-bit AMO arithmetic (compare or add, then
@@ -483,7 +497,18 @@ What ran, in the repository:
   the manager's event; short and long refill bursts: fault and one ``LsuErrRefill`` event; the
   line refetched), ``lsu_snoop`` (control-core DTCM writes through the TCM break every
   reservation of the word and no other) and ``lsu_mgr`` (the AXI4 manager's non-blocking
-  responses, see its page). 21 passed, 1 known failure (``lsu_stream``).
+  responses, see its page), ``lsu_ecc_store`` (a single-bit upset injected into a cached word,
+  by a refill or by a store hit, then a store of every size and offset to the word and its
+  load 0 to 3 requests later; then random stores and loads of every hart to four words under
+  repeated injections; every load checked), ``lsu_unc_irq`` (a device or register load parked
+  past its wake while "handler" requests to the memory window, the DTCM and FENCE run: one bus
+  read per load, the held value returned), ``lsu_pf_victim`` (a demand miss allocated in the
+  cycle of a prefetch allocation of the same set: the two refills take different ways, both
+  lines hit afterwards; an assertion checks that no two active refills of a set target one
+  way) and ``lsu_sb_merge`` (with AW held, stores of every size to three blocks in turn merge
+  into their blocks' entries, one write per block; another hart's store to a block takes the
+  merge away; then random stores of every hart to six blocks with AW held or random; memory and
+  every load checked).
 * Verilator ``-Wall`` and ``slang`` lint of ``idscp_lsu``, Yosys elaboration (``hierarchy
   -check; proc; check -assert``, no latch) and the Verible format check, both configurations.
 
@@ -497,9 +522,9 @@ Not yet built
 * AXI4 exclusive accesses for AMOs and LR/SC to the memory window (later release).
 * Coherence with other SoC managers writing the memory window: the cache is invalidated only by
   ``dc_inv_req_i``.
-* A request of the hart between an uncached access and its replay (for example after an
-  interrupt was taken in between) drops the held result, so that device access is performed
-  again.
+* A device or peripheral access of the hart between an uncached access and its replay (an
+  interrupt handler that reads a device) drops the held result, so the interrupted access is
+  performed again; requests to other regions keep it.
 * The scrubber's DTCM write-backs are not snooped (they rewrite the same data) and do not break
   reservations.
 * A double-bit error that persists in the RAM (a stuck cell pair) makes the access refetch the

@@ -87,108 +87,57 @@ module idscp_lsu
   `IDSCP_PARAM_CHECK(gen_mshr_check, (NumMshr >= 1) && (NumMshr <= 4),
                      "idscp_lsu: NumMshr must be 1 to 4")
 
-  // Request stage registers (cycle 1), declared first: cycle 0 looks at the older request.
-  logic rq_valid_q;
-  lsu_req_t rq_q;
-  idscp_region_e rq_region_q;
-  logic rq_tcm_gnt_q;
-  logic rq_resv_ok_q;  // DTCM SC: sent with a valid reservation
-  logic rq_resv_hazard_q;  // DTCM SC: held back behind the hart's LR or SC
-
   // ------------------------------------------------------------------------------------------
-  // Cycle 0: decode, TCM request, cache read
+  // Cycle 0 (decode, TCM request) and request stage (cycle 1)
   // ------------------------------------------------------------------------------------------
-  idscp_region_e req_region;
-  logic req_fence;
-  logic req_atomic;
-  logic req_cancel;
-  logic req_resv_ok;
-  logic req_resv_hazard;
-  logic req_tcm_try;
-  logic req_tcm_gnt;
-  logic [3:0] req_word_be;
-  logic [31:0] req_word_wdata;
-  logic [HartW-1:0] req_h;
-  logic [NumHarts-1:0] resv_valid;
-  logic [NumHarts-1:0][29:0] resv_addr;
+  idscp_region_e                       req_region;
+  logic                                req_fence;
+  logic                                req_tcm_gnt;
+  logic                                rq_valid_q;
+  lsu_req_t                            rq_q;
+  idscp_region_e                       rq_region_q;
+  logic                                rq_tcm_gnt_q;
+  logic                                rq_resv_ok_q;
+  logic                                rq_resv_hazard_q;
+  logic          [    HartW-1:0]       rq_h;
+  logic          [LineAddrW-1:0]       rq_line;
+  logic          [     IdxW-1:0]       rq_set;
+  logic                                rq_cancel;
+  logic          [          3:0]       rq_word_be;
+  logic          [         31:0]       rq_word_wdata;
+  logic          [ NumHarts-1:0]       resv_valid;
+  logic          [ NumHarts-1:0][29:0] resv_addr;
 
-  assign req_region = decode_region(lsu_req_i.addr, Cfg.ItcmBytes, Cfg.DtcmBytes);
-  assign req_fence = (lsu_req_i.op == LsuFence) || (lsu_req_i.op == LsuFenceI);
-  assign req_atomic     = (lsu_req_i.op == LsuLr) || (lsu_req_i.op == LsuSc) ||
-                          (lsu_req_i.op == LsuAmo);
-  // Hart-indexed state is read with an index forced into range; a request of a hart number past
-  // NumHarts (excluded by an assertion) is treated as cancelled and has no side effect.
-  logic req_h_ok;
-
-  assign req_h_ok = (32'(lsu_req_i.hart) < NumHarts);
-  assign req_h = req_h_ok ? HartW'(lsu_req_i.hart) : '0;
-  assign req_cancel = !req_h_ok || hart_cancel_i[req_h];
-  assign req_resv_ok = resv_valid[req_h] && (resv_addr[req_h] == lsu_req_i.addr[31:2]);
-  assign req_word_be = word_be(lsu_req_i.addr[1:0], lsu_req_i.size);
-  assign req_word_wdata = word_wdata(lsu_req_i.wdata, lsu_req_i.size);
-
-  // The request stage's LR or SC of the same hart updates the reservation only at the end of
-  // this cycle: a DTCM SC behind it is not sent and replays (wake in the next cycle).
-  assign req_resv_hazard = rq_valid_q && (rq_q.hart == lsu_req_i.hart) &&
-                           ((rq_q.op == LsuLr) || (rq_q.op == LsuSc));
-
-  // An SC without its reservation, and atomics outside the DTCM, never reach the TCM.
-  assign req_tcm_try = lsu_req_valid_i && !req_fence && !req_cancel &&
-                       ((req_region == RegionItcm) || (req_region == RegionDtcm)) &&
-                       (!req_atomic || (req_region == RegionDtcm)) &&
-                       ((lsu_req_i.op != LsuSc) || (req_resv_ok && !req_resv_hazard));
-  assign req_tcm_gnt = req_tcm_try && tcm_req_ready_i;
-
-  always_comb begin
-    tcm_req_o          = '0;
-    tcm_req_o.addr     = lsu_req_i.addr;
-    tcm_req_o.we       = (lsu_req_i.op == LsuStore) || (lsu_req_i.op == LsuSc);
-    tcm_req_o.be       = lsu_req_i.addr[2] ? {req_word_be, 4'b0000} : {4'b0000, req_word_be};
-    tcm_req_o.wdata    = {2{req_word_wdata}};
-    tcm_req_o.amo      = (lsu_req_i.op == LsuAmo) ? lsu_req_i.amo : AmoNone;
-    tcm_req_o.src.kind = SrcHart;
-    tcm_req_o.src.hart = lsu_req_i.hart;
-  end
-
-  assign tcm_req_valid_o = req_tcm_try;
-
-  // ------------------------------------------------------------------------------------------
-  // Request stage (cycle 1)
-  // ------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rq_valid_q <= 1'b0;
-    end else begin
-      rq_valid_q <= lsu_req_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (lsu_req_valid_i) begin
-      rq_q             <= lsu_req_i;
-      rq_region_q      <= req_region;
-      rq_tcm_gnt_q     <= req_tcm_gnt;
-      rq_resv_ok_q     <= req_resv_ok;
-      rq_resv_hazard_q <= req_resv_hazard;
-    end
-  end
-
-  logic [    HartW-1:0] rq_h;
-  logic [LineAddrW-1:0] rq_line;
-  logic [     IdxW-1:0] rq_set;
-  logic                 rq_cancel;
-  logic [          3:0] rq_word_be;
-  logic [         31:0] rq_word_wdata;
-
-  logic                 rq_h_ok;
-
-  assign rq_h_ok       = (32'(rq_q.hart) < NumHarts);
-  assign rq_h          = rq_h_ok ? HartW'(rq_q.hart) : '0;
-  assign rq_line       = rq_q.addr[31:LineOffW];
-  assign rq_set        = rq_q.addr[LineOffW+:IdxW];
-  assign rq_cancel     = !rq_h_ok || hart_cancel_i[rq_h];
-  assign rq_word_be    = word_be(rq_q.addr[1:0], rq_q.size);
-  assign rq_word_wdata = word_wdata(rq_q.wdata, rq_q.size);
+  idscp_lsu_front #(
+      .Cfg (Cfg),
+      .IdxW(IdxW)
+  ) u_front (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .lsu_req_valid_i (lsu_req_valid_i),
+      .lsu_req_i       (lsu_req_i),
+      .hart_cancel_i   (hart_cancel_i),
+      .resv_valid_i    (resv_valid),
+      .resv_addr_i     (resv_addr),
+      .tcm_req_valid_o (tcm_req_valid_o),
+      .tcm_req_ready_i (tcm_req_ready_i),
+      .tcm_req_o       (tcm_req_o),
+      .req_region_o    (req_region),
+      .req_fence_o     (req_fence),
+      .req_tcm_gnt_o   (req_tcm_gnt),
+      .rq_valid_o      (rq_valid_q),
+      .rq_o            (rq_q),
+      .rq_region_o     (rq_region_q),
+      .rq_tcm_gnt_o    (rq_tcm_gnt_q),
+      .rq_resv_ok_o    (rq_resv_ok_q),
+      .rq_resv_hazard_o(rq_resv_hazard_q),
+      .rq_h_o          (rq_h),
+      .rq_line_o       (rq_line),
+      .rq_set_o        (rq_set),
+      .rq_cancel_o     (rq_cancel),
+      .rq_word_be_o    (rq_word_be),
+      .rq_word_wdata_o (rq_word_wdata)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Submodule signals
@@ -639,6 +588,7 @@ module idscp_lsu
       .consume_i      (un_consume),
       .cancel_i       (hart_cancel_i),
       .lk_valid_i     (rq_valid_q && !rq_cancel),
+      .lk_uncached_i  ((rq_region_q == RegionDev) || (rq_region_q == RegionPeriph)),
       .lk_hart_i      (rq_q.hart),
       .lk_we_i        (rq_q.op == LsuStore),
       .lk_addr_i      (rq_q.addr),
@@ -821,7 +771,6 @@ module idscp_lsu
   // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
-  `IDSCP_ASSERT(ReqHartInRange, lsu_req_valid_i |-> (32'(lsu_req_i.hart) < NumHarts))
   `IDSCP_ASSERT(TcmRspWhenGranted, tcm_rsp_valid_i == (rq_valid_q && rq_tcm_gnt_q))
   `IDSCP_ASSERT(ReplayXorFault, lsu_rsp_valid_o |-> !(rsp_replay && rsp_fault))
   `IDSCP_ASSERT(PoisonIsFault, lsu_rsp_valid_o |-> (!rsp_poison || rsp_fault))
@@ -832,8 +781,6 @@ module idscp_lsu
   `IDSCP_ASSERT_KNOWN_IF(RspKnown, lsu_rsp_o, lsu_rsp_valid_o)
   `IDSCP_ASSERT_KNOWN(WakeKnown, lsu_wake_o)
   `IDSCP_ASSERT_KNOWN(IdleKnown, hart_idle_o)
-  `IDSCP_ASSERT_KNOWN(TcmReqValidKnown, tcm_req_valid_o)
-  `IDSCP_ASSERT_KNOWN_IF(TcmReqKnown, tcm_req_o, tcm_req_valid_o)
   `IDSCP_ASSERT_KNOWN(RegReqValidKnown, reg_req_valid_o)
   `IDSCP_ASSERT_KNOWN(IcInvReqKnown, ic_inv_req_o)
   `IDSCP_ASSERT_KNOWN(DcInvBusyKnown, dc_inv_busy_o)

@@ -280,6 +280,11 @@ module idscp_lsu_mshr
   always_comb begin
     pfb_dup  = alloc_i && (lk_line_i == pfb_line_q);
     pfb_excl = pf_prot_excl_i;
+    // The demand allocation of this cycle is not yet an active MSHR: its victim is excluded
+    // here, so the two refills of one set never target the same way.
+    if (alloc_i && (lk_line_i[IdxW-1:0] == pfb_line_q[IdxW-1:0])) begin
+      pfb_excl[(Ways==2)?alloc_way_i : 1'b0] = 1'b1;
+    end
     for (int unsigned i = 0; i < NumMshr; i++) begin
       if (live[i] && (line_q[i] == pfb_line_q)) begin
         pfb_dup = 1'b1;
@@ -600,6 +605,14 @@ module idscp_lsu_mshr
   `IDSCP_ASSERT(PrefetchNeedsFree, pfb_alloc |-> is_free[pfb_idx])
   `IDSCP_ASSERT(TwoAllocsTwoMshrs, (alloc_i && pfb_alloc) |-> (alloc_idx_o != pfb_idx))
   `IDSCP_ASSERT(NoDuplicateLine, alloc_i |-> !lk_match_o)
+  // Two refills that may still write the cache never target the same way of one set.
+  for (genvar gi = 0; gi < NumMshr; gi++) begin : gen_way_assert_i
+    for (genvar gj = gi + 1; gj < NumMshr; gj++) begin : gen_way_assert_j
+      `IDSCP_ASSERT(TwoRefillsOneWay,
+                    !(live[gi] && live[gj] && (line_q[gi][IdxW-1:0] == line_q[gj][IdxW-1:0]) &&
+                      (way_q[gi] == way_q[gj])))
+    end
+  end
   `IDSCP_ASSERT(BeatForFillingMshr, r_valid_i |-> (r_idx_ok && (state_q[r_idx] == MshrFill)))
   `IDSCP_ASSERT(ArGrantOneHot, $onehot0(ar_gnt))
   `IDSCP_ASSERT(WrGrantOneHot, $onehot0(wr_gnt))

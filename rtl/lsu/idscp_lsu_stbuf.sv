@@ -3,9 +3,9 @@
 // StoreBufEntries entries of one 8-byte block (hart, address bits 31:3, data, byte strobes, even
 // parity over all of them) in allocation order, between three pointers: head (oldest), issue
 // (next to send) and tail (next free). A write (st_valid_i, end of the request's cycle 1 or of an
-// AMO's cycle 2) merges into the youngest entry when that one is of the same hart and block, not
-// issued nor being issued, and neither it nor the write is an SC or AMO; else it allocates at
-// the tail; the caller checks can_accept_o (or free_o) in the same cycle. Entries are issued in
+// AMO's cycle 2) merges into the youngest entry of its block when that one is of the same hart,
+// not issued nor being issued, and neither it nor the write is an SC or AMO; else it allocates
+// at the tail; the caller checks can_accept_o (or free_o) in the same cycle. Entries are issued in
 // order as single-beat AXI4 writes with the hart's ID (IdClassStoreBuf, index = hart): writes of
 // one hart complete in order; an entry is not issued while an older issued entry of another hart
 // to the same block waits for its B, so two harts' writes of one block reach memory in order. A B
@@ -100,15 +100,7 @@ module idscp_lsu_stbuf
     return (ptr == LastPtr) ? '0 : ptr + 1'b1;
   endfunction
 
-  function automatic logic [PtrW-1:0] ptr_dec(logic [PtrW-1:0] ptr);
-    return (ptr == '0) ? LastPtr : ptr - 1'b1;
-  endfunction
-
-  logic [PtrW-1:0] young_ptr;  // youngest entry, just below the tail
-
-  assign young_ptr = ptr_dec(tail_q);
-
-  assign st_block  = st_addr_i[31:3];
+  assign st_block = st_addr_i[31:3];
 
   // The block holds the byte lanes; the offset within it is carried by the strobes.
   logic unused_offs;
@@ -159,15 +151,38 @@ module idscp_lsu_stbuf
     end
   end
 
-  // Merge candidate: only the youngest entry, when it is of the same hart and block, not issued
-  // nor leaving in this cycle, and not an SC or AMO result. Merging into an older entry would
-  // move the store ahead of the hart's stores to other blocks between them, and the writes must
-  // reach the SoC in program order; an SC or AMO is never merged, in either direction.
+  // Merge candidate: the youngest entry of the store's block (last_q), when it is of the same
+  // hart, not issued nor leaving in this cycle, and not an SC or AMO result; an SC or AMO is
+  // never merged, in either direction. Any younger entry of the block (of another hart, or of
+  // this hart behind an issued or closed entry) makes the store allocate, so the writes of one
+  // block reach memory in the order of the stores. The merge may move the store ahead of the
+  // hart's younger entries of other blocks; a FENCE and every uncached access wait for the
+  // hart's entries to drain, so such an order is only seen by another agent without a fence.
+  logic [Entries-1:0] same_block;  // valid entry of the store's block
+  logic [Entries-1:0] last_q;  // the youngest entry of its block
+
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      merge_hit[e] = (young_ptr == PtrW'(e)) && valid_q[e] && !issued_q[e] && !closed_q[e] &&
-                     !st_nomerge_i && (hart_q[e] == st_hart_i) && (block_q[e] == st_block) &&
-                     !(issue_fire && (iss_q == PtrW'(e)));
+      same_block[e] = valid_q[e] && (block_q[e] == st_block);
+      merge_hit[e]  = same_block[e] && last_q[e] && !issued_q[e] && !closed_q[e] &&
+                      !st_nomerge_i && (hart_q[e] == st_hart_i) &&
+                      !(issue_fire && (iss_q == PtrW'(e)));
+    end
+  end
+
+  // An allocation becomes the youngest entry of its block; the older ones of the block lose the
+  // bit. Retirement takes the oldest entry, which leaves the bit of the others unchanged.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_q <= '0;
+    end else if (do_alloc) begin
+      for (int unsigned e = 0; e < Entries; e++) begin
+        if (tail_q == PtrW'(e)) begin
+          last_q[e] <= 1'b1;
+        end else if (same_block[e]) begin
+          last_q[e] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -393,6 +408,7 @@ module idscp_lsu_stbuf
   `IDSCP_ASSERT(BSelOneHot, $onehot0(b_sel))
   `IDSCP_ASSERT(AckedWasIssued, (acked_q & valid_q & ~issued_q) == '0)
   `IDSCP_ASSERT(MergeOneHot, $onehot0(merge_hit))
+  `IDSCP_ASSERT(OneYoungestPerBlock, st_valid_i |-> $onehot0(same_block & last_q))
   `IDSCP_ASSERT(CountMatchesValid, count_q == CountW'($countones(valid_q)))
   `IDSCP_ASSERT(HeadPtrInRange, 32'(head_q) < Entries)
   `IDSCP_ASSERT(TailPtrInRange, 32'(tail_q) < Entries)

@@ -4,7 +4,8 @@
 // hart as index, AxCACHE device, the access size) or peripheral (register bus) access. start_i
 // (end of the request's cycle 1) captures the access; the slot waits for the AXI4 port (AR, or
 // AW with W) or the register bus, then for the response, and holds the result (32-bit word of
-// the access, error) until the hart's replay consumes it (consume_i). The register bus has one
+// the access, error) until the hart's replay consumes it (consume_i) or another device or
+// peripheral request of the hart drops it; requests to other regions keep it. The register bus has one
 // request outstanding: the request is loaded into an output register, held until accepted, and
 // the response comes one or more cycles later. A cancel frees a slot that has not been sent, or
 // marks a sent one to drop its response. The lookup (lk_*) reports the slot of the request
@@ -34,6 +35,7 @@ module idscp_lsu_unc
     input logic [NumHarts-1:0] cancel_i,
     // Lookup of the request stage's hart
     input logic lk_valid_i,  // the request stage holds a request of lk_hart_i
+    input logic lk_uncached_i,  // that request is a device or peripheral access
     input logic [HartIdW-1:0] lk_hart_i,
     input logic lk_we_i,
     input logic [31:0] lk_addr_i,
@@ -271,13 +273,16 @@ module idscp_lsu_unc
           end
         end
         // UncHeld: result waiting for the replay; a new start replaces it, and the hart's next
-        // request frees the slot whether it takes the result (consume_i) or not.
+        // device or peripheral request frees the slot whether it takes the result (consume_i)
+        // or not. Requests to other regions keep it: an interrupt taken between the first
+        // issue and the replay runs its handler first, and the replay must still find the
+        // result of the access already performed.
         UncHeld: begin
           if (cancel_i[h]) begin
             state_d[h] = UncIdle;
           end else if (is_start) begin
             state_d[h] = UncPend;
-          end else if (lk_valid_i && (lk_hart_i == HartIdW'(h))) begin
+          end else if (lk_valid_i && lk_uncached_i && (lk_hart_i == HartIdW'(h))) begin
             state_d[h] = UncIdle;
           end
         end

@@ -7,4 +7,5 @@ idscp_lsu_unc.sv
 idscp_lsu_axi.sv
 idscp_lsu_hart.sv
 idscp_lsu_decide.sv
+idscp_lsu_front.sv
 idscp_lsu.sv

@@ -5,7 +5,9 @@
 // one cycle later, a replayed request is re-issued after the hart's wake pulse) and checks every
 // response against lsu_model. Error events go to the error-event scoreboard.
 // Tests: lsu_random, lsu_conflict, lsu_errors, lsu_stream (+ops=<n> per hart); directed:
-// lsu_unc_repeat, lsu_store_pressure, lsu_store_order (one file each, test_lsu_<name>.sv).
+// lsu_unc_repeat, lsu_store_pressure, lsu_store_order, lsu_cancel, lsu_inject, lsu_burst,
+// lsu_snoop, lsu_mgr, lsu_ecc_store, lsu_unc_irq, lsu_pf_victim, lsu_sb_merge (one file each,
+// test_lsu_<name>.sv).
 module tb_lsu #(
     parameter int unsigned Config = 0
 );
@@ -542,6 +544,10 @@ module tb_lsu #(
   `include "test_lsu_burst.sv"
   `include "test_lsu_snoop.sv"
   `include "test_lsu_mgr.sv"
+  `include "test_lsu_ecc_store.sv"
+  `include "test_lsu_unc_irq.sv"
+  `include "test_lsu_pf_victim.sv"
+  `include "test_lsu_sb_merge.sv"
 
   initial begin
     string test_name;
@@ -595,6 +601,10 @@ module tb_lsu #(
       "lsu_burst":          test_lsu_burst();
       "lsu_snoop":          test_lsu_snoop();
       "lsu_mgr":            test_lsu_mgr();
+      "lsu_ecc_store":      test_lsu_ecc_store();
+      "lsu_unc_irq":        test_lsu_unc_irq();
+      "lsu_pf_victim":      test_lsu_pf_victim();
+      "lsu_sb_merge":       test_lsu_sb_merge();
       default:              run_test(test_name, ops);
     endcase
     err_sb.final_check();

@@ -1,9 +1,9 @@
 // Directed test lsu_store_order, written from doc/units/lsu.rst ("Store buffer"): with AWREADY
 // held low for a while, hart 0 stores to blocks A, B, C and again to A (variants: an AMO swap
 // or an LR/SC pair in between, and the other harts storing to their own blocks meanwhile).
-// The AXI4 monitor's write transactions at hart 0's blocks, in AW order, must carry hart 0's
-// stores in program order (a younger store never reaches memory before an older one): see
-// ord_check.
+// The AXI4 monitor's write transactions at each of hart 0's blocks, in AW order, must carry
+// hart 0's stores to that block in program order (a younger store of a block never reaches
+// memory before an older one): see ord_check.
 localparam bit [31:0] OrdBase = 32'h8009_0000;
 
 typedef struct {
@@ -11,39 +11,30 @@ typedef struct {
   bit [31:0] data;
 } ord_store_t;
 
-// Checks the writes (AW order) at hart 0's area against its stores in program order. A store
-// merges only into the youngest entry, so each write carries a run of consecutive stores of one
-// block: the writes must split the store sequence into such runs, in order, each write with
-// exactly the strobes of its run and, per byte, the data of the run's youngest store.
+// Checks the writes (AW order) at hart 0's area against its stores in program order, block by
+// block. A store merges only into the youngest entry of its block, so the writes of one block
+// carry runs of consecutive stores of that block (other blocks' stores may lie between them):
+// the writes of each block must split that block's store sequence into such runs, in order, each
+// write with exactly the strobes of its run and, per byte, the data of the run's youngest store.
 int unsigned ord_writes = 0;
 int unsigned ord_stores = 0;
 
-// Returns the number of writes.
-function automatic int unsigned ord_check(string what, ord_store_t st[$], int unsigned axi_from);
-  idscp_axi_txn wr        [$];
-  bit           reach     [$] [$];
-  int           best = 0;
-  string        dump = "";
-  for (int unsigned i = axi_from; i < axi_log.size(); i++) begin
-    if (axi_log[i].is_write && axi_log[i].addr >= 64'(OrdBase) &&
-        axi_log[i].addr < 64'(OrdBase) + 64'h1000) begin
-      wr.push_back(axi_log[i]);
-    end
-  end
-  wr.sort(x) with (x.accept_cycle);
-  // reach[j][i]: the first j writes carry exactly the first i stores.
+// Whether the writes wr (AW order, one block) carry the stores st (program order, same block).
+function automatic bit ord_runs_match(ord_store_t st[$], idscp_axi_txn wr[$]);
+  bit reach[$][$];
   for (int j = 0; j <= wr.size(); j++) begin
     bit row[$];
     for (int i = 0; i <= st.size(); i++) row.push_back(1'b0);
     reach.push_back(row);
   end
+  // reach[j][i]: the first j writes carry exactly the first i stores.
   reach[0][0] = 1'b1;
   for (int j = 0; j < wr.size(); j++) begin
     for (int i = 0; i < st.size(); i++) begin
       bit [63:0] data = '0;
       bit [ 7:0] strb = '0;
       if (!reach[j][i]) continue;
-      for (int k = i; k < st.size() && 61'(st[k].addr >> 3) == wr[j].addr[63:3]; k++) begin
+      for (int k = i; k < st.size(); k++) begin
         int unsigned lane = 32'(st[k].addr[2:0]);
         strb |= 8'hF << lane;
         data[8*lane+:32] = st[k].data;
@@ -53,12 +44,36 @@ function automatic int unsigned ord_check(string what, ord_store_t st[$], int un
                 strb
             ))) begin
           reach[j+1][k+1] = 1'b1;
-          if (j + 1 > best) best = j + 1;
         end
       end
     end
   end
-  if (reach[wr.size()][st.size()]) begin
+  return reach[wr.size()][st.size()];
+endfunction
+
+// Returns the number of writes.
+function automatic int unsigned ord_check(string what, ord_store_t st[$], int unsigned axi_from);
+  idscp_axi_txn wr        [$];
+  bit           blocks    [bit [28:0]];
+  string        dump = "";
+  bit           ok = 1'b1;
+  for (int unsigned i = axi_from; i < axi_log.size(); i++) begin
+    if (axi_log[i].is_write && axi_log[i].addr >= 64'(OrdBase) &&
+        axi_log[i].addr < 64'(OrdBase) + 64'h1000) begin
+      wr.push_back(axi_log[i]);
+    end
+  end
+  wr.sort(x) with (x.accept_cycle);
+  foreach (st[i]) blocks[st[i].addr[31:3]] = 1'b1;
+  foreach (wr[j]) blocks[wr[j].addr[31:3]] = 1'b1;
+  foreach (blocks[b]) begin
+    ord_store_t   sb[$];
+    idscp_axi_txn wb[$];
+    foreach (st[i]) if (st[i].addr[31:3] == b) sb.push_back(st[i]);
+    foreach (wr[j]) if (wr[j].addr[31:3] == b) wb.push_back(wr[j]);
+    if (!ord_runs_match(sb, wb)) ok = 1'b0;
+  end
+  if (ok) begin
     void'(tb_check(1'b1, ""));
     idscp_dv_report::info("tb_lsu", $sformatf(
                           "lsu_store_order %s: %0d stores in %0d writes", what, st.size(), wr.size()
@@ -82,13 +97,8 @@ function automatic int unsigned ord_check(string what, ord_store_t st[$], int un
   void'(tb_check(
       1'b0,
       $sformatf(
-          {
-            "%s: the writes (AW order) do not carry the stores in program order ",
-            "(first %0d of %0d writes explained):%s"
-          },
+          "%s: the writes of a block (AW order) do not carry its stores in program order:%s",
           what,
-          best,
-          wr.size(),
           dump)
   ));
   return wr.size();
