@@ -503,12 +503,15 @@ What ran, in the repository:
   repeated injections; every load checked), ``lsu_unc_irq`` (a device or register load parked
   past its wake while "handler" requests to the memory window, the DTCM and FENCE run: one bus
   read per load, the held value returned), ``lsu_pf_victim`` (a demand miss allocated in the
-  cycle of a prefetch allocation of the same set: the two refills take different ways, both
-  lines hit afterwards; an assertion checks that no two active refills of a set target one
-  way) and ``lsu_sb_merge`` (with AW held, stores of every size to three blocks in turn merge
-  into their blocks' entries, one write per block; another hart's store to a block takes the
-  merge away; then random stores of every hart to six blocks with AW held or random; memory and
-  every load checked).
+  cycle of a prefetch allocation of the same set, the gap swept; an assertion checks that no
+  two active refills of a set target one way; every load checked) and ``lsu_sb_merge`` (with
+  AW held, stores of every size to three blocks in turn merge into the entries of their blocks
+  that are not yet issued, so all 12 are accepted and fewer writes than stores leave; another
+  hart's store to a block takes the merge away; then random stores of every hart to six blocks
+  with AW held or random; memory and every load checked). 29 passed, 1 known failure
+  (``lsu_stream``). ``lsu_ecc_store`` also passes on the design before the change of this
+  section's store-buffer, uncached and prefetch rules: the reported stale load after a store to
+  a word with a corrected error was not reproduced.
 * Verilator ``-Wall`` and ``slang`` lint of ``idscp_lsu``, Yosys elaboration (``hierarchy
   -check; proc; check -assert``, no latch) and the Verible format check, both configurations.
 

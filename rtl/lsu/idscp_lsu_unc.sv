@@ -5,11 +5,11 @@
 // (end of the request's cycle 1) captures the access; the slot waits for the AXI4 port (AR, or
 // AW with W) or the register bus, then for the response, and holds the result (32-bit word of
 // the access, error) until the hart's replay consumes it (consume_i) or another device or
-// peripheral request of the hart drops it; requests to other regions keep it. The register bus has one
-// request outstanding: the request is loaded into an output register, held until accepted, and
-// the response comes one or more cycles later. A cancel frees a slot that has not been sent, or
-// marks a sent one to drop its response. The lookup (lk_*) reports the slot of the request
-// stage's hart and whether its held result matches the replayed access.
+// peripheral request of the hart drops it; requests to other regions keep it. The register bus
+// has one request outstanding: the request is loaded into an output register, held until
+// accepted, and the response comes one or more cycles later. A cancel frees a slot that has not
+// been sent, or marks a sent one to drop its response. The lookup (lk_*) reports the slot of the
+// request stage's hart and whether its held result matches the replayed access.
 module idscp_lsu_unc
   import idscp_pkg::*;
   import idscp_axi_pkg::*;
