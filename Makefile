@@ -11,7 +11,7 @@ RTL_SV       := $(shell git ls-files 'rtl/*.sv' 'rtl/*.svh')
 DV_SV        := $(shell git ls-files 'dv/*.sv' 'dv/*.svh')
 
 .PHONY: help setup lint lint-verilator lint-slang lint-format elab test run bench sw clean \
-        synth pnr syn-tools
+        synth pnr syn-tools seu seu-targets
 
 help:
 	@echo "make setup   install the tools this project uses (Debian packages)"
@@ -22,6 +22,10 @@ help:
 	@echo "make bench   throughput and latency figures against their targets"
 	@echo "make synth   asap7 synthesis and slow-corner timing (UNIT=<module> for one unit)"
 	@echo "make pnr     the OpenROAD flow on bringup-min (outside CI)"
+	@echo "make seu     SEU campaign (time-frame method, bringup-min): P_FAIL per core with"
+	@echo "             sample size and 95% interval; 2,100 runs, about 3.5 h on 8 cores"
+	@echo "             (make test runs a fixed sample: dv/tb/top/tests_seu.list)"
+	@echo "make seu-targets  regenerate the SEU target table from Yosys netlists"
 
 setup:
 	apt-get update
@@ -69,6 +73,24 @@ elab:
 
 test:
 	python3 dv/run_tests.py --jobs $(JOBS)
+
+# SEU fault-injection campaign on the top-level testbench (dv/scripts/seu_campaign.py).
+seu:
+	python3 dv/scripts/seu_campaign.py --jobs $(JOBS)
+
+# The campaign's target table (dv/tb/top/seu_targets.tsv, tb_top_seu_targets.svh): flops of
+# both cores after proc, bringup-min, restricted to registers present in server-main too.
+seu-targets:
+	@mkdir -p $(BUILD)/seu
+	yosys -q -p "read_slang -D SYNTHESIS --top idscp_ctrl_core -F $(RTL_F); \
+	  hierarchy -check -top idscp_ctrl_core; proc; write_json $(BUILD)/seu/ctrl.json"
+	@for c in BringupMin ServerMain; do \
+	  yosys -q -p "read_slang -D SYNTHESIS --top idscp_cmp_core -G Cfg=idscp_cfg_pkg::$$c \
+	    -F $(RTL_F); hierarchy -check -top idscp_cmp_core; proc; \
+	    write_json $(BUILD)/seu/cmp_$$c.json" || exit 1; \
+	done
+	python3 util/gen_seu_targets.py --ctrl $(BUILD)/seu/ctrl.json \
+	  --cmp $(BUILD)/seu/cmp_BringupMin.json --cmp-other $(BUILD)/seu/cmp_ServerMain.json
 
 sw:
 	$(MAKE) -C sw progs

@@ -408,6 +408,7 @@ module tb_top #(
   `include "tb_top_restart.svh"
   `include "tb_top_errors.svh"
   `include "tb_top_irq_dbg.svh"
+  `include "tb_top_seu.svh"
 
   // ------------------------------------------------------------------------------------------
   // Test sequence
@@ -560,7 +561,7 @@ module tb_top #(
     };
     idscp_dv_report::info("top", info_line);
     checks++;
-    if (exit_word != 32'hFFFF_FFFF && exit_word != 32'h1) begin
+    if (exit_word != 32'hFFFF_FFFF && exit_word != 32'h1 && !seu_outcome_only) begin
       idscp_dv_report::error(
           "top", $sformatf(
           "control core exit code %0d (TOP_ERR_* in dv/tests/cases/top_common.h)", exit_word >> 1));
@@ -569,6 +570,7 @@ module tb_top #(
     restart_end_checks();
     errors_end_checks();
     irq_dbg_end_checks();
+    seu_end_checks();
     if (bench_on) bench.report();
     for (int i = 0; i < 4000 && mem_agent.driver.outstanding() != 0; i++) @(posedge clk_core);
     mem_agent.final_check();
