@@ -382,9 +382,10 @@ checked by the control core against Python's ``zlib`` value and the run ends thr
   targets).
 * Run (``make seu``, ``dv/scripts/seu_campaign.py``, bringup-min): one golden run gives the
   program's run time from fetch enable to tohost, split into m = 10 uniform frames. With a fixed
-  seed, 60 control-core and 150 compute-core (bit, cycle) pairs are drawn per frame (the bit
-  uniformly over the core's flop bits, the cycle uniformly inside the frame): 2,100 runs, one
-  injection per sampled bit and frame, about 3.5 h on 8 cores at the measured 45 s a run. All
+  seed, 50 control-core and 130 compute-core (bit, cycle) pairs are drawn per frame (the bit
+  uniformly over the core's flop bits, the cycle uniformly inside the frame): 1,800 runs, one
+  injection per sampled bit and frame, about 3 h on 8 idle cores at the measured 45 s a run
+  (the script prints its projection from the golden run and warns past 4 h). All
   bits times all frames (107,240 runs) do not fit. A run fails on a wrong CRC32, a bad tohost
   code, an assertion or the watchdog (twice the golden run time: a hang). P_FAIL is the
   failing fraction of the sampled pairs (the sample estimate of the sum over bits of

@@ -60,7 +60,8 @@ def run_sim(sim, run_dir, plusargs, timeout_s):
         f.write(" ".join(cmd) + "\n" + text)
     passed = rc == 0 and re.search(r"^TEST PASSED$", text, re.M) is not None and \
         "ASSERT FAILED" not in text and "%Error" not in text
-    hang = "watchdog" in text or rc == -1
+    # A hang: the testbench watchdog, or the control core's mailbox polling limit.
+    hang = "watchdog" in text or rc == -1 or "exit code 6 " in text
     injected = "SEU: upset held for one cycle" in text
     return {"passed": passed, "hang": hang, "injected": injected, "text": text,
             "seconds": time.time() - start}
@@ -79,9 +80,9 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--config", default="bringup-min", choices=sorted(run_tests.CONFIGS))
     parser.add_argument("--frames", type=int, default=10, help="time frames m")
-    parser.add_argument("--ctrl-per-frame", type=int, default=60,
+    parser.add_argument("--ctrl-per-frame", type=int, default=50,
                         help="control-core (bit, cycle) samples per frame")
-    parser.add_argument("--cmp-per-frame", type=int, default=150,
+    parser.add_argument("--cmp-per-frame", type=int, default=130,
                         help="compute-core (bit, cycle) samples per frame")
     parser.add_argument("--seed", type=int, default=1, help="sampling seed")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)

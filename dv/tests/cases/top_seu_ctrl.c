@@ -2,7 +2,8 @@
  * configuration runs the table-driven CRC32 on its own buffer (top_seu_cmp.c); while they run,
  * the control core computes the bitwise CRC32 of the buffer of hart 3's pattern itself. Every
  * result is checked against the value computed at build time by Python's zlib
- * (top_expected.py); the program ends through tohost (0 passes).
+ * (top_expected.py); the program ends through tohost (0 passes, TOP_ERR_CRC for a wrong
+ * control-core CRC32, TOP_ERR_RESULT for a wrong hart result).
  */
 #include "top_ctrl_lib.h"
 #include "top_expected.h"
@@ -30,6 +31,7 @@ int main(void) {
   uint32_t       crc;
   int            rc;
   int            bad = 0;
+  int            ctrl_bad = 0;
   con_puts("top_seu: control core running\n");
   rc = top_start(&s, 0, TOP_CRC_LEN);
   if (rc != 0) return rc;
@@ -37,7 +39,7 @@ int main(void) {
   con_puts("control core crc32 ");
   con_hex(crc);
   con_putc('\n');
-  if (crc != expected[SEU_CTRL_PATTERN]) bad = 1;
+  if (crc != expected[SEU_CTRL_PATTERN]) ctrl_bad = 1;
   for (uint32_t h = 0; h < s.nharts && h < 4; h++) {
     rc = top_wait(&s, h, &crc);
     if (rc != 0) return rc;
@@ -51,6 +53,7 @@ int main(void) {
     }
     con_putc('\n');
   }
+  if (ctrl_bad) return TOP_ERR_CRC;
   if (bad) return TOP_ERR_RESULT;
   con_puts("top_seu: all results match\n");
   return 0;
