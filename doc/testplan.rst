@@ -404,6 +404,14 @@ checked by the control core against Python's ``zlib`` value and the run ends thr
   compute-core upset (hart 0's fetch PC, ``+seu_outcome_only``) whose outcome is printed as
   an "SEU outcome" line.
 
+What ran (2026-12-19, bringup-min, on a shared machine): the six lines of ``tests_seu.list``
+passed (the compute-core line reports a wrong hart result, control-core exit code 7; the same
+line without ``+seu_outcome_only`` fails, as it should). The full campaign was not run; a
+reduced one (``seu_campaign.py --ctrl-per-frame 1 --cmp-per-frame 2``, 30 runs, 62 s a run)
+gave control core 0 failures in 10 (P_FAIL 0, interval [0, 0.28]) and compute core 2 wrong
+results in 20 (P_FAIL 0.10, interval [0.03, 0.30]). At 62 s a run the full 1,800 runs take
+about 3.9 h on 8 cores.
+
 Environment and units
 ---------------------
 
