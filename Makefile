@@ -24,7 +24,7 @@ help:
 	@echo "make pnr     the OpenROAD flow on bringup-min (outside CI)"
 	@echo "make seu     SEU campaign (time-frame method, bringup-min): P_FAIL per core with"
 	@echo "             sample size and 95% interval; 1,800 runs, about 3 h on 8 idle cores"
-	@echo "             (make test runs a fixed sample: dv/tb/top/tests_seu.list)"
+	@echo "             (make test runs a fixed sample: dv/tb/seu/tests.list)"
 	@echo "make seu-targets  regenerate the SEU target table from Yosys netlists"
 
 setup:

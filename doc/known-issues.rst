@@ -45,6 +45,19 @@ Missed targets
 Limitations found in review and by the tests
 --------------------------------------------
 
+* Data cache: a design review reported that a load right after a store hit to a word with a
+  corrected single-bit error returned stale data (``d581d12d`` read where ``cafe0000`` had been
+  stored). The directed and random test ``lsu_ecc_store`` does not reproduce it and a reading of
+  the RTL found no gap; the report stays open until its stimulus is known.
+* Load-store unit: an uncached device or register load interrupted before its replay takes its
+  held result, unless the interrupt handler itself makes a device or register access, which
+  drops the held result, so the interrupted load is performed again.
+* Replacement in both caches is not LRU, and instruction-cache refills of different lines of
+  one set serialize.
+* Compute core, from the design review, not yet fixed: divider fairness between harts, a
+  parity-marked instruction redirecting fetch through a younger instruction, a half write of
+  ``mcycle`` or ``minstret`` racing its increment, the branch history on a writeback redirect,
+  BTB invalidation on FENCE.I and hart reset, and the return stack updated before commit.
 * A control-core access to a register target that never answers ends after ``mtimeout`` cycles
   with an access fault and an error record, but the core allows one register request
   outstanding, so every later register access also times out: the core keeps running, its

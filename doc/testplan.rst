@@ -711,8 +711,9 @@ checked by the control core against Python's ``zlib`` value and the run ends thr
 * Protected arrays: ``+seu_tcm_cycle=<c>`` inverts one stored bit of the ITCM word holding the
   control core's last retired instruction (the ``mem_q`` array of the RAM model); the test
   fails unless a new error-management record follows.
-* ``make test`` runs ``dv/tb/top/tests_seu.list``: five control-core upsets (copies A, B and C
-  of the fetch PC, a general-purpose register, an execute-stage operand, a memory-stage
+* ``make test`` runs ``dv/tb/seu/tests.list`` (the SEU testbench ``dv/tb/seu``: ``tb_top``
+  compiled with ``TB_TOP_SEU``, so that the other top-level tests run without the forces): five
+  control-core upsets (copies A, B and C of the fetch PC, a general-purpose register, an execute-stage operand, a memory-stage
   instruction register and, in server-main, the fetch address, in frames 0, 3, 5, 8 and 1),
   each of which must pass with unchanged results, two ITCM upsets that must be logged, and one
   compute-core upset (hart 0's fetch PC, ``+seu_outcome_only``) whose outcome is printed as

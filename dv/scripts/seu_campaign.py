@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """SEU fault-injection campaign of Idaho-SCP (time-frame span method).
 
-Runs the top-level testbench (dv/tb/top, feature tb_top_seu.svh) on the CRC32 program pair
+Runs the SEU testbench (dv/tb/seu: dv/tb/top with tb_top_seu.svh) on the CRC32 program pair
 top_seu_ctrl / top_seu_cmp: one golden run without upset gives the program's run time (fetch
 enable to the tohost store), which is split into --frames uniform time frames. For each core
 and each frame, --<core>-per-frame (flop bit, cycle) pairs are drawn with a fixed seed: the bit
@@ -90,13 +90,13 @@ def main():
     args = parser.parse_args()
 
     out = os.path.join(ROOT, "build", "seu", args.config)
-    tb_dir = os.path.join(ROOT, "build", "test", f"top-{args.config}")
+    tb_dir = os.path.join(ROOT, "build", "test", f"seu-{args.config}")
     sim = os.path.join(tb_dir, "obj", "sim")
     if subprocess.run(["make", "-C", os.path.join(ROOT, "sw"), "progs"],
                       stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT).returncode != 0:
         sys.exit("seu: building the programs failed")
-    print(f"seu: building the top-level testbench ({args.config})", flush=True)
-    ok, log = run_tests.build("top", args.config, os.cpu_count() or 1)
+    print(f"seu: building the SEU testbench ({args.config})", flush=True)
+    ok, log = run_tests.build("seu", args.config, os.cpu_count() or 1)
     if not ok:
         sys.exit(f"seu: testbench build failed, see {log}")
 

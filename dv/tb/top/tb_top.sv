@@ -408,7 +408,15 @@ module tb_top #(
   `include "tb_top_restart.svh"
   `include "tb_top_errors.svh"
   `include "tb_top_irq_dbg.svh"
+  // The upset injection forces design registers, which slows every simulation several times:
+  // only the SEU testbench (dv/tb/seu) compiles it.
+`ifdef TB_TOP_SEU
   `include "tb_top_seu.svh"
+`else
+  localparam bit seu_outcome_only = 1'b0;
+  function automatic void seu_end_checks();
+  endfunction
+`endif
 
   // ------------------------------------------------------------------------------------------
   // Test sequence
