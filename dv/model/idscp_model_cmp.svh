@@ -16,12 +16,13 @@ class idscp_model_cmp extends idscp_model_hart;
 
   function new(int unsigned hart_i, idscp_model_mem mem_i);
     super.new("cmp", 1 + hart_i, mem_i);
-    hart       = hart_i;
-    rve        = 1'b0;
-    has_a      = 1'b1;
-    has_user   = 1'b1;
-    misa_value = MisaCmp;
-    local_irq  = 32'(idscp_pkg::IrqCauseHandover);
+    hart               = hart_i;
+    rve                = 1'b0;
+    has_a              = 1'b1;
+    has_user           = 1'b1;
+    misa_value         = MisaCmp;
+    local_irq          = 32'(idscp_pkg::IrqCauseHandover);
+    csr_read_at_commit = 1'b1;
   endfunction
 
   // The compute harts implement the CSRs of the compute pipeline's specification, which has

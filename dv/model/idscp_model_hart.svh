@@ -13,9 +13,28 @@
 // line is refilled clean (see idscp_model_mem).
 //
 // Values the model cannot know are taken from the DUT record passed to step() and the record
-// is flagged (from_dut): mcycle(h), minstret(h), mip, implementation-defined identification
-// CSRs (id_from_dut), loads from the peripheral region and the device window, and access
-// faults of those accesses (a register block or the bus may refuse them).
+// is flagged (from_dut): implementation-defined identification CSRs (id_from_dut), loads from
+// the peripheral region and the device window, and access faults of those accesses (a
+// register block or the bus may refuse them).
+//
+// Counters and mip are predicted, from the testbench's own cycle count and interrupt lines:
+// * the testbench sets now_cycle (its cycle count at the edge where it samples the record,
+//   which is combinational from the commit stage, so the commit cycle is now_cycle - 1) before
+//   each record, calls counters_from() when it releases the hart's reset, and irq_sample()
+//   every cycle with the lines it drives;
+// * minstret(h) is exact: instructions retired by this hart (a trap or an interrupt is not
+//   retired), not counting while mcountinhibit.IR is set; a CSR write replaces the written half
+//   instead of the increment, the other half takes the value the count would have had; the
+//   instruction that changes IR may count or not (one of two values until the next read);
+// * mcycle(h) counts every cycle from the reset release (mcountinhibit.CY stops it). The value
+//   read must lie between the cycle in which the read can first happen and the commit cycle:
+//   csr_read_at_commit set (compute pipeline: CSRs are read in WB, the commit cycle) or clear
+//   (control core: CSRs are read in MEM/WB, a stage the instruction enters no earlier than the
+//   cycle after the previous commit). One cycle of margin on each side for the edge at which
+//   the core sees a reset release, a counter write or an mcountinhibit change;
+// * mip: every implemented bit read as one must have been high, and every bit read as zero
+//   low, on the lines in some cycle from three cycles before the previous record of the hart
+//   to this record (mip registers the lines once, so it shows a line one cycle late).
 //
 // Triggers: trig_exec_hit() and trig_data_hit() (none in this class; the control-core class
 // models its trigger registers) give a breakpoint exception (mcause 3, mtval the pc or the data
@@ -135,20 +154,42 @@ class idscp_model_hart;
   string note;
   longint unsigned retired;
 
+  // Counter prediction (see the header). Times are testbench cycles. While counting, mcycle
+  // in cycle k is k - base with base in [cy_base_lo, cy_base_hi]; while stopped by
+  // mcountinhibit.CY it lies in [cy_frz_lo, cy_frz_hi]. minstret lies in [ir_lo, ir_hi].
+  longint now_cycle;
+  longint prev_cycle;
+  bit csr_read_at_commit;
+  bit cy_counting;
+  longint cy_base_lo;
+  longint cy_base_hi;
+  longint cy_frz_lo;
+  longint cy_frz_hi;
+  longint ir_lo;
+  longint ir_hi;
+  bit ir_written;  // this instruction wrote minstret(h): no increment
+  bit ir_changed;  // this instruction changed mcountinhibit.IR: it may count or not
+
+  // Interrupt lines over the window of the next mip read.
+  idscp_pkg::idscp_irq_t irq_hist[3];
+  idscp_pkg::idscp_irq_t irq_win_hi;
+  idscp_pkg::idscp_irq_t irq_win_lo;
+
   function new(string core_name_i, int unsigned hartid_i, idscp_model_mem mem_i);
-    core_name      = core_name_i;
-    hartid         = hartid_i;
-    mem            = mem_i;
-    owner          = null;
-    rve            = 1'b0;
-    has_a          = 1'b0;
-    has_user       = 1'b1;
-    id_from_dut    = 1'b0;
-    wfi_user_ill   = 1'b0;
-    has_tw_mprv    = 1'b0;
-    axi_wr_precise = 1'b0;
-    misa_value     = 32'h4000_0000;
-    local_irq      = 16;
+    core_name          = core_name_i;
+    hartid             = hartid_i;
+    mem                = mem_i;
+    owner              = null;
+    rve                = 1'b0;
+    has_a              = 1'b0;
+    has_user           = 1'b1;
+    id_from_dut        = 1'b0;
+    wfi_user_ill       = 1'b0;
+    has_tw_mprv        = 1'b0;
+    axi_wr_precise     = 1'b0;
+    misa_value         = 32'h4000_0000;
+    local_irq          = 16;
+    csr_read_at_commit = 1'b0;
     reset(32'h0);
   endfunction
 
@@ -173,6 +214,210 @@ class idscp_model_hart;
     irq_lines     = '0;
     retired       = 0;
     trig_skip     = 1'b0;
+    counters_from(0);
+    foreach (irq_hist[i]) irq_hist[i] = '0;
+    irq_window_restart();
+  endfunction
+
+  // The hart leaves reset: the testbench wrote the release after its edge `cycle`, so the
+  // counter is 0 in cycle `cycle` and counts from the next edge. Two cycles of margin: the
+  // testbench's write and the core's first counting edge may each fall one edge either way.
+  function void counters_from(longint cycle);
+    now_cycle   = cycle;
+    prev_cycle  = cycle;
+    cy_counting = 1'b1;
+    cy_base_lo  = cycle - 2;
+    cy_base_hi  = cycle + 2;
+    cy_frz_lo   = 0;
+    cy_frz_hi   = 0;
+    ir_lo       = 0;
+    ir_hi       = 0;
+    ir_written  = 1'b0;
+    ir_changed  = 1'b0;
+  endfunction
+
+  // Called by the testbench once a cycle with the lines it drives to the hart.
+  function void irq_sample(idscp_pkg::idscp_irq_t lines);
+    irq_hist[2] = irq_hist[1];
+    irq_hist[1] = irq_hist[0];
+    irq_hist[0] = lines;
+    irq_win_hi  = irq_win_hi | lines;
+    irq_win_lo  = irq_win_lo | ~lines;
+  endfunction
+
+  function void irq_window_restart();
+    irq_win_hi = irq_hist[0] | irq_hist[1] | irq_hist[2];
+    irq_win_lo = ~irq_hist[0] | ~irq_hist[1] | ~irq_hist[2];
+  endfunction
+
+  // Range of mcycle over the cycles in which this instruction can read it.
+  function void cycle_range(output longint lo, output longint hi);
+    longint first;
+    longint last;
+    last  = now_cycle - 1;
+    first = csr_read_at_commit ? last : prev_cycle;
+    if (cy_counting) begin
+      lo = first - cy_base_hi;
+      hi = last - cy_base_lo;
+    end else begin
+      lo = cy_frz_lo;
+      hi = cy_frz_hi;
+    end
+    if ((lo < 0) && (hi >= 0)) lo = 0;
+  endfunction
+
+  // Value of mcycle after the edge that ends the commit cycle, as a range.
+  function void cycle_after_commit(output longint lo, output longint hi);
+    if (cy_counting) begin
+      lo = now_cycle - 1 - cy_base_hi;
+      hi = now_cycle - cy_base_lo;
+    end else begin
+      lo = cy_frz_lo;
+      hi = cy_frz_hi;
+    end
+  endfunction
+
+  // A DUT value of one half of a 64-bit counter, checked against the range [lo, hi]. Returns
+  // the DUT's value when it lies in the range, the nearest bound's half otherwise.
+  function logic [31:0] counter_checked(idscp_pkg::idscp_trace_t dut, logic [4:0] rd, longint lo,
+                                        longint hi, bit high, string what);
+    logic [31:0] v;
+    logic [31:0] lo_h;
+    logic [31:0] hi_h;
+    lo_h = high ? lo[63:32] : lo[31:0];
+    hi_h = high ? hi[63:32] : hi[31:0];
+    if (!(dut.rd_we && (dut.rd == rd))) return lo_h;
+    v = dut.rd_wdata;
+    if (high ? ((v >= lo_h) && (v <= hi_h)) : ((longint'(32'(v - lo_h))) <= (hi - lo))) begin
+      return v;
+    end
+    note = $sformatf("%s %08h outside %08h..%08h", what, v, lo_h, hi_h);
+    return (high ? (v < lo_h) : (32'(lo_h - v) < 32'(v - hi_h))) ? lo_h : hi_h;
+  endfunction
+
+  function logic [31:0] minstret_read(idscp_pkg::idscp_trace_t dut, logic [4:0] rd, bit high);
+    logic [31:0] v;
+    v = counter_checked(dut, rd, ir_lo, ir_hi, high, high ? "minstreth" : "minstret");
+    // A read of the low half resolves a range of two values.
+    if (!high && (ir_lo != ir_hi) && (ir_lo[63:32] == ir_hi[63:32]) && dut.rd_we &&
+        (dut.rd == rd) && (v == dut.rd_wdata)) begin
+      ir_lo = {ir_lo[63:32], v};
+      ir_hi = ir_lo;
+    end
+    return v;
+  endfunction
+
+  function logic [31:0] mcycle_read(idscp_pkg::idscp_trace_t dut, logic [4:0] rd, bit high);
+    longint lo;
+    longint hi;
+    cycle_range(lo, hi);
+    return counter_checked(dut, rd, lo, hi, high, high ? "mcycleh" : "mcycle");
+  endfunction
+
+  // mip as read: each implemented bit must have had its value on the lines in the window.
+  function logic [31:0] mip_read(idscp_pkg::idscp_trace_t dut, logic [4:0] rd);
+    logic [31:0] v;
+    logic [31:0] can1;
+    logic [31:0] can0;
+    logic [31:0] exp;
+    idscp_pkg::idscp_irq_t lines;
+    lines     = irq_lines;
+    irq_lines = irq_win_hi;
+    can1      = mip_value();
+    irq_lines = ~irq_win_lo;
+    can0      = ~mip_value();
+    irq_lines = lines;
+    exp       = can1 & ~can0;  // bits that were only ever high
+    if (!(dut.rd_we && (dut.rd == rd))) return exp;
+    v = dut.rd_wdata;
+    if (((v & ~can1) == 0) && ((~v & irq_mask() & ~can0) == 0)) return v;
+    note = $sformatf("mip %08h, lines allowed high %08h, low %08h", v, can1, can0 & irq_mask());
+    return (v & can1) | (exp & irq_mask());
+  endfunction
+
+  // A CSR write of a counter half, at the commit of this instruction.
+  function void counter_write(logic [11:0] csr, logic [31:0] value);
+    longint lo;
+    longint hi;
+    longint w;
+    longint delta;
+    if ((csr == CsrMinstret) || (csr == CsrMinstreth)) begin
+      // The other half takes the value the count would have had (this one included).
+      if (!mcountinhibit[2] || ir_changed) begin
+        ir_hi = ir_hi + 1;
+        if (!ir_changed) ir_lo = ir_lo + 1;
+      end
+      if (csr == CsrMinstret) begin
+        w = ir_lo;
+        w[31:0] = value;
+        ir_lo = w;
+        ir_hi = w;
+      end else begin
+        // The low half keeps its range; only the high half is replaced.
+        w = ir_lo;
+        w[63:32] = value;
+        delta = w - ir_lo;
+        ir_lo = ir_lo + delta;
+        ir_hi = ir_hi + delta;
+      end
+      ir_written = 1'b1;
+      return;
+    end
+    cycle_after_commit(lo, hi);
+    if (csr == CsrMcycle) begin
+      w = lo;
+      w[31:0] = value;
+      if (cy_counting) begin
+        // The counter holds w in the cycle after the commit (now_cycle).
+        cy_base_lo = now_cycle - w - 1;
+        cy_base_hi = now_cycle - w + 1;
+      end else begin
+        cy_frz_lo = w;
+        cy_frz_hi = w;
+      end
+    end else begin
+      // The low half keeps counting with its range; only the high half is replaced.
+      w = lo;
+      w[63:32] = value;
+      delta = w - lo;
+      cy_base_lo = cy_base_lo - delta;
+      cy_base_hi = cy_base_hi - delta;
+      cy_frz_lo = cy_frz_lo + delta;
+      cy_frz_hi = cy_frz_hi + delta;
+    end
+  endfunction
+
+  // A CSR write of mcountinhibit (CY bit 0, IR bit 2).
+  function void countinhibit_write(logic [31:0] value);
+    longint lo;
+    longint hi;
+    if (value[0] && cy_counting) begin
+      cycle_after_commit(lo, hi);
+      cy_frz_lo   = lo - 1;
+      cy_frz_hi   = hi;
+      cy_counting = 1'b0;
+    end else if (!value[0] && !cy_counting) begin
+      // Frozen through the commit cycle, counting again from its end edge or the next one.
+      cy_base_lo  = now_cycle - cy_frz_hi - 1;
+      cy_base_hi  = now_cycle - cy_frz_lo + 1;
+      cy_counting = 1'b1;
+    end
+    if (value[2] != mcountinhibit[2]) ir_changed = 1'b1;
+  endfunction
+
+  // End of a record of this hart: the instruction retired or not.
+  function void record_done(bit did_retire);
+    if (did_retire && !ir_written) begin
+      if (ir_changed) ir_hi = ir_hi + 1;
+      else if (!mcountinhibit[2]) begin
+        ir_lo = ir_lo + 1;
+        ir_hi = ir_hi + 1;
+      end
+    end
+    ir_written = 1'b0;
+    ir_changed = 1'b0;
+    prev_cycle = now_cycle;
+    irq_window_restart();
   endfunction
 
   // Writable interrupt-enable and pending bits: software, timer, external and the local one.
@@ -251,11 +496,16 @@ class idscp_model_hart;
       CsrMcause:    return mcause;
       CsrMtval:     return mtval;
       CsrMhartid:   return hartid;
+      CsrMinstret:  return minstret_read(dut, rd, 1'b0);
+      CsrMinstreth: return minstret_read(dut, rd, 1'b1);
+      CsrMcycle:    return mcycle_read(dut, rd, 1'b0);
+      CsrMcycleh:   return mcycle_read(dut, rd, 1'b1);
+      CsrMip:       return mip_read(dut, rd);
       CsrMvendorid, CsrMarchid, CsrMimpid: begin
         if (!id_from_dut) return 32'h0;
         return dut_value(dut, rd, $sformatf("csr %03h", csr));
       end
-      default:      return dut_value(dut, rd, $sformatf("csr %03h", csr));  // counters, mip
+      default:      return dut_value(dut, rd, $sformatf("csr %03h", csr));
     endcase
   endfunction
 
@@ -273,14 +523,18 @@ class idscp_model_hart;
           mstatus_tw   = value[21];
         end
       end
-      CsrMie:       mie = value & irq_mask();
-      CsrMtvec:     if (value[1:0] < 2) mtvec = value;
-      CsrMcountinh: mcountinhibit = value & 32'h5;
-      CsrMscratch:  mscratch = value;
-      CsrMepc:      mepc = value & ~32'h1;
-      CsrMcause:    mcause = value;
-      CsrMtval:     mtval = value;
-      default:      ;  // counters (not modelled: reads come from the DUT), mstatush, mip
+      CsrMie:                                           mie = value & irq_mask();
+      CsrMtvec:                                         if (value[1:0] < 2) mtvec = value;
+      CsrMcountinh: begin
+        countinhibit_write(value);
+        mcountinhibit = value & 32'h5;
+      end
+      CsrMcycle, CsrMcycleh, CsrMinstret, CsrMinstreth: counter_write(csr, value);
+      CsrMscratch:                                      mscratch = value;
+      CsrMepc:                                          mepc = value & ~32'h1;
+      CsrMcause:                                        mcause = value;
+      CsrMtval:                                         mtval = value;
+      default:                                          ;  // mstatush, mip (read-only bits)
     endcase
   endfunction
 
@@ -336,6 +590,7 @@ class idscp_model_hart;
     rec.pc    = pc;
     take_trap(rec, cause, 32'h0);
     resv_valid = 1'b0;
+    record_done(1'b0);
     return legal;
   endfunction
 
@@ -352,6 +607,13 @@ class idscp_model_hart;
   // One instruction.
   // ------------------------------------------------------------------------------------------
   function void step(input idscp_pkg::idscp_trace_t dut, output idscp_pkg::idscp_trace_t rec);
+    longint unsigned retired_before;
+    retired_before = retired;
+    step_one(dut, rec);
+    record_done(retired != retired_before);
+  endfunction
+
+  function void step_one(input idscp_pkg::idscp_trace_t dut, output idscp_pkg::idscp_trace_t rec);
     logic [15:0] lo;
     logic [15:0] hi;
     logic [31:0] raw;

@@ -20,7 +20,9 @@
 // written to trace.log. The test passes when every running hart wrote tohost = 1 with no
 // mismatch. +test=cmp_rf_parity flips the parity bit of hart 0's x10 and expects the hart to
 // stop with an ErrSrcRegfile event while the other harts finish. The tests of restart, debug,
-// triggers and register-file injection are in the included test_cmp_*.svh files.
+// triggers and register-file injection are in the included test_cmp_*.svh files. The models
+// predict mcycle, minstret and mip from this testbench's cycle count and the interrupt lines
+// it drives.
 module tb_cmp_core #(
     parameter int unsigned Config = 0
 );
@@ -450,6 +452,11 @@ module tb_cmp_core #(
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
+      // The models predict mcycle, minstret and mip from this count and these lines.
+      for (int h = 0; h < NumHarts; h++) begin
+        cpx.cmp[h].irq_sample(irq[h]);
+        cpx.cmp[h].now_cycle = cycle;
+      end
       if (ic_req_valid && ic_req_ready) fetch_seen[32'(ic_req.hart)] = 1'b1;
       for (int h = 0; h < NumHarts; h++) begin
         if (trig_hit[h] != '0) begin
@@ -593,7 +600,10 @@ module tb_cmp_core #(
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
-    for (int h = 0; h < run_harts; h++) hart_ctrl[h].rst_req = 1'b0;
+    for (int h = 0; h < run_harts; h++) begin
+      hart_ctrl[h].rst_req = 1'b0;
+      cpx.cmp[h].counters_from(cycle);
+    end
     @(posedge clk);
     for (int h = 0; h < run_harts; h++) hart_ctrl[h].fetch_en = 1'b1;
     fork

@@ -49,6 +49,7 @@ task automatic test_restart();
     repeat (3) @(negedge clk);
     hart_ctrl[r].rst_req     = 1'b0;
     hart_ctrl[r].quiesce_req = 1'b0;
+    cpx.cmp[r].counters_from(cycle);
     @(negedge clk);
     if (dbg_rsp[r].halted) sb.error($sformatf("hart %0d still halted after its restart", r));
     restarts_done++;

@@ -17,7 +17,8 @@
 // checks that the disagreements were counted (err_o, tmr_mismatch_o, mtmrerr). Directed
 // checks by test name (expected values from the specification): ctrl_trig (trigger hits and
 // halts), ctrl_tmr_cnt (voter events of the self-test injection), ctrl_timeout (access
-// time-out events, in order, with source and address).
+// time-out events, in order, with source and address). The model predicts mcycle, minstret
+// and mip from this testbench's cycle count and the interrupt lines it drives.
 module tb_ctrl_core #(
     parameter int unsigned Config = 0
 );
@@ -378,6 +379,9 @@ module tb_ctrl_core #(
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
+      // The model predicts mcycle, minstret and mip from this count and these lines.
+      cpx.ctrl.irq_sample(irq | thr_lines());
+      cpx.ctrl.now_cycle = cycle;
       if (err.valid) begin
         err_events++;
         if ((err.src != ErrSrcCtrlVoter) || (err.sev != SevCorrectable)) begin
