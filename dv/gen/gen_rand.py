@@ -8,7 +8,10 @@ hart's 256-byte scratch area (s0) or to one unmapped address (an access fault); 
 is forward branches and jumps plus counted loops, so every program ends. The stream mixes
 ALU, shift, LUI/AUIPC, M, compressed forms (the assembler compresses what it can), loads and
 stores of every size, AMOs (compute), CSR accesses to mscratch, and traps (ECALL, EBREAK,
-illegal instructions, access faults) handled by dv/tests/cases/trap_skip.inc. Source
+illegal instructions, access faults) handled by dv/tests/cases/trap_skip.inc. Counter and
+mip reads (mcycle, minstret and their high halves), counter writes and, on the control core,
+mcountinhibit changes exercise the model's counter prediction; a counter value is overwritten
+at once, so that no branch depends on it (QEMU cannot know it). Source
 registers are drawn preferably from the last destinations, which makes back-to-back
 dependent instructions (hazards) frequent.
 
@@ -19,9 +22,21 @@ followed, after 0 to 2 unrelated ALU instructions, by a consumer of their result
 or divide using it as rs1, as rs2 or as both (operands are captured when the operation
 starts), or a branch comparing it.
 
+Control-core programs lock PMP entry 1 (TOR over the last 32 bytes of the scratch area, the
+bottom in pmpaddr0) with random permissions that are never both R and W, so that machine-mode
+loads and stores there fault by the lock alone; the stream accesses that area and tries to
+rewrite the locked configuration and both addresses (the writes must be ignored).
+
+Multi-hart compute programs (cmp_mh_<seed>.S) give every hart its own stream: main jumps
+through a table by the hart index to mh_hart<k>, a block with its own seed, its own weights
+of the instruction kinds, its own scratch area and data; each block saves ra in s11 and
+returns to crt0, which reports the result. For the QEMU comparison, cmp_mh_<seed>_q<k>.S is
+the same program with the table index fixed to k (an instruction of the same size), so QEMU
+(one hart) runs hart k's block at the same addresses.
+
 The programs do not check their own results: the testbench's reference model and the QEMU
 comparison (dv/scripts/qemu_compare.py) do. Seeds are fixed; the output goes to build/gen.
-Usage: gen_rand.py --out build/gen [--seeds 1 2 3] [--length 400]
+Usage: gen_rand.py --out build/gen [--seeds 1 2 3] [--mh-seeds 1 2] [--length 400]
 """
 import argparse
 import os
@@ -39,15 +54,28 @@ AMOS = ["amoswap.w", "amoadd.w", "amoxor.w", "amoand.w", "amoor.w", "amomin.w",
         "amomax.w", "amominu.w", "amomaxu.w"]
 UNMAPPED = 0x00200000
 SCRATCH_WORDS = 64
+LOCK_OFF = 224  # the locked area: scratch bytes 224-255
+# Permissions of the locked entry (R 1, W 2, X 4); never R and W together, so that some
+# machine-mode access there always faults.
+LOCK_PERMS = [0, 1, 4, 5]
+COUNTERS = ["mcycle", "mcycleh", "minstret", "minstreth", "mip"]
+
+
+KINDS = ["alu_r", "alu_i", "shift", "lui", "li", "mul", "load", "store", "branch", "jal", "csr",
+         "trap", "amo", "fault", "counter", "lock"]
+MH_HARTS = 4
 
 
 class Gen:
-    def __init__(self, core, seed, length):
+    def __init__(self, core, seed, length, prefix="r", mix=None):
         self.core = core
         self.rng = random.Random(seed)
         self.length = length
         self.lines = []
         self.label = 0
+        self.prefix = prefix
+        # Per-kind factors on the weights (a hart's own instruction mix).
+        self.mix = mix or {}
         # Reserved: sp, gp, tp (crt0), t2 (loop counter), s0 (scratch base), s1 (trap count),
         # a3-a5 (written by the trap handler), t0/t1 (clobbered by the handler) stay usable.
         base = ["ra", "t0", "t1", "a0", "a1", "a2"]
@@ -57,12 +85,15 @@ class Gen:
         self.regs = base
         self.recent = []
 
+    def reserve(self, reg):
+        self.regs = [r for r in self.regs if r != reg]
+
     def emit(self, text):
         self.lines.append("  " + text)
 
     def new_label(self):
         self.label += 1
-        return f"r{self.label}"
+        return f"{self.prefix}{self.label}"
 
     def dst(self, avoid=None):
         r = self.rng.choice([x for x in self.regs if x != avoid])
@@ -109,12 +140,12 @@ class Gen:
             self.emit(f"{self.rng.choice(MUL)} {self.dst()}, {s1}, {s2}")
 
     def one(self, allow_branch=True, in_loop=False):
-        kind = self.rng.choices(
-            ["alu_r", "alu_i", "shift", "lui", "li", "mul", "load", "store", "branch", "jal",
-             "csr", "trap", "amo", "fault"],
-            weights=[14, 12, 6, 3, 6, 8, 10, 9, 8 if allow_branch else 0,
-                     2 if allow_branch else 0, 2, 3 if not in_loop else 0,
-                     3 if self.core == "cmp" else 0, 1 if not in_loop else 0])[0]
+        weights = [14, 12, 6, 3, 6, 8, 10, 9, 8 if allow_branch else 0,
+                   2 if allow_branch else 0, 2, 3 if not in_loop else 0,
+                   3 if self.core == "cmp" else 0, 1 if not in_loop else 0, 2,
+                   3 if self.core == "ctrl" else 0]
+        weights = [w * self.mix.get(k, 1) for k, w in zip(KINDS, weights)]
+        kind = self.rng.choices(KINDS, weights=weights)[0]
         if kind == "alu_r":
             s1, s2 = self.src(), self.src()
             self.emit(f"{self.rng.choice(ALU_R)} {self.dst()}, {s1}, {s2}")
@@ -168,6 +199,35 @@ class Gen:
             off = self.rng.randrange(0, 256, 4)
             self.emit(f"addi t1, s0, {off}")
             self.emit(f"{op} {self.dst()}, {self.src()}, (t1)")
+        elif kind == "counter":
+            r = self.rng.random()
+            if r < 0.7:
+                rd = self.rng.choice(self.regs)
+                self.emit(f"csrr {rd}, {self.rng.choice(COUNTERS)}")
+                self.emit(f"li {rd}, {self.const()}")
+            elif r < 0.85 or self.core == "cmp":
+                self.emit(f"csrw {self.rng.choice(COUNTERS[:4])}, {self.src()}")
+            else:
+                self.emit(f"csrwi mcountinhibit, {self.rng.choice([0, 1, 4, 5])}")
+        elif kind == "lock":
+            r = self.rng.random()
+            if r < 0.7:
+                if self.rng.random() < 0.5:
+                    op, n = self.rng.choice(LOADS)
+                    self.emit(f"{op} {self.dst()}, {LOCK_OFF + self.rng.randrange(0, 32, n)}(s0)")
+                else:
+                    op, n = self.rng.choice(STORES)
+                    self.emit(f"{op} {self.src()}, {LOCK_OFF + self.rng.randrange(0, 32, n)}(s0)")
+            elif r < 0.85:
+                # Entry 0 stays OFF; entry 1's byte must keep its locked value.
+                self.emit(f"li t1, {self.rng.randint(0, 255) << 8:#x}")
+                self.emit("csrw pmpcfg0, t1")
+                self.emit(f"csrr {self.dst()}, pmpcfg0")
+            else:
+                a = self.rng.choice(["pmpaddr0", "pmpaddr1"])
+                self.emit(f"li t1, {self.const()}")
+                self.emit(f"csrw {a}, t1")
+                self.emit(f"csrr {self.dst()}, {a}")
         elif kind == "fault":
             self.emit(f"li t1, {UNMAPPED:#x}")
             op = self.rng.choice(["lw", "sw", "lbu"])
@@ -209,6 +269,19 @@ class Gen:
             "  addi t1, t1, 4",
             "  bne t1, a0, scratch_fill",
         ]
+        if self.core == "ctrl":
+            perm = self.rng.choice(LOCK_PERMS)
+            hdr += [
+                f"  /* PMP entry 1 locked: TOR over s0 + {LOCK_OFF} .. s0 + 255, "
+                f"permissions {perm}. */",
+                f"  addi t0, s0, {LOCK_OFF}",
+                "  srli t0, t0, 2",
+                "  csrw pmpaddr0, t0",
+                f"  addi t0, t0, {(256 - LOCK_OFF) // 4}",
+                "  csrw pmpaddr1, t0",
+                f"  li t0, {(0x80 | 0x08 | perm) << 8:#x}",
+                "  csrw pmpcfg0, t0",
+            ]
         for r in self.regs:
             if r != "ra":
                 hdr.append(f"  li {r}, {self.const()}")
@@ -236,11 +309,86 @@ class Gen:
         return "\n".join(hdr + self.lines + tail) + "\n"
 
 
+def mh_block(seed, k, length):
+    """Hart k's block of a multi-hart program: (code lines, data lines)."""
+    rng = random.Random(seed * 7 + k)
+    mix = {kind: rng.choice([0.3, 1, 1, 3]) for kind in KINDS}
+    g = Gen("cmp", seed * 1000 + 100 * k + 7, length, prefix=f"h{k}_", mix=mix)
+    g.reserve("s11")
+    code = [
+        f"mh_hart{k}:",
+        "  mv s11, ra",
+        "  la t0, trap_skip",
+        "  csrw mtvec, t0",
+        "  li s1, 0",
+        f"  la s0, mh_scratch{k}",
+        f"  la t0, mh_init{k}",
+        "  mv t1, s0",
+        f"  addi a0, s0, {4 * SCRATCH_WORDS}",
+        f"mh_fill{k}:",
+        "  lw a1, 0(t0)",
+        "  sw a1, 0(t1)",
+        "  addi t0, t0, 4",
+        "  addi t1, t1, 4",
+        f"  bne t1, a0, mh_fill{k}",
+    ]
+    for r in g.regs:
+        if r != "ra":
+            code.append(f"  li {r}, {g.const()}")
+    n = 0
+    while n < length:
+        if g.rng.random() < 0.05:
+            g.loop()
+            n += 8
+        else:
+            g.one()
+            n += 1
+    code += g.lines + ["  mv ra, s11", "  li a0, 0", "  ret"]
+    fill = random.Random(seed * 104729 + k)
+    data = ["  .align 2", f"mh_init{k}:"]
+    data += [f"  .word {fill.randint(1, 0xFFFFFFFF):#010x}" for _ in range(SCRATCH_WORDS)]
+    return code, data
+
+
+def mh_program(seed, length, fixed_hart=None):
+    """A multi-hart program; fixed_hart selects the QEMU variant that runs that block."""
+    index = "addi t0, tp, 0" if fixed_hart is None else f"addi t0, zero, {fixed_hart}"
+    what = "every hart its own block" if fixed_hart is None else f"hart {fixed_hart}'s block"
+    lines = [
+        f"/* Generated by dv/gen/gen_rand.py (multi-hart seed {seed}, {what}); do not edit. */",
+        '#include "idscp_test.h"',
+        "  .text",
+        "  .globl main",
+        "main:",
+        "  .option push",
+        "  .option norvc",
+        f"  {index}",
+        "  .option pop",
+        "  slli t0, t0, 2",
+        "  la t1, mh_table",
+        "  add t1, t1, t0",
+        "  lw t1, 0(t1)",
+        "  jr t1",
+    ]
+    data = ["  .section .rodata", "  .align 2", "mh_table:"]
+    data += [f"  .word mh_hart{k}" for k in range(MH_HARTS)]
+    for k in range(MH_HARTS):
+        code, kdata = mh_block(seed, k, length)
+        lines += code
+        data += kdata
+    bss = ["  .section .bss", "  .align 5"]
+    for k in range(MH_HARTS):
+        bss += [f"mh_scratch{k}:", f"  .space {4 * SCRATCH_WORDS}"]
+    lines += ['#include "trap_skip.inc"'] + data + bss
+    return "\n".join(lines) + "\n"
+
+
 def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     ap.add_argument("--out", required=True)
     ap.add_argument("--seeds", type=int, nargs="*", default=[1, 2, 3])
     ap.add_argument("--length", type=int, default=400)
+    ap.add_argument("--mh-seeds", type=int, nargs="*", default=[1, 2])
     args = ap.parse_args()
     os.makedirs(args.out, exist_ok=True)
     for core in ("ctrl", "cmp"):
@@ -249,6 +397,12 @@ def main():
             path = os.path.join(args.out, f"{core}_rand_{seed}.S")
             with open(path, "w") as f:
                 f.write(text)
+    for seed in args.mh_seeds:
+        variants = [(f"cmp_mh_{seed}.S", None)]
+        variants += [(f"cmp_mh_{seed}_q{k}.S", k) for k in range(MH_HARTS)]
+        for name, fixed in variants:
+            with open(os.path.join(args.out, name), "w") as f:
+                f.write(mh_program(seed, args.length, fixed))
 
 
 if __name__ == "__main__":

@@ -20,6 +20,13 @@ that reads a marked register may differ too and passes its mark on, and a regist
 value matches again is unmarked. Control flow (the pc sequence) must never differ. A trace
 with interrupt records cannot be compared (QEMU sees no interrupt lines) and fails.
 
+Multi-hart programs (dv/gen's cmp_mh_<seed>, recognised by their symbol mh_table): every
+compute hart runs its own block mh_hart<k>, and QEMU (one hart) runs cmp_mh_<seed>_q<k>.elf,
+the same program with the block fixed to k, once per hart. For each hart with records in the
+trace, the two streams are compared from the first record at mh_hart<k> (before it the
+start-up code of a hart other than 0 takes another path than QEMU's hart 0) to the end of
+the test; every hart of the trace must have such a record.
+
 Exit code 0 when the streams agree and the program passed (tohost = 1).
 """
 import argparse
@@ -135,6 +142,64 @@ def compare(tb, qm):
     return True, f"{len(qm)} records agree", notes
 
 
+def from_pc(recs, pc):
+    for i, r in enumerate(recs):
+        if r["pc"] == pc:
+            return recs[i:]
+    return None
+
+
+def compare_multi(args):
+    """One QEMU run and one comparison per hart of a multi-hart program."""
+    base = args.elf[:-len(".elf")] if args.elf.endswith(".elf") else args.elf
+    harts = sorted({int(m.group(2)) for m in (RE_LINE.match(t.strip())
+                                                for t in open(args.trace)) if m})
+    if not harts:
+        print("qemu_compare: FAILED: no records in the trace")
+        return 1
+    failed = False
+    for hartid in harts:
+        k = hartid - qemu_trace.HARTID["cmp"]
+        elf = f"{base}_q{k}.elf"
+        if k < 0 or not os.path.isfile(elf):
+            print(f"qemu_compare: FAILED: hart {hartid}: no QEMU program {elf}")
+            failed = True
+            continue
+        start = qemu_trace.symbol(elf, f"mh_hart{k}")
+        qm, tohost = qemu_trace.trace(elf, "cmp", args.machine, args.timeout)
+        code = qemu_trace.exit_code(qm, tohost)
+        tb = from_pc(parse_trace(args.trace, hartid), start)
+        qs = from_pc(qm, start)
+        if tb is None or qs is None:
+            print(f"qemu_compare: FAILED: hart {hartid}: no record at mh_hart{k} ({start:08x})")
+            failed = True
+            continue
+        ok, msg, notes = compare(tb, qs)
+        if args.verbose:
+            for n in notes:
+                print(f"qemu_compare: hart {hartid}: note: {n}")
+        print(f"qemu_compare: hart {hartid}: {len(notes)} values taken from the DUT")
+        if not ok:
+            print(f"qemu_compare: FAILED: hart {hartid}: {msg}")
+            failed = True
+        elif code != 1:
+            print(f"qemu_compare: FAILED: hart {hartid}: the program fails in QEMU "
+                  f"(tohost = {code})")
+            failed = True
+        else:
+            print(f"qemu_compare: hart {hartid}: {msg}")
+    if failed:
+        return 1
+    print(f"qemu_compare: PASSED: harts {', '.join(str(h) for h in harts)}")
+    return 0
+
+
+def is_multi(elf):
+    out = qemu_trace.subprocess.run(["riscv64-unknown-elf-nm", elf], capture_output=True,
+                                    text=True, check=True).stdout
+    return any(line.split()[-1] == "mh_table" for line in out.splitlines() if line.split())
+
+
 def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     ap.add_argument("--elf", required=True)
@@ -145,6 +210,8 @@ def main():
     ap.add_argument("--timeout", type=float, default=20.0)
     ap.add_argument("--verbose", action="store_true")
     args = ap.parse_args()
+    if args.hartid is None and is_multi(args.elf):
+        return compare_multi(args)
     core = args.core or qemu_trace.core_of(args.elf)
     hartid = args.hartid if args.hartid is not None else qemu_trace.HARTID[core]
     qm, tohost = qemu_trace.trace(args.elf, core, args.machine, args.timeout)
