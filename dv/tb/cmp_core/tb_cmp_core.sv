@@ -20,9 +20,11 @@
 // written to trace.log. The test passes when every running hart wrote tohost = 1 with no
 // mismatch. +test=cmp_rf_parity flips the parity bit of hart 0's x10 and expects the hart to
 // stop with an ErrSrcRegfile event while the other harts finish. The tests of restart, debug,
-// triggers and register-file injection are in the included test_cmp_*.svh files. The models
-// predict mcycle, minstret and mip from this testbench's cycle count and the interrupt lines
-// it drives.
+// triggers and register-file injection are in the included test_cmp_*.svh files, the
+// directed multi-hart tests (mispredicts on every hart, an interrupt to one hart, fetch_en
+// toggling with a hart reset) in test_cmp_mh.svh. The models predict mcycle, minstret and mip
+// from this testbench's cycle count and the interrupt lines it drives. The multi-hart random
+// programs (cmp_mh_<seed>) give every hart its own block of code, data and instruction mix.
 module tb_cmp_core #(
     parameter int unsigned Config = 0
 );
@@ -547,6 +549,12 @@ module tb_cmp_core #(
     rf_expect_reg = 10;
     dbg_checks_done = 1'b1;
     restarts_done = 0;
+    mispred_all_cycles = 0;
+    irq_one_raised = 1'b0;
+    irq_one_target = 0;
+    irq_one_other_min = 32'hFFFF_FFFF;
+    toggle_pauses = 0;
+    mh_error = "";
     trig_active = 1'b0;
     bp_traps = 0;
     learnt = '0;
@@ -570,6 +578,11 @@ module tb_cmp_core #(
       trig_first[h]      = 1'b0;
       inj_done_cnt[h]    = 0;
       dbg_reg_up[h]      = 1'b0;
+      mispred_last[h]    = 0;
+      mispred_seen[h]    = 1'b0;
+      irq_records[h]     = 0;
+      irq_cause_seen[h]  = '0;
+      irq_one_base[h]    = 0;
     end
     if ((args.hex == "") || (mem.load_hex(
             args.hex
@@ -593,7 +606,8 @@ module tb_cmp_core #(
     test_kind = args.test;
     if (test_kind.len() > 11 && (test_kind.substr(0, 10) == "cmp_restart"))
       test_kind = "cmp_restart";
-    if (test_kind inside {"cmp_dbg", "cmp_trig", "cmp_rf_inject", "cmp_restart"}) begin
+    if (test_kind inside {"cmp_dbg", "cmp_trig", "cmp_rf_inject", "cmp_restart",
+                          "cmp_fetch_toggle"}) begin
       dbg_checks_done = 1'b0;
     end
     rst_n = 1'b0;
@@ -617,6 +631,11 @@ module tb_cmp_core #(
             if (restarts_done != 3) sb.error($sformatf("%0d restarts", restarts_done));
             dbg_checks_done = 1'b1;
           end
+          "cmp_irq_one":   test_irq_one();
+          "cmp_fetch_toggle": begin
+            test_fetch_toggle();
+            dbg_checks_done = 1'b1;
+          end
           default:         ;
         endcase
       end
@@ -638,6 +657,7 @@ module tb_cmp_core #(
         );
       end
     end
+    if (reason == "") reason = mh_verdict(test_kind);
     if ((reason == "") && parity_injected) begin
       if (rf_events != 1) reason = $sformatf("%0d register-file parity events", rf_events);
       else if ((rf_event_hart != 0) || (rf_event_reg != rf_expect_reg)) begin
@@ -693,5 +713,6 @@ module tb_cmp_core #(
   `include "test_cmp_dbg.svh"
   `include "test_cmp_trig.svh"
   `include "test_cmp_rf_inject.svh"
+  `include "test_cmp_mh.svh"
 
 endmodule

@@ -1,0 +1,155 @@
+// Directed multi-hart tests of the compute-core testbench (included in tb_cmp_core), each
+// with its own check at the end of the test (mh_verdict):
+// * cmp_mispred (program cmp_mispred): every running hart mispredicts about once per loop
+//   iteration; the check counts the cycles in which every running hart had an execute-stage
+//   redirect (mispredict) within the last MispredWindow cycles, and requires at least
+//   MispredMinCycles of them (the retirement compare shows that each mispredict flushed its
+//   own hart only);
+// * cmp_irq_one (program cmp_irq_one): msip of the last running hart is raised once after it
+//   retired 500 instructions; that hart must take exactly one interrupt (cause 3), no other
+//   hart any, and every other running hart must retire instructions between the raise and
+//   the interrupt's record;
+// * cmp_fetch_toggle (program cmp_crc32): fetch_en of the last running hart (not hart 0,
+//   whose restart would clear the shared bss) falls three times for 200 cycles; from 40
+//   cycles after the fall the hart must neither fetch nor retire, while the other harts
+//   retire; during the second pause the hart is also reset (rst_req for three cycles, its
+//   model reset), so it restarts the program from the boot pc when fetch_en rises again.
+// cmp_fencei needs no directed sequence: its check is the retirement compare and the
+// program's own sums.
+
+localparam int unsigned MispredWindow = 8;
+localparam int unsigned MispredMinCycles = 20;
+
+longint unsigned mispred_last[NumHarts];
+bit mispred_seen[NumHarts];
+int unsigned mispred_all_cycles;
+int unsigned irq_records[NumHarts];
+logic [31:0] irq_cause_seen[NumHarts];
+int unsigned irq_one_target;
+bit irq_one_raised;
+int unsigned irq_one_base[NumHarts];
+int unsigned irq_one_other_min;  // fewest retirements of another hart, raise to interrupt
+int unsigned toggle_pauses;
+string mh_error;
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    redirect_t rd0;
+    bit all;
+    rd0 = u_dut.u_pipeline.redirect_o[0];
+    if (rd0.valid) begin
+      mispred_last[32'(rd0.hart)] = cycle;
+      mispred_seen[32'(rd0.hart)] = 1'b1;
+    end
+    all = 1'b1;
+    for (int h = 0; h < run_harts; h++) begin
+      if (!mispred_seen[h] || (cycle - mispred_last[h] >= 64'(MispredWindow))) all = 1'b0;
+    end
+    if (all) mispred_all_cycles++;
+    if (trace.valid && trace.trap && trace.cause[31]) begin
+      int unsigned h;
+      h = 32'(trace_hart);
+      irq_records[h]++;
+      irq_cause_seen[h] = trace.cause;
+      if (irq_one_raised && (h == irq_one_target) && (irq_records[h] == 1)) begin
+        for (int o = 0; o < run_harts; o++) begin
+          if ((o != h) && !hart_done[o] && (retired_cnt[o] - irq_one_base[o] < irq_one_other_min))
+            irq_one_other_min = retired_cnt[o] - irq_one_base[o];
+        end
+      end
+    end
+  end
+end
+
+task automatic test_irq_one();
+  irq_one_target = run_harts - 1;
+  wait (retired_cnt[irq_one_target] >= 500);
+  @(negedge clk);
+  for (int h = 0; h < NumHarts; h++) irq_one_base[h] = retired_cnt[h];
+  irq_pend_lines[irq_one_target] = 4'b0100;
+  irq_pend_delay[irq_one_target] = 0;
+  irq_one_raised = 1'b1;
+  $display("tb_cmp_core: cycle %0d: msip of hart %0d raised", cycle, irq_one_target);
+endtask
+
+task automatic test_fetch_toggle();
+  int unsigned t;
+  int unsigned n;
+  int unsigned base[NumHarts];
+  t = run_harts - 1;
+  if (t == 0) begin
+    mh_error = "cmp_fetch_toggle needs two harts";
+    return;
+  end
+  for (int k = 0; k < 3; k++) begin
+    wait (retired_cnt[t] >= 300 * (k + 1));
+    @(negedge clk);
+    hart_ctrl[t].fetch_en = 1'b0;
+    repeat (40) @(negedge clk);
+    n = retired_cnt[t];
+    fetch_seen[t] = 1'b0;
+    for (int h = 0; h < NumHarts; h++) base[h] = retired_cnt[h];
+    if (k == 1) begin
+      // Reset while fetch is off: the hart restarts its program when fetch_en rises.
+      hart_ctrl[t].rst_req = 1'b1;
+      held_valid[t] = 1'b0;
+      resv_valid[t] = 1'b0;
+      cpx.cmp[t].reset(BootPc);
+      hart_done[t] = 1'b0;
+      repeat (3) @(negedge clk);
+      hart_ctrl[t].rst_req = 1'b0;
+      cpx.cmp[t].counters_from(cycle);
+      n = retired_cnt[t];
+    end
+    repeat (160) @(negedge clk);
+    if ((retired_cnt[t] != n) || fetch_seen[t]) begin
+      mh_error = $sformatf(
+          "hart %0d fetched or retired with fetch_en low (pause %0d: %0d retirements)",
+          t,
+          k,
+          retired_cnt[t] - n
+      );
+    end
+    for (int h = 0; h < run_harts; h++) begin
+      if ((h != t) && !hart_done[h] && (retired_cnt[h] == base[h])) begin
+        mh_error = $sformatf("hart %0d retired nothing while hart %0d was paused", h, t);
+      end
+    end
+    hart_ctrl[t].fetch_en = 1'b1;
+    toggle_pauses++;
+    $display("tb_cmp_core: cycle %0d: hart %0d fetch_en high again (pause %0d)", cycle, t, k);
+  end
+endtask
+
+function automatic string mh_verdict(string test_kind);
+  if (mh_error != "") return mh_error;
+  if (test_kind == "cmp_mispred") begin
+    if (mispred_all_cycles < MispredMinCycles) begin
+      return $sformatf(
+          "only %0d cycles with a mispredict of every running hart within %0d cycles (min %0d)",
+          mispred_all_cycles,
+          MispredWindow,
+          MispredMinCycles
+      );
+    end
+  end
+  if (test_kind == "cmp_irq_one") begin
+    for (int h = 0; h < run_harts; h++) begin
+      int unsigned exp;
+      exp = (h == irq_one_target) ? 1 : 0;
+      if (irq_records[h] != exp) begin
+        return $sformatf("hart %0d took %0d interrupts, expected %0d", h, irq_records[h], exp);
+      end
+    end
+    if (irq_cause_seen[irq_one_target] != 32'h8000_0003) begin
+      return $sformatf("interrupt cause %08h, expected 80000003", irq_cause_seen[irq_one_target]);
+    end
+    if ((run_harts > 1) && (irq_one_other_min == 0)) begin
+      return "another hart retired nothing between the raise and the interrupt";
+    end
+  end
+  if ((test_kind == "cmp_fetch_toggle") && (toggle_pauses != 3)) begin
+    return $sformatf("%0d fetch_en pauses done, expected 3", toggle_pauses);
+  end
+  return "";
+endfunction
