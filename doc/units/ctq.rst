@@ -478,7 +478,6 @@ Integration
   core.
 * ``ctx_dbg_req_o[h]`` / ``ctx_dbg_rsp_i[h]`` connect to the debug module's context channel of
   hart *h* (``doc/units/dbg.rst``), which passes them to the hart without a register stage.
-  Until the debug module is built the top level connects them to the hart directly.
 * ``irq_o[h]`` is ORed into compute hart *h*'s ``idscp_irq_t`` with the interrupt
   controller's lines.
 * The compute pipeline must halt a hart whose ``halt_req`` is already high when it leaves reset
@@ -500,7 +499,9 @@ The RTL was checked with Verilator ``-Wall`` and slang lint, Verible format and 
 Yosys elaboration (``read_slang``, ``hierarchy -check``, ``proc``, ``check -assert``, no latch)
 in both configurations; ``syn/check_tmr.py`` on the netlist after ``opt -full`` and
 ``opt_merge -share_all`` found every flop of ``idscp_ctq`` (server-main: 2,925 bits, 975 voted)
-to be a copy of a triplicated register. It was also run in a scratch harness (not part of the repository) through a
-broadcast with the source reader and the register loader, a software hand-over and an abort.
-The unit testbench ``dv/tb/ctq`` checks the unit against a model written from this page; its
-tests and results are in the test plan.
+to be a copy of a triplicated register. The unit testbench ``dv/tb/ctq`` checks the unit
+against a model written from this page; the top-level restart tests (``top_rst_*``) use it for
+register-load and software hand-overs, aborts and the watchdog recovery; the test plan lists
+both. ``make bench`` measures the 200-cycle target at the top level as ``BENCH
+ctq_broadcast_cycles`` (``top_rst_bench_bcast``): 75 cycles, with the harts waiting in WFI and
+with the harts running a loop.

@@ -1,8 +1,8 @@
 Debug module
 ============
 
-Status: built (``rtl/dbg``, file list ``rtl/dbg/dbg.f``); not yet wired into the top level and
-without a unit testbench of its own (see `Verification status`_).
+Status: built (``rtl/dbg``, file list ``rtl/dbg/dbg.f``), wired into the top level and tested
+there by ``top_dbg`` (see `Verification status`_); no unit testbench of its own.
 
 The debug module (``rtl/dbg``, top module ``idscp_dbg``) gives an external debugger control of
 every hart of the complex through an APB4 debug port with the project's own register map: halt,
@@ -444,6 +444,9 @@ include ``rtl/dbg``; server-main, before placement): about 5,000 cells, worst se
 +493 ps, on the path from ``apb_pstrb_i`` (port delay 750 ps) through the write decode into a
 register.
 
-Not yet run: a unit testbench with a reference model of the register map (to be written
-separately), the debug module at the top level, and the compute pipeline's trigger matching and
-CSR numbers 33-48.
+At the top level ``top_dbg`` (both configurations) halts, steps and resumes compute harts and
+the control core through the APB agent, reads and writes registers by abstract command, tests
+triggers on both cores with both actions, system bus access with its errors and every bad-input
+case; the test plan lists its checks. Not run: a unit testbench with a reference model of the
+register map, and a comparison of the harts' commit streams with the reference model during the
+random halts (the test checks the final results and each step's effect).

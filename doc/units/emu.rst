@@ -456,6 +456,6 @@ Verilator ``-Wall`` lint, slang and Yosys elaboration (``read_slang``, ``hierarc
 ``proc``, ``check -assert``, no latch) of ``idscp_emu`` for both configurations with
 ``NumErrIn`` = 1, 30 and 48, Verible format and lint of the unit's files, and the unit
 synthesis above. The unit
-testbench (``dv/tb/emu``) and the top-level connection are separate work; until they land, no
-committed test exercises this unit. The record banks are plain flops (the unit is not
+testbench (``dv/tb/emu``, a model written from this page) and the top-level error tests
+(``top_err_*``, one per protected array) exercise the unit; the test plan lists them. The record banks are plain flops (the unit is not
 triplicated); an upset in a record corrupts one record only.

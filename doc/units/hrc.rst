@@ -215,6 +215,8 @@ restart), ``hrc_random`` (3,000 random accesses of every requester kind at rando
 random byte enables and random hart behaviour, then every sequence must end).
 
 The compute-core side of the sequence (quiesce, reset while other harts run, halt at reset
-release, abstract register writes) is tested in ``dv/tb/cmp_core`` (:doc:`cmp_pipeline`). No
-top-level test runs the sequence yet: the top level does not yet connect ``hart_cancel_o`` and
-the idle inputs to the instruction cache and the load-store unit.
+release, abstract register writes) is tested in ``dv/tb/cmp_core`` (:doc:`cmp_pipeline`). At the
+top level ``hart_cancel_o`` and the idle inputs connect to the instruction cache and the
+load-store unit, and the restart tests of the top-level testbench (``top_rst_*``, see the test
+plan) run the sequence under other harts' traffic, with and without a register-load hand-over,
+with random restarts, and in the watchdog recovery.

@@ -392,7 +392,8 @@ load-store unit's per-hart cancel and the context transfer queue:
    loader"): the hart leaves reset halted, gets x1 to x31 and its restart pc, and resumes there.
 7. **Re-arm.** Clear ``STATUS.HART_TIMEOUT[h]`` (reloads the hart's counter) and the record.
 
-``HART_RESTART_PC`` stays reserved: the restart pc comes with the context.
+With a context the restart pc comes with it; without one the hart run controller's restart
+sequence releases the hart at ``HART_RESTART_PC`` (:doc:`hrc`).
 
 Assertions
 ----------
