@@ -288,3 +288,5 @@ Not built or limited:
 * The return-address stack restore after a writeback redirect can keep entries of younger
   instructions that passed execute.
 * One BTB entry per fetch word: a word with two taken control transfers keeps one of them.
+* BTB entries are not invalidated on FENCE.I or on a hart reset (a stale entry only costs a
+  mispredict, since every prediction is checked in execute).

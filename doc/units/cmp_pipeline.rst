@@ -86,6 +86,10 @@ Not yet confirmed by synthesis; the figures are estimates of the longest logic.
   adders run in parallel.
 * EX: branch compare (1.1 ns) into the mispredict decision (0.3 ns), then ``redirect_o[0]``,
   the RR kill and the issue kill: about 1.6 ns here, and the front end registers the redirect.
+  The mispredict also removes its hart from the issue arbiter of the same cycle (arbiter
+  0.4 ns and the 4:1 head select 0.3 ns after it: about 2.3 ns, the longest IS path). The
+  redirect and the branch update are also dropped while the hart's older instruction in MEM
+  carries a register parity error (from registers).
   The redirect and the RR and issue kill (``ex_flush_hart``) are gated only by the hart reset
   and the early WB flush (``wb_flush_early_hart``: the WB decision without the load-store
   response, from registers, in parallel with the branch compare), never by the response's
@@ -119,21 +123,31 @@ Issue select
 
 A hart is ready when its head is valid and it is not in reset, not quiescing, not parked
 (load-store replay), not sleeping (WFI), not stopped (register parity error), not halted or
-halting (debug), not waiting for its own division, the divider does not reserve the slot, and
-the head has no hazard:
+halting (debug), not waiting for its own division, not flushed in this cycle by a mispredict
+in EX or by a WB decision known from registers (trap, interrupt, MRET, WFI, CSR write, parity
+stop: the early WB flush), the divider does not reserve the slot, and the head has no hazard:
 
 * scoreboard: a used source register of the head is the destination of an instruction of the
   same hart in RR or EX whose result comes late: load, LR, SC, AMO, multiply, CSR read. Every
   other result is forwarded in time; a late result is forwarded from WB.
-* structural: the head is a division and the divider is owned by any hart.
+* structural: the head is a division and the divider is owned by any hart, or another hart
+  has the divider's claim turn. A second round-robin arbiter over the harts whose head is a
+  division with no other reason to wait names the hart that may claim the divider next; each
+  claim moves its priority past the claiming hart. A waiting hart is therefore served before
+  the last owner claims the divider again, and waits for at most ``NumHarts`` - 1 other
+  divisions (about 40 cycles each). An assertion bounds that wait to 64 x ``NumHarts``
+  cycles.
 * memory ordering: the head is a load-store operation and the RR instruction (issued in the
   previous cycle) is a load-store operation of the same hart. A replay or fault found in WB
   therefore never meets a younger request of that hart in MEM, so no request is ever sent
   past a possible flush and no path runs from ``lsu_rsp_i`` to ``lsu_req_valid_o``.
 
-``idscp_arb_rr`` picks one ready hart; a hart that is alone issues back to back. An
-instruction that enters RR in a cycle in which its hart is redirected or reset is dropped; the
-pop is still made, and the front end drops its buffer for the redirect anyway.
+``idscp_arb_rr`` picks one ready hart; a hart that is alone issues back to back. A hart
+flushed by a mispredict or an early WB flush does not compete, so the slot goes to another
+hart. A flush that only the load-store response decides (replay, access fault, FENCE.I
+completion) is kept off the arbiter's path: an instruction issued in that cycle (or in a cycle
+of a hart reset) is dropped; the pop is still made, and the front end drops its buffer for the
+redirect anyway.
 
 Forwarding and result latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -179,11 +193,20 @@ ports, one write port; RR reads, WB, the divider and debug write, never two in o
 valid bit per word, reset and cleared by a hart reset, makes a never-written register read as
 zero without a parity check; the data flops have no reset. A parity mismatch on a used source
 that was not forwarded marks the instruction: it sends no load-store request, no redirect and
-no branch update, and does not start the divider. In WB it does not commit, the hart's younger
-instructions are flushed and the hart stops until a hart reset (``hart_status.halted`` = 1,
-``running`` = 0, ``hart_sleep_o`` high). One cycle later ``err_o`` carries ``ErrSrcRegfile``,
-``SevUncorrectable``, address = the instruction's pc, syndrome = ``{1'b0, hart, register}``,
-requester = ``{SrcHart, hart}``. Other harts keep running.
+no branch update, and does not start the divider; the younger instruction of its hart in EX
+while it is in MEM sends no redirect and no branch update either. In WB it does not commit,
+the hart's younger instructions are flushed and the hart stops until a hart reset
+(``hart_status.halted`` = 1, ``running`` = 0, ``hart_sleep_o`` high). One cycle later
+``err_o`` carries ``ErrSrcRegfile``, ``SevUncorrectable``, address = the instruction's pc,
+syndrome = ``{1'b0, hart, register}``, requester = ``{SrcHart, hart}``. When both sources
+(different registers) failed, that event names rs1, and a second event naming rs2 (same
+address) follows in the next cycle without a new event from WB (held per hart, lowest hart
+first). Other harts keep running.
+
+The valid bits are kept twice (the second copy carries a keep attribute); a read whose two
+copies disagree reports a parity error on that port, so an upset of a valid bit (which would
+make a written register read as zero, or an unwritten one read its stale data) is detected as
+one of a data bit.
 
 Privileged architecture
 -----------------------
@@ -192,7 +215,11 @@ Per hart CSRs (``idscp_cmp_csr``): mstatus (MIE, MPIE, MPP; MPP holds M or U, an
 written is taken as U; reset U as in QEMU), misa (0x4010_1105: RV32 A C I M U, read-only),
 mvendorid, marchid, mimpid (zero), mhartid (1 + hart index), mie and mip (MSI 3, MTI 7, MEI 11,
 hand-over 17), mtvec (direct, or vectored for interrupts; bit 1 reads zero), mscratch, mepc
-(bit 0 zero), mcause, mtval, mcycle/mcycleh (every cycle), minstret/minstreth (every commit).
+(bit 0 zero), mcause, mtval, mcycle/mcycleh (every cycle), minstret/minstreth (every commit). A write of
+either half of mcycle or minstret takes precedence over that cycle's increment: the written
+half takes the value, the other half keeps its own (no carry out of the old low half), so the
+next instruction reads exactly what was written (for minstret, the writing instruction is not
+counted).
 All are machine-mode CSRs: an access in user mode, an access to any other address, or a write
 to a read-only address is an illegal instruction. The user counters (cycle, instret) are not
 implemented.
@@ -400,6 +427,29 @@ expected values from the reference model or from this page and the debug module 
   ``inj_done`` pulses once in the next cycle, hart 0 stops with an ``ErrSrcRegfile`` event
   naming that register; hart 1 armed with bit 40 stores its word unchanged, gets its pulse and
   finishes; the other harts finish.
+
+Directed tests of the pipeline's review fixes (``dv/tb/cmp_core``, both configurations, each
+failing on the design before its fix, expected values from the reference model, this page or
+the privileged specification):
+
+* ``cmp_divfair``: hart 0 runs 48 back-to-back divisions, hart 1 one division, timed with
+  mcycle, which must take under 400 cycles; harts 2 and 3 keep the issue arbiter moving
+  (server-main; bringup-min has two harts and did not show the starvation).
+* ``cmp_rf_parity_one_hart``: a hart alone, the branch right behind the reader of the upset
+  register; the testbench checks that no EX redirect or branch update of the hart happens in
+  the three cycles before its error event.
+* ``cmp_counters``: writes of either half of minstret next to a carry, read back.
+* Every cmp_core test: no hart is popped in the cycle of its own EX redirect.
+* ``cmp_rf_parity_both``: x10 and x14, the two sources of one instruction: two events, x14
+  then x10. The second copy of the valid bits has no committed test: a testbench write of one
+  valid bit was seen to change the register of another hart in Verilator, so that injection is
+  not used.
+* ``cmp_hazard``, ``cmp_branch`` and ``cmp_divflush`` now hold branches whose rs2 is a late
+  result right behind its producer, and divisions started and then killed by an ECALL whose
+  handler changes the divisor; the ``_one_hart`` lines run them on a hart alone, where the
+  timing of those hazards arises. On copies of the design with a scoreboard that ignores rs2
+  of a branch, or a divider that ignores kill (and assertions off), those tests fail on
+  results.
 
 No committed test exercises FENCE.I over modified code, a trigger on an AMO or SC, or the
 debug module driving the hart (the debug module's own tests model the hart).

@@ -143,7 +143,7 @@ module idscp_cmp_csr
     end
   end
 
-  // Counters: a write of either half replaces that half in this cycle's increment.
+  // Counters: mcycle counts every cycle, minstret every retirement.
   logic [63:0] mcycle_inc;
   logic [63:0] minstret_inc;
   logic [63:0] mcycle_d;
@@ -154,14 +154,23 @@ module idscp_cmp_csr
   assign mcycle_inc   = mcycle_q + 64'd1;
   assign minstret_inc = retire_i ? (minstret_q + 64'd1) : minstret_q;
 
+  // A write of either half takes precedence over the cycle's increment: the written half
+  // takes the data and the other half keeps its value (no carry out of the old low half, no
+  // increment of it), so the next instruction reads exactly what was written.
   always_comb begin
     mcycle_d   = mcycle_inc;
     minstret_d = minstret_inc;
+    if (wr_mcycle || wr_mcycleh) begin
+      mcycle_d = mcycle_q;
+    end
     if (wr_mcycle) begin
       mcycle_d[31:0] = wr_data_i;
     end
     if (wr_mcycleh) begin
       mcycle_d[63:32] = wr_data_i;
+    end
+    if (wr_minstret || wr_minstreth) begin
+      minstret_d = minstret_q;
     end
     if (wr_minstret) begin
       minstret_d[31:0] = wr_data_i;

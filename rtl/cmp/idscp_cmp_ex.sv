@@ -153,6 +153,7 @@ module idscp_cmp_ex
     mem_o.next_pc    = ex_next_pc;
     mem_o.perr       = ex_i.perr;
     mem_o.perr_reg   = ex_i.perr_reg;
+    mem_o.perr_both  = ex_i.perr_both;
     if (!ex_i.exc.valid && ex_misaligned) begin
       mem_o.exc = '{
           valid: 1'b1,

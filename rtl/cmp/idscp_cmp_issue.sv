@@ -9,7 +9,10 @@
 // Scoreboard: the results that cannot be forwarded in time are those of a load, LR, SC, AMO,
 // multiply or CSR instruction while it is in RR or EX (they become available in WB). A head
 // whose used source register is the destination of such an instruction of the same hart waits.
-// Structural: a division waits while the divider is owned. Ordering: a load-store operation
+// Structural: a division waits while the divider is owned; among the harts whose head is a
+// ready division, a second round-robin arbiter, advanced by each claim, names the one that may
+// claim the divider next, so a waiting hart is served before the last owner claims it again
+// (each waits for at most NumHarts - 1 other divisions). Ordering: a load-store operation
 // waits while the previous cycle's issue (now in RR) is a load-store operation of the same
 // hart, so a replay or fault in WB never meets a younger request of that hart in MEM.
 module idscp_cmp_issue
@@ -58,6 +61,9 @@ module idscp_cmp_issue
   logic [NumHarts-1:0] head_ready;
   logic [NumHarts-1:0] gnt;
   logic [    SelW-1:0] gnt_idx;
+  logic [NumHarts-1:0] div_want;  // head is a division with no other reason to wait
+  logic [NumHarts-1:0] div_sel;  // the hart that may claim the divider next
+  logic [    SelW-1:0] div_sel_idx;
 
   // Per hart: decode the head and check it against the scoreboard.
   for (genvar h = 0; h < NumHarts; h++) begin : gen_head
@@ -91,7 +97,9 @@ module idscp_cmp_issue
                      (head_dec[h].rs2_used && (head_dec[h].rs2 == ex_rd_i)));
 
     assign lsu_order = head_dec[h].is_lsu && rr_same && rr_is_lsu_i;
-    assign div_busy = head_dec[h].is_div && div_owned_i;
+    assign div_want[h] = fe_valid_i[h] && hart_allow_i[h] && head_dec[h].is_div &&
+                         !raw_rr && !raw_ex;
+    assign div_busy = head_dec[h].is_div && (div_owned_i || !div_sel[h]);
 
     assign head_hazard[h] = raw_rr || raw_ex || lsu_order || div_busy;
     assign head_ready[h] = fe_valid_i[h] && hart_allow_i[h] && !head_hazard[h] && !issue_hold_i;
@@ -108,8 +116,23 @@ module idscp_cmp_issue
       .gnt_idx_o(gnt_idx)
   );
 
-  assign fe_pop_o      = gnt;
-  assign issue_valid_o = |gnt;
+  // Divider claim order: the claim of a division moves the priority past the claiming hart.
+  idscp_arb_rr #(
+      .N(NumHarts)
+  ) u_div_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (div_want),
+      .advance_i(issue_valid_o && issue_dec_o.is_div),
+      .gnt_o    (div_sel),
+      .gnt_idx_o(div_sel_idx)
+  );
+
+  logic unused_div_sel_idx;
+  assign unused_div_sel_idx = ^div_sel_idx;
+
+  assign fe_pop_o           = gnt;
+  assign issue_valid_o      = |gnt;
 
   // The grant index is always a legal hart (the arbiter has NumHarts inputs).
   always_comb begin
@@ -125,6 +148,29 @@ module idscp_cmp_issue
     end
   end
 
+`ifndef SYNTHESIS
+  // Divider wait bound: a hart whose head is a division that could issue but for the divider
+  // waits for at most NumHarts - 1 other divisions (claim to result written: about 40 cycles
+  // each, plus the issue round robin), far below DivWaitMax.
+  localparam int unsigned DivWaitMax = 64 * NumHarts;
+  logic [NumHarts-1:0][9:0] div_wait_q;
+
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_div_wait
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        div_wait_q[h] <= '0;
+      end else if (!div_want[h] || gnt[h]) begin
+        div_wait_q[h] <= '0;
+      end else if (div_wait_q[h] != '1) begin
+        div_wait_q[h] <= div_wait_q[h] + 1'b1;
+      end
+    end
+    `IDSCP_ASSERT(DivWaitBounded, 32'(div_wait_q[h]) < DivWaitMax)
+  end
+`endif
+
+  `IDSCP_ASSERT(DivSelOneHot, $onehot0(div_sel))
+  `IDSCP_ASSERT(DivClaimSelected, issue_valid_o && issue_dec_o.is_div |-> |(gnt & div_sel))
   `IDSCP_ASSERT(PopOneHot, $onehot0(fe_pop_o))
   `IDSCP_ASSERT(PopOnlyValid, (fe_pop_o & ~fe_valid_i) == '0)
   `IDSCP_ASSERT(PopOnlyAllowed, (fe_pop_o & ~hart_allow_i) == '0)

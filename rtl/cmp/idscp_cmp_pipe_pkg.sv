@@ -296,7 +296,8 @@ package idscp_cmp_pipe_pkg;
     logic [31:0]         pc_next;      // pc + 2 or pc + 4
     logic [31:0]         target;       // pc + imm (branch, JAL)
     logic                perr;         // register parity error on a used source
-    logic [RegAddrW-1:0] perr_reg;
+    logic [RegAddrW-1:0] perr_reg;     // rs1 when it failed, else rs2
+    logic                perr_both;    // rs2 (a different register) failed as well
   } ex_stage_t;
 
   typedef struct packed {
@@ -311,6 +312,7 @@ package idscp_cmp_pipe_pkg;
     logic [31:0]         next_pc;     // resolved next pc
     logic                perr;
     logic [RegAddrW-1:0] perr_reg;
+    logic                perr_both;
   } mem_stage_t;
 
   typedef struct packed {
@@ -325,6 +327,7 @@ package idscp_cmp_pipe_pkg;
     logic [31:0]         next_pc;
     logic                perr;
     logic [RegAddrW-1:0] perr_reg;
+    logic                perr_both;
     logic                lsu_sent;    // a load-store request was sent from MEM
   } wb_stage_t;
 

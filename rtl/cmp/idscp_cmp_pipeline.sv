@@ -154,9 +154,14 @@ module idscp_cmp_pipeline
   assign ex_late_we = is_late(ex_q.dec.rd_we, ex_q.dec.res_sel);
 
   // A hart that waits for its own division issues nothing else until the result is written.
+  // A hart that is flushed in this cycle by a mispredict in EX or by a WB decision known from
+  // registers (wb_flush_early_hart) does not compete for the slot, so that another hart can
+  // use it; a flush that only the load-store response decides still drops its issued
+  // instruction through issue_kill (that response stays off the arbiter's path).
   for (genvar h = 0; h < NumHarts; h++) begin : gen_allow
     assign hart_allow_issue[h] = hart_allow[h] &&
-                                 !(div_own_valid_q && (div_own_hart_q == HartIdW'(h)));
+                                 !(div_own_valid_q && (div_own_hart_q == HartIdW'(h))) &&
+                                 !ex_flush_hart[h] && !wb_flush_early_hart[h];
   end
 
   idscp_cmp_issue #(
@@ -353,6 +358,12 @@ module idscp_cmp_pipeline
   // ------------------------------------------------------------------------------------------
   logic       [NumHarts-1:0] ex_mispredict_hart;
   mem_stage_t                mem_ex;  // EX result before the load and store triggers
+  logic                      ex_older_perr;
+
+  // The older instruction of the hart in MEM carries a register parity error: WB will stop the
+  // hart and flush the EX instruction in the next cycle, so it may neither redirect fetch nor
+  // train the predictor now (from registers, in parallel with the branch compare).
+  assign ex_older_perr = mem_valid_q && mem_q.perr && (mem_q.hart == ex_q.hart);
 
   idscp_cmp_ex #(
       .NumHarts(NumHarts)
@@ -360,7 +371,7 @@ module idscp_cmp_pipeline
       .ex_valid_i       (ex_valid_q),
       .ex_i             (ex_q),
       .ex_kill_i        (ex_kill),
-      .ex_kill_early_i  (ex_kill_early),
+      .ex_kill_early_i  (ex_kill_early || ex_older_perr),
       .fwd_value_o      (ex_fwd_value),
       .mispredict_hart_o(ex_mispredict_hart),
       .redirect_o       (redirect_o[0]),
@@ -537,6 +548,7 @@ module idscp_cmp_pipeline
     wb_d.next_pc    = mem_q.next_pc;
     wb_d.perr       = mem_q.perr;
     wb_d.perr_reg   = mem_q.perr_reg;
+    wb_d.perr_both  = mem_q.perr_both;
     wb_d.lsu_sent   = lsu_req_valid_o;
   end
 
@@ -804,29 +816,71 @@ module idscp_cmp_pipeline
   end
 
   // ------------------------------------------------------------------------------------------
-  // Error event: register parity error, registered once
+  // Error event: register parity error, registered once. When both sources of the stopping
+  // instruction failed, the event names rs1 and a second event naming rs2 is held per hart
+  // (the hart is stopped, so it has one at most) and sent in the next cycle without a new
+  // event from WB, the lowest hart first.
   // ------------------------------------------------------------------------------------------
   idscp_err_event_t err_d;
   idscp_err_event_t err_q;
+  logic [NumHarts-1:0] perr2_pend_q;
+  logic [NumHarts-1:0] perr2_pend_d;
+  logic [NumHarts-1:0][RegAddrW-1:0] perr2_reg_q;
+  logic [NumHarts-1:0][31:0] perr2_pc_q;
+  logic [NumHarts-1:0] perr2_set;
+
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_perr2_set
+    assign perr2_set[h] = wb_valid_q && wb_stop && wb_q.perr_both && (wb_q.hart == HartIdW'(h));
+  end
 
   always_comb begin
-    err_d = ErrEventNone;
+    err_d                = ErrEventNone;
+    perr2_pend_d         = perr2_pend_q;
+    err_d.src            = ErrSrcRegfile;
+    err_d.sev            = SevUncorrectable;
+    err_d.requester.kind = SrcHart;
     if (wb_valid_q && wb_stop) begin
       err_d.valid          = 1'b1;
-      err_d.src            = ErrSrcRegfile;
-      err_d.sev            = SevUncorrectable;
       err_d.addr           = PhysAddrW'(wb_q.pc);
       err_d.syndrome       = {1'b0, wb_q.hart, wb_q.perr_reg};
-      err_d.requester.kind = SrcHart;
       err_d.requester.hart = wb_q.hart;
+    end else begin
+      for (int h = NumHarts - 1; h >= 0; h--) begin
+        if (perr2_pend_q[h]) begin
+          err_d.valid          = 1'b1;
+          err_d.addr           = PhysAddrW'(perr2_pc_q[h]);
+          err_d.syndrome       = {1'b0, HartIdW'(h), perr2_reg_q[h]};
+          err_d.requester.hart = HartIdW'(h);
+        end
+      end
+      for (int unsigned h = 0; h < NumHarts; h++) begin
+        if (perr2_pend_q[h] && (err_d.requester.hart == HartIdW'(h))) begin
+          perr2_pend_d[h] = 1'b0;
+        end
+      end
+    end
+    perr2_pend_d = perr2_pend_d | perr2_set;
+    if (!err_d.valid) begin
+      err_d = ErrEventNone;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_q <= ErrEventNone;
+      err_q        <= ErrEventNone;
+      perr2_pend_q <= '0;
     end else begin
-      err_q <= err_d;
+      err_q        <= err_d;
+      perr2_pend_q <= perr2_pend_d;
+    end
+  end
+
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_perr2_data
+    always_ff @(posedge clk_i) begin
+      if (perr2_set[h]) begin
+        perr2_reg_q[h] <= wb_q.dec.rs2;
+        perr2_pc_q[h]  <= wb_q.pc;
+      end
     end
   end
 
@@ -862,6 +916,7 @@ module idscp_cmp_pipeline
       Redirect0LateKillCovered,
       redirect_o[0].valid && ex_kill |-> redirect_o[1].valid && (redirect_o[1].hart == ex_q.hart))
   `IDSCP_ASSERT(PopMatchesIssue, issue_valid |-> hart_bit(fe_pop_o, issue_hart))
+  `IDSCP_ASSERT(NoPopOfFlushedHart, (fe_pop_o & (ex_flush_hart | wb_flush_early_hart)) == '0)
   `IDSCP_ASSERT(ResumeGntOneHot, $onehot0(resume_gnt))
   // Outputs known.
   `IDSCP_ASSERT_KNOWN(PopKnown, fe_pop_o)

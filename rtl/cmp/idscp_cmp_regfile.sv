@@ -5,8 +5,10 @@
 // parity over its 32 data bits; a read reports a parity error when the stored word and its
 // parity bit disagree. A valid bit per word, reset and cleared by clear_i (hart reset), makes a
 // word that was never written read as zero with no parity check, so the data flops need no
-// reset. x0 reads as zero and is never written. wr_flip_i inverts bits of the stored word
-// {parity, data} (error injection); the parity of a write is always made from wr_data_i.
+// reset. The valid bits are kept twice; a read whose two copies disagree reports a parity
+// error, so an upset of a valid bit is detected like one of a data bit. x0 reads as zero and is
+// never written. wr_flip_i inverts bits of the stored word {parity, data} (error injection);
+// the parity of a write is always made from wr_data_i.
 module idscp_cmp_regfile
   import idscp_cmp_pipe_pkg::*;
 (
@@ -35,6 +37,7 @@ module idscp_cmp_regfile
   logic [WordW-1:0] mem_q[1:NumRegs-1];
   logic [NumRegs-1:0] valid_q;  // bit 0 (x0) stays clear
   logic [NumRegs-1:0] valid_d;
+  (* keep = "true" *) logic [NumRegs-1:0] valid2_q;  // second copy, kept apart from valid_q
 
   // Words: written whole, no reset (guarded by the valid bits).
   always_ff @(posedge clk_i) begin
@@ -55,9 +58,11 @@ module idscp_cmp_regfile
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
+      valid_q  <= '0;
+      valid2_q <= '0;
     end else begin
-      valid_q <= valid_d;
+      valid_q  <= valid_d;
+      valid2_q <= valid_d;
     end
   end
 
@@ -74,14 +79,15 @@ module idscp_cmp_regfile
   assign word_b = valid_b ? mem_q[rd_b_addr_i] : '0;
 
   assign rd_a_data_o = word_a[31:0];
-  assign rd_a_perr_o = ^word_a;
+  assign rd_a_perr_o = (^word_a) || (valid_a != valid2_q[rd_a_addr_i]);
   assign rd_b_data_o = word_b[31:0];
-  assign rd_b_perr_o = ^word_b;
+  assign rd_b_perr_o = (^word_b) || (valid_b != valid2_q[rd_b_addr_i]);
 
   `IDSCP_ASSERT_KNOWN(WrEnKnown, wr_en_i)
   `IDSCP_ASSERT_KNOWN_IF(WrAddrKnown, wr_addr_i, wr_en_i)
   `IDSCP_ASSERT_KNOWN_IF(WrDataKnown, wr_data_i, wr_en_i)
   `IDSCP_ASSERT_KNOWN_IF(WrFlipKnown, wr_flip_i, wr_en_i)
   `IDSCP_ASSERT_KNOWN(ValidKnown, valid_q)
+  `IDSCP_ASSERT_KNOWN(Valid2Known, valid2_q)
 
 endmodule

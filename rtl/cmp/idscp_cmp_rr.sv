@@ -115,6 +115,7 @@ module idscp_cmp_rr
     ex_o.target     = rr_i.pc + rr_i.dec.imm;
     ex_o.perr       = rr_perr_rs1 || rr_perr_rs2;
     ex_o.perr_reg   = rr_perr_rs1 ? rr_i.dec.rs1 : rr_i.dec.rs2;
+    ex_o.perr_both  = rr_perr_rs1 && rr_perr_rs2 && (rr_i.dec.rs1 != rr_i.dec.rs2);
   end
 
 endmodule

@@ -438,6 +438,9 @@ module tb_cmp_core #(
   bit x10_written;
   bit all_done;
   int unsigned rf_expect_reg;  // register the parity event must name
+  int unsigned rf_expect_reg2;  // register of a second event (both sources failed), or 0
+  int unsigned rf_event_hart2;
+  int unsigned rf_event_reg2;
   int unsigned retired_cnt[NumHarts];
   bit fetch_seen[NumHarts];
   int unsigned trig_hit_pulses[NumHarts];
@@ -446,6 +449,11 @@ module tb_cmp_core #(
   logic [31:0] last_wr_val[NumHarts];
   longint unsigned last_wr_cycle[NumHarts];
   bit dbg_checks_done;  // the test's own sequence has finished
+  // Last cycle with an execute-stage redirect or branch update of each hart: an instruction
+  // with a register parity error (EX three cycles before its error event, MEM two, WB one)
+  // must not let a younger instruction of its hart redirect fetch or train the predictor.
+  longint unsigned ex_ctl_cycle[NumHarts];
+  bit ex_ctl_seen[NumHarts];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -457,11 +465,41 @@ module tb_cmp_core #(
           trig_hit_seen[h] = trig_hit_seen[h] | trig_hit[h];
         end
       end
+      // A hart redirected from EX (a mispredict) in this cycle must not win the issue slot.
+      for (int h = 0; h < NumHarts; h++) begin
+        if (u_dut.fe_pop[h] && u_dut.redirect[0].valid && (32'(u_dut.redirect[0].hart) == h)) begin
+          sb.error($sformatf(
+                   "cycle %0d: hart %0d won an issue slot in its mispredict cycle", cycle, h));
+        end
+      end
+      if (u_dut.redirect[0].valid && (32'(u_dut.redirect[0].hart) < NumHarts)) begin
+        ex_ctl_cycle[32'(u_dut.redirect[0].hart)] = cycle;
+        ex_ctl_seen[32'(u_dut.redirect[0].hart)]  = 1'b1;
+      end
+      if (u_dut.bp_update.valid && (32'(u_dut.bp_update.hart) < NumHarts)) begin
+        ex_ctl_cycle[32'(u_dut.bp_update.hart)] = cycle;
+        ex_ctl_seen[32'(u_dut.bp_update.hart)]  = 1'b1;
+      end
       if (err.valid) begin
         if ((err.src == ErrSrcRegfile) && (err.sev == SevUncorrectable)) begin
           rf_events++;
-          rf_event_hart = 32'(err.requester.hart);
-          rf_event_reg  = 32'(err.syndrome[4:0]);
+          if (rf_events == 2) begin
+            rf_event_hart2 = 32'(err.requester.hart);
+            rf_event_reg2  = 32'(err.syndrome[4:0]);
+          end else begin
+            rf_event_hart = 32'(err.requester.hart);
+            rf_event_reg  = 32'(err.syndrome[4:0]);
+          end
+          if ((rf_event_hart < NumHarts) && ex_ctl_seen[rf_event_hart] &&
+              (cycle - ex_ctl_cycle[rf_event_hart] <= 3)) begin
+            sb.error($sformatf(
+                     "cycle %0d: hart %0d: EX redirect or predictor update in cycle %0d, %s",
+                     cycle,
+                     rf_event_hart,
+                     ex_ctl_cycle[rf_event_hart],
+                     "behind its instruction with a register parity error"
+                     ));
+          end
         end else begin
           sb.error($sformatf(
                    "cycle %0d: unexpected error event src %0d sev %0d", cycle, err.src, err.sev));
@@ -538,6 +576,7 @@ module tb_cmp_core #(
     x10_written = 1'b0;
     all_done = 1'b0;
     rf_expect_reg = 10;
+    rf_expect_reg2 = 0;
     dbg_checks_done = 1'b1;
     restarts_done = 0;
     trig_active = 1'b0;
@@ -559,6 +598,7 @@ module tb_cmp_core #(
       fetch_seen[h]      = 1'b0;
       trig_hit_pulses[h] = 0;
       trig_hit_seen[h]   = '0;
+      ex_ctl_seen[h]     = 1'b0;
       last_wr_cycle[h]   = 0;
       trig_first[h]      = 1'b0;
       inj_done_cnt[h]    = 0;
@@ -629,8 +669,17 @@ module tb_cmp_core #(
       end
     end
     if ((reason == "") && parity_injected) begin
-      if (rf_events != 1) reason = $sformatf("%0d register-file parity events", rf_events);
-      else if ((rf_event_hart != 0) || (rf_event_reg != rf_expect_reg)) begin
+      if (rf_events != ((rf_expect_reg2 != 0) ? 2 : 1)) begin
+        reason = $sformatf("%0d register-file parity events", rf_events);
+      end else if ((rf_expect_reg2 != 0) &&
+                   ((rf_event_hart2 != 0) || (rf_event_reg2 != rf_expect_reg2))) begin
+        reason = $sformatf(
+            "second parity event names hart %0d x%0d, expected hart 0 x%0d",
+            rf_event_hart2,
+            rf_event_reg2,
+            rf_expect_reg2
+        );
+      end else if ((rf_event_hart != 0) || (rf_event_reg != rf_expect_reg)) begin
         reason = $sformatf(
             "parity event names hart %0d x%0d, expected hart 0 x%0d",
             rf_event_hart,
@@ -664,13 +713,20 @@ module tb_cmp_core #(
     logic [32:0] v;
     void'($value$plusargs("test=%s", args.test));
     wait (rst_n);
-    if (args.test == "cmp_rf_parity") begin
+    if (args.test inside {"cmp_rf_parity", "cmp_rf_parity_one_hart", "cmp_rf_parity_both"}) begin
       // After the program's write of x10 (li a0, 5 in cmp_rf_parity.S), within its loop.
       wait (x10_written);
       repeat (200) @(posedge clk);
       @(negedge clk);
       v = u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[10];
       u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[10] = v ^ 33'h1_0000_0000;
+      if (args.test == "cmp_rf_parity_both") begin
+        // x14 is the other source of the only reader of x10; it names rs1, so it comes first.
+        u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[14] =
+            u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[14] ^ 33'h1_0000_0000;
+        rf_expect_reg = 14;
+        rf_expect_reg2 = 10;
+      end
       parity_injected = 1'b1;
       $display("tb_cmp_core: cycle %0d: parity of hart 0 x10 inverted (%09h -> %09h)", cycle, v,
                u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[10]);

@@ -2,8 +2,13 @@
  * a jump and of a trapping instruction must not write its register; a division before a
  * mispredicted branch must; a division whose result register is overwritten by a younger
  * instruction must not win; back-to-back divisions with a data-dependent branch between them.
- * Run on all harts at once, the harts also contend for the shared divider. */
+ * Run on all harts at once, the harts also contend for the shared divider. A division started
+ * in EX and killed by the ECALL before it (a hart running alone) while its divisor is changed
+ * by the trap handler: the division executed again must give the new quotient, and so must
+ * the next one (a divider that kept the killed division would deliver its result). Branches
+ * whose rs2 is a late result (load, multiply, CSR read) right behind its producer. */
 #include "idscp_test.h"
+#include "cmp_late_rs2.inc"
   .text
   .globl main
 main:
@@ -65,7 +70,39 @@ main:
   CHECK(a6, 279)
   TEST_NUM(8)
   CHECK(s1, 2)
-  mv    ra, s0
+  TEST_NUM(9)
+  la    t0, div_trap
+  csrw  mtvec, t0
+  li    a0, 1000
+  li    a1, 3
+  ecall
+  div   a5, a0, a1
+  CHECK(a5, 142)
+  TEST_NUM(10)
+  divu  a6, a0, a1
+  CHECK(a6, 142)
+  TEST_NUM(11)
+  li    a1, 9
+  ecall
+  rem   a5, a0, a1
+  rem   a6, a0, a1
+  CHECK(a5, 6)
+  TEST_NUM(12)
+  CHECK(a6, 6)
+  /* The branch checks take s0 for their scratch area: keep ra in s1 (the trap count has been
+   * checked). */
+  mv    s1, s0
+  LATE_RS2_BRANCHES
+  mv    ra, s1
   li    a0, 0
   ret
+
+/* ECALL handler of tests 9 to 11: resume after the ECALL with a new divisor. */
+  .align 2
+div_trap:
+  csrr  t0, mepc
+  addi  t0, t0, 4
+  csrw  mepc, t0
+  li    a1, 7
+  mret
 #include "trap_skip.inc"

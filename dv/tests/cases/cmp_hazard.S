@@ -1,8 +1,10 @@
 /* Compute hart: back-to-back dependent instructions through every forwarding source: ALU to
  * ALU chains, load to use, multiply to use, divide to use, CSR read to use, JAL/JALR link to
  * use, compressed and 32-bit mixed, store after dependent load, and a value written twice in
- * a row (the younger write must win). */
+ * a row (the younger write must win), and branches whose rs2 is a late result right behind its
+ * producer. */
 #include "idscp_test.h"
+#include "cmp_late_rs2.inc"
   .text
   .globl main
 main:
@@ -92,4 +94,5 @@ main:
   li    t2, 0x00570056
   and   a1, a1, t2
   CHECK(a1, 0x00570056)
+  LATE_RS2_BRANCHES
   PASS
