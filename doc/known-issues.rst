@@ -54,10 +54,19 @@ Limitations found in review and by the tests
   drops the held result, so the interrupted load is performed again.
 * Replacement in both caches is not LRU, and instruction-cache refills of different lines of
   one set serialize.
-* Compute core, from the design review, not yet fixed: divider fairness between harts, a
-  parity-marked instruction redirecting fetch through a younger instruction, a half write of
-  ``mcycle`` or ``minstret`` racing its increment, the branch history on a writeback redirect,
-  BTB invalidation on FENCE.I and hart reset, and the return stack updated before commit.
+* Compute front end, from the design review, not yet fixed: the branch history is not restored
+  on a writeback redirect, BTB entries are not invalidated on FENCE.I or hart reset, and the
+  return stack is updated before commit. A fix of all three passed its directed test but made
+  the front end's random test fail (a halfword fetched from the wrong address), which points at
+  an aligner bug the new predictions expose; not found yet.
+* Compute register files: the valid bits are kept in a second copy compared on read; no test
+  injects into them (a testbench force on one hart's valid bit disturbed another hart's read in
+  Verilator).
+* A divider that ignored kill is caught by ``cmp_divflush_one_hart`` only through the cycle
+  watchdog (a hang), not by a wrong result.
+* Compute issue: a hart flushed by a decision of the load-store response (replay, access fault,
+  FENCE.I) can still win that cycle's issue slot, which is then wasted; the issue select with the
+  flushed-hart mask is estimated near 2.3 ns, not yet synthesized.
 * A control-core access to a register target that never answers ends after ``mtimeout`` cycles
   with an access fault and an error record, but the core allows one register request
   outstanding, so every later register access also times out: the core keeps running, its
