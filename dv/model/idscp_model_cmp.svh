@@ -23,6 +23,7 @@ class idscp_model_cmp extends idscp_model_hart;
     misa_value         = MisaCmp;
     local_irq          = 32'(idscp_pkg::IrqCauseHandover);
     csr_read_at_commit = 1'b1;
+    cnt_write_freezes  = 1'b1;
   endfunction
 
   // The compute harts implement the CSRs of the compute pipeline's specification, which has

@@ -168,6 +168,10 @@ class idscp_model_hart;
   longint ir_lo;
   longint ir_hi;
   bit ir_written;  // this instruction wrote minstret(h): no increment
+  // A write of one counter half takes precedence over that cycle's increment of the whole
+  // counter (compute pipeline: the other half keeps its value, no carry); clear: the written
+  // half replaces its part of the increment and the other half counts (control core).
+  bit cnt_write_freezes;
   bit ir_changed;  // this instruction changed mcountinhibit.IR: it may count or not
 
   // Interrupt lines over the window of the next mip read.
@@ -190,6 +194,7 @@ class idscp_model_hart;
     misa_value         = 32'h4000_0000;
     local_irq          = 16;
     csr_read_at_commit = 1'b0;
+    cnt_write_freezes  = 1'b0;
     reset(32'h0);
   endfunction
 
@@ -342,8 +347,9 @@ class idscp_model_hart;
     longint w;
     longint delta;
     if ((csr == CsrMinstret) || (csr == CsrMinstreth)) begin
-      // The other half takes the value the count would have had (this one included).
-      if (!mcountinhibit[2] || ir_changed) begin
+      // The other half takes the value the count would have had (this one included), unless
+      // the write freezes the whole counter for its cycle.
+      if (!cnt_write_freezes && (!mcountinhibit[2] || ir_changed)) begin
         ir_hi = ir_hi + 1;
         if (!ir_changed) ir_lo = ir_lo + 1;
       end
@@ -362,6 +368,11 @@ class idscp_model_hart;
       end
       ir_written = 1'b1;
       return;
+    end
+    // A freezing write: the counter does not count in the commit cycle.
+    if (cnt_write_freezes && cy_counting) begin
+      cy_base_lo = cy_base_lo + 1;
+      cy_base_hi = cy_base_hi + 1;
     end
     cycle_after_commit(lo, hi);
     if (csr == CsrMcycle) begin

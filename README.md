@@ -106,7 +106,9 @@ make test       # all self-checking tests; ends with "N passed, N failed"
 `make run` boot-loads the TCMs over the AXI4 subordinate, lets the control core release compute
 hart 0, which computes a CRC32 from the caches, and prints the control core's console lines.
 `make lint` and `make elab` are the other two CI checks; `make bench` prints the measured
-figures; `make synth` and `make pnr` run the asap7 flow (outside CI). `make test` runs about
+figures; `make seu` runs the SEU time-frame campaign (bringup-min; P_FAIL per core with its
+sample size and confidence interval; a fixed sample of it runs in `make test`); `make synth`
+and `make pnr` run the asap7 flow (outside CI). `make test` runs about
 400 tests; on an 8-core machine it takes about a quarter of an hour.
 
 QEMU stands in for Spike: Spike is not served by any package registry this project can reach,
