@@ -20,9 +20,16 @@ Features not yet built
 
 * Register-pair loads and stores (the Zilsd extension) on the compute harts: not built; the
   streaming target below needs them.
-* The SEU time-frame campaign (``make seu``) and its sample in ``make test``: see the test plan,
-  section "Fault injection"; where this line is still present, the campaign is not in the
-  repository.
+* SEU time-frame campaign: ``make seu`` and its fixed sample in ``make test`` (``dv/tb/seu``)
+  exist; the full campaign has not been run (a reduced 30-run campaign was: control core 0 of 10
+  failed, compute core 2 of 20), and the compute core's P_FAIL after watchdog recovery is not
+  built. The compute-core targets are bringup-min flop positions only, and arrays kept as
+  memories are not targets.
+* The top-level testbench checks each hart's results, not its retirements: no per-hart
+  comparison with the reference model at the top level (the core testbenches have it), so the
+  random debug halts of ``top_dbg`` are checked by final results and each step's effect only.
+* The unit testbenches' own models of the load-store unit, the TCM and the AXI4 subordinate
+  still decode regions with the design's package function; the reference model no longer does.
 * Predictor arrays: no parity, so ``ErrSrcBtb`` is never raised and the predictor's injection
   register (``INJ_CTRL`` index 13) completes with no effect (a corrupted entry only costs a
   mispredict).
