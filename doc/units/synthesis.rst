@@ -173,6 +173,17 @@ retire decision (one more load-use cycle), as the known-issues list says. The un
 were measured before the latest control-core, TCM, compute-pipeline and load-store changes and
 have not been rerun.
 
+Units added since
+-----------------
+
+The context transfer queue, the error management unit, the watchdog, the interrupt controller,
+the debug module and the restart, scrubber and injection logic came after the run above, so
+none of the figures above includes them, and the whole top has not been timed with them.
+``make synth UNIT=idscp_ctrl_core`` on the control core with its triggers, time-out and voter
+self-test gave a worst slack of +162.7 ps (59,000 cells, up from about 46,200), not analysed
+further. The specification's target for this release, at least +250 ps before placement in
+both configurations, is therefore not yet shown (known-issues list).
+
 What was not run
 ----------------
 
