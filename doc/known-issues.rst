@@ -49,6 +49,10 @@ Missed targets
   figure is in the synthesis page with the commit it was measured at; bringup-min was not
   synthesized whole.
 
+* Continuous integration: ``.ci/run`` (set-up, ``make lint``, ``make test``, ``make elab``) took
+  16.5 minutes on an 8-core machine, against the aim of ten; most of it is the C++ build of the
+  testbenches and the top-level programs.
+
 Limitations found in review and by the tests
 --------------------------------------------
 
