@@ -64,42 +64,11 @@ module idscp_cmp_hart_ctl
 
   `include "idscp_assert.svh"
 
-  // Abstract register numbers of the debug module page: 0-31 GPRs, 32 dpc, 33 dcsr, 34-48
-  // the standard machine CSRs.
-  localparam logic [5:0] DbgRegPc = 6'd32;
-  localparam logic [5:0] DbgRegDcsr = 6'd33;
-  localparam logic [5:0] DbgRegCsrFirst = 6'd34;
-  localparam logic [5:0] DbgRegCsrLast = 6'd48;
-
   // dcsr: xdebugver 15 (external debug of this project's own form) and the halt cause.
   localparam logic [3:0] DcsrDebugVer = 4'd15;
   localparam logic [2:0] CauseTrigger = 3'd2;
   localparam logic [2:0] CauseHaltReq = 3'd3;
   localparam logic [2:0] CauseStep = 3'd4;
-
-  // CSR address of an abstract register number 34-48 (mcountinhibit, 48, is not implemented:
-  // its address reads zero and ignores writes in idscp_cmp_csr).
-  function automatic logic [11:0] dbg_csr_addr(logic [5:0] num);
-    logic [11:0] addr;
-    unique case (num)
-      6'd34:   addr = CsrMstatus;
-      6'd35:   addr = CsrMisa;
-      6'd36:   addr = CsrMie;
-      6'd37:   addr = CsrMtvec;
-      6'd38:   addr = CsrMscratch;
-      6'd39:   addr = CsrMepc;
-      6'd40:   addr = CsrMcause;
-      6'd41:   addr = CsrMtval;
-      6'd42:   addr = CsrMip;
-      6'd43:   addr = CsrMcycle;
-      6'd44:   addr = CsrMcycleh;
-      6'd45:   addr = CsrMinstret;
-      6'd46:   addr = CsrMinstreth;
-      6'd47:   addr = CsrMhartid;
-      default: addr = 12'h320;  // mcountinhibit
-    endcase
-    return addr;
-  endfunction
 
   typedef enum logic [2:0] {
     DbgRun     = 3'd0,
@@ -229,7 +198,7 @@ module idscp_cmp_hart_ctl
       pc_d = hart_ctrl_i.boot_pc;
     end else if (pc_we_i) begin
       pc_d = pc_wdata_i;
-    end else if (reg_take && dbg_req_i.reg_we && (dbg_req_i.reg_addr == DbgRegPc)) begin
+    end else if (reg_take && dbg_req_i.reg_we && (dbg_req_i.reg_addr == DbgRegDpc)) begin
       pc_d = dbg_req_i.reg_wdata;
     end
   end
@@ -243,7 +212,7 @@ module idscp_cmp_hart_ctl
     if (dbg_req_i.reg_req && !reg_ack_q) begin
       reg_ack_d   = 1'b1;
       reg_rdata_d = '0;
-      if (reg_take && (dbg_req_i.reg_addr == DbgRegPc)) begin
+      if (reg_take && (dbg_req_i.reg_addr == DbgRegDpc)) begin
         reg_rdata_d = pc_q;
       end else if (reg_take && (dbg_req_i.reg_addr == DbgRegDcsr)) begin
         reg_rdata_d = {DcsrDebugVer, 19'b0, cause_q, 4'b0, priv_i};
@@ -282,11 +251,11 @@ module idscp_cmp_hart_ctl
   end
 
   assign reg_is_csr = (dbg_req_i.reg_addr >= DbgRegCsrFirst) &&
-                      (dbg_req_i.reg_addr <= DbgRegCsrLast);
+                      (dbg_req_i.reg_addr <= DbgRegStdCsrLast);
 
   // A halted hart has nothing in WB: debug borrows its CSR port (dcsr writes are ignored).
   assign dbg_csr_active_o = halted;
-  assign dbg_csr_addr_o = dbg_csr_addr(dbg_req_i.reg_addr);
+  assign dbg_csr_addr_o = dbg_std_csr_addr(dbg_req_i.reg_addr);
   assign dbg_csr_we_o = reg_take && dbg_req_i.reg_we && reg_is_csr;
   assign dbg_csr_wdata_o = dbg_req_i.reg_wdata;
 

@@ -356,38 +356,23 @@ package idscp_ctrl_pkg;
   // ------------------------------------------------------------------------------------------
   // Debug: abstract register numbers (idscp_dbg_req_t.reg_addr) and dcsr
   // ------------------------------------------------------------------------------------------
-  localparam logic [5:0] DbgRegDpc = 6'd32;
-  localparam logic [5:0] DbgRegDcsr = 6'd33;
-  localparam logic [5:0] DbgRegCsrFirst = 6'd34;
-
-  // CSR address of abstract register numbers 34-56; zero (no CSR) for other numbers.
+  // CSR address of abstract register numbers 34-56 (the numbering of idscp_pkg): the standard
+  // machine CSRs 34-48, then this core's PMP and error CSRs; zero (no CSR) for other numbers.
   function automatic logic [11:0] dbg_csr_addr(logic [5:0] num);
     logic [11:0] addr;
     unique case (num)
-      6'd34:   addr = CsrMstatus;
-      6'd35:   addr = CsrMisa;
-      6'd36:   addr = CsrMie;
-      6'd37:   addr = CsrMtvec;
-      6'd38:   addr = CsrMscratch;
-      6'd39:   addr = CsrMepc;
-      6'd40:   addr = CsrMcause;
-      6'd41:   addr = CsrMtval;
-      6'd42:   addr = CsrMip;
-      6'd43:   addr = CsrMcycle;
-      6'd44:   addr = CsrMcycleh;
-      6'd45:   addr = CsrMinstret;
-      6'd46:   addr = CsrMinstreth;
-      6'd47:   addr = CsrMhartid;
-      6'd48:   addr = CsrMcountinhibit;
-      6'd49:   addr = CsrPmpcfg0;
-      6'd50:   addr = CsrPmpaddr0;
-      6'd51:   addr = CsrPmpaddr1;
-      6'd52:   addr = CsrPmpaddr2;
-      6'd53:   addr = CsrPmpaddr3;
-      6'd54:   addr = CsrMtmrerr;
-      6'd55:   addr = CsrMtmrthr;
-      6'd56:   addr = CsrMtimeout;
-      default: addr = 12'h000;
+      6'd49: addr = CsrPmpcfg0;
+      6'd50: addr = CsrPmpaddr0;
+      6'd51: addr = CsrPmpaddr1;
+      6'd52: addr = CsrPmpaddr2;
+      6'd53: addr = CsrPmpaddr3;
+      6'd54: addr = CsrMtmrerr;
+      6'd55: addr = CsrMtmrthr;
+      6'd56: addr = CsrMtimeout;
+      default: begin
+        addr = ((num >= idscp_pkg::DbgRegCsrFirst) && (num <= idscp_pkg::DbgRegStdCsrLast)) ?
+            idscp_pkg::dbg_std_csr_addr(num) : 12'h000;
+      end
     endcase
     return addr;
   endfunction

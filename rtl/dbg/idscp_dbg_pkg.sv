@@ -69,11 +69,10 @@ package idscp_dbg_pkg;
   // ------------------------------------------------------------------------------------------
   // Abstract register numbers (idscp_dbg_req_t.reg_addr), shared with the two cores
   // ------------------------------------------------------------------------------------------
-  // 0-31 GPRs, 32 dpc, 33 dcsr, 34-48 the standard machine CSRs (mstatus, misa, mie, mtvec,
-  // mscratch, mepc, mcause, mtval, mip, mcycle, mcycleh, minstret, minstreth, mhartid,
-  // mcountinhibit), 49-56 the control core's pmpcfg0, pmpaddr0-3, mtmrerr, mtmrthr, mtimeout.
-  localparam logic [5:0] RegMcountinhibit = 6'd48;  // last CSR number both cores implement
-  localparam logic [5:0] RegMtimeout = 6'd56;  // last control-core CSR number
+  // The numbering is idscp_pkg's (DbgRegDpc to DbgRegCtrlCsrLast): 0-31 GPRs, 32 dpc, 33
+  // dcsr, 34-48 the standard machine CSRs (mstatus, misa, mie, mtvec, mscratch, mepc, mcause,
+  // mtval, mip, mcycle, mcycleh, minstret, minstreth, mhartid, mcountinhibit), 49-56 the
+  // control core's pmpcfg0, pmpaddr0-3, mtmrerr, mtmrthr, mtimeout.
 
   // Numbers each kind of hart implements; an ABS_CMD with another number is refused. Control
   // core: x0-x15, dpc, dcsr and CSR numbers 34-56. Compute harts: x0-x31, dpc, dcsr and the
@@ -83,7 +82,7 @@ package idscp_dbg_pkg;
     if (num < 6'd32) begin
       ok = is_ctrl ? (num < 6'd16) : 1'b1;
     end else begin
-      ok = is_ctrl ? (num <= RegMtimeout) : (num <= RegMcountinhibit);
+      ok = is_ctrl ? (num <= idscp_pkg::DbgRegCtrlCsrLast) : (num <= idscp_pkg::DbgRegStdCsrLast);
     end
     return ok;
   endfunction

@@ -216,6 +216,40 @@ package idscp_pkg;
 
   localparam idscp_dbg_req_t DbgReqNone = '0;
 
+  // Abstract register numbers of idscp_dbg_req_t.reg_addr (the debug module page): 0-31 the
+  // GPRs, 32 the resume pc (dpc), 33 dcsr, 34-48 the standard machine CSRs that both cores
+  // implement (dbg_std_csr_addr), 49-56 the control core's pmpcfg0, pmpaddr0-3, mtmrerr, mtmrthr
+  // and mtimeout.
+  localparam logic [5:0] DbgRegDpc = 6'd32;
+  localparam logic [5:0] DbgRegDcsr = 6'd33;
+  localparam logic [5:0] DbgRegCsrFirst = 6'd34;
+  localparam logic [5:0] DbgRegStdCsrLast = 6'd48;  // mcountinhibit
+  localparam logic [5:0] DbgRegCtrlCsrLast = 6'd56;  // mtimeout
+
+  // Privileged-specification address of a standard machine CSR number 34-48; any other number
+  // gives mcountinhibit's address (0x320), the last of them.
+  function automatic logic [11:0] dbg_std_csr_addr(logic [5:0] num);
+    logic [11:0] addr;
+    unique case (num)
+      6'd34:   addr = 12'h300;  // mstatus
+      6'd35:   addr = 12'h301;  // misa
+      6'd36:   addr = 12'h304;  // mie
+      6'd37:   addr = 12'h305;  // mtvec
+      6'd38:   addr = 12'h340;  // mscratch
+      6'd39:   addr = 12'h341;  // mepc
+      6'd40:   addr = 12'h342;  // mcause
+      6'd41:   addr = 12'h343;  // mtval
+      6'd42:   addr = 12'h344;  // mip
+      6'd43:   addr = 12'hB00;  // mcycle
+      6'd44:   addr = 12'hB80;  // mcycleh
+      6'd45:   addr = 12'hB02;  // minstret
+      6'd46:   addr = 12'hB82;  // minstreth
+      6'd47:   addr = 12'hF14;  // mhartid
+      default: addr = 12'h320;  // mcountinhibit
+    endcase
+    return addr;
+  endfunction
+
   // Trigger configuration of one hart from the debug module: four address triggers, each with
   // three match enables. Execute matches the pc of an instruction before it executes; load and
   // store match an address within the bytes of the access (AMOs and SC count as both).
