@@ -318,24 +318,7 @@ def emit_h(blocks, debug=None):
         bname = "IDSCP_" + spec["name"].upper()
         out.append("/* %s (%s) */" % (spec["title"], spec["status"]))
         define(bname + "_BASE", "(IDSCP_PERIPH_BASE + 0x%04Xu)" % int(spec["offset"]))
-        define(bname + "_SIZE", "0x%04Xu" % int(spec["size"]))
-        for group in blk["groups"]:
-            gname = bname + "_" + group["group"].upper()
-            define(gname + "_COUNT", "%du" % int(group["count"]))
-            define(gname + "_STRIDE", "0x%Xu" % int(group["stride"]))
-        for reg in blk["regs"]:
-            rname = bname + "_" + reg.name.upper()
-            if reg.group:
-                define(rname + "_OFFSET(i)", "(0x%04Xu + 0x%Xu * (unsigned)(i))"
-                       % (reg.offset, int(reg.group["stride"])))
-            else:
-                define(rname + "_OFFSET", "0x%04Xu" % reg.offset)
-            if not reg.cfg_dependent:
-                define(rname + "_RESET", "0x%08Xu" % reg.reset)
-            for field in reg.fields:
-                fname = rname + "_" + field["name"].upper()
-                define(fname + "_SHIFT", "%du" % field["lsb"])
-                define(fname + "_MASK", "0x%08Xu" % field["mask"])
+        out += h_block_macros(blk, bname, 4)
         out.append("")
     if debug:
         out += emit_h_debug(debug)
@@ -346,14 +329,24 @@ def emit_h(blocks, debug=None):
 def emit_h_debug(blk):
     """Debug port macros: offsets on the APB port (no base address)."""
     out = []
+    spec = blk["spec"]
+    bname = "IDSCP_" + spec["name"].upper()
+    out.append("/* %s (%s): offsets on the APB4 debug port */" % (spec["title"], spec["status"]))
+    out += h_block_macros(blk, bname, 3)
+    out.append("")
+    return out
+
+
+def h_block_macros(blk, bname, offset_digits):
+    """Size, group, register, reset and field macros of one block; register offsets printed
+    with offset_digits hexadecimal digits."""
+    out = []
 
     def define(name, value):
         out.append("#define %s %s" % (name, value))
 
-    spec = blk["spec"]
-    bname = "IDSCP_" + spec["name"].upper()
-    out.append("/* %s (%s): offsets on the APB4 debug port */" % (spec["title"], spec["status"]))
-    define(bname + "_SIZE", "0x%04Xu" % int(spec["size"]))
+    off = "0x%%0%dXu" % offset_digits
+    define(bname + "_SIZE", "0x%04Xu" % int(blk["spec"]["size"]))
     for group in blk["groups"]:
         gname = bname + "_" + group["group"].upper()
         define(gname + "_COUNT", "%du" % int(group["count"]))
@@ -361,17 +354,16 @@ def emit_h_debug(blk):
     for reg in blk["regs"]:
         rname = bname + "_" + reg.name.upper()
         if reg.group:
-            define(rname + "_OFFSET(i)", "(0x%03Xu + 0x%Xu * (unsigned)(i))"
+            define(rname + "_OFFSET(i)", ("(" + off + " + 0x%Xu * (unsigned)(i))")
                    % (reg.offset, int(reg.group["stride"])))
         else:
-            define(rname + "_OFFSET", "0x%03Xu" % reg.offset)
+            define(rname + "_OFFSET", off % reg.offset)
         if not reg.cfg_dependent:
             define(rname + "_RESET", "0x%08Xu" % reg.reset)
         for field in reg.fields:
             fname = rname + "_" + field["name"].upper()
             define(fname + "_SHIFT", "%du" % field["lsb"])
             define(fname + "_MASK", "0x%08Xu" % field["mask"])
-    out.append("")
     return out
 
 
