@@ -351,7 +351,8 @@ module idscp_top
   // Error events and injection
   idscp_err_event_t ctrl_err;
   idscp_err_event_t ctrl_timeout_err;
-  idscp_err_event_t tcm_mux_err_q;
+  logic tcm_mux_err_valid_q;
+  idscp_err_event_t tcm_mux_err;
   idscp_err_event_t ctq_err;
   idscp_err_event_t cmp_err;
   idscp_err_event_t icache_err[IcNumErr];
@@ -572,17 +573,22 @@ module idscp_top
       .mismatch_o     (tcm_mux_mismatch)
   );
 
-  // The routing flop's voter disagreement, as a control-domain voter event from a flop.
+  // The routing flop's voter disagreement, as a control-domain voter event: the valid comes
+  // from a flop, the other fields are constants.
   always_ff @(posedge clk_core_i or negedge rst_core_n) begin
     if (!rst_core_n) begin
-      tcm_mux_err_q <= ErrEventNone;
+      tcm_mux_err_valid_q <= 1'b0;
     end else begin
-      tcm_mux_err_q          <= ErrEventNone;
-      tcm_mux_err_q.valid    <= tcm_mux_mismatch;
-      tcm_mux_err_q.src      <= ErrSrcCtrlVoter;
-      tcm_mux_err_q.sev      <= SevCorrectable;
-      tcm_mux_err_q.syndrome <= 8'hFE;
+      tcm_mux_err_valid_q <= tcm_mux_mismatch;
     end
+  end
+
+  always_comb begin
+    tcm_mux_err          = ErrEventNone;
+    tcm_mux_err.valid    = tcm_mux_err_valid_q;
+    tcm_mux_err.src      = ErrSrcCtrlVoter;
+    tcm_mux_err.sev      = SevCorrectable;
+    tcm_mux_err.syndrome = 8'hFE;
   end
 
   // ------------------------------------------------------------------------------------------
@@ -957,7 +963,7 @@ module idscp_top
     for (int unsigned i = 0; i < TcmNumErr; i++) emu_err_in[EvTcm+i] = tcm_err[i];
     emu_err_in[EvCtrl]        = ctrl_err;
     emu_err_in[EvCtrlTimeout] = ctrl_timeout_err;
-    emu_err_in[EvTcmMux]      = tcm_mux_err_q;
+    emu_err_in[EvTcmMux]      = tcm_mux_err;
     emu_err_in[EvCtq]         = ctq_err;
     emu_err_in[EvCmp]         = cmp_err;
     for (int unsigned i = 0; i < IcNumErr; i++) emu_err_in[EvIcache+i] = icache_err[i];
