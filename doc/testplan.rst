@@ -444,6 +444,11 @@ Tests
   returns its address-derived background pattern) and writes the sum to its mailbox. The testbench
   takes each sum from the hart's mailbox store in the trace and compares it with the sum it
   computes from its own memory model.
+``top_stream_ld`` (both configurations)
+  The stream kernel: as ``top_stream``, with every hart summing its region through
+  register-pair loads (Zilsd ``LD``, written with ``.insn``), eight per loop iteration, 64 bytes
+  per iteration; the sum is the 32-bit sum of all words, as in ``top_stream``. Compared with the
+  reference model only (QEMU here has no Zilsd).
 ``top_bench_ipc1``, ``top_bench_ipc4``, ``top_stream_bench`` (server-main, ``+bench``)
   ``top_demo``, ``top_crc4`` and ``top_stream`` at 20-cycle AXI4 latency without
   back-pressure, with the benchmark lines below. A wrong result fails these tests; a missed
@@ -624,7 +629,8 @@ All figures are counted by the testbench in ``clk_core`` cycles, one line each:
   Committed instructions of all harts strictly between the last hart's begin marker and the
   first hart's end marker, divided by the cycles strictly between those two markers: the
   interval in which every hart is in its measured passes.
-``stream_bytes_per_cycle`` (target 4)
+``stream_bytes_per_cycle`` (target 4; the ``top_stream_ld`` kernel) and
+``stream_lw_bytes_per_cycle`` (no target; the same kernel with ``LW``, ``top_stream``)
   Bytes of AXI4 read data accepted by the design (``RVALID`` and ``RREADY``, 8 bytes per beat)
   on IDs of the data-cache refill class (ID bits 5:3 = 2), strictly between the last hart's
   streaming begin marker and the first hart's streaming end marker, divided by the cycles

@@ -186,7 +186,8 @@ def main():
     if args.test:
         tests = [t for t in tests if args.test in t.name]
     known = known_failures()
-    nproc = os.cpu_count() or 1
+    # IDSCP_NPROC caps the cores the runner assumes, when other work shares the machine.
+    nproc = int(os.environ.get("IDSCP_NPROC", os.cpu_count() or 1))
 
     if any(t.prog for t in tests):
         prog_ok = subprocess.run(["make", "-C", os.path.join(ROOT, "sw"), "progs"],

@@ -185,6 +185,50 @@ issue every cycle if the result is ever not taken at once). A flush of the divis
 passes WB (a mispredict or trap of an older instruction, an interrupt taken on it, a parity
 stop) or a reset of its hart kills it and frees the divider at once.
 
+Register-pair loads and stores (Zilsd)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The compute harts implement the ratified Zilsd extension (*RISC-V Instruction Set Manual,
+Volume I*, "Zilsd" chapter): ``LD rd, imm(rs1)`` (LOAD opcode, funct3 = 3) and ``SD rs2,
+imm(rs1)`` (STORE opcode, funct3 = 3) move an even/odd register pair, 8 bytes, in one access
+of the 64-bit data path. The compressed forms (Zclsd) are not implemented. The control core
+does not implement Zilsd.
+
+* Registers: the pair is ``{rd + 1, rd}`` (``{rs2 + 1, rs2}``); the even register holds the
+  word at the lower address. An odd ``rd`` of LD or an odd ``rs2`` of SD is reserved and
+  decoded as an illegal instruction. ``LD`` with ``rd = x0`` performs the access and writes no
+  register (neither x0 nor x1); ``SD`` with ``rs2 = x0`` stores eight zero bytes.
+* Alignment: the address must be a multiple of 8; any other address takes the load or
+  store-AMO address-misaligned exception (cause 4 or 6, mtval = the address), as every other
+  misaligned access of this core does. An aligned access is one access of the load-store unit,
+  so it is single-copy atomic and its fault is precise: on an access fault (cause 5 or 7, poison
+  included) neither register is written and no byte is stored.
+* Load-store port: ``lsu_req_t.size = LsuSizeDouble``; ``wdata`` is ``rs2``, ``wdata_hi`` is
+  ``rs2 + 1``. The response carries the lower word in ``rdata`` and the upper in ``rdata_hi``.
+* Register file: the pair is written in one cycle. Each hart's register file is split into
+  an even and an odd bank, each with one write port, two read ports and word parity; an LD
+  writes both banks in its WB cycle, every other write uses one bank. SD reads ``rs1``,
+  ``rs2`` and ``rs2 + 1`` in RR: ``rs2`` and ``rs2 + 1`` come from the second read port of each
+  bank, ``rs1`` from the first read port of its bank. Parity is checked per word read, and an
+  error in either word marks the instruction as for any source.
+* Scoreboard and forwarding: both registers of an LD are destinations with the load latency
+  (three cycles, as ``LW``); an SD's three sources are each checked and forwarded like any
+  source. A consumer of ``rd + 1`` waits and forwards exactly as one of ``rd``.
+* Trace and retirement: one retirement; the trace record carries the even register's write in
+  ``rd_wdata`` and the odd register's in the record's second write field; stores carry both
+  words. The reference model implements LD and SD; gcc and QEMU here predate Zilsd, so
+  programs write them with ``.insn`` and are compared with the reference model only.
+
+Back-to-back memory operations of one hart
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two memory operations of one hart may issue in consecutive cycles. The older one's response
+(WB, cycle *t* + 1) may then replay or fault while the younger one's request is in MEM in the
+same cycle, so the younger request reaches the load-store unit before the pipeline's flush can
+stop it. The load-store unit discards that request (see :doc:`lsu`, "Request after a replay or
+fault"), and the pipeline flushes it with the rest of the hart's younger instructions. The
+request's valid therefore still depends on registers only.
+
 Register files
 ~~~~~~~~~~~~~~
 

@@ -437,6 +437,37 @@ A wait is registered at the end of cycle 1. An event of that same cycle (MSHR do
 retire, MSHR freed) already counts; level conditions are checked from the next cycle. The wake
 pulse leaves a register one cycle after the event and is masked while the hart's cancel is high.
 
+Requests of 8 bytes (Zilsd)
+---------------------------
+
+A request with ``size = LsuSizeDouble`` is an 8-byte load or store at an 8-byte-aligned
+address (the pipeline traps any other address); LR, SC and AMOs are never 8 bytes. Store data
+is ``{wdata_hi, wdata}``, load data returns in ``{rdata_hi, rdata}``; both words come from the
+same access, so they are one single-copy-atomic value, and the response's ``replay``, ``fault``
+and ``poison`` cover both words (an uncorrectable error in either word poisons the access).
+
+* TCM: one 64-bit access with all eight byte enables (one DTCM bank word pair, or one ITCM
+  word).
+* Memory window: a cache hit reads both SECDED words of the block in the same cycle; a miss
+  refills as for a word. A store writes both words through and enters the store buffer as one
+  8-byte entry or merges into an entry of its block.
+* Device window: one AXI4 beat of 8 bytes (``AxSIZE`` = 3).
+* Register bus (peripherals, 32 bits): an 8-byte access takes an access fault and performs
+  nothing.
+
+Request after a replay or fault
+-------------------------------
+
+The pipeline may send a hart's next memory operation in the cycle in which this unit answers
+the hart's previous one (see :doc:`cmp_pipeline`, "Back-to-back memory operations of one
+hart"). When that answer is a replay or an access fault, or completes a FENCE.I, the pipeline
+flushes the younger request; the unit therefore discards a request of hart *h* received in a
+cycle whose response to hart *h* replays, faults or completes a FENCE.I. A discarded request
+has no side effect (no store-buffer entry, no MSHR or uncached slot, no reservation change, no
+TCM write, no error event); its response is ignored by the pipeline and carries ``replay``.
+The unit decides the discard from its own registered response state, so the request path
+stays free of the response decision.
+
 Pipeline timing
 ---------------
 

@@ -528,6 +528,7 @@ module idscp_cmp_pipeline
     lsu_req_o.sign_ext = mem_q.dec.lsu_sign_ext;
     lsu_req_o.addr     = mem_q.result;
     lsu_req_o.wdata    = mem_q.store_data;
+    lsu_req_o.wdata_hi = '0;  // register-pair stores are not decoded yet
     lsu_req_o.priv_m   = 1'b1;
     for (int unsigned h = 0; h < NumHarts; h++) begin
       if (mem_q.hart == HartIdW'(h)) begin

@@ -235,7 +235,7 @@ module idscp_cmp_wb
   // The response's hart and valid are checked in the pipeline; poison is for the error record
   // of the load-store unit; the failing registers are for the pipeline's error event.
   logic unused_inputs;
-  assign unused_inputs = ^{lsu_rsp_valid_i, lsu_rsp_i.hart, lsu_rsp_i.poison, wb_i.perr_reg,
-                           wb_i.perr_both, mtvec[1]};
+  assign unused_inputs = ^{lsu_rsp_valid_i, lsu_rsp_i.hart, lsu_rsp_i.poison, lsu_rsp_i.rdata_hi,
+                           wb_i.perr_reg, wb_i.perr_both, mtvec[1]};
 
 endmodule

@@ -709,6 +709,7 @@ module idscp_lsu
   assign lsu_rsp_o.fault  = rsp_fault;
   assign lsu_rsp_o.poison = rsp_poison;
   assign lsu_rsp_o.rdata  = rsp_rdata;
+  assign lsu_rsp_o.rdata_hi = '0;  // register-pair loads are not performed yet
 
   assign dc_inv_busy_o    = dc_sweep_busy;
 

@@ -83,9 +83,10 @@ package idscp_cmp_pkg;
   } lsu_op_e;
 
   typedef enum logic [1:0] {
-    LsuSizeByte = 2'd0,
-    LsuSizeHalf = 2'd1,
-    LsuSizeWord = 2'd2
+    LsuSizeByte   = 2'd0,
+    LsuSizeHalf   = 2'd1,
+    LsuSizeWord   = 2'd2,
+    LsuSizeDouble = 2'd3   // Zilsd LD/SD: 8 bytes, 8-byte aligned, loads and stores only
   } lsu_size_e;
 
   typedef struct packed {
@@ -96,16 +97,18 @@ package idscp_cmp_pkg;
     logic               sign_ext;  // loads: sign-extend
     logic [31:0]        addr;      // naturally aligned (the pipeline traps misalignment)
     logic [31:0]        wdata;     // store, SC and AMO data, aligned to bit 0
+    logic [31:0]        wdata_hi;  // LsuSizeDouble stores: the word at addr + 4 (rs2 + 1)
     logic               priv_m;    // the access is made in machine mode
   } lsu_req_t;
 
   typedef struct packed {
     logic [HartIdW-1:0] hart;
-    logic               replay;  // not performed: the pipeline flushes the hart from this
-                                 // instruction and re-issues it after lsu_wake pulses
-    logic               fault;   // access fault: firewall, unmapped, bus error or poison
-    logic               poison;  // the fault is an uncorrectable data error (for the record)
-    logic [31:0]        rdata;   // load / LR / AMO result, extended; SC: 0 success, 1 failure
+    logic               replay;    // not performed: the pipeline flushes the hart from this
+                                   // instruction and re-issues it after lsu_wake pulses
+    logic               fault;     // access fault: firewall, unmapped, bus error or poison
+    logic               poison;    // the fault is an uncorrectable data error (for the record)
+    logic [31:0]        rdata;     // load / LR / AMO result, extended; SC: 0 success, 1 failure
+    logic [31:0]        rdata_hi;  // LsuSizeDouble loads: the word at addr + 4 (for rd + 1)
   } lsu_rsp_t;
 
   // Hart-level control of the load-store unit and instruction cache by the hart run

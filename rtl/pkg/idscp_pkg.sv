@@ -272,17 +272,20 @@ package idscp_pkg;
   typedef struct packed {
     logic        valid;
     logic [31:0] pc;
-    logic [31:0] insn;       // as fetched: a compressed instruction in bits 15:0, 31:16 zero
-    logic        rd_we;      // a register was written (never for x0)
+    logic [31:0] insn;          // as fetched: a compressed instruction in bits 15:0, 31:16 zero
+    logic        rd_we;         // a register was written (never for x0)
     logic [4:0]  rd;
     logic [31:0] rd_wdata;
-    logic        mem_valid;  // the instruction accessed memory
+    logic        rd_pair_we;    // Zilsd LD: register rd + 1 was written too, with rd_wdata_hi
+    logic [31:0] rd_wdata_hi;
+    logic        mem_valid;     // the instruction accessed memory
     logic        mem_we;
     logic [31:0] mem_addr;
-    logic [31:0] mem_wdata;  // store data, aligned to bit 0
-    logic        trap;       // the instruction did not commit: an exception or interrupt
-    logic [31:0] cause;      // mcause written by the trap
-    logic [31:0] tval;       // mtval written by the trap
+    logic [31:0] mem_wdata;     // store data, aligned to bit 0
+    logic [31:0] mem_wdata_hi;  // Zilsd SD: the word stored at mem_addr + 4
+    logic        trap;          // the instruction did not commit: an exception or interrupt
+    logic [31:0] cause;         // mcause written by the trap
+    logic [31:0] tval;          // mtval written by the trap
   } idscp_trace_t;
 
   // ------------------------------------------------------------------------------------------
