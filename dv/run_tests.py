@@ -190,24 +190,25 @@ def main():
     nproc = int(os.environ.get("IDSCP_NPROC", os.cpu_count() or 1))
 
     if any(t.prog for t in tests):
-        prog_ok = subprocess.run(["make", "-C", os.path.join(ROOT, "sw"), "progs"],
+        prog_ok = subprocess.run(["make", "-C", os.path.join(ROOT, "sw"), f"-j{nproc}", "progs"],
                                  stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT
                                  ).returncode == 0
     else:
         prog_ok = True
 
-    builds = sorted({(t.tb, t.config) for t in tests})
-    built = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        # Builds run side by side, so each C++ compile gets a share of the machine: the total
-        # number of compiler processes stays near twice the core count, within memory.
-        cc_jobs = max(2, (2 * nproc) // max(1, args.jobs))
-        futures = {pool.submit(build, tb, cfg, cc_jobs): (tb, cfg) for tb, cfg in builds}
-        for fut in concurrent.futures.as_completed(futures):
-            built[futures[fut]] = fut.result()
+    # Builds and tests share one pool of --jobs workers. A testbench's tests start as soon as
+    # its build ends, so the long top-level tests overlap the other builds; builds with the
+    # most tests start first, since their tests then have the longest queue.
+    counts = {}
+    for t in tests:
+        counts[(t.tb, t.config)] = counts.get((t.tb, t.config), 0) + 1
+    builds = sorted(counts, key=lambda b: (-counts[b], b))
+    # Each C++ compile gets a share of the machine: the total number of compiler processes
+    # stays near twice the core count, within memory.
+    cc_jobs = max(2, (2 * nproc) // max(1, args.jobs))
 
-    def one(test):
-        ok, log = built[(test.tb, test.config)]
+    def one(test, built):
+        ok, log = built
         if not ok:
             return False, f"build failed (see {os.path.relpath(log, ROOT)})", 0.0
         if test.prog and not prog_ok:
@@ -217,19 +218,30 @@ def main():
 
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results = pool.map(one, tests)
-        for test, (ok, reason, elapsed) in zip(tests, results):
-            label = f"{test.full_name} [{test.config}]"
-            if ok:
-                passed += 1
-                print(f"PASS  {label} ({elapsed:.1f} s)", flush=True)
-            elif (test.full_name in known or
-                  f"{test.tb}/{test.config}/{test.name}" in known):
-                known_failed += 1
-                print(f"KNOWN FAILURE  {label}: {reason}", flush=True)
-            else:
-                failed += 1
-                print(f"FAIL  {label}: {reason}", flush=True)
+        pending = {pool.submit(build, tb, cfg, cc_jobs): ("build", (tb, cfg)) for tb, cfg in builds}
+        while pending:
+            done, _ = concurrent.futures.wait(pending,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for fut in done:
+                kind, what = pending.pop(fut)
+                if kind == "build":
+                    for test in tests:
+                        if (test.tb, test.config) == what:
+                            pending[pool.submit(one, test, fut.result())] = ("test", test)
+                    continue
+                test = what
+                ok, reason, elapsed = fut.result()
+                label = f"{test.full_name} [{test.config}]"
+                if ok:
+                    passed += 1
+                    print(f"PASS  {label} ({elapsed:.1f} s)", flush=True)
+                elif (test.full_name in known or
+                      f"{test.tb}/{test.config}/{test.name}" in known):
+                    known_failed += 1
+                    print(f"KNOWN FAILURE  {label}: {reason}", flush=True)
+                else:
+                    failed += 1
+                    print(f"FAIL  {label}: {reason}", flush=True)
     if args.coverage:
         coverage_summary(tests)
     if known_failed:
