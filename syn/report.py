@@ -53,19 +53,26 @@ def synth(stat_path, timing_path):
             fail("section '%s' missing in %s" % (section, timing_path))
     slack = re.search(r"^worst slack (?:max )?(\S+)", timing, re.M)
     tns = re.search(r"^tns (?:max )?(\S+)", timing, re.M)
-    crit = timing.split("== Critical path", 1)[1]
-    start = re.search(r"^Startpoint: (.*)$", crit, re.M)
-    end = re.search(r"^Endpoint: (.*)$", crit, re.M)
-    if not slack or not tns or not start or not end:
+    # The section holds one path per path group (clock); the critical path is the one of
+    # least slack among them.
+    crit = timing.split("== Critical path", 1)[1].split("\n== ", 1)[0]
+    paths = []
+    for part in crit.split("Startpoint: ")[1:]:
+        path_slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)", part, re.M)
+        end_name = re.search(r"^Endpoint: (.*)$", part, re.M)
+        if path_slack and end_name:
+            paths.append((float(path_slack.group(1)), part.split("\n", 1)[0], end_name.group(1)))
+    if not slack or not tns or not paths:
         fail("worst slack, TNS or critical path missing in " + timing_path)
+    _, start_name, end_name = min(paths)
     print("design            %s" % area.group(1))
     print("cells             %s (%d RAM macros)" % (total.group(1), macros))
     print("area              %.0f um2 (standard cells %.0f, RAM macros %.0f)"
           % (float(area.group(2)), float(area.group(2)) - macro_area, macro_area))
     print("worst setup slack %s ps at WC" % slack.group(1))
     print("TNS               %s ps" % tns.group(1))
-    print("critical path     %s" % start.group(1))
-    print("               -> %s" % end.group(1))
+    print("critical path     %s" % start_name)
+    print("               -> %s" % end_name)
 
 
 def pnr(log_dir, report_dir):
