@@ -335,7 +335,12 @@ package idscp_pkg;
   // (rsp_valid) comes one or more cycles after acceptance, in order, with no back pressure.
   // A requester has at most one request outstanding. err answers an unmapped offset, a
   // write to a read-only field, or an access the requester is not allowed to make.
+  // A requester that abandons a request after a time-out (the control core) gives each request
+  // a tag of RegTagW bits beside the request; the crossbar returns the tag of the request a
+  // response answers, so that a late response is recognized.
   // ------------------------------------------------------------------------------------------
+  localparam int unsigned RegTagW = 2;
+
   typedef struct packed {
     logic [31:0] addr;   // full byte address in the peripheral region, word aligned
     logic        we;
