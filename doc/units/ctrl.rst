@@ -92,13 +92,18 @@ TCM data port (to ``ctrl_d``)
 
 Register port (private port to the peripheral crossbar)
   ``reg_req_valid_o``, ``reg_req_ready_i``, ``reg_req_o`` (``idscp_reg_req_t``),
-  ``reg_rsp_valid_i``, ``reg_rsp_i`` (``idscp_reg_rsp_t``). Accesses to the peripheral region:
-  word-aligned ``addr``, byte enables, data replicated in the word, ``src.kind = SrcCtrl``.
-  One request outstanding; any response latency of one cycle or more. ``err`` is an access
-  fault. Sub-word loads take their bytes from the returned word by address bits 1:0.
-  An access may end by time-out (see `Access time-out`_): a request not yet accepted is then
-  withdrawn, and the response of one already accepted is awaited before the next register
-  request and dropped when it comes.
+  ``reg_req_tag_o[RegTagW-1:0]``, ``reg_rsp_valid_i``, ``reg_rsp_i`` (``idscp_reg_rsp_t``),
+  ``reg_rsp_tag_i[RegTagW-1:0]`` (``idscp_pkg::RegTagW`` = 2). Accesses to the peripheral
+  region: word-aligned ``addr``, byte enables, data replicated in the word,
+  ``src.kind = SrcCtrl``. ``reg_req_tag_o`` comes from a flop and is stable with the request;
+  the interconnect returns it on ``reg_rsp_tag_i`` with the response to that request. One
+  access in progress; any response latency of one cycle or more. ``err`` is an access fault.
+  Sub-word loads take their bytes from the returned word by address bits 1:0. An access may
+  end by time-out (see `Access time-out`_): a request not yet accepted is then withdrawn; one
+  already accepted is abandoned, its response (if it ever comes) is recognized by its tag and
+  dropped, and the next register access proceeds at once with another tag. So the core may
+  have up to four register requests outstanding, at most one of them not abandoned; responses
+  to different requests may come in any order.
 
 AXI4 client port (to the AXI4 manager)
   ``axi_req_o`` (``axi_mgr_req_t``), ``axi_rsp_i`` (``axi_mgr_rsp_t``). Device- and
@@ -523,14 +528,32 @@ fault (``mtval`` the address) and ``err_timeout_o`` pulses:
   so an AXI4 access waits for its request handshakes however long the manager takes (the
   manager's outstanding limit bounds that).
 
-A time-out after acceptance leaves a response owed (``u_mw_late_q``): one on the register port, up
-to 2 per AXI4 channel. An owed response is dropped when it comes and never taken as the answer to a
-later access. While a register response is owed, the next register request is held back (one
-outstanding per requester), so a register target that never answers keeps the core's register port
-blocked: every later register access times out in its request phase. A new AXI4 access may be issued
-while responses are owed (its answer comes after them, same ID); with 2 owed on its channel (the
-AXI4 manager buffers two responses per channel for the control core and would not accept it) it is
-held back and may time out there. The reset value 1024 covers the slowest legal register target and
+A time-out after acceptance leaves a response owed (``u_mw_late_q``). An owed response is dropped
+when it comes and never taken as the answer to a later access.
+
+Register port: the tag rule. The core keeps a current tag (2 bits) and one owed flag per tag
+value (``u_mw_late_q``, reset: tag 0, nothing owed). Every register request carries the current
+tag.
+
+* A register access that times out after acceptance is abandoned: its tag is marked owed, and
+  the current tag moves to the lowest tag that is not owed, in the same edge. The next register
+  access (to any target) is sent at once with that tag.
+* A response whose tag is owed is a late one: it is dropped (it reaches neither the register
+  file nor a trap), and its tag is no longer owed. This holds whenever it comes, also while a
+  later access waits for its own answer.
+* Only a response with the current tag, while the access waits for it, answers the access. A
+  response with a tag that is neither owed nor current is a protocol error of the interconnect
+  (an assertion).
+* With all four tags owed (four abandoned accesses whose targets never answered), the register
+  request is held back: every later register access times out in its request phase (an access
+  fault, no request sent) until a late response frees a tag or the core is reset. Software sees
+  each time-out as an access fault with an error record, so nothing is lost silently.
+
+A register target that never answers therefore costs one tag, not the register port. AXI4: up
+to 2 responses owed per channel. A new AXI4 access may be issued while responses are owed (its
+answer comes after them, same ID); with 2 owed on its channel (the AXI4 manager buffers two
+responses per channel for the control core and would not accept it) it is held back and may time
+out there. The reset value 1024 covers the slowest legal register target and
 the AXI4 latencies the SoC specifies; software lowers it or disables it (0). TCM accesses are not
 timed (the TCM subsystem answers one cycle after acceptance and bounds the wait for acceptance
 itself).
@@ -575,7 +598,9 @@ Register instances
 ~~~~~~~~~~~~~~~~~~
 
 The 75 ``idscp_tmr_reg`` instances of the core (``<core>`` is the instance path of
-``idscp_ctrl_core``), 2269 architectural bits in both configurations. Each instance holds the
+``idscp_ctrl_core``), 2274 architectural bits in both configurations. ``u_mw_late_q`` holds,
+from its most significant bit, the four register-tag owed flags, the current register tag, and
+the owed AXI4 R and B counts (2 bits each). Each instance holds the
 named register or a packed group of registers with the same enable, in the order of its
 ``d_i`` concatenation in the source (the struct layout for ``u_ex_insn_q`` and
 ``u_mw_insn_q``: ``ctrl_ex_t`` and ``ctrl_mw_t`` in ``idscp_ctrl_pkg``).
@@ -654,7 +679,7 @@ instance                                               bits
 ``<core>.u_mem_stage.u_mw_insn_q``                     194
 ``<core>.u_mem_stage.u_mw_rsp_q``                      33
 ``<core>.u_mem_stage.u_mw_state_q``                    4
-``<core>.u_mem_stage.u_ports.u_guard.u_mw_late_q``     5
+``<core>.u_mem_stage.u_ports.u_guard.u_mw_late_q``     10
 ``<core>.u_mem_stage.u_ports.u_guard.u_mw_timeout_q``  16
 ``<core>.u_mem_stage.u_ports.u_mw_axi_done_q``         2
 ``<core>.u_mismatch_q``                                2

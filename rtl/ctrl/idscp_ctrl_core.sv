@@ -9,7 +9,7 @@
 // (u_mismatch_q); a rising disagreement is one event, which drives tmr_mismatch_o, err_o and
 // the mtmrerr counter two cycles after the disagreement begins.
 // Ports: TCM fetch and data ports (response one cycle after acceptance), private register
-// port (one outstanding), AXI4 client port (single beats; late responses after a time-out are
+// port (tagged: a request abandoned by time-out leaves its tag owed), AXI4 client port (single beats; late responses after a time-out are
 // dropped), interrupts, debug and triggers, voter self-test injection, trace (one record per
 // committed instruction or trap), sleeping, voter and access time-out events.
 module idscp_ctrl_core
@@ -20,50 +20,52 @@ module idscp_ctrl_core
     parameter idscp_cfg_pkg::idscp_cfg_t Cfg = idscp_cfg_pkg::ServerMain
 ) (
     // Clock and reset
-    input  logic                    clk_i,
+    input logic clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertions sample the reset in disable iff only
-    input  logic                    rst_ni,
+    input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // Boot
-    input  logic             [31:0] boot_addr_i,      // first fetch address
-    input  logic                    fetch_en_i,       // start fetching (sampled once after reset)
+    input logic [31:0] boot_addr_i,  // first fetch address
+    input logic fetch_en_i,  // start fetching (sampled once after reset)
     // TCM fetch port (ITCM)
-    output logic                    if_req_valid_o,
-    input  logic                    if_req_ready_i,
-    output idscp_tcm_req_t          if_req_o,
-    input  logic                    if_rsp_valid_i,
-    input  idscp_tcm_rsp_t          if_rsp_i,
+    output logic if_req_valid_o,
+    input logic if_req_ready_i,
+    output idscp_tcm_req_t if_req_o,
+    input logic if_rsp_valid_i,
+    input idscp_tcm_rsp_t if_rsp_i,
     // TCM data port (ITCM and DTCM loads and stores)
-    output logic                    d_req_valid_o,
-    input  logic                    d_req_ready_i,
-    output idscp_tcm_req_t          d_req_o,
-    input  logic                    d_rsp_valid_i,
-    input  idscp_tcm_rsp_t          d_rsp_i,
+    output logic d_req_valid_o,
+    input logic d_req_ready_i,
+    output idscp_tcm_req_t d_req_o,
+    input logic d_rsp_valid_i,
+    input idscp_tcm_rsp_t d_rsp_i,
     // Private register port (peripheral region)
-    output logic                    reg_req_valid_o,
-    input  logic                    reg_req_ready_i,
-    output idscp_reg_req_t          reg_req_o,
-    input  logic                    reg_rsp_valid_i,
-    input  idscp_reg_rsp_t          reg_rsp_i,
+    output logic reg_req_valid_o,
+    input logic reg_req_ready_i,
+    output idscp_reg_req_t reg_req_o,
+    output logic [RegTagW-1:0] reg_req_tag_o,  // stable with the request
+    input logic reg_rsp_valid_i,
+    input idscp_reg_rsp_t reg_rsp_i,
+    input logic [RegTagW-1:0] reg_rsp_tag_i,  // tag of the request answered
     // AXI4 client port (device and memory windows, uncached)
-    output axi_mgr_req_t            axi_req_o,
-    input  axi_mgr_rsp_t            axi_rsp_i,
+    output axi_mgr_req_t axi_req_o,
+    input axi_mgr_rsp_t axi_rsp_i,
     // Interrupts (levels)
-    input  idscp_irq_t              irq_i,
+    input idscp_irq_t irq_i,
     // Debug
-    input  idscp_dbg_req_t          dbg_req_i,
-    output idscp_dbg_rsp_t          dbg_rsp_o,
-    input  idscp_dbg_trig_t         trig_i,           // trigger configuration (levels)
-    output logic             [ 3:0] trig_hit_o,       // triggers that fired, one-cycle pulses
+    input idscp_dbg_req_t dbg_req_i,
+    output idscp_dbg_rsp_t dbg_rsp_o,
+    input idscp_dbg_trig_t trig_i,  // trigger configuration (levels)
+    output logic [3:0] trig_hit_o,  // triggers that fired, one-cycle pulses
     // Voter self-test injection (error management unit, InjCtrlVoter)
-    input  idscp_err_inj_t          inj_i,
-    output logic                    inj_done_o,       // one-cycle pulse: injection made
+    input idscp_err_inj_t inj_i,
+    output logic inj_done_o,  // one-cycle pulse: injection made
     // Status, trace and errors
-    output logic                    sleeping_o,       // a WFI is waiting
-    output idscp_trace_t            trace_o,          // retirement trace (testbench)
-    output idscp_err_event_t        err_o,            // voter disagreement event
-    output idscp_err_event_t        err_timeout_o,    // access time-out event
-    output logic                    tmr_mismatch_o    // the voter event as a plain pulse
+    output logic sleeping_o,  // a WFI is waiting
+    output idscp_trace_t trace_o,  // retirement trace (testbench)
+    output idscp_err_event_t err_o,  // voter disagreement event
+    output idscp_err_event_t err_timeout_o,  // access time-out event
+    output logic tmr_mismatch_o  // the voter event as a plain pulse
 );
 
   `include "idscp_assert.svh"
@@ -349,8 +351,10 @@ module idscp_ctrl_core
       .reg_req_valid_o (reg_req_valid_o),
       .reg_req_ready_i (reg_req_ready_i),
       .reg_req_o       (reg_req_o),
+      .reg_req_tag_o   (reg_req_tag_o),
       .reg_rsp_valid_i (reg_rsp_valid_i),
       .reg_rsp_i       (reg_rsp_i),
+      .reg_rsp_tag_i   (reg_rsp_tag_i),
       .axi_req_o       (axi_req_o),
       .axi_rsp_i       (axi_rsp_i),
       .sleeping_o      (sleeping_o),

@@ -9,8 +9,9 @@
 // 32-bit lane holding the address and an error bit (err or poison on the TCM, err on the
 // register port, SLVERR or DECERR on AXI4 R or B). MEM/WB registers them. The access
 // time-out and the drop of late responses are in idscp_ctrl_mem_guard: a register request
-// or an AXI4 request is held back while responses are owed as described there, and a late
-// response is consumed (r_ready, b_ready high) without reaching MEM/WB.
+// carries its tag, and a register response is taken only with the current tag; an AXI4
+// request is held back while responses are owed as described there, and a late response is
+// consumed (r_ready, b_ready high) without reaching MEM/WB.
 // Latency: none (combinational) except the AW/W handshake flags. Timing: the request valids
 // are a gate from req_active_i and the port decode; the response select is a lane mux.
 module idscp_ctrl_mem_ports
@@ -18,45 +19,47 @@ module idscp_ctrl_mem_ports
   import idscp_axi_pkg::*;
   import idscp_ctrl_pkg::*;
 (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Access from MEM/WB
-    input  logic                  req_active_i,     // drive the request of this access
-    input  logic                  rsp_wait_i,       // the access waits for its response
-    input  logic                  req_wait_i,       // MwAccess: the request awaits acceptance
-    input  ctrl_port_e            port_i,
-    input  idscp_region_e         region_i,
-    input  logic           [31:0] addr_i,
-    input  logic                  load_i,
-    input  logic                  store_i,
-    input  ctrl_mem_size_e        size_i,
-    input  logic           [31:0] store_data_i,     // aligned to bit 0
-    input  ctrl_priv_e            priv_i,           // privilege of the access (AXI4 prot)
-    output logic                  req_accept_o,
-    output logic                  rsp_arrive_o,
-    output logic           [31:0] rsp_data_o,
-    output logic                  rsp_err_o,
-    output logic           [ 3:0] size_mask_o,      // bytes of the access within its word
+    input logic req_active_i,  // drive the request of this access
+    input logic rsp_wait_i,  // the access waits for its response
+    input logic req_wait_i,  // MwAccess: the request awaits acceptance
+    input ctrl_port_e port_i,
+    input idscp_region_e region_i,
+    input logic [31:0] addr_i,
+    input logic load_i,
+    input logic store_i,
+    input ctrl_mem_size_e size_i,
+    input logic [31:0] store_data_i,  // aligned to bit 0
+    input ctrl_priv_e priv_i,  // privilege of the access (AXI4 prot)
+    output logic req_accept_o,
+    output logic rsp_arrive_o,
+    output logic [31:0] rsp_data_o,
+    output logic rsp_err_o,
+    output logic [3:0] size_mask_o,  // bytes of the access within its word
     // Access time-out
-    input  logic           [15:0] timeout_i,        // mtimeout, 0 disables
-    output logic                  timed_out_o,      // the access ends with an access fault
+    input logic [15:0] timeout_i,  // mtimeout, 0 disables
+    output logic timed_out_o,  // the access ends with an access fault
     // TCM data port
-    output logic                  d_req_valid_o,
-    input  logic                  d_req_ready_i,
-    output idscp_tcm_req_t        d_req_o,
-    input  logic                  d_rsp_valid_i,
-    input  idscp_tcm_rsp_t        d_rsp_i,
+    output logic d_req_valid_o,
+    input logic d_req_ready_i,
+    output idscp_tcm_req_t d_req_o,
+    input logic d_rsp_valid_i,
+    input idscp_tcm_rsp_t d_rsp_i,
     // Register port
-    output logic                  reg_req_valid_o,
-    input  logic                  reg_req_ready_i,
-    output idscp_reg_req_t        reg_req_o,
-    input  logic                  reg_rsp_valid_i,
-    input  idscp_reg_rsp_t        reg_rsp_i,
+    output logic reg_req_valid_o,
+    input logic reg_req_ready_i,
+    output idscp_reg_req_t reg_req_o,
+    output logic [RegTagW-1:0] reg_req_tag_o,
+    input logic reg_rsp_valid_i,
+    input idscp_reg_rsp_t reg_rsp_i,
+    input logic [RegTagW-1:0] reg_rsp_tag_i,
     // AXI4 client port
-    output axi_mgr_req_t          axi_req_o,
-    input  axi_mgr_rsp_t          axi_rsp_i,
+    output axi_mgr_req_t axi_req_o,
+    input axi_mgr_rsp_t axi_rsp_i,
     // Voter status
-    output logic                  mismatch_o
+    output logic mismatch_o
 );
 
   `include "idscp_assert.svh"
@@ -66,6 +69,7 @@ module idscp_ctrl_mem_ports
   logic        ar_hold;
   logic        aw_hold;
   logic        reg_drop;
+  logic        reg_own;
   logic        r_drop;
   logic        b_drop;
   logic [ 1:0] mm;
@@ -197,14 +201,17 @@ module idscp_ctrl_mem_ports
       .accept_i       (req_accept_o),
       .timeout_i      (timeout_i),
       .reg_rsp_valid_i(reg_rsp_valid_i),
+      .reg_rsp_tag_i  (reg_rsp_tag_i),
       .r_valid_i      (axi_rsp_i.r_valid),
       .b_valid_i      (axi_rsp_i.b_valid),
       .expired_o      (expired),
       .timed_out_o    (timed_out_o),
+      .reg_tag_o      (reg_req_tag_o),
       .reg_hold_o     (reg_hold),
       .ar_hold_o      (ar_hold),
       .aw_hold_o      (aw_hold),
       .reg_drop_o     (reg_drop),
+      .reg_own_o      (reg_own),
       .r_drop_o       (r_drop),
       .b_drop_o       (b_drop),
       .mismatch_o     (mm[1])
@@ -226,7 +233,7 @@ module idscp_ctrl_mem_ports
         rsp_err_o    = d_rsp_i.err || d_rsp_i.poison;
       end
       PortReg: begin
-        rsp_arrive_o = reg_rsp_valid_i && !reg_drop;
+        rsp_arrive_o = reg_own;
         rsp_data_o   = reg_rsp_i.rdata;
         rsp_err_o    = reg_rsp_i.err;
       end

@@ -83,8 +83,10 @@ module idscp_ctrl_mem_stage
     output logic reg_req_valid_o,
     input logic reg_req_ready_i,
     output idscp_reg_req_t reg_req_o,
+    output logic [RegTagW-1:0] reg_req_tag_o,
     input logic reg_rsp_valid_i,
     input idscp_reg_rsp_t reg_rsp_i,
+    input logic [RegTagW-1:0] reg_rsp_tag_i,
     // AXI4 client port
     output axi_mgr_req_t axi_req_o,
     input axi_mgr_rsp_t axi_rsp_i,
@@ -335,8 +337,10 @@ module idscp_ctrl_mem_stage
       .reg_req_valid_o(reg_req_valid_o),
       .reg_req_ready_i(reg_req_ready_i),
       .reg_req_o      (reg_req_o),
+      .reg_req_tag_o  (reg_req_tag_o),
       .reg_rsp_valid_i(reg_rsp_valid_i),
       .reg_rsp_i      (reg_rsp_i),
+      .reg_rsp_tag_i  (reg_rsp_tag_i),
       .axi_req_o      (axi_req_o),
       .axi_rsp_i      (axi_rsp_i),
       .mismatch_o     (mm[MmPorts])

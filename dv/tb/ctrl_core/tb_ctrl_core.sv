@@ -34,40 +34,42 @@ module tb_ctrl_core #(
   localparam logic [31:0] AxiLateAddr = 32'h4000_0F00;
   localparam int unsigned AxiLateCycles = 100;
 
-  logic                   clk;
-  logic                   rst_n;
-  logic                   fetch_en;
+  logic                           clk;
+  logic                           rst_n;
+  logic                           fetch_en;
 
   // DUT ports.
-  logic                   if_req_valid;
-  logic                   if_req_ready;
-  idscp_tcm_req_t         if_req;
-  logic                   if_rsp_valid;
-  idscp_tcm_rsp_t         if_rsp;
-  logic                   d_req_valid;
-  logic                   d_req_ready;
-  idscp_tcm_req_t         d_req;
-  logic                   d_rsp_valid;
-  idscp_tcm_rsp_t         d_rsp;
-  logic                   reg_req_valid;
-  logic                   reg_req_ready;
-  idscp_reg_req_t         reg_req;
-  logic                   reg_rsp_valid;
-  idscp_reg_rsp_t         reg_rsp;
-  axi_mgr_req_t           axi_req;
-  axi_mgr_rsp_t           axi_rsp;
-  idscp_irq_t             irq;
-  idscp_dbg_req_t         dbg_req;
-  idscp_dbg_rsp_t         dbg_rsp;
-  idscp_dbg_trig_t        trig;
-  logic             [3:0] trig_hit;
-  idscp_err_inj_t         inj;
-  logic                   inj_done;
-  idscp_err_event_t       err_timeout;
-  logic                   sleeping;
-  idscp_trace_t           trace;
-  idscp_err_event_t       err;
-  logic                   tmr_mismatch;
+  logic                           if_req_valid;
+  logic                           if_req_ready;
+  idscp_tcm_req_t                 if_req;
+  logic                           if_rsp_valid;
+  idscp_tcm_rsp_t                 if_rsp;
+  logic                           d_req_valid;
+  logic                           d_req_ready;
+  idscp_tcm_req_t                 d_req;
+  logic                           d_rsp_valid;
+  idscp_tcm_rsp_t                 d_rsp;
+  logic                           reg_req_valid;
+  logic                           reg_req_ready;
+  idscp_reg_req_t                 reg_req;
+  logic                           reg_rsp_valid;
+  idscp_reg_rsp_t                 reg_rsp;
+  logic             [RegTagW-1:0] reg_req_tag;
+  logic             [RegTagW-1:0] reg_rsp_tag;
+  axi_mgr_req_t                   axi_req;
+  axi_mgr_rsp_t                   axi_rsp;
+  idscp_irq_t                     irq;
+  idscp_dbg_req_t                 dbg_req;
+  idscp_dbg_rsp_t                 dbg_rsp;
+  idscp_dbg_trig_t                trig;
+  logic             [        3:0] trig_hit;
+  idscp_err_inj_t                 inj;
+  logic                           inj_done;
+  idscp_err_event_t               err_timeout;
+  logic                           sleeping;
+  idscp_trace_t                   trace;
+  idscp_err_event_t               err;
+  logic                           tmr_mismatch;
 
   idscp_ctrl_core #(
       .Cfg(Cfg)
@@ -89,8 +91,10 @@ module tb_ctrl_core #(
       .reg_req_valid_o(reg_req_valid),
       .reg_req_ready_i(reg_req_ready),
       .reg_req_o      (reg_req),
+      .reg_req_tag_o  (reg_req_tag),
       .reg_rsp_valid_i(reg_rsp_valid),
       .reg_rsp_i      (reg_rsp),
+      .reg_rsp_tag_i  (reg_rsp_tag),
       .axi_req_o      (axi_req),
       .axi_rsp_i      (axi_rsp),
       .irq_i          (irq),
@@ -223,8 +227,10 @@ module tb_ctrl_core #(
       .req_valid_i   (reg_req_valid),
       .req_ready_o   (reg_req_ready),
       .req_i         (reg_req),
+      .req_tag_i     (reg_req_tag),
       .rsp_valid_o   (reg_rsp_valid),
       .rsp_o         (reg_rsp),
+      .rsp_tag_o     (reg_rsp_tag),
       .irq_lines_o   (irq_lines),
       .trig_o        (trig),
       .inj_o         (inj),
