@@ -12,6 +12,7 @@
 // (combinational from the target's response). An absent target (TargetPresent) or an offset
 // outside every block is answered by the crossbar with err one cycle after acceptance. Every
 // err response raises an ErrSrcPeriph event on that requester's event port in the next cycle.
+// Each response carries the tag (req_tag_i) of the request it answers, kept per requester.
 // Latency: accept at cycle 0, target sees the request at cycle 1, response at cycle 2 or later.
 module idscp_periph_xbar
   import idscp_pkg::*;
@@ -20,22 +21,24 @@ module idscp_periph_xbar
     parameter idscp_cfg_pkg::idscp_cfg_t Cfg = idscp_cfg_pkg::ServerMain,
     parameter logic [PeriphNumTgt-1:0] TargetPresent = 6'b00_0011
 ) (
-    input  logic                                clk_i,
+    input logic clk_i,
     // verilator lint_off SYNCASYNCNET
-    input  logic                                rst_ni,           // also sampled by assertions
+    input logic rst_ni,  // also sampled by assertions
     // verilator lint_on SYNCASYNCNET
     // Requester ports
-    input  logic             [PeriphNumReq-1:0] req_valid_i,
-    output logic             [PeriphNumReq-1:0] req_ready_o,
-    input  idscp_reg_req_t   [PeriphNumReq-1:0] req_i,
-    output logic             [PeriphNumReq-1:0] rsp_valid_o,
-    output idscp_reg_rsp_t   [PeriphNumReq-1:0] rsp_o,
+    input logic [PeriphNumReq-1:0] req_valid_i,
+    output logic [PeriphNumReq-1:0] req_ready_o,
+    input idscp_reg_req_t [PeriphNumReq-1:0] req_i,
+    input logic [PeriphNumReq-1:0][RegTagW-1:0] req_tag_i,  // returned with rsp
+    output logic [PeriphNumReq-1:0] rsp_valid_o,
+    output idscp_reg_rsp_t [PeriphNumReq-1:0] rsp_o,
+    output logic [PeriphNumReq-1:0][RegTagW-1:0] rsp_tag_o,  // of the request answered
     // Target ports
-    output logic             [PeriphNumTgt-1:0] tgt_req_valid_o,
-    input  logic             [PeriphNumTgt-1:0] tgt_req_ready_i,
-    output idscp_reg_req_t   [PeriphNumTgt-1:0] tgt_req_o,
-    input  logic             [PeriphNumTgt-1:0] tgt_rsp_valid_i,
-    input  idscp_reg_rsp_t   [PeriphNumTgt-1:0] tgt_rsp_i,
+    output logic [PeriphNumTgt-1:0] tgt_req_valid_o,
+    input logic [PeriphNumTgt-1:0] tgt_req_ready_i,
+    output idscp_reg_req_t [PeriphNumTgt-1:0] tgt_req_o,
+    input logic [PeriphNumTgt-1:0] tgt_rsp_valid_i,
+    input idscp_reg_rsp_t [PeriphNumTgt-1:0] tgt_rsp_i,
     // Error events: an err response to requester r, one cycle later
     output idscp_err_event_t [PeriphNumReq-1:0] err_event_o
 );
@@ -254,18 +257,23 @@ module idscp_periph_xbar
   // Error events: the address and requester of each outstanding request are kept for the
   // event raised by an err response.
   // ------------------------------------------------------------------------------------------
-  logic             [NumReq-1:0][31:0] pend_addr_q;
-  idscp_src_t       [NumReq-1:0]       pend_src_q;
-  logic             [NumReq-1:0]       event_valid_q;
-  idscp_err_event_t [NumReq-1:0]       event_q;
+  logic             [NumReq-1:0][       31:0] pend_addr_q;
+  idscp_src_t       [NumReq-1:0]              pend_src_q;
+  logic             [NumReq-1:0][RegTagW-1:0] pend_tag_q;
+  logic             [NumReq-1:0]              event_valid_q;
+  idscp_err_event_t [NumReq-1:0]              event_q;
 
   for (genvar r = 0; r < NumReq; r++) begin : gen_event
     always_ff @(posedge clk_i) begin
       if (req_accept[r]) begin
         pend_addr_q[r] <= req_i[r].addr;
         pend_src_q[r]  <= req_fwd[r].src;
+        pend_tag_q[r]  <= req_tag_i[r];
       end
     end
+
+    // One request outstanding per requester: a response answers the last one accepted.
+    assign rsp_tag_o[r] = pend_tag_q[r];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -258,6 +258,10 @@ module idscp_top
   idscp_reg_req_t [NumRegReq-1:0] rreq;
   logic [NumRegReq-1:0] rrsp_valid;
   idscp_reg_rsp_t [NumRegReq-1:0] rrsp;
+  // Request tags: only the control core abandons requests (time-out) and tags them; the other
+  // requesters send tag 0 and ignore the returned tag.
+  logic [NumRegReq-1:0][RegTagW-1:0] rreq_tag;
+  logic [NumRegReq-1:0][RegTagW-1:0] rrsp_tag;
   logic [NumRegTgt-1:0] rtgt_req_valid;
   logic [NumRegTgt-1:0] rtgt_req_ready;
   idscp_reg_req_t [NumRegTgt-1:0] rtgt_req;
@@ -487,8 +491,10 @@ module idscp_top
       .reg_req_valid_o(rreq_valid[ReqCtrl]),
       .reg_req_ready_i(rreq_ready[ReqCtrl]),
       .reg_req_o      (rreq[ReqCtrl]),
+      .reg_req_tag_o  (rreq_tag[ReqCtrl]),
       .reg_rsp_valid_i(rrsp_valid[ReqCtrl]),
       .reg_rsp_i      (rrsp[ReqCtrl]),
+      .reg_rsp_tag_i  (rrsp_tag[ReqCtrl]),
       .axi_req_o      (axi_client_req[ClientCtrl]),
       .axi_rsp_i      (axi_client_rsp[ClientCtrl]),
       .irq_i          (ctrl_irq),
@@ -619,6 +625,13 @@ module idscp_top
   // ------------------------------------------------------------------------------------------
   // Peripheral crossbar and register blocks
   // ------------------------------------------------------------------------------------------
+  assign rreq_tag[ReqLsu]    = '0;
+  assign rreq_tag[ReqAxiSub] = '0;
+  assign rreq_tag[ReqDbg]    = '0;
+
+  logic unused_rrsp_tag;
+  assign unused_rrsp_tag = ^{rrsp_tag[ReqLsu], rrsp_tag[ReqAxiSub], rrsp_tag[ReqDbg]};
+
   idscp_periph_xbar #(
       .Cfg          (Cfg),
       .TargetPresent(TargetPresent)
@@ -628,8 +641,10 @@ module idscp_top
       .req_valid_i    (rreq_valid),
       .req_ready_o    (rreq_ready),
       .req_i          (rreq),
+      .req_tag_i      (rreq_tag),
       .rsp_valid_o    (rrsp_valid),
       .rsp_o          (rrsp),
+      .rsp_tag_o      (rrsp_tag),
       .tgt_req_valid_o(rtgt_req_valid),
       .tgt_req_ready_i(rtgt_req_ready),
       .tgt_req_o      (rtgt_req),
