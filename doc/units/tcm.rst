@@ -169,7 +169,9 @@ lowest quarter of the DTCM) is not performed. It is answered with ``err`` one cy
 reported on its port's firewall event output in that same cycle: ``ErrSrcFirewall``,
 ``SevUncorrectable``, the request address, ``requester = req.src``, syndrome zero. The event is
 raised once per accepted violating request; one that waits (before ``init_done_o``) or is
-withdrawn raises none.
+withdrawn raises none. The rule has no exception at the bottom of the ITCM: a compute write to
+``0x0000_0000``-``0x0000_003F`` of any size, an AMO, or a ``cmp_if`` write there is refused and
+reported like any other (``tcm_fw_low``).
 
 Banks
 -----
@@ -201,7 +203,9 @@ scrubber    background scrubber (last; first when urgent)  background scrubber
 ==========  =============================================  ==============================
 
 The control core has fixed priority (its data port over its fetch port), then the AXI4
-subordinate, then the compute ports. The anti-starvation counter of a bank counts the cycles in
+subordinate, then the compute ports. The group order of a cycle is a register, decided at the end
+of the cycle before from the next-state counter and owed turn, so a new ``starve_limit`` applies
+from the cycle after it is presented and the configuration never reaches a ``req_ready``. The anti-starvation counter of a bank counts the cycles in
 which a compute request to that bank was denied since the last compute grant to that bank
 (cycles without a compute request leave it unchanged, so a requester that withdraws and retries
 keeps its count); a compute grant clears it. The counter saturates at 255. Let *L* be
@@ -441,9 +445,18 @@ of the word, the syndrome (zero-extended to 8 bits) and ``requester = req.src`` 
 the scrubber). A corrected word read on any path is written back (`Writes, read-modify-write and
 forwarding`_). An upset of the bank's held state (`Control and held state`_) is reported as
 ``ErrSrcItcm`` or ``ErrSrcDtcm``, ``SevUncorrectable``, syndrome ``TcmSynHeldState`` (0xFF),
-the word address the bank held: from cycle 1 for the access itself (in place of its ECC result),
-or in cycle 3 for a pending write; the latter takes the event register before the result of the
-access behind it, which is then not reported (two independent faults in two cycles).
+the word address the bank held: from cycle 1 for the access itself (in place of its ECC result,
+on ``err_o`` in cycle 2 like it), or from cycle 2 for a pending write, on ``err_o`` in cycle 4.
+
+Both kinds of event always reach ``err_o``, also when a pending-write upset and the ECC result of
+the access behind it (accepted one cycle after the read-modify-write or write-back) are seen in the
+same cycle 2. The rule that makes this lossless without a queue: the pending-write event waits
+one cycle in a register of its own (valid, word address, requester) and takes the bank's event
+register in the next cycle; that cycle never has an ECC result of its own, because the pending
+write made the bank busy, so nothing was granted in it and nothing is read in the cycle after
+(assertion ``held_event_alone_a`` in ``idscp_tcm_bank``). So the access behind the pending write
+reports in its cycle 2 (on ``err_o`` in cycle 3 of the pending write's count) and the pending
+write's upset one cycle later, and no event can wait longer than one cycle or overflow.
 
 Error injection
 ---------------

@@ -13,7 +13,9 @@
 // an urgent scrubber grant that beats a fixed request owes the fixed group a turn as well.
 // busy_i (the bank's RAM port is taken by its background write port) denies everybody. gnt_o is
 // combinational from req_i, busy_i and registers; each grant is the request ANDed with the
-// absence of every request that can beat it, whose priority terms come from registers only.
+// absence of every request that can beat it, whose priority terms come from registers only:
+// the group order (cmp_first_q) is decided a cycle ahead, so a new starve_limit_i applies from
+// the cycle after it is presented and the configuration never reaches a grant.
 module idscp_tcm_arb #(
     parameter  int unsigned NumHigh = 2,
     parameter  int unsigned NumCmp  = 1,
@@ -54,7 +56,9 @@ module idscp_tcm_arb #(
   logic                any_high;
   logic                any_cmp;
   logic [         7:0] starve_limit;
-  logic                starved;
+  logic [         7:0] starve_limit_q;  // the limit cmp_first_q was decided with
+  logic                cmp_first_d;
+  logic                cmp_first_q;
   logic                cmp_first;
   logic                high_win;
   logic                cmp_win;
@@ -105,11 +109,13 @@ module idscp_tcm_arb #(
     assign unused_gnt_idx = ^high_gnt_idx;
   end
 
-  // Group order, from registers and the configuration only: the compute group goes first while
-  // it is starved, unless the fixed group is owed the next contested cycle.
+  // Group order, a register: the compute group goes first while it is starved (the counter at
+  // or above the limit), unless the fixed group is owed the next contested cycle. Decided from
+  // the next-state counter and turn, so cmp_first_q equals (starve_cnt_q >= limit) &&
+  // !high_turn_q with the limit of the cycle before.
   assign starve_limit = (starve_limit_i < StarveLimitMin) ? StarveLimitMin : starve_limit_i;
-  assign starved = (starve_cnt_q >= starve_limit);
-  assign cmp_first = starved && !high_turn_q;
+  assign cmp_first_d = (starve_cnt_d >= starve_limit) && !high_turn_d;
+  assign cmp_first = cmp_first_q;
 
   // Grants. A fixed request is beaten only by a higher fixed request (inside idscp_arb_fixed)
   // or, while cmp_first, by a compute request; a compute request only by another compute
@@ -160,11 +166,15 @@ module idscp_tcm_arb #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      starve_cnt_q <= '0;
-      high_turn_q  <= 1'b0;
+      starve_cnt_q   <= '0;
+      high_turn_q    <= 1'b0;
+      cmp_first_q    <= 1'b0;
+      starve_limit_q <= StarveLimitMin;
     end else begin
-      starve_cnt_q <= starve_cnt_d;
-      high_turn_q  <= high_turn_d;
+      starve_cnt_q   <= starve_cnt_d;
+      high_turn_q    <= high_turn_d;
+      cmp_first_q    <= cmp_first_d;
+      starve_limit_q <= starve_limit;
     end
   end
 
@@ -207,7 +217,9 @@ module idscp_tcm_arb #(
   // The fixed group's bound: starvation grants are at least limit + 1 cycles apart (the
   // previous one at least limit cycles before the cycle before this one), never two without a
   // fixed grant between them, and requester 0 loses at most one non-busy cycle in a row.
-  `IDSCP_ASSERT_EXPR(starve_win_spacing_a, !starve_win || (since_starve_q >= starve_limit))
+  `IDSCP_ASSERT_EXPR(starve_win_spacing_a, !starve_win || (since_starve_q >= starve_limit_q))
+  `IDSCP_ASSERT_EXPR(cmp_first_reg_a,
+                     cmp_first_q == ((starve_cnt_q >= starve_limit_q) && !high_turn_q))
   `IDSCP_ASSERT_EXPR(starve_win_turn_a, !(starve_win && high_turn_q))
   `IDSCP_ASSERT_EXPR(top_wait_bound_a, top_lost_q <= 2'd1)
   `IDSCP_ASSERT_KNOWN(gnt_known_a, gnt_o)

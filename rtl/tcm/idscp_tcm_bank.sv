@@ -8,11 +8,12 @@
 // repairs it; other read-modify-writes are dropped with poison. Cycle 2 (wr_): the pending word
 // is encoded and written; the bank grants nobody then. A read in cycle 1 of the word written in
 // cycle 2 is forwarded the pending data; a full-word write accepted in cycle 1 drops the pending
-// write. ECC events leave in cycle 2 on err_o. The scrubber (idscp_tcm_scrub) reads the word of
-// the sweep counter at the programmed interval. Held request state is a code word or carries
-// parity, the pending word is duplicated, control flops are triplicated: an upset there is
-// reported (syndrome TcmSynHeldState), never written with fresh check bits. inj_i inverts code
-// word bits of the next write. After reset the sweep engine zero-fills every word (Depth
+// write. ECC events leave in cycle 2 on err_o, an upset of the pending write in cycle 4 (one
+// cycle after the result of the access behind it). The scrubber (idscp_tcm_scrub) reads the
+// word of the sweep counter at the programmed interval. Held request state is a code word or
+// carries parity, the pending word is duplicated, control flops are triplicated: an upset there
+// is reported (syndrome TcmSynHeldState), never written with fresh check bits. inj_i inverts
+// code word bits of the next write. After reset the sweep engine zero-fills every word (Depth
 // cycles). DataW 64: SECDED (72,64), ITCM; 32: (39,32), DTCM, with AMOs.
 module idscp_tcm_bank
   import idscp_pkg::*;
@@ -585,11 +586,18 @@ module idscp_tcm_bank
   // ------------------------------------------------------------------------------------------
   // ECC event, registered: the word read in cycle 1 (not a forwarded one), or an upset of held
   // state. A scrubber correction is reported as ErrSrcScrub; every uncorrectable result keeps
-  // the bank's own source. An upset of the pending write (seen in cycle 2) takes the event
-  // register before the result of the access behind it, which is then not reported.
+  // the bank's own source. An upset of the pending write is seen in cycle 2, the cycle in which
+  // the access behind it may report its own result: it waits one cycle in a register of its own
+  // (hs_*) and is loaded into the event register in cycle 3 (on err_o in cycle 4). Cycle 3 never
+  // has a read result of its own: the pending write made the bank busy in cycle 2, so nothing
+  // was granted then and nothing is read in cycle 3 (assertion held_event_alone_a). Both events
+  // therefore reach err_o, one cycle apart, and nothing waits longer than one cycle.
   // ------------------------------------------------------------------------------------------
   logic                    err_valid_q;
   idscp_err_event_t        err_q;
+  logic                    hs_valid_q;  // an upset of the pending write, seen one cycle ago
+  logic             [31:0] hs_addr_q;
+  idscp_src_t              hs_src_q;
   logic             [31:0] rd_byte_addr;
   logic             [31:0] wr_byte_addr;
   logic                    rd_event;
@@ -602,20 +610,30 @@ module idscp_tcm_bank
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      hs_valid_q  <= 1'b0;
       err_valid_q <= 1'b0;
     end else begin
-      err_valid_q <= rd_event || wr_event;
+      hs_valid_q  <= wr_event;
+      err_valid_q <= rd_event || hs_valid_q;
+    end
+  end
+
+  // Held-state event payload: datapath register, loaded with each pending-write upset.
+  always_ff @(posedge clk_i) begin
+    if (wr_event) begin
+      hs_addr_q <= wr_byte_addr;
+      hs_src_q  <= wr_src_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (wr_event) begin
+    if (hs_valid_q) begin
       err_q.valid     <= 1'b1;
       err_q.src       <= ErrSrc;
       err_q.sev       <= SevUncorrectable;
-      err_q.addr      <= PhysAddrW'(wr_byte_addr);
+      err_q.addr      <= PhysAddrW'(hs_addr_q);
       err_q.syndrome  <= idscp_tcm_pkg::TcmSynHeldState;
-      err_q.requester <= wr_src_q;
+      err_q.requester <= hs_src_q;
     end else if (rd_event) begin
       err_q.valid     <= 1'b1;
       err_q.src       <= (rd_scrub_q && rd_corr && !rd_bad) ? ErrSrcScrub : ErrSrc;
@@ -625,6 +643,8 @@ module idscp_tcm_bank
       err_q.requester <= rd_src_q;
     end
   end
+
+  `IDSCP_ASSERT_EXPR(held_event_alone_a, !(hs_valid_q && rd_event))
 
   always_comb begin
     err_o       = err_q;

@@ -7,7 +7,7 @@
 // after each acceptance. While a test lets the background scrubber run, a cycle in which a bank
 // grants no port may be a scrubber grant or write-back (scrub_relaxed).
 // Tests: tcm_random, tcm_starve, tcm_ecc, tcm_reset, tcm_scrub, tcm_scrub_wait,
-// tcm_scrub_collide, tcm_inject, tcm_upset (+cycles=<n>).
+// tcm_scrub_collide, tcm_inject, tcm_upset, tcm_upset_collide, tcm_fw_low (+cycles=<n>).
 module tb_tcm #(
     parameter int unsigned Config = 0
 );
@@ -700,8 +700,9 @@ module tb_tcm #(
     if (!rst_n) return;
     check_responses();
     maybe_inject();
+    // A new limit applies from the cycle after it is presented (specification: "Arbitration").
+    model.starve_limit     = tcm_cfg.starve_limit;
     tcm_cfg.starve_limit   = starve_limit_next;
-    model.starve_limit     = starve_limit_next;
     tcm_cfg.scrub_en       = scrub_en_next;
     tcm_cfg.scrub_interval = scrub_interval_next;
     drive_requests();
@@ -822,6 +823,7 @@ module tb_tcm #(
   `include "test_tcm_scrub.sv"
   `include "test_tcm_inject.sv"
   `include "test_tcm_upset.sv"
+  `include "test_tcm_fw_low.sv"
 
   initial begin
     string       test_name;
@@ -881,6 +883,8 @@ module tb_tcm #(
       "tcm_scrub_collide": test_tcm_scrub_collide();
       "tcm_inject": test_tcm_inject();
       "tcm_upset": test_tcm_upset();
+      "tcm_upset_collide": test_tcm_upset_collide();
+      "tcm_fw_low": test_tcm_fw_low();
       default: idscp_dv_report::error("tb_tcm", {"unknown test ", test_name});
     endcase
     err_sb.final_check();

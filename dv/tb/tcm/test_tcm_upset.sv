@@ -125,3 +125,58 @@ task automatic test_tcm_upset();
           "held index upset: %0d events, expected 1", err_sb.seen - seen0)
   ));
 endtask
+
+// Test tcm_upset_collide: an upset of a pending write in the cycle in which the access behind it
+// reports its own ECC result (specification: "ECC events"). On DTCM bank 0 and on the ITCM, a
+// partial write of word A (a read-modify-write: its pending write in cycle 2) is followed in the
+// next cycle by a read of word B of the same bank, which holds a single-bit error; the second
+// copy of A's pending word is upset in that cycle 2. Both events must reach err_o: B's
+// correctable one (checked by the engine with its syndrome) and A's uncorrectable held-state
+// one, and A reads back uncorrectable, B clean.
+task automatic test_tcm_upset_collide();
+  bit [31:0] ai = itcm_lo + 32'h200;
+  bit [31:0] ad = priv_end + 32'h200;  // DTCM bank 0
+  int unsigned seen0;
+  init_windows();
+  for (int b = 0; b < 2; b++) begin
+    bit [31:0] a = (b == 0) ? ai : ad;
+    bit [31:0] w = a + 32'h40;  // word B, same bank (bank 0 of the DTCM: addr[2] = 0)
+    seen0 = err_sb.seen;
+    inject(w, 1);
+    dir_q[0].push_back(mk_req(0, a, 1'b1, (b == 0) ? 8'h0F : 8'h01, {$urandom, $urandom}, AmoNone));
+    dir_q[0].push_back(mk_req(0, w, 1'b0, (b == 0) ? 8'hFF : 8'h0F, '0, AmoNone));
+    upset_wait_pending(b);
+    // The read of B must be in its cycle 1 now, beside A's pending write.
+    void'(tb_check(
+        ((b == 0) ? u_dut.u_itcm.rd_valid_q : u_dut.gen_dtcm_bank[0].u_bank.rd_valid_q),
+        $sformatf(
+            "bank %0d: the read of B is not beside the pending write", b)
+    ));
+    if (b == 0) u_dut.u_itcm.wr_data_b_q[5] = ~u_dut.u_itcm.wr_data_b_q[5];
+    else
+      u_dut.gen_dtcm_bank[0].u_bank.wr_data_b_q[5] = ~u_dut.gen_dtcm_bank[0].u_bank.wr_data_b_q[5];
+    void'(expect_held(a, ~40'h7, "pending copy upset beside a corrected read"));
+    drain();
+    void'(tb_check(
+        err_sb.seen == seen0 + 2,
+        $sformatf(
+            "bank %0d pending upset beside a corrected read: %0d events, expected 2",
+            b,
+            err_sb.seen - seen0)
+    ));
+    model.held_bad_write(a);
+    seen0 = err_sb.seen;
+    dir_q[0].push_back(mk_req(0, a, 1'b0, (b == 0) ? 8'hFF : 8'h0F, '0, AmoNone));
+    dir_q[0].push_back(mk_req(0, w, 1'b0, (b == 0) ? 8'hFF : 8'h0F, '0, AmoNone));
+    drain();
+    void'(tb_check(
+        err_sb.seen == seen0 + 1,
+        $sformatf(
+            "bank %0d read back: %0d events, expected 1 (A uncorrectable, B clean)",
+            b,
+            err_sb.seen - seen0)
+    ));
+    dir_q[0].push_back(mk_req(0, a, 1'b1, (b == 0) ? 8'hFF : 8'h0F, {$urandom, $urandom}, AmoNone));
+    drain();
+  end
+endtask
