@@ -2,6 +2,9 @@
 -Wno-ZERODLY
 // The Depth = 1 FIFO instance makes a pointer compare in idscp_fifo_sync constant.
 -Wno-CMPCONST
+// The triplicated reset synchronizer test forces chain flops from the testbench, which Verilator
+// reports as a second driver of those flops.
+-Wno-MULTIDRIVEN
 +incdir+../../../rtl/common
 +incdir+../../env
 +incdir+.

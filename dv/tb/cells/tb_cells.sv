@@ -1,6 +1,6 @@
 // Testbench of the common cells (FIFO, arbiters, pulse synchronizer, CDC handshake, reset
-// synchronizer) against models written from the common cells' specification.
-// Tests: fifo, parity, arb, cdc (+period_b_ps=<n>, +period_a_ps=<n>), rst_sync.
+// synchronizers, plain and triplicated) against models written from the common cells' specification.
+// Tests: fifo, parity, arb, cdc (+period_b_ps=<n>, +period_a_ps=<n>), rst_sync, rst_sync_tmr.
 module tb_cells #(
     parameter int unsigned Config = 0
 );
@@ -175,6 +175,18 @@ module tb_cells #(
       .rst_no     (rs_rst_no)
   );
 
+  // Triplicated reset synchronizer.
+  logic rt_rst_n;
+  logic rt_test_mode;
+  logic rt_rst_no;
+
+  idscp_rst_sync_tmr u_rst_sync_tmr (
+      .clk_i      (clk),
+      .rst_ni     (rt_rst_n),
+      .test_mode_i(rt_test_mode),
+      .rst_no     (rt_rst_no)
+  );
+
   // Parity cells: 0 = 32 bits in four even-parity bytes, 1 = 39 bits in three odd 13-bit groups.
   logic [31:0] pa_data0;
   logic [ 3:0] pa_parity_in0;
@@ -212,6 +224,7 @@ module tb_cells #(
   `include "test_arb.sv"
   `include "test_cdc.sv"
   `include "test_rst_sync.sv"
+  `include "test_rst_sync_tmr.sv"
 
   initial begin
     string test_name;
@@ -237,6 +250,8 @@ module tb_cells #(
     hs_dst_ready = 1'b0;
     rs_rst_n = 1'b0;
     rs_test_mode = 1'b0;
+    rt_rst_n = 1'b0;
+    rt_test_mode = 1'b0;
     rst_n = 1'b0;
     rst_b_n = 1'b0;
     repeat (3) @(posedge clk_b);
@@ -251,6 +266,7 @@ module tb_cells #(
       "parity": test_parity(count);
       "cdc", "cdc_fast_dst": test_cdc(count);
       "rst_sync": test_rst_sync(count);
+      "rst_sync_tmr": test_rst_sync_tmr(count);
       default: idscp_dv_report::error("tb_cells", {"unknown test ", test_name});
     endcase
     idscp_dv_report::finish_test(checks);
