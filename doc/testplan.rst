@@ -81,6 +81,23 @@ the program's own arithmetic on independent paths, from constants worked out by 
 specification, or from Python (``zlib.crc32`` for CRC32, a replica of the ``ctrl_tmr`` loop);
 the model and QEMU check every retirement besides.
 
+PMP locks in the random control-core programs (``ctrl_rand_1`` to ``_3``, ``ctrl_rand_1_stall``,
+both configurations, compared with the model and QEMU): each program locks three entries of
+three modes over the top of its scratch area, with random permissions that are never R and W
+together: entry 1 TOR over bytes 224-255, entry 2 NAPOT over bytes 208-223, entry 3 NA4 over
+bytes 204-207. The stream loads (with a consumer of the result) and stores all three areas and
+the rest of the scratch area, and tries to rewrite the locked configuration bytes and all four
+``pmpaddr`` registers, reading them back. So a machine-mode access there faults by the lock
+alone, and every ignored write is compared.
+
+Deliberate test bug, 2026-12-19: on a copy of the tree, the PMP check was changed so that a
+lock no longer applies to machine mode (``idscp_ctrl_pmp``: ``applies[i] = cfg_i[i].lock ||
+(priv_i != PrivMachine)`` became ``applies[i] = (priv_i != PrivMachine)``), and
+``python3 dv/run_tests.py --tb ctrl_core --test ctrl_rand`` was run: all eight random lines
+failed (975 to 1265 mismatches each; the first, a store or load into a locked area, retired in
+the design where the model trapped), with the programs before the NAPOT and NA4 entries were
+added and again with them. The same lines pass on the product.
+
 Reference model
 ~~~~~~~~~~~~~~~
 
@@ -155,9 +172,12 @@ memory and into the model, compare every retirement (``core_scoreboard``) and pa
   register: trigger registers at ``0x0200_7100 + 8 t`` (address, control: exec 0, load 1,
   store 2, action 4) driven to ``trig_i``, standing in for the debug module; a voter self-test
   injection register at ``0x0200_7200`` that holds ``inj_o`` until ``inj_done_i`` and counts
-  the requests, standing in for the error management unit; a target at ``0x0200_7F00`` that
-  accepts and never answers and one at ``0x0200_7F04`` that answers late; on the AXI4 port the
-  word at ``0x4000_0F00`` answers after 100 cycles;
+  the requests, standing in for the error management unit; a scratch register at
+  ``0x0200_7300``; a target at ``0x0200_7F00`` that accepts and never answers, one at
+  ``0x0200_7F04`` that answers 80 cycles late and one at ``0x0200_7F08`` 40 cycles late. The
+  responder stands in for the crossbar seen by a tagging requester: it answers every accepted
+  request on its own, with the request's tag, in any order; on the AXI4 port the word at
+  ``0x4000_0F00`` answers after 100 cycles;
 * control-core debug host (``tb_ctrl_dbg_host``): for each trigger halt it checks one hit pulse
   in the cycle before ``halted``, dpc equal to the model's next pc, dcsr (xdebugver 15, cause 2)
   and mscratch equal to the model's, writes x10 and mscratch by abstract access, reads both
@@ -193,13 +213,19 @@ page):
   that write reach it, the firmware-first line (``mip`` bit 16) is expected and given to the
   scoreboard's interrupt check.
 ``ctrl_timeout`` (program ``ctrl_timeout``)
-  Four access time-out events in order: a register read answered late (``0x0200_7F04``), an
-  AXI4 store and an AXI4 load answered late (``0x4000_0F00``), a register read never answered
-  (``0x0200_7F00``). Each must be uncorrectable, from the control core, syndrome 0xFF, with the
-  access address and source (``ErrSrcPeriph``, ``ErrSrcBusWrite``, ``ErrSrcBusRead``), and come
-  between ``mtimeout`` (0x7C2, from the model) and ``mtimeout`` + 2 cycles after the request was
-  accepted. The program itself checks the reset value 1024, that the next access gets its own
-  answer, and that a late answer is taken with the time-out disabled.
+  Eight access time-out events in order: a register read answered late (``0x0200_7F04``), an
+  AXI4 store and an AXI4 load answered late (``0x4000_0F00``), four register reads never
+  answered (``0x0200_7F00``), and a register read of the scratch register held back because all
+  four register tags are owed. Each must be uncorrectable, from the control core, syndrome 0xFF,
+  with the access address and source (``ErrSrcPeriph``, ``ErrSrcBusWrite``, ``ErrSrcBusRead``);
+  an accepted access's event must come between ``mtimeout`` (0x7C2, from the model) and
+  ``mtimeout`` + 2 cycles after the request was accepted. The program itself checks the reset
+  value 1024, that the next access gets its own answer, also when the late answer of the
+  abandoned access comes while it waits (a read of ``0x0200_7F08`` right after the time-out of
+  ``0x0200_7F04``), that register accesses to other targets (scratch register stores and loads,
+  a byte store, the interrupt register) succeed after each of the first three dead-target reads
+  (the register-port rule of :doc:`units/ctrl`, "Access time-out"), the access fault of the
+  held-back access, and that a late answer is taken with the time-out disabled.
 ``cmp_restart``, ``cmp_restart_stress`` (programs ``cmp_crc32``, ``cmp_rand_2``)
   The last hart is quiesced and restarted three times (the third from a debug halt) while the
   other harts run, as the hart run controller's restart sequence does it: ``quiesce_req`` until
@@ -919,6 +945,13 @@ Common cells (``dv/tb/cells``)
   200 resets asserted and released at random times: the output falls at once, is still low
   after the first edge after the release and high after the second; in test mode it follows
   the input.
+``rst_sync_tmr``
+  The triplicated reset synchronizer (``idscp_rst_sync_tmr``): the same 200 resets and the same
+  timing checks; in every fourth round one chain (its first or its output flop, at random) is
+  forced released for one cycle while the reset is held, and in another one chain is forced
+  back to reset for one cycle while the domain runs: the output must not move in either case,
+  nor after the force is released. Two chains forced to reset together must assert the output
+  (a majority, not an OR), and it must be released again one edge after the force ends.
 
 TCM subsystem (``dv/tb/tcm``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -991,6 +1024,18 @@ port is allowed as a scrubber grant or write-back.
   bit of the held write code word of a partial write (answered with poison, nothing written)
   and a bit of the held read index (answered with poison). Each raises one uncorrectable event
   with syndrome 0xFF; no case may write wrong data with fresh check bits.
+``tcm_upset_collide``
+  On DTCM bank 0 and on the ITCM: a partial write of word A, then, in the next cycle, a read of
+  word B of the same bank that holds a single-bit error; the second copy of A's pending word is
+  upset in the cycle of the pending write, which is the cycle in which B's read reports its
+  correction. Exactly two events must come: B's correctable one (syndrome checked) and A's
+  held-state one (uncorrectable, 0xFF); A then reads back uncorrectable, B clean.
+``tcm_fw_low``
+  Compute writes to the lowest ITCM words, ``0x0000_0000`` to ``0x0000_003C``: on ``cmp_d``
+  byte, half-word, word and double-word stores and an AMO to each word, on ``cmp_if`` a write to
+  each 64-bit word. Each must be answered with ``err`` and raise one ``ErrSrcFirewall`` event
+  with its address and requester (the count is checked too); control-core reads then see the
+  words unchanged and compute reads of them raise nothing.
 
 AXI4 subordinate (``dv/tb/axi_sub``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

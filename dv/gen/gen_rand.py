@@ -22,10 +22,13 @@ followed, after 0 to 2 unrelated ALU instructions, by a consumer of their result
 or divide using it as rs1, as rs2 or as both (operands are captured when the operation
 starts), or a branch comparing it.
 
-Control-core programs lock PMP entry 1 (TOR over the last 32 bytes of the scratch area, the
-bottom in pmpaddr0) with random permissions that are never both R and W, so that machine-mode
-loads and stores there fault by the lock alone; the stream accesses that area and tries to
-rewrite the locked configuration and both addresses (the writes must be ignored).
+Control-core programs lock three PMP entries of three modes over the top of the scratch area,
+each with random permissions that are never both R and W, so that machine-mode loads and
+stores there fault by the lock alone: entry 1 TOR over bytes 224-255 (the bottom in pmpaddr0),
+entry 2 NAPOT over bytes 208-223, entry 3 NA4 over bytes 204-207 (entry 0 stays OFF). The
+stream accesses the three areas and tries to rewrite the locked configuration bytes and all
+four addresses (pmpaddr0 is locked as the bottom of the locked TOR entry); the writes must be
+ignored.
 
 Multi-hart compute programs (cmp_mh_<seed>.S) give every hart its own stream: main jumps
 through a table by the hart index to mh_hart<k>, a block with its own seed, its own weights
@@ -54,7 +57,11 @@ AMOS = ["amoswap.w", "amoadd.w", "amoxor.w", "amoand.w", "amoor.w", "amomin.w",
         "amomax.w", "amominu.w", "amomaxu.w"]
 UNMAPPED = 0x00200000
 SCRATCH_WORDS = 64
-LOCK_OFF = 224  # the locked area: scratch bytes 224-255
+LOCK_OFF = 224  # the locked TOR area of entry 1: scratch bytes 224-255
+LOCK_NAPOT_OFF = 208  # entry 2, NAPOT: scratch bytes 208-223 (the area is 16-byte aligned)
+LOCK_NA4_OFF = 204  # entry 3, NA4: scratch bytes 204-207
+# Locked areas as (first byte, bytes).
+LOCK_AREAS = [(LOCK_OFF, 256 - LOCK_OFF), (LOCK_NAPOT_OFF, 16), (LOCK_NA4_OFF, 4)]
 # Permissions of the locked entry (R 1, W 2, X 4); never R and W together, so that some
 # machine-mode access there always faults.
 LOCK_PERMS = [0, 1, 4, 5]
@@ -212,19 +219,23 @@ class Gen:
         elif kind == "lock":
             r = self.rng.random()
             if r < 0.7:
+                base, size = self.rng.choice(LOCK_AREAS)
                 if self.rng.random() < 0.5:
                     op, n = self.rng.choice(LOADS)
-                    self.emit(f"{op} {self.dst()}, {LOCK_OFF + self.rng.randrange(0, 32, n)}(s0)")
+                    off = base + self.rng.randrange(0, size, n)
+                    rd = self.dst()
+                    self.emit(f"{op} {rd}, {off}(s0)")
+                    self.consume(rd, allow_branch, in_loop)
                 else:
                     op, n = self.rng.choice(STORES)
-                    self.emit(f"{op} {self.src()}, {LOCK_OFF + self.rng.randrange(0, 32, n)}(s0)")
+                    self.emit(f"{op} {self.src()}, {base + self.rng.randrange(0, size, n)}(s0)")
             elif r < 0.85:
-                # Entry 0 stays OFF; entry 1's byte must keep its locked value.
-                self.emit(f"li t1, {self.rng.randint(0, 255) << 8:#x}")
+                # Entry 0 stays OFF; the bytes of entries 1-3 must keep their locked values.
+                self.emit(f"li t1, {self.rng.randint(0, 0xFFFFFF) << 8:#x}")
                 self.emit("csrw pmpcfg0, t1")
                 self.emit(f"csrr {self.dst()}, pmpcfg0")
             else:
-                a = self.rng.choice(["pmpaddr0", "pmpaddr1"])
+                a = self.rng.choice(["pmpaddr0", "pmpaddr1", "pmpaddr2", "pmpaddr3"])
                 self.emit(f"li t1, {self.const()}")
                 self.emit(f"csrw {a}, t1")
                 self.emit(f"csrr {self.dst()}, {a}")
@@ -270,16 +281,28 @@ class Gen:
             "  bne t1, a0, scratch_fill",
         ]
         if self.core == "ctrl":
-            perm = self.rng.choice(LOCK_PERMS)
+            perm = [self.rng.choice(LOCK_PERMS) for _ in range(3)]
+            # pmpcfg0 bytes: entry 0 OFF; L (0x80) with A = TOR (0x08), NAPOT (0x18), NA4 (0x10).
+            cfg = ((0x80 | 0x08 | perm[0]) << 8) | ((0x80 | 0x18 | perm[1]) << 16) | \
+                  ((0x80 | 0x10 | perm[2]) << 24)
             hdr += [
-                f"  /* PMP entry 1 locked: TOR over s0 + {LOCK_OFF} .. s0 + 255, "
-                f"permissions {perm}. */",
+                f"  /* PMP entries locked: 1 TOR over s0 + {LOCK_OFF} .. s0 + 255 "
+                f"(permissions {perm[0]}), 2 NAPOT over s0 + {LOCK_NAPOT_OFF} .. "
+                f"s0 + {LOCK_OFF - 1} ({perm[1]}), 3 NA4 over s0 + {LOCK_NA4_OFF} .. "
+                f"s0 + {LOCK_NAPOT_OFF - 1} ({perm[2]}). */",
                 f"  addi t0, s0, {LOCK_OFF}",
                 "  srli t0, t0, 2",
                 "  csrw pmpaddr0, t0",
                 f"  addi t0, t0, {(256 - LOCK_OFF) // 4}",
                 "  csrw pmpaddr1, t0",
-                f"  li t0, {(0x80 | 0x08 | perm) << 8:#x}",
+                f"  addi t0, s0, {LOCK_NAPOT_OFF}",
+                "  srli t0, t0, 2",
+                "  ori t0, t0, 1",
+                "  csrw pmpaddr2, t0",
+                f"  addi t0, s0, {LOCK_NA4_OFF}",
+                "  srli t0, t0, 2",
+                "  csrw pmpaddr3, t0",
+                f"  li t0, {cfg:#x}",
                 "  csrw pmpcfg0, t0",
             ]
         for r in self.regs:
