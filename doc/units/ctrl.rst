@@ -698,7 +698,7 @@ What ran, on the RTL as it stands:
   parts on which QEMU follows this page and is compared with QEMU too.
 * Verilator ``-Wall`` and slang on ``idscp_ctrl_core``, Yosys ``check -assert`` with no
   latch, and the TMR check of ``make elab`` (after ``opt -full`` and ``opt_merge
-  -share_all``): 75 registers, 6807 flop bits, 2269 voted bits, three copies each.
+  -share_all``): 75 registers, 6822 flop bits, 2274 voted bits, three copies each.
   ``verible-verilog-format --flagfile=lint/verible_format.flags --verify`` passes on every
   file of ``rtl/ctrl``; ``verible-verilog-lint`` with ``lint/verible.rules`` reports nothing.
 * Among the committed tests (run by ``make test``): ``ctrl_tmr_inject`` forces one copy of a

@@ -161,6 +161,100 @@ its timing step, run with ``syn/idscp.sdc`` corrected as the committed file now 
      - ``client_req_i`` to ``client_rsp_o``: request to response, combinational through the
        unit
 
+Control core and TCM subsystem, 2026-12-19
+------------------------------------------
+
+Measured by ``make synth UNIT=idscp_ctrl_core NUM_CORES=1`` and ``make synth UNIT=idscp_tcm
+NUM_CORES=1`` (server-main, ``syn/unit.sdc``, slow corner, before placement), one run each, on
+the RTL of the start of the day and again after the changes of the control-core and TCM pages
+of that day (register-port tags, the TCM's held-state event register, the arbiter's registered
+group order). Rows marked *query* were read from the same netlist with OpenSTA, the same
+libraries and ``syn/unit.sdc`` (``report_checks`` from and to the named pins), which is not a
+make target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - design, RTL
+     - cells (macros)
+     - area: cells + macros
+     - worst slack (ps)
+     - reg-to-reg slack (ps)
+     - critical path
+   * - ``idscp_ctrl_core``, start of day
+     - 58,839 (0)
+     - 7,189
+     - +131.8
+     - +512.6
+     - ``trig_i[84]`` to ``trace_o[64]``
+   * - ``idscp_ctrl_core``, after
+     - 58,986 (0)
+     - 7,216
+     - **+189.2**
+     - +598.8
+     - ``trig_i[99]`` to ``trace_o[64]``: trigger compare and trap decision into the
+       testbench-only trace port (unconnected at the top level)
+   * - ``idscp_tcm``, start of day
+     - 14,022 (24)
+     - 1,793 + 80,500
+     - +151.9
+     - +929.3
+     - ``cfg_i[24]`` (``starve_limit``) to ``sub_req_ready_o``: the starvation compare in the
+       grant path
+   * - ``idscp_tcm``, after
+     - 13,376 (24)
+     - 1,728 + 80,500
+     - **+201.6**
+     - +903.5
+     - ``ctrl_d_req_i[84]`` (address) to ``cmp_d_req_ready_o``: the control core's bank
+       decode, the DTCM bank arbiter and the compute port's ready, both ends at the 30 %
+       port budget
+
+The paths that the control core and the TCM subsystem form at the top level, taken apart at the
+units' ports (after the changes; arrivals in ps from the clock edge, port budgets removed):
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - part, measured (*query*)
+     - sum against required
+   * - control-core data PMP check into the TCM request and back to the fetch ready:
+       ``d_req_valid_o``, TCM ``ctrl_d_req_valid_i`` to ``ctrl_if_req_ready_o``, core
+       ``if_req_ready_i`` to the fetch address and request registers
+     - 1385.4 (flop to ``d_req_valid_o``), 318.4, 429.7
+     - 2133.5 against 2456.7: **+323 ps, estimated**
+   * - control-core data request valid into the TCM macros: ``d_req_valid_o``, TCM
+       ``ctrl_d_req_valid_i`` to the macros' ``we_in`` (grant, write-enable select, macro bank
+       decode; its last gate, one NAND2 driving nine macro pins, is 277 ps, which the layout
+       flow resizes)
+     - 1385.4, 809.5 (``addr_in`` 756.6, ``wd_in`` 729.5, ``ce_in`` 689.2)
+     - 2194.9 against 2450.0: **+255 ps, estimated**
+   * - control-core request fields (from the EX/MEM register) into the TCM macros:
+       ``ctrl_d_req_i`` to the macro pins
+     - 1081.7 after the field leaves its flop (about 150 with the voter)
+     - about 1230 against 2450.0: about +1.2 ns, estimated
+   * - compute data request valid into the TCM macros: TCM ``cmp_d_req_valid_i`` to the macro
+       pins
+     - 765.9 (the load-store unit's part was not measured here)
+     - not summed
+   * - control-core EX loop: load data register (``u_mw_rsp_q``, after the lane select) through
+       the load alignment, forwarding, branch compare and taken decision into the front-end
+       redirect register ``u_fe_pc_q``
+     - 1721.2 (*query*, register to register)
+     - +761.8 ps (worst register into ``u_fe_pc_q`` or ``u_fe_ctrl_q``: +692.0)
+
+So every path that the specification's target names meets +250 ps in these estimates, but the
+sums are not a measurement of the top level (no ``make synth`` of ``idscp_top`` was run for
+them), and the unit runs themselves miss the target: the control core by its testbench-only
+trace port (its worst endpoint other than ``trace_o`` has +278.5 ps, *query*: ``axi_req_o``
+after the data PMP check; ``d_req_valid_o`` +364.6, ``reg_req_valid_o`` +363.0), the TCM
+subsystem by a
+port-to-port path whose two ends carry the unit SDC's 30 % budgets (at the top level the
+control core's request fields come from flops). The group order of the TCM bank arbiters is
+now a register (the TCM page, "Arbitration"), which removed ``cfg_i`` from every ready path
+(+49.7 ps on the unit's worst slack).
+
 Failing paths
 -------------
 
@@ -180,8 +274,8 @@ The context transfer queue, the error management unit, the watchdog, the interru
 the debug module and the restart, scrubber and injection logic came after the run above, so
 none of the figures above includes them, and the whole top has not been timed with them.
 ``make synth UNIT=idscp_ctrl_core`` on the control core with its triggers, time-out and voter
-self-test gave a worst slack of +162.7 ps (59,000 cells, up from about 46,200), not analysed
-further. The specification's target for this release, at least +250 ps before placement in
+self-test gave a worst slack of +162.7 ps (59,000 cells, up from about 46,200); the later runs
+of the control core and the TCM subsystem are in `Control core and TCM subsystem, 2026-12-19`_. The specification's target for this release, at least +250 ps before placement in
 both configurations, is therefore not yet shown (known-issues list).
 
 What was not run
