@@ -41,8 +41,12 @@ signal                   direction  meaning
                                     this requester is outstanding
 ``req_i[r]``             in         ``idscp_reg_req_t``: address in the peripheral region,
                                     write, byte enables, write data, src
+``req_tag_i[r]``         in         request tag (``RegTagW`` bits), held with the request
 ``rsp_valid_o[r]``       out        response, one or more cycles after acceptance
 ``rsp_o[r]``             out        ``idscp_reg_rsp_t``: read data, err
+``rsp_tag_o[r]``         out        the tag of the request the response answers (kept per
+                                    requester from its acceptance; valid with
+                                    ``rsp_valid_o[r]``)
 ``err_event_o[r]``       out        ``ErrSrcPeriph`` event, one cycle after an err response
                                     to requester *r*, with the request address and requester
 =======================  =========  =========================================================
