@@ -47,7 +47,12 @@ Missed targets
 * Setup margin at 400 MHz: the specification's synthesis target for this release is a worst
   setup slack of at least +250 ps before placement in both configurations. The last whole-top
   figure is in the synthesis page with the commit it was measured at; bringup-min was not
-  synthesized whole.
+  synthesized whole. Units alone (server-main, 2026-12-19): ``make synth UNIT=idscp_ctrl_core``
+  +189.2 ps, limited by the testbench-only ``trace_o`` (every other endpoint +278.5 ps), and
+  ``make synth UNIT=idscp_tcm`` +201.6 ps, a port-to-port path (control-core address to the
+  compute port's ready) with the unit SDC's 30 % budget at both ends. The top-level paths of
+  the control core into and through the TCM are estimated from the unit runs at +255 ps to
+  +323 ps, not measured at the top level.
 
 * Continuous integration: ``.ci/run`` (set-up, ``make lint``, ``make test``, ``make elab``) took
   16.5 minutes on an 8-core machine, against the aim of ten; most of it is the C++ build of the
@@ -78,19 +83,31 @@ Limitations found in review and by the tests
 * Compute issue: a hart flushed by a decision of the load-store response (replay, access fault,
   FENCE.I) can still win that cycle's issue slot, which is then wasted; the issue select with the
   flushed-hart mask is estimated near 2.3 ns, not yet synthesized.
-* A control-core access to a register target that never answers ends after ``mtimeout`` cycles
-  with an access fault and an error record, but the core allows one register request
-  outstanding, so every later register access also times out: the core keeps running, its
-  register port does not recover until reset. An AXI4 request already presented is never
-  withdrawn; the time-out covers only the wait for its response.
-* TCM: an upset caught in the held write of a bank replaces the error event of the access behind
-  it in the same cycle, so that event is not logged.
+* A control-core register access to a target that never answers is abandoned after
+  ``mtimeout`` cycles and the core's register port proceeds with another request tag (the
+  control-core page, "Access time-out"), but at the top level the peripheral crossbar keeps one
+  request outstanding per requester: it accepts no further request of the control core until the
+  dead target answers, so there every later register access still times out in its request
+  phase (an access fault and a record each, no hang). The crossbar part (accepting requests to
+  other targets while one is abandoned, with two targets answering one requester in the same
+  cycle) is not built; the core's rule is tested in the core testbench only (``ctrl_timeout``).
+  After four abandoned accesses with no late answer the core itself holds register requests
+  back. An AXI4 request already presented is never withdrawn; the time-out covers only the wait
+  for its response.
 * Data cache: a double-bit error that stays in the RAM (stuck cells) makes the access refetch
   and log a correctable record on every try; the hart makes no progress.
 * Data cache: a store lost to a store-buffer parity error stays visible to loads until the sweep
   that follows it ends.
-* A compute-hart store to ITCM addresses 0x0 to 0x1C was seen by the load-store unit's testbench
-  to raise no firewall event; not investigated.
+* A compute-hart store to ITCM addresses 0x0 to 0x1C was reported by the load-store unit's
+  testbench to raise no firewall event. Not reproduced: at the TCM's ports ``tcm_fw_low`` refuses
+  and reports every compute write of every size and every AMO to 0x00-0x3C, and the load-store
+  unit's testbench with the TCM subsystem, in a scratch copy with 192 stores of every size by
+  all harts to 0x00-0x3C, saw 192 faults and 192 firewall events. The load-store unit decodes
+  those addresses as ITCM and sends plain stores to the TCM. Those addresses are what that
+  testbench's generator makes from an unset hot-line table (zero plus 0 to 7 words); an AMO, LR
+  or SC there faults in the load-store unit without reaching the TCM (as the load-store unit
+  page specifies), so it raises no firewall event, which that testbench accepts. The original
+  stimulus is not known.
 * The watchdog's refused accesses are logged twice: by the crossbar (``ErrSrcPeriph``) and by the
   watchdog (``ErrSrcWatchdog`` access record). A write-through store that receives SLVERR or
   DECERR is likewise reported by the load-store unit and by the AXI4 manager.
@@ -109,7 +126,6 @@ Limitations found in review and by the tests
 * ``BENCH ctq_broadcast_cycles`` is measured with the harts running a loop and with the harts
   waiting in WFI; a hart held quiesced by the hart run controller does not fetch its restart pc
   until firmware clears ``QUIESCE``, so that case is not measured.
-* The triplicated reset synchronizer has no committed test of its own.
 * QEMU stands in for Spike as the independent instruction-set simulator. Programs whose
   behaviour is outside QEMU's model (the RV32E register limit, trapping misaligned accesses,
   poison, the firewall, testbench devices, interrupts) are compared with the reference model
