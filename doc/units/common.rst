@@ -55,6 +55,14 @@ The port lists below are binding for the units that instantiate the cells.
   ``clk_i, rst_ni, test_mode_i, rst_no``. Asynchronous assertion, synchronous release after
   two edges; in test mode the output is the input reset.
 
+``idscp_rst_sync_tmr``
+  ``clk_i, rst_ni, test_mode_i, rst_no``. Three independent two-flop chains of
+  ``idscp_rst_sync``, all reset by ``rst_ni``; ``rst_no`` is their bitwise majority, so it is
+  asserted only while two or three chains are in reset: one chain released early during a
+  reset, or dropped back to reset while the domain runs, does not move the output. Assertion
+  immediate (through the voter); release on the second edge after ``rst_ni`` rises, as for
+  ``idscp_rst_sync``; in test mode the output is the input reset.
+
 ``idscp_pulse_sync``
   ``src_clk_i, src_rst_ni, src_pulse_i, dst_clk_i, dst_rst_ni, dst_pulse_o``. Toggle-based
   single-cycle pulse transfer; source pulses must be at least three destination cycles apart.
@@ -108,6 +116,7 @@ idscp_arb_rr          combinational grant; the priority mask moves on the edge a
 idscp_arb_fixed       combinational
 idscp_sync_2ff        two to three destination edges
 idscp_rst_sync        assertion immediate; release on the second edge after ``rst_ni`` rises
+idscp_rst_sync_tmr    as ``idscp_rst_sync``, through the majority voter
 idscp_pulse_sync      two to three destination edges; source pulses at least three
                       destination cycles apart
 idscp_cdc_handshake   source accept to ``dst_valid_o``: two to three destination edges;
@@ -228,5 +237,7 @@ forced upset of one TMR copy, with the mismatch seen and the copy scrubbed on th
 (``dv/tb/secded``, ``tmr_reg``); the FIFO, registered and fall-through, against a queue model
 with random push, pop and flush (``dv/tb/cells``, ``fifo``); the round-robin rotation and the
 fixed priority (``dv/tb/cells``, ``arb``); the pulse synchronizer and the four-phase handshake
-between unrelated clocks (``cdc``, ``cdc_fast_dst``) and the reset synchronizer (``rst_sync``).
+between unrelated clocks (``cdc``, ``cdc_fast_dst``), the reset synchronizer (``rst_sync``) and
+the triplicated reset synchronizer, with one chain forced wrong outvoted and two not
+(``rst_sync_tmr``).
 No committed test simulates the asap7 RAM wrappers with the macro models.

@@ -366,10 +366,11 @@ MEM/WB (``idscp_ctrl_mem_stage``)
   ID and the fetch queue through the registered redirect. The port drivers and the response select
   are ``idscp_ctrl_mem_ports``. The trigger compares (a 31-bit and a 30-bit equality per trigger
   and a byte select) run beside the PMP check and join the first-cycle decision with one more
-  gate; the time-out gate on the register request valid is a 16-bit equality of two flops, also
-  beside the PMP check (see `Timing notes`_ for the measured arrivals). Longest paths: data PMP
-  check against the registered care masks (masked equality or tree comparator, priority select),
-  misalignment and region decode, the first-cycle decision and the port decode to the request
+  gate; the time-out gate on the register request valid is a 16-bit equality of two flops and
+  the owed flag of the current tag (a 4:1 mux of flops), also beside the PMP check (see
+  `Timing notes`_ for the measured arrivals). Longest paths: data PMP check against the
+  registered care masks (masked equality or tree comparator, priority select), misalignment
+  and region decode, the first-cycle decision and the port decode to the request
   valid of a port. As written this is about 20 gate levels; synthesized alone (``syn/unit.sdc``,
   slow corner, before placement) ``d_req_valid_o`` and ``reg_req_valid_o`` arrive at 1.24 ns and
   the AXI4 valids at 1.28 ns (1.42 ns and 1.44 ns with the serial trailing-ones mask). The mapper
@@ -418,6 +419,11 @@ interrupt line to trap                     1 (``mip`` register), then at the fir
 
 Timing notes
 ~~~~~~~~~~~~
+
+The latest figures (``make synth UNIT=idscp_ctrl_core``, 2026-12-19, with the register-port
+tags): the synthesis page, "Control core and TCM subsystem, 2026-12-19" (worst slack +189.2 ps
+at the testbench-only ``trace_o``, ``d_req_valid_o`` at 1385 ps, the load-data register through
+the branch compare into ``u_fe_pc_q`` at 1721 ps). The figures below are older.
 
 ``idscp_ctrl_core`` synthesized alone (``make synth UNIT=idscp_ctrl_core``,
 server-main, slow corner, before placement, every port delayed by 30 % of the 2.5 ns period):
@@ -722,6 +728,18 @@ What ran, on the RTL as it stands:
   its own answer, the late answer taken with the time-out disabled, a register target that
   never answers; each event checked for source, address, syndrome and delay). ``ctrl_tmr_inject``
   now checks that ``mtmrerr`` counts exactly the three forced upsets.
+* After the register-port tag rule (2026-12-19): ``python3 dv/run_tests.py --tb ctrl_core``,
+  all 58 lines pass; ``ctrl_timeout`` now also has three dead-target reads with accesses to
+  other targets succeeding after each, a late answer arriving while the next access waits for
+  its own, and the access held back with all four tags owed. On a copy of the tree with the
+  register request held back while any tag is owed (the rule of the day before), ``ctrl_timeout``
+  failed in both configurations. The random programs with three locked PMP entries
+  (``ctrl_rand_*``) pass, and fail on a copy with the lock not applied to machine mode (the test
+  plan, "Programs and start-up code"). ``make elab``: the TMR check passes with the figures
+  above; ``make lint``: passing. ``make synth UNIT=idscp_ctrl_core``: the synthesis page,
+  "Control core and TCM subsystem, 2026-12-19". At the top level the peripheral crossbar still
+  keeps one request outstanding per requester (known-issues list), so the recovery is shown in
+  the core testbench only.
 
 Not run: coverage, formal proofs of the core's control blocks, layout, the debug module driving
 the debug port (not yet wired at the top level), AXI4 B/R responses arriving with other IDs,

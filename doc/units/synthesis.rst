@@ -275,8 +275,9 @@ the debug module and the restart, scrubber and injection logic came after the ru
 none of the figures above includes them, and the whole top has not been timed with them.
 ``make synth UNIT=idscp_ctrl_core`` on the control core with its triggers, time-out and voter
 self-test gave a worst slack of +162.7 ps (59,000 cells, up from about 46,200); the later runs
-of the control core and the TCM subsystem are in `Control core and TCM subsystem, 2026-12-19`_. The specification's target for this release, at least +250 ps before placement in
-both configurations, is therefore not yet shown (known-issues list).
+of the control core and the TCM subsystem are in `Control core and TCM subsystem,
+2026-12-19`_. The specification's target for this release, at least +250 ps before placement
+in both configurations, is therefore not yet shown (known-issues list).
 
 What was not run
 ----------------

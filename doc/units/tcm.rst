@@ -202,17 +202,17 @@ compute     ``cmp_d``, ``cmp_if`` (round-robin)            ``cmp_d``
 scrubber    background scrubber (last; first when urgent)  background scrubber
 ==========  =============================================  ==============================
 
-The control core has fixed priority (its data port over its fetch port), then the AXI4
-subordinate, then the compute ports. The group order of a cycle is a register, decided at the end
-of the cycle before from the next-state counter and owed turn, so a new ``starve_limit`` applies
-from the cycle after it is presented and the configuration never reaches a ``req_ready``. The anti-starvation counter of a bank counts the cycles in
-which a compute request to that bank was denied since the last compute grant to that bank
-(cycles without a compute request leave it unchanged, so a requester that withdraws and retries
-keeps its count); a compute grant clears it. The counter saturates at 255. Let *L* be
-``cfg_i.starve_limit``, where 0 is taken as 1 (a limit of 0 would let a streaming compute port
-deny the control core without bound). While the counter is at or above *L*, the compute group is
-served before the fixed group, except that after a compute grant that beat a fixed request (a
-*starvation grant*) the fixed group is owed a turn: the compute group does not go first again
+The control core has fixed priority (its data port over its fetch port), then the AXI4 subordinate,
+then the compute ports. The group order of a cycle is a register, decided at the end of the cycle
+before from the next-state counter and owed turn, so a new ``starve_limit`` applies from the cycle
+after it is presented and the configuration never reaches a ``req_ready``. The anti-starvation
+counter of a bank counts the cycles in which a compute request to that bank was denied since the
+last compute grant to that bank (cycles without a compute request leave it unchanged, so a requester
+that withdraws and retries keeps its count); a compute grant clears it. The counter saturates at
+255. Let *L* be ``cfg_i.starve_limit``, where 0 is taken as 1 (a limit of 0 would let a streaming
+compute port deny the control core without bound). While the counter is at or above *L*, the compute
+group is served before the fixed group, except that after a compute grant that beat a fixed request
+(a *starvation grant*) the fixed group is owed a turn: the compute group does not go first again
 until the fixed group has been granted in a cycle where both groups request. So:
 
 * a compute port waits at most *L* denied cycles in which the bank is free, plus the cycles the
@@ -658,6 +658,12 @@ What was run
   - Not covered by a test: an injection armed during the zero fill, an injection into a
     read-modify-write or write-back, the held-state parity of the byte enables and AMO
     operation, and an upset of the triplicated registers (the voting cell has its own test).
-* Not run: formal proofs, coverage, layout. Synthesis timing of the unit alone: the
-  ``idscp_tcm`` row of the synthesis page (``make synth UNIT=idscp_tcm``); not rerun since these
-  additions.
+* After the held-state event register, the registered group order and the two new tests
+  (2026-12-19): ``python3 dv/run_tests.py --tb tcm`` (both configurations): all 22 pass, among
+  them ``tcm_upset_collide`` and ``tcm_fw_low``. ``tcm_upset_collide`` was run on a copy of the
+  tree with the bank of the day before (the pending-write upset taking the event register
+  before the access behind it) and failed in both configurations (B's correctable event not
+  seen), as it must. ``make lint`` and ``make elab``: passing.
+  ``make synth UNIT=idscp_tcm``: the rows of the synthesis page ("Control core and TCM
+  subsystem, 2026-12-19"); +201.6 ps, short of the specification's +250 ps (known-issues list).
+* Not run: formal proofs, coverage, layout.

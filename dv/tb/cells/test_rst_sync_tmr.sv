@@ -1,4 +1,4 @@
-// Test rst_sync_tmr: the triplicated reset synchronizer (specification: common cells page,
+// Test rst_sync_tmr: the triplicated reset synchronizer (specification: the common cells page,
 // idscp_rst_sync_tmr). Timing, as for idscp_rst_sync: the reset input is asserted and released
 // at random times, unaligned to the clock; rst_no falls at once with the input, stays low
 // through the first rising edge after the release and is high after the second; in test mode
