@@ -48,11 +48,10 @@ Missed targets
   setup slack of at least +250 ps before placement in both configurations. The last whole-top
   figure is in the synthesis page with the commit it was measured at; bringup-min was not
   synthesized whole. Units alone (server-main, 2026-12-19): ``make synth UNIT=idscp_ctrl_core``
-  +189.2 ps, limited by the testbench-only ``trace_o`` (every other endpoint +278.5 ps), and
-  ``make synth UNIT=idscp_tcm`` +201.6 ps, a port-to-port path (control-core address to the
-  compute port's ready) with the unit SDC's 30 % budget at both ends. The top-level paths of
-  the control core into and through the TCM are estimated from the unit runs at +255 ps to
-  +323 ps, not measured at the top level.
+  +189.2 ps, limited by the testbench-only ``trace_o`` (every other endpoint +278.5 ps);
+  ``make synth UNIT=idscp_tcm`` +311.1 ps. The top-level paths of the control core into and
+  through the TCM are estimated from the unit runs at +282 ps to +531 ps, not measured at the
+  top level.
 
 * Continuous integration: ``.ci/run`` (set-up, ``make lint``, ``make test``, ``make elab``) took
   16.5 minutes on an 8-core machine, against the aim of ten; most of it is the C++ build of the

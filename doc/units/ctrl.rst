@@ -37,8 +37,8 @@ idscp_ctrl_mul.sv           two-cycle multiplier
 idscp_ctrl_div.sv           1-bit-per-cycle divider
 idscp_ctrl_ex_stage.sv      EX: the ID/EX register, forwarding, ALU, branch resolution,
                             multiply/divide
-idscp_ctrl_mem_guard.sv     access time-out of register-port and AXI4 accesses, and the
-                            count and drop of late responses
+idscp_ctrl_mem_guard.sv     access time-out of register-port and AXI4 accesses, the
+                            register request tags, and the count and drop of late responses
 idscp_ctrl_mem_ports.sv     MEM/WB port drivers (TCM data, register, AXI4) and response
                             select, with the AW/W handshake flags
 idscp_ctrl_trig.sv          trigger match of the instruction in MEM/WB (combinational)

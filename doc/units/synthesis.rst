@@ -201,17 +201,25 @@ make target.
      - +929.3
      - ``cfg_i[24]`` (``starve_limit``) to ``sub_req_ready_o``: the starvation compare in the
        grant path
-   * - ``idscp_tcm``, after
+   * - ``idscp_tcm``, registered group order
      - 13,376 (24)
      - 1,728 + 80,500
-     - **+201.6**
+     - +201.6
      - +903.5
      - ``ctrl_d_req_i[84]`` (address) to ``cmp_d_req_ready_o``: the control core's bank
        decode, the DTCM bank arbiter and the compute port's ready, both ends at the 30 %
        port budget
+   * - ``idscp_tcm``, after (flat per-bank decode)
+     - 13,678 (24)
+     - 1,753 + 80,500
+     - **+311.1**
+     - +841.7
+     - ``cmp_d_req_i[103]`` to ``ctrl_d_req_ready_o``: the compute port's bank decode, the
+       bank arbiter and the control core's ready, both ends at the 30 % port budget
 
 The paths that the control core and the TCM subsystem form at the top level, taken apart at the
-units' ports (after the changes; arrivals in ps from the clock edge, port budgets removed):
+units' ports (the last runs of both units; arrivals in ps from the clock edge, port budgets
+removed):
 
 .. list-table::
    :header-rows: 1
@@ -222,21 +230,20 @@ units' ports (after the changes; arrivals in ps from the clock edge, port budget
    * - control-core data PMP check into the TCM request and back to the fetch ready:
        ``d_req_valid_o``, TCM ``ctrl_d_req_valid_i`` to ``ctrl_if_req_ready_o``, core
        ``if_req_ready_i`` to the fetch address and request registers
-     - 1385.4 (flop to ``d_req_valid_o``), 318.4, 429.7
-     - 2133.5 against 2456.7: **+323 ps, estimated**
+     - 1385.4 (flop to ``d_req_valid_o``), 110.2, 429.7
+     - 1925.3 against 2456.7: **+531 ps, estimated**
    * - control-core data request valid into the TCM macros: ``d_req_valid_o``, TCM
        ``ctrl_d_req_valid_i`` to the macros' ``we_in`` (grant, write-enable select, macro bank
-       decode; its last gate, one NAND2 driving nine macro pins, is 277 ps, which the layout
-       flow resizes)
-     - 1385.4, 809.5 (``addr_in`` 756.6, ``wd_in`` 729.5, ``ce_in`` 689.2)
-     - 2194.9 against 2450.0: **+255 ps, estimated**
+       decode, and a last gate driving nine macro pins that the layout flow resizes)
+     - 1385.4, 782.1 (``addr_in`` 741.7, ``wd_in`` 693.9, ``ce_in`` 669.1)
+     - 2167.5 against 2450.0: **+282 ps, estimated**
    * - control-core request fields (from the EX/MEM register) into the TCM macros:
        ``ctrl_d_req_i`` to the macro pins
-     - 1081.7 after the field leaves its flop (about 150 with the voter)
-     - about 1230 against 2450.0: about +1.2 ns, estimated
+     - 989.9 after the field leaves its flop (about 150 with the voter)
+     - about 1140 against 2450.0: about +1.3 ns, estimated
    * - compute data request valid into the TCM macros: TCM ``cmp_d_req_valid_i`` to the macro
        pins
-     - 765.9 (the load-store unit's part was not measured here)
+     - 753.0 (the load-store unit's part was not measured here)
      - not summed
    * - control-core EX loop: load data register (``u_mw_rsp_q``, after the lane select) through
        the load alignment, forwarding, branch compare and taken decision into the front-end
@@ -246,14 +253,14 @@ units' ports (after the changes; arrivals in ps from the clock edge, port budget
 
 So every path that the specification's target names meets +250 ps in these estimates, but the
 sums are not a measurement of the top level (no ``make synth`` of ``idscp_top`` was run for
-them), and the unit runs themselves miss the target: the control core by its testbench-only
-trace port (its worst endpoint other than ``trace_o`` has +278.5 ps, *query*: ``axi_req_o``
-after the data PMP check; ``d_req_valid_o`` +364.6, ``reg_req_valid_o`` +363.0), the TCM
-subsystem by a
-port-to-port path whose two ends carry the unit SDC's 30 % budgets (at the top level the
-control core's request fields come from flops). The group order of the TCM bank arbiters is
-now a register (the TCM page, "Arbitration"), which removed ``cfg_i`` from every ready path
-(+49.7 ps on the unit's worst slack).
+them). The TCM subsystem alone now meets the target (+311.1 ps): its bank arbiters' group order
+is a register (the TCM page, "Arbitration"), which removed ``cfg_i`` from every ready path, and
+each bank's target decode is one flat AND of the region compare, that bank's strobe rules and
+the firewall (no ``addr[2]`` mux and no shared error term before the arbiters), which took the
+control core's valid to its fetch ready through the unit from 318.4 ps to 110.2 ps. The control
+core alone misses it by its testbench-only trace port (its worst endpoint other than ``trace_o``
+has +278.5 ps, *query*: ``axi_req_o`` after the data PMP check; ``d_req_valid_o`` +364.6,
+``reg_req_valid_o`` +363.0).
 
 Failing paths
 -------------

@@ -665,5 +665,6 @@ What was run
   before the access behind it) and failed in both configurations (B's correctable event not
   seen), as it must. ``make lint`` and ``make elab``: passing.
   ``make synth UNIT=idscp_tcm``: the rows of the synthesis page ("Control core and TCM
-  subsystem, 2026-12-19"); +201.6 ps, short of the specification's +250 ps (known-issues list).
+  subsystem, 2026-12-19"): +201.6 ps with the registered group order, +311.1 ps after the
+  per-bank target decode was flattened (the same rules; all 22 tests pass on it).
 * Not run: formal proofs, coverage, layout.

@@ -176,9 +176,8 @@ module idscp_tcm
     logic        in_private;
     logic        is_amo;
     logic        is_write;
-    logic [ 3:0] other_be;
-    logic        dtcm_shape_bad;
-    logic        unreachable;
+    logic        shape_bad_lo;  // a DTCM bank-0 write or AMO with strobes it cannot take
+    logic        shape_bad_hi;  // the same for bank 1
     logic        fw;
     logic        bad;
     logic        dec_itcm;
@@ -202,18 +201,23 @@ module idscp_tcm
     assign port_dtcm_idx[p] = addr[3+:DtcmIdxW];
 
     // The DTCM takes at most 32 bits, inside the half that addr[2] selects; AMOs the whole
-    // word.
+    // word. Each bank's shape check uses its own half (no addr[2] mux on the decode path).
     assign port_half_be[p] = addr[2] ? be[7:4] : be[3:0];
-    assign other_be = addr[2] ? be[3:0] : be[7:4];
-    assign dtcm_shape_bad = is_write && ((other_be != '0) || (is_amo && (port_half_be[p] != 4'hF)));
+    assign shape_bad_lo = is_write && ((be[7:4] != '0) || (is_amo && (be[3:0] != 4'hF)));
+    assign shape_bad_hi = is_write && ((be[3:0] != '0) || (is_amo && (be[7:4] != 4'hF)));
 
-    assign unreachable = !(in_itcm || (PortDtcmReach[p] && in_dtcm));
+    // The target of a request, each bank's term a flat AND of the region compare, its own
+    // rules and the firewall; the ITCM and DTCM regions are disjoint, so a request that no
+    // bank takes is an error request (bad). The same rules as: err when outside every TCM the
+    // port reaches, an AMO to the ITCM, a DTCM write with strobes outside its half or an AMO
+    // with partial strobes, or a firewall violation.
     assign fw = PortFirewall[p] && ((in_itcm && is_write) || in_private);
-    assign bad = fw || unreachable || (in_itcm && is_amo) || (in_dtcm && dtcm_shape_bad);
-
-    assign dec_itcm = !bad && in_itcm;
-    assign dec_dtcm0 = !bad && in_dtcm && !addr[2];
-    assign dec_dtcm1 = !bad && in_dtcm && addr[2];
+    assign dec_itcm = in_itcm && !is_amo && !(PortFirewall[p] && is_write);
+    assign dec_dtcm0 = PortDtcmReach[p] && in_dtcm && !addr[2] && !shape_bad_lo &&
+                       !(PortFirewall[p] && in_private);
+    assign dec_dtcm1 = PortDtcmReach[p] && in_dtcm && addr[2] && !shape_bad_hi &&
+                       !(PortFirewall[p] && in_private);
+    assign bad = !(dec_itcm || dec_dtcm0 || dec_dtcm1);
 
     assign port_fw[p] = port_req_valid[p] && fw;
     assign port_bad[p] = port_req_valid[p] && bad;
