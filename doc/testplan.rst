@@ -951,7 +951,9 @@ Common cells (``dv/tb/cells``)
   forced released for one cycle while the reset is held, and in another one chain is forced
   back to reset for one cycle while the domain runs: the output must not move in either case,
   nor after the force is released. Two chains forced to reset together must assert the output
-  (a majority, not an OR), and it must be released again one edge after the force ends.
+  (a majority, not an OR), and it must be released again one edge after the force ends. On a
+  copy of the tree with the voter replaced by an AND of the three chains (reset while any chain
+  is in reset), the test failed at its first upset while the domain runs.
 
 TCM subsystem (``dv/tb/tcm``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1035,7 +1037,9 @@ port is allowed as a scrubber grant or write-back.
   byte, half-word, word and double-word stores and an AMO to each word, on ``cmp_if`` a write to
   each 64-bit word. Each must be answered with ``err`` and raise one ``ErrSrcFirewall`` event
   with its address and requester (the count is checked too); control-core reads then see the
-  words unchanged and compute reads of them raise nothing.
+  words unchanged and compute reads of them raise nothing. On a copy of the tree whose firewall
+  let compute writes to ``0x00``-``0x1F`` through, the test failed in both configurations (the
+  design's own firewall assertion ``fw_itcm_write_a`` stopped it first).
 
 AXI4 subordinate (``dv/tb/axi_sub``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
