@@ -37,8 +37,8 @@ idscp_ctrl_mul.sv           two-cycle multiplier
 idscp_ctrl_div.sv           1-bit-per-cycle divider
 idscp_ctrl_ex_stage.sv      EX: the ID/EX register, forwarding, ALU, branch resolution,
                             multiply/divide
-idscp_ctrl_mem_guard.sv     access time-out of register-port and AXI4 accesses, and the
-                            count and drop of late responses
+idscp_ctrl_mem_guard.sv     access time-out of register-port and AXI4 accesses, the
+                            register request tags, and the count and drop of late responses
 idscp_ctrl_mem_ports.sv     MEM/WB port drivers (TCM data, register, AXI4) and response
                             select, with the AW/W handshake flags
 idscp_ctrl_trig.sv          trigger match of the instruction in MEM/WB (combinational)
@@ -92,13 +92,18 @@ TCM data port (to ``ctrl_d``)
 
 Register port (private port to the peripheral crossbar)
   ``reg_req_valid_o``, ``reg_req_ready_i``, ``reg_req_o`` (``idscp_reg_req_t``),
-  ``reg_rsp_valid_i``, ``reg_rsp_i`` (``idscp_reg_rsp_t``). Accesses to the peripheral region:
-  word-aligned ``addr``, byte enables, data replicated in the word, ``src.kind = SrcCtrl``.
-  One request outstanding; any response latency of one cycle or more. ``err`` is an access
-  fault. Sub-word loads take their bytes from the returned word by address bits 1:0.
-  An access may end by time-out (see `Access time-out`_): a request not yet accepted is then
-  withdrawn, and the response of one already accepted is awaited before the next register
-  request and dropped when it comes.
+  ``reg_req_tag_o[RegTagW-1:0]``, ``reg_rsp_valid_i``, ``reg_rsp_i`` (``idscp_reg_rsp_t``),
+  ``reg_rsp_tag_i[RegTagW-1:0]`` (``idscp_pkg::RegTagW`` = 2). Accesses to the peripheral
+  region: word-aligned ``addr``, byte enables, data replicated in the word,
+  ``src.kind = SrcCtrl``. ``reg_req_tag_o`` comes from a flop and is stable with the request;
+  the interconnect returns it on ``reg_rsp_tag_i`` with the response to that request. One
+  access in progress; any response latency of one cycle or more. ``err`` is an access fault.
+  Sub-word loads take their bytes from the returned word by address bits 1:0. An access may
+  end by time-out (see `Access time-out`_): a request not yet accepted is then withdrawn; one
+  already accepted is abandoned, its response (if it ever comes) is recognized by its tag and
+  dropped, and the next register access proceeds at once with another tag. So the core may
+  have up to four register requests outstanding, at most one of them not abandoned; responses
+  to different requests may come in any order.
 
 AXI4 client port (to the AXI4 manager)
   ``axi_req_o`` (``axi_mgr_req_t``), ``axi_rsp_i`` (``axi_mgr_rsp_t``). Device- and
@@ -361,10 +366,11 @@ MEM/WB (``idscp_ctrl_mem_stage``)
   ID and the fetch queue through the registered redirect. The port drivers and the response select
   are ``idscp_ctrl_mem_ports``. The trigger compares (a 31-bit and a 30-bit equality per trigger
   and a byte select) run beside the PMP check and join the first-cycle decision with one more
-  gate; the time-out gate on the register request valid is a 16-bit equality of two flops, also
-  beside the PMP check (see `Timing notes`_ for the measured arrivals). Longest paths: data PMP
-  check against the registered care masks (masked equality or tree comparator, priority select),
-  misalignment and region decode, the first-cycle decision and the port decode to the request
+  gate; the time-out gate on the register request valid is a 16-bit equality of two flops and
+  the owed flag of the current tag (a 4:1 mux of flops), also beside the PMP check (see
+  `Timing notes`_ for the measured arrivals). Longest paths: data PMP check against the
+  registered care masks (masked equality or tree comparator, priority select), misalignment
+  and region decode, the first-cycle decision and the port decode to the request
   valid of a port. As written this is about 20 gate levels; synthesized alone (``syn/unit.sdc``,
   slow corner, before placement) ``d_req_valid_o`` and ``reg_req_valid_o`` arrive at 1.24 ns and
   the AXI4 valids at 1.28 ns (1.42 ns and 1.44 ns with the serial trailing-ones mask). The mapper
@@ -413,6 +419,11 @@ interrupt line to trap                     1 (``mip`` register), then at the fir
 
 Timing notes
 ~~~~~~~~~~~~
+
+The latest figures (``make synth UNIT=idscp_ctrl_core``, 2026-12-19, with the register-port
+tags): the synthesis page, "Control core and TCM subsystem, 2026-12-19" (worst slack +189.2 ps
+at the testbench-only ``trace_o``, ``d_req_valid_o`` at 1385 ps, the load-data register through
+the branch compare into ``u_fe_pc_q`` at 1721 ps). The figures below are older.
 
 ``idscp_ctrl_core`` synthesized alone (``make synth UNIT=idscp_ctrl_core``,
 server-main, slow corner, before placement, every port delayed by 30 % of the 2.5 ns period):
@@ -523,14 +534,32 @@ fault (``mtval`` the address) and ``err_timeout_o`` pulses:
   so an AXI4 access waits for its request handshakes however long the manager takes (the
   manager's outstanding limit bounds that).
 
-A time-out after acceptance leaves a response owed (``u_mw_late_q``): one on the register port, up
-to 2 per AXI4 channel. An owed response is dropped when it comes and never taken as the answer to a
-later access. While a register response is owed, the next register request is held back (one
-outstanding per requester), so a register target that never answers keeps the core's register port
-blocked: every later register access times out in its request phase. A new AXI4 access may be issued
-while responses are owed (its answer comes after them, same ID); with 2 owed on its channel (the
-AXI4 manager buffers two responses per channel for the control core and would not accept it) it is
-held back and may time out there. The reset value 1024 covers the slowest legal register target and
+A time-out after acceptance leaves a response owed (``u_mw_late_q``). An owed response is dropped
+when it comes and never taken as the answer to a later access.
+
+Register port: the tag rule. The core keeps a current tag (2 bits) and one owed flag per tag
+value (``u_mw_late_q``, reset: tag 0, nothing owed). Every register request carries the current
+tag.
+
+* A register access that times out after acceptance is abandoned: its tag is marked owed, and
+  the current tag moves to the lowest tag that is not owed, in the same edge. The next register
+  access (to any target) is sent at once with that tag.
+* A response whose tag is owed is a late one: it is dropped (it reaches neither the register
+  file nor a trap), and its tag is no longer owed. This holds whenever it comes, also while a
+  later access waits for its own answer.
+* Only a response with the current tag, while the access waits for it, answers the access. A
+  response with a tag that is neither owed nor current is a protocol error of the interconnect
+  (an assertion).
+* With all four tags owed (four abandoned accesses whose targets never answered), the register
+  request is held back: every later register access times out in its request phase (an access
+  fault, no request sent) until a late response frees a tag or the core is reset. Software sees
+  each time-out as an access fault with an error record, so nothing is lost silently.
+
+A register target that never answers therefore costs one tag, not the register port. AXI4: up
+to 2 responses owed per channel. A new AXI4 access may be issued while responses are owed (its
+answer comes after them, same ID); with 2 owed on its channel (the AXI4 manager buffers two
+responses per channel for the control core and would not accept it) it is held back and may time
+out there. The reset value 1024 covers the slowest legal register target and
 the AXI4 latencies the SoC specifies; software lowers it or disables it (0). TCM accesses are not
 timed (the TCM subsystem answers one cycle after acceptance and bounds the wait for acceptance
 itself).
@@ -575,7 +604,9 @@ Register instances
 ~~~~~~~~~~~~~~~~~~
 
 The 75 ``idscp_tmr_reg`` instances of the core (``<core>`` is the instance path of
-``idscp_ctrl_core``), 2269 architectural bits in both configurations. Each instance holds the
+``idscp_ctrl_core``), 2274 architectural bits in both configurations. ``u_mw_late_q`` holds,
+from its most significant bit, the four register-tag owed flags, the current register tag, and
+the owed AXI4 R and B counts (2 bits each). Each instance holds the
 named register or a packed group of registers with the same enable, in the order of its
 ``d_i`` concatenation in the source (the struct layout for ``u_ex_insn_q`` and
 ``u_mw_insn_q``: ``ctrl_ex_t`` and ``ctrl_mw_t`` in ``idscp_ctrl_pkg``).
@@ -654,7 +685,7 @@ instance                                               bits
 ``<core>.u_mem_stage.u_mw_insn_q``                     194
 ``<core>.u_mem_stage.u_mw_rsp_q``                      33
 ``<core>.u_mem_stage.u_mw_state_q``                    4
-``<core>.u_mem_stage.u_ports.u_guard.u_mw_late_q``     5
+``<core>.u_mem_stage.u_ports.u_guard.u_mw_late_q``     10
 ``<core>.u_mem_stage.u_ports.u_guard.u_mw_timeout_q``  16
 ``<core>.u_mem_stage.u_ports.u_mw_axi_done_q``         2
 ``<core>.u_mismatch_q``                                2
@@ -673,7 +704,7 @@ What ran, on the RTL as it stands:
   parts on which QEMU follows this page and is compared with QEMU too.
 * Verilator ``-Wall`` and slang on ``idscp_ctrl_core``, Yosys ``check -assert`` with no
   latch, and the TMR check of ``make elab`` (after ``opt -full`` and ``opt_merge
-  -share_all``): 75 registers, 6807 flop bits, 2269 voted bits, three copies each.
+  -share_all``): 75 registers, 6822 flop bits, 2274 voted bits, three copies each.
   ``verible-verilog-format --flagfile=lint/verible_format.flags --verify`` passes on every
   file of ``rtl/ctrl``; ``verible-verilog-lint`` with ``lint/verible.rules`` reports nothing.
 * Among the committed tests (run by ``make test``): ``ctrl_tmr_inject`` forces one copy of a
@@ -697,6 +728,18 @@ What ran, on the RTL as it stands:
   its own answer, the late answer taken with the time-out disabled, a register target that
   never answers; each event checked for source, address, syndrome and delay). ``ctrl_tmr_inject``
   now checks that ``mtmrerr`` counts exactly the three forced upsets.
+* After the register-port tag rule (2026-12-19): ``python3 dv/run_tests.py --tb ctrl_core``,
+  all 58 lines pass; ``ctrl_timeout`` now also has three dead-target reads with accesses to
+  other targets succeeding after each, a late answer arriving while the next access waits for
+  its own, and the access held back with all four tags owed. On a copy of the tree with the
+  register request held back while any tag is owed (the rule of the day before), ``ctrl_timeout``
+  failed in both configurations. The random programs with three locked PMP entries
+  (``ctrl_rand_*``) pass, and fail on a copy with the lock not applied to machine mode (the test
+  plan, "Programs and start-up code"). ``make elab``: the TMR check passes with the figures
+  above; ``make lint``: passing. ``make synth UNIT=idscp_ctrl_core``: the synthesis page,
+  "Control core and TCM subsystem, 2026-12-19". At the top level the peripheral crossbar still
+  keeps one request outstanding per requester (known-issues list), so the recovery is shown in
+  the core testbench only.
 
 Not run: coverage, formal proofs of the core's control blocks, layout, the debug module driving
 the debug port (not yet wired at the top level), AXI4 B/R responses arriving with other IDs,

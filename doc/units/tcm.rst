@@ -169,7 +169,9 @@ lowest quarter of the DTCM) is not performed. It is answered with ``err`` one cy
 reported on its port's firewall event output in that same cycle: ``ErrSrcFirewall``,
 ``SevUncorrectable``, the request address, ``requester = req.src``, syndrome zero. The event is
 raised once per accepted violating request; one that waits (before ``init_done_o``) or is
-withdrawn raises none.
+withdrawn raises none. The rule has no exception at the bottom of the ITCM: a compute write to
+``0x0000_0000``-``0x0000_003F`` of any size, an AMO, or a ``cmp_if`` write there is refused and
+reported like any other (``tcm_fw_low``).
 
 Banks
 -----
@@ -200,15 +202,17 @@ compute     ``cmp_d``, ``cmp_if`` (round-robin)            ``cmp_d``
 scrubber    background scrubber (last; first when urgent)  background scrubber
 ==========  =============================================  ==============================
 
-The control core has fixed priority (its data port over its fetch port), then the AXI4
-subordinate, then the compute ports. The anti-starvation counter of a bank counts the cycles in
-which a compute request to that bank was denied since the last compute grant to that bank
-(cycles without a compute request leave it unchanged, so a requester that withdraws and retries
-keeps its count); a compute grant clears it. The counter saturates at 255. Let *L* be
-``cfg_i.starve_limit``, where 0 is taken as 1 (a limit of 0 would let a streaming compute port
-deny the control core without bound). While the counter is at or above *L*, the compute group is
-served before the fixed group, except that after a compute grant that beat a fixed request (a
-*starvation grant*) the fixed group is owed a turn: the compute group does not go first again
+The control core has fixed priority (its data port over its fetch port), then the AXI4 subordinate,
+then the compute ports. The group order of a cycle is a register, decided at the end of the cycle
+before from the next-state counter and owed turn, so a new ``starve_limit`` applies from the cycle
+after it is presented and the configuration never reaches a ``req_ready``. The anti-starvation
+counter of a bank counts the cycles in which a compute request to that bank was denied since the
+last compute grant to that bank (cycles without a compute request leave it unchanged, so a requester
+that withdraws and retries keeps its count); a compute grant clears it. The counter saturates at
+255. Let *L* be ``cfg_i.starve_limit``, where 0 is taken as 1 (a limit of 0 would let a streaming
+compute port deny the control core without bound). While the counter is at or above *L*, the compute
+group is served before the fixed group, except that after a compute grant that beat a fixed request
+(a *starvation grant*) the fixed group is owed a turn: the compute group does not go first again
 until the fixed group has been granted in a cycle where both groups request. So:
 
 * a compute port waits at most *L* denied cycles in which the bank is free, plus the cycles the
@@ -441,9 +445,18 @@ of the word, the syndrome (zero-extended to 8 bits) and ``requester = req.src`` 
 the scrubber). A corrected word read on any path is written back (`Writes, read-modify-write and
 forwarding`_). An upset of the bank's held state (`Control and held state`_) is reported as
 ``ErrSrcItcm`` or ``ErrSrcDtcm``, ``SevUncorrectable``, syndrome ``TcmSynHeldState`` (0xFF),
-the word address the bank held: from cycle 1 for the access itself (in place of its ECC result),
-or in cycle 3 for a pending write; the latter takes the event register before the result of the
-access behind it, which is then not reported (two independent faults in two cycles).
+the word address the bank held: from cycle 1 for the access itself (in place of its ECC result,
+on ``err_o`` in cycle 2 like it), or from cycle 2 for a pending write, on ``err_o`` in cycle 4.
+
+Both kinds of event always reach ``err_o``, also when a pending-write upset and the ECC result of
+the access behind it (accepted one cycle after the read-modify-write or write-back) are seen in the
+same cycle 2. The rule that makes this lossless without a queue: the pending-write event waits
+one cycle in a register of its own (valid, word address, requester) and takes the bank's event
+register in the next cycle; that cycle never has an ECC result of its own, because the pending
+write made the bank busy, so nothing was granted in it and nothing is read in the cycle after
+(assertion ``held_event_alone_a`` in ``idscp_tcm_bank``). So the access behind the pending write
+reports in its cycle 2 (on ``err_o`` in cycle 3 of the pending write's count) and the pending
+write's upset one cycle later, and no event can wait longer than one cycle or overflow.
 
 Error injection
 ---------------
@@ -645,6 +658,13 @@ What was run
   - Not covered by a test: an injection armed during the zero fill, an injection into a
     read-modify-write or write-back, the held-state parity of the byte enables and AMO
     operation, and an upset of the triplicated registers (the voting cell has its own test).
-* Not run: formal proofs, coverage, layout. Synthesis timing of the unit alone: the
-  ``idscp_tcm`` row of the synthesis page (``make synth UNIT=idscp_tcm``); not rerun since these
-  additions.
+* After the held-state event register, the registered group order and the two new tests
+  (2026-12-19): ``python3 dv/run_tests.py --tb tcm`` (both configurations): all 22 pass, among
+  them ``tcm_upset_collide`` and ``tcm_fw_low``. ``tcm_upset_collide`` was run on a copy of the
+  tree with the bank of the day before (the pending-write upset taking the event register
+  before the access behind it) and failed in both configurations (B's correctable event not
+  seen), as it must. ``make lint`` and ``make elab``: passing.
+  ``make synth UNIT=idscp_tcm``: the rows of the synthesis page ("Control core and TCM
+  subsystem, 2026-12-19"): +201.6 ps with the registered group order, +311.1 ps after the
+  per-bank target decode was flattened (the same rules; all 22 tests pass on it).
+* Not run: formal proofs, coverage, layout.
