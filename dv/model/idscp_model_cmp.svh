@@ -8,6 +8,9 @@
 // the DTCM outside the private window and the memory window. The peripheral region and the
 // device window are uncached device accesses whose load data comes from the DUT. An AXI4
 // error on a memory-window store is imprecise (the store buffer), so the store retires.
+// Zilsd LD and SD are implemented (8-byte accesses); the 32-bit register bus of the peripheral
+// region refuses an 8-byte access with an access fault (load-store unit specification,
+// "Requests of 8 bytes").
 class idscp_model_cmp extends idscp_model_hart;
 
   localparam logic [31:0] MisaCmp = 32'h4010_1105;  // MXL 32, I, M, A, C, U
@@ -19,6 +22,7 @@ class idscp_model_cmp extends idscp_model_hart;
     hart               = hart_i;
     rve                = 1'b0;
     has_a              = 1'b1;
+    has_zilsd          = 1'b1;
     has_user           = 1'b1;
     misa_value         = MisaCmp;
     local_irq          = 32'(idscp_pkg::IrqCauseHandover);
@@ -38,6 +42,7 @@ class idscp_model_cmp extends idscp_model_hart;
     r = mem.region(addr);
     if (mem.region(addr + nbytes - 1) != r) return ChkFault;
     if (mem.in_private(addr) || mem.in_private(addr + nbytes - 1)) return ChkFault;
+    if ((nbytes == 8) && (r == idscp_pkg::RegionPeriph)) return ChkFault;
     unique case (kind)
       AccFetch: begin
         return ((r == idscp_pkg::RegionItcm) || (r == idscp_pkg::RegionMem)) ? ChkOk : ChkFault;

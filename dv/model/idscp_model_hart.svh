@@ -1,7 +1,8 @@
 // Idaho-SCP reference model: instruction-set model of one hart.
 //
 // Executes one instruction per step() and returns the retirement record the hart must produce
-// (idscp_pkg::idscp_trace_t): RV32I or RV32E, M, C, Zicsr and Zifencei, and A when has_a is set;
+// (idscp_pkg::idscp_trace_t): RV32I or RV32E, M, C, Zicsr and Zifencei, A when has_a is set and
+// the Zilsd register-pair LD and SD when has_zilsd is set (otherwise they are illegal);
 // machine mode and, when has_user is set, user mode; the machine-mode CSRs of the architecture
 // specification; exceptions (misaligned, access fault, illegal, breakpoint, ECALL from M and U)
 // and interrupts; mstatus.TW and mstatus.MPRV when has_tw_mprv is set (the control core). The
@@ -113,6 +114,7 @@ class idscp_model_hart;
   int unsigned hartid;
   bit rve;
   bit has_a;
+  bit has_zilsd;  // LD and SD (Zilsd): 8-byte register-pair accesses
   bit has_user;
   bit id_from_dut;  // mvendorid, marchid, mimpid: take them from the DUT
   bit wfi_user_ill;  // WFI in user mode is an illegal instruction
@@ -186,6 +188,7 @@ class idscp_model_hart;
     owner              = null;
     rve                = 1'b0;
     has_a              = 1'b0;
+    has_zilsd          = 1'b0;
     has_user           = 1'b1;
     id_from_dut        = 1'b0;
     wfi_user_ill       = 1'b0;
@@ -561,23 +564,26 @@ class idscp_model_hart;
   // ------------------------------------------------------------------------------------------
   function void take_trap(ref idscp_pkg::idscp_trace_t rec, input logic [31:0] cause,
                           input logic [31:0] tval);
-    rec.trap      = 1'b1;
-    rec.cause     = cause;
-    rec.tval      = tval;
-    rec.rd_we     = 1'b0;
-    rec.rd        = '0;
-    rec.rd_wdata  = '0;
-    rec.mem_valid = 1'b0;
-    rec.mem_we    = 1'b0;
-    rec.mem_addr  = '0;
-    rec.mem_wdata = '0;
-    mepc          = pc;
-    mcause        = cause;
-    mtval         = tval;
-    mstatus_mpie  = mstatus_mie;
-    mstatus_mie   = 1'b0;
-    mstatus_mpp   = priv_m ? 2'b11 : 2'b00;
-    priv_m        = 1'b1;
+    rec.trap         = 1'b1;
+    rec.cause        = cause;
+    rec.tval         = tval;
+    rec.rd_we        = 1'b0;
+    rec.rd           = '0;
+    rec.rd_wdata     = '0;
+    rec.mem_valid    = 1'b0;
+    rec.mem_we       = 1'b0;
+    rec.mem_addr     = '0;
+    rec.mem_wdata    = '0;
+    rec.rd_pair_we   = 1'b0;
+    rec.rd_wdata_hi  = '0;
+    rec.mem_wdata_hi = '0;
+    mepc             = pc;
+    mcause           = cause;
+    mtval            = tval;
+    mstatus_mpie     = mstatus_mie;
+    mstatus_mie      = 1'b0;
+    mstatus_mpp      = priv_m ? 2'b11 : 2'b00;
+    priv_m           = 1'b1;
     if (cause[31] && mtvec[0]) pc = {mtvec[31:2], 2'b00} + {cause[29:0], 2'b00};
     else pc = {mtvec[31:2], 2'b00};
   endfunction
@@ -805,11 +811,19 @@ class idscp_model_hart;
     if (as_load || (kind == AccAmo) || mem.is_partial(addr, nbytes)) begin
       if (mem.is_poisoned(addr, nbytes)) begin
         take_trap(rec, fault, addr);
-        if (mem.region(addr) == idscp_pkg::RegionMem) mem.clear_poison(addr);
+        // The data cache drops the line: both words of a register pair are refilled clean.
+        if (mem.region(addr) == idscp_pkg::RegionMem) begin
+          mem.clear_poison(addr);
+          if (nbytes == 8) mem.clear_poison(addr + 4);
+        end
         return 1'b1;
       end
     end
-    if ((as_load || axi_wr_precise) && mem.is_axi_err(addr)) begin
+    if ((as_load || axi_wr_precise) && (mem.is_axi_err(
+            addr
+        ) || ((nbytes == 8) && mem.is_axi_err(
+            addr + 4
+        )))) begin
       take_trap(rec, fault, addr);
       return 1'b1;
     end
@@ -924,11 +938,19 @@ class idscp_model_hart;
             3'b000, 3'b100: nbytes = 1;
             3'b001, 3'b101: nbytes = 2;
             3'b010:         nbytes = 4;
+            3'b011: begin  // LD (Zilsd): an odd rd is reserved
+              nbytes  = 8;
+              illegal = !has_zilsd || rd[0];
+            end
             default: begin
               nbytes  = 4;
               illegal = 1'b1;
             end
           endcase
+          if (!illegal && (nbytes == 8)) begin
+            execute_ld(rd, a + imm_i, dut, rec);
+            return;
+          end
           if (!illegal) begin
             logic [31:0] addr;
             addr = a + imm_i;
@@ -951,11 +973,19 @@ class idscp_model_hart;
             3'b000: nbytes = 1;
             3'b001: nbytes = 2;
             3'b010: nbytes = 4;
+            3'b011: begin  // SD (Zilsd): an odd rs2 is reserved
+              nbytes  = 8;
+              illegal = !has_zilsd || rs2[0];
+            end
             default: begin
               nbytes  = 4;
               illegal = 1'b1;
             end
           endcase
+          if (!illegal && (nbytes == 8)) begin
+            execute_sd(rs2, a + imm_s, dut, rec);
+            return;
+          end
           if (!illegal) begin
             logic [31:0] addr;
             addr = a + imm_s;
@@ -1053,6 +1083,66 @@ class idscp_model_hart;
       rec.rd_wdata = result;
     end
     pc = next_pc;
+    retired++;
+  endfunction
+
+  // Zilsd LD (compute pipeline specification, "Register-pair loads and stores"): one 8-byte
+  // access at an 8-byte-aligned address into {x[rd + 1], x[rd]}, the even register holding the
+  // word at the lower address. rd = x0 performs the access and writes no register. A fault
+  // (misaligned, access, poison in either word, bus error) writes neither register.
+  function void execute_ld(input logic [4:0] rd, input logic [31:0] addr,
+                           input idscp_pkg::idscp_trace_t dut, ref idscp_pkg::idscp_trace_t rec);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    bit          device;
+    if (data_access_faults(rec, dut, addr, 8, AccLoad, device)) return;
+    if (device) begin
+      // The device window answers with one 8-byte beat the model cannot know.
+      from_dut = 1'b1;
+      note     = "device LD";
+      lo       = dut.rd_wdata;
+      hi       = dut.rd_wdata_hi;
+    end else begin
+      lo = mem.read(addr, 4);
+      hi = mem.read(addr + 4, 4);
+    end
+    rec.mem_valid = 1'b1;
+    rec.mem_addr  = addr;
+    if (rd != 5'd0) begin
+      x[rd]           = lo;
+      x[rd+1]         = hi;
+      rec.rd_we       = 1'b1;
+      rec.rd          = rd;
+      rec.rd_wdata    = lo;
+      rec.rd_pair_we  = 1'b1;
+      rec.rd_wdata_hi = hi;
+    end
+    pc = pc + 32'd4;
+    retired++;
+  endfunction
+
+  // Zilsd SD: {x[rs2 + 1], x[rs2]} to 8 bytes at an 8-byte-aligned address; rs2 = x0 stores
+  // eight zero bytes. A fault stores nothing.
+  function void execute_sd(input logic [4:0] rs2, input logic [31:0] addr,
+                           input idscp_pkg::idscp_trace_t dut, ref idscp_pkg::idscp_trace_t rec);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    bit          device;
+    lo = (rs2 == 5'd0) ? 32'h0 : x[rs2];
+    hi = (rs2 == 5'd0) ? 32'h0 : x[rs2+1];
+    if (data_access_faults(rec, dut, addr, 8, AccStore, device)) return;
+    if (!device) begin
+      mem.write(addr, 4, lo);
+      mem.write(addr + 4, 4, hi);
+      stored(addr);
+      stored(addr + 4);
+    end
+    rec.mem_valid    = 1'b1;
+    rec.mem_we       = 1'b1;
+    rec.mem_addr     = addr;
+    rec.mem_wdata    = lo;
+    rec.mem_wdata_hi = hi;
+    pc               = pc + 32'd4;
     retired++;
   endfunction
 

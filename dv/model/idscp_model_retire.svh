@@ -2,9 +2,11 @@
 //
 // compare() checks a DUT record against the model's: pc, trap, cause and tval of a trap, the
 // instruction encoding (not for an interrupt, which has no instruction), the register write
-// and the memory access (address, direction and store data within the access size). The
-// instruction field is not compared on interrupts and instruction access faults. line()
-// writes one record in the trace format of the test plan, section "Trace format".
+// and the memory access (address, direction and store data within the access size), with the
+// second register write of a Zilsd LD (rd_pair_we, rd_wdata_hi) and the upper store word of an
+// SD (mem_wdata_hi). The instruction field is not compared on interrupts and instruction
+// access faults. line() writes one record in the trace format of the test plan, section
+// "Trace format".
 class idscp_model_retire;
 
   // Store size in bytes from an instruction encoding (0: not a store).
@@ -17,6 +19,11 @@ class idscp_model_retire;
       2'b01:   return 2;
       default: return 4;
     endcase
+  endfunction
+
+  // Zilsd SD: STORE opcode, funct3 3 (8 bytes; the upper word is in mem_wdata_hi).
+  static function bit is_store_pair(logic [31:0] insn);
+    return (insn[6:0] == 7'b0100011) && (insn[14:12] == 3'b011);
   endfunction
 
   static function logic [31:0] store_data(idscp_pkg::idscp_trace_t r);
@@ -49,6 +56,16 @@ class idscp_model_retire;
       else if (exp.rd_we && ((dut.rd != exp.rd) || (dut.rd_wdata != exp.rd_wdata))) begin
         why = {why, $sformatf(" x%0d=%08h/x%0d=%08h", dut.rd, dut.rd_wdata, exp.rd, exp.rd_wdata)};
       end
+      if (dut.rd_pair_we != exp.rd_pair_we) begin
+        why = {why, $sformatf(" rd_pair_we %0d/%0d", dut.rd_pair_we, exp.rd_pair_we)};
+      end else if (exp.rd_pair_we && (dut.rd_wdata_hi != exp.rd_wdata_hi)) begin
+        why = {
+          why,
+          $sformatf(
+              " x%0d=%08h/x%0d=%08h", dut.rd + 1, dut.rd_wdata_hi, exp.rd + 1, exp.rd_wdata_hi
+          )
+        };
+      end
       if (is_failed_sc(exp)) begin
         // A failed SC accessed no memory; a DUT may still report the attempt.
         if (dut.mem_we) why = {why, " failed SC reported as a store"};
@@ -63,6 +80,9 @@ class idscp_model_retire;
         if (exp.mem_we && (store_data(dut) != store_data(exp))) begin
           why = {why, $sformatf(" data %08h/%08h", store_data(dut), store_data(exp))};
         end
+        if (exp.mem_we && is_store_pair(exp.insn) && (dut.mem_wdata_hi != exp.mem_wdata_hi)) begin
+          why = {why, $sformatf(" data_hi %08h/%08h", dut.mem_wdata_hi, exp.mem_wdata_hi)};
+        end
       end
     end
     return why == "";
@@ -73,8 +93,14 @@ class idscp_model_retire;
     s = $sformatf("%s %0d %08h %08h", core, hartid, r.pc, r.insn);
     if (r.trap) return {s, $sformatf(" trap %08h %08h", r.cause, r.tval)};
     if (r.rd_we && (r.rd != 0)) s = {s, $sformatf(" x%0d=%08h", r.rd, r.rd_wdata)};
+    if (r.rd_we && r.rd_pair_we && (r.rd != 0)) begin
+      s = {s, $sformatf(" x%0d=%08h", r.rd + 5'd1, r.rd_wdata_hi)};
+    end
     if (r.mem_valid && !r.mem_we) s = {s, $sformatf(" ld %08h", r.mem_addr)};
     if (r.mem_valid && r.mem_we) s = {s, $sformatf(" st %08h %08h", r.mem_addr, store_data(r))};
+    if (r.mem_valid && r.mem_we && is_store_pair(r.insn)) begin
+      s = {s, $sformatf(" %08h", r.mem_wdata_hi)};
+    end
     return s;
   endfunction
 

@@ -13,6 +13,11 @@
 //   its result held for the re-issue), answer replay, with lsu_wake 1 to 8 cycles later;
 //   a hart's requests while it waits for its wake replay without side effect; firewall,
 //   region, AMO/LR/SC and poison rules of the reference model; LR/SC reservations per hart;
+//   8-byte (Zilsd) loads and stores as the load-store unit specification's "Requests of 8
+//   bytes" defines them (one access of both words, poison or a bus error in either word faults
+//   the whole access, an access fault on the 32-bit register bus); a request of a hart that
+//   arrives in the cycle of a replay, fault or FENCE.I completion answered to that hart is
+//   discarded without side effect and answered replay ("Request after a replay or fault");
 // * hart control: every hart (or the first +harts=N) released at 0x8000_0000;
 // * interrupts: the testbench register of hart h at 0x0200_7000 + 4 * h (bits 3:0 meip, mtip,
 //   msip, handover; bits 15:8 the delay in cycles).
@@ -205,19 +210,37 @@ module tb_cmp_core #(
   // ------------------------------------------------------------------------------------------
   // Load-store unit model.
   // ------------------------------------------------------------------------------------------
-  bit              lsu_waiting   [NumHarts];
-  int              lsu_wake_cnt  [NumHarts];
-  bit              resv_valid    [NumHarts];
-  logic     [31:0] resv_addr     [NumHarts];
-  bit              held_valid    [NumHarts];
-  lsu_req_t        held_req      [NumHarts];
-  lsu_rsp_t        held_rsp      [NumHarts];
-  logic     [ 3:0] irq_lines     [NumHarts];
-  logic     [ 3:0] irq_pend_lines[NumHarts];
-  int              irq_pend_delay[NumHarts];
+  bit                 lsu_waiting                                                       [NumHarts];
+  int                 lsu_wake_cnt                                                      [NumHarts];
+  bit                 resv_valid                                                        [NumHarts];
+  logic        [31:0] resv_addr                                                         [NumHarts];
+  bit                 held_valid                                                        [NumHarts];
+  lsu_req_t           held_req                                                          [NumHarts];
+  lsu_rsp_t           held_rsp                                                          [NumHarts];
+  bit                 lsu_rsp_fencei;  // the response of this cycle completes a FENCE.I
+  int unsigned        lsu_discards;  // requests discarded behind a flushing response
+  logic        [ 3:0] irq_lines                                                         [NumHarts];
+  logic        [ 3:0] irq_pend_lines                                                    [NumHarts];
+  int                 irq_pend_delay                                                    [NumHarts];
 
   function automatic int unsigned size_bytes(lsu_size_e size);
-    return (size == LsuSizeByte) ? 1 : (size == LsuSizeHalf) ? 2 : 4;
+    unique case (size)
+      LsuSizeByte: return 1;
+      LsuSizeHalf: return 2;
+      LsuSizeWord: return 4;
+      default:     return 8;
+    endcase
+  endfunction
+
+  // Memory of the model, also for the 8-byte accesses (two little-endian words).
+  function automatic void mem_read_pair(logic [31:0] addr, output logic [31:0] lo,
+                                        output logic [31:0] hi);
+    lo = mem.read(addr, 4);
+    hi = mem.read(addr + 4, 4);
+  endfunction
+
+  function automatic bit axi_err_any(logic [31:0] addr, int unsigned n);
+    return mem.is_axi_err(addr) || ((n == 8) && mem.is_axi_err(addr + 4));
   endfunction
 
   function automatic void replay_hart(int unsigned h, int unsigned min_wait);
@@ -232,8 +255,14 @@ module tb_cmp_core #(
   endfunction
 
   function automatic void mem_store(int unsigned h, logic [31:0] addr, int unsigned n,
-                                    logic [31:0] data);
-    mem.write(addr, n, data);
+                                    logic [31:0] data, logic [31:0] data_hi = '0);
+    if (n == 8) begin
+      mem.write(addr, 4, data);
+      mem.write(addr + 4, 4, data_hi);
+      clear_resv(h, addr + 4);
+    end else begin
+      mem.write(addr, n, data);
+    end
     clear_resv(h, addr);
   endfunction
 
@@ -251,6 +280,11 @@ module tb_cmp_core #(
     if (mem.region(req.addr) == RegionPeriph) begin
       int unsigned idx;
       idx = 32'(req.addr[3:2]);
+      // The 32-bit register bus refuses an 8-byte access.
+      if (n == 8) begin
+        rsp.fault = 1'b1;
+        return rsp;
+      end
       if ((req.addr[31:4] == TbIrqReg[31:4]) && (idx < NumHarts) && (n == 4)) begin
         if (req.op == LsuStore) begin
           irq_pend_lines[idx] = req.wdata[3:0];
@@ -261,13 +295,21 @@ module tb_cmp_core #(
       end
       return rsp;
     end
+    // Device window: one AXI4 beat, 8 bytes for a register pair.
     if (req.op == LsuStore) begin
-      if (mem.is_axi_err(req.addr)) rsp.fault = 1'b1;
-      else mem.write(req.addr, n, req.wdata);
+      if (axi_err_any(req.addr, n)) rsp.fault = 1'b1;
+      else if (n == 8) begin
+        mem.write(req.addr, 4, req.wdata);
+        mem.write(req.addr + 4, 4, req.wdata_hi);
+      end else mem.write(req.addr, n, req.wdata);
     end else begin
-      if (mem.is_axi_err(req.addr)) rsp.fault = 1'b1;
-      rsp.rdata = mem.read(req.addr, n);
-      if (req.sign_ext && (n < 4)) rsp.rdata = idscp_model_hart::sext(rsp.rdata, 8 * n);
+      if (axi_err_any(req.addr, n)) rsp.fault = 1'b1;
+      if (n == 8) begin
+        mem_read_pair(req.addr, rsp.rdata, rsp.rdata_hi);
+      end else begin
+        rsp.rdata = mem.read(req.addr, n);
+        if (req.sign_ext && (n < 4)) rsp.rdata = idscp_model_hart::sext(rsp.rdata, 8 * n);
+      end
     end
     return rsp;
   endfunction
@@ -321,7 +363,11 @@ module tb_cmp_core #(
     if ((is_load || (req.op == LsuAmo)) && mem.is_poisoned(req.addr, n)) begin
       rsp.fault  = 1'b1;
       rsp.poison = 1'b1;
-      if (region == RegionMem) mem.clear_poison(req.addr);
+      // The data cache drops the line: both words of a register pair are refilled clean.
+      if (region == RegionMem) begin
+        mem.clear_poison(req.addr);
+        if (n == 8) mem.clear_poison(req.addr + 4);
+      end
       return rsp;
     end
     if ((req.op == LsuStore) && mem.is_partial(req.addr, n) && mem.is_poisoned(req.addr, n)) begin
@@ -329,20 +375,21 @@ module tb_cmp_core #(
       rsp.poison = 1'b1;
       return rsp;
     end
-    if (is_load && (region == RegionMem) && mem.is_axi_err(req.addr)) begin
+    if (is_load && (region == RegionMem) && axi_err_any(req.addr, n)) begin
       rsp.fault = 1'b1;
       return rsp;
     end
     unique case (req.op)
       LsuLoad, LsuLr: begin
-        rsp.rdata = mem.read(req.addr, n);
+        if (n == 8) mem_read_pair(req.addr, rsp.rdata, rsp.rdata_hi);
+        else rsp.rdata = mem.read(req.addr, n);
         if (req.sign_ext && (n < 4)) rsp.rdata = idscp_model_hart::sext(rsp.rdata, 8 * n);
         if (req.op == LsuLr) begin
           resv_valid[h] = 1'b1;
           resv_addr[h]  = req.addr;
         end
       end
-      LsuStore: mem_store(h, req.addr, n, req.wdata);
+      LsuStore: mem_store(h, req.addr, n, req.wdata, req.wdata_hi);
       LsuSc: begin
         if (resv_valid[h] && (resv_addr[h][31:2] == req.addr[31:2])) begin
           mem_store(h, req.addr, 4, req.wdata);
@@ -379,14 +426,30 @@ module tb_cmp_core #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lsu_rsp_valid <= 1'b0;
-      lsu_rsp       <= '0;
-      lsu_wake      <= '0;
+      lsu_rsp_valid  <= 1'b0;
+      lsu_rsp_fencei <= 1'b0;
+      lsu_rsp        <= '0;
+      lsu_wake       <= '0;
     end else begin
-      lsu_rsp_valid <= 1'b0;
+      lsu_rsp_valid  <= 1'b0;
+      lsu_rsp_fencei <= 1'b0;
       if (lsu_req_valid) begin
         lsu_rsp_valid <= 1'b1;
-        lsu_rsp       <= lsu_serve(lsu_req);
+        if (lsu_rsp_valid && (lsu_rsp.hart == lsu_req.hart) &&
+            (lsu_rsp.replay || lsu_rsp.fault || lsu_rsp_fencei)) begin
+          // The response of this cycle flushes the hart: its younger request is discarded.
+          lsu_rsp_t d;
+          d        = '0;
+          d.hart   = lsu_req.hart;
+          d.replay = 1'b1;
+          lsu_rsp <= d;
+          lsu_discards++;
+        end else begin
+          lsu_rsp_t r;
+          r = lsu_serve(lsu_req);
+          lsu_rsp        <= r;
+          lsu_rsp_fencei <= (lsu_req.op == LsuFenceI) && !r.replay && !r.fault;
+        end
       end
       for (int h = 0; h < NumHarts; h++) begin
         lsu_wake[h] <= 1'b0;
