@@ -14,6 +14,19 @@ Each item is ``<testbench>/<config>/<test>``: reason.
   latency, measures 3.996 refill bytes per cycle against the specified 4 (``make test``, at the
   runner's seed); the four streams are 32 KB apart and compete for the same sets of the two
   ways.
+* ``cmp_core/server-main/cmp_zilsd``: Zilsd not decoded yet (``LD`` traps as illegal).
+* ``cmp_core/server-main/cmp_zilsd_one_hart``: Zilsd not decoded yet (``LD`` traps as illegal).
+* ``cmp_core/server-main/cmp_zilsd_stress``: Zilsd not decoded yet (``LD`` traps as illegal).
+* ``cmp_core/server-main/cmp_zilsd_rand_1``: Zilsd not decoded yet (``LD`` traps as illegal).
+* ``cmp_core/server-main/cmp_zilsd_rand_2``: Zilsd not decoded yet (``LD`` traps as illegal).
+* ``cmp_core/server-main/cmp_zilsd_rand_1_stress``: Zilsd not decoded yet (``LD`` traps as illegal).
+* ``cmp_core/bringup-min/cmp_zilsd``: Zilsd not decoded yet (``LD`` traps as illegal).
+* ``cmp_core/bringup-min/cmp_zilsd_one_hart``: Zilsd not decoded yet (``LD`` traps as illegal).
+* ``cmp_core/bringup-min/cmp_zilsd_rand_1``: Zilsd not decoded yet (``LD`` traps as illegal).
+* ``cmp_core/bringup-min/cmp_zilsd_rand_2``: Zilsd not decoded yet (``LD`` traps as illegal).
+* ``top/server-main/top_stream_ld``: Zilsd not decoded yet (``LD`` traps as illegal).
+* ``top/bringup-min/top_stream_ld``: Zilsd not decoded yet (``LD`` traps as illegal).
+* ``top/server-main/top_stream_ld_bench``: Zilsd not decoded yet (``LD`` traps as illegal).
 
 Features not yet built
 ----------------------
@@ -39,11 +52,17 @@ Missed targets
 --------------
 
 * Streaming loads at 20-cycle AXI4 latency: 2.126 bytes per cycle at the top level against the
-  specified 4 (``make bench``, ``BENCH stream_bytes_per_cycle``). The compute pipeline issues at
+  specified 4 (``make bench``, the ``LW`` kernel, now ``BENCH stream_lw_bytes_per_cycle``;
+  ``BENCH stream_bytes_per_cycle`` is the register-pair kernel's). The compute pipeline issues at
   most one instruction per cycle across all harts and a load moves at most 4 bytes, so the
   target needs a load in every cycle; the streaming kernel's loop overhead and the replay of
   each missing load keep it near half of that. The load-store unit alone reaches 3.996 (see
-  ``lsu_stream`` above). The planned fix is register-pair loads (above).
+  ``lsu_stream`` above). The planned fix is register-pair loads (above). Found by counting
+  the instructions of the test plan's register-pair kernel (``top_stream_ld``: 8 ``LD``,
+  16 ``ADD``, one ``ADDI`` and one branch per 64 bytes), not by a run: at one instruction per
+  cycle it can reach at most 64 / 26 = 2.46 bytes per cycle, so the kernel cannot show the
+  target even once ``LD`` is decoded; the figure before that is the ``LW`` kernel's
+  (``BENCH stream_lw_bytes_per_cycle``).
 * Setup margin at 400 MHz: the specification's synthesis target for this release is a worst
   setup slack of at least +250 ps before placement in both configurations. The last whole-top
   figure is in the synthesis page with the commit it was measured at; bringup-min was not

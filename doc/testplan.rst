@@ -16,7 +16,10 @@ Every testbench that runs a program writes ``trace.log`` in its run folder: one 
 retirement record (``idscp_pkg::idscp_trace_t``), in retirement order, fields separated by one
 space, hexadecimal values with exactly eight lower-case digits and no ``0x``::
 
-   <core> <hartid> <pc> <insn> [x<rd>=<value>] [ld <addr>] [st <addr> <data>] [trap <cause> <tval>]
+   <core> <hartid> <pc> <insn> [x<rd>=<value> [x<rd+1>=<value>]] [ld <addr>]
+          [st <addr> <data> [<data_hi>]] [trap <cause> <tval>]
+
+(one line in the file; broken here for the page width).
 
 ``core``
   ``ctrl`` for the control core, ``cmp`` for a compute hart.
@@ -28,12 +31,19 @@ space, hexadecimal values with exactly eight lower-case digits and no ``0x``::
 ``x<rd>=<value>``
   present when the instruction wrote a register other than ``x0``; ``rd`` is decimal
   (``x10=00000008``).
+``x<rd+1>=<value>``
+  a Zilsd ``LD`` (compute harts) that wrote its register pair: the second field names the odd
+  register and the word loaded from ``addr + 4`` (``x18=11223344 x19=55667788``); from the
+  record's ``rd_pair_we`` and ``rd_wdata_hi``. An ``LD`` with ``rd = x0`` writes no register
+  and has neither field.
 ``ld <addr>``
   a load, LR or the read half of an AMO; ``addr`` is the byte address.
 ``st <addr> <data>``
   a store, a successful SC or an AMO; ``data`` is the store data aligned to bit 0 and masked
   to the access size (a ``sb`` of ``0x12345678`` writes ``00000078``); for an AMO it is the
   rs2 operand, not the value the AMO writes. A failed SC has neither ``ld`` nor ``st``.
+  A Zilsd ``SD`` adds ``data_hi``, the word stored at ``addr + 4`` (``rs2 + 1``, from the
+  record's ``mem_wdata_hi``): ``st 80010028 600d0001 600d0002``.
 ``trap <cause> <tval>``
   the record is a trap: the instruction at ``pc`` did not commit (exception) or was not
   started (interrupt, ``cause`` bit 31 set). ``cause`` and ``tval`` are the values written to
@@ -146,7 +156,12 @@ memory and into the model, compare every retirement (``core_scoreboard``) and pa
   later and never in the cycle of a miss response;
 * load-store model: a random ``+lsu_replay`` percent (default 10) answers ``replay`` with
   ``lsu_wake`` 1-8 cycles later; device and peripheral accesses are performed once at the
-  first issue and answered from the held result at the re-issue;
+  first issue and answered from the held result at the re-issue; 8-byte requests
+  (``LsuSizeDouble``) as :doc:`units/lsu` "Requests of 8 bytes (Zilsd)" defines them (both
+  words in one access, poison or a bus error in either word faults the access, one 8-byte beat
+  in the device window, an access fault on the 32-bit register bus); a request of a hart that
+  arrives in the cycle of a replay, fault or FENCE.I completion answered to that hart is
+  discarded with no side effect and answered ``replay`` ("Request after a replay or fault");
 * ``+poison=<hex>,...`` and ``+axierr=<hex>,...`` mark words in both memories;
 * interrupt register at ``0x0200_7000`` (+ 4 * hart on the compute core): bits 3:0 meip, mtip,
   msip, ferr/handover, bits 15:8 a delay in cycles; the scoreboard checks each interrupt
@@ -173,7 +188,10 @@ memory and into the model, compare every retirement (``core_scoreboard``) and pa
 * ``+test=cmp_rf_parity``: the parity bit of hart 0's x10 (``gen_rf[0].u_regfile.mem_q[10]``)
   is inverted after the program wrote it; the test needs one ``ErrSrcRegfile`` event naming
   hart 0 and x10, no further retirement of hart 0, hart 0 reporting halted, and the other
-  harts passing;
+  harts passing; the other register-file upsets are listed under ``cmp_rf_<kind>`` below;
+* every compute test: a hart stopped by a register parity error sends no load-store request
+  from its marked instruction on (MEM, two cycles before the event) and no fetch request from
+  the cycle of the event on; the divider fairness rule below holds on every claim;
 * a cycle watchdog (``+max_cycles``, default 2,000,000).
 
 Directed checks by test name, besides the retirement comparison (expected values from
@@ -236,6 +254,54 @@ page):
   naming that register when it is next read, while the other harts finish. Hart 1 with
   ``bit_a`` = 40 (past the 33-bit word): stored unchanged, ``inj_done`` still pulses once, the
   hart runs to its end with every commit checked.
+``cmp_rf_store``, ``cmp_rf_branch``, ``cmp_rf_jalr``, ``cmp_rf_div`` (programs ``cmp_rf_<kind>``)
+  The workload ``cmp_rf_use.inc`` reads x10 in a loop by one kind of instruction only: store
+  data, a branch's rs2, a JALR base, a divisor. The parity bit of hart 0's stored x10 is
+  inverted 200 cycles after the program wrote it. Expected, from :doc:`units/cmp_pipeline`
+  "Register files": one ``ErrSrcRegfile`` event naming hart 0 and x10, no further retirement
+  of hart 0, no load-store or fetch request of hart 0 after it (above), no EX redirect or
+  branch update of hart 0 in the three cycles before the event, and the other harts finishing
+  (for ``cmp_rf_div``, through the shared divider). The ``_clean`` lines run the programs
+  without an upset and compare them with QEMU.
+``cmp_rf_fwd`` (program ``cmp_rf_fwd``, one hart)
+  x10 is written by ``li`` and read by the ``add`` right behind it, in the same fetch word, so
+  every read is forwarded. For 300 cycles the stored x10 is given a wrong parity bit at every
+  falling clock edge. Expected: no parity event (a forwarded value is not checked) and the
+  program's sum.
+``cmp_rf_valid``, ``cmp_rf_valid2`` (program ``cmp_rf_parity``)
+  The valid bit of hart 0's x10 is inverted in the first copy (the one that selects the word,
+  so x10 would read as zero) or in the second: the whole valid vector of hart 0's register
+  file is forced with that one bit changed until the event, then released. Expected: the
+  disagreement of the copies reported as a parity error of the read, as for ``cmp_rf_parity``.
+``cmp_zilsd``, ``cmp_zilsd_one_hart``, ``cmp_zilsd_stress`` (program ``cmp_zilsd``)
+  Zilsd ``LD`` and ``SD`` (written with ``.insn``), checked by the program and by the model,
+  from :doc:`units/cmp_pipeline` "Register-pair loads and stores (Zilsd)": the pair order, a
+  consumer of rd and one of rd + 1 right behind the load, a younger write of rd + 1 right
+  behind it, store data in rs2 and rs2 + 1 forwarded from the instructions just before (ALU,
+  multiply and load results), ``LD`` with rd = x0 (x1 unchanged), ``SD`` with rs2 = x0 (eight
+  zero bytes), odd rd and odd rs2 (illegal, nothing written), 4-byte-aligned and byte-aligned
+  addresses (misaligned, mtval the address, nothing written), access faults (unmapped, the
+  private DTCM window, the register bus, ``SD`` to the ITCM, poison in the lower or upper word
+  of a DTCM pair: no register written, nothing stored), the memory window, the DTCM, the ITCM
+  (``LD``) and the device window, mixed with ``LW``, ``SW`` and ``SH`` of the same words. The
+  random ``cmp_zilsd_rand_<seed>`` programs (``dv/gen/gen_rand.py``) add ``LD`` and ``SD`` to
+  the compute streams. Not compared with QEMU (no Zilsd there).
+``cmp_mispred`` and ``cmp_mispred4`` (programs ``cmp_mispred``, ``cmp_mispred4``)
+  ``cmp_mispred``: every hart takes about one data-dependent mispredict per iteration; at least
+  20 cycles in which every running hart had an EX redirect within the last 8 cycles.
+  ``cmp_mispred4``: the harts meet at a barrier, then each takes one JALR mispredict per
+  iteration in step; at least 20 cycles in which every running hart had an EX redirect within
+  the last ``NumHarts`` cycles (the flushes of all harts overlap). The retirement comparison
+  shows that each flush removed only its own hart's instructions.
+``cmp_divfair``, ``cmp_divkill``, ``cmp_divkill_stress`` (programs ``cmp_divfair``, ``cmp_divkill``)
+  Divider fairness (:doc:`units/cmp_pipeline`, "Issue select"), checked on every claim of every
+  compute test: a hart whose head was a division waiting for the divider when hart *c* claimed
+  it, and that kept waiting, must be served before *c* claims again. ``cmp_divfair``: hart 0
+  runs 48 divisions back to back, hart 1's one division must complete within 400 cycles.
+  ``cmp_divkill``: hart 0 runs divisions and takes twelve software interrupts, each on a
+  division it claimed while the other harts (dividing back to back) waited, which kills it;
+  the test needs at least five such kills, the fairness rule on every claim, every quotient
+  and the interrupt count.
 
 Features and tests
 ~~~~~~~~~~~~~~~~~~
@@ -315,13 +381,26 @@ hart restart                  quiesce, reset, release at the boot pc    cmp_rest
                               under other harts' traffic, from a debug  cmp_restart_stress
                               halt
 register-file parity          stop before commit, event contents,       cmp_rf_parity,
-                              halted                                    cmp_rf_parity_clean
+                              halted; store data, branch rs2, JALR      cmp_rf_parity_clean,
+                              base, divisor; both sources; forwarded    cmp_rf_store, cmp_rf_branch,
+                              reads unchecked; no request after the     cmp_rf_jalr, cmp_rf_div,
+                              stop; valid-bit copies                    cmp_rf_parity_both,
+                                                                        cmp_rf_fwd, cmp_rf_valid,
+                                                                        cmp_rf_valid2
 register-file injection       inj_i bit inside and past the word,       cmp_rf_inject
                               inj_done, stop with event
 CRC32 (reference paper, V.C)  256-entry table, expected from zlib       ctrl_crc32, cmp_crc32,
                                                                         cmp_crc32_one_hart (Q, M)
 streaming loads               eight independent loads per iteration,    cmp_stream (Q, M)
                               16 KB
+Zilsd LD and SD               alignments, x0, odd registers, faults,    cmp_zilsd,
+                              scoreboard and forwarding of pairs, TCM,  cmp_zilsd_one_hart,
+                              memory and device windows, with LW/SW     cmp_zilsd_stress,
+                                                                        cmp_zilsd_rand_1-2
+mispredicts on every hart     overlapping flushes of all harts          cmp_mispred (Q),
+                                                                        cmp_mispred4
+divider sharing               fairness on every claim, kill of a        cmp_divfair, cmp_divkill,
+                              claimed division while others wait        cmp_divkill_stress
 random streams                dv/gen seeds 1-3 per core, traps, loops   ctrl/cmp_rand_1-3 (Q, M)
 ============================  ========================================  ============================
 
@@ -449,10 +528,10 @@ Tests
   register-pair loads (Zilsd ``LD``, written with ``.insn``), eight per loop iteration, 64 bytes
   per iteration; the sum is the 32-bit sum of all words, as in ``top_stream``. Compared with the
   reference model only (QEMU here has no Zilsd).
-``top_bench_ipc1``, ``top_bench_ipc4``, ``top_stream_bench`` (server-main, ``+bench``)
-  ``top_demo``, ``top_crc4`` and ``top_stream`` at 20-cycle AXI4 latency without
-  back-pressure, with the benchmark lines below. A wrong result fails these tests; a missed
-  target does not (it is reported in the log).
+``top_bench_ipc1``, ``top_bench_ipc4``, ``top_stream_bench``, ``top_stream_ld_bench`` (server-main, ``+bench``)
+  ``top_demo``, ``top_crc4``, ``top_stream`` and ``top_stream_ld`` at 20-cycle AXI4 latency
+  without back-pressure, with the benchmark lines below. A wrong result fails these tests; a
+  missed target does not (it is reported in the log).
 
 Restart, hand-over and watchdog tests (``tests_restart.list``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -629,8 +708,8 @@ All figures are counted by the testbench in ``clk_core`` cycles, one line each:
   Committed instructions of all harts strictly between the last hart's begin marker and the
   first hart's end marker, divided by the cycles strictly between those two markers: the
   interval in which every hart is in its measured passes.
-``stream_bytes_per_cycle`` (target 4; the ``top_stream_ld`` kernel) and
-``stream_lw_bytes_per_cycle`` (no target; the same kernel with ``LW``, ``top_stream``)
+``stream_bytes_per_cycle`` (target 4; the ``top_stream_ld`` kernel, ``top_stream_ld_bench``) and
+``stream_lw_bytes_per_cycle`` (no target; the same kernel with ``LW``, ``top_stream_bench``)
   Bytes of AXI4 read data accepted by the design (``RVALID`` and ``RREADY``, 8 bytes per beat)
   on IDs of the data-cache refill class (ID bits 5:3 = 2), strictly between the last hart's
   streaming begin marker and the first hart's streaming end marker, divided by the cycles

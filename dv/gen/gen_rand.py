@@ -34,9 +34,17 @@ returns to crt0, which reports the result. For the QEMU comparison, cmp_mh_<seed
 the same program with the table index fixed to k (an instruction of the same size), so QEMU
 (one hart) runs hart k's block at the same addresses.
 
+Compute programs with register pairs (cmp_zilsd_rand_<seed>.S) add the Zilsd LD and SD
+(written with .insn: the toolchain and QEMU here predate Zilsd, so these are compared with
+the reference model only): aligned pairs of the scratch area, often consumed at once (rd or
+rd + 1), stores of recently written pairs, rd = x0 and rs2 = x0, and outside loops odd
+registers (illegal) and 4-byte-aligned addresses (misaligned). The other programs are the
+same as without the option.
+
 The programs do not check their own results: the testbench's reference model and the QEMU
 comparison (dv/scripts/qemu_compare.py) do. Seeds are fixed; the output goes to build/gen.
-Usage: gen_rand.py --out build/gen [--seeds 1 2 3] [--mh-seeds 1 2] [--length 400]
+Usage: gen_rand.py --out build/gen [--seeds 1 2 3] [--mh-seeds 1 2] [--zilsd-seeds 1 2]
+                   [--length 400]
 """
 import argparse
 import os
@@ -62,13 +70,19 @@ COUNTERS = ["mcycle", "mcycleh", "minstret", "minstreth", "mip"]
 
 
 KINDS = ["alu_r", "alu_i", "shift", "lui", "li", "mul", "load", "store", "branch", "jal", "csr",
-         "trap", "amo", "fault", "counter", "lock"]
+         "trap", "amo", "fault", "counter", "lock", "pair"]
+# Zilsd register pairs {odd, even} of the compute streams (the even register names the pair);
+# a2/a3 and t1/t2 are left out (a3 is written by the trap handler, t2 is the loop counter).
+PAIRS = ["a0", "a6", "s2", "s4", "s6", "s8", "s10", "t3", "t5"]
+PAIR_HI = {"a0": "a1", "a6": "a7", "s2": "s3", "s4": "s5", "s6": "s7", "s8": "s9",
+           "s10": "s11", "t3": "t4", "t5": "t6"}
 MH_HARTS = 4
 
 
 class Gen:
-    def __init__(self, core, seed, length, prefix="r", mix=None):
+    def __init__(self, core, seed, length, prefix="r", mix=None, zilsd=False):
         self.core = core
+        self.zilsd = zilsd and core == "cmp"
         self.rng = random.Random(seed)
         self.length = length
         self.lines = []
@@ -143,7 +157,7 @@ class Gen:
         weights = [14, 12, 6, 3, 6, 8, 10, 9, 8 if allow_branch else 0,
                    2 if allow_branch else 0, 2, 3 if not in_loop else 0,
                    3 if self.core == "cmp" else 0, 1 if not in_loop else 0, 2,
-                   3 if self.core == "ctrl" else 0]
+                   3 if self.core == "ctrl" else 0, 6 if self.zilsd else 0]
         weights = [w * self.mix.get(k, 1) for k, w in zip(KINDS, weights)]
         kind = self.rng.choices(KINDS, weights=weights)[0]
         if kind == "alu_r":
@@ -228,6 +242,8 @@ class Gen:
                 self.emit(f"li t1, {self.const()}")
                 self.emit(f"csrw {a}, t1")
                 self.emit(f"csrr {self.dst()}, {a}")
+        elif kind == "pair":
+            self.pair(allow_branch, in_loop)
         elif kind == "fault":
             self.emit(f"li t1, {UNMAPPED:#x}")
             op = self.rng.choice(["lw", "sw", "lbu"])
@@ -235,6 +251,46 @@ class Gen:
                 self.emit(f"sw {self.src()}, 0(t1)")
             else:
                 self.emit(f"{op} {self.dst()}, 0(t1)")
+
+    def pairs(self):
+        """The register pairs this stream may write (both registers usable)."""
+        return [p for p in PAIRS if p in self.regs and PAIR_HI[p] in self.regs]
+
+    def pair(self, allow_branch, in_loop):
+        """A Zilsd LD or SD on the scratch area, written with .insn (LOAD or STORE, funct3 3)."""
+        pairs = self.pairs()
+        r = self.rng.random()
+        if not in_loop and r < 0.08:
+            # Reserved: an odd rd of LD or an odd rs2 of SD (illegal instruction).
+            odd = PAIR_HI[self.rng.choice(pairs)]
+            if self.rng.random() < 0.5:
+                self.emit(f".insn i 0x03, 3, {odd}, {self.rng.randrange(0, 256, 8)}(s0)")
+            else:
+                self.emit(f".insn s 0x23, 3, {odd}, {self.rng.randrange(0, 256, 8)}(s0)")
+            return
+        if not in_loop and r < 0.16:
+            off = self.rng.randrange(4, 256, 8)  # 4-byte aligned only: misaligned
+        else:
+            off = self.rng.randrange(0, 256, 8)
+        if self.rng.random() < 0.55:
+            if self.rng.random() < 0.3:
+                # A word store just ahead, into the pair or next to it.
+                self.emit(f"sw {self.src()}, {self.rng.choice([off & ~7, (off & ~7) + 4])}(s0)")
+            rd = "zero" if self.rng.random() < 0.05 else self.rng.choice(pairs)
+            self.emit(f".insn i 0x03, 3, {rd}, {off}(s0)")
+            if rd != "zero":
+                self.recent = ([rd, PAIR_HI[rd]] + self.recent)[:3]
+                self.consume(self.rng.choice([rd, PAIR_HI[rd]]), allow_branch, in_loop)
+        else:
+            # A pair written just before (forwarded store data), or x0 (eight zero bytes).
+            rs2 = "zero" if self.rng.random() < 0.1 else self.rng.choice(pairs)
+            if rs2 != "zero" and self.rng.random() < 0.5:
+                s1 = self.src()
+                self.emit(f"{self.rng.choice(ALU_I)} {PAIR_HI[rs2]}, {s1}, {self.imm12()}")
+            self.emit(f".insn s 0x23, 3, {rs2}, {off}(s0)")
+            if self.rng.random() < 0.4:
+                op, n = self.rng.choice(LOADS)
+                self.emit(f"{op} {self.dst()}, {(off & ~7) + self.rng.randrange(0, 8, n)}(s0)")
 
     def loop(self):
         lab = self.new_label()
@@ -389,6 +445,7 @@ def main():
     ap.add_argument("--seeds", type=int, nargs="*", default=[1, 2, 3])
     ap.add_argument("--length", type=int, default=400)
     ap.add_argument("--mh-seeds", type=int, nargs="*", default=[1, 2])
+    ap.add_argument("--zilsd-seeds", type=int, nargs="*", default=[1, 2])
     args = ap.parse_args()
     os.makedirs(args.out, exist_ok=True)
     for core in ("ctrl", "cmp"):
@@ -397,6 +454,11 @@ def main():
             path = os.path.join(args.out, f"{core}_rand_{seed}.S")
             with open(path, "w") as f:
                 f.write(text)
+    for seed in args.zilsd_seeds:
+        gen = Gen("cmp", seed * 1000 + 5, args.length, zilsd=True)
+        text = gen.program(seed).replace("do not edit. */", "register pairs; do not edit. */", 1)
+        with open(os.path.join(args.out, f"cmp_zilsd_rand_{seed}.S"), "w") as f:
+            f.write(text)
     for seed in args.mh_seeds:
         variants = [(f"cmp_mh_{seed}.S", None)]
         variants += [(f"cmp_mh_{seed}_q{k}.S", k) for k in range(MH_HARTS)]

@@ -521,6 +521,10 @@ module tb_cmp_core #(
   // must not let a younger instruction of its hart redirect fetch or train the predictor.
   longint unsigned ex_ctl_cycle[NumHarts];
   bit ex_ctl_seen[NumHarts];
+  // Last cycle with a load-store request of each hart, and the harts stopped by a parity error.
+  longint unsigned lsu_req_cycle[NumHarts];
+  bit lsu_req_seen[NumHarts];
+  bit rf_stopped[NumHarts];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -551,6 +555,42 @@ module tb_cmp_core #(
       if (u_dut.bp_update.valid && (32'(u_dut.bp_update.hart) < NumHarts)) begin
         ex_ctl_cycle[32'(u_dut.bp_update.hart)] = cycle;
         ex_ctl_seen[32'(u_dut.bp_update.hart)]  = 1'b1;
+      end
+      // Nothing leaves the core from a hart stopped by a register parity error: no load-store
+      // request from its marked instruction (MEM two cycles before the event) on, and no
+      // fetch request from the event's cycle on (the hart sleeps from then).
+      if (lsu_req_valid && (32'(lsu_req.hart) < NumHarts)) begin
+        lsu_req_cycle[32'(lsu_req.hart)] = cycle;
+        lsu_req_seen[32'(lsu_req.hart)]  = 1'b1;
+        if (rf_stopped[32'(lsu_req.hart)]) begin
+          sb.error(
+              $sformatf(
+              "cycle %0d: load-store request of hart %0d after its parity stop", cycle, lsu_req.hart
+              ));
+        end
+      end
+      if (ic_req_valid && ic_req_ready && (32'(ic_req.hart) < NumHarts) &&
+          rf_stopped[32'(ic_req.hart)]) begin
+        sb.error($sformatf(
+                 "cycle %0d: fetch request of hart %0d after its parity stop", cycle, ic_req.hart));
+      end
+      if (err.valid && (err.src == ErrSrcRegfile) && (32'(err.requester.hart) < NumHarts) &&
+          !rf_stopped[32'(err.requester.hart)]) begin
+        int unsigned eh;
+        eh = 32'(err.requester.hart);
+        rf_stopped[eh] = 1'b1;
+        if (lsu_req_seen[eh] && (cycle - lsu_req_cycle[eh] <= 2)) begin
+          sb.error($sformatf(
+                   "cycle %0d: hart %0d: load-store request in cycle %0d, %s",
+                   cycle,
+                   eh,
+                   lsu_req_cycle[eh],
+                   "from or behind its instruction with a register parity error"
+                   ));
+        end
+        if (ic_req_valid && ic_req_ready && (32'(ic_req.hart) == eh)) begin
+          sb.error($sformatf("cycle %0d: fetch request of hart %0d in its parity stop", cycle, eh));
+        end
       end
       if (err.valid) begin
         if ((err.src == ErrSrcRegfile) && (err.sev == SevUncorrectable)) begin
@@ -652,6 +692,10 @@ module tb_cmp_core #(
     dbg_checks_done = 1'b1;
     restarts_done = 0;
     mispred_all_cycles = 0;
+    mispred_tight_cycles = 0;
+    div_kills_waiting = 0;
+    div_claims = 0;
+    foreach (div_wait_since[y, o]) div_wait_since[y][o] = 1'b0;
     irq_one_raised = 1'b0;
     irq_one_target = 0;
     irq_one_other_min = 32'hFFFF_FFFF;
@@ -677,6 +721,8 @@ module tb_cmp_core #(
       trig_hit_pulses[h] = 0;
       trig_hit_seen[h]   = '0;
       ex_ctl_seen[h]     = 1'b0;
+      lsu_req_seen[h]    = 1'b0;
+      rf_stopped[h]      = 1'b0;
       last_wr_cycle[h]   = 0;
       trig_first[h]      = 1'b0;
       inj_done_cnt[h]    = 0;
@@ -761,6 +807,7 @@ module tb_cmp_core #(
       end
     end
     if (reason == "") reason = mh_verdict(test_kind);
+    if (reason == "") reason = rf_verdict(test_kind);
     if ((reason == "") && parity_injected) begin
       if (rf_events != ((rf_expect_reg2 != 0) ? 2 : 1)) begin
         reason = $sformatf("%0d register-file parity events", rf_events);
@@ -796,36 +843,6 @@ module tb_cmp_core #(
     $finish;
   end
 
-  // ------------------------------------------------------------------------------------------
-  // Register-file parity injection (+test=cmp_rf_parity): the parity bit of hart 0's x10 is
-  // inverted 200 cycles after the program wrote x10 = 5 (an upset that stays until x10 is
-  // rewritten); the program keeps reading x10.
-  // ------------------------------------------------------------------------------------------
-`ifndef TB_NO_RF_INJECT
-  initial begin : inject
-    logic [32:0] v;
-    void'($value$plusargs("test=%s", args.test));
-    wait (rst_n);
-    if (args.test inside {"cmp_rf_parity", "cmp_rf_parity_one_hart", "cmp_rf_parity_both"}) begin
-      // After the program's write of x10 (li a0, 5 in cmp_rf_parity.S), within its loop.
-      wait (x10_written);
-      repeat (200) @(posedge clk);
-      @(negedge clk);
-      v = u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[10];
-      u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[10] = v ^ 33'h1_0000_0000;
-      if (args.test == "cmp_rf_parity_both") begin
-        // x14 is the other source of the only reader of x10; it names rs1, so it comes first.
-        u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[14] =
-            u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[14] ^ 33'h1_0000_0000;
-        rf_expect_reg = 14;
-        rf_expect_reg2 = 10;
-      end
-      parity_injected = 1'b1;
-      $display("tb_cmp_core: cycle %0d: parity of hart 0 x10 inverted (%09h -> %09h)", cycle, v,
-               u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[10]);
-    end
-  end
-`endif
 
   `include "tb_cmp_dbg_driver.svh"
   `include "test_cmp_restart.svh"

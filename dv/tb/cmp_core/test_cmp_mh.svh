@@ -14,11 +14,30 @@
 //   cycles after the fall the hart must neither fetch nor retire, while the other harts
 //   retire; during the second pause the hart is also reset (rst_req for three cycles, its
 //   model reset), so it restarts the program from the boot pc when fetch_en rises again.
+// * cmp_mispred4 (program cmp_mispred4): the harts meet at a barrier and then each takes one
+//   JALR mispredict per loop iteration in step; the check counts the cycles in which every
+//   running hart had an execute-stage redirect within the last run_harts cycles (their
+//   flushes overlap) and requires at least MispredMinCycles of them;
+// * cmp_divfair, cmp_divkill (programs cmp_divfair, cmp_divkill): the divider fairness rule of
+//   the compute pipeline specification ("Issue select"), checked in every test: a hart whose
+//   head was a division waiting for the divider (the issue stage's div_want) when hart c
+//   claimed the divider, and that kept waiting, is served before c claims it again, also
+//   when c's division was killed. cmp_divkill requires at least DivKillMin kills of a
+//   claimed division while another hart waited (counted here), so that the rule was tested
+//   on the kill.
 // cmp_fencei needs no directed sequence: its check is the retirement compare and the
 // program's own sums.
 
 localparam int unsigned MispredWindow = 8;
 localparam int unsigned MispredMinCycles = 20;
+localparam int unsigned DivKillMin = 5;
+
+int unsigned mispred_tight_cycles;
+// div_wait_since[y][c]: hart y has waited for the divider, without a break, since hart c's
+// last claim.
+bit div_wait_since[NumHarts][NumHarts];
+int unsigned div_kills_waiting;
+int unsigned div_claims;
 
 longint unsigned mispred_last[NumHarts];
 bit mispred_seen[NumHarts];
@@ -46,6 +65,12 @@ always @(posedge clk) begin
       if (!mispred_seen[h] || (cycle - mispred_last[h] >= 64'(MispredWindow))) all = 1'b0;
     end
     if (all) mispred_all_cycles++;
+    all = 1'b1;
+    for (int h = 0; h < run_harts; h++) begin
+      if (!mispred_seen[h] || (cycle - mispred_last[h] >= 64'(run_harts))) all = 1'b0;
+    end
+    if (all) mispred_tight_cycles++;
+    div_fairness_sample();
     if (trace.valid && trace.trap && trace.cause[31]) begin
       int unsigned h;
       h = 32'(trace_hart);
@@ -121,8 +146,62 @@ task automatic test_fetch_toggle();
   end
 endtask
 
+// Divider claim order, sampled once a cycle (after the cycle's claim decision).
+function automatic void div_fairness_sample();
+  logic        [NumHarts-1:0] want;
+  bit                         claim;
+  int unsigned                c;
+  want  = u_dut.u_pipeline.u_issue.div_want;
+  claim = u_dut.u_pipeline.div_claim;
+  c     = 32'(u_dut.u_pipeline.issue_hart);
+  if (u_dut.u_pipeline.div_kill && u_dut.u_pipeline.div_own_valid_q) begin
+    for (int y = 0; y < NumHarts; y++) begin
+      if ((y != 32'(u_dut.u_pipeline.div_own_hart_q)) && want[y]) begin
+        div_kills_waiting++;
+        break;
+      end
+    end
+  end
+  if (claim && (c < NumHarts)) begin
+    div_claims++;
+    for (int y = 0; y < NumHarts; y++) begin
+      if ((y != c) && div_wait_since[y][c]) begin
+        sb.error($sformatf(
+                 "cycle %0d: hart %0d claimed the divider again while hart %0d %s",
+                 cycle,
+                 c,
+                 y,
+                 "waited for it since that hart's previous claim"
+                 ));
+      end
+    end
+    for (int o = 0; o < NumHarts; o++) div_wait_since[c][o] = 1'b0;
+  end
+  for (int y = 0; y < NumHarts; y++) begin
+    if (!want[y]) begin
+      for (int o = 0; o < NumHarts; o++) div_wait_since[y][o] = 1'b0;
+    end else if (claim && (c < NumHarts) && (y != c)) begin
+      div_wait_since[y][c] = 1'b1;
+    end
+  end
+endfunction
+
 function automatic string mh_verdict(string test_kind);
   if (mh_error != "") return mh_error;
+  if (test_kind == "cmp_mispred4") begin
+    if (mispred_tight_cycles < MispredMinCycles) begin
+      return $sformatf(
+          "only %0d cycles with a mispredict of every running hart within %0d cycles (min %0d)",
+          mispred_tight_cycles,
+          run_harts,
+          MispredMinCycles
+      );
+    end
+  end
+  if ((test_kind == "cmp_divkill") && (div_kills_waiting < DivKillMin)) begin
+    return $sformatf("%0d divider kills while another hart waited (min %0d)", div_kills_waiting,
+                     DivKillMin);
+  end
   if (test_kind == "cmp_mispred") begin
     if (mispred_all_cycles < MispredMinCycles) begin
       return $sformatf(
@@ -147,6 +226,11 @@ function automatic string mh_verdict(string test_kind);
     if ((run_harts > 1) && (irq_one_other_min == 0)) begin
       return "another hart retired nothing between the raise and the interrupt";
     end
+  end
+  if (test_kind inside {"cmp_mispred", "cmp_mispred4", "cmp_divfair", "cmp_divkill"}) begin
+    $display("tb_cmp_core: %0d cycles with all harts mispredicting within %0d cycles, %0d %s",
+             mispred_tight_cycles, run_harts, div_claims, "divider claims");
+    $display("tb_cmp_core: %0d divider kills while another hart waited", div_kills_waiting);
   end
   if ((test_kind == "cmp_fetch_toggle") && (toggle_pauses != 3)) begin
     return $sformatf("%0d fetch_en pauses done, expected 3", toggle_pauses);

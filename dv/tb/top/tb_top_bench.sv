@@ -10,7 +10,9 @@
 //   and the first end marker, over the cycles strictly between those two markers;
 // * streaming bandwidth: bytes of R beats of the data cache's refill ID class (8 per beat)
 //   accepted strictly between the last streaming begin and the first streaming end marker,
-//   over those cycles.
+//   over those cycles; printed as stream_bytes_per_cycle (target 4) for the register-pair
+//   kernel (a +test name starting top_stream_ld) and as stream_lw_bytes_per_cycle (no target)
+//   for the LW kernel of top_stream.
 class tb_top_bench;
 
   localparam int unsigned MaxHarts = 4;
@@ -36,8 +38,18 @@ class tb_top_bench;
   // Data-cache refill requests (AR of the refill ID class) over the whole run, per line.
   int unsigned refill_lines[longint unsigned];
   longint unsigned refill_requests = 0;
+  // The running program is the register-pair (Zilsd LD) stream kernel.
+  bit stream_ld = 1'b0;
 
   function new();
+    string test_name;
+    if ($value$plusargs(
+            "test=%s", test_name
+        ) && (test_name.len() >= 13) && (test_name.substr(
+            0, 12
+        ) == "top_stream_ld")) begin
+      stream_ld = 1'b1;
+    end
     for (int k = 0; k < 2; k++) begin
       for (int h = 0; h < MaxHarts; h++) begin
         seen_begin[k][h] = 1'b0;
@@ -146,7 +158,8 @@ class tb_top_bench;
                             end_bytes[KindStream][he] - begin_bytes[KindStream][hb],
                             cycles
                             ));
-      $display("BENCH stream_bytes_per_cycle %0.3f target 4", value);
+      if (stream_ld) $display("BENCH stream_bytes_per_cycle %0.3f target 4", value);
+      else $display("BENCH stream_lw_bytes_per_cycle %0.3f", value);
     end
     idscp_dv_report::info(
         "bench", $sformatf(

@@ -5,8 +5,12 @@
  * Run on all harts at once, the harts also contend for the shared divider. A division started
  * in EX and killed by the ECALL before it (a hart running alone) while its divisor is changed
  * by the trap handler: the division executed again must give the new quotient, and so must
- * the next one (a divider that kept the killed division would deliver its result). Branches
- * whose rs2 is a late result (load, multiply, CSR read) right behind its producer. */
+ * the next one (a divider that kept the killed division would deliver its result). Tests 13
+ * and 14 repeat that with a handler of two instructions whose code is already in the cache,
+ * so that on a hart alone the division is issued again within the divider's latency: a
+ * divider that ignored the kill would still be busy with the killed division and deliver its
+ * quotient (333) to the new one (142). Branches whose rs2 is a late result (load, multiply,
+ * CSR read) right behind its producer. */
 #include "idscp_test.h"
 #include "cmp_late_rs2.inc"
   .text
@@ -89,6 +93,26 @@ main:
   CHECK(a5, 6)
   TEST_NUM(12)
   CHECK(a6, 6)
+  /* 13, 14: the fast handler resumes at s7 (it stays in machine mode, so jr replaces mret). */
+  TEST_NUM(13)
+  la    t0, div_trap_fast
+  csrw  mtvec, t0
+  la    s7, 12f
+  ecall
+12:
+  li    a0, 1000
+  li    s8, 2
+  la    s7, 14f
+13:
+  li    a1, 3
+  .align 3
+  ecall
+14:
+  div   a5, a0, a1
+  CHECK(a5, 142)
+  TEST_NUM(14)
+  addi  s8, s8, -1
+  bnez  s8, 13b
   /* The branch checks take s0 for their scratch area: keep ra in s1 (the trap count has been
    * checked). */
   mv    s1, s0
@@ -105,4 +129,10 @@ div_trap:
   csrw  mepc, t0
   li    a1, 7
   mret
+
+/* ECALL handler of tests 13 and 14: a new divisor, back to s7. */
+  .align 3
+div_trap_fast:
+  li    a1, 7
+  jr    s7
 #include "trap_skip.inc"
