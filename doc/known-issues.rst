@@ -27,12 +27,19 @@ Each item is ``<testbench>/<config>/<test>``: reason.
 * ``top/server-main/top_stream_ld``: Zilsd not decoded yet (``LD`` traps as illegal).
 * ``top/bringup-min/top_stream_ld``: Zilsd not decoded yet (``LD`` traps as illegal).
 * ``top/server-main/top_stream_ld_bench``: Zilsd not decoded yet (``LD`` traps as illegal).
+* ``cmp_core/server-main/cmp_rf_valid``: an upset of the first valid-bit copy reads x10 as zero
+  with no parity event (see "Compute register files" below).
+* ``cmp_core/server-main/cmp_rf_valid2``: an upset of the second valid-bit copy is overwritten
+  at the next edge and never reported (see "Compute register files" below).
+* ``cmp_core/bringup-min/cmp_rf_valid``: as in server-main.
+* ``cmp_core/bringup-min/cmp_rf_valid2``: as in server-main.
 
 Features not yet built
 ----------------------
 
-* Register-pair loads and stores (the Zilsd extension) on the compute harts: not built; the
-  streaming target below needs them.
+* Register-pair loads and stores (the Zilsd extension) on the compute harts: not built in the
+  compute pipeline (the reference model, the compute-core testbench's load-store model and the
+  tests above have them); the streaming target below needs them.
 * SEU time-frame campaign: ``make seu`` and its fixed sample in ``make test`` (``dv/tb/seu``)
   exist; the full campaign has not been run (a reduced 30-run campaign was: control core 0 of 10
   failed, compute core 2 of 20), and the compute core's P_FAIL after watchdog recovery is not
@@ -89,11 +96,15 @@ Limitations found in review and by the tests
   return stack is updated before commit. A fix of all three passed its directed test but made
   the front end's random test fail (a halfword fetched from the wrong address), which points at
   an aligner bug the new predictions expose; not found yet.
-* Compute register files: the valid bits are kept in a second copy compared on read; no test
-  injects into them (a testbench force on one hart's valid bit disturbed another hart's read in
-  Verilator).
-* A divider that ignored kill is caught by ``cmp_divflush_one_hart`` only through the cycle
-  watchdog (a hang), not by a wrong result.
+* Compute register files, found by ``cmp_rf_valid`` and ``cmp_rf_valid2``: the second copy of
+  the valid bits loads its next state from the first copy's (``valid2_q`` from ``valid_d``,
+  which is computed from ``valid_q``), so an upset of either copy is gone from the
+  disagreement after one clock edge: an upset of the first copy makes a written register read
+  as zero with no parity error from the next cycle on (silent corruption), and one of the
+  second copy is overwritten. The specification ("Register files") has it detected as a data
+  bit's upset, at the next read. The earlier note that a testbench write of one hart's valid
+  bit disturbed another hart came from reading the scoreboard's ``hart`` (``mhartid``, 1 + the
+  hart index) as the hart index: the register that read as zero was hart 0's own.
 * Compute issue: a hart flushed by a decision of the load-store response (replay, access fault,
   FENCE.I) can still win that cycle's issue slot, which is then wasted; the issue select with the
   flushed-hart mask is estimated near 2.3 ns, not yet synthesized.

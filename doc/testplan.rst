@@ -105,7 +105,9 @@ shared packages and the RISC-V specifications, never from the RTL:
   clean), AXI4 error words, the ``objcopy -O verilog`` loader.
 * ``idscp_model_rvc``: RV32C expansion with every reserved encoding.
 * ``idscp_model_pmp``: four entries, OFF/TOR/NA4/NAPOT, lock, partial-match failure.
-* ``idscp_model_hart``: the instruction-set model (RV32I/E, M, C, A, Zicsr, Zifencei), M and U
+* ``idscp_model_hart``: the instruction-set model (RV32I/E, M, C, A, Zicsr, Zifencei, and on
+  the compute harts Zilsd ``LD``/``SD``: pair order, rd = x0 and rs2 = x0, odd registers
+  illegal, 8-byte alignment, a fault in either word writing nothing), M and U
   modes, the CSRs, trap entry and MRET, exception priorities, interrupt legality
   (``interrupt()``: enabled in ``mie``, pending in the lines the testbench passes, and
   ``mstatus.MIE`` or user mode).
@@ -115,14 +117,15 @@ shared packages and the RISC-V specifications, never from the RTL:
   read/write; ``mstatus.TW`` and ``MPRV``; precise AXI4 write errors, the trigger configuration
   (``set_trigger()``; only the breakpoint-exception action is visible to the model); compute
   hart: firewall, AMO/LR/SC regions, no ``mcountinhibit``/``mstatush``, imprecise AXI4 write
-  errors).
-* ``idscp_model_retire``: record comparison and the trace line.
+  errors, an 8-byte access to the peripheral region faults).
+* ``idscp_model_retire``: record comparison (with ``rd_pair_we``, ``rd_wdata_hi`` and, for
+  ``SD``, ``mem_wdata_hi``) and the trace line.
 * ``idscp_model_complex``: one control-core and ``NumHarts`` compute-hart models over one image;
   a store clears other harts' reservations.
 
 Values the model cannot know are taken from the DUT record and counted as flagged: ``mcycle``,
-``mcycleh``, ``minstret``, ``minstreth``, ``mip``, ``mtmrerr``, loads and LR/AMO results from
-the peripheral region and the device window, and the access faults of those accesses (bus
+``mcycleh``, ``minstret``, ``minstreth``, ``mip``, ``mtmrerr``, loads (both words of an ``LD``)
+and LR/AMO results from the peripheral region and the device window, and the access faults of those accesses (bus
 errors and access time-outs).
 
 QEMU comparison
@@ -270,9 +273,10 @@ page):
   program's sum.
 ``cmp_rf_valid``, ``cmp_rf_valid2`` (program ``cmp_rf_parity``)
   The valid bit of hart 0's x10 is inverted in the first copy (the one that selects the word,
-  so x10 would read as zero) or in the second: the whole valid vector of hart 0's register
-  file is forced with that one bit changed until the event, then released. Expected: the
-  disagreement of the copies reported as a parity error of the read, as for ``cmp_rf_parity``.
+  so x10 would read as zero) or in the second: the whole valid vector of that copy is written
+  once with that one bit changed, as an upset of one flop changes it, and then left to the
+  design. Expected: the disagreement of the copies reported as a parity error of the next
+  read, as for ``cmp_rf_parity``. Both fail on today's design (see the known-issues list).
 ``cmp_zilsd``, ``cmp_zilsd_one_hart``, ``cmp_zilsd_stress`` (program ``cmp_zilsd``)
   Zilsd ``LD`` and ``SD`` (written with ``.insn``), checked by the program and by the model,
   from :doc:`units/cmp_pipeline` "Register-pair loads and stores (Zilsd)": the pair order, a
@@ -289,19 +293,52 @@ page):
 ``cmp_mispred`` and ``cmp_mispred4`` (programs ``cmp_mispred``, ``cmp_mispred4``)
   ``cmp_mispred``: every hart takes about one data-dependent mispredict per iteration; at least
   20 cycles in which every running hart had an EX redirect within the last 8 cycles.
-  ``cmp_mispred4``: the harts meet at a barrier, then each takes one JALR mispredict per
-  iteration in step; at least 20 cycles in which every running hart had an EX redirect within
-  the last ``NumHarts`` cycles (the flushes of all harts overlap). The retirement comparison
+  ``cmp_mispred4``: every hart waits in WFI with the software interrupt enabled in ``mie``
+  (``mstatus.MIE`` clear); once all sleep, the testbench raises ``msip`` of every running hart
+  in one cycle, so they wake together; then each takes one JALR mispredict per iteration in
+  step (the line runs without port stalls, cache misses after the first fetch of a line or
+  load-store replays, whose random delays would break the step); at least 20 cycles in which
+  every running hart had an EX redirect within the last ``NumHarts`` cycles (the flushes of
+  all harts overlap). The retirement comparison
   shows that each flush removed only its own hart's instructions.
 ``cmp_divfair``, ``cmp_divkill``, ``cmp_divkill_stress`` (programs ``cmp_divfair``, ``cmp_divkill``)
   Divider fairness (:doc:`units/cmp_pipeline`, "Issue select"), checked on every claim of every
   compute test: a hart whose head was a division waiting for the divider when hart *c* claimed
   it, and that kept waiting, must be served before *c* claims again. ``cmp_divfair``: hart 0
   runs 48 divisions back to back, hart 1's one division must complete within 400 cycles.
-  ``cmp_divkill``: hart 0 runs divisions and takes twelve software interrupts, each on a
+  ``cmp_divkill``: hart 0 runs divisions and takes 24 software interrupts, most of them on a
   division it claimed while the other harts (dividing back to back) waited, which kills it;
-  the test needs at least five such kills, the fairness rule on every claim, every quotient
-  and the interrupt count.
+  the test needs such a kill to have happened (the testbench counts them: 6 in server-main and
+  5 in bringup-min at the runner's seeds), the fairness rule on every claim, every quotient and
+  the interrupt count.
+
+Planted-bug checks
+~~~~~~~~~~~~~~~~~~
+
+Deliberate test bugs, each applied by hand to a copy of the tree (never to the product), with
+the RTL's assertions switched off (``SYNTHESIS`` defined in the copy's ``dv/tb/cmp_core/tb.f``,
+which empties the assertion macros of ``rtl/common/idscp_assert.svh`` and the issue stage's
+simulation-only wait counter), then run with the runner
+(``python3 dv/run_tests.py --tb cmp_core``) on the ``cmp_hazard``, ``cmp_branch`` and
+``cmp_divflush`` lines of both configurations. A kill here is a wrong checked value (the model's
+retirement comparison and the program's own check), never the cycle watchdog.
+
+==============================  ==========================  ================================
+planted bug                     killed by (both configs)    failing check
+==============================  ==========================  ================================
+scoreboard ignores rs2 of a     every ``cmp_hazard``,       ``LATE_RS2_BRANCHES`` check 200:
+branch (``idscp_cmp_issue``,    ``cmp_branch`` and          ``beq`` on the result of the
+``raw_rr``/``raw_ex`` rs2 term  ``cmp_divflush`` line       ``lw`` right before it goes the
+gated by ``!is_branch``)        (16 of 16)                  wrong way: the retirement of
+                                                            ``j test_fail`` differs from the
+                                                            model's pc, tohost = check 200
+divider ignores kill            ``cmp_divflush_one_hart``,  check 13: the division issued
+(``idscp_cmp_div``: the         ``cmp_divflush`` (bringup-  again after a two-instruction
+``kill_i`` branch of the        min), both                  ECALL handler gets the killed
+state machine disabled)         ``cmp_divflush_stress``     division's quotient, x15 =
+                                (5 of 6; ``cmp_divflush``   0x14d against the model's 0x8e
+                                server-main passes)
+==============================  ==========================  ================================
 
 Features and tests
 ~~~~~~~~~~~~~~~~~~
@@ -750,6 +787,12 @@ figure                      measured  target  counts
 ``crc32_ipc_4hart``         1.000     0.85    40,971 instructions in 40,973 cycles
 ``stream_bytes_per_cycle``  1.939     4       286,848 refill bytes in 147,963 cycles (missed)
 ==========================  ========  ======  ==============================================
+
+The ``stream_bytes_per_cycle`` row above is the ``LW`` kernel of ``top_stream``, which that
+figure measured then; it is now printed as ``stream_lw_bytes_per_cycle`` (2.126 on
+2026-12-19, ``python3 dv/run_tests.py --tb top --test stream``), and
+``stream_bytes_per_cycle`` is the register-pair kernel's (``top_stream_ld_bench``), which does
+not run before Zilsd is decoded (see the known-issues list).
 
 In the streaming run the data cache issued 8,974 refill requests for 8,202 distinct lines
 (about one line in ten fetched twice); the streaming target is missed. The figures move

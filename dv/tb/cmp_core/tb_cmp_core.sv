@@ -781,6 +781,7 @@ module tb_cmp_core #(
             dbg_checks_done = 1'b1;
           end
           "cmp_irq_one":   test_irq_one();
+          "cmp_mispred4":  test_mispred4();
           "cmp_fetch_toggle": begin
             test_fetch_toggle();
             dbg_checks_done = 1'b1;

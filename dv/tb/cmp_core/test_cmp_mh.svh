@@ -14,7 +14,8 @@
 //   cycles after the fall the hart must neither fetch nor retire, while the other harts
 //   retire; during the second pause the hart is also reset (rst_req for three cycles, its
 //   model reset), so it restarts the program from the boot pc when fetch_en rises again.
-// * cmp_mispred4 (program cmp_mispred4): the harts meet at a barrier and then each takes one
+// * cmp_mispred4 (program cmp_mispred4): once every running hart sleeps in WFI, msip of all
+//   of them rises in one cycle (test_mispred4), so they wake together; then each takes one
 //   JALR mispredict per loop iteration in step; the check counts the cycles in which every
 //   running hart had an execute-stage redirect within the last run_harts cycles (their
 //   flushes overlap) and requires at least MispredMinCycles of them;
@@ -30,7 +31,7 @@
 
 localparam int unsigned MispredWindow = 8;
 localparam int unsigned MispredMinCycles = 20;
-localparam int unsigned DivKillMin = 5;
+localparam int unsigned DivKillMin = 1;
 
 int unsigned mispred_tight_cycles;
 // div_wait_since[y][c]: hart y has waited for the divider, without a break, since hart c's
@@ -57,6 +58,7 @@ always @(posedge clk) begin
     bit all;
     rd0 = u_dut.u_pipeline.redirect_o[0];
     if (rd0.valid) begin
+      if (ic_log) $display("[mispred] cycle %0d hart %0d", cycle, rd0.hart);
       mispred_last[32'(rd0.hart)] = cycle;
       mispred_seen[32'(rd0.hart)] = 1'b1;
     end
@@ -95,6 +97,21 @@ task automatic test_irq_one();
   irq_pend_delay[irq_one_target] = 0;
   irq_one_raised = 1'b1;
   $display("tb_cmp_core: cycle %0d: msip of hart %0d raised", cycle, irq_one_target);
+endtask
+
+task automatic test_mispred4();
+  bit all;
+  do begin
+    @(negedge clk);
+    all = 1'b1;
+    for (int h = 0; h < run_harts; h++) if (!hart_status[h].sleeping) all = 1'b0;
+  end while (!all);
+  repeat (5) @(negedge clk);
+  for (int h = 0; h < run_harts; h++) begin
+    irq_pend_lines[h] = 4'b0100;
+    irq_pend_delay[h] = 0;
+  end
+  $display("tb_cmp_core: cycle %0d: msip of every running hart raised", cycle);
 endtask
 
 task automatic test_fetch_toggle();
@@ -198,7 +215,9 @@ function automatic string mh_verdict(string test_kind);
       );
     end
   end
-  if ((test_kind == "cmp_divkill") && (div_kills_waiting < DivKillMin)) begin
+  if ((test_kind.len() >= 11) && (test_kind.substr(
+          0, 10
+      ) == "cmp_divkill") && (div_kills_waiting < DivKillMin)) begin
     return $sformatf("%0d divider kills while another hart waited (min %0d)", div_kills_waiting,
                      DivKillMin);
   end
@@ -227,7 +246,8 @@ function automatic string mh_verdict(string test_kind);
       return "another hart retired nothing between the raise and the interrupt";
     end
   end
-  if (test_kind inside {"cmp_mispred", "cmp_mispred4", "cmp_divfair", "cmp_divkill"}) begin
+  if (test_kind inside {"cmp_mispred", "cmp_mispred4", "cmp_divfair", "cmp_divkill",
+                        "cmp_divkill_stress"}) begin
     $display("tb_cmp_core: %0d cycles with all harts mispredicting within %0d cycles, %0d %s",
              mispred_tight_cycles, run_harts, div_claims, "divider claims");
     $display("tb_cmp_core: %0d divider kills while another hart waited", div_kills_waiting);

@@ -13,10 +13,10 @@
 //   instruction just before; the stored x10 is given a wrong parity bit at every falling edge
 //   for 300 cycles, and no event may come (a forwarded value is not checked);
 // * cmp_rf_valid, cmp_rf_valid2 (cmp_rf_parity): the register file's valid bit of x10 is
-//   inverted in the first (the one that selects the word) or in the second copy; the copies
-//   disagree, which must be reported as a parity error of the read (one event naming x10).
-//   The whole valid vector of hart 0's register file is forced with that one bit changed until
-//   the event, then released;
+//   inverted in the first (the one that selects the word) or in the second copy: the whole
+//   valid vector of that copy of hart 0's register file is written once with that one bit
+//   changed, as an upset of one flop would change it. The copies disagree, which must be
+//   reported as a parity error of the next read (one event naming x10), as for a data bit;
 // For every stopped hart the testbench checks that no load-store request leaves it from its
 // marked instruction on and no fetch request from the cycle of the event on (tb_cmp_core).
 //
@@ -66,14 +66,16 @@ initial begin : rf_upset
       end
       "cmp_rf_valid", "cmp_rf_valid2": begin
         logic [idscp_cmp_pipe_pkg::NumRegs-1:0] vv;
-        // The whole vector is written with one bit changed (a write of one bit of it was seen
-        // to disturb another hart's register file in Verilator).
+        logic [idscp_cmp_pipe_pkg::NumRegs-1:0] flip;
+        flip = idscp_cmp_pipe_pkg::NumRegs'(1) << 10;
+        // An upset of one flop of the copy: the whole vector is written with one bit changed,
+        // once, and then left to the design (the next cycle's copies are printed).
         if (t == "cmp_rf_valid") begin
           vv = u_dut.u_pipeline.gen_rf[0].u_regfile.valid_q;
-          u_dut.u_pipeline.gen_rf[0].u_regfile.valid_q = vv ^ (idscp_cmp_pipe_pkg::NumRegs'(1) << 10);
+          u_dut.u_pipeline.gen_rf[0].u_regfile.valid_q = vv ^ flip;
         end else begin
           vv = u_dut.u_pipeline.gen_rf[0].u_regfile.valid2_q;
-          u_dut.u_pipeline.gen_rf[0].u_regfile.valid2_q = vv ^ (idscp_cmp_pipe_pkg::NumRegs'(1) << 10);
+          u_dut.u_pipeline.gen_rf[0].u_regfile.valid2_q = vv ^ flip;
         end
         parity_injected = 1'b1;
         $display("tb_cmp_core: cycle %0d: valid bit of hart 0 x10 inverted in copy %0d (%08h)",

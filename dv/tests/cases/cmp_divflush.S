@@ -9,8 +9,8 @@
  * and 14 repeat that with a handler of two instructions whose code is already in the cache,
  * so that on a hart alone the division is issued again within the divider's latency: a
  * divider that ignored the kill would still be busy with the killed division and deliver its
- * quotient (333) to the new one (142). Branches whose rs2 is a late result (load, multiply,
- * CSR read) right behind its producer. */
+ * quotient (333) to the new one (142); they run first, before any other division is killed.
+ * Branches whose rs2 is a late result (load, multiply, CSR read) right behind its producer. */
 #include "idscp_test.h"
 #include "cmp_late_rs2.inc"
   .text
@@ -20,6 +20,29 @@ main:
   la    t0, trap_skip
   csrw  mtvec, t0
   li    s1, 0
+  /* 13, 14 (first, so that no killed division comes before them): the fast handler resumes
+   * at s7 (it stays in machine mode, so jr replaces mret). */
+  TEST_NUM(13)
+  la    t0, div_trap_fast
+  csrw  mtvec, t0
+  la    s7, 12f
+  ecall
+12:
+  li    a0, 1000
+  li    s8, 2
+  la    s7, 14f
+13:
+  li    a1, 3
+  .align 3
+  ecall
+14:
+  div   a5, a0, a1
+  CHECK(a5, 142)
+  TEST_NUM(14)
+  addi  s8, s8, -1
+  bnez  s8, 13b
+  la    t0, trap_skip
+  csrw  mtvec, t0
   li    a0, 1000
   li    a1, 3
   TEST_NUM(1)
@@ -93,26 +116,6 @@ main:
   CHECK(a5, 6)
   TEST_NUM(12)
   CHECK(a6, 6)
-  /* 13, 14: the fast handler resumes at s7 (it stays in machine mode, so jr replaces mret). */
-  TEST_NUM(13)
-  la    t0, div_trap_fast
-  csrw  mtvec, t0
-  la    s7, 12f
-  ecall
-12:
-  li    a0, 1000
-  li    s8, 2
-  la    s7, 14f
-13:
-  li    a1, 3
-  .align 3
-  ecall
-14:
-  div   a5, a0, a1
-  CHECK(a5, 142)
-  TEST_NUM(14)
-  addi  s8, s8, -1
-  bnez  s8, 13b
   /* The branch checks take s0 for their scratch area: keep ra in s1 (the trap count has been
    * checked). */
   mv    s1, s0

@@ -1,5 +1,5 @@
 /* Compute harts: divider kills while other harts wait for the divider. Hart 0 runs divisions
- * back to back and asks the testbench for a software interrupt 40 cycles ahead, twelve times;
+ * back to back and asks the testbench for a software interrupt 40 cycles ahead, 24 times;
  * the interrupt is taken on the next instruction of hart 0 that reaches writeback, which is
  * mostly one of its divisions, claimed while the other harts wait: that kills the division
  * and frees the divider (the compute pipeline specification, "Multiplier and divider"). The
@@ -8,7 +8,7 @@
  * again) and counts the kills that happened while another hart waited; each hart checks its
  * quotients and hart 0 its interrupt count. */
 #include "idscp_test.h"
-#define IRQS 12
+#define IRQS 24
   .text
   .globl main
 main:
