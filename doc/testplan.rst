@@ -318,27 +318,32 @@ Planted-bug checks
 Deliberate test bugs, each applied by hand to a copy of the tree (never to the product), with
 the RTL's assertions switched off (``SYNTHESIS`` defined in the copy's ``dv/tb/cmp_core/tb.f``,
 which empties the assertion macros of ``rtl/common/idscp_assert.svh`` and the issue stage's
-simulation-only wait counter), then run with the runner
+simulation-only wait counter), then run on 2026-12-19 with the runner
 (``python3 dv/run_tests.py --tb cmp_core``) on the ``cmp_hazard``, ``cmp_branch`` and
-``cmp_divflush`` lines of both configurations. A kill here is a wrong checked value (the model's
-retirement comparison and the program's own check), never the cycle watchdog.
+``cmp_divflush`` lines of both configurations (the copy's ``tests.list`` holding only those).
+A kill here is a wrong checked value (the model's retirement comparison and the program's own
+check), never the cycle watchdog.
 
-==============================  ==========================  ================================
-planted bug                     killed by (both configs)    failing check
-==============================  ==========================  ================================
-scoreboard ignores rs2 of a     every ``cmp_hazard``,       ``LATE_RS2_BRANCHES`` check 200:
-branch (``idscp_cmp_issue``,    ``cmp_branch`` and          ``beq`` on the result of the
-``raw_rr``/``raw_ex`` rs2 term  ``cmp_divflush`` line       ``lw`` right before it goes the
-gated by ``!is_branch``)        (16 of 16)                  wrong way: the retirement of
-                                                            ``j test_fail`` differs from the
-                                                            model's pc, tohost = check 200
-divider ignores kill            ``cmp_divflush_one_hart``,  check 13: the division issued
-(``idscp_cmp_div``: the         ``cmp_divflush`` (bringup-  again after a two-instruction
-``kill_i`` branch of the        min), both                  ECALL handler gets the killed
-state machine disabled)         ``cmp_divflush_stress``     division's quotient, x15 =
-                                (5 of 6; ``cmp_divflush``   0x14d against the model's 0x8e
-                                server-main passes)
-==============================  ==========================  ================================
+The two bugs: in ``idscp_cmp_issue`` the rs2 terms of ``raw_rr`` and ``raw_ex`` gated by
+``!is_branch`` (the scoreboard ignores rs2 of a branch); in ``idscp_cmp_div`` the ``kill_i``
+branch of the state machine disabled (the divider ignores kill).
+
+=============================  ==============================  =============================
+planted bug                    killed by                       failing check
+=============================  ==============================  =============================
+scoreboard ignores branch rs2  every ``cmp_hazard``,           ``LATE_RS2_BRANCHES`` check
+                               ``cmp_branch`` and              200: the ``beq`` on the
+                               ``cmp_divflush`` line, both     ``lw`` result right before it
+                               configurations (16 of 16)       goes the wrong way; the
+                                                               retirement of ``j test_fail``
+                                                               differs from the model's pc
+divider ignores kill           ``cmp_divflush_one_hart`` and   check 13: the division issued
+                               ``cmp_divflush_stress`` (both   again after a two-instruction
+                               configurations),                ECALL handler gets the killed
+                               ``cmp_divflush`` bringup-min    division's quotient: x15 =
+                               (5 of 6; ``cmp_divflush``       0x14d, the model's 0x8e
+                               server-main passes)
+=============================  ==============================  =============================
 
 Features and tests
 ~~~~~~~~~~~~~~~~~~
