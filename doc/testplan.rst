@@ -343,7 +343,21 @@ divider ignores kill           ``cmp_divflush_one_hart`` and   check 13: the div
                                ``cmp_divflush`` bringup-min    division's quotient: x15 =
                                (5 of 6; ``cmp_divflush``       0x14d, the model's 0x8e
                                server-main passes)
+marked load-store request      ``cmp_rf_store`` (server-main;  the stopped hart's load-store
+sent                           the other ``cmp_rf_*`` upset    request two cycles before its
+                               lines pass)                     event (the store data read
+                                                               with the bad parity)
+forwarded reads checked        ``cmp_rf_fwd`` (server-main)    a parity event with no upset
+divider claim order fixed      ``cmp_divfair``,                the fairness rule: hart 0
+                               ``cmp_divkill`` (server-main)   claims again while hart 1
+                                                               waited since its last claim
 =============================  ==============================  =============================
+
+The last three rows check the tests of this plan's register-parity and divider sections
+(same method, server-main lines only): in ``idscp_cmp_pipeline`` the ``!mem_q.perr`` term of
+``lsu_req_valid_o`` removed; in ``idscp_cmp_rr`` the forwarding terms of ``rr_perr_rs1`` and
+``rr_perr_rs2`` removed; in ``idscp_cmp_issue`` the divider claim arbiter's ``advance_i`` tied
+low.
 
 Features and tests
 ~~~~~~~~~~~~~~~~~~

@@ -655,6 +655,9 @@ module tb_cmp_core #(
       for (int h = 0; h < run_harts; h++) begin
         if (!hart_done[h] && !(parity_injected && (rf_events != 0) && (h == 0))) all_done = 0;
       end
+      // A parity event with no upset stops a hart that would never finish: end the test (the
+      // verdict reports the event).
+      if (!parity_injected && (rf_events != 0)) all_done = 1'b1;
       if (cycle >= args.max_cycles) begin
         $display("TEST FAILED: watchdog: no end of test after %0d cycles (%0d retirements)", cycle,
                  sb.records);
@@ -808,7 +811,6 @@ module tb_cmp_core #(
       end
     end
     if (reason == "") reason = mh_verdict(test_kind);
-    if (reason == "") reason = rf_verdict(test_kind);
     if ((reason == "") && parity_injected) begin
       if (rf_events != ((rf_expect_reg2 != 0) ? 2 : 1)) begin
         reason = $sformatf("%0d register-file parity events", rf_events);
@@ -837,6 +839,7 @@ module tb_cmp_core #(
     if ((reason == "") && !parity_injected && (rf_events != 0)) begin
       reason = "register-file parity event without injection";
     end
+    if (reason == "") reason = rf_verdict(test_kind);
     $display("tb_cmp_core: %0d harts, %0d retirements, %0d interrupts, %0d DUT values, %0d cycles",
              run_harts, sb.records, sb.interrupts, sb.flagged, cycle);
     if (reason == "") $display("TEST PASSED");
