@@ -14,12 +14,32 @@ Each item is ``<testbench>/<config>/<test>``: reason.
   latency, measures 3.996 refill bytes per cycle against the specified 4 (``make test``, at the
   runner's seed); the four streams are 32 KB apart and compete for the same sets of the two
   ways.
+* ``cmp_core/server-main/cmp_zilsd``: Zilsd not decoded yet (``LD`` traps as illegal).
+* ``cmp_core/server-main/cmp_zilsd_one_hart``: Zilsd not decoded yet (``LD`` traps as illegal).
+* ``cmp_core/server-main/cmp_zilsd_stress``: Zilsd not decoded yet (``LD`` traps as illegal).
+* ``cmp_core/server-main/cmp_zilsd_rand_1``: Zilsd not decoded yet (``LD`` traps as illegal).
+* ``cmp_core/server-main/cmp_zilsd_rand_2``: Zilsd not decoded yet (``LD`` traps as illegal).
+* ``cmp_core/server-main/cmp_zilsd_rand_1_stress``: Zilsd not decoded yet (``LD`` traps as illegal).
+* ``cmp_core/bringup-min/cmp_zilsd``: Zilsd not decoded yet (``LD`` traps as illegal).
+* ``cmp_core/bringup-min/cmp_zilsd_one_hart``: Zilsd not decoded yet (``LD`` traps as illegal).
+* ``cmp_core/bringup-min/cmp_zilsd_rand_1``: Zilsd not decoded yet (``LD`` traps as illegal).
+* ``cmp_core/bringup-min/cmp_zilsd_rand_2``: Zilsd not decoded yet (``LD`` traps as illegal).
+* ``top/server-main/top_stream_ld``: Zilsd not decoded yet (``LD`` traps as illegal).
+* ``top/bringup-min/top_stream_ld``: Zilsd not decoded yet (``LD`` traps as illegal).
+* ``top/server-main/top_stream_ld_bench``: Zilsd not decoded yet (``LD`` traps as illegal).
+* ``cmp_core/server-main/cmp_rf_valid``: an upset of the first valid-bit copy reads x10 as zero
+  with no parity event (see "Compute register files" below).
+* ``cmp_core/server-main/cmp_rf_valid2``: an upset of the second valid-bit copy is overwritten
+  at the next edge and never reported (see "Compute register files" below).
+* ``cmp_core/bringup-min/cmp_rf_valid``: as in server-main.
+* ``cmp_core/bringup-min/cmp_rf_valid2``: as in server-main.
 
 Features not yet built
 ----------------------
 
-* Register-pair loads and stores (the Zilsd extension) on the compute harts: not built; the
-  streaming target below needs them.
+* Register-pair loads and stores (the Zilsd extension) on the compute harts: not built in the
+  compute pipeline (the reference model, the compute-core testbench's load-store model and the
+  tests above have them); the streaming target below needs them.
 * SEU time-frame campaign: ``make seu`` and its fixed sample in ``make test`` (``dv/tb/seu``)
   exist; the full campaign has not been run (a reduced 30-run campaign was: control core 0 of 10
   failed, compute core 2 of 20), and the compute core's P_FAIL after watchdog recovery is not
@@ -39,11 +59,17 @@ Missed targets
 --------------
 
 * Streaming loads at 20-cycle AXI4 latency: 2.126 bytes per cycle at the top level against the
-  specified 4 (``make bench``, ``BENCH stream_bytes_per_cycle``). The compute pipeline issues at
+  specified 4 (``make bench``, the ``LW`` kernel, now ``BENCH stream_lw_bytes_per_cycle``;
+  ``BENCH stream_bytes_per_cycle`` is the register-pair kernel's). The compute pipeline issues at
   most one instruction per cycle across all harts and a load moves at most 4 bytes, so the
   target needs a load in every cycle; the streaming kernel's loop overhead and the replay of
   each missing load keep it near half of that. The load-store unit alone reaches 3.996 (see
-  ``lsu_stream`` above). The planned fix is register-pair loads (above).
+  ``lsu_stream`` above). The planned fix is register-pair loads (above). Found by counting
+  the instructions of the test plan's register-pair kernel (``top_stream_ld``: 8 ``LD``,
+  16 ``ADD``, one ``ADDI`` and one branch per 64 bytes), not by a run: at one instruction per
+  cycle it can reach at most 64 / 26 = 2.46 bytes per cycle, so the kernel cannot show the
+  target even once ``LD`` is decoded; the figure before that is the ``LW`` kernel's
+  (``BENCH stream_lw_bytes_per_cycle``).
 * Setup margin at 400 MHz: the specification's synthesis target for this release is a worst
   setup slack of at least +250 ps before placement in both configurations. The last whole-top
   figure is in the synthesis page with the commit it was measured at; bringup-min was not
@@ -74,11 +100,15 @@ Limitations found in review and by the tests
   return stack is updated before commit. A fix of all three passed its directed test but made
   the front end's random test fail (a halfword fetched from the wrong address), which points at
   an aligner bug the new predictions expose; not found yet.
-* Compute register files: the valid bits are kept in a second copy compared on read; no test
-  injects into them (a testbench force on one hart's valid bit disturbed another hart's read in
-  Verilator).
-* A divider that ignored kill is caught by ``cmp_divflush_one_hart`` only through the cycle
-  watchdog (a hang), not by a wrong result.
+* Compute register files, found by ``cmp_rf_valid`` and ``cmp_rf_valid2``: the second copy of
+  the valid bits loads its next state from the first copy's (``valid2_q`` from ``valid_d``,
+  which is computed from ``valid_q``), so an upset of either copy is gone from the
+  disagreement after one clock edge: an upset of the first copy makes a written register read
+  as zero with no parity error from the next cycle on (silent corruption), and one of the
+  second copy is overwritten. The specification ("Register files") has it detected as a data
+  bit's upset, at the next read. The earlier note that a testbench write of one hart's valid
+  bit disturbed another hart came from reading the scoreboard's ``hart`` (``mhartid``, 1 + the
+  hart index) as the hart index: the register that read as zero was hart 0's own.
 * Compute issue: a hart flushed by a decision of the load-store response (replay, access fault,
   FENCE.I) can still win that cycle's issue slot, which is then wasted; the issue select with the
   flushed-hart mask is estimated near 2.3 ns, not yet synthesized.

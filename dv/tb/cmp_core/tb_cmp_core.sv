@@ -13,6 +13,11 @@
 //   its result held for the re-issue), answer replay, with lsu_wake 1 to 8 cycles later;
 //   a hart's requests while it waits for its wake replay without side effect; firewall,
 //   region, AMO/LR/SC and poison rules of the reference model; LR/SC reservations per hart;
+//   8-byte (Zilsd) loads and stores as the load-store unit specification's "Requests of 8
+//   bytes" defines them (one access of both words, poison or a bus error in either word faults
+//   the whole access, an access fault on the 32-bit register bus); a request of a hart that
+//   arrives in the cycle of a replay, fault or FENCE.I completion answered to that hart is
+//   discarded without side effect and answered replay ("Request after a replay or fault");
 // * hart control: every hart (or the first +harts=N) released at 0x8000_0000;
 // * interrupts: the testbench register of hart h at 0x0200_7000 + 4 * h (bits 3:0 meip, mtip,
 //   msip, handover; bits 15:8 the delay in cycles).
@@ -205,19 +210,37 @@ module tb_cmp_core #(
   // ------------------------------------------------------------------------------------------
   // Load-store unit model.
   // ------------------------------------------------------------------------------------------
-  bit              lsu_waiting   [NumHarts];
-  int              lsu_wake_cnt  [NumHarts];
-  bit              resv_valid    [NumHarts];
-  logic     [31:0] resv_addr     [NumHarts];
-  bit              held_valid    [NumHarts];
-  lsu_req_t        held_req      [NumHarts];
-  lsu_rsp_t        held_rsp      [NumHarts];
-  logic     [ 3:0] irq_lines     [NumHarts];
-  logic     [ 3:0] irq_pend_lines[NumHarts];
-  int              irq_pend_delay[NumHarts];
+  bit                 lsu_waiting                                                       [NumHarts];
+  int                 lsu_wake_cnt                                                      [NumHarts];
+  bit                 resv_valid                                                        [NumHarts];
+  logic        [31:0] resv_addr                                                         [NumHarts];
+  bit                 held_valid                                                        [NumHarts];
+  lsu_req_t           held_req                                                          [NumHarts];
+  lsu_rsp_t           held_rsp                                                          [NumHarts];
+  bit                 lsu_rsp_fencei;  // the response of this cycle completes a FENCE.I
+  int unsigned        lsu_discards;  // requests discarded behind a flushing response
+  logic        [ 3:0] irq_lines                                                         [NumHarts];
+  logic        [ 3:0] irq_pend_lines                                                    [NumHarts];
+  int                 irq_pend_delay                                                    [NumHarts];
 
   function automatic int unsigned size_bytes(lsu_size_e size);
-    return (size == LsuSizeByte) ? 1 : (size == LsuSizeHalf) ? 2 : 4;
+    unique case (size)
+      LsuSizeByte: return 1;
+      LsuSizeHalf: return 2;
+      LsuSizeWord: return 4;
+      default:     return 8;
+    endcase
+  endfunction
+
+  // Memory of the model, also for the 8-byte accesses (two little-endian words).
+  function automatic void mem_read_pair(logic [31:0] addr, output logic [31:0] lo,
+                                        output logic [31:0] hi);
+    lo = mem.read(addr, 4);
+    hi = mem.read(addr + 4, 4);
+  endfunction
+
+  function automatic bit axi_err_any(logic [31:0] addr, int unsigned n);
+    return mem.is_axi_err(addr) || ((n == 8) && mem.is_axi_err(addr + 4));
   endfunction
 
   function automatic void replay_hart(int unsigned h, int unsigned min_wait);
@@ -232,8 +255,14 @@ module tb_cmp_core #(
   endfunction
 
   function automatic void mem_store(int unsigned h, logic [31:0] addr, int unsigned n,
-                                    logic [31:0] data);
-    mem.write(addr, n, data);
+                                    logic [31:0] data, logic [31:0] data_hi = '0);
+    if (n == 8) begin
+      mem.write(addr, 4, data);
+      mem.write(addr + 4, 4, data_hi);
+      clear_resv(h, addr + 4);
+    end else begin
+      mem.write(addr, n, data);
+    end
     clear_resv(h, addr);
   endfunction
 
@@ -251,6 +280,11 @@ module tb_cmp_core #(
     if (mem.region(req.addr) == RegionPeriph) begin
       int unsigned idx;
       idx = 32'(req.addr[3:2]);
+      // The 32-bit register bus refuses an 8-byte access.
+      if (n == 8) begin
+        rsp.fault = 1'b1;
+        return rsp;
+      end
       if ((req.addr[31:4] == TbIrqReg[31:4]) && (idx < NumHarts) && (n == 4)) begin
         if (req.op == LsuStore) begin
           irq_pend_lines[idx] = req.wdata[3:0];
@@ -261,13 +295,21 @@ module tb_cmp_core #(
       end
       return rsp;
     end
+    // Device window: one AXI4 beat, 8 bytes for a register pair.
     if (req.op == LsuStore) begin
-      if (mem.is_axi_err(req.addr)) rsp.fault = 1'b1;
-      else mem.write(req.addr, n, req.wdata);
+      if (axi_err_any(req.addr, n)) rsp.fault = 1'b1;
+      else if (n == 8) begin
+        mem.write(req.addr, 4, req.wdata);
+        mem.write(req.addr + 4, 4, req.wdata_hi);
+      end else mem.write(req.addr, n, req.wdata);
     end else begin
-      if (mem.is_axi_err(req.addr)) rsp.fault = 1'b1;
-      rsp.rdata = mem.read(req.addr, n);
-      if (req.sign_ext && (n < 4)) rsp.rdata = idscp_model_hart::sext(rsp.rdata, 8 * n);
+      if (axi_err_any(req.addr, n)) rsp.fault = 1'b1;
+      if (n == 8) begin
+        mem_read_pair(req.addr, rsp.rdata, rsp.rdata_hi);
+      end else begin
+        rsp.rdata = mem.read(req.addr, n);
+        if (req.sign_ext && (n < 4)) rsp.rdata = idscp_model_hart::sext(rsp.rdata, 8 * n);
+      end
     end
     return rsp;
   endfunction
@@ -321,7 +363,11 @@ module tb_cmp_core #(
     if ((is_load || (req.op == LsuAmo)) && mem.is_poisoned(req.addr, n)) begin
       rsp.fault  = 1'b1;
       rsp.poison = 1'b1;
-      if (region == RegionMem) mem.clear_poison(req.addr);
+      // The data cache drops the line: both words of a register pair are refilled clean.
+      if (region == RegionMem) begin
+        mem.clear_poison(req.addr);
+        if (n == 8) mem.clear_poison(req.addr + 4);
+      end
       return rsp;
     end
     if ((req.op == LsuStore) && mem.is_partial(req.addr, n) && mem.is_poisoned(req.addr, n)) begin
@@ -329,20 +375,21 @@ module tb_cmp_core #(
       rsp.poison = 1'b1;
       return rsp;
     end
-    if (is_load && (region == RegionMem) && mem.is_axi_err(req.addr)) begin
+    if (is_load && (region == RegionMem) && axi_err_any(req.addr, n)) begin
       rsp.fault = 1'b1;
       return rsp;
     end
     unique case (req.op)
       LsuLoad, LsuLr: begin
-        rsp.rdata = mem.read(req.addr, n);
+        if (n == 8) mem_read_pair(req.addr, rsp.rdata, rsp.rdata_hi);
+        else rsp.rdata = mem.read(req.addr, n);
         if (req.sign_ext && (n < 4)) rsp.rdata = idscp_model_hart::sext(rsp.rdata, 8 * n);
         if (req.op == LsuLr) begin
           resv_valid[h] = 1'b1;
           resv_addr[h]  = req.addr;
         end
       end
-      LsuStore: mem_store(h, req.addr, n, req.wdata);
+      LsuStore: mem_store(h, req.addr, n, req.wdata, req.wdata_hi);
       LsuSc: begin
         if (resv_valid[h] && (resv_addr[h][31:2] == req.addr[31:2])) begin
           mem_store(h, req.addr, 4, req.wdata);
@@ -379,14 +426,30 @@ module tb_cmp_core #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lsu_rsp_valid <= 1'b0;
-      lsu_rsp       <= '0;
-      lsu_wake      <= '0;
+      lsu_rsp_valid  <= 1'b0;
+      lsu_rsp_fencei <= 1'b0;
+      lsu_rsp        <= '0;
+      lsu_wake       <= '0;
     end else begin
-      lsu_rsp_valid <= 1'b0;
+      lsu_rsp_valid  <= 1'b0;
+      lsu_rsp_fencei <= 1'b0;
       if (lsu_req_valid) begin
         lsu_rsp_valid <= 1'b1;
-        lsu_rsp       <= lsu_serve(lsu_req);
+        if (lsu_rsp_valid && (lsu_rsp.hart == lsu_req.hart) &&
+            (lsu_rsp.replay || lsu_rsp.fault || lsu_rsp_fencei)) begin
+          // The response of this cycle flushes the hart: its younger request is discarded.
+          lsu_rsp_t d;
+          d        = '0;
+          d.hart   = lsu_req.hart;
+          d.replay = 1'b1;
+          lsu_rsp <= d;
+          lsu_discards++;
+        end else begin
+          lsu_rsp_t r;
+          r = lsu_serve(lsu_req);
+          lsu_rsp        <= r;
+          lsu_rsp_fencei <= (lsu_req.op == LsuFenceI) && !r.replay && !r.fault;
+        end
       end
       for (int h = 0; h < NumHarts; h++) begin
         lsu_wake[h] <= 1'b0;
@@ -458,6 +521,10 @@ module tb_cmp_core #(
   // must not let a younger instruction of its hart redirect fetch or train the predictor.
   longint unsigned ex_ctl_cycle[NumHarts];
   bit ex_ctl_seen[NumHarts];
+  // Last cycle with a load-store request of each hart, and the harts stopped by a parity error.
+  longint unsigned lsu_req_cycle[NumHarts];
+  bit lsu_req_seen[NumHarts];
+  bit rf_stopped[NumHarts];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -488,6 +555,42 @@ module tb_cmp_core #(
       if (u_dut.bp_update.valid && (32'(u_dut.bp_update.hart) < NumHarts)) begin
         ex_ctl_cycle[32'(u_dut.bp_update.hart)] = cycle;
         ex_ctl_seen[32'(u_dut.bp_update.hart)]  = 1'b1;
+      end
+      // Nothing leaves the core from a hart stopped by a register parity error: no load-store
+      // request from its marked instruction (MEM two cycles before the event) on, and no
+      // fetch request from the event's cycle on (the hart sleeps from then).
+      if (lsu_req_valid && (32'(lsu_req.hart) < NumHarts)) begin
+        lsu_req_cycle[32'(lsu_req.hart)] = cycle;
+        lsu_req_seen[32'(lsu_req.hart)]  = 1'b1;
+        if (rf_stopped[32'(lsu_req.hart)]) begin
+          sb.error(
+              $sformatf(
+              "cycle %0d: load-store request of hart %0d after its parity stop", cycle, lsu_req.hart
+              ));
+        end
+      end
+      if (ic_req_valid && ic_req_ready && (32'(ic_req.hart) < NumHarts) &&
+          rf_stopped[32'(ic_req.hart)]) begin
+        sb.error($sformatf(
+                 "cycle %0d: fetch request of hart %0d after its parity stop", cycle, ic_req.hart));
+      end
+      if (err.valid && (err.src == ErrSrcRegfile) && (32'(err.requester.hart) < NumHarts) &&
+          !rf_stopped[32'(err.requester.hart)]) begin
+        int unsigned eh;
+        eh = 32'(err.requester.hart);
+        rf_stopped[eh] = 1'b1;
+        if (lsu_req_seen[eh] && (cycle - lsu_req_cycle[eh] <= 2)) begin
+          sb.error($sformatf(
+                   "cycle %0d: hart %0d: load-store request in cycle %0d, %s",
+                   cycle,
+                   eh,
+                   lsu_req_cycle[eh],
+                   "from or behind its instruction with a register parity error"
+                   ));
+        end
+        if (ic_req_valid && ic_req_ready && (32'(ic_req.hart) == eh)) begin
+          sb.error($sformatf("cycle %0d: fetch request of hart %0d in its parity stop", cycle, eh));
+        end
       end
       if (err.valid) begin
         if ((err.src == ErrSrcRegfile) && (err.sev == SevUncorrectable)) begin
@@ -552,6 +655,9 @@ module tb_cmp_core #(
       for (int h = 0; h < run_harts; h++) begin
         if (!hart_done[h] && !(parity_injected && (rf_events != 0) && (h == 0))) all_done = 0;
       end
+      // A parity event with no upset stops a hart that would never finish: end the test (the
+      // verdict reports the event).
+      if (!parity_injected && (rf_events != 0)) all_done = 1'b1;
       if (cycle >= args.max_cycles) begin
         $display("TEST FAILED: watchdog: no end of test after %0d cycles (%0d retirements)", cycle,
                  sb.records);
@@ -589,6 +695,10 @@ module tb_cmp_core #(
     dbg_checks_done = 1'b1;
     restarts_done = 0;
     mispred_all_cycles = 0;
+    mispred_tight_cycles = 0;
+    div_kills_waiting = 0;
+    div_claims = 0;
+    foreach (div_wait_since[y, o]) div_wait_since[y][o] = 1'b0;
     irq_one_raised = 1'b0;
     irq_one_target = 0;
     irq_one_other_min = 32'hFFFF_FFFF;
@@ -614,6 +724,8 @@ module tb_cmp_core #(
       trig_hit_pulses[h] = 0;
       trig_hit_seen[h]   = '0;
       ex_ctl_seen[h]     = 1'b0;
+      lsu_req_seen[h]    = 1'b0;
+      rf_stopped[h]      = 1'b0;
       last_wr_cycle[h]   = 0;
       trig_first[h]      = 1'b0;
       inj_done_cnt[h]    = 0;
@@ -672,6 +784,7 @@ module tb_cmp_core #(
             dbg_checks_done = 1'b1;
           end
           "cmp_irq_one":   test_irq_one();
+          "cmp_mispred4":  test_mispred4();
           "cmp_fetch_toggle": begin
             test_fetch_toggle();
             dbg_checks_done = 1'b1;
@@ -726,6 +839,7 @@ module tb_cmp_core #(
     if ((reason == "") && !parity_injected && (rf_events != 0)) begin
       reason = "register-file parity event without injection";
     end
+    if (reason == "") reason = rf_verdict(test_kind);
     $display("tb_cmp_core: %0d harts, %0d retirements, %0d interrupts, %0d DUT values, %0d cycles",
              run_harts, sb.records, sb.interrupts, sb.flagged, cycle);
     if (reason == "") $display("TEST PASSED");
@@ -733,36 +847,6 @@ module tb_cmp_core #(
     $finish;
   end
 
-  // ------------------------------------------------------------------------------------------
-  // Register-file parity injection (+test=cmp_rf_parity): the parity bit of hart 0's x10 is
-  // inverted 200 cycles after the program wrote x10 = 5 (an upset that stays until x10 is
-  // rewritten); the program keeps reading x10.
-  // ------------------------------------------------------------------------------------------
-`ifndef TB_NO_RF_INJECT
-  initial begin : inject
-    logic [32:0] v;
-    void'($value$plusargs("test=%s", args.test));
-    wait (rst_n);
-    if (args.test inside {"cmp_rf_parity", "cmp_rf_parity_one_hart", "cmp_rf_parity_both"}) begin
-      // After the program's write of x10 (li a0, 5 in cmp_rf_parity.S), within its loop.
-      wait (x10_written);
-      repeat (200) @(posedge clk);
-      @(negedge clk);
-      v = u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[10];
-      u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[10] = v ^ 33'h1_0000_0000;
-      if (args.test == "cmp_rf_parity_both") begin
-        // x14 is the other source of the only reader of x10; it names rs1, so it comes first.
-        u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[14] =
-            u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[14] ^ 33'h1_0000_0000;
-        rf_expect_reg = 14;
-        rf_expect_reg2 = 10;
-      end
-      parity_injected = 1'b1;
-      $display("tb_cmp_core: cycle %0d: parity of hart 0 x10 inverted (%09h -> %09h)", cycle, v,
-               u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[10]);
-    end
-  end
-`endif
 
   `include "tb_cmp_dbg_driver.svh"
   `include "test_cmp_restart.svh"
