@@ -2,22 +2,21 @@
 //
 // Caches the memory window in Cfg.IcacheWays ways of 32-byte lines with parity on tags and on
 // each 32-bit half of the data; passes ITCM-region fetches to the TCM port uncached; answers
-// fetches from any other region with err. C0: a request is accepted when valid and ready
-// (ready is low only during the invalidation walk); the tag and data RAMs are read, or the
-// TCM request is driven. C1 (exactly one cycle after acceptance): tag compare, parity check,
-// way select and the response; hit = 0 when the fetch was not served (miss, set or refill
-// engine busy, TCM not granted, walk), followed by one ic_wake_o pulse for the hart, never in
-// the response cycle, once the hart may retry. A miss allocates the hart's refill engine
-// (idscp_icache_refill) when it is free and no refill touches the set; other harts keep
-// hitting. A parity error invalidates the way, answers as a miss and raises a correctable
-// event on err_o (registered); a lookup that read the set before that invalidation landed
-// treats the way as invalid, so one upset gives one event per array (a tag and a data error of
-// one lookup are both reported, on their own ports). inv_req_i walks every set invalidating it
-// (inv_busy_o); the walk also runs after reset. hart_cancel_i[h] (level) answers the hart's
-// fetches hit = 0 without a wake and without any access, clears its failed-refill record and
-// wake, and drops or orphans its refill; hart_idle_o[h] is high when nothing of the hart is
-// pending (an orphaned refill excepted). inj_i arms an inversion of bits of the next tag
-// validation or refill data word written.
+// fetches from any other region with err. C0: a request is accepted when valid and ready (ready
+// is low only during the invalidation walk); the RAMs are read, or the TCM request is driven.
+// C1 (one cycle after acceptance): tag compare, parity check, way select and the response;
+// hit = 0 when the fetch was not served (miss, line or engine busy, set's ways all refilling,
+// TCM not granted, walk), followed by one ic_wake_o pulse for the hart, never in the response
+// cycle, once the hart may retry. A miss allocates the hart's refill engine
+// (idscp_icache_refill) into the first invalid way, else the least recently used one (one bit
+// per set), among the ways of the set no other refill fills; other harts keep hitting. A parity
+// error invalidates the way, answers as a miss and raises a correctable event on err_o
+// (registered); a lookup that read the set before that invalidation landed treats the way as
+// invalid, so one upset gives one event per array. Each way's metadata write port is
+// arbitrated on its own (walk, parity invalidation, engines). inv_req_i walks every set
+// (inv_busy_o; also after reset). hart_cancel_i[h] (level) answers the hart hit = 0 without a
+// wake or access and drops or orphans its refill; hart_idle_o[h]: nothing of the hart pending.
+// inj_i inverts bits of the next tag validation or refill data word written.
 module idscp_icache
   import idscp_pkg::*;
   import idscp_cmp_pkg::*;
@@ -181,40 +180,49 @@ module idscp_icache
   logic [         Ways-1:0]               rd_tag_perr;
   logic [         Ways-1:0][        63:0] rd_data;
   logic [         Ways-1:0][DataParW-1:0] rd_data_perr;
-  logic [         Ways-1:0]               tag_we;
-  logic [         IdxW-1:0]               tag_wr_set;
-  logic                                   tag_wr_valid;
-  logic [         TagW-1:0]               tag_wr_tag;
+  logic [         Ways-1:0]               tag_we;  // metadata write of each way
+  logic [         Ways-1:0][    IdxW-1:0] tag_wr_set;
+  logic [         Ways-1:0]               tag_wr_valid;
+  logic [         Ways-1:0][    TagW-1:0] tag_wr_tag;
+  logic [         Ways-1:0][LineParW-1:0] tag_wr_dpar;
+  logic [         Ways-1:0][    TagW+1:0] tag_wr_flip;
   logic                                   rf_data_we;
   logic [         WayW-1:0]               rf_data_way;
   logic [IdxW+WordSelW-1:0]               rf_data_addr;
   logic [             63:0]               rf_data;
+  logic [             63:0]               rf_data_wr;  // the beat with injected bits inverted
+  logic [         DataParW-1:0]           rf_beat_par;
   logic [         TagW+1:0]               tag_flip;  // error injection into the written word
   logic [     DataRamW-1:0]               data_flip;
+
+  // A refill beat and its parity as stored, with the injection's bits inverted (bits 63:0 data,
+  // 64 parity of 31:0, 65 parity of 63:32).
+  assign rf_data_wr  = rf_data ^ data_flip[63:0];
+  assign rf_beat_par = {^rf_data[63:32], ^rf_data[31:0]} ^ data_flip[DataRamW-1:64];
 
   for (genvar gw = 0; gw < Ways; gw++) begin : gen_way
     idscp_icache_way #(
         .Sets(Sets),
         .TagW(TagW)
     ) u_way (
-        .clk_i         (clk_i),
-        .rd_req_i      (req_accept && c0_mem && !c0_cancel),
-        .rd_set_i      (c0_set),
-        .rd_word_i     (ic_req_i.addr[3+:WordSelW]),
-        .tag_valid_o   (rd_tag_valid[gw]),
-        .tag_o         (rd_tag[gw]),
-        .tag_perr_o    (rd_tag_perr[gw]),
-        .data_o        (rd_data[gw]),
-        .data_perr_o   (rd_data_perr[gw]),
-        .tag_we_i      (tag_we[gw]),
-        .tag_wr_set_i  (tag_wr_set),
-        .tag_wr_valid_i(tag_wr_valid),
-        .tag_wr_tag_i  (tag_wr_tag),
-        .tag_wr_flip_i (tag_flip),
-        .data_we_i     (rf_data_we && (32'(rf_data_way) == gw)),
-        .data_wr_addr_i(rf_data_addr),
-        .data_wr_i     (rf_data),
-        .data_wr_flip_i(data_flip)
+        .clk_i          (clk_i),
+        .rd_req_i       (req_accept && c0_mem && !c0_cancel),
+        .rd_set_i       (c0_set),
+        .rd_word_i      (ic_req_i.addr[3+:WordSelW]),
+        .tag_valid_o    (rd_tag_valid[gw]),
+        .tag_o          (rd_tag[gw]),
+        .tag_perr_o     (rd_tag_perr[gw]),
+        .data_o         (rd_data[gw]),
+        .data_perr_o    (rd_data_perr[gw]),
+        .meta_we_i      (tag_we[gw]),
+        .meta_wr_set_i  (tag_wr_set[gw]),
+        .meta_wr_valid_i(tag_wr_valid[gw]),
+        .meta_wr_tag_i  (tag_wr_tag[gw]),
+        .meta_wr_dpar_i (tag_wr_dpar[gw]),
+        .meta_wr_flip_i (tag_wr_flip[gw]),
+        .data_we_i      (rf_data_we && (32'(rf_data_way) == gw)),
+        .data_wr_addr_i (rf_data_addr),
+        .data_wr_i      (rf_data_wr)
     );
   end
 
@@ -267,34 +275,43 @@ module idscp_icache
   // ------------------------------------------------------------------------------------------
   // Refill engines and the state that blocks a miss
   // ------------------------------------------------------------------------------------------
-  logic [NumHarts-1:0]              eng_busy;
-  logic [NumHarts-1:0][31:LineOffW] eng_line;
-  logic [NumHarts-1:0][   WayW-1:0] eng_way;
-  logic [NumHarts-1:0]              eng_fail;
-  logic [NumHarts-1:0]              eng_orphan;
-  logic [NumHarts-1:0]              eng_tag_req;
-  logic [NumHarts-1:0]              eng_tag_wr_valid;
-  logic [NumHarts-1:0]              eng_tag_gnt;
-  logic [NumHarts-1:0]              alloc;
-  logic [NumHarts-1:0]              c1_hart_dec;
-  logic                             c1_set_busy;
-  logic                             c1_eng_busy;
-  logic                             c1_fail_rec;  // the hart's failed refill of this line
-  logic [NumHarts-1:0]              fail_rec_valid_q;
-  logic [NumHarts-1:0][31:LineOffW] fail_rec_line_q;
-  logic [    WayW-1:0]              victim_way;
-  logic                             miss;
-  logic                             miss_alloc;
-  logic [         7:0]              lfsr_q;
+  logic [NumHarts-1:0]                eng_busy;
+  logic [NumHarts-1:0][  31:LineOffW] eng_line;
+  logic [NumHarts-1:0][     WayW-1:0] eng_way;
+  logic [NumHarts-1:0][ LineParW-1:0] eng_dpar;
+  logic [NumHarts-1:0]                eng_fail;
+  logic [NumHarts-1:0]                eng_orphan;
+  logic [NumHarts-1:0]                eng_tag_req;
+  logic [NumHarts-1:0]                eng_tag_wr_valid;
+  logic [NumHarts-1:0]                eng_tag_gnt;
+  logic [NumHarts-1:0]                alloc;
+  logic [NumHarts-1:0]                c1_hart_dec;
+  logic                               c1_line_busy;  // a refill of the looked-up line runs
+  logic [    Ways-1:0]                c1_way_filling;  // ways of the set a refill fills
+  logic                               c1_eng_busy;
+  logic                               c1_fail_rec;  // the hart's failed refill of this line
+  logic [NumHarts-1:0]                fail_rec_valid_q;
+  logic [NumHarts-1:0][  31:LineOffW] fail_rec_line_q;
+  logic [    WayW-1:0]                victim_way;
+  logic                               victim_ok;  // the victim is not being refilled
+  logic                               miss;
+  logic                               miss_alloc;
+  logic                               c1_lru_way;  // least recently used way of the set
 
+  // The engine compares use registered engine state and the registered lookup address only,
+  // so they run in parallel with the RAM access and the tag compare.
   always_comb begin
-    c1_set_busy = 1'b0;
-    c1_eng_busy = 1'b0;
-    c1_fail_rec = 1'b0;
+    c1_line_busy   = 1'b0;
+    c1_way_filling = '0;
+    c1_eng_busy    = 1'b0;
+    c1_fail_rec    = 1'b0;
     for (int unsigned h = 0; h < NumHarts; h++) begin
       c1_hart_dec[h] = (32'(c1_hart_q) == h);
+      if (eng_busy[h] && (eng_line[h] == c1_line)) begin
+        c1_line_busy = 1'b1;
+      end
       if (eng_busy[h] && (eng_line[h][LineOffW+:IdxW] == c1_set)) begin
-        c1_set_busy = 1'b1;
+        c1_way_filling = c1_way_filling | (Ways'(1) << eng_way[h]);
       end
       if (c1_hart_dec[h]) begin
         c1_eng_busy = eng_busy[h];
@@ -305,30 +322,53 @@ module idscp_icache
 
   // A memory-window fetch not served from the cache and not answered by a failed-refill record.
   assign miss       = c1_mem && (!hit_any || data_err) && !c1_fail_rec;
-  assign miss_alloc = miss && !c1_eng_busy && !c1_set_busy && !walk_active_q;
+  assign miss_alloc = miss && !c1_eng_busy && !c1_line_busy && victim_ok && !walk_active_q;
   // A hart cancelled after its lookup was accepted allocates nothing either.
   assign alloc      = miss_alloc ? (c1_hart_dec & ~hart_cancel_i) : '0;
 
-  // Victim: the failing way after a data error, else the first invalid way, else pseudo-random.
+  // Victim among the ways no refill fills: the failing way after a data error (a way being
+  // refilled cannot be the victim, so the miss then waits), else the first invalid way, else the
+  // least recently used way, else the other one.
   always_comb begin
-    victim_way = WayW'(lfsr_q[0]) & WayW'(Ways - 1);
+    victim_way = '0;
+    victim_ok  = |(~c1_way_filling);
     for (int w = Ways - 1; w >= 0; w--) begin
-      if (!way_ok[w]) begin
+      if (!c1_way_filling[w]) begin
+        victim_way = WayW'(w);
+      end
+    end
+    if ((Ways > 1) && !c1_way_filling[WayW'(c1_lru_way)]) begin
+      victim_way = WayW'(c1_lru_way);
+    end
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (!way_ok[w] && !c1_way_filling[w]) begin
         victim_way = WayW'(w);
       end
     end
     if (data_err) begin
       victim_way = hit_way;
+      victim_ok  = !c1_way_filling[hit_way];
     end
   end
 
-  // 8-bit Galois LFSR, x^8 + x^6 + x^5 + x^4 + 1, stepped every cycle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lfsr_q <= 8'h01;
-    end else begin
-      lfsr_q <= {1'b0, lfsr_q[7:1]} ^ (lfsr_q[0] ? 8'hB8 : 8'h00);
+  // Replacement state: with two ways, one bit per set naming the way not used last. A hit makes
+  // its way the most recently used, and so does an allocation for the victim it fills.
+  if (Ways > 1) begin : gen_lru
+    logic [Sets-1:0] lru_q;
+
+    assign c1_lru_way = lru_q[c1_set];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lru_q <= '0;
+      end else if (|alloc) begin
+        lru_q[c1_set] <= !victim_way[0];
+      end else if (hit_any && !data_err) begin
+        lru_q[c1_set] <= !hit_way[0];
+      end
     end
+  end else begin : gen_no_lru
+    assign c1_lru_way = 1'b0;
   end
 
   idscp_icache_refill #(
@@ -355,6 +395,8 @@ module idscp_icache
       .data_way_o    (rf_data_way),
       .data_addr_o   (rf_data_addr),
       .data_o        (rf_data),
+      .beat_par_i    (rf_beat_par),
+      .eng_dpar_o    (eng_dpar),
       .err_o         (err_o[IcacheErrRefill]),
       .axi_req_o     (axi_req_o),
       .axi_rsp_i     (axi_rsp_i)
@@ -386,25 +428,41 @@ module idscp_icache
   end
 
   // ------------------------------------------------------------------------------------------
-  // Tag write port: walk, then parity invalidation, then the engines in hart order.
+  // Metadata write ports, one per way: walk, then parity invalidation, then the engines that
+  // write this way in hart order. An engine waiting for its way's port does not hold up the
+  // writes of the other ways.
   // ------------------------------------------------------------------------------------------
   logic                perr_inv_valid_q;
   logic [    IdxW-1:0] perr_inv_set_q;
   logic [    Ways-1:0] perr_inv_ways_q;
   logic [    Ways-1:0] perr_ways;
-  logic [NumHarts-1:0] eng_tag_req_open;
-  logic [HartSelW-1:0] eng_tag_gnt_idx;
+  logic [    Ways-1:0] way_port_free;  // no walk or parity invalidation writes the way
+  logic [    Ways-1:0][NumHarts-1:0] way_eng_req;
+  logic [    Ways-1:0][NumHarts-1:0] way_eng_gnt;
+  logic [    Ways-1:0][HartSelW-1:0] way_eng_gnt_idx;
 
-  assign perr_ways        = tag_err_ways | way_data_err;
-  assign eng_tag_req_open = (walk_active_q || perr_inv_valid_q) ? '0 : eng_tag_req;
+  assign perr_ways = tag_err_ways | way_data_err;
 
-  idscp_arb_fixed #(
-      .N(NumHarts)
-  ) u_tag_arb (
-      .req_i    (eng_tag_req_open),
-      .gnt_o    (eng_tag_gnt),
-      .gnt_idx_o(eng_tag_gnt_idx)
-  );
+  always_comb begin
+    eng_tag_gnt = '0;
+    for (int unsigned w = 0; w < Ways; w++) begin
+      way_port_free[w] = !walk_active_q && !(perr_inv_valid_q && perr_inv_ways_q[w]);
+      for (int unsigned h = 0; h < NumHarts; h++) begin
+        way_eng_req[w][h] = way_port_free[w] && eng_tag_req[h] && (32'(eng_way[h]) == w);
+      end
+      eng_tag_gnt = eng_tag_gnt | way_eng_gnt[w];
+    end
+  end
+
+  for (genvar gw = 0; gw < Ways; gw++) begin : gen_tag_arb
+    idscp_arb_fixed #(
+        .N(NumHarts)
+    ) u_tag_arb (
+        .req_i    (way_eng_req[gw]),
+        .gnt_o    (way_eng_gnt[gw]),
+        .gnt_idx_o(way_eng_gnt_idx[gw])
+    );
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -422,23 +480,27 @@ module idscp_icache
   end
 
   always_comb begin
-    tag_we       = '0;
-    tag_wr_set   = '0;
-    tag_wr_valid = 1'b0;
-    tag_wr_tag   = '0;
-    if (walk_active_q) begin
-      tag_we     = '1;
-      tag_wr_set = walk_idx_q;
-    end else if (perr_inv_valid_q) begin
-      tag_we     = perr_inv_ways_q;
-      tag_wr_set = perr_inv_set_q;
-    end else begin
-      for (int unsigned h = 0; h < NumHarts; h++) begin
-        if (eng_tag_gnt[h]) begin
-          tag_we       = Ways'(1) << eng_way[h];
-          tag_wr_set   = eng_line[h][LineOffW+:IdxW];
-          tag_wr_valid = eng_tag_wr_valid[h];
-          tag_wr_tag   = eng_line[h][30:TagLsb];
+    for (int unsigned w = 0; w < Ways; w++) begin
+      tag_we[w]       = 1'b0;
+      tag_wr_set[w]   = '0;
+      tag_wr_valid[w] = 1'b0;
+      tag_wr_tag[w]   = '0;
+      tag_wr_dpar[w]  = '0;
+      if (walk_active_q) begin
+        tag_we[w]     = 1'b1;
+        tag_wr_set[w] = walk_idx_q;
+      end else if (perr_inv_valid_q && perr_inv_ways_q[w]) begin
+        tag_we[w]     = 1'b1;
+        tag_wr_set[w] = perr_inv_set_q;
+      end else begin
+        for (int unsigned h = 0; h < NumHarts; h++) begin
+          if (way_eng_gnt[w][h]) begin
+            tag_we[w]       = 1'b1;
+            tag_wr_set[w]   = eng_line[h][LineOffW+:IdxW];
+            tag_wr_valid[w] = eng_tag_wr_valid[h];
+            tag_wr_tag[w]   = eng_line[h][30:TagLsb];
+            tag_wr_dpar[w]  = eng_dpar[h];
+          end
         end
       end
     end
@@ -513,22 +575,32 @@ module idscp_icache
   // ------------------------------------------------------------------------------------------
   // Wake: one pulse per not-served response, after its blocking condition is gone.
   // ------------------------------------------------------------------------------------------
-  logic [NumHarts-1:0]           wake_pend_q;
-  logic [NumHarts-1:0]           wake_mem_q;  // blocked by a refill or the walk
-  logic [NumHarts-1:0][IdxW-1:0] wake_set_q;
-  logic [NumHarts-1:0]           wake_ready;
-  logic [NumHarts-1:0]           not_served;
+  logic [NumHarts-1:0]              wake_pend_q;
+  logic [NumHarts-1:0]              wake_mem_q;  // blocked by a refill or the walk
+  logic [NumHarts-1:0][31:LineOffW] wake_line_q;
+  logic [NumHarts-1:0]              wake_ready;
+  logic [NumHarts-1:0][   Ways-1:0] wake_filling;  // ways of the waiting line's set refilling
+  logic [NumHarts-1:0]              not_served;
 
   // A cancelled hart's fetch is answered hit = 0 without a wake: the hart is held in reset.
   assign not_served = (c1_valid_q && rsp_not_served) ? c1_hart_dec : '0;
 
+  // A memory-window wait ends when the hart's engine is free, no refill fetches the line and a
+  // way of its set is free of refills: the retry can then hit or allocate.
   always_comb begin
     for (int unsigned h = 0; h < NumHarts; h++) begin
-      wake_ready[h] = !eng_busy[h] && !walk_active_q;
+      wake_ready[h]   = !eng_busy[h] && !walk_active_q;
+      wake_filling[h] = '0;
       for (int unsigned k = 0; k < NumHarts; k++) begin
-        if (eng_busy[k] && (eng_line[k][LineOffW+:IdxW] == wake_set_q[h])) begin
+        if (eng_busy[k] && (eng_line[k] == wake_line_q[h])) begin
           wake_ready[h] = 1'b0;
         end
+        if (eng_busy[k] && (eng_line[k][LineOffW+:IdxW] == wake_line_q[h][LineOffW+:IdxW])) begin
+          wake_filling[h] = wake_filling[h] | (Ways'(1) << eng_way[k]);
+        end
+      end
+      if (&wake_filling[h]) begin
+        wake_ready[h] = 1'b0;
       end
       ic_wake_o[h] = wake_pend_q[h] && (!wake_mem_q[h] || wake_ready[h]) && !hart_cancel_i[h];
     end
@@ -555,7 +627,7 @@ module idscp_icache
   always_ff @(posedge clk_i) begin
     for (int unsigned h = 0; h < NumHarts; h++) begin
       if (not_served[h]) begin
-        wake_set_q[h] <= c1_set;
+        wake_line_q[h] <= c1_line;
       end
     end
   end
@@ -622,7 +694,7 @@ module idscp_icache
     return m;
   endfunction
 
-  assign tag_fill_write = (|tag_we) && tag_wr_valid;
+  assign tag_fill_write = |(tag_we & tag_wr_valid);
   assign inj_fire[IcacheInjTag]   = inj_i[IcacheInjTag].arm && !inj_used_q[IcacheInjTag] &&
                                     tag_fill_write;
   assign inj_fire[IcacheInjData]  = inj_i[IcacheInjData].arm && !inj_used_q[IcacheInjData] &&
@@ -630,6 +702,19 @@ module idscp_icache
   assign tag_flip = inj_fire[IcacheInjTag] ? (TagW + 2)'(inj_mask(
       inj_i[IcacheInjTag].bit_a, inj_i[IcacheInjTag].bit_b, inj_i[IcacheInjTag].double_err
   )) : '0;
+  // Two ways can be validated in one cycle: the tag injection goes to the lowest of them.
+  always_comb begin
+    logic taken;
+    taken = 1'b0;
+    for (int unsigned w = 0; w < Ways; w++) begin
+      tag_wr_flip[w] = '0;
+      if (tag_we[w] && tag_wr_valid[w] && !taken) begin
+        tag_wr_flip[w] = tag_flip;
+        taken          = 1'b1;
+      end
+    end
+  end
+
   assign data_flip = inj_fire[IcacheInjData] ? inj_mask(
       inj_i[IcacheInjData].bit_a, inj_i[IcacheInjData].bit_b, inj_i[IcacheInjData].double_err
   ) : '0;
@@ -668,11 +753,10 @@ module idscp_icache
   // ------------------------------------------------------------------------------------------
   logic unused_signals;
 
-  assign unused_signals = ^{eng_tag_gnt_idx, c1_addr_q[4:3], tcm_rsp_valid_i};
+  assign unused_signals = ^{way_eng_gnt_idx, c1_addr_q[4:3], tcm_rsp_valid_i};
 
   `IDSCP_ASSERT(WayHitOneHot, $onehot0(way_hit))
-  `IDSCP_ASSERT(TagGntOneHot, $onehot0(eng_tag_gnt))
-  `IDSCP_ASSERT(TagWeOneHotFromEngine, (!walk_active_q && !perr_inv_valid_q) |-> $onehot0(tag_we))
+  `IDSCP_ASSERT(TagGntOnlyReq, (eng_tag_gnt & ~eng_tag_req) == '0)
   `IDSCP_ASSERT(AllocOneHot, $onehot0(alloc))
   `IDSCP_ASSERT(TcmRspWhenGranted, tcm_rsp_valid_i == c1_tcm_gnt_q)
   `IDSCP_ASSERT(ReqHartInRange, ic_req_valid_i |-> (32'(ic_req_i.hart) < NumHarts))
@@ -695,11 +779,15 @@ module idscp_icache
   `IDSCP_ASSERT_KNOWN(InjDoneKnown, {inj_done_o[IcacheInjTag], inj_done_o[IcacheInjData]})
   `IDSCP_ASSERT(NoWakeWhileCancelled, (ic_wake_o & hart_cancel_i) == '0)
   `IDSCP_ASSERT(NoTcmWhileCancelled, tcm_req_valid_o |-> !c0_cancel)
+  // Two refills never fill one line, nor one way of a set.
+  `IDSCP_ASSERT(AllocLineFree, (|alloc) |-> !c1_line_busy)
+  `IDSCP_ASSERT(AllocWayFree, (|alloc) |-> !c1_way_filling[victim_way])
 
   // One upset gives one event: a lookup finds no failing way (event or invalidation) in a set
   // and way whose parity invalidation is written in its C1 cycle or was written in its C0 cycle
   // (its RAM read could see neither write).
   for (genvar gw = 0; gw < Ways; gw++) begin : gen_perr_assert
+    `IDSCP_ASSERT(TagGntOneHotPerWay, $onehot0(way_eng_gnt[gw]))
     `IDSCP_ASSERT(
         NoRepeatPerrInvInC1,
         (perr_inv_valid_q && perr_inv_ways_q[gw] && (perr_inv_set_q == c1_set)) |-> !perr_ways[gw])

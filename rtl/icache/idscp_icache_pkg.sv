@@ -8,7 +8,8 @@ package idscp_icache_pkg;
   localparam int unsigned WordSelW = 2;  // 8-byte word within a line
   localparam int unsigned BeatsPerLine = 4;  // 64-bit AXI4 beats per line
   localparam int unsigned DataParW = 2;  // data parity bits per 64-bit word (per 32 bits)
-  localparam int unsigned DataRamW = 64 + DataParW;
+  localparam int unsigned DataRamW = 64 + DataParW;  // a data word with its parity (injection)
+  localparam int unsigned LineParW = BeatsPerLine * DataParW;  // data parity bits of a line
 
   // Error-event ports of idscp_icache.
   localparam int unsigned IcacheNumErr = 3;

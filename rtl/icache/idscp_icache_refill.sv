@@ -4,8 +4,9 @@
 // alloc_way_i. Each engine invalidates the victim's tag (tag_req_o until tag_gnt_i), requests
 // the shared AXI4 read address register (round-robin; the register holds AR stable until
 // ar_ready), receives four 64-bit INCR beats routed by ID index = hart and writes each into the
-// data RAM of its way (data_we_o, at most one beat per cycle), then writes the tag valid
-// (tag_req_o with tag_wr_valid_o) and spends one cycle in Done with its set still busy. A beat
+// data RAM of its way (data_we_o, at most one beat per cycle), keeping each beat's parity
+// (beat_par_i) for the line's metadata word (eng_dpar_o), then writes the tag valid (tag_req_o
+// with tag_wr_valid_o) and spends one cycle in Done with its line still busy. A beat
 // with SLVERR, DECERR or RUSER poison fails the refill: the tag is not validated and fail_o[h]
 // pulses with the engine's line still on eng_line_o. RLAST is checked: a burst that ends early
 // or runs past four beats fails the refill as well (surplus beats are taken and not written, so
@@ -48,6 +49,8 @@ module idscp_icache_refill
     output logic [WayW-1:0] data_way_o,
     output logic [IdxW+WordSelW-1:0] data_addr_o,
     output logic [63:0] data_o,
+    input logic [DataParW-1:0] beat_par_i,  // parity of the beat written in this cycle
+    output logic [NumHarts-1:0][LineParW-1:0] eng_dpar_o,  // data parity of the line filled
     // Burst length violation (ErrSrcBusRead, registered)
     output idscp_pkg::idscp_err_event_t err_o,
     // AXI4 client port
@@ -180,6 +183,7 @@ module idscp_icache_refill
     logic                     burst_end;
     logic      [ 31:LineOffW] line_q;
     logic      [    WayW-1:0] way_q;
+    logic      [LineParW-1:0] dpar_q;  // parity of the beats written so far
 
     assign beat_last = r_beat_eng[ge] && (beat_q == LastBeat) && !drain_q;
     assign burst_end = r_beat_eng[ge] && axi_rsp_i.r.last;
@@ -288,6 +292,13 @@ module idscp_icache_refill
       end
     end
 
+    // Data parity of each written beat, stored with the tag at validation.
+    always_ff @(posedge clk_i) begin
+      if (r_beat_eng[ge] && !drain_q) begin
+        dpar_q[beat_q*DataParW+:DataParW] <= beat_par_i;
+      end
+    end
+
     assign eng_state[ge] = state_q;
     assign eng_beat[ge] = beat_q;
     assign eng_drain[ge] = drain_q;
@@ -298,6 +309,7 @@ module idscp_icache_refill
     assign eng_orphan_o[ge] = orphan_q && (state_q != RfIdle);
     assign eng_line_o[ge] = line_q;
     assign eng_way_o[ge] = way_q;
+    assign eng_dpar_o[ge] = dpar_q;
     assign ar_req[ge] = (state_q == RfAddr) && !cancel_i[ge];
     assign tag_req_o[ge] = (state_q == RfInval) || ((state_q == RfValid) && !no_valid_q);
     assign tag_wr_valid_o[ge] = (state_q == RfValid);

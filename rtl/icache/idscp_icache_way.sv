@@ -1,12 +1,15 @@
-// One way of the instruction cache: tag RAM and data RAM with parity.
+// One way of the instruction cache: metadata RAM and data RAM with parity.
 //
-// Tag RAM: Sets words of {parity, valid, tag}, even parity over valid and tag. Data RAM:
-// Sets * 4 words of {parity of 63:32, parity of 31:0, data}. Read: rd_req_i in cycle 0
-// gives the tag word of rd_set_i and the data word rd_set_i/rd_word_i in cycle 1, with the
-// parity checks (tag_perr_o, data_perr_o) combinational on the RAM outputs. Writes: one tag
-// write and one data write per cycle through the RAMs' write ports; a read of the entry being
-// written returns the old value. Arrays are idscp_ram_2p; contents are not reset. The flip
-// masks invert bits of the stored word (parity included) for error injection.
+// Metadata RAM (idscp_ram_2p_mask): one word per set, {data parity of the line's four 8-byte
+// words (8 bits), parity, valid, tag}, even parity over valid and tag; two sets share a RAM row
+// (set bit 0 selects the half, written through the bit mask). Data RAM (idscp_ram_2p): Sets * 4
+// 8-byte words. Read: rd_req_i in cycle 0 gives the tag of rd_set_i and the data word
+// rd_set_i/rd_word_i in cycle 1, with the parity checks (tag_perr_o, data_perr_o: the word's two
+// parity bits from the metadata) combinational on the RAM outputs. Writes: one metadata write
+// (a whole set word: tag, valid and the line's data parity) and one data write per cycle through
+// the RAMs' write ports; a read of the entry being written returns the old value. Contents are
+// not reset. meta_wr_flip_i inverts bits of the written {parity, valid, tag} (error injection;
+// data injection is applied by the caller to the data word and its parity bits).
 module idscp_icache_way
   import idscp_icache_pkg::*;
 #(
@@ -15,78 +18,106 @@ module idscp_icache_way
     // Derived, do not override
     parameter int unsigned IdxW = $clog2(Sets)
 ) (
-    input  logic                     clk_i,
+    input  logic                                 clk_i,
     // Lookup read (cycle 0) and result (cycle 1)
-    input  logic                     rd_req_i,
-    input  logic [         IdxW-1:0] rd_set_i,
-    input  logic [     WordSelW-1:0] rd_word_i,
-    output logic                     tag_valid_o,
-    output logic [         TagW-1:0] tag_o,
-    output logic                     tag_perr_o,      // tag word parity error
-    output logic [             63:0] data_o,
-    output logic [     DataParW-1:0] data_perr_o,     // parity error per 32-bit half
-    // Tag write
-    input  logic                     tag_we_i,
-    input  logic [         IdxW-1:0] tag_wr_set_i,
-    input  logic                     tag_wr_valid_i,
-    input  logic [         TagW-1:0] tag_wr_tag_i,
-    input  logic [         TagW+1:0] tag_wr_flip_i,   // bits of {parity, valid, tag} to invert
-    // Data write (refill beat)
-    input  logic                     data_we_i,
-    input  logic [IdxW+WordSelW-1:0] data_wr_addr_i,
-    input  logic [             63:0] data_wr_i,
-    input  logic [     DataRamW-1:0] data_wr_flip_i   // bits of {parity, data} to invert
+    input  logic                                 rd_req_i,
+    input  logic [                     IdxW-1:0] rd_set_i,
+    input  logic [                 WordSelW-1:0] rd_word_i,
+    output logic                                 tag_valid_o,
+    output logic [                     TagW-1:0] tag_o,
+    output logic                                 tag_perr_o,      // tag word parity error
+    output logic [                         63:0] data_o,
+    output logic [                 DataParW-1:0] data_perr_o,     // parity error per 32 bits
+    // Metadata write (invalidation, line fill)
+    input  logic                                 meta_we_i,
+    input  logic [                     IdxW-1:0] meta_wr_set_i,
+    input  logic                                 meta_wr_valid_i,
+    input  logic [                     TagW-1:0] meta_wr_tag_i,
+    input  logic [BeatsPerLine*DataParW-1:0]     meta_wr_dpar_i,  // data parity of the line
+    input  logic [                     TagW+1:0] meta_wr_flip_i,  // bits of {parity, valid, tag}
+    // Data write (refill beat, injection already applied)
+    input  logic                                 data_we_i,
+    input  logic [            IdxW+WordSelW-1:0] data_wr_addr_i,
+    input  logic [                         63:0] data_wr_i
 );
 
   `include "idscp_assert.svh"
 
-  localparam int unsigned TagRamW = TagW + 2;
+  localparam int unsigned TagWordW = TagW + 2;
+  localparam int unsigned LineParW = BeatsPerLine * DataParW;
+  localparam int unsigned MetaW = TagWordW + LineParW;
+  localparam int unsigned RowW = (IdxW > 1) ? IdxW - 1 : 1;
 
   `IDSCP_PARAM_CHECK(gen_sets_check, (Sets >= 2) && idscp_cfg_pkg::is_pow2(Sets),
                      "idscp_icache_way: Sets must be a power of two, 2 or more")
   `IDSCP_PARAM_CHECK(gen_idxw_check, IdxW == $clog2(Sets),
                      "idscp_icache_way: IdxW is derived and must not be overridden")
 
-  logic [ TagRamW-1:0] tag_wr_word;
-  logic [ TagRamW-1:0] tag_rd_word;
-  logic [DataRamW-1:0] data_wr_word;
-  logic [DataRamW-1:0] data_rd_word;
+  logic [       MetaW-1:0] meta_wr_word;
+  logic [     2*MetaW-1:0] meta_wr_row;
+  logic [     2*MetaW-1:0] meta_wr_mask;
+  logic [     2*MetaW-1:0] meta_rd_row;
+  logic [       MetaW-1:0] meta_rd_word;
+  logic [    TagWordW-1:0] tag_wr_word;
+  logic [    TagWordW-1:0] tag_rd_word;
+  logic [    LineParW-1:0] line_par;
+  logic [    DataParW-1:0] word_par;
+  logic                    rd_half_q;  // set bit 0 of the last read: half of the metadata row
+  logic [WordSelW-1:0]     rd_word_q;  // word of the last read: its data parity bits
 
-  assign tag_wr_word  = {^{tag_wr_valid_i, tag_wr_tag_i}, tag_wr_valid_i, tag_wr_tag_i} ^
-                        tag_wr_flip_i;
-  assign data_wr_word = {^data_wr_i[63:32], ^data_wr_i[31:0], data_wr_i} ^ data_wr_flip_i;
+  assign tag_wr_word  = {^{meta_wr_valid_i, meta_wr_tag_i}, meta_wr_valid_i, meta_wr_tag_i} ^
+                        meta_wr_flip_i;
+  assign meta_wr_word = {meta_wr_dpar_i, tag_wr_word};
+  assign meta_wr_row  = {meta_wr_word, meta_wr_word};
+  assign meta_wr_mask = meta_wr_set_i[0] ? {{MetaW{1'b1}}, {MetaW{1'b0}}} :
+                                           {{MetaW{1'b0}}, {MetaW{1'b1}}};
 
-  idscp_ram_2p #(
-      .Width(TagRamW),
-      .Depth(Sets)
-  ) u_tag_ram (
+  idscp_ram_2p_mask #(
+      .Width(2 * MetaW),
+      .Depth(Sets / 2)
+  ) u_meta_ram (
       .clk_i    (clk_i),
       .rd_req_i (rd_req_i),
-      .rd_addr_i(rd_set_i),
-      .rd_data_o(tag_rd_word),
-      .wr_req_i (tag_we_i),
-      .wr_addr_i(tag_wr_set_i),
-      .wr_data_i(tag_wr_word)
+      .rd_addr_i(RowW'(rd_set_i >> 1)),
+      .rd_data_o(meta_rd_row),
+      .wr_req_i (meta_we_i),
+      .wr_addr_i(RowW'(meta_wr_set_i >> 1)),
+      .wr_data_i(meta_wr_row),
+      .wr_mask_i(meta_wr_mask)
   );
 
   idscp_ram_2p #(
-      .Width(DataRamW),
+      .Width(64),
       .Depth(Sets * BeatsPerLine)
   ) u_data_ram (
       .clk_i    (clk_i),
       .rd_req_i (rd_req_i),
       .rd_addr_i({rd_set_i, rd_word_i}),
-      .rd_data_o(data_rd_word),
+      .rd_data_o(data_o),
       .wr_req_i (data_we_i),
       .wr_addr_i(data_wr_addr_i),
-      .wr_data_i(data_wr_word)
+      .wr_data_i(data_wr_i)
   );
 
+  // Row half and word of the last read (datapath, held with the RAM outputs).
+  always_ff @(posedge clk_i) begin
+    if (rd_req_i) begin
+      rd_half_q <= rd_set_i[0];
+      rd_word_q <= rd_word_i;
+    end
+  end
+
+  assign meta_rd_word   = rd_half_q ? meta_rd_row[MetaW+:MetaW] : meta_rd_row[MetaW-1:0];
+  assign tag_rd_word    = meta_rd_word[TagWordW-1:0];
+  assign line_par       = meta_rd_word[MetaW-1:TagWordW];
+  assign word_par       = line_par[rd_word_q*DataParW+:DataParW];
   assign tag_o          = tag_rd_word[TagW-1:0];
   assign tag_valid_o    = tag_rd_word[TagW];
   assign tag_perr_o     = ^tag_rd_word;
-  assign data_o         = data_rd_word[63:0];
-  assign data_perr_o[1] = data_rd_word[65] ^ (^data_rd_word[63:32]);
-  assign data_perr_o[0] = data_rd_word[64] ^ (^data_rd_word[31:0]);
+  assign data_perr_o[1] = word_par[1] ^ (^data_o[63:32]);
+  assign data_perr_o[0] = word_par[0] ^ (^data_o[31:0]);
+
+  `IDSCP_ASSERT_KNOWN(MetaWeKnown, meta_we_i, clk_i, 1'b1)
+  `IDSCP_ASSERT_KNOWN(DataWeKnown, data_we_i, clk_i, 1'b1)
 
 endmodule

@@ -410,8 +410,15 @@ module tb_icache #(
   endtask
 
   // ------------------------------------------------------------------------------------------
-  // Parity upsets: one bit of a tag or data RAM word of one way, flipped at a negative edge.
+  // Parity upsets: one bit of a tag or data word of one way, flipped at a negative edge in the
+  // arrays of the unit page ("Arrays"): the metadata RAM holds two sets per row (set bit 0
+  // selects the half), each half {data parity of words 3..0, parity, valid, tag}, the data
+  // parity of word k in bits TagRamW + 2k (bits 31:0) and TagRamW + 2k + 1 (bits 63:32); the data
+  // RAM holds the 64-bit words. A data bit index is one of the injection word {parity 63:32,
+  // parity 31:0, data}: 0 to 63 in the data RAM, 64 and 65 in the metadata.
   // ------------------------------------------------------------------------------------------
+  localparam int unsigned MetaW = TagRamW + 8;
+
   bit                        inj_req = 1'b0;
   bit                        inj_data;
   int unsigned               inj_way;
@@ -421,15 +428,20 @@ module tb_icache #(
   logic        [TagRamW-1:0] peek_tag       [Ways];
 
   for (genvar gw = 0; gw < Ways; gw++) begin : g_ram
-    assign peek_tag[gw] = u_dut.gen_way[gw].u_way.u_tag_ram.mem_q[peek_set];
+    assign peek_tag[gw] =
+        u_dut.gen_way[gw].u_way.u_meta_ram.mem_q[peek_set/2][(peek_set%2)*MetaW+:TagRamW];
     always @(negedge clk) begin
       if (inj_req && inj_way == gw) begin
-        if (inj_data) begin
+        automatic int unsigned set = inj_data ? inj_idx / 4 : inj_idx;
+        automatic int unsigned mbit;
+        if (inj_data && inj_bit < 64) begin
           u_dut.gen_way[gw].u_way.u_data_ram.mem_q[inj_idx][inj_bit] =
               ~u_dut.gen_way[gw].u_way.u_data_ram.mem_q[inj_idx][inj_bit];
         end else begin
-          u_dut.gen_way[gw].u_way.u_tag_ram.mem_q[inj_idx][inj_bit] =
-              ~u_dut.gen_way[gw].u_way.u_tag_ram.mem_q[inj_idx][inj_bit];
+          mbit = inj_data ? TagRamW + 2 * (inj_idx % 4) + (inj_bit - 64) : inj_bit;
+          mbit = (set % 2) * MetaW + mbit;
+          u_dut.gen_way[gw].u_way.u_meta_ram.mem_q[set/2][mbit] =
+              ~u_dut.gen_way[gw].u_way.u_meta_ram.mem_q[set/2][mbit];
         end
       end
     end
