@@ -191,7 +191,7 @@ module idscp_icache
   logic [IdxW+WordSelW-1:0]               rf_data_addr;
   logic [             63:0]               rf_data;
   logic [             63:0]               rf_data_wr;  // the beat with injected bits inverted
-  logic [         DataParW-1:0]           rf_beat_par;
+  logic [     DataParW-1:0]               rf_beat_par;
   logic [         TagW+1:0]               tag_flip;  // error injection into the written word
   logic [     DataRamW-1:0]               data_flip;
 
@@ -275,28 +275,28 @@ module idscp_icache
   // ------------------------------------------------------------------------------------------
   // Refill engines and the state that blocks a miss
   // ------------------------------------------------------------------------------------------
-  logic [NumHarts-1:0]                eng_busy;
-  logic [NumHarts-1:0][  31:LineOffW] eng_line;
-  logic [NumHarts-1:0][     WayW-1:0] eng_way;
-  logic [NumHarts-1:0][ LineParW-1:0] eng_dpar;
-  logic [NumHarts-1:0]                eng_fail;
-  logic [NumHarts-1:0]                eng_orphan;
-  logic [NumHarts-1:0]                eng_tag_req;
-  logic [NumHarts-1:0]                eng_tag_wr_valid;
-  logic [NumHarts-1:0]                eng_tag_gnt;
-  logic [NumHarts-1:0]                alloc;
-  logic [NumHarts-1:0]                c1_hart_dec;
-  logic                               c1_line_busy;  // a refill of the looked-up line runs
-  logic [    Ways-1:0]                c1_way_filling;  // ways of the set a refill fills
-  logic                               c1_eng_busy;
-  logic                               c1_fail_rec;  // the hart's failed refill of this line
-  logic [NumHarts-1:0]                fail_rec_valid_q;
-  logic [NumHarts-1:0][  31:LineOffW] fail_rec_line_q;
-  logic [    WayW-1:0]                victim_way;
-  logic                               victim_ok;  // the victim is not being refilled
-  logic                               miss;
-  logic                               miss_alloc;
-  logic                               c1_lru_way;  // least recently used way of the set
+  logic [NumHarts-1:0]               eng_busy;
+  logic [NumHarts-1:0][ 31:LineOffW] eng_line;
+  logic [NumHarts-1:0][    WayW-1:0] eng_way;
+  logic [NumHarts-1:0][LineParW-1:0] eng_dpar;
+  logic [NumHarts-1:0]               eng_fail;
+  logic [NumHarts-1:0]               eng_orphan;
+  logic [NumHarts-1:0]               eng_tag_req;
+  logic [NumHarts-1:0]               eng_tag_wr_valid;
+  logic [NumHarts-1:0]               eng_tag_gnt;
+  logic [NumHarts-1:0]               alloc;
+  logic [NumHarts-1:0]               c1_hart_dec;
+  logic                              c1_line_busy;  // a refill of the looked-up line runs
+  logic [    Ways-1:0]               c1_way_filling;  // ways of the set a refill fills
+  logic                              c1_eng_busy;
+  logic                              c1_fail_rec;  // the hart's failed refill of this line
+  logic [NumHarts-1:0]               fail_rec_valid_q;
+  logic [NumHarts-1:0][ 31:LineOffW] fail_rec_line_q;
+  logic [    WayW-1:0]               victim_way;
+  logic                              victim_ok;  // the victim is not being refilled
+  logic                              miss;
+  logic                              miss_alloc;
+  logic                              c1_lru_way;  // least recently used way of the set
 
   // The engine compares use registered engine state and the registered lookup address only,
   // so they run in parallel with the RAM access and the tag compare.
@@ -432,14 +432,14 @@ module idscp_icache
   // write this way in hart order. An engine waiting for its way's port does not hold up the
   // writes of the other ways.
   // ------------------------------------------------------------------------------------------
-  logic                perr_inv_valid_q;
-  logic [    IdxW-1:0] perr_inv_set_q;
-  logic [    Ways-1:0] perr_inv_ways_q;
-  logic [    Ways-1:0] perr_ways;
-  logic [    Ways-1:0] way_port_free;  // no walk or parity invalidation writes the way
-  logic [    Ways-1:0][NumHarts-1:0] way_eng_req;
-  logic [    Ways-1:0][NumHarts-1:0] way_eng_gnt;
-  logic [    Ways-1:0][HartSelW-1:0] way_eng_gnt_idx;
+  logic                          perr_inv_valid_q;
+  logic [IdxW-1:0]               perr_inv_set_q;
+  logic [Ways-1:0]               perr_inv_ways_q;
+  logic [Ways-1:0]               perr_ways;
+  logic [Ways-1:0]               way_port_free;  // no walk or parity invalidation writes the way
+  logic [Ways-1:0][NumHarts-1:0] way_eng_req;
+  logic [Ways-1:0][NumHarts-1:0] way_eng_gnt;
+  logic [Ways-1:0][HartSelW-1:0] way_eng_gnt_idx;
 
   assign perr_ways = tag_err_ways | way_data_err;
 

@@ -18,33 +18,32 @@ module idscp_icache_way
     // Derived, do not override
     parameter int unsigned IdxW = $clog2(Sets)
 ) (
-    input  logic                                 clk_i,
+    input  logic                             clk_i,
     // Lookup read (cycle 0) and result (cycle 1)
-    input  logic                                 rd_req_i,
-    input  logic [                     IdxW-1:0] rd_set_i,
-    input  logic [                 WordSelW-1:0] rd_word_i,
-    output logic                                 tag_valid_o,
-    output logic [                     TagW-1:0] tag_o,
-    output logic                                 tag_perr_o,      // tag word parity error
-    output logic [                         63:0] data_o,
-    output logic [                 DataParW-1:0] data_perr_o,     // parity error per 32 bits
+    input  logic                             rd_req_i,
+    input  logic [                 IdxW-1:0] rd_set_i,
+    input  logic [             WordSelW-1:0] rd_word_i,
+    output logic                             tag_valid_o,
+    output logic [                 TagW-1:0] tag_o,
+    output logic                             tag_perr_o,       // tag word parity error
+    output logic [                     63:0] data_o,
+    output logic [             DataParW-1:0] data_perr_o,      // parity error per 32 bits
     // Metadata write (invalidation, line fill)
-    input  logic                                 meta_we_i,
-    input  logic [                     IdxW-1:0] meta_wr_set_i,
-    input  logic                                 meta_wr_valid_i,
-    input  logic [                     TagW-1:0] meta_wr_tag_i,
-    input  logic [BeatsPerLine*DataParW-1:0]     meta_wr_dpar_i,  // data parity of the line
-    input  logic [                     TagW+1:0] meta_wr_flip_i,  // bits of {parity, valid, tag}
+    input  logic                             meta_we_i,
+    input  logic [                 IdxW-1:0] meta_wr_set_i,
+    input  logic                             meta_wr_valid_i,
+    input  logic [                 TagW-1:0] meta_wr_tag_i,
+    input  logic [BeatsPerLine*DataParW-1:0] meta_wr_dpar_i,   // data parity of the line
+    input  logic [                 TagW+1:0] meta_wr_flip_i,   // bits of {parity, valid, tag}
     // Data write (refill beat, injection already applied)
-    input  logic                                 data_we_i,
-    input  logic [            IdxW+WordSelW-1:0] data_wr_addr_i,
-    input  logic [                         63:0] data_wr_i
+    input  logic                             data_we_i,
+    input  logic [        IdxW+WordSelW-1:0] data_wr_addr_i,
+    input  logic [                     63:0] data_wr_i
 );
 
   `include "idscp_assert.svh"
 
   localparam int unsigned TagWordW = TagW + 2;
-  localparam int unsigned LineParW = BeatsPerLine * DataParW;
   localparam int unsigned MetaW = TagWordW + LineParW;
   localparam int unsigned RowW = (IdxW > 1) ? IdxW - 1 : 1;
 
@@ -53,22 +52,22 @@ module idscp_icache_way
   `IDSCP_PARAM_CHECK(gen_idxw_check, IdxW == $clog2(Sets),
                      "idscp_icache_way: IdxW is derived and must not be overridden")
 
-  logic [       MetaW-1:0] meta_wr_word;
-  logic [     2*MetaW-1:0] meta_wr_row;
-  logic [     2*MetaW-1:0] meta_wr_mask;
-  logic [     2*MetaW-1:0] meta_rd_row;
-  logic [       MetaW-1:0] meta_rd_word;
-  logic [    TagWordW-1:0] tag_wr_word;
-  logic [    TagWordW-1:0] tag_rd_word;
-  logic [    LineParW-1:0] line_par;
-  logic [    DataParW-1:0] word_par;
-  logic                    rd_half_q;  // set bit 0 of the last read: half of the metadata row
-  logic [WordSelW-1:0]     rd_word_q;  // word of the last read: its data parity bits
+  logic [   MetaW-1:0] meta_wr_word;
+  logic [ 2*MetaW-1:0] meta_wr_row;
+  logic [ 2*MetaW-1:0] meta_wr_mask;
+  logic [ 2*MetaW-1:0] meta_rd_row;
+  logic [   MetaW-1:0] meta_rd_word;
+  logic [TagWordW-1:0] tag_wr_word;
+  logic [TagWordW-1:0] tag_rd_word;
+  logic [LineParW-1:0] line_par;
+  logic [DataParW-1:0] word_par;
+  logic                rd_half_q;  // set bit 0 of the last read: half of the metadata row
+  logic [WordSelW-1:0] rd_word_q;  // word of the last read: its data parity bits
 
   assign tag_wr_word  = {^{meta_wr_valid_i, meta_wr_tag_i}, meta_wr_valid_i, meta_wr_tag_i} ^
                         meta_wr_flip_i;
   assign meta_wr_word = {meta_wr_dpar_i, tag_wr_word};
-  assign meta_wr_row  = {meta_wr_word, meta_wr_word};
+  assign meta_wr_row = {meta_wr_word, meta_wr_word};
   assign meta_wr_mask = meta_wr_set_i[0] ? {{MetaW{1'b1}}, {MetaW{1'b0}}} :
                                            {{MetaW{1'b0}}, {MetaW{1'b1}}};
 

@@ -13,7 +13,8 @@
 // reference. An R-channel modifier between the memory agent and the cache ends a chosen burst
 // early, extends it past four beats or sets the RUSER poison bit on one beat. Hart cancel and
 // error injection are driven by the tests. Tests: icache_random, icache_errors, icache_inv,
-// icache_hum, icache_cancel, icache_inject, icache_burst.
+// icache_hum, icache_cancel, icache_inject, icache_burst, icache_lru, icache_same_set,
+// icache_tag_port, icache_perr_both.
 module tb_icache #(
     parameter int unsigned Config = 0
 );
@@ -122,6 +123,11 @@ module tb_icache #(
   } mg_mode_e;
 
   mg_mode_e    mg_mode                         [8];
+  // Hold of the last beat of the next burst of an ID index (rh_arm): the beat is hidden and the
+  // agent held until the cycle rh_release is high; rh_held is high while the agent presents it.
+  bit          rh_arm                          [8];
+  bit          rh_release = 1'b0;
+  bit          rh_held;
   int unsigned mg_beat                         [8];
   int unsigned mg_poison_beat = 0;
   bit          mg_extra = 1'b0;
@@ -129,12 +135,17 @@ module tb_icache #(
   int unsigned mg_done = 0;  // bursts modified
 
   initial foreach (mg_mode[i]) mg_mode[i] = MgNone;
+  initial foreach (rh_arm[i]) rh_arm[i] = 1'b0;
 
   always_comb begin
     automatic int unsigned idx = int'(axi_rsp_raw.r.id.index);
     axi_rsp  = axi_rsp_raw;
     conn_req = axi_req;
-    if (mg_extra) begin
+    rh_held  = axi_rsp_raw.r_valid && rh_arm[idx] && mg_beat[idx] == 3;
+    if (rh_held && !rh_release) begin
+      axi_rsp.r_valid  = 1'b0;
+      conn_req.r_ready = 1'b0;
+    end else if (mg_extra) begin
       axi_rsp.r_valid  = 1'b1;
       axi_rsp.r.id     = mg_extra_id;
       axi_rsp.r.data   = 64'hDEAD_BEEF_0BAD_F00D;
@@ -171,6 +182,7 @@ module tb_icache #(
       mg_beat[idx] <= mg_beat[idx] + 1;
       if (axi_rsp_raw.r.last) begin
         mg_beat[idx] <= 0;
+        if (rh_arm[idx]) rh_arm[idx] <= 1'b0;
         if (mg_mode[idx] != MgNone) mg_done++;
         if (mg_mode[idx] == MgLong) begin
           mg_extra    <= 1'b1;
@@ -475,6 +487,10 @@ module tb_icache #(
   `include "test_icache_cancel.sv"
   `include "test_icache_inject.sv"
   `include "test_icache_burst.sv"
+  `include "test_icache_lru.sv"
+  `include "test_icache_same_set.sv"
+  `include "test_icache_tag_port.sv"
+  `include "test_icache_perr_both.sv"
 
   initial begin
     string            test_name;
@@ -505,6 +521,10 @@ module tb_icache #(
       "icache_cancel": test_icache_cancel();
       "icache_inject": test_icache_inject();
       "icache_burst":  test_icache_burst();
+      "icache_lru":    test_icache_lru();
+      "icache_same_set": test_icache_same_set();
+      "icache_tag_port": test_icache_tag_port();
+      "icache_perr_both": test_icache_perr_both();
       default: idscp_dv_report::error("tb_icache", {"unknown test ", test_name});
     endcase
     drain();
