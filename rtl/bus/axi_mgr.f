@@ -1,3 +1,4 @@
 idscp_axi_mgr_pkg.sv
 idscp_axi_mgr_resp.sv
+idscp_axi_mgr_wbuf.sv
 idscp_axi_mgr.sv

@@ -1,20 +1,20 @@
 // 64-bit AXI4 manager of the complex.
 //
 // NumClients client ports (0 control core, 1 instruction cache, 2 load-store unit, 3 debug
-// module) to the top-level AXI4 manager port. AR and AW are arbitrated round robin
-// (idscp_arb_rr) among eligible clients: a mapped address needs a credit (at most
-// AxiMaxOutstanding transactions out, counted by a credit counter; with one credit left AR and
-// AW take turns, so neither grant depends on the other channel's requests) and room in its
-// channel FIFO; an unmapped one needs the local DECERR engine of its channel; a client in
-// RspBuffered also needs room in its own response buffer for every beat of the answer. Each AW
-// grant pushes its client into a two-entry W order FIFO; W beats pass for the client at its head
-// until the beat with last, so W leaves in AW order and the W grant depends only on registers
-// and the head client's own W. The granted address is mapped through the device or memory
-// window. AR, AW and W leave through two-entry FIFOs, B and R enter through two-entry FIFOs
-// (idscp_axi_mgr_resp), so every AXI4 output is a register, no input reaches an output
-// combinationally and each channel keeps one beat per cycle. Latency: one cycle per direction
-// (two for a buffered client's responses). Responses return to the client of their ID class
-// without waiting for any other client; errors are reported by idscp_axi_mgr_resp.
+// module) to the top-level AXI4 manager port. Each client's AW and W enter a write buffer of
+// its own (idscp_axi_mgr_wbuf, ready from registers), which offers an AW only with its W data at
+// hand, so a client that sends W late holds up no other client's writes. AR (from the client)
+// and the offered AWs are arbitrated round robin (idscp_arb_rr) among eligible clients: a mapped
+// address needs a credit (at most AxiMaxOutstanding out; with one credit left AR and AW take
+// turns) and room towards the bus; an unmapped one needs the local DECERR engine of its channel;
+// a client in RspBuffered also needs room in its response buffer. Each AW grant pushes its
+// client into a fall-through W order FIFO; W beats pass from that client's buffer until the beat
+// with last, so W leaves in AW order. Addresses are mapped through the device or memory window.
+// AR and W leave through two-entry FIFOs and AW through a register, B and R enter through
+// two-entry FIFOs (idscp_axi_mgr_resp): every AXI4 output is a register and no input reaches an
+// output combinationally. Latency: one cycle per direction (two for a buffered client's
+// responses). Responses return to the client of their ID class without waiting for any other
+// client; errors are reported by idscp_axi_mgr_resp.
 module idscp_axi_mgr
   import idscp_pkg::*;
   import idscp_axi_pkg::*;
@@ -218,10 +218,39 @@ module idscp_axi_mgr
   logic        [        WW-1:0] w_pop_data;
   logic        [           1:0] w_count;
 
+  // Client write buffers: the client's AW and W handshakes, and the AW offered for arbitration
+  // once its W data is buffered.
+  logic        [NumClients-1:0] wb_aw_ready;
+  logic        [NumClients-1:0] wb_w_ready;
+  logic        [NumClients-1:0] wb_offer;
+  axi_mgr_ax_t [NumClients-1:0] wb_aw;
+  logic        [NumClients-1:0] wb_w_valid;
+  axi_mgr_w_t  [NumClients-1:0] wb_w;
+  logic        [NumClients-1:0] wb_w_pop;
+
+  for (genvar gc = 0; gc < NumClients; gc++) begin : gen_wbuf
+    idscp_axi_mgr_wbuf u_wbuf (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .aw_valid_i   (client_req_i[gc].aw_valid),
+        .aw_i         (client_req_i[gc].aw),
+        .aw_ready_o   (wb_aw_ready[gc]),
+        .w_valid_i    (client_req_i[gc].w_valid),
+        .w_i          (client_req_i[gc].w),
+        .w_ready_o    (wb_w_ready[gc]),
+        .issue_valid_o(wb_offer[gc]),
+        .issue_aw_o   (wb_aw[gc]),
+        .issue_i      (aw_gnt[gc]),
+        .w_valid_o    (wb_w_valid[gc]),
+        .w_o          (wb_w[gc]),
+        .w_pop_i      (wb_w_pop[gc])
+    );
+  end
+
   always_comb begin
     for (int unsigned c = 0; c < NumClients; c++) begin
-      aw_mapped[c] = addr_mapped(client_req_i[c].aw.addr[MgrAddrW-1:30]);
-      aw_elig[c]   = client_req_i[c].aw_valid && wo_push_ready && aw_room[c] &&
+      aw_mapped[c] = addr_mapped(wb_aw[c].addr[MgrAddrW-1:30]);
+      aw_elig[c]   = wb_offer[c] && wo_push_ready && aw_room[c] &&
                      (aw_mapped[c] ? (aw_credit && aw_push_ready) : !lb_pend_q);
     end
   end
@@ -238,7 +267,7 @@ module idscp_axi_mgr
   );
 
   assign aw_any  = |aw_elig;
-  assign aw_sel  = client_req_i[aw_idx].aw;
+  assign aw_sel  = wb_aw[aw_idx];
   assign aw_take = aw_any && aw_mapped[aw_idx];
 
   always_comb begin
@@ -246,27 +275,34 @@ module idscp_axi_mgr
     aw_out.addr = addr_window(aw_sel.addr[31:0], win_cfg_i);
   end
 
-  idscp_fifo_sync #(
-      .Width      (AxW),
-      .Depth      (2),
-      .FallThrough(1'b0)
-  ) u_aw_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(aw_take),
-      .push_ready_o(aw_push_ready),
-      .push_data_i (aw_out),
-      .pop_valid_o (aw_pop_valid),
-      .pop_ready_i (mgr_rsp_i.aw_ready),
-      .pop_data_o  (aw_pop_data),
-      .count_o     (aw_count)
-  );
+  // AW register towards the bus: loaded when empty or when the bus takes its AW in this cycle,
+  // so the write buffers and this register hold no more AWs than one two-entry FIFO would.
+  logic aw_out_valid_q;
 
+  assign aw_push_ready = !aw_out_valid_q || mgr_rsp_i.aw_ready;
+  assign aw_pop_valid  = aw_out_valid_q;
+  assign aw_count      = {1'b0, aw_out_valid_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_out_valid_q <= 1'b0;
+    end else if (aw_push_ready) begin
+      aw_out_valid_q <= aw_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_take) begin
+      aw_pop_data <= aw_out;
+    end
+  end
+
+  // Fall-through: the W beats of a write granted in this cycle may pass in the same cycle (they
+  // are already buffered); the path is the AW arbitration into the W multiplexer.
   idscp_fifo_sync #(
       .Width      (WoW),
       .Depth      (2),
-      .FallThrough(1'b0)
+      .FallThrough(1'b1)
   ) u_w_order (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -282,11 +318,17 @@ module idscp_axi_mgr
 
   assign {w_client, w_discard, w_id, w_addr} = wo_data;
 
-  assign w_valid                             = wo_valid && client_req_i[w_client].w_valid;
+  assign w_valid                             = wo_valid && wb_w_valid[w_client];
   assign w_accept                            = w_valid && (w_discard || w_push_ready);
   assign w_push                              = w_valid && !w_discard && w_push_ready;
-  assign w_last_accept                       = w_accept && client_req_i[w_client].w.last;
+  assign w_last_accept                       = w_accept && wb_w[w_client].last;
   assign lb_start                            = w_last_accept && w_discard;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      wb_w_pop[c] = w_accept && (w_client == ClientW'(c));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -308,7 +350,7 @@ module idscp_axi_mgr
       .flush_i     (1'b0),
       .push_valid_i(w_push),
       .push_ready_o(w_push_ready),
-      .push_data_i (client_req_i[w_client].w),
+      .push_data_i (wb_w[w_client]),
       .pop_valid_o (w_pop_valid),
       .pop_ready_i (mgr_rsp_i.w_ready),
       .pop_data_o  (w_pop_data),
@@ -389,8 +431,8 @@ module idscp_axi_mgr
     for (int unsigned c = 0; c < NumClients; c++) begin
       client_rsp_o[c]          = '0;
       client_rsp_o[c].ar_ready = ar_gnt[c];
-      client_rsp_o[c].aw_ready = aw_gnt[c];
-      client_rsp_o[c].w_ready  = w_accept && (w_client == ClientW'(c));
+      client_rsp_o[c].aw_ready = wb_aw_ready[c];
+      client_rsp_o[c].w_ready  = wb_w_ready[c];
       client_rsp_o[c].b        = cl_b[c];
       client_rsp_o[c].b_valid  = cl_b_valid[c];
       client_rsp_o[c].r        = cl_r[c];
@@ -497,7 +539,7 @@ module idscp_axi_mgr
   end
 
   `IDSCP_ASSERT_KNOWN(ClientArReadyKnown, ar_gnt)
-  `IDSCP_ASSERT_KNOWN(ClientAwReadyKnown, aw_gnt)
+  `IDSCP_ASSERT_KNOWN(ClientAwReadyKnown, {aw_gnt, wb_aw_ready, wb_w_ready})
   `IDSCP_ASSERT_KNOWN(ClientRspValidKnown, {cl_b_out_valid, cl_r_out_valid})
   `IDSCP_ASSERT_KNOWN(ErrRdValidKnown, err_o[AxiMgrErrRead].valid)
   `IDSCP_ASSERT_KNOWN(ErrWrValidKnown, err_o[AxiMgrErrWrite].valid)
