@@ -6,8 +6,9 @@
 // response against lsu_model. Error events go to the error-event scoreboard.
 // Tests: lsu_random, lsu_conflict, lsu_errors, lsu_stream (+ops=<n> per hart); directed:
 // lsu_unc_repeat, lsu_store_pressure, lsu_store_order, lsu_cancel, lsu_inject, lsu_burst,
-// lsu_snoop, lsu_mgr, lsu_ecc_store, lsu_unc_irq, lsu_pf_victim, lsu_sb_merge (one file each,
-// test_lsu_<name>.sv).
+// lsu_snoop, lsu_mgr, lsu_ecc_store, lsu_unc_irq, lsu_pf_victim, lsu_sb_merge, lsu_probe_merge,
+// lsu_mgr_wlate, lsu_mgr_wgrant (one file each, test_lsu_<name>.sv). +zilsd adds 8-byte loads and
+// stores to the random streams.
 module tb_lsu #(
     parameter int unsigned Config = 0
 );
@@ -116,14 +117,17 @@ module tb_lsu #(
       .err_o          (lsu_err)
   );
 
-  // Client 0 of the manager (the control core's port at the top level), driven by directed tests.
+  // Clients 0, 1 and 3 of the manager (control core, instruction cache and debug module ports at
+  // the top level), driven by directed tests; idle otherwise.
   axi_mgr_req_t cl0_req;
+  axi_mgr_req_t cl1_req;
+  axi_mgr_req_t cl3_req;
 
   always_comb begin
     client_req[0] = cl0_req;
-    client_req[1] = '0;
+    client_req[1] = cl1_req;
     client_req[2] = lsu_axi_req;
-    client_req[3] = '0;
+    client_req[3] = cl3_req;
   end
   assign lsu_axi_rsp = client_rsp[2];
 
@@ -310,6 +314,7 @@ module tb_lsu #(
   int issued_hart;
   lsu_req_t issued_req;
   int unsigned issue_pct = 90;
+  bit zilsd_en = 1'b0;  // +zilsd: the random streams include 8-byte loads and stores
   bit [31:0] hot[8];
   // Directed tests: a held hart is not issued; a replay of a hart with hold_on_replay set holds
   // it (the pipeline keeps it parked past its wake).
@@ -368,6 +373,7 @@ module tb_lsu #(
     r.sign_ext = ($urandom_range(1) == 1);
     r.addr     = addr;
     r.wdata    = wdata;
+    r.wdata_hi = $urandom;  // used by 8-byte stores only
     r.priv_m   = 1'b0;
     return r;
   endfunction
@@ -494,8 +500,8 @@ module tb_lsu #(
     // A compute access the TCM firewall blocks is reported by the TCM.
     if (exp_fault && lsu_rsp.fault && ((model.region(
             r.addr
-        ) == RegionItcm && r.op != LsuLoad) || in_ctrl_private_window(
-            r.addr, Cfg.DtcmBytes
+        ) == RegionItcm && r.op != LsuLoad) || model.in_private(
+            r.addr
         ))) begin
       idscp_err_expect x = err_sb.expect_event(
           ErrSrcFirewall, SevUncorrectable, 40'(r.addr), 3, "LSU access blocked by the TCM firewall"
@@ -511,6 +517,18 @@ module tb_lsu #(
       else sc_fail++;
     end
     if (r.op == LsuLoad) load_bytes += 64'(model.nbytes(r.size));
+    if (predictable && r.op == LsuLoad && r.size == LsuSizeDouble) begin
+      void'(tb_check(
+          lsu_rsp.rdata_hi == model.res_hi,
+          $sformatf(
+              "cycle %0d hart %0d 8-byte load addr %08h: rdata_hi %08h, model %08h",
+              cyc,
+              h,
+              r.addr,
+              lsu_rsp.rdata_hi,
+              model.res_hi)
+      ));
+    end
     if (predictable && r.op inside {LsuLoad, LsuLr, LsuSc, LsuAmo}) begin
       void'(tb_check(
           lsu_rsp.rdata == exp,
@@ -548,6 +566,9 @@ module tb_lsu #(
   `include "test_lsu_unc_irq.sv"
   `include "test_lsu_pf_victim.sv"
   `include "test_lsu_sb_merge.sv"
+  `include "test_lsu_probe_merge.sv"
+  `include "test_lsu_mgr_wlate.sv"
+  `include "test_lsu_mgr_wgrant.sv"
 
   initial begin
     string test_name;
@@ -564,6 +585,9 @@ module tb_lsu #(
     hart_cancel              = '0;
     ctrl_d_valid             = 1'b0;
     cl0_req                  = '0;
+    cl1_req                  = '0;
+    cl3_req                  = '0;
+    zilsd_en                 = $test$plusargs("zilsd");
     ctrl_d_req               = '0;
     tcm_inj                  = '0;
     foreach (lsu_inj[i]) lsu_inj[i] = ErrInjNone;
@@ -593,19 +617,22 @@ module tb_lsu #(
     while (tcm_init_done !== 1'b1) @(posedge clk);
     engine_run = 1'b1;
     case (test_name)
-      "lsu_unc_repeat":     test_unc_repeat();
-      "lsu_store_pressure": test_store_pressure();
-      "lsu_store_order":    test_store_order();
-      "lsu_cancel":         test_lsu_cancel();
-      "lsu_inject":         test_lsu_inject();
-      "lsu_burst":          test_lsu_burst();
-      "lsu_snoop":          test_lsu_snoop();
-      "lsu_mgr":            test_lsu_mgr();
-      "lsu_ecc_store":      test_lsu_ecc_store();
-      "lsu_unc_irq":        test_lsu_unc_irq();
-      "lsu_pf_victim":      test_lsu_pf_victim();
-      "lsu_sb_merge":       test_lsu_sb_merge();
-      default:              run_test(test_name, ops);
+      "lsu_unc_repeat":                           test_unc_repeat();
+      "lsu_store_pressure":                       test_store_pressure();
+      "lsu_store_order":                          test_store_order();
+      "lsu_cancel":                               test_lsu_cancel();
+      "lsu_inject":                               test_lsu_inject();
+      "lsu_burst":                                test_lsu_burst();
+      "lsu_snoop":                                test_lsu_snoop();
+      "lsu_mgr":                                  test_lsu_mgr();
+      "lsu_ecc_store":                            test_lsu_ecc_store();
+      "lsu_unc_irq":                              test_lsu_unc_irq();
+      "lsu_pf_victim":                            test_lsu_pf_victim();
+      "lsu_sb_merge":                             test_lsu_sb_merge();
+      "lsu_probe_merge", "lsu_probe_merge_zilsd": test_lsu_probe_merge();
+      "lsu_mgr_wlate":                            test_lsu_mgr_wlate();
+      "lsu_mgr_wgrant":                           test_lsu_mgr_wgrant();
+      default:                                    run_test(test_name, ops);
     endcase
     err_sb.final_check();
     idscp_dv_report::finish_test(checks + err_sb.checks);

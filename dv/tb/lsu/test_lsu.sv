@@ -1,5 +1,6 @@
 // Tests of the load-store unit:
-//   lsu_random    every hart: loads and stores of all sizes, LR/SC pairs, AMOs and fences over
+//   lsu_random    every hart: loads and stores of all sizes (8 bytes with +zilsd), LR/SC pairs,
+//                 AMOs and fences over
 //                 the memory window (shared lines, lines of one set with more tags than ways),
 //                 the DTCM, ITCM reads, its own device-window and register slots, and faulting
 //                 accesses; the memory agent with random latency, back-pressure and reordering;
@@ -19,7 +20,8 @@ task automatic gen_ops(int h, int unsigned n, bit conflict_only, bit errors);
     int unsigned pick = $urandom_range(99);
     int unsigned where = $urandom_range(99);
     bit [31:0] a;
-    lsu_size_e sz = lsu_size_e'($urandom_range(2));
+    // 8-byte loads and stores (Zilsd) only where a test enables them (+zilsd).
+    lsu_size_e sz = lsu_size_e'($urandom_range(zilsd_en ? 3 : 2));
     bit [31:0] wd = $urandom;
     // Address by region.
     if (conflict_only || where < 30) begin
