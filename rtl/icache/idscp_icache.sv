@@ -192,7 +192,6 @@ module idscp_icache
   logic [             63:0]               rf_data;
   logic [             63:0]               rf_data_wr;  // the beat with injected bits inverted
   logic [     DataParW-1:0]               rf_beat_par;
-  logic [         TagW+1:0]               tag_flip;  // error injection into the written word
   logic [     DataRamW-1:0]               data_flip;
 
   // A refill beat and its parity as stored, with the injection's bits inverted (bits 63:0 data,
@@ -672,71 +671,22 @@ module idscp_icache
   assign err_o[IcacheErrData] = err_data_q;
 
   // ------------------------------------------------------------------------------------------
-  // Error injection: the next tag validation (line fill) or refill data beat written stores its
-  // word with bit_a (and bit_b when double_err) inverted. An injection is performed once; the
-  // array ignores arm from then until arm falls (inj_done_o is a registered pulse, so the
-  // injection register clears one cycle after the write). A bit past the word inverts nothing.
+  // Error injection (idscp_icache_inj): bits of the next tag validation or refill beat written.
   // ------------------------------------------------------------------------------------------
-  logic [IcacheNumInj-1:0] inj_used_q;  // performed, arm not yet cleared
-  logic [IcacheNumInj-1:0] inj_fire;
-  logic [IcacheNumInj-1:0] inj_done_q;
-  logic                    tag_fill_write;
-
-  function automatic logic [DataRamW-1:0] inj_mask(logic [6:0] bit_a, logic [6:0] bit_b,
-                                                   logic double_err);
-    logic [DataRamW-1:0] m;
-    m = '0;
-    for (int unsigned i = 0; i < DataRamW; i++) begin
-      if ((32'(bit_a) == i) || (double_err && (32'(bit_b) == i))) begin
-        m[i] = 1'b1;
-      end
-    end
-    return m;
-  endfunction
-
-  assign tag_fill_write = |(tag_we & tag_wr_valid);
-  assign inj_fire[IcacheInjTag]   = inj_i[IcacheInjTag].arm && !inj_used_q[IcacheInjTag] &&
-                                    tag_fill_write;
-  assign inj_fire[IcacheInjData]  = inj_i[IcacheInjData].arm && !inj_used_q[IcacheInjData] &&
-                                    rf_data_we;
-  assign tag_flip = inj_fire[IcacheInjTag] ? (TagW + 2)'(inj_mask(
-      inj_i[IcacheInjTag].bit_a, inj_i[IcacheInjTag].bit_b, inj_i[IcacheInjTag].double_err
-  )) : '0;
-  // Two ways can be validated in one cycle: the tag injection goes to the lowest of them.
-  always_comb begin
-    logic taken;
-    taken = 1'b0;
-    for (int unsigned w = 0; w < Ways; w++) begin
-      tag_wr_flip[w] = '0;
-      if (tag_we[w] && tag_wr_valid[w] && !taken) begin
-        tag_wr_flip[w] = tag_flip;
-        taken          = 1'b1;
-      end
-    end
-  end
-
-  assign data_flip = inj_fire[IcacheInjData] ? inj_mask(
-      inj_i[IcacheInjData].bit_a, inj_i[IcacheInjData].bit_b, inj_i[IcacheInjData].double_err
-  ) : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inj_used_q <= '0;
-      inj_done_q <= '0;
-    end else begin
-      inj_done_q <= inj_fire;
-      for (int unsigned k = 0; k < IcacheNumInj; k++) begin
-        if (!inj_i[k].arm) begin
-          inj_used_q[k] <= 1'b0;
-        end else if (inj_fire[k]) begin
-          inj_used_q[k] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  assign inj_done_o[IcacheInjTag]  = inj_done_q[IcacheInjTag];
-  assign inj_done_o[IcacheInjData] = inj_done_q[IcacheInjData];
+  idscp_icache_inj #(
+      .Ways(Ways),
+      .TagW(TagW)
+  ) u_inj (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .inj_i         (inj_i),
+      .inj_done_o    (inj_done_o),
+      .tag_we_i      (tag_we),
+      .tag_wr_valid_i(tag_wr_valid),
+      .data_we_i     (rf_data_we),
+      .tag_wr_flip_o (tag_wr_flip),
+      .data_flip_o   (data_flip)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Idle: no refill (an orphaned one excepted), no wake, no record, no fetch in C1.
