@@ -1044,8 +1044,12 @@ wake pulse, a hart never woken within 20,000 cycles is an error) and checks ever
 against ``lsu_model``: an answered request takes effect when it is answered, in request order;
 loads with sign or zero extension, stores, LR/SC with the reservation rules of
 :doc:`units/lsu`, AMOs, fences; faults for unmapped addresses, the private window, ITCM
-stores, atomics outside the DTCM and the memory window, register errors and AXI4 read errors.
-At the end every memory-window byte the harts wrote must be in the memory agent's storage.
+stores, atomics outside the DTCM and the memory window, register errors, AXI4 read errors and
+8-byte accesses on the register bus. The model decodes the regions and the private window from
+the architecture's memory map itself, not with the design's functions, and models 8-byte loads
+and stores ("Requests of 8 bytes (Zilsd)": both words at once, ``rdata_hi`` checked); the
+plusarg ``+zilsd`` adds them to the random streams. At the end every memory-window byte the
+harts wrote must be in the memory agent's storage.
 
 ``lsu_random``
   Loads and stores of every size, LR/SC pairs, AMOs and fences over shared memory-window lines
@@ -1116,6 +1120,42 @@ Directed tests (server-main and bringup-min, one file each, ``test_lsu_<name>.sv
   receive at least 16 R beats meanwhile, then client 0 gets both words; unmapped reads of
   client 0 answered by the manager's local DECERR within 16 cycles (one R, RLAST) and reported;
   a client-0 write with W 5 cycles after AW completes with OKAY and lands.
+``lsu_mgr_wlate``
+  The AXI4 manager's write buffers (AXI4 manager page): while every hart stores through client
+  2, client 0 sends an AW and withholds its W for 400 cycles, three times; in each window at
+  least 20 B responses must reach client 2, then client 0's write completes with OKAY and lands.
+  Run on a copy of the tree with the manager of before the write buffers (one W order for all
+  clients, W taken from the client), it failed: 5 B responses in server-main, 2 in bringup-min.
+``lsu_mgr_wgrant``
+  A client's AW and W ready do not depend combinationally on other clients: during 60 writes of
+  client 0 (AW and W offered together) under random traffic of client 2, the testbench samples
+  the AW and W ready of clients 0 and 2 after the falling edge, drives random AR, AW and W
+  requests (mapped and unmapped) on clients 1 and 3, samples again, withdraws them before the
+  rising edge and samples a third time; the three samples must be equal, and every write lands.
+  On the manager of before the write buffers (AW ready = the arbiter's grant) it failed in both
+  configurations: client 0's AW ready fell while client 1 requested.
+``lsu_probe_merge``
+  Stores of every size merging into store-buffer entries held by write-address back-pressure
+  (unit page, "Store buffer"): AWREADY held low, hart 1 first fills the write path with six
+  stores to other blocks, then hart 0 stores a byte, half, word (and 8 bytes with ``+zilsd``)
+  at the start of either word of a fresh block followed by two smaller stores to other bytes of
+  the same word, two blocks per round, 18 blocks; each block is read back by byte and word loads
+  while AW is still held, and fewer AXI4 writes than stores must reach each block (the merge
+  happened). Then a random phase: every hart stores all sizes at random offsets to three blocks
+  of its own and loads them, AWREADY low for 40 to 150 cycles in turns; fewer writes than
+  stores. Every load is checked against the model and every written byte against the memory.
+``lsu_random_zilsd``, ``lsu_probe_merge_zilsd``
+  ``lsu_random`` (both configurations) and ``lsu_probe_merge`` (server-main) with ``+zilsd``:
+  8-byte loads and stores in the streams. They fail until the load-store unit implements
+  8-byte requests (known-issues list).
+
+Deliberate test bug (mutant), applied to a copy of the tree and never to the product: a
+store-buffer merge that rewrites all four bytes of every word its store touches, ignoring the
+strobes (in ``idscp_lsu_stbuf``, the merge's byte mask widened to whole words; the parity
+follows the same mask, so no parity error). It had passed every test of the testbench.
+``lsu_probe_merge`` fails on it in both configurations by a checked value: the first byte load
+from a held entry returned ``fa`` where the model expects ``7b`` (server-main), and the final
+memory compare flags the same bytes. The product's merge is unchanged.
 
 Context transfer queue (``dv/tb/ctq``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1512,8 +1552,10 @@ invalidation                        ``inv_busy_o`` from *i* to *i* + Sets, ready
                                     to *i* + Sets, back at *i* + Sets + 1; every line cached
                                     before misses afterwards; a refill in flight during the walk
                                     is not validated (the retry misses, two refills)
-parity upsets                       one bit of a tag or data RAM word flipped by hierarchical
-                                    reference (``gen_way[w].u_way.u_tag_ram/u_data_ram.mem_q``):
+parity upsets                       one bit of a tag or data word flipped by hierarchical
+                                    reference into the arrays of the unit page's layout
+                                    (``gen_way[w].u_way.u_meta_ram/u_data_ram.mem_q``; a data
+                                    word's parity bits are in the metadata word):
                                     tag of the hit way, data of the hit way, tag of the other
                                     way; exactly one ``SevCorrectable`` event of
                                     ``ErrSrcIcacheTag``/``ErrSrcIcacheData`` with the line
@@ -1550,6 +1592,29 @@ lines), ``icache_inv`` and ``icache_hum`` (measured counts printed), and:
   the next fetch refills it with memory data. A length violation raises one uncorrectable
   ``ErrSrcBusRead`` event (syndrome bit 0 short, bit 1 long) with line and hart; poison raises
   none here (the AXI4 manager reports it). Then random traffic with such bursts.
+``icache_lru``
+  Replacement (unit page, "Refill"), both configurations: in 32 fresh sets, lines A and B, A
+  again, then C of the same set. Two ways: A (used last) still hits and B misses; direct-mapped:
+  C replaces A. Fails with a pseudo-random victim.
+``icache_same_set``
+  With a 60-cycle latency, hart 0 misses line X of a set and, while that refill is open, hart 1
+  misses line Y of the same set: with two ways Y's AR is sent while X's refill is open, and a
+  third hart missing line Z while both are open waits (no AR for Z until one ends);
+  direct-mapped, Y waits for X. Six sets; every fetch ends with memory data.
+``icache_tag_port``
+  Per-way metadata write ports (server-main). The testbench holds hart 0's last R beat and
+  releases it in the lookup cycle of a chosen fetch of hart 1, so that hart 0's validation of way
+  0 falls in the cycle of that fetch's write: references first (a hit as the trigger: cycles
+  from the last beat to hart 0's wake; no held refill: cycles from hart 1's lookup to its AR),
+  then hart 1's invalidation of way 1 and a parity invalidation of way 1 (tag word upset, event
+  expected) in the cycle of the validation: both delays must equal their references. Fails when
+  one write port serves both ways (the AR one cycle later, the wake one cycle later).
+``icache_perr_both``
+  A tag parity error and a data parity error found by one lookup (server-main: a tag error
+  makes its own way invalid, so the data error is in the other way): in 8 sets, P and Q in the
+  two ways, one bit of P's data word (data or one of its two parity bits) and one bit of Q's tag
+  word inverted; the fetch of P gives one data and one tag event in the same cycle, ``hit = 0``,
+  then memory data. This held before it was written as a test.
 
 Front end (``dv/tb/frontend``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

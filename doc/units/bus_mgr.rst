@@ -18,8 +18,10 @@ file                      contents
 idscp_axi_mgr_pkg.sv      unit-local types (outstanding-table entry, error-port indices)
 idscp_axi_mgr_resp.sv     outstanding-transaction table, response routing, per-client response
                           buffers, local DECERR responses, error events
-idscp_axi_mgr.sv          top: arbitration, windows, W order FIFO, credit counter, channel
-                          registers
+idscp_axi_mgr_wbuf.sv     write buffer of one client: its AW and W FIFOs and the offer of a
+                          buffered AW once its W data is buffered
+idscp_axi_mgr.sv          top: client write buffers, arbitration, windows, W order FIFO, credit
+                          counter, channel registers
 ========================  ==================================================================
 
 Parameters
@@ -72,20 +74,40 @@ Client ports ``client_req_i[NumClients]`` (``axi_mgr_req_t``), ``client_rsp_o[Nu
 Function
 --------
 
-Address channels. AR and AW each have a round-robin arbiter (``idscp_arb_rr``) over the
-clients. A client is eligible when its address is mapped and a credit is free, or when its
+Write buffers. Each client's AW enters a one-entry and its W a two-entry fall-through FIFO of
+its own (``idscp_axi_mgr_wbuf``). The client's ``aw_ready`` and ``w_ready`` are "FIFO not full",
+from registers: a client's write handshakes depend on nothing any other client does in the same
+cycle, and a client may offer AW and W in either order and at any distance. The AW at the head
+of a buffer (or arriving into an empty one) is offered to the AW arbiter only with the W data of
+its burst at hand: its last beat is buffered or arrives in this cycle, or the W FIFO is full of
+the burst's first beats (a burst of more than two beats then streams its remaining beats behind
+the issued AW; no client of this complex writes bursts). The offer depends on the client's own
+requests and registered counts only. So a client that sends AW early and W late holds up no
+other client's writes: its AW waits in its own buffer, and every AW that reaches the W order has
+its data at hand. A write offered with its W and granted at once passes in the cycle it
+arrives; one that is not granted waits in the buffer, whose ``aw_ready`` is then low until it
+is issued.
+
+The AW register towards the bus is loaded when it is empty or when the bus takes its AW in the
+same cycle (the bus ``aw_ready`` enters the AW eligibility, never an output), so a client's
+write buffer and this register together hold as many AWs as one two-entry FIFO: the depth of the
+write path seen by a client that the bus back-pressures is that of a two-entry FIFO.
+
+Address channels. AR (from the client port) and AW (from the write buffers' offers) each have a
+round-robin arbiter (``idscp_arb_rr``) over the clients. A client is eligible when its address
+is mapped and a credit is free, or when its
 address is unmapped and the local response engine of that channel is free (for writes: no
 unmapped write between its AW grant and its local B); a client in ``RspBuffered`` also needs
 room in its response buffer for every beat of the answer (reads: ``len + 1`` beats; at most two
 beats of each channel in flight per buffered client, so such a client issues single beats).
 
-W order. Every AW grant pushes its client (with the local-answer flag, ID and address) into a
-two-entry W order FIFO; W beats are taken from the client at the head until the beat with
-``last``, which pops it. AW is eligible while the W order FIFO has room. The W grant therefore
-depends only on registers and on the head client's own ``w_valid``, never on another client's
-requests in the same cycle; W leaves in AW order. A write's first W beat passes at the earliest
-in the cycle after its AW grant; single-beat writes of one client still go out at one per cycle
-(the next AW is granted while the previous W passes).
+W order. Every AW grant pops the client's buffered AW and pushes the client (with the
+local-answer flag, ID and address) into a two-entry W order FIFO (fall-through: the beats of a
+write granted in this cycle may pass in the same cycle); W beats are taken from the write
+buffer of the client at the head until the beat with ``last``, which pops it. AW is eligible
+while the W order FIFO has room. W leaves in AW order, as AXI4 requires, and the head's beats
+are buffered already, so the W channel waits for no client. Single-beat writes of one client go
+out at one per cycle.
 
 Windows, applied to the granted address:
 
@@ -133,14 +155,18 @@ one cycle, they take turns (the one that lost wins the next cycle), so a stream 
 cannot starve a local DECERR and a local burst cannot block bus responses (which wait in the
 bus FIFO for that cycle).
 
-Channel registers. AW, W and AR towards the bus and B and R from the bus each pass a two-entry
-``idscp_fifo_sync`` (registered valid, data and ready), so the port keeps one beat per cycle on
-every channel and no path runs from an AXI input to an AXI output. Latency through the manager:
-one cycle on each direction, one more for the responses of a buffered client.
+Channel registers. W and AR towards the bus and B and R from the bus each pass a two-entry
+``idscp_fifo_sync`` (registered valid, data and ready); AW leaves from the register above. The
+port keeps one beat per cycle on every channel and no path runs from an AXI input to an AXI
+output. Latency through the manager: one cycle on each direction (a write granted in the cycle
+its AW and W arrive), one more for the responses of a buffered client.
 
-Timing: the longest path is a client's address valid through the round-robin arbiter, the
-window multiplexer and the credit check into the AW or AR register (about 1 ns); the response
-side is the table compare (eight 7-bit compares) into the client multiplexer.
+Timing: the longest paths are a client's AR valid through the round-robin arbiter, the window
+multiplexer and the credit check into the AR register (about 1 ns), and on the write side a
+client's AW and W valid through its buffer's offer, the AW arbitration (with the bus
+``aw_ready``, an input at 30 % of the cycle, in the eligibility), the fall-through W order and
+the W multiplexer into the bus W FIFO (about 1.8 ns); the response side is the table compare (eight 7-bit compares)
+into the client multiplexer.
 
 Assertions
 ----------
@@ -151,6 +177,8 @@ checked at the response FIFOs' inputs) and of each client port (assumptions on t
 and W, assertions on its B and R); one-hot AR and AW grants, one-hot response routing and table
 matches; credit counter at most ``AxiMaxOutstanding``, never incremented past it, never decremented
 below zero, and equal to the number of valid table entries; local engines started only when free;
+a buffered AW is issued only when offered, the W FIFO of a client is popped only when it holds
+a beat, no complete burst is counted while an issued burst is open (``idscp_axi_mgr_wbuf``);
 a local beat that lost its turn leaves in the next cycle (``LocalRNotStarved``,
 ``LocalBNotStarved``); no beat is pushed into a full client buffer (``SinkBRoom``,
 ``SinkRRoom``) and a buffered client's reserved beats stay within its buffer; clients without a
@@ -172,12 +200,22 @@ client 0 holds ``r_ready`` low with two reads outstanding for 600 cycles while c
 responses keep flowing (the same test fails on a manager with one shared response FIFO: no R
 beat reached client 2), then receives both words; unmapped reads of client 0 under streaming
 refills of client 2 are answered within 16 cycles and reported; writes of client 0 with W
-offered five cycles after AW complete while client 2 stores. ``lsu_burst`` sets the RUSER poison
+offered five cycles after AW complete while client 2 stores. ``lsu_mgr_wlate``: client 0 sends
+AW and withholds W for 400 cycles, three times, while client 2 stores; at least 20 B responses
+reach client 2 in each window (the manager of before the write buffers let 5 through in
+server-main, 2 in bringup-min: every write waited for client 0's W). ``lsu_mgr_wgrant``: during
+60 writes of client 0 the AW and W ready of clients 0 and 2, sampled within the cycle, do not
+change when clients 1 and 3 raise and withdraw random requests (before the write buffers client
+0's AW ready fell). ``lsu_burst`` sets the RUSER poison
 bit on refill and device-read beats and checks the manager's event (syndrome bit 2). Lint
 (Verilator ``-Wall``, slang), Yosys elaboration (``hierarchy -check; proc; check -assert``, no
 latch) of the manager alone and the Verible format check ran in both configurations.
 
-Not run: a testbench of the manager alone with four clients; the credit limit at eight
+``python3 dv/run_tests.py --tb lsu``: every test passes in both configurations except the
+8-byte ones (known-issues list), which do not involve the manager's change.
+
+Not run: a testbench of the manager alone with four clients; write bursts of more than one beat
+(no client issues them); the credit limit at eight
 outstanding with several clients at once; reordering of responses of different IDs by the bus;
 formal proofs; coverage closure; the top-level tests with this manager (they need the top level
 to connect ``m_axi_ruser_i`` and the new unit ports first).

@@ -16,11 +16,14 @@ module                     function
 =========================  ===================================================================
 ``idscp_icache_pkg``       line geometry, refill engine states
 ``idscp_icache``           request and lookup stages, response, TCM bypass, wake, errors,
-                           invalidation walk, tag-write arbitration
+                           invalidation walk, replacement state, per-way metadata-write
+                           arbitration
 ``idscp_icache_refill``    one refill engine per hart, AXI4 read address and data channels,
                            data RAM writes
-``idscp_icache_way``       one way: tag RAM and data RAM (``idscp_ram_2p``) with parity
-                           generation and check
+``idscp_icache_way``       one way: metadata RAM (``idscp_ram_2p_mask``) and data RAM
+                           (``idscp_ram_2p``) with parity generation and check
+``idscp_icache_inj``       error injection: the bits inverted in the next tag validation or
+                           refill beat, the done pulses
 =========================  ===================================================================
 
 Parameters
@@ -81,9 +84,10 @@ Cycle 0: a request is accepted when ``ic_req_valid_i && ic_req_ready_o``. Cycle 
   hart);
 * ``hit = 0``: not served. ``ic_wake_o[hart]`` pulses for one cycle, at the earliest in the
   cycle after the response, once the condition that blocked the fetch is gone: the ITCM was
-  not granted (wake in cycle 2), the line missed (wake when the refill engine of the hart and
-  every refill to the same set are done), the set or the hart's engine was busy, or the
-  invalidation walk ran. Every ``hit = 0`` is followed by a later wake; two ``hit = 0``
+  not granted (wake in cycle 2), the line missed, a refill of the line ran, both ways of the set
+  were being refilled, the hart's engine was busy, or the invalidation walk ran (for a
+  memory-window fetch the wake comes when the hart's engine is Idle, no engine refills the line,
+  at least one way of its set is not being refilled and no walk runs). Every ``hit = 0`` is followed by a later wake; two ``hit = 0``
   answers for one hart before its wake give one wake (with the condition of the newer one). A
   wake for an earlier answer can fire in the cycle of a newer ``hit = 0`` of the same hart;
   the newer answer then gets its own later wake.
@@ -106,8 +110,9 @@ C0      Region decode of the request address. Memory window: read the tag and da
         of the set whose parity invalidation is pending).
 C1      Parity check of each way's tag word and data word in parallel with the tag compare,
         one-hot way select, data select, response. A way in ``c1_inv_ways`` counts as
-        invalid. On a miss: refill allocation decision, victim choice, wake condition and
-        error event, all registered.
+        invalid. On a miss: refill allocation decision, victim choice (first invalid way,
+        else the least recently used one, among the ways no refill fills), wake condition and
+        error event, all registered; the replacement bit of the set is updated.
 ======  ======================================================================================
 
 Longest logic (slow corner, 2.5 ns): C0: 32-bit region compare into the RAM read enable and
@@ -116,8 +121,13 @@ address, 8 bits at server-main, 0.3 ns, after the front end's select at about 0.
 C1's failing-way mask, which is ready about 1.2 ns into the cycle) ends in ``c1_inv_ways``,
 about 1.4 ns. C1: RAM clock-to-output (macro, about 0.5 ns), 21-bit tag compare (0.5 ns),
 way select and 2:1 data select (0.3 ns), 33-input parity tree per 32-bit half in parallel
-(0.5 ns), response select with the TCM data (0.2 ns); the miss decision (set compare against
-the refill engines, 0.5 ns after the hit) ends in registers. The pending-invalidation check
+(0.5 ns; the two parity bits of the word come from the metadata word through a 4:1
+multiplexer on the registered word index, in parallel with the data RAM output), response
+select with the TCM data (0.2 ns); the miss decision ends in registers: the line and set
+compares against the refill engines (27 and 8 bits) use registers only and run in parallel with
+the RAM access, so what follows the hit is the allocation AND, the victim choice (the set's
+replacement bit is a 256:1 multiplexer of flops on the registered set, also in parallel) and the
+engine registers' enables, about 0.4 ns. The pending-invalidation check
 adds one input, from the ``c1_inv_ways`` register, to the AND gate that forms each way's
 valid-and-good term in C1; there is no compare in C1 for it.
 
@@ -129,17 +139,51 @@ synthesis. The memory-window RAM address comes from the same select without the 
 Arrays
 ------
 
-Per way one tag RAM (``idscp_ram_2p``, ``Sets`` x ``TagW + 2``: even parity, valid, tag =
-address bits 30 down to 5 + log2(Sets); bit 31 is 1 for every cacheable address) and one data
-RAM (``idscp_ram_2p``, ``4 Sets`` x 66: parity of bits 63:32, parity of bits 31:0, data). Data
-parity is per 32 bits. The tag parity covers the valid bit, so an upset of an invalid entry is
-found as well. Lookups use the read ports; refills, invalidations and the walk use the write
-ports. A write and a read of the same entry in one cycle return the old value; the rules below
-make that harmless.
+Per way one metadata RAM (``idscp_ram_2p_mask``) and one data RAM (``idscp_ram_2p``).
 
-Write port use, one tag write per cycle: the invalidation walk (every way at once) has the
-highest priority, then a parity invalidation, then the refill engines in hart order (fixed
-priority). Data writes come only from R beats, at most one per cycle.
+* Metadata word of a set, ``TagW + 10`` bits: bits ``TagW - 1`` to 0 the tag (address bits 30
+  down to 5 + log2(Sets); bit 31 is 1 for every cacheable address), bit ``TagW`` valid, bit
+  ``TagW + 1`` even parity over valid and tag, then two parity bits per 8-byte word of the line:
+  bit ``TagW + 2 + 2k`` the parity of bits 31:0 of word *k*, bit ``TagW + 3 + 2k`` that of bits
+  63:32. The tag parity covers the valid bit, so an upset of an invalid entry is found as well.
+  Two sets share a RAM row (``Sets / 2`` rows of ``2 (TagW + 10)`` bits): set bit 0 selects the
+  half, and a write changes only its half through the RAM's bit mask.
+* Data RAM: ``4 Sets`` words of 64 bits (set, word). Data parity is per 32 bits, kept in the
+  metadata word.
+
+Lookups use the read ports; refills, invalidations and the walk use the write ports. A write and
+a read of the same entry in one cycle return the old value; the rules below make that harmless.
+A line's data parity reaches the metadata with its tag validation: the refill engine keeps the
+parity of each beat it writes and writes the whole word (tag, valid, the eight parity bits) in
+Valid, so a line's tag and data parity become visible together.
+
+Write ports: each way's metadata RAM has its own write port, arbitrated on its own, one write
+per way and cycle: the invalidation walk (every way at once) has the highest priority, then a
+parity invalidation of that way, then the refill engines that write that way, in hart order
+(fixed priority). An engine waiting for its way's port holds up no write to another way: an
+engine validating way 0 and another invalidating way 1, or a parity invalidation of way 1, are
+written in the same cycle. Data writes come only from R beats, at most one per cycle.
+
+RAM macros (asap7, ``syn/ram/idscp_ram_macro_pkg.sv``): the metadata RAM, 128 x 56 bits at
+server-main, and the data RAM, 1,024 x 64 bits, map to the 1R1W register file
+``fakeregfile_128x64``, which has a bit write mask: one macro for the metadata and eight for
+the data of each way. Counted by a Yosys elaboration of ``idscp_icache`` with the asap7 RAM
+wrappers (``syn/ram/ram.f``) and the macros as black boxes:
+
+=============  ===========================  =================  ===============================
+config         macros                       macro bits         bits used
+=============  ===========================  =================  ===============================
+server-main    18                           147,456            145,408 (98.6 %)
+bringup-min    1 (data); the metadata,      8,192              8,192 (100 %)
+               16 x 62 bits, stays in
+               flops (below the wrappers'
+               macro threshold)
+=============  ===========================  =================  ===============================
+
+Why this layout: a data word carrying its own parity (66 bits) needs two 64-bit macro columns,
+and a tag RAM of 256 x 20 bits per way two macros of 128 x 64; counted the same way, that
+layout takes 36 macros at server-main (2 at bringup-min) with 49.3 % of their bits used.
+Synthesis (``make synth UNIT=idscp_icache``) was not rerun with this layout.
 
 Refill
 ------
@@ -150,22 +194,31 @@ One engine per hart (``idscp_icache_refill``), states:
 state      function
 =========  =================================================================================
 Idle       free
-Inval      write the victim's tag invalid (waits for the tag write port)
+Inval      write the victim's tag invalid (waits for its way's write port)
 Addr       request the AXI4 read address register (round-robin between engines)
 Data       receive four R beats, write each into the data RAM of the victim way
-Valid      write the tag valid (waits for the tag write port); skipped after a bus error or an
-           invalidation that arrived during the refill
-Done       one cycle in which the set still counts as busy, so that a lookup that read the old
-           tag in the validating cycle does not allocate the line twice
+Valid      write the metadata word: tag valid and the line's data parity (waits for its way's
+           write port); skipped after a bus error or an invalidation that arrived during the
+           refill
+Done       one cycle in which the line and its way still count as busy, so that a lookup that
+           read the old tag in the validating cycle neither allocates the line twice nor picks
+           the way just filled as its victim
 =========  =================================================================================
 
-A miss allocates the hart's engine when the engine is Idle, no engine (of any hart) is busy
-with the same set and no invalidation walk runs; otherwise the fetch waits (``hit = 0``). So
-a second miss to a line being refilled waits for it, and two refills never write the same
-set. Hits to the other ways of a set being refilled, and to every other set, continue. The
-victim is the first invalid way (a way with a tag parity error counts as invalid), else a
-pseudo-random way (bit 0 of an 8-bit LFSR stepped every cycle); after a data parity error the
-failing way is the victim.
+A miss allocates the hart's engine when the engine is Idle, no engine (of any hart) refills the
+same line, at least one way of the set is not being refilled by an engine, and no invalidation
+walk runs; otherwise the fetch waits (``hit = 0``). So a second miss to a line being refilled
+waits for it, refills of different lines of one set run at the same time in different ways,
+and two refills never write the same way of a set (with one way, refills of one set are still
+one at a time). Hits to the other ways of a set being refilled, and to every other set,
+continue. The victim is chosen among the ways of the set that no engine fills: the first
+invalid way (a way with a tag parity error counts as invalid), else the least recently used
+way. After a data parity error the failing way is the victim (if an engine fills it, the fetch
+waits instead).
+
+Replacement (two ways): one bit per set, reset to 0, names the least recently used way. A hit
+(without a data parity error) makes its way the most recently used; an allocation makes its
+victim the most recently used. Direct-mapped (bringup-min): the set's only way.
 
 AXI4: AR with ID ``{IdClassIcacheRefill, hart}``, the 32-bit line address zero-extended,
 ``len = 3``, ``size = 3`` (8 bytes), INCR, ``cache = 1111``, ``prot = 100`` (instruction);
@@ -248,9 +301,10 @@ Error injection
 ``INJ_CTRL`` registers ``InjIcacheTag`` and ``InjIcacheData`` (error management unit page,
 "Error injection"). While ``arm`` is high, the next tag validation of a line fill stores its
 tag word ``{parity, valid, tag}`` (bit 0 = tag bit 0, bit ``TagW`` = valid, bit ``TagW + 1`` =
-parity), or the next refill data beat stores its data word ``{parity 63:32, parity 31:0,
-data}`` (bits 0 to 63 data, 64 and 65 parity), with bit ``bit_a`` (and ``bit_b`` when
-``double_err``) inverted. ``inj_done_o`` pulses one cycle after that write; the array ignores
+parity; when two ways are validated in one cycle, the lower way), or the next refill data beat
+stores its data word ``{parity 63:32, parity 31:0, data}`` (bits 0 to 63 data, 64 and 65
+parity: the two bits the engine keeps for the word's metadata), with bit ``bit_a`` (and
+``bit_b`` when ``double_err``) inverted. ``inj_done_o`` pulses one cycle after that write; the array ignores
 ``arm`` from the write until ``arm`` falls, so one arm gives one injection. A bit past the word
 inverts nothing and still completes. A single inverted bit is found by the next lookup of that
 word as a parity error (reported and refetched as above); two inverted bits in one parity group
@@ -273,25 +327,33 @@ written in the lookup's C1 or was written in its C0 (``NoRepeatPerrInvInC1``,
 allocation and AR grants, AR held until ready, R beats only for an engine in Data with ``last`` on
 the fourth, TCM response exactly when a request was granted, a wake pending after every ``hit = 0``,
 request hart in range and address aligned, known outputs; no wake, TCM request, allocation or
-AR for a cancelled hart.
+AR for a cancelled hart; per way one-hot metadata-write grants, a grant only to a requesting
+engine; no allocation of a line being refilled or of a way being filled (``AllocLineFree``,
+``AllocWayFree``).
 
 Status
 ------
 
-Built as described above. What ran: Verilator ``-Wall`` and ``slang`` lint of
-``idscp_icache`` in both configurations, Yosys elaboration (``hierarchy -check; proc; check
--assert``, no latch) in both configurations and the Verible format check;
-``python3 dv/run_tests.py --tb icache`` (both configurations, 14 passed): the four earlier tests
-and ``icache_cancel`` (a refill of hart 0 in flight with 300-cycle read latency while hart 1 keeps
-fetching lines of the same set; hart 0 cancelled and released; its first new miss is not
-requested before the cancelled burst ends and gets memory data; the cancelled line is not
-valid afterwards; then random traffic with random cancels of random harts, checking hit = 0
-without a wake and ``hart_idle_o``), ``icache_inject`` (tag and data injections inside and past
-the word, single and double data bits, one event each and a refetch, one done pulse per arm; a
-tag and a data upset in one lookup give both events), ``icache_burst`` (short and long bursts
-and RUSER poison on refills: access fault, one event for a length violation, the line refetched
-afterwards). ``python3 dv/run_tests.py --tb frontend`` passes (it models the cache). The
-top-level tests were not run with these ports (the top level must connect them first).
+Built as described above. What ran: Verilator ``-Wall`` and ``slang`` lint of the top level
+in both configurations, ``make elab`` and the Verible format check;
+``python3 dv/run_tests.py --tb icache`` (20 passed: 14 in both configurations, plus
+``icache_lru`` and ``icache_same_set`` in both and ``icache_tag_port`` and ``icache_perr_both``
+in server-main): the earlier tests and ``icache_cancel`` (a refill of hart 0 in flight with
+300-cycle read latency while hart 1 keeps fetching lines of the same set; hart 0 cancelled and
+released; its first new miss is not requested before the cancelled burst ends and gets memory
+data; the cancelled line is not valid afterwards; then random traffic with random cancels of
+random harts, checking hit = 0 without a wake and ``hart_idle_o``), ``icache_inject`` (tag and
+data injections inside and past the word, single and double data bits, one event each and a
+refetch, one done pulse per arm; a tag and a data upset in one lookup give both events),
+``icache_burst`` (short and long bursts and RUSER poison on refills: access fault, one event for
+a length violation, the line refetched afterwards), ``icache_lru``, ``icache_same_set``,
+``icache_tag_port`` and ``icache_perr_both`` (test plan). Run on a copy of the tree with the
+cache RTL of before the replacement, parallel-refill and write-port changes, ``icache_lru``,
+``icache_same_set`` and ``icache_tag_port`` failed in server-main (A replaced by C; hart 1's
+refill waited for hart 0's; the invalidation of the other way one cycle late, and the
+validation one cycle late behind a parity invalidation of the other way), and
+``icache_perr_both`` passed (both events were already reported). The top-level tests run with
+the cache are listed in the test plan.
 
 Not built or limited:
 
@@ -301,7 +363,6 @@ Not built or limited:
   rule; the hart is held in reset while it is cancelled.
 * An orphaned refill still writes its beats into its (invalid) victim way; the line is never
   validated.
-* Victim choice is pseudo-random, not LRU.
 * A second, independent upset in another word of a line whose parity invalidation is pending
   (a lookup within two cycles of the first detection) is not reported: the way counts as
   invalid for that lookup and the refill overwrites the word.
