@@ -10,10 +10,13 @@ Known failing tests
 
 Each item is ``<testbench>/<config>/<test>``: reason.
 
-* ``lsu/server-main/lsu_stream``: the load-store unit alone, four streams at 20-cycle AXI4
-  latency, measures 3.996 refill bytes per cycle against the specified 4 (``make test``, at the
-  runner's seed); the four streams are 32 KB apart and compete for the same sets of the two
-  ways.
+* ``lsu/server-main/lsu_random_zilsd``: 8-byte loads and stores (Zilsd) are not yet in the
+  load-store unit; an 8-byte load returns ``rdata_hi`` 0 where the model expects the word at
+  ``addr + 4``.
+* ``lsu/bringup-min/lsu_random_zilsd``: as above.
+* ``lsu/server-main/lsu_probe_merge_zilsd``: as above; 8-byte stores merging into held
+  store-buffer entries leave wrong bytes (a byte load returned ``00000040`` where the model
+  expects ``ffffffb7``).
 
 Features not yet built
 ----------------------
@@ -28,8 +31,9 @@ Features not yet built
 * The top-level testbench checks each hart's results, not its retirements: no per-hart
   comparison with the reference model at the top level (the core testbenches have it), so the
   random debug halts of ``top_dbg`` are checked by final results and each step's effect only.
-* The unit testbenches' own models of the load-store unit, the TCM and the AXI4 subordinate
-  still decode regions with the design's package function; the reference model no longer does.
+* The unit testbenches' own models of the TCM and the AXI4 subordinate still decode regions
+  with the design's package function; the reference model and the load-store unit's model no
+  longer do.
 * Predictor arrays: no parity, so ``ErrSrcBtb`` is never raised and the predictor's injection
   register (``INJ_CTRL`` index 13) completes with no effect (a corrupted entry only costs a
   mispredict).
@@ -42,8 +46,8 @@ Missed targets
   specified 4 (``make bench``, ``BENCH stream_bytes_per_cycle``). The compute pipeline issues at
   most one instruction per cycle across all harts and a load moves at most 4 bytes, so the
   target needs a load in every cycle; the streaming kernel's loop overhead and the replay of
-  each missing load keep it near half of that. The load-store unit alone reaches 3.996 (see
-  ``lsu_stream`` above). The planned fix is register-pair loads (above).
+  each missing load keep it near half of that. The load-store unit alone reaches 4.005
+  (``lsu_stream``, ``python3 dv/run_tests.py --tb lsu``, at the runner's seed). The planned fix is register-pair loads (above).
 * Setup margin at 400 MHz: the specification's synthesis target for this release is a worst
   setup slack of at least +250 ps before placement in both configurations. The last whole-top
   figure is in the synthesis page with the commit it was measured at; bringup-min was not
@@ -63,8 +67,7 @@ Limitations found in review and by the tests
 * Load-store unit: an uncached device or register load interrupted before its replay takes its
   held result, unless the interrupt handler itself makes a device or register access, which
   drops the held result, so the interrupted load is performed again.
-* Replacement in both caches is not LRU, and instruction-cache refills of different lines of
-  one set serialize.
+* Replacement in the data cache is not LRU.
 * Compute front end, from the design review, not yet fixed: the branch history is not restored
   on a writeback redirect, BTB entries are not invalidated on FENCE.I or hart reset, and the
   return stack is updated before commit. A fix of all three passed its directed test but made
@@ -100,7 +103,9 @@ Limitations found in review and by the tests
 * Watchdog: an always-on reset alone (without a core reset) during a register access leaves that
   access unanswered; the integration guide asks for the core reset with it.
 * AXI4 manager: the clients with response buffers (control core, debug module) are limited to
-  single-beat accesses, and their responses take one more cycle.
+  single-beat accesses, and their responses take one more cycle. A write burst of more than two
+  beats whose later beats arrive late still holds up the W channel behind it (its AW is issued
+  with two beats buffered); no client of the complex writes bursts.
 * ``rtl/lsu/idscp_lsu.sv`` is about 850 lines, past the coding standard's 600.
 * The corner case "poison arriving for a load that a mispredict is flushing" cannot occur: a
   wrong-path load never reaches the memory system (branches resolve in EX, loads issue in MEM
