@@ -251,10 +251,10 @@ its restart. While it is high:
   is therefore not reused until the late burst has ended: the restarted hart's first miss
   waits (``hit = 0``, wake when its engine is free), exactly as for a busy engine.
 
-The victim way of a refill is invalidated before its first beat and the set counts as busy
-for every hart until the engine is Idle, so no hart can hit the way being filled, a second miss
-of the line waits, and hits of other harts on the other ways of the set return their data
-while an orphaned refill fills its way.
+The victim way of a refill is invalidated before its first beat, and the line and the way
+count as being refilled for every hart until the engine is Idle, so no hart can hit or choose
+the way being filled, a second miss of the line waits, and hits of other harts on the other
+ways of the set return their data while an orphaned refill fills its way.
 
 ``hart_idle_o[h]`` is high when the hart's engine is Idle or orphaned, no wake is pending, no
 failed-refill record is held and no fetch of the hart (not cancelled) is in C1; it is combined
