@@ -165,8 +165,8 @@ Timing: the longest paths are a client's AR valid through the round-robin arbite
 multiplexer and the credit check into the AR register (about 1 ns), and on the write side a
 client's AW and W valid through its buffer's offer, the AW arbitration (with the bus
 ``aw_ready``, an input at 30 % of the cycle, in the eligibility), the fall-through W order and
-the W multiplexer into the bus W FIFO (about 1.8 ns); the response side is the table compare (eight 7-bit compares)
-into the client multiplexer.
+the W multiplexer into the bus W FIFO (about 1.8 ns, estimated, not synthesized); the response
+side is the table compare (eight 7-bit compares) into the client multiplexer.
 
 Assertions
 ----------
@@ -217,8 +217,9 @@ latch) of the manager alone and the Verible format check ran in both configurati
 Not run: a testbench of the manager alone with four clients; write bursts of more than one beat
 (no client issues them); the credit limit at eight
 outstanding with several clients at once; reordering of responses of different IDs by the bus;
-formal proofs; coverage closure; the top-level tests with this manager (they need the top level
-to connect ``m_axi_ruser_i`` and the new unit ports first).
+formal proofs; coverage closure; synthesis of the manager with its write buffers. Top-level
+tests run with it: ``top_crc4`` (both configurations) and the benchmarks (``--tb top --test
+bench``), passing.
 
 Not yet built
 -------------
