@@ -218,8 +218,10 @@ Not run: a testbench of the manager alone with four clients; write bursts of mor
 (no client issues them); the credit limit at eight
 outstanding with several clients at once; reordering of responses of different IDs by the bus;
 formal proofs; coverage closure; synthesis of the manager with its write buffers. Top-level
-tests run with it: ``top_crc4`` (both configurations) and the benchmarks (``--tb top --test
-bench``), passing.
+tests run with it: ``top_crc4``, ``top_demo``, ``top_dbg`` (system bus access through client 3)
+and ``top_err_poison`` in both configurations and the benchmarks (``--tb top --test bench``)
+pass; ``top_err_cache`` fails in bringup-min, its data-cache injection landing on a prefetch
+refill that the changed timing put first (known-issues list).
 
 Not yet built
 -------------

@@ -352,8 +352,12 @@ cache RTL of before the replacement, parallel-refill and write-port changes, ``i
 ``icache_same_set`` and ``icache_tag_port`` failed in server-main (A replaced by C; hart 1's
 refill waited for hart 0's; the invalidation of the other way one cycle late, and the
 validation one cycle late behind a parity invalidation of the other way), and
-``icache_perr_both`` passed (both events were already reported). The top-level tests run with
-the cache are listed in the test plan.
+``icache_perr_both`` passed (both events were already reported). Top-level tests run with this
+cache (``python3 dv/run_tests.py --tb top --test <name>``): ``top_crc4``, ``top_demo``,
+``top_dbg``, ``top_err_poison`` in both configurations and the benchmarks pass (``BENCH
+crc32_ipc_1hart`` 0.712, ``crc32_ipc_4hart`` 1.000); ``top_err_cache`` passes in server-main and,
+in bringup-min, passes its instruction-cache rounds and fails in a data-cache round
+(known-issues list).
 
 Not built or limited:
 
