@@ -10,10 +10,6 @@ Known failing tests
 
 Each item is ``<testbench>/<config>/<test>``: reason.
 
-* ``lsu/server-main/lsu_stream``: the load-store unit alone, four streams at 20-cycle AXI4
-  latency, measures 3.996 refill bytes per cycle against the specified 4 (``make test``, at the
-  runner's seed); the four streams are 32 KB apart and compete for the same sets of the two
-  ways.
 * ``cmp_core/server-main/cmp_zilsd``: Zilsd not decoded yet (``LD`` traps as illegal).
 * ``cmp_core/server-main/cmp_zilsd_one_hart``: Zilsd not decoded yet (``LD`` traps as illegal).
 * ``cmp_core/server-main/cmp_zilsd_stress``: Zilsd not decoded yet (``LD`` traps as illegal).
@@ -33,6 +29,20 @@ Each item is ``<testbench>/<config>/<test>``: reason.
   at the next edge and never reported (see "Compute register files" below).
 * ``cmp_core/bringup-min/cmp_rf_valid``: as in server-main.
 * ``cmp_core/bringup-min/cmp_rf_valid2``: as in server-main.
+* ``top/bringup-min/top_err_cache``: the round "D-cache data single" finds no error record. The
+  armed data-cache injection goes into the first data write after arming; in this run that was
+  the refill of the next-line prefetch (set 1), which the AXI4 memory returned before the demand
+  refill of ``ERR_DC_LINE`` (set 0), so the injected word is never read. The program assumes the
+  demand refill is the first write. The test passed before the AXI4 manager's write buffers
+  changed the run's timing; the instruction-cache rounds before it pass. The stimulus, not the
+  manager, needs the change (keep the prefetch refill out of the injected round).
+* ``lsu/server-main/lsu_random_zilsd``: 8-byte loads and stores (Zilsd) are not yet in the
+  load-store unit; an 8-byte load returns ``rdata_hi`` 0 where the model expects the word at
+  ``addr + 4``.
+* ``lsu/bringup-min/lsu_random_zilsd``: as above.
+* ``lsu/server-main/lsu_probe_merge_zilsd``: as above; 8-byte stores merging into held
+  store-buffer entries leave wrong bytes (a byte load returned ``00000040`` where the model
+  expects ``ffffffb7``).
 
 Features not yet built
 ----------------------
@@ -48,8 +58,9 @@ Features not yet built
 * The top-level testbench checks each hart's results, not its retirements: no per-hart
   comparison with the reference model at the top level (the core testbenches have it), so the
   random debug halts of ``top_dbg`` are checked by final results and each step's effect only.
-* The unit testbenches' own models of the load-store unit, the TCM and the AXI4 subordinate
-  still decode regions with the design's package function; the reference model no longer does.
+* The unit testbenches' own models of the TCM and the AXI4 subordinate still decode regions
+  with the design's package function; the reference model and the load-store unit's model no
+  longer do.
 * Predictor arrays: no parity, so ``ErrSrcBtb`` is never raised and the predictor's injection
   register (``INJ_CTRL`` index 13) completes with no effect (a corrupted entry only costs a
   mispredict).
@@ -63,8 +74,9 @@ Missed targets
   ``BENCH stream_bytes_per_cycle`` is the register-pair kernel's). The compute pipeline issues at
   most one instruction per cycle across all harts and a load moves at most 4 bytes, so the
   target needs a load in every cycle; the streaming kernel's loop overhead and the replay of
-  each missing load keep it near half of that. The load-store unit alone reaches 3.996 (see
-  ``lsu_stream`` above). The planned fix is register-pair loads (above). Found by counting
+  each missing load keep it near half of that. The load-store unit alone reaches 4.005
+  (``lsu_stream``, ``python3 dv/run_tests.py --tb lsu``, at the runner's seed). The planned fix
+  is register-pair loads (above). Found by counting
   the instructions of the test plan's register-pair kernel (``top_stream_ld``: 8 ``LD``,
   16 ``ADD``, one ``ADDI`` and one branch per 64 bytes), not by a run: at one instruction per
   cycle it can reach at most 64 / 26 = 2.46 bytes per cycle, so the kernel cannot show the
@@ -93,8 +105,7 @@ Limitations found in review and by the tests
 * Load-store unit: an uncached device or register load interrupted before its replay takes its
   held result, unless the interrupt handler itself makes a device or register access, which
   drops the held result, so the interrupted load is performed again.
-* Replacement in both caches is not LRU, and instruction-cache refills of different lines of
-  one set serialize.
+* Replacement in the data cache is not LRU.
 * Compute front end, from the design review, not yet fixed: the branch history is not restored
   on a writeback redirect, BTB entries are not invalidated on FENCE.I or hart reset, and the
   return stack is updated before commit. A fix of all three passed its directed test but made
@@ -146,7 +157,9 @@ Limitations found in review and by the tests
 * Watchdog: an always-on reset alone (without a core reset) during a register access leaves that
   access unanswered; the integration guide asks for the core reset with it.
 * AXI4 manager: the clients with response buffers (control core, debug module) are limited to
-  single-beat accesses, and their responses take one more cycle.
+  single-beat accesses, and their responses take one more cycle. A write burst of more than two
+  beats whose later beats arrive late still holds up the W channel behind it (its AW is issued
+  with two beats buffered); no client of the complex writes bursts.
 * ``rtl/lsu/idscp_lsu.sv`` is about 850 lines, past the coding standard's 600.
 * The corner case "poison arriving for a load that a mispredict is flushing" cannot occur: a
   wrong-path load never reaches the memory system (branches resolve in EX, loads issue in MEM
