@@ -14,7 +14,8 @@
 #define ERR_READY(n)    (0x5EAD0000u | (uint32_t)(n))
 #define ERR_POISON_WORD 0x80050008u  /* memory-window word whose read beat is poisoned */
 #define ERR_POISON_DATA 0x13572468u
-#define ERR_DC_LINE     0x80060000u  /* line read first by hart 0 in top_err_cache */
+#define ERR_DC_LINE     0x80060FE0u  /* read first by hart 0 in top_err_cache; the last line of
+                                      * its 4 KB page, so its miss starts no prefetch */
 #define ERR_CTQ_WORDS   4u           /* top_err_ctq: words of the hand-over */
 #define ERR_CTQ_WORD(i) (0xC0DE0000u ^ (0x01010101u * ((uint32_t)(i) + 1u)))
 #define ERR_DC_WORD(i)  (0x01234567u * ((uint32_t)(i) + 1u))
