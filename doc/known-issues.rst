@@ -29,13 +29,6 @@ Each item is ``<testbench>/<config>/<test>``: reason.
   at the next edge and never reported (see "Compute register files" below).
 * ``cmp_core/bringup-min/cmp_rf_valid``: as in server-main.
 * ``cmp_core/bringup-min/cmp_rf_valid2``: as in server-main.
-* ``top/bringup-min/top_err_cache``: the round "D-cache data single" finds no error record. The
-  armed data-cache injection goes into the first data write after arming; in this run that was
-  the refill of the next-line prefetch (set 1), which the AXI4 memory returned before the demand
-  refill of ``ERR_DC_LINE`` (set 0), so the injected word is never read. The program assumes the
-  demand refill is the first write. The test passed before the AXI4 manager's write buffers
-  changed the run's timing; the instruction-cache rounds before it pass. The stimulus, not the
-  manager, needs the change (keep the prefetch refill out of the injected round).
 * ``lsu/server-main/lsu_random_zilsd``: 8-byte loads and stores (Zilsd) are not yet in the
   load-store unit; an 8-byte load returns ``rdata_hi`` 0 where the model expects the word at
   ``addr + 4``.
