@@ -2,3 +2,4 @@
 idscp_ram_macro_pkg.sv
 idscp_ram_1p.sv
 idscp_ram_2p.sv
+idscp_ram_2p_mask.sv
