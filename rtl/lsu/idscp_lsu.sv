@@ -1,20 +1,20 @@
 // Compute core load-store unit with its write-through data cache.
 //
 // Serves the pipeline's memory stage for every hart: one request per cycle (lsu_req_valid_i),
-// always accepted, answered exactly one cycle later (lsu_rsp_valid_o). Cycle 0 decodes the
-// region, reads the cache arrays and drives the TCM request from the pipeline's registers; the
-// request stage (rq_*) holds the request in cycle 1, where the tag compare, SECDED decode, the
-// decisions and the response are made. A request that cannot complete is answered with replay
-// and the hart's lsu_wake_o bit pulses when it may retry (idscp_lsu_hart). Paths: ITCM/DTCM on
-// the TCM port (not granted: replay, wake next cycle), the memory window through the cache, the
-// MSHRs and the store buffer, the device window and the peripherals once per access through
-// the uncached slots (replay, then the held result), unmapped addresses fault. AXI4 traffic
-// leaves through idscp_lsu_axi with registered outputs. Error events leave from registers.
-// hart_cancel_i (level) drops the hart's waits, reservation, protection, pending fault, held
-// uncached result and prefetch stream and refuses its requests (replay, no wake, no side
-// effect); an uncached access in flight is orphaned and its response dropped by ID; refills and
-// accepted stores complete. tcm_wr_snoop_i breaks reservations on DTCM writes of other ports.
-// inj_i arms injections into the tag, data and store-buffer arrays.
+// always accepted, answered exactly one cycle later (lsu_rsp_valid_o). Cycle 0 (idscp_lsu_front)
+// decodes the region, reads the cache arrays and drives the TCM request; cycle 1 holds the
+// request, where the tag compare, SECDED decode, the decision (idscp_lsu_decide) and the
+// response (idscp_lsu_resp) are made. A request that cannot complete is answered with replay and
+// the hart's lsu_wake_o bit pulses when it may retry (idscp_lsu_hart); a request of a hart in
+// the cycle of a replay, fault or FENCE.I completion to it is discarded. Paths: ITCM/DTCM on the
+// TCM port (not granted: replay, wake next cycle), the memory window through the cache, MSHRs
+// and store buffer (idscp_lsu_mem), the device window and the peripherals once per access
+// through the uncached slots (idscp_lsu_bus), unmapped addresses fault. AXI4 outputs and error
+// events leave from registers. hart_cancel_i (level) drops the hart's waits, reservation,
+// protection, pending fault, held uncached results and prefetch stream and refuses its requests
+// (replay, no wake, no side effect); an uncached access in flight is orphaned and its response
+// dropped by ID; refills and accepted stores complete. tcm_wr_snoop_i breaks reservations on
+// DTCM writes of other ports. inj_i arms injections into the tag, data and store-buffer arrays.
 module idscp_lsu
   import idscp_pkg::*;
   import idscp_axi_pkg::*;
@@ -74,9 +74,7 @@ module idscp_lsu
       Cfg.DcacheBytes, Cfg.DcacheWays, Cfg.LineBytes
   );
   localparam int unsigned IdxW = $clog2(Sets);
-  localparam int unsigned TagW = 32 - IdxW - LineOffW;
   localparam int unsigned NumMshr = Cfg.NumMshr;
-  localparam int unsigned SbEntries = Cfg.StoreBufEntries;
   localparam int unsigned MshrIdxW = (NumMshr > 1) ? $clog2(NumMshr) : 1;
   localparam int unsigned HartW = (NumHarts > 1) ? $clog2(NumHarts) : 1;
 
@@ -105,6 +103,9 @@ module idscp_lsu
   logic                                rq_cancel;
   logic          [          3:0]       rq_word_be;
   logic          [         31:0]       rq_word_wdata;
+  logic          [          7:0]       rq_block_be;
+  logic          [         63:0]       rq_block_wdata;
+  logic                                rq_discard;
   logic          [ NumHarts-1:0]       resv_valid;
   logic          [ NumHarts-1:0][29:0] resv_addr;
 
@@ -136,179 +137,111 @@ module idscp_lsu
       .rq_set_o        (rq_set),
       .rq_cancel_o     (rq_cancel),
       .rq_word_be_o    (rq_word_be),
-      .rq_word_wdata_o (rq_word_wdata)
+      .rq_word_wdata_o (rq_word_wdata),
+      .rq_block_be_o   (rq_block_be),
+      .rq_block_wdata_o(rq_block_wdata)
   );
 
   // ------------------------------------------------------------------------------------------
   // Submodule signals
   // ------------------------------------------------------------------------------------------
-  // Data cache
-  logic        [           Ways-1:0]                dc_way_hit;
-  logic        [           Ways-1:0]                dc_way_valid;
-  logic        [           Ways-1:0]                dc_tag_perr;
-  logic                                             dc_hit;
-  logic                                             dc_hit_way;
-  logic        [               31:0]                dc_rdata;
-  logic                                             dc_ecc_single;
-  logic                                             dc_ecc_double;
-  logic        [                6:0]                dc_syndrome;
-  logic                                             dc_st_en;
-  logic        [           Ways-1:0]                dc_inv;
-  logic                                             dc_fill_gnt;
-  logic        [           Ways-1:0]                dc_tag_inv;
-  logic        [           IdxW-1:0]                dc_tag_inv_set;
-  logic                                             dc_fill_prev_valid;
-  logic        [           IdxW-1:0]                dc_fill_prev_set;
-  logic                                             dc_sweep_busy;
-  logic                                             dc_pf_bit;
-  logic                                             dc_pf_clear;
-  logic                                             dc_pf_hit;
-  logic        [           Ways-1:0]                dc_pf_way_valid;
-  // MSHRs
-  logic                                             ms_lk_match;
-  logic        [       MshrIdxW-1:0]                ms_lk_idx;
-  logic        [           Ways-1:0]                ms_excl_way;
-  logic                                             ms_avail;
-  logic                                             ms_write_pend;
-  logic                                             ms_alloc;
-  logic                                             ms_way;
-  logic        [       MshrIdxW-1:0]                ms_alloc_idx;
-  logic                                             ms_pf_req;
-  logic                                             ms_pf_probe;
-  logic        [           IdxW-1:0]                ms_pf_probe_set;
-  logic        [      LineAddrW-1:0]                ms_pf_line;
-  logic                                             ms_fill_pf;
-  logic                                             ms_ar_valid;
-  axi_mgr_ax_t                                      ms_ar;
-  logic                                             ms_ar_ready;
-  logic                                             ms_fill_req;
-  logic        [           IdxW-1:0]                ms_fill_set;
-  logic                                             ms_fill_way;
-  logic        [           TagW-1:0]                ms_fill_tag;
-  logic        [LineWords*CodeW-1:0]                ms_fill_data;
-  logic        [        NumMshr-1:0]                ms_done;
-  logic        [        NumMshr-1:0]                ms_done_err;
-  logic        [        NumMshr-1:0]                ms_done_poison;
-  logic                                             ms_avail_evt;
-  logic        [        NumMshr-1:0][LineAddrW-1:0] ms_line;
-  logic        [        NumMshr-1:0]                ms_line_way;
-  logic                                             ms_busy;
-  // Store buffer
-  logic                                             sb_st_valid;
-  logic        [        HartIdW-1:0]                sb_st_hart;
-  logic        [               31:0]                sb_st_addr;
-  logic        [                7:0]                sb_st_strb;
-  logic        [               63:0]                sb_st_data;
-  logic                                             sb_st_nomerge;
-  logic                                             sb_can_accept;
-  logic                                             sb_free;
-  logic        [      SbEntries-1:0]                sb_lk_line_entries;
-  logic        [      SbEntries-1:0]                sb_valid;
-  logic                                             sb_pf_line_hit;
-  logic        [       NumHarts-1:0]                sb_pending;
-  logic                                             sb_retire;
-  logic                                             sb_wr_valid;
-  axi_mgr_ax_t                                      sb_aw;
-  axi_mgr_w_t                                       sb_w;
-  logic                                             sb_wr_ready;
+  // Data cache, MSHRs and store buffer
+  logic        [    Ways-1:0]                dc_way_valid;
+  logic        [    Ways-1:0]                dc_tag_perr;
+  logic                                      dc_hit;
+  logic                                      dc_hit_way;
+  logic        [        31:0]                dc_rdata;
+  logic        [        31:0]                dc_rdata_hi;
+  logic                                      dc_lru_way;
+  logic                                      dc_ecc_single;
+  logic                                      dc_ecc_double;
+  logic        [         6:0]                dc_syndrome;
+  logic                                      dc_pf_bit;
+  logic        [    Ways-1:0]                dc_inv;
+  logic        [    Ways-1:0]                dc_tag_inv;
+  logic        [    IdxW-1:0]                dc_tag_inv_set;
+  logic                                      dc_fill_prev_valid;
+  logic        [    IdxW-1:0]                dc_fill_prev_set;
+  logic                                      dc_sweep_busy;
+  logic                                      ms_lk_match;
+  logic        [MshrIdxW-1:0]                ms_lk_idx;
+  logic        [    Ways-1:0]                ms_excl_way;
+  logic                                      ms_avail;
+  logic                                      ms_write_pend;
+  logic        [MshrIdxW-1:0]                ms_alloc_idx;
+  logic        [ NumMshr-1:0]                ms_done;
+  logic        [ NumMshr-1:0]                ms_done_err;
+  logic        [ NumMshr-1:0]                ms_done_poison;
+  logic                                      ms_avail_evt;
+  logic        [ NumMshr-1:0][LineAddrW-1:0] ms_line;
+  logic        [ NumMshr-1:0]                ms_line_way;
+  logic        [    IdxW-1:0]                ms_pf_set;
+  logic                                      ms_ar_valid;
+  axi_mgr_ax_t                               ms_ar;
+  logic                                      ms_ar_ready;
+  logic                                      ms_r_valid;
+  logic                                      sb_st_valid;
+  logic        [ HartIdW-1:0]                sb_st_hart;
+  logic        [        31:0]                sb_st_addr;
+  logic        [         7:0]                sb_st_strb;
+  logic        [        63:0]                sb_st_data;
+  logic                                      sb_st_nomerge;
+  logic                                      sb_can_accept;
+  logic                                      sb_free;
+  logic        [NumHarts-1:0]                sb_pending;
+  logic                                      sb_retire;
+  logic                                      sb_wr_valid;
+  axi_mgr_ax_t                               sb_aw;
+  axi_mgr_w_t                                sb_w;
+  logic                                      sb_wr_ready;
+  logic                                      sb_b_valid;
+  axi_mgr_r_t                                ax_r;
+  axi_mgr_b_t                                ax_b;
   // Uncached slots
-  logic                                             un_start;
-  logic                                             un_consume;
-  logic                                             un_held_match;
-  logic                                             un_busy_lk;
-  logic        [               31:0]                un_rdata;
-  logic                                             un_err;
-  logic                                             un_poison;
-  logic        [       NumHarts-1:0]                un_orphan;
-  logic        [       NumHarts-1:0]                un_ready;
-  logic        [       NumHarts-1:0]                un_busy;
-  logic                                             un_ar_valid;
-  axi_mgr_ax_t                                      un_ar;
-  logic                                             un_ar_ready;
-  logic                                             un_wr_valid;
-  axi_mgr_ax_t                                      un_aw;
-  axi_mgr_w_t                                       un_w;
-  logic                                             un_wr_ready;
-  // AXI4 responses
-  logic                                             ax_mshr_r_valid;
-  logic                                             ax_unc_r_valid;
-  axi_mgr_r_t                                       ax_r;
-  logic                                             ax_sb_b_valid;
-  logic                                             ax_unc_b_valid;
-  axi_mgr_b_t                                       ax_b;
+  logic                                      un_held_match;
+  logic                                      un_busy_lk;
+  logic        [        31:0]                un_rdata;
+  logic        [        31:0]                un_rdata_hi;
+  logic                                      un_err;
+  logic                                      un_poison;
+  logic        [NumHarts-1:0]                un_orphan;
+  logic        [NumHarts-1:0]                un_ready;
+  logic        [NumHarts-1:0]                un_busy;
   // Harts
-  logic                                             wait_set;
-  lsu_wait_e                                        wait_reason;
-  logic        [       MshrIdxW-1:0]                wait_mshr;
-  logic        [           Ways-1:0]                prot_excl_way;
-  logic        [           Ways-1:0]                pf_excl_way;
-  logic        [       NumHarts-1:0]                fault_pend;
-  logic        [       NumHarts-1:0][LineAddrW-1:0] fault_line;
-  logic        [       NumHarts-1:0]                fault_poison;
-  logic                                             resv1_set;
-  logic                                             resv1_clear;
-  logic                                             resv1_write;
-  logic                                             resv0_write;
-  logic                                             resv0_sc;
-  logic                                             fi_start;
-  logic                                             fi_clear;
-  logic        [       NumHarts-1:0]                fi_done;
-  logic                                             fi_idle;
-  logic        [       NumHarts-1:0]                waiting;
+  logic                                      wait_set;
+  lsu_wait_e                                 wait_reason;
+  logic        [    Ways-1:0]                prot_excl_way;
+  logic        [    Ways-1:0]                pf_excl_way;
+  logic        [NumHarts-1:0]                fault_pend;
+  logic        [NumHarts-1:0][LineAddrW-1:0] fault_line;
+  logic        [NumHarts-1:0]                fault_poison;
+  logic                                      resv1_set;
+  logic                                      resv1_write;
+  logic                                      resv0_write;
+  logic                                      resv0_sc;
+  logic        [NumHarts-1:0]                fi_done;
+  logic                                      fi_idle;
+  logic        [NumHarts-1:0]                waiting;
+  // AMO stage
+  logic                                      amo_valid_q;
+  logic        [ HartIdW-1:0]                amo_hart_q;
+  logic        [        31:0]                amo_addr_q;
+  logic                                      amo_way_q;
+  logic                                      amo_wr;
+  logic        [        31:0]                amo_result;
 
   // ------------------------------------------------------------------------------------------
-  // AMO second cycle (cycle 2): arithmetic, then the write into the cache and store buffer
+  // Cycle 1 decisions and response
   // ------------------------------------------------------------------------------------------
-  logic                                             amo_start;
-  logic                                             amo_start_nowr;
-  logic                                             amo_valid_q;
-  logic        [        HartIdW-1:0]                amo_hart_q;
-  logic        [               31:0]                amo_addr_q;
-  idscp_amo_e                                       amo_op_q;
-  logic        [               31:0]                amo_operand_q;
-  logic        [               31:0]                amo_old_q;
-  logic                                             amo_way_q;
-  logic                                             amo_nowr_q;
-  logic        [               31:0]                amo_result;
+  lsu_dec_t                                  dec;
+  logic                                      ecc_fault_set;
+  logic                                      lookup_block;  // sweep, or its start
+  logic                                      mem_lookup;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      amo_valid_q <= 1'b0;
-    end else begin
-      amo_valid_q <= amo_start;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (amo_start) begin
-      amo_hart_q    <= rq_q.hart;
-      amo_addr_q    <= rq_q.addr;
-      amo_op_q      <= rq_q.amo;
-      amo_operand_q <= rq_q.wdata;
-      amo_old_q     <= dc_rdata;
-      amo_way_q     <= dc_hit_way;
-      amo_nowr_q    <= amo_start_nowr;
-    end
-  end
-
-  idscp_lsu_amo u_amo (
-      .amo_i    (amo_op_q),
-      .old_i    (amo_old_q),
-      .operand_i(amo_operand_q),
-      .result_o (amo_result)
-  );
-
-  // ------------------------------------------------------------------------------------------
-  // Cycle 1 decisions
-  // ------------------------------------------------------------------------------------------
-  logic        rsp_replay;
-  logic        rsp_fault;
-  logic        rsp_poison;
-  logic [31:0] rsp_rdata;
-  logic        st_stbuf;  // the request stage's store enters the store buffer
-  logic        mem_ecc_err;
-
-  assign mem_ecc_err = dc_hit && (dc_ecc_single || dc_ecc_double);
+  // A store-buffer parity error starts the sweep one cycle after the failing entry was
+  // dropped; memory-window lookups replay from that cycle on (the registered event), so no load
+  // after the drop sees the lost store in the cache.
+  assign lookup_block = dc_sweep_busy || err_o[LsuErrStoreBuf].valid;
 
   idscp_lsu_decide #(
       .Cfg(Cfg)
@@ -319,6 +252,7 @@ module idscp_lsu
       .rq_i            (rq_q),
       .rq_region_i     (rq_region_q),
       .rq_cancel_i     (rq_cancel),
+      .rq_discard_i    (rq_discard),
       .rq_tcm_gnt_i    (rq_tcm_gnt_q),
       .rq_resv_ok_i    (rq_resv_ok_q),
       .rq_resv_hazard_i(rq_resv_hazard_q),
@@ -332,16 +266,17 @@ module idscp_lsu
       .un_held_match_i (un_held_match),
       .un_busy_i       (un_busy_lk),
       .un_rdata_i      (un_rdata),
+      .un_rdata_hi_i   (un_rdata_hi),
       .un_err_i        (un_err),
       .un_poison_i     (un_poison),
-      .sweep_busy_i    (dc_sweep_busy),
+      .sweep_busy_i    (lookup_block),
       .amo_busy_i      (amo_valid_q),
       .fill_prev_hit_i (dc_fill_prev_valid && (dc_fill_prev_set == rq_set)),
       .dc_hit_i        (dc_hit),
       .dc_way_valid_i  (dc_way_valid),
       .dc_rdata_i      (dc_rdata),
-      .dc_ecc_single_i (dc_ecc_single),
-      .dc_ecc_double_i (dc_ecc_double),
+      .dc_rdata_hi_i   (dc_rdata_hi),
+      .dc_lru_way_i    (dc_lru_way),
       .dc_pf_bit_i     (dc_pf_bit),
       .ms_lk_match_i   (ms_lk_match),
       .ms_lk_idx_i     (ms_lk_idx),
@@ -352,66 +287,59 @@ module idscp_lsu
       .prot_excl_way_i (prot_excl_way),
       .sb_free_i       (sb_free),
       .sb_can_accept_i (sb_can_accept),
-      .rsp_replay_o    (rsp_replay),
-      .rsp_fault_o     (rsp_fault),
-      .rsp_poison_o    (rsp_poison),
-      .rsp_rdata_o     (rsp_rdata),
-      .wait_set_o      (wait_set),
-      .wait_reason_o   (wait_reason),
-      .wait_mshr_o     (wait_mshr),
-      .st_stbuf_o      (st_stbuf),
-      .dc_st_en_o      (dc_st_en),
-      .ms_alloc_o      (ms_alloc),
-      .ms_way_o        (ms_way),
-      .dc_pf_clear_o   (dc_pf_clear),
-      .ms_pf_req_o     (ms_pf_req),
-      .un_start_o      (un_start),
-      .un_consume_o    (un_consume),
-      .resv1_set_o     (resv1_set),
-      .resv1_clear_o   (resv1_clear),
-      .resv1_write_o   (resv1_write),
-      .fi_start_o      (fi_start),
-      .fi_clear_o      (fi_clear),
-      .amo_start_o     (amo_start),
-      .amo_start_nowr_o(amo_start_nowr)
+      .dec_o           (dec)
   );
 
-  // Invalidation: the hit way on a data ECC error, any way with a tag parity error.
-  logic mem_lookup;
+  // A memory-window lookup that may invalidate and report: not cancelled, not discarded.
+  assign mem_lookup = rq_valid_q && !rq_cancel && !rq_discard && (rq_region_q == RegionMem) &&
+                      (rq_q.op != LsuFence) && (rq_q.op != LsuFenceI) && !lookup_block;
 
-  assign mem_lookup = rq_valid_q && !rq_cancel && (rq_region_q == RegionMem) &&
-                      (rq_q.op != LsuFence) && (rq_q.op != LsuFenceI) && !dc_sweep_busy;
-
-  always_comb begin
-    dc_inv = '0;
-    if (mem_lookup) begin
-      dc_inv = dc_tag_perr;
-      if (mem_ecc_err) begin
-        dc_inv[(Ways==2)?dc_hit_way : 1'b0] = 1'b1;
-      end
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
-  // Store buffer write: a store of the request stage, or an AMO's result in its cycle 2
-  // ------------------------------------------------------------------------------------------
-  always_comb begin
-    if (amo_valid_q) begin
-      sb_st_valid = 1'b1;
-      sb_st_hart  = amo_hart_q;
-      sb_st_addr  = amo_addr_q;
-      sb_st_strb    = amo_addr_q[2] ? StrbUpperWord : StrbLowerWord;
-      sb_st_data    = {2{amo_result}};
-      sb_st_nomerge = 1'b1;
-    end else begin
-      sb_st_valid = st_stbuf;
-      sb_st_hart  = rq_q.hart;
-      sb_st_addr  = rq_q.addr;
-      sb_st_strb  = rq_q.addr[2] ? {rq_word_be, 4'b0000} : {4'b0000, rq_word_be};
-      sb_st_data    = {2{rq_word_wdata}};
-      sb_st_nomerge = (rq_q.op == LsuSc);
-    end
-  end
+  idscp_lsu_resp #(
+      .Cfg(Cfg)
+  ) u_resp (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .rq_valid_i      (rq_valid_q),
+      .rq_i            (rq_q),
+      .rq_h_i          (rq_h),
+      .rq_line_i       (rq_line),
+      .rq_cancel_i     (rq_cancel),
+      .mem_lookup_i    (mem_lookup),
+      .rq_block_be_i   (rq_block_be),
+      .rq_block_wdata_i(rq_block_wdata),
+      .cancel_i        (hart_cancel_i),
+      .rq_discard_o    (rq_discard),
+      .dec_i           (dec),
+      .dc_hit_i        (dc_hit),
+      .dc_hit_way_i    (dc_hit_way),
+      .dc_rdata_i      (dc_rdata),
+      .dc_ecc_single_i (dc_ecc_single),
+      .dc_ecc_double_i (dc_ecc_double),
+      .dc_syndrome_i   (dc_syndrome),
+      .dc_tag_perr_i   (dc_tag_perr),
+      .dc_inv_o        (dc_inv),
+      .lsu_rsp_valid_o (lsu_rsp_valid_o),
+      .lsu_rsp_o       (lsu_rsp_o),
+      .wait_set_o      (wait_set),
+      .wait_reason_o   (wait_reason),
+      .resv1_set_o     (resv1_set),
+      .resv1_write_o   (resv1_write),
+      .ecc_fault_set_o (ecc_fault_set),
+      .amo_valid_o     (amo_valid_q),
+      .amo_hart_o      (amo_hart_q),
+      .amo_addr_o      (amo_addr_q),
+      .amo_way_o       (amo_way_q),
+      .amo_wr_o        (amo_wr),
+      .amo_result_o    (amo_result),
+      .sb_st_valid_o   (sb_st_valid),
+      .sb_st_hart_o    (sb_st_hart),
+      .sb_st_addr_o    (sb_st_addr),
+      .sb_st_strb_o    (sb_st_strb),
+      .sb_st_data_o    (sb_st_data),
+      .sb_st_nomerge_o (sb_st_nomerge),
+      .err_data_o      (err_o[LsuErrData]),
+      .err_tag_o       (err_o[LsuErrTag])
+  );
 
   // ------------------------------------------------------------------------------------------
   // Reservation updates from cycle 0 (DTCM)
@@ -422,231 +350,134 @@ module idscp_lsu
   // A DTCM SC clears its own reservation when the TCM takes it (a failed SC finds none).
   assign resv0_sc = req_tcm_gnt && (req_region == RegionDtcm) && (lsu_req_i.op == LsuSc);
 
-  // A prefetch must not read memory older than a buffered store, nor one written in this cycle.
-  logic pf_stbuf_hit;
-
-  assign pf_stbuf_hit = sb_pf_line_hit || (sb_st_valid && (sb_st_addr[31:LineOffW] == ms_pf_line));
-
-  // A store lost to a store-buffer parity error may already be in a cache line that memory will
-  // never match: the whole cache is invalidated (the event pulse starts the sweep).
-  logic sweep_start;
-
-  assign sweep_start = dc_inv_req_i || err_o[LsuErrStoreBuf].valid;
-
   // ------------------------------------------------------------------------------------------
-  // Submodules
+  // Memory-window path and bus side
   // ------------------------------------------------------------------------------------------
-  idscp_lsu_dcache #(
+  idscp_lsu_mem #(
       .Cfg(Cfg)
-  ) u_dcache (
+  ) u_mem (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .rd_valid_i       (lsu_req_valid_i && (req_region == RegionMem) && !req_fence),
       .rd_addr_i        (lsu_req_i.addr),
-      .lk_addr_i        (rq_q.addr),
-      .lk_way_hit_o     (dc_way_hit),
+      .rq_i             (rq_q),
       .lk_way_valid_o   (dc_way_valid),
       .lk_tag_perr_o    (dc_tag_perr),
       .lk_hit_o         (dc_hit),
       .lk_hit_way_o     (dc_hit_way),
       .lk_rdata_o       (dc_rdata),
+      .lk_rdata_hi_o    (dc_rdata_hi),
       .lk_ecc_single_o  (dc_ecc_single),
       .lk_ecc_double_o  (dc_ecc_double),
       .lk_syndrome_o    (dc_syndrome),
-      .st_en_i          (dc_st_en),
-      .st_be_i          (rq_word_be),
-      .st_wdata_i       (rq_word_wdata),
+      .lk_lru_way_o     (dc_lru_way),
+      .lk_pf_bit_o      (dc_pf_bit),
+      .lk_ms_match_o    (ms_lk_match),
+      .lk_ms_idx_o      (ms_lk_idx),
+      .lk_ms_excl_way_o (ms_excl_way),
+      .ms_avail_o       (ms_avail),
+      .ms_write_pend_o  (ms_write_pend),
+      .ms_alloc_idx_o   (ms_alloc_idx),
+      .st_en_i          (dec.dc_st_en),
+      .st_be_i          (rq_block_be),
+      .st_wdata_i       (rq_block_wdata),
+      .inv_i            (dc_inv),
+      .pf_clear_i       (dec.dc_pf_clear),
+      .ms_alloc_i       (dec.ms_alloc),
+      .ms_way_i         (dec.ms_way),
+      .ms_pf_req_i      (dec.ms_pf_req),
       .amo_pend_i       (amo_valid_q),
-      .amo_en_i         (amo_valid_q && !amo_nowr_q),
+      .amo_en_i         (amo_wr),
       .amo_addr_i       (amo_addr_q),
       .amo_way_i        (amo_way_q),
       .amo_data_i       (amo_result),
-      .inv_i            (dc_inv),
-      .fill_req_i       (ms_fill_req),
-      .fill_set_i       (ms_fill_set),
-      .fill_way_i       (ms_fill_way),
-      .fill_tag_i       (ms_fill_tag),
-      .fill_data_i      (ms_fill_data),
-      .fill_gnt_o       (dc_fill_gnt),
-      .fill_pf_i        (ms_fill_pf),
-      .pf_rd_valid_i    (ms_pf_probe),
-      .pf_rd_set_i      (ms_pf_probe_set),
-      .pf_lk_line_i     (ms_pf_line),
-      .pf_lk_hit_o      (dc_pf_hit),
-      .pf_lk_way_valid_o(dc_pf_way_valid),
-      .lk_pf_bit_o      (dc_pf_bit),
-      .lk_pf_clear_i    (dc_pf_clear),
+      .sb_st_valid_i    (sb_st_valid),
+      .sb_st_hart_i     (sb_st_hart),
+      .sb_st_addr_i     (sb_st_addr),
+      .sb_st_strb_i     (sb_st_strb),
+      .sb_st_data_i     (sb_st_data),
+      .sb_st_nomerge_i  (sb_st_nomerge),
+      .sb_can_accept_o  (sb_can_accept),
+      .sb_free_o        (sb_free),
+      .sb_pending_o     (sb_pending),
+      .sb_retire_o      (sb_retire),
+      .ms_done_o        (ms_done),
+      .ms_done_err_o    (ms_done_err),
+      .ms_done_poison_o (ms_done_poison),
+      .ms_avail_evt_o   (ms_avail_evt),
+      .ms_line_o        (ms_line),
+      .ms_way_o         (ms_line_way),
+      .pf_set_o         (ms_pf_set),
+      .pf_excl_way_i    (pf_excl_way),
       .tag_inv_o        (dc_tag_inv),
       .tag_inv_set_o    (dc_tag_inv_set),
       .fill_prev_valid_o(dc_fill_prev_valid),
       .fill_prev_set_o  (dc_fill_prev_set),
-      .sweep_start_i    (sweep_start),
       .sweep_busy_o     (dc_sweep_busy),
-      .inj_tag_i        (inj_i[LsuInjTag]),
-      .inj_data_i       (inj_i[LsuInjData]),
-      .inj_tag_done_o   (inj_done_o[LsuInjTag]),
-      .inj_data_done_o  (inj_done_o[LsuInjData])
-  );
-
-  idscp_lsu_mshr #(
-      .Cfg(Cfg)
-  ) u_mshr (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .lk_line_i           (rq_line),
-      .lk_match_o          (ms_lk_match),
-      .lk_idx_o            (ms_lk_idx),
-      .lk_excl_way_o       (ms_excl_way),
-      .avail_o             (ms_avail),
-      .write_pend_o        (ms_write_pend),
-      .alloc_i             (ms_alloc),
-      .alloc_way_i         (ms_way),
-      .alloc_sb_wait_i     (sb_lk_line_entries),
-      .sb_valid_i          (sb_valid),
-      .alloc_idx_o         (ms_alloc_idx),
-      .pf_req_i            (ms_pf_req),
-      .pf_hart_i           (rq_q.hart),
-      .pf_line_i           (rq_line + 1'b1),
-      .pf_probe_o          (ms_pf_probe),
-      .pf_probe_set_o      (ms_pf_probe_set),
-      .pf_line_o           (ms_pf_line),
-      .pf_probe_hit_i      (dc_pf_hit),
-      .pf_probe_way_valid_i(dc_pf_way_valid),
-      .pf_fill_prev_i      (dc_fill_prev_valid && (dc_fill_prev_set == ms_pf_line[IdxW-1:0])),
-      .pf_prot_excl_i      (pf_excl_way),
-      .pf_stbuf_hit_i      (pf_stbuf_hit),
-      .sweep_start_i       (sweep_start),
-      .cancel_i            (hart_cancel_i),
-      .ar_valid_o          (ms_ar_valid),
-      .ar_o                (ms_ar),
-      .ar_ready_i          (ms_ar_ready),
-      .r_valid_i           (ax_mshr_r_valid),
-      .r_i                 (ax_r),
-      .fill_req_o          (ms_fill_req),
-      .fill_set_o          (ms_fill_set),
-      .fill_way_o          (ms_fill_way),
-      .fill_tag_o          (ms_fill_tag),
-      .fill_data_o         (ms_fill_data),
-      .fill_pf_o           (ms_fill_pf),
-      .fill_gnt_i          (dc_fill_gnt),
-      .done_o              (ms_done),
-      .done_err_o          (ms_done_err),
-      .done_poison_o       (ms_done_poison),
-      .burst_err_o         (err_o[LsuErrRefill]),
-      .avail_evt_o         (ms_avail_evt),
-      .line_o              (ms_line),
-      .way_o               (ms_line_way),
-      .busy_o              (ms_busy)
-  );
-
-  idscp_lsu_stbuf #(
-      .Cfg(Cfg)
-  ) u_stbuf (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .st_valid_i       (sb_st_valid),
-      .st_hart_i        (sb_st_hart),
-      .st_addr_i        (sb_st_addr),
-      .st_strb_i        (sb_st_strb),
-      .st_data_i        (sb_st_data),
-      .st_nomerge_i     (sb_st_nomerge),
-      .can_accept_o     (sb_can_accept),
-      .free_o           (sb_free),
-      .lk_line_i        (rq_line),
-      .lk_line_entries_o(sb_lk_line_entries),
-      .valid_o          (sb_valid),
-      .pf_line_i        (ms_pf_line),
-      .pf_line_hit_o    (sb_pf_line_hit),
-      .hart_pending_o   (sb_pending),
-      .retire_o         (sb_retire),
+      .dc_inv_req_i     (dc_inv_req_i),
+      .cancel_i         (hart_cancel_i),
+      .ar_valid_o       (ms_ar_valid),
+      .ar_o             (ms_ar),
+      .ar_ready_i       (ms_ar_ready),
+      .r_valid_i        (ms_r_valid),
+      .r_i              (ax_r),
       .wr_valid_o       (sb_wr_valid),
       .wr_aw_o          (sb_aw),
       .wr_w_o           (sb_w),
       .wr_ready_i       (sb_wr_ready),
-      .b_valid_i        (ax_sb_b_valid),
-      .b_hart_i         (HartIdW'(ax_b.id.index)),
-      .b_resp_i         (ax_b.resp),
-      .inj_i            (inj_i[LsuInjStoreBuf]),
-      .inj_done_o       (inj_done_o[LsuInjStoreBuf]),
-      .err_o            (err_o[LsuErrBus]),
-      .perr_o           (err_o[LsuErrStoreBuf])
+      .b_valid_i        (sb_b_valid),
+      .b_i              (ax_b),
+      .inj_i            (inj_i),
+      .inj_done_o       (inj_done_o),
+      .err_bus_o        (err_o[LsuErrBus]),
+      .err_sb_o         (err_o[LsuErrStoreBuf]),
+      .err_refill_o     (err_o[LsuErrRefill])
   );
 
-  idscp_lsu_unc #(
+  idscp_lsu_bus #(
       .Cfg(Cfg)
-  ) u_unc (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .start_i        (un_start),
-      .start_hart_i   (rq_q.hart),
-      .start_reg_i    (rq_region_q == RegionPeriph),
-      .start_we_i     (rq_q.op == LsuStore),
-      .start_addr_i   (rq_q.addr),
-      .start_size_i   (rq_q.size),
-      .start_wdata_i  (rq_word_wdata),
-      .start_priv_i   (rq_q.priv_m),
-      .consume_i      (un_consume),
-      .cancel_i       (hart_cancel_i),
-      .lk_valid_i     (rq_valid_q && !rq_cancel),
-      .lk_uncached_i  ((rq_region_q == RegionDev) || (rq_region_q == RegionPeriph)),
-      .lk_hart_i      (rq_q.hart),
-      .lk_we_i        (rq_q.op == LsuStore),
-      .lk_addr_i      (rq_q.addr),
-      .lk_size_i      (rq_q.size),
-      .lk_wdata_i     (rq_word_wdata),
-      .lk_held_match_o(un_held_match),
-      .lk_busy_o      (un_busy_lk),
-      .lk_rdata_o     (un_rdata),
-      .lk_err_o       (un_err),
-      .lk_poison_o    (un_poison),
-      .ready_o        (un_ready),
-      .busy_o         (un_busy),
-      .orphan_o       (un_orphan),
-      .ar_valid_o     (un_ar_valid),
-      .ar_o           (un_ar),
-      .ar_ready_i     (un_ar_ready),
-      .wr_valid_o     (un_wr_valid),
-      .wr_aw_o        (un_aw),
-      .wr_w_o         (un_w),
-      .wr_ready_i     (un_wr_ready),
-      .r_valid_i      (ax_unc_r_valid),
-      .r_i            (ax_r),
-      .b_valid_i      (ax_unc_b_valid),
-      .b_i            (ax_b),
-      .reg_req_valid_o(reg_req_valid_o),
-      .reg_req_ready_i(reg_req_ready_i),
-      .reg_req_o      (reg_req_o),
-      .reg_rsp_valid_i(reg_rsp_valid_i),
-      .reg_rsp_i      (reg_rsp_i)
+  ) u_bus (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .rq_valid_i      (rq_valid_q && !rq_cancel && !rq_discard),
+      .rq_i            (rq_q),
+      .rq_region_i     (rq_region_q),
+      .rq_block_wdata_i(rq_block_wdata),
+      .start_i         (dec.un_start),
+      .consume_i       (dec.un_consume),
+      .cancel_i        (hart_cancel_i),
+      .un_held_match_o (un_held_match),
+      .un_busy_o       (un_busy_lk),
+      .un_rdata_o      (un_rdata),
+      .un_rdata_hi_o   (un_rdata_hi),
+      .un_err_o        (un_err),
+      .un_poison_o     (un_poison),
+      .un_ready_o      (un_ready),
+      .un_busy_hart_o  (un_busy),
+      .un_orphan_o     (un_orphan),
+      .mshr_ar_valid_i (ms_ar_valid),
+      .mshr_ar_i       (ms_ar),
+      .mshr_ar_ready_o (ms_ar_ready),
+      .mshr_r_valid_o  (ms_r_valid),
+      .sb_wr_valid_i   (sb_wr_valid),
+      .sb_aw_i         (sb_aw),
+      .sb_w_i          (sb_w),
+      .sb_wr_ready_o   (sb_wr_ready),
+      .sb_b_valid_o    (sb_b_valid),
+      .r_o             (ax_r),
+      .b_o             (ax_b),
+      .reg_req_valid_o (reg_req_valid_o),
+      .reg_req_ready_i (reg_req_ready_i),
+      .reg_req_o       (reg_req_o),
+      .reg_rsp_valid_i (reg_rsp_valid_i),
+      .reg_rsp_i       (reg_rsp_i),
+      .axi_req_o       (axi_req_o),
+      .axi_rsp_i       (axi_rsp_i)
   );
 
-  idscp_lsu_axi u_axi (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .mshr_ar_valid_i(ms_ar_valid),
-      .mshr_ar_i      (ms_ar),
-      .mshr_ar_ready_o(ms_ar_ready),
-      .unc_ar_valid_i (un_ar_valid),
-      .unc_ar_i       (un_ar),
-      .unc_ar_ready_o (un_ar_ready),
-      .sb_wr_valid_i  (sb_wr_valid),
-      .sb_aw_i        (sb_aw),
-      .sb_w_i         (sb_w),
-      .sb_wr_ready_o  (sb_wr_ready),
-      .unc_wr_valid_i (un_wr_valid),
-      .unc_aw_i       (un_aw),
-      .unc_w_i        (un_w),
-      .unc_wr_ready_o (un_wr_ready),
-      .mshr_r_valid_o (ax_mshr_r_valid),
-      .unc_r_valid_o  (ax_unc_r_valid),
-      .r_o            (ax_r),
-      .sb_b_valid_o   (ax_sb_b_valid),
-      .unc_b_valid_o  (ax_unc_b_valid),
-      .b_o            (ax_b),
-      .axi_req_o      (axi_req_o),
-      .axi_rsp_i      (axi_rsp_i)
-  );
-
+  // ------------------------------------------------------------------------------------------
+  // Per-hart state
+  // ------------------------------------------------------------------------------------------
   idscp_lsu_hart #(
       .Cfg(Cfg)
   ) u_hart (
@@ -655,7 +486,7 @@ module idscp_lsu
       .wait_set_i        (wait_set),
       .wait_hart_i       (rq_q.hart),
       .wait_reason_i     (wait_reason),
-      .wait_mshr_i       (wait_mshr),
+      .wait_mshr_i       (MshrIdxW'(dec.wait_mshr)),
       .mshr_done_i       (ms_done),
       .mshr_done_err_i   (ms_done_err),
       .mshr_done_poison_i(ms_done_poison),
@@ -667,14 +498,16 @@ module idscp_lsu
       .unc_ready_i       (un_ready),
       .sweep_busy_i      (dc_sweep_busy),
       .cancel_i          (hart_cancel_i),
-      .rq_seen_i         (rq_valid_q),
+      .rq_seen_i         (rq_valid_q && !rq_discard),
       .rq_hart_i         (rq_q.hart),
       .lk_set_i          (rq_set),
       .prot_excl_way_o   (prot_excl_way),
-      .pf_set_i          (ms_pf_line[IdxW-1:0]),
+      .pf_set_i          (ms_pf_set),
       .pf_excl_way_o     (pf_excl_way),
       .tag_inv_i         (dc_tag_inv),
       .tag_inv_set_i     (dc_tag_inv_set),
+      .ecc_fault_set_i   (ecc_fault_set),
+      .ecc_fault_line_i  (rq_line),
       .fault_pend_o      (fault_pend),
       .fault_line_o      (fault_line),
       .fault_poison_o    (fault_poison),
@@ -684,14 +517,14 @@ module idscp_lsu
       .resv0_hart_i      (lsu_req_i.hart),
       .resv0_addr_i      (lsu_req_i.addr[31:2]),
       .resv1_set_i       (resv1_set),
-      .resv1_clear_i     (resv1_clear),
+      .resv1_clear_i     (dec.resv1_clear),
       .resv1_write_i     (resv1_write),
       .resv1_hart_i      (rq_q.hart),
       .resv1_addr_i      (rq_q.addr[31:2]),
       .resv_valid_o      (resv_valid),
       .resv_addr_o       (resv_addr),
-      .fi_start_i        (fi_start),
-      .fi_clear_i        (fi_clear),
+      .fi_start_i        (dec.fi_start),
+      .fi_clear_i        (dec.fi_clear),
       .fi_done_o         (fi_done),
       .fi_idle_o         (fi_idle),
       .ic_inv_req_o      (ic_inv_req_o),
@@ -701,17 +534,9 @@ module idscp_lsu
   );
 
   // ------------------------------------------------------------------------------------------
-  // Response
+  // Status
   // ------------------------------------------------------------------------------------------
-  assign lsu_rsp_valid_o  = rq_valid_q;
-  assign lsu_rsp_o.hart   = rq_q.hart;
-  assign lsu_rsp_o.replay = rsp_replay;
-  assign lsu_rsp_o.fault  = rsp_fault;
-  assign lsu_rsp_o.poison = rsp_poison;
-  assign lsu_rsp_o.rdata  = rsp_rdata;
-  assign lsu_rsp_o.rdata_hi = '0;  // register-pair loads are not performed yet
-
-  assign dc_inv_busy_o    = dc_sweep_busy;
+  assign dc_inv_busy_o = dc_sweep_busy;
 
   always_comb begin
     for (int unsigned h = 0; h < NumHarts; h++) begin
@@ -724,75 +549,23 @@ module idscp_lsu
     end
   end
 
-  // ------------------------------------------------------------------------------------------
-  // Cache error events (one cycle after the response)
-  // ------------------------------------------------------------------------------------------
-  idscp_err_event_t err_data_d;
-  idscp_err_event_t err_tag_d;
-  idscp_err_event_t err_data_q;
-  idscp_err_event_t err_tag_q;
-
-  always_comb begin
-    err_data_d                = ErrEventNone;
-    err_data_d.valid          = mem_lookup && mem_ecc_err;
-    err_data_d.src            = ErrSrcDcacheData;
-    // Correctable also for a double error: the line is clean and is refetched from memory.
-    err_data_d.sev            = SevCorrectable;
-    err_data_d.addr           = PhysAddrW'({rq_q.addr[31:2], 2'b00});
-    err_data_d.syndrome       = {1'b0, dc_syndrome};
-    err_data_d.requester.kind = SrcHart;
-    err_data_d.requester.hart = rq_q.hart;
-    err_tag_d                 = ErrEventNone;
-    err_tag_d.valid           = mem_lookup && (|dc_tag_perr);
-    err_tag_d.src             = ErrSrcDcacheTag;
-    err_tag_d.sev             = SevCorrectable;
-    err_tag_d.addr            = PhysAddrW'({rq_line, LineOffW'(0)});
-    err_tag_d.syndrome        = 8'(dc_tag_perr);
-    err_tag_d.requester.kind  = SrcHart;
-    err_tag_d.requester.hart  = rq_q.hart;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_data_q <= ErrEventNone;
-      err_tag_q  <= ErrEventNone;
-    end else begin
-      err_data_q <= err_data_d;
-      err_tag_q  <= err_tag_d;
-    end
-  end
-
-  assign err_o[LsuErrData] = err_data_q;
-  assign err_o[LsuErrTag]  = err_tag_q;
-
-  // Only the way-level hit vector's OR and the MSHR busy flag are used above.
+  // The word-level byte enables and data of the request stage are not used (the block-level
+  // ones are); the MSHR index of a wait has two bits, of which MshrIdxW are used.
   logic unused_signals;
-  assign unused_signals = ^{dc_way_hit, ms_busy};
+  assign unused_signals = ^{rq_word_be, rq_word_wdata, dec.wait_mshr};
 
   // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
   `IDSCP_ASSERT(TcmRspWhenGranted, tcm_rsp_valid_i == (rq_valid_q && rq_tcm_gnt_q))
-  `IDSCP_ASSERT(ReplayXorFault, lsu_rsp_valid_o |-> !(rsp_replay && rsp_fault))
-  `IDSCP_ASSERT(PoisonIsFault, lsu_rsp_valid_o |-> (!rsp_poison || rsp_fault))
-  `IDSCP_ASSERT(OneStoreBufWriter, !(amo_valid_q && st_stbuf))
-  `IDSCP_ASSERT(AmoNotBackToBack, !(amo_valid_q && amo_start))
-  `IDSCP_ASSERT(WaitOnlyOnReplay, wait_set |-> rsp_replay)
-  `IDSCP_ASSERT_KNOWN(RspValidKnown, lsu_rsp_valid_o)
-  `IDSCP_ASSERT_KNOWN_IF(RspKnown, lsu_rsp_o, lsu_rsp_valid_o)
+  `IDSCP_ASSERT(DiscardedNoTcm, (rq_valid_q && rq_discard) |-> !rq_tcm_gnt_q)
   `IDSCP_ASSERT_KNOWN(WakeKnown, lsu_wake_o)
   `IDSCP_ASSERT_KNOWN(IdleKnown, hart_idle_o)
   `IDSCP_ASSERT_KNOWN(RegReqValidKnown, reg_req_valid_o)
   `IDSCP_ASSERT_KNOWN(IcInvReqKnown, ic_inv_req_o)
   `IDSCP_ASSERT_KNOWN(DcInvBusyKnown, dc_inv_busy_o)
-  `IDSCP_ASSERT_KNOWN(AxiAwValidKnown, axi_req_o.aw_valid)
   `IDSCP_ASSERT_KNOWN(AxiWValidKnown, axi_req_o.w_valid)
-  `IDSCP_ASSERT_KNOWN(AxiArValidKnown, axi_req_o.ar_valid)
-  `IDSCP_ASSERT_KNOWN(ErrDataKnown, err_o[LsuErrData].valid)
-  `IDSCP_ASSERT_KNOWN(ErrTagKnown, err_o[LsuErrTag].valid)
   `IDSCP_ASSERT_KNOWN(ErrBusKnown, err_o[LsuErrBus].valid)
-  `IDSCP_ASSERT_KNOWN_IF(ErrDataEventKnown, err_o[LsuErrData], err_o[LsuErrData].valid)
-  `IDSCP_ASSERT_KNOWN_IF(ErrTagEventKnown, err_o[LsuErrTag], err_o[LsuErrTag].valid)
   `IDSCP_ASSERT_KNOWN_IF(ErrBusEventKnown, err_o[LsuErrBus], err_o[LsuErrBus].valid)
   `IDSCP_ASSERT_KNOWN(ErrSbKnown, err_o[LsuErrStoreBuf].valid)
   `IDSCP_ASSERT_KNOWN(ErrRefillKnown, err_o[LsuErrRefill].valid)

@@ -1,20 +1,22 @@
 // Load-store unit data cache arrays.
 //
-// Tag RAM per way ({parity, valid, tag}) and one data RAM per way and per word of the line
-// (39-bit SECDED codes), all idscp_ram_2p. Cycle 0: rd_valid_i reads the tags of every way and
-// the addressed word of every way. Cycle 1 (lk_*): tag compare and parity, SECDED decode per
-// way, forwarding from the cache write pipeline, way select. A store hit (st_en_i, end of cycle
-// 1) or an AMO (amo_en_i, end of its cycle 2) loads the write register; the word is encoded and
-// written in the next cycle. Loads of the two cycles in which the RAM does not yet return the
-// new word take it from the write register or from the word written in the previous cycle.
-// A refill writes the eight words and the tag of one way in one cycle when granted
-// (fill_req_i / fill_gnt_o): never together with a write-register write to the same way, an
-// invalidation of that way, a sweep or an AMO that has not yet loaded the write register.
-// Invalidations (inv_i, end of cycle 1) are written in the next cycle; a lookup whose read could
-// not see such a write (read in the cycle of inv_i or of the write) treats those ways as invalid,
-// so one upset is found and reported once. The sweep writes every set invalid, one set per cycle,
-// after reset and after sweep_start_i. An armed injection inverts bits of the tag word of the
-// next refill, or of the next data word written (word 0 of a refill, or a store's word).
+// Per way (idscp_lsu_dcache_way): tag RAM, shadow tags, line-wide data RAM (eight SECDED codes,
+// bit write mask). Cycle 0: rd_valid_i reads the tags and the whole line of every way. Cycle 1
+// (lk_*): tag compare and parity, SECDED decode of both words of the addressed 8-byte block,
+// forwarding from the write pipeline, way select. A store hit (st_en_i, end of cycle 1) or an
+// AMO (amo_en_i, end of its cycle 2) loads the write register with the merged block; a store
+// whose touched words have an ECC error is dropped there (registered), so st_en_i does not
+// wait for the decode. The words are encoded and written in the next cycle through the mask;
+// loads of the two cycles before the RAM returns them take them from the write register or the
+// block written last cycle. A refill writes a whole line and its tag in one cycle when granted
+// (fill_req_i / fill_gnt_o): never with a write-register write or an invalidation of that way,
+// a sweep, or an AMO not yet in the write register. Invalidations (inv_i, end of cycle 1) are
+// written in the next cycle; a lookup whose read could not see one treats those ways as
+// invalid, so one upset is reported once. The sweep writes every set invalid, one per cycle,
+// after reset and sweep_start_i. Replacement: one LRU bit per set (flops), pointing away from a
+// way at each lookup hit and refill of it. An armed injection inverts bits of the next refill's
+// tag word, or of the next data word written (word 0 of a refill, else the lowest word a store
+// or AMO writes).
 module idscp_lsu_dcache
   import idscp_lsu_pkg::*;
 #(
@@ -34,19 +36,22 @@ module idscp_lsu_dcache
     input logic [31:0] rd_addr_i,
     // Lookup, cycle 1: address of the request stage
     input logic [31:0] lk_addr_i,
+    input logic lk_double_i,  // 8-byte access: both words of the block
     output logic [Ways-1:0] lk_way_hit_o,  // valid, parity good, tag equal
     output logic [Ways-1:0] lk_way_valid_o,  // valid and parity good
     output logic [Ways-1:0] lk_tag_perr_o,  // tag parity error
     output logic lk_hit_o,
     output logic lk_hit_way_o,
-    output logic [31:0] lk_rdata_o,  // hit way's word, corrected
-    output logic lk_ecc_single_o,  // hit way's word: corrected error
-    output logic lk_ecc_double_o,  // hit way's word: uncorrectable
+    output logic [31:0] lk_rdata_o,  // hit way's addressed word, corrected
+    output logic [31:0] lk_rdata_hi_o,  // hit way's upper word of the block, corrected
+    output logic lk_ecc_single_o,  // accessed word(s): corrected error
+    output logic lk_ecc_double_o,  // accessed word(s): uncorrectable
     output logic [6:0] lk_syndrome_o,
-    // Store hit write, end of cycle 1: merge into the hit way's word
+    output logic lk_lru_way_o,  // least recently used way of the lookup set
+    // Store hit write, end of cycle 1: merge into the hit way's block
     input logic st_en_i,
-    input logic [3:0] st_be_i,
-    input logic [31:0] st_wdata_i,  // replicated over the byte lanes
+    input logic [7:0] st_be_i,  // byte enables within the 8-byte block
+    input logic [63:0] st_wdata_i,  // lane-aligned in the block
     // AMO write, end of the AMO's cycle 2
     input logic amo_pend_i,  // an AMO is in its cycle 2
     input logic amo_en_i,
@@ -69,6 +74,7 @@ module idscp_lsu_dcache
     input logic [LineAddrW-1:0] pf_lk_line_i,  // the probed line, cycle B
     output logic pf_lk_hit_o,
     output logic [Ways-1:0] pf_lk_way_valid_o,
+    output logic pf_lk_lru_way_o,  // LRU way of the probed set
     // Prefetched-line bits of the lookup
     output logic lk_pf_bit_o,  // the hit line was prefetched and
                                // not yet used
@@ -91,7 +97,8 @@ module idscp_lsu_dcache
   `include "idscp_assert.svh"
 
   localparam int unsigned TagEntryW = TagW + 2;  // {parity, valid, tag}
-  localparam int unsigned WordIdxW = 3;
+  localparam int unsigned BlkIdxW = 2;  // 8-byte block within the line
+  localparam int unsigned LineCodeW = LineWords * CodeW;
 
   `IDSCP_PARAM_CHECK(gen_ways_check, (Ways == 1) || (Ways == 2),
                      "idscp_lsu_dcache: DcacheWays must be 1 or 2")
@@ -101,10 +108,11 @@ module idscp_lsu_dcache
                      "idscp_lsu_dcache: lines must be 32 bytes")
 
   typedef struct packed {
-    logic [IdxW-1:0]     set;
-    logic [WordIdxW-1:0] word;
-    logic                way;
-    logic [31:0]         data;
+    logic [IdxW-1:0]    set;
+    logic [BlkIdxW-1:0] blk;
+    logic               way;
+    logic [1:0]         words;  // words of the block written: bit 0 lower, bit 1 upper
+    logic [63:0]        data;
   } wr_entry_t;
 
   typedef enum logic {
@@ -115,17 +123,15 @@ module idscp_lsu_dcache
   // ------------------------------------------------------------------------------------------
   // Address fields
   // ------------------------------------------------------------------------------------------
-  logic [    IdxW-1:0] rd_set;
-  logic [WordIdxW-1:0] rd_word;
-  logic [    IdxW-1:0] lk_set;
-  logic [WordIdxW-1:0] lk_word;
-  logic [    TagW-1:0] lk_tag;
+  logic [   IdxW-1:0] rd_set;
+  logic [   IdxW-1:0] lk_set;
+  logic [BlkIdxW-1:0] lk_blk;
+  logic [   TagW-1:0] lk_tag;
 
-  assign rd_set  = rd_addr_i[LineOffW+:IdxW];
-  assign rd_word = rd_addr_i[2+:WordIdxW];
-  assign lk_set  = lk_addr_i[LineOffW+:IdxW];
-  assign lk_word = lk_addr_i[2+:WordIdxW];
-  assign lk_tag  = lk_addr_i[31-:TagW];
+  assign rd_set = rd_addr_i[LineOffW+:IdxW];
+  assign lk_set = lk_addr_i[LineOffW+:IdxW];
+  assign lk_blk = lk_addr_i[BlockOffW+:BlkIdxW];
+  assign lk_tag = lk_addr_i[31-:TagW];
 
   // ------------------------------------------------------------------------------------------
   // Sweep
@@ -182,28 +188,35 @@ module idscp_lsu_dcache
   wr_entry_t        wr_q;
   wr_entry_t        wr_d;
   wr_entry_t        wr_prev_q;
-  logic      [31:0] st_merged;
-  logic      [38:0] wr_code;
+  logic      [63:0] st_merged;
+  logic      [38:0] wr_code_lo;
+  logic      [38:0] wr_code_hi;
+  logic      [63:0] lk_block;  // hit way's block, corrected and forwarded
 
   always_comb begin
-    for (int unsigned b = 0; b < 4; b++) begin
-      st_merged[8*b+:8] = st_be_i[b] ? st_wdata_i[8*b+:8] : lk_rdata_o[8*b+:8];
+    for (int unsigned b = 0; b < 8; b++) begin
+      st_merged[8*b+:8] = st_be_i[b] ? st_wdata_i[8*b+:8] : lk_block[8*b+:8];
     end
   end
 
+  // A store hit whose touched words have an ECC error does not write the cache (the line is
+  // invalidated and the store goes to memory through the store buffer); the error flags are
+  // late in cycle 1 and only gate the register's valid.
   always_comb begin
     wr_d       = wr_q;
-    wr_valid_d = st_en_i || amo_en_i;
+    wr_valid_d = (st_en_i && !lk_ecc_single_o && !lk_ecc_double_o) || amo_en_i;
     if (st_en_i) begin
-      wr_d.set  = lk_set;
-      wr_d.word = lk_word;
-      wr_d.way  = lk_hit_way_o;
-      wr_d.data = st_merged;
+      wr_d.set   = lk_set;
+      wr_d.blk   = lk_blk;
+      wr_d.way   = lk_hit_way_o;
+      wr_d.words = {|st_be_i[7:4], |st_be_i[3:0]};
+      wr_d.data  = st_merged;
     end else if (amo_en_i) begin
-      wr_d.set  = amo_addr_i[LineOffW+:IdxW];
-      wr_d.word = amo_addr_i[2+:WordIdxW];
-      wr_d.way  = amo_way_i;
-      wr_d.data = amo_data_i;
+      wr_d.set   = amo_addr_i[LineOffW+:IdxW];
+      wr_d.blk   = amo_addr_i[BlockOffW+:BlkIdxW];
+      wr_d.way   = amo_way_i;
+      wr_d.words = amo_addr_i[2] ? 2'b10 : 2'b01;
+      wr_d.data  = {2{amo_data_i}};
     end
   end
 
@@ -218,7 +231,7 @@ module idscp_lsu_dcache
   end
 
   always_ff @(posedge clk_i) begin
-    if (wr_valid_d) begin
+    if (st_en_i || amo_en_i) begin
       wr_q <= wr_d;
     end
     if (wr_valid_q) begin
@@ -226,9 +239,14 @@ module idscp_lsu_dcache
     end
   end
 
-  idscp_secded_39_32_enc u_wr_enc (
-      .data_i(wr_q.data),
-      .code_o(wr_code)
+  idscp_secded_39_32_enc u_wr_enc_lo (
+      .data_i(wr_q.data[31:0]),
+      .code_o(wr_code_lo)
+  );
+
+  idscp_secded_39_32_enc u_wr_enc_hi (
+      .data_i(wr_q.data[63:32]),
+      .code_o(wr_code_hi)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -304,24 +322,26 @@ module idscp_lsu_dcache
   // ------------------------------------------------------------------------------------------
   // Arrays and per-way lookup
   // ------------------------------------------------------------------------------------------
-  logic [     Ways-1:0]       pf_way_hit;
-  logic [     Ways-1:0][31:0] way_word;
-  logic [     Ways-1:0]       way_single;
-  logic [     Ways-1:0]       way_double;
-  logic [     Ways-1:0][ 6:0] way_syndrome;
+  logic [     Ways-1:0]            pf_way_hit;
+  logic [     Ways-1:0][1:0][31:0] way_word;  // per way: lower and upper word of the block
+  logic [     Ways-1:0][1:0]       way_single;
+  logic [     Ways-1:0][1:0]       way_double;
+  logic [     Ways-1:0][1:0][ 6:0] way_syndrome;
 
   // ------------------------------------------------------------------------------------------
   // Error injection: performed once per arm; inj_*_done_o is a registered pulse and the array
   // ignores arm until it falls. A bit past the word inverts nothing.
   // ------------------------------------------------------------------------------------------
-  logic                       inj_tag_fire;
-  logic                       inj_data_fire;
-  logic                       inj_tag_used_q;
-  logic                       inj_data_used_q;
-  logic                       inj_tag_done_q;
-  logic                       inj_data_done_q;
-  logic [TagEntryW-1:0]       inj_tag_flip;
-  logic [    CodeW-1:0]       inj_data_flip;
+  logic                            inj_tag_fire;
+  logic                            inj_data_fire;
+  logic                            inj_tag_used_q;
+  logic                            inj_data_used_q;
+  logic                            inj_tag_done_q;
+  logic                            inj_data_done_q;
+  logic [TagEntryW-1:0]            inj_tag_flip;
+  logic [    CodeW-1:0]            inj_data_flip;
+  logic [LineCodeW-1:0]            fill_code_flip;  // a refill's line: word 0
+  logic [LineCodeW-1:0]            wr_code_flip;  // the write register's lowest written word
 
   assign inj_tag_fire  = inj_tag_i.arm && !inj_tag_used_q && fill_gnt_o;
   assign inj_data_fire = inj_data_i.arm && !inj_data_used_q && (fill_gnt_o || wr_valid_q);
@@ -360,36 +380,49 @@ module idscp_lsu_dcache
   assign inj_tag_done_o  = inj_tag_done_q;
   assign inj_data_done_o = inj_data_done_q;
 
+  // A refill has the port first: the store's word is flipped only when no refill writes.
+  always_comb begin
+    fill_code_flip = '0;
+    wr_code_flip = '0;
+    fill_code_flip[CodeW-1:0] = inj_data_flip;
+    if (!fill_gnt_o) begin
+      wr_code_flip[{wr_q.blk, !wr_q.words[0]}*CodeW+:CodeW] = inj_data_flip;
+    end
+  end
+
+  logic [Ways-1:0] pf_bit;  // prefetched bit of the lookup set, per way
+
   for (genvar w = 0; w < Ways; w++) begin : gen_way
-    logic                            tag_wr_req;
-    logic [     IdxW-1:0]            tag_wr_set;
-    logic [TagEntryW-1:0]            tag_wr_data;
-    logic [TagEntryW-1:0]            tag_rd_data;
-    logic                            fill_this_way;
-    logic [LineWords-1:0][CodeW-1:0] word_code;
-    logic [    CodeW-1:0]            sel_code;
-    logic [         31:0]            dec_data;
-    logic [          6:0]            dec_syndrome;
-    logic                            dec_single;
-    logic                            dec_double;
-    logic                            fwd_wr;
-    logic                            fwd_prev;
+    logic                 tag_wr_req;
+    logic [     IdxW-1:0] tag_wr_set;
+    logic [TagEntryW-1:0] tag_wr_data;
+    logic                 tag_wr_pf;
+    logic                 fill_this_way;
+    logic                 wr_this_way;
+    logic [LineCodeW-1:0] data_wr_data;
+    logic [LineCodeW-1:0] data_wr_mask;
+    logic                 fwd_wr_blk;
+    logic                 fwd_prev_blk;
 
     assign fill_this_way = fill_gnt_o && (fill_way_i == 1'(w));
+    assign wr_this_way   = wr_valid_q && (wr_q.way == 1'(w));
 
     // Tag write: sweep, then invalidation, then refill.
     always_comb begin
       tag_wr_req  = 1'b0;
       tag_wr_set  = fill_set_i;
       tag_wr_data = {^{1'b1, fill_tag_i}, 1'b1, fill_tag_i};
+      tag_wr_pf   = fill_pf_i;
       if (sweep_busy_o) begin
         tag_wr_req  = 1'b1;
         tag_wr_set  = sweep_set_q;
         tag_wr_data = '0;
+        tag_wr_pf   = 1'b0;
       end else if (inv_q[w]) begin
         tag_wr_req  = 1'b1;
         tag_wr_set  = inv_set_q;
         tag_wr_data = '0;
+        tag_wr_pf   = 1'b0;
       end else if (fill_this_way) begin
         tag_wr_req = 1'b1;
       end
@@ -397,178 +430,82 @@ module idscp_lsu_dcache
 
     assign tag_inv_o[w] = !sweep_busy_o && inv_q[w];
 
-    idscp_ram_2p #(
-        .Width(TagEntryW),
-        .Depth(Sets)
-    ) u_tag_ram (
-        .clk_i    (clk_i),
-        .rd_req_i (rd_valid_i),
-        .rd_addr_i(rd_set),
-        .rd_data_o(tag_rd_data),
-        .wr_req_i (tag_wr_req),
-        .wr_addr_i(tag_wr_set),
-        .wr_data_i(tag_wr_data ^ (fill_this_way && !sweep_busy_o && !inv_q[w] ? inj_tag_flip : '0))
-    );
-
-    // Shadow copy of the tags, written with the tags, read by the prefetcher's probe.
-    logic [TagEntryW-1:0] pf_tag_rd_data;
-
-    idscp_ram_2p #(
-        .Width(TagEntryW),
-        .Depth(Sets)
-    ) u_tag_shadow_ram (
-        .clk_i    (clk_i),
-        .rd_req_i (pf_rd_valid_i),
-        .rd_addr_i(pf_rd_set_i),
-        .rd_data_o(pf_tag_rd_data),
-        .wr_req_i (tag_wr_req),
-        .wr_addr_i(tag_wr_set),
-        .wr_data_i(tag_wr_data)
-    );
-
-    // A parity error in the shadow copy counts as a valid line: the probe then drops the
-    // prefetch, which is always safe.
-    assign pf_lk_way_valid_o[w] = pf_tag_rd_data[TagW] || (^pf_tag_rd_data);
-    assign pf_way_hit[w]        = (^pf_tag_rd_data) ||
-                                  (pf_tag_rd_data[TagW] &&
-                                   (pf_tag_rd_data[TagW-1:0] == pf_lk_line_i[LineAddrW-1-:TagW]));
-
-    assign lk_tag_perr_o[w] = (^tag_rd_data) && !lk_inv_ways_q[w];
-    assign lk_way_valid_o[w] = tag_rd_data[TagW] && !(^tag_rd_data) && !lk_inv_ways_q[w];
-    assign lk_way_hit_o[w] = lk_way_valid_o[w] && (tag_rd_data[TagW-1:0] == lk_tag);
-
-    for (genvar k = 0; k < LineWords; k++) begin : gen_word
-      logic             wr_req;
-      logic [ IdxW-1:0] wr_set;
-      logic [CodeW-1:0] wr_data;
-      logic             wr_this_word;
-
-      assign wr_this_word = wr_valid_q && (wr_q.way == 1'(w)) && (wr_q.word == WordIdxW'(k));
-      assign wr_req = fill_this_way || wr_this_word;
-      assign wr_set = fill_this_way ? fill_set_i : wr_q.set;
-      // Injection: word 0 of a refill, else the store's word (a refill has the port first).
-      assign wr_data      = fill_this_way ?
-                            (fill_data_i[k*CodeW+:CodeW] ^ ((k == 0) ? inj_data_flip : '0)) :
-                            (wr_code ^ (fill_gnt_o ? '0 : inj_data_flip));
-
-      idscp_ram_2p #(
-          .Width(CodeW),
-          .Depth(Sets)
-      ) u_data_ram (
-          .clk_i    (clk_i),
-          .rd_req_i (rd_valid_i && (rd_word == WordIdxW'(k))),
-          .rd_addr_i(rd_set),
-          .rd_data_o(word_code[k]),
-          .wr_req_i (wr_req),
-          .wr_addr_i(wr_set),
-          .wr_data_i(wr_data)
-      );
-    end
-
-    assign sel_code = word_code[lk_word];
-
-    idscp_secded_39_32_dec u_dec (
-        .code_i      (sel_code),
-        .data_o      (dec_data),
-        .syndrome_o  (dec_syndrome),
-        .err_single_o(dec_single),
-        .err_double_o(dec_double)
-    );
-
-    // The write register is younger than the word written last cycle.
-    assign fwd_wr   = wr_valid_q && (wr_q.way == 1'(w)) && (wr_q.set == lk_set) &&
-                      (wr_q.word == lk_word);
-    assign fwd_prev = wr_prev_valid_q && (wr_prev_q.way == 1'(w)) &&
-                      (wr_prev_q.set == lk_set) && (wr_prev_q.word == lk_word);
-
+    // Data write: a refill writes all eight codes, the write register the codes of the words it
+    // holds (bit mask).
     always_comb begin
-      way_word[w]     = dec_data;
-      way_single[w]   = dec_single;
-      way_double[w]   = dec_double;
-      way_syndrome[w] = dec_syndrome;
-      if (fwd_wr) begin
-        way_word[w]   = wr_q.data;
-        way_single[w] = 1'b0;
-        way_double[w] = 1'b0;
-      end else if (fwd_prev) begin
-        way_word[w]   = wr_prev_q.data;
-        way_single[w] = 1'b0;
-        way_double[w] = 1'b0;
+      if (fill_this_way) begin
+        data_wr_data = fill_data_i ^ fill_code_flip;
+        data_wr_mask = '1;
+      end else begin
+        data_wr_data = {(LineWords / 2) {wr_code_hi, wr_code_lo}} ^ wr_code_flip;
+        data_wr_mask = '0;
+        data_wr_mask[{wr_q.blk, 1'b0}*CodeW+:CodeW] = {CodeW{wr_q.words[0]}};
+        data_wr_mask[{wr_q.blk, 1'b1}*CodeW+:CodeW] = {CodeW{wr_q.words[1]}};
       end
     end
+
+    // Forwarding: the write register or the block written last cycle, same way, set and block.
+    assign fwd_wr_blk   = wr_valid_q && (wr_q.way == 1'(w)) && (wr_q.set == lk_set) &&
+                          (wr_q.blk == lk_blk);
+    assign fwd_prev_blk = wr_prev_valid_q && (wr_prev_q.way == 1'(w)) &&
+                          (wr_prev_q.set == lk_set) && (wr_prev_q.blk == lk_blk);
+
+    idscp_lsu_dcache_way #(
+        .Sets(Sets)
+    ) u_way (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .rd_valid_i     (rd_valid_i),
+        .rd_set_i       (rd_set),
+        .tag_wr_req_i   (tag_wr_req),
+        .tag_wr_set_i   (tag_wr_set),
+        .tag_wr_data_i  (tag_wr_data),
+        .tag_inj_flip_i ((fill_this_way && !sweep_busy_o && !inv_q[w]) ? inj_tag_flip : '0),
+        .tag_wr_pf_i    (tag_wr_pf),
+        .data_wr_req_i  (fill_this_way || wr_this_way),
+        .data_wr_set_i  (fill_this_way ? fill_set_i : wr_q.set),
+        .data_wr_data_i (data_wr_data),
+        .data_wr_mask_i (data_wr_mask),
+        .pf_rd_valid_i  (pf_rd_valid_i),
+        .pf_rd_set_i    (pf_rd_set_i),
+        .pf_lk_tag_i    (pf_lk_line_i[LineAddrW-1-:TagW]),
+        .pf_way_valid_o (pf_lk_way_valid_o[w]),
+        .pf_way_hit_o   (pf_way_hit[w]),
+        .lk_set_i       (lk_set),
+        .lk_tag_i       (lk_tag),
+        .lk_blk_i       (lk_blk),
+        .lk_inv_i       (lk_inv_ways_q[w]),
+        .lk_tag_perr_o  (lk_tag_perr_o[w]),
+        .lk_way_valid_o (lk_way_valid_o[w]),
+        .lk_way_hit_o   (lk_way_hit_o[w]),
+        .lk_pf_bit_o    (pf_bit[w]),
+        .pf_clear_i     (lk_pf_clear_i && (lk_hit_way_o == 1'(w))),
+        .fwd_wr_i       ({2{fwd_wr_blk}} & wr_q.words),
+        .fwd_wr_data_i  (wr_q.data),
+        .fwd_prev_i     ({2{fwd_prev_blk}} & wr_prev_q.words),
+        .fwd_prev_data_i(wr_prev_q.data),
+        .word_o         (way_word[w]),
+        .single_o       (way_single[w]),
+        .double_o       (way_double[w]),
+        .syndrome_o     (way_syndrome[w])
+    );
   end
 
   assign tag_inv_set_o = inv_set_q;
   assign pf_lk_hit_o   = |pf_way_hit;
 
-  // ------------------------------------------------------------------------------------------
-  // Prefetched-line bits: set by a prefetch refill, cleared by the first demand hit (which
-  // then requests the next prefetch) and by every other write of the tag
-  // ------------------------------------------------------------------------------------------
-  logic [Ways-1:0][Sets-1:0] pf_bit_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pf_bit_q <= '0;
-    end else begin
-      for (int unsigned w = 0; w < Ways; w++) begin
-        if (lk_pf_clear_i && (lk_hit_way_o == 1'(w))) begin
-          pf_bit_q[w][lk_set] <= 1'b0;
-        end
-        if (sweep_busy_o) begin
-          pf_bit_q[w][sweep_set_q] <= 1'b0;
-        end else if (inv_q[w]) begin
-          pf_bit_q[w][inv_set_q] <= 1'b0;
-        end else if (fill_gnt_o && (fill_way_i == 1'(w))) begin
-          pf_bit_q[w][fill_set_i] <= fill_pf_i;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    lk_pf_bit_o = 1'b0;
-    for (int unsigned w = 0; w < Ways; w++) begin
-      if (lk_way_hit_o[w] && pf_bit_q[w][lk_set]) begin
-        lk_pf_bit_o = 1'b1;
-      end
-    end
-  end
+  // The hit line was prefetched and not yet used.
+  assign lk_pf_bit_o   = |(lk_way_hit_o & pf_bit);
 
   // Byte offsets and the bits above the set index are not needed for the arrays.
   logic unused_addr;
-  assign unused_addr = ^{rd_addr_i[31:LineOffW+IdxW], rd_addr_i[1:0], lk_addr_i[1:0],
-                         amo_addr_i[31:LineOffW+IdxW], amo_addr_i[1:0], pf_lk_line_i[IdxW-1:0]};
+  assign unused_addr = ^{rd_addr_i[31:LineOffW+IdxW], rd_addr_i[LineOffW-1:0], lk_addr_i[1:0],
+                         amo_addr_i[31:LineOffW+IdxW], amo_addr_i[1:0]};
 
   // ------------------------------------------------------------------------------------------
   // Way select
   // ------------------------------------------------------------------------------------------
-  assign lk_hit_o = |lk_way_hit_o;
-  assign lk_hit_way_o = (Ways == 2) ? lk_way_hit_o[Ways-1] : 1'b0;
-
-  always_comb begin
-    lk_rdata_o      = '0;
-    lk_ecc_single_o = 1'b0;
-    lk_ecc_double_o = 1'b0;
-    lk_syndrome_o   = '0;
-    for (int unsigned w = 0; w < Ways; w++) begin
-      if (lk_way_hit_o[w]) begin
-        lk_rdata_o      = lk_rdata_o | way_word[w];
-        lk_ecc_single_o = lk_ecc_single_o | way_single[w];
-        lk_ecc_double_o = lk_ecc_double_o | way_double[w];
-        lk_syndrome_o   = lk_syndrome_o | way_syndrome[w];
-      end
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
-  // Assertions
-  // ------------------------------------------------------------------------------------------
-  `IDSCP_ASSERT(StoreAmoExclusive, !(st_en_i && amo_en_i))
-  `IDSCP_ASSERT(StoreNeedsHit, st_en_i |-> lk_hit_o)
-  `IDSCP_ASSERT(FillNotWithWrite, !(fill_gnt_o && wr_valid_q && (wr_q.way == fill_way_i)))
-  `IDSCP_ASSERT(FillGntNeedsReq, fill_gnt_o |-> fill_req_i)
-  // A line is never in two ways: a refill is only allocated after a miss in every way.
+  // A lookup of this cycle (read in cycle 0 outside a sweep).
   logic lk_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -579,6 +516,79 @@ module idscp_lsu_dcache
     end
   end
 
+  assign lk_hit_o = |lk_way_hit_o;
+  assign lk_hit_way_o = (Ways == 2) ? lk_way_hit_o[Ways-1] : 1'b0;
+
+  // The accessed words: both for an 8-byte access, else the word of address bit 2.
+  logic [1:0] acc_words;
+
+  assign acc_words = lk_double_i ? 2'b11 : (lk_addr_i[2] ? 2'b10 : 2'b01);
+
+  always_comb begin
+    lk_block        = '0;
+    lk_ecc_single_o = 1'b0;
+    lk_ecc_double_o = 1'b0;
+    lk_syndrome_o   = '0;
+    for (int unsigned w = 0; w < Ways; w++) begin
+      if (lk_way_hit_o[w]) begin
+        lk_block = lk_block | {way_word[w][1], way_word[w][0]};
+        for (int unsigned k = 0; k < 2; k++) begin
+          if (acc_words[k]) begin
+            lk_ecc_single_o = lk_ecc_single_o | way_single[w][k];
+            lk_ecc_double_o = lk_ecc_double_o | way_double[w][k];
+          end
+        end
+        // The syndrome of the lower accessed word with an error, else of the upper.
+        if (acc_words[0] && (way_single[w][0] || way_double[w][0])) begin
+          lk_syndrome_o = lk_syndrome_o | way_syndrome[w][0];
+        end else if (acc_words[1]) begin
+          lk_syndrome_o = lk_syndrome_o | way_syndrome[w][1];
+        end
+      end
+    end
+  end
+
+  assign lk_rdata_o    = lk_addr_i[2] ? lk_block[63:32] : lk_block[31:0];
+  assign lk_rdata_hi_o = lk_block[63:32];
+
+  // ------------------------------------------------------------------------------------------
+  // LRU bits: one per set (two ways), pointing at the way to replace next. A lookup hit makes
+  // the other way LRU, and so does a refill of a way; the refill's update is the later one when
+  // both address one set. The lookup's update uses the registered set and the tag compare.
+  // ------------------------------------------------------------------------------------------
+  logic [Sets-1:0] lru_q;
+
+  if (Ways == 2) begin : gen_lru
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lru_q <= '0;
+      end else begin
+        if (lk_valid_q && lk_hit_o) begin
+          lru_q[lk_set] <= !lk_hit_way_o;
+        end
+        if (fill_gnt_o) begin
+          lru_q[fill_set_i] <= !fill_way_i;
+        end
+      end
+    end
+    assign lk_lru_way_o    = lru_q[lk_set];
+    assign pf_lk_lru_way_o = lru_q[pf_lk_line_i[IdxW-1:0]];
+  end else begin : gen_no_lru
+    assign lru_q           = '0;
+    assign lk_lru_way_o    = 1'b0;
+    assign pf_lk_lru_way_o = 1'b0;
+    logic unused_lru;
+    assign unused_lru = ^{lru_q, pf_lk_line_i[IdxW-1:0]};
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+  `IDSCP_ASSERT(StoreAmoExclusive, !(st_en_i && amo_en_i))
+  `IDSCP_ASSERT(StoreNeedsHit, st_en_i |-> lk_hit_o)
+  `IDSCP_ASSERT(FillNotWithWrite, !(fill_gnt_o && wr_valid_q && (wr_q.way == fill_way_i)))
+  `IDSCP_ASSERT(FillGntNeedsReq, fill_gnt_o |-> fill_req_i)
+  // A line is never in two ways: a refill is only allocated after a miss in every way.
   `IDSCP_ASSERT(OneWayHits, lk_valid_q |-> $onehot0(lk_way_hit_o))
   `IDSCP_ASSERT_KNOWN(SweepBusyKnown, sweep_busy_o)
   `IDSCP_ASSERT_KNOWN(FillGntKnown, fill_gnt_o)

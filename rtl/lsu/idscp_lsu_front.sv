@@ -47,7 +47,9 @@ module idscp_lsu_front
     output logic [IdxW-1:0] rq_set_o,
     output logic rq_cancel_o,  // cancelled hart, or a hart number out of range
     output logic [3:0] rq_word_be_o,
-    output logic [31:0] rq_word_wdata_o
+    output logic [31:0] rq_word_wdata_o,
+    output logic [7:0] rq_block_be_o,  // byte enables within the 8-byte block
+    output logic [63:0] rq_block_wdata_o  // store data lane-aligned in the block
 );
 
   `include "idscp_assert.svh"
@@ -69,8 +71,9 @@ module idscp_lsu_front
   logic req_resv_ok;
   logic req_resv_hazard;
   logic req_tcm_try;
-  logic [3:0] req_word_be;
-  logic [31:0] req_word_wdata;
+  logic [7:0] req_block_be;
+  logic [63:0] req_block_wdata;
+  logic req_b2b;
   logic [HartW-1:0] req_h;
   logic req_h_ok;
 
@@ -84,8 +87,14 @@ module idscp_lsu_front
   assign req_h = req_h_ok ? HartW'(lsu_req_i.hart) : '0;
   assign req_cancel = !req_h_ok || hart_cancel_i[req_h];
   assign req_resv_ok = resv_valid_i[req_h] && (resv_addr_i[req_h] == lsu_req_i.addr[31:2]);
-  assign req_word_be = word_be(lsu_req_i.addr[1:0], lsu_req_i.size);
-  assign req_word_wdata = word_wdata(lsu_req_i.wdata, lsu_req_i.size);
+  assign req_block_be = block_be(lsu_req_i.addr[2:0], lsu_req_i.size);
+  assign req_block_wdata = block_wdata(lsu_req_i.wdata, lsu_req_i.wdata_hi, lsu_req_i.size);
+
+  // A request of the hart whose previous request is in the request stage may be discarded
+  // (that response may replay, fault or complete a FENCE.I, which the pipeline flushes the
+  // request for; see idscp_lsu_decide): it sends no TCM request, whose write could not be
+  // withdrawn, and replays. The condition is registered state only.
+  assign req_b2b = rq_valid_q && (rq_q.hart == lsu_req_i.hart);
 
   // The request stage's LR or SC of the same hart updates the reservation only at the end of
   // this cycle: a DTCM SC behind it is not sent and replays (wake in the next cycle).
@@ -93,7 +102,7 @@ module idscp_lsu_front
                            ((rq_q.op == LsuLr) || (rq_q.op == LsuSc));
 
   // An SC without its reservation, and atomics outside the DTCM, never reach the TCM.
-  assign req_tcm_try = lsu_req_valid_i && !req_fence && !req_cancel &&
+  assign req_tcm_try = lsu_req_valid_i && !req_fence && !req_cancel && !req_b2b &&
                        ((req_region == RegionItcm) || (req_region == RegionDtcm)) &&
                        (!req_atomic || (req_region == RegionDtcm)) &&
                        ((lsu_req_i.op != LsuSc) || (req_resv_ok && !req_resv_hazard));
@@ -103,8 +112,8 @@ module idscp_lsu_front
     tcm_req_o          = '0;
     tcm_req_o.addr     = lsu_req_i.addr;
     tcm_req_o.we       = (lsu_req_i.op == LsuStore) || (lsu_req_i.op == LsuSc);
-    tcm_req_o.be       = lsu_req_i.addr[2] ? {req_word_be, 4'b0000} : {4'b0000, req_word_be};
-    tcm_req_o.wdata    = {2{req_word_wdata}};
+    tcm_req_o.be       = req_block_be;
+    tcm_req_o.wdata    = req_block_wdata;
     tcm_req_o.amo      = (lsu_req_i.op == LsuAmo) ? lsu_req_i.amo : AmoNone;
     tcm_req_o.src.kind = SrcHart;
     tcm_req_o.src.hart = lsu_req_i.hart;
@@ -144,6 +153,8 @@ module idscp_lsu_front
   assign rq_cancel_o      = !rq_h_ok || hart_cancel_i[rq_h_o];
   assign rq_word_be_o     = word_be(rq_q.addr[1:0], rq_q.size);
   assign rq_word_wdata_o  = word_wdata(rq_q.wdata, rq_q.size);
+  assign rq_block_be_o    = block_be(rq_q.addr[2:0], rq_q.size);
+  assign rq_block_wdata_o = block_wdata(rq_q.wdata, rq_q.wdata_hi, rq_q.size);
   assign rq_valid_o       = rq_valid_q;
   assign rq_o             = rq_q;
   assign rq_region_o      = rq_region_q;

@@ -10,8 +10,7 @@
 // pending fault and FENCE.I completion (also that of an invalidation still running).
 // Reservations take two updates per cycle: from cycle 0 (DTCM stores, SC and AMOs when the TCM
 // grants them) and from cycle 1; breaks by another hart's write apply after the sets. A DTCM
-// write of another TCM port (tcm_wr_snoop_i) breaks every hart's reservation of that word. A
-// refill fault also records whether it was RUSER poison.
+// write of another TCM port (tcm_wr_snoop_i) breaks every hart's reservation of that word.
 module idscp_lsu_hart
   import idscp_pkg::*;
   import idscp_lsu_pkg::*;
@@ -57,6 +56,8 @@ module idscp_lsu_hart
     input logic [Ways-1:0] tag_inv_i,
     input logic [IdxW-1:0] tag_inv_set_i,
     // Pending refill fault
+    input logic ecc_fault_set_i,  // a stuck double-bit error: poison fault for the rq hart
+    input logic [LineAddrW-1:0] ecc_fault_line_i,
     output logic [NumHarts-1:0] fault_pend_o,
     output logic [NumHarts-1:0][LineAddrW-1:0] fault_line_o,
     output logic [NumHarts-1:0] fault_poison_o,  // the fault is a poison
@@ -193,10 +194,12 @@ module idscp_lsu_hart
   logic [NumHarts-1:0]                  rq_seen_h;  // the request stage holds a request of the hart
   logic [NumHarts-1:0]                  woke_err;  // the refill that woke the hart failed
   logic [NumHarts-1:0]                  inv_hit;  // the protected way is being invalidated
+  logic [NumHarts-1:0]                  ecc_set_h;  // stuck ECC error of the hart's request
 
   always_comb begin
     for (int unsigned h = 0; h < NumHarts; h++) begin
       rq_seen_h[h] = rq_seen_i && (rq_hart_i == HartIdW'(h));
+      ecc_set_h[h] = ecc_fault_set_i && rq_seen_h[h] && !cancel_i[h];
       woke_err[h] = mshr_bit(mshr_done_err_i, woke_mshr[h]);
       woke_poison[h] = mshr_bit(mshr_done_poison_i, woke_mshr[h]);
       inv_hit[h] = tag_inv_i[(Ways==2)?prot_way_q[h] : 1'b0] && (tag_inv_set_i == prot_set_q[h]);
@@ -220,7 +223,10 @@ module idscp_lsu_hart
         end else if (prot_valid_q[h]) begin
           prot_cnt_q[h] <= prot_cnt_q[h] - 1'b1;
         end
-        if (woke_by_mshr[h] && !cancel_i[h] && woke_err[h]) begin
+        if (ecc_set_h[h]) begin
+          // Set in the cycle of the hart's own request, which would otherwise clear it.
+          fault_q[h] <= 1'b1;
+        end else if (woke_by_mshr[h] && !cancel_i[h] && woke_err[h]) begin
           fault_q[h] <= 1'b1;
         end else if (rq_seen_h[h] || cancel_i[h]) begin
           fault_q[h] <= 1'b0;
@@ -251,7 +257,12 @@ module idscp_lsu_hart
       if (woke_by_mshr[h]) begin
         prot_set_q[h] <= woke_line[h][IdxW-1:0];
         prot_way_q[h] <= woke_way[h];
-        fault_line_q[h] <= woke_line[h];
+      end
+      if (ecc_set_h[h]) begin
+        fault_line_q[h]   <= ecc_fault_line_i;
+        fault_poison_q[h] <= 1'b1;
+      end else if (woke_by_mshr[h]) begin
+        fault_line_q[h]   <= woke_line[h];
         fault_poison_q[h] <= woke_poison[h];
       end
     end

@@ -10,10 +10,9 @@
 // beat (done_poison_o for poison) or a burst whose RLAST is early or missing (surplus beats are
 // taken and dropped until RLAST; burst_err_o reports it), or without a write when a sweep started
 // meanwhile.
-// Prefetch: each hart has a stream register (pf_req_i loads it with the next line); one stream
-// per cycle, round robin, probes the shadow tags (pf_probe_o, cycle A); in cycle B a line that
-// is absent from the cache, the MSHRs and the store buffer gets a free MSHR and a victim way
-// like a demand miss, and the stream moves on, up to PrefetchDepth lines ahead within the page.
+// Prefetch: per-hart streams (idscp_lsu_pf_stream, loaded by pf_req_i) probe the shadow tags
+// (pf_probe_o, cycle A); in cycle B a line absent from the cache, the MSHRs and the store buffer
+// gets a free MSHR and a victim way like a demand miss (invalid way, else the set's LRU way).
 // The lookup (lk_*) compares the request stage's line with every MSHR from registers. AR
 // requests leave in index order (ar_valid_o / ar_ready_i); beats on r_valid_i are always taken.
 module idscp_lsu_mshr
@@ -60,6 +59,7 @@ module idscp_lsu_mshr
     output logic [LineAddrW-1:0] pf_line_o,  // line in cycle B
     input logic pf_probe_hit_i,
     input logic [Ways-1:0] pf_probe_way_valid_i,
+    input logic pf_probe_lru_way_i,  // LRU way of the probed set
     input logic pf_fill_prev_i,  // a line of that set was
                                  // written in cycle A
     input logic [Ways-1:0] pf_prot_excl_i,  // protected ways of that set
@@ -96,7 +96,6 @@ module idscp_lsu_mshr
   `include "idscp_assert.svh"
 
   localparam int unsigned BeatW = 2;
-  localparam int unsigned PfSelW = (NumHarts > 1) ? $clog2(NumHarts) : 1;
 
   `IDSCP_PARAM_CHECK(gen_num_check, (NumMshr >= 1) && (NumMshr <= 4),
                      "idscp_lsu_mshr: NumMshr must be 1 to 4")
@@ -164,34 +163,9 @@ module idscp_lsu_mshr
   // ------------------------------------------------------------------------------------------
   // Prefetch streams (cycle A): one register per hart, one examined per cycle
   // ------------------------------------------------------------------------------------------
-  logic [ NumHarts-1:0]                pf_valid_q;
-  logic [ NumHarts-1:0][LineAddrW-1:0] pf_line_q;
-  logic [ NumHarts-1:0][          1:0] pf_step_q;
-  logic [ NumHarts-1:0]                pf_gnt;
-  logic [   PfSelW-1:0]                pf_sel;
-  logic                                pf_any;
-  logic [LineAddrW-1:0]                pfa_line;
-  logic [          1:0]                pfa_step;
-  logic                                pfa_dup;
-  logic                                pfa_room;
-  logic                                pfa_probe;
-  logic                                pfa_next;
-
-  assign pf_any = |pf_valid_q;
-
-  idscp_arb_rr #(
-      .N(NumHarts)
-  ) u_pf_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (pf_valid_q),
-      .advance_i(pf_any),
-      .gnt_o    (pf_gnt),
-      .gnt_idx_o(pf_sel)
-  );
-
-  assign pfa_line = pf_line_q[pf_sel];
-  assign pfa_step = pf_step_q[pf_sel];
+  logic [LineAddrW-1:0] pfa_line;
+  logic                 pfa_dup;
+  logic                 pfa_probe;
 
   always_comb begin
     pfa_dup = 1'b0;
@@ -202,48 +176,21 @@ module idscp_lsu_mshr
     end
   end
 
-  // A prefetch needs a free MSHR now (it is allocated in cycle B if one is still free).
-  assign pfa_room = |is_free;
-  assign pfa_probe = pf_any && !pfa_dup && pfa_room && !sweep_start_i;
-  // A stream moves on after a probe, or when its line is already in an MSHR; it stops at
-  // PrefetchDepth lines past the demand line or at the end of the 4 KB page.
-  assign pfa_next  = (pfa_probe || pfa_dup) && (32'(pfa_step) < PrefetchDepth - 1) &&
-                     (pfa_line[PageLineW-1:0] != '1);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pf_valid_q <= '0;
-      pf_step_q  <= '0;
-    end else begin
-      for (int unsigned h = 0; h < NumHarts; h++) begin
-        if (cancel_i[h]) begin
-          // A cancelled (restarted) hart keeps no prefetch stream of its earlier program.
-          pf_valid_q[h] <= 1'b0;
-        end else if (pf_req_i && (pf_hart_i == HartIdW'(h))) begin
-          pf_valid_q[h] <= 1'b1;
-          pf_step_q[h]  <= '0;
-        end else if (sweep_start_i) begin
-          pf_valid_q[h] <= 1'b0;
-        end else if (pf_gnt[h]) begin
-          // Without room the stream waits; otherwise it moves on or ends.
-          pf_valid_q[h] <= pfa_next || !(pfa_probe || pfa_dup);
-          if (pfa_next) begin
-            pf_step_q[h] <= pf_step_q[h] + 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned h = 0; h < NumHarts; h++) begin
-      if (pf_req_i && (pf_hart_i == HartIdW'(h))) begin
-        pf_line_q[h] <= pf_line_i;
-      end else if (pf_gnt[h] && pfa_next) begin
-        pf_line_q[h] <= pf_line_q[h] + 1'b1;
-      end
-    end
-  end
+  idscp_lsu_pf_stream #(
+      .NumHarts(NumHarts)
+  ) u_pf_stream (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .pf_req_i     (pf_req_i),
+      .pf_hart_i    (pf_hart_i),
+      .pf_line_i    (pf_line_i),
+      .line_o       (pfa_line),
+      .dup_i        (pfa_dup),
+      .room_i       (|is_free),
+      .probe_o      (pfa_probe),
+      .sweep_start_i(sweep_start_i),
+      .cancel_i     (cancel_i)
+  );
 
   assign pf_probe_o     = pfa_probe;
   assign pf_probe_set_o = pfa_line[IdxW-1:0];
@@ -261,7 +208,6 @@ module idscp_lsu_mshr
   logic                 pfb_alloc;
   logic [ MshrIdxW-1:0] pfb_idx;
   logic [  NumMshr-1:0] pfb_free;
-  logic                 pf_rr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -295,7 +241,7 @@ module idscp_lsu_mshr
     end
   end
 
-  // Victim: an invalid way first, else the prefetcher's round-robin way.
+  // Victim: an invalid way first, else the set's LRU way.
   always_comb begin
     pfb_cand  = ~pfb_excl;
     pfb_inval = pfb_cand & ~pf_probe_way_valid_i;
@@ -303,8 +249,8 @@ module idscp_lsu_mshr
       pfb_way = 1'b0;
     end else if (|pfb_inval) begin
       pfb_way = !pfb_inval[0];
-    end else if (pfb_cand[(Ways==2)?pf_rr_q : 1'b0]) begin
-      pfb_way = pf_rr_q;
+    end else if (pfb_cand[(Ways==2)?pf_probe_lru_way_i : 1'b0]) begin
+      pfb_way = pf_probe_lru_way_i;
     end else begin
       pfb_way = !pfb_cand[0];
     end
@@ -325,14 +271,6 @@ module idscp_lsu_mshr
   // The probe is void if a line of its set was written while it read (cycle A).
   assign pfb_alloc = pfb_valid_q && !pf_probe_hit_i && !pf_fill_prev_i && !pfb_dup &&
                      !pf_stbuf_hit_i && (|pfb_cand) && (|pfb_free) && !sweep_start_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pf_rr_q <= 1'b0;
-    end else if (pfb_alloc) begin
-      pf_rr_q <= !pf_rr_q;
-    end
-  end
 
   assign pf_line_o = pfb_line_q;
 
@@ -616,7 +554,6 @@ module idscp_lsu_mshr
   `IDSCP_ASSERT(BeatForFillingMshr, r_valid_i |-> (r_idx_ok && (state_q[r_idx] == MshrFill)))
   `IDSCP_ASSERT(ArGrantOneHot, $onehot0(ar_gnt))
   `IDSCP_ASSERT(WrGrantOneHot, $onehot0(wr_gnt))
-  `IDSCP_ASSERT(PfGrantOneHot, $onehot0(pf_gnt))
   `IDSCP_ASSERT(FillGntNeedsReq, fill_gnt_i |-> fill_req_o)
   `IDSCP_ASSERT(AllocSbWaitValid, alloc_i |-> ((alloc_sb_wait_i & ~sb_valid_i) == '0))
   `IDSCP_ASSERT_KNOWN(ArValidKnown, ar_valid_o)

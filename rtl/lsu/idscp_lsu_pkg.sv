@@ -57,6 +57,34 @@ package idscp_lsu_pkg;
     WaitFenceI   = 4'd7   // the instruction cache invalidation engine is idle
   } lsu_wait_e;
 
+  // Cycle-1 decision of idscp_lsu_decide: the response, the wait of a replayed hart and the
+  // enables of the side effects (MSHR index in two bits: at most four MSHRs).
+  typedef struct packed {
+    logic        replay;
+    logic        fault;
+    logic        poison;
+    logic [31:0] rdata;
+    logic [31:0] rdata_hi;     // LsuSizeDouble loads: the upper word
+    logic        hit_load;     // a memory-window hit of a load, LR or AMO completes
+    logic        wait_set;
+    lsu_wait_e   wait_reason;
+    logic [1:0]  wait_mshr;
+    logic        st_stbuf;     // the store enters the store buffer
+    logic        dc_st_en;     // the store hit loads the cache write register
+    logic        ms_alloc;
+    logic        ms_way;       // victim way of the allocation
+    logic        dc_pf_clear;
+    logic        ms_pf_req;
+    logic        un_start;
+    logic        un_consume;
+    logic        resv1_set;
+    logic        resv1_clear;
+    logic        resv1_write;
+    logic        fi_start;
+    logic        fi_clear;
+    logic        amo_start;
+  } lsu_dec_t;
+
   typedef enum logic [1:0] {
     MshrFree  = 2'd0,  // unused
     MshrAr    = 2'd1,  // read address waiting for the AXI4 port
@@ -77,6 +105,31 @@ package idscp_lsu_pkg;
     FenceIReq  = 2'd1,  // pulse the request
     FenceIWait = 2'd2   // wait for the instruction cache to finish
   } lsu_fencei_state_e;
+
+  // Byte enables of an access within its 8-byte block (all eight for LsuSizeDouble).
+  function automatic logic [7:0] block_be(logic [2:0] offs, lsu_size_e size);
+    logic [7:0] be;
+    unique case (size)
+      LsuSizeByte: be = 8'b0000_0001 << offs;
+      LsuSizeHalf: be = 8'b0000_0011 << {offs[2:1], 1'b0};
+      LsuSizeWord: be = offs[2] ? StrbUpperWord : StrbLowerWord;
+      default:     be = 8'hFF;
+    endcase
+    return be;
+  endfunction
+
+  // Store data lane-aligned in the 8-byte block: both words of an 8-byte store, else the data
+  // replicated over the lanes of its word in both words.
+  function automatic logic [63:0] block_wdata(logic [31:0] wdata, logic [31:0] wdata_hi,
+                                              lsu_size_e size);
+    logic [31:0] lanes;
+    unique case (size)
+      LsuSizeByte: lanes = {4{wdata[7:0]}};
+      LsuSizeHalf: lanes = {2{wdata[15:0]}};
+      default:     lanes = wdata;
+    endcase
+    return (size == LsuSizeDouble) ? {wdata_hi, wdata} : {2{lanes}};
+  endfunction
 
   // Byte enables of an access within its 32-bit word.
   function automatic logic [3:0] word_be(logic [1:0] offs, lsu_size_e size);

@@ -1,15 +1,19 @@
 // Load-store unit uncached accesses.
 //
 // One slot per hart for a device-window (AXI4 single beat, ID class IdClassCmpUncached with the
-// hart as index, AxCACHE device, the access size) or peripheral (register bus) access. start_i
-// (end of the request's cycle 1) captures the access; the slot waits for the AXI4 port (AR, or
-// AW with W) or the register bus, then for the response, and holds the result (32-bit word of
-// the access, error) until the hart's replay consumes it (consume_i) or another device or
-// peripheral request of the hart drops it; requests to other regions keep it. The register bus
-// has one request outstanding: the request is loaded into an output register, held until
-// accepted, and the response comes one or more cycles later. A cancel frees a slot that has not
-// been sent, or marks a sent one to drop its response. The lookup (lk_*) reports the slot of the
-// request stage's hart and whether its held result matches the replayed access.
+// hart as index, AxCACHE device, the access size, 8 bytes for LsuSizeDouble) or peripheral
+// (register bus, 32 bits) access. start_i (end of the request's cycle 1) captures the access;
+// the slot waits for the AXI4 port (AR, or AW with W) or the register bus, then for the
+// response, and holds the result (the 8-byte block of the access, error) until the hart's
+// replay consumes it (consume_i). Another device or peripheral request of the hart moves a held
+// result into the hart's parked register (one per hart), which keeps it for the replay of that
+// access (an interrupt handler's own device accesses come between); the parked result is
+// replaced only by a younger one and dropped by a cancel. Requests to other regions keep both.
+// The register bus has one request outstanding: the request is loaded into an output register,
+// held until accepted, and the response comes one or more cycles later. A cancel frees a slot
+// that has not been sent, or marks a sent one to drop its response. The lookup (lk_*) reports
+// the slot of the request stage's hart and whether its held or parked result is the result of
+// the replayed access (same operation, address, size and store data).
 module idscp_lsu_unc
   import idscp_pkg::*;
   import idscp_axi_pkg::*;
@@ -29,7 +33,7 @@ module idscp_lsu_unc
     input logic start_we_i,
     input logic [31:0] start_addr_i,
     input lsu_size_e start_size_i,
-    input logic [31:0] start_wdata_i,  // replicated over the byte lanes
+    input logic [63:0] start_wdata_i,  // lane-aligned in the 8-byte block
     input logic start_priv_i,
     input logic consume_i,  // the request stage's hart takes its result
     input logic [NumHarts-1:0] cancel_i,
@@ -40,10 +44,11 @@ module idscp_lsu_unc
     input logic lk_we_i,
     input logic [31:0] lk_addr_i,
     input lsu_size_e lk_size_i,
-    input logic [31:0] lk_wdata_i,  // replicated like start_wdata_i
-    output logic lk_held_match_o,  // a held result of this very access
+    input logic [63:0] lk_wdata_i,  // lane-aligned like start_wdata_i
+    output logic lk_held_match_o,  // a held or parked result of this very access
     output logic lk_busy_o,  // the slot is in use and not held
-    output logic [31:0] lk_rdata_o,  // held word
+    output logic [31:0] lk_rdata_o,  // held word of the access
+    output logic [31:0] lk_rdata_hi_o,  // held upper word of the block
     output logic lk_err_o,  // held error
     output logic lk_poison_o,  // held RUSER poison of a device read
     // Per-hart status
@@ -83,9 +88,9 @@ module idscp_lsu_unc
   logic           [NumHarts-1:0]       we_q;
   logic           [NumHarts-1:0][31:0] addr_q;
   lsu_size_e      [NumHarts-1:0]       size_q;
-  logic           [NumHarts-1:0][31:0] wdata_q;
+  logic           [NumHarts-1:0][63:0] wdata_q;
   logic           [NumHarts-1:0]       priv_q;
-  logic           [NumHarts-1:0][31:0] rdata_q;
+  logic           [NumHarts-1:0][63:0] rdata_q;
   logic           [NumHarts-1:0]       err_q;
   logic           [NumHarts-1:0]       poison_q;
 
@@ -180,9 +185,8 @@ module idscp_lsu_unc
     wr_aw_o.burst = BurstIncr;
     wr_aw_o.cache = CacheDevice;
     wr_aw_o.prot = {2'b00, priv_q[wr_hart]};
-    wr_w_o.data = {2{wdata_q[wr_hart]}};
-    wr_w_o.strb = addr_q[wr_hart][2] ? {word_be(addr_q[wr_hart][1:0], size_q[wr_hart]), 4'b0000} :
-        {4'b0000, word_be(addr_q[wr_hart][1:0], size_q[wr_hart])};
+    wr_w_o.data = wdata_q[wr_hart];
+    wr_w_o.strb = block_be(addr_q[wr_hart][2:0], size_q[wr_hart]);
     wr_w_o.last = 1'b1;
   end
 
@@ -213,7 +217,7 @@ module idscp_lsu_unc
       reg_req_o.addr     <= {addr_q[reg_hart][31:2], 2'b00};
       reg_req_o.we       <= we_q[reg_hart];
       reg_req_o.be       <= word_be(addr_q[reg_hart][1:0], size_q[reg_hart]);
-      reg_req_o.wdata    <= wdata_q[reg_hart];
+      reg_req_o.wdata    <= wdata_q[reg_hart][31:0];
       reg_req_o.src.kind <= SrcHart;
       reg_req_o.src.hart <= HartIdW'(reg_hart);
     end
@@ -224,6 +228,11 @@ module idscp_lsu_unc
   // ------------------------------------------------------------------------------------------
   // Slot state
   // ------------------------------------------------------------------------------------------
+  logic [HartW-1:0] lk_h;
+  logic             lk_ok;
+  logic             slot_match;  // the held result is that of the request stage's access
+  logic             park_match;  // the parked result is (and the held one is not)
+
   logic [HartW-1:0] r_hart;
   logic [HartW-1:0] b_hart;
   logic             r_err;
@@ -272,17 +281,17 @@ module idscp_lsu_unc
             state_d[h] = UncDrop;
           end
         end
-        // UncHeld: result waiting for the replay; a new start replaces it, and the hart's next
-        // device or peripheral request frees the slot whether it takes the result (consume_i)
-        // or not. Requests to other regions keep it: an interrupt taken between the first
-        // issue and the replay runs its handler first, and the replay must still find the
-        // result of the access already performed.
+        // UncHeld: result waiting for the replay; the hart's next device or peripheral request
+        // frees the slot: it takes the result (consume_i), or the result moves to the parked
+        // register (see park_*) and a new start captures the new access. Requests to other
+        // regions keep it.
         UncHeld: begin
           if (cancel_i[h]) begin
             state_d[h] = UncIdle;
           end else if (is_start) begin
             state_d[h] = UncPend;
-          end else if (lk_valid_i && lk_uncached_i && (lk_hart_i == HartIdW'(h))) begin
+          end else if (lk_valid_i && lk_uncached_i && (lk_hart_i == HartIdW'(h)) &&
+                       !park_match) begin
             state_d[h] = UncIdle;
           end
         end
@@ -326,7 +335,7 @@ module idscp_lsu_unc
         priv_q[h]  <= start_priv_i;
       end
       if (r_here) begin
-        rdata_q[h]  <= addr_q[h][2] ? r_i.data[63:32] : r_i.data[31:0];
+        rdata_q[h]  <= r_i.data;
         err_q[h]    <= r_err;
         poison_q[h] <= r_i.user[RUserPoison];
       end else if (b_here) begin
@@ -334,7 +343,7 @@ module idscp_lsu_unc
         err_q[h]    <= b_err;
         poison_q[h] <= 1'b0;
       end else if (reg_here) begin
-        rdata_q[h]  <= reg_rsp_i.rdata;
+        rdata_q[h]  <= {2{reg_rsp_i.rdata}};
         err_q[h]    <= reg_rsp_i.err;
         poison_q[h] <= 1'b0;
       end
@@ -342,24 +351,88 @@ module idscp_lsu_unc
   end
 
   // ------------------------------------------------------------------------------------------
-  // Lookup and status
+  // Lookup
   // ------------------------------------------------------------------------------------------
-  logic [HartW-1:0] lk_h;
-  logic             lk_ok;
-  logic             lk_data_ok;
 
   // The index is forced to 0 for a hart number past NumHarts, and lk_ok masks the result.
   assign lk_ok = (32'(lk_hart_i) < NumHarts);
-  assign lk_h = lk_ok ? HartW'(lk_hart_i) : '0;
+  assign lk_h  = lk_ok ? HartW'(lk_hart_i) : '0;
+
+  // ------------------------------------------------------------------------------------------
+  // Parked results: an interrupt taken between an uncached access and its replay runs its
+  // handler first, whose own device or peripheral accesses use the slot; the held result of the
+  // interrupted access waits here for the replay after the handler returns, so that access is
+  // performed exactly once. One level: a second parked result replaces the first.
+  // ------------------------------------------------------------------------------------------
+  logic      [NumHarts-1:0]       park_valid_q;
+  logic      [NumHarts-1:0]       park_we_q;
+  logic      [NumHarts-1:0][31:0] park_addr_q;
+  lsu_size_e [NumHarts-1:0]       park_size_q;
+  logic      [NumHarts-1:0][63:0] park_wdata_q;
+  logic      [NumHarts-1:0][63:0] park_rdata_q;
+  logic      [NumHarts-1:0]       park_err_q;
+  logic      [NumHarts-1:0]       park_poison_q;
+  logic      [NumHarts-1:0]       park_load;  // the held result moves to the parked register
+
+  always_comb begin
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      park_load[h] = lk_valid_i && lk_uncached_i && lk_ok && (lk_h == HartW'(h)) &&
+                     (state_q[h] == UncHeld) && !slot_match && !park_match && !cancel_i[h];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_valid_q <= '0;
+    end else begin
+      for (int unsigned h = 0; h < NumHarts; h++) begin
+        if (cancel_i[h]) begin
+          park_valid_q[h] <= 1'b0;
+        end else if (park_load[h]) begin
+          park_valid_q[h] <= 1'b1;
+        end else if (consume_i && park_match && (lk_h == HartW'(h))) begin
+          park_valid_q[h] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      if (park_load[h]) begin
+        park_we_q[h]     <= we_q[h];
+        park_addr_q[h]   <= addr_q[h];
+        park_size_q[h]   <= size_q[h];
+        park_wdata_q[h]  <= wdata_q[h];
+        park_rdata_q[h]  <= rdata_q[h];
+        park_err_q[h]    <= err_q[h];
+        park_poison_q[h] <= poison_q[h];
+      end
+    end
+  end
+
   // A store matches only with the same data: a second store of other data is a new access.
-  assign lk_data_ok = !lk_we_i || (wdata_q[lk_h] == lk_wdata_i);
-  assign lk_held_match_o = lk_ok && (state_q[lk_h] == UncHeld) && (we_q[lk_h] == lk_we_i) &&
-                           (addr_q[lk_h] == lk_addr_i) && (size_q[lk_h] == lk_size_i) &&
-                           lk_data_ok;
+  assign slot_match = lk_ok && (state_q[lk_h] == UncHeld) && (we_q[lk_h] == lk_we_i) &&
+                      (addr_q[lk_h] == lk_addr_i) && (size_q[lk_h] == lk_size_i) &&
+                      (!lk_we_i || (wdata_q[lk_h] == lk_wdata_i));
+  assign park_match = lk_ok && park_valid_q[lk_h] && !slot_match &&
+                      (park_we_q[lk_h] == lk_we_i) && (park_addr_q[lk_h] == lk_addr_i) &&
+                      (park_size_q[lk_h] == lk_size_i) &&
+                      (!lk_we_i || (park_wdata_q[lk_h] == lk_wdata_i));
+
+  logic [63:0] lk_block;
+
+  assign lk_held_match_o = slot_match || park_match;
   assign lk_busy_o = lk_ok && (state_q[lk_h] != UncIdle) && (state_q[lk_h] != UncHeld);
-  assign lk_rdata_o = rdata_q[lk_h];
-  assign lk_err_o = err_q[lk_h];
-  assign lk_poison_o = poison_q[lk_h];
+  assign lk_block = slot_match ? rdata_q[lk_h] : park_rdata_q[lk_h];
+  assign lk_rdata_o = lk_addr_i[2] ? lk_block[63:32] : lk_block[31:0];
+  assign lk_rdata_hi_o = lk_block[63:32];
+  assign lk_err_o = slot_match ? err_q[lk_h] : park_err_q[lk_h];
+  assign lk_poison_o = slot_match ? poison_q[lk_h] : park_poison_q[lk_h];
+
+  // ------------------------------------------------------------------------------------------
+  // Status
+  // ------------------------------------------------------------------------------------------
 
   always_comb begin
     for (int unsigned h = 0; h < NumHarts; h++) begin
