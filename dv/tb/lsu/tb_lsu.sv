@@ -6,8 +6,9 @@
 // response against lsu_model. Error events go to the error-event scoreboard.
 // Tests: lsu_random, lsu_conflict, lsu_errors, lsu_stream (+ops=<n> per hart); directed:
 // lsu_unc_repeat, lsu_store_pressure, lsu_store_order, lsu_cancel, lsu_inject, lsu_burst,
-// lsu_snoop, lsu_mgr, lsu_ecc_store, lsu_unc_irq, lsu_pf_victim, lsu_sb_merge (one file each,
-// test_lsu_<name>.sv).
+// lsu_snoop, lsu_mgr, lsu_ecc_store, lsu_unc_irq, lsu_pf_victim, lsu_sb_merge, lsu_unc_handler,
+// lsu_ecc_stuck, lsu_sb_perr_window, lsu_b2b_discard, lsu_zilsd, lsu_lru, lsu_ecc_stress (one
+// file each, test_lsu_<name>.sv).
 module tb_lsu #(
     parameter int unsigned Config = 0
 );
@@ -293,6 +294,8 @@ module tb_lsu #(
   longint unsigned cyc = 0;
   lsu_req_t hart_op[4][$];  // remaining operations per hart
   bit hart_wait[4];  // replayed, waiting for the wake
+  bit flush_now[4];  // answered fault or FENCE.I completion in this cycle: not issued
+  bit flush_cand[4];
   longint unsigned wait_since[4];
   int unsigned replays = 0;
   int unsigned n_cancelled = 0;
@@ -413,6 +416,9 @@ module tb_lsu #(
         hart_wait[issued_hart]  = 1'b1;
         wait_since[issued_hart] = cyc;
       end else begin
+        // A fault or a FENCE.I completion flushes the hart's next request in the pipeline, and
+        // the unit discards one sent in this cycle: the hart is not issued in this cycle.
+        if (lsu_rsp.fault || issued_req.op == LsuFenceI) flush_now[issued_hart] = 1'b1;
         check_done(issued_hart, issued_req);
       end
     end else begin
@@ -438,12 +444,16 @@ module tb_lsu #(
     end
     issued = 1'b0;
     lsu_req_valid = 1'b0;
+    flush_cand = flush_now;
+    flush_now = '{default: 1'b0};
     // Cancel levels requested by a test take effect with this cycle's request.
     for (int h = 0; h < NumHarts; h++) hart_cancel[h] = cancel_set[h];
     if ($urandom_range(99) < issue_pct) begin
       int cand[$];
       for (int h = 0; h < NumHarts; h++) begin
-        if (!hart_wait[h] && !hart_hold[h] && hart_op[h].size() > 0) cand.push_back(h);
+        if (!hart_wait[h] && !hart_hold[h] && !flush_cand[h] && hart_op[h].size() > 0) begin
+          cand.push_back(h);
+        end
       end
       if (cand.size() > 0) begin
         issued_hart = cand[$urandom_range(cand.size()-1)];
@@ -548,6 +558,13 @@ module tb_lsu #(
   `include "test_lsu_unc_irq.sv"
   `include "test_lsu_pf_victim.sv"
   `include "test_lsu_sb_merge.sv"
+  `include "test_lsu_unc_handler.sv"
+  `include "test_lsu_ecc_stuck.sv"
+  `include "test_lsu_sb_perr_window.sv"
+  `include "test_lsu_b2b_discard.sv"
+  `include "test_lsu_zilsd.sv"
+  `include "test_lsu_lru.sv"
+  `include "test_lsu_ecc_stress.sv"
 
   initial begin
     string test_name;
@@ -605,6 +622,13 @@ module tb_lsu #(
       "lsu_unc_irq":        test_lsu_unc_irq();
       "lsu_pf_victim":      test_lsu_pf_victim();
       "lsu_sb_merge":       test_lsu_sb_merge();
+      "lsu_unc_handler":    test_lsu_unc_handler();
+      "lsu_ecc_stuck":      test_lsu_ecc_stuck();
+      "lsu_sb_perr_window": test_lsu_sb_perr_window();
+      "lsu_b2b_discard":    test_lsu_b2b_discard();
+      "lsu_zilsd":          test_lsu_zilsd();
+      "lsu_lru":            test_lsu_lru();
+      "lsu_ecc_stress":     test_lsu_ecc_stress();
       default:              run_test(test_name, ops);
     endcase
     err_sb.final_check();
