@@ -60,11 +60,12 @@ Limitations found in review and by the tests
   corrected single-bit error returned stale data (``d581d12d`` read where ``cafe0000`` had been
   stored). The directed and random test ``lsu_ecc_store`` does not reproduce it and a reading of
   the RTL found no gap; the report stays open until its stimulus is known.
-* Load-store unit: an uncached device or register load interrupted before its replay takes its
-  held result, unless the interrupt handler itself makes a device or register access, which
-  drops the held result, so the interrupted load is performed again.
-* Replacement in both caches is not LRU, and instruction-cache refills of different lines of
-  one set serialize.
+* Load-store unit: one parked uncached result per hart: an uncached access interrupted before
+  its replay, whose handler is itself interrupted in an uncached access (nested interrupts), is
+  performed again. A parked result whose access is never replayed is taken by the hart's next
+  equal access.
+* Replacement in the instruction cache is not LRU, and instruction-cache refills of different
+  lines of one set serialize.
 * Compute front end, from the design review, not yet fixed: the branch history is not restored
   on a writeback redirect, BTB entries are not invalidated on FENCE.I or hart reset, and the
   return stack is updated before commit. A fix of all three passed its directed test but made
@@ -85,10 +86,16 @@ Limitations found in review and by the tests
   withdrawn; the time-out covers only the wait for its response.
 * TCM: an upset caught in the held write of a bank replaces the error event of the access behind
   it in the same cycle, so that event is not logged.
-* Data cache: a double-bit error that stays in the RAM (stuck cells) makes the access refetch
-  and log a correctable record on every try; the hart makes no progress.
-* Data cache: a store lost to a store-buffer parity error stays visible to loads until the sweep
-  that follows it ends.
+* Data cache: a store lost to a store-buffer parity error is visible to loads answered before
+  the entry is dropped (from the store's cache write on); loads answered from the drop's error
+  event on replay until the invalidation sweep has ended.
+* Load-store unit timing: the response's ``replay`` is the last gate after the SECDED decoder's
+  double-bit flag of a load hit, so the pipeline's retire decision still follows the data RAM
+  and the decoder (every other response bit and every side-effect enable is decided from
+  registered state and the tag compare). Not synthesized since.
+* Load-store unit: a TCM access sent in the cycle after an access of the same hart (back to
+  back) is not sent to the TCM and replays with a wake in the next cycle, so that a request the
+  unit must discard has no TCM side effect; back-to-back TCM accesses of one hart cost a replay.
 * A compute-hart store to ITCM addresses 0x0 to 0x1C was seen by the load-store unit's testbench
   to raise no firewall event; not investigated.
 * The watchdog's refused accesses are logged twice: by the crossbar (``ErrSrcPeriph``) and by the
@@ -101,7 +108,6 @@ Limitations found in review and by the tests
   access unanswered; the integration guide asks for the core reset with it.
 * AXI4 manager: the clients with response buffers (control core, debug module) are limited to
   single-beat accesses, and their responses take one more cycle.
-* ``rtl/lsu/idscp_lsu.sv`` is about 850 lines, past the coding standard's 600.
 * The corner case "poison arriving for a load that a mispredict is flushing" cannot occur: a
   wrong-path load never reaches the memory system (branches resolve in EX, loads issue in MEM
   behind them). ``top_err_wrongpath`` arms poison for a load on a mispredicted path and checks

@@ -19,9 +19,9 @@ file                     contents
 idscp_lsu_pkg.sv         unit-local types: wait reasons, error-event indices, store-buffer and
                          MSHR request structs, helper functions (lane formatting, alignment)
 idscp_lsu_amo.sv         32-bit AMO arithmetic for memory-window AMOs (combinational)
-idscp_lsu_dcache.sv      tag, shadow-tag and data arrays, hit/ECC/parity check, write port
-                         scheduling, write-pipeline forwarding, prefetched-line bits,
-                         invalidation sweep
+idscp_lsu_dcache.sv      tag, shadow-tag and line-wide data arrays, hit/ECC/parity check, write
+                         port scheduling, write-pipeline forwarding, LRU bits, prefetched-line
+                         bits, invalidation sweep
 idscp_lsu_mshr.sv        MSHRs: refill bursts, fill buffers, completion; per-hart prefetch
                          streams and their allocation
 idscp_lsu_stbuf.sv       merging store buffer and its AXI4 write path
@@ -29,12 +29,15 @@ idscp_lsu_unc.sv         per-hart uncached accesses (device window on AXI4, regi
 idscp_lsu_axi.sv         AXI4 port: output registers, arbitration of the sources, R/B routing
 idscp_lsu_hart.sv        per-hart wait/wake, reservations, eviction protection, refill fault,
                          FENCE.I engine, idle
-idscp_lsu_decide.sv      cycle-1 decision (combinational): response, wait reason, enables of
-                         every side effect, victim way
+idscp_lsu_decide.sv      cycle-1 decision (combinational, from registered state and the tag
+                         compare): response, wait reason, enables of every side effect, victim
+                         way
+idscp_lsu_resp.sv        the late double-error replay, the response, the discard of a request
+                         after a replay or fault, the stuck-error record, AMO stage, store-buffer
+                         write select, cache invalidation and error events
 idscp_lsu_front.sv       cycle 0 (region decode, DTCM SC reservation check, TCM request) and
                          the request-stage registers
-idscp_lsu.sv             top: submodules, store-buffer write select, AMO stage, response,
-                         idle, cache error events
+idscp_lsu.sv             top: submodules, DTCM reservation updates, idle
 =======================  =====================================================================
 
 Parameters
@@ -61,7 +64,10 @@ Ports
 Pipeline (load-store port)
   ``lsu_req_valid_i``, ``lsu_req_i`` (``lsu_req_t``): at most one request per cycle, always
   accepted, driven from the registers of the pipeline's memory stage. ``lsu_rsp_valid_o``,
-  ``lsu_rsp_o`` (``lsu_rsp_t``): exactly one cycle after the request, for every request.
+  ``lsu_rsp_o`` (``lsu_rsp_t``): exactly one cycle after the request, for every request;
+  ``rdata_hi`` carries the upper word of an 8-byte load (see `Requests of 8 bytes (Zilsd)`_).
+  A request of a hart in the cycle of a replay, fault or FENCE.I-completion response to that
+  hart is discarded (see `Request after a replay or fault`_).
   ``lsu_wake_o[NumHarts]``: a one-cycle pulse per hart; after a ``replay`` the hart is re-issued
   once its bit has pulsed. The wake of a hart comes at the earliest in the cycle after the replay
   response.
@@ -152,13 +158,14 @@ Request timing
 =======  ======================================================================================
 cycle    work
 =======  ======================================================================================
-0        region decode; tag RAMs (all ways) and the addressed data-word RAM (all ways) read
+0        region decode; tag RAMs (all ways) and the data RAMs (the whole line, all ways) read
          from ``lsu_req_i``; TCM request; the request is registered (request stage ``rq_``)
-1        tag compare and parity, SECDED decode of each way's word, way select, forwarding from
-         the cache write pipeline, decisions (hit, merge, allocate, replay reason), alignment
-         and sign extension, response; store-buffer write, MSHR allocation, reservation update
-         and cache write data registered at the end of the cycle
-2        cache data write of a store (SECDED encode of the merged word, RAM write); AMO
+1        tag compare and parity, SECDED decode of both words of the addressed 8-byte block of
+         each way, way select, forwarding from the cache write pipeline, decisions (hit, merge,
+         allocate, replay reason), alignment and sign extension, response; store-buffer write,
+         MSHR allocation, reservation update and cache write data registered at the end of the
+         cycle
+2        cache data write of a store (SECDED encode of the merged words, masked RAM write); AMO
          arithmetic, then AMO write data registered
 3        cache data write of an AMO
 =======  ======================================================================================
@@ -166,7 +173,11 @@ cycle    work
 The longest path of cycle 1 is the data RAM read, the SECDED decoder, the way multiplexer, the
 forwarding multiplexer, the byte alignment and sign extension. The tag compare and the MSHR and
 store-buffer compares run in parallel with the decoder from registered addresses. Decisions use
-only registered state and the tag compare.
+only registered state and the tag compare: no enable of a side effect and no response bit waits
+for the SECDED decode, with one exception, the double-error replay below, which enters the
+response's ``replay`` as its last gate. The decode's error flags otherwise only enter registers
+(the write register's valid, the invalidation, the AMO's no-write flag, the wait, the error
+event).
 
 Data cache
 ----------
@@ -174,38 +185,62 @@ Data cache
 ``DcacheBytes`` in ``DcacheWays`` ways of 32-byte lines (server-main 256 sets x 2 ways,
 bringup-min 32 sets x 1 way). Write-through, no write-allocate.
 
-Arrays (``idscp_ram_2p``, one read and one write port):
+Arrays (one read and one write port each):
 
-* tag RAM per way: ``{parity, valid, tag}``, tag = address bits 31 down to the set index; even
-  parity over valid and tag;
-* data RAMs per way and per word of the line (8 per way): 39-bit SECDED codes
-  (``idscp_secded_39_32_*``), so that a refill writes a whole line in one cycle and a store one
-  word without a write mask. A lookup reads only the addressed word's RAM of each way;
+* tag RAM per way (``idscp_ram_2p``): ``{parity, valid, tag}``, tag = address bits 31 down to
+  the set index; even parity over valid and tag;
+* data RAM per way (``idscp_ram_2p_mask``, a bit write mask): one line per set, its eight
+  39-bit SECDED codes (``idscp_secded_39_32_*``) side by side (312 bits), so that a refill
+  writes a whole line in one cycle (all mask bits) and a store or AMO the codes of the words it
+  writes (mask bits of those words only). A lookup reads the whole line of each way and decodes
+  both words of the addressed 8-byte block;
 * a shadow copy of each tag RAM, written with the tags, read only by the prefetcher's probe (a
   second tag read port without stealing cycles from the pipeline);
 * a prefetched-line bit per set and way in flops (reset): set when a prefetch refill writes
   the line, cleared by the first demand hit and by any other write of that tag.
 
 A refill writes the eight words and the tag of the victim way in one cycle, so a line is never
-seen half written. Replacement: an invalid (or parity-failing) way first, else a round-robin
-bit advanced at every allocation; ways that are the victim of another active refill of the same
-set, or that are protected, are excluded; when no way is left the access replays until an MSHR
-completes or a protection ends.
+seen half written. Replacement is least recently used: one LRU bit per set (flops, reset to way
+0), which points away from a way at every lookup hit in it (load, store, LR, SC, AMO, in the
+lookup's cycle 1) and at every refill of it; the refill's update wins when both address one set
+in a cycle. The victim is an invalid (or parity-failing) way first, else the LRU way; ways that
+are the victim of another active refill of the same set, or that are protected, are excluded;
+when no way is left the access replays until an MSHR completes or a protection ends. Demand
+misses and prefetches use the same rule (the prefetch reads the LRU bit of its set in its cycle
+B).
 
-Stores: a store hit merges its bytes into the corrected word in cycle 1 (registered), the word is
-encoded and written in cycle 2. Loads issued in the two cycles before the RAM holds the new value
-take the word from the write pipeline (the word waiting to be written and the word written in
-the previous cycle), so a load always sees the youngest data of every hart's store hit.
+Stores: a store hit merges its bytes into the corrected words of its 8-byte block in cycle 1
+(the write register holds the block, the words it writes and the way), the words are encoded
+and written in cycle 2 through the bit mask. The write register is loaded for every store hit;
+when the decode finds an ECC error in a word the store writes, its valid bit is not set (the
+store goes to memory through the store buffer and the line is invalidated), so the store
+decision does not wait for the decode. Loads issued in the two cycles before the RAM holds the
+new value take the words from the write pipeline (the block waiting to be written and the block
+written in the previous cycle, per word), so a load always sees the youngest data of every
+hart's store hit.
 
 ECC: a correctable data error is corrected in the response and reported (``SevCorrectable``);
 the line is invalidated (the memory holds the data, the cache is write-through). A double-bit
 error is also recoverable, because every line is clean: the cache is write-through and a refill
 waits for the buffered stores of its line, so memory holds the line's data. The line is
 invalidated, the access (load, LR, AMO) replays with a wake in the next cycle, misses and
-refetches the line, and the error is reported ``SevCorrectable``. A store whose word has an ECC
-error does not write the cache, goes to the store buffer and invalidates the line. A tag parity
-error makes that way miss, is reported correctable and invalidates the way; the refill then
-prefers that way.
+refetches the line, and the error is reported ``SevCorrectable``. This replay is the one
+response bit that follows the decode: ``replay`` is the decision's replay OR (hit of a load, LR
+or AMO AND double error in its word or words), and the same term cancels, through their
+registers, the access's reservation set, AMO start and reservation write and sets its wait. For
+an 8-byte access the flags cover both words; otherwise the addressed word only.
+
+A double-bit error that stays in the RAM (stuck cells) would make every refetch fail again.
+Each hart keeps one record (a valid bit and the line): the first double-bit error of an access
+sets it; a second double-bit error of the hart in the same line while the record is set (its
+refetch failed again) is reported ``SevUncorrectable``, replays once more and leaves the hart a
+pending poison fault for that line (the one of a failed refill), so the hart's next request of
+the line is answered ``fault`` with ``poison``, the precise access fault of a poisoned load. So
+an access makes at most two refetches. Any other answer to the hart's request (completion,
+fault, a replay without a double-bit error keeps it) and a cancel clear the record. A store
+whose words have an ECC error does not write the cache, goes to the store buffer and
+invalidates the line. A tag parity error makes that way miss, is reported correctable and
+invalidates the way; the refill then prefers that way.
 
 One upset, one event: an invalidation decided in cycle 1 of cycle *t* is written in *t* + 1; a
 lookup whose RAM read is in *t* or *t* + 1 would read the old word and find the same upset
@@ -320,7 +355,10 @@ entry is at the issue pointer: a failing entry is not written (its address or da
 trusted), is acknowledged at once, raises ``LsuErrStoreBuf`` (``SevUncorrectable``, the block
 address and the hart as stored) and starts the cache invalidation sweep, because the lost store
 may already be in a cache line that memory will never match. The store is lost; the error is
-reported.
+reported. The event leaves its register one cycle after the drop; from that cycle on every
+memory-window request replays (as during the sweep, wake at the sweep's end), so no load
+answered after the drop returns the lost value. A load answered in the drop cycle itself or
+earlier may return it: the store was performed and visible before it was lost.
 
 Loads do not forward from the store buffer: a store hit has already updated the cache, so a load
 hit reads the youngest data from the cache (with the write-pipeline forwarding above). A load,
@@ -365,18 +403,25 @@ Uncached accesses
 A device-window or peripheral access is performed once. The first issue answers ``replay``; the
 unit sends the access (AXI4 single beat with the access size, ``AxCACHE`` device, ID class
 ``IdClassCmpUncached`` with the hart; or one register-bus request) and holds the result (data,
-error) per hart. The hart's wake pulses when the result is held; the replay with the same
-operation, address and size, and for a store the same data, takes the held result and frees the
-slot. A device-window read whose R beat carries the RUSER poison bit holds a poisoned result:
-the replay is answered ``fault`` with ``poison``. Requests of the hart to other regions (memory
-window, TCM, FENCE) keep the held result: when the hart takes an interrupt between the first
-issue and the replay, its handler runs first and the replay after the return still takes the
-result, so the access is performed exactly once. Any other device or peripheral request of the
-hart frees the slot and the result is dropped; a non-matching one then starts as a new access.
-A held result is therefore never returned to a different device or peripheral access of the
-hart, and two stores of different data to the same register are both performed. An interrupt
-handler that itself makes a device or peripheral access drops the held result, and the
-interrupted access is then performed again after the return.
+error) in the hart's slot. The hart's wake pulses when the result is held; the replay with the
+same operation, address and size, and for a store the same data, takes the held result and
+frees the slot. A device-window read whose R beat carries the RUSER poison bit holds a poisoned
+result: the replay is answered ``fault`` with ``poison``. When the hart takes an interrupt
+between the first issue and the replay, its handler runs first and the replay comes after the
+return. Requests of the hart to other regions (memory window, TCM, FENCE) keep the held result.
+A device or peripheral request of the hart that is not the held access (the handler's own)
+moves the held result into the hart's parked register and then uses the slot as usual (a new
+access). The replay of the interrupted access after the return finds its result there (same
+operation, address, size and store data), takes it and frees the parked register: the access is
+performed exactly once, however many device and peripheral accesses the handler made. The slot
+is searched first, then the parked register. One parked result per hart (one level of
+interrupt): a younger parked result replaces it; a cancel drops both.
+
+A held or parked result is only returned to an access equal to the one that was performed. If
+the interrupted access is never replayed (the handler returns elsewhere), its parked result is
+taken by the hart's next equal access, which then is not performed again: the bus still sees
+one access per equal pair, but the younger one takes the older data (a read) or is not repeated
+(a store of the same data).
 
 Wake reasons
 ------------
@@ -446,14 +491,17 @@ is ``{wdata_hi, wdata}``, load data returns in ``{rdata_hi, rdata}``; both words
 same access, so they are one single-copy-atomic value, and the response's ``replay``, ``fault``
 and ``poison`` cover both words (an uncorrectable error in either word poisons the access).
 
-* TCM: one 64-bit access with all eight byte enables (one DTCM bank word pair, or one ITCM
-  word).
-* Memory window: a cache hit reads both SECDED words of the block in the same cycle; a miss
-  refills as for a word. A store writes both words through and enters the store buffer as one
-  8-byte entry or merges into an entry of its block.
-* Device window: one AXI4 beat of 8 bytes (``AxSIZE`` = 3).
+* TCM: one 64-bit access with all eight byte enables and ``{wdata_hi, wdata}`` (one DTCM bank
+  word pair, or one ITCM word); the load data are the TCM response's two words.
+* Memory window: a cache hit reads both SECDED words of the block in the same cycle (the
+  lookup decodes both words of the block anyway); a miss refills as for a word. A store hit
+  merges both words into the write register, which writes the two codes in one masked write;
+  the store enters the store buffer as one 8-byte entry or merges into an entry of its block
+  (all eight strobes) and is written through as one beat.
+* Device window: one AXI4 beat of 8 bytes (``AxSIZE`` = 3, all strobes for a store); the held
+  result is the whole beat.
 * Register bus (peripherals, 32 bits): an 8-byte access takes an access fault and performs
-  nothing.
+  nothing (no register-bus request).
 
 Request after a replay or fault
 -------------------------------
@@ -464,9 +512,17 @@ hart"). When that answer is a replay or an access fault, or completes a FENCE.I,
 flushes the younger request; the unit therefore discards a request of hart *h* received in a
 cycle whose response to hart *h* replays, faults or completes a FENCE.I. A discarded request
 has no side effect (no store-buffer entry, no MSHR or uncached slot, no reservation change, no
-TCM write, no error event); its response is ignored by the pipeline and carries ``replay``.
+TCM access, no cache invalidation, no error event, no wake, no change to the held or parked
+uncached result, the pending fault or the eviction protection of the hart); its response is
+ignored by the pipeline and carries ``replay``.
+
 The unit decides the discard from its own registered response state, so the request path
-stays free of the response decision.
+stays free of the response decision: a register holds, for the response of each cycle, whether
+it replayed, faulted or completed a FENCE.I and for which hart; in the younger request's cycle
+1 that register discards it. Cycle 0 has no side effect except the TCM request, which cannot be
+withdrawn; so a TCM request is not sent when the request stage holds a request of the same hart
+(a condition of registers only), and a TCM access issued right behind an access of its own
+hart is answered ``replay`` with a wake in the next cycle unless it is discarded.
 
 Pipeline timing
 ---------------
@@ -477,16 +533,20 @@ stage           holds; longest logic
 cycle 0         nothing registered in the unit: region decode (range compares) and the DTCM
                 SC reservation compare (30 bits) into ``tcm_req_valid_o``; array addresses
                 are bits of ``lsu_req_i``; about 0.5 ns before the TCM's ready logic
-request stage   the request, region, TCM grant, DTCM SC reservation result. Data path: RAM
-(cycle 1)       clock-to-output, 8:1 word select, SECDED decode, forwarding and way
-                multiplexers, alignment and sign extension (about 2 ns, the unit's critical
-                path). Decision path (``idscp_lsu_decide``): tag compare (19 bits) or the
-                registered MSHR/store-buffer compares (27 to 29 bits), a priority chain, the
-                enables of the store-buffer, MSHR, reservation and wait registers (about
-                1.5 ns). The store buffer's merge check compares every entry (29-bit block
-                and hart, in parallel) and selects the one marked youngest of its block
-write register  merged store word, set, word, way; SECDED encode into the data RAM write port
-(cycle 2)
+request stage   the request, region, TCM grant, DTCM SC reservation result, the discard
+(cycle 1)       register. Data path: RAM clock-to-output, 4:1 block select, SECDED decode of
+                two words, forwarding and way multiplexers, alignment and sign extension
+                (about 2 ns, the unit's critical path). Decision path
+                (``idscp_lsu_decide``): tag compare (19 bits) or the registered
+                MSHR/store-buffer compares (27 to 29 bits), a priority chain, the enables of
+                the store-buffer, MSHR, reservation and wait registers (about 1.5 ns); no
+                input of it comes from the SECDED decoder. The response's ``replay`` adds one
+                gate after the later of the decision and the decoder's double-error flag
+                (``idscp_lsu_resp``). The store buffer's merge check compares every entry
+                (29-bit block and hart, in parallel) and selects the one marked youngest of
+                its block
+write register  merged store block, the words it writes, set, block, way; two SECDED encoders
+(cycle 2)       into the data RAM write port and its bit mask
 AMO stage       old value, operand, address, way; 32-bit AMO arithmetic (compare or add, then
 (cycle 2)       a result multiplexer, about 1.3 ns) into the write register and the store
                 buffer
@@ -500,6 +560,31 @@ into the RAM write ports. The AXI4 outputs leave two-entry FIFOs (``idscp_fifo_s
 is registered, so no AXI4 input reaches an output or a decision combinationally except the store
 buffer's merge exclusion of the entry being issued (FIFO ready, a registered signal, and the write
 arbiter).
+
+RAM use
+-------
+
+Counted with Yosys on ``idscp_lsu`` alone: ``read_slang --keep-hierarchy`` of the design with
+the asap7 RAM wrappers in place of the simulation models (the file list of the synthesis flow,
+``syn/flist.py --swap``), then ``hierarchy`` and ``ls``, counting the macro instances; bit use
+is the arrays' bits over the macros' bits. No synthesis or layout was run for these figures.
+
+==============  ===========================================  ==========================================
+configuration   arrays                                       macros (bit use)
+==============  ===========================================  ==========================================
+server-main     data: 2 x 312 x 256 (line-wide, bit mask)    20 ``fakeregfile_128x64`` (97.5 %)
+                tags and shadow tags: 4 x 21 x 256            8 ``fakeregfile_128x64`` (32.8 %)
+bringup-min     data: 1 x 312 x 32                           5 ``fakeregfile_64x64`` (48.8 %)
+                tags and shadow tags: 2 x 24 x 32            flops (under 4,096 bits)
+==============  ===========================================  ==========================================
+
+Before the line-wide data arrays (one 39 x 256 RAM per way and word), server-main used 32 data
+macros (``fakeregfile_128x64``, 60.9 % of their bits used) and 40 in all; bringup-min kept its
+16 data arrays of 39 x 32 in flops. The macro kind per shape is the choice of the macro
+package's selection function (least area plus a per-macro cost); the data arrays use the
+register-file macros' bit write masks. The tag arrays keep one RAM per way: the two ways'
+tags are written at different sets in one cycle (an invalidation and a refill), which one
+write port cannot do.
 
 Verification status
 -------------------
@@ -556,17 +641,17 @@ Not yet built
 * AXI4 exclusive accesses for AMOs and LR/SC to the memory window (later release).
 * Coherence with other SoC managers writing the memory window: the cache is invalidated only by
   ``dc_inv_req_i``.
-* A device or peripheral access of the hart between an uncached access and its replay (an
-  interrupt handler that reads a device) drops the held result, so the interrupted access is
-  performed again; requests to other regions keep it.
+* Nested interrupts: one parked uncached result per hart; a second interrupted uncached access
+  before the first one's replay replaces the first parked result, which is then performed again.
 * The scrubber's DTCM write-backs are not snooped (they rewrite the same data) and do not break
   reservations.
-* A double-bit error that persists in the RAM (a stuck cell pair) makes the access refetch the
-  line again at every try: each try is reported correctable, and the hart does not progress.
-* A store-buffer parity error loses the store (reported uncorrectable); the cache is
-  invalidated, but a load between the cache write and the sweep sees the lost value.
+* A store-buffer parity error loses the store (reported uncorrectable); loads answered before
+  the drop (from the store's cache write on) see the lost value.
 * Timing: the paths through the load-store response (data RAM, SECDED decode, way and
   forwarding multiplexers, alignment into ``lsu_rsp_o``) have not been closed against the
-  2.5 ns clock in synthesis.
+  2.5 ns clock in synthesis. The response's ``replay`` still follows the double-error flag of
+  the SECDED decoder (one gate), so the pipeline's retire decision is not yet free of the data
+  RAM: deciding that replay from registered state needs either a later point at which the
+  pipeline can still cancel a completed load, or one more cycle before the response.
 * The write-through SLVERR/DECERR is reported twice: by ``LsuErrBus`` (hart address, hart) and
   by the AXI4 manager (SoC address, requester ``SrcHart`` with the hart).
