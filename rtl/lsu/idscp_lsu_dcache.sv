@@ -551,14 +551,11 @@ module idscp_lsu_dcache
   assign lk_rdata_o    = lk_addr_i[2] ? lk_block[63:32] : lk_block[31:0];
   assign lk_rdata_hi_o = lk_block[63:32];
 
-  // ------------------------------------------------------------------------------------------
-  // LRU bits: one per set (two ways), pointing at the way to replace next. A lookup hit makes
-  // the other way LRU, and so does a refill of a way; the refill's update is the later one when
-  // both address one set. The lookup's update uses the registered set and the tag compare.
-  // ------------------------------------------------------------------------------------------
-  logic [Sets-1:0] lru_q;
-
+  // LRU bits, one per set (two ways), pointing at the way to replace next: a lookup hit or a
+  // refill of a way makes the other way LRU (the refill's update wins on one set).
   if (Ways == 2) begin : gen_lru
+    logic [Sets-1:0] lru_q;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         lru_q <= '0;
@@ -574,11 +571,10 @@ module idscp_lsu_dcache
     assign lk_lru_way_o    = lru_q[lk_set];
     assign pf_lk_lru_way_o = lru_q[pf_lk_line_i[IdxW-1:0]];
   end else begin : gen_no_lru
-    assign lru_q           = '0;
     assign lk_lru_way_o    = 1'b0;
     assign pf_lk_lru_way_o = 1'b0;
     logic unused_lru;
-    assign unused_lru = ^{lru_q, pf_lk_line_i[IdxW-1:0]};
+    assign unused_lru = ^pf_lk_line_i[IdxW-1:0];
   end
 
   // ------------------------------------------------------------------------------------------
