@@ -410,6 +410,8 @@ module tb_lsu #(
                 lsu_rsp.fault)
         ));
         n_cancelled++;
+        // A request in the cycle of a replay response to its hart would be discarded.
+        flush_now[issued_hart] = 1'b1;
       end else if (lsu_rsp.replay) begin
         replays++;
         if (hold_on_replay[issued_hart]) hart_hold[issued_hart] = 1'b1;

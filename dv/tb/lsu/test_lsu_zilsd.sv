@@ -10,21 +10,29 @@
 // against the model's word at addr + 4; the model's upper word is written here after each
 // completed SD.
 int unsigned zd_checks_hi = 0;
+bit          zd_req_v = 1'b0;
+lsu_req_t    zd_req;
+
+// The request registered by the unit in this cycle, whose response comes in the next one.
+always @(posedge clk) begin
+  zd_req_v <= rst_n && (lsu_req_valid === 1'b1);
+  zd_req   <= lsu_req;
+end
 
 always @(negedge clk) begin
-  if (rst_n && issued && lsu_rsp_valid === 1'b1 && !lsu_rsp.replay && !lsu_rsp.fault &&
-      issued_req.size == LsuSizeDouble && issued_req.op == LsuLoad) begin
+  if (zd_req_v && lsu_rsp_valid === 1'b1 && !lsu_rsp.replay && !lsu_rsp.fault &&
+      zd_req.size == LsuSizeDouble && zd_req.op == LsuLoad) begin
     zd_checks_hi++;
     void'(tb_check(
         lsu_rsp.rdata_hi == model.read(
-            issued_req.addr + 4, 4
+            zd_req.addr + 4, 4
         ),
         $sformatf(
             "LD %08h: rdata_hi %08h, expected %08h",
-            issued_req.addr,
+            zd_req.addr,
             lsu_rsp.rdata_hi,
             model.read(
-                issued_req.addr + 4, 4
+                zd_req.addr + 4, 4
             ))
     ));
   end
