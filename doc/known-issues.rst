@@ -11,7 +11,7 @@ Known failing tests
 Each item is ``<testbench>/<config>/<test>``: reason.
 
 * ``lsu/server-main/lsu_stream``: the load-store unit alone, four streams at 20-cycle AXI4
-  latency, measures 3.996 refill bytes per cycle against the specified 4 (``make test``, at the
+  latency, measures 3.966 refill bytes per cycle against the specified 4 (``make test``, at the
   runner's seed); the four streams are 32 KB apart and compete for the same sets of the two
   ways.
 
@@ -42,7 +42,7 @@ Missed targets
   specified 4 (``make bench``, ``BENCH stream_bytes_per_cycle``). The compute pipeline issues at
   most one instruction per cycle across all harts and a load moves at most 4 bytes, so the
   target needs a load in every cycle; the streaming kernel's loop overhead and the replay of
-  each missing load keep it near half of that. The load-store unit alone reaches 3.996 (see
+  each missing load keep it near half of that. The load-store unit alone reaches 3.966 (see
   ``lsu_stream`` above). The planned fix is register-pair loads (above).
 * Setup margin at 400 MHz: the specification's synthesis target for this release is a worst
   setup slack of at least +250 ps before placement in both configurations. The last whole-top
@@ -58,8 +58,13 @@ Limitations found in review and by the tests
 
 * Data cache: a design review reported that a load right after a store hit to a word with a
   corrected single-bit error returned stale data (``d581d12d`` read where ``cafe0000`` had been
-  stored). The directed and random test ``lsu_ecc_store`` does not reproduce it and a reading of
-  the RTL found no gap; the report stays open until its stimulus is known.
+  stored). Neither ``lsu_ecc_store`` nor ``lsu_ecc_stress`` (every hart, prefetch running,
+  repeated injections into refills, prefetch refills and store hits, stores of every size, loads
+  0 to 3 requests later) reproduces it, on the design before or after the line-wide arrays; a
+  second reading of the store-hit ECC path (the store's write dropped, the line invalidated with
+  the lookups of the next two cycles masked, the refill held behind the store's buffer entry,
+  the write-pipeline forwarding per word, a refill granted between the store and the load)
+  found no gap. The report stays open until its stimulus is known.
 * Load-store unit: one parked uncached result per hart: an uncached access interrupted before
   its replay, whose handler is itself interrupted in an uncached access (nested interrupts), is
   performed again. A parked result whose access is never replayed is taken by the hart's next
@@ -93,6 +98,9 @@ Limitations found in review and by the tests
   double-bit flag of a load hit, so the pipeline's retire decision still follows the data RAM
   and the decoder (every other response bit and every side-effect enable is decided from
   registered state and the tag compare). Not synthesized since.
+* Load-store unit: an 8-byte (Zilsd) DTCM access takes two issues, one 32-bit word each (the
+  DTCM takes 32 bits per access), so it is not atomic with respect to the control core's and
+  the AXI4 subordinate's DTCM writes, and it costs a replay.
 * Load-store unit: a TCM access sent in the cycle after an access of the same hart (back to
   back) is not sent to the TCM and replays with a wake in the next cycle, so that a request the
   unit must discard has no TCM side effect; back-to-back TCM accesses of one hart cost a replay.

@@ -473,7 +473,8 @@ A bit past the word inverts nothing and still completes.
 * ``LsuInjTag``: the tag word ``{parity, valid, tag}`` (bit 0 = tag bit 0) of the next refill's
   tag write (the main tag RAM, not its shadow copy).
 * ``LsuInjData``: the 39-bit SECDED code of the next data write: word 0 of a refill's line, or
-  the word of a store or AMO when no refill writes in that cycle.
+  the word of a store or AMO (the lower word of an 8-byte store) when no refill writes in that
+  cycle.
 * ``LsuInjStoreBuf``: the store-buffer word ``{parity, hart, block, strobes, data}`` (bits 0 to
   63 data, 64 to 71 strobes, 72 to 100 block, 101 to 102 hart, 103 parity) of the next
   allocation or merge.
@@ -487,12 +488,24 @@ Requests of 8 bytes (Zilsd)
 
 A request with ``size = LsuSizeDouble`` is an 8-byte load or store at an 8-byte-aligned
 address (the pipeline traps any other address); LR, SC and AMOs are never 8 bytes. Store data
-is ``{wdata_hi, wdata}``, load data returns in ``{rdata_hi, rdata}``; both words come from the
-same access, so they are one single-copy-atomic value, and the response's ``replay``, ``fault``
-and ``poison`` cover both words (an uncorrectable error in either word poisons the access).
+is ``{wdata_hi, wdata}``, load data returns in ``{rdata_hi, rdata}``; the response's
+``replay``, ``fault`` and ``poison`` cover both words (an uncorrectable error in either word
+poisons the access, and a fault writes neither register). Except in the DTCM, both words come
+from one access, so they are one single-copy-atomic value.
 
-* TCM: one 64-bit access with all eight byte enables and ``{wdata_hi, wdata}`` (one DTCM bank
-  word pair, or one ITCM word); the load data are the TCM response's two words.
+* ITCM: one 64-bit access with all eight byte enables (a load; a store takes the firewall's
+  fault); the load data are the TCM response's two words.
+* DTCM: the TCM subsystem takes at most 32 bits per DTCM access (one bank; TCM page, "Address
+  decode and access rules"), so an 8-byte access takes two issues. The first sends the lower
+  word (bank 0) and is answered ``replay`` with a wake in the next cycle; the unit records,
+  per hart, the block and the lower word read. The hart's next request, the replay, sends the
+  upper word (bank 1) and is answered with both words. Any other outcome of the hart's next
+  request (an interrupt taken in between) or a cancel drops the record, and the access starts
+  again with its lower word: a store then writes its lower word twice, with the same data. A
+  fault of either half answers the access with ``fault`` (both halves meet the same firewall
+  and address rules, so a store can only fault on its first half; a load's upper word can be
+  poisoned). The two halves are not atomic with respect to the control core's and the AXI4
+  subordinate's DTCM writes.
 * Memory window: a cache hit reads both SECDED words of the block in the same cycle (the
   lookup decodes both words of the block anyway); a miss refills as for a word. A store hit
   merges both words into the write register, which writes the two codes in one masked write;
@@ -531,8 +544,11 @@ Pipeline timing
 stage           holds; longest logic
 ==============  ===========================================================================
 cycle 0         nothing registered in the unit: region decode (range compares) and the DTCM
-                SC reservation compare (30 bits) into ``tcm_req_valid_o``; array addresses
-                are bits of ``lsu_req_i``; about 0.5 ns before the TCM's ready logic
+                SC reservation compare (30 bits) into ``tcm_req_valid_o``, the compare with
+                the hart's recorded 8-byte DTCM block (29 bits) into the TCM address bit 2
+                and byte enables, the same-hart compare of the request stage (registers);
+                array addresses are bits of ``lsu_req_i``; about 0.5 ns before the TCM's ready
+                logic
 request stage   the request, region, TCM grant, DTCM SC reservation result, the discard
 (cycle 1)       register. Data path: RAM clock-to-output, 4:1 block select, SECDED decode of
                 two words, forwarding and way multiplexers, alignment and sign extension
@@ -569,18 +585,18 @@ the asap7 RAM wrappers in place of the simulation models (the file list of the s
 ``syn/flist.py --swap``), then ``hierarchy`` and ``ls``, counting the macro instances; bit use
 is the arrays' bits over the macros' bits. No synthesis or layout was run for these figures.
 
-==============  ===========================================  ==========================================
-configuration   arrays                                       macros (bit use)
-==============  ===========================================  ==========================================
-server-main     data: 2 x 312 x 256 (line-wide, bit mask)    20 ``fakeregfile_128x64`` (97.5 %)
-                tags and shadow tags: 4 x 21 x 256            8 ``fakeregfile_128x64`` (32.8 %)
-bringup-min     data: 1 x 312 x 32                           5 ``fakeregfile_64x64`` (48.8 %)
-                tags and shadow tags: 2 x 24 x 32            flops (under 4,096 bits)
-==============  ===========================================  ==========================================
+=============  =========================================  ==================================
+configuration  arrays                                     macros (bit use)
+=============  =========================================  ==================================
+server-main    data: 2 x 312 x 256 (line-wide, bit mask)  20 ``fakeregfile_128x64`` (97.5 %)
+               tags, shadow tags: 4 x 21 x 256            8 ``fakeregfile_128x64`` (32.8 %)
+bringup-min    data: 1 x 312 x 32                         5 ``fakeregfile_64x64`` (48.8 %)
+               tags, shadow tags: 2 x 24 x 32             flops (under 4,096 bits)
+=============  =========================================  ==================================
 
 Before the line-wide data arrays (one 39 x 256 RAM per way and word), server-main used 32 data
 macros (``fakeregfile_128x64``, 60.9 % of their bits used) and 40 in all; bringup-min kept its
-16 data arrays of 39 x 32 in flops. The macro kind per shape is the choice of the macro
+8 data arrays of 39 x 32 in flops. The macro kind per shape is the choice of the macro
 package's selection function (least area plus a per-macro cost); the data arrays use the
 register-file macros' bit write masks. The tag arrays keep one RAM per way: the two ways'
 tags are written at different sets in one cycle (an invalidation and a refill), which one
@@ -596,9 +612,10 @@ What ran, in the repository:
   ``lsu_conflict`` and ``lsu_errors`` pass in server-main, ``lsu_random`` and ``lsu_conflict``
   in bringup-min. ``lsu_stream`` measures the refill bandwidth (R bytes on refill IDs per
   cycle) of four harts whose streams are 32 KB apart, so that all four map to the same sets of
-  the two ways: 3.996 bytes per cycle against the specified 4 at the runner's seed; it is in
-  the known-issues list. The conflicts of four aliased streams in two ways, not the MSHRs,
-  limit it.
+  the two ways: 3.966 bytes per cycle against the specified 4 at the runner's seed (3.996
+  before LRU replacement and the discard rule; which of the two costs it was not measured);
+  it is in the known-issues list. The conflicts of four aliased streams in two ways, not the
+  MSHRs, limit it.
 * Directed tests of the same testbench, both configurations: ``lsu_unc_repeat`` (repeated
   uncached stores and loads, each performed once, and a cancel dropping a held result),
   ``lsu_store_pressure`` (a polling load completes within a stated bound while another hart
@@ -624,16 +641,34 @@ What ran, in the repository:
   AW held, stores of every size to three blocks in turn merge into the entries of their blocks
   that are not yet issued, so all 12 are accepted and fewer writes than stores leave; another
   hart's store to a block takes the merge away; then random stores of every hart to six blocks
-  with AW held or random; memory and every load checked). 29 passed, 1 known failure
-  (``lsu_stream``). ``lsu_ecc_store`` also passes on the design before the change of this
-  section's store-buffer, uncached and prefetch rules: the reported stale load after a store to
-  a word with a corrected error was not reproduced.
+  with AW held or random; memory and every load checked).
+* Directed tests of the rules added with the line-wide arrays, Zilsd and the discard, each
+  written from this page and each failing on the design before these rules (run there with the
+  same testbench): ``lsu_unc_handler`` (a device or register load interrupted before its
+  replay, whose handler makes device and register loads and stores of other words: one bus
+  read of the word, its value returned; the next load is a new access), ``lsu_ecc_stuck``
+  (a double-bit error written into word 0 by every refill of the line: one correctable and one
+  uncorrectable event, then an access fault with poison within 2,000 cycles; the line clean
+  again afterwards), ``lsu_sb_perr_window`` (a cached word stored with a store-buffer parity
+  injection while another hart loads it in every cycle: no load answered from the parity event
+  on returns the lost value; memory keeps the old word), ``lsu_b2b_discard`` (R2, an AMO to
+  the memory window or the DTCM or a device store, presented in the cycle of R1's replay,
+  fault or FENCE.I completion: answered replay, no bus write before it is issued again, the
+  AMO performed once), ``lsu_zilsd`` (8-byte loads and stores: memory-window miss, refill, hit,
+  write pipeline, narrow stores into the block; DTCM in two issues; one 8-byte AXI4 beat in the
+  device window; an access fault and no request on the register bus) and ``lsu_lru``
+  (server-main: the way used last survives a third line of the set, with load and store uses).
+  ``lsu_ecc_stress`` (random stores of every size and loads of every hart to four lines in the
+  middle of a page, prefetch running, single-bit injections armed again and again, short AXI4
+  latencies, invalidations between rounds; every load checked) looks for the stale load after a
+  store to a word with a corrected error that a design review reported; see the known-issues
+  list for its state.
 * Verilator ``-Wall`` and ``slang`` lint of ``idscp_lsu``, Yosys elaboration (``hierarchy
   -check; proc; check -assert``, no latch) and the Verible format check, both configurations.
 
-Not run: the top-level tests with the new ports (the top level must connect them first);
-formal proofs; coverage closure. No test targets a second lookup of a set inside the two-cycle
-invalidation window (the single-event check is covered by assertions only).
+Not run: formal proofs; coverage closure; synthesis of the changed unit. No test targets a
+second lookup of a set inside the two-cycle invalidation window (the single-event check is
+covered by assertions only).
 
 Not yet built
 -------------
