@@ -43,7 +43,11 @@ Missed targets
   most one instruction per cycle across all harts and a load moves at most 4 bytes, so the
   target needs a load in every cycle; the streaming kernel's loop overhead and the replay of
   each missing load keep it near half of that. The load-store unit alone reaches 3.966 (see
-  ``lsu_stream`` above). The planned fix is register-pair loads (above).
+  ``lsu_stream`` above). The planned fix is register-pair loads (above). With the data cache's
+  LRU replacement the same benchmark measures 1.775 (``top_stream_bench``; 2.126 with the
+  earlier round-robin victim on an otherwise identical copy): four harts stream regions that
+  map to the same sets of the two ways, a cyclic pattern for which LRU always evicts the line
+  needed next.
 * Setup margin at 400 MHz: the specification's synthesis target for this release is a worst
   setup slack of at least +250 ps before placement in both configurations. The last whole-top
   figure is in the synthesis page with the commit it was measured at; bringup-min was not

@@ -319,7 +319,11 @@ through the manager's register, line write), so ``NumMshr`` MSHRs bound the refi
 keeps at most one MSHR busy, and that MSHR idles while the hart replays and consumes the line
 (measured: 2.9 bytes per cycle for four harts). The prefetch streams keep the MSHRs busy while
 the harts consume lines already in the cache, and the next demand access of a stream finds its
-line there (a hit, which runs the stream on) instead of missing.
+line there (a hit, which runs the stream on) instead of missing. Four streams that map to the
+same sets of the two ways are a cyclic pattern for which LRU evicts the line needed next: the
+top-level ``top_stream_bench`` measured 1.775 bytes per cycle with LRU against 2.126 with the
+earlier round-robin victim (measured on a copy of this version with only the victim choice
+changed back, and on the version before it).
 
 Store buffer
 ------------
@@ -662,7 +666,8 @@ What ran, in the repository:
   middle of a page, prefetch running, single-bit injections armed again and again, short AXI4
   latencies, invalidations between rounds; every load checked) looks for the stale load after a
   store to a word with a corrected error that a design review reported; see the known-issues
-  list for its state.
+  list for its state. ``IDSCP_NPROC=2 python3 dv/run_tests.py --tb lsu --jobs 2``: 42 passed, 1
+  known failure (``lsu_stream``).
 * Verilator ``-Wall`` and ``slang`` lint of ``idscp_lsu``, Yosys elaboration (``hierarchy
   -check; proc; check -assert``, no latch) and the Verible format check, both configurations.
 
