@@ -236,8 +236,8 @@ sets it; a second double-bit error of the hart in the same line while the record
 refetch failed again) is reported ``SevUncorrectable``, replays once more and leaves the hart a
 pending poison fault for that line (the one of a failed refill), so the hart's next request of
 the line is answered ``fault`` with ``poison``, the precise access fault of a poisoned load. So
-an access makes at most two refetches. Any other answer to the hart's request (completion,
-fault, a replay without a double-bit error keeps it) and a cancel clear the record. A store
+an access makes one refetch after its first double-bit error. A completion or a fault of the
+hart's request and a cancel clear the record (a replay for another reason keeps it). A store
 whose words have an ECC error does not write the cache, goes to the store buffer and
 invalidates the line. A tag parity error makes that way miss, is reported correctable and
 invalidates the way; the refill then prefers that way.
@@ -668,8 +668,11 @@ What ran, in the repository:
   store to a word with a corrected error that a design review reported; see the known-issues
   list for its state. ``IDSCP_NPROC=2 python3 dv/run_tests.py --tb lsu --jobs 2``: 42 passed, 1
   known failure (``lsu_stream``).
-* Verilator ``-Wall`` and ``slang`` lint of ``idscp_lsu``, Yosys elaboration (``hierarchy
-  -check; proc; check -assert``, no latch) and the Verible format check, both configurations.
+* Top level (``dv/run_tests.py --tb top`` with ``--test top_crc4``, ``--test stream`` and
+  ``--test top_err``): 2, 3 and 21 passed; ``top_stream_bench`` measured 1.775 bytes per cycle
+  (see `Miss handling (MSHRs)`_).
+* ``make lint`` (Verilator ``-Wall``, ``slang``, Verible format and lint) and ``make elab``
+  (Yosys ``hierarchy -check; proc; check -assert``, no latch), both configurations.
 
 Not run: formal proofs; coverage closure; synthesis of the changed unit. No test targets a
 second lookup of a set inside the two-cycle invalidation window (the single-event check is
