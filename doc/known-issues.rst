@@ -63,8 +63,8 @@ Limitations found in review and by the tests
 * Data cache: a design review reported that a load right after a store hit to a word with a
   corrected single-bit error returned stale data (``d581d12d`` read where ``cafe0000`` had been
   stored). Neither ``lsu_ecc_store`` nor ``lsu_ecc_stress`` (every hart, prefetch running,
-  repeated injections into refills, prefetch refills and store hits, stores of every size, loads
-  0 to 3 requests later) reproduces it, on the design before or after the line-wide arrays; a
+  lines of four tags in the same sets so that refills replace lines being stored to, repeated
+  injections into refills, prefetch refills and store hits, stores of every size) reproduces it, on the design before or after the line-wide arrays; a
   second reading of the store-hit ECC path (the store's write dropped, the line invalidated with
   the lookups of the next two cycles masked, the refill held behind the store's buffer entry,
   the write-pipeline forwarding per word, a refill granted between the store and the load)

@@ -663,8 +663,9 @@ What ran, in the repository:
   device window; an access fault and no request on the register bus) and ``lsu_lru``
   (server-main: the way used last survives a third line of the set, with load and store uses).
   ``lsu_ecc_stress`` (random stores of every size and loads of every hart to four lines in the
-  middle of a page, prefetch running, single-bit injections armed again and again, short AXI4
-  latencies, invalidations between rounds; every load checked) looks for the stale load after a
+  middle of a page, prefetch running, then to lines of four tags in the same sets, single-bit
+  injections armed again and again, short AXI4 latencies, invalidations between rounds; every
+  load checked) looks for the stale load after a
   store to a word with a corrected error that a design review reported; see the known-issues
   list for its state. ``IDSCP_NPROC=2 python3 dv/run_tests.py --tb lsu --jobs 2``: 42 passed, 1
   known failure (``lsu_stream``).

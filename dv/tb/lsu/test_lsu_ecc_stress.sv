@@ -3,17 +3,19 @@
 // and invalidates the line; loads take the youngest data from the write pipeline; "Miss
 // handling", "Prefetch"). Every hart stores bytes, halves and words to, and loads from, words
 // of four consecutive lines in the middle of a page (so prefetch streams refill the lines
-// around the ones being stored to), with single-bit data injections armed again and again (they
-// land in refills, prefetch refills and store hits), short AXI4 latencies, and requests issued
-// in every cycle. Every load is checked against lsu_model, memory at the end; data events are
-// allowed (their number depends on the order).
-task automatic test_lsu_ecc_stress();
+// around the ones being stored to), then of lines of four tags that map to the same two sets
+// (so refills replace lines that are being stored to), with single-bit data injections armed
+// again and again (they land in refills, prefetch refills and store hits), short AXI4
+// latencies, and requests issued in every cycle. Every load is checked against lsu_model,
+// memory at the end; data events are allowed (their number depends on the order).
+task automatic ecc_stress_phase(bit alias_sets);
   bit [31:0] base = 32'h8016_0400;
+  int unsigned way_bytes = Cfg.DcacheBytes / Cfg.DcacheWays;
   mem_agent.cfg.read_latency = 3;
   mem_agent.cfg.write_latency = 3;
   issue_pct = 100;
   err_sb.allow(ErrSrcDcacheData);
-  for (int unsigned r = 0; r < 600; r++) begin
+  for (int unsigned r = 0; r < 400; r++) begin
     @(negedge clk);
     if (!lsu_inj[idscp_lsu_pkg::LsuInjData].arm && $urandom_range(3) == 0) begin
       lsu_inj[idscp_lsu_pkg::LsuInjData] = '{
@@ -25,7 +27,13 @@ task automatic test_lsu_ecc_stress();
     end
     for (int h = 0; h < NumHarts; h++) begin
       for (int k = 0; k < 4; k++) begin
-        bit [31:0] w = base + 32'(4 * $urandom_range(31));
+        bit [31:0] w = alias_sets ? base + 32'(way_bytes * $urandom_range(
+            3
+        )) + 32'(4 * $urandom_range(
+            15
+        )) : base + 32'(4 * $urandom_range(
+            31
+        ));
         int unsigned sz = $urandom_range(2);
         bit [31:0] a = (sz == 0) ? w + 32'($urandom_range(
             3
@@ -47,5 +55,10 @@ task automatic test_lsu_ecc_stress();
     end
   end
   lsu_inj[idscp_lsu_pkg::LsuInjData].arm = 1'b0;
+endtask
+
+task automatic test_lsu_ecc_stress();
+  ecc_stress_phase(1'b0);
+  ecc_stress_phase(1'b1);
   drain_and_compare();
 endtask
