@@ -1116,6 +1116,27 @@ Directed tests (server-main and bringup-min, one file each, ``test_lsu_<name>.sv
   receive at least 16 R beats meanwhile, then client 0 gets both words; unmapped reads of
   client 0 answered by the manager's local DECERR within 16 cycles (one R, RLAST) and reported;
   a client-0 write with W 5 cycles after AW completes with OKAY and lands.
+``lsu_unc_handler``
+  A device or register load interrupted before its replay, whose handler makes device and
+  register loads and stores of other words: one bus read of the word, its value returned.
+``lsu_ecc_stuck``
+  A double-bit error written into word 0 by every refill of the line: one correctable and one
+  uncorrectable ``ErrSrcDcacheData`` event, then an access fault with poison within 2,000
+  cycles.
+``lsu_sb_perr_window``
+  A store to a cached word lost to a store-buffer parity error while another hart loads it in
+  every cycle: no load answered from the ``ErrSrcStoreBuf`` event on returns the lost value.
+``lsu_b2b_discard``
+  A request presented in the cycle of its hart's replay, fault or FENCE.I completion is
+  answered replay and has no side effect (AMOs performed once, no early device write).
+``lsu_zilsd``
+  8-byte loads and stores in the memory window (miss, hit, write pipeline, narrow stores into
+  the block), the DTCM, the device window (one 8-byte beat) and the register bus (fault).
+``lsu_lru`` (server-main only)
+  The way used last survives a third line of its set (load and store uses).
+``lsu_ecc_stress``
+  Random stores and loads of every hart under repeated single-bit injections, with prefetch
+  and with lines of four tags in the same sets; every load checked.
 
 Context transfer queue (``dv/tb/ctq``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
