@@ -64,11 +64,12 @@ Limitations found in review and by the tests
   corrected single-bit error returned stale data (``d581d12d`` read where ``cafe0000`` had been
   stored). Neither ``lsu_ecc_store`` nor ``lsu_ecc_stress`` (every hart, prefetch running,
   lines of four tags in the same sets so that refills replace lines being stored to, repeated
-  injections into refills, prefetch refills and store hits, stores of every size) reproduces it, on the design before or after the line-wide arrays; a
-  second reading of the store-hit ECC path (the store's write dropped, the line invalidated with
-  the lookups of the next two cycles masked, the refill held behind the store's buffer entry,
-  the write-pipeline forwarding per word, a refill granted between the store and the load)
-  found no gap. The report stays open until its stimulus is known.
+  injections into refills, prefetch refills and store hits, stores of every size) reproduces
+  it, on the design before or after the line-wide arrays; a second reading of the store-hit
+  ECC path (the store's write dropped, the line invalidated with the lookups of the next two
+  cycles masked, the refill held behind the store's buffer entry, the write-pipeline
+  forwarding per word, a refill granted between the store and the load) found no gap. The
+  report stays open until its stimulus is known.
 * Load-store unit: one parked uncached result per hart: an uncached access interrupted before
   its replay, whose handler is itself interrupted in an uncached access (nested interrupts), is
   performed again. A parked result whose access is never replayed is taken by the hart's next
