@@ -304,7 +304,7 @@ merging), and the first demand hit on a prefetched line X, load the hart's strea
 Each cycle one stream (round robin) is examined: if its line is in an MSHR it moves on;
 otherwise, with an MSHR free, it probes the shadow tags (cycle A) and moves on. In cycle B the
 probed line gets a free MSHR and a victim way (the same exclusions as a demand miss; invalid way
-first, else a round-robin bit of its own) when it is absent from the cache, from every MSHR and
+first, else the set's LRU way) when it is absent from the cache, from every MSHR and
 from the store buffer (also not being written by the store of this cycle), no line of its set was
 written during the probe, and no demand miss takes the last free MSHR. A stream stops
 ``PrefetchDepth`` lines past the line that loaded it, or at the end of the 4 KB page. A prefetch
