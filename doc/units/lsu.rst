@@ -433,9 +433,10 @@ Wake reasons
 =====================  ================================================================
 wait                   wake
 =====================  ================================================================
-next cycle             TCM not granted, an AMO between its read and its write, a line of
-                       the set written in cycle 0, a store or AMO hit while a refill waits
-                       for the write port
+next cycle             TCM not granted (also a TCM access behind one of its hart), the first
+                       word of an 8-byte DTCM access, an AMO between its read and its write,
+                       a line of the set written in cycle 0, a store or AMO hit while a
+                       refill waits for the write port, a double-bit data error
 MSHR                   the MSHR wrote its line or finished with an error
 store buffer retire    any store-buffer entry retired
 hart stores drained    the hart has no store-buffer entry (FENCE, ordering of uncached)
