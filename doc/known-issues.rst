@@ -29,13 +29,10 @@ Each item is ``<testbench>/<config>/<test>``: reason.
   at the next edge and never reported (see "Compute register files" below).
 * ``cmp_core/bringup-min/cmp_rf_valid``: as in server-main.
 * ``cmp_core/bringup-min/cmp_rf_valid2``: as in server-main.
-* ``lsu/server-main/lsu_random_zilsd``: 8-byte loads and stores (Zilsd) are not yet in the
-  load-store unit; an 8-byte load returns ``rdata_hi`` 0 where the model expects the word at
-  ``addr + 4``.
-* ``lsu/bringup-min/lsu_random_zilsd``: as above.
-* ``lsu/server-main/lsu_probe_merge_zilsd``: as above; 8-byte stores merging into held
-  store-buffer entries leave wrong bytes (a byte load returned ``00000040`` where the model
-  expects ``ffffffb7``).
+* ``lsu/server-main/lsu_stream``: the load-store unit alone, four streams at 20-cycle AXI4
+  latency, measures 3.966 refill bytes per cycle against the specified 4 (``make test``, at the
+  runner's seed); the four streams are 32 KB apart and compete for the same sets of the two
+  ways.
 
 Features not yet built
 ----------------------
@@ -67,14 +64,14 @@ Missed targets
   ``BENCH stream_bytes_per_cycle`` is the register-pair kernel's). The compute pipeline issues at
   most one instruction per cycle across all harts and a load moves at most 4 bytes, so the
   target needs a load in every cycle; the streaming kernel's loop overhead and the replay of
-  each missing load keep it near half of that. The load-store unit alone reaches 4.005
-  (``lsu_stream``, ``python3 dv/run_tests.py --tb lsu``, at the runner's seed). The planned fix
-  is register-pair loads (above). Found by counting
-  the instructions of the test plan's register-pair kernel (``top_stream_ld``: 8 ``LD``,
-  16 ``ADD``, one ``ADDI`` and one branch per 64 bytes), not by a run: at one instruction per
-  cycle it can reach at most 64 / 26 = 2.46 bytes per cycle, so the kernel cannot show the
-  target even once ``LD`` is decoded; the figure before that is the ``LW`` kernel's
-  (``BENCH stream_lw_bytes_per_cycle``).
+  each missing load keep it near half of that. The load-store unit alone reaches 3.966 (see
+  ``lsu_stream`` above). With the data cache's LRU replacement the same benchmark measures 1.775
+  (``top_stream_bench``; 2.126 with the earlier round-robin victim on an otherwise identical
+  copy): four harts stream regions that map to the same sets of the two ways, a cyclic pattern
+  for which LRU always evicts the line needed next. The planned fix is register-pair loads
+  (above). Found by counting the instructions of the test plan's register-pair kernel
+  (``top_stream_ld``: 8 ``LD``, 16 ``ADD``, one ``ADDI`` and one branch per 64 bytes), not by a
+  run: at one instruction per cycle it can reach at most 64 / 26 = 2.46 bytes per cycle.
 * Setup margin at 400 MHz: the specification's synthesis target for this release is a worst
   setup slack of at least +250 ps before placement in both configurations. The last whole-top
   figure is in the synthesis page with the commit it was measured at; bringup-min was not
@@ -93,12 +90,18 @@ Limitations found in review and by the tests
 
 * Data cache: a design review reported that a load right after a store hit to a word with a
   corrected single-bit error returned stale data (``d581d12d`` read where ``cafe0000`` had been
-  stored). The directed and random test ``lsu_ecc_store`` does not reproduce it and a reading of
-  the RTL found no gap; the report stays open until its stimulus is known.
-* Load-store unit: an uncached device or register load interrupted before its replay takes its
-  held result, unless the interrupt handler itself makes a device or register access, which
-  drops the held result, so the interrupted load is performed again.
-* Replacement in the data cache is not LRU.
+  stored). Neither ``lsu_ecc_store`` nor ``lsu_ecc_stress`` (every hart, prefetch running,
+  lines of four tags in the same sets so that refills replace lines being stored to, repeated
+  injections into refills, prefetch refills and store hits, stores of every size) reproduces
+  it, on the design before or after the line-wide arrays; a second reading of the store-hit
+  ECC path (the store's write dropped, the line invalidated with the lookups of the next two
+  cycles masked, the refill held behind the store's buffer entry, the write-pipeline
+  forwarding per word, a refill granted between the store and the load) found no gap. The
+  report stays open until its stimulus is known.
+* Load-store unit: one parked uncached result per hart: an uncached access interrupted before
+  its replay, whose handler is itself interrupted in an uncached access (nested interrupts), is
+  performed again. A parked result whose access is never replayed is taken by the hart's next
+  equal access.
 * Compute front end, from the design review, not yet fixed: the branch history is not restored
   on a writeback redirect, BTB entries are not invalidated on FENCE.I or hart reset, and the
   return stack is updated before commit. A fix of all three passed its directed test but made
@@ -127,10 +130,19 @@ Limitations found in review and by the tests
   After four abandoned accesses with no late answer the core itself holds register requests
   back. An AXI4 request already presented is never withdrawn; the time-out covers only the wait
   for its response.
-* Data cache: a double-bit error that stays in the RAM (stuck cells) makes the access refetch
-  and log a correctable record on every try; the hart makes no progress.
-* Data cache: a store lost to a store-buffer parity error stays visible to loads until the sweep
-  that follows it ends.
+* Data cache: a store lost to a store-buffer parity error is visible to loads answered before
+  the entry is dropped (from the store's cache write on); loads answered from the drop's error
+  event on replay until the invalidation sweep has ended.
+* Load-store unit timing: the response's ``replay`` is the last gate after the SECDED decoder's
+  double-bit flag of a load hit, so the pipeline's retire decision still follows the data RAM
+  and the decoder (every other response bit and every side-effect enable is decided from
+  registered state and the tag compare). Not synthesized since.
+* Load-store unit: an 8-byte (Zilsd) DTCM access takes two issues, one 32-bit word each (the
+  DTCM takes 32 bits per access), so it is not atomic with respect to the control core's and
+  the AXI4 subordinate's DTCM writes, and it costs a replay.
+* Load-store unit: a TCM access sent in the cycle after an access of the same hart (back to
+  back) is not sent to the TCM and replays with a wake in the next cycle, so that a request the
+  unit must discard has no TCM side effect; back-to-back TCM accesses of one hart cost a replay.
 * A compute-hart store to ITCM addresses 0x0 to 0x1C was reported by the load-store unit's
   testbench to raise no firewall event. Not reproduced: at the TCM's ports ``tcm_fw_low`` refuses
   and reports every compute write of every size and every AMO to 0x00-0x3C, and the load-store
@@ -153,7 +165,6 @@ Limitations found in review and by the tests
   single-beat accesses, and their responses take one more cycle. A write burst of more than two
   beats whose later beats arrive late still holds up the W channel behind it (its AW is issued
   with two beats buffered); no client of the complex writes bursts.
-* ``rtl/lsu/idscp_lsu.sv`` is about 850 lines, past the coding standard's 600.
 * The corner case "poison arriving for a load that a mispredict is flushing" cannot occur: a
   wrong-path load never reaches the memory system (branches resolve in EX, loads issue in MEM
   behind them). ``top_err_wrongpath`` arms poison for a load on a mispredicted path and checks

@@ -7,8 +7,9 @@
 // Tests: lsu_random, lsu_conflict, lsu_errors, lsu_stream (+ops=<n> per hart); directed:
 // lsu_unc_repeat, lsu_store_pressure, lsu_store_order, lsu_cancel, lsu_inject, lsu_burst,
 // lsu_snoop, lsu_mgr, lsu_ecc_store, lsu_unc_irq, lsu_pf_victim, lsu_sb_merge, lsu_probe_merge,
-// lsu_mgr_wlate, lsu_mgr_wgrant (one file each, test_lsu_<name>.sv). +zilsd adds 8-byte loads and
-// stores to the random streams.
+// lsu_mgr_wlate, lsu_mgr_wgrant, lsu_unc_handler, lsu_ecc_stuck, lsu_sb_perr_window,
+// lsu_b2b_discard, lsu_zilsd, lsu_lru, lsu_ecc_stress (one file each, test_lsu_<name>.sv).
+// +zilsd adds 8-byte loads and stores to the random streams.
 module tb_lsu #(
     parameter int unsigned Config = 0
 );
@@ -297,6 +298,8 @@ module tb_lsu #(
   longint unsigned cyc = 0;
   lsu_req_t hart_op[4][$];  // remaining operations per hart
   bit hart_wait[4];  // replayed, waiting for the wake
+  bit flush_now[4];  // answered fault or FENCE.I completion in this cycle: not issued
+  bit flush_cand[4];
   longint unsigned wait_since[4];
   int unsigned replays = 0;
   int unsigned n_cancelled = 0;
@@ -413,12 +416,17 @@ module tb_lsu #(
                 lsu_rsp.fault)
         ));
         n_cancelled++;
+        // A request in the cycle of a replay response to its hart would be discarded.
+        flush_now[issued_hart] = 1'b1;
       end else if (lsu_rsp.replay) begin
         replays++;
         if (hold_on_replay[issued_hart]) hart_hold[issued_hart] = 1'b1;
         hart_wait[issued_hart]  = 1'b1;
         wait_since[issued_hart] = cyc;
       end else begin
+        // A fault or a FENCE.I completion flushes the hart's next request in the pipeline, and
+        // the unit discards one sent in this cycle: the hart is not issued in this cycle.
+        if (lsu_rsp.fault || issued_req.op == LsuFenceI) flush_now[issued_hart] = 1'b1;
         check_done(issued_hart, issued_req);
       end
     end else begin
@@ -444,12 +452,16 @@ module tb_lsu #(
     end
     issued = 1'b0;
     lsu_req_valid = 1'b0;
+    flush_cand = flush_now;
+    flush_now = '{default: 1'b0};
     // Cancel levels requested by a test take effect with this cycle's request.
     for (int h = 0; h < NumHarts; h++) hart_cancel[h] = cancel_set[h];
     if ($urandom_range(99) < issue_pct) begin
       int cand[$];
       for (int h = 0; h < NumHarts; h++) begin
-        if (!hart_wait[h] && !hart_hold[h] && hart_op[h].size() > 0) cand.push_back(h);
+        if (!hart_wait[h] && !hart_hold[h] && !flush_cand[h] && hart_op[h].size() > 0) begin
+          cand.push_back(h);
+        end
       end
       if (cand.size() > 0) begin
         issued_hart = cand[$urandom_range(cand.size()-1)];
@@ -569,6 +581,13 @@ module tb_lsu #(
   `include "test_lsu_probe_merge.sv"
   `include "test_lsu_mgr_wlate.sv"
   `include "test_lsu_mgr_wgrant.sv"
+  `include "test_lsu_unc_handler.sv"
+  `include "test_lsu_ecc_stuck.sv"
+  `include "test_lsu_sb_perr_window.sv"
+  `include "test_lsu_b2b_discard.sv"
+  `include "test_lsu_zilsd.sv"
+  `include "test_lsu_lru.sv"
+  `include "test_lsu_ecc_stress.sv"
 
   initial begin
     string test_name;
@@ -632,6 +651,13 @@ module tb_lsu #(
       "lsu_probe_merge", "lsu_probe_merge_zilsd": test_lsu_probe_merge();
       "lsu_mgr_wlate":                            test_lsu_mgr_wlate();
       "lsu_mgr_wgrant":                           test_lsu_mgr_wgrant();
+      "lsu_unc_handler":                          test_lsu_unc_handler();
+      "lsu_ecc_stuck":                            test_lsu_ecc_stuck();
+      "lsu_sb_perr_window":                       test_lsu_sb_perr_window();
+      "lsu_b2b_discard":                          test_lsu_b2b_discard();
+      "lsu_zilsd":                                test_lsu_zilsd();
+      "lsu_lru":                                  test_lsu_lru();
+      "lsu_ecc_stress":                           test_lsu_ecc_stress();
       default:                                    run_test(test_name, ops);
     endcase
     err_sb.final_check();
