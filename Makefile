@@ -85,12 +85,16 @@ seu-targets:
 	yosys -q -p "read_slang -D SYNTHESIS --top idscp_ctrl_core -F $(RTL_F); \
 	  hierarchy -check -top idscp_ctrl_core; proc; write_json $(BUILD)/seu/ctrl.json"
 	@for c in BringupMin ServerMain; do \
-	  yosys -q -p "read_slang -D SYNTHESIS --top idscp_cmp_core -G Cfg=idscp_cfg_pkg::$$c \
-	    -F $(RTL_F); hierarchy -check -top idscp_cmp_core; proc; \
-	    write_json $(BUILD)/seu/cmp_$$c.json" || exit 1; \
+	  for u in cmp_core ctq; do \
+	    yosys -q -p "read_slang -D SYNTHESIS --top idscp_$$u -G Cfg=idscp_cfg_pkg::$$c \
+	      -F $(RTL_F); hierarchy -check -top idscp_$$u; proc; \
+	      write_json $(BUILD)/seu/$${u}_$$c.json" || exit 1; \
+	  done; \
 	done
 	python3 util/gen_seu_targets.py --ctrl $(BUILD)/seu/ctrl.json \
-	  --cmp $(BUILD)/seu/cmp_BringupMin.json --cmp-other $(BUILD)/seu/cmp_ServerMain.json
+	  --cmp $(BUILD)/seu/cmp_core_BringupMin.json \
+	  --cmp-other $(BUILD)/seu/cmp_core_ServerMain.json \
+	  --ctq $(BUILD)/seu/ctq_BringupMin.json --ctq-other $(BUILD)/seu/ctq_ServerMain.json
 
 sw:
 	$(MAKE) -C sw progs

@@ -2,17 +2,22 @@
 """Write the fault-injection target table of the top-level SEU campaign.
 
 Reads Yosys JSON netlists (read_slang; hierarchy; proc: flattened by the front end) of
-idscp_ctrl_core and idscp_cmp_core for the campaign configuration (and of idscp_cmp_core for
-every other shipped configuration, so that only registers present in all of them are listed
-and the testbench compiles for each) and writes:
+idscp_ctrl_core, idscp_cmp_core and idscp_ctq for the campaign configuration (and of the last
+two for every other shipped configuration, so that only registers present in all of them are
+listed and the testbenches compile for each) and writes:
   dv/tb/top/tb_top_seu_targets.svh  tasks seu_force_target / seu_release_target (a case per
                                     target, hierarchical force of the whole register)
   dv/tb/top/seu_targets.tsv         index, core, path below u_dut, width, flop bit list
-Control-core targets: the three copies of every idscp_tmr_reg instance (copy_a_q, copy_b_q,
-copy_c_q). Compute-core targets: every register driven by a flip-flop cell after proc (a
-struct register as a whole, an array register by element); arrays left as memories are the
-protected arrays and are not flop targets.
+  dv/tb/ctrl_core/tb_ctrl_tmr_targets.svh
+                                    the control-core targets again, below the control-core
+                                    testbench's u_dut (same indices), for ctrl_tmr_inject
+Control-core and queue targets: the three copies of every idscp_tmr_reg instance (copy_a_q,
+copy_b_q, copy_c_q, in that order, so target 3 i + c is copy c of instance i). Compute-core
+targets: every register driven by a flip-flop cell after proc (a struct register as a whole,
+an array register by element); arrays left as memories are the protected arrays and are not
+flop targets.
 Usage: gen_seu_targets.py --ctrl ctrl.json --cmp cmp.json [--cmp-other other.json ...]
+       [--ctq ctq.json [--ctq-other other.json ...]]
 (make seu-targets writes the netlists and runs this script; the campaign uses bringup-min.)
 """
 import argparse
@@ -66,6 +71,8 @@ def main():
     parser.add_argument("--ctrl", required=True)
     parser.add_argument("--cmp", required=True)
     parser.add_argument("--cmp-other", action="append", default=[])
+    parser.add_argument("--ctq")
+    parser.add_argument("--ctq-other", action="append", default=[])
     args = parser.parse_args()
 
     targets = []
@@ -79,6 +86,19 @@ def main():
         common &= set(flop_registers(other))
     for name in sorted(common):
         targets.append(("cmp", "u_cmp." + name, cmp_regs[name][0], cmp_regs[name][1]))
+    if args.ctq:
+        ctq_regs = flop_registers(args.ctq)
+        common = set(ctq_regs)
+        for other in args.ctq_other:
+            common &= set(flop_registers(other))
+        for name in sorted(common):
+            if re.search(r"\.copy_[abc]_q$", name):
+                targets.append(("ctq", "u_ctq." + name, ctq_regs[name][0], ctq_regs[name][1]))
+    for i, (core, path, _, _) in enumerate(targets):
+        if core in ("ctrl", "ctq"):
+            copy = "abc"[[t for t in targets if t[0] == core].index(targets[i]) % 3]
+            if not path.endswith(f".copy_{copy}_q"):
+                raise SystemExit(f"gen_seu_targets: copies out of order at {path}")
 
     with open(os.path.join(ROOT, "dv", "tb", "top", "seu_targets.tsv"), "w") as f:
         f.write(f"# {HEADER}\n# index core path width flop-bits\n")
@@ -94,6 +114,10 @@ def main():
              "/* verilator lint_off ENUMVALUE */",
              f"localparam int unsigned SeuNumTargets = {len(targets)};",
              f"localparam int unsigned SeuMaxWidth = {max_w};",
+             "// Targets [0, SeuCtrlEnd) are control-core copies, [SeuCtrlEnd, SeuCmpEnd) compute-core",
+             "// registers, [SeuCmpEnd, SeuNumTargets) context-queue copies.",
+             f"localparam int unsigned SeuCtrlEnd = {sum(1 for t in targets if t[0] == 'ctrl')};",
+             f"localparam int unsigned SeuCmpEnd = {sum(1 for t in targets if t[0] in ('ctrl', 'cmp'))};",
              f"logic [SeuMaxWidth-1:0] seu_value;", "",
              "// Captures the target's value, inverts bit bit_idx and forces the result.",
              "task automatic seu_force_target(int unsigned idx, int unsigned bit_idx);",
@@ -119,12 +143,49 @@ def main():
     svh = os.path.join(ROOT, "dv", "tb", "top", "tb_top_seu_targets.svh")
     with open(svh, "w") as f:
         f.write("\n".join(lines))
+    ctrl = [t for t in targets if t[0] == "ctrl"]
+    lines = [f"// {HEADER}",
+             "// Control-core flop targets of ctrl_tmr_inject (tb_ctrl_tmr_inject.svh): the",
+             "// control-core rows of dv/tb/top/seu_targets.tsv, same indices, below u_dut.",
+             "// Target 3 i + c is copy c (a, b, c) of triplicated register i.",
+             f"localparam int unsigned TmrNumTargets = {len(ctrl)};",
+             f"localparam int unsigned TmrMaxWidth = {max(t[2] for t in ctrl)};",
+             "logic [TmrMaxWidth-1:0] tmr_value;", "",
+             "// The target's width in bits.",
+             "function automatic int unsigned tmr_width(int unsigned idx);", "  case (idx)"]
+    for i, (_, _, width, _) in enumerate(ctrl):
+        lines.append(f"    {i}: return {width};")
+    lines += ["    default: return 0;", "  endcase", "endfunction", "",
+              "// Captures the target's value, inverts bit bit_idx and forces the result.",
+              "task automatic tmr_force_target(int unsigned idx, int unsigned bit_idx);",
+              "  case (idx)"]
+    for i, (_, path, _, _) in enumerate(ctrl):
+        p = "u_dut." + path[len("u_ctrl."):]
+        lines += [f"    {i}: begin",
+                  f"      tmr_value = TmrMaxWidth'({p}) ^ (TmrMaxWidth'(1) << bit_idx);",
+                  f"      force {p} = $bits({p})'(tmr_value);",
+                  "    end"]
+    lines += ["    default: ;", "  endcase", "endtask", "",
+              "task automatic tmr_release_target(int unsigned idx);", "  case (idx)"]
+    for i, (_, path, _, _) in enumerate(ctrl):
+        lines.append(f"    {i}: release u_dut.{path[len('u_ctrl.'):]};")
+    lines += ["    default: ;", "  endcase", "endtask", "",
+              "// The target's present value, zero-extended.",
+              "function automatic logic [TmrMaxWidth-1:0] tmr_read_target(int unsigned idx);",
+              "  case (idx)"]
+    for i, (_, path, _, _) in enumerate(ctrl):
+        lines.append(f"    {i}: return TmrMaxWidth'(u_dut.{path[len('u_ctrl.'):]});")
+    lines += ["    default: return '0;", "  endcase", "endfunction", ""]
+    ctrl_svh = os.path.join(ROOT, "dv", "tb", "ctrl_core", "tb_ctrl_tmr_targets.svh")
+    with open(ctrl_svh, "w") as f:
+        f.write("\n".join(lines))
     subprocess.run(["verible-verilog-format", "--flagfile",
-                    os.path.join(ROOT, "lint", "verible_format.flags"), "--inplace", svh],
-                   check=True)
+                    os.path.join(ROOT, "lint", "verible_format.flags"), "--inplace", svh,
+                    ctrl_svh], check=True)
     print(f"{len(targets)} targets, "
           f"{sum(len(t[3]) for t in targets if t[0] == 'ctrl')} control-core bits, "
-          f"{sum(len(t[3]) for t in targets if t[0] == 'cmp')} compute-core bits")
+          f"{sum(len(t[3]) for t in targets if t[0] == 'cmp')} compute-core bits, "
+          f"{sum(len(t[3]) for t in targets if t[0] == 'ctq')} queue bits")
 
 
 if __name__ == "__main__":

@@ -4,8 +4,12 @@
 // An upset of an enumerated state register forces its bits, which may be no member
 // of the enumeration: that is the fault being modelled.
 /* verilator lint_off ENUMVALUE */
-localparam int unsigned SeuNumTargets = 521;
-localparam int unsigned SeuMaxWidth = 417;
+localparam int unsigned SeuNumTargets = 589;
+localparam int unsigned SeuMaxWidth = 418;
+// Targets [0, SeuCtrlEnd) are control-core copies, [SeuCtrlEnd, SeuCmpEnd) compute-core
+// registers, [SeuCmpEnd, SeuNumTargets) context-queue copies.
+localparam int unsigned SeuCtrlEnd = 225;
+localparam int unsigned SeuCmpEnd = 529;
 logic [SeuMaxWidth-1:0] seu_value;
 
 // Captures the target's value, inverts bit bit_idx and forces the result.
@@ -2918,189 +2922,591 @@ task automatic seu_force_target(int unsigned idx, int unsigned bit_idx);
       )'(seu_value);
     end
     488: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile.valid2_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile.valid2_q = $bits(
+          u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile.valid2_q
+      )'(seu_value);
+    end
+    489: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile.valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile.valid_q = $bits(
           u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile.valid_q
       )'(seu_value);
     end
-    489: begin
+    490: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile.valid2_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile.valid2_q = $bits(
+          u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile.valid2_q
+      )'(seu_value);
+    end
+    491: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile.valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile.valid_q = $bits(
           u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile.valid_q
       )'(seu_value);
     end
-    490: begin
+    492: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf_inj[0].u_rf_inj.done_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.gen_rf_inj[0].u_rf_inj.done_q = $bits(
           u_dut.u_cmp.u_pipeline.gen_rf_inj[0].u_rf_inj.done_q
       )'(seu_value);
     end
-    491: begin
+    493: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf_inj[0].u_rf_inj.used_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.gen_rf_inj[0].u_rf_inj.used_q = $bits(
           u_dut.u_cmp.u_pipeline.gen_rf_inj[0].u_rf_inj.used_q
       )'(seu_value);
     end
-    492: begin
+    494: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf_inj[1].u_rf_inj.done_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.gen_rf_inj[1].u_rf_inj.done_q = $bits(
           u_dut.u_cmp.u_pipeline.gen_rf_inj[1].u_rf_inj.done_q
       )'(seu_value);
     end
-    493: begin
+    495: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf_inj[1].u_rf_inj.used_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.gen_rf_inj[1].u_rf_inj.used_q = $bits(
           u_dut.u_cmp.u_pipeline.gen_rf_inj[1].u_rf_inj.used_q
       )'(seu_value);
     end
-    494: begin
+    496: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.mem_q = $bits(u_dut.u_cmp.u_pipeline.mem_q)'(seu_value);
     end
-    495: begin
+    497: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_trig_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.mem_trig_q = $bits(
           u_dut.u_cmp.u_pipeline.mem_trig_q
       )'(seu_value);
     end
-    496: begin
+    498: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.mem_valid_q = $bits(
           u_dut.u_cmp.u_pipeline.mem_valid_q
       )'(seu_value);
     end
-    497: begin
+    499: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.perr2_pc_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.perr2_pc_q[0] = $bits(
+          u_dut.u_cmp.u_pipeline.perr2_pc_q[0]
+      )'(seu_value);
+    end
+    500: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.perr2_pc_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.perr2_pc_q[1] = $bits(
+          u_dut.u_cmp.u_pipeline.perr2_pc_q[1]
+      )'(seu_value);
+    end
+    501: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.perr2_pend_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.perr2_pend_q = $bits(
+          u_dut.u_cmp.u_pipeline.perr2_pend_q
+      )'(seu_value);
+    end
+    502: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.perr2_reg_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.perr2_reg_q[0] = $bits(
+          u_dut.u_cmp.u_pipeline.perr2_reg_q[0]
+      )'(seu_value);
+    end
+    503: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.perr2_reg_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.perr2_reg_q[1] = $bits(
+          u_dut.u_cmp.u_pipeline.perr2_reg_q[1]
+      )'(seu_value);
+    end
+    504: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.rr_q = $bits(u_dut.u_cmp.u_pipeline.rr_q)'(seu_value);
     end
-    498: begin
+    505: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_trig_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.rr_trig_q = $bits(u_dut.u_cmp.u_pipeline.rr_trig_q)'(seu_value);
     end
-    499: begin
+    506: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.rr_valid_q = $bits(
           u_dut.u_cmp.u_pipeline.rr_valid_q
       )'(seu_value);
     end
-    500: begin
+    507: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.cnt_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div.cnt_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div.cnt_q
       )'(seu_value);
     end
-    501: begin
+    508: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.divisor_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div.divisor_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div.divisor_q
       )'(seu_value);
     end
-    502: begin
+    509: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.done_late_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div.done_late_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div.done_late_q
       )'(seu_value);
     end
-    503: begin
+    510: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.quo_neg_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div.quo_neg_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div.quo_neg_q
       )'(seu_value);
     end
-    504: begin
+    511: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.quo_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div.quo_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div.quo_q
       )'(seu_value);
     end
-    505: begin
+    512: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.rem_neg_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div.rem_neg_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div.rem_neg_q
       )'(seu_value);
     end
-    506: begin
+    513: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.rem_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div.rem_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div.rem_q
       )'(seu_value);
     end
-    507: begin
+    514: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.state_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div.state_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div.state_q
       )'(seu_value);
     end
-    508: begin
+    515: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.want_rem_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div.want_rem_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div.want_rem_q
       )'(seu_value);
     end
-    509: begin
+    516: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q = $bits(
           u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q
       )'(seu_value);
     end
-    510: begin
+    517: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q
+      )'(seu_value);
+    end
+    518: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_op) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_op = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_op
       )'(seu_value);
     end
-    511: begin
+    519: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh
       )'(seu_value);
     end
-    512: begin
+    520: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl
       )'(seu_value);
     end
-    513: begin
+    521: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh
       )'(seu_value);
     end
-    514: begin
+    522: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll
       )'(seu_value);
     end
-    515: begin
+    523: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q = $bits(
           u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q
       )'(seu_value);
     end
-    516: begin
+    524: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q = $bits(
           u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q
       )'(seu_value);
     end
-    517: begin
+    525: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_mul_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.wb_mul_q = $bits(u_dut.u_cmp.u_pipeline.wb_mul_q)'(seu_value);
     end
-    518: begin
+    526: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.wb_q = $bits(u_dut.u_cmp.u_pipeline.wb_q)'(seu_value);
     end
-    519: begin
+    527: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_trig_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.wb_trig_q = $bits(u_dut.u_cmp.u_pipeline.wb_trig_q)'(seu_value);
     end
-    520: begin
+    528: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.wb_valid_q = $bits(
           u_dut.u_cmp.u_pipeline.wb_valid_q
+      )'(seu_value);
+    end
+    529: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_a_q = $bits(
+          u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_a_q
+      )'(seu_value);
+    end
+    530: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_b_q = $bits(
+          u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_b_q
+      )'(seu_value);
+    end
+    531: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_c_q = $bits(
+          u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_c_q
+      )'(seu_value);
+    end
+    532: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_a_q = $bits(
+          u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_a_q
+      )'(seu_value);
+    end
+    533: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_b_q = $bits(
+          u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_b_q
+      )'(seu_value);
+    end
+    534: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_c_q = $bits(
+          u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_c_q
+      )'(seu_value);
+    end
+    535: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_a_q = $bits(
+          u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_a_q
+      )'(seu_value);
+    end
+    536: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_b_q = $bits(
+          u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_b_q
+      )'(seu_value);
+    end
+    537: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_c_q = $bits(
+          u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_c_q
+      )'(seu_value);
+    end
+    538: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_a_q = $bits(
+          u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_a_q
+      )'(seu_value);
+    end
+    539: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_b_q = $bits(
+          u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_b_q
+      )'(seu_value);
+    end
+    540: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_c_q = $bits(
+          u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_c_q
+      )'(seu_value);
+    end
+    541: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_err_q.copy_a_q = $bits(u_dut.u_ctq.u_err_q.copy_a_q)'(seu_value);
+    end
+    542: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_err_q.copy_b_q = $bits(u_dut.u_ctq.u_err_q.copy_b_q)'(seu_value);
+    end
+    543: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_err_q.copy_c_q = $bits(u_dut.u_ctq.u_err_q.copy_c_q)'(seu_value);
+    end
+    544: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_reader.u_state_q.copy_a_q = $bits(
+          u_dut.u_ctq.u_reader.u_state_q.copy_a_q
+      )'(seu_value);
+    end
+    545: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_reader.u_state_q.copy_b_q = $bits(
+          u_dut.u_ctq.u_reader.u_state_q.copy_b_q
+      )'(seu_value);
+    end
+    546: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_reader.u_state_q.copy_c_q = $bits(
+          u_dut.u_ctq.u_reader.u_state_q.copy_c_q
+      )'(seu_value);
+    end
+    547: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_regs.u_cfg_q.copy_a_q = $bits(
+          u_dut.u_ctq.u_regs.u_cfg_q.copy_a_q
+      )'(seu_value);
+    end
+    548: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_regs.u_cfg_q.copy_b_q = $bits(
+          u_dut.u_ctq.u_regs.u_cfg_q.copy_b_q
+      )'(seu_value);
+    end
+    549: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_regs.u_cfg_q.copy_c_q = $bits(
+          u_dut.u_ctq.u_regs.u_cfg_q.copy_c_q
+      )'(seu_value);
+    end
+    550: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_regs.u_ctl_q.copy_a_q = $bits(
+          u_dut.u_ctq.u_regs.u_ctl_q.copy_a_q
+      )'(seu_value);
+    end
+    551: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_regs.u_ctl_q.copy_b_q = $bits(
+          u_dut.u_ctq.u_regs.u_ctl_q.copy_b_q
+      )'(seu_value);
+    end
+    552: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_regs.u_ctl_q.copy_c_q = $bits(
+          u_dut.u_ctq.u_regs.u_ctl_q.copy_c_q
+      )'(seu_value);
+    end
+    553: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_regs.u_rsp_q.copy_a_q = $bits(
+          u_dut.u_ctq.u_regs.u_rsp_q.copy_a_q
+      )'(seu_value);
+    end
+    554: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_regs.u_rsp_q.copy_b_q = $bits(
+          u_dut.u_ctq.u_regs.u_rsp_q.copy_b_q
+      )'(seu_value);
+    end
+    555: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_regs.u_rsp_q.copy_c_q = $bits(
+          u_dut.u_ctq.u_regs.u_rsp_q.copy_c_q
+      )'(seu_value);
+    end
+    556: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_a_q = $bits(
+          u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_a_q
+      )'(seu_value);
+    end
+    557: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_b_q = $bits(
+          u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_b_q
+      )'(seu_value);
+    end
+    558: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_c_q = $bits(
+          u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_c_q
+      )'(seu_value);
+    end
+    559: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_regs.u_src_addr_q.copy_a_q = $bits(
+          u_dut.u_ctq.u_regs.u_src_addr_q.copy_a_q
+      )'(seu_value);
+    end
+    560: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_regs.u_src_addr_q.copy_b_q = $bits(
+          u_dut.u_ctq.u_regs.u_src_addr_q.copy_b_q
+      )'(seu_value);
+    end
+    561: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_regs.u_src_addr_q.copy_c_q = $bits(
+          u_dut.u_ctq.u_regs.u_src_addr_q.copy_c_q
+      )'(seu_value);
+    end
+    562: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_a_q = $bits(
+          u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_a_q
+      )'(seu_value);
+    end
+    563: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_b_q = $bits(
+          u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_b_q
+      )'(seu_value);
+    end
+    564: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_c_q = $bits(
+          u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_c_q
+      )'(seu_value);
+    end
+    565: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_a_q = $bits(
+          u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_a_q
+      )'(seu_value);
+    end
+    566: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_b_q = $bits(
+          u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_b_q
+      )'(seu_value);
+    end
+    567: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_c_q = $bits(
+          u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_c_q
+      )'(seu_value);
+    end
+    568: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_a_q = $bits(
+          u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_a_q
+      )'(seu_value);
+    end
+    569: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_b_q = $bits(
+          u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_b_q
+      )'(seu_value);
+    end
+    570: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_c_q = $bits(
+          u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_c_q
+      )'(seu_value);
+    end
+    571: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_a_q = $bits(
+          u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_a_q
+      )'(seu_value);
+    end
+    572: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_b_q = $bits(
+          u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_b_q
+      )'(seu_value);
+    end
+    573: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_c_q = $bits(
+          u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_c_q
+      )'(seu_value);
+    end
+    574: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_a_q = $bits(
+          u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_a_q
+      )'(seu_value);
+    end
+    575: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_b_q = $bits(
+          u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_b_q
+      )'(seu_value);
+    end
+    576: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_c_q = $bits(
+          u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_c_q
+      )'(seu_value);
+    end
+    577: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_a_q = $bits(
+          u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_a_q
+      )'(seu_value);
+    end
+    578: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_b_q = $bits(
+          u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_b_q
+      )'(seu_value);
+    end
+    579: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_c_q = $bits(
+          u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_c_q
+      )'(seu_value);
+    end
+    580: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_a_q = $bits(
+          u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_a_q
+      )'(seu_value);
+    end
+    581: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_b_q = $bits(
+          u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_b_q
+      )'(seu_value);
+    end
+    582: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_c_q = $bits(
+          u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_c_q
+      )'(seu_value);
+    end
+    583: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_a_q = $bits(
+          u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_a_q
+      )'(seu_value);
+    end
+    584: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_b_q = $bits(
+          u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_b_q
+      )'(seu_value);
+    end
+    585: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_c_q = $bits(
+          u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_c_q
+      )'(seu_value);
+    end
+    586: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.u_state_q.copy_a_q = $bits(
+          u_dut.u_ctq.u_store.u_state_q.copy_a_q
+      )'(seu_value);
+    end
+    587: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.u_state_q.copy_b_q = $bits(
+          u_dut.u_ctq.u_store.u_state_q.copy_b_q
+      )'(seu_value);
+    end
+    588: begin
+      seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_ctq.u_store.u_state_q.copy_c_q = $bits(
+          u_dut.u_ctq.u_store.u_state_q.copy_c_q
       )'(seu_value);
     end
     default: ;
@@ -3597,39 +4003,107 @@ task automatic seu_release_target(int unsigned idx);
     485: release u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.step_q;
     486: release u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.stop_q;
     487: release u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.wfi_q;
-    488: release u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile.valid_q;
-    489: release u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile.valid_q;
-    490: release u_dut.u_cmp.u_pipeline.gen_rf_inj[0].u_rf_inj.done_q;
-    491: release u_dut.u_cmp.u_pipeline.gen_rf_inj[0].u_rf_inj.used_q;
-    492: release u_dut.u_cmp.u_pipeline.gen_rf_inj[1].u_rf_inj.done_q;
-    493: release u_dut.u_cmp.u_pipeline.gen_rf_inj[1].u_rf_inj.used_q;
-    494: release u_dut.u_cmp.u_pipeline.mem_q;
-    495: release u_dut.u_cmp.u_pipeline.mem_trig_q;
-    496: release u_dut.u_cmp.u_pipeline.mem_valid_q;
-    497: release u_dut.u_cmp.u_pipeline.rr_q;
-    498: release u_dut.u_cmp.u_pipeline.rr_trig_q;
-    499: release u_dut.u_cmp.u_pipeline.rr_valid_q;
-    500: release u_dut.u_cmp.u_pipeline.u_div.cnt_q;
-    501: release u_dut.u_cmp.u_pipeline.u_div.divisor_q;
-    502: release u_dut.u_cmp.u_pipeline.u_div.done_late_q;
-    503: release u_dut.u_cmp.u_pipeline.u_div.quo_neg_q;
-    504: release u_dut.u_cmp.u_pipeline.u_div.quo_q;
-    505: release u_dut.u_cmp.u_pipeline.u_div.rem_neg_q;
-    506: release u_dut.u_cmp.u_pipeline.u_div.rem_q;
-    507: release u_dut.u_cmp.u_pipeline.u_div.state_q;
-    508: release u_dut.u_cmp.u_pipeline.u_div.want_rem_q;
-    509: release u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q;
-    510: release u_dut.u_cmp.u_pipeline.u_mul.mul_op;
-    511: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh;
-    512: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl;
-    513: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh;
-    514: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll;
-    515: release u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q;
-    516: release u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q;
-    517: release u_dut.u_cmp.u_pipeline.wb_mul_q;
-    518: release u_dut.u_cmp.u_pipeline.wb_q;
-    519: release u_dut.u_cmp.u_pipeline.wb_trig_q;
-    520: release u_dut.u_cmp.u_pipeline.wb_valid_q;
+    488: release u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile.valid2_q;
+    489: release u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile.valid_q;
+    490: release u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile.valid2_q;
+    491: release u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile.valid_q;
+    492: release u_dut.u_cmp.u_pipeline.gen_rf_inj[0].u_rf_inj.done_q;
+    493: release u_dut.u_cmp.u_pipeline.gen_rf_inj[0].u_rf_inj.used_q;
+    494: release u_dut.u_cmp.u_pipeline.gen_rf_inj[1].u_rf_inj.done_q;
+    495: release u_dut.u_cmp.u_pipeline.gen_rf_inj[1].u_rf_inj.used_q;
+    496: release u_dut.u_cmp.u_pipeline.mem_q;
+    497: release u_dut.u_cmp.u_pipeline.mem_trig_q;
+    498: release u_dut.u_cmp.u_pipeline.mem_valid_q;
+    499: release u_dut.u_cmp.u_pipeline.perr2_pc_q[0];
+    500: release u_dut.u_cmp.u_pipeline.perr2_pc_q[1];
+    501: release u_dut.u_cmp.u_pipeline.perr2_pend_q;
+    502: release u_dut.u_cmp.u_pipeline.perr2_reg_q[0];
+    503: release u_dut.u_cmp.u_pipeline.perr2_reg_q[1];
+    504: release u_dut.u_cmp.u_pipeline.rr_q;
+    505: release u_dut.u_cmp.u_pipeline.rr_trig_q;
+    506: release u_dut.u_cmp.u_pipeline.rr_valid_q;
+    507: release u_dut.u_cmp.u_pipeline.u_div.cnt_q;
+    508: release u_dut.u_cmp.u_pipeline.u_div.divisor_q;
+    509: release u_dut.u_cmp.u_pipeline.u_div.done_late_q;
+    510: release u_dut.u_cmp.u_pipeline.u_div.quo_neg_q;
+    511: release u_dut.u_cmp.u_pipeline.u_div.quo_q;
+    512: release u_dut.u_cmp.u_pipeline.u_div.rem_neg_q;
+    513: release u_dut.u_cmp.u_pipeline.u_div.rem_q;
+    514: release u_dut.u_cmp.u_pipeline.u_div.state_q;
+    515: release u_dut.u_cmp.u_pipeline.u_div.want_rem_q;
+    516: release u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q;
+    517: release u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q;
+    518: release u_dut.u_cmp.u_pipeline.u_mul.mul_op;
+    519: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh;
+    520: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl;
+    521: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh;
+    522: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll;
+    523: release u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q;
+    524: release u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q;
+    525: release u_dut.u_cmp.u_pipeline.wb_mul_q;
+    526: release u_dut.u_cmp.u_pipeline.wb_q;
+    527: release u_dut.u_cmp.u_pipeline.wb_trig_q;
+    528: release u_dut.u_cmp.u_pipeline.wb_valid_q;
+    529: release u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_a_q;
+    530: release u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_b_q;
+    531: release u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_c_q;
+    532: release u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_a_q;
+    533: release u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_b_q;
+    534: release u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_c_q;
+    535: release u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_a_q;
+    536: release u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_b_q;
+    537: release u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_c_q;
+    538: release u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_a_q;
+    539: release u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_b_q;
+    540: release u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_c_q;
+    541: release u_dut.u_ctq.u_err_q.copy_a_q;
+    542: release u_dut.u_ctq.u_err_q.copy_b_q;
+    543: release u_dut.u_ctq.u_err_q.copy_c_q;
+    544: release u_dut.u_ctq.u_reader.u_state_q.copy_a_q;
+    545: release u_dut.u_ctq.u_reader.u_state_q.copy_b_q;
+    546: release u_dut.u_ctq.u_reader.u_state_q.copy_c_q;
+    547: release u_dut.u_ctq.u_regs.u_cfg_q.copy_a_q;
+    548: release u_dut.u_ctq.u_regs.u_cfg_q.copy_b_q;
+    549: release u_dut.u_ctq.u_regs.u_cfg_q.copy_c_q;
+    550: release u_dut.u_ctq.u_regs.u_ctl_q.copy_a_q;
+    551: release u_dut.u_ctq.u_regs.u_ctl_q.copy_b_q;
+    552: release u_dut.u_ctq.u_regs.u_ctl_q.copy_c_q;
+    553: release u_dut.u_ctq.u_regs.u_rsp_q.copy_a_q;
+    554: release u_dut.u_ctq.u_regs.u_rsp_q.copy_b_q;
+    555: release u_dut.u_ctq.u_regs.u_rsp_q.copy_c_q;
+    556: release u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_a_q;
+    557: release u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_b_q;
+    558: release u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_c_q;
+    559: release u_dut.u_ctq.u_regs.u_src_addr_q.copy_a_q;
+    560: release u_dut.u_ctq.u_regs.u_src_addr_q.copy_b_q;
+    561: release u_dut.u_ctq.u_regs.u_src_addr_q.copy_c_q;
+    562: release u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_a_q;
+    563: release u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_b_q;
+    564: release u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_c_q;
+    565: release u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_a_q;
+    566: release u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_b_q;
+    567: release u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_c_q;
+    568: release u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_a_q;
+    569: release u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_b_q;
+    570: release u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_c_q;
+    571: release u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_a_q;
+    572: release u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_b_q;
+    573: release u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_c_q;
+    574: release u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_a_q;
+    575: release u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_b_q;
+    576: release u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_c_q;
+    577: release u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_a_q;
+    578: release u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_b_q;
+    579: release u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_c_q;
+    580: release u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_a_q;
+    581: release u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_b_q;
+    582: release u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_c_q;
+    583: release u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_a_q;
+    584: release u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_b_q;
+    585: release u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_c_q;
+    586: release u_dut.u_ctq.u_store.u_state_q.copy_a_q;
+    587: release u_dut.u_ctq.u_store.u_state_q.copy_b_q;
+    588: release u_dut.u_ctq.u_store.u_state_q.copy_c_q;
     default: ;
   endcase
 endtask
@@ -4125,39 +4599,107 @@ function automatic logic [SeuMaxWidth-1:0] seu_read_target(int unsigned idx);
     485: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.step_q);
     486: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.stop_q);
     487: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.wfi_q);
-    488: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile.valid_q);
-    489: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile.valid_q);
-    490: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf_inj[0].u_rf_inj.done_q);
-    491: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf_inj[0].u_rf_inj.used_q);
-    492: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf_inj[1].u_rf_inj.done_q);
-    493: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf_inj[1].u_rf_inj.used_q);
-    494: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_q);
-    495: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_trig_q);
-    496: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_valid_q);
-    497: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_q);
-    498: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_trig_q);
-    499: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_valid_q);
-    500: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.cnt_q);
-    501: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.divisor_q);
-    502: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.done_late_q);
-    503: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.quo_neg_q);
-    504: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.quo_q);
-    505: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.rem_neg_q);
-    506: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.rem_q);
-    507: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.state_q);
-    508: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.want_rem_q);
-    509: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q);
-    510: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_op);
-    511: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh);
-    512: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl);
-    513: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh);
-    514: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll);
-    515: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q);
-    516: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q);
-    517: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_mul_q);
-    518: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_q);
-    519: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_trig_q);
-    520: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_valid_q);
+    488: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile.valid2_q);
+    489: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile.valid_q);
+    490: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile.valid2_q);
+    491: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile.valid_q);
+    492: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf_inj[0].u_rf_inj.done_q);
+    493: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf_inj[0].u_rf_inj.used_q);
+    494: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf_inj[1].u_rf_inj.done_q);
+    495: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf_inj[1].u_rf_inj.used_q);
+    496: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_q);
+    497: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_trig_q);
+    498: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_valid_q);
+    499: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.perr2_pc_q[0]);
+    500: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.perr2_pc_q[1]);
+    501: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.perr2_pend_q);
+    502: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.perr2_reg_q[0]);
+    503: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.perr2_reg_q[1]);
+    504: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_q);
+    505: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_trig_q);
+    506: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_valid_q);
+    507: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.cnt_q);
+    508: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.divisor_q);
+    509: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.done_late_q);
+    510: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.quo_neg_q);
+    511: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.quo_q);
+    512: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.rem_neg_q);
+    513: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.rem_q);
+    514: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.state_q);
+    515: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.want_rem_q);
+    516: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q);
+    517: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q);
+    518: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_op);
+    519: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh);
+    520: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl);
+    521: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh);
+    522: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll);
+    523: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q);
+    524: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q);
+    525: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_mul_q);
+    526: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_q);
+    527: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_trig_q);
+    528: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_valid_q);
+    529: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_a_q);
+    530: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_b_q);
+    531: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_c_q);
+    532: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_a_q);
+    533: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_b_q);
+    534: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_c_q);
+    535: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_a_q);
+    536: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_b_q);
+    537: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_c_q);
+    538: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_a_q);
+    539: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_b_q);
+    540: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_c_q);
+    541: return SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_a_q);
+    542: return SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_b_q);
+    543: return SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_c_q);
+    544: return SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_a_q);
+    545: return SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_b_q);
+    546: return SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_c_q);
+    547: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_a_q);
+    548: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_b_q);
+    549: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_c_q);
+    550: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_a_q);
+    551: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_b_q);
+    552: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_c_q);
+    553: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_a_q);
+    554: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_b_q);
+    555: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_c_q);
+    556: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_a_q);
+    557: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_b_q);
+    558: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_c_q);
+    559: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_a_q);
+    560: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_b_q);
+    561: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_c_q);
+    562: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_a_q);
+    563: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_b_q);
+    564: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_c_q);
+    565: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_a_q);
+    566: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_b_q);
+    567: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_c_q);
+    568: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_a_q);
+    569: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_b_q);
+    570: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_c_q);
+    571: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_a_q);
+    572: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_b_q);
+    573: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_c_q);
+    574: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_a_q);
+    575: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_b_q);
+    576: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_c_q);
+    577: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_a_q);
+    578: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_b_q);
+    579: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_c_q);
+    580: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_a_q);
+    581: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_b_q);
+    582: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_c_q);
+    583: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_a_q);
+    584: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_b_q);
+    585: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_c_q);
+    586: return SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_a_q);
+    587: return SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_b_q);
+    588: return SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_c_q);
     default: return '0;
   endcase
 endfunction
