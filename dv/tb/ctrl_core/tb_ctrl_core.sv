@@ -13,8 +13,9 @@
 // The program (+hex) is loaded into the testbench memory and into the reference model. Every
 // retirement is compared with the model (core_scoreboard) and written to trace.log. The test
 // passes when the program writes tohost = 1 and no record mismatched. +test=ctrl_tmr_inject
-// also forces one copy of triplicated registers for one cycle while the program runs and
-// checks that the disagreements were counted (err_o, tmr_mismatch_o, mtmrerr). Directed
+// also upsets one copy of every triplicated register, at random bits, while the program runs
+// and checks one voter event per upset, the scrubbing and the count (err_o, tmr_mismatch_o,
+// mtmrerr; tb_ctrl_tmr_inject.svh). Directed
 // checks by test name (expected values from the specification): ctrl_trig (trigger hits and
 // halts), ctrl_tmr_cnt (voter events of the self-test injection), ctrl_timeout (access
 // time-out events, in order, with source and address). The model predicts mcycle, minstret
@@ -487,58 +488,11 @@ module tb_ctrl_core #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Fault injection into triplicated registers (+test=ctrl_tmr_inject): one copy of a
-  // register-file entry is forced to the inverted value of a bit, three times (the last one
-  // for three cycles); each is one disagreement event.
+  // Fault injection into triplicated registers (+test=ctrl_tmr_inject): random upsets of every
+  // voted register, one voter event each, copies scrubbed (tb_ctrl_tmr_inject.svh).
   // ------------------------------------------------------------------------------------------
-  localparam int unsigned NumInjections = 3;
-
-  function automatic string tmr_verdict();
-    if (err_events != NumInjections) begin
-      return $sformatf("%0d voter error events for %0d injections", err_events, NumInjections);
-    end
-    if (mismatch_pulses != NumInjections) begin
-      return
-          $sformatf("%0d tmr_mismatch_o pulses for %0d injections", mismatch_pulses, NumInjections);
-    end
-    if (!mtmrerr_seen) return "the program did not read mtmrerr";
-    if (mtmrerr_read != NumInjections) begin
-      return $sformatf("mtmrerr = %0d after %0d injections", mtmrerr_read, NumInjections);
-    end
-    return "";
-  endfunction
+  `include "tb_ctrl_tmr_inject.svh"
 
   `include "tb_ctrl_directed.svh"
-
-`ifndef TB_NO_TMR_INJECT
-  initial begin : inject
-    logic [31:0] v;
-    wait (fetch_en);
-    if (args.test == "ctrl_tmr_inject") begin
-      repeat (400) @(posedge clk);
-      @(negedge clk);
-      v = u_dut.u_id_stage.u_regfile.gen_gpr[10].u_gpr_q.copy_b_q;
-      force u_dut.u_id_stage.u_regfile.gen_gpr[10].u_gpr_q.copy_b_q = v ^ 32'h0000_0080;
-      @(posedge clk);
-      @(negedge clk);
-      release u_dut.u_id_stage.u_regfile.gen_gpr[10].u_gpr_q.copy_b_q;
-      repeat (300) @(posedge clk);
-      @(negedge clk);
-      v = u_dut.u_id_stage.u_regfile.gen_gpr[8].u_gpr_q.copy_a_q;
-      force u_dut.u_id_stage.u_regfile.gen_gpr[8].u_gpr_q.copy_a_q = v ^ 32'h0000_0001;
-      @(posedge clk);
-      @(negedge clk);
-      release u_dut.u_id_stage.u_regfile.gen_gpr[8].u_gpr_q.copy_a_q;
-      repeat (300) @(posedge clk);
-      @(negedge clk);
-      v = u_dut.u_id_stage.u_regfile.gen_gpr[2].u_gpr_q.copy_c_q;
-      // Held for three cycles: one disagreement event, not three.
-      force u_dut.u_id_stage.u_regfile.gen_gpr[2].u_gpr_q.copy_c_q = v ^ 32'h8000_0000;
-      repeat (3) @(posedge clk);
-      @(negedge clk);
-      release u_dut.u_id_stage.u_regfile.gen_gpr[2].u_gpr_q.copy_c_q;
-    end
-  end
-`endif
 
 endmodule
