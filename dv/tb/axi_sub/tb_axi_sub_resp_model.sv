@@ -17,15 +17,45 @@ class tb_axi_sub_resp_model extends idscp_dv_pkg::idscp_axi_resp_model;
     this.dtcm_bytes = dtcm_bytes;
   endfunction
 
-  function idscp_pkg::idscp_region_e region(bit [63:0] a);
-    return idscp_pkg::decode_region(a[31:0], itcm_bytes, dtcm_bytes);
+  // Region decode, written from the memory map of the architecture page ("Memory map"), not
+  // from the design's package. The subordinate reaches the TCM and peripheral regions only:
+  // the ITCM from 0x0000_0000 and the DTCM from 0x0010_0000, each for the configured size (the
+  // rest of each region's reserve is unmapped), the peripherals 0x0200_0000 to 0x0200_FFFF,
+  // and the control core's private window, the lowest quarter of the DTCM. The port has 32
+  // address bits: bits 63:32 of a transaction address do not reach it.
+  typedef enum int {
+    MapItcm,
+    MapDtcm,
+    MapPeriph,
+    MapNone
+  } map_region_e;
+
+  localparam bit [31:0] MapItcmBase = 32'h0000_0000;
+  localparam bit [31:0] MapDtcmBase = 32'h0010_0000;
+  localparam bit [31:0] MapPeriphBase = 32'h0200_0000;
+  localparam bit [31:0] MapPeriphBytes = 32'h0001_0000;
+
+  function bit in_range(bit [31:0] a, bit [31:0] base, int unsigned bytes);
+    return a >= base && (a - base) < bytes;
+  endfunction
+
+  function map_region_e region(bit [63:0] a);
+    bit [31:0] w = a[31:0];
+    if (in_range(w, MapItcmBase, itcm_bytes)) return MapItcm;
+    if (in_range(w, MapDtcmBase, dtcm_bytes)) return MapDtcm;
+    if (in_range(w, MapPeriphBase, MapPeriphBytes)) return MapPeriph;
+    return MapNone;
+  endfunction
+
+  function bit in_private(bit [63:0] a);
+    return in_range(a[31:0], MapDtcmBase, dtcm_bytes / 4);
   endfunction
 
   // Error of the whole burst (0: none).
   function bit [1:0] burst_error(idscp_dv_pkg::idscp_axi_txn t);
-    idscp_pkg::idscp_region_e r = region(t.addr);
+    map_region_e r = region(t.addr);
     bit [63:0] last;
-    if (!(r inside {idscp_pkg::RegionItcm, idscp_pkg::RegionDtcm, idscp_pkg::RegionPeriph})) begin
+    if (r == MapNone) begin
       return 2'b11;
     end
     if (idscp_dv_pkg::idscp_axi_util::illegal_reason(t.addr, t.size, t.len, t.burst, 4) != "") begin
@@ -41,17 +71,13 @@ class tb_axi_sub_resp_model extends idscp_dv_pkg::idscp_axi_resp_model;
 
   // The firewall: AxPROT bit 0 privileged, bit 1 non-secure.
   function bit refused(idscp_dv_pkg::idscp_axi_txn t);
-    bit prot_win = region(
-        t.addr
-    ) == idscp_pkg::RegionItcm || idscp_pkg::in_ctrl_private_window(
-        t.addr[31:0], dtcm_bytes
-    );
+    bit prot_win = region(t.addr) == MapItcm || in_private(t.addr);
     if (!prot_win) return 1'b0;
     return t.prot[1] || (lock && (t.is_write || !t.prot[0]));
   endfunction
 
   function bit reg_err(bit [63:0] a);
-    return region(a) == idscp_pkg::RegionPeriph && (a[31:0] & ~32'hFF) != idscp_pkg::PeriphBase;
+    return region(a) == MapPeriph && (a[31:0] & ~32'hFF) != MapPeriphBase;
   endfunction
 
   virtual function bit [1:0] expected(idscp_dv_pkg::idscp_axi_txn t);

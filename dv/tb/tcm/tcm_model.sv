@@ -51,20 +51,42 @@ class tcm_model;
     return port == PCmpD || port == PCmpIf;
   endfunction
 
+  // Region decode, written from the memory map of the architecture page ("Memory map"), not
+  // from the design's package: the ITCM from 0x0000_0000 and the DTCM from 0x0010_0000, each
+  // for the configured size; the control core's private window is the lowest quarter of the
+  // DTCM. Everything else reaching the subsystem is no TCM word.
+  localparam bit [31:0] MapItcmBase = 32'h0000_0000;
+  localparam bit [31:0] MapDtcmBase = 32'h0010_0000;
+
+  function bit in_range(bit [31:0] a, bit [31:0] base, int unsigned bytes);
+    return a >= base && (a - base) < bytes;
+  endfunction
+
   function bit in_itcm(bit [31:0] a);
-    return (a & ~idscp_pkg::TcmRegionMask) == idscp_pkg::ItcmBase &&
-           (a & idscp_pkg::TcmRegionMask) < itcm_bytes;
+    return in_range(a, MapItcmBase, itcm_bytes);
   endfunction
 
   function bit in_dtcm(bit [31:0] a);
-    return (a & ~idscp_pkg::TcmRegionMask) == idscp_pkg::DtcmBase &&
-           (a & idscp_pkg::TcmRegionMask) < dtcm_bytes;
+    return in_range(a, MapDtcmBase, dtcm_bytes);
+  endfunction
+
+  function bit in_private(bit [31:0] a);
+    return in_range(a, MapDtcmBase, dtcm_bytes / 4);
+  endfunction
+
+  // Word indices: 64-bit ITCM words, 32-bit DTCM words (bank = index[0]).
+  function int unsigned itcm_index(bit [31:0] a);
+    return (a - MapItcmBase) >> 3;
+  endfunction
+
+  function int unsigned dtcm_index(bit [31:0] a);
+    return (a - MapDtcmBase) >> 2;
   endfunction
 
   function bit firewall(int port, idscp_pkg::idscp_tcm_req_t r);
     if (!is_cmp(port)) return 1'b0;
     if (in_itcm(r.addr) && (r.we || r.amo != idscp_pkg::AmoNone)) return 1'b1;
-    return idscp_pkg::in_ctrl_private_window(r.addr, dtcm_bytes);
+    return in_private(r.addr);
   endfunction
 
   // True when the request is answered with err and touches no bank.
@@ -87,18 +109,18 @@ class tcm_model;
   endfunction
 
   function string key_of(bit [31:0] a);
-    if (in_itcm(a)) return $sformatf("i%0d", (a & idscp_pkg::TcmRegionMask) >> 3);
-    return $sformatf("d%0d", (a & idscp_pkg::TcmRegionMask) >> 2);
+    if (in_itcm(a)) return $sformatf("i%0d", itcm_index(a));
+    return $sformatf("d%0d", dtcm_index(a));
   endfunction
 
   function bit known(bit [31:0] a);
-    if (in_itcm(a)) return itcm.exists((a & idscp_pkg::TcmRegionMask) >> 3);
-    return dtcm.exists((a & idscp_pkg::TcmRegionMask) >> 2);
+    if (in_itcm(a)) return itcm.exists(itcm_index(a));
+    return dtcm.exists(dtcm_index(a));
   endfunction
 
   function void forget(bit [31:0] a);
-    if (in_itcm(a)) itcm.delete((a & idscp_pkg::TcmRegionMask) >> 3);
-    else dtcm.delete((a & idscp_pkg::TcmRegionMask) >> 2);
+    if (in_itcm(a)) itcm.delete(itcm_index(a));
+    else dtcm.delete(dtcm_index(a));
     if (flips.exists(key_of(a))) flips.delete(key_of(a));
   endfunction
 
@@ -217,11 +239,11 @@ class tcm_model;
     syndrome = '0;
     if (!flips.exists(k)) return 0;
     if (in_itcm(a)) begin
-      d = itcm[(a&idscp_pkg::TcmRegionMask)>>3];
+      d = itcm[itcm_index(a)];
       code = ecc64.encode(d) ^ flips[k];
       ecc64.decode(code, dd, syndrome, s, db);
     end else begin
-      d = 64'(dtcm[(a&idscp_pkg::TcmRegionMask)>>2]);
+      d = 64'(dtcm[dtcm_index(a)]);
       code = ecc32.encode(d) ^ flips[k];
       ecc32.decode(code, dd, syndrome, s, db);
     end
@@ -260,7 +282,7 @@ class tcm_model;
     // A read that corrects a single error writes the word back clean.
     if (ecc == 1 && !r.we && r.amo == idscp_pkg::AmoNone) flips.delete(key_of(r.addr));
     if (in_itcm(r.addr)) begin
-      idx   = (r.addr & idscp_pkg::TcmRegionMask) >> 3;
+      idx   = itcm_index(r.addr);
       old64 = data_known ? itcm[idx] : '0;
       if (!r.we) begin
         rdata  = old64;
@@ -285,7 +307,7 @@ class tcm_model;
       if (r.we) rdata = '0;
       return;
     end
-    idx   = (r.addr & idscp_pkg::TcmRegionMask) >> 2;
+    idx   = dtcm_index(r.addr);
     half  = r.addr[2];
     old32 = data_known ? dtcm[idx] : '0;
     if (r.amo != idscp_pkg::AmoNone) begin
