@@ -28,8 +28,8 @@ Features not yet built
 * The top-level testbench checks each hart's results, not its retirements: no per-hart
   comparison with the reference model at the top level (the core testbenches have it), so the
   random debug halts of ``top_dbg`` are checked by final results and each step's effect only.
-* The unit testbenches' own models of the load-store unit, the TCM and the AXI4 subordinate
-  still decode regions with the design's package function; the reference model no longer does.
+* The load-store unit testbench's own model still decodes regions with the design's package
+  function; the reference model and the TCM and AXI4 subordinate models no longer do.
 * Predictor arrays: no parity, so ``ErrSrcBtb`` is never raised and the predictor's injection
   register (``INJ_CTRL`` index 13) completes with no effect (a corrupted entry only costs a
   mispredict).
