@@ -22,9 +22,10 @@ help:
 	@echo "make bench   throughput and latency figures against their targets"
 	@echo "make synth   asap7 synthesis and slow-corner timing (UNIT=<module> for one unit)"
 	@echo "make pnr     the OpenROAD flow on bringup-min (outside CI)"
-	@echo "make seu     SEU campaign (time-frame method, bringup-min): P_FAIL per core with"
-	@echo "             sample size and 95% interval; 1,800 runs, about 3 h on 8 idle cores"
-	@echo "             (make test runs a fixed sample: dv/tb/seu/tests.list)"
+	@echo "make seu     SEU campaign (time-frame method, bringup-min): P_FAIL per core, before"
+	@echo "             and after watchdog recovery, with sample size and 95% interval, and"
+	@echo "             the logging of every array upset; 2,500 runs, planned at 2.6 h on 8"
+	@echo "             cores (make test runs a fixed sample: dv/tb/seu/tests.list)"
 	@echo "make seu-targets  regenerate the SEU target table from Yosys netlists"
 
 setup:
@@ -74,7 +75,8 @@ elab:
 test:
 	python3 dv/run_tests.py --jobs $(JOBS)
 
-# SEU fault-injection campaign on the top-level testbench (dv/scripts/seu_campaign.py).
+# SEU fault-injection campaign on the top-level testbench (dv/scripts/seu_campaign.py; a
+# reduced one: python3 dv/scripts/seu_campaign.py --jobs 2 --ctrl-per-frame 2 ...).
 seu:
 	python3 dv/scripts/seu_campaign.py --jobs $(JOBS)
 

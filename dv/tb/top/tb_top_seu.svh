@@ -1,23 +1,63 @@
 // Top-level testbench, included in module tb_top: single-event-upset injection for the SEU
 // campaign (dv/scripts/seu_campaign.py, time-frame method) and its make-test sample.
-// Plusargs: +seu_target=<index> +seu_bit=<bit> +seu_cycle=<cycle>: at that testbench cycle the
-// target register of tb_top_seu_targets.svh (generated; index as in seu_targets.tsv) is
+// Flop upsets: +seu_target=<index> +seu_bit=<bit> +seu_cycle=<cycle>: at that testbench cycle
+// the target register of tb_top_seu_targets.svh (generated; index as in seu_targets.tsv) is
 // captured, bit <bit> inverted and forced, and released at the next falling edge, so the flop
 // holds the upset for one whole cycle and reloads on the next rising edge as usual.
+// Array upsets: +seu_array=<array> +seu_array_bit=<n> +seu_array_cycle=<cycle>: from that
+// cycle on, at the first falling edge at which the array (SeuArr* below) is read, one stored
+// bit (n modulo the word width) of the word being read is inverted in the RAM model, so the
+// read returns it. The upset must then be logged: an error event from one of the array's
+// sources reaches the error management unit before the end, unless the design rewrote the word
+// first (masked, reported). An array that is not read again before the end gets no upset
+// (reported as not injected).
+// A flop upset in a control-core copy must give a control-core voter event, one in a context
+// queue copy a queue voter event.
 // +seu_tcm_cycle=<cycle>: at that cycle one stored bit (bit 0 of the codeword) of the ITCM word
-// holding the control core's last retired instruction is inverted in the RAM model, which the
-// control core's next fetch of that word reads and the SECDED check logs.
+// holding the control core's last retired instruction is inverted, which the control core's
+// next fetch of that word reads; a new error record must follow.
 // +seu_outcome_only: a control-core exit code other than 0 does not fail the test; the
 // outcome of the upset is printed instead (a hang still fails through the watchdog).
-// Probe (read-only): the error management unit's bank valid bits.
-// End checks: an armed upset was injected and held its inverted bit for the whole cycle; an
-// ITCM upset was followed by a new error record. Each injection prints one "SEU" line.
+// Campaign: +seu_plan=<file> +seu_out=<folder> +seu_jobs=<n> +seu_run_timeout=<s>: the
+// process runs the golden program and, at the cycle of each plan line "<run> flop <target>
+// <bit> <cycle>" or "<run> array <array> <bit> <cycle>" (sorted by cycle), copies itself
+// (seu_fork.cpp); the copy makes that one upset in <folder>/<run> and runs to the end, with
+// at most <n> copies at a time. Every run prints one "SEU RESULT" line.
+// Probes (read-only): the error management unit's event inputs and bank valid bits, the
+// arrays' ports, the control core's stores to the testbench report word SeuReportAddr (the
+// firmware's count of hart restarts).
 
 `include "tb_top_seu_targets.svh"
+
+import "DPI-C" function int seu_fork_run(
+  input string run_dir,
+  input int    max_children,
+  input int    timeout_s
+);
+import "DPI-C" function void seu_wait_runs();
+import "DPI-C" function real seu_run_seconds();
+
+localparam logic [31:0] SeuReportAddr = 32'h4000_0050;
+
+// Protected arrays of the campaign, present in both configurations (way 0 of each cache,
+// harts 0 and 1).
+localparam int unsigned SeuArrItcm = 0;
+localparam int unsigned SeuArrDtcm0 = 1;
+localparam int unsigned SeuArrDtcm1 = 2;
+localparam int unsigned SeuArrIcTag = 3;
+localparam int unsigned SeuArrIcData = 4;
+localparam int unsigned SeuArrDcTag = 5;
+localparam int unsigned SeuArrDcData = 6;  // 6 to 13: the data RAM of line word 0 to 7
+localparam int unsigned SeuArrRf0 = 14;
+localparam int unsigned SeuArrRf1 = 15;
+localparam int unsigned SeuNumArrays = 16;
 
 int                 seu_target = -1;
 int unsigned        seu_bit = 0;
 longint             seu_cycle = -1;
+int                 seu_array = -1;
+int unsigned        seu_array_bit = 0;
+longint             seu_array_cycle = -1;
 longint             seu_tcm_cycle = -1;
 bit                 seu_outcome_only = 1'b0;
 bit                 seu_done = 1'b0;
@@ -25,18 +65,87 @@ bit                 seu_held = 1'b0;
 bit                 seu_tcm_done = 1'b0;
 logic        [31:0] seu_tcm_banks = '0;
 logic        [31:0] seu_ctrl_pc = '0;
+string              seu_run = "";
+int                 seu_restarts = -1;
+// Array upset state: armed, flipped (word, bit), logged, masked by a write.
+bit                 seu_arr_done = 1'b0;
+int                 seu_arr_word = -1;
+int unsigned        seu_arr_bitpos = 0;
+bit                 seu_logged = 1'b0;
+bit                 seu_masked = 1'b0;
+longint             seu_flip_cycle = -1;
+longint             seu_log_cycle = -1;
+
+// Campaign plan (golden process only).
+typedef struct {
+  string  run;
+  bit     is_array;
+  int     index;
+  int     bit_sel;
+  longint cycle;
+} seu_plan_t;
+seu_plan_t   seu_plan               [$];
+string       seu_out = "";
+int          seu_jobs = 1;
+int          seu_run_timeout = 3600;
+int unsigned seu_forked = 0;
 
 initial begin
+  string plan_file;
   void'($value$plusargs("seu_target=%d", seu_target));
   void'($value$plusargs("seu_bit=%d", seu_bit));
   void'($value$plusargs("seu_cycle=%d", seu_cycle));
+  void'($value$plusargs("seu_array=%d", seu_array));
+  void'($value$plusargs("seu_array_bit=%d", seu_array_bit));
+  void'($value$plusargs("seu_array_cycle=%d", seu_array_cycle));
   void'($value$plusargs("seu_tcm_cycle=%d", seu_tcm_cycle));
+  void'($value$plusargs("seu_out=%s", seu_out));
+  void'($value$plusargs("seu_jobs=%d", seu_jobs));
+  void'($value$plusargs("seu_run_timeout=%d", seu_run_timeout));
   seu_outcome_only = $test$plusargs("seu_outcome_only") != 0;
+  if ($value$plusargs("seu_plan=%s", plan_file)) seu_read_plan(plan_file);
 end
 
+// Reads the plan: one run a line, sorted by cycle. An unreadable plan or line fails the test.
+function automatic void seu_read_plan(string file);
+  int        fd;
+  int        n;
+  string     kind;
+  seu_plan_t p;
+  longint    last = -1;
+  fd = $fopen(file, "r");
+  if (fd == 0) begin
+    idscp_dv_report::error("top", $sformatf("SEU plan %s cannot be read", file));
+    return;
+  end
+  while (!$feof(
+      fd
+  )) begin
+    n = $fscanf(fd, "%s %s %d %d %d\n", p.run, kind, p.index, p.bit_sel, p.cycle);
+    if (n <= 0) break;
+    if (n != 5 || !(kind inside {"flop", "array"}) || p.cycle < last) begin
+      idscp_dv_report::error("top", $sformatf("SEU plan %s: bad line after run %s", file, p.run));
+      break;
+    end
+    p.is_array = kind == "array";
+    last       = p.cycle;
+    seu_plan.push_back(p);
+  end
+  $fclose(fd);
+  if (seu_out == "") idscp_dv_report::error("top", "SEU plan without +seu_out");
+  idscp_dv_report::info("top", $sformatf("SEU plan %s: %0d runs", file, seu_plan.size()));
+endfunction
+
 always @(posedge clk_core) begin
-  if (running && ctrl_tr.valid && !ctrl_tr.trap) seu_ctrl_pc = ctrl_tr.pc;
+  if (running && !ended && ctrl_tr.valid && !ctrl_tr.trap) seu_ctrl_pc = ctrl_tr.pc;
+  if (running && is_store(ctrl_tr) && ctrl_tr.mem_addr == SeuReportAddr) begin
+    seu_restarts = int'(ctrl_tr.mem_wdata);
+  end
 end
+
+// ---------------------------------------------------------------------------------------------
+// Flop upsets
+// ---------------------------------------------------------------------------------------------
 
 // One upset of a flop: the value is captured after the rising edge has updated the register,
 // forced with one bit inverted, and released at the falling edge; the register keeps the
@@ -46,6 +155,7 @@ task automatic seu_inject();
   logic [SeuMaxWidth-1:0] upset;
   #100ps;
   orig_value = seu_read_target(int'(seu_target));
+  seu_flip_cycle = longint'(cycle);
   seu_force_target(int'(seu_target), seu_bit);
   upset = orig_value ^ (SeuMaxWidth'(1) << seu_bit);
   idscp_dv_report::info("top", $sformatf(
@@ -78,12 +188,47 @@ task automatic seu_inject_tcm();
                         ));
 endtask
 
+// Makes the copy of one plan line: in the copy, the line's upset is armed for this cycle.
+// Returns 1 in the copy.
+function automatic bit seu_fork_line(seu_plan_t p);
+  int r;
+  r = seu_fork_run({seu_out, "/", p.run}, seu_jobs, seu_run_timeout);
+  if (r < 0) begin
+    idscp_dv_report::error("top", $sformatf("SEU run %s: the process copy failed", p.run));
+    return 1'b0;
+  end
+  if (r == 0) begin
+    seu_forked++;
+    return 1'b0;
+  end
+  seu_run = p.run;
+  seu_plan.delete();
+  if (p.is_array) begin
+    seu_array       = p.index;
+    seu_array_bit   = p.bit_sel;
+    seu_array_cycle = p.cycle;
+  end else begin
+    seu_target = p.index;
+    seu_bit    = p.bit_sel;
+    seu_cycle  = p.cycle;
+  end
+  return 1'b1;
+endfunction
+
 always @(posedge clk_core) begin
+  // Campaign: copies for the plan lines of this cycle (before the injection below, so that a
+  // copy injects in the same cycle).
+  while (running && !ended && seu_plan.size() != 0 && longint'(cycle) >= seu_plan[0].cycle) begin
+    automatic seu_plan_t p = seu_plan.pop_front();
+    if (seu_fork_line(p)) break;
+  end
   if (running && !seu_done && seu_target >= 0 && longint'(cycle) >= seu_cycle) begin
     seu_done = 1'b1;
-    fork
-      seu_inject();
-    join_none
+    if (seu_target < int'(SeuNumTargets)) begin
+      fork
+        seu_inject();
+      join_none
+    end
   end
   if (running && !seu_tcm_done && seu_tcm_cycle >= 0 && longint'(cycle) >= seu_tcm_cycle) begin
     seu_tcm_done = 1'b1;
@@ -93,10 +238,234 @@ always @(posedge clk_core) begin
   end
 end
 
+// ---------------------------------------------------------------------------------------------
+// Array upsets
+// ---------------------------------------------------------------------------------------------
+
+function automatic string seu_arr_name(int a);
+  case (a)
+    SeuArrItcm:   return "itcm";
+    SeuArrDtcm0:  return "dtcm0";
+    SeuArrDtcm1:  return "dtcm1";
+    SeuArrIcTag:  return "icache_tag";
+    SeuArrIcData: return "icache_data";
+    SeuArrDcTag:  return "dcache_tag";
+    SeuArrRf0:    return "regfile0";
+    SeuArrRf1:    return "regfile1";
+    default: begin
+      if (a >= int'(SeuArrDcData) && a < int'(SeuArrDcData) + 8) begin
+        return $sformatf("dcache_data%0d", a - int'(SeuArrDcData));
+      end
+      return "none";
+    end
+  endcase
+endfunction
+
+// Word width of an array (the stored word: data and check bits).
+function automatic int unsigned seu_arr_width(int a);
+  case (a)
+    SeuArrItcm:   return $bits(u_dut.u_tcm.u_itcm.u_ram.mem_q[0]);
+    SeuArrDtcm0:  return $bits(u_dut.u_tcm.gen_dtcm_bank[0].u_bank.u_ram.mem_q[0]);
+    SeuArrDtcm1:  return $bits(u_dut.u_tcm.gen_dtcm_bank[1].u_bank.u_ram.mem_q[0]);
+    SeuArrIcTag:  return $bits(u_dut.u_icache.gen_way[0].u_way.u_tag_ram.mem_q[0]);
+    SeuArrIcData: return $bits(u_dut.u_icache.gen_way[0].u_way.u_data_ram.mem_q[0]);
+    SeuArrDcTag:  return $bits(u_dut.u_lsu.u_dcache.gen_way[0].u_tag_ram.mem_q[0]);
+    SeuArrRf0:    return $bits(u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile.mem_q[1]);
+    SeuArrRf1:    return $bits(u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile.mem_q[1]);
+    default:      return $bits(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[0].u_data_ram.mem_q[0]);
+  endcase
+endfunction
+
+// The word the array reads in this cycle, or -1.
+`define SEU_RD2P(P) return (P.rd_req_i) ? int'(P.rd_addr_i) : -1
+`define SEU_WR2P(P) return (P.wr_req_i) ? int'(P.wr_addr_i) : -1
+function automatic int seu_arr_read(int a);
+  case (a)
+    SeuArrItcm:
+    return (u_dut.u_tcm.u_itcm.u_ram.req_i && !u_dut.u_tcm.u_itcm.u_ram.we_i) ?
+        int'(u_dut.u_tcm.u_itcm.u_ram.addr_i) : -1;
+    SeuArrDtcm0:
+    return (u_dut.u_tcm.gen_dtcm_bank[0].u_bank.u_ram.req_i &&
+            !u_dut.u_tcm.gen_dtcm_bank[0].u_bank.u_ram.we_i) ?
+        int'(u_dut.u_tcm.gen_dtcm_bank[0].u_bank.u_ram.addr_i) : -1;
+    SeuArrDtcm1:
+    return (u_dut.u_tcm.gen_dtcm_bank[1].u_bank.u_ram.req_i &&
+            !u_dut.u_tcm.gen_dtcm_bank[1].u_bank.u_ram.we_i) ?
+        int'(u_dut.u_tcm.gen_dtcm_bank[1].u_bank.u_ram.addr_i) : -1;
+    SeuArrIcTag: `SEU_RD2P(u_dut.u_icache.gen_way[0].u_way.u_tag_ram);
+    SeuArrIcData: `SEU_RD2P(u_dut.u_icache.gen_way[0].u_way.u_data_ram);
+    SeuArrDcTag: `SEU_RD2P(u_dut.u_lsu.u_dcache.gen_way[0].u_tag_ram);
+    SeuArrDcData + 0: `SEU_RD2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[0].u_data_ram);
+    SeuArrDcData + 1: `SEU_RD2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[1].u_data_ram);
+    SeuArrDcData + 2: `SEU_RD2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[2].u_data_ram);
+    SeuArrDcData + 3: `SEU_RD2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[3].u_data_ram);
+    SeuArrDcData + 4: `SEU_RD2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[4].u_data_ram);
+    SeuArrDcData + 5: `SEU_RD2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[5].u_data_ram);
+    SeuArrDcData + 6: `SEU_RD2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[6].u_data_ram);
+    SeuArrDcData + 7: `SEU_RD2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[7].u_data_ram);
+    // The register files are read combinationally: read port A's register, x0 excluded.
+    SeuArrRf0: begin
+      int r = int'(u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile.rd_a_addr_i);
+      return (r != 0) ? r : -1;
+    end
+    SeuArrRf1: begin
+      int r = int'(u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile.rd_a_addr_i);
+      return (r != 0) ? r : -1;
+    end
+    default: return -1;
+  endcase
+endfunction
+
+// The word the array writes at the next rising edge, or -1.
+function automatic int seu_arr_write(int a);
+  case (a)
+    SeuArrItcm:
+    return (u_dut.u_tcm.u_itcm.u_ram.req_i && u_dut.u_tcm.u_itcm.u_ram.we_i) ?
+        int'(u_dut.u_tcm.u_itcm.u_ram.addr_i) : -1;
+    SeuArrDtcm0:
+    return (u_dut.u_tcm.gen_dtcm_bank[0].u_bank.u_ram.req_i &&
+            u_dut.u_tcm.gen_dtcm_bank[0].u_bank.u_ram.we_i) ?
+        int'(u_dut.u_tcm.gen_dtcm_bank[0].u_bank.u_ram.addr_i) : -1;
+    SeuArrDtcm1:
+    return (u_dut.u_tcm.gen_dtcm_bank[1].u_bank.u_ram.req_i &&
+            u_dut.u_tcm.gen_dtcm_bank[1].u_bank.u_ram.we_i) ?
+        int'(u_dut.u_tcm.gen_dtcm_bank[1].u_bank.u_ram.addr_i) : -1;
+    SeuArrIcTag: `SEU_WR2P(u_dut.u_icache.gen_way[0].u_way.u_tag_ram);
+    SeuArrIcData: `SEU_WR2P(u_dut.u_icache.gen_way[0].u_way.u_data_ram);
+    SeuArrDcTag: `SEU_WR2P(u_dut.u_lsu.u_dcache.gen_way[0].u_tag_ram);
+    SeuArrDcData + 0: `SEU_WR2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[0].u_data_ram);
+    SeuArrDcData + 1: `SEU_WR2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[1].u_data_ram);
+    SeuArrDcData + 2: `SEU_WR2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[2].u_data_ram);
+    SeuArrDcData + 3: `SEU_WR2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[3].u_data_ram);
+    SeuArrDcData + 4: `SEU_WR2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[4].u_data_ram);
+    SeuArrDcData + 5: `SEU_WR2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[5].u_data_ram);
+    SeuArrDcData + 6: `SEU_WR2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[6].u_data_ram);
+    SeuArrDcData + 7: `SEU_WR2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[7].u_data_ram);
+    SeuArrRf0:
+    return u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile.wr_en_i ?
+        int'(u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile.wr_addr_i) : -1;
+    SeuArrRf1:
+    return u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile.wr_en_i ?
+        int'(u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile.wr_addr_i) : -1;
+    default: return -1;
+  endcase
+endfunction
+`undef SEU_RD2P
+`undef SEU_WR2P
+
+// Inverts stored bit b of word w of array a in the RAM model.
+`define SEU_FLIP(P) P.mem_q[w][b] = ~P.mem_q[w][b]
+function automatic void seu_arr_flip(int a, int w, int unsigned b);
+  case (a)
+    SeuArrItcm: `SEU_FLIP(u_dut.u_tcm.u_itcm.u_ram);
+    SeuArrDtcm0: `SEU_FLIP(u_dut.u_tcm.gen_dtcm_bank[0].u_bank.u_ram);
+    SeuArrDtcm1: `SEU_FLIP(u_dut.u_tcm.gen_dtcm_bank[1].u_bank.u_ram);
+    SeuArrIcTag: `SEU_FLIP(u_dut.u_icache.gen_way[0].u_way.u_tag_ram);
+    SeuArrIcData: `SEU_FLIP(u_dut.u_icache.gen_way[0].u_way.u_data_ram);
+    SeuArrDcTag: `SEU_FLIP(u_dut.u_lsu.u_dcache.gen_way[0].u_tag_ram);
+    SeuArrDcData + 0: `SEU_FLIP(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[0].u_data_ram);
+    SeuArrDcData + 1: `SEU_FLIP(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[1].u_data_ram);
+    SeuArrDcData + 2: `SEU_FLIP(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[2].u_data_ram);
+    SeuArrDcData + 3: `SEU_FLIP(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[3].u_data_ram);
+    SeuArrDcData + 4: `SEU_FLIP(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[4].u_data_ram);
+    SeuArrDcData + 5: `SEU_FLIP(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[5].u_data_ram);
+    SeuArrDcData + 6: `SEU_FLIP(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[6].u_data_ram);
+    SeuArrDcData + 7: `SEU_FLIP(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[7].u_data_ram);
+    SeuArrRf0: `SEU_FLIP(u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile);
+    SeuArrRf1: `SEU_FLIP(u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile);
+    default: ;
+  endcase
+endfunction
+`undef SEU_FLIP
+
+// Error sources that log an upset of the array, of a control-core copy or of a queue copy.
+function automatic bit seu_src_expected(idscp_err_src_e src);
+  if (seu_target >= 0 && seu_target < int'(SeuCtrlEnd)) return src == ErrSrcCtrlVoter;
+  if (seu_target >= int'(SeuCmpEnd)) return src == ErrSrcCtqVoter;
+  case (seu_array)
+    SeuArrItcm:               return src inside {ErrSrcItcm, ErrSrcScrub};
+    SeuArrDtcm0, SeuArrDtcm1: return src inside {ErrSrcDtcm, ErrSrcScrub};
+    SeuArrIcTag:              return src == ErrSrcIcacheTag;
+    SeuArrIcData:             return src == ErrSrcIcacheData;
+    SeuArrDcTag:              return src == ErrSrcDcacheTag;
+    SeuArrRf0, SeuArrRf1:     return src == ErrSrcRegfile;
+    default:                  return seu_array >= 0 && src == ErrSrcDcacheData;
+  endcase
+endfunction
+
+// True when the upset of this run must be logged.
+function automatic bit seu_must_log();
+  if (seu_target >= 0) return seu_target < int'(SeuCtrlEnd) || seu_target >= int'(SeuCmpEnd);
+  return seu_array >= 0;
+endfunction
+
+// The flip, at the first falling edge of a read of the array from the armed cycle on.
+always @(negedge clk_core) begin
+  if (running && !ended && seu_array >= 0 && !seu_arr_done && cycle >= seu_array_cycle) begin
+    automatic int w = seu_arr_read(seu_array);
+    if (w >= 0) begin
+      seu_arr_done   = 1'b1;
+      seu_arr_word   = w;
+      seu_arr_bitpos = seu_array_bit % seu_arr_width(seu_array);
+      seu_flip_cycle = longint'(cycle);
+      seu_arr_flip(seu_array, w, seu_arr_bitpos);
+      idscp_dv_report::info("top", $sformatf(
+                            "SEU inject %s word %0d bit %0d at cycle %0d (read)",
+                            seu_arr_name(
+                                seu_array
+                            ),
+                            w,
+                            seu_arr_bitpos,
+                            cycle
+                            ));
+    end
+  end
+end
+
+// Logging and masking after the upset: an event of an expected source, or a write of the
+// upset word before any such event.
+always @(posedge clk_core) begin
+  automatic bit flipped = seu_arr_done || (seu_done && seu_target >= 0);
+  if (running && flipped && !seu_logged) begin
+    for (int i = 0; i < $size(u_dut.emu_err_in); i++) begin
+      if (u_dut.emu_err_in[i].valid && seu_src_expected(u_dut.emu_err_in[i].src)) begin
+        seu_logged    = 1'b1;
+        seu_log_cycle = longint'(cycle);
+      end
+    end
+    if (!seu_logged && seu_arr_done && !seu_masked && seu_arr_write(
+            seu_array
+        ) == seu_arr_word) begin
+      seu_masked = 1'b1;
+      idscp_dv_report::info("top", $sformatf(
+                            "SEU: %s word %0d rewritten at cycle %0d before any error event",
+                            seu_arr_name(
+                                seu_array
+                            ),
+                            seu_arr_word,
+                            cycle
+                            ));
+    end
+  end
+end
+
+// ---------------------------------------------------------------------------------------------
+// End checks and the result line
+// ---------------------------------------------------------------------------------------------
+
 function automatic void seu_end_checks();
-  logic [31:0] banks;
+  logic  [31:0] banks;
+  string        core;
+  bit           injected;
+  // The golden process of a campaign waits for its copies.
+  if (seu_run == "" && seu_forked != 0) begin
+    idscp_dv_report::info("top", $sformatf("SEU: waiting for %0d runs", seu_forked));
+    seu_wait_runs();
+  end
   if (seu_target >= 0) begin
     checks++;
+    core = (seu_target < int'(SeuCtrlEnd)) ? "ctrl" : (seu_target < int'(SeuCmpEnd)) ? "cmp" : "ctq";
+    injected = 1'b0;
     if (seu_target >= int'(SeuNumTargets)) begin
       idscp_dv_report::error("top", $sformatf("SEU target %0d is not in the table", seu_target));
     end else if (!seu_done) begin
@@ -105,7 +474,32 @@ function automatic void seu_end_checks();
     end else if (!seu_held) begin
       idscp_dv_report::error("top", "SEU: the register did not hold the inverted bit for a cycle");
     end else begin
+      injected = 1'b1;
       idscp_dv_report::info("top", "SEU: upset held for one cycle");
+    end
+  end else if (seu_array >= 0) begin
+    checks++;
+    core = seu_arr_name(seu_array);
+    injected = seu_arr_done;
+    if (seu_array >= int'(SeuNumArrays)) begin
+      idscp_dv_report::error("top", $sformatf("SEU array %0d does not exist", seu_array));
+    end else if (!seu_arr_done) begin
+      idscp_dv_report::info(
+          "top", $sformatf(
+          "SEU: %s not read from cycle %0d to the end: nothing injected", core, seu_array_cycle));
+    end
+  end
+  if (seu_target >= 0 || seu_array >= 0) begin
+    if (injected && seu_must_log()) begin
+      checks++;
+      if (seu_logged) begin
+        idscp_dv_report::info("top", $sformatf(
+                              "SEU: upset logged (error event at cycle %0d)", seu_log_cycle));
+      end else if (seu_masked) begin
+        idscp_dv_report::info("top", "SEU: upset rewritten by the design before it was read");
+      end else begin
+        idscp_dv_report::error("top", $sformatf("SEU: the upset of %s was not logged", core));
+      end
     end
     if (exit_word == 32'h1) begin
       idscp_dv_report::info("top", "SEU outcome: results unchanged");
@@ -113,6 +507,12 @@ function automatic void seu_end_checks();
       idscp_dv_report::info("top", $sformatf(
                             "SEU outcome: failure, control core exit code %0d", exit_word >> 1));
     end
+    $display(
+        "SEU RESULT run=%s core=%s injected=%0d exit=%0d restarts=%0d logged=%0d masked=%0d %s",
+        (seu_run == "") ? "-" : seu_run, core, injected,
+        (exit_word == 32'hFFFF_FFFF) ? -1 : int'(exit_word >> 1), seu_restarts, seu_logged,
+        seu_masked, $sformatf("seconds=%0.1f cycles=%0d", seu_run_seconds(),
+                              (seu_flip_cycle >= 0) ? end_cycle - seu_flip_cycle : 0));
   end
   if (seu_tcm_cycle >= 0) begin
     checks++;
