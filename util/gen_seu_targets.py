@@ -106,6 +106,8 @@ def main():
             f.write(f"{i}\t{core}\t{path}\t{width}\t{','.join(map(str, bits))}\n")
 
     max_w = max(t[2] for t in targets)
+    n_ctrl = sum(1 for t in targets if t[0] == "ctrl")
+    n_cmp = sum(1 for t in targets if t[0] == "cmp")
     lines = [f"// {HEADER}",
              "// SEU targets of the top-level campaign (tb_top_seu.svh): target index to the",
              "// hierarchical force of one register with seu_value, and its release.",
@@ -114,10 +116,10 @@ def main():
              "/* verilator lint_off ENUMVALUE */",
              f"localparam int unsigned SeuNumTargets = {len(targets)};",
              f"localparam int unsigned SeuMaxWidth = {max_w};",
-             "// Targets [0, SeuCtrlEnd) are control-core copies, [SeuCtrlEnd, SeuCmpEnd) compute-core",
-             "// registers, [SeuCmpEnd, SeuNumTargets) context-queue copies.",
-             f"localparam int unsigned SeuCtrlEnd = {sum(1 for t in targets if t[0] == 'ctrl')};",
-             f"localparam int unsigned SeuCmpEnd = {sum(1 for t in targets if t[0] in ('ctrl', 'cmp'))};",
+             "// Targets [0, SeuCtrlEnd) are control-core copies, [SeuCtrlEnd, SeuCmpEnd)",
+             "// compute-core registers, [SeuCmpEnd, SeuNumTargets) context-queue copies.",
+             f"localparam int unsigned SeuCtrlEnd = {n_ctrl};",
+             f"localparam int unsigned SeuCmpEnd = {n_ctrl + n_cmp};",
              f"logic [SeuMaxWidth-1:0] seu_value;", "",
              "// Captures the target's value, inverts bit bit_idx and forces the result.",
              "task automatic seu_force_target(int unsigned idx, int unsigned bit_idx);",

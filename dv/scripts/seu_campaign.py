@@ -188,7 +188,8 @@ def main():
     # Planned duration: each run simulates from its cycle to the end (a recovered hart adds
     # about one more run of its work, not counted here), the golden process once.
     planned_s = sum((last - r[5]) * s_per_cycle for r in runs) / max(1, args.jobs) + golden_s
-    print(f"seu: {len(runs)} runs on {args.jobs} jobs, planned {planned_s / 3600:.2f} h", flush=True)
+    print(f"seu: {len(runs)} runs on {args.jobs} jobs, planned {planned_s / 3600:.2f} h",
+          flush=True)
     full = sum(DEFAULT_PER_FRAME.values()) * args.frames
     full_s = full * (last - first) / 2 * s_per_cycle / args.budget_jobs + golden_s
     print(f"seu: a full campaign ({full} runs, defaults) is planned at {full_s / 3600:.2f} h on "
@@ -319,10 +320,10 @@ def main():
                 continue
             name = next((res["core"] for res in sel if "core" in res), str(a))
             inj = [res for res in sel if res["hang"] or res.get("injected")]
-            print(f"      {name:<14}{len(inj):>4}"
-                  f"{sum(1 for res in inj if not res['hang'] and res['logged']):>4}"
-                  f"{sum(1 for res in inj if not res['hang'] and res['masked'] and not res['logged']):>4}"
-                  f"{len(sel) - len(inj):>4}")
+            logged = sum(1 for res in inj if not res["hang"] and res["logged"])
+            masked = sum(1 for res in inj if not res["hang"] and res["masked"] and
+                         not res["logged"])
+            print(f"      {name:<14}{len(inj):>4}{logged:>4}{masked:>4}{len(sel) - len(inj):>4}")
     print("P_FAIL before recovery counts wrong results, hangs and runs that needed a hart "
           "restart; after recovery, wrong results and hangs only.")
     sys.exit(status)

@@ -104,7 +104,10 @@ initial begin : inject
         repeat (gap) @(posedge clk);
         if (err_events != events0 + 1 || mismatch_pulses != pulses0 + 1) begin
           tmr_fail($sformatf(
-                   "target %0d bit %0d at cycle %0d: %0d voter events, %0d mismatch pulses (1 each expected)",
+                   {
+                     "target %0d bit %0d at cycle %0d: %0d voter events, %0d mismatch pulses ",
+                     "(1 each expected)"
+                   },
                    idx,
                    bit_idx,
                    tmr_last_cycle,

@@ -464,7 +464,8 @@ function automatic void seu_end_checks();
   end
   if (seu_target >= 0) begin
     checks++;
-    core = (seu_target < int'(SeuCtrlEnd)) ? "ctrl" : (seu_target < int'(SeuCmpEnd)) ? "cmp" : "ctq";
+    core = (seu_target < int'(SeuCtrlEnd)) ? "ctrl" :
+        (seu_target < int'(SeuCmpEnd)) ? "cmp" : "ctq";
     injected = 1'b0;
     if (seu_target >= int'(SeuNumTargets)) begin
       idscp_dv_report::error("top", $sformatf("SEU target %0d is not in the table", seu_target));

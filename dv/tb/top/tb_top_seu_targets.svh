@@ -6,8 +6,8 @@
 /* verilator lint_off ENUMVALUE */
 localparam int unsigned SeuNumTargets = 589;
 localparam int unsigned SeuMaxWidth = 418;
-// Targets [0, SeuCtrlEnd) are control-core copies, [SeuCtrlEnd, SeuCmpEnd) compute-core
-// registers, [SeuCmpEnd, SeuNumTargets) context-queue copies.
+// Targets [0, SeuCtrlEnd) are control-core copies, [SeuCtrlEnd, SeuCmpEnd)
+// compute-core registers, [SeuCmpEnd, SeuNumTargets) context-queue copies.
 localparam int unsigned SeuCtrlEnd = 225;
 localparam int unsigned SeuCmpEnd = 529;
 logic [SeuMaxWidth-1:0] seu_value;
