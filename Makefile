@@ -24,7 +24,7 @@ help:
 	@echo "make pnr     the OpenROAD flow on bringup-min (outside CI)"
 	@echo "make seu     SEU campaign (time-frame method, bringup-min): P_FAIL per core, before"
 	@echo "             and after watchdog recovery, with sample size and 95% interval, and"
-	@echo "             the logging of every array upset; 2,500 runs, planned at 2.6 h on 8"
+	@echo "             the logging of every array upset; 2,000 runs, planned at 2.1 h on 8"
 	@echo "             cores (make test runs a fixed sample: dv/tb/seu/tests.list)"
 	@echo "make seu-targets  regenerate the SEU target table from Yosys netlists"
 

@@ -20,11 +20,6 @@ Features not yet built
 
 * Register-pair loads and stores (the Zilsd extension) on the compute harts: not built; the
   streaming target below needs them.
-* SEU time-frame campaign: ``make seu`` and its fixed sample in ``make test`` (``dv/tb/seu``)
-  exist; the full campaign has not been run (a reduced 30-run campaign was: control core 0 of 10
-  failed, compute core 2 of 20), and the compute core's P_FAIL after watchdog recovery is not
-  built. The compute-core targets are bringup-min flop positions only, and arrays kept as
-  memories are not targets.
 * The top-level testbench checks each hart's results, not its retirements: no per-hart
   comparison with the reference model at the top level (the core testbenches have it), so the
   random debug halts of ``top_dbg`` are checked by final results and each step's effect only.
@@ -110,6 +105,20 @@ Limitations found in review and by the tests
   waiting in WFI; a hart held quiesced by the hart run controller does not fetch its restart pc
   until firmware clears ``QUIESCE``, so that case is not measured.
 * The triplicated reset synchronizer has no committed test of its own.
+* SEU campaign: the full campaign (``make seu``, 2,000 sampled runs) has not been run; a
+  reduced one has (figures in the test plan, "SEU campaign"). Sampling within each frame
+  replaces the method's every-bit-in-every-frame sweep (120,780 flop runs do not fit the time
+  budget). The array upsets reach way 0 of each cache and the register files of harts 0 and 1
+  only; a register-file upset hits read port A's register of that cycle, which the hart may not
+  be using.
+* SEU campaign: an array upset is made on a word as it is read; a read whose result the cache
+  discards (a miss, a replayed access) checks nothing, so such an upset is logged only at a
+  later read, or never when the design rewrites the word first (reported as masked, which the
+  logging rule accepts).
+* SEU campaign: a compute hart that takes an unexpected trap after an upset reports it through
+  the compute image's tohost, which ends the run before the watchdog can restart the hart, so
+  such a run counts as failed after recovery too (the fetch-PC upset of the reduced campaign in the
+  test plan).
 * QEMU stands in for Spike as the independent instruction-set simulator. Programs whose
   behaviour is outside QEMU's model (the RV32E register limit, trapping misaligned accesses,
   poison, the firewall, testbench devices, interrupts) are compared with the reference model

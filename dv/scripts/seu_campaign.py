@@ -53,7 +53,7 @@ CLASSES = ("ctrl", "cmp", "ctq", "array")
 NUM_ARRAYS = 16  # SeuNumArrays of tb_top_seu.svh
 # Defaults of a full campaign (make seu): planned at the per-run time measured by a reduced
 # campaign (see the test plan, "SEU campaign") to fit 4 h on 8 cores.
-DEFAULT_PER_FRAME = {"ctrl": 80, "cmp": 120, "ctq": 20, "array": 30}
+DEFAULT_PER_FRAME = {"ctrl": 60, "cmp": 100, "ctq": 15, "array": 25}
 RESULT_RE = re.compile(r"^SEU RESULT run=(\S+) core=(\S+) injected=(\d) exit=(-?\d+) "
                        r"restarts=(-?\d+) logged=(\d) masked=(\d) seconds=([\d.]+) "
                        r"cycles=(\d+)", re.M)
