@@ -787,7 +787,12 @@ is protected only at its arrays), and an upset of hart 1's fetch PC made it take
 instruction trap, which the compute image reports through its tohost and so ends the run before
 the watchdog could restart the hart. At the measured 53 s a run, the default campaign (2,000
 runs) takes about 3.7 h on 8 cores at that load; the script's plan from the golden run's speed
-is 2.1 h.
+is 2.1 h. The golden process itself used 27.9 s of processor time for the 108,957 cycles
+(0.26 ms a cycle, Verilator's closing report), so the machine's load about doubled the wall
+times above. The campaign ran with a fixed watchdog timeout of 12,000 aon cycles; ``top_seu``
+now sets 6,000 per hart (still 12,000 in bringup-min), because in server-main the four harts
+sharing the pipeline took longer than that between two heartbeats during their table build, so
+every hart was timed out and restarted again and again.
 
 ``make test`` sample (``python3 dv/run_tests.py --tb seu``): SEU_TESTS
 

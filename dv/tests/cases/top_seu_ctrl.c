@@ -18,8 +18,10 @@
 
 #define SEU_CTRL_PATTERN   3u
 #define SEU_PASSES         2u
-#define SEU_WDT_TIMEOUT    12000u  /* aon cycles (48,000 core cycles): longer than the gap
-                                      between two heartbeats, the table build included */
+/* Watchdog timeout in aon cycles: 6,000 per hart (48,000 core cycles with two harts), longer
+ * than a hart's longest gap between two heartbeats (the table build), which grows with the
+ * number of harts sharing the pipeline. */
+#define SEU_WDT_TIMEOUT_PER_HART 6000u
 #define SEU_WDT_KICK_KEY   0x4B49434Bu
 #define SEU_SCRUB_INTERVAL 8u      /* a bringup-min bank sweep in 4,096 cycles */
 #define SEU_REPORT         0x40000050u  /* testbench: number of hart restarts */
@@ -80,8 +82,8 @@ int main(void) {
              IDSCP_SYSCTRL_SCRUB_CTRL_EN_MASK |
                  (SEU_SCRUB_INTERVAL << IDSCP_SYSCTRL_SCRUB_CTRL_INTERVAL_SHIFT));
   mask = (1u << s.nharts) - 1u;
-  wdt_wr(IDSCP_WDT_TIMEOUT_OFFSET, SEU_WDT_TIMEOUT);
-  wdt_wr(IDSCP_WDT_SECOND_STAGE_OFFSET, SEU_WDT_TIMEOUT);
+  wdt_wr(IDSCP_WDT_TIMEOUT_OFFSET, SEU_WDT_TIMEOUT_PER_HART * s.nharts);
+  wdt_wr(IDSCP_WDT_SECOND_STAGE_OFFSET, SEU_WDT_TIMEOUT_PER_HART * s.nharts);
   wdt_monitor(mask);
   rc = rst_release_all(&s);
   if (rc != 0) return rc;
