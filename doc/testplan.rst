@@ -760,7 +760,8 @@ the number of restarts goes to a testbench report word and the run ends through 
   pass with unchanged results and a voter event, two ITCM upsets that must be logged, one
   compute-core upset (hart 0's fetch PC, ``+seu_outcome_only``) whose outcome is printed as an
   "SEU outcome" line, and one upset each of a queue copy, a DTCM bank, the instruction-cache
-  data, the data-cache tag and a register file, each of which must be logged.
+  data, the data-cache tag and hart 1's register file, each of which must be logged, with right
+  final results.
 
 What ran (2026-12-19, bringup-min, on a shared machine with a load average near 40 on 8
 cores). The full campaign was not run. A reduced one was:
@@ -794,7 +795,10 @@ now sets 6,000 per hart (still 12,000 in bringup-min), because in server-main th
 sharing the pipeline took longer than that between two heartbeats during their table build, so
 every hart was timed out and restarted again and again.
 
-``make test`` sample (``python3 dv/run_tests.py --tb seu``): SEU_TESTS
+``make test`` sample (``IDSCP_NPROC=3 python3 dv/run_tests.py --tb seu --jobs 2``, same day,
+with the present ``top_seu``): the 11 lines passed. Every control-core, queue and array line
+logged its upset; the compute-core fetch-PC line and the register-file line (hart 1) each
+stopped a hart, which the watchdog timed out and the firmware restarted, with right results.
 
 TMR test bug
 ~~~~~~~~~~~~
