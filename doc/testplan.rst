@@ -796,9 +796,12 @@ sharing the pipeline took longer than that between two heartbeats during their t
 every hart was timed out and restarted again and again.
 
 ``make test`` sample (``IDSCP_NPROC=3 python3 dv/run_tests.py --tb seu --jobs 2``, same day,
-with the present ``top_seu``): the 11 lines passed. Every control-core, queue and array line
-logged its upset; the compute-core fetch-PC line and the register-file line (hart 1) each
-stopped a hart, which the watchdog timed out and the firmware restarted, with right results.
+with the present ``top_seu``): 11 lines passed, with a register-file line on hart 0 whose
+upset word was rewritten before it was read (masked); that line was then replaced by the
+present hart-1 line, which passed alone (``--test regfile1``). Every other control-core, queue
+and array line logged its upset; the compute-core fetch-PC line and the hart-1 register-file
+line each stopped a hart, which the watchdog timed out and the firmware restarted, with right
+results.
 
 TMR test bug
 ~~~~~~~~~~~~
