@@ -793,7 +793,11 @@ is 2.1 h. The golden process itself used 27.9 s of processor time for the 108,95
 times above. The campaign ran with a fixed watchdog timeout of 12,000 aon cycles; ``top_seu``
 now sets 6,000 per hart (still 12,000 in bringup-min), because in server-main the four harts
 sharing the pipeline took longer than that between two heartbeats during their table build, so
-every hart was timed out and restarted again and again.
+every hart was timed out and restarted again and again. A check of the final script at a
+lighter load (``--frames 1 --ctrl-per-frame 1 --cmp-per-frame 1 --ctq-per-frame 0
+--array-per-frame 1 --seed 7``, 3 runs, present ``top_seu``) passed: golden run 26 s
+(0.25 ms a cycle), 14.2 s a run; at that speed the default campaign is planned at about 1 h on
+8 cores.
 
 ``make test`` sample (``IDSCP_NPROC=3 python3 dv/run_tests.py --tb seu --jobs 2``, same day,
 with the present ``top_seu``): 11 lines passed, with a register-file line on hart 0 whose
