@@ -22,9 +22,10 @@ help:
 	@echo "make bench   throughput and latency figures against their targets"
 	@echo "make synth   asap7 synthesis and slow-corner timing (UNIT=<module> for one unit)"
 	@echo "make pnr     the OpenROAD flow on bringup-min (outside CI)"
-	@echo "make seu     SEU campaign (time-frame method, bringup-min): P_FAIL per core with"
-	@echo "             sample size and 95% interval; 1,800 runs, about 3 h on 8 idle cores"
-	@echo "             (make test runs a fixed sample: dv/tb/seu/tests.list)"
+	@echo "make seu     SEU campaign (time-frame method, bringup-min): P_FAIL per core, before"
+	@echo "             and after watchdog recovery, with sample size and 95% interval, and"
+	@echo "             the logging of every array upset; 2,000 runs, planned at 2.1 h on 8"
+	@echo "             cores (make test runs a fixed sample: dv/tb/seu/tests.list)"
 	@echo "make seu-targets  regenerate the SEU target table from Yosys netlists"
 
 setup:
@@ -74,7 +75,8 @@ elab:
 test:
 	python3 dv/run_tests.py --jobs $(JOBS)
 
-# SEU fault-injection campaign on the top-level testbench (dv/scripts/seu_campaign.py).
+# SEU fault-injection campaign on the top-level testbench (dv/scripts/seu_campaign.py; a
+# reduced one: python3 dv/scripts/seu_campaign.py --jobs 2 --ctrl-per-frame 2 ...).
 seu:
 	python3 dv/scripts/seu_campaign.py --jobs $(JOBS)
 
@@ -85,12 +87,16 @@ seu-targets:
 	yosys -q -p "read_slang -D SYNTHESIS --top idscp_ctrl_core -F $(RTL_F); \
 	  hierarchy -check -top idscp_ctrl_core; proc; write_json $(BUILD)/seu/ctrl.json"
 	@for c in BringupMin ServerMain; do \
-	  yosys -q -p "read_slang -D SYNTHESIS --top idscp_cmp_core -G Cfg=idscp_cfg_pkg::$$c \
-	    -F $(RTL_F); hierarchy -check -top idscp_cmp_core; proc; \
-	    write_json $(BUILD)/seu/cmp_$$c.json" || exit 1; \
+	  for u in cmp_core ctq; do \
+	    yosys -q -p "read_slang -D SYNTHESIS --top idscp_$$u -G Cfg=idscp_cfg_pkg::$$c \
+	      -F $(RTL_F); hierarchy -check -top idscp_$$u; proc; \
+	      write_json $(BUILD)/seu/$${u}_$$c.json" || exit 1; \
+	  done; \
 	done
 	python3 util/gen_seu_targets.py --ctrl $(BUILD)/seu/ctrl.json \
-	  --cmp $(BUILD)/seu/cmp_BringupMin.json --cmp-other $(BUILD)/seu/cmp_ServerMain.json
+	  --cmp $(BUILD)/seu/cmp_core_BringupMin.json \
+	  --cmp-other $(BUILD)/seu/cmp_core_ServerMain.json \
+	  --ctq $(BUILD)/seu/ctq_BringupMin.json --ctq-other $(BUILD)/seu/ctq_ServerMain.json
 
 sw:
 	$(MAKE) -C sw progs
