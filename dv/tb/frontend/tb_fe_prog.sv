@@ -220,7 +220,9 @@ class tb_fe_prog;
         KJal, KCj, KCall32, KCall16, KBack: begin
           if (k == KBack) j = 0;
           else j = pick_target(i, n, (ksize(k) == 2) ? 2048 : 1 << 20, 1'b0);
-          if (j < 0) j = 0;
+          // A compressed jump reaches 2 KB only: fall back to a backward or a near target.
+          if (j < 0) j = pick_target(i, n, (ksize(k) == 2) ? 2048 : 1 << 20, 1'b1);
+          if (j < 0) j = (i + 2 < n) ? i + 2 : i - 1;
           off = starts[j] - pc;
           if (ksize(k) == 4) begin
             put(pc, tb_rvc_ref_pkg::fmt_j(off[20:0], (k == KCall32) ? 5'd1 : 5'd0), 4);

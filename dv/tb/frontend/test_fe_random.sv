@@ -5,6 +5,7 @@
 // printed. +pops=<n> instructions (default 40000) for the first part.
 task automatic test_fe_random();
   int unsigned n;
+  tb_fe_prog   loop_prog;
   if (!$value$plusargs("pops=%d", n)) n = 40000;
   for (int h = 0; h < NumHarts; h++) begin
     prog[h] = new();
@@ -21,18 +22,25 @@ task automatic test_fe_random();
   toggles_on = 1'b0;
   trap_pm    = 0;
   repeat (60) @(posedge clk);
-  pipe_hart_mask = 4'h1;
+  // Nothing is popped or resolved while hart 0 changes program: the new program replaces the
+  // old one only while the hart is held in reset, so no word of either is checked against the
+  // other.
+  pipe_hart_mask = 4'h0;
   for (int h = 1; h < NumHarts; h++) hart_fetch_en[h] = 1'b0;
   miss_pct  = 2;
   ready_pct = 100;
-  prog[0]   = new();
-  prog[0].gen(32'h8008_0000, 300, 1'b1, 0);
+  loop_prog = new();
+  loop_prog.gen(32'h8008_0000, 300, 1'b1, 0);
   @(negedge clk);
-  hart_boot_pc[0] = prog[0].starts[0];
+  hart_boot_pc[0] = loop_prog.starts[0];
   rst_left[0]     = 3;
   hart_rst[0]     = 1'b1;
   redirect_hart(0, hart_boot_pc[0]);
   cstack[0].delete();
+  @(posedge clk);
+  prog[0] = loop_prog;
+  visits[0].delete();
+  pipe_hart_mask = 4'h1;
   run_pops(3000);
   acc_ctrl    = 0;
   acc_mispred = 0;
