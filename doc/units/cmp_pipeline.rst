@@ -293,8 +293,10 @@ Load-store interface
 
 ``lsu_req_o`` leaves MEM (always accepted); ``lsu_rsp_i`` must come exactly one cycle later for
 the same hart (asserted). ``priv_m`` is the hart's mode. ``replay``: no commit, redirect to the
-instruction, and the hart is parked (no issue, ``hart_sleep_o``) until ``lsu_wake_i[hart]``; a
-wake in the same cycle as the replay response counts. ``fault``: precise access fault. FENCE
+instruction, and the hart is parked (no issue) until ``lsu_wake_i[hart]``; a wake in the same
+cycle as the replay response counts. A parked hart keeps fetching: ``hart_sleep_o`` stays low
+for it, so the front end refills its fetch buffer from the replayed instruction on while the
+load-store unit serves the access, and the hart can issue in the cycle after the wake. ``fault``: precise access fault. FENCE
 goes as ``LsuFence``, FENCE.I as ``LsuFenceI`` (refetch after it completes without replay). The
 aq and rl bits of LR, SC and AMOs are not acted upon in the pipeline: the load-store unit keeps
 one hart's accesses in order. SC's result (0 success, 1 failure) comes in ``rdata``.
@@ -415,7 +417,7 @@ was predicted taken, with ``mispredict``; ``is_call`` and ``is_ret`` follow the 
 stack hints of the RISC-V unprivileged specification, as the front end's predecode does: a JAL
 or JALR writing x1 (ra) or x5 (t0) is a call, a JALR through x1 or x5 is a return unless it
 writes that same register, and a JALR from one of them into the other is both),
-``hart_sleep_o`` (WFI, parked, stopped, halted or quiescing).
+``hart_sleep_o`` (WFI, stopped, halted or quiescing; not parked, which holds issue only).
 
 Verification so far
 -------------------

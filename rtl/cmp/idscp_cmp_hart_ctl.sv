@@ -11,7 +11,8 @@
 // cycle; WB has already flushed the hart's younger instructions. An abstract register access
 // is answered one cycle after its request (reg_ack one-cycle pulse); a request is taken only
 // while halted, and one held high across the acknowledge is not taken twice. Resume asks the
-// pipeline for a redirect to the saved pc and continues once it is granted. A single step lets
+// pipeline for a redirect to the saved pc and continues once it is granted. The front end's
+// sleep request covers WFI, stop, halt and quiesce; a parked hart keeps fetching. A single step lets
 // one instruction issue, then waits until it commits or traps; one that was killed or replayed
 // instead lets the next issue, so every step executes exactly one instruction. The trigger
 // skip flag marks the first instruction issued after a resume (again after its replay).
@@ -273,7 +274,8 @@ module idscp_cmp_hart_ctl
                          ((dbg_state_q == DbgRun) || (dbg_state_q == DbgStep)) &&
                          !((dbg_state_q == DbgRun) && dbg_req_i.halt_req);
 
-  assign sleep_o = wfi_q || park_q || stop_q || halted || hart_ctrl_i.quiesce_req;
+  // A parked hart keeps fetching: only its issue waits for the load-store wake.
+  assign sleep_o = wfi_q || stop_q || halted || hart_ctrl_i.quiesce_req;
 
   assign hart_status_o.quiesced = (hart_ctrl_i.quiesce_req || in_reset || stop_q || halted) &&
                                   !inflight_i && lsu_idle_i && fe_idle_i;
