@@ -9,9 +9,11 @@
 // controller, per-hart interrupt lines, per-hart debug control, the retirement trace and the
 // register-file parity error event, the debug triggers and hits, and the register-file error
 // injection. The hart reset, boot pc and fetch enable of the hart control go to the front end
-// directly; the pipeline tells the front end which harts sleep (WFI, parked, stopped, halted
-// or quiescing); a hart's fetch is in flight while the cache's response of the cycle is the
-// hart's, which HART_STATUS.QUIESCED excludes. No logic of its own besides that decode.
+// directly; the pipeline tells the front end which harts sleep (WFI, stopped, halted
+// or quiescing); a hart's fetch is busy while the front end presents a request of the hart or
+// the cache's response of the cycle is the hart's, which HART_STATUS.QUIESCED excludes; a
+// FENCE.I request of a hart to the load-store unit tells the front end to invalidate the
+// hart's BTB entries. No logic of its own besides those two decodes.
 module idscp_cmp_core
   import idscp_cfg_pkg::*;
   import idscp_pkg::*;
@@ -69,6 +71,7 @@ module idscp_cmp_core
   logic       [NumHarts-1:0]       hart_fetch_en;
   logic       [NumHarts-1:0]       hart_sleep;
   logic       [NumHarts-1:0]       fe_idle;
+  logic       [NumHarts-1:0]       hart_fencei;
   logic       [NumHarts-1:0]       fe_valid;
   fe_insn_t   [NumHarts-1:0]       fe_insn;
   logic       [NumHarts-1:0]       fe_pop;
@@ -76,10 +79,20 @@ module idscp_cmp_core
   bp_update_t                      bp_update;
 
   // The front end has at most one fetch in flight, answered exactly one cycle after its
-  // acceptance with the hart of the request: a hart's fetch is in flight exactly when this
-  // cycle's response is the hart's (a sleeping or quiescing hart sends no new request).
+  // acceptance with the hart of the request, and its request comes from registers chosen one
+  // cycle ahead: a sleeping or quiescing hart may still present a request in its first cycle
+  // of sleep, none after. A hart's fetch is idle when neither this cycle's request nor this
+  // cycle's response is the hart's.
   for (genvar h = 0; h < NumHarts; h++) begin : gen_fe_idle
-    assign fe_idle[h] = !(ic_rsp_valid_i && (ic_rsp_i.hart == HartIdW'(h)));
+    assign fe_idle[h] = !(ic_rsp_valid_i && (ic_rsp_i.hart == HartIdW'(h))) &&
+                        !(ic_req_valid_o && (ic_req_o.hart == HartIdW'(h)));
+  end
+
+  // FENCE.I leaves the pipeline as a load-store request (from the MEM registers); the front end
+  // invalidates the hart's BTB entries, before the hart fetches after the FENCE.I.
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_fencei
+    assign hart_fencei[h] = lsu_req_valid_o && (lsu_req_o.op == LsuFenceI) &&
+                            (lsu_req_o.hart == HartIdW'(h));
   end
 
   for (genvar h = 0; h < NumHarts; h++) begin : gen_hart_ctrl
@@ -97,6 +110,7 @@ module idscp_cmp_core
       .hart_boot_pc_i (hart_boot_pc),
       .hart_fetch_en_i(hart_fetch_en),
       .hart_sleep_i   (hart_sleep),
+      .hart_fencei_i  (hart_fencei),
       .ic_req_valid_o (ic_req_valid_o),
       .ic_req_ready_i (ic_req_ready_i),
       .ic_req_o       (ic_req_o),
