@@ -17,10 +17,13 @@ Files: ``rtl/cmp/frontend.f`` lists them in dependency order.
 module                           function
 ===============================  ==============================================================
 ``idscp_cmp_frontend_pkg``       fetch-word queue entry and predecode types
-``idscp_cmp_frontend``           thread select, fetch request and response stage, per-hart
-                                 fetch pc, miss wait and kill of in-flight fetches
-``idscp_cmp_fe_bpred``           gshare counters, BTB, per-hart speculative global history
-``idscp_cmp_fe_ras``             one hart's speculative and resolved return-address stacks
+``idscp_cmp_frontend``           thread select, fetch request registers and response stage,
+                                 per-hart fetch pc, miss wait, kill of in-flight fetches, the
+                                 commit stages of the branch updates
+``idscp_cmp_fe_bpred``           gshare counters, BTB, per-hart speculative and committed
+                                 global histories
+``idscp_cmp_fe_ras``             one hart's speculative, resolved and committed
+                                 return-address stacks
 ``idscp_cmp_fe_aligner``         one hart's fetch-word queue, aligner, predecode, prediction
                                  decision and fetch buffer
 ``idscp_cmp_fe_predecode``       control-transfer decode of one 16- or 32-bit instruction
@@ -48,14 +51,21 @@ port                   dir    type                      description
 ``hart_rst_i``         in     [NumHarts]                hart held in reset: its fetch state is
                                                         dropped, pc <= ``hart_boot_pc_i``
 ``hart_boot_pc_i``     in     [NumHarts][32]            pc taken while in reset
-``hart_fetch_en_i``    in     [NumHarts]                fetch gate; registered, so fetch starts
-                                                        the cycle after it rises
-``hart_sleep_i``       in     [NumHarts]                WFI, parked, stopped, halted or
-                                                        quiescing: no new fetch for the hart
+``hart_fetch_en_i``    in     [NumHarts]                fetch gate; fetch starts the cycle
+                                                        after it rises and stops the cycle
+                                                        after it falls
+``hart_sleep_i``       in     [NumHarts]                WFI, stopped, halted or quiescing (not
+                                                        parked): no new request for the hart
+                                                        from the next cycle on
+``hart_fencei_i``      in     [NumHarts]                the hart sends a FENCE.I to the
+                                                        load-store unit (MEM stage): its BTB
+                                                        entries are invalidated in the next
+                                                        cycle
 **instruction cache**
-``ic_req_valid_o``     out    logic                     fetch request
+``ic_req_valid_o``     out    logic                     fetch request, from a flop
 ``ic_req_ready_i``     in     logic                     request accepted when both are high
-``ic_req_o``           out    ``ic_req_t``              8-byte aligned address and hart
+``ic_req_o``           out    ``ic_req_t``              8-byte aligned address and hart, from
+                                                        flops
 ``ic_rsp_valid_i``     in     logic                     response, exactly one cycle after
                                                         acceptance
 ``ic_rsp_i``           in     ``ic_rsp_t``              hit, fetch word, err
@@ -71,7 +81,9 @@ port                   dir    type                      description
 =====================  =====  ========================  =========================================
 
 Request rules: the front end may change or withdraw a request that is not accepted (the
-cache does not need it held). ``fe_insn_o[h]`` is stable while ``fe_valid_o[h]`` is high and
+cache does not need it held). ``ic_req_valid_o`` and ``ic_req_o`` come straight from the
+request registers, so no input of the front end reaches the cache's request in the same
+cycle. ``fe_insn_o[h]`` is stable while ``fe_valid_o[h]`` is high and
 not popped, unless hart *h* is redirected or reset.
 
 Pipeline
@@ -80,9 +92,10 @@ Pipeline
 =====  ===========================================================================================
 stage  what it holds and does
 =====  ===========================================================================================
-IF0    Thread select from registered state: a round-robin arbiter (``idscp_arb_rr``, advanced on
-       acceptance) over the harts that can fetch. The selected hart's fetch pc goes to the
-       cache, which indexes its RAMs in this cycle. Registers ``if1_valid/hart/pc/kill``.
+IF0    The request registers (valid, hart, fetch word address, entry parcel) go to the cache,
+       which indexes its RAMs in this cycle. They were loaded at the end of the previous cycle
+       by the thread select (see "Thread select"), with the chosen hart's next fetch pc, so a
+       hart alone still requests back to back. Registers ``if1_valid/hart/pc/kill``.
 IF1    The cache answers (tag compare, way select). In parallel the predictor reads the BTB
        (flop array, compare of hart and pc tag) and one gshare row indexed by the fetch pc
        xor the hart's speculative history. When the BTB entry lies on the fetched path (at
@@ -104,8 +117,12 @@ IF2    Aligner of each hart, from registered state only: it takes the next instr
 IS     The pipeline reads the fetch buffer heads (flops).
 =====  ===========================================================================================
 
-Longest logic per stage (slow corner, 2.5 ns): IF0: arbiter over four requests (0.4 ns) and a
-4:1 pc select into the cache RAM address (0.3 ns). IF1: BTB 32:1 read select and a 24-bit tag
+Longest logic per stage (slow corner, 2.5 ns): IF0: none, the request leaves flops. The
+choice for the next cycle is made in IF1 and IF2 time: each hart's next queue count, wait
+and stop (from the cache's late hit and the aligner's flush decision), the round-robin pick
+over four harts (0.4 ns) and the 4:1 select of the chosen hart's next fetch pc (0.3 ns) into
+the request registers; a redirect input reaches them only through the next fetch pc and a
+2:1 select of the redirected hart (about 0.5 ns after the redirect). IF1: BTB 32:1 read select and a 24-bit tag
 compare (0.8 ns), the 4:1 counter select of the gshare row (0.2 ns), the early-redirect
 decision (0.2 ns) into the fetch pc select (0.3 ns), where the cache's late hit/miss selects
 the missed-word rewind with priority; the cache response enters the queue registers after a
@@ -116,7 +133,8 @@ the fetch pc; in parallel the 31-bit next-pc increment (0.7 ns) and the compress
 
 Latencies: a redirect in cycle *t* makes the first instruction at the new pc valid at the
 fetch buffer head in *t* + 4 (request *t* + 1, response *t* + 2, aligned *t* + 3) when the
-cache hits. An early redirect in IF1 (cycle *r*) requests the target in *r* + 1, so the target
+cache hits and the instruction lies in one fetch word (one more cycle and one more fetch for a
+32-bit instruction in parcel 3). An early redirect in IF1 (cycle *r*) requests the target in *r* + 1, so the target
 word is queued two cycles after the branch word; a hart that runs alone loses no issue slot on
 a predicted-taken branch when the aligner is at least one word behind fetch (loops of four or
 more 32-bit instructions). A taken prediction made only in IF2 (returns, branches in parcel 3,
@@ -126,10 +144,20 @@ instruction was aligned.
 Thread select
 -------------
 
-A hart can fetch when it is not in reset, its registered ``hart_fetch_en`` is high, it is not
-sleeping, it is not waiting for a wake, it has not delivered a fetch error since its last
-redirect, and its fetch-word queue entries plus its in-flight fetch are fewer than two. One
-hart alone fetches back to back until its queue is full. Each accepted request advances the
+The request of cycle *t* + 1 is chosen in cycle *t* and registered. A hart can fetch in
+*t* + 1 when, in cycle *t*, it is not in reset, ``hart_fetch_en`` is high and it is not
+sleeping, and, after cycle *t*, it is not waiting for a wake, it has not delivered a fetch
+error since its last redirect, and its fetch-word queue entries plus its in-flight fetch (the
+request accepted in *t*) are fewer than two. A round-robin pick among those harts, whose
+priority moves past the hart accepted in *t*, names the hart; its fetch pc after cycle *t*
+is the address. The queue count, wait and stop used here leave out the redirects of cycle
+*t*, so the redirect inputs do not reach the pick; instead a hart redirected in cycle *t*
+(port 1 first when both ports redirect different harts) that is not in reset, is enabled and
+is not sleeping takes the request of *t* + 1 itself, to its redirect pc: after a redirect the
+hart always has room. So reset, fetch enable and sleep take effect on the request one cycle
+after they change (a request of a hart can still be presented in its first cycle of sleep or
+reset; a response of a hart in reset is dropped), a redirect costs no extra cycle, and a hart
+alone fetches back to back until its queue is full. Each accepted request advances the
 hart's fetch pc by 8; a redirect, an IF2 flush, a miss (back to the missed word) and an early
 redirect replace it, in that priority. The hart also keeps the parcel where its path enters
 the next fetch word (non-zero only after a jump into the middle of a word).
@@ -178,7 +206,11 @@ Global history
   mispredict (``bp_update_i.mispredict``) the history is restored, in the next cycle, to the
   recorded value with the real outcome shifted in (for a conditional branch) or to the
   recorded value (for a jump), unless a writeback redirect for the same hart came in the same
-  cycle. A writeback redirect keeps the speculative history. Hart reset clears it.
+  cycle. A second history per hart, the committed history, shifts in the outcome of every
+  conditional branch that has left writeback (see "Commit of branch updates"); in the cycle
+  after a writeback redirect (redirect index 1: trap, interrupt, replay, FENCE.I, MRET, CSR
+  write, WFI, debug resume) the speculative history is loaded from it, so the branches of the
+  flushed instructions leave no trace. Hart reset clears both.
 
 BTB
   ``BtbEntries`` entries in flops, direct mapped, one entry per 8-byte fetch word. Index:
@@ -187,7 +219,12 @@ BTB
   bits as tag, the halfword slot of the branch and the 31-bit target. It is written from the
   registered ``bp_update_i`` for every taken conditional branch and jump that is not a
   return, with a bit that says whether it is a conditional branch. A word with two branches
-  keeps the last written one. Reset clears the valid bits.
+  keeps the last written one. Reset clears the valid bits. Every entry of hart *h* is
+  invalidated (its stored hart compared in each entry, in parallel) in every cycle that *h* is
+  held in reset and in the cycle after ``hart_fencei_i[h]``, and a write for *h* in such a
+  cycle is dropped; so after a hart reset or a FENCE.I the hart predicts from no entry written
+  before it. The FENCE.I request is in MEM at least one cycle before its writeback redirect, so
+  the invalidation is done before the hart fetches behind it.
 
 Prediction
   In IF1, the early redirect described under "Pipeline". In IF2: a conditional branch is predicted
@@ -202,11 +239,25 @@ Return-address stack
   Per hart, ``RasEntries`` entries in a circular stack (a push on a full stack overwrites the
   oldest entry; a pop of an empty stack leaves it empty). Calls (JAL, JALR, C.JAL, C.JALR with
   rd = x1 or x5) push pc + 2/4; returns pop; a JALR that is both pops then pushes. Restore
-  policy: a second stack per hart is updated from the registered ``bp_update_i``
-  (``is_call``/``is_ret``) by resolved instructions in execute; in the cycle after any
-  redirect of the hart the speculative stack is copied from it. A writeback redirect can leave
-  entries of instructions younger than the trapping one that had already passed execute. Hart
-  reset empties both stacks.
+  policy: a second stack per hart, the resolved stack, is updated from the registered
+  ``bp_update_i`` (``is_call``/``is_ret``) by instructions resolved in execute; a third, the
+  committed stack, by the calls and returns that have left writeback (see "Commit of branch
+  updates"). In the cycle after an execute redirect (index 0) of the hart the speculative
+  stack is copied from the resolved stack (every older instruction has passed execute, no
+  younger one has); in the cycle after a writeback redirect (index 1) both the speculative and
+  the resolved stacks are copied from the committed stack, so a flushed call or return leaves
+  no trace. Hart reset empties all three.
+
+Commit of branch updates
+  The return-stack and history parts of a registered update (its instruction in MEM in cycle
+  *k* + 1) pass two more registers: in *k* + 2 the instruction is in WB, and at the end of
+  *k* + 3 the update reaches the committed stack and history. A writeback redirect of the
+  update's hart in *k* + 1 (an older instruction traps or replays) or *k* + 2 (the
+  instruction itself takes a trap or an interrupt) drops it, and so does a reset of the hart.
+  The committed copy loaded in the cycle after a writeback redirect in *t* holds exactly the
+  instructions that left WB before *t*. A WB flush without a redirect (a debug halt by a
+  trigger, a register parity stop) is not seen by the front end: the update of the one
+  younger instruction then in MEM still reaches the committed state.
 
 Redirects, misses, wakes and errors
 -----------------------------------
@@ -231,12 +282,13 @@ or IF2 flush of the hart happens in the response cycle.
 Quiesce
 -------
 
-A hart whose ``hart_sleep_i`` is high sends no new request from that cycle on (asserted); the
-request accepted in the cycle before is answered in the next, so from the second cycle of the
-sleep the hart has no fetch in flight. The compute core derives that from the cache port
-itself: a hart's fetch is in flight exactly when the cycle's response is the hart's (one fetch
-in flight at most, answered one cycle after acceptance), and ``HART_STATUS.QUIESCED`` waits for
-it. A ``hit = 0`` answer leaves the refill to the instruction cache (its
+A hart whose ``hart_sleep_i`` is high in cycle *t* sends no new request from *t* + 1 on
+(asserted); a request presented in *t* is answered in *t* + 1, so from *t* + 2 the hart has no
+fetch in flight. The compute core derives that from the cache port itself: a hart's fetch is
+busy exactly when the cycle's request or the cycle's response is the hart's (one fetch in
+flight at most, answered one cycle after acceptance), and ``HART_STATUS.QUIESCED`` waits for
+it. A hart parked by the load-store unit does not sleep: it keeps fetching from the replayed
+instruction, so its fetch buffer is full when the wake lets it issue. A ``hit = 0`` answer leaves the refill to the instruction cache (its
 ``ic_hart_idle`` reports it to the hart run controller); the hart keeps its wait state, which a
 hart reset clears. The fetch buffer and word queue keep their contents (nothing outstanding);
 a reset drops them.
@@ -244,7 +296,9 @@ a reset drops them.
 Assertions
 ----------
 
-Thread select one-hot, no request for a sleeping hart, request only from an eligible hart with an aligned address, response
+Thread select one-hot, no request for a hart that slept, was in reset or was disabled in the
+previous cycle, the registered request equal to its hart's fetch pc and entry parcel for a hart
+that is not waiting, has no fetch error outstanding and has room, an aligned address, response
 exactly one cycle after acceptance with the hart of the request, at most one fetch in flight,
 no push into a full fetch-word queue, pop of at most one hart and only of a valid head,
 redirect harts in range, the leftover half only at parcel 3, no early parcel skipped by the

@@ -11,7 +11,10 @@
 // early parcel raises pred_flush_o with pred_target_o and drops the queue (the front end drops
 // the in-flight fetch). A word with err gives one instruction with fetch_err, after which the
 // aligner stops (fetch_stop_o) until flush_i (redirect or hart reset), which empties the queue,
-// the leftover half and the fetch buffer and loads the aligner pc from flush_pc_i.
+// the leftover half and the fetch buffer and loads the aligner pc from flush_pc_i. Every
+// decision is made without flush_i, which only wins at the registers (and gates the history
+// and return-stack updates), so that the thread select can use wq_count_next_o and
+// fetch_stop_next_o without a path from the redirect inputs.
 // Latency: a word written in cycle t gives its first instruction at the head in t + 2.
 module idscp_cmp_fe_aligner
   import idscp_cmp_pkg::*;
@@ -29,14 +32,16 @@ module idscp_cmp_fe_aligner
     // Fetch words from IF1
     input  logic                    word_valid_i,
     input  fe_word_t                word_i,
-    output logic     [WqCountW-1:0] wq_count_o,       // queued words (credit for thread select)
+    output logic     [WqCountW-1:0] wq_count_o,         // queued words (credit for thread select)
+    output logic     [WqCountW-1:0] wq_count_next_o,    // ... after this cycle, unless flush_i
     // Prediction result towards the hart's fetch pc
-    output logic                    pred_flush_o,     // predicted taken: fetch from pred_target_o
+    output logic                    pred_flush_o,       // predicted taken: fetch from pred_target_o
     output logic     [        31:1] pred_target_o,
-    output logic                    fetch_stop_o,     // a fetch error was delivered
+    output logic                    fetch_stop_o,       // a fetch error was delivered
+    output logic                    fetch_stop_next_o,  // ... after this cycle, unless flush_i
     // Global history
-    output logic                    ghr_shift_o,      // a conditional branch was predicted
-    output logic                    ghr_taken_o,      // its predicted direction
+    output logic                    ghr_shift_o,        // a conditional branch was predicted
+    output logic                    ghr_taken_o,        // its predicted direction
     // Return-address stack
     input  logic     [        31:1] ras_top_i,
     input  logic                    ras_valid_i,
@@ -142,7 +147,8 @@ module idscp_cmp_fe_aligner
   assign sel_to_lo = sel_valid && !sel_err && !lo_valid_q && !first_is_rvc && (al_slot == LastSlot);
   assign sel_rvc = !lo_valid_q && first_is_rvc;
   assign sel_raw = sel_rvc ? {16'h0000, first_half} : {second_half, first_half};
-  assign can_push = sel_valid && !sel_to_lo && fb_ready && !flush_i;
+  // The fetch buffer drops a push in the cycle of flush_i.
+  assign can_push = sel_valid && !sel_to_lo && fb_ready;
   assign push = can_push;
 
   // The head word is used up by a compressed instruction in parcel 3, a 32-bit one in parcels
@@ -203,10 +209,10 @@ module idscp_cmp_fe_aligner
   // A fetch error carries no prediction and pushes or pops nothing.
   assign pred_flush_o = push && !sel_err && need_flush;
   assign pred_target_o = pred_taken ? pred_target : next_seq_pc;
-  assign ghr_shift_o = push && !sel_err && pd.is_cond;
+  assign ghr_shift_o = push && !sel_err && pd.is_cond && !flush_i;
   assign ghr_taken_o = pred_taken;
-  assign ras_push_o = push && !sel_err && pd.is_call;
-  assign ras_pop_o = push && !sel_err && pd.is_ret;
+  assign ras_push_o = push && !sel_err && pd.is_call && !flush_i;
+  assign ras_pop_o = push && !sel_err && pd.is_ret && !flush_i;
   assign ras_push_addr_o = next_seq_pc;
   assign fetch_stop_o = stop_q;
 
@@ -266,8 +272,21 @@ module idscp_cmp_fe_aligner
   // ------------------------------------------------------------------------------------------
   assign wq_flush = flush_i || pred_flush_o;
   // The head word is also done after an instruction whose early prediction was confirmed.
-  assign wq_pop = !wq_flush &&
+  assign wq_pop = !pred_flush_o &&
                   ((push && !sel_err && (sel_pops_word || at_early_slot)) || sel_to_lo);
+
+  // Queue occupancy and stop after this cycle when flush_i is low (flush_i empties the queue
+  // and clears the stop).
+  always_comb begin
+    wq_count_next_o = wq_count_o;
+    if (pred_flush_o) begin
+      wq_count_next_o = '0;
+    end else begin
+      wq_count_next_o = wq_count_o + WqCountW'(word_valid_i) - WqCountW'(wq_pop);
+    end
+  end
+
+  assign fetch_stop_next_o = stop_q || (push && sel_err);
 
   always_comb begin
     al_pc_d = al_pc_q;

@@ -5,10 +5,14 @@
 // that slot, indexed by the slot pc xor the hart's speculative history (returned as rd_ghr_o).
 // History: per hart, ghr_shift_i shifts in ghr_taken_i (newest in bit 0); ghr_restore_i
 // (one cycle after a mispredict) loads the history recorded with the update, with the real
-// outcome shifted in for a conditional branch; hart_clear_i (hart reset) zeroes it.
+// outcome shifted in for a conditional branch; ghr_restore_cmt_i (one cycle after a writeback
+// redirect) loads the committed history, into which every conditional branch that has left
+// writeback (cmt_*) shifts its outcome; hart_clear_i (hart reset) zeroes both.
 // Update: upd_valid_i with upd_i (the front end's registered bp_update_t): the counter of a
 // conditional branch moves towards the outcome; a taken branch or jump that is not a return
-// writes the BTB. All arrays are flops; updates take effect on the next edge.
+// writes the BTB. btb_flush_i[h] (hart reset, FENCE.I) invalidates every BTB entry of hart h
+// and blocks its write in that cycle. All arrays are flops; updates take effect on the next
+// edge.
 module idscp_cmp_fe_bpred
   import idscp_pkg::*;
   import idscp_cmp_pkg::*;
@@ -22,21 +26,28 @@ module idscp_cmp_fe_bpred
     input  logic                      rst_ni,
     // Read in IF1
     input  logic       [ HartIdW-1:0] rd_hart_i,
-    input  logic       [        31:3] rd_pc_i,          // fetch word address
+    input  logic       [        31:3] rd_pc_i,            // fetch word address
     output logic                      rd_btb_hit_o,
     output logic       [   SlotW-1:0] rd_btb_slot_o,
     output logic       [        31:1] rd_btb_target_o,
-    output logic                      rd_btb_cond_o,    // the entry is a conditional branch
+    output logic                      rd_btb_cond_o,      // the entry is a conditional branch
     output logic                      rd_dir_taken_o,
-    output logic       [    GhrW-1:0] rd_ghr_o,         // history used for the counter index
+    output logic       [    GhrW-1:0] rd_ghr_o,           // history used for the counter index
     // Speculative histories
     input  logic       [NumHarts-1:0] hart_clear_i,
     input  logic       [NumHarts-1:0] ghr_shift_i,
     input  logic       [NumHarts-1:0] ghr_taken_i,
     input  logic       [NumHarts-1:0] ghr_restore_i,
+    input  logic       [NumHarts-1:0] ghr_restore_cmt_i,
+    // Committed conditional branches (one per cycle)
+    input  logic                      cmt_valid_i,
+    input  logic       [ HartIdW-1:0] cmt_hart_i,
+    input  logic                      cmt_taken_i,
     // Update from the registered branch resolution
     input  logic                      upd_valid_i,
-    input  bp_update_t                upd_i
+    input  bp_update_t                upd_i,
+    // BTB invalidation per hart
+    input  logic       [NumHarts-1:0] btb_flush_i
 );
 
   `include "idscp_assert.svh"
@@ -74,6 +85,8 @@ module idscp_cmp_fe_bpred
   // ------------------------------------------------------------------------------------------
   logic [  HistW-1:0] ghr_q       [    NumHarts];
   logic [  HistW-1:0] ghr_d       [    NumHarts];
+  logic [  HistW-1:0] cmt_ghr_q   [    NumHarts];
+  logic [  HistW-1:0] cmt_ghr_d   [    NumHarts];
   logic [        1:0] cnt_q       [        Rows] [HalfsPerWord];
   logic               btb_valid_q [  BtbEntries];
   logic [HartIdW-1:0] btb_hart_q  [  BtbEntries];
@@ -130,11 +143,25 @@ module idscp_cmp_fe_bpred
   assign upd_ghr     = upd_i.ghr[HistW-1:0];
   assign restore_ghr = upd_i.is_cond ? {upd_ghr[HistW-2:0], upd_i.taken} : upd_ghr;
 
+  // Committed history: the outcomes of the conditional branches that left writeback.
+  always_comb begin
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      cmt_ghr_d[h] = cmt_ghr_q[h];
+      if (hart_clear_i[h]) begin
+        cmt_ghr_d[h] = '0;
+      end else if (cmt_valid_i && (32'(cmt_hart_i) == h)) begin
+        cmt_ghr_d[h] = {cmt_ghr_q[h][HistW-2:0], cmt_taken_i};
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned h = 0; h < NumHarts; h++) begin
       ghr_d[h] = ghr_q[h];
       if (hart_clear_i[h]) begin
         ghr_d[h] = '0;
+      end else if (ghr_restore_cmt_i[h]) begin
+        ghr_d[h] = cmt_ghr_d[h];
       end else if (ghr_restore_i[h]) begin
         ghr_d[h] = restore_ghr;
       end else if (ghr_shift_i[h]) begin
@@ -146,10 +173,12 @@ module idscp_cmp_fe_bpred
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned h = 0; h < NumHarts; h++) begin
-        ghr_q[h] <= '0;
+        ghr_q[h]     <= '0;
+        cmt_ghr_q[h] <= '0;
       end
     end else begin
-      ghr_q <= ghr_d;
+      ghr_q     <= ghr_d;
+      cmt_ghr_q <= cmt_ghr_d;
     end
   end
 
@@ -196,18 +225,47 @@ module idscp_cmp_fe_bpred
   // ------------------------------------------------------------------------------------------
   logic               upd_btb_we;
   logic [BtbIdxW-1:0] upd_btb_idx;
+  logic               upd_flushed;
+  logic               btb_valid_d [BtbEntries];
+
+  // A write of a hart whose entries are invalidated in this cycle belongs to an instruction
+  // that the reset or the FENCE.I leaves behind: it is dropped.
+  always_comb begin
+    upd_flushed = 1'b0;
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      if (btb_flush_i[h] && (32'(upd_i.hart) == h)) begin
+        upd_flushed = 1'b1;
+      end
+    end
+  end
 
   assign upd_btb_we  = upd_valid_i && upd_hart_ok && upd_i.taken && !upd_i.is_ret &&
-                       (upd_i.is_cond || upd_i.is_jump);
+                       (upd_i.is_cond || upd_i.is_jump) && !upd_flushed;
   assign upd_btb_idx = btb_index(upd_i.pc[3+:BtbIdxW], upd_i.hart);
+
+  // Valid bits: cleared for every entry of a flushed hart (a compare of the stored hart in
+  // each entry, in parallel), set by a write.
+  always_comb begin
+    for (int unsigned e = 0; e < BtbEntries; e++) begin
+      btb_valid_d[e] = btb_valid_q[e];
+      for (int unsigned h = 0; h < NumHarts; h++) begin
+        if (btb_flush_i[h] && (32'(btb_hart_q[e]) == h)) begin
+          btb_valid_d[e] = 1'b0;
+        end
+      end
+      if (upd_btb_we && (upd_btb_idx == BtbIdxW'(e))) begin
+        btb_valid_d[e] = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned e = 0; e < BtbEntries; e++) begin
         btb_valid_q[e] <= 1'b0;
       end
-    end else if (upd_btb_we) begin
-      btb_valid_q[upd_btb_idx] <= 1'b1;
+    end else begin
+      btb_valid_q <= btb_valid_d;
     end
   end
 
@@ -235,6 +293,8 @@ module idscp_cmp_fe_bpred
   `IDSCP_ASSERT(UpdHartInRange, upd_valid_i |-> upd_hart_ok)
   `IDSCP_ASSERT(UpdCondNotJump, upd_valid_i |-> !(upd_i.is_cond && upd_i.is_jump))
   `IDSCP_ASSERT(RestoreNeedsUpdate, (|ghr_restore_i) |-> upd_valid_i)
+  `IDSCP_ASSERT(OneRestorePerHart, (ghr_restore_i & ghr_restore_cmt_i) == '0)
+  `IDSCP_ASSERT(CmtHartInRange, cmt_valid_i |-> (32'(cmt_hart_i) < NumHarts))
   `IDSCP_ASSERT_KNOWN(RdBtbHitKnown, rd_btb_hit_o)
   `IDSCP_ASSERT_KNOWN(RdGhrKnown, rd_ghr_o)
   `IDSCP_ASSERT_KNOWN_IF(RdBtbKnown, {rd_btb_slot_o, rd_btb_target_o, rd_btb_cond_o, rd_dir_taken_o
