@@ -1582,19 +1582,68 @@ traps                               ``redirect_i[1]`` at random, also in the cyc
                                     ``redirect_i[0]`` of the same hart (port 1 wins)
 other harts                         streams of the other harts stay exact across every redirect,
                                     reset, fetch-enable and sleep change
-hart control                        no request of a hart with fetch enable low in the previous
-                                    cycle, sleeping or in reset; no valid head in reset; after
+hart control                        no request of a hart with fetch enable low, sleeping or in
+                                    reset in the previous cycle; no valid head in reset; after
                                     reset the first instruction is the boot pc
 one-cycle wake                      with every other hart disabled, the first request of a hart
                                     whose ``hart_fetch_en_i`` rose in cycle *t* is in *t* + 1
 progress                            a hart that may run pops within 3,000 cycles
-predictor accuracy                  printed for hart 0 alone on a loop-heavy program
+predictor accuracy                  printed for hart 0 alone on a loop-heavy program (random
+                                    loops, calls deeper than the return stack: no bound is
+                                    derived for it; the bounds are in ``fe_accuracy``)
+fetch rate, one hart                ``fe_rate``: see the bounds below
+fetch rate, every hart              ``fe_rate``: see the bounds below
+redirect latency                    ``fe_rate``, ``fe_accuracy``: see the bounds below
+prediction accuracy                 ``fe_accuracy``: see the bounds below
 ==================================  ==========================================================
 
 Tests: ``fe_random`` (per-hart programs, toggles, traps, then the accuracy measurement),
 ``fe_redirect`` (traps in 6 % of the cycles, longer execute delay, more misses and stale
 wakes), ``fe_harts`` (one shared program, frequent hart resets and fetch-enable/sleep changes,
-then the one-cycle wake).
+then the one-cycle wake), ``fe_rate`` and ``fe_accuracy`` (the bounds below).
+
+Compute front end bounds
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+``fe_rate`` and ``fe_accuracy`` run directed kernels (``tb_fe_prog`` ``gen_straight`` and
+``gen_loop``) with a cache that always hits and is always ready, a pipeline model that pops a
+valid head in every cycle and resolves each instruction in the next cycle, and no trap, so
+each figure is deterministic. Each bound is derived from the compute front end page, never
+from a measurement; a *bubble* is a cycle in which a hart could have been popped but its head
+was not valid.
+
+==============================  ======================  ===========================================
+bound                           test                    derivation
+==============================  ======================  ===========================================
+hart 0 alone, straight-line     ``fe_rate`` part 1      the aligner delivers one instruction per
+kernel of 60 instructions                               cycle and the thread select fetches back to
+closed by a JAL: bubbles per                            back, except that a 32-bit instruction in
+pass at most S + 2                                      parcel 3 moves its low half in a cycle
+                                                        without output (S such instructions per
+                                                        pass) and a taken JAL costs at most two
+                                                        slots (predicted in IF2; none in IF1)
+every hart on its own           ``fe_rate`` part 2      each hart needs one instruction per
+straight-line kernel: no cycle                          *NumHarts* cycles, and its two buffer
+without a valid head, one                               entries and two queued words cover its taken
+instruction per cycle                                   JAL and straddles
+redirect to a target in one     ``fe_rate``,            request *t* + 1, response *t* + 2, aligned
+fetch word: first instruction   ``fe_accuracy``         *t* + 3 ("Latencies")
+at the head at most 4 cycles
+after the redirect
+loop of *trip* iterations       ``fe_accuracy``         the loop-closing branch is the only
+(5, and 12 in server-main)      (``fe_accuracy_long``)  conditional branch; its only not-taken
+closed by a conditional                                 outcome per pass is the exit, so with the
+branch, with a call and a                               counters read through the same histories in
+return, after 30 passes: at                             every pass (fixed timing) every 2-bit
+most one mispredict per pass,                           counter it reads sees at most one not-taken
+none of them on the JAL, the                            outcome per pass and mispredicts at most
+call or the return                                      once per pass; the JAL and the call hit the
+                                                        BTB and the return is predicted from the
+                                                        return-address stack (depth 1)
+==============================  ======================  ===========================================
+
+The measured figures are printed by the tests (``fe_rate``, ``fe_accuracy`` lines of the logs)
+and are not copied here.
 
 Compressed expander (``dv/tb/rvc``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -46,11 +46,28 @@ int unsigned n_hart_rst = 0;
 int unsigned n_both_ports = 0;
 int unsigned acc_ctrl = 0;  // accuracy window counters (set by a test)
 int unsigned acc_mispred = 0;
+// Fetch-rate and latency counters of the bound tests (fe_rate, fe_accuracy): a bubble is a
+// cycle in which a hart could have been popped (in the mask, out of reset, enabled, awake, not
+// redirected, pipeline room) but its head was not valid; an empty cycle is one in which no hart
+// could be popped while at least one could have been. redirect_lat is the number of cycles from
+// a redirect issued here to the first valid head of that hart.
+int unsigned n_bubble[4];
+int unsigned n_empty = 0;
+longint unsigned lat_from[4];
+bit lat_pending[4];
+int unsigned lat_max = 0;
+int unsigned lat_count = 0;
+int unsigned n_exit_mispred = 0;  // mispredicts of the kernel's loop-closing branch
 
 function automatic int unsigned total_pops();
   int unsigned s = 0;
   for (int h = 0; h < NumHarts; h++) s += n_pop[h];
   return s;
+endfunction
+
+// A 32-bit instruction at pc that starts in parcel 3 needs a second fetch word.
+function automatic bit straddles(int h, bit [31:0] pc);
+  return (prog[h].read_half(pc) & 16'h3) == 16'h3 && pc[2:1] == 2'd3;
 endfunction
 
 function automatic bit is_link(bit [4:0] r);
@@ -258,6 +275,8 @@ task automatic pipe_step();
       redirect[1] = '{valid: 1'b1, hart: HartIdW'(h), pc: prog[h].random_start()};
       redirect_hart(h, redirect[1].pc);
       redir_h[h] = 1'b1;
+      lat_from[h] = cyc;
+      lat_pending[h] = !straddles(h, redirect[1].pc);
       n_trap++;
     end else begin
       nxt  = true_next(h, f.pc, u);
@@ -274,6 +293,9 @@ task automatic pipe_step();
         n_wrong_path += pend[h].size();
         redirect_hart(h, nxt);
         redir_h[h] = 1'b1;
+        lat_from[h] = cyc;
+        lat_pending[h] = !straddles(h, nxt);
+        if (f.pc == prog[h].exit_pc) n_exit_mispred++;
         n_mispred++;
         acc_mispred++;
       end
@@ -288,8 +310,19 @@ task automatic pipe_step();
       redirect[1] = '{valid: 1'b1, hart: HartIdW'(h), pc: prog[h].random_start()};
       redirect_hart(h, redirect[1].pc);
       redir_h[h] = 1'b1;
+      lat_from[h] = cyc;
+      lat_pending[h] = !straddles(h, redirect[1].pc);
       n_trap++;
     end
+  end
+  // Redirect latency: the first valid head after a redirect of the hart.
+  for (int h = 0; h < NumHarts; h++) begin
+    if (lat_pending[h] && !redir_h[h] && fe_valid[h]) begin
+      lat_pending[h] = 1'b0;
+      lat_count++;
+      if (cyc - lat_from[h] > lat_max) lat_max = cyc - lat_from[h];
+    end
+    if (hart_rst[h] || !hart_fetch_en[h] || hart_sleep[h]) lat_pending[h] = 1'b0;
   end
   // Pop one head.
   cand.delete();
@@ -297,6 +330,17 @@ task automatic pipe_step();
     if (pipe_hart_mask[h] && fe_valid[h] && !hart_rst[h] && !redir_h[h] && pend[h].size() < 4) begin
       cand.push_back(h);
     end
+  end
+  begin
+    bit runnable = 1'b0;
+    for (int h = 0; h < NumHarts; h++) begin
+      if (pipe_hart_mask[h] && !hart_rst[h] && hart_fetch_en[h] && !hart_sleep[h] && !redir_h[h]
+          && pend[h].size() < 4) begin
+        runnable = 1'b1;
+        if (!fe_valid[h]) n_bubble[h]++;
+      end
+    end
+    if (runnable && cand.size() == 0) n_empty++;
   end
   if (cand.size() > 0 && $urandom_range(99) < pop_pct) begin
     int    h = cand[$urandom_range(cand.size() - 1)];

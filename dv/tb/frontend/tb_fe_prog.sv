@@ -264,6 +264,81 @@ class tb_fe_prog;
     end
   endfunction
 
+  // Directed kernels for the bound tests (fe_rate, fe_accuracy). Each instruction is given by
+  // its size and encoding; targets are instruction indices resolved after layout.
+  //  * straight: n - 1 ALU instructions (16- and 32-bit, in runs so that 32-bit ones also
+  //    straddle words) and a JAL back to the first;
+  //  * loop: a call to a leaf function (a few ALU instructions and a return through x1),
+  //    an inner loop of body ALU instructions closed by a backward BNE taken trip - 1 times,
+  //    one ALU instruction and a JAL back to the first instruction.
+  // exit_pc is the pc of the loop-closing branch, back_pc the pc of the final JAL.
+  bit [31:0] exit_pc;
+  bit [31:0] back_pc;
+  int unsigned n_straddle;  // 32-bit instructions of the kernel that start in parcel 3
+
+  function void put_alu(ref bit [31:0] a, input bit rvc);
+    if (!rvc && a[2:1] == 2'd3) n_straddle++;
+    starts.push_back(a);
+    if (rvc) begin
+      put(a, {16'h0, alu16()}, 2);
+      a += 2;
+    end else begin
+      put(a, alu32(), 4);
+      a += 4;
+    end
+  endfunction
+
+  function void put_jal(ref bit [31:0] a, input bit [31:0] target, input bit [4:0] rd);
+    bit [31:0] off = target - a;
+    if (a[2:1] == 2'd3) n_straddle++;
+    starts.push_back(a);
+    put(a, tb_rvc_ref_pkg::fmt_j(off[20:0], rd), 4);
+    a += 4;
+  endfunction
+
+  function void gen_straight(bit [31:0] base, int n);
+    bit [31:0] a = base;
+    this.base = base;
+    // Runs of four 32-bit instructions and one compressed one shift the parcel by one each
+    // run, so that 32-bit instructions also start in parcel 3 and straddle two words.
+    for (int i = 0; i < n - 1; i++) put_alu(a, (i % 5) == 4);
+    back_pc = a;
+    put_jal(a, base, 5'd0);
+    jalr_tab.push_back(base);
+  endfunction
+
+  function void gen_loop(bit [31:0] base, int body, int trip_count);
+    bit [31:0] a = base;
+    bit [31:0] call_pc;
+    bit [31:0] inner;
+    bit [31:0] func;
+    bit [31:0] off;
+    this.base = base;
+    put_alu(a, 1'b0);
+    call_pc = a;
+    put_jal(a, 32'h0, 5'd1);  // target patched below
+    inner = a;
+    for (int i = 0; i < body; i++) put_alu(a, i[0]);
+    exit_pc = a;
+    off = inner - a;
+    starts.push_back(a);
+    put(a, tb_rvc_ref_pkg::fmt_b(off[12:0], 5'd9, 5'd8, 3'b001), 4);
+    trip[a] = trip_count;
+    a += 4;
+    put_alu(a, 1'b1);
+    back_pc = a;
+    put_jal(a, base, 5'd0);
+    func = a;
+    put_alu(a, 1'b0);
+    put_alu(a, 1'b1);
+    starts.push_back(a);
+    put(a, {16'h0, 3'b100, 1'b0, 5'd1, 5'd0, 2'b10}, 2);  // C.JR x1: return
+    a += 2;
+    off = func - call_pc;
+    put(call_pc, tb_rvc_ref_pkg::fmt_j(off[20:0], 5'd1), 4);
+    jalr_tab.push_back(base);
+  endfunction
+
   // The 32-bit form of the instruction at pc.
   function bit [31:0] insn32(bit [31:0] pc);
     bit [31:0] raw = raw_at(pc);

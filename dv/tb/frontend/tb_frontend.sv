@@ -10,7 +10,8 @@
 // against tb_rvc_ref_pkg, fetch_err and fetch_tval, pred_target), follows the program's real
 // control flow, raises redirect_i[0] with bp_update_i on every mispredict and redirect_i[1] at
 // random and on fetch errors. Hart reset, fetch enable and sleep change at random.
-// Tests: fe_random, fe_redirect, fe_harts (+pops=<n>).
+// Tests: fe_random, fe_redirect, fe_harts (+pops=<n>), and the bound tests fe_rate and
+// fe_accuracy (test_fe_bounds.sv).
 module tb_frontend #(
     parameter int unsigned Config = 0
 );
@@ -38,6 +39,7 @@ module tb_frontend #(
   logic       [NumHarts-1:0][31:0] hart_boot_pc;
   logic       [NumHarts-1:0]       hart_fetch_en;
   logic       [NumHarts-1:0]       hart_sleep;
+  logic       [NumHarts-1:0]       hart_fencei;
   logic                            ic_req_valid;
   logic                            ic_req_ready;
   ic_req_t                         ic_req;
@@ -59,6 +61,7 @@ module tb_frontend #(
       .hart_boot_pc_i (hart_boot_pc),
       .hart_fetch_en_i(hart_fetch_en),
       .hart_sleep_i   (hart_sleep),
+      .hart_fencei_i  (hart_fencei),
       .ic_req_valid_o (ic_req_valid),
       .ic_req_ready_i (ic_req_ready),
       .ic_req_o       (ic_req),
@@ -86,6 +89,7 @@ module tb_frontend #(
   `include "test_fe_random.sv"
   `include "test_fe_redirect.sv"
   `include "test_fe_harts.sv"
+  `include "test_fe_bounds.sv"
 
   initial begin
     string test_name;
@@ -94,14 +98,17 @@ module tb_frontend #(
     hart_rst      = '1;
     hart_fetch_en = '0;
     hart_sleep    = '0;
+    hart_fencei   = '0;
     fe_pop        = '0;
     redirect      = '0;
     bp_update     = '0;
     ic_req_ready  = 1'b0;
     case (test_name)
-      "fe_random":   test_fe_random();
+      "fe_random": test_fe_random();
       "fe_redirect": test_fe_redirect();
-      "fe_harts":    test_fe_harts();
+      "fe_harts": test_fe_harts();
+      "fe_rate": test_fe_rate();
+      "fe_accuracy", "fe_accuracy_long": test_fe_accuracy();
       default: idscp_dv_report::error("tb_frontend", {"unknown test ", test_name});
     endcase
     print_stats();

@@ -25,6 +25,7 @@ task automatic test_fe_harts();
   for (int rep = 0; rep < 3 * NumHarts; rep++) begin
     int h = rep % NumHarts;
     int lat = -1;
+    @(negedge clk);
     hart_fetch_en = '0;
     for (int w = 0; w < 400 && (w < 40 || fe_valid != 0); w++) @(posedge clk);
     void'(tb_check(fe_valid == 0, "fetch buffers not drained with fetch disabled"));
@@ -42,6 +43,7 @@ task automatic test_fe_harts();
         "hart %0d: first request %0d cycle(s) after the cycle in which fetch enable rose", h, lat));
     repeat (30) @(posedge clk);
   end
+  @(negedge clk);
   hart_fetch_en = '1;
   run_pops(2000);
 endtask

@@ -26,12 +26,12 @@ task automatic test_fe_random();
   // old one only while the hart is held in reset, so no word of either is checked against the
   // other.
   pipe_hart_mask = 4'h0;
-  for (int h = 1; h < NumHarts; h++) hart_fetch_en[h] = 1'b0;
-  miss_pct  = 2;
+  miss_pct = 2;
   ready_pct = 100;
   loop_prog = new();
   loop_prog.gen(32'h8008_0000, 300, 1'b1, 0);
   @(negedge clk);
+  for (int h = 1; h < NumHarts; h++) hart_fetch_en[h] = 1'b0;
   hart_boot_pc[0] = loop_prog.starts[0];
   rst_left[0]     = 3;
   hart_rst[0]     = 1'b1;
