@@ -1616,12 +1616,12 @@ was not valid.
 bound                           test                    derivation
 ==============================  ======================  ===========================================
 hart 0 alone, straight-line     ``fe_rate`` part 1      the aligner delivers one instruction per
-kernel of 60 instructions                               cycle and the thread select fetches back to
-closed by a JAL: bubbles per                            back, except that a 32-bit instruction in
-pass at most S + 2                                      parcel 3 moves its low half in a cycle
-                                                        without output (S such instructions per
-                                                        pass) and a taken JAL costs at most two
-                                                        slots (predicted in IF2; none in IF1)
+kernel of 60 instructions                               cycle; a hart alone keeps three words
+(13 of them 32-bit in parcel                            queued or in flight, so the word behind
+3) closed by a JAL: at most 2                           the head is queued when a 32-bit
+bubbles per pass, so one                                instruction in parcel 3 needs it (no cycle
+buffer entry per cycle                                  lost); a taken JAL costs at most two slots
+otherwise                                               (predicted in IF2; none in IF1)
 every hart on its own           ``fe_rate`` part 2      each hart needs one instruction per
 straight-line kernel: no cycle                          *NumHarts* cycles, and its two buffer
 without a valid head, one                               entries and two queued words cover its taken

@@ -104,7 +104,7 @@ IF1    The cache answers (tag compare, way select). In parallel the predictor re
        becomes the BTB target at the end of this cycle (early redirect; a request of the same
        hart in this cycle is discarded). The fetch word, ``err`` and the prediction of the
        word (BTB hit, slot, target, direction, early redirect, history used) are written into
-       the hart's two-entry fetch-word queue at the end of the cycle.
+       the hart's three-entry fetch-word queue at the end of the cycle.
 IF2    Aligner of each hart, from registered state only: it takes the next instruction from
        the queue head (or the kept low half of a straddling instruction), predecodes it,
        applies the registered prediction and the RAS top, expands a compressed instruction
@@ -148,7 +148,7 @@ The request of cycle *t* + 1 is chosen in cycle *t* and registered. A hart can f
 *t* + 1 when, in cycle *t*, it is not in reset, ``hart_fetch_en`` is high and it is not
 sleeping, and, after cycle *t*, it is not waiting for a wake, it has not delivered a fetch
 error since its last redirect, and its fetch-word queue entries plus its in-flight fetch (the
-request accepted in *t*) are fewer than two. A round-robin pick among those harts, whose
+request accepted in *t*) are fewer than three. A round-robin pick among those harts, whose
 priority moves past the hart accepted in *t*, names the hart; its fetch pc after cycle *t*
 is the address. The queue count, wait and stop used here leave out the redirects of cycle
 *t*, so the redirect inputs do not reach the pick; instead a hart redirected in cycle *t*
@@ -165,12 +165,16 @@ the next fetch word (non-zero only after a jump into the middle of a word).
 Fetch-word queue, aligner and fetch buffer
 ------------------------------------------
 
-Each hart has a two-entry queue of fetch words, an aligner and a ``FetchBufEntries``-entry
-fetch buffer (``idscp_fifo_sync``) of ``fe_insn_t``. The aligner produces at most one
-instruction per cycle per hart, when the fetch buffer is not full. The aligner pc points to
-the next instruction; its bits 2:1 give the halfword in the queue head. A 16-bit instruction
-uses one halfword, a 32-bit one two. A 32-bit instruction that starts in halfword 3 moves its
-low half to the leftover register (one cycle without output) and completes with halfword 0 of
+Each hart has a three-entry queue of fetch words (flops, every entry visible; a pop moves
+the entries towards the head), an aligner and a ``FetchBufEntries``-entry fetch buffer
+(``idscp_fifo_sync``) of ``fe_insn_t``. The thread select keeps at most three words of a hart
+queued or in flight, so a hart alone has the word behind the head queued when the aligner
+needs it. The aligner produces at most one instruction per cycle per hart, when the fetch
+buffer is not full. The aligner pc points to the next instruction; its bits 2:1 give the
+halfword in the queue head. A 16-bit instruction uses one halfword, a 32-bit one two. A
+32-bit instruction that starts in halfword 3 takes halfword 0 of the queue's second entry in
+the same cycle; only when that word is not queued yet (or carries ``err``) does it move its
+low half to the leftover register (one cycle without output) and complete with halfword 0 of
 the next word. A queue entry is released when its last halfword is used.
 
 A fetch word with ``err`` produces one instruction with ``fetch_err`` set: ``pc`` is the

@@ -1,9 +1,9 @@
 // Aligner and fetch buffer of one compute hart (front end stage IF2).
 //
-// Fetch words from IF1 enter a two-entry queue. Each cycle the aligner takes at most one
-// instruction, from registered state only: a 16-bit parcel, two parcels of one word, or the
-// kept low half of a 32-bit instruction that straddles two words with parcel 0 of the next
-// word. It predecodes it, applies the word's registered BTB and gshare result and the
+// Fetch words from IF1 enter a three-entry queue. Each cycle the aligner takes at most one
+// instruction, from registered state only: a 16-bit parcel, two parcels of one word, parcel 3
+// and parcel 0 of the word behind it, or (when that word is not queued yet) the kept low half
+// of a straddling instruction with parcel 0 of the next word. It predecodes it, applies the word's registered BTB and gshare result and the
 // return-address stack top, expands a compressed instruction and pushes the fe_insn_t into the
 // FetchBufEntries-entry fetch buffer, whose head goes to the pipeline. When IF1 already sent
 // fetch to the BTB target of the word (early_taken), a matching prediction here only consumes
@@ -56,7 +56,6 @@ module idscp_cmp_fe_aligner
 
   `include "idscp_assert.svh"
 
-  localparam int unsigned WordW = $bits(fe_word_t);
   localparam int unsigned InsnW = $bits(fe_insn_t);
   localparam int unsigned FbCntW = $clog2(FetchBufEntries + 1);
   localparam logic [SlotW-1:0] LastSlot = SlotW'(HalfsPerWord - 1);
@@ -69,28 +68,71 @@ module idscp_cmp_fe_aligner
   // ------------------------------------------------------------------------------------------
   // Fetch-word queue
   // ------------------------------------------------------------------------------------------
-  logic     wq_flush;
-  logic     wq_push_ready;
-  logic     wq_head_valid;
-  logic     wq_pop;
-  fe_word_t wq_head;
+  // WordQueueDepth entries in flops, the head (0) and the words behind it, all visible: a
+  // 32-bit instruction in parcel 3 of the head takes its upper half from entry 1 in the same
+  // cycle. A pop moves every entry one place towards the head; a push fills the first free
+  // entry after the pop. A flush empties the queue and drops a push of the same cycle.
+  logic                          wq_flush;
+  logic                          wq_pop;
+  logic                          wq_push;
+  fe_word_t                      wq_word_q                                  [WordQueueDepth];
+  logic     [WordQueueDepth-1:0] wq_valid_q;
+  logic     [WordQueueDepth-1:0] wq_valid_d;
+  logic     [WordQueueDepth-1:0] wq_shift;  // entry takes the one behind it
+  logic     [WordQueueDepth-1:0] wq_fill;  // entry takes the pushed word
+  logic     [WordQueueDepth-1:0] wq_kept;  // valid after the pop
+  logic                          wq_head_valid;
+  logic                          wq_next_valid;
+  fe_word_t                      wq_head;
+  fe_word_t                      wq_next;
 
-  idscp_fifo_sync #(
-      .Width      (WordW),
-      .Depth      (WordQueueDepth),
-      .FallThrough(1'b0)
-  ) u_word_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (wq_flush),
-      .push_valid_i(word_valid_i),
-      .push_ready_o(wq_push_ready),
-      .push_data_i (word_i),
-      .pop_valid_o (wq_head_valid),
-      .pop_ready_i (wq_pop),
-      .pop_data_o  (wq_head),
-      .count_o     (wq_count_o)
-  );
+  `IDSCP_PARAM_CHECK(gen_wq_check, WordQueueDepth >= 2,
+                     "idscp_cmp_fe_aligner: the fetch-word queue needs two entries or more")
+
+  assign wq_head       = wq_word_q[0];
+  assign wq_next       = wq_word_q[1];
+  assign wq_head_valid = wq_valid_q[0];
+  assign wq_next_valid = wq_valid_q[1];
+  assign wq_push       = word_valid_i && !wq_flush;
+
+  always_comb begin
+    wq_count_o = '0;
+    for (int unsigned i = 0; i < WordQueueDepth; i++) begin
+      wq_count_o = wq_count_o + WqCountW'(wq_valid_q[i]);
+    end
+  end
+
+  // The valid bits are a thermometer from the head: the pushed word goes to the first entry
+  // that is free after the pop.
+  always_comb begin
+    for (int unsigned i = 0; i < WordQueueDepth; i++) begin
+      wq_kept[i]  = wq_pop ? ((i + 1 < WordQueueDepth) ? wq_valid_q[(i+1)%WordQueueDepth] : 1'b0) :
+                             wq_valid_q[i];
+      wq_shift[i] = wq_pop && (i + 1 < WordQueueDepth) && wq_valid_q[(i+1)%WordQueueDepth];
+      wq_fill[i]  = wq_push && !wq_kept[i] && ((i == 0) || wq_kept[(i+WordQueueDepth-1)%
+                                                               WordQueueDepth]);
+      wq_valid_d[i] = !wq_flush && (wq_kept[i] || wq_fill[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wq_valid_q <= '0;
+    end else begin
+      wq_valid_q <= wq_valid_d;
+    end
+  end
+
+  // Entries: datapath, qualified by their valid bits.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < WordQueueDepth; i++) begin
+      if (wq_fill[i]) begin
+        wq_word_q[i] <= word_i;
+      end else if (wq_shift[i]) begin
+        wq_word_q[i] <= wq_word_q[(i+1)%WordQueueDepth];
+      end
+    end
+  end
 
   // ------------------------------------------------------------------------------------------
   // Aligner state
@@ -119,7 +161,8 @@ module idscp_cmp_fe_aligner
   logic can_push;
   logic sel_valid;  // an instruction (or an error) is available
   logic sel_err;
-  logic sel_to_lo;  // 32-bit instruction in parcel 3: keep its low half
+  logic sel_to_lo;  // 32-bit instruction in parcel 3, no word behind: keep its low half
+  logic straddle_direct;  // 32-bit instruction in parcel 3 completed from the word behind
   logic sel_rvc;
   logic [31:0] sel_raw;
   logic sel_pops_word;
@@ -135,16 +178,22 @@ module idscp_cmp_fe_aligner
     end
   end
 
-  // Parcels of the instruction: the leftover and parcel 0, or parcels slot and slot + 1.
+  // Parcels of the instruction: the leftover and parcel 0, parcels slot and slot + 1, or
+  // parcel 3 and parcel 0 of the word behind.
   assign first_half = lo_valid_q ? lo_half_q : parcel[al_slot];
   assign second_half  = lo_valid_q ? parcel[0] :
-                        (al_slot == LastSlot) ? 16'h0000 : parcel[al_slot + 1'b1];
+                        (al_slot == LastSlot) ? wq_next.data[15:0] : parcel[al_slot + 1'b1];
   assign first_is_rvc = (first_half[1:0] != 2'b11);
 
   assign fb_ready = fb_push_ready && !stop_q;
   assign sel_err = wq_head.err;
   assign sel_valid = wq_head_valid && !stop_q;
-  assign sel_to_lo = sel_valid && !sel_err && !lo_valid_q && !first_is_rvc && (al_slot == LastSlot);
+  // A word behind that carries err goes through the leftover register, so that the error is
+  // reported with the straddling instruction's pc (fetch_tval pc + 2).
+  assign straddle_direct = !lo_valid_q && !first_is_rvc && (al_slot == LastSlot) &&
+                           wq_next_valid && !wq_next.err;
+  assign sel_to_lo = sel_valid && !sel_err && !lo_valid_q && !first_is_rvc &&
+                     (al_slot == LastSlot) && !straddle_direct;
   assign sel_rvc = !lo_valid_q && first_is_rvc;
   assign sel_raw = sel_rvc ? {16'h0000, first_half} : {second_half, first_half};
   // The fetch buffer drops a push in the cycle of flush_i.
@@ -152,9 +201,11 @@ module idscp_cmp_fe_aligner
   assign push = can_push;
 
   // The head word is used up by a compressed instruction in parcel 3, a 32-bit one in parcels
-  // 2 and 3, or by moving parcel 3 to the leftover register.
+  // 2 and 3 or in parcel 3 and the word behind, or by moving parcel 3 to the leftover
+  // register.
   assign sel_pops_word = (!lo_valid_q && sel_rvc && (al_slot == LastSlot)) ||
-                         (!lo_valid_q && !sel_rvc && (al_slot == (LastSlot - 1'b1)));
+                         (!lo_valid_q && !sel_rvc && (al_slot == (LastSlot - 1'b1))) ||
+                         straddle_direct;
 
   // ------------------------------------------------------------------------------------------
   // Predecode, prediction and next pc
@@ -201,9 +252,18 @@ module idscp_cmp_fe_aligner
   // covers that parcel without starting there means the early target was not on the path.
   assign at_early_slot = !lo_valid_q && wq_head.early_taken && (al_slot == wq_head.btb_slot);
   assign early_agree = pred_taken && (pred_target == wq_head.btb_target);
-  assign early_crossed = wq_head.early_taken &&
-                         (lo_valid_q ? (wq_head.btb_slot == '0) :
-                                       (!sel_rvc && ((al_slot + 1'b1) == wq_head.btb_slot)));
+  // A straddling instruction covers parcel 0 of the word behind (the head when it came
+  // through the leftover register).
+  always_comb begin
+    if (lo_valid_q) begin
+      early_crossed = wq_head.early_taken && (wq_head.btb_slot == '0);
+    end else if (straddle_direct) begin
+      early_crossed = wq_next.early_taken && (wq_next.btb_slot == '0);
+    end else begin
+      early_crossed = wq_head.early_taken && !sel_rvc && (al_slot != LastSlot) &&
+                      ((al_slot + 1'b1) == wq_head.btb_slot);
+    end
+  end
   assign need_flush = at_early_slot ? !early_agree : (pred_taken || early_crossed);
 
   // A fetch error carries no prediction and pushes or pops nothing.
@@ -344,12 +404,18 @@ module idscp_cmp_fe_aligner
   // Assertions
   // ------------------------------------------------------------------------------------------
   logic unused_fb_count;
+  logic unused_wq_next;  // only parcel 0, err and the early prediction of entry 1 are used
+
+  assign unused_wq_next = ^wq_next;
   logic unused_rvc_illegal;
 
   assign unused_fb_count    = ^fb_count;
   assign unused_rvc_illegal = rvc_illegal;  // the all-zero expansion already marks it
 
-  `IDSCP_ASSERT(WordQueueNoOverflow, word_valid_i |-> wq_push_ready)
+  `IDSCP_ASSERT(WordQueueNoOverflow,
+                word_valid_i |-> !wq_valid_q[WordQueueDepth-1] || wq_pop || wq_flush)
+  `IDSCP_ASSERT(WordQueueInOrder, (wq_valid_q & (wq_valid_q + 1'b1)) == '0)
+  `IDSCP_ASSERT(PopOnlyQueued, wq_pop |-> wq_head_valid)
   `IDSCP_ASSERT(PopOnlyValid, fe_pop_i |-> fe_valid_o)
   `IDSCP_ASSERT(LeftoverAtParcel3, lo_valid_q |-> (al_pc_q[2:1] == LastSlot))
   `IDSCP_ASSERT(NoPushWhenStopped, stop_q |-> !push)

@@ -3,7 +3,7 @@
 // IF0: the fetch request (valid, hart, address) comes from registers, chosen one cycle ahead:
 // a round-robin pick among the harts that can fetch in the next cycle (out of reset, fetch
 // enabled and not sleeping in this cycle, not waiting for a cache wake, no fetch error
-// outstanding, fewer than two fetch words queued or in flight), or the hart that a redirect of
+// outstanding, fewer than three fetch words queued or in flight), or the hart that a redirect of
 // this cycle sends to a new pc. IF1: the cache answers exactly one cycle after acceptance; in
 // parallel the predictor reads the BTB and gshare for the word, and a taken prediction sends
 // the hart's next fetch to the BTB target; the word and its prediction enter the hart's queue.
@@ -660,8 +660,18 @@ module idscp_cmp_frontend
   `IDSCP_ASSERT_KNOWN_IF(IcReqKnown, ic_req_o, ic_req_valid_o)
   `IDSCP_ASSERT_KNOWN(FeValidKnown, fe_valid_o)
   // A hart that sleeps, is held in reset or is disabled in a cycle sends no request from the
-  // next cycle on.
-  `IDSCP_ASSERT(SleepSendsNothing, ic_req_valid_o |-> !(|(req_hart_dec & $past(~hart_open))))
+  // next cycle on (the check register is loaded on the same edge as the request registers).
+  logic [NumHarts-1:0] chk_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_open_q <= '0;
+    end else begin
+      chk_open_q <= hart_open;
+    end
+  end
+
+  `IDSCP_ASSERT(SleepSendsNothing, ic_req_valid_o |-> (|(req_hart_dec & chk_open_q)))
   `IDSCP_ASSERT_KNOWN_IF(RspKnown, {ic_rsp_i.hit, ic_rsp_i.err}, ic_rsp_valid_i)
 
   for (genvar gh = 0; gh < NumHarts; gh++) begin : gen_assert_hart

@@ -8,7 +8,7 @@ package idscp_cmp_frontend_pkg;
 
   localparam int unsigned HalfsPerWord = 4;  // 16-bit parcels per fetch word
   localparam int unsigned SlotW = 2;  // parcel index within a fetch word
-  localparam int unsigned WordQueueDepth = 2;  // fetch words queued per hart
+  localparam int unsigned WordQueueDepth = 3;  // fetch words queued or in flight per hart
 
   // One fetch word as it leaves IF1: the cache data and the prediction read for it.
   typedef struct packed {

@@ -5,10 +5,10 @@
 // figure is deterministic.
 //
 // fe_rate: (1) hart 0 alone on a straight-line kernel of +len=<n> instructions closed by a JAL
-// back: per pass at most one bubble (hart 0 poppable, head not valid) per 32-bit instruction
-// that starts in parcel 3 (its low half takes an aligner cycle without output) and two for the
-// taken JAL (a taken prediction made in IF2 costs two slots, one made in IF1 none), so one
-// buffer entry per cycle otherwise; (2) every hart on its own straight-line kernel: no cycle
+// back: per pass at most two bubbles (hart 0 poppable, head not valid), for the taken JAL (a
+// taken prediction made in IF2 costs two slots, one made in IF1 none); a 32-bit instruction
+// that starts in parcel 3 costs none, since a hart alone keeps three words queued or in
+// flight; so one buffer entry per cycle otherwise; (2) every hart on its own straight-line kernel: no cycle
 // without a poppable valid head (the pipeline takes one instruction per cycle in all); (3) the
 // redirect latency of every mispredict and trap whose target fits in its fetch word is at
 // most 4 cycles.
@@ -94,13 +94,11 @@ task automatic test_fe_rate();
                         len,
                         prog[0].n_straddle
                         ));
+  void'(tb_check(prog[0].n_straddle > 0, "hart 0 alone: no straddling instruction in the kernel"));
   void'(tb_check(
-      n_bubble[0] <= (prog[0].n_straddle + 2) * (passes + 1),
+      n_bubble[0] <= 2 * (passes + 1),
       $sformatf(
-          "hart 0 alone: %0d bubbles in %0d passes, bound %0d per pass",
-          n_bubble[0],
-          passes,
-          prog[0].n_straddle + 2)
+          "hart 0 alone: %0d bubbles in %0d passes, bound 2 per pass", n_bubble[0], passes)
   ));
   void'(tb_check(n_mispred == 0 || lat_count > 0, "hart 0 alone: no redirect latency measured"));
   // (2) every hart.
