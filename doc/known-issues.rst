@@ -65,11 +65,14 @@ Limitations found in review and by the tests
   drops the held result, so the interrupted load is performed again.
 * Replacement in both caches is not LRU, and instruction-cache refills of different lines of
   one set serialize.
-* Compute front end, from the design review, not yet fixed: the branch history is not restored
-  on a writeback redirect, BTB entries are not invalidated on FENCE.I or hart reset, and the
-  return stack is updated before commit. A fix of all three passed its directed test but made
-  the front end's random test fail (a halfword fetched from the wrong address), which points at
-  an aligner bug the new predictions expose; not found yet.
+* Compute front end: a writeback flush without a redirect (a debug halt by a trigger) leaves
+  the branch update of the one younger instruction then in MEM in the committed return stack
+  and history, which the debug resume restores; no committed test drives the FENCE.I input of
+  the front end or checks the committed return stack and history directly (the front-end unit
+  page, "Status").
+* Compute front end: the prediction accuracy of ``fe_random``'s loop-heavy stream is printed
+  only; its random loops, call depths beyond the return stack and random pipeline timing give
+  no derivable bound (the bounds are checked by ``fe_accuracy`` on a fixed kernel).
 * Compute register files: the valid bits are kept in a second copy compared on read; no test
   injects into them (a testbench force on one hart's valid bit disturbed another hart's read in
   Verilator).

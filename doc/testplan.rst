@@ -1600,7 +1600,9 @@ prediction accuracy                 ``fe_accuracy``: see the bounds below
 Tests: ``fe_random`` (per-hart programs, toggles, traps, then the accuracy measurement),
 ``fe_redirect`` (traps in 6 % of the cycles, longer execute delay, more misses and stale
 wakes), ``fe_harts`` (one shared program, frequent hart resets and fetch-enable/sleep changes,
-then the one-cycle wake), ``fe_rate`` and ``fe_accuracy`` (the bounds below).
+then the one-cycle wake), ``fe_rate`` and ``fe_accuracy`` (the bounds below). ``fe_random``
+and ``fe_harts`` also pulse ``hart_fencei_i`` at random (without a redirect: it only costs
+predictions, and every popped instruction stays checked).
 
 Compute front end bounds
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1640,6 +1642,11 @@ none of them on the JAL, the                            outcome per pass and mis
 call or the return                                      once per pass; the JAL and the call hit the
                                                         BTB and the return is predicted from the
                                                         return-address stack (depth 1)
+after a hart reset, and after   ``fe_accuracy``         every BTB entry of the hart is invalidated
+a FENCE.I with its writeback                            in reset and in the cycle after the FENCE.I
+redirect, the first call of                             ("BTB")
+the trained kernel is
+mispredicted
 ==============================  ======================  ===========================================
 
 The measured figures are printed by the tests (``fe_rate``, ``fe_accuracy`` lines of the logs)

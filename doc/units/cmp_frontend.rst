@@ -318,33 +318,45 @@ only costs prediction accuracy, because every prediction is checked in execute.
 Status
 ------
 
-Built as described above. What ran:
+Built as described above. What ran on this version:
 
-* ``verilator --lint-only -Wall`` and ``slang`` on ``idscp_cmp_frontend`` alone and, through a
-  wrapper that connects it to ``idscp_icache``, in server-main and bringup-min: clean apart from
-  unused-parameter warnings of the shared packages.
-* ``yosys``: ``read_slang -D SYNTHESIS``, ``hierarchy -check; proc; check -assert`` on the
-  wrapper in both configurations: no latch, loop, undriven or multiply driven net.
-* ``verible-verilog-format`` with the project flags leaves the files unchanged.
+* ``make lint`` (Verilator ``-Wall``, slang and Verible on the whole design in both
+  configurations) and ``make elab`` (Yosys: no latch, loop, undriven or multiply driven net):
+  clean.
+* ``python3 dv/run_tests.py --tb frontend``: the eleven lines of ``dv/tb/frontend`` pass; the
+  three random tests also passed at 31 further seeds in server-main and 30 in bringup-min, run
+  by hand before the random FENCE.I pulses were added.
+  ``--tb cmp_core`` and ``--tb top --test bench``: see the test plan's results of the runs of
+  this version.
+* ``make synth UNIT=idscp_cmp_frontend``: the front-end row of the synthesis page.
 
 The committed tests that cover this page (run by ``make test``; written separately from this
 specification) are ``dv/tb/frontend``, the front end between an instruction-cache model and a
 pipeline model that checks every popped instruction: ``fe_random`` (random programs on every hart
 with fetch-error words, cache misses, stalls and stale wakes, traps, hart resets, fetch-enable and
 sleep changes), ``fe_redirect`` (frequent traps, also in the cycle of a mispredict redirect, and
-more wrong-path instructions) and ``fe_harts`` (a shared program from different start pcs with
-frequent hart resets and the one-cycle wake of fetch enable); and ``dv/tb/rvc``, ``rvc_exhaustive``,
-all 49,152 compressed parcels against an independent expander written from the RISC-V C extension
-specification. No committed test measures the rate at which the front end supplies instructions; the
-IPC at the top level is measured by ``make bench``.
+more wrong-path instructions), ``fe_harts`` (a shared program from different start pcs with
+frequent hart resets and the one-cycle wake of fetch enable), ``fe_rate`` and ``fe_accuracy``
+(the fetch-rate, redirect-latency and accuracy bounds of the test plan, "Compute front end
+bounds"); and ``dv/tb/rvc``, ``rvc_exhaustive``, all 49,152 compressed parcels against an
+independent expander written from the RISC-V C extension specification. The IPC at the top
+level is measured by ``make bench``.
+
+``fe_accuracy`` checks the BTB invalidation after a hart reset and after a FENCE.I (on a copy of
+the design with the invalidation removed it fails). No committed test checks the committed
+return stack and history directly: the pipeline model sends the branch updates of the true path
+only, so the repair after a writeback redirect is exercised (by every trap of ``fe_random`` and
+``fe_redirect``) but checked through the popped stream only, which a wrong prediction cannot
+corrupt.
 
 Not built or limited:
 
 * Returns and branches in parcel 3 are predicted in IF2 only (two slots for a hart alone).
 * The history recorded with an instruction can lag the exact speculative history (see
-  "Global history"); a writeback redirect does not restore the history.
-* The return-address stack restore after a writeback redirect can keep entries of younger
-  instructions that passed execute.
+  "Global history").
+* A writeback flush without a redirect (a debug halt by a trigger, a register parity stop)
+  leaves the update of the one younger instruction then in MEM in the committed return stack
+  and history (see "Commit of branch updates"); a parity stop ends in a hart reset, which
+  clears them.
 * One BTB entry per fetch word: a word with two taken control transfers keeps one of them.
-* BTB entries are not invalidated on FENCE.I or on a hart reset (a stale entry only costs a
-  mispredict, since every prediction is checked in execute).
+* The predictor arrays have no parity (see "Error events").

@@ -8,7 +8,8 @@
 //  * pop: one valid head of a hart that is not redirected in this cycle, checked against the
 //    program at the pc where that hart's path must continue (the redirect target after a
 //    redirect), so that a lost or duplicated instruction is seen at once;
-//  * hart reset, fetch enable and sleep changes (rst_pm, en_pm, sleep_pm per mille).
+//  * hart reset, fetch enable and sleep changes, FENCE.I pulses (rst_pm, en_pm, sleep_pm,
+//    fencei_pm per mille).
 // Instructions popped after a mispredicted one are on the wrong path: they are checked against
 // the memory at their pc and dropped when the redirect comes.
 
@@ -24,6 +25,7 @@ int unsigned trap_pm = 4;
 int unsigned rst_pm = 0;
 int unsigned en_pm = 0;
 int unsigned sleep_pm = 0;
+int unsigned fencei_pm = 0;
 bit toggles_on = 1'b0;
 bit [3:0] pipe_hart_mask = 4'hF;  // harts popped and resolved
 
@@ -58,6 +60,20 @@ bit lat_pending[4];
 int unsigned lat_max = 0;
 int unsigned lat_count = 0;
 int unsigned n_exit_mispred = 0;  // mispredicts of the kernel's loop-closing branch
+// Directed events of fe_accuracy, applied by pipe_step so that they keep its ordering: a hart
+// reset to rst_pc (three cycles), or a FENCE.I (hart_fencei_i for one cycle) followed in the
+// next cycle by its writeback redirect to fencei_pc. watch_pc: the first resolution of that pc
+// after the event records whether it was mispredicted.
+bit [3:0] rst_now = '0;
+bit [31:0] rst_pc[4];
+bit [3:0] fencei_now = '0;
+bit [3:0] fencei_due = '0;
+bit [31:0] fencei_pc[4];
+bit [3:0] watch_armed = '0;
+bit [3:0] watch_done = '0;
+bit [3:0] watch_mispred = '0;
+bit [31:0] watch_pc[4];
+int unsigned n_fencei = 0;
 
 function automatic int unsigned total_pops();
   int unsigned s = 0;
@@ -223,14 +239,24 @@ task automatic pipe_step();
   bp_update_t u;
   @(negedge clk);
   cyc++;
-  fe_pop    = '0;
-  redirect  = '0;
-  bp_update = '0;
+  fe_pop      = '0;
+  redirect    = '0;
+  bp_update   = '0;
+  hart_fencei = '0;
   if (!rst_n || !pipe_run) return;
   for (int h = 0; h < 4; h++) redir_h[h] = 1'b0;
   // Hart controls.
   for (int h = 0; h < NumHarts; h++) begin
-    if (rst_left[h] > 0) begin
+    if (rst_now[h]) begin
+      rst_now[h]      = 1'b0;
+      rst_left[h]     = 3;
+      hart_rst[h]     = 1'b1;
+      hart_boot_pc[h] = rst_pc[h];
+      redirect_hart(h, rst_pc[h]);
+      cstack[h].delete();
+      lat_pending[h] = 1'b0;
+      n_hart_rst++;
+    end else if (rst_left[h] > 0) begin
       rst_left[h]--;
       if (rst_left[h] < 3) begin
         void'(tb_check(!fe_valid[h], $sformatf("hart %0d in reset with a valid head", h)));
@@ -251,6 +277,8 @@ task automatic pipe_step();
       en_left[h]       = $urandom_range(40, 1);
       hart_fetch_en[h] = 1'b0;
     end
+    // A FENCE.I without its redirect only costs predictions: random pulses with the toggles.
+    if (toggles_on && $urandom_range(999) < fencei_pm) hart_fencei[h] = 1'b1;
     if (sleep_left[h] > 0) begin
       sleep_left[h]--;
       if (sleep_left[h] == 0) hart_sleep[h] = 1'b0;
@@ -261,7 +289,10 @@ task automatic pipe_step();
   end
   // Resolve the oldest instruction of one hart.
   for (int h = 0; h < NumHarts; h++) begin
-    if (pipe_hart_mask[h] && !hart_rst[h] && pend[h].size() > 0 && pend[h][0].due <= cyc) begin
+    // A hart whose FENCE.I redirects in this cycle resolves nothing (the pipeline kills its
+    // younger instructions).
+    if (pipe_hart_mask[h] && !hart_rst[h] && !fencei_due[h] && pend[h].size() > 0 &&
+        pend[h][0].due <= cyc) begin
       cand.push_back(h);
     end
   end
@@ -281,6 +312,11 @@ task automatic pipe_step();
     end else begin
       nxt  = true_next(h, f.pc, u);
       pred = f.pred_taken ? f.pred_target : f.pc + (f.is_rvc ? 32'd2 : 32'd4);
+      if (watch_armed[h] && f.pc == watch_pc[h]) begin
+        watch_armed[h]   = 1'b0;
+        watch_done[h]    = 1'b1;
+        watch_mispred[h] = (pred != nxt);
+      end
       if (u.valid) begin
         n_ctrl++;
         acc_ctrl++;
@@ -313,6 +349,23 @@ task automatic pipe_step();
       lat_from[h] = cyc;
       lat_pending[h] = !straddles(h, redirect[1].pc);
       n_trap++;
+    end
+  end
+  // FENCE.I: the request cycle, then its writeback redirect (port 1 wins over this cycle's
+  // mispredict of the hart).
+  for (int h = 0; h < NumHarts; h++) begin
+    if (fencei_due[h] && !redirect[1].valid) begin
+      fencei_due[h] = 1'b0;
+      redirect[1]   = '{valid: 1'b1, hart: HartIdW'(h), pc: fencei_pc[h]};
+      redirect_hart(h, fencei_pc[h]);
+      cstack[h].delete();
+      redir_h[h]     = 1'b1;
+      lat_pending[h] = 1'b0;
+    end else if (fencei_now[h]) begin
+      fencei_now[h]  = 1'b0;
+      fencei_due[h]  = 1'b1;
+      hart_fencei[h] = 1'b1;
+      n_fencei++;
     end
   end
   // Redirect latency: the first valid head after a redirect of the hart.

@@ -15,7 +15,9 @@
 // fe_accuracy: hart 0 alone on a loop kernel (a call and a return, an inner loop of +trip=<n>
 // iterations closed by a conditional branch, a JAL back), trained for +train=<n> passes, then
 // measured for +pops=<n> instructions: at most one mispredict per pass (the loop exit), none
-// of them on the JAL, the call or the return, and at most 4 cycles per redirect.
+// of them on the JAL, the call or the return, and at most 4 cycles per redirect. Then the BTB
+// invalidation: after a reset of hart 0, and after a FENCE.I of hart 0 with its writeback
+// redirect, the first call (a JAL that hit the BTB in every trained pass) is mispredicted.
 task automatic bound_setup();
   miss_pct       = 0;
   ready_pct      = 100;
@@ -194,4 +196,33 @@ task automatic test_fe_accuracy();
   ));
   void'(tb_check(lat_max <= 4, $sformatf("redirect latency %0d cycles, bound 4", lat_max)));
   void'(tb_check(n_mispred - mis0 == acc_mispred, "mispredict counters disagree"));
+  // BTB invalidation by a hart reset, then by a FENCE.I.
+  for (int ev = 0; ev < 2; ev++) begin
+    bit [31:0] call_pc = prog[0].starts[1];
+    run_pops(500);
+    @(posedge clk);
+    watch_pc[0]    = call_pc;
+    watch_done[0]  = 1'b0;
+    watch_armed[0] = 1'b1;
+    if (ev == 0) begin
+      rst_pc[0]  = prog[0].starts[0];
+      rst_now[0] = 1'b1;
+    end else begin
+      fencei_pc[0]  = prog[0].starts[0];
+      fencei_now[0] = 1'b1;
+    end
+    for (int w = 0; w < 200 && !watch_done[0]; w++) @(posedge clk);
+    void'(tb_check(watch_done[0], "the call was not resolved after the event"));
+    void'(tb_check(
+        watch_mispred[0],
+        $sformatf(
+            "the first call after a %s was predicted from a BTB entry written before it",
+            (ev == 0) ? "hart reset" : "FENCE.I")
+    ));
+    idscp_dv_report::info("fe_accuracy", $sformatf(
+                          "first call after a %s: %s",
+                          (ev == 0) ? "hart reset" : "FENCE.I",
+                          watch_mispred[0] ? "mispredicted (no BTB entry)" : "predicted"
+                          ));
+  end
 endtask

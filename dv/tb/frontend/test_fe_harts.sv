@@ -14,6 +14,7 @@ task automatic test_fe_harts();
   rst_pm     = 5;
   en_pm      = 10;
   sleep_pm   = 10;
+  fencei_pm  = 5;
   trap_pm    = 3;
   run_pops(n);
   // One-cycle wake of fetch enable.

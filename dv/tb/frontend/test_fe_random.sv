@@ -16,6 +16,7 @@ task automatic test_fe_random();
   rst_pm     = 2;
   en_pm      = 3;
   sleep_pm   = 3;
+  fencei_pm  = 5;
   trap_pm    = 4;
   run_pops(n);
   // Loop-heavy stream on hart 0 alone.
