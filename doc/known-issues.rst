@@ -67,9 +67,8 @@ Limitations found in review and by the tests
   one set serialize.
 * Compute front end: a writeback flush without a redirect (a debug halt by a trigger) leaves
   the branch update of the one younger instruction then in MEM in the committed return stack
-  and history, which the debug resume restores; no committed test drives the FENCE.I input of
-  the front end or checks the committed return stack and history directly (the front-end unit
-  page, "Status").
+  and history, which the debug resume restores; no committed test checks the committed return
+  stack and history directly (the front-end unit page, "Status").
 * Compute front end: the prediction accuracy of ``fe_random``'s loop-heavy stream is printed
   only; its random loops, call depths beyond the return stack and random pipeline timing give
   no derivable bound (the bounds are checked by ``fe_accuracy`` on a fixed kernel).
