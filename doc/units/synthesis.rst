@@ -161,6 +161,45 @@ its timing step, run with ``syn/idscp.sdc`` corrected as the committed file now 
      - ``client_req_i`` to ``client_rsp_o``: request to response, combinational through the
        unit
 
+Compute front end
+~~~~~~~~~~~~~~~~~
+
+``make synth UNIT=idscp_cmp_frontend NUM_CORES=1`` (server-main, ``syn/unit.sdc``), run on
+2026-12-19 on the design before and after the front end's fetch request was moved onto
+registers (the front-end unit page, "Thread select"); one run each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - version
+     - cells (macros)
+     - area
+     - worst slack (ps)
+     - reg-to-reg slack (ps)
+     - critical path
+   * - request chosen in its own cycle
+     - 41,230 (0)
+     - 5,681
+     - +542.5
+     - +1412.4
+     - ``hart_rst_i`` to ``ic_req_o``: eligibility, round-robin pick and pc select into the
+       cache address, combinational through the unit
+   * - request from registers
+     - 47,586 (0)
+     - 6,563
+     - +708.9
+     - +1339.0
+     - ``ic_req_ready_i`` to ``req_pc_q``: acceptance, the next fetch pc (increment) and the
+       select of the chosen hart's pc into the request register
+
+In the second version ``ic_req_valid_o`` leaves a flop and arrives 202.2 ps after the clock
+edge, ``ic_req_o`` at most 139.9 ps (OpenSTA ``report_checks`` to those ports on the same
+netlist, run by hand), so no front-end input reaches the cache request in the same cycle: the
+whole-top path from a compute hart's debug state through the fetch request into the ITCM
+macro address no longer exists. The whole top has not been synthesized with this version. The
+added cells are the request registers, the third fetch-word queue entry per hart and the
+committed return-address stacks.
+
 Failing paths
 -------------
 
