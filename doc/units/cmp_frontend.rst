@@ -117,29 +117,29 @@ IF2    Aligner of each hart, from registered state only: it takes the next instr
 IS     The pipeline reads the fetch buffer heads (flops).
 =====  ===========================================================================================
 
-Longest logic per stage (slow corner, 2.5 ns): IF0: none, the request leaves flops. The
-choice for the next cycle is made in IF1 and IF2 time: each hart's next queue count, wait
-and stop (from the cache's late hit and the aligner's flush decision), the round-robin pick
-over four harts (0.4 ns) and the 4:1 select of the chosen hart's next fetch pc (0.3 ns) into
-the request registers; a redirect input reaches them only through the next fetch pc and a
-2:1 select of the redirected hart (about 0.5 ns after the redirect). IF1: BTB 32:1 read select and a 24-bit tag
-compare (0.8 ns), the 4:1 counter select of the gshare row (0.2 ns), the early-redirect
-decision (0.2 ns) into the fetch pc select (0.3 ns), where the cache's late hit/miss selects
-the missed-word rewind with priority; the cache response enters the queue registers after a
-2:1 enable mux only. IF2: 5:1 halfword select (0.3 ns), predecode (0.3 ns), taken decision
-and target select (0.4 ns) and the early-target compare (31 bits, 0.4 ns, in parallel) into
-the fetch pc; in parallel the 31-bit next-pc increment (0.7 ns) and the compressed expander
-(0.6 ns) into the fetch buffer.
+Longest logic per stage (slow corner, 2.5 ns): IF0: none, the request leaves flops. The choice
+for the next cycle is made in IF1 and IF2 time: each hart's next queue count, wait and stop
+(from the cache's late hit and the aligner's flush decision), the round-robin pick over four
+harts (0.4 ns) and the 4:1 select of the chosen hart's next fetch pc (0.3 ns) into the request
+registers; a redirect input reaches them only through the next fetch pc and a 2:1 select of the
+redirected hart (about 0.5 ns after the redirect). IF1: BTB 32:1 read select and a 24-bit tag
+compare (0.8 ns), the 4:1 counter select of the gshare row (0.2 ns), the early-redirect decision
+(0.2 ns) into the fetch pc select (0.3 ns), where the cache's late hit/miss selects the
+missed-word rewind with priority; the cache response enters the queue registers after a 2:1
+enable mux only. IF2: 5:1 halfword select (0.3 ns), predecode (0.3 ns), taken decision and
+target select (0.4 ns) and the early-target compare (31 bits, 0.4 ns, in parallel) into the
+fetch pc; in parallel the 31-bit next-pc increment (0.7 ns) and the compressed expander (0.6 ns)
+into the fetch buffer.
 
-Latencies: a redirect in cycle *t* makes the first instruction at the new pc valid at the
-fetch buffer head in *t* + 4 (request *t* + 1, response *t* + 2, aligned *t* + 3) when the
-cache hits and the instruction lies in one fetch word (one more cycle and one more fetch for a
-32-bit instruction in parcel 3). An early redirect in IF1 (cycle *r*) requests the target in *r* + 1, so the target
-word is queued two cycles after the branch word; a hart that runs alone loses no issue slot on
-a predicted-taken branch when the aligner is at least one word behind fetch (loops of four or
-more 32-bit instructions). A taken prediction made only in IF2 (returns, branches in parcel 3,
-corrections) costs two slots: the target is at the head four cycles after the redirecting
-instruction was aligned.
+Latencies: a redirect in cycle *t* makes the first instruction at the new pc valid at the fetch
+buffer head in *t* + 4 (request *t* + 1, response *t* + 2, aligned *t* + 3) when the cache hits
+and the instruction lies in one fetch word (one more cycle and one more fetch for a 32-bit
+instruction in parcel 3). An early redirect in IF1 (cycle *r*) requests the target in *r* + 1,
+so the target word is queued two cycles after the branch word; a hart that runs alone loses no
+issue slot on a predicted-taken branch when the aligner is at least one word behind fetch (loops
+of four or more 32-bit instructions). A taken prediction made only in IF2 (returns, branches in
+parcel 3, corrections) costs two slots: the target is at the head four cycles after the
+redirecting instruction was aligned.
 
 Thread select
 -------------
@@ -289,13 +289,13 @@ Quiesce
 A hart whose ``hart_sleep_i`` is high in cycle *t* sends no new request from *t* + 1 on
 (asserted); a request presented in *t* is answered in *t* + 1, so from *t* + 2 the hart has no
 fetch in flight. The compute core derives that from the cache port itself: a hart's fetch is
-busy exactly when the cycle's request or the cycle's response is the hart's (one fetch in
-flight at most, answered one cycle after acceptance), and ``HART_STATUS.QUIESCED`` waits for
-it. A hart parked by the load-store unit does not sleep: it keeps fetching from the replayed
-instruction, so its fetch buffer is full when the wake lets it issue. A ``hit = 0`` answer leaves the refill to the instruction cache (its
-``ic_hart_idle`` reports it to the hart run controller); the hart keeps its wait state, which a
-hart reset clears. The fetch buffer and word queue keep their contents (nothing outstanding);
-a reset drops them.
+busy exactly when the cycle's request or the cycle's response is the hart's (one fetch in flight
+at most, answered one cycle after acceptance), and ``HART_STATUS.QUIESCED`` waits for it. A hart
+parked by the load-store unit does not sleep: it keeps fetching from the replayed instruction,
+so its fetch buffer is full when the wake lets it issue. A ``hit = 0`` answer leaves the refill
+to the instruction cache (its ``ic_hart_idle`` reports it to the hart run controller); the hart
+keeps its wait state, which a hart reset clears. The fetch buffer and word queue keep their
+contents (nothing outstanding); a reset drops them.
 
 Assertions
 ----------

@@ -296,10 +296,11 @@ the same hart (asserted). ``priv_m`` is the hart's mode. ``replay``: no commit, 
 instruction, and the hart is parked (no issue) until ``lsu_wake_i[hart]``; a wake in the same
 cycle as the replay response counts. A parked hart keeps fetching: ``hart_sleep_o`` stays low
 for it, so the front end refills its fetch buffer from the replayed instruction on while the
-load-store unit serves the access, and the hart can issue in the cycle after the wake. ``fault``: precise access fault. FENCE
-goes as ``LsuFence``, FENCE.I as ``LsuFenceI`` (refetch after it completes without replay). The
-aq and rl bits of LR, SC and AMOs are not acted upon in the pipeline: the load-store unit keeps
-one hart's accesses in order. SC's result (0 success, 1 failure) comes in ``rdata``.
+load-store unit serves the access, and the hart can issue in the cycle after the wake.
+``fault``: precise access fault. FENCE goes as ``LsuFence``, FENCE.I as ``LsuFenceI`` (refetch
+after it completes without replay). The aq and rl bits of LR, SC and AMOs are not acted upon in
+the pipeline: the load-store unit keeps one hart's accesses in order. SC's result (0 success, 1
+failure) comes in ``rdata``.
 
 Hart control and debug
 ----------------------
@@ -307,11 +308,12 @@ Hart control and debug
 ``hart_ctrl_i[h].rst_req`` holds the hart in reset: its instructions in every stage and its
 division are killed, its CSRs, register valid bits, run state and architectural pc (=
 ``boot_pc``) are reset. ``quiesce_req`` stops issue and sleeps fetch (the front end sends no
-new request for the hart from the cycle it sees the request; the one in flight is answered in
-the next cycle, and a miss leaves the refill to the instruction cache, whose
+new request for the hart from the cycle after it sees the request; the one presented in that
+cycle is answered in the next, and a miss leaves the refill to the instruction cache, whose
 ``ic_hart_idle`` the hart run controller adds); ``hart_status.quiesced`` is high when issue is
 stopped (quiesce, reset, stop or debug halt), nothing of the hart is in RR to WB or owns the
-divider, the front end has no fetch of the hart in flight, and ``lsu_hart_idle_i[h]`` is high.
+divider, the front end neither presents a request of the hart nor has one in flight, and
+``lsu_hart_idle_i[h]`` is high.
 ``running`` = out of reset, fetch enabled, not stopped or halted; ``halted`` = stopped by a
 parity error or halted by debug. Restarting a hart (quiesce, reset, release) leaves the other
 harts running; the hart run controller's page gives the sequence.
