@@ -324,10 +324,11 @@ Built as described above. What ran on this version:
   configurations) and ``make elab`` (Yosys: no latch, loop, undriven or multiply driven net):
   clean.
 * ``python3 dv/run_tests.py --tb frontend``: the eleven lines of ``dv/tb/frontend`` pass; the
-  three random tests also passed at 31 further seeds in server-main and 30 in bringup-min, run
-  by hand before the random FENCE.I pulses were added.
-  ``--tb cmp_core`` and ``--tb top --test bench``: see the test plan's results of the runs of
-  this version.
+  three random tests also passed at 40 further seeds in each configuration, run by hand.
+* ``python3 dv/run_tests.py --tb cmp_core``: the 99 lines pass; ``--tb top --test bench``: the
+  seven benchmark lines pass, with ``crc32_ipc_1hart`` 0.768 and ``crc32_ipc_4hart`` 1.000
+  (targets 0.55 and 0.85). These two runs were made before the testbench-only change that
+  added random FENCE.I pulses to ``dv/tb/frontend``.
 * ``make synth UNIT=idscp_cmp_frontend``: the front-end row of the synthesis page.
 
 The committed tests that cover this page (run by ``make test``; written separately from this
