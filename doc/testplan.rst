@@ -1602,12 +1602,17 @@ Tests: ``fe_random`` (per-hart programs, toggles, traps, then the accuracy measu
 wakes), ``fe_harts`` (one shared program, frequent hart resets and fetch-enable/sleep changes,
 then the one-cycle wake), ``fe_rate`` and ``fe_accuracy`` (the bounds below). ``fe_random``
 and ``fe_harts`` also pulse ``hart_fencei_i`` at random (without a redirect: it only costs
-predictions, and every popped instruction stays checked).
+predictions, and every popped instruction stays checked). ``fe_straddle`` runs hart 0 alone on
+the straight-line kernel with cache misses, ready and pipeline stalls and fetch-error words
+behind two straddling instructions: every popped instruction is checked, and the counts of
+straddling instructions completed from the word behind and through the leftover register
+(read from the design, for coverage only) and of fetch errors must each be non-zero.
 
 Compute front end bounds
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-``fe_rate`` and ``fe_accuracy`` run directed kernels (``tb_fe_prog`` ``gen_straight`` and
+``fe_rate`` and ``fe_accuracy`` (one file each, ``dv/tb/frontend/test_fe_*.sv``) run directed
+kernels (``tb_fe_prog`` ``gen_straight`` and
 ``gen_loop``) with a cache that always hits and is always ready, a pipeline model that pops a
 valid head in every cycle and resolves each instruction in the next cycle, and no trap, so
 each figure is deterministic. Each bound is derived from the compute front end page, never

@@ -323,7 +323,7 @@ Built as described above. What ran on this version:
 * ``make lint`` (Verilator ``-Wall``, slang and Verible on the whole design in both
   configurations) and ``make elab`` (Yosys: no latch, loop, undriven or multiply driven net):
   clean.
-* ``python3 dv/run_tests.py --tb frontend``: the eleven lines of ``dv/tb/frontend`` pass; the
+* ``python3 dv/run_tests.py --tb frontend``: the thirteen lines of ``dv/tb/frontend`` pass; the
   three random tests also passed at 40 further seeds in each configuration, run by hand.
 * ``python3 dv/run_tests.py --tb cmp_core``: the 99 lines pass; ``--tb top --test bench``: the
   seven benchmark lines pass, with ``crc32_ipc_1hart`` 0.768 and ``crc32_ipc_4hart`` 1.000
@@ -339,7 +339,8 @@ sleep changes), ``fe_redirect`` (frequent traps, also in the cycle of a mispredi
 more wrong-path instructions), ``fe_harts`` (a shared program from different start pcs with
 frequent hart resets and the one-cycle wake of fetch enable), ``fe_rate`` and ``fe_accuracy``
 (the fetch-rate, redirect-latency and accuracy bounds of the test plan, "Compute front end
-bounds"); and ``dv/tb/rvc``, ``rvc_exhaustive``, all 49,152 compressed parcels against an
+bounds"), ``fe_straddle`` (both paths of a 32-bit instruction in parcel 3, with misses and
+fetch errors behind it); and ``dv/tb/rvc``, ``rvc_exhaustive``, all 49,152 compressed parcels against an
 independent expander written from the RISC-V C extension specification. The IPC at the top
 level is measured by ``make bench``.
 

@@ -10,8 +10,8 @@
 // against tb_rvc_ref_pkg, fetch_err and fetch_tval, pred_target), follows the program's real
 // control flow, raises redirect_i[0] with bp_update_i on every mispredict and redirect_i[1] at
 // random and on fetch errors. Hart reset, fetch enable and sleep change at random.
-// Tests: fe_random, fe_redirect, fe_harts (+pops=<n>), and the bound tests fe_rate and
-// fe_accuracy (test_fe_bounds.sv).
+// Tests: fe_random, fe_redirect, fe_harts (+pops=<n>), the bound tests fe_rate and
+// fe_accuracy, and fe_straddle, one file each (test_fe_*.sv).
 module tb_frontend #(
     parameter int unsigned Config = 0
 );
@@ -89,7 +89,10 @@ module tb_frontend #(
   `include "test_fe_random.sv"
   `include "test_fe_redirect.sv"
   `include "test_fe_harts.sv"
-  `include "test_fe_bounds.sv"
+  `include "tb_fe_bound_util.sv"
+  `include "test_fe_rate.sv"
+  `include "test_fe_accuracy.sv"
+  `include "test_fe_straddle.sv"
 
   initial begin
     string test_name;
@@ -109,6 +112,7 @@ module tb_frontend #(
       "fe_harts": test_fe_harts();
       "fe_rate": test_fe_rate();
       "fe_accuracy", "fe_accuracy_long": test_fe_accuracy();
+      "fe_straddle": test_fe_straddle();
       default: idscp_dv_report::error("tb_frontend", {"unknown test ", test_name});
     endcase
     print_stats();
