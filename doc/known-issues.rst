@@ -94,11 +94,6 @@ Limitations found in review and by the tests
   its replay, whose handler is itself interrupted in an uncached access (nested interrupts), is
   performed again. A parked result whose access is never replayed is taken by the hart's next
   equal access.
-* Compute front end, from the design review, not yet fixed: the branch history is not restored
-  on a writeback redirect, BTB entries are not invalidated on FENCE.I or hart reset, and the
-  return stack is updated before commit. A fix of all three passed its directed test but made
-  the front end's random test fail (a halfword fetched from the wrong address), which points at
-  an aligner bug the new predictions expose; not found yet.
 * Compute register files, found by ``cmp_rf_valid`` and ``cmp_rf_valid2``: the second copy of
   the valid bits loads its next state from the first copy's (``valid2_q`` from ``valid_d``,
   which is computed from ``valid_q``), so an upset of either copy is gone from the
@@ -108,6 +103,13 @@ Limitations found in review and by the tests
   bit's upset, at the next read. The earlier note that a testbench write of one hart's valid
   bit disturbed another hart came from reading the scoreboard's ``hart`` (``mhartid``, 1 + the
   hart index) as the hart index: the register that read as zero was hart 0's own.
+* Compute front end: a writeback flush without a redirect (a debug halt by a trigger) leaves
+  the branch update of the one younger instruction then in MEM in the committed return stack
+  and history, which the debug resume restores; no committed test checks the committed return
+  stack and history directly (the front-end unit page, "Status").
+* Compute front end: the prediction accuracy of ``fe_random``'s loop-heavy stream is printed
+  only; its random loops, call depths beyond the return stack and random pipeline timing give
+  no derivable bound (the bounds are checked by ``fe_accuracy`` on a fixed kernel).
 * Compute issue: a hart flushed by a decision of the load-store response (replay, access fault,
   FENCE.I) can still win that cycle's issue slot, which is then wasted; the issue select with the
   flushed-hart mask is estimated near 2.3 ns, not yet synthesized.
