@@ -15,7 +15,8 @@
 // Values the model cannot know are taken from the DUT record passed to step() and the record
 // is flagged (from_dut): implementation-defined identification CSRs (id_from_dut), loads from
 // the peripheral region and the device window, and access faults of those accesses (a
-// register block or the bus may refuse them).
+// register block or the bus may refuse them), and loads, LR and AMOs of the memory's volatile
+// ranges (idscp_model_mem::add_volatile).
 //
 // Counters and mip are predicted, from the testbench's own cycle count and interrupt lines:
 // * the testbench sets now_cycle (its cycle count at the edge where it samples the record,
@@ -933,8 +934,8 @@ class idscp_model_hart;
             logic [31:0] addr;
             addr = a + imm_i;
             if (data_access_faults(rec, dut, addr, nbytes, AccLoad, device)) return;
-            if (device) begin
-              result = dut_value(dut, rd, "device load");
+            if (device || mem.is_volatile(addr)) begin
+              result = dut_value(dut, rd, device ? "device load" : "volatile load");
             end else begin
               result = mem.read(addr, nbytes);
               if (!f3[2] && (nbytes < 4)) result = sext(result, 8 * nbytes);
@@ -1072,7 +1073,8 @@ class idscp_model_hart;
         return 1'b0;
       end
       if (data_access_faults(rec, dut, a, 4, AccLr, device)) return 1'b0;
-      result        = device ? dut_value(dut, insn[11:7], "device LR") : mem.read(a, 4);
+      if (device || mem.is_volatile(a)) result = dut_value(dut, insn[11:7], "device LR");
+      else result = mem.read(a, 4);
       resv_valid    = 1'b1;
       resv_addr     = a;
       rec.mem_valid = 1'b1;
@@ -1105,7 +1107,8 @@ class idscp_model_hart;
       end
     endcase
     if (data_access_faults(rec, dut, a, 4, AccAmo, device)) return 1'b0;
-    old = device ? dut_value(dut, insn[11:7], "device AMO") : mem.read(a, 4);
+    if (device || mem.is_volatile(a)) old = dut_value(dut, insn[11:7], "device AMO");
+    else old = mem.read(a, 4);
     unique case (funct5)
       5'b00001: value = b;  // AMOSWAP
       5'b00000: value = old + b;  // AMOADD

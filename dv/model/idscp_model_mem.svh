@@ -14,6 +14,10 @@
 // write clears it.
 // AXI4 errors: a word marked in axi_err answers SLVERR; a read faults, a write completes in
 // the core (the error is an imprecise record).
+// Volatile ranges (add_volatile): words that another agent may write while a hart runs, so
+// that the value a load returns depends on timing the model does not hold; a load, LR or AMO
+// there takes its value from the DUT (the hart model flags the record), a store still writes
+// the image.
 class idscp_model_mem;
 
   int unsigned       itcm_bytes;
@@ -124,6 +128,22 @@ class idscp_model_mem;
 
   function bit is_axi_err(logic [31:0] addr);
     return axi_err.exists(addr[31:2]);
+  endfunction
+
+  // Volatile ranges, inclusive bounds.
+  logic [31:0] vol_lo[$];
+  logic [31:0] vol_hi[$];
+
+  function void add_volatile(logic [31:0] lo, logic [31:0] hi);
+    vol_lo.push_back(lo);
+    vol_hi.push_back(hi);
+  endfunction
+
+  function bit is_volatile(logic [31:0] addr);
+    foreach (vol_lo[i]) begin
+      if ((addr >= vol_lo[i]) && (addr <= vol_hi[i])) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // Loads an objcopy -O verilog file (byte addressed: "@<hex address>" lines and hex bytes).
