@@ -382,6 +382,71 @@ Testbench
 * Cycle watchdog (``+max_cycles``, default 3,000,000 core cycles). The verdict is one line
   ``TEST PASSED`` or ``TEST FAILED: <reason>``.
 
+Top-level retirement comparison
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every retirement record of the control core and of every compute hart is compared, in every
+top-level test, with the reference model (``idscp_model_complex``, section `Reference model`_)
+by the scoreboard ``tb_top_retire_sb`` (``dv/tb/top/tb_top_retire.svh``). The model's memory
+holds the same images as the DUT (the boot-loaded TCM part and the preloaded memory-window
+part, at hart addresses). For each record the context's model is stepped (an interrupt record
+is checked as enabled and pending on the context's interrupt lines of the last four cycles and
+then entered) and the two records are compared with ``idscp_model_retire::compare`` (pc, trap,
+cause and tval, instruction, register write, memory access and store data). The model
+predicts ``mcycle``, ``minstret`` and ``mip`` as in the core testbenches. A mismatch fails the
+test; the end of every test prints the records compared per context. The SEU testbench
+(``dv/tb/seu``) compiles the comparison out: an upset may change a compute hart's stream,
+which its campaign counts as an outcome.
+
+What the instruction set alone does not predict comes from the specification's sources of it,
+never from a compute hart's internal state:
+
+* **Hart reset, restart and release** (the hart run controller page, "Restart sequence"). The
+  shadow ``tb_top_hrc_shadow`` keeps ``HART_BOOT_PC``, ``HART_RESTART_PC`` and the ``RESTART``
+  writes from the control core's own store records to the controller's block. The cycle of a
+  reset and of a release is the controller's reset line to the compute core (``rst_req`` of
+  ``hart_ctrl_o``, a unit boundary). A hart's first record after a release starts a new stream:
+  its model is reset to ``HART_RESTART_PC`` after a restart sequence or ``HART_BOOT_PC`` after a
+  release by ``HART_CTRL.RST``, with its counters from the release cycle; the ``boot_pc`` the
+  controller presented in the hart's last reset cycle must equal that pc.
+* **Register-load hand-over** (the context transfer queue page, "Register loader"). The shadow
+  ``tb_top_ctq_shadow`` takes each ``CONFIG`` write with LOAD from the control core's records:
+  destination harts, ``COUNT``, and the words, read from the model's memory at ``SRC_ADDR``
+  (SRC) or taken from the control core's ``DATA`` pushes. Each acknowledged write of a loader
+  on its channel to the debug module (``ctx_dbg_req`` with ``reg_we``) must be the next word of
+  the context to the next register (word *i* to x(*i* + 1), the last word to the pc); the
+  context's value is applied to the model before the hart's next record.
+* **Interrupts**: the interrupt inputs of the two cores (``ctrl_irq``, ``cmp_irq``) are the
+  lines of the model's interrupt-window check.
+* **Debug** (the debug module page). Halts and single steps change no commit stream. From the
+  APB agent's monitor, ``tb_top_dbg_shadow`` applies abstract register writes (GPRs, the resume
+  pc, the CSRs 34 to 41) once the debugger's ``ABS_STATUS`` read shows them done without error,
+  gives the control-core model its trigger registers, arms the breakpoint-exception triggers of
+  the compute harts (the compute-hart model has no trigger registers: a breakpoint trap at an
+  armed trigger's address is entered as the trigger's exception; a missing trap is not seen),
+  suppresses triggers on the first instruction after a ``RESUME``, and writes system bus writes
+  into the memory window into the model's memory.
+* **Volatile ranges**, the only loads whose value is taken from the DUT's record (the record is
+  counted as a DUT value), because another agent writes these words while the reading hart runs:
+
+  - the peripheral region ``0x0200_0000``-``0x0200_FFFF`` and the device window
+    ``0x4000_0000``-``0x7FFF_FFFF`` (device and register reads, as in every testbench);
+  - the shared DTCM block, 512 bytes from the first byte past the control core's private
+    window (``0x0010_8000``-``0x0010_81FF`` in server-main, ``0x0010_0400``-``0x0010_05FF`` in
+    bringup-min): mailboxes, start counts, restart, interrupt and error logs and the words the
+    testbench's error devices reply with, written by the control core, the compute harts and
+    the testbench;
+  - ``0x8004_0400``-``0x8004_05FF`` in the memory window: the words the debugger of
+    ``top_dbg`` writes by system bus access while the control core polls them.
+
+  Everything else is predicted, including the argument block (written by the control core
+  before it releases a hart) and every memory-window word, whose never-written bytes the model
+  takes from the memory agent's background pattern where a test reads them (``top_stream*``).
+
+Tests that are not compared, and why:
+
+* ``top_seu_*`` (``dv/tb/seu``): see above.
+
 Conventions (``dv/tests/cases/top_common.h``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -27,6 +27,14 @@ trace, the two streams are compared from the first record at mh_hart<k> (before 
 start-up code of a hart other than 0 takes another path than QEMU's hart 0) to the end of
 the test; every hart of the trace must have such a record.
 
+Whole-complex programs (top_<name>, recognised by the control image top_<name>_ctrl.elf): the
+control core's stream is not compared (it polls mailboxes and registers whose timing QEMU does
+not have). Every compute hart k with records in the trace is compared with QEMU's run of
+top_<name>_q<k>_cmp.elf, the compute image with the hart fixed to k (dv/tests/cases/
+top_cmp_crc.h), over the kernel: from the hart's first record at crc_run to its first record
+at crc_done, which must be at the same addresses in the compute image top_<name>_cmp.elf and
+in the variant; both windows must have the same length, and the variant must pass in QEMU.
+
 Exit code 0 when the streams agree and the program passed (tohost = 1).
 """
 import argparse
@@ -194,6 +202,70 @@ def compare_multi(args):
     return 0
 
 
+TOP_WINDOW = ("crc_run", "crc_done")
+
+
+def window(recs, begin, end):
+    """Records from the first at pc begin up to, not including, the next at pc end."""
+    start = next((i for i, r in enumerate(recs) if r["pc"] == begin), None)
+    if start is None:
+        return None
+    stop = next((i for i in range(start, len(recs)) if recs[i]["pc"] == end), None)
+    return None if stop is None else recs[start:stop]
+
+
+def compare_top(args, name):
+    """One QEMU run and one comparison per compute hart of a whole-complex program."""
+    base = os.path.join(os.path.dirname(args.elf), name)
+    dut_elf = f"{base}_cmp.elf"
+    harts = sorted({int(m.group(2)) for m in (RE_LINE.match(t.strip())
+                                                for t in open(args.trace))
+                    if m and m.group(1) == "cmp"})
+    if not harts:
+        print("qemu_compare: FAILED: no compute-hart records in the trace")
+        return 1
+    begin, end = (qemu_trace.symbol(dut_elf, s) for s in TOP_WINDOW)
+    failed = False
+    for hartid in harts:
+        k = hartid - qemu_trace.HARTID["cmp"]
+        elf = f"{base}_q{k}_cmp.elf"
+        if not os.path.isfile(elf):
+            print(f"qemu_compare: FAILED: hart {hartid}: no QEMU program {elf}")
+            failed = True
+            continue
+        if (qemu_trace.symbol(elf, TOP_WINDOW[0]), qemu_trace.symbol(elf, TOP_WINDOW[1])) != \
+                (begin, end):
+            print(f"qemu_compare: FAILED: hart {hartid}: {elf} places the kernel elsewhere")
+            failed = True
+            continue
+        qm, tohost = qemu_trace.trace(elf, "cmp", args.machine, args.timeout)
+        code = qemu_trace.exit_code(qm, tohost)
+        tb = window(parse_trace(args.trace, hartid), begin, end)
+        qs = window(qm, begin, end)
+        if tb is None or qs is None:
+            print(f"qemu_compare: FAILED: hart {hartid}: no complete window "
+                  f"{begin:08x}..{end:08x} (trace {tb is not None}, QEMU {qs is not None})")
+            failed = True
+            continue
+        ok, msg, notes = compare(tb, qs)
+        if ok and len(tb) != len(qs):
+            ok, msg = False, f"window of {len(tb)} records, QEMU {len(qs)}"
+        print(f"qemu_compare: hart {hartid}: {len(notes)} values taken from the DUT")
+        if not ok:
+            print(f"qemu_compare: FAILED: hart {hartid}: {msg}")
+            failed = True
+        elif code != 1:
+            print(f"qemu_compare: FAILED: hart {hartid}: the program fails in QEMU "
+                  f"(tohost = {code})")
+            failed = True
+        else:
+            print(f"qemu_compare: hart {hartid}: {msg}")
+    if failed:
+        return 1
+    print(f"qemu_compare: PASSED: harts {', '.join(str(h) for h in harts)}")
+    return 0
+
+
 def is_multi(elf):
     out = qemu_trace.subprocess.run(["riscv64-unknown-elf-nm", elf], capture_output=True,
                                     text=True, check=True).stdout
@@ -210,6 +282,9 @@ def main():
     ap.add_argument("--timeout", type=float, default=20.0)
     ap.add_argument("--verbose", action="store_true")
     args = ap.parse_args()
+    top = re.match(r"^(top_.+)_ctrl\.elf$", os.path.basename(args.elf))
+    if top and args.hartid is None:
+        return compare_top(args, top.group(1))
     if args.hartid is None and is_multi(args.elf):
         return compare_multi(args)
     core = args.core or qemu_trace.core_of(args.elf)

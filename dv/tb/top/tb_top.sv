@@ -408,6 +408,8 @@ module tb_top #(
   `include "tb_top_restart.svh"
   `include "tb_top_errors.svh"
   `include "tb_top_irq_dbg.svh"
+  `include "tb_top_retire.svh"
+  `include "tb_top_mh.svh"
   // The upset injection forces design registers, which slows every simulation several times:
   // only the SEU testbench (dv/tb/seu) compiles it.
 `ifdef TB_TOP_SEU
@@ -537,6 +539,7 @@ module tb_top #(
     idscp_dv_report::info(
         "top", $sformatf(
         "TCM image %0d bytes, memory image %0d bytes", tcm_img.size(), mem_img.size()));
+    retire_setup(tcm_img, mem_img);
 
     mem_agent.start();
     sub_agent.start();
@@ -578,6 +581,8 @@ module tb_top #(
     restart_end_checks();
     errors_end_checks();
     irq_dbg_end_checks();
+    retire_end_checks();
+    mh_end_checks();
     seu_end_checks();
     if (bench_on) bench.report();
     for (int i = 0; i < 4000 && mem_agent.driver.outstanding() != 0; i++) @(posedge clk_core);

@@ -5,12 +5,67 @@ The CRC32 values are computed independently of the programs, with Python's zlib.
 802.3, reflected polynomial 0xEDB88320, initial value and final XOR 0xFFFFFFFF), over the
 buffers the compute harts build: hart h uses TOP_CRC_LEN bytes with byte i = (i * 7 + 3 + h)
 & 0xff (dv/tests/cases/top_common.h).
+The per-hart kernels of top_cmp_kernels.h (TOP_KERNEL_EXPECTED_<h>) are computed here from
+their description in that header, with Python integers reduced to 32 bits.
 Usage: top_expected.py > top_expected.h
 """
 import zlib
 
 TOP_CRC_LEN = 512
 MAX_HARTS = 4
+K0_LEN = 384
+K1_WORDS = 320
+K2_WORDS = 256
+K2_SEED = 0x2545F491
+K3_LEN = 160
+M32 = 0xFFFFFFFF
+
+
+def kernel0():
+    return zlib.crc32(bytes(((i * 13 + 5) & 0xFF) for i in range(K0_LEN)))
+
+
+def kernel1():
+    a = b = 0xFFFF
+    for i in range(K1_WORDS):
+        a = (a + ((i * 0x9E37 + 0x1234) & 0xFFFF)) % 65535
+        b = (b + a) % 65535
+    return ((b << 16) | a) & M32
+
+
+def signed(v):
+    return v - (1 << 32) if v & 0x8000_0000 else v
+
+
+def sdiv(n, d):
+    """RV32 DIV of two 32-bit values (d != 0): the quotient rounded toward zero."""
+    q = abs(signed(n)) // abs(signed(d))
+    return (-q if (signed(n) < 0) != (signed(d) < 0) else q) & M32
+
+
+def kernel2():
+    x = K2_SEED
+    buf = []
+    for _ in range(K2_WORDS):
+        x ^= (x << 13) & M32
+        x ^= x >> 17
+        x ^= (x << 5) & M32
+        buf.append(x)
+    s, acc = K2_SEED, 0
+    for v in buf:
+        d = (v >> 7) | 1
+        if v & 1:
+            s = (s * 0x01000193 + v // d) & M32
+        elif v & 2:
+            s = ((s ^ (v % d)) + ((s << (v & 31)) & M32)) & M32
+        else:
+            s = (s - sdiv(v, d | 0x100) + (s >> (v & 15))) & M32
+        acc = (acc + ((v * s) >> 32)) & M32
+    return s ^ acc
+
+
+def kernel3():
+    return zlib.crc32(bytes(((i * 29 + 77) & 0xFF) for i in range(K3_LEN)))
 
 
 def message(length, hart):
@@ -25,6 +80,13 @@ def main():
     for hart in range(MAX_HARTS):
         crc = zlib.crc32(message(TOP_CRC_LEN, hart))
         print(f"#define TOP_CRC_EXPECTED_{hart} 0x{crc:08x}u")
+    print(f"#define TOP_K0_LEN {K0_LEN}")
+    print(f"#define TOP_K1_WORDS {K1_WORDS}")
+    print(f"#define TOP_K2_WORDS {K2_WORDS}")
+    print(f"#define TOP_K2_SEED 0x{K2_SEED:08x}u")
+    print(f"#define TOP_K3_LEN {K3_LEN}")
+    for hart, fn in enumerate((kernel0, kernel1, kernel2, kernel3)):
+        print(f"#define TOP_KERNEL_EXPECTED_{hart} 0x{fn():08x}u")
     print("#endif")
 
 

@@ -1,0 +1,289 @@
+// Retirement scoreboard of the top-level testbench: every retirement record of the control
+// core and of each compute hart is compared with the reference model (idscp_model_complex),
+// whose memory holds the same images as the DUT.
+//
+// Contexts: 0 is the control core (mhartid 0), 1 + h compute hart h (mhartid 1 + h). For each
+// record the scoreboard steps that context's model (or, for an interrupt record, checks that
+// the interrupt was enabled and pending on the lines of the last cycles and enters it) and
+// compares the two records with idscp_model_retire::compare().
+//
+// What the instruction set alone does not predict is given to the scoreboard by the
+// testbench, from the specification's sources of it, never from a hart's internal state:
+// * hart_release(): the hart run controller released hart h from reset (its reset line to the
+//   compute core fell). The next record of the hart is the first of a new stream: the model is
+//   reset to the pc that the shadow of the controller's registers (tb_top_hrc_shadow, kept
+//   from the control core's register writes) gives for that release, and its counters start
+//   at the release cycle. hart_reset() (the reset line rose) drops the register writes queued
+//   for the hart.
+// * reg_write(), loader_write(): a register write into a halted hart, an abstract register
+//   write of the debug module (values from the APB monitor, tb_top_dbg_shadow) or a write of
+//   the context transfer queue's register loader (seen on the loader's channel to the debug
+//   module; the expected register and value come from tb_top_ctq_shadow, kept from the control
+//   core's register writes, and the loader's own value is checked against them). Queued and
+//   applied before the hart's next record: the hart is halted while they happen, so nothing
+//   of it retires in between.
+// * trig_exc(): a trigger with the breakpoint-exception action armed on a compute hart (the
+//   compute-hart model has no trigger registers); a breakpoint trap at its address is entered.
+// * irq_sample(): the interrupt lines of every context in this cycle.
+// Loads from the volatile ranges (idscp_model_mem::add_volatile, set by the testbench from the
+// test plan, section "Top-level retirement comparison") take their value from the DUT's
+// record, as the peripheral region and the device window do.
+class tb_top_retire_sb;
+
+  localparam longint unsigned MaxReported = 10;
+  localparam int unsigned IrqHist = 4;
+
+  idscp_model_pkg::idscp_model_complex cpx;
+  int unsigned                         num_harts;
+  longint unsigned                     records;
+  longint unsigned                     mismatches;
+  longint unsigned                     flagged;
+  longint unsigned                     interrupts;
+  longint unsigned                     resets;
+  longint unsigned                     loads_applied;
+  string                               first_error;
+
+  tb_top_hrc_shadow                    hrc;
+  tb_top_ctq_shadow                    ctq;
+
+  // Per context: records compared, a release not yet followed by a record, the release
+  // cycle, the queued register writes, the armed exception triggers.
+  longint unsigned                     ctx_records  [];
+  bit                                  fresh        [];
+  longint                              release_cyc  [];
+  logic                         [31:0] release_dut  [];  // the controller's boot_pc output
+  int unsigned                         wr_reg       [][$];
+  logic                         [31:0] wr_val       [][$];
+  string                               wr_src       [][$];
+  logic                         [31:0] trig_addr    [][4];
+  logic                         [ 2:0] trig_kind    [][4];  // exec, load, store
+  bit                                  trig_armed   [][4];
+
+  // Interrupt lines of the last IrqHist cycles per context (the cores register them before
+  // use, so a record may reflect a line that has just dropped).
+  idscp_pkg::idscp_irq_t               irq_hist     [][IrqHist];
+
+  function new(int unsigned config_sel, tb_top_hrc_shadow hrc_i, tb_top_ctq_shadow ctq_i);
+    cpx         = new(config_sel);
+    hrc         = hrc_i;
+    ctq         = ctq_i;
+    num_harts   = cpx.cfg.NumHarts;
+    records     = 0;
+    mismatches  = 0;
+    flagged     = 0;
+    interrupts  = 0;
+    resets      = 0;
+    loads_applied = 0;
+    first_error = "";
+    ctx_records = new[num_harts + 1];
+    fresh       = new[num_harts + 1];
+    release_cyc = new[num_harts + 1];
+    release_dut = new[num_harts + 1];
+    wr_reg      = new[num_harts + 1];
+    wr_val      = new[num_harts + 1];
+    wr_src      = new[num_harts + 1];
+    trig_addr   = new[num_harts + 1];
+    trig_kind   = new[num_harts + 1];
+    trig_armed  = new[num_harts + 1];
+    irq_hist    = new[num_harts + 1];
+    for (int unsigned c = 0; c <= num_harts; c++) begin
+      ctx_records[c]   = 0;
+      fresh[c]         = 1'b0;
+      release_cyc[c]   = 0;
+      foreach (trig_armed[c][t]) trig_armed[c][t] = 1'b0;
+      foreach (irq_hist[c][i]) irq_hist[c][i] = '0;
+    end
+  endfunction
+
+  function idscp_model_pkg::idscp_model_hart hart_of(int unsigned c);
+    if (c == 0) return cpx.ctrl;
+    return cpx.cmp[c-1];
+  endfunction
+
+  function void error(string msg);
+    mismatches++;
+    if (first_error == "") first_error = msg;
+    if (mismatches <= MaxReported) idscp_dv_report::error("retire", msg);
+  endfunction
+
+  // Image bytes at hart addresses (the same bytes as boot-loaded and preloaded).
+  function void load_image(idscp_hex_image img);
+    longint unsigned a;
+    if (img == null || img.bytes.first(a) == 0) return;
+    do cpx.mem.image[32'(a)] = img.bytes[a]; while (img.bytes.next(a) != 0);
+  endfunction
+
+  // The control core leaves reset at its boot address; its counters start at `cycle`.
+  function void ctrl_start(logic [31:0] boot_pc, longint cycle);
+    cpx.ctrl.reset(boot_pc);
+    cpx.ctrl.counters_from(cycle);
+  endfunction
+
+  function void irq_sample(int unsigned c, idscp_pkg::idscp_irq_t lines);
+    for (int i = IrqHist - 1; i > 0; i--) irq_hist[c][i] = irq_hist[c][i-1];
+    irq_hist[c][0] = lines;
+    hart_of(c).irq_sample(lines);
+  endfunction
+
+  // The reset line of compute hart h rose: register writes queued before it are lost.
+  function void hart_reset(int unsigned h);
+    wr_reg[1+h].delete();
+    wr_val[1+h].delete();
+    wr_src[1+h].delete();
+  endfunction
+
+  // The reset line of compute hart h fell after the edge `cycle`.
+  function void hart_release(int unsigned h, longint cycle);
+    fresh[1+h]       = 1'b1;
+    release_cyc[1+h] = cycle;
+  endfunction
+
+  // The boot_pc the hart run controller presented to hart h in its last cycle of reset.
+  function void release_dut_pc(int unsigned h, logic [31:0] pc);
+    release_dut[1+h] = pc;
+  endfunction
+
+  function void reg_write(int unsigned c, int unsigned regno, logic [31:0] value, string src);
+    wr_reg[c].push_back(regno);
+    wr_val[c].push_back(value);
+    wr_src[c].push_back(src);
+  endfunction
+
+  // The register loader of hart h wrote dut_val to register dut_reg (at the write's
+  // acknowledge); resolved against the queue's shadow when it is applied.
+  function void loader_write(int unsigned h, int unsigned dut_reg, logic [31:0] dut_val);
+    reg_write(1 + h, dut_reg, dut_val, "ctq");
+  endfunction
+
+  function void trig_set(int unsigned c, int unsigned t, logic [31:0] addr, logic [2:0] kind,
+                         bit armed);
+    trig_addr[c][t]  = addr;
+    trig_kind[c][t]  = kind;
+    trig_armed[c][t] = armed;
+  endfunction
+
+  // Standard machine CSRs by abstract register number (the debug module page).
+  static function logic [11:0] abs_csr(int unsigned regno);
+    unique case (regno)
+      34: return 12'h300;
+      35: return 12'h301;
+      36: return 12'h304;
+      37: return 12'h305;
+      38: return 12'h340;
+      39: return 12'h341;
+      40: return 12'h342;
+      41: return 12'h343;
+      default: return 12'h000;
+    endcase
+  endfunction
+
+  function void apply_writes(int unsigned c);
+    idscp_model_pkg::idscp_model_hart m = hart_of(c);
+    while (wr_reg[c].size() != 0) begin
+      int unsigned r = wr_reg[c].pop_front();
+      logic [31:0] v = wr_val[c].pop_front();
+      string       s = wr_src[c].pop_front();
+      if (s == "ctq") begin
+        int unsigned er;
+        logic [31:0] ev;
+        string       why;
+        loads_applied++;
+        if (!ctq.word(c - 1, er, ev, why)) begin
+          error($sformatf("context %0d: register loader wrote reg %0d = %08h: %s", c, r, v, why));
+          continue;
+        end
+        if (er != r || ev != v) begin
+          error($sformatf("context %0d: register loader wrote reg %0d = %08h, %s reg %0d = %08h",
+                          c, r, v, "the context gives", er, ev));
+        end
+        r = er;
+        v = ev;
+      end
+      if (r >= 1 && r < 32) m.x[r] = v;
+      else if (r == 32) m.pc = v & ~32'h1;
+      else if (abs_csr(r) != 12'h000) m.csr_write(abs_csr(r), v);
+      idscp_dv_report::debug("retire", $sformatf("context %0d: %s writes reg %0d = %08h", c, s,
+                                                  r, v));
+    end
+  endfunction
+
+  // A breakpoint exception of an armed trigger on compute hart c - 1 at this record?
+  function bit trig_match(int unsigned c, idscp_pkg::idscp_trace_t dut);
+    if (c == 0 || !dut.trap || dut.cause != 32'd3) return 1'b0;
+    foreach (trig_armed[c][t]) begin
+      if (!trig_armed[c][t]) continue;
+      if (trig_kind[c][t][0] && dut.tval == dut.pc && trig_addr[c][t] == dut.pc) return 1'b1;
+      if ((trig_kind[c][t][1] || trig_kind[c][t][2]) && trig_addr[c][t] == dut.tval) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // One retirement record of context c, sampled at the edge `cycle`.
+  function void check(int unsigned c, idscp_pkg::idscp_trace_t dut, longint cycle);
+    idscp_model_pkg::idscp_model_hart m;
+    idscp_pkg::idscp_trace_t          exp;
+    idscp_pkg::idscp_irq_t            lines;
+    idscp_pkg::idscp_irq_t            recent;
+    string                            why;
+    m = hart_of(c);
+    records++;
+    ctx_records[c]++;
+    if (fresh[c]) begin
+      fresh[c] = 1'b0;
+      resets++;
+      m.reset(hrc.take_release_pc(c - 1));
+      m.counters_from(release_cyc[c]);
+      if (release_dut[c] != m.pc) begin
+        error($sformatf("cycle %0d context %0d: the hart run controller released it at %08h, %s %08h",
+                        cycle, c, release_dut[c], "its registers as written give", m.pc));
+      end
+    end
+    apply_writes(c);
+    m.now_cycle = cycle;
+    if (dut.trap && dut.cause[31]) begin
+      interrupts++;
+      recent = '0;
+      foreach (irq_hist[c][i]) recent = recent | irq_hist[c][i];
+      lines       = m.irq_lines;
+      m.irq_lines = recent;
+      if (!m.interrupt(dut.cause, exp)) begin
+        error($sformatf("cycle %0d context %0d pc %08h: interrupt cause %08h not enabled %s",
+                        cycle, c, dut.pc, dut.cause, "and pending"));
+      end
+      m.irq_lines = lines;
+    end else if (trig_match(c, dut) && m.pc == dut.pc) begin
+      // The trigger's breakpoint exception (tval the pc or the data address).
+      exp       = '0;
+      exp.valid = 1'b1;
+      exp.pc    = m.pc;
+      exp.insn  = dut.insn;
+      m.take_trap(exp, 32'd3, dut.tval);
+      m.resv_valid = 1'b0;
+      m.record_done(1'b0);
+      flagged++;
+    end else begin
+      m.step(dut, exp);
+      if (m.from_dut) flagged++;
+    end
+    if (!idscp_model_pkg::idscp_model_retire::compare(dut, exp, why)) begin
+      error($sformatf("cycle %0d context %0d pc %08h insn %08h (dut/model):%s", cycle, c, dut.pc,
+                      dut.insn, why));
+      if (mismatches <= MaxReported) begin
+        $display("[retire]   dut   %s", idscp_model_pkg::idscp_model_retire::line(
+                 m.core_name, m.hartid, dut));
+        $display("[retire]   model %s", idscp_model_pkg::idscp_model_retire::line(
+                 m.core_name, m.hartid, exp));
+      end
+    end
+  endfunction
+
+  function string summary();
+    string s;
+    s = $sformatf("%0d records compared (%0d interrupts, %0d values from the DUT, %0d releases, %s)",
+                  records, interrupts, flagged, resets, $sformatf("%0d loader writes",
+                                                                  loads_applied));
+    for (int unsigned c = 0; c <= num_harts; c++) s = {s, $sformatf(" ctx%0d=%0d", c, ctx_records[c])};
+    return s;
+  endfunction
+
+endclass

@@ -1,0 +1,4 @@
+/* top_demo for QEMU: the compute part of top_demo (hart 0, see top_cmp_crc.h), compared with
+ * compute hart 0's records by dv/scripts/qemu_compare.py. */
+#define TOP_QEMU_HART 0
+#include "top_cmp_crc.h"
