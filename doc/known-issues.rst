@@ -25,9 +25,17 @@ Features not yet built
   failed, compute core 2 of 20), and the compute core's P_FAIL after watchdog recovery is not
   built. The compute-core targets are bringup-min flop positions only, and arrays kept as
   memories are not targets.
-* The top-level testbench checks each hart's results, not its retirements: no per-hart
-  comparison with the reference model at the top level (the core testbenches have it), so the
-  random debug halts of ``top_dbg`` are checked by final results and each step's effect only.
+* Top-level retirement comparison (test plan, "Top-level retirement comparison"): in the
+  error-injection tests (``top_err_*``) the access faults of injected errors are taken from the
+  DUT, not predicted (the model holds no check bits); compute-hart trigger exceptions are
+  followed by the scoreboard, not by the compute-hart model (which has no trigger registers);
+  abstract writes of CSRs past mtval (register 41), and of dcsr, are not
+  applied to the model; the context queue's shadow does not model a ``CONFIG`` write ignored
+  while ``BUSY``; the SEU testbench does not compare retirements.
+* QEMU comparison at the top level: only the compute harts' CRC32 work of ``top_demo`` and
+  ``top_crc4`` (one QEMU run per hart); the control core's streams and the other top-level
+  programs (restart, interrupt, debug, error and multi-hart directed tests, whose harts depend
+  on the control core's registers and timing) are compared with the reference model only.
 * The unit testbenches' own models of the load-store unit, the TCM and the AXI4 subordinate
   still decode regions with the design's package function; the reference model no longer does.
 * Predictor arrays: no parity, so ``ErrSrcBtb`` is never raised and the predictor's injection

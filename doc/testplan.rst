@@ -343,10 +343,10 @@ The top-level testbench (``dv/tb/top``, module ``tb_top``) runs whole-complex pr
 restart, context hand-over, watchdog recovery; probes and checks in ``tb_top_restart.svh``)
 and ``tests_errors.list`` (error injection, logging, scrubber, subordinate lock, poison;
 ``tb_top_errors.svh``). Each feature file adds its probes, stimulus and checks for the tests
-it names and an end-check function that the end of every test calls. ``tb_top_irq_dbg.svh``,
-for the interrupt and debug tests, holds only an empty end check, and there is no
-``tests_irq_dbg.list``: the interrupt and debug tests at the top level are not in the
-repository.
+it names and an end-check function that the end of every test calls: ``tb_top_irq_dbg.svh``
+for the interrupt and debug tests of ``tests_irq_dbg.list``, ``tb_top_mh.svh`` for the
+multi-hart directed tests, and ``tb_top_retire.svh``, the retirement comparison of every test
+(`Top-level retirement comparison`_).
 
 Testbench
 ~~~~~~~~~
@@ -369,10 +369,11 @@ Testbench
 * Read-only hierarchical probes of ``u_ctrl.trace_o`` and ``u_cmp.trace_o`` /
   ``trace_hart_o`` (testbench only) write ``trace.log`` in the format of `Trace format`_ and
   drive the console, the end of test, the benchmark markers and the mailbox checks below.
-* APB agent (``idscp_apb_agent``) on the APB4 debug port. Its only use: a control-core store
-  of a hart index *h* to ``RST_DBG_HALT`` (``0x4000_0040``, ``tb_top_restart.svh``) makes it
-  write the debug module's HALT register with the bit of that compute hart (*h* + 1). The
-  testbench devices of the feature files have distinct addresses.
+* APB agent (``idscp_apb_agent``) on the APB4 debug port: the debugger of ``top_dbg``, and a
+  control-core store of a hart index *h* to ``RST_DBG_HALT`` (``0x4000_0040``,
+  ``tb_top_restart.svh``) makes it write the debug module's HALT register with the bit of that
+  compute hart (*h* + 1). Its monitor feeds the retirement comparison. The testbench devices
+  of the feature files have distinct addresses.
 * Interrupt agent (``idscp_irq_agent``) on the 64 interrupt sources, with two testbench
   devices in the device window that any core may store to: ``TOP_IRQ_RAISE``
   (``0x4000_0010``; bits 5:0 source, bit 7 edge, bits 23:8 delay in cycles) makes the agent
@@ -422,8 +423,9 @@ never from a compute hart's internal state:
   APB agent's monitor, ``tb_top_dbg_shadow`` applies abstract register writes (GPRs, the resume
   pc, the CSRs 34 to 41) once the debugger's ``ABS_STATUS`` read shows them done without error,
   gives the control-core model its trigger registers, arms the breakpoint-exception triggers of
-  the compute harts (the compute-hart model has no trigger registers: a breakpoint trap at an
-  armed trigger's address is entered as the trigger's exception; a missing trap is not seen),
+  the compute harts (the compute-hart model has no trigger registers: the scoreboard enters a
+  breakpoint trap at an armed trigger's address as the trigger's exception, and an instruction
+  that an armed trigger matches but that retired without the trap is a mismatch),
   suppresses triggers on the first instruction after a ``RESUME``, and writes system bus writes
   into the memory window into the model's memory.
 * **Volatile ranges**, the only loads whose value is taken from the DUT's record (the record is
@@ -443,9 +445,24 @@ never from a compute hart's internal state:
   before it releases a hart) and every memory-window word, whose never-written bytes the model
   takes from the memory agent's background pattern where a test reads them (``top_stream*``).
 
-Tests that are not compared, and why:
+Tests compared in part, and tests not compared, and why:
 
-* ``top_seu_*`` (``dv/tb/seu``): see above.
+* ``top_err_*``: compared, but an access-fault trap (cause 1, 5 or 7) of the DUT at the
+  model's pc is entered in the model as the DUT reports it (counted as a DUT value): these
+  tests inject check-bit errors through the error management unit's injection registers and
+  poison AXI4 beats from the testbench, and the model holds neither check bits nor the
+  testbench's poison. Which access faults occur is checked by the tests' own records and
+  counts (`Error tests (tests_errors.list)`_), not by the comparison.
+* ``top_seu_*`` (``dv/tb/seu``): not compared, see above.
+
+Multi-hart programs give every hart its own work: in ``top_crc4`` and ``top_rst_*`` every hart
+runs CRC32 over its own buffer (its own bytes, on its own stack); in ``top_irq``, ``top_dbg``
+(harts 1 and up), ``top_irq_one`` and ``top_hart_ctl`` hart *h* runs kernel *h* of
+``dv/tests/cases/top_cmp_kernels.h``: table-driven CRC32 (hart 0), Fletcher-32 over 16-bit words
+(hart 1), a mix of multiply, divide, remainder, shifts and data-dependent branches driven by
+xorshift32 (hart 2) and bitwise CRC32 (hart 3), each over its own static buffer with its own
+seed; the expected results come from ``top_expected.py`` (Python, from the header's
+description).
 
 Conventions (``dv/tests/cases/top_common.h``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -502,6 +519,13 @@ Tests
 ``top_crc4`` (both configurations)
   As ``top_demo`` with every hart of the configuration released; hart *h* uses byte *i* =
   (7 *i* + 3 + *h*) mod 256, and each result is checked against ``TOP_CRC_EXPECTED_<h>``.
+  ``top_demo`` and ``top_crc4`` are also compared with QEMU, every compute hart on its own
+  (``dv/scripts/qemu_compare.py``): the CRC32 work of a hart (``crc_run`` of
+  ``top_cmp_crc.h``, on a stack place fixed per hart) sits at the same addresses in the compute
+  image and in the variant ``top_<name>_q<k>_cmp`` with the hart fixed to *k*, which QEMU runs
+  alone; the hart's records from ``crc_run`` to ``crc_done`` must equal QEMU's, and the variant
+  must pass in QEMU (its result equal to ``TOP_CRC_EXPECTED_<k>``). The control core's stream
+  is not compared with QEMU: it polls mailboxes and registers whose timing QEMU does not have.
 ``top_stream`` (both configurations)
   Every hart sums the 32-bit words of its own 64 KB region from ``0x8010_0000 + h * 68 KB``
   (four times the server-main data cache; 4 KB apart beyond their size so that harts
@@ -514,6 +538,25 @@ Tests
   register-pair loads (Zilsd ``LD``, written with ``.insn``), eight per loop iteration, 64 bytes
   per iteration; the sum is the 32-bit sum of all words, as in ``top_stream``. Compared with the
   reference model only (QEMU here has no Zilsd).
+``top_irq_one`` (both configurations)
+  Every compute hart runs its own kernel with only its software interrupt enabled; once the
+  last hart has done 40 kernel units the control core sets that hart's ``MSIP`` in the
+  interrupt controller. Expected: exactly one interrupt record (cause 0x8000_0003) on the last
+  hart and none on the others (testbench, ``tb_top_mh.svh``, and the program's own logs); the
+  other harts, not yet done, retire between the rise of the hart's ``msip`` line at the compute
+  core and its interrupt record; every kernel result right. The retirement comparison checks
+  that the interrupt was enabled and pending when taken and that the other harts' streams are
+  the model's.
+``top_hart_ctl`` (both configurations)
+  Hart control during a run, through ``HART_CTRL``, while every hart runs its own kernel:
+  ``FETCH_EN`` of hart 0 cleared and set three times (the program checks that hart 0's progress
+  does not move while paused; the testbench that ``fetch_en`` falls three times, that hart 0
+  retires nothing from 100 cycles after each fall until the rise, and that another hart
+  retires meanwhile); the last hart reset with ``RST`` and released (start count 2; the
+  testbench requires exactly two releases, each followed by a first record at ``0x8000_0000``);
+  hart 1 rewrites a two-instruction function in the memory window three times, executes
+  ``FENCE.I`` and calls it, which must return the value just written (the model fetches from
+  its own memory, so the comparison checks the new code too). Every kernel result right.
 ``top_bench_ipc1``, ``top_bench_ipc4``, ``top_stream_bench`` (server-main, ``+bench``)
   ``top_demo``, ``top_crc4`` and ``top_stream`` at 20-cycle AXI4 latency without
   back-pressure, with the benchmark lines below. A wrong result fails these tests; a missed
@@ -672,11 +715,21 @@ except the benchmark.
 Interrupt and debug tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Not in the repository: ``tb_top_irq_dbg.svh`` has no probes or checks and there is no
-``tests_irq_dbg.list``. At the top level, nothing tests the interrupt controller's sources,
-claim and complete, timer or software interrupts, or the debug module's resume, step,
-abstract access, system bus access and triggers through the APB port; the only debug-module
-access is the HALT write of ``top_rst_bad``.
+``tests_irq_dbg.list``, probes and checks in ``tb_top_irq_dbg.svh``; the programs' own checks
+are described in their headers (``top_irq_ctrl.c``, ``top_dbg_ctrl.c``).
+
+``top_irq`` (both configurations; ``top_irq_bench`` in server-main with ``+bench``)
+  Every source with a random priority, trigger and context, raised in rounds through
+  ``TOP_IRQ_RAISE`` and claimed in the specified order; the timer and software interrupts of
+  the control core and compute hart 0; the latency figures. The compute harts run their
+  kernels (``top_cmp_kernels.h``) meanwhile, taking interrupts in them.
+``top_dbg`` (both configurations)
+  The testbench as the debugger: random halts, steps and resumes of the control core and the
+  compute harts 1 and up while they run (their kernels), a directed sequence on compute hart 0
+  and on the control core (halt in a known loop, abstract reads and writes of registers and
+  the pc, steps, the three kinds of trigger), system bus access and refused inputs. Every
+  context's retirements are compared with the model through all of it, with the abstract
+  writes applied (`Top-level retirement comparison`_).
 
 Benchmarks
 ~~~~~~~~~~

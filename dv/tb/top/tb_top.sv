@@ -5,7 +5,8 @@
 // The test ends when the control core stores to tohost (0x0010_0000, sw/link/ctrl.ld): code 0
 // passes. Both cores' retirement records (read-only hierarchical probes of u_ctrl.trace_o and
 // u_cmp.trace_o / trace_hart_o) go to trace.log, drive the console (TOP_CONSOLE), the
-// benchmark markers and the checks of the compute harts' mailbox stores.
+// benchmark markers and the checks of the compute harts' mailbox stores, and are compared with
+// the reference model (tb_top_retire.svh; +no_retire_cmp turns the comparison off).
 // Plusargs: +hex_ctrl=<control image> (or +hex=), +hex_cmp=<compute image>, paths relative to
 // the repository root; +axi_lat=<cycles> (default 3, 20 with +bench); +axi_bp=<ready percent>
 // (default 80, 100 with +bench: no back-pressure); +mem_win_base=<hex SoC address> (default

@@ -17,13 +17,13 @@ class tb_top_ctq_shadow;
   localparam int unsigned MaxWords = 32;
 
   int unsigned            num_harts;
-  logic        [31:0]     src_addr;
+  logic            [31:0] src_addr;
   bit                     load_active;
   bit                     from_src;
-  logic        [ 3:0]     dest;
+  logic            [ 3:0] dest;
   int unsigned            count;
-  logic        [31:0]     words      [$];
-  int unsigned            taken      [4];
+  logic            [31:0] words       [$];
+  int unsigned            taken       [4];
   longint unsigned        handovers;
 
   function new(int unsigned num_harts_i);
@@ -44,7 +44,7 @@ class tb_top_ctq_shadow;
     present = 4'((32'h1 << num_harts) - 1);
     unique case (addr[11:0])
       OffSrcAddr: src_addr = data & ~32'h3;
-      OffData: if (load_active && !from_src && words.size() < count) words.push_back(data);
+      OffData:    if (load_active && !from_src && words.size() < count) words.push_back(data);
       OffConfig: begin
         if (!data[17] || ((data[3:0] & present) == '0)) return;
         if ((32'(data[13:8]) == 0) || (32'(data[13:8]) > MaxWords)) return;
@@ -59,7 +59,7 @@ class tb_top_ctq_shadow;
           for (int unsigned i = 0; i < count; i++) words.push_back(mem.read(src_addr + 4 * i, 4));
         end
       end
-      default: ;
+      default:    ;
     endcase
   endfunction
 

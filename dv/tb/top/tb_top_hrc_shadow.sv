@@ -11,11 +11,11 @@ class tb_top_hrc_shadow;
   localparam logic [31:0] HrcBase = 32'h0200_1000;
   localparam logic [31:0] PcReset = 32'h8000_0000;
 
-  int unsigned        num_harts;
-  logic        [31:0] boot_pc    [4];
-  logic        [31:0] restart_pc [4];
-  bit                 restart_seq[4];  // a RESTART write since the hart's last start
-  longint unsigned    restarts   [4];
+  int unsigned            num_harts;
+  logic            [31:0] boot_pc    [4];
+  logic            [31:0] restart_pc [4];
+  bit                     restart_seq[4];  // a RESTART write since the hart's last start
+  longint unsigned        restarts   [4];
 
   function new(int unsigned num_harts_i);
     num_harts = num_harts_i;

@@ -15,24 +15,24 @@
 localparam logic [31:0] MhEntry = 32'h8000_0000;
 localparam longint unsigned MhDrainCycles = 100;
 
-int unsigned     mh_irq_records[NumHarts];
-logic     [31:0] mh_irq_cause  [NumHarts];
-bit              mh_msip_q = 1'b0;
-bit              mh_irq_raised = 1'b0;
-bit              mh_irq_taken = 1'b0;
-longint unsigned mh_base       [NumHarts];
-longint unsigned mh_retired    [NumHarts];
-int unsigned     mh_others_min = 32'hFFFF_FFFF;
-int unsigned     mh_fetch_falls = 0;
-bit              mh_fetch_q = 1'b0;
-longint unsigned mh_fetch_fall_cycle = 0;
-bit              mh_paused_bad = 1'b0;
-longint unsigned mh_pause_base [NumHarts];
-int unsigned     mh_pause_others_bad = 0;
-int unsigned     mh_releases = 0;
-bit              mh_rst_q = 1'b1;
-bit              mh_first_due = 1'b0;
-int unsigned     mh_first_bad = 0;
+int unsigned            mh_irq_records                [NumHarts];
+logic            [31:0] mh_irq_cause                  [NumHarts];
+bit                     mh_msip_q = 1'b0;
+bit                     mh_irq_raised = 1'b0;
+bit                     mh_irq_taken = 1'b0;
+longint unsigned        mh_base                       [NumHarts];
+longint unsigned        mh_retired                    [NumHarts];
+int unsigned            mh_others_min = 32'hFFFF_FFFF;
+int unsigned            mh_fetch_falls = 0;
+bit                     mh_fetch_q = 1'b0;
+longint unsigned        mh_fetch_fall_cycle = 0;
+bit                     mh_paused_bad = 1'b0;
+longint unsigned        mh_pause_base                 [NumHarts];
+int unsigned            mh_pause_others_bad = 0;
+int unsigned            mh_releases = 0;
+bit                     mh_rst_q = 1'b1;
+bit                     mh_first_due = 1'b0;
+int unsigned            mh_first_bad = 0;
 
 function automatic bit mh_test(string n);
   return test_name == n;
@@ -40,9 +40,11 @@ endfunction
 
 always @(posedge clk_core) begin
   if (running && (mh_test("top_irq_one") || mh_test("top_hart_ctl"))) begin
-    int unsigned t = NumHarts - 1;
+    int unsigned t;
+    t = NumHarts - 1;
     if (cmp_tr.valid) begin
-      int unsigned h = int'(cmp_hart);
+      int unsigned h;
+      h = int'(cmp_hart);
       mh_retired[h]++;
       if (cmp_tr.trap && cmp_tr.cause[31]) begin
         mh_irq_records[h]++;
@@ -80,7 +82,8 @@ always @(posedge clk_core) begin
       end
     end
     if (u_dut.hart_ctrl[0].fetch_en && !mh_fetch_q && mh_fetch_falls != 0 && NumHarts > 1) begin
-      bit any = 1'b0;
+      bit any;
+      any = 1'b0;
       for (int unsigned o = 1; o < NumHarts; o++) begin
         if (hart_reported[o] || mh_retired[o] != mh_pause_base[o]) any = 1'b1;
       end
@@ -102,40 +105,48 @@ function automatic void mh_end_checks();
       checks++;
       if (mh_irq_records[h] != ((h == t) ? 1 : 0)) begin
         idscp_dv_report::error("top", $sformatf(
-                               "irq_one: hart %0d took %0d interrupts, expected %0d", h,
-                               mh_irq_records[h], (h == t) ? 1 : 0));
+                               "irq_one: hart %0d took %0d interrupts, expected %0d",
+                               h,
+                               mh_irq_records[h],
+                               (h == t) ? 1 : 0
+                               ));
       end
     end
     checks++;
     if (!mh_irq_raised || mh_irq_cause[t] != 32'h8000_0003) begin
-      idscp_dv_report::error("top", $sformatf("irq_one: raised %0d, cause %08h", mh_irq_raised,
-                                              mh_irq_cause[t]));
+      idscp_dv_report::error("top", $sformatf(
+                             "irq_one: raised %0d, cause %08h", mh_irq_raised, mh_irq_cause[t]));
     end
     checks++;
     if (NumHarts > 1 && mh_others_min == 0) begin
-      idscp_dv_report::error("top", "irq_one: another hart retired nothing from the raise to the interrupt");
+      idscp_dv_report::error(
+          "top", "irq_one: another hart retired nothing from the raise to the interrupt");
     end
-    idscp_dv_report::info("top", $sformatf("irq_one: fewest retirements of another hart %0d",
-                                           mh_others_min));
+    idscp_dv_report::info("top", $sformatf(
+                          "irq_one: fewest retirements of another hart %0d", mh_others_min));
   end
   if (mh_test("top_hart_ctl")) begin
     checks++;
     if (mh_fetch_falls != 3) begin
-      idscp_dv_report::error("top", $sformatf("hart_ctl: %0d fetch_en falls of hart 0, expected 3",
-                                              mh_fetch_falls));
+      idscp_dv_report::error("top", $sformatf(
+                             "hart_ctl: %0d fetch_en falls of hart 0, expected 3", mh_fetch_falls));
     end
     checks++;
     if (mh_paused_bad) idscp_dv_report::error("top", "hart_ctl: hart 0 retired while paused");
     checks++;
     if (mh_pause_others_bad != 0) begin
-      idscp_dv_report::error("top", $sformatf("hart_ctl: no other hart retired in %0d pauses",
-                                              mh_pause_others_bad));
+      idscp_dv_report::error("top", $sformatf(
+                             "hart_ctl: no other hart retired in %0d pauses", mh_pause_others_bad));
     end
     checks++;
     if (mh_releases != 2 || mh_first_bad != 0) begin
       idscp_dv_report::error("top", $sformatf(
-                             "hart_ctl: hart %0d released %0d times (expected 2), %0d %s", t,
-                             mh_releases, mh_first_bad, "first records not at the entry"));
+                             "hart_ctl: hart %0d released %0d times (expected 2), %0d %s",
+                             t,
+                             mh_releases,
+                             mh_first_bad,
+                             "first records not at the entry"
+                             ));
     end
   end
 endfunction

@@ -17,16 +17,16 @@
 // stream, which the campaign measures as an outcome.
 // retire_end_checks(): no mismatch, and every context that retired was compared.
 
-tb_top_retire_sb          rsb;
-tb_top_hrc_shadow         rsb_hrc;
-tb_top_ctq_shadow         rsb_ctq;
-tb_top_dbg_shadow         rsb_dbg;
-mailbox #(idscp_apb_txn)  rsb_apb_mbx = new();
-bit                       rsb_on = 1'b0;
-bit                       rsb_ctrl_started = 1'b0;
-longint unsigned          rsb_cycle = 0;
-logic      [NumHarts-1:0] rsb_rst_q = '1;
-logic            [31:0]   rsb_boot_pc_q[NumHarts];
+tb_top_retire_sb                        rsb;
+tb_top_hrc_shadow                       rsb_hrc;
+tb_top_ctq_shadow                       rsb_ctq;
+tb_top_dbg_shadow                       rsb_dbg;
+mailbox #(idscp_apb_txn)                rsb_apb_mbx = new();
+bit                                     rsb_on = 1'b0;
+bit                                     rsb_ctrl_started = 1'b0;
+longint unsigned                        rsb_cycle = 0;
+logic                    [NumHarts-1:0] rsb_rst_q = '1;
+logic                    [        31:0] rsb_boot_pc_q           [NumHarts];
 
 // Volatile ranges (the test plan, "Top-level retirement comparison"): words that another agent
 // writes while the reading hart runs.
@@ -44,6 +44,8 @@ function automatic void retire_setup(idscp_hex_image tcm_img, idscp_hex_image me
 `else
   rsb_on = !$test$plusargs("no_retire_cmp");
 `endif
+  // Error-injection tests: the access faults of injected errors come from the DUT.
+  rsb.dut_faults = test_name.len() >= 8 && test_name.substr(0, 7) == "top_err";
   rsb.load_image(tcm_img);
   rsb.load_image(mem_img);
   rsb.cpx.mem.add_volatile(MboxBase, MboxBase + RsbMboxBytes - 1);
@@ -60,7 +62,8 @@ function automatic void retire_setup(idscp_hex_image tcm_img, idscp_hex_image me
   end
   for (int unsigned h = 0; h < NumHarts; h++) rsb_boot_pc_q[h] = '0;
   apb_agent.monitor.connect(rsb_apb_mbx);
-  idscp_dv_report::info("top", rsb_on ? "retirement comparison with the reference model: on" :
+  idscp_dv_report::info("top",
+                        rsb_on ? "retirement comparison with the reference model: on" :
                                "retirement comparison with the reference model: off");
 endfunction
 
@@ -102,8 +105,8 @@ always @(posedge clk_core) begin
     if (ctrl_tr.valid) begin
       rsb.check(0, ctrl_tr, longint'(rsb_cycle));
       if (is_store(ctrl_tr)) begin
-        rsb_hrc.ctrl_store(ctrl_tr.mem_addr, ctrl_tr.mem_wdata,
-                           tb_top_trace::store_bytes(ctrl_tr.insn));
+        rsb_hrc.ctrl_store(ctrl_tr.mem_addr, ctrl_tr.mem_wdata, tb_top_trace::store_bytes(
+                           ctrl_tr.insn));
         rsb_ctq.ctrl_store(ctrl_tr.mem_addr, ctrl_tr.mem_wdata, rsb.cpx.mem);
       end
     end
@@ -116,11 +119,13 @@ function automatic void retire_end_checks();
   idscp_dv_report::info("top", {"retire: ", rsb.summary()});
   idscp_dv_report::info("top", $sformatf(
                         "retire: %0d abstract register writes, %0d system bus writes applied",
-                        rsb_dbg.abs_writes, rsb_dbg.sb_writes));
+                        rsb_dbg.abs_writes,
+                        rsb_dbg.sb_writes
+                        ));
   checks++;
   if (rsb.mismatches != 0) begin
-    idscp_dv_report::error("top", $sformatf("retire: %0d mismatches with the reference model",
-                                            rsb.mismatches));
+    idscp_dv_report::error("top", $sformatf(
+                           "retire: %0d mismatches with the reference model", rsb.mismatches));
   end
   checks++;
   if (rsb.ctx_records[0] == 0) idscp_dv_report::error("top", "retire: no control-core record");

@@ -22,9 +22,14 @@
 //   core's register writes, and the loader's own value is checked against them). Queued and
 //   applied before the hart's next record: the hart is halted while they happen, so nothing
 //   of it retires in between.
-// * trig_exc(): a trigger with the breakpoint-exception action armed on a compute hart (the
-//   compute-hart model has no trigger registers); a breakpoint trap at its address is entered.
+// * trig_set(): a trigger with the breakpoint-exception action armed on a compute hart (the
+//   compute-hart model has no trigger registers): a breakpoint trap at its address is entered
+//   in the model, and an instruction the model executes that the trigger matches (not the
+//   first after a resume) is a mismatch.
 // * irq_sample(): the interrupt lines of every context in this cycle.
+// With dut_faults set (the error-injection tests, whose injected check-bit errors and poisoned
+// AXI4 beats the model does not hold), an access-fault trap of the DUT (cause 1, 5 or 7) at
+// the model's pc is entered as the DUT reports it and counted as a DUT value.
 // Loads from the volatile ranges (idscp_model_mem::add_volatile, set by the testbench from the
 // test plan, section "Top-level retirement comparison") take their value from the DUT's
 // record, as the peripheral region and the device window do.
@@ -34,62 +39,66 @@ class tb_top_retire_sb;
   localparam int unsigned IrqHist = 4;
 
   idscp_model_pkg::idscp_model_complex cpx;
-  int unsigned                         num_harts;
-  longint unsigned                     records;
-  longint unsigned                     mismatches;
-  longint unsigned                     flagged;
-  longint unsigned                     interrupts;
-  longint unsigned                     resets;
-  longint unsigned                     loads_applied;
-  string                               first_error;
+  int unsigned num_harts;
+  longint unsigned records;
+  longint unsigned mismatches;
+  longint unsigned flagged;
+  longint unsigned interrupts;
+  longint unsigned resets;
+  longint unsigned loads_applied;
+  longint unsigned dut_faults_taken;
+  bit dut_faults;
+  string first_error;
 
-  tb_top_hrc_shadow                    hrc;
-  tb_top_ctq_shadow                    ctq;
+  tb_top_hrc_shadow hrc;
+  tb_top_ctq_shadow ctq;
 
   // Per context: records compared, a release not yet followed by a record, the release
   // cycle, the queued register writes, the armed exception triggers.
-  longint unsigned                     ctx_records  [];
-  bit                                  fresh        [];
-  longint                              release_cyc  [];
-  logic                         [31:0] release_dut  [];  // the controller's boot_pc output
-  int unsigned                         wr_reg       [][$];
-  logic                         [31:0] wr_val       [][$];
-  string                               wr_src       [][$];
-  logic                         [31:0] trig_addr    [][4];
-  logic                         [ 2:0] trig_kind    [][4];  // exec, load, store
-  bit                                  trig_armed   [][4];
+  longint unsigned ctx_records[];
+  bit fresh[];
+  longint release_cyc[];
+  logic [31:0] release_dut[];  // the controller's boot_pc output
+  int unsigned wr_reg[][$];
+  logic [31:0] wr_val[][$];
+  string wr_src[][$];
+  logic [31:0] trig_addr[][4];
+  logic [2:0] trig_kind[][4];  // exec, load, store
+  bit trig_armed[][4];
 
   // Interrupt lines of the last IrqHist cycles per context (the cores register them before
   // use, so a record may reflect a line that has just dropped).
-  idscp_pkg::idscp_irq_t               irq_hist     [][IrqHist];
+  idscp_pkg::idscp_irq_t irq_hist[][IrqHist];
 
   function new(int unsigned config_sel, tb_top_hrc_shadow hrc_i, tb_top_ctq_shadow ctq_i);
-    cpx         = new(config_sel);
-    hrc         = hrc_i;
-    ctq         = ctq_i;
-    num_harts   = cpx.cfg.NumHarts;
-    records     = 0;
-    mismatches  = 0;
-    flagged     = 0;
-    interrupts  = 0;
-    resets      = 0;
-    loads_applied = 0;
-    first_error = "";
-    ctx_records = new[num_harts + 1];
-    fresh       = new[num_harts + 1];
-    release_cyc = new[num_harts + 1];
-    release_dut = new[num_harts + 1];
-    wr_reg      = new[num_harts + 1];
-    wr_val      = new[num_harts + 1];
-    wr_src      = new[num_harts + 1];
-    trig_addr   = new[num_harts + 1];
-    trig_kind   = new[num_harts + 1];
-    trig_armed  = new[num_harts + 1];
-    irq_hist    = new[num_harts + 1];
+    cpx              = new(config_sel);
+    hrc              = hrc_i;
+    ctq              = ctq_i;
+    num_harts        = cpx.cfg.NumHarts;
+    records          = 0;
+    mismatches       = 0;
+    flagged          = 0;
+    interrupts       = 0;
+    resets           = 0;
+    loads_applied    = 0;
+    dut_faults_taken = 0;
+    dut_faults       = 1'b0;
+    first_error      = "";
+    ctx_records      = new[num_harts + 1];
+    fresh            = new[num_harts + 1];
+    release_cyc      = new[num_harts + 1];
+    release_dut      = new[num_harts + 1];
+    wr_reg           = new[num_harts + 1];
+    wr_val           = new[num_harts + 1];
+    wr_src           = new[num_harts + 1];
+    trig_addr        = new[num_harts + 1];
+    trig_kind        = new[num_harts + 1];
+    trig_armed       = new[num_harts + 1];
+    irq_hist         = new[num_harts + 1];
     for (int unsigned c = 0; c <= num_harts; c++) begin
-      ctx_records[c]   = 0;
-      fresh[c]         = 1'b0;
-      release_cyc[c]   = 0;
+      ctx_records[c] = 0;
+      fresh[c]       = 1'b0;
+      release_cyc[c] = 0;
       foreach (trig_armed[c][t]) trig_armed[c][t] = 1'b0;
       foreach (irq_hist[c][i]) irq_hist[c][i] = '0;
     end
@@ -180,21 +189,28 @@ class tb_top_retire_sb;
   function void apply_writes(int unsigned c);
     idscp_model_pkg::idscp_model_hart m = hart_of(c);
     while (wr_reg[c].size() != 0) begin
-      int unsigned r = wr_reg[c].pop_front();
-      logic [31:0] v = wr_val[c].pop_front();
-      string       s = wr_src[c].pop_front();
+      int unsigned        r = wr_reg[c].pop_front();
+      logic        [31:0] v = wr_val[c].pop_front();
+      string              s = wr_src[c].pop_front();
       if (s == "ctq") begin
-        int unsigned er;
-        logic [31:0] ev;
-        string       why;
+        int unsigned        er;
+        logic        [31:0] ev;
+        string              why;
         loads_applied++;
         if (!ctq.word(c - 1, er, ev, why)) begin
           error($sformatf("context %0d: register loader wrote reg %0d = %08h: %s", c, r, v, why));
           continue;
         end
         if (er != r || ev != v) begin
-          error($sformatf("context %0d: register loader wrote reg %0d = %08h, %s reg %0d = %08h",
-                          c, r, v, "the context gives", er, ev));
+          error($sformatf(
+                "context %0d: register loader wrote reg %0d = %08h, %s reg %0d = %08h",
+                c,
+                r,
+                v,
+                "the context gives",
+                er,
+                ev
+                ));
         end
         r = er;
         v = ev;
@@ -202,8 +218,8 @@ class tb_top_retire_sb;
       if (r >= 1 && r < 32) m.x[r] = v;
       else if (r == 32) m.pc = v & ~32'h1;
       else if (abs_csr(r) != 12'h000) m.csr_write(abs_csr(r), v);
-      idscp_dv_report::debug("retire", $sformatf("context %0d: %s writes reg %0d = %08h", c, s,
-                                                  r, v));
+      idscp_dv_report::debug("retire", $sformatf("context %0d: %s writes reg %0d = %08h", c, s, r, v
+                             ));
     end
   endfunction
 
@@ -213,9 +229,40 @@ class tb_top_retire_sb;
     foreach (trig_armed[c][t]) begin
       if (!trig_armed[c][t]) continue;
       if (trig_kind[c][t][0] && dut.tval == dut.pc && trig_addr[c][t] == dut.pc) return 1'b1;
-      if ((trig_kind[c][t][1] || trig_kind[c][t][2]) && trig_addr[c][t] == dut.tval) return 1'b1;
+      if ((trig_kind[c][t][1] || trig_kind[c][t][2]) && trig_addr[c][t][31:2] == dut.tval[31:2]) begin
+        return 1'b1;
+      end
     end
     return 1'b0;
+  endfunction
+
+  // Access size in bytes of a load or store record (AMOs and SC are words).
+  static function int unsigned access_bytes(logic [31:0] insn);
+    if (insn[1:0] != 2'b11 || insn[6:0] == 7'b0101111) return 4;
+    return 32'(1) << insn[13:12];
+  endfunction
+
+  // A record of compute hart c - 1, as the model executed it, that an armed exception trigger
+  // should have turned into a breakpoint exception (the first instruction after a resume
+  // excepted); returns the reason, or "".
+  function string trig_missed(int unsigned c, idscp_pkg::idscp_trace_t exp, bit skipped);
+    if (c == 0 || skipped || exp.trap) return "";
+    foreach (trig_armed[c][t]) begin
+      int unsigned n;
+      if (!trig_armed[c][t]) continue;
+      if (trig_kind[c][t][0] && trig_addr[c][t] == exp.pc) begin
+        return $sformatf("execute trigger %0d at %08h", t, exp.pc);
+      end
+      if (!exp.mem_valid) continue;
+      n = access_bytes(exp.insn);
+      if (!((trig_kind[c][t][1] && (!exp.mem_we || exp.insn[6:0] == 7'b0101111)) ||
+            (trig_kind[c][t][2] && exp.mem_we)))
+        continue;
+      if (trig_addr[c][t] >= exp.mem_addr && trig_addr[c][t] < exp.mem_addr + n) begin
+        return $sformatf("data trigger %0d at %08h", t, trig_addr[c][t]);
+      end
+    end
+    return "";
   endfunction
 
   // One retirement record of context c, sampled at the edge `cycle`.
@@ -234,8 +281,14 @@ class tb_top_retire_sb;
       m.reset(hrc.take_release_pc(c - 1));
       m.counters_from(release_cyc[c]);
       if (release_dut[c] != m.pc) begin
-        error($sformatf("cycle %0d context %0d: the hart run controller released it at %08h, %s %08h",
-                        cycle, c, release_dut[c], "its registers as written give", m.pc));
+        error($sformatf(
+              "cycle %0d context %0d: the hart run controller released it at %08h, %s %08h",
+              cycle,
+              c,
+              release_dut[c],
+              "its registers as written give",
+              m.pc
+              ));
       end
     end
     apply_writes(c);
@@ -247,10 +300,27 @@ class tb_top_retire_sb;
       lines       = m.irq_lines;
       m.irq_lines = recent;
       if (!m.interrupt(dut.cause, exp)) begin
-        error($sformatf("cycle %0d context %0d pc %08h: interrupt cause %08h not enabled %s",
-                        cycle, c, dut.pc, dut.cause, "and pending"));
+        error($sformatf(
+              "cycle %0d context %0d pc %08h: interrupt cause %08h not enabled %s",
+              cycle,
+              c,
+              dut.pc,
+              dut.cause,
+              "and pending"
+              ));
       end
       m.irq_lines = lines;
+    end else if (dut_faults && dut.trap && m.pc == dut.pc &&
+                 (dut.cause == 32'd1 || dut.cause == 32'd5 || dut.cause == 32'd7)) begin
+      exp       = '0;
+      exp.valid = 1'b1;
+      exp.pc    = m.pc;
+      exp.insn  = dut.insn;
+      m.take_trap(exp, dut.cause, dut.tval);
+      m.resv_valid = 1'b0;
+      m.record_done(1'b0);
+      dut_faults_taken++;
+      flagged++;
     end else if (trig_match(c, dut) && m.pc == dut.pc) begin
       // The trigger's breakpoint exception (tval the pc or the data address).
       exp       = '0;
@@ -262,27 +332,50 @@ class tb_top_retire_sb;
       m.record_done(1'b0);
       flagged++;
     end else begin
+      string missed;
       m.step(dut, exp);
       if (m.from_dut) flagged++;
+      missed = trig_missed(c, exp, m.trig_skip_now);
+      if (missed != "") begin
+        error($sformatf(
+              "cycle %0d context %0d pc %08h: no breakpoint exception of the armed %s",
+              cycle,
+              c,
+              dut.pc,
+              missed
+              ));
+      end
     end
     if (!idscp_model_pkg::idscp_model_retire::compare(dut, exp, why)) begin
-      error($sformatf("cycle %0d context %0d pc %08h insn %08h (dut/model):%s", cycle, c, dut.pc,
-                      dut.insn, why));
+      error(
+          $sformatf(
+          "cycle %0d context %0d pc %08h insn %08h (dut/model):%s", cycle, c, dut.pc, dut.insn, why
+          ));
       if (mismatches <= MaxReported) begin
-        $display("[retire]   dut   %s", idscp_model_pkg::idscp_model_retire::line(
-                 m.core_name, m.hartid, dut));
-        $display("[retire]   model %s", idscp_model_pkg::idscp_model_retire::line(
-                 m.core_name, m.hartid, exp));
+        $display("[retire]   dut   %s", idscp_model_pkg::idscp_model_retire::line(m.core_name,
+                                                                                  m.hartid, dut));
+        $display("[retire]   model %s", idscp_model_pkg::idscp_model_retire::line(m.core_name,
+                                                                                  m.hartid, exp));
       end
     end
   endfunction
 
   function string summary();
     string s;
-    s = $sformatf("%0d records compared (%0d interrupts, %0d values from the DUT, %0d releases, %s)",
-                  records, interrupts, flagged, resets, $sformatf("%0d loader writes",
-                                                                  loads_applied));
-    for (int unsigned c = 0; c <= num_harts; c++) s = {s, $sformatf(" ctx%0d=%0d", c, ctx_records[c])};
+    s = $sformatf(
+        "%0d records compared (%0d interrupts, %0d values from the DUT, %0d releases, %s)",
+        records,
+        interrupts,
+        flagged,
+        resets,
+        $sformatf(
+            "%0d loader writes, %0d access faults taken from the DUT",
+            loads_applied,
+            dut_faults_taken
+        )
+    );
+    for (int unsigned c = 0; c <= num_harts; c++)
+    s = {s, $sformatf(" ctx%0d=%0d", c, ctx_records[c])};
     return s;
   endfunction
 

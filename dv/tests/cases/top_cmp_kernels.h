@@ -10,7 +10,9 @@
  *           by xorshift32 (seed TOP_K2_SEED) over a TOP_K2_WORDS-word array it fills;
  *   hart 3  bitwise CRC32 (no table) over TOP_K3_LEN bytes, byte i = (i * 29 + 77) & 0xff.
  * top_kernel_step() runs one unit of the kernel and returns 1 when it is done, so that a
- * program can count progress between units.
+ * program can count progress between units; top_kernel_run() runs the whole kernel a number of
+ * times (each run from its initialisation) and returns the result, inverted when two runs
+ * disagree so that it cannot match.
  */
 #ifndef TOP_CMP_KERNELS_H
 #define TOP_CMP_KERNELS_H
@@ -107,6 +109,22 @@ static uint32_t top_kernel_result(const struct top_kernel *k) {
     case 2:  return k->a ^ k->b;
     default: return ~k->a;
   }
+}
+
+static uint32_t __attribute__((noinline)) top_kernel_run(uint32_t hart, uint32_t runs) {
+  struct top_kernel k;
+  uint32_t          first = 0;
+  uint32_t          diff = 0;
+  for (uint32_t r = 0; r < runs; r++) {
+    uint32_t v;
+    top_kernel_init(&k, hart);
+    while (!top_kernel_step(&k)) {
+    }
+    v = top_kernel_result(&k);
+    if (r == 0) first = v;
+    diff |= v ^ first;
+  }
+  return diff != 0 ? ~first : first;
 }
 
 #endif

@@ -1,7 +1,8 @@
 /* top_dbg, control-core part: releases every compute hart (top_dbg_cmp.c), then runs the known
  * code of top_dbg_lib.h itself for the testbench's debugger, checks its own breakpoint
- * exceptions, then waits for compute hart 0's DBG_OK and every other hart's CRC32, which must
- * match Python's zlib (top_expected.py) although the debugger halted and stepped them, and
+ * exceptions, then waits for compute hart 0's DBG_OK and every other hart's kernel result
+ * (top_cmp_kernels.h), which must match top_expected.py although the debugger halted and
+ * stepped them, and
  * for the debugger's end word (DBG_DONE_ADDR, written by system bus access).
  */
 #pragma GCC optimize("Os")
@@ -10,7 +11,7 @@
 #include "top_dbg_lib.h"
 
 static const uint32_t expected_crc[4] = {
-  TOP_CRC_EXPECTED_0, TOP_CRC_EXPECTED_1, TOP_CRC_EXPECTED_2, TOP_CRC_EXPECTED_3
+  TOP_KERNEL_EXPECTED_0, TOP_KERNEL_EXPECTED_1, TOP_KERNEL_EXPECTED_2, TOP_KERNEL_EXPECTED_3
 };
 
 static volatile struct dbg_traps traps;

@@ -8,7 +8,8 @@
  * which must arrive in the order the interrupt controller page specifies (highest priority
  * first, lowest index on a tie), acknowledges (TOP_IRQ_ACK) and completes them. The expected
  * logs and the PENDING state after each round are computed here from the programmed values.
- * The compute harts run CRC32 meanwhile; their results are checked against Python's zlib.
+ * The compute harts run their own kernels (top_cmp_kernels.h) meanwhile; their results are
+ * checked against top_expected.py.
  * Then the timer (MTIMECMP) and software (MSIP) interrupts of the control core and of compute
  * hart 0, and one interrupt to each of compute hart 0 and the control core for the testbench's
  * latency figures (TOP_IRQ_BENCH_ARM).
@@ -30,7 +31,7 @@
 #define ERR_CAUSE   25  /* a handler saw an unexpected mcause */
 
 static const uint32_t expected_crc[4] = {
-  TOP_CRC_EXPECTED_0, TOP_CRC_EXPECTED_1, TOP_CRC_EXPECTED_2, TOP_CRC_EXPECTED_3
+  TOP_KERNEL_EXPECTED_0, TOP_KERNEL_EXPECTED_1, TOP_KERNEL_EXPECTED_2, TOP_KERNEL_EXPECTED_3
 };
 
 static uint32_t        rng = 0x1D5C1A71u;
@@ -261,7 +262,7 @@ int main(void) {
   irq_enable(ctrl_handler);
   logs[4].ready = 1;
   /* Release the harts; the rounds start once every hart has enabled its interrupts, while
-   * they run CRC32. */
+   * they run their kernels. */
   rc = top_set_windows();
   if (rc != 0) return rc;
   rc = top_write_args(&s, s.nharts, TOP_CRC_LEN);

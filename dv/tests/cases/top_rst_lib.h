@@ -148,6 +148,9 @@ static void rst_build_ctx(uint32_t h, uint32_t pc) {
 /* Starts a register-load hand-over of rst_ctx from the private DTCM window to the harts of
  * <mask> (CONFIG: COUNT 32, BCAST, LOAD, SRC). */
 static void rst_ctx_start(uint32_t mask) {
+  /* rst_ctx is ordinary memory: without this barrier the compiler may move its last stores
+   * past the CONFIG write, and the source reader may read a word before it is written. */
+  __asm__ volatile("" ::: "memory");
   ctq_wr(IDSCP_CTQ_SRC_ADDR_OFFSET, (uint32_t)rst_ctx);
   ctq_wr(IDSCP_CTQ_CONFIG_OFFSET,
          mask | (RST_CTX_WORDS << IDSCP_CTQ_CONFIG_COUNT_SHIFT) | IDSCP_CTQ_CONFIG_BCAST_MASK |
