@@ -38,22 +38,22 @@ class tb_top_dbg_shadow;
   int unsigned            sb_wr_bytes;
   bit                     sb_inc;
   bit                     sb_cmd_pending;
-  logic            [31:0] trig_addr [8][4];
-  logic            [31:0] trig_ctrl [8][4];
+  logic            [31:0] trig_addr      [8][4];
+  logic            [31:0] trig_ctrl      [8][4];
   longint unsigned        abs_writes;
   longint unsigned        sb_writes;
 
   function new(tb_top_retire_sb sb_i);
-    sb          = sb_i;
-    abs_data    = '0;
-    abs_pending = 1'b0;
-    sb_addr     = '0;
-    sb_data     = '0;
-    sb_pending  = 1'b0;
-    sb_inc      = 1'b0;
+    sb             = sb_i;
+    abs_data       = '0;
+    abs_pending    = 1'b0;
+    sb_addr        = '0;
+    sb_data        = '0;
+    sb_pending     = 1'b0;
+    sb_inc         = 1'b0;
     sb_cmd_pending = 1'b0;
-    abs_writes  = 0;
-    sb_writes   = 0;
+    abs_writes     = 0;
+    sb_writes      = 0;
     foreach (trig_addr[c, t]) begin
       trig_addr[c][t] = '0;
       trig_ctrl[c][t] = '0;
@@ -80,17 +80,19 @@ class tb_top_dbg_shadow;
       end
       if (a == OffResume) begin
         for (int unsigned c = 0; c <= sb.num_harts; c++) begin
-          if (t.wdata[c]) sb.hart_of(c).trig_skip = 1'b1;
+          idscp_model_pkg::idscp_model_hart m;
+          m = sb.hart_of(c);
+          if (t.wdata[c]) m.trig_skip = 1'b1;
         end
       end
       if (a == OffSbAddr) sb_addr = t.wdata;
       if (a == OffSbData) sb_data = t.wdata;
       if (a == OffSbCmd) begin
-        sb_pending  = t.wdata[4];
-        sb_wr_addr  = sb_addr;
-        sb_wr_data  = sb_data;
-        sb_wr_bytes = 32'(1) << t.wdata[1:0];
-        sb_inc      = t.wdata[8];
+        sb_pending     = t.wdata[4];
+        sb_wr_addr     = sb_addr;
+        sb_wr_data     = sb_data;
+        sb_wr_bytes    = 32'(1) << t.wdata[1:0];
+        sb_inc         = t.wdata[8];
         sb_cmd_pending = 1'b1;
       end
       if (a >= OffTrigFirst && a < OffTrigFirst + 12'h100) begin
@@ -112,8 +114,9 @@ class tb_top_dbg_shadow;
         // A successful access with INC moves the address.
         if (sb_cmd_pending && sb_inc && !t.rdata[1]) sb_addr = sb_addr + 32'(sb_wr_bytes);
         sb_cmd_pending = 1'b0;
-        if (sb_pending && !t.rdata[1] &&
-            sb.cpx.mem.region(sb_wr_addr) == idscp_pkg::RegionMem) begin
+        if (sb_pending && !t.rdata[1] && sb.cpx.mem.region(
+                sb_wr_addr
+            ) == idscp_pkg::RegionMem) begin
           sb.cpx.mem.write(sb_wr_addr, sb_wr_bytes, sb_wr_data);
           sb_writes++;
         end

@@ -99,7 +99,8 @@ always @(posedge clk_core) begin
       rsb_boot_pc_q[h] = u_dut.hart_ctrl[h].boot_pc;
       if (u_dut.ctx_dbg_req[h].reg_req && u_dut.ctx_dbg_req[h].reg_we &&
           u_dut.ctx_dbg_rsp[h].reg_ack) begin
-        rsb.loader_write(h, 32'(u_dut.ctx_dbg_req[h].reg_addr), u_dut.ctx_dbg_req[h].reg_wdata);
+        rsb.loader_write(h, 32'(u_dut.ctx_dbg_req[h].reg_addr), u_dut.ctx_dbg_req[h].reg_wdata,
+                         longint'(rsb_cycle));
       end
     end
     if (ctrl_tr.valid) begin
@@ -107,7 +108,7 @@ always @(posedge clk_core) begin
       if (is_store(ctrl_tr)) begin
         rsb_hrc.ctrl_store(ctrl_tr.mem_addr, ctrl_tr.mem_wdata, tb_top_trace::store_bytes(
                            ctrl_tr.insn));
-        rsb_ctq.ctrl_store(ctrl_tr.mem_addr, ctrl_tr.mem_wdata, rsb.cpx.mem);
+        rsb_ctq.ctrl_store(ctrl_tr.mem_addr, ctrl_tr.mem_wdata, rsb.cpx.mem, longint'(rsb_cycle));
       end
     end
     if (cmp_tr.valid) rsb.check(1 + int'(cmp_hart), cmp_tr, longint'(rsb_cycle));

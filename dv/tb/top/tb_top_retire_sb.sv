@@ -62,6 +62,7 @@ class tb_top_retire_sb;
   int unsigned wr_reg[][$];
   logic [31:0] wr_val[][$];
   string wr_src[][$];
+  longint wr_cyc[][$];
   logic [31:0] trig_addr[][4];
   logic [2:0] trig_kind[][4];  // exec, load, store
   bit trig_armed[][4];
@@ -91,6 +92,7 @@ class tb_top_retire_sb;
     wr_reg           = new[num_harts + 1];
     wr_val           = new[num_harts + 1];
     wr_src           = new[num_harts + 1];
+    wr_cyc           = new[num_harts + 1];
     trig_addr        = new[num_harts + 1];
     trig_kind        = new[num_harts + 1];
     trig_armed       = new[num_harts + 1];
@@ -139,6 +141,7 @@ class tb_top_retire_sb;
     wr_reg[1+h].delete();
     wr_val[1+h].delete();
     wr_src[1+h].delete();
+    wr_cyc[1+h].delete();
   endfunction
 
   // The reset line of compute hart h fell after the edge `cycle`.
@@ -152,16 +155,19 @@ class tb_top_retire_sb;
     release_dut[1+h] = pc;
   endfunction
 
-  function void reg_write(int unsigned c, int unsigned regno, logic [31:0] value, string src);
+  function void reg_write(int unsigned c, int unsigned regno, logic [31:0] value, string src,
+                          longint cycle = 0);
     wr_reg[c].push_back(regno);
     wr_val[c].push_back(value);
     wr_src[c].push_back(src);
+    wr_cyc[c].push_back(cycle);
   endfunction
 
   // The register loader of hart h wrote dut_val to register dut_reg (at the write's
   // acknowledge); resolved against the queue's shadow when it is applied.
-  function void loader_write(int unsigned h, int unsigned dut_reg, logic [31:0] dut_val);
-    reg_write(1 + h, dut_reg, dut_val, "ctq");
+  function void loader_write(int unsigned h, int unsigned dut_reg, logic [31:0] dut_val,
+                             longint cycle);
+    reg_write(1 + h, dut_reg, dut_val, "ctq", cycle);
   endfunction
 
   function void trig_set(int unsigned c, int unsigned t, logic [31:0] addr, logic [2:0] kind,
@@ -189,30 +195,23 @@ class tb_top_retire_sb;
   function void apply_writes(int unsigned c);
     idscp_model_pkg::idscp_model_hart m = hart_of(c);
     while (wr_reg[c].size() != 0) begin
-      int unsigned        r = wr_reg[c].pop_front();
-      logic        [31:0] v = wr_val[c].pop_front();
-      string              s = wr_src[c].pop_front();
+      int unsigned r = wr_reg[c].pop_front();
+      logic [31:0] v = wr_val[c].pop_front();
+      string s = wr_src[c].pop_front();
+      longint t = wr_cyc[c].pop_front();
       if (s == "ctq") begin
-        int unsigned        er;
-        logic        [31:0] ev;
-        string              why;
+        logic [31:0] ev;
+        string why;
         loads_applied++;
-        if (!ctq.word(c - 1, er, ev, why)) begin
+        if (!ctq.word(c - 1, r, t, ev, why)) begin
           error($sformatf("context %0d: register loader wrote reg %0d = %08h: %s", c, r, v, why));
           continue;
         end
-        if (er != r || ev != v) begin
+        if (ev != v) begin
           error($sformatf(
-                "context %0d: register loader wrote reg %0d = %08h, %s reg %0d = %08h",
-                c,
-                r,
-                v,
-                "the context gives",
-                er,
-                ev
+                "context %0d: register loader wrote reg %0d = %08h, the context: %08h", c, r, v, ev
                 ));
         end
-        r = er;
         v = ev;
       end
       if (r >= 1 && r < 32) m.x[r] = v;
