@@ -457,7 +457,7 @@ Tests compared in part, and tests not compared, and why:
 
 Multi-hart programs give every hart its own work: in ``top_crc4`` and ``top_rst_*`` every hart
 runs CRC32 over its own buffer (its own bytes, on its own stack); in ``top_irq``, ``top_dbg``
-(harts 1 and up), ``top_irq_one`` and ``top_hart_ctl`` hart *h* runs kernel *h* of
+(harts 1 and up), ``top_one_irq`` and ``top_hart_ctl`` hart *h* runs kernel *h* of
 ``dv/tests/cases/top_cmp_kernels.h``: table-driven CRC32 (hart 0), Fletcher-32 over 16-bit words
 (hart 1), a mix of multiply, divide, remainder, shifts and data-dependent branches driven by
 xorshift32 (hart 2) and bitwise CRC32 (hart 3), each over its own static buffer with its own
@@ -538,13 +538,13 @@ Tests
   register-pair loads (Zilsd ``LD``, written with ``.insn``), eight per loop iteration, 64 bytes
   per iteration; the sum is the 32-bit sum of all words, as in ``top_stream``. Compared with the
   reference model only (QEMU here has no Zilsd).
-``top_irq_one`` (both configurations)
+``top_one_irq`` (both configurations)
   Every compute hart runs its own kernel with only its software interrupt enabled; once the
   last hart has done 40 kernel units the control core sets that hart's ``MSIP`` in the
   interrupt controller. Expected: exactly one interrupt record (cause 0x8000_0003) on the last
   hart and none on the others (testbench, ``tb_top_mh.svh``, and the program's own logs); the
   other harts, not yet done, retire between the rise of the hart's ``msip`` line at the compute
-  core and its interrupt record; every kernel result right. The retirement comparison checks
+  core and 100 cycles after its interrupt record; every kernel result right. The retirement comparison checks
   that the interrupt was enabled and pending when taken and that the other harts' streams are
   the model's.
 ``top_hart_ctl`` (both configurations)

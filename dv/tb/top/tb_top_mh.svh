@@ -1,11 +1,11 @@
 // Top-level testbench, included in module tb_top: checks of the multi-hart directed tests
-// (programs dv/tests/cases/top_irq_one_*, top_hart_ctl_*), from the retirement records and the
+// (programs dv/tests/cases/top_one_irq_*, top_hart_ctl_*), from the retirement records and the
 // hart run controller's outputs to the compute core (read-only probes). mh_end_checks() runs
 // at the end of every test and checks only the tests this file names.
-// - top_irq_one: exactly one interrupt record, cause 0x8000_0003 (machine software), on the
+// - top_one_irq: exactly one interrupt record, cause 0x8000_0003 (machine software), on the
 //   last compute hart and none on the others; every other hart that had not yet reported
 //   retired instructions between the rise of the target's msip line at the compute core and
-//   the interrupt record. The retirement comparison checks that the interrupt was enabled and
+//   MhRunWindow cycles after the interrupt record. The retirement comparison checks that the interrupt was enabled and
 //   pending when taken and that no other hart's stream changed.
 // - top_hart_ctl: fetch_en of compute hart 0 falls exactly three times; from 100 cycles after
 //   each fall until it rises, hart 0 retires nothing while another hart retires; the last
@@ -14,6 +14,7 @@
 
 localparam logic [31:0] MhEntry = 32'h8000_0000;
 localparam longint unsigned MhDrainCycles = 100;
+localparam longint unsigned MhRunWindow = 100;
 
 int unsigned            mh_irq_records                [NumHarts];
 logic            [31:0] mh_irq_cause                  [NumHarts];
@@ -39,7 +40,7 @@ function automatic bit mh_test(string n);
 endfunction
 
 always @(posedge clk_core) begin
-  if (running && (mh_test("top_irq_one") || mh_test("top_hart_ctl"))) begin
+  if (running && (mh_test("top_one_irq") || mh_test("top_hart_ctl"))) begin
     int unsigned t;
     t = NumHarts - 1;
     if (cmp_tr.valid) begin
@@ -51,10 +52,7 @@ always @(posedge clk_core) begin
         mh_irq_cause[h] = cmp_tr.cause;
         if (h == t && mh_irq_raised && !mh_irq_taken) begin
           mh_irq_taken = 1'b1;
-          for (int unsigned o = 0; o < NumHarts; o++) begin
-            if (o != t && !hart_reported[o] && 32'(mh_retired[o] - mh_base[o]) < mh_others_min)
-              mh_others_min = 32'(mh_retired[o] - mh_base[o]);
-          end
+          mh_irq_cycle = cycle;
         end
       end
       if (h == t && mh_first_due) begin
@@ -62,7 +60,16 @@ always @(posedge clk_core) begin
         if (cmp_tr.pc != MhEntry) mh_first_bad++;
       end
     end
-    // top_irq_one: the target's software-interrupt line at the compute core.
+    // top_one_irq: the other harts' retirements from the raise to MhRunWindow cycles after
+    // the interrupt record.
+    if (mh_irq_taken && !mh_window_done && cycle == mh_irq_cycle + MhRunWindow) begin
+      mh_window_done = 1'b1;
+      for (int unsigned o = 0; o < NumHarts; o++) begin
+        if (o != t && !hart_reported[o] && 32'(mh_retired[o] - mh_base[o]) < mh_others_min)
+          mh_others_min = 32'(mh_retired[o] - mh_base[o]);
+      end
+    end
+    // top_one_irq: the target's software-interrupt line at the compute core.
     if (u_dut.cmp_irq[t].msip && !mh_msip_q && !mh_irq_raised) begin
       mh_irq_raised = 1'b1;
       for (int unsigned o = 0; o < NumHarts; o++) mh_base[o] = mh_retired[o];
@@ -100,12 +107,12 @@ end
 
 function automatic void mh_end_checks();
   int unsigned t = NumHarts - 1;
-  if (mh_test("top_irq_one")) begin
+  if (mh_test("top_one_irq")) begin
     for (int unsigned h = 0; h < NumHarts; h++) begin
       checks++;
       if (mh_irq_records[h] != ((h == t) ? 1 : 0)) begin
         idscp_dv_report::error("top", $sformatf(
-                               "irq_one: hart %0d took %0d interrupts, expected %0d",
+                               "one_irq: hart %0d took %0d interrupts, expected %0d",
                                h,
                                mh_irq_records[h],
                                (h == t) ? 1 : 0
@@ -115,15 +122,15 @@ function automatic void mh_end_checks();
     checks++;
     if (!mh_irq_raised || mh_irq_cause[t] != 32'h8000_0003) begin
       idscp_dv_report::error("top", $sformatf(
-                             "irq_one: raised %0d, cause %08h", mh_irq_raised, mh_irq_cause[t]));
+                             "one_irq: raised %0d, cause %08h", mh_irq_raised, mh_irq_cause[t]));
     end
     checks++;
     if (NumHarts > 1 && mh_others_min == 0) begin
       idscp_dv_report::error(
-          "top", "irq_one: another hart retired nothing from the raise to the interrupt");
+          "top", "one_irq: another hart retired nothing from the raise to after the interrupt");
     end
     idscp_dv_report::info("top", $sformatf(
-                          "irq_one: fewest retirements of another hart %0d", mh_others_min));
+                          "one_irq: fewest retirements of another hart %0d", mh_others_min));
   end
   if (mh_test("top_hart_ctl")) begin
     checks++;

@@ -45,7 +45,7 @@ function automatic void retire_setup(idscp_hex_image tcm_img, idscp_hex_image me
   rsb_on = !$test$plusargs("no_retire_cmp");
 `endif
   // Error-injection tests: the access faults of injected errors come from the DUT.
-  rsb.dut_faults = test_name.len() >= 8 && test_name.substr(0, 7) == "top_err";
+  rsb.dut_faults = test_name.len() >= 7 && test_name.substr(0, 6) == "top_err";
   rsb.load_image(tcm_img);
   rsb.load_image(mem_img);
   rsb.cpx.mem.add_volatile(MboxBase, MboxBase + RsbMboxBytes - 1);

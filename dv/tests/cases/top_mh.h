@@ -1,4 +1,4 @@
-/* Idaho-SCP whole-complex programs of the multi-hart directed tests (top_irq_one,
+/* Idaho-SCP whole-complex programs of the multi-hart directed tests (top_one_irq,
  * top_hart_ctl): the per-hart log shared by the control-core part, the compute part and the
  * testbench (dv/tb/top/tb_top_mh.svh), on top of top_common.h.
  *
@@ -13,7 +13,7 @@
 #include "top_common.h"
 
 #define MH_LOG_OFF      0x100u
-#define MH_IRQ_AT       40u   /* top_irq_one: units of the target hart before the raise */
+#define MH_IRQ_AT       40u   /* top_one_irq: units of the target hart before the raise */
 #define MH_TOGGLE_AT    20u   /* top_hart_ctl: units of the paused hart before the pauses */
 #define MH_RESET_AT     30u   /* top_hart_ctl: units of the reset hart before its reset */
 #define MH_FENCEI_HART  1u    /* top_hart_ctl: the hart that rewrites code and runs it */

@@ -1,4 +1,4 @@
-/* top_irq_one, control-core part: every compute hart runs its own kernel (top_irq_one_cmp.c);
+/* top_one_irq, control-core part: every compute hart runs its own kernel (top_one_irq_cmp.c);
  * once the last hart has done MH_IRQ_AT kernel units, the control core raises that hart's
  * software interrupt (the interrupt controller's MSIP of context 1 + hart) while the others
  * run. Checks: every kernel result against top_expected.py, exactly one software interrupt on
@@ -20,7 +20,7 @@ int main(void) {
   uint32_t       t;
   uint32_t       i;
   int            rc;
-  con_puts("top_irq_one: control core running\n");
+  con_puts("top_one_irq: control core running\n");
   /* Logs and start counts are cleared before any hart is released. */
   rc = top_probe(&s);
   if (rc != 0) return rc;
@@ -58,6 +58,6 @@ int main(void) {
     if (r != expected[h]) return MH_ERR_RESULT;
     if (lg->msi != (h == t ? 1u : 0u) || lg->other != 0) return MH_ERR_IRQ;
   }
-  con_puts("top_irq_one: pass\n");
+  con_puts("top_one_irq: pass\n");
   return 0;
 }

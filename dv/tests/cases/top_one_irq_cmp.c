@@ -1,4 +1,4 @@
-/* top_irq_one, compute part: every released hart enables only its software interrupt
+/* top_one_irq, compute part: every released hart enables only its software interrupt
  * (handler: clear the hart's own MSIP in the interrupt controller, wait until mip shows it
  * low, count it), then runs its own kernel (top_cmp_kernels.h), counting units in its log,
  * writes the result and the done word to its mailbox and waits in WFI.
