@@ -21,6 +21,8 @@ logic            [31:0] mh_irq_cause                  [NumHarts];
 bit                     mh_msip_q = 1'b0;
 bit                     mh_irq_raised = 1'b0;
 bit                     mh_irq_taken = 1'b0;
+longint unsigned        mh_irq_cycle = 0;
+bit                     mh_window_done = 1'b0;
 longint unsigned        mh_base                       [NumHarts];
 longint unsigned        mh_retired                    [NumHarts];
 int unsigned            mh_others_min = 32'hFFFF_FFFF;
