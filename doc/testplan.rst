@@ -442,8 +442,9 @@ never from a compute hart's internal state:
     ``top_dbg`` writes by system bus access while the control core polls them.
 
   Everything else is predicted, including the argument block (written by the control core
-  before it releases a hart) and every memory-window word, whose never-written bytes the model
-  takes from the memory agent's background pattern where a test reads them (``top_stream*``).
+  before it releases a hart) and every memory-window word; the streaming regions (``0x8010_0000``
+  + *h* * 68 KB, 64 KB each), which no image writes, hold the memory agent's background
+  pattern in the model's memory as in the agent's.
 
 Tests compared in part, and tests not compared, and why:
 
@@ -452,7 +453,11 @@ Tests compared in part, and tests not compared, and why:
   tests inject check-bit errors through the error management unit's injection registers and
   poison AXI4 beats from the testbench, and the model holds neither check bits nor the
   testbench's poison. Which access faults occur is checked by the tests' own records and
-  counts (`Error tests (tests_errors.list)`_), not by the comparison.
+  counts (`Error tests (tests_errors.list)`_), not by the comparison. Likewise the control
+  core's mip bit 16 counts as possibly high when the DUT reads it high or takes its interrupt:
+  the core's own voter-threshold interrupt shares the bit, and the model takes the voter count
+  (``mtmrerr``) from the DUT. The words the testbench writes through the AXI4 subordinate for
+  the program (``err_sub_write``) are written into the model's memory once answered OKAY.
 * ``top_seu_*`` (``dv/tb/seu``): not compared, see above.
 
 Multi-hart programs give every hart its own work: in ``top_crc4`` and ``top_rst_*`` every hart

@@ -406,10 +406,10 @@ module tb_top #(
   // Feature tests: each file adds its probes, stimulus and checks for the tests it names, and
   // defines a <feature>_end_checks() function that the end of the test sequence calls.
   // ------------------------------------------------------------------------------------------
+  `include "tb_top_retire.svh"
   `include "tb_top_restart.svh"
   `include "tb_top_errors.svh"
   `include "tb_top_irq_dbg.svh"
-  `include "tb_top_retire.svh"
   `include "tb_top_mh.svh"
   // The upset injection forces design registers, which slows every simulation several times:
   // only the SEU testbench (dv/tb/seu) compiles it.

@@ -40,6 +40,9 @@ task automatic err_sub_write(logic [31:0] addr, logic [31:0] data);
   expected  = addr[0] ? 2'b10 : 2'b00;
   kind      = addr[0] ? "locked window" : "open";
   sub_agent.write_word(64'(word_addr), 64'(data), 8'h0F, resp);
+  // The retirement comparison's model memory takes the testbench's own write once it is
+  // answered OKAY, before the reply word that the program waits for.
+  if (resp == 2'b00 && rsb != null) rsb.cpx.mem.write(word_addr, 4, data);
   err_sub_writes++;
   checks++;
   if (resp != expected) begin

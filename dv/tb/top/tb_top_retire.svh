@@ -50,14 +50,13 @@ function automatic void retire_setup(idscp_hex_image tcm_img, idscp_hex_image me
   rsb.load_image(mem_img);
   rsb.cpx.mem.add_volatile(MboxBase, MboxBase + RsbMboxBytes - 1);
   rsb.cpx.mem.add_volatile(RsbDbgWordsLo, RsbDbgWordsHi);
-  // The streaming loads read memory-window words that no image writes: the memory agent
-  // answers them from its background pattern, which the model's memory gets as well.
-  if (test_name.len() >= 10 && test_name.substr(0, 9) == "top_stream") begin
-    for (int unsigned h = 0; h < NumHarts; h++) begin
-      logic [31:0] base = StreamBase + 32'(h * StreamStride);
-      for (int unsigned b = 0; b < StreamBytes; b++) begin
-        rsb.cpx.mem.image[base+b] = mem_agent.mem.read_byte(soc_addr(base + b));
-      end
+  // The streaming loads (top_stream*, and the restart programs' streaming option) read
+  // memory-window words that no image writes: the memory agent answers them from its
+  // background pattern, which the model's memory gets as well.
+  for (int unsigned h = 0; h < NumHarts; h++) begin
+    logic [31:0] base = StreamBase + 32'(h * StreamStride);
+    for (int unsigned b = 0; b < StreamBytes; b++) begin
+      rsb.cpx.mem.image[base+b] = mem_agent.mem.read_byte(soc_addr(base + b));
     end
   end
   for (int unsigned h = 0; h < NumHarts; h++) rsb_boot_pc_q[h] = '0;

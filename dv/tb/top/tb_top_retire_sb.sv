@@ -29,7 +29,10 @@
 // * irq_sample(): the interrupt lines of every context in this cycle.
 // With dut_faults set (the error-injection tests, whose injected check-bit errors and poisoned
 // AXI4 beats the model does not hold), an access-fault trap of the DUT (cause 1, 5 or 7) at
-// the model's pc is entered as the DUT reports it and counted as a DUT value.
+// the model's pc is entered as the DUT reports it and counted as a DUT value; and the control
+// core's firmware-first line (mip bit 16) counts as possibly high when the DUT reads it high or
+// takes its interrupt, since the core's own voter-threshold interrupt (mtmrerr against
+// mtmrthr, a count the model takes from the DUT) shares that bit.
 // Loads from the volatile ranges (idscp_model_mem::add_volatile, set by the testbench from the
 // test plan, section "Top-level retirement comparison") take their value from the DUT's
 // record, as the peripheral region and the device window do.
@@ -271,6 +274,7 @@ class tb_top_retire_sb;
     idscp_pkg::idscp_irq_t            lines;
     idscp_pkg::idscp_irq_t            recent;
     string                            why;
+    bit                               ferr_dut;
     m = hart_of(c);
     records++;
     ctx_records[c]++;
@@ -292,10 +296,16 @@ class tb_top_retire_sb;
     end
     apply_writes(c);
     m.now_cycle = cycle;
+    ferr_dut = dut_faults && c == 0 &&
+        ((dut.trap && dut.cause == 32'h8000_0010) ||
+         (!dut.trap && dut.insn[6:0] == 7'b1110011 && dut.insn[14:12] != 3'b000 &&
+          dut.insn[31:20] == 12'h344 && dut.rd_we && dut.rd_wdata[16]));
+    if (ferr_dut) m.irq_win_hi.ferr = 1'b1;
     if (dut.trap && dut.cause[31]) begin
       interrupts++;
       recent = '0;
       foreach (irq_hist[c][i]) recent = recent | irq_hist[c][i];
+      if (ferr_dut) recent.ferr = 1'b1;
       lines       = m.irq_lines;
       m.irq_lines = recent;
       if (!m.interrupt(dut.cause, exp)) begin
