@@ -460,6 +460,17 @@ Tests compared in part, and tests not compared, and why:
   the program (``err_sub_write``) are written into the model's memory once answered OKAY.
 * ``top_seu_*`` (``dv/tb/seu``): not compared, see above.
 
+What ran (2026-12-19, on a shared machine): ``IDSCP_NPROC=2 python3 dv/run_tests.py --tb top
+--jobs 2``, all 55 lines passed with the comparison on: 8,340,574 records compared in all, of
+which 588,776 took a value from the DUT (device, register and volatile loads, identification
+CSRs, the error tests' 21 access faults), 165 hart releases followed, 779 register-loader
+writes checked against their contexts; the QEMU comparisons of ``top_demo`` and ``top_crc4``
+passed in both configurations (34,375 records a hart). ``python3 dv/run_tests.py --tb seu``:
+all six lines passed. While it was being brought up, the comparison found a race in the
+restart programs (the compiler moved the last stores of the context past the queue's
+``CONFIG`` write, so that the source reader could read a word before it was written; fixed
+with a compiler barrier in ``top_rst_lib.h``), which the programs' own checks had not seen.
+
 Multi-hart programs give every hart its own work: in ``top_crc4`` and ``top_rst_*`` every hart
 runs CRC32 over its own buffer (its own bytes, on its own stack); in ``top_irq``, ``top_dbg``
 (harts 1 and up), ``top_one_irq`` and ``top_hart_ctl`` hart *h* runs kernel *h* of

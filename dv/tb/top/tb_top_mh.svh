@@ -5,8 +5,8 @@
 // - top_one_irq: exactly one interrupt record, cause 0x8000_0003 (machine software), on the
 //   last compute hart and none on the others; every other hart that had not yet reported
 //   retired instructions between the rise of the target's msip line at the compute core and
-//   MhRunWindow cycles after the interrupt record. The retirement comparison checks that the interrupt was enabled and
-//   pending when taken and that no other hart's stream changed.
+//   MhRunWindow cycles after the interrupt record. The retirement comparison checks that the
+//   interrupt was enabled and pending when taken and that no other hart's stream changed.
 // - top_hart_ctl: fetch_en of compute hart 0 falls exactly three times; from 100 cycles after
 //   each fall until it rises, hart 0 retires nothing while another hart retires; the last
 //   hart is released from reset exactly twice (the start and the reset by HART_CTRL.RST), and

@@ -231,7 +231,8 @@ class tb_top_retire_sb;
     foreach (trig_armed[c][t]) begin
       if (!trig_armed[c][t]) continue;
       if (trig_kind[c][t][0] && dut.tval == dut.pc && trig_addr[c][t] == dut.pc) return 1'b1;
-      if ((trig_kind[c][t][1] || trig_kind[c][t][2]) && trig_addr[c][t][31:2] == dut.tval[31:2]) begin
+      if ((trig_kind[c][t][1] || trig_kind[c][t][2]) &&
+          trig_addr[c][t][31:2] == dut.tval[31:2]) begin
         return 1'b1;
       end
     end
