@@ -40,9 +40,17 @@ Features not yet built
 * Register-pair loads and stores (the Zilsd extension) on the compute harts: not built in the
   compute pipeline (the reference model, the compute-core testbench's load-store model and the
   tests above have them); the streaming target below needs them.
-* The top-level testbench checks each hart's results, not its retirements: no per-hart
-  comparison with the reference model at the top level (the core testbenches have it), so the
-  random debug halts of ``top_dbg`` are checked by final results and each step's effect only.
+* Top-level retirement comparison (test plan, "Top-level retirement comparison"): in the
+  error-injection tests (``top_err_*``) the access faults of injected errors are taken from the
+  DUT, not predicted (the model holds no check bits); compute-hart trigger exceptions are
+  followed by the scoreboard, not by the compute-hart model (which has no trigger registers);
+  abstract writes of CSRs past mtval (register 41), and of dcsr, are not
+  applied to the model; the context queue's shadow does not model a ``CONFIG`` write ignored
+  while ``BUSY``; the SEU testbench does not compare retirements.
+* QEMU comparison at the top level: only the compute harts' CRC32 work of ``top_demo`` and
+  ``top_crc4`` (one QEMU run per hart); the control core's streams and the other top-level
+  programs (restart, interrupt, debug, error and multi-hart directed tests, whose harts depend
+  on the control core's registers and timing) are compared with the reference model only.
 * Predictor arrays: no parity, so ``ErrSrcBtb`` is never raised and the predictor's injection
   register (``INJ_CTRL`` index 13) completes with no effect (a corrupted entry only costs a
   mispredict).

@@ -512,10 +512,10 @@ The top-level testbench (``dv/tb/top``, module ``tb_top``) runs whole-complex pr
 restart, context hand-over, watchdog recovery; probes and checks in ``tb_top_restart.svh``)
 and ``tests_errors.list`` (error injection, logging, scrubber, subordinate lock, poison;
 ``tb_top_errors.svh``). Each feature file adds its probes, stimulus and checks for the tests
-it names and an end-check function that the end of every test calls. ``tb_top_irq_dbg.svh``,
-for the interrupt and debug tests, holds only an empty end check, and there is no
-``tests_irq_dbg.list``: the interrupt and debug tests at the top level are not in the
-repository.
+it names and an end-check function that the end of every test calls: ``tb_top_irq_dbg.svh``
+for the interrupt and debug tests of ``tests_irq_dbg.list``, ``tb_top_mh.svh`` for the
+multi-hart directed tests, and ``tb_top_retire.svh``, the retirement comparison of every test
+(`Top-level retirement comparison`_).
 
 Testbench
 ~~~~~~~~~
@@ -538,10 +538,11 @@ Testbench
 * Read-only hierarchical probes of ``u_ctrl.trace_o`` and ``u_cmp.trace_o`` /
   ``trace_hart_o`` (testbench only) write ``trace.log`` in the format of `Trace format`_ and
   drive the console, the end of test, the benchmark markers and the mailbox checks below.
-* APB agent (``idscp_apb_agent``) on the APB4 debug port. Its only use: a control-core store
-  of a hart index *h* to ``RST_DBG_HALT`` (``0x4000_0040``, ``tb_top_restart.svh``) makes it
-  write the debug module's HALT register with the bit of that compute hart (*h* + 1). The
-  testbench devices of the feature files have distinct addresses.
+* APB agent (``idscp_apb_agent``) on the APB4 debug port: the debugger of ``top_dbg``, and a
+  control-core store of a hart index *h* to ``RST_DBG_HALT`` (``0x4000_0040``,
+  ``tb_top_restart.svh``) makes it write the debug module's HALT register with the bit of that
+  compute hart (*h* + 1). Its monitor feeds the retirement comparison. The testbench devices
+  of the feature files have distinct addresses.
 * Interrupt agent (``idscp_irq_agent``) on the 64 interrupt sources, with two testbench
   devices in the device window that any core may store to: ``TOP_IRQ_RAISE``
   (``0x4000_0010``; bits 5:0 source, bit 7 edge, bits 23:8 delay in cycles) makes the agent
@@ -550,6 +551,103 @@ Testbench
   figures. No program in the repository stores to these devices yet.
 * Cycle watchdog (``+max_cycles``, default 3,000,000 core cycles). The verdict is one line
   ``TEST PASSED`` or ``TEST FAILED: <reason>``.
+
+Top-level retirement comparison
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every retirement record of the control core and of every compute hart is compared, in every
+top-level test, with the reference model (``idscp_model_complex``, section `Reference model`_)
+by the scoreboard ``tb_top_retire_sb`` (``dv/tb/top/tb_top_retire.svh``). The model's memory
+holds the same images as the DUT (the boot-loaded TCM part and the preloaded memory-window
+part, at hart addresses). For each record the context's model is stepped (an interrupt record
+is checked as enabled and pending on the context's interrupt lines of the last four cycles and
+then entered) and the two records are compared with ``idscp_model_retire::compare`` (pc, trap,
+cause and tval, instruction, register write, memory access and store data). The model
+predicts ``mcycle``, ``minstret`` and ``mip`` as in the core testbenches. A mismatch fails the
+test; the end of every test prints the records compared per context. The SEU testbench
+(``dv/tb/seu``) compiles the comparison out: an upset may change a compute hart's stream,
+which its campaign counts as an outcome.
+
+What the instruction set alone does not predict comes from the specification's sources of it,
+never from a compute hart's internal state:
+
+* **Hart reset, restart and release** (the hart run controller page, "Restart sequence"). The
+  shadow ``tb_top_hrc_shadow`` keeps ``HART_BOOT_PC``, ``HART_RESTART_PC`` and the ``RESTART``
+  writes from the control core's own store records to the controller's block. The cycle of a
+  reset and of a release is the controller's reset line to the compute core (``rst_req`` of
+  ``hart_ctrl_o``, a unit boundary). A hart's first record after a release starts a new stream:
+  its model is reset to ``HART_RESTART_PC`` after a restart sequence or ``HART_BOOT_PC`` after a
+  release by ``HART_CTRL.RST``, with its counters from the release cycle; the ``boot_pc`` the
+  controller presented in the hart's last reset cycle must equal that pc.
+* **Register-load hand-over** (the context transfer queue page, "Register loader"). The shadow
+  ``tb_top_ctq_shadow`` takes each ``CONFIG`` write with LOAD from the control core's records:
+  destination harts, ``COUNT``, and the words, read from the model's memory at ``SRC_ADDR``
+  (SRC) or taken from the control core's ``DATA`` pushes. Each acknowledged write of a loader
+  on its channel to the debug module (``ctx_dbg_req`` with ``reg_we``) must be the next word of
+  the context to the next register (word *i* to x(*i* + 1), the last word to the pc); the
+  context's value is applied to the model before the hart's next record.
+* **Interrupts**: the interrupt inputs of the two cores (``ctrl_irq``, ``cmp_irq``) are the
+  lines of the model's interrupt-window check.
+* **Debug** (the debug module page). Halts and single steps change no commit stream. From the
+  APB agent's monitor, ``tb_top_dbg_shadow`` applies abstract register writes (GPRs, the resume
+  pc, the CSRs 34 to 41) once the debugger's ``ABS_STATUS`` read shows them done without error,
+  gives the control-core model its trigger registers, arms the breakpoint-exception triggers of
+  the compute harts (the compute-hart model has no trigger registers: the scoreboard enters a
+  breakpoint trap at an armed trigger's address as the trigger's exception, and an instruction
+  that an armed trigger matches but that retired without the trap is a mismatch),
+  suppresses triggers on the first instruction after a ``RESUME``, and writes system bus writes
+  into the memory window into the model's memory.
+* **Volatile ranges**, the only loads whose value is taken from the DUT's record (the record is
+  counted as a DUT value), because another agent writes these words while the reading hart runs:
+
+  - the peripheral region ``0x0200_0000``-``0x0200_FFFF`` and the device window
+    ``0x4000_0000``-``0x7FFF_FFFF`` (device and register reads, as in every testbench);
+  - the shared DTCM block, 512 bytes from the first byte past the control core's private
+    window (``0x0010_8000``-``0x0010_81FF`` in server-main, ``0x0010_0400``-``0x0010_05FF`` in
+    bringup-min): mailboxes, start counts, restart, interrupt and error logs and the words the
+    testbench's error devices reply with, written by the control core, the compute harts and
+    the testbench;
+  - ``0x8004_0400``-``0x8004_05FF`` in the memory window: the words the debugger of
+    ``top_dbg`` writes by system bus access while the control core polls them.
+
+  Everything else is predicted, including the argument block (written by the control core
+  before it releases a hart) and every memory-window word; the streaming regions (``0x8010_0000``
+  + *h* * 68 KB, 64 KB each), which no image writes, hold the memory agent's background
+  pattern in the model's memory as in the agent's.
+
+Tests compared in part, and tests not compared, and why:
+
+* ``top_err_*``: compared, but an access-fault trap (cause 1, 5 or 7) of the DUT at the
+  model's pc is entered in the model as the DUT reports it (counted as a DUT value): these
+  tests inject check-bit errors through the error management unit's injection registers and
+  poison AXI4 beats from the testbench, and the model holds neither check bits nor the
+  testbench's poison. Which access faults occur is checked by the tests' own records and
+  counts (`Error tests (tests_errors.list)`_), not by the comparison. Likewise the control
+  core's mip bit 16 counts as possibly high when the DUT reads it high or takes its interrupt:
+  the core's own voter-threshold interrupt shares the bit, and the model takes the voter count
+  (``mtmrerr``) from the DUT. The words the testbench writes through the AXI4 subordinate for
+  the program (``err_sub_write``) are written into the model's memory once answered OKAY.
+* ``top_seu_*`` (``dv/tb/seu``): not compared, see above.
+
+What ran (2026-12-19, on a shared machine): ``IDSCP_NPROC=2 python3 dv/run_tests.py --tb top
+--jobs 2``, all 55 lines passed with the comparison on: 8,340,574 records compared in all, of
+which 588,776 took a value from the DUT (device, register and volatile loads, identification
+CSRs, the error tests' 21 access faults), 165 hart releases followed, 779 register-loader
+writes checked against their contexts; the QEMU comparisons of ``top_demo`` and ``top_crc4``
+passed in both configurations (34,375 records a hart). ``python3 dv/run_tests.py --tb seu``:
+all six lines passed. While it was being brought up, the comparison found a race in the
+restart programs (the compiler moved the last stores of the context past the queue's
+``CONFIG`` write, so that the source reader could read a word before it was written; fixed
+with a compiler barrier in ``top_rst_lib.h``), which the programs' own checks had not seen.
+
+Multi-hart programs give every hart its own work: in ``top_crc4`` and ``top_rst_*`` every hart
+runs CRC32 over its own buffer (its own bytes, on its own stack); in ``top_irq``, ``top_dbg``
+(harts 1 and up), ``top_one_irq`` and ``top_hart_ctl`` hart *h* runs kernel *h* of
+``dv/tests/cases/top_cmp_kernels.h``: table-driven CRC32 (hart 0), Fletcher-32 over 16-bit words
+(hart 1), a mix of multiply, divide, remainder, shifts and data-dependent branches driven by
+xorshift32 (hart 2) and bitwise CRC32 (hart 3), each over its own static buffer with its own
+seed; the expected results come from ``top_expected.py`` (Python, from the header's
+description).
 
 Conventions (``dv/tests/cases/top_common.h``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -606,6 +704,13 @@ Tests
 ``top_crc4`` (both configurations)
   As ``top_demo`` with every hart of the configuration released; hart *h* uses byte *i* =
   (7 *i* + 3 + *h*) mod 256, and each result is checked against ``TOP_CRC_EXPECTED_<h>``.
+  ``top_demo`` and ``top_crc4`` are also compared with QEMU, every compute hart on its own
+  (``dv/scripts/qemu_compare.py``): the CRC32 work of a hart (``crc_run`` of
+  ``top_cmp_crc.h``, on a stack place fixed per hart) sits at the same addresses in the compute
+  image and in the variant ``top_<name>_q<k>_cmp`` with the hart fixed to *k*, which QEMU runs
+  alone; the hart's records from ``crc_run`` to ``crc_done`` must equal QEMU's, and the variant
+  must pass in QEMU (its result equal to ``TOP_CRC_EXPECTED_<k>``). The control core's stream
+  is not compared with QEMU: it polls mailboxes and registers whose timing QEMU does not have.
 ``top_stream`` (both configurations)
   Every hart sums the 32-bit words of its own 64 KB region from ``0x8010_0000 + h * 68 KB``
   (four times the server-main data cache; 4 KB apart beyond their size so that harts
@@ -618,6 +723,25 @@ Tests
   register-pair loads (Zilsd ``LD``, written with ``.insn``), eight per loop iteration, 64 bytes
   per iteration; the sum is the 32-bit sum of all words, as in ``top_stream``. Compared with the
   reference model only (QEMU here has no Zilsd).
+``top_one_irq`` (both configurations)
+  Every compute hart runs its own kernel with only its software interrupt enabled; once the
+  last hart has done 40 kernel units the control core sets that hart's ``MSIP`` in the
+  interrupt controller. Expected: exactly one interrupt record (cause 0x8000_0003) on the last
+  hart and none on the others (testbench, ``tb_top_mh.svh``, and the program's own logs); the
+  other harts, not yet done, retire between the rise of the hart's ``msip`` line at the compute
+  core and 100 cycles after its interrupt record; every kernel result right. The retirement comparison checks
+  that the interrupt was enabled and pending when taken and that the other harts' streams are
+  the model's.
+``top_hart_ctl`` (both configurations)
+  Hart control during a run, through ``HART_CTRL``, while every hart runs its own kernel:
+  ``FETCH_EN`` of hart 0 cleared and set three times (the program checks that hart 0's progress
+  does not move while paused; the testbench that ``fetch_en`` falls three times, that hart 0
+  retires nothing from 100 cycles after each fall until the rise, and that another hart
+  retires meanwhile); the last hart reset with ``RST`` and released (start count 2; the
+  testbench requires exactly two releases, each followed by a first record at ``0x8000_0000``);
+  hart 1 rewrites a two-instruction function in the memory window three times, executes
+  ``FENCE.I`` and calls it, which must return the value just written (the model fetches from
+  its own memory, so the comparison checks the new code too). Every kernel result right.
 ``top_bench_ipc1``, ``top_bench_ipc4``, ``top_stream_bench``, ``top_stream_ld_bench`` (server-main, ``+bench``)
   ``top_demo``, ``top_crc4``, ``top_stream`` and ``top_stream_ld`` at 20-cycle AXI4 latency
   without back-pressure, with the benchmark lines below. A wrong result fails these tests; a
@@ -776,11 +900,21 @@ except the benchmark.
 Interrupt and debug tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Not in the repository: ``tb_top_irq_dbg.svh`` has no probes or checks and there is no
-``tests_irq_dbg.list``. At the top level, nothing tests the interrupt controller's sources,
-claim and complete, timer or software interrupts, or the debug module's resume, step,
-abstract access, system bus access and triggers through the APB port; the only debug-module
-access is the HALT write of ``top_rst_bad``.
+``tests_irq_dbg.list``, probes and checks in ``tb_top_irq_dbg.svh``; the programs' own checks
+are described in their headers (``top_irq_ctrl.c``, ``top_dbg_ctrl.c``).
+
+``top_irq`` (both configurations; ``top_irq_bench`` in server-main with ``+bench``)
+  Every source with a random priority, trigger and context, raised in rounds through
+  ``TOP_IRQ_RAISE`` and claimed in the specified order; the timer and software interrupts of
+  the control core and compute hart 0; the latency figures. The compute harts run their
+  kernels (``top_cmp_kernels.h``) meanwhile, taking interrupts in them.
+``top_dbg`` (both configurations)
+  The testbench as the debugger: random halts, steps and resumes of the control core and the
+  compute harts 1 and up while they run (their kernels), a directed sequence on compute hart 0
+  and on the control core (halt in a known loop, abstract reads and writes of registers and
+  the pc, steps, the three kinds of trigger), system bus access and refused inputs. Every
+  context's retirements are compared with the model through all of it, with the abstract
+  writes applied (`Top-level retirement comparison`_).
 
 Benchmarks
 ~~~~~~~~~~

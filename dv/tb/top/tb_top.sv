@@ -5,7 +5,8 @@
 // The test ends when the control core stores to tohost (0x0010_0000, sw/link/ctrl.ld): code 0
 // passes. Both cores' retirement records (read-only hierarchical probes of u_ctrl.trace_o and
 // u_cmp.trace_o / trace_hart_o) go to trace.log, drive the console (TOP_CONSOLE), the
-// benchmark markers and the checks of the compute harts' mailbox stores.
+// benchmark markers and the checks of the compute harts' mailbox stores, and are compared with
+// the reference model (tb_top_retire.svh; +no_retire_cmp turns the comparison off).
 // Plusargs: +hex_ctrl=<control image> (or +hex=), +hex_cmp=<compute image>, paths relative to
 // the repository root; +axi_lat=<cycles> (default 3, 20 with +bench); +axi_bp=<ready percent>
 // (default 80, 100 with +bench: no back-pressure); +mem_win_base=<hex SoC address> (default
@@ -405,9 +406,11 @@ module tb_top #(
   // Feature tests: each file adds its probes, stimulus and checks for the tests it names, and
   // defines a <feature>_end_checks() function that the end of the test sequence calls.
   // ------------------------------------------------------------------------------------------
+  `include "tb_top_retire.svh"
   `include "tb_top_restart.svh"
   `include "tb_top_errors.svh"
   `include "tb_top_irq_dbg.svh"
+  `include "tb_top_mh.svh"
   // The upset injection forces design registers, which slows every simulation several times:
   // only the SEU testbench (dv/tb/seu) compiles it.
 `ifdef TB_TOP_SEU
@@ -537,6 +540,7 @@ module tb_top #(
     idscp_dv_report::info(
         "top", $sformatf(
         "TCM image %0d bytes, memory image %0d bytes", tcm_img.size(), mem_img.size()));
+    retire_setup(tcm_img, mem_img);
 
     mem_agent.start();
     sub_agent.start();
@@ -578,6 +582,8 @@ module tb_top #(
     restart_end_checks();
     errors_end_checks();
     irq_dbg_end_checks();
+    retire_end_checks();
+    mh_end_checks();
     seu_end_checks();
     if (bench_on) bench.report();
     for (int i = 0; i < 4000 && mem_agent.driver.outstanding() != 0; i++) @(posedge clk_core);
