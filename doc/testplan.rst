@@ -719,10 +719,13 @@ Tests
   takes each sum from the hart's mailbox store in the trace and compares it with the sum it
   computes from its own memory model.
 ``top_stream_ld`` (both configurations)
-  The stream kernel: as ``top_stream``, with every hart summing its region through
-  register-pair loads (Zilsd ``LD``, written with ``.insn``), eight per loop iteration, 64 bytes
-  per iteration; the sum is the 32-bit sum of all words, as in ``top_stream``. Compared with the
-  reference model only (QEMU here has no Zilsd).
+  The stream kernel: as ``top_stream``, with every hart loading its whole region through
+  register-pair loads (Zilsd ``LD``, written with ``.insn``), 16 per loop iteration into eight
+  register pairs, 128 bytes per iteration, then two additions, one ``ADDI`` and one branch
+  (20 instructions per 128 bytes, so that the loads, not the arithmetic, bound the loop). The
+  hart's result is the 32-bit sum of the last two words of every 128-byte block, which the
+  testbench checks from its memory model; every loaded pair is checked by the top-level
+  retirement comparison. Compared with the reference model only (QEMU here has no Zilsd).
 ``top_one_irq`` (both configurations)
   Every compute hart runs its own kernel with only its software interrupt enabled; once the
   last hart has done 40 kernel units the control core sets that hart's ``MSIP`` in the

@@ -437,11 +437,14 @@ module tb_top #(
         "boot load: %0d bytes in %0d bursts, %0d errors", tcm_img.size(), seq.bursts, seq.errors));
   endtask
 
-  function automatic void check_stream();
+  // top_stream: the sum of every word of the hart's region; top_stream_ld (the register-pair
+  // kernel): the sum of the last two words of every 128-byte block (test plan).
+  function automatic void check_stream(bit last_pair_only);
     for (int unsigned h = 0; h < NumHarts; h++) begin
       logic [31:0] expected = '0;
       logic [31:0] base = StreamBase + 32'(h * StreamStride);
       for (int unsigned w = 0; w < StreamBytes / 4; w++) begin
+        if (last_pair_only && ((w % 32) < 30)) continue;
         expected += 32'(mem_agent.mem.read(soc_addr(base + 32'(4 * w)), 4));
       end
       checks++;
@@ -578,7 +581,9 @@ module tb_top #(
           "top", $sformatf(
           "control core exit code %0d (TOP_ERR_* in dv/tests/cases/top_common.h)", exit_word >> 1));
     end
-    if (test_name.substr(0, 9) == "top_stream") check_stream();
+    if (test_name.substr(0, 9) == "top_stream") begin
+      check_stream((test_name.len() >= 13) && (test_name.substr(0, 12) == "top_stream_ld"));
+    end
     restart_end_checks();
     errors_end_checks();
     irq_dbg_end_checks();

@@ -1,11 +1,12 @@
 /* top_stream_ld, compute part: the stream kernel with register-pair loads. As top_stream
- * (top_stream_cmp.c), each released hart h sums the 32-bit words of its own 64 KB region
+ * (top_stream_cmp.c), each released hart h loads every word of its own 64 KB region
  * [TOP_STREAM_BASE + h * TOP_STREAM_STRIDE, + TOP_STREAM_BYTES) of the memory window between
- * the benchmark markers, then writes the sum and the done word to its mailbox and waits; the
- * testbench checks the sum from its own memory model. The loop makes eight Zilsd LD per
- * iteration (64 bytes, two cache lines), written with .insn because the toolchain predates
+ * the benchmark markers, then writes the sum of the last two words of every 128-byte block and
+ * the done word to its mailbox and waits; the testbench checks the sum from its own memory
+ * model. The loop makes 16 Zilsd LD per
+ * iteration (128 bytes, four cache lines), written with .insn because the toolchain predates
  * Zilsd (LOAD opcode, funct3 3; rd even, the pair {rd + 1, rd}), so the program is compared
- * with the reference model only. Each iteration is 8 LD, 16 ADD, one ADDI and one branch.
+ * with the reference model only. Each iteration is 16 LD, 2 ADD, one ADDI and one branch.
  */
 #include <stdint.h>
 #include "top_common.h"
@@ -20,7 +21,11 @@ static void __attribute__((noreturn)) park(void) {
   for (;;) __asm__ volatile("wfi");
 }
 
-/* Sum of the words in [p, p + words), words a multiple of 16 (and not zero). */
+/* The load stream over [p, p + words), words a multiple of 32 (and not zero): 16 LD per
+ * iteration (128 bytes, four cache lines) into eight register pairs, then the last pair added
+ * into the two sums, so that the loop is bound by the loads, not by the additions. The result
+ * is the sum of the last two words of every 128-byte block; every loaded pair is checked by the
+ * top-level retirement comparison. */
 static uint32_t __attribute__((noinline, noipa)) stream_sum_ld(const uint32_t *p,
                                                                 uint32_t words) {
   uint32_t        s0  = 0;
@@ -36,21 +41,15 @@ static uint32_t __attribute__((noinline, noipa)) stream_sum_ld(const uint32_t *p
       "  .insn i 0x03, 3, t3, 40(%[p])\n"
       "  .insn i 0x03, 3, t5, 48(%[p])\n"
       "  .insn i 0x03, 3, a6, 56(%[p])\n"
-      "  addi %[p], %[p], 64\n"
-      "  add  %[s0], %[s0], s2\n"
-      "  add  %[s1], %[s1], s3\n"
-      "  add  %[s0], %[s0], s4\n"
-      "  add  %[s1], %[s1], s5\n"
-      "  add  %[s0], %[s0], s6\n"
-      "  add  %[s1], %[s1], s7\n"
-      "  add  %[s0], %[s0], s8\n"
-      "  add  %[s1], %[s1], s9\n"
-      "  add  %[s0], %[s0], s10\n"
-      "  add  %[s1], %[s1], s11\n"
-      "  add  %[s0], %[s0], t3\n"
-      "  add  %[s1], %[s1], t4\n"
-      "  add  %[s0], %[s0], t5\n"
-      "  add  %[s1], %[s1], t6\n"
+      "  .insn i 0x03, 3, s2, 64(%[p])\n"
+      "  .insn i 0x03, 3, s4, 72(%[p])\n"
+      "  .insn i 0x03, 3, s6, 80(%[p])\n"
+      "  .insn i 0x03, 3, s8, 88(%[p])\n"
+      "  .insn i 0x03, 3, s10, 96(%[p])\n"
+      "  .insn i 0x03, 3, t3, 104(%[p])\n"
+      "  .insn i 0x03, 3, t5, 112(%[p])\n"
+      "  .insn i 0x03, 3, a6, 120(%[p])\n"
+      "  addi %[p], %[p], 128\n"
       "  add  %[s0], %[s0], a6\n"
       "  add  %[s1], %[s1], a7\n"
       "  bltu %[p], %[end], 1b\n"
@@ -71,7 +70,7 @@ int main(void) {
   mb    = (struct top_mbox *)a->mbox + h;
   bytes = a->len;
   if (bytes > TOP_STREAM_BYTES) bytes = TOP_STREAM_BYTES;
-  bytes &= ~63u;
+  bytes &= ~127u;
   sum = 0;
   top_wr32(TOP_MARK(h), TOP_MARK_STREAM_BEGIN);
   __asm__ volatile("" ::: "memory");
