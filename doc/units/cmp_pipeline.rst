@@ -2,7 +2,8 @@ Compute pipeline and compute core
 =================================
 
 The compute core (``idscp_cmp_core``) holds ``Cfg.NumHarts`` (1 to 4) fine-grained
-multithreaded RV32IMAC harts with Zicsr, FENCE and FENCE.I, machine and user modes. It is the
+multithreaded RV32IMAC harts with Zicsr, FENCE and FENCE.I, Zilsd (register-pair loads and
+stores), machine and user modes. It is the
 fast, array-protected core of the full/partial heterogeneous protection scheme of *A RISC-V
 Fault-Tolerant Soft-Processor Based on Full/Partial Heterogeneous Dual-Core Protection*
 (section III.C, "HP-core"). The paper's fast core interleaves hardware threads in an in-order
@@ -11,10 +12,13 @@ scoreboard and forwarding so that a hart running alone also issues back to back.
 
 ``idscp_cmp_core`` instantiates the front end (``idscp_cmp_frontend``, :doc:`cmp_frontend`)
 and the pipeline (``idscp_cmp_pipeline``), which this page describes, and has no logic of its
-own but one decode: a hart's fetch is in flight while the instruction cache's response of the
-cycle is the hart's (the front end has one fetch in flight at most, answered one cycle after
-acceptance), which ``hart_status.quiesced`` excludes. The hart reset, boot pc and fetch enable
-of the hart control go straight to the front end.
+own but one decode and one register per hart: a hart's fetch is in flight while the
+instruction cache's response of the cycle is the hart's (the front end has one fetch in flight
+at most, answered one cycle after acceptance), which ``hart_status.quiesced`` excludes; and
+each hart's ``rst_req`` is registered at the core boundary (the flop is set by ``rst_ni``), so
+the hart reset reaches every stage kill, register file, CSR and the front end from a flop, one
+cycle after the hart run controller changes it. The boot pc and fetch enable of the hart
+control go straight to the front end.
 
 Files
 -----
@@ -23,9 +27,11 @@ Files
 file                           contents
 =============================  ===============================================================
 idscp_cmp_pipe_pkg.sv          decoded instruction, exception record, stage registers, CSRs
-idscp_cmp_decode.sv            RV32IMA + Zicsr + Zifencei decoder (one per hart, in IS)
+idscp_cmp_decode.sv            RV32IMA + Zicsr + Zifencei + Zilsd decoder (one per hart, in IS)
 idscp_cmp_issue.sv             IS: head decode, scoreboard, round-robin issue select
-idscp_cmp_regfile.sv           per-hart register file, 31 x (32 + parity), valid bits
+idscp_cmp_rf_bank.sv           one register-file bank: 16 x (32 + parity), two read ports, one
+                               write port, valid bits kept twice
+idscp_cmp_regfile.sv           per-hart register file: the even and the odd bank
 idscp_cmp_rr.sv                RR: forwarding and EX operand formation
 idscp_cmp_alu.sv               ALU and branch comparator
 idscp_cmp_ex.sv                EX: branch resolution, redirect 0, branch update, alignment
@@ -38,8 +44,12 @@ idscp_cmp_wb.sv                WB: commit, trap, replay decision, redirect 1, tr
 idscp_cmp_trig.sv              trigger matching (execute in RR, load and store in EX) and the
                                registered hit pulses
 idscp_cmp_rf_inj.sv            one hart's register-file error injection
-idscp_cmp_pipeline.sv          stage registers, kills, divider ownership, wiring
-idscp_cmp_core.sv              front end + pipeline
+idscp_cmp_harts.sv             per-hart register file, injection, CSRs and run state, the
+                               register-file write select and the RR hart's read select
+idscp_cmp_div_own.sv           divider ownership, start, kill and result write slot
+idscp_cmp_perr_event.sv        register parity error events
+idscp_cmp_pipeline.sv          stage registers, kills, load-store request, redirect 1, wiring
+idscp_cmp_core.sv              front end + pipeline, the registered hart reset
 =============================  ===============================================================
 
 Pipeline
@@ -57,8 +67,9 @@ IS     the fetch buffer heads (``fe_insn_t``, from the front end's registers): d
        head in parallel, scoreboard and structural checks, round-robin pick of one ready hart,
        pop (``fe_pop_o``), fetch-fault, illegal-instruction and EBREAK exceptions
 RR     ``rr_q`` (hart, pc, instruction as fetched, prediction, decode, exception): register read
-       of the hart's register file, word-parity check, forwarding, operand A/B, store data,
-       pc + 2/4 and pc + imm, into ``ex_q``
+       of the hart's register file (rs1, rs2 and, for SD, rs2 + 1), word-parity check,
+       forwarding, operand A/B, store data (both words of SD), pc + 2/4 and pc + imm, into
+       ``ex_q``
 EX     ``ex_q`` (operands, targets, parity flag): ALU, branch resolution, mispredict redirect
        (``redirect_o[0]``) and RR flush, branch update (``bp_update_o``), address generation
        and alignment check, multiplier stage 1, divider start, into ``mem_q``
@@ -78,12 +89,16 @@ Not yet confirmed by synthesis; the figures are estimates of the longest logic.
 * IS: head decode (about 0.6 ns) in parallel per hart, source compare against the RR and EX
   destination registers (0.3 ns), ready term, round-robin arbiter over at most four requests
   (0.4 ns), 4:1 select of the decoded head (0.3 ns) into ``rr_q``: about 1.8 ns. The RR valid
-  bit also depends on the EX mispredict of the same cycle (see EX).
-* RR: 31:1 register-read multiplexer plus the hart select (0.7 ns) and the forwarding
-  multiplexer (0.3 ns) into ``ex_q``. The longest path of the stage starts in EX: the EX
-  operand registers, the ALU add or shift (1.1 to 1.3 ns), the result select (0.2 ns) and the
-  forwarding multiplexer (0.3 ns): about 2.0 ns. Parity (33-input XOR, 0.4 ns) and the two pc
-  adders run in parallel.
+  bit also depends on the EX mispredict of the same cycle (see EX). The response-flush yield
+  (see "Issue select") is a mask formed from registers and the early ready terms, beside the
+  mispredict, so it adds one AND gate in front of the arbiter.
+* RR: 16:1 register-read multiplexer of a bank, the 2:1 bank select and the hart select
+  (0.7 ns) and the forwarding multiplexer (0.3 ns) into ``ex_q``. The longest path of the stage
+  starts in EX: the EX operand registers, the ALU add or shift (1.1 to 1.3 ns), the result
+  select (0.2 ns) and one 2:1 multiplexer per operand: the MEM, WB and register-file choice
+  and the operand A/B select are made without the EX result, which enters last (its select
+  is decode and the destination compare, early), about 1.8 ns. Parity (33-input XOR, 0.4 ns)
+  and the two pc adders run in parallel.
 * EX: branch compare (1.1 ns) into the mispredict decision (0.3 ns), then ``redirect_o[0]``,
   the RR kill and the issue kill: about 1.6 ns here, and the front end registers the redirect.
   The mispredict also removes its hart from the issue arbiter of the same cycle (arbiter
@@ -115,8 +130,10 @@ Not yet confirmed by synthesis; the figures are estimates of the longest logic.
 * WB: load-store response (its ``replay`` and ``fault``) into the flush, ``redirect_o[1]``, the
   stage-valid registers of RR, EX and MEM, the divider kill and ``bp_update_o.valid``, the CSR
   read multiplexer and read-modify-write into the CSR registers (1.2 ns), the trap vector add
-  (1.1 ns, from registers), the destination value into the register-file write with parity
-  generation (0.6 ns) and into the RR forwarding multiplexer.
+  (1.1 ns, from registers), the destination value (both words of an LD) into the register-file
+  write with parity generation (0.6 ns) and into the RR forwarding multiplexer. The commit
+  decision reaches the retirement counter only as a one-bit register (``minstret`` counts one
+  cycle late, see "Privileged architecture"), so the 64-bit increment starts at flops.
 
 Issue select
 ~~~~~~~~~~~~
@@ -127,9 +144,10 @@ halting (debug), not waiting for its own division, not flushed in this cycle by 
 in EX or by a WB decision known from registers (trap, interrupt, MRET, WFI, CSR write, parity
 stop: the early WB flush), the divider does not reserve the slot, and the head has no hazard:
 
-* scoreboard: a used source register of the head is the destination of an instruction of the
-  same hart in RR or EX whose result comes late: load, LR, SC, AMO, multiply, CSR read. Every
-  other result is forwarded in time; a late result is forwarded from WB.
+* scoreboard: a used source register of the head (rs1, rs2, and rs2 + 1 of an SD) is the
+  destination of an instruction of the same hart in RR or EX whose result comes late: load
+  (both registers of an LD), LR, SC, AMO, multiply, CSR read. Every other result is forwarded
+  in time; a late result is forwarded from WB.
 * structural: the head is a division and the divider is owned by any hart, or another hart
   has the divider's claim turn. A second round-robin arbiter over the harts whose head is a
   division with no other reason to wait names the hart that may claim the divider next; each
@@ -137,17 +155,23 @@ stop: the early WB flush), the divider does not reserve the slot, and the head h
   the last owner claims the divider again, and waits for at most ``NumHarts`` - 1 other
   divisions (about 40 cycles each). An assertion bounds that wait to 64 x ``NumHarts``
   cycles.
-* memory ordering: the head is a load-store operation and the RR instruction (issued in the
-  previous cycle) is a load-store operation of the same hart. A replay or fault found in WB
-  therefore never meets a younger request of that hart in MEM, so no request is ever sent
-  past a possible flush and no path runs from ``lsu_rsp_i`` to ``lsu_req_valid_o``.
+There is no ordering rule between memory operations: two of one hart issue back to back (see
+"Back-to-back memory operations of one hart").
 
 ``idscp_arb_rr`` picks one ready hart; a hart that is alone issues back to back. A hart
 flushed by a mispredict or an early WB flush does not compete, so the slot goes to another
 hart. A flush that only the load-store response decides (replay, access fault, FENCE.I
-completion) is kept off the arbiter's path: an instruction issued in that cycle (or in a cycle
-of a hart reset) is dropped; the pop is still made, and the front end drops its buffer for the
-redirect anyway.
+completion) is kept off the arbiter's path; instead, a hart whose WB instruction sent a
+load-store request (``wb_valid_q``, ``wb_q.lsu_sent`` and ``wb_q.hart``, all registers) may be
+flushed by that response in this cycle, so it yields the slot whenever another hart is ready
+by the terms known early (every term above but the EX mispredict). The yield mask is formed
+beside the mispredict from registers and those terms, so the arbiter's input gains one AND
+gate. A hart alone, or with no other hart ready, still issues; if the response then flushes
+it, the instruction issued in that cycle is dropped (as in a cycle of a hart reset): the pop
+is still made, and the front end drops its buffer for the redirect anyway. An assertion
+checks that a hart whose WB instruction sent a request is popped only when no other hart is
+ready by the early terms. When the other ready hart is itself removed by a mispredict in the
+same cycle, nothing issues in that cycle.
 
 Forwarding and result latency
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -155,7 +179,12 @@ Forwarding and result latency
 Forwarding happens at the end of RR into the EX operand registers, from the youngest older
 instruction of the same hart that writes the register: EX (ALU or link result), MEM (its
 registered ALU or link result), WB (load-store data, multiplier, ALU, link or CSR read), then
-the register file (written at the end of WB).
+the register file (written at the end of WB). Each of the three sources (rs1, rs2, rs2 + 1)
+compares with the destination of every forwarding stage, and a destination is rd and, for an
+LD, rd + 1: WB forwards the lower word of an LD for rd and the upper word for rd + 1. EX and
+MEM match both registers of an LD too (so that an older value in WB is never taken over the
+pair), but never supply its data: an LD is a late result, which the scoreboard keeps from
+being forwarded from EX or MEM (asserted).
 
 =====================================  ===========================================================
 producer                               earliest dependent issue of the same hart
@@ -206,18 +235,22 @@ does not implement Zilsd.
 * Load-store port: ``lsu_req_t.size = LsuSizeDouble``; ``wdata`` is ``rs2``, ``wdata_hi`` is
   ``rs2 + 1``. The response carries the lower word in ``rdata`` and the upper in ``rdata_hi``.
 * Register file: the pair is written in one cycle. Each hart's register file is split into
-  an even and an odd bank, each with one write port, two read ports and word parity; an LD
-  writes both banks in its WB cycle, every other write uses one bank. SD reads ``rs1``,
-  ``rs2`` and ``rs2 + 1`` in RR: ``rs2`` and ``rs2 + 1`` come from the second read port of each
-  bank, ``rs1`` from the first read port of its bank. Parity is checked per word read, and an
-  error in either word marks the instruction as for any source.
+  an even and an odd bank, each with one write port, two read ports and word parity (see
+  "Register files"); an LD writes both banks in its WB cycle, every other write uses one bank.
+  SD reads ``rs1``, ``rs2`` and ``rs2 + 1`` in RR: ``rs2`` and ``rs2 + 1`` come from the second
+  read port of each bank, ``rs1`` from the first read port of its bank. Parity is checked per
+  word read, and an error in any used word that was not forwarded marks the instruction as
+  for any source.
 * Scoreboard and forwarding: both registers of an LD are destinations with the load latency
   (three cycles, as ``LW``); an SD's three sources are each checked and forwarded like any
   source. A consumer of ``rd + 1`` waits and forwards exactly as one of ``rd``.
+* Triggers: a load or store trigger matches an address within the eight bytes of the access.
+  Interrupts are not taken on an LD or SD (as on every load-store operation).
 * Trace and retirement: one retirement; the trace record carries the even register's write in
-  ``rd_wdata`` and the odd register's in the record's second write field; stores carry both
-  words. The reference model implements LD and SD; gcc and QEMU here predate Zilsd, so
-  programs write them with ``.insn`` and are compared with the reference model only.
+  ``rd_wdata`` (``rd_we``) and the odd register's in ``rd_wdata_hi`` with ``rd_pair_we``;
+  ``mem_wdata`` and ``mem_wdata_hi`` carry the two store words (``mem_wdata_hi`` is zero for
+  every other store). ``minstret`` counts one. gcc and QEMU here predate Zilsd, so programs
+  write LD and SD with ``.insn`` and are compared with the reference model only.
 
 Back-to-back memory operations of one hart
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -227,25 +260,42 @@ Two memory operations of one hart may issue in consecutive cycles. The older one
 same cycle, so the younger request reaches the load-store unit before the pipeline's flush can
 stop it. The load-store unit discards that request (see :doc:`lsu`, "Request after a replay or
 fault"), and the pipeline flushes it with the rest of the hart's younger instructions. The
-request's valid therefore still depends on registers only.
+request's valid therefore still depends on registers only (the hart reset and the early WB
+flush gate it; a flush that the WB instruction's exception, interrupt, MRET, WFI, CSR write or
+parity stop decides is known from registers and stops the younger request in MEM). The
+flushed instruction never reaches WB, so the response to the discarded request finds WB empty
+for that hart and is ignored; WB takes a response only for its own sent request
+(``wb_q.lsu_sent``).
+
+Assertions: a response comes exactly one cycle after every request; WB's sent request always
+has its response, of its hart; and a request is sent past a flush of its hart only when that
+flush is decided by the response to the hart's older memory operation in WB (a replay, an
+access fault or a FENCE.I completion), never by the early WB flush.
 
 Register files
 ~~~~~~~~~~~~~~
 
-Per hart, 31 words of 32 bits plus one even-parity bit, in flops (two combinational read
-ports, one write port; RR reads, WB, the divider and debug write, never two in one cycle). A
-valid bit per word, reset and cleared by a hart reset, makes a never-written register read as
-zero without a parity check; the data flops have no reset. A parity mismatch on a used source
+Per hart, 31 words of 32 bits plus one even-parity bit, in flops, in two banks: the even bank
+holds x2, x4, ..., x30 (word *i* is x(2 *i*); word 0 is x0, which has no storage and reads
+zero), the odd bank x1, x3, ..., x31 (word *i* is x(2 *i* + 1)). Each bank has two
+combinational read ports and one write port. Read port A of both banks reads word rs1[4:1]
+and the bank of rs1[0] is selected (rs1, or a debug read of a halted hart); read port B of
+both banks reads word rs2[4:1]: rs2 from the bank of rs2[0], and rs2 + 1 of an SD (rs2 even)
+from the odd bank. Writes: WB (one register, or both words of an LD into the two banks at
+index rd[4:1]), the divider and debug, never two in one cycle for one hart. A valid bit per
+word, reset and cleared by a hart reset, makes a never-written register read as zero without
+a parity check; the data flops have no reset. A parity mismatch on a used source
 that was not forwarded marks the instruction: it sends no load-store request, no redirect and
 no branch update, and does not start the divider; the younger instruction of its hart in EX
 while it is in MEM sends no redirect and no branch update either. In WB it does not commit,
 the hart's younger instructions are flushed and the hart stops until a hart reset
 (``hart_status.halted`` = 1, ``running`` = 0, ``hart_sleep_o`` high). One cycle later
 ``err_o`` carries ``ErrSrcRegfile``, ``SevUncorrectable``, address = the instruction's pc,
-syndrome = ``{1'b0, hart, register}``, requester = ``{SrcHart, hart}``. When both sources
-(different registers) failed, that event names rs1, and a second event naming rs2 (same
-address) follows in the next cycle without a new event from WB (held per hart, lowest hart
-first). Other harts keep running.
+syndrome = ``{1'b0, hart, register}``, requester = ``{SrcHart, hart}``. The event names the
+first failing source in the order rs1, rs2, rs2 + 1; when a second source (a different
+register) failed as well, a second event naming it (same address) follows in a later cycle
+without a new event from WB (held per hart, lowest hart first). A third failing source of an
+SD is not reported separately (the hart is stopped by the first). Other harts keep running.
 
 The valid bits are kept twice (the second copy carries a keep attribute); a read whose two
 copies disagree reports a parity error on that port, so an upset of a valid bit (which would
@@ -264,6 +314,11 @@ either half of mcycle or minstret takes precedence over that cycle's increment: 
 half takes the value, the other half keeps its own (no carry out of the old low half), so the
 next instruction reads exactly what was written (for minstret, the writing instruction is not
 counted).
+Timing of minstret: a commit is counted one cycle late. The WB commit (which waits for the
+load-store response) loads a one-bit pending count; the 64-bit register adds it in the next
+cycle, and every read (a CSR instruction in WB, an abstract access) and the write rule above
+see the register plus the pending count, from flops. So a CSR read still sees every earlier
+retirement, including that of the instruction right before it.
 All are machine-mode CSRs: an access in user mode, an access to any other address, or a write
 to a read-only address is an illegal instruction. The user counters (cycle, instret) are not
 implemented.
@@ -302,8 +357,9 @@ one hart's accesses in order. SC's result (0 success, 1 failure) comes in ``rdat
 Hart control and debug
 ----------------------
 
-``hart_ctrl_i[h].rst_req`` holds the hart in reset: its instructions in every stage and its
-division are killed, its CSRs, register valid bits, run state and architectural pc (=
+``hart_ctrl_i[h].rst_req`` holds the hart in reset, from the cycle after it is raised (it is
+registered at the core boundary) to the cycle after it falls: its instructions in every stage
+and its division are killed, its CSRs, register valid bits, run state and architectural pc (=
 ``boot_pc``) are reset. ``quiesce_req`` stops issue and sleeps fetch (the front end sends no
 new request for the hart from the cycle it sees the request; the one in flight is answered in
 the next cycle, and a miss leaves the refill to the instruction cache, whose
@@ -311,7 +367,9 @@ the next cycle, and a miss leaves the refill to the instruction cache, whose
 stopped (quiesce, reset, stop or debug halt), nothing of the hart is in RR to WB or owns the
 divider, the front end has no fetch of the hart in flight, and ``lsu_hart_idle_i[h]`` is high.
 ``running`` = out of reset, fetch enabled, not stopped or halted; ``halted`` = stopped by a
-parity error or halted by debug. Restarting a hart (quiesce, reset, release) leaves the other
+parity error or halted by debug. ``hart_sleep_o`` comes from a flop (the next state of WFI,
+park, stop and halt) or the quiesce request, so the hart's debug and run state reach the
+front end's fetch request through one gate. Restarting a hart (quiesce, reset, release) leaves the other
 harts running; the hart run controller's page gives the sequence.
 
 Debug (``dbg_req_i`` / ``dbg_rsp_o``): ``halt_req`` stops issue and reports halted once the
@@ -319,7 +377,9 @@ hart is drained. A ``halt_req`` that is already high while the hart is held in r
 its first issue after the release, so the hart halts before its first instruction with
 ``dpc`` = its boot pc (the register loader of the context transfer queue relies on this).
 
-Abstract access (``reg_req``, the numbering of the debug module page): 0-31 the GPRs (x0 reads
+Abstract access (``reg_req``, the numbering of the debug module page; a CSR read has a read
+multiplexer of its own in each hart's CSRs, so no path runs from the debug request into the WB
+result): 0-31 the GPRs (x0 reads
 zero, its write is ignored), 32 ``dpc`` (the pc of the next instruction), 33 ``dcsr`` (read
 only: ``xdebugver`` 15 in bits 31:28, the cause of the last halt in bits 8:6, 2 trigger, 3 halt
 request, 4 step, and the privilege in bits 1:0; writes ignored), 34-48 mstatus, misa, mie,
@@ -329,8 +389,9 @@ implemented and reads zero), 49-63 read zero and ignore writes. A request is ans
 later with a one-cycle ``reg_ack``, and only while halted (otherwise acknowledged with zero and
 no effect). A request seen in the cycle of its own ``reg_ack`` is not taken again, so a
 requester that presents the next word in the cycle after the acknowledge gets one access every
-two cycles. A GPR read borrows the halted hart's read port A, a CSR access the hart's CSR port
-(a halted hart has nothing in WB).
+two cycles. A GPR read borrows the halted hart's read port A of both banks (the bank of the
+register's bit 0 is selected), a GPR write the write port of its bank, a CSR write the hart's
+CSR write port (a halted hart has nothing in WB); a CSR read uses the debug read port.
 
 ``resume_req`` redirects the hart to its saved pc through redirect index 1 (in a cycle when WB
 does not redirect) and, with ``step``, lets one instruction issue, blocks issue until that
@@ -365,8 +426,8 @@ Triggers (``trig_i[h]``, ``idscp_dbg_trig_t``, levels from the debug module): fo
 
 Register-file error injection (``inj_i[h]``, ``idscp_err_inj_t``, register ``InjRegfile0`` +
 *h* of the error management unit): while ``arm`` is high, the hart's next register write (x1
-to x31, from WB, the divider or debug) stores its 33-bit word {parity, data} with bit
-``bit_a`` inverted, and also ``bit_b`` when ``double_err`` (the same index twice inverts it
+to x31, from WB, the divider or debug; of an LD, the word of the even register rd) stores its
+33-bit word {parity, data} with bit ``bit_a`` inverted, and also ``bit_b`` when ``double_err`` (the same index twice inverts it
 once); an index past 32 inverts nothing. ``inj_done_o[h]`` pulses, from a flop, in the cycle
 after that write; until ``arm`` falls no further write is injected. The inverted word then
 fails the parity check on its next read, and the hart stops as for a natural error (two data
