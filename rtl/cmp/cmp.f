@@ -2,6 +2,7 @@
 idscp_cmp_pipe_pkg.sv
 idscp_cmp_decode.sv
 idscp_cmp_issue.sv
+idscp_cmp_rf_bank.sv
 idscp_cmp_regfile.sv
 idscp_cmp_alu.sv
 idscp_cmp_rr.sv
@@ -13,5 +14,8 @@ idscp_cmp_hart_ctl.sv
 idscp_cmp_wb.sv
 idscp_cmp_trig.sv
 idscp_cmp_rf_inj.sv
+idscp_cmp_harts.sv
+idscp_cmp_div_own.sv
+idscp_cmp_perr_event.sv
 idscp_cmp_pipeline.sv
 idscp_cmp_core.sv

@@ -11,7 +11,9 @@
 // injection. The hart reset, boot pc and fetch enable of the hart control go to the front end
 // directly; the pipeline tells the front end which harts sleep (WFI, parked, stopped, halted
 // or quiescing); a hart's fetch is in flight while the cache's response of the cycle is the
-// hart's, which HART_STATUS.QUIESCED excludes. No logic of its own besides that decode.
+// hart's, which HART_STATUS.QUIESCED excludes. Each hart's rst_req is registered here first
+// (set by rst_ni), so the hart reset reaches the pipeline and the front end from a flop, one
+// cycle after the hart run controller raises or drops it. No other logic besides that decode.
 module idscp_cmp_core
   import idscp_cfg_pkg::*;
   import idscp_pkg::*;
@@ -82,8 +84,27 @@ module idscp_cmp_core
     assign fe_idle[h] = !(ic_rsp_valid_i && (ic_rsp_i.hart == HartIdW'(h)));
   end
 
+  // The hart reset, from a flop at the core boundary (it fans out to every stage's kill, the
+  // register files, the CSRs and the front end).
+  idscp_hart_ctrl_t [NumHarts-1:0] hart_ctrl;
+  logic             [NumHarts-1:0] hart_rst_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hart_rst_q <= '1;
+    end else begin
+      for (int unsigned h = 0; h < NumHarts; h++) begin
+        hart_rst_q[h] <= hart_ctrl_i[h].rst_req;
+      end
+    end
+  end
+
   for (genvar h = 0; h < NumHarts; h++) begin : gen_hart_ctrl
-    assign hart_rst[h]      = hart_ctrl_i[h].rst_req;
+    always_comb begin
+      hart_ctrl[h]         = hart_ctrl_i[h];
+      hart_ctrl[h].rst_req = hart_rst_q[h];
+    end
+    assign hart_rst[h]      = hart_rst_q[h];
     assign hart_boot_pc[h]  = hart_ctrl_i[h].boot_pc;
     assign hart_fetch_en[h] = hart_ctrl_i[h].fetch_en;
   end
@@ -115,7 +136,7 @@ module idscp_cmp_core
   ) u_pipeline (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .hart_ctrl_i    (hart_ctrl_i),
+      .hart_ctrl_i    (hart_ctrl),
       .hart_status_o  (hart_status_o),
       .lsu_hart_idle_i(lsu_hart_idle_i),
       .fe_idle_i      (fe_idle),

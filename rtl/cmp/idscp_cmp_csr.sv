@@ -3,8 +3,13 @@
 // Machine-mode CSRs of one hart: mstatus (MIE, MPIE, MPP), misa, mvendorid, marchid, mimpid,
 // mhartid (1 + HartIndex), mie, mip, mtvec (direct or vectored), mscratch, mepc, mcause,
 // mtval, mcycle/mcycleh and minstret/minstreth, and the hart's privilege mode. Reads are
-// combinational from rd_addr_i (the WB stage's CSR instruction); writes, trap entry, MRET and
-// the retire count take effect on the edge, so the instruction after them sees the new value.
+// combinational: rd_addr_i for the WB stage's CSR instruction, dbg_rd_addr_i for an abstract
+// access of the debug module (a port of its own, so that no path runs from the debug request
+// into the WB result and the trace); writes, trap entry and MRET
+// take effect on the edge, so the instruction after them sees the new value. A retirement is
+// counted one cycle late (retire_i is registered, since it arrives late from the load-store
+// response): minstret reads as the register plus that pending count, so a read sees every
+// earlier retirement, and the incrementer starts at flops.
 // The interrupt lines are registered once into mip, so every interrupt decision in WB starts
 // at flops. clear_i (hart reset) returns every register to its reset value.
 module idscp_cmp_csr
@@ -21,6 +26,9 @@ module idscp_cmp_csr
     // CSR instruction in WB
     input  logic       [      11:0] rd_addr_i,
     output logic       [      31:0] rd_data_o,
+    // Abstract access (debug, while halted)
+    input  logic       [      11:0] dbg_rd_addr_i,
+    output logic       [      31:0] dbg_rd_data_o,
     input  logic                    wr_en_i,
     input  logic       [      11:0] wr_addr_i,
     input  logic       [      31:0] wr_data_i,      // value to write (read-modify-write done)
@@ -59,6 +67,8 @@ module idscp_cmp_csr
   logic  [31:0] mtval_q;
   logic  [63:0] mcycle_q;
   logic  [63:0] minstret_q;
+  logic         retire_q;  // a retirement not yet added to minstret_q
+  logic  [63:0] minstret_view;  // minstret as the architecture sees it
 
   logic  [31:0] mstatus_value;
   logic  [31:0] mip_d;
@@ -68,26 +78,56 @@ module idscp_cmp_csr
   assign mip_d = IrqMask & ((32'(irq_i.meip) << IrqMei) | (32'(irq_i.mtip) << IrqMti) |
                             (32'(irq_i.msip) << IrqMsi) | (32'(irq_i.handover) << IrqHandover));
 
-  // Read multiplexer.
-  always_comb begin
-    unique case (rd_addr_i)
-      CsrMstatus:   rd_data_o = mstatus_value;
-      CsrMisa:      rd_data_o = MisaValue;
-      CsrMie:       rd_data_o = mie_q;
-      CsrMtvec:     rd_data_o = mtvec_q;
-      CsrMscratch:  rd_data_o = mscratch_q;
-      CsrMepc:      rd_data_o = mepc_q;
-      CsrMcause:    rd_data_o = mcause_q;
-      CsrMtval:     rd_data_o = mtval_q;
-      CsrMip:       rd_data_o = mip_q;
-      CsrMcycle:    rd_data_o = mcycle_q[31:0];
-      CsrMcycleh:   rd_data_o = mcycle_q[63:32];
-      CsrMinstret:  rd_data_o = minstret_q[31:0];
-      CsrMinstreth: rd_data_o = minstret_q[63:32];
-      CsrMhartid:   rd_data_o = MhartidValue;
-      default:      rd_data_o = '0;  // mvendorid, marchid, mimpid, and no CSR
+  // Read multiplexers.
+  function automatic logic [31:0] csr_read(
+      logic [11:0] addr, logic [31:0] mstatus, logic [31:0] mie, logic [31:0] mip,
+      logic [31:0] mtvec, logic [31:0] mscratch, logic [31:0] mepc, logic [31:0] mcause,
+      logic [31:0] mtval, logic [63:0] mcycle, logic [63:0] minstret);
+    unique case (addr)
+      CsrMstatus:   return mstatus;
+      CsrMisa:      return MisaValue;
+      CsrMie:       return mie;
+      CsrMtvec:     return mtvec;
+      CsrMscratch:  return mscratch;
+      CsrMepc:      return mepc;
+      CsrMcause:    return mcause;
+      CsrMtval:     return mtval;
+      CsrMip:       return mip;
+      CsrMcycle:    return mcycle[31:0];
+      CsrMcycleh:   return mcycle[63:32];
+      CsrMinstret:  return minstret[31:0];
+      CsrMinstreth: return minstret[63:32];
+      CsrMhartid:   return MhartidValue;
+      default:      return '0;  // mvendorid, marchid, mimpid, and no CSR
     endcase
-  end
+  endfunction
+
+  assign rd_data_o = csr_read(
+      rd_addr_i,
+      mstatus_value,
+      mie_q,
+      mip_q,
+      mtvec_q,
+      mscratch_q,
+      mepc_q,
+      mcause_q,
+      mtval_q,
+      mcycle_q,
+      minstret_view
+  );
+  assign dbg_rd_data_o = csr_read(
+      dbg_rd_addr_i,
+      mstatus_value,
+      mie_q,
+      mip_q,
+      mtvec_q,
+      mscratch_q,
+      mepc_q,
+      mcause_q,
+      mtval_q,
+      mcycle_q,
+      minstret_view
+  );
 
   // Writes by address.
   logic wr_mstatus;
@@ -149,10 +189,12 @@ module idscp_cmp_csr
   logic [63:0] mcycle_d;
   logic [63:0] minstret_d;
 
-  // The increment does not depend on retire_i, which arrives late from writeback: the carry
-  // chain starts at the register, and retire_i only selects the incremented value.
-  assign mcycle_inc   = mcycle_q + 64'd1;
-  assign minstret_inc = retire_i ? (minstret_q + 64'd1) : minstret_q;
+  // retire_i arrives late from writeback (the load-store response decides the commit), so it
+  // only loads retire_q; the pending count is added in the next cycle, from flops, and the
+  // view that reads and writes see includes it.
+  assign mcycle_inc    = mcycle_q + 64'd1;
+  assign minstret_view = retire_q ? (minstret_q + 64'd1) : minstret_q;
+  assign minstret_inc  = minstret_view;
 
   // A write of either half takes precedence over the cycle's increment: the written half
   // takes the data and the other half keeps its value (no carry out of the old low half, no
@@ -170,7 +212,7 @@ module idscp_cmp_csr
       mcycle_d[63:32] = wr_data_i;
     end
     if (wr_minstret || wr_minstreth) begin
-      minstret_d = minstret_q;
+      minstret_d = minstret_view;
     end
     if (wr_minstret) begin
       minstret_d[31:0] = wr_data_i;
@@ -195,6 +237,7 @@ module idscp_cmp_csr
       mtval_q    <= '0;
       mcycle_q   <= '0;
       minstret_q <= '0;
+      retire_q   <= 1'b0;
     end else if (clear_i) begin
       priv_q     <= PrivM;
       mie_bit_q  <= 1'b0;
@@ -209,6 +252,7 @@ module idscp_cmp_csr
       mtval_q    <= '0;
       mcycle_q   <= '0;
       minstret_q <= '0;
+      retire_q   <= 1'b0;
     end else begin
       priv_q     <= priv_d;
       mie_bit_q  <= mie_bit_d;
@@ -217,6 +261,8 @@ module idscp_cmp_csr
       mip_q      <= mip_d;
       mcycle_q   <= mcycle_d;
       minstret_q <= minstret_d;
+      // The instruction that writes minstret is not counted.
+      retire_q   <= retire_i && !wr_minstret && !wr_minstreth;
       if (wr_mie) begin
         mie_q <= wr_data_i & IrqMask;
       end

@@ -1,6 +1,6 @@
 // Compute pipeline instruction decoder.
 //
-// Decodes one 32-bit RV32IMA + Zicsr + Zifencei instruction (compressed instructions arrive
+// Decodes one 32-bit RV32IMA + Zicsr + Zifencei + Zilsd instruction (compressed instructions arrive
 // already expanded by the front end) into the fields the later stages use. Combinational, no
 // state: the issue stage has one per hart so that decode runs in parallel with the hazard
 // check. An encoding that is not implemented sets illegal; the privilege checks that depend on
@@ -162,7 +162,8 @@ module idscp_cmp_decode
         dec_o.imm       = imm_b;
         dec_o.illegal   = (funct3 == 3'b010) || (funct3 == 3'b011);
       end
-      // Loads: address rs1 + imm
+      // Loads: address rs1 + imm. funct3 = 3 is the Zilsd LD of the pair {rd + 1, rd}; an
+      // odd rd is reserved.
       OpcLoad: begin
         dec_o.rd_we    = 1'b1;
         dec_o.is_lsu   = 1'b1;
@@ -170,16 +171,20 @@ module idscp_cmp_decode
         dec_o.res_sel  = ResLsu;
         dec_o.rs1_used = 1'b1;
         dec_o.imm      = imm_i;
-        dec_o.illegal  = (funct3 == 3'b011) || (funct3 == 3'b110) || (funct3 == 3'b111);
+        dec_o.pair     = (funct3 == 3'b011);
+        dec_o.illegal  = ((funct3 == 3'b011) && rd[0]) || (funct3 == 3'b110) || (funct3 == 3'b111);
       end
-      // Stores: address rs1 + imm, data rs2
+      // Stores: address rs1 + imm, data rs2. funct3 = 3 is the Zilsd SD of the pair
+      // {rs2 + 1, rs2} (eight zero bytes for rs2 = x0); an odd rs2 is reserved.
       OpcStore: begin
         dec_o.is_lsu   = 1'b1;
         dec_o.lsu_op   = LsuStore;
         dec_o.rs1_used = 1'b1;
         dec_o.rs2_used = 1'b1;
         dec_o.imm      = imm_s;
-        dec_o.illegal  = funct3[2] || (funct3[1:0] == 2'b11);
+        dec_o.pair     = (funct3 == 3'b011);
+        dec_o.rs3_used = (funct3 == 3'b011) && (rs2 != 5'd0);
+        dec_o.illegal  = funct3[2] || ((funct3 == 3'b011) && rs2[0]);
       end
       // Register-immediate ALU operations
       OpcOpImm: begin

@@ -4,12 +4,13 @@
 // resolution against the front end's prediction, the mispredict redirect (redirect index 0,
 // flushing only the hart's RR instruction and issue entry), the branch update for every control
 // transfer and for a non-control-transfer instruction that was predicted taken, the address
-// alignment check of load-store operations, and the MEM stage's next register value. The
-// result forwarded to RR (fwd_value_o) is the ALU or link result. Longest paths: the branch
-// compare (about 1.1 ns) into the mispredict decision, and the JALR target check, which is
-// carry-free and so runs in parallel with the add. The redirect and the RR flush are gated only
-// by the kill terms that start at registers (ex_kill_early_i), never by the load-store
-// response; the branch update is gated by the full kill, since the front end would apply it.
+// alignment check of load-store operations (8 bytes for a Zilsd pair), and the MEM stage's
+// next register value. The result forwarded to RR (fwd_value_o) is the ALU or link result.
+// Longest paths: the branch compare (about 1.1 ns) into the mispredict decision, and the JALR
+// target check, which is carry-free and so runs in parallel with the add. The redirect and the
+// RR flush are gated only by the kill terms that start at registers (ex_kill_early_i), never by
+// the load-store response; the branch update is gated by the full kill, since the front end
+// would apply it.
 module idscp_cmp_ex
   import idscp_pkg::*;
   import idscp_cmp_pkg::*;
@@ -131,7 +132,8 @@ module idscp_cmp_ex
     bp_update_o.ghr = ex_i.ghr;
   end
 
-  // Address alignment: halfwords on 2 bytes, words (and LR, SC, AMO) on 4 bytes.
+  // Address alignment: halfwords on 2 bytes, words (and LR, SC, AMO) on 4 bytes, register
+  // pairs (Zilsd LD, SD) on 8 bytes.
   logic ex_misaligned;
   logic ex_is_load;
 
@@ -139,21 +141,24 @@ module idscp_cmp_ex
   assign ex_misaligned = ex_i.dec.is_lsu &&
                          (ex_i.dec.lsu_op != LsuFence) && (ex_i.dec.lsu_op != LsuFenceI) &&
                          (((ex_i.dec.lsu_size == LsuSizeHalf) && alu_result[0]) ||
-                          ((ex_i.dec.lsu_size == LsuSizeWord) && (alu_result[1:0] != 2'b00)));
+                          ((ex_i.dec.lsu_size == LsuSizeWord) && (alu_result[1:0] != 2'b00)) ||
+                          ((ex_i.dec.lsu_size == LsuSizeDouble) && (alu_result[2:0] != 3'b000)));
 
   always_comb begin
-    mem_o.hart       = ex_i.hart;
-    mem_o.pc         = ex_i.pc;
-    mem_o.insn_raw   = ex_i.insn_raw;
-    mem_o.dec        = ex_i.dec;
-    mem_o.exc        = ex_i.exc;
-    mem_o.result     = fwd_value_o;
-    mem_o.store_data = ex_i.store_data;
-    mem_o.csr_wdata  = ex_i.opa;
-    mem_o.next_pc    = ex_next_pc;
-    mem_o.perr       = ex_i.perr;
-    mem_o.perr_reg   = ex_i.perr_reg;
-    mem_o.perr_both  = ex_i.perr_both;
+    mem_o.hart          = ex_i.hart;
+    mem_o.pc            = ex_i.pc;
+    mem_o.insn_raw      = ex_i.insn_raw;
+    mem_o.dec           = ex_i.dec;
+    mem_o.exc           = ex_i.exc;
+    mem_o.result        = fwd_value_o;
+    mem_o.store_data    = ex_i.store_data;
+    mem_o.store_data_hi = ex_i.store_data_hi;
+    mem_o.csr_wdata     = ex_i.opa;
+    mem_o.next_pc       = ex_next_pc;
+    mem_o.perr          = ex_i.perr;
+    mem_o.perr_reg      = ex_i.perr_reg;
+    mem_o.perr_both     = ex_i.perr_both;
+    mem_o.perr_reg2     = ex_i.perr_reg2;
     if (!ex_i.exc.valid && ex_misaligned) begin
       mem_o.exc = '{
           valid: 1'b1,

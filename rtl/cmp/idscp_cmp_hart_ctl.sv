@@ -5,7 +5,8 @@
 // abstract access to GPRs, pc, dcsr and CSRs while halted, halt by a trigger). A halt request
 // already high when the hart leaves reset blocks its first issue. Keeps the architectural pc
 // (of the next instruction to commit), updated by WB, for debug and for resuming. Builds the
-// hart's status for the hart run controller and its sleep request to the front end.
+// hart's status for the hart run controller and its sleep request to the front end (from a
+// flop, or the quiesce request).
 //
 // Timing: every event from WB takes effect on the edge, so issue is blocked from the next
 // cycle; WB has already flushed the hart's younger instructions. An abstract register access
@@ -55,7 +56,7 @@ module idscp_cmp_hart_ctl
     output logic dbg_rf_we_o,
     output logic [31:0] dbg_rf_wdata_o,
     input logic [1:0] priv_i,  // the hart's privilege (dcsr.prv)
-    output logic dbg_csr_active_o,  // the CSR read port is debug's
+    output logic dbg_csr_active_o,  // halted: the CSR write port is debug's
     output logic [11:0] dbg_csr_addr_o,
     input logic [31:0] dbg_csr_rdata_i,
     output logic dbg_csr_we_o,
@@ -99,6 +100,8 @@ module idscp_cmp_hart_ctl
   logic              skip_d;
   logic       [ 2:0] cause_q;  // dcsr.cause of the current or last halt
   logic       [ 2:0] cause_d;
+  logic              sleep_q;  // WFI, parked, stopped or halted
+  logic              sleep_d;
   logic              reg_is_csr;
 
   logic              in_reset;
@@ -175,6 +178,10 @@ module idscp_cmp_hart_ctl
     stop_d = (stop_q || stop_i) && !in_reset;
   end
 
+  // The front end's sleep request comes from a flop (it gates the fetch request, whose address
+  // goes to the instruction memories): the next-state of the same terms.
+  assign sleep_d = wfi_d || park_d || stop_d || (dbg_state_d == DbgHalted);
+
   // Halt cause, recorded as the hart starts to halt.
   always_comb begin
     cause_d = cause_q;
@@ -236,6 +243,7 @@ module idscp_cmp_hart_ctl
       reg_rdata_q <= '0;
       skip_q      <= 1'b0;
       cause_q     <= '0;
+      sleep_q     <= 1'b0;
     end else begin
       dbg_state_q <= dbg_state_d;
       step_q      <= step_d;
@@ -247,6 +255,7 @@ module idscp_cmp_hart_ctl
       reg_rdata_q <= reg_rdata_d;
       skip_q      <= skip_d;
       cause_q     <= cause_d;
+      sleep_q     <= sleep_d;
     end
   end
 
@@ -273,7 +282,7 @@ module idscp_cmp_hart_ctl
                          ((dbg_state_q == DbgRun) || (dbg_state_q == DbgStep)) &&
                          !((dbg_state_q == DbgRun) && dbg_req_i.halt_req);
 
-  assign sleep_o = wfi_q || park_q || stop_q || halted || hart_ctrl_i.quiesce_req;
+  assign sleep_o = sleep_q || hart_ctrl_i.quiesce_req;
 
   assign hart_status_o.quiesced = (hart_ctrl_i.quiesce_req || in_reset || stop_q || halted) &&
                                   !inflight_i && lsu_idle_i && fe_idle_i;
@@ -293,6 +302,7 @@ module idscp_cmp_hart_ctl
   `IDSCP_ASSERT(TakeIsIssue, issue_take_i |-> issued_i)
   `IDSCP_ASSERT(TrigHaltRunning, trig_halt_i |-> !halted)
   `IDSCP_ASSERT(StepOneIssue, (dbg_state_q == DbgStepRun) |-> !issued_i)
+  `IDSCP_ASSERT(SleepMatchesState, sleep_q == (wfi_q || park_q || stop_q || halted))
   `IDSCP_ASSERT_KNOWN(IssueAllowKnown, issue_allow_o)
   `IDSCP_ASSERT_KNOWN(SleepKnown, sleep_o)
   `IDSCP_ASSERT_KNOWN(StatusKnown, hart_status_o)

@@ -1,20 +1,22 @@
 // Compute pipeline issue select (IS stage).
 //
 // Decodes every hart's fetch buffer head in parallel, checks each against the hart's
-// scoreboard and the structural and ordering rules, and picks one ready hart per cycle with a
-// round-robin arbiter, so a hart that is alone issues back to back. The pick pops that hart's
-// head (fe_pop_o, combinational, at most one bit set) and hands the instruction and its decode
-// to the RR stage register in the pipeline. No state besides the arbiter's priority.
+// scoreboard and the structural rules, and picks one ready hart per cycle with a round-robin
+// arbiter, so a hart that is alone issues back to back (memory operations included). The pick
+// pops that hart's head (fe_pop_o, combinational, at most one bit set) and hands the
+// instruction and its decode to the RR stage register in the pipeline. No state besides the
+// arbiters' priorities.
 //
-// Scoreboard: the results that cannot be forwarded in time are those of a load, LR, SC, AMO,
-// multiply or CSR instruction while it is in RR or EX (they become available in WB). A head
-// whose used source register is the destination of such an instruction of the same hart waits.
-// Structural: a division waits while the divider is owned; among the harts whose head is a
-// ready division, a second round-robin arbiter, advanced by each claim, names the one that may
-// claim the divider next, so a waiting hart is served before the last owner claims it again
-// (each waits for at most NumHarts - 1 other divisions). Ordering: a load-store operation
-// waits while the previous cycle's issue (now in RR) is a load-store operation of the same
-// hart, so a replay or fault in WB never meets a younger request of that hart in MEM.
+// Scoreboard: the results that cannot be forwarded in time are those of a load (both
+// registers of a Zilsd LD), LR, SC, AMO, multiply or CSR instruction while it is in RR or EX.
+// A head whose used source (rs1, rs2, and rs2 + 1 of an SD) is such a destination of the same
+// hart waits. Structural: a division waits while the divider is owned; among the harts whose
+// head is a ready division, a second round-robin arbiter, advanced by each claim, names the one
+// that may claim the divider next (each waits for at most NumHarts - 1 other divisions).
+// Response flush: a hart whose WB instruction sent a load-store request (hart_lsu_wb_i, from
+// registers) may be flushed by that response in this cycle, so it yields the slot whenever
+// another hart is ready by the terms known early (everything but the EX mispredict); alone, it
+// issues and the pipeline drops the instruction if the response flushes the hart.
 module idscp_cmp_issue
   import idscp_pkg::*;
   import idscp_cmp_pkg::*;
@@ -28,20 +30,25 @@ module idscp_cmp_issue
     input  logic     [NumHarts-1:0] fe_valid_i,
     input  fe_insn_t [NumHarts-1:0] fe_insn_i,
     output logic     [NumHarts-1:0] fe_pop_o,
-    // Per-hart issue permission (hart state: reset, park, sleep, stop, debug, quiesce, division)
+    // Per-hart issue permission (hart state: reset, park, sleep, stop, debug, quiesce, division,
+    // the early WB flush), the EX mispredict flush (late), and the harts whose WB instruction
+    // sent a load-store request (registered)
     input  logic     [NumHarts-1:0] hart_allow_i,
-    input  logic                    issue_hold_i,   // divider reserves a writeback slot
-    input  logic                    div_owned_i,    // the divider is owned by a hart
+    input  logic     [NumHarts-1:0] hart_ex_flush_i,
+    input  logic     [NumHarts-1:0] hart_lsu_wb_i,
+    input  logic                    issue_hold_i,     // divider reserves a writeback slot
+    input  logic                    div_owned_i,      // the divider is owned by a hart
     // Scoreboard view of the RR and EX stages
     input  logic                    rr_valid_i,
     input  logic     [ HartIdW-1:0] rr_hart_i,
-    input  logic                    rr_late_we_i,   // RR writes rd with a late result
+    input  logic                    rr_late_we_i,     // RR writes rd with a late result
     input  logic     [RegAddrW-1:0] rr_rd_i,
-    input  logic                    rr_is_lsu_i,
+    input  logic                    rr_pair_i,        // ... and rd + 1 (Zilsd LD)
     input  logic                    ex_valid_i,
     input  logic     [ HartIdW-1:0] ex_hart_i,
     input  logic                    ex_late_we_i,
     input  logic     [RegAddrW-1:0] ex_rd_i,
+    input  logic                    ex_pair_i,
     // Issued instruction (to the RR stage register)
     output logic                    issue_valid_o,
     output logic     [ HartIdW-1:0] issue_hart_o,
@@ -58,12 +65,23 @@ module idscp_cmp_issue
 
   dec_t [NumHarts-1:0] head_dec;
   logic [NumHarts-1:0] head_hazard;
+  logic [NumHarts-1:0] head_ready_early;  // ready but for the EX mispredict
   logic [NumHarts-1:0] head_ready;
+  logic [NumHarts-1:0] yield_slot;  // the hart yields the slot to another ready hart
   logic [NumHarts-1:0] gnt;
   logic [    SelW-1:0] gnt_idx;
   logic [NumHarts-1:0] div_want;  // head is a division with no other reason to wait
   logic [NumHarts-1:0] div_sel;  // the hart that may claim the divider next
   logic [    SelW-1:0] div_sel_idx;
+
+  // A used source of the head is the late destination of an instruction in RR or EX.
+  function automatic logic late_hit(logic rs1_used, logic [RegAddrW-1:0] rs1, logic rs2_used,
+                                    logic [RegAddrW-1:0] rs2, logic rs3_used, logic late_we,
+                                    logic [RegAddrW-1:0] rd, logic pair);
+    return (rs1_used && dest_hit(late_we, rd, pair, rs1)) ||
+        (rs2_used && dest_hit(late_we, rd, pair, rs2)) ||
+        (rs3_used && dest_hit(late_we, rd, pair, pair_hi(rs2)));
+  endfunction
 
   // Per hart: decode the head and check it against the scoreboard.
   for (genvar h = 0; h < NumHarts; h++) begin : gen_head
@@ -71,7 +89,6 @@ module idscp_cmp_issue
     logic ex_same;
     logic raw_rr;
     logic raw_ex;
-    logic lsu_order;
     logic div_busy;
 
     dec_t raw_dec;
@@ -87,23 +104,50 @@ module idscp_cmp_issue
     assign rr_same = rr_valid_i && (rr_hart_i == HartIdW'(h));
     assign ex_same = ex_valid_i && (ex_hart_i == HartIdW'(h));
 
-    // Read-after-write on a late result in RR or EX (x0 is never a destination: rd_we is
-    // cleared for it by the decoder).
-    assign raw_rr = rr_same && rr_late_we_i &&
-                    ((head_dec[h].rs1_used && (head_dec[h].rs1 == rr_rd_i)) ||
-                     (head_dec[h].rs2_used && (head_dec[h].rs2 == rr_rd_i)));
-    assign raw_ex = ex_same && ex_late_we_i &&
-                    ((head_dec[h].rs1_used && (head_dec[h].rs1 == ex_rd_i)) ||
-                     (head_dec[h].rs2_used && (head_dec[h].rs2 == ex_rd_i)));
+    // Read-after-write on a late result in RR or EX.
+    assign raw_rr = rr_same && late_hit(
+        head_dec[h].rs1_used,
+        head_dec[h].rs1,
+        head_dec[h].rs2_used,
+        head_dec[h].rs2,
+        head_dec[h].rs3_used,
+        rr_late_we_i,
+        rr_rd_i,
+        rr_pair_i
+    );
+    assign raw_ex = ex_same && late_hit(
+        head_dec[h].rs1_used,
+        head_dec[h].rs1,
+        head_dec[h].rs2_used,
+        head_dec[h].rs2,
+        head_dec[h].rs3_used,
+        ex_late_we_i,
+        ex_rd_i,
+        ex_pair_i
+    );
 
-    assign lsu_order = head_dec[h].is_lsu && rr_same && rr_is_lsu_i;
-    assign div_want[h] = fe_valid_i[h] && hart_allow_i[h] && head_dec[h].is_div &&
-                         !raw_rr && !raw_ex;
+    assign div_want[h] = fe_valid_i[h] && hart_allow_i[h] && !hart_ex_flush_i[h] &&
+                         head_dec[h].is_div && !raw_rr && !raw_ex;
     assign div_busy = head_dec[h].is_div && (div_owned_i || !div_sel[h]);
 
-    assign head_hazard[h] = raw_rr || raw_ex || lsu_order || div_busy;
-    assign head_ready[h] = fe_valid_i[h] && hart_allow_i[h] && !head_hazard[h] && !issue_hold_i;
+    assign head_hazard[h] = raw_rr || raw_ex || div_busy;
+    assign head_ready_early[h] = fe_valid_i[h] && hart_allow_i[h] && !head_hazard[h] &&
+                                 !issue_hold_i;
   end
+
+  // A hart that the load-store response may flush yields to any other hart that is ready by
+  // the early terms. The mask is formed beside the mispredict, so the late path only gains
+  // one AND gate in front of the arbiter.
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_yield
+    logic [NumHarts-1:0] others;
+    always_comb begin
+      others    = head_ready_early & ~hart_lsu_wb_i;
+      others[h] = 1'b0;
+    end
+    assign yield_slot[h] = hart_lsu_wb_i[h] && (others != '0);
+  end
+
+  assign head_ready = head_ready_early & ~hart_ex_flush_i & ~yield_slot;
 
   idscp_arb_rr #(
       .N(NumHarts)
@@ -174,6 +218,10 @@ module idscp_cmp_issue
   `IDSCP_ASSERT(PopOneHot, $onehot0(fe_pop_o))
   `IDSCP_ASSERT(PopOnlyValid, (fe_pop_o & ~fe_valid_i) == '0)
   `IDSCP_ASSERT(PopOnlyAllowed, (fe_pop_o & ~hart_allow_i) == '0)
+  `IDSCP_ASSERT(PopNotExFlushed, (fe_pop_o & hart_ex_flush_i) == '0)
+  // A hart that the response may flush wins only when no other hart was ready (early terms).
+  `IDSCP_ASSERT(PopYields,
+                (fe_pop_o & hart_lsu_wb_i) != '0 |-> (head_ready_early & ~hart_lsu_wb_i) == '0)
   `IDSCP_ASSERT(NoIssueOnHold, issue_hold_i |-> !issue_valid_o)
   `IDSCP_ASSERT_KNOWN(FeValidKnown, fe_valid_i)
   `IDSCP_ASSERT_KNOWN(PopKnown, fe_pop_o)

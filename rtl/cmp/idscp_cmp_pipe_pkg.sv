@@ -8,7 +8,6 @@ package idscp_cmp_pipe_pkg;
   import idscp_pkg::*;
   import idscp_cmp_pkg::*;
 
-  localparam int unsigned NumRegs = 32;
   localparam int unsigned RegAddrW = 5;
   localparam int unsigned CauseW = 5;
 
@@ -89,7 +88,10 @@ package idscp_cmp_pipe_pkg;
     logic                illegal;
     logic                rs1_used;
     logic                rs2_used;
+    logic                rs3_used;      // SD with rs2 != x0: also reads rs2 + 1 (pair_hi(rs2))
     logic                rd_we;         // writes a register other than x0
+    logic                pair;          // Zilsd LD or SD: 8 bytes, register pair; with rd_we
+                                        // (LD, rd != x0) it writes rd and rd + 1
     logic [RegAddrW-1:0] rs1;
     logic [RegAddrW-1:0] rs2;
     logic [RegAddrW-1:0] rd;
@@ -204,6 +206,8 @@ package idscp_cmp_pipe_pkg;
     result.rd_we     = 1'b0;
     result.rs1_used  = 1'b0;
     result.rs2_used  = 1'b0;
+    result.rs3_used  = 1'b0;
+    result.pair      = 1'b0;
     result.is_branch = 1'b0;
     result.is_jal    = 1'b0;
     result.is_jalr   = 1'b0;
@@ -218,6 +222,18 @@ package idscp_cmp_pipe_pkg;
     result.is_wfi    = 1'b0;
     result.res_sel   = ResAlu;
     return result;
+  endfunction
+
+  // The odd register of the pair whose even register is r (Zilsd: rd + 1, rs2 + 1).
+  function automatic logic [RegAddrW-1:0] pair_hi(logic [RegAddrW-1:0] r);
+    return r | RegAddrW'(1);
+  endfunction
+
+  // An instruction with this destination writes register r: rd, or rd + 1 of a register-pair
+  // load (its rd is even). rd_we is low for x0, so x0 is never a destination.
+  function automatic logic dest_hit(logic rd_we, logic [RegAddrW-1:0] rd, logic pair,
+                                    logic [RegAddrW-1:0] r);
+    return rd_we && ((rd == r) || (pair && (pair_hi(rd) == r)));
   endfunction
 
   // ------------------------------------------------------------------------------------------
@@ -241,8 +257,8 @@ package idscp_cmp_pipe_pkg;
   endfunction
 
   // Load and store triggers: the trigger address lies within the bytes of a naturally aligned
-  // access (the word matches and, for a halfword or byte, the lanes). AMOs and SC count as
-  // both a load and a store; FENCE and FENCE.I access nothing.
+  // access (the doubleword matches and, for a word, halfword or byte, the lanes). AMOs and SC
+  // count as both a load and a store; FENCE and FENCE.I access nothing.
   function automatic logic [NumTrig-1:0] trig_data_hits(
       logic [NumTrig-1:0] load_en, logic [NumTrig-1:0] store_en,
       logic [NumTrig-1:0][31:0] trig_addr, logic [31:0] addr, lsu_size_e size, lsu_op_e op);
@@ -253,13 +269,15 @@ package idscp_cmp_pipe_pkg;
     is_load  = (op == LsuLoad) || (op == LsuLr) || (op == LsuSc) || (op == LsuAmo);
     is_store = (op == LsuStore) || (op == LsuSc) || (op == LsuAmo);
     for (int unsigned t = 0; t < NumTrig; t++) begin
+      // Bit 2 of a doubleword access covers both words of the 8-byte-aligned access.
       unique case (size)
-        LsuSizeByte: lane_ok = (trig_addr[t][1:0] == addr[1:0]);
-        LsuSizeHalf: lane_ok = (trig_addr[t][1] == addr[1]);
-        default:     lane_ok = 1'b1;
+        LsuSizeByte:   lane_ok = (trig_addr[t][2:0] == addr[2:0]);
+        LsuSizeHalf:   lane_ok = (trig_addr[t][2:1] == addr[2:1]);
+        LsuSizeDouble: lane_ok = 1'b1;
+        default:       lane_ok = (trig_addr[t][2] == addr[2]);
       endcase
       hits[t] = ((load_en[t] && is_load) || (store_en[t] && is_store)) &&
-                (trig_addr[t][31:2] == addr[31:2]) && lane_ok;
+                (trig_addr[t][31:3] == addr[31:3]) && lane_ok;
     end
     return hits;
   endfunction
@@ -293,11 +311,13 @@ package idscp_cmp_pipe_pkg;
     logic [31:0]         opa;
     logic [31:0]         opb;
     logic [31:0]         store_data;
-    logic [31:0]         pc_next;      // pc + 2 or pc + 4
-    logic [31:0]         target;       // pc + imm (branch, JAL)
-    logic                perr;         // register parity error on a used source
-    logic [RegAddrW-1:0] perr_reg;     // rs1 when it failed, else rs2
-    logic                perr_both;    // rs2 (a different register) failed as well
+    logic [31:0]         store_data_hi;  // SD: rs2 + 1 (zero for rs2 = x0)
+    logic [31:0]         pc_next;        // pc + 2 or pc + 4
+    logic [31:0]         target;         // pc + imm (branch, JAL)
+    logic                perr;           // register parity error on a used source
+    logic [RegAddrW-1:0] perr_reg;       // the first failing source: rs1, rs2, rs2 + 1
+    logic                perr_both;      // a second, different source failed as well
+    logic [RegAddrW-1:0] perr_reg2;      // that second source
   } ex_stage_t;
 
   typedef struct packed {
@@ -306,13 +326,15 @@ package idscp_cmp_pipe_pkg;
     logic [31:0]         insn_raw;
     dec_t                dec;
     exc_t                exc;
-    logic [31:0]         result;      // ALU or link result; the address of a memory access
+    logic [31:0]         result;         // ALU or link result; the address of a memory access
     logic [31:0]         store_data;
-    logic [31:0]         csr_wdata;   // rs1 value or zero-extended immediate
-    logic [31:0]         next_pc;     // resolved next pc
+    logic [31:0]         store_data_hi;
+    logic [31:0]         csr_wdata;      // rs1 value or zero-extended immediate
+    logic [31:0]         next_pc;        // resolved next pc
     logic                perr;
     logic [RegAddrW-1:0] perr_reg;
     logic                perr_both;
+    logic [RegAddrW-1:0] perr_reg2;
   } mem_stage_t;
 
   typedef struct packed {
@@ -323,12 +345,14 @@ package idscp_cmp_pipe_pkg;
     exc_t                exc;
     logic [31:0]         result;
     logic [31:0]         store_data;
+    logic [31:0]         store_data_hi;
     logic [31:0]         csr_wdata;
     logic [31:0]         next_pc;
     logic                perr;
     logic [RegAddrW-1:0] perr_reg;
     logic                perr_both;
-    logic                lsu_sent;    // a load-store request was sent from MEM
+    logic [RegAddrW-1:0] perr_reg2;
+    logic                lsu_sent;       // a load-store request was sent from MEM
   } wb_stage_t;
 
 endpackage

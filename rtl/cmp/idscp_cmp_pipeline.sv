@@ -1,19 +1,21 @@
 // Compute pipeline: issue select, register read, execute, memory and writeback of NumHarts
-// fine-grained multithreaded RV32IMAC harts (with the front end's fetch, six stages).
+// fine-grained multithreaded RV32IMAC + Zilsd harts (with the front end's fetch, six stages).
 //
 // IS picks one ready hart per cycle (idscp_cmp_issue) and pops its fetch buffer head; RR reads
-// the hart's register file, checks word parity and forwards from EX, MEM and WB into the EX
-// operand registers; EX runs the ALU, resolves branches (redirect_o[0], bp_update_o), generates
-// addresses and runs multiplier stage 1; MEM sends the load-store request (lsu_req_o, always
-// accepted) and runs multiplier stage 2; WB takes the load-store response (exactly one cycle
-// after the request), reads and writes CSRs, commits or traps, writes the register file and
-// the trace, and redirects the hart for traps, MRET, replays, WFI, FENCE.I and CSR writes
+// the hart's register file (idscp_cmp_harts), checks word parity and forwards from EX, MEM and
+// WB into the EX operand registers (idscp_cmp_rr); EX runs the ALU, resolves branches
+// (redirect_o[0], bp_update_o), generates addresses and runs multiplier stage 1; MEM sends the
+// load-store request (lsu_req_o, always accepted) and runs multiplier stage 2; WB takes the
+// load-store response (exactly one cycle after the request), commits or traps
+// (idscp_cmp_wb), writes the register file and the trace, and redirects the hart
 // (redirect_o[1]). No stage after IS ever stalls: hazards are resolved at issue, and a
 // load-store replay flushes the hart from the replayed instruction and parks it until
-// lsu_wake_i. Every flush is per hart. The shared divider writes its result in a writeback
-// slot that it reserves at issue (see idscp_cmp_div). Triggers match the pc in RR and the
-// access address in EX and act in WB (breakpoint trap or debug halt, trig_hit_o one cycle
-// later); an armed register-file injection inverts bits of the hart's next register write.
+// lsu_wake_i. Two memory operations of one hart may be in MEM and WB together: a younger
+// request sent in the cycle of a replay, fault or FENCE.I completion of the older one is
+// discarded by the load-store unit and flushed here, so the request valid depends on registers
+// only. Every flush is per hart. The shared divider (idscp_cmp_div_own) writes its result in a
+// writeback slot that it reserves at issue. Triggers match the pc in RR and the access address
+// in EX and act in WB.
 module idscp_cmp_pipeline
   import idscp_cfg_pkg::*;
   import idscp_pkg::*;
@@ -26,7 +28,7 @@ module idscp_cmp_pipeline
 ) (
     input logic clk_i,
     input logic rst_ni,
-    // Hart run controller
+    // Hart run controller (rst_req registered at the core boundary)
     input idscp_hart_ctrl_t [NumHarts-1:0] hart_ctrl_i,
     output idscp_hart_status_t [NumHarts-1:0] hart_status_o,
     input logic [NumHarts-1:0] lsu_hart_idle_i,
@@ -73,25 +75,37 @@ module idscp_cmp_pipeline
   // ------------------------------------------------------------------------------------------
   // Per-hart state seen by every stage
   // ------------------------------------------------------------------------------------------
-  logic [NumHarts-1:0] hart_rst;  // hart held in reset: its instructions are killed
-  logic [NumHarts-1:0] hart_allow;  // hart state allows issue
-  logic [NumHarts-1:0] hart_inflight;
-  logic [NumHarts-1:0] hart_issued;
-  logic [NumHarts-1:0] wb_flush_hart;  // WB flushes the hart's younger instructions
-  logic [NumHarts-1:0] wb_flush_early_hart;  // WB flush known from registers alone
-  logic [NumHarts-1:0] ex_flush_hart;  // EX mispredict flushes the hart's RR instruction
+  logic  [NumHarts-1:0]             hart_rst;  // held in reset: its instructions are killed
+  logic  [NumHarts-1:0]             hart_allow;  // hart state allows issue
+  logic  [NumHarts-1:0]             hart_inflight;
+  logic  [NumHarts-1:0]             hart_issued;
+  logic  [NumHarts-1:0]             hart_lsu_wb;  // WB holds a sent memory operation
+  logic  [NumHarts-1:0]             wb_flush_hart;  // WB flushes the younger instructions
+  logic  [NumHarts-1:0]             wb_flush_early_hart;  // WB flush known from registers
+  logic  [NumHarts-1:0]             ex_flush_hart;  // EX mispredict flushes RR and IS
 
-  priv_e [NumHarts-1:0] csr_priv;
-  logic [NumHarts-1:0][31:0] csr_mtvec;
-  logic [NumHarts-1:0][31:0] csr_mepc;
-  logic [NumHarts-1:0][31:0] csr_rdata;
-  logic [NumHarts-1:0] csr_irq_pending;
-  logic [NumHarts-1:0] csr_irq_take;
-  logic [NumHarts-1:0][CauseW-1:0] csr_irq_cause;
+  priv_e [NumHarts-1:0]             csr_priv;
+  logic  [NumHarts-1:0][      31:0] csr_mtvec;
+  logic  [NumHarts-1:0][      31:0] csr_mepc;
+  logic  [NumHarts-1:0][      31:0] csr_rdata;
+  logic  [NumHarts-1:0]             csr_irq_take;
+  logic  [NumHarts-1:0][CauseW-1:0] csr_irq_cause;
 
   for (genvar h = 0; h < NumHarts; h++) begin : gen_hart_rst
     assign hart_rst[h] = hart_ctrl_i[h].rst_req;
   end
+
+  // Indexed by hart number; a hart index past NumHarts never occurs (HartIdW covers MaxHarts).
+  function automatic logic hart_bit(logic [NumHarts-1:0] vec, logic [HartIdW-1:0] hart);
+    logic result;
+    result = 1'b0;
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      if (hart == HartIdW'(h)) begin
+        result = vec[h];
+      end
+    end
+    return result;
+  endfunction
 
   // ------------------------------------------------------------------------------------------
   // Stage valid bits and registers
@@ -119,17 +133,18 @@ module idscp_cmp_pipeline
   trig_info_t                rr_trig_d;
   trig_info_t                ex_trig_d;
   trig_info_t                mem_trig_d;
-  logic       [NumHarts-1:0] trig_skip;  // per hart: the next issue matches no trigger
+  logic       [NumHarts-1:0] trig_skip;  // per hart: the next issue matches none
 
   // Kills: a stage's instruction is dropped when its hart is flushed by an older instruction
   // (WB for every stage, EX mispredict for RR and the issue entry) or held in reset. The early
-  // EX kill leaves out the WB flush that depends on the load-store response: it gates the EX
-  // redirect (see idscp_cmp_ex).
+  // kills leave out the WB flush that depends on the load-store response: they gate the EX
+  // redirect (see idscp_cmp_ex) and the load-store request.
   logic                      issue_kill;
   logic                      rr_kill;
   logic                      ex_kill;
   logic                      ex_kill_early;
   logic                      mem_kill;
+  logic                      mem_kill_early;
 
   // ------------------------------------------------------------------------------------------
   // IS: issue select
@@ -139,68 +154,60 @@ module idscp_cmp_pipeline
   fe_insn_t                  issue_insn;
   dec_t                      issue_dec;
   logic                      div_hold;
-  logic                      div_own_valid_q;
-  logic       [ HartIdW-1:0] div_own_hart_q;
+  logic                      div_own_valid;
+  logic       [ HartIdW-1:0] div_own_hart;
   logic       [NumHarts-1:0] hart_allow_issue;
-
-  logic                      rr_late_we;
-  logic                      ex_late_we;
 
   function automatic logic is_late(logic rd_we, res_sel_e res_sel);
     return rd_we && ((res_sel == ResMul) || (res_sel == ResLsu) || (res_sel == ResCsr));
   endfunction
 
+  logic rr_late_we;
+  logic ex_late_we;
+
   assign rr_late_we = is_late(rr_q.dec.rd_we, rr_q.dec.res_sel);
   assign ex_late_we = is_late(ex_q.dec.rd_we, ex_q.dec.res_sel);
 
   // A hart that waits for its own division issues nothing else until the result is written.
-  // A hart that is flushed in this cycle by a mispredict in EX or by a WB decision known from
-  // registers (wb_flush_early_hart) does not compete for the slot, so that another hart can
-  // use it; a flush that only the load-store response decides still drops its issued
-  // instruction through issue_kill (that response stays off the arbiter's path).
+  // A hart flushed in this cycle by a WB decision known from registers does not compete; the
+  // EX mispredict enters the issue select separately (it is late), and a hart whose WB
+  // instruction sent a memory request yields the slot to any other ready hart, since the
+  // response may flush it (that response stays off the arbiter's path).
   for (genvar h = 0; h < NumHarts; h++) begin : gen_allow
     assign hart_allow_issue[h] = hart_allow[h] &&
-                                 !(div_own_valid_q && (div_own_hart_q == HartIdW'(h))) &&
-                                 !ex_flush_hart[h] && !wb_flush_early_hart[h];
+                                 !(div_own_valid && (div_own_hart == HartIdW'(h))) &&
+                                 !wb_flush_early_hart[h];
+    assign hart_lsu_wb[h] = wb_valid_q && wb_q.lsu_sent && (wb_q.hart == HartIdW'(h));
   end
 
   idscp_cmp_issue #(
       .NumHarts(NumHarts)
   ) u_issue (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .fe_valid_i   (fe_valid_i),
-      .fe_insn_i    (fe_insn_i),
-      .fe_pop_o     (fe_pop_o),
-      .hart_allow_i (hart_allow_issue),
-      .issue_hold_i (div_hold),
-      .div_owned_i  (div_own_valid_q),
-      .rr_valid_i   (rr_valid_q),
-      .rr_hart_i    (rr_q.hart),
-      .rr_late_we_i (rr_late_we),
-      .rr_rd_i      (rr_q.dec.rd),
-      .rr_is_lsu_i  (rr_q.dec.is_lsu),
-      .ex_valid_i   (ex_valid_q),
-      .ex_hart_i    (ex_q.hart),
-      .ex_late_we_i (ex_late_we),
-      .ex_rd_i      (ex_q.dec.rd),
-      .issue_valid_o(issue_valid),
-      .issue_hart_o (issue_hart),
-      .issue_insn_o (issue_insn),
-      .issue_dec_o  (issue_dec)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .fe_valid_i     (fe_valid_i),
+      .fe_insn_i      (fe_insn_i),
+      .fe_pop_o       (fe_pop_o),
+      .hart_allow_i   (hart_allow_issue),
+      .hart_ex_flush_i(ex_flush_hart),
+      .hart_lsu_wb_i  (hart_lsu_wb),
+      .issue_hold_i   (div_hold),
+      .div_owned_i    (div_own_valid),
+      .rr_valid_i     (rr_valid_q),
+      .rr_hart_i      (rr_q.hart),
+      .rr_late_we_i   (rr_late_we),
+      .rr_rd_i        (rr_q.dec.rd),
+      .rr_pair_i      (rr_q.dec.pair),
+      .ex_valid_i     (ex_valid_q),
+      .ex_hart_i      (ex_q.hart),
+      .ex_late_we_i   (ex_late_we),
+      .ex_rd_i        (ex_q.dec.rd),
+      .ex_pair_i      (ex_q.dec.pair),
+      .issue_valid_o  (issue_valid),
+      .issue_hart_o   (issue_hart),
+      .issue_insn_o   (issue_insn),
+      .issue_dec_o    (issue_dec)
   );
-
-  // Indexed by hart number; a hart index past NumHarts never occurs (HartIdW covers MaxHarts).
-  function automatic logic hart_bit(logic [NumHarts-1:0] vec, logic [HartIdW-1:0] hart);
-    logic result;
-    result = 1'b0;
-    for (int unsigned h = 0; h < NumHarts; h++) begin
-      if (hart == HartIdW'(h)) begin
-        result = vec[h];
-      end
-    end
-    return result;
-  endfunction
 
   // The expanded encoding was decoded in IS; only the fetched form travels on.
   logic [31:0] unused_issue_insn;
@@ -237,67 +244,19 @@ module idscp_cmp_pipeline
   // ------------------------------------------------------------------------------------------
   // RR: register read, parity check, forwarding into the EX operand registers
   // ------------------------------------------------------------------------------------------
-  logic [NumHarts-1:0][        31:0] rf_a_data;
-  logic [NumHarts-1:0]               rf_a_perr;
-  logic [NumHarts-1:0][        31:0] rf_b_data;
-  logic [NumHarts-1:0]               rf_b_perr;
-  logic [NumHarts-1:0]               rf_we;
-  logic [NumHarts-1:0][RegAddrW-1:0] rf_waddr;
-  logic [NumHarts-1:0][        31:0] rf_wdata;
-  logic [NumHarts-1:0][        32:0] rf_wflip;
-
-  logic [NumHarts-1:0]               dbg_rf_active;
-  logic [NumHarts-1:0][RegAddrW-1:0] dbg_rf_addr;
-  logic [NumHarts-1:0]               dbg_rf_we;
-  logic [NumHarts-1:0][        31:0] dbg_rf_wdata;
-
-  for (genvar h = 0; h < NumHarts; h++) begin : gen_rf
-    logic [RegAddrW-1:0] rd_a_addr;
-
-    // A halted hart has nothing in RR: debug borrows its read port A.
-    assign rd_a_addr = dbg_rf_active[h] ? dbg_rf_addr[h] : rr_q.dec.rs1;
-
-    idscp_cmp_regfile u_regfile (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .clear_i    (hart_rst[h]),
-        .rd_a_addr_i(rd_a_addr),
-        .rd_a_data_o(rf_a_data[h]),
-        .rd_a_perr_o(rf_a_perr[h]),
-        .rd_b_addr_i(rr_q.dec.rs2),
-        .rd_b_data_o(rf_b_data[h]),
-        .rd_b_perr_o(rf_b_perr[h]),
-        .wr_en_i    (rf_we[h]),
-        .wr_addr_i  (rf_waddr[h]),
-        .wr_data_i  (rf_wdata[h]),
-        .wr_flip_i  (rf_wflip[h])
-    );
-  end
-
-  logic [31:0] rr_rs1_rf;
-  logic [31:0] rr_rs2_rf;
-  logic        rr_rs1_perr;
-  logic        rr_rs2_perr;
-
-  always_comb begin
-    rr_rs1_rf   = rf_a_data[0];
-    rr_rs2_rf   = rf_b_data[0];
-    rr_rs1_perr = rf_a_perr[0];
-    rr_rs2_perr = rf_b_perr[0];
-    for (int unsigned h = 0; h < NumHarts; h++) begin
-      if (rr_q.hart == HartIdW'(h)) begin
-        rr_rs1_rf   = rf_a_data[h];
-        rr_rs2_rf   = rf_b_data[h];
-        rr_rs1_perr = rf_a_perr[h];
-        rr_rs2_perr = rf_b_perr[h];
-      end
-    end
-  end
+  logic      [31:0] rr_rs1_rf;
+  logic      [31:0] rr_rs2_rf;
+  logic      [31:0] rr_rs3_rf;
+  logic             rr_rs1_perr;
+  logic             rr_rs2_perr;
+  logic             rr_rs3_perr;
 
   ex_stage_t        ex_rr;  // RR result before the execute triggers
   logic      [31:0] ex_fwd_value;
   logic      [31:0] wb_rd_value;
+  logic      [31:0] wb_rd_value_hi;
   logic             wb_rd_write;  // WB writes its destination in this cycle if it commits
+  logic             wb_rd_pair;
   logic             fwd_used_ex;
   logic             fwd_used_mem;
 
@@ -307,21 +266,27 @@ module idscp_cmp_pipeline
       .rs1_perr_i    (rr_rs1_perr),
       .rs2_rf_i      (rr_rs2_rf),
       .rs2_perr_i    (rr_rs2_perr),
+      .rs3_rf_i      (rr_rs3_rf),
+      .rs3_perr_i    (rr_rs3_perr),
       .ex_valid_i    (ex_valid_q),
       .ex_hart_i     (ex_q.hart),
       .ex_rd_we_i    (ex_q.dec.rd_we),
       .ex_rd_i       (ex_q.dec.rd),
+      .ex_pair_i     (ex_q.dec.pair),
       .ex_value_i    (ex_fwd_value),
       .mem_valid_i   (mem_valid_q),
       .mem_hart_i    (mem_q.hart),
       .mem_rd_we_i   (mem_q.dec.rd_we),
       .mem_rd_i      (mem_q.dec.rd),
+      .mem_pair_i    (mem_q.dec.pair),
       .mem_value_i   (mem_q.result),
       .wb_valid_i    (wb_valid_q),
       .wb_hart_i     (wb_q.hart),
       .wb_rd_we_i    (wb_rd_write),
       .wb_rd_i       (wb_q.dec.rd),
+      .wb_pair_i     (wb_rd_pair),
       .wb_value_i    (wb_rd_value),
+      .wb_value_hi_i (wb_rd_value_hi),
       .fwd_used_ex_o (fwd_used_ex),
       .fwd_used_mem_o(fwd_used_mem),
       .ex_o          (ex_rr)
@@ -356,9 +321,8 @@ module idscp_cmp_pipeline
   // ------------------------------------------------------------------------------------------
   // EX: ALU, branch resolution, address generation, multiplier stage 1, divider start
   // ------------------------------------------------------------------------------------------
-  logic       [NumHarts-1:0] ex_mispredict_hart;
-  mem_stage_t                mem_ex;  // EX result before the load and store triggers
-  logic                      ex_older_perr;
+  mem_stage_t mem_ex;  // EX result before the load and store triggers
+  logic       ex_older_perr;
 
   // The older instruction of the hart in MEM carries a register parity error: WB will stop the
   // hart and flush the EX instruction in the next cycle, so it may neither redirect fetch nor
@@ -373,7 +337,7 @@ module idscp_cmp_pipeline
       .ex_kill_i        (ex_kill),
       .ex_kill_early_i  (ex_kill_early || ex_older_perr),
       .fwd_value_o      (ex_fwd_value),
-      .mispredict_hart_o(ex_mispredict_hart),
+      .mispredict_hart_o(ex_flush_hart),
       .redirect_o       (redirect_o[0]),
       .bp_update_o      (bp_update_o),
       .mem_o            (mem_ex)
@@ -416,8 +380,6 @@ module idscp_cmp_pipeline
       .trig_hit_o (trig_hit_o)
   );
 
-  assign ex_flush_hart = ex_mispredict_hart;
-
   // Multiplier: stage 1 loads in EX, stage 2 result in MEM, registered into WB.
   logic [31:0] mem_mul_result;
 
@@ -433,89 +395,66 @@ module idscp_cmp_pipeline
   // ------------------------------------------------------------------------------------------
   // Divider, shared, owned by one hart from issue until its result is written or it is killed
   // ------------------------------------------------------------------------------------------
-  logic                div_claim;
   logic                div_start;
-  logic                div_kill;
   logic                div_busy;
-  logic                div_done;
-  logic [        31:0] div_result;
   logic                div_wb;  // the result is written in this cycle
-  logic                div_committed_q;
-  logic                div_commit;  // the division passes WB in this cycle
-  logic [        31:0] div_pc_q;
-  logic [        31:0] div_insn_q;
-  logic                div_rd_we_q;
-  logic [RegAddrW-1:0] div_rd_q;
+  logic [        31:0] div_result;
+  logic [        31:0] div_pc;
+  logic [        31:0] div_insn;
+  logic                div_rd_we;
+  logic [RegAddrW-1:0] div_rd;
   logic                wb_commit;
-  logic                div_own_rst;  // the owning hart is held in reset
 
-  assign div_own_rst = hart_bit(hart_rst, div_own_hart_q);
-
-  assign div_claim = issue_valid && issue_dec.is_div && !issue_kill;
-  assign div_start = ex_valid_q && ex_q.dec.is_div && !ex_kill && !ex_q.exc.valid && !ex_q.perr;
-  // Only one division is in flight, so a kill of any stage holding a division is its kill.
-  assign div_kill  = (rr_valid_q && rr_q.dec.is_div && rr_kill) ||
-                     (ex_valid_q && ex_q.dec.is_div && ex_kill) ||
-                     (mem_valid_q && mem_q.dec.is_div && mem_kill) ||
-                     (wb_valid_q && wb_q.dec.is_div && !div_commit) ||
-                     (div_own_valid_q && div_own_rst);
-  assign div_commit = wb_commit && wb_q.dec.is_div;
-  assign div_wb = div_own_valid_q && div_committed_q && div_done && !wb_valid_q && !div_own_rst;
-
-  idscp_cmp_div #(
+  idscp_cmp_div_own #(
+      .NumHarts (NumHarts),
       .IssueToWb(IssueToWb)
-  ) u_div (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .start_i (div_start),
-      .op_i    (ex_q.dec.div_op),
-      .a_i     (ex_q.opa),
-      .b_i     (ex_q.opb),
-      .kill_i  (div_kill),
-      .busy_o  (div_busy),
-      .done_o  (div_done),
-      .result_o(div_result),
-      .ack_i   (div_wb),
-      .hold_o  (div_hold)
+  ) u_div_own (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .hart_rst_i  (hart_rst),
+      .claim_i     (issue_valid && issue_dec.is_div && !issue_kill),
+      .claim_hart_i(issue_hart),
+      .rr_div_i    (rr_valid_q && rr_q.dec.is_div),
+      .rr_kill_i   (rr_kill),
+      .ex_div_i    (ex_valid_q && ex_q.dec.is_div),
+      .ex_kill_i   (ex_kill),
+      .ex_ok_i     (!ex_q.exc.valid && !ex_q.perr),
+      .ex_op_i     (ex_q.dec.div_op),
+      .ex_a_i      (ex_q.opa),
+      .ex_b_i      (ex_q.opb),
+      .mem_div_i   (mem_valid_q && mem_q.dec.is_div),
+      .mem_kill_i  (mem_kill),
+      .wb_div_i    (wb_valid_q && wb_q.dec.is_div),
+      .wb_commit_i (wb_commit),
+      .wb_pc_i     (wb_q.pc),
+      .wb_insn_i   (wb_q.insn_raw),
+      .wb_rd_we_i  (wb_q.dec.rd_we),
+      .wb_rd_i     (wb_q.dec.rd),
+      .wb_valid_i  (wb_valid_q),
+      .own_valid_o (div_own_valid),
+      .own_hart_o  (div_own_hart),
+      .start_o     (div_start),
+      .busy_o      (div_busy),
+      .hold_o      (div_hold),
+      .div_wb_o    (div_wb),
+      .result_o    (div_result),
+      .pc_o        (div_pc),
+      .insn_o      (div_insn),
+      .rd_we_o     (div_rd_we),
+      .rd_o        (div_rd)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      div_own_valid_q <= 1'b0;
-      div_own_hart_q  <= '0;
-      div_committed_q <= 1'b0;
-    end else begin
-      if (div_kill || div_wb) begin
-        div_own_valid_q <= 1'b0;
-        div_committed_q <= 1'b0;
-      end else if (div_claim) begin
-        div_own_valid_q <= 1'b1;
-        div_own_hart_q  <= issue_hart;
-        div_committed_q <= 1'b0;
-      end else if (div_commit) begin
-        div_committed_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (div_commit) begin
-      div_pc_q    <= wb_q.pc;
-      div_insn_q  <= wb_q.insn_raw;
-      div_rd_we_q <= wb_q.dec.rd_we;
-      div_rd_q    <= wb_q.dec.rd;
-    end
-  end
+  logic unused_div_busy;
+  assign unused_div_busy = div_busy;
 
   // ------------------------------------------------------------------------------------------
   // MEM: load-store request
   // ------------------------------------------------------------------------------------------
   // The request is gated only by flush causes that start at registers (hart reset, and the WB
-  // flush decided without the load-store response): the issue ordering rule keeps a request
-  // of a hart out of MEM while an older load-store operation of that hart is in WB, so the
-  // response never has to cancel it and no path runs from lsu_rsp_i to lsu_req_valid_o.
-  logic mem_kill_early;
-
+  // flush decided without the load-store response), so no path runs from lsu_rsp_i to
+  // lsu_req_valid_o. A request of a hart whose older memory operation is answered in this
+  // cycle with a replay, a fault or a FENCE.I completion is discarded by the load-store unit,
+  // and the flush below kills the instruction (its response is then ignored: WB is empty).
   assign mem_kill_early = hart_bit(wb_flush_early_hart | hart_rst, mem_q.hart);
   assign lsu_req_valid_o = mem_valid_q && mem_q.dec.is_lsu && !mem_q.exc.valid && !mem_q.perr &&
                            !mem_kill_early;
@@ -528,7 +467,7 @@ module idscp_cmp_pipeline
     lsu_req_o.sign_ext = mem_q.dec.lsu_sign_ext;
     lsu_req_o.addr     = mem_q.result;
     lsu_req_o.wdata    = mem_q.store_data;
-    lsu_req_o.wdata_hi = '0;  // register-pair stores are not decoded yet
+    lsu_req_o.wdata_hi = mem_q.store_data_hi;
     lsu_req_o.priv_m   = 1'b1;
     for (int unsigned h = 0; h < NumHarts; h++) begin
       if (mem_q.hart == HartIdW'(h)) begin
@@ -538,19 +477,21 @@ module idscp_cmp_pipeline
   end
 
   always_comb begin
-    wb_d.hart       = mem_q.hart;
-    wb_d.pc         = mem_q.pc;
-    wb_d.insn_raw   = mem_q.insn_raw;
-    wb_d.dec        = mem_q.dec;
-    wb_d.exc        = mem_q.exc;
-    wb_d.result     = mem_q.result;
-    wb_d.store_data = mem_q.store_data;
-    wb_d.csr_wdata  = mem_q.csr_wdata;
-    wb_d.next_pc    = mem_q.next_pc;
-    wb_d.perr       = mem_q.perr;
-    wb_d.perr_reg   = mem_q.perr_reg;
-    wb_d.perr_both  = mem_q.perr_both;
-    wb_d.lsu_sent   = lsu_req_valid_o;
+    wb_d.hart          = mem_q.hart;
+    wb_d.pc            = mem_q.pc;
+    wb_d.insn_raw      = mem_q.insn_raw;
+    wb_d.dec           = mem_q.dec;
+    wb_d.exc           = mem_q.exc;
+    wb_d.result        = mem_q.result;
+    wb_d.store_data    = mem_q.store_data;
+    wb_d.store_data_hi = mem_q.store_data_hi;
+    wb_d.csr_wdata     = mem_q.csr_wdata;
+    wb_d.next_pc       = mem_q.next_pc;
+    wb_d.perr          = mem_q.perr;
+    wb_d.perr_reg      = mem_q.perr_reg;
+    wb_d.perr_both     = mem_q.perr_both;
+    wb_d.perr_reg2     = mem_q.perr_reg2;
+    wb_d.lsu_sent      = lsu_req_valid_o;
   end
 
   // ------------------------------------------------------------------------------------------
@@ -596,16 +537,18 @@ module idscp_cmp_pipeline
       .trap_cause_o   (wb_trap_cause),
       .trap_tval_o    (wb_trap_tval),
       .rd_write_o     (wb_rd_write),
+      .rd_pair_o      (wb_rd_pair),
       .rd_value_o     (wb_rd_value),
+      .rd_value_hi_o  (wb_rd_value_hi),
       .csr_we_o       (wb_csr_we),
       .csr_wdata_o    (wb_csr_wdata),
       .div_wb_i       (div_wb),
-      .div_pc_i       (div_pc_q),
-      .div_insn_i     (div_insn_q),
-      .div_rd_we_i    (div_rd_we_q),
-      .div_rd_i       (div_rd_q),
+      .div_pc_i       (div_pc),
+      .div_insn_i     (div_insn),
+      .div_rd_we_i    (div_rd_we),
+      .div_rd_i       (div_rd),
       .div_result_i   (div_result),
-      .div_hart_i     (div_own_hart_q),
+      .div_hart_i     (div_own_hart),
       .trace_o        (trace_o),
       .trace_hart_o   (trace_hart_o)
   );
@@ -653,129 +596,84 @@ module idscp_cmp_pipeline
     end
   end
 
-  // Register file writes: WB commit, divider result, or debug (each only for a hart that has
-  // nothing else writing: the divider's hart issues nothing while it waits, a halted hart has
-  // nothing in flight).
-  for (genvar h = 0; h < NumHarts; h++) begin : gen_rf_write
-    logic wb_we;
-    logic div_we;
-    assign wb_we  = wb_commit && wb_rd_write && (wb_q.hart == HartIdW'(h));
-    assign div_we = div_wb && div_rd_we_q && (div_own_hart_q == HartIdW'(h));
-    assign rf_we[h]    = wb_we || div_we || dbg_rf_we[h];
-    assign rf_waddr[h] = wb_we ? wb_q.dec.rd : div_we ? div_rd_q : dbg_rf_addr[h];
-    assign rf_wdata[h] = wb_we ? wb_rd_value : div_we ? div_result : dbg_rf_wdata[h];
-
-    `IDSCP_ASSERT(RfOneWriter, $onehot0({wb_we, div_we, dbg_rf_we[h]}))
-  end
-
-  // Register-file error injection: the hart's next register write of x1 to x31 (WB, the
-  // divider or debug) stores its word with the armed bits inverted.
-  for (genvar h = 0; h < NumHarts; h++) begin : gen_rf_inj
-    idscp_cmp_rf_inj u_rf_inj (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .inj_i (inj_i[h]),
-        .we_i  (rf_we[h] && (rf_waddr[h] != '0)),
-        .flip_o(rf_wflip[h]),
-        .done_o(inj_done_o[h])
-    );
-  end
-
   // Trigger hits reported to the debug module: the triggers whose action WB took (a debug
   // halt, or a breakpoint trap that no interrupt displaced).
   assign trig_fire = wb_dbg_halt || (wb_trap && !wb_trap_cause[31] && (wb_trig_q.hit != '0));
 
   // ------------------------------------------------------------------------------------------
-  // Per-hart CSRs and run state
+  // Per-hart register files, CSRs and run state
   // ------------------------------------------------------------------------------------------
-  for (genvar h = 0; h < NumHarts; h++) begin : gen_hart
-    logic wb_same;
-    logic wb_live;
-
-    assign wb_same = wb_valid_q && (wb_q.hart == HartIdW'(h));
-    assign wb_live = wb_same && !hart_rst[h];
-
-    logic        dbg_csr_active;
-    logic [11:0] dbg_csr_addr;
-    logic        dbg_csr_we;
-    logic [31:0] dbg_csr_wdata;
-
-    // A halted hart has nothing in WB, so an abstract CSR access borrows the hart's CSR port.
-    idscp_cmp_csr #(
-        .HartIndex(h)
-    ) u_csr (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .clear_i(hart_rst[h]),
-        .irq_i(irq_i[h]),
-        .rd_addr_i(dbg_csr_active ? dbg_csr_addr : wb_q.dec.csr_addr),
-        .rd_data_o(csr_rdata[h]),
-        .wr_en_i((wb_same && wb_csr_we) || dbg_csr_we),
-        .wr_addr_i(dbg_csr_we ? dbg_csr_addr : wb_q.dec.csr_addr),
-        .wr_data_i(dbg_csr_we ? dbg_csr_wdata : wb_csr_wdata),
-        .trap_i(wb_same && wb_trap),
-        .trap_cause_i(wb_trap_cause),
-        .trap_tval_i(wb_trap_tval),
-        .trap_epc_i(wb_q.pc),
-        .mret_i(wb_same && wb_commit && wb_q.dec.is_mret),
-        .retire_i      ((wb_same && wb_commit && !wb_q.dec.is_div) ||
-                      (div_wb && (div_own_hart_q == HartIdW'(h)))),
-        .priv_o(csr_priv[h]),
-        .mtvec_o(csr_mtvec[h]),
-        .mepc_o(csr_mepc[h]),
-        .irq_pending_o(csr_irq_pending[h]),
-        .irq_take_o(csr_irq_take[h]),
-        .irq_cause_o(csr_irq_cause[h])
-    );
-
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_inflight
     assign hart_inflight[h] = (rr_valid_q && (rr_q.hart == HartIdW'(h))) ||
                               (ex_valid_q && (ex_q.hart == HartIdW'(h))) ||
                               (mem_valid_q && (mem_q.hart == HartIdW'(h))) ||
-                              wb_same ||
-                              (div_own_valid_q && (div_own_hart_q == HartIdW'(h)));
-
-    idscp_cmp_hart_ctl u_hart_ctl (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .hart_ctrl_i     (hart_ctrl_i[h]),
-        .hart_status_o   (hart_status_o[h]),
-        .lsu_idle_i      (lsu_hart_idle_i[h]),
-        .pc_we_i         (wb_live && (wb_commit || wb_trap)),
-        .pc_wdata_i      (wb_next_arch_pc),
-        .wfi_i           (wb_live && wb_commit && wb_q.dec.is_wfi),
-        .park_i          (wb_live && wb_replay),
-        .stop_i          (wb_live && wb_stop),
-        .irq_pending_i   (csr_irq_pending[h]),
-        .lsu_wake_i      (lsu_wake_i[h]),
-        .inflight_i      (hart_inflight[h]),
-        .issued_i        (hart_issued[h]),
-        .issue_take_i    (hart_issued[h] && !issue_kill),
-        .fe_idle_i       (fe_idle_i[h]),
-        .trig_halt_i     (wb_live && wb_dbg_halt),
-        .replay_skip_i   (wb_live && wb_replay && wb_trig_q.skip),
-        .trig_skip_o     (trig_skip[h]),
-        .issue_allow_o   (hart_allow[h]),
-        .sleep_o         (hart_sleep_o[h]),
-        .dbg_req_i       (dbg_req_i[h]),
-        .dbg_rsp_o       (dbg_rsp_o[h]),
-        .resume_req_o    (resume_req[h]),
-        .resume_pc_o     (resume_pc[h]),
-        .resume_gnt_i    (resume_gnt[h]),
-        .dbg_rf_active_o (dbg_rf_active[h]),
-        .dbg_rf_addr_o   (dbg_rf_addr[h]),
-        .dbg_rf_rdata_i  (rf_a_data[h]),
-        .dbg_rf_we_o     (dbg_rf_we[h]),
-        .dbg_rf_wdata_o  (dbg_rf_wdata[h]),
-        .priv_i          (csr_priv[h]),
-        .dbg_csr_active_o(dbg_csr_active),
-        .dbg_csr_addr_o  (dbg_csr_addr),
-        .dbg_csr_rdata_i (csr_rdata[h]),
-        .dbg_csr_we_o    (dbg_csr_we),
-        .dbg_csr_wdata_o (dbg_csr_wdata)
-    );
-
-    `IDSCP_ASSERT(DbgCsrNoWb, dbg_csr_active |-> !wb_same)
+                              (wb_valid_q && (wb_q.hart == HartIdW'(h))) ||
+                              (div_own_valid && (div_own_hart == HartIdW'(h)));
   end
+
+  idscp_cmp_harts #(
+      .NumHarts(NumHarts)
+  ) u_harts (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .hart_ctrl_i     (hart_ctrl_i),
+      .hart_status_o   (hart_status_o),
+      .lsu_hart_idle_i (lsu_hart_idle_i),
+      .fe_idle_i       (fe_idle_i),
+      .lsu_wake_i      (lsu_wake_i),
+      .irq_i           (irq_i),
+      .rr_hart_i       (rr_q.hart),
+      .rr_rs1_i        (rr_q.dec.rs1),
+      .rr_rs2_i        (rr_q.dec.rs2),
+      .rr_rs1_o        (rr_rs1_rf),
+      .rr_rs1_perr_o   (rr_rs1_perr),
+      .rr_rs2_o        (rr_rs2_rf),
+      .rr_rs2_perr_o   (rr_rs2_perr),
+      .rr_rs3_o        (rr_rs3_rf),
+      .rr_rs3_perr_o   (rr_rs3_perr),
+      .issued_i        (hart_issued),
+      .issue_take_i    (hart_issued & {NumHarts{!issue_kill}}),
+      .inflight_i      (hart_inflight),
+      .issue_allow_o   (hart_allow),
+      .trig_skip_o     (trig_skip),
+      .sleep_o         (hart_sleep_o),
+      .wb_valid_i      (wb_valid_q),
+      .wb_hart_i       (wb_q.hart),
+      .wb_pc_i         (wb_q.pc),
+      .wb_dec_i        (wb_q.dec),
+      .wb_commit_i     (wb_commit),
+      .wb_trap_i       (wb_trap),
+      .wb_replay_i     (wb_replay),
+      .wb_stop_i       (wb_stop),
+      .wb_dbg_halt_i   (wb_dbg_halt),
+      .wb_skip_i       (wb_trig_q.skip),
+      .wb_next_pc_i    (wb_next_arch_pc),
+      .wb_trap_cause_i (wb_trap_cause),
+      .wb_trap_tval_i  (wb_trap_tval),
+      .wb_rd_write_i   (wb_rd_write),
+      .wb_rd_value_i   (wb_rd_value),
+      .wb_rd_value_hi_i(wb_rd_value_hi),
+      .wb_csr_we_i     (wb_csr_we),
+      .wb_csr_wdata_i  (wb_csr_wdata),
+      .div_wb_i        (div_wb),
+      .div_hart_i      (div_own_hart),
+      .div_rd_we_i     (div_rd_we),
+      .div_rd_i        (div_rd),
+      .div_result_i    (div_result),
+      .csr_priv_o      (csr_priv),
+      .csr_mtvec_o     (csr_mtvec),
+      .csr_mepc_o      (csr_mepc),
+      .csr_rdata_o     (csr_rdata),
+      .csr_irq_take_o  (csr_irq_take),
+      .csr_irq_cause_o (csr_irq_cause),
+      .dbg_req_i       (dbg_req_i),
+      .dbg_rsp_o       (dbg_rsp_o),
+      .resume_req_o    (resume_req),
+      .resume_pc_o     (resume_pc),
+      .resume_gnt_i    (resume_gnt),
+      .inj_i           (inj_i),
+      .inj_done_o      (inj_done_o)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Stage registers
@@ -817,75 +715,21 @@ module idscp_cmp_pipeline
   end
 
   // ------------------------------------------------------------------------------------------
-  // Error event: register parity error, registered once. When both sources of the stopping
-  // instruction failed, the event names rs1 and a second event naming rs2 is held per hart
-  // (the hart is stopped, so it has one at most) and sent in the next cycle without a new
-  // event from WB, the lowest hart first.
+  // Error event: register parity error, registered once
   // ------------------------------------------------------------------------------------------
-  idscp_err_event_t err_d;
-  idscp_err_event_t err_q;
-  logic [NumHarts-1:0] perr2_pend_q;
-  logic [NumHarts-1:0] perr2_pend_d;
-  logic [NumHarts-1:0][RegAddrW-1:0] perr2_reg_q;
-  logic [NumHarts-1:0][31:0] perr2_pc_q;
-  logic [NumHarts-1:0] perr2_set;
-
-  for (genvar h = 0; h < NumHarts; h++) begin : gen_perr2_set
-    assign perr2_set[h] = wb_valid_q && wb_stop && wb_q.perr_both && (wb_q.hart == HartIdW'(h));
-  end
-
-  always_comb begin
-    err_d                = ErrEventNone;
-    perr2_pend_d         = perr2_pend_q;
-    err_d.src            = ErrSrcRegfile;
-    err_d.sev            = SevUncorrectable;
-    err_d.requester.kind = SrcHart;
-    if (wb_valid_q && wb_stop) begin
-      err_d.valid          = 1'b1;
-      err_d.addr           = PhysAddrW'(wb_q.pc);
-      err_d.syndrome       = {1'b0, wb_q.hart, wb_q.perr_reg};
-      err_d.requester.hart = wb_q.hart;
-    end else begin
-      for (int h = NumHarts - 1; h >= 0; h--) begin
-        if (perr2_pend_q[h]) begin
-          err_d.valid          = 1'b1;
-          err_d.addr           = PhysAddrW'(perr2_pc_q[h]);
-          err_d.syndrome       = {1'b0, HartIdW'(h), perr2_reg_q[h]};
-          err_d.requester.hart = HartIdW'(h);
-        end
-      end
-      for (int unsigned h = 0; h < NumHarts; h++) begin
-        if (perr2_pend_q[h] && (err_d.requester.hart == HartIdW'(h))) begin
-          perr2_pend_d[h] = 1'b0;
-        end
-      end
-    end
-    perr2_pend_d = perr2_pend_d | perr2_set;
-    if (!err_d.valid) begin
-      err_d = ErrEventNone;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q        <= ErrEventNone;
-      perr2_pend_q <= '0;
-    end else begin
-      err_q        <= err_d;
-      perr2_pend_q <= perr2_pend_d;
-    end
-  end
-
-  for (genvar h = 0; h < NumHarts; h++) begin : gen_perr2_data
-    always_ff @(posedge clk_i) begin
-      if (perr2_set[h]) begin
-        perr2_reg_q[h] <= wb_q.dec.rs2;
-        perr2_pc_q[h]  <= wb_q.pc;
-      end
-    end
-  end
-
-  assign err_o = err_q;
+  idscp_cmp_perr_event #(
+      .NumHarts(NumHarts)
+  ) u_perr_event (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .stop_i(wb_valid_q && wb_stop),
+      .hart_i(wb_q.hart),
+      .pc_i  (wb_q.pc),
+      .reg_i (wb_q.perr_reg),
+      .two_i (wb_q.perr_both),
+      .reg2_i(wb_q.perr_reg2),
+      .err_o (err_o)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -897,19 +741,44 @@ module idscp_cmp_pipeline
 
   `IDSCP_ASSERT(NoLateFwdEx, rr_valid_q && fwd_used_ex |-> !ex_late_we || ex_kill || rr_kill)
   `IDSCP_ASSERT(NoLateFwdMem, rr_valid_q && fwd_used_mem |-> !mem_late_we || mem_kill || rr_kill)
-  // Divider ownership: one division at a time, started only by its owner.
-  `IDSCP_ASSERT(DivClaimFree, div_claim |-> !div_own_valid_q)
-  `IDSCP_ASSERT(DivStartOwner, div_start |-> div_own_valid_q && (div_own_hart_q == ex_q.hart))
-  `IDSCP_ASSERT(DivStartIdle, div_start |-> !div_busy)
-  `IDSCP_ASSERT(DivWbSlotFree, div_wb |-> !wb_valid_q)
-  // Load-store handshake: the response comes exactly one cycle after the request, for the
-  // same hart, and a request is never sent past a flush of its hart.
-  `IDSCP_ASSERT(LsuRspTiming, lsu_rsp_valid_i == (wb_valid_q && wb_q.lsu_sent))
-  `IDSCP_ASSERT(LsuRspHart, lsu_rsp_valid_i |-> (lsu_rsp_i.hart == wb_q.hart))
-  `IDSCP_ASSERT(LsuReqNotFlushed, lsu_req_valid_o |-> !hart_bit(wb_flush_hart, mem_q.hart))
+  `IDSCP_ASSERT(DivStartHart, div_start |-> (div_own_hart == ex_q.hart))
+  // Load-store handshake: the response comes exactly one cycle after every request, for the
+  // same hart. WB takes it only for its own sent request; a request that has no WB instruction
+  // behind it was flushed by the response of the cycle it was sent in.
+`ifndef SYNTHESIS
+  logic lsu_req_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lsu_req_sent_q <= 1'b0;
+    end else begin
+      lsu_req_sent_q <= lsu_req_valid_o;
+    end
+  end
+
+  `IDSCP_ASSERT(LsuRspTiming, lsu_rsp_valid_i == lsu_req_sent_q)
+`endif
+  `IDSCP_ASSERT(LsuRspForWb, wb_valid_q && wb_q.lsu_sent |-> lsu_rsp_valid_i)
+  `IDSCP_ASSERT(LsuRspHart, wb_valid_q && wb_q.lsu_sent |-> (lsu_rsp_i.hart == wb_q.hart))
+  // A request is sent past a flush of its hart only when that flush is decided by the
+  // response to the hart's older memory operation in WB (replay, fault, FENCE.I completion).
+  logic lsu_req_flushed;
+  logic lsu_flush_by_rsp;
+  logic lsu_req_pair_ok;
+
+  assign lsu_req_flushed = lsu_req_valid_o && hart_bit(wb_flush_hart, mem_q.hart);
+  assign lsu_flush_by_rsp = hart_bit(
+      hart_lsu_wb, mem_q.hart
+  ) && !wb_flush_early && (wb_replay || wb_trap || wb_redirect);
+  assign lsu_req_pair_ok = (lsu_req_o.addr[2:0] == 3'b000) &&
+                           ((lsu_req_o.op == LsuLoad) || (lsu_req_o.op == LsuStore));
+
+  `IDSCP_ASSERT(LsuReqPastFlushOnlyByRsp, lsu_req_flushed |-> lsu_flush_by_rsp)
   `IDSCP_ASSERT(
       LsuReqAligned,
       lsu_req_valid_o && (lsu_req_o.size == LsuSizeWord) |-> (lsu_req_o.addr[1:0] == 2'b00))
+  `IDSCP_ASSERT(LsuReqPairAligned,
+                lsu_req_valid_o && (lsu_req_o.size == LsuSizeDouble) |-> lsu_req_pair_ok)
   // Redirects and pops. A redirect index 0 of an instruction that the load-store response
   // kills is always overridden by redirect index 1 of the same hart.
   `IDSCP_ASSERT(ExKillEarlyInKill, ex_kill_early |-> ex_kill)

@@ -1,93 +1,107 @@
-// Compute hart register file: 31 x 32 bits plus one parity bit per word.
+// Compute hart register file: x1 to x31, 32 bits plus one parity bit per word, in an even and
+// an odd bank (idscp_cmp_rf_bank), each with two read ports and one write port.
 //
-// Flop array with two combinational read ports and one write port; a write is seen by a read
-// in the next cycle (the pipeline forwards the value being written). Each word stores even
-// parity over its 32 data bits; a read reports a parity error when the stored word and its
-// parity bit disagree. A valid bit per word, reset and cleared by clear_i (hart reset), makes a
-// word that was never written read as zero with no parity check, so the data flops need no
-// reset. The valid bits are kept twice; a read whose two copies disagree reports a parity
-// error, so an upset of a valid bit is detected like one of a data bit. x0 reads as zero and is
-// never written. wr_flip_i inverts bits of the stored word {parity, data} (error injection);
-// the parity of a write is always made from wr_data_i.
+// A register r is word r[4:1] of the bank r[0]. Read port A (rs1, or debug) reads both banks
+// at rd_a_addr_i[4:1] and selects by bit 0. Read port B reads both banks at rd_b_addr_i[4:1]:
+// rd_b is the register rd_b_addr_i (rs2), rd_c the odd register of its pair (rs2 + 1 of a
+// Zilsd SD, whose rs2 is even), so a store of a pair reads rs1, rs2 and rs2 + 1 in one cycle.
+// The write port writes one register (wr_addr_i), or with wr_pair_i the pair {wr_addr_i + 1,
+// wr_addr_i} (a Zilsd LD, wr_addr_i even): wr_data_i into the even bank and wr_data_hi_i into
+// the odd bank in the same cycle. Combinational reads; a write is seen by a read in the next
+// cycle. wr_flip_i inverts bits of the stored word of wr_addr_i (error injection). x0 reads as
+// zero and is never written. Parity errors are reported per word read.
 module idscp_cmp_regfile
   import idscp_cmp_pipe_pkg::*;
 (
     input  logic                clk_i,
     input  logic                rst_ni,
-    input  logic                clear_i,      // hart reset: every word reads as zero again
+    input  logic                clear_i,       // hart reset: every word reads as zero again
     // Read port A
     input  logic [RegAddrW-1:0] rd_a_addr_i,
     output logic [        31:0] rd_a_data_o,
-    output logic                rd_a_perr_o,  // parity error on this read
-    // Read port B
+    output logic                rd_a_perr_o,   // parity error on this read
+    // Read port B: the register and the odd register of its pair
     input  logic [RegAddrW-1:0] rd_b_addr_i,
     output logic [        31:0] rd_b_data_o,
     output logic                rd_b_perr_o,
+    output logic [        31:0] rd_c_data_o,   // register pair_hi(rd_b_addr_i)
+    output logic                rd_c_perr_o,
     // Write port
     input  logic                wr_en_i,
     input  logic [RegAddrW-1:0] wr_addr_i,
+    input  logic                wr_pair_i,     // write wr_addr_i and wr_addr_i + 1
     input  logic [        31:0] wr_data_i,
-    input  logic [        32:0] wr_flip_i     // bits of the stored word to invert
+    input  logic [        31:0] wr_data_hi_i,  // the word of wr_addr_i + 1
+    input  logic [        32:0] wr_flip_i      // bits of the stored word of wr_addr_i to invert
 );
 
   `include "idscp_assert.svh"
 
-  localparam int unsigned WordW = 33;  // {parity, data}
+  logic [31:0] even_a_data;
+  logic        even_a_perr;
+  logic [31:0] even_b_data;
+  logic        even_b_perr;
+  logic [31:0] odd_a_data;
+  logic        odd_a_perr;
+  logic [31:0] odd_b_data;
+  logic        odd_b_perr;
+  logic        even_we;
+  logic        odd_we;
+  logic [31:0] odd_wdata;
+  logic [32:0] even_flip;
+  logic [32:0] odd_flip;
 
-  logic [WordW-1:0] mem_q[1:NumRegs-1];
-  logic [NumRegs-1:0] valid_q;  // bit 0 (x0) stays clear
-  logic [NumRegs-1:0] valid_d;
-  (* keep = "true" *) logic [NumRegs-1:0] valid2_q;  // second copy, kept apart from valid_q
+  // A pair writes both banks; a single write goes to the bank of its register.
+  assign even_we   = wr_en_i && (wr_pair_i || !wr_addr_i[0]);
+  assign odd_we    = wr_en_i && (wr_pair_i || wr_addr_i[0]);
+  assign odd_wdata = wr_pair_i ? wr_data_hi_i : wr_data_i;
+  assign even_flip = wr_addr_i[0] ? '0 : wr_flip_i;
+  assign odd_flip  = wr_addr_i[0] ? wr_flip_i : '0;
 
-  // Words: written whole, no reset (guarded by the valid bits).
-  always_ff @(posedge clk_i) begin
-    if (wr_en_i && (wr_addr_i != '0)) begin
-      mem_q[wr_addr_i] <= {^wr_data_i, wr_data_i} ^ wr_flip_i;
-    end
-  end
+  idscp_cmp_rf_bank #(
+      .HasZero(1'b1)
+  ) u_even (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .rd_a_idx_i (rd_a_addr_i[RegAddrW-1:1]),
+      .rd_a_data_o(even_a_data),
+      .rd_a_perr_o(even_a_perr),
+      .rd_b_idx_i (rd_b_addr_i[RegAddrW-1:1]),
+      .rd_b_data_o(even_b_data),
+      .rd_b_perr_o(even_b_perr),
+      .wr_en_i    (even_we),
+      .wr_idx_i   (wr_addr_i[RegAddrW-1:1]),
+      .wr_data_i  (wr_data_i),
+      .wr_flip_i  (even_flip)
+  );
 
-  always_comb begin
-    valid_d = valid_q;
-    valid_d[0] = 1'b0;
-    if (clear_i) begin
-      valid_d = '0;
-    end else if (wr_en_i && (wr_addr_i != '0)) begin
-      valid_d[wr_addr_i] = 1'b1;
-    end
-  end
+  idscp_cmp_rf_bank #(
+      .HasZero(1'b0)
+  ) u_odd (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .rd_a_idx_i (rd_a_addr_i[RegAddrW-1:1]),
+      .rd_a_data_o(odd_a_data),
+      .rd_a_perr_o(odd_a_perr),
+      .rd_b_idx_i (rd_b_addr_i[RegAddrW-1:1]),
+      .rd_b_data_o(odd_b_data),
+      .rd_b_perr_o(odd_b_perr),
+      .wr_en_i    (odd_we),
+      .wr_idx_i   (wr_addr_i[RegAddrW-1:1]),
+      .wr_data_i  (odd_wdata),
+      .wr_flip_i  (odd_flip)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q  <= '0;
-      valid2_q <= '0;
-    end else begin
-      valid_q  <= valid_d;
-      valid2_q <= valid_d;
-    end
-  end
+  assign rd_a_data_o = rd_a_addr_i[0] ? odd_a_data : even_a_data;
+  assign rd_a_perr_o = rd_a_addr_i[0] ? odd_a_perr : even_a_perr;
+  assign rd_b_data_o = rd_b_addr_i[0] ? odd_b_data : even_b_data;
+  assign rd_b_perr_o = rd_b_addr_i[0] ? odd_b_perr : even_b_perr;
+  assign rd_c_data_o = odd_b_data;
+  assign rd_c_perr_o = odd_b_perr;
 
-  // Read ports: zero for x0 or a word never written; parity checked on valid words only.
-  // The array index is guarded: x0 has no storage and is never selected.
-  logic [WordW-1:0] word_a;
-  logic [WordW-1:0] word_b;
-  logic             valid_a;
-  logic             valid_b;
-
-  assign valid_a = valid_q[rd_a_addr_i];
-  assign valid_b = valid_q[rd_b_addr_i];
-  assign word_a = valid_a ? mem_q[rd_a_addr_i] : '0;
-  assign word_b = valid_b ? mem_q[rd_b_addr_i] : '0;
-
-  assign rd_a_data_o = word_a[31:0];
-  assign rd_a_perr_o = (^word_a) || (valid_a != valid2_q[rd_a_addr_i]);
-  assign rd_b_data_o = word_b[31:0];
-  assign rd_b_perr_o = (^word_b) || (valid_b != valid2_q[rd_b_addr_i]);
-
-  `IDSCP_ASSERT_KNOWN(WrEnKnown, wr_en_i)
-  `IDSCP_ASSERT_KNOWN_IF(WrAddrKnown, wr_addr_i, wr_en_i)
-  `IDSCP_ASSERT_KNOWN_IF(WrDataKnown, wr_data_i, wr_en_i)
-  `IDSCP_ASSERT_KNOWN_IF(WrFlipKnown, wr_flip_i, wr_en_i)
-  `IDSCP_ASSERT_KNOWN(ValidKnown, valid_q)
-  `IDSCP_ASSERT_KNOWN(Valid2Known, valid2_q)
+  `IDSCP_ASSERT(PairWriteEven, wr_en_i && wr_pair_i |-> !wr_addr_i[0])
+  `IDSCP_ASSERT_KNOWN_IF(WrPairKnown, wr_pair_i, wr_en_i)
 
 endmodule

@@ -7,7 +7,8 @@
 // access fault), replay (the load-store unit did not perform the access), or commit. It forms
 // the trap cause, value and vector, the redirect of the hart (index 1: traps, replays, MRET,
 // WFI, FENCE.I and CSR writes), the destination value (load-store response, CSR read,
-// multiplier, ALU or link), the CSR write value, and the retirement trace record. Interrupts
+// multiplier, ALU or link; both words of a Zilsd LD), the CSR write value, and the retirement
+// trace record (with the pair's second register write and the upper store word). Interrupts
 // are taken only on an instruction that is not a load-store operation, so a memory access is
 // never performed twice. flush_early_o is the part of the flush decision that starts at
 // registers (everything but the load-store response): the MEM stage gates its request with it.
@@ -48,7 +49,9 @@ module idscp_cmp_wb
     output logic         [        31:0]             trap_tval_o,
     // Destination register and CSR write
     output logic                                    rd_write_o,       // rd is written if it commits
+    output logic                                    rd_pair_o,        // ... and rd + 1 (Zilsd LD)
     output logic         [        31:0]             rd_value_o,
+    output logic         [        31:0]             rd_value_hi_o,    // the word of rd + 1
     output logic                                    csr_we_o,
     output logic         [        31:0]             csr_wdata_o,
     // Divider result for the trace
@@ -172,6 +175,8 @@ module idscp_cmp_wb
 
   // Destination value.
   assign rd_write_o = wb_i.dec.rd_we && (wb_i.dec.res_sel != ResDiv);
+  assign rd_pair_o = wb_i.dec.pair;
+  assign rd_value_hi_o = lsu_rsp_i.rdata_hi;
 
   always_comb begin
     unique case (wb_i.dec.res_sel)
@@ -214,19 +219,22 @@ module idscp_cmp_wb
       trace_o.rd_wdata = div_result_i;
       trace_hart_o     = div_hart_i;
     end else if ((commit_o && !wb_i.dec.is_div) || trap_o) begin
-      trace_o.valid     = 1'b1;
-      trace_o.pc        = wb_i.pc;
-      trace_o.insn      = wb_i.insn_raw;
-      trace_o.rd_we     = commit_o && rd_write_o;
-      trace_o.rd        = wb_i.dec.rd;
-      trace_o.rd_wdata  = rd_value_o;
-      trace_o.mem_valid = commit_o && mem_access;
-      trace_o.mem_we    = commit_o && mem_access && mem_write;
-      trace_o.mem_addr  = wb_i.result;
-      trace_o.mem_wdata = wb_i.store_data;
-      trace_o.trap      = trap_o;
-      trace_o.cause     = trap_o ? trap_cause_o : '0;
-      trace_o.tval      = trap_o ? trap_tval_o : '0;
+      trace_o.valid        = 1'b1;
+      trace_o.pc           = wb_i.pc;
+      trace_o.insn         = wb_i.insn_raw;
+      trace_o.rd_we        = commit_o && rd_write_o;
+      trace_o.rd           = wb_i.dec.rd;
+      trace_o.rd_wdata     = rd_value_o;
+      trace_o.rd_pair_we   = commit_o && rd_write_o && wb_i.dec.pair;
+      trace_o.rd_wdata_hi  = (rd_write_o && wb_i.dec.pair) ? rd_value_hi_o : '0;
+      trace_o.mem_valid    = commit_o && mem_access;
+      trace_o.mem_we       = commit_o && mem_access && mem_write;
+      trace_o.mem_addr     = wb_i.result;
+      trace_o.mem_wdata    = wb_i.store_data;
+      trace_o.mem_wdata_hi = wb_i.store_data_hi;
+      trace_o.trap         = trap_o;
+      trace_o.cause        = trap_o ? trap_cause_o : '0;
+      trace_o.tval         = trap_o ? trap_tval_o : '0;
     end
   end
 
@@ -235,7 +243,7 @@ module idscp_cmp_wb
   // The response's hart and valid are checked in the pipeline; poison is for the error record
   // of the load-store unit; the failing registers are for the pipeline's error event.
   logic unused_inputs;
-  assign unused_inputs = ^{lsu_rsp_valid_i, lsu_rsp_i.hart, lsu_rsp_i.poison, lsu_rsp_i.rdata_hi,
-                           wb_i.perr_reg, wb_i.perr_both, mtvec[1]};
+  assign unused_inputs = ^{lsu_rsp_valid_i, lsu_rsp_i.hart, lsu_rsp_i.poison, wb_i.perr_reg,
+                           wb_i.perr_both, wb_i.perr_reg2, mtvec[1]};
 
 endmodule
