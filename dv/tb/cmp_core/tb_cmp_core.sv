@@ -216,8 +216,17 @@ module tb_cmp_core #(
   logic     [ 3:0] irq_pend_lines[NumHarts];
   int              irq_pend_delay[NumHarts];
 
+  // A request of a hart in the cycle of a replay, fault or FENCE.I-completion response to that
+  // hart is discarded (the pipeline flushes it): answered replay, no side effect.
+  bit              lsu_discard   [NumHarts];
+
   function automatic int unsigned size_bytes(lsu_size_e size);
-    return (size == LsuSizeByte) ? 1 : (size == LsuSizeHalf) ? 2 : 4;
+    return (size == LsuSizeByte) ? 1 : (size == LsuSizeHalf) ? 2 : (size == LsuSizeWord) ? 4 : 8;
+  endfunction
+
+  // Words of an access: one, or two for an 8-byte register-pair access (the lower at addr).
+  function automatic logic [31:0] mem_read_hi(lsu_req_t req);
+    return (req.size == LsuSizeDouble) ? mem.read(req.addr + 4, 4) : 32'h0;
   endfunction
 
   function automatic void replay_hart(int unsigned h, int unsigned min_wait);
@@ -248,6 +257,10 @@ module tb_cmp_core #(
       rsp.fault = 1'b1;
       return rsp;
     end
+    if ((mem.region(req.addr) == RegionPeriph) && (n == 8)) begin
+      rsp.fault = 1'b1;
+      return rsp;
+    end
     if (mem.region(req.addr) == RegionPeriph) begin
       int unsigned idx;
       idx = 32'(req.addr[3:2]);
@@ -263,10 +276,14 @@ module tb_cmp_core #(
     end
     if (req.op == LsuStore) begin
       if (mem.is_axi_err(req.addr)) rsp.fault = 1'b1;
-      else mem.write(req.addr, n, req.wdata);
+      else if (n == 8) begin
+        mem.write(req.addr, 4, req.wdata);
+        mem.write(req.addr + 4, 4, req.wdata_hi);
+      end else mem.write(req.addr, n, req.wdata);
     end else begin
       if (mem.is_axi_err(req.addr)) rsp.fault = 1'b1;
-      rsp.rdata = mem.read(req.addr, n);
+      rsp.rdata    = mem.read(req.addr, (n == 8) ? 4 : n);
+      rsp.rdata_hi = mem_read_hi(req);
       if (req.sign_ext && (n < 4)) rsp.rdata = idscp_model_hart::sext(rsp.rdata, 8 * n);
     end
     return rsp;
@@ -283,7 +300,7 @@ module tb_cmp_core #(
     h        = 32'(req.hart);
     rsp.hart = req.hart;
     n        = size_bytes(req.size);
-    if (lsu_waiting[h]) begin
+    if (lsu_waiting[h] || lsu_discard[h]) begin
       rsp.replay = 1'b1;
       return rsp;
     end
@@ -335,14 +352,22 @@ module tb_cmp_core #(
     end
     unique case (req.op)
       LsuLoad, LsuLr: begin
-        rsp.rdata = mem.read(req.addr, n);
+        rsp.rdata    = mem.read(req.addr, (n == 8) ? 4 : n);
+        rsp.rdata_hi = mem_read_hi(req);
         if (req.sign_ext && (n < 4)) rsp.rdata = idscp_model_hart::sext(rsp.rdata, 8 * n);
         if (req.op == LsuLr) begin
           resv_valid[h] = 1'b1;
           resv_addr[h]  = req.addr;
         end
       end
-      LsuStore: mem_store(h, req.addr, n, req.wdata);
+      LsuStore: begin
+        if (n == 8) begin
+          mem_store(h, req.addr, 4, req.wdata);
+          mem_store(h, req.addr + 4, 4, req.wdata_hi);
+        end else begin
+          mem_store(h, req.addr, n, req.wdata);
+        end
+      end
       LsuSc: begin
         if (resv_valid[h] && (resv_addr[h][31:2] == req.addr[31:2])) begin
           mem_store(h, req.addr, 4, req.wdata);
@@ -385,8 +410,14 @@ module tb_cmp_core #(
     end else begin
       lsu_rsp_valid <= 1'b0;
       if (lsu_req_valid) begin
+        lsu_rsp_t rsp;
+        rsp = lsu_serve(lsu_req);
         lsu_rsp_valid <= 1'b1;
-        lsu_rsp       <= lsu_serve(lsu_req);
+        lsu_rsp       <= rsp;
+        for (int h = 0; h < NumHarts; h++) lsu_discard[h] = 1'b0;
+        lsu_discard[32'(lsu_req.hart)] = rsp.replay || rsp.fault || (lsu_req.op == LsuFenceI);
+      end else begin
+        for (int h = 0; h < NumHarts; h++) lsu_discard[h] = 1'b0;
       end
       for (int h = 0; h < NumHarts; h++) begin
         lsu_wake[h] <= 1'b0;
@@ -605,6 +636,7 @@ module tb_cmp_core #(
       hart_result[h]     = '0;
       ic_waiting[h]      = 1'b0;
       lsu_waiting[h]     = 1'b0;
+      lsu_discard[h]     = 1'b0;
       resv_valid[h]      = 1'b0;
       held_valid[h]      = 1'b0;
       irq_lines[h]       = '0;
@@ -738,6 +770,27 @@ module tb_cmp_core #(
   // inverted 200 cycles after the program wrote x10 = 5 (an upset that stays until x10 is
   // rewritten); the program keeps reading x10.
   // ------------------------------------------------------------------------------------------
+  // The stored word {parity, data} of register r (1 to 31) of hart 0 or 1, and its
+  // replacement: register r is word r / 2 of the even bank (r even) or the odd bank.
+  function automatic logic [32:0] rf_word(int unsigned h, int unsigned r);
+    if (h == 0) begin
+      return r[0] ? u_dut.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.mem_q[r>>1] :
+                    u_dut.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.mem_q[r>>1];
+    end
+    return r[0] ? u_dut.u_pipeline.u_harts.gen_hart[1%NumHarts].u_regfile.u_odd.mem_q[r>>1] :
+                  u_dut.u_pipeline.u_harts.gen_hart[1%NumHarts].u_regfile.u_even.mem_q[r>>1];
+  endfunction
+
+  task automatic rf_flip_hart0(int unsigned r, logic [32:0] mask);
+    if (r[0]) begin
+      u_dut.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.mem_q[r>>1] =
+          u_dut.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.mem_q[r>>1] ^ mask;
+    end else begin
+      u_dut.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.mem_q[r>>1] =
+          u_dut.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.mem_q[r>>1] ^ mask;
+    end
+  endtask
+
 `ifndef TB_NO_RF_INJECT
   initial begin : inject
     logic [32:0] v;
@@ -748,18 +801,17 @@ module tb_cmp_core #(
       wait (x10_written);
       repeat (200) @(posedge clk);
       @(negedge clk);
-      v = u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[10];
-      u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[10] = v ^ 33'h1_0000_0000;
+      v = rf_word(0, 10);
+      rf_flip_hart0(10, 33'h1_0000_0000);
       if (args.test == "cmp_rf_parity_both") begin
         // x14 is the other source of the only reader of x10; it names rs1, so it comes first.
-        u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[14] =
-            u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[14] ^ 33'h1_0000_0000;
-        rf_expect_reg = 14;
+        rf_flip_hart0(14, 33'h1_0000_0000);
+        rf_expect_reg  = 14;
         rf_expect_reg2 = 10;
       end
       parity_injected = 1'b1;
       $display("tb_cmp_core: cycle %0d: parity of hart 0 x10 inverted (%09h -> %09h)", cycle, v,
-               u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[10]);
+               rf_word(0, 10));
     end
   end
 `endif

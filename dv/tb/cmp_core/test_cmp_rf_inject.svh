@@ -34,10 +34,10 @@ task automatic test_rf_inject();
         exp = {^last_wr_val[h], last_wr_val[h]};
         if (h == 0) begin
           exp[5] = !exp[5];
-          word = u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[r];
+          word = rf_word(0, r);
           rf_expect_reg = r;
         end else begin
-          word = u_dut.u_pipeline.gen_rf[1%NumHarts].u_regfile.mem_q[r];
+          word = rf_word(1, r);
         end
         if (word !== exp) begin
           sb.error($sformatf("hart %0d: x%0d stored %09h, expected %09h", h, r, word, exp));
