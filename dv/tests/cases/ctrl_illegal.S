@@ -40,8 +40,15 @@ main:
   TEST_NUM(5)
   ILL32(0x0000707f)   /* custom/unused opcode */
   ILL32(0x00002063)   /* branch funct3 010 */
+#ifdef IDSCP_CMP
+  /* The compute harts implement Zilsd: only an odd rd of LD or an odd rs2 of SD is reserved
+   * (RV32 QEMU, without Zilsd, also traps these). */
+  ILL32(0x00003083)   /* ld x1 (odd rd) */
+  ILL32(0x00103023)   /* sd x1 (odd rs2) */
+#else
   ILL32(0x00003003)   /* load funct3 011 (ld) */
   ILL32(0x00003023)   /* store funct3 011 (sd) */
+#endif
   ILL32(0x40001013)   /* slli with funct7 0100000 */
   ILL32(0x20005013)   /* srli with funct7 0010000 */
   ILL32(0x40007033)   /* and with funct7 0100000 */
