@@ -4,8 +4,8 @@
 // An upset of an enumerated state register forces its bits, which may be no member
 // of the enumeration: that is the fault being modelled.
 /* verilator lint_off ENUMVALUE */
-localparam int unsigned SeuNumTargets = 521;
-localparam int unsigned SeuMaxWidth = 417;
+localparam int unsigned SeuNumTargets = 538;
+localparam int unsigned SeuMaxWidth = 457;
 logic [SeuMaxWidth-1:0] seu_value;
 
 // Captures the target's value, inverts bit bit_idx and forces the result.
@@ -1356,1748 +1356,1854 @@ task automatic seu_force_target(int unsigned idx, int unsigned bit_idx);
       )'(seu_value);
     end
     225: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.hart_rst_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.hart_rst_q = $bits(u_dut.u_cmp.hart_rst_q)'(seu_value);
+    end
+    226: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.bpu_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.bpu_q = $bits(u_dut.u_cmp.u_frontend.bpu_q)'(seu_value);
     end
-    226: begin
+    227: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.bpu_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.bpu_valid_q = $bits(
           u_dut.u_cmp.u_frontend.bpu_valid_q
       )'(seu_value);
     end
-    227: begin
+    228: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.bpu_wb_kill_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.bpu_wb_kill_q = $bits(
           u_dut.u_cmp.u_frontend.bpu_wb_kill_q
       )'(seu_value);
     end
-    228: begin
+    229: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.fetch_en_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.fetch_en_q = $bits(
           u_dut.u_cmp.u_frontend.fetch_en_q
       )'(seu_value);
     end
-    229: begin
+    230: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.fetch_pc_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.fetch_pc_q[0] = $bits(
           u_dut.u_cmp.u_frontend.fetch_pc_q[0]
       )'(seu_value);
     end
-    230: begin
+    231: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.fetch_pc_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.fetch_pc_q[1] = $bits(
           u_dut.u_cmp.u_frontend.fetch_pc_q[1]
       )'(seu_value);
     end
-    231: begin
+    232: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.fetch_slot_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.fetch_slot_q[0] = $bits(
           u_dut.u_cmp.u_frontend.fetch_slot_q[0]
       )'(seu_value);
     end
-    232: begin
+    233: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.fetch_slot_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.fetch_slot_q[1] = $bits(
           u_dut.u_cmp.u_frontend.fetch_slot_q[1]
       )'(seu_value);
     end
-    233: begin
+    234: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.al_pc_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.al_pc_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.al_pc_q
       )'(seu_value);
     end
-    234: begin
+    235: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_btb_hit_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_btb_hit_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_btb_hit_q
       )'(seu_value);
     end
-    235: begin
+    236: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_dir_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_dir_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_dir_q
       )'(seu_value);
     end
-    236: begin
+    237: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_ghr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_ghr_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_ghr_q
       )'(seu_value);
     end
-    237: begin
+    238: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_half_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_half_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_half_q
       )'(seu_value);
     end
-    238: begin
+    239: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_target_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_target_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_target_q
       )'(seu_value);
     end
-    239: begin
+    240: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_valid_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_valid_q
       )'(seu_value);
     end
-    240: begin
+    241: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.stop_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.stop_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.stop_q
       )'(seu_value);
     end
-    241: begin
+    242: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_fetch_buffer.count_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_fetch_buffer.count_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_fetch_buffer.count_q
       )'(seu_value);
     end
-    242: begin
+    243: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_fetch_buffer.rd_ptr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_fetch_buffer.rd_ptr_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_fetch_buffer.rd_ptr_q
       )'(seu_value);
     end
-    243: begin
+    244: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_fetch_buffer.wr_ptr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_fetch_buffer.wr_ptr_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_fetch_buffer.wr_ptr_q
       )'(seu_value);
     end
-    244: begin
+    245: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_word_queue.count_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_word_queue.count_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_word_queue.count_q
       )'(seu_value);
     end
-    245: begin
+    246: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_word_queue.rd_ptr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_word_queue.rd_ptr_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_word_queue.rd_ptr_q
       )'(seu_value);
     end
-    246: begin
+    247: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_word_queue.wr_ptr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_word_queue.wr_ptr_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_word_queue.wr_ptr_q
       )'(seu_value);
     end
-    247: begin
+    248: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_cnt_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_cnt_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_cnt_q
       )'(seu_value);
     end
-    248: begin
+    249: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_ptr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_ptr_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_ptr_q
       )'(seu_value);
     end
-    249: begin
+    250: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[0] = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[0]
       )'(seu_value);
     end
-    250: begin
+    251: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[1] = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[1]
       )'(seu_value);
     end
-    251: begin
+    252: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[2] = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[2]
       )'(seu_value);
     end
-    252: begin
+    253: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[3] = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[3]
       )'(seu_value);
     end
-    253: begin
+    254: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_cnt_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_cnt_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_cnt_q
       )'(seu_value);
     end
-    254: begin
+    255: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_ptr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_ptr_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_ptr_q
       )'(seu_value);
     end
-    255: begin
+    256: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[0] = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[0]
       )'(seu_value);
     end
-    256: begin
+    257: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[1] = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[1]
       )'(seu_value);
     end
-    257: begin
+    258: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[2] = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[2]
       )'(seu_value);
     end
-    258: begin
+    259: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[3] = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[3]
       )'(seu_value);
     end
-    259: begin
+    260: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.al_pc_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.al_pc_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.al_pc_q
       )'(seu_value);
     end
-    260: begin
+    261: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_btb_hit_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_btb_hit_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_btb_hit_q
       )'(seu_value);
     end
-    261: begin
+    262: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_dir_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_dir_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_dir_q
       )'(seu_value);
     end
-    262: begin
+    263: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_ghr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_ghr_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_ghr_q
       )'(seu_value);
     end
-    263: begin
+    264: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_half_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_half_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_half_q
       )'(seu_value);
     end
-    264: begin
+    265: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_target_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_target_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_target_q
       )'(seu_value);
     end
-    265: begin
+    266: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_valid_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_valid_q
       )'(seu_value);
     end
-    266: begin
+    267: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.stop_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.stop_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.stop_q
       )'(seu_value);
     end
-    267: begin
+    268: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.count_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.count_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.count_q
       )'(seu_value);
     end
-    268: begin
+    269: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.rd_ptr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.rd_ptr_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.rd_ptr_q
       )'(seu_value);
     end
-    269: begin
+    270: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.wr_ptr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.wr_ptr_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.wr_ptr_q
       )'(seu_value);
     end
-    270: begin
+    271: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_word_queue.count_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_word_queue.count_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_word_queue.count_q
       )'(seu_value);
     end
-    271: begin
+    272: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_word_queue.rd_ptr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_word_queue.rd_ptr_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_word_queue.rd_ptr_q
       )'(seu_value);
     end
-    272: begin
+    273: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_word_queue.wr_ptr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_word_queue.wr_ptr_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_word_queue.wr_ptr_q
       )'(seu_value);
     end
-    273: begin
+    274: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_cnt_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_cnt_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_cnt_q
       )'(seu_value);
     end
-    274: begin
+    275: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_ptr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_ptr_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_ptr_q
       )'(seu_value);
     end
-    275: begin
+    276: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[0] = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[0]
       )'(seu_value);
     end
-    276: begin
+    277: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[1] = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[1]
       )'(seu_value);
     end
-    277: begin
+    278: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[2] = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[2]
       )'(seu_value);
     end
-    278: begin
+    279: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[3] = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[3]
       )'(seu_value);
     end
-    279: begin
+    280: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_cnt_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_cnt_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_cnt_q
       )'(seu_value);
     end
-    280: begin
+    281: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_ptr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_ptr_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_ptr_q
       )'(seu_value);
     end
-    281: begin
+    282: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[0] = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[0]
       )'(seu_value);
     end
-    282: begin
+    283: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[1] = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[1]
       )'(seu_value);
     end
-    283: begin
+    284: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[2] = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[2]
       )'(seu_value);
     end
-    284: begin
+    285: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[3] = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[3]
       )'(seu_value);
     end
-    285: begin
+    286: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_hart_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.if1_hart_q = $bits(
           u_dut.u_cmp.u_frontend.if1_hart_q
       )'(seu_value);
     end
-    286: begin
+    287: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_kill_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.if1_kill_q = $bits(
           u_dut.u_cmp.u_frontend.if1_kill_q
       )'(seu_value);
     end
-    287: begin
+    288: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_pc_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.if1_pc_q = $bits(u_dut.u_cmp.u_frontend.if1_pc_q)'(seu_value);
     end
-    288: begin
+    289: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_slot_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.if1_slot_q = $bits(
           u_dut.u_cmp.u_frontend.if1_slot_q
       )'(seu_value);
     end
-    289: begin
+    290: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.if1_valid_q = $bits(
           u_dut.u_cmp.u_frontend.if1_valid_q
       )'(seu_value);
     end
-    290: begin
+    291: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.ras_restore_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.ras_restore_q = $bits(
           u_dut.u_cmp.u_frontend.ras_restore_q
       )'(seu_value);
     end
-    291: begin
+    292: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[0]
       )'(seu_value);
     end
-    292: begin
+    293: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[1]
       )'(seu_value);
     end
-    293: begin
+    294: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[2]
       )'(seu_value);
     end
-    294: begin
+    295: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[3]
       )'(seu_value);
     end
-    295: begin
+    296: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[4]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[4] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[4]
       )'(seu_value);
     end
-    296: begin
+    297: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[5]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[5] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[5]
       )'(seu_value);
     end
-    297: begin
+    298: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[6]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[6] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[6]
       )'(seu_value);
     end
-    298: begin
+    299: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[7]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[7] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[7]
       )'(seu_value);
     end
-    299: begin
+    300: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][0]
       )'(seu_value);
     end
-    300: begin
+    301: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][1]
       )'(seu_value);
     end
-    301: begin
+    302: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][2]
       )'(seu_value);
     end
-    302: begin
+    303: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][3]
       )'(seu_value);
     end
-    303: begin
+    304: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][0]
       )'(seu_value);
     end
-    304: begin
+    305: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][1]
       )'(seu_value);
     end
-    305: begin
+    306: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][2]
       )'(seu_value);
     end
-    306: begin
+    307: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][3]
       )'(seu_value);
     end
-    307: begin
+    308: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][0]
       )'(seu_value);
     end
-    308: begin
+    309: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][1]
       )'(seu_value);
     end
-    309: begin
+    310: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][2]
       )'(seu_value);
     end
-    310: begin
+    311: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][3]
       )'(seu_value);
     end
-    311: begin
+    312: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][0]
       )'(seu_value);
     end
-    312: begin
+    313: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][1]
       )'(seu_value);
     end
-    313: begin
+    314: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][2]
       )'(seu_value);
     end
-    314: begin
+    315: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][3]
       )'(seu_value);
     end
-    315: begin
+    316: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][0]
       )'(seu_value);
     end
-    316: begin
+    317: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][1]
       )'(seu_value);
     end
-    317: begin
+    318: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][2]
       )'(seu_value);
     end
-    318: begin
+    319: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][3]
       )'(seu_value);
     end
-    319: begin
+    320: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][0]
       )'(seu_value);
     end
-    320: begin
+    321: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][1]
       )'(seu_value);
     end
-    321: begin
+    322: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][2]
       )'(seu_value);
     end
-    322: begin
+    323: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][3]
       )'(seu_value);
     end
-    323: begin
+    324: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][0]
       )'(seu_value);
     end
-    324: begin
+    325: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][1]
       )'(seu_value);
     end
-    325: begin
+    326: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][2]
       )'(seu_value);
     end
-    326: begin
+    327: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][3]
       )'(seu_value);
     end
-    327: begin
+    328: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][0]
       )'(seu_value);
     end
-    328: begin
+    329: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][1]
       )'(seu_value);
     end
-    329: begin
+    330: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][2]
       )'(seu_value);
     end
-    330: begin
+    331: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][3]
       )'(seu_value);
     end
-    331: begin
+    332: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][0]
       )'(seu_value);
     end
-    332: begin
+    333: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][1]
       )'(seu_value);
     end
-    333: begin
+    334: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][2]
       )'(seu_value);
     end
-    334: begin
+    335: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][3]
       )'(seu_value);
     end
-    335: begin
+    336: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][0]
       )'(seu_value);
     end
-    336: begin
+    337: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][1]
       )'(seu_value);
     end
-    337: begin
+    338: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][2]
       )'(seu_value);
     end
-    338: begin
+    339: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][3]
       )'(seu_value);
     end
-    339: begin
+    340: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][0]
       )'(seu_value);
     end
-    340: begin
+    341: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][1]
       )'(seu_value);
     end
-    341: begin
+    342: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][2]
       )'(seu_value);
     end
-    342: begin
+    343: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][3]
       )'(seu_value);
     end
-    343: begin
+    344: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][0]
       )'(seu_value);
     end
-    344: begin
+    345: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][1]
       )'(seu_value);
     end
-    345: begin
+    346: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][2]
       )'(seu_value);
     end
-    346: begin
+    347: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][3]
       )'(seu_value);
     end
-    347: begin
+    348: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][0]
       )'(seu_value);
     end
-    348: begin
+    349: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][1]
       )'(seu_value);
     end
-    349: begin
+    350: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][2]
       )'(seu_value);
     end
-    350: begin
+    351: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][3]
       )'(seu_value);
     end
-    351: begin
+    352: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][0]
       )'(seu_value);
     end
-    352: begin
+    353: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][1]
       )'(seu_value);
     end
-    353: begin
+    354: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][2]
       )'(seu_value);
     end
-    354: begin
+    355: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][3]
       )'(seu_value);
     end
-    355: begin
+    356: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][0]
       )'(seu_value);
     end
-    356: begin
+    357: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][1]
       )'(seu_value);
     end
-    357: begin
+    358: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][2]
       )'(seu_value);
     end
-    358: begin
+    359: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][3]
       )'(seu_value);
     end
-    359: begin
+    360: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][0]
       )'(seu_value);
     end
-    360: begin
+    361: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][1]
       )'(seu_value);
     end
-    361: begin
+    362: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][2]
       )'(seu_value);
     end
-    362: begin
+    363: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][3]
       )'(seu_value);
     end
-    363: begin
+    364: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][0]
       )'(seu_value);
     end
-    364: begin
+    365: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][1]
       )'(seu_value);
     end
-    365: begin
+    366: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][2]
       )'(seu_value);
     end
-    366: begin
+    367: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][3]
       )'(seu_value);
     end
-    367: begin
+    368: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][0]
       )'(seu_value);
     end
-    368: begin
+    369: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][1]
       )'(seu_value);
     end
-    369: begin
+    370: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][2]
       )'(seu_value);
     end
-    370: begin
+    371: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][3]
       )'(seu_value);
     end
-    371: begin
+    372: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][0]
       )'(seu_value);
     end
-    372: begin
+    373: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][1]
       )'(seu_value);
     end
-    373: begin
+    374: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][2]
       )'(seu_value);
     end
-    374: begin
+    375: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][3]
       )'(seu_value);
     end
-    375: begin
+    376: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][0]
       )'(seu_value);
     end
-    376: begin
+    377: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][1]
       )'(seu_value);
     end
-    377: begin
+    378: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][2]
       )'(seu_value);
     end
-    378: begin
+    379: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][3]
       )'(seu_value);
     end
-    379: begin
+    380: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][0]
       )'(seu_value);
     end
-    380: begin
+    381: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][1]
       )'(seu_value);
     end
-    381: begin
+    382: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][2]
       )'(seu_value);
     end
-    382: begin
+    383: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][3]
       )'(seu_value);
     end
-    383: begin
+    384: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][0]
       )'(seu_value);
     end
-    384: begin
+    385: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][1]
       )'(seu_value);
     end
-    385: begin
+    386: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][2]
       )'(seu_value);
     end
-    386: begin
+    387: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][3]
       )'(seu_value);
     end
-    387: begin
+    388: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][0]
       )'(seu_value);
     end
-    388: begin
+    389: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][1]
       )'(seu_value);
     end
-    389: begin
+    390: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][2]
       )'(seu_value);
     end
-    390: begin
+    391: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][3]
       )'(seu_value);
     end
-    391: begin
+    392: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][0]
       )'(seu_value);
     end
-    392: begin
+    393: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][1]
       )'(seu_value);
     end
-    393: begin
+    394: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][2]
       )'(seu_value);
     end
-    394: begin
+    395: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][3]
       )'(seu_value);
     end
-    395: begin
+    396: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][0]
       )'(seu_value);
     end
-    396: begin
+    397: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][1]
       )'(seu_value);
     end
-    397: begin
+    398: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][2]
       )'(seu_value);
     end
-    398: begin
+    399: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][3]
       )'(seu_value);
     end
-    399: begin
+    400: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][0]
       )'(seu_value);
     end
-    400: begin
+    401: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][1]
       )'(seu_value);
     end
-    401: begin
+    402: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][2]
       )'(seu_value);
     end
-    402: begin
+    403: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][3]
       )'(seu_value);
     end
-    403: begin
+    404: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][0]
       )'(seu_value);
     end
-    404: begin
+    405: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][1]
       )'(seu_value);
     end
-    405: begin
+    406: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][2]
       )'(seu_value);
     end
-    406: begin
+    407: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][3]
       )'(seu_value);
     end
-    407: begin
+    408: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][0]
       )'(seu_value);
     end
-    408: begin
+    409: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][1]
       )'(seu_value);
     end
-    409: begin
+    410: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][2]
       )'(seu_value);
     end
-    410: begin
+    411: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][3]
       )'(seu_value);
     end
-    411: begin
+    412: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][0]
       )'(seu_value);
     end
-    412: begin
+    413: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][1]
       )'(seu_value);
     end
-    413: begin
+    414: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][2]
       )'(seu_value);
     end
-    414: begin
+    415: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][3]
       )'(seu_value);
     end
-    415: begin
+    416: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][0]
       )'(seu_value);
     end
-    416: begin
+    417: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][1]
       )'(seu_value);
     end
-    417: begin
+    418: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][2]
       )'(seu_value);
     end
-    418: begin
+    419: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][3]
       )'(seu_value);
     end
-    419: begin
+    420: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][0]
       )'(seu_value);
     end
-    420: begin
+    421: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][1]
       )'(seu_value);
     end
-    421: begin
+    422: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][2]
       )'(seu_value);
     end
-    422: begin
+    423: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][3]
       )'(seu_value);
     end
-    423: begin
+    424: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][0]
       )'(seu_value);
     end
-    424: begin
+    425: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][1]
       )'(seu_value);
     end
-    425: begin
+    426: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][2]
       )'(seu_value);
     end
-    426: begin
+    427: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][3]
       )'(seu_value);
     end
-    427: begin
+    428: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.ghr_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.ghr_q[0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.ghr_q[0]
       )'(seu_value);
     end
-    428: begin
+    429: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.ghr_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.ghr_q[1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.ghr_q[1]
       )'(seu_value);
     end
-    429: begin
+    430: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_thread_select.mask_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_thread_select.mask_q = $bits(
           u_dut.u_cmp.u_frontend.u_thread_select.mask_q
       )'(seu_value);
     end
-    430: begin
+    431: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.wait_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.wait_q = $bits(u_dut.u_cmp.u_frontend.wait_q)'(seu_value);
     end
-    431: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.div_committed_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.div_committed_q = $bits(
-          u_dut.u_cmp.u_pipeline.div_committed_q
-      )'(seu_value);
-    end
     432: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.div_insn_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.div_insn_q = $bits(
-          u_dut.u_cmp.u_pipeline.div_insn_q
-      )'(seu_value);
-    end
-    433: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.div_own_hart_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.div_own_hart_q = $bits(
-          u_dut.u_cmp.u_pipeline.div_own_hart_q
-      )'(seu_value);
-    end
-    434: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.div_own_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.div_own_valid_q = $bits(
-          u_dut.u_cmp.u_pipeline.div_own_valid_q
-      )'(seu_value);
-    end
-    435: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.div_pc_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.div_pc_q = $bits(u_dut.u_cmp.u_pipeline.div_pc_q)'(seu_value);
-    end
-    436: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.div_rd_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.div_rd_q = $bits(u_dut.u_cmp.u_pipeline.div_rd_q)'(seu_value);
-    end
-    437: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.div_rd_we_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.div_rd_we_q = $bits(
-          u_dut.u_cmp.u_pipeline.div_rd_we_q
-      )'(seu_value);
-    end
-    438: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.err_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.err_q = $bits(u_dut.u_cmp.u_pipeline.err_q)'(seu_value);
-    end
-    439: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.ex_q = $bits(u_dut.u_cmp.u_pipeline.ex_q)'(seu_value);
     end
-    440: begin
+    433: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_trig_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.ex_trig_q = $bits(u_dut.u_cmp.u_pipeline.ex_trig_q)'(seu_value);
     end
-    441: begin
+    434: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.ex_valid_q = $bits(
           u_dut.u_cmp.u_pipeline.ex_valid_q
       )'(seu_value);
     end
-    442: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mcause_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mcause_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mcause_q
-      )'(seu_value);
-    end
-    443: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mcycle_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mcycle_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mcycle_q
-      )'(seu_value);
-    end
-    444: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mepc_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mepc_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mepc_q
-      )'(seu_value);
-    end
-    445: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mie_bit_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mie_bit_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mie_bit_q
-      )'(seu_value);
-    end
-    446: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mie_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mie_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mie_q
-      )'(seu_value);
-    end
-    447: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.minstret_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.minstret_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.minstret_q
-      )'(seu_value);
-    end
-    448: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mip_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mip_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mip_q
-      )'(seu_value);
-    end
-    449: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mpie_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mpie_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mpie_q
-      )'(seu_value);
-    end
-    450: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mpp_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mpp_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mpp_q
-      )'(seu_value);
-    end
-    451: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mscratch_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mscratch_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mscratch_q
-      )'(seu_value);
-    end
-    452: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mtval_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mtval_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mtval_q
-      )'(seu_value);
-    end
-    453: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mtvec_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mtvec_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mtvec_q
-      )'(seu_value);
-    end
-    454: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.priv_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.priv_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.priv_q
-      )'(seu_value);
-    end
-    455: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.cause_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.cause_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.cause_q
-      )'(seu_value);
-    end
-    456: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.dbg_state_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.dbg_state_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.dbg_state_q
-      )'(seu_value);
-    end
-    457: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.park_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.park_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.park_q
-      )'(seu_value);
-    end
-    458: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.pc_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.pc_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.pc_q
-      )'(seu_value);
-    end
-    459: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.reg_ack_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.reg_ack_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.reg_ack_q
-      )'(seu_value);
-    end
-    460: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.reg_rdata_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.reg_rdata_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.reg_rdata_q
-      )'(seu_value);
-    end
-    461: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.skip_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.skip_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.skip_q
-      )'(seu_value);
-    end
-    462: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.step_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.step_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.step_q
-      )'(seu_value);
-    end
-    463: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.stop_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.stop_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.stop_q
-      )'(seu_value);
-    end
-    464: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.wfi_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.wfi_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.wfi_q
-      )'(seu_value);
-    end
-    465: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mcause_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mcause_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mcause_q
-      )'(seu_value);
-    end
-    466: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mcycle_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mcycle_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mcycle_q
-      )'(seu_value);
-    end
-    467: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mepc_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mepc_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mepc_q
-      )'(seu_value);
-    end
-    468: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mie_bit_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mie_bit_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mie_bit_q
-      )'(seu_value);
-    end
-    469: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mie_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mie_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mie_q
-      )'(seu_value);
-    end
-    470: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.minstret_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.minstret_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.minstret_q
-      )'(seu_value);
-    end
-    471: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mip_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mip_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mip_q
-      )'(seu_value);
-    end
-    472: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mpie_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mpie_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mpie_q
-      )'(seu_value);
-    end
-    473: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mpp_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mpp_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mpp_q
-      )'(seu_value);
-    end
-    474: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mscratch_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mscratch_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mscratch_q
-      )'(seu_value);
-    end
-    475: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mtval_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mtval_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mtval_q
-      )'(seu_value);
-    end
-    476: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mtvec_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mtvec_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mtvec_q
-      )'(seu_value);
-    end
-    477: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.priv_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.priv_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.priv_q
-      )'(seu_value);
-    end
-    478: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.cause_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.cause_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.cause_q
-      )'(seu_value);
-    end
-    479: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.dbg_state_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.dbg_state_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.dbg_state_q
-      )'(seu_value);
-    end
-    480: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.park_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.park_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.park_q
-      )'(seu_value);
-    end
-    481: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.pc_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.pc_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.pc_q
-      )'(seu_value);
-    end
-    482: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.reg_ack_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.reg_ack_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.reg_ack_q
-      )'(seu_value);
-    end
-    483: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.reg_rdata_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.reg_rdata_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.reg_rdata_q
-      )'(seu_value);
-    end
-    484: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.skip_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.skip_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.skip_q
-      )'(seu_value);
-    end
-    485: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.step_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.step_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.step_q
-      )'(seu_value);
-    end
-    486: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.stop_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.stop_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.stop_q
-      )'(seu_value);
-    end
-    487: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.wfi_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.wfi_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.wfi_q
-      )'(seu_value);
-    end
-    488: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile.valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile.valid_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile.valid_q
-      )'(seu_value);
-    end
-    489: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile.valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile.valid_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile.valid_q
-      )'(seu_value);
-    end
-    490: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf_inj[0].u_rf_inj.done_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_rf_inj[0].u_rf_inj.done_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_rf_inj[0].u_rf_inj.done_q
-      )'(seu_value);
-    end
-    491: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf_inj[0].u_rf_inj.used_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_rf_inj[0].u_rf_inj.used_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_rf_inj[0].u_rf_inj.used_q
-      )'(seu_value);
-    end
-    492: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf_inj[1].u_rf_inj.done_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_rf_inj[1].u_rf_inj.done_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_rf_inj[1].u_rf_inj.done_q
-      )'(seu_value);
-    end
-    493: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf_inj[1].u_rf_inj.used_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.gen_rf_inj[1].u_rf_inj.used_q = $bits(
-          u_dut.u_cmp.u_pipeline.gen_rf_inj[1].u_rf_inj.used_q
-      )'(seu_value);
-    end
-    494: begin
+    435: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.mem_q = $bits(u_dut.u_cmp.u_pipeline.mem_q)'(seu_value);
     end
-    495: begin
+    436: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_trig_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.mem_trig_q = $bits(
           u_dut.u_cmp.u_pipeline.mem_trig_q
       )'(seu_value);
     end
-    496: begin
+    437: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.mem_valid_q = $bits(
           u_dut.u_cmp.u_pipeline.mem_valid_q
       )'(seu_value);
     end
-    497: begin
+    438: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.rr_q = $bits(u_dut.u_cmp.u_pipeline.rr_q)'(seu_value);
     end
-    498: begin
+    439: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_trig_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.rr_trig_q = $bits(u_dut.u_cmp.u_pipeline.rr_trig_q)'(seu_value);
     end
-    499: begin
+    440: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.rr_valid_q = $bits(
           u_dut.u_cmp.u_pipeline.rr_valid_q
       )'(seu_value);
     end
+    441: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.committed_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_div_own.committed_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_div_own.committed_q
+      )'(seu_value);
+    end
+    442: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.insn_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_div_own.insn_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_div_own.insn_q
+      )'(seu_value);
+    end
+    443: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.own_hart_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_div_own.own_hart_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_div_own.own_hart_q
+      )'(seu_value);
+    end
+    444: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.own_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_div_own.own_valid_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_div_own.own_valid_q
+      )'(seu_value);
+    end
+    445: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.pc_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_div_own.pc_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_div_own.pc_q
+      )'(seu_value);
+    end
+    446: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.rd_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_div_own.rd_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_div_own.rd_q
+      )'(seu_value);
+    end
+    447: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.rd_we_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_div_own.rd_we_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_div_own.rd_we_q
+      )'(seu_value);
+    end
+    448: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.cnt_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_div_own.u_div.cnt_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_div_own.u_div.cnt_q
+      )'(seu_value);
+    end
+    449: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.divisor_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_div_own.u_div.divisor_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_div_own.u_div.divisor_q
+      )'(seu_value);
+    end
+    450: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.done_late_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_div_own.u_div.done_late_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_div_own.u_div.done_late_q
+      )'(seu_value);
+    end
+    451: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_neg_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_neg_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_neg_q
+      )'(seu_value);
+    end
+    452: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_q
+      )'(seu_value);
+    end
+    453: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_neg_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_neg_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_neg_q
+      )'(seu_value);
+    end
+    454: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_q
+      )'(seu_value);
+    end
+    455: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.state_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_div_own.u_div.state_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_div_own.u_div.state_q
+      )'(seu_value);
+    end
+    456: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.want_rem_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_div_own.u_div.want_rem_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_div_own.u_div.want_rem_q
+      )'(seu_value);
+    end
+    457: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcause_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcause_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcause_q
+      )'(seu_value);
+    end
+    458: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcycle_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcycle_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcycle_q
+      )'(seu_value);
+    end
+    459: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mepc_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mepc_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mepc_q
+      )'(seu_value);
+    end
+    460: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_bit_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_bit_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_bit_q
+      )'(seu_value);
+    end
+    461: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_q
+      )'(seu_value);
+    end
+    462: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_q
+      )'(seu_value);
+    end
+    463: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mip_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mip_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mip_q
+      )'(seu_value);
+    end
+    464: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpie_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpie_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpie_q
+      )'(seu_value);
+    end
+    465: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpp_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpp_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpp_q
+      )'(seu_value);
+    end
+    466: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mscratch_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mscratch_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mscratch_q
+      )'(seu_value);
+    end
+    467: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtval_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtval_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtval_q
+      )'(seu_value);
+    end
+    468: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtvec_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtvec_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtvec_q
+      )'(seu_value);
+    end
+    469: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q
+      )'(seu_value);
+    end
+    470: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q
+      )'(seu_value);
+    end
+    471: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q
+      )'(seu_value);
+    end
+    472: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q
+      )'(seu_value);
+    end
+    473: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q
+      )'(seu_value);
+    end
+    474: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q
+      )'(seu_value);
+    end
+    475: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q
+      )'(seu_value);
+    end
+    476: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q
+      )'(seu_value);
+    end
+    477: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q
+      )'(seu_value);
+    end
+    478: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q
+      )'(seu_value);
+    end
+    479: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q
+      )'(seu_value);
+    end
+    480: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q
+      )'(seu_value);
+    end
+    481: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q
+      )'(seu_value);
+    end
+    482: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q
+      )'(seu_value);
+    end
+    483: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q
+      )'(seu_value);
+    end
+    484: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q
+      )'(seu_value);
+    end
+    485: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q
+      )'(seu_value);
+    end
+    486: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q
+      )'(seu_value);
+    end
+    487: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q
+      )'(seu_value);
+    end
+    488: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q
+      )'(seu_value);
+    end
+    489: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q
+      )'(seu_value);
+    end
+    490: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q
+      )'(seu_value);
+    end
+    491: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q
+      )'(seu_value);
+    end
+    492: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q
+      )'(seu_value);
+    end
+    493: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q
+      )'(seu_value);
+    end
+    494: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q
+      )'(seu_value);
+    end
+    495: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q
+      )'(seu_value);
+    end
+    496: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q
+      )'(seu_value);
+    end
+    497: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q
+      )'(seu_value);
+    end
+    498: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q
+      )'(seu_value);
+    end
+    499: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q
+      )'(seu_value);
+    end
     500: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.cnt_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.u_div.cnt_q = $bits(
-          u_dut.u_cmp.u_pipeline.u_div.cnt_q
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q
       )'(seu_value);
     end
     501: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.divisor_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.u_div.divisor_q = $bits(
-          u_dut.u_cmp.u_pipeline.u_div.divisor_q
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q
       )'(seu_value);
     end
     502: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.done_late_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.u_div.done_late_q = $bits(
-          u_dut.u_cmp.u_pipeline.u_div.done_late_q
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q
       )'(seu_value);
     end
     503: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.quo_neg_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.u_div.quo_neg_q = $bits(
-          u_dut.u_cmp.u_pipeline.u_div.quo_neg_q
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q
       )'(seu_value);
     end
     504: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.quo_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.u_div.quo_q = $bits(
-          u_dut.u_cmp.u_pipeline.u_div.quo_q
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q
       )'(seu_value);
     end
     505: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.rem_neg_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.u_div.rem_neg_q = $bits(
-          u_dut.u_cmp.u_pipeline.u_div.rem_neg_q
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q
       )'(seu_value);
     end
     506: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.rem_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.u_div.rem_q = $bits(
-          u_dut.u_cmp.u_pipeline.u_div.rem_q
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q
       )'(seu_value);
     end
     507: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.state_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.u_div.state_q = $bits(
-          u_dut.u_cmp.u_pipeline.u_div.state_q
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q
       )'(seu_value);
     end
     508: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.want_rem_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_pipeline.u_div.want_rem_q = $bits(
-          u_dut.u_cmp.u_pipeline.u_div.want_rem_q
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q
       )'(seu_value);
     end
     509: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q
+      )'(seu_value);
+    end
+    510: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q
+      )'(seu_value);
+    end
+    511: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q
+      )'(seu_value);
+    end
+    512: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q
+      )'(seu_value);
+    end
+    513: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q
+      )'(seu_value);
+    end
+    514: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q
+      )'(seu_value);
+    end
+    515: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q
+      )'(seu_value);
+    end
+    516: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q
+      )'(seu_value);
+    end
+    517: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q
+      )'(seu_value);
+    end
+    518: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q
+      )'(seu_value);
+    end
+    519: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q = $bits(
           u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q
       )'(seu_value);
     end
-    510: begin
+    520: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q
+      )'(seu_value);
+    end
+    521: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_op) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_op = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_op
       )'(seu_value);
     end
-    511: begin
+    522: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh
       )'(seu_value);
     end
-    512: begin
+    523: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl
       )'(seu_value);
     end
-    513: begin
+    524: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh
       )'(seu_value);
     end
-    514: begin
+    525: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll
       )'(seu_value);
     end
-    515: begin
+    526: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.err_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_perr_event.err_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_perr_event.err_q
+      )'(seu_value);
+    end
+    527: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0] = $bits(
+          u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0]
+      )'(seu_value);
+    end
+    528: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1] = $bits(
+          u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1]
+      )'(seu_value);
+    end
+    529: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pend_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_perr_event.pend_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_perr_event.pend_q
+      )'(seu_value);
+    end
+    530: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0] = $bits(
+          u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0]
+      )'(seu_value);
+    end
+    531: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1] = $bits(
+          u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1]
+      )'(seu_value);
+    end
+    532: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q = $bits(
           u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q
       )'(seu_value);
     end
-    516: begin
+    533: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q = $bits(
           u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q
       )'(seu_value);
     end
-    517: begin
+    534: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_mul_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.wb_mul_q = $bits(u_dut.u_cmp.u_pipeline.wb_mul_q)'(seu_value);
     end
-    518: begin
+    535: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.wb_q = $bits(u_dut.u_cmp.u_pipeline.wb_q)'(seu_value);
     end
-    519: begin
+    536: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_trig_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.wb_trig_q = $bits(u_dut.u_cmp.u_pipeline.wb_trig_q)'(seu_value);
     end
-    520: begin
+    537: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.wb_valid_q = $bits(
           u_dut.u_cmp.u_pipeline.wb_valid_q
@@ -3334,302 +3440,319 @@ task automatic seu_release_target(int unsigned idx);
     222: release u_dut.u_ctrl.u_mismatch_q.copy_a_q;
     223: release u_dut.u_ctrl.u_mismatch_q.copy_b_q;
     224: release u_dut.u_ctrl.u_mismatch_q.copy_c_q;
-    225: release u_dut.u_cmp.u_frontend.bpu_q;
-    226: release u_dut.u_cmp.u_frontend.bpu_valid_q;
-    227: release u_dut.u_cmp.u_frontend.bpu_wb_kill_q;
-    228: release u_dut.u_cmp.u_frontend.fetch_en_q;
-    229: release u_dut.u_cmp.u_frontend.fetch_pc_q[0];
-    230: release u_dut.u_cmp.u_frontend.fetch_pc_q[1];
-    231: release u_dut.u_cmp.u_frontend.fetch_slot_q[0];
-    232: release u_dut.u_cmp.u_frontend.fetch_slot_q[1];
-    233: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.al_pc_q;
-    234: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_btb_hit_q;
-    235: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_dir_q;
-    236: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_ghr_q;
-    237: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_half_q;
-    238: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_target_q;
-    239: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_valid_q;
-    240: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.stop_q;
-    241: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_fetch_buffer.count_q;
-    242: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_fetch_buffer.rd_ptr_q;
-    243: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_fetch_buffer.wr_ptr_q;
-    244: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_word_queue.count_q;
-    245: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_word_queue.rd_ptr_q;
-    246: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_word_queue.wr_ptr_q;
-    247: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_cnt_q;
-    248: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_ptr_q;
-    249: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[0];
-    250: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[1];
-    251: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[2];
-    252: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[3];
-    253: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_cnt_q;
-    254: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_ptr_q;
-    255: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[0];
-    256: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[1];
-    257: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[2];
-    258: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[3];
-    259: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.al_pc_q;
-    260: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_btb_hit_q;
-    261: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_dir_q;
-    262: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_ghr_q;
-    263: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_half_q;
-    264: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_target_q;
-    265: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_valid_q;
-    266: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.stop_q;
-    267: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.count_q;
-    268: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.rd_ptr_q;
-    269: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.wr_ptr_q;
-    270: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_word_queue.count_q;
-    271: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_word_queue.rd_ptr_q;
-    272: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_word_queue.wr_ptr_q;
-    273: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_cnt_q;
-    274: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_ptr_q;
-    275: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[0];
-    276: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[1];
-    277: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[2];
-    278: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[3];
-    279: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_cnt_q;
-    280: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_ptr_q;
-    281: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[0];
-    282: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[1];
-    283: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[2];
-    284: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[3];
-    285: release u_dut.u_cmp.u_frontend.if1_hart_q;
-    286: release u_dut.u_cmp.u_frontend.if1_kill_q;
-    287: release u_dut.u_cmp.u_frontend.if1_pc_q;
-    288: release u_dut.u_cmp.u_frontend.if1_slot_q;
-    289: release u_dut.u_cmp.u_frontend.if1_valid_q;
-    290: release u_dut.u_cmp.u_frontend.ras_restore_q;
-    291: release u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[0];
-    292: release u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[1];
-    293: release u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[2];
-    294: release u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[3];
-    295: release u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[4];
-    296: release u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[5];
-    297: release u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[6];
-    298: release u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[7];
-    299: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][0];
-    300: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][1];
-    301: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][2];
-    302: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][3];
-    303: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][0];
-    304: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][1];
-    305: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][2];
-    306: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][3];
-    307: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][0];
-    308: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][1];
-    309: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][2];
-    310: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][3];
-    311: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][0];
-    312: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][1];
-    313: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][2];
-    314: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][3];
-    315: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][0];
-    316: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][1];
-    317: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][2];
-    318: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][3];
-    319: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][0];
-    320: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][1];
-    321: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][2];
-    322: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][3];
-    323: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][0];
-    324: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][1];
-    325: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][2];
-    326: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][3];
-    327: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][0];
-    328: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][1];
-    329: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][2];
-    330: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][3];
-    331: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][0];
-    332: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][1];
-    333: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][2];
-    334: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][3];
-    335: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][0];
-    336: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][1];
-    337: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][2];
-    338: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][3];
-    339: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][0];
-    340: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][1];
-    341: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][2];
-    342: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][3];
-    343: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][0];
-    344: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][1];
-    345: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][2];
-    346: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][3];
-    347: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][0];
-    348: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][1];
-    349: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][2];
-    350: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][3];
-    351: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][0];
-    352: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][1];
-    353: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][2];
-    354: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][3];
-    355: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][0];
-    356: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][1];
-    357: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][2];
-    358: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][3];
-    359: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][0];
-    360: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][1];
-    361: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][2];
-    362: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][3];
-    363: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][0];
-    364: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][1];
-    365: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][2];
-    366: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][3];
-    367: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][0];
-    368: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][1];
-    369: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][2];
-    370: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][3];
-    371: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][0];
-    372: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][1];
-    373: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][2];
-    374: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][3];
-    375: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][0];
-    376: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][1];
-    377: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][2];
-    378: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][3];
-    379: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][0];
-    380: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][1];
-    381: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][2];
-    382: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][3];
-    383: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][0];
-    384: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][1];
-    385: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][2];
-    386: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][3];
-    387: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][0];
-    388: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][1];
-    389: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][2];
-    390: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][3];
-    391: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][0];
-    392: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][1];
-    393: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][2];
-    394: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][3];
-    395: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][0];
-    396: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][1];
-    397: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][2];
-    398: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][3];
-    399: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][0];
-    400: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][1];
-    401: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][2];
-    402: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][3];
-    403: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][0];
-    404: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][1];
-    405: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][2];
-    406: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][3];
-    407: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][0];
-    408: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][1];
-    409: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][2];
-    410: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][3];
-    411: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][0];
-    412: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][1];
-    413: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][2];
-    414: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][3];
-    415: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][0];
-    416: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][1];
-    417: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][2];
-    418: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][3];
-    419: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][0];
-    420: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][1];
-    421: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][2];
-    422: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][3];
-    423: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][0];
-    424: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][1];
-    425: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][2];
-    426: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][3];
-    427: release u_dut.u_cmp.u_frontend.u_bpred.ghr_q[0];
-    428: release u_dut.u_cmp.u_frontend.u_bpred.ghr_q[1];
-    429: release u_dut.u_cmp.u_frontend.u_thread_select.mask_q;
-    430: release u_dut.u_cmp.u_frontend.wait_q;
-    431: release u_dut.u_cmp.u_pipeline.div_committed_q;
-    432: release u_dut.u_cmp.u_pipeline.div_insn_q;
-    433: release u_dut.u_cmp.u_pipeline.div_own_hart_q;
-    434: release u_dut.u_cmp.u_pipeline.div_own_valid_q;
-    435: release u_dut.u_cmp.u_pipeline.div_pc_q;
-    436: release u_dut.u_cmp.u_pipeline.div_rd_q;
-    437: release u_dut.u_cmp.u_pipeline.div_rd_we_q;
-    438: release u_dut.u_cmp.u_pipeline.err_q;
-    439: release u_dut.u_cmp.u_pipeline.ex_q;
-    440: release u_dut.u_cmp.u_pipeline.ex_trig_q;
-    441: release u_dut.u_cmp.u_pipeline.ex_valid_q;
-    442: release u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mcause_q;
-    443: release u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mcycle_q;
-    444: release u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mepc_q;
-    445: release u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mie_bit_q;
-    446: release u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mie_q;
-    447: release u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.minstret_q;
-    448: release u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mip_q;
-    449: release u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mpie_q;
-    450: release u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mpp_q;
-    451: release u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mscratch_q;
-    452: release u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mtval_q;
-    453: release u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mtvec_q;
-    454: release u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.priv_q;
-    455: release u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.cause_q;
-    456: release u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.dbg_state_q;
-    457: release u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.park_q;
-    458: release u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.pc_q;
-    459: release u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.reg_ack_q;
-    460: release u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.reg_rdata_q;
-    461: release u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.skip_q;
-    462: release u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.step_q;
-    463: release u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.stop_q;
-    464: release u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.wfi_q;
-    465: release u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mcause_q;
-    466: release u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mcycle_q;
-    467: release u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mepc_q;
-    468: release u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mie_bit_q;
-    469: release u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mie_q;
-    470: release u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.minstret_q;
-    471: release u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mip_q;
-    472: release u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mpie_q;
-    473: release u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mpp_q;
-    474: release u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mscratch_q;
-    475: release u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mtval_q;
-    476: release u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mtvec_q;
-    477: release u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.priv_q;
-    478: release u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.cause_q;
-    479: release u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.dbg_state_q;
-    480: release u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.park_q;
-    481: release u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.pc_q;
-    482: release u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.reg_ack_q;
-    483: release u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.reg_rdata_q;
-    484: release u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.skip_q;
-    485: release u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.step_q;
-    486: release u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.stop_q;
-    487: release u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.wfi_q;
-    488: release u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile.valid_q;
-    489: release u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile.valid_q;
-    490: release u_dut.u_cmp.u_pipeline.gen_rf_inj[0].u_rf_inj.done_q;
-    491: release u_dut.u_cmp.u_pipeline.gen_rf_inj[0].u_rf_inj.used_q;
-    492: release u_dut.u_cmp.u_pipeline.gen_rf_inj[1].u_rf_inj.done_q;
-    493: release u_dut.u_cmp.u_pipeline.gen_rf_inj[1].u_rf_inj.used_q;
-    494: release u_dut.u_cmp.u_pipeline.mem_q;
-    495: release u_dut.u_cmp.u_pipeline.mem_trig_q;
-    496: release u_dut.u_cmp.u_pipeline.mem_valid_q;
-    497: release u_dut.u_cmp.u_pipeline.rr_q;
-    498: release u_dut.u_cmp.u_pipeline.rr_trig_q;
-    499: release u_dut.u_cmp.u_pipeline.rr_valid_q;
-    500: release u_dut.u_cmp.u_pipeline.u_div.cnt_q;
-    501: release u_dut.u_cmp.u_pipeline.u_div.divisor_q;
-    502: release u_dut.u_cmp.u_pipeline.u_div.done_late_q;
-    503: release u_dut.u_cmp.u_pipeline.u_div.quo_neg_q;
-    504: release u_dut.u_cmp.u_pipeline.u_div.quo_q;
-    505: release u_dut.u_cmp.u_pipeline.u_div.rem_neg_q;
-    506: release u_dut.u_cmp.u_pipeline.u_div.rem_q;
-    507: release u_dut.u_cmp.u_pipeline.u_div.state_q;
-    508: release u_dut.u_cmp.u_pipeline.u_div.want_rem_q;
-    509: release u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q;
-    510: release u_dut.u_cmp.u_pipeline.u_mul.mul_op;
-    511: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh;
-    512: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl;
-    513: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh;
-    514: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll;
-    515: release u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q;
-    516: release u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q;
-    517: release u_dut.u_cmp.u_pipeline.wb_mul_q;
-    518: release u_dut.u_cmp.u_pipeline.wb_q;
-    519: release u_dut.u_cmp.u_pipeline.wb_trig_q;
-    520: release u_dut.u_cmp.u_pipeline.wb_valid_q;
+    225: release u_dut.u_cmp.hart_rst_q;
+    226: release u_dut.u_cmp.u_frontend.bpu_q;
+    227: release u_dut.u_cmp.u_frontend.bpu_valid_q;
+    228: release u_dut.u_cmp.u_frontend.bpu_wb_kill_q;
+    229: release u_dut.u_cmp.u_frontend.fetch_en_q;
+    230: release u_dut.u_cmp.u_frontend.fetch_pc_q[0];
+    231: release u_dut.u_cmp.u_frontend.fetch_pc_q[1];
+    232: release u_dut.u_cmp.u_frontend.fetch_slot_q[0];
+    233: release u_dut.u_cmp.u_frontend.fetch_slot_q[1];
+    234: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.al_pc_q;
+    235: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_btb_hit_q;
+    236: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_dir_q;
+    237: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_ghr_q;
+    238: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_half_q;
+    239: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_target_q;
+    240: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_valid_q;
+    241: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.stop_q;
+    242: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_fetch_buffer.count_q;
+    243: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_fetch_buffer.rd_ptr_q;
+    244: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_fetch_buffer.wr_ptr_q;
+    245: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_word_queue.count_q;
+    246: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_word_queue.rd_ptr_q;
+    247: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_word_queue.wr_ptr_q;
+    248: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_cnt_q;
+    249: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_ptr_q;
+    250: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[0];
+    251: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[1];
+    252: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[2];
+    253: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[3];
+    254: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_cnt_q;
+    255: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_ptr_q;
+    256: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[0];
+    257: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[1];
+    258: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[2];
+    259: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[3];
+    260: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.al_pc_q;
+    261: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_btb_hit_q;
+    262: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_dir_q;
+    263: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_ghr_q;
+    264: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_half_q;
+    265: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_target_q;
+    266: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_valid_q;
+    267: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.stop_q;
+    268: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.count_q;
+    269: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.rd_ptr_q;
+    270: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.wr_ptr_q;
+    271: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_word_queue.count_q;
+    272: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_word_queue.rd_ptr_q;
+    273: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_word_queue.wr_ptr_q;
+    274: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_cnt_q;
+    275: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_ptr_q;
+    276: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[0];
+    277: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[1];
+    278: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[2];
+    279: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[3];
+    280: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_cnt_q;
+    281: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_ptr_q;
+    282: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[0];
+    283: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[1];
+    284: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[2];
+    285: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[3];
+    286: release u_dut.u_cmp.u_frontend.if1_hart_q;
+    287: release u_dut.u_cmp.u_frontend.if1_kill_q;
+    288: release u_dut.u_cmp.u_frontend.if1_pc_q;
+    289: release u_dut.u_cmp.u_frontend.if1_slot_q;
+    290: release u_dut.u_cmp.u_frontend.if1_valid_q;
+    291: release u_dut.u_cmp.u_frontend.ras_restore_q;
+    292: release u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[0];
+    293: release u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[1];
+    294: release u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[2];
+    295: release u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[3];
+    296: release u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[4];
+    297: release u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[5];
+    298: release u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[6];
+    299: release u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[7];
+    300: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][0];
+    301: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][1];
+    302: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][2];
+    303: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][3];
+    304: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][0];
+    305: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][1];
+    306: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][2];
+    307: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][3];
+    308: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][0];
+    309: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][1];
+    310: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][2];
+    311: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][3];
+    312: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][0];
+    313: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][1];
+    314: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][2];
+    315: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][3];
+    316: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][0];
+    317: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][1];
+    318: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][2];
+    319: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][3];
+    320: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][0];
+    321: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][1];
+    322: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][2];
+    323: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][3];
+    324: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][0];
+    325: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][1];
+    326: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][2];
+    327: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][3];
+    328: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][0];
+    329: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][1];
+    330: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][2];
+    331: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][3];
+    332: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][0];
+    333: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][1];
+    334: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][2];
+    335: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][3];
+    336: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][0];
+    337: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][1];
+    338: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][2];
+    339: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][3];
+    340: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][0];
+    341: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][1];
+    342: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][2];
+    343: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][3];
+    344: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][0];
+    345: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][1];
+    346: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][2];
+    347: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][3];
+    348: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][0];
+    349: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][1];
+    350: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][2];
+    351: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][3];
+    352: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][0];
+    353: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][1];
+    354: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][2];
+    355: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][3];
+    356: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][0];
+    357: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][1];
+    358: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][2];
+    359: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][3];
+    360: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][0];
+    361: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][1];
+    362: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][2];
+    363: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][3];
+    364: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][0];
+    365: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][1];
+    366: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][2];
+    367: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][3];
+    368: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][0];
+    369: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][1];
+    370: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][2];
+    371: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][3];
+    372: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][0];
+    373: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][1];
+    374: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][2];
+    375: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][3];
+    376: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][0];
+    377: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][1];
+    378: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][2];
+    379: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][3];
+    380: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][0];
+    381: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][1];
+    382: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][2];
+    383: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][3];
+    384: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][0];
+    385: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][1];
+    386: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][2];
+    387: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][3];
+    388: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][0];
+    389: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][1];
+    390: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][2];
+    391: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][3];
+    392: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][0];
+    393: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][1];
+    394: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][2];
+    395: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][3];
+    396: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][0];
+    397: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][1];
+    398: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][2];
+    399: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][3];
+    400: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][0];
+    401: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][1];
+    402: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][2];
+    403: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][3];
+    404: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][0];
+    405: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][1];
+    406: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][2];
+    407: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][3];
+    408: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][0];
+    409: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][1];
+    410: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][2];
+    411: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][3];
+    412: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][0];
+    413: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][1];
+    414: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][2];
+    415: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][3];
+    416: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][0];
+    417: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][1];
+    418: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][2];
+    419: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][3];
+    420: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][0];
+    421: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][1];
+    422: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][2];
+    423: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][3];
+    424: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][0];
+    425: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][1];
+    426: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][2];
+    427: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][3];
+    428: release u_dut.u_cmp.u_frontend.u_bpred.ghr_q[0];
+    429: release u_dut.u_cmp.u_frontend.u_bpred.ghr_q[1];
+    430: release u_dut.u_cmp.u_frontend.u_thread_select.mask_q;
+    431: release u_dut.u_cmp.u_frontend.wait_q;
+    432: release u_dut.u_cmp.u_pipeline.ex_q;
+    433: release u_dut.u_cmp.u_pipeline.ex_trig_q;
+    434: release u_dut.u_cmp.u_pipeline.ex_valid_q;
+    435: release u_dut.u_cmp.u_pipeline.mem_q;
+    436: release u_dut.u_cmp.u_pipeline.mem_trig_q;
+    437: release u_dut.u_cmp.u_pipeline.mem_valid_q;
+    438: release u_dut.u_cmp.u_pipeline.rr_q;
+    439: release u_dut.u_cmp.u_pipeline.rr_trig_q;
+    440: release u_dut.u_cmp.u_pipeline.rr_valid_q;
+    441: release u_dut.u_cmp.u_pipeline.u_div_own.committed_q;
+    442: release u_dut.u_cmp.u_pipeline.u_div_own.insn_q;
+    443: release u_dut.u_cmp.u_pipeline.u_div_own.own_hart_q;
+    444: release u_dut.u_cmp.u_pipeline.u_div_own.own_valid_q;
+    445: release u_dut.u_cmp.u_pipeline.u_div_own.pc_q;
+    446: release u_dut.u_cmp.u_pipeline.u_div_own.rd_q;
+    447: release u_dut.u_cmp.u_pipeline.u_div_own.rd_we_q;
+    448: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.cnt_q;
+    449: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.divisor_q;
+    450: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.done_late_q;
+    451: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_neg_q;
+    452: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_q;
+    453: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_neg_q;
+    454: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_q;
+    455: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.state_q;
+    456: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.want_rem_q;
+    457: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcause_q;
+    458: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcycle_q;
+    459: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mepc_q;
+    460: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_bit_q;
+    461: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_q;
+    462: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_q;
+    463: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mip_q;
+    464: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpie_q;
+    465: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpp_q;
+    466: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mscratch_q;
+    467: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtval_q;
+    468: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtvec_q;
+    469: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q;
+    470: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q;
+    471: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q;
+    472: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q;
+    473: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q;
+    474: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q;
+    475: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q;
+    476: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q;
+    477: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q;
+    478: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q;
+    479: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q;
+    480: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q;
+    481: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q;
+    482: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q;
+    483: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q;
+    484: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q;
+    485: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q;
+    486: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q;
+    487: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q;
+    488: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q;
+    489: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q;
+    490: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q;
+    491: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q;
+    492: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q;
+    493: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q;
+    494: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q;
+    495: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q;
+    496: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q;
+    497: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q;
+    498: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q;
+    499: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q;
+    500: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q;
+    501: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q;
+    502: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q;
+    503: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q;
+    504: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q;
+    505: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q;
+    506: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q;
+    507: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q;
+    508: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q;
+    509: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q;
+    510: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q;
+    511: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q;
+    512: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q;
+    513: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q;
+    514: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q;
+    515: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q;
+    516: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q;
+    517: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q;
+    518: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q;
+    519: release u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q;
+    520: release u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q;
+    521: release u_dut.u_cmp.u_pipeline.u_mul.mul_op;
+    522: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh;
+    523: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl;
+    524: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh;
+    525: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll;
+    526: release u_dut.u_cmp.u_pipeline.u_perr_event.err_q;
+    527: release u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0];
+    528: release u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1];
+    529: release u_dut.u_cmp.u_pipeline.u_perr_event.pend_q;
+    530: release u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0];
+    531: release u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1];
+    532: release u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q;
+    533: release u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q;
+    534: release u_dut.u_cmp.u_pipeline.wb_mul_q;
+    535: release u_dut.u_cmp.u_pipeline.wb_q;
+    536: release u_dut.u_cmp.u_pipeline.wb_trig_q;
+    537: release u_dut.u_cmp.u_pipeline.wb_valid_q;
     default: ;
   endcase
 endtask
@@ -3862,302 +3985,319 @@ function automatic logic [SeuMaxWidth-1:0] seu_read_target(int unsigned idx);
     222: return SeuMaxWidth'(u_dut.u_ctrl.u_mismatch_q.copy_a_q);
     223: return SeuMaxWidth'(u_dut.u_ctrl.u_mismatch_q.copy_b_q);
     224: return SeuMaxWidth'(u_dut.u_ctrl.u_mismatch_q.copy_c_q);
-    225: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.bpu_q);
-    226: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.bpu_valid_q);
-    227: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.bpu_wb_kill_q);
-    228: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.fetch_en_q);
-    229: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.fetch_pc_q[0]);
-    230: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.fetch_pc_q[1]);
-    231: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.fetch_slot_q[0]);
-    232: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.fetch_slot_q[1]);
-    233: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.al_pc_q);
-    234: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_btb_hit_q);
-    235: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_dir_q);
-    236: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_ghr_q);
-    237: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_half_q);
-    238: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_target_q);
-    239: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_valid_q);
-    240: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.stop_q);
-    241: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_fetch_buffer.count_q);
-    242: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_fetch_buffer.rd_ptr_q);
-    243: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_fetch_buffer.wr_ptr_q);
-    244: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_word_queue.count_q);
-    245: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_word_queue.rd_ptr_q);
-    246: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_word_queue.wr_ptr_q);
-    247: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_cnt_q);
-    248: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_ptr_q);
-    249: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[0]);
-    250: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[1]);
-    251: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[2]);
-    252: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[3]);
-    253: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_cnt_q);
-    254: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_ptr_q);
-    255: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[0]);
-    256: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[1]);
-    257: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[2]);
-    258: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[3]);
-    259: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.al_pc_q);
-    260: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_btb_hit_q);
-    261: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_dir_q);
-    262: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_ghr_q);
-    263: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_half_q);
-    264: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_target_q);
-    265: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_valid_q);
-    266: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.stop_q);
-    267: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.count_q);
-    268: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.rd_ptr_q);
-    269: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.wr_ptr_q);
-    270: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_word_queue.count_q);
-    271: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_word_queue.rd_ptr_q);
-    272: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_word_queue.wr_ptr_q);
-    273: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_cnt_q);
-    274: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_ptr_q);
-    275: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[0]);
-    276: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[1]);
-    277: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[2]);
-    278: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[3]);
-    279: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_cnt_q);
-    280: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_ptr_q);
-    281: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[0]);
-    282: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[1]);
-    283: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[2]);
-    284: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[3]);
-    285: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_hart_q);
-    286: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_kill_q);
-    287: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_pc_q);
-    288: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_slot_q);
-    289: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_valid_q);
-    290: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.ras_restore_q);
-    291: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[0]);
-    292: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[1]);
-    293: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[2]);
-    294: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[3]);
-    295: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[4]);
-    296: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[5]);
-    297: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[6]);
-    298: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[7]);
-    299: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][0]);
-    300: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][1]);
-    301: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][2]);
-    302: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][3]);
-    303: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][0]);
-    304: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][1]);
-    305: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][2]);
-    306: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][3]);
-    307: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][0]);
-    308: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][1]);
-    309: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][2]);
-    310: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][3]);
-    311: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][0]);
-    312: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][1]);
-    313: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][2]);
-    314: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][3]);
-    315: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][0]);
-    316: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][1]);
-    317: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][2]);
-    318: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][3]);
-    319: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][0]);
-    320: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][1]);
-    321: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][2]);
-    322: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][3]);
-    323: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][0]);
-    324: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][1]);
-    325: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][2]);
-    326: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][3]);
-    327: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][0]);
-    328: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][1]);
-    329: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][2]);
-    330: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][3]);
-    331: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][0]);
-    332: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][1]);
-    333: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][2]);
-    334: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][3]);
-    335: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][0]);
-    336: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][1]);
-    337: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][2]);
-    338: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][3]);
-    339: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][0]);
-    340: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][1]);
-    341: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][2]);
-    342: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][3]);
-    343: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][0]);
-    344: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][1]);
-    345: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][2]);
-    346: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][3]);
-    347: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][0]);
-    348: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][1]);
-    349: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][2]);
-    350: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][3]);
-    351: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][0]);
-    352: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][1]);
-    353: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][2]);
-    354: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][3]);
-    355: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][0]);
-    356: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][1]);
-    357: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][2]);
-    358: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][3]);
-    359: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][0]);
-    360: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][1]);
-    361: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][2]);
-    362: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][3]);
-    363: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][0]);
-    364: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][1]);
-    365: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][2]);
-    366: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][3]);
-    367: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][0]);
-    368: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][1]);
-    369: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][2]);
-    370: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][3]);
-    371: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][0]);
-    372: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][1]);
-    373: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][2]);
-    374: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][3]);
-    375: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][0]);
-    376: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][1]);
-    377: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][2]);
-    378: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][3]);
-    379: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][0]);
-    380: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][1]);
-    381: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][2]);
-    382: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][3]);
-    383: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][0]);
-    384: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][1]);
-    385: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][2]);
-    386: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][3]);
-    387: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][0]);
-    388: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][1]);
-    389: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][2]);
-    390: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][3]);
-    391: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][0]);
-    392: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][1]);
-    393: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][2]);
-    394: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][3]);
-    395: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][0]);
-    396: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][1]);
-    397: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][2]);
-    398: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][3]);
-    399: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][0]);
-    400: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][1]);
-    401: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][2]);
-    402: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][3]);
-    403: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][0]);
-    404: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][1]);
-    405: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][2]);
-    406: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][3]);
-    407: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][0]);
-    408: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][1]);
-    409: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][2]);
-    410: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][3]);
-    411: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][0]);
-    412: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][1]);
-    413: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][2]);
-    414: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][3]);
-    415: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][0]);
-    416: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][1]);
-    417: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][2]);
-    418: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][3]);
-    419: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][0]);
-    420: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][1]);
-    421: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][2]);
-    422: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][3]);
-    423: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][0]);
-    424: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][1]);
-    425: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][2]);
-    426: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][3]);
-    427: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.ghr_q[0]);
-    428: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.ghr_q[1]);
-    429: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_thread_select.mask_q);
-    430: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.wait_q);
-    431: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.div_committed_q);
-    432: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.div_insn_q);
-    433: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.div_own_hart_q);
-    434: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.div_own_valid_q);
-    435: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.div_pc_q);
-    436: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.div_rd_q);
-    437: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.div_rd_we_q);
-    438: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.err_q);
-    439: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_q);
-    440: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_trig_q);
-    441: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_valid_q);
-    442: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mcause_q);
-    443: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mcycle_q);
-    444: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mepc_q);
-    445: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mie_bit_q);
-    446: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mie_q);
-    447: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.minstret_q);
-    448: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mip_q);
-    449: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mpie_q);
-    450: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mpp_q);
-    451: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mscratch_q);
-    452: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mtval_q);
-    453: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.mtvec_q);
-    454: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_csr.priv_q);
-    455: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.cause_q);
-    456: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.dbg_state_q);
-    457: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.park_q);
-    458: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.pc_q);
-    459: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.reg_ack_q);
-    460: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.reg_rdata_q);
-    461: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.skip_q);
-    462: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.step_q);
-    463: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.stop_q);
-    464: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[0].u_hart_ctl.wfi_q);
-    465: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mcause_q);
-    466: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mcycle_q);
-    467: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mepc_q);
-    468: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mie_bit_q);
-    469: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mie_q);
-    470: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.minstret_q);
-    471: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mip_q);
-    472: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mpie_q);
-    473: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mpp_q);
-    474: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mscratch_q);
-    475: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mtval_q);
-    476: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.mtvec_q);
-    477: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_csr.priv_q);
-    478: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.cause_q);
-    479: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.dbg_state_q);
-    480: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.park_q);
-    481: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.pc_q);
-    482: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.reg_ack_q);
-    483: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.reg_rdata_q);
-    484: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.skip_q);
-    485: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.step_q);
-    486: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.stop_q);
-    487: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_hart[1].u_hart_ctl.wfi_q);
-    488: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile.valid_q);
-    489: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile.valid_q);
-    490: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf_inj[0].u_rf_inj.done_q);
-    491: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf_inj[0].u_rf_inj.used_q);
-    492: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf_inj[1].u_rf_inj.done_q);
-    493: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.gen_rf_inj[1].u_rf_inj.used_q);
-    494: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_q);
-    495: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_trig_q);
-    496: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_valid_q);
-    497: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_q);
-    498: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_trig_q);
-    499: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_valid_q);
-    500: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.cnt_q);
-    501: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.divisor_q);
-    502: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.done_late_q);
-    503: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.quo_neg_q);
-    504: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.quo_q);
-    505: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.rem_neg_q);
-    506: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.rem_q);
-    507: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.state_q);
-    508: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div.want_rem_q);
-    509: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q);
-    510: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_op);
-    511: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh);
-    512: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl);
-    513: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh);
-    514: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll);
-    515: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q);
-    516: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q);
-    517: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_mul_q);
-    518: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_q);
-    519: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_trig_q);
-    520: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_valid_q);
+    225: return SeuMaxWidth'(u_dut.u_cmp.hart_rst_q);
+    226: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.bpu_q);
+    227: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.bpu_valid_q);
+    228: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.bpu_wb_kill_q);
+    229: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.fetch_en_q);
+    230: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.fetch_pc_q[0]);
+    231: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.fetch_pc_q[1]);
+    232: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.fetch_slot_q[0]);
+    233: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.fetch_slot_q[1]);
+    234: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.al_pc_q);
+    235: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_btb_hit_q);
+    236: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_dir_q);
+    237: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_ghr_q);
+    238: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_half_q);
+    239: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_target_q);
+    240: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.lo_valid_q);
+    241: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.stop_q);
+    242: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_fetch_buffer.count_q);
+    243: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_fetch_buffer.rd_ptr_q);
+    244: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_fetch_buffer.wr_ptr_q);
+    245: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_word_queue.count_q);
+    246: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_word_queue.rd_ptr_q);
+    247: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.u_word_queue.wr_ptr_q);
+    248: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_cnt_q);
+    249: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_ptr_q);
+    250: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[0]);
+    251: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[1]);
+    252: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[2]);
+    253: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[3]);
+    254: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_cnt_q);
+    255: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_ptr_q);
+    256: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[0]);
+    257: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[1]);
+    258: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[2]);
+    259: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[3]);
+    260: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.al_pc_q);
+    261: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_btb_hit_q);
+    262: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_dir_q);
+    263: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_ghr_q);
+    264: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_half_q);
+    265: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_target_q);
+    266: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_valid_q);
+    267: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.stop_q);
+    268: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.count_q);
+    269: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.rd_ptr_q);
+    270: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.wr_ptr_q);
+    271: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_word_queue.count_q);
+    272: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_word_queue.rd_ptr_q);
+    273: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_word_queue.wr_ptr_q);
+    274: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_cnt_q);
+    275: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_ptr_q);
+    276: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[0]);
+    277: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[1]);
+    278: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[2]);
+    279: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[3]);
+    280: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_cnt_q);
+    281: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_ptr_q);
+    282: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[0]);
+    283: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[1]);
+    284: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[2]);
+    285: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[3]);
+    286: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_hart_q);
+    287: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_kill_q);
+    288: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_pc_q);
+    289: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_slot_q);
+    290: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_valid_q);
+    291: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.ras_restore_q);
+    292: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[0]);
+    293: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[1]);
+    294: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[2]);
+    295: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[3]);
+    296: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[4]);
+    297: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[5]);
+    298: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[6]);
+    299: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[7]);
+    300: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][0]);
+    301: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][1]);
+    302: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][2]);
+    303: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][3]);
+    304: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][0]);
+    305: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][1]);
+    306: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][2]);
+    307: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][3]);
+    308: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][0]);
+    309: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][1]);
+    310: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][2]);
+    311: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][3]);
+    312: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][0]);
+    313: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][1]);
+    314: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][2]);
+    315: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][3]);
+    316: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][0]);
+    317: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][1]);
+    318: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][2]);
+    319: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][3]);
+    320: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][0]);
+    321: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][1]);
+    322: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][2]);
+    323: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][3]);
+    324: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][0]);
+    325: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][1]);
+    326: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][2]);
+    327: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][3]);
+    328: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][0]);
+    329: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][1]);
+    330: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][2]);
+    331: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][3]);
+    332: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][0]);
+    333: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][1]);
+    334: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][2]);
+    335: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][3]);
+    336: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][0]);
+    337: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][1]);
+    338: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][2]);
+    339: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][3]);
+    340: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][0]);
+    341: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][1]);
+    342: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][2]);
+    343: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][3]);
+    344: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][0]);
+    345: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][1]);
+    346: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][2]);
+    347: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][3]);
+    348: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][0]);
+    349: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][1]);
+    350: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][2]);
+    351: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][3]);
+    352: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][0]);
+    353: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][1]);
+    354: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][2]);
+    355: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][3]);
+    356: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][0]);
+    357: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][1]);
+    358: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][2]);
+    359: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][3]);
+    360: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][0]);
+    361: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][1]);
+    362: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][2]);
+    363: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][3]);
+    364: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][0]);
+    365: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][1]);
+    366: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][2]);
+    367: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][3]);
+    368: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][0]);
+    369: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][1]);
+    370: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][2]);
+    371: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][3]);
+    372: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][0]);
+    373: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][1]);
+    374: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][2]);
+    375: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][3]);
+    376: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][0]);
+    377: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][1]);
+    378: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][2]);
+    379: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][3]);
+    380: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][0]);
+    381: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][1]);
+    382: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][2]);
+    383: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][3]);
+    384: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][0]);
+    385: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][1]);
+    386: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][2]);
+    387: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][3]);
+    388: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][0]);
+    389: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][1]);
+    390: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][2]);
+    391: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][3]);
+    392: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][0]);
+    393: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][1]);
+    394: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][2]);
+    395: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][3]);
+    396: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][0]);
+    397: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][1]);
+    398: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][2]);
+    399: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][3]);
+    400: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][0]);
+    401: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][1]);
+    402: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][2]);
+    403: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][3]);
+    404: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][0]);
+    405: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][1]);
+    406: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][2]);
+    407: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][3]);
+    408: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][0]);
+    409: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][1]);
+    410: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][2]);
+    411: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][3]);
+    412: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][0]);
+    413: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][1]);
+    414: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][2]);
+    415: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][3]);
+    416: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][0]);
+    417: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][1]);
+    418: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][2]);
+    419: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][3]);
+    420: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][0]);
+    421: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][1]);
+    422: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][2]);
+    423: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][3]);
+    424: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][0]);
+    425: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][1]);
+    426: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][2]);
+    427: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][3]);
+    428: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.ghr_q[0]);
+    429: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.ghr_q[1]);
+    430: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_thread_select.mask_q);
+    431: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.wait_q);
+    432: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_q);
+    433: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_trig_q);
+    434: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_valid_q);
+    435: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_q);
+    436: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_trig_q);
+    437: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_valid_q);
+    438: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_q);
+    439: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_trig_q);
+    440: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_valid_q);
+    441: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.committed_q);
+    442: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.insn_q);
+    443: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.own_hart_q);
+    444: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.own_valid_q);
+    445: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.pc_q);
+    446: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.rd_q);
+    447: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.rd_we_q);
+    448: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.cnt_q);
+    449: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.divisor_q);
+    450: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.done_late_q);
+    451: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_neg_q);
+    452: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_q);
+    453: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_neg_q);
+    454: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_q);
+    455: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.state_q);
+    456: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.want_rem_q);
+    457: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcause_q);
+    458: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcycle_q);
+    459: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mepc_q);
+    460: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_bit_q);
+    461: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_q);
+    462: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_q);
+    463: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mip_q);
+    464: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpie_q);
+    465: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpp_q);
+    466: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mscratch_q);
+    467: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtval_q);
+    468: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtvec_q);
+    469: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q);
+    470: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q);
+    471: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q);
+    472: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q);
+    473: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q);
+    474: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q);
+    475: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q);
+    476: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q);
+    477: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q);
+    478: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q);
+    479: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q);
+    480: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q);
+    481: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q);
+    482: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q);
+    483: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q);
+    484: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q);
+    485: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q);
+    486: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q);
+    487: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q);
+    488: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q);
+    489: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q);
+    490: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q);
+    491: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q);
+    492: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q);
+    493: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q);
+    494: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q);
+    495: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q);
+    496: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q);
+    497: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q);
+    498: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q);
+    499: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q);
+    500: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q);
+    501: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q);
+    502: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q);
+    503: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q);
+    504: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q);
+    505: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q);
+    506: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q);
+    507: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q);
+    508: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q);
+    509: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q);
+    510: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q);
+    511: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q);
+    512: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q);
+    513: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q);
+    514: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q);
+    515: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q);
+    516: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q);
+    517: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q);
+    518: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q);
+    519: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q);
+    520: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q);
+    521: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_op);
+    522: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh);
+    523: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl);
+    524: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh);
+    525: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll);
+    526: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.err_q);
+    527: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0]);
+    528: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1]);
+    529: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pend_q);
+    530: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0]);
+    531: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1]);
+    532: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q);
+    533: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q);
+    534: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_mul_q);
+    535: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_q);
+    536: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_trig_q);
+    537: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_valid_q);
     default: return '0;
   endcase
 endfunction
