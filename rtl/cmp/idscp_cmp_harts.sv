@@ -9,6 +9,8 @@
 // (idscp_cmp_csr): read by the WB instruction of the hart, or by debug while halted; written
 // on the edge. Run state (idscp_cmp_hart_ctl): WFI, park, stop, debug, architectural pc, issue
 // permission, front-end sleep and status. Every event from WB takes effect on the edge.
+// Redirect index 1 (combinational): WB's redirect, or else the resume of one hart (fixed
+// priority, lowest hart first) to its saved pc.
 module idscp_cmp_harts
   import idscp_pkg::*;
   import idscp_cmp_pkg::*;
@@ -61,6 +63,9 @@ module idscp_cmp_harts
     input  logic               [        31:0]             wb_rd_value_hi_i,
     input  logic                                          wb_csr_we_i,
     input  logic               [        31:0]             wb_csr_wdata_i,
+    input  logic                                          wb_redirect_i,
+    input  logic               [        31:0]             wb_redirect_pc_i,
+    output redirect_t                                     redirect_o,        // index 1
     // Divider result write
     input  logic                                          div_wb_i,
     input  logic               [ HartIdW-1:0]             div_hart_i,
@@ -77,9 +82,6 @@ module idscp_cmp_harts
     // Debug
     input  idscp_dbg_req_t     [NumHarts-1:0]             dbg_req_i,
     output idscp_dbg_rsp_t     [NumHarts-1:0]             dbg_rsp_o,
-    output logic               [NumHarts-1:0]             resume_req_o,
-    output logic               [NumHarts-1:0][      31:0] resume_pc_o,
-    input  logic               [NumHarts-1:0]             resume_gnt_i,
     // Register-file error injection
     input  idscp_err_inj_t     [NumHarts-1:0]             inj_i,
     output logic               [NumHarts-1:0]             inj_done_o
@@ -96,6 +98,9 @@ module idscp_cmp_harts
   logic [NumHarts-1:0]       rf_b_perr;
   logic [NumHarts-1:0][31:0] rf_c_data;
   logic [NumHarts-1:0]       rf_c_perr;
+  logic [NumHarts-1:0]       resume_req;
+  logic [NumHarts-1:0][31:0] resume_pc;
+  logic [NumHarts-1:0]       resume_gnt;
 
   for (genvar h = 0; h < NumHarts; h++) begin : gen_hart
     logic                wb_same;
@@ -226,9 +231,9 @@ module idscp_cmp_harts
         .sleep_o         (sleep_o[h]),
         .dbg_req_i       (dbg_req_i[h]),
         .dbg_rsp_o       (dbg_rsp_o[h]),
-        .resume_req_o    (resume_req_o[h]),
-        .resume_pc_o     (resume_pc_o[h]),
-        .resume_gnt_i    (resume_gnt_i[h]),
+        .resume_req_o    (resume_req[h]),
+        .resume_pc_o     (resume_pc[h]),
+        .resume_gnt_i    (resume_gnt[h]),
         .dbg_rf_active_o (dbg_rf_active),
         .dbg_rf_addr_o   (dbg_rf_addr),
         .dbg_rf_rdata_i  (rf_a_data[h]),
@@ -264,6 +269,37 @@ module idscp_cmp_harts
       end
     end
   end
+
+  // Redirect index 1: WB, or a debug resume when WB does not redirect.
+  localparam int unsigned SelW = (NumHarts > 1) ? $clog2(NumHarts) : 1;
+
+  logic [HartIdW-1:0] resume_idx;
+  logic [   SelW-1:0] resume_gnt_idx;
+
+  idscp_arb_fixed #(
+      .N(NumHarts)
+  ) u_resume_arb (
+      .req_i    (wb_redirect_i ? '0 : resume_req),
+      .gnt_o    (resume_gnt),
+      .gnt_idx_o(resume_gnt_idx)
+  );
+
+  assign resume_idx = HartIdW'(resume_gnt_idx);
+
+  always_comb begin
+    redirect_o.valid = wb_redirect_i || (|resume_gnt);
+    redirect_o.hart  = wb_redirect_i ? wb_hart_i : resume_idx;
+    redirect_o.pc    = wb_redirect_pc_i;
+    if (!wb_redirect_i) begin
+      for (int unsigned h = 0; h < NumHarts; h++) begin
+        if (resume_idx == HartIdW'(h)) begin
+          redirect_o.pc = resume_pc[h];
+        end
+      end
+    end
+  end
+
+  `IDSCP_ASSERT(ResumeGntOneHot, $onehot0(resume_gnt))
 
   // Of the WB decode only the destination, the CSR address and the kinds above are used here.
   logic unused_wb_dec;

@@ -566,36 +566,6 @@ module idscp_cmp_pipeline
   assign ex_kill_early = hart_bit(wb_flush_early_hart | hart_rst, ex_q.hart);
   assign mem_kill = hart_bit(wb_flush_hart | hart_rst, mem_q.hart);
 
-  // Redirect index 1: WB, or a debug resume when WB does not redirect.
-  logic [                             NumHarts-1:0]       resume_req;
-  logic [                             NumHarts-1:0][31:0] resume_pc;
-  logic [                             NumHarts-1:0]       resume_gnt;
-  logic [                              HartIdW-1:0]       resume_idx;
-  logic [(NumHarts > 1 ? $clog2(NumHarts) : 1)-1:0]       resume_gnt_idx;
-
-  idscp_arb_fixed #(
-      .N(NumHarts)
-  ) u_resume_arb (
-      .req_i    (wb_redirect ? '0 : resume_req),
-      .gnt_o    (resume_gnt),
-      .gnt_idx_o(resume_gnt_idx)
-  );
-
-  assign resume_idx = HartIdW'(resume_gnt_idx);
-
-  always_comb begin
-    redirect_o[1].valid = wb_redirect || (|resume_gnt);
-    redirect_o[1].hart  = wb_redirect ? wb_q.hart : resume_idx;
-    redirect_o[1].pc    = wb_redirect_pc;
-    if (!wb_redirect) begin
-      for (int unsigned h = 0; h < NumHarts; h++) begin
-        if (resume_idx == HartIdW'(h)) begin
-          redirect_o[1].pc = resume_pc[h];
-        end
-      end
-    end
-  end
-
   // Trigger hits reported to the debug module: the triggers whose action WB took (a debug
   // halt, or a breakpoint trap that no interrupt displaced).
   assign trig_fire = wb_dbg_halt || (wb_trap && !wb_trap_cause[31] && (wb_trig_q.hit != '0));
@@ -668,9 +638,9 @@ module idscp_cmp_pipeline
       .csr_irq_cause_o (csr_irq_cause),
       .dbg_req_i       (dbg_req_i),
       .dbg_rsp_o       (dbg_rsp_o),
-      .resume_req_o    (resume_req),
-      .resume_pc_o     (resume_pc),
-      .resume_gnt_i    (resume_gnt),
+      .wb_redirect_i   (wb_redirect),
+      .wb_redirect_pc_i(wb_redirect_pc),
+      .redirect_o      (redirect_o[1]),
       .inj_i           (inj_i),
       .inj_done_o      (inj_done_o)
   );
@@ -787,7 +757,6 @@ module idscp_cmp_pipeline
       redirect_o[0].valid && ex_kill |-> redirect_o[1].valid && (redirect_o[1].hart == ex_q.hart))
   `IDSCP_ASSERT(PopMatchesIssue, issue_valid |-> hart_bit(fe_pop_o, issue_hart))
   `IDSCP_ASSERT(NoPopOfFlushedHart, (fe_pop_o & (ex_flush_hart | wb_flush_early_hart)) == '0)
-  `IDSCP_ASSERT(ResumeGntOneHot, $onehot0(resume_gnt))
   // Outputs known.
   `IDSCP_ASSERT_KNOWN(PopKnown, fe_pop_o)
   `IDSCP_ASSERT_KNOWN(Redirect0ValidKnown, redirect_o[0].valid)
