@@ -189,10 +189,24 @@ module idscp_cmp_csr
   logic [63:0] mcycle_d;
   logic [63:0] minstret_d;
 
+  // The increment of mcycle is written as the register XOR its carries (the AND of every
+  // lower bit), not as an add: a multiplexer between a register and that register plus one is
+  // turned by synthesis into an add with the select as carry-in, which would put the late CSR
+  // write enable (debug request, WB commit) at the start of the 64-bit carry chain. So the
+  // carries start at the register and the write only selects at the end.
+  function automatic logic [63:0] increment(logic [63:0] value);
+    logic [63:0] carry;
+    carry[0] = 1'b1;
+    for (int unsigned b = 1; b < 64; b++) begin
+      carry[b] = carry[b-1] && value[b-1];
+    end
+    return value ^ carry;
+  endfunction
+
   // retire_i arrives late from writeback (the load-store response decides the commit), so it
   // only loads retire_q; the pending count is added in the next cycle, from flops, and the
   // view that reads and writes see includes it.
-  assign mcycle_inc    = mcycle_q + 64'd1;
+  assign mcycle_inc    = increment(mcycle_q);
   assign minstret_view = retire_q ? (minstret_q + 64'd1) : minstret_q;
   assign minstret_inc  = minstret_view;
 
