@@ -10,6 +10,11 @@ Known failing tests
 
 Each item is ``<testbench>/<config>/<test>``: reason.
 
+* ``cmp_core/cmp_zl_pair`` (both configurations): the reference model does not yet implement
+  LD and SD, so it traps them as illegal instructions where the pipeline executes them (the
+  program's own checks pass when the model comparison is left out).
+* ``cmp_core/cmp_zl_pair_one_hart`` (both configurations): the same program on a hart alone,
+  the same reason.
 * ``lsu/server-main/lsu_stream``: the load-store unit alone, four streams at 20-cycle AXI4
   latency, measures 3.996 refill bytes per cycle against the specified 4 (``make test``, at the
   runner's seed); the four streams are 32 KB apart and compete for the same sets of the two
@@ -18,8 +23,16 @@ Each item is ``<testbench>/<config>/<test>``: reason.
 Features not yet built
 ----------------------
 
-* Register-pair loads and stores (the Zilsd extension) on the compute harts: not built; the
+* Register-pair loads and stores (the Zilsd extension): the compute pipeline decodes, issues,
+  forwards and writes LD and SD, but the load-store unit does not yet serve 8-byte requests
+  (``rdata_hi`` is zero), so they work with the core testbench's load-store model only; the
   streaming target below needs them.
+* Back-to-back memory operations: the compute pipeline sends a hart's younger request in the
+  cycle of the response to its older one, but the load-store unit does not yet discard a
+  request received in the cycle of a replay, fault or FENCE.I response to its hart, so at the
+  top level such a request is performed and then performed again after the flush: an AMO or
+  a device-window access takes effect twice, and a replayed load can return the data of the
+  younger store to the same address (data corruption until that side lands).
 * SEU time-frame campaign: ``make seu`` and its fixed sample in ``make test`` (``dv/tb/seu``)
   exist; the full campaign has not been run (a reduced 30-run campaign was: control core 0 of 10
   failed, compute core 2 of 20), and the compute core's P_FAIL after watchdog recovery is not
@@ -75,9 +88,10 @@ Limitations found in review and by the tests
   Verilator).
 * A divider that ignored kill is caught by ``cmp_divflush_one_hart`` only through the cycle
   watchdog (a hang), not by a wrong result.
-* Compute issue: a hart flushed by a decision of the load-store response (replay, access fault,
-  FENCE.I) can still win that cycle's issue slot, which is then wasted; the issue select with the
-  flushed-hart mask is estimated near 2.3 ns, not yet synthesized.
+* Compute issue: a hart whose WB instruction sent a load-store request yields the issue slot to
+  any other ready hart, since the response may flush it; alone it still issues, and that issue
+  is dropped when the response flushes the hart. When the other ready hart is removed by a
+  mispredict in the same cycle, the slot goes unused.
 * A control-core access to a register target that never answers ends after ``mtimeout`` cycles
   with an access fault and an error record, but the core allows one register request
   outstanding, so every later register access also times out: the core keeps running, its

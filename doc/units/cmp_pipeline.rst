@@ -507,6 +507,36 @@ What ran:
   instruction is killed comes with a redirect index 1 of the same hart; the single step
   issues nothing while its instruction is in flight.
 
+Zilsd, back-to-back memory operations, the response-flush yield and the timing changes
+(``IDSCP_NPROC=2 python3 dv/run_tests.py --tb cmp_core --jobs 2``, both configurations; the
+core testbench's load-store model serves 8-byte requests and discards a hart's request in the
+cycle of a replay, fault or FENCE.I response to that hart, as the load-store unit page
+specifies):
+
+* Every earlier cmp_core line passes on the new pipeline (107 of 111 lines pass; the four that
+  fail are the ``cmp_zl_pair`` lines below). ``cmp_illegal`` now expects an odd rd of LD and
+  an odd rs2 of SD to be illegal on a compute hart, where funct3 = 3 is otherwise Zilsd.
+* ``cmp_zl_b2b`` (all harts, with port stalls, misses and replays in the ``_stress`` line, and
+  a hart alone): back-to-back loads and stores, a load right behind a store to the same word,
+  and a store, an AMO or a load right behind an access fault, a FENCE.I, a device-window load
+  that replays and a misaligned load; the younger operation must have no effect (the trap
+  handler resumes past it) or take effect once. Passes, compared with the reference model.
+* ``cmp_zl_b2b_time`` (a hart alone, no stalls, misses or replays): 32 back-to-back stores and
+  32 loads each take under 48 cycles by mcycle. It fails on the design with the ordering rule
+  (checked on a copy of the previous commit: check 1 fails) and passes now.
+* ``cmp_zl_pair`` and ``cmp_zl_pair_one_hart``: LD and SD pairs, consumers of either register
+  right behind an LD, rs2 + 1 of an SD forwarded from EX or held behind a load, SD of x0 and
+  LD into x0, misaligned pairs, odd registers, an LD that faults. The program's own checks
+  pass on a copy of the testbench without the model comparison; with it they fail, because
+  the reference model does not implement LD and SD yet (known-issues list).
+* Assertions: the issue select pops a hart whose WB instruction sent a request only when no
+  other hart is ready by the early terms; a request is sent past a flush of its hart only when
+  the flush comes from the response to its older memory operation; a response comes one cycle
+  after every request; a pair write is to an even register; ``hart_sleep_o`` equals the state
+  it is registered from.
+* Not run: the parity tests of the odd bank and of rs2 + 1 (written with the tests of Zilsd by
+  the test authors), formal proofs.
+
 Restart, debug, triggers and injection (``dv/tb/cmp_core``, both configurations, all pass;
 expected values from the reference model or from this page and the debug module page):
 
