@@ -190,10 +190,10 @@ module idscp_cmp_csr
   logic [63:0] minstret_d;
 
   // The increment of mcycle is written as the register XOR its carries (the AND of every
-  // lower bit), not as an add: a multiplexer between a register and that register plus one is
-  // turned by synthesis into an add with the select as carry-in, which would put the late CSR
-  // write enable (debug request, WB commit) at the start of the 64-bit carry chain. So the
-  // carries start at the register and the write only selects at the end.
+  // lower bit). Synthesis may still fold the write select into the carry chain (a multiplexer
+  // between a register and that register plus one becomes an add with the select as
+  // carry-in), so the write enable must arrive early: the pipeline forms it from registers
+  // (the registered abstract write, the WB decode without the load-store response).
   function automatic logic [63:0] increment(logic [63:0] value);
     logic [63:0] carry;
     carry[0] = 1'b1;

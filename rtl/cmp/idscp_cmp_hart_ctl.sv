@@ -57,9 +57,10 @@ module idscp_cmp_hart_ctl
     output logic [31:0] dbg_rf_wdata_o,
     input logic [1:0] priv_i,  // the hart's privilege (dcsr.prv)
     output logic dbg_csr_active_o,  // halted: the CSR write port is debug's
-    output logic [11:0] dbg_csr_addr_o,
+    output logic [11:0] dbg_csr_addr_o,  // read address (combinational)
     input logic [31:0] dbg_csr_rdata_i,
-    output logic dbg_csr_we_o,
+    output logic dbg_csr_we_o,  // registered write, the cycle after the request
+    output logic [11:0] dbg_csr_waddr_o,
     output logic [31:0] dbg_csr_wdata_o
 );
 
@@ -265,8 +266,33 @@ module idscp_cmp_hart_ctl
   // A halted hart has nothing in WB: debug borrows its CSR port (dcsr writes are ignored).
   assign dbg_csr_active_o = halted;
   assign dbg_csr_addr_o = dbg_std_csr_addr(dbg_req_i.reg_addr);
-  assign dbg_csr_we_o = reg_take && dbg_req_i.reg_we && reg_is_csr;
-  assign dbg_csr_wdata_o = dbg_req_i.reg_wdata;
+
+  // An abstract CSR write takes effect in the cycle of its acknowledge, from registers: the
+  // request port's delay then never reaches a CSR's next state (a 64-bit counter's carry
+  // chain among them). The next request is taken one cycle later at the earliest, so it sees
+  // the written value.
+  logic        dbg_csr_we_q;
+  logic [11:0] dbg_csr_waddr_q;
+  logic [31:0] dbg_csr_wdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dbg_csr_we_q <= 1'b0;
+    end else begin
+      dbg_csr_we_q <= reg_take && dbg_req_i.reg_we && reg_is_csr && !in_reset;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (reg_take) begin
+      dbg_csr_waddr_q <= dbg_csr_addr_o;
+      dbg_csr_wdata_q <= dbg_req_i.reg_wdata;
+    end
+  end
+
+  assign dbg_csr_we_o = dbg_csr_we_q;
+  assign dbg_csr_waddr_o = dbg_csr_waddr_q;
+  assign dbg_csr_wdata_o = dbg_csr_wdata_q;
 
   assign dbg_rf_active_o = halted;
   assign dbg_rf_addr_o = dbg_req_i.reg_addr[RegAddrW-1:0];
@@ -302,6 +328,7 @@ module idscp_cmp_hart_ctl
   `IDSCP_ASSERT(TakeIsIssue, issue_take_i |-> issued_i)
   `IDSCP_ASSERT(TrigHaltRunning, trig_halt_i |-> !halted)
   `IDSCP_ASSERT(StepOneIssue, (dbg_state_q == DbgStepRun) |-> !issued_i)
+  `IDSCP_ASSERT(DbgCsrWriteHalted, dbg_csr_we_q |-> halted || in_reset)
   `IDSCP_ASSERT(SleepMatchesState, sleep_q == (wfi_q || park_q || stop_q || halted))
   `IDSCP_ASSERT_KNOWN(IssueAllowKnown, issue_allow_o)
   `IDSCP_ASSERT_KNOWN(SleepKnown, sleep_o)

@@ -123,6 +123,7 @@ module idscp_cmp_harts
     logic                dbg_csr_active;
     logic [        11:0] dbg_csr_addr;
     logic                dbg_csr_we;
+    logic [        11:0] dbg_csr_waddr;
     logic [        31:0] dbg_csr_wdata;
     logic [        31:0] dbg_csr_rdata;
     logic                irq_pending;
@@ -190,7 +191,7 @@ module idscp_cmp_harts
         .dbg_rd_addr_i(dbg_csr_addr),
         .dbg_rd_data_o(dbg_csr_rdata),
         .wr_en_i((wb_same && wb_csr_we_i) || dbg_csr_we),
-        .wr_addr_i(dbg_csr_we ? dbg_csr_addr : wb_dec_i.csr_addr),
+        .wr_addr_i(dbg_csr_we ? dbg_csr_waddr : wb_dec_i.csr_addr),
         .wr_data_i(dbg_csr_we ? dbg_csr_wdata : wb_csr_wdata_i),
         .trap_i(wb_same && wb_trap_i),
         .trap_cause_i(wb_trap_cause_i),
@@ -244,6 +245,7 @@ module idscp_cmp_harts
         .dbg_csr_addr_o  (dbg_csr_addr),
         .dbg_csr_rdata_i (dbg_csr_rdata),
         .dbg_csr_we_o    (dbg_csr_we),
+        .dbg_csr_waddr_o (dbg_csr_waddr),
         .dbg_csr_wdata_o (dbg_csr_wdata)
     );
 

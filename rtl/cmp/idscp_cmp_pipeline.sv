@@ -774,6 +774,9 @@ module idscp_cmp_pipeline
   `IDSCP_ASSERT_KNOWN(StatusKnown, hart_status_o)
   `IDSCP_ASSERT_KNOWN(DbgRspKnown, dbg_rsp_o)
   `IDSCP_ASSERT_KNOWN(InjDoneKnown, inj_done_o)
+  // The CSR write enable, formed without the load-store response, is the commit of the CSR
+  // instruction.
+  `IDSCP_ASSERT(CsrWeIsCommit, wb_csr_we == (wb_commit && wb_q.dec.is_csr && wb_q.dec.csr_write))
   `IDSCP_ASSERT(TrigHaltNotTrap, wb_dbg_halt |-> !wb_trap && !wb_commit && !wb_redirect)
 
 endmodule

@@ -188,7 +188,11 @@ module idscp_cmp_wb
   end
 
   // CSR read-modify-write.
-  assign csr_we_o = commit_o && wb_i.dec.is_csr && wb_i.dec.csr_write;
+  // A CSR instruction sends no load-store request, so its commit does not depend on the
+  // response: the write enable is formed without it, and the response stays off every CSR's
+  // next state (a 64-bit counter's carry chain among them).
+  assign csr_we_o = live && !wb_i.perr && !dbg_halt_o && !take_irq && !early_exc &&
+                    wb_i.dec.is_csr && wb_i.dec.csr_write;
 
   always_comb begin
     unique case (wb_i.dec.csr_op)
