@@ -4,7 +4,7 @@
 // An upset of an enumerated state register forces its bits, which may be no member
 // of the enumeration: that is the fault being modelled.
 /* verilator lint_off ENUMVALUE */
-localparam int unsigned SeuNumTargets = 538;
+localparam int unsigned SeuNumTargets = 544;
 localparam int unsigned SeuMaxWidth = 457;
 logic [SeuMaxWidth-1:0] seu_value;
 
@@ -2820,390 +2820,426 @@ task automatic seu_force_target(int unsigned idx, int unsigned bit_idx);
       )'(seu_value);
     end
     472: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_waddr_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_waddr_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_waddr_q
+      )'(seu_value);
+    end
+    473: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_wdata_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_wdata_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_wdata_q
+      )'(seu_value);
+    end
+    474: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_we_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_we_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_we_q
+      )'(seu_value);
+    end
+    475: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q
       )'(seu_value);
     end
-    473: begin
+    476: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q
       )'(seu_value);
     end
-    474: begin
+    477: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q
       )'(seu_value);
     end
-    475: begin
+    478: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q
       )'(seu_value);
     end
-    476: begin
+    479: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q
       )'(seu_value);
     end
-    477: begin
+    480: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q
       )'(seu_value);
     end
-    478: begin
+    481: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q
       )'(seu_value);
     end
-    479: begin
+    482: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q
       )'(seu_value);
     end
-    480: begin
+    483: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q
       )'(seu_value);
     end
-    481: begin
+    484: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q
       )'(seu_value);
     end
-    482: begin
+    485: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q
       )'(seu_value);
     end
-    483: begin
+    486: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q
       )'(seu_value);
     end
-    484: begin
+    487: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q
       )'(seu_value);
     end
-    485: begin
+    488: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q
       )'(seu_value);
     end
-    486: begin
+    489: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q
       )'(seu_value);
     end
-    487: begin
+    490: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q
       )'(seu_value);
     end
-    488: begin
+    491: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q
       )'(seu_value);
     end
-    489: begin
+    492: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q
       )'(seu_value);
     end
-    490: begin
+    493: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q
       )'(seu_value);
     end
-    491: begin
+    494: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q
       )'(seu_value);
     end
-    492: begin
+    495: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q
       )'(seu_value);
     end
-    493: begin
+    496: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q
       )'(seu_value);
     end
-    494: begin
+    497: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q
       )'(seu_value);
     end
-    495: begin
+    498: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q
       )'(seu_value);
     end
-    496: begin
+    499: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q
       )'(seu_value);
     end
-    497: begin
+    500: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q
       )'(seu_value);
     end
-    498: begin
+    501: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q
       )'(seu_value);
     end
-    499: begin
+    502: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q
       )'(seu_value);
     end
-    500: begin
+    503: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q
       )'(seu_value);
     end
-    501: begin
+    504: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q
       )'(seu_value);
     end
-    502: begin
+    505: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q
       )'(seu_value);
     end
-    503: begin
+    506: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_waddr_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_waddr_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_waddr_q
+      )'(seu_value);
+    end
+    507: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_wdata_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_wdata_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_wdata_q
+      )'(seu_value);
+    end
+    508: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_we_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_we_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_we_q
+      )'(seu_value);
+    end
+    509: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q
       )'(seu_value);
     end
-    504: begin
+    510: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q
       )'(seu_value);
     end
-    505: begin
+    511: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q
       )'(seu_value);
     end
-    506: begin
+    512: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q
       )'(seu_value);
     end
-    507: begin
+    513: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q
       )'(seu_value);
     end
-    508: begin
+    514: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q
       )'(seu_value);
     end
-    509: begin
+    515: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q
       )'(seu_value);
     end
-    510: begin
+    516: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q
       )'(seu_value);
     end
-    511: begin
+    517: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q
       )'(seu_value);
     end
-    512: begin
+    518: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q
       )'(seu_value);
     end
-    513: begin
+    519: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q
       )'(seu_value);
     end
-    514: begin
+    520: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q
       )'(seu_value);
     end
-    515: begin
+    521: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q
       )'(seu_value);
     end
-    516: begin
+    522: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q
       )'(seu_value);
     end
-    517: begin
+    523: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q
       )'(seu_value);
     end
-    518: begin
+    524: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q
       )'(seu_value);
     end
-    519: begin
+    525: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q = $bits(
           u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q
       )'(seu_value);
     end
-    520: begin
+    526: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q = $bits(
           u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q
       )'(seu_value);
     end
-    521: begin
+    527: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_op) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_op = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_op
       )'(seu_value);
     end
-    522: begin
+    528: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh
       )'(seu_value);
     end
-    523: begin
+    529: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl
       )'(seu_value);
     end
-    524: begin
+    530: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh
       )'(seu_value);
     end
-    525: begin
+    531: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll
       )'(seu_value);
     end
-    526: begin
+    532: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.err_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_perr_event.err_q = $bits(
           u_dut.u_cmp.u_pipeline.u_perr_event.err_q
       )'(seu_value);
     end
-    527: begin
+    533: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0] = $bits(
           u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0]
       )'(seu_value);
     end
-    528: begin
+    534: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1] = $bits(
           u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1]
       )'(seu_value);
     end
-    529: begin
+    535: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pend_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_perr_event.pend_q = $bits(
           u_dut.u_cmp.u_pipeline.u_perr_event.pend_q
       )'(seu_value);
     end
-    530: begin
+    536: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0] = $bits(
           u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0]
       )'(seu_value);
     end
-    531: begin
+    537: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1] = $bits(
           u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1]
       )'(seu_value);
     end
-    532: begin
+    538: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q = $bits(
           u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q
       )'(seu_value);
     end
-    533: begin
+    539: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q = $bits(
           u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q
       )'(seu_value);
     end
-    534: begin
+    540: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_mul_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.wb_mul_q = $bits(u_dut.u_cmp.u_pipeline.wb_mul_q)'(seu_value);
     end
-    535: begin
+    541: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.wb_q = $bits(u_dut.u_cmp.u_pipeline.wb_q)'(seu_value);
     end
-    536: begin
+    542: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_trig_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.wb_trig_q = $bits(u_dut.u_cmp.u_pipeline.wb_trig_q)'(seu_value);
     end
-    537: begin
+    543: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.wb_valid_q = $bits(
           u_dut.u_cmp.u_pipeline.wb_valid_q
@@ -3687,72 +3723,78 @@ task automatic seu_release_target(int unsigned idx);
     469: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q;
     470: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q;
     471: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q;
-    472: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q;
-    473: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q;
-    474: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q;
-    475: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q;
-    476: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q;
-    477: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q;
-    478: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q;
-    479: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q;
-    480: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q;
-    481: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q;
-    482: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q;
-    483: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q;
-    484: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q;
-    485: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q;
-    486: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q;
-    487: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q;
-    488: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q;
-    489: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q;
-    490: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q;
-    491: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q;
-    492: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q;
-    493: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q;
-    494: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q;
-    495: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q;
-    496: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q;
-    497: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q;
-    498: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q;
-    499: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q;
-    500: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q;
-    501: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q;
-    502: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q;
-    503: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q;
-    504: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q;
-    505: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q;
-    506: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q;
-    507: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q;
-    508: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q;
-    509: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q;
-    510: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q;
-    511: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q;
-    512: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q;
-    513: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q;
-    514: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q;
-    515: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q;
-    516: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q;
-    517: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q;
-    518: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q;
-    519: release u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q;
-    520: release u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q;
-    521: release u_dut.u_cmp.u_pipeline.u_mul.mul_op;
-    522: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh;
-    523: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl;
-    524: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh;
-    525: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll;
-    526: release u_dut.u_cmp.u_pipeline.u_perr_event.err_q;
-    527: release u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0];
-    528: release u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1];
-    529: release u_dut.u_cmp.u_pipeline.u_perr_event.pend_q;
-    530: release u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0];
-    531: release u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1];
-    532: release u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q;
-    533: release u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q;
-    534: release u_dut.u_cmp.u_pipeline.wb_mul_q;
-    535: release u_dut.u_cmp.u_pipeline.wb_q;
-    536: release u_dut.u_cmp.u_pipeline.wb_trig_q;
-    537: release u_dut.u_cmp.u_pipeline.wb_valid_q;
+    472: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_waddr_q;
+    473: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_wdata_q;
+    474: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_we_q;
+    475: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q;
+    476: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q;
+    477: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q;
+    478: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q;
+    479: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q;
+    480: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q;
+    481: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q;
+    482: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q;
+    483: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q;
+    484: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q;
+    485: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q;
+    486: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q;
+    487: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q;
+    488: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q;
+    489: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q;
+    490: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q;
+    491: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q;
+    492: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q;
+    493: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q;
+    494: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q;
+    495: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q;
+    496: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q;
+    497: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q;
+    498: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q;
+    499: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q;
+    500: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q;
+    501: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q;
+    502: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q;
+    503: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q;
+    504: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q;
+    505: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q;
+    506: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_waddr_q;
+    507: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_wdata_q;
+    508: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_we_q;
+    509: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q;
+    510: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q;
+    511: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q;
+    512: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q;
+    513: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q;
+    514: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q;
+    515: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q;
+    516: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q;
+    517: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q;
+    518: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q;
+    519: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q;
+    520: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q;
+    521: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q;
+    522: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q;
+    523: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q;
+    524: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q;
+    525: release u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q;
+    526: release u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q;
+    527: release u_dut.u_cmp.u_pipeline.u_mul.mul_op;
+    528: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh;
+    529: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl;
+    530: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh;
+    531: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll;
+    532: release u_dut.u_cmp.u_pipeline.u_perr_event.err_q;
+    533: release u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0];
+    534: release u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1];
+    535: release u_dut.u_cmp.u_pipeline.u_perr_event.pend_q;
+    536: release u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0];
+    537: release u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1];
+    538: release u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q;
+    539: release u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q;
+    540: release u_dut.u_cmp.u_pipeline.wb_mul_q;
+    541: release u_dut.u_cmp.u_pipeline.wb_q;
+    542: release u_dut.u_cmp.u_pipeline.wb_trig_q;
+    543: release u_dut.u_cmp.u_pipeline.wb_valid_q;
     default: ;
   endcase
 endtask
@@ -4232,72 +4274,78 @@ function automatic logic [SeuMaxWidth-1:0] seu_read_target(int unsigned idx);
     469: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q);
     470: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q);
     471: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q);
-    472: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q);
-    473: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q);
-    474: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q);
-    475: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q);
-    476: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q);
-    477: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q);
-    478: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q);
-    479: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q);
-    480: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q);
-    481: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q);
-    482: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q);
-    483: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q);
-    484: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q);
-    485: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q);
-    486: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q);
-    487: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q);
-    488: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q);
-    489: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q);
-    490: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q);
-    491: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q);
-    492: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q);
-    493: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q);
-    494: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q);
-    495: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q);
-    496: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q);
-    497: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q);
-    498: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q);
-    499: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q);
-    500: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q);
-    501: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q);
-    502: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q);
-    503: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q);
-    504: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q);
-    505: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q);
-    506: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q);
-    507: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q);
-    508: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q);
-    509: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q);
-    510: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q);
-    511: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q);
-    512: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q);
-    513: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q);
-    514: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q);
-    515: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q);
-    516: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q);
-    517: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q);
-    518: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q);
-    519: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q);
-    520: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q);
-    521: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_op);
-    522: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh);
-    523: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl);
-    524: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh);
-    525: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll);
-    526: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.err_q);
-    527: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0]);
-    528: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1]);
-    529: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pend_q);
-    530: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0]);
-    531: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1]);
-    532: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q);
-    533: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q);
-    534: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_mul_q);
-    535: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_q);
-    536: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_trig_q);
-    537: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_valid_q);
+    472: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_waddr_q);
+    473: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_wdata_q);
+    474: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_we_q);
+    475: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q);
+    476: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q);
+    477: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q);
+    478: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q);
+    479: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q);
+    480: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q);
+    481: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q);
+    482: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q);
+    483: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q);
+    484: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q);
+    485: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q);
+    486: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q);
+    487: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q);
+    488: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q);
+    489: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q);
+    490: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q);
+    491: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q);
+    492: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q);
+    493: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q);
+    494: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q);
+    495: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q);
+    496: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q);
+    497: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q);
+    498: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q);
+    499: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q);
+    500: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q);
+    501: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q);
+    502: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q);
+    503: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q);
+    504: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q);
+    505: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q);
+    506: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_waddr_q);
+    507: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_wdata_q);
+    508: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_we_q);
+    509: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q);
+    510: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q);
+    511: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q);
+    512: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q);
+    513: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q);
+    514: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q);
+    515: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q);
+    516: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q);
+    517: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q);
+    518: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q);
+    519: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q);
+    520: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q);
+    521: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q);
+    522: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q);
+    523: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q);
+    524: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q);
+    525: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q);
+    526: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q);
+    527: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_op);
+    528: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh);
+    529: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl);
+    530: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh);
+    531: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll);
+    532: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.err_q);
+    533: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0]);
+    534: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1]);
+    535: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pend_q);
+    536: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0]);
+    537: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1]);
+    538: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q);
+    539: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q);
+    540: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_mul_q);
+    541: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_q);
+    542: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_trig_q);
+    543: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_valid_q);
     default: return '0;
   endcase
 endfunction
