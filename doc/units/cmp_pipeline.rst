@@ -133,7 +133,13 @@ Not yet confirmed by synthesis; the figures are estimates of the longest logic.
   (1.1 ns, from registers), the destination value (both words of an LD) into the register-file
   write with parity generation (0.6 ns) and into the RR forwarding multiplexer. The commit
   decision reaches the retirement counter only as a one-bit register (``minstret`` counts one
-  cycle late, see "Privileged architecture"), so the 64-bit increment starts at flops.
+  cycle late, see "Privileged architecture"), so the 64-bit increment starts at flops. A CSR
+  instruction sends no load-store request, so its CSR write enable is formed without the
+  response (asserted equal to its commit). Synthesis may turn a multiplexer between a counter
+  and the counter plus one into an add with the select as carry-in, so every CSR write select
+  is kept early: it comes from registers (the registered abstract write, the WB instruction's
+  decode) and the early WB terms, and wherever the mapping places it in mcycle's carry chain
+  the chain starts near flops.
 
 Issue select
 ~~~~~~~~~~~~
@@ -391,7 +397,10 @@ no effect). A request seen in the cycle of its own ``reg_ack`` is not taken agai
 requester that presents the next word in the cycle after the acknowledge gets one access every
 two cycles. A GPR read borrows the halted hart's read port A of both banks (the bank of the
 register's bit 0 is selected), a GPR write the write port of its bank, a CSR write the hart's
-CSR write port (a halted hart has nothing in WB); a CSR read uses the debug read port.
+CSR write port (a halted hart has nothing in WB); a CSR read uses the debug read port. An
+abstract CSR write is registered first and takes effect in the cycle of its ``reg_ack`` (the
+request port's timing then never reaches a CSR's next state); the next request is taken one
+cycle later at the earliest, so it reads the written value.
 
 ``resume_req`` redirects the hart to its saved pc through redirect index 1 (in a cycle when WB
 does not redirect) and, with ``step``, lets one instruction issue, blocks issue until that
@@ -534,8 +543,15 @@ specifies):
   the flush comes from the response to its older memory operation; a response comes one cycle
   after every request; a pair write is to an even register; ``hart_sleep_o`` equals the state
   it is registered from.
-* Not run: the parity tests of the odd bank and of rs2 + 1 (written with the tests of Zilsd by
-  the test authors), formal proofs.
+* On copies of the design: a CSR read of minstret without the pending count fails
+  ``cmp_counters`` and ``cmp_csr``; an issue select without the yield fails the ``PopYields``
+  assertion in ``cmp_rand_1_stress``.
+* Top level (``--tb top --test top_crc4``, both configurations; ``--tb top --test bench``):
+  pass; ``crc32_ipc_1hart`` 0.712 and ``crc32_ipc_4hart`` 1.000 (unchanged),
+  ``stream_bytes_per_cycle`` 2.054. The load-store unit of this commit does not discard a
+  request after a replay or fault yet (known-issues list), so these runs do not show the
+  contract end to end.
+* Not run: parity injection into the odd bank or into rs2 + 1 of an SD, formal proofs.
 
 Restart, debug, triggers and injection (``dv/tb/cmp_core``, both configurations, all pass;
 expected values from the reference model or from this page and the debug module page):
