@@ -60,7 +60,8 @@ Missed targets
 * Setup margin at 400 MHz: the specification's synthesis target for this release is a worst
   setup slack of at least +250 ps before placement in both configurations. The last whole-top
   figure is in the synthesis page with the commit it was measured at; bringup-min was not
-  synthesized whole.
+  synthesized whole. The compute core alone now reaches +291.1 ps in server-main
+  (``make synth UNIT=idscp_cmp_core``); the whole top has not been timed with it.
 
 * Continuous integration: ``.ci/run`` (set-up, ``make lint``, ``make test``, ``make elab``) took
   16.5 minutes on an 8-core machine, against the aim of ten; most of it is the C++ build of the

@@ -132,13 +132,13 @@ its timing step, run with ``syn/idscp.sdc`` corrected as the committed file now 
        NAPOT mask, region match and priority, access fault to the trace port; worst
        register path ``u_csr.u_mie_q`` to ``u_csr.u_minstret_q`` (64-bit increment)
    * - ``idscp_cmp_core``
-     - 102,944 (0)
-     - 13,429
-     - **-227.9** (TNS -2107)
-     - +383.0
-     - ``hart_ctrl_i[69]`` (hart 1 ``rst_req``) to
-       ``u_pipeline.gen_hart[2].u_csr.minstret_q[63]``: retire enable, then the 64-bit
-       ``minstret`` carry chain (see below)
+     - 111,362 (0)
+     - 14,404
+     - +291.1
+     - +732.1
+     - measured on 2026-12-19 at commit ``5f1abef``: ``minstret_q`` through the CSR read and
+       the WB result into ``trace_o`` (see `Compute core`_; the row of 2026-12-18 was
+       -227.9 ps from ``rst_req``)
    * - ``idscp_lsu``
      - 34,783 (40)
      - 4,596 + 11,000
@@ -165,13 +165,76 @@ Failing paths
 -------------
 
 ``idscp_top`` (``make synth``, server-main): the worst path above ends at a compute hart's
-``minstret``. The counter's carry chain already starts at the register (``minstret_inc =
-retire_i ? minstret_q + 1 : minstret_q``); what is late is ``retire_i`` itself, which waits for
-the load-store unit's response (data RAM, SECDED correction, fault and replay decision). The
-fix belongs in the pipeline: register the load data and the response in writeback before the
-retire decision (one more load-use cycle), as the known-issues list says. The unit rows above
-were measured before the latest control-core, TCM, compute-pipeline and load-store changes and
-have not been rerun.
+``minstret``: ``retire_i`` waits for the load-store unit's response (data RAM, SECDED
+correction, fault and replay decision), and synthesis turns the multiplexer between
+``minstret_q + 1`` and ``minstret_q`` into an add whose carry-in is that select, so the late
+enable starts the 64-bit carry chain. The compute pipeline now counts a retirement one cycle
+late (a one-bit register; reads see the register plus that pending count, see the compute
+pipeline page), so the response ends at that register; the whole top has not been synthesized
+since. The other unit rows above were measured before the latest control-core, TCM,
+compute-pipeline and load-store changes and have not been rerun.
+
+Compute core
+~~~~~~~~~~~~
+
+``make synth UNIT=idscp_cmp_core NUM_CORES=1`` (server-main, ``syn/unit.sdc``), run four times
+on 2026-12-19, with the paths below the specification's +250 ps found by OpenSTA on each
+netlist (the critical path, and the worst path from every input port, to every output port
+and between registers):
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - cells
+     - area
+     - worst slack (ps)
+     - reg-to-reg (ps)
+     - worst path
+   * - commit ``0cc5702`` (before these changes)
+     - 109,846
+     - 14,054
+     - +146.6
+     - +869.5
+     - ``dbg_req_i`` (abstract access address) through the shared CSR read multiplexer and
+       the WB result into ``trace_o`` (``rd_wdata``); next ``hart_ctrl_i`` (``rst_req``) to
+       ``trace_o``, +324.9
+   * - commit ``0dac36c`` (Zilsd, back-to-back memory operations, registered ``rst_req`` and
+       sleep, debug CSR read port, late ``minstret`` count, EX result last into the operands)
+     - 112,207
+     - 14,409
+     - +216.1
+     - +655.7
+     - ``dbg_req_i`` (abstract CSR write enable) into ``mcycle_q[63]``: synthesis had made
+       the write's select the carry-in of the 64-bit increment; next a register to
+       ``trace_o``, +282.1; worst register path ``minstret_q`` (the read view's increment)
+       through the CSR read and the WB result into the odd register bank's parity bit
+   * - commit ``b03deb2`` (mcycle's increment as the register XOR its carries)
+     - 111,746
+     - 14,396
+     - +179.5
+     - +694.2
+     - ``dbg_req_i`` into ``mcycle_q[63]`` again: the mapping still placed the late write
+       select at the start of the carry chain
+   * - commit ``5f1abef`` (abstract CSR write registered, WB CSR write enable without the
+       load-store response)
+     - 111,362
+     - 14,404
+     - **+291.1**
+     - +732.1
+     - ``minstret_q`` (the read view's increment) through the CSR read and the WB result
+       into ``trace_o`` (``rd_wdata``); worst from ``lsu_rsp_i`` +500.1 (to ``trace_o``),
+       ``trig_i`` +534.1, ``hart_ctrl_i`` +577.8 (to ``ic_req_o``), ``dbg_req_i`` +643.9;
+       worst register path a CSR read into the odd register bank's parity bit
+
+The compute core alone therefore meets the specification's +250 ps before placement at commit
+``5f1abef`` (``make synth UNIT=idscp_cmp_core NUM_CORES=1``). Not measured: the whole top with
+this pipeline (the other compute paths of the last whole-top run, the hart's debug and run
+state through the front end's fetch request into the ITCM address and the EX mispredict into
+the front end's kill and fetch-queue push, cross the front end and the instruction memories;
+this run has the front end but not the instruction cache and its macros; the hart's sleep
+request now leaves a flop), bringup-min, and any figure after placement.
+
 
 Units added since
 -----------------
