@@ -15,6 +15,13 @@ Each item is ``<testbench>/<config>/<test>``: reason.
   program's own checks pass when the model comparison is left out).
 * ``cmp_core/cmp_zl_pair_one_hart`` (both configurations): the same program on a hart alone,
   the same reason.
+* ``seu/bringup-min/top_seu_cmp_fetch_pc``: with the compute pipeline's new timing, the
+  sample's fixed upset (bit 3 of hart 0's fetch pc at cycle 60,000) sends the hart along a
+  wrong path into a WFI it never leaves, and the control-core program's wait for its result
+  (400,000 polls) outlasts the testbench's 3,000,000-cycle watchdog, so the run ends as a
+  watchdog failure instead of a classified outcome (run by itself: the watchdog ended it after
+  802 s; in the runner it hit the 900 s limit first). Before these changes the same upset gave
+  a wrong CRC and the run ended at cycle 126,045.
 * ``lsu/server-main/lsu_stream``: the load-store unit alone, four streams at 20-cycle AXI4
   latency, measures 3.996 refill bytes per cycle against the specified 4 (``make test``, at the
   runner's seed); the four streams are 32 KB apart and compete for the same sets of the two
