@@ -29,6 +29,13 @@ Each item is ``<testbench>/<config>/<test>``: reason.
   at the next edge and never reported (see "Compute register files" below).
 * ``cmp_core/bringup-min/cmp_rf_valid``: as in server-main.
 * ``cmp_core/bringup-min/cmp_rf_valid2``: as in server-main.
+* ``seu/bringup-min/top_seu_cmp_fetch_pc``: with the compute pipeline's new timing, the
+  sample's fixed upset (bit 3 of hart 0's fetch pc at cycle 60,000) sends the hart along a
+  wrong path into a WFI it never leaves, and the control-core program's wait for its result
+  (400,000 polls) outlasts the testbench's 3,000,000-cycle watchdog, so the run ends as a
+  watchdog failure instead of a classified outcome (run by itself: the watchdog ended it after
+  802 s; in the runner it hit the 900 s limit first). Before these changes the same upset gave
+  a wrong CRC and the run ended at cycle 126,045.
 * ``lsu/server-main/lsu_stream``: the load-store unit alone, four streams at 20-cycle AXI4
   latency, measures 3.966 refill bytes per cycle against the specified 4 (``make test``, at the
   runner's seed); the four streams are 32 KB apart and compete for the same sets of the two
@@ -37,9 +44,6 @@ Each item is ``<testbench>/<config>/<test>``: reason.
 Features not yet built
 ----------------------
 
-* Register-pair loads and stores (the Zilsd extension) on the compute harts: not built in the
-  compute pipeline (the reference model, the compute-core testbench's load-store model and the
-  tests above have them); the streaming target below needs them.
 * Top-level retirement comparison (test plan, "Top-level retirement comparison"): in the
   error-injection tests (``top_err_*``) the access faults of injected errors are taken from the
   DUT, not predicted (the model holds no check bits); compute-hart trigger exceptions are
@@ -79,7 +83,7 @@ Missed targets
   +189.2 ps, limited by the testbench-only ``trace_o`` (every other endpoint +278.5 ps);
   ``make synth UNIT=idscp_tcm`` +311.1 ps. The top-level paths of the control core into and
   through the TCM are estimated from the unit runs at +282 ps to +531 ps, not measured at the
-  top level.
+  top level. The compute core alone reaches +291.1 ps (``make synth UNIT=idscp_cmp_core``).
 
 * Continuous integration: ``.ci/run`` (set-up, ``make lint``, ``make test``, ``make elab``) took
   16.5 minutes on an 8-core machine, against the aim of ten; most of it is the C++ build of the
@@ -118,9 +122,10 @@ Limitations found in review and by the tests
 * Compute front end: the prediction accuracy of ``fe_random``'s loop-heavy stream is printed
   only; its random loops, call depths beyond the return stack and random pipeline timing give
   no derivable bound (the bounds are checked by ``fe_accuracy`` on a fixed kernel).
-* Compute issue: a hart flushed by a decision of the load-store response (replay, access fault,
-  FENCE.I) can still win that cycle's issue slot, which is then wasted; the issue select with the
-  flushed-hart mask is estimated near 2.3 ns, not yet synthesized.
+* Compute issue: a hart whose WB instruction sent a load-store request yields the issue slot to
+  any other ready hart, since the response may flush it; alone it still issues, and that issue
+  is dropped when the response flushes the hart. When the other ready hart is removed by a
+  mispredict in the same cycle, the slot goes unused.
 * A control-core register access to a target that never answers is abandoned after
   ``mtimeout`` cycles and the core's register port proceeds with another request tag (the
   control-core page, "Access time-out"), but at the top level the peripheral crossbar keeps one

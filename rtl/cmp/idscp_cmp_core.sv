@@ -9,11 +9,13 @@
 // controller, per-hart interrupt lines, per-hart debug control, the retirement trace and the
 // register-file parity error event, the debug triggers and hits, and the register-file error
 // injection. The hart reset, boot pc and fetch enable of the hart control go to the front end
-// directly; the pipeline tells the front end which harts sleep (WFI, stopped, halted
-// or quiescing); a hart's fetch is busy while the front end presents a request of the hart or
-// the cache's response of the cycle is the hart's, which HART_STATUS.QUIESCED excludes; a
-// FENCE.I request of a hart to the load-store unit tells the front end to invalidate the
-// hart's BTB entries. No logic of its own besides those two decodes.
+// directly; the pipeline tells the front end which harts sleep (WFI, stopped, halted or
+// quiescing; a parked hart keeps fetching); a hart's fetch is busy while the front end presents
+// a request of the hart or the cache's response of the cycle is the hart's, which
+// HART_STATUS.QUIESCED excludes; a FENCE.I request of a hart to the load-store unit tells the
+// front end to invalidate the hart's BTB entries. Each hart's rst_req is registered here first
+// (set by rst_ni), so the hart reset reaches the pipeline and the front end from a flop, one
+// cycle after the hart run controller raises or drops it. No other logic besides those decodes.
 module idscp_cmp_core
   import idscp_cfg_pkg::*;
   import idscp_pkg::*;
@@ -95,8 +97,27 @@ module idscp_cmp_core
                             (lsu_req_o.hart == HartIdW'(h));
   end
 
+  // The hart reset, from a flop at the core boundary (it fans out to every stage's kill, the
+  // register files, the CSRs and the front end).
+  idscp_hart_ctrl_t [NumHarts-1:0] hart_ctrl;
+  logic             [NumHarts-1:0] hart_rst_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hart_rst_q <= '1;
+    end else begin
+      for (int unsigned h = 0; h < NumHarts; h++) begin
+        hart_rst_q[h] <= hart_ctrl_i[h].rst_req;
+      end
+    end
+  end
+
   for (genvar h = 0; h < NumHarts; h++) begin : gen_hart_ctrl
-    assign hart_rst[h]      = hart_ctrl_i[h].rst_req;
+    always_comb begin
+      hart_ctrl[h]         = hart_ctrl_i[h];
+      hart_ctrl[h].rst_req = hart_rst_q[h];
+    end
+    assign hart_rst[h]      = hart_rst_q[h];
     assign hart_boot_pc[h]  = hart_ctrl_i[h].boot_pc;
     assign hart_fetch_en[h] = hart_ctrl_i[h].fetch_en;
   end
@@ -129,7 +150,7 @@ module idscp_cmp_core
   ) u_pipeline (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .hart_ctrl_i    (hart_ctrl_i),
+      .hart_ctrl_i    (hart_ctrl),
       .hart_status_o  (hart_status_o),
       .lsu_hart_idle_i(lsu_hart_idle_i),
       .fe_idle_i      (fe_idle),

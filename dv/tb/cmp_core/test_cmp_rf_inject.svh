@@ -34,9 +34,9 @@ localparam int unsigned RfFwdCycles = 300;
 
 int unsigned rf_fwd_corrupted;  // cycles in which the stored x10 had a wrong parity bit
 
-// Hart 0's stored x10 ({parity, data}) through the register file's array.
+// Hart 0's stored x10 ({parity, data}): word 5 of its register file's even bank.
 function automatic logic [32:0] rf0_x10();
-  return u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[10];
+  return u_dut.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.mem_q[5];
 endfunction
 
 initial begin : rf_upset
@@ -56,8 +56,8 @@ initial begin : rf_upset
       "cmp_rf_fwd": begin
         // Every read of x10 in this window is forwarded; a wrong parity bit must stay unseen.
         repeat (RfFwdCycles) begin
-          v = u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[10];
-          u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[10] = {~^v[31:0], v[31:0]};
+          v = u_dut.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.mem_q[5];
+          u_dut.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.mem_q[5] = {~^v[31:0], v[31:0]};
           rf_fwd_corrupted++;
           @(negedge clk);
         end
@@ -65,34 +65,35 @@ initial begin : rf_upset
                  cycle, rf_fwd_corrupted, "cycles");
       end
       "cmp_rf_valid", "cmp_rf_valid2": begin
-        logic [idscp_cmp_pipe_pkg::NumRegs-1:0] vv;
-        logic [idscp_cmp_pipe_pkg::NumRegs-1:0] flip;
-        flip = idscp_cmp_pipe_pkg::NumRegs'(1) << 10;
+        // x10 is word 5 of the even bank (registers 0, 2, ..., 30).
+        logic [15:0] vv;
+        logic [15:0] flip;
+        flip = 16'(1) << 5;
         // An upset of one flop of the copy: the whole vector is written with one bit changed,
         // once, and then left to the design (the next cycle's copies are printed).
         if (t == "cmp_rf_valid") begin
-          vv = u_dut.u_pipeline.gen_rf[0].u_regfile.valid_q;
-          u_dut.u_pipeline.gen_rf[0].u_regfile.valid_q = vv ^ flip;
+          vv = u_dut.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q;
+          u_dut.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q = vv ^ flip;
         end else begin
-          vv = u_dut.u_pipeline.gen_rf[0].u_regfile.valid2_q;
-          u_dut.u_pipeline.gen_rf[0].u_regfile.valid2_q = vv ^ flip;
+          vv = u_dut.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q;
+          u_dut.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q = vv ^ flip;
         end
         parity_injected = 1'b1;
         $display("tb_cmp_core: cycle %0d: valid bit of hart 0 x10 inverted in copy %0d (%08h)",
                  cycle, (t == "cmp_rf_valid") ? 1 : 2, vv);
         @(negedge clk);
         $display("tb_cmp_core: cycle %0d: valid copies hart 0 %08h %08h, hart 1 %08h %08h", cycle,
-                 u_dut.u_pipeline.gen_rf[0].u_regfile.valid_q,
-                 u_dut.u_pipeline.gen_rf[0].u_regfile.valid2_q,
-                 u_dut.u_pipeline.gen_rf[1%NumHarts].u_regfile.valid_q,
-                 u_dut.u_pipeline.gen_rf[1%NumHarts].u_regfile.valid2_q);
+                 u_dut.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q,
+                 u_dut.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q,
+                 u_dut.u_pipeline.u_harts.gen_hart[1%NumHarts].u_regfile.u_even.valid_q,
+                 u_dut.u_pipeline.u_harts.gen_hart[1%NumHarts].u_regfile.u_even.valid2_q);
       end
       default: begin
-        u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[10] = v ^ 33'h1_0000_0000;
+        u_dut.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.mem_q[5] = v ^ 33'h1_0000_0000;
         if (t == "cmp_rf_parity_both") begin
           // x14 is the other source of the only reader of x10; it names rs1, so it comes first.
-          u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[14] =
-              u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[14] ^ 33'h1_0000_0000;
+          u_dut.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.mem_q[7] =
+              u_dut.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.mem_q[7] ^ 33'h1_0000_0000;
           rf_expect_reg = 14;
           rf_expect_reg2 = 10;
         end
@@ -137,10 +138,10 @@ task automatic test_rf_inject();
         exp = {^last_wr_val[h], last_wr_val[h]};
         if (h == 0) begin
           exp[5] = !exp[5];
-          word = u_dut.u_pipeline.gen_rf[0].u_regfile.mem_q[r];
+          word = rf_word(0, r);
           rf_expect_reg = r;
         end else begin
-          word = u_dut.u_pipeline.gen_rf[1%NumHarts].u_regfile.mem_q[r];
+          word = rf_word(1, r);
         end
         if (word !== exp) begin
           sb.error($sformatf("hart %0d: x%0d stored %09h, expected %09h", h, r, word, exp));
