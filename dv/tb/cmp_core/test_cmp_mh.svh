@@ -169,11 +169,11 @@ function automatic void div_fairness_sample();
   bit                         claim;
   int unsigned                c;
   want  = u_dut.u_pipeline.u_issue.div_want;
-  claim = u_dut.u_pipeline.div_claim;
+  claim = u_dut.u_pipeline.u_div_own.claim_i;
   c     = 32'(u_dut.u_pipeline.issue_hart);
-  if (u_dut.u_pipeline.div_kill && u_dut.u_pipeline.div_own_valid_q) begin
+  if (u_dut.u_pipeline.u_div_own.kill && u_dut.u_pipeline.u_div_own.own_valid_q) begin
     for (int y = 0; y < NumHarts; y++) begin
-      if ((y != 32'(u_dut.u_pipeline.div_own_hart_q)) && want[y]) begin
+      if ((y != 32'(u_dut.u_pipeline.u_div_own.own_hart_q)) && want[y]) begin
         div_kills_waiting++;
         break;
       end

@@ -34,6 +34,17 @@ localparam int unsigned RfFwdCycles = 300;
 
 int unsigned rf_fwd_corrupted;  // cycles in which the stored x10 had a wrong parity bit
 
+// The stored word {parity, data} of register r (1 to 31) of hart 0 or 1: word r / 2 of the
+// even bank (r even) or of the odd bank (r odd).
+function automatic logic [32:0] rf_word(int unsigned h, int unsigned r);
+  if (h == 0) begin
+    return r[0] ? u_dut.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.mem_q[r>>1] :
+                  u_dut.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.mem_q[r>>1];
+  end
+  return r[0] ? u_dut.u_pipeline.u_harts.gen_hart[1%NumHarts].u_regfile.u_odd.mem_q[r>>1] :
+                u_dut.u_pipeline.u_harts.gen_hart[1%NumHarts].u_regfile.u_even.mem_q[r>>1];
+endfunction
+
 // Hart 0's stored x10 ({parity, data}): word 5 of its register file's even bank.
 function automatic logic [32:0] rf0_x10();
   return u_dut.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.mem_q[5];
