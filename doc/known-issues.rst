@@ -20,9 +20,6 @@ Each item is ``<testbench>/<config>/<test>``: reason.
 * ``cmp_core/bringup-min/cmp_zilsd_one_hart``: Zilsd not decoded yet (``LD`` traps as illegal).
 * ``cmp_core/bringup-min/cmp_zilsd_rand_1``: Zilsd not decoded yet (``LD`` traps as illegal).
 * ``cmp_core/bringup-min/cmp_zilsd_rand_2``: Zilsd not decoded yet (``LD`` traps as illegal).
-* ``top/server-main/top_stream_ld``: Zilsd not decoded yet (``LD`` traps as illegal).
-* ``top/bringup-min/top_stream_ld``: Zilsd not decoded yet (``LD`` traps as illegal).
-* ``top/server-main/top_stream_ld_bench``: Zilsd not decoded yet (``LD`` traps as illegal).
 * ``cmp_core/server-main/cmp_rf_valid``: an upset of the first valid-bit copy reads x10 as zero
   with no parity event (see "Compute register files" below).
 * ``cmp_core/server-main/cmp_rf_valid2``: an upset of the second valid-bit copy is overwritten
@@ -63,19 +60,6 @@ Features not yet built
 Missed targets
 --------------
 
-* Streaming loads at 20-cycle AXI4 latency: 2.126 bytes per cycle at the top level against the
-  specified 4 (``make bench``, the ``LW`` kernel, now ``BENCH stream_lw_bytes_per_cycle``;
-  ``BENCH stream_bytes_per_cycle`` is the register-pair kernel's). The compute pipeline issues at
-  most one instruction per cycle across all harts and a load moves at most 4 bytes, so the
-  target needs a load in every cycle; the streaming kernel's loop overhead and the replay of
-  each missing load keep it near half of that. The load-store unit alone reaches 3.966 (see
-  ``lsu_stream`` above). With the data cache's LRU replacement the same benchmark measures 1.775
-  (``top_stream_bench``; 2.126 with the earlier round-robin victim on an otherwise identical
-  copy): four harts stream regions that map to the same sets of the two ways, a cyclic pattern
-  for which LRU always evicts the line needed next. The planned fix is register-pair loads
-  (above). Found by counting the instructions of the test plan's register-pair kernel
-  (``top_stream_ld``: 8 ``LD``, 16 ``ADD``, one ``ADDI`` and one branch per 64 bytes), not by a
-  run: at one instruction per cycle it can reach at most 64 / 26 = 2.46 bytes per cycle.
 * Setup margin at 400 MHz: the specification's synthesis target for this release is a worst
   setup slack of at least +250 ps before placement in both configurations. The last whole-top
   figure is in the synthesis page with the commit it was measured at; bringup-min was not
@@ -92,6 +76,12 @@ Missed targets
 Limitations found in review and by the tests
 --------------------------------------------
 
+* Streaming with word loads: the register-pair kernel meets the streaming target (test plan,
+  ``stream_bytes_per_cycle``), but the same stream with ``LW`` (``BENCH
+  stream_lw_bytes_per_cycle``, no target) measures 1.775 bytes per cycle (``make bench``), 2.126
+  before the data cache's LRU replacement: a word load moves 4 bytes per issue slot, and the four
+  harts' regions map to the same sets of the two ways, a cyclic pattern for which LRU evicts the
+  line needed next.
 * Data cache: a design review reported that a load right after a store hit to a word with a
   corrected single-bit error returned stale data (``d581d12d`` read where ``cafe0000`` had been
   stored). Neither ``lsu_ecc_store`` nor ``lsu_ecc_stress`` (every hart, prefetch running,
