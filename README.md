@@ -38,18 +38,23 @@ Each item is in RTL, wired into `idscp_top` in both configurations and exercised
 
 - **Control core**: RV32EMC with machine and user modes, 4 PMP regions (OFF, TOR, NA4, NAPOT,
   lock), precise traps, vectored interrupts and WFI, four triggers, and a programmable time-out
-  on register and device accesses. Every flop is one of three voted copies, each with its own
+  on register and device accesses (a register access that times out is abandoned by its
+  request tag, so the port goes on). Every flop is one of three voted copies, each with its own
   voter, scrubbed on the next edge; disagreement events are counted in `mtmrerr` with a
   threshold interrupt, and a voter self-test flips one copy on request. `make elab` checks that
   every flop bit of the core is a triplicated copy.
 - **Compute core**: four harts (two in bringup-min) with round-robin thread select, per-hart
-  gshare history, a BTB tagged by hart, return-address stacks and two-entry fetch buffers; a
-  six-stage pipeline with per-hart scoreboard and forwarding, a two-stage multiplier, a shared
-  divider with per-hart ownership and kill on flush, register files with word parity that stop
-  only the offending hart, triggers, and debug halt, step and abstract register access.
-- **Caches and LSU**: instruction cache with parity, invalidate-and-refetch and hit-under-miss
-  across harts; write-through data cache with SECDED data and parity tags, MSHRs, an 8-entry
-  merging store buffer with parity, per-hart LR/SC reservations broken by every TCM writer,
+  gshare history restored on every redirect, a BTB tagged by hart and invalidated on hart reset
+  and FENCE.I, return-address stacks repaired from a committed copy, and two-entry fetch
+  buffers; a six-stage pipeline with per-hart scoreboard and forwarding, register-pair loads and
+  stores (Zilsd `LD`/`SD`, written with `.insn`), back-to-back memory operations of one hart, a
+  two-stage multiplier, a shared divider with per-hart ownership and kill on flush, even/odd
+  register-file banks with word parity that stop only the offending hart, triggers, and debug
+  halt, step and abstract register access.
+- **Caches and LSU**: instruction cache with parity, invalidate-and-refetch, LRU replacement,
+  same-set refills in parallel and hit-under-miss across harts; write-through data cache with
+  SECDED data and parity tags, LRU replacement, MSHRs with a next-line prefetcher, 8-byte
+  accesses, an 8-entry merging store buffer with parity, per-hart LR/SC reservations broken by every TCM writer,
   poisoned loads (TCM, or RUSER from the SoC) taking a precise access fault on that hart only,
   per-hart cancel with late AXI4 responses dropped by ID.
 - **TCM subsystem**: 64-bit ITCM and two-bank DTCM with SECDED, a background scrubber with a
@@ -114,19 +119,28 @@ machine.
 
 QEMU stands in for Spike: Spike is not served by any package registry this project can reach,
 so `qemu-system-riscv32` is the independent instruction-set simulator whose commit stream the
-cores' retirements are compared with (see the test plan).
+cores' retirements are compared with (see the test plan). The gcc and QEMU here predate Zilsd,
+so programs with register-pair loads and stores are compared with the reference model only.
+
+Verification: every retirement of the control core and of each compute hart is compared with
+the SystemVerilog reference model (`dv/model`) in the core testbenches and in every top-level
+test, each hart running its own program; the compute harts' CRC32 kernels are also compared
+with QEMU per hart. The unit testbenches of the hardest units have independent models.
+`make seu` injects single-bit upsets into the flops of both cores and the context queue and
+into the protected arrays, by the time-frame method, from copies of the golden run's process.
 
 ## Measured results
 
 | figure | measured | target | measured by |
 |---|---|---|---|
-| CRC32 from cache, one hart | 0.712 IPC | 0.55 | `make bench` |
+| CRC32 from cache, one hart | 0.768 IPC | 0.55 | `make bench` |
 | CRC32 from cache, four harts | 1.000 IPC | 0.85 | `make bench` |
-| streaming loads, 20-cycle AXI4 latency | 2.126 bytes/cycle | 4 | `make bench` (missed, see known issues) |
+| streaming loads (register-pair kernel), 20-cycle AXI4 latency | 4.075 bytes/cycle | 4 | `make bench` |
+| the same stream with word loads | 1.775 bytes/cycle | none given | `make bench` |
 | 32-word context broadcast to four harts, CONFIG write to the last restart-pc fetch | 75 cycles | 200 | `make bench` |
 | uncorrectable TCM error to logged record and interrupt pending at the control core | 5 cycles | 6 | `make bench` |
-| hart restart request to restart-pc fetch, three harts streaming | 8 cycles | none given | `make bench` |
-| interrupt pin to first handler instruction, control core / compute hart | 13 / 22 cycles | none given | `make bench` |
+| hart restart request to restart-pc fetch, three harts streaming | 10 cycles | none given | `make bench` |
+| interrupt pin to first handler instruction, control core / compute hart | 13 / 19 cycles | none given | `make bench` |
 
 Every figure is counted in clk_core cycles by the top-level testbench in server-main at 20-cycle
 AXI4 latency. No synthesis or layout figure of this release is claimed here; the synthesis page
