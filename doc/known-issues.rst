@@ -76,6 +76,12 @@ Missed targets
 Limitations found in review and by the tests
 --------------------------------------------
 
+* Restart and hand-over: ``top_rst_rand`` (server-main) failed with exit code 23 (a hart
+  restarted with a context reported no context start) on a variant of the peripheral crossbar
+  that buffered each control-core register response for one cycle more; the same program, seed
+  and build passed without that change. A hand-over that depends on the control core's
+  register latency points at a race between the queue's ``CONFIG`` write and the hart release,
+  or in the program; not found. The crossbar variant was not taken into the design.
 * Streaming with word loads: the register-pair kernel meets the streaming target (test plan,
   ``stream_bytes_per_cycle``), but the same stream with ``LW`` (``BENCH
   stream_lw_bytes_per_cycle``, no target) measures 1.775 bytes per cycle (``make bench``), 2.126

@@ -438,8 +438,6 @@ module tb_cmp_core #(
       lsu_rsp_valid  <= 1'b0;
       lsu_rsp_fencei <= 1'b0;
       if (lsu_req_valid) begin
-        lsu_rsp_t rsp;
-        rsp = lsu_serve(lsu_req);
         lsu_rsp_valid <= 1'b1;
         if (lsu_rsp_valid && (lsu_rsp.hart == lsu_req.hart) &&
             (lsu_rsp.replay || lsu_rsp.fault || lsu_rsp_fencei)) begin
