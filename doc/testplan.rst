@@ -1019,16 +1019,24 @@ the number of restarts goes to a testbench report word and the run ends through 
   bits); registers present in both configurations only.
 * Array upsets: ``+seu_array=<a> +seu_array_bit=<n> +seu_array_cycle=<c>``: from cycle *c* on,
   at the first falling edge at which array *a* is read, one stored bit of the word being read
-  is inverted in the RAM model (``mem_q``), so that the read returns it. The arrays: the ITCM,
-  both DTCM banks, the tag and data RAMs of way 0 of the instruction cache, the tag RAM and the
-  eight data RAMs of way 0 of the data cache, the register files of harts 0 and 1 (read port
-  A's register). An array not read again before the end gets no upset and is reported.
+  is inverted in the RAM model (``mem_q``), so that the read returns it (bit *n* modulo the
+  word's width). The arrays and their words: the ITCM and both DTCM banks (a codeword); way 0
+  of the instruction cache: ``icache_tag``, the set's {parity, valid, tag} in its half of the
+  metadata row (two sets a row), and ``icache_data``, the 8-byte data word with its two parity
+  bits (64 bits in the data RAM, the parity bits in the set's metadata word); way 0 of the data
+  cache: ``dcache_tag``, the set's tag entry, and ``dcache_data0`` to ``dcache_data7``, SECDED
+  code *k* (39 bits) of the set's line-wide data word, one array number each; the register
+  files of harts 0 and 1 (read port A's register *r*, x0 excluded: word *r* >> 1 of the even
+  or odd bank, {parity, data}). An array not read again before the end gets no upset and is
+  reported.
 * Logging rule: an upset of a control-core copy must give an ``ErrSrcCtrlVoter`` event, one of
   a queue copy an ``ErrSrcCtqVoter`` event, and an array upset an event of that array
   (``ErrSrcItcm``/``ErrSrcDtcm`` or ``ErrSrcScrub`` for the TCMs, the tag or data source for the
   caches, ``ErrSrcRegfile``) at the error management unit's inputs before the end of the run,
-  unless the design rewrote the word before any event (a cache refill after a miss, a register
-  write): then the run reports the upset as masked. Otherwise the test fails.
+  unless the design rewrote the upset bit before any event (a cache refill after a miss, a
+  register write, a pair write that includes the register; a masked write of a line or
+  metadata row counts only where its mask covers the bit): then the run reports the upset as
+  masked. Otherwise the test fails.
 * Run (``make seu``, ``dv/scripts/seu_campaign.py``, bringup-min): one golden run gives the
   program's run time from fetch enable to tohost, split into m = 10 uniform frames. With a fixed
   seed, (bit, cycle) pairs are drawn per frame for each target class (the bit uniformly over the
@@ -1110,6 +1118,21 @@ present hart-1 line, which passed alone (``--test regfile1``). Every other contr
 and array line logged its upset; the compute-core fetch-PC line and the hart-1 register-file
 line each stopped a hart, which the watchdog timed out and the firmware restarted, with right
 results.
+After the change to the cache and register-file structure (instruction-cache metadata RAM,
+line-wide data-cache RAM, banked register files), the same sample
+(``IDSCP_NPROC=4 python3 dv/run_tests.py --tb seu --jobs 4``, 2026-12-19) gave 10 passed and
+``top_seu_cmp_fetch_pc`` failing (listed in the known issues): the DTCM, instruction-cache data,
+data-cache tag and hart-1 register-file upsets were each logged two to six cycles after the
+flip (the register-file one stopped hart 1, which the firmware restarted once, with right
+results). The arrays without a sample line were run once by hand on the same bringup-min
+binary (same plusargs as the sample, seed 1; not part of ``make test``), 24 runs, all with
+right results: ``icache_tag`` (bit 5, cycle 35,000) and ``icache_data`` bit 65 (a parity bit
+in the metadata) logged two cycles after the flip, as did the ITCM (bit 3, cycle 50,000);
+hart 0's register file twice rewritten before it was read (masked); ``dcache_data0`` to
+``dcache_data7`` at bit 5 of the same read (cycle 55,000): codes 6 and 7 (block 3 of the
+line) logged, 2 and 83 cycles after the flip, codes 0 to 5 rewritten first;
+codes 0 to 7 at cycle 40,000, and codes 0, 3 and 7 at other bits or cycles, were all
+rewritten first.
 
 TMR test bug
 ~~~~~~~~~~~~

@@ -47,7 +47,7 @@ localparam int unsigned SeuArrDtcm1 = 2;
 localparam int unsigned SeuArrIcTag = 3;
 localparam int unsigned SeuArrIcData = 4;
 localparam int unsigned SeuArrDcTag = 5;
-localparam int unsigned SeuArrDcData = 6;  // 6 to 13: the data RAM of line word 0 to 7
+localparam int unsigned SeuArrDcData = 6;  // 6 to 13: SECDED code 0 to 7 of the line word
 localparam int unsigned SeuArrRf0 = 14;
 localparam int unsigned SeuArrRf1 = 15;
 localparam int unsigned SeuNumArrays = 16;
@@ -242,6 +242,24 @@ end
 // Array upsets
 // ---------------------------------------------------------------------------------------------
 
+// Storage of the arrays (way 0 of each cache, harts 0 and 1).
+`define SEU_IC_META u_dut.u_icache.gen_way[0].u_way.u_meta_ram
+`define SEU_IC_DATA u_dut.u_icache.gen_way[0].u_way.u_data_ram
+`define SEU_DC_TAG u_dut.u_lsu.u_mem.u_dcache.gen_way[0].u_way.u_tag_ram
+`define SEU_DC_DATA u_dut.u_lsu.u_mem.u_dcache.gen_way[0].u_way.u_data_ram
+`define SEU_RF(H) u_dut.u_cmp.u_pipeline.u_harts.gen_hart[H].u_regfile
+
+// Instruction-cache metadata: two set words per RAM row (set bit 0 selects the half), each
+// {data parity of the line's beats, parity, valid, tag}.
+function automatic int unsigned seu_ic_meta_w();
+  return $bits(`SEU_IC_META.mem_q[0]) / 2;
+endfunction
+function automatic int unsigned seu_ic_tag_w();
+  return seu_ic_meta_w() - idscp_icache_pkg::LineParW;
+endfunction
+localparam int unsigned SeuIcDataW = 64;  // the data RAM word (its parity is in the metadata)
+localparam int unsigned SeuDcCodeW = idscp_lsu_pkg::CodeW;
+
 function automatic string seu_arr_name(int a);
   case (a)
     SeuArrItcm:   return "itcm";
@@ -261,24 +279,27 @@ function automatic string seu_arr_name(int a);
   endcase
 endfunction
 
-// Word width of an array (the stored word: data and check bits).
+// Width of an array's word, data and check bits. icache_tag: the set's {parity, valid, tag}
+// in the metadata row; icache_data: the 8-byte data word with its two parity bits (in the
+// set's metadata); dcache_data<k>: SECDED code k of the line-wide data word; regfile: a bank
+// word {parity, data}.
 function automatic int unsigned seu_arr_width(int a);
   case (a)
-    SeuArrItcm:   return $bits(u_dut.u_tcm.u_itcm.u_ram.mem_q[0]);
-    SeuArrDtcm0:  return $bits(u_dut.u_tcm.gen_dtcm_bank[0].u_bank.u_ram.mem_q[0]);
-    SeuArrDtcm1:  return $bits(u_dut.u_tcm.gen_dtcm_bank[1].u_bank.u_ram.mem_q[0]);
-    SeuArrIcTag:  return $bits(u_dut.u_icache.gen_way[0].u_way.u_tag_ram.mem_q[0]);
-    SeuArrIcData: return $bits(u_dut.u_icache.gen_way[0].u_way.u_data_ram.mem_q[0]);
-    SeuArrDcTag:  return $bits(u_dut.u_lsu.u_dcache.gen_way[0].u_tag_ram.mem_q[0]);
-    SeuArrRf0:    return $bits(u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile.mem_q[1]);
-    SeuArrRf1:    return $bits(u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile.mem_q[1]);
-    default:      return $bits(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[0].u_data_ram.mem_q[0]);
+    SeuArrItcm:           return $bits(u_dut.u_tcm.u_itcm.u_ram.mem_q[0]);
+    SeuArrDtcm0:          return $bits(u_dut.u_tcm.gen_dtcm_bank[0].u_bank.u_ram.mem_q[0]);
+    SeuArrDtcm1:          return $bits(u_dut.u_tcm.gen_dtcm_bank[1].u_bank.u_ram.mem_q[0]);
+    SeuArrIcTag:          return seu_ic_tag_w();
+    SeuArrIcData:         return SeuIcDataW + idscp_icache_pkg::DataParW;
+    SeuArrDcTag:          return $bits(`SEU_DC_TAG.mem_q[0]);
+    SeuArrRf0, SeuArrRf1: return $bits(`SEU_RF(0).u_odd.mem_q[0]);
+    default:              return SeuDcCodeW;
   endcase
 endfunction
 
-// The word the array reads in this cycle, or -1.
+// The word the array reads in this cycle, or -1: the TCM word, the instruction-cache set (tag)
+// or data RAM address {set, beat} (data), the data-cache set, the register (read port A's
+// register, x0 excluded: the register files are read combinationally).
 `define SEU_RD2P(P) return (P.rd_req_i) ? int'(P.rd_addr_i) : -1
-`define SEU_WR2P(P) return (P.wr_req_i) ? int'(P.wr_addr_i) : -1
 function automatic int seu_arr_read(int a);
   case (a)
     SeuArrItcm:
@@ -292,91 +313,121 @@ function automatic int seu_arr_read(int a);
     return (u_dut.u_tcm.gen_dtcm_bank[1].u_bank.u_ram.req_i &&
             !u_dut.u_tcm.gen_dtcm_bank[1].u_bank.u_ram.we_i) ?
         int'(u_dut.u_tcm.gen_dtcm_bank[1].u_bank.u_ram.addr_i) : -1;
-    SeuArrIcTag: `SEU_RD2P(u_dut.u_icache.gen_way[0].u_way.u_tag_ram);
-    SeuArrIcData: `SEU_RD2P(u_dut.u_icache.gen_way[0].u_way.u_data_ram);
-    SeuArrDcTag: `SEU_RD2P(u_dut.u_lsu.u_dcache.gen_way[0].u_tag_ram);
-    SeuArrDcData + 0: `SEU_RD2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[0].u_data_ram);
-    SeuArrDcData + 1: `SEU_RD2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[1].u_data_ram);
-    SeuArrDcData + 2: `SEU_RD2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[2].u_data_ram);
-    SeuArrDcData + 3: `SEU_RD2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[3].u_data_ram);
-    SeuArrDcData + 4: `SEU_RD2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[4].u_data_ram);
-    SeuArrDcData + 5: `SEU_RD2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[5].u_data_ram);
-    SeuArrDcData + 6: `SEU_RD2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[6].u_data_ram);
-    SeuArrDcData + 7: `SEU_RD2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[7].u_data_ram);
-    // The register files are read combinationally: read port A's register, x0 excluded.
+    SeuArrIcTag:
+    return u_dut.u_icache.gen_way[0].u_way.rd_req_i ?
+        int'(u_dut.u_icache.gen_way[0].u_way.rd_set_i) : -1;
+    SeuArrIcData: `SEU_RD2P(`SEU_IC_DATA);
+    SeuArrDcTag: `SEU_RD2P(`SEU_DC_TAG);
     SeuArrRf0: begin
-      int r = int'(u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile.rd_a_addr_i);
+      int r = int'(`SEU_RF(0).rd_a_addr_i);
       return (r != 0) ? r : -1;
     end
     SeuArrRf1: begin
-      int r = int'(u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile.rd_a_addr_i);
+      int r = int'(`SEU_RF(1).rd_a_addr_i);
       return (r != 0) ? r : -1;
     end
-    default: return -1;
-  endcase
-endfunction
-
-// The word the array writes at the next rising edge, or -1.
-function automatic int seu_arr_write(int a);
-  case (a)
-    SeuArrItcm:
-    return (u_dut.u_tcm.u_itcm.u_ram.req_i && u_dut.u_tcm.u_itcm.u_ram.we_i) ?
-        int'(u_dut.u_tcm.u_itcm.u_ram.addr_i) : -1;
-    SeuArrDtcm0:
-    return (u_dut.u_tcm.gen_dtcm_bank[0].u_bank.u_ram.req_i &&
-            u_dut.u_tcm.gen_dtcm_bank[0].u_bank.u_ram.we_i) ?
-        int'(u_dut.u_tcm.gen_dtcm_bank[0].u_bank.u_ram.addr_i) : -1;
-    SeuArrDtcm1:
-    return (u_dut.u_tcm.gen_dtcm_bank[1].u_bank.u_ram.req_i &&
-            u_dut.u_tcm.gen_dtcm_bank[1].u_bank.u_ram.we_i) ?
-        int'(u_dut.u_tcm.gen_dtcm_bank[1].u_bank.u_ram.addr_i) : -1;
-    SeuArrIcTag: `SEU_WR2P(u_dut.u_icache.gen_way[0].u_way.u_tag_ram);
-    SeuArrIcData: `SEU_WR2P(u_dut.u_icache.gen_way[0].u_way.u_data_ram);
-    SeuArrDcTag: `SEU_WR2P(u_dut.u_lsu.u_dcache.gen_way[0].u_tag_ram);
-    SeuArrDcData + 0: `SEU_WR2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[0].u_data_ram);
-    SeuArrDcData + 1: `SEU_WR2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[1].u_data_ram);
-    SeuArrDcData + 2: `SEU_WR2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[2].u_data_ram);
-    SeuArrDcData + 3: `SEU_WR2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[3].u_data_ram);
-    SeuArrDcData + 4: `SEU_WR2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[4].u_data_ram);
-    SeuArrDcData + 5: `SEU_WR2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[5].u_data_ram);
-    SeuArrDcData + 6: `SEU_WR2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[6].u_data_ram);
-    SeuArrDcData + 7: `SEU_WR2P(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[7].u_data_ram);
-    SeuArrRf0:
-    return u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile.wr_en_i ?
-        int'(u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile.wr_addr_i) : -1;
-    SeuArrRf1:
-    return u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile.wr_en_i ?
-        int'(u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile.wr_addr_i) : -1;
-    default: return -1;
+    default: begin
+      if (a >= int'(SeuArrDcData) && a < int'(SeuArrDcData) + 8) `SEU_RD2P(`SEU_DC_DATA);
+      return -1;
+    end
   endcase
 endfunction
 `undef SEU_RD2P
+
+// Bit of the instruction-cache metadata row that holds bit b of set s's word.
+function automatic int unsigned seu_ic_meta_bit(int s, int unsigned b);
+  return (s % 2) * seu_ic_meta_w() + b;
+endfunction
+
+// Bit b (< SeuIcDataW + 2) of data word w ({set, beat}) that lives in the metadata: the beat's
+// parity bits follow the set's {parity, valid, tag}.
+function automatic int unsigned seu_ic_dpar_bit(int w, int unsigned b);
+  int s = w >> idscp_icache_pkg::WordSelW;
+  int beat = w % idscp_icache_pkg::BeatsPerLine;
+  return seu_ic_meta_bit(s, seu_ic_tag_w() + beat * idscp_icache_pkg::DataParW + b - SeuIcDataW);
+endfunction
+
+// True when a register-file write (the register, or a pair from it) writes register r.
+function automatic bit seu_rf_writes(bit en, bit pair, int addr, int r);
+  return en && (addr == r || (pair && addr + 1 == r));
+endfunction
+
+// True when the array's write at the next rising edge rewrites bit b of word w (a masked
+// write that keeps the bit does not: the upset stays).
+`define SEU_WRM(P, R, B) return P.wr_req_i && (int'(P.wr_addr_i) == (R)) && P.wr_mask_i[B]
+`define SEU_WR2P(P, W) return P.wr_req_i && (int'(P.wr_addr_i) == (W))
+function automatic bit seu_arr_rewrites(int a, int w, int unsigned b);
+  case (a)
+    SeuArrItcm:
+    return u_dut.u_tcm.u_itcm.u_ram.req_i && u_dut.u_tcm.u_itcm.u_ram.we_i &&
+        int'(u_dut.u_tcm.u_itcm.u_ram.addr_i) == w;
+    SeuArrDtcm0:
+    return u_dut.u_tcm.gen_dtcm_bank[0].u_bank.u_ram.req_i &&
+        u_dut.u_tcm.gen_dtcm_bank[0].u_bank.u_ram.we_i &&
+        int'(u_dut.u_tcm.gen_dtcm_bank[0].u_bank.u_ram.addr_i) == w;
+    SeuArrDtcm1:
+    return u_dut.u_tcm.gen_dtcm_bank[1].u_bank.u_ram.req_i &&
+        u_dut.u_tcm.gen_dtcm_bank[1].u_bank.u_ram.we_i &&
+        int'(u_dut.u_tcm.gen_dtcm_bank[1].u_bank.u_ram.addr_i) == w;
+    SeuArrIcTag: `SEU_WRM(`SEU_IC_META, w / 2, seu_ic_meta_bit(w, b));
+    SeuArrIcData: begin
+      if (b < SeuIcDataW) `SEU_WR2P(`SEU_IC_DATA, w);
+      `SEU_WRM(`SEU_IC_META, (w >> idscp_icache_pkg::WordSelW) / 2, seu_ic_dpar_bit(w, b));
+    end
+    SeuArrDcTag: `SEU_WR2P(`SEU_DC_TAG, w);
+    SeuArrRf0:
+    return seu_rf_writes(`SEU_RF(0).wr_en_i, `SEU_RF(0).wr_pair_i, int'(`SEU_RF(0).wr_addr_i), w);
+    SeuArrRf1:
+    return seu_rf_writes(`SEU_RF(1).wr_en_i, `SEU_RF(1).wr_pair_i, int'(`SEU_RF(1).wr_addr_i), w);
+    default: begin
+      if (a >= int'(SeuArrDcData) && a < int'(SeuArrDcData) + 8) begin
+        `SEU_WRM(`SEU_DC_DATA, w, (a - int'(SeuArrDcData)) * SeuDcCodeW + b);
+      end
+      return 1'b0;
+    end
+  endcase
+endfunction
+`undef SEU_WRM
 `undef SEU_WR2P
 
-// Inverts stored bit b of word w of array a in the RAM model.
-`define SEU_FLIP(P) P.mem_q[w][b] = ~P.mem_q[w][b]
+// Inverts stored bit b of word w of array a in the RAM model (R: the RAM row, B: its bit).
+`define SEU_FLIP(P, R, B) P.mem_q[R][B] = ~P.mem_q[R][B]
 function automatic void seu_arr_flip(int a, int w, int unsigned b);
   case (a)
-    SeuArrItcm: `SEU_FLIP(u_dut.u_tcm.u_itcm.u_ram);
-    SeuArrDtcm0: `SEU_FLIP(u_dut.u_tcm.gen_dtcm_bank[0].u_bank.u_ram);
-    SeuArrDtcm1: `SEU_FLIP(u_dut.u_tcm.gen_dtcm_bank[1].u_bank.u_ram);
-    SeuArrIcTag: `SEU_FLIP(u_dut.u_icache.gen_way[0].u_way.u_tag_ram);
-    SeuArrIcData: `SEU_FLIP(u_dut.u_icache.gen_way[0].u_way.u_data_ram);
-    SeuArrDcTag: `SEU_FLIP(u_dut.u_lsu.u_dcache.gen_way[0].u_tag_ram);
-    SeuArrDcData + 0: `SEU_FLIP(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[0].u_data_ram);
-    SeuArrDcData + 1: `SEU_FLIP(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[1].u_data_ram);
-    SeuArrDcData + 2: `SEU_FLIP(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[2].u_data_ram);
-    SeuArrDcData + 3: `SEU_FLIP(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[3].u_data_ram);
-    SeuArrDcData + 4: `SEU_FLIP(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[4].u_data_ram);
-    SeuArrDcData + 5: `SEU_FLIP(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[5].u_data_ram);
-    SeuArrDcData + 6: `SEU_FLIP(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[6].u_data_ram);
-    SeuArrDcData + 7: `SEU_FLIP(u_dut.u_lsu.u_dcache.gen_way[0].gen_word[7].u_data_ram);
-    SeuArrRf0: `SEU_FLIP(u_dut.u_cmp.u_pipeline.gen_rf[0].u_regfile);
-    SeuArrRf1: `SEU_FLIP(u_dut.u_cmp.u_pipeline.gen_rf[1].u_regfile);
-    default: ;
+    SeuArrItcm:  `SEU_FLIP(u_dut.u_tcm.u_itcm.u_ram, w, b);
+    SeuArrDtcm0: `SEU_FLIP(u_dut.u_tcm.gen_dtcm_bank[0].u_bank.u_ram, w, b);
+    SeuArrDtcm1: `SEU_FLIP(u_dut.u_tcm.gen_dtcm_bank[1].u_bank.u_ram, w, b);
+    SeuArrIcTag: `SEU_FLIP(`SEU_IC_META, w / 2, seu_ic_meta_bit(w, b));
+    SeuArrIcData: begin
+      if (b < SeuIcDataW) begin
+        `SEU_FLIP(`SEU_IC_DATA, w, b);
+      end else begin
+        `SEU_FLIP(`SEU_IC_META, (w >> idscp_icache_pkg::WordSelW) / 2, seu_ic_dpar_bit(w, b));
+      end
+    end
+    SeuArrDcTag: `SEU_FLIP(`SEU_DC_TAG, w, b);
+    // Register r is word r >> 1 of bank r[0].
+    SeuArrRf0: begin
+      if (w % 2 == 1) `SEU_FLIP(`SEU_RF(0).u_odd, w / 2, b);
+      else `SEU_FLIP(`SEU_RF(0).u_even, w / 2, b);
+    end
+    SeuArrRf1: begin
+      if (w % 2 == 1) `SEU_FLIP(`SEU_RF(1).u_odd, w / 2, b);
+      else `SEU_FLIP(`SEU_RF(1).u_even, w / 2, b);
+    end
+    default: begin
+      if (a >= int'(SeuArrDcData) && a < int'(SeuArrDcData) + 8) begin
+        `SEU_FLIP(`SEU_DC_DATA, w, (a - int'(SeuArrDcData)) * SeuDcCodeW + b);
+      end
+    end
   endcase
 endfunction
 `undef SEU_FLIP
+`undef SEU_IC_META
+`undef SEU_IC_DATA
+`undef SEU_DC_TAG
+`undef SEU_DC_DATA
+`undef SEU_RF
 
 // Error sources that log an upset of the array, of a control-core copy or of a queue copy.
 function automatic bit seu_src_expected(idscp_err_src_e src);
@@ -433,9 +484,9 @@ always @(posedge clk_core) begin
         seu_log_cycle = longint'(cycle);
       end
     end
-    if (!seu_logged && seu_arr_done && !seu_masked && seu_arr_write(
-            seu_array
-        ) == seu_arr_word) begin
+    if (!seu_logged && seu_arr_done && !seu_masked && seu_arr_rewrites(
+            seu_array, seu_arr_word, seu_arr_bitpos
+        )) begin
       seu_masked = 1'b1;
       idscp_dv_report::info("top", $sformatf(
                             "SEU: %s word %0d rewritten at cycle %0d before any error event",
