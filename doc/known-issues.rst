@@ -29,13 +29,14 @@ Each item is ``<testbench>/<config>/<test>``: reason.
   at the next edge and never reported (see "Compute register files" below).
 * ``cmp_core/bringup-min/cmp_rf_valid``: as in server-main.
 * ``cmp_core/bringup-min/cmp_rf_valid2``: as in server-main.
-* ``seu/bringup-min/top_seu_cmp_fetch_pc``: with the compute pipeline's new timing, the
-  sample's fixed upset (bit 3 of hart 0's fetch pc at cycle 60,000) sends the hart along a
-  wrong path into a WFI it never leaves, and the control-core program's wait for its result
-  (400,000 polls) outlasts the testbench's 3,000,000-cycle watchdog, so the run ends as a
-  watchdog failure instead of a classified outcome (run by itself: the watchdog ended it after
-  802 s; in the runner it hit the 900 s limit first). Before these changes the same upset gave
-  a wrong CRC and the run ended at cycle 126,045.
+* ``seu/bringup-min/top_seu_cmp_fetch_pc``: the sample's fixed upset (bit 3 of hart 0's fetch
+  pc at cycle 60,000) makes the fetch pc disagree with the front end's request register chosen
+  a cycle ahead, so the front end's ``ReqIsHartState`` assertion fires two cycles later and
+  stops the run before an outcome is classified (the campaign runs compute-core upsets past
+  assertion messages; this sample does not). Seen in the run of 2026-12-19 after the
+  banked register file and the new cache RAMs; earlier runs of the same line ended at the
+  testbench watchdog (the hart in a WFI it never left) or, before that, with a wrong CRC at
+  cycle 126,045.
 * ``lsu/server-main/lsu_stream``: the load-store unit alone, four streams at 20-cycle AXI4
   latency, measures 3.966 refill bytes per cycle against the specified 4 (``make test``, at the
   runner's seed); the four streams are 32 KB apart and compete for the same sets of the two
