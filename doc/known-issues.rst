@@ -10,22 +10,10 @@ Known failing tests
 
 Each item is ``<testbench>/<config>/<test>``: reason.
 
-* ``cmp_core/server-main/cmp_zilsd``: Zilsd not decoded yet (``LD`` traps as illegal).
-* ``cmp_core/server-main/cmp_zilsd_one_hart``: Zilsd not decoded yet (``LD`` traps as illegal).
-* ``cmp_core/server-main/cmp_zilsd_stress``: Zilsd not decoded yet (``LD`` traps as illegal).
-* ``cmp_core/server-main/cmp_zilsd_rand_1``: Zilsd not decoded yet (``LD`` traps as illegal).
-* ``cmp_core/server-main/cmp_zilsd_rand_2``: Zilsd not decoded yet (``LD`` traps as illegal).
-* ``cmp_core/server-main/cmp_zilsd_rand_1_stress``: Zilsd not decoded yet (``LD`` traps as illegal).
-* ``cmp_core/bringup-min/cmp_zilsd``: Zilsd not decoded yet (``LD`` traps as illegal).
-* ``cmp_core/bringup-min/cmp_zilsd_one_hart``: Zilsd not decoded yet (``LD`` traps as illegal).
-* ``cmp_core/bringup-min/cmp_zilsd_rand_1``: Zilsd not decoded yet (``LD`` traps as illegal).
-* ``cmp_core/bringup-min/cmp_zilsd_rand_2``: Zilsd not decoded yet (``LD`` traps as illegal).
-* ``cmp_core/server-main/cmp_rf_valid``: an upset of the first valid-bit copy reads x10 as zero
-  with no parity event (see "Compute register files" below).
-* ``cmp_core/server-main/cmp_rf_valid2``: an upset of the second valid-bit copy is overwritten
-  at the next edge and never reported (see "Compute register files" below).
-* ``cmp_core/bringup-min/cmp_rf_valid``: as in server-main.
-* ``cmp_core/bringup-min/cmp_rf_valid2``: as in server-main.
+* ``cmp_core/server-main/cmp_mispred4``: the four harts' mispredicts overlap in 19 cycles of the
+  run against the test's required 20 (``MispredMinCycles``): with the front end's registered
+  fetch request and the pipeline's new issue rules the harts drift out of step sooner; the
+  stimulus, not the check, needs strengthening.
 * ``seu/bringup-min/top_seu_cmp_fetch_pc``: the sample's fixed upset (bit 3 of hart 0's fetch
   pc at cycle 60,000) makes the fetch pc disagree with the front end's request register chosen
   a cycle ahead, so the front end's ``ReqIsHartState`` assertion fires two cycles later and
@@ -103,15 +91,6 @@ Limitations found in review and by the tests
   its replay, whose handler is itself interrupted in an uncached access (nested interrupts), is
   performed again. A parked result whose access is never replayed is taken by the hart's next
   equal access.
-* Compute register files, found by ``cmp_rf_valid`` and ``cmp_rf_valid2``: the second copy of
-  the valid bits loads its next state from the first copy's (``valid2_q`` from ``valid_d``,
-  which is computed from ``valid_q``), so an upset of either copy is gone from the
-  disagreement after one clock edge: an upset of the first copy makes a written register read
-  as zero with no parity error from the next cycle on (silent corruption), and one of the
-  second copy is overwritten. The specification ("Register files") has it detected as a data
-  bit's upset, at the next read. The earlier note that a testbench write of one hart's valid
-  bit disturbed another hart came from reading the scoreboard's ``hart`` (``mhartid``, 1 + the
-  hart index) as the hart index: the register that read as zero was hart 0's own.
 * Compute front end: a writeback flush without a redirect (a debug halt by a trigger) leaves
   the branch update of the one younger instruction then in MEM in the committed return stack
   and history, which the debug resume restores; no committed test checks the committed return

@@ -295,8 +295,9 @@ that was not forwarded marks the instruction: it sends no load-store request, no
 no branch update, and does not start the divider; the younger instruction of its hart in EX
 while it is in MEM sends no redirect and no branch update either. In WB it does not commit,
 the hart's younger instructions are flushed and the hart stops until a hart reset
-(``hart_status.halted`` = 1, ``running`` = 0, ``hart_sleep_o`` high). One cycle later
-``err_o`` carries ``ErrSrcRegfile``, ``SevUncorrectable``, address = the instruction's pc,
+(``hart_status.halted`` = 1, ``running`` = 0, ``hart_sleep_o`` high from the next cycle; the
+front end chooses its fetch request one cycle ahead, so the hart's last fetch request can leave
+in that next cycle, and none after it). One cycle later ``err_o`` carries ``ErrSrcRegfile``, ``SevUncorrectable``, address = the instruction's pc,
 syndrome = ``{1'b0, hart, register}``, requester = ``{SrcHart, hart}``. The event names the
 first failing source in the order rs1, rs2, rs2 + 1; when a second source (a different
 register) failed as well, a second event naming it (same address) follows in a later cycle
