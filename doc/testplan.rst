@@ -216,8 +216,8 @@ memory and into the model, compare every retirement (``core_scoreboard``) and pa
   copy of the tree (not in the product): with scrubbing removed from ``idscp_tmr_reg`` (a copy
   that is not enabled reloads its own value instead of the vote) the test fails, see
   `TMR test bug`_ below;
-* ``+test=cmp_rf_parity``: the parity bit of hart 0's x10 (``gen_rf[0].u_regfile.mem_q[10]``)
-  is inverted after the program wrote it; the test needs one ``ErrSrcRegfile`` event naming
+* ``+test=cmp_rf_parity``: the parity bit of hart 0's x10 (word 5 of its register file's even
+  bank, ``u_harts.gen_hart[0].u_regfile.u_even.mem_q[5]``) is inverted after the program wrote it; the test needs one ``ErrSrcRegfile`` event naming
   hart 0 and x10, no further retirement of hart 0, hart 0 reporting halted, and the other
   harts passing; the other register-file upsets are listed under ``cmp_rf_<kind>`` below;
 * every compute test: a hart stopped by a register parity error sends no load-store request

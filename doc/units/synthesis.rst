@@ -161,6 +161,40 @@ its timing step, run with ``syn/idscp.sdc`` corrected as the committed file now 
      - ``client_req_i`` to ``client_rsp_o``: request to response, combinational through the
        unit
 
+Whole top level, 2026-12-19
+---------------------------
+
+``make synth NUM_CORES=2`` and ``make synth SYN_CFG=bringup-min NUM_CORES=2`` on the RTL of
+the start of the day (commit ``727d9e6``, before the unit changes below), one run each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - cells (macros)
+     - area: cells + macros
+     - worst slack (ps)
+     - critical path
+   * - server-main
+     - 308,023 (100)
+     - 39,536 + 101,400
+     - -118.0 (TNS -1577.0)
+     - ``u_cmp.u_frontend.if1_hart_q[0]`` (compute fetch) through the ITCM port's grant into
+       the ITCM macros' ``addr_in``: 620 ps of logic, then one INVx1 driving 37 pins
+       (181 fF, 1.17 ns) and a gate driving eight macro address pins (0.3 ns)
+   * - bringup-min
+     - 270,337 (8)
+     - 35,547 + 6,050
+     - +434.3
+     - an ITCM macro's read data into hart 1's ``mcycle_q[63]``
+
+The server-main path is mostly the unbuffered fan-out of the synthesized netlist: the same
+netlist after OpenROAD's ``repair_design`` (electrical repair only: slew, capacitance and
+fan-out buffering and sizing, no timing-driven change; run by hand with the flow's libraries
+and ``syn/idscp.sdc``, not a make target) has a worst slack of +135.7 ps with TNS 0. The
+front end's fetch request now leaves flops (see `Compute front end, 2026-12-19`_), which takes
+the compute fetch out of that path in the RTL.
+
 Control core and TCM subsystem, 2026-12-19
 ------------------------------------------
 
