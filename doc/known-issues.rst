@@ -50,17 +50,20 @@ Missed targets
 --------------
 
 * Setup margin at 400 MHz: the specification's synthesis target for this release is a worst
-  setup slack of at least +250 ps before placement in both configurations. The last whole-top
-  figure is in the synthesis page with the commit it was measured at; bringup-min was not
-  synthesized whole. Units alone (server-main, 2026-12-19): ``make synth UNIT=idscp_ctrl_core``
-  +189.2 ps, limited by the testbench-only ``trace_o`` (every other endpoint +278.5 ps);
-  ``make synth UNIT=idscp_tcm`` +311.1 ps. The top-level paths of the control core into and
-  through the TCM are estimated from the unit runs at +282 ps to +531 ps, not measured at the
-  top level. The compute core alone reaches +291.1 ps (``make synth UNIT=idscp_cmp_core``).
+  setup slack of at least +250 ps before placement in both configurations. ``make synth`` of the
+  whole top (synthesis page, "Whole top level, 2026-12-19"): bringup-min +355.3 ps at commit
+  ``c1689c5`` (met); server-main -118.0 ps at the start of the day (commit ``727d9e6``, before
+  the fetch request moved onto flops), and -648.2 ps (TNS -33,385 ps) at commit ``c1689c5``:
+  missed. The worst paths now end at the write-mask pins of the instruction cache's new masked
+  metadata macros, where one unbuffered net drives each half-row's 28 mask pins; the mask
+  should leave per-bit flops. Units alone after the day's changes
+  (server-main): ``idscp_cmp_core`` +291.1 ps, ``idscp_cmp_frontend`` +708.9 ps, ``idscp_tcm``
+  +311.1 ps, ``idscp_ctrl_core`` +189.2 ps, limited by the testbench-only ``trace_o`` (every
+  other endpoint +278.5 ps).
 
 * Continuous integration: ``.ci/run`` (set-up, ``make lint``, ``make test``, ``make elab``) took
-  16.5 minutes on an 8-core machine, against the aim of ten; most of it is the C++ build of the
-  testbenches and the top-level programs.
+  17 minutes on an 8-core machine (1,016 s, 2026-12-19), against the aim of ten; most of it is
+  the C++ build of the testbenches and the top-level tests' run time.
 
 Limitations found in review and by the tests
 --------------------------------------------

@@ -188,7 +188,36 @@ the start of the day (commit ``727d9e6``, before the unit changes below), one ru
      - +434.3
      - an ITCM macro's read data into hart 1's ``mcycle_q[63]``
 
-The server-main path is mostly the unbuffered fan-out of the synthesized netlist: the same
+The same two runs on the RTL after the day's changes (commit ``c1689c5``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - cells (macros)
+     - area: cells + macros
+     - worst slack (ps)
+     - critical path
+   * - server-main
+     - 333,732 (70)
+     - 43,097 + 93,200
+     - -648.2 (TNS -33,385.0)
+     - ``u_icache.walk_active_q`` (the invalidation walk) through the metadata write select
+       into way 0's metadata macro ``wmask_in``: 0.68 ns of logic, then two gates each driving
+       about 28 macro mask pins (140 fF each; 0.9 ns and 1.5 ns). The failing endpoints listed
+       in the report are the mask pins of the instruction cache's metadata macros
+   * - bringup-min
+     - 230,717 (12)
+     - 30,178 + 6,922
+     - +355.3 (TNS 0)
+     - hart 0's ``mcycle_q[1]`` to ``mcycle_q[63]``: the 64-bit increment's carry chain
+
+So the day's changes took the compute fetch out of the worst server-main path, but the
+instruction cache's new masked metadata RAM (the instruction cache page, "RAM use") drives each
+half-row's write mask from one net: the server-main target is missed by 898 ps, and the fix is
+in the RTL (the mask from per-bit flops, or a write pipeline stage) rather than in the flow.
+
+At the start of the day, the server-main path is mostly the unbuffered fan-out of the synthesized netlist: the same
 netlist after OpenROAD's ``repair_design`` (electrical repair only: slew, capacitance and
 fan-out buffering and sizing, no timing-driven change; run by hand with the flow's libraries
 and ``syn/idscp.sdc``, not a make target) has a worst slack of +135.7 ps with TNS 0. The
