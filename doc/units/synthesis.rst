@@ -216,6 +216,8 @@ So the day's changes took the compute fetch out of the worst server-main path, b
 instruction cache's new masked metadata RAM (the instruction cache page, "RAM use") drives each
 half-row's write mask from one net: the server-main target is missed by 898 ps, and the fix is
 in the RTL (the mask from per-bit flops, or a write pipeline stage) rather than in the flow.
+The same netlist after ``repair_design`` (electrical repair only, run by hand as below, not a
+make target) still has -71.4 ps (TNS -1,997.8 ps) on that path.
 
 At the start of the day, the server-main path is mostly the unbuffered fan-out of the synthesized netlist: the same
 netlist after OpenROAD's ``repair_design`` (electrical repair only: slew, capacitance and
