@@ -23,9 +23,10 @@ Each item is ``<testbench>/<config>/<test>``: reason.
   testbench watchdog (the hart in a WFI it never left) or, before that, with a wrong CRC at
   cycle 126,045.
 * ``lsu/server-main/lsu_stream``: the load-store unit alone, four streams at 20-cycle AXI4
-  latency, measures 3.966 refill bytes per cycle against the specified 4 (``make test``, at the
-  runner's seed); the four streams are 32 KB apart and compete for the same sets of the two
-  ways.
+  latency, measures 3.964 refill bytes per cycle against the specified 4 (``make test``, at the
+  runner's seed; ``.ci/run`` of 2026-12-19); the four streams are 32 KB apart and compete for
+  the same sets of the two ways. The streaming target itself is met at the top level by the
+  register-pair kernel (test plan, ``stream_bytes_per_cycle``).
 
 Features not yet built
 ----------------------
