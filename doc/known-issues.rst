@@ -159,12 +159,14 @@ Limitations found in review and by the tests
 * ``BENCH ctq_broadcast_cycles`` is measured with the harts running a loop and with the harts
   waiting in WFI; a hart held quiesced by the hart run controller does not fetch its restart pc
   until firmware clears ``QUIESCE``, so that case is not measured.
-* SEU campaign: the full campaign (``make seu``, 2,000 sampled runs) has not been run; a
-  reduced one has (figures in the test plan, "SEU campaign"). Sampling within each frame
-  replaces the method's every-bit-in-every-frame sweep (120,780 flop runs do not fit the time
-  budget). The array upsets reach way 0 of each cache and the register files of harts 0 and 1
-  only; a register-file upset hits read port A's register of that cycle, which the hart may not
-  be using.
+* SEU campaign: the full campaign (``make seu``, 2,000 sampled runs, bringup-min) ran on
+  2026-12-19 (figures in the test plan, "SEU campaign") and ended with a failure of its logging
+  rule: one data-cache data upset, made on a read whose result the cache did not use, was not
+  read again before the run ended, so it was neither logged nor rewritten (the data cache has
+  no scrubber: an upset of a line never read again stays latent). Sampling within each frame
+  replaces the method's every-bit-in-every-frame sweep. The array upsets reach way 0 of each
+  cache and the register files of harts 0 and 1 only; a register-file upset hits read port A's
+  register of that cycle, which the hart may not be using.
 * SEU campaign: an array upset is made on a word as it is read; a read whose result the cache
   discards (a miss, a replayed access) checks nothing, so such an upset is logged only at a
   later read, or never when the design rewrites the word first (reported as masked, which the

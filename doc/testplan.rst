@@ -1075,8 +1075,33 @@ the number of restarts goes to a testbench report word and the run ends through 
   data, the data-cache tag and hart 1's register file, each of which must be logged, with right
   final results.
 
-What ran (2026-12-19, bringup-min, on a shared machine with a load average near 40 on 8
-cores). The full campaign was not run. A reduced one was:
+The full campaign (``make seu JOBS=7``, the defaults: 2,000 runs, m = 10 frames, seed 1,
+bringup-min) ran on 2026-12-19 at commit ``add64fb``, sharing the 8-core machine with one
+synthesis run: golden run cycles 2,183 to 99,131 (frames of 9,694 cycles), 13.8 s a run on
+average, 67.0 min of wall time. Sampling within each frame; one injection per sampled
+(bit, frame) pair:
+
+=========  ======  =======  ======  ======  =====  ========  =======================  =======================
+class      NFF     samples  wrong   hangs   rest.  unlogged  P_FAIL before (95 %)     P_FAIL after (95 %)
+=========  ======  =======  ======  ======  =====  ========  =======================  =======================
+ctrl       6,822   600      0       0       0      0         0 [0, 0.0064]            0 [0, 0.0064]
+cmp        4,661   1,000    46      3       23     0         0.0720 [0.0576, 0.0897]  0.0490 [0.0373, 0.0642]
+ctq        1,209   150      0       0       0      0         0 [0, 0.0250]            0 [0, 0.0250]
+arrays     -       246      0       0       17     1         0.0691 [0.0436, 0.1079]  0 [0, 0.0154]
+=========  ======  =======  ======  ======  =====  ========  =======================  =======================
+
+No control-core or queue upset changed a result, hung, or went without its voter event. Of the
+246 array upsets, 114 were logged and 131 rewritten by the design before any read (masked); 17
+register-file upsets stopped their hart, which the watchdog timed out and the firmware restarted
+with right results. One upset was neither logged nor masked: a data-cache data word
+(``dcache_data1``, bit 24) upset at cycle 95,342 on a read whose result the cache did not use,
+and not read again in the 3,789 cycles left of the run; the data cache has no scrubber, so an
+upset of a line that is never read again stays latent. That run fails the campaign's logging
+rule, so ``make seu`` ended with a failure (known-issues list). 13 compute-core runs printed a
+design assertion message (runs continue past them). The compute core's failures are wrong CRC32
+results with no error (46), hangs (3) and traps reported by the compute image (exit code 7).
+
+Earlier the same day a reduced campaign ran on the machine at a load average near 40:
 ``python3 dv/scripts/seu_campaign.py --no-build --jobs 2 --ctrl-per-frame 2 --cmp-per-frame 3
 --ctq-per-frame 1 --array-per-frame 2`` (80 runs, seed 1). Golden run: cycles 2,179 to 108,957
 (frames of 10,677 cycles), 60 s alone (0.55 ms a cycle). Measured: 53.0 s a run on average from

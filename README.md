@@ -142,9 +142,12 @@ into the protected arrays, by the time-frame method, from copies of the golden r
 | uncorrectable TCM error to logged record and interrupt pending at the control core | 5 cycles | 6 | `make bench` |
 | hart restart request to restart-pc fetch, three harts streaming | 10 cycles | none given | `make bench` |
 | interrupt pin to first handler instruction, control core / compute hart | 13 / 19 cycles | none given | `make bench` |
+| SEU P_FAIL, control core (600 sampled upsets) | 0 [0, 0.0064] | no upset may change results | `make seu` (bringup-min) |
+| SEU P_FAIL, compute core, before / after watchdog recovery (1,000 upsets) | 0.072 / 0.049 | none given | `make seu` (bringup-min) |
 
-Every figure is counted in clk_core cycles by the top-level testbench in server-main at 20-cycle
-AXI4 latency. No synthesis or layout figure of this release is claimed here; the synthesis page
+Every cycle figure is counted in clk_core cycles by the top-level testbench in server-main at
+20-cycle AXI4 latency. The SEU figures carry their 95 % intervals; that campaign's run ended
+with one data-cache upset neither logged nor rewritten (see the known-issues list). No synthesis or layout figure of this release is claimed here; the synthesis page
 records what was run and at which commit.
 
 ## Documentation
