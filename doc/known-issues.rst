@@ -69,6 +69,10 @@ Missed targets
 Limitations found in review and by the tests
 --------------------------------------------
 
+* RAM wrappers: ``idscp_ram_2p`` and the new ``idscp_ram_2p_mask`` (the simulation models and
+  the asap7 versions) repeat the same tiling and read logic; the unmasked RAM could be the
+  masked one with a full mask. Not merged yet: the SEU and register-file tests name the RAM
+  instances' arrays by hierarchy path.
 * Restart and hand-over: ``top_rst_rand`` (server-main) failed with exit code 23 (a hart
   restarted with a context reported no context start) on a variant of the peripheral crossbar
   that buffered each control-core register response for one cycle more; the same program, seed
