@@ -32,6 +32,56 @@ task automatic cl0_ar(bit [31:0] a);
   cl0_req.ar_valid = 1'b0;
 endtask
 
+// Sends one AW of client 0: a single-beat 32-bit write to a.
+task automatic cl0_aw(bit [31:0] a);
+  @(negedge clk);
+  cl0_req.aw       = '0;
+  cl0_req.aw.id    = '{class_: IdClassCtrlUncached, index: 3'd0};
+  cl0_req.aw.addr  = 40'(a);
+  cl0_req.aw.size  = 3'd2;
+  cl0_req.aw.burst = BurstIncr;
+  cl0_req.aw.cache = 4'b0011;
+  cl0_req.aw_valid = 1'b1;
+  do @(posedge clk); while (client_rsp[0].aw_ready !== 1'b1);
+  @(negedge clk);
+  cl0_req.aw_valid = 1'b0;
+endtask
+
+// Sends the one W beat of client 0's write of d to a (the word's lane of the 8-byte beat).
+task automatic cl0_w_word(bit [31:0] a, bit [31:0] d);
+  @(negedge clk);
+  cl0_req.w       = '{data: {d, d}, strb: a[2] ? 8'hF0 : 8'h0F, last: 1'b1};
+  cl0_req.w_valid = 1'b1;
+  do @(posedge clk); while (client_rsp[0].w_ready !== 1'b1);
+  @(negedge clk);
+  cl0_req.w_valid = 1'b0;
+endtask
+
+// Takes the B of client 0's write k within max_wait cycles (from the falling edge it is called
+// at), checks OKAY and that the memory holds d at a.
+task automatic cl0_b_check(bit [31:0] a, bit [31:0] d, int k, int unsigned max_wait);
+  int unsigned n = 0;
+  cl0_req.b_ready = 1'b1;
+  while (client_rsp[0].b_valid !== 1'b1 && n < max_wait) begin
+    @(posedge clk);
+    n++;
+  end
+  void'(tb_check(
+      client_rsp[0].b_valid === 1'b1 && client_rsp[0].b.resp == RespOkay,
+      $sformatf(
+          "client 0 write %0d: no B OKAY", k)
+  ));
+  @(negedge clk);
+  cl0_req.b_ready = 1'b0;
+  void'(tb_check(
+      32'(mem_agent.mem.read(
+          64'(a), 4
+      )) == d,
+      $sformatf(
+          "client 0 write %0d: memory %08h, written %08h", k, 32'(mem_agent.mem.read(64'(a), 4)), d)
+  ));
+endtask
+
 // Takes one R beat of client 0 (r_ready high until it comes), within max_wait cycles.
 task automatic cl0_r(output axi_mgr_r_t r, output bit ok, input int unsigned max_wait);
   int unsigned n = 0;
@@ -123,49 +173,10 @@ task automatic test_lsu_mgr();
   for (int k = 0; k < 6; k++) begin
     bit [31:0] a = 32'h8091_0000 + 32'(k * 64);
     bit [31:0] d = $urandom;
-    int unsigned n = 0;
-    @(negedge clk);
-    cl0_req.aw       = '0;
-    cl0_req.aw.id    = '{class_: IdClassCtrlUncached, index: 3'd0};
-    cl0_req.aw.addr  = 40'(a);
-    cl0_req.aw.size  = 3'd2;
-    cl0_req.aw.burst = BurstIncr;
-    cl0_req.aw.cache = 4'b0011;
-    cl0_req.aw_valid = 1'b1;
-    do @(posedge clk); while (client_rsp[0].aw_ready !== 1'b1);
-    @(negedge clk);
-    cl0_req.aw_valid = 1'b0;
+    cl0_aw(a);
     repeat (5) @(posedge clk);
-    @(negedge clk);
-    cl0_req.w       = '{data: {d, d}, strb: a[2] ? 8'hF0 : 8'h0F, last: 1'b1};
-    cl0_req.w_valid = 1'b1;
-    do @(posedge clk); while (client_rsp[0].w_ready !== 1'b1);
-    @(negedge clk);
-    cl0_req.w_valid = 1'b0;
-    cl0_req.b_ready = 1'b1;
-    while (client_rsp[0].b_valid !== 1'b1 && n < 200) begin
-      @(posedge clk);
-      n++;
-    end
-    void'(tb_check(
-        client_rsp[0].b_valid === 1'b1 && client_rsp[0].b.resp == RespOkay,
-        $sformatf(
-            "client 0 write %0d: no B OKAY", k)
-    ));
-    @(negedge clk);
-    cl0_req.b_ready = 1'b0;
-    void'(tb_check(
-        32'(mem_agent.mem.read(
-            64'(a), 4
-        )) == d,
-        $sformatf(
-            "client 0 write %0d: memory %08h, written %08h",
-            k,
-            32'(mem_agent.mem.read(
-                64'(a), 4
-            )),
-            d)
-    ));
+    cl0_w_word(a, d);
+    cl0_b_check(a, d, k, 200);
   end
   drain_and_compare();
 endtask

@@ -91,32 +91,8 @@ task automatic test_lsu_mgr_wgrant();
       if (w_done) cl0_req.w_valid = 1'b0;
     end
     cl0_req.aw_valid = 1'b0;
-    cl0_req.w_valid = 1'b0;
-    cl0_req.b_ready = 1'b1;
-    n = 0;
-    while (client_rsp[0].b_valid !== 1'b1 && n < 300) begin
-      @(posedge clk);
-      n++;
-    end
-    void'(tb_check(
-        client_rsp[0].b_valid === 1'b1 && client_rsp[0].b.resp == RespOkay,
-        $sformatf(
-            "client 0 write %0d: no B OKAY", k)
-    ));
-    @(negedge clk);
-    cl0_req.b_ready = 1'b0;
-    void'(tb_check(
-        32'(mem_agent.mem.read(
-            64'(a), 4
-        )) == d,
-        $sformatf(
-            "client 0 write %0d: memory %08h, written %08h",
-            k,
-            32'(mem_agent.mem.read(
-                64'(a), 4
-            )),
-            d)
-    ));
+    cl0_req.w_valid  = 1'b0;
+    cl0_b_check(a, d, k, 300);
   end
   idscp_dv_report::info("lsu_mgr_wgrant", $sformatf("%0d cycles probed", probes));
   drain_and_compare();

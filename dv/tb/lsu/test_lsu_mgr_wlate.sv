@@ -29,18 +29,7 @@ task automatic test_lsu_mgr_wlate();
   for (int k = 0; k < 3; k++) begin
     bit [31:0] a = 32'h8096_0000 + 32'(k * 64);
     bit [31:0] d = $urandom;
-    int unsigned n = 0;
-    @(negedge clk);
-    cl0_req.aw       = '0;
-    cl0_req.aw.id    = '{class_: IdClassCtrlUncached, index: 3'd0};
-    cl0_req.aw.addr  = 40'(a);
-    cl0_req.aw.size  = 3'd2;
-    cl0_req.aw.burst = BurstIncr;
-    cl0_req.aw.cache = 4'b0011;
-    cl0_req.aw_valid = 1'b1;
-    do @(posedge clk); while (client_rsp[0].aw_ready !== 1'b1);
-    @(negedge clk);
-    cl0_req.aw_valid = 1'b0;
+    cl0_aw(a);
     mw_cl2_b = 0;
     mw_count = 1'b1;
     repeat (400) @(posedge clk);
@@ -52,36 +41,8 @@ task automatic test_lsu_mgr_wlate();
             k,
             mw_cl2_b)
     ));
-    @(negedge clk);
-    cl0_req.w       = '{data: {d, d}, strb: a[2] ? 8'hF0 : 8'h0F, last: 1'b1};
-    cl0_req.w_valid = 1'b1;
-    do @(posedge clk); while (client_rsp[0].w_ready !== 1'b1);
-    @(negedge clk);
-    cl0_req.w_valid = 1'b0;
-    cl0_req.b_ready = 1'b1;
-    while (client_rsp[0].b_valid !== 1'b1 && n < 300) begin
-      @(posedge clk);
-      n++;
-    end
-    void'(tb_check(
-        client_rsp[0].b_valid === 1'b1 && client_rsp[0].b.resp == RespOkay,
-        $sformatf(
-            "client 0 write %0d: no B OKAY", k)
-    ));
-    @(negedge clk);
-    cl0_req.b_ready = 1'b0;
-    void'(tb_check(
-        32'(mem_agent.mem.read(
-            64'(a), 4
-        )) == d,
-        $sformatf(
-            "client 0 write %0d: memory %08h, written %08h",
-            k,
-            32'(mem_agent.mem.read(
-                64'(a), 4
-            )),
-            d)
-    ));
+    cl0_w_word(a, d);
+    cl0_b_check(a, d, k, 300);
   end
   drain_and_compare();
 endtask
