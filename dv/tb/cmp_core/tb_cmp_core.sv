@@ -239,6 +239,11 @@ module tb_cmp_core #(
     hi = mem.read(addr + 4, 4);
   endfunction
 
+  function automatic void mem_write_pair(logic [31:0] addr, logic [31:0] lo, logic [31:0] hi);
+    mem.write(addr, 4, lo);
+    mem.write(addr + 4, 4, hi);
+  endfunction
+
   function automatic bit axi_err_any(logic [31:0] addr, int unsigned n);
     return mem.is_axi_err(addr) || ((n == 8) && mem.is_axi_err(addr + 4));
   endfunction
@@ -257,8 +262,7 @@ module tb_cmp_core #(
   function automatic void mem_store(int unsigned h, logic [31:0] addr, int unsigned n,
                                     logic [31:0] data, logic [31:0] data_hi = '0);
     if (n == 8) begin
-      mem.write(addr, 4, data);
-      mem.write(addr + 4, 4, data_hi);
+      mem_write_pair(addr, data, data_hi);
       clear_resv(h, addr + 4);
     end else begin
       mem.write(addr, n, data);
@@ -277,6 +281,7 @@ module tb_cmp_core #(
       rsp.fault = 1'b1;
       return rsp;
     end
+    // The 32-bit register bus refuses an 8-byte access.
     if ((mem.region(req.addr) == RegionPeriph) && (n == 8)) begin
       rsp.fault = 1'b1;
       return rsp;
@@ -284,11 +289,6 @@ module tb_cmp_core #(
     if (mem.region(req.addr) == RegionPeriph) begin
       int unsigned idx;
       idx = 32'(req.addr[3:2]);
-      // The 32-bit register bus refuses an 8-byte access.
-      if (n == 8) begin
-        rsp.fault = 1'b1;
-        return rsp;
-      end
       if ((req.addr[31:4] == TbIrqReg[31:4]) && (idx < NumHarts) && (n == 4)) begin
         if (req.op == LsuStore) begin
           irq_pend_lines[idx] = req.wdata[3:0];
@@ -302,10 +302,8 @@ module tb_cmp_core #(
     // Device window: one AXI4 beat, 8 bytes for a register pair.
     if (req.op == LsuStore) begin
       if (axi_err_any(req.addr, n)) rsp.fault = 1'b1;
-      else if (n == 8) begin
-        mem.write(req.addr, 4, req.wdata);
-        mem.write(req.addr + 4, 4, req.wdata_hi);
-      end else mem.write(req.addr, n, req.wdata);
+      else if (n == 8) mem_write_pair(req.addr, req.wdata, req.wdata_hi);
+      else mem.write(req.addr, n, req.wdata);
     end else begin
       if (axi_err_any(req.addr, n)) rsp.fault = 1'b1;
       if (n == 8) begin
