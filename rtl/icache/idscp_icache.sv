@@ -205,6 +205,7 @@ module idscp_icache
         .TagW(TagW)
     ) u_way (
         .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
         .rd_req_i       (req_accept && c0_mem && !c0_cancel),
         .rd_set_i       (c0_set),
         .rd_word_i      (ic_req_i.addr[3+:WordSelW]),

@@ -7,9 +7,12 @@
 // rd_set_i/rd_word_i in cycle 1, with the parity checks (tag_perr_o, data_perr_o: the word's two
 // parity bits from the metadata) combinational on the RAM outputs. Writes: one metadata write
 // (a whole set word: tag, valid and the line's data parity) and one data write per cycle through
-// the RAMs' write ports; a read of the entry being written returns the old value. Contents are
-// not reset. meta_wr_flip_i inverts bits of the written {parity, valid, tag} (error injection;
-// data injection is applied by the caller to the data word and its parity bits).
+// the RAMs' write ports; a read of the entry being written returns the old value, a read in any
+// later cycle the new one. The metadata write is registered before the macro (address, data and
+// the half-row bit mask leave flops, since each mask bit drives a macro pin per row half), and a
+// read of the set held in that register takes the registered word instead of the RAM row.
+// Contents are not reset. meta_wr_flip_i inverts bits of the written {parity, valid, tag} (error
+// injection; data injection is applied by the caller to the data word and its parity bits).
 module idscp_icache_way
   import idscp_icache_pkg::*;
 #(
@@ -19,6 +22,7 @@ module idscp_icache_way
     parameter int unsigned IdxW = $clog2(Sets)
 ) (
     input  logic                             clk_i,
+    input  logic                             rst_ni,
     // Lookup read (cycle 0) and result (cycle 1)
     input  logic                             rd_req_i,
     input  logic [                 IdxW-1:0] rd_set_i,
@@ -63,13 +67,53 @@ module idscp_icache_way
   logic [DataParW-1:0] word_par;
   logic                rd_half_q;  // set bit 0 of the last read: half of the metadata row
   logic [WordSelW-1:0] rd_word_q;  // word of the last read: its data parity bits
+  logic                meta_wr_pend_q;  // metadata write registered, reaching the macro now
+  logic [    IdxW-1:0] meta_wr_set_q;
+  logic [   MetaW-1:0] meta_wr_word_q;
+  logic [ 2*MetaW-1:0] meta_wr_mask_q;
+  logic                rd_fwd_q;  // the last read was of the set of the registered write
+  logic [   MetaW-1:0] rd_fwd_word_q;
 
   assign tag_wr_word  = {^{meta_wr_valid_i, meta_wr_tag_i}, meta_wr_valid_i, meta_wr_tag_i} ^
                         meta_wr_flip_i;
   assign meta_wr_word = {meta_wr_dpar_i, tag_wr_word};
-  assign meta_wr_row = {meta_wr_word, meta_wr_word};
   assign meta_wr_mask = meta_wr_set_i[0] ? {{MetaW{1'b1}}, {MetaW{1'b0}}} :
                                            {{MetaW{1'b0}}, {MetaW{1'b1}}};
+
+  // Metadata write register: the write reaches the macro one cycle after meta_we_i.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_wr_pend_q <= 1'b0;
+    end else begin
+      meta_wr_pend_q <= meta_we_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (meta_we_i) begin
+      meta_wr_set_q  <= meta_wr_set_i;
+      meta_wr_word_q <= meta_wr_word;
+      meta_wr_mask_q <= meta_wr_mask;
+    end
+  end
+
+  assign meta_wr_row = {meta_wr_word_q, meta_wr_word_q};
+
+  // A read in the cycle in which the registered write reaches the macro would see the old row:
+  // it takes the registered word. The select and the word are held with the RAM output.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_fwd_q <= 1'b0;
+    end else if (rd_req_i) begin
+      rd_fwd_q <= meta_wr_pend_q && (meta_wr_set_q == rd_set_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_req_i && meta_wr_pend_q) begin
+      rd_fwd_word_q <= meta_wr_word_q;
+    end
+  end
 
   idscp_ram_2p_mask #(
       .Width(2 * MetaW),
@@ -79,10 +123,10 @@ module idscp_icache_way
       .rd_req_i (rd_req_i),
       .rd_addr_i(RowW'(rd_set_i >> 1)),
       .rd_data_o(meta_rd_row),
-      .wr_req_i (meta_we_i),
-      .wr_addr_i(RowW'(meta_wr_set_i >> 1)),
+      .wr_req_i (meta_wr_pend_q),
+      .wr_addr_i(RowW'(meta_wr_set_q >> 1)),
       .wr_data_i(meta_wr_row),
-      .wr_mask_i(meta_wr_mask)
+      .wr_mask_i(meta_wr_mask_q)
   );
 
   idscp_ram_2p #(
@@ -106,17 +150,19 @@ module idscp_icache_way
     end
   end
 
-  assign meta_rd_word   = rd_half_q ? meta_rd_row[MetaW+:MetaW] : meta_rd_row[MetaW-1:0];
-  assign tag_rd_word    = meta_rd_word[TagWordW-1:0];
-  assign line_par       = meta_rd_word[MetaW-1:TagWordW];
-  assign word_par       = line_par[rd_word_q*DataParW+:DataParW];
-  assign tag_o          = tag_rd_word[TagW-1:0];
-  assign tag_valid_o    = tag_rd_word[TagW];
-  assign tag_perr_o     = ^tag_rd_word;
+  assign meta_rd_word   = rd_fwd_q  ? rd_fwd_word_q :
+                          rd_half_q ? meta_rd_row[MetaW+:MetaW] : meta_rd_row[MetaW-1:0];
+  assign tag_rd_word = meta_rd_word[TagWordW-1:0];
+  assign line_par = meta_rd_word[MetaW-1:TagWordW];
+  assign word_par = line_par[rd_word_q*DataParW+:DataParW];
+  assign tag_o = tag_rd_word[TagW-1:0];
+  assign tag_valid_o = tag_rd_word[TagW];
+  assign tag_perr_o = ^tag_rd_word;
   assign data_perr_o[1] = word_par[1] ^ (^data_o[63:32]);
   assign data_perr_o[0] = word_par[0] ^ (^data_o[31:0]);
 
-  `IDSCP_ASSERT_KNOWN(MetaWeKnown, meta_we_i, clk_i, 1'b1)
-  `IDSCP_ASSERT_KNOWN(DataWeKnown, data_we_i, clk_i, 1'b1)
+  `IDSCP_ASSERT_KNOWN(MetaWeKnown, meta_we_i, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN_IF(MetaWrSetKnown, meta_wr_set_i, meta_we_i, clk_i, rst_ni)
+  `IDSCP_ASSERT_KNOWN(DataWeKnown, data_we_i, clk_i, rst_ni)
 
 endmodule
