@@ -148,6 +148,16 @@ Per way one metadata RAM (``idscp_ram_2p_mask``) and one data RAM (``idscp_ram_2
   63:32. The tag parity covers the valid bit, so an upset of an invalid entry is found as well.
   Two sets share a RAM row (``Sets / 2`` rows of ``2 (TagW + 10)`` bits): set bit 0 selects the
   half, and a write changes only its half through the RAM's bit mask.
+* Metadata write register: a metadata write (``meta_we``, its set and word) is registered in
+  the way and reaches the macro one cycle later, so the macro's address, data and bit-mask
+  pins are driven from flops. At the asap7 macros one half-row mask bit drives 28 mask pins of
+  about 5 fF each; from a gate deep in the write-port arbitration that net alone took 1.5 ns
+  in the whole-top synthesis of commit ``c1689c5`` (synthesis page). A lookup read issued in
+  the cycle in which the registered write reaches the macro would read the old row, so the
+  way compares the read's set with the registered write's set and, when they are equal,
+  returns the registered word instead of the RAM row (a flop selects it with the RAM output,
+  one 2:1 multiplexer on the tag path). Seen from the ports, a write is visible to every read
+  issued after the write's cycle, as before.
 * Data RAM: ``4 Sets`` words of 64 bits (set, word). Data parity is per 32 bits, kept in the
   metadata word.
 
