@@ -10,10 +10,6 @@ Known failing tests
 
 Each item is ``<testbench>/<config>/<test>``: reason.
 
-* ``cmp_core/server-main/cmp_mispred4``: the four harts' mispredicts overlap in 19 cycles of the
-  run against the test's required 20 (``MispredMinCycles``): with the front end's registered
-  fetch request and the pipeline's new issue rules the harts drift out of step sooner; the
-  stimulus, not the check, needs strengthening.
 * ``seu/bringup-min/top_seu_cmp_fetch_pc``: the sample's fixed upset (bit 3 of hart 0's fetch
   pc at cycle 60,000) makes the fetch pc disagree with the front end's request register chosen
   a cycle ahead, so the front end's ``ReqIsHartState`` assertion fires two cycles later and

@@ -327,14 +327,35 @@ page):
 ``cmp_mispred`` and ``cmp_mispred4`` (programs ``cmp_mispred``, ``cmp_mispred4``)
   ``cmp_mispred``: every hart takes about one data-dependent mispredict per iteration; at least
   20 cycles in which every running hart had an EX redirect within the last 8 cycles.
-  ``cmp_mispred4``: every hart waits in WFI with the software interrupt enabled in ``mie``
-  (``mstatus.MIE`` clear); once all sleep, the testbench raises ``msip`` of every running hart
-  in one cycle, so they wake together; then each takes one JALR mispredict per iteration in
-  step (the line runs without port stalls, cache misses after the first fetch of a line or
-  load-store replays, whose random delays would break the step); at least 20 cycles in which
-  every running hart had an EX redirect within the last ``NumHarts`` cycles (the flushes of
-  all harts overlap). The retirement comparison
-  shows that each flush removed only its own hart's instructions.
+  ``cmp_mispred4``: every hart runs its own code (hart *h*'s loop in its own 256-byte block,
+  with its own registers and increments, the same instruction sizes and offsets in the block
+  on every hart, so that the loops index the BTB as one shared loop would) in 16 rounds. A
+  round starts in step: the hart clears its ``msip`` line in the testbench register, waits
+  until ``mip.MSIP`` reads clear and waits in WFI with the software interrupt enabled in
+  ``mie`` (``mstatus.MIE`` clear); once every running hart sleeps, the testbench raises
+  ``msip`` of all of them in one cycle, so they leave the WFI together. Then each runs 6
+  iterations of a JALR whose target alternates between two blocks (the BTB, last target,
+  predicts it wrong every time): one mispredict per iteration and hart, in step until the
+  harts drift apart, and the next round aligns them again. The line runs without port stalls,
+  cache misses after the first fetch of a line or load-store replays, whose random delays
+  would break the step. Checks: one raise per round (the harts really slept and woke 16
+  times), at least 20 cycles in which every running hart had an EX redirect within the last
+  ``NumHarts`` cycles (the flushes of all harts overlap), each hart's sum of block counts
+  (16 x 6 / 2 runs of each block, worked out by hand) and the retirement comparison with the
+  model, which shows that each flush removed only its own hart's instructions. Measured at
+  the runner's seed (``python3 dv/run_tests.py --tb cmp_core --test mispred4``, 2026-12-19):
+  125 such cycles in server-main and 187 in bringup-min.
+
+  Planted bug, on a copy of the tree (not in the product), 2026-12-19: a mispredict kills the
+  RR and issue instructions of every hart (``idscp_cmp_pipeline``: ``issue_kill`` and
+  ``rr_kill`` became ``hart_bit(wb_flush_hart | hart_rst, ...) || (ex_flush_hart != '0)``).
+  With the RTL's assertions on (the runner's build), ``cmp_mispred4`` fails in bringup-min
+  with 928 retirement mismatches (the first in the start-up code: a hart's killed
+  instruction missing from its stream) and in server-main at the cycle watchdog (harts lost
+  their tohost stores and never ended). With the assertions off (``SYNTHESIS`` defined in the
+  copy's ``dv/tb/cmp_core/tb.f``) the same: 928 mismatches in bringup-min, the cycle watchdog
+  in server-main; ``cmp_mispred`` fails too (46,425 mismatches in bringup-min, the watchdog in
+  server-main). Each line passes on the product.
 ``cmp_divfair``, ``cmp_divkill``, ``cmp_divkill_stress`` (programs ``cmp_divfair``, ``cmp_divkill``)
   Divider fairness (:doc:`units/cmp_pipeline`, "Issue select"), checked on every claim of every
   compute test: a hart whose head was a division waiting for the divider when hart *c* claimed

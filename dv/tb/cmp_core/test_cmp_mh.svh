@@ -14,11 +14,12 @@
 //   cycles after the fall the hart must neither fetch nor retire, while the other harts
 //   retire; during the second pause the hart is also reset (rst_req for three cycles, its
 //   model reset), so it restarts the program from the boot pc when fetch_en rises again.
-// * cmp_mispred4 (program cmp_mispred4): once every running hart sleeps in WFI, msip of all
-//   of them rises in one cycle (test_mispred4), so they wake together; then each takes one
-//   JALR mispredict per loop iteration in step; the check counts the cycles in which every
-//   running hart had an execute-stage redirect within the last run_harts cycles (their
-//   flushes overlap) and requires at least MispredMinCycles of them;
+// * cmp_mispred4 (program cmp_mispred4, each hart its own code and registers): in each of
+//   Mispred4Rounds rounds, once every running hart sleeps in WFI, msip of all of them rises in
+//   one cycle (test_mispred4), so they wake together; then each takes one JALR mispredict per
+//   loop iteration in step; the check counts the cycles in which every running hart had an
+//   execute-stage redirect within the last run_harts cycles (their flushes overlap) and
+//   requires at least MispredMinCycles of them, and one raise per round;
 // * cmp_divfair, cmp_divkill (programs cmp_divfair, cmp_divkill): the divider fairness rule of
 //   the compute pipeline specification ("Issue select"), checked in every test: a hart whose
 //   head was a division waiting for the divider (the issue stage's div_want) when hart c
@@ -32,8 +33,11 @@
 localparam int unsigned MispredWindow = 8;
 localparam int unsigned MispredMinCycles = 20;
 localparam int unsigned DivKillMin = 1;
+// MP_ROUNDS of the program cmp_mispred4: one msip raise per round.
+localparam int unsigned Mispred4Rounds = 16;
 
 int unsigned mispred_tight_cycles;
+int unsigned mispred4_raises;
 // div_wait_since[y][c]: hart y has waited for the divider, without a break, since hart c's
 // last claim.
 bit div_wait_since[NumHarts][NumHarts];
@@ -99,19 +103,38 @@ task automatic test_irq_one();
   $display("tb_cmp_core: cycle %0d: msip of hart %0d raised", cycle, irq_one_target);
 endtask
 
+// Each round of the program: once every running hart sleeps in WFI, msip of all of them rises
+// in one cycle; the next round waits until every hart has left the WFI. A hart that has
+// reported (tohost, a failure included) no longer takes part, so that the others finish and
+// the failure is reported. Ends when the harts have reported.
 task automatic test_mispred4();
   bit all;
-  do begin
-    @(negedge clk);
-    all = 1'b1;
-    for (int h = 0; h < run_harts; h++) if (!hart_status[h].sleeping) all = 1'b0;
-  end while (!all);
-  repeat (5) @(negedge clk);
-  for (int h = 0; h < run_harts; h++) begin
-    irq_pend_lines[h] = 4'b0100;
-    irq_pend_delay[h] = 0;
+  bit any;
+  mispred4_raises = 0;
+  forever begin
+    do begin
+      @(negedge clk);
+      all = 1'b1;
+      for (int h = 0; h < run_harts; h++) begin
+        if (!hart_status[h].sleeping && !hart_done[h]) all = 1'b0;
+      end
+    end while (!all && !all_done);
+    if (all_done) break;
+    repeat (5) @(negedge clk);
+    for (int h = 0; h < run_harts; h++) begin
+      irq_pend_lines[h] = 4'b0100;
+      irq_pend_delay[h] = 0;
+    end
+    mispred4_raises++;
+    if (ic_log) $display("tb_cmp_core: cycle %0d: msip of every running hart raised", cycle);
+    do begin
+      @(negedge clk);
+      any = 1'b0;
+      for (int h = 0; h < run_harts; h++) begin
+        if (hart_status[h].sleeping && !hart_done[h]) any = 1'b1;
+      end
+    end while (any && !all_done);
   end
-  $display("tb_cmp_core: cycle %0d: msip of every running hart raised", cycle);
 endtask
 
 task automatic test_fetch_toggle();
@@ -206,6 +229,10 @@ endfunction
 function automatic string mh_verdict(string test_kind);
   if (mh_error != "") return mh_error;
   if (test_kind == "cmp_mispred4") begin
+    if (mispred4_raises != Mispred4Rounds) begin
+      return $sformatf("%0d msip raises, expected one per round (%0d)", mispred4_raises,
+                       Mispred4Rounds);
+    end
     if (mispred_tight_cycles < MispredMinCycles) begin
       return $sformatf(
           "only %0d cycles with a mispredict of every running hart within %0d cycles (min %0d)",
