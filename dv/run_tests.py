@@ -5,10 +5,13 @@ Finds dv/tb/*/tests.list (and tests_<area>.list beside it), builds each testbenc
 (Verilator --binary into build/test/<tb>-<config>/), runs every line with a fixed seed from
 random initial state, and prints one line per test and a closing line "N passed, N failed".
 
-tests.list line: <config> <test-name> [+plusarg ...] [prog=<name>] [qemu]
+tests.list line: <config> <test-name> [+plusarg ...] [prog=<name>] [qemu] [cmp_upset]
 A test passes on exit code 0 with "TEST PASSED" in its log and no "ASSERT FAILED" or "%Error";
-a qemu line must also pass dv/scripts/qemu_compare.py. A failing test whose name is listed in
-the table of doc/known-issues.rst is reported as a known failure and does not fail the run.
+a qemu line must also pass dv/scripts/qemu_compare.py. A cmp_upset line (an upset of a compute-
+core flop in the SEU sample) runs past design assertion messages and is judged by its checks,
+as the SEU campaign judges compute-core runs: the "[ASSERT FAILED]" messages are counted, not
+failed; the testbench refuses the mark for any other upset. A failing test whose name is listed
+in the table of doc/known-issues.rst is reported as a known failure and does not fail the run.
 """
 
 import argparse
@@ -26,14 +29,21 @@ RUN_TIMEOUT_S = 900
 BUILD_TIMEOUT_S = 1800
 
 
+# A cmp_upset line runs past design assertion messages (the SEU campaign's error limit) and
+# tells the testbench so (+seu_cmp_upset), which fails unless the upset is a compute-core one.
+CMP_UPSET_ARGS = ["+verilator+error+limit+100000", "+seu_cmp_upset"]
+ASSERT_MSG = "[ASSERT FAILED]"
+
+
 class Test:
-    def __init__(self, tb, config, name, plusargs, prog, qemu):
+    def __init__(self, tb, config, name, plusargs, prog, qemu, cmp_upset=False):
         self.tb = tb
         self.config = config
         self.name = name
-        self.plusargs = plusargs
+        self.plusargs = plusargs + (CMP_UPSET_ARGS if cmp_upset else [])
         self.prog = prog
         self.qemu = qemu
+        self.cmp_upset = cmp_upset
         self.full_name = f"{tb}/{name}"
         self.run_dir = os.path.join(ROOT, "build", "test", f"{tb}-{config}", name)
         # Fixed seed per test, the same on every run.
@@ -60,7 +70,8 @@ def parse_lists(tb_filter):
                     plusargs = [w for w in words[2:] if w.startswith("+")]
                     progs = [w[5:] for w in words[2:] if w.startswith("prog=")]
                     tests.append(Test(tb, words[0], words[1], plusargs,
-                                      progs[0] if progs else None, "qemu" in words[2:]))
+                                      progs[0] if progs else None, "qemu" in words[2:],
+                                      "cmp_upset" in words[2:]))
     return tests
 
 
@@ -131,9 +142,12 @@ def run_test(test, sim):
     if rc == -1:
         return False, f"timed out after {RUN_TIMEOUT_S} s", elapsed
     verdict = re.search(r"^TEST (PASSED|FAILED.*)$", text, re.M)
-    if "ASSERT FAILED" in text or "%Error" in text:
-        first = next(l for l in text.splitlines() if "ASSERT FAILED" in l or "%Error" in l)
-        return False, first.strip()[:160], elapsed
+    lines = text.splitlines()
+    asserts = sum(1 for l in lines if ASSERT_MSG in l) if test.cmp_upset else 0
+    bad = [l for l in lines if ("ASSERT FAILED" in l or "%Error" in l) and
+           not (test.cmp_upset and ASSERT_MSG in l)]
+    if bad:
+        return False, bad[0].strip()[:160], elapsed
     if verdict is None or verdict.group(1) != "PASSED" or rc != 0:
         reason = verdict.group(0) if verdict else f"no verdict line (exit code {rc})"
         return False, reason[:160], elapsed
@@ -146,6 +160,8 @@ def run_test(test, sim):
             qrc = subprocess.run(qcmd, stdout=f, stderr=subprocess.STDOUT, cwd=ROOT).returncode
         if qrc != 0:
             return False, f"qemu_compare.py failed (see {os.path.relpath(qlog, ROOT)})", elapsed
+    if asserts:
+        return True, f"{asserts} design assertion messages after the compute-core upset", elapsed
     return True, "", elapsed
 
 
@@ -234,7 +250,8 @@ def main():
                 label = f"{test.full_name} [{test.config}]"
                 if ok:
                     passed += 1
-                    print(f"PASS  {label} ({elapsed:.1f} s)", flush=True)
+                    note = f"; {reason}" if reason else ""
+                    print(f"PASS  {label} ({elapsed:.1f} s{note})", flush=True)
                 elif (test.full_name in known or
                       f"{test.tb}/{test.config}/{test.name}" in known):
                     known_failed += 1
