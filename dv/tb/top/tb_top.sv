@@ -373,9 +373,16 @@ module tb_top #(
         hart_reported[h] = 1'b1;
       end
       if (r.mem_addr == TohostCmp && r.mem_wdata[0] && !ended) begin
-        idscp_dv_report::error(
-            "top", $sformatf(
-            "compute hart %0d ended with code 0x%0h at pc %08h", h, r.mem_wdata >> 1, r.pc));
+        // After an SEU whose outcome is classified, a compute trap is one outcome (failed).
+        if (seu_outcome_only) begin
+          idscp_dv_report::info(
+              "top", $sformatf(
+              "compute hart %0d ended with code 0x%0h at pc %08h", h, r.mem_wdata >> 1, r.pc));
+        end else begin
+          idscp_dv_report::error(
+              "top", $sformatf(
+              "compute hart %0d ended with code 0x%0h at pc %08h", h, r.mem_wdata >> 1, r.pc));
+        end
         ended     = 1'b1;
         exit_word = 32'hFFFF_FFFF;
         end_cycle = cycle;
