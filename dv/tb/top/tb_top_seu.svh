@@ -17,7 +17,12 @@
 // holding the control core's last retired instruction is inverted, which the control core's
 // next fetch of that word reads; a new error record must follow.
 // +seu_outcome_only: a control-core exit code other than 0 does not fail the test; the
-// outcome of the upset is printed instead (a hang still fails through the watchdog).
+// outcome of the upset is printed instead (a hang still fails through the watchdog). For a
+// compute-core upset the run is classified as the campaign classifies it ("SEU class" line):
+// masked (results right, no hart restart), recovered (results right after a watchdog
+// restart) or failed (a wrong result or a trap the compute image reported).
+// +seu_cmp_upset: set by the test runner for a sample line that runs past design assertion
+// messages, as the campaign's compute-core runs do; any other upset with it fails the test.
 // Campaign: +seu_plan=<file> +seu_out=<folder> +seu_jobs=<n> +seu_run_timeout=<s>: the
 // process runs the golden program and, at the cycle of each plan line "<run> flop <target>
 // <bit> <cycle>" or "<run> array <array> <bit> <cycle>" (sorted by cycle), copies itself
@@ -60,6 +65,7 @@ int unsigned        seu_array_bit = 0;
 longint             seu_array_cycle = -1;
 longint             seu_tcm_cycle = -1;
 bit                 seu_outcome_only = 1'b0;
+bit                 seu_cmp_upset = 1'b0;
 bit                 seu_done = 1'b0;
 bit                 seu_held = 1'b0;
 bit                 seu_tcm_done = 1'b0;
@@ -103,6 +109,7 @@ initial begin
   void'($value$plusargs("seu_jobs=%d", seu_jobs));
   void'($value$plusargs("seu_run_timeout=%d", seu_run_timeout));
   seu_outcome_only = $test$plusargs("seu_outcome_only") != 0;
+  seu_cmp_upset = $test$plusargs("seu_cmp_upset") != 0;
   if ($value$plusargs("seu_plan=%s", plan_file)) seu_read_plan(plan_file);
 end
 
@@ -504,6 +511,35 @@ end
 // End checks and the result line
 // ---------------------------------------------------------------------------------------------
 
+function automatic bit seu_is_cmp_target();
+  return seu_target >= int'(SeuCtrlEnd) && seu_target < int'(SeuCmpEnd);
+endfunction
+
+// The class of a compute-core upset, as the campaign counts it: failed (a wrong result: the
+// control core's exit code, or the compute image's tohost after a trap), recovered (right
+// results after at least one hart restart by the firmware) or masked (right results, no
+// restart). A right result needs the firmware's restart count to be classified.
+function automatic void seu_cmp_classify();
+  string cls;
+  checks++;
+  if (exit_word != 32'h1) begin
+    cls = "failed";
+  end else if (seu_restarts < 0) begin
+    idscp_dv_report::error("top", "SEU: no restart count reported: the run cannot be classified");
+    return;
+  end else if (seu_restarts > 0) begin
+    cls = "recovered";
+  end else begin
+    cls = "masked";
+  end
+  idscp_dv_report::info("top", $sformatf(
+                        "SEU class: %s (control core exit code %0d, %0d hart restarts)",
+                        cls,
+                        (exit_word == 32'hFFFF_FFFF) ? -1 : int'(exit_word >> 1),
+                        seu_restarts
+                        ));
+endfunction
+
 function automatic void seu_end_checks();
   logic  [31:0] banks;
   string        core;
@@ -566,6 +602,16 @@ function automatic void seu_end_checks();
         seu_masked, $sformatf("seconds=%0.1f cycles=%0d", seu_run_seconds(),
                               (seu_flip_cycle >= 0) ? end_cycle - seu_flip_cycle : 0));
   end
+  if (seu_cmp_upset) begin
+    checks++;
+    if (!seu_is_cmp_target()) begin
+      idscp_dv_report::error("top", {
+                             "SEU: +seu_cmp_upset (a run past design assertion ",
+                             "messages) is allowed for compute-core upsets only"
+                             });
+    end
+  end
+  if (seu_outcome_only && seu_is_cmp_target()) seu_cmp_classify();
   if (seu_tcm_cycle >= 0) begin
     checks++;
     banks = 32'(u_dut.u_emu.u_alloc.bank_valid_q);
