@@ -34,10 +34,16 @@ Features not yet built
   abstract writes of CSRs past mtval (register 41), and of dcsr, are not
   applied to the model; the context queue's shadow does not model a ``CONFIG`` write ignored
   while ``BUSY``; the SEU testbench does not compare retirements.
-* QEMU comparison at the top level: only the compute harts' CRC32 work of ``top_demo`` and
-  ``top_crc4`` (one QEMU run per hart); the control core's streams and the other top-level
-  programs (restart, interrupt, debug, error and multi-hart directed tests, whose harts depend
-  on the control core's registers and timing) are compared with the reference model only.
+* QEMU comparison at the top level (test plan, "QEMU comparison of the top-level programs"):
+  kernel windows of the compute harts of ``top_demo``, ``top_crc4``, ``top_bench_ipc1``,
+  ``top_bench_ipc4``, ``top_dbg`` (harts 1 and up), ``top_err_poison`` and ``top_err_cache``
+  (hart 0), one QEMU run per hart. Not compared, with the reference model only: the control
+  core's streams at the top level (device and register accesses from the first lines of every
+  program), the streaming tests (the memory agent's pattern, Zilsd), the interrupt tests, the
+  multi-hart directed tests (progress stores into the DTCM inside the kernel loop, which
+  QEMU's spike machine has no memory for), the restart tests and the error tests whose harts
+  meet the injected error or read device registers; outside the windows, the start-up code
+  and the reports of every compared hart.
 * Predictor arrays: no parity, so ``ErrSrcBtb`` is never raised and the predictor's injection
   register (``INJ_CTRL`` index 13) completes with no effect (a corrupted entry only costs a
   mispredict).

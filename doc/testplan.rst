@@ -771,6 +771,74 @@ Tests
   without back-pressure, with the benchmark lines below. A wrong result fails these tests; a
   missed target does not (it is reported in the log).
 
+QEMU comparison of the top-level programs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A compute hart's work is compared with QEMU where it stays within QEMU's model: RV32IMAC, no
+Zilsd, no interrupt, no poison or injected error that reaches the hart, no read of a device,
+register or word that another agent writes, and no access to the DTCM, the peripheral region
+or the device window (QEMU's spike machine has memory in the memory window only). The
+comparison covers a kernel window of each hart (``dv/scripts/qemu_compare.py``, the lines
+marked ``qemu`` in the top-level lists): from the hart's first record at the window's first
+symbol to its first record at the second, against QEMU's run of the variant
+``top_<name>_q<k>_cmp``, which runs hart *k*'s kernel alone at the same addresses and must pass
+in QEMU with the result that ``top_expected.py`` computes. The variants of ``top_dbg``,
+``top_err_poison`` and ``top_err_cache`` are the same image as the DUT's, code and data at the
+same addresses, except the initial value of one word (``qemu_hart``) that main reads at run
+time; each kernel runs on a stack place fixed per hart, so that its stack accesses have the
+same addresses in both runs. A hart named in the image's ``qemu_skip_mask`` (its work is not
+the kernel) is left out; every other hart with records must have a complete window.
+
+==========================  ============================================================
+test (configurations)       QEMU comparison
+==========================  ============================================================
+``top_demo``, ``top_crc4``  every hart's CRC32 (``crc_run`` to ``crc_done``)
+(both), ``top_bench_ipc1``,
+``top_bench_ipc4``
+``top_dbg`` (both)          harts 1 and up: their kernels (``kernel_main`` to
+                            ``kernel_done``), halted, stepped and resumed at random by
+                            the debugger; hart 0 runs the debugger's directed sequence
+                            (abstract writes of registers and the pc, triggers): not
+                            compared
+``top_err_poison`` (both)   every hart's CRC32 (``err_crc_main`` to ``err_crc_done``),
+                            after hart 0's poisoned load, which is not compared
+``top_err_cache`` (both)    hart 0's CRC32, fetched through the instruction cache whose
+                            lines the injections invalidate (corrected without a trap);
+                            its first loads read words the control core wrote: not
+                            compared
+``top_boot``,               no compute image
+``top_err_tcm``,
+``top_err_ue6_bench``,
+``top_err_voter``,
+``top_err_scrub``,
+``top_err_lock``
+``top_stream``,             not compared: the harts load the memory agent's background
+``top_stream_bench``        pattern, which no image holds, and report to the DTCM
+``top_stream_ld``,          not compared: Zilsd (QEMU here has none)
+``top_stream_ld_bench``
+``top_one_irq``             not compared: an interrupt on the last hart, and every hart's
+                            kernel loop stores its progress into its DTCM log each unit
+``top_hart_ctl``            not compared: the same DTCM progress stores in the loop; the
+                            control core resets and pauses harts during the run
+``top_irq``,                not compared: interrupts taken inside every hart's kernel
+``top_irq_bench``
+``top_err_rf``              not compared: every hart is stopped by a register parity error
+``top_err_badreg``          not compared: hart 0's accesses to the error management unit
+                            (access faults); the other harts only report
+``top_err_ctq``             not compared: hart 0 reads the context transfer queue
+``top_err_wrongpath``       not compared: poison on hart 0's loads
+``top_rst_*`` (all eight)   not compared: restarts and hand-overs by the control core,
+                            contexts loaded into the registers, watchdog heartbeats
+                            (stores to the watchdog) inside the CRC32 passes, queue reads
+==========================  ============================================================
+
+The control core's programs are not compared with QEMU at the top level: every one of them
+probes the identification and configuration registers, sets the AXI4 windows and prints
+through the console in the device window from its first lines, and branches on what it reads,
+which QEMU's ``none`` machine (2 MB of RAM from address 0) has no model of; the control core's
+own CRC32 and the core's instruction set are compared with QEMU in the control-core
+testbench (``ctrl_crc32`` and the programs marked ``Q`` above).
+
 Restart, hand-over and watchdog tests (``tests_restart.list``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1091,10 +1159,23 @@ the number of restarts goes to a testbench report word and the run ends through 
   control-core upsets (the fetch PC, a general-purpose register, an execute-stage operand, a
   memory-stage instruction register and, in server-main, the fetch address), each of which must
   pass with unchanged results and a voter event, two ITCM upsets that must be logged, one
-  compute-core upset (hart 0's fetch PC, ``+seu_outcome_only``) whose outcome is printed as an
-  "SEU outcome" line, and one upset each of a queue copy, a DTCM bank, the instruction-cache
-  data, the data-cache tag and hart 1's register file, each of which must be logged, with right
-  final results.
+  compute-core upset (hart 0's fetch PC, ``+seu_outcome_only``) whose outcome is classified as
+  the campaign classifies it and printed as an "SEU class" line, and one upset each of a queue
+  copy, a DTCM bank, the instruction-cache data, the data-cache tag and hart 1's register file,
+  each of which must be logged, with right final results. The compute-core line carries the
+  runner's ``cmp_upset`` mark, the campaign's rule for compute-core runs: the runner adds
+  ``+verilator+error+limit+100000`` and ``+seu_cmp_upset``, so the run continues past design
+  assertion messages (an assertion firing after an upset of an unprotected compute flop is an
+  outcome, not a testbench failure), and counts the ``[ASSERT FAILED]`` messages in its PASS
+  line instead of failing on them; every other ``%Error`` still fails the line, and the
+  testbench fails a run with ``+seu_cmp_upset`` whose upset is not a compute-core flop, so the
+  mark cannot hide an assertion after a control-core or queue upset. The class: *masked*
+  (right results, no hart restart), *recovered* (right results after a watchdog restart by the
+  firmware) or *failed* (a control-core exit code other than 0, or a trap the compute image
+  reported through its tohost, which then is an outcome, not a testbench error); the
+  classification checks are the upset held for one cycle, an end through a tohost (a hang
+  still fails at the cycle watchdog) and, for right results, the firmware's restart count
+  reported.
 
 The full campaign (``make seu JOBS=7``, the defaults: 2,000 runs, m = 10 frames, seed 1,
 bringup-min) ran on 2026-12-19 at commit ``add64fb``, sharing the 8-core machine with one
@@ -1316,7 +1397,9 @@ waivers, each with its reason, are in its ``tb.f``), runs each line in its own f
 ``build/test/<tb>-<config>/<test>/`` with a seed fixed per test name and
 ``+verilator+rand+reset+2``, builds the programs first (``make -C sw progs``) when a line has
 ``prog=``, and runs ``dv/scripts/qemu_compare.py`` after a passing ``qemu`` line. A test passes on
-exit code 0 with ``TEST PASSED`` and no ``ASSERT FAILED`` or ``%Error`` in its log. A failing test
+exit code 0 with ``TEST PASSED`` and no ``ASSERT FAILED`` or ``%Error`` in its log; a
+``cmp_upset`` line (an upset of a compute-core flop in the SEU sample, see `SEU campaign`_) runs
+with the campaign's error limit and counts its ``[ASSERT FAILED]`` messages instead. A failing test
 named in the "Known failing tests" section of :doc:`known-issues` is reported as a known failure and
 does not fail the run; a testbench that does not build fails all its tests. The last line is
 ``N passed, N failed``. Options: ``--tb <name>`` (repeatable), ``--test <text>``, ``--jobs N``

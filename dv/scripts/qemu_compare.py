@@ -29,11 +29,15 @@ the test; every hart of the trace must have such a record.
 
 Whole-complex programs (top_<name>, recognised by the control image top_<name>_ctrl.elf): the
 control core's stream is not compared (it polls mailboxes and registers whose timing QEMU does
-not have). Every compute hart k with records in the trace is compared with QEMU's run of
-top_<name>_q<k>_cmp.elf, the compute image with the hart fixed to k (dv/tests/cases/
-top_cmp_crc.h), over the kernel: from the hart's first record at crc_run to its first record
-at crc_done, which must be at the same addresses in the compute image top_<name>_cmp.elf and
-in the variant; both windows must have the same length, and the variant must pass in QEMU.
+not have). Every compute hart k with records in the trace, except the harts of the absolute
+symbol qemu_skip_mask when the compute image defines it (bit k: hart k runs other work), is
+compared with QEMU's run of top_<name>_q<k>_cmp.elf, the compute image with the hart fixed to
+k, over the kernel window: from the hart's first record at the window's first symbol to its
+first record at the second, crc_run to crc_done (dv/tests/cases/top_cmp_crc.h),
+kernel_main to kernel_done (top_dbg_cmp.c) or err_crc_main to err_crc_done (top_err_cmp.h),
+which must be at the same addresses in the compute
+image top_<name>_cmp.elf and in the variant; both windows must have the same length, and the
+variant must pass in QEMU.
 
 Exit code 0 when the streams agree and the program passed (tohost = 1).
 """
@@ -202,7 +206,20 @@ def compare_multi(args):
     return 0
 
 
-TOP_WINDOW = ("crc_run", "crc_done")
+# Kernel windows of the whole-complex compute images, the first pair the image defines.
+TOP_WINDOWS = (("crc_run", "crc_done"), ("kernel_main", "kernel_done"),
+               ("err_crc_main", "err_crc_done"))
+
+
+def symbols(elf):
+    out = qemu_trace.subprocess.run(["riscv64-unknown-elf-nm", elf], capture_output=True,
+                                    text=True, check=True).stdout
+    syms = {}
+    for line in out.splitlines():
+        parts = line.split()
+        if len(parts) == 3:
+            syms[parts[2]] = int(parts[0], 16)
+    return syms
 
 
 def window(recs, begin, end):
@@ -224,8 +241,24 @@ def compare_top(args, name):
     if not harts:
         print("qemu_compare: FAILED: no compute-hart records in the trace")
         return 1
-    begin, end = (qemu_trace.symbol(dut_elf, s) for s in TOP_WINDOW)
+    syms = symbols(dut_elf)
+    win = next((w for w in TOP_WINDOWS if w[0] in syms and w[1] in syms), None)
+    if win is None:
+        print(f"qemu_compare: FAILED: {dut_elf} defines no kernel window {TOP_WINDOWS}")
+        return 1
+    begin, end = syms[win[0]], syms[win[1]]
     failed = False
+    # Harts whose work is not the kernel (the image names them in qemu_skip_mask, bit k for
+    # compute hart k) are left out; every other hart with records is compared.
+    skip = syms.get("qemu_skip_mask", 0)
+    skipped = [h for h in harts if (skip >> (h - qemu_trace.HARTID["cmp"])) & 1]
+    harts = [h for h in harts if h not in skipped]
+    if skipped:
+        print(f"qemu_compare: hart {', '.join(str(h) for h in skipped)}: in qemu_skip_mask "
+              f"{skip:#x}, not compared")
+    if not harts:
+        print("qemu_compare: FAILED: no compute hart to compare")
+        return 1
     for hartid in harts:
         k = hartid - qemu_trace.HARTID["cmp"]
         elf = f"{base}_q{k}_cmp.elf"
@@ -233,8 +266,8 @@ def compare_top(args, name):
             print(f"qemu_compare: FAILED: hart {hartid}: no QEMU program {elf}")
             failed = True
             continue
-        if (qemu_trace.symbol(elf, TOP_WINDOW[0]), qemu_trace.symbol(elf, TOP_WINDOW[1])) != \
-                (begin, end):
+        vsyms = symbols(elf)
+        if (vsyms.get(win[0]), vsyms.get(win[1])) != (begin, end):
             print(f"qemu_compare: FAILED: hart {hartid}: {elf} places the kernel elsewhere")
             failed = True
             continue
@@ -279,7 +312,8 @@ def main():
     ap.add_argument("--core", choices=["ctrl", "cmp"])
     ap.add_argument("--hartid", type=int)
     ap.add_argument("--machine", choices=["none", "spike"])
-    ap.add_argument("--timeout", type=float, default=20.0)
+    ap.add_argument("--timeout", type=float, default=300.0,
+                    help="wall-clock limit of one QEMU run, s (a run cut short fails)")
     ap.add_argument("--verbose", action="store_true")
     args = ap.parse_args()
     top = re.match(r"^(top_.+)_ctrl\.elf$", os.path.basename(args.elf))

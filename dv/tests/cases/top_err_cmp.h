@@ -2,6 +2,15 @@
  * that keeps each hart's trap count, last mcause and mtval and resumes after the faulting
  * instruction; the hart's result block in the DTCM (struct err_res, beside the mailboxes,
  * read by the control core); the CRC32 of the hart's buffer as in top_cmp_crc.h.
+ *
+ * QEMU comparison of the CRC32 (top_err_cache, top_err_poison): err_crc_start runs err_crc on
+ * a stack place fixed per hart (__stack_top - 4 KB * hart - ERR_CRC_SP_OFF) between
+ * err_crc_main and err_crc_done, and then reports. A variant top_<name>_q<k>_cmp.c defines
+ * TOP_QEMU_HART k before including the program: the image is the same, code and data at the
+ * same addresses, except the initial value of qemu_hart, which main reads at run time to run
+ * hart k's CRC32 alone; err_crc_done then ends the program through tohost (0 when the result
+ * is TOP_CRC_EXPECTED_<k>). dv/scripts/qemu_compare.py compares each hart's records from
+ * err_crc_main to err_crc_done with QEMU's.
  */
 #ifndef TOP_ERR_CMP_H
 #define TOP_ERR_CMP_H
@@ -54,6 +63,18 @@ static void __attribute__((noreturn)) park(void) {
   for (;;) __asm__ volatile("wfi");
 }
 
+#define ERR_CRC_SP_OFF 256u
+#define TOP_QEMU_NONE  0xFFFFFFFFu
+#ifndef TOP_QEMU_HART
+#define TOP_QEMU_HART TOP_QEMU_NONE
+#endif
+
+extern char __stack_top[];
+extern void test_exit(uint32_t code) __attribute__((noreturn));
+
+/* Read at run time, so that the DUT image and its QEMU variants differ in this word only. */
+static volatile const uint32_t qemu_hart = TOP_QEMU_HART;
+
 static void err_cmp_trap_install(void) {
   extern char err_cmp_trap_entry[];
   uint32_t h = hart_index();
@@ -82,7 +103,39 @@ static uint32_t __attribute__((noinline, noipa)) err_crc(uint32_t h, uint32_t le
 
 /* Copies the trap record into the result block, then reports result and done. */
 static void __attribute__((noreturn)) err_report(const volatile struct top_args *a, uint32_t h,
-                                                 uint32_t result, uint32_t value) {
+                                                 uint32_t result, uint32_t value);
+
+static void __attribute__((noinline, noipa, noreturn, used)) err_crc_done(uint32_t h,
+                                                                          uint32_t crc,
+                                                                          uint32_t value) {
+  static const uint32_t expected[4] = {
+    TOP_CRC_EXPECTED_0, TOP_CRC_EXPECTED_1, TOP_CRC_EXPECTED_2, TOP_CRC_EXPECTED_3
+  };
+  if (qemu_hart != TOP_QEMU_NONE) test_exit(crc == expected[h & 3u] ? 0u : 1u);
+  err_report((const volatile struct top_args *)TOP_ARGS, h, crc, value);
+}
+
+static void __attribute__((noinline, noipa, noreturn, used)) err_crc_main(uint32_t h,
+                                                                          uint32_t len,
+                                                                          uint32_t value) {
+  err_crc_done(h, err_crc(h, len), value);
+}
+
+/* Runs err_crc(h, len) on the hart's fixed stack place and reports the result with value
+ * (err_report); does not return. */
+static inline void __attribute__((noreturn)) err_crc_start(uint32_t h, uint32_t len,
+                                                           uint32_t value) {
+  register uint32_t a0 __asm__("a0") = h;
+  register uint32_t a1 __asm__("a1") = len;
+  register uint32_t a2 __asm__("a2") = value;
+  uint32_t          sp = (uint32_t)(uintptr_t)__stack_top - (h << 12) - ERR_CRC_SP_OFF;
+  __asm__ volatile("mv sp, %3\n\tj err_crc_main" : : "r"(a0), "r"(a1), "r"(a2), "r"(sp)
+                   : "memory");
+  __builtin_unreachable();
+}
+
+static void err_report(const volatile struct top_args *a, uint32_t h, uint32_t result,
+                       uint32_t value) {
   struct top_mbox *mb = (struct top_mbox *)a->mbox + h;
   volatile struct err_res *r = (volatile struct err_res *)(a->mbox + ERR_RES_OFF) + h;
   r->traps  = err_cmp_trap[h][0];
