@@ -11,13 +11,12 @@ Known failing tests
 Each item is ``<testbench>/<config>/<test>``: reason.
 
 * ``seu/bringup-min/top_seu_cmp_fetch_pc``: the sample's fixed upset (bit 3 of hart 0's fetch
-  pc at cycle 60,000) makes the fetch pc disagree with the front end's request register chosen
-  a cycle ahead, so the front end's ``ReqIsHartState`` assertion fires two cycles later and
-  stops the run before an outcome is classified (the campaign runs compute-core upsets past
-  assertion messages; this sample does not). Seen in the run of 2026-12-19 after the
-  banked register file and the new cache RAMs; earlier runs of the same line ended at the
-  testbench watchdog (the hart in a WFI it never left) or, before that, with a wrong CRC at
-  cycle 126,045.
+  pc at cycle 60,000) makes the front end's ``ReqIsHartState`` assertion fire two cycles later.
+  The line now carries the runner's ``cmp_upset`` mark (it runs past design assertion messages,
+  as the campaign's compute-core runs do) and prints its class; with the campaign's error limit
+  it ran on 2026-12-19 to right results (class masked) on the testbench before the class line
+  was added, but the line as it stands has not run (its build did not finish on the shared
+  machine that day): listed until a run passes.
 * ``lsu/server-main/lsu_stream``: the load-store unit alone, four streams at 20-cycle AXI4
   latency, measures 3.964 refill bytes per cycle against the specified 4 (``make test``, at the
   runner's seed; ``.ci/run`` of 2026-12-19); the four streams are 32 KB apart and compete for
@@ -43,7 +42,11 @@ Features not yet built
   multi-hart directed tests (progress stores into the DTCM inside the kernel loop, which
   QEMU's spike machine has no memory for), the restart tests and the error tests whose harts
   meet the injected error or read device registers; outside the windows, the start-up code
-  and the reports of every compared hart.
+  and the reports of every compared hart. The ``qemu`` marks of ``top_dbg``,
+  ``top_err_poison``, ``top_err_cache`` and the two IPC benchmarks, and those three programs
+  with their kernels on a fixed stack place, have not run against the DUT yet (the top-level
+  testbench's build did not finish on the shared machine on 2026-12-19); the variants pass in
+  QEMU.
 * Predictor arrays: no parity, so ``ErrSrcBtb`` is never raised and the predictor's injection
   register (``INJ_CTRL`` index 13) completes with no effect (a corrupted entry only costs a
   mispredict).

@@ -789,9 +789,9 @@ time; each kernel runs on a stack place fixed per hart, so that its stack access
 same addresses in both runs. A hart named in the image's ``qemu_skip_mask`` (its work is not
 the kernel) is left out; every other hart with records must have a complete window.
 
-==========================  ============================================================
+==========================  ==================================================================
 test (configurations)       QEMU comparison
-==========================  ============================================================
+==========================  ==================================================================
 ``top_demo``, ``top_crc4``  every hart's CRC32 (``crc_run`` to ``crc_done``)
 (both), ``top_bench_ipc1``,
 ``top_bench_ipc4``
@@ -830,7 +830,18 @@ test (configurations)       QEMU comparison
 ``top_rst_*`` (all eight)   not compared: restarts and hand-overs by the control core,
                             contexts loaded into the registers, watchdog heartbeats
                             (stores to the watchdog) inside the CRC32 passes, queue reads
-==========================  ============================================================
+==========================  ==================================================================
+
+What ran (2026-12-19): every variant was built and run in QEMU and passed (``top_dbg_q2_cmp``
+68,282 retirements to its tohost, ``top_err_poison_q1_cmp`` 25,759, ``top_err_cache_q0_cmp``
+25,938; ``dv/scripts/qemu_trace.py --core cmp``); the disassembly of each DUT compute image and
+of its variants is identical. ``qemu_compare.py`` was checked on a synthetic trace (QEMU's own
+stream of ``top_err_cache_q0_cmp`` as compute hart 0, with 50 records of hart 1, which the
+image's ``qemu_skip_mask`` leaves out): passed with 24,612 window records, and failed on the
+same trace with one store value changed. Not run: the top-level lines marked ``qemu`` against
+the DUT, and the ``top_dbg``, ``top_err_poison`` and ``top_err_cache`` lines with the programs
+as they now are (the kernel on its fixed stack place): the top-level testbench's build did not
+finish on the shared machine that day.
 
 The control core's programs are not compared with QEMU at the top level: every one of them
 probes the identification and configuration registers, sets the AXI4 windows and prints
@@ -1260,6 +1271,16 @@ hart 0's register file twice rewritten before it was read (masked); ``dcache_dat
 line) logged, 2 and 83 cycles after the flip, codes 0 to 5 rewritten first;
 codes 0 to 7 at cycle 40,000, and codes 0, 3 and 7 at other bits or cycles, were all
 rewritten first.
+
+``top_seu_cmp_fetch_pc`` with the campaign's error limit (2026-12-19, bringup-min, the SEU
+testbench as it was before the "SEU class" line was added, the line's plusargs and
+``+verilator+error+limit+100000``): the front end's ``ReqIsHartState`` assertion fired once,
+two cycles after the upset, and the run went on to the end with every result right, no hart
+restart and the ITCM upset logged (the class masked); the runner's ``cmp_upset`` rule on the
+same binary passed the line with "1 design assertion messages after the compute-core upset".
+The line as it stands (the "SEU class" line and ``+seu_cmp_upset``) was verilated without
+error the same day, but its build did not finish on the shared machine before the end of the
+day, so it has not run: the class it prints is not recorded here.
 
 TMR test bug
 ~~~~~~~~~~~~

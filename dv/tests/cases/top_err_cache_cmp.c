@@ -16,8 +16,7 @@ int main(void) {
   uint32_t h = hart_index();
   uint32_t bad = 0;
   uint32_t v[8];
-  uint32_t q = qemu_hart;
-  if (q != TOP_QEMU_NONE) err_crc_start(q, TOP_CRC_LEN, 0);  /* QEMU variant: hart q alone */
+  uint32_t q;
   if (h != 0) park();
   err_cmp_trap_install();
   /* The first cached loads: a faulting load leaves its register unwritten, so a word that
@@ -27,6 +26,9 @@ int main(void) {
     if (v[i] != ERR_DC_WORD(i)) v[i] = err_lw(ERR_DC_LINE + 4u * i);
     if (v[i] != ERR_DC_WORD(i)) bad |= 1u << i;
   }
+  /* qemu_hart is read only now: its line may not be the first refill after the injection. */
+  q = qemu_hart;
+  if (q != TOP_QEMU_NONE) err_crc_start(q, TOP_CRC_LEN, 0);  /* QEMU variant: hart q alone */
   if (a->magic != TOP_ARGS_MAGIC || h >= a->nharts) park();
   err_crc_start(h, a->len, bad);
 }
