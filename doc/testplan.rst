@@ -327,14 +327,35 @@ page):
 ``cmp_mispred`` and ``cmp_mispred4`` (programs ``cmp_mispred``, ``cmp_mispred4``)
   ``cmp_mispred``: every hart takes about one data-dependent mispredict per iteration; at least
   20 cycles in which every running hart had an EX redirect within the last 8 cycles.
-  ``cmp_mispred4``: every hart waits in WFI with the software interrupt enabled in ``mie``
-  (``mstatus.MIE`` clear); once all sleep, the testbench raises ``msip`` of every running hart
-  in one cycle, so they wake together; then each takes one JALR mispredict per iteration in
-  step (the line runs without port stalls, cache misses after the first fetch of a line or
-  load-store replays, whose random delays would break the step); at least 20 cycles in which
-  every running hart had an EX redirect within the last ``NumHarts`` cycles (the flushes of
-  all harts overlap). The retirement comparison
-  shows that each flush removed only its own hart's instructions.
+  ``cmp_mispred4``: every hart runs its own code (hart *h*'s loop in its own 256-byte block,
+  with its own registers and increments, the same instruction sizes and offsets in the block
+  on every hart, so that the loops index the BTB as one shared loop would) in 16 rounds. A
+  round starts in step: the hart clears its ``msip`` line in the testbench register, waits
+  until ``mip.MSIP`` reads clear and waits in WFI with the software interrupt enabled in
+  ``mie`` (``mstatus.MIE`` clear); once every running hart sleeps, the testbench raises
+  ``msip`` of all of them in one cycle, so they leave the WFI together. Then each runs 6
+  iterations of a JALR whose target alternates between two blocks (the BTB, last target,
+  predicts it wrong every time): one mispredict per iteration and hart, in step until the
+  harts drift apart, and the next round aligns them again. The line runs without port stalls,
+  cache misses after the first fetch of a line or load-store replays, whose random delays
+  would break the step. Checks: one raise per round (the harts really slept and woke 16
+  times), at least 20 cycles in which every running hart had an EX redirect within the last
+  ``NumHarts`` cycles (the flushes of all harts overlap), each hart's sum of block counts
+  (16 x 6 / 2 runs of each block, worked out by hand) and the retirement comparison with the
+  model, which shows that each flush removed only its own hart's instructions. Measured at
+  the runner's seed (``python3 dv/run_tests.py --tb cmp_core --test mispred4``, 2026-12-19):
+  125 such cycles in server-main and 187 in bringup-min.
+
+  Planted bug, on a copy of the tree (not in the product), 2026-12-19: a mispredict kills the
+  RR and issue instructions of every hart (``idscp_cmp_pipeline``: ``issue_kill`` and
+  ``rr_kill`` became ``hart_bit(wb_flush_hart | hart_rst, ...) || (ex_flush_hart != '0)``).
+  With the RTL's assertions on (the runner's build), ``cmp_mispred4`` fails in bringup-min
+  with 928 retirement mismatches (the first in the start-up code: a hart's killed
+  instruction missing from its stream) and in server-main at the cycle watchdog (harts lost
+  their tohost stores and never ended). With the assertions off (``SYNTHESIS`` defined in the
+  copy's ``dv/tb/cmp_core/tb.f``) the same: 928 mismatches in bringup-min, the cycle watchdog
+  in server-main; ``cmp_mispred`` fails too (46,425 mismatches in bringup-min, the watchdog in
+  server-main). Each line passes on the product.
 ``cmp_divfair``, ``cmp_divkill``, ``cmp_divkill_stress`` (programs ``cmp_divfair``, ``cmp_divkill``)
   Divider fairness (:doc:`units/cmp_pipeline`, "Issue select"), checked on every claim of every
   compute test: a hart whose head was a division waiting for the divider when hart *c* claimed
@@ -750,6 +771,85 @@ Tests
   without back-pressure, with the benchmark lines below. A wrong result fails these tests; a
   missed target does not (it is reported in the log).
 
+QEMU comparison of the top-level programs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A compute hart's work is compared with QEMU where it stays within QEMU's model: RV32IMAC, no
+Zilsd, no interrupt, no poison or injected error that reaches the hart, no read of a device,
+register or word that another agent writes, and no access to the DTCM, the peripheral region
+or the device window (QEMU's spike machine has memory in the memory window only). The
+comparison covers a kernel window of each hart (``dv/scripts/qemu_compare.py``, the lines
+marked ``qemu`` in the top-level lists): from the hart's first record at the window's first
+symbol to its first record at the second, against QEMU's run of the variant
+``top_<name>_q<k>_cmp``, which runs hart *k*'s kernel alone at the same addresses and must pass
+in QEMU with the result that ``top_expected.py`` computes. The variants of ``top_dbg``,
+``top_err_poison`` and ``top_err_cache`` are the same image as the DUT's, code and data at the
+same addresses, except the initial value of one word (``qemu_hart``) that main reads at run
+time; each kernel runs on a stack place fixed per hart, so that its stack accesses have the
+same addresses in both runs. A hart named in the image's ``qemu_skip_mask`` (its work is not
+the kernel) is left out; every other hart with records must have a complete window.
+
+==========================  ==================================================================
+test (configurations)       QEMU comparison
+==========================  ==================================================================
+``top_demo``, ``top_crc4``  every hart's CRC32 (``crc_run`` to ``crc_done``)
+(both), ``top_bench_ipc1``,
+``top_bench_ipc4``
+``top_dbg`` (both)          harts 1 and up: their kernels (``kernel_main`` to
+                            ``kernel_done``), halted, stepped and resumed at random by
+                            the debugger; hart 0 runs the debugger's directed sequence
+                            (abstract writes of registers and the pc, triggers): not
+                            compared
+``top_err_poison`` (both)   every hart's CRC32 (``err_crc_main`` to ``err_crc_done``),
+                            after hart 0's poisoned load, which is not compared
+``top_err_cache`` (both)    hart 0's CRC32, fetched through the instruction cache whose
+                            lines the injections invalidate (corrected without a trap);
+                            its first loads read words the control core wrote: not
+                            compared
+``top_boot``,               no compute image
+``top_err_tcm``,
+``top_err_ue6_bench``,
+``top_err_voter``,
+``top_err_scrub``,
+``top_err_lock``
+``top_stream``,             not compared: the harts load the memory agent's background
+``top_stream_bench``        pattern, which no image holds, and report to the DTCM
+``top_stream_ld``,          not compared: Zilsd (QEMU here has none)
+``top_stream_ld_bench``
+``top_one_irq``             not compared: an interrupt on the last hart, and every hart's
+                            kernel loop stores its progress into its DTCM log each unit
+``top_hart_ctl``            not compared: the same DTCM progress stores in the loop; the
+                            control core resets and pauses harts during the run
+``top_irq``,                not compared: interrupts taken inside every hart's kernel
+``top_irq_bench``
+``top_err_rf``              not compared: every hart is stopped by a register parity error
+``top_err_badreg``          not compared: hart 0's accesses to the error management unit
+                            (access faults); the other harts only report
+``top_err_ctq``             not compared: hart 0 reads the context transfer queue
+``top_err_wrongpath``       not compared: poison on hart 0's loads
+``top_rst_*`` (all eight)   not compared: restarts and hand-overs by the control core,
+                            contexts loaded into the registers, watchdog heartbeats
+                            (stores to the watchdog) inside the CRC32 passes, queue reads
+==========================  ==================================================================
+
+What ran (2026-12-19): every variant was built and run in QEMU and passed (``top_dbg_q2_cmp``
+68,282 retirements to its tohost, ``top_err_poison_q1_cmp`` 25,759, ``top_err_cache_q0_cmp``
+25,938; ``dv/scripts/qemu_trace.py --core cmp``); the disassembly of each DUT compute image and
+of its variants is identical. ``qemu_compare.py`` was checked on a synthetic trace (QEMU's own
+stream of ``top_err_cache_q0_cmp`` as compute hart 0, with 50 records of hart 1, which the
+image's ``qemu_skip_mask`` leaves out): passed with 24,612 window records, and failed on the
+same trace with one store value changed. Not run: the top-level lines marked ``qemu`` against
+the DUT, and the ``top_dbg``, ``top_err_poison`` and ``top_err_cache`` lines with the programs
+as they now are (the kernel on its fixed stack place): the top-level testbench's build did not
+finish on the shared machine that day.
+
+The control core's programs are not compared with QEMU at the top level: every one of them
+probes the identification and configuration registers, sets the AXI4 windows and prints
+through the console in the device window from its first lines, and branches on what it reads,
+which QEMU's ``none`` machine (2 MB of RAM from address 0) has no model of; the control core's
+own CRC32 and the core's instruction set are compared with QEMU in the control-core
+testbench (``ctrl_crc32`` and the programs marked ``Q`` above).
+
 Restart, hand-over and watchdog tests (``tests_restart.list``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1070,10 +1170,23 @@ the number of restarts goes to a testbench report word and the run ends through 
   control-core upsets (the fetch PC, a general-purpose register, an execute-stage operand, a
   memory-stage instruction register and, in server-main, the fetch address), each of which must
   pass with unchanged results and a voter event, two ITCM upsets that must be logged, one
-  compute-core upset (hart 0's fetch PC, ``+seu_outcome_only``) whose outcome is printed as an
-  "SEU outcome" line, and one upset each of a queue copy, a DTCM bank, the instruction-cache
-  data, the data-cache tag and hart 1's register file, each of which must be logged, with right
-  final results.
+  compute-core upset (hart 0's fetch PC, ``+seu_outcome_only``) whose outcome is classified as
+  the campaign classifies it and printed as an "SEU class" line, and one upset each of a queue
+  copy, a DTCM bank, the instruction-cache data, the data-cache tag and hart 1's register file,
+  each of which must be logged, with right final results. The compute-core line carries the
+  runner's ``cmp_upset`` mark, the campaign's rule for compute-core runs: the runner adds
+  ``+verilator+error+limit+100000`` and ``+seu_cmp_upset``, so the run continues past design
+  assertion messages (an assertion firing after an upset of an unprotected compute flop is an
+  outcome, not a testbench failure), and counts the ``[ASSERT FAILED]`` messages in its PASS
+  line instead of failing on them; every other ``%Error`` still fails the line, and the
+  testbench fails a run with ``+seu_cmp_upset`` whose upset is not a compute-core flop, so the
+  mark cannot hide an assertion after a control-core or queue upset. The class: *masked*
+  (right results, no hart restart), *recovered* (right results after a watchdog restart by the
+  firmware) or *failed* (a control-core exit code other than 0, or a trap the compute image
+  reported through its tohost, which then is an outcome, not a testbench error); the
+  classification checks are the upset held for one cycle, an end through a tohost (a hang
+  still fails at the cycle watchdog) and, for right results, the firmware's restart count
+  reported.
 
 The full campaign (``make seu JOBS=7``, the defaults: 2,000 runs, m = 10 frames, seed 1,
 bringup-min) ran on 2026-12-19 at commit ``add64fb``, sharing the 8-core machine with one
@@ -1158,6 +1271,16 @@ hart 0's register file twice rewritten before it was read (masked); ``dcache_dat
 line) logged, 2 and 83 cycles after the flip, codes 0 to 5 rewritten first;
 codes 0 to 7 at cycle 40,000, and codes 0, 3 and 7 at other bits or cycles, were all
 rewritten first.
+
+``top_seu_cmp_fetch_pc`` with the campaign's error limit (2026-12-19, bringup-min, the SEU
+testbench as it was before the "SEU class" line was added, the line's plusargs and
+``+verilator+error+limit+100000``): the front end's ``ReqIsHartState`` assertion fired once,
+two cycles after the upset, and the run went on to the end with every result right, no hart
+restart and the ITCM upset logged (the class masked); the runner's ``cmp_upset`` rule on the
+same binary passed the line with "1 design assertion messages after the compute-core upset".
+The line as it stands (the "SEU class" line and ``+seu_cmp_upset``) was verilated without
+error the same day, but its build did not finish on the shared machine before the end of the
+day, so it has not run: the class it prints is not recorded here.
 
 TMR test bug
 ~~~~~~~~~~~~
@@ -1295,7 +1418,9 @@ waivers, each with its reason, are in its ``tb.f``), runs each line in its own f
 ``build/test/<tb>-<config>/<test>/`` with a seed fixed per test name and
 ``+verilator+rand+reset+2``, builds the programs first (``make -C sw progs``) when a line has
 ``prog=``, and runs ``dv/scripts/qemu_compare.py`` after a passing ``qemu`` line. A test passes on
-exit code 0 with ``TEST PASSED`` and no ``ASSERT FAILED`` or ``%Error`` in its log. A failing test
+exit code 0 with ``TEST PASSED`` and no ``ASSERT FAILED`` or ``%Error`` in its log; a
+``cmp_upset`` line (an upset of a compute-core flop in the SEU sample, see `SEU campaign`_) runs
+with the campaign's error limit and counts its ``[ASSERT FAILED]`` messages instead. A failing test
 named in the "Known failing tests" section of :doc:`known-issues` is reported as a known failure and
 does not fail the run; a testbench that does not build fails all its tests. The last line is
 ``N passed, N failed``. Options: ``--tb <name>`` (repeatable), ``--test <text>``, ``--jobs N``
