@@ -73,12 +73,16 @@ signal                     dir  type                    when it may change
 ``rst_ni``                 in   logic                   core reset, asynchronous assertion,
                                                         released synchronously
 ``req_valid_i``            in   logic                   register target (``PeriphTgtIntc``);
-                                                        a request is accepted in the cycle it
-                                                        is presented
-``req_ready_o``            out  logic                   constant 1
+                                                        a request is accepted in a cycle with
+                                                        ``req_ready_o`` high, and held with
+                                                        its payload until then
+``req_ready_o``            out  logic                   low while a ``CLAIM`` read is held
+                                                        (`Claim and complete`_), high
+                                                        otherwise; from a flop
 ``req_i``                  in   ``idscp_reg_req_t``     valid with ``req_valid_i``
-``rsp_valid_o``            out  logic                   exactly one cycle after acceptance, from
-                                                        a flop
+``rsp_valid_o``            out  logic                   from a flop: one cycle after
+                                                        acceptance; for a ``CLAIM`` read three
+                                                        cycles after, or five after a retry
 ``rsp_o``                  out  ``idscp_reg_rsp_t``     valid with ``rsp_valid_o``, from flops
 ``irq_src_i[NumIrqSrc]``   in   logic                   asynchronous, any time; a level source
                                                         holds its level until serviced; an edge
@@ -201,18 +205,31 @@ result ``best[c]`` (valid, index) describes the state of two cycles before.
 
 ``meip`` of context *c* is ``best[c].valid``, which is a flop.
 
-A claim (a ``CLAIM`` read by the own hart) in cycle *t* takes ``best[c]`` and re-checks, on the
-current state, that the source is still pending, enabled for *c* and above the threshold: if
-so, it returns ``{VALID = 1, ID}`` and claims it at the end of cycle *t*; if not (claimed by
-another context, withdrawn, disabled in the last two cycles), it returns 0 and changes nothing.
-The re-check of every context is computed from registered state in parallel and selected by
-the context of the access. The register bus serializes accesses, so at most one claim is
-performed per cycle and two contexts never claim the same source. A source that became pending
-in the last two cycles with a higher priority than ``best[c]`` is returned by the next claim.
-When two contexts' best source is the same and one claims it, the other's claim in the next
-two cycles returns 0 even if it has another eligible source; ``meip`` stays high and the
-handler claims again. ``meip`` falls at most three cycles after the claim that took the last
-eligible source; a handler that returns and re-enters within those cycles gets a claim of 0.
+A claim is a ``CLAIM`` read by the own hart. Every read of a ``CLAIM`` offset (whoever the
+requester; its rights are checked when it is released) accepted in cycle *t* is held in front
+of the registers for two cycles, with ``req_ready_o`` low, so that no other access is
+accepted meanwhile. In cycle *t* + 2 it is released to the register decode: ``best[c]`` then
+describes the state of cycle *t*, which holds the effect of every access accepted before the
+claim (claims, completions, enable, threshold, priority and trigger writes), and nothing of
+the register port has changed since. The claim re-checks ``best[c]`` on the state of cycle
+*t* + 2 (still pending, enabled for *c* and above the threshold): if it passes, it returns
+``{VALID = 1, ID}`` and claims the source at the end of that cycle; the answer comes in cycle
+*t* + 3, and the port takes the next request in that cycle. With the port held, only a source
+can make ``best[c]`` ineligible (a level source that withdrew; completions by a hart reset only
+add eligible sources): then the claim waits two more cycles and is released again with the
+``best[c]`` of cycle *t* + 2 (answer in *t* + 5); if that one fails too, it returns 0 and
+changes nothing. A claim that finds ``best[c]`` invalid returns 0 at once. So a claim returns
+the highest-priority eligible source of the state at its acceptance, whatever claims or
+completions came just before it; a source that became pending after the claim's acceptance
+waits for the next claim. The decision to release or retry is taken from flops (``best[c]``
+and the registered re-check of every context, selected by the held context).
+
+The register bus serializes accesses, so at most one claim is performed per cycle and two
+contexts never claim the same source; a claim by one context is seen by the claim of another
+that is accepted after it. ``meip`` (``best[c].valid``) still describes the state of two cycles
+before: it falls at most three cycles after the claim that took the last eligible source, so a
+handler that returns and re-enters within those cycles gets a claim of 0, which is the right
+answer for that state.
 
 Timer and software interrupts
 -----------------------------
@@ -246,7 +263,9 @@ best-source stage, three levels of (3-bit priority compare, 2:1 select of priori
 over eight candidates with the eligibility AND and threshold compare in front (about 1.2 ns);
 the claim: the offset decode and context select (a 5:1 select of the registered re-checks,
 each a 64:1 select of pending, enable and priority from flops) into the response flop and,
-through a 6-bit index compare per source, into the gateway state (about 1.2 ns); the 32-bit
+through a 6-bit index compare per source, into the gateway state (about 1.2 ns), with one 2:1
+select in front (held or presented request, selected by the hold flop); the release-or-retry
+decision, a 5:1 select of the re-checks into the hold state; the 32-bit
 ``mtime`` increment and the two-half compare (about 1.2 ns each). The register read
 multiplexer covers a 32 KB window but only a few register kinds; decoding is by offset fields
 (region in bits 14:12, group index, register), not a flat compare per register.
@@ -276,9 +295,11 @@ names a configured context while in service; a claim only of a pending source an
 configured source and context; known pending, trigger and reset inputs. Selection: the best
 index is a configured source; ``meip`` only if some source was eligible for that context two
 cycles before. Registers: at most one claim or completion per cycle; a claimed source is
-eligible for the claiming context in the claim cycle; known configuration. Timer: the "low half
-is all ones" bit is exact; a per-context write names a configured context. Top: a claimed
-source was not in service; a response exactly one cycle after each request; known outputs
+eligible for the claiming context in the claim cycle; a claim only when released from the
+hold; the hold bounded, holding only a ``CLAIM`` read, with ``req_ready_o`` low; a response one
+cycle after each access that is not held and after each release; known configuration. Timer:
+the "low half is all ones" bit is exact; a per-context write names a configured context. Top: a claimed
+source was not in service; known outputs
 (``irq_src_i`` is asynchronous and is not checked before the synchronizer). The register target
 cell checks its own handshake.
 
@@ -287,10 +308,8 @@ Checks run
 
 ``verilator --lint-only -Wall`` and ``slang`` on ``idscp_intc`` in both configurations (through
 a wrapper selecting ``Cfg``), Verible format and lint, and Yosys ``read_slang; hierarchy;
-proc; check -assert`` with no latch, in both configurations: clean. Scratch simulations (not
-tests of the repository) ran the directed cases of this page (priority and tie order, claims
-by two contexts, completion by the wrong context, hart reset completion, edge deferral,
-threshold, ``mtime`` wrap, ``mtip``, ``msip``, rights and unmapped offsets) and 20,000 cycles
-of random sources, claims, completions, priority and threshold writes in both configurations
-with the assertions on, without a failure. The unit testbench with random sources is written
-from this page by another engineer.
+proc; check -assert`` with no latch, in both configurations: clean. The unit testbench
+(``dv/tb/intc``, ``make test``) checks every answer, its latency, ``req_ready_o`` and every
+context's lines in every cycle against its cycle model of this page; ``intc_claim_b2b`` checks
+back-to-back claims and a completion followed at once by a claim of the same context, in
+every context, against the priority rule computed by the test itself.

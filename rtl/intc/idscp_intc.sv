@@ -4,8 +4,9 @@
 //
 // Sources are synchronized and gated (idscp_intc_gateway), each context selects its best
 // eligible source in two registered stages (idscp_intc_best), and the registers, claims and
-// completions are handled by idscp_intc_regs behind idscp_reg_target: always ready, response
-// exactly one cycle after acceptance, from flops. Latency from a source pin to meip: two to three
+// completions are handled by idscp_intc_regs behind idscp_reg_target: the response comes from
+// flops one cycle after acceptance, a CLAIM read's three (five on its retry) cycles after, with
+// req_ready_o low while the claim is held. Latency from a source pin to meip: two to three
 // synchronizer edges, one gateway cycle and two selection cycles (about six cycles to the
 // hart's mip). irq_o carries meip (the registered best-source valid), mtip and msip (registered
 // in idscp_intc_timer); ferr and handover are 0, driven by the error management unit and the
@@ -169,6 +170,5 @@ module idscp_intc
   assign in_service_all = IntcMaxSrc'(in_service);
 
   `IDSCP_ASSERT(ClaimedWasNotInService, claim_valid |-> !in_service_all[claim_idx])
-  `IDSCP_ASSERT(RspOneCycle, req_valid_i |=> rsp_valid_o)
 
 endmodule

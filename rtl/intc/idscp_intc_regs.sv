@@ -2,15 +2,16 @@
 // the access rights, the configuration registers (priority, trigger, enables, threshold), the
 // claim and completion of CLAIM accesses, the timer write port and the read multiplexer.
 //
-// Every access is decoded in its accepting cycle and answered one cycle later from the
-// target cell's flops; writes take effect at the end of the accepting cycle. Decoding is by
-// offset fields (region, group index, register), not a flat compare per register. A CLAIM read
-// by the context's own hart takes the context's registered best source and re-checks it on
-// the current state (pending, enabled for the context, priority above the threshold); the
-// re-check of every context is computed from flops in parallel with the decode and selected
-// by the context index. A passed re-check returns {VALID = 1, ID} and claims the source at the
-// end of the cycle; otherwise the claim returns 0 and changes nothing. A CLAIM write by the own
-// hart completes the source in ID (the gateway ignores it unless this context claimed it).
+// Every access other than a CLAIM read is decoded in its accepting cycle and answered one cycle
+// later from the target cell's flops; writes take effect at the end of the accepting cycle. A
+// read of a CLAIM offset is held for two cycles (req_ready_o low) and then handed to the
+// target: the context's registered best source, two selection stages behind, then describes
+// the state of the accepting cycle, which holds the effect of every earlier access. The held
+// claim re-checks that source on the current state (pending, enabled, above the threshold):
+// a passed re-check returns {VALID = 1, ID} and claims it; a source withdrawn in the two
+// cycles is tried once more two cycles later; otherwise the claim returns 0. A claim is
+// answered 3 (or, on the retry, 5) cycles after acceptance. A CLAIM write by the own hart
+// completes the source in ID. Decoding is by offset fields (region, group index, register).
 module idscp_intc_regs
   import idscp_pkg::*;
   import idscp_reg_pkg::*;
@@ -99,6 +100,86 @@ module idscp_intc_regs
   } intc_reg_e;
 
   // ------------------------------------------------------------------------------------------
+  // Claim hold: a CLAIM read waits ClaimWait cycles in front of the register target
+  // ------------------------------------------------------------------------------------------
+  // Decided from the presented request's offset and direction only (the crossbar's slot
+  // flops); its rights are checked by the normal decode when it is released.
+  localparam logic [1:0] ClaimWait = 2'd1;  // hold cycles before the release cycle
+
+  logic                             req_is_claim;
+  logic                             hold_valid_q;
+  logic                             hold_valid_d;
+  idscp_reg_req_t                   hold_req_q;
+  logic           [            1:0] hold_cnt_q;
+  logic           [            1:0] hold_cnt_d;
+  logic                             hold_retry_q;
+  logic                             hold_retry_d;
+  logic                             hold_accept;
+  logic                             hold_release;
+  logic           [IntcCtxIdxW-1:0] hold_ctx;
+  logic                             hold_ctx_built;
+  logic                             hold_withdrawn;
+  logic                             tgt_req_valid;
+  idscp_reg_req_t                   tgt_req;
+
+  assign req_is_claim = !req_i.we && (req_i.addr[14:12] == 3'd1) && !req_i.addr[11] &&
+                        (req_i.addr[7:2] == 6'h03);
+  assign hold_accept = req_valid_i && !hold_valid_q && req_is_claim;
+
+  // The retry decision: the held context's best source is valid but no longer eligible. While
+  // the port is held only a level source can withdraw (completions by hart resets only add
+  // eligible sources). From flops: the best source and the re-check of every context.
+  assign hold_ctx = hold_req_q.addr[10:8];
+  assign hold_ctx_built = (32'(hold_ctx) < NumCtx);
+
+  always_comb begin
+    hold_valid_d = hold_valid_q;
+    hold_cnt_d   = hold_cnt_q;
+    hold_retry_d = hold_retry_q;
+    hold_release = 1'b0;
+    if (hold_valid_q) begin
+      if (hold_cnt_q != '0) begin
+        hold_cnt_d = hold_cnt_q - 2'd1;
+      end else if (!hold_retry_q && hold_withdrawn) begin
+        hold_retry_d = 1'b1;
+        hold_cnt_d   = ClaimWait;
+      end else begin
+        hold_release = 1'b1;
+        hold_valid_d = 1'b0;
+      end
+    end else if (hold_accept) begin
+      hold_valid_d = 1'b1;
+      hold_cnt_d   = ClaimWait;
+      hold_retry_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+      hold_cnt_q   <= '0;
+      hold_retry_q <= 1'b0;
+    end else begin
+      hold_valid_q <= hold_valid_d;
+      hold_cnt_q   <= hold_cnt_d;
+      hold_retry_q <= hold_retry_d;
+    end
+  end
+
+  // Held request: datapath register loaded with the accepted claim.
+  always_ff @(posedge clk_i) begin
+    if (hold_accept) begin
+      hold_req_q <= req_i;
+    end
+  end
+
+  // The port takes nothing while a claim is held, so no access changes the state that the
+  // claim's best source describes. The target's input is selected by a flop.
+  assign req_ready_o   = !hold_valid_q;
+  assign tgt_req_valid = hold_valid_q ? hold_release : (req_valid_i && !req_is_claim);
+  assign tgt_req       = hold_valid_q ? hold_req_q : req_i;
+
+  // ------------------------------------------------------------------------------------------
   // Register target
   // ------------------------------------------------------------------------------------------
   logic                     acc_valid;
@@ -110,14 +191,16 @@ module idscp_intc_regs
   logic                     acc_err;
   logic       [       31:0] acc_rdata;
 
+  logic                     tgt_req_ready;  // constant 1
+
   idscp_reg_target #(
       .OffsetW(OffsetW)
   ) u_target (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_valid_i  (req_valid_i),
-      .req_ready_o  (req_ready_o),
-      .req_i        (req_i),
+      .req_valid_i  (tgt_req_valid),
+      .req_ready_o  (tgt_req_ready),
+      .req_i        (tgt_req),
       .rsp_valid_o  (rsp_valid_o),
       .rsp_o        (rsp_o),
       .acc_valid_o  (acc_valid),
@@ -315,6 +398,17 @@ module idscp_intc_regs
 
   assign recheck_all = (2 ** IntcCtxIdxW)'(recheck);
 
+  logic [2**IntcCtxIdxW-1:0] best_valid_all;  // indexed by hold_ctx
+
+  always_comb begin
+    best_valid_all = '0;
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      best_valid_all[c] = best_i[c].valid;
+    end
+  end
+
+  assign hold_withdrawn = hold_ctx_built && best_valid_all[hold_ctx] && !recheck_all[hold_ctx];
+
   logic                   claim_read;
   logic                   claim_ok;
   logic [IntcSrcIdxW-1:0] claim_idx;
@@ -395,9 +489,9 @@ module idscp_intc_regs
     endcase
   end
 
-  // Offset bits 1:0 are zero (word-aligned accesses).
+  // Offset bits 1:0 are zero (word-aligned accesses); the target cell is always ready.
   logic unused_offset;
-  assign unused_offset = ^acc_offset[1:0];
+  assign unused_offset = ^{acc_offset[1:0], tgt_req_ready};
 
   `IDSCP_ASSERT(AtMostOneClaimOrComplete, !(claim_valid_o && complete_valid_o))
   logic claim_eligible;  // the claimed source is eligible for its context in the claim cycle
@@ -406,6 +500,16 @@ module idscp_intc_regs
 
   `IDSCP_ASSERT(ClaimWasEligible, claim_valid_o |-> claim_eligible)
   `IDSCP_ASSERT(ClaimCtxBuilt, claim_valid_o |-> (ctx_sel == claim_ctx_o))
+  // A claim is performed only when released from the hold, and the hold is bounded.
+  `IDSCP_ASSERT(ClaimOnlyReleased, claim_valid_o |-> hold_release)
+  `IDSCP_ASSERT(ClaimHeldBounded, hold_valid_q |-> (hold_cnt_q <= ClaimWait))
+  `IDSCP_ASSERT(HoldOnlyClaimRead,
+                hold_valid_q |-> (!hold_req_q.we && hold_req_q.addr[3:2] == 2'd3))
+  `IDSCP_ASSERT(NoReadyWhileHeld, hold_valid_q |-> !req_ready_o)
+  `IDSCP_ASSERT(RspOneCycle, (req_valid_i && req_ready_o && !req_is_claim) |=> rsp_valid_o)
+  `IDSCP_ASSERT(ClaimAnswered, hold_release |=> rsp_valid_o)
+  `IDSCP_ASSERT_KNOWN(HoldValidKnown, hold_valid_q)
+  `IDSCP_ASSERT_KNOWN_IF(ReqClaimKnown, req_is_claim, req_valid_i)
   `IDSCP_ASSERT_KNOWN(ClaimValidKnown, claim_valid_o)
   `IDSCP_ASSERT_KNOWN(CompleteValidKnown, complete_valid_o)
   `IDSCP_ASSERT_KNOWN(ConfigKnown, {prio_o, edge_o, enable_o, thresh_o})

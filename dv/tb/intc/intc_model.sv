@@ -21,43 +21,53 @@ class intc_model extends idscp_dv_scoreboard;
     bit [3:0]                  hart_rst;
   } in_t;
 
+  // The outcome of one edge: whether the presented request was accepted, and whether an
+  // answer (err, read data) is due in the next cycle.
   typedef struct {
+    bit        accepted;
+    bit        valid;
     bit        err;
     bit [31:0] rdata;
   } rsp_t;
 
   localparam int MaxCtx = 5;
 
-  int unsigned              ns;
-  int unsigned              nh;
-  int unsigned              nc;
-  bit          [      63:0] smask;
+  int unsigned                            ns;
+  int unsigned                            nh;
+  int unsigned                            nc;
+  bit                        [      63:0] smask;
   // Registers
-  bit          [      63:0] sync1;
-  bit          [      63:0] sync2;
-  bit          [      63:0] sync_prev;
-  bit          [      63:0] pending;
-  bit          [      63:0] in_service;
-  bit          [      63:0] deferred;
-  int unsigned              claimer      [    64];
-  bit          [      63:0] trigger;
-  bit          [       2:0] prio         [    64];
-  bit          [      63:0] en           [MaxCtx];
-  bit          [       2:0] thr          [MaxCtx];
-  cand_t                    st1          [MaxCtx];
-  cand_t                    best         [MaxCtx];
-  bit          [      31:0] mtime_lo;
-  bit          [      31:0] mtime_hi;
-  bit          [      63:0] mtimecmp     [MaxCtx];
-  bit          [MaxCtx-1:0] mtip;
-  bit          [MaxCtx-1:0] msip;
+  bit                        [      63:0] sync1;
+  bit                        [      63:0] sync2;
+  bit                        [      63:0] sync_prev;
+  bit                        [      63:0] pending;
+  bit                        [      63:0] in_service;
+  bit                        [      63:0] deferred;
+  int unsigned                            claimer      [    64];
+  bit                        [      63:0] trigger;
+  bit                        [       2:0] prio         [    64];
+  bit                        [      63:0] en           [MaxCtx];
+  bit                        [       2:0] thr          [MaxCtx];
+  cand_t                                  st1          [MaxCtx];
+  cand_t                                  best         [MaxCtx];
+  bit                        [      31:0] mtime_lo;
+  bit                        [      31:0] mtime_hi;
+  bit                        [      63:0] mtimecmp     [MaxCtx];
+  bit                        [MaxCtx-1:0] mtip;
+  bit                        [MaxCtx-1:0] msip;
+  // A CLAIM read held in front of the registers (page, "Claim and complete")
+  bit                                     hold_valid;
+  idscp_pkg::idscp_reg_req_t              hold_req;
+  int unsigned                            hold_wait;
+  bit                                     hold_retry;
   // Statistics
-  int unsigned              n_claims               = 0;
-  int unsigned              n_empty                = 0;
-  int unsigned              n_completes            = 0;
-  int unsigned              n_ignored              = 0;
-  int unsigned              n_rst_comp             = 0;
-  int unsigned              n_defer_edges          = 0;
+  int unsigned                            n_claims               = 0;
+  int unsigned                            n_empty                = 0;
+  int unsigned                            n_completes            = 0;
+  int unsigned                            n_ignored              = 0;
+  int unsigned                            n_rst_comp             = 0;
+  int unsigned                            n_defer_edges          = 0;
+  int unsigned                            n_retries              = 0;
 
   function new(string name, int unsigned ns, int unsigned nh);
     super.new(name);
@@ -87,10 +97,24 @@ class intc_model extends idscp_dv_scoreboard;
       best[c]     = '{valid: 0, prio: 0, idx: 0};
       mtimecmp[c] = '1;
     end
-    mtime_lo = '0;
-    mtime_hi = '0;
-    mtip     = '0;
-    msip     = '0;
+    mtime_lo   = '0;
+    mtime_hi   = '0;
+    mtip       = '0;
+    msip       = '0;
+    hold_valid = 1'b0;
+    hold_req   = '0;
+    hold_wait  = 0;
+    hold_retry = 1'b0;
+  endfunction
+
+  // The port takes a request in this cycle (no claim is held).
+  function bit ready();
+    return !hold_valid;
+  endfunction
+
+  // A read of a CLAIM offset of any context slot, whoever the requester.
+  function bit is_claim_read(idscp_pkg::idscp_reg_req_t q);
+    return !q.we && q.addr[14:12] == 3'd1 && !q.addr[11] && q.addr[7:2] == 6'h03;
   endfunction
 
   function bit [31:0] be_bits(bit [3:0] be);
@@ -125,11 +149,13 @@ class intc_model extends idscp_dv_scoreboard;
 
   // One clk_core edge.
   function rsp_t step(in_t in);
-    rsp_t               r = '{err: 0, rdata: '0};
-    bit          [63:0] claim_s = '0;
-    int unsigned        claim_ctx = 0;
-    bit          [63:0] comp_s = '0;
-    bit          [63:0] rise = sync2 & ~sync_prev;
+    rsp_t                             r = '{accepted: 0, valid: 0, err: 0, rdata: '0};
+    bit                               acc_valid = 1'b0;
+    idscp_pkg::idscp_reg_req_t        acc_req = '0;
+    bit                        [63:0] claim_s = '0;
+    int unsigned                      claim_ctx = 0;
+    bit                        [63:0] comp_s = '0;
+    bit                        [63:0] rise = sync2 & ~sync_prev;
     bit [63:0] n_pending, n_in_service, n_deferred;
     bit [      63:0] n_trigger = trigger;
     bit [       2:0] n_prio                                               [    64];
@@ -152,12 +178,41 @@ class intc_model extends idscp_dv_scoreboard;
         n_rst_comp++;
       end
     end
-    // The access of this cycle
-    if (in.req_valid) begin
-      idscp_pkg::idscp_src_kind_e k = in.req.src.kind;
-      bit [14:0] off = in.req.addr[14:0];
-      bit [31:0] wd = in.req.wdata;
-      bit we = in.req.we;
+    // The access of this cycle: a released claim, or a presented request that is not a claim.
+    // A claim is held for two cycles, so that the best source it takes describes the state of
+    // its accepting cycle; if that source is no longer eligible at the release, it is tried
+    // once more two cycles later.
+    if (hold_valid) begin
+      int unsigned hc = int'(hold_req.addr[10:8]);
+      if (hold_wait != 0) begin
+        hold_wait--;
+      end else if (!hold_retry && hc < nc && best[hc].valid && !eligible(hc, best[hc].idx)) begin
+        hold_retry = 1'b1;
+        hold_wait  = 1;
+        n_retries++;
+      end else begin
+        acc_valid  = 1'b1;
+        acc_req    = hold_req;
+        hold_valid = 1'b0;
+      end
+    end else if (in.req_valid) begin
+      r.accepted = 1'b1;
+      if (is_claim_read(in.req)) begin
+        hold_valid = 1'b1;
+        hold_req   = in.req;
+        hold_wait  = 1;
+        hold_retry = 1'b0;
+      end else begin
+        acc_valid = 1'b1;
+        acc_req   = in.req;
+      end
+    end
+    r.valid = acc_valid;
+    if (acc_valid) begin
+      idscp_pkg::idscp_src_kind_e k = acc_req.src.kind;
+      bit [14:0] off = acc_req.addr[14:0];
+      bit [31:0] wd = acc_req.wdata;
+      bit we = acc_req.we;
       bit        any = (k == idscp_pkg::SrcCtrl) || (k == idscp_pkg::SrcHart) ||
                        (k == idscp_pkg::SrcAxiSub) || (k == idscp_pkg::SrcDebug);
       bit        cfgw = (k == idscp_pkg::SrcCtrl) || (k == idscp_pkg::SrcAxiSub) ||
@@ -171,7 +226,7 @@ class intc_model extends idscp_dv_scoreboard;
         if (we ? cfgw : any) begin
           r.err = 1'b0;
           if (s < ns) begin
-            if (we) n_prio[s] = 3'(wmask(32'(prio[s]), wd, in.req.be, 32'h7));
+            if (we) n_prio[s] = 3'(wmask(32'(prio[s]), wd, acc_req.be, 32'h7));
             else r.rdata = 32'(prio[s]);
           end
         end
@@ -187,7 +242,7 @@ class intc_model extends idscp_dv_scoreboard;
           if (we) begin
             bit [31:0] cur = hi ? trigger[63:32] : trigger[31:0];
             bit [31:0] m = hi ? smask[63:32] : smask[31:0];
-            bit [31:0] nv = wmask(cur, wd, in.req.be, m);
+            bit [31:0] nv = wmask(cur, wd, acc_req.be, m);
             if (hi) n_trigger[63:32] = nv;
             else n_trigger[31:0] = nv;
           end else begin
@@ -198,7 +253,7 @@ class intc_model extends idscp_dv_scoreboard;
         int unsigned c = int'(off[10:8]);
         // A context past NumCtx has no own hart
         bit own = (c >= nc) ? 1'b0 : (c == 0) ? (k == idscp_pkg::SrcCtrl) :
-            (k == idscp_pkg::SrcHart && int'(in.req.src.hart) == c - 1);
+            (k == idscp_pkg::SrcHart && int'(acc_req.src.hart) == c - 1);
         bit present = (c < nc);
         case (off[3:2])
           2'd3: begin
@@ -215,7 +270,7 @@ class intc_model extends idscp_dv_scoreboard;
                 end else begin
                   n_empty++;
                 end
-              end else if (in.req.be[0]) begin
+              end else if (acc_req.be[0]) begin
                 int unsigned i = int'(wd[5:0]);
                 if (i < ns && in_service[i] && claimer[i] == c && !comp_s[i]) begin
                   comp_s[i] = 1'b1;
@@ -231,14 +286,14 @@ class intc_model extends idscp_dv_scoreboard;
               r.err = 1'b0;
               if (present) begin
                 if (off[3:2] == 2'd2) begin
-                  if (we) n_thr[c] = 3'(wmask(32'(thr[c]), wd, in.req.be, 32'h7));
+                  if (we) n_thr[c] = 3'(wmask(32'(thr[c]), wd, acc_req.be, 32'h7));
                   else r.rdata = 32'(thr[c]);
                 end else begin
                   bit hi = off[2];
                   bit [31:0] cur = hi ? en[c][63:32] : en[c][31:0];
                   bit [31:0] m = hi ? smask[63:32] : smask[31:0];
                   if (we) begin
-                    bit [31:0] nv = wmask(cur, wd, in.req.be, m);
+                    bit [31:0] nv = wmask(cur, wd, acc_req.be, m);
                     if (hi) n_en[c][63:32] = nv;
                     else n_en[c][31:0] = nv;
                   end else begin
@@ -254,10 +309,10 @@ class intc_model extends idscp_dv_scoreboard;
           r.err = 1'b0;
           if (we) begin
             if (off == 15'h4000) begin
-              n_lo = wmask(mtime_lo, wd, in.req.be, '1);
+              n_lo = wmask(mtime_lo, wd, acc_req.be, '1);
               n_hi = mtime_hi;
             end else begin
-              n_hi = wmask(mtime_hi, wd, in.req.be, '1);
+              n_hi = wmask(mtime_hi, wd, acc_req.be, '1);
             end
           end else begin
             r.rdata = (off == 15'h4000) ? mtime_lo : mtime_hi;
@@ -267,7 +322,7 @@ class intc_model extends idscp_dv_scoreboard;
         int unsigned c = int'(off[6:4]);
         // A context past NumCtx has no own hart
         bit own = (c >= nc) ? 1'b0 : (c == 0) ? (k == idscp_pkg::SrcCtrl) :
-            (k == idscp_pkg::SrcHart && int'(in.req.src.hart) == c - 1);
+            (k == idscp_pkg::SrcHart && int'(acc_req.src.hart) == c - 1);
         bit present = (c < nc);
         if (off[3:2] == 2'd2) begin
           // MSIP: every requester
@@ -275,7 +330,7 @@ class intc_model extends idscp_dv_scoreboard;
             r.err = 1'b0;
             if (present) begin
               if (we) begin
-                if (in.req.be[0]) n_msip[c] = wd[0];
+                if (acc_req.be[0]) n_msip[c] = wd[0];
               end else begin
                 r.rdata = 32'(msip[c]);
               end
@@ -286,8 +341,8 @@ class intc_model extends idscp_dv_scoreboard;
           r.err = 1'b0;
           if (present) begin
             if (we) begin
-              if (hi) n_cmp[c][63:32] = wmask(mtimecmp[c][63:32], wd, in.req.be, '1);
-              else n_cmp[c][31:0] = wmask(mtimecmp[c][31:0], wd, in.req.be, '1);
+              if (hi) n_cmp[c][63:32] = wmask(mtimecmp[c][63:32], wd, acc_req.be, '1);
+              else n_cmp[c][31:0] = wmask(mtimecmp[c][31:0], wd, acc_req.be, '1);
             end else begin
               r.rdata = hi ? mtimecmp[c][63:32] : mtimecmp[c][31:0];
             end

@@ -4,7 +4,7 @@
 // kind, and the compute harts' resets, and checks every answer and every context's meip,
 // mtip and msip in every cycle. Tests (+test=<name>): intc_random (+cycles=<n>), intc_prio,
 // intc_claim_empty, intc_complete_unclaimed, intc_ro_write, intc_timer, intc_msip,
-// intc_hart_reset, intc_glitch.
+// intc_hart_reset, intc_glitch, intc_claim_b2b.
 module tb_intc #(
     parameter int unsigned Config = 0
 );
@@ -33,6 +33,7 @@ module tb_intc #(
   `include "test_intc_msip.sv"
   `include "test_intc_hart_reset.sv"
   `include "test_intc_glitch.sv"
+  `include "test_intc_claim_b2b.sv"
 
   logic clk;
 
@@ -136,6 +137,10 @@ module tb_intc #(
       end
       "intc_glitch": begin
         automatic test_intc_glitch t = new(env);
+        test = t;
+      end
+      "intc_claim_b2b": begin
+        automatic test_intc_claim_b2b t = new(env);
         test = t;
       end
       default: begin

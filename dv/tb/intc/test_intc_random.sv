@@ -171,7 +171,8 @@ class test_intc_random extends intc_test_base;
                             {
                               "%0d accesses (%0d err), %0d claims, %0d empty, ",
                               "%0d completions, %0d ignored, ",
-                              "%0d by hart reset, %0d deferred edges, %0d pulses"
+                              "%0d by hart reset, %0d deferred edges, %0d pulses, ",
+                              "%0d claim retries, %0d cycles a request waited"
                             },
                             env_i.reg_drv.n_acc,
                             env_i.reg_drv.n_err,
@@ -181,7 +182,9 @@ class test_intc_random extends intc_test_base;
                             model.n_ignored,
                             model.n_rst_comp,
                             model.n_defer_edges,
-                            env_i.glitch.n_pulses
+                            env_i.glitch.n_pulses,
+                            model.n_retries,
+                            env_i.reg_drv.n_held
                             ));
       void'(check(
           claimed > 20 && model.n_completes > 10 && env_i.reg_drv.n_err > 5,
