@@ -67,7 +67,8 @@ rst_core_ni          in     core reset, active low, asynchronous assertion; rele
                             a reset synchronizer
 clk_aon_i            in     always-on clock, 100 MHz, asynchronous to clk_core_i
 rst_aon_ni           in     always-on reset, active low; keep it independent of rst_core_ni so the
-                            watchdog survives a core reset
+                            watchdog survives a core reset; it may be asserted alone (a watchdog
+                            register access in flight is then answered with err)
 test_mode_i          in     DFT test mode: reset synchronizers pass the reset input through, clock
                             gates are forced open
 scan_en_i            in     DFT scan enable (reserved for scan insertion; static 0 in function)

@@ -1846,9 +1846,27 @@ run every test.
   accepted just before the reset is still performed (read back) and its late answer dropped;
   ``req_ready`` stays low until the request handshake is idle; later accesses are answered
   normally.
+``wdt_aon_reset``
+  The random traffic of ``wdt_random`` (400 accesses, 300 in bringup-min) with always-on resets
+  alone, the core domain running: pulses of one to three aon edges, asserted mostly 0 to 24
+  core cycles into a crossing access, otherwise at random times (idle port, handshake return),
+  the model's always-on state reset at the assertion. Every access is answered exactly once;
+  a crossing access around a reset either with err and code 7 within the watchdog page's
+  bound, or without err only if the model performed it, with the model's value (never a
+  stale one); every other access as the model says; after the last reset a written
+  ``TIMEOUT`` reads back. At least ten resets, one code-7 answer and crossing answers.
 
-Not covered: an always-on reset under traffic, and the system reset request's effect on the
-rest of the complex (``top_rst_*`` only check that it never rises).
+``wdt_aon_stop``
+  The same traffic (400 accesses, 300 in bringup-min) with ``clk_aon`` stopped while low, both
+  domains out of reset, for 70 to 300 core cycles (longer than the register interface's
+  time-out), mostly 0 to 15 core cycles into a crossing access. Every access is answered once,
+  within the bound: normally as the model performed it, or with err and code 7; an access so
+  answered before its performing edge is performed on that edge once the clock runs (the
+  model performs it late; its answer is dropped); after the last stop a written ``WINDOW``
+  reads back. At least eight stops, one code-7 answer and one late performance.
+
+Not covered: the system reset request's effect on the rest of the complex (``top_rst_*`` only
+check that it never rises).
 
 Interrupt controller (``dv/tb/intc``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1862,8 +1880,9 @@ gateway (pending, in service, deferred, claimer), the two selection stages, ``mt
 ``mtip`` and ``MSIP``. The sources come from the interrupt agent (level and edge, pulses of 1
 to 3 cycles, random delays) ORed with sub-cycle pulses (``intc_glitch_driver``; kept away
 from the 100 ps before each rising edge where the pins are sampled for the model). A register
-driver accesses as any requester kind and checks each answer one cycle later with
-``req_ready`` high; one handler per context claims while its ``meip`` is high (a ``CLAIM`` read
+driver accesses as any requester kind, holds a request that is not taken, and checks
+``req_ready`` and each answer in the cycle the model gives (one cycle after acceptance, three or
+five for a ``CLAIM`` read); one handler per context claims while its ``meip`` is high (a ``CLAIM`` read
 by the context's own hart), acknowledges the device and completes after a random service time.
 At each falling edge every context's ``meip``, ``mtip`` and ``msip`` is checked against the
 model (``ferr`` and ``handover`` must be 0). Both configurations run every test.
@@ -1906,6 +1925,14 @@ model (``ferr`` and ``handover`` must be 0). Both configurations run every test.
   shorter than a cycle spanning one edge is one interrupt; two pulses on alternate samples are
   two edges, and a third while in service merges into one deferred interrupt; a level pulse
   between edges never becomes pending.
+``intc_claim_b2b``
+  In every context, with level and then edge sources: five sources of priorities 7, 5, 5, 3,
+  2 (and one at the threshold) pending; back-to-back claims, each accepted in the cycle its
+  predecessor is answered, return them in the order of the priority rule, which the test
+  computes from its own view of the pending sources, then 0; a completion followed in the next
+  cycle by a claim returns the completed source again while its level is high (not after an
+  edge source's completion), 0 when nothing is eligible, and a source that requested again
+  while in service once it completes.
 
 Not covered: interrupts taken by the cores from the controller's lines (no top-level test, see
 `Interrupt and debug tests`_).

@@ -50,8 +50,8 @@ file                        contents
                             response, access event
 ``idscp_wdt_aon.sv``        aon domain: registers, system counter and stage FSM, per-hart
                             counters, status, reset request
-``idscp_wdt.sv``            top: the two handshakes, the interface reset synchronizer, the
-                            status synchronizer, interrupt and events
+``idscp_wdt.sv``            top: the two handshakes, the interface reset synchronizer and its
+                            level synchronizer, the status synchronizer, interrupt and events
 ==========================  ======================================================================
 
 No new common cell: the crossings use ``idscp_cdc_handshake``, ``idscp_sync_2ff`` and
@@ -90,13 +90,16 @@ signal             dir  type                    when it may change
 ``req_valid_i``    in   logic                   held with its payload by the crossbar's slot
                                                 until ``req_ready_o``
 ``req_ready_o``    out  logic                   from a flop: high while no access is in
-                                                progress and the request handshake is idle;
-                                                low from the accepting cycle until the cycle
-                                                after the response
+                                                progress and the request handshake is idle
+                                                (or the always-on side counts as
+                                                unavailable); low from the accepting cycle
+                                                until the cycle after the response
 ``req_i``          in   ``idscp_reg_req_t``     stable while ``req_valid_i``
 ``rsp_valid_o``    out  logic                   one-cycle pulse from a flop: one cycle after a
                                                 refused access, 12 to 17 cycles after an
-                                                allowed one (`Timing`_)
+                                                allowed one (`Timing`_); never later than
+                                                ``WdtAonTimeout`` + 1 cycles (`Behaviour
+                                                across an always-on reset`_)
 ``rsp_o``          out  ``idscp_reg_rsp_t``     valid with ``rsp_valid_o``, from flops
 =================  ===  ======================  ===============================================
 
@@ -320,9 +323,41 @@ Behaviour across a core-domain reset
 * The core-side edge detectors and the status synchronizer reset with the core domain: a
   status bit that is still set after a core reset raises its event once more, for the error
   management unit, which was reset with the core domain and lost its records.
-* ``rst_aon_ni`` is asserted only together with or before ``rst_core_ni`` (power-on, or the
-  system reset that ``sys_reset_req_o`` asks for); an always-on reset alone while an access is
-  in flight would leave that access unanswered.
+* ``rst_aon_ni`` may also be asserted alone, while the core domain runs: see the next section.
+
+Behaviour across an always-on reset
+-----------------------------------
+
+The register interface answers every access, also when the always-on side is reset alone or
+does not answer (its clock stopped), within a bounded number of core cycles:
+
+* The interface reset (``rst_aon_ni`` released in ``clk_core``) also reaches the register
+  interface as a level, through an ``idscp_sync_2ff`` in ``clk_core`` (``if_up``, two to three
+  core edges behind; the interface reset stays low for at least two core edges after
+  ``rst_aon_ni`` rises, so the synchronizer sees every always-on reset, however short).
+* A crossing access that waits for its answer when ``if_up`` falls is answered in the next
+  cycle with err and code 7 (always-on side unavailable): its request or its answer was lost
+  in the reset of the handshakes (performed and then wiped by the reset, or not performed). A
+  crossing access accepted while ``if_up`` is low is answered one cycle after acceptance with
+  err and code 7 and does not cross; refused accesses and the two reads that read 0 are
+  answered as always.
+* Time-out: the interface waits at most ``WdtAonTimeout`` = 64 core cycles (about three times
+  the longest wait at the specified 4:1 clock ratio) for the always-on side, counted from the
+  acceptance to the answer and again from the answer to the request handshake's return to
+  idle. A waiting access is then answered with err and code 7. A wait that times out while the
+  request handshake is busy makes the always-on side count as unavailable: ``req_ready_o``
+  rises again and crossing accesses are answered locally with err and code 7, until the
+  handshake is idle again.
+* A late answer is dropped: no access waits for it. A new crossing access is only handed to
+  the request handshake when it is idle and the always-on side is available; by then the late
+  answer of any earlier access has arrived (it is launched on the aon edge that acknowledges
+  the request, ahead of the four-phase return), so no stale value is ever given to a new
+  access.
+* An access answered with code 7 may or may not have been performed (a kick or a write just
+  before the reset is wiped by it anyway; after a time-out without a reset the access may
+  still be performed later). Firmware treats code 7 as "state unknown" and reads back.
+* After the release, the always-on registers hold their reset values (``CTRL.EN`` clear, the
+  lock open): firmware sees the reset in ``CTRL`` and configures the watchdog again.
 
 Error events
 ------------
@@ -342,8 +377,10 @@ output              source, severity           address, syndrome   requester
 Access-event codes (``wdt_log_e``): 1 ``KICK`` refused (requester, key or byte enables), 2
 ``HEARTBEAT`` refused (not the own hart; a heartbeat write by the control core or by another
 hart), 3 other access refused (requester not allowed, write to ``COUNT``, unmapped offset), 4
-configuration write while locked, 5 ``CTRL`` write while ``STAGE1``, 6 early kick. Codes 1 to 3
-are raised one cycle after acceptance, 4 to 6 with the response of the crossing access.
+configuration write while locked, 5 ``CTRL`` write while ``STAGE1``, 6 early kick, 7 always-on
+side unavailable (in reset, or not answering within the time-out: `Behaviour across an
+always-on reset`_). Codes 1 to 3 are raised one cycle after acceptance, 4 to 6 with the
+response of the crossing access, 7 with its err answer.
 
 A hart timeout is uncorrectable (the hart's work is lost, the complex recovers it); a
 first-stage expiry is fatal (the protected core has stopped kicking) and also drives
@@ -400,8 +437,10 @@ Assertions
 
 Core side (``idscp_wdt_regif``): the request handshake is idle whenever a request is handed to
 it (one access at a time); ``req_ready_o`` low while an access waits or is answered; a local
-answer exactly one cycle after acceptance; a refused access never starts the handshake; an
-access event exactly with each err response; known outputs. Top: events single cycle; known
+answer exactly one cycle after acceptance; a refused access never starts the handshake; no
+access crosses while the always-on side is unavailable; a wait shorter than the time-out; the
+unavailable state only while the handshake is busy; an access event exactly with each err
+response; known outputs. Top: events single cycle; known
 status, interrupt and events. Aon side (``idscp_wdt_aon``): known stage state and outputs;
 ``sys_reset_req_o`` never falls without reset; a kick in the first stage never sets ``STAGE1``
 on the next edge; the counter is never 0 while counting and is 0 after the expiry; a heartbeat
@@ -413,11 +452,13 @@ Checks run
 
 ``verilator --lint-only -Wall`` and ``slang`` on ``idscp_wdt`` in both configurations (through
 a wrapper selecting ``Cfg``), Verible format and lint, and Yosys ``read_slang; hierarchy;
-proc; check -assert`` with no latch, in both configurations: clean. A scratch simulation
-with the two clocks at 2.5 ns and 9.98 ns exercised the refused accesses, a kick, heartbeats,
-an early kick, the lock, both expiries up to the reset request and a core reset in the middle
-of an access; it is not a test of the repository. The unit testbench (two clocks of random
-phase and ratio jitter) is written from this page by another engineer.
+proc; check -assert`` with no latch, in both configurations: clean. The unit testbench
+(``dv/tb/wdt``, ``make test``) runs two clocks of random phase and ratio jitter against its
+model of this page; ``wdt_aon_reset`` asserts the always-on reset alone at random points of
+register accesses and checks that every access is answered once, with the model's value or
+with err and code 7, within the bound; ``wdt_aon_stop`` does the same with ``clk_aon`` stopped
+for longer than the time-out, and checks that an access answered with code 7 before its
+performing edge is performed late, on that edge, without a second answer.
 
 Not built
 ---------

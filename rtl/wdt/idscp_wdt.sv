@@ -4,12 +4,13 @@
 // rst_aon_ni. The register target is in clk_core (idscp_wdt_regif); an allowed access crosses to
 // clk_aon through one idscp_cdc_handshake and its result comes back through a second one. The
 // core-side halves of both handshakes are reset by the always-on reset, released in clk_core,
-// so a core-domain reset never cuts a four-phase transfer: an access in flight is performed
-// completely in clk_aon or not at all, and its late response is dropped. Status levels cross to
+// so a core-domain reset never cuts a four-phase transfer; a late response is dropped. An
+// access in flight when the always-on side is reset (seen through a synchronizer), or not
+// answered within WdtAonTimeout core cycles, is answered with err. Status levels cross to
 // clk_core through idscp_sync_2ff (two to three core edges); the events are single-cycle pulses
 // from flops one cycle after the synchronized level rises, and irq_o.ferr is a registered OR of
 // the synchronized levels. Latency: refused access answered one cycle after acceptance, an
-// allowed one about 16 to 21 core cycles after it (clk_aon 100 MHz, clk_core 400 MHz).
+// allowed one about 12 to 17 core cycles after it (clk_aon 100 MHz, clk_core 400 MHz).
 // sys_reset_req_o comes from an always-on flop.
 module idscp_wdt
   import idscp_pkg::*;
@@ -62,6 +63,21 @@ module idscp_wdt
       .rst_no     (rst_if_n)
   );
 
+  // The interface reset as a level in clk_core, for the register interface: it asserts
+  // asynchronously, so it is synchronized; it stays low for at least two core edges after the
+  // always-on reset rises, so the synchronizer sees every always-on reset.
+  logic if_up;
+
+  idscp_sync_2ff #(
+      .Width   (1),
+      .ResetVal(1'b1)
+  ) u_if_sync (
+      .clk_i (clk_core_i),
+      .rst_ni(rst_core_ni),
+      .d_i   (rst_if_n),
+      .q_o   (if_up)
+  );
+
   // ------------------------------------------------------------------------------------------
   // Core-domain register interface
   // ------------------------------------------------------------------------------------------
@@ -86,6 +102,7 @@ module idscp_wdt
       .aon_req_o      (core_req),
       .aon_rsp_valid_i(core_rsp_valid),
       .aon_rsp_i      (core_rsp),
+      .if_up_i        (if_up),
       .err_access_o   (err_access_o)
   );
 

@@ -17,8 +17,9 @@ package idscp_wdt_pkg;
     WdtRegHeartbeat = 3'd7
   } wdt_reg_e;
 
-  // Access-event syndromes (bits 3:0; bit 6 marks an access event). Codes 1 to 3 are decided
-  // by the core-domain rights check, codes 4 to 6 by the always-on domain.
+  // Access-event syndromes (bits 3:0; bit 6 marks an access event). Codes 1 to 3 and 7 are
+  // decided in the core domain (rights check, always-on side unavailable), codes 4 to 6 by the
+  // always-on domain.
   typedef enum logic [3:0] {
     WdtLogNone         = 4'd0,
     WdtLogKickRefused  = 4'd1,  // KICK: requester not the control core, bad key or bytes
@@ -26,8 +27,16 @@ package idscp_wdt_pkg;
     WdtLogOtherRefused = 4'd3,  // other register: requester not allowed, read-only, unmapped
     WdtLogLocked       = 4'd4,  // configuration write while CTRL.LOCK
     WdtLogStage1       = 4'd5,  // CTRL write while STATUS.STAGE1
-    WdtLogEarlyKick    = 4'd6   // kick before the window opened (CTRL.WIN_EN)
+    WdtLogEarlyKick    = 4'd6,  // kick before the window opened (CTRL.WIN_EN)
+    WdtLogNoAnswer     = 4'd7   // always-on side in reset or not answering: not performed,
+                                // or performed with its answer lost
   } wdt_log_e;
+
+  // Core cycles the register interface waits for the always-on side (an answer, or the request
+  // handshake's return to idle) before it gives up: about three times the longest wait at the
+  // specified 4:1 clock ratio.
+  localparam int unsigned WdtAonTimeout = 64;
+  localparam int unsigned WdtAonTimeoutW = $clog2(WdtAonTimeout);
 
   localparam logic [7:0] WdtSyndAccess = 8'h40;
   localparam logic [7:0] WdtSyndStage1 = 8'h80;

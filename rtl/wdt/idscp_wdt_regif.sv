@@ -3,13 +3,16 @@
 // response and the access-event output.
 //
 // Handshake: req_ready_o comes from a flop; it is high while no access is in progress and the
-// request handshake is idle, low from the accepting cycle until the cycle after the response.
-// A refused access, a KICK read by the control core and a HEARTBEAT read by its own hart are
-// answered here, one cycle after acceptance; every other access is handed to the request
-// handshake in the accepting cycle (aon_req_valid_o, the cell registers it) and answered one
-// cycle after the response handshake delivers the always-on result. A response that arrives
-// while no access waits for one (after a core-domain reset) is dropped. Every err answer also
-// raises err_access_o, a single-cycle event from flops in the cycle of the response.
+// request handshake is idle (or given up), low from the accepting cycle until the cycle after
+// the response. A refused access, a KICK read by the control core, a HEARTBEAT read by its own
+// hart and a crossing access while the always-on side is unavailable are answered here, one
+// cycle after acceptance; every other access is handed to the request handshake in the
+// accepting cycle and answered one cycle after the response handshake delivers the always-on
+// result. The unit waits at most WdtAonTimeout cycles for the always-on side: a waiting access
+// is answered with err when the always-on reset is seen (if_up_i low) or at the time-out, and
+// after a time-out the side counts as unavailable until the request handshake is idle again. A
+// response that no access waits for is dropped. Every err answer also raises err_access_o, a
+// single-cycle event from flops in the cycle of the response.
 module idscp_wdt_regif
   import idscp_pkg::*;
   import idscp_reg_pkg::*;
@@ -34,6 +37,8 @@ module idscp_wdt_regif
     // Response handshake, destination side (always taken)
     input  logic             aon_rsp_valid_i,
     input  wdt_aon_rsp_t     aon_rsp_i,
+    // The interface reset, synchronized: low while the always-on side is in reset
+    input  logic             if_up_i,
     // Refused-access event
     output idscp_err_event_t err_access_o
 );
@@ -156,32 +161,69 @@ module idscp_wdt_regif
   end
 
   // ------------------------------------------------------------------------------------------
+  // Availability of the always-on side: reset seen, or a wait given up
+  // ------------------------------------------------------------------------------------------
+  // lost_q: a wait for the always-on side timed out while the request handshake was busy (its
+  // clock stopped, or a request that cannot cross); cleared once the handshake is idle, which
+  // is after the late answer of that access has arrived (the always-on side launches its
+  // answer on the edge that acknowledges the request, before the four-phase return).
+  logic                      unavail;
+  logic                      lost_q;
+  logic                      lost_d;
+  logic                      tmo_count;
+  logic                      tmo_expired;
+  logic [WdtAonTimeoutW-1:0] tmo_q;
+  logic [WdtAonTimeoutW-1:0] tmo_d;
+
+  assign unavail = !if_up_i || lost_q;
+
+  // ------------------------------------------------------------------------------------------
   // Access state
   // ------------------------------------------------------------------------------------------
   logic accept;
+  logic do_cross;
   logic accept_local;
+  logic local_err;
   logic rsp_from_aon;
+  logic wait_abort;
   logic ready_q;
   logic wait_q;
   logic wait_d;
   logic rsp_valid_d;
 
-  assign accept          = req_valid_i && ready_q;
-  assign accept_local    = accept && !to_aon;
-  assign aon_req_valid_o = accept && to_aon;
-  assign rsp_from_aon    = wait_q && aon_rsp_valid_i;
-  assign wait_d          = (wait_q && !aon_rsp_valid_i) || aon_req_valid_o;
-  assign rsp_valid_d     = accept_local || rsp_from_aon;
+  assign do_cross = to_aon && !unavail;
+  assign accept = req_valid_i && ready_q;
+  assign accept_local = accept && !do_cross;
+  assign local_err = refuse || to_aon;  // refused, or to cross while unavailable
+  assign aon_req_valid_o = accept && do_cross;
+  assign rsp_from_aon = wait_q && aon_rsp_valid_i;
+  // The always-on reset, or the time-out, ends a wait whose answer has not arrived.
+  assign wait_abort = wait_q && !aon_rsp_valid_i && (!if_up_i || tmo_expired);
+  assign wait_d = (wait_q && !aon_rsp_valid_i && !wait_abort) || aon_req_valid_o;
+  assign rsp_valid_d = accept_local || rsp_from_aon || wait_abort;
+
+  // The time-out counts the cycles of one wait for the always-on side: for the answer, then
+  // for the request handshake's return to idle; it restarts at each of the two.
+  assign tmo_count = wait_q || (!aon_req_ready_i && !lost_q);
+  assign tmo_expired = tmo_count && (tmo_q == WdtAonTimeoutW'(WdtAonTimeout - 1));
+  assign tmo_d       = (!tmo_count || aon_req_valid_o || rsp_from_aon || tmo_expired) ? '0 :
+                       tmo_q + WdtAonTimeoutW'(1);
+  assign lost_d = (lost_q || tmo_expired) && !aon_req_ready_i;
 
   // Ready again once nothing is accepted, waited for or answered, and the request handshake
-  // has finished its four-phase return (it only leaves idle by this unit's own request).
+  // has finished its four-phase return (it only leaves idle by this unit's own request), or
+  // the always-on side counts as unavailable.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
       wait_q  <= 1'b0;
+      lost_q  <= 1'b0;
+      tmo_q   <= '0;
     end else begin
-      ready_q <= !accept && !wait_d && !rsp_valid_d && aon_req_ready_i;
+      ready_q <= !accept && !wait_d && !rsp_valid_d && (aon_req_ready_i || lost_d);
       wait_q  <= wait_d;
+      lost_q  <= lost_d;
+      tmo_q   <= tmo_d;
     end
   end
 
@@ -205,7 +247,7 @@ module idscp_wdt_regif
   idscp_src_t        acc_src_q;
   logic              ev_valid_d;
 
-  assign ev_valid_d = (accept_local && refuse) || (rsp_from_aon && aon_rsp_i.err);
+  assign ev_valid_d = (accept_local && local_err) || (rsp_from_aon && aon_rsp_i.err) || wait_abort;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -221,9 +263,13 @@ module idscp_wdt_regif
   // requester, held until its response for the event record.
   always_ff @(posedge clk_i) begin
     if (accept_local) begin
-      rsp_err_q   <= refuse;
+      rsp_err_q   <= local_err;
       rsp_rdata_q <= '0;
-      ev_log_q    <= refuse_log;
+      ev_log_q    <= refuse ? refuse_log : (to_aon ? WdtLogNoAnswer : WdtLogNone);
+    end else if (wait_abort) begin
+      rsp_err_q   <= 1'b1;
+      rsp_rdata_q <= '0;
+      ev_log_q    <= WdtLogNoAnswer;
     end else if (rsp_from_aon) begin
       rsp_err_q   <= aon_rsp_i.err;
       rsp_rdata_q <= aon_rsp_i.err ? '0 : aon_rsp_i.rdata;
@@ -265,6 +311,10 @@ module idscp_wdt_regif
   `IDSCP_ASSERT(NoReadyWhileBusy, (wait_q || rsp_valid_q) |-> !req_ready_o)
   `IDSCP_ASSERT(LocalAnswerNextCycle, accept_local |=> rsp_valid_o)
   `IDSCP_ASSERT(RefusedNeverCrosses, (accept && refuse) |-> !aon_req_valid_o)
+  `IDSCP_ASSERT(NoCrossingUnavailable, aon_req_valid_o |-> (if_up_i && !lost_q))
+  `IDSCP_ASSERT(WaitBounded, wait_q |-> (32'(tmo_q) < WdtAonTimeout))
+  `IDSCP_ASSERT(LostOnlyBusy, lost_q |-> $past(!aon_req_ready_i))
+  `IDSCP_ASSERT_KNOWN(IfUpKnown, if_up_i)
   `IDSCP_ASSERT(EventOnlyWithErr, err_access_o.valid |-> (rsp_valid_o && rsp_o.err))
   `IDSCP_ASSERT(ErrHasEvent, (rsp_valid_o && rsp_o.err) |-> err_access_o.valid)
 

@@ -5,7 +5,7 @@
 // kind and checks every answer, the synchronized status, ferr, the events and the system reset
 // request. Tests (+test=<name>): wdt_random (+accesses=<n>), wdt_alive, wdt_hart_timeout,
 // wdt_stages, wdt_window, wdt_lock, wdt_bad_access, wdt_kick_race,
-// wdt_core_reset.
+// wdt_core_reset, wdt_aon_reset, wdt_aon_stop.
 module tb_wdt #(
     parameter int unsigned Config = 0
 );
@@ -32,9 +32,12 @@ module tb_wdt #(
   `include "test_wdt_bad_access.sv"
   `include "test_wdt_kick_race.sv"
   `include "test_wdt_core_reset.sv"
+  `include "test_wdt_aon_reset.sv"
+  `include "test_wdt_aon_stop.sv"
 
   logic            clk_core;
-  logic            clk_aon;
+  logic            clk_aon_free;  // the scheduled clock
+  logic            clk_aon;  // as the watchdog sees it: stopped while vif.aon_stop
   longint unsigned core_phase_ps;
   wdt_aon_clock    aon_clk;
 
@@ -56,15 +59,19 @@ module tb_wdt #(
   end
 
   initial begin
-    clk_aon = 1'b0;
+    clk_aon_free = 1'b0;
     #1;
     for (int unsigned n = 1;; n++) begin
       #(aon_clk.rise(n) - longint'($time));
-      clk_aon = 1'b1;
+      clk_aon_free = 1'b1;
       #(aon_clk.fall(n) - longint'($time));
-      clk_aon = 1'b0;
+      clk_aon_free = 1'b0;
     end
   end
+
+  // A stopped always-on clock (wdt_aon_stop): the gate changes only while the clock is low.
+  assign clk_aon = clk_aon_free && !vif.aon_stop;
+  assign vif.aon_free = clk_aon_free;
 
   tb_wdt_if vif (
       .clk_core_i(clk_core),
@@ -118,6 +125,7 @@ module tb_wdt #(
     if ($test$plusargs("verbose")) idscp_dv_report::verbose = 1'b1;
     vif.rst_core_n = 1'b0;
     vif.rst_aon_n = 1'b0;
+    vif.aon_stop = 1'b0;
     vif.req_valid = 1'b0;
     vif.req = '0;
     #2;
@@ -171,6 +179,14 @@ module tb_wdt #(
       end
       "wdt_core_reset": begin
         automatic test_wdt_core_reset t = new(env);
+        test = t;
+      end
+      "wdt_aon_reset": begin
+        automatic test_wdt_aon_reset t = new(env, n);
+        test = t;
+      end
+      "wdt_aon_stop": begin
+        automatic test_wdt_aon_stop t = new(env, n);
         test = t;
       end
       default: begin

@@ -10,6 +10,8 @@ interface tb_wdt_if (
 
   logic             rst_core_n;
   logic             rst_aon_n;
+  logic             aon_stop;  // gates clk_aon; changed only while the clock is low
+  logic             aon_free;  // clk_aon as scheduled, running while clk_aon_i is stopped
   // Register target (clk_core)
   logic             req_valid;
   idscp_reg_req_t   req;
@@ -17,10 +19,10 @@ interface tb_wdt_if (
   logic             rsp_valid;
   idscp_reg_rsp_t   rsp;
   // Status, interrupt and events (clk_core)
-  logic             hart_timeout  [4];
+  logic             hart_timeout                                                          [4];
   logic             stage1;
   idscp_irq_t       irq;
-  idscp_err_event_t err           [4];
+  idscp_err_event_t err                                                                   [4];
   idscp_err_event_t err_stage1;
   idscp_err_event_t err_access;
   // System reset request (clk_aon)

@@ -109,14 +109,49 @@ class test_wdt_random extends wdt_test_base;
     return t;
   endfunction
 
-  virtual task run();
-    setup(32'd60, 32'd40, CtrlEn | CtrlRstEn | hart_en_bits(4'hF));
+  // Hook before each access of the traffic (wdt_aon_reset writes the configuration again).
+  virtual task before_access();
+  endtask
+
+  // The n random accesses, one at a time; counters run out now and then.
+  task traffic(int unsigned max_wait);
     for (int unsigned i = 0; i < n; i++) begin
+      before_access();
       env_w.reg_drv.add(rand_access(i));
       while (!env_w.reg_drv.idle()) @(posedge vif.clk_core_i);
-      // Let counters run out now and then
-      if ($urandom_range(19) == 0) wait_aon($urandom_range(80));
+      if ($urandom_range(19) == 0) wait_aon($urandom_range(max_wait));
     end
+  endtask
+
+  // Disturbance of the always-on side, for the tests that extend this one.
+  bit stop_disturb = 1'b0;
+
+  virtual task disturb();
+  endtask
+
+  // Calls disturb() every gap_min to gap_min + gap_rand core cycles, three times out of four
+  // 0 to into_max core cycles into a crossing access, until stop_disturb.
+  task disturber(int unsigned gap_min, int unsigned gap_rand, int unsigned into_max);
+    while (!stop_disturb) begin
+      wait_core(gap_min + $urandom_range(gap_rand));
+      if (stop_disturb) break;
+      if ($urandom_range(3) != 0) begin
+        int unsigned guard = 0;
+        while (!stop_disturb && guard < 2000 &&
+               !(env_w.reg_drv.out != null && !env_w.reg_drv.out.exp_local)) begin
+          wait_core(1);
+          guard++;
+        end
+        if (stop_disturb) break;
+        wait_core($urandom_range(into_max));
+      end
+      disturb();
+    end
+  endtask
+
+  virtual task run();
+    setup(32'd60, 32'd40, CtrlEn | CtrlRstEn | hart_en_bits(4'hF));
+    traffic(80);
     wait_aon(20);
     idscp_dv_report::info(name, $sformatf(
                           {

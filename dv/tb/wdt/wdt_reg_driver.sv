@@ -5,13 +5,29 @@
 // the response (latency 1 for a local answer, 12 to 17 cycles for a crossing one, err, the
 // access-event code and the read data) and err_access_o, and presents the next request.
 // aon_op() names the crossing access that the aon edge performs: the third aon edge after
-// the accepting core edge (two synchronizer edges, then the performing edge).
+// the accepting core edge (two synchronizer edges, then the performing edge). Around an
+// always-on reset or a stopped clk_aon (the page, "Behaviour across an always-on reset") a
+// crossing access is not performed if a reset came before its performing edge, and its answer
+// may instead be err with code 7 (always-on side unavailable): locally while the side is
+// unavailable, or when the reset or the time-out ends its wait. An access so answered before
+// its performing edge is still performed on it (late) unless a reset comes first. Any other
+// answer must be the model's.
 class wdt_reg_driver extends idscp_dv_driver #(wdt_reg_txn);
 
   localparam int unsigned LocalLat = 1;
   localparam int unsigned CrossLatMin = 12;
   localparam int unsigned CrossLatMax = 17;
   localparam int unsigned PerformEdge = 3;
+  localparam int unsigned CodeNoAnswer = 7;
+  // An access accepted up to this many core cycles after the always-on reset was last seen
+  // may still find the always-on side unavailable (the interface reset is released two edges
+  // later and then synchronized).
+  localparam int unsigned RstShadow = 8;
+  // After clk_aon runs again, the request handshake needs a four-phase return (about six aon
+  // edges and six core edges) before the side counts as available again.
+  localparam int unsigned StopShadow = 80;
+  // The page's bound on a wait for the always-on side, plus the answer's own cycles.
+  localparam int unsigned AonWaitMax = idscp_wdt_pkg::WdtAonTimeout + 4;
 
   virtual tb_wdt_if vif;
   wdt_model model;
@@ -20,6 +36,7 @@ class wdt_reg_driver extends idscp_dv_driver #(wdt_reg_txn);
   wdt_reg_txn cur;  // presented in the current cycle
   wdt_reg_txn out;  // accepted, not yet answered
   wdt_reg_txn dropped;  // accepted before a core reset: performed, never answered
+  wdt_reg_txn late;  // answered with code 7 before its performing edge: performed later
   bit ready_q = 1'b0;
   int unsigned idle_pct = 10;
   int unsigned n_local = 0;
@@ -29,6 +46,13 @@ class wdt_reg_driver extends idscp_dv_driver #(wdt_reg_txn);
   int unsigned lat_max = 0;
   bit placed_miss = 1'b0;
   longint unsigned clear_rsp_cycle = 0;  // answer of a write that cleared the status
+  bit aon_rst_seen = 1'b0;  // an always-on reset was seen in the run
+  longint unsigned aon_rst_kc = 0;  // the last core cycle that saw it
+  bit aon_stop_seen = 1'b0;  // clk_aon was stopped in the run
+  longint unsigned aon_stop_kc = 0;  // the last core cycle that saw it stopped
+  int unsigned n_no_answer = 0;  // err answers with code 7
+  int unsigned n_rst_normal = 0;  // accesses near a reset or stop answered normally
+  int unsigned n_late = 0;  // accesses performed after their code-7 answer
 
   function new(string name, virtual tb_wdt_if vif, wdt_model model, wdt_aon_clock aon_clk);
     super.new(name);
@@ -50,10 +74,16 @@ class wdt_reg_driver extends idscp_dv_driver #(wdt_reg_txn);
   endfunction
 
   function wdt_reg_txn aon_op(int unsigned edge_n);
-    if (out != null && !out.exp_local && !out.performed && out.acc_aon + PerformEdge == edge_n)
+    if (out != null && !out.exp_local && !out.performed && !out.aon_rst &&
+        out.acc_aon + PerformEdge == edge_n)
       return out;
     if (dropped != null && !dropped.performed && dropped.acc_aon + PerformEdge == edge_n)
       return dropped;
+    if (late != null && !late.performed && !late.aon_rst && late.acc_aon + PerformEdge == edge_n)
+    begin
+      n_late++;
+      return late;
+    end
     return null;
   endfunction
 
@@ -73,9 +103,52 @@ class wdt_reg_driver extends idscp_dv_driver #(wdt_reg_txn);
     vif.req_valid = 1'b0;
   endfunction
 
+  // A crossing access whose wait overlapped an always-on reset or a stopped clk_aon, or that
+  // was accepted shortly after one.
+  function bit near_aon_fault(wdt_reg_txn t);
+    return !t.exp_local && (t.aon_rst || t.aon_stop ||
+                            (aon_rst_seen && t.acc_cycle <= aon_rst_kc + longint'(RstShadow)) ||
+                            (aon_stop_seen && t.acc_cycle <= aon_stop_kc + longint'(StopShadow)));
+  endfunction
+
   function void check_rsp(longint unsigned kc);
     int unsigned lat = int'(kc - out.acc_cycle);
     bit [7:0] code = vif.err_access.syndrome - 8'h40;
+    if (near_aon_fault(out)) begin
+      if (vif.rsp.err === 1'b1 && vif.err_access.valid === 1'b1 && code == 8'(CodeNoAnswer)) begin
+        // Answered as unavailable: err, read data 0, code 7, within the page's bound
+        n_no_answer++;
+        out.exp_local = 1'b1;
+        out.exp_err   = 1'b1;
+        out.exp_codes = 8'(1 << CodeNoAnswer);
+        out.exp_rdata = '0;
+        out.exp_dc    = '0;
+        void'(model.check(
+            lat >= 1 && lat <= AonWaitMax,
+            $sformatf(
+                "cycle %0d: %s answered unavailable after %0d cycles",
+                kc,
+                out.convert2string(),
+                lat)
+        ));
+        // A wait ended by the time-out (not a local answer, no reset): the request crossed or
+        // is still crossing, and is performed on its edge.
+        if (lat > LocalLat && !out.performed && !out.aon_rst) late = out;
+        lat = LocalLat;
+      end else begin
+        // Answered without err: only as the model performed it, never a stale value
+        n_rst_normal++;
+        void'(model.check(
+            out.performed,
+            $sformatf(
+                "cycle %0d: %s answered, not as unavailable, but not performed",
+                kc,
+                out.convert2string())
+        ));
+        // A stopped clk_aon delays the answer up to the time-out
+        if (out.aon_stop && lat > CrossLatMax && lat <= AonWaitMax) lat = CrossLatMax;
+      end
+    end
     out.rsp_cycle = kc;
     out.err       = vif.rsp.err;
     out.rdata     = vif.rsp.rdata;
@@ -199,6 +272,17 @@ class wdt_reg_driver extends idscp_dv_driver #(wdt_reg_txn);
       out = cur;
       cur = null;
     end
+    if (vif.rst_aon_n !== 1'b1) begin
+      aon_rst_seen = 1'b1;
+      aon_rst_kc   = kc;
+      if (out != null) out.aon_rst = 1'b1;
+      if (late != null) late.aon_rst = 1'b1;
+    end
+    if (vif.aon_stop === 1'b1) begin
+      aon_stop_seen = 1'b1;
+      aon_stop_kc   = kc;
+      if (out != null) out.aon_stop = 1'b1;
+    end
     // Response
     if (vif.rsp_valid === 1'b1) begin
       if (out == null)
@@ -206,7 +290,9 @@ class wdt_reg_driver extends idscp_dv_driver #(wdt_reg_txn);
       else check_rsp(kc);
     end else begin
       void'(model.check(vif.rsp_valid === 1'b0, $sformatf("cycle %0d: rsp_valid unknown", kc)));
-      if (out != null && kc - out.acc_cycle > longint'(CrossLatMax)) begin
+      if (out != null && kc - out.acc_cycle > (near_aon_fault(
+              out
+          ) ? longint'(AonWaitMax) : longint'(CrossLatMax))) begin
         void'(model.check(
             1'b0, $sformatf("cycle %0d: %s never answered", kc, out.convert2string())
         ));

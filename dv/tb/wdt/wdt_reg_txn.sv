@@ -22,6 +22,8 @@ class wdt_reg_txn extends idscp_dv_transaction;
   bit [31:0] exp_rdata;
   bit [31:0] exp_dc;
   bit performed = 1'b0;
+  bit aon_rst = 1'b0;  // an always-on reset was seen between its acceptance and its answer
+  bit aon_stop = 1'b0;  // clk_aon was seen stopped between its acceptance and its answer
   int unsigned perf_edge;  // aon edge that performed it
   // Observed
   longint unsigned acc_cycle;
