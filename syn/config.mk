@@ -37,7 +37,7 @@ export DESIGN_NICKNAME = $(DESIGN_NAME)
 export FLOW_VARIANT    = $(IDSCP_CFG)
 
 # Sources: the whole design's file list, with the asap7 RAM wrappers in place of the
-# simulation models of idscp_ram_1p and idscp_ram_2p.
+# simulation models of idscp_ram_1p and idscp_ram_2p_mask.
 IDSCP_FLIST = python3 $(IDSCP_ROOT)/syn/flist.py \
   --swap $(IDSCP_ROOT)/rtl/common/ram.f=$(IDSCP_ROOT)/syn/ram/ram.f $(IDSCP_ROOT)/rtl/idscp.f
 export VERILOG_FILES        := $(shell $(IDSCP_FLIST))

@@ -81,9 +81,15 @@ The port lists below are binding for the units that instantiate the cells.
   one cycle after a read request, held until the next read; a write does not change
   ``rdata_o``. No write mask: words are written whole (read-modify-write above it).
 
+``idscp_ram_2p_mask #(Width, Depth)``
+  ``clk_i, rd_req_i, rd_addr_i, rd_data_o, wr_req_i, wr_addr_i, wr_data_i, wr_mask_i``. One
+  read and one write port, synchronous; a write stores the bits selected by ``wr_mask_i``; a
+  read of the address being written returns the old data.
+
 ``idscp_ram_2p #(Width, Depth)``
-  ``clk_i, rd_req_i, rd_addr_i, rd_data_o, wr_req_i, wr_addr_i, wr_data_i``. One read and one
-  write port, synchronous; a read of the address being written returns the old data.
+  ``clk_i, rd_req_i, rd_addr_i, rd_data_o, wr_req_i, wr_addr_i, wr_data_i``. The same with
+  words written whole: one ``idscp_ram_2p_mask`` (instance ``u_ram``) with an all-ones mask,
+  one file for simulation and for the asap7 flow, so the tiling and read logic exist once.
 
 Files and file lists
 --------------------
@@ -92,8 +98,9 @@ Files and file lists
 the generated SECDED package first) and ``ram.f`` (the behavioural RAM models). ``rtl/common``
 holds the behavioural models that simulation, lint and ``make elab`` use. The asap7 flow reads
 ``rtl/common/cells.f`` with ``syn/ram/ram.f`` instead of ``ram.f``: ``idscp_ram_macro_pkg``
-and the macro versions of ``idscp_ram_1p`` and ``idscp_ram_2p``, with the same names,
-parameters and ports. The macros' behavioural models, for simulating the wrappers or a
+and the macro versions of ``idscp_ram_1p`` and ``idscp_ram_2p_mask``, with the same names,
+parameters and ports, and the same ``idscp_ram_2p`` (``rtl/common/idscp_ram_2p.sv``) on top of
+``idscp_ram_2p_mask``. The macros' behavioural models, for simulating the wrappers or a
 netlist, are listed in ``syn/ram/models/models.f``. A file list, not an ``ifdef``, chooses the
 implementation.
 
@@ -162,7 +169,8 @@ Notes per cell
 
 RAM wrappers (asap7)
   Arrays of more than 4,096 bits are tiled from one macro kind: for ``idscp_ram_1p`` the
-  one-port ``fakeram7_*`` / ``fakeram_*`` macros, for ``idscp_ram_2p`` the 1R1W
+  one-port ``fakeram7_*`` / ``fakeram_*`` macros, for ``idscp_ram_2p_mask`` (and so
+``idscp_ram_2p``) the 1R1W
   ``fakeregfile_*`` macros. The kind is the one of least cost, where the cost is the total
   macro area from the library plus 1,000 square microns per macro (halo and power straps), so
   a large array is not cut into many small macros. Examples: 72 x 8,192 (ITCM) and 39 x 16,384
@@ -170,7 +178,7 @@ RAM wrappers (asap7)
   two ``fakeram_512x8``. The low address bits address the macro rows, the high bits enable one
   bank of macros; the word is split across the macros of a bank and padded with zeros. The
   one-port macros have no write mask, so every write is a whole word, as in the model; the
-  register-file macros get an all-ones bit mask. The bank of the last read is registered and
+  register-file macros get the write mask (all ones from ``idscp_ram_2p``, zero on the padding). The bank of the last read is registered and
   holds the output selection, so the wrapper keeps the model's "held until the next read"
   behaviour given that a macro's output changes only on a read. Arrays up to 4,096 bits stay in
   flops, written like the model.

@@ -20,8 +20,9 @@ file                contents
 ``flist.py``        flattens ``rtl/idscp.f`` for ORFS, reading ``syn/ram/ram.f`` (the asap7 RAM
                     wrappers) in place of ``rtl/common/ram.f`` (the simulation models)
 ``report.py``       summarizes the reports and fails on a missing report or section
-``ram/``            the asap7 versions of ``idscp_ram_1p`` and ``idscp_ram_2p`` and the macro
-                    models for netlist simulation
+``ram/``            the asap7 versions of ``idscp_ram_1p`` and ``idscp_ram_2p_mask`` (the
+                    list takes ``idscp_ram_2p`` from ``rtl/common``) and the macro models
+                    for netlist simulation
 ==================  ==========================================================================
 
 Running

@@ -1,10 +1,12 @@
-// Two-port (one read, one write) synchronous RAM, behavioural model.
+// Two-port (one read, one write) synchronous RAM: idscp_ram_2p_mask with every bit written.
 //
 // Read port: rd_req_i reads mem[rd_addr_i] into rd_data_o on the next edge; rd_data_o holds
 // until the next read. Write port: wr_req_i stores wr_data_i whole at wr_addr_i. Both ports
 // can be used in the same cycle; a read of the address being written returns the old data.
-// Contents are not reset. The asap7 file list replaces this file with the macro wrapper of the
-// same name and ports (syn/ram/idscp_ram_2p.sv).
+// Contents are not reset. The array, its tiling onto macros and its read logic are those of
+// idscp_ram_2p_mask (u_ram), in the simulation model and in the asap7 wrapper alike: both file
+// lists read this file. The mask, a constant of all ones, reaches the macros' mask pins; with
+// FullMask an array in flops is written a whole word at a time, as a plain two-port RAM.
 module idscp_ram_2p #(
     parameter int unsigned Width = 32,
     parameter int unsigned Depth = 64,
@@ -24,38 +26,22 @@ module idscp_ram_2p #(
 
   `include "idscp_assert.svh"
 
-  `IDSCP_PARAM_CHECK(gen_width_check, Width >= 1, "idscp_ram_2p: Width must be at least 1")
-  `IDSCP_PARAM_CHECK(gen_depth_check, Depth >= 2, "idscp_ram_2p: Depth must be at least 2")
   `IDSCP_PARAM_CHECK(gen_addrw_check, AddrW == $clog2(Depth),
                      "idscp_ram_2p: AddrW is derived and must not be overridden")
 
-  logic [Width-1:0] mem_q      [Depth];
-  logic [Width-1:0] rd_data_q;
-  logic             rd_addr_ok;
-  logic             wr_addr_ok;
-
-  assign rd_addr_ok = (32'(rd_addr_i) < Depth);
-  assign wr_addr_ok = (32'(wr_addr_i) < Depth);
-
-  always_ff @(posedge clk_i) begin
-    if (wr_req_i && wr_addr_ok) begin
-      mem_q[wr_addr_i] <= wr_data_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rd_req_i && rd_addr_ok) begin
-      rd_data_q <= mem_q[rd_addr_i];
-    end
-  end
-
-  assign rd_data_o = rd_data_q;
-
-  `IDSCP_ASSERT_KNOWN(RdReqKnown, rd_req_i, clk_i, 1'b1)
-  `IDSCP_ASSERT_KNOWN(WrReqKnown, wr_req_i, clk_i, 1'b1)
-  `IDSCP_ASSERT_KNOWN_IF(RdAddrKnown, rd_addr_i, rd_req_i, clk_i, 1'b1)
-  `IDSCP_ASSERT_KNOWN_IF(WrAddrKnown, wr_addr_i, wr_req_i, clk_i, 1'b1)
-  `IDSCP_ASSERT(RdAddrInRange, rd_req_i |-> rd_addr_ok, clk_i, 1'b1)
-  `IDSCP_ASSERT(WrAddrInRange, wr_req_i |-> wr_addr_ok, clk_i, 1'b1)
+  idscp_ram_2p_mask #(
+      .Width   (Width),
+      .Depth   (Depth),
+      .FullMask(1'b1)
+  ) u_ram (
+      .clk_i    (clk_i),
+      .rd_req_i (rd_req_i),
+      .rd_addr_i(rd_addr_i),
+      .rd_data_o(rd_data_o),
+      .wr_req_i (wr_req_i),
+      .wr_addr_i(wr_addr_i),
+      .wr_data_i(wr_data_i),
+      .wr_mask_i({Width{1'b1}})
+  );
 
 endmodule

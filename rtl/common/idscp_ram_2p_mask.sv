@@ -3,14 +3,18 @@
 // Read port: rd_req_i reads mem[rd_addr_i] into rd_data_o on the next edge; rd_data_o holds
 // until the next read. Write port: wr_req_i stores the bits of wr_data_i selected by wr_mask_i
 // at wr_addr_i; the other bits of the word keep their value. Both ports can be used in the same
-// cycle; a read of the address being written returns the old data. Contents are not reset. The
-// asap7 file list replaces this file with the register-file macro wrapper of the same name and
-// ports (syn/ram/idscp_ram_2p_mask.sv), whose macros have a bit mask.
+// cycle; a read of the address being written returns the old data. Contents are not reset.
+// FullMask states that wr_mask_i is all ones (idscp_ram_2p): the array is then written a whole
+// word at a time, with no read of the old word. The asap7 file list replaces this file with
+// the register-file macro wrapper of the same name and ports (syn/ram/idscp_ram_2p_mask.sv),
+// whose macros have a bit mask.
 module idscp_ram_2p_mask #(
-    parameter int unsigned Width = 32,
-    parameter int unsigned Depth = 64,
+    parameter int unsigned Width    = 32,
+    parameter int unsigned Depth    = 64,
+    // wr_mask_i is all ones (idscp_ram_2p): an array in flops is written a whole word at a time
+    parameter bit          FullMask = 1'b0,
     // Derived, do not override
-    parameter int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    parameter int unsigned AddrW    = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
     // Read port
@@ -41,7 +45,11 @@ module idscp_ram_2p_mask #(
 
   always_ff @(posedge clk_i) begin
     if (wr_req_i && wr_addr_ok) begin
-      mem_q[wr_addr_i] <= (mem_q[wr_addr_i] & ~wr_mask_i) | (wr_data_i & wr_mask_i);
+      if (FullMask) begin
+        mem_q[wr_addr_i] <= wr_data_i;
+      end else begin
+        mem_q[wr_addr_i] <= (mem_q[wr_addr_i] & ~wr_mask_i) | (wr_data_i & wr_mask_i);
+      end
     end
   end
 
@@ -58,6 +66,7 @@ module idscp_ram_2p_mask #(
   `IDSCP_ASSERT_KNOWN_IF(RdAddrKnown, rd_addr_i, rd_req_i, clk_i, 1'b1)
   `IDSCP_ASSERT_KNOWN_IF(WrAddrKnown, wr_addr_i, wr_req_i, clk_i, 1'b1)
   `IDSCP_ASSERT_KNOWN_IF(WrMaskKnown, wr_mask_i, wr_req_i, clk_i, 1'b1)
+  `IDSCP_ASSERT(FullMaskAllOnes, (FullMask && wr_req_i) |-> (&wr_mask_i), clk_i, 1'b1)
   `IDSCP_ASSERT(RdAddrInRange, rd_req_i |-> rd_addr_ok, clk_i, 1'b1)
   `IDSCP_ASSERT(WrAddrInRange, wr_req_i |-> wr_addr_ok, clk_i, 1'b1)
 

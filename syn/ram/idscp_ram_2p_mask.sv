@@ -3,20 +3,22 @@
 // Same parameters, ports and behaviour as the simulation model rtl/common/idscp_ram_2p_mask.sv:
 // a read returns mem[rd_addr_i] in the next cycle and rd_data_o holds until the next read; a
 // write stores the bits selected by wr_mask_i; a read of the word being written returns the
-// old data. Arrays of
-// more than MacroMinBits bits are tiled from the 1R1W register-file macro kind of least total
-// area (idscp_ram_macro_pkg): low address bits address the rows, high bits select a bank, the
-// word is split across the macros of a bank, padded with zeros, and wr_mask_i drives the
-// macros' bit masks (zero on the padding).
-// The bank of the last read is registered and holds the output selection. Smaller arrays stay
-// in flops. Timing: macro clock-to-output 0.22 ns plus the bank multiplexer.
+// old data. idscp_ram_2p is this module with an all-ones mask (FullMask). Arrays of more than
+// MacroMinBits bits are tiled from the 1R1W register-file macro kind of least total area
+// (idscp_ram_macro_pkg): low address bits address the rows, high bits select a bank, the word
+// is split across the macros of a bank, padded with zeros, and wr_mask_i drives the macros'
+// bit masks (zero on the padding, one with FullMask). The bank of the last read is registered
+// and holds the output selection. Smaller arrays stay in flops. Timing: macro clock-to-output
+// 0.22 ns plus the bank multiplexer.
 module idscp_ram_2p_mask
   import idscp_ram_macro_pkg::*;
 #(
-    parameter int unsigned Width = 32,
-    parameter int unsigned Depth = 64,
+    parameter int unsigned Width    = 32,
+    parameter int unsigned Depth    = 64,
+    // wr_mask_i is all ones (idscp_ram_2p): an array in flops is written a whole word at a time
+    parameter bit          FullMask = 1'b0,
     // Derived, do not override
-    parameter int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    parameter int unsigned AddrW    = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
     // Read port
@@ -58,7 +60,11 @@ module idscp_ram_2p_mask
 
     always_ff @(posedge clk_i) begin
       if (wr_req_i && wr_addr_ok) begin
-        mem_q[wr_addr_i] <= (mem_q[wr_addr_i] & ~wr_mask_i) | (wr_data_i & wr_mask_i);
+        if (FullMask) begin
+          mem_q[wr_addr_i] <= wr_data_i;
+        end else begin
+          mem_q[wr_addr_i] <= (mem_q[wr_addr_i] & ~wr_mask_i) | (wr_data_i & wr_mask_i);
+        end
       end
     end
 
@@ -94,7 +100,8 @@ module idscp_ram_2p_mask
     end
 
     assign wr_data_pad = PadW'(wr_data_i);
-    assign wr_mask_pad = PadW'(wr_mask_i);
+    // With FullMask the padding is written too (its data is zero): all mask pins are one.
+    assign wr_mask_pad = FullMask ? '1 : PadW'(wr_mask_i);
 
     for (genvar b = 0; b < TilesD; b++) begin : gen_bank
       assign bank_ren[b] = rd_req_i && rd_addr_ok && (rd_bank == BankW'(b));
@@ -155,6 +162,7 @@ module idscp_ram_2p_mask
   `IDSCP_ASSERT_KNOWN_IF(RdAddrKnown, rd_addr_i, rd_req_i, clk_i, 1'b1)
   `IDSCP_ASSERT_KNOWN_IF(WrAddrKnown, wr_addr_i, wr_req_i, clk_i, 1'b1)
   `IDSCP_ASSERT_KNOWN_IF(WrMaskKnown, wr_mask_i, wr_req_i, clk_i, 1'b1)
+  `IDSCP_ASSERT(FullMaskAllOnes, (FullMask && wr_req_i) |-> (&wr_mask_i), clk_i, 1'b1)
   `IDSCP_ASSERT(RdAddrInRange, rd_req_i |-> rd_addr_ok, clk_i, 1'b1)
   `IDSCP_ASSERT(WrAddrInRange, wr_req_i |-> wr_addr_ok, clk_i, 1'b1)
 

@@ -2,13 +2,14 @@
 //
 // The table of the asap7 platform's RAM macros (words x bits and the area of the library
 // view, in thousandths of a square micron) and the selection function used by the asap7
-// versions of idscp_ram_1p, idscp_ram_2p and idscp_ram_2p_mask. An array of more than
+// versions of idscp_ram_1p and idscp_ram_2p_mask (idscp_ram_2p is idscp_ram_2p_mask with an
+// all-ones mask). An array of more than
 // MacroMinBits bits is tiled from the macro kind of the smallest cost for its width and depth,
 // the cost being the total macro area plus MacroCost per macro (placement halo, power straps
 // and routing around it), so that a large array is not cut into many small macros; a smaller
 // array stays in flops.
 // One-port macros (fakeram*) have no write mask; the 1R1W register files (fakeregfile*) have a
-// bit mask, which idscp_ram_2p drives all ones and idscp_ram_2p_mask from its write mask.
+// bit mask, driven from the write mask.
 package idscp_ram_macro_pkg;
 
   localparam int unsigned MacroMinBits = 4096;

@@ -1,5 +1,5 @@
 +incdir+../../rtl/common
 idscp_ram_macro_pkg.sv
 idscp_ram_1p.sv
-idscp_ram_2p.sv
+../../rtl/common/idscp_ram_2p.sv
 idscp_ram_2p_mask.sv

@@ -9,7 +9,7 @@
 // random words; a TCM responder grants ITCM fetches at random and injects err and poison. Every
 // hit is compared with tb_icache_ref; fetches outside the ITCM and memory window must fault;
 // AR requests, TCM requests, wakes, the invalidation timing and the error events are checked.
-// Parity upsets flip one bit of a tag or data RAM word (idscp_ram_2p mem_q) by hierarchical
+// Parity upsets flip one bit of a tag or data RAM word (mem_q of the RAM model) by hierarchical
 // reference. An R-channel modifier between the memory agent and the cache ends a chosen burst
 // early, extends it past four beats or sets the RUSER poison bit on one beat. Hart cancel and
 // error injection are driven by the tests. Tests: icache_random, icache_errors, icache_inv,
@@ -447,8 +447,8 @@ module tb_icache #(
         automatic int unsigned set = inj_data ? inj_idx / 4 : inj_idx;
         automatic int unsigned mbit;
         if (inj_data && inj_bit < 64) begin
-          u_dut.gen_way[gw].u_way.u_data_ram.mem_q[inj_idx][inj_bit] =
-              ~u_dut.gen_way[gw].u_way.u_data_ram.mem_q[inj_idx][inj_bit];
+          u_dut.gen_way[gw].u_way.u_data_ram.u_ram.mem_q[inj_idx][inj_bit] =
+              ~u_dut.gen_way[gw].u_way.u_data_ram.u_ram.mem_q[inj_idx][inj_bit];
         end else begin
           mbit = inj_data ? TagRamW + 2 * (inj_idx % 4) + (inj_bit - 64) : inj_bit;
           mbit = (set % 2) * MetaW + mbit;

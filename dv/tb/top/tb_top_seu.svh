@@ -290,7 +290,7 @@ function automatic int unsigned seu_arr_width(int a);
     SeuArrDtcm1:          return $bits(u_dut.u_tcm.gen_dtcm_bank[1].u_bank.u_ram.mem_q[0]);
     SeuArrIcTag:          return seu_ic_tag_w();
     SeuArrIcData:         return SeuIcDataW + idscp_icache_pkg::DataParW;
-    SeuArrDcTag:          return $bits(`SEU_DC_TAG.mem_q[0]);
+    SeuArrDcTag:          return $bits(`SEU_DC_TAG.u_ram.mem_q[0]);
     SeuArrRf0, SeuArrRf1: return $bits(`SEU_RF(0).u_odd.mem_q[0]);
     default:              return SeuDcCodeW;
   endcase
@@ -400,12 +400,12 @@ function automatic void seu_arr_flip(int a, int w, int unsigned b);
     SeuArrIcTag: `SEU_FLIP(`SEU_IC_META, w / 2, seu_ic_meta_bit(w, b));
     SeuArrIcData: begin
       if (b < SeuIcDataW) begin
-        `SEU_FLIP(`SEU_IC_DATA, w, b);
+        `SEU_FLIP(`SEU_IC_DATA.u_ram, w, b);
       end else begin
         `SEU_FLIP(`SEU_IC_META, (w >> idscp_icache_pkg::WordSelW) / 2, seu_ic_dpar_bit(w, b));
       end
     end
-    SeuArrDcTag: `SEU_FLIP(`SEU_DC_TAG, w, b);
+    SeuArrDcTag: `SEU_FLIP(`SEU_DC_TAG.u_ram, w, b);
     // Register r is word r >> 1 of bank r[0].
     SeuArrRf0: begin
       if (w % 2 == 1) `SEU_FLIP(`SEU_RF(0).u_odd, w / 2, b);
