@@ -60,6 +60,21 @@ class test_intc_claim_b2b extends intc_test_base;
     if (b >= 0) pend[b] = 1'b0;
   endfunction
 
+  // A completion of source i and a claim in the next cycle; again: source i is pending again
+  // after its completion (its level still high, or a request remembered during service).
+  task complete_claim(int unsigned c, int unsigned i, bit again, string what);
+    intc_reg_txn tc = q_complete(c, i);
+    intc_reg_txn tq = q_claim(c);
+    wait_txn(tq);
+    void'(check(
+        tq.acc_cycle == tc.acc_cycle + 1,
+        $sformatf(
+            "%s: claim accepted %0d cycles after the completion", what, tq.acc_cycle - tc.acc_cycle)
+    ));
+    if (again) pend[i] = 1'b1;
+    check_claim(tq, what);
+  endtask
+
   task run_ctx(int unsigned c, bit edge_mode);
     intc_reg_txn        t                                                                  [$];
     intc_reg_txn        tc;
@@ -101,20 +116,8 @@ class test_intc_claim_b2b extends intc_test_base;
     end
     // Completion and claim in consecutive cycles: the completed source is pending again while
     // its level is high (a level source) and not after an edge source's completion
-    for (int k = 0; k < 2; k++) begin
-      tc = q_complete(c, k);
-      tq = q_claim(c);
-      wait_txn(tq);
-      void'(check(
-          tq.acc_cycle == tc.acc_cycle + 1,
-          $sformatf(
-              "%s: claim accepted %0d cycles after the completion",
-              tag,
-              tq.acc_cycle - tc.acc_cycle)
-      ));
-      if (!edge_mode) pend[k] = 1'b1;
-      check_claim(tq, $sformatf("%s, complete %0d + claim", tag, k));
-    end
+    for (int k = 0; k < 2; k++)
+      complete_claim(c, k, !edge_mode, $sformatf("%s, complete %0d + claim", tag, k));
     // The device drops every level; completion of the first two and a claim: the next sources
     // are still in service, so nothing is eligible
     for (int i = 0; i <= int'(N); i++) ack(src[i]);
@@ -130,13 +133,9 @@ class test_intc_claim_b2b extends intc_test_base;
     raise(src[3]);
     raise(src[4]);
     wait_cycles(10);
-    for (int k = 2; k <= int'(N); k++) begin
-      tc = q_complete(c, k);
-      tq = q_claim(c);
-      wait_txn(tq);
-      if (k == 3 || k == 4) pend[k] = 1'b1;
-      check_claim(tq, $sformatf("%s, complete %0d + claim after new requests", tag, k));
-    end
+    for (int k = 2; k <= int'(N); k++)
+      complete_claim(c, k, k == 3 || k == 4, $sformatf(
+                     "%s, complete %0d + claim after new requests", tag, k));
     for (int i = 0; i <= int'(N); i++) ack(src[i]);
     wait_cycles(6);
     tc = q_complete(c, 3);

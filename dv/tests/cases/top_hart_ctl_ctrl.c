@@ -13,25 +13,13 @@
  * retirement records (tb_top_mh.svh); the retirement comparison follows the reset.
  */
 #include "top_ctrl_lib.h"
-#include "top_expected.h"
 #include "top_mh.h"
 
 #define SPIN_PAUSE 300u
 
-static const uint32_t expected[4] = {
-  TOP_KERNEL_EXPECTED_0, TOP_KERNEL_EXPECTED_1, TOP_KERNEL_EXPECTED_2, TOP_KERNEL_EXPECTED_3
-};
-
 static void spin(uint32_t n) {
   for (volatile uint32_t i = 0; i < n; i++) {
   }
-}
-
-static int wait_progress(const struct top_sys *s, uint32_t h, uint32_t n) {
-  for (uint32_t i = 0; i < TOP_POLL_LIMIT; i++) {
-    if (mh_log_of(s->mbox, h)->progress >= n) return 0;
-  }
-  return MH_ERR_WAIT;
 }
 
 static void hart_ctrl_wr(uint32_t h, uint32_t v) {
@@ -43,23 +31,11 @@ int main(void) {
   uint32_t       r;
   int            rc;
   con_puts("top_hart_ctl: control core running\n");
-  /* Logs and start counts are cleared before any hart is released. */
-  rc = top_probe(&s);
-  if (rc != 0) return rc;
-  for (uint32_t h = 0; h < s.nharts; h++) {
-    struct mh_log *lg = mh_log_of(s.mbox, h);
-    ((struct top_mbox *)s.mbox + h)->pad[0] = 0;
-    lg->ready = 0;
-    lg->progress = 0;
-    lg->msi = 0;
-    lg->other = 0;
-    lg->fencei = 0;
-  }
-  rc = top_start(&s, 0, 0);
+  rc = mh_start(&s);
   if (rc != 0) return rc;
   r = s.nharts - 1u;
   /* Hart 0: three fetch pauses. */
-  rc = wait_progress(&s, 0, MH_TOGGLE_AT);
+  rc = mh_wait_progress(&s, 0, MH_TOGGLE_AT);
   if (rc != 0) return rc;
   for (uint32_t k = 0; k < 3u; k++) {
     uint32_t p1;
@@ -75,7 +51,7 @@ int main(void) {
   }
   con_puts("hart 0 paused three times\n");
   /* The last hart: reset and start again from HART_BOOT_PC. */
-  rc = wait_progress(&s, r, MH_RESET_AT);
+  rc = mh_wait_progress(&s, r, MH_RESET_AT);
   if (rc != 0) return rc;
   hart_ctrl_wr(r, IDSCP_HRC_HART_CTRL_RST_MASK);
   spin(SPIN_PAUSE / 4u);
@@ -86,19 +62,14 @@ int main(void) {
   for (uint32_t i = 0; i < TOP_POLL_LIMIT && ((struct top_mbox *)s.mbox + r)->pad[0] < 2u; i++) {
   }
   for (uint32_t h = 0; h < s.nharts; h++) {
-    uint32_t res;
     uint32_t starts;
-    rc = top_wait(&s, h, &res);
-    if (rc != 0) return rc;
+    rc = mh_result(&s, h);
+    if (rc != 0 && rc != MH_ERR_RESULT) return rc;
     starts = ((volatile struct top_mbox *)s.mbox + h)->pad[0];
-    con_puts("hart ");
-    con_hex(h);
-    con_puts(" result ");
-    con_hex(res);
     con_puts(" starts ");
     con_hex(starts);
     con_putc('\n');
-    if (res != expected[h]) return MH_ERR_RESULT;
+    if (rc != 0) return rc;
     if (starts != (h == r ? 2u : 1u)) return MH_ERR_STARTS;
     if (h == MH_FENCEI_HART && mh_log_of(s.mbox, h)->fencei != MH_FENCEI_ROUNDS) {
       return MH_ERR_FENCEI;
