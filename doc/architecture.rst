@@ -200,7 +200,9 @@ TCM port (``idscp_tcm_req_t`` / ``idscp_tcm_rsp_t``)
 Register bus (``idscp_reg_req_t`` / ``idscp_reg_rsp_t``)
   ``req_valid``/``req_ready`` as above; the response (``rsp_valid``) one or more cycles after
   acceptance, in order, without back-pressure. A requester has at most one request outstanding.
-  Register blocks answer in the cycle after acceptance. ``src`` identifies the requester; the
+  Register blocks answer in the cycle after acceptance, except the watchdog (its accesses cross
+  to ``clk_aon``) and the interrupt controller's ``CLAIM`` read (held two cycles, answered
+  three or five cycles after acceptance); a block may hold ``req_ready`` low meanwhile. ``src`` identifies the requester; the
   control core's private port is kind ``SrcCtrl``, compute harts are ``SrcHart`` with the hart
   index, the AXI4 subordinate is ``SrcAxiSub``.
 

@@ -69,10 +69,6 @@ Missed targets
 Limitations found in review and by the tests
 --------------------------------------------
 
-* RAM wrappers: ``idscp_ram_2p`` and the new ``idscp_ram_2p_mask`` (the simulation models and
-  the asap7 versions) repeat the same tiling and read logic; the unmasked RAM could be the
-  masked one with a full mask. Not merged yet: the SEU and register-file tests name the RAM
-  instances' arrays by hierarchy path.
 * Restart and hand-over: ``top_rst_rand`` (server-main) failed with exit code 23 (a hart
   restarted with a context reported no context start) on a variant of the peripheral crossbar
   that buffered each control-core register response for one cycle more; the same program, seed
@@ -144,14 +140,14 @@ Limitations found in review and by the tests
   or SC there faults in the load-store unit without reaching the TCM (as the load-store unit
   page specifies), so it raises no firewall event, which that testbench accepts. The original
   stimulus is not known.
+* Watchdog: the register interface's wait for the always-on side is bounded by a fixed 64
+  core cycles (the watchdog page, "Behaviour across an always-on reset"), sized for the
+  specified 4:1 clock ratio: with ``clk_aon`` much slower than specified every crossing access
+  would be answered with code 7. An access answered with code 7 after the time-out (not after
+  a reset) may still be performed once ``clk_aon`` runs again; firmware reads back.
 * The watchdog's refused accesses are logged twice: by the crossbar (``ErrSrcPeriph``) and by the
   watchdog (``ErrSrcWatchdog`` access record). A write-through store that receives SLVERR or
   DECERR is likewise reported by the load-store unit and by the AXI4 manager.
-* Interrupt controller: a claim within two cycles after a claim or completion by the same context
-  can return 0 while another source is eligible; ``meip`` stays high and the next claim returns
-  it.
-* Watchdog: an always-on reset alone (without a core reset) during a register access leaves that
-  access unanswered; the integration guide asks for the core reset with it.
 * AXI4 manager: the clients with response buffers (control core, debug module) are limited to
   single-beat accesses, and their responses take one more cycle. A write burst of more than two
   beats whose later beats arrive late still holds up the W channel behind it (its AW is issued
