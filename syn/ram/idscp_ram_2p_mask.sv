@@ -162,7 +162,9 @@ module idscp_ram_2p_mask
   `IDSCP_ASSERT_KNOWN_IF(RdAddrKnown, rd_addr_i, rd_req_i, clk_i, 1'b1)
   `IDSCP_ASSERT_KNOWN_IF(WrAddrKnown, wr_addr_i, wr_req_i, clk_i, 1'b1)
   `IDSCP_ASSERT_KNOWN_IF(WrMaskKnown, wr_mask_i, wr_req_i, clk_i, 1'b1)
-  `IDSCP_ASSERT(FullMaskAllOnes, (FullMask && wr_req_i) |-> (&wr_mask_i), clk_i, 1'b1)
+  if (FullMask) begin : gen_full_mask_check
+    `IDSCP_ASSERT(FullMaskAllOnes, wr_req_i |-> (&wr_mask_i), clk_i, 1'b1)
+  end
   `IDSCP_ASSERT(RdAddrInRange, rd_req_i |-> rd_addr_ok, clk_i, 1'b1)
   `IDSCP_ASSERT(WrAddrInRange, wr_req_i |-> wr_addr_ok, clk_i, 1'b1)
 
