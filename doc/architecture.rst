@@ -281,6 +281,9 @@ AXI RUSER poison    none                               poisoned beat: precise ac
                                                        that hart; uncorrectable record
 D-cache tag parity  treated as a miss, line refetched  correctable record
 register parity     none                               hart stopped before commit; record
+predictor parity    BTB entry invalidated, pattern-    the prediction is not used (only a
+                    table row reset                    mispredict can follow); correctable
+                                                       record
 control core voter  scrubbed on the next edge          counted; correctable record
 firewall            access blocked                     access fault; record
 AXI SLVERR/DECERR   none                               read: precise access fault; write:

@@ -21,7 +21,8 @@ module                           function
                                  per-hart fetch pc, miss wait, kill of in-flight fetches, the
                                  commit stages of the branch updates
 ``idscp_cmp_fe_bpred``           gshare counters, BTB, per-hart speculative and committed
-                                 global histories
+                                 global histories, their parity checks, events and
+                                 injection
 ``idscp_cmp_fe_ras``             one hart's speculative, resolved and committed
                                  return-address stacks
 ``idscp_cmp_fe_aligner``         one hart's fetch-word queue, aligner, predecode, prediction
@@ -78,6 +79,14 @@ port                   dir    type                      description
 ``redirect_i``         in     ``redirect_t`` [2]        0: execute, 1: writeback (wins for one
                                                         hart in one cycle)
 ``bp_update_i``        in     ``bp_update_t``           resolved control transfer from execute
+**errors**
+``err_o``              out    ``idscp_err_event_t``     predictor parity events, from flops: 0
+                              ``[2]``                   BTB, 1 pattern table (see "Error
+                                                        events")
+``inj_i``              in     ``idscp_err_inj_t``       ``INJ_CTRL[13]`` (``InjBtb``) of the
+                                                        error management unit
+``inj_done_o``         out    logic                     one-cycle pulse, from a flop, one cycle
+                                                        after the write that took the injection
 =====================  =====  ========================  =========================================
 
 Request rules: the front end may change or withdraw a request that is not accepted (the
@@ -312,8 +321,66 @@ buffer data only while valid).
 Error events
 ------------
 
-None. The predictor arrays are flops without parity (``ErrSrcBtb`` is not raised): an upset
-only costs prediction accuracy, because every prediction is checked in execute.
+The BTB and the gshare pattern table carry parity; the return-address stacks do not (see the
+known-issues list).
+
+Stored words
+  A BTB entry is stored as one word with even parity (the XOR of all its bits, parity bit
+  included, is 0). Bit numbering, used by the injection: bits 0-30 the target (pc bits 31:1),
+  31 the conditional bit, 32-33 the slot, then the tag (``29 - log2(BtbEntries)`` bits), the
+  hart (``HartIdW`` bits), the valid bit and the parity bit: in server-main (tag of 24 bits)
+  tag 34-57, hart 58-59, valid 60, parity 61; in bringup-min (tag of 26 bits) tag 34-59, hart
+  60-61, valid 62, parity 63. Every field of every entry is reset (to zero, which has even
+  parity), so that the parity of an entry never written is defined. A row of the pattern table
+  (the four counters of one fetch word, "gshare") is stored as nine bits with even parity:
+  bits 2c+1:2c counter *c*, bit 8 the parity bit; reset value four weakly not-taken counters,
+  parity 0.
+
+Registered check
+  Each BTB entry and each pattern-table row has a check flop, loaded with the parity of the
+  entry's next state on the same edge as the entry: the XOR of its stored bits, with the
+  effect of a write, an invalidation or a repair of that cycle. A lookup selects the check bit
+  of its entry (and of its row) through the same multiplexer as the entry's fields, so the
+  prediction path gets one more input to the AND of the BTB hit (and of the direction) and no
+  parity tree. An upset reaches the check flop one cycle after it reaches the entry: a lookup
+  in that one cycle uses the entry unchecked (a wrong prediction, which execute corrects like
+  any mispredict) and the next lookup reports it.
+
+Lookup
+  A lookup is every cycle in which the cache answers (IF1), whether or not the response is
+  then dropped: it reads the BTB entry at the word's index and the pattern-table row of the
+  word. When the entry's check bit is set, there is no BTB hit (no early redirect, and the
+  aligner sees no entry for the word); when the row's check bit is set, the direction is not
+  taken. Either way only a mispredict can follow, never a wrong-path commit. The bad entry is
+  repaired at the end of the lookup cycle: a BTB entry is invalidated and its parity bit
+  rewritten to match its fields; a row is reset to four weakly not-taken counters with
+  parity 0. One correctable event is raised per bad entry read, in the cycle after the lookup,
+  from flops: ``src`` = ``ErrSrcBtb``, ``sev`` = correctable, ``addr`` = the BTB entry index or
+  the row index (zero-extended), ``syndrome`` = 0x01 for the BTB (``err_o[0]``) or 0x02 for the
+  pattern table (``err_o[1]``), requester ``{SrcHart, hart of the lookup}``. A lookup with
+  both bad raises both, on the two ports. The next lookup of a repaired entry finds it good,
+  so a bad entry is reported once. A BTB write into the entry in the repair cycle wins (the
+  entry then holds the new word); a counter update of the repaired row in that cycle is
+  dropped.
+
+Updates
+  A BTB write stores a whole new word with its parity. The invalidation of a hart's entries
+  (hart reset, FENCE.I) clears the valid bit and inverts the parity bit when the valid bit was
+  set, so an error in an invalidated entry stays and is reported at its next lookup. A counter
+  update rewrites the row's parity bit with the difference of the old and the new counter
+  (new parity = old parity xor the parity of the old counter xor that of the new), so an error
+  elsewhere in the row stays as well.
+
+Error injection (``INJ_CTRL[13]``, ``InjBtb``)
+  While ``arm`` is high and no injection has been performed since it rose: with ``bit_a``
+  below 64, the next BTB write is stored with bit ``bit_a`` of its word inverted (and
+  ``bit_b`` when ``double_err`` and ``bit_b`` is below 64); with ``bit_a`` of 64 or more, the
+  next pattern-table write (a counter update that is not dropped) is stored with bit
+  ``bit_a - 64`` of its row inverted (and ``bit_b - 64`` when ``double_err`` and ``bit_b`` is 64
+  or more). A bit past the word inverts nothing and the injection still completes.
+  ``inj_done_o`` pulses in the cycle after that write; a new injection needs ``arm`` to fall
+  first. A single inverted bit is reported at the entry's next lookup; a double one is not
+  detected by parity (it only costs predictions).
 
 Status
 ------
@@ -361,4 +428,4 @@ Not built or limited:
   and history (see "Commit of branch updates"); a parity stop ends in a hart reset, which
   clears them.
 * One BTB entry per fetch word: a word with two taken control transfers keeps one of them.
-* The predictor arrays have no parity (see "Error events").
+* The return-address stacks have no parity (see "Error events").

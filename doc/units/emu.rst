@@ -123,7 +123,7 @@ Input map
 The unit does not depend on this map: allocation priority comes from the severity and a round
 robin among the inputs, and an input's position only sets its place in the round robin. The
 top level (``rtl/top/idscp_top.sv``, the ``Ev*`` constants) fills the inputs in this order;
-*H* is the number of compute harts, so ``NumErrIn`` = 28 + *H*: 32 in server-main, 30 in
+*H* is the number of compute harts, so ``NumErrIn`` = 30 + *H*: 34 in server-main, 32 in
 bringup-min.
 
 =========  ==============================================  ===================================
@@ -149,6 +149,8 @@ index      source unit and output                          sources carried
 26         watchdog ``err_access_o``                       refused watchdog access, early kick
 27         watchdog ``err_stage1_o``                       first-stage expiry
 28-31      watchdog ``err_o[h]``                           per-hart timeout
+28+H,      compute front end ``err_o[0..1]`` (through      BTB parity, pattern-table parity
+29+H       the compute core's ``fe_err_o``)
 =========  ==============================================  ===================================
 
 Registers
@@ -278,7 +280,8 @@ I-cache parity         ``ErrSrcIcacheTag``,   correctable    fetch address; way,
                        ``ErrSrcIcacheData``
 D-cache single bit     ``ErrSrcDcacheData``   correctable    address; syndrome         3
 D-cache double bit     ``ErrSrcDcacheData``   correctable    address; syndrome         3
-                       (clean line refetched)
+                       (clean line
+                       refetched)
 D-cache tag parity     ``ErrSrcDcacheTag``    correctable    address; way              3
 register parity        ``ErrSrcRegfile``      uncorrectable  pc; hart, register        none
 control-core voter     ``ErrSrcCtrlVoter``    correctable    zero                      5
@@ -291,6 +294,9 @@ register access error  ``ErrSrcPeriph``       uncorrectable  register address   
 watchdog hart timeout  ``ErrSrcWatchdog``     uncorrectable  heartbeat register; hart  none
 watchdog first stage   ``ErrSrcWatchdog``     fatal          ``STATUS``; 0x80          none
 scrubber write-back    ``ErrSrcScrub``        correctable    word address; syndrome    7
+predictor parity       ``ErrSrcBtb``          correctable    BTB entry or row index;   7
+                                                             0x01 BTB, 0x02 pattern
+                                                             table
 =====================  =====================  =============  ========================  =====
 
 The requester of each record is the event's: the core or hart whose access saw the error,
@@ -395,7 +401,10 @@ k   array (``Inj*`` index)         owner (performs on its next write)  bits of t
     (``InjCtq``)
 12  control-core voted registers,  control core                        the copy-A register
     copy A (``InjCtrlVoter``)                                          bits
-13  predictor arrays (``InjBtb``)  compute front end                   entry and parity bits
+13  predictor arrays (``InjBtb``)  compute front end (BTB write or     BIT_A 0-63: the BTB entry
+                                   counter update)                     word; 64-127: the
+                                                                       pattern-table row, bit
+                                                                       BIT_A minus 64
 14  store buffer                   load-store unit                     entry and parity bits
     (``InjStoreBuf``)
 ==  =============================  ==================================  =========================
