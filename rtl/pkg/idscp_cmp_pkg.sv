@@ -11,6 +11,13 @@ package idscp_cmp_pkg;
 
   localparam int unsigned GhrW = 9;  // widest global history (log2 of 512 gshare entries)
 
+  // Front-end error events (ErrSrcBtb): the port index and the syndrome name the array.
+  localparam int unsigned FeNumErr = 2;
+  localparam int unsigned FeErrBtb = 0;  // BTB entry parity; addr = entry index
+  localparam int unsigned FeErrPht = 1;  // pattern-table row parity; addr = row index
+  localparam logic [7:0] FeErrSynBtb = 8'h01;
+  localparam logic [7:0] FeErrSynPht = 8'h02;
+
   // ------------------------------------------------------------------------------------------
   // Front end -> instruction cache. One request per cycle; response exactly one cycle later.
   // ------------------------------------------------------------------------------------------
