@@ -15,7 +15,8 @@
 // HART_STATUS.QUIESCED excludes; a FENCE.I request of a hart to the load-store unit tells the
 // front end to invalidate the hart's BTB entries. Each hart's rst_req is registered here first
 // (set by rst_ni), so the hart reset reaches the pipeline and the front end from a flop, one
-// cycle after the hart run controller raises or drops it. No other logic besides those decodes.
+// cycle after the hart run controller raises or drops it. The front end's predictor parity
+// events and injection pass through. No other logic besides those decodes.
 module idscp_cmp_core
   import idscp_cfg_pkg::*;
   import idscp_pkg::*;
@@ -58,8 +59,12 @@ module idscp_cmp_core
     // Retirement trace
     output idscp_trace_t                                   trace_o,
     output logic               [ HartIdW-1:0]              trace_hart_o,
-    // Error events
-    output idscp_err_event_t                               err_o
+    // Error events: register parity; predictor parity (FeErr* indices)
+    output idscp_err_event_t                               err_o,
+    output idscp_err_event_t   [FeNumErr-1:0]              fe_err_o,
+    // Predictor error injection (error management unit, InjBtb)
+    input  idscp_err_inj_t                                 fe_inj_i,
+    output logic                                           fe_inj_done_o
 );
 
   `include "idscp_assert.svh"
@@ -142,7 +147,10 @@ module idscp_cmp_core
       .fe_insn_o      (fe_insn),
       .fe_pop_i       (fe_pop),
       .redirect_i     (redirect),
-      .bp_update_i    (bp_update)
+      .bp_update_i    (bp_update),
+      .err_o          (fe_err_o),
+      .inj_i          (fe_inj_i),
+      .inj_done_o     (fe_inj_done_o)
   );
 
   idscp_cmp_pipeline #(
@@ -181,5 +189,6 @@ module idscp_cmp_core
   `IDSCP_ASSERT_KNOWN(LsuReqValidKnown, lsu_req_valid_o)
   `IDSCP_ASSERT_KNOWN(StatusKnown, hart_status_o)
   `IDSCP_ASSERT_KNOWN(ErrKnown, err_o)
+  `IDSCP_ASSERT_KNOWN(FeErrValidKnown, {fe_err_o[FeErrBtb].valid, fe_err_o[FeErrPht].valid})
 
 endmodule

@@ -45,7 +45,11 @@ module idscp_cmp_frontend
     input logic [NumHarts-1:0] fe_pop_i,
     // Redirects and branch updates
     input redirect_t [1:0] redirect_i,  // 0 execute, 1 writeback (wins)
-    input bp_update_t bp_update_i
+    input bp_update_t bp_update_i,
+    // Predictor parity events (FeErr* indices) and error injection (InjBtb)
+    output idscp_err_event_t [FeNumErr-1:0] err_o,
+    input idscp_err_inj_t inj_i,
+    output logic inj_done_o
 );
 
   `include "idscp_assert.svh"
@@ -440,6 +444,7 @@ module idscp_cmp_frontend
   ) u_bpred (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .lookup_i         (if1_valid_q),
       .rd_hart_i        (if1_hart_q),
       .rd_pc_i          (if1_pc_q),
       .rd_btb_hit_o     (rd_btb_hit),
@@ -458,7 +463,10 @@ module idscp_cmp_frontend
       .cmt_taken_i      (cmt2_q.taken),
       .upd_valid_i      (bpu_valid_q),
       .upd_i            (bpu_q),
-      .btb_flush_i      (btb_flush)
+      .btb_flush_i      (btb_flush),
+      .err_o            (err_o),
+      .inj_i            (inj_i),
+      .inj_done_o       (inj_done_o)
   );
 
   fe_word_t if1_word;
@@ -659,6 +667,8 @@ module idscp_cmp_frontend
   `IDSCP_ASSERT_KNOWN(IcReqValidKnown, ic_req_valid_o)
   `IDSCP_ASSERT_KNOWN_IF(IcReqKnown, ic_req_o, ic_req_valid_o)
   `IDSCP_ASSERT_KNOWN(FeValidKnown, fe_valid_o)
+  `IDSCP_ASSERT_KNOWN(ErrValidKnown, {err_o[FeErrBtb].valid, err_o[FeErrPht].valid})
+  `IDSCP_ASSERT_KNOWN(InjDoneKnown, inj_done_o)
   // A hart that sleeps, is held in reset or is disabled in a cycle sends no request from the
   // next cycle on (the check register is loaded on the same edge as the request registers).
   logic [NumHarts-1:0] chk_open_q;

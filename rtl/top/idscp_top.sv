@@ -181,7 +181,8 @@ module idscp_top
   localparam int unsigned EvWdtAccess = EvPeriph + NumRegReq;
   localparam int unsigned EvWdtStage1 = EvWdtAccess + 1;
   localparam int unsigned EvWdtHart = EvWdtStage1 + 1;
-  localparam int unsigned NumErrIn = EvWdtHart + NumHarts;
+  localparam int unsigned EvCmpFe = EvWdtHart + NumHarts;
+  localparam int unsigned NumErrIn = EvCmpFe + FeNumErr;
 
   `IDSCP_PARAM_CHECK(gen_config_check,
                      (Config <= idscp_cfg_pkg::CfgBringupMin) && idscp_cfg_pkg::cfg_is_legal(Cfg),
@@ -359,6 +360,7 @@ module idscp_top
   idscp_err_event_t tcm_mux_err;
   idscp_err_event_t ctq_err;
   idscp_err_event_t cmp_err;
+  idscp_err_event_t [FeNumErr-1:0] cmp_fe_err;
   idscp_err_event_t icache_err[IcNumErr];
   idscp_err_event_t lsu_err[LsuNumErr];
   idscp_err_event_t axi_mgr_err[MgrNumErr];
@@ -872,7 +874,10 @@ module idscp_top
       .inj_done_o     (cmp_inj_done),
       .trace_o        (cmp_trace),
       .trace_hart_o   (cmp_trace_hart),
-      .err_o          (cmp_err)
+      .err_o          (cmp_err),
+      .fe_err_o       (cmp_fe_err),
+      .fe_inj_i       (inj[InjBtb]),
+      .fe_inj_done_o  (inj_done[InjBtb])
   );
 
   assign ic_inv_req = lsu_ic_inv_req | sysctrl_ic_inv_req;
@@ -915,10 +920,6 @@ module idscp_top
   assign inj_done[InjDcacheTag]                 = lsu_inj_done[idscp_lsu_pkg::LsuInjTag];
   assign inj_done[InjDcacheData]                = lsu_inj_done[idscp_lsu_pkg::LsuInjData];
   assign inj_done[InjStoreBuf]                  = lsu_inj_done[idscp_lsu_pkg::LsuInjStoreBuf];
-
-  // The predictor arrays carry no parity: an injection there completes with no effect (see the
-  // known-issues list).
-  assign inj_done[InjBtb]                       = inj[InjBtb].arm;
 
   idscp_lsu #(
       .Cfg(Cfg)
@@ -990,6 +991,7 @@ module idscp_top
     emu_err_in[EvWdtAccess] = wdt_access_err;
     emu_err_in[EvWdtStage1] = wdt_stage1_err;
     for (int unsigned h = 0; h < NumHarts; h++) emu_err_in[EvWdtHart+h] = wdt_hart_err[h];
+    for (int unsigned i = 0; i < FeNumErr; i++) emu_err_in[EvCmpFe+i] = cmp_fe_err[i];
   end
 
   // Status and trace outputs that only the testbench probes, the TCM initialization flag (the

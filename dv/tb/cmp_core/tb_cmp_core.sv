@@ -75,6 +75,8 @@ module tb_cmp_core #(
   idscp_trace_t                                   trace;
   logic               [ HartIdW-1:0]              trace_hart;
   idscp_err_event_t                               err;
+  idscp_err_event_t   [FeNumErr-1:0]              fe_err;
+  logic                                           fe_inj_done;
 
   idscp_cmp_core #(
       .Cfg(Cfg)
@@ -104,7 +106,10 @@ module tb_cmp_core #(
       .inj_done_o     (inj_done),
       .trace_o        (trace),
       .trace_hart_o   (trace_hart),
-      .err_o          (err)
+      .err_o          (err),
+      .fe_err_o       (fe_err),
+      .fe_inj_i       (ErrInjNone),
+      .fe_inj_done_o  (fe_inj_done)
   );
 
   core_tb_args        args;
@@ -616,6 +621,22 @@ module tb_cmp_core #(
           sb.error($sformatf(
                    "cycle %0d: unexpected error event src %0d sev %0d", cycle, err.src, err.sev));
         end
+      end
+      // No predictor array is corrupted here: a predictor parity event or an injection
+      // completion is an error.
+      for (int k = 0; k < FeNumErr; k++) begin
+        if (fe_err[k].valid) begin
+          sb.error($sformatf(
+                   "cycle %0d: predictor parity event %0d (src %0d, addr %0h) without an upset",
+                   cycle,
+                   k,
+                   fe_err[k].src,
+                   fe_err[k].addr
+                   ));
+        end
+      end
+      if (fe_inj_done) begin
+        sb.error($sformatf("cycle %0d: predictor injection done without arm", cycle));
       end
       if (trace.valid) begin
         int unsigned h;

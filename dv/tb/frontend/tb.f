@@ -4,6 +4,8 @@
 // Testbench arithmetic mixes 32-bit counts with 64-bit cycle numbers.
 -Wno-WIDTHEXPAND
 -Wno-WIDTHTRUNC
+// fe_parity forces upsets into the predictor arrays, which Verilator counts as a second driver.
+-Wno-MULTIDRIVEN
 +incdir+../../../rtl/common
 +incdir+../../env
 +incdir+.

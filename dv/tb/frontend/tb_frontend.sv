@@ -10,8 +10,9 @@
 // against tb_rvc_ref_pkg, fetch_err and fetch_tval, pred_target), follows the program's real
 // control flow, raises redirect_i[0] with bp_update_i on every mispredict and redirect_i[1] at
 // random and on fetch errors. Hart reset, fetch enable and sleep change at random.
+// tb_fe_parity_mon.sv models the predictor's parity events and injection completions.
 // Tests: fe_random, fe_redirect, fe_harts (+pops=<n>), the bound tests fe_rate and
-// fe_accuracy, and fe_straddle, one file each (test_fe_*.sv).
+// fe_accuracy, fe_straddle and fe_parity, one file each (test_fe_*.sv).
 module tb_frontend #(
     parameter int unsigned Config = 0
 );
@@ -35,22 +36,25 @@ module tb_frontend #(
 
   idscp_dv_watchdog #(.DefaultMaxCycles(3_000_000)) u_watchdog (.clk_i(clk));
 
-  logic       [NumHarts-1:0]       hart_rst;
-  logic       [NumHarts-1:0][31:0] hart_boot_pc;
-  logic       [NumHarts-1:0]       hart_fetch_en;
-  logic       [NumHarts-1:0]       hart_sleep;
-  logic       [NumHarts-1:0]       hart_fencei;
-  logic                            ic_req_valid;
-  logic                            ic_req_ready;
-  ic_req_t                         ic_req;
-  logic                            ic_rsp_valid;
-  ic_rsp_t                         ic_rsp;
-  logic       [NumHarts-1:0]       ic_wake;
-  logic       [NumHarts-1:0]       fe_valid;
-  fe_insn_t   [NumHarts-1:0]       fe_insn;
-  logic       [NumHarts-1:0]       fe_pop;
-  redirect_t  [         1:0]       redirect;
-  bp_update_t                      bp_update;
+  logic             [NumHarts-1:0]       hart_rst;
+  logic             [NumHarts-1:0][31:0] hart_boot_pc;
+  logic             [NumHarts-1:0]       hart_fetch_en;
+  logic             [NumHarts-1:0]       hart_sleep;
+  logic             [NumHarts-1:0]       hart_fencei;
+  logic                                  ic_req_valid;
+  logic                                  ic_req_ready;
+  ic_req_t                               ic_req;
+  logic                                  ic_rsp_valid;
+  ic_rsp_t                               ic_rsp;
+  logic             [NumHarts-1:0]       ic_wake;
+  logic             [NumHarts-1:0]       fe_valid;
+  fe_insn_t         [NumHarts-1:0]       fe_insn;
+  logic             [NumHarts-1:0]       fe_pop;
+  redirect_t        [         1:0]       redirect;
+  bp_update_t                            bp_update;
+  idscp_err_event_t [FeNumErr-1:0]       fe_err;
+  idscp_err_inj_t                        fe_inj;
+  logic                                  fe_inj_done;
 
   idscp_cmp_frontend #(
       .Cfg(Cfg)
@@ -72,7 +76,10 @@ module tb_frontend #(
       .fe_insn_o      (fe_insn),
       .fe_pop_i       (fe_pop),
       .redirect_i     (redirect),
-      .bp_update_i    (bp_update)
+      .bp_update_i    (bp_update),
+      .err_o          (fe_err),
+      .inj_i          (fe_inj),
+      .inj_done_o     (fe_inj_done)
   );
 
   tb_fe_prog       prog       [4];
@@ -93,6 +100,8 @@ module tb_frontend #(
   `include "test_fe_rate.sv"
   `include "test_fe_accuracy.sv"
   `include "test_fe_straddle.sv"
+  `include "tb_fe_parity_mon.sv"
+  `include "test_fe_parity.sv"
 
   initial begin
     string test_name;
@@ -105,6 +114,7 @@ module tb_frontend #(
     fe_pop        = '0;
     redirect      = '0;
     bp_update     = '0;
+    fe_inj        = ErrInjNone;
     ic_req_ready  = 1'b0;
     case (test_name)
       "fe_random": test_fe_random();
@@ -113,6 +123,7 @@ module tb_frontend #(
       "fe_rate": test_fe_rate();
       "fe_accuracy", "fe_accuracy_long": test_fe_accuracy();
       "fe_straddle": test_fe_straddle();
+      "fe_parity": test_fe_parity();
       default: idscp_dv_report::error("tb_frontend", {"unknown test ", test_name});
     endcase
     print_stats();
