@@ -2,13 +2,14 @@
 // deterministic set-up of fe_accuracy (hart 0 alone on the trained loop kernel). The model of
 // tb_fe_parity_mon.sv checks every event and injection completion; this test plants the
 // errors and checks their effect on the predictions:
-//  1. BTB by hierarchy: with hart 0 asleep and idle, one random bit of the BTB entry of the
-//     call (a JAL that hit the BTB in every trained pass) is inverted; after the wake the
-//     entry is reported once and the first call is mispredicted (no hit on a bad entry);
-//  2. pattern table by hierarchy: one random bit of the counter row read for a loop-closing
-//     branch predicted taken with history g is inverted; the row is reported once and the
-//     next instance of that branch with history g is predicted not taken (a bad row predicts
-//     not taken, a repaired row holds weakly not-taken counters);
+//  1. BTB by hierarchy: with hart 0 asleep and idle, the parity bit of the BTB entry of the
+//     call (a JAL that hit the BTB in every trained pass) is inverted, so that only the check
+//     can tell the entry is bad; after the wake the entry is reported once and the first call
+//     is mispredicted (no hit on a bad entry);
+//  2. pattern table by hierarchy: the parity bit of the counter row read for a loop-closing
+//     branch predicted taken with history g is inverted (its counters unchanged); the row is
+//     reported once and the next instance of that branch with history g is predicted not
+//     taken (a bad row predicts not taken, a repaired row holds weakly not-taken counters);
 //  3. injection input, BTB: a random bit of the next BTB word written (0 to the word width);
 //     the completion comes in the cycle after that write and the entry is reported once;
 //  4. injection input, pattern table: a random bit of the next row written (64 to 72); the
@@ -42,7 +43,7 @@ task automatic test_fe_parity();
   // 1. BTB entry of the call, by hierarchy.
   call_pc = prog[0].starts[1];
   idx     = tb_btb_index(call_pc, 0);
-  b       = $urandom_range(PBtbWordW - 1);
+  b       = PBtbWordW - 1;
   fe_quiet(0);
   fe_flip_btb(idx, b);
   par_btb_bad[idx] = 1'b1;
@@ -73,7 +74,7 @@ task automatic test_fe_parity();
   par_seen_pc    = br_pc;
   while (!par_seen_valid) @(posedge clk);
   row = tb_row_index(br_pc, par_seen_ghr);
-  b   = $urandom_range(PRowBits - 1);
+  b   = PRowBits - 1;
   fe_quiet(0);
   fe_flip_row(row, b);
   par_row_bad[row] = 1'b1;

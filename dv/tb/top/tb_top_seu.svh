@@ -40,7 +40,7 @@ import "DPI-C" function real seu_run_seconds();
 localparam logic [31:0] SeuReportAddr = 32'h4000_0050;
 
 // Protected arrays of the campaign, present in both configurations (way 0 of each cache,
-// harts 0 and 1).
+// harts 0 and 1, the predictor's BTB and pattern table).
 localparam int unsigned SeuArrItcm = 0;
 localparam int unsigned SeuArrDtcm0 = 1;
 localparam int unsigned SeuArrDtcm1 = 2;
@@ -50,7 +50,9 @@ localparam int unsigned SeuArrDcTag = 5;
 localparam int unsigned SeuArrDcData = 6;  // 6 to 13: SECDED code 0 to 7 of the line word
 localparam int unsigned SeuArrRf0 = 14;
 localparam int unsigned SeuArrRf1 = 15;
-localparam int unsigned SeuNumArrays = 16;
+localparam int unsigned SeuArrBtb = 16;  // BTB entries of the compute front end
+localparam int unsigned SeuArrPht = 17;  // gshare pattern-table rows
+localparam int unsigned SeuNumArrays = 18;
 
 int                 seu_target = -1;
 int unsigned        seu_bit = 0;
@@ -248,6 +250,7 @@ end
 `define SEU_DC_TAG u_dut.u_lsu.u_mem.u_dcache.gen_way[0].u_way.u_tag_ram
 `define SEU_DC_DATA u_dut.u_lsu.u_mem.u_dcache.gen_way[0].u_way.u_data_ram
 `define SEU_RF(H) u_dut.u_cmp.u_pipeline.u_harts.gen_hart[H].u_regfile
+`define SEU_BP u_dut.u_cmp.u_frontend.u_bpred
 
 // Instruction-cache metadata: two set words per RAM row (set bit 0 selects the half), each
 // {data parity of the line's beats, parity, valid, tag}.
@@ -270,6 +273,8 @@ function automatic string seu_arr_name(int a);
     SeuArrDcTag:  return "dcache_tag";
     SeuArrRf0:    return "regfile0";
     SeuArrRf1:    return "regfile1";
+    SeuArrBtb:    return "btb";
+    SeuArrPht:    return "pht";
     default: begin
       if (a >= int'(SeuArrDcData) && a < int'(SeuArrDcData) + 8) begin
         return $sformatf("dcache_data%0d", a - int'(SeuArrDcData));
@@ -292,6 +297,8 @@ function automatic int unsigned seu_arr_width(int a);
     SeuArrIcData:         return SeuIcDataW + idscp_icache_pkg::DataParW;
     SeuArrDcTag:          return $bits(`SEU_DC_TAG.mem_q[0]);
     SeuArrRf0, SeuArrRf1: return $bits(`SEU_RF(0).u_odd.mem_q[0]);
+    SeuArrBtb:            return $bits(`SEU_BP.btb_q[0]);
+    SeuArrPht:            return $bits(`SEU_BP.cnt_q[0]) + 1;
     default:              return SeuDcCodeW;
   endcase
 endfunction
@@ -326,6 +333,9 @@ function automatic int seu_arr_read(int a);
       int r = int'(`SEU_RF(1).rd_a_addr_i);
       return (r != 0) ? r : -1;
     end
+    // The predictor reads one BTB entry and one pattern-table row per cache answer (lookup).
+    SeuArrBtb: return `SEU_BP.lookup_i ? int'(`SEU_BP.rd_btb_idx) : -1;
+    SeuArrPht: return `SEU_BP.lookup_i ? int'(`SEU_BP.rd_row) : -1;
     default: begin
       if (a >= int'(SeuArrDcData) && a < int'(SeuArrDcData) + 8) `SEU_RD2P(`SEU_DC_DATA);
       return -1;
@@ -379,6 +389,10 @@ function automatic bit seu_arr_rewrites(int a, int w, int unsigned b);
     return seu_rf_writes(`SEU_RF(0).wr_en_i, `SEU_RF(0).wr_pair_i, int'(`SEU_RF(0).wr_addr_i), w);
     SeuArrRf1:
     return seu_rf_writes(`SEU_RF(1).wr_en_i, `SEU_RF(1).wr_pair_i, int'(`SEU_RF(1).wr_addr_i), w);
+    // A BTB write replaces the whole entry; a counter update keeps an upset of its row (its
+    // parity bit moves by the difference of the old and new counter).
+    SeuArrBtb: return `SEU_BP.upd_btb_we && int'(`SEU_BP.upd_btb_idx) == w;
+    SeuArrPht: return 1'b0;
     default: begin
       if (a >= int'(SeuArrDcData) && a < int'(SeuArrDcData) + 8) begin
         `SEU_WRM(`SEU_DC_DATA, w, (a - int'(SeuArrDcData)) * SeuDcCodeW + b);
@@ -415,6 +429,15 @@ function automatic void seu_arr_flip(int a, int w, int unsigned b);
       if (w % 2 == 1) `SEU_FLIP(`SEU_RF(1).u_odd, w / 2, b);
       else `SEU_FLIP(`SEU_RF(1).u_even, w / 2, b);
     end
+    // Pattern-table row: bits 2c+1:2c counter c, bit 8 the row's parity bit.
+    SeuArrBtb:   `SEU_BP.btb_q[w][b] = ~`SEU_BP.btb_q[w][b];
+    SeuArrPht: begin
+      if (b < $bits(`SEU_BP.cnt_q[0])) begin
+        `SEU_BP.cnt_q[w][b/2][b%2] = ~`SEU_BP.cnt_q[w][b/2][b%2];
+      end else begin
+        `SEU_BP.row_par_q[w] = ~`SEU_BP.row_par_q[w];
+      end
+    end
     default: begin
       if (a >= int'(SeuArrDcData) && a < int'(SeuArrDcData) + 8) begin
         `SEU_FLIP(`SEU_DC_DATA, w, (a - int'(SeuArrDcData)) * SeuDcCodeW + b);
@@ -428,6 +451,7 @@ endfunction
 `undef SEU_DC_TAG
 `undef SEU_DC_DATA
 `undef SEU_RF
+`undef SEU_BP
 
 // Error sources that log an upset of the array, of a control-core copy or of a queue copy.
 function automatic bit seu_src_expected(idscp_err_src_e src);
@@ -440,6 +464,7 @@ function automatic bit seu_src_expected(idscp_err_src_e src);
     SeuArrIcData:             return src == ErrSrcIcacheData;
     SeuArrDcTag:              return src == ErrSrcDcacheTag;
     SeuArrRf0, SeuArrRf1:     return src == ErrSrcRegfile;
+    SeuArrBtb, SeuArrPht:     return src == ErrSrcBtb;
     default:                  return seu_array >= 0 && src == ErrSrcDcacheData;
   endcase
 endfunction

@@ -4,12 +4,12 @@
 // An upset of an enumerated state register forces its bits, which may be no member
 // of the enumeration: that is the fault being modelled.
 /* verilator lint_off ENUMVALUE */
-localparam int unsigned SeuNumTargets = 624;
+localparam int unsigned SeuNumTargets = 620;
 localparam int unsigned SeuMaxWidth = 457;
 // Targets [0, SeuCtrlEnd) are control-core copies, [SeuCtrlEnd, SeuCmpEnd)
 // compute-core registers, [SeuCmpEnd, SeuNumTargets) context-queue copies.
 localparam int unsigned SeuCtrlEnd = 225;
-localparam int unsigned SeuCmpEnd = 564;
+localparam int unsigned SeuCmpEnd = 560;
 logic [SeuMaxWidth-1:0] seu_value;
 
 // Captures the target's value, inverts bit bit_idx and forces the result.
@@ -1858,1854 +1858,1830 @@ task automatic seu_force_target(int unsigned idx, int unsigned bit_idx);
       force u_dut.u_cmp.u_frontend.rr_mask_q = $bits(u_dut.u_cmp.u_frontend.rr_mask_q)'(seu_value);
     end
     311: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[0]
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_chk_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_frontend.u_bpred.btb_chk_q = $bits(
+          u_dut.u_cmp.u_frontend.u_bpred.btb_chk_q
       )'(seu_value);
     end
     312: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[1]
-      )'(seu_value);
-    end
-    313: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[2]
-      )'(seu_value);
-    end
-    314: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[3]
-      )'(seu_value);
-    end
-    315: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[4]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[4] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[4]
-      )'(seu_value);
-    end
-    316: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[5]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[5] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[5]
-      )'(seu_value);
-    end
-    317: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[6]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[6] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[6]
-      )'(seu_value);
-    end
-    318: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[7]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[7] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[7]
-      )'(seu_value);
-    end
-    319: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[0]
       )'(seu_value);
     end
-    320: begin
+    313: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[1]
       )'(seu_value);
     end
-    321: begin
+    314: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][0]
       )'(seu_value);
     end
-    322: begin
+    315: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][1]
       )'(seu_value);
     end
-    323: begin
+    316: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][2]
       )'(seu_value);
     end
-    324: begin
+    317: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][3]
       )'(seu_value);
     end
-    325: begin
+    318: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][0]
       )'(seu_value);
     end
-    326: begin
+    319: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][1]
       )'(seu_value);
     end
-    327: begin
+    320: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][2]
       )'(seu_value);
     end
-    328: begin
+    321: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][3]
       )'(seu_value);
     end
-    329: begin
+    322: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][0]
       )'(seu_value);
     end
-    330: begin
+    323: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][1]
       )'(seu_value);
     end
-    331: begin
+    324: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][2]
       )'(seu_value);
     end
-    332: begin
+    325: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][3]
       )'(seu_value);
     end
-    333: begin
+    326: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][0]
       )'(seu_value);
     end
-    334: begin
+    327: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][1]
       )'(seu_value);
     end
-    335: begin
+    328: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][2]
       )'(seu_value);
     end
-    336: begin
+    329: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][3]
       )'(seu_value);
     end
-    337: begin
+    330: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][0]
       )'(seu_value);
     end
-    338: begin
+    331: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][1]
       )'(seu_value);
     end
-    339: begin
+    332: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][2]
       )'(seu_value);
     end
-    340: begin
+    333: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][3]
       )'(seu_value);
     end
-    341: begin
+    334: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][0]
       )'(seu_value);
     end
-    342: begin
+    335: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][1]
       )'(seu_value);
     end
-    343: begin
+    336: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][2]
       )'(seu_value);
     end
-    344: begin
+    337: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][3]
       )'(seu_value);
     end
-    345: begin
+    338: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][0]
       )'(seu_value);
     end
-    346: begin
+    339: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][1]
       )'(seu_value);
     end
-    347: begin
+    340: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][2]
       )'(seu_value);
     end
-    348: begin
+    341: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][3]
       )'(seu_value);
     end
-    349: begin
+    342: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][0]
       )'(seu_value);
     end
-    350: begin
+    343: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][1]
       )'(seu_value);
     end
-    351: begin
+    344: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][2]
       )'(seu_value);
     end
-    352: begin
+    345: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][3]
       )'(seu_value);
     end
-    353: begin
+    346: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][0]
       )'(seu_value);
     end
-    354: begin
+    347: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][1]
       )'(seu_value);
     end
-    355: begin
+    348: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][2]
       )'(seu_value);
     end
-    356: begin
+    349: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][3]
       )'(seu_value);
     end
-    357: begin
+    350: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][0]
       )'(seu_value);
     end
-    358: begin
+    351: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][1]
       )'(seu_value);
     end
-    359: begin
+    352: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][2]
       )'(seu_value);
     end
-    360: begin
+    353: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][3]
       )'(seu_value);
     end
-    361: begin
+    354: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][0]
       )'(seu_value);
     end
-    362: begin
+    355: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][1]
       )'(seu_value);
     end
-    363: begin
+    356: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][2]
       )'(seu_value);
     end
-    364: begin
+    357: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][3]
       )'(seu_value);
     end
-    365: begin
+    358: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][0]
       )'(seu_value);
     end
-    366: begin
+    359: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][1]
       )'(seu_value);
     end
-    367: begin
+    360: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][2]
       )'(seu_value);
     end
-    368: begin
+    361: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][3]
       )'(seu_value);
     end
-    369: begin
+    362: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][0]
       )'(seu_value);
     end
-    370: begin
+    363: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][1]
       )'(seu_value);
     end
-    371: begin
+    364: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][2]
       )'(seu_value);
     end
-    372: begin
+    365: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][3]
       )'(seu_value);
     end
-    373: begin
+    366: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][0]
       )'(seu_value);
     end
-    374: begin
+    367: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][1]
       )'(seu_value);
     end
-    375: begin
+    368: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][2]
       )'(seu_value);
     end
-    376: begin
+    369: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][3]
       )'(seu_value);
     end
-    377: begin
+    370: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][0]
       )'(seu_value);
     end
-    378: begin
+    371: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][1]
       )'(seu_value);
     end
-    379: begin
+    372: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][2]
       )'(seu_value);
     end
-    380: begin
+    373: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][3]
       )'(seu_value);
     end
-    381: begin
+    374: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][0]
       )'(seu_value);
     end
-    382: begin
+    375: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][1]
       )'(seu_value);
     end
-    383: begin
+    376: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][2]
       )'(seu_value);
     end
-    384: begin
+    377: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][3]
       )'(seu_value);
     end
-    385: begin
+    378: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][0]
       )'(seu_value);
     end
-    386: begin
+    379: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][1]
       )'(seu_value);
     end
-    387: begin
+    380: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][2]
       )'(seu_value);
     end
-    388: begin
+    381: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][3]
       )'(seu_value);
     end
-    389: begin
+    382: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][0]
       )'(seu_value);
     end
-    390: begin
+    383: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][1]
       )'(seu_value);
     end
-    391: begin
+    384: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][2]
       )'(seu_value);
     end
-    392: begin
+    385: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][3]
       )'(seu_value);
     end
-    393: begin
+    386: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][0]
       )'(seu_value);
     end
-    394: begin
+    387: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][1]
       )'(seu_value);
     end
-    395: begin
+    388: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][2]
       )'(seu_value);
     end
-    396: begin
+    389: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][3]
       )'(seu_value);
     end
-    397: begin
+    390: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][0]
       )'(seu_value);
     end
-    398: begin
+    391: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][1]
       )'(seu_value);
     end
-    399: begin
+    392: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][2]
       )'(seu_value);
     end
-    400: begin
+    393: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][3]
       )'(seu_value);
     end
-    401: begin
+    394: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][0]
       )'(seu_value);
     end
-    402: begin
+    395: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][1]
       )'(seu_value);
     end
-    403: begin
+    396: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][2]
       )'(seu_value);
     end
-    404: begin
+    397: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][3]
       )'(seu_value);
     end
-    405: begin
+    398: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][0]
       )'(seu_value);
     end
-    406: begin
+    399: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][1]
       )'(seu_value);
     end
-    407: begin
+    400: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][2]
       )'(seu_value);
     end
-    408: begin
+    401: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][3]
       )'(seu_value);
     end
-    409: begin
+    402: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][0]
       )'(seu_value);
     end
-    410: begin
+    403: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][1]
       )'(seu_value);
     end
-    411: begin
+    404: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][2]
       )'(seu_value);
     end
-    412: begin
+    405: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][3]
       )'(seu_value);
     end
-    413: begin
+    406: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][0]
       )'(seu_value);
     end
-    414: begin
+    407: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][1]
       )'(seu_value);
     end
-    415: begin
+    408: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][2]
       )'(seu_value);
     end
-    416: begin
+    409: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][3]
       )'(seu_value);
     end
-    417: begin
+    410: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][0]
       )'(seu_value);
     end
-    418: begin
+    411: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][1]
       )'(seu_value);
     end
-    419: begin
+    412: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][2]
       )'(seu_value);
     end
-    420: begin
+    413: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][3]
       )'(seu_value);
     end
-    421: begin
+    414: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][0]
       )'(seu_value);
     end
-    422: begin
+    415: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][1]
       )'(seu_value);
     end
-    423: begin
+    416: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][2]
       )'(seu_value);
     end
-    424: begin
+    417: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][3]
       )'(seu_value);
     end
-    425: begin
+    418: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][0]
       )'(seu_value);
     end
-    426: begin
+    419: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][1]
       )'(seu_value);
     end
-    427: begin
+    420: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][2]
       )'(seu_value);
     end
-    428: begin
+    421: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][3]
       )'(seu_value);
     end
-    429: begin
+    422: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][0]
       )'(seu_value);
     end
-    430: begin
+    423: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][1]
       )'(seu_value);
     end
-    431: begin
+    424: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][2]
       )'(seu_value);
     end
-    432: begin
+    425: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][3]
       )'(seu_value);
     end
-    433: begin
+    426: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][0]
       )'(seu_value);
     end
-    434: begin
+    427: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][1]
       )'(seu_value);
     end
-    435: begin
+    428: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][2]
       )'(seu_value);
     end
-    436: begin
+    429: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][3]
       )'(seu_value);
     end
-    437: begin
+    430: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][0]
       )'(seu_value);
     end
-    438: begin
+    431: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][1]
       )'(seu_value);
     end
-    439: begin
+    432: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][2]
       )'(seu_value);
     end
-    440: begin
+    433: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][3]
       )'(seu_value);
     end
-    441: begin
+    434: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][0]
       )'(seu_value);
     end
-    442: begin
+    435: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][1]
       )'(seu_value);
     end
-    443: begin
+    436: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][2]
       )'(seu_value);
     end
-    444: begin
+    437: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][3]
       )'(seu_value);
     end
-    445: begin
+    438: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][0]
       )'(seu_value);
     end
-    446: begin
+    439: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][1]
       )'(seu_value);
     end
-    447: begin
+    440: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][2]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][2] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][2]
       )'(seu_value);
     end
-    448: begin
+    441: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][3]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][3] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][3]
       )'(seu_value);
     end
-    449: begin
+    442: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.ghr_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.ghr_q[0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.ghr_q[0]
       )'(seu_value);
     end
-    450: begin
+    443: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.ghr_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.ghr_q[1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.ghr_q[1]
       )'(seu_value);
     end
-    451: begin
+    444: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.inj_done_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_frontend.u_bpred.inj_done_q = $bits(
+          u_dut.u_cmp.u_frontend.u_bpred.inj_done_q
+      )'(seu_value);
+    end
+    445: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.inj_used_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_frontend.u_bpred.inj_used_q = $bits(
+          u_dut.u_cmp.u_frontend.u_bpred.inj_used_q
+      )'(seu_value);
+    end
+    446: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.row_chk_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_frontend.u_bpred.row_chk_q = $bits(
+          u_dut.u_cmp.u_frontend.u_bpred.row_chk_q
+      )'(seu_value);
+    end
+    447: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.wait_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.wait_q = $bits(u_dut.u_cmp.u_frontend.wait_q)'(seu_value);
     end
-    452: begin
+    448: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.ex_q = $bits(u_dut.u_cmp.u_pipeline.ex_q)'(seu_value);
     end
-    453: begin
+    449: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_trig_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.ex_trig_q = $bits(u_dut.u_cmp.u_pipeline.ex_trig_q)'(seu_value);
     end
-    454: begin
+    450: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.ex_valid_q = $bits(
           u_dut.u_cmp.u_pipeline.ex_valid_q
       )'(seu_value);
     end
-    455: begin
+    451: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.mem_q = $bits(u_dut.u_cmp.u_pipeline.mem_q)'(seu_value);
     end
-    456: begin
+    452: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_trig_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.mem_trig_q = $bits(
           u_dut.u_cmp.u_pipeline.mem_trig_q
       )'(seu_value);
     end
-    457: begin
+    453: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.mem_valid_q = $bits(
           u_dut.u_cmp.u_pipeline.mem_valid_q
       )'(seu_value);
     end
-    458: begin
+    454: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.rr_q = $bits(u_dut.u_cmp.u_pipeline.rr_q)'(seu_value);
     end
-    459: begin
+    455: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_trig_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.rr_trig_q = $bits(u_dut.u_cmp.u_pipeline.rr_trig_q)'(seu_value);
     end
-    460: begin
+    456: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.rr_valid_q = $bits(
           u_dut.u_cmp.u_pipeline.rr_valid_q
       )'(seu_value);
     end
-    461: begin
+    457: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.committed_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.committed_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.committed_q
       )'(seu_value);
     end
-    462: begin
+    458: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.insn_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.insn_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.insn_q
       )'(seu_value);
     end
-    463: begin
+    459: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.own_hart_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.own_hart_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.own_hart_q
       )'(seu_value);
     end
-    464: begin
+    460: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.own_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.own_valid_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.own_valid_q
       )'(seu_value);
     end
-    465: begin
+    461: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.pc_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.pc_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.pc_q
       )'(seu_value);
     end
-    466: begin
+    462: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.rd_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.rd_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.rd_q
       )'(seu_value);
     end
-    467: begin
+    463: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.rd_we_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.rd_we_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.rd_we_q
       )'(seu_value);
     end
-    468: begin
+    464: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.cnt_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.u_div.cnt_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.u_div.cnt_q
       )'(seu_value);
     end
-    469: begin
+    465: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.divisor_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.u_div.divisor_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.u_div.divisor_q
       )'(seu_value);
     end
-    470: begin
+    466: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.done_late_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.u_div.done_late_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.u_div.done_late_q
       )'(seu_value);
     end
-    471: begin
+    467: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_neg_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_neg_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_neg_q
       )'(seu_value);
     end
-    472: begin
+    468: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_q
       )'(seu_value);
     end
-    473: begin
+    469: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_neg_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_neg_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_neg_q
       )'(seu_value);
     end
-    474: begin
+    470: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_q
       )'(seu_value);
     end
-    475: begin
+    471: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.state_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.u_div.state_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.u_div.state_q
       )'(seu_value);
     end
-    476: begin
+    472: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.want_rem_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.u_div.want_rem_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.u_div.want_rem_q
       )'(seu_value);
     end
-    477: begin
+    473: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcause_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcause_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcause_q
       )'(seu_value);
     end
-    478: begin
+    474: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcycle_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcycle_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcycle_q
       )'(seu_value);
     end
-    479: begin
+    475: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mepc_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mepc_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mepc_q
       )'(seu_value);
     end
-    480: begin
+    476: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_bit_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_bit_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_bit_q
       )'(seu_value);
     end
-    481: begin
+    477: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_q
       )'(seu_value);
     end
-    482: begin
+    478: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_q
       )'(seu_value);
     end
-    483: begin
+    479: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mip_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mip_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mip_q
       )'(seu_value);
     end
-    484: begin
+    480: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpie_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpie_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpie_q
       )'(seu_value);
     end
-    485: begin
+    481: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpp_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpp_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpp_q
       )'(seu_value);
     end
-    486: begin
+    482: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mscratch_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mscratch_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mscratch_q
       )'(seu_value);
     end
-    487: begin
+    483: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtval_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtval_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtval_q
       )'(seu_value);
     end
-    488: begin
+    484: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtvec_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtvec_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtvec_q
       )'(seu_value);
     end
-    489: begin
+    485: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q
       )'(seu_value);
     end
-    490: begin
+    486: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q
       )'(seu_value);
     end
-    491: begin
+    487: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q
       )'(seu_value);
     end
-    492: begin
+    488: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_waddr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_waddr_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_waddr_q
       )'(seu_value);
     end
-    493: begin
+    489: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_wdata_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_wdata_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_wdata_q
       )'(seu_value);
     end
-    494: begin
+    490: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_we_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_we_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_we_q
       )'(seu_value);
     end
-    495: begin
+    491: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q
       )'(seu_value);
     end
-    496: begin
+    492: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q
       )'(seu_value);
     end
-    497: begin
+    493: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q
       )'(seu_value);
     end
-    498: begin
+    494: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q
       )'(seu_value);
     end
-    499: begin
+    495: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q
       )'(seu_value);
     end
-    500: begin
+    496: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q
       )'(seu_value);
     end
-    501: begin
+    497: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q
       )'(seu_value);
     end
-    502: begin
+    498: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q
       )'(seu_value);
     end
-    503: begin
+    499: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q
       )'(seu_value);
     end
-    504: begin
+    500: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q
       )'(seu_value);
     end
-    505: begin
+    501: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q
       )'(seu_value);
     end
-    506: begin
+    502: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q
       )'(seu_value);
     end
-    507: begin
+    503: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q
       )'(seu_value);
     end
-    508: begin
+    504: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q
       )'(seu_value);
     end
-    509: begin
+    505: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q
       )'(seu_value);
     end
-    510: begin
+    506: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q
       )'(seu_value);
     end
-    511: begin
+    507: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q
       )'(seu_value);
     end
-    512: begin
+    508: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q
       )'(seu_value);
     end
-    513: begin
+    509: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q
       )'(seu_value);
     end
-    514: begin
+    510: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q
       )'(seu_value);
     end
-    515: begin
+    511: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q
       )'(seu_value);
     end
-    516: begin
+    512: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q
       )'(seu_value);
     end
-    517: begin
+    513: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q
       )'(seu_value);
     end
-    518: begin
+    514: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q
       )'(seu_value);
     end
-    519: begin
+    515: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q
       )'(seu_value);
     end
-    520: begin
+    516: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q
       )'(seu_value);
     end
-    521: begin
+    517: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q
       )'(seu_value);
     end
-    522: begin
+    518: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q
       )'(seu_value);
     end
-    523: begin
+    519: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q
       )'(seu_value);
     end
-    524: begin
+    520: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q
       )'(seu_value);
     end
-    525: begin
+    521: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q
       )'(seu_value);
     end
-    526: begin
+    522: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_waddr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_waddr_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_waddr_q
       )'(seu_value);
     end
-    527: begin
+    523: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_wdata_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_wdata_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_wdata_q
       )'(seu_value);
     end
-    528: begin
+    524: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_we_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_we_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_we_q
       )'(seu_value);
     end
-    529: begin
+    525: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q
       )'(seu_value);
     end
-    530: begin
+    526: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q
       )'(seu_value);
     end
-    531: begin
+    527: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q
       )'(seu_value);
     end
-    532: begin
+    528: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q
       )'(seu_value);
     end
-    533: begin
+    529: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q
       )'(seu_value);
     end
-    534: begin
+    530: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q
       )'(seu_value);
     end
-    535: begin
+    531: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q
       )'(seu_value);
     end
-    536: begin
+    532: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q
       )'(seu_value);
     end
-    537: begin
+    533: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q
       )'(seu_value);
     end
-    538: begin
+    534: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q
       )'(seu_value);
     end
-    539: begin
+    535: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q
       )'(seu_value);
     end
-    540: begin
+    536: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q
       )'(seu_value);
     end
-    541: begin
+    537: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q
       )'(seu_value);
     end
-    542: begin
+    538: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q
       )'(seu_value);
     end
-    543: begin
+    539: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q
       )'(seu_value);
     end
-    544: begin
+    540: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q
       )'(seu_value);
     end
-    545: begin
+    541: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q = $bits(
           u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q
       )'(seu_value);
     end
-    546: begin
+    542: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q = $bits(
           u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q
       )'(seu_value);
     end
-    547: begin
+    543: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_op) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_op = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_op
       )'(seu_value);
     end
-    548: begin
+    544: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh
       )'(seu_value);
     end
-    549: begin
+    545: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl
       )'(seu_value);
     end
-    550: begin
+    546: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh
       )'(seu_value);
     end
-    551: begin
+    547: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll
       )'(seu_value);
     end
-    552: begin
+    548: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.err_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_perr_event.err_q = $bits(
           u_dut.u_cmp.u_pipeline.u_perr_event.err_q
       )'(seu_value);
     end
-    553: begin
+    549: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0] = $bits(
           u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0]
       )'(seu_value);
     end
-    554: begin
+    550: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1] = $bits(
           u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1]
       )'(seu_value);
     end
-    555: begin
+    551: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pend_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_perr_event.pend_q = $bits(
           u_dut.u_cmp.u_pipeline.u_perr_event.pend_q
       )'(seu_value);
     end
-    556: begin
+    552: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0] = $bits(
           u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0]
       )'(seu_value);
     end
-    557: begin
+    553: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1] = $bits(
           u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1]
       )'(seu_value);
     end
-    558: begin
+    554: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q = $bits(
           u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q
       )'(seu_value);
     end
-    559: begin
+    555: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q = $bits(
           u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q
       )'(seu_value);
     end
-    560: begin
+    556: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_mul_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.wb_mul_q = $bits(u_dut.u_cmp.u_pipeline.wb_mul_q)'(seu_value);
     end
-    561: begin
+    557: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.wb_q = $bits(u_dut.u_cmp.u_pipeline.wb_q)'(seu_value);
     end
-    562: begin
+    558: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_trig_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.wb_trig_q = $bits(u_dut.u_cmp.u_pipeline.wb_trig_q)'(seu_value);
     end
-    563: begin
+    559: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.wb_valid_q = $bits(
           u_dut.u_cmp.u_pipeline.wb_valid_q
       )'(seu_value);
     end
-    564: begin
+    560: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_a_q = $bits(
           u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_a_q
       )'(seu_value);
     end
-    565: begin
+    561: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_b_q = $bits(
           u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_b_q
       )'(seu_value);
     end
-    566: begin
+    562: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_c_q = $bits(
           u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_c_q
       )'(seu_value);
     end
-    567: begin
+    563: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_a_q = $bits(
           u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_a_q
       )'(seu_value);
     end
-    568: begin
+    564: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_b_q = $bits(
           u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_b_q
       )'(seu_value);
     end
-    569: begin
+    565: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_c_q = $bits(
           u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_c_q
       )'(seu_value);
     end
-    570: begin
+    566: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_a_q = $bits(
           u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_a_q
       )'(seu_value);
     end
-    571: begin
+    567: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_b_q = $bits(
           u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_b_q
       )'(seu_value);
     end
-    572: begin
+    568: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_c_q = $bits(
           u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_c_q
       )'(seu_value);
     end
-    573: begin
+    569: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_a_q = $bits(
           u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_a_q
       )'(seu_value);
     end
-    574: begin
+    570: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_b_q = $bits(
           u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_b_q
       )'(seu_value);
     end
-    575: begin
+    571: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_c_q = $bits(
           u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_c_q
       )'(seu_value);
     end
-    576: begin
+    572: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_err_q.copy_a_q = $bits(u_dut.u_ctq.u_err_q.copy_a_q)'(seu_value);
     end
-    577: begin
+    573: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_err_q.copy_b_q = $bits(u_dut.u_ctq.u_err_q.copy_b_q)'(seu_value);
     end
-    578: begin
+    574: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_err_q.copy_c_q = $bits(u_dut.u_ctq.u_err_q.copy_c_q)'(seu_value);
     end
-    579: begin
+    575: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_reader.u_state_q.copy_a_q = $bits(
           u_dut.u_ctq.u_reader.u_state_q.copy_a_q
       )'(seu_value);
     end
-    580: begin
+    576: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_reader.u_state_q.copy_b_q = $bits(
           u_dut.u_ctq.u_reader.u_state_q.copy_b_q
       )'(seu_value);
     end
-    581: begin
+    577: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_reader.u_state_q.copy_c_q = $bits(
           u_dut.u_ctq.u_reader.u_state_q.copy_c_q
       )'(seu_value);
     end
-    582: begin
+    578: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_cfg_q.copy_a_q = $bits(
           u_dut.u_ctq.u_regs.u_cfg_q.copy_a_q
       )'(seu_value);
     end
-    583: begin
+    579: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_cfg_q.copy_b_q = $bits(
           u_dut.u_ctq.u_regs.u_cfg_q.copy_b_q
       )'(seu_value);
     end
-    584: begin
+    580: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_cfg_q.copy_c_q = $bits(
           u_dut.u_ctq.u_regs.u_cfg_q.copy_c_q
       )'(seu_value);
     end
-    585: begin
+    581: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_ctl_q.copy_a_q = $bits(
           u_dut.u_ctq.u_regs.u_ctl_q.copy_a_q
       )'(seu_value);
     end
-    586: begin
+    582: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_ctl_q.copy_b_q = $bits(
           u_dut.u_ctq.u_regs.u_ctl_q.copy_b_q
       )'(seu_value);
     end
-    587: begin
+    583: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_ctl_q.copy_c_q = $bits(
           u_dut.u_ctq.u_regs.u_ctl_q.copy_c_q
       )'(seu_value);
     end
-    588: begin
+    584: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_rsp_q.copy_a_q = $bits(
           u_dut.u_ctq.u_regs.u_rsp_q.copy_a_q
       )'(seu_value);
     end
-    589: begin
+    585: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_rsp_q.copy_b_q = $bits(
           u_dut.u_ctq.u_regs.u_rsp_q.copy_b_q
       )'(seu_value);
     end
-    590: begin
+    586: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_rsp_q.copy_c_q = $bits(
           u_dut.u_ctq.u_regs.u_rsp_q.copy_c_q
       )'(seu_value);
     end
-    591: begin
+    587: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_a_q = $bits(
           u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_a_q
       )'(seu_value);
     end
-    592: begin
+    588: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_b_q = $bits(
           u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_b_q
       )'(seu_value);
     end
-    593: begin
+    589: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_c_q = $bits(
           u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_c_q
       )'(seu_value);
     end
-    594: begin
+    590: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_src_addr_q.copy_a_q = $bits(
           u_dut.u_ctq.u_regs.u_src_addr_q.copy_a_q
       )'(seu_value);
     end
-    595: begin
+    591: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_src_addr_q.copy_b_q = $bits(
           u_dut.u_ctq.u_regs.u_src_addr_q.copy_b_q
       )'(seu_value);
     end
-    596: begin
+    592: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_src_addr_q.copy_c_q = $bits(
           u_dut.u_ctq.u_regs.u_src_addr_q.copy_c_q
       )'(seu_value);
     end
-    597: begin
+    593: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_a_q
       )'(seu_value);
     end
-    598: begin
+    594: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_b_q
       )'(seu_value);
     end
-    599: begin
+    595: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_c_q
       )'(seu_value);
     end
-    600: begin
+    596: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_a_q
       )'(seu_value);
     end
-    601: begin
+    597: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_b_q
       )'(seu_value);
     end
-    602: begin
+    598: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_c_q
       )'(seu_value);
     end
-    603: begin
+    599: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_a_q
       )'(seu_value);
     end
-    604: begin
+    600: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_b_q
       )'(seu_value);
     end
-    605: begin
+    601: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_c_q
       )'(seu_value);
     end
-    606: begin
+    602: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_a_q
       )'(seu_value);
     end
-    607: begin
+    603: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_b_q
       )'(seu_value);
     end
-    608: begin
+    604: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_c_q
       )'(seu_value);
     end
-    609: begin
+    605: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_a_q
       )'(seu_value);
     end
-    610: begin
+    606: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_b_q
       )'(seu_value);
     end
-    611: begin
+    607: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_c_q
       )'(seu_value);
     end
-    612: begin
+    608: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_a_q
       )'(seu_value);
     end
-    613: begin
+    609: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_b_q
       )'(seu_value);
     end
-    614: begin
+    610: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_c_q
       )'(seu_value);
     end
-    615: begin
+    611: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_a_q
       )'(seu_value);
     end
-    616: begin
+    612: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_b_q
       )'(seu_value);
     end
-    617: begin
+    613: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_c_q
       )'(seu_value);
     end
-    618: begin
+    614: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_a_q
       )'(seu_value);
     end
-    619: begin
+    615: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_b_q
       )'(seu_value);
     end
-    620: begin
+    616: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_c_q
       )'(seu_value);
     end
-    621: begin
+    617: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.u_state_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.u_state_q.copy_a_q
       )'(seu_value);
     end
-    622: begin
+    618: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.u_state_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.u_state_q.copy_b_q
       )'(seu_value);
     end
-    623: begin
+    619: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.u_state_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.u_state_q.copy_c_q
@@ -4028,319 +4004,315 @@ task automatic seu_release_target(int unsigned idx);
     308: release u_dut.u_cmp.u_frontend.req_slot_q;
     309: release u_dut.u_cmp.u_frontend.req_valid_q;
     310: release u_dut.u_cmp.u_frontend.rr_mask_q;
-    311: release u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[0];
-    312: release u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[1];
-    313: release u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[2];
-    314: release u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[3];
-    315: release u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[4];
-    316: release u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[5];
-    317: release u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[6];
-    318: release u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[7];
-    319: release u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[0];
-    320: release u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[1];
-    321: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][0];
-    322: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][1];
-    323: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][2];
-    324: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][3];
-    325: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][0];
-    326: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][1];
-    327: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][2];
-    328: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][3];
-    329: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][0];
-    330: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][1];
-    331: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][2];
-    332: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][3];
-    333: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][0];
-    334: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][1];
-    335: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][2];
-    336: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][3];
-    337: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][0];
-    338: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][1];
-    339: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][2];
-    340: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][3];
-    341: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][0];
-    342: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][1];
-    343: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][2];
-    344: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][3];
-    345: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][0];
-    346: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][1];
-    347: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][2];
-    348: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][3];
-    349: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][0];
-    350: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][1];
-    351: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][2];
-    352: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][3];
-    353: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][0];
-    354: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][1];
-    355: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][2];
-    356: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][3];
-    357: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][0];
-    358: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][1];
-    359: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][2];
-    360: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][3];
-    361: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][0];
-    362: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][1];
-    363: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][2];
-    364: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][3];
-    365: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][0];
-    366: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][1];
-    367: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][2];
-    368: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][3];
-    369: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][0];
-    370: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][1];
-    371: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][2];
-    372: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][3];
-    373: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][0];
-    374: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][1];
-    375: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][2];
-    376: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][3];
-    377: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][0];
-    378: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][1];
-    379: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][2];
-    380: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][3];
-    381: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][0];
-    382: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][1];
-    383: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][2];
-    384: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][3];
-    385: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][0];
-    386: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][1];
-    387: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][2];
-    388: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][3];
-    389: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][0];
-    390: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][1];
-    391: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][2];
-    392: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][3];
-    393: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][0];
-    394: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][1];
-    395: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][2];
-    396: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][3];
-    397: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][0];
-    398: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][1];
-    399: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][2];
-    400: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][3];
-    401: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][0];
-    402: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][1];
-    403: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][2];
-    404: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][3];
-    405: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][0];
-    406: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][1];
-    407: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][2];
-    408: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][3];
-    409: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][0];
-    410: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][1];
-    411: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][2];
-    412: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][3];
-    413: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][0];
-    414: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][1];
-    415: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][2];
-    416: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][3];
-    417: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][0];
-    418: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][1];
-    419: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][2];
-    420: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][3];
-    421: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][0];
-    422: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][1];
-    423: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][2];
-    424: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][3];
-    425: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][0];
-    426: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][1];
-    427: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][2];
-    428: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][3];
-    429: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][0];
-    430: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][1];
-    431: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][2];
-    432: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][3];
-    433: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][0];
-    434: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][1];
-    435: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][2];
-    436: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][3];
-    437: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][0];
-    438: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][1];
-    439: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][2];
-    440: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][3];
-    441: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][0];
-    442: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][1];
-    443: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][2];
-    444: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][3];
-    445: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][0];
-    446: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][1];
-    447: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][2];
-    448: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][3];
-    449: release u_dut.u_cmp.u_frontend.u_bpred.ghr_q[0];
-    450: release u_dut.u_cmp.u_frontend.u_bpred.ghr_q[1];
-    451: release u_dut.u_cmp.u_frontend.wait_q;
-    452: release u_dut.u_cmp.u_pipeline.ex_q;
-    453: release u_dut.u_cmp.u_pipeline.ex_trig_q;
-    454: release u_dut.u_cmp.u_pipeline.ex_valid_q;
-    455: release u_dut.u_cmp.u_pipeline.mem_q;
-    456: release u_dut.u_cmp.u_pipeline.mem_trig_q;
-    457: release u_dut.u_cmp.u_pipeline.mem_valid_q;
-    458: release u_dut.u_cmp.u_pipeline.rr_q;
-    459: release u_dut.u_cmp.u_pipeline.rr_trig_q;
-    460: release u_dut.u_cmp.u_pipeline.rr_valid_q;
-    461: release u_dut.u_cmp.u_pipeline.u_div_own.committed_q;
-    462: release u_dut.u_cmp.u_pipeline.u_div_own.insn_q;
-    463: release u_dut.u_cmp.u_pipeline.u_div_own.own_hart_q;
-    464: release u_dut.u_cmp.u_pipeline.u_div_own.own_valid_q;
-    465: release u_dut.u_cmp.u_pipeline.u_div_own.pc_q;
-    466: release u_dut.u_cmp.u_pipeline.u_div_own.rd_q;
-    467: release u_dut.u_cmp.u_pipeline.u_div_own.rd_we_q;
-    468: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.cnt_q;
-    469: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.divisor_q;
-    470: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.done_late_q;
-    471: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_neg_q;
-    472: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_q;
-    473: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_neg_q;
-    474: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_q;
-    475: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.state_q;
-    476: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.want_rem_q;
-    477: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcause_q;
-    478: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcycle_q;
-    479: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mepc_q;
-    480: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_bit_q;
-    481: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_q;
-    482: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_q;
-    483: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mip_q;
-    484: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpie_q;
-    485: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpp_q;
-    486: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mscratch_q;
-    487: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtval_q;
-    488: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtvec_q;
-    489: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q;
-    490: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q;
-    491: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q;
-    492: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_waddr_q;
-    493: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_wdata_q;
-    494: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_we_q;
-    495: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q;
-    496: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q;
-    497: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q;
-    498: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q;
-    499: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q;
-    500: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q;
-    501: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q;
-    502: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q;
-    503: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q;
-    504: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q;
-    505: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q;
-    506: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q;
-    507: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q;
-    508: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q;
-    509: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q;
-    510: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q;
-    511: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q;
-    512: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q;
-    513: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q;
-    514: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q;
-    515: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q;
-    516: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q;
-    517: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q;
-    518: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q;
-    519: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q;
-    520: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q;
-    521: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q;
-    522: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q;
-    523: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q;
-    524: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q;
-    525: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q;
-    526: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_waddr_q;
-    527: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_wdata_q;
-    528: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_we_q;
-    529: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q;
-    530: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q;
-    531: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q;
-    532: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q;
-    533: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q;
-    534: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q;
-    535: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q;
-    536: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q;
-    537: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q;
-    538: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q;
-    539: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q;
-    540: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q;
-    541: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q;
-    542: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q;
-    543: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q;
-    544: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q;
-    545: release u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q;
-    546: release u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q;
-    547: release u_dut.u_cmp.u_pipeline.u_mul.mul_op;
-    548: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh;
-    549: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl;
-    550: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh;
-    551: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll;
-    552: release u_dut.u_cmp.u_pipeline.u_perr_event.err_q;
-    553: release u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0];
-    554: release u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1];
-    555: release u_dut.u_cmp.u_pipeline.u_perr_event.pend_q;
-    556: release u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0];
-    557: release u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1];
-    558: release u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q;
-    559: release u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q;
-    560: release u_dut.u_cmp.u_pipeline.wb_mul_q;
-    561: release u_dut.u_cmp.u_pipeline.wb_q;
-    562: release u_dut.u_cmp.u_pipeline.wb_trig_q;
-    563: release u_dut.u_cmp.u_pipeline.wb_valid_q;
-    564: release u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_a_q;
-    565: release u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_b_q;
-    566: release u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_c_q;
-    567: release u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_a_q;
-    568: release u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_b_q;
-    569: release u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_c_q;
-    570: release u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_a_q;
-    571: release u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_b_q;
-    572: release u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_c_q;
-    573: release u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_a_q;
-    574: release u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_b_q;
-    575: release u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_c_q;
-    576: release u_dut.u_ctq.u_err_q.copy_a_q;
-    577: release u_dut.u_ctq.u_err_q.copy_b_q;
-    578: release u_dut.u_ctq.u_err_q.copy_c_q;
-    579: release u_dut.u_ctq.u_reader.u_state_q.copy_a_q;
-    580: release u_dut.u_ctq.u_reader.u_state_q.copy_b_q;
-    581: release u_dut.u_ctq.u_reader.u_state_q.copy_c_q;
-    582: release u_dut.u_ctq.u_regs.u_cfg_q.copy_a_q;
-    583: release u_dut.u_ctq.u_regs.u_cfg_q.copy_b_q;
-    584: release u_dut.u_ctq.u_regs.u_cfg_q.copy_c_q;
-    585: release u_dut.u_ctq.u_regs.u_ctl_q.copy_a_q;
-    586: release u_dut.u_ctq.u_regs.u_ctl_q.copy_b_q;
-    587: release u_dut.u_ctq.u_regs.u_ctl_q.copy_c_q;
-    588: release u_dut.u_ctq.u_regs.u_rsp_q.copy_a_q;
-    589: release u_dut.u_ctq.u_regs.u_rsp_q.copy_b_q;
-    590: release u_dut.u_ctq.u_regs.u_rsp_q.copy_c_q;
-    591: release u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_a_q;
-    592: release u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_b_q;
-    593: release u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_c_q;
-    594: release u_dut.u_ctq.u_regs.u_src_addr_q.copy_a_q;
-    595: release u_dut.u_ctq.u_regs.u_src_addr_q.copy_b_q;
-    596: release u_dut.u_ctq.u_regs.u_src_addr_q.copy_c_q;
-    597: release u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_a_q;
-    598: release u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_b_q;
-    599: release u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_c_q;
-    600: release u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_a_q;
-    601: release u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_b_q;
-    602: release u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_c_q;
-    603: release u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_a_q;
-    604: release u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_b_q;
-    605: release u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_c_q;
-    606: release u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_a_q;
-    607: release u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_b_q;
-    608: release u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_c_q;
-    609: release u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_a_q;
-    610: release u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_b_q;
-    611: release u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_c_q;
-    612: release u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_a_q;
-    613: release u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_b_q;
-    614: release u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_c_q;
-    615: release u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_a_q;
-    616: release u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_b_q;
-    617: release u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_c_q;
-    618: release u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_a_q;
-    619: release u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_b_q;
-    620: release u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_c_q;
-    621: release u_dut.u_ctq.u_store.u_state_q.copy_a_q;
-    622: release u_dut.u_ctq.u_store.u_state_q.copy_b_q;
-    623: release u_dut.u_ctq.u_store.u_state_q.copy_c_q;
+    311: release u_dut.u_cmp.u_frontend.u_bpred.btb_chk_q;
+    312: release u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[0];
+    313: release u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[1];
+    314: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][0];
+    315: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][1];
+    316: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][2];
+    317: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][3];
+    318: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][0];
+    319: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][1];
+    320: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][2];
+    321: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][3];
+    322: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][0];
+    323: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][1];
+    324: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][2];
+    325: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][3];
+    326: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][0];
+    327: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][1];
+    328: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][2];
+    329: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][3];
+    330: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][0];
+    331: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][1];
+    332: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][2];
+    333: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][3];
+    334: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][0];
+    335: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][1];
+    336: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][2];
+    337: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][3];
+    338: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][0];
+    339: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][1];
+    340: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][2];
+    341: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][3];
+    342: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][0];
+    343: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][1];
+    344: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][2];
+    345: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][3];
+    346: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][0];
+    347: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][1];
+    348: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][2];
+    349: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][3];
+    350: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][0];
+    351: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][1];
+    352: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][2];
+    353: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][3];
+    354: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][0];
+    355: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][1];
+    356: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][2];
+    357: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][3];
+    358: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][0];
+    359: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][1];
+    360: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][2];
+    361: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][3];
+    362: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][0];
+    363: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][1];
+    364: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][2];
+    365: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][3];
+    366: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][0];
+    367: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][1];
+    368: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][2];
+    369: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][3];
+    370: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][0];
+    371: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][1];
+    372: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][2];
+    373: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][3];
+    374: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][0];
+    375: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][1];
+    376: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][2];
+    377: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][3];
+    378: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][0];
+    379: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][1];
+    380: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][2];
+    381: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][3];
+    382: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][0];
+    383: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][1];
+    384: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][2];
+    385: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][3];
+    386: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][0];
+    387: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][1];
+    388: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][2];
+    389: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][3];
+    390: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][0];
+    391: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][1];
+    392: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][2];
+    393: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][3];
+    394: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][0];
+    395: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][1];
+    396: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][2];
+    397: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][3];
+    398: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][0];
+    399: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][1];
+    400: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][2];
+    401: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][3];
+    402: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][0];
+    403: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][1];
+    404: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][2];
+    405: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][3];
+    406: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][0];
+    407: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][1];
+    408: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][2];
+    409: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][3];
+    410: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][0];
+    411: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][1];
+    412: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][2];
+    413: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][3];
+    414: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][0];
+    415: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][1];
+    416: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][2];
+    417: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][3];
+    418: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][0];
+    419: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][1];
+    420: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][2];
+    421: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][3];
+    422: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][0];
+    423: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][1];
+    424: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][2];
+    425: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][3];
+    426: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][0];
+    427: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][1];
+    428: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][2];
+    429: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][3];
+    430: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][0];
+    431: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][1];
+    432: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][2];
+    433: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][3];
+    434: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][0];
+    435: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][1];
+    436: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][2];
+    437: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][3];
+    438: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][0];
+    439: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][1];
+    440: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][2];
+    441: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][3];
+    442: release u_dut.u_cmp.u_frontend.u_bpred.ghr_q[0];
+    443: release u_dut.u_cmp.u_frontend.u_bpred.ghr_q[1];
+    444: release u_dut.u_cmp.u_frontend.u_bpred.inj_done_q;
+    445: release u_dut.u_cmp.u_frontend.u_bpred.inj_used_q;
+    446: release u_dut.u_cmp.u_frontend.u_bpred.row_chk_q;
+    447: release u_dut.u_cmp.u_frontend.wait_q;
+    448: release u_dut.u_cmp.u_pipeline.ex_q;
+    449: release u_dut.u_cmp.u_pipeline.ex_trig_q;
+    450: release u_dut.u_cmp.u_pipeline.ex_valid_q;
+    451: release u_dut.u_cmp.u_pipeline.mem_q;
+    452: release u_dut.u_cmp.u_pipeline.mem_trig_q;
+    453: release u_dut.u_cmp.u_pipeline.mem_valid_q;
+    454: release u_dut.u_cmp.u_pipeline.rr_q;
+    455: release u_dut.u_cmp.u_pipeline.rr_trig_q;
+    456: release u_dut.u_cmp.u_pipeline.rr_valid_q;
+    457: release u_dut.u_cmp.u_pipeline.u_div_own.committed_q;
+    458: release u_dut.u_cmp.u_pipeline.u_div_own.insn_q;
+    459: release u_dut.u_cmp.u_pipeline.u_div_own.own_hart_q;
+    460: release u_dut.u_cmp.u_pipeline.u_div_own.own_valid_q;
+    461: release u_dut.u_cmp.u_pipeline.u_div_own.pc_q;
+    462: release u_dut.u_cmp.u_pipeline.u_div_own.rd_q;
+    463: release u_dut.u_cmp.u_pipeline.u_div_own.rd_we_q;
+    464: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.cnt_q;
+    465: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.divisor_q;
+    466: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.done_late_q;
+    467: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_neg_q;
+    468: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_q;
+    469: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_neg_q;
+    470: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_q;
+    471: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.state_q;
+    472: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.want_rem_q;
+    473: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcause_q;
+    474: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcycle_q;
+    475: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mepc_q;
+    476: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_bit_q;
+    477: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_q;
+    478: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_q;
+    479: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mip_q;
+    480: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpie_q;
+    481: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpp_q;
+    482: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mscratch_q;
+    483: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtval_q;
+    484: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtvec_q;
+    485: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q;
+    486: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q;
+    487: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q;
+    488: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_waddr_q;
+    489: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_wdata_q;
+    490: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_we_q;
+    491: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q;
+    492: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q;
+    493: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q;
+    494: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q;
+    495: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q;
+    496: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q;
+    497: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q;
+    498: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q;
+    499: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q;
+    500: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q;
+    501: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q;
+    502: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q;
+    503: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q;
+    504: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q;
+    505: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q;
+    506: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q;
+    507: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q;
+    508: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q;
+    509: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q;
+    510: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q;
+    511: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q;
+    512: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q;
+    513: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q;
+    514: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q;
+    515: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q;
+    516: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q;
+    517: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q;
+    518: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q;
+    519: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q;
+    520: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q;
+    521: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q;
+    522: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_waddr_q;
+    523: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_wdata_q;
+    524: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_we_q;
+    525: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q;
+    526: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q;
+    527: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q;
+    528: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q;
+    529: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q;
+    530: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q;
+    531: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q;
+    532: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q;
+    533: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q;
+    534: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q;
+    535: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q;
+    536: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q;
+    537: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q;
+    538: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q;
+    539: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q;
+    540: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q;
+    541: release u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q;
+    542: release u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q;
+    543: release u_dut.u_cmp.u_pipeline.u_mul.mul_op;
+    544: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh;
+    545: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl;
+    546: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh;
+    547: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll;
+    548: release u_dut.u_cmp.u_pipeline.u_perr_event.err_q;
+    549: release u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0];
+    550: release u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1];
+    551: release u_dut.u_cmp.u_pipeline.u_perr_event.pend_q;
+    552: release u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0];
+    553: release u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1];
+    554: release u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q;
+    555: release u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q;
+    556: release u_dut.u_cmp.u_pipeline.wb_mul_q;
+    557: release u_dut.u_cmp.u_pipeline.wb_q;
+    558: release u_dut.u_cmp.u_pipeline.wb_trig_q;
+    559: release u_dut.u_cmp.u_pipeline.wb_valid_q;
+    560: release u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_a_q;
+    561: release u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_b_q;
+    562: release u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_c_q;
+    563: release u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_a_q;
+    564: release u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_b_q;
+    565: release u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_c_q;
+    566: release u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_a_q;
+    567: release u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_b_q;
+    568: release u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_c_q;
+    569: release u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_a_q;
+    570: release u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_b_q;
+    571: release u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_c_q;
+    572: release u_dut.u_ctq.u_err_q.copy_a_q;
+    573: release u_dut.u_ctq.u_err_q.copy_b_q;
+    574: release u_dut.u_ctq.u_err_q.copy_c_q;
+    575: release u_dut.u_ctq.u_reader.u_state_q.copy_a_q;
+    576: release u_dut.u_ctq.u_reader.u_state_q.copy_b_q;
+    577: release u_dut.u_ctq.u_reader.u_state_q.copy_c_q;
+    578: release u_dut.u_ctq.u_regs.u_cfg_q.copy_a_q;
+    579: release u_dut.u_ctq.u_regs.u_cfg_q.copy_b_q;
+    580: release u_dut.u_ctq.u_regs.u_cfg_q.copy_c_q;
+    581: release u_dut.u_ctq.u_regs.u_ctl_q.copy_a_q;
+    582: release u_dut.u_ctq.u_regs.u_ctl_q.copy_b_q;
+    583: release u_dut.u_ctq.u_regs.u_ctl_q.copy_c_q;
+    584: release u_dut.u_ctq.u_regs.u_rsp_q.copy_a_q;
+    585: release u_dut.u_ctq.u_regs.u_rsp_q.copy_b_q;
+    586: release u_dut.u_ctq.u_regs.u_rsp_q.copy_c_q;
+    587: release u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_a_q;
+    588: release u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_b_q;
+    589: release u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_c_q;
+    590: release u_dut.u_ctq.u_regs.u_src_addr_q.copy_a_q;
+    591: release u_dut.u_ctq.u_regs.u_src_addr_q.copy_b_q;
+    592: release u_dut.u_ctq.u_regs.u_src_addr_q.copy_c_q;
+    593: release u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_a_q;
+    594: release u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_b_q;
+    595: release u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_c_q;
+    596: release u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_a_q;
+    597: release u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_b_q;
+    598: release u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_c_q;
+    599: release u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_a_q;
+    600: release u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_b_q;
+    601: release u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_c_q;
+    602: release u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_a_q;
+    603: release u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_b_q;
+    604: release u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_c_q;
+    605: release u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_a_q;
+    606: release u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_b_q;
+    607: release u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_c_q;
+    608: release u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_a_q;
+    609: release u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_b_q;
+    610: release u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_c_q;
+    611: release u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_a_q;
+    612: release u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_b_q;
+    613: release u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_c_q;
+    614: release u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_a_q;
+    615: release u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_b_q;
+    616: release u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_c_q;
+    617: release u_dut.u_ctq.u_store.u_state_q.copy_a_q;
+    618: release u_dut.u_ctq.u_store.u_state_q.copy_b_q;
+    619: release u_dut.u_ctq.u_store.u_state_q.copy_c_q;
     default: ;
   endcase
 endtask
@@ -4659,319 +4631,315 @@ function automatic logic [SeuMaxWidth-1:0] seu_read_target(int unsigned idx);
     308: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.req_slot_q);
     309: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.req_valid_q);
     310: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.rr_mask_q);
-    311: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[0]);
-    312: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[1]);
-    313: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[2]);
-    314: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[3]);
-    315: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[4]);
-    316: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[5]);
-    317: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[6]);
-    318: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_valid_q[7]);
-    319: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[0]);
-    320: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[1]);
-    321: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][0]);
-    322: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][1]);
-    323: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][2]);
-    324: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][3]);
-    325: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][0]);
-    326: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][1]);
-    327: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][2]);
-    328: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][3]);
-    329: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][0]);
-    330: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][1]);
-    331: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][2]);
-    332: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][3]);
-    333: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][0]);
-    334: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][1]);
-    335: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][2]);
-    336: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][3]);
-    337: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][0]);
-    338: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][1]);
-    339: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][2]);
-    340: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][3]);
-    341: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][0]);
-    342: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][1]);
-    343: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][2]);
-    344: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][3]);
-    345: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][0]);
-    346: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][1]);
-    347: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][2]);
-    348: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][3]);
-    349: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][0]);
-    350: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][1]);
-    351: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][2]);
-    352: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][3]);
-    353: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][0]);
-    354: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][1]);
-    355: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][2]);
-    356: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][3]);
-    357: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][0]);
-    358: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][1]);
-    359: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][2]);
-    360: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][3]);
-    361: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][0]);
-    362: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][1]);
-    363: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][2]);
-    364: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][3]);
-    365: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][0]);
-    366: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][1]);
-    367: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][2]);
-    368: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][3]);
-    369: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][0]);
-    370: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][1]);
-    371: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][2]);
-    372: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][3]);
-    373: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][0]);
-    374: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][1]);
-    375: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][2]);
-    376: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][3]);
-    377: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][0]);
-    378: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][1]);
-    379: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][2]);
-    380: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][3]);
-    381: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][0]);
-    382: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][1]);
-    383: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][2]);
-    384: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][3]);
-    385: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][0]);
-    386: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][1]);
-    387: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][2]);
-    388: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][3]);
-    389: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][0]);
-    390: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][1]);
-    391: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][2]);
-    392: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][3]);
-    393: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][0]);
-    394: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][1]);
-    395: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][2]);
-    396: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][3]);
-    397: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][0]);
-    398: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][1]);
-    399: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][2]);
-    400: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][3]);
-    401: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][0]);
-    402: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][1]);
-    403: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][2]);
-    404: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][3]);
-    405: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][0]);
-    406: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][1]);
-    407: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][2]);
-    408: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][3]);
-    409: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][0]);
-    410: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][1]);
-    411: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][2]);
-    412: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][3]);
-    413: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][0]);
-    414: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][1]);
-    415: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][2]);
-    416: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][3]);
-    417: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][0]);
-    418: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][1]);
-    419: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][2]);
-    420: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][3]);
-    421: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][0]);
-    422: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][1]);
-    423: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][2]);
-    424: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][3]);
-    425: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][0]);
-    426: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][1]);
-    427: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][2]);
-    428: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][3]);
-    429: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][0]);
-    430: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][1]);
-    431: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][2]);
-    432: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][3]);
-    433: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][0]);
-    434: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][1]);
-    435: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][2]);
-    436: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][3]);
-    437: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][0]);
-    438: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][1]);
-    439: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][2]);
-    440: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][3]);
-    441: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][0]);
-    442: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][1]);
-    443: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][2]);
-    444: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][3]);
-    445: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][0]);
-    446: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][1]);
-    447: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][2]);
-    448: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][3]);
-    449: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.ghr_q[0]);
-    450: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.ghr_q[1]);
-    451: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.wait_q);
-    452: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_q);
-    453: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_trig_q);
-    454: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_valid_q);
-    455: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_q);
-    456: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_trig_q);
-    457: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_valid_q);
-    458: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_q);
-    459: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_trig_q);
-    460: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_valid_q);
-    461: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.committed_q);
-    462: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.insn_q);
-    463: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.own_hart_q);
-    464: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.own_valid_q);
-    465: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.pc_q);
-    466: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.rd_q);
-    467: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.rd_we_q);
-    468: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.cnt_q);
-    469: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.divisor_q);
-    470: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.done_late_q);
-    471: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_neg_q);
-    472: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_q);
-    473: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_neg_q);
-    474: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_q);
-    475: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.state_q);
-    476: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.want_rem_q);
-    477: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcause_q);
-    478: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcycle_q);
-    479: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mepc_q);
-    480: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_bit_q);
-    481: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_q);
-    482: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_q);
-    483: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mip_q);
-    484: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpie_q);
-    485: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpp_q);
-    486: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mscratch_q);
-    487: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtval_q);
-    488: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtvec_q);
-    489: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q);
-    490: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q);
-    491: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q);
-    492: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_waddr_q);
-    493: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_wdata_q);
-    494: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_we_q);
-    495: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q);
-    496: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q);
-    497: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q);
-    498: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q);
-    499: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q);
-    500: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q);
-    501: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q);
-    502: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q);
-    503: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q);
-    504: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q);
-    505: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q);
-    506: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q);
-    507: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q);
-    508: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q);
-    509: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q);
-    510: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q);
-    511: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q);
-    512: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q);
-    513: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q);
-    514: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q);
-    515: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q);
-    516: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q);
-    517: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q);
-    518: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q);
-    519: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q);
-    520: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q);
-    521: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q);
-    522: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q);
-    523: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q);
-    524: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q);
-    525: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q);
-    526: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_waddr_q);
-    527: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_wdata_q);
-    528: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_we_q);
-    529: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q);
-    530: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q);
-    531: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q);
-    532: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q);
-    533: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q);
-    534: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q);
-    535: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q);
-    536: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q);
-    537: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q);
-    538: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q);
-    539: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q);
-    540: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q);
-    541: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q);
-    542: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q);
-    543: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q);
-    544: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q);
-    545: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q);
-    546: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q);
-    547: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_op);
-    548: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh);
-    549: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl);
-    550: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh);
-    551: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll);
-    552: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.err_q);
-    553: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0]);
-    554: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1]);
-    555: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pend_q);
-    556: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0]);
-    557: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1]);
-    558: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q);
-    559: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q);
-    560: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_mul_q);
-    561: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_q);
-    562: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_trig_q);
-    563: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_valid_q);
-    564: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_a_q);
-    565: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_b_q);
-    566: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_c_q);
-    567: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_a_q);
-    568: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_b_q);
-    569: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_c_q);
-    570: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_a_q);
-    571: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_b_q);
-    572: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_c_q);
-    573: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_a_q);
-    574: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_b_q);
-    575: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_c_q);
-    576: return SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_a_q);
-    577: return SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_b_q);
-    578: return SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_c_q);
-    579: return SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_a_q);
-    580: return SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_b_q);
-    581: return SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_c_q);
-    582: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_a_q);
-    583: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_b_q);
-    584: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_c_q);
-    585: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_a_q);
-    586: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_b_q);
-    587: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_c_q);
-    588: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_a_q);
-    589: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_b_q);
-    590: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_c_q);
-    591: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_a_q);
-    592: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_b_q);
-    593: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_c_q);
-    594: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_a_q);
-    595: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_b_q);
-    596: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_c_q);
-    597: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_a_q);
-    598: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_b_q);
-    599: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_c_q);
-    600: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_a_q);
-    601: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_b_q);
-    602: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_c_q);
-    603: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_a_q);
-    604: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_b_q);
-    605: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_c_q);
-    606: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_a_q);
-    607: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_b_q);
-    608: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_c_q);
-    609: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_a_q);
-    610: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_b_q);
-    611: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_c_q);
-    612: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_a_q);
-    613: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_b_q);
-    614: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_c_q);
-    615: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_a_q);
-    616: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_b_q);
-    617: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_c_q);
-    618: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_a_q);
-    619: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_b_q);
-    620: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_c_q);
-    621: return SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_a_q);
-    622: return SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_b_q);
-    623: return SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_c_q);
+    311: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_chk_q);
+    312: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[0]);
+    313: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[1]);
+    314: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][0]);
+    315: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][1]);
+    316: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][2]);
+    317: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][3]);
+    318: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][0]);
+    319: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][1]);
+    320: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][2]);
+    321: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][3]);
+    322: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][0]);
+    323: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][1]);
+    324: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][2]);
+    325: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][3]);
+    326: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][0]);
+    327: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][1]);
+    328: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][2]);
+    329: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][3]);
+    330: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][0]);
+    331: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][1]);
+    332: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][2]);
+    333: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][3]);
+    334: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][0]);
+    335: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][1]);
+    336: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][2]);
+    337: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][3]);
+    338: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][0]);
+    339: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][1]);
+    340: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][2]);
+    341: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][3]);
+    342: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][0]);
+    343: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][1]);
+    344: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][2]);
+    345: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][3]);
+    346: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][0]);
+    347: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][1]);
+    348: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][2]);
+    349: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][3]);
+    350: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][0]);
+    351: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][1]);
+    352: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][2]);
+    353: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][3]);
+    354: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][0]);
+    355: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][1]);
+    356: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][2]);
+    357: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][3]);
+    358: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][0]);
+    359: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][1]);
+    360: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][2]);
+    361: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][3]);
+    362: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][0]);
+    363: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][1]);
+    364: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][2]);
+    365: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][3]);
+    366: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][0]);
+    367: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][1]);
+    368: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][2]);
+    369: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][3]);
+    370: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][0]);
+    371: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][1]);
+    372: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][2]);
+    373: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][3]);
+    374: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][0]);
+    375: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][1]);
+    376: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][2]);
+    377: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][3]);
+    378: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][0]);
+    379: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][1]);
+    380: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][2]);
+    381: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][3]);
+    382: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][0]);
+    383: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][1]);
+    384: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][2]);
+    385: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][3]);
+    386: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][0]);
+    387: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][1]);
+    388: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][2]);
+    389: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][3]);
+    390: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][0]);
+    391: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][1]);
+    392: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][2]);
+    393: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][3]);
+    394: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][0]);
+    395: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][1]);
+    396: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][2]);
+    397: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][3]);
+    398: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][0]);
+    399: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][1]);
+    400: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][2]);
+    401: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][3]);
+    402: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][0]);
+    403: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][1]);
+    404: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][2]);
+    405: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][3]);
+    406: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][0]);
+    407: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][1]);
+    408: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][2]);
+    409: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][3]);
+    410: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][0]);
+    411: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][1]);
+    412: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][2]);
+    413: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][3]);
+    414: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][0]);
+    415: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][1]);
+    416: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][2]);
+    417: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][3]);
+    418: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][0]);
+    419: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][1]);
+    420: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][2]);
+    421: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][3]);
+    422: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][0]);
+    423: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][1]);
+    424: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][2]);
+    425: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][3]);
+    426: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][0]);
+    427: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][1]);
+    428: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][2]);
+    429: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][3]);
+    430: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][0]);
+    431: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][1]);
+    432: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][2]);
+    433: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][3]);
+    434: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][0]);
+    435: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][1]);
+    436: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][2]);
+    437: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][3]);
+    438: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][0]);
+    439: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][1]);
+    440: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][2]);
+    441: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][3]);
+    442: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.ghr_q[0]);
+    443: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.ghr_q[1]);
+    444: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.inj_done_q);
+    445: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.inj_used_q);
+    446: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.row_chk_q);
+    447: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.wait_q);
+    448: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_q);
+    449: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_trig_q);
+    450: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_valid_q);
+    451: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_q);
+    452: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_trig_q);
+    453: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_valid_q);
+    454: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_q);
+    455: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_trig_q);
+    456: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_valid_q);
+    457: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.committed_q);
+    458: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.insn_q);
+    459: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.own_hart_q);
+    460: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.own_valid_q);
+    461: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.pc_q);
+    462: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.rd_q);
+    463: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.rd_we_q);
+    464: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.cnt_q);
+    465: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.divisor_q);
+    466: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.done_late_q);
+    467: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_neg_q);
+    468: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_q);
+    469: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_neg_q);
+    470: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_q);
+    471: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.state_q);
+    472: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.want_rem_q);
+    473: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcause_q);
+    474: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcycle_q);
+    475: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mepc_q);
+    476: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_bit_q);
+    477: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_q);
+    478: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_q);
+    479: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mip_q);
+    480: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpie_q);
+    481: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpp_q);
+    482: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mscratch_q);
+    483: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtval_q);
+    484: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtvec_q);
+    485: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q);
+    486: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q);
+    487: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q);
+    488: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_waddr_q);
+    489: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_wdata_q);
+    490: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_we_q);
+    491: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q);
+    492: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q);
+    493: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q);
+    494: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q);
+    495: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q);
+    496: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q);
+    497: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q);
+    498: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q);
+    499: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q);
+    500: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q);
+    501: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q);
+    502: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q);
+    503: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q);
+    504: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q);
+    505: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q);
+    506: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q);
+    507: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q);
+    508: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q);
+    509: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q);
+    510: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q);
+    511: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q);
+    512: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q);
+    513: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q);
+    514: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q);
+    515: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q);
+    516: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q);
+    517: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q);
+    518: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q);
+    519: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q);
+    520: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q);
+    521: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q);
+    522: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_waddr_q);
+    523: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_wdata_q);
+    524: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_we_q);
+    525: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q);
+    526: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q);
+    527: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q);
+    528: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q);
+    529: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q);
+    530: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q);
+    531: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q);
+    532: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q);
+    533: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q);
+    534: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q);
+    535: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q);
+    536: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q);
+    537: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q);
+    538: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q);
+    539: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q);
+    540: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q);
+    541: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q);
+    542: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q);
+    543: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_op);
+    544: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh);
+    545: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl);
+    546: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh);
+    547: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll);
+    548: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.err_q);
+    549: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0]);
+    550: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1]);
+    551: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pend_q);
+    552: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0]);
+    553: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1]);
+    554: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q);
+    555: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q);
+    556: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_mul_q);
+    557: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_q);
+    558: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_trig_q);
+    559: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_valid_q);
+    560: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_a_q);
+    561: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_b_q);
+    562: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_c_q);
+    563: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_a_q);
+    564: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_b_q);
+    565: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_c_q);
+    566: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_a_q);
+    567: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_b_q);
+    568: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_c_q);
+    569: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_a_q);
+    570: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_b_q);
+    571: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_c_q);
+    572: return SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_a_q);
+    573: return SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_b_q);
+    574: return SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_c_q);
+    575: return SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_a_q);
+    576: return SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_b_q);
+    577: return SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_c_q);
+    578: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_a_q);
+    579: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_b_q);
+    580: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_c_q);
+    581: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_a_q);
+    582: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_b_q);
+    583: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_c_q);
+    584: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_a_q);
+    585: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_b_q);
+    586: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_c_q);
+    587: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_a_q);
+    588: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_b_q);
+    589: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_c_q);
+    590: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_a_q);
+    591: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_b_q);
+    592: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_c_q);
+    593: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_a_q);
+    594: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_b_q);
+    595: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_c_q);
+    596: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_a_q);
+    597: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_b_q);
+    598: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_c_q);
+    599: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_a_q);
+    600: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_b_q);
+    601: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_c_q);
+    602: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_a_q);
+    603: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_b_q);
+    604: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_c_q);
+    605: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_a_q);
+    606: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_b_q);
+    607: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_c_q);
+    608: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_a_q);
+    609: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_b_q);
+    610: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_c_q);
+    611: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_a_q);
+    612: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_b_q);
+    613: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_c_q);
+    614: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_a_q);
+    615: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_b_q);
+    616: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_c_q);
+    617: return SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_a_q);
+    618: return SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_b_q);
+    619: return SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_c_q);
     default: return '0;
   endcase
 endfunction

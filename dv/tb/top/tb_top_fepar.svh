@@ -1,0 +1,64 @@
+// Top-level testbench, included in module tb_top: probes and checks of the predictor parity
+// test (program top_fepar, whose control core arms INJ_CTRL[13] twice: a BTB bit, then a
+// pattern-table bit, while compute hart 0 runs CRC32 loops). fepar_end_checks() runs at the
+// end of every test and checks only top_fepar. Read-only probes: the compute core's front-end
+// event outputs at the error management unit's inputs and the unit's injection-done input.
+// From the compute front end page ("Error events"): each single-bit injection gives exactly
+// one event of its array (port 0 BTB, syndrome 0x01; port 1 pattern table, 0x02), of hart 0,
+// correctable, source ErrSrcBtb, an index below the array's size; and each injection
+// completes once.
+
+int unsigned fepar_events[idscp_cmp_pkg::FeNumErr];
+int unsigned fepar_bad_events = 0;
+int unsigned fepar_inj_done = 0;
+
+always @(posedge clk_core) begin
+  if (running) begin
+    for (int k = 0; k < idscp_cmp_pkg::FeNumErr; k++) begin
+      if (u_dut.cmp_fe_err[k].valid) begin
+        automatic idscp_err_event_t e = u_dut.cmp_fe_err[k];
+        automatic
+        int unsigned
+        size = (k == idscp_cmp_pkg::FeErrBtb) ? Cfg.BtbEntries : Cfg.GshareEntries / 4;
+        fepar_events[k]++;
+        if (e.src != ErrSrcBtb || e.sev != SevCorrectable || e.requester.kind != SrcHart ||
+            e.requester.hart != '0 || e.addr >= 40'(size) ||
+            e.syndrome != ((k == idscp_cmp_pkg::FeErrBtb) ? idscp_cmp_pkg::FeErrSynBtb : idscp_cmp_pkg::FeErrSynPht)) begin
+          fepar_bad_events++;
+          idscp_dv_report::error("top", $sformatf(
+                                 "predictor event %0d: src %0d sev %0d hart %0d addr %0h syndrome %02h",
+                                 k,
+                                 e.src,
+                                 e.sev,
+                                 e.requester.hart,
+                                 e.addr,
+                                 e.syndrome
+                                 ));
+        end
+      end
+    end
+    if (u_dut.inj_done[InjBtb]) fepar_inj_done++;
+  end
+end
+
+function automatic void fepar_end_checks();
+  if (test_name.substr(0, 8) == "top_fepar") begin
+    checks++;
+    if (fepar_events[idscp_cmp_pkg::FeErrBtb] != 1 || fepar_events[idscp_cmp_pkg::FeErrPht] != 1 || fepar_bad_events != 0 ||
+        fepar_inj_done != 2) begin
+      idscp_dv_report::error("top", $sformatf(
+                             {
+                               "predictor parity: %0d BTB and %0d pattern-table events (%0d wrong), ",
+                               "%0d injections done; expected one, one, none, two"
+                             },
+                             fepar_events[idscp_cmp_pkg::FeErrBtb],
+                             fepar_events[idscp_cmp_pkg::FeErrPht],
+                             fepar_bad_events,
+                             fepar_inj_done
+                             ));
+    end else begin
+      idscp_dv_report::info(
+          "top", "predictor parity: one BTB and one pattern-table event, two injections");
+    end
+  end
+endfunction
