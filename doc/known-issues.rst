@@ -42,9 +42,9 @@ Features not yet built
   ``top_crc4`` (one QEMU run per hart); the control core's streams and the other top-level
   programs (restart, interrupt, debug, error and multi-hart directed tests, whose harts depend
   on the control core's registers and timing) are compared with the reference model only.
-* Predictor arrays: no parity, so ``ErrSrcBtb`` is never raised and the predictor's injection
-  register (``INJ_CTRL`` index 13) completes with no effect (a corrupted entry only costs a
-  mispredict).
+* Return-address stacks of the compute front end: no parity (the BTB and the pattern table
+  have it, the compute front end page, "Error events"); an upset of a stack entry goes
+  unlogged and costs a mispredicted return, which execute corrects.
 * Scan insertion: ``scan_en_i`` is reserved and unused.
 
 Missed targets
@@ -103,6 +103,12 @@ Limitations found in review and by the tests
   the branch update of the one younger instruction then in MEM in the committed return stack
   and history, which the debug resume restores; no committed test checks the committed return
   stack and history directly (the front-end unit page, "Status").
+* Compute front end, predictor parity: the check of an entry is a flop loaded with the parity
+  of the entry's next state, so an upset is seen one cycle after it reaches the entry; a lookup
+  in that cycle uses the entry unchecked (a wrong prediction that execute corrects, never a
+  wrong-path commit) and the upset is reported at the next lookup. A double-bit upset of an
+  entry or row is not detected. An upset of a BTB entry that the next write replaces before a
+  lookup is never reported (masked).
 * Compute front end: the prediction accuracy of ``fe_random``'s loop-heavy stream is printed
   only; its random loops, call depths beyond the return stack and random pipeline timing give
   no derivable bound (the bounds are checked by ``fe_accuracy`` on a fixed kernel).

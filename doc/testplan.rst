@@ -893,6 +893,16 @@ except the benchmark.
   hand-over to hart 0: every word popped unchanged, one correctable ``ErrSrcCtqVoter`` record
   (block base ``0x0200_2000``, syndrome 0, requester the control core), group 6,
   ``STATUS.VOTE_ERR`` set.
+``top_fepar`` (feature file ``tb_top_fepar.svh``, list ``tests_fepar.list``)
+  ``INJ_CTRL[13]`` (predictor arrays) while compute hart 0 runs four CRC32 runs of its buffer
+  (table build and buffer walk: branchy loops); the control core arms the injection after the
+  hart's first run, two rounds: BTB bit 3 (a target bit of the next BTB entry written) and bit
+  67 (bit 3 of the next pattern-table row written). Expected, from the compute front end page
+  ("Error events"): every run's CRC32 right, no trap, ``ARM`` cleared, exactly one record
+  (``ErrSrcBtb``, correctable, an entry index below the BTB size or a row index below the row
+  count, syndrome 0x01 or 0x02, requester {``SrcHart``, 0}), counted once in group 7. The
+  feature file counts the front end's events at the error unit's inputs: one per array, of
+  hart 0, with those fields, and two injection completions.
 ``top_err_wrongpath``
   The corner case "poison arriving for a load that a mispredict is flushing": RUSER poison is
   armed for a word that hart 0 loads only on the mispredicted last iteration of a 16-iteration
@@ -1027,12 +1037,16 @@ the number of restarts goes to a testbench report word and the run ends through 
   cache: ``dcache_tag``, the set's tag entry, and ``dcache_data0`` to ``dcache_data7``, SECDED
   code *k* (39 bits) of the set's line-wide data word, one array number each; the register
   files of harts 0 and 1 (read port A's register *r*, x0 excluded: word *r* >> 1 of the even
-  or odd bank, {parity, data}). An array not read again before the end gets no upset and is
+  or odd bank, {parity, data}); the compute front end's ``btb`` (the entry read by a lookup, its
+  stored word with parity) and ``pht`` (the pattern-table row read by a lookup: counter bits
+  0-7, parity bit 8), flipped in the flop arrays (the target table leaves them out of the
+  compute-core flop targets). An array not read again before the end gets no upset and is
   reported.
 * Logging rule: an upset of a control-core copy must give an ``ErrSrcCtrlVoter`` event, one of
   a queue copy an ``ErrSrcCtqVoter`` event, and an array upset an event of that array
   (``ErrSrcItcm``/``ErrSrcDtcm`` or ``ErrSrcScrub`` for the TCMs, the tag or data source for the
-  caches, ``ErrSrcRegfile``) at the error management unit's inputs before the end of the run,
+  caches, ``ErrSrcRegfile``, ``ErrSrcBtb`` for the predictor) at the error management unit's
+inputs before the end of the run,
   unless the design rewrote the upset bit before any event (a cache refill after a miss, a
   register write, a pair write that includes the register; a masked write of a line or
   metadata row counts only where its mask covers the bit): then the run reports the upset as
@@ -2156,6 +2170,26 @@ the straight-line kernel with cache misses, ready and pipeline stalls and fetch-
 behind two straddling instructions: every popped instruction is checked, and the counts of
 straddling instructions completed from the word behind and through the leftover register
 (read from the design, for coverage only) and of fetch errors must each be non-zero.
+
+``fe_parity`` (both configurations) checks the predictor parity of the front end page ("Error
+events") with the fixed set-up of ``fe_accuracy`` (hart 0 alone on the trained loop kernel).
+A model in the testbench (``tb_fe_parity_mon.sv``), written from that page, runs in every
+front-end test: every cache answer is a lookup of the BTB entry at the word's index, a lookup
+of a bad entry expects exactly one ``err_o[0]`` event in the next cycle (``ErrSrcBtb``,
+correctable, the entry index, syndrome 0x01, the hart) and makes the entry good, a BTB write
+(a taken branch or jump other than a return, one cycle after ``bp_update_i``) makes it good or,
+taking an armed injection, bad; every ``err_o[1]`` event must name a bad pattern-table row; and
+``inj_done_o`` must pulse exactly in the cycle after the write that took the injection. With
+nothing planted (every other test) no event and no completion may appear. The test plants,
+with hart 0 asleep and idle: the parity bit of the call's BTB entry (only the check can tell
+it is bad): one event and the call mispredicted; the parity bit of the row read for a
+loop-closing branch predicted taken with history *g*: one event for that row and the next
+instance of the branch with history *g* predicted not taken. Then through ``inj_i``: a random
+bit of the next BTB word written (one event for that entry), a random bit 64-72 (one event for
+the written row) and bit 100 (past the row: completes, no event). Every popped instruction is
+checked as in every test. On copies of the design, the test failed with the BTB check removed
+from the hit, with the row check removed from the direction (each with its assertion
+removed), and with the BTB repair removed (see the known-issues list for what ran).
 
 Compute front end bounds
 ^^^^^^^^^^^^^^^^^^^^^^^^

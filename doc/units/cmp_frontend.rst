@@ -135,7 +135,9 @@ redirected hart (about 0.5 ns after the redirect). IF1: BTB 32:1 read select and
 compare (0.8 ns), the 4:1 counter select of the gshare row (0.2 ns), the early-redirect decision
 (0.2 ns) into the fetch pc select (0.3 ns), where the cache's late hit/miss selects the
 missed-word rewind with priority; the cache response enters the queue registers after a 2:1
-enable mux only. IF2: 5:1 halfword select (0.3 ns), predecode (0.3 ns), taken decision and
+enable mux only. The parity checks add no tree to IF1: the entry's and the row's check bits are
+flops that pass the same selects as the fields and add one input to the hit and direction
+ANDs (the per-entry parity trees, from the arrays' flops, feed the check flops). IF2: 5:1 halfword select (0.3 ns), predecode (0.3 ns), taken decision and
 target select (0.4 ns) and the early-target compare (31 bits, 0.4 ns, in parallel) into the
 fetch pc; in parallel the 31-bit next-pc increment (0.7 ns) and the compressed expander (0.6 ns)
 into the fetch buffer.
