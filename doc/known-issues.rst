@@ -103,6 +103,11 @@ Limitations found in review and by the tests
   the branch update of the one younger instruction then in MEM in the committed return stack
   and history, which the debug resume restores; no committed test checks the committed return
   stack and history directly (the front-end unit page, "Status").
+* Predictor parity tests not yet run: ``top/*/top_fepar`` (its testbench verilated without
+  error; the C++ build of the top-level testbench did not finish within the runner's limit on
+  the loaded machine of 2026-12-19) and the SEU sample lines ``top_seu_arr_btb`` and
+  ``top_seu_arr_pht``; ``fe_parity`` passed in its first version, not yet in the committed one
+  (parity-bit plants).
 * Compute front end, predictor parity: the check of an entry is a flop loaded with the parity
   of the entry's next state, so an upset is seen one cycle after it reaches the entry; a lookup
   in that cycle uses the entry unchecked (a wrong prediction that execute corrects, never a

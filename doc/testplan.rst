@@ -2187,9 +2187,10 @@ loop-closing branch predicted taken with history *g*: one event for that row and
 instance of the branch with history *g* predicted not taken. Then through ``inj_i``: a random
 bit of the next BTB word written (one event for that entry), a random bit 64-72 (one event for
 the written row) and bit 100 (past the row: completes, no event). Every popped instruction is
-checked as in every test. On copies of the design, the test failed with the BTB check removed
-from the hit, with the row check removed from the direction (each with its assertion
-removed), and with the BTB repair removed (see the known-issues list for what ran).
+checked as in every test. An earlier version of the test, which inverted a random bit of the
+call's entry, passed on a copy of the design with the BTB check removed from the hit (most
+bits of an entry already spoil the prediction without the check); the parity-bit plants above
+were written for that, and have not yet been run against such copies.
 
 Compute front end bounds
 ^^^^^^^^^^^^^^^^^^^^^^^^

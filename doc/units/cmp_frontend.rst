@@ -400,6 +400,16 @@ Built as described above. What ran on this version:
   added random FENCE.I pulses to ``dv/tb/frontend``.
 * ``make synth UNIT=idscp_cmp_frontend``: the front-end row of the synthesis page.
 
+Predictor parity (this version, 2026-12-19): ``make lint`` and ``make elab`` clean;
+``python3 dv/run_tests.py --tb frontend``: the fifteen lines pass, with the first version of
+``fe_parity`` (random bits instead of the parity bits in its two hierarchy plants); ``--tb emu``:
+18 pass; ``--tb cmp_core``: 142 pass, ``cmp_mispred4`` the known failure, and ``cmp_mh_1`` and
+``cmp_mh_2`` in server-main failed in the QEMU comparison (no QEMU log: QEMU timed out on the
+loaded machine; both passed when run again, and ``cmp_mh_2`` in bringup-min then failed the same
+way). ``top_fepar`` was not run: its testbench verilated without error, but the C++ build hit
+the runner's 30-minute limit on the loaded machine. The SEU sample lines of the predictor
+arrays (``top_seu_arr_btb``, ``top_seu_arr_pht``) were not run.
+
 The committed tests that cover this page (run by ``make test``; written separately from this
 specification) are ``dv/tb/frontend``, the front end between an instruction-cache model and a
 pipeline model that checks every popped instruction: ``fe_random`` (random programs on every hart

@@ -72,7 +72,10 @@ always @(posedge clk) begin
                      fe_err[FeErrBtb].requester.kind == SrcHart &&
                      32'(fe_err[FeErrBtb].requester.hart) == par_btb_exp_hart,
           $sformatf(
-              "BTB parity event for entry %0d of hart %0d: got valid %0b src %0d addr %0h syndrome %02h hart %0d",
+              {
+                "BTB parity event for entry %0d of hart %0d: got valid %0b src %0d ",
+                "addr %0h syndrome %02h hart %0d"
+              },
               par_btb_exp_idx,
               par_btb_exp_hart,
               fe_err[FeErrBtb].valid,
@@ -139,7 +142,9 @@ always @(posedge clk) begin
         automatic int unsigned idx = tb_btb_index(par_wr.pc, int'(par_wr.hart));
         if (par_btb_bad.exists(idx)) par_btb_bad.delete(idx);
         if (fire_btb) begin
-          automatic bit one = !fe_inj.double_err || (fe_inj.bit_b >= 64) || (fe_inj.bit_b == fe_inj.bit_a);
+          automatic
+          bit
+          one = !fe_inj.double_err || (fe_inj.bit_b >= 64) || (fe_inj.bit_b == fe_inj.bit_a);
           if (one && fe_inj.bit_a < PBtbWordW) par_btb_bad[idx] = 1'b1;
           par_inj_last_idx = idx;
           par_inj_last_btb = 1'b1;
@@ -147,7 +152,9 @@ always @(posedge clk) begin
       end
       if (fire_row) begin
         automatic int unsigned r = tb_row_index(par_wr.pc, par_wr.ghr);
-        automatic bit one = !fe_inj.double_err || (fe_inj.bit_b < 64) || (fe_inj.bit_b == fe_inj.bit_a);
+        automatic
+        bit
+        one = !fe_inj.double_err || (fe_inj.bit_b < 64) || (fe_inj.bit_b == fe_inj.bit_a);
         if (one && (fe_inj.bit_a - 64) < PRowBits) par_row_bad[r] = 1'b1;
         par_inj_last_idx = r;
         par_inj_last_btb = 1'b0;

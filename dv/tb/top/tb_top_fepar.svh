@@ -8,25 +8,32 @@
 // correctable, source ErrSrcBtb, an index below the array's size; and each injection
 // completes once.
 
-int unsigned fepar_events[idscp_cmp_pkg::FeNumErr];
+localparam int unsigned FeparNumErr = FeparNumErr;
+localparam int unsigned FeparBtb = FeparBtb;
+localparam int unsigned FeparPht = FeparPht;
+localparam logic [7:0] FeparSynBtb = FeparSynBtb;
+localparam logic [7:0] FeparSynPht = FeparSynPht;
+
+int unsigned fepar_events[FeparNumErr];
 int unsigned fepar_bad_events = 0;
 int unsigned fepar_inj_done = 0;
 
 always @(posedge clk_core) begin
   if (running) begin
-    for (int k = 0; k < idscp_cmp_pkg::FeNumErr; k++) begin
+    for (int k = 0; k < FeparNumErr; k++) begin
       if (u_dut.cmp_fe_err[k].valid) begin
         automatic idscp_err_event_t e = u_dut.cmp_fe_err[k];
-        automatic
-        int unsigned
-        size = (k == idscp_cmp_pkg::FeErrBtb) ? Cfg.BtbEntries : Cfg.GshareEntries / 4;
+        automatic int unsigned size = (k == FeparBtb) ? Cfg.BtbEntries : Cfg.GshareEntries / 4;
         fepar_events[k]++;
         if (e.src != ErrSrcBtb || e.sev != SevCorrectable || e.requester.kind != SrcHart ||
             e.requester.hart != '0 || e.addr >= 40'(size) ||
-            e.syndrome != ((k == idscp_cmp_pkg::FeErrBtb) ? idscp_cmp_pkg::FeErrSynBtb : idscp_cmp_pkg::FeErrSynPht)) begin
+            e.syndrome != ((k == FeparBtb) ? FeparSynBtb : FeparSynPht)) begin
           fepar_bad_events++;
           idscp_dv_report::error("top", $sformatf(
-                                 "predictor event %0d: src %0d sev %0d hart %0d addr %0h syndrome %02h",
+                                 {
+                                   "predictor event %0d: src %0d sev %0d hart %0d ",
+                                   "addr %0h syndrome %02h"
+                                 },
                                  k,
                                  e.src,
                                  e.sev,
@@ -44,21 +51,22 @@ end
 function automatic void fepar_end_checks();
   if (test_name.substr(0, 8) == "top_fepar") begin
     checks++;
-    if (fepar_events[idscp_cmp_pkg::FeErrBtb] != 1 || fepar_events[idscp_cmp_pkg::FeErrPht] != 1 || fepar_bad_events != 0 ||
+    if (fepar_events[FeparBtb] != 1 || fepar_events[FeparPht] != 1 || fepar_bad_events != 0 ||
         fepar_inj_done != 2) begin
       idscp_dv_report::error("top", $sformatf(
                              {
-                               "predictor parity: %0d BTB and %0d pattern-table events (%0d wrong), ",
+                               "predictor parity: %0d BTB and %0d pattern-table events ",
+                               "(%0d wrong), ",
                                "%0d injections done; expected one, one, none, two"
                              },
-                             fepar_events[idscp_cmp_pkg::FeErrBtb],
-                             fepar_events[idscp_cmp_pkg::FeErrPht],
+                             fepar_events[FeparBtb],
+                             fepar_events[FeparPht],
                              fepar_bad_events,
                              fepar_inj_done
                              ));
     end else begin
       idscp_dv_report::info(
-          "top", "predictor parity: one BTB and one pattern-table event, two injections");
+          "top", {"predictor parity: one BTB and one pattern-table ", "event, two injections"});
     end
   end
 endfunction
