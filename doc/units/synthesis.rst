@@ -357,6 +357,12 @@ registers (the front-end unit page, "Thread select"); one run each:
      - +1339.0
      - ``ic_req_ready_i`` to ``req_pc_q``: acceptance, the next fetch pc (increment) and the
        select of the chosen hart's pc into the request register
+   * - predictor parity (BTB and pattern table with check flops, all BTB fields reset)
+     - 58,573 (0)
+     - 7,927
+     - +848.9
+     - not read
+     - ``ic_req_ready_i`` to ``req_pc_q`` (as above)
 
 In the second version ``ic_req_valid_o`` leaves a flop and arrives 202.2 ps after the clock
 edge, ``ic_req_o`` at most 139.9 ps (OpenSTA ``report_checks`` to those ports on the same
@@ -364,7 +370,11 @@ netlist, run by hand), so no front-end input reaches the cache request in the sa
 whole-top path from a compute hart's debug state through the fetch request into the ITCM
 macro address no longer exists. The whole top has not been synthesized with this version. The
 added cells are the request registers, the third fetch-word queue entry per hart and the
-committed return-address stacks.
+committed return-address stacks. The third run (2026-12-19, one run, on a loaded machine) is
+the version with predictor parity: 10,987 more cells and 1,364 square micrometres more area
+(the check flops, the per-entry parity trees, the reset BTB fields and the repair and
+injection logic); the worst path is the same input path as before, and the slack of the IF1
+prediction path (BTB read to the fetch pc) was not read from this run.
 
 Failing paths
 -------------
