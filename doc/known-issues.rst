@@ -103,9 +103,9 @@ Limitations found in review and by the tests
   the branch update of the one younger instruction then in MEM in the committed return stack
   and history, which the debug resume restores; no committed test checks the committed return
   stack and history directly (the front-end unit page, "Status").
-* Predictor parity tests not yet run: ``top/*/top_fepar`` (its testbench verilated without
-  error; the C++ build of the top-level testbench did not finish within the runner's limit on
-  the loaded machine of 2026-12-19) and the SEU sample lines ``top_seu_arr_btb`` and
+* Predictor parity tests not yet run: ``top/server-main/top_fepar`` (the C++ build of the
+  top-level testbench did not finish within the runner's limit on the loaded machine of
+  2026-12-19; the bringup-min line passed on a binary finished by hand) and the SEU sample lines ``top_seu_arr_btb`` and
   ``top_seu_arr_pht``; ``fe_parity`` passed in its first version, not yet in the committed one
   (parity-bit plants).
 * Compute front end, predictor parity: the check of an entry is a flop loaded with the parity

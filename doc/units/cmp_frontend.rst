@@ -406,8 +406,10 @@ Predictor parity (this version, 2026-12-19): ``make lint`` and ``make elab`` cle
 18 pass; ``--tb cmp_core``: 142 pass, ``cmp_mispred4`` the known failure, and ``cmp_mh_1`` and
 ``cmp_mh_2`` in server-main failed in the QEMU comparison (no QEMU log: QEMU timed out on the
 loaded machine; both passed when run again, and ``cmp_mh_2`` in bringup-min then failed the same
-way). ``top_fepar`` was not run: its testbench verilated without error, but the C++ build hit
-the runner's 30-minute limit on the loaded machine. The SEU sample lines of the predictor
+way). ``top_fepar``: the runner's C++ build hit its 30-minute limit on the loaded machine; the
+bringup-min binary, finished by hand in the same folder, passed ``top_fepar`` (seed 1, the
+list line's arguments: both rounds, one BTB and one pattern-table event, two completions);
+server-main was not run. The SEU sample lines of the predictor
 arrays (``top_seu_arr_btb``, ``top_seu_arr_pht``) were not run.
 
 The committed tests that cover this page (run by ``make test``; written separately from this
