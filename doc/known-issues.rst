@@ -47,9 +47,9 @@ Features not yet built
   with their kernels on a fixed stack place, have not run against the DUT yet (the top-level
   testbench's build did not finish on the shared machine on 2026-12-19); the variants pass in
   QEMU.
-* Predictor arrays: no parity, so ``ErrSrcBtb`` is never raised and the predictor's injection
-  register (``INJ_CTRL`` index 13) completes with no effect (a corrupted entry only costs a
-  mispredict).
+* Return-address stacks of the compute front end: no parity (the BTB and the pattern table
+  have it, the compute front end page, "Error events"); an upset of a stack entry goes
+  unlogged and costs a mispredicted return, which execute corrects.
 * Scan insertion: ``scan_en_i`` is reserved and unused.
 
 Missed targets
@@ -104,6 +104,17 @@ Limitations found in review and by the tests
   the branch update of the one younger instruction then in MEM in the committed return stack
   and history, which the debug resume restores; no committed test checks the committed return
   stack and history directly (the front-end unit page, "Status").
+* Predictor parity tests not yet run: ``top/server-main/top_fepar`` (the C++ build of the
+  top-level testbench did not finish within the runner's limit on the loaded machine of
+  2026-12-19; the bringup-min line passed on a binary finished by hand) and the SEU sample lines ``top_seu_arr_btb`` and
+  ``top_seu_arr_pht``; ``fe_parity`` passed in its first version, not yet in the committed one
+  (parity-bit plants).
+* Compute front end, predictor parity: the check of an entry is a flop loaded with the parity
+  of the entry's next state, so an upset is seen one cycle after it reaches the entry; a lookup
+  in that cycle uses the entry unchecked (a wrong prediction that execute corrects, never a
+  wrong-path commit) and the upset is reported at the next lookup. A double-bit upset of an
+  entry or row is not detected. An upset of a BTB entry that the next write replaces before a
+  lookup is never reported (masked).
 * Compute front end: the prediction accuracy of ``fe_random``'s loop-heavy stream is printed
   only; its random loops, call depths beyond the return stack and random pipeline timing give
   no derivable bound (the bounds are checked by ``fe_accuracy`` on a fixed kernel).
