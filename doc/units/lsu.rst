@@ -433,8 +433,8 @@ Wake reasons
 =====================  ================================================================
 wait                   wake
 =====================  ================================================================
-next cycle             TCM not granted (also a TCM access behind one of its hart), the first
-                       word of an 8-byte DTCM access, an AMO between its read and its write,
+next cycle             TCM not granted (also a TCM access behind one of its hart), an AMO
+                       between its read and its write,
                        a line of the set written in cycle 0, a store or AMO hit while a
                        refill waits for the write port, a double-bit data error
 MSHR                   the MSHR wrote its line or finished with an error
@@ -495,22 +495,19 @@ A request with ``size = LsuSizeDouble`` is an 8-byte load or store at an 8-byte-
 address (the pipeline traps any other address); LR, SC and AMOs are never 8 bytes. Store data
 is ``{wdata_hi, wdata}``, load data returns in ``{rdata_hi, rdata}``; the response's
 ``replay``, ``fault`` and ``poison`` cover both words (an uncorrectable error in either word
-poisons the access, and a fault writes neither register). Except in the DTCM, both words come
-from one access, so they are one single-copy-atomic value.
+poisons the access, and a fault writes neither register). Both words come from one access, so
+they are one single-copy-atomic value in every region that serves them.
 
 * ITCM: one 64-bit access with all eight byte enables (a load; a store takes the firewall's
   fault); the load data are the TCM response's two words.
-* DTCM: the TCM subsystem takes at most 32 bits per DTCM access (one bank; TCM page, "Address
-  decode and access rules"), so an 8-byte access takes two issues. The first sends the lower
-  word (bank 0) and is answered ``replay`` with a wake in the next cycle; the unit records,
-  per hart, the block and the lower word read. The hart's next request, the replay, sends the
-  upper word (bank 1) and is answered with both words. Any other outcome of the hart's next
-  request (an interrupt taken in between) or a cancel drops the record, and the access starts
-  again with its lower word: a store then writes its lower word twice, with the same data. A
-  fault of either half answers the access with ``fault`` (both halves meet the same firewall
-  and address rules, so a store can only fault on its first half; a load's upper word can be
-  poisoned). The two halves are not atomic with respect to the control core's and the AXI4
-  subordinate's DTCM writes.
+* DTCM: one TCM request with all eight byte enables, the 8-byte block access of the TCM page
+  ("8-byte compute accesses"), which both DTCM banks serve in the same cycle: one issue, like
+  any TCM access (not granted: ``replay`` with a wake in the next cycle, nothing performed).
+  The load data are the response's two words (bank 0 the lower, bank 1 the upper); ``poison``
+  covers both words, ``err`` (firewall, out of range) the block. The access is atomic with
+  respect to the control core's and the AXI4 subordinate's DTCM writes, so a load never
+  returns half of another agent's 8-byte update. A store breaks every other hart's DTCM
+  reservation on either word of the block.
 * Memory window: a cache hit reads both SECDED words of the block in the same cycle (the
   lookup decodes both words of the block anyway); a miss refills as for a word. A store hit
   merges both words into the write register, which writes the two codes in one masked write;
@@ -549,9 +546,8 @@ Pipeline timing
 stage           holds; longest logic
 ==============  ===========================================================================
 cycle 0         nothing registered in the unit: region decode (range compares) and the DTCM
-                SC reservation compare (30 bits) into ``tcm_req_valid_o``, the compare with
-                the hart's recorded 8-byte DTCM block (29 bits) into the TCM address bit 2
-                and byte enables, the same-hart compare of the request stage (registers);
+                SC reservation compare (30 bits) into ``tcm_req_valid_o``, the same-hart
+                compare of the request stage (registers);
                 array addresses are bits of ``lsu_req_i``; about 0.5 ns before the TCM's ready
                 logic
 request stage   the request, region, TCM grant, DTCM SC reservation result, the discard

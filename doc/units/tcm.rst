@@ -20,14 +20,15 @@ idscp_tcm_pkg.sv      port and error-event indices, the number of error-event ou
                       states
 idscp_tcm_amo.sv      32-bit AMO arithmetic (combinational)
 idscp_tcm_arb.sv      per-bank arbiter: fixed priority, anti-starvation counter and the fixed
-                      group's owed turn, scrubber slot
+                      group's owed turn, scrubber slot, the terms of a compute 8-byte block
+                      access that needs both DTCM banks
 idscp_tcm_sweep.sv    per-bank sweep engine: zero fill after reset, word address counter
 idscp_tcm_scrub.sv    per-bank scrubber: read interval timer, bounded-wait counter
 idscp_tcm_bank.sv     one SECDED bank: arbiter, sweep engine, scrubber, RAM, per-requester
                       encoders, background write port, read-modify-write and repair,
                       write-back, forwarding, injection, held-state checks, ECC event
-idscp_tcm.sv          top: port decode and firewall, one ITCM and two DTCM banks, responses,
-                      write snoop
+idscp_tcm.sv          top: port decode and firewall, one ITCM and two DTCM banks, the grant of a
+                      block access in both DTCM banks, responses, write snoop
 ====================  =====================================================================
 
 Parameters
@@ -102,7 +103,10 @@ Which requests a ``req_ready`` depends on: a port's own request, and the ``req_v
 port only when both address the same bank and that port can beat it there (`Arbitration`_). The
 target bank is decoded from each port's address, ``be``, ``we`` and ``amo`` without its
 ``req_valid``, which is ANDed in last; so an ITCM request's ready never depends on a DTCM
-request and a DTCM bank-0 request's never on a bank-1 request. A fixed-group grant does not
+request and a DTCM bank-0 request's never on a bank-1 request, except for the compute data port's
+8-byte block access, whose ready depends on the fixed requests of both DTCM banks (`8-byte
+compute accesses`_); no fixed requester's ready depends on a request to the other DTCM bank.
+A fixed-group grant does not
 depend on the other fixed requests below it, a compute grant on the compute requests only through
 the round-robin choice. Gate depth from any ``req_valid`` to any ``req_ready`` (a late valid,
 such as the control core's data valid after its PMP check, sees only this): the AND2 with its
@@ -137,8 +141,9 @@ this: they answer "not granted" to their own requester and retry later). It guar
 
 Response fields: ``rdata`` is the 64-bit lane. An ITCM read returns the whole corrected 64-bit
 word. A DTCM read returns the corrected 32-bit word in its half of the lane (``addr[2]`` = 0:
-bits 31:0, ``addr[2]`` = 1: bits 63:32), the other half zero. An AMO returns the old value in
-its half. A write returns zero. ``err`` is an access error, ``poison`` an uncorrectable ECC
+bits 31:0, ``addr[2]`` = 1: bits 63:32), the other half zero; a compute 8-byte block read
+returns both corrected words (bank 0 in bits 31:0, bank 1 in bits 63:32). An AMO returns the
+old value in its half. A write returns zero. ``err`` is an access error, ``poison`` an uncorrectable ECC
 error of the word read.
 
 Address decode and access rules
@@ -146,13 +151,19 @@ Address decode and access rules
 
 Bits 2:0 of ``addr`` select nothing in the ITCM (``be`` selects the bytes of the 64-bit word).
 In the DTCM, ``addr[2]`` selects the bank and therefore the half of the lane; ``be`` of a write or
-AMO must lie within that half. A request is answered with ``err`` (and touches no RAM) when:
+AMO must lie within that half. One exception: a request of the compute data port (``cmp_d``)
+to the DTCM with all eight byte enables and no AMO is an *8-byte block access* of the block
+``addr[31:3]`` (``addr[2:0]`` select nothing): a read returns both words, a write writes both,
+each as a full-word write of its bank, in one cycle of both banks (`8-byte compute accesses`_).
+The control core's data port and the AXI4 subordinate keep 32-bit DTCM accesses: their DTCM
+writes with strobes in both halves are errors as before, and their reads return the word that
+``addr[2]`` selects. A request is answered with ``err`` (and touches no RAM) when:
 
 * its address lies outside the configured ITCM (``0x0000_0000`` + ``ItcmBytes``) and outside
   the configured DTCM (``0x0010_0000`` + ``DtcmBytes``), or in a TCM its port cannot reach;
 * it is an AMO (``amo != AmoNone``) to the ITCM;
-* it is a DTCM write or AMO with ``be`` bits outside the half selected by ``addr[2]``, or an AMO
-  whose ``be`` does not cover the whole 32-bit word;
+* it is a DTCM write or AMO with ``be`` bits outside the half selected by ``addr[2]`` (other than
+  a ``cmp_d`` 8-byte block write), or an AMO whose ``be`` does not cover the whole 32-bit word;
 * it violates the firewall (next section).
 
 Once ``init_done_o`` is high, such a request is always accepted at once (``req_ready`` high),
@@ -186,7 +197,17 @@ DTCM bank 1  32 bit      SECDED (39,32)  ``DtcmBytes / 8``           ``idscp_ram
 
 The DTCM banks are interleaved by 32-bit word: bank = ``addr[2]``, word index within the bank
 = ``addr[log2(DtcmBytes)-1:3]``. The two DTCM banks are independent: two requesters are served
-in the same cycle when they address different banks, and the ITCM serves a third one.
+in the same cycle when they address different banks, and the ITCM serves a third one. A
+``cmp_d`` 8-byte block access uses word ``addr[log2(DtcmBytes)-1:3]`` of both banks in the same
+cycle. Everything a bank does with a word (SECDED correction and its ECC event, write-back of a
+corrected word, forwarding and supersede of a pending write, the scrubber, injection, held-state
+checks) it does with its word of a block access as with any full-word access of that port: a
+correctable error in either word is corrected in the response, written back and reported on
+that bank's event output; an uncorrectable error in either word sets ``poison`` of the one
+response; the two banks may report in the same cycle. A block write is a full-word write in
+each bank (it lands in cycle 0 and supersedes a pending write of the same word). The firewall
+and region checks apply to the block: both words lie in the same region and on the same side of
+the private window's end, which is a multiple of 8 bytes.
 
 Arbitration
 -----------
@@ -225,6 +246,49 @@ until the fixed group has been granted in a cycle where both groups request. So:
   three cycles in a row. With *L* = 1 the two groups alternate on a contested bank.
 
 Within the compute group of the ITCM, ``cmp_d`` and ``cmp_if`` alternate (``idscp_arb_rr``).
+
+8-byte compute accesses
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A ``cmp_d`` 8-byte block access (`Address decode and access rules`_) needs both DTCM banks in
+the same cycle, so that it is single-copy atomic with respect to every other DTCM access (the
+Zilsd rule for an aligned 8-byte access): no write of the control core or the AXI4 subordinate
+can land between its two words. It is the compute request of both DTCM arbiters, and it is
+granted in both or in neither: a bank that could take it while the other cannot does not take
+it, and that cycle changes no arbitration state of that bank other than what a denied compute
+cycle changes (the counter counts it as denied; no grant, turn or credit is lost).
+
+Let *pair first* be the AND of the two banks' registered group orders (both counters at or above
+*L*, no fixed group owed a turn), a register term. In a cycle where the block access requests:
+
+* it is granted when neither bank is busy (pending write or zero fill), neither bank's scrubber
+  is urgent, and either *pair first* holds or neither bank has a fixed request;
+* in each bank, the fixed group is held back for it (granted nothing) when *pair first* holds and
+  the other bank's scrubber is not urgent, also in a cycle where the access itself cannot be
+  granted because the other bank is busy: without this hold the fixed requesters of the two
+  banks could keep the banks busy in turn with read-modify-writes and starve the block access
+  without bound. Otherwise the block access never beats a fixed request, and a bank whose
+  fixed group wins grants it as before;
+* a bank's non-urgent scrubber is not granted (the bank has a port request);
+* a bank that is owed its fixed group's turn, is not busy and has no fixed request forfeits the
+  turn (it is cleared), so that a turn owed in a bank that its fixed requesters no longer use
+  cannot keep *pair first* low while the other bank streams.
+
+Both counters count the same denied cycles of the block access and both are cleared by its
+grant; a grant that beats a fixed request in a bank is a starvation grant of that bank and owes
+that bank's fixed group its turn, as for a single-word compute access.
+
+Bounds, with the block access presented in every cycle from cycle 1 on: it is granted at the
+latest in cycle *L* + 1 + *B* + 2 *U*, where *B* is the number of cycles of its wait in which
+either bank is busy and *U* the number of urgent scrubber reads of either bank during the wait
+(each urgent read can owe a fixed group a turn, paid or forfeited in the next free cycle of
+that bank). *B* is itself bounded: while *pair first* holds, the fixed groups are held back,
+so no new read-modify-write enters a bank except one granted in a cycle where the other bank's
+scrubber is urgent. The fixed groups' bound changes only in the DTCM banks and only while a block
+access waits under *pair first*: ``ctrl_d`` then loses at most three non-busy cycles in a row
+(at most two in which the other bank finishes its pending writes, then the starvation grant);
+starvation grants stay at least *L* + 1 cycles apart. The ITCM and single-word DTCM accesses
+keep the bounds above.
 
 The background scrubber's read (see `Background scrubber`_) is granted in a free cycle in which
 no port requests the bank. Its bounded wait: after ``TcmScrubMaxWait`` (16) denied cycles of one
@@ -364,6 +428,15 @@ parity of the index into the RAM write enable. The arbiter's ``busy_i`` stays th
 flops. The uncorrectable-event timing is unchanged: an ECC event is registered at the end of
 cycle 1 and on ``err_o`` in cycle 2 (the "Meeting the 6-cycle target" table of
 :doc:`emu`).
+
+The 8-byte block access adds one term to each DTCM bank's compute grant: the grant of the
+block access, an AND of the other bank's fixed-request OR with register terms (busy, urgent
+scrubber, *pair first*), made once in ``idscp_tcm`` and given to both banks. A late fixed valid
+of one bank reaches the other bank's grant (and its RAM mux select) through the AND2 with its
+decode, the OR2 of the bank's fixed requests, this AND-OR and the bank's final AND: the same
+depth as the path to its own bank's compute grant. The hold of the fixed group is a register
+term selected by the block decode (request fields), so no fixed grant depends on the other
+bank's requests.
 
 The zero fill adds no logic to the path from ``req_valid`` to the RAM: the 2:1 mux between the
 request and the background write port was there for the pending write, and its select ``bg_we`` is
@@ -543,7 +616,9 @@ the formal tools can take them.
   fixed group is owed its turn); starvation grants at least *L* + 1 cycles apart (a history
   counter of cycles since the last one, at least *L*), never one while the fixed group's turn is
   owed, and requester 0 (``ctrl_d``) denied in at most one non-busy cycle in a row while it
-  requests; a starved compute group wins unless an urgent scrubber goes first; an urgent
+  requests (three in a DTCM bank, `8-byte compute accesses`_); some grant whenever there is a
+  request, the bank is not busy and no block access is refused; a starved single-word compute
+  group wins unless an urgent scrubber goes first; an urgent
   scrubber wins unless the fixed group takes its owed turn, and never beats a fixed request
   while that turn is owed.
 * ``idscp_tcm_scrub``: a grant only to a request; the wait counter in range and the urgent
@@ -563,7 +638,9 @@ the formal tools can take them.
   followed by a pending write; ``inj_done_o`` a single pulse; RAM control and ``inj_i.arm``
   known. No assertion checks that the held-state checks pass: they fail exactly when an upset
   is being caught.
-* ``idscp_tcm``: each request has exactly one target (a bank or err); an error request is
+* ``idscp_tcm``: each request has exactly one target (a bank, both DTCM banks for a ``cmp_d``
+  block access, or err); a block access is granted by both DTCM banks in the same cycle or by
+  neither, and only a block access is granted by both; an error request is
   accepted at once after ``init_done_o``; no request is accepted to the ITCM before the ITCM
   fill is done, to the DTCM before the DTCM fill is done, nor an error request before
   ``init_done_o``; ``init_done_o`` stays high once high; the DTCM banks finish together;
