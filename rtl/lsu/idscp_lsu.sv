@@ -106,9 +106,7 @@ module idscp_lsu
   logic          [          7:0]       rq_block_be;
   logic          [         63:0]       rq_block_wdata;
   logic                                rq_discard;
-  logic                                rq_dtcm_hi;
   lsu_dec_t                            dec;  // cycle-1 decision (idscp_lsu_decide)
-  logic          [         31:0]       rq_dtcm_lo_rdata;
   logic          [ NumHarts-1:0]       resv_valid;
   logic          [ NumHarts-1:0][29:0] resv_addr;
 
@@ -116,38 +114,33 @@ module idscp_lsu
       .Cfg (Cfg),
       .IdxW(IdxW)
   ) u_front (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .lsu_req_valid_i   (lsu_req_valid_i),
-      .lsu_req_i         (lsu_req_i),
-      .hart_cancel_i     (hart_cancel_i),
-      .resv_valid_i      (resv_valid),
-      .resv_addr_i       (resv_addr),
-      .tcm_req_valid_o   (tcm_req_valid_o),
-      .tcm_req_ready_i   (tcm_req_ready_i),
-      .tcm_req_o         (tcm_req_o),
-      .req_region_o      (req_region),
-      .req_fence_o       (req_fence),
-      .req_tcm_gnt_o     (req_tcm_gnt),
-      .rq_valid_o        (rq_valid_q),
-      .rq_o              (rq_q),
-      .rq_region_o       (rq_region_q),
-      .rq_tcm_gnt_o      (rq_tcm_gnt_q),
-      .rq_resv_ok_o      (rq_resv_ok_q),
-      .rq_resv_hazard_o  (rq_resv_hazard_q),
-      .rq_h_o            (rq_h),
-      .rq_line_o         (rq_line),
-      .rq_set_o          (rq_set),
-      .rq_cancel_o       (rq_cancel),
-      .rq_word_be_o      (rq_word_be),
-      .rq_word_wdata_o   (rq_word_wdata),
-      .rq_block_be_o     (rq_block_be),
-      .rq_block_wdata_o  (rq_block_wdata),
-      .dtcm_lo_set_i     (dec.dtcm_lo_set),
-      .rq_drop_i         (rq_cancel || rq_discard),
-      .dtcm_lo_rdata_i   (tcm_rsp_i.rdata[31:0]),
-      .rq_dtcm_hi_o      (rq_dtcm_hi),
-      .rq_dtcm_lo_rdata_o(rq_dtcm_lo_rdata)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .lsu_req_valid_i (lsu_req_valid_i),
+      .lsu_req_i       (lsu_req_i),
+      .hart_cancel_i   (hart_cancel_i),
+      .resv_valid_i    (resv_valid),
+      .resv_addr_i     (resv_addr),
+      .tcm_req_valid_o (tcm_req_valid_o),
+      .tcm_req_ready_i (tcm_req_ready_i),
+      .tcm_req_o       (tcm_req_o),
+      .req_region_o    (req_region),
+      .req_fence_o     (req_fence),
+      .req_tcm_gnt_o   (req_tcm_gnt),
+      .rq_valid_o      (rq_valid_q),
+      .rq_o            (rq_q),
+      .rq_region_o     (rq_region_q),
+      .rq_tcm_gnt_o    (rq_tcm_gnt_q),
+      .rq_resv_ok_o    (rq_resv_ok_q),
+      .rq_resv_hazard_o(rq_resv_hazard_q),
+      .rq_h_o          (rq_h),
+      .rq_line_o       (rq_line),
+      .rq_set_o        (rq_set),
+      .rq_cancel_o     (rq_cancel),
+      .rq_word_be_o    (rq_word_be),
+      .rq_word_wdata_o (rq_word_wdata),
+      .rq_block_be_o   (rq_block_be),
+      .rq_block_wdata_o(rq_block_wdata)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -263,8 +256,6 @@ module idscp_lsu
       .rq_tcm_gnt_i    (rq_tcm_gnt_q),
       .rq_resv_ok_i    (rq_resv_ok_q),
       .rq_resv_hazard_i(rq_resv_hazard_q),
-      .rq_dtcm_hi_i    (rq_dtcm_hi),
-      .dtcm_lo_rdata_i (rq_dtcm_lo_rdata),
       .drain_pend_i    (sb_pending[rq_h]),
       .resv_ok_i       (resv_valid[rq_h] && (resv_addr[rq_h] == rq_q.addr[31:2])),
       .fault_pend_i    (fault_pend[rq_h] && (fault_line[rq_h] == rq_line)),
@@ -525,6 +516,7 @@ module idscp_lsu
       .resv0_sc_i        (resv0_sc),
       .resv0_hart_i      (lsu_req_i.hart),
       .resv0_addr_i      (tcm_req_o.addr[31:2]),
+      .resv0_block_i     (lsu_req_i.size == LsuSizeDouble),
       .resv1_set_i       (resv1_set),
       .resv1_clear_i     (dec.resv1_clear),
       .resv1_write_i     (resv1_write),

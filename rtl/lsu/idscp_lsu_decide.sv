@@ -35,8 +35,6 @@ module idscp_lsu_decide
     input logic rq_tcm_gnt_i,  // the TCM took the request in cycle 0
     input logic rq_resv_ok_i,  // DTCM SC: sent with a valid reservation
     input logic rq_resv_hazard_i,  // DTCM SC: held back behind the hart's LR or SC
-    input logic rq_dtcm_hi_i,  // 8-byte DTCM access: this issue sent the upper word
-    input logic [31:0] dtcm_lo_rdata_i,  // and this is its recorded lower word
     // State of the request's hart
     input logic drain_pend_i,  // the hart has store-buffer entries
     input logic resv_ok_i,  // its reservation is valid and matches the word
@@ -144,7 +142,6 @@ module idscp_lsu_decide
     dec_o.fi_start    = 1'b0;
     dec_o.fi_clear    = 1'b0;
     dec_o.amo_start   = 1'b0;
-    dec_o.dtcm_lo_set = 1'b0;
     if (rq_valid_i) begin
       if (rq_cancel_i || rq_discard_i) begin
         // Cancelled hart, or a request the pipeline flushes: no side effect and no wake.
@@ -191,19 +188,8 @@ module idscp_lsu_decide
               dec_o.poison = tcm_rsp_i.poison && !tcm_rsp_i.err;
               dec_o.rdata = (rq_i.op == LsuSc) ? 32'd0 :
                   load_align(tcm_word, rq_i.addr[1:0], rq_i.size, rq_i.sign_ext);
+              // An 8-byte access (ITCM word, DTCM block of both banks): both words at once.
               dec_o.rdata_hi = tcm_rsp_i.rdata[63:32];
-              if (rq_double && (rq_region_i == RegionDtcm) && !dec_o.fault) begin
-                // The DTCM takes 32 bits: the lower word first (replay, wake next cycle), then
-                // the upper word, answered with both.
-                if (!rq_dtcm_hi_i) begin
-                  dec_o.replay      = 1'b1;
-                  dec_o.wait_set    = 1'b1;
-                  dec_o.wait_reason = WaitNext;
-                  dec_o.dtcm_lo_set = 1'b1;
-                end else begin
-                  dec_o.rdata = (rq_i.op == LsuStore) ? '0 : dtcm_lo_rdata_i;
-                end
-              end
               dec_o.resv1_set = (rq_i.op == LsuLr) && !dec_o.fault;
             end
           end

@@ -6,11 +6,9 @@
 // cycle 0 the request, its region, the TCM grant and the SC reservation result are registered
 // (request stage rq_*, cycle 1) for the decisions and the response; the derived fields of the
 // request stage (hart index forced into range, line, set, cancel, strobes and data) leave
-// combinationally from those registers. An 8-byte DTCM access takes two issues, one per bank
-// (the DTCM takes 32 bits per access): the first sends the lower word and the decision replays
-// it (dtcm_lo_set_i records the lower word per hart); the hart's next request, its replay,
-// sends the upper word and completes with the recorded lower word. No handshake besides the
-// TCM's ready.
+// combinationally from those registers. An 8-byte TCM access is one request with all eight
+// byte enables (an ITCM word, or a DTCM block that both DTCM banks serve in the same cycle).
+// No handshake besides the TCM's ready.
 module idscp_lsu_front
   import idscp_pkg::*;
   import idscp_cmp_pkg::*;
@@ -53,13 +51,7 @@ module idscp_lsu_front
     output logic [3:0] rq_word_be_o,
     output logic [31:0] rq_word_wdata_o,
     output logic [7:0] rq_block_be_o,  // byte enables within the 8-byte block
-    output logic [63:0] rq_block_wdata_o,  // store data lane-aligned in the block
-    // 8-byte DTCM accesses
-    input logic dtcm_lo_set_i,  // the request stage's access did its lower word
-    input logic rq_drop_i,  // the request stage's request is cancelled or discarded
-    input logic [31:0] dtcm_lo_rdata_i,  // the lower word read
-    output logic rq_dtcm_hi_o,  // the request stage's access sent its upper word
-    output logic [31:0] rq_dtcm_lo_rdata_o  // the recorded lower word of its hart
+    output logic [63:0] rq_block_wdata_o  // store data lane-aligned in the block
 );
 
   `include "idscp_assert.svh"
@@ -84,11 +76,6 @@ module idscp_lsu_front
   logic [7:0] req_block_be;
   logic [63:0] req_block_wdata;
   logic req_b2b;
-  logic req_dtcm_hi;
-  logic rq_dtcm_hi_q;
-  logic [NumHarts-1:0] dtcm_lo_valid_q;
-  logic [NumHarts-1:0][BlockAddrW-1:0] dtcm_lo_block_q;
-  logic [NumHarts-1:0][31:0] dtcm_lo_rdata_q;
   logic [HartW-1:0] req_h;
   logic req_h_ok;
 
@@ -111,10 +98,6 @@ module idscp_lsu_front
   // withdrawn, and replays. The condition is registered state only.
   assign req_b2b = rq_valid_q && (rq_q.hart == lsu_req_i.hart);
 
-  // The second issue of an 8-byte DTCM access: its hart recorded the lower word of this block.
-  assign req_dtcm_hi = (lsu_req_i.size == LsuSizeDouble) && (req_region == RegionDtcm) &&
-                       dtcm_lo_valid_q[req_h] && (dtcm_lo_block_q[req_h] == lsu_req_i.addr[31:3]);
-
   // The request stage's LR or SC of the same hart updates the reservation only at the end of
   // this cycle: a DTCM SC behind it is not sent and replays (wake in the next cycle).
   assign req_resv_hazard = rq_valid_q && (rq_q.hart == lsu_req_i.hart) &&
@@ -128,15 +111,10 @@ module idscp_lsu_front
   assign req_tcm_gnt_o = req_tcm_try && tcm_req_ready_i;
 
   always_comb begin
-    tcm_req_o      = '0;
-    tcm_req_o.addr = lsu_req_i.addr;
-    tcm_req_o.we   = (lsu_req_i.op == LsuStore) || (lsu_req_i.op == LsuSc);
-    tcm_req_o.be   = req_block_be;
-    // An 8-byte DTCM access: the lower word, or the upper word on its second issue.
-    if ((lsu_req_i.size == LsuSizeDouble) && (req_region == RegionDtcm)) begin
-      tcm_req_o.addr[2] = req_dtcm_hi;
-      tcm_req_o.be      = req_dtcm_hi ? StrbUpperWord : StrbLowerWord;
-    end
+    tcm_req_o          = '0;
+    tcm_req_o.addr     = lsu_req_i.addr;
+    tcm_req_o.we       = (lsu_req_i.op == LsuStore) || (lsu_req_i.op == LsuSc);
+    tcm_req_o.be       = req_block_be;  // all eight for an 8-byte access
     tcm_req_o.wdata    = req_block_wdata;
     tcm_req_o.amo      = (lsu_req_i.op == LsuAmo) ? lsu_req_i.amo : AmoNone;
     tcm_req_o.src.kind = SrcHart;
@@ -165,55 +143,26 @@ module idscp_lsu_front
       rq_tcm_gnt_q     <= req_tcm_gnt_o;
       rq_resv_ok_q     <= req_resv_ok;
       rq_resv_hazard_q <= req_resv_hazard;
-      rq_dtcm_hi_q     <= req_dtcm_hi;
     end
   end
 
   logic rq_h_ok;
 
-  assign rq_h_ok            = (32'(rq_q.hart) < NumHarts);
-  assign rq_h_o             = rq_h_ok ? HartW'(rq_q.hart) : '0;
-  assign rq_line_o          = rq_q.addr[31:LineOffW];
-  assign rq_set_o           = rq_q.addr[LineOffW+:IdxW];
-  assign rq_cancel_o        = !rq_h_ok || hart_cancel_i[rq_h_o];
-  assign rq_word_be_o       = word_be(rq_q.addr[1:0], rq_q.size);
-  assign rq_word_wdata_o    = word_wdata(rq_q.wdata, rq_q.size);
-  assign rq_block_be_o      = block_be(rq_q.addr[2:0], rq_q.size);
-  assign rq_block_wdata_o   = block_wdata(rq_q.wdata, rq_q.wdata_hi, rq_q.size);
-  assign rq_valid_o         = rq_valid_q;
-  assign rq_o               = rq_q;
-  assign rq_region_o        = rq_region_q;
-  assign rq_tcm_gnt_o       = rq_tcm_gnt_q;
-  assign rq_resv_ok_o       = rq_resv_ok_q;
-  assign rq_resv_hazard_o   = rq_resv_hazard_q;
-  assign rq_dtcm_hi_o       = rq_dtcm_hi_q;
-  assign rq_dtcm_lo_rdata_o = dtcm_lo_rdata_q[rq_h_o];
-
-  // Lower words of 8-byte DTCM accesses, per hart: recorded by the first issue, used by the
-  // hart's next request if it is the second issue, and dropped by any other outcome of the
-  // hart's next request (an interrupt taken in between: the access starts again) or a cancel.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dtcm_lo_valid_q <= '0;
-    end else begin
-      for (int unsigned h = 0; h < NumHarts; h++) begin
-        if (hart_cancel_i[h]) begin
-          dtcm_lo_valid_q[h] <= 1'b0;
-        end else if (rq_valid_q && !rq_drop_i && (rq_h_o == HartW'(h))) begin
-          dtcm_lo_valid_q[h] <= dtcm_lo_set_i;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned h = 0; h < NumHarts; h++) begin
-      if (dtcm_lo_set_i && (rq_h_o == HartW'(h))) begin
-        dtcm_lo_block_q[h] <= rq_q.addr[31:3];
-        dtcm_lo_rdata_q[h] <= dtcm_lo_rdata_i;
-      end
-    end
-  end
+  assign rq_h_ok          = (32'(rq_q.hart) < NumHarts);
+  assign rq_h_o           = rq_h_ok ? HartW'(rq_q.hart) : '0;
+  assign rq_line_o        = rq_q.addr[31:LineOffW];
+  assign rq_set_o         = rq_q.addr[LineOffW+:IdxW];
+  assign rq_cancel_o      = !rq_h_ok || hart_cancel_i[rq_h_o];
+  assign rq_word_be_o     = word_be(rq_q.addr[1:0], rq_q.size);
+  assign rq_word_wdata_o  = word_wdata(rq_q.wdata, rq_q.size);
+  assign rq_block_be_o    = block_be(rq_q.addr[2:0], rq_q.size);
+  assign rq_block_wdata_o = block_wdata(rq_q.wdata, rq_q.wdata_hi, rq_q.size);
+  assign rq_valid_o       = rq_valid_q;
+  assign rq_o             = rq_q;
+  assign rq_region_o      = rq_region_q;
+  assign rq_tcm_gnt_o     = rq_tcm_gnt_q;
+  assign rq_resv_ok_o     = rq_resv_ok_q;
+  assign rq_resv_hazard_o = rq_resv_hazard_q;
 
   // ------------------------------------------------------------------------------------------
   // Assertions

@@ -68,6 +68,7 @@ module idscp_lsu_hart
     input logic resv0_sc_i,  // DTCM SC: clears its own
     input logic [HartIdW-1:0] resv0_hart_i,
     input logic [31:2] resv0_addr_i,
+    input logic resv0_block_i,  // an 8-byte DTCM store: both words of the block
     // Reservations: cycle-1 port
     input logic resv1_set_i,  // LR
     input logic resv1_clear_i,  // SC (either outcome)
@@ -292,6 +293,12 @@ module idscp_lsu_hart
   logic [NumHarts-1:0]       resv_valid_d;
   logic [NumHarts-1:0][29:0] resv_addr_q;
 
+  // The cycle-0 DTCM write covers the reserved word: its word, or either word of its block.
+  function automatic logic resv0_hit(logic [31:2] resv_addr);
+    return (resv_addr[31:3] == resv0_addr_i[31:3]) && (resv0_block_i ||
+                                                       (resv_addr[2] == resv0_addr_i[2]));
+  endfunction
+
   always_comb begin
     for (int unsigned h = 0; h < NumHarts; h++) begin
       logic own1;
@@ -311,10 +318,10 @@ module idscp_lsu_hart
       if (resv1_write_i && !own1 && (resv_addr_q[h] == resv1_addr_i)) begin
         resv_valid_d[h] = 1'b0;
       end
-      if (resv0_write_i && !own0 && (resv_addr_q[h] == resv0_addr_i)) begin
+      if (resv0_write_i && !own0 && resv0_hit(resv_addr_q[h])) begin
         resv_valid_d[h] = 1'b0;
       end
-      if (resv1_set_i && own1 && resv0_write_i && !own0 && (resv1_addr_i == resv0_addr_i)) begin
+      if (resv1_set_i && own1 && resv0_write_i && !own0 && resv0_hit(resv1_addr_i)) begin
         resv_valid_d[h] = 1'b0;
       end
       // A DTCM write of the control core or the AXI4 subordinate to the granule.

@@ -83,7 +83,6 @@ package idscp_lsu_pkg;
     logic        fi_start;
     logic        fi_clear;
     logic        amo_start;
-    logic        dtcm_lo_set;  // an 8-byte DTCM access did its lower word (replays)
   } lsu_dec_t;
 
   typedef enum logic [1:0] {

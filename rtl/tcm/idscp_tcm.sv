@@ -14,7 +14,9 @@
 // DtcmBytes / 8 cycles); a memory accepts no request before its fill ends, an error request
 // waits for both, and init_done_o (from registers) rises when both are done. Each bank has a
 // background scrubber (cfg_i.scrub_en, scrub_interval) and takes error injections (inj_i).
-// wr_snoop_o reports, one cycle after acceptance, each DTCM write or AMO of ctrl_d and sub.
+// wr_snoop_o reports, one cycle after acceptance, each DTCM write or AMO of ctrl_d and sub. A
+// cmp_d DTCM request with all eight byte enables (no AMO) is an 8-byte block access: both DTCM
+// banks take it in the same cycle or neither does, so it is single-copy atomic.
 module idscp_tcm
   import idscp_pkg::*;
   import idscp_tcm_pkg::*;
@@ -102,6 +104,8 @@ module idscp_tcm
                                                      (TcmNumPorts'(1) << TcmPortCmpD);
   localparam logic [TcmNumPorts-1:0] PortFirewall  = (TcmNumPorts'(1) << TcmPortCmpD) |
                                                      (TcmNumPorts'(1) << TcmPortCmpIf);
+  // Ports whose all-strobe DTCM requests are 8-byte block accesses of both banks.
+  localparam logic [TcmNumPorts-1:0] PortPair = (TcmNumPorts'(1) << TcmPortCmpD);
 
   // Bank requester slots: ITCM fixed {ctrl_d, ctrl_if, sub}, compute {cmp_d, cmp_if}, scrub;
   // DTCM fixed {ctrl_d, sub}, compute {cmp_d}, scrub.
@@ -158,9 +162,9 @@ module idscp_tcm
   logic [TcmNumPorts-1:0]               port_to_itcm;  // valid request for the ITCM bank
   logic [TcmNumPorts-1:0]               port_to_dtcm0;  // valid request for DTCM bank 0
   logic [TcmNumPorts-1:0]               port_to_dtcm1;  // valid request for DTCM bank 1
+  logic [TcmNumPorts-1:0]               port_to_pair;  // valid block access of both DTCM banks
   logic [TcmNumPorts-1:0]               port_bad;  // valid request answered with err
   logic [TcmNumPorts-1:0]               port_fw;  // valid request blocked by the firewall
-  logic [TcmNumPorts-1:0][         3:0] port_half_be;  // DTCM byte enables inside the selected half
   logic [TcmNumPorts-1:0][ItcmIdxW-1:0] port_itcm_idx;
   logic [TcmNumPorts-1:0][DtcmIdxW-1:0] port_dtcm_idx;
 
@@ -180,9 +184,11 @@ module idscp_tcm
     logic        shape_bad_hi;  // the same for bank 1
     logic        fw;
     logic        bad;
+    logic        is_block;  // an 8-byte block access of both DTCM banks (cmp_d only)
     logic        dec_itcm;
     logic        dec_dtcm0;
     logic        dec_dtcm1;
+    logic        dec_pair;
     logic        unused_addr_lsb;
 
     assign addr = port_req[p].addr;
@@ -201,8 +207,9 @@ module idscp_tcm
     assign port_dtcm_idx[p] = addr[3+:DtcmIdxW];
 
     // The DTCM takes at most 32 bits, inside the half that addr[2] selects; AMOs the whole
-    // word. Each bank's shape check uses its own half (no addr[2] mux on the decode path).
-    assign port_half_be[p] = addr[2] ? be[7:4] : be[3:0];
+    // word. Each bank's shape check uses its own half (no addr[2] mux on the decode path). The
+    // exception is cmp_d's block access: all eight strobes, no AMO, whatever addr[2].
+    assign is_block = PortPair[p] && (be == 8'hFF) && !is_amo;
     assign shape_bad_lo = is_write && ((be[7:4] != '0) || (is_amo && (be[3:0] != 4'hF)));
     assign shape_bad_hi = is_write && ((be[3:0] != '0) || (is_amo && (be[7:4] != 4'hF)));
 
@@ -213,17 +220,19 @@ module idscp_tcm
     // with partial strobes, or a firewall violation.
     assign fw = PortFirewall[p] && ((in_itcm && is_write) || in_private);
     assign dec_itcm = in_itcm && !is_amo && !(PortFirewall[p] && is_write);
-    assign dec_dtcm0 = PortDtcmReach[p] && in_dtcm && !addr[2] && !shape_bad_lo &&
+    assign dec_dtcm0 = PortDtcmReach[p] && in_dtcm && !addr[2] && !shape_bad_lo && !is_block &&
                        !(PortFirewall[p] && in_private);
-    assign dec_dtcm1 = PortDtcmReach[p] && in_dtcm && addr[2] && !shape_bad_hi &&
+    assign dec_dtcm1 = PortDtcmReach[p] && in_dtcm && addr[2] && !shape_bad_hi && !is_block &&
                        !(PortFirewall[p] && in_private);
-    assign bad = !(dec_itcm || dec_dtcm0 || dec_dtcm1);
+    assign dec_pair = PortDtcmReach[p] && in_dtcm && is_block && !(PortFirewall[p] && in_private);
+    assign bad = !(dec_itcm || dec_dtcm0 || dec_dtcm1 || dec_pair);
 
     assign port_fw[p] = port_req_valid[p] && fw;
     assign port_bad[p] = port_req_valid[p] && bad;
     assign port_to_itcm[p] = port_req_valid[p] && dec_itcm;
     assign port_to_dtcm0[p] = port_req_valid[p] && dec_dtcm0;
     assign port_to_dtcm1[p] = port_req_valid[p] && dec_dtcm1;
+    assign port_to_pair[p] = port_req_valid[p] && dec_pair;
   end
 
   // ------------------------------------------------------------------------------------------
@@ -250,6 +259,12 @@ module idscp_tcm
   logic       [          63:0]               itcm_rsp_rdata;
   logic                                      itcm_rsp_poison;
   logic                                      itcm_init_done;
+  logic                                      itcm_busy;  // not used: no block access here
+  logic                                      itcm_cmp_first;
+  logic                                      itcm_scrub_urgent;
+  logic                                      unused_itcm_arb;
+
+  assign unused_itcm_arb = ^{itcm_busy, itcm_cmp_first, itcm_scrub_urgent};
 
   for (genvar s = 0; s < ItcmNumReq - 1; s++) begin : gen_itcm_slot
     localparam int unsigned P = ItcmSlotPort[s];
@@ -295,6 +310,12 @@ module idscp_tcm
       .req_amo_i       (itcm_req_amo),
       .req_src_i       (itcm_req_src),
       .gnt_o           (itcm_gnt),
+      .pair_i          (1'b0),
+      .pair_hold_i     (1'b0),
+      .pair_gnt_i      (1'b0),
+      .busy_o          (itcm_busy),
+      .cmp_first_o     (itcm_cmp_first),
+      .scrub_urgent_o  (itcm_scrub_urgent),
       .rsp_valid_o     (itcm_rsp_valid),
       .rsp_rdata_o     (itcm_rsp_rdata),
       .rsp_poison_o    (itcm_rsp_poison),
@@ -313,9 +334,35 @@ module idscp_tcm
   logic [NumDtcmBanks-1:0][           31:0] dtcm_rsp_rdata;
   logic [NumDtcmBanks-1:0]                  dtcm_rsp_poison;
   logic [NumDtcmBanks-1:0]                  dtcm_bank_init_done;
+  logic [NumDtcmBanks-1:0]                  dtcm_busy;
+  logic [NumDtcmBanks-1:0]                  dtcm_cmp_first;
+  logic [NumDtcmBanks-1:0]                  dtcm_scrub_urgent;
+  logic [NumDtcmBanks-1:0]                  dtcm_fixed_req;
+  logic [NumDtcmBanks-1:0]                  pair_hold;
+  logic                                     pair_valid;
+  logic                                     pair_first;
+  logic                                     pair_gnt;
 
-  assign dtcm_port_req[0] = port_to_dtcm0;
-  assign dtcm_port_req[1] = port_to_dtcm1;
+  // A block access is the compute request of both banks.
+  assign dtcm_port_req[0] = port_to_dtcm0 | port_to_pair;
+  assign dtcm_port_req[1] = port_to_dtcm1 | port_to_pair;
+
+  // ------------------------------------------------------------------------------------------
+  // 8-byte block access (cmp_d): granted in both banks in the same cycle or in neither. It is
+  // granted when neither bank is busy or has an urgent scrubber (registers) and either both
+  // banks' group orders put the compute group first (pair_first, registers) or neither bank
+  // has a fixed request. Under pair_first each bank holds its fixed group back for it unless
+  // the other bank's scrubber is urgent (a register term): otherwise the fixed requesters of
+  // the two banks could keep the banks busy in turn with read-modify-writes. The fixed
+  // requests of one bank reach the other bank's compute grant only through this AND-OR; no
+  // fixed grant depends on the other bank.
+  // ------------------------------------------------------------------------------------------
+  assign pair_valid = port_to_pair[TcmPortCmpD];
+  assign pair_first = &dtcm_cmp_first;
+  assign pair_gnt = pair_valid && !(|dtcm_busy) && !(|dtcm_scrub_urgent) &&
+                    (pair_first || !(|dtcm_fixed_req));
+  assign pair_hold[0] = pair_first && !dtcm_scrub_urgent[1];
+  assign pair_hold[1] = pair_first && !dtcm_scrub_urgent[0];
 
   for (genvar b = 0; b < NumDtcmBanks; b++) begin : gen_dtcm_bank
     logic       [DtcmNumReq-1:0]               req_valid;
@@ -332,7 +379,7 @@ module idscp_tcm
       assign req_valid[s] = dtcm_port_req[b][P];
       assign req_idx[s]   = port_dtcm_idx[P];
       assign req_we[s]    = port_req[P].we;
-      assign req_be[s]    = port_half_be[P];
+      assign req_be[s]    = port_req[P].be[4*b+:4];  // the bank's half of the lane
       assign req_wdata[s] = port_req[P].wdata[32*b+:32];
       assign req_amo[s]   = port_req[P].amo;
       assign req_src[s]   = port_req[P].src;
@@ -347,12 +394,15 @@ module idscp_tcm
     assign req_amo[DtcmNumReq-1]   = AmoNone;
     assign req_src[DtcmNumReq-1]   = '{kind: SrcScrub, hart: '0};
 
+    assign dtcm_fixed_req[b] = dtcm_port_req[b][TcmPortCtrlD] || dtcm_port_req[b][TcmPortSub];
+
     idscp_tcm_bank #(
         .DataW   (32),
         .Depth   (DtcmDepth),
         .NumHigh (DtcmNumHigh),
         .NumCmp  (DtcmNumCmp),
         .AmoEn   (1'b1),
+        .PairEn  (1'b1),
         .ErrSrc  (ErrSrcDtcm),
         .AddrBase(DtcmBase | (32'(b) << 2))
     ) u_bank (
@@ -371,6 +421,12 @@ module idscp_tcm
         .req_amo_i       (req_amo),
         .req_src_i       (req_src),
         .gnt_o           (gnt),
+        .pair_i          (pair_valid),
+        .pair_hold_i     (pair_hold[b]),
+        .pair_gnt_i      (pair_gnt),
+        .busy_o          (dtcm_busy[b]),
+        .cmp_first_o     (dtcm_cmp_first[b]),
+        .scrub_urgent_o  (dtcm_scrub_urgent[b]),
         .rsp_valid_o     (dtcm_rsp_valid[b]),
         .rsp_rdata_o     (dtcm_rsp_rdata[b]),
         .rsp_poison_o    (dtcm_rsp_poison[b]),
@@ -448,9 +504,10 @@ module idscp_tcm
     rsp_tgt_d = rsp_tgt_q;
     for (int unsigned p = 0; p < TcmNumPorts; p++) begin
       if (port_accept[p]) begin
-        rsp_tgt_d[p] = port_bad[p]         ? TcmTgtNone  :
-                       port_to_itcm[p]     ? TcmTgtItcm  :
-                       port_to_dtcm1[p]    ? TcmTgtDtcm1 : TcmTgtDtcm0;
+        rsp_tgt_d[p] = port_bad[p]         ? TcmTgtNone     :
+                       port_to_itcm[p]     ? TcmTgtItcm     :
+                       port_to_pair[p]     ? TcmTgtDtcmPair :
+                       port_to_dtcm1[p]    ? TcmTgtDtcm1    : TcmTgtDtcm0;
       end
     end
   end
@@ -488,6 +545,10 @@ module idscp_tcm
         TcmTgtDtcm1: begin
           port_rsp[p].rdata  = {dtcm_rsp_rdata[1], 32'h0};
           port_rsp[p].poison = dtcm_rsp_poison[1];
+        end
+        TcmTgtDtcmPair: begin
+          port_rsp[p].rdata  = {dtcm_rsp_rdata[1], dtcm_rsp_rdata[0]};
+          port_rsp[p].poison = dtcm_rsp_poison[0] || dtcm_rsp_poison[1];
         end
         default: begin
           port_rsp[p].err = 1'b1;
@@ -592,19 +653,22 @@ module idscp_tcm
   // Assertions
   // ------------------------------------------------------------------------------------------
   for (genvar p = 0; p < TcmNumPorts; p++) begin : gen_port_assert
-    `IDSCP_ASSERT_EXPR(one_target_a, $onehot0(
-                       {port_bad[p], port_to_itcm[p], port_to_dtcm0[p], port_to_dtcm1[p]}))
+    `IDSCP_ASSERT_EXPR(
+        one_target_a, $onehot0(
+        {port_bad[p], port_to_itcm[p], port_to_dtcm0[p], port_to_dtcm1[p], port_to_pair[p]}))
     `IDSCP_ASSERT_EXPR(valid_has_target_a,
                        !port_req_valid[p] ||
-                       (port_bad[p] || port_to_itcm[p] || port_to_dtcm0[p] || port_to_dtcm1[p]))
+                       (port_bad[p] || port_to_itcm[p] || port_to_dtcm0[p] || port_to_dtcm1[p] ||
+                        port_to_pair[p]))
+    `IDSCP_ASSERT_EXPR(pair_only_cmp_d_a, PortPair[p] || !port_to_pair[p])
     `IDSCP_ASSERT_EXPR(ready_needs_valid_a, !port_req_ready[p] || port_req_valid[p])
     `IDSCP_ASSERT_EXPR(bad_taken_at_once_a, !port_bad[p] || !init_done_o || port_req_ready[p])
     // Nothing is accepted before the zero fill of the memory it reaches (both for an error).
     `IDSCP_ASSERT_EXPR(no_itcm_accept_before_init_a,
                        !(port_accept[p] && port_to_itcm[p]) || itcm_init_done)
-    `IDSCP_ASSERT_EXPR(
-        no_dtcm_accept_before_init_a,
-        !(port_accept[p] && (port_to_dtcm0[p] || port_to_dtcm1[p])) || dtcm_init_done)
+    `IDSCP_ASSERT_EXPR(no_dtcm_accept_before_init_a,
+                       !(port_accept[p] && (port_to_dtcm0[p] || port_to_dtcm1[p] || port_to_pair[p])) ||
+        dtcm_init_done)
     `IDSCP_ASSERT_EXPR(no_err_accept_before_init_a, !(port_accept[p] && port_bad[p]) || init_done_o)
     `IDSCP_ASSERT(rsp_after_accept_a, port_accept[p] |=> port_rsp_valid[p])
     `IDSCP_ASSERT(rsp_only_after_accept_a, port_rsp_valid[p] |-> $past(port_accept[p]))
@@ -620,13 +684,22 @@ module idscp_tcm
     bank_rsp_expected = '0;
     for (int unsigned p = 0; p < TcmNumPorts; p++) begin
       bank_rsp_expected[0] |= rsp_valid_q[p] && (rsp_tgt_q[p] == TcmTgtItcm);
-      bank_rsp_expected[1] |= rsp_valid_q[p] && (rsp_tgt_q[p] == TcmTgtDtcm0);
-      bank_rsp_expected[2] |= rsp_valid_q[p] && (rsp_tgt_q[p] == TcmTgtDtcm1);
+      bank_rsp_expected[1] |= rsp_valid_q[p] &&
+                              ((rsp_tgt_q[p] == TcmTgtDtcm0) || (rsp_tgt_q[p] == TcmTgtDtcmPair));
+      bank_rsp_expected[2] |= rsp_valid_q[p] &&
+                              ((rsp_tgt_q[p] == TcmTgtDtcm1) || (rsp_tgt_q[p] == TcmTgtDtcmPair));
     end
   end
 
   `IDSCP_ASSERT_EXPR(bank_rsp_matches_a, bank_rsp_expected == {dtcm_rsp_valid, itcm_rsp_valid})
-  `IDSCP_ASSERT_EXPR(dtcm_gnt_disjoint_a, (dtcm_port_gnt[0] & dtcm_port_gnt[1]) == '0)
+  // Only a block access is granted by both DTCM banks, and it always by both or by neither.
+  logic [TcmNumPorts-1:0] dtcm_gnt_both;
+  assign dtcm_gnt_both = dtcm_port_gnt[0] & dtcm_port_gnt[1];
+  `IDSCP_ASSERT_EXPR(dtcm_gnt_disjoint_a, (dtcm_gnt_both & ~port_to_pair) == '0)
+  `IDSCP_ASSERT_EXPR(
+      pair_gnt_both_a,
+      !pair_valid || (dtcm_port_gnt[0][TcmPortCmpD] == pair_gnt && dtcm_port_gnt[1][TcmPortCmpD] == pair_gnt))
+  `IDSCP_ASSERT_EXPR(pair_gnt_valid_a, !pair_gnt || pair_valid)
   `IDSCP_ASSERT_EXPR(gnt_disjoint_a, (itcm_port_gnt & (dtcm_port_gnt[0] | dtcm_port_gnt[1])) == '0)
   // The firewall: no compute-port write ever reaches the ITCM, no compute port a DTCM bank
   // inside the private window.
@@ -649,7 +722,8 @@ module idscp_tcm
 
   logic unused_assert_only;  // used by the assertions only
   assign unused_assert_only = ^{
-    dtcm_rsp_valid, itcm_rsp_valid, bank_rsp_expected, cmp_d_in_private, cmp_d_dtcm_gnt
+    dtcm_rsp_valid, itcm_rsp_valid, bank_rsp_expected, cmp_d_in_private, cmp_d_dtcm_gnt,
+    dtcm_gnt_both
   };
 
 endmodule

@@ -12,14 +12,17 @@
 // bounded wait ran out), except in a cycle where the fixed group is owed its turn and requests;
 // an urgent scrubber grant that beats a fixed request owes the fixed group a turn as well.
 // busy_i (the bank's RAM port is taken by its background write port) denies everybody. gnt_o is
-// combinational from req_i, busy_i and registers; each grant is the request ANDed with the
-// absence of every request that can beat it, whose priority terms come from registers only:
-// the group order (cmp_first_q) is decided a cycle ahead, so a new starve_limit_i applies from
-// the cycle after it is presented and the configuration never reaches a grant.
+// combinational from req_i, busy_i and registers; priority terms come from registers only: the
+// group order (cmp_first_q) is decided a cycle ahead, so a new starve_limit_i applies from the
+// cycle after it is presented. With PairEn (a DTCM bank) the compute request may be an 8-byte
+// block access (pair_i) that needs both DTCM banks: its grant is pair_gnt_i, made outside for
+// both banks; it beats the fixed group only under pair_hold_i (both banks starved, a register
+// term), and a turn owed with no fixed request in a free cycle is forfeited.
 module idscp_tcm_arb #(
-    parameter  int unsigned NumHigh = 2,
-    parameter  int unsigned NumCmp  = 1,
-    localparam int unsigned NumReq  = NumHigh + NumCmp + 1
+    parameter int unsigned NumHigh = 2,
+    parameter int unsigned NumCmp = 1,
+    parameter bit PairEn = 1'b0,  // the compute request may need both DTCM banks
+    localparam int unsigned NumReq = NumHigh + NumCmp + 1
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
@@ -29,7 +32,13 @@ module idscp_tcm_arb #(
     input  logic              busy_i,          // RAM port used by a background write: no grant
     input  logic              scrub_urgent_i,  // registered: the scrubber's wait ran out
     input  logic [NumReq-1:0] req_i,
-    output logic [NumReq-1:0] gnt_o
+    output logic [NumReq-1:0] gnt_o,
+    // 8-byte block access of the compute port (PairEn only; tie to zero otherwise)
+    input  logic              pair_i,          // the compute request is a block access
+    input  logic              pair_hold_i,     // registers: hold the fixed group back for it
+    input  logic              pair_gnt_i,      // it is granted in both DTCM banks
+    output logic              cmp_first_o,     // registered group order: compute first
+    output logic              scrub_urgent_o   // registers: the urgent scrubber requests
 );
 
   `include "idscp_assert.svh"
@@ -38,6 +47,8 @@ module idscp_tcm_arb #(
                      "idscp_tcm_arb: NumHigh must be 1 to 8")
   `IDSCP_PARAM_CHECK(gen_num_cmp_check, (NumCmp >= 1) && (NumCmp <= 4),
                      "idscp_tcm_arb: NumCmp must be 1 to 4")
+  `IDSCP_PARAM_CHECK(gen_pair_check, !PairEn || (NumCmp == 1),
+                     "idscp_tcm_arb: a block access needs a single compute requester")
 
   localparam int unsigned ScrubIdx = NumReq - 1;
   localparam logic [7:0] StarveMax = 8'hFF;
@@ -71,6 +82,10 @@ module idscp_tcm_arb #(
   logic                scrub_first;
   logic                scrub_beat_high;
   logic                unused_gnt_idx;
+  logic                pair;  // the compute request present is a block access
+  logic                cmp_first_eff;  // the compute group beats the fixed group
+  logic                cmp_gnt_single;
+  logic                turn_forfeit;
 
   assign high_req  = req_i[NumHigh-1:0];
   assign cmp_req   = req_i[NumHigh+:NumCmp];
@@ -116,6 +131,13 @@ module idscp_tcm_arb #(
   assign starve_limit = (starve_limit_i < StarveLimitMin) ? StarveLimitMin : starve_limit_i;
   assign cmp_first_d = (starve_cnt_d >= starve_limit) && !high_turn_d;
   assign cmp_first = cmp_first_q;
+  assign cmp_first_o = cmp_first_q;
+
+  // A block access beats the fixed group only while it is held back for it (pair_hold_i, from
+  // registers); a single-word compute request while the bank's own group order says so. The
+  // select is the block decode of the request fields, so no fixed grant sees the other bank.
+  assign pair = PairEn && pair_i && any_cmp;
+  assign cmp_first_eff = pair ? pair_hold_i : cmp_first;
 
   // Grants. A fixed request is beaten only by a higher fixed request (inside idscp_arb_fixed)
   // or, while cmp_first, by a compute request; a compute request only by another compute
@@ -126,12 +148,16 @@ module idscp_tcm_arb #(
   // owed its turn (then a fixed request wins this cycle and pays the turn). The fixed grants
   // see only registers here: a fixed grant implies a fixed request, so the owed turn alone
   // decides.
+  // A block access is granted by pair_gnt_i alone, which already holds this bank's terms (not
+  // busy, no urgent scrubber, and pair first or no fixed request in either bank).
   assign scrub_urgent = scrub_urgent_i && scrub_req;
+  assign scrub_urgent_o = scrub_urgent;
   assign scrub_first = scrub_urgent && !(high_turn_q && any_high);
-  assign high_win = !busy_i && !(cmp_first && any_cmp) && !(scrub_urgent && !high_turn_q);
-  assign cmp_win = !busy_i && any_cmp && (cmp_first || !any_high) && !scrub_urgent;
+  assign high_win = !busy_i && !(cmp_first_eff && any_cmp) && !(scrub_urgent && !high_turn_q);
+  assign cmp_gnt_single = !busy_i && (cmp_first || !any_high) && !scrub_urgent;
+  assign cmp_win = pair ? pair_gnt_i : (any_cmp && cmp_gnt_single);
   assign high_gnt = high_first & {NumHigh{high_win}};
-  assign cmp_gnt = cmp_first_rr & {NumCmp{!busy_i && (cmp_first || !any_high) && !scrub_urgent}};
+  assign cmp_gnt = cmp_first_rr & {NumCmp{pair ? pair_gnt_i : cmp_gnt_single}};
   assign scrub_gnt = scrub_req && !busy_i && (scrub_first || (!any_high && !any_cmp));
 
   assign gnt_o = {scrub_gnt, cmp_gnt, high_gnt};
@@ -154,12 +180,16 @@ module idscp_tcm_arb #(
   // Fixed-group turn: owed after a starvation grant or an urgent scrubber grant over a fixed
   // request, paid by the next fixed-group grant in a cycle where a compute request or an urgent
   // scrubber competes. While it is owed, busy cycles (which the counter counts as denials)
-  // cannot hand the compute group or the scrubber a second grant in a row.
+  // cannot hand the compute group or the scrubber a second grant in a row. A waiting block
+  // access in a free cycle without a fixed request forfeits the turn: a turn owed in this bank
+  // must not keep the pair order of both banks low while the other bank streams.
+  assign turn_forfeit = pair && !any_high && !busy_i;
+
   always_comb begin
     high_turn_d = high_turn_q;
     if (starve_win || scrub_beat_high) begin
       high_turn_d = 1'b1;
-    end else if (any_high && (any_cmp || scrub_urgent) && high_win) begin
+    end else if ((any_high && (any_cmp || scrub_urgent) && high_win) || turn_forfeit) begin
       high_turn_d = 1'b0;
     end
   end
@@ -184,8 +214,10 @@ module idscp_tcm_arb #(
   // History for the bound on the fixed group's wait: cycles since the last starvation grant
   // (saturating; reset saturated, as if the last one were long ago), and the number of
   // non-busy cycles in a row in which requester 0 (the control-core data port) was denied.
+  localparam logic [2:0] TopLostMax = PairEn ? 3'd3 : 3'd1;
+
   logic [7:0] since_starve_q;
-  logic [1:0] top_lost_q;
+  logic [2:0] top_lost_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -199,8 +231,8 @@ module idscp_tcm_arb #(
       end
       if (!req_i[0] || gnt_o[0]) begin
         top_lost_q <= '0;
-      end else if (!busy_i && (top_lost_q != 2'd3)) begin
-        top_lost_q <= top_lost_q + 2'd1;
+      end else if (!busy_i && (top_lost_q != 3'd7)) begin
+        top_lost_q <= top_lost_q + 3'd1;
       end
     end
   end
@@ -208,10 +240,20 @@ module idscp_tcm_arb #(
   `IDSCP_ASSERT_EXPR(gnt_onehot_a, $onehot0(gnt_o))
   `IDSCP_ASSERT_EXPR(gnt_only_req_a, (gnt_o & ~req_i) == '0)
   `IDSCP_ASSERT_EXPR(busy_no_gnt_a, !(busy_i && (gnt_o != '0)))
-  `IDSCP_ASSERT_EXPR(work_conserving_a, busy_i || (req_i == '0) || (gnt_o != '0))
+  // A refused block access may leave a free bank without a grant (held fixed group, scrubber
+  // behind the port request); otherwise some request is granted.
+  `IDSCP_ASSERT_EXPR(work_conserving_a,
+                     busy_i || (req_i == '0) || (gnt_o != '0) || (pair && !pair_gnt_i))
   `IDSCP_ASSERT_EXPR(
       starved_cmp_wins_a,
-      !(!busy_i && any_cmp && cmp_first && !scrub_urgent) || (gnt_o[NumHigh+:NumCmp] != '0))
+      !(!busy_i && any_cmp && !pair && cmp_first && !scrub_urgent) || (gnt_o[NumHigh+:NumCmp] != '0))
+  // A block access is granted only where this bank could take it, and the fixed group is held
+  // back only under the pair order (which implies this bank's own).
+  `IDSCP_ASSERT_EXPR(
+      pair_gnt_bank_ok_a,
+      !(pair && pair_gnt_i) || (!busy_i && !scrub_urgent && (pair_hold_i || !any_high)))
+  `IDSCP_ASSERT_EXPR(pair_hold_order_a, !(pair && pair_hold_i) || cmp_first)
+  `IDSCP_ASSERT_EXPR(pair_only_enabled_a, PairEn || !(pair_i || pair_hold_i || pair_gnt_i))
   `IDSCP_ASSERT_EXPR(urgent_scrub_wins_a, !(!busy_i && scrub_first) || scrub_gnt)
   `IDSCP_ASSERT_EXPR(scrub_turn_a, !(scrub_beat_high && high_turn_q))
   // The fixed group's bound: starvation grants are at least limit + 1 cycles apart (the
@@ -221,7 +263,7 @@ module idscp_tcm_arb #(
   `IDSCP_ASSERT_EXPR(cmp_first_reg_a,
                      cmp_first_q == ((starve_cnt_q >= starve_limit_q) && !high_turn_q))
   `IDSCP_ASSERT_EXPR(starve_win_turn_a, !(starve_win && high_turn_q))
-  `IDSCP_ASSERT_EXPR(top_wait_bound_a, top_lost_q <= 2'd1)
+  `IDSCP_ASSERT_EXPR(top_wait_bound_a, top_lost_q <= TopLostMax)
   `IDSCP_ASSERT_KNOWN(gnt_known_a, gnt_o)
   `IDSCP_ASSERT_KNOWN(scrub_urgent_known_a, scrub_urgent_i)
 

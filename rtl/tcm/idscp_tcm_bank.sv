@@ -14,7 +14,8 @@
 // carries parity, the pending word is duplicated, control flops are triplicated: an upset there
 // is reported (syndrome TcmSynHeldState), never written with fresh check bits. inj_i inverts
 // code word bits of the next write. After reset the sweep engine zero-fills every word (Depth
-// cycles). DataW 64: SECDED (72,64), ITCM; 32: (39,32), DTCM, with AMOs.
+// cycles). DataW 64: SECDED (72,64), ITCM; 32: (39,32), DTCM, with AMOs. PairEn: the compute
+// request may be an 8-byte block access granted in both DTCM banks at once (idscp_tcm_arb).
 module idscp_tcm_bank
   import idscp_pkg::*;
 #(
@@ -23,6 +24,7 @@ module idscp_tcm_bank
     parameter int unsigned NumHigh = 2,
     parameter int unsigned NumCmp = 1,
     parameter bit AmoEn = 1'b1,
+    parameter bit PairEn = 1'b0,  // the compute request may be a two-bank block access
     parameter idscp_err_src_e ErrSrc = ErrSrcDtcm,
     parameter logic [31:0] AddrBase = DtcmBase,  // byte address of word 0; word stride 8
     localparam int unsigned NumReq = NumHigh + NumCmp + 1,
@@ -48,6 +50,13 @@ module idscp_tcm_bank
     input idscp_amo_e [NumReq-1:0] req_amo_i,
     input idscp_src_t [NumReq-1:0] req_src_i,
     output logic [NumReq-1:0] gnt_o,  // combinational: accepted this cycle
+    // 8-byte block access of the compute port (PairEn; see idscp_tcm_arb)
+    input logic pair_i,  // the compute request is a block access
+    input logic pair_hold_i,  // registers: hold the fixed group back for it
+    input logic pair_gnt_i,  // it is granted in both DTCM banks
+    output logic busy_o,  // registers: the background write port takes the RAM
+    output logic cmp_first_o,  // registered group order: compute first
+    output logic scrub_urgent_o,  // registers: the urgent scrubber requests
     // Response to the request granted in the previous cycle
     output logic rsp_valid_o,
     output logic [DataW-1:0] rsp_rdata_o,  // corrected word; zero for writes
@@ -186,7 +195,8 @@ module idscp_tcm_bank
 
   idscp_tcm_arb #(
       .NumHigh(NumHigh),
-      .NumCmp (NumCmp)
+      .NumCmp (NumCmp),
+      .PairEn (PairEn)
   ) u_arb (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -194,8 +204,15 @@ module idscp_tcm_bank
       .busy_i        (bg_we),
       .scrub_urgent_i(scrub_urgent),
       .req_i         (slot_valid),
-      .gnt_o         (gnt)
+      .gnt_o         (gnt),
+      .pair_i        (pair_i),
+      .pair_hold_i   (pair_hold_i),
+      .pair_gnt_i    (pair_gnt_i),
+      .cmp_first_o   (cmp_first_o),
+      .scrub_urgent_o(scrub_urgent_o)
   );
+
+  assign busy_o = bg_we;
 
   assign gnt_o    = gnt;
   assign ac_valid = |gnt;

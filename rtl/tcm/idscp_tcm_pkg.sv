@@ -29,11 +29,12 @@ package idscp_tcm_pkg;
   localparam logic [7:0] TcmSynHeldState = 8'hFF;
 
   // Target of an accepted request, kept for its response.
-  typedef enum logic [1:0] {
-    TcmTgtNone  = 2'd0,  // answered with err, no bank
-    TcmTgtItcm  = 2'd1,
-    TcmTgtDtcm0 = 2'd2,
-    TcmTgtDtcm1 = 2'd3
+  typedef enum logic [2:0] {
+    TcmTgtNone     = 3'd0,  // answered with err, no bank
+    TcmTgtItcm     = 3'd1,
+    TcmTgtDtcm0    = 3'd2,
+    TcmTgtDtcm1    = 3'd3,
+    TcmTgtDtcmPair = 3'd4   // compute 8-byte block access: both DTCM banks
   } tcm_tgt_e;
 
   // State of a bank's sweep engine (idscp_tcm_sweep).
