@@ -292,8 +292,9 @@ package idscp_pkg;
   // TCM port. Handshake: req_valid / req_ready; a request is accepted when both are high.
   // The response (rsp_valid) comes exactly one cycle after acceptance, in order, with no back
   // pressure; every request, read or write, gets one. rdata is the whole 64-bit lane holding
-  // the address, corrected. err reports a firewall violation or an address outside the
-  // configured TCM; poison reports an uncorrectable ECC error in the data.
+  // the address, corrected (a DTCM word in its half; both DTCM words for a compute 8-byte block
+  // access, be all ones). err reports a firewall violation or an address outside the
+  // configured TCM; poison reports an uncorrectable ECC error in the data (either word).
   // ------------------------------------------------------------------------------------------
   typedef enum logic [3:0] {
     AmoNone = 4'd0,
