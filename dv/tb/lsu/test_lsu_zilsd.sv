@@ -3,13 +3,19 @@
 // {wdata_hi, wdata}, load data {rdata_hi, rdata}. Memory window: an SD that misses (no write
 // allocate), an LD that refills and hits both words, an SD hit then an LD of the same block 0 to
 // 2 requests later (write pipeline), word and byte stores into the block before an LD, an LD
-// after a word store and an SD after an LD (all byte lanes checked). DTCM: SD then LD. Device
+// after a word store and an SD after an LD (all byte lanes checked). DTCM: SD then LD, each in
+// one issue: exactly one TCM request, with all eight byte enables at the block address, accepted
+// per access and no replay (the TCM page's 8-byte block access). Device
 // window: SD and LD are one AXI4 beat of 8 bytes each (AxSIZE 3, all strobes for the SD).
 // Register bus: LD and SD take an access fault and make no register-bus request. Expected
 // values: the lower word through lsu_model (which holds words), the upper word checked here
 // against the model's word at addr + 4; the model's upper word is written here after each
 // completed SD.
 int unsigned zd_checks_hi = 0;
+int unsigned zd_dtcm_acc = 0;  // TCM requests accepted for 8-byte DTCM accesses
+int unsigned zd_dtcm_rsp = 0;  // their responses, and the replays among them
+int unsigned zd_dtcm_replay = 0;
+int unsigned zd_dtcm_bad_req = 0;  // an 8-byte DTCM access sent as anything but its block
 bit          zd_req_v = 1'b0;
 lsu_req_t    zd_req;
 
@@ -17,6 +23,23 @@ lsu_req_t    zd_req;
 always @(posedge clk) begin
   zd_req_v <= rst_n && (lsu_req_valid === 1'b1);
   zd_req   <= lsu_req;
+end
+
+// 8-byte DTCM accesses: every TCM request they make, and every response.
+always @(posedge clk) begin
+  if (rst_n && lsu_req_valid === 1'b1 && lsu_req.size == LsuSizeDouble &&
+      (lsu_req.addr & ~32'(Cfg.DtcmBytes - 1)) == DtcmBase && tcm_req_valid === 1'b1) begin
+    if (tcm_req.be !== 8'hFF || tcm_req.addr[31:3] !== lsu_req.addr[31:3]) zd_dtcm_bad_req++;
+    if (tcm_req_ready === 1'b1) zd_dtcm_acc++;
+  end
+end
+
+always @(negedge clk) begin
+  if (zd_req_v && lsu_rsp_valid === 1'b1 && zd_req.size == LsuSizeDouble &&
+      (zd_req.addr & ~32'(Cfg.DtcmBytes - 1)) == DtcmBase) begin
+    zd_dtcm_rsp++;
+    if (lsu_rsp.replay) zd_dtcm_replay++;
+  end
 end
 
 always @(negedge clk) begin
@@ -136,5 +159,19 @@ task automatic test_lsu_zilsd();
   repeat (20) @(posedge clk);
   void'(tb_check(reg_log.size() == n_reg, "register LD/SD: a register-bus request was made"));
   void'(tb_check(zd_checks_hi != 0, "no LD upper word was checked"));
+  // Eight SD and eight LD to the DTCM, nothing else requesting it: one issue each.
+  void'(tb_check(
+      zd_dtcm_bad_req == 0,
+      $sformatf(
+          "%0d 8-byte DTCM requests not sent as their block", zd_dtcm_bad_req)
+  ));
+  void'(tb_check(
+      zd_dtcm_acc == 16 && zd_dtcm_rsp == 16 && zd_dtcm_replay == 0,
+      $sformatf(
+          "8-byte DTCM accesses: %0d TCM requests accepted, %0d responses, %0d replays; expected 16, 16, 0",
+          zd_dtcm_acc,
+          zd_dtcm_rsp,
+          zd_dtcm_replay)
+  ));
   drain_and_compare();
 endtask

@@ -7,7 +7,9 @@
 // after each acceptance. While a test lets the background scrubber run, a cycle in which a bank
 // grants no port may be a scrubber grant or write-back (scrub_relaxed).
 // Tests: tcm_random, tcm_starve, tcm_ecc, tcm_reset, tcm_scrub, tcm_scrub_wait,
-// tcm_scrub_collide, tcm_inject, tcm_upset, tcm_upset_collide, tcm_fw_low (+cycles=<n>).
+// tcm_scrub_collide, tcm_inject, tcm_upset, tcm_upset_collide, tcm_fw_low, tcm_pair,
+// tcm_pair_torn, tcm_pair_ecc, tcm_pair_starve, tcm_pair_random (+cycles=<n>). A compute
+// 8-byte block access is checked against the model's two-bank rule and its wait bound.
 module tb_tcm #(
     parameter int unsigned Config = 0
 );
@@ -132,7 +134,17 @@ module tb_tcm #(
   int unsigned ctrl_run[3];
   int unsigned ctrl_free_run[3];
   int unsigned max_deny_ctrl = 0;
+  int unsigned max_free_deny_ctrl = 0;
   int unsigned starve_grants = 0;
+  bit ctrl_pair_run[3];  // ctrl_d's current run of denials met a block access
+  // Block accesses: share of cmp_d's random requests, the current wait (denied cycles, and
+  // those in which a DTCM bank was busy), the longest wait and the grants.
+  int unsigned pair_pct = 0;
+  int unsigned pair_wait = 0;
+  int unsigned pair_wait_busy = 0;
+  int unsigned pair_wait_max = 0;
+  int unsigned pair_grants = 0;
+  int unsigned pair_hold_cycles = 0;
   // Last response seen on each port.
   bit [63:0] last_rdata[5];
   bit last_err[5];
@@ -248,6 +260,11 @@ module tb_tcm #(
     bit          [63:0] wd = {$urandom, $urandom};
     idscp_amo_e         amo = idscp_amo_e'($urandom_range(9, 1));
     bit                 cmp = (port >= 3);
+    if (port == 3 && $urandom_range(99) < pair_pct) begin
+      // Block accesses: reads and writes of public blocks, a few into the private window.
+      a = (pick < 94) ? (pick_dtcm(1'b1) & ~32'h7) : (pick_priv() & ~32'h7);
+      return mk_req(port, a, pick[0], 8'hFF, wd, AmoNone);
+    end
     if (port == 1 || port == 4) begin
       // Fetch ports: ITCM reads, some errors.
       if (pick < 88) return mk_req(port, pick_itcm(), 1'b0, 8'hFF, '0, AmoNone);
@@ -305,6 +322,12 @@ module tb_tcm #(
   // A random request made predictable: partial writes, AMOs and reads need a known word.
   function automatic bit legalize(int port, inout idscp_tcm_req_t r);
     bit [7:0] full;
+    if (model.is_pair(port, r)) begin
+      if (!model.known({r.addr[31:3], 3'b000}) || !model.known({r.addr[31:3], 3'b100})) begin
+        r.we = 1'b1;
+      end
+      return 1'b1;
+    end
     if (model.is_err(port, r) || model.known(r.addr)) return 1'b1;
     if (port == 1 || port == 4) return 1'b0;
     full  = model.in_itcm(r.addr) ? 8'hFF : (r.addr[2] ? 8'hF0 : 8'h0F);
@@ -396,9 +419,14 @@ module tb_tcm #(
   // Checks the readies of the cycle against the model's arbitration and applies the accepted
   // requests (called between the falling and the rising edge, inputs settled).
   task automatic arbitrate_and_apply();
-    bit cand[3] [5];
-    bit acc [5];
-    int win [3];
+    bit cand[3][5];
+    bit acc[5];
+    int win[3];
+    bit pair = 1'b0;  // a block access requests both DTCM banks
+    bit pair_gnt = 1'b0;
+    bit pair_unsure = 1'b0;
+    int pair_win[2];
+    bit unsure[3];
     for (int b = 0; b < 3; b++) for (int p = 0; p < 5; p++) cand[b][p] = 1'b0;
     for (int p = 0; p < 5; p++) begin
       acc[p] = req_valid[p] && req_ready[p];
@@ -413,15 +441,54 @@ module tb_tcm #(
                   p,
                   req[p].addr)
           ));
+        end else if (b == 3) begin
+          cand[1][p] = 1'b1;
+          cand[2][p] = 1'b1;
+          pair = 1'b1;
         end else begin
           cand[b][p] = 1'b1;
         end
       end
     end
+    // A turn that may have been forfeited in a cycle of unsure busy state makes the order of a
+    // bank unsure until a grant settles it.
+    for (int b = 0; b < 3; b++) unsure[b] = (b > 0) && model.cmp_first_unsure(b);
+    if (pair) begin
+      pair_gnt = model.pair_cycle(cand[1], cand[2], busy_sure[1].exists(cyc),
+                                  busy_sure[2].exists(cyc), pair_win);
+      pair_unsure = busy_maybe[1].exists(cyc) || busy_maybe[2].exists(cyc) || scrub_relaxed ||
+          unsure[1] || unsure[2];
+      if (!pair_unsure) begin
+        void'(tb_check(
+            acc[3] == pair_gnt,
+            $sformatf(
+                "cycle %0d: block access %08h granted %0b, model %0b (starve %0d/%0d, owed %0b%0b)",
+                cyc,
+                req[3].addr,
+                acc[3],
+                pair_gnt,
+                model.starve[1],
+                model.starve[2],
+                model.owed[1],
+                model.owed[2])
+        ));
+      end
+      if (!acc[3] && (pair_win[0] < 0 && (cand[1][0] || cand[1][2])) && !busy_sure[1].exists(
+              cyc
+          )) begin
+        pair_hold_cycles++;
+      end
+      check_pair_bound(acc[3], busy_sure[1].exists(cyc) || busy_sure[2].exists(cyc
+                       ) || busy_maybe[1].exists(cyc) || busy_maybe[2].exists(cyc));
+    end else begin
+      pair_wait = 0;
+      pair_wait_busy = 0;
+    end
     for (int b = 0; b < 3; b++) begin
       int n = 0;
       int granted = -1;
       int exp;
+      bit bpair = pair && (b > 0);
       for (int p = 0; p < 5; p++) begin
         if (cand[b][p]) n++;
         if (cand[b][p] && acc[p]) begin
@@ -429,8 +496,10 @@ module tb_tcm #(
           granted = p;
         end
       end
-      exp = model.winner(b, cand[b]);
-      if (busy_sure[b].exists(cyc)) begin
+      exp = bpair ? pair_win[b-1] : model.winner(b, cand[b]);
+      if (bpair ? pair_unsure : unsure[b]) begin
+        // Not predictable in this cycle: the model follows the observed grant.
+      end else if (busy_sure[b].exists(cyc)) begin
         void'(tb_check(
             granted < 0,
             $sformatf(
@@ -462,8 +531,9 @@ module tb_tcm #(
       end
       if (n >= 2 && granted >= 0) cov.sample_conflict(b, n, granted);
       if (granted >= 3 && (cand[b][0] || cand[b][1] || cand[b][2])) cov.sample_starve();
-      check_starve_bounds(b, cand[b], granted);
-      model.arb_update(b, cand[b], granted);
+      check_starve_bounds(b, cand[b], granted, bpair);
+      model.arb_update(b, cand[b], granted, bpair, busy_sure[b].exists(cyc
+                       ) ? 1 : (busy_maybe[b].exists(cyc) ? 2 : 0));
       win[b] = granted;
     end
     for (int b = 0; b < 3; b++) if (win[0] >= 0 && win[1] >= 0 && win[2] >= 0 && b == 0) par3++;
@@ -485,10 +555,14 @@ module tb_tcm #(
   // since its last grant; starvation grants are at least L + 1 cycles apart and the fixed group
   // is granted in a contested cycle between two of them; ctrl_d is denied in at most one free
   // cycle and at most three cycles in a row while it requests the bank.
-  task automatic check_starve_bounds(int b, bit cand[5], int granted);
+  // For a block access the per-bank compute bound is replaced by the block access's own
+  // (check_pair_bound), a free cycle without a fixed request counts as the fixed group's turn
+  // (it is forfeited), and ctrl_d may lose three free cycles in a row (five in all).
+  task automatic check_starve_bounds(int b, bit cand[5], int granted, bit pair);
     bit          fixed_req = cand[0] || cand[1] || cand[2];
     bit          cmp_req = cand[3] || cand[4];
     int unsigned lim = model.limit_eff();
+    if (pair && !fixed_req && !busy_sure[b].exists(cyc)) fixed_turn[b] = 1'b1;
     if (granted >= 3) begin
       cmp_free_wait[b] = 0;
       if (fixed_req) begin
@@ -517,7 +591,7 @@ module tb_tcm #(
       cmp_free_wait[b]++;
       fixed_turn[b] = 1'b1;
       void'(tb_check(
-          cmp_free_wait[b] <= lim,
+          pair || cmp_free_wait[b] <= lim,
           $sformatf(
               "cycle %0d bank %0d: compute group denied in %0d free cycles, limit %0d",
               cyc,
@@ -528,10 +602,16 @@ module tb_tcm #(
     end
     if (cand[0] && granted != 0) begin
       ctrl_run[b]++;
-      if (granted >= 0) ctrl_free_run[b]++;
+      if (pair) ctrl_pair_run[b] = 1'b1;
+      // A free cycle: a grant to another port, or a cycle of the block access's hold.
+      if (granted >= 0 || (pair && !busy_sure[b].exists(cyc) && !busy_maybe[b].exists(cyc))) begin
+        ctrl_free_run[b]++;
+      end
       if (ctrl_run[b] > max_deny_ctrl) max_deny_ctrl = ctrl_run[b];
+      if (ctrl_free_run[b] > max_free_deny_ctrl) max_free_deny_ctrl = ctrl_free_run[b];
       void'(tb_check(
-          ctrl_free_run[b] <= 1 && ctrl_run[b] <= 3,
+          ctrl_pair_run[b] ? (ctrl_free_run[b] <= 3 && ctrl_run[b] <= 5) :
+                             (ctrl_free_run[b] <= 1 && ctrl_run[b] <= 3),
           $sformatf(
               "cycle %0d bank %0d: ctrl_d denied %0d cycles in a row, %0d of them free",
               cyc,
@@ -542,7 +622,34 @@ module tb_tcm #(
     end else begin
       ctrl_run[b] = 0;
       ctrl_free_run[b] = 0;
+      ctrl_pair_run[b] = 1'b0;
     end
+  endtask
+
+  // The block access's bound (specification "8-byte compute accesses"): presented in every cycle
+  // from cycle 1 on, it is granted at the latest in cycle L + 1 + B (no urgent scrubber here),
+  // B the cycles of its wait in which a DTCM bank was (or may have been) busy.
+  task automatic check_pair_bound(bit granted, bit busy);
+    int unsigned lim = model.limit_eff();
+    if (granted) begin
+      pair_grants++;
+      pair_wait = 0;
+      pair_wait_busy = 0;
+      return;
+    end
+    pair_wait++;
+    if (busy) pair_wait_busy++;
+    if (pair_wait > pair_wait_max) pair_wait_max = pair_wait;
+    if (scrub_relaxed) return;
+    void'(tb_check(
+        pair_wait <= lim + pair_wait_busy,
+        $sformatf(
+            "cycle %0d: block access denied %0d cycles, %0d of them busy, limit %0d",
+            cyc,
+            pair_wait,
+            pair_wait_busy,
+            lim)
+    ));
   endtask
 
   // Clears the starvation-bound state (after reset the arbiters start afresh).
@@ -553,7 +660,10 @@ module tb_tcm #(
       fixed_turn[b] = 1'b0;
       ctrl_run[b] = 0;
       ctrl_free_run[b] = 0;
+      ctrl_pair_run[b] = 1'b0;
     end
+    pair_wait = 0;
+    pair_wait_busy = 0;
   endfunction
 
   task automatic apply_one(int p);
@@ -567,6 +677,10 @@ module tb_tcm #(
     int                     b = model.bank_of(p, req[p]);
     string                  k = model.key_of(req[p].addr);
     idscp_err_expect        x;
+    if (b == 3) begin
+      apply_pair_one(p);
+      return;
+    end
     grants[p]++;
     last_acc_cyc[p] = cyc;
     if (dir_q[p].size() > 0) void'(dir_q[p].pop_front());
@@ -629,6 +743,58 @@ module tb_tcm #(
       x.requester = req[p].src;
       x.check_syndrome = 1'b1;
       x.syndrome = syn;
+    end
+  endtask
+
+  // An accepted block access: both words, per-bank pending-write supersede, write-backs and ECC
+  // events (each bank reports its own word).
+  task automatic apply_pair_one(int p);
+    bit              [63:0] rdata;
+    bit                     poison;
+    bit                     dknown;
+    int                     ecc    [2];
+    bit              [ 7:0] syn    [2];
+    idscp_err_expect        x;
+    grants[p]++;
+    last_acc_cyc[p] = cyc;
+    if (dir_q[p].size() > 0) void'(dir_q[p].pop_front());
+    for (int w = 0; w < 2; w++) begin
+      bit [31:0] a = {req[p].addr[31:3], w[0], 2'b00};
+      if (req[p].we && rmw_cycle[w+1] + 1 == cyc && rmw_word[w+1] == a && busy_sure[w+1].exists(
+              cyc + 1
+          )) begin
+        busy_sure[w+1].delete(cyc + 1);
+        busy_maybe[w+1][cyc+1] = 1'b1;
+      end
+    end
+    model.apply_pair(req[p], rdata, poison, dknown, ecc, syn);
+    exp_rdata[p]  = rdata;
+    exp_err[p]    = 1'b0;
+    exp_poison[p] = poison;
+    exp_dknown[p] = dknown;
+    for (int w = 0; w < 2; w++) begin
+      bit [31:0] a = {req[p].addr[31:3], w[0], 2'b00};
+      last_touch[model.key_of(a)] = cyc;
+      if (ecc[w] == 1) begin
+        rmw_cycle[w+1] = cyc;
+        rmw_word[w+1] = a;
+        busy_sure[w+1][cyc+2] = 1'b1;
+      end
+      if (ecc[w] != 0) begin
+        x = err_sb.expect_event(
+            ErrSrcDtcm,
+            (ecc[w] == 1) ? SevCorrectable : SevUncorrectable,
+            40'(a),
+            4,
+            $sformatf(
+                "ECC block word %0d", w)
+        );
+        x.addr_mask = ~40'h3;
+        x.check_requester = 1'b1;
+        x.requester = req[p].src;
+        x.check_syndrome = 1'b1;
+        x.syndrome = syn[w];
+      end
     end
   endtask
 
@@ -824,6 +990,7 @@ module tb_tcm #(
   `include "test_tcm_inject.sv"
   `include "test_tcm_upset.sv"
   `include "test_tcm_fw_low.sv"
+  `include "test_tcm_pair.sv"
 
   initial begin
     string       test_name;
@@ -856,6 +1023,7 @@ module tb_tcm #(
       inj_done_cnt[b] = 0;
     end
     clear_starve_bounds();
+    for (int b = 0; b < 3; b++) ctrl_pair_run[b] = 1'b0;
     // Traffic windows: a slice of the ITCM and a slice of the DTCM across the end of the
     // control core's private window.
     priv_end = DtcmBase + Cfg.DtcmBytes / 4;
@@ -885,6 +1053,14 @@ module tb_tcm #(
       "tcm_upset": test_tcm_upset();
       "tcm_upset_collide": test_tcm_upset_collide();
       "tcm_fw_low": test_tcm_fw_low();
+      "tcm_pair": test_tcm_pair();
+      "tcm_pair_torn": test_tcm_pair_torn(cycles);
+      "tcm_pair_ecc": test_tcm_pair_ecc();
+      "tcm_pair_starve": test_tcm_pair_starve(cycles);
+      "tcm_pair_random": begin
+        pair_pct = 40;
+        test_tcm_random(cycles, 1'b0);
+      end
       default: idscp_dv_report::error("tb_tcm", {"unknown test ", test_name});
     endcase
     err_sb.final_check();

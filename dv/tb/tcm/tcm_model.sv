@@ -5,7 +5,9 @@
 // order), the repair of an uncorrectable word by a control-core or AXI4-subordinate partial
 // write, the ECC state of every word into which the testbench injected bit errors, the
 // write-back of a corrected word by a read or by the background scrubber, the error injection
-// of the error management unit, and the DTCM write snoop.
+// of the error management unit, the DTCM write snoop, and the compute 8-byte block access of both
+// DTCM banks ("8-byte compute accesses": granted in both or neither, the pair order of both
+// banks, the hold of the fixed groups, the forfeited turn; both words in one response).
 class tcm_model;
 
   // Port indices (idscp_tcm_pkg).
@@ -24,6 +26,7 @@ class tcm_model;
   bit [71:0] flips[string];  // injected bit errors by word key
   int unsigned starve[3];
   bit owed[3];
+  bit owed_x[3];  // the turn may have been forfeited in a cycle whose busy state was unsure
   int unsigned repairs = 0;  // repairs applied (for the tests' reports)
   int rr_last;  // ITCM compute group: last granted compute port
   idscp_secded_model ecc64;
@@ -40,6 +43,7 @@ class tcm_model;
   function void reset();
     foreach (starve[i]) starve[i] = 0;
     foreach (owed[i]) owed[i] = 1'b0;
+    foreach (owed_x[i]) owed_x[i] = 1'b0;
     rr_last = PCmpIf;  // the round-robin arbiter grants index 0 (cmp_d) first after reset
   endfunction
 
@@ -96,16 +100,60 @@ class tcm_model;
     if (in_itcm(r.addr)) return r.amo != idscp_pkg::AmoNone;
     if (!in_dtcm(r.addr)) return 1'b1;
     if (port == PCtrlIf || port == PCmpIf) return 1'b1;  // fetch ports reach the ITCM only
+    if (is_block(port, r)) return 1'b0;
     half = r.addr[2] ? 8'hF0 : 8'h0F;
     if ((r.we || r.amo != idscp_pkg::AmoNone) && (r.be & ~half) != 0) return 1'b1;
     if (r.amo != idscp_pkg::AmoNone && r.be != half) return 1'b1;
     return 1'b0;
   endfunction
 
+  // A compute data request to the DTCM with all eight strobes and no AMO: the block
+  // addr[31:3] of both DTCM banks (the firewall and region rules as for its words).
+  function bit is_block(int port, idscp_pkg::idscp_tcm_req_t r);
+    return port == PCmpD && in_dtcm(r.addr) && r.be == 8'hFF && r.amo == idscp_pkg::AmoNone;
+  endfunction
+
+  // A block access that is performed (not an error request).
+  function bit is_pair(int port, idscp_pkg::idscp_tcm_req_t r);
+    return is_block(port, r) && !firewall(port, r);
+  endfunction
+
+  // The bank of a request (0 ITCM, 1 and 2 the DTCM banks, 3 both DTCM banks, -1 none).
   function int bank_of(int port, idscp_pkg::idscp_tcm_req_t r);
     if (is_err(port, r)) return -1;
     if (in_itcm(r.addr)) return 0;
+    if (is_pair(port, r)) return 3;
     return r.addr[2] ? 2 : 1;
+  endfunction
+
+  // The registered group order of a bank: the compute group first (counter at or above L, no
+  // turn owed); unsure when the turn is.
+  function bit cmp_first(int bank);
+    return starve[bank] >= limit_eff() && !owed[bank];
+  endfunction
+
+  function bit cmp_first_unsure(int bank);
+    return starve[bank] >= limit_eff() && owed_x[bank];
+  endfunction
+
+  // Expected cycle of a block access (specification "8-byte compute accesses"): the pair order
+  // is the AND of both banks' orders; it is granted when neither bank is busy and either the
+  // pair order holds or neither bank has a fixed request; otherwise, under the pair order, both
+  // fixed groups are held back (no urgent scrubber in these tests), else each bank's fixed group
+  // wins as usual. win[b] is the expected grant of DTCM bank b (model index b + 1).
+  function bit pair_cycle(bit cand1[5], bit cand2[5], bit busy1, bit busy2, output int win[2]);
+    bit fixed1 = cand1[PCtrlD] || cand1[PSub];
+    bit fixed2 = cand2[PCtrlD] || cand2[PSub];
+    bit first = cmp_first(1) && cmp_first(2);
+    bit gnt = !busy1 && !busy2 && (first || (!fixed1 && !fixed2));
+    for (int b = 0; b < 2; b++) begin
+      bit fixed = (b == 0) ? fixed1 : fixed2;
+      bit busy = (b == 0) ? busy1 : busy2;
+      if (gnt) win[b] = PCmpD;
+      else if (busy || first || !fixed) win[b] = -1;
+      else win[b] = ((b == 0) ? cand1[PCtrlD] : cand2[PCtrlD]) ? PCtrlD : PSub;
+    end
+    return gnt;
   endfunction
 
   function string key_of(bit [31:0] a);
@@ -187,15 +235,31 @@ class tcm_model;
   // Anti-starvation counter, owed turn and compute round-robin after a cycle of a bank. A
   // compute grant that beats a fixed request (a starvation grant) owes the fixed group a turn,
   // which it takes with a grant in a cycle where both groups request.
-  function void arb_update(int bank, bit cand[5], int granted);
+  // A waiting block access forfeits an owed turn in a cycle in which the bank is not busy and
+  // has no fixed request (pair, busy: whether the cycle is a block-access cycle and whether the
+  // bank is busy, 2 when unsure).
+  function void arb_update(int bank, bit cand[5], int granted, bit pair = 1'b0, int busy = 0);
     bit fixed_req = cand[PCtrlD] || cand[PCtrlIf] || cand[PSub];
     bit cmp_req = cand[PCmpD] || cand[PCmpIf];
     if (granted == PCmpD || granted == PCmpIf) begin
       starve[bank] = 0;
-      if (fixed_req) owed[bank] = 1'b1;
+      // A starvation grant owes a turn; a granted block access with no fixed request forfeits
+      // one (the bank was free).
+      if (fixed_req || pair) begin
+        owed[bank]   = fixed_req;
+        owed_x[bank] = 1'b0;
+      end
       if (bank == 0) rr_last = granted;
     end else if (cmp_req) begin
-      if (granted >= 0) owed[bank] = 1'b0;
+      if (granted >= 0) begin
+        owed[bank]   = 1'b0;
+        owed_x[bank] = 1'b0;
+      end else if (pair && !fixed_req && busy == 0) begin
+        owed[bank]   = 1'b0;
+        owed_x[bank] = 1'b0;
+      end else if (pair && !fixed_req && busy == 2 && owed[bank]) begin
+        owed_x[bank] = 1'b1;
+      end
       if (starve[bank] < 255) starve[bank]++;
     end
   endfunction
@@ -249,6 +313,36 @@ class tcm_model;
     end
     if (db) return 2;
     return s ? 1 : 0;
+  endfunction
+
+  // Applies one accepted block access: both words read (each with its own ECC state; a
+  // corrected word is written back) or both written as full words. rdata holds bank 0's word in
+  // bits 31:0; poison when either word is uncorrectable; ecc and syndrome per word.
+  function void apply_pair(idscp_pkg::idscp_tcm_req_t r, output bit [63:0] rdata, output bit poison,
+                           output bit data_known, output int ecc[2], output bit [7:0] syndrome[2]);
+    rdata = '0;
+    poison = 1'b0;
+    data_known = 1'b1;
+    for (int w = 0; w < 2; w++) begin
+      bit          [31:0] a = {r.addr[31:3], w[0], 2'b00};
+      int unsigned        idx = dtcm_index(a);
+      ecc[w] = 0;
+      syndrome[w] = '0;
+      if (r.we) begin
+        dtcm[idx] = r.wdata[32*w+:32];
+        if (flips.exists(key_of(a))) flips.delete(key_of(a));
+      end else begin
+        if (!known(a)) begin
+          data_known = 1'b0;
+          continue;
+        end
+        ecc[w] = ecc_state(a, syndrome[w]);
+        if (ecc[w] == 1) flips.delete(key_of(a));
+        if (ecc[w] == 2) poison = 1'b1;
+        rdata[32*w+:32] = dtcm[idx];
+      end
+    end
+    if (r.we) rdata = '0;
   endfunction
 
   // Applies one accepted request to the model; returns the expected response and whether the
