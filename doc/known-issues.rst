@@ -128,9 +128,6 @@ Limitations found in review and by the tests
   double-bit flag of a load hit, so the pipeline's retire decision still follows the data RAM
   and the decoder (every other response bit and every side-effect enable is decided from
   registered state and the tag compare). Not synthesized since.
-* Load-store unit: an 8-byte (Zilsd) DTCM access takes two issues, one 32-bit word each (the
-  DTCM takes 32 bits per access), so it is not atomic with respect to the control core's and
-  the AXI4 subordinate's DTCM writes, and it costs a replay.
 * Load-store unit: a TCM access sent in the cycle after an access of the same hart (back to
   back) is not sent to the TCM and replays with a wake in the next cycle, so that a request the
   unit must discard has no TCM side effect; back-to-back TCM accesses of one hart cost a replay.

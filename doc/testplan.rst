@@ -745,6 +745,17 @@ Tests
   hart 1 rewrites a two-instruction function in the memory window three times, executes
   ``FENCE.I`` and calls it, which must return the value just written (the model fetches from
   its own memory, so the comparison checks the new code too). Every kernel result right.
+``top_dtcm64`` (both configurations, ``tests_dtcm64.list``)
+  Compute hart 0 reads one DTCM block 1,500 times with a Zilsd ``LD`` (written with ``.insn``)
+  while the control core rewrites the block's two words with 32-bit stores, word 0 = *k* first,
+  then word 1 = ~*k*, for *k* = 1, 2, ...; memory therefore only holds (*k*, ~*k*) or (*k*,
+  ~(*k* - 1)). Between its reads the hart writes a block of its own with one ``SD`` and reads it
+  back. Expected (program and testbench, ``tb_top_dtcm64.svh``, at the TCM's compute data port):
+  every block read is one of the two states (no torn pair), every access to the two blocks is
+  one 8-byte request with all eight strobes (one issue), every ``SD`` reads back, and at least
+  100 control-core writes to the block fall between the first and the last block read. The
+  retirement comparison takes the block's loads from the design (volatile range). Compared with
+  the reference model only (QEMU and gcc here predate Zilsd).
 ``top_bench_ipc1``, ``top_bench_ipc4``, ``top_stream_bench``, ``top_stream_ld_bench`` (server-main, ``+bench``)
   ``top_demo``, ``top_crc4``, ``top_stream`` and ``top_stream_ld`` at 20-cycle AXI4 latency
   without back-pressure, with the benchmark lines below. A wrong result fails these tests; a
@@ -1388,7 +1399,15 @@ every word reads zero afterwards. In every cycle the engine also checks the star
 of the specification on every bank and, one cycle after each acceptance, the DTCM write snoop
 (valid and word address for an accepted write or AMO to a DTCM bank by any port but
 ``cmp_d``). While a test lets the background scrubber run, a cycle in which a bank grants no
-port is allowed as a scrubber grant or write-back.
+port is allowed as a scrubber grant or write-back. A ``cmp_d`` request to the DTCM with all eight
+strobes and no AMO is the 8-byte block access of both DTCM banks: the model grants it in both
+banks or neither by the specification's rule ("8-byte compute accesses": the pair order of both
+banks, the hold of the fixed groups, the forfeited turn), applies both words at its acceptance
+(so a block read that saw half of another port's write would mismatch), and expects one event
+per corrected or uncorrectable word on that word's bank; the engine checks the block access's
+wait bound (*L* + 1 + *B*, no urgent scrubber in these tests) and ``ctrl_d``'s three free
+cycles. Where a bank's busy state is uncertain (a pending write that may have been dropped),
+the model follows the observed grant for that cycle.
 
 ``tcm_random``
   Windows initialised with full-word writes; one cycle with a request on each of the three
@@ -1445,6 +1464,32 @@ port is allowed as a scrubber grant or write-back.
   upset in the cycle of the pending write, which is the cycle in which B's read reports its
   correction. Exactly two events must come: B's correctable one (syndrome checked) and A's
   held-state one (uncorrectable, 0xFF); A then reads back uncorrectable, B clean.
+``tcm_pair``
+  Block writes and reads of ``cmp_d`` (also with ``addr[2]`` set, which selects nothing), read
+  back by single-word reads of ``ctrl_d`` and ``sub``; single-word full and partial writes of
+  ``ctrl_d`` and ``sub`` into the blocks read back by block reads; a block access into the
+  private window (firewall), strobes in both halves that are not all eight and an 8-byte DTCM
+  write of ``ctrl_d`` (all three ``err``); a block access together with a ``ctrl_d`` access to
+  a word of another or the same block and an ITCM read.
+``tcm_pair_torn``
+  The rule that a block read never sees half of another agent's update: ``ctrl_d`` writes word
+  0 = *k*, then word 1 = *k* of one block in a loop while ``cmp_d`` reads the block in every
+  cycle and ``sub`` writes other words of both banks; every block read must be (*k*, *k*) or
+  (*k*, *k* - 1), and at least one read must fall between the two word writes.
+``tcm_pair_ecc``
+  Single and double errors in word 0, word 1 and both, read by a block access: corrected data,
+  one event per word on its bank (syndromes checked), poison for a double error in either
+  word; the second read raises only the double errors (singles written back); a block write
+  clears both; a corrected word's write-back followed by a ``ctrl_d`` write of that word.
+``tcm_pair_starve``
+  ``ctrl_d`` streams to bank 0 and ``sub`` to bank 1 while ``cmp_d`` streams block reads, for
+  ``starve_limit`` 0, 1, 4, 8 and 30: with reads (banks never busy) the longest wait of the
+  block access must be exactly *L* and ``ctrl_d`` may lose at most one cycle in a row; with
+  partial writes (both banks busy in turn) the engine's bounds hold and block accesses are
+  still granted.
+``tcm_pair_random``
+  ``tcm_random`` with 40 % of ``cmp_d``'s requests block reads and writes (a few into the
+  private window).
 ``tcm_fw_low``
   Compute writes to the lowest ITCM words, ``0x0000_0000`` to ``0x0000_003C``: on ``cmp_d``
   byte, half-word, word and double-word stores and an AMO to each word, on ``cmp_if`` a write to
@@ -1626,7 +1671,9 @@ Directed tests (server-main and bringup-min, one file each, ``test_lsu_<name>.sv
   answered replay and has no side effect (AMOs performed once, no early device write).
 ``lsu_zilsd``
   8-byte loads and stores in the memory window (miss, hit, write pipeline, narrow stores into
-  the block), the DTCM, the device window (one 8-byte beat) and the register bus (fault).
+  the block), the DTCM (each access one TCM request with all eight strobes at the block
+  address, accepted once and answered without replay: 16 accesses, 16 requests), the device
+  window (one 8-byte beat) and the register bus (fault).
 ``lsu_lru`` (server-main only)
   The way used last survives a third line of its set (load and store uses).
 ``lsu_ecc_stress``

@@ -656,7 +656,8 @@ What ran, in the repository:
   the memory window or the DTCM or a device store, presented in the cycle of R1's replay,
   fault or FENCE.I completion: answered replay, no bus write before it is issued again, the
   AMO performed once), ``lsu_zilsd`` (8-byte loads and stores: memory-window miss, refill, hit,
-  write pipeline, narrow stores into the block; DTCM in two issues; one 8-byte AXI4 beat in the
+  write pipeline, narrow stores into the block; DTCM in one issue since the 8-byte block access
+  of the TCM subsystem, see below; one 8-byte AXI4 beat in the
   device window; an access fault and no request on the register bus) and ``lsu_lru``
   (server-main: the way used last survives a third line of the set, with load and store uses).
   ``lsu_ecc_stress`` (random stores of every size and loads of every hart to four lines in the
