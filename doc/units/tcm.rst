@@ -744,4 +744,16 @@ What was run
   ``make synth UNIT=idscp_tcm``: the rows of the synthesis page ("Control core and TCM
   subsystem, 2026-12-19"): +201.6 ps with the registered group order, +311.1 ps after the
   per-bank target decode was flattened (the same rules; all 22 tests pass on it).
+* After the 8-byte block access of the compute port (2026-12-19): ``make lint-verilator`` (both
+  configurations) and ``make elab`` (Yosys ``check -assert``, no latch, both configurations, and
+  the control core's TMR check): passing. ``make synth UNIT=idscp_tcm NUM_CORES=1``: worst setup
+  slack +226.0 ps at WC (it was +311.1 ps), critical path ``cmp_d_req_i`` (address) to
+  ``sub_req_ready_o``: the compute request's decode into the fixed group's grant, now through the
+  block decode's select of the group order. ``python3 dv/run_tests.py --tb tcm`` with the new
+  tests (``tcm_pair``, ``tcm_pair_torn``, ``tcm_pair_ecc``, ``tcm_pair_starve``,
+  ``tcm_pair_random``, both configurations): see the test plan and the known-issues list for
+  the state of each. ``tcm_pair_starve`` measured, with reads only, a longest block wait of
+  exactly *L* for *L* = 1, 4, 8, 30 (1 for *L* = 0) and ``ctrl_d`` losing at most one cycle in
+  a row. Not covered by a test: the urgent-scrubber terms of the block access's rules (the hold
+  exception and the 2 *U* of the bound): no block-access test runs the scrubber.
 * Not run: formal proofs, coverage, layout.

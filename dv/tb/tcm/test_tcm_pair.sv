@@ -21,8 +21,9 @@
 // tcm_pair_starve: ctrl_d streams to bank 0 and sub to bank 1 while cmp_d streams block reads,
 // for starve_limit 0, 1, 4, 8 and 30; with reads only (banks never busy) the longest wait of the
 // block access is exactly L and ctrl_d loses at most one cycle in a row; then with partial
-// writes (the banks busy in turn) the bound L + B and the three-free-cycle bound of ctrl_d hold
-// and the block access is still granted.
+// writes, sub two cycles behind ctrl_d (the banks busy in turn), the bound L + B and the
+// three-free-cycle bound of ctrl_d hold, the fixed groups are held back for the block access in
+// some cycles, and the block access is still granted.
 task automatic test_tcm_pair();
   bit [31:0] blk[4];
   int unsigned g0 = pair_grants;
@@ -225,7 +226,10 @@ task automatic test_tcm_pair_starve(input int unsigned cycles);
               mk_req(0, w0, phase == 1, (phase == 1) ? 8'h02 : 8'h0F, {$urandom, $urandom}, AmoNone
               ));
         end
-        if (dir_q[2].size() == 0) begin
+        // With partial writes sub starts two cycles after ctrl_d, so that the two banks are
+        // busy in turn (each bank: two read-modify-writes, then two busy cycles): the case that
+        // needs the hold of the fixed groups.
+        if (dir_q[2].size() == 0 && (phase == 0 || c >= 2)) begin
           dir_q[2].push_back(
               mk_req(2, w1, phase == 1, (phase == 1) ? 8'h40 : 8'hF0, {$urandom, $urandom}, AmoNone
               ));
@@ -254,6 +258,13 @@ task automatic test_tcm_pair_starve(input int unsigned cycles);
                 "starve_limit %0d reads: ctrl_d lost %0d free cycles in a row",
                 limits[l],
                 max_free_deny_ctrl)
+        ));
+      end
+      if (phase == 1) begin
+        void'(tb_check(
+            pair_hold_cycles > h0,
+            $sformatf(
+                "starve_limit %0d partial writes: the fixed groups were never held", limits[l])
         ));
       end
       idscp_dv_report::info("tb_tcm", $sformatf(
