@@ -10,6 +10,11 @@ Known failing tests
 
 Each item is ``<testbench>/<config>/<test>``: reason.
 
+* ``tcm/server-main/tcm_pair_starve``, ``tcm/bringup-min/tcm_pair_starve``: its check that the
+  fixed groups are held back for the 8-byte block access in the partial-write phase fails at
+  ``starve_limit`` 0: the stimulus (``sub`` two cycles behind ``ctrl_d``) does not bring the two
+  DTCM banks into alternate busy cycles, so the hold rule of the TCM page ("8-byte compute
+  accesses") is not yet exercised by any test; the other checks of the test pass.
 * ``cmp_core/server-main/cmp_mispred4``: the four harts' mispredicts overlap in 19 cycles of the
   run against the test's required 20 (``MispredMinCycles``): with the front end's registered
   fetch request and the pipeline's new issue rules the harts drift out of step sooner; the
