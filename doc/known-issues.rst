@@ -10,6 +10,11 @@ Known failing tests
 
 Each item is ``<testbench>/<config>/<test>``: reason.
 
+* ``tcm/server-main/tcm_pair_starve``, ``tcm/bringup-min/tcm_pair_starve``: its check that the
+  fixed groups are held back for the 8-byte block access in the partial-write phase fails at
+  ``starve_limit`` 0: the stimulus (``sub`` two cycles behind ``ctrl_d``) does not bring the two
+  DTCM banks into alternate busy cycles, so the hold rule of the TCM page ("8-byte compute
+  accesses") is not yet exercised by any test; the other checks of the test pass.
 * ``seu/bringup-min/top_seu_cmp_fetch_pc``: the sample's fixed upset (bit 3 of hart 0's fetch
   pc at cycle 60,000) makes the front end's ``ReqIsHartState`` assertion fire two cycles later.
   The line now carries the runner's ``cmp_upset`` mark (it runs past design assertion messages,
@@ -140,9 +145,6 @@ Limitations found in review and by the tests
   double-bit flag of a load hit, so the pipeline's retire decision still follows the data RAM
   and the decoder (every other response bit and every side-effect enable is decided from
   registered state and the tag compare). Not synthesized since.
-* Load-store unit: an 8-byte (Zilsd) DTCM access takes two issues, one 32-bit word each (the
-  DTCM takes 32 bits per access), so it is not atomic with respect to the control core's and
-  the AXI4 subordinate's DTCM writes, and it costs a replay.
 * Load-store unit: a TCM access sent in the cycle after an access of the same hart (back to
   back) is not sent to the TCM and replays with a wake in the next cycle, so that a request the
   unit must discard has no TCM side effect; back-to-back TCM accesses of one hart cost a replay.
