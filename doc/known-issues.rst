@@ -10,11 +10,12 @@ Known failing tests
 
 Each item is ``<testbench>/<config>/<test>``: reason.
 
-* ``tcm/server-main/tcm_pair_starve``, ``tcm/bringup-min/tcm_pair_starve``: its check that the
-  fixed groups are held back for the 8-byte block access in the partial-write phase fails at
-  ``starve_limit`` 0: the stimulus (``sub`` two cycles behind ``ctrl_d``) does not bring the two
-  DTCM banks into alternate busy cycles, so the hold rule of the TCM page ("8-byte compute
-  accesses") is not yet exercised by any test; the other checks of the test pass.
+* ``tcm/server-main/tcm_pair_starve``: its check that the fixed groups are held back for the
+  8-byte block access in the partial-write phase fails at ``starve_limit`` 0: the stimulus
+  (``sub`` two cycles behind ``ctrl_d``) does not bring the two DTCM banks into alternate busy
+  cycles, so the hold rule of the TCM page ("8-byte compute accesses") is not yet exercised by
+  any test; the other checks of the test pass.
+* ``tcm/bringup-min/tcm_pair_starve``: the same.
 * ``seu/bringup-min/top_seu_cmp_fetch_pc``: the sample's fixed upset (bit 3 of hart 0's fetch
   pc at cycle 60,000) makes the front end's ``ReqIsHartState`` assertion fire two cycles later.
   The line now carries the runner's ``cmp_upset`` mark (it runs past design assertion messages,

@@ -8,11 +8,12 @@
 // correctable, source ErrSrcBtb, an index below the array's size; and each injection
 // completes once.
 
-localparam int unsigned FeparNumErr = FeparNumErr;
-localparam int unsigned FeparBtb = FeparBtb;
-localparam int unsigned FeparPht = FeparPht;
-localparam logic [7:0] FeparSynBtb = FeparSynBtb;
-localparam logic [7:0] FeparSynPht = FeparSynPht;
+// Event ports and syndromes as the compute front end page states them.
+localparam int unsigned FeparNumErr = 2;
+localparam int unsigned FeparBtb = 0;
+localparam int unsigned FeparPht = 1;
+localparam logic [7:0] FeparSynBtb = 8'h01;
+localparam logic [7:0] FeparSynPht = 8'h02;
 
 int unsigned fepar_events[FeparNumErr];
 int unsigned fepar_bad_events = 0;
