@@ -25,7 +25,7 @@ module                           function
 ``idscp_cmp_fe_ras``             one hart's speculative, resolved and committed
                                  return-address stacks
 ``idscp_cmp_fe_aligner``         one hart's fetch-word queue, aligner, predecode, prediction
-                                 decision and fetch buffer
+                                 decision, issue-field decode and fetch buffer
 ``idscp_cmp_fe_predecode``       control-transfer decode of one 16- or 32-bit instruction
 ``idscp_cmp_fe_rvc_expand``      RV32C to 32-bit expander
 ===============================  ==============================================================
@@ -107,8 +107,8 @@ IF1    The cache answers (tag compare, way select). In parallel the predictor re
        the hart's three-entry fetch-word queue at the end of the cycle.
 IF2    Aligner of each hart, from registered state only: it takes the next instruction from
        the queue head (or the kept low half of a straddling instruction), predecodes it,
-       applies the registered prediction and the RAS top, expands a compressed instruction
-       and pushes the result into the fetch buffer. At the parcel of an early redirect, a
+       applies the registered prediction and the RAS top, expands a compressed instruction,
+       decodes its issue fields and pushes the result into the fetch buffer. At the parcel of an early redirect, a
        matching prediction (taken, same target) only ends the word; a differing one (a return
        predicted from the RAS, a BTB hit on an instruction that is not a control transfer) or
        an instruction that covers that parcel without starting there redirects fetch to the
@@ -128,8 +128,9 @@ compare (0.8 ns), the 4:1 counter select of the gshare row (0.2 ns), the early-r
 missed-word rewind with priority; the cache response enters the queue registers after a 2:1
 enable mux only. IF2: 5:1 halfword select (0.3 ns), predecode (0.3 ns), taken decision and
 target select (0.4 ns) and the early-target compare (31 bits, 0.4 ns, in parallel) into the
-fetch pc; in parallel the 31-bit next-pc increment (0.7 ns) and the compressed expander (0.6 ns)
-into the fetch buffer.
+fetch pc; in parallel the 31-bit next-pc increment (0.7 ns), and the compressed expander (0.6 ns)
+followed by the issue-field decode (opcode, funct3 and the illegal-encoding terms that clear the
+use flags, about 0.5 ns) into the fetch buffer: about 1.4 ns, estimated.
 
 Latencies: a redirect in cycle *t* makes the first instruction at the new pc valid at the fetch
 buffer head in *t* + 4 (request *t* + 1, response *t* + 2, aligned *t* + 3) when the cache hits
@@ -181,6 +182,39 @@ A fetch word with ``err`` produces one instruction with ``fetch_err`` set: ``pc`
 aligner pc and ``fetch_tval`` is the pc, or pc + 2 when the low half came from the previous
 word. The hart then stops fetching and aligning until it is redirected (the pipeline traps on
 that instruction).
+
+Issue fields. Beside the instruction, every fetch buffer entry holds ``fe_insn_t.iss``
+(``fe_issue_dec_t``, in ``idscp_cmp_pkg``): what the pipeline's issue select and scoreboard need
+of the instruction, decoded from the expanded instruction as it is pushed, so that the issue
+select reads only flops (compute pipeline page, "Issue select"). No cycle is added between the
+fetch buffer push and the head.
+
+=============  ================================================================================
+field          meaning
+=============  ================================================================================
+``rs1_used``   rs1 is a source
+``rs2_used``   rs2 is a source
+``rs3_used``   rs2 + 1 is a source (Zilsd SD with rs2 other than x0)
+``rs1``        register fields of the 32-bit encoding (of the expanded form for RV32C)
+``rs2``
+``rd_we``      writes rd, which is not x0
+``rd``
+``pair``       Zilsd LD or SD; with ``rd_we`` an LD writes rd and rd + 1
+``late``       ``rd_we`` and a result that is not forwarded from RR or EX: load (LD included),
+               LR, SC, AMO, multiply, CSR read
+``is_lsu``     sent to the load-store unit: load, store, LR, SC, AMO, FENCE, FENCE.I
+``is_mul``     MUL, MULH, MULHSU, MULHU
+``is_div``     DIV, DIVU, REM, REMU
+``is_ctrl``    conditional branch, JAL or JALR (compressed forms included)
+``is_system``  CSR instruction, ECALL, EBREAK, MRET or WFI
+=============  ================================================================================
+
+The fields are outputs of the pipeline's own decoder (``idscp_cmp_decode``, instantiated in the
+aligner, of which only these outputs are kept), so they agree with the pipeline's full decode by
+construction, and the issue select asserts that they equal the full decode of every valid head.
+An illegal encoding (the all-zero expansion of a reserved compressed instruction included) has
+no use flags and no class bits, as the decoder gives it; a fetch-error entry has all fields zero.
+``rtl/cmp/frontend.f`` therefore lists the pipeline's package and decoder before the front end.
 
 The compressed expander maps each RV32C instruction to its 32-bit form. Reserved and
 illegal encodings (all-zero, C.ADDI4SPN with zero immediate, C.LWSP with rd = 0, C.JR with

@@ -27,8 +27,10 @@ Files
 file                           contents
 =============================  ===============================================================
 idscp_cmp_pipe_pkg.sv          decoded instruction, exception record, stage registers, CSRs
-idscp_cmp_decode.sv            RV32IMA + Zicsr + Zifencei + Zilsd decoder (one per hart, in IS)
-idscp_cmp_issue.sv             IS: head decode, scoreboard, round-robin issue select
+idscp_cmp_decode.sv            RV32IMA + Zicsr + Zifencei + Zilsd decoder (one per hart in IS;
+                               one per hart in the front end's aligner for the issue fields)
+idscp_cmp_issue.sv             IS: scoreboard and structural checks from the heads' issue
+                               fields, round-robin issue select, full head decode, RR input
 idscp_cmp_rf_bank.sv           one register-file bank: 16 x (32 + parity), two read ports, one
                                write port, valid bits kept twice
 idscp_cmp_regfile.sv           per-hart register file: the even and the odd bank
@@ -48,7 +50,14 @@ idscp_cmp_harts.sv             per-hart register file, injection, CSRs and run s
                                register-file write select and the RR hart's read select
 idscp_cmp_div_own.sv           divider ownership, start, kill and result write slot
 idscp_cmp_perr_event.sv        register parity error events
-idscp_cmp_pipeline.sv          stage registers, kills, load-store request, redirect 1, wiring
+idscp_cmp_kill.sv              per-hart WB flushes, the kill of every stage (full and early),
+                               issue permission, the harts in flight
+idscp_cmp_mem.sv               MEM: load-store request, the WB stage input, the load-store
+                               handshake checks
+idscp_cmp_rr_ex.sv             RR and EX between the stage registers: operand formation
+                               (idscp_cmp_rr), execute (idscp_cmp_ex), triggers, multiplier
+                               stage 1
+idscp_cmp_pipeline.sv          stage registers, redirect 1, wiring
 idscp_cmp_core.sv              front end + pipeline, the registered hart reset
 =============================  ===============================================================
 
@@ -63,9 +72,11 @@ MEM at *t* + 3 and WB at *t* + 4. Every flush concerns one hart only.
 =====  =========================================================================================
 stage  holds and does
 =====  =========================================================================================
-IS     the fetch buffer heads (``fe_insn_t``, from the front end's registers): decode of every
-       head in parallel, scoreboard and structural checks, round-robin pick of one ready hart,
-       pop (``fe_pop_o``), fetch-fault, illegal-instruction and EBREAK exceptions
+IS     the fetch buffer heads (``fe_insn_t``, from the front end's registers): scoreboard and
+       structural checks from each head's issue fields (``fe_insn_t.iss``), round-robin pick
+       of one ready hart, pop (``fe_pop_o``); in parallel the full decode of every head, of
+       which the pick selects one, and the fetch-fault, illegal-instruction and EBREAK
+       exceptions
 RR     ``rr_q`` (hart, pc, instruction as fetched, prediction, decode, exception): register read
        of the hart's register file (rs1, rs2 and, for SD, rs2 + 1), word-parity check,
        forwarding, operand A/B, store data (both words of SD), pc + 2/4 and pc + imm, into
@@ -86,9 +97,11 @@ Timing of each stage
 Planned for 2.5 ns at the slow corner (32-bit add about 1.1 ns, 16x16 multiply about 1.5 ns).
 Not yet confirmed by synthesis; the figures are estimates of the longest logic.
 
-* IS: head decode (about 0.6 ns) in parallel per hart, source compare against the RR and EX
-  destination registers (0.3 ns), ready term, round-robin arbiter over at most four requests
-  (0.4 ns), 4:1 select of the decoded head (0.3 ns) into ``rr_q``: about 1.8 ns. The RR valid
+* IS: source compare of each head's stored issue fields (flops, no decode) against the RR and
+  EX destination registers (0.3 ns), ready term, round-robin arbiter over at most four
+  requests (0.4 ns), 4:1 select of the decoded head (0.3 ns) into ``rr_q``: about 1.2 ns. The
+  full decode of each head (about 0.6 ns) runs from the fetch buffer flops in parallel with the
+  compare and the arbiter and reaches only the data inputs of the 4:1 select. The RR valid
   bit also depends on the EX mispredict of the same cycle (see EX). The response-flush yield
   (see "Issue select") is a mask formed from registers and the early ready terms, beside the
   mispredict, so it adds one AND gate in front of the arbiter.
@@ -143,6 +156,16 @@ Not yet confirmed by synthesis; the figures are estimates of the longest logic.
 
 Issue select
 ~~~~~~~~~~~~
+
+The issue select reads only flops: each hart's fetch buffer head carries its issue fields
+(``fe_insn_t.iss``, ``fe_issue_dec_t``: rs1, rs2, rd, their use flags, ``late``, ``pair`` and
+the class bits ``is_lsu``, ``is_mul``, ``is_div``, ``is_ctrl``, ``is_system``; the front-end
+page, "Fetch-word queue, aligner and fetch buffer", defines them), decoded by the front end
+with this pipeline's decoder as the instruction entered the buffer, and the producers' fields
+come from the RR and EX stage registers. The hazard terms below use the head's ``rs1``,
+``rs2``, ``rs1_used``, ``rs2_used``, ``rs3_used`` and ``is_div``; the full decode of the head
+(``idscp_cmp_decode``, one per hart) feeds only the RR stage register. An assertion checks
+that the stored fields equal the full decode of every valid head.
 
 A hart is ready when its head is valid and it is not in reset, not quiescing, not parked
 (load-store replay), not sleeping (WFI), not stopped (register parity error), not halted or
