@@ -30,6 +30,27 @@ package idscp_cmp_pkg;
   // ------------------------------------------------------------------------------------------
   // Front end -> pipeline: head of one hart's fetch buffer (one per hart).
   // ------------------------------------------------------------------------------------------
+  // The fields of an instruction that the issue select and its scoreboard use, decoded from
+  // the expanded instruction when it enters the fetch buffer, so that the issue select starts
+  // at flops. An illegal instruction or a fetch error has no use flags and no class.
+  typedef struct packed {
+    logic       rs1_used;
+    logic       rs2_used;
+    logic       rs3_used;   // Zilsd SD with rs2 != x0: also reads rs2 + 1
+    logic [4:0] rs1;
+    logic [4:0] rs2;
+    logic       rd_we;      // writes a register other than x0
+    logic [4:0] rd;
+    logic       pair;       // Zilsd LD or SD (with rd_we: writes rd and rd + 1)
+    logic       late;       // rd_we and a result not forwarded from RR or EX: load, LR, SC,
+                            // AMO, multiply, CSR read
+    logic       is_lsu;     // sent to the load-store unit (FENCE and FENCE.I included)
+    logic       is_mul;
+    logic       is_div;
+    logic       is_ctrl;    // conditional branch, JAL or JALR
+    logic       is_system;  // CSR instruction, ECALL, EBREAK, MRET or WFI
+  } fe_issue_dec_t;
+
   typedef struct packed {
     logic [31:0]     pc;
     logic [31:0]     insn;         // expanded to its 32-bit form
@@ -40,6 +61,7 @@ package idscp_cmp_pkg;
     logic [GhrW-1:0] ghr;          // this hart's global history before this instruction
     logic            fetch_err;    // instruction access fault at pc (or pc + 2 for a straddle)
     logic [31:0]     fetch_tval;   // address that faulted
+    fe_issue_dec_t   iss;          // decoded for the issue select
   } fe_insn_t;
 
   // Redirect of one hart (pipeline -> front end). The front end drops that hart's fetch
