@@ -1,6 +1,4 @@
 -F frontend.f
-idscp_cmp_pipe_pkg.sv
-idscp_cmp_decode.sv
 idscp_cmp_issue.sv
 idscp_cmp_rf_bank.sv
 idscp_cmp_regfile.sv
@@ -17,5 +15,8 @@ idscp_cmp_rf_inj.sv
 idscp_cmp_harts.sv
 idscp_cmp_div_own.sv
 idscp_cmp_perr_event.sv
+idscp_cmp_kill.sv
+idscp_cmp_mem.sv
+idscp_cmp_rr_ex.sv
 idscp_cmp_pipeline.sv
 idscp_cmp_core.sv

@@ -1,3 +1,5 @@
+idscp_cmp_pipe_pkg.sv
+idscp_cmp_decode.sv
 idscp_cmp_frontend_pkg.sv
 idscp_cmp_fe_rvc_expand.sv
 idscp_cmp_fe_predecode.sv

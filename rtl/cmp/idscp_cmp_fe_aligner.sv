@@ -3,8 +3,9 @@
 // Fetch words from IF1 enter a three-entry queue. Each cycle the aligner takes at most one
 // instruction, from registered state only: a 16-bit parcel, two parcels of one word, parcel 3
 // and parcel 0 of the word behind it, or (when that word is not queued yet) the kept low half
-// of a straddling instruction with parcel 0 of the next word. It predecodes it, applies the word's registered BTB and gshare result and the
-// return-address stack top, expands a compressed instruction and pushes the fe_insn_t into the
+// of a straddling instruction with parcel 0 of the next word. It predecodes it, applies the
+// word's BTB and gshare result and the RAS top, expands a compressed instruction, decodes its
+// issue fields (fe_insn_t.iss) and pushes the fe_insn_t into the
 // FetchBufEntries-entry fetch buffer, whose head goes to the pipeline. When IF1 already sent
 // fetch to the BTB target of the word (early_taken), a matching prediction here only consumes
 // the word; otherwise a taken prediction, a differing one or an instruction that covers the
@@ -18,6 +19,7 @@
 // Latency: a word written in cycle t gives its first instruction at the head in t + 2.
 module idscp_cmp_fe_aligner
   import idscp_cmp_pkg::*;
+  import idscp_cmp_pipe_pkg::*;
   import idscp_cmp_frontend_pkg::*;
 #(
     parameter int unsigned FetchBufEntries = 2,
@@ -281,12 +283,24 @@ module idscp_cmp_fe_aligner
   // ------------------------------------------------------------------------------------------
   logic     [31:0] rvc_insn;
   logic            rvc_illegal;
+  logic     [31:0] sel_insn;  // the selected instruction, expanded
+  dec_t            sel_dec;
   fe_insn_t        fb_entry;
 
   idscp_cmp_fe_rvc_expand u_rvc_expand (
       .rvc_i    (first_half),
       .insn_o   (rvc_insn),
       .illegal_o(rvc_illegal)
+  );
+
+  assign sel_insn = sel_rvc ? rvc_insn : sel_raw;
+
+  // The issue fields (fe_insn_t.iss) come from the pipeline's own decoder, of which only those
+  // outputs are used here: the register fields, their use flags and the class bits, after the
+  // expander and in parallel with the next-pc increment, into the fetch buffer.
+  idscp_cmp_decode u_issue_decode (
+      .insn_i(sel_insn),
+      .dec_o (sel_dec)
   );
 
   always_comb begin
@@ -299,7 +313,8 @@ module idscp_cmp_fe_aligner
       fb_entry.fetch_tval  = lo_valid_q ? {pc_plus2, 1'b0} : {al_pc_q, 1'b0};
       fb_entry.pred_target = {al_pc_q, 1'b0};
     end else begin
-      fb_entry.insn        = sel_rvc ? rvc_insn : sel_raw;
+      fb_entry.insn        = sel_insn;
+      fb_entry.iss         = issue_dec_of(sel_dec);
       fb_entry.insn_raw    = sel_raw;
       fb_entry.is_rvc      = sel_rvc;
       fb_entry.pred_taken  = pred_taken;
@@ -404,6 +419,9 @@ module idscp_cmp_fe_aligner
   // Assertions
   // ------------------------------------------------------------------------------------------
   logic unused_fb_count;
+  dec_t unused_sel_dec;  // only the issue fields of the decode are kept
+
+  assign unused_sel_dec = sel_dec;
   logic unused_wq_next;  // only parcel 0, err and the early prediction of entry 1 are used
 
   assign unused_wq_next = ^wq_next;

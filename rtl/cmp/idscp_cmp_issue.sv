@@ -1,11 +1,14 @@
 // Compute pipeline issue select (IS stage).
 //
-// Decodes every hart's fetch buffer head in parallel, checks each against the hart's
-// scoreboard and the structural rules, and picks one ready hart per cycle with a round-robin
-// arbiter, so a hart that is alone issues back to back (memory operations included). The pick
-// pops that hart's head (fe_pop_o, combinational, at most one bit set) and hands the
-// instruction and its decode to the RR stage register in the pipeline. No state besides the
-// arbiters' priorities.
+// Checks every hart's fetch buffer head against the hart's scoreboard and the structural rules
+// and picks one ready hart per cycle with a round-robin arbiter, so a hart that is alone issues
+// back to back (memory operations included). The checks read only flops: the head's issue
+// fields (fe_insn_t.iss, decoded by the front end as the instruction entered the fetch buffer)
+// and the RR and EX stage registers. The full decode of every head runs in parallel, off the
+// arbiter's path, and the grant selects it. The pick pops that hart's head (fe_pop_o,
+// combinational, at most one bit set) and hands the RR stage input (instruction, decode and
+// the exceptions found at fetch and decode) to the pipeline. No state besides the arbiters'
+// priorities.
 //
 // Scoreboard: the results that cannot be forwarded in time are those of a load (both
 // registers of a Zilsd LD), LR, SC, AMO, multiply or CSR instruction while it is in RR or EX.
@@ -24,36 +27,35 @@ module idscp_cmp_issue
 #(
     parameter int unsigned NumHarts = 4
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
     // Fetch buffer heads
-    input  logic     [NumHarts-1:0] fe_valid_i,
-    input  fe_insn_t [NumHarts-1:0] fe_insn_i,
-    output logic     [NumHarts-1:0] fe_pop_o,
+    input  logic      [NumHarts-1:0] fe_valid_i,
+    input  fe_insn_t  [NumHarts-1:0] fe_insn_i,
+    output logic      [NumHarts-1:0] fe_pop_o,
     // Per-hart issue permission (hart state: reset, park, sleep, stop, debug, quiesce, division,
     // the early WB flush), the EX mispredict flush (late), and the harts whose WB instruction
     // sent a load-store request (registered)
-    input  logic     [NumHarts-1:0] hart_allow_i,
-    input  logic     [NumHarts-1:0] hart_ex_flush_i,
-    input  logic     [NumHarts-1:0] hart_lsu_wb_i,
-    input  logic                    issue_hold_i,     // divider reserves a writeback slot
-    input  logic                    div_owned_i,      // the divider is owned by a hart
+    input  logic      [NumHarts-1:0] hart_allow_i,
+    input  logic      [NumHarts-1:0] hart_ex_flush_i,
+    input  logic      [NumHarts-1:0] hart_lsu_wb_i,
+    input  logic                     issue_hold_i,     // divider reserves a writeback slot
+    input  logic                     div_owned_i,      // the divider is owned by a hart
     // Scoreboard view of the RR and EX stages
-    input  logic                    rr_valid_i,
-    input  logic     [ HartIdW-1:0] rr_hart_i,
-    input  logic                    rr_late_we_i,     // RR writes rd with a late result
-    input  logic     [RegAddrW-1:0] rr_rd_i,
-    input  logic                    rr_pair_i,        // ... and rd + 1 (Zilsd LD)
-    input  logic                    ex_valid_i,
-    input  logic     [ HartIdW-1:0] ex_hart_i,
-    input  logic                    ex_late_we_i,
-    input  logic     [RegAddrW-1:0] ex_rd_i,
-    input  logic                    ex_pair_i,
+    input  logic                     rr_valid_i,
+    input  logic      [ HartIdW-1:0] rr_hart_i,
+    input  logic                     rr_late_we_i,     // RR writes rd with a late result
+    input  logic      [RegAddrW-1:0] rr_rd_i,
+    input  logic                     rr_pair_i,        // ... and rd + 1 (Zilsd LD)
+    input  logic                     ex_valid_i,
+    input  logic      [ HartIdW-1:0] ex_hart_i,
+    input  logic                     ex_late_we_i,
+    input  logic      [RegAddrW-1:0] ex_rd_i,
+    input  logic                     ex_pair_i,
     // Issued instruction (to the RR stage register)
-    output logic                    issue_valid_o,
-    output logic     [ HartIdW-1:0] issue_hart_o,
-    output fe_insn_t                issue_insn_o,
-    output dec_t                    issue_dec_o
+    output logic                     issue_valid_o,
+    output logic      [ HartIdW-1:0] issue_hart_o,
+    output rr_stage_t                rr_o
 );
 
   `include "idscp_assert.svh"
@@ -85,54 +87,48 @@ module idscp_cmp_issue
 
   // Per hart: decode the head and check it against the scoreboard.
   for (genvar h = 0; h < NumHarts; h++) begin : gen_head
-    logic rr_same;
-    logic ex_same;
-    logic raw_rr;
-    logic raw_ex;
-    logic div_busy;
+    logic          rr_same;
+    logic          ex_same;
+    logic          raw_rr;
+    logic          raw_ex;
+    logic          div_busy;
 
-    dec_t raw_dec;
+    dec_t          raw_dec;
+    fe_issue_dec_t iss;
 
+    // Full decode for the RR stage register (data only; an instruction fetched with an access
+    // fault only traps).
     idscp_cmp_decode u_decode (
         .insn_i(fe_insn_i[h].insn),
         .dec_o (raw_dec)
     );
 
-    // An instruction fetched with an access fault only traps.
     assign head_dec[h] = fe_insn_i[h].fetch_err ? dec_squash(raw_dec) : raw_dec;
+
+    // Hazard checks from the stored issue fields.
+    assign iss = fe_insn_i[h].iss;
 
     assign rr_same = rr_valid_i && (rr_hart_i == HartIdW'(h));
     assign ex_same = ex_valid_i && (ex_hart_i == HartIdW'(h));
 
     // Read-after-write on a late result in RR or EX.
     assign raw_rr = rr_same && late_hit(
-        head_dec[h].rs1_used,
-        head_dec[h].rs1,
-        head_dec[h].rs2_used,
-        head_dec[h].rs2,
-        head_dec[h].rs3_used,
-        rr_late_we_i,
-        rr_rd_i,
-        rr_pair_i
+        iss.rs1_used, iss.rs1, iss.rs2_used, iss.rs2, iss.rs3_used, rr_late_we_i, rr_rd_i, rr_pair_i
     );
     assign raw_ex = ex_same && late_hit(
-        head_dec[h].rs1_used,
-        head_dec[h].rs1,
-        head_dec[h].rs2_used,
-        head_dec[h].rs2,
-        head_dec[h].rs3_used,
-        ex_late_we_i,
-        ex_rd_i,
-        ex_pair_i
+        iss.rs1_used, iss.rs1, iss.rs2_used, iss.rs2, iss.rs3_used, ex_late_we_i, ex_rd_i, ex_pair_i
     );
 
     assign div_want[h] = fe_valid_i[h] && hart_allow_i[h] && !hart_ex_flush_i[h] &&
-                         head_dec[h].is_div && !raw_rr && !raw_ex;
-    assign div_busy = head_dec[h].is_div && (div_owned_i || !div_sel[h]);
+                         iss.is_div && !raw_rr && !raw_ex;
+    assign div_busy = iss.is_div && (div_owned_i || !div_sel[h]);
 
     assign head_hazard[h] = raw_rr || raw_ex || div_busy;
     assign head_ready_early[h] = fe_valid_i[h] && hart_allow_i[h] && !head_hazard[h] &&
                                  !issue_hold_i;
+
+    // The stored fields are those of the full decode of the same instruction.
+    `IDSCP_ASSERT(IssueFieldsMatch, fe_valid_i[h] |-> (iss == issue_dec_of(head_dec[h])))
   end
 
   // A hart that the load-store response may flush yields to any other hart that is ready by
@@ -167,7 +163,7 @@ module idscp_cmp_issue
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (div_want),
-      .advance_i(issue_valid_o && issue_dec_o.is_div),
+      .advance_i(issue_valid_o && rr_o.dec.is_div),
       .gnt_o    (div_sel),
       .gnt_idx_o(div_sel_idx)
   );
@@ -179,16 +175,46 @@ module idscp_cmp_issue
   assign issue_valid_o      = |gnt;
 
   // The grant index is always a legal hart (the arbiter has NumHarts inputs).
+  fe_insn_t issue_insn;
+  dec_t     issue_dec;
+
   always_comb begin
     issue_hart_o = '0;
-    issue_insn_o = fe_insn_i[0];
-    issue_dec_o  = head_dec[0];
+    issue_insn   = fe_insn_i[0];
+    issue_dec    = head_dec[0];
     for (int unsigned h = 0; h < NumHarts; h++) begin
       if (gnt_idx == SelW'(h)) begin
         issue_hart_o = HartIdW'(h);
-        issue_insn_o = fe_insn_i[h];
-        issue_dec_o  = head_dec[h];
+        issue_insn   = fe_insn_i[h];
+        issue_dec    = head_dec[h];
       end
+    end
+  end
+
+  // Into RR: exceptions found at fetch and decode, earliest first. The expanded encoding and
+  // the issue fields were used here; only the fetched form travels on.
+  fe_issue_dec_t unused_issue_iss;
+  logic [31:0] unused_issue_insn;
+
+  assign unused_issue_iss  = issue_insn.iss;
+  assign unused_issue_insn = issue_insn.insn;
+
+  always_comb begin
+    rr_o.hart        = issue_hart_o;
+    rr_o.pc          = issue_insn.pc;
+    rr_o.insn_raw    = issue_insn.insn_raw;
+    rr_o.is_rvc      = issue_insn.is_rvc;
+    rr_o.pred_taken  = issue_insn.pred_taken;
+    rr_o.pred_target = issue_insn.pred_target;
+    rr_o.ghr         = issue_insn.ghr;
+    rr_o.dec         = issue_dec;
+    rr_o.exc         = ExcNone;
+    if (issue_insn.fetch_err) begin
+      rr_o.exc = '{valid: 1'b1, cause: ExcInsnAccess, tval: issue_insn.fetch_tval};
+    end else if (issue_dec.illegal) begin
+      rr_o.exc = '{valid: 1'b1, cause: ExcIllegal, tval: issue_insn.insn_raw};
+    end else if (issue_dec.is_ebreak) begin
+      rr_o.exc = '{valid: 1'b1, cause: ExcBreakpoint, tval: issue_insn.pc};
     end
   end
 
@@ -214,7 +240,7 @@ module idscp_cmp_issue
 `endif
 
   `IDSCP_ASSERT(DivSelOneHot, $onehot0(div_sel))
-  `IDSCP_ASSERT(DivClaimSelected, issue_valid_o && issue_dec_o.is_div |-> |(gnt & div_sel))
+  `IDSCP_ASSERT(DivClaimSelected, issue_valid_o && rr_o.dec.is_div |-> |(gnt & div_sel))
   `IDSCP_ASSERT(PopOneHot, $onehot0(fe_pop_o))
   `IDSCP_ASSERT(PopOnlyValid, (fe_pop_o & ~fe_valid_i) == '0)
   `IDSCP_ASSERT(PopOnlyAllowed, (fe_pop_o & ~hart_allow_i) == '0)
@@ -227,6 +253,6 @@ module idscp_cmp_issue
   `IDSCP_ASSERT_KNOWN(PopKnown, fe_pop_o)
   `IDSCP_ASSERT_KNOWN(IssueValidKnown, issue_valid_o)
   `IDSCP_ASSERT_KNOWN_IF(IssueHartKnown, issue_hart_o, issue_valid_o)
-  `IDSCP_ASSERT_KNOWN_IF(IssueInsnKnown, issue_insn_o, issue_valid_o)
+  `IDSCP_ASSERT_KNOWN_IF(IssueInsnKnown, rr_o, issue_valid_o)
 
 endmodule

@@ -224,6 +224,31 @@ package idscp_cmp_pipe_pkg;
     return result;
   endfunction
 
+  // The fields of a decoded instruction that the issue select uses, as the front end stores
+  // them in the fetch buffer (fe_insn_t.iss): the front end takes them from its own instance
+  // of the same decoder, so both agree by construction (the issue select asserts it).
+  function automatic fe_issue_dec_t issue_dec_of(dec_t dec);
+    fe_issue_dec_t result;
+    logic          unused_dec;  // the fields the issue select does not use
+    unused_dec = ^dec;
+    result.rs1_used = dec.rs1_used;
+    result.rs2_used = dec.rs2_used;
+    result.rs3_used = dec.rs3_used;
+    result.rs1 = dec.rs1;
+    result.rs2 = dec.rs2;
+    result.rd_we = dec.rd_we;
+    result.rd = dec.rd;
+    result.pair = dec.pair;
+    result.late      = dec.rd_we &&
+        ((dec.res_sel == ResMul) || (dec.res_sel == ResLsu) || (dec.res_sel == ResCsr));
+    result.is_lsu = dec.is_lsu;
+    result.is_mul = dec.is_mul;
+    result.is_div = dec.is_div;
+    result.is_ctrl = dec.is_branch || dec.is_jal || dec.is_jalr;
+    result.is_system = dec.is_csr || dec.is_ecall || dec.is_ebreak || dec.is_mret || dec.is_wfi;
+    return result;
+  endfunction
+
   // The odd register of the pair whose even register is r (Zilsd: rd + 1, rs2 + 1).
   function automatic logic [RegAddrW-1:0] pair_hi(logic [RegAddrW-1:0] r);
     return r | RegAddrW'(1);

@@ -1,21 +1,19 @@
 // Compute pipeline: issue select, register read, execute, memory and writeback of NumHarts
 // fine-grained multithreaded RV32IMAC + Zilsd harts (with the front end's fetch, six stages).
 //
-// IS picks one ready hart per cycle (idscp_cmp_issue) and pops its fetch buffer head; RR reads
-// the hart's register file (idscp_cmp_harts), checks word parity and forwards from EX, MEM and
-// WB into the EX operand registers (idscp_cmp_rr); EX runs the ALU, resolves branches
-// (redirect_o[0], bp_update_o), generates addresses and runs multiplier stage 1; MEM sends the
-// load-store request (lsu_req_o, always accepted) and runs multiplier stage 2; WB takes the
-// load-store response (exactly one cycle after the request), commits or traps
+// Holds the stage registers and wires the stages. IS picks one ready hart per cycle from
+// flops (idscp_cmp_issue) and pops its fetch buffer head; RR reads the hart's register file
+// (idscp_cmp_harts) and forms the EX operands, and EX executes, resolves branches
+// (redirect_o[0], bp_update_o) and matches triggers (idscp_cmp_rr_ex); MEM sends the
+// load-store request (lsu_req_o, always accepted; idscp_cmp_mem) and runs multiplier stage 2;
+// WB takes the load-store response (exactly one cycle after the request), commits or traps
 // (idscp_cmp_wb), writes the register file and the trace, and redirects the hart
-// (redirect_o[1]). No stage after IS ever stalls: hazards are resolved at issue, and a
-// load-store replay flushes the hart from the replayed instruction and parks it until
-// lsu_wake_i. Two memory operations of one hart may be in MEM and WB together: a younger
-// request sent in the cycle of a replay, fault or FENCE.I completion of the older one is
-// discarded by the load-store unit and flushed here, so the request valid depends on registers
-// only. Every flush is per hart. The shared divider (idscp_cmp_div_own) writes its result in a
-// writeback slot that it reserves at issue. Triggers match the pc in RR and the access address
-// in EX and act in WB.
+// (redirect_o[1]). Every flush is per hart (idscp_cmp_kill). No stage after IS ever stalls:
+// hazards are resolved at issue, and a load-store replay flushes the hart from the replayed
+// instruction and parks it until lsu_wake_i. A younger request sent in the cycle of a replay,
+// fault or FENCE.I completion of the older one is discarded by the load-store unit and
+// flushed here, so the request valid depends on registers only. The shared divider
+// (idscp_cmp_div_own) writes its result in a writeback slot that it reserves at issue.
 module idscp_cmp_pipeline
   import idscp_cfg_pkg::*;
   import idscp_pkg::*;
@@ -80,7 +78,6 @@ module idscp_cmp_pipeline
   logic  [NumHarts-1:0]             hart_inflight;
   logic  [NumHarts-1:0]             hart_issued;
   logic  [NumHarts-1:0]             hart_lsu_wb;  // WB holds a sent memory operation
-  logic  [NumHarts-1:0]             wb_flush_hart;  // WB flushes the younger instructions
   logic  [NumHarts-1:0]             wb_flush_early_hart;  // WB flush known from registers
   logic  [NumHarts-1:0]             ex_flush_hart;  // EX mispredict flushes RR and IS
 
@@ -94,18 +91,6 @@ module idscp_cmp_pipeline
   for (genvar h = 0; h < NumHarts; h++) begin : gen_hart_rst
     assign hart_rst[h] = hart_ctrl_i[h].rst_req;
   end
-
-  // Indexed by hart number; a hart index past NumHarts never occurs (HartIdW covers MaxHarts).
-  function automatic logic hart_bit(logic [NumHarts-1:0] vec, logic [HartIdW-1:0] hart);
-    logic result;
-    result = 1'b0;
-    for (int unsigned h = 0; h < NumHarts; h++) begin
-      if (hart == HartIdW'(h)) begin
-        result = vec[h];
-      end
-    end
-    return result;
-  endfunction
 
   // ------------------------------------------------------------------------------------------
   // Stage valid bits and registers
@@ -151,35 +136,20 @@ module idscp_cmp_pipeline
   // ------------------------------------------------------------------------------------------
   logic                      issue_valid;
   logic       [ HartIdW-1:0] issue_hart;
-  fe_insn_t                  issue_insn;
-  dec_t                      issue_dec;
   logic                      div_hold;
   logic                      div_own_valid;
   logic       [ HartIdW-1:0] div_own_hart;
   logic       [NumHarts-1:0] hart_allow_issue;
+  logic                      rr_late_we;  // the RR or EX instruction's result comes late
+  logic                      ex_late_we;
 
-  function automatic logic is_late(logic rd_we, res_sel_e res_sel);
-    return rd_we && ((res_sel == ResMul) || (res_sel == ResLsu) || (res_sel == ResCsr));
-  endfunction
 
-  logic rr_late_we;
-  logic ex_late_we;
+  assign rr_late_we = issue_dec_of(rr_q.dec).late;
+  assign ex_late_we = issue_dec_of(ex_q.dec).late;
 
-  assign rr_late_we = is_late(rr_q.dec.rd_we, rr_q.dec.res_sel);
-  assign ex_late_we = is_late(ex_q.dec.rd_we, ex_q.dec.res_sel);
-
-  // A hart that waits for its own division issues nothing else until the result is written.
-  // A hart flushed in this cycle by a WB decision known from registers does not compete; the
-  // EX mispredict enters the issue select separately (it is late), and a hart whose WB
-  // instruction sent a memory request yields the slot to any other ready hart, since the
-  // response may flush it (that response stays off the arbiter's path).
-  for (genvar h = 0; h < NumHarts; h++) begin : gen_allow
-    assign hart_allow_issue[h] = hart_allow[h] &&
-                                 !(div_own_valid && (div_own_hart == HartIdW'(h))) &&
-                                 !wb_flush_early_hart[h];
-    assign hart_lsu_wb[h] = wb_valid_q && wb_q.lsu_sent && (wb_q.hart == HartIdW'(h));
-  end
-
+  // Issue permission (idscp_cmp_kill): the hart state, not waiting for its own division, not
+  // flushed by the early WB flush; the EX mispredict and the response-flush yield enter the
+  // issue select separately.
   idscp_cmp_issue #(
       .NumHarts(NumHarts)
   ) u_issue (
@@ -205,191 +175,80 @@ module idscp_cmp_pipeline
       .ex_pair_i      (ex_q.dec.pair),
       .issue_valid_o  (issue_valid),
       .issue_hart_o   (issue_hart),
-      .issue_insn_o   (issue_insn),
-      .issue_dec_o    (issue_dec)
+      .rr_o           (rr_d)
   );
 
-  // The expanded encoding was decoded in IS; only the fetched form travels on.
-  logic [31:0] unused_issue_insn;
-  assign unused_issue_insn = issue_insn.insn;
-
-  assign issue_kill = hart_bit(wb_flush_hart | ex_flush_hart | hart_rst, issue_hart);
-
-  for (genvar h = 0; h < NumHarts; h++) begin : gen_issued
-    assign hart_issued[h] = issue_valid && (issue_hart == HartIdW'(h));
-  end
-
-  // Into RR: exceptions found at fetch and decode, earliest first.
+  // Trigger side-band into RR: the first instruction after a resume or step matches nothing.
   always_comb begin
-    rr_d.hart        = issue_hart;
-    rr_d.pc          = issue_insn.pc;
-    rr_d.insn_raw    = issue_insn.insn_raw;
-    rr_d.is_rvc      = issue_insn.is_rvc;
-    rr_d.pred_taken  = issue_insn.pred_taken;
-    rr_d.pred_target = issue_insn.pred_target;
-    rr_d.ghr         = issue_insn.ghr;
-    rr_d.dec         = issue_dec;
-    rr_d.exc         = ExcNone;
-    rr_trig_d.hit    = '0;
-    rr_trig_d.skip   = hart_bit(trig_skip, issue_hart);
-    if (issue_insn.fetch_err) begin
-      rr_d.exc = '{valid: 1'b1, cause: ExcInsnAccess, tval: issue_insn.fetch_tval};
-    end else if (issue_dec.illegal) begin
-      rr_d.exc = '{valid: 1'b1, cause: ExcIllegal, tval: issue_insn.insn_raw};
-    end else if (issue_dec.is_ebreak) begin
-      rr_d.exc = '{valid: 1'b1, cause: ExcBreakpoint, tval: issue_insn.pc};
-    end
+    rr_trig_d.hit  = '0;
+    rr_trig_d.skip = |(trig_skip & hart_issued);
   end
 
   // ------------------------------------------------------------------------------------------
-  // RR: register read, parity check, forwarding into the EX operand registers
+  // RR and EX: register read, forwarding, execute, triggers, multiplier stage 1
   // ------------------------------------------------------------------------------------------
-  logic      [31:0] rr_rs1_rf;
-  logic      [31:0] rr_rs2_rf;
-  logic      [31:0] rr_rs3_rf;
-  logic             rr_rs1_perr;
-  logic             rr_rs2_perr;
-  logic             rr_rs3_perr;
+  logic [31:0] rr_rs1_rf;
+  logic [31:0] rr_rs2_rf;
+  logic [31:0] rr_rs3_rf;
+  logic        rr_rs1_perr;
+  logic        rr_rs2_perr;
+  logic        rr_rs3_perr;
+  logic [31:0] wb_rd_value;
+  logic [31:0] wb_rd_value_hi;
+  logic        wb_rd_write;  // WB writes its destination if it commits
+  logic        wb_rd_pair;
+  logic        fwd_used_ex;
+  logic        fwd_used_mem;
+  logic        trig_fire;
+  logic [31:0] mem_mul_result;
 
-  ex_stage_t        ex_rr;  // RR result before the execute triggers
-  logic      [31:0] ex_fwd_value;
-  logic      [31:0] wb_rd_value;
-  logic      [31:0] wb_rd_value_hi;
-  logic             wb_rd_write;  // WB writes its destination in this cycle if it commits
-  logic             wb_rd_pair;
-  logic             fwd_used_ex;
-  logic             fwd_used_mem;
-
-  idscp_cmp_rr u_rr (
-      .rr_i          (rr_q),
-      .rs1_rf_i      (rr_rs1_rf),
-      .rs1_perr_i    (rr_rs1_perr),
-      .rs2_rf_i      (rr_rs2_rf),
-      .rs2_perr_i    (rr_rs2_perr),
-      .rs3_rf_i      (rr_rs3_rf),
-      .rs3_perr_i    (rr_rs3_perr),
-      .ex_valid_i    (ex_valid_q),
-      .ex_hart_i     (ex_q.hart),
-      .ex_rd_we_i    (ex_q.dec.rd_we),
-      .ex_rd_i       (ex_q.dec.rd),
-      .ex_pair_i     (ex_q.dec.pair),
-      .ex_value_i    (ex_fwd_value),
-      .mem_valid_i   (mem_valid_q),
-      .mem_hart_i    (mem_q.hart),
-      .mem_rd_we_i   (mem_q.dec.rd_we),
-      .mem_rd_i      (mem_q.dec.rd),
-      .mem_pair_i    (mem_q.dec.pair),
-      .mem_value_i   (mem_q.result),
-      .wb_valid_i    (wb_valid_q),
-      .wb_hart_i     (wb_q.hart),
-      .wb_rd_we_i    (wb_rd_write),
-      .wb_rd_i       (wb_q.dec.rd),
-      .wb_pair_i     (wb_rd_pair),
-      .wb_value_i    (wb_rd_value),
-      .wb_value_hi_i (wb_rd_value_hi),
-      .fwd_used_ex_o (fwd_used_ex),
-      .fwd_used_mem_o(fwd_used_mem),
-      .ex_o          (ex_rr)
-  );
-
-  // Triggers: execute matches on the RR pc, load and store matches on the EX address (the
-  // access's own exception or misalignment leaves nothing to match). An enter-debug match
-  // wins over a breakpoint match and over the exceptions found at fetch and decode.
-  logic [NumTrig-1:0] rr_trig_hit;
-  logic               rr_trig_dbg;
-  logic [NumTrig-1:0] ex_trig_hit;
-  logic               ex_trig_dbg;
-  logic               trig_fire;
-
-  // Execute triggers are matched in RR, so the RR side-band carries no hits yet.
-  logic [NumTrig-1:0] unused_rr_hit;
-  assign unused_rr_hit = rr_trig_q.hit;
-
-  always_comb begin
-    ex_d           = ex_rr;
-    ex_trig_d.skip = rr_trig_q.skip;
-    ex_trig_d.hit  = rr_trig_hit;
-    if (rr_trig_hit != '0) begin
-      ex_d.exc = '{
-          valid: 1'b1,
-          cause: rr_trig_dbg ? ExcDebugTrig : ExcBreakpoint,
-          tval: rr_q.pc
-      };
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
-  // EX: ALU, branch resolution, address generation, multiplier stage 1, divider start
-  // ------------------------------------------------------------------------------------------
-  mem_stage_t mem_ex;  // EX result before the load and store triggers
-  logic       ex_older_perr;
-
-  // The older instruction of the hart in MEM carries a register parity error: WB will stop the
-  // hart and flush the EX instruction in the next cycle, so it may neither redirect fetch nor
-  // train the predictor now (from registers, in parallel with the branch compare).
-  assign ex_older_perr = mem_valid_q && mem_q.perr && (mem_q.hart == ex_q.hart);
-
-  idscp_cmp_ex #(
+  idscp_cmp_rr_ex #(
       .NumHarts(NumHarts)
-  ) u_ex (
+  ) u_rr_ex (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .rr_i             (rr_q),
+      .rr_trig_i        (rr_trig_q),
+      .rs1_rf_i         (rr_rs1_rf),
+      .rs1_perr_i       (rr_rs1_perr),
+      .rs2_rf_i         (rr_rs2_rf),
+      .rs2_perr_i       (rr_rs2_perr),
+      .rs3_rf_i         (rr_rs3_rf),
+      .rs3_perr_i       (rr_rs3_perr),
       .ex_valid_i       (ex_valid_q),
       .ex_i             (ex_q),
+      .ex_trig_i        (ex_trig_q),
       .ex_kill_i        (ex_kill),
-      .ex_kill_early_i  (ex_kill_early || ex_older_perr),
-      .fwd_value_o      (ex_fwd_value),
+      .ex_kill_early_i  (ex_kill_early),
+      .mem_valid_i      (mem_valid_q),
+      .mem_hart_i       (mem_q.hart),
+      .mem_rd_we_i      (mem_q.dec.rd_we),
+      .mem_rd_i         (mem_q.dec.rd),
+      .mem_pair_i       (mem_q.dec.pair),
+      .mem_result_i     (mem_q.result),
+      .mem_perr_i       (mem_q.perr),
+      .wb_valid_i       (wb_valid_q),
+      .wb_hart_i        (wb_q.hart),
+      .wb_rd_we_i       (wb_rd_write),
+      .wb_rd_i          (wb_q.dec.rd),
+      .wb_pair_i        (wb_rd_pair),
+      .wb_value_i       (wb_rd_value),
+      .wb_value_hi_i    (wb_rd_value_hi),
+      .ex_d_o           (ex_d),
+      .ex_trig_d_o      (ex_trig_d),
+      .fwd_used_ex_o    (fwd_used_ex),
+      .fwd_used_mem_o   (fwd_used_mem),
+      .mem_d_o          (mem_d),
+      .mem_trig_d_o     (mem_trig_d),
       .mispredict_hart_o(ex_flush_hart),
       .redirect_o       (redirect_o[0]),
       .bp_update_o      (bp_update_o),
-      .mem_o            (mem_ex)
-  );
-
-  always_comb begin
-    mem_d      = mem_ex;
-    mem_trig_d = ex_trig_q;
-    if (ex_trig_hit != '0) begin
-      mem_d.exc = '{
-          valid: 1'b1,
-          cause: ex_trig_dbg ? ExcDebugTrig : ExcBreakpoint,
-          tval: mem_ex.result
-      };
-      mem_trig_d.hit = ex_trig_hit;
-    end
-  end
-
-  idscp_cmp_trig #(
-      .NumHarts(NumHarts)
-  ) u_trig (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .trig_i     (trig_i),
-      .rr_hart_i  (rr_q.hart),
-      .rr_pc_i    (rr_q.pc),
-      .rr_skip_i  (rr_trig_q.skip),
-      .rr_hit_o   (rr_trig_hit),
-      .rr_dbg_o   (rr_trig_dbg),
-      .ex_hart_i  (ex_q.hart),
-      .ex_check_i (ex_q.dec.is_lsu && !mem_ex.exc.valid && !ex_trig_q.skip),
-      .ex_addr_i  (mem_ex.result),
-      .ex_size_i  (ex_q.dec.lsu_size),
-      .ex_op_i    (ex_q.dec.lsu_op),
-      .ex_hit_o   (ex_trig_hit),
-      .ex_dbg_o   (ex_trig_dbg),
-      .fire_i     (trig_fire),
-      .fire_hart_i(wb_q.hart),
-      .fire_hits_i(wb_trig_q.hit),
-      .trig_hit_o (trig_hit_o)
-  );
-
-  // Multiplier: stage 1 loads in EX, stage 2 result in MEM, registered into WB.
-  logic [31:0] mem_mul_result;
-
-  idscp_cmp_mul u_mul (
-      .clk_i   (clk_i),
-      .en_i    (ex_valid_q && ex_q.dec.is_mul),
-      .op_i    (ex_q.dec.mul_op),
-      .a_i     (ex_q.opa),
-      .b_i     (ex_q.opb),
-      .result_o(mem_mul_result)
+      .mul_result_o     (mem_mul_result),
+      .trig_i           (trig_i),
+      .fire_i           (trig_fire),
+      .fire_hart_i      (wb_q.hart),
+      .fire_hits_i      (wb_trig_q.hit),
+      .trig_hit_o       (trig_hit_o)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -412,7 +271,7 @@ module idscp_cmp_pipeline
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .hart_rst_i  (hart_rst),
-      .claim_i     (issue_valid && issue_dec.is_div && !issue_kill),
+      .claim_i     (issue_valid && rr_d.dec.is_div && !issue_kill),
       .claim_hart_i(issue_hart),
       .rr_div_i    (rr_valid_q && rr_q.dec.is_div),
       .rr_kill_i   (rr_kill),
@@ -446,53 +305,6 @@ module idscp_cmp_pipeline
 
   logic unused_div_busy;
   assign unused_div_busy = div_busy;
-
-  // ------------------------------------------------------------------------------------------
-  // MEM: load-store request
-  // ------------------------------------------------------------------------------------------
-  // The request is gated only by flush causes that start at registers (hart reset, and the WB
-  // flush decided without the load-store response), so no path runs from lsu_rsp_i to
-  // lsu_req_valid_o. A request of a hart whose older memory operation is answered in this
-  // cycle with a replay, a fault or a FENCE.I completion is discarded by the load-store unit,
-  // and the flush below kills the instruction (its response is then ignored: WB is empty).
-  assign mem_kill_early = hart_bit(wb_flush_early_hart | hart_rst, mem_q.hart);
-  assign lsu_req_valid_o = mem_valid_q && mem_q.dec.is_lsu && !mem_q.exc.valid && !mem_q.perr &&
-                           !mem_kill_early;
-
-  always_comb begin
-    lsu_req_o.hart     = mem_q.hart;
-    lsu_req_o.op       = mem_q.dec.lsu_op;
-    lsu_req_o.amo      = mem_q.dec.amo;
-    lsu_req_o.size     = mem_q.dec.lsu_size;
-    lsu_req_o.sign_ext = mem_q.dec.lsu_sign_ext;
-    lsu_req_o.addr     = mem_q.result;
-    lsu_req_o.wdata    = mem_q.store_data;
-    lsu_req_o.wdata_hi = mem_q.store_data_hi;
-    lsu_req_o.priv_m   = 1'b1;
-    for (int unsigned h = 0; h < NumHarts; h++) begin
-      if (mem_q.hart == HartIdW'(h)) begin
-        lsu_req_o.priv_m = (csr_priv[h] == PrivM);
-      end
-    end
-  end
-
-  always_comb begin
-    wb_d.hart          = mem_q.hart;
-    wb_d.pc            = mem_q.pc;
-    wb_d.insn_raw      = mem_q.insn_raw;
-    wb_d.dec           = mem_q.dec;
-    wb_d.exc           = mem_q.exc;
-    wb_d.result        = mem_q.result;
-    wb_d.store_data    = mem_q.store_data;
-    wb_d.store_data_hi = mem_q.store_data_hi;
-    wb_d.csr_wdata     = mem_q.csr_wdata;
-    wb_d.next_pc       = mem_q.next_pc;
-    wb_d.perr          = mem_q.perr;
-    wb_d.perr_reg      = mem_q.perr_reg;
-    wb_d.perr_both     = mem_q.perr_both;
-    wb_d.perr_reg2     = mem_q.perr_reg2;
-    wb_d.lsu_sent      = lsu_req_valid_o;
-  end
 
   // ------------------------------------------------------------------------------------------
   // WB: commit, traps, CSRs, register write, trace
@@ -553,18 +365,71 @@ module idscp_cmp_pipeline
       .trace_hart_o   (trace_hart_o)
   );
 
-  // WB flushes: the hart's younger instructions in RR, EX, MEM and the issue entry are killed.
-  for (genvar h = 0; h < NumHarts; h++) begin : gen_wb_flush
-    logic wb_same;
-    assign wb_same                = (wb_q.hart == HartIdW'(h));
-    assign wb_flush_hart[h]       = wb_same && (wb_redirect || wb_stop || wb_dbg_halt);
-    assign wb_flush_early_hart[h] = wb_same && wb_flush_early;
-  end
+  // ------------------------------------------------------------------------------------------
+  // MEM: load-store request (from the MEM register) and the WB stage input
+  // ------------------------------------------------------------------------------------------
+  logic wb_flush_by_rsp;  // WB flushes by a decision the load-store response may make
 
-  assign rr_kill = hart_bit(wb_flush_hart | ex_flush_hart | hart_rst, rr_q.hart);
-  assign ex_kill = hart_bit(wb_flush_hart | hart_rst, ex_q.hart);
-  assign ex_kill_early = hart_bit(wb_flush_early_hart | hart_rst, ex_q.hart);
-  assign mem_kill = hart_bit(wb_flush_hart | hart_rst, mem_q.hart);
+  assign wb_flush_by_rsp = wb_replay || wb_trap || wb_redirect;
+
+  idscp_cmp_mem #(
+      .NumHarts(NumHarts)
+  ) u_mem (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .mem_valid_i      (mem_valid_q),
+      .mem_i            (mem_q),
+      .mem_kill_i       (mem_kill),
+      .mem_kill_early_i (mem_kill_early),
+      .csr_priv_i       (csr_priv),
+      .lsu_req_valid_o  (lsu_req_valid_o),
+      .lsu_req_o        (lsu_req_o),
+      .wb_o             (wb_d),
+      .wb_valid_i       (wb_valid_q),
+      .wb_hart_i        (wb_q.hart),
+      .wb_lsu_sent_i    (wb_q.lsu_sent),
+      .wb_flush_early_i (wb_flush_early),
+      .wb_flush_by_rsp_i(wb_flush_by_rsp),
+      .lsu_rsp_valid_i  (lsu_rsp_valid_i),
+      .lsu_rsp_hart_i   (lsu_rsp_i.hart)
+  );
+
+  // Per-hart flushes and the kill of every stage's instruction.
+  idscp_cmp_kill #(
+      .NumHarts(NumHarts)
+  ) u_kill (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .hart_rst_i           (hart_rst),
+      .hart_allow_i         (hart_allow),
+      .ex_flush_hart_i      (ex_flush_hart),
+      .wb_flush_i           (wb_redirect || wb_stop || wb_dbg_halt),
+      .wb_flush_early_i     (wb_flush_early),
+      .issue_valid_i        (issue_valid),
+      .issue_hart_i         (issue_hart),
+      .rr_valid_i           (rr_valid_q),
+      .rr_hart_i            (rr_q.hart),
+      .ex_valid_i           (ex_valid_q),
+      .ex_hart_i            (ex_q.hart),
+      .mem_valid_i          (mem_valid_q),
+      .mem_hart_i           (mem_q.hart),
+      .wb_valid_i           (wb_valid_q),
+      .wb_hart_i            (wb_q.hart),
+      .wb_lsu_sent_i        (wb_q.lsu_sent),
+      .div_own_valid_i      (div_own_valid),
+      .div_own_hart_i       (div_own_hart),
+      .wb_flush_early_hart_o(wb_flush_early_hart),
+      .issue_kill_o         (issue_kill),
+      .rr_kill_o            (rr_kill),
+      .ex_kill_o            (ex_kill),
+      .ex_kill_early_o      (ex_kill_early),
+      .mem_kill_o           (mem_kill),
+      .mem_kill_early_o     (mem_kill_early),
+      .hart_inflight_o      (hart_inflight),
+      .hart_issued_o        (hart_issued),
+      .hart_lsu_wb_o        (hart_lsu_wb),
+      .hart_allow_issue_o   (hart_allow_issue)
+  );
 
   // Trigger hits reported to the debug module: the triggers whose action WB took (a debug
   // halt, or a breakpoint trap that no interrupt displaced).
@@ -573,14 +438,6 @@ module idscp_cmp_pipeline
   // ------------------------------------------------------------------------------------------
   // Per-hart register files, CSRs and run state
   // ------------------------------------------------------------------------------------------
-  for (genvar h = 0; h < NumHarts; h++) begin : gen_inflight
-    assign hart_inflight[h] = (rr_valid_q && (rr_q.hart == HartIdW'(h))) ||
-                              (ex_valid_q && (ex_q.hart == HartIdW'(h))) ||
-                              (mem_valid_q && (mem_q.hart == HartIdW'(h))) ||
-                              (wb_valid_q && (wb_q.hart == HartIdW'(h))) ||
-                              (div_own_valid && (div_own_hart == HartIdW'(h)));
-  end
-
   idscp_cmp_harts #(
       .NumHarts(NumHarts)
   ) u_harts (
@@ -707,55 +564,17 @@ module idscp_cmp_pipeline
   // Scoreboard: a late result is never forwarded from EX or MEM.
   logic mem_late_we;
 
-  assign mem_late_we = is_late(mem_q.dec.rd_we, mem_q.dec.res_sel);
+  assign mem_late_we = issue_dec_of(mem_q.dec).late;
 
   `IDSCP_ASSERT(NoLateFwdEx, rr_valid_q && fwd_used_ex |-> !ex_late_we || ex_kill || rr_kill)
   `IDSCP_ASSERT(NoLateFwdMem, rr_valid_q && fwd_used_mem |-> !mem_late_we || mem_kill || rr_kill)
   `IDSCP_ASSERT(DivStartHart, div_start |-> (div_own_hart == ex_q.hart))
-  // Load-store handshake: the response comes exactly one cycle after every request, for the
-  // same hart. WB takes it only for its own sent request; a request that has no WB instruction
-  // behind it was flushed by the response of the cycle it was sent in.
-`ifndef SYNTHESIS
-  logic lsu_req_sent_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lsu_req_sent_q <= 1'b0;
-    end else begin
-      lsu_req_sent_q <= lsu_req_valid_o;
-    end
-  end
-
-  `IDSCP_ASSERT(LsuRspTiming, lsu_rsp_valid_i == lsu_req_sent_q)
-`endif
-  `IDSCP_ASSERT(LsuRspForWb, wb_valid_q && wb_q.lsu_sent |-> lsu_rsp_valid_i)
-  `IDSCP_ASSERT(LsuRspHart, wb_valid_q && wb_q.lsu_sent |-> (lsu_rsp_i.hart == wb_q.hart))
-  // A request is sent past a flush of its hart only when that flush is decided by the
-  // response to the hart's older memory operation in WB (replay, fault, FENCE.I completion).
-  logic lsu_req_flushed;
-  logic lsu_flush_by_rsp;
-  logic lsu_req_pair_ok;
-
-  assign lsu_req_flushed = lsu_req_valid_o && hart_bit(wb_flush_hart, mem_q.hart);
-  assign lsu_flush_by_rsp = hart_bit(
-      hart_lsu_wb, mem_q.hart
-  ) && !wb_flush_early && (wb_replay || wb_trap || wb_redirect);
-  assign lsu_req_pair_ok = (lsu_req_o.addr[2:0] == 3'b000) &&
-                           ((lsu_req_o.op == LsuLoad) || (lsu_req_o.op == LsuStore));
-
-  `IDSCP_ASSERT(LsuReqPastFlushOnlyByRsp, lsu_req_flushed |-> lsu_flush_by_rsp)
-  `IDSCP_ASSERT(
-      LsuReqAligned,
-      lsu_req_valid_o && (lsu_req_o.size == LsuSizeWord) |-> (lsu_req_o.addr[1:0] == 2'b00))
-  `IDSCP_ASSERT(LsuReqPairAligned,
-                lsu_req_valid_o && (lsu_req_o.size == LsuSizeDouble) |-> lsu_req_pair_ok)
   // Redirects and pops. A redirect index 0 of an instruction that the load-store response
   // kills is always overridden by redirect index 1 of the same hart.
-  `IDSCP_ASSERT(ExKillEarlyInKill, ex_kill_early |-> ex_kill)
   `IDSCP_ASSERT(
       Redirect0LateKillCovered,
       redirect_o[0].valid && ex_kill |-> redirect_o[1].valid && (redirect_o[1].hart == ex_q.hart))
-  `IDSCP_ASSERT(PopMatchesIssue, issue_valid |-> hart_bit(fe_pop_o, issue_hart))
+  `IDSCP_ASSERT(PopMatchesIssue, issue_valid |-> ((fe_pop_o & hart_issued) != '0))
   `IDSCP_ASSERT(NoPopOfFlushedHart, (fe_pop_o & (ex_flush_hart | wb_flush_early_hart)) == '0)
   // Outputs known.
   `IDSCP_ASSERT_KNOWN(PopKnown, fe_pop_o)
@@ -766,8 +585,6 @@ module idscp_cmp_pipeline
   `IDSCP_ASSERT_KNOWN(BpUpdateValidKnown, bp_update_o.valid)
   `IDSCP_ASSERT_KNOWN_IF(BpUpdateKnown, bp_update_o, bp_update_o.valid)
   `IDSCP_ASSERT_KNOWN(SleepKnown, hart_sleep_o)
-  `IDSCP_ASSERT_KNOWN(LsuReqValidKnown, lsu_req_valid_o)
-  `IDSCP_ASSERT_KNOWN_IF(LsuReqKnown, lsu_req_o, lsu_req_valid_o)
   `IDSCP_ASSERT_KNOWN(TraceValidKnown, trace_o.valid)
   `IDSCP_ASSERT_KNOWN_IF(TraceHartKnown, trace_hart_o, trace_o.valid)
   `IDSCP_ASSERT_KNOWN(ErrKnown, err_o)
