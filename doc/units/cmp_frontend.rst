@@ -121,8 +121,9 @@ Longest logic per stage (slow corner, 2.5 ns): IF0: none, the request leaves flo
 for the next cycle is made in IF1 and IF2 time: each hart's next queue count, wait and stop
 (from the cache's late hit and the aligner's flush decision), the round-robin pick over four
 harts (0.4 ns) and the 4:1 select of the chosen hart's next fetch pc (0.3 ns) into the request
-registers; a redirect input reaches them only through the next fetch pc and a 2:1 select of the
-redirected hart (about 0.5 ns after the redirect). IF1: BTB 32:1 read select and a 24-bit tag
+registers; a redirect input reaches them only through the port select of the redirect pc and
+the last 2:1 select of the request address (about 0.4 ns after the redirect; see "Redirects,
+misses, wakes and errors" for where else the redirect ends). IF1: BTB 32:1 read select and a 24-bit tag
 compare (0.8 ns), the 4:1 counter select of the gshare row (0.2 ns), the early-redirect decision
 (0.2 ns) into the fetch pc select (0.3 ns), where the cache's late hit/miss selects the
 missed-word rewind with priority; the cache response enters the queue registers after a 2:1
@@ -300,11 +301,31 @@ Commit of branch updates
 Redirects, misses, wakes and errors
 -----------------------------------
 
-Redirect (either port) of hart *h* in cycle *t*: its fetch buffer, fetch-word queue, leftover
-half and wait state are dropped in that cycle, its in-flight fetch (request accepted in
-*t* - 1 or *t*) is discarded when it returns, and its fetch pc and aligner pc take the redirect
-pc so that it may request again in *t* + 1. Port 1 wins over port 0 for the same hart. Other
-harts are untouched. A hart held in reset is treated as redirected to its boot pc every cycle.
+Redirect (either port) of hart *h* in cycle *t*: its fetch-word queue, leftover half, stop and
+wait state are dropped in that cycle, its in-flight fetch (request accepted in *t* - 1 or *t*)
+is discarded when it returns, and its fetch pc takes the redirect pc so that it may request
+again in *t* + 1. Its fetch buffer is emptied at the end of *t* + 1 and its head is hidden
+(``fe_valid_o[h]`` low) during *t* + 1; its aligner pc takes the redirect pc at the end of
+*t* + 1. Both come from a register of the flush and its pc: in *t* + 1 the hart's queue and
+leftover half are empty and its in-flight fetch is discarded, so the aligner has nothing to
+align (asserted), and the first word of the new pc reaches the queue at the end of *t* + 2
+at the earliest; the redirect latency is unchanged. Port 1 wins over port 0 for the same hart.
+Other harts are untouched. A hart held in reset is treated as redirected to its boot pc every
+cycle.
+
+Timing of the redirect inputs. The redirect index 0 comes from the EX branch compare late in
+the cycle, so the front end's decisions are made so that it ends at a few flops or at the last
+select: the queue entries load without it (only their three valid bits are cleared), the
+fetch buffer and the aligner pc take the registered flush, the return-stack push and pop of
+the cycle are not gated by it (the speculative stack is restored or emptied in the next cycle
+anyway, and the aligner is then idle), the response's miss and early-redirect terms and the
+kill of the cycle's request leave it out where the flush wins anyway (it enters the kill's
+last OR), and it reaches the request registers and the fetch pc only at their last 2:1
+select. It still reaches, directly: the kill flag of the cycle's request, the queue valid,
+leftover, stop and wait flops, the fetch pc select, the request registers, the history shift
+enable (the global history is restored only after a mispredict update, so a shift in the
+redirect cycle is still gated by it) and the restore flags of the next cycle. None of these
+costs a mispredict cycle.
 
 ``hit = 0``: the hart enters "wait for wake", its fetch pc returns to the missed word, and the
 request it may have sent in the same cycle is discarded when it returns. ``ic_wake_i[h]``
