@@ -55,9 +55,11 @@ idscp_cmp_kill.sv              per-hart WB flushes, the kill of every stage (ful
 idscp_cmp_mem.sv               MEM: load-store request, the WB stage input, the load-store
                                handshake checks
 idscp_cmp_rr_ex.sv             RR and EX between the stage registers: operand formation
-                               (idscp_cmp_rr), execute (idscp_cmp_ex), triggers, multiplier
-                               stage 1
-idscp_cmp_pipeline.sv          stage registers, redirect 1, wiring
+                               (idscp_cmp_rr), execute (idscp_cmp_ex), the trigger matches
+                               turned into exception records
+idscp_cmp_pipeline.sv          stage registers, the trigger and multiplier instances (their
+                               flops keep their hierarchy paths for the SEU target table),
+                               redirect 1, wiring
 idscp_cmp_core.sv              front end + pipeline, the registered hart reset
 =============================  ===============================================================
 

@@ -187,20 +187,26 @@ module idscp_cmp_pipeline
   // ------------------------------------------------------------------------------------------
   // RR and EX: register read, forwarding, execute, triggers, multiplier stage 1
   // ------------------------------------------------------------------------------------------
-  logic [31:0] rr_rs1_rf;
-  logic [31:0] rr_rs2_rf;
-  logic [31:0] rr_rs3_rf;
-  logic        rr_rs1_perr;
-  logic        rr_rs2_perr;
-  logic        rr_rs3_perr;
-  logic [31:0] wb_rd_value;
-  logic [31:0] wb_rd_value_hi;
-  logic        wb_rd_write;  // WB writes its destination if it commits
-  logic        wb_rd_pair;
-  logic        fwd_used_ex;
-  logic        fwd_used_mem;
-  logic        trig_fire;
-  logic [31:0] mem_mul_result;
+  logic [       31:0] rr_rs1_rf;
+  logic [       31:0] rr_rs2_rf;
+  logic [       31:0] rr_rs3_rf;
+  logic               rr_rs1_perr;
+  logic               rr_rs2_perr;
+  logic               rr_rs3_perr;
+  logic [       31:0] wb_rd_value;
+  logic [       31:0] wb_rd_value_hi;
+  logic               wb_rd_write;  // WB writes its destination if it commits
+  logic               wb_rd_pair;
+  logic               fwd_used_ex;
+  logic               fwd_used_mem;
+  logic               trig_fire;
+  logic [NumTrig-1:0] rr_trig_hit;
+  logic               rr_trig_dbg;
+  logic [NumTrig-1:0] ex_trig_hit;
+  logic               ex_trig_dbg;
+  logic [       31:0] ex_addr;  // EX access address
+  logic               ex_exc;  // the EX instruction carries an exception
+  logic [       31:0] mem_mul_result;
 
   idscp_cmp_rr_ex #(
       .NumHarts(NumHarts)
@@ -243,12 +249,48 @@ module idscp_cmp_pipeline
       .mispredict_hart_o(ex_flush_hart),
       .redirect_o       (redirect_o[0]),
       .bp_update_o      (bp_update_o),
-      .mul_result_o     (mem_mul_result),
-      .trig_i           (trig_i),
-      .fire_i           (trig_fire),
-      .fire_hart_i      (wb_q.hart),
-      .fire_hits_i      (wb_trig_q.hit),
-      .trig_hit_o       (trig_hit_o)
+      .rr_trig_hit_i    (rr_trig_hit),
+      .rr_trig_dbg_i    (rr_trig_dbg),
+      .ex_addr_o        (ex_addr),
+      .ex_exc_o         (ex_exc),
+      .ex_trig_hit_i    (ex_trig_hit),
+      .ex_trig_dbg_i    (ex_trig_dbg)
+  );
+
+  // Triggers: execute matches on the RR pc, load and store matches on the EX address (the
+  // access's own exception or misalignment leaves nothing to match).
+  idscp_cmp_trig #(
+      .NumHarts(NumHarts)
+  ) u_trig (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .trig_i     (trig_i),
+      .rr_hart_i  (rr_q.hart),
+      .rr_pc_i    (rr_q.pc),
+      .rr_skip_i  (rr_trig_q.skip),
+      .rr_hit_o   (rr_trig_hit),
+      .rr_dbg_o   (rr_trig_dbg),
+      .ex_hart_i  (ex_q.hart),
+      .ex_check_i (ex_q.dec.is_lsu && !ex_exc && !ex_trig_q.skip),
+      .ex_addr_i  (ex_addr),
+      .ex_size_i  (ex_q.dec.lsu_size),
+      .ex_op_i    (ex_q.dec.lsu_op),
+      .ex_hit_o   (ex_trig_hit),
+      .ex_dbg_o   (ex_trig_dbg),
+      .fire_i     (trig_fire),
+      .fire_hart_i(wb_q.hart),
+      .fire_hits_i(wb_trig_q.hit),
+      .trig_hit_o (trig_hit_o)
+  );
+
+  // Multiplier: stage 1 loads in EX, stage 2 result in MEM, registered into WB.
+  idscp_cmp_mul u_mul (
+      .clk_i   (clk_i),
+      .en_i    (ex_valid_q && ex_q.dec.is_mul),
+      .op_i    (ex_q.dec.mul_op),
+      .a_i     (ex_q.opa),
+      .b_i     (ex_q.opb),
+      .result_o(mem_mul_result)
   );
 
   // ------------------------------------------------------------------------------------------

@@ -2,15 +2,12 @@
 //
 // RR (rr_i): operand formation from the hart's register-file read (idscp_cmp_rr): parity
 // check, forwarding from EX, MEM and WB, operands, store data and the pc adders, into the EX
-// register (ex_d_o), with the execute triggers matched on the RR pc. EX (ex_i): ALU, branch
-// resolution, mispredict redirect (redirect_o, redirect index 0) and the branch update
-// (idscp_cmp_ex), address generation and alignment, the load and store triggers on the
-// access address, multiplier stage 1 (its stage 2 result, mul_result_o, is valid one cycle
-// later), into the MEM register (mem_d_o). A trigger match turns into an exception record of
-// the instruction (enter-debug over breakpoint, both over the exceptions found earlier); WB
-// takes its action and reports it (fire_i) through the registered hit pulses (trig_hit_o).
-// No stall: the stage registers load every valid instruction; only the multiplier and the
-// trigger pulses hold state here.
+// register (ex_d_o). EX (ex_i): ALU, branch resolution, mispredict redirect (redirect_o,
+// redirect index 0) and the branch update (idscp_cmp_ex), address generation and alignment,
+// into the MEM register (mem_d_o). The trigger matches of both stages (idscp_cmp_trig, in the
+// pipeline: execute on the RR pc, load and store on ex_addr_o) turn into an exception record
+// of the instruction here (enter-debug over breakpoint, both over the exceptions found
+// earlier). Combinational, no state; the clock and reset only time the assertions.
 module idscp_cmp_rr_ex
   import idscp_pkg::*;
   import idscp_cmp_pkg::*;
@@ -64,13 +61,13 @@ module idscp_cmp_rr_ex
     output redirect_t redirect_o,
     output bp_update_t bp_update_o,
     // Multiplier stage 2 result (the instruction now in MEM)
-    output logic [31:0] mul_result_o,
     // Triggers
-    input idscp_dbg_trig_t [NumHarts-1:0] trig_i,
-    input logic fire_i,  // WB took a trigger action
-    input logic [HartIdW-1:0] fire_hart_i,
-    input logic [NumTrig-1:0] fire_hits_i,
-    output logic [NumHarts-1:0][NumTrig-1:0] trig_hit_o
+    input logic [NumTrig-1:0] rr_trig_hit_i,  // execute triggers on the RR pc
+    input logic rr_trig_dbg_i,  // ... one of them enters debug mode
+    output logic [31:0] ex_addr_o,  // access address for the load and store triggers
+    output logic ex_exc_o,  // the EX instruction already carries an exception
+    input logic [NumTrig-1:0] ex_trig_hit_i,  // load and store triggers on ex_addr_o
+    input logic ex_trig_dbg_i
 );
 
   `include "idscp_assert.svh"
@@ -121,10 +118,6 @@ module idscp_cmp_rr_ex
   // Triggers: execute matches on the RR pc, load and store matches on the EX address (the
   // access's own exception or misalignment leaves nothing to match). An enter-debug match
   // wins over a breakpoint match and over the exceptions found at fetch and decode.
-  logic [NumTrig-1:0] rr_trig_hit;
-  logic               rr_trig_dbg;
-  logic [NumTrig-1:0] ex_trig_hit;
-  logic               ex_trig_dbg;
 
   // Execute triggers are matched in RR, so the RR side-band carries no hits yet.
   logic [NumTrig-1:0] unused_rr_hit;
@@ -133,11 +126,11 @@ module idscp_cmp_rr_ex
   always_comb begin
     ex_d_o           = ex_rr;
     ex_trig_d_o.skip = rr_trig_i.skip;
-    ex_trig_d_o.hit  = rr_trig_hit;
-    if (rr_trig_hit != '0) begin
+    ex_trig_d_o.hit  = rr_trig_hit_i;
+    if (rr_trig_hit_i != '0) begin
       ex_d_o.exc = '{
           valid: 1'b1,
-          cause: rr_trig_dbg ? ExcDebugTrig : ExcBreakpoint,
+          cause: rr_trig_dbg_i ? ExcDebugTrig : ExcBreakpoint,
           tval: rr_i.pc
       };
     end
@@ -171,51 +164,18 @@ module idscp_cmp_rr_ex
   always_comb begin
     mem_d_o      = mem_ex;
     mem_trig_d_o = ex_trig_i;
-    if (ex_trig_hit != '0) begin
+    if (ex_trig_hit_i != '0) begin
       mem_d_o.exc = '{
           valid: 1'b1,
-          cause: ex_trig_dbg ? ExcDebugTrig : ExcBreakpoint,
+          cause: ex_trig_dbg_i ? ExcDebugTrig : ExcBreakpoint,
           tval: mem_ex.result
       };
-      mem_trig_d_o.hit = ex_trig_hit;
+      mem_trig_d_o.hit = ex_trig_hit_i;
     end
   end
 
-  idscp_cmp_trig #(
-      .NumHarts(NumHarts)
-  ) u_trig (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .trig_i     (trig_i),
-      .rr_hart_i  (rr_i.hart),
-      .rr_pc_i    (rr_i.pc),
-      .rr_skip_i  (rr_trig_i.skip),
-      .rr_hit_o   (rr_trig_hit),
-      .rr_dbg_o   (rr_trig_dbg),
-      .ex_hart_i  (ex_i.hart),
-      .ex_check_i (ex_i.dec.is_lsu && !mem_ex.exc.valid && !ex_trig_i.skip),
-      .ex_addr_i  (mem_ex.result),
-      .ex_size_i  (ex_i.dec.lsu_size),
-      .ex_op_i    (ex_i.dec.lsu_op),
-      .ex_hit_o   (ex_trig_hit),
-      .ex_dbg_o   (ex_trig_dbg),
-      .fire_i     (fire_i),
-      .fire_hart_i(fire_hart_i),
-      .fire_hits_i(fire_hits_i),
-      .trig_hit_o (trig_hit_o)
-  );
-
-  // Multiplier: stage 1 loads in EX, stage 2 result in MEM, registered into WB.
-
-  idscp_cmp_mul u_mul (
-      .clk_i   (clk_i),
-      .en_i    (ex_valid_i && ex_i.dec.is_mul),
-      .op_i    (ex_i.dec.mul_op),
-      .a_i     (ex_i.opa),
-      .b_i     (ex_i.opb),
-      .result_o(mul_result_o)
-  );
-
+  assign ex_addr_o = mem_ex.result;
+  assign ex_exc_o  = mem_ex.exc.valid;
 
   `IDSCP_ASSERT_KNOWN(MispredictKnown, mispredict_hart_o)
 
