@@ -635,6 +635,17 @@ the privileged specification):
 No committed test exercises FENCE.I over modified code, a trigger on an AMO or SC, or the
 debug module driving the hart (the debug module's own tests model the hart).
 
+Issue fields and the pipeline split (``IDSCP_NPROC=2 python3 dv/run_tests.py --tb frontend --tb
+cmp_core --jobs 2``, both configurations, on the commit that added them, before the front end's
+registered redirect ends): 154 lines pass; ``cmp_mispred4`` (server-main) fails as before, with
+the same 19 overlap cycles (known-issues list); in three lines (``cmp_crc32_one_hart`` and
+``cmp_hazard_no_replay`` in bringup-min, ``cmp_mh_1_stress`` in server-main) the design's run
+passed its model comparison but QEMU produced no trace within the comparison's 20 s time-out on
+a machine at load average 80 to 95, so those three count as failed; they passed on the commit
+before. The new ``IssueFieldsMatch`` assertion (stored issue fields equal to the full decode of
+every valid head) held in every line. Yosys (``read_slang``, ``hierarchy -check``, ``proc``,
+``check -assert``, no latch) of ``idscp_cmp_core`` in server-main passes on the final RTL.
+
 Not done: formal proofs, coverage, layout. Synthesis timing of the core alone: the
 ``idscp_cmp_core`` row of the synthesis page (``make synth UNIT=idscp_cmp_core``).
 

@@ -441,6 +441,99 @@ this run has the front end but not the instruction cache and its macros; the har
 request now leaves a flop), bringup-min, and any figure after placement.
 
 
+Compute issue fields and front-end redirect ends, 2026-12-19
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth UNIT=idscp_cmp_frontend NUM_CORES=1`` and ``make synth UNIT=idscp_cmp_core
+NUM_CORES=1`` (server-main, ``syn/unit.sdc``), one run each, on commit ``137de71`` (before) and
+on the RTL with the pipeline split, the issue fields in the fetch buffer and the front end's
+registered redirect ends (after; the compute pipeline and front-end pages, "Issue select" and
+"Redirects, misses, wakes and errors"). The machine was heavily loaded during these runs (load
+average 75 to 105), which changes run time, not the results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - design, RTL
+     - cells
+     - area
+     - worst slack (ps)
+     - reg-to-reg (ps)
+     - worst path
+   * - ``idscp_cmp_frontend``, before
+     - 47,586
+     - 6,563
+     - +708.9
+     - +1339.0
+     - ``ic_req_ready_i`` to ``req_pc_q[31]``: acceptance, next fetch pc and the request select
+   * - ``idscp_cmp_frontend``, after
+     - 48,780
+     - 6,746
+     - **+767.3**
+     - +1379.4
+     - the same path; the added cells are the per-hart issue-field decode and the registered
+       flush and flush pc of each aligner
+   * - ``idscp_cmp_core``, before
+     - 118,488
+     - 15,367
+     - +186.8
+     - +592.7
+     - ``minstret_q[2]`` of hart 0 through the CSR read and the WB result into ``trace_o``
+       (the testbench trace port); worst register path ``minstret_q[2]`` into the odd
+       register bank's parity bit of hart 1
+   * - ``idscp_cmp_core``, after
+     - not finished
+     - not measured
+     - not measured
+     - not measured
+     - the run was still in Yosys when this page was written
+
+The compute core's figure at commit ``137de71`` (+186.8 ps) is below the +291.1 ps of commit
+``5f1abef`` above: the changes between those commits (Zilsd pairs, banked register file and
+others) were not synthesized before, so the core alone no longer meets the specification's
++250 ps (known-issues list).
+
+Where the redirect inputs end in the front end, read from the same two front-end netlists with
+OpenSTA, the same libraries and ``syn/unit.sdc`` (``report_checks -from`` the ``redirect_i``
+ports, run by hand, not a make target; the figure is the arrival after the port minus its
+750 ps input delay, the worst over each register group):
+
+.. list-table::
+   :header-rows: 1
+
+   * - endpoint
+     - before (ps after the port)
+     - after
+   * - request address and parcel (``req_pc_q``, ``req_slot_q``)
+     - 767.8, 706.0
+     - 550.3, 501.3
+   * - fetch pc (``fetch_pc_q``)
+     - 689.3
+     - 389.9
+   * - kill of the cycle's request (``if1_kill_q``)
+     - 684.4
+     - 396.5
+   * - speculative return stack (count, entries, pointer)
+     - 600.3, 594.7, 565.2
+     - not reached
+   * - fetch-word queue entries (``wq_word_q``)
+     - 532.9
+     - not reached (valid bits 380.4)
+   * - fetch buffer entries (``u_fetch_buffer.mem_q``)
+     - 474.7
+     - not reached
+   * - aligner pc (``al_pc_q``), leftover half (``lo_*``)
+     - 451.4, 449.6
+     - not reached (registered flush pc 389.9)
+   * - global history (``u_bpred.ghr_q``)
+     - 428.5
+     - 420.3
+
+At the top level the EX mispredict arrives late in the cycle (the compute pipeline page, "Timing
+of each stage", estimates 1.6 ns), so the front end's part of that path is now at most 550 ps
+into two small register groups instead of 768 ps into the wide ones. The whole top has not been
+synthesized with these changes.
+
 Units added since
 -----------------
 
