@@ -58,7 +58,8 @@ Missed targets
   missed. The worst paths now end at the write-mask pins of the instruction cache's new masked
   metadata macros, where one unbuffered net drives each half-row's 28 mask pins; the mask
   should leave per-bit flops. Units alone after the day's changes
-  (server-main): ``idscp_cmp_core`` +291.1 ps, ``idscp_cmp_frontend`` +708.9 ps, ``idscp_tcm``
+  (server-main): ``idscp_cmp_core`` +186.8 ps at commit ``137de71`` (missed; +291.1 ps at the
+  earlier commit ``5f1abef``), ``idscp_cmp_frontend`` +767.3 ps, ``idscp_tcm``
   +311.1 ps, ``idscp_ctrl_core`` +189.2 ps, limited by the testbench-only ``trace_o`` (every
   other endpoint +278.5 ps).
 
@@ -106,6 +107,10 @@ Limitations found in review and by the tests
 * Compute front end: the prediction accuracy of ``fe_random``'s loop-heavy stream is printed
   only; its random loops, call depths beyond the return stack and random pipeline timing give
   no derivable bound (the bounds are checked by ``fe_accuracy`` on a fixed kernel).
+* Compute issue: the EX mispredict still removes its hart from the issue arbiter of the same
+  cycle (compute pipeline page, "Timing of each stage": branch compare, arbiter and the 4:1
+  head select, about 2.3 ns estimated, the longest IS path); the issue fields moved only the
+  head decode off that path. Not measured at the whole top.
 * Compute issue: a hart whose WB instruction sent a load-store request yields the issue slot to
   any other ready hart, since the response may flush it; alone it still issues, and that issue
   is dropped when the response flushes the hart. When the other ready hart is removed by a
