@@ -1,21 +1,19 @@
 // Aligner and fetch buffer of one compute hart (front end stage IF2).
 //
 // Fetch words from IF1 enter a three-entry queue. Each cycle the aligner takes at most one
-// instruction, from registered state only: a 16-bit parcel, two parcels of one word, parcel 3
-// and parcel 0 of the word behind it, or (when that word is not queued yet) the kept low half
-// of a straddling instruction with parcel 0 of the next word. It predecodes it, applies the
-// word's BTB and gshare result and the RAS top, expands a compressed instruction, decodes its
-// issue fields (fe_insn_t.iss) and pushes the fe_insn_t into the
-// FetchBufEntries-entry fetch buffer, whose head goes to the pipeline. When IF1 already sent
-// fetch to the BTB target of the word (early_taken), a matching prediction here only consumes
-// the word; otherwise a taken prediction, a differing one or an instruction that covers the
-// early parcel raises pred_flush_o with pred_target_o and drops the queue (the front end drops
-// the in-flight fetch). A word with err gives one instruction with fetch_err, after which the
-// aligner stops (fetch_stop_o) until flush_i (redirect or hart reset), which empties the queue,
-// the leftover half and the fetch buffer and loads the aligner pc from flush_pc_i. Every
-// decision is made without flush_i, which only wins at the registers (and gates the history
-// and return-stack updates), so that the thread select can use wq_count_next_o and
-// fetch_stop_next_o without a path from the redirect inputs.
+// instruction, from registered state only (a parcel, two parcels of one word, parcel 3 and
+// parcel 0 of the word behind, or the kept low half of a straddling instruction with parcel 0
+// of the next word), predecodes it, applies the word's BTB and gshare result and the RAS top,
+// expands a compressed instruction, decodes its issue fields (fe_insn_t.iss) and pushes it
+// into the FetchBufEntries-entry fetch buffer, whose head goes to the pipeline. A taken
+// prediction that IF1 did not already make (or a differing one) raises pred_flush_o with
+// pred_target_o and drops the queue. A word with err gives one instruction with fetch_err,
+// then the aligner stops (fetch_stop_o) until flush_i (redirect or hart reset). flush_i
+// clears the queue and leftover valid bits and the stop at once; the aligner pc and the fetch
+// buffer take it one cycle later from flops (the aligner is idle in that cycle and the head
+// is hidden), so the redirect inputs reach no wide load enable. Every decision is made
+// without flush_i, so the thread select can use wq_count_next_o and fetch_stop_next_o
+// without a path from the redirect inputs.
 // Latency: a word written in cycle t gives its first instruction at the head in t + 2.
 module idscp_cmp_fe_aligner
   import idscp_cmp_pkg::*;
@@ -95,7 +93,9 @@ module idscp_cmp_fe_aligner
   assign wq_next       = wq_word_q[1];
   assign wq_head_valid = wq_valid_q[0];
   assign wq_next_valid = wq_valid_q[1];
-  assign wq_push       = word_valid_i && !wq_flush;
+  // The entries load without the redirect (flush_i): a flush clears only the valid bits, so
+  // the redirect inputs reach three flops here instead of every entry's load enable.
+  assign wq_push       = word_valid_i && !pred_flush_o;
 
   always_comb begin
     wq_count_o = '0;
@@ -150,6 +150,12 @@ module idscp_cmp_fe_aligner
   logic [GhrW-1:0] lo_ghr_q;
   logic stop_q;
   logic stop_d;
+  // The flush registered: in the cycle after a flush the queue, the leftover half and the
+  // in-flight fetch of the hart are empty or discarded, so nothing is aligned and the aligner
+  // pc and the fetch buffer can take the flush one cycle late, from flops, at no cost in
+  // redirect latency.
+  logic flush_q;
+  logic [31:1] flush_pc_q;
 
   // ------------------------------------------------------------------------------------------
   // Instruction selection
@@ -198,7 +204,7 @@ module idscp_cmp_fe_aligner
                      (al_slot == LastSlot) && !straddle_direct;
   assign sel_rvc = !lo_valid_q && first_is_rvc;
   assign sel_raw = sel_rvc ? {16'h0000, first_half} : {second_half, first_half};
-  // The fetch buffer drops a push in the cycle of flush_i.
+  // A push in the cycle of flush_i is emptied with the buffer in the next cycle.
   assign can_push = sel_valid && !sel_to_lo && fb_ready;
   assign push = can_push;
 
@@ -273,8 +279,11 @@ module idscp_cmp_fe_aligner
   assign pred_target_o = pred_taken ? pred_target : next_seq_pc;
   assign ghr_shift_o = push && !sel_err && pd.is_cond && !flush_i;
   assign ghr_taken_o = pred_taken;
-  assign ras_push_o = push && !sel_err && pd.is_call && !flush_i;
-  assign ras_pop_o = push && !sel_err && pd.is_ret && !flush_i;
+  // A push or pop in the cycle of a flush is undone in the next cycle, when the front end
+  // restores the speculative stack (from the resolved or committed stack, or empties it for a
+  // hart reset), and the aligner is then idle: so the redirect does not gate them.
+  assign ras_push_o = push && !sel_err && pd.is_call;
+  assign ras_pop_o = push && !sel_err && pd.is_ret;
   assign ras_push_addr_o = next_seq_pc;
   assign fetch_stop_o = stop_q;
 
@@ -325,6 +334,13 @@ module idscp_cmp_fe_aligner
   // ------------------------------------------------------------------------------------------
   // Fetch buffer
   // ------------------------------------------------------------------------------------------
+  // The buffer is emptied in the cycle after the flush; its head is hidden in that cycle, so
+  // no wrong-path instruction is popped (the pipeline also kills the hart's issue in the
+  // flush cycle itself).
+  logic fb_valid;
+
+  assign fe_valid_o = fb_valid && !flush_q;
+
   idscp_fifo_sync #(
       .Width      (InsnW),
       .Depth      (FetchBufEntries),
@@ -332,11 +348,11 @@ module idscp_cmp_fe_aligner
   ) u_fetch_buffer (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (flush_i),
+      .flush_i     (flush_q),
       .push_valid_i(push),
       .push_ready_o(fb_push_ready),
       .push_data_i (fb_entry),
-      .pop_valid_o (fe_valid_o),
+      .pop_valid_o (fb_valid),
       .pop_ready_i (fe_pop_i),
       .pop_data_o  (fe_insn_o),
       .count_o     (fb_count)
@@ -365,8 +381,8 @@ module idscp_cmp_fe_aligner
 
   always_comb begin
     al_pc_d = al_pc_q;
-    if (flush_i) begin
-      al_pc_d = flush_pc_i;
+    if (flush_q) begin
+      al_pc_d = flush_pc_q;
     end else if (push && !sel_err) begin
       al_pc_d = pred_taken ? pred_target : next_seq_pc;
     end
@@ -397,16 +413,25 @@ module idscp_cmp_fe_aligner
       al_pc_q    <= '0;
       lo_valid_q <= 1'b0;
       stop_q     <= 1'b0;
+      flush_q    <= 1'b0;
     end else begin
       al_pc_q    <= al_pc_d;
       lo_valid_q <= lo_valid_d;
       stop_q     <= stop_d;
+      flush_q    <= flush_i;
     end
   end
 
-  // Leftover half and the prediction of the parcel it came from: datapath.
   always_ff @(posedge clk_i) begin
-    if (sel_to_lo && !flush_i) begin
+    if (flush_i) begin
+      flush_pc_q <= flush_pc_i;
+    end
+  end
+
+  // Leftover half and the prediction of the parcel it came from: datapath (a flush clears
+  // lo_valid_q).
+  always_ff @(posedge clk_i) begin
+    if (sel_to_lo) begin
       lo_half_q    <= first_half;
       lo_btb_hit_q <= wq_head.btb_hit && (wq_head.btb_slot == LastSlot);
       lo_target_q  <= wq_head.btb_target;
@@ -437,6 +462,8 @@ module idscp_cmp_fe_aligner
   `IDSCP_ASSERT(PopOnlyValid, fe_pop_i |-> fe_valid_o)
   `IDSCP_ASSERT(LeftoverAtParcel3, lo_valid_q |-> (al_pc_q[2:1] == LastSlot))
   `IDSCP_ASSERT(NoPushWhenStopped, stop_q |-> !push)
+  // The registered flush relies on an idle aligner in the cycle after a flush.
+  `IDSCP_ASSERT(IdleAfterFlush, flush_q |-> !push && !sel_to_lo && !wq_head_valid && !lo_valid_q)
   `IDSCP_ASSERT(EarlyParcelNotSkipped, (wq_pop && wq_head.early_taken) |-> at_early_slot)
   `IDSCP_ASSERT_KNOWN(FeValidKnown, fe_valid_o)
   `IDSCP_ASSERT_KNOWN_IF(FeInsnKnown, fe_insn_o, fe_valid_o)

@@ -89,9 +89,11 @@ module idscp_cmp_frontend
   // ------------------------------------------------------------------------------------------
   logic [NumHarts-1:0][        31:3] fetch_pc_q;  // next fetch word
   logic [NumHarts-1:0][        31:3] fetch_pc_d;
+  logic [NumHarts-1:0][        31:3] fetch_pc_next;  // fetch_pc_d without a redirect or reset
   logic [NumHarts-1:0]               wait_q;  // waiting for ic_wake_i
   logic [NumHarts-1:0][   SlotW-1:0] fetch_slot_q;  // entry parcel of the next fetch word
   logic [NumHarts-1:0][   SlotW-1:0] fetch_slot_d;
+  logic [NumHarts-1:0][   SlotW-1:0] fetch_slot_next;
   logic [NumHarts-1:0]               wait_d;
   logic [NumHarts-1:0][WqCountW-1:0] wq_count;
   logic [NumHarts-1:0][WqCountW-1:0] wq_count_next;  // unless the hart is flushed
@@ -201,19 +203,28 @@ module idscp_cmp_frontend
     end
   end
 
+  // The picked hart is neither redirected nor in reset (it is open, and an open redirected hart
+  // takes the request instead), so its next fetch pc is the one without the redirect term;
+  // the redirect pc enters at the last 2:1 select.
+  logic [31:1] redir_pc;
+
+  assign redir_pc = (|(redir1_hit & hart_open)) ? redirect_i[1].pc[31:1] : redirect_i[0].pc[31:1];
+
   always_comb begin
     req_valid_d = (|redir_take) || (|can_fetch_next);
     req_hart_d  = HartIdW'(pick_idx);
     req_pc_d    = '0;
     req_slot_d  = '0;
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      if (pick_gnt[h]) begin
+        req_pc_d   = req_pc_d | fetch_pc_next[h];
+        req_slot_d = req_slot_d | fetch_slot_next[h];
+      end
+    end
     if (|redir_take) begin
       req_hart_d = HartIdW'(redir_idx);
-    end
-    for (int unsigned h = 0; h < NumHarts; h++) begin
-      if ((|redir_take) ? redir_take[h] : pick_gnt[h]) begin
-        req_pc_d   = req_pc_d | fetch_pc_d[h];
-        req_slot_d = req_slot_d | fetch_slot_d[h];
-      end
+      req_pc_d   = redir_pc[31:3];
+      req_slot_d = redir_pc[2:1];
     end
   end
 
@@ -248,10 +259,8 @@ module idscp_cmp_frontend
   logic [        31:3] if1_pc_q;
   logic [NumHarts-1:0] if1_hart_dec;
   logic                rsp_ok;  // not killed in its request cycle
-  logic                rsp_live;
-  logic                rsp_miss;
-  logic [NumHarts-1:0] rsp_miss_hart;
-  logic [NumHarts-1:0] rsp_miss_next;  // rsp_miss_hart without this cycle's redirect
+  logic                rsp_live;  // ... nor by the aligner's flush of its hart in this cycle
+  logic [NumHarts-1:0] rsp_miss_next;  // hit = 0 of a live response (redirects left out)
   logic [NumHarts-1:0] kill_now;
   logic                req_kill;
   logic [   SlotW-1:0] if1_slot_q;  // parcel where the fetched path enters the word
@@ -265,16 +274,17 @@ module idscp_cmp_frontend
     end
   end
 
-  // A response survives unless its request was killed or its hart is flushed now.
+  // A response survives unless its request was killed or its hart is flushed now. The
+  // redirect and reset of this cycle are left out of the live terms: wherever these are used
+  // (the kill below, the fetch pc) the flush of the hart wins anyway, so the redirect inputs
+  // reach only the last select or OR there.
   assign rsp_ok        = if1_valid_q && !if1_kill_q;
-  assign rsp_live      = rsp_ok && !(|(if1_hart_dec & (flush | pred_flush)));
-  assign rsp_miss      = rsp_live && !ic_rsp_i.hit;
-  assign rsp_miss_hart = rsp_miss ? if1_hart_dec : '0;
-  assign rsp_miss_next = (rsp_ok && !ic_rsp_i.hit) ? (if1_hart_dec & ~pred_flush) : '0;
+  assign rsp_live      = rsp_ok && !(|(if1_hart_dec & pred_flush));
+  assign rsp_miss_next = (rsp_live && !ic_rsp_i.hit) ? if1_hart_dec : '0;
 
   // Anything that makes the hart's sequential fetch wrong in this cycle kills a request made
   // for it in this cycle; its response is dropped next cycle.
-  assign kill_now      = flush | pred_flush | rsp_miss_hart | early_redirect;
+  assign kill_now      = flush | pred_flush | rsp_miss_next | early_redirect;
   assign req_kill      = |(req_hart_dec & kill_now);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -564,36 +574,35 @@ module idscp_cmp_frontend
         .restore_cmt_i   (redir1_q[gh])
     );
 
-    // Fetch pc: reset or redirect, predicted target, return to a missed word, or advance.
+    // Fetch pc: reset or redirect, predicted target, return to a missed word, or advance. The
+    // redirect enters last, at a 2:1 select.
     always_comb begin
-      fetch_pc_d[gh] = fetch_pc_q[gh];
-      if (flush[gh]) begin
-        fetch_pc_d[gh] = flush_pc[gh][31:3];
-      end else if (pred_flush[gh]) begin
-        fetch_pc_d[gh] = pred_target[gh][31:3];
-      end else if (rsp_miss_hart[gh]) begin
-        fetch_pc_d[gh] = if1_pc_q;
+      fetch_pc_next[gh] = fetch_pc_q[gh];
+      if (pred_flush[gh]) begin
+        fetch_pc_next[gh] = pred_target[gh][31:3];
+      end else if (rsp_miss_next[gh]) begin
+        fetch_pc_next[gh] = if1_pc_q;
       end else if (early_redirect[gh]) begin
-        fetch_pc_d[gh] = rd_btb_target[31:3];
+        fetch_pc_next[gh] = rd_btb_target[31:3];
       end else if (req_accept && req_hart_dec[gh]) begin
-        fetch_pc_d[gh] = fetch_pc_q[gh] + 29'd1;
+        fetch_pc_next[gh] = fetch_pc_q[gh] + 29'd1;
       end
+      fetch_pc_d[gh] = flush[gh] ? flush_pc[gh][31:3] : fetch_pc_next[gh];
     end
 
     // Entry parcel of the next fetch word: nonzero only for the first word after a jump.
     always_comb begin
-      fetch_slot_d[gh] = fetch_slot_q[gh];
-      if (flush[gh]) begin
-        fetch_slot_d[gh] = flush_pc[gh][2:1];
-      end else if (pred_flush[gh]) begin
-        fetch_slot_d[gh] = pred_target[gh][2:1];
-      end else if (rsp_miss_hart[gh]) begin
-        fetch_slot_d[gh] = if1_slot_q;
+      fetch_slot_next[gh] = fetch_slot_q[gh];
+      if (pred_flush[gh]) begin
+        fetch_slot_next[gh] = pred_target[gh][2:1];
+      end else if (rsp_miss_next[gh]) begin
+        fetch_slot_next[gh] = if1_slot_q;
       end else if (early_redirect[gh]) begin
-        fetch_slot_d[gh] = rd_btb_target[2:1];
+        fetch_slot_next[gh] = rd_btb_target[2:1];
       end else if (req_accept && req_hart_dec[gh]) begin
-        fetch_slot_d[gh] = '0;
+        fetch_slot_next[gh] = '0;
       end
+      fetch_slot_d[gh] = flush[gh] ? flush_pc[gh][2:1] : fetch_slot_next[gh];
     end
 
     // Wait for wake: set by a miss of a live response, ended by the wake or by a flush. The
