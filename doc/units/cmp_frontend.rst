@@ -385,6 +385,13 @@ Built as described above. What ran on this version:
   (targets 0.55 and 0.85). These two runs were made before the testbench-only change that
   added random FENCE.I pulses to ``dv/tb/frontend``.
 * ``make synth UNIT=idscp_cmp_frontend``: the front-end row of the synthesis page.
+* Issue fields and the registered redirect ends (``IDSCP_NPROC=2 python3 dv/run_tests.py --tb
+  frontend --jobs 2``, both configurations): the thirteen lines pass, and the figures that
+  ``fe_rate`` and ``fe_accuracy`` print equal those of the commit before. The cmp_core lines
+  were run on the issue fields before the registered redirect ends were added (compute pipeline
+  page, "Verification so far"); the top-level lines (``top_crc4``, the IPC benchmarks) did not
+  run to completion on these changes (their build did not finish on the loaded machine), so
+  the IPC figures of this version are not measured.
 
 The committed tests that cover this page (run by ``make test``; written separately from this
 specification) are ``dv/tb/frontend``, the front end between an instruction-cache model and a
