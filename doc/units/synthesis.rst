@@ -482,11 +482,12 @@ average 75 to 105), which changes run time, not the results.
        (the testbench trace port); worst register path ``minstret_q[2]`` into the odd
        register bank's parity bit of hart 1
    * - ``idscp_cmp_core``, after
-     - not finished
-     - not measured
-     - not measured
-     - not measured
-     - the run was still in Yosys when this page was written
+     - 119,921
+     - 15,545
+     - +177.7
+     - +609.2
+     - the same path (``minstret_q[1]`` to ``trace_o``), on RTL the changes do not touch; the
+       register paths gain 16.5 ps
 
 The compute core's figure at commit ``137de71`` (+186.8 ps) is below the +291.1 ps of commit
 ``5f1abef`` above: the changes between those commits (Zilsd pairs, banked register file and
