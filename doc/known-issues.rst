@@ -58,8 +58,9 @@ Missed targets
   missed. The worst paths now end at the write-mask pins of the instruction cache's new masked
   metadata macros, where one unbuffered net drives each half-row's 28 mask pins; the mask
   should leave per-bit flops. Units alone after the day's changes
-  (server-main): ``idscp_cmp_core`` +186.8 ps at commit ``137de71`` (missed; +291.1 ps at the
-  earlier commit ``5f1abef``), ``idscp_cmp_frontend`` +767.3 ps, ``idscp_tcm``
+  (server-main): ``idscp_cmp_core`` +186.8 ps at commit ``137de71`` and +177.7 ps with the
+  issue fields and registered redirect ends (missed, on the testbench-only ``trace_o``; +291.1 ps
+  at the earlier commit ``5f1abef``), ``idscp_cmp_frontend`` +767.3 ps, ``idscp_tcm``
   +311.1 ps, ``idscp_ctrl_core`` +189.2 ps, limited by the testbench-only ``trace_o`` (every
   other endpoint +278.5 ps).
 
