@@ -26,7 +26,7 @@ module                           function
 ``idscp_cmp_fe_ras``             one hart's speculative, resolved and committed
                                  return-address stacks
 ``idscp_cmp_fe_aligner``         one hart's fetch-word queue, aligner, predecode, prediction
-                                 decision and fetch buffer
+                                 decision, issue-field decode and fetch buffer
 ``idscp_cmp_fe_predecode``       control-transfer decode of one 16- or 32-bit instruction
 ``idscp_cmp_fe_rvc_expand``      RV32C to 32-bit expander
 ===============================  ==============================================================
@@ -116,8 +116,8 @@ IF1    The cache answers (tag compare, way select). In parallel the predictor re
        the hart's three-entry fetch-word queue at the end of the cycle.
 IF2    Aligner of each hart, from registered state only: it takes the next instruction from
        the queue head (or the kept low half of a straddling instruction), predecodes it,
-       applies the registered prediction and the RAS top, expands a compressed instruction
-       and pushes the result into the fetch buffer. At the parcel of an early redirect, a
+       applies the registered prediction and the RAS top, expands a compressed instruction,
+       decodes its issue fields and pushes the result into the fetch buffer. At the parcel of an early redirect, a
        matching prediction (taken, same target) only ends the word; a differing one (a return
        predicted from the RAS, a BTB hit on an instruction that is not a control transfer) or
        an instruction that covers that parcel without starting there redirects fetch to the
@@ -130,8 +130,9 @@ Longest logic per stage (slow corner, 2.5 ns): IF0: none, the request leaves flo
 for the next cycle is made in IF1 and IF2 time: each hart's next queue count, wait and stop
 (from the cache's late hit and the aligner's flush decision), the round-robin pick over four
 harts (0.4 ns) and the 4:1 select of the chosen hart's next fetch pc (0.3 ns) into the request
-registers; a redirect input reaches them only through the next fetch pc and a 2:1 select of the
-redirected hart (about 0.5 ns after the redirect). IF1: BTB 32:1 read select and a 24-bit tag
+registers; a redirect input reaches them only through the port select of the redirect pc and
+the last 2:1 select of the request address (about 0.4 ns after the redirect; see "Redirects,
+misses, wakes and errors" for where else the redirect ends). IF1: BTB 32:1 read select and a 24-bit tag
 compare (0.8 ns), the 4:1 counter select of the gshare row (0.2 ns), the early-redirect decision
 (0.2 ns) into the fetch pc select (0.3 ns), where the cache's late hit/miss selects the
 missed-word rewind with priority; the cache response enters the queue registers after a 2:1
@@ -139,8 +140,9 @@ enable mux only. The parity checks add no tree to IF1: the entry's and the row's
 flops that pass the same selects as the fields and add one input to the hit and direction
 ANDs (the per-entry parity trees, from the arrays' flops, feed the check flops). IF2: 5:1 halfword select (0.3 ns), predecode (0.3 ns), taken decision and
 target select (0.4 ns) and the early-target compare (31 bits, 0.4 ns, in parallel) into the
-fetch pc; in parallel the 31-bit next-pc increment (0.7 ns) and the compressed expander (0.6 ns)
-into the fetch buffer.
+fetch pc; in parallel the 31-bit next-pc increment (0.7 ns), and the compressed expander (0.6 ns)
+followed by the issue-field decode (opcode, funct3 and the illegal-encoding terms that clear the
+use flags, about 0.5 ns) into the fetch buffer: about 1.4 ns, estimated.
 
 Latencies: a redirect in cycle *t* makes the first instruction at the new pc valid at the fetch
 buffer head in *t* + 4 (request *t* + 1, response *t* + 2, aligned *t* + 3) when the cache hits
@@ -192,6 +194,39 @@ A fetch word with ``err`` produces one instruction with ``fetch_err`` set: ``pc`
 aligner pc and ``fetch_tval`` is the pc, or pc + 2 when the low half came from the previous
 word. The hart then stops fetching and aligning until it is redirected (the pipeline traps on
 that instruction).
+
+Issue fields. Beside the instruction, every fetch buffer entry holds ``fe_insn_t.iss``
+(``fe_issue_dec_t``, in ``idscp_cmp_pkg``): what the pipeline's issue select and scoreboard need
+of the instruction, decoded from the expanded instruction as it is pushed, so that the issue
+select reads only flops (compute pipeline page, "Issue select"). No cycle is added between the
+fetch buffer push and the head.
+
+=============  ================================================================================
+field          meaning
+=============  ================================================================================
+``rs1_used``   rs1 is a source
+``rs2_used``   rs2 is a source
+``rs3_used``   rs2 + 1 is a source (Zilsd SD with rs2 other than x0)
+``rs1``        register fields of the 32-bit encoding (of the expanded form for RV32C)
+``rs2``
+``rd_we``      writes rd, which is not x0
+``rd``
+``pair``       Zilsd LD or SD; with ``rd_we`` an LD writes rd and rd + 1
+``late``       ``rd_we`` and a result that is not forwarded from RR or EX: load (LD included),
+               LR, SC, AMO, multiply, CSR read
+``is_lsu``     sent to the load-store unit: load, store, LR, SC, AMO, FENCE, FENCE.I
+``is_mul``     MUL, MULH, MULHSU, MULHU
+``is_div``     DIV, DIVU, REM, REMU
+``is_ctrl``    conditional branch, JAL or JALR (compressed forms included)
+``is_system``  CSR instruction, ECALL, EBREAK, MRET or WFI
+=============  ================================================================================
+
+The fields are outputs of the pipeline's own decoder (``idscp_cmp_decode``, instantiated in the
+aligner, of which only these outputs are kept), so they agree with the pipeline's full decode by
+construction, and the issue select asserts that they equal the full decode of every valid head.
+An illegal encoding (the all-zero expansion of a reserved compressed instruction included) has
+no use flags and no class bits, as the decoder gives it; a fetch-error entry has all fields zero.
+``rtl/cmp/frontend.f`` therefore lists the pipeline's package and decoder before the front end.
 
 The compressed expander maps each RV32C instruction to its 32-bit form. Reserved and
 illegal encodings (all-zero, C.ADDI4SPN with zero immediate, C.LWSP with rd = 0, C.JR with
@@ -277,11 +312,31 @@ Commit of branch updates
 Redirects, misses, wakes and errors
 -----------------------------------
 
-Redirect (either port) of hart *h* in cycle *t*: its fetch buffer, fetch-word queue, leftover
-half and wait state are dropped in that cycle, its in-flight fetch (request accepted in
-*t* - 1 or *t*) is discarded when it returns, and its fetch pc and aligner pc take the redirect
-pc so that it may request again in *t* + 1. Port 1 wins over port 0 for the same hart. Other
-harts are untouched. A hart held in reset is treated as redirected to its boot pc every cycle.
+Redirect (either port) of hart *h* in cycle *t*: its fetch-word queue, leftover half, stop and
+wait state are dropped in that cycle, its in-flight fetch (request accepted in *t* - 1 or *t*)
+is discarded when it returns, and its fetch pc takes the redirect pc so that it may request
+again in *t* + 1. Its fetch buffer is emptied at the end of *t* + 1 and its head is hidden
+(``fe_valid_o[h]`` low) during *t* + 1; its aligner pc takes the redirect pc at the end of
+*t* + 1. Both come from a register of the flush and its pc: in *t* + 1 the hart's queue and
+leftover half are empty and its in-flight fetch is discarded, so the aligner has nothing to
+align (asserted), and the first word of the new pc reaches the queue at the end of *t* + 2
+at the earliest; the redirect latency is unchanged. Port 1 wins over port 0 for the same hart.
+Other harts are untouched. A hart held in reset is treated as redirected to its boot pc every
+cycle.
+
+Timing of the redirect inputs. The redirect index 0 comes from the EX branch compare late in
+the cycle, so the front end's decisions are made so that it ends at a few flops or at the last
+select: the queue entries load without it (only their three valid bits are cleared), the
+fetch buffer and the aligner pc take the registered flush, the return-stack push and pop of
+the cycle are not gated by it (the speculative stack is restored or emptied in the next cycle
+anyway, and the aligner is then idle), the response's miss and early-redirect terms and the
+kill of the cycle's request leave it out where the flush wins anyway (it enters the kill's
+last OR), and it reaches the request registers and the fetch pc only at their last 2:1
+select. It still reaches, directly: the kill flag of the cycle's request, the queue valid,
+leftover, stop and wait flops, the fetch pc select, the request registers, the history shift
+enable (the global history is restored only after a mispredict update, so a shift in the
+redirect cycle is still gated by it) and the restore flags of the next cycle. None of these
+costs a mispredict cycle.
 
 ``hit = 0``: the hart enters "wait for wake", its fetch pc returns to the missed word, and the
 request it may have sent in the same cycle is discarded when it returns. ``ic_wake_i[h]``
@@ -399,6 +454,13 @@ Built as described above. What ran on this version:
   (targets 0.55 and 0.85). These two runs were made before the testbench-only change that
   added random FENCE.I pulses to ``dv/tb/frontend``.
 * ``make synth UNIT=idscp_cmp_frontend``: the front-end row of the synthesis page.
+* Issue fields and the registered redirect ends (``IDSCP_NPROC=2 python3 dv/run_tests.py --tb
+  frontend --jobs 2``, both configurations): the thirteen lines pass, and the figures that
+  ``fe_rate`` and ``fe_accuracy`` print equal those of the commit before. The cmp_core lines
+  were run on the issue fields before the registered redirect ends were added (compute pipeline
+  page, "Verification so far"); the top-level lines (``top_crc4``, the IPC benchmarks) did not
+  run to completion on these changes (their build did not finish on the loaded machine), so
+  the IPC figures of this version are not measured.
 
 Predictor parity (this version, 2026-12-19): ``make lint`` and ``make elab`` clean;
 ``python3 dv/run_tests.py --tb frontend``: the fifteen lines pass, with the first version of
