@@ -12,3 +12,11 @@ set unit_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 
 set_input_delay  [expr {$io_fraction * $clk_period}] -clock clk_core $unit_inputs
 set_output_delay [expr {$io_fraction * $clk_period}] -clock clk_core [all_outputs]
+
+# Exception: the compute and control cores' retirement trace ports (trace_*) feed only the
+# testbench's commit comparison; the complex's top level leaves them unconnected, so synthesis of
+# the top removes their logic. A unit run therefore does not time paths that end at them.
+set trace_ports [get_ports -quiet trace_*]
+if {[llength $trace_ports] > 0} {
+  set_false_path -to $trace_ports
+}
