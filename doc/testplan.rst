@@ -182,6 +182,11 @@ memory and into the model, compare every retirement (``core_scoreboard``) and pa
   in the device window, an access fault on the 32-bit register bus); a request of a hart that
   arrives in the cycle of a replay, fault or FENCE.I completion answered to that hart is
   discarded with no side effect and answered ``replay`` ("Request after a replay or fault");
+  a random ``+lsu_retry`` percent (default 0) of memory-window loads, LR and AMOs answers
+  ``retry`` (the data-like bit of a double-bit error: no effect, garbage data, no wake; the
+  hart's request of the next cycle is discarded as after a replay); the ``_retry`` lines
+  (``cmp_rand_1``, ``cmp_ldst``, ``cmp_amo``, ``cmp_hazard`` and ``cmp_zl_b2b`` on a hart
+  alone) run with it, and fail when no response carried ``retry``;
 * ``+poison=<hex>,...`` and ``+axierr=<hex>,...`` mark words in both memories;
 * interrupt register at ``0x0200_7000`` (+ 4 * hart on the compute core): bits 3:0 meip, mtip,
   msip, ferr/handover, bits 15:8 a delay in cycles; the scoreboard checks each interrupt

@@ -127,7 +127,11 @@ Not yet confirmed by synthesis; the figures are estimates of the longest logic.
   Yosys as for ``redirect_o[0]``). Multiplier
   stage 2: carry-save sum of four partial products and one 64-bit add (about 2 ns) into
   ``wb_mul_q``.
-* WB: load-store response (its ``replay`` and ``fault``) into the flush, ``redirect_o[1]``, the
+* WB: the load-store response's ``retry`` reaches only the register-file write enable (beside
+  the load data it qualifies), the retirement count's pending bit, the architectural pc's
+  enable, the trace record and the hart's ``retry_q``; the next cycle's flush and redirect start
+  at ``retry_q``.
+  Load-store response (its ``replay`` and ``fault``) into the flush, ``redirect_o[1]``, the
   stage-valid registers of RR, EX and MEM, the divider kill and ``bp_update_o.valid``, the CSR
   read multiplexer and read-modify-write into the CSR registers (1.2 ns), the trap vector add
   (1.1 ns, from registers), the destination value (both words of an LD) into the register-file
@@ -359,6 +363,24 @@ instruction, and the hart is parked (no issue) until ``lsu_wake_i[hart]``; a wak
 cycle as the replay response counts. A parked hart keeps fetching: ``hart_sleep_o`` stays low
 for it, so the front end refills its fetch buffer from the replayed instruction on while the
 load-store unit serves the access, and the hart can issue in the cycle after the wake.
+``retry`` (``replay`` and ``fault`` low): the access had no effect and its data are unusable
+(a double-bit error in a clean data-cache line, which the load-store unit refetches). It
+arrives late, with the data, so WB takes it only where the data go: the instruction's register
+write (both words of an LD), its retirement count, its trace record and the update of the
+architectural pc are suppressed, and every other WB decision (flush, redirect, stage kills,
+divider kill, branch update) is made as for a commit, without it. The bit is registered for the
+hart (``retry_q`` of the hart's run state). In the next cycle the hart is flushed as by an early
+WB flush (its instructions in RR, EX, MEM and WB are killed and its issue is blocked, so MEM
+sends no request and EX no redirect for it), and the hart asks for a redirect index 1 to its
+architectural pc, which is the withdrawn instruction, through the port of the debug resume:
+granted in a cycle when WB does not redirect, lowest hart first. The hart issues again from the
+cycle after the grant, and the instruction is performed again. The load-store unit discards the
+hart's request that arrived in the retry cycle (its response is ignored: the flush kills the
+instruction in WB). A trigger skip carried by the withdrawn instruction is restored; a halt
+requested meanwhile takes the place of the redirect (the debug resume goes to the same pc); a
+hart reset drops it. The front end sees this redirect at least one cycle later than a replay's,
+so the branch update of a younger instruction of the hart can reach its committed history and
+return stack first (as after a debug halt by a trigger): a prediction cost only.
 ``fault``: precise access fault. FENCE goes as ``LsuFence``, FENCE.I as ``LsuFenceI`` (refetch
 after it completes without replay). The aq and rl bits of LR, SC and AMOs are not acted upon in
 the pipeline: the load-store unit keeps one hart's accesses in order. SC's result (0 success, 1

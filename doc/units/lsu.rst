@@ -32,8 +32,9 @@ idscp_lsu_hart.sv        per-hart wait/wake, reservations, eviction protection, 
 idscp_lsu_decide.sv      cycle-1 decision (combinational, from registered state and the tag
                          compare): response, wait reason, enables of every side effect, victim
                          way
-idscp_lsu_resp.sv        the late double-error replay, the response, the discard of a request
-                         after a replay or fault, the stuck-error record, AMO stage, store-buffer
+idscp_lsu_resp.sv        the response with its data-like ``retry`` bit, the discard of a request
+                         after a replay, retry or fault, the stuck-error record, AMO stage,
+                         store-buffer
                          write select, cache invalidation and error events
 idscp_lsu_front.sv       cycle 0 (region decode, DTCM SC reservation check, TCM request) and
                          the request-stage registers
@@ -66,8 +67,14 @@ Pipeline (load-store port)
   accepted, driven from the registers of the pipeline's memory stage. ``lsu_rsp_valid_o``,
   ``lsu_rsp_o`` (``lsu_rsp_t``): exactly one cycle after the request, for every request;
   ``rdata_hi`` carries the upper word of an 8-byte load (see `Requests of 8 bytes (Zilsd)`_).
-  A request of a hart in the cycle of a replay, fault or FENCE.I-completion response to that
-  hart is discarded (see `Request after a replay or fault`_).
+  ``retry``: the load data are unusable (a double-bit error in a clean cache line, see
+  `Data cache`_); it arrives with the data, late in the cycle, and is the only response bit
+  that follows the SECDED decoder. ``replay``, ``fault`` and ``poison`` are decided from
+  registered state and the tag compare. A response with ``retry`` has ``replay`` and
+  ``fault`` low; the access had no effect and the pipeline performs it again (compute
+  pipeline page, "Load-store interface"); no wake follows.
+  A request of a hart in the cycle of a replay, retry, fault or FENCE.I-completion response to
+  that hart is discarded (see `Request after a replay or fault`_).
   ``lsu_wake_o[NumHarts]``: a one-cycle pulse per hart; after a ``replay`` the hart is re-issued
   once its bit has pulsed. The wake of a hart comes at the earliest in the cycle after the replay
   response.
@@ -173,11 +180,12 @@ cycle    work
 The longest path of cycle 1 is the data RAM read, the SECDED decoder, the way multiplexer, the
 forwarding multiplexer, the byte alignment and sign extension. The tag compare and the MSHR and
 store-buffer compares run in parallel with the decoder from registered addresses. Decisions use
-only registered state and the tag compare: no enable of a side effect and no response bit waits
-for the SECDED decode, with one exception, the double-error replay below, which enters the
-response's ``replay`` as its last gate. The decode's error flags otherwise only enter registers
-(the write register's valid, the invalidation, the AMO's no-write flag, the wait, the error
-event).
+only registered state and the tag compare: no enable of a side effect and no control bit of the
+response (``replay``, ``fault``, ``poison``) waits for the SECDED decode. The decode's error
+flags reach the response only as the data-like ``retry`` bit (beside the data it qualifies)
+and otherwise only enter registers (the write register's valid, the invalidation, the AMO's
+start and no-write flag, the reservation, the discard register, the stuck-error record, the
+error event).
 
 Data cache
 ----------
@@ -223,21 +231,27 @@ ECC: a correctable data error is corrected in the response and reported (``SevCo
 the line is invalidated (the memory holds the data, the cache is write-through). A double-bit
 error is also recoverable, because every line is clean: the cache is write-through and a refill
 waits for the buffered stores of its line, so memory holds the line's data. The line is
-invalidated, the access (load, LR, AMO) replays with a wake in the next cycle, misses and
-refetches the line, and the error is reported ``SevCorrectable``. This replay is the one
-response bit that follows the decode: ``replay`` is the decision's replay OR (hit of a load, LR
-or AMO AND double error in its word or words), and the same term cancels, through their
-registers, the access's reservation set, AMO start and reservation write and sets its wait. For
-an 8-byte access the flags cover both words; otherwise the addressed word only.
+invalidated and the error is reported ``SevCorrectable``. The access (load, LR, AMO) is
+answered as a hit whose data the response marks unusable with ``retry`` (hit of a load, LR or
+AMO AND double error in its word or words; ``replay`` and ``fault`` stay low, decided without
+the decoder): it has no effect, the same term cancels, through their registers, its reservation
+set, AMO start and reservation write, and the pipeline withdraws the instruction and issues it
+again (no wait, no wake: the pipeline's own redirect re-executes it), so that it misses and
+refetches the line. For an 8-byte access the flags cover both words; otherwise the addressed
+word only. The term removes the path from the data RAM through the decoder into the response's
+``replay`` and the pipeline's retire decision in the response cycle: the pipeline takes
+``retry`` into the destination register's write enable (a data-like endpoint) and into a
+register, and acts on it in the next cycle.
 
 A double-bit error that stays in the RAM (stuck cells) would make every refetch fail again.
 Each hart keeps one record (a valid bit and the line): the first double-bit error of an access
 sets it; a second double-bit error of the hart in the same line while the record is set (its
-refetch failed again) is reported ``SevUncorrectable``, replays once more and leaves the hart a
+refetch failed again) is reported ``SevUncorrectable``, is answered ``retry`` once more and
+leaves the hart a
 pending poison fault for that line (the one of a failed refill), so the hart's next request of
 the line is answered ``fault`` with ``poison``, the precise access fault of a poisoned load. So
 an access makes one refetch after its first double-bit error. A completion or a fault of the
-hart's request and a cancel clear the record (a replay for another reason keeps it). A store
+hart's request and a cancel clear the record (a replay keeps it). A store
 whose words have an ECC error does not write the cache, goes to the store buffer and
 invalidates the line. A tag parity error makes that way miss, is reported correctable and
 invalidates the way; the refill then prefers that way.
@@ -436,7 +450,7 @@ wait                   wake
 next cycle             TCM not granted (also a TCM access behind one of its hart), the first
                        word of an 8-byte DTCM access, an AMO between its read and its write,
                        a line of the set written in cycle 0, a store or AMO hit while a
-                       refill waits for the write port, a double-bit data error
+                       refill waits for the write port
 MSHR                   the MSHR wrote its line or finished with an error
 store buffer retire    any store-buffer entry retired
 hart stores drained    the hart has no store-buffer entry (FENCE, ordering of uncached)
@@ -526,9 +540,10 @@ Request after a replay or fault
 
 The pipeline may send a hart's next memory operation in the cycle in which this unit answers
 the hart's previous one (see :doc:`cmp_pipeline`, "Back-to-back memory operations of one
-hart"). When that answer is a replay or an access fault, or completes a FENCE.I, the pipeline
-flushes the younger request; the unit therefore discards a request of hart *h* received in a
-cycle whose response to hart *h* replays, faults or completes a FENCE.I. A discarded request
+hart"). When that answer is a replay, a retry or an access fault, or completes a FENCE.I, the
+pipeline flushes the younger request; the unit therefore discards a request of hart *h*
+received in a cycle whose response to hart *h* replays, retries, faults or completes a FENCE.I.
+A discarded request
 has no side effect (no store-buffer entry, no MSHR or uncached slot, no reservation change, no
 TCM access, no cache invalidation, no error event, no wake, no change to the held or parked
 uncached result, the pending fault or the eviction protection of the hart); its response is
@@ -536,7 +551,8 @@ ignored by the pipeline and carries ``replay``.
 
 The unit decides the discard from its own registered response state, so the request path
 stays free of the response decision: a register holds, for the response of each cycle, whether
-it replayed, faulted or completed a FENCE.I and for which hart; in the younger request's cycle
+it replayed, retried, faulted or completed a FENCE.I and for which hart (the retry enters that
+register late, as data does); in the younger request's cycle
 1 that register discards it. Cycle 0 has no side effect except the TCM request, which cannot be
 withdrawn; so a TCM request is not sent when the request stage holds a request of the same hart
 (a condition of registers only), and a TCM access issued right behind an access of its own
@@ -561,9 +577,11 @@ request stage   the request, region, TCM grant, DTCM SC reservation result, the 
                 (``idscp_lsu_decide``): tag compare (19 bits) or the registered
                 MSHR/store-buffer compares (27 to 29 bits), a priority chain, the enables of
                 the store-buffer, MSHR, reservation and wait registers (about 1.5 ns); no
-                input of it comes from the SECDED decoder. The response's ``replay`` adds one
-                gate after the later of the decision and the decoder's double-error flag
-                (``idscp_lsu_resp``). The store buffer's merge check compares every entry
+                input of it comes from the SECDED decoder, and ``replay``, ``fault`` and
+                ``poison`` leave from it unchanged. The response's ``retry`` is the
+                decoder's double-error flag of the hit way AND the decision's hit of a load
+                (``idscp_lsu_resp``), beside the data. The store buffer's merge check
+                compares every entry
                 (29-bit block and hart, in parallel) and selects the one marked youngest of
                 its block
 write register  merged store block, the words it writes, set, block, way; two SECDED encoders
@@ -692,11 +710,12 @@ Not yet built
   reservations.
 * A store-buffer parity error loses the store (reported uncorrectable); loads answered before
   the drop (from the store's cache write on) see the lost value.
-* Timing: the paths through the load-store response (data RAM, SECDED decode, way and
-  forwarding multiplexers, alignment into ``lsu_rsp_o``) have not been closed against the
-  2.5 ns clock in synthesis. The response's ``replay`` still follows the double-error flag of
-  the SECDED decoder (one gate), so the pipeline's retire decision is not yet free of the data
-  RAM: deciding that replay from registered state needs either a later point at which the
-  pipeline can still cancel a completed load, or one more cycle before the response.
+* Timing: the data path through the load-store response (data RAM, SECDED decode, way and
+  forwarding multiplexers, alignment into ``lsu_rsp_o``) has not been closed against the
+  2.5 ns clock at the top level. The response's control bits (``replay``, ``fault``,
+  ``poison``) and every side-effect enable are decided from registered state and the tag
+  compare; the decoder reaches the response only through the data-like ``retry``, which the
+  pipeline takes into data-like endpoints and a register (see `Verification status`_ for the
+  synthesis run of the unit).
 * The write-through SLVERR/DECERR is reported twice: by ``LsuErrBus`` (hart address, hart) and
   by the AXI4 manager (SoC address, requester ``SrcHart`` with the hart).

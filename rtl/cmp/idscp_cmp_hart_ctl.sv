@@ -1,22 +1,22 @@
 // Compute hart run state (one instance per hart).
 //
 // Holds the state that decides whether the hart may issue: WFI sleep, park after a load-store
-// replay, stop after a register parity error, and the debug state (halt, resume, single step,
-// abstract access to GPRs, pc, dcsr and CSRs while halted, halt by a trigger). A halt request
-// already high when the hart leaves reset blocks its first issue. Keeps the architectural pc
-// (of the next instruction to commit), updated by WB, for debug and for resuming. Builds the
-// hart's status for the hart run controller and its sleep request to the front end (from a
-// flop, or the quiesce request).
+// replay, retry after a withdrawn commit, stop after a register parity error, and the debug
+// state (halt, resume, single step, abstract access to GPRs, pc, dcsr and CSRs while halted,
+// halt by a trigger). A halt request already high when the hart leaves reset blocks its first
+// issue. Keeps the architectural pc (of the next instruction to commit), updated by WB. Builds
+// the hart's status and its sleep request to the front end (from a flop, or the quiesce).
 //
 // Timing: every event from WB takes effect on the edge, so issue is blocked from the next
-// cycle; WB has already flushed the hart's younger instructions. An abstract register access
-// is answered one cycle after its request (reg_ack one-cycle pulse); a request is taken only
-// while halted, and one held high across the acknowledge is not taken twice. Resume asks the
-// pipeline for a redirect to the saved pc and continues once it is granted. The front end's
-// sleep request covers WFI, stop, halt and quiesce; a parked hart keeps fetching. A single step lets
-// one instruction issue, then waits until it commits or traps; one that was killed or replayed
-// instead lets the next issue, so every step executes exactly one instruction. The trigger
-// skip flag marks the first instruction issued after a resume (again after its replay).
+// cycle; WB has already flushed the hart's younger instructions, except after a retry (a commit
+// that the load-store response withdrew late), whose flush comes from retry_q (retry_o). An
+// abstract register access is answered one cycle after its request (reg_ack pulse), taken only
+// while halted, once per request. Resume, and a retry, ask the pipeline for a redirect to the
+// pc and continue once it is granted (a halt or reset drops a retry). The sleep request covers
+// WFI, stop, halt and quiesce; a parked hart keeps fetching. A single step lets one instruction
+// issue, then waits until it commits or traps; one that was killed, replayed or retried lets
+// the next issue. The trigger skip flag marks the first instruction issued after a resume
+// (again after its replay or retry).
 module idscp_cmp_hart_ctl
   import idscp_pkg::*;
   import idscp_cmp_pipe_pkg::*;
@@ -40,7 +40,9 @@ module idscp_cmp_hart_ctl
     input logic issue_take_i,  // ... and was not killed in its issue cycle
     input logic fe_idle_i,  // the front end has no fetch of the hart in flight
     input logic trig_halt_i,  // WB: a trigger halts the hart before its instruction
-    input logic replay_skip_i,  // WB: the replayed instruction carried the trigger skip
+    input logic retry_i,  // WB: the commit is withdrawn (load data unusable)
+    output logic retry_o,  // flush the hart; its redirect to pc_q is pending
+    input logic replay_skip_i,  // WB: the replayed or retried instruction carried the skip
     output logic trig_skip_o,  // the next issued instruction matches no trigger
     // Issue permission and front end sleep
     output logic issue_allow_o,
@@ -104,6 +106,8 @@ module idscp_cmp_hart_ctl
   logic       [ 2:0] cause_d;
   logic              sleep_q;  // WFI, stopped or halted (not parked)
   logic              sleep_d;
+  logic              retry_q;  // a withdrawn commit waits for its redirect
+  logic              retry_d;
   logic              reg_is_csr;
 
   logic              in_reset;
@@ -180,6 +184,11 @@ module idscp_cmp_hart_ctl
     stop_d = (stop_q || stop_i) && !in_reset;
   end
 
+  // Retry: held until the redirect is granted; a halt (whose resume redirects to the same pc)
+  // or a reset drops it.
+  assign retry_d = !in_reset && (retry_i || (retry_q && !resume_gnt_i &&
+                                             (dbg_state_q != DbgHalted)));
+
   // The front end's sleep request comes from a flop (it gates the fetch request, whose address
   // goes to the instruction memories): the next-state of the same terms.
   assign sleep_d = wfi_d || stop_d || (dbg_state_d == DbgHalted);
@@ -198,7 +207,8 @@ module idscp_cmp_hart_ctl
 
   // Trigger skip: set by the resume, taken by the first instruction that issues, restored when
   // that instruction is replayed (it issues again as the first one).
-  assign skip_d = !in_reset && (resume_gnt_i || replay_skip_i || (skip_q && !issue_take_i));
+  assign skip_d = !in_reset && ((resume_gnt_i && !retry_q) || replay_skip_i ||
+                                (skip_q && !issue_take_i));
 
   // Architectural pc.
   always_comb begin
@@ -246,6 +256,7 @@ module idscp_cmp_hart_ctl
       skip_q      <= 1'b0;
       cause_q     <= '0;
       sleep_q     <= 1'b0;
+      retry_q     <= 1'b0;
     end else begin
       dbg_state_q <= dbg_state_d;
       step_q      <= step_d;
@@ -258,6 +269,7 @@ module idscp_cmp_hart_ctl
       skip_q      <= skip_d;
       cause_q     <= cause_d;
       sleep_q     <= sleep_d;
+      retry_q     <= retry_d;
     end
   end
 
@@ -300,11 +312,14 @@ module idscp_cmp_hart_ctl
   assign dbg_rf_we_o = reg_take && dbg_req_i.reg_we && !dbg_req_i.reg_addr[5];
   assign dbg_rf_wdata_o = dbg_req_i.reg_wdata;
 
-  assign resume_req_o = (dbg_state_q == DbgResume);
+  // A retry's redirect is not asked for while the hart halts: the halt's resume goes to pc_q.
+  assign resume_req_o = (dbg_state_q == DbgResume) ||
+                        (retry_q && (dbg_state_q != DbgHalting) && (dbg_state_q != DbgHalted));
+  assign retry_o = retry_q;
   assign trig_skip_o = skip_q;
   assign resume_pc_o = pc_q;
 
-  assign issue_allow_o = !in_reset && !wfi_q && !park_q && !stop_q &&
+  assign issue_allow_o = !in_reset && !wfi_q && !park_q && !stop_q && !retry_q &&
                          !hart_ctrl_i.quiesce_req &&
                          ((dbg_state_q == DbgRun) || (dbg_state_q == DbgStep)) &&
                          !((dbg_state_q == DbgRun) && dbg_req_i.halt_req);
@@ -326,6 +341,9 @@ module idscp_cmp_hart_ctl
   `IDSCP_ASSERT(NoIssueWhenStopped, stop_q |-> !issued_i)
   `IDSCP_ASSERT(NoIssueWhenParked, park_q |-> !issued_i)
   `IDSCP_ASSERT(NoIssueWhenHalted, halted |-> !issued_i)
+  `IDSCP_ASSERT(NoIssueWhenRetry, retry_q |-> !issued_i)
+  `IDSCP_ASSERT(RetryNotInResume, retry_q |-> (dbg_state_q != DbgResume))
+  `IDSCP_ASSERT(RetryNotWithEvent, retry_i |-> !park_i && !stop_i && !trig_halt_i && !pc_we_i)
   `IDSCP_ASSERT(HaltedDrained, halted |-> !inflight_i)
   `IDSCP_ASSERT(TakeIsIssue, issue_take_i |-> issued_i)
   `IDSCP_ASSERT(TrigHaltRunning, trig_halt_i |-> !halted)

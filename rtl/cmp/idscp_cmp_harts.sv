@@ -44,6 +44,7 @@ module idscp_cmp_harts
     output logic               [NumHarts-1:0]             issue_allow_o,
     output logic               [NumHarts-1:0]             trig_skip_o,
     output logic               [NumHarts-1:0]             sleep_o,
+    output logic               [NumHarts-1:0]             retry_o,           // flush, re-execute
     // WB
     input  logic                                          wb_valid_i,
     input  logic               [ HartIdW-1:0]             wb_hart_i,
@@ -52,6 +53,7 @@ module idscp_cmp_harts
     input  logic                                          wb_commit_i,
     input  logic                                          wb_trap_i,
     input  logic                                          wb_replay_i,
+    input  logic                                          wb_retry_i,        // commit withdrawn
     input  logic                                          wb_stop_i,
     input  logic                                          wb_dbg_halt_i,
     input  logic                                          wb_skip_i,         // WB trigger skip
@@ -139,7 +141,8 @@ module idscp_cmp_harts
     // waits, a halted hart has nothing in flight).
     assign wb_we    = wb_commit_i && wb_rd_write_i && (wb_hart_i == HartIdW'(h));
     assign div_we   = div_wb_i && div_rd_we_i && (div_hart_i == HartIdW'(h));
-    assign rf_we    = wb_we || div_we || dbg_rf_we;
+    // The retry arrives with the load data: it gates only the final write enable.
+    assign rf_we    = (wb_we && !wb_retry_i) || div_we || dbg_rf_we;
     assign rf_waddr = wb_we ? wb_dec_i.rd : div_we ? div_rd_i : dbg_rf_addr;
     assign rf_wpair = wb_we && wb_dec_i.pair;
     assign rf_wdata = wb_we ? wb_rd_value_i : div_we ? div_result_i : dbg_rf_wdata;
@@ -198,7 +201,7 @@ module idscp_cmp_harts
         .trap_tval_i(wb_trap_tval_i),
         .trap_epc_i(wb_pc_i),
         .mret_i(wb_same && wb_commit_i && wb_dec_i.is_mret),
-        .retire_i     ((wb_same && wb_commit_i && !wb_dec_i.is_div) ||
+        .retire_i     ((wb_same && wb_commit_i && !wb_retry_i && !wb_dec_i.is_div) ||
                        (div_wb_i && (div_hart_i == HartIdW'(h)))),
         .priv_o(csr_priv_o[h]),
         .mtvec_o(csr_mtvec_o[h]),
@@ -214,7 +217,7 @@ module idscp_cmp_harts
         .hart_ctrl_i     (hart_ctrl_i[h]),
         .hart_status_o   (hart_status_o[h]),
         .lsu_idle_i      (lsu_hart_idle_i[h]),
-        .pc_we_i         (wb_live && (wb_commit_i || wb_trap_i)),
+        .pc_we_i         (wb_live && ((wb_commit_i && !wb_retry_i) || wb_trap_i)),
         .pc_wdata_i      (wb_next_pc_i),
         .wfi_i           (wb_live && wb_commit_i && wb_dec_i.is_wfi),
         .park_i          (wb_live && wb_replay_i),
@@ -226,7 +229,9 @@ module idscp_cmp_harts
         .issue_take_i    (issue_take_i[h]),
         .fe_idle_i       (fe_idle_i[h]),
         .trig_halt_i     (wb_live && wb_dbg_halt_i),
-        .replay_skip_i   (wb_live && wb_replay_i && wb_skip_i),
+        .retry_i         (wb_live && wb_retry_i),
+        .retry_o         (retry_o[h]),
+        .replay_skip_i   (wb_live && (wb_replay_i || wb_retry_i) && wb_skip_i),
         .trig_skip_o     (trig_skip_o[h]),
         .issue_allow_o   (issue_allow_o[h]),
         .sleep_o         (sleep_o[h]),

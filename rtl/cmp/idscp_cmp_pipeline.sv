@@ -82,6 +82,7 @@ module idscp_cmp_pipeline
   logic  [NumHarts-1:0]             hart_lsu_wb;  // WB holds a sent memory operation
   logic  [NumHarts-1:0]             wb_flush_hart;  // WB flushes the younger instructions
   logic  [NumHarts-1:0]             wb_flush_early_hart;  // WB flush known from registers
+  logic  [NumHarts-1:0]             hart_retry;  // the hart's last commit was withdrawn: flush
   logic  [NumHarts-1:0]             ex_flush_hart;  // EX mispredict flushes RR and IS
 
   priv_e [NumHarts-1:0]             csr_priv;
@@ -501,6 +502,7 @@ module idscp_cmp_pipeline
   logic        wb_dbg_halt;
   logic        wb_trap;
   logic        wb_replay;
+  logic        wb_retry;
   logic        wb_redirect;
   logic [31:0] wb_redirect_pc;
   logic [31:0] wb_trap_cause;
@@ -516,7 +518,7 @@ module idscp_cmp_pipeline
       .wb_valid_i     (wb_valid_q),
       .wb_i           (wb_q),
       .wb_mul_i       (wb_mul_q),
-      .hart_rst_i     (hart_rst),
+      .hart_rst_i     (hart_rst | hart_retry),
       .lsu_rsp_valid_i(lsu_rsp_valid_i),
       .lsu_rsp_i      (lsu_rsp_i),
       .csr_priv_i     (csr_priv),
@@ -530,6 +532,7 @@ module idscp_cmp_pipeline
       .dbg_halt_o     (wb_dbg_halt),
       .trap_o         (wb_trap),
       .replay_o       (wb_replay),
+      .retry_o        (wb_retry),
       .flush_early_o  (wb_flush_early),
       .redirect_o     (wb_redirect),
       .redirect_pc_o  (wb_redirect_pc),
@@ -556,9 +559,11 @@ module idscp_cmp_pipeline
   // WB flushes: the hart's younger instructions in RR, EX, MEM and the issue entry are killed.
   for (genvar h = 0; h < NumHarts; h++) begin : gen_wb_flush
     logic wb_same;
-    assign wb_same                = (wb_q.hart == HartIdW'(h));
-    assign wb_flush_hart[h]       = wb_same && (wb_redirect || wb_stop || wb_dbg_halt);
-    assign wb_flush_early_hart[h] = wb_same && wb_flush_early;
+    assign wb_same = (wb_q.hart == HartIdW'(h));
+    // A retry (a commit of the previous cycle withdrawn by the load-store response) flushes
+    // the hart from its register, so it counts as an early flush.
+    assign wb_flush_hart[h] = (wb_same && (wb_redirect || wb_stop || wb_dbg_halt)) || hart_retry[h];
+    assign wb_flush_early_hart[h] = (wb_same && wb_flush_early) || hart_retry[h];
   end
 
   assign rr_kill = hart_bit(wb_flush_hart | ex_flush_hart | hart_rst, rr_q.hart);
@@ -607,6 +612,7 @@ module idscp_cmp_pipeline
       .issue_allow_o   (hart_allow),
       .trig_skip_o     (trig_skip),
       .sleep_o         (hart_sleep_o),
+      .retry_o         (hart_retry),
       .wb_valid_i      (wb_valid_q),
       .wb_hart_i       (wb_q.hart),
       .wb_pc_i         (wb_q.pc),
@@ -614,6 +620,7 @@ module idscp_cmp_pipeline
       .wb_commit_i     (wb_commit),
       .wb_trap_i       (wb_trap),
       .wb_replay_i     (wb_replay),
+      .wb_retry_i      (wb_retry),
       .wb_stop_i       (wb_stop),
       .wb_dbg_halt_i   (wb_dbg_halt),
       .wb_skip_i       (wb_trig_q.skip),

@@ -12,6 +12,8 @@
 // are taken only on an instruction that is not a load-store operation, so a memory access is
 // never performed twice. flush_early_o is the part of the flush decision that starts at
 // registers (everything but the load-store response): the MEM stage gates its request with it.
+// retry_o (late, from the response's data-like retry) marks a commit whose load data are
+// unusable: it reaches only the register write, retirement, pc and trace of the instruction.
 // The divider's late result uses the trace port in a cycle when WB holds no instruction.
 module idscp_cmp_wb
   import idscp_pkg::*;
@@ -41,6 +43,7 @@ module idscp_cmp_wb
     output logic                                    dbg_halt_o,       // trigger enters debug
     output logic                                    trap_o,
     output logic                                    replay_o,
+    output logic                                    retry_o,          // commit withdrawn (late)
     output logic                                    flush_early_o,
     output logic                                    redirect_o,
     output logic         [        31:0]             redirect_pc_o,
@@ -105,6 +108,7 @@ module idscp_cmp_wb
   logic early_exc;
   logic rsp_replay;
   logic rsp_fault;
+  logic rsp_retry;
   logic is_load;
   logic serialise;
 
@@ -114,6 +118,7 @@ module idscp_cmp_wb
   assign early_exc = wb_i.exc.valid || priv_illegal || wb_i.dec.is_ecall;
   assign rsp_replay = wb_i.lsu_sent && lsu_rsp_i.replay;
   assign rsp_fault = wb_i.lsu_sent && lsu_rsp_i.fault && !lsu_rsp_i.replay;
+  assign rsp_retry = wb_i.lsu_sent && lsu_rsp_i.retry;
   assign is_load = (wb_i.dec.lsu_op == LsuLoad) || (wb_i.dec.lsu_op == LsuLr);
   assign serialise    = wb_i.dec.is_mret || wb_i.dec.is_wfi || wb_i.dec.csr_write ||
                         (wb_i.dec.is_lsu && (wb_i.dec.lsu_op == LsuFenceI));
@@ -124,6 +129,10 @@ module idscp_cmp_wb
   assign trap_o = live && !wb_i.perr && !dbg_halt_o && (take_irq || early_exc || rsp_fault);
   assign replay_o = live && !wb_i.perr && !dbg_halt_o && !trap_o && rsp_replay;
   assign commit_o = live && !wb_i.perr && !dbg_halt_o && !trap_o && !replay_o;
+  // The retry comes with the load data: it withdraws the commit only where the data go (register
+  // write, retirement count, pc, trace) and in the hart's retry register; every flush, redirect
+  // and kill of this cycle is decided without it.
+  assign retry_o = commit_o && rsp_retry;
 
   assign flush_early_o = wb_valid_i && (wb_i.perr || take_irq || early_exc ||
                                         wb_i.dec.is_mret || wb_i.dec.is_wfi ||
@@ -222,7 +231,7 @@ module idscp_cmp_wb
       trace_o.rd       = div_rd_i;
       trace_o.rd_wdata = div_result_i;
       trace_hart_o     = div_hart_i;
-    end else if ((commit_o && !wb_i.dec.is_div) || trap_o) begin
+    end else if ((commit_o && !retry_o && !wb_i.dec.is_div) || trap_o) begin
       trace_o.valid        = 1'b1;
       trace_o.pc           = wb_i.pc;
       trace_o.insn         = wb_i.insn_raw;

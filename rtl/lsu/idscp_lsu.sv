@@ -5,9 +5,11 @@
 // decodes the region, reads the cache arrays and drives the TCM request; cycle 1 holds the
 // request, where the tag compare, SECDED decode, the decision (idscp_lsu_decide) and the
 // response (idscp_lsu_resp) are made. A request that cannot complete is answered with replay and
-// the hart's lsu_wake_o bit pulses when it may retry (idscp_lsu_hart); a request of a hart in
-// the cycle of a replay, fault or FENCE.I completion to it is discarded. Paths: ITCM/DTCM on the
-// TCM port (not granted: replay, wake next cycle), the memory window through the cache, MSHRs
+// the hart's lsu_wake_o bit pulses when it may re-issue (idscp_lsu_hart); a load hit with a
+// double-bit data error is answered with the data-like retry bit, decided from the decoder
+// only; a request of a hart in the cycle of a replay, retry, fault or FENCE.I completion to it
+// is discarded. Paths: ITCM/DTCM on the TCM port (not granted: replay, wake next cycle), the
+// memory window through the cache, MSHRs
 // and store buffer (idscp_lsu_mem), the device window and the peripherals once per access
 // through the uncached slots (idscp_lsu_bus), unmapped addresses fault. AXI4 outputs and error
 // events leave from registers. hart_cancel_i (level) drops the hart's waits, reservation,

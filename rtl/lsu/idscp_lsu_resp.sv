@@ -1,16 +1,16 @@
 // Load-store unit response, AMO stage and cache error events.
 //
-// Cycle 1: completes the decision of idscp_lsu_decide with the one term that waits for the
-// SECDED decode: a memory-window hit of a load, LR or AMO whose word(s) have a double-bit error
-// replays (wake in the next cycle) instead of completing; this is the last gate of the
-// response's replay bit, and it cancels that request's reservation set, AMO start and
-// reservation write through the registers they enter. Every other response bit comes from
-// idscp_lsu_decide. The response (lsu_rsp_*) leaves in cycle 1. Stuck errors: a hart whose
+// Cycle 1: the response (lsu_rsp_*) of idscp_lsu_decide, whose replay, fault and poison come
+// from registered state and the tag compare only. The one term that waits for the SECDED
+// decode, a memory-window hit of a load, LR or AMO whose word(s) have a double-bit error, is
+// the response's data-like retry bit (beside the data; the pipeline withdraws the access and
+// performs it again) and otherwise enters registers only: it cancels that request's reservation
+// set, AMO start and reservation write, and sets the discard. Stuck errors: a hart whose
 // access finds a double-bit error again in the same line after its refetch (per-hart record,
 // cleared by any other outcome of its requests) gets a pending poison fault for that line
 // (ecc_fault_*), so its next request of the line takes a precise access fault with poison; that
 // event is logged uncorrectable. Discard: the registered response state names the hart whose
-// response replayed, faulted or completed a FENCE.I, whose request of the next cycle is
+// response replayed, retried, faulted or completed a FENCE.I, whose request of the next cycle is
 // discarded (rq_discard_o). AMO stage (cycle 2): operation, old value and operand registered,
 // 32-bit arithmetic (idscp_lsu_amo) into the cache write register and the store buffer. Store
 // buffer write select: the AMO of cycle 2, else the request stage's store. Invalidation of the
@@ -82,13 +82,11 @@ module idscp_lsu_resp
   `include "idscp_assert.svh"
 
   // ------------------------------------------------------------------------------------------
-  // Late double-error replay
+  // Double-bit error of a load hit: the data-like retry (no control bit of the response)
   // ------------------------------------------------------------------------------------------
-  logic ecc_replay;
-  logic rsp_replay;
+  logic ecc_retry;
 
-  assign ecc_replay = dec_i.hit_load && dc_ecc_double_i;
-  assign rsp_replay = dec_i.replay || ecc_replay;
+  assign ecc_retry = dec_i.hit_load && dc_ecc_double_i;
 
   // Size, sign extension, upper store word and privilege are used by the decision only, and
   // so are the decision's enables of the cache, MSHRs, uncached slots and FENCE.I engine.
@@ -100,19 +98,21 @@ module idscp_lsu_resp
 
   assign lsu_rsp_valid_o = rq_valid_i;
   assign lsu_rsp_o.hart = rq_i.hart;
-  assign lsu_rsp_o.replay = rsp_replay;
+  assign lsu_rsp_o.replay = dec_i.replay;
   assign lsu_rsp_o.fault = dec_i.fault;
   assign lsu_rsp_o.poison = dec_i.poison;
+  assign lsu_rsp_o.retry = ecc_retry;
   assign lsu_rsp_o.rdata = dec_i.rdata;
   assign lsu_rsp_o.rdata_hi = dec_i.rdata_hi;
 
-  assign wait_set_o = dec_i.wait_set || ecc_replay;
-  assign wait_reason_o = dec_i.wait_set ? dec_i.wait_reason : WaitNext;
-  assign resv1_set_o = dec_i.resv1_set && !ecc_replay;
-  assign resv1_write_o = dec_i.resv1_write && !ecc_replay;
+  // A retried access sets no wait: the pipeline re-executes it without a wake.
+  assign wait_set_o = dec_i.wait_set;
+  assign wait_reason_o = dec_i.wait_reason;
+  assign resv1_set_o = dec_i.resv1_set && !ecc_retry;
+  assign resv1_write_o = dec_i.resv1_write && !ecc_retry;
 
   // ------------------------------------------------------------------------------------------
-  // Request after a replay, fault or FENCE.I completion: discarded (registered state)
+  // Request after a replay, retry, fault or FENCE.I completion: discarded (registered state)
   // ------------------------------------------------------------------------------------------
   logic             disc_valid_q;
   logic [HartW-1:0] disc_hart_q;
@@ -122,7 +122,7 @@ module idscp_lsu_resp
       disc_valid_q <= 1'b0;
       disc_hart_q  <= '0;
     end else begin
-      disc_valid_q <= rq_valid_i && (rsp_replay || dec_i.fault || dec_i.fi_clear);
+      disc_valid_q <= rq_valid_i && (dec_i.replay || ecc_retry || dec_i.fault || dec_i.fi_clear);
       disc_hart_q  <= rq_h_i;
     end
   end
@@ -137,7 +137,7 @@ module idscp_lsu_resp
   logic                               ecc_again;  // registered: the hart refetched this line
 
   assign ecc_again       = ecc_try_q[rq_h_i] && (ecc_line_q[rq_h_i] == rq_line_i);
-  assign ecc_fault_set_o = ecc_replay && ecc_again;
+  assign ecc_fault_set_o = ecc_retry && ecc_again;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -148,8 +148,8 @@ module idscp_lsu_resp
           ecc_try_q[h] <= 1'b0;
         end else if (rq_valid_i && !rq_cancel_i && !rq_discard_o && (rq_h_i == HartW'(h))) begin
           // A first double-bit error records the line; a second one hands over to the pending
-          // fault; any outcome other than a replay ends the record.
-          if (ecc_replay) begin
+          // fault; any outcome other than a replay or retry ends the record.
+          if (ecc_retry) begin
             ecc_try_q[h] <= !ecc_again;
           end else if (!dec_i.replay) begin
             ecc_try_q[h] <= 1'b0;
@@ -161,7 +161,7 @@ module idscp_lsu_resp
 
   always_ff @(posedge clk_i) begin
     for (int unsigned h = 0; h < NumHarts; h++) begin
-      if (ecc_replay && (rq_h_i == HartW'(h))) begin
+      if (ecc_retry && (rq_h_i == HartW'(h))) begin
         ecc_line_q[h] <= rq_line_i;
       end
     end
@@ -180,9 +180,9 @@ module idscp_lsu_resp
   logic                     amo_nowr_q;
   logic                     amo_go;
 
-  // The double-bit error cancels the AMO (it replays); a corrected word lets it complete
+  // The double-bit error cancels the AMO (it is retried); a corrected word lets it complete
   // without a cache write (the line is invalidated). Both flags only enter registers.
-  assign amo_go = dec_i.amo_start && !ecc_replay;
+  assign amo_go = dec_i.amo_start && !ecc_retry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -295,11 +295,12 @@ module idscp_lsu_resp
   // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
-  `IDSCP_ASSERT(ReplayXorFault, lsu_rsp_valid_o |-> !(rsp_replay && dec_i.fault))
+  `IDSCP_ASSERT(ReplayXorFault, lsu_rsp_valid_o |-> !(dec_i.replay && dec_i.fault))
+  `IDSCP_ASSERT(RetryOnlyOnHit, ecc_retry |-> (!dec_i.replay && !dec_i.fault && !dec_i.wait_set))
   `IDSCP_ASSERT(PoisonIsFault, lsu_rsp_valid_o |-> (!dec_i.poison || dec_i.fault))
   `IDSCP_ASSERT(OneStoreBufWriter, !(amo_valid_q && dec_i.st_stbuf))
   `IDSCP_ASSERT(AmoNotBackToBack, !(amo_valid_q && dec_i.amo_start))
-  `IDSCP_ASSERT(WaitOnlyOnReplay, wait_set_o |-> rsp_replay)
+  `IDSCP_ASSERT(WaitOnlyOnReplay, wait_set_o |-> dec_i.replay)
   `IDSCP_ASSERT(HitLoadCompletes, dec_i.hit_load |-> (!dec_i.replay && !dec_i.fault))
   `IDSCP_ASSERT(
       DiscardNoSideEffect,

@@ -107,6 +107,8 @@ package idscp_cmp_pkg;
                                    // instruction and re-issues it after lsu_wake pulses
     logic               fault;     // access fault: firewall, unmapped, bus error or poison
     logic               poison;    // the fault is an uncorrectable data error (for the record)
+    logic               retry;     // late, with the data: the data are unusable and the access
+                                   // had no effect; the pipeline withdraws it and re-executes it
     logic [31:0]        rdata;     // load / LR / AMO result, extended; SC: 0 success, 1 failure
     logic [31:0]        rdata_hi;  // LsuSizeDouble loads: the word at addr + 4 (for rd + 1)
   } lsu_rsp_t;

@@ -18,6 +18,9 @@
 //   the whole access, an access fault on the 32-bit register bus); a request of a hart that
 //   arrives in the cycle of a replay, fault or FENCE.I completion answered to that hart is
 //   discarded without side effect and answered replay ("Request after a replay or fault");
+//   a random +lsu_retry percent of memory-window loads, LR and AMOs answer retry (the data-like
+//   double-bit error bit: no effect, garbage data, no wake), after which the hart's request
+//   of the same cycle is discarded as after a replay;
 // * hart control: every hart (or the first +harts=N) released at 0x8000_0000;
 // * interrupts: the testbench register of hart h at 0x0200_7000 + 4 * h (bits 3:0 meip, mtip,
 //   msip, handover; bits 15:8 the delay in cycles).
@@ -115,6 +118,7 @@ module tb_cmp_core #(
   int unsigned        run_harts;
   int unsigned        ic_miss_pct;
   int unsigned        lsu_replay_pct;
+  int unsigned        lsu_retry_pct;
   bit                 ic_cold;
   bit                 ic_log;
 
@@ -219,6 +223,7 @@ module tb_cmp_core #(
   lsu_rsp_t           held_rsp                                                          [NumHarts];
   bit                 lsu_rsp_fencei;  // the response of this cycle completes a FENCE.I
   int unsigned        lsu_discards;  // requests discarded behind a flushing response
+  int unsigned        lsu_retries;  // responses with the retry bit
   logic        [ 3:0] irq_lines                                                         [NumHarts];
   logic        [ 3:0] irq_pend_lines                                                    [NumHarts];
   int                 irq_pend_delay                                                    [NumHarts];
@@ -381,6 +386,14 @@ module tb_cmp_core #(
       rsp.fault = 1'b1;
       return rsp;
     end
+    // A double-bit error in a clean cache line: the access has no effect, its data are garbage.
+    if ((is_load || (req.op == LsuAmo)) && (region == RegionMem) && chance(lsu_retry_pct)) begin
+      rsp.retry    = 1'b1;
+      rsp.rdata    = $urandom;
+      rsp.rdata_hi = $urandom;
+      lsu_retries++;
+      return rsp;
+    end
     unique case (req.op)
       LsuLoad, LsuLr: begin
         if (n == 8) mem_read_pair(req.addr, rsp.rdata, rsp.rdata_hi);
@@ -438,7 +451,7 @@ module tb_cmp_core #(
       if (lsu_req_valid) begin
         lsu_rsp_valid <= 1'b1;
         if (lsu_rsp_valid && (lsu_rsp.hart == lsu_req.hart) &&
-            (lsu_rsp.replay || lsu_rsp.fault || lsu_rsp_fencei)) begin
+            (lsu_rsp.replay || lsu_rsp.retry || lsu_rsp.fault || lsu_rsp_fencei)) begin
           // The response of this cycle flushes the hart: its younger request is discarded.
           lsu_rsp_t d;
           d        = '0;
@@ -677,12 +690,14 @@ module tb_cmp_core #(
     run_harts      = NumHarts;
     ic_miss_pct    = 5;
     lsu_replay_pct = 10;
+    lsu_retry_pct  = 0;
     ic_cold        = 1'b1;
     void'($value$plusargs("harts=%d", run_harts));
     void'($value$plusargs("ic_cold=%d", ic_cold));
     ic_log = $test$plusargs("ic_log");
     void'($value$plusargs("ic_miss=%d", ic_miss_pct));
     void'($value$plusargs("lsu_replay=%d", lsu_replay_pct));
+    void'($value$plusargs("lsu_retry=%d", lsu_retry_pct));
     if (run_harts > NumHarts) run_harts = NumHarts;
     cycle = 0;
     rf_events = 0;
@@ -840,6 +855,9 @@ module tb_cmp_core #(
       reason = "register-file parity event without injection";
     end
     if (reason == "") reason = rf_verdict(test_kind);
+    if ((reason == "") && (lsu_retry_pct != 0) && (lsu_retries == 0)) begin
+      reason = "+lsu_retry given but no load-store response carried retry";
+    end
     $display("tb_cmp_core: %0d harts, %0d retirements, %0d interrupts, %0d DUT values, %0d cycles",
              run_harts, sb.records, sb.interrupts, sb.flagged, cycle);
     if (reason == "") $display("TEST PASSED");

@@ -302,6 +302,7 @@ module tb_lsu #(
   bit flush_cand[4];
   longint unsigned wait_since[4];
   int unsigned replays = 0;
+  int unsigned retries = 0;  // responses with the data-like retry bit
   int unsigned n_cancelled = 0;
   int unsigned done_ops = 0;
   int unsigned faults_seen = 0;
@@ -399,9 +400,13 @@ module tb_lsu #(
                                issued_req.addr,
                                issued_req.wdata
                                ));
-        idscp_dv_report::debug(
-            "tb_lsu", $sformatf(
-            "  -> replay %0b fault %0b rdata %08h", lsu_rsp.replay, lsu_rsp.fault, lsu_rsp.rdata));
+        idscp_dv_report::debug("tb_lsu", $sformatf(
+                               "  -> replay %0b retry %0b fault %0b rdata %08h",
+                               lsu_rsp.replay,
+                               lsu_rsp.retry,
+                               lsu_rsp.fault,
+                               lsu_rsp.rdata
+                               ));
       end
       if (issued_cancel) begin
         // A cancelled hart's request: refused (replay), no wake, no effect; the operation stays
@@ -417,6 +422,22 @@ module tb_lsu #(
         ));
         n_cancelled++;
         // A request in the cycle of a replay response to its hart would be discarded.
+        flush_now[issued_hart] = 1'b1;
+      end else if (lsu_rsp.retry === 1'b1) begin
+        // Data unusable (a double-bit error): no effect, no fault, no wake; the pipeline flushes
+        // the hart (the unit discards a request of the hart in this cycle) and performs the
+        // operation again.
+        void'(tb_check(
+            !lsu_rsp.replay && !lsu_rsp.fault,
+            $sformatf(
+                "cycle %0d: retry with replay %0b fault %0b", cyc, lsu_rsp.replay, lsu_rsp.fault)
+        ));
+        void'(tb_check(
+            issued_req.op inside {LsuLoad, LsuLr, LsuAmo},
+            $sformatf(
+                "cycle %0d: retry of a %s", cyc, issued_req.op.name())
+        ));
+        retries++;
         flush_now[issued_hart] = 1'b1;
       end else if (lsu_rsp.replay) begin
         replays++;
