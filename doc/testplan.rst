@@ -1637,6 +1637,16 @@ Directed tests (server-main and bringup-min, one file each, ``test_lsu_<name>.sv
 ``lsu_ecc_stress``
   Random stores and loads of every hart under repeated single-bit injections, with prefetch
   and with lines of four tags in the same sets; every load checked.
+``lsu_ecc_b2b``
+  160 rounds, each on a fresh line: a single-bit error in the stored word, in the other word of
+  its 8-byte block, in word 0 by the refill or in the tag; the line brought in by a demand load
+  or by a prefetch (the store the first demand hit), a refill of another line of the set in
+  flight (20-cycle reads), the store buffer full (AW held) or a second store to the block right
+  behind (write-pipeline forwarding); a byte, half, word or 8-byte store, then loads of the
+  word (word or 8 bytes), of the other word and of the block by the storing hart or another,
+  the first one issued in the cycle after the store is answered or one idle cycle later.
+  Every load checked; fails when fewer than one data event per four rounds, or no tag event,
+  was seen.
 
 Deliberate test bug (mutant), applied to a copy of the tree and never to the product: a
 store-buffer merge that rewrites all four bytes of every word its store touches, ignoring the

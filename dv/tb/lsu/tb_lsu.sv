@@ -8,7 +8,8 @@
 // lsu_unc_repeat, lsu_store_pressure, lsu_store_order, lsu_cancel, lsu_inject, lsu_burst,
 // lsu_snoop, lsu_mgr, lsu_ecc_store, lsu_unc_irq, lsu_pf_victim, lsu_sb_merge, lsu_probe_merge,
 // lsu_mgr_wlate, lsu_mgr_wgrant, lsu_unc_handler, lsu_ecc_stuck, lsu_sb_perr_window,
-// lsu_b2b_discard, lsu_zilsd, lsu_lru, lsu_ecc_stress (one file each, test_lsu_<name>.sv).
+// lsu_b2b_discard, lsu_zilsd, lsu_lru, lsu_ecc_stress, lsu_ecc_b2b (one file each,
+// test_lsu_<name>.sv).
 // +zilsd adds 8-byte loads and stores to the random streams.
 module tb_lsu #(
     parameter int unsigned Config = 0
@@ -609,6 +610,7 @@ module tb_lsu #(
   `include "test_lsu_zilsd.sv"
   `include "test_lsu_lru.sv"
   `include "test_lsu_ecc_stress.sv"
+  `include "test_lsu_ecc_b2b.sv"
 
   initial begin
     string test_name;
@@ -679,6 +681,7 @@ module tb_lsu #(
       "lsu_zilsd":                                test_lsu_zilsd();
       "lsu_lru":                                  test_lsu_lru();
       "lsu_ecc_stress":                           test_lsu_ecc_stress();
+      "lsu_ecc_b2b":                              test_lsu_ecc_b2b();
       default:                                    run_test(test_name, ops);
     endcase
     err_sb.final_check();
