@@ -87,13 +87,16 @@ Limitations found in review and by the tests
   line needed next.
 * Data cache: a design review reported that a load right after a store hit to a word with a
   corrected single-bit error returned stale data (``d581d12d`` read where ``cafe0000`` had been
-  stored). Neither ``lsu_ecc_store`` nor ``lsu_ecc_stress`` (every hart, prefetch running,
-  lines of four tags in the same sets so that refills replace lines being stored to, repeated
-  injections into refills, prefetch refills and store hits, stores of every size) reproduces
-  it, on the design before or after the line-wide arrays; a second reading of the store-hit
-  ECC path (the store's write dropped, the line invalidated with the lookups of the next two
-  cycles masked, the refill held behind the store's buffer entry, the write-pipeline
-  forwarding per word, a refill granted between the store and the load) found no gap. The
+  stored). Not reproduced. ``lsu_ecc_store`` and ``lsu_ecc_stress`` did not, nor does
+  ``lsu_ecc_b2b`` (test plan: the error in the stored word, in the other word of its 8-byte
+  block, in word 0 by the refill or in the tag; the store and its loads from one hart or two,
+  the first load in the next cycle or one idle cycle after the store's answer; a refill of the
+  same set in flight, a prefetched line, the store buffer full, a second store behind it for
+  the write-pipeline forwarding; byte to 8-byte stores, word and 8-byte loads), which passes
+  in both configurations at the runner's seeds with every load checked against the model. A
+  reading of the store-hit ECC path (the store's write dropped, the line invalidated with the
+  lookups of the next two cycles masked, the refill held behind the store's buffer entry, the
+  per-word forwarding, a refill granted between the store and the load) found no gap. The
   report stays open until its stimulus is known.
 * Load-store unit: one parked uncached result per hart: an uncached access interrupted before
   its replay, whose handler is itself interrupted in an uncached access (nested interrupts), is
@@ -124,10 +127,13 @@ Limitations found in review and by the tests
 * Data cache: a store lost to a store-buffer parity error is visible to loads answered before
   the entry is dropped (from the store's cache write on); loads answered from the drop's error
   event on replay until the invalidation sweep has ended.
-* Load-store unit timing: the response's ``replay`` is the last gate after the SECDED decoder's
-  double-bit flag of a load hit, so the pipeline's retire decision still follows the data RAM
-  and the decoder (every other response bit and every side-effect enable is decided from
-  registered state and the tag compare). Not synthesized since.
+* Load-store unit and compute pipeline: a double-bit error of a data-cache load hit is answered
+  with the data-like ``retry`` (load-store unit page, "Data cache"); the pipeline withdraws the
+  load and asks for its redirect one cycle later through the debug resume's port, so the branch
+  update of a younger instruction of the hart can reach the front end's committed history and
+  return stack before that redirect (a prediction cost, as after a debug halt by a trigger; not
+  measured). The top level was not synthesized after the change (the unit alone shows no path
+  from the data RAM to ``replay``, ``fault`` or ``poison``).
 * Load-store unit: an 8-byte (Zilsd) DTCM access takes two issues, one 32-bit word each (the
   DTCM takes 32 bits per access), so it is not atomic with respect to the control core's and
   the AXI4 subordinate's DTCM writes, and it costs a replay.

@@ -185,8 +185,9 @@ memory and into the model, compare every retirement (``core_scoreboard``) and pa
   a random ``+lsu_retry`` percent (default 0) of memory-window loads, LR and AMOs answers
   ``retry`` (the data-like bit of a double-bit error: no effect, garbage data, no wake; the
   hart's request of the next cycle is discarded as after a replay); the ``_retry`` lines
-  (``cmp_rand_1``, ``cmp_ldst``, ``cmp_amo``, ``cmp_hazard`` and ``cmp_zl_b2b`` on a hart
-  alone) run with it, and fail when no response carried ``retry``;
+  (``cmp_rand_1``, also on a hart alone and with stalls, ``cmp_ldst``, also on a hart alone,
+  ``cmp_amo``, and ``cmp_zl_b2b`` on a hart alone) run with it, and fail when no response
+  carried ``retry``;
 * ``+poison=<hex>,...`` and ``+axierr=<hex>,...`` mark words in both memories;
 * interrupt register at ``0x0200_7000`` (+ 4 * hart on the compute core): bits 3:0 meip, mtip,
   msip, ferr/handover, bits 15:8 a delay in cycles; the scoreboard checks each interrupt

@@ -694,7 +694,29 @@ What ran, in the repository:
 * ``make lint`` (Verilator ``-Wall``, ``slang``, Verible format and lint) and ``make elab``
   (Yosys ``hierarchy -check; proc; check -assert``, no latch), both configurations.
 
-Not run: formal proofs; coverage closure; synthesis of the changed unit. No test targets a
+The data-like ``retry`` (a double-bit error of a load hit answered without ``replay``):
+``IDSCP_NPROC=2 python3 dv/run_tests.py --tb lsu --jobs 2`` on it (the testbench re-issues a
+retried operation without a wake and does not issue the hart in the retry cycle): 53 passed,
+1 known failure (``lsu_stream``), including ``lsu_inject`` and ``lsu_ecc_stuck`` (double-bit
+errors, now answered ``retry``). ``make synth UNIT=idscp_lsu NUM_CORES=1`` (server-main,
+``syn/unit.sdc``: 750 ps input and output delays), then OpenSTA on its netlist with
+``report_checks -from`` the data-RAM macros ``-to`` each response bit: before the change the
+data RAM reached ``replay`` (arrival 1,161 ps, slack +588.7 ps; the worst path into
+``replay`` started at ``hart_cancel_i``, +388.9 ps); after it, no path runs from the data RAM
+to ``replay``, ``fault`` or ``poison`` ("No paths found"), the worst path into ``replay``
+starts at a store-buffer register (+585.7 ps), and the data RAM reaches ``retry`` as it
+reaches the data (+587.2 ps). The unit's worst path is ``hart_cancel_i`` to ``lsu_rsp_o``
+load data, +213.9 ps (+234.6 ps before; 55,399 cells against 55,227). The top level, where
+the baseline's worst path ran from a data-cache RAM through the response into the compute
+retire decision (synthesis page), was not synthesized again.
+
+``lsu_ecc_b2b`` (written from this page for the design review's stale-load report; see the
+test plan) passes in both configurations: no stale load. A copy of the design without the
+lookup's mask of the ways invalidated in the current cycle 1 (the load right behind the
+store would hit the line whose store write was dropped) was built to check that the test
+reaches the case; see the known-issues list for its outcome.
+
+Not run: formal proofs; coverage closure. No test targets a
 second lookup of a set inside the two-cycle invalidation window (the single-event check is
 covered by assertions only).
 
