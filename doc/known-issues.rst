@@ -96,8 +96,13 @@ Limitations found in review and by the tests
   in both configurations at the runner's seeds with every load checked against the model. A
   reading of the store-hit ECC path (the store's write dropped, the line invalidated with the
   lookups of the next two cycles masked, the refill held behind the store's buffer entry, the
-  per-word forwarding, a refill granted between the store and the load) found no gap. The
-  report stays open until its stimulus is known.
+  per-word forwarding, a refill granted between the store and the load) found no gap. On a
+  copy of the design without the lookup's mask of the ways invalidated in the current cycle 1
+  (a load right behind such a store then hits the line whose store write was dropped),
+  ``lsu_ecc_b2b`` fails by a checked value (server-main, seed 1: an 8-byte load's ``rdata_hi``
+  ``9145dd21``, model ``20598036``), and so do ``lsu_ecc_store`` and ``lsu_ecc_stress``: the
+  stimulus reaches the case, and the reported load is not explained by it. The report stays
+  open until its stimulus is known.
 * Load-store unit: one parked uncached result per hart: an uncached access interrupted before
   its replay, whose handler is itself interrupted in an uncached access (nested interrupts), is
   performed again. A parked result whose access is never replayed is taken by the hart's next

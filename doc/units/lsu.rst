@@ -713,8 +713,10 @@ retire decision (synthesis page), was not synthesized again.
 ``lsu_ecc_b2b`` (written from this page for the design review's stale-load report; see the
 test plan) passes in both configurations: no stale load. A copy of the design without the
 lookup's mask of the ways invalidated in the current cycle 1 (the load right behind the
-store would hit the line whose store write was dropped) was built to check that the test
-reaches the case; see the known-issues list for its outcome.
+store would hit the line whose store write was dropped) fails ``lsu_ecc_b2b``,
+``lsu_ecc_store`` and ``lsu_ecc_stress`` by checked load values (server-main, seed 1, run on
+the copy's binary directly), so the stimulus reaches the case; the report stays open in the
+known-issues list.
 
 Not run: formal proofs; coverage closure. No test targets a
 second lookup of a set inside the two-cycle invalidation window (the single-event check is
