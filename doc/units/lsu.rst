@@ -711,7 +711,10 @@ the baseline's worst path ran from a data-cache RAM through the response into th
 retire decision (synthesis page), was not synthesized again.
 
 ``lsu_ecc_b2b`` (written from this page for the design review's stale-load report; see the
-test plan) passes in both configurations: no stale load. A copy of the design without the
+test plan) passes in both configurations through the runner (before its check of the events of
+a performed store's lookup was added) and, with that check, in server-main run directly
+(seed 18219: 51 data events, 28 of them of a performed store, 28 tag events, 18,543 checks):
+no stale load. Its bringup-min run with that check did not complete (build time-out). A copy of the design without the
 lookup's mask of the ways invalidated in the current cycle 1 (the load right behind the
 store would hit the line whose store write was dropped) fails ``lsu_ecc_b2b``,
 ``lsu_ecc_store`` and ``lsu_ecc_stress`` by checked load values (server-main, seed 1, run on
