@@ -710,8 +710,8 @@ load data, +213.9 ps (+234.6 ps before; 55,399 cells against 55,227). The top le
 the baseline's worst path ran from a data-cache RAM through the response into the compute
 retire decision (synthesis page), was not synthesized again. At the top level with the retry
 (``dv/run_tests.py --tb top`` with ``--test top_err`` and ``--test top_crc``): 21 and 2
-passed, among them ``top_err_cache_ctrl``, whose data-cache double-bit round is now answered
-``retry``.
+passed, among them ``top_err_cache`` (program ``top_err_cache_ctrl``), whose data-cache
+double-bit round is now answered ``retry``.
 
 ``lsu_ecc_b2b`` (written from this page for the design review's stale-load report; see the
 test plan) passes in both configurations through the runner (before its check of the events of
