@@ -182,6 +182,12 @@ memory and into the model, compare every retirement (``core_scoreboard``) and pa
   in the device window, an access fault on the 32-bit register bus); a request of a hart that
   arrives in the cycle of a replay, fault or FENCE.I completion answered to that hart is
   discarded with no side effect and answered ``replay`` ("Request after a replay or fault");
+  a random ``+lsu_retry`` percent (default 0) of memory-window loads, LR and AMOs answers
+  ``retry`` (the data-like bit of a double-bit error: no effect, garbage data, no wake; the
+  hart's request of the next cycle is discarded as after a replay); the ``_retry`` lines
+  (``cmp_rand_1``, also on a hart alone and with stalls, ``cmp_ldst``, also on a hart alone,
+  ``cmp_amo``, and ``cmp_zl_b2b`` on a hart alone) run with it, and fail when no response
+  carried ``retry``;
 * ``+poison=<hex>,...`` and ``+axierr=<hex>,...`` mark words in both memories;
 * interrupt register at ``0x0200_7000`` (+ 4 * hart on the compute core): bits 3:0 meip, mtip,
   msip, ferr/handover, bits 15:8 a delay in cycles; the scoreboard checks each interrupt
@@ -1818,6 +1824,16 @@ Directed tests (server-main and bringup-min, one file each, ``test_lsu_<name>.sv
 ``lsu_ecc_stress``
   Random stores and loads of every hart under repeated single-bit injections, with prefetch
   and with lines of four tags in the same sets; every load checked.
+``lsu_ecc_b2b``
+  160 rounds, each on a fresh line: a single-bit error in the stored word, in the other word of
+  its 8-byte block, in word 0 by the refill or in the tag; the line brought in by a demand load
+  or by a prefetch (the store the first demand hit), a refill of another line of the set in
+  flight (20-cycle reads), the store buffer full (AW held) or a second store to the block right
+  behind (write-pipeline forwarding); a byte, half, word or 8-byte store, then loads of the
+  word (word or 8 bytes), of the other word and of the block by the storing hart or another,
+  the first one issued in the cycle after the store is answered or one idle cycle later.
+  Every load checked; fails when fewer than one data event per four rounds, or no tag event,
+  was seen.
 
 Deliberate test bug (mutant), applied to a copy of the tree and never to the product: a
 store-buffer merge that rewrites all four bytes of every word its store touches, ignoring the

@@ -2,8 +2,10 @@
 //
 // Decodes the flushes of the cycle per hart and, from them, the kill of each stage's
 // instruction: WB flushes the younger instructions of its hart in MEM, EX, RR and the issue
-// entry (a redirect, a register parity stop or a debug halt); the EX mispredict flushes RR and
-// the issue entry of its hart; a hart held in reset kills its instructions in every stage. The
+// entry (a redirect, a register parity stop or a debug halt), and so does a hart's retry
+// register in the cycle after a commit that the load-store response withdrew; the EX mispredict
+// flushes RR and the issue entry of its hart; a hart held in reset kills its instructions in
+// every stage. The
 // early kills (issue permission, EX redirect, load-store request) leave out the part of the WB
 // flush that only the load-store response decides, so that no path runs from the response to
 // those decisions. Also the per-hart views the issue select and the run state need (in
@@ -19,6 +21,7 @@ module idscp_cmp_kill
     // Hart state
     input  logic [NumHarts-1:0] hart_rst_i,             // held in reset (from a register)
     input  logic [NumHarts-1:0] hart_allow_i,           // run state allows issue
+    input  logic [NumHarts-1:0] hart_retry_i,           // withdrawn commit (from a register)
     // Flush causes of the cycle
     input  logic [NumHarts-1:0] ex_flush_hart_i,        // EX mispredict (late)
     input  logic                wb_flush_i,             // WB redirect, stop or debug halt
@@ -76,8 +79,9 @@ module idscp_cmp_kill
   for (genvar h = 0; h < NumHarts; h++) begin : gen_wb_flush
     logic wb_same;
     assign wb_same                  = (wb_hart_i == HartIdW'(h));
-    assign wb_flush_hart[h]         = wb_same && wb_flush_i;
-    assign wb_flush_early_hart_o[h] = wb_same && wb_flush_early_i;
+    // A retry flushes the hart from its register, so it is part of the early flush.
+    assign wb_flush_hart[h]         = (wb_same && wb_flush_i) || hart_retry_i[h];
+    assign wb_flush_early_hart_o[h] = (wb_same && wb_flush_early_i) || hart_retry_i[h];
   end
 
   // Kill of each stage's instruction: WB for every stage, the EX mispredict for RR and the

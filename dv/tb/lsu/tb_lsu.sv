@@ -8,7 +8,8 @@
 // lsu_unc_repeat, lsu_store_pressure, lsu_store_order, lsu_cancel, lsu_inject, lsu_burst,
 // lsu_snoop, lsu_mgr, lsu_ecc_store, lsu_unc_irq, lsu_pf_victim, lsu_sb_merge, lsu_probe_merge,
 // lsu_mgr_wlate, lsu_mgr_wgrant, lsu_unc_handler, lsu_ecc_stuck, lsu_sb_perr_window,
-// lsu_b2b_discard, lsu_zilsd, lsu_lru, lsu_ecc_stress (one file each, test_lsu_<name>.sv).
+// lsu_b2b_discard, lsu_zilsd, lsu_lru, lsu_ecc_stress, lsu_ecc_b2b (one file each,
+// test_lsu_<name>.sv).
 // +zilsd adds 8-byte loads and stores to the random streams.
 module tb_lsu #(
     parameter int unsigned Config = 0
@@ -302,6 +303,7 @@ module tb_lsu #(
   bit flush_cand[4];
   longint unsigned wait_since[4];
   int unsigned replays = 0;
+  int unsigned retries = 0;  // responses with the data-like retry bit
   int unsigned n_cancelled = 0;
   int unsigned done_ops = 0;
   int unsigned faults_seen = 0;
@@ -399,9 +401,13 @@ module tb_lsu #(
                                issued_req.addr,
                                issued_req.wdata
                                ));
-        idscp_dv_report::debug(
-            "tb_lsu", $sformatf(
-            "  -> replay %0b fault %0b rdata %08h", lsu_rsp.replay, lsu_rsp.fault, lsu_rsp.rdata));
+        idscp_dv_report::debug("tb_lsu", $sformatf(
+                               "  -> replay %0b retry %0b fault %0b rdata %08h",
+                               lsu_rsp.replay,
+                               lsu_rsp.retry,
+                               lsu_rsp.fault,
+                               lsu_rsp.rdata
+                               ));
       end
       if (issued_cancel) begin
         // A cancelled hart's request: refused (replay), no wake, no effect; the operation stays
@@ -417,6 +423,22 @@ module tb_lsu #(
         ));
         n_cancelled++;
         // A request in the cycle of a replay response to its hart would be discarded.
+        flush_now[issued_hart] = 1'b1;
+      end else if (lsu_rsp.retry === 1'b1) begin
+        // Data unusable (a double-bit error): no effect, no fault, no wake; the pipeline flushes
+        // the hart (the unit discards a request of the hart in this cycle) and performs the
+        // operation again.
+        void'(tb_check(
+            !lsu_rsp.replay && !lsu_rsp.fault,
+            $sformatf(
+                "cycle %0d: retry with replay %0b fault %0b", cyc, lsu_rsp.replay, lsu_rsp.fault)
+        ));
+        void'(tb_check(
+            issued_req.op inside {LsuLoad, LsuLr, LsuAmo},
+            $sformatf(
+                "cycle %0d: retry of a %s", cyc, issued_req.op.name())
+        ));
+        retries++;
         flush_now[issued_hart] = 1'b1;
       end else if (lsu_rsp.replay) begin
         replays++;
@@ -588,6 +610,7 @@ module tb_lsu #(
   `include "test_lsu_zilsd.sv"
   `include "test_lsu_lru.sv"
   `include "test_lsu_ecc_stress.sv"
+  `include "test_lsu_ecc_b2b.sv"
 
   initial begin
     string test_name;
@@ -658,6 +681,7 @@ module tb_lsu #(
       "lsu_zilsd":                                test_lsu_zilsd();
       "lsu_lru":                                  test_lsu_lru();
       "lsu_ecc_stress":                           test_lsu_ecc_stress();
+      "lsu_ecc_b2b":                              test_lsu_ecc_b2b();
       default:                                    run_test(test_name, ops);
     endcase
     err_sb.final_check();
