@@ -174,6 +174,26 @@ package idscp_reg_pkg;
   localparam logic [31:0] SysctrlSubLockLockMask = 32'h00000001;
   localparam logic [31:0] SysctrlSubLockLockReset = 32'h00000000;
 
+  // CACHE_SCRUB_CTRL (in block)
+  localparam logic [15:0] SysctrlCacheScrubCtrlOffs = 16'h0024;
+  localparam logic [31:0] SysctrlCacheScrubCtrlReset = 32'h00100003;
+  localparam logic [31:0] SysctrlCacheScrubCtrlWrMask = 32'hFFFF0003;
+  localparam logic [31:0] SysctrlCacheScrubCtrlRdMask = 32'hFFFF0003;
+  localparam logic [7:0] SysctrlCacheScrubCtrlRdSrcMask = 8'b00001101;
+  localparam logic [7:0] SysctrlCacheScrubCtrlWrSrcMask = 8'b00001101;
+  localparam int unsigned SysctrlCacheScrubCtrlIcEnLsb = 0;
+  localparam int unsigned SysctrlCacheScrubCtrlIcEnWidth = 1;
+  localparam logic [31:0] SysctrlCacheScrubCtrlIcEnMask = 32'h00000001;
+  localparam logic [31:0] SysctrlCacheScrubCtrlIcEnReset = 32'h00000001;
+  localparam int unsigned SysctrlCacheScrubCtrlDcEnLsb = 1;
+  localparam int unsigned SysctrlCacheScrubCtrlDcEnWidth = 1;
+  localparam logic [31:0] SysctrlCacheScrubCtrlDcEnMask = 32'h00000002;
+  localparam logic [31:0] SysctrlCacheScrubCtrlDcEnReset = 32'h00000001;
+  localparam int unsigned SysctrlCacheScrubCtrlIntervalLsb = 16;
+  localparam int unsigned SysctrlCacheScrubCtrlIntervalWidth = 16;
+  localparam logic [31:0] SysctrlCacheScrubCtrlIntervalMask = 32'hFFFF0000;
+  localparam logic [31:0] SysctrlCacheScrubCtrlIntervalReset = 32'h00000010;
+
   // --------------------------------------------------------------------------------------------
   // Hart run controller (implemented)
   // --------------------------------------------------------------------------------------------
