@@ -24,6 +24,8 @@ module                     function
                            (``idscp_ram_2p``) with parity generation and check
 ``idscp_icache_inj``       error injection: the bits inverted in the next tag validation or
                            refill beat, the done pulses
+``idscp_icache_scrub``     background scrubber: position, gap timer, check of a set's words,
+                           its events and its waiting invalidation
 =========================  ===================================================================
 
 Parameters
@@ -70,6 +72,9 @@ port                   dir    type                    description
 ``inj_done_o``         out    logic                   [2]: registered pulse, injection done
 ``err_o``              out    ``idscp_err_event_t``   [3]: ``IcacheErrTag``, ``IcacheErrData``,
                                                       ``IcacheErrRefill``; from flops
+**scrubber**
+``scrub_en_i``         in     logic                   ``CACHE_SCRUB_CTRL.IC_EN``, from a flop
+``scrub_interval_i``   in     [16]                    ``CACHE_SCRUB_CTRL.INTERVAL``, from flops
 =====================  =====  ======================  ==========================================
 
 Front-end port timing
@@ -294,6 +299,68 @@ tag write that invalidates the hit way is the same port and the same timing) and
 by the same check; refill data writes cannot race a lookup of the word, because the victim's
 tag is written invalid before the first beat.
 
+Background scrubber
+-------------------
+
+An upset of a line that no hart fetches again would stay in the array unreported. The
+scrubber (``idscp_icache_scrub``) reads every word of every way in the background, checks it
+as a lookup does and invalidates and reports what fails; the line is clean (the cache is read
+only), so a later fetch refills it from memory.
+
+* Order: read *k* (0 to ``4 Sets`` - 1) reads set *k* / 4 (the metadata word of every way) and
+  data word *k* mod 4 of every way, through the lookup's read ports. After the last read it
+  starts again at read 0; after reset it starts at read 0. A sweep is ``4 Sets`` reads: 1,024 in
+  server-main, 128 in bringup-min.
+* Port use: the scrubber's request is a register. Its read is taken in C0 only when no lookup
+  reads the RAMs in that cycle (no accepted memory-window fetch of a hart that is not
+  cancelled), so a lookup always wins and never waits; no read is requested during the
+  invalidation walk. The RAM address is the lookup's when it reads, else the scrubber's (the
+  select is the lookup's read enable, which the RAMs need anyway: one 2:1 multiplexer level on
+  the read address).
+* Rate: the next request comes ``max(INTERVAL, 2)`` cycles after a taken read (so the check of
+  a read always comes before the next read), while ``IC_EN`` is set. On an idle port a sweep
+  takes ``4 Sets max(INTERVAL, 2)`` cycles plus one read for each error found: 16,384 cycles
+  in server-main and 2,048 in bringup-min at the reset value 16. A fetch in every cycle of a
+  cached memory-window line stops the scrubber for as long as it lasts.
+* Check (the cycle after the read, the scrubber's C1; a lookup is never in C1 then): a way
+  whose tag word fails its parity is a tag error; a way that is valid with good tag parity and
+  whose data word fails either of its two parity bits is a data error. Not checked: ways that
+  a refill engine fills at that set (their metadata is rewritten by the refill), and ways whose
+  parity invalidation by a lookup the read could not see (the lookup's C1 in the read cycle and
+  the invalidation written in the read cycle, the window of `Errors`_). The data of an invalid
+  way is not checked: an invalidation writes the line's data parity as zero, so it carries no
+  check.
+* Report: a tag error raises one ``IcacheErrTag`` event (``ErrSrcIcacheTag``,
+  ``SevCorrectable``, address ``{1, stored tag of the lowest failing way, set, 00000}``, so an
+  upset tag bit shows in the address; syndrome bits 1:0 the mask of failing ways); a data error
+  one ``IcacheErrData`` event (``ErrSrcIcacheData``, ``SevCorrectable``, address of the 8-byte
+  word ``{1, stored tag, set, word, 000}``, syndrome bits 1:0 the failing halves, bit 4 the
+  way), for the lowest failing way only. Both have requester ``{SrcScrub, 0}`` and leave
+  through the same event registers as a lookup's, one cycle after the check; a lookup and the
+  scrubber never report in the same cycle. A tag and a data error of one read are both
+  reported.
+* Invalidation: the failing ways (tag errors and the reported data way) are written invalid at
+  the lowest priority of each way's metadata write port: after the walk, a lookup's parity
+  invalidation and the refill engines, so the scrubber never delays a refill's metadata write
+  and never takes a cycle from a lookup. The invalidation waits in a register until its way's
+  port is free; a refill engine that writes that set and way meanwhile (its invalidation or its
+  validation) replaces it, and the walk drops it. While it waits the scrubber requests no read.
+* Repeat: after an error the position does not advance, so the next read repeats the same word
+  after the invalidation; a second failing way of the same data word is found then.
+* Lookups: a lookup whose C0 is in the scrubber's check cycle, or that reads a set whose
+  scrubber invalidation waits or is being written, treats those ways as invalid
+  (``c1_inv_ways``, the mechanism of `Errors`_): no hit, no event, no second invalidation; the
+  miss refills the line. So one upset gives one event whether a lookup or the scrubber finds it
+  first.
+
+Longest logic added: C0, the 2:1 multiplexer on the RAM read address and the OR of the lookup
+and scrubber read enables after the lookup's read enable (about 0.1 ns); the scrubber's C0 set
+compares (from registers and the scrubber's registered set) run in parallel. C1: the
+scrubber's check uses the lookup's parity outputs and ends in registers (the event, the waiting
+invalidation, the position): an AND per way and a priority pick of two ways. The set compare of
+the scrubber's failing ways against a lookup's C0 set joins the existing pending-invalidation
+check as one more OR input into ``c1_inv_ways``.
+
 Error injection
 ---------------
 
@@ -334,7 +401,9 @@ engine; no allocation of a line being refilled or of a way being filled (``Alloc
 Status
 ------
 
-Built as described above. What ran: Verilator ``-Wall`` and ``slang`` lint of the top level
+The background scrubber (`Background scrubber`_) is built; see the test plan for what ran on
+it. Built as described above. What ran before the scrubber: Verilator ``-Wall`` and ``slang``
+lint of the top level
 in both configurations, ``make elab`` and the Verible format check;
 ``python3 dv/run_tests.py --tb icache`` (20 passed: 14 in both configurations, plus
 ``icache_lru`` and ``icache_same_set`` in both and ``icache_tag_port`` and ``icache_perr_both``

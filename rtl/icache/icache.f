@@ -2,4 +2,5 @@ idscp_icache_pkg.sv
 idscp_icache_way.sv
 idscp_icache_refill.sv
 idscp_icache_inj.sv
+idscp_icache_scrub.sv
 idscp_icache.sv

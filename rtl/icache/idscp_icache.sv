@@ -16,7 +16,9 @@
 // arbitrated on its own (walk, parity invalidation, engines). inv_req_i walks every set
 // (inv_busy_o; also after reset). hart_cancel_i[h] (level) answers the hart hit = 0 without a
 // wake or access and drops or orphans its refill; hart_idle_o[h]: nothing of the hart pending.
-// inj_i inverts bits of the next tag validation or refill data word written.
+// inj_i inverts bits of the next tag validation or refill data word written. A background
+// scrubber (idscp_icache_scrub, scrub_en_i, scrub_interval_i) reads the arrays in cycles without
+// a lookup read and invalidates and reports what it finds as a lookup does.
 module idscp_icache
   import idscp_pkg::*;
   import idscp_cmp_pkg::*;
@@ -51,6 +53,9 @@ module idscp_icache
     // AXI4 client (refills)
     output axi_mgr_req_t axi_req_o,
     input axi_mgr_rsp_t axi_rsp_i,
+    // Background scrubber (system control CACHE_SCRUB_CTRL, registers)
+    input logic scrub_en_i,
+    input logic [15:0] scrub_interval_i,
     // Error injection (InjIcacheTag, InjIcacheData) and errors (IcacheErr* indices)
     input idscp_err_inj_t inj_i[IcacheNumInj],
     output logic inj_done_o[IcacheNumInj],
@@ -193,6 +198,23 @@ module idscp_icache
   logic [             63:0]               rf_data_wr;  // the beat with injected bits inverted
   logic [     DataParW-1:0]               rf_beat_par;
   logic [     DataRamW-1:0]               data_flip;
+  logic                                   lk_rd;  // a lookup reads the RAMs in C0
+  logic                                   way_rd;
+  logic [         IdxW-1:0]               way_rd_set;
+  logic [     WordSelW-1:0]               way_rd_word;
+  logic                                   scr_rd_req;
+  logic                                   scr_gnt;  // the scrubber reads the RAMs in C0
+  logic [         IdxW-1:0]               scr_rd_set;
+  logic [     WordSelW-1:0]               scr_rd_word;
+
+  // The scrubber's read has the lowest priority: it takes the read ports only in a cycle
+  // without a lookup read. Its request is a register, so the select is the lookup's read
+  // enable, which the RAMs need anyway.
+  assign lk_rd       = req_accept && c0_mem && !c0_cancel;
+  assign scr_gnt     = scr_rd_req && !lk_rd;
+  assign way_rd      = lk_rd || scr_gnt;
+  assign way_rd_set  = lk_rd ? c0_set : scr_rd_set;
+  assign way_rd_word = lk_rd ? ic_req_i.addr[3+:WordSelW] : scr_rd_word;
 
   // A refill beat and its parity as stored, with the injection's bits inverted (bits 63:0 data,
   // 64 parity of 31:0, 65 parity of 63:32).
@@ -206,9 +228,9 @@ module idscp_icache
     ) u_way (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
-        .rd_req_i       (req_accept && c0_mem && !c0_cancel),
-        .rd_set_i       (c0_set),
-        .rd_word_i      (ic_req_i.addr[3+:WordSelW]),
+        .rd_req_i       (way_rd),
+        .rd_set_i       (way_rd_set),
+        .rd_word_i      (way_rd_word),
         .tag_valid_o    (rd_tag_valid[gw]),
         .tag_o          (rd_tag[gw]),
         .tag_perr_o     (rd_tag_perr[gw]),
@@ -440,6 +462,10 @@ module idscp_icache
   logic [Ways-1:0][NumHarts-1:0] way_eng_req;
   logic [Ways-1:0][NumHarts-1:0] way_eng_gnt;
   logic [Ways-1:0][HartSelW-1:0] way_eng_gnt_idx;
+  logic [Ways-1:0]               scr_inv_free;  // no walk, parity invalidation or engine write
+  logic [Ways-1:0]               scr_inv_drop;  // an engine writes the scrubber's set
+  logic [Ways-1:0]               scr_inv_we;
+  logic [IdxW-1:0]               scr_inv_set;
 
   assign perr_ways = tag_err_ways | way_data_err;
 
@@ -451,6 +477,13 @@ module idscp_icache
         way_eng_req[w][h] = way_port_free[w] && eng_tag_req[h] && (32'(eng_way[h]) == w);
       end
       eng_tag_gnt = eng_tag_gnt | way_eng_gnt[w];
+      scr_inv_free[w] = way_port_free[w] && !(|way_eng_req[w]);
+      scr_inv_drop[w] = 1'b0;
+      for (int unsigned h = 0; h < NumHarts; h++) begin
+        if (way_eng_gnt[w][h] && (eng_line[h][LineOffW+:IdxW] == scr_inv_set)) begin
+          scr_inv_drop[w] = 1'b1;
+        end
+      end
     end
   end
 
@@ -492,6 +525,9 @@ module idscp_icache
       end else if (perr_inv_valid_q && perr_inv_ways_q[w]) begin
         tag_we[w]     = 1'b1;
         tag_wr_set[w] = perr_inv_set_q;
+      end else if (scr_inv_we[w]) begin
+        tag_we[w]     = 1'b1;
+        tag_wr_set[w] = scr_inv_set;
       end else begin
         for (int unsigned h = 0; h < NumHarts; h++) begin
           if (way_eng_gnt[w][h]) begin
@@ -517,9 +553,10 @@ module idscp_icache
   // without an event and without a second invalidation. The compares use registered sets and
   // the request address and end in c1_inv_ways_q, so C1 only gains one AND input per way.
   logic [Ways-1:0] c0_inv_ways;
+  logic [Ways-1:0] scr_lk_skip_ways;  // the scrubber's invalidations of the request's set
 
   always_comb begin
-    c0_inv_ways = '0;
+    c0_inv_ways = scr_lk_skip_ways;
     if (c1_set == c0_set) begin
       c0_inv_ways = c0_inv_ways | perr_ways;
     end
@@ -535,6 +572,71 @@ module idscp_icache
       c1_inv_ways_q <= (req_accept && c0_mem) ? c0_inv_ways : '0;
     end
   end
+
+  // ------------------------------------------------------------------------------------------
+  // Background scrubber
+  // ------------------------------------------------------------------------------------------
+  // Its read sees neither the lookup invalidations decided in this cycle's C1 nor the one
+  // written in this cycle (the same window as a lookup's, see above): those ways are skipped.
+  // Its check cycle never has a lookup in C1, since both use the one read port.
+  logic             [Ways-1:0] scr_rd_skip;
+  logic             [Ways-1:0] scr_chk_filling;
+  logic                        scr_chk_valid;
+  logic             [IdxW-1:0] scr_chk_set;
+  idscp_err_event_t            scr_ev_tag;
+  idscp_err_event_t            scr_ev_data;
+
+  always_comb begin
+    scr_rd_skip = '0;
+    if (c1_set == scr_rd_set) begin
+      scr_rd_skip = scr_rd_skip | perr_ways;
+    end
+    if (perr_inv_valid_q && (perr_inv_set_q == scr_rd_set)) begin
+      scr_rd_skip = scr_rd_skip | perr_inv_ways_q;
+    end
+  end
+
+  // Ways of the checked set that a refill engine fills (their tag is rewritten anyway).
+  always_comb begin
+    scr_chk_filling = '0;
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      if (eng_busy[h] && (eng_line[h][LineOffW+:IdxW] == scr_chk_set)) begin
+        scr_chk_filling = scr_chk_filling | (Ways'(1) << eng_way[h]);
+      end
+    end
+  end
+
+  idscp_icache_scrub #(
+      .Ways(Ways),
+      .Sets(Sets),
+      .TagW(TagW)
+  ) u_scrub (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .scrub_en_i    (scrub_en_i),
+      .interval_i    (scrub_interval_i),
+      .walk_i        (walk_active_q),
+      .rd_req_o      (scr_rd_req),
+      .rd_set_o      (scr_rd_set),
+      .rd_word_o     (scr_rd_word),
+      .rd_gnt_i      (scr_gnt),
+      .rd_skip_ways_i(scr_rd_skip),
+      .tag_valid_i   (rd_tag_valid),
+      .tag_i         (rd_tag),
+      .tag_perr_i    (rd_tag_perr),
+      .data_perr_i   (rd_data_perr),
+      .chk_valid_o   (scr_chk_valid),
+      .chk_set_o     (scr_chk_set),
+      .chk_filling_i (scr_chk_filling),
+      .ev_tag_o      (scr_ev_tag),
+      .ev_data_o     (scr_ev_data),
+      .inv_free_i    (scr_inv_free),
+      .inv_drop_i    (scr_inv_drop),
+      .inv_we_o      (scr_inv_we),
+      .inv_set_o     (scr_inv_set),
+      .lk_set_i      (c0_set),
+      .lk_skip_ways_o(scr_lk_skip_ways)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Response
@@ -663,8 +765,9 @@ module idscp_icache
       err_tag_q  <= ErrEventNone;
       err_data_q <= ErrEventNone;
     end else begin
-      err_tag_q  <= err_tag_d.valid ? err_tag_d : ErrEventNone;
-      err_data_q <= err_data_d.valid ? err_data_d : ErrEventNone;
+      // A lookup's C1 and the scrubber's check never share a cycle (one read port).
+      err_tag_q  <= err_tag_d.valid ? err_tag_d : scr_ev_tag.valid ? scr_ev_tag : ErrEventNone;
+      err_data_q <= err_data_d.valid ? err_data_d : scr_ev_data.valid ? scr_ev_data : ErrEventNone;
     end
   end
 
@@ -733,6 +836,11 @@ module idscp_icache
   // Two refills never fill one line, nor one way of a set.
   `IDSCP_ASSERT(AllocLineFree, (|alloc) |-> !c1_line_busy)
   `IDSCP_ASSERT(AllocWayFree, (|alloc) |-> !c1_way_filling[victim_way])
+  // The scrubber never shares the read port or the check cycle with a lookup, and never takes
+  // a metadata write port from the walk, a parity invalidation or a refill engine.
+  `IDSCP_ASSERT(ScrubNotWithLookup, scr_gnt |-> !lk_rd)
+  `IDSCP_ASSERT(ScrubCheckNotWithLookup, scr_chk_valid |-> !c1_mem)
+  `IDSCP_ASSERT(ScrubInvLowest, (scr_inv_we & ~scr_inv_free) == '0)
 
   // One upset gives one event: a lookup finds no failing way (event or invalidation) in a set
   // and way whose parity invalidation is written in its C1 cycle or was written in its C0 cycle
