@@ -13,32 +13,35 @@ load-store port, the TCM port, the register bus and the AXI4 client rules of
 Files
 -----
 
-=======================  =====================================================================
-file                     contents
-=======================  =====================================================================
-idscp_lsu_pkg.sv         unit-local types: wait reasons, error-event indices, store-buffer and
-                         MSHR request structs, helper functions (lane formatting, alignment)
-idscp_lsu_amo.sv         32-bit AMO arithmetic for memory-window AMOs (combinational)
-idscp_lsu_dcache.sv      tag, shadow-tag and line-wide data arrays, hit/ECC/parity check, write
-                         port scheduling, write-pipeline forwarding, LRU bits, prefetched-line
-                         bits, invalidation sweep
-idscp_lsu_mshr.sv        MSHRs: refill bursts, fill buffers, completion; per-hart prefetch
-                         streams and their allocation
-idscp_lsu_stbuf.sv       merging store buffer and its AXI4 write path
-idscp_lsu_unc.sv         per-hart uncached accesses (device window on AXI4, register bus)
-idscp_lsu_axi.sv         AXI4 port: output registers, arbitration of the sources, R/B routing
-idscp_lsu_hart.sv        per-hart wait/wake, reservations, eviction protection, refill fault,
-                         FENCE.I engine, idle
-idscp_lsu_decide.sv      cycle-1 decision (combinational, from registered state and the tag
-                         compare): response, wait reason, enables of every side effect, victim
-                         way
-idscp_lsu_resp.sv        the late double-error replay, the response, the discard of a request
-                         after a replay or fault, the stuck-error record, AMO stage, store-buffer
-                         write select, cache invalidation and error events
-idscp_lsu_front.sv       cycle 0 (region decode, DTCM SC reservation check, TCM request) and
-                         the request-stage registers
-idscp_lsu.sv             top: submodules, DTCM reservation updates, idle
-=======================  =====================================================================
+===========================  ===================================================================
+file                         contents
+===========================  ===================================================================
+idscp_lsu_pkg.sv             unit-local types: wait reasons, error-event indices, store-buffer and
+                             MSHR request structs, helper functions (lane formatting, alignment)
+idscp_lsu_amo.sv             32-bit AMO arithmetic for memory-window AMOs (combinational)
+idscp_lsu_dcache.sv          tag, shadow-tag and line-wide data arrays, hit/ECC/parity check, write
+                             port scheduling, write-pipeline forwarding, LRU bits, prefetched-line
+                             bits, invalidation sweep
+idscp_lsu_dcache_scrub.sv    background scrubber of the data cache: position, gap timer, check of
+                             a set's tag entries and one block, its events and its waiting
+                             invalidation
+idscp_lsu_mshr.sv            MSHRs: refill bursts, fill buffers, completion; per-hart prefetch
+                             streams and their allocation
+idscp_lsu_stbuf.sv           merging store buffer and its AXI4 write path
+idscp_lsu_unc.sv             per-hart uncached accesses (device window on AXI4, register bus)
+idscp_lsu_axi.sv             AXI4 port: output registers, arbitration of the sources, R/B routing
+idscp_lsu_hart.sv            per-hart wait/wake, reservations, eviction protection, refill fault,
+                             FENCE.I engine, idle
+idscp_lsu_decide.sv          cycle-1 decision (combinational, from registered state and the tag
+                             compare): response, wait reason, enables of every side effect, victim
+                             way
+idscp_lsu_resp.sv            the late double-error replay, the response, the discard of a request
+                             after a replay or fault, the stuck-error record, AMO stage, store-buffer
+                             write select, cache invalidation and error events
+idscp_lsu_front.sv           cycle 0 (region decode, DTCM SC reservation check, TCM request) and
+                             the request-stage registers
+idscp_lsu.sv                 top: submodules, DTCM reservation updates, idle
+===========================  ===================================================================
 
 Parameters
 ----------
@@ -100,6 +103,10 @@ Instruction cache invalidate (FENCE.I)
 Data cache invalidate (system control)
   ``dc_inv_req_i``: one-cycle pulse. ``dc_inv_busy_o``: high from the cycle after the pulse (and
   after reset) until every line is invalid.
+
+Data cache scrubber (system control)
+  ``dc_scrub_en_i`` (``CACHE_SCRUB_CTRL.DC_EN``) and ``scrub_interval_i[15:0]``
+  (``CACHE_SCRUB_CTRL.INTERVAL``), registers of system control; see `Background scrubber`_.
 
 TCM compute data port
   ``tcm_req_valid_o``, ``tcm_req_ready_i``, ``tcm_req_o`` (``idscp_tcm_req_t``),
@@ -252,6 +259,79 @@ lookup answers as after the invalidation.
 Invalidation: ``dc_inv_req_i`` and reset start a sweep that writes every tag invalid, one set
 per cycle (``Sets`` cycles); memory-window requests replay meanwhile and wake at its end. Refills
 in flight when the sweep starts complete without writing the cache.
+
+Background scrubber
+-------------------
+
+An upset of a line that no hart reads again would stay in the array unreported. The scrubber
+(``idscp_lsu_dcache_scrub``) reads every code of every way in the background, checks it as a
+lookup does and invalidates and reports what fails; every line is clean (write-through, and a
+refill waits for the buffered stores of its line), so a later access refills it from memory.
+
+* Order: read *k* (0 to ``4 Sets`` - 1) reads set *k* / 4 (the tag entry and the whole line of
+  every way, through the lookup's read port) and checks 8-byte block *k* mod 4 (both SECDED
+  words, with the lookup's two decoders of each way). After the last read it starts again at
+  read 0; after reset it starts at read 0. A sweep is ``4 Sets`` reads: 1,024 in server-main,
+  128 in bringup-min.
+* Port use: the scrubber's request is a register. Its read is taken in cycle 0 only when no
+  memory-window request reads the arrays in that cycle, so a request always wins and never
+  waits; no read is requested during the sweep. The array address is the request's when it
+  reads, else the scrubber's (one 2:1 multiplexer after the region decode that forms the read
+  enable).
+* Rate: the next request comes ``max(INTERVAL, 2)`` cycles after a taken read, while ``DC_EN``
+  is set. On an idle port a sweep takes ``4 Sets max(INTERVAL, 2)`` cycles, plus one read for
+  each error found and for each read dropped (below): 16,384 cycles in server-main and 2,048 in
+  bringup-min at the reset value 16. A memory-window request in every cycle stops the scrubber
+  for as long as it lasts.
+* Dropped reads: a read whose set is written in its read cycle or in its check cycle (the write
+  register's store or AMO write, a refill's line write, an invalidation, the sweep) is dropped
+  without a check or an event and repeated at its next turn: its words may be older than the
+  array, and an invalidation decided from them could hit the line a refill just wrote. The
+  conditions are registers and the refill grant.
+* Check (the cycle after the read; no lookup is in cycle 1 then, and the write-pipeline
+  forwarding is off for it): a way whose tag entry fails its parity is a tag error; a way that is
+  valid with good parity and whose block has a SECDED error (single or double) in either word is
+  a data error. The data of an invalid way is not checked (after reset its codes are not
+  defined).
+* Report: a tag error raises one ``LsuErrTag`` event (``ErrSrcDcacheTag``, ``SevCorrectable``,
+  address ``{stored tag of the lowest failing way, set, 00000}``, so an upset tag bit shows in
+  the address; syndrome a bit per failing way); a data error one ``LsuErrData`` event
+  (``ErrSrcDcacheData``, ``SevCorrectable`` for single and double errors alike, since the line
+  is clean; address the byte address of the failing word ``{stored tag, set, block, word, 00}``,
+  the lower word first; syndrome the word's 7-bit SECDED syndrome), for the lowest failing way
+  only. Both have requester ``{SrcScrub, 0}`` and leave through the same event registers as a
+  lookup's (``idscp_lsu_resp``), one cycle after the check; a lookup and the scrubber never
+  report in the same cycle. A tag and a data error of one read are both reported. A stuck
+  double error is not escalated by the scrubber (it has no access to fault): it is reported
+  again at each sweep that finds the line refilled and failing, as correctable events, which
+  the error management unit's correctable counter and threshold count.
+* Invalidation: the failing ways (tag errors and the reported data way) are written invalid at
+  the lowest priority of each way's tag write port: after the sweep, a lookup's invalidation
+  and a refill, and only in a cycle without a lookup invalidation (so a cycle's invalidations
+  share one set on ``tag_inv_o``, which ends eviction protections as a lookup's does). So the
+  scrubber never delays a refill's line write (``fill_gnt`` does not look at it) and never
+  takes a cycle from a lookup. The invalidation waits in a register until its way's port is
+  free; a refill that writes that set and way meanwhile replaces the line and drops it, and the
+  sweep drops it. While it waits the scrubber requests no read.
+* Repeat: after an error the position does not advance, so the next read repeats the block
+  after the invalidation; a second failing way is found then. A second upset in the other word
+  of the same block of the same line is not reported: the line is invalid after the first event
+  and the refill rewrites it.
+* Lookups: a lookup whose cycle 0 is in the scrubber's check cycle, or that reads a set whose
+  scrubber invalidation waits or is being written, treats those ways as invalid (the mechanism
+  of "One upset, one event" above): no hit, no event, no second invalidation; a load misses and
+  refills, a store goes to memory through the store buffer. So one upset gives one event
+  whether a lookup or the scrubber finds it first; no MSHR, refill, eviction protection or
+  store hit is broken by it (a refill of the way replaces the line, a store hit before the
+  invalidation writes a line that is then refetched with the store's data, since the refill
+  waits for the store's buffer entry).
+
+Longest logic added: cycle 0, the 2:1 multiplexer on the array read set and the OR into the
+read enable (about 0.1 ns after the region decode). Cycle 1: the block select of the decoders
+takes the scrubber's block through a multiplexer of registers; the check ends in registers
+(the event, the waiting invalidation, the position, the drop flag); the compare of the
+scrubber's failing ways with a request's cycle-0 set is one more OR input into the registered
+invalid-way mask, as an invalidation of cycle 1 already is.
 
 Miss handling (MSHRs)
 ---------------------

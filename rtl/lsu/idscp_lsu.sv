@@ -43,6 +43,9 @@ module idscp_lsu
     // Data cache invalidate (system control)
     input logic dc_inv_req_i,  // one-cycle pulse
     output logic dc_inv_busy_o,
+    // Data-cache background scrubber (system control CACHE_SCRUB_CTRL)
+    input logic dc_scrub_en_i,
+    input logic [15:0] scrub_interval_i,
     // TCM compute data port
     output logic tcm_req_valid_o,
     input logic tcm_req_ready_i,
@@ -154,96 +157,98 @@ module idscp_lsu
   // Submodule signals
   // ------------------------------------------------------------------------------------------
   // Data cache, MSHRs and store buffer
-  logic        [    Ways-1:0]                dc_way_valid;
-  logic        [    Ways-1:0]                dc_tag_perr;
-  logic                                      dc_hit;
-  logic                                      dc_hit_way;
-  logic        [        31:0]                dc_rdata;
-  logic        [        31:0]                dc_rdata_hi;
-  logic                                      dc_lru_way;
-  logic                                      dc_ecc_single;
-  logic                                      dc_ecc_double;
-  logic        [         6:0]                dc_syndrome;
-  logic                                      dc_pf_bit;
-  logic        [    Ways-1:0]                dc_inv;
-  logic        [    Ways-1:0]                dc_tag_inv;
-  logic        [    IdxW-1:0]                dc_tag_inv_set;
-  logic                                      dc_fill_prev_valid;
-  logic        [    IdxW-1:0]                dc_fill_prev_set;
-  logic                                      dc_sweep_busy;
-  logic                                      ms_lk_match;
-  logic        [MshrIdxW-1:0]                ms_lk_idx;
-  logic        [    Ways-1:0]                ms_excl_way;
-  logic                                      ms_avail;
-  logic                                      ms_write_pend;
-  logic        [MshrIdxW-1:0]                ms_alloc_idx;
-  logic        [ NumMshr-1:0]                ms_done;
-  logic        [ NumMshr-1:0]                ms_done_err;
-  logic        [ NumMshr-1:0]                ms_done_poison;
-  logic                                      ms_avail_evt;
-  logic        [ NumMshr-1:0][LineAddrW-1:0] ms_line;
-  logic        [ NumMshr-1:0]                ms_line_way;
-  logic        [    IdxW-1:0]                ms_pf_set;
-  logic                                      ms_ar_valid;
-  axi_mgr_ax_t                               ms_ar;
-  logic                                      ms_ar_ready;
-  logic                                      ms_r_valid;
-  logic                                      sb_st_valid;
-  logic        [ HartIdW-1:0]                sb_st_hart;
-  logic        [        31:0]                sb_st_addr;
-  logic        [         7:0]                sb_st_strb;
-  logic        [        63:0]                sb_st_data;
-  logic                                      sb_st_nomerge;
-  logic                                      sb_can_accept;
-  logic                                      sb_free;
-  logic        [NumHarts-1:0]                sb_pending;
-  logic                                      sb_retire;
-  logic                                      sb_wr_valid;
-  axi_mgr_ax_t                               sb_aw;
-  axi_mgr_w_t                                sb_w;
-  logic                                      sb_wr_ready;
-  logic                                      sb_b_valid;
-  axi_mgr_r_t                                ax_r;
-  axi_mgr_b_t                                ax_b;
+  logic             [    Ways-1:0]                dc_way_valid;
+  logic             [    Ways-1:0]                dc_tag_perr;
+  logic                                           dc_hit;
+  logic                                           dc_hit_way;
+  logic             [        31:0]                dc_rdata;
+  logic             [        31:0]                dc_rdata_hi;
+  logic                                           dc_lru_way;
+  logic                                           dc_ecc_single;
+  logic                                           dc_ecc_double;
+  logic             [         6:0]                dc_syndrome;
+  logic                                           dc_pf_bit;
+  logic             [    Ways-1:0]                dc_inv;
+  logic             [    Ways-1:0]                dc_tag_inv;
+  logic             [    IdxW-1:0]                dc_tag_inv_set;
+  logic                                           dc_fill_prev_valid;
+  logic             [    IdxW-1:0]                dc_fill_prev_set;
+  logic                                           dc_sweep_busy;
+  idscp_err_event_t                               dc_scr_ev_tag;
+  idscp_err_event_t                               dc_scr_ev_data;
+  logic                                           ms_lk_match;
+  logic             [MshrIdxW-1:0]                ms_lk_idx;
+  logic             [    Ways-1:0]                ms_excl_way;
+  logic                                           ms_avail;
+  logic                                           ms_write_pend;
+  logic             [MshrIdxW-1:0]                ms_alloc_idx;
+  logic             [ NumMshr-1:0]                ms_done;
+  logic             [ NumMshr-1:0]                ms_done_err;
+  logic             [ NumMshr-1:0]                ms_done_poison;
+  logic                                           ms_avail_evt;
+  logic             [ NumMshr-1:0][LineAddrW-1:0] ms_line;
+  logic             [ NumMshr-1:0]                ms_line_way;
+  logic             [    IdxW-1:0]                ms_pf_set;
+  logic                                           ms_ar_valid;
+  axi_mgr_ax_t                                    ms_ar;
+  logic                                           ms_ar_ready;
+  logic                                           ms_r_valid;
+  logic                                           sb_st_valid;
+  logic             [ HartIdW-1:0]                sb_st_hart;
+  logic             [        31:0]                sb_st_addr;
+  logic             [         7:0]                sb_st_strb;
+  logic             [        63:0]                sb_st_data;
+  logic                                           sb_st_nomerge;
+  logic                                           sb_can_accept;
+  logic                                           sb_free;
+  logic             [NumHarts-1:0]                sb_pending;
+  logic                                           sb_retire;
+  logic                                           sb_wr_valid;
+  axi_mgr_ax_t                                    sb_aw;
+  axi_mgr_w_t                                     sb_w;
+  logic                                           sb_wr_ready;
+  logic                                           sb_b_valid;
+  axi_mgr_r_t                                     ax_r;
+  axi_mgr_b_t                                     ax_b;
   // Uncached slots
-  logic                                      un_held_match;
-  logic                                      un_busy_lk;
-  logic        [        31:0]                un_rdata;
-  logic        [        31:0]                un_rdata_hi;
-  logic                                      un_err;
-  logic                                      un_poison;
-  logic        [NumHarts-1:0]                un_orphan;
-  logic        [NumHarts-1:0]                un_ready;
-  logic        [NumHarts-1:0]                un_busy;
+  logic                                           un_held_match;
+  logic                                           un_busy_lk;
+  logic             [        31:0]                un_rdata;
+  logic             [        31:0]                un_rdata_hi;
+  logic                                           un_err;
+  logic                                           un_poison;
+  logic             [NumHarts-1:0]                un_orphan;
+  logic             [NumHarts-1:0]                un_ready;
+  logic             [NumHarts-1:0]                un_busy;
   // Harts
-  logic                                      wait_set;
-  lsu_wait_e                                 wait_reason;
-  logic        [    Ways-1:0]                prot_excl_way;
-  logic        [    Ways-1:0]                pf_excl_way;
-  logic        [NumHarts-1:0]                fault_pend;
-  logic        [NumHarts-1:0][LineAddrW-1:0] fault_line;
-  logic        [NumHarts-1:0]                fault_poison;
-  logic                                      resv1_set;
-  logic                                      resv1_write;
-  logic                                      resv0_write;
-  logic                                      resv0_sc;
-  logic        [NumHarts-1:0]                fi_done;
-  logic                                      fi_idle;
-  logic        [NumHarts-1:0]                waiting;
+  logic                                           wait_set;
+  lsu_wait_e                                      wait_reason;
+  logic             [    Ways-1:0]                prot_excl_way;
+  logic             [    Ways-1:0]                pf_excl_way;
+  logic             [NumHarts-1:0]                fault_pend;
+  logic             [NumHarts-1:0][LineAddrW-1:0] fault_line;
+  logic             [NumHarts-1:0]                fault_poison;
+  logic                                           resv1_set;
+  logic                                           resv1_write;
+  logic                                           resv0_write;
+  logic                                           resv0_sc;
+  logic             [NumHarts-1:0]                fi_done;
+  logic                                           fi_idle;
+  logic             [NumHarts-1:0]                waiting;
   // AMO stage
-  logic                                      amo_valid_q;
-  logic        [ HartIdW-1:0]                amo_hart_q;
-  logic        [        31:0]                amo_addr_q;
-  logic                                      amo_way_q;
-  logic                                      amo_wr;
-  logic        [        31:0]                amo_result;
+  logic                                           amo_valid_q;
+  logic             [ HartIdW-1:0]                amo_hart_q;
+  logic             [        31:0]                amo_addr_q;
+  logic                                           amo_way_q;
+  logic                                           amo_wr;
+  logic             [        31:0]                amo_result;
 
   // ------------------------------------------------------------------------------------------
   // Cycle 1 decisions and response
   // ------------------------------------------------------------------------------------------
-  logic                                      ecc_fault_set;
-  logic                                      lookup_block;  // sweep, or its start
-  logic                                      mem_lookup;
+  logic                                           ecc_fault_set;
+  logic                                           lookup_block;  // sweep, or its start
+  logic                                           mem_lookup;
 
   // A store-buffer parity error starts the sweep one cycle after the failing entry was
   // dropped; memory-window lookups replay from that cycle on (the registered event), so no load
@@ -327,6 +332,8 @@ module idscp_lsu
       .dc_syndrome_i   (dc_syndrome),
       .dc_tag_perr_i   (dc_tag_perr),
       .dc_inv_o        (dc_inv),
+      .scr_ev_tag_i    (dc_scr_ev_tag),
+      .scr_ev_data_i   (dc_scr_ev_data),
       .lsu_rsp_valid_o (lsu_rsp_valid_o),
       .lsu_rsp_o       (lsu_rsp_o),
       .wait_set_o      (wait_set),
@@ -424,6 +431,10 @@ module idscp_lsu
       .fill_prev_set_o  (dc_fill_prev_set),
       .sweep_busy_o     (dc_sweep_busy),
       .dc_inv_req_i     (dc_inv_req_i),
+      .scrub_en_i       (dc_scrub_en_i),
+      .scrub_interval_i (scrub_interval_i),
+      .scr_ev_tag_o     (dc_scr_ev_tag),
+      .scr_ev_data_o    (dc_scr_ev_data),
       .cancel_i         (hart_cancel_i),
       .ar_valid_o       (ms_ar_valid),
       .ar_o             (ms_ar),

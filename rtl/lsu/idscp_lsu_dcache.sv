@@ -16,7 +16,9 @@
 // after reset and sweep_start_i. Replacement: one LRU bit per set (flops), pointing away from a
 // way at each lookup hit and refill of it. An armed injection inverts bits of the next refill's
 // tag word, or of the next data word written (word 0 of a refill, else the lowest word a store
-// or AMO writes).
+// or AMO writes). A background scrubber (idscp_lsu_dcache_scrub, scrub_en_i, scrub_interval_i)
+// reads the arrays in cycles without a lookup read; its events (scr_ev_*_o, combinational in
+// its check cycle) go to the unit's event registers.
 module idscp_lsu_dcache
   import idscp_lsu_pkg::*;
 #(
@@ -91,7 +93,12 @@ module idscp_lsu_dcache
     input idscp_pkg::idscp_err_inj_t inj_tag_i,
     input idscp_pkg::idscp_err_inj_t inj_data_i,
     output logic inj_tag_done_o,
-    output logic inj_data_done_o
+    output logic inj_data_done_o,
+    // Background scrubber (system control CACHE_SCRUB_CTRL, registers) and its events
+    input logic scrub_en_i,
+    input logic [15:0] scrub_interval_i,
+    output idscp_pkg::idscp_err_event_t scr_ev_tag_o,
+    output idscp_pkg::idscp_err_event_t scr_ev_data_o
 );
 
   `include "idscp_assert.svh"
@@ -124,14 +131,29 @@ module idscp_lsu_dcache
   // Address fields
   // ------------------------------------------------------------------------------------------
   logic [   IdxW-1:0] rd_set;
+  logic [   IdxW-1:0] way_rd_set;  // the lookup's set, else the scrubber's
+  logic               way_rd;
+  logic               scr_rd_req;
+  logic               scr_gnt;  // the scrubber reads the arrays in this cycle
+  logic [   IdxW-1:0] scr_rd_set;
+  logic [        1:0] scr_rd_blk;
+  logic               scr_chk;  // the scrubber checks the read of the last cycle
+  logic [   IdxW-1:0] scr_chk_set;
+  logic [        1:0] scr_chk_blk;
   logic [   IdxW-1:0] lk_set;
   logic [BlkIdxW-1:0] lk_blk;
   logic [   TagW-1:0] lk_tag;
 
-  assign rd_set = rd_addr_i[LineOffW+:IdxW];
-  assign lk_set = lk_addr_i[LineOffW+:IdxW];
-  assign lk_blk = lk_addr_i[BlockOffW+:BlkIdxW];
-  assign lk_tag = lk_addr_i[31-:TagW];
+  assign rd_set     = rd_addr_i[LineOffW+:IdxW];
+
+  // The scrubber's read has the lowest priority: it takes the read port only in a cycle
+  // without a lookup read. Its request is a register; the select is the lookup's read enable.
+  assign scr_gnt    = scr_rd_req && !rd_valid_i;
+  assign way_rd     = rd_valid_i || scr_gnt;
+  assign way_rd_set = rd_valid_i ? rd_set : scr_rd_set;
+  assign lk_set     = lk_addr_i[LineOffW+:IdxW];
+  assign lk_blk     = lk_addr_i[BlockOffW+:BlkIdxW];
+  assign lk_tag     = lk_addr_i[31-:TagW];
 
   // ------------------------------------------------------------------------------------------
   // Sweep
@@ -277,8 +299,10 @@ module idscp_lsu_dcache
   logic [Ways-1:0] rd_inv_ways;
   logic [Ways-1:0] lk_inv_ways_q;
 
+  logic [Ways-1:0] scr_lk_skip;  // the scrubber's invalidations of the read set
+
   always_comb begin
-    rd_inv_ways = '0;
+    rd_inv_ways = scr_lk_skip;
     if (lk_set == rd_set) begin
       rd_inv_ways = rd_inv_ways | inv_i;
     end
@@ -322,26 +346,31 @@ module idscp_lsu_dcache
   // ------------------------------------------------------------------------------------------
   // Arrays and per-way lookup
   // ------------------------------------------------------------------------------------------
-  logic [     Ways-1:0]            pf_way_hit;
-  logic [     Ways-1:0][1:0][31:0] way_word;  // per way: lower and upper word of the block
-  logic [     Ways-1:0][1:0]       way_single;
-  logic [     Ways-1:0][1:0]       way_double;
-  logic [     Ways-1:0][1:0][ 6:0] way_syndrome;
+  logic [     Ways-1:0]                 pf_way_hit;
+  logic [     Ways-1:0][     1:0][31:0] way_word;  // per way: lower and upper word of the block
+  logic [     Ways-1:0][     1:0]       way_single;
+  logic [     Ways-1:0][     1:0]       way_double;
+  logic [     Ways-1:0][     1:0][ 6:0] way_syndrome;
+  logic [     Ways-1:0][TagW-1:0]       way_tag;
+  logic [     Ways-1:0]                 scr_inv_free;
+  logic [     Ways-1:0]                 scr_inv_drop;
+  logic [     Ways-1:0]                 scr_inv_we;
+  logic [     IdxW-1:0]                 scr_inv_set;
 
   // ------------------------------------------------------------------------------------------
   // Error injection: performed once per arm; inj_*_done_o is a registered pulse and the array
   // ignores arm until it falls. A bit past the word inverts nothing.
   // ------------------------------------------------------------------------------------------
-  logic                            inj_tag_fire;
-  logic                            inj_data_fire;
-  logic                            inj_tag_used_q;
-  logic                            inj_data_used_q;
-  logic                            inj_tag_done_q;
-  logic                            inj_data_done_q;
-  logic [TagEntryW-1:0]            inj_tag_flip;
-  logic [    CodeW-1:0]            inj_data_flip;
-  logic [LineCodeW-1:0]            fill_code_flip;  // a refill's line: word 0
-  logic [LineCodeW-1:0]            wr_code_flip;  // the write register's lowest written word
+  logic                                 inj_tag_fire;
+  logic                                 inj_data_fire;
+  logic                                 inj_tag_used_q;
+  logic                                 inj_data_used_q;
+  logic                                 inj_tag_done_q;
+  logic                                 inj_data_done_q;
+  logic [TagEntryW-1:0]                 inj_tag_flip;
+  logic [    CodeW-1:0]                 inj_data_flip;
+  logic [LineCodeW-1:0]                 fill_code_flip;  // a refill's line: word 0
+  logic [LineCodeW-1:0]                 wr_code_flip;  // the write register's lowest written word
 
   assign inj_tag_fire  = inj_tag_i.arm && !inj_tag_used_q && fill_gnt_o;
   assign inj_data_fire = inj_data_i.arm && !inj_data_used_q && (fill_gnt_o || wr_valid_q);
@@ -403,6 +432,7 @@ module idscp_lsu_dcache
     logic [LineCodeW-1:0] data_wr_mask;
     logic                 fwd_wr_blk;
     logic                 fwd_prev_blk;
+    logic                 scr_inv_this_way;
 
     assign fill_this_way = fill_gnt_o && (fill_way_i == 1'(w));
     assign wr_this_way   = wr_valid_q && (wr_q.way == 1'(w));
@@ -425,10 +455,21 @@ module idscp_lsu_dcache
         tag_wr_pf   = 1'b0;
       end else if (fill_this_way) begin
         tag_wr_req = 1'b1;
+      end else if (scr_inv_this_way) begin
+        tag_wr_req  = 1'b1;
+        tag_wr_set  = scr_inv_set;
+        tag_wr_data = '0;
+        tag_wr_pf   = 1'b0;
       end
     end
 
-    assign tag_inv_o[w] = !sweep_busy_o && inv_q[w];
+    // The scrubber's invalidation has the lowest priority; it is written only in a cycle
+    // without a lookup invalidation, so the cycle's invalidations share one set.
+    assign scr_inv_free[w] = !sweep_busy_o && (inv_q == '0) && !fill_this_way;
+    assign scr_inv_drop[w] = fill_this_way && (fill_set_i == scr_inv_set);
+    assign scr_inv_this_way = scr_inv_we[w];
+
+    assign tag_inv_o[w] = !sweep_busy_o && (inv_q[w] || scr_inv_we[w]);
 
     // Data write: a refill writes all eight codes, the write register the codes of the words it
     // holds (bit mask).
@@ -445,18 +486,19 @@ module idscp_lsu_dcache
     end
 
     // Forwarding: the write register or the block written last cycle, same way, set and block.
+    // Not in a scrubber check: it reads the RAM words (a read whose set was written is dropped).
     assign fwd_wr_blk   = wr_valid_q && (wr_q.way == 1'(w)) && (wr_q.set == lk_set) &&
-                          (wr_q.blk == lk_blk);
+                          (wr_q.blk == lk_blk) && !scr_chk;
     assign fwd_prev_blk = wr_prev_valid_q && (wr_prev_q.way == 1'(w)) &&
-                          (wr_prev_q.set == lk_set) && (wr_prev_q.blk == lk_blk);
+                          (wr_prev_q.set == lk_set) && (wr_prev_q.blk == lk_blk) && !scr_chk;
 
     idscp_lsu_dcache_way #(
         .Sets(Sets)
     ) u_way (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
-        .rd_valid_i     (rd_valid_i),
-        .rd_set_i       (rd_set),
+        .rd_valid_i     (way_rd),
+        .rd_set_i       (way_rd_set),
         .tag_wr_req_i   (tag_wr_req),
         .tag_wr_set_i   (tag_wr_set),
         .tag_wr_data_i  (tag_wr_data),
@@ -473,9 +515,10 @@ module idscp_lsu_dcache
         .pf_way_hit_o   (pf_way_hit[w]),
         .lk_set_i       (lk_set),
         .lk_tag_i       (lk_tag),
-        .lk_blk_i       (lk_blk),
+        .lk_blk_i       (scr_chk ? scr_chk_blk : lk_blk),
         .lk_inv_i       (lk_inv_ways_q[w]),
         .lk_tag_perr_o  (lk_tag_perr_o[w]),
+        .lk_tag_o       (way_tag[w]),
         .lk_way_valid_o (lk_way_valid_o[w]),
         .lk_way_hit_o   (lk_way_hit_o[w]),
         .lk_pf_bit_o    (pf_bit[w]),
@@ -491,7 +534,7 @@ module idscp_lsu_dcache
     );
   end
 
-  assign tag_inv_set_o = inv_set_q;
+  assign tag_inv_set_o = (inv_q != '0) ? inv_set_q : scr_inv_set;
   assign pf_lk_hit_o   = |pf_way_hit;
 
   // The hit line was prefetched and not yet used.
@@ -501,6 +544,55 @@ module idscp_lsu_dcache
   logic unused_addr;
   assign unused_addr = ^{rd_addr_i[31:LineOffW+IdxW], rd_addr_i[LineOffW-1:0], lk_addr_i[1:0],
                          amo_addr_i[31:LineOffW+IdxW], amo_addr_i[1:0]};
+
+  // ------------------------------------------------------------------------------------------
+  // Background scrubber
+  // ------------------------------------------------------------------------------------------
+  // A scrubber read is dropped when its set is written in its read or its check cycle: by the
+  // write register (store or AMO), a refill, an invalidation or the sweep. All are registers or
+  // the refill grant, so the compares run early; they only enter the scrubber's registers.
+  function automatic logic set_written(logic [IdxW-1:0] set);
+    return (wr_valid_q && (wr_q.set == set)) || (fill_gnt_o && (fill_set_i == set)) ||
+        ((inv_q != '0) && (inv_set_q == set)) || (scr_inv_we != '0) || sweep_busy_o;
+  endfunction
+
+  idscp_lsu_dcache_scrub #(
+      .Ways(Ways),
+      .Sets(Sets)
+  ) u_scrub (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .scrub_en_i    (scrub_en_i),
+      .interval_i    (scrub_interval_i),
+      .sweep_i       (sweep_busy_o),
+      .rd_req_o      (scr_rd_req),
+      .rd_set_o      (scr_rd_set),
+      .rd_blk_o      (scr_rd_blk),
+      .rd_gnt_i      (scr_gnt),
+      .rd_conflict_i (set_written(scr_rd_set)),
+      .chk_valid_o   (scr_chk),
+      .chk_set_o     (scr_chk_set),
+      .chk_blk_o     (scr_chk_blk),
+      .chk_conflict_i(set_written(scr_chk_set)),
+      .tag_perr_i    (lk_tag_perr_o),
+      .way_valid_i   (lk_way_valid_o),
+      .tag_i         (way_tag),
+      .single_i      (way_single),
+      .double_i      (way_double),
+      .syndrome_i    (way_syndrome),
+      .ev_tag_o      (scr_ev_tag_o),
+      .ev_data_o     (scr_ev_data_o),
+      .inv_free_i    (scr_inv_free),
+      .inv_drop_i    (scr_inv_drop),
+      .inv_we_o      (scr_inv_we),
+      .inv_set_o     (scr_inv_set),
+      .lk_set_i      (rd_set),
+      .lk_skip_ways_o(scr_lk_skip)
+  );
+
+  // The block index of the scrubber's read is used in its check cycle only.
+  logic unused_scr_blk;
+  assign unused_scr_blk = ^scr_rd_blk;
 
   // ------------------------------------------------------------------------------------------
   // Way select
@@ -596,5 +688,10 @@ module idscp_lsu_dcache
     `IDSCP_ASSERT(NoPerrOnPendingInv, lk_inv_ways_q[gw] |-> !lk_tag_perr_o[gw])
   end
   `IDSCP_ASSERT_KNOWN(FillPrevKnown, fill_prev_valid_o)
+  // The scrubber never shares the read port or the check cycle with a lookup, and never takes
+  // a tag write port from the sweep, an invalidation of a lookup or a refill.
+  `IDSCP_ASSERT(ScrubNotWithLookup, scr_gnt |-> !rd_valid_i)
+  `IDSCP_ASSERT(ScrubCheckNotWithLookup, scr_chk |-> !lk_valid_q)
+  `IDSCP_ASSERT(ScrubInvLowest, (scr_inv_we & ~scr_inv_free) == '0)
 
 endmodule

@@ -49,6 +49,7 @@ module idscp_lsu_dcache_way
     input logic [1:0] lk_blk_i,
     input logic lk_inv_i,  // an invalidation the read could not see
     output logic lk_tag_perr_o,
+    output logic [TagW-1:0] lk_tag_o,  // the stored tag (scrubber's event address)
     output logic lk_way_valid_o,
     output logic lk_way_hit_o,
     output logic lk_pf_bit_o,  // the set's prefetched bit
@@ -104,6 +105,7 @@ module idscp_lsu_dcache_way
                           (pf_tag_rd_data[TagW] && (pf_tag_rd_data[TagW-1:0] == pf_lk_tag_i));
 
   assign lk_tag_perr_o = (^tag_rd_data) && !lk_inv_i;
+  assign lk_tag_o = tag_rd_data[TagW-1:0];
   assign lk_way_valid_o = tag_rd_data[TagW] && !(^tag_rd_data) && !lk_inv_i;
   assign lk_way_hit_o = lk_way_valid_o && (tag_rd_data[TagW-1:0] == lk_tag_i);
 

@@ -93,6 +93,8 @@ module idscp_lsu_mem
     output logic sweep_busy_o,
     // Control
     input logic dc_inv_req_i,
+    input logic scrub_en_i,  // data-cache scrubber (system control)
+    input logic [15:0] scrub_interval_i,
     input logic [NumHarts-1:0] cancel_i,
     // AXI4 channels
     output logic ar_valid_o,
@@ -112,7 +114,9 @@ module idscp_lsu_mem
     // Error events
     output idscp_err_event_t err_bus_o,
     output idscp_err_event_t err_sb_o,
-    output idscp_err_event_t err_refill_o
+    output idscp_err_event_t err_refill_o,
+    output idscp_err_event_t scr_ev_tag_o,  // scrubber, combinational: to the event registers
+    output idscp_err_event_t scr_ev_data_o
 );
 
   localparam int unsigned TagW = 32 - IdxW - LineOffW;
@@ -212,7 +216,11 @@ module idscp_lsu_mem
       .inj_tag_i        (inj_i[LsuInjTag]),
       .inj_data_i       (inj_i[LsuInjData]),
       .inj_tag_done_o   (inj_done_o[LsuInjTag]),
-      .inj_data_done_o  (inj_done_o[LsuInjData])
+      .inj_data_done_o  (inj_done_o[LsuInjData]),
+      .scrub_en_i       (scrub_en_i),
+      .scrub_interval_i (scrub_interval_i),
+      .scr_ev_tag_o     (scr_ev_tag_o),
+      .scr_ev_data_o    (scr_ev_data_o)
   );
 
   idscp_lsu_mshr #(

@@ -15,7 +15,7 @@
 // 32-bit arithmetic (idscp_lsu_amo) into the cache write register and the store buffer. Store
 // buffer write select: the AMO of cycle 2, else the request stage's store. Invalidation of the
 // lookup's failing ways. Error events ErrSrcDcacheData and ErrSrcDcacheTag leave from registers
-// one cycle after the response.
+// one cycle after the response, or one cycle after the data-cache scrubber's check.
 module idscp_lsu_resp
   import idscp_pkg::*;
   import idscp_cmp_pkg::*;
@@ -51,6 +51,9 @@ module idscp_lsu_resp
     input logic [6:0] dc_syndrome_i,
     input logic [Ways-1:0] dc_tag_perr_i,
     output logic [Ways-1:0] dc_inv_o,
+    // Data-cache scrubber events of its check cycle (never a memory-window lookup's cycle 1)
+    input idscp_err_event_t scr_ev_tag_i,
+    input idscp_err_event_t scr_ev_data_i,
     // Response
     output logic lsu_rsp_valid_o,
     output lsu_rsp_t lsu_rsp_o,
@@ -287,8 +290,8 @@ module idscp_lsu_resp
       err_data_o <= ErrEventNone;
       err_tag_o  <= ErrEventNone;
     end else begin
-      err_data_o <= err_data_d;
-      err_tag_o  <= err_tag_d;
+      err_data_o <= err_data_d.valid ? err_data_d : scr_ev_data_i;
+      err_tag_o  <= err_tag_d.valid ? err_tag_d : scr_ev_tag_i;
     end
   end
 
@@ -298,6 +301,9 @@ module idscp_lsu_resp
   `IDSCP_ASSERT(ReplayXorFault, lsu_rsp_valid_o |-> !(rsp_replay && dec_i.fault))
   `IDSCP_ASSERT(PoisonIsFault, lsu_rsp_valid_o |-> (!dec_i.poison || dec_i.fault))
   `IDSCP_ASSERT(OneStoreBufWriter, !(amo_valid_q && dec_i.st_stbuf))
+  `IDSCP_ASSERT(
+      ScrubEventNotWithLookup,
+      !((scr_ev_tag_i.valid || scr_ev_data_i.valid) && (err_data_d.valid || err_tag_d.valid)))
   `IDSCP_ASSERT(AmoNotBackToBack, !(amo_valid_q && dec_i.amo_start))
   `IDSCP_ASSERT(WaitOnlyOnReplay, wait_set_o |-> rsp_replay)
   `IDSCP_ASSERT(HitLoadCompletes, dec_i.hit_load |-> (!dec_i.replay && !dec_i.fault))

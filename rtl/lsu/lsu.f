@@ -1,6 +1,7 @@
 idscp_lsu_pkg.sv
 idscp_lsu_amo.sv
 idscp_lsu_dcache_way.sv
+idscp_lsu_dcache_scrub.sv
 idscp_lsu_dcache.sv
 idscp_lsu_pf_stream.sv
 idscp_lsu_mshr.sv
