@@ -11,34 +11,39 @@
 // configuration outputs in the cycle after acceptance. A write of 1 to ICACHE_CTRL.INV
 // (DCACHE_CTRL.INV) while the cache is not busy raises ic_inv_req_o (dc_inv_req_o) for one
 // cycle; BUSY reads the cache's busy input ORed with that pulse. SUB_LOCK.LOCK is set by a write
-// of 1 and cleared only by reset.
+// of 1 and cleared only by reset. CACHE_SCRUB_CTRL drives the caches' scrubber enables and
+// interval from its register.
 module idscp_sysctrl
   import idscp_pkg::*;
   import idscp_reg_pkg::*;
 #(
     parameter idscp_cfg_pkg::idscp_cfg_t Cfg = idscp_cfg_pkg::ServerMain
 ) (
-    input  logic           clk_i,
+    input logic clk_i,
     // verilator lint_off SYNCASYNCNET
-    input  logic           rst_ni,         // also sampled by assertions
+    input logic rst_ni,  // also sampled by assertions
     // verilator lint_on SYNCASYNCNET
     // Register target port
-    input  logic           req_valid_i,
-    output logic           req_ready_o,
-    input  idscp_reg_req_t req_i,
-    output logic           rsp_valid_o,
+    input logic req_valid_i,
+    output logic req_ready_o,
+    input idscp_reg_req_t req_i,
+    output logic rsp_valid_o,
     output idscp_reg_rsp_t rsp_o,
     // Configuration outputs
-    output idscp_win_cfg_t win_cfg_o,      // to the AXI4 manager
-    output idscp_tcm_cfg_t tcm_cfg_o,      // to the TCM subsystem
+    output idscp_win_cfg_t win_cfg_o,  // to the AXI4 manager
+    output idscp_tcm_cfg_t tcm_cfg_o,  // to the TCM subsystem
     // Cache maintenance
-    output logic           ic_inv_req_o,   // one-cycle request: invalidate the I-cache
-    input  logic           ic_inv_busy_i,  // I-cache invalidation in progress
-    output logic           dc_inv_req_o,   // one-cycle request: invalidate the D-cache
-    input  logic           dc_inv_busy_i,  // D-cache invalidation in progress
+    output logic ic_inv_req_o,  // one-cycle request: invalidate the I-cache
+    input logic ic_inv_busy_i,  // I-cache invalidation in progress
+    output logic dc_inv_req_o,  // one-cycle request: invalidate the D-cache
+    input logic dc_inv_busy_i,  // D-cache invalidation in progress
     // AXI4 subordinate firewall
-    output logic           sub_lock_o      // from a flop: refuse subordinate writes to the ITCM
-                                           // and the private DTCM window
+    output logic sub_lock_o,  // from a flop: refuse subordinate writes to the ITCM
+                              // and the private DTCM window
+    // Cache scrubbers (from a flop each)
+    output logic ic_scrub_en_o,
+    output logic dc_scrub_en_o,
+    output logic [15:0] cache_scrub_interval_o
 );
 
   `include "idscp_assert.svh"
@@ -78,6 +83,7 @@ module idscp_sysctrl
     RegIcache,
     RegDcache,
     RegSubLock,
+    RegCacheScrub,
     RegNone
   } sysctrl_reg_e;
 
@@ -131,6 +137,7 @@ module idscp_sysctrl
       SysctrlIcacheCtrlOffs:     reg_sel = RegIcache;
       SysctrlDcacheCtrlOffs:     reg_sel = RegDcache;
       SysctrlSubLockOffs:        reg_sel = RegSubLock;
+      SysctrlCacheScrubCtrlOffs: reg_sel = RegCacheScrub;
       default:                   reg_sel = RegNone;
     endcase
   end
@@ -149,6 +156,7 @@ module idscp_sysctrl
   logic [31:0] mem_win_q;
   logic [31:0] starve_q;
   logic [31:0] scrub_q;
+  logic [31:0] cache_scrub_q;
   logic        icache_inv_q;
   logic        dcache_inv_q;
   logic        icache_busy;
@@ -159,8 +167,9 @@ module idscp_sysctrl
     if (!rst_ni) begin
       dev_win_q <= SysctrlDevWinBaseReset;
       mem_win_q <= SysctrlMemWinBaseReset;
-      starve_q  <= 32'(StarveReset) << SysctrlTcmStarveLimitLimitLsb;
-      scrub_q   <= SysctrlScrubCtrlReset;
+      starve_q <= 32'(StarveReset) << SysctrlTcmStarveLimitLimitLsb;
+      scrub_q <= SysctrlScrubCtrlReset;
+      cache_scrub_q <= SysctrlCacheScrubCtrlReset;
     end else if (wr_fire) begin
       unique case (reg_sel)
         RegDevWin: begin
@@ -174,6 +183,10 @@ module idscp_sysctrl
         end
         RegScrub: begin
           scrub_q <= reg_write_masked(scrub_q, acc_wdata, be_mask, SysctrlScrubCtrlWrMask);
+        end
+        RegCacheScrub: begin
+          cache_scrub_q <=
+              reg_write_masked(cache_scrub_q, acc_wdata, be_mask, SysctrlCacheScrubCtrlWrMask);
         end
         default: begin
         end
@@ -212,16 +225,17 @@ module idscp_sysctrl
   // ------------------------------------------------------------------------------------------
   always_comb begin
     unique case (reg_sel)
-      RegId:      rdata = SysctrlIdReset;
-      RegConfig:  rdata = ConfigValue;
-      RegDevWin:  rdata = dev_win_q & SysctrlDevWinBaseRdMask;
-      RegMemWin:  rdata = mem_win_q & SysctrlMemWinBaseRdMask;
-      RegStarve:  rdata = starve_q & SysctrlTcmStarveLimitRdMask;
-      RegScrub:   rdata = scrub_q & SysctrlScrubCtrlRdMask;
-      RegIcache:  rdata = 32'(icache_busy) << SysctrlIcacheCtrlBusyLsb;
-      RegDcache:  rdata = 32'(dcache_busy) << SysctrlDcacheCtrlBusyLsb;
-      RegSubLock: rdata = 32'(sub_lock_q) << SysctrlSubLockLockLsb;
-      default:    rdata = '0;
+      RegId:         rdata = SysctrlIdReset;
+      RegConfig:     rdata = ConfigValue;
+      RegDevWin:     rdata = dev_win_q & SysctrlDevWinBaseRdMask;
+      RegMemWin:     rdata = mem_win_q & SysctrlMemWinBaseRdMask;
+      RegStarve:     rdata = starve_q & SysctrlTcmStarveLimitRdMask;
+      RegScrub:      rdata = scrub_q & SysctrlScrubCtrlRdMask;
+      RegIcache:     rdata = 32'(icache_busy) << SysctrlIcacheCtrlBusyLsb;
+      RegDcache:     rdata = 32'(dcache_busy) << SysctrlDcacheCtrlBusyLsb;
+      RegSubLock:    rdata = 32'(sub_lock_q) << SysctrlSubLockLockLsb;
+      RegCacheScrub: rdata = cache_scrub_q & SysctrlCacheScrubCtrlRdMask;
+      default:       rdata = '0;
     endcase
   end
 
@@ -238,6 +252,10 @@ module idscp_sysctrl
   assign ic_inv_req_o = icache_inv_q;
   assign dc_inv_req_o = dcache_inv_q;
   assign sub_lock_o = sub_lock_q;
+  assign ic_scrub_en_o = cache_scrub_q[SysctrlCacheScrubCtrlIcEnLsb];
+  assign dc_scrub_en_o = cache_scrub_q[SysctrlCacheScrubCtrlDcEnLsb];
+  assign cache_scrub_interval_o =
+    cache_scrub_q[SysctrlCacheScrubCtrlIntervalLsb+:SysctrlCacheScrubCtrlIntervalWidth];
 
   // The hart index of the requester does not matter here.
   logic unused_src_hart;
@@ -250,6 +268,7 @@ module idscp_sysctrl
   `IDSCP_ASSERT(InvPulse, ic_inv_req_o |=> !ic_inv_req_o)
   `IDSCP_ASSERT(DcInvPulse, dc_inv_req_o |=> !dc_inv_req_o)
   `IDSCP_ASSERT_KNOWN(SubLockKnown, sub_lock_o)
+  `IDSCP_ASSERT_KNOWN(CacheScrubKnown, {ic_scrub_en_o, dc_scrub_en_o, cache_scrub_interval_o})
   `IDSCP_ASSERT(SubLockSticky, sub_lock_o |=> sub_lock_o)
 
 endmodule
