@@ -279,6 +279,9 @@ module idscp_top
   // System configuration
   idscp_win_cfg_t win_cfg;
   idscp_tcm_cfg_t tcm_cfg;
+  logic ic_scrub_en;  // cache scrubbers (system control CACHE_SCRUB_CTRL)
+  logic dc_scrub_en;
+  logic [15:0] cache_scrub_interval;
   logic tcm_init_done;
   logic sysctrl_ic_inv_req;
   logic sysctrl_dc_inv_req;
@@ -656,20 +659,23 @@ module idscp_top
   idscp_sysctrl #(
       .Cfg(Cfg)
   ) u_sysctrl (
-      .clk_i        (clk_core_i),
-      .rst_ni       (rst_core_n),
-      .req_valid_i  (rtgt_req_valid[TgtSysctrl]),
-      .req_ready_o  (rtgt_req_ready[TgtSysctrl]),
-      .req_i        (rtgt_req[TgtSysctrl]),
-      .rsp_valid_o  (rtgt_rsp_valid[TgtSysctrl]),
-      .rsp_o        (rtgt_rsp[TgtSysctrl]),
-      .win_cfg_o    (win_cfg),
-      .tcm_cfg_o    (tcm_cfg),
-      .ic_inv_req_o (sysctrl_ic_inv_req),
-      .ic_inv_busy_i(ic_inv_busy),
-      .dc_inv_req_o (sysctrl_dc_inv_req),
-      .dc_inv_busy_i(dc_inv_busy),
-      .sub_lock_o   (sub_lock)
+      .clk_i                 (clk_core_i),
+      .rst_ni                (rst_core_n),
+      .req_valid_i           (rtgt_req_valid[TgtSysctrl]),
+      .req_ready_o           (rtgt_req_ready[TgtSysctrl]),
+      .req_i                 (rtgt_req[TgtSysctrl]),
+      .rsp_valid_o           (rtgt_rsp_valid[TgtSysctrl]),
+      .rsp_o                 (rtgt_rsp[TgtSysctrl]),
+      .win_cfg_o             (win_cfg),
+      .tcm_cfg_o             (tcm_cfg),
+      .ic_inv_req_o          (sysctrl_ic_inv_req),
+      .ic_inv_busy_i         (ic_inv_busy),
+      .dc_inv_req_o          (sysctrl_dc_inv_req),
+      .dc_inv_busy_i         (dc_inv_busy),
+      .sub_lock_o            (sub_lock),
+      .ic_scrub_en_o         (ic_scrub_en),
+      .dc_scrub_en_o         (dc_scrub_en),
+      .cache_scrub_interval_o(cache_scrub_interval)
   );
 
   idscp_hrc #(
@@ -885,28 +891,30 @@ module idscp_top
   idscp_icache #(
       .Cfg(Cfg)
   ) u_icache (
-      .clk_i          (clk_core_i),
-      .rst_ni         (rst_core_n),
-      .ic_req_valid_i (ic_req_valid),
-      .ic_req_ready_o (ic_req_ready),
-      .ic_req_i       (ic_req),
-      .ic_rsp_valid_o (ic_rsp_valid),
-      .ic_rsp_o       (ic_rsp),
-      .ic_wake_o      (ic_wake),
-      .hart_cancel_i  (hart_cancel),
-      .hart_idle_o    (ic_hart_idle),
-      .inv_req_i      (ic_inv_req),
-      .inv_busy_o     (ic_inv_busy),
-      .tcm_req_valid_o(cmp_if_req_valid),
-      .tcm_req_ready_i(cmp_if_req_ready),
-      .tcm_req_o      (cmp_if_req),
-      .tcm_rsp_valid_i(cmp_if_rsp_valid),
-      .tcm_rsp_i      (cmp_if_rsp),
-      .axi_req_o      (axi_client_req[ClientIc]),
-      .axi_rsp_i      (axi_client_rsp[ClientIc]),
-      .inj_i          (icache_inj),
-      .inj_done_o     (icache_inj_done),
-      .err_o          (icache_err)
+      .clk_i           (clk_core_i),
+      .rst_ni          (rst_core_n),
+      .ic_req_valid_i  (ic_req_valid),
+      .ic_req_ready_o  (ic_req_ready),
+      .ic_req_i        (ic_req),
+      .ic_rsp_valid_o  (ic_rsp_valid),
+      .ic_rsp_o        (ic_rsp),
+      .ic_wake_o       (ic_wake),
+      .hart_cancel_i   (hart_cancel),
+      .hart_idle_o     (ic_hart_idle),
+      .inv_req_i       (ic_inv_req),
+      .inv_busy_o      (ic_inv_busy),
+      .tcm_req_valid_o (cmp_if_req_valid),
+      .tcm_req_ready_i (cmp_if_req_ready),
+      .tcm_req_o       (cmp_if_req),
+      .tcm_rsp_valid_i (cmp_if_rsp_valid),
+      .tcm_rsp_i       (cmp_if_rsp),
+      .axi_req_o       (axi_client_req[ClientIc]),
+      .axi_rsp_i       (axi_client_rsp[ClientIc]),
+      .scrub_en_i      (ic_scrub_en),
+      .scrub_interval_i(cache_scrub_interval),
+      .inj_i           (icache_inj),
+      .inj_done_o      (icache_inj_done),
+      .err_o           (icache_err)
   );
 
   assign lsu_inj[idscp_lsu_pkg::LsuInjTag]      = inj[InjDcacheTag];
@@ -923,35 +931,37 @@ module idscp_top
   idscp_lsu #(
       .Cfg(Cfg)
   ) u_lsu (
-      .clk_i          (clk_core_i),
-      .rst_ni         (rst_core_n),
-      .lsu_req_valid_i(lsu_req_valid),
-      .lsu_req_i      (lsu_req),
-      .lsu_rsp_valid_o(lsu_rsp_valid),
-      .lsu_rsp_o      (lsu_rsp),
-      .lsu_wake_o     (lsu_wake),
-      .hart_cancel_i  (hart_cancel),
-      .hart_idle_o    (lsu_hart_idle),
-      .ic_inv_req_o   (lsu_ic_inv_req),
-      .ic_inv_busy_i  (ic_inv_busy),
-      .dc_inv_req_i   (sysctrl_dc_inv_req),
-      .dc_inv_busy_o  (dc_inv_busy),
-      .tcm_req_valid_o(cmp_d_req_valid),
-      .tcm_req_ready_i(cmp_d_req_ready),
-      .tcm_req_o      (cmp_d_req),
-      .tcm_rsp_valid_i(cmp_d_rsp_valid),
-      .tcm_rsp_i      (cmp_d_rsp),
-      .tcm_wr_snoop_i (tcm_wr_snoop),
-      .reg_req_valid_o(rreq_valid[ReqLsu]),
-      .reg_req_ready_i(rreq_ready[ReqLsu]),
-      .reg_req_o      (rreq[ReqLsu]),
-      .reg_rsp_valid_i(rrsp_valid[ReqLsu]),
-      .reg_rsp_i      (rrsp[ReqLsu]),
-      .axi_req_o      (axi_client_req[ClientLsu]),
-      .axi_rsp_i      (axi_client_rsp[ClientLsu]),
-      .inj_i          (lsu_inj),
-      .inj_done_o     (lsu_inj_done),
-      .err_o          (lsu_err)
+      .clk_i           (clk_core_i),
+      .rst_ni          (rst_core_n),
+      .lsu_req_valid_i (lsu_req_valid),
+      .lsu_req_i       (lsu_req),
+      .lsu_rsp_valid_o (lsu_rsp_valid),
+      .lsu_rsp_o       (lsu_rsp),
+      .lsu_wake_o      (lsu_wake),
+      .hart_cancel_i   (hart_cancel),
+      .hart_idle_o     (lsu_hart_idle),
+      .ic_inv_req_o    (lsu_ic_inv_req),
+      .ic_inv_busy_i   (ic_inv_busy),
+      .dc_inv_req_i    (sysctrl_dc_inv_req),
+      .dc_inv_busy_o   (dc_inv_busy),
+      .dc_scrub_en_i   (dc_scrub_en),
+      .scrub_interval_i(cache_scrub_interval),
+      .tcm_req_valid_o (cmp_d_req_valid),
+      .tcm_req_ready_i (cmp_d_req_ready),
+      .tcm_req_o       (cmp_d_req),
+      .tcm_rsp_valid_i (cmp_d_rsp_valid),
+      .tcm_rsp_i       (cmp_d_rsp),
+      .tcm_wr_snoop_i  (tcm_wr_snoop),
+      .reg_req_valid_o (rreq_valid[ReqLsu]),
+      .reg_req_ready_i (rreq_ready[ReqLsu]),
+      .reg_req_o       (rreq[ReqLsu]),
+      .reg_rsp_valid_i (rrsp_valid[ReqLsu]),
+      .reg_rsp_i       (rrsp[ReqLsu]),
+      .axi_req_o       (axi_client_req[ClientLsu]),
+      .axi_rsp_i       (axi_client_rsp[ClientLsu]),
+      .inj_i           (lsu_inj),
+      .inj_done_o      (lsu_inj_done),
+      .err_o           (lsu_err)
   );
 
   // ------------------------------------------------------------------------------------------
