@@ -294,7 +294,9 @@ scrubber write-back    ``ErrSrcScrub``        correctable    word address; syndr
 =====================  =====================  =============  ========================  =====
 
 The requester of each record is the event's: the core or hart whose access saw the error,
-``SrcScrub`` for the scrubber, ``SrcCache`` for refill engines. Severity is decided by the
+``SrcScrub`` for the TCM and cache background scrubbers (a cache scrubber's events carry the
+cache's own tag or data source and severity, as a lookup's do, and count in the cache's
+group), ``SrcCache`` for refill engines. Severity is decided by the
 reporting unit; the unit logs what it receives.
 
 Pipeline timing
