@@ -57,9 +57,9 @@ module tb_axi_sub #(
   idscp_tcm_req_t                                  cd_req;
   logic                                            cd_rsp_valid;
   idscp_tcm_rsp_t                                  cd_rsp;
-  idscp_tcm_rsp_t                                  unused_rsp      [3];
-  logic                                            unused_ready    [3];
-  logic                                            unused_rsp_valid[3];
+  idscp_tcm_rsp_t                                  unused_rsp            [3];
+  logic                                            unused_ready          [3];
+  logic                                            unused_rsp_valid      [3];
   logic                                            tcm_init_done;
   logic                                            sub_lock;
   logic                                            sc_lock;
@@ -71,6 +71,8 @@ module tb_axi_sub #(
   idscp_win_cfg_t                                  unused_win_cfg;
   idscp_tcm_cfg_t                                  unused_tcm_cfg;
   logic             [                         1:0] unused_inv;
+  logic             [                         1:0] unused_scrub;
+  logic             [                        15:0] unused_scrub_interval;
   logic             [                         2:0] unused_inj_done;
   idscp_tcm_snoop_t [                         1:0] unused_snoop;
   int unsigned                                     reg_ready_pct;
@@ -145,20 +147,23 @@ module tb_axi_sub #(
   idscp_sysctrl #(
       .Cfg(Cfg)
   ) u_sysctrl (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .req_valid_i  (sc_req_valid),
-      .req_ready_o  (sc_req_ready),
-      .req_i        (sc_req),
-      .rsp_valid_o  (sc_rsp_valid),
-      .rsp_o        (sc_rsp),
-      .win_cfg_o    (unused_win_cfg),
-      .tcm_cfg_o    (unused_tcm_cfg),
-      .ic_inv_req_o (unused_inv[0]),
-      .ic_inv_busy_i(1'b0),
-      .dc_inv_req_o (unused_inv[1]),
-      .dc_inv_busy_i(1'b0),
-      .sub_lock_o   (sc_lock)
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .req_valid_i           (sc_req_valid),
+      .req_ready_o           (sc_req_ready),
+      .req_i                 (sc_req),
+      .rsp_valid_o           (sc_rsp_valid),
+      .rsp_o                 (sc_rsp),
+      .win_cfg_o             (unused_win_cfg),
+      .tcm_cfg_o             (unused_tcm_cfg),
+      .ic_inv_req_o          (unused_inv[0]),
+      .ic_inv_busy_i         (1'b0),
+      .dc_inv_req_o          (unused_inv[1]),
+      .dc_inv_busy_i         (1'b0),
+      .sub_lock_o            (sc_lock),
+      .ic_scrub_en_o         (unused_scrub[0]),
+      .dc_scrub_en_o         (unused_scrub[1]),
+      .cache_scrub_interval_o(unused_scrub_interval)
   );
 
   // One access to the system-control block, driven at the falling edge; returns the response.

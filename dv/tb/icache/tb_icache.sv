@@ -14,7 +14,7 @@
 // early, extends it past four beats or sets the RUSER poison bit on one beat. Hart cancel and
 // error injection are driven by the tests. Tests: icache_random, icache_errors, icache_inv,
 // icache_hum, icache_cancel, icache_inject, icache_burst, icache_lru, icache_same_set,
-// icache_tag_port, icache_perr_both.
+// icache_tag_port, icache_perr_both, icache_scrub, icache_scrub_traffic.
 module tb_icache #(
     parameter int unsigned Config = 0
 );
@@ -66,37 +66,43 @@ module tb_icache #(
   axi_mgr_rsp_t                    axi_rsp;
   axi_mgr_req_t                    conn_req;
   axi_mgr_rsp_t                    axi_rsp_raw;
-  idscp_err_event_t                err_ev        [3];
+  idscp_err_event_t                err_ev                  [3];
   logic             [NumHarts-1:0] hart_cancel;
   logic             [NumHarts-1:0] hart_idle;
-  idscp_err_inj_t                  inj           [2];
-  logic                            inj_done      [2];
+  idscp_err_inj_t                  inj                     [2];
+  logic                            inj_done                [2];
+  // Scrubber: off unless a test turns it on (the other tests plant upsets that a lookup must
+  // find).
+  logic                            scrub_en = 1'b0;
+  logic             [        15:0] scrub_interval = 16'd16;
 
   idscp_icache #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .ic_req_valid_i (ic_req_valid),
-      .ic_req_ready_o (ic_req_ready),
-      .ic_req_i       (ic_req),
-      .ic_rsp_valid_o (ic_rsp_valid),
-      .ic_rsp_o       (ic_rsp),
-      .ic_wake_o      (ic_wake),
-      .hart_cancel_i  (hart_cancel),
-      .hart_idle_o    (hart_idle),
-      .inv_req_i      (inv_req),
-      .inv_busy_o     (inv_busy),
-      .tcm_req_valid_o(tcm_req_valid),
-      .tcm_req_ready_i(tcm_req_ready),
-      .tcm_req_o      (tcm_req),
-      .tcm_rsp_valid_i(tcm_rsp_valid),
-      .tcm_rsp_i      (tcm_rsp),
-      .axi_req_o      (axi_req),
-      .axi_rsp_i      (axi_rsp),
-      .inj_i          (inj),
-      .inj_done_o     (inj_done),
-      .err_o          (err_ev)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .ic_req_valid_i  (ic_req_valid),
+      .ic_req_ready_o  (ic_req_ready),
+      .ic_req_i        (ic_req),
+      .ic_rsp_valid_o  (ic_rsp_valid),
+      .ic_rsp_o        (ic_rsp),
+      .ic_wake_o       (ic_wake),
+      .hart_cancel_i   (hart_cancel),
+      .hart_idle_o     (hart_idle),
+      .inv_req_i       (inv_req),
+      .inv_busy_o      (inv_busy),
+      .tcm_req_valid_o (tcm_req_valid),
+      .tcm_req_ready_i (tcm_req_ready),
+      .tcm_req_o       (tcm_req),
+      .tcm_rsp_valid_i (tcm_rsp_valid),
+      .tcm_rsp_i       (tcm_rsp),
+      .axi_req_o       (axi_req),
+      .axi_rsp_i       (axi_rsp),
+      .scrub_en_i      (scrub_en),
+      .scrub_interval_i(scrub_interval),
+      .inj_i           (inj),
+      .inj_done_o      (inj_done),
+      .err_o           (err_ev)
   );
 
   idscp_axi_if axi (
@@ -348,6 +354,7 @@ module tb_icache #(
     int              hart;
     longint unsigned deadline;
     bit              seen;
+    bit              scrub;     // from the scrubber: requester SrcScrub, hart 0
   } exp_ev_t;
 
   exp_ev_t     exp_ev          [$];
@@ -358,6 +365,17 @@ module tb_icache #(
     if (src == ErrSrcIcacheTag) return 0;
     if (src == ErrSrcIcacheData) return 1;
     return 2;
+  endfunction
+
+  // An event matches an expected one of its port: source, address, the syndrome bits the test
+  // names, severity, and the requester: the hart of the lookup, or the scrubber.
+  function automatic bit ev_match(exp_ev_t x, idscp_err_event_t ev, int p);
+    bit req_ok;
+    if (x.seen || x.src != ev.src || ev_port(x.src) != p || x.addr != ev.addr) return 1'b0;
+    if ((ev.syndrome & x.syn_mask) != x.syn || ev.sev != x.sev) return 1'b0;
+    if (x.scrub) req_ok = ev.requester.kind == SrcScrub && ev.requester.hart == '0;
+    else req_ok = ev.requester.kind == SrcHart && int'(ev.requester.hart) == x.hart;
+    return req_ok;
   endfunction
 
   always @(posedge clk) begin
@@ -374,12 +392,7 @@ module tb_icache #(
                               err_ev[p].requester.hart
                               ));
         foreach (exp_ev[i]) begin
-          if (!exp_ev[i].seen && exp_ev[i].src == err_ev[p].src && ev_port(
-                  exp_ev[i].src
-              ) == p && exp_ev[i].addr == err_ev[p].addr &&
-                  ((err_ev[p].syndrome & exp_ev[i].syn_mask) == exp_ev[i].syn) &&
-                  err_ev[p].requester.kind == SrcHart && int'(err_ev[p].requester.hart) ==
-                  exp_ev[i].hart && err_ev[p].sev == exp_ev[i].sev) begin
+          if (ev_match(exp_ev[i], err_ev[p], p)) begin
             exp_ev[i].seen = 1'b1;
             found = 1'b1;
             break;
@@ -491,6 +504,7 @@ module tb_icache #(
   `include "test_icache_same_set.sv"
   `include "test_icache_tag_port.sv"
   `include "test_icache_perr_both.sv"
+  `include "test_icache_scrub.sv"
 
   initial begin
     string            test_name;
@@ -525,6 +539,8 @@ module tb_icache #(
       "icache_same_set": test_icache_same_set();
       "icache_tag_port": test_icache_tag_port();
       "icache_perr_both": test_icache_perr_both();
+      "icache_scrub": test_icache_scrub();
+      "icache_scrub_traffic": test_icache_scrub_traffic();
       default: idscp_dv_report::error("tb_icache", {"unknown test ", test_name});
     endcase
     drain();
