@@ -8,7 +8,8 @@
 // lsu_unc_repeat, lsu_store_pressure, lsu_store_order, lsu_cancel, lsu_inject, lsu_burst,
 // lsu_snoop, lsu_mgr, lsu_ecc_store, lsu_unc_irq, lsu_pf_victim, lsu_sb_merge, lsu_probe_merge,
 // lsu_mgr_wlate, lsu_mgr_wgrant, lsu_unc_handler, lsu_ecc_stuck, lsu_sb_perr_window,
-// lsu_b2b_discard, lsu_zilsd, lsu_lru, lsu_ecc_stress (one file each, test_lsu_<name>.sv).
+// lsu_b2b_discard, lsu_zilsd, lsu_lru, lsu_ecc_stress, lsu_scrub, lsu_scrub_traffic (one file
+// each, test_lsu_<name>.sv).
 // +zilsd adds 8-byte loads and stores to the random streams.
 module tb_lsu #(
     parameter int unsigned Config = 0
@@ -83,39 +84,45 @@ module tb_lsu #(
   logic unused_ready[4];
   logic unused_rsp_valid[4];
   int unsigned reg_ready_pct = 60;
+  // Data-cache scrubber: off unless a test turns it on (the other tests plant upsets that a
+  // lookup must find).
+  logic scrub_en = 1'b0;
+  logic [15:0] scrub_interval = 16'd16;
 
   idscp_lsu #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .lsu_req_valid_i(lsu_req_valid),
-      .lsu_req_i      (lsu_req),
-      .lsu_rsp_valid_o(lsu_rsp_valid),
-      .lsu_rsp_o      (lsu_rsp),
-      .lsu_wake_o     (lsu_wake),
-      .hart_cancel_i  (hart_cancel),
-      .hart_idle_o    (hart_idle),
-      .ic_inv_req_o   (ic_inv_req),
-      .ic_inv_busy_i  (ic_inv_busy),
-      .dc_inv_req_i   (dc_inv_req),
-      .dc_inv_busy_o  (dc_inv_busy),
-      .tcm_req_valid_o(tcm_req_valid),
-      .tcm_req_ready_i(tcm_req_ready),
-      .tcm_req_o      (tcm_req),
-      .tcm_rsp_valid_i(tcm_rsp_valid),
-      .tcm_rsp_i      (tcm_rsp),
-      .tcm_wr_snoop_i (tcm_snoop),
-      .reg_req_valid_o(reg_req_valid),
-      .reg_req_ready_i(reg_req_ready),
-      .reg_req_o      (reg_req),
-      .reg_rsp_valid_i(reg_rsp_valid),
-      .reg_rsp_i      (reg_rsp),
-      .axi_req_o      (lsu_axi_req),
-      .axi_rsp_i      (lsu_axi_rsp),
-      .inj_i          (lsu_inj),
-      .inj_done_o     (lsu_inj_done),
-      .err_o          (lsu_err)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .lsu_req_valid_i (lsu_req_valid),
+      .lsu_req_i       (lsu_req),
+      .lsu_rsp_valid_o (lsu_rsp_valid),
+      .lsu_rsp_o       (lsu_rsp),
+      .lsu_wake_o      (lsu_wake),
+      .hart_cancel_i   (hart_cancel),
+      .hart_idle_o     (hart_idle),
+      .ic_inv_req_o    (ic_inv_req),
+      .ic_inv_busy_i   (ic_inv_busy),
+      .dc_inv_req_i    (dc_inv_req),
+      .dc_inv_busy_o   (dc_inv_busy),
+      .dc_scrub_en_i   (scrub_en),
+      .scrub_interval_i(scrub_interval),
+      .tcm_req_valid_o (tcm_req_valid),
+      .tcm_req_ready_i (tcm_req_ready),
+      .tcm_req_o       (tcm_req),
+      .tcm_rsp_valid_i (tcm_rsp_valid),
+      .tcm_rsp_i       (tcm_rsp),
+      .tcm_wr_snoop_i  (tcm_snoop),
+      .reg_req_valid_o (reg_req_valid),
+      .reg_req_ready_i (reg_req_ready),
+      .reg_req_o       (reg_req),
+      .reg_rsp_valid_i (reg_rsp_valid),
+      .reg_rsp_i       (reg_rsp),
+      .axi_req_o       (lsu_axi_req),
+      .axi_rsp_i       (lsu_axi_rsp),
+      .inj_i           (lsu_inj),
+      .inj_done_o      (lsu_inj_done),
+      .err_o           (lsu_err)
   );
 
   // Clients 0, 1 and 3 of the manager (control core, instruction cache and debug module ports at
@@ -588,6 +595,7 @@ module tb_lsu #(
   `include "test_lsu_zilsd.sv"
   `include "test_lsu_lru.sv"
   `include "test_lsu_ecc_stress.sv"
+  `include "test_lsu_scrub.sv"
 
   initial begin
     string test_name;
@@ -658,6 +666,8 @@ module tb_lsu #(
       "lsu_zilsd":                                test_lsu_zilsd();
       "lsu_lru":                                  test_lsu_lru();
       "lsu_ecc_stress":                           test_lsu_ecc_stress();
+      "lsu_scrub":                                test_lsu_scrub();
+      "lsu_scrub_traffic":                        test_lsu_scrub_traffic(ops);
       default:                                    run_test(test_name, ops);
     endcase
     err_sb.final_check();
