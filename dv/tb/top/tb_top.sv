@@ -411,12 +411,15 @@ module tb_top #(
   `include "tb_top_errors.svh"
   `include "tb_top_irq_dbg.svh"
   `include "tb_top_mh.svh"
+  `include "tb_top_scrub.svh"
   // The upset injection forces design registers, which slows every simulation several times:
   // only the SEU testbench (dv/tb/seu) compiles it.
 `ifdef TB_TOP_SEU
   `include "tb_top_seu.svh"
 `else
   localparam bit seu_outcome_only = 1'b0;
+  task automatic seu_drain();
+  endtask
   function automatic void seu_end_checks();
   endfunction
 `endif
@@ -589,6 +592,8 @@ module tb_top #(
     irq_dbg_end_checks();
     retire_end_checks();
     mh_end_checks();
+    scrub_end_checks();
+    seu_drain();
     seu_end_checks();
     if (bench_on) bench.report();
     for (int i = 0; i < 4000 && mem_agent.driver.outstanding() != 0; i++) @(posedge clk_core);
