@@ -25,8 +25,10 @@ Checks: a control-core upset may not change the results, hang or make a hart res
 necessary; no upset outside the compute core may raise a design assertion (the runs continue
 past assertion messages, +verilator+error+limit, so that a compute-core run is judged by its
 results); a control-core or queue upset must give a voter event, an array upset an error
-event of that array (or be rewritten by the design before it is read: masked) -- the campaign
-exits non-zero otherwise. Compute-core P_FAIL is reported before watchdog recovery (a run
+event of that array (or be rewritten by the design before it is read: masked; or, for a cache
+data word, sit in a line that is invalid at the end of the run, after the cache scrubbers' sweep
+that the testbench runs past the end: dead) -- the campaign exits non-zero otherwise. --arrays
+restricts the array class to some arrays (a partial campaign). Compute-core P_FAIL is reported before watchdog recovery (a run
 that needed a hart restart, ended with a wrong result or hung counts as failed) and after it
 (the firmware restarted the timed-out hart with a context; a run counts as recovered when its
 final results are right). A run without a result line (wall-clock alarm, crash) fails the
@@ -55,8 +57,8 @@ NUM_ARRAYS = 16  # SeuNumArrays of tb_top_seu.svh
 # campaign (see the test plan, "SEU campaign") to fit 4 h on 8 cores.
 DEFAULT_PER_FRAME = {"ctrl": 60, "cmp": 100, "ctq": 15, "array": 25}
 RESULT_RE = re.compile(r"^SEU RESULT run=(\S+) core=(\S+) injected=(\d) exit=(-?\d+) "
-                       r"restarts=(-?\d+) logged=(\d) masked=(\d) seconds=([\d.]+) "
-                       r"cycles=(\d+)", re.M)
+                       r"restarts=(-?\d+) logged=(\d) masked=(\d) dead=(\d) "
+                       r"seconds=([\d.]+) cycles=(\d+)", re.M)
 
 
 def load_bits():
@@ -106,7 +108,9 @@ def plan_runs(args, bits, first, frame_len):
         n = getattr(args, f"{cls}_per_frame")
         for frame in range(args.frames):
             lo = first + frame * frame_len
-            if cls == "array":
+            if cls == "array" and args.arrays:
+                picks = [(rng.choice(args.arrays), rng.randrange(1024)) for _ in range(n)]
+            elif cls == "array":
                 picks = [(rng.randrange(NUM_ARRAYS), rng.randrange(1024)) for _ in range(n)]
                 kind = "array"
             else:
@@ -135,7 +139,7 @@ def parse_run(path):
     if m is not None:
         res.update(core=m.group(2), injected=int(m.group(3)), exit=int(m.group(4)),
                    restarts=int(m.group(5)), logged=int(m.group(6)), masked=int(m.group(7)),
-                   seconds=float(m.group(8)), cycles=int(m.group(9)))
+                   dead=int(m.group(8)), seconds=float(m.group(9)), cycles=int(m.group(10)))
     return res
 
 
@@ -147,6 +151,9 @@ def main():
         parser.add_argument(f"--{cls}-per-frame", type=int, default=DEFAULT_PER_FRAME[cls],
                             help=f"{cls} samples per frame")
     parser.add_argument("--seed", type=int, default=1, help="sampling seed")
+    parser.add_argument("--arrays", default="",
+                        help="comma-separated SeuArr* numbers the array class draws from "
+                             "(default: all arrays); cache arrays are 3 to 13")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--hours", type=float, default=4.0, help="time budget to check against")
     parser.add_argument("--budget-jobs", type=int, default=8,
@@ -154,6 +161,9 @@ def main():
     parser.add_argument("--no-build", action="store_true",
                         help="use the SEU testbench already built by dv/run_tests.py")
     args = parser.parse_args()
+    args.arrays = [int(a) for a in args.arrays.split(",") if a.strip()]
+    if any(a < 0 or a >= NUM_ARRAYS for a in args.arrays):
+        sys.exit(f"seu: --arrays takes numbers 0 to {NUM_ARRAYS - 1}")
 
     out = os.path.join(ROOT, "build", "seu", args.config)
     tb_dir = os.path.join(ROOT, "build", "test", f"seu-{args.config}")
@@ -275,7 +285,7 @@ def main():
         restarted = sum(1 for _, res in injected
                         if not res["hang"] and res["exit"] == 0 and res["restarts"] > 0)
         unlogged = sum(1 for r, res in injected if not res["hang"] and cls != "cmp" and
-                       not res["logged"] and not res["masked"])
+                       not res["logged"] and not res["masked"] and not res["dead"])
         asserted = sum(1 for _, res in injected if res["asserts"])
         before = wrong + hangs + restarted
         after = wrong + hangs
@@ -290,8 +300,10 @@ def main():
         not_read = len(sel) - n
         masked = sum(1 for _, res in injected if not res["hang"] and res["masked"]
                      and not res["logged"])
+        dead = sum(1 for _, res in injected if not res["hang"] and res["dead"])
         print(f"      sample {n} of {nff * args.frames if nff else '-'} (bit, frame) pairs, one "
-              f"injection per sampled pair; {masked} masked by a write"
+              f"injection per sampled pair; {masked} masked by a write, {dead} dead (data of "
+              f"a line invalid at the end)"
               f"{f', {not_read} arrays not read after the sampled cycle' if not_read else ''}")
         if asserted:
             print(f"      {asserted} runs with a design assertion message"
@@ -304,16 +316,18 @@ def main():
             status = 1
         for r, res in injected:
             if res["hang"] or res["exit"] != 0 or res["restarts"] > 0 or (
-                    cls != "cmp" and not res["logged"] and not res["masked"]):
+                    cls != "cmp" and not res["logged"] and not res["masked"] and
+                    not res["dead"]):
                 kind = "hang" if res["hang"] else (
                     f"exit {res['exit']}" if res["exit"] != 0 else
                     (f"recovered, {res['restarts']} restarts" if res["restarts"] > 0 else
                      "not logged"))
-                if cls != "cmp" and not res["hang"] and not res["logged"] and not res["masked"]:
+                if (cls != "cmp" and not res["hang"] and not res["logged"] and not res["masked"]
+                        and not res["dead"]):
                     kind += ", not logged"
                 print(f"      {r[0]}: target {r[3]} bit {r[4]} cycle {r[5]}: {kind}")
     if rows["array"]:
-        print("arrays (injected / logged / masked / not read):")
+        print("arrays (injected / logged / masked / dead / not read):")
         for a in range(NUM_ARRAYS):
             sel = [res for r, res in rows["array"] if r[3] == a]
             if not sel:
@@ -323,7 +337,9 @@ def main():
             logged = sum(1 for res in inj if not res["hang"] and res["logged"])
             masked = sum(1 for res in inj if not res["hang"] and res["masked"] and
                          not res["logged"])
-            print(f"      {name:<14}{len(inj):>4}{logged:>4}{masked:>4}{len(sel) - len(inj):>4}")
+            dead = sum(1 for res in inj if not res["hang"] and res["dead"])
+            print(f"      {name:<14}{len(inj):>4}{logged:>4}{masked:>4}{dead:>4}"
+                  f"{len(sel) - len(inj):>4}")
     print("P_FAIL before recovery counts wrong results, hangs and runs that needed a hart "
           "restart; after recovery, wrong results and hangs only.")
     sys.exit(status)

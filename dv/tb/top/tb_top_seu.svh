@@ -25,7 +25,15 @@
 // at most <n> copies at a time. Every run prints one "SEU RESULT" line.
 // Probes (read-only): the error management unit's event inputs and bank valid bits, the
 // arrays' ports, the control core's stores to the testbench report word SeuReportAddr (the
-// firmware's count of hart restarts).
+// firmware's count of hart restarts), the cache scrubbers' position steps and the caches' tag
+// valid bits.
+// Cache scrubbers: a run whose array upset is neither logged nor rewritten when the program
+// ends runs on (seu_drain) until each cache's scrubber has checked every position once more
+// (4 * sets steps), so that an upset of a line no hart reads again is found before the logging
+// rule is classified; more than SeuDrainMaxCycles fails the run. A data-word upset still
+// unlogged then, in a line whose tag is invalid at the end, is reported as dead: an invalid
+// line's data is used only after a refill rewrites it, and it carries no check (the line's
+// data parity or codes are not kept for invalid lines).
 
 `include "tb_top_seu_targets.svh"
 
@@ -38,6 +46,7 @@ import "DPI-C" function void seu_wait_runs();
 import "DPI-C" function real seu_run_seconds();
 
 localparam logic [31:0] SeuReportAddr = 32'h4000_0050;
+localparam longint unsigned SeuDrainMaxCycles = 100_000;
 
 // Protected arrays of the campaign, present in both configurations (way 0 of each cache,
 // harts 0 and 1).
@@ -73,6 +82,7 @@ int                 seu_arr_word = -1;
 int unsigned        seu_arr_bitpos = 0;
 bit                 seu_logged = 1'b0;
 bit                 seu_masked = 1'b0;
+bit                 seu_dead = 1'b0;
 longint             seu_flip_cycle = -1;
 longint             seu_log_cycle = -1;
 
@@ -501,6 +511,69 @@ always @(posedge clk_core) begin
 end
 
 // ---------------------------------------------------------------------------------------------
+// Cache scrubber sweep after the end
+// ---------------------------------------------------------------------------------------------
+localparam int unsigned SeuIcSweep = 4 * Cfg.IcacheBytes / (Cfg.IcacheWays * Cfg.LineBytes);
+localparam int unsigned SeuDcSweep = 4 * Cfg.DcacheBytes / (Cfg.DcacheWays * Cfg.LineBytes);
+
+int unsigned seu_ic_steps = 0;
+int unsigned seu_dc_steps = 0;
+
+always @(posedge clk_core) begin
+  if (ended) begin
+    if (u_dut.u_icache.u_scrub.advance) seu_ic_steps++;
+    if (u_dut.u_lsu.u_mem.u_dcache.u_scrub.advance) seu_dc_steps++;
+  end
+end
+
+task automatic seu_drain();
+  longint unsigned start = cycle;
+  if (!(seu_array >= 0 && seu_arr_done && !seu_logged && !seu_masked)) return;
+  seu_ic_steps = 0;
+  seu_dc_steps = 0;
+  while ((seu_ic_steps < SeuIcSweep || seu_dc_steps < SeuDcSweep) && !seu_logged &&
+         cycle - start < SeuDrainMaxCycles) begin
+    @(posedge clk_core);
+  end
+  checks++;
+  if (!seu_logged && (seu_ic_steps < SeuIcSweep || seu_dc_steps < SeuDcSweep)) begin
+    idscp_dv_report::error("top", $sformatf(
+                           {
+                             "SEU: no full scrubber sweep in %0d cycles after the end ",
+                             "(%0d/%0d, %0d/%0d)"
+                           },
+                           SeuDrainMaxCycles,
+                           seu_ic_steps,
+                           SeuIcSweep,
+                           seu_dc_steps,
+                           SeuDcSweep
+                           ));
+  end else begin
+    idscp_dv_report::info("top", $sformatf(
+                          "SEU: %0d cycles after the end for the cache scrubbers (logged %0d)",
+                          cycle - start,
+                          seu_logged
+                          ));
+  end
+  if (!seu_logged && !seu_masked) seu_dead = seu_line_invalid(seu_array, seu_arr_word);
+endtask
+
+// True when the upset data word's line (way 0) holds an invalid tag.
+function automatic bit seu_line_invalid(int a, int w);
+  int unsigned tw;
+  if (a == int'(SeuArrIcData)) begin
+    automatic int s = w >> idscp_icache_pkg::WordSelW;
+    tw = seu_ic_tag_w() - 2;  // the valid bit: {parity, valid, tag}
+    return !u_dut.u_icache.gen_way[0].u_way.u_meta_ram.mem_q[s/2][seu_ic_meta_bit(s, tw)];
+  end
+  if (a >= int'(SeuArrDcData) && a < int'(SeuArrDcData) + 8) begin
+    tw = $bits(u_dut.u_lsu.u_mem.u_dcache.gen_way[0].u_way.u_tag_ram.mem_q[0]) - 2;
+    return !u_dut.u_lsu.u_mem.u_dcache.gen_way[0].u_way.u_tag_ram.mem_q[w][tw];
+  end
+  return 1'b0;
+endfunction
+
+// ---------------------------------------------------------------------------------------------
 // End checks and the result line
 // ---------------------------------------------------------------------------------------------
 
@@ -549,6 +622,8 @@ function automatic void seu_end_checks();
                               "SEU: upset logged (error event at cycle %0d)", seu_log_cycle));
       end else if (seu_masked) begin
         idscp_dv_report::info("top", "SEU: upset rewritten by the design before it was read");
+      end else if (seu_dead) begin
+        idscp_dv_report::info("top", "SEU: upset in the data of a line invalid at the end (dead)");
       end else begin
         idscp_dv_report::error("top", $sformatf("SEU: the upset of %s was not logged", core));
       end
@@ -560,11 +635,11 @@ function automatic void seu_end_checks();
                             "SEU outcome: failure, control core exit code %0d", exit_word >> 1));
     end
     $display(
-        "SEU RESULT run=%s core=%s injected=%0d exit=%0d restarts=%0d logged=%0d masked=%0d %s",
-        (seu_run == "") ? "-" : seu_run, core, injected,
-        (exit_word == 32'hFFFF_FFFF) ? -1 : int'(exit_word >> 1), seu_restarts, seu_logged,
-        seu_masked, $sformatf("seconds=%0.1f cycles=%0d", seu_run_seconds(),
-                              (seu_flip_cycle >= 0) ? end_cycle - seu_flip_cycle : 0));
+        {"SEU RESULT run=%s core=%s injected=%0d exit=%0d restarts=%0d logged=%0d masked=%0d ",
+         "dead=%0d %s"}, (seu_run == "") ? "-" : seu_run, core, injected,
+          (exit_word == 32'hFFFF_FFFF) ? -1 : int'(exit_word >> 1), seu_restarts, seu_logged,
+          seu_masked, seu_dead, $sformatf("seconds=%0.1f cycles=%0d", seu_run_seconds(),
+                                          (seu_flip_cycle >= 0) ? end_cycle - seu_flip_cycle : 0));
   end
   if (seu_tcm_cycle >= 0) begin
     checks++;
