@@ -69,6 +69,20 @@ Missed targets
 Limitations found in review and by the tests
 --------------------------------------------
 
+* Cache scrubbers: their read has the lowest priority and no bounded wait (unlike the TCM
+  scrubber's urgent slot), so the sweep bound of the unit pages holds for an idle lookup port
+  only; a fetch of a cached line, or a memory-window data access, in every cycle stops the
+  scrubber of that cache for as long as it lasts.
+* Data-cache scrubber: a double error that stays in the RAM (stuck cells) is reported as a
+  correctable event at every sweep that finds the refilled line failing again; only a
+  lookup's second failure escalates it to uncorrectable with a poison fault.
+* Cache scrubbers: the data of an invalid line is not checked (an invalid line keeps no valid
+  data parity or codes), and a second upset in the same checked word group of a line whose
+  first upset invalidated it is not reported (the refill rewrites it).
+* Test runner: a testbench build that passes ``BUILD_TIMEOUT_S`` is reported as failed, but
+  its make and compiler processes keep running; on 2026-12-19, with the machine at a load
+  average near 80, a rerun then built into the same folder at the same time and both failed.
+
 * RAM wrappers: ``idscp_ram_2p`` and the new ``idscp_ram_2p_mask`` (the simulation models and
   the asap7 versions) repeat the same tiling and read logic; the unmasked RAM could be the
   masked one with a full mask. Not merged yet: the SEU and register-file tests name the RAM

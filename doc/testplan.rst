@@ -893,6 +893,16 @@ except the benchmark.
   hand-over to hart 0: every word popped unchanged, one correctable ``ErrSrcCtqVoter`` record
   (block base ``0x0200_2000``, syndrome 0, requester the control core), group 6,
   ``STATUS.VOTE_ERR`` set.
+``top_scrub`` (``tests_scrub.list``, ``tb_top_scrub.svh``)
+  The cache scrubbers at the top level: ``CACHE_SCRUB_CTRL`` reads its reset value
+  ``0x0010_0003`` and back what is written; with both scrubbers off hart 0 runs the compute
+  part of ``top_err_cache`` and is put back into reset; the testbench (store to
+  ``SCRUB_PLANT``, ``0x4000_0060``) inverts data bit 5 of word 1 of the first valid line of
+  instruction-cache way 0 and tag bit 0 of the first valid entry of data-cache way 0 and writes
+  the event addresses of the unit pages into the public DTCM; no record with the scrubbers off;
+  with both on at interval 4 the firmware finds one correctable ``ErrSrcIcacheData`` and one
+  ``ErrSrcDcacheTag`` record with requester kind ``SrcScrub`` and those addresses, and no
+  other; the testbench sees exactly those two events at the error management unit's inputs.
 ``top_err_wrongpath``
   The corner case "poison arriving for a load that a mispredict is flushing": RUSER poison is
   armed for a word that hart 0 loads only on the mispredicted last iteration of a 16-iteration
@@ -1036,12 +1046,17 @@ the number of restarts goes to a testbench report word and the run ends through 
   unless the design rewrote the upset bit before any event (a cache refill after a miss, a
   register write, a pair write that includes the register; a masked write of a line or
   metadata row counts only where its mask covers the bit): then the run reports the upset as
-  masked. Otherwise the test fails.
+  masked. An array upset neither logged nor masked when the program ends keeps the run going
+  (``seu_drain``) until each cache's background scrubber has checked all of its ``4 Sets``
+  positions once more (at most 100,000 cycles, else the run fails), so that an upset of a line
+  no hart reads again is found. A cache data-word upset still unlogged then, in a line whose
+  way-0 tag is invalid at the end, is reported as dead: an invalid line's data carries no check
+  and is used only after a refill rewrites it. Otherwise the test fails.
 * Run (``make seu``, ``dv/scripts/seu_campaign.py``, bringup-min): one golden run gives the
   program's run time from fetch enable to tohost, split into m = 10 uniform frames. With a fixed
   seed, (bit, cycle) pairs are drawn per frame for each target class (the bit uniformly over the
   class's flop bits, without repetition inside a frame, the cycle uniformly inside the frame;
-  for the arrays the array uniformly): by default 60 control-core, 100 compute-core, 15 queue
+  for the arrays the array uniformly, or uniformly among the arrays that ``--arrays`` names): by default 60 control-core, 100 compute-core, 15 queue
   and 25 array runs per frame, 2,000 runs, one injection per sampled (bit, frame) pair. All
   bits times all frames (120,780 flop runs) do not fit the budget, so each P_FAIL is printed
   with its sample size and Wilson 95 % interval; it is the sample estimate of the sum over bits
@@ -1632,6 +1647,21 @@ Directed tests (server-main and bringup-min, one file each, ``test_lsu_<name>.sv
 ``lsu_ecc_stress``
   Random stores and loads of every hart under repeated single-bit injections, with prefetch
   and with lines of four tags in the same sets; every load checked.
+``lsu_scrub``
+  The data-cache scrubber ("Background scrubber" of :doc:`units/lsu`), six rounds at intervals
+  16, 16, random, 0 (acts as 2) and random: two lines cached by hart 0 and not touched again;
+  one bit of one line's tag entry (a tag bit, the valid bit or the parity bit) and one bit of
+  one SECDED code of the other line inverted in the RAMs by hierarchical reference. Scrubber
+  off for one sweep time: no event (the error scoreboard fails on any). Scrubber on: within
+  ``4 Sets max(INTERVAL, 2)`` cycles plus a margin of eight reads, one ``ErrSrcDcacheTag``
+  event (address from the stored tag with the inverted bit, syndrome the way mask) and one
+  ``ErrSrcDcacheData`` event (the word's byte address, the syndrome of the inverted code from
+  the independent SECDED model ``idscp_secded_model``), both correctable with requester
+  ``{SrcScrub, 0}``; then each line is read from memory again on its next load (AXI4 reads of
+  the line counted) with the model's value.
+``lsu_scrub_traffic``
+  ``lsu_random`` with the scrubber at interval 0: every load checked against the model, no
+  unexplained event, and more than ``4 Sets`` scrubber reads taken during the traffic.
 
 Deliberate test bug (mutant), applied to a copy of the tree and never to the product: a
 store-buffer merge that rewrites all four bytes of every word its store touches, ignoring the
@@ -2099,6 +2129,20 @@ lines), ``icache_inv`` and ``icache_hum`` (measured counts printed), and:
   two ways, one bit of P's data word (data or one of its two parity bits) and one bit of Q's tag
   word inverted; the fetch of P gives one data and one tag event in the same cycle, ``hit = 0``,
   then memory data. This held before it was written as a test.
+``icache_scrub``
+  The instruction-cache scrubber ("Background scrubber" of :doc:`units/icache`), six rounds at
+  intervals 16, 16, random, 0 (acts as 2) and random: two lines cached and not fetched again;
+  one bit of one line's tag word (a tag bit, the valid bit or the parity bit) and one bit of a
+  data word of the other (a data bit or one of its two parity bits) inverted. Scrubber off for
+  one sweep time: no event. Scrubber on: within ``4 Sets max(INTERVAL, 2)`` cycles plus eight
+  reads, exactly one tag event (address ``{1, stored tag, set, 0}`` with the inverted tag bit,
+  syndrome the way mask) and one data event (the 8-byte word's address, the failing half and
+  the way), correctable, requester ``{SrcScrub, 0}``; each line then misses once and hits with
+  the memory's data.
+``icache_scrub_traffic``
+  ``icache_random`` (resets, invalidations, cancels of nothing, ITCM errors) with the scrubber
+  at interval 0: every answer checked, no unexplained event, more than ``4 Sets`` scrubber
+  reads taken during the traffic.
 
 Front end (``dv/tb/frontend``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
