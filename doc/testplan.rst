@@ -1663,6 +1663,16 @@ Directed tests (server-main and bringup-min, one file each, ``test_lsu_<name>.sv
   ``lsu_random`` with the scrubber at interval 0: every load checked against the model, no
   unexplained event, and more than ``4 Sets`` scrubber reads taken during the traffic.
 
+What ran with the scrubber (2026-12-19, ``IDSCP_NPROC=2 python3 dv/run_tests.py --tb lsu
+--test scrub --jobs 2``): ``lsu_scrub`` (server-main) and ``lsu_scrub_traffic`` (both
+configurations) passed; ``lsu_scrub`` in bringup-min failed on a fault of the test (the
+prefetch of the second line evicted the first from the direct-mapped cache before the upset
+was planted: "lines not cached"); the test now loads the prefetching line first. That version
+passed ``lsu_scrub`` and ``lsu_scrub_traffic`` in bringup-min, run by hand with the runner's
+command line (its seed and plusargs) from a build that ended just past the runner's build
+time-out on a machine at a load average near 80; in server-main it was not rerun. The earlier
+``lsu`` lines were not rerun with the scrubber built in.
+
 Deliberate test bug (mutant), applied to a copy of the tree and never to the product: a
 store-buffer merge that rewrites all four bytes of every word its store touches, ignoring the
 strobes (in ``idscp_lsu_stbuf``, the merge's byte mask widened to whole words; the parity
@@ -2140,9 +2150,14 @@ lines), ``icache_inv`` and ``icache_hum`` (measured counts printed), and:
   the way), correctable, requester ``{SrcScrub, 0}``; each line then misses once and hits with
   the memory's data.
 ``icache_scrub_traffic``
-  ``icache_random`` (resets, invalidations, cancels of nothing, ITCM errors) with the scrubber
-  at interval 0: every answer checked, no unexplained event, more than ``4 Sets`` scrubber
-  reads taken during the traffic.
+  ``icache_random`` (resets, invalidations, ITCM errors) with the scrubber at interval 0:
+  every answer checked, no unexplained event, more than ``4 Sets`` scrubber reads taken during
+  the traffic.
+
+What ran with the scrubber (2026-12-19): ``IDSCP_NPROC=2 python3 dv/run_tests.py --tb icache
+--jobs 2``: the 20 earlier lines passed with the scrubber built in (off in those tests), and
+``--test scrub``: ``icache_scrub`` and ``icache_scrub_traffic`` passed in both configurations
+(4 passed).
 
 Front end (``dv/tb/frontend``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -401,8 +401,10 @@ engine; no allocation of a line being refilled or of a way being filled (``Alloc
 Status
 ------
 
-The background scrubber (`Background scrubber`_) is built; see the test plan for what ran on
-it. Built as described above. What ran before the scrubber: Verilator ``-Wall`` and ``slang``
+The background scrubber (`Background scrubber`_) is built. What ran on it: ``make lint`` and
+``make elab`` in both configurations, all 20 earlier ``--tb icache`` lines (the scrubber off)
+and ``icache_scrub`` and ``icache_scrub_traffic`` in both configurations (test plan). Not run
+with it: synthesis, and the top-level tests (where it is on from reset). Built as described above. What ran before the scrubber: Verilator ``-Wall`` and ``slang``
 lint of the top level
 in both configurations, ``make elab`` and the Verible format check;
 ``python3 dv/run_tests.py --tb icache`` (20 passed: 14 in both configurations, plus
