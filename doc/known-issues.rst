@@ -79,6 +79,10 @@ Limitations found in review and by the tests
 * Cache scrubbers: the data of an invalid line is not checked (an invalid line keeps no valid
   data parity or codes), and a second upset in the same checked word group of a line whose
   first upset invalidated it is not reported (the refill rewrites it).
+* Cache scrubbers at the top level: they are on from reset, and no top-level test (nor the
+  SEU sample) has run with them yet: ``top_scrub`` did not finish its build, and
+  ``top_err_cache`` expects its injected cache errors to be logged with requester
+  ``{SrcHart, 0}``, which fails if a scrubber read of that set finds the error first.
 * Test runner: a testbench build that passes ``BUILD_TIMEOUT_S`` is reported as failed, but
   its make and compiler processes keep running; on 2026-12-19, with the machine at a load
   average near 80, a rerun then built into the same folder at the same time and both failed.
@@ -180,8 +184,13 @@ Limitations found in review and by the tests
 * SEU campaign: the full campaign (``make seu``, 2,000 sampled runs, bringup-min) ran on
   2026-12-19 (figures in the test plan, "SEU campaign") and ended with a failure of its logging
   rule: one data-cache data upset, made on a read whose result the cache did not use, was not
-  read again before the run ended, so it was neither logged nor rewritten (the data cache has
-  no scrubber: an upset of a line never read again stays latent). Sampling within each frame
+  read again before the run ended, so it was neither logged nor rewritten (the data cache had
+  no scrubber then: an upset of a line never read again stayed latent). Both caches now have a
+  background scrubber and the SEU testbench gives an unlogged array upset one full sweep of
+  both after the end (test plan, "SEU campaign"); neither the full campaign nor the partial
+  one on the cache arrays (``--arrays 3,...,13``) has completed since: its testbench build
+  did not finish on the loaded machine, so the logging rule is not yet shown to hold for
+  latent cache upsets. Sampling within each frame
   replaces the method's every-bit-in-every-frame sweep. The array upsets reach way 0 of each
   cache and the register files of harts 0 and 1 only; a register-file upset hits read port A's
   register of that cycle, which the hart may not be using.
