@@ -1667,11 +1667,13 @@ What ran with the scrubber (2026-12-19, ``IDSCP_NPROC=2 python3 dv/run_tests.py 
 --test scrub --jobs 2``): ``lsu_scrub`` (server-main) and ``lsu_scrub_traffic`` (both
 configurations) passed; ``lsu_scrub`` in bringup-min failed on a fault of the test (the
 prefetch of the second line evicted the first from the direct-mapped cache before the upset
-was planted: "lines not cached"); the test now loads the prefetching line first. That version
-passed ``lsu_scrub`` and ``lsu_scrub_traffic`` in bringup-min, run by hand with the runner's
-command line (its seed and plusargs) from a build that ended just past the runner's build
-time-out on a machine at a load average near 80; in server-main it was not rerun. The earlier
-``lsu`` lines were not rerun with the scrubber built in.
+was planted: "lines not cached"); the test now loads the prefetching line first. The builds
+of that version ended just past the runner's build time-out (about 1,900 s, the machine at a
+load average near 80), so every line of ``dv/tb/lsu/tests.list`` was then run by hand with the
+runner's command line (its seed, plusargs and ``+test=``) on those builds: ``lsu_scrub`` and
+``lsu_scrub_traffic`` passed in both configurations (6,936 and 7,334 scrubber reads under
+traffic), and the 27 earlier server-main lines other than ``lsu_stream`` and the 24 earlier
+bringup-min lines passed (``lsu_stream`` not run).
 
 Deliberate test bug (mutant), applied to a copy of the tree and never to the product: a
 store-buffer merge that rewrites all four bytes of every word its store touches, ignoring the

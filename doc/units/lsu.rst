@@ -759,8 +759,8 @@ What ran, in the repository:
 * Background scrubber: ``lsu_scrub`` and ``lsu_scrub_traffic`` (test plan, what ran with the
   scrubber); ``make lint`` and ``make elab`` with it in both configurations.
 
-Not run: formal proofs; coverage closure; synthesis of the changed unit; the earlier ``lsu``
-tests and the top-level tests with the scrubber built in (on by default at the top level). No test targets a
+Not run: formal proofs; coverage closure; synthesis of the changed unit; ``lsu_stream`` and
+the top-level tests with the scrubber built in (on by default at the top level). No test targets a
 second lookup of a set inside the two-cycle invalidation window (the single-event check is
 covered by assertions only).
 
