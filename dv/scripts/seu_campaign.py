@@ -108,10 +108,11 @@ def plan_runs(args, bits, first, frame_len):
         n = getattr(args, f"{cls}_per_frame")
         for frame in range(args.frames):
             lo = first + frame * frame_len
-            if cls == "array" and args.arrays:
-                picks = [(rng.choice(args.arrays), rng.randrange(1024)) for _ in range(n)]
-            elif cls == "array":
-                picks = [(rng.randrange(NUM_ARRAYS), rng.randrange(1024)) for _ in range(n)]
+            if cls == "array":
+                if args.arrays:
+                    picks = [(rng.choice(args.arrays), rng.randrange(1024)) for _ in range(n)]
+                else:
+                    picks = [(rng.randrange(NUM_ARRAYS), rng.randrange(1024)) for _ in range(n)]
                 kind = "array"
             else:
                 picks = [(idx, b) for idx, _, b in rng.sample(bits[cls], min(n, len(bits[cls])))]
