@@ -187,10 +187,11 @@ Limitations found in review and by the tests
   read again before the run ended, so it was neither logged nor rewritten (the data cache had
   no scrubber then: an upset of a line never read again stayed latent). Both caches now have a
   background scrubber and the SEU testbench gives an unlogged array upset one full sweep of
-  both after the end (test plan, "SEU campaign"); neither the full campaign nor the partial
-  one on the cache arrays (``--arrays 3,...,13``) has completed since: its testbench build
-  did not finish on the loaded machine, so the logging rule is not yet shown to hold for
-  latent cache upsets. Sampling within each frame
+  both after the end (test plan, "SEU campaign"). A partial campaign on the cache arrays ran
+(10 runs, test plan): 6 upsets logged, 4 rewritten, none unlogged, every result right; its
+script still ended with a failure, because the testbench's result line was not printed (a
+format built from two literals given straight to ``$display``; fixed, not rerun), and no run
+needed the sweep after the end. The full campaign was not rerun. Sampling within each frame
   replaces the method's every-bit-in-every-frame sweep. The array upsets reach way 0 of each
   cache and the register files of harts 0 and 1 only; a register-file upset hits read port A's
   register of that cycle, which the hart may not be using.

@@ -1116,6 +1116,18 @@ rule, so ``make seu`` ended with a failure (known-issues list). 13 compute-core 
 design assertion message (runs continue past them). The compute core's failures are wrong CRC32
 results with no error (46), hangs (3) and traps reported by the compute image (exit code 7).
 
+With the cache scrubbers (on from reset, interval 16), a partial campaign on the cache arrays
+ran on 2026-12-19: ``python3 dv/scripts/seu_campaign.py --no-build --jobs 2 --ctrl-per-frame 0
+--cmp-per-frame 0 --ctq-per-frame 0 --array-per-frame 1 --arrays 3,4,5,6,7,8,9,10,11,12,13``
+(10 runs, seed 1; golden run cycles 2,183 to 99,131, unchanged). Read from the runs' logs:
+``dcache_tag`` 1 logged; ``icache_data`` 2 logged; ``icache_tag`` 1 logged; ``dcache_data3``,
+``dcache_data4`` (2) and ``dcache_data6`` rewritten by a refill before any read (masked);
+``dcache_data7`` 2 logged: 6 logged, 4 masked, 0 dead, 0 unlogged, every run's results right,
+no design assertion. No run reached the end with its upset unlogged, so the sweep after the
+end did not act. The script counted every run as "no result" and failed: the testbench's
+result line was not printed (its format, built from two literals, went straight to
+``$display``); the line now goes through ``$sformatf``, which was not rebuilt or rerun.
+
 Earlier the same day a reduced campaign ran on the machine at a load average near 40:
 ``python3 dv/scripts/seu_campaign.py --no-build --jobs 2 --ctrl-per-frame 2 --cmp-per-frame 3
 --ctq-per-frame 1 --array-per-frame 2`` (80 runs, seed 1). Golden run: cycles 2,179 to 108,957

@@ -634,12 +634,16 @@ function automatic void seu_end_checks();
       idscp_dv_report::info("top", $sformatf(
                             "SEU outcome: failure, control core exit code %0d", exit_word >> 1));
     end
+    // The format is built from two literals, so it goes through $sformatf.
     $display(
-        {"SEU RESULT run=%s core=%s injected=%0d exit=%0d restarts=%0d logged=%0d masked=%0d ",
-         "dead=%0d %s"}, (seu_run == "") ? "-" : seu_run, core, injected,
-          (exit_word == 32'hFFFF_FFFF) ? -1 : int'(exit_word >> 1), seu_restarts, seu_logged,
-          seu_masked, seu_dead, $sformatf("seconds=%0.1f cycles=%0d", seu_run_seconds(),
-                                          (seu_flip_cycle >= 0) ? end_cycle - seu_flip_cycle : 0));
+        "%s",
+        $sformatf(
+            {"SEU RESULT run=%s core=%s injected=%0d exit=%0d restarts=%0d logged=%0d masked=%0d ",
+             "dead=%0d %s"}, (seu_run == "") ? "-" : seu_run, core, injected,
+              (exit_word == 32'hFFFF_FFFF) ? -1 : int'(exit_word >> 1), seu_restarts, seu_logged,
+              seu_masked, seu_dead, $sformatf(
+                                        "seconds=%0.1f cycles=%0d", seu_run_seconds(),
+                                        (seu_flip_cycle >= 0) ? end_cycle - seu_flip_cycle : 0)));
   end
   if (seu_tcm_cycle >= 0) begin
     checks++;
