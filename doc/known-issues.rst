@@ -82,6 +82,23 @@ Missed targets
 Limitations found in review and by the tests
 --------------------------------------------
 
+* Cache scrubbers: their read has the lowest priority and no bounded wait (unlike the TCM
+  scrubber's urgent slot), so the sweep bound of the unit pages holds for an idle lookup port
+  only; a fetch of a cached line, or a memory-window data access, in every cycle stops the
+  scrubber of that cache for as long as it lasts.
+* Data-cache scrubber: a double error that stays in the RAM (stuck cells) is reported as a
+  correctable event at every sweep that finds the refilled line failing again; only a
+  lookup's second failure escalates it to uncorrectable with a poison fault.
+* Cache scrubbers: the data of an invalid line is not checked (an invalid line keeps no valid
+  data parity or codes), and a second upset in the same checked word group of a line whose
+  first upset invalidated it is not reported (the refill rewrites it).
+* Cache scrubbers at the top level: they are on from reset, and no top-level test (nor the
+  SEU sample) has run with them yet: ``top_scrub`` did not finish its build, and
+  ``top_err_cache`` expects its injected cache errors to be logged with requester
+  ``{SrcHart, 0}``, which fails if a scrubber read of that set finds the error first.
+* Test runner: a testbench build that passes ``BUILD_TIMEOUT_S`` is reported as failed, but
+  its make and compiler processes keep running; on 2026-12-19, with the machine at a load
+  average near 80, a rerun then built into the same folder at the same time and both failed.
 * Restart and hand-over: ``top_rst_rand`` (server-main) failed with exit code 23 (a hart
   restarted with a context reported no context start) on a variant of the peripheral crossbar
   that buffered each control-core register response for one cycle more; the same program, seed
@@ -198,8 +215,14 @@ Limitations found in review and by the tests
 * SEU campaign: the full campaign (``make seu``, 2,000 sampled runs, bringup-min) ran on
   2026-12-19 (figures in the test plan, "SEU campaign") and ended with a failure of its logging
   rule: one data-cache data upset, made on a read whose result the cache did not use, was not
-  read again before the run ended, so it was neither logged nor rewritten (the data cache has
-  no scrubber: an upset of a line never read again stays latent). Sampling within each frame
+  read again before the run ended, so it was neither logged nor rewritten (the data cache had
+  no scrubber then: an upset of a line never read again stayed latent). Both caches now have a
+  background scrubber and the SEU testbench gives an unlogged array upset one full sweep of
+  both after the end (test plan, "SEU campaign"). A partial campaign on the cache arrays ran
+(10 runs, test plan): 6 upsets logged, 4 rewritten, none unlogged, every result right; its
+script still ended with a failure, because the testbench's result line was not printed (a
+format built from two literals given straight to ``$display``; fixed, not rerun), and no run
+needed the sweep after the end. The full campaign was not rerun. Sampling within each frame
   replaces the method's every-bit-in-every-frame sweep. The array upsets reach way 0 of each
   cache and the register files of harts 0 and 1 only; a register-file upset hits read port A's
   register of that cycle, which the hart may not be using.

@@ -420,12 +420,15 @@ module tb_top #(
   `include "tb_top_mh.svh"
   `include "tb_top_fepar.svh"
   `include "tb_top_dtcm64.svh"
+  `include "tb_top_scrub.svh"
   // The upset injection forces design registers, which slows every simulation several times:
   // only the SEU testbench (dv/tb/seu) compiles it.
 `ifdef TB_TOP_SEU
   `include "tb_top_seu.svh"
 `else
   localparam bit seu_outcome_only = 1'b0;
+  task automatic seu_drain();
+  endtask
   function automatic void seu_end_checks();
   endfunction
 `endif
@@ -600,6 +603,8 @@ module tb_top #(
     mh_end_checks();
     fepar_end_checks();
     dtcm64_end_checks();
+    scrub_end_checks();
+    seu_drain();
     seu_end_checks();
     if (bench_on) bench.report();
     for (int i = 0; i < 4000 && mem_agent.driver.outstanding() != 0; i++) @(posedge clk_core);
