@@ -9,6 +9,10 @@ to the peripheral blocks (``idscp_periph_xbar``) and the system-control register
 idscp_periph_xbar
 -----------------
 
+Files: ``idscp_periph_xbar.sv`` (decode, arbitration, request slots, order FIFOs, response
+routing) and ``idscp_periph_xbar_port.sv`` (one per requester: the outstanding-request state,
+the response path, the tagged requester's response buffer and the error event).
+
 Parameters
 ~~~~~~~~~~
 
@@ -18,6 +22,11 @@ parameter          type                     default                 meaning
 ``Cfg``            ``idscp_cfg_t``          ``ServerMain``          configuration (checked legal)
 ``TargetPresent``  ``logic [5:0]``          ``6'b00_0011``          targets that are built, by
                                                                     target index
+``TaggedReq``      ``logic [3:0]``          ``4'b0001``             requesters that tag their
+                                                                    requests and may have several
+                                                                    outstanding, by requester
+                                                                    index (default: the control
+                                                                    core)
 =================  =======================  ======================  ===============================
 
 Ports
@@ -27,7 +36,8 @@ Port indices are named in ``idscp_reg_pkg``: requesters ``PeriphReqCtrl`` (0, co
 private port), ``PeriphReqLsu`` (1, compute load-store unit), ``PeriphReqAxiSub`` (2, AXI4
 subordinate), ``PeriphReqDebug`` (3, debug module); targets ``PeriphTgtSysctrl`` (0),
 ``PeriphTgtHrc`` (1), ``PeriphTgtCtq`` (2), ``PeriphTgtWdt`` (3), ``PeriphTgtEmu`` (4),
-``PeriphTgtIntc`` (5).
+``PeriphTgtIntc`` (5). Inside, the crossbar's own err answer is a seventh response source,
+index 6 (``SrcLocal``), after the targets.
 
 Clock and reset: ``clk_i`` (core clock), ``rst_ni`` (asynchronous active-low reset).
 
@@ -36,16 +46,19 @@ Requester side, one element per requester *r*:
 =======================  =========  =========================================================
 signal                   direction  meaning
 =======================  =========  =========================================================
-``req_valid_i[r]``       in         request; held with its payload until ``req_ready_o[r]``
-``req_ready_o[r]``       out        request accepted in this cycle; low while a request of
-                                    this requester is outstanding
+``req_valid_i[r]``       in         request; held with its payload until ``req_ready_o[r]``,
+                                    or withdrawn (the register bus allows a requester to
+                                    drop a request that was not accepted)
+``req_ready_o[r]``       out        request accepted in this cycle; low while the request
+                                    must wait (`Outstanding requests`_)
 ``req_i[r]``             in         ``idscp_reg_req_t``: address in the peripheral region,
                                     write, byte enables, write data, src
-``req_tag_i[r]``         in         request tag (``RegTagW`` bits), held with the request
-``rsp_valid_o[r]``       out        response, one or more cycles after acceptance
+``req_tag_i[r]``         in         request tag (``RegTagW`` bits), held with the request;
+                                    a requester that is not in ``TaggedReq`` ties it to 0
+``rsp_valid_o[r]``       out        response, one or more cycles after acceptance (a tagged
+                                    requester: two or more, from its response buffer)
 ``rsp_o[r]``             out        ``idscp_reg_rsp_t``: read data, err
-``rsp_tag_o[r]``         out        the tag of the request the response answers (kept per
-                                    requester from its acceptance; valid with
+``rsp_tag_o[r]``         out        the tag of the request the response answers (valid with
                                     ``rsp_valid_o[r]``)
 ``err_event_o[r]``       out        ``ErrSrcPeriph`` event, one cycle after an err response
                                     to requester *r*, with the request address and requester
@@ -59,7 +72,8 @@ signal                   direction  meaning
 ``tgt_req_valid_o[t]``   out        request to the target, from a register
 ``tgt_req_ready_i[t]``   in         target accepts
 ``tgt_req_o[t]``         out        request with the forwarded src
-``tgt_rsp_valid_i[t]``   in         target response, in order of acceptance
+``tgt_rsp_valid_i[t]``   in         target response, in order of acceptance, never
+                                    back-pressured
 ``tgt_rsp_i[t]``         in         target response payload
 =======================  =========  =========================================================
 
@@ -71,12 +85,13 @@ Function
   (``<Block>Base``, ``<Block>Size``: 4 KB each, the interrupt controller 32 KB). The decode is
   one-hot by construction. Offsets 0x5000 to 0x7FFF belong to no block.
 * **Answered by the crossbar.** A request outside the peripheral region, in no block, or in a
-  block whose ``TargetPresent`` bit is 0 is accepted at once and answered with ``err`` and zero
-  read data in the next cycle. No stub module is instantiated for an absent target; its target
-  port is tied off (valid and payload zero, inputs unused).
+  block whose ``TargetPresent`` bit is 0 is accepted at once (when it need not wait, below) and
+  answered with ``err`` and zero read data by source ``SrcLocal`` in the next cycle. No stub
+  module is instantiated for an absent target; its target port is tied off (valid and payload
+  zero, inputs unused).
 * **Arbitration.** Each present target has a round-robin arbiter (``idscp_arb_rr``) over the
-  requesters that decode to it and have nothing outstanding. The arbiter's priority moves past
-  the granted requester on every grant. Different targets accept in the same cycle.
+  requesters that decode to it and need not wait. The arbiter's priority moves past the
+  granted requester on every grant. Different targets accept in the same cycle.
 * **Request slot.** The granted request is registered in a one-entry slot per target; the
   target sees ``tgt_req_valid_o`` from that flop. The slot reloads in the cycle it empties
   (when the target takes the held request), so a target that is always ready accepts one
@@ -86,18 +101,63 @@ Function
   the other ports), so that a requester cannot claim another identity. The targets enforce who
   may access (system control and hart run controller: control core, AXI4 subordinate, debug
   module; the watchdog kick: the control core only).
-* **One outstanding per requester.** ``req_ready_o[r]`` is low from acceptance to the
-  response; a requester may present its next request from the cycle after its response.
-* **Responses.** Targets answer in order of acceptance. Each target has an order FIFO
-  (``idscp_fifo_sync``, depth 4, two-bit entries) of the requester indices it accepted; a target
-  response goes to the requester at the head. Since each requester has at most one request
-  outstanding, at most one source answers a requester in a cycle, and the responses are merged
-  with an AND-OR.
+* **Order FIFOs.** Targets answer in order of acceptance. Each target has an order FIFO
+  (``idscp_fifo_sync``, depth 4, two-bit entries) of the requester indices it accepted; a
+  target response belongs to the requester at the head. Each requester has at most one request
+  outstanding at each target (below), so a FIFO never holds more than 4 entries.
+
+Outstanding requests
+~~~~~~~~~~~~~~~~~~~~
+
+* **Untagged requester** (``TaggedReq[r]`` = 0: at the top level the load-store unit, the AXI4
+  subordinate and the debug module, which tie their tag to 0): one request outstanding.
+  ``req_ready_o[r]`` is low from acceptance to the response; the requester may present its
+  next request from the cycle after its response. Its behaviour and timing are those of a
+  crossbar without tags.
+* **Tagged requester** (``TaggedReq[r]`` = 1: the control core): up to 2^``RegTagW`` = 4
+  requests outstanding, one per tag value, to different targets. The port keeps, in flops, a
+  *busy* bit per tag value (set when a request with that tag is accepted, cleared when its
+  response is delivered to the requester) and an *owed* bit per response source (set when a
+  request to that target, or one answered by the crossbar, is accepted; cleared when that
+  source's response arrives). A request waits (it is not offered to the arbiter and
+  ``req_ready_o[r]`` stays low) while its tag is busy or its source owes this requester a
+  response. So a second request to a target that has not yet answered this requester waits,
+  and the responses of one target to one requester stay in order; a request to another target
+  goes ahead. The requester's own time-out ends a wait that never ends (the control core's
+  request-phase time-out: an access fault, no request sent, no tag used).
+* The busy bits are the credits of the response buffer: every accepted request holds one until
+  its response leaves the buffer, so the responses in the buffer plus the requests in flight
+  never exceed 4. A tagged requester that reuses a tag which is still busy only waits; it
+  cannot make the buffer overflow.
+* Both conditions are read from flops with the request's tag and decode, beside the decode, so
+  they add no gate levels behind the request valid beyond the arbiter's input AND.
+
+Responses
+~~~~~~~~~
+
+* **Untagged requester.** The target response whose order-FIFO head names the requester, or
+  the crossbar's own err answer, is routed to ``rsp_valid_o[r]`` / ``rsp_o[r]`` in the same
+  cycle (AND-OR of the sources; at most one source answers an untagged requester in a cycle).
+  ``rsp_tag_o[r]`` is the tag taken at acceptance.
+* **Tagged requester.** Every response goes into the requester's response buffer: a FIFO of
+  4 entries (2^``RegTagW``), each the response (read data, err) and the tag of the request it
+  answers (kept per source from acceptance, since each source has at most one request of this
+  requester outstanding). Responses of several sources arriving in the same cycle are written
+  in ascending source index (system control first, the crossbar's own answer last), behind the
+  entries already held. The buffer delivers its head, one response per cycle, from flops:
+  ``rsp_valid_o[r]`` is "buffer not empty", ``rsp_o[r]`` and ``rsp_tag_o[r]`` the head entry.
+  A response is delivered at the earliest in the cycle after it arrived. The requester has no
+  response ready and the targets are never back-pressured: the credits above guarantee room
+  for every response that can arrive. Order: responses are delivered in the order they arrive
+  at the crossbar, same-cycle arrivals in ascending source index; nothing is dropped or
+  duplicated. Recognizing and dropping a late response (a tag the requester abandoned) is the
+  requester's work; the crossbar delivers it like any other.
 * **Error events.** The address and forwarded src of each outstanding request are kept per
-  requester; an err response (from a target or from the crossbar) raises
-  ``err_event_o[r]`` (``ErrSrcPeriph``, ``SevUncorrectable``, syndrome zero) in the next cycle.
-  Each requester has its own event port, so no event is lost when several err responses
-  coincide.
+  requester (a tagged requester: per tag value); an err response delivered to the requester
+  (from a target or from the crossbar) raises ``err_event_o[r]`` (``ErrSrcPeriph``,
+  ``SevUncorrectable``, syndrome zero) in the next cycle, with the address and src of the
+  request it answers. Each requester has its own event port, so no event is lost when several
+  err responses coincide. An err response that the requester drops as late is still logged.
 
 Timing
 ~~~~~~
@@ -107,26 +167,48 @@ cycle       what happens (a target that answers in the cycle after acceptance)
 ==========  ================================================================================
 0           ``req_valid_i`` and ``req_ready_o``: decode, arbitration, slot loaded at the edge
 1           ``tgt_req_valid_o`` from the slot; the target accepts
-2           the target's registered response is routed to ``rsp_valid_o`` / ``rsp_o``
-3           ``err_event_o`` for an err response; the requester may issue again
+2           the target's registered response: routed to ``rsp_valid_o`` / ``rsp_o`` of an
+            untagged requester; written into a tagged requester's response buffer
+3           untagged: ``err_event_o`` for an err response, the requester may issue again;
+            tagged: the response delivered from the buffer head (one cycle later if other
+            responses are ahead of it)
+4           tagged: ``err_event_o`` for an err response; the tag is free again
 ==========  ================================================================================
 
-A request answered by the crossbar itself takes one cycle (response in cycle 1). Longest paths
-for the 2.5 ns clock: request side, a 16-bit region compare and a 16-bit window compare, the
-four-input round-robin arbiter and the 4:1 payload multiplexer into the slot (about ten gate
-levels); ``tgt_req_ready_i`` joins that path only at the slot enable, and every target built
-now drives it from a constant or a flop. Response side, from the target's response flops
-through a 2-bit compare with the order FIFO head and a six-input AND-OR to the requester, about
-five gate levels, so the requester can register the data with its own logic in front.
+A request answered by the crossbar itself takes one cycle to an untagged requester (response
+in cycle 1) and two to a tagged one. A tagged requester may issue requests to other targets in
+every cycle meanwhile, with other tags.
+
+Longest paths for the 2.5 ns clock: request side, a 16-bit region compare and a 16-bit window
+compare, the four-input round-robin arbiter and the 4:1 payload multiplexer into the slot
+(about ten gate levels); the tagged requester's wait condition (a 4:1 multiplexer of busy
+flops by the tag, a 7-input AND-OR of owed flops by the decode) runs beside the window
+compare. ``tgt_req_ready_i`` joins that path only at the slot enable, and every target built
+now drives it from a constant or a flop. Response side, untagged: from the target's response
+flops through a 2-bit compare with the order FIFO head and a seven-input AND-OR to the
+requester, about five gate levels, so the requester can register the data with its own logic
+in front. Response side, tagged: the same owner compare, then the rank of each arriving
+response among the same-cycle arrivals (a prefix count over at most seven bits), a 2-bit add
+to the write pointer, a 2-to-4 decode and a seven-input AND-OR into the buffer entries, about
+fifteen gate levels, ending at flops; the requester sees only flops (the buffer head through a
+4:1 multiplexer). Not yet synthesized (the synthesis page has no crossbar figure).
 
 Assertions
 ~~~~~~~~~~
 
-Request held while waiting (an assumption on each requester); a response only to a requester
-with an outstanding request; no acceptance while outstanding; at most one target grants a
-requester and at most one source answers it; every target response has an owner in the order
-FIFO, which never overflows; the slot holds its request stable while the target is not ready;
+In ``idscp_periph_xbar``: request held while waiting (an assumption on each requester: held
+or withdrawn); at most one target grants a requester; no target grants a request whose source
+must wait; every target response has an owner in the order FIFO, which never overflows and
+holds at most 4 entries; the slot holds its request stable while the target is not ready;
 known-value checks on all handshakes and on payloads while valid.
+
+In ``idscp_periph_xbar_port``: untagged, a response only while a request is outstanding, no
+acceptance while one is, at most one source answers in a cycle. Tagged (the credit and FIFO
+rules): a response arrives only from a source that owes one; no acceptance of a busy tag or to
+a source that owes; the buffer never overflows, and its occupancy plus the owed sources equal
+the number of busy tags; a delivered tag is busy and is free in the next cycle; ``rsp_valid_o`` is high exactly while
+the buffer is not empty. Known-value checks on the outputs and on the buffer head while
+valid.
 
 idscp_sysctrl
 -------------
