@@ -6,20 +6,24 @@
 // A request is decoded on its peripheral offset. Per target a round-robin arbiter picks one
 // requester and the request is registered in a one-entry slot toward the target (the slot
 // reloads in the cycle it empties). The src kind is set by the port index, the hart index of
-// the load-store unit's requests is forwarded, so targets enforce who may access. Each requester
-// has at most one request outstanding; its req_ready_o stays low until the response. Targets
-// answer in order; a per-target FIFO of requester indices routes their responses back
-// (combinational from the target's response). An absent target (TargetPresent) or an offset
-// outside every block is answered by the crossbar with err one cycle after acceptance. Every
-// err response raises an ErrSrcPeriph event on that requester's event port in the next cycle.
-// Each response carries the tag (req_tag_i) of the request it answers, kept per requester.
-// Latency: accept at cycle 0, target sees the request at cycle 1, response at cycle 2 or later.
+// the load-store unit's requests is forwarded, so targets enforce who may access. An absent
+// target (TargetPresent) or an offset outside every block is answered by the crossbar with err
+// one cycle after acceptance. Targets answer in order; a per-target FIFO of requester indices
+// routes their responses back. Each requester port (idscp_periph_xbar_port) decides from flops
+// whether its request must wait: an untagged requester has one request outstanding and gets
+// its response combinationally from the target; a tagged one (TaggedReq) has up to 2^RegTagW,
+// at most one per target, and gets its responses one per cycle from a response buffer.
+// Every err response raises an ErrSrcPeriph event on that requester's event port.
+// Latency: accept at cycle 0, target sees the request at cycle 1, response at cycle 2 or later
+// (untagged) or 3 or later (tagged).
 module idscp_periph_xbar
   import idscp_pkg::*;
   import idscp_reg_pkg::*;
 #(
     parameter idscp_cfg_pkg::idscp_cfg_t Cfg = idscp_cfg_pkg::ServerMain,
-    parameter logic [PeriphNumTgt-1:0] TargetPresent = 6'b00_0011
+    parameter logic [PeriphNumTgt-1:0] TargetPresent = 6'b00_0011,
+    // Requesters that tag their requests (several outstanding); default: the control core
+    parameter logic [PeriphNumReq-1:0] TaggedReq = 4'b0001
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -49,6 +53,9 @@ module idscp_periph_xbar
   localparam int unsigned NumTgt = PeriphNumTgt;
   localparam int unsigned ReqIdxW = $clog2(NumReq);
   localparam int unsigned FifoCntW = $clog2(NumReq + 1);
+  // Destinations of a request: the targets, then the crossbar's own err answer.
+  localparam int unsigned NumDst = NumTgt + 1;
+  localparam int unsigned DstLocal = NumTgt;
 
   // Base and size of each target's window in the peripheral region, in target index order.
   localparam logic [NumTgt-1:0][15:0] TgtBase = {
@@ -71,16 +78,16 @@ module idscp_periph_xbar
                      "idscp_periph_xbar: the port lists assume 4 requesters and 6 targets")
 
   // ------------------------------------------------------------------------------------------
-  // Requester side: decode, outstanding state
+  // Requester side: decode and acceptance
   // ------------------------------------------------------------------------------------------
-  logic           [NumReq-1:0]             busy_q;  // a request is outstanding
-  logic           [NumReq-1:0]             local_err_q;  // crossbar answers err next cycle
   logic           [NumReq-1:0]             in_region;  // address in the peripheral region
   logic           [NumReq-1:0][NumTgt-1:0] dec_hit;  // one-hot target decode
   logic           [NumReq-1:0]             dec_none;  // no present target claims it
-  logic           [NumReq-1:0]             req_accept;
+  logic           [NumReq-1:0][NumDst-1:0] dst_free;  // from the port: need not wait for dst
   logic           [NumReq-1:0]             req_accept_local;
+  logic           [NumReq-1:0][NumDst-1:0] accept_dst;  // one-hot destination accepted
   logic           [NumReq-1:0][NumTgt-1:0] gnt_req_tgt;  // requester r granted by target t
+  logic           [NumReq-1:0]             local_err_q;  // crossbar answers err next cycle
   idscp_reg_req_t [NumReq-1:0]             req_fwd;  // request with forced src kind
 
   for (genvar r = 0; r < NumReq; r++) begin : gen_req_decode
@@ -101,10 +108,19 @@ module idscp_periph_xbar
       end
     end
 
-    // A request without a target is accepted at once and answered by the crossbar.
-    assign req_accept_local[r] = req_valid_i[r] && !busy_q[r] && dec_none[r];
-    assign req_accept[r]       = req_accept_local[r] || (|gnt_req_tgt[r]);
-    assign req_ready_o[r]      = !busy_q[r] && (dec_none[r] || (|gnt_req_tgt[r]));
+    // A request without a target is accepted as soon as it need not wait, and answered by
+    // the crossbar in the next cycle.
+    assign req_accept_local[r] = req_valid_i[r] && dec_none[r] && dst_free[r][DstLocal];
+    assign accept_dst[r]       = {req_accept_local[r], gnt_req_tgt[r]};
+    assign req_ready_o[r]      = (dec_none[r] && dst_free[r][DstLocal]) || (|gnt_req_tgt[r]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      local_err_q <= '0;
+    end else begin
+      local_err_q <= req_accept_local;
+    end
   end
 
   // ------------------------------------------------------------------------------------------
@@ -127,7 +143,7 @@ module idscp_periph_xbar
       logic           [FifoCntW-1:0] order_count;
 
       for (genvar r = 0; r < NumReq; r++) begin : gen_arb_req
-        assign arb_req[r]        = req_valid_i[r] && !busy_q[r] && dec_hit[r][t];
+        assign arb_req[r]        = req_valid_i[r] && dec_hit[r][t] && dst_free[r][t];
         assign gnt_req_tgt[r][t] = arb_gnt[r];
       end
 
@@ -164,7 +180,7 @@ module idscp_periph_xbar
       end
 
       // Requester indices in acceptance order; the target answers in the same order. At most
-      // NumReq entries, because each requester has at most one request outstanding.
+      // NumReq entries, because each requester has at most one request outstanding here.
       idscp_fifo_sync #(
           .Width      (ReqIdxW),
           .Depth      (NumReq),
@@ -189,6 +205,7 @@ module idscp_periph_xbar
       `IDSCP_ASSERT(OrderNoOverflow, slot_load |-> order_ready)
       `IDSCP_ASSERT(OrderCountBound, 32'(order_count) <= NumReq)
       `IDSCP_ASSERT(RspHasOwner, tgt_rsp_valid_i[t] |-> order_valid)
+      `IDSCP_ASSERT(GrantOnlyFree, slot_load |-> dst_free[arb_gnt_idx][t])
       `IDSCP_ASSERT(ReqHeldToTarget,
                     (tgt_req_valid_o[t] && !tgt_req_ready_i[t]) |=> (tgt_req_valid_o[t] && $stable(
                         tgt_req_o[t]
@@ -211,114 +228,46 @@ module idscp_periph_xbar
   end
 
   // ------------------------------------------------------------------------------------------
-  // Responses back to the requesters
+  // Requester ports: outstanding state, responses, error events
   // ------------------------------------------------------------------------------------------
-  logic           [NumReq-1:0] rsp_from_tgt;
-  idscp_reg_rsp_t [NumReq-1:0] rsp_tgt_data;
+  for (genvar r = 0; r < NumReq; r++) begin : gen_port
+    logic           [NumDst-1:0] dst_rsp_valid;
+    idscp_reg_rsp_t [NumDst-1:0] dst_rsp;
 
-  // A target's response belongs to the requester at the head of its order FIFO. At most one
-  // target answers a requester in a cycle (one outstanding request per requester), so the
-  // responses are merged by AND-OR.
-  always_comb begin
-    rsp_from_tgt = '0;
-    rsp_tgt_data = '0;
-    for (int unsigned r = 0; r < NumReq; r++) begin
-      for (int unsigned t = 0; t < NumTgt; t++) begin
-        if (tgt_rsp_owner[t][r]) begin
-          rsp_from_tgt[r] = 1'b1;
-          rsp_tgt_data[r] = rsp_tgt_data[r] | tgt_rsp_i[t];
-        end
-      end
+    // A target's response belongs to the requester at the head of its order FIFO.
+    for (genvar t = 0; t < NumTgt; t++) begin : gen_dst_rsp
+      assign dst_rsp_valid[t] = tgt_rsp_owner[t][r];
+      assign dst_rsp[t]       = tgt_rsp_i[t];
     end
-  end
+    assign dst_rsp_valid[DstLocal] = local_err_q[r];
+    assign dst_rsp[DstLocal]       = '{rdata: '0, err: 1'b1};
 
-  for (genvar r = 0; r < NumReq; r++) begin : gen_rsp
-    assign rsp_valid_o[r] = rsp_from_tgt[r] || local_err_q[r];
-    always_comb begin
-      rsp_o[r] = rsp_tgt_data[r];
-      if (local_err_q[r]) begin
-        rsp_o[r].rdata = '0;
-        rsp_o[r].err   = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_q      <= '0;
-      local_err_q <= '0;
-    end else begin
-      local_err_q <= req_accept_local;
-      busy_q      <= (busy_q | req_accept) & ~rsp_valid_o;
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
-  // Error events: the address and requester of each outstanding request are kept for the
-  // event raised by an err response.
-  // ------------------------------------------------------------------------------------------
-  logic             [NumReq-1:0][       31:0] pend_addr_q;
-  idscp_src_t       [NumReq-1:0]              pend_src_q;
-  logic             [NumReq-1:0][RegTagW-1:0] pend_tag_q;
-  logic             [NumReq-1:0]              event_valid_q;
-  idscp_err_event_t [NumReq-1:0]              event_q;
-
-  for (genvar r = 0; r < NumReq; r++) begin : gen_event
-    always_ff @(posedge clk_i) begin
-      if (req_accept[r]) begin
-        pend_addr_q[r] <= req_i[r].addr;
-        pend_src_q[r]  <= req_fwd[r].src;
-        pend_tag_q[r]  <= req_tag_i[r];
-      end
-    end
-
-    // One request outstanding per requester: a response answers the last one accepted.
-    assign rsp_tag_o[r] = pend_tag_q[r];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        event_valid_q[r] <= 1'b0;
-      end else begin
-        event_valid_q[r] <= rsp_valid_o[r] && rsp_o[r].err;
-      end
-    end
-
-    // Event payload: datapath register, loaded with each err response.
-    always_ff @(posedge clk_i) begin
-      if (rsp_valid_o[r] && rsp_o[r].err) begin
-        event_q[r].src       <= ErrSrcPeriph;
-        event_q[r].sev       <= SevUncorrectable;
-        event_q[r].addr      <= PhysAddrW'(pend_addr_q[r]);
-        event_q[r].syndrome  <= '0;
-        event_q[r].requester <= pend_src_q[r];
-      end
-    end
-
-    always_comb begin
-      err_event_o[r]       = event_q[r];
-      err_event_o[r].valid = event_valid_q[r];
-    end
+    idscp_periph_xbar_port #(
+        .Tagged(TaggedReq[r]),
+        .NumDst(NumDst)
+    ) u_port (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .req_tag_i      (req_tag_i[r]),
+        .dst_free_o     (dst_free[r]),
+        .accept_dst_i   (accept_dst[r]),
+        .accept_addr_i  (req_i[r].addr),
+        .accept_src_i   (req_fwd[r].src),
+        .dst_rsp_valid_i(dst_rsp_valid),
+        .dst_rsp_i      (dst_rsp),
+        .rsp_valid_o    (rsp_valid_o[r]),
+        .rsp_o          (rsp_o[r]),
+        .rsp_tag_o      (rsp_tag_o[r]),
+        .err_event_o    (err_event_o[r])
+    );
 
     `IDSCP_ASSUME(ReqHeld,
                   (req_valid_i[r] && !req_ready_o[r]) |=> (!req_valid_i[r] || $stable(req_i[r])))
-    `IDSCP_ASSERT(RspOnlyWhenBusy, rsp_valid_o[r] |-> busy_q[r])
-    `IDSCP_ASSERT(NoAcceptWhenBusy, req_accept[r] |-> !busy_q[r])
     `IDSCP_ASSERT(GrantOneHot, $onehot0(gnt_req_tgt[r]))
-    `IDSCP_ASSERT(OneTargetRsp, $onehot0(
-                  {
-                    tgt_rsp_owner[5][r],
-                    tgt_rsp_owner[4][r],
-                    tgt_rsp_owner[3][r],
-                    tgt_rsp_owner[2][r],
-                    tgt_rsp_owner[1][r],
-                    tgt_rsp_owner[0][r]
-                  }
-                  ))
-    `IDSCP_ASSERT(OneRspSource, !(rsp_from_tgt[r] && local_err_q[r]))
+    `IDSCP_ASSERT(AcceptOneHot, $onehot0(accept_dst[r]))
     `IDSCP_ASSERT_KNOWN(ReqValidKnown, req_valid_i[r])
     `IDSCP_ASSERT_KNOWN_IF(ReqKnown, req_i[r], req_valid_i[r])
-    `IDSCP_ASSERT_KNOWN_IF(RspDataKnown, rsp_o[r], rsp_valid_o[r])
-    `IDSCP_ASSERT_KNOWN_IF(EventKnown, err_event_o[r], err_event_o[r].valid)
+    `IDSCP_ASSERT_KNOWN_IF(ReqTagKnown, req_tag_i[r], req_valid_i[r])
   end
 
   `IDSCP_ASSERT_KNOWN(ReqReadyKnown, req_ready_o)
