@@ -199,7 +199,10 @@ TCM port (``idscp_tcm_req_t`` / ``idscp_tcm_rsp_t``)
 
 Register bus (``idscp_reg_req_t`` / ``idscp_reg_rsp_t``)
   ``req_valid``/``req_ready`` as above; the response (``rsp_valid``) one or more cycles after
-  acceptance, in order, without back-pressure. A requester has at most one request outstanding.
+  acceptance, in order, without back-pressure. A requester has at most one request outstanding,
+  except a requester that tags its requests (the control core): it may have one per tag value,
+  each to a different target, and the responses of different targets may come in any order,
+  each with its tag (the peripheral crossbar page, "Outstanding requests").
   Register blocks answer in the cycle after acceptance. ``src`` identifies the requester; the
   control core's private port is kind ``SrcCtrl``, compute harts are ``SrcHart`` with the hart
   index, the AXI4 subordinate is ``SrcAxiSub``.

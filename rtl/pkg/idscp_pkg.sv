@@ -337,7 +337,8 @@ package idscp_pkg;
   // write to a read-only field, or an access the requester is not allowed to make.
   // A requester that abandons a request after a time-out (the control core) gives each request
   // a tag of RegTagW bits beside the request; the crossbar returns the tag of the request a
-  // response answers, so that a late response is recognized.
+  // response answers, so that a late response is recognized, and lets such a requester have
+  // one request outstanding per tag value, each to a different target.
   // ------------------------------------------------------------------------------------------
   localparam int unsigned RegTagW = 2;
 
