@@ -408,6 +408,7 @@ module tb_top #(
   `include "tb_top_restart.svh"
   `include "tb_top_errors.svh"
   `include "tb_top_irq_dbg.svh"
+  `include "tb_top_xbar.svh"
   // The upset injection forces design registers, which slows every simulation several times:
   // only the SEU testbench (dv/tb/seu) compiles it.
 `ifdef TB_TOP_SEU
@@ -578,6 +579,7 @@ module tb_top #(
     restart_end_checks();
     errors_end_checks();
     irq_dbg_end_checks();
+    xbar_end_checks();
     seu_end_checks();
     if (bench_on) bench.report();
     for (int i = 0; i < 4000 && mem_agent.driver.outstanding() != 0; i++) @(posedge clk_core);
