@@ -112,17 +112,19 @@ Limitations found in review and by the tests
 * Compute issue: a hart flushed by a decision of the load-store response (replay, access fault,
   FENCE.I) can still win that cycle's issue slot, which is then wasted; the issue select with the
   flushed-hart mask is estimated near 2.3 ns, not yet synthesized.
-* A control-core register access to a target that never answers is abandoned after
-  ``mtimeout`` cycles and the core's register port proceeds with another request tag (the
-  control-core page, "Access time-out"), but at the top level the peripheral crossbar keeps one
-  request outstanding per requester: it accepts no further request of the control core until the
-  dead target answers, so there every later register access still times out in its request
-  phase (an access fault and a record each, no hang). The crossbar part (accepting requests to
-  other targets while one is abandoned, with two targets answering one requester in the same
-  cycle) is not built; the core's rule is tested in the core testbench only (``ctrl_timeout``).
-  After four abandoned accesses with no late answer the core itself holds register requests
-  back. An AXI4 request already presented is never withdrawn; the time-out covers only the wait
-  for its response.
+* Register targets that never answer: the control core abandons such an access after
+  ``mtimeout`` cycles and the peripheral crossbar lets it go on to other targets with other tags
+  (the control-core page, "Access time-out"; the crossbar page, "Outstanding requests";
+  ``top_xbar``). Its next request to the same target waits in the crossbar until the late
+  response has come, so it times out before acceptance (an access fault and a record each, no
+  hang). After four abandoned accesses with no late answer the core itself holds register
+  requests back. The other requesters (the load-store unit, the AXI4 subordinate, the debug
+  module) keep one request outstanding and have no time-out of their own: a target that never
+  answers holds such a requester until it answers. An AXI4 request already presented is never
+  withdrawn; the time-out covers only the wait for its response.
+* Peripheral crossbar: the tagged requester's response path (rank among same-cycle arrivals,
+  write-pointer add, buffer entry select) is estimated at about fifteen gate levels and has
+  not been synthesized for timing.
 * Data cache: a double-bit error that stays in the RAM (stuck cells) makes the access refetch
   and log a correctable record on every try; the hart makes no progress.
 * Data cache: a store lost to a store-buffer parity error stays visible to loads until the sweep

@@ -502,8 +502,9 @@ The top-level testbench (``dv/tb/top``, module ``tb_top``) runs whole-complex pr
 ``idscp_top`` in both shipped configurations. Its tests are listed in ``dv/tb/top/tests.list``
 (boot, demonstration, CRC32, streaming and the benchmarks), ``tests_restart.list`` (hart
 restart, context hand-over, watchdog recovery; probes and checks in ``tb_top_restart.svh``)
-and ``tests_errors.list`` (error injection, logging, scrubber, subordinate lock, poison;
-``tb_top_errors.svh``). Each feature file adds its probes, stimulus and checks for the tests
+``tests_errors.list`` (error injection, logging, scrubber, subordinate lock, poison;
+``tb_top_errors.svh``) and ``tests_xbar.list`` (the peripheral crossbar with a register target
+that never answers; ``tb_top_xbar.svh``). Each feature file adds its probes, stimulus and checks for the tests
 it names and an end-check function that the end of every test calls. ``tb_top_irq_dbg.svh``,
 for the interrupt and debug tests, holds only an empty end check, and there is no
 ``tests_irq_dbg.list``: the interrupt and debug tests at the top level are not in the
@@ -764,6 +765,45 @@ except the benchmark.
   loop. Expected, from the compute pipeline page (a load on a mispredicted path never reaches
   the data cache): no trap, the correct-path sum right, no record; then the same word loaded on
   the correct path faults and is logged exactly once. The testbench requires one poisoned beat.
+
+Crossbar tests (``tests_xbar.list``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_top_xbar.svh`` holds a scoreboard of the control core's register port that runs in every
+top-level test, written from the peripheral crossbar page ("Outstanding requests",
+"Responses"). From read-only probes of the crossbar's requester port 0 and of every target
+port it decodes each accepted request from the register map, and checks that no request is
+accepted with a tag still outstanding or to a destination that still owes the control core a
+response; that every target response to a request of kind ``SrcCtrl`` (in the target's
+acceptance order) answers the control core's request in flight to that target; that a request
+in no block is answered with err and zero data in the next cycle; and that responses are
+delivered in arrival order, same-cycle arrivals in ascending target index and the crossbar's
+own answer last, each with the tag, data and err of the request it answers. A register-port
+time-out event of the core (``ErrSrcPeriph``) whose address matches an outstanding request
+marks that request abandoned; one with no outstanding request counts as a request-phase
+time-out. Testbench device: ``XBAR_AON`` (``0x4000_0050``): 1 holds ``clk_aon`` low from its
+next falling edge (a forced testbench clock; the always-on reset stays released, since the
+watchdog page allows that reset only together with the core reset), 0 lets it run again.
+
+``top_xbar`` (both configurations; ``top_xbar_ctrl.c``)
+  ``mtimeout`` = 200; the watchdog's ``TIMEOUT`` written and read back. Rounds 0 and 1, each
+  with ``clk_aon`` stopped: a watchdog read is accepted by the crossbar and times out (load
+  access fault, mcause 5, mtval the address; one ``ErrSrcPeriph`` record, uncorrectable,
+  syndrome 0xFF, requester {``SrcCtrl``, 0}); a second watchdog read waits in the crossbar and
+  times out before acceptance (the same fault and record); system control (``ID``,
+  ``CONFIG``), the hart run controller (``HART_CTRL[0]`` reset value), the context transfer
+  queue (``SRC_ADDR``), the error management unit (``CORR_THRESH[1]``) and the interrupt
+  controller (``PRIORITY[1]``) answer with their own values, written and read back with values
+  that differ per round; ``0x0200_5000`` (no block) is answered by the crossbar with err (load
+  access fault, a record with syndrome 0). Then ``clk_aon`` runs again and 48 pairs of system
+  control and hart run controller reads, during which the watchdog's late response arrives,
+  each return their own value; the watchdog answers ``TIMEOUT`` and ``SECOND_STAGE`` normally and
+  no record was made. Rounds 2 to 9 repeat the abandoned access and the late response with 0 to
+  7 extra instructions before the reads, to move the late response against the other responses.
+  At the end the watchdog's ``TIMEOUT`` is written and read back again, and exactly 14 faults
+  were taken. The testbench requires 10 abandoned requests, each accepted while ``clk_aon`` was
+  stopped and delivered late; nothing outstanding at the end; at least one request-phase
+  time-out; and at least one cycle in which two responses arrived for the control core at once.
 
 Interrupt and debug tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~
