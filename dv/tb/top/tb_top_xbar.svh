@@ -57,26 +57,26 @@ typedef struct {
   int unsigned tag;
 } xbar_rsp_t;
 
-xbar_state_e                    xbar_state               [XbarNumTags];
-int unsigned                    xbar_dst                 [XbarNumTags];
-logic               [     31:0] xbar_addr                [XbarNumTags];
-bit                             xbar_abandoned           [XbarNumTags];
-xbar_rsp_t                      xbar_expected            [$];
+xbar_state_e            xbar_state                  [XbarNumTags];
+int unsigned            xbar_dst                    [XbarNumTags];
+logic            [31:0] xbar_addr                   [XbarNumTags];
+bit                     xbar_abandoned              [XbarNumTags];
+xbar_rsp_t              xbar_expected               [          $];
 // Per target: requester kinds of the requests it accepted, in order.
-idscp_src_kind_e                xbar_tgt_kinds           [XbarNumTgt]  [$];
-bit                             xbar_local_due = 1'b0;
-int unsigned                    xbar_local_tag = 0;
-int unsigned                    xbar_accepts = 0;
-int unsigned                    xbar_delivered = 0;
-int unsigned                    xbar_abandon_count = 0;
-int unsigned                    xbar_late_delivered = 0;
-int unsigned                    xbar_req_phase_timeouts = 0;
-int unsigned                    xbar_multi_arrival = 0;
-int unsigned                    xbar_wdt_accept_stopped = 0;
-int unsigned                    xbar_errors = 0;
-bit                             xbar_aon_stopped = 1'b0;
-bit                             xbar_trace = 1'b0;
-int unsigned                    xbar_aon_stops = 0;
+idscp_src_kind_e        xbar_tgt_kinds              [ XbarNumTgt] [$];
+bit                     xbar_local_due = 1'b0;
+int unsigned            xbar_local_tag = 0;
+int unsigned            xbar_accepts = 0;
+int unsigned            xbar_delivered = 0;
+int unsigned            xbar_abandon_count = 0;
+int unsigned            xbar_late_delivered = 0;
+int unsigned            xbar_req_phase_timeouts = 0;
+int unsigned            xbar_multi_arrival = 0;
+int unsigned            xbar_wdt_accept_stopped = 0;
+int unsigned            xbar_errors = 0;
+bit                     xbar_aon_stopped = 1'b0;
+bit                     xbar_trace = 1'b0;
+int unsigned            xbar_aon_stops = 0;
 
 initial begin
   xbar_trace = $test$plusargs("xbar_trace") != 0;
@@ -106,8 +106,7 @@ function automatic void xbar_arrive(int unsigned d, logic [31:0] rdata, logic er
   xbar_rsp_t r;
   k = xbar_in_flight(d);
   if (k < 0) begin
-    xbar_error($sformatf("response of destination %0d with no control-core request in flight",
-                         d));
+    xbar_error($sformatf("response of destination %0d with no control-core request in flight", d));
     return;
   end
   xbar_state[k] = XbarArrived;
@@ -118,12 +117,12 @@ function automatic void xbar_arrive(int unsigned d, logic [31:0] rdata, logic er
 endfunction
 
 always @(posedge clk_core) begin
-  int unsigned       d;
-  int unsigned       tag;
-  int unsigned       arrivals;
-  xbar_rsp_t         exp_rsp;
-  idscp_src_kind_e   kind;
-  logic        [31:0] addr;
+  int unsigned            d;
+  int unsigned            tag;
+  int unsigned            arrivals;
+  xbar_rsp_t              exp_rsp;
+  idscp_src_kind_e        kind;
+  logic            [31:0] addr;
   if (running) begin
     // Acceptance first: the waiting rules are decided from the state before this cycle.
     if (xbar_trace && u_dut.rreq_valid[0]) begin
@@ -138,8 +137,8 @@ always @(posedge clk_core) begin
       if (xbar_state[tag] != XbarFree) begin
         xbar_error($sformatf("request %08h accepted with tag %0d still outstanding", addr, tag));
       end else if (xbar_in_flight(d) >= 0) begin
-        xbar_error($sformatf("request %08h accepted while destination %0d still owes one", addr,
-                             d));
+        xbar_error($sformatf("request %08h accepted while destination %0d still owes one", addr, d
+                   ));
       end else if (d == XbarDstLocal && xbar_local_due) begin
         xbar_error($sformatf("request %08h accepted while the crossbar owes an answer", addr));
       end
@@ -205,8 +204,9 @@ always @(posedge clk_core) begin
     end
     if (arrivals > 1) xbar_multi_arrival++;
     // A request without a target is answered by the crossbar in the next cycle.
-    if (u_dut.rreq_valid[0] && u_dut.rreq_ready[0] &&
-        xbar_decode(u_dut.rreq[0].addr) == XbarDstLocal) begin
+    if (u_dut.rreq_valid[0] && u_dut.rreq_ready[0] && xbar_decode(
+            u_dut.rreq[0].addr
+        ) == XbarDstLocal) begin
       xbar_local_due = 1'b1;
     end
     // Target acceptances, for the target-side order.
@@ -295,18 +295,29 @@ function automatic void xbar_end_checks();
                         xbar_wdt_accept_stopped
                         ));
   if (xbar_abandon_count != XbarRounds || xbar_late_delivered != XbarRounds) begin
-    xbar_error($sformatf("%0d abandoned and %0d late delivered, expected %0d each",
-                         xbar_abandon_count, xbar_late_delivered, XbarRounds));
+    xbar_error($sformatf(
+               "%0d abandoned and %0d late delivered, expected %0d each",
+               xbar_abandon_count,
+               xbar_late_delivered,
+               XbarRounds
+               ));
   end
   if (xbar_wdt_accept_stopped != XbarRounds || xbar_aon_stops != XbarRounds) begin
-    xbar_error($sformatf("%0d watchdog requests accepted in %0d clk_aon stops, expected %0d",
-                         xbar_wdt_accept_stopped, xbar_aon_stops, XbarRounds));
+    xbar_error($sformatf(
+               "%0d watchdog requests accepted in %0d clk_aon stops, expected %0d",
+               xbar_wdt_accept_stopped,
+               xbar_aon_stops,
+               XbarRounds
+               ));
   end
   if (xbar_req_phase_timeouts == 0) xbar_error("no request-phase time-out");
   if (xbar_multi_arrival == 0) xbar_error("no cycle with two responses arriving at once");
   if (outstanding != 0 || xbar_expected.size() != 0) begin
-    xbar_error($sformatf("%0d requests outstanding, %0d responses undelivered at the end",
-                         outstanding, xbar_expected.size()));
+    xbar_error($sformatf(
+               "%0d requests outstanding, %0d responses undelivered at the end",
+               outstanding,
+               xbar_expected.size()
+               ));
   end
   if (xbar_aon_stopped) xbar_error("clk_aon still stopped at the end");
 endfunction
