@@ -500,15 +500,14 @@ Top level
 
 The top-level testbench (``dv/tb/top``, module ``tb_top``) runs whole-complex programs on
 ``idscp_top`` in both shipped configurations. Its tests are listed in ``dv/tb/top/tests.list``
-(boot, demonstration, CRC32, streaming and the benchmarks), ``tests_restart.list`` (hart
-restart, context hand-over, watchdog recovery; probes and checks in ``tb_top_restart.svh``)
+(boot, demonstration, CRC32, streaming and the benchmarks), ``tests_restart.list`` (hart restart,
+context hand-over, watchdog recovery; probes and checks in ``tb_top_restart.svh``),
 ``tests_errors.list`` (error injection, logging, scrubber, subordinate lock, poison;
-``tb_top_errors.svh``) and ``tests_xbar.list`` (the peripheral crossbar with a register target
-that never answers; ``tb_top_xbar.svh``). Each feature file adds its probes, stimulus and checks for the tests
-it names and an end-check function that the end of every test calls. ``tb_top_irq_dbg.svh``,
+``tb_top_errors.svh``) and ``tests_xbar.list`` (the peripheral crossbar with a register target that
+never answers; ``tb_top_xbar.svh``). Each feature file adds its probes, stimulus and checks for the
+tests it names and an end-check function that the end of every test calls. ``tb_top_irq_dbg.svh``,
 for the interrupt and debug tests, holds only an empty end check, and there is no
-``tests_irq_dbg.list``: the interrupt and debug tests at the top level are not in the
-repository.
+``tests_irq_dbg.list``: the interrupt and debug tests at the top level are not in the repository.
 
 Testbench
 ~~~~~~~~~
@@ -804,6 +803,13 @@ watchdog page allows that reset only together with the core reset), 0 lets it ru
   were taken. The testbench requires 10 abandoned requests, each accepted while ``clk_aon`` was
   stopped and delivered late; nothing outstanding at the end; at least one request-phase
   time-out; and at least one cycle in which two responses arrived for the control core at once.
+  Run on 2026-12-19 (``python3 dv/run_tests.py --tb top --test top_xbar``): both configurations
+  pass, with 3 (server-main) and 4 (bringup-min) such cycles. Planted bug, on a copy of the tree
+  (bringup-min, the runner's seed and build command, assertions on): the tagged port's
+  same-cycle arrivals written in descending target order. Killed by the scoreboard's delivery
+  check (six wrong deliveries, tag and data swapped in three pairs); the program itself passed,
+  since the control core takes its responses by tag in any order, so only the scoreboard checks
+  the stated order.
 
 Interrupt and debug tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~

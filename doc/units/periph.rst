@@ -36,8 +36,8 @@ Port indices are named in ``idscp_reg_pkg``: requesters ``PeriphReqCtrl`` (0, co
 private port), ``PeriphReqLsu`` (1, compute load-store unit), ``PeriphReqAxiSub`` (2, AXI4
 subordinate), ``PeriphReqDebug`` (3, debug module); targets ``PeriphTgtSysctrl`` (0),
 ``PeriphTgtHrc`` (1), ``PeriphTgtCtq`` (2), ``PeriphTgtWdt`` (3), ``PeriphTgtEmu`` (4),
-``PeriphTgtIntc`` (5). Inside, the crossbar's own err answer is a seventh response source,
-index 6 (``SrcLocal``), after the targets.
+``PeriphTgtIntc`` (5). Inside, a request has a destination: one of the targets, or the
+crossbar's own err answer, destination 6 (``DstLocal``), after the targets.
 
 Clock and reset: ``clk_i`` (core clock), ``rst_ni`` (asynchronous active-low reset).
 
@@ -86,7 +86,7 @@ Function
   one-hot by construction. Offsets 0x5000 to 0x7FFF belong to no block.
 * **Answered by the crossbar.** A request outside the peripheral region, in no block, or in a
   block whose ``TargetPresent`` bit is 0 is accepted at once (when it need not wait, below) and
-  answered with ``err`` and zero read data by source ``SrcLocal`` in the next cycle. No stub
+  answered with ``err`` and zero read data (destination ``DstLocal``) in the next cycle. No stub
   module is instantiated for an absent target; its target port is tied off (valid and payload
   zero, inputs unused).
 * **Arbitration.** Each present target has a round-robin arbiter (``idscp_arb_rr``) over the
@@ -114,17 +114,16 @@ Outstanding requests
   ``req_ready_o[r]`` is low from acceptance to the response; the requester may present its
   next request from the cycle after its response. Its behaviour and timing are those of a
   crossbar without tags.
-* **Tagged requester** (``TaggedReq[r]`` = 1: the control core): up to 2^``RegTagW`` = 4
-  requests outstanding, one per tag value, to different targets. The port keeps, in flops, a
-  *busy* bit per tag value (set when a request with that tag is accepted, cleared when its
-  response is delivered to the requester) and an *owed* bit per response source (set when a
-  request to that target, or one answered by the crossbar, is accepted; cleared when that
-  source's response arrives). A request waits (it is not offered to the arbiter and
-  ``req_ready_o[r]`` stays low) while its tag is busy or its source owes this requester a
-  response. So a second request to a target that has not yet answered this requester waits,
-  and the responses of one target to one requester stay in order; a request to another target
-  goes ahead. The requester's own time-out ends a wait that never ends (the control core's
-  request-phase time-out: an access fault, no request sent, no tag used).
+* **Tagged requester** (``TaggedReq[r]`` = 1: the control core): up to 2^``RegTagW`` = 4 requests
+  outstanding, one per tag value, to different targets. The port keeps, in flops, a *busy* bit per
+  tag value (set when a request with that tag is accepted, cleared when its response is delivered to
+  the requester) and an *owed* bit per destination (set when a request to that target, or one
+  answered by the crossbar, is accepted; cleared when that destination's response arrives). A
+  request waits (it is not offered to the arbiter and ``req_ready_o[r]`` stays low) while its tag is
+  busy or its destination owes this requester a response. So a second request to a target that has
+  not yet answered this requester waits, and the responses of one target to one requester stay in
+  order; a request to another target goes ahead. The requester's own time-out ends a wait that never
+  ends (the control core's request-phase time-out: an access fault, no request sent, no tag used).
 * The busy bits are the credits of the response buffer: every accepted request holds one until
   its response leaves the buffer, so the responses in the buffer plus the requests in flight
   never exceed 4. A tagged requester that reuses a tag which is still busy only waits; it
@@ -137,21 +136,21 @@ Responses
 
 * **Untagged requester.** The target response whose order-FIFO head names the requester, or
   the crossbar's own err answer, is routed to ``rsp_valid_o[r]`` / ``rsp_o[r]`` in the same
-  cycle (AND-OR of the sources; at most one source answers an untagged requester in a cycle).
+  cycle (AND-OR of the destinations; at most one answers an untagged requester in a cycle).
   ``rsp_tag_o[r]`` is the tag taken at acceptance.
-* **Tagged requester.** Every response goes into the requester's response buffer: a FIFO of
-  4 entries (2^``RegTagW``), each the response (read data, err) and the tag of the request it
-  answers (kept per source from acceptance, since each source has at most one request of this
-  requester outstanding). Responses of several sources arriving in the same cycle are written
-  in ascending source index (system control first, the crossbar's own answer last), behind the
+* **Tagged requester.** Every response goes into the requester's response buffer: a FIFO of 4
+  entries (2^``RegTagW``), each the response (read data, err) and the tag of the request it answers
+  (kept per destination from acceptance, since each destination has at most one request of this
+  requester outstanding). Responses of several destinations arriving in the same cycle are written
+  in ascending destination index (system control first, the crossbar's own answer last), behind the
   entries already held. The buffer delivers its head, one response per cycle, from flops:
-  ``rsp_valid_o[r]`` is "buffer not empty", ``rsp_o[r]`` and ``rsp_tag_o[r]`` the head entry.
-  A response is delivered at the earliest in the cycle after it arrived. The requester has no
-  response ready and the targets are never back-pressured: the credits above guarantee room
-  for every response that can arrive. Order: responses are delivered in the order they arrive
-  at the crossbar, same-cycle arrivals in ascending source index; nothing is dropped or
-  duplicated. Recognizing and dropping a late response (a tag the requester abandoned) is the
-  requester's work; the crossbar delivers it like any other.
+  ``rsp_valid_o[r]`` is "buffer not empty", ``rsp_o[r]`` and ``rsp_tag_o[r]`` the head entry. A
+  response is delivered at the earliest in the cycle after it arrived. The requester has no response
+  ready and the targets are never back-pressured: the credits above guarantee room for every
+  response that can arrive. Order: responses are delivered in the order they arrive at the crossbar,
+  same-cycle arrivals in ascending destination index; nothing is dropped or duplicated. Recognizing
+  and dropping a late response (a tag the requester abandoned) is the requester's work; the crossbar
+  delivers it like any other.
 * **Error events.** The address and forwarded src of each outstanding request are kept per
   requester (a tagged requester: per tag value); an err response delivered to the requester
   (from a target or from the crossbar) raises ``err_event_o[r]`` (``ErrSrcPeriph``,
@@ -197,18 +196,18 @@ Assertions
 ~~~~~~~~~~
 
 In ``idscp_periph_xbar``: request held while waiting (an assumption on each requester: held
-or withdrawn); at most one target grants a requester; no target grants a request whose source
-must wait; every target response has an owner in the order FIFO, which never overflows and
+or withdrawn); at most one target grants a requester; no target grants a request that must
+wait; every target response has an owner in the order FIFO, which never overflows and
 holds at most 4 entries; the slot holds its request stable while the target is not ready;
 known-value checks on all handshakes and on payloads while valid.
 
 In ``idscp_periph_xbar_port``: untagged, a response only while a request is outstanding, no
-acceptance while one is, at most one source answers in a cycle. Tagged (the credit and FIFO
-rules): a response arrives only from a source that owes one; no acceptance of a busy tag or to
-a source that owes; the buffer never overflows, and its occupancy plus the owed sources equal
-the number of busy tags; a delivered tag is busy and is free in the next cycle; ``rsp_valid_o`` is high exactly while
-the buffer is not empty. Known-value checks on the outputs and on the buffer head while
-valid.
+acceptance while one is, at most one destination answers in a cycle. Tagged (the credit and
+FIFO rules): a response arrives only from a destination that owes one; no acceptance of a busy
+tag or to a destination that owes; the buffer never overflows, and its occupancy plus the owed
+destinations equal
+the number of busy tags; a delivered tag is busy and is free in the next cycle. Known-value
+checks on the outputs and on the buffer head while valid.
 
 idscp_sysctrl
 -------------
@@ -277,8 +276,23 @@ addresses outside the region) or their events, the scrubber and invalidation reg
 simultaneous requests from several requesters, or reset under traffic. After system control was
 moved onto ``idscp_reg_target`` and ``SUB_LOCK`` was added: Verilator ``-Wall`` and slang on
 the block alone (no warning in its file), Yosys ``hierarchy -check``, ``proc``, ``check
--assert``, no latch: no problem found; Verible format check: unchanged. The top level connects ``sub_lock_o`` to the AXI4 subordinate; the top-level error tests
-write ``SUB_LOCK`` (see the test plan).
+-assert``, no latch: no problem found; Verible format check: unchanged. The top level
+connects ``sub_lock_o`` to the AXI4 subordinate; the top-level error tests write ``SUB_LOCK``
+(see the test plan).
+
+After the tagged requester port (``idscp_periph_xbar_port``) was added: ``make lint``
+(Verilator ``-Wall``, slang, Verible) and ``make elab`` (both configurations) pass. ``top_xbar``
+(both configurations, ``python3 dv/run_tests.py --tb top --test top_xbar``) passes: the control
+core's watchdog reads abandoned with ``clk_aon`` stopped (ten rounds), its next watchdog read
+waiting in the crossbar until it times out before acceptance, the other five blocks and the
+crossbar's own err answer (offset 0x5000) answering meanwhile, and every late response
+delivered with its tag and dropped by the core; the register-port scoreboard of
+``tb_top_xbar.svh`` saw 3 (server-main) and 4 (bringup-min) cycles in which two responses
+arrived for the control core at once, each delivered in the stated order. On a copy of the tree
+with same-cycle arrivals written in descending target order, the scoreboard failed the test
+(the test plan, "Crossbar tests"). Not run: a testbench of the crossbar alone, formal proofs of the credit and FIFO
+rules (the two one-expression assertions are written for them), synthesis timing, several
+tagged requesters, and reset under traffic.
 
 Targets at the top level
 ------------------------
@@ -287,5 +301,8 @@ Targets at the top level
 context transfer queue, the watchdog, the error management unit and the interrupt controller
 are all built and connected. The watchdog target's register accesses cross to ``clk_aon``
 inside that unit (``idscp_cdc_handshake``), so its ready and response come several cycles
-later; the crossbar needs no change for that. The crossbar's error events go to the error
-management unit (inputs 22 to 25 of its input map).
+later; the crossbar needs no change for that. ``TaggedReq`` keeps its default: the control
+core is the only tagged requester; the load-store unit, the AXI4 subordinate and the debug
+module tie their tags to 0. With ``clk_aon`` stopped the watchdog never answers; the control
+core then loses only its accesses to the watchdog (``top_xbar``). The crossbar's error events go
+to the error management unit (inputs 22 to 25 of its input map).
