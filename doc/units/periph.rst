@@ -290,9 +290,9 @@ delivered with its tag and dropped by the core; the register-port scoreboard of
 ``tb_top_xbar.svh`` saw 3 (server-main) and 4 (bringup-min) cycles in which two responses
 arrived for the control core at once, each delivered in the stated order. On a copy of the tree
 with same-cycle arrivals written in descending target order, the scoreboard failed the test
-(the test plan, "Crossbar tests"). Not run: a testbench of the crossbar alone, formal proofs of the credit and FIFO
-rules (the two one-expression assertions are written for them), synthesis timing, several
-tagged requesters, and reset under traffic.
+(the test plan, "Crossbar tests"). Not run: a testbench of the crossbar alone, formal proofs of
+the credit and FIFO rules (the two one-expression assertions are written for them), synthesis
+timing, several tagged requesters, and reset under traffic.
 
 Targets at the top level
 ------------------------
