@@ -10,52 +10,43 @@ Known failing tests
 
 Each item is ``<testbench>/<config>/<test>``: reason.
 
+* ``cmp_core/server-main/cmp_mispred4``: the four harts' mispredicts overlap in 19 cycles of the
+  run against the test's required 20 (``MispredMinCycles``): with the front end's registered
+  fetch request and the pipeline's new issue rules the harts drift out of step sooner; the
+  stimulus, not the check, needs strengthening.
+* ``seu/bringup-min/top_seu_cmp_fetch_pc``: the sample's fixed upset (bit 3 of hart 0's fetch
+  pc at cycle 60,000) makes the fetch pc disagree with the front end's request register chosen
+  a cycle ahead, so the front end's ``ReqIsHartState`` assertion fires two cycles later and
+  stops the run before an outcome is classified (the campaign runs compute-core upsets past
+  assertion messages; this sample does not). Seen in the run of 2026-12-19 after the
+  banked register file and the new cache RAMs; earlier runs of the same line ended at the
+  testbench watchdog (the hart in a WFI it never left) or, before that, with a wrong CRC at
+  cycle 126,045.
 * ``lsu/server-main/lsu_stream``: the load-store unit alone, four streams at 20-cycle AXI4
-  latency, measures 3.996 refill bytes per cycle against the specified 4 (``make test``, at the
-  runner's seed); the four streams are 32 KB apart and compete for the same sets of the two
-  ways.
-* ``cmp_core/server-main/cmp_zilsd``: Zilsd not decoded yet (``LD`` traps as illegal).
-* ``cmp_core/server-main/cmp_zilsd_one_hart``: Zilsd not decoded yet (``LD`` traps as illegal).
-* ``cmp_core/server-main/cmp_zilsd_stress``: Zilsd not decoded yet (``LD`` traps as illegal).
-* ``cmp_core/server-main/cmp_zilsd_rand_1``: Zilsd not decoded yet (``LD`` traps as illegal).
-* ``cmp_core/server-main/cmp_zilsd_rand_2``: Zilsd not decoded yet (``LD`` traps as illegal).
-* ``cmp_core/server-main/cmp_zilsd_rand_1_stress``: Zilsd not decoded yet (``LD`` traps as illegal).
-* ``cmp_core/bringup-min/cmp_zilsd``: Zilsd not decoded yet (``LD`` traps as illegal).
-* ``cmp_core/bringup-min/cmp_zilsd_one_hart``: Zilsd not decoded yet (``LD`` traps as illegal).
-* ``cmp_core/bringup-min/cmp_zilsd_rand_1``: Zilsd not decoded yet (``LD`` traps as illegal).
-* ``cmp_core/bringup-min/cmp_zilsd_rand_2``: Zilsd not decoded yet (``LD`` traps as illegal).
-* ``top/server-main/top_stream_ld``: Zilsd not decoded yet (``LD`` traps as illegal).
-* ``top/bringup-min/top_stream_ld``: Zilsd not decoded yet (``LD`` traps as illegal).
-* ``top/server-main/top_stream_ld_bench``: Zilsd not decoded yet (``LD`` traps as illegal).
-* ``cmp_core/server-main/cmp_rf_valid``: an upset of the first valid-bit copy reads x10 as zero
-  with no parity event (see "Compute register files" below).
-* ``cmp_core/server-main/cmp_rf_valid2``: an upset of the second valid-bit copy is overwritten
-  at the next edge and never reported (see "Compute register files" below).
+  latency, measures 3.964 refill bytes per cycle against the specified 4 (``make test``, at the
+  runner's seed; ``.ci/run`` of 2026-12-19); the four streams are 32 KB apart and compete for
+  the same sets of the two ways. The streaming target itself is met at the top level by the
+  register-pair kernel (test plan, ``stream_bytes_per_cycle``).
 * ``top/server-main/top_rst_rand``: fails (exit code 23, ``RST_ERR_CTX``: no context start
   counted on the three harts restarted with a register-load hand-over) since control-core
   register responses pass through the peripheral crossbar's response buffer, one cycle later
   than before; the same program, seed and build command pass on the tree without the tagged
-  crossbar port. Not root-caused: the hand-over's ``CONFIG`` write and the ``HART_CTRL`` release
-  that follows it now reach their targets one cycle further apart.
-* ``cmp_core/bringup-min/cmp_rf_valid``: as in server-main.
-* ``cmp_core/bringup-min/cmp_rf_valid2``: as in server-main.
+  crossbar port. Not root-caused.
 
 Features not yet built
 ----------------------
 
-* Register-pair loads and stores (the Zilsd extension) on the compute harts: not built in the
-  compute pipeline (the reference model, the compute-core testbench's load-store model and the
-  tests above have them); the streaming target below needs them.
-* SEU time-frame campaign: ``make seu`` and its fixed sample in ``make test`` (``dv/tb/seu``)
-  exist; the full campaign has not been run (a reduced 30-run campaign was: control core 0 of 10
-  failed, compute core 2 of 20), and the compute core's P_FAIL after watchdog recovery is not
-  built. The compute-core targets are bringup-min flop positions only, and arrays kept as
-  memories are not targets.
-* The top-level testbench checks each hart's results, not its retirements: no per-hart
-  comparison with the reference model at the top level (the core testbenches have it), so the
-  random debug halts of ``top_dbg`` are checked by final results and each step's effect only.
-* The unit testbenches' own models of the load-store unit, the TCM and the AXI4 subordinate
-  still decode regions with the design's package function; the reference model no longer does.
+* Top-level retirement comparison (test plan, "Top-level retirement comparison"): in the
+  error-injection tests (``top_err_*``) the access faults of injected errors are taken from the
+  DUT, not predicted (the model holds no check bits); compute-hart trigger exceptions are
+  followed by the scoreboard, not by the compute-hart model (which has no trigger registers);
+  abstract writes of CSRs past mtval (register 41), and of dcsr, are not
+  applied to the model; the context queue's shadow does not model a ``CONFIG`` write ignored
+  while ``BUSY``; the SEU testbench does not compare retirements.
+* QEMU comparison at the top level: only the compute harts' CRC32 work of ``top_demo`` and
+  ``top_crc4`` (one QEMU run per hart); the control core's streams and the other top-level
+  programs (restart, interrupt, debug, error and multi-hart directed tests, whose harts depend
+  on the control core's registers and timing) are compared with the reference model only.
 * Predictor arrays: no parity, so ``ErrSrcBtb`` is never raised and the predictor's injection
   register (``INJ_CTRL`` index 13) completes with no effect (a corrupted entry only costs a
   mispredict).
@@ -64,60 +55,66 @@ Features not yet built
 Missed targets
 --------------
 
-* Streaming loads at 20-cycle AXI4 latency: 2.126 bytes per cycle at the top level against the
-  specified 4 (``make bench``, the ``LW`` kernel, now ``BENCH stream_lw_bytes_per_cycle``;
-  ``BENCH stream_bytes_per_cycle`` is the register-pair kernel's). The compute pipeline issues at
-  most one instruction per cycle across all harts and a load moves at most 4 bytes, so the
-  target needs a load in every cycle; the streaming kernel's loop overhead and the replay of
-  each missing load keep it near half of that. The load-store unit alone reaches 3.996 (see
-  ``lsu_stream`` above). The planned fix is register-pair loads (above). Found by counting
-  the instructions of the test plan's register-pair kernel (``top_stream_ld``: 8 ``LD``,
-  16 ``ADD``, one ``ADDI`` and one branch per 64 bytes), not by a run: at one instruction per
-  cycle it can reach at most 64 / 26 = 2.46 bytes per cycle, so the kernel cannot show the
-  target even once ``LD`` is decoded; the figure before that is the ``LW`` kernel's
-  (``BENCH stream_lw_bytes_per_cycle``).
 * Setup margin at 400 MHz: the specification's synthesis target for this release is a worst
-  setup slack of at least +250 ps before placement in both configurations. The last whole-top
-  figure is in the synthesis page with the commit it was measured at; bringup-min was not
-  synthesized whole. Units alone (server-main, 2026-12-19): ``make synth UNIT=idscp_ctrl_core``
-  +189.2 ps, limited by the testbench-only ``trace_o`` (every other endpoint +278.5 ps);
-  ``make synth UNIT=idscp_tcm`` +311.1 ps. The top-level paths of the control core into and
-  through the TCM are estimated from the unit runs at +282 ps to +531 ps, not measured at the
-  top level.
+  setup slack of at least +250 ps before placement in both configurations. ``make synth`` of the
+  whole top (synthesis page, "Whole top level, 2026-12-19"): bringup-min +355.3 ps at commit
+  ``c1689c5`` (met); server-main -118.0 ps at the start of the day (commit ``727d9e6``, before
+  the fetch request moved onto flops), and -648.2 ps (TNS -33,385 ps) at commit ``c1689c5``:
+  missed. The worst paths now end at the write-mask pins of the instruction cache's new masked
+  metadata macros, where one unbuffered net drives each half-row's 28 mask pins; the mask
+  should leave per-bit flops. Units alone after the day's changes
+  (server-main): ``idscp_cmp_core`` +291.1 ps, ``idscp_cmp_frontend`` +708.9 ps, ``idscp_tcm``
+  +311.1 ps, ``idscp_ctrl_core`` +189.2 ps, limited by the testbench-only ``trace_o`` (every
+  other endpoint +278.5 ps).
 
 * Continuous integration: ``.ci/run`` (set-up, ``make lint``, ``make test``, ``make elab``) took
-  16.5 minutes on an 8-core machine, against the aim of ten; most of it is the C++ build of the
-  testbenches and the top-level programs.
+  17 minutes on an 8-core machine (1,016 s, 2026-12-19), against the aim of ten; most of it is
+  the C++ build of the testbenches and the top-level tests' run time.
 
 Limitations found in review and by the tests
 --------------------------------------------
 
+* RAM wrappers: ``idscp_ram_2p`` and the new ``idscp_ram_2p_mask`` (the simulation models and
+  the asap7 versions) repeat the same tiling and read logic; the unmasked RAM could be the
+  masked one with a full mask. Not merged yet: the SEU and register-file tests name the RAM
+  instances' arrays by hierarchy path.
+* Restart and hand-over: ``top_rst_rand`` (server-main) failed with exit code 23 (a hart
+  restarted with a context reported no context start) on a variant of the peripheral crossbar
+  that buffered each control-core register response for one cycle more; the same program, seed
+  and build passed without that change. A hand-over that depends on the control core's
+  register latency points at a race between the queue's ``CONFIG`` write and the hart release,
+  or in the program; not found. The crossbar variant was not taken into the design.
+* Streaming with word loads: the register-pair kernel meets the streaming target (test plan,
+  ``stream_bytes_per_cycle``), but the same stream with ``LW`` (``BENCH
+  stream_lw_bytes_per_cycle``, no target) measures 1.775 bytes per cycle (``make bench``), 2.126
+  before the data cache's LRU replacement: a word load moves 4 bytes per issue slot, and the four
+  harts' regions map to the same sets of the two ways, a cyclic pattern for which LRU evicts the
+  line needed next.
 * Data cache: a design review reported that a load right after a store hit to a word with a
   corrected single-bit error returned stale data (``d581d12d`` read where ``cafe0000`` had been
-  stored). The directed and random test ``lsu_ecc_store`` does not reproduce it and a reading of
-  the RTL found no gap; the report stays open until its stimulus is known.
-* Load-store unit: an uncached device or register load interrupted before its replay takes its
-  held result, unless the interrupt handler itself makes a device or register access, which
-  drops the held result, so the interrupted load is performed again.
-* Replacement in both caches is not LRU, and instruction-cache refills of different lines of
-  one set serialize.
-* Compute front end, from the design review, not yet fixed: the branch history is not restored
-  on a writeback redirect, BTB entries are not invalidated on FENCE.I or hart reset, and the
-  return stack is updated before commit. A fix of all three passed its directed test but made
-  the front end's random test fail (a halfword fetched from the wrong address), which points at
-  an aligner bug the new predictions expose; not found yet.
-* Compute register files, found by ``cmp_rf_valid`` and ``cmp_rf_valid2``: the second copy of
-  the valid bits loads its next state from the first copy's (``valid2_q`` from ``valid_d``,
-  which is computed from ``valid_q``), so an upset of either copy is gone from the
-  disagreement after one clock edge: an upset of the first copy makes a written register read
-  as zero with no parity error from the next cycle on (silent corruption), and one of the
-  second copy is overwritten. The specification ("Register files") has it detected as a data
-  bit's upset, at the next read. The earlier note that a testbench write of one hart's valid
-  bit disturbed another hart came from reading the scoreboard's ``hart`` (``mhartid``, 1 + the
-  hart index) as the hart index: the register that read as zero was hart 0's own.
-* Compute issue: a hart flushed by a decision of the load-store response (replay, access fault,
-  FENCE.I) can still win that cycle's issue slot, which is then wasted; the issue select with the
-  flushed-hart mask is estimated near 2.3 ns, not yet synthesized.
+  stored). Neither ``lsu_ecc_store`` nor ``lsu_ecc_stress`` (every hart, prefetch running,
+  lines of four tags in the same sets so that refills replace lines being stored to, repeated
+  injections into refills, prefetch refills and store hits, stores of every size) reproduces
+  it, on the design before or after the line-wide arrays; a second reading of the store-hit
+  ECC path (the store's write dropped, the line invalidated with the lookups of the next two
+  cycles masked, the refill held behind the store's buffer entry, the write-pipeline
+  forwarding per word, a refill granted between the store and the load) found no gap. The
+  report stays open until its stimulus is known.
+* Load-store unit: one parked uncached result per hart: an uncached access interrupted before
+  its replay, whose handler is itself interrupted in an uncached access (nested interrupts), is
+  performed again. A parked result whose access is never replayed is taken by the hart's next
+  equal access.
+* Compute front end: a writeback flush without a redirect (a debug halt by a trigger) leaves
+  the branch update of the one younger instruction then in MEM in the committed return stack
+  and history, which the debug resume restores; no committed test checks the committed return
+  stack and history directly (the front-end unit page, "Status").
+* Compute front end: the prediction accuracy of ``fe_random``'s loop-heavy stream is printed
+  only; its random loops, call depths beyond the return stack and random pipeline timing give
+  no derivable bound (the bounds are checked by ``fe_accuracy`` on a fixed kernel).
+* Compute issue: a hart whose WB instruction sent a load-store request yields the issue slot to
+  any other ready hart, since the response may flush it; alone it still issues, and that issue
+  is dropped when the response flushes the hart. When the other ready hart is removed by a
+  mispredict in the same cycle, the slot goes unused.
 * Register targets that never answer: the control core abandons such an access after
   ``mtimeout`` cycles and the peripheral crossbar lets it go on to other targets with other tags
   (the control-core page, "Access time-out"; the crossbar page, "Outstanding requests";
@@ -131,10 +128,19 @@ Limitations found in review and by the tests
 * Peripheral crossbar: the tagged requester's response path (rank among same-cycle arrivals,
   write-pointer add, buffer entry select) is estimated at about fifteen gate levels and has
   not been synthesized for timing.
-* Data cache: a double-bit error that stays in the RAM (stuck cells) makes the access refetch
-  and log a correctable record on every try; the hart makes no progress.
-* Data cache: a store lost to a store-buffer parity error stays visible to loads until the sweep
-  that follows it ends.
+* Data cache: a store lost to a store-buffer parity error is visible to loads answered before
+  the entry is dropped (from the store's cache write on); loads answered from the drop's error
+  event on replay until the invalidation sweep has ended.
+* Load-store unit timing: the response's ``replay`` is the last gate after the SECDED decoder's
+  double-bit flag of a load hit, so the pipeline's retire decision still follows the data RAM
+  and the decoder (every other response bit and every side-effect enable is decided from
+  registered state and the tag compare). Not synthesized since.
+* Load-store unit: an 8-byte (Zilsd) DTCM access takes two issues, one 32-bit word each (the
+  DTCM takes 32 bits per access), so it is not atomic with respect to the control core's and
+  the AXI4 subordinate's DTCM writes, and it costs a replay.
+* Load-store unit: a TCM access sent in the cycle after an access of the same hart (back to
+  back) is not sent to the TCM and replays with a wake in the next cycle, so that a request the
+  unit must discard has no TCM side effect; back-to-back TCM accesses of one hart cost a replay.
 * A compute-hart store to ITCM addresses 0x0 to 0x1C was reported by the load-store unit's
   testbench to raise no firewall event. Not reproduced: at the TCM's ports ``tcm_fw_low`` refuses
   and reports every compute write of every size and every AMO to 0x00-0x3C, and the load-store
@@ -154,8 +160,9 @@ Limitations found in review and by the tests
 * Watchdog: an always-on reset alone (without a core reset) during a register access leaves that
   access unanswered; the integration guide asks for the core reset with it.
 * AXI4 manager: the clients with response buffers (control core, debug module) are limited to
-  single-beat accesses, and their responses take one more cycle.
-* ``rtl/lsu/idscp_lsu.sv`` is about 850 lines, past the coding standard's 600.
+  single-beat accesses, and their responses take one more cycle. A write burst of more than two
+  beats whose later beats arrive late still holds up the W channel behind it (its AW is issued
+  with two beats buffered); no client of the complex writes bursts.
 * The corner case "poison arriving for a load that a mispredict is flushing" cannot occur: a
   wrong-path load never reaches the memory system (branches resolve in EX, loads issue in MEM
   behind them). ``top_err_wrongpath`` arms poison for a load on a mispredicted path and checks
@@ -163,6 +170,22 @@ Limitations found in review and by the tests
 * ``BENCH ctq_broadcast_cycles`` is measured with the harts running a loop and with the harts
   waiting in WFI; a hart held quiesced by the hart run controller does not fetch its restart pc
   until firmware clears ``QUIESCE``, so that case is not measured.
+* SEU campaign: the full campaign (``make seu``, 2,000 sampled runs, bringup-min) ran on
+  2026-12-19 (figures in the test plan, "SEU campaign") and ended with a failure of its logging
+  rule: one data-cache data upset, made on a read whose result the cache did not use, was not
+  read again before the run ended, so it was neither logged nor rewritten (the data cache has
+  no scrubber: an upset of a line never read again stays latent). Sampling within each frame
+  replaces the method's every-bit-in-every-frame sweep. The array upsets reach way 0 of each
+  cache and the register files of harts 0 and 1 only; a register-file upset hits read port A's
+  register of that cycle, which the hart may not be using.
+* SEU campaign: an array upset is made on a word as it is read; a read whose result the cache
+  discards (a miss, a replayed access) checks nothing, so such an upset is logged only at a
+  later read, or never when the design rewrites the word first (reported as masked, which the
+  logging rule accepts).
+* SEU campaign: a compute hart that takes an unexpected trap after an upset reports it through
+  the compute image's tohost, which ends the run before the watchdog can restart the hart, so
+  such a run counts as failed after recovery too (the fetch-PC upset of the reduced campaign in the
+  test plan).
 * QEMU stands in for Spike as the independent instruction-set simulator. Programs whose
   behaviour is outside QEMU's model (the RV32E register limit, trapping misaligned accesses,
   poison, the firewall, testbench devices, interrupts) are compared with the reference model

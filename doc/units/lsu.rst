@@ -19,9 +19,9 @@ file                     contents
 idscp_lsu_pkg.sv         unit-local types: wait reasons, error-event indices, store-buffer and
                          MSHR request structs, helper functions (lane formatting, alignment)
 idscp_lsu_amo.sv         32-bit AMO arithmetic for memory-window AMOs (combinational)
-idscp_lsu_dcache.sv      tag, shadow-tag and data arrays, hit/ECC/parity check, write port
-                         scheduling, write-pipeline forwarding, prefetched-line bits,
-                         invalidation sweep
+idscp_lsu_dcache.sv      tag, shadow-tag and line-wide data arrays, hit/ECC/parity check, write
+                         port scheduling, write-pipeline forwarding, LRU bits, prefetched-line
+                         bits, invalidation sweep
 idscp_lsu_mshr.sv        MSHRs: refill bursts, fill buffers, completion; per-hart prefetch
                          streams and their allocation
 idscp_lsu_stbuf.sv       merging store buffer and its AXI4 write path
@@ -29,12 +29,15 @@ idscp_lsu_unc.sv         per-hart uncached accesses (device window on AXI4, regi
 idscp_lsu_axi.sv         AXI4 port: output registers, arbitration of the sources, R/B routing
 idscp_lsu_hart.sv        per-hart wait/wake, reservations, eviction protection, refill fault,
                          FENCE.I engine, idle
-idscp_lsu_decide.sv      cycle-1 decision (combinational): response, wait reason, enables of
-                         every side effect, victim way
+idscp_lsu_decide.sv      cycle-1 decision (combinational, from registered state and the tag
+                         compare): response, wait reason, enables of every side effect, victim
+                         way
+idscp_lsu_resp.sv        the late double-error replay, the response, the discard of a request
+                         after a replay or fault, the stuck-error record, AMO stage, store-buffer
+                         write select, cache invalidation and error events
 idscp_lsu_front.sv       cycle 0 (region decode, DTCM SC reservation check, TCM request) and
                          the request-stage registers
-idscp_lsu.sv             top: submodules, store-buffer write select, AMO stage, response,
-                         idle, cache error events
+idscp_lsu.sv             top: submodules, DTCM reservation updates, idle
 =======================  =====================================================================
 
 Parameters
@@ -61,7 +64,10 @@ Ports
 Pipeline (load-store port)
   ``lsu_req_valid_i``, ``lsu_req_i`` (``lsu_req_t``): at most one request per cycle, always
   accepted, driven from the registers of the pipeline's memory stage. ``lsu_rsp_valid_o``,
-  ``lsu_rsp_o`` (``lsu_rsp_t``): exactly one cycle after the request, for every request.
+  ``lsu_rsp_o`` (``lsu_rsp_t``): exactly one cycle after the request, for every request;
+  ``rdata_hi`` carries the upper word of an 8-byte load (see `Requests of 8 bytes (Zilsd)`_).
+  A request of a hart in the cycle of a replay, fault or FENCE.I-completion response to that
+  hart is discarded (see `Request after a replay or fault`_).
   ``lsu_wake_o[NumHarts]``: a one-cycle pulse per hart; after a ``replay`` the hart is re-issued
   once its bit has pulsed. The wake of a hart comes at the earliest in the cycle after the replay
   response.
@@ -152,13 +158,14 @@ Request timing
 =======  ======================================================================================
 cycle    work
 =======  ======================================================================================
-0        region decode; tag RAMs (all ways) and the addressed data-word RAM (all ways) read
+0        region decode; tag RAMs (all ways) and the data RAMs (the whole line, all ways) read
          from ``lsu_req_i``; TCM request; the request is registered (request stage ``rq_``)
-1        tag compare and parity, SECDED decode of each way's word, way select, forwarding from
-         the cache write pipeline, decisions (hit, merge, allocate, replay reason), alignment
-         and sign extension, response; store-buffer write, MSHR allocation, reservation update
-         and cache write data registered at the end of the cycle
-2        cache data write of a store (SECDED encode of the merged word, RAM write); AMO
+1        tag compare and parity, SECDED decode of both words of the addressed 8-byte block of
+         each way, way select, forwarding from the cache write pipeline, decisions (hit, merge,
+         allocate, replay reason), alignment and sign extension, response; store-buffer write,
+         MSHR allocation, reservation update and cache write data registered at the end of the
+         cycle
+2        cache data write of a store (SECDED encode of the merged words, masked RAM write); AMO
          arithmetic, then AMO write data registered
 3        cache data write of an AMO
 =======  ======================================================================================
@@ -166,7 +173,11 @@ cycle    work
 The longest path of cycle 1 is the data RAM read, the SECDED decoder, the way multiplexer, the
 forwarding multiplexer, the byte alignment and sign extension. The tag compare and the MSHR and
 store-buffer compares run in parallel with the decoder from registered addresses. Decisions use
-only registered state and the tag compare.
+only registered state and the tag compare: no enable of a side effect and no response bit waits
+for the SECDED decode, with one exception, the double-error replay below, which enters the
+response's ``replay`` as its last gate. The decode's error flags otherwise only enter registers
+(the write register's valid, the invalidation, the AMO's no-write flag, the wait, the error
+event).
 
 Data cache
 ----------
@@ -174,38 +185,62 @@ Data cache
 ``DcacheBytes`` in ``DcacheWays`` ways of 32-byte lines (server-main 256 sets x 2 ways,
 bringup-min 32 sets x 1 way). Write-through, no write-allocate.
 
-Arrays (``idscp_ram_2p``, one read and one write port):
+Arrays (one read and one write port each):
 
-* tag RAM per way: ``{parity, valid, tag}``, tag = address bits 31 down to the set index; even
-  parity over valid and tag;
-* data RAMs per way and per word of the line (8 per way): 39-bit SECDED codes
-  (``idscp_secded_39_32_*``), so that a refill writes a whole line in one cycle and a store one
-  word without a write mask. A lookup reads only the addressed word's RAM of each way;
+* tag RAM per way (``idscp_ram_2p``): ``{parity, valid, tag}``, tag = address bits 31 down to
+  the set index; even parity over valid and tag;
+* data RAM per way (``idscp_ram_2p_mask``, a bit write mask): one line per set, its eight
+  39-bit SECDED codes (``idscp_secded_39_32_*``) side by side (312 bits), so that a refill
+  writes a whole line in one cycle (all mask bits) and a store or AMO the codes of the words it
+  writes (mask bits of those words only). A lookup reads the whole line of each way and decodes
+  both words of the addressed 8-byte block;
 * a shadow copy of each tag RAM, written with the tags, read only by the prefetcher's probe (a
   second tag read port without stealing cycles from the pipeline);
 * a prefetched-line bit per set and way in flops (reset): set when a prefetch refill writes
   the line, cleared by the first demand hit and by any other write of that tag.
 
 A refill writes the eight words and the tag of the victim way in one cycle, so a line is never
-seen half written. Replacement: an invalid (or parity-failing) way first, else a round-robin
-bit advanced at every allocation; ways that are the victim of another active refill of the same
-set, or that are protected, are excluded; when no way is left the access replays until an MSHR
-completes or a protection ends.
+seen half written. Replacement is least recently used: one LRU bit per set (flops, reset to way
+0), which points away from a way at every lookup hit in it (load, store, LR, SC, AMO, in the
+lookup's cycle 1) and at every refill of it; the refill's update wins when both address one set
+in a cycle. The victim is an invalid (or parity-failing) way first, else the LRU way; ways that
+are the victim of another active refill of the same set, or that are protected, are excluded;
+when no way is left the access replays until an MSHR completes or a protection ends. Demand
+misses and prefetches use the same rule (the prefetch reads the LRU bit of its set in its cycle
+B).
 
-Stores: a store hit merges its bytes into the corrected word in cycle 1 (registered), the word is
-encoded and written in cycle 2. Loads issued in the two cycles before the RAM holds the new value
-take the word from the write pipeline (the word waiting to be written and the word written in
-the previous cycle), so a load always sees the youngest data of every hart's store hit.
+Stores: a store hit merges its bytes into the corrected words of its 8-byte block in cycle 1
+(the write register holds the block, the words it writes and the way), the words are encoded
+and written in cycle 2 through the bit mask. The write register is loaded for every store hit;
+when the decode finds an ECC error in a word the store writes, its valid bit is not set (the
+store goes to memory through the store buffer and the line is invalidated), so the store
+decision does not wait for the decode. Loads issued in the two cycles before the RAM holds the
+new value take the words from the write pipeline (the block waiting to be written and the block
+written in the previous cycle, per word), so a load always sees the youngest data of every
+hart's store hit.
 
 ECC: a correctable data error is corrected in the response and reported (``SevCorrectable``);
 the line is invalidated (the memory holds the data, the cache is write-through). A double-bit
 error is also recoverable, because every line is clean: the cache is write-through and a refill
 waits for the buffered stores of its line, so memory holds the line's data. The line is
 invalidated, the access (load, LR, AMO) replays with a wake in the next cycle, misses and
-refetches the line, and the error is reported ``SevCorrectable``. A store whose word has an ECC
-error does not write the cache, goes to the store buffer and invalidates the line. A tag parity
-error makes that way miss, is reported correctable and invalidates the way; the refill then
-prefers that way.
+refetches the line, and the error is reported ``SevCorrectable``. This replay is the one
+response bit that follows the decode: ``replay`` is the decision's replay OR (hit of a load, LR
+or AMO AND double error in its word or words), and the same term cancels, through their
+registers, the access's reservation set, AMO start and reservation write and sets its wait. For
+an 8-byte access the flags cover both words; otherwise the addressed word only.
+
+A double-bit error that stays in the RAM (stuck cells) would make every refetch fail again.
+Each hart keeps one record (a valid bit and the line): the first double-bit error of an access
+sets it; a second double-bit error of the hart in the same line while the record is set (its
+refetch failed again) is reported ``SevUncorrectable``, replays once more and leaves the hart a
+pending poison fault for that line (the one of a failed refill), so the hart's next request of
+the line is answered ``fault`` with ``poison``, the precise access fault of a poisoned load. So
+an access makes one refetch after its first double-bit error. A completion or a fault of the
+hart's request and a cancel clear the record (a replay for another reason keeps it). A store
+whose words have an ECC error does not write the cache, goes to the store buffer and
+invalidates the line. A tag parity error makes that way miss, is reported correctable and
+invalidates the way; the refill then prefers that way.
 
 One upset, one event: an invalidation decided in cycle 1 of cycle *t* is written in *t* + 1; a
 lookup whose RAM read is in *t* or *t* + 1 would read the old word and find the same upset
@@ -269,7 +304,7 @@ merging), and the first demand hit on a prefetched line X, load the hart's strea
 Each cycle one stream (round robin) is examined: if its line is in an MSHR it moves on;
 otherwise, with an MSHR free, it probes the shadow tags (cycle A) and moves on. In cycle B the
 probed line gets a free MSHR and a victim way (the same exclusions as a demand miss; invalid way
-first, else a round-robin bit of its own) when it is absent from the cache, from every MSHR and
+first, else the set's LRU way) when it is absent from the cache, from every MSHR and
 from the store buffer (also not being written by the store of this cycle), no line of its set was
 written during the probe, and no demand miss takes the last free MSHR. A stream stops
 ``PrefetchDepth`` lines past the line that loaded it, or at the end of the 4 KB page. A prefetch
@@ -284,7 +319,11 @@ through the manager's register, line write), so ``NumMshr`` MSHRs bound the refi
 keeps at most one MSHR busy, and that MSHR idles while the hart replays and consumes the line
 (measured: 2.9 bytes per cycle for four harts). The prefetch streams keep the MSHRs busy while
 the harts consume lines already in the cache, and the next demand access of a stream finds its
-line there (a hit, which runs the stream on) instead of missing.
+line there (a hit, which runs the stream on) instead of missing. Four streams that map to the
+same sets of the two ways are a cyclic pattern for which LRU evicts the line needed next: the
+top-level ``top_stream_bench`` measured 1.775 bytes per cycle with LRU against 2.126 with the
+earlier round-robin victim (measured on a copy of this version with only the victim choice
+changed back, and on the version before it).
 
 Store buffer
 ------------
@@ -320,7 +359,10 @@ entry is at the issue pointer: a failing entry is not written (its address or da
 trusted), is acknowledged at once, raises ``LsuErrStoreBuf`` (``SevUncorrectable``, the block
 address and the hart as stored) and starts the cache invalidation sweep, because the lost store
 may already be in a cache line that memory will never match. The store is lost; the error is
-reported.
+reported. The event leaves its register one cycle after the drop; from that cycle on every
+memory-window request replays (as during the sweep, wake at the sweep's end), so no load
+answered after the drop returns the lost value. A load answered in the drop cycle itself or
+earlier may return it: the store was performed and visible before it was lost.
 
 Loads do not forward from the store buffer: a store hit has already updated the cache, so a load
 hit reads the youngest data from the cache (with the write-pipeline forwarding above). A load,
@@ -365,18 +407,25 @@ Uncached accesses
 A device-window or peripheral access is performed once. The first issue answers ``replay``; the
 unit sends the access (AXI4 single beat with the access size, ``AxCACHE`` device, ID class
 ``IdClassCmpUncached`` with the hart; or one register-bus request) and holds the result (data,
-error) per hart. The hart's wake pulses when the result is held; the replay with the same
-operation, address and size, and for a store the same data, takes the held result and frees the
-slot. A device-window read whose R beat carries the RUSER poison bit holds a poisoned result:
-the replay is answered ``fault`` with ``poison``. Requests of the hart to other regions (memory
-window, TCM, FENCE) keep the held result: when the hart takes an interrupt between the first
-issue and the replay, its handler runs first and the replay after the return still takes the
-result, so the access is performed exactly once. Any other device or peripheral request of the
-hart frees the slot and the result is dropped; a non-matching one then starts as a new access.
-A held result is therefore never returned to a different device or peripheral access of the
-hart, and two stores of different data to the same register are both performed. An interrupt
-handler that itself makes a device or peripheral access drops the held result, and the
-interrupted access is then performed again after the return.
+error) in the hart's slot. The hart's wake pulses when the result is held; the replay with the
+same operation, address and size, and for a store the same data, takes the held result and
+frees the slot. A device-window read whose R beat carries the RUSER poison bit holds a poisoned
+result: the replay is answered ``fault`` with ``poison``. When the hart takes an interrupt
+between the first issue and the replay, its handler runs first and the replay comes after the
+return. Requests of the hart to other regions (memory window, TCM, FENCE) keep the held result.
+A device or peripheral request of the hart that is not the held access (the handler's own)
+moves the held result into the hart's parked register and then uses the slot as usual (a new
+access). The replay of the interrupted access after the return finds its result there (same
+operation, address, size and store data), takes it and frees the parked register: the access is
+performed exactly once, however many device and peripheral accesses the handler made. The slot
+is searched first, then the parked register. One parked result per hart (one level of
+interrupt): a younger parked result replaces it; a cancel drops both.
+
+A held or parked result is only returned to an access equal to the one that was performed. If
+the interrupted access is never replayed (the handler returns elsewhere), its parked result is
+taken by the hart's next equal access, which then is not performed again: the bus still sees
+one access per equal pair, but the younger one takes the older data (a read) or is not repeated
+(a store of the same data).
 
 Wake reasons
 ------------
@@ -384,9 +433,10 @@ Wake reasons
 =====================  ================================================================
 wait                   wake
 =====================  ================================================================
-next cycle             TCM not granted, an AMO between its read and its write, a line of
-                       the set written in cycle 0, a store or AMO hit while a refill waits
-                       for the write port
+next cycle             TCM not granted (also a TCM access behind one of its hart), the first
+                       word of an 8-byte DTCM access, an AMO between its read and its write,
+                       a line of the set written in cycle 0, a store or AMO hit while a
+                       refill waits for the write port, a double-bit data error
 MSHR                   the MSHR wrote its line or finished with an error
 store buffer retire    any store-buffer entry retired
 hart stores drained    the hart has no store-buffer entry (FENCE, ordering of uncached)
@@ -428,7 +478,8 @@ A bit past the word inverts nothing and still completes.
 * ``LsuInjTag``: the tag word ``{parity, valid, tag}`` (bit 0 = tag bit 0) of the next refill's
   tag write (the main tag RAM, not its shadow copy).
 * ``LsuInjData``: the 39-bit SECDED code of the next data write: word 0 of a refill's line, or
-  the word of a store or AMO when no refill writes in that cycle.
+  the word of a store or AMO (the lower word of an 8-byte store) when no refill writes in that
+  cycle.
 * ``LsuInjStoreBuf``: the store-buffer word ``{parity, hart, block, strobes, data}`` (bits 0 to
   63 data, 64 to 71 strobes, 72 to 100 block, 101 to 102 hart, 103 parity) of the next
   allocation or merge.
@@ -442,18 +493,33 @@ Requests of 8 bytes (Zilsd)
 
 A request with ``size = LsuSizeDouble`` is an 8-byte load or store at an 8-byte-aligned
 address (the pipeline traps any other address); LR, SC and AMOs are never 8 bytes. Store data
-is ``{wdata_hi, wdata}``, load data returns in ``{rdata_hi, rdata}``; both words come from the
-same access, so they are one single-copy-atomic value, and the response's ``replay``, ``fault``
-and ``poison`` cover both words (an uncorrectable error in either word poisons the access).
+is ``{wdata_hi, wdata}``, load data returns in ``{rdata_hi, rdata}``; the response's
+``replay``, ``fault`` and ``poison`` cover both words (an uncorrectable error in either word
+poisons the access, and a fault writes neither register). Except in the DTCM, both words come
+from one access, so they are one single-copy-atomic value.
 
-* TCM: one 64-bit access with all eight byte enables (one DTCM bank word pair, or one ITCM
-  word).
-* Memory window: a cache hit reads both SECDED words of the block in the same cycle; a miss
-  refills as for a word. A store writes both words through and enters the store buffer as one
-  8-byte entry or merges into an entry of its block.
-* Device window: one AXI4 beat of 8 bytes (``AxSIZE`` = 3).
+* ITCM: one 64-bit access with all eight byte enables (a load; a store takes the firewall's
+  fault); the load data are the TCM response's two words.
+* DTCM: the TCM subsystem takes at most 32 bits per DTCM access (one bank; TCM page, "Address
+  decode and access rules"), so an 8-byte access takes two issues. The first sends the lower
+  word (bank 0) and is answered ``replay`` with a wake in the next cycle; the unit records,
+  per hart, the block and the lower word read. The hart's next request, the replay, sends the
+  upper word (bank 1) and is answered with both words. Any other outcome of the hart's next
+  request (an interrupt taken in between) or a cancel drops the record, and the access starts
+  again with its lower word: a store then writes its lower word twice, with the same data. A
+  fault of either half answers the access with ``fault`` (both halves meet the same firewall
+  and address rules, so a store can only fault on its first half; a load's upper word can be
+  poisoned). The two halves are not atomic with respect to the control core's and the AXI4
+  subordinate's DTCM writes.
+* Memory window: a cache hit reads both SECDED words of the block in the same cycle (the
+  lookup decodes both words of the block anyway); a miss refills as for a word. A store hit
+  merges both words into the write register, which writes the two codes in one masked write;
+  the store enters the store buffer as one 8-byte entry or merges into an entry of its block
+  (all eight strobes) and is written through as one beat.
+* Device window: one AXI4 beat of 8 bytes (``AxSIZE`` = 3, all strobes for a store); the held
+  result is the whole beat.
 * Register bus (peripherals, 32 bits): an 8-byte access takes an access fault and performs
-  nothing.
+  nothing (no register-bus request).
 
 Request after a replay or fault
 -------------------------------
@@ -464,9 +530,17 @@ hart"). When that answer is a replay or an access fault, or completes a FENCE.I,
 flushes the younger request; the unit therefore discards a request of hart *h* received in a
 cycle whose response to hart *h* replays, faults or completes a FENCE.I. A discarded request
 has no side effect (no store-buffer entry, no MSHR or uncached slot, no reservation change, no
-TCM write, no error event); its response is ignored by the pipeline and carries ``replay``.
+TCM access, no cache invalidation, no error event, no wake, no change to the held or parked
+uncached result, the pending fault or the eviction protection of the hart); its response is
+ignored by the pipeline and carries ``replay``.
+
 The unit decides the discard from its own registered response state, so the request path
-stays free of the response decision.
+stays free of the response decision: a register holds, for the response of each cycle, whether
+it replayed, faulted or completed a FENCE.I and for which hart; in the younger request's cycle
+1 that register discards it. Cycle 0 has no side effect except the TCM request, which cannot be
+withdrawn; so a TCM request is not sent when the request stage holds a request of the same hart
+(a condition of registers only), and a TCM access issued right behind an access of its own
+hart is answered ``replay`` with a wake in the next cycle unless it is discarded.
 
 Pipeline timing
 ---------------
@@ -475,18 +549,25 @@ Pipeline timing
 stage           holds; longest logic
 ==============  ===========================================================================
 cycle 0         nothing registered in the unit: region decode (range compares) and the DTCM
-                SC reservation compare (30 bits) into ``tcm_req_valid_o``; array addresses
-                are bits of ``lsu_req_i``; about 0.5 ns before the TCM's ready logic
-request stage   the request, region, TCM grant, DTCM SC reservation result. Data path: RAM
-(cycle 1)       clock-to-output, 8:1 word select, SECDED decode, forwarding and way
-                multiplexers, alignment and sign extension (about 2 ns, the unit's critical
-                path). Decision path (``idscp_lsu_decide``): tag compare (19 bits) or the
-                registered MSHR/store-buffer compares (27 to 29 bits), a priority chain, the
-                enables of the store-buffer, MSHR, reservation and wait registers (about
-                1.5 ns). The store buffer's merge check compares every entry (29-bit block
-                and hart, in parallel) and selects the one marked youngest of its block
-write register  merged store word, set, word, way; SECDED encode into the data RAM write port
-(cycle 2)
+                SC reservation compare (30 bits) into ``tcm_req_valid_o``, the compare with
+                the hart's recorded 8-byte DTCM block (29 bits) into the TCM address bit 2
+                and byte enables, the same-hart compare of the request stage (registers);
+                array addresses are bits of ``lsu_req_i``; about 0.5 ns before the TCM's ready
+                logic
+request stage   the request, region, TCM grant, DTCM SC reservation result, the discard
+(cycle 1)       register. Data path: RAM clock-to-output, 4:1 block select, SECDED decode of
+                two words, forwarding and way multiplexers, alignment and sign extension
+                (about 2 ns, the unit's critical path). Decision path
+                (``idscp_lsu_decide``): tag compare (19 bits) or the registered
+                MSHR/store-buffer compares (27 to 29 bits), a priority chain, the enables of
+                the store-buffer, MSHR, reservation and wait registers (about 1.5 ns); no
+                input of it comes from the SECDED decoder. The response's ``replay`` adds one
+                gate after the later of the decision and the decoder's double-error flag
+                (``idscp_lsu_resp``). The store buffer's merge check compares every entry
+                (29-bit block and hart, in parallel) and selects the one marked youngest of
+                its block
+write register  merged store block, the words it writes, set, block, way; two SECDED encoders
+(cycle 2)       into the data RAM write port and its bit mask
 AMO stage       old value, operand, address, way; 32-bit AMO arithmetic (compare or add, then
 (cycle 2)       a result multiplexer, about 1.3 ns) into the write register and the store
                 buffer
@@ -501,6 +582,31 @@ is registered, so no AXI4 input reaches an output or a decision combinationally 
 buffer's merge exclusion of the entry being issued (FIFO ready, a registered signal, and the write
 arbiter).
 
+RAM use
+-------
+
+Counted with Yosys on ``idscp_lsu`` alone: ``read_slang --keep-hierarchy`` of the design with
+the asap7 RAM wrappers in place of the simulation models (the file list of the synthesis flow,
+``syn/flist.py --swap``), then ``hierarchy`` and ``ls``, counting the macro instances; bit use
+is the arrays' bits over the macros' bits. No synthesis or layout was run for these figures.
+
+=============  =========================================  ==================================
+configuration  arrays                                     macros (bit use)
+=============  =========================================  ==================================
+server-main    data: 2 x 312 x 256 (line-wide, bit mask)  20 ``fakeregfile_128x64`` (97.5 %)
+               tags, shadow tags: 4 x 21 x 256            8 ``fakeregfile_128x64`` (32.8 %)
+bringup-min    data: 1 x 312 x 32                         5 ``fakeregfile_64x64`` (48.8 %)
+               tags, shadow tags: 2 x 24 x 32             flops (under 4,096 bits)
+=============  =========================================  ==================================
+
+Before the line-wide data arrays (one 39 x 256 RAM per way and word), server-main used 32 data
+macros (``fakeregfile_128x64``, 60.9 % of their bits used) and 40 in all; bringup-min kept its
+8 data arrays of 39 x 32 in flops. The macro kind per shape is the choice of the macro
+package's selection function (least area plus a per-macro cost); the data arrays use the
+register-file macros' bit write masks. The tag arrays keep one RAM per way: the two ways'
+tags are written at different sets in one cycle (an invalidation and a refill), which one
+write port cannot do.
+
 Verification status
 -------------------
 
@@ -511,9 +617,10 @@ What ran, in the repository:
   ``lsu_conflict`` and ``lsu_errors`` pass in server-main, ``lsu_random`` and ``lsu_conflict``
   in bringup-min. ``lsu_stream`` measures the refill bandwidth (R bytes on refill IDs per
   cycle) of four harts whose streams are 32 KB apart, so that all four map to the same sets of
-  the two ways: 3.996 bytes per cycle against the specified 4 at the runner's seed; it is in
-  the known-issues list. The conflicts of four aliased streams in two ways, not the MSHRs,
-  limit it.
+  the two ways: 3.966 bytes per cycle against the specified 4 at the runner's seed (3.996
+  before LRU replacement and the discard rule; which of the two costs it was not measured);
+  it is in the known-issues list. The conflicts of four aliased streams in two ways, not the
+  MSHRs, limit it.
 * Directed tests of the same testbench, both configurations: ``lsu_unc_repeat`` (repeated
   uncached stores and loads, each performed once, and a cancel dropping a held result),
   ``lsu_store_pressure`` (a polling load completes within a stated bound while another hart
@@ -539,16 +646,39 @@ What ran, in the repository:
   AW held, stores of every size to three blocks in turn merge into the entries of their blocks
   that are not yet issued, so all 12 are accepted and fewer writes than stores leave; another
   hart's store to a block takes the merge away; then random stores of every hart to six blocks
-  with AW held or random; memory and every load checked). 29 passed, 1 known failure
-  (``lsu_stream``). ``lsu_ecc_store`` also passes on the design before the change of this
-  section's store-buffer, uncached and prefetch rules: the reported stale load after a store to
-  a word with a corrected error was not reproduced.
-* Verilator ``-Wall`` and ``slang`` lint of ``idscp_lsu``, Yosys elaboration (``hierarchy
-  -check; proc; check -assert``, no latch) and the Verible format check, both configurations.
+  with AW held or random; memory and every load checked).
+* Directed tests of the rules added with the line-wide arrays, Zilsd and the discard, each
+  written from this page and each failing on the design before these rules (run there with the
+  same testbench): ``lsu_unc_handler`` (a device or register load interrupted before its
+  replay, whose handler makes device and register loads and stores of other words: one bus
+  read of the word, its value returned; the next load is a new access), ``lsu_ecc_stuck``
+  (a double-bit error written into word 0 by every refill of the line: one correctable and one
+  uncorrectable event, then an access fault with poison within 2,000 cycles; the line clean
+  again afterwards), ``lsu_sb_perr_window`` (a cached word stored with a store-buffer parity
+  injection while another hart loads it in every cycle: no load answered from the parity event
+  on returns the lost value; memory keeps the old word), ``lsu_b2b_discard`` (R2, an AMO to
+  the memory window or the DTCM or a device store, presented in the cycle of R1's replay,
+  fault or FENCE.I completion: answered replay, no bus write before it is issued again, the
+  AMO performed once), ``lsu_zilsd`` (8-byte loads and stores: memory-window miss, refill, hit,
+  write pipeline, narrow stores into the block; DTCM in two issues; one 8-byte AXI4 beat in the
+  device window; an access fault and no request on the register bus) and ``lsu_lru``
+  (server-main: the way used last survives a third line of the set, with load and store uses).
+  ``lsu_ecc_stress`` (random stores of every size and loads of every hart to four lines in the
+  middle of a page, prefetch running, then to lines of four tags in the same sets, single-bit
+  injections armed again and again, short AXI4 latencies, invalidations between rounds; every
+  load checked) looks for the stale load after a
+  store to a word with a corrected error that a design review reported; see the known-issues
+  list for its state. ``IDSCP_NPROC=2 python3 dv/run_tests.py --tb lsu --jobs 2``: 42 passed, 1
+  known failure (``lsu_stream``).
+* Top level (``dv/run_tests.py --tb top`` with ``--test top_crc4``, ``--test stream`` and
+  ``--test top_err``): 2, 3 and 21 passed; ``top_stream_bench`` measured 1.775 bytes per cycle
+  (see `Miss handling (MSHRs)`_).
+* ``make lint`` (Verilator ``-Wall``, ``slang``, Verible format and lint) and ``make elab``
+  (Yosys ``hierarchy -check; proc; check -assert``, no latch), both configurations.
 
-Not run: the top-level tests with the new ports (the top level must connect them first);
-formal proofs; coverage closure. No test targets a second lookup of a set inside the two-cycle
-invalidation window (the single-event check is covered by assertions only).
+Not run: formal proofs; coverage closure; synthesis of the changed unit. No test targets a
+second lookup of a set inside the two-cycle invalidation window (the single-event check is
+covered by assertions only).
 
 Not yet built
 -------------
@@ -556,17 +686,17 @@ Not yet built
 * AXI4 exclusive accesses for AMOs and LR/SC to the memory window (later release).
 * Coherence with other SoC managers writing the memory window: the cache is invalidated only by
   ``dc_inv_req_i``.
-* A device or peripheral access of the hart between an uncached access and its replay (an
-  interrupt handler that reads a device) drops the held result, so the interrupted access is
-  performed again; requests to other regions keep it.
+* Nested interrupts: one parked uncached result per hart; a second interrupted uncached access
+  before the first one's replay replaces the first parked result, which is then performed again.
 * The scrubber's DTCM write-backs are not snooped (they rewrite the same data) and do not break
   reservations.
-* A double-bit error that persists in the RAM (a stuck cell pair) makes the access refetch the
-  line again at every try: each try is reported correctable, and the hart does not progress.
-* A store-buffer parity error loses the store (reported uncorrectable); the cache is
-  invalidated, but a load between the cache write and the sweep sees the lost value.
+* A store-buffer parity error loses the store (reported uncorrectable); loads answered before
+  the drop (from the store's cache write on) see the lost value.
 * Timing: the paths through the load-store response (data RAM, SECDED decode, way and
   forwarding multiplexers, alignment into ``lsu_rsp_o``) have not been closed against the
-  2.5 ns clock in synthesis.
+  2.5 ns clock in synthesis. The response's ``replay`` still follows the double-error flag of
+  the SECDED decoder (one gate), so the pipeline's retire decision is not yet free of the data
+  RAM: deciding that replay from registered state needs either a later point at which the
+  pipeline can still cancel a completed load, or one more cycle before the response.
 * The write-through SLVERR/DECERR is reported twice: by ``LsuErrBus`` (hart address, hart) and
   by the AXI4 manager (SoC address, requester ``SrcHart`` with the hart).

@@ -132,13 +132,13 @@ its timing step, run with ``syn/idscp.sdc`` corrected as the committed file now 
        NAPOT mask, region match and priority, access fault to the trace port; worst
        register path ``u_csr.u_mie_q`` to ``u_csr.u_minstret_q`` (64-bit increment)
    * - ``idscp_cmp_core``
-     - 102,944 (0)
-     - 13,429
-     - **-227.9** (TNS -2107)
-     - +383.0
-     - ``hart_ctrl_i[69]`` (hart 1 ``rst_req``) to
-       ``u_pipeline.gen_hart[2].u_csr.minstret_q[63]``: retire enable, then the 64-bit
-       ``minstret`` carry chain (see below)
+     - 111,362 (0)
+     - 14,404
+     - +291.1
+     - +732.1
+     - measured on 2026-12-19 at commit ``5f1abef``: ``minstret_q`` through the CSR read and
+       the WB result into ``trace_o`` (see `Compute core`_; the row of 2026-12-18 was
+       -227.9 ps from ``rst_req``)
    * - ``idscp_lsu``
      - 34,783 (40)
      - 4,596 + 11,000
@@ -160,6 +160,71 @@ its timing step, run with ``syn/idscp.sdc`` corrected as the committed file now 
      - +1270.7
      - ``client_req_i`` to ``client_rsp_o``: request to response, combinational through the
        unit
+
+Whole top level, 2026-12-19
+---------------------------
+
+``make synth NUM_CORES=2`` and ``make synth SYN_CFG=bringup-min NUM_CORES=2`` on the RTL of
+the start of the day (commit ``727d9e6``, before the unit changes below), one run each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - cells (macros)
+     - area: cells + macros
+     - worst slack (ps)
+     - critical path
+   * - server-main
+     - 308,023 (100)
+     - 39,536 + 101,400
+     - -118.0 (TNS -1577.0)
+     - ``u_cmp.u_frontend.if1_hart_q[0]`` (compute fetch) through the ITCM port's grant into
+       the ITCM macros' ``addr_in``: 620 ps of logic, then one INVx1 driving 37 pins
+       (181 fF, 1.17 ns) and a gate driving eight macro address pins (0.3 ns)
+   * - bringup-min
+     - 270,337 (8)
+     - 35,547 + 6,050
+     - +434.3
+     - an ITCM macro's read data into hart 1's ``mcycle_q[63]``
+
+The same two runs on the RTL after the day's changes (commit ``c1689c5``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - cells (macros)
+     - area: cells + macros
+     - worst slack (ps)
+     - critical path
+   * - server-main
+     - 333,732 (70)
+     - 43,097 + 93,200
+     - -648.2 (TNS -33,385.0)
+     - ``u_icache.walk_active_q`` (the invalidation walk) through the metadata write select
+       into way 0's metadata macro ``wmask_in``: 0.68 ns of logic, then two gates each driving
+       about 28 macro mask pins (140 fF each; 0.9 ns and 1.5 ns). The failing endpoints listed
+       in the report are the mask pins of the instruction cache's metadata macros
+   * - bringup-min
+     - 230,717 (12)
+     - 30,178 + 6,922
+     - +355.3 (TNS 0)
+     - hart 0's ``mcycle_q[1]`` to ``mcycle_q[63]``: the 64-bit increment's carry chain
+
+So the day's changes took the compute fetch out of the worst server-main path, but the
+instruction cache's new masked metadata RAM (the instruction cache page, "RAM use") drives each
+half-row's write mask from one net: the server-main target is missed by 898 ps, and the fix is
+in the RTL (the mask from per-bit flops, or a write pipeline stage) rather than in the flow.
+The same netlist after ``repair_design`` (electrical repair only, run by hand as below, not a
+make target) still has -71.4 ps (TNS -1,997.8 ps) on that path.
+
+At the start of the day, the server-main path is mostly the unbuffered fan-out of the synthesized netlist: the same
+netlist after OpenROAD's ``repair_design`` (electrical repair only: slew, capacitance and
+fan-out buffering and sizing, no timing-driven change; run by hand with the flow's libraries
+and ``syn/idscp.sdc``, not a make target) has a worst slack of +135.7 ps with TNS 0. The
+front end's fetch request now leaves flops (see `Compute front end, 2026-12-19`_), which takes
+the compute fetch out of that path in the RTL.
 
 Control core and TCM subsystem, 2026-12-19
 ------------------------------------------
@@ -262,17 +327,119 @@ core alone misses it by its testbench-only trace port (its worst endpoint other 
 has +278.5 ps, *query*: ``axi_req_o`` after the data PMP check; ``d_req_valid_o`` +364.6,
 ``reg_req_valid_o`` +363.0).
 
+Compute front end, 2026-12-19
+-----------------------------
+
+``make synth UNIT=idscp_cmp_frontend NUM_CORES=1`` (server-main, ``syn/unit.sdc``), run on
+2026-12-19 on the design before and after the front end's fetch request was moved onto
+registers (the front-end unit page, "Thread select"); one run each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - version
+     - cells (macros)
+     - area
+     - worst slack (ps)
+     - reg-to-reg slack (ps)
+     - critical path
+   * - request chosen in its own cycle
+     - 41,230 (0)
+     - 5,681
+     - +542.5
+     - +1412.4
+     - ``hart_rst_i`` to ``ic_req_o``: eligibility, round-robin pick and pc select into the
+       cache address, combinational through the unit
+   * - request from registers
+     - 47,586 (0)
+     - 6,563
+     - +708.9
+     - +1339.0
+     - ``ic_req_ready_i`` to ``req_pc_q``: acceptance, the next fetch pc (increment) and the
+       select of the chosen hart's pc into the request register
+
+In the second version ``ic_req_valid_o`` leaves a flop and arrives 202.2 ps after the clock
+edge, ``ic_req_o`` at most 139.9 ps (OpenSTA ``report_checks`` to those ports on the same
+netlist, run by hand), so no front-end input reaches the cache request in the same cycle: the
+whole-top path from a compute hart's debug state through the fetch request into the ITCM
+macro address no longer exists. The whole top has not been synthesized with this version. The
+added cells are the request registers, the third fetch-word queue entry per hart and the
+committed return-address stacks.
+
 Failing paths
 -------------
 
 ``idscp_top`` (``make synth``, server-main): the worst path above ends at a compute hart's
-``minstret``. The counter's carry chain already starts at the register (``minstret_inc =
-retire_i ? minstret_q + 1 : minstret_q``); what is late is ``retire_i`` itself, which waits for
-the load-store unit's response (data RAM, SECDED correction, fault and replay decision). The
-fix belongs in the pipeline: register the load data and the response in writeback before the
-retire decision (one more load-use cycle), as the known-issues list says. The unit rows above
-were measured before the latest control-core, TCM, compute-pipeline and load-store changes and
-have not been rerun.
+``minstret``: ``retire_i`` waits for the load-store unit's response (data RAM, SECDED
+correction, fault and replay decision), and synthesis turns the multiplexer between
+``minstret_q + 1`` and ``minstret_q`` into an add whose carry-in is that select, so the late
+enable starts the 64-bit carry chain. The compute pipeline now counts a retirement one cycle
+late (a one-bit register; reads see the register plus that pending count, see the compute
+pipeline page), so the response ends at that register; the whole top has not been synthesized
+since. The other unit rows above were measured before the latest control-core, TCM,
+compute-pipeline and load-store changes and have not been rerun.
+
+Compute core
+~~~~~~~~~~~~
+
+``make synth UNIT=idscp_cmp_core NUM_CORES=1`` (server-main, ``syn/unit.sdc``), run four times
+on 2026-12-19, with the paths below the specification's +250 ps found by OpenSTA on each
+netlist (the critical path, and the worst path from every input port, to every output port
+and between registers):
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - cells
+     - area
+     - worst slack (ps)
+     - reg-to-reg (ps)
+     - worst path
+   * - commit ``0cc5702`` (before these changes)
+     - 109,846
+     - 14,054
+     - +146.6
+     - +869.5
+     - ``dbg_req_i`` (abstract access address) through the shared CSR read multiplexer and
+       the WB result into ``trace_o`` (``rd_wdata``); next ``hart_ctrl_i`` (``rst_req``) to
+       ``trace_o``, +324.9
+   * - commit ``0dac36c`` (Zilsd, back-to-back memory operations, registered ``rst_req`` and
+       sleep, debug CSR read port, late ``minstret`` count, EX result last into the operands)
+     - 112,207
+     - 14,409
+     - +216.1
+     - +655.7
+     - ``dbg_req_i`` (abstract CSR write enable) into ``mcycle_q[63]``: synthesis had made
+       the write's select the carry-in of the 64-bit increment; next a register to
+       ``trace_o``, +282.1; worst register path ``minstret_q`` (the read view's increment)
+       through the CSR read and the WB result into the odd register bank's parity bit
+   * - commit ``b03deb2`` (mcycle's increment as the register XOR its carries)
+     - 111,746
+     - 14,396
+     - +179.5
+     - +694.2
+     - ``dbg_req_i`` into ``mcycle_q[63]`` again: the mapping still placed the late write
+       select at the start of the carry chain
+   * - commit ``5f1abef`` (abstract CSR write registered, WB CSR write enable without the
+       load-store response)
+     - 111,362
+     - 14,404
+     - **+291.1**
+     - +732.1
+     - ``minstret_q`` (the read view's increment) through the CSR read and the WB result
+       into ``trace_o`` (``rd_wdata``); worst from ``lsu_rsp_i`` +500.1 (to ``trace_o``),
+       ``trig_i`` +534.1, ``hart_ctrl_i`` +577.8 (to ``ic_req_o``), ``dbg_req_i`` +643.9;
+       worst register path a CSR read into the odd register bank's parity bit
+
+The compute core alone therefore meets the specification's +250 ps before placement at commit
+``5f1abef`` (``make synth UNIT=idscp_cmp_core NUM_CORES=1``). Not measured: the whole top with
+this pipeline (the other compute paths of the last whole-top run, the hart's debug and run
+state through the front end's fetch request into the ITCM address and the EX mispredict into
+the front end's kill and fetch-queue push, cross the front end and the instruction memories;
+this run has the front end but not the instruction cache and its macros; the hart's sleep
+request now leaves a flop), bringup-min, and any figure after placement.
+
 
 Units added since
 -----------------

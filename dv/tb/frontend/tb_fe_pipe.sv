@@ -8,7 +8,8 @@
 //  * pop: one valid head of a hart that is not redirected in this cycle, checked against the
 //    program at the pc where that hart's path must continue (the redirect target after a
 //    redirect), so that a lost or duplicated instruction is seen at once;
-//  * hart reset, fetch enable and sleep changes (rst_pm, en_pm, sleep_pm per mille).
+//  * hart reset, fetch enable and sleep changes, FENCE.I pulses (rst_pm, en_pm, sleep_pm,
+//    fencei_pm per mille).
 // Instructions popped after a mispredicted one are on the wrong path: they are checked against
 // the memory at their pc and dropped when the redirect comes.
 
@@ -24,6 +25,7 @@ int unsigned trap_pm = 4;
 int unsigned rst_pm = 0;
 int unsigned en_pm = 0;
 int unsigned sleep_pm = 0;
+int unsigned fencei_pm = 0;
 bit toggles_on = 1'b0;
 bit [3:0] pipe_hart_mask = 4'hF;  // harts popped and resolved
 
@@ -46,11 +48,42 @@ int unsigned n_hart_rst = 0;
 int unsigned n_both_ports = 0;
 int unsigned acc_ctrl = 0;  // accuracy window counters (set by a test)
 int unsigned acc_mispred = 0;
+// Fetch-rate and latency counters of the bound tests (fe_rate, fe_accuracy): a bubble is a
+// cycle in which a hart could have been popped (in the mask, out of reset, enabled, awake, not
+// redirected, pipeline room) but its head was not valid; an empty cycle is one in which no hart
+// could be popped while at least one could have been. redirect_lat is the number of cycles from
+// a redirect issued here to the first valid head of that hart.
+int unsigned n_bubble[4];
+int unsigned n_empty = 0;
+longint unsigned lat_from[4];
+bit lat_pending[4];
+int unsigned lat_max = 0;
+int unsigned lat_count = 0;
+int unsigned n_exit_mispred = 0;  // mispredicts of the kernel's loop-closing branch
+// Directed events of fe_accuracy, applied by pipe_step so that they keep its ordering: a hart
+// reset to rst_pc (three cycles), or a FENCE.I (hart_fencei_i for one cycle) followed in the
+// next cycle by its writeback redirect to fencei_pc. watch_pc: the first resolution of that pc
+// after the event records whether it was mispredicted.
+bit [3:0] rst_now = '0;
+bit [31:0] rst_pc[4];
+bit [3:0] fencei_now = '0;
+bit [3:0] fencei_due = '0;
+bit [31:0] fencei_pc[4];
+bit [3:0] watch_armed = '0;
+bit [3:0] watch_done = '0;
+bit [3:0] watch_mispred = '0;
+bit [31:0] watch_pc[4];
+int unsigned n_fencei = 0;
 
 function automatic int unsigned total_pops();
   int unsigned s = 0;
   for (int h = 0; h < NumHarts; h++) s += n_pop[h];
   return s;
+endfunction
+
+// A 32-bit instruction at pc that starts in parcel 3 needs a second fetch word.
+function automatic bit straddles(int h, bit [31:0] pc);
+  return (prog[h].read_half(pc) & 16'h3) == 16'h3 && pc[2:1] == 2'd3;
 endfunction
 
 function automatic bit is_link(bit [4:0] r);
@@ -206,14 +239,24 @@ task automatic pipe_step();
   bp_update_t u;
   @(negedge clk);
   cyc++;
-  fe_pop    = '0;
-  redirect  = '0;
-  bp_update = '0;
+  fe_pop      = '0;
+  redirect    = '0;
+  bp_update   = '0;
+  hart_fencei = '0;
   if (!rst_n || !pipe_run) return;
   for (int h = 0; h < 4; h++) redir_h[h] = 1'b0;
   // Hart controls.
   for (int h = 0; h < NumHarts; h++) begin
-    if (rst_left[h] > 0) begin
+    if (rst_now[h]) begin
+      rst_now[h]      = 1'b0;
+      rst_left[h]     = 3;
+      hart_rst[h]     = 1'b1;
+      hart_boot_pc[h] = rst_pc[h];
+      redirect_hart(h, rst_pc[h]);
+      cstack[h].delete();
+      lat_pending[h] = 1'b0;
+      n_hart_rst++;
+    end else if (rst_left[h] > 0) begin
       rst_left[h]--;
       if (rst_left[h] < 3) begin
         void'(tb_check(!fe_valid[h], $sformatf("hart %0d in reset with a valid head", h)));
@@ -234,6 +277,8 @@ task automatic pipe_step();
       en_left[h]       = $urandom_range(40, 1);
       hart_fetch_en[h] = 1'b0;
     end
+    // A FENCE.I without its redirect only costs predictions: random pulses with the toggles.
+    if (toggles_on && $urandom_range(999) < fencei_pm) hart_fencei[h] = 1'b1;
     if (sleep_left[h] > 0) begin
       sleep_left[h]--;
       if (sleep_left[h] == 0) hart_sleep[h] = 1'b0;
@@ -244,7 +289,10 @@ task automatic pipe_step();
   end
   // Resolve the oldest instruction of one hart.
   for (int h = 0; h < NumHarts; h++) begin
-    if (pipe_hart_mask[h] && !hart_rst[h] && pend[h].size() > 0 && pend[h][0].due <= cyc) begin
+    // A hart whose FENCE.I redirects in this cycle resolves nothing (the pipeline kills its
+    // younger instructions).
+    if (pipe_hart_mask[h] && !hart_rst[h] && !fencei_due[h] && pend[h].size() > 0 &&
+        pend[h][0].due <= cyc) begin
       cand.push_back(h);
     end
   end
@@ -258,10 +306,17 @@ task automatic pipe_step();
       redirect[1] = '{valid: 1'b1, hart: HartIdW'(h), pc: prog[h].random_start()};
       redirect_hart(h, redirect[1].pc);
       redir_h[h] = 1'b1;
+      lat_from[h] = cyc;
+      lat_pending[h] = !straddles(h, redirect[1].pc);
       n_trap++;
     end else begin
       nxt  = true_next(h, f.pc, u);
       pred = f.pred_taken ? f.pred_target : f.pc + (f.is_rvc ? 32'd2 : 32'd4);
+      if (watch_armed[h] && f.pc == watch_pc[h]) begin
+        watch_armed[h]   = 1'b0;
+        watch_done[h]    = 1'b1;
+        watch_mispred[h] = (pred != nxt);
+      end
       if (u.valid) begin
         n_ctrl++;
         acc_ctrl++;
@@ -274,6 +329,9 @@ task automatic pipe_step();
         n_wrong_path += pend[h].size();
         redirect_hart(h, nxt);
         redir_h[h] = 1'b1;
+        lat_from[h] = cyc;
+        lat_pending[h] = !straddles(h, nxt);
+        if (f.pc == prog[h].exit_pc) n_exit_mispred++;
         n_mispred++;
         acc_mispred++;
       end
@@ -288,8 +346,36 @@ task automatic pipe_step();
       redirect[1] = '{valid: 1'b1, hart: HartIdW'(h), pc: prog[h].random_start()};
       redirect_hart(h, redirect[1].pc);
       redir_h[h] = 1'b1;
+      lat_from[h] = cyc;
+      lat_pending[h] = !straddles(h, redirect[1].pc);
       n_trap++;
     end
+  end
+  // FENCE.I: the request cycle, then its writeback redirect (port 1 wins over this cycle's
+  // mispredict of the hart).
+  for (int h = 0; h < NumHarts; h++) begin
+    if (fencei_due[h] && !redirect[1].valid) begin
+      fencei_due[h] = 1'b0;
+      redirect[1]   = '{valid: 1'b1, hart: HartIdW'(h), pc: fencei_pc[h]};
+      redirect_hart(h, fencei_pc[h]);
+      cstack[h].delete();
+      redir_h[h]     = 1'b1;
+      lat_pending[h] = 1'b0;
+    end else if (fencei_now[h]) begin
+      fencei_now[h]  = 1'b0;
+      fencei_due[h]  = 1'b1;
+      hart_fencei[h] = 1'b1;
+      n_fencei++;
+    end
+  end
+  // Redirect latency: the first valid head after a redirect of the hart.
+  for (int h = 0; h < NumHarts; h++) begin
+    if (lat_pending[h] && !redir_h[h] && fe_valid[h]) begin
+      lat_pending[h] = 1'b0;
+      lat_count++;
+      if (cyc - lat_from[h] > lat_max) lat_max = cyc - lat_from[h];
+    end
+    if (hart_rst[h] || !hart_fetch_en[h] || hart_sleep[h]) lat_pending[h] = 1'b0;
   end
   // Pop one head.
   cand.delete();
@@ -297,6 +383,17 @@ task automatic pipe_step();
     if (pipe_hart_mask[h] && fe_valid[h] && !hart_rst[h] && !redir_h[h] && pend[h].size() < 4) begin
       cand.push_back(h);
     end
+  end
+  begin
+    bit runnable = 1'b0;
+    for (int h = 0; h < NumHarts; h++) begin
+      if (pipe_hart_mask[h] && !hart_rst[h] && hart_fetch_en[h] && !hart_sleep[h] && !redir_h[h]
+          && pend[h].size() < 4) begin
+        runnable = 1'b1;
+        if (!fe_valid[h]) n_bubble[h]++;
+      end
+    end
+    if (runnable && cand.size() == 0) n_empty++;
   end
   if (cand.size() > 0 && $urandom_range(99) < pop_pct) begin
     int    h = cand[$urandom_range(cand.size() - 1)];

@@ -5,7 +5,8 @@
 // The test ends when the control core stores to tohost (0x0010_0000, sw/link/ctrl.ld): code 0
 // passes. Both cores' retirement records (read-only hierarchical probes of u_ctrl.trace_o and
 // u_cmp.trace_o / trace_hart_o) go to trace.log, drive the console (TOP_CONSOLE), the
-// benchmark markers and the checks of the compute harts' mailbox stores.
+// benchmark markers and the checks of the compute harts' mailbox stores, and are compared with
+// the reference model (tb_top_retire.svh; +no_retire_cmp turns the comparison off).
 // Plusargs: +hex_ctrl=<control image> (or +hex=), +hex_cmp=<compute image>, paths relative to
 // the repository root; +axi_lat=<cycles> (default 3, 20 with +bench); +axi_bp=<ready percent>
 // (default 80, 100 with +bench: no back-pressure); +mem_win_base=<hex SoC address> (default
@@ -405,9 +406,11 @@ module tb_top #(
   // Feature tests: each file adds its probes, stimulus and checks for the tests it names, and
   // defines a <feature>_end_checks() function that the end of the test sequence calls.
   // ------------------------------------------------------------------------------------------
+  `include "tb_top_retire.svh"
   `include "tb_top_restart.svh"
   `include "tb_top_errors.svh"
   `include "tb_top_irq_dbg.svh"
+  `include "tb_top_mh.svh"
   `include "tb_top_xbar.svh"
   // The upset injection forces design registers, which slows every simulation several times:
   // only the SEU testbench (dv/tb/seu) compiles it.
@@ -435,11 +438,14 @@ module tb_top #(
         "boot load: %0d bytes in %0d bursts, %0d errors", tcm_img.size(), seq.bursts, seq.errors));
   endtask
 
-  function automatic void check_stream();
+  // top_stream: the sum of every word of the hart's region; top_stream_ld (the register-pair
+  // kernel): the sum of the last two words of every 128-byte block (test plan).
+  function automatic void check_stream(bit last_pair_only);
     for (int unsigned h = 0; h < NumHarts; h++) begin
       logic [31:0] expected = '0;
       logic [31:0] base = StreamBase + 32'(h * StreamStride);
       for (int unsigned w = 0; w < StreamBytes / 4; w++) begin
+        if (last_pair_only && ((w % 32) < 30)) continue;
         expected += 32'(mem_agent.mem.read(soc_addr(base + 32'(4 * w)), 4));
       end
       checks++;
@@ -538,6 +544,7 @@ module tb_top #(
     idscp_dv_report::info(
         "top", $sformatf(
         "TCM image %0d bytes, memory image %0d bytes", tcm_img.size(), mem_img.size()));
+    retire_setup(tcm_img, mem_img);
 
     mem_agent.start();
     sub_agent.start();
@@ -575,10 +582,14 @@ module tb_top #(
           "top", $sformatf(
           "control core exit code %0d (TOP_ERR_* in dv/tests/cases/top_common.h)", exit_word >> 1));
     end
-    if (test_name.substr(0, 9) == "top_stream") check_stream();
+    if (test_name.substr(0, 9) == "top_stream") begin
+      check_stream((test_name.len() >= 13) && (test_name.substr(0, 12) == "top_stream_ld"));
+    end
     restart_end_checks();
     errors_end_checks();
     irq_dbg_end_checks();
+    retire_end_checks();
+    mh_end_checks();
     xbar_end_checks();
     seu_end_checks();
     if (bench_on) bench.report();

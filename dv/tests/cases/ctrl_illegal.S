@@ -41,7 +41,8 @@ main:
   ILL32(0x0000707f)   /* custom/unused opcode */
   ILL32(0x00002063)   /* branch funct3 010 */
 #ifdef IDSCP_CMP
-  /* The compute harts implement Zilsd, where funct3 011 is LD/SD: odd registers reserved. */
+  /* The compute harts implement Zilsd: only an odd rd of LD or an odd rs2 of SD is reserved
+   * (RV32 QEMU, without Zilsd, also traps these). */
   ILL32(0x00003083)   /* ld x1 (odd rd) */
   ILL32(0x00103023)   /* sd x1 (odd rs2) */
 #else
