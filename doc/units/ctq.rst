@@ -295,6 +295,22 @@ abort does (`Abort`_); the TCM subsystem itself reports the ECC event. The reade
 ``src.kind = SrcCtrl``: it reads on the control core's behalf, may read the control core's
 private DTCM window (where the known-good contexts are kept), and never writes.
 
+Buffer ordering, a rule for firmware: the reader reads the buffer from the cycle after the
+``CONFIG`` write is accepted, at its own pace (below the control core in the TCM's priority,
+and held back while the queue is full), and nothing orders its reads against another writer of
+the buffer. The ``COUNT`` words at ``SRC_ADDR`` must therefore all be written before the
+``CONFIG`` write, and must not be written again until ``STATUS.BUSY`` reads 0. A word written
+after the ``CONFIG`` write reaches the hand-over old or new depending on the cycle of its write,
+that is on the control core's register latency and the TCM arbitration: the hand-over is then
+undefined, and no register or flag reports it. The control core performs its accesses in program
+order and each store waits for its response (the control-core page, "Timing in cycles"), so at
+the instruction level program order is enough. In C, the buffer is ordinary memory and the
+register write a volatile access, and the compiler may move ordinary stores past a volatile
+one: firmware puts a compiler memory barrier (``__asm__ volatile("" ::: "memory")``) between
+the last store to the buffer and the ``CONFIG`` write, or writes the buffer with volatile
+accesses. The top-level testbench checks the rule in every test (the test plan, "Context
+source-buffer ordering").
+
 Pipeline timing
 ---------------
 
@@ -490,7 +506,11 @@ Use in the hart restart sequence
 The watchdog's recovery path (``doc/units/wdt.rst``, "Recovery") ends with this unit: the
 control core resets the hart through the hart run controller, keeps a known-good context in
 its private DTCM window, and starts a register-load hand-over to the hart; the hart resumes at
-the context's restart pc with its registers set.
+the context's restart pc with its registers set. The context is written completely before the
+``CONFIG`` write (`Source reader`_, "Buffer ordering"), and the hart is released after it.
+Each step is a register access the control core completes before its next instruction, and
+the hand-over starts at the end of the cycle that accepts the ``CONFIG`` write, before its
+response returns; so the order of the three steps does not depend on the register latency.
 
 Verification
 ------------

@@ -124,9 +124,11 @@ cycle is applied after this update). ``rst_req`` falls in the next cycle and the
 phase, ``fetch_en`` = ``FETCH_EN``.
 
 Restart with a context (register-load hand-over): write ``HART_CTRL`` with ``RESTART``,
-``RESTART_HOLD`` and ``FETCH_EN``; wait for ``STATE`` = ``HELD``; write the context transfer
-queue's ``CONFIG`` for the hart (its loader raises ``halt_req`` through the reset); write
-``HART_CTRL`` with ``RESTART_HOLD`` = 0 and ``FETCH_EN`` = 1. The hart leaves reset with
+``RESTART_HOLD`` and ``FETCH_EN``; wait for ``STATE`` = ``HELD``; write the context into its
+DTCM buffer, completely (the queue page, "Source reader": no word of it may be written after
+the next step until the hand-over ends); write the context transfer queue's ``CONFIG`` for the
+hart (its loader raises ``halt_req`` through the reset); write ``HART_CTRL`` with
+``RESTART_HOLD`` = 0 and ``FETCH_EN`` = 1. The hart leaves reset with
 ``halt_req`` high and halts before its first instruction (:doc:`cmp_pipeline`, "Hart control
 and debug"); the loader writes x1 to x31 and the pc and resumes it. The hand-over must start
 while the hart is held: a hand-over running when the hart enters reset is left by that hart
