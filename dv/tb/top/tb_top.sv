@@ -412,6 +412,7 @@ module tb_top #(
   `include "tb_top_irq_dbg.svh"
   `include "tb_top_mh.svh"
   `include "tb_top_xbar.svh"
+  `include "tb_top_ctx_src.svh"
   // The upset injection forces design registers, which slows every simulation several times:
   // only the SEU testbench (dv/tb/seu) compiles it.
 `ifdef TB_TOP_SEU
@@ -591,6 +592,7 @@ module tb_top #(
     retire_end_checks();
     mh_end_checks();
     xbar_end_checks();
+    ctx_src_end_checks();
     seu_end_checks();
     if (bench_on) bench.report();
     for (int i = 0; i < 4000 && mem_agent.driver.outstanding() != 0; i++) @(posedge clk_core);
