@@ -27,11 +27,6 @@ Each item is ``<testbench>/<config>/<test>``: reason.
   runner's seed; ``.ci/run`` of 2026-12-19); the four streams are 32 KB apart and compete for
   the same sets of the two ways. The streaming target itself is met at the top level by the
   register-pair kernel (test plan, ``stream_bytes_per_cycle``).
-* ``top/server-main/top_rst_rand``: fails (exit code 23, ``RST_ERR_CTX``: no context start
-  counted on the three harts restarted with a register-load hand-over) since control-core
-  register responses pass through the peripheral crossbar's response buffer, one cycle later
-  than before; the same program, seed and build command pass on the tree without the tagged
-  crossbar port. Not root-caused.
 
 Features not yet built
 ----------------------
@@ -78,12 +73,11 @@ Limitations found in review and by the tests
   the asap7 versions) repeat the same tiling and read logic; the unmasked RAM could be the
   masked one with a full mask. Not merged yet: the SEU and register-file tests name the RAM
   instances' arrays by hierarchy path.
-* Restart and hand-over: ``top_rst_rand`` (server-main) failed with exit code 23 (a hart
-  restarted with a context reported no context start) on a variant of the peripheral crossbar
-  that buffered each control-core register response for one cycle more; the same program, seed
-  and build passed without that change. A hand-over that depends on the control core's
-  register latency points at a race between the queue's ``CONFIG`` write and the hart release,
-  or in the program; not found. The crossbar variant was not taken into the design.
+* Context transfer queue: a write into the source buffer of a busy source-reader hand-over
+  (forbidden to firmware by the queue page, "Source reader", "Buffer ordering") is neither
+  refused nor reported by the hardware; the hand-over then carries old or new words depending
+  on the cycle. Only the top-level testbench checks the rule (``tb_top_ctx_src.svh``, every
+  test).
 * Streaming with word loads: the register-pair kernel meets the streaming target (test plan,
   ``stream_bytes_per_cycle``), but the same stream with ``LW`` (``BENCH
   stream_lw_bytes_per_cycle``, no target) measures 1.775 bytes per cycle (``make bench``), 2.126

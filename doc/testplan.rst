@@ -516,7 +516,8 @@ that never answers; ``tb_top_xbar.svh``). Each feature file adds its probes, sti
 for the tests it names and an end-check function that the end of every test calls:
 ``tb_top_irq_dbg.svh`` for the interrupt and debug tests of ``tests_irq_dbg.list``,
 ``tb_top_mh.svh`` for the multi-hart directed tests, ``tb_top_xbar.svh`` for the crossbar tests,
-and ``tb_top_retire.svh``, the retirement comparison of every test
+``tb_top_ctx_src.svh``, the queue's source-buffer order in every test (`Context source-buffer
+ordering`_), and ``tb_top_retire.svh``, the retirement comparison of every test
 (`Top-level retirement comparison`_).
 
 Testbench
@@ -820,6 +821,37 @@ rising edges of each hart's synchronized watchdog timeout are counted; in every 
   with the harts idle in WFI and once while they run their CRC32 loop; the harts resume at
   ``rst_bench_entry`` and redo their work. ``top_rst_bench_restart``: hart 0 restarted with
   ``RESTART`` while harts 1-3 stream over their regions. Results are checked at the end.
+
+Context source-buffer ordering
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_top_ctx_src.svh`` checks, in every top-level test, the firmware rule of the context
+transfer queue page ("Source reader", "Buffer ordering"): from the start of a hand-over with
+``CONFIG.SRC`` until ``BUSY`` falls, no write or AMO accepted at the TCM subsystem's control-core,
+compute or subordinate data port may touch one of the hand-over's ``COUNT`` words at
+``SRC_ADDR``. Read-only probes: the queue's start (configuration and ``SRC_ADDR`` taken at the
+start) and ``BUSY``, and the three ports' accepted requests with their byte enables. Each
+violation is an error line with the cycle, port, address and the hand-over's start cycle; the
+end line gives the hand-overs seen and the violations.
+
+Why: ``top_rst_rand`` (server-main) failed with exit code 23 once the control core's register
+responses came one cycle later (the peripheral crossbar's response buffer). Traced on that
+build: at each register-load restart the compute hart entered ``rst_ctx_entry`` with a0 =
+``rst_ctx_value(10, hart)`` (``0x5EED0A00`` for hart 0) instead of ``RST_FROM_CTX``, so no
+context start was counted. The control-core program had been compiled with the stores of the
+context's a0, sp and gp after the ``CONFIG`` store (the context buffer is ordinary memory, the
+register write a volatile access, and nothing kept the compiler from moving the one past the
+other); the source reader read word 9 before the late store reached the DTCM with the slower
+response, after it with the faster one. The program now has a compiler barrier before its
+queue writes (``rst_ctx_start``, ``top_rst_lib.h``), and the page states the rule.
+
+Planted bug, on a copy of the tree (the program built without that barrier, the runner's seed,
+assertions on): bringup-min, ``top_rst_rand``: the check reports the three late stores (a0 at
+``0x0010_0134``, sp, gp) 11 to 17 cycles after each hand-over's start, and the retirement
+comparison reports the register loader's a0 (there the late store won the race, so the loader
+wrote ``0x0C7C`` where the context at the ``CONFIG`` write held ``0x5EED0A00``); server-main,
+the same program on the design of this branch, in a testbench build made before this check was
+added: exit code 23 again, every register-load restart without a counted context start.
 
 Error tests (``tests_errors.list``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

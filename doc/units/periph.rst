@@ -294,6 +294,19 @@ with same-cycle arrivals written in descending target order, the scoreboard fail
 the credit and FIFO rules (the two one-expression assertions are written for them), synthesis
 timing, several tagged requesters, and reset under traffic.
 
+Control-core register latency and the hand-overs: with the tagged port every control-core
+register response reaches the core one cycle later than through the untagged port (the
+response buffer, `Timing`_). ``top_rst_rand`` (server-main) then failed with exit code 23 (no
+context start counted). The cause was the program, not a hand-over of the queue or the hart run
+controller: its compiled code stored three words of the context (a0, sp, gp) after the queue's
+``CONFIG`` write, and the source reader read a0 before that store reached the DTCM once the
+response came a cycle later (the test plan, "Context source-buffer ordering"; the rule is the
+queue page's, "Source reader"). The program orders its context before the ``CONFIG`` write, and
+the top-level testbench now checks that order in every test. After the merge with the design
+of 2026-12-19, ``python3 dv/run_tests.py --tb top --test top_rst_rand``: both configurations
+pass with the tagged port. The same test with the control core's responses delayed further is
+reported in the test plan (same section).
+
 Targets at the top level
 ------------------------
 

@@ -39,8 +39,8 @@ Each item is in RTL, wired into `idscp_top` in both configurations and exercised
 - **Control core**: RV32EMC with machine and user modes, 4 PMP regions (OFF, TOR, NA4, NAPOT,
   lock), precise traps, vectored interrupts and WFI, four triggers, and a programmable time-out
   on register and device accesses (the core abandons a register access that times out by its
-  request tag; the peripheral crossbar does not yet let later accesses past it, see the
-  known-issues list). Every flop is one of three voted copies, each with its own
+  request tag, and the peripheral crossbar lets its later accesses to other targets go ahead,
+  up to four outstanding). Every flop is one of three voted copies, each with its own
   voter, scrubbed on the next edge; disagreement events are counted in `mtmrerr` with a
   threshold interrupt, and a voter self-test flips one copy on request. `make elab` checks that
   every flop bit of the core is a triplicated copy.
