@@ -853,6 +853,24 @@ wrote ``0x0C7C`` where the context at the ``CONFIG`` write held ``0x5EED0A00``);
 the same program on the design of this branch, in a testbench build made before this check was
 added: exit code 23 again, every register-load restart without a counted context start.
 
+Register latency sweep, on a copy of the tree with a delay line of *N* cycles (a plusarg, up to
+15) between the crossbar's response port of the control core and the core, in addition to the
+tagged port's buffer (server-main, ``top_rst_rand``, the runner's seed, run 2026-12-19 by
+starting the simulator directly): with the program as committed, *N* = 0, 1, 2, 3, 4 and 8
+pass, with 4 source-reader hand-overs and no write into a busy buffer; with the program built
+without the barrier, *N* = 0 and 2 fail with exit code 23 and 12 ordering errors (three late
+stores in each of the four hand-overs). The hand-over itself does not depend on the register
+latency: the ``CONFIG`` write starts it at the end of its accepting cycle, the loader's
+``halt_req`` rises in the next cycle, and the release that follows is a later register write
+that the core sends only after the ``CONFIG`` response.
+
+Run with this check, 2026-12-19, by starting the testbench binaries directly with the runner's
+seeds and plusargs (the runner's own builds of ``dv/tb/top`` ran past its 30-minute build
+limit on the loaded machine, twice): bringup-min ``top_rst_crc``, ``_rand``, ``_wdt``,
+``_bad``, ``_sw``, ``_held``, ``top_xbar``, ``top_err_ctq``; server-main the same and the two
+restart benchmarks (on the delay-line copy with *N* = 0, which routes the response straight
+through): all pass. The whole ``--tb top`` was not run after the merge.
+
 Error tests (``tests_errors.list``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -304,8 +304,9 @@ response came a cycle later (the test plan, "Context source-buffer ordering"; th
 queue page's, "Source reader"). The program orders its context before the ``CONFIG`` write, and
 the top-level testbench now checks that order in every test. After the merge with the design
 of 2026-12-19, ``python3 dv/run_tests.py --tb top --test top_rst_rand``: both configurations
-pass with the tagged port. The same test with the control core's responses delayed further is
-reported in the test plan (same section).
+pass with the tagged port. With the control core's responses delayed by 1 to 8 cycles more, on
+a copy of the tree, it still passes (the test plan, same section). Not run after the merge:
+the whole ``--tb top`` through the runner.
 
 Targets at the top level
 ------------------------
