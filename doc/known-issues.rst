@@ -99,12 +99,11 @@ Limitations found in review and by the tests
 * Test runner: a testbench build that passes ``BUILD_TIMEOUT_S`` is reported as failed, but
   its make and compiler processes keep running; on 2026-12-19, with the machine at a load
   average near 80, a rerun then built into the same folder at the same time and both failed.
-* Restart and hand-over: ``top_rst_rand`` (server-main) failed with exit code 23 (a hart
-  restarted with a context reported no context start) on a variant of the peripheral crossbar
-  that buffered each control-core register response for one cycle more; the same program, seed
-  and build passed without that change. A hand-over that depends on the control core's
-  register latency points at a race between the queue's ``CONFIG`` write and the hart release,
-  or in the program; not found. The crossbar variant was not taken into the design.
+* Context transfer queue: a write into the source buffer of a busy source-reader hand-over
+  (forbidden to firmware by the queue page, "Source reader", "Buffer ordering") is neither
+  refused nor reported by the hardware; the hand-over then carries old or new words depending
+  on the cycle. Only the top-level testbench checks the rule (``tb_top_ctx_src.svh``, every
+  test).
 * Streaming with word loads: the register-pair kernel meets the streaming target (test plan,
   ``stream_bytes_per_cycle``), but the same stream with ``LW`` (``BENCH
   stream_lw_bytes_per_cycle``, no target) measures 1.775 bytes per cycle (``make bench``), 2.126
@@ -159,17 +158,19 @@ Limitations found in review and by the tests
   any other ready hart, since the response may flush it; alone it still issues, and that issue
   is dropped when the response flushes the hart. When the other ready hart is removed by a
   mispredict in the same cycle, the slot goes unused.
-* A control-core register access to a target that never answers is abandoned after
-  ``mtimeout`` cycles and the core's register port proceeds with another request tag (the
-  control-core page, "Access time-out"), but at the top level the peripheral crossbar keeps one
-  request outstanding per requester: it accepts no further request of the control core until the
-  dead target answers, so there every later register access still times out in its request
-  phase (an access fault and a record each, no hang). The crossbar part (accepting requests to
-  other targets while one is abandoned, with two targets answering one requester in the same
-  cycle) is not built; the core's rule is tested in the core testbench only (``ctrl_timeout``).
-  After four abandoned accesses with no late answer the core itself holds register requests
-  back. An AXI4 request already presented is never withdrawn; the time-out covers only the wait
-  for its response.
+* Register targets that never answer: the control core abandons such an access after
+  ``mtimeout`` cycles and the peripheral crossbar lets it go on to other targets with other tags
+  (the control-core page, "Access time-out"; the crossbar page, "Outstanding requests";
+  ``top_xbar``). Its next request to the same target waits in the crossbar until the late
+  response has come, so it times out before acceptance (an access fault and a record each, no
+  hang). After four abandoned accesses with no late answer the core itself holds register
+  requests back. The other requesters (the load-store unit, the AXI4 subordinate, the debug
+  module) keep one request outstanding and have no time-out of their own: a target that never
+  answers holds such a requester until it answers. An AXI4 request already presented is never
+  withdrawn; the time-out covers only the wait for its response.
+* Peripheral crossbar: the tagged requester's response path (rank among same-cycle arrivals,
+  write-pointer add, buffer entry select) is estimated at about fifteen gate levels and has
+  not been synthesized for timing.
 * Data cache: a store lost to a store-buffer parity error is visible to loads answered before
   the entry is dropped (from the store's cache write on); loads answered from the drop's error
   event on replay until the invalidation sweep has ended.

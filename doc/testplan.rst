@@ -536,12 +536,15 @@ Top level
 The top-level testbench (``dv/tb/top``, module ``tb_top``) runs whole-complex programs on
 ``idscp_top`` in both shipped configurations. Its tests are listed in ``dv/tb/top/tests.list``
 (boot, demonstration, CRC32, streaming and the benchmarks), ``tests_restart.list`` (hart
-restart, context hand-over, watchdog recovery; probes and checks in ``tb_top_restart.svh``)
-and ``tests_errors.list`` (error injection, logging, scrubber, subordinate lock, poison;
-``tb_top_errors.svh``). Each feature file adds its probes, stimulus and checks for the tests
-it names and an end-check function that the end of every test calls: ``tb_top_irq_dbg.svh``
-for the interrupt and debug tests of ``tests_irq_dbg.list``, ``tb_top_mh.svh`` for the
-multi-hart directed tests, and ``tb_top_retire.svh``, the retirement comparison of every test
+restart, context hand-over, watchdog recovery; probes and checks in ``tb_top_restart.svh``),
+``tests_errors.list`` (error injection, logging, scrubber, subordinate lock, poison;
+``tb_top_errors.svh``) and ``tests_xbar.list`` (the peripheral crossbar with a register target
+that never answers; ``tb_top_xbar.svh``). Each feature file adds its probes, stimulus and checks
+for the tests it names and an end-check function that the end of every test calls:
+``tb_top_irq_dbg.svh`` for the interrupt and debug tests of ``tests_irq_dbg.list``,
+``tb_top_mh.svh`` for the multi-hart directed tests, ``tb_top_xbar.svh`` for the crossbar tests,
+``tb_top_ctx_src.svh``, the queue's source-buffer order in every test (`Context source-buffer
+ordering`_), and ``tb_top_retire.svh``, the retirement comparison of every test
 (`Top-level retirement comparison`_).
 
 Testbench
@@ -936,6 +939,55 @@ rising edges of each hart's synchronized watchdog timeout are counted; in every 
   ``rst_bench_entry`` and redo their work. ``top_rst_bench_restart``: hart 0 restarted with
   ``RESTART`` while harts 1-3 stream over their regions. Results are checked at the end.
 
+Context source-buffer ordering
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_top_ctx_src.svh`` checks, in every top-level test, the firmware rule of the context
+transfer queue page ("Source reader", "Buffer ordering"): from the start of a hand-over with
+``CONFIG.SRC`` until ``BUSY`` falls, no write or AMO accepted at the TCM subsystem's control-core,
+compute or subordinate data port may touch one of the hand-over's ``COUNT`` words at
+``SRC_ADDR``. Read-only probes: the queue's start (configuration and ``SRC_ADDR`` taken at the
+start) and ``BUSY``, and the three ports' accepted requests with their byte enables. Each
+violation is an error line with the cycle, port, address and the hand-over's start cycle; the
+end line gives the hand-overs seen and the violations.
+
+Why: ``top_rst_rand`` (server-main) failed with exit code 23 once the control core's register
+responses came one cycle later (the peripheral crossbar's response buffer). Traced on that
+build: at each register-load restart the compute hart entered ``rst_ctx_entry`` with a0 =
+``rst_ctx_value(10, hart)`` (``0x5EED0A00`` for hart 0) instead of ``RST_FROM_CTX``, so no
+context start was counted. The control-core program had been compiled with the stores of the
+context's a0, sp and gp after the ``CONFIG`` store (the context buffer is ordinary memory, the
+register write a volatile access, and nothing kept the compiler from moving the one past the
+other); the source reader read word 9 before the late store reached the DTCM with the slower
+response, after it with the faster one. The program now has a compiler barrier before its
+queue writes (``rst_ctx_start``, ``top_rst_lib.h``), and the page states the rule.
+
+Planted bug, on a copy of the tree (the program built without that barrier, the runner's seed,
+assertions on): bringup-min, ``top_rst_rand``: the check reports the three late stores (a0 at
+``0x0010_0134``, sp, gp) 11 to 17 cycles after each hand-over's start, and the retirement
+comparison reports the register loader's a0 (there the late store won the race, so the loader
+wrote ``0x0C7C`` where the context at the ``CONFIG`` write held ``0x5EED0A00``); server-main,
+the same program on the design of this branch, in a testbench build made before this check was
+added: exit code 23 again, every register-load restart without a counted context start.
+
+Register latency sweep, on a copy of the tree with a delay line of *N* cycles (a plusarg, up to
+15) between the crossbar's response port of the control core and the core, in addition to the
+tagged port's buffer (server-main, ``top_rst_rand``, the runner's seed, run 2026-12-19 by
+starting the simulator directly): with the program as committed, *N* = 0, 1, 2, 3, 4 and 8
+pass, with 4 source-reader hand-overs and no write into a busy buffer; with the program built
+without the barrier, *N* = 0 and 2 fail with exit code 23 and 12 ordering errors (three late
+stores in each of the four hand-overs). The hand-over itself does not depend on the register
+latency: the ``CONFIG`` write starts it at the end of its accepting cycle, the loader's
+``halt_req`` rises in the next cycle, and the release that follows is a later register write
+that the core sends only after the ``CONFIG`` response.
+
+Run with this check, 2026-12-19, by starting the testbench binaries directly with the runner's
+seeds and plusargs (the runner's own builds of ``dv/tb/top`` ran past its 30-minute build
+limit on the loaded machine, twice): bringup-min ``top_rst_crc``, ``_rand``, ``_wdt``,
+``_bad``, ``_sw``, ``_held``, ``top_xbar``, ``top_err_ctq``; server-main the same and the two
+restart benchmarks (on the delay-line copy with *N* = 0, which routes the response straight
+through): all pass. The whole ``--tb top`` was not run after the merge.
+
 Error tests (``tests_errors.list``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1036,6 +1088,52 @@ except the benchmark.
   loop. Expected, from the compute pipeline page (a load on a mispredicted path never reaches
   the data cache): no trap, the correct-path sum right, no record; then the same word loaded on
   the correct path faults and is logged exactly once. The testbench requires one poisoned beat.
+
+Crossbar tests (``tests_xbar.list``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_top_xbar.svh`` holds a scoreboard of the control core's register port that runs in every
+top-level test, written from the peripheral crossbar page ("Outstanding requests",
+"Responses"). From read-only probes of the crossbar's requester port 0 and of every target
+port it decodes each accepted request from the register map, and checks that no request is
+accepted with a tag still outstanding or to a destination that still owes the control core a
+response; that every target response to a request of kind ``SrcCtrl`` (in the target's
+acceptance order) answers the control core's request in flight to that target; that a request
+in no block is answered with err and zero data in the next cycle; and that responses are
+delivered in arrival order, same-cycle arrivals in ascending target index and the crossbar's
+own answer last, each with the tag, data and err of the request it answers. A register-port
+time-out event of the core (``ErrSrcPeriph``) whose address matches an outstanding request
+marks that request abandoned; one with no outstanding request counts as a request-phase
+time-out. Testbench device: ``XBAR_AON`` (``0x4000_0050``): 1 holds ``clk_aon`` low from its
+next falling edge (a forced testbench clock; the always-on reset stays released, since the
+watchdog page allows that reset only together with the core reset), 0 lets it run again.
+
+``top_xbar`` (both configurations; ``top_xbar_ctrl.c``)
+  ``mtimeout`` = 200; the watchdog's ``TIMEOUT`` written and read back. Rounds 0 and 1, each
+  with ``clk_aon`` stopped: a watchdog read is accepted by the crossbar and times out (load
+  access fault, mcause 5, mtval the address; one ``ErrSrcPeriph`` record, uncorrectable,
+  syndrome 0xFF, requester {``SrcCtrl``, 0}); a second watchdog read waits in the crossbar and
+  times out before acceptance (the same fault and record); system control (``ID``,
+  ``CONFIG``), the hart run controller (``HART_CTRL[0]`` reset value), the context transfer
+  queue (``SRC_ADDR``), the error management unit (``CORR_THRESH[1]``) and the interrupt
+  controller (``PRIORITY[1]``) answer with their own values, written and read back with values
+  that differ per round; ``0x0200_5000`` (no block) is answered by the crossbar with err (load
+  access fault, a record with syndrome 0). Then ``clk_aon`` runs again and 48 pairs of system
+  control and hart run controller reads, during which the watchdog's late response arrives,
+  each return their own value; the watchdog answers ``TIMEOUT`` and ``SECOND_STAGE`` normally and
+  no record was made. Rounds 2 to 9 repeat the abandoned access and the late response with 0 to
+  7 extra instructions before the reads, to move the late response against the other responses.
+  At the end the watchdog's ``TIMEOUT`` is written and read back again, and exactly 14 faults
+  were taken. The testbench requires 10 abandoned requests, each accepted while ``clk_aon`` was
+  stopped and delivered late; nothing outstanding at the end; at least one request-phase
+  time-out; and at least one cycle in which two responses arrived for the control core at once.
+  Run on 2026-12-19 (``python3 dv/run_tests.py --tb top --test top_xbar``): both configurations
+  pass, with 3 (server-main) and 4 (bringup-min) such cycles. Planted bug, on a copy of the tree
+  (bringup-min, the runner's seed and build command, assertions on): the tagged port's
+  same-cycle arrivals written in descending target order. Killed by the scoreboard's delivery
+  check (six wrong deliveries, tag and data swapped in three pairs); the program itself passed,
+  since the control core takes its responses by tag in any order, so only the scoreboard checks
+  the stated order.
 
 Interrupt and debug tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~

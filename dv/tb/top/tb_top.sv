@@ -421,6 +421,8 @@ module tb_top #(
   `include "tb_top_fepar.svh"
   `include "tb_top_dtcm64.svh"
   `include "tb_top_scrub.svh"
+  `include "tb_top_xbar.svh"
+  `include "tb_top_ctx_src.svh"
   // The upset injection forces design registers, which slows every simulation several times:
   // only the SEU testbench (dv/tb/seu) compiles it.
 `ifdef TB_TOP_SEU
@@ -605,6 +607,8 @@ module tb_top #(
     dtcm64_end_checks();
     scrub_end_checks();
     seu_drain();
+    xbar_end_checks();
+    ctx_src_end_checks();
     seu_end_checks();
     if (bench_on) bench.report();
     for (int i = 0; i < 4000 && mem_agent.driver.outstanding() != 0; i++) @(posedge clk_core);
