@@ -616,8 +616,8 @@ module tb_lsu #(
   `include "test_lsu_zilsd.sv"
   `include "test_lsu_lru.sv"
   `include "test_lsu_ecc_stress.sv"
-// lsu_b2b_discard, lsu_zilsd, lsu_lru, lsu_ecc_stress, lsu_ecc_b2b, lsu_scrub,
-// lsu_scrub_traffic (one file each, test_lsu_<name>.sv).
+  `include "test_lsu_ecc_b2b.sv"
+  `include "test_lsu_scrub.sv"
 
   initial begin
     string test_name;
@@ -688,8 +688,9 @@ module tb_lsu #(
       "lsu_zilsd":                                test_lsu_zilsd();
       "lsu_lru":                                  test_lsu_lru();
       "lsu_ecc_stress":                           test_lsu_ecc_stress();
-// lsu_b2b_discard, lsu_zilsd, lsu_lru, lsu_ecc_stress, lsu_ecc_b2b, lsu_scrub,
-// lsu_scrub_traffic (one file each, test_lsu_<name>.sv).
+      "lsu_ecc_b2b":                              test_lsu_ecc_b2b();
+      "lsu_scrub":                                test_lsu_scrub();
+      "lsu_scrub_traffic":                        test_lsu_scrub_traffic(ops);
       default:                                    run_test(test_name, ops);
     endcase
     err_sb.final_check();

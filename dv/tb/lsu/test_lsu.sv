@@ -107,6 +107,13 @@ task automatic run_test(string name, int unsigned ops);
   longint unsigned        win_refill0 = 0;
   longint unsigned        win_bytes = 0;
   int unsigned            guard = 0;
+  // The random streams by name (+zilsd adds 8-byte accesses to any of them); any other name is
+  // a test this testbench does not have.
+  if (!(name inside {"lsu_random", "lsu_random_zilsd", "lsu_probe_merge_zilsd", "lsu_conflict",
+                     "lsu_errors", "lsu_stream"})) begin
+    idscp_dv_report::error("tb_lsu", $sformatf("unknown test %s", name));
+    return;
+  end
   init_hot();
   if (name == "lsu_stream") begin
     mem_agent.cfg.read_latency = 20;

@@ -25,8 +25,8 @@ end
 
 // The tag entry {parity, valid, tag} of a set and way, and one SECDED code of its line.
 function automatic bit [ScrTagW+1:0] scr_tag_entry(int w, int unsigned set);
-  if (w == 0) return u_dut.u_mem.u_dcache.gen_way[0].u_way.u_tag_ram.mem_q[set];
-  return u_dut.u_mem.u_dcache.gen_way[Ways-1].u_way.u_tag_ram.mem_q[set];
+  if (w == 0) return u_dut.u_mem.u_dcache.gen_way[0].u_way.u_tag_ram.u_ram.mem_q[set];
+  return u_dut.u_mem.u_dcache.gen_way[Ways-1].u_way.u_tag_ram.u_ram.mem_q[set];
 endfunction
 
 function automatic bit [38:0] scr_code(int w, int unsigned set, int unsigned k);
@@ -42,16 +42,16 @@ task automatic scr_flip(bit data, int w, int unsigned set, int unsigned b);
       u_dut.u_mem.u_dcache.gen_way[0].u_way.u_data_ram.mem_q[set][b] =
           ~u_dut.u_mem.u_dcache.gen_way[0].u_way.u_data_ram.mem_q[set][b];
     end else begin
-      u_dut.u_mem.u_dcache.gen_way[0].u_way.u_tag_ram.mem_q[set][b] =
-          ~u_dut.u_mem.u_dcache.gen_way[0].u_way.u_tag_ram.mem_q[set][b];
+      u_dut.u_mem.u_dcache.gen_way[0].u_way.u_tag_ram.u_ram.mem_q[set][b] =
+          ~u_dut.u_mem.u_dcache.gen_way[0].u_way.u_tag_ram.u_ram.mem_q[set][b];
     end
   end else begin
     if (data) begin
       u_dut.u_mem.u_dcache.gen_way[Ways-1].u_way.u_data_ram.mem_q[set][b] =
           ~u_dut.u_mem.u_dcache.gen_way[Ways-1].u_way.u_data_ram.mem_q[set][b];
     end else begin
-      u_dut.u_mem.u_dcache.gen_way[Ways-1].u_way.u_tag_ram.mem_q[set][b] =
-          ~u_dut.u_mem.u_dcache.gen_way[Ways-1].u_way.u_tag_ram.mem_q[set][b];
+      u_dut.u_mem.u_dcache.gen_way[Ways-1].u_way.u_tag_ram.u_ram.mem_q[set][b] =
+          ~u_dut.u_mem.u_dcache.gen_way[Ways-1].u_way.u_tag_ram.u_ram.mem_q[set][b];
     end
   end
 endtask

@@ -44,17 +44,17 @@ task automatic scrub_plant();
     if (meta[ScrIcTagW] && !(^meta[ScrIcTagW+1:0])) begin
       ic_set = s;
       scrub_exp_ic = {1'b1, meta[ScrIcTagW-1:0], ScrIcTagLsb'(s << 5)} | 32'h8;
-      u_dut.u_icache.gen_way[0].u_way.u_data_ram.mem_q[s*4+1][5] =
-          ~u_dut.u_icache.gen_way[0].u_way.u_data_ram.mem_q[s*4+1][5];
+      u_dut.u_icache.gen_way[0].u_way.u_data_ram.u_ram.mem_q[s*4+1][5] =
+          ~u_dut.u_icache.gen_way[0].u_way.u_data_ram.u_ram.mem_q[s*4+1][5];
     end
   end
   for (int s = 0; s < ScrDcSets && dc_set < 0; s++) begin
-    dtag = u_dut.u_lsu.u_mem.u_dcache.gen_way[0].u_way.u_tag_ram.mem_q[s];
+    dtag = u_dut.u_lsu.u_mem.u_dcache.gen_way[0].u_way.u_tag_ram.u_ram.mem_q[s];
     if (dtag[ScrDcTagW] && !(^dtag)) begin
       dc_set = s;
       scrub_exp_dc = {dtag[ScrDcTagW-1:0] ^ ScrDcTagW'(1), (32 - ScrDcTagW)'(s << 5)};
-      u_dut.u_lsu.u_mem.u_dcache.gen_way[0].u_way.u_tag_ram.mem_q[s][0] =
-          ~u_dut.u_lsu.u_mem.u_dcache.gen_way[0].u_way.u_tag_ram.mem_q[s][0];
+      u_dut.u_lsu.u_mem.u_dcache.gen_way[0].u_way.u_tag_ram.u_ram.mem_q[s][0] =
+          ~u_dut.u_lsu.u_mem.u_dcache.gen_way[0].u_way.u_tag_ram.u_ram.mem_q[s][0];
     end
   end
   checks++;

@@ -599,8 +599,8 @@ function automatic bit seu_line_invalid(int a, int w);
     return !u_dut.u_icache.gen_way[0].u_way.u_meta_ram.mem_q[s/2][seu_ic_meta_bit(s, tw)];
   end
   if (a >= int'(SeuArrDcData) && a < int'(SeuArrDcData) + 8) begin
-    tw = $bits(u_dut.u_lsu.u_mem.u_dcache.gen_way[0].u_way.u_tag_ram.mem_q[0]) - 2;
-    return !u_dut.u_lsu.u_mem.u_dcache.gen_way[0].u_way.u_tag_ram.mem_q[w][tw];
+    tw = $bits(u_dut.u_lsu.u_mem.u_dcache.gen_way[0].u_way.u_tag_ram.u_ram.mem_q[0]) - 2;
+    return !u_dut.u_lsu.u_mem.u_dcache.gen_way[0].u_way.u_tag_ram.u_ram.mem_q[w][tw];
   end
   return 1'b0;
 endfunction
