@@ -15,9 +15,8 @@ Files (``rtl/icache/icache.f``, dependency order):
 module                     function
 =========================  ===================================================================
 ``idscp_icache_pkg``       line geometry, refill engine states
-``idscp_icache``           request and lookup stages, response, TCM bypass, wake, errors,
-                           invalidation walk, replacement state, per-way metadata-write
-                           arbitration
+``idscp_icache``           request and lookup stages, response, TCM bypass, error events,
+                           invalidation walk, replacement state, failed-refill records
 ``idscp_icache_refill``    one refill engine per hart, AXI4 read address and data channels,
                            data RAM writes
 ``idscp_icache_way``       one way: metadata RAM (``idscp_ram_2p_mask``) and data RAM
@@ -26,6 +25,11 @@ module                     function
                            refill beat, the done pulses
 ``idscp_icache_scrub``     background scrubber: position, gap timer, check of a set's words,
                            its events and its waiting invalidation
+``idscp_icache_wport``     per-way metadata write ports (walk, parity invalidation, scrubber,
+                           engines) and the parity invalidations a lookup's or the
+                           scrubber's read cannot yet see (``c1_inv_ways``)
+``idscp_icache_wake``      the wake of each hart after ``hit = 0``: its wait, line and
+                           blocking condition
 =========================  ===================================================================
 
 Parameters
@@ -400,7 +404,9 @@ Assertions
 
 No failing way (event or invalidation) is found for a set and way whose parity invalidation is
 written in the lookup's C1 or was written in its C0 (``NoRepeatPerrInvInC1``,
-``NoRepeatPerrInvInC0``, per way, from the tag write registers). One-hot way hit, one-hot tag-write,
+``NoRepeatPerrInvInC0``, per way, from the tag write registers; these, the metadata-write
+grant checks and ``ScrubInvLowest`` are in ``idscp_icache_wport``, the wake checks in
+``idscp_icache_wake``). One-hot way hit, one-hot tag-write,
 allocation and AR grants, AR held until ready, R beats only for an engine in Data with ``last`` on
 the fourth, TCM response exactly when a request was granted, a wake pending after every ``hit = 0``,
 request hart in range and address aligned, known outputs; no wake, TCM request, allocation or

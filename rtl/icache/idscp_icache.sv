@@ -6,19 +6,18 @@
 // is low only during the invalidation walk); the RAMs are read, or the TCM request is driven.
 // C1 (one cycle after acceptance): tag compare, parity check, way select and the response;
 // hit = 0 when the fetch was not served (miss, line or engine busy, set's ways all refilling,
-// TCM not granted, walk), followed by one ic_wake_o pulse for the hart, never in the response
-// cycle, once the hart may retry. A miss allocates the hart's refill engine
-// (idscp_icache_refill) into the first invalid way, else the least recently used one (one bit
-// per set), among the ways of the set no other refill fills; other harts keep hitting. A parity
-// error invalidates the way, answers as a miss and raises a correctable event on err_o
+// TCM not granted, walk), followed by one ic_wake_o pulse for the hart (idscp_icache_wake),
+// never in the response cycle, once the hart may retry. A miss allocates the hart's refill
+// engine (idscp_icache_refill) into the first invalid way, else the least recently used one
+// (one bit per set), among the ways of the set no other refill fills; other harts keep hitting.
+// A parity error invalidates the way, answers as a miss and raises a correctable event on err_o
 // (registered); a lookup that read the set before that invalidation landed treats the way as
-// invalid, so one upset gives one event per array. Each way's metadata write port is
-// arbitrated on its own (walk, parity invalidation, engines). inv_req_i walks every set
-// (inv_busy_o; also after reset). hart_cancel_i[h] (level) answers the hart hit = 0 without a
-// wake or access and drops or orphans its refill; hart_idle_o[h]: nothing of the hart pending.
-// inj_i inverts bits of the next tag validation or refill data word written. A background
-// scrubber (idscp_icache_scrub, scrub_en_i, scrub_interval_i) reads the arrays in cycles without
-// a lookup read and invalidates and reports what it finds as a lookup does.
+// invalid, so one upset gives one event per array (idscp_icache_wport, which also arbitrates
+// each way's metadata write port). inv_req_i walks every set (inv_busy_o; also after reset).
+// hart_cancel_i[h] (level) answers the hart hit = 0 without a wake or access and drops or
+// orphans its refill; hart_idle_o[h]: nothing of the hart pending. inj_i inverts bits of the
+// next tag validation or refill data word written. A background scrubber (idscp_icache_scrub)
+// reads the arrays in cycles without a lookup read and invalidates and reports as a lookup does.
 module idscp_icache
   import idscp_pkg::*;
   import idscp_cmp_pkg::*;
@@ -251,9 +250,9 @@ module idscp_icache
   // ------------------------------------------------------------------------------------------
   // C1: lookup
   // ------------------------------------------------------------------------------------------
-  // c1_inv_ways_q: ways of the looked-up set whose parity invalidation the RAM read missed (see
-  // "Parity invalidations not yet visible to a lookup" below); they count as invalid.
-  logic [    Ways-1:0] c1_inv_ways_q;
+  // c1_inv_ways: ways of the looked-up set whose parity invalidation the RAM read missed (from a
+  // register of idscp_icache_wport); they count as invalid.
+  logic [    Ways-1:0] c1_inv_ways;
 
   logic                c1_mem;
   logic [    TagW-1:0] c1_tag;
@@ -279,10 +278,10 @@ module idscp_icache
     hit_perr = '0;
     hit_way  = '0;
     for (int unsigned w = 0; w < Ways; w++) begin
-      way_ok[w]       = rd_tag_valid[w] && !rd_tag_perr[w] && !c1_inv_ways_q[w];
+      way_ok[w]       = rd_tag_valid[w] && !rd_tag_perr[w] && !c1_inv_ways[w];
       way_hit[w]      = c1_mem && way_ok[w] && (rd_tag[w] == c1_tag);
       way_data_err[w] = way_hit[w] && (|rd_data_perr[w]);
-      tag_err_ways[w] = c1_mem && rd_tag_perr[w] && !c1_inv_ways_q[w];
+      tag_err_ways[w] = c1_mem && rd_tag_perr[w] && !c1_inv_ways[w];
       if (way_hit[w]) begin
         hit_data = hit_data | rd_data[w];
         hit_perr = hit_perr | rd_data_perr[w];
@@ -450,151 +449,65 @@ module idscp_icache
   end
 
   // ------------------------------------------------------------------------------------------
-  // Metadata write ports, one per way: walk, then parity invalidation, then the engines that
-  // write this way in hart order. An engine waiting for its way's port does not hold up the
-  // writes of the other ways.
+  // Metadata write ports, one per way (idscp_icache_wport): walk, then parity invalidation, then
+  // the scrubber, then the engines that write this way in hart order; and the parity
+  // invalidations a lookup's or the scrubber's RAM read cannot yet see.
   // ------------------------------------------------------------------------------------------
-  logic                          perr_inv_valid_q;
-  logic [IdxW-1:0]               perr_inv_set_q;
-  logic [Ways-1:0]               perr_inv_ways_q;
-  logic [Ways-1:0]               perr_ways;
-  logic [Ways-1:0]               way_port_free;  // no walk or parity invalidation writes the way
-  logic [Ways-1:0][NumHarts-1:0] way_eng_req;
-  logic [Ways-1:0][NumHarts-1:0] way_eng_gnt;
-  logic [Ways-1:0][HartSelW-1:0] way_eng_gnt_idx;
-  logic [Ways-1:0]               scr_inv_free;  // no walk, parity invalidation or engine write
-  logic [Ways-1:0]               scr_inv_drop;  // an engine writes the scrubber's set
-  logic [Ways-1:0]               scr_inv_we;
-  logic [IdxW-1:0]               scr_inv_set;
-
-  assign perr_ways = tag_err_ways | way_data_err;
-
-  always_comb begin
-    eng_tag_gnt = '0;
-    for (int unsigned w = 0; w < Ways; w++) begin
-      way_port_free[w] = !walk_active_q && !(perr_inv_valid_q && perr_inv_ways_q[w]);
-      for (int unsigned h = 0; h < NumHarts; h++) begin
-        way_eng_req[w][h] = way_port_free[w] && eng_tag_req[h] && (32'(eng_way[h]) == w);
-      end
-      eng_tag_gnt = eng_tag_gnt | way_eng_gnt[w];
-      scr_inv_free[w] = way_port_free[w] && !(|way_eng_req[w]);
-      scr_inv_drop[w] = 1'b0;
-      for (int unsigned h = 0; h < NumHarts; h++) begin
-        if (way_eng_gnt[w][h] && (eng_line[h][LineOffW+:IdxW] == scr_inv_set)) begin
-          scr_inv_drop[w] = 1'b1;
-        end
-      end
-    end
-  end
-
-  for (genvar gw = 0; gw < Ways; gw++) begin : gen_tag_arb
-    idscp_arb_fixed #(
-        .N(NumHarts)
-    ) u_tag_arb (
-        .req_i    (way_eng_req[gw]),
-        .gnt_o    (way_eng_gnt[gw]),
-        .gnt_idx_o(way_eng_gnt_idx[gw])
-    );
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      perr_inv_valid_q <= 1'b0;
-    end else begin
-      perr_inv_valid_q <= |perr_ways;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (|perr_ways) begin
-      perr_inv_set_q  <= c1_set;
-      perr_inv_ways_q <= perr_ways;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned w = 0; w < Ways; w++) begin
-      tag_we[w]       = 1'b0;
-      tag_wr_set[w]   = '0;
-      tag_wr_valid[w] = 1'b0;
-      tag_wr_tag[w]   = '0;
-      tag_wr_dpar[w]  = '0;
-      if (walk_active_q) begin
-        tag_we[w]     = 1'b1;
-        tag_wr_set[w] = walk_idx_q;
-      end else if (perr_inv_valid_q && perr_inv_ways_q[w]) begin
-        tag_we[w]     = 1'b1;
-        tag_wr_set[w] = perr_inv_set_q;
-      end else if (scr_inv_we[w]) begin
-        tag_we[w]     = 1'b1;
-        tag_wr_set[w] = scr_inv_set;
-      end else begin
-        for (int unsigned h = 0; h < NumHarts; h++) begin
-          if (way_eng_gnt[w][h]) begin
-            tag_we[w]       = 1'b1;
-            tag_wr_set[w]   = eng_line[h][LineOffW+:IdxW];
-            tag_wr_valid[w] = eng_tag_wr_valid[h];
-            tag_wr_tag[w]   = eng_line[h][30:TagLsb];
-            tag_wr_dpar[w]  = eng_dpar[h];
-          end
-        end
-      end
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
-  // Parity invalidations not yet visible to a lookup
-  // ------------------------------------------------------------------------------------------
-  // A failing way found in C1 of cycle t is written invalid in t + 1 (perr_inv_valid_q). A lookup
-  // whose RAM read is in t or in t + 1 gets the old word (read during write returns old data)
-  // and would report the same upset again. In C0 the request's set is compared with the set of
-  // the current C1 (its failing ways are written in the next cycle) and with the set written in
-  // this cycle; the matching ways are registered with the lookup and count as invalid in its C1,
-  // without an event and without a second invalidation. The compares use registered sets and
-  // the request address and end in c1_inv_ways_q, so C1 only gains one AND input per way.
-  logic [Ways-1:0] c0_inv_ways;
+  logic [Ways-1:0] scr_rd_skip;
   logic [Ways-1:0] scr_lk_skip_ways;  // the scrubber's invalidations of the request's set
+  logic [Ways-1:0] scr_inv_free;  // no walk, parity invalidation or engine write
+  logic [Ways-1:0] scr_inv_drop;  // an engine writes the scrubber's set
+  logic [Ways-1:0] scr_inv_we;
+  logic [IdxW-1:0] scr_inv_set;
+  logic            c0_mem_accept;  // a memory-window lookup reads the RAMs in C0
 
-  always_comb begin
-    c0_inv_ways = scr_lk_skip_ways;
-    if (c1_set == c0_set) begin
-      c0_inv_ways = c0_inv_ways | perr_ways;
-    end
-    if (perr_inv_valid_q && (perr_inv_set_q == c0_set)) begin
-      c0_inv_ways = c0_inv_ways | perr_inv_ways_q;
-    end
-  end
+  assign c0_mem_accept = req_accept && c0_mem;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      c1_inv_ways_q <= '0;
-    end else begin
-      c1_inv_ways_q <= (req_accept && c0_mem) ? c0_inv_ways : '0;
-    end
-  end
+  idscp_icache_wport #(
+      .NumHarts(NumHarts),
+      .Ways    (Ways),
+      .Sets    (Sets),
+      .TagW    (TagW)
+  ) u_wport (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .walk_i            (walk_active_q),
+      .walk_idx_i        (walk_idx_q),
+      .lk_mem_accept_i   (c0_mem_accept),
+      .lk_set_i          (c0_set),
+      .c1_set_i          (c1_set),
+      .lk_tag_err_ways_i (tag_err_ways),
+      .lk_data_err_ways_i(way_data_err),
+      .lk_inv_ways_o     (c1_inv_ways),
+      .scr_rd_set_i      (scr_rd_set),
+      .scr_rd_skip_o     (scr_rd_skip),
+      .scr_lk_skip_ways_i(scr_lk_skip_ways),
+      .scr_inv_we_i      (scr_inv_we),
+      .scr_inv_set_i     (scr_inv_set),
+      .scr_inv_free_o    (scr_inv_free),
+      .scr_inv_drop_o    (scr_inv_drop),
+      .eng_tag_req_i     (eng_tag_req),
+      .eng_way_i         (eng_way),
+      .eng_line_i        (eng_line),
+      .eng_tag_wr_valid_i(eng_tag_wr_valid),
+      .eng_dpar_i        (eng_dpar),
+      .eng_tag_gnt_o     (eng_tag_gnt),
+      .tag_we_o          (tag_we),
+      .tag_wr_set_o      (tag_wr_set),
+      .tag_wr_valid_o    (tag_wr_valid),
+      .tag_wr_tag_o      (tag_wr_tag),
+      .tag_wr_dpar_o     (tag_wr_dpar)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Background scrubber
   // ------------------------------------------------------------------------------------------
-  // Its read sees neither the lookup invalidations decided in this cycle's C1 nor the one
-  // written in this cycle (the same window as a lookup's, see above): those ways are skipped.
   // Its check cycle never has a lookup in C1, since both use the one read port.
-  logic             [Ways-1:0] scr_rd_skip;
   logic             [Ways-1:0] scr_chk_filling;
   logic                        scr_chk_valid;
   logic             [IdxW-1:0] scr_chk_set;
   idscp_err_event_t            scr_ev_tag;
   idscp_err_event_t            scr_ev_data;
-
-  always_comb begin
-    scr_rd_skip = '0;
-    if (c1_set == scr_rd_set) begin
-      scr_rd_skip = scr_rd_skip | perr_ways;
-    end
-    if (perr_inv_valid_q && (perr_inv_set_q == scr_rd_set)) begin
-      scr_rd_skip = scr_rd_skip | perr_inv_ways_q;
-    end
-  end
 
   // Ways of the checked set that a refill engine fills (their tag is rewritten anyway).
   always_comb begin
@@ -675,64 +588,35 @@ module idscp_icache
   assign ic_rsp_valid_o = c1_valid_q;
 
   // ------------------------------------------------------------------------------------------
-  // Wake: one pulse per not-served response, after its blocking condition is gone.
+  // Wake (idscp_icache_wake): one pulse per not-served response, after its blocking condition
+  // is gone.
   // ------------------------------------------------------------------------------------------
-  logic [NumHarts-1:0]              wake_pend_q;
-  logic [NumHarts-1:0]              wake_mem_q;  // blocked by a refill or the walk
-  logic [NumHarts-1:0][31:LineOffW] wake_line_q;
-  logic [NumHarts-1:0]              wake_ready;
-  logic [NumHarts-1:0][   Ways-1:0] wake_filling;  // ways of the waiting line's set refilling
-  logic [NumHarts-1:0]              not_served;
+  logic [NumHarts-1:0] not_served;
+  logic [NumHarts-1:0] wake_pend;
+  logic                c1_region_mem;  // C1's fetch is of the memory window (cancelled or not)
 
   // A cancelled hart's fetch is answered hit = 0 without a wake: the hart is held in reset.
   assign not_served = (c1_valid_q && rsp_not_served) ? c1_hart_dec : '0;
+  assign c1_region_mem = (c1_region_q == RegionMem);
 
-  // A memory-window wait ends when the hart's engine is free, no refill fetches the line and a
-  // way of its set is free of refills: the retry can then hit or allocate.
-  always_comb begin
-    for (int unsigned h = 0; h < NumHarts; h++) begin
-      wake_ready[h]   = !eng_busy[h] && !walk_active_q;
-      wake_filling[h] = '0;
-      for (int unsigned k = 0; k < NumHarts; k++) begin
-        if (eng_busy[k] && (eng_line[k] == wake_line_q[h])) begin
-          wake_ready[h] = 1'b0;
-        end
-        if (eng_busy[k] && (eng_line[k][LineOffW+:IdxW] == wake_line_q[h][LineOffW+:IdxW])) begin
-          wake_filling[h] = wake_filling[h] | (Ways'(1) << eng_way[k]);
-        end
-      end
-      if (&wake_filling[h]) begin
-        wake_ready[h] = 1'b0;
-      end
-      ic_wake_o[h] = wake_pend_q[h] && (!wake_mem_q[h] || wake_ready[h]) && !hart_cancel_i[h];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wake_pend_q <= '0;
-      wake_mem_q  <= '0;
-    end else begin
-      for (int unsigned h = 0; h < NumHarts; h++) begin
-        if (hart_cancel_i[h]) begin
-          wake_pend_q[h] <= 1'b0;
-        end else if (not_served[h]) begin
-          wake_pend_q[h] <= 1'b1;
-          wake_mem_q[h]  <= (c1_region_q == RegionMem);
-        end else if (ic_wake_o[h]) begin
-          wake_pend_q[h] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned h = 0; h < NumHarts; h++) begin
-      if (not_served[h]) begin
-        wake_line_q[h] <= c1_line;
-      end
-    end
-  end
+  idscp_icache_wake #(
+      .NumHarts(NumHarts),
+      .Ways    (Ways),
+      .Sets    (Sets)
+  ) u_wake (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .not_served_i    (not_served),
+      .not_served_mem_i(c1_region_mem),
+      .c1_line_i       (c1_line),
+      .walk_i          (walk_active_q),
+      .eng_busy_i      (eng_busy),
+      .eng_line_i      (eng_line),
+      .eng_way_i       (eng_way),
+      .hart_cancel_i   (hart_cancel_i),
+      .wake_o          (ic_wake_o),
+      .wake_pend_o     (wake_pend)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Error events (registered): tag and data parity on their own ports, so a lookup with both
@@ -797,7 +681,7 @@ module idscp_icache
   // ------------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned h = 0; h < NumHarts; h++) begin
-      hart_idle_o[h] = !(eng_busy[h] && !eng_orphan[h]) && !wake_pend_q[h] &&
+      hart_idle_o[h] = !(eng_busy[h] && !eng_orphan[h]) && !wake_pend[h] &&
                        !fail_rec_valid_q[h] && !(c1_valid_q && !c1_cancel_q && c1_hart_dec[h]);
     end
   end
@@ -807,10 +691,9 @@ module idscp_icache
   // ------------------------------------------------------------------------------------------
   logic unused_signals;
 
-  assign unused_signals = ^{way_eng_gnt_idx, c1_addr_q[4:3], tcm_rsp_valid_i};
+  assign unused_signals = ^{c1_addr_q[4:3], tcm_rsp_valid_i};
 
   `IDSCP_ASSERT(WayHitOneHot, $onehot0(way_hit))
-  `IDSCP_ASSERT(TagGntOnlyReq, (eng_tag_gnt & ~eng_tag_req) == '0)
   `IDSCP_ASSERT(AllocOneHot, $onehot0(alloc))
   `IDSCP_ASSERT(TcmRspWhenGranted, tcm_rsp_valid_i == c1_tcm_gnt_q)
   `IDSCP_ASSERT(ReqHartInRange, ic_req_valid_i |-> (32'(ic_req_i.hart) < NumHarts))
@@ -831,35 +714,15 @@ module idscp_icache
   `IDSCP_ASSERT_KNOWN_IF(ErrDataKnown, err_o[IcacheErrData], err_o[IcacheErrData].valid)
   `IDSCP_ASSERT_KNOWN(IdleKnown, hart_idle_o)
   `IDSCP_ASSERT_KNOWN(InjDoneKnown, {inj_done_o[IcacheInjTag], inj_done_o[IcacheInjData]})
-  `IDSCP_ASSERT(NoWakeWhileCancelled, (ic_wake_o & hart_cancel_i) == '0)
   `IDSCP_ASSERT(NoTcmWhileCancelled, tcm_req_valid_o |-> !c0_cancel)
   // Two refills never fill one line, nor one way of a set.
   `IDSCP_ASSERT(AllocLineFree, (|alloc) |-> !c1_line_busy)
   `IDSCP_ASSERT(AllocWayFree, (|alloc) |-> !c1_way_filling[victim_way])
-  // The scrubber never shares the read port or the check cycle with a lookup, and never takes
-  // a metadata write port from the walk, a parity invalidation or a refill engine.
+  // The scrubber never shares the read port or the check cycle with a lookup.
   `IDSCP_ASSERT(ScrubNotWithLookup, scr_gnt |-> !lk_rd)
   `IDSCP_ASSERT(ScrubCheckNotWithLookup, scr_chk_valid |-> !c1_mem)
-  `IDSCP_ASSERT(ScrubInvLowest, (scr_inv_we & ~scr_inv_free) == '0)
 
-  // One upset gives one event: a lookup finds no failing way (event or invalidation) in a set
-  // and way whose parity invalidation is written in its C1 cycle or was written in its C0 cycle
-  // (its RAM read could see neither write).
-  for (genvar gw = 0; gw < Ways; gw++) begin : gen_perr_assert
-    `IDSCP_ASSERT(TagGntOneHotPerWay, $onehot0(way_eng_gnt[gw]))
-    `IDSCP_ASSERT(
-        NoRepeatPerrInvInC1,
-        (perr_inv_valid_q && perr_inv_ways_q[gw] && (perr_inv_set_q == c1_set)) |-> !perr_ways[gw])
-    `IDSCP_ASSERT(NoRepeatPerrInvInC0,
-                  $past(
-                      perr_inv_valid_q && perr_inv_ways_q[gw] && (perr_inv_set_q == c0_set)
-                  ) |-> !perr_ways[gw])
-  end
-
-  // Every not-served answer leaves a wake pending, even when an older wake fires with it.
-  for (genvar gh = 0; gh < NumHarts; gh++) begin : gen_wake_assert
-    `IDSCP_ASSERT(WakePendsAfterNotServed,
-                  (not_served[gh] && !hart_cancel_i[gh]) |=> wake_pend_q[gh])
+  for (genvar gh = 0; gh < NumHarts; gh++) begin : gen_alloc_assert
     `IDSCP_ASSERT(NoAllocWhileCancelled, alloc[gh] |-> !hart_cancel_i[gh])
   end
 
