@@ -10,19 +10,21 @@ Known failing tests
 
 Each item is ``<testbench>/<config>/<test>``: reason.
 
+* ``top/server-main/top_xbar``: the test stops ``clk_aon`` so that the watchdog never answers a
+  register read and the control core abandons it (``mtimeout`` 200 cycles); since the watchdog's
+  register interface answers every access itself (code 7 after its 64-cycle wait bound, the
+  watchdog page), no top-level target stays silent: the read is answered with an error before
+  the time-out, no access is abandoned, and the program exits with code 20. With ``mtimeout``
+  20 (below the bound) an ordinary watchdog read already times out (exit 30). The crossbar's
+  tagged outstanding requests need another slow target for this test; until then they are not
+  exercised at the top level.
+* ``top/bringup-min/top_xbar``: the same.
 * ``tcm/server-main/tcm_pair_starve``: its check that the fixed groups are held back for the
   8-byte block access in the partial-write phase fails at ``starve_limit`` 0: the stimulus
   (``sub`` two cycles behind ``ctrl_d``) does not bring the two DTCM banks into alternate busy
   cycles, so the hold rule of the TCM page ("8-byte compute accesses") is not yet exercised by
   any test; the other checks of the test pass.
 * ``tcm/bringup-min/tcm_pair_starve``: the same.
-* ``seu/bringup-min/top_seu_cmp_fetch_pc``: the sample's fixed upset (bit 3 of hart 0's fetch
-  pc at cycle 60,000) makes the front end's ``ReqIsHartState`` assertion fire two cycles later.
-  The line now carries the runner's ``cmp_upset`` mark (it runs past design assertion messages,
-  as the campaign's compute-core runs do) and prints its class; with the campaign's error limit
-  it ran on 2026-12-19 to right results (class masked) on the testbench before the class line
-  was added, but the line as it stands has not run (its build did not finish on the shared
-  machine that day): listed until a run passes.
 * ``lsu/server-main/lsu_stream``: the load-store unit alone, four streams at 20-cycle AXI4
   latency, measures 3.964 refill bytes per cycle against the specified 4 (``make test``, at the
   runner's seed; ``.ci/run`` of 2026-12-19); the four streams are 32 KB apart and compete for

@@ -227,6 +227,37 @@ and ``syn/idscp.sdc``, not a make target) has a worst slack of +135.7 ps with TN
 front end's fetch request now leaves flops (see `Compute front end, 2026-12-19`_), which takes
 the compute fetch out of that path in the RTL.
 
+Whole top level, registered instruction-cache metadata write
+-----------------------------------------------------------
+
+The instruction cache's metadata write now leaves a register in each way (the instruction cache
+page, "Metadata write register"): the macros' address, data and mask pins are driven from
+flops, and a read of the set being written takes the registered word. ``make synth
+NUM_CORES=2`` at commit ``137de71`` (that change alone on top of ``c1689c5``), one run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - cells (macros)
+     - area: cells + macros
+     - worst slack (ps)
+     - critical path
+   * - server-main
+     - 335,187 (70)
+     - 43,284 + 93,200
+     - **+251.3** (TNS 0)
+     - hart 3's ``retire_q`` (the late ``minstret`` count) through the CSR read view and the
+       WB result into an even register-file bank word of hart 1: a register-to-register path
+       inside the compute core
+
+So at ``137de71`` server-main meets the specification's +250 ps before placement, by 1.3 ps;
+no mask pin is among the reported endpoints. The unit run ``make synth UNIT=idscp_icache
+NUM_CORES=1`` on the same RTL gave +702.8 ps. The later changes of the day (the cache
+scrubbers, predictor parity, the 8-byte DTCM access, the issue fields, the retry bit) are not
+in this figure; their run is below when it has finished, and the known-issues list says which
+commit was last measured.
+
 Control core and TCM subsystem, 2026-12-19
 ------------------------------------------
 

@@ -25,9 +25,12 @@ always @(posedge clk_core) begin
       if (u_dut.cmp_fe_err[k].valid) begin
         automatic idscp_err_event_t e = u_dut.cmp_fe_err[k];
         automatic int unsigned size = (k == FeparBtb) ? Cfg.BtbEntries : Cfg.GshareEntries / 4;
+        // Only top_fepar confines the events to hart 0; elsewhere (the SEU sample's predictor
+        // upsets) any hart that reads the bad entry reports it.
+        automatic bit hart_ok = (e.requester.hart == '0) || (test_name.substr(0, 8) != "top_fepar");
         fepar_events[k]++;
         if (e.src != ErrSrcBtb || e.sev != SevCorrectable || e.requester.kind != SrcHart ||
-            e.requester.hart != '0 || e.addr >= 40'(size) ||
+            !hart_ok || e.addr >= 40'(size) ||
             e.syndrome != ((k == FeparBtb) ? FeparSynBtb : FeparSynPht)) begin
           fepar_bad_events++;
           idscp_dv_report::error("top", $sformatf(

@@ -105,20 +105,23 @@ static uint32_t __attribute__((noinline, noipa)) err_crc(uint32_t h, uint32_t le
 static void __attribute__((noreturn)) err_report(const volatile struct top_args *a, uint32_t h,
                                                  uint32_t result, uint32_t value);
 
+/* The value each hart reports beside its CRC32 (a load result of the error round), kept in
+ * memory from before the compared window to after it, so that no register inside the window
+ * holds a value that QEMU's run cannot have. */
+static volatile uint32_t err_value[4];
+
 static void __attribute__((noinline, noipa, noreturn, used)) err_crc_done(uint32_t h,
-                                                                          uint32_t crc,
-                                                                          uint32_t value) {
+                                                                          uint32_t crc) {
   static const uint32_t expected[4] = {
     TOP_CRC_EXPECTED_0, TOP_CRC_EXPECTED_1, TOP_CRC_EXPECTED_2, TOP_CRC_EXPECTED_3
   };
   if (qemu_hart != TOP_QEMU_NONE) test_exit(crc == expected[h & 3u] ? 0u : 1u);
-  err_report((const volatile struct top_args *)TOP_ARGS, h, crc, value);
+  err_report((const volatile struct top_args *)TOP_ARGS, h, crc, err_value[h & 3u]);
 }
 
 static void __attribute__((noinline, noipa, noreturn, used)) err_crc_main(uint32_t h,
-                                                                          uint32_t len,
-                                                                          uint32_t value) {
-  err_crc_done(h, err_crc(h, len), value);
+                                                                          uint32_t len) {
+  err_crc_done(h, err_crc(h, len));
 }
 
 /* Runs err_crc(h, len) on the hart's fixed stack place and reports the result with value
@@ -127,10 +130,9 @@ static inline void __attribute__((noreturn)) err_crc_start(uint32_t h, uint32_t 
                                                            uint32_t value) {
   register uint32_t a0 __asm__("a0") = h;
   register uint32_t a1 __asm__("a1") = len;
-  register uint32_t a2 __asm__("a2") = value;
   uint32_t          sp = (uint32_t)(uintptr_t)__stack_top - (h << 12) - ERR_CRC_SP_OFF;
-  __asm__ volatile("mv sp, %3\n\tj err_crc_main" : : "r"(a0), "r"(a1), "r"(a2), "r"(sp)
-                   : "memory");
+  err_value[h & 3u] = value;
+  __asm__ volatile("mv sp, %2\n\tj err_crc_main" : : "r"(a0), "r"(a1), "r"(sp) : "memory");
   __builtin_unreachable();
 }
 

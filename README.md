@@ -50,15 +50,18 @@ Each item is in RTL, wired into `idscp_top` in both configurations and exercised
   buffers; a six-stage pipeline with per-hart scoreboard and forwarding, register-pair loads and
   stores (Zilsd `LD`/`SD`, written with `.insn`), back-to-back memory operations of one hart, a
   two-stage multiplier, a shared divider with per-hart ownership and kill on flush, even/odd
-  register-file banks with word parity that stop only the offending hart, triggers, and debug
+  register-file banks with word parity that stop only the offending hart, parity on the BTB
+  and the pattern table (a bad entry is not used, repaired and logged), triggers, and debug
   halt, step and abstract register access.
 - **Caches and LSU**: instruction cache with parity, invalidate-and-refetch, LRU replacement,
-  same-set refills in parallel and hit-under-miss across harts; write-through data cache with
+  same-set refills in parallel and hit-under-miss across harts; a background scrubber in each
+  cache that finds upsets in lines no hart reads again; write-through data cache with
   SECDED data and parity tags, LRU replacement, MSHRs with a next-line prefetcher, 8-byte
   accesses, an 8-entry merging store buffer with parity, per-hart LR/SC reservations broken by every TCM writer,
   poisoned loads (TCM, or RUSER from the SoC) taking a precise access fault on that hart only,
   per-hart cancel with late AXI4 responses dropped by ID.
-- **TCM subsystem**: 64-bit ITCM and two-bank DTCM with SECDED, a background scrubber with a
+- **TCM subsystem**: 64-bit ITCM and two-bank DTCM with SECDED, a compute hart's 8-byte DTCM
+  access granted by both banks in one cycle (single-copy atomic), a background scrubber with a
   bounded wait, corrected words written back on read, error injection, protected control and
   held state, AMO unit, fixed priority for the control core with an anti-starvation counter,
   and a hardware firewall.
@@ -70,7 +73,8 @@ Each item is in RTL, wired into `idscp_top` in both configurations and exercised
   or into a register-load hand-over, while the other harts run.
 - **Watchdog** (clk_aon): per-hart heartbeats that only compute harts can set, a kick only from
   the control core's private port, windowed mode, lock, per-hart timeout interrupt and a second
-  stage that requests system reset; register access through CDC handshake cells.
+  stage that requests system reset; register access through CDC handshake cells, every access
+  answered (an error when the always-on side is in reset or does not answer).
 - **Error management unit**: every error event of the complex ends here; record banks with
   overflow counts, correctable counters with thresholds, firmware-first interrupt, the
   uncorrectable and fatal outputs, and one injection register per protected array.
