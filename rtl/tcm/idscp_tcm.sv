@@ -667,8 +667,9 @@ module idscp_tcm
     `IDSCP_ASSERT_EXPR(no_itcm_accept_before_init_a,
                        !(port_accept[p] && port_to_itcm[p]) || itcm_init_done)
     `IDSCP_ASSERT_EXPR(no_dtcm_accept_before_init_a,
-                       !(port_accept[p] && (port_to_dtcm0[p] || port_to_dtcm1[p] || port_to_pair[p])) ||
-        dtcm_init_done)
+                       !(port_accept[p] &&
+                         (port_to_dtcm0[p] || port_to_dtcm1[p] || port_to_pair[p])) ||
+                       dtcm_init_done)
     `IDSCP_ASSERT_EXPR(no_err_accept_before_init_a, !(port_accept[p] && port_bad[p]) || init_done_o)
     `IDSCP_ASSERT(rsp_after_accept_a, port_accept[p] |=> port_rsp_valid[p])
     `IDSCP_ASSERT(rsp_only_after_accept_a, port_rsp_valid[p] |-> $past(port_accept[p]))
@@ -696,9 +697,10 @@ module idscp_tcm
   logic [TcmNumPorts-1:0] dtcm_gnt_both;
   assign dtcm_gnt_both = dtcm_port_gnt[0] & dtcm_port_gnt[1];
   `IDSCP_ASSERT_EXPR(dtcm_gnt_disjoint_a, (dtcm_gnt_both & ~port_to_pair) == '0)
-  `IDSCP_ASSERT_EXPR(
-      pair_gnt_both_a,
-      !pair_valid || (dtcm_port_gnt[0][TcmPortCmpD] == pair_gnt && dtcm_port_gnt[1][TcmPortCmpD] == pair_gnt))
+  logic pair_gnt_same;  // both banks' grants of the compute data port equal the pair grant
+  assign pair_gnt_same = (dtcm_port_gnt[0][TcmPortCmpD] == pair_gnt) &&
+                         (dtcm_port_gnt[1][TcmPortCmpD] == pair_gnt);
+  `IDSCP_ASSERT_EXPR(pair_gnt_both_a, !pair_valid || pair_gnt_same)
   `IDSCP_ASSERT_EXPR(pair_gnt_valid_a, !pair_gnt || pair_valid)
   `IDSCP_ASSERT_EXPR(gnt_disjoint_a, (itcm_port_gnt & (dtcm_port_gnt[0] | dtcm_port_gnt[1])) == '0)
   // The firewall: no compute-port write ever reaches the ITCM, no compute port a DTCM bank

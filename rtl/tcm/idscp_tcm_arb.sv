@@ -244,9 +244,9 @@ module idscp_tcm_arb #(
   // behind the port request); otherwise some request is granted.
   `IDSCP_ASSERT_EXPR(work_conserving_a,
                      busy_i || (req_i == '0) || (gnt_o != '0) || (pair && !pair_gnt_i))
-  `IDSCP_ASSERT_EXPR(
-      starved_cmp_wins_a,
-      !(!busy_i && any_cmp && !pair && cmp_first && !scrub_urgent) || (gnt_o[NumHigh+:NumCmp] != '0))
+  logic cmp_turn;  // a free bank whose compute group is first, with no block access or urgency
+  assign cmp_turn = !busy_i && any_cmp && !pair && cmp_first && !scrub_urgent;
+  `IDSCP_ASSERT_EXPR(starved_cmp_wins_a, !cmp_turn || (gnt_o[NumHigh+:NumCmp] != '0))
   // A block access is granted only where this bank could take it, and the fixed group is held
   // back only under the pair order (which implies this bank's own).
   `IDSCP_ASSERT_EXPR(
