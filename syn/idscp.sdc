@@ -56,3 +56,11 @@ set_max_delay $cdc_max_delay -ignore_clock_latency \
   -from [get_clocks clk_aon] -to [get_clocks clk_core]
 set_false_path -hold -from [get_clocks clk_core] -to [get_clocks clk_aon]
 set_false_path -hold -from [get_clocks clk_aon] -to [get_clocks clk_core]
+
+# Exception: the always-on reset input as a clk_core signal. rst_aon_ni reaches clk_core logic
+# only through the watchdog's interface reset synchronizer (idscp_rst_sync, whose output asserts
+# asynchronously) and the level synchronizer that samples that reset for the register
+# interface (u_if_sync, first flop sync_meta_q), which accepts a level that changes at any
+# time. The port's input delay is stated against clk_aon, so a bound into clk_core would
+# compare unrelated edges; those paths are not timed.
+set_false_path -from $aon_inputs -to [get_clocks clk_core]
