@@ -64,21 +64,21 @@ Missed targets
 --------------
 
 * Setup margin at 400 MHz: the specification's synthesis target for this release is a worst
-  setup slack of at least +250 ps before placement in both configurations. ``make synth`` of the
-  whole top (synthesis page, "Whole top level, 2026-12-19"): bringup-min +355.3 ps at commit
-  ``c1689c5`` (met); server-main -118.0 ps at the start of the day (commit ``727d9e6``, before
-  the fetch request moved onto flops), and -648.2 ps (TNS -33,385 ps) at commit ``c1689c5``:
-  missed. The worst paths now end at the write-mask pins of the instruction cache's new masked
-  metadata macros, where one unbuffered net drives each half-row's 28 mask pins; the mask
-  should leave per-bit flops. Units alone after the day's changes
-  (server-main): ``idscp_cmp_core`` +186.8 ps at commit ``137de71`` and +177.7 ps with the
-  issue fields and registered redirect ends (missed, on the testbench-only ``trace_o``; +291.1 ps
-  at the earlier commit ``5f1abef``), ``idscp_cmp_frontend`` +767.3 ps, ``idscp_tcm``
-  +311.1 ps, ``idscp_ctrl_core`` +189.2 ps, limited by the testbench-only ``trace_o`` (every
-  other endpoint +278.5 ps).
+  setup slack of at least +250 ps before placement in both configurations (synthesis page,
+  "Whole top level, registered instruction-cache metadata write"). bringup-min +410.2 ps at
+  commit ``9884570`` with the top-level constraints of ``230a45a`` (met). server-main: best
+  +251.3 ps at ``137de71`` (met there), +16.8 ps at ``9884570`` with the same constraints
+  (missed by 233 ps; earlier runs of the day -118.0 and -648.2 ps). The worst path adds the
+  late retirement bit to ``minstret`` in the CSR read view with a 64-bit carry chain; the fix,
+  the incremented counter in a register and a 2:1 select, is not built. Units alone:
+  ``idscp_cmp_core`` +177.7 ps (its worst path ends at the testbench-only ``trace_o``, which
+  the unit constraints exempt from commit ``cc20045`` on; not run since), ``idscp_tcm``
+  +226.0 ps with the 8-byte block access, ``idscp_cmp_frontend`` +848.9 ps,
+  ``idscp_ctrl_core`` +189.2 ps (``trace_o``).
 
 * Continuous integration: ``.ci/run`` (set-up, ``make lint``, ``make test``, ``make elab``) took
-  17 minutes on an 8-core machine (1,016 s, 2026-12-19), against the aim of ten; most of it is
+  18 minutes 21 seconds on an 8-core machine (2026-12-19, commit ``2771e71``), against the aim
+  of ten; most of it is
   the C++ build of the testbenches and the top-level tests' run time.
 
 Limitations found in review and by the tests
@@ -215,20 +215,21 @@ Limitations found in review and by the tests
 * ``BENCH ctq_broadcast_cycles`` is measured with the harts running a loop and with the harts
   waiting in WFI; a hart held quiesced by the hart run controller does not fetch its restart pc
   until firmware clears ``QUIESCE``, so that case is not measured.
-* SEU campaign: the full campaign (``make seu``, 2,000 sampled runs, bringup-min) ran on
-  2026-12-19 (figures in the test plan, "SEU campaign") and ended with a failure of its logging
-  rule: one data-cache data upset, made on a read whose result the cache did not use, was not
-  read again before the run ended, so it was neither logged nor rewritten (the data cache had
-  no scrubber then: an upset of a line never read again stayed latent). Both caches now have a
-  background scrubber and the SEU testbench gives an unlogged array upset one full sweep of
-  both after the end (test plan, "SEU campaign"). A partial campaign on the cache arrays ran
-(10 runs, test plan): 6 upsets logged, 4 rewritten, none unlogged, every result right; its
-script still ended with a failure, because the testbench's result line was not printed (a
-format built from two literals given straight to ``$display``; fixed, not rerun), and no run
-needed the sweep after the end. The full campaign was not rerun. Sampling within each frame
-  replaces the method's every-bit-in-every-frame sweep. The array upsets reach way 0 of each
-  cache and the register files of harts 0 and 1 only; a register-file upset hits read port A's
-  register of that cycle, which the hart may not be using.
+* SEU campaign, logging rule: the full campaign (``make seu``, 2,000 sampled runs,
+  bringup-min, 2026-12-19, before the cache scrubbers) ended with a failure of its logging
+  rule on one latent data-cache upset. Both caches now have a background scrubber, and the
+  SEU testbench gives an unlogged array upset one full sweep of both after the end. An
+  array-only campaign after that (``dv/scripts/seu_campaign.py --no-build --jobs 2 --frames 10
+  --ctrl-per-frame 0 --cmp-per-frame 0 --ctq-per-frame 0 --array-per-frame 6 --seed 7``, 60
+  runs, every array of the list) logged or saw rewritten every TCM, cache and predictor upset,
+  and every result was right after recovery, but it still fails the rule on one register-file
+  upset: hart 1's register file, bit 954, at cycle 93,710 of 97,647, neither logged nor
+  rewritten. The register files are checked only when a register is read, and have no
+  scrubber, so a register not read again before the end stays latent. The full campaign was
+  not rerun after the scrubbers. Sampling within each frame replaces the method's
+  every-bit-in-every-frame sweep. The array upsets reach way 0 of each cache and the register
+  files of harts 0 and 1 only; a register-file upset hits read port A's register of that cycle,
+  which the hart may not be using.
 * SEU campaign: an array upset is made on a word as it is read; a read whose result the cache
   discards (a miss, a replayed access) checks nothing, so such an upset is logged only at a
   later read, or never when the design rewrites the word first (reported as masked, which the

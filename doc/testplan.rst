@@ -1370,6 +1370,18 @@ end did not act. The script counted every run as "no result" and failed: the tes
 result line was not printed (its format, built from two literals, went straight to
 ``$display``); the line now goes through ``$sformatf``, which was not rebuilt or rerun.
 
+After the day's merges (commit ``2771e71``, the testbench built by ``dv/run_tests.py --tb seu``)
+an array-only campaign ran: ``python3 dv/scripts/seu_campaign.py --no-build --jobs 2
+--frames 10 --ctrl-per-frame 0 --cmp-per-frame 0 --ctq-per-frame 0 --array-per-frame 6 --seed
+7`` (60 runs over every array of the list, golden run cycles 2,183 to 97,647, 15.8 min on 2
+jobs beside a CI run). Its summary: ITCM 1, DTCM 12, instruction-cache tag 5 and data 3,
+data-cache tag 4, BTB 3 and pattern table 1 upsets all logged; 22 data-cache data and
+register-file upsets rewritten by the design first; 4 register-file upsets stopped their hart,
+which the watchdog recovered with right results. One register-file upset (hart 1, bit 954,
+cycle 93,710) was neither logged nor rewritten: a register not read again before the end, which
+no scrubber visits. The campaign therefore fails its logging rule (known-issues list); P_FAIL of
+the array class 0.0667 [0.0262, 0.1593] before and 0 [0, 0.0602] after recovery.
+
 Earlier the same day a reduced campaign ran on the machine at a load average near 40:
 ``python3 dv/scripts/seu_campaign.py --no-build --jobs 2 --ctrl-per-frame 2 --cmp-per-frame 3
 --ctq-per-frame 1 --array-per-frame 2`` (80 runs, seed 1). Golden run: cycles 2,179 to 108,957

@@ -255,8 +255,43 @@ So at ``137de71`` server-main meets the specification's +250 ps before placement
 no mask pin is among the reported endpoints. The unit run ``make synth UNIT=idscp_icache
 NUM_CORES=1`` on the same RTL gave +702.8 ps. The later changes of the day (the cache
 scrubbers, predictor parity, the 8-byte DTCM access, the issue fields, the retry bit) are not
-in this figure; their run is below when it has finished, and the known-issues list says which
-commit was last measured.
+in this figure; their run follows.
+
+``make synth NUM_CORES=2`` and ``make synth SYN_CFG=bringup-min NUM_CORES=2`` at commit
+``9884570`` (every change of the day merged), one run each. Both reported -617.3 ps on one
+path, from the ``rst_aon_ni`` port (input delay 3,000 ps against ``clk_aon``) through the
+watchdog's interface reset into the first flop of its level synchronizer ``u_if_sync``, timed
+against ``clk_core`` by the crossing bound. That path is a reset sampled by a synchronizer; the
+top-level constraints now exempt ``rst_aon_ni`` into ``clk_core`` with that reason (commit
+``230a45a``). The rows below are the same two netlists timed again with those constraints by
+the make target's own timing step (``syn/sta.tcl`` through the flow's ``run`` target, started
+by hand, not through ``make synth``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - cells (macros)
+     - area: cells + macros
+     - worst slack (ps)
+     - critical path
+   * - server-main
+     - 343,001 (70)
+     - 44,474 + 93,200
+     - +16.8 (TNS 0)
+     - hart 1's ``retire_q`` through the ``minstret`` read view's increment (about 22 gates of
+       carry chain, 1.7 ns), the CSR read and the WB result into an odd register-file bank
+       word of hart 3
+   * - bringup-min
+     - 235,031 (12)
+     - 30,943 + 6,922
+     - **+410.2** (TNS 0)
+     - hart 0's ``minstret_q[0]`` into an even register-file bank word: the same read view
+
+Server-main therefore misses the +250 ps target again after the day's features (+251.3 ps at
+``137de71``): the read view adds the late retirement bit to the 64-bit counter with a carry
+chain. The fix is in the RTL: keep the incremented counter in a register beside it, so that
+the read view is a 2:1 select by ``retire_q``; not built yet (known-issues list).
 
 Control core and TCM subsystem, 2026-12-19
 ------------------------------------------

@@ -150,9 +150,13 @@ into the protected arrays, by the time-frame method, from copies of the golden r
 | SEU P_FAIL, compute core, before / after watchdog recovery (1,000 upsets) | 0.072 / 0.049 | none given | `make seu` (bringup-min) |
 
 Every cycle figure is counted in clk_core cycles by the top-level testbench in server-main at
-20-cycle AXI4 latency. The SEU figures carry their 95 % intervals; that campaign's run ended
-with one data-cache upset neither logged nor rewritten (see the known-issues list). No synthesis or layout figure of this release is claimed here; the synthesis page
-records what was run and at which commit.
+20-cycle AXI4 latency. The SEU figures carry their 95 % intervals; that campaign ran before the
+cache scrubbers and ended with one data-cache upset neither logged nor rewritten, and an
+array-only campaign after them with one latent register-file upset (see the known-issues list).
+Synthesis (`make synth`, slow corner, before placement; the synthesis page has the runs): the
+whole top meets the specified +250 ps setup margin in bringup-min (+410.2 ps) and misses it in
+server-main (+16.8 ps at the current RTL, +251.3 ps before the last features). No layout
+figure is claimed.
 
 ## Documentation
 
