@@ -18,3 +18,4 @@ idscp_rst_sync_tmr.sv
 idscp_pulse_sync.sv
 idscp_cdc_handshake.sv
 idscp_clk_gate.sv
+idscp_cache_scrub_seq.sv

@@ -13,7 +13,8 @@
 // (inv_we_o when inv_free_i) and is dropped for a way that a refill engine writes at that set
 // (inv_drop_i) or by the invalidation walk. No read is requested while an invalidation waits.
 // lk_skip_ways_o: ways of lk_set_i that a lookup read in this cycle must treat as invalid
-// (failing ways of this cycle's check, waiting invalidations).
+// (failing ways of this cycle's check, waiting invalidations). Position, gap timer, request and
+// the waiting invalidation: idscp_cache_scrub_seq, shared with the data-cache scrubber.
 module idscp_icache_scrub
   import idscp_pkg::*;
   import idscp_icache_pkg::*;
@@ -60,7 +61,6 @@ module idscp_icache_scrub
   `include "idscp_assert.svh"
 
   localparam int unsigned TagLsb = LineOffW + IdxW;
-  localparam int unsigned PosW = IdxW + WordSelW;
 
   `IDSCP_PARAM_CHECK(gen_ways_check, (Ways == 1) || (Ways == 2),
                      "idscp_icache_scrub: Ways must be 1 or 2")
@@ -68,79 +68,57 @@ module idscp_icache_scrub
                      "idscp_icache_scrub: TagW does not match the set count")
 
   // ------------------------------------------------------------------------------------------
-  // Position, gap timer and request
+  // Position, gap timer, request and the waiting invalidation (idscp_cache_scrub_seq)
   // ------------------------------------------------------------------------------------------
-  logic [PosW-1:0] pos_q;  // {set, word} of the next read
-  logic [    15:0] gap_q;  // cycles left before the next request
-  logic [    15:0] gap_d;
-  logic [    15:0] gap_len;
-  logic            req_q;
-  logic            req_d;
-  logic            chk_q;  // the read of the last cycle is checked now
-  logic [PosW-1:0] chk_pos_q;
-  logic [Ways-1:0] chk_skip_q;
-  logic            advance;
-  logic            inv_pend_q;
-  logic            inv_pend_d;
-  logic [Ways-1:0] inv_ways_q;
-  logic [Ways-1:0] inv_ways_d;
-  logic [IdxW-1:0] inv_set_q;
-  logic [Ways-1:0] fail_ways;
+  logic                chk_q;  // the read of the last cycle is checked now
+  logic [    IdxW-1:0] chk_set;
+  logic [WordSelW-1:0] chk_word;
+  logic [    Ways-1:0] chk_skip_q;  // lookup invalidations the read could not see
+  logic [    Ways-1:0] fail_ways;
+  logic                chk_live;
 
-  assign gap_len = (interval_i < 16'd2) ? 16'd2 : interval_i;
-
-  always_comb begin
-    gap_d = gap_q;
-    if (rd_gnt_i) begin
-      gap_d = gap_len - 16'd1;
-    end else if (gap_q != '0) begin
-      gap_d = gap_q - 16'd1;
-    end
-  end
-
-  // The request of the next cycle: no own read in flight or in its check, no invalidation
-  // waiting, no walk. The gap of at least two cycles keeps the check before the next read.
-  assign req_d = scrub_en_i && !walk_i && (gap_d == '0) && !inv_pend_d && !rd_gnt_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gap_q <= '0;
-      req_q <= 1'b0;
-      chk_q <= 1'b0;
-      pos_q <= '0;
-    end else begin
-      gap_q <= gap_d;
-      req_q <= req_d;
-      chk_q <= rd_gnt_i;
-      if (advance) begin
-        pos_q <= pos_q + 1'b1;
-      end
-    end
-  end
+  idscp_cache_scrub_seq #(
+      .Ways(Ways),
+      .IdxW(IdxW),
+      .SubW(WordSelW)
+  ) u_seq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .scrub_en_i    (scrub_en_i),
+      .interval_i    (interval_i),
+      .stop_i        (walk_i),
+      .rd_req_o      (rd_req_o),
+      .rd_set_o      (rd_set_o),
+      .rd_sub_o      (rd_word_o),
+      .rd_gnt_i      (rd_gnt_i),
+      .chk_q_o       (chk_q),
+      .chk_set_o     (chk_set),
+      .chk_sub_o     (chk_word),
+      .chk_live_i    (chk_live),
+      .fail_ways_i   (fail_ways),
+      .inv_free_i    (inv_free_i),
+      .inv_drop_i    (inv_drop_i),
+      .inv_we_o      (inv_we_o),
+      .inv_set_o     (inv_set_o),
+      .lk_set_i      (lk_set_i),
+      .lk_skip_ways_o(lk_skip_ways_o)
+  );
 
   always_ff @(posedge clk_i) begin
     if (rd_gnt_i) begin
-      chk_pos_q  <= pos_q;
       chk_skip_q <= rd_skip_ways_i;
     end
   end
 
-  assign rd_req_o  = req_q && !walk_i;
-  assign rd_set_o  = pos_q[WordSelW+:IdxW];
-  assign rd_word_o = pos_q[WordSelW-1:0];
-
   // ------------------------------------------------------------------------------------------
   // Check stage
   // ------------------------------------------------------------------------------------------
-  logic [IdxW-1:0] chk_set;
   logic [Ways-1:0] tag_fail;
   logic [Ways-1:0] data_fail;
   logic [Ways-1:0] data_first;  // the lowest way with a data error
   logic [WayW-1:0] data_way;
   logic [WayW-1:0] tag_way;  // the lowest way with a tag error
-  logic            chk_live;
 
-  assign chk_set  = chk_pos_q[WordSelW+:IdxW];
   assign chk_live = chk_q && !walk_i;
 
   always_comb begin
@@ -169,11 +147,10 @@ module idscp_icache_scrub
   end
 
   // A second failing way of a data check is found by the repeated read.
-  assign fail_ways = tag_fail | data_first;
-  assign advance = chk_live && (fail_ways == '0);
+  assign fail_ways   = tag_fail | data_first;
 
   assign chk_valid_o = chk_q;
-  assign chk_set_o = chk_set;
+  assign chk_set_o   = chk_set;
 
   always_comb begin
     ev_tag_o                 = ErrEventNone;
@@ -188,68 +165,15 @@ module idscp_icache_scrub
     ev_data_o.valid          = |data_fail;
     ev_data_o.src            = ErrSrcIcacheData;
     ev_data_o.sev            = SevCorrectable;
-    ev_data_o.addr           = PhysAddrW'({1'b1, tag_i[data_way], chk_pos_q, 3'b000});
+    ev_data_o.addr           = PhysAddrW'({1'b1, tag_i[data_way], chk_set, chk_word, 3'b000});
     ev_data_o.syndrome       = {3'b000, 1'(data_way), 2'b00, data_perr_i[data_way]};
     ev_data_o.requester.kind = SrcScrub;
     ev_data_o.requester.hart = '0;
   end
 
   // ------------------------------------------------------------------------------------------
-  // Waiting invalidation
-  // ------------------------------------------------------------------------------------------
-  assign inv_we_o  = (inv_pend_q && !walk_i) ? (inv_ways_q & inv_free_i & ~inv_drop_i) : '0;
-  assign inv_set_o = inv_set_q;
-
-  always_comb begin
-    inv_ways_d = inv_ways_q & ~inv_we_o & ~inv_drop_i;
-    if (walk_i) begin
-      inv_ways_d = '0;
-    end
-    if (fail_ways != '0) begin
-      inv_ways_d = fail_ways;
-    end
-    inv_pend_d = (inv_ways_d != '0);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inv_pend_q <= 1'b0;
-      inv_ways_q <= '0;
-    end else begin
-      inv_pend_q <= inv_pend_d;
-      inv_ways_q <= inv_ways_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fail_ways != '0) begin
-      inv_set_q <= chk_set;
-    end
-  end
-
-  // Lookup side: the failing ways of this check (written later) and the waiting ones (not
-  // yet written, or written in this cycle, which a read of this cycle cannot see).
-  always_comb begin
-    lk_skip_ways_o = '0;
-    if (chk_set == lk_set_i) begin
-      lk_skip_ways_o = lk_skip_ways_o | fail_ways;
-    end
-    if (inv_pend_q && (inv_set_q == lk_set_i)) begin
-      lk_skip_ways_o = lk_skip_ways_o | inv_ways_q;
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
-  `IDSCP_ASSERT(GntNeedsReq, rd_gnt_i |-> rd_req_o)
-  `IDSCP_ASSERT(NoReadWhileInvPending, rd_gnt_i |-> !inv_pend_q)
-  `IDSCP_ASSERT(NoCheckWithFailPending, (fail_ways != '0) |-> !inv_pend_q)
-  `IDSCP_ASSERT(InvOnlyPendingWays, (inv_we_o & ~inv_ways_q) == '0)
-  `IDSCP_ASSERT(GapAtLeastTwo, rd_gnt_i |=> !rd_gnt_i)
-  `IDSCP_ASSERT_KNOWN(RdReqKnown, rd_req_o)
-  `IDSCP_ASSERT_KNOWN_IF(RdAddrKnown, {rd_set_o, rd_word_o}, rd_req_o)
-  `IDSCP_ASSERT_KNOWN(InvWeKnown, inv_we_o)
   `IDSCP_ASSERT_KNOWN(EvValidKnown, {ev_tag_o.valid, ev_data_o.valid})
   `IDSCP_ASSERT_KNOWN_IF(EvTagKnown, ev_tag_o, ev_tag_o.valid)
   `IDSCP_ASSERT_KNOWN_IF(EvDataKnown, ev_data_o, ev_data_o.valid)

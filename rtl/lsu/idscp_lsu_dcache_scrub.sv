@@ -14,6 +14,7 @@
 // priority of each way's tag write port (inv_we_o when inv_free_i) and is dropped for a way that
 // a refill writes at that set (inv_drop_i) or by the sweep. No read is requested while one
 // waits. lk_skip_ways_o: ways of lk_set_i that a lookup read in this cycle must treat as invalid.
+// Position, gap timer, request and the waiting invalidation: idscp_cache_scrub_seq.
 module idscp_lsu_dcache_scrub
   import idscp_pkg::*;
   import idscp_lsu_pkg::*;
@@ -62,7 +63,6 @@ module idscp_lsu_dcache_scrub
   `include "idscp_assert.svh"
 
   localparam int unsigned BlkW = 2;
-  localparam int unsigned PosW = IdxW + BlkW;
   localparam int unsigned WayW = (Ways > 1) ? $clog2(Ways) : 1;
 
   `IDSCP_PARAM_CHECK(gen_ways_check, (Ways == 1) || (Ways == 2),
@@ -71,72 +71,53 @@ module idscp_lsu_dcache_scrub
                      "idscp_lsu_dcache_scrub: Sets must be a power of two, at least 2")
 
   // ------------------------------------------------------------------------------------------
-  // Position, gap timer and request
+  // Position, gap timer, request and the waiting invalidation (idscp_cache_scrub_seq)
   // ------------------------------------------------------------------------------------------
-  logic [PosW-1:0] pos_q;  // {set, block} of the next read
-  logic [    15:0] gap_q;  // cycles left before the next request
-  logic [    15:0] gap_d;
-  logic [    15:0] gap_len;
-  logic            req_q;
-  logic            req_d;
   logic            chk_q;  // the read of the last cycle is checked now
   logic            chk_conf_q;  // its set was written in its read cycle
-  logic [PosW-1:0] chk_pos_q;
-  logic            advance;
-  logic            inv_pend_q;
-  logic            inv_pend_d;
-  logic [Ways-1:0] inv_ways_q;
-  logic [Ways-1:0] inv_ways_d;
-  logic [IdxW-1:0] inv_set_q;
+  logic [IdxW-1:0] chk_set;
+  logic [BlkW-1:0] chk_blk;
   logic [Ways-1:0] fail_ways;
   logic            chk_live;  // the check is not dropped
 
-  assign gap_len = (interval_i < 16'd2) ? 16'd2 : interval_i;
-
-  always_comb begin
-    gap_d = gap_q;
-    if (rd_gnt_i) begin
-      gap_d = gap_len - 16'd1;
-    end else if (gap_q != '0) begin
-      gap_d = gap_q - 16'd1;
-    end
-  end
-
-  // The gap of at least two cycles keeps the check before the next read.
-  assign req_d = scrub_en_i && !sweep_i && (gap_d == '0) && !inv_pend_d;
+  idscp_cache_scrub_seq #(
+      .Ways(Ways),
+      .IdxW(IdxW),
+      .SubW(BlkW)
+  ) u_seq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .scrub_en_i    (scrub_en_i),
+      .interval_i    (interval_i),
+      .stop_i        (sweep_i),
+      .rd_req_o      (rd_req_o),
+      .rd_set_o      (rd_set_o),
+      .rd_sub_o      (rd_blk_o),
+      .rd_gnt_i      (rd_gnt_i),
+      .chk_q_o       (chk_q),
+      .chk_set_o     (chk_set),
+      .chk_sub_o     (chk_blk),
+      .chk_live_i    (chk_live),
+      .fail_ways_i   (fail_ways),
+      .inv_free_i    (inv_free_i),
+      .inv_drop_i    (inv_drop_i),
+      .inv_we_o      (inv_we_o),
+      .inv_set_o     (inv_set_o),
+      .lk_set_i      (lk_set_i),
+      .lk_skip_ways_o(lk_skip_ways_o)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gap_q      <= '0;
-      req_q      <= 1'b0;
-      chk_q      <= 1'b0;
       chk_conf_q <= 1'b0;
-      pos_q      <= '0;
     end else begin
-      gap_q      <= gap_d;
-      req_q      <= req_d;
-      chk_q      <= rd_gnt_i;
       chk_conf_q <= rd_gnt_i && rd_conflict_i;
-      if (advance) begin
-        pos_q <= pos_q + 1'b1;
-      end
     end
   end
-
-  always_ff @(posedge clk_i) begin
-    if (rd_gnt_i) begin
-      chk_pos_q <= pos_q;
-    end
-  end
-
-  assign rd_req_o = req_q && !sweep_i;
-  assign rd_set_o = pos_q[BlkW+:IdxW];
-  assign rd_blk_o = pos_q[BlkW-1:0];
 
   // ------------------------------------------------------------------------------------------
   // Check stage
   // ------------------------------------------------------------------------------------------
-  logic [IdxW-1:0] chk_set;
   logic [Ways-1:0] tag_fail;
   logic [Ways-1:0] data_fail;
   logic [Ways-1:0] data_first;  // the lowest way with a data error
@@ -145,7 +126,6 @@ module idscp_lsu_dcache_scrub
   logic            data_word;  // the failing word of data_way (lower first)
   logic [     6:0] data_syn;
 
-  assign chk_set  = chk_pos_q[BlkW+:IdxW];
   assign chk_live = chk_q && !chk_conf_q && !chk_conflict_i && !sweep_i;
 
   always_comb begin
@@ -176,12 +156,11 @@ module idscp_lsu_dcache_scrub
   end
 
   // A second failing word or way of a data check is found by the repeated read.
-  assign fail_ways = tag_fail | data_first;
-  assign advance = chk_live && (fail_ways == '0);
+  assign fail_ways   = tag_fail | data_first;
 
   assign chk_valid_o = chk_q;
-  assign chk_set_o = chk_set;
-  assign chk_blk_o = chk_pos_q[BlkW-1:0];
+  assign chk_set_o   = chk_set;
+  assign chk_blk_o   = chk_blk;
 
   always_comb begin
     ev_tag_o                 = ErrEventNone;
@@ -196,68 +175,15 @@ module idscp_lsu_dcache_scrub
     ev_data_o.valid          = |data_fail;
     ev_data_o.src            = ErrSrcDcacheData;
     ev_data_o.sev            = SevCorrectable;
-    ev_data_o.addr           = PhysAddrW'({tag_i[data_way], chk_pos_q, data_word, 2'b00});
+    ev_data_o.addr           = PhysAddrW'({tag_i[data_way], chk_set, chk_blk, data_word, 2'b00});
     ev_data_o.syndrome       = {1'b0, data_syn};
     ev_data_o.requester.kind = SrcScrub;
     ev_data_o.requester.hart = '0;
   end
 
   // ------------------------------------------------------------------------------------------
-  // Waiting invalidation
-  // ------------------------------------------------------------------------------------------
-  assign inv_we_o  = (inv_pend_q && !sweep_i) ? (inv_ways_q & inv_free_i & ~inv_drop_i) : '0;
-  assign inv_set_o = inv_set_q;
-
-  always_comb begin
-    inv_ways_d = inv_ways_q & ~inv_we_o & ~inv_drop_i;
-    if (sweep_i) begin
-      inv_ways_d = '0;
-    end
-    if (fail_ways != '0) begin
-      inv_ways_d = fail_ways;
-    end
-    inv_pend_d = (inv_ways_d != '0);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inv_pend_q <= 1'b0;
-      inv_ways_q <= '0;
-    end else begin
-      inv_pend_q <= inv_pend_d;
-      inv_ways_q <= inv_ways_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fail_ways != '0) begin
-      inv_set_q <= chk_set;
-    end
-  end
-
-  // Lookup side: the failing ways of this check (written later) and the waiting ones (not
-  // yet written, or written in this cycle, which a read of this cycle cannot see).
-  always_comb begin
-    lk_skip_ways_o = '0;
-    if (chk_set == lk_set_i) begin
-      lk_skip_ways_o = lk_skip_ways_o | fail_ways;
-    end
-    if (inv_pend_q && (inv_set_q == lk_set_i)) begin
-      lk_skip_ways_o = lk_skip_ways_o | inv_ways_q;
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
-  `IDSCP_ASSERT(GntNeedsReq, rd_gnt_i |-> rd_req_o)
-  `IDSCP_ASSERT(NoReadWhileInvPending, rd_gnt_i |-> !inv_pend_q)
-  `IDSCP_ASSERT(NoCheckWithFailPending, (fail_ways != '0) |-> !inv_pend_q)
-  `IDSCP_ASSERT(InvOnlyPendingWays, (inv_we_o & ~inv_ways_q) == '0)
-  `IDSCP_ASSERT(GapAtLeastTwo, rd_gnt_i |=> !rd_gnt_i)
-  `IDSCP_ASSERT_KNOWN(RdReqKnown, rd_req_o)
-  `IDSCP_ASSERT_KNOWN_IF(RdAddrKnown, {rd_set_o, rd_blk_o}, rd_req_o)
-  `IDSCP_ASSERT_KNOWN(InvWeKnown, inv_we_o)
   `IDSCP_ASSERT_KNOWN(EvValidKnown, {ev_tag_o.valid, ev_data_o.valid})
   `IDSCP_ASSERT_KNOWN_IF(EvTagKnown, ev_tag_o, ev_tag_o.valid)
   `IDSCP_ASSERT_KNOWN_IF(EvDataKnown, ev_data_o, ev_data_o.valid)
