@@ -9,7 +9,9 @@
 // take effect on the edge, so the instruction after them sees the new value. A retirement is
 // counted one cycle late (retire_i is registered, since it arrives late from the load-store
 // response): minstret reads as the register plus that pending count, so a read sees every
-// earlier retirement, and the incrementer starts at flops.
+// earlier retirement. The incremented value is itself a register, loaded with the next value
+// plus one, so the read view is a 2:1 select between two registers and no carry chain runs
+// from retire_q into a read.
 // The interrupt lines are registered once into mip, so every interrupt decision in WB starts
 // at flops. clear_i (hart reset) returns every register to its reset value.
 module idscp_cmp_csr
@@ -68,6 +70,7 @@ module idscp_cmp_csr
   logic  [63:0] mcycle_q;
   logic  [63:0] minstret_q;
   logic         retire_q;  // a retirement not yet added to minstret_q
+  logic  [63:0] minstret_plus_q;  // minstret_q + 1
   logic  [63:0] minstret_view;  // minstret as the architecture sees it
 
   logic  [31:0] mstatus_value;
@@ -204,10 +207,10 @@ module idscp_cmp_csr
   endfunction
 
   // retire_i arrives late from writeback (the load-store response decides the commit), so it
-  // only loads retire_q; the pending count is added in the next cycle, from flops, and the
-  // view that reads and writes see includes it.
+  // only loads retire_q; the pending count is added in the next cycle by selecting the
+  // registered minstret_q + 1, and the view that reads and writes see includes it.
   assign mcycle_inc    = increment(mcycle_q);
-  assign minstret_view = retire_q ? (minstret_q + 64'd1) : minstret_q;
+  assign minstret_view = retire_q ? minstret_plus_q : minstret_q;
   assign minstret_inc  = minstret_view;
 
   // A write of either half takes precedence over the cycle's increment: the written half
@@ -238,45 +241,48 @@ module idscp_cmp_csr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      priv_q     <= PrivM;
-      mie_bit_q  <= 1'b0;
-      mpie_q     <= 1'b0;
-      mpp_q      <= PrivU;
-      mie_q      <= '0;
-      mip_q      <= '0;
-      mtvec_q    <= '0;
-      mscratch_q <= '0;
-      mepc_q     <= '0;
-      mcause_q   <= '0;
-      mtval_q    <= '0;
-      mcycle_q   <= '0;
-      minstret_q <= '0;
-      retire_q   <= 1'b0;
+      priv_q          <= PrivM;
+      mie_bit_q       <= 1'b0;
+      mpie_q          <= 1'b0;
+      mpp_q           <= PrivU;
+      mie_q           <= '0;
+      mip_q           <= '0;
+      mtvec_q         <= '0;
+      mscratch_q      <= '0;
+      mepc_q          <= '0;
+      mcause_q        <= '0;
+      mtval_q         <= '0;
+      mcycle_q        <= '0;
+      minstret_q      <= '0;
+      minstret_plus_q <= 64'd1;
+      retire_q        <= 1'b0;
     end else if (clear_i) begin
-      priv_q     <= PrivM;
-      mie_bit_q  <= 1'b0;
-      mpie_q     <= 1'b0;
-      mpp_q      <= PrivU;
-      mie_q      <= '0;
-      mip_q      <= '0;
-      mtvec_q    <= '0;
-      mscratch_q <= '0;
-      mepc_q     <= '0;
-      mcause_q   <= '0;
-      mtval_q    <= '0;
-      mcycle_q   <= '0;
-      minstret_q <= '0;
-      retire_q   <= 1'b0;
+      priv_q          <= PrivM;
+      mie_bit_q       <= 1'b0;
+      mpie_q          <= 1'b0;
+      mpp_q           <= PrivU;
+      mie_q           <= '0;
+      mip_q           <= '0;
+      mtvec_q         <= '0;
+      mscratch_q      <= '0;
+      mepc_q          <= '0;
+      mcause_q        <= '0;
+      mtval_q         <= '0;
+      mcycle_q        <= '0;
+      minstret_q      <= '0;
+      minstret_plus_q <= 64'd1;
+      retire_q        <= 1'b0;
     end else begin
-      priv_q     <= priv_d;
-      mie_bit_q  <= mie_bit_d;
-      mpie_q     <= mpie_d;
-      mpp_q      <= mpp_d;
-      mip_q      <= mip_d;
-      mcycle_q   <= mcycle_d;
-      minstret_q <= minstret_d;
+      priv_q          <= priv_d;
+      mie_bit_q       <= mie_bit_d;
+      mpie_q          <= mpie_d;
+      mpp_q           <= mpp_d;
+      mip_q           <= mip_d;
+      mcycle_q        <= mcycle_d;
+      minstret_q      <= minstret_d;
+      minstret_plus_q <= increment(minstret_d);
       // The instruction that writes minstret is not counted.
-      retire_q   <= retire_i && !wr_minstret && !wr_minstreth;
+      retire_q        <= retire_i && !wr_minstret && !wr_minstreth;
       if (wr_mie) begin
         mie_q <= wr_data_i & IrqMask;
       end
