@@ -553,8 +553,8 @@ int unsigned seu_dc_steps = 0;
 
 always @(posedge clk_core) begin
   if (ended) begin
-    if (u_dut.u_icache.u_scrub.advance) seu_ic_steps++;
-    if (u_dut.u_lsu.u_mem.u_dcache.u_scrub.advance) seu_dc_steps++;
+    if (u_dut.u_icache.u_scrub.u_seq.advance) seu_ic_steps++;
+    if (u_dut.u_lsu.u_mem.u_dcache.u_scrub.u_seq.advance) seu_dc_steps++;
   end
 end
 
