@@ -94,10 +94,11 @@ Limitations found in review and by the tests
 * Cache scrubbers: the data of an invalid line is not checked (an invalid line keeps no valid
   data parity or codes), and a second upset in the same checked word group of a line whose
   first upset invalidated it is not reported (the refill rewrites it).
-* Cache scrubbers at the top level: they are on from reset, and no top-level test (nor the
-  SEU sample) has run with them yet: ``top_scrub`` did not finish its build, and
-  ``top_err_cache`` expects its injected cache errors to be logged with requester
-  ``{SrcHart, 0}``, which fails if a scrubber read of that set finds the error first.
+* Cache scrubbers at the top level: they are on from reset. ``top_err_cache`` expects its
+  injected cache errors to be logged with requester ``{SrcHart, 0}``, which a scrubber read of
+  that set finding the error first would change; it passes at the runner's seeds (``.ci/run``
+  of 2026-12-19, commit ``2771e71``, with ``top_scrub``, ``top_fepar`` and the SEU sample's
+  predictor lines), but its check depends on that order.
 * Test runner: a testbench build that passes ``BUILD_TIMEOUT_S`` is reported as failed, but
   its make and compiler processes keep running; on 2026-12-19, with the machine at a load
   average near 80, a rerun then built into the same folder at the same time and both failed.
@@ -138,11 +139,6 @@ Limitations found in review and by the tests
   the branch update of the one younger instruction then in MEM in the committed return stack
   and history, which the debug resume restores; no committed test checks the committed return
   stack and history directly (the front-end unit page, "Status").
-* Predictor parity tests not yet run: ``top/server-main/top_fepar`` (the C++ build of the
-  top-level testbench did not finish within the runner's limit on the loaded machine of
-  2026-12-19; the bringup-min line passed on a binary finished by hand) and the SEU sample lines ``top_seu_arr_btb`` and
-  ``top_seu_arr_pht``; ``fe_parity`` passed in its first version, not yet in the committed one
-  (parity-bit plants).
 * Compute front end, predictor parity: the check of an entry is a flop loaded with the parity
   of the entry's next state, so an upset is seen one cycle after it reaches the entry; a lookup
   in that cycle uses the entry unchecked (a wrong prediction that execute corrects, never a
