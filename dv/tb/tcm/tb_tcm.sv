@@ -9,7 +9,8 @@
 // Tests: tcm_random, tcm_starve, tcm_ecc, tcm_reset, tcm_scrub, tcm_scrub_wait,
 // tcm_scrub_collide, tcm_inject, tcm_upset, tcm_upset_collide, tcm_fw_low, tcm_pair,
 // tcm_pair_torn, tcm_pair_ecc, tcm_pair_starve, tcm_pair_random (+cycles=<n>). A compute
-// 8-byte block access is checked against the model's two-bank rule and its wait bound.
+// 8-byte block access is checked against the model's two-bank rule, its wait bound and, under
+// the model's pair order, its wait of at most two cycles.
 module tb_tcm #(
     parameter int unsigned Config = 0
 );
@@ -144,7 +145,15 @@ module tb_tcm #(
   int unsigned pair_wait_busy = 0;
   int unsigned pair_wait_max = 0;
   int unsigned pair_grants = 0;
+  // Cycles in which a free DTCM bank with a fixed request granted nothing while the block
+  // access was refused (the hold of the fixed group), in all and per bank; cycles in which a
+  // waiting block access let a fixed request through; the current and longest run of denials
+  // of the block access while the model's pair order holds (both banks' orders compute first).
   int unsigned pair_hold_cycles = 0;
+  int unsigned pair_hold_bank[2];
+  int unsigned pair_fixed_pass = 0;
+  int unsigned pair_first_wait = 0;
+  int unsigned pair_first_wait_max = 0;
   // Last response seen on each port.
   bit [63:0] last_rdata[5];
   bit last_err[5];
@@ -473,16 +482,13 @@ module tb_tcm #(
                 model.owed[2])
         ));
       end
-      if (!acc[3] && (pair_win[0] < 0 && (cand[1][0] || cand[1][2])) && !busy_sure[1].exists(
-              cyc
-          )) begin
-        pair_hold_cycles++;
-      end
+      check_pair_order_wait(acc[3], unsure[1] || unsure[2]);
       check_pair_bound(acc[3], busy_sure[1].exists(cyc) || busy_sure[2].exists(cyc
                        ) || busy_maybe[1].exists(cyc) || busy_maybe[2].exists(cyc));
     end else begin
       pair_wait = 0;
       pair_wait_busy = 0;
+      pair_first_wait = 0;
     end
     for (int b = 0; b < 3; b++) begin
       int n = 0;
@@ -528,6 +534,16 @@ module tb_tcm #(
                 model.starve[b],
                 model.starve_limit)
         ));
+      end
+      // The hold as observed: a free bank with a fixed request and no grant while the block
+      // access waits; and a fixed grant while it waits.
+      if (bpair && !acc[3]) begin
+        bit bank_free = !busy_sure[b].exists(cyc) && !busy_maybe[b].exists(cyc);
+        if (granted < 0 && (cand[b][0] || cand[b][2]) && bank_free) begin
+          pair_hold_cycles++;
+          pair_hold_bank[b-1]++;
+        end
+        if (granted == 0 || granted == 2) pair_fixed_pass++;
       end
       if (n >= 2 && granted >= 0) cov.sample_conflict(b, n, granted);
       if (granted >= 3 && (cand[b][0] || cand[b][1] || cand[b][2])) cov.sample_starve();
@@ -652,6 +668,27 @@ module tb_tcm #(
     ));
   endtask
 
+  // The hold rule's bound (specification "8-byte compute accesses"): while the pair order holds
+  // (from the model's counters and owed turns, registers of the cycle), both fixed groups are
+  // held back, so no read-modify-write enters a bank and the block access waits at most for the
+  // pending writes of the two cycles before, two cycles (no urgent scrubber: not checked while
+  // the scrubber runs, nor while the model's order is unsure).
+  task automatic check_pair_order_wait(bit granted, bit unsure);
+    if (granted || unsure || scrub_relaxed || !(model.cmp_first(1) && model.cmp_first(2))) begin
+      pair_first_wait = 0;
+      return;
+    end
+    pair_first_wait++;
+    if (pair_first_wait > pair_first_wait_max) pair_first_wait_max = pair_first_wait;
+    void'(tb_check(
+        pair_first_wait <= 2,
+        $sformatf(
+            "cycle %0d: block access denied %0d cycles in a row under the pair order",
+            cyc,
+            pair_first_wait)
+    ));
+  endtask
+
   // Clears the starvation-bound state (after reset the arbiters start afresh).
   function automatic void clear_starve_bounds();
     for (int b = 0; b < 3; b++) begin
@@ -664,6 +701,7 @@ module tb_tcm #(
     end
     pair_wait = 0;
     pair_wait_busy = 0;
+    pair_first_wait = 0;
   endfunction
 
   task automatic apply_one(int p);
@@ -991,6 +1029,7 @@ module tb_tcm #(
   `include "test_tcm_upset.sv"
   `include "test_tcm_fw_low.sv"
   `include "test_tcm_pair.sv"
+  `include "test_tcm_pair_starve.sv"
 
   initial begin
     string       test_name;
@@ -1024,6 +1063,7 @@ module tb_tcm #(
     end
     clear_starve_bounds();
     for (int b = 0; b < 3; b++) ctrl_pair_run[b] = 1'b0;
+    for (int b = 0; b < 2; b++) pair_hold_bank[b] = 0;
     // Traffic windows: a slice of the ITCM and a slice of the DTCM across the end of the
     // control core's private window.
     priv_end = DtcmBase + Cfg.DtcmBytes / 4;

@@ -18,12 +18,6 @@
 // access: corrected data and one correctable event per corrected word (on its bank), poison and
 // an uncorrectable event for a double error in either word, the singles written back (the next
 // block read is clean), the doubles kept until a block write.
-// tcm_pair_starve: ctrl_d streams to bank 0 and sub to bank 1 while cmp_d streams block reads,
-// for starve_limit 0, 1, 4, 8 and 30; with reads only (banks never busy) the longest wait of the
-// block access is exactly L and ctrl_d loses at most one cycle in a row; then with partial
-// writes, sub two cycles behind ctrl_d (the banks busy in turn), the bound L + B and the
-// three-free-cycle bound of ctrl_d hold, the fixed groups are held back for the block access in
-// some cycles, and the block access is still granted.
 task automatic test_tcm_pair();
   bit [31:0] blk[4];
   int unsigned g0 = pair_grants;
@@ -130,7 +124,10 @@ task automatic test_tcm_pair_torn(input int unsigned cycles);
   void'(tb_check(reads > cycles / 16, $sformatf("only %0d block reads", reads)));
   void'(tb_check(mixed > 0, "no block read between the two word writes"));
   idscp_dv_report::info("tb_tcm", $sformatf(
-                        "tcm_pair_torn: %0d block reads, %0d between the two word writes, %0d pairs written",
+                        {
+                          "tcm_pair_torn: %0d block reads, %0d between the two word writes, ",
+                          "%0d pairs written"
+                        },
                         reads,
                         mixed,
                         k - 1
@@ -198,88 +195,5 @@ task automatic test_tcm_pair_ecc();
     drain();
     dir_q[3].push_back(mk_req(3, blk, 1'b0, 8'hFF, '0, AmoNone));
     drain();
-  end
-endtask
-
-task automatic test_tcm_pair_starve(input int unsigned cycles);
-  bit          [ 7:0] limits                             [5] = '{8'd0, 8'd1, 8'd4, 8'd8, 8'd30};
-  bit          [31:0] w0 = priv_end + 32'h280;  // bank 0
-  bit          [31:0] w1 = priv_end + 32'h28C;  // bank 1
-  bit          [31:0] blk = priv_end + 32'h2C0;
-  int unsigned        lim;
-  int unsigned        g0;
-  int unsigned        h0;
-  init_windows();
-  foreach (limits[l]) begin
-    for (int phase = 0; phase < 2; phase++) begin
-      starve_limit_next = limits[l];
-      lim = (limits[l] == 0) ? 1 : 32'(limits[l]);
-      repeat (4) @(posedge clk);
-      pair_wait_max = 0;
-      max_deny_ctrl = 0;
-      max_free_deny_ctrl = 0;
-      g0 = pair_grants;
-      h0 = pair_hold_cycles;
-      for (int unsigned c = 0; c < cycles / 10; c++) begin
-        if (dir_q[0].size() == 0) begin
-          dir_q[0].push_back(
-              mk_req(0, w0, phase == 1, (phase == 1) ? 8'h02 : 8'h0F, {$urandom, $urandom}, AmoNone
-              ));
-        end
-        // With partial writes sub starts two cycles after ctrl_d, so that the two banks are
-        // busy in turn (each bank: two read-modify-writes, then two busy cycles): the case that
-        // needs the hold of the fixed groups.
-        if (dir_q[2].size() == 0 && (phase == 0 || c >= 2)) begin
-          dir_q[2].push_back(
-              mk_req(2, w1, phase == 1, (phase == 1) ? 8'h40 : 8'hF0, {$urandom, $urandom}, AmoNone
-              ));
-        end
-        if (dir_q[3].size() == 0) dir_q[3].push_back(mk_req(3, blk, 1'b0, 8'hFF, '0, AmoNone));
-        @(posedge clk);
-      end
-      drain();
-      void'(tb_check(
-          pair_grants > g0 + 2,
-          $sformatf(
-              "starve_limit %0d phase %0d: %0d block grants", limits[l], phase, pair_grants - g0)
-      ));
-      if (phase == 0) begin
-        void'(tb_check(
-            pair_wait_max == lim,
-            $sformatf(
-                "starve_limit %0d reads: longest block wait %0d, expected %0d",
-                limits[l],
-                pair_wait_max,
-                lim)
-        ));
-        void'(tb_check(
-            max_free_deny_ctrl <= 1,
-            $sformatf(
-                "starve_limit %0d reads: ctrl_d lost %0d free cycles in a row",
-                limits[l],
-                max_free_deny_ctrl)
-        ));
-      end
-      if (phase == 1) begin
-        void'(tb_check(
-            pair_hold_cycles > h0,
-            $sformatf(
-                "starve_limit %0d partial writes: the fixed groups were never held", limits[l])
-        ));
-      end
-      idscp_dv_report::info("tb_tcm", $sformatf(
-                            {
-                              "starve_limit %0d %s: longest block wait %0d, %0d block grants, ",
-                              "%0d hold cycles, ctrl_d lost up to %0d free cycles (%0d in all)"
-                            },
-                            limits[l],
-                            (phase == 0) ? "reads" : "partial writes",
-                            pair_wait_max,
-                            pair_grants - g0,
-                            pair_hold_cycles - h0,
-                            max_free_deny_ctrl,
-                            max_deny_ctrl
-                            ));
-    end
   end
 endtask
