@@ -19,12 +19,6 @@ Each item is ``<testbench>/<config>/<test>``: reason.
   tagged outstanding requests need another slow target for this test; until then they are not
   exercised at the top level.
 * ``top/bringup-min/top_xbar``: the same.
-* ``tcm/server-main/tcm_pair_starve``: its check that the fixed groups are held back for the
-  8-byte block access in the partial-write phase fails at ``starve_limit`` 0: the stimulus
-  (``sub`` two cycles behind ``ctrl_d``) does not bring the two DTCM banks into alternate busy
-  cycles, so the hold rule of the TCM page ("8-byte compute accesses") is not yet exercised by
-  any test; the other checks of the test pass.
-* ``tcm/bringup-min/tcm_pair_starve``: the same.
 * ``lsu/server-main/lsu_stream``: the load-store unit alone, four streams at 20-cycle AXI4
   latency, measures 3.964 refill bytes per cycle against the specified 4 (``make test``, at the
   runner's seed; ``.ci/run`` of 2026-12-19); the four streams are 32 KB apart and compete for

@@ -1687,9 +1687,11 @@ banks or neither by the specification's rule ("8-byte compute accesses": the pai
 banks, the hold of the fixed groups, the forfeited turn), applies both words at its acceptance
 (so a block read that saw half of another port's write would mismatch), and expects one event
 per corrected or uncorrectable word on that word's bank; the engine checks the block access's
-wait bound (*L* + 1 + *B*, no urgent scrubber in these tests) and ``ctrl_d``'s three free
-cycles. Where a bank's busy state is uncertain (a pending write that may have been dropped),
-the model follows the observed grant for that cycle.
+wait bound (*L* + 1 + *B*, no urgent scrubber in these tests), a wait of at most two cycles
+once the model's pair order of both banks holds (the fixed groups are then held back, so only
+the pending writes of the two cycles before remain; not checked while the scrubber runs) and
+``ctrl_d``'s three free cycles. Where a bank's busy state is uncertain (a pending write that
+may have been dropped), the model follows the observed grant for that cycle.
 
 ``tcm_random``
   Windows initialised with full-word writes; one cycle with a request on each of the three
@@ -1764,11 +1766,24 @@ the model follows the observed grant for that cycle.
   word; the second read raises only the double errors (singles written back); a block write
   clears both; a corrected word's write-back followed by a ``ctrl_d`` write of that word.
 ``tcm_pair_starve``
-  ``ctrl_d`` streams to bank 0 and ``sub`` to bank 1 while ``cmp_d`` streams block reads, for
-  ``starve_limit`` 0, 1, 4, 8 and 30: with reads (banks never busy) the longest wait of the
-  block access must be exactly *L* and ``ctrl_d`` may lose at most one cycle in a row; with
-  partial writes (both banks busy in turn) the engine's bounds hold and block accesses are
-  still granted.
+  ``cmp_d`` presents a block access in every cycle (reads of a block whose words ``ctrl_d`` and
+  ``sub`` write, a quarter of them block writes of another block), for ``starve_limit`` 0, 1,
+  4, 8 and 30, while ``ctrl_if`` fetches from the ITCM in every cycle. With reads of ``ctrl_d``
+  on bank 0 and ``sub`` on bank 1 in every cycle (banks never busy) the longest wait of the
+  block access must be exactly *L* and ``ctrl_d`` may lose at most one cycle in a row. Then the
+  hold rule: read-modify-writes to one bank are presented only in cycles ``4k`` and ``4k + 1`` and
+  to the other only in ``4k + 2`` and ``4k + 3`` (withdrawn when not taken), so that each bank is
+  busy with its two pending writes while the other takes its two and one bank is busy in every
+  cycle; without the hold of the fixed groups the block access would never be granted. Three
+  schedules: ``ctrl_d`` partial writes on bank 0 and ``sub`` partial writes on bank 1; ``sub``
+  on bank 0 and ``ctrl_d`` AMOs on bank 1; ``ctrl_d`` alone on both banks. Besides the
+  engine's checks (each bank's grant against the model's rule, so that a fixed request is held
+  only where the rule holds it, the data, the bound *L* + *B*, ``ctrl_d``'s three free cycles)
+  each wait must end within max(*L*, 2) + 2 denied cycles and within two cycles once the
+  model's pair order holds; fixed requests must be held in some cycles and granted in others
+  while the block access waits, each bank's fixed group held in some run of each schedule, and
+  the ITCM fetch never held. On a copy of the design whose fixed groups are held back only in
+  a cycle where the block access is granted, the test fails (see the TCM page, "Status").
 ``tcm_pair_random``
   ``tcm_random`` with 40 % of ``cmp_d``'s requests block reads and writes (a few into the
   private window).

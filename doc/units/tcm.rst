@@ -756,4 +756,21 @@ What was run
   exactly *L* for *L* = 1, 4, 8, 30 (1 for *L* = 0) and ``ctrl_d`` losing at most one cycle in
   a row. Not covered by a test: the urgent-scrubber terms of the block access's rules (the hold
   exception and the 2 *U* of the bound): no block-access test runs the scrubber.
+* The hold of the fixed groups for a waiting block access (2026-12-19): ``tcm_pair_starve`` now
+  keeps the two DTCM banks busy in alternate cycles (read-modify-writes presented to one bank only
+  in cycles ``4k`` and ``4k + 1``, to the other only in ``4k + 2`` and ``4k + 3``; ``ctrl_d`` and
+  ``sub``, ``sub`` and ``ctrl_d`` AMOs, ``ctrl_d`` alone), so that one bank is busy in every
+  cycle. ``python3 dv/run_tests.py --tb tcm --jobs 2``: all 32 pass. In ``tcm_pair_starve``
+  (server-main; the same waits in bringup-min) the longest block wait was 4 for *L* = 0 and 1, and
+  *L* + 2 for *L* = 4, 8 and 30 (the test's bound max(*L*, 2) + 2), never more than two cycles
+  once both banks' orders put the compute group first; each bank's fixed group was held in 43
+  cycles of each 300-cycle run at *L* = 4 (27 at *L* = 8, 8 and 10 at *L* = 30, 2 in bank 0 only
+  at *L* = 0 and 1, where after the first hold the block access takes every other cycle and the
+  banks no longer alternate); ``ctrl_d`` lost at most two free cycles in a row. On a copy of the
+  design whose arbiter lets the block access beat the fixed group only in a cycle where it is
+  granted (``cmp_first_eff`` from ``pair_gnt_i`` instead of ``pair_hold_i``), the test failed in
+  both configurations by checked values, with no design assertion: the first hold cycle's fixed
+  grant against the model's rule, then the block access denied for the whole run of each schedule
+  (longest wait 300 cycles in server-main, 200 in bringup-min, one or two block grants per run, at
+  its ends). No RTL change was needed. Not covered: the urgent-scrubber exception of the hold.
 * Not run: formal proofs, coverage, layout.
