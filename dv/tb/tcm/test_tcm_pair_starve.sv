@@ -1,4 +1,4 @@
-// Test tcm_pair_starve, written from doc/units/tcm.rst ("8-byte compute accesses",
+// Test tcm_pair_starve, written from the TCM subsystem page ("8-byte compute accesses",
 // "Arbitration"): cmp_d presents a block access in every cycle (a read of a block that the
 // fixed requesters write; 1 in 4 a write of another block) for starve_limit 0, 1, 4, 8 and 30.
 // The engine checks each bank's grant against the model's two-bank rule (so a fixed request
