@@ -1,8 +1,8 @@
 // Idaho-SCP verification environment: light base classes (transaction, sequence, driver,
 // monitor, agent, scoreboard, environment, test), the AXI4 memory and requester agents, the
-// APB and interrupt agents, the scoreboards and the coverage classes. One class per file,
-// included here in dependency order. No factory, phases or configuration database: a
-// testbench builds its objects with new() and starts them.
+// APB, register-bus and interrupt agents, the scoreboards and the coverage classes. One class
+// per file, included here in dependency order. No factory, phases or configuration database:
+// a testbench builds its objects with new() and starts them.
 package idscp_dv_pkg;
 
   `include "idscp_dv_report.sv"
@@ -42,6 +42,11 @@ package idscp_dv_pkg;
   `include "idscp_apb_monitor.sv"
   `include "idscp_apb_agent.sv"
   `include "idscp_apb_rand_seq.sv"
+
+  // Register bus
+  `include "idscp_reg_txn.sv"
+  `include "idscp_reg_driver.sv"
+  `include "idscp_reg_agent.sv"
 
   // Interrupts
   `include "idscp_irq_txn.sv"
