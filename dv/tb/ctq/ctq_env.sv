@@ -1,4 +1,5 @@
-// Environment of the context transfer queue testbench: the register-bus driver, the TCM
+// Environment of the context transfer queue testbench: the register-bus agent (every requester
+// kind, picked at random among those waiting; each answer one cycle after acceptance), the TCM
 // responder, one debug-port hart model per compute hart, the hart-reset driver, the injection
 // input (driven as the error management unit does: arm held until inj_done, then dropped),
 // the reference model and the error-event scoreboard. run() is the one cycle engine: at each
@@ -8,10 +9,12 @@
 class ctq_env extends idscp_dv_env;
 
   virtual tb_ctq_if                 vif;
+  virtual idscp_reg_if              reg_vif;
   int unsigned                      nh;
   int unsigned                      ne;
   ctq_model                         model;
-  ctq_reg_driver                    reg_drv;
+  idscp_reg_driver                  reg_drv;
+  idscp_reg_agent                   reg_agent;
   ctq_tcm_responder                 tcm;
   ctq_hart_model                    harts        [4];
   ctq_rst_driver                    rst;
@@ -32,17 +35,23 @@ class ctq_env extends idscp_dv_env;
   bit                               halt_last    [4];
   bit                               res_last     [4];
 
-  function new(string name, virtual tb_ctq_if vif, int unsigned nh, int unsigned ne);
+  function new(string name, virtual tb_ctq_if vif, virtual idscp_reg_if reg_vif, int unsigned nh,
+               int unsigned ne);
     super.new(name);
     this.vif = vif;
-    this.nh  = nh;
-    this.ne  = ne;
-    model    = new("ctq_model", nh, ne);
-    err_sb   = new("err_sb");
-    reg_drv  = new("reg_drv", vif, model);
-    tcm      = new("tcm", vif, model);
-    rst      = new("rst", vif);
+    this.reg_vif = reg_vif;
+    this.nh = nh;
+    this.ne = ne;
+    model = new("ctq_model", nh, ne);
+    err_sb = new("err_sb");
+    reg_drv = new("reg_drv", reg_vif, model, idscp_pkg::PeriphBase | 32'(idscp_pkg::PeriphCtqOffs));
+    reg_drv.interleave = 1'b1;
+    reg_drv.always_ready = 1'b1;
+    reg_agent = new("reg_agent", reg_vif, reg_drv);
+    tcm = new("tcm", vif, model);
+    rst = new("rst", vif);
     for (int h = 0; h < 4; h++) harts[h] = new($sformatf("hart%0d", h), vif, h, model);
+    add_agent(reg_agent);
     add_scoreboard(model);
     add_scoreboard(err_sb);
   endfunction
@@ -149,6 +158,7 @@ class ctq_env extends idscp_dv_env;
   task run();
     ctq_model::cyc_in_t in;
     ctq_model::rsp_t r;
+    idscp_reg_txn t;
     forever begin
       @(negedge vif.clk_i);
       if (vif.rst_n !== 1'b1) continue;
@@ -172,8 +182,8 @@ class ctq_env extends idscp_dv_env;
       reg_drv.drive(cyc);
       vif.inj = inj_cur;
       #1;
-      in.reg_valid = vif.req_valid;
-      in.reg_req = vif.req;
+      in.reg_valid = reg_vif.req_valid;
+      in.reg_req = reg_vif.req;
       in.src_acc = tcm.sample(cyc, in.src_addr);
       in.src_rsp_valid = vif.src_rsp_valid;
       in.src_rsp = vif.src_rsp;
@@ -212,8 +222,9 @@ class ctq_env extends idscp_dv_env;
                                in.hart_rst[1]
                                ));
       end
+      t = reg_drv.handshake(cyc);
       r = model.step(in);
-      reg_drv.accepted(cyc, r.err, r.rdata, r.dc);
+      if (t != null) t.expect_answer(r.err, r.rdata, r.dc);
       void'(model.check(
           vif.inj_done === model.exp_inj_done,
           $sformatf(

@@ -38,18 +38,17 @@ class ctq_test_base extends idscp_dv_test;
   endtask
 
   task access (idscp_pkg::idscp_src_kind_e kind, bit [1:0] hart, bit [11:0] off, bit we,
-               bit [31:0] wdata, output ctq_reg_txn t);
-    t = new(kind, hart, off, we, wdata);
-    env_c.reg_drv.add(t);
-    while (!t.done) @(posedge vif.clk_i);
+               bit [31:0] wdata, output idscp_reg_txn t);
+    t = new(kind, hart, 16'(off), we, wdata);
+    env_c.reg_agent.access(t);
   endtask
 
-  task ctrl_wr(bit [11:0] off, bit [31:0] wdata, output ctq_reg_txn t);
+  task ctrl_wr(bit [11:0] off, bit [31:0] wdata, output idscp_reg_txn t);
     access (idscp_pkg::SrcCtrl, 2'd0, off, 1'b1, wdata, t);
   endtask
 
   task ctrl_rd(bit [11:0] off, output bit [31:0] rdata);
-    ctq_reg_txn t;
+    idscp_reg_txn t;
     access (idscp_pkg::SrcCtrl, 2'd0, off, 1'b0, '0, t);
     rdata = t.rdata;
   endtask
@@ -73,7 +72,7 @@ class ctq_test_base extends idscp_dv_test;
   // Starts a hand-over; returns the acceptance cycle of the CONFIG write.
   task start(bit [3:0] mask, int unsigned count, bit bcast, bit load, bit src, bit [31:0] addr,
              output longint unsigned acc);
-    ctq_reg_txn t;
+    idscp_reg_txn t;
     if (src) ctrl_wr(OffSrcAddr, addr, t);
     ctrl_wr(OffConfig, cfg_word(mask, count, bcast, load, src), t);
     acc = t.acc_cycle;
@@ -86,7 +85,7 @@ class ctq_test_base extends idscp_dv_test;
   // Pushes the words through DATA, retrying a push answered with err while the hand-over is
   // busy (queue full); stops when a push fails with BUSY clear (aborted).
   task push_words(bit [31:0] words[$], input int unsigned gap_max = 2);
-    ctq_reg_txn t;
+    idscp_reg_txn t;
     bit [31:0] s;
     pushing = 1'b1;
     foreach (words[i]) begin
@@ -110,8 +109,8 @@ class ctq_test_base extends idscp_dv_test;
   // acknowledgement. Gives up after max_wait cycles without the interrupt.
   task sw_handler(int h, int unsigned want, bit shared, int unsigned max_wait = 4000,
                   int unsigned gap_max = 4);
-    ctq_reg_txn  t;
-    int unsigned waited = 0;
+    idscp_reg_txn t;
+    int unsigned  waited = 0;
     while (vif.irq[h].handover !== 1'b1) begin
       @(posedge vif.clk_i);
       waited++;

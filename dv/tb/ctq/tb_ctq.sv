@@ -15,8 +15,6 @@ module tb_ctq #(
   localparam int unsigned NumHarts = Cfg.NumHarts;
 
   `include "ctq_model.sv"
-  `include "ctq_reg_txn.sv"
-  `include "ctq_reg_driver.sv"
   `include "ctq_hart_model.sv"
   `include "ctq_tcm_responder.sv"
   `include "ctq_rst_driver.sv"
@@ -39,6 +37,11 @@ module tb_ctq #(
   end
 
   tb_ctq_if vif (.clk_i(clk));
+
+  idscp_reg_if reg_if (
+      .clk_i (clk),
+      .rst_ni(vif.rst_n)
+  );
 
   idscp_dv_watchdog #(.DefaultMaxCycles(600_000)) u_watchdog (.clk_i(clk));
 
@@ -63,11 +66,11 @@ module tb_ctq #(
   ) u_dut (
       .clk_i          (clk),
       .rst_ni         (vif.rst_n),
-      .req_valid_i    (vif.req_valid),
-      .req_ready_o    (vif.req_ready),
-      .req_i          (vif.req),
-      .rsp_valid_o    (vif.rsp_valid),
-      .rsp_o          (vif.rsp),
+      .req_valid_i    (reg_if.req_valid),
+      .req_ready_o    (reg_if.req_ready),
+      .req_i          (reg_if.req),
+      .rsp_valid_o    (reg_if.rsp_valid),
+      .rsp_o          (reg_if.rsp),
       .src_req_valid_o(vif.src_req_valid),
       .src_req_ready_i(vif.src_req_ready),
       .src_req_o      (vif.src_req),
@@ -128,8 +131,8 @@ module tb_ctq #(
     if (!$value$plusargs("test=%s", test_name)) test_name = "ctq_random";
     if ($test$plusargs("verbose")) idscp_dv_report::verbose = 1'b1;
     vif.rst_n = 1'b0;
-    vif.req_valid = 1'b0;
-    vif.req = '0;
+    reg_if.req_valid = 1'b0;
+    reg_if.req = '0;
     vif.src_req_ready = 1'b0;
     vif.src_rsp_valid = 1'b0;
     vif.src_rsp = '0;
@@ -138,7 +141,7 @@ module tb_ctq #(
       vif.dbg_rsp[h]  = '0;
       vif.hart_rst[h] = 1'b0;
     end
-    env = new("env", vif, NumHarts, Cfg.CtqEntries);
+    env = new("env", vif, reg_if, NumHarts, Cfg.CtqEntries);
     repeat (4) @(posedge clk);
     @(negedge clk);
     vif.rst_n = 1'b1;

@@ -1,5 +1,5 @@
-// Signals of the context transfer queue testbench: the register target, the source reader's
-// TCM port, the per-hart interrupt, debug and reset lines (sized for MaxHarts; the testbench
+// Signals of the context transfer queue testbench (the register target has its own register-bus
+// interface): the source reader's TCM port, the per-hart interrupt, debug and reset lines (sized for MaxHarts; the testbench
 // connects NumHarts of them), the error event and the injection handshake.
 interface tb_ctq_if (
     input logic clk_i
@@ -8,12 +8,6 @@ interface tb_ctq_if (
   import idscp_pkg::*;
 
   logic             rst_n;
-  // Register target
-  logic             req_valid;
-  idscp_reg_req_t   req;
-  logic             req_ready;
-  logic             rsp_valid;
-  idscp_reg_rsp_t   rsp;
   // Source reader (TCM requester port)
   logic             src_req_valid;
   logic             src_req_ready;

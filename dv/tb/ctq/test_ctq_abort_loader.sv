@@ -18,7 +18,7 @@ class test_ctq_abort_loader extends ctq_test_base;
     bit [31:0] words[$];
     bit [31:0] words2[$];
     bit [31:0] s;
-    ctq_reg_txn t;
+    idscp_reg_txn t;
     longint unsigned acc;
     bit [3:0] all = 4'((1 << nh) - 1);
     bit [31:0] pc0[4];

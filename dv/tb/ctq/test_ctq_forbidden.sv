@@ -17,7 +17,7 @@ class test_ctq_forbidden extends ctq_test_base;
 
   task refused(idscp_pkg::idscp_src_kind_e kind, bit [1:0] hart, bit [11:0] off, bit we,
                string what, input bit [31:0] wdata = 32'hFFFF_FFFF);
-    ctq_reg_txn t;
+    idscp_reg_txn t;
     access (kind, hart, off, we, we ? wdata : '0, t);
     void'(check(
         t.err && t.rdata == 0,
@@ -29,7 +29,7 @@ class test_ctq_forbidden extends ctq_test_base;
 
   task accepted_noerr(idscp_pkg::idscp_src_kind_e kind, bit [1:0] hart, bit [11:0] off, bit we,
                       bit [31:0] wdata, string what);
-    ctq_reg_txn t;
+    idscp_reg_txn t;
     access (kind, hart, off, we, wdata, t);
     void'(check(!t.err, $sformatf("%s answered with err", what)));
   endtask
@@ -56,7 +56,7 @@ class test_ctq_forbidden extends ctq_test_base;
   virtual task run();
     bit [31:0] words[$];
     bit [31:0] v;
-    ctq_reg_txn t;
+    idscp_reg_txn t;
     longint unsigned acc;
     idscp_pkg::idscp_src_kind_e others[2] = '{idscp_pkg::SrcAxiSub, idscp_pkg::SrcDebug};
     bit [3:0] all = 4'((1 << nh) - 1);

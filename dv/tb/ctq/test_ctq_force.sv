@@ -50,7 +50,7 @@ class test_ctq_force extends ctq_test_base;
   virtual task run();
     bit [31:0] words[$];
     bit [31:0] s;
-    ctq_reg_txn t;
+    idscp_reg_txn t;
     longint unsigned acc;
     bit [3:0] all = 4'((1 << nh) - 1);
     env_c.reg_drv.idle_pct = 0;

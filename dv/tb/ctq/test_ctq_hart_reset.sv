@@ -14,7 +14,7 @@ class test_ctq_hart_reset extends ctq_test_base;
 
   virtual task run();
     bit [31:0] words[$];
-    ctq_reg_txn t;
+    idscp_reg_txn t;
     longint unsigned acc;
     bit [3:0] all = 4'((1 << nh) - 1);
     int unsigned last = nh - 1;

@@ -17,7 +17,7 @@ class test_ctq_inj extends ctq_test_base;
   virtual task run();
     bit [31:0] words[$];
     bit [31:0] s;
-    ctq_reg_txn t;
+    idscp_reg_txn t;
     longint unsigned acc;
     int unsigned expected = 0;
     int unsigned dones0 = env_c.inj_dones;

@@ -19,7 +19,7 @@ class test_ctq_random extends ctq_test_base;
 
   // One background access by a random requester, none of which changes the hand-over.
   task background_one();
-    ctq_reg_txn t;
+    idscp_reg_txn t;
     int unsigned pick = $urandom_range(11);
     int unsigned w = $urandom_range(3);
     int unsigned k = $urandom_range(nh - 1);
@@ -107,7 +107,7 @@ class test_ctq_random extends ctq_test_base;
   virtual task run();
     bit [31:0] words[$];
     bit [31:0] s;
-    ctq_reg_txn t;
+    idscp_reg_txn t;
     int unsigned n_abort_req = 0;
     int unsigned n_rst = 0;
     int unsigned n_load = 0;
