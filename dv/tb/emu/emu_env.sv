@@ -1,34 +1,41 @@
 // Environment of the error management unit testbench: the event driver on every input, the
-// register-bus driver, the injection owners, and the reference model. run() is the cycle
+// register-bus agent (one request a cycle at most, each answer one cycle after acceptance),
+// the injection owners, and the reference model. run() is the cycle
 // engine: at each falling edge it checks the outputs of the cycle (ferr and the other
 // interrupt fields, the SoC outputs, every injection output) against the model, lets the
 // drivers drive the inputs of the cycle and, after they settle, steps the model with them.
 class emu_env extends idscp_dv_env;
 
-  virtual tb_emu_if vif;
-  int unsigned      ni;
-  int unsigned      nb;
-  int unsigned      nh;
-  emu_model         model;
-  emu_reg_driver    reg_drv;
-  emu_event_driver  ev_drv;
-  emu_inj_responder inj_rsp;
-  longint unsigned  cyc       = 0;
+  virtual tb_emu_if    vif;
+  virtual idscp_reg_if reg_vif;
+  int unsigned         ni;
+  int unsigned         nb;
+  int unsigned         nh;
+  emu_model            model;
+  idscp_reg_driver     reg_drv;
+  idscp_reg_agent      reg_agent;
+  emu_event_driver     ev_drv;
+  emu_inj_responder    inj_rsp;
+  longint unsigned     cyc        = 0;
   // Cycle of the first ferr, SoC output and record after a marked event (latency test)
-  longint unsigned  ferr_rise = 0;
-  bit               ferr_last = 1'b0;
+  longint unsigned     ferr_rise  = 0;
+  bit                  ferr_last  = 1'b0;
 
-  function new(string name, virtual tb_emu_if vif, int unsigned ni, int unsigned nb,
-               int unsigned nh);
+  function new(string name, virtual tb_emu_if vif, virtual idscp_reg_if reg_vif, int unsigned ni,
+               int unsigned nb, int unsigned nh);
     super.new(name);
     this.vif = vif;
-    this.ni  = ni;
-    this.nb  = nb;
-    this.nh  = nh;
-    model    = new("emu_model", ni, nb, nh);
-    reg_drv  = new("reg_drv", vif, model);
-    ev_drv   = new("ev_drv", vif, ni, nh);
-    inj_rsp  = new("inj_rsp", vif);
+    this.reg_vif = reg_vif;
+    this.ni = ni;
+    this.nb = nb;
+    this.nh = nh;
+    model = new("emu_model", ni, nb, nh);
+    reg_drv = new("reg_drv", reg_vif, model, idscp_pkg::PeriphBase | 32'(idscp_pkg::PeriphEmuOffs));
+    reg_drv.always_ready = 1'b1;
+    reg_agent = new("reg_agent", reg_vif, reg_drv);
+    ev_drv = new("ev_drv", vif, ni, nh);
+    inj_rsp = new("inj_rsp", vif);
+    add_agent(reg_agent);
     add_scoreboard(model);
   endfunction
 
@@ -75,6 +82,7 @@ class emu_env extends idscp_dv_env;
   task run();
     emu_model::cyc_in_t in;
     emu_model::rsp_t r;
+    idscp_reg_txn t;
     forever begin
       @(negedge vif.clk_i);
       if (vif.rst_n !== 1'b1) continue;
@@ -83,12 +91,13 @@ class emu_env extends idscp_dv_env;
       inj_rsp.drive();
       reg_drv.drive(cyc);
       #1;
-      in.reg_valid = vif.req_valid;
-      in.reg_req   = vif.req;
+      in.reg_valid = reg_vif.req_valid;
+      in.reg_req   = reg_vif.req;
       for (int i = 0; i < 48; i++) in.ev[i] = (i < int'(ni)) ? vif.err[i] : '0;
       for (int k = 0; k < idscp_pkg::NumInj; k++) in.inj_done[k] = vif.inj_done[k];
+      t = reg_drv.handshake(cyc);
       r = model.step(in);
-      reg_drv.accepted(cyc, r.err, r.rdata, r.dc);
+      if (t != null) t.expect_answer(r.err, r.rdata, r.dc);
       cyc++;
     end
   endtask

@@ -30,22 +30,21 @@ class emu_test_base extends idscp_dv_test;
   endtask
 
   task access (idscp_pkg::idscp_src_kind_e kind, bit [11:0] off, bit we, bit [31:0] wdata,
-               output emu_reg_txn t, input longint unsigned at_cycle = 0);
+               output idscp_reg_txn t, input longint unsigned at_cycle = 0);
     bit [1:0] h = 2'($urandom_range(3));
-    t = new(kind, h, off, we, wdata);
-    t.at_cycle = at_cycle;
-    env_e.reg_drv.add(t);
-    while (!t.done) @(posedge vif.clk_i);
+    t = new(kind, h, 16'(off), we, wdata);
+    t.not_before = at_cycle;
+    env_e.reg_agent.access(t);
   endtask
 
   task rd(bit [11:0] off, output bit [31:0] v);
-    emu_reg_txn t;
+    idscp_reg_txn t;
     access (($urandom_range(3) == 0) ? idscp_pkg::SrcDebug : idscp_pkg::SrcCtrl, off, 1'b0, '0, t);
     v = t.rdata;
   endtask
 
   task wr(bit [11:0] off, bit [31:0] v);
-    emu_reg_txn t;
+    idscp_reg_txn t;
     access (idscp_pkg::SrcCtrl, off, 1'b1, v, t);
     void'(check(!t.err, $sformatf("write %03h = %08h answered with err", off, v)));
   endtask

@@ -16,8 +16,6 @@ module tb_emu #(
   localparam idscp_cfg_pkg::idscp_cfg_t Cfg = idscp_cfg_pkg::get_cfg(Config);
 
   `include "emu_model.sv"
-  `include "emu_reg_txn.sv"
-  `include "emu_reg_driver.sv"
   `include "emu_event_driver.sv"
   `include "emu_inj_responder.sv"
   `include "emu_env.sv"
@@ -41,6 +39,11 @@ module tb_emu #(
 
   tb_emu_if vif (.clk_i(clk));
 
+  idscp_reg_if reg_if (
+      .clk_i (clk),
+      .rst_ni(vif.rst_n)
+  );
+
   idscp_dv_watchdog #(.DefaultMaxCycles(600_000)) u_watchdog (.clk_i(clk));
 
   idscp_err_event_t [NumErrIn-1:0] err;
@@ -61,11 +64,11 @@ module tb_emu #(
   ) u_dut (
       .clk_i              (clk),
       .rst_ni             (vif.rst_n),
-      .req_valid_i        (vif.req_valid),
-      .req_ready_o        (vif.req_ready),
-      .req_i              (vif.req),
-      .rsp_valid_o        (vif.rsp_valid),
-      .rsp_o              (vif.rsp),
+      .req_valid_i        (reg_if.req_valid),
+      .req_ready_o        (reg_if.req_ready),
+      .req_i              (reg_if.req),
+      .rsp_valid_o        (reg_if.rsp_valid),
+      .rsp_o              (reg_if.rsp),
       .err_i              (err),
       .irq_o              (vif.irq),
       .err_uncorrectable_o(vif.err_unc),
@@ -83,11 +86,11 @@ module tb_emu #(
     if (!$value$plusargs("cycles=%d", n)) n = 20000;
     if ($test$plusargs("verbose")) idscp_dv_report::verbose = 1'b1;
     vif.rst_n = 1'b0;
-    vif.req_valid = 1'b0;
-    vif.req = '0;
+    reg_if.req_valid = 1'b0;
+    reg_if.req = '0;
     for (int i = 0; i < vif.MaxErrIn; i++) vif.err[i] = '0;
     for (int k = 0; k < NumInj; k++) vif.inj_done[k] = 1'b0;
-    env = new("env", vif, NumErrIn, Cfg.ErrBanks, Cfg.NumHarts);
+    env = new("env", vif, reg_if, NumErrIn, Cfg.ErrBanks, Cfg.NumHarts);
     repeat (4) @(posedge clk);
     @(negedge clk);
     vif.rst_n = 1'b1;

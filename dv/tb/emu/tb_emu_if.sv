@@ -1,4 +1,5 @@
-// Signals of the error management unit testbench: the register target, the event inputs
+// Signals of the error management unit testbench (the register target has its own register-bus
+// interface): the event inputs
 // (sized for the largest input count; the testbench connects NumErrIn of them), the
 // firmware-first interrupt, the SoC outputs and the injection handshakes.
 interface tb_emu_if (
@@ -10,12 +11,6 @@ interface tb_emu_if (
   localparam int unsigned MaxErrIn = 48;
 
   logic             rst_n;
-  // Register target
-  logic             req_valid;
-  idscp_reg_req_t   req;
-  logic             req_ready;
-  logic             rsp_valid;
-  idscp_reg_rsp_t   rsp;
   // Events, interrupt, SoC outputs
   idscp_err_event_t err       [MaxErrIn];
   idscp_irq_t       irq;

@@ -13,7 +13,7 @@ class test_emu_access extends emu_test_base;
   endfunction
 
   task refused(idscp_pkg::idscp_src_kind_e kind, bit [11:0] off, bit we, string what);
-    emu_reg_txn t;
+    idscp_reg_txn t;
     access (kind, off, we, 32'hFFFF_FFFF, t);
     void'(check(
         t.err && t.rdata == 0,
@@ -25,7 +25,7 @@ class test_emu_access extends emu_test_base;
 
   virtual task run();
     bit [31:0] v;
-    emu_reg_txn t;
+    idscp_reg_txn t;
     bit [11:0] regs[$] = '{
         OffStatus,
         OffIrqEn,

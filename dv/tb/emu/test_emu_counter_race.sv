@@ -10,7 +10,7 @@ class test_emu_counter_race extends emu_test_base;
 
   virtual task run();
     bit [31:0] v;
-    emu_reg_txn t;
+    idscp_reg_txn t;
     env_e.reg_drv.idle_pct = 0;
     wr(OffIrqEn, 32'h07);
     // Write racing counts on group 1 (DTCM, inputs 1 and 2)

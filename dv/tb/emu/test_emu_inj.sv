@@ -11,7 +11,7 @@ class test_emu_inj extends emu_test_base;
 
   virtual task run();
     bit [31:0] v;
-    emu_reg_txn t;
+    idscp_reg_txn t;
     int unsigned done0[idscp_pkg::NumInj];
     env_e.reg_drv.idle_pct = 0;
     for (int k = 0; k < idscp_pkg::NumInj; k++) done0[k] = env_e.inj_rsp.n_done[k];

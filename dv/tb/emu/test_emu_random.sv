@@ -14,7 +14,7 @@ class test_emu_random extends emu_test_base;
   endfunction
 
   task firmware_one();
-    emu_reg_txn t;
+    idscp_reg_txn t;
     bit [31:0] v;
     int unsigned pick = $urandom_range(19);
     int b = $urandom_range(7);
@@ -90,7 +90,7 @@ class test_emu_random extends emu_test_base;
                           env_e.model.n_thr,
                           env_e.model.n_inj_done,
                           env_e.model.n_acc_err,
-                          env_e.reg_drv.sent
+                          env_e.reg_drv.n_acc
                           ));
   endtask
 

@@ -16,7 +16,7 @@ class test_emu_rec_clear extends emu_test_base;
   virtual task run();
     bit [31:0] v;
     bit [31:0] rec[6];
-    emu_reg_txn t;
+    idscp_reg_txn t;
     env_e.reg_drv.idle_pct = 0;
     for (int fi = 0; fi < 2; fi++) begin
       bit full = (fi == 1);
