@@ -6,10 +6,10 @@ class intc_handler;
 
   virtual tb_intc_if   vif;
   virtual idscp_irq_if irq_vif;
-  intc_reg_driver      drv;
+  idscp_reg_driver     drv;
   int unsigned         ctx;
-  intc_reg_txn         claim_t;
-  intc_reg_txn         comp_t;
+  idscp_reg_txn        claim_t;
+  idscp_reg_txn        comp_t;
   int unsigned         service_max      = 12;
   int unsigned         wait_n           = 0;
   int unsigned         id;
@@ -18,7 +18,7 @@ class intc_handler;
   int unsigned         n_zero           = 0;
   int unsigned         claimed_src[64];
 
-  function new(virtual tb_intc_if vif, virtual idscp_irq_if irq_vif, intc_reg_driver drv,
+  function new(virtual tb_intc_if vif, virtual idscp_irq_if irq_vif, idscp_reg_driver drv,
                int unsigned ctx);
     this.vif     = vif;
     this.irq_vif = irq_vif;
@@ -68,11 +68,11 @@ class intc_handler;
     end else if (wait_n != 0) begin
       wait_n--;
       if (wait_n == 0) begin
-        comp_t = new(kind(), hart(), claim_off(), 1'b1, 32'(id));
+        comp_t = new(kind(), hart(), 16'(claim_off()), 1'b1, 32'(id));
         drv.add(comp_t);
       end
     end else if (claim_t == null && comp_t == null && enabled && vif.irq[ctx].meip === 1'b1) begin
-      claim_t = new(kind(), hart(), claim_off(), 1'b0, '0);
+      claim_t = new(kind(), hart(), 16'(claim_off()), 1'b0, '0);
       drv.add(claim_t);
     end
     return ack;

@@ -49,20 +49,19 @@ class intc_test_base extends idscp_dv_test;
   endtask
 
   task access (idscp_pkg::idscp_src_kind_e kind, bit [1:0] hart, bit [14:0] off, bit we,
-               bit [31:0] wdata, output intc_reg_txn t, input bit [3:0] be = 4'hF);
-    t = new(kind, hart, off, we, wdata, be);
-    env_i.reg_drv.add(t);
-    while (!t.done) @(posedge vif.clk_i);
+               bit [31:0] wdata, output idscp_reg_txn t, input bit [3:0] be = 4'hF);
+    t = new(kind, hart, 16'(off), we, wdata, be);
+    env_i.reg_agent.access(t);
   endtask
 
   task rd(bit [14:0] off, output bit [31:0] v);
-    intc_reg_txn t;
+    idscp_reg_txn t;
     access (idscp_pkg::SrcCtrl, 2'd0, off, 1'b0, '0, t);
     v = t.rdata;
   endtask
 
   task wr(bit [14:0] off, bit [31:0] v);
-    intc_reg_txn t;
+    idscp_reg_txn t;
     access (idscp_pkg::SrcCtrl, 2'd0, off, 1'b1, v, t);
     void'(check(!t.err, $sformatf("write %04h = %08h answered with err", off, v)));
   endtask
@@ -88,14 +87,14 @@ class intc_test_base extends idscp_dv_test;
 
   // Claim by the context's own hart: returns the CLAIM word.
   task claim(int unsigned c, output bit [31:0] v);
-    intc_reg_txn t;
+    idscp_reg_txn t;
     access (own_kind(c), own_hart(c), ctx_off(c, 3), 1'b0, '0, t);
     void'(check(!t.err, $sformatf("claim of context %0d answered with err", c)));
     v = t.rdata;
   endtask
 
   task complete(int unsigned c, int unsigned id);
-    intc_reg_txn t;
+    idscp_reg_txn t;
     access (own_kind(c), own_hart(c), ctx_off(c, 3), 1'b1, 32'(id), t);
     void'(check(!t.err, $sformatf("completion by context %0d answered with err", c)));
   endtask

@@ -17,9 +17,7 @@ module tb_intc #(
   localparam int unsigned NumHarts = Cfg.NumHarts;
   localparam int unsigned NumCtx = NumHarts + 1;
 
-  `include "intc_reg_txn.sv"
   `include "intc_model.sv"
-  `include "intc_reg_driver.sv"
   `include "intc_glitch_driver.sv"
   `include "intc_handler.sv"
   `include "intc_env.sv"
@@ -43,6 +41,11 @@ module tb_intc #(
   end
 
   tb_intc_if vif (.clk_i(clk));
+
+  idscp_reg_if reg_if (
+      .clk_i (clk),
+      .rst_ni(vif.rst_n)
+  );
 
   idscp_irq_if irq_if (
       .clk_i (clk),
@@ -68,11 +71,11 @@ module tb_intc #(
   ) u_dut (
       .clk_i      (clk),
       .rst_ni     (vif.rst_n),
-      .req_valid_i(vif.req_valid),
-      .req_ready_o(vif.req_ready),
-      .req_i      (vif.req),
-      .rsp_valid_o(vif.rsp_valid),
-      .rsp_o      (vif.rsp),
+      .req_valid_i(reg_if.req_valid),
+      .req_ready_o(reg_if.req_ready),
+      .req_i      (reg_if.req),
+      .rsp_valid_o(reg_if.rsp_valid),
+      .rsp_o      (reg_if.rsp),
       .irq_src_i  (vif.pins[NumIrqSrc-1:0]),
       .hart_rst_i (vif.hart_rst[NumHarts-1:0]),
       .irq_o      (irq)
@@ -87,11 +90,11 @@ module tb_intc #(
     if (!$value$plusargs("cycles=%d", n)) n = 20000;
     if ($test$plusargs("verbose")) idscp_dv_report::verbose = 1'b1;
     vif.rst_n = 1'b0;
-    vif.req_valid = 1'b0;
-    vif.req = '0;
+    reg_if.req_valid = 1'b0;
+    reg_if.req = '0;
     vif.hart_rst = '0;
     irq_if.ack = '0;
-    env = new("env", vif, irq_if, NumIrqSrc, NumHarts);
+    env = new("env", vif, reg_if, irq_if, NumIrqSrc, NumHarts);
     fork
       env.run();
     join_none

@@ -32,24 +32,24 @@ class test_intc_claim_b2b extends intc_test_base;
     return b;
   endfunction
 
-  function intc_reg_txn q_claim(int unsigned c);
-    intc_reg_txn t = new(own_kind(c), own_hart(c), ctx_off(c, 3), 1'b0, '0);
+  function idscp_reg_txn q_claim(int unsigned c);
+    idscp_reg_txn t = new(own_kind(c), own_hart(c), 16'(ctx_off(c, 3)), 1'b0, '0);
     env_i.reg_drv.add(t);
     return t;
   endfunction
 
-  function intc_reg_txn q_complete(int unsigned c, int unsigned i);
-    intc_reg_txn t = new(own_kind(c), own_hart(c), ctx_off(c, 3), 1'b1, 32'(src[i]));
+  function idscp_reg_txn q_complete(int unsigned c, int unsigned i);
+    idscp_reg_txn t = new(own_kind(c), own_hart(c), 16'(ctx_off(c, 3)), 1'b1, 32'(src[i]));
     env_i.reg_drv.add(t);
     return t;
   endfunction
 
-  task wait_txn(intc_reg_txn t);
+  task wait_txn(idscp_reg_txn t);
     while (!t.done) @(posedge vif.clk_i);
   endtask
 
   // Checks a claim's answer against the rule, and updates the view.
-  function void check_claim(intc_reg_txn t, string what);
+  function void check_claim(idscp_reg_txn t, string what);
     int        b = best();
     bit [31:0] e = (b < 0) ? 32'h0 : (32'h8000_0000 | 32'(src[b]));
     void'(check(
@@ -63,8 +63,8 @@ class test_intc_claim_b2b extends intc_test_base;
   // A completion of source i and a claim in the next cycle; again: source i is pending again
   // after its completion (its level still high, or a request remembered during service).
   task complete_claim(int unsigned c, int unsigned i, bit again, string what);
-    intc_reg_txn tc = q_complete(c, i);
-    intc_reg_txn tq = q_claim(c);
+    idscp_reg_txn tc = q_complete(c, i);
+    idscp_reg_txn tq = q_claim(c);
     wait_txn(tq);
     void'(check(
         tq.acc_cycle == tc.acc_cycle + 1,
@@ -76,11 +76,11 @@ class test_intc_claim_b2b extends intc_test_base;
   endtask
 
   task run_ctx(int unsigned c, bit edge_mode);
-    intc_reg_txn        t                                                                  [$];
-    intc_reg_txn        tc;
-    intc_reg_txn        tq;
-    bit          [63:0] m = '0;
-    string              tag = $sformatf("context %0d %s", c, edge_mode ? "edge" : "level");
+    idscp_reg_txn        t                                                                  [$];
+    idscp_reg_txn        tc;
+    idscp_reg_txn        tq;
+    bit           [63:0] m = '0;
+    string               tag = $sformatf("context %0d %s", c, edge_mode ? "edge" : "level");
     // Distinct sources spread over the configuration; the last one sits at the threshold
     src  = '{1, ns - 1, ns / 2, ns / 2 + 1, 3, 2};
     prio = '{7, 5, 5, 3, 2, 1};

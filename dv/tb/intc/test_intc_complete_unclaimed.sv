@@ -10,7 +10,7 @@ class test_intc_complete_unclaimed extends intc_test_base;
 
   virtual task run();
     bit [31:0] v;
-    intc_reg_txn t;
+    idscp_reg_txn t;
     int unsigned s = 3;
     set_prio(s, 4);
     enable(0, 64'd1 << s);

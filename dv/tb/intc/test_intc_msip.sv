@@ -8,7 +8,7 @@ class test_intc_msip extends intc_test_base;
   endfunction
 
   virtual task run();
-    intc_reg_txn t;
+    idscp_reg_txn t;
     bit [31:0] v;
     for (int unsigned c = 0; c < nc; c++) begin
       // Set by a compute hart other than the context's own, or by the control core

@@ -27,13 +27,13 @@ class test_intc_random extends intc_test_base;
     return (r < 97) ? idscp_pkg::SrcScrub : idscp_pkg::SrcCache;
   endfunction
 
-  function intc_reg_txn rand_access();
+  function idscp_reg_txn rand_access();
     idscp_pkg::idscp_src_kind_e k = rand_kind();
     bit [1:0] h = 2'($urandom_range(3));
     int unsigned r = $urandom_range(99);
     int unsigned c = $urandom_range(4);
     bit [14:0] off;
-    intc_reg_txn t;
+    idscp_reg_txn t;
     bit we = ($urandom_range(1) == 1);
     bit [31:0] wd = $urandom;
     bit [3:0] be = ($urandom_range(3) == 0) ? 4'($urandom_range(15)) : 4'hF;
@@ -70,7 +70,7 @@ class test_intc_random extends intc_test_base;
       bit [14:0] bad[6] = '{15'h110, 15'h0FFE, 15'h1010, 15'h1500, 15'h410C, 15'h7FFC};
       off = bad[$urandom_range(5)];
     end
-    t = new(k, h, off, we, wd, be);
+    t = new(k, h, 16'(off), we, wd, be);
     return t;
   endfunction
 

@@ -10,7 +10,7 @@ class test_intc_ro_write extends intc_test_base;
   endfunction
 
   virtual task run();
-    intc_reg_txn t;
+    idscp_reg_txn t;
     bit [31:0] v;
     idscp_pkg::idscp_src_kind_e kinds[6] = '{
         idscp_pkg::SrcCtrl,
