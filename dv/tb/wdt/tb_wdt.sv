@@ -18,9 +18,9 @@ module tb_wdt #(
   localparam longint unsigned CorePeriodPs = 2500;
 
   `include "wdt_aon_clock.sv"
-  `include "wdt_reg_txn.sv"
+  `include "wdt_cross_txn.sv"
   `include "wdt_model.sv"
-  `include "wdt_reg_driver.sv"
+  `include "wdt_cross_driver.sv"
   `include "wdt_env.sv"
   `include "wdt_test_base.sv"
   `include "test_wdt_random.sv"
@@ -78,6 +78,11 @@ module tb_wdt #(
       .clk_aon_i (clk_aon)
   );
 
+  idscp_reg_if reg_if (
+      .clk_i (clk_core),
+      .rst_ni(vif.rst_core_n)
+  );
+
   idscp_dv_watchdog #(.DefaultMaxCycles(2_000_000)) u_watchdog (.clk_i(clk_core));
 
   logic             [NumHarts-1:0] hart_timeout;
@@ -101,11 +106,11 @@ module tb_wdt #(
       .clk_aon_i      (clk_aon),
       .rst_aon_ni     (vif.rst_aon_n),
       .test_mode_i    (1'b0),
-      .req_valid_i    (vif.req_valid),
-      .req_ready_o    (vif.req_ready),
-      .req_i          (vif.req),
-      .rsp_valid_o    (vif.rsp_valid),
-      .rsp_o          (vif.rsp),
+      .req_valid_i    (reg_if.req_valid),
+      .req_ready_o    (reg_if.req_ready),
+      .req_i          (reg_if.req),
+      .rsp_valid_o    (reg_if.rsp_valid),
+      .rsp_o          (reg_if.rsp),
       .hart_timeout_o (hart_timeout),
       .stage1_o       (vif.stage1),
       .irq_o          (vif.irq),
@@ -126,10 +131,10 @@ module tb_wdt #(
     vif.rst_core_n = 1'b0;
     vif.rst_aon_n = 1'b0;
     vif.aon_stop = 1'b0;
-    vif.req_valid = 1'b0;
-    vif.req = '0;
+    reg_if.req_valid = 1'b0;
+    reg_if.req = '0;
     #2;
-    env = new("env", vif, NumHarts, aon_clk);
+    env = new("env", vif, reg_if, NumHarts, aon_clk);
     fork
       env.run();
     join_none

@@ -1,4 +1,5 @@
-// Signals of the watchdog testbench: both clocks and resets, the register target, the status,
+// Signals of the watchdog testbench (the register target has its own register-bus interface):
+// both clocks and resets, the status,
 // interrupt and event outputs (sized for four harts; the testbench connects NumHarts of them)
 // and the system reset request.
 interface tb_wdt_if (
@@ -12,12 +13,6 @@ interface tb_wdt_if (
   logic             rst_aon_n;
   logic             aon_stop;  // gates clk_aon; changed only while the clock is low
   logic             aon_free;  // clk_aon as scheduled, running while clk_aon_i is stopped
-  // Register target (clk_core)
-  logic             req_valid;
-  idscp_reg_req_t   req;
-  logic             req_ready;
-  logic             rsp_valid;
-  idscp_reg_rsp_t   rsp;
   // Status, interrupt and events (clk_core)
   logic             hart_timeout                                                          [4];
   logic             stage1;

@@ -9,7 +9,7 @@ class test_wdt_alive extends wdt_test_base;
   endfunction
 
   virtual task run();
-    wdt_reg_txn t;
+    wdt_cross_txn t;
     bit [31:0] v;
     bit [31:0] beats = 32'(model.hmask) << 16;
     setup(32'd400, 32'd100, CtrlEn | CtrlRstEn | hart_en_bits(4'hF));

@@ -35,7 +35,7 @@ class test_wdt_aon_reset extends test_wdt_random;
 
   // Configuration after a reset; its answers may be err if another pulse hits it.
   task quiet_setup();
-    wdt_reg_txn t;
+    wdt_cross_txn t;
     access (idscp_pkg::SrcCtrl, 2'd0, OffTimeout, 1'b1, 32'd60, t);
     access (idscp_pkg::SrcCtrl, 2'd0, OffSecond, 1'b1, 32'd40, t);
     access (idscp_pkg::SrcCtrl, 2'd0, OffCtrl, 1'b1, CtrlEn | CtrlRstEn | hart_en_bits(4'hF), t);

@@ -11,7 +11,7 @@ class test_wdt_bad_access extends wdt_test_base;
   endfunction
 
   virtual task run();
-    wdt_reg_txn t;
+    wdt_cross_txn t;
     idscp_pkg::idscp_src_kind_e kinds[6] = '{
         idscp_pkg::SrcCtrl,
         idscp_pkg::SrcHart,

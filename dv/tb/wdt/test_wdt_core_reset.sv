@@ -18,7 +18,7 @@ class test_wdt_core_reset extends wdt_test_base;
   endtask
 
   virtual task run();
-    wdt_reg_txn t;
+    wdt_cross_txn t;
     bit [31:0] v;
     int unsigned ev0;
     setup(32'd40, 32'd100000, CtrlEn | hart_en_bits(4'h1));
@@ -38,7 +38,7 @@ class test_wdt_core_reset extends wdt_test_base;
     // Reset in the middle of a crossing write
     t = new(idscp_pkg::SrcCtrl, 2'd0, OffTimeout, 1'b1, 32'd12345);
     env_w.reg_drv.add(t);
-    while (env_w.reg_drv.out != t) @(posedge vif.clk_core_i);
+    while (env_w.reg_drv.out_txn() != t) @(posedge vif.clk_core_i);
     wait_core(3);
     core_reset(4);
     while (!t.performed) @(posedge vif.clk_core_i);
@@ -53,7 +53,7 @@ class test_wdt_core_reset extends wdt_test_base;
     kick(t);
     t = new(idscp_pkg::SrcCtrl, 2'd0, OffKick, 1'b1, KickKey);
     env_w.reg_drv.add(t);
-    while (env_w.reg_drv.out != t) @(posedge vif.clk_core_i);
+    while (env_w.reg_drv.out_txn() != t) @(posedge vif.clk_core_i);
     core_reset(2);
     while (!t.performed) @(posedge vif.clk_core_i);
     void'(check(model.last_kick, "kick accepted before the core reset not performed"));

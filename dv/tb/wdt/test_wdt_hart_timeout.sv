@@ -9,7 +9,7 @@ class test_wdt_hart_timeout extends wdt_test_base;
   endfunction
 
   virtual task run();
-    wdt_reg_txn t;
+    wdt_cross_txn t;
     bit [31:0] v;
     setup(32'd90, 32'd100, hart_en_bits(4'hF));
     for (int unsigned h = 0; h < nh; h++) begin

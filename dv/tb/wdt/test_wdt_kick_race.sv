@@ -13,7 +13,7 @@ class test_wdt_kick_race extends wdt_test_base;
   endfunction
 
   virtual task run();
-    wdt_reg_txn t;
+    wdt_cross_txn t;
     bit [31:0] v;
     int unsigned x;
     int unsigned ev;

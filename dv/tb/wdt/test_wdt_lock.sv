@@ -9,9 +9,9 @@ class test_wdt_lock extends wdt_test_base;
   endfunction
 
   virtual task run();
-    wdt_reg_txn        t;
-    bit         [31:0] v;
-    bit                err;
+    wdt_cross_txn        t;
+    bit           [31:0] v;
+    bit                  err;
     setup(32'd300, 32'd200, CtrlEn | CtrlRstEn | hart_en_bits(4'h1));
     wr_ok(OffCtrl, hart_en_bits(4'h1));
     rd(OffCtrl, v);

@@ -26,11 +26,11 @@ class test_wdt_random extends wdt_test_base;
     return 32'($urandom_range(120));
   endfunction
 
-  function wdt_reg_txn rand_access(int unsigned i);
+  function wdt_cross_txn rand_access(int unsigned i);
     idscp_pkg::idscp_src_kind_e k = rand_kind();
     bit [1:0] h = (k == idscp_pkg::SrcHart) ? 2'($urandom_range(3)) : 2'd0;
     int unsigned r = $urandom_range(99);
-    wdt_reg_txn t;
+    wdt_cross_txn t;
     if (r < 22) begin
       // Kick, mostly right
       bit good = ($urandom_range(9) != 0);
@@ -138,7 +138,7 @@ class test_wdt_random extends wdt_test_base;
       if ($urandom_range(3) != 0) begin
         int unsigned guard = 0;
         while (!stop_disturb && guard < 2000 &&
-               !(env_w.reg_drv.out != null && !env_w.reg_drv.out.exp_local)) begin
+               !(env_w.reg_drv.out_txn() != null && !env_w.reg_drv.out_txn().exp_local)) begin
           wait_core(1);
           guard++;
         end
@@ -161,8 +161,8 @@ class test_wdt_random extends wdt_test_base;
                           env_w.reg_drv.n_local,
                           env_w.reg_drv.n_cross,
                           env_w.reg_drv.n_err,
-                          env_w.reg_drv.lat_min,
-                          env_w.reg_drv.lat_max,
+                          env_w.reg_drv.cross_lat_min,
+                          env_w.reg_drv.cross_lat_max,
                           model.n_stage1_set,
                           model.n_hto_set,
                           model.n_sysrst

@@ -19,9 +19,9 @@ class test_wdt_stages extends wdt_test_base;
   endtask
 
   virtual task run();
-    wdt_reg_txn        t;
-    bit         [31:0] v;
-    bit                err;
+    wdt_cross_txn        t;
+    bit           [31:0] v;
+    bit                  err;
     setup(32'd50, 32'd80, CtrlEn | CtrlRstEn);
     wait_stage(wdt_model::StSecond, "second stage");
     wait_core(12);

@@ -9,7 +9,7 @@ class test_wdt_window extends wdt_test_base;
   endfunction
 
   virtual task run();
-    wdt_reg_txn t;
+    wdt_cross_txn t;
     bit [31:0] c0;
     int unsigned e0;
     wr_ok(OffWindow, 32'd40);

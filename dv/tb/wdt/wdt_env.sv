@@ -1,19 +1,22 @@
-// Environment of the watchdog testbench: the register-bus driver and the reference model,
-// with one engine per clock. run_aon(): at every clk_aon rising edge the model performs the
+// Environment of the watchdog testbench: the register-bus agent (with the watchdog's crossing
+// driver) and the reference model, with one engine per clock. run_aon(): at every clk_aon rising edge the model performs the
 // access of that edge and steps its counters; 1 ns later sys_reset_req_o is checked. run_core():
 // at every clk_core rising edge it records the model's status (what the aon flops hold at that
 // edge); 100 ps later it checks the synchronized status against that record with the page's
 // two to three core edges, irq_o.ferr and the per-hart and stage events against the
-// synchronized status of the cycle before, and runs the register driver.
+// synchronized status of the cycle before, and runs the register driver; 100 ps before the
+// next core edge the driver notes the access that edge accepts.
 class wdt_env extends idscp_dv_env;
 
   localparam int unsigned Hist = 4;
 
   virtual tb_wdt_if vif;
+  virtual idscp_reg_if reg_vif;
   int unsigned nh;
   wdt_model model;
   wdt_aon_clock aon_clk;
-  wdt_reg_driver reg_drv;
+  wdt_cross_driver reg_drv;
+  idscp_reg_agent reg_agent;
   longint unsigned kc = 0;  // clk_core rising edges
   int unsigned ae = 0;  // clk_aon rising edges
   // Model status at the last core edges: [0] the latest
@@ -33,13 +36,17 @@ class wdt_env extends idscp_dv_env;
   int unsigned rst_cycles = 0;  // core cycles since the core reset was released
   int unsigned n_ferr_fall_checks = 0;
 
-  function new(string name, virtual tb_wdt_if vif, int unsigned nh, wdt_aon_clock aon_clk);
+  function new(string name, virtual tb_wdt_if vif, virtual idscp_reg_if reg_vif, int unsigned nh,
+               wdt_aon_clock aon_clk);
     super.new(name);
     this.vif     = vif;
+    this.reg_vif = reg_vif;
     this.nh      = nh;
     this.aon_clk = aon_clk;
     model        = new("wdt_model", nh);
-    reg_drv      = new("reg_drv", vif, model, aon_clk);
+    reg_drv      = new("reg_drv", reg_vif, vif, model, aon_clk);
+    reg_agent    = new("reg_agent", reg_vif, reg_drv);
+    add_agent(reg_agent);
     add_scoreboard(model);
     for (int i = 0; i < int'(Hist); i++) begin
       hist_hto[i] = '0;
@@ -222,7 +229,7 @@ class wdt_env extends idscp_dv_env;
       #100ps;
       if (vif.rst_core_n !== 1'b1) begin
         // The core-side synchronizer, edge detectors and ferr restart from reset
-        if (!in_core_rst) reg_drv.core_reset();
+        if (!in_core_rst) reg_drv.reset();
         in_core_rst = 1'b1;
         rst_cycles  = 0;
         seen_hto    = '{default: '0};
@@ -235,7 +242,11 @@ class wdt_env extends idscp_dv_env;
       in_core_rst = 1'b0;
       rst_cycles++;
       if (check_on) check_core();
-      reg_drv.cycle(kc, ae, edge_ps);
+      reg_drv.edge_ps = edge_ps;
+      reg_drv.drive(kc);
+      // The acceptance at the next core edge: no aon edge comes within 200 ps of a core edge
+      #(aon_clk.core_period_ps * 1ps - 200ps);
+      if (vif.rst_core_n === 1'b1) reg_drv.accept(kc, ae);
     end
   endtask
 

@@ -109,7 +109,7 @@ class wdt_model extends idscp_dv_scoreboard;
     return '0;
   endfunction
 
-  function void refuse(wdt_reg_txn t, bit [7:0] codes);
+  function void refuse(wdt_cross_txn t, bit [7:0] codes);
     t.exp_local = 1'b1;
     t.exp_err   = 1'b1;
     t.exp_codes = codes;
@@ -118,15 +118,16 @@ class wdt_model extends idscp_dv_scoreboard;
   endfunction
 
   // Core-domain access check at acceptance.
-  function void decide(wdt_reg_txn t);
+  function void decide(wdt_cross_txn t);
     bit ctrl = (t.kind == idscp_pkg::SrcCtrl);
     bit reader = ctrl || (t.kind == idscp_pkg::SrcAxiSub) || (t.kind == idscp_pkg::SrcDebug);
+    bit [11:0] off = 12'(t.off);
     t.exp_local = 1'b0;
     t.exp_err   = 1'b0;
     t.exp_codes = '0;
     t.exp_rdata = '0;
     t.exp_dc    = '0;
-    if (t.off == OffKick) begin
+    if (off == OffKick) begin
       if (t.we && ctrl && t.wdata == KickKey && t.be == 4'hF) return;
       if (!t.we && ctrl) begin
         t.exp_local = 1'b1;
@@ -135,8 +136,8 @@ class wdt_model extends idscp_dv_scoreboard;
       // A read by another requester: the page names code 1 for a refused KICK and code 3
       // for a requester that is not allowed; either describes it.
       refuse(t, t.we ? 8'(1 << CodeKick) : 8'((1 << CodeKick) | (1 << CodeOther)));
-    end else if (t.off >= OffBeat && t.off < OffBeat + 16 && t.off[1:0] == 0) begin
-      int unsigned h = int'(t.off[3:2]);
+    end else if (off >= OffBeat && off < OffBeat + 16 && off[1:0] == 0) begin
+      int unsigned h = int'(off[3:2]);
       if (t.kind == idscp_pkg::SrcHart && int'(t.hart) == h && h < nh) begin
         if (!t.we) t.exp_local = 1'b1;
         return;
@@ -145,10 +146,10 @@ class wdt_model extends idscp_dv_scoreboard;
       // heartbeat slot (other kinds, reads, slots without a hart) are code 2 or 3.
       if (t.we && h < nh && (ctrl || t.kind == idscp_pkg::SrcHart)) refuse(t, 8'(1 << CodeBeat));
       else refuse(t, 8'((1 << CodeBeat) | (1 << CodeOther)));
-    end else if (t.off inside {OffCtrl, OffTimeout, OffSecond, OffStatus, OffWindow}) begin
+    end else if (off inside {OffCtrl, OffTimeout, OffSecond, OffStatus, OffWindow}) begin
       if (t.we ? ctrl : reader) return;
       refuse(t, 8'(1 << CodeOther));
-    end else if (t.off == OffCount) begin
+    end else if (off == OffCount) begin
       if (!t.we && reader) return;
       refuse(t, 8'(1 << CodeOther));
     end else begin
@@ -157,7 +158,7 @@ class wdt_model extends idscp_dv_scoreboard;
   endfunction
 
   // One aon edge; op is the crossing access performed on it, or null.
-  function void step(wdt_reg_txn op);
+  function void step(wdt_cross_txn op);
     bit        kick = 0;
     bit        en_rise = 0;
     bit [ 3:0] h_reload = '0;
@@ -170,6 +171,7 @@ class wdt_model extends idscp_dv_scoreboard;
     bit [31:0] tmo = eff(timeout);
     bit [ 3:0] hen_q = hart_en;
     bit        rst_en_q = rst_en;
+    bit [11:0] op_off = (op != null) ? 12'(op.off) : '0;
     edges++;
     if (op != null) begin
       op.performed = 1'b1;
@@ -178,8 +180,8 @@ class wdt_model extends idscp_dv_scoreboard;
       op.exp_rdata = '0;
       op.exp_dc    = '0;
       if (!op.we) begin
-        op.exp_dc = hart_dc(op.off);
-        case (op.off)
+        op.exp_dc = hart_dc(op_off);
+        case (op_off)
           OffCtrl:    op.exp_rdata = ctrl_word();
           OffTimeout: op.exp_rdata = timeout;
           OffSecond:  op.exp_rdata = second;
@@ -188,14 +190,14 @@ class wdt_model extends idscp_dv_scoreboard;
           OffWindow:  op.exp_rdata = window;
           default:    op.exp_rdata = '0;
         endcase
-      end else if (op.off inside {OffCtrl, OffTimeout, OffSecond, OffWindow} && lock) begin
+      end else if (op_off inside {OffCtrl, OffTimeout, OffSecond, OffWindow} && lock) begin
         op.exp_err   = 1'b1;
         op.exp_codes = 8'(1 << CodeLocked);
-      end else if (op.off == OffCtrl && stage1) begin
+      end else if (op_off == OffCtrl && stage1) begin
         op.exp_err   = 1'b1;
         op.exp_codes = 8'(1 << CodeStage1);
       end else begin
-        case (op.off)
+        case (op_off)
           OffCtrl: begin
             bit [3:0] hen_n = op.wdata[7:4] & hmask;
             en_rise  = op.wdata[0] && !en;
@@ -227,7 +229,7 @@ class wdt_model extends idscp_dv_scoreboard;
           end
           default: begin
             // HEARTBEAT[h] of the own hart
-            int unsigned h = int'(op.off[3:2]);
+            int unsigned h = int'(op_off[3:2]);
             if (op.be[0] && op.wdata[0]) begin
               h_reload[h] = 1'b1;
               beat_set[h] = 1'b1;

@@ -50,23 +50,22 @@ class wdt_test_base extends idscp_dv_test;
   endtask
 
   task access (idscp_pkg::idscp_src_kind_e kind, bit [1:0] hart, bit [11:0] off, bit we,
-               bit [31:0] wdata, output wdt_reg_txn t, input bit [3:0] be = 4'hF,
+               bit [31:0] wdata, output wdt_cross_txn t, input bit [3:0] be = 4'hF,
                input int unsigned perform_edge = 0);
     t = new(kind, hart, off, we, wdata, be);
     t.perform_edge = perform_edge;
-    env_w.reg_drv.add(t);
-    while (!t.done) @(posedge vif.clk_core_i);
+    env_w.reg_agent.access(t);
   endtask
 
   task rd(bit [11:0] off, output bit [31:0] v);
-    wdt_reg_txn t;
+    wdt_cross_txn t;
     access (idscp_pkg::SrcCtrl, 2'd0, off, 1'b0, '0, t);
     v = t.rdata;
   endtask
 
   // A control-core write; returns the err bit of its answer.
   task wr(bit [11:0] off, bit [31:0] v, output bit err);
-    wdt_reg_txn t;
+    wdt_cross_txn t;
     access (idscp_pkg::SrcCtrl, 2'd0, off, 1'b1, v, t);
     err = t.err;
   endtask
@@ -77,11 +76,11 @@ class wdt_test_base extends idscp_dv_test;
     void'(check(!err, $sformatf("write %03h = %08h answered with err", off, v)));
   endtask
 
-  task kick(output wdt_reg_txn t, input int unsigned perform_edge = 0);
+  task kick(output wdt_cross_txn t, input int unsigned perform_edge = 0);
     access (idscp_pkg::SrcCtrl, 2'd0, OffKick, 1'b1, KickKey, t, 4'hF, perform_edge);
   endtask
 
-  task beat(int unsigned h, output wdt_reg_txn t, input int unsigned perform_edge = 0);
+  task beat(int unsigned h, output wdt_cross_txn t, input int unsigned perform_edge = 0);
     access (idscp_pkg::SrcHart, 2'(h), OffBeat + 12'(4 * h), 1'b1, 32'h1, t, 4'hF, perform_edge);
   endtask
 
