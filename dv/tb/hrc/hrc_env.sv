@@ -1,47 +1,43 @@
 // Environment of the hart run controller testbench. One loop per cycle: at the rising edge it
-// steps the reference model (hrc_model) with the inputs of the ending cycle; at the falling
-// edge it compares every output of the controller (hart_ctrl, hart_cancel, the response) with
-// the model, lets the hart stand-ins (hrc_hart_resp) drive their inputs, and presents the next
-// queued register request for one cycle. access() queues a request and returns its response.
+// steps the reference model (hrc_model) with the inputs of the ending cycle and gives the
+// access taken at that edge the model's answer; at the falling edge it compares every output
+// of the controller (hart_ctrl, hart_cancel, req_ready) with the model, lets the hart
+// stand-ins (hrc_hart_resp) drive their inputs, and runs the register-bus agent, which checks
+// each answer one cycle after acceptance and presents the next queued request. access()
+// queues a request and returns its answer.
 class hrc_env extends idscp_dv_env;
 
-  typedef struct {
-    bit              we;
-    logic [11:0]     off;
-    logic [31:0]     wdata;
-    logic [3:0]      be;
-    idscp_src_kind_e kind;
-    logic [31:0]     rdata;
-    bit              err;
-    bit              done;
-  } acc_t;
+  virtual tb_hrc_if    vif;
+  virtual idscp_reg_if reg_vif;
+  hrc_model            model;
+  hrc_hart_resp        resp                                               [MaxHarts];
+  idscp_dv_scoreboard  sb;
+  idscp_reg_driver     reg_drv;
+  idscp_reg_agent      reg_agent;
+  int unsigned         num_harts;
+  longint unsigned     cycle;
+  idscp_reg_txn        taken;  // accepted at the edge that ends the cycle
 
-  virtual tb_hrc_if vif;
-  hrc_model         model;
-  hrc_hart_resp     resp                                                            [MaxHarts];
-  int unsigned      num_harts;
-  int unsigned      checks;
-  longint unsigned  cycle;
-  acc_t             queue                                                           [       $];
-  int               cur_idx;  // response of the request presented in the last cycle
-  acc_t             cur;
-  bit               cur_valid;
-  acc_t             last;
-
-  function new(string name, virtual tb_hrc_if vif, int unsigned num_harts);
+  function new(string name, virtual tb_hrc_if vif, virtual idscp_reg_if reg_vif,
+               int unsigned num_harts);
     super.new(name);
     this.vif       = vif;
+    this.reg_vif   = reg_vif;
     this.num_harts = num_harts;
     model          = new(num_harts);
     for (int h = 0; h < MaxHarts; h++) resp[h] = new(h);
-    checks    = 0;
-    cycle     = 0;
-    cur_valid = 1'b0;
+    sb                   = new(name);
+    reg_drv              = new("reg_drv", reg_vif, sb, PeriphBase | 32'(PeriphHrcOffs));
+    reg_drv.idle_pct     = 0;
+    reg_drv.always_ready = 1'b1;
+    reg_agent            = new("reg_agent", reg_vif, reg_drv);
+    add_agent(reg_agent);
+    add_scoreboard(sb);
+    cycle = 0;
   endfunction
 
   function void chk(bit cond, string msg);
-    checks++;
-    if (!cond) idscp_dv_report::error(name, $sformatf("cycle %0d: %s", cycle, msg));
+    void'(sb.check(cond, $sformatf("cycle %0d: %s", cycle, msg)));
   endfunction
 
   function void compare();
@@ -54,14 +50,7 @@ class hrc_env extends idscp_dv_env;
           "hart %0d boot_pc %08h, model %08h", h, vif.hart_ctrl[h].boot_pc, model.out_boot_pc(h)));
       chk(vif.hart_cancel[h] == model.out_rst(h), $sformatf("hart %0d hart_cancel", h));
     end
-    chk(vif.req_ready, "req_ready low");
-    chk(vif.rsp_valid == model.rsp_valid, "rsp_valid");
-    if (model.rsp_valid) begin
-      chk(vif.rsp.err == model.rsp_err, $sformatf(
-          "response err %0d, model %0d", vif.rsp.err, model.rsp_err));
-      chk(vif.rsp.rdata == model.rsp_rdata, $sformatf(
-          "response rdata %08h, model %08h", vif.rsp.rdata, model.rsp_rdata));
-    end
+    chk(reg_vif.req_ready === 1'b1, "req_ready low");
   endfunction
 
   virtual task run();
@@ -80,29 +69,15 @@ class hrc_env extends idscp_dv_env;
         ic_idle[h]  = vif.ic_idle[h];
         lsu_idle[h] = vif.lsu_idle[h];
       end
-      model.step(vif.req_valid, vif.req, status, ic_idle, lsu_idle);
+      model.step(reg_vif.req_valid, reg_vif.req, status, ic_idle, lsu_idle);
+      if (taken != null) taken.expect_answer(model.rsp_err, model.rsp_rdata);
+      taken = null;
       @(negedge vif.clk_i);
       compare();
-      if (cur_valid) begin
-        cur.rdata = vif.rsp.rdata;
-        cur.err   = vif.rsp.err;
-        cur.done  = 1'b1;
-        last      = cur;
-        cur_valid = 1'b0;
-      end
       for (int h = 0; h < num_harts; h++) resp[h].drive(vif);
-      vif.req_valid = 1'b0;
-      if (queue.size() != 0) begin
-        cur              = queue.pop_front();
-        cur_valid        = 1'b1;
-        vif.req_valid    = 1'b1;
-        vif.req.addr     = {16'h0200, PeriphHrcOffs[15:12], cur.off};
-        vif.req.we       = cur.we;
-        vif.req.be       = cur.be;
-        vif.req.wdata    = cur.wdata;
-        vif.req.src.kind = cur.kind;
-        vif.req.src.hart = '0;
-      end
+      reg_drv.drive(cycle);
+      #1;
+      taken = reg_drv.handshake(cycle);
     end
   endtask
 
@@ -110,17 +85,10 @@ class hrc_env extends idscp_dv_env;
   task automatic access (bit we, logic [11:0] off, logic [31:0] wdata, output logic [31:0] rdata,
                          output bit err, input logic [3:0] be = 4'hF,
                          input idscp_src_kind_e kind = SrcCtrl);
-    acc_t a;
-    a.we    = we;
-    a.off   = off;
-    a.wdata = wdata;
-    a.be    = be;
-    a.kind  = kind;
-    a.done  = 1'b0;
-    queue.push_back(a);
-    do @(negedge vif.clk_i); while (queue.size() != 0 || cur_valid);
-    rdata = last.rdata;
-    err   = last.err;
+    idscp_reg_txn t = new(kind, 2'd0, 16'(off), we, wdata, be);
+    reg_agent.access(t);
+    rdata = t.rdata;
+    err   = t.err;
   endtask
 
   task automatic wr(logic [11:0] off, logic [31:0] wdata);

@@ -1,17 +1,13 @@
-// Base of the hart run controller tests: holds the environment and adds its per-cycle
-// comparisons to the test's own checks at the end.
+// Base of the hart run controller tests: holds the environment, whose per-cycle comparisons
+// count with the test's own checks at the end.
 class hrc_test_base extends idscp_dv_test;
 
   hrc_env e;
 
   function new(string name, hrc_env e);
     super.new(name);
-    this.e = e;
-  endfunction
-
-  function void finish_hrc();
-    extra_checks += e.checks;
-    finish();
+    this.e   = e;
+    this.env = e;
   endfunction
 
   // Lets the hart stand-ins settle for n cycles.

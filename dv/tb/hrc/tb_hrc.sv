@@ -31,6 +31,11 @@ module tb_hrc #(
 
   tb_hrc_if vif (.clk_i(clk));
 
+  idscp_reg_if reg_if (
+      .clk_i (clk),
+      .rst_ni(vif.rst_n)
+  );
+
   idscp_dv_watchdog #(.DefaultMaxCycles(200_000)) u_watchdog (.clk_i(clk));
 
   idscp_hart_ctrl_t   [NumHarts-1:0] hart_ctrl;
@@ -53,11 +58,11 @@ module tb_hrc #(
   ) u_dut (
       .clk_i          (clk),
       .rst_ni         (vif.rst_n),
-      .req_valid_i    (vif.req_valid),
-      .req_ready_o    (vif.req_ready),
-      .req_i          (vif.req),
-      .rsp_valid_o    (vif.rsp_valid),
-      .rsp_o          (vif.rsp),
+      .req_valid_i    (reg_if.req_valid),
+      .req_ready_o    (reg_if.req_ready),
+      .req_i          (reg_if.req),
+      .rsp_valid_o    (reg_if.rsp_valid),
+      .rsp_o          (reg_if.rsp),
       .hart_ctrl_o    (hart_ctrl),
       .hart_status_i  (hart_status),
       .hart_cancel_o  (hart_cancel),
@@ -72,15 +77,15 @@ module tb_hrc #(
     hrc_test_base test;
     if (!$value$plusargs("test=%s", test_name)) test_name = "hrc_random";
     if (!$value$plusargs("ops=%d", n)) n = 3000;
-    vif.rst_n     = 1'b0;
-    vif.req_valid = 1'b0;
-    vif.req       = '0;
+    vif.rst_n        = 1'b0;
+    reg_if.req_valid = 1'b0;
+    reg_if.req       = '0;
     for (int h = 0; h < MaxHarts; h++) begin
       vif.hart_status[h] = '0;
       vif.ic_idle[h]     = 1'b1;
       vif.lsu_idle[h]    = 1'b1;
     end
-    env = new("hrc_env", vif, NumHarts);
+    env = new("hrc_env", vif, reg_if, NumHarts);
     repeat (4) @(posedge clk);
     @(negedge clk);
     vif.rst_n = 1'b1;
@@ -112,7 +117,7 @@ module tb_hrc #(
     endcase
     test.run();
     repeat (4) @(posedge clk);
-    test.finish_hrc();
+    test.finish();
   end
 
 endmodule

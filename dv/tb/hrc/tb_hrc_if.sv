@@ -1,6 +1,7 @@
-// Signals between the hart run controller testbench and idscp_hrc: the register target port,
-// the per-hart control and status of the compute core and the memory side's idle inputs.
-// Arrays are sized for MaxHarts; slots past the configuration are unused.
+// Signals between the hart run controller testbench and idscp_hrc (the register target has its
+// own register-bus interface): the per-hart control and status of the compute core and the
+// memory side's idle inputs. Arrays are sized for MaxHarts; slots past the configuration are
+// unused.
 interface tb_hrc_if (
     input logic clk_i
 );
@@ -8,11 +9,6 @@ interface tb_hrc_if (
   import idscp_pkg::*;
 
   logic                              rst_n;
-  logic                              req_valid;
-  logic                              req_ready;
-  idscp_reg_req_t                    req;
-  logic                              rsp_valid;
-  idscp_reg_rsp_t                    rsp;
   idscp_hart_ctrl_t   [MaxHarts-1:0] hart_ctrl;
   idscp_hart_status_t [MaxHarts-1:0] hart_status;
   logic               [MaxHarts-1:0] hart_cancel;
