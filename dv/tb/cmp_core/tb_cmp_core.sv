@@ -692,12 +692,7 @@ module tb_cmp_core #(
       // A parity event with no upset stops a hart that would never finish: end the test (the
       // verdict reports the event).
       if (!parity_injected && (rf_events != 0)) all_done = 1'b1;
-      if (cycle >= args.max_cycles) begin
-        $display("TEST FAILED: watchdog: no end of test after %0d cycles (%0d retirements)", cycle,
-                 sb.records);
-        sb.close();
-        $finish;
-      end
+      sb.watchdog(cycle, args.max_cycles);
     end
   end
 
@@ -772,16 +767,10 @@ module tb_cmp_core #(
       irq_cause_seen[h]  = '0;
       irq_one_base[h]    = 0;
     end
-    if ((args.hex == "") || (mem.load_hex(
-            args.hex
-        ) <= 0) || (cpx.mem.load_hex(
-            args.hex
-        ) <= 0)) begin
+    if (!args.load_program(mem, cpx.mem)) begin
       $display("TEST FAILED: cannot load program +hex=%s", args.hex);
       $finish;
     end
-    args.apply(mem);
-    args.apply(cpx.mem);
     foreach (cpx.cmp[h]) cpx.cmp[h].reset(BootPc);
     for (int h = 0; h < NumHarts; h++) begin
       hart_ctrl[h]         = '0;

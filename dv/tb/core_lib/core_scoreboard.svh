@@ -83,4 +83,13 @@ class core_scoreboard;
     $fclose(fd);
   endfunction
 
+  // The testbench's cycle watchdog: past max_cycles the test fails and ends.
+  function void watchdog(longint unsigned cycle, longint unsigned max_cycles);
+    if (cycle < max_cycles) return;
+    $display("TEST FAILED: watchdog: no end of test after %0d cycles (%0d retirements)", cycle,
+             records);
+    close();
+    $finish;
+  endfunction
+
 endclass

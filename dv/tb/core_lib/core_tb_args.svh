@@ -48,4 +48,14 @@ class core_tb_args;
     foreach (axierr[i]) mem.set_axi_err(axierr[i]);
   endfunction
 
+  // Loads the program image into the testbench's memory and into the model's, and marks the
+  // poisoned and bus-error words in both. Returns 0 when +hex is missing or cannot be read.
+  function bit load_program(idscp_model_pkg::idscp_model_mem dut_mem,
+                            idscp_model_pkg::idscp_model_mem model_mem);
+    if ((hex == "") || (dut_mem.load_hex(hex) <= 0) || (model_mem.load_hex(hex) <= 0)) return 1'b0;
+    apply(dut_mem);
+    apply(model_mem);
+    return 1'b1;
+  endfunction
+
 endclass

@@ -412,12 +412,7 @@ module tb_ctrl_core #(
         if (sb.check(cpx.ctrl, trace, irq_recent | thr_lines(), Tohost, cycle)) done = 1'b1;
         follow_trace(trace);
       end
-      if (cycle >= args.max_cycles) begin
-        $display("TEST FAILED: watchdog: no end of test after %0d cycles (%0d retirements)", cycle,
-                 sb.records);
-        sb.close();
-        $finish;
-      end
+      sb.watchdog(cycle, args.max_cycles);
     end
   end
 
@@ -438,17 +433,11 @@ module tb_ctrl_core #(
     dir_error = "";
     mismatch_pulses = 0;
     mtmrerr_seen = 1'b0;
-    if ((args.hex == "") || (mem.load_hex(
-            args.hex
-        ) <= 0) || (cpx.mem.load_hex(
-            args.hex
-        ) <= 0)) begin
+    if (!args.load_program(mem, cpx.mem)) begin
       $display("TEST FAILED: cannot load program +hex=%s", args.hex);
       $finish;
     end
     stall_pct = args.stall_pct;
-    args.apply(mem);
-    args.apply(cpx.mem);
     cpx.ctrl.reset(32'h0000_0000);
     rst_n    = 1'b0;
     fetch_en = 1'b0;
