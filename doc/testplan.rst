@@ -1531,6 +1531,20 @@ AXI4 requester agent       manager for the design's 32-bit subordinate port: sin
 APB agent                  APB4 requester driver (setup and access phases, wait states,
 (``idscp_apb_*``)          PSLVERR), monitor, random sequence; ``idscp_apb_if`` asserts the APB
                            transfer rules
+Register-bus agent         requester for one register target, standing in for the peripheral
+(``idscp_reg_*``)          crossbar's slot: at most one request a cycle, held with its payload
+                           until ``req_ready`` or withdrawn at reset, random payload while no
+                           request is valid, random idle cycles or a named cycle per access,
+                           and optionally a random pick among the requesters waiting; answers
+                           in order, each checked against the expected answer the environment's
+                           model gives (err, read data outside don't-care bits, latency window
+                           in cycles after acceptance, or the cycle the model names); a
+                           response with nothing outstanding and an access left unanswered past
+                           its window fail. The environment's cycle engine calls the driver
+                           after each clock edge and before the next; the watchdog testbench
+                           extends it with its clock crossing (``wdt_cross_driver``).
+                           ``idscp_reg_if`` asserts known valids and ready, known payloads
+                           while valid, and a request not taken held or withdrawn
 Interrupt agent            level sources (held until the source's acknowledgement) and edge
 (``idscp_irq_*``)          sources (pulses of 1 to 3 cycles) with random delays, one at a time
                            per source, monitor of rising edges and acknowledgements
@@ -2012,21 +2026,22 @@ Context transfer queue (``dv/tb/ctq``)
 
 ``idscp_ctq`` against ``ctq_model``, written from the context transfer queue page and the
 register table "Context transfer queue (0x2000)". The model is stepped once per cycle with the
-inputs of that cycle (register request, source-reader acceptance and response, the harts'
-debug responses, hart resets, injection) and predicts every register response, each hart's
-hand-over interrupt in every cycle, the register loaders' debug requests in every cycle, the
-source reader's addresses and pushes, injection completion and voter events. Where the page
-leaves a transition cycle open (``BUSY`` falling, ``HELD`` of a hart whose last request is
-completing after an abort), those status bits are don't-care in that cycle only. Around the
-queue: a register driver that accesses as any requester kind; a TCM responder for the source
-reader (random ready, the answer one cycle after acceptance, err or poison on chosen or random
+inputs of that cycle (register request, source-reader acceptance and response, the harts' debug
+responses, hart resets, injection) and predicts every register response, each hart's hand-over
+interrupt in every cycle, the register loaders' debug requests in every cycle, the source
+reader's addresses and pushes, injection completion and voter events. Where the page leaves a
+transition cycle open (``BUSY`` falling, ``HELD`` of a hart whose last request is completing
+after an abort), those status bits are don't-care in that cycle only. Around the queue: the
+register-bus agent, accessing as any requester kind (picked at random among the requesters
+waiting, each answer checked one cycle after acceptance); a TCM responder for the source reader
+(random ready, the answer one cycle after acceptance, err or poison on chosen or random
 responses; it checks 32-bit reads by the control core's requester and no AMO); one debug-port
-stand-in per compute hart (halts, acknowledges register writes and resumes after random
-delays, records the registers written and the pc, does nothing in reset, and checks the
-channel rules: halt and resume requests never together, register requests only while halted
-and stable until acknowledged, step always 0); a hart-reset driver; the injection input
-driven as the error management unit drives it (arm held until ``inj_done``); the error-event
-scoreboard. Both configurations run every test.
+stand-in per compute hart (halts, acknowledges register writes and resumes after random delays,
+records the registers written and the pc, does nothing in reset, and checks the channel rules:
+halt and resume requests never together, register requests only while halted and stable until
+acknowledged, step always 0); a hart-reset driver; the injection input driven as the error
+management unit drives it (arm held until ``inj_done``); the error-event scoreboard. Both
+configurations run every test.
 
 ``ctq_random``
   200 (150 in bringup-min) random hand-overs: destination mask, 1 to 32 words, broadcast or
@@ -2086,19 +2101,18 @@ Error management unit (``dv/tb/emu``)
 
 ``idscp_emu`` against ``emu_model``, written from the error management unit page and the
 register table "Error management unit (0x4000)", with 30 event inputs in server-main and 22 in
-bringup-min (the page's counts). The model follows the page's pipeline: an event of cycle
-*E* is counted and held in its input's hold at the end of *E*; in *E* + 1 the ``IRQ_STATUS``
-bit of its severity is set and the allocation candidate chosen (highest severity,
-round-robin among equal ones); in *E* + 2 the record is written (free bank, overwrite of a
-lower severity, or loss counted in the overflow count of a record of the same source); in
-*E* + 3 it is readable and the registered ``STATUS.UNCORR``/``FATAL`` and SoC outputs follow.
-It predicts every register read, ``ferr``, the SoC outputs and the injection outputs in every
-cycle. Around the unit: an event driver (each input carries the sources and severities of the
-unit output it stands for, random addresses, syndromes and requesters; random rates, bursts
-of every input, storms, directed events), a register driver (one request a cycle at most,
-each response checked one cycle later) and one owner per injection register (performs the
-injection after a random delay, pulses ``inj_done`` and waits for arm to fall). Both
-configurations run every test.
+bringup-min (the page's counts). The model follows the page's pipeline: an event of cycle *E* is
+counted and held in its input's hold at the end of *E*; in *E* + 1 the ``IRQ_STATUS`` bit of its
+severity is set and the allocation candidate chosen (highest severity, round-robin among equal
+ones); in *E* + 2 the record is written (free bank, overwrite of a lower severity, or loss
+counted in the overflow count of a record of the same source); in *E* + 3 it is readable and the
+registered ``STATUS.UNCORR``/``FATAL`` and SoC outputs follow. It predicts every register read,
+``ferr``, the SoC outputs and the injection outputs in every cycle. Around the unit: an event
+driver (each input carries the sources and severities of the unit output it stands for, random
+addresses, syndromes and requesters; random rates, bursts of every input, storms, directed
+events), the register-bus agent (one request a cycle at most, each response checked one cycle
+later) and one owner per injection register (performs the injection after a random delay, pulses
+``inj_done`` and waits for arm to fall). Both configurations run every test.
 
 ``emu_random``
   Random events at changing rates with firmware-like traffic: record reads, ``REC_CLEAR``,
@@ -2154,19 +2168,20 @@ Watchdog (``dv/tb/wdt``)
 stages, Error events) and the register map, section "Watchdog (0x3000)". Two clocks:
 ``clk_core`` at 400 MHz with a random phase, and ``clk_aon`` at a nominal 100 MHz whose
 half-period varies by up to 3 % on every edge, from the test's fixed seed (``wdt_aon_clock``).
-The edges are computed ahead, so that the environment can name the aon edge that will perform
-an access, and every rising aon edge is kept at least a guard time from every rising core edge
-(a zero-delay simulation has no metastable window, so which edge comes first is never left to
-a simulator race). The model's ``decide()`` is the core-domain access check at acceptance
+The edges are computed ahead, so that the environment can name the aon edge that will perform an
+access, and every rising aon edge is kept at least a guard time from every rising core edge (a
+zero-delay simulation has no metastable window, so which edge comes first is never left to a
+simulator race). The model's ``decide()`` is the core-domain access check at acceptance
 (refusals and the two reads answered locally); ``step()`` is one aon edge: the crossing access
-of that edge, then reload, expiry or count of every counter. The environment runs one engine
-per clock: at every aon edge it steps the model and then checks ``sys_reset_req_o``; at every
-core edge it checks the synchronized status against the model's status two to three core
-edges earlier (the page's synchronizer latency), ``irq_o.ferr`` and the per-hart and stage
-events, and runs the register driver, which checks each answer (one cycle for a local answer,
-12 to 17 for a crossing one, err, the access-event code, read data) and ``err_access_o``; a
-crossing access is performed on the third aon edge after its acceptance. Both configurations
-run every test.
+of that edge, then reload, expiry or count of every counter. The environment runs one engine per
+clock: at every aon edge it steps the model and then checks ``sys_reset_req_o``; at every core
+edge it checks the synchronized status against the model's status two to three core edges
+earlier (the page's synchronizer latency), ``irq_o.ferr`` and the per-hart and stage events, and
+runs the register-bus agent with the watchdog's crossing driver (``wdt_cross_driver``), which
+checks each answer (one cycle for a local answer, 12 to 17 for a crossing one, err, the
+access-event code, read data) and ``err_access_o``; it notes the access that a core edge accepts
+100 ps before that edge, and a crossing access is performed on the third aon edge after its
+acceptance. Both configurations run every test.
 
 ``wdt_random``
   500 (400 in bringup-min) random accesses from every requester kind (control core, each
@@ -2240,18 +2255,19 @@ Interrupt controller (``dv/tb/intc``)
 ``idscp_intc`` against ``intc_model``, written from the interrupt controller page (Registers,
 Sources, Claim and complete, Timer and software interrupts, Pipeline timing) and the register
 map, section "Interrupt controller (0x8000)". ``step()`` is one core edge: it takes the pins as
-the synchronizer's first flop samples them, the access of the cycle and the hart resets,
-answers the access from the registered state and computes the two synchronizer flops, the
-gateway (pending, in service, deferred, claimer), the two selection stages, ``mtime``,
-``mtip`` and ``MSIP``. The sources come from the interrupt agent (level and edge, pulses of 1
-to 3 cycles, random delays) ORed with sub-cycle pulses (``intc_glitch_driver``; kept away
-from the 100 ps before each rising edge where the pins are sampled for the model). A register
-driver accesses as any requester kind, holds a request that is not taken, and checks
-``req_ready`` and each answer in the cycle the model gives (one cycle after acceptance, three or
-five for a ``CLAIM`` read); one handler per context claims while its ``meip`` is high (a ``CLAIM`` read
-by the context's own hart), acknowledges the device and completes after a random service time.
-At each falling edge every context's ``meip``, ``mtip`` and ``msip`` is checked against the
-model (``ferr`` and ``handover`` must be 0). Both configurations run every test.
+the synchronizer's first flop samples them, the access of the cycle and the hart resets, answers
+the access from the registered state and computes the two synchronizer flops, the gateway
+(pending, in service, deferred, claimer), the two selection stages, ``mtime``, ``mtip`` and
+``MSIP``. The sources come from the interrupt agent (level and edge, pulses of 1 to 3 cycles,
+random delays) ORed with sub-cycle pulses (``intc_glitch_driver``; kept away from the 100 ps
+before each rising edge where the pins are sampled for the model). The register-bus agent
+accesses as any requester kind and holds a request that is not taken; the environment checks
+``req_ready`` against the model in every cycle and the agent each answer in the cycle the model
+gives (one cycle after acceptance, three or five for a ``CLAIM`` read); one handler per context
+claims while its ``meip`` is high (a ``CLAIM`` read by the context's own hart), acknowledges the
+device and completes after a random service time. At each falling edge every context's ``meip``,
+``mtip`` and ``msip`` is checked against the model (``ferr`` and ``handover`` must be 0). Both
+configurations run every test.
 
 ``intc_random``
   40,000 (30,000 in bringup-min) cycles of random sources with a handler per context, devices
@@ -2310,11 +2326,12 @@ Hart run controller (``dv/tb/hrc``)
 Restart sequence) with the register map's offsets, fields and reset values. ``step()`` takes the
 inputs of one cycle (the request accepted, the hart status, the memory side's idle lines) and
 advances by the clock edge; the environment compares every output (``hart_ctrl``,
-``hart_cancel``, the response) with the model at each falling edge. ``hrc_hart_resp`` stands in
-for each compute hart and its memory side: it reports QUIESCED after a quiesce request, reset
-or debug halt has lasted a set delay (or never), ends a debug halt at reset, and keeps its
-memory side busy for a set time (or forever) unless ``hart_cancel`` has been high for a set
-delay. Both configurations run every test.
+``hart_cancel``, ``req_ready``) with the model at each falling edge, and the register-bus agent
+checks each response, one cycle after acceptance, against the model's answer. ``hrc_hart_resp``
+stands in for each compute hart and its memory side: it reports QUIESCED after a quiesce
+request, reset or debug halt has lasted a set delay (or never), ends a debug halt at reset, and
+keeps its memory side busy for a set time (or forever) unless ``hart_cancel`` has been high for
+a set delay. Both configurations run every test.
 
 ``hrc_access``
   Reset values of every register, byte-enabled writes, ``RESTART`` reading zero,
