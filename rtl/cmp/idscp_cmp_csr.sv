@@ -9,9 +9,10 @@
 // take effect on the edge, so the instruction after them sees the new value. A retirement is
 // counted one cycle late (retire_i is registered, since it arrives late from the load-store
 // response): minstret reads as the register plus that pending count, so a read sees every
-// earlier retirement. The incremented value is itself a register, loaded with the next value
-// plus one, so the read view is a 2:1 select between two registers and no carry chain runs
-// from retire_q into a read.
+// earlier retirement. The incremented value is itself a register, loaded with the view plus
+// one, so the read view is a 2:1 select between two registers and no carry chain runs from
+// retire_q into a read; a write of minstret does not reach that incrementer (the cycle after
+// a write has no pending retirement, so the stale incremented value is never selected).
 // The interrupt lines are registered once into mip, so every interrupt decision in WB starts
 // at flops. clear_i (hart reset) returns every register to its reset value.
 module idscp_cmp_csr
@@ -213,6 +214,10 @@ module idscp_cmp_csr
   assign minstret_view = retire_q ? minstret_plus_q : minstret_q;
   assign minstret_inc  = minstret_view;
 
+  // minstret_plus_q is the view plus one of the previous cycle: it equals minstret_q + 1
+  // whenever it is selected, since a write of minstret leaves no pending retirement behind it.
+  `IDSCP_ASSERT(MinstretPlusValid, retire_q |-> minstret_plus_q == minstret_q + 64'd1)
+
   // A write of either half takes precedence over the cycle's increment: the written half
   // takes the data and the other half keeps its value (no carry out of the old low half, no
   // increment of it), so the next instruction reads exactly what was written.
@@ -280,7 +285,7 @@ module idscp_cmp_csr
       mip_q           <= mip_d;
       mcycle_q        <= mcycle_d;
       minstret_q      <= minstret_d;
-      minstret_plus_q <= increment(minstret_d);
+      minstret_plus_q <= increment(minstret_view);
       // The instruction that writes minstret is not counted.
       retire_q        <= retire_i && !wr_minstret && !wr_minstreth;
       if (wr_mie) begin
