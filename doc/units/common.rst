@@ -76,11 +76,13 @@ The port lists below are binding for the units that instantiate the cells.
   ``clk_i, en_i, test_en_i, clk_o``. Latch-based integrated clock gate model (latch
   transparent while the clock is low).
 
-``idscp_cache_scrub_seq #(Ways, IdxW, SubW)``
+``idscp_cache_scrub_seq #(Ways, IdxW, SubW, MaxWait)``
   The sequencer shared by the instruction- and data-cache background scrubbers: read
   position over ``Sets * 2^SubW`` reads, gap timer (at least ``max(interval, 2)`` cycles
-  between reads), the read request from a register (taken only in a cycle without a lookup
-  read), and the invalidation a failing check leaves waiting at the lowest priority of each
+  between reads), the read request from a register (taken in a cycle without a lookup read),
+  the bounded wait (after ``MaxWait`` denied cycles of one request, 1 to 1,023, the urgent
+  flag ``rd_urgent_o``, a register: the cache gives the scrubber the next read and holds its
+  lookup), and the invalidation a failing check leaves waiting at the lowest priority of each
   way's tag write port, with the ways a lookup must treat as invalid meanwhile. The check of
   the arrays and the error events stay in each cache's scrubber (the cache pages,
   "Background scrubber").
@@ -140,7 +142,8 @@ idscp_cdc_handshake   source accept to ``dst_valid_o``: two to three destination
                       four-phase round trip, about four synchronizer delays)
 idscp_clk_gate        none; enable sampled while the clock is low
 idscp_cache_scrub_seq read request from a register; check one cycle after the taken read;
-                      a waiting invalidation is written at the earliest in the next cycle
+                      a waiting invalidation is written at the earliest in the next cycle;
+                      the urgent flag in the cycle after the ``MaxWait``-th denied cycle
 idscp_ram_1p / _2p    read data one cycle after the read request, held until the next read
 ====================  ====================================================================
 

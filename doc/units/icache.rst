@@ -49,7 +49,8 @@ port                   dir    type                    description
 ``clk_i``, ``rst_ni``  in     logic                   ``clk_core``, asynchronous reset
 **front end**
 ``ic_req_valid_i``     in     logic                   fetch request
-``ic_req_ready_o``     out    logic                   low only during the invalidation walk
+``ic_req_ready_o``     out    logic                   low during the invalidation walk and in
+                                                      the scrubber's urgent cycle; from flops
 ``ic_req_i``           in     ``ic_req_t``            8-byte aligned address, hart
 ``ic_rsp_valid_o``     out    logic                   exactly one cycle after acceptance
 ``ic_rsp_o``           out    ``ic_rsp_t``            hart, hit, rdata, err
@@ -104,6 +105,15 @@ Cycle 0: a request is accepted when ``ic_req_valid_i && ic_req_ready_o``. Cycle 
 ``inv_req_i`` in cycle *i*: ``inv_busy_o`` is high from *i* until the last walk cycle
 (*i* + Sets); requests are not accepted from *i* + 1 to *i* + Sets. A fetch accepted in *i* is
 ordered before the invalidation. The walk also runs after reset.
+
+Outside the walk ``ic_req_ready_o`` is low for single cycles only: the cycle in which the
+background scrubber's wait has run out takes the RAM read (see `Background scrubber`_). Such a
+cycle comes at most once in every ``max(INTERVAL, 2) + CacheScrubMaxWait`` cycles (80 at the
+reset value of ``INTERVAL``), and only after ``CacheScrubMaxWait`` cycles in which the scrubber
+requested and a lookup read the RAMs; the next cycle is ready again. A fetch that is not
+accepted is not lost: the front end keeps requesting (the request is accepted or replaced by
+a newer one of its choice in a later cycle). ``ic_req_ready_o`` is a NOR of two registers (the
+walk state and the scrubber's urgent flag), so it reaches the front end early.
 
 Pipeline
 --------
@@ -325,17 +335,35 @@ only), so a later fetch refills it from memory.
   data word *k* mod 4 of every way, through the lookup's read ports. After the last read it
   starts again at read 0; after reset it starts at read 0. A sweep is ``4 Sets`` reads: 1,024 in
   server-main, 128 in bringup-min.
-* Port use: the scrubber's request is a register. Its read is taken in C0 only when no lookup
+* Port use: the scrubber's request is a register. Its read is taken in C0 when no lookup
   reads the RAMs in that cycle (no accepted memory-window fetch of a hart that is not
-  cancelled), so a lookup always wins and never waits; no read is requested during the
-  invalidation walk. The RAM address is the lookup's when it reads, else the scrubber's (the
-  select is the lookup's read enable, which the RAMs need anyway: one 2:1 multiplexer level on
-  the read address).
+  cancelled), or in its urgent cycle (below); no read is requested during the invalidation
+  walk. The RAM address is the lookup's when it reads, else the scrubber's (the select is the
+  lookup's read enable, which the RAMs need anyway: one 2:1 multiplexer level on the read
+  address).
+* Bounded wait: a cycle in which the scrubber requests and a lookup reads is a denied cycle.
+  After ``CacheScrubMaxWait`` (64, ``idscp_pkg``) denied cycles of one request, a flop set at
+  the end of the last of them (the urgent flag) makes the next cycle the scrubber's: in it
+  ``ic_req_ready_o`` is low, no fetch is accepted (ITCM fetches included: the ready cannot
+  depend on the address without a late path), and the scrubber reads. The decision comes from
+  registers only, so no request signal of the cycle reaches the read select or the ready. The
+  fetch waits one cycle (`Front-end port timing`_); the next request then counts from zero
+  again. A request withdrawn (``IC_EN`` cleared, the walk) clears the count and the flag.
 * Rate: the next request comes ``max(INTERVAL, 2)`` cycles after a taken read (so the check of
-  a read always comes before the next read), while ``IC_EN`` is set. On an idle port a sweep
-  takes ``4 Sets max(INTERVAL, 2)`` cycles plus one read for each error found: 16,384 cycles
-  in server-main and 2,048 in bringup-min at the reset value 16. A fetch in every cycle of a
-  cached memory-window line stops the scrubber for as long as it lasts.
+  a read always comes before the next read), while ``IC_EN`` is set; the read is taken at most
+  ``CacheScrubMaxWait`` cycles later, whatever the lookups do. So a read is taken at most every
+  ``max(INTERVAL, 2) + CacheScrubMaxWait`` cycles under any fetch load, and a sweep takes at
+  most ``4 Sets (max(INTERVAL, 2) + CacheScrubMaxWait)`` cycles plus one read for each error
+  found (and the wait of its invalidation for a free metadata write port, below): 81,920
+  cycles in server-main and 10,240 in bringup-min at the reset value 16 of ``INTERVAL``. On an
+  idle port it takes ``4 Sets max(INTERVAL, 2)`` cycles plus one read for each error: 16,384 and
+  2,048 cycles.
+* Cost: a fetch waits only in an urgent cycle, at most one cycle in every ``max(INTERVAL, 2) +
+  CacheScrubMaxWait`` (1/80 of the fetch slots of a port busy in every cycle at the reset
+  interval, 1/66 at the fastest rate), and only when the port was busy in all of the 64
+  cycles before it. The bound 64 keeps the sweep under load within five times the idle sweep
+  at the reset interval while costing a saturated port at most 1.25 % of its slots; the
+  benchmarks do not saturate the fetch port (their figures are in the test plan).
 * Check (the cycle after the read, the scrubber's C1; a lookup is never in C1 then): a way
   whose tag word fails its parity is a tag error; a way that is valid with good tag parity and
   whose data word fails either of its two parity bits is a data error. Not checked: ways that
@@ -369,7 +397,9 @@ only), so a later fetch refills it from memory.
 
 Longest logic added: C0, the 2:1 multiplexer on the RAM read address and the OR of the lookup
 and scrubber read enables after the lookup's read enable (about 0.1 ns); the scrubber's C0 set
-compares (from registers and the scrubber's registered set) run in parallel. C1: the
+compares (from registers and the scrubber's registered set) run in parallel. The urgent flag
+is a register that enters the ready (and through it the lookup's read enable) as one gate
+input; the wait counter's update takes the cycle's grant into a register only. C1: the
 scrubber's check uses the lookup's parity outputs and ends in registers (the event, the waiting
 invalidation, the position): an AND per way and a priority pick of two ways. The set compare of
 the scrubber's failing ways against a lookup's C0 set joins the existing pending-invalidation
@@ -412,7 +442,12 @@ the fourth, TCM response exactly when a request was granted, a wake pending afte
 request hart in range and address aligned, known outputs; no wake, TCM request, allocation or
 AR for a cancelled hart; per way one-hot metadata-write grants, a grant only to a requesting
 engine; no allocation of a line being refilled or of a way being filled (``AllocLineFree``,
-``AllocWayFree``).
+``AllocWayFree``). Scrubber: the port is not ready only in the walk or in an urgent cycle
+(``NotReadyOnlyInWalkOrUrgent``), an urgent cycle is never followed by another
+(``UrgentOneCycle``), and the urgent cycle outside the walk is a scrubber read with the port
+not ready (``ScrubUrgentReads``); in ``idscp_cache_scrub_seq`` the urgent flag only with a
+request, at most ``CacheScrubMaxWait`` denied cycles of one request, and a grant in every
+urgent cycle outside the walk (``UrgentNeedsReq``, ``WaitBounded``, ``UrgentGranted``).
 
 Status
 ------

@@ -286,21 +286,45 @@ refill waits for the buffered stores of its line), so a later access refills it 
   words, with the lookup's two decoders of each way). After the last read it starts again at
   read 0; after reset it starts at read 0. A sweep is ``4 Sets`` reads: 1,024 in server-main,
   128 in bringup-min.
-* Port use: the scrubber's request is a register. Its read is taken in cycle 0 only when no
-  memory-window request reads the arrays in that cycle, so a request always wins and never
-  waits; no read is requested during the sweep. The array address is the request's when it
-  reads, else the scrubber's (one 2:1 multiplexer after the region decode that forms the read
-  enable).
+* Port use: the scrubber's request is a register. Its read is taken in cycle 0 when no
+  memory-window request reads the arrays in that cycle, or in its urgent cycle (below); no
+  read is requested during the sweep. The array address is the request's when it reads, else
+  the scrubber's (one 2:1 multiplexer after the region decode that forms the read enable).
+* Bounded wait: a cycle in which the scrubber requests and a memory-window request reads the
+  arrays is a denied cycle. After ``CacheScrubMaxWait`` (64, ``idscp_pkg``) denied cycles of one
+  request, a flop set at the end of the last of them (the urgent flag) makes the next cycle's
+  array read the scrubber's. A memory-window request in that cycle does not read the arrays:
+  in its cycle 1 it is answered ``replay`` with a wake in the next cycle (`Wake reasons`_),
+  without any side effect and without a lookup (no hit, no LRU update, no event, no
+  invalidation), and it does not end its hart's eviction protection; the pipeline issues it
+  again after the wake, so the request waits and is not lost (the port stays always
+  accepting, as for a TCM request that is not granted). The decision comes from registers
+  only (the urgent flag and the scrubber's request): the request's valid meets it in one AND
+  gate before the read-set multiplexer, and its cycle-1 flag is a register. A request
+  withdrawn (``DC_EN`` cleared, the sweep) clears the count and the flag.
 * Rate: the next request comes ``max(INTERVAL, 2)`` cycles after a taken read, while ``DC_EN``
-  is set. On an idle port a sweep takes ``4 Sets max(INTERVAL, 2)`` cycles, plus one read for
-  each error found and for each read dropped (below): 16,384 cycles in server-main and 2,048 in
-  bringup-min at the reset value 16. A memory-window request in every cycle stops the scrubber
-  for as long as it lasts.
+  is set; the read is taken at most ``CacheScrubMaxWait`` cycles later, whatever the requests
+  do. So a read is taken at most every ``max(INTERVAL, 2) + CacheScrubMaxWait`` cycles under
+  any load, and a sweep takes at most ``4 Sets (max(INTERVAL, 2) + CacheScrubMaxWait)``
+  cycles, plus that time again for each error found and for each read dropped (below), plus
+  the wait of an invalidation for a free tag write port: 81,920 cycles in server-main and
+  10,240 in bringup-min at the reset value 16 of ``INTERVAL``. On an idle port a sweep takes
+  ``4 Sets max(INTERVAL, 2)`` cycles plus one read for each error and each drop: 16,384 and
+  2,048 cycles.
+* Cost: a request is displaced only in an urgent cycle, at most once in every
+  ``max(INTERVAL, 2) + CacheScrubMaxWait`` cycles (1/80 of the slots of a port busy in every
+  cycle at the reset interval, 1/66 at the fastest rate), and only when the port was busy in
+  all of the 64 cycles before it. The displaced request costs its hart a replay (the
+  pipeline's redirect to the instruction), more than the one slot. The bound 64 keeps the
+  sweep under load within five times the idle sweep at the reset interval; the benchmarks'
+  figures with it are in the test plan.
 * Dropped reads: a read whose set is written in its read cycle or in its check cycle (the write
   register's store or AMO write, a refill's line write, an invalidation, the sweep) is dropped
   without a check or an event and repeated at its next turn: its words may be older than the
   array, and an invalidation decided from them could hit the line a refill just wrote. The
-  conditions are registers and the refill grant.
+  conditions are registers and the refill grant. An urgent read is dropped the same way, so
+  writes of the scrubbed set in the read or check cycle of each of its turns (stores to one set
+  in every cycle) postpone the sweep beyond the bound above (known-issues list).
 * Check (the cycle after the read; no lookup is in cycle 1 then, and the write-pipeline
   forwarding is off for it): a way whose tag entry fails its parity is a tag error; a way that is
   valid with good parity and whose block has a SECDED error (single or double) in either word is
@@ -340,7 +364,9 @@ refill waits for the buffered stores of its line), so a later access refills it 
   waits for the store's buffer entry).
 
 Longest logic added: cycle 0, the 2:1 multiplexer on the array read set and the OR into the
-read enable (about 0.1 ns after the region decode). Cycle 1: the block select of the decoders
+read enable (about 0.1 ns after the region decode); the urgent flag is one more input of the
+AND that forms the request's read select. Cycle 1: the displaced-request flag is a register,
+an input of the decision's replay term as the AMO and same-set fill hazards are. Cycle 1: the block select of the decoders
 takes the scrubber's block through a multiplexer of registers; the check ends in registers
 (the event, the waiting invalidation, the position, the drop flag); the compare of the
 scrubber's failing ways with a request's cycle-0 set is one more OR input into the registered
@@ -529,7 +555,8 @@ wait                   wake
 next cycle             TCM not granted (also a TCM access behind one of its hart), an AMO
                        between its read and its write,
                        a line of the set written in cycle 0, a store or AMO hit while a
-                       refill waits for the write port
+                       refill waits for the write port, the scrubber's urgent read in
+                       cycle 0 (`Background scrubber`_)
 MSHR                   the MSHR wrote its line or finished with an error
 store buffer retire    any store-buffer entry retired
 hart stores drained    the hart has no store-buffer entry (FENCE, ordering of uncached)
