@@ -2,8 +2,8 @@
 //
 // Caches the memory window in Cfg.IcacheWays ways of 32-byte lines with parity on tags and on
 // each 32-bit half of the data; passes ITCM-region fetches to the TCM port uncached; answers
-// fetches from any other region with err. C0: a request is accepted when valid and ready (ready
-// is low only during the invalidation walk); the RAMs are read, or the TCM request is driven.
+// fetches from any other region with err. C0: a request is accepted when valid and ready (low
+// in the walk and the scrubber's urgent cycle); the RAMs are read, or the TCM request is driven.
 // C1 (one cycle after acceptance): tag compare, parity check, way select and the response;
 // hit = 0 when the fetch was not served (miss, line or engine busy, set's ways all refilling,
 // TCM not granted, walk), followed by one ic_wake_o pulse for the hart (idscp_icache_wake),
@@ -16,8 +16,8 @@
 // each way's metadata write port). inv_req_i walks every set (inv_busy_o; also after reset).
 // hart_cancel_i[h] (level) answers the hart hit = 0 without a wake or access and drops or
 // orphans its refill; hart_idle_o[h]: nothing of the hart pending. inj_i inverts bits of the
-// next tag validation or refill data word written. A background scrubber (idscp_icache_scrub)
-// reads the arrays in cycles without a lookup read and invalidates and reports as a lookup does.
+// next tag validation or refill data word written. The background scrubber (idscp_icache_scrub)
+// reads in idle lookup cycles, or after its wait bound in one cycle with ready low.
 module idscp_icache
   import idscp_pkg::*;
   import idscp_cmp_pkg::*;
@@ -124,8 +124,11 @@ module idscp_icache
   logic                     c0_itcm;
   logic          [IdxW-1:0] c0_set;
   logic                     c0_cancel;  // the requesting hart is cancelled
+  logic                     scr_urgent;  // flop: the scrubber's wait ran out, it reads now
 
-  assign ic_req_ready_o = !walk_active_q;
+  // Not ready during the walk and in the scrubber's urgent cycle, whose read the RAMs give to
+  // the scrubber (a NOR of two registers: no request signal reaches the ready).
+  assign ic_req_ready_o = !walk_active_q && !scr_urgent;
   assign req_accept = ic_req_valid_i && ic_req_ready_o;
   assign c0_region = decode_region(ic_req_i.addr, Cfg.ItcmBytes, Cfg.DtcmBytes);
   assign c0_mem = (c0_region == RegionMem);
@@ -206,9 +209,9 @@ module idscp_icache
   logic [         IdxW-1:0]               scr_rd_set;
   logic [     WordSelW-1:0]               scr_rd_word;
 
-  // The scrubber's read has the lowest priority: it takes the read ports only in a cycle
-  // without a lookup read. Its request is a register, so the select is the lookup's read
-  // enable, which the RAMs need anyway.
+  // The scrubber takes the read ports in a cycle without a lookup read; in its urgent cycle
+  // the port is not ready, so no lookup reads. Its request is a register, so the select is the
+  // lookup's read enable, which the RAMs need anyway.
   assign lk_rd       = req_accept && c0_mem && !c0_cancel;
   assign scr_gnt     = scr_rd_req && !lk_rd;
   assign way_rd      = lk_rd || scr_gnt;
@@ -532,6 +535,7 @@ module idscp_icache
       .rd_req_o      (scr_rd_req),
       .rd_set_o      (scr_rd_set),
       .rd_word_o     (scr_rd_word),
+      .rd_urgent_o   (scr_urgent),
       .rd_gnt_i      (scr_gnt),
       .rd_skip_ways_i(scr_rd_skip),
       .tag_valid_i   (rd_tag_valid),
@@ -698,7 +702,9 @@ module idscp_icache
   `IDSCP_ASSERT(TcmRspWhenGranted, tcm_rsp_valid_i == c1_tcm_gnt_q)
   `IDSCP_ASSERT(ReqHartInRange, ic_req_valid_i |-> (32'(ic_req_i.hart) < NumHarts))
   `IDSCP_ASSERT(ReqAligned, ic_req_valid_i |-> (ic_req_i.addr[2:0] == 3'b000))
-  `IDSCP_ASSERT(NotReadyOnlyInWalk, !ic_req_ready_o |-> walk_active_q)
+  // Not ready in the walk, or for single cycles when the scrubber's wait ran out.
+  `IDSCP_ASSERT(NotReadyOnlyInWalkOrUrgent, !ic_req_ready_o |-> (walk_active_q || scr_urgent))
+  `IDSCP_ASSERT(UrgentOneCycle, scr_urgent |=> !scr_urgent)
   `IDSCP_ASSERT_KNOWN(ReqReadyKnown, ic_req_ready_o)
   `IDSCP_ASSERT_KNOWN(RspValidKnown, ic_rsp_valid_o)
   `IDSCP_ASSERT_KNOWN_IF(RspCtrlKnown, {ic_rsp_o.hart, ic_rsp_o.hit, ic_rsp_o.err}, ic_rsp_valid_o)
@@ -721,6 +727,8 @@ module idscp_icache
   // The scrubber never shares the read port or the check cycle with a lookup.
   `IDSCP_ASSERT(ScrubNotWithLookup, scr_gnt |-> !lk_rd)
   `IDSCP_ASSERT(ScrubCheckNotWithLookup, scr_chk_valid |-> !c1_mem)
+  // The urgent cycle outside the walk is a scrubber read with the port not ready.
+  `IDSCP_ASSERT(ScrubUrgentReads, (scr_urgent && !walk_active_q) |-> (scr_gnt && !ic_req_ready_o))
 
   for (genvar gh = 0; gh < NumHarts; gh++) begin : gen_alloc_assert
     `IDSCP_ASSERT(NoAllocWhileCancelled, alloc[gh] |-> !hart_cancel_i[gh])

@@ -2,8 +2,9 @@
 //
 // Walks the cache in 4 * Sets reads: read k checks the metadata word of set k / 4 in every way
 // and the 8-byte data word k % 4 of every valid way. rd_req_o comes from a register; the read
-// is taken (rd_gnt_i) only in a cycle without a lookup read, so a lookup always wins. The
-// next request comes at least max(interval_i, 2) cycles after a taken read. Check stage, the
+// is taken (rd_gnt_i) in a cycle without a lookup read, or when rd_urgent_o (a flop: MaxWait
+// denied cycles) holds the lookup port. The next request comes at least max(interval_i, 2)
+// cycles after a taken read. Check stage, the
 // cycle after the read: a tag parity error of a way, or a data parity error of a valid way
 // with a good tag, gives one registered event per port through the cache (ev_tag_o, ev_data_o,
 // SevCorrectable, requester SrcScrub) and an invalidation of the failing ways; the position then
@@ -36,7 +37,8 @@ module idscp_icache_scrub
     output logic rd_req_o,  // from a register
     output logic [IdxW-1:0] rd_set_o,
     output logic [WordSelW-1:0] rd_word_o,
-    input logic rd_gnt_i,  // no lookup read this cycle
+    output logic rd_urgent_o,  // from a flop: hold the lookup port, take the read
+    input logic rd_gnt_i,  // the read is taken in this cycle
     input logic [Ways-1:0] rd_skip_ways_i,  // lookup invalidations unseen
     // Check stage: the RAM outputs of the read of the last cycle
     input logic [Ways-1:0] tag_valid_i,
@@ -90,6 +92,7 @@ module idscp_icache_scrub
       .rd_req_o      (rd_req_o),
       .rd_set_o      (rd_set_o),
       .rd_sub_o      (rd_word_o),
+      .rd_urgent_o   (rd_urgent_o),
       .rd_gnt_i      (rd_gnt_i),
       .chk_q_o       (chk_q),
       .chk_set_o     (chk_set),

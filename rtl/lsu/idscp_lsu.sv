@@ -159,6 +159,7 @@ module idscp_lsu
   logic             [        31:0]                dc_rdata;
   logic             [        31:0]                dc_rdata_hi;
   logic                                           dc_lru_way;
+  logic                                           dc_scr_slot;  // the scrubber took the read
   logic                                           dc_ecc_single;
   logic                                           dc_ecc_double;
   logic             [         6:0]                dc_syndrome;
@@ -279,6 +280,7 @@ module idscp_lsu
       .sweep_busy_i    (lookup_block),
       .amo_busy_i      (amo_valid_q),
       .fill_prev_hit_i (dc_fill_prev_valid && (dc_fill_prev_set == rq_set)),
+      .scr_slot_i      (dc_scr_slot),
       .dc_hit_i        (dc_hit),
       .dc_way_valid_i  (dc_way_valid),
       .dc_rdata_i      (dc_rdata),
@@ -297,9 +299,11 @@ module idscp_lsu
       .dec_o           (dec)
   );
 
-  // A memory-window lookup that may invalidate and report: not cancelled, not discarded.
+  // A memory-window lookup that may invalidate and report: not cancelled, not discarded, and
+  // its read not taken by the scrubber (the arrays then return the scrubber's set).
   assign mem_lookup = rq_valid_q && !rq_cancel && !rq_discard && (rq_region_q == RegionMem) &&
-                      (rq_q.op != LsuFence) && (rq_q.op != LsuFenceI) && !lookup_block;
+                      (rq_q.op != LsuFence) && (rq_q.op != LsuFenceI) && !lookup_block &&
+                      !dc_scr_slot;
 
   idscp_lsu_resp #(
       .Cfg(Cfg)
@@ -380,6 +384,7 @@ module idscp_lsu
       .lk_ecc_double_o  (dc_ecc_double),
       .lk_syndrome_o    (dc_syndrome),
       .lk_lru_way_o     (dc_lru_way),
+      .lk_scr_slot_o    (dc_scr_slot),
       .lk_pf_bit_o      (dc_pf_bit),
       .lk_ms_match_o    (ms_lk_match),
       .lk_ms_idx_o      (ms_lk_idx),
@@ -511,7 +516,9 @@ module idscp_lsu
       .unc_ready_i       (un_ready),
       .sweep_busy_i      (dc_sweep_busy),
       .cancel_i          (hart_cancel_i),
-      .rq_seen_i         (rq_valid_q && !rq_discard),
+      // A request the scrubber displaced was not looked up: it keeps the hart's eviction
+      // protection and pending refill fault for its replay.
+      .rq_seen_i         (rq_valid_q && !rq_discard && !dc_scr_slot),
       .rq_hart_i         (rq_q.hart),
       .lk_set_i          (rq_set),
       .prot_excl_way_o   (prot_excl_way),

@@ -16,9 +16,8 @@
 // after reset and sweep_start_i. Replacement: one LRU bit per set (flops), pointing away from a
 // way at each lookup hit and refill of it. An armed injection inverts bits of the next refill's
 // tag word, or of the next data word written (word 0 of a refill, else the lowest word a store
-// or AMO writes). A background scrubber (idscp_lsu_dcache_scrub, scrub_en_i, scrub_interval_i)
-// reads the arrays in cycles without a lookup read; its events (scr_ev_*_o, combinational in
-// its check cycle) go to the unit's event registers.
+// or AMO writes). The background scrubber (idscp_lsu_dcache_scrub; events scr_ev_*_o) reads in
+// idle lookup cycles, or after its wait bound in place of a request (lk_scr_slot_o: it replays).
 module idscp_lsu_dcache
   import idscp_lsu_pkg::*;
 #(
@@ -50,6 +49,7 @@ module idscp_lsu_dcache
     output logic lk_ecc_double_o,  // accessed word(s): uncorrectable
     output logic [6:0] lk_syndrome_o,
     output logic lk_lru_way_o,  // least recently used way of the lookup set
+    output logic lk_scr_slot_o,  // register: the scrubber took this request's read (replay)
     // Store hit write, end of cycle 1: merge into the hit way's block
     input logic st_en_i,
     input logic [7:0] st_be_i,  // byte enables within the 8-byte block
@@ -134,6 +134,9 @@ module idscp_lsu_dcache
   logic [   IdxW-1:0] way_rd_set;  // the lookup's set, else the scrubber's
   logic               way_rd;
   logic               scr_rd_req;
+  logic               scr_urgent;  // flop: the scrubber's wait ran out
+  logic               scr_slot;  // the scrubber takes the read in this cycle, whatever comes
+  logic               lk_rd;  // the request reads the arrays in this cycle
   logic               scr_gnt;  // the scrubber reads the arrays in this cycle
   logic [   IdxW-1:0] scr_rd_set;
   logic [        1:0] scr_rd_blk;
@@ -146,11 +149,14 @@ module idscp_lsu_dcache
 
   assign rd_set     = rd_addr_i[LineOffW+:IdxW];
 
-  // The scrubber's read has the lowest priority: it takes the read port only in a cycle
-  // without a lookup read. Its request is a register; the select is the lookup's read enable.
-  assign scr_gnt    = scr_rd_req && !rd_valid_i;
-  assign way_rd     = rd_valid_i || scr_gnt;
-  assign way_rd_set = rd_valid_i ? rd_set : scr_rd_set;
+  // The scrubber takes the read port in a cycle without a lookup read, and in its urgent cycle
+  // whatever the request does: scr_slot is an AND of registers, so the request's valid meets
+  // it in one gate before the set select. A displaced request replays in its cycle 1.
+  assign scr_slot   = scr_rd_req && scr_urgent;
+  assign lk_rd      = rd_valid_i && !scr_slot;
+  assign scr_gnt    = scr_rd_req && !lk_rd;
+  assign way_rd     = lk_rd || scr_gnt;
+  assign way_rd_set = lk_rd ? rd_set : scr_rd_set;
   assign lk_set     = lk_addr_i[LineOffW+:IdxW];
   assign lk_blk     = lk_addr_i[BlockOffW+:BlkIdxW];
   assign lk_tag     = lk_addr_i[31-:TagW];
@@ -315,7 +321,7 @@ module idscp_lsu_dcache
     if (!rst_ni) begin
       lk_inv_ways_q <= '0;
     end else begin
-      lk_inv_ways_q <= rd_valid_i ? rd_inv_ways : '0;
+      lk_inv_ways_q <= lk_rd ? rd_inv_ways : '0;
     end
   end
 
@@ -568,6 +574,7 @@ module idscp_lsu_dcache
       .rd_req_o      (scr_rd_req),
       .rd_set_o      (scr_rd_set),
       .rd_blk_o      (scr_rd_blk),
+      .rd_urgent_o   (scr_urgent),
       .rd_gnt_i      (scr_gnt),
       .rd_conflict_i (set_written(scr_rd_set)),
       .chk_valid_o   (scr_chk),
@@ -597,16 +604,22 @@ module idscp_lsu_dcache
   // ------------------------------------------------------------------------------------------
   // Way select
   // ------------------------------------------------------------------------------------------
-  // A lookup of this cycle (read in cycle 0 outside a sweep).
+  // A lookup of this cycle (read in cycle 0 outside a sweep), and a request whose read the
+  // scrubber's urgent slot took (no lookup: it replays).
   logic lk_valid_q;
+  logic lk_scr_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lk_valid_q <= 1'b0;
+      lk_valid_q    <= 1'b0;
+      lk_scr_slot_q <= 1'b0;
     end else begin
-      lk_valid_q <= rd_valid_i && !sweep_busy_o;
+      lk_valid_q    <= lk_rd && !sweep_busy_o;
+      lk_scr_slot_q <= rd_valid_i && scr_slot;
     end
   end
+
+  assign lk_scr_slot_o = lk_scr_slot_q;
 
   assign lk_hit_o = |lk_way_hit_o;
   assign lk_hit_way_o = (Ways == 2) ? lk_way_hit_o[Ways-1] : 1'b0;
@@ -690,7 +703,11 @@ module idscp_lsu_dcache
   `IDSCP_ASSERT_KNOWN(FillPrevKnown, fill_prev_valid_o)
   // The scrubber never shares the read port or the check cycle with a lookup, and never takes
   // a tag write port from the sweep, an invalidation of a lookup or a refill.
-  `IDSCP_ASSERT(ScrubNotWithLookup, scr_gnt |-> !rd_valid_i)
+  `IDSCP_ASSERT(ScrubNotWithLookup, scr_gnt |-> !lk_rd)
+  // The urgent cycle outside a sweep is a scrubber read, whatever the request does.
+  `IDSCP_ASSERT(ScrubUrgentReads, (scr_urgent && !sweep_busy_o) |-> scr_gnt)
+  `IDSCP_ASSERT(ScrubSlotNoLookup, lk_scr_slot_q |-> !lk_valid_q)
+  `IDSCP_ASSERT_KNOWN(ScrubSlotKnown, lk_scr_slot_o)
   `IDSCP_ASSERT(ScrubCheckNotWithLookup, scr_chk |-> !lk_valid_q)
   `IDSCP_ASSERT(ScrubInvLowest, (scr_inv_we & ~scr_inv_free) == '0)
 

@@ -2,19 +2,20 @@
 //
 // Walks the cache in 4 * Sets reads: read k checks the tag entry of set k / 4 in every way and
 // both SECDED words of 8-byte block k % 4 of every valid way (the lookup's decoders). rd_req_o
-// comes from a register; the read is taken (rd_gnt_i) only in a cycle without a lookup read,
-// so a lookup always wins. The next request comes at least max(interval_i, 2) cycles after a
-// taken read. Check stage, the cycle after the read: a read whose set was written (tag or data:
-// refill, store or AMO write, invalidation, sweep) in its read cycle or in its check cycle
-// (rd_conflict_i, chk_conflict_i) is dropped and repeated. Otherwise a tag parity error of a
-// way, or a SECDED error (single or double) of a valid way, gives one event per port through
-// the unit's event registers (ev_tag_o, ev_data_o: SevCorrectable, the line is clean; requester
-// SrcScrub) and an invalidation of the failing ways; the position then stays, so the next read
-// repeats it after the invalidation. The invalidation waits in inv_pend_q at the lowest
-// priority of each way's tag write port (inv_we_o when inv_free_i) and is dropped for a way that
-// a refill writes at that set (inv_drop_i) or by the sweep. No read is requested while one
-// waits. lk_skip_ways_o: ways of lk_set_i that a lookup read in this cycle must treat as invalid.
-// Position, gap timer, request and the waiting invalidation: idscp_cache_scrub_seq.
+// comes from a register; the read is taken (rd_gnt_i) in a cycle without a lookup read, or when
+// rd_urgent_o (a flop: MaxWait denied cycles) displaces the lookup. The next request comes at
+// least max(interval_i, 2) cycles after a taken read. Check stage, the cycle after the read: a
+// read whose set was written (refill, store or AMO write, invalidation, sweep) in its read or
+// check cycle (rd_conflict_i, chk_conflict_i) is dropped and repeated. Otherwise a tag parity
+// error of a way, or a SECDED error (single or double) of a valid way, gives one event per port
+// through the unit's event registers (ev_tag_o, ev_data_o: SevCorrectable, the line is clean;
+// requester SrcScrub) and an invalidation of the failing ways; the position then stays, so the
+// next read repeats it after the invalidation. The invalidation waits in inv_pend_q at the
+// lowest priority of each way's tag write port (inv_we_o when inv_free_i) and is dropped for a
+// way that a refill writes at that set (inv_drop_i) or by the sweep. No read is requested while
+// one waits. lk_skip_ways_o: ways of lk_set_i that a lookup read in this cycle must treat as
+// invalid. Position, gap timer, bounded wait, request and the waiting invalidation:
+// idscp_cache_scrub_seq.
 module idscp_lsu_dcache_scrub
   import idscp_pkg::*;
   import idscp_lsu_pkg::*;
@@ -35,7 +36,8 @@ module idscp_lsu_dcache_scrub
     output logic                                       rd_req_o,        // from a register
     output logic             [IdxW-1:0]                rd_set_o,
     output logic             [     1:0]                rd_blk_o,
-    input  logic                                       rd_gnt_i,        // no lookup read
+    output logic                                       rd_urgent_o,     // from a flop
+    input  logic                                       rd_gnt_i,        // the read is taken
     input  logic                                       rd_conflict_i,   // the set is written now
     // Check stage: tag entries and the decoded block of the read of the last cycle
     output logic                                       chk_valid_o,
@@ -93,6 +95,7 @@ module idscp_lsu_dcache_scrub
       .rd_req_o      (rd_req_o),
       .rd_set_o      (rd_set_o),
       .rd_sub_o      (rd_blk_o),
+      .rd_urgent_o   (rd_urgent_o),
       .rd_gnt_i      (rd_gnt_i),
       .chk_q_o       (chk_q),
       .chk_set_o     (chk_set),

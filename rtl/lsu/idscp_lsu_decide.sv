@@ -9,9 +9,9 @@
 // consume, reservation updates, FENCE.I start and done clear, AMO start). Priority: a
 // cancelled hart or a discarded request (the previous response to the hart replayed, faulted
 // or completed a FENCE.I), FENCE/FENCE.I, then per region: the TCM response; the held uncached
-// result, busy slot, store drain; for the memory window the sweep, the AMO and same-set fill
-// hazards, a pending refill or ECC fault, then hit, merge into an MSHR, allocation or a wait
-// for resources. Victim: an invalid way, else the set's LRU way. No registers.
+// result, busy slot, store drain; for the memory window the sweep, the AMO, same-set fill and
+// scrubber-slot hazards, a pending refill or ECC fault, then hit, merge into an MSHR,
+// allocation or a wait for resources. Victim: an invalid way, else the set's LRU way. No registers.
 module idscp_lsu_decide
   import idscp_pkg::*;
   import idscp_cmp_pkg::*;
@@ -55,6 +55,7 @@ module idscp_lsu_decide
     input logic sweep_busy_i,
     input logic amo_busy_i,  // an AMO between its read and its write
     input logic fill_prev_hit_i,  // a line of this set was written in cycle 0
+    input logic scr_slot_i,  // the scrubber's urgent read took the arrays in cycle 0
     input logic dc_hit_i,
     input logic [Ways-1:0] dc_way_valid_i,
     input logic [31:0] dc_rdata_i,
@@ -229,9 +230,9 @@ module idscp_lsu_decide
               dec_o.replay  = 1'b1;
               dec_o.wait_set    = 1'b1;
               dec_o.wait_reason = WaitSweep;
-            end else if (amo_busy_i || fill_prev_hit_i) begin
-              // An AMO between its read and its write, or a tag read that missed a line
-              // written in the same cycle.
+            end else if (amo_busy_i || fill_prev_hit_i || scr_slot_i) begin
+              // An AMO between its read and its write, a tag read that missed a line written
+              // in the same cycle, or no tag read (the scrubber's urgent slot).
               dec_o.replay  = 1'b1;
               dec_o.wait_set    = 1'b1;
               dec_o.wait_reason = WaitNext;

@@ -44,6 +44,7 @@ module idscp_lsu_mem
     output logic lk_ecc_double_o,
     output logic [6:0] lk_syndrome_o,
     output logic lk_lru_way_o,
+    output logic lk_scr_slot_o,  // register: the scrubber took the read (no lookup, replay)
     output logic lk_pf_bit_o,
     output logic lk_ms_match_o,  // an MSHR holds the line
     output logic [MshrIdxW-1:0] lk_ms_idx_o,
@@ -183,6 +184,7 @@ module idscp_lsu_mem
       .lk_ecc_double_o  (lk_ecc_double_o),
       .lk_syndrome_o    (lk_syndrome_o),
       .lk_lru_way_o     (lk_lru_way_o),
+      .lk_scr_slot_o    (lk_scr_slot_o),
       .st_en_i          (st_en_i),
       .st_be_i          (st_be_i),
       .st_wdata_i       (st_wdata_i),

@@ -164,6 +164,14 @@ package idscp_pkg;
   localparam int unsigned NumInj = 15;
 
   // ------------------------------------------------------------------------------------------
+  // Cache background scrubbers (instruction and data cache): cycles in which a scrubber read
+  // may be denied by lookups before it takes the next lookup slot (the cache pages,
+  // "Background scrubber"). With the reset interval of 16 a saturated lookup port gives up at
+  // most one slot in 80 cycles, and a sweep takes at most five times the idle sweep.
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned CacheScrubMaxWait = 64;
+
+  // ------------------------------------------------------------------------------------------
   // Interrupt lines into one hart (the control core or a compute hart). Level-sensitive.
   // ------------------------------------------------------------------------------------------
   typedef struct packed {
