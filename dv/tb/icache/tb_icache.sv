@@ -14,7 +14,7 @@
 // early, extends it past four beats or sets the RUSER poison bit on one beat. Hart cancel and
 // error injection are driven by the tests. Tests: icache_random, icache_errors, icache_inv,
 // icache_hum, icache_cancel, icache_inject, icache_burst, icache_lru, icache_same_set,
-// icache_tag_port, icache_perr_both, icache_scrub, icache_scrub_traffic.
+// icache_tag_port, icache_perr_both, icache_scrub, icache_scrub_traffic, icache_scrub_busy.
 module tb_icache #(
     parameter int unsigned Config = 0
 );
@@ -505,6 +505,7 @@ module tb_icache #(
   `include "test_icache_tag_port.sv"
   `include "test_icache_perr_both.sv"
   `include "test_icache_scrub.sv"
+  `include "test_icache_scrub_busy.sv"
 
   initial begin
     string            test_name;
@@ -541,6 +542,7 @@ module tb_icache #(
       "icache_perr_both": test_icache_perr_both();
       "icache_scrub": test_icache_scrub();
       "icache_scrub_traffic": test_icache_scrub_traffic();
+      "icache_scrub_busy": test_icache_scrub_busy();
       default: idscp_dv_report::error("tb_icache", {"unknown test ", test_name});
     endcase
     drain();

@@ -43,6 +43,7 @@ bit [31:0] big_lines[$];
 bit [31:0] conf_lines[$];
 bit [31:0] top_lines[$];
 bit [31:0] err_lines[$];
+bit [31:0] busy_lines[$];  // set by a test: the random fetches take only these lines
 
 int unsigned n_rsp = 0;
 int unsigned n_hit = 0;
@@ -90,6 +91,7 @@ endfunction
 function automatic bit [31:0] gen_addr(int h);
   int unsigned p = $urandom_range(99);
   bit [31:0] w = 32'($urandom_range(3) * 8);
+  if (busy_lines.size() > 0) return busy_lines[$urandom_range(busy_lines.size()-1)] + w;
   if (p < p_itcm) return 32'($urandom_range(Cfg.ItcmBytes / 8 - 1) * 8);
   p -= p_itcm;
   if (p < p_bad) begin
