@@ -9,7 +9,7 @@
 // lsu_snoop, lsu_mgr, lsu_ecc_store, lsu_unc_irq, lsu_pf_victim, lsu_sb_merge, lsu_probe_merge,
 // lsu_mgr_wlate, lsu_mgr_wgrant, lsu_unc_handler, lsu_ecc_stuck, lsu_sb_perr_window,
 // lsu_b2b_discard, lsu_zilsd, lsu_lru, lsu_ecc_stress, lsu_ecc_b2b, lsu_scrub,
-// lsu_scrub_traffic (one file each, test_lsu_<name>.sv).
+// lsu_scrub_traffic, lsu_scrub_busy (one file each, test_lsu_<name>.sv).
 // +zilsd adds 8-byte loads and stores to the random streams.
 module tb_lsu #(
     parameter int unsigned Config = 0
@@ -618,6 +618,7 @@ module tb_lsu #(
   `include "test_lsu_ecc_stress.sv"
   `include "test_lsu_ecc_b2b.sv"
   `include "test_lsu_scrub.sv"
+  `include "test_lsu_scrub_busy.sv"
 
   initial begin
     string test_name;
@@ -691,6 +692,7 @@ module tb_lsu #(
       "lsu_ecc_b2b":                              test_lsu_ecc_b2b();
       "lsu_scrub":                                test_lsu_scrub();
       "lsu_scrub_traffic":                        test_lsu_scrub_traffic(ops);
+      "lsu_scrub_busy":                           test_lsu_scrub_busy();
       default:                                    run_test(test_name, ops);
     endcase
     err_sb.final_check();
