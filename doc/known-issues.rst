@@ -84,20 +84,22 @@ Missed targets
 Limitations found in review and by the tests
 --------------------------------------------
 
-* Cache scrubbers: their read has the lowest priority and no bounded wait (unlike the TCM
-  scrubber's urgent slot), so the sweep bound of the unit pages holds for an idle lookup port
-  only; a fetch of a cached line, or a memory-window data access, in every cycle stops the
-  scrubber of that cache for as long as it lasts.
+* Data-cache scrubber: an urgent read is dropped, like any scrubber read, when its set is
+  written in its read or check cycle, so stores (or refills) of the scrubbed set in the read or
+  check cycle of each of its turns, such as stores to one set in every cycle, postpone the
+  sweep past the bound of the unit page for as long as they last. The instruction-cache
+  scrubber drops no read.
 * Data-cache scrubber: a double error that stays in the RAM (stuck cells) is reported as a
   correctable event at every sweep that finds the refilled line failing again; only a
   lookup's second failure escalates it to uncorrectable with a poison fault.
 * Cache scrubbers: the data of an invalid line is not checked (an invalid line keeps no valid
   data parity or codes), and a second upset in the same checked word group of a line whose
   first upset invalidated it is not reported (the refill rewrites it).
-* Cache scrubbers at the top level: they are on from reset, and no top-level test (nor the
-  SEU sample) has run with them yet: ``top_scrub`` did not finish its build, and
-  ``top_err_cache`` expects its injected cache errors to be logged with requester
-  ``{SrcHart, 0}``, which fails if a scrubber read of that set finds the error first.
+* Cache scrubbers at the top level: they are on from reset; ``top_scrub`` (both
+  configurations) and the benchmarks are the only top-level tests that have run with them
+  (2026-12-19), the other top-level tests and the SEU sample have not, and ``top_err_cache``
+  expects its injected cache errors to be logged with requester ``{SrcHart, 0}``, which fails
+  if a scrubber read of that set finds the error first.
 * Test runner: a testbench build that passes ``BUILD_TIMEOUT_S`` is reported as failed, but
   its make and compiler processes keep running; on 2026-12-19, with the machine at a load
   average near 80, a rerun then built into the same folder at the same time and both failed.

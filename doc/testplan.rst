@@ -1228,6 +1228,15 @@ complex's registers, which QEMU's spike machine does not have). The record above
 three benchmarks ``ctq_broadcast_cycles``, ``hart_restart_cycles`` and ``ue_to_irq_cycles``
 have no recorded run in this plan: their results are in the runner's output.
 
+With the cache scrubbers' bounded wait (2026-12-19, ``IDSCP_NPROC=2 python3 dv/run_tests.py
+--tb top --test bench --jobs 2``, server-main, the scrubbers on from reset at interval 16): all
+eight benchmark lines passed, with ``crc32_ipc_1hart`` 0.768, ``crc32_ipc_4hart`` 1.000,
+``stream_bytes_per_cycle`` 4.076, ``stream_lw_bytes_per_cycle`` 1.775,
+``ctq_broadcast_cycles`` 75, ``ue_to_irq_cycles`` 5, ``hart_restart_cycles`` 11 and the
+interrupt latencies 13 and 19. The same command on the commit before the bounded wait, the
+same day, gave the same figures except ``stream_bytes_per_cycle`` 4.075 and
+``hart_restart_cycles`` 10. ``--test top_scrub`` passed in both configurations.
+
 SEU campaign
 ~~~~~~~~~~~~
 
@@ -1986,6 +1995,18 @@ Directed tests (server-main and bringup-min, one file each, ``test_lsu_<name>.sv
 ``lsu_scrub_traffic``
   ``lsu_random`` with the scrubber at interval 0: every load checked against the model, no
   unexplained event, and more than ``4 Sets`` scrubber reads taken during the traffic.
+``lsu_scrub_busy``
+  The scrubber's bounded wait ("Background scrubber" of :doc:`units/lsu`), three rounds at
+  intervals 16, 0 and random: eight busy lines (sets 16 to 23) cached first, then two lines
+  cached and upset as in ``lsu_scrub`` and not touched again. Every hart then loads words of
+  the busy lines with a request in every cycle (loads only, so no scrubber read is dropped)
+  and the scrubber is turned on. Within ``(4 Sets + 2) (max(INTERVAL, 2) +
+  CacheScrubMaxWait)`` cycles the two events of ``lsu_scrub`` (error scoreboard deadline);
+  no cycle of the window without a request; the displaced requests answered ``replay`` (the
+  only replays of these all-hit loads), at least one and never two closer than
+  ``max(INTERVAL, 2) + CacheScrubMaxWait`` cycles; every load checked against the model; then
+  each upset line read from memory again on its next load. A copy of the design whose urgent
+  flag never rises (its two wait assertions removed) fails it: no event within the bound.
 
 What ran with the scrubber (2026-12-19, ``IDSCP_NPROC=2 python3 dv/run_tests.py --tb lsu
 --test scrub --jobs 2``): ``lsu_scrub`` (server-main) and ``lsu_scrub_traffic`` (both
@@ -1998,6 +2019,15 @@ runner's command line (its seed, plusargs and ``+test=``) on those builds: ``lsu
 ``lsu_scrub_traffic`` passed in both configurations (6,936 and 7,334 scrubber reads under
 traffic), and the 27 earlier server-main lines other than ``lsu_stream`` and the 24 earlier
 bringup-min lines passed (``lsu_stream`` not run).
+
+What ran with the bounded wait (2026-12-19): ``IDSCP_NPROC=2 python3 dv/run_tests.py --tb lsu
+--jobs 2``: 59 passed (the earlier lines and ``lsu_scrub_busy`` in both configurations), 1
+known failure (``lsu_stream``, 3.964 bytes per cycle as before; the scrubber is off in that
+test). ``lsu_scrub_busy`` printed, per round, no cycle without a request and one displaced
+request (replay) per read: 1,026 in server-main (82,098 cycles at interval 16, closest 80
+apart; 67,734 at interval 0, 66 apart) and 130 in bringup-min. The copy of the design whose
+urgent flag never rises failed it in both configurations (the data event not seen by its
+deadline).
 
 Deliberate test bug (mutant), applied to a copy of the tree and never to the product: a
 store-buffer merge that rewrites all four bytes of every word its store touches, ignoring the
@@ -2506,11 +2536,30 @@ lines), ``icache_inv`` and ``icache_hum`` (measured counts printed), and:
   ``icache_random`` (resets, invalidations, ITCM errors) with the scrubber at interval 0:
   every answer checked, no unexplained event, more than ``4 Sets`` scrubber reads taken during
   the traffic.
+``icache_scrub_busy``
+  The scrubber's bounded wait ("Background scrubber" and "Front-end port timing" of
+  :doc:`units/icache`), three rounds at intervals 16, 0 and random: two lines cached and upset
+  as in ``icache_scrub`` and not fetched again, eight busy lines in other sets cached, then
+  every hart fetches the busy lines with a request in every cycle and the scrubber is turned
+  on. Within ``(4 Sets + 2) (max(INTERVAL, 2) + CacheScrubMaxWait)`` cycles exactly the two
+  events of ``icache_scrub``; no cycle of the window without a request; ``ic_req_ready_o`` low
+  for single cycles only, at least once and never twice within ``max(INTERVAL, 2) +
+  CacheScrubMaxWait`` cycles; every answer checked against the reference model; then each
+  upset line misses once and hits with the memory's data. A copy of the design whose urgent
+  flag never rises (its two wait assertions removed) fails it: no event within the bound.
 
 What ran with the scrubber (2026-12-19): ``IDSCP_NPROC=2 python3 dv/run_tests.py --tb icache
 --jobs 2``: the 20 earlier lines passed with the scrubber built in (off in those tests), and
 ``--test scrub``: ``icache_scrub`` and ``icache_scrub_traffic`` passed in both configurations
 (4 passed).
+
+What ran with the bounded wait (2026-12-19): ``IDSCP_NPROC=2 python3 dv/run_tests.py --tb
+icache --jobs 2``: 26 passed (the 24 earlier lines and ``icache_scrub_busy`` in both
+configurations). ``icache_scrub_busy`` printed, per round, no cycle without a request and
+one not-ready cycle per read: 1,026 in server-main (82,093 cycles at interval 16, closest 80
+apart; 67,729 at interval 0, 66 apart) and 130 in bringup-min, with the events found 2,275 to
+28,840 cycles after the scrubber was turned on. The copy of the design whose urgent flag
+never rises failed it in both configurations (no not-ready cycle, neither event seen).
 
 Front end (``dv/tb/frontend``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

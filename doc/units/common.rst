@@ -118,34 +118,34 @@ implementation.
 Latency and handshakes
 ----------------------
 
-====================  ====================================================================
-cell                  timing
-====================  ====================================================================
-idscp_tmr_reg         one cycle, as a flop; ``q_o`` and ``mismatch_o`` are combinational
-                      from the three copies (a 3-input majority and a 3-way compare)
-SECDED enc/dec        combinational; encoder about four XOR2 levels, decoder a syndrome
-                      tree (five levels for 72,64), an 8-bit compare per data bit and the
-                      correcting XOR: plan one cycle for decode plus a lane select
-idscp_fifo_sync       push to pop: one cycle (``FallThrough = 0``) or zero (``= 1``);
-                      ``push_ready_o`` is registered state (not full), never a function of
-                      ``pop_ready_i``; ``count_o`` is registered
-idscp_arb_rr          combinational grant; the priority mask moves on the edge after a grant
-                      with ``advance_i``
-idscp_arb_fixed       combinational
-idscp_sync_2ff        two to three destination edges
-idscp_rst_sync        assertion immediate; release on the second edge after ``rst_ni`` rises
-idscp_rst_sync_tmr    as ``idscp_rst_sync``, through the majority voter
-idscp_pulse_sync      two to three destination edges; source pulses at least three
-                      destination cycles apart
-idscp_cdc_handshake   source accept to ``dst_valid_o``: two to three destination edges;
-                      ``src_ready_o`` again after the acknowledge returns and falls (a full
-                      four-phase round trip, about four synchronizer delays)
-idscp_clk_gate        none; enable sampled while the clock is low
-idscp_cache_scrub_seq read request from a register; check one cycle after the taken read;
-                      a waiting invalidation is written at the earliest in the next cycle;
-                      the urgent flag in the cycle after the ``MaxWait``-th denied cycle
-idscp_ram_1p / _2p    read data one cycle after the read request, held until the next read
-====================  ====================================================================
+=====================  ====================================================================
+cell                   timing
+=====================  ====================================================================
+idscp_tmr_reg          one cycle, as a flop; ``q_o`` and ``mismatch_o`` are combinational
+                       from the three copies (a 3-input majority and a 3-way compare)
+SECDED enc/dec         combinational; encoder about four XOR2 levels, decoder a syndrome
+                       tree (five levels for 72,64), an 8-bit compare per data bit and the
+                       correcting XOR: plan one cycle for decode plus a lane select
+idscp_fifo_sync        push to pop: one cycle (``FallThrough = 0``) or zero (``= 1``);
+                       ``push_ready_o`` is registered state (not full), never a function of
+                       ``pop_ready_i``; ``count_o`` is registered
+idscp_arb_rr           combinational grant; the priority mask moves on the edge after a grant
+                       with ``advance_i``
+idscp_arb_fixed        combinational
+idscp_sync_2ff         two to three destination edges
+idscp_rst_sync         assertion immediate; release on the second edge after ``rst_ni`` rises
+idscp_rst_sync_tmr     as ``idscp_rst_sync``, through the majority voter
+idscp_pulse_sync       two to three destination edges; source pulses at least three
+                       destination cycles apart
+idscp_cdc_handshake    source accept to ``dst_valid_o``: two to three destination edges;
+                       ``src_ready_o`` again after the acknowledge returns and falls (a full
+                       four-phase round trip, about four synchronizer delays)
+idscp_clk_gate         none; enable sampled while the clock is low
+idscp_cache_scrub_seq  read request from a register; check one cycle after the taken read;
+                       a waiting invalidation is written at the earliest in the next cycle;
+                       the urgent flag in the cycle after the ``MaxWait``-th denied cycle
+idscp_ram_1p / _2p     read data one cycle after the read request, held until the next read
+=====================  ====================================================================
 
 Notes per cell
 --------------

@@ -363,7 +363,7 @@ only), so a later fetch refills it from memory.
   interval, 1/66 at the fastest rate), and only when the port was busy in all of the 64
   cycles before it. The bound 64 keeps the sweep under load within five times the idle sweep
   at the reset interval while costing a saturated port at most 1.25 % of its slots; the
-  benchmarks do not saturate the fetch port (their figures are in the test plan).
+  benchmarks' figures with it are in the test plan ("Benchmarks").
 * Check (the cycle after the read, the scrubber's C1; a lookup is never in C1 then): a way
   whose tag word fails its parity is a tag error; a way that is valid with good tag parity and
   whose data word fails either of its two parity bits is a data error. Not checked: ways that
@@ -451,6 +451,13 @@ urgent cycle outside the walk (``UrgentNeedsReq``, ``WaitBounded``, ``UrgentGran
 
 Status
 ------
+
+The scrubber's bounded wait (`Background scrubber`_) is built. What ran on it (2026-12-19):
+``make lint`` and ``make elab`` in both configurations; ``IDSCP_NPROC=2 python3
+dv/run_tests.py --tb icache --jobs 2``, 26 passed, among them ``icache_scrub_busy`` (test
+plan); at the top level ``--test top_scrub`` (both configurations) and ``--test bench``
+(test plan, "Benchmarks"). Not run with it: synthesis, formal proofs, the other top-level
+tests.
 
 The background scrubber (`Background scrubber`_) is built. What ran on it: ``make lint`` and
 ``make elab`` in both configurations, all 20 earlier ``--tb icache`` lines (the scrubber off)

@@ -317,7 +317,7 @@ refill waits for the buffered stores of its line), so a later access refills it 
   all of the 64 cycles before it. The displaced request costs its hart a replay (the
   pipeline's redirect to the instruction), more than the one slot. The bound 64 keeps the
   sweep under load within five times the idle sweep at the reset interval; the benchmarks'
-  figures with it are in the test plan.
+  figures with it are in the test plan ("Benchmarks").
 * Dropped reads: a read whose set is written in its read cycle or in its check cycle (the write
   register's store or AMO write, a refill's line write, an invalidation, the sweep) is dropped
   without a check or an event and repeated at its next turn: its words may be older than the
@@ -829,9 +829,15 @@ known-issues list.
 
 * Background scrubber: ``lsu_scrub`` and ``lsu_scrub_traffic`` (test plan, what ran with the
   scrubber); ``make lint`` and ``make elab`` with it in both configurations.
+* The scrubber's bounded wait (2026-12-19): ``make lint`` and ``make elab`` in both
+  configurations; ``IDSCP_NPROC=2 python3 dv/run_tests.py --tb lsu --jobs 2``, 59 passed and
+  1 known failure (``lsu_stream``), among them ``lsu_scrub_busy`` (test plan); at the top
+  level ``--test top_scrub`` (both configurations) and ``--test bench`` (test plan,
+  "Benchmarks"). Not run with it: synthesis, the other top-level tests.
 
-Not run: formal proofs; coverage closure; synthesis of the changed unit; ``lsu_stream`` and
-the top-level tests with the scrubber built in (on by default at the top level). No test targets a
+Not run: formal proofs; coverage closure; synthesis of the changed unit; ``lsu_stream`` with
+the scrubber on, and the top-level tests other than ``top_scrub`` and the benchmarks with the
+scrubber built in (on by default at the top level). No test targets a
 second lookup of a set inside the two-cycle invalidation window (the single-event check is
 covered by assertions only).
 

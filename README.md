@@ -55,7 +55,8 @@ Each item is in RTL, wired into `idscp_top` in both configurations and exercised
   halt, step and abstract register access.
 - **Caches and LSU**: instruction cache with parity, invalidate-and-refetch, LRU replacement,
   same-set refills in parallel and hit-under-miss across harts; a background scrubber in each
-  cache that finds upsets in lines no hart reads again; write-through data cache with
+  cache that finds upsets in lines no hart reads again, with a bounded wait (after 64 busy
+  cycles it takes one lookup slot); write-through data cache with
   SECDED data and parity tags, LRU replacement, MSHRs with a next-line prefetcher, 8-byte
   accesses, an 8-entry merging store buffer with parity, per-hart LR/SC reservations broken by every TCM writer,
   poisoned loads (TCM, or RUSER from the SoC) taking a precise access fault on that hart only,
@@ -140,11 +141,11 @@ into the protected arrays, by the time-frame method, from copies of the golden r
 |---|---|---|---|
 | CRC32 from cache, one hart | 0.768 IPC | 0.55 | `make bench` |
 | CRC32 from cache, four harts | 1.000 IPC | 0.85 | `make bench` |
-| streaming loads (register-pair kernel), 20-cycle AXI4 latency | 4.075 bytes/cycle | 4 | `make bench` |
+| streaming loads (register-pair kernel), 20-cycle AXI4 latency | 4.076 bytes/cycle | 4 | `make bench` |
 | the same stream with word loads | 1.775 bytes/cycle | none given | `make bench` |
 | 32-word context broadcast to four harts, CONFIG write to the last restart-pc fetch | 75 cycles | 200 | `make bench` |
 | uncorrectable TCM error to logged record and interrupt pending at the control core | 5 cycles | 6 | `make bench` |
-| hart restart request to restart-pc fetch, three harts streaming | 10 cycles | none given | `make bench` |
+| hart restart request to restart-pc fetch, three harts streaming | 11 cycles | none given | `make bench` |
 | interrupt pin to first handler instruction, control core / compute hart | 13 / 19 cycles | none given | `make bench` |
 | SEU P_FAIL, control core (600 sampled upsets) | 0 [0, 0.0064] | no upset may change results | `make seu` (bringup-min) |
 | SEU P_FAIL, compute core, before / after watchdog recovery (1,000 upsets) | 0.072 / 0.049 | none given | `make seu` (bringup-min) |
