@@ -78,10 +78,11 @@ Missed targets
 Limitations found in review and by the tests
 --------------------------------------------
 
-* Cache scrubbers: their read has the lowest priority and no bounded wait (unlike the TCM
-  scrubber's urgent slot), so the sweep bound of the unit pages holds for an idle lookup port
-  only; a fetch of a cached line, or a memory-window data access, in every cycle stops the
-  scrubber of that cache for as long as it lasts.
+* Data-cache scrubber: an urgent read is dropped, like any scrubber read, when its set is
+  written in its read or check cycle, so stores (or refills) of the scrubbed set in the read or
+  check cycle of each of its turns, such as stores to one set in every cycle, postpone the
+  sweep past the bound of the unit page for as long as they last. The instruction-cache
+  scrubber drops no read.
 * Data-cache scrubber: a double error that stays in the RAM (stuck cells) is reported as a
   correctable event at every sweep that finds the refilled line failing again; only a
   lookup's second failure escalates it to uncorrectable with a poison fault.
