@@ -63,7 +63,7 @@ elab:
 	  echo "yosys elaboration: $$c"; \
 	  yosys -q -l $(BUILD)/elab/$$c.log -p "read_slang -D SYNTHESIS --top $(TOP) \
 	    -G Config=$$id -F $(RTL_F); hierarchy -check -top $(TOP); proc; \
-	    check -assert; select -assert-none t:$$$$dlatch t:$$$$adlatch t:$$$$dlatchsr; \
+	    check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
 	    tee -o $(BUILD)/elab/$$c.stat stat" || exit 1; \
 	done
 	@echo "yosys: control core flops after opt -full and opt_merge -share_all"
