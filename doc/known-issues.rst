@@ -83,6 +83,13 @@ Limitations found in review and by the tests
   check cycle of each of its turns, such as stores to one set in every cycle, postpone the
   sweep past the bound of the unit page for as long as they last. The instruction-cache
   scrubber drops no read.
+* Load-store unit, pending refill fault (found by reading, not tested): a hart's pending fault
+  of a refill that ended with a bus error or a stuck double-bit error is cleared when the
+  hart's next request reaches the request stage, also when that request is answered replay
+  (an AMO busy, its set written in the same cycle, or the data-cache scrubber's urgent read
+  taking the slot) instead of taking the fault. The replayed access then misses and refetches
+  the line: a persistent error faults on that refill, a transient one returns good data; the
+  bus error itself is logged by the refill either way.
 * Data-cache scrubber: a double error that stays in the RAM (stuck cells) is reported as a
   correctable event at every sweep that finds the refilled line failing again; only a
   lookup's second failure escalates it to uncorrectable with a poison fault.
