@@ -58,14 +58,19 @@ module tb_top #(
     forever #1250ps clk_core = ~clk_core;
   end
 
-  // clk_aon: 100 MHz with a random phase against clk_core (asynchronous domains).
+  // clk_aon: 100 MHz with a random phase against clk_core (asynchronous domains), through a
+  // testbench clock gate (clk_aon_en, open unless a test pauses the clock; tb_top_xbar.svh
+  // changes it only while clk_aon_free is low, so that clk_aon never has a short pulse).
+  logic clk_aon_free;
+  logic clk_aon_en = 1'b1;
   initial begin
     int unsigned phase_ps;
-    clk_aon  = 1'b0;
-    phase_ps = $urandom_range(9999);
+    clk_aon_free = 1'b0;
+    phase_ps     = $urandom_range(9999);
     repeat (phase_ps) #1ps;
-    forever #5000ps clk_aon = ~clk_aon;
+    forever #5000ps clk_aon_free = ~clk_aon_free;
   end
+  assign clk_aon = clk_aon_free && clk_aon_en;
 
   idscp_dv_watchdog #(.DefaultMaxCycles(3_000_000)) u_watchdog (.clk_i(clk_core));
 
