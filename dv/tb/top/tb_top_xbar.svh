@@ -287,7 +287,8 @@ always @(posedge clk_core) begin
                                 exp_rsp.tag,
                                 cycle
                                 ));
-        end else begin
+        end else if (xbar_on) begin
+          // The response the core waits for: its access retires next (xbar_retire).
           if (xbar_taken.size() != 0) begin
             xbar_error($sformatf(
                        "response to %08h delivered before the previous access retired",
