@@ -10,15 +10,6 @@ Known failing tests
 
 Each item is ``<testbench>/<config>/<test>``: reason.
 
-* ``top/server-main/top_xbar``: the test stops ``clk_aon`` so that the watchdog never answers a
-  register read and the control core abandons it (``mtimeout`` 200 cycles); since the watchdog's
-  register interface answers every access itself (code 7 after its 64-cycle wait bound, the
-  watchdog page), no top-level target stays silent: the read is answered with an error before
-  the time-out, no access is abandoned, and the program exits with code 20. With ``mtimeout``
-  20 (below the bound) an ordinary watchdog read already times out (exit 30). The crossbar's
-  tagged outstanding requests need another slow target for this test; until then they are not
-  exercised at the top level.
-* ``top/bringup-min/top_xbar``: the same.
 * ``tcm/server-main/tcm_pair_starve``: its check that the fixed groups are held back for the
   8-byte block access in the partial-write phase fails at ``starve_limit`` 0: the stimulus
   (``sub`` two cycles behind ``ctrl_d``) does not bring the two DTCM banks into alternate busy
@@ -162,14 +153,18 @@ Limitations found in review and by the tests
   mispredict in the same cycle, the slot goes unused.
 * Register targets that never answer: the control core abandons such an access after
   ``mtimeout`` cycles and the peripheral crossbar lets it go on to other targets with other tags
-  (the control-core page, "Access time-out"; the crossbar page, "Outstanding requests";
-  ``top_xbar``). Its next request to the same target waits in the crossbar until the late
-  response has come, so it times out before acceptance (an access fault and a record each, no
-  hang). After four abandoned accesses with no late answer the core itself holds register
-  requests back. The other requesters (the load-store unit, the AXI4 subordinate, the debug
-  module) keep one request outstanding and have no time-out of their own: a target that never
-  answers holds such a requester until it answers. An AXI4 request already presented is never
-  withdrawn; the time-out covers only the wait for its response.
+  (the control-core page, "Access time-out"; the crossbar page, "Outstanding requests"). Its
+  next request to the same target waits in the crossbar until the late response has come, so
+  it times out before acceptance (an access fault and a record each, no hang). After four
+  abandoned accesses with no late answer the core itself holds register requests back. At the
+  top level every target answers within a bound (the watchdog within its wait bound, the
+  watchdog page), so a target that never answers is exercised only by the control-core
+  testbench (``ctrl_timeout``); ``top_xbar`` exercises the same path with late watchdog answers
+  and at most two abandoned requests owed at once (tag 3 is never used there). The other
+  requesters (the load-store unit, the AXI4 subordinate, the debug module) keep one request
+  outstanding and have no time-out of their own: a target that never answers would hold such a
+  requester until it answers. An AXI4 request already presented is never withdrawn; the
+  time-out covers only the wait for its response.
 * Peripheral crossbar: the tagged requester's response path (rank among same-cycle arrivals,
   write-pointer add, buffer entry select) is estimated at about fifteen gate levels and has
   not been synthesized for timing.

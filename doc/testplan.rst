@@ -539,8 +539,9 @@ The top-level testbench (``dv/tb/top``, module ``tb_top``) runs whole-complex pr
 restart, context hand-over, watchdog recovery; probes and checks in ``tb_top_restart.svh``),
 ``tests_errors.list`` (error injection, logging, scrubber, subordinate lock, poison;
 ``tb_top_errors.svh``) and ``tests_xbar.list`` (the peripheral crossbar with a register target
-that never answers; ``tb_top_xbar.svh``). Each feature file adds its probes, stimulus and checks
-for the tests it names and an end-check function that the end of every test calls:
+that answers after the control core's time-out; ``tb_top_xbar.svh``). Each feature file adds
+its probes, stimulus and checks for the tests it names and an end-check function that the end
+of every test calls:
 ``tb_top_irq_dbg.svh`` for the interrupt and debug tests of ``tests_irq_dbg.list``,
 ``tb_top_mh.svh`` for the multi-hart directed tests, ``tb_top_xbar.svh`` for the crossbar tests,
 ``tb_top_ctx_src.svh``, the queue's source-buffer order in every test (`Context source-buffer
@@ -1104,36 +1105,78 @@ delivered in arrival order, same-cycle arrivals in ascending target index and th
 own answer last, each with the tag, data and err of the request it answers. A register-port
 time-out event of the core (``ErrSrcPeriph``) whose address matches an outstanding request
 marks that request abandoned; one with no outstanding request counts as a request-phase
-time-out. Testbench device: ``XBAR_AON`` (``0x4000_0050``): 1 holds ``clk_aon`` low from its
-next falling edge (a forced testbench clock; the always-on reset stays released, since the
-watchdog page allows that reset only together with the core reset), 0 lets it run again.
+time-out. In ``top_xbar`` it also checks, from the control-core page ("Access time-out"), that
+every retired control-core load or store of the peripheral region took the response delivered
+for its own request (address, and the data of a word load), never a late one, and that every
+access fault there was either answered with err or timed out.
+
+The slow target is the watchdog with ``clk_aon`` paused for a bounded time. The testbench's
+clock gate (``clk_aon_en``, changed only while the free-running clock is low, so that
+``clk_aon`` has no short pulse and its edges stay on their grid; both resets stay released)
+leaves out whole ``clk_aon`` periods on request. Testbench device ``XBAR_PAUSE``
+(``0x4000_0070``): bits 3:0, *R*, and bits 7:4, *W*, each 0 to 11 periods; at the watchdog's
+next acceptance of a control-core read the clock is held low from its next falling edge for *R*
+periods, so that the read is answered about 4\ *R* core cycles later than usual; at the
+watchdog's next answer to a control-core write, for *W* periods, so that its request handshake
+returns to idle later and the next request waits in the crossbar's slot meanwhile. The
+watchdog page bounds each wait of its register interface for the always-on side to 64 core
+cycles (from acceptance to answer, and from the answer to the return to idle, "Behaviour across
+an always-on reset"); 11 periods keep an allowed access (12 to 17 cycles) within it. The
+testbench requires every paused read to be answered without err (a return past the bound would
+make the read answer with err and code 7), less than 64 cycles after the watchdog accepted it,
+and only after the control core abandoned it.
 
 ``top_xbar`` (both configurations; ``top_xbar_ctrl.c``)
-  ``mtimeout`` = 200; the watchdog's ``TIMEOUT`` written and read back. Rounds 0 and 1, each
-  with ``clk_aon`` stopped: a watchdog read is accepted by the crossbar and times out (load
-  access fault, mcause 5, mtval the address; one ``ErrSrcPeriph`` record, uncorrectable,
-  syndrome 0xFF, requester {``SrcCtrl``, 0}); a second watchdog read waits in the crossbar and
-  times out before acceptance (the same fault and record); system control (``ID``,
-  ``CONFIG``), the hart run controller (``HART_CTRL[0]`` reset value), the context transfer
-  queue (``SRC_ADDR``), the error management unit (``CORR_THRESH[1]``) and the interrupt
-  controller (``PRIORITY[1]``) answer with their own values, written and read back with values
-  that differ per round; ``0x0200_5000`` (no block) is answered by the crossbar with err (load
-  access fault, a record with syndrome 0). Then ``clk_aon`` runs again and 48 pairs of system
-  control and hart run controller reads, during which the watchdog's late response arrives,
-  each return their own value; the watchdog answers ``TIMEOUT`` and ``SECOND_STAGE`` normally and
-  no record was made. Rounds 2 to 9 repeat the abandoned access and the late response with 0 to
-  7 extra instructions before the reads, to move the late response against the other responses.
-  At the end the watchdog's ``TIMEOUT`` is written and read back again, and exactly 14 faults
-  were taken. The testbench requires 10 abandoned requests, each accepted while ``clk_aon`` was
-  stopped and delivered late; nothing outstanding at the end; at least one request-phase
-  time-out; and at least one cycle in which two responses arrived for the control core at once.
+  ``mtimeout`` = 200 outside the abandoned reads; the watchdog's ``TIMEOUT`` and
+  ``SECOND_STAGE`` written, ``WINDOW`` and ``TIMEOUT`` read back. 26 rounds, each one sequence
+  of register reads in straight-line code with its own eleven-instruction trap handler (it
+  records ``mcause`` and ``mtval``, sets ``mtimeout`` for the next read and resumes after the
+  faulting load, 0 to 15 nops later), so that the reads after an abandoned one reach the
+  crossbar while its late answer is owed. Each round starts with a paused watchdog read
+  (``TIMEOUT`` or ``WINDOW``) under ``mtimeout`` = 2, in 24 rounds after a watchdog write whose
+  return is paused too. It times out after acceptance: load access fault (mcause 5, mtval the
+  address, the destination register unchanged) and one ``ErrSrcPeriph`` record, uncorrectable,
+  syndrome 0xFF, requester {``SrcCtrl``, 0}. Then, by round kind:
+
+  * "others" (20 rounds, 16 of them stepping the nops from 0 to 15): reads of system control
+    (``ID``), the hart run controller (``HART_CTRL[0]`` reset value), the context transfer
+    queue (``SRC_ADDR``), the error management unit (``CORR_THRESH[1]``) and the interrupt
+    controller (``PRIORITY[1]``) follow with ``mtimeout`` = 200 and another tag while the
+    watchdog's answer is owed, each returning its own value (written per round). In two of them
+    an interrupt controller ``CLAIM`` read (nothing pending, so it changes nothing) is
+    abandoned as well, with the same fault and record: two tags owed at once, and the next read
+    takes the third;
+  * "wait" (3 rounds): the next watchdog read (``SECOND_STAGE``) follows with ``mtimeout`` =
+    200; it waits in the crossbar until the late answer has arrived, is accepted then and
+    returns ``SECOND_STAGE``, not the late value;
+  * "request-phase" (3 rounds): the next watchdog read follows with ``mtimeout`` still 2; it
+    waits in the crossbar and times out before acceptance (the same fault and record); the
+    other blocks follow as in "others"; then ``0x0200_5000`` (no block) is answered by the
+    crossbar with err (load access fault, a record with syndrome 0).
+
+  Every round ends with the records checked and freed, ``SECOND_STAGE`` and ``TIMEOUT`` read
+  normally and no record left. At the end ``TIMEOUT`` is written and read back and
+  ``mtimeout`` is 200. The testbench requires 28 abandoned requests (26 to the watchdog, 2 to
+  the interrupt controller), each delivered late with its tag; 26 read pauses answered late
+  within the bound and 24 write pauses; 3 request-phase time-outs, each of a request that
+  waited for its destination, and 3 requests accepted after waiting for their destination;
+  at least one cycle with two requests outstanding, tags 0 to 2 used (tag 3 would need three
+  abandoned requests owed at once, more than one slow target can leave; the control-core
+  testbench has all four owed), at least one cycle in which two responses arrived for the
+  control core at once, nothing outstanding at the end and ``clk_aon`` running.
   Run on 2026-12-19 (``python3 dv/run_tests.py --tb top --test top_xbar``): both configurations
-  pass, with 3 (server-main) and 4 (bringup-min) such cycles. Planted bug, on a copy of the tree
-  (bringup-min, the runner's seed and build command, assertions on): the tagged port's
-  same-cycle arrivals written in descending target order. Killed by the scoreboard's delivery
-  check (six wrong deliveries, tag and data swapped in three pairs); the program itself passed,
-  since the control core takes its responses by tag in any order, so only the scoreboard checks
-  the stated order.
+  pass, with the same figures in each: paused reads answered 45 to 58 cycles after the
+  watchdog's acceptance, 2 cycles with two arrivals at once, 66 cycles with two requests
+  outstanding, 1,230 (bringup-min) and 1,920 (server-main) retired register accesses checked.
+  Planted bug, on a copy of the tree (bringup-min, the runner's seed and build command): the
+  control core takes any register response as the answer of the waiting access
+  (``reg_own_o = reg_rsp_valid_i``). Killed by the core's own assertion
+  ``RegOwnWhileWaiting`` (a late ``CLAIM`` answer in round 0); run past design assertion
+  messages, also by the scoreboard's retirement check and the program (round 11: a hart run
+  controller read returned the late ``WINDOW`` value 0xFFFF_FFFF, exit code 30).
+  Not run here: a target that never answers (only the control-core
+  testbench, ``ctrl_timeout``), three or four tags owed at once, and a write abandoned by the
+  control core.
 
 Interrupt and debug tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -737,9 +737,9 @@ What ran, on the RTL as it stands:
   (``ctrl_rand_*``) pass, and fail on a copy with the lock not applied to machine mode (the test
   plan, "Programs and start-up code"). ``make elab``: the TMR check passes with the figures
   above; ``make lint``: passing. ``make synth UNIT=idscp_ctrl_core``: the synthesis page,
-  "Control core and TCM subsystem, 2026-12-19". At the top level the peripheral crossbar still
-  keeps one request outstanding per requester (known-issues list), so the recovery is shown in
-  the core testbench only.
+  "Control core and TCM subsystem, 2026-12-19". At the top level ``top_xbar`` exercises the
+  tag rule with late watchdog answers (at most two tags owed at once; the test plan, "Crossbar
+  tests"); all four tags owed is shown in the core testbench only.
 
 Not run: coverage, formal proofs of the core's control blocks, layout, the debug module driving
 the debug port (not yet wired at the top level), AXI4 B/R responses arriving with other IDs,

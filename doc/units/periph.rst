@@ -282,17 +282,22 @@ connects ``sub_lock_o`` to the AXI4 subordinate; the top-level error tests write
 
 After the tagged requester port (``idscp_periph_xbar_port``) was added: ``make lint``
 (Verilator ``-Wall``, slang, Verible) and ``make elab`` (both configurations) pass. ``top_xbar``
-(both configurations, ``python3 dv/run_tests.py --tb top --test top_xbar``) passes: the control
-core's watchdog reads abandoned with ``clk_aon`` stopped (ten rounds), its next watchdog read
-waiting in the crossbar until it times out before acceptance, the other five blocks and the
-crossbar's own err answer (offset 0x5000) answering meanwhile, and every late response
-delivered with its tag and dropped by the core; the register-port scoreboard of
-``tb_top_xbar.svh`` saw 3 (server-main) and 4 (bringup-min) cycles in which two responses
-arrived for the control core at once, each delivered in the stated order. On a copy of the tree
-with same-cycle arrivals written in descending target order, the scoreboard failed the test
-(the test plan, "Crossbar tests"). Not run: a testbench of the crossbar alone, formal proofs of
-the credit and FIFO rules (the two one-expression assertions are written for them), synthesis
-timing, several tagged requesters, and reset under traffic.
+(both configurations, ``python3 dv/run_tests.py --tb top --test top_xbar``) passes: in 26
+rounds a watchdog read, answered late but within the watchdog's wait bound (``clk_aon``
+paused by the testbench), is abandoned by the control core and its late answer is delivered
+with its tag and dropped; meanwhile the other five blocks answer reads with another tag, a
+second watchdog read waits in the crossbar for the late answer and is then accepted (3 rounds)
+or times out before acceptance (3 rounds), an abandoned interrupt controller ``CLAIM`` read
+leaves two tags owed at once (2 rounds), and the crossbar's own err answer (offset 0x5000)
+comes as stated. The register-port scoreboard of ``tb_top_xbar.svh`` saw 2 cycles in which two
+responses arrived for the control core at once (each configuration), each delivered in the
+stated order, and 66 cycles with two requests outstanding; every retired register access took
+its own response. With the earlier test, on a copy of the tree with same-cycle arrivals
+written in descending target order, the scoreboard failed the test (the test plan, "Crossbar
+tests"). Not run: a testbench of the crossbar alone, formal proofs of the credit and FIFO rules
+(the two one-expression assertions are written for them), synthesis timing, several tagged
+requesters, three or four abandoned requests owed at once at the top level, and reset under
+traffic.
 
 Control-core register latency and the hand-overs: with the tagged port every control-core
 register response reaches the core one cycle later than through the untagged port (the
@@ -317,6 +322,9 @@ are all built and connected. The watchdog target's register accesses cross to ``
 inside that unit (``idscp_cdc_handshake``), so its ready and response come several cycles
 later; the crossbar needs no change for that. ``TaggedReq`` keeps its default: the control
 core is the only tagged requester; the load-store unit, the AXI4 subordinate and the debug
-module tie their tags to 0. With ``clk_aon`` stopped the watchdog never answers; the control
-core then loses only its accesses to the watchdog (``top_xbar``). The crossbar's error events go
-to the error management unit (inputs 22 to 25 of its input map).
+module tie their tags to 0. The watchdog answers every access within its wait bound, with err
+when its always-on side does not answer (the watchdog page, "Behaviour across an always-on
+reset"), so no target at the top level stays silent; with a slow or paused ``clk_aon`` it is
+the target whose answers may come after the control core's time-out, and the control core then
+loses only those accesses (``top_xbar``). The crossbar's error events go to the error
+management unit (inputs 22 to 25 of its input map).

@@ -460,6 +460,11 @@ with err and code 7, within the bound; ``wdt_aon_stop`` does the same with ``clk
 for longer than the time-out, and checks that an access answered with code 7 before its
 performing edge is performed late, on that edge, without a second answer.
 
+At the top level, ``top_xbar`` (both configurations) pauses ``clk_aon`` from the testbench
+for up to 11 whole periods, at the unit's acceptance of a control-core read and after its
+answer to a control-core write: all 26 paused reads were answered without err, 45 to 58 core
+cycles after acceptance, within ``WdtAonTimeout`` (the test plan, "Crossbar tests").
+
 Not built
 ---------
 
