@@ -287,6 +287,8 @@ AXI RUSER poison    none                               poisoned beat: precise ac
                                                        that hart; uncorrectable record
 D-cache tag parity  treated as a miss, line refetched  correctable record
 register parity     none                               hart stopped before commit; record
+register scrub      none (background check of every    uncorrectable record (requester SrcScrub);
+                    word, 16-cycle sweep)              the hart stops only if it reads the word
 predictor parity    BTB entry invalidated, pattern-    the prediction is not used (only a
                     table row reset                    mispredict can follow); correctable
                                                        record

@@ -31,9 +31,12 @@ idscp_cmp_decode.sv            RV32IMA + Zicsr + Zifencei + Zilsd decoder (one p
                                one per hart in the front end's aligner for the issue fields)
 idscp_cmp_issue.sv             IS: scoreboard and structural checks from the heads' issue
                                fields, round-robin issue select, full head decode, RR input
-idscp_cmp_rf_bank.sv           one register-file bank: 16 x (32 + parity), two read ports, one
-                               write port, valid bits kept twice
-idscp_cmp_regfile.sv           per-hart register file: the even and the odd bank
+idscp_cmp_rf_bank.sv           one register-file bank: 16 x (32 + parity), two read ports, a
+                               scrub read port (check only), one write port, valid bits kept
+                               twice
+idscp_cmp_rf_scrub.sv          one hart's register-file scrubber: sweep, registered check,
+                               reported mask, event request
+idscp_cmp_regfile.sv           per-hart register file: the even and the odd bank, the scrubber
 idscp_cmp_rr.sv                RR: forwarding and EX operand formation
 idscp_cmp_alu.sv               ALU and branch comparator
 idscp_cmp_ex.sv                EX: branch resolution, redirect 0, branch update, alignment
@@ -49,7 +52,8 @@ idscp_cmp_rf_inj.sv            one hart's register-file error injection
 idscp_cmp_harts.sv             per-hart register file, injection, CSRs and run state, the
                                register-file write select and the RR hart's read select
 idscp_cmp_div_own.sv           divider ownership, start, kill and result write slot
-idscp_cmp_perr_event.sv        register parity error events
+idscp_cmp_perr_event.sv        register parity error events of reads (WB) and of the
+                               scrubbers, merged onto ``err_o`` with WB first
 idscp_cmp_kill.sv              per-hart WB flushes, the kill of every stage (full and early),
                                issue permission, the harts in flight
 idscp_cmp_mem.sv               MEM: load-store request, the WB stage input, the load-store
@@ -143,7 +147,8 @@ Not yet confirmed by synthesis; the figures are estimates of the longest logic.
   stage 2: carry-save sum of four partial products and one 64-bit add (about 2 ns) into
   ``wb_mul_q``.
 * WB: the load-store response's ``retry`` reaches only the register-file write enable (beside
-  the load data it qualifies), the retirement count's pending bit, the architectural pc's
+  the load data it qualifies, and, from it, the scrubber's check register and reported mask:
+  one comparator and two gates), the retirement count's pending bit, the architectural pc's
   enable, the trace record and the hart's ``retry_q``; the next cycle's flush and redirect start
   at ``retry_q``.
   Load-store response (its ``replay`` and ``fault``) into the flush, ``redirect_o[1]``, the
@@ -338,6 +343,81 @@ copies disagree reports a parity error on that port, so an upset of a valid bit 
 make a written register read as zero, or an unwritten one read its stale data) is detected as
 one of a data bit.
 
+Register-file scrubber
+~~~~~~~~~~~~~~~~~~~~~~
+
+A register that is not read again would keep an upset latent, which the logging rule of the
+requirements ("every upset in a protected array must be logged") does not allow. Each hart's
+register file therefore has a background scrubber (``idscp_cmp_rf_scrub``, inside
+``idscp_cmp_regfile``):
+
+* Read port: each bank has a third read port, the scrub port, with its own 16:1 multiplexer of
+  the word and of both valid-bit copies, and its own check (the read ports' rule: a valid word
+  whose 33 bits have odd parity, or valid copies that disagree); it shares nothing with read
+  ports A and B, so issue and RR see no new logic on their paths (each data flop drives one
+  more multiplexer input). The scrub port never arbitrates with the pipeline: the scrubber
+  reads in every cycle.
+* Sweep: a 4-bit index steps by one each cycle, and both banks check their word at that index
+  in the same cycle, so the 31 words with storage (x1 to x31) and both copies of every valid
+  bit (x0's included, which must stay equal) are checked once every **16 cycles**: the sweep
+  period. The sweep runs from reset, whatever the hart does (running, stopped, halted,
+  sleeping, in reset).
+* Registered check: the two results are registered (``chk_q``, with the index), and nothing
+  else is done in the cycle of the read. A result is left out for x0 (no storage), for a
+  register written in the cycle of its read (WB, the divider, a debug write, either register of
+  an LD pair: its new word is checked by the next sweep; the read saw the complete old word, so
+  no write can make a false error either way), for a register already reported, and for every
+  word while the hart is in reset (``clear_i`` rewrites the valid bits in every cycle of it).
+* Event: a registered failure requests an event naming the register, the even register first
+  when both words of the index failed. ``idscp_cmp_perr_event`` sends it as ``ErrSrcRegfile``,
+  ``SevUncorrectable``, address zero (no instruction), syndrome ``{1'b0, hart, register}`` (the
+  format of the read's event), requester ``{SrcScrub, hart}``. The severity is uncorrectable
+  because the register's value is lost: word parity cannot correct it, and only a write of the
+  register or a restart of the hart from a known-good context recovers it. It is not fatal: one
+  hart's context is lost, not the complex's state. No instruction has consumed the value, so the
+  hart is not stopped and keeps running; the requester kind ``SrcScrub`` and the zero address
+  tell firmware so, which may restart the hart at once. A later read of that register still
+  stops the hart exactly as described above (a second record, requester ``SrcHart``, with the
+  pc).
+* Once per upset: a reported bit per register (32 flops; x0's bit is never set) is set when the
+  register's failure is registered, and also when a WB parity stop names the register (as its
+  first or second failing source), so neither a stopped hart's register nor a reported one is
+  reported again at every sweep. A write of the register clears its bit (the write wins over a
+  set in the same cycle); a hart reset clears them all. An upset of a register that is written
+  again and upset again is a new upset and is reported again.
+* Merge and hand-over: the request holds the hart's sweep (the index does not advance) and stays
+  unchanged until it is granted. ``idscp_cmp_perr_event`` gives the output register of
+  ``err_o`` first to a WB stop event, then to a held second event of a stop, and only in a cycle
+  with neither to one scrubber, chosen by a round-robin arbiter over the harts
+  (``idscp_arb_rr``); the event is on ``err_o`` in the next cycle. No event is dropped: a WB
+  event always has the output, and a scrubber's event waits in its check register. Assertions:
+  every WB stop gives a ``SrcHart`` event in the next cycle; a grant goes only to a requesting
+  scrubber, at most one at a time, only in a free cycle, and is followed by a ``SrcScrub``
+  event; a free cycle with a request always grants one; a request stays stable until its
+  grant; a failure is never registered for a reported or written register, and never for x0.
+* Bound: an upset made in cycle *t* of a register that is not written, read or reported first
+  is on ``err_o`` by cycle *t* + 17 (read by *t* + 15, registered, granted in the next cycle,
+  registered again) when the event port is free; the second failing word of one index follows
+  one cycle later. WB events (at most two per stopped hart) and other harts' scrubber events
+  (round robin, one each) come first.
+* Hart reset (``clear_i``): clears the reported bits and suppresses the checks while it lasts;
+  the sweep goes on. A cleared word reads as zero with no parity check, so after the reset a
+  never-written word's data is not checked, only the agreement of its valid copies. A failure
+  already registered before the reset is still reported.
+* Error injection reaches the scrubber: an injected word (``InjRegfile0`` + *h*) is checked by
+  the next sweep like a natural upset, so a flipped register that is never read again is
+  logged, once, within the bound.
+* Area, per hart: 42 flops (the 4-bit index, the 2-bit check register and its 4-bit index,
+  32 reported bits; one of them, x0's, is constant), two 16:1 multiplexers of 35 bits (word and
+  valid copies), two 33-input parity trees, the decode of the write port into 32 register
+  strobes, and 32 next-state terms of the reported bits; ``idscp_cmp_perr_event`` adds a
+  ``NumHarts``-bit round-robin mask and its select. Not yet confirmed by synthesis.
+* Timing: the scrub multiplexer (0.5 ns), the parity tree (0.4 ns) and the reported and written
+  masks (0.2 ns) into ``chk_q``, about 1.1 ns from flops; the written mask follows WB's
+  register-write enable, which carries the load-store response's ``retry`` (about 1.5 ns), plus
+  one comparator and two gates, about 1.8 ns. The request and its grant start at ``chk_q`` and
+  the round-robin mask (two priority encoders) into the event register.
+
 Privileged architecture
 -----------------------
 
@@ -492,7 +572,9 @@ to x31, from WB, the divider or debug; of an LD, the word of the even register r
 once); an index past 32 inverts nothing. ``inj_done_o[h]`` pulses, from a flop, in the cycle
 after that write; until ``arm`` falls no further write is injected. The inverted word then
 fails the parity check on its next read, and the hart stops as for a natural error (two data
-bits inverted pass the parity check: that is the limit of word parity). The predictor arrays
+bits inverted pass the parity check: that is the limit of word parity); a register not read
+before the scrubber reaches it is reported by the scrubber first (see "Register-file
+scrubber"). The predictor arrays
 have no parity, so there is no ``InjBtb`` injection in the compute core.
 
 Trace
@@ -525,7 +607,8 @@ trig_hit_o[h][3:0]     out     one-cycle pulse per trigger whose action was take
 inj_i[h]               in      idscp_err_inj_t, register-file injection (level)
 inj_done_o[h]          out     one-cycle pulse after the injected write, from a flop
 trace_o, trace_hart_o  out     retirement trace
-err_o                  out     register parity error event, from a register
+err_o                  out     register parity error event of a read or of a scrubber, from
+                               a register
 fe_err_o[1:0]          out     core only: the front end's predictor parity events (ErrSrcBtb;
                                0 BTB, 1 pattern table), from flops (compute front end page,
                                "Error events")

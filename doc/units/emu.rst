@@ -284,6 +284,7 @@ D-cache double bit     ``ErrSrcDcacheData``   correctable    address; syndrome  
                        refetched)
 D-cache tag parity     ``ErrSrcDcacheTag``    correctable    address; way              3
 register parity        ``ErrSrcRegfile``      uncorrectable  pc; hart, register        none
+register-file scrub    ``ErrSrcRegfile``      uncorrectable  zero; hart, register      none
 control-core voter     ``ErrSrcCtrlVoter``    correctable    zero                      5
 context queue voter    ``ErrSrcCtqVoter``     correctable    block base; entry         6
 firewall               ``ErrSrcFirewall``     uncorrectable  request address           none
@@ -300,9 +301,10 @@ predictor parity       ``ErrSrcBtb``          correctable    BTB entry or row in
 =====================  =====================  =============  ========================  =====
 
 The requester of each record is the event's: the core or hart whose access saw the error,
-``SrcScrub`` for the TCM and cache background scrubbers (a cache scrubber's events carry the
-cache's own tag or data source and severity, as a lookup's do, and count in the cache's
-group), ``SrcCache`` for refill engines. Severity is decided by the
+``SrcScrub`` for the TCM, cache and register-file background scrubbers (a cache scrubber's
+events carry the cache's own tag or data source and severity, as a lookup's do, and count in the
+cache's group; a register-file scrubber's carry ``ErrSrcRegfile`` and the hart, see the compute
+pipeline page, "Register-file scrubber"), ``SrcCache`` for refill engines. Severity is decided by the
 reporting unit; the unit logs what it receives.
 
 Pipeline timing
