@@ -1,6 +1,7 @@
 -F frontend.f
 idscp_cmp_issue.sv
 idscp_cmp_rf_bank.sv
+idscp_cmp_rf_scrub.sv
 idscp_cmp_regfile.sv
 idscp_cmp_alu.sv
 idscp_cmp_rr.sv

@@ -8,7 +8,9 @@
 // in one cycle for one hart; an armed injection inverts bits of the hart's next write. CSRs
 // (idscp_cmp_csr): read by the WB instruction of the hart, or by debug while halted; written
 // on the edge. Run state (idscp_cmp_hart_ctl): WFI, park, stop, debug, architectural pc, issue
-// permission, front-end sleep and status. Every event from WB takes effect on the edge.
+// permission, front-end sleep and status. Every event from WB takes effect on the edge. Each
+// register file's scrubber requests its events here (scrub_req_o); a WB parity stop marks the
+// registers it names as reported in the hart's scrubber.
 // Redirect index 1 (combinational): WB's redirect, or else the resume of one hart (fixed
 // priority, lowest hart first) to its saved pc.
 module idscp_cmp_harts
@@ -18,75 +20,82 @@ module idscp_cmp_harts
 #(
     parameter int unsigned NumHarts = 4
 ) (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Hart run controller (rst_req registered at the core boundary)
-    input  idscp_hart_ctrl_t   [NumHarts-1:0]             hart_ctrl_i,
-    output idscp_hart_status_t [NumHarts-1:0]             hart_status_o,
-    input  logic               [NumHarts-1:0]             lsu_hart_idle_i,
-    input  logic               [NumHarts-1:0]             fe_idle_i,
-    input  logic               [NumHarts-1:0]             lsu_wake_i,
-    input  idscp_irq_t         [NumHarts-1:0]             irq_i,
+    input idscp_hart_ctrl_t [NumHarts-1:0] hart_ctrl_i,
+    output idscp_hart_status_t [NumHarts-1:0] hart_status_o,
+    input logic [NumHarts-1:0] lsu_hart_idle_i,
+    input logic [NumHarts-1:0] fe_idle_i,
+    input logic [NumHarts-1:0] lsu_wake_i,
+    input idscp_irq_t [NumHarts-1:0] irq_i,
     // RR: register read of the RR instruction
-    input  logic               [ HartIdW-1:0]             rr_hart_i,
-    input  logic               [RegAddrW-1:0]             rr_rs1_i,
-    input  logic               [RegAddrW-1:0]             rr_rs2_i,
-    output logic               [        31:0]             rr_rs1_o,
-    output logic                                          rr_rs1_perr_o,
-    output logic               [        31:0]             rr_rs2_o,
-    output logic                                          rr_rs2_perr_o,
-    output logic               [        31:0]             rr_rs3_o,          // rs2 + 1
-    output logic                                          rr_rs3_perr_o,
+    input logic [HartIdW-1:0] rr_hart_i,
+    input logic [RegAddrW-1:0] rr_rs1_i,
+    input logic [RegAddrW-1:0] rr_rs2_i,
+    output logic [31:0] rr_rs1_o,
+    output logic rr_rs1_perr_o,
+    output logic [31:0] rr_rs2_o,
+    output logic rr_rs2_perr_o,
+    output logic [31:0] rr_rs3_o,  // rs2 + 1
+    output logic rr_rs3_perr_o,
     // Issue and occupancy
-    input  logic               [NumHarts-1:0]             issued_i,
-    input  logic               [NumHarts-1:0]             issue_take_i,      // issued, not killed
-    input  logic               [NumHarts-1:0]             inflight_i,
-    output logic               [NumHarts-1:0]             issue_allow_o,
-    output logic               [NumHarts-1:0]             trig_skip_o,
-    output logic               [NumHarts-1:0]             sleep_o,
-    output logic               [NumHarts-1:0]             retry_o,           // flush, re-execute
+    input logic [NumHarts-1:0] issued_i,
+    input logic [NumHarts-1:0] issue_take_i,  // issued, not killed
+    input logic [NumHarts-1:0] inflight_i,
+    output logic [NumHarts-1:0] issue_allow_o,
+    output logic [NumHarts-1:0] trig_skip_o,
+    output logic [NumHarts-1:0] sleep_o,
+    output logic [NumHarts-1:0] retry_o,  // flush, re-execute
     // WB
-    input  logic                                          wb_valid_i,
-    input  logic               [ HartIdW-1:0]             wb_hart_i,
-    input  logic               [        31:0]             wb_pc_i,
-    input  dec_t                                          wb_dec_i,
-    input  logic                                          wb_commit_i,
-    input  logic                                          wb_trap_i,
-    input  logic                                          wb_replay_i,
-    input  logic                                          wb_retry_i,        // commit withdrawn
-    input  logic                                          wb_stop_i,
-    input  logic                                          wb_dbg_halt_i,
-    input  logic                                          wb_skip_i,         // WB trigger skip
-    input  logic               [        31:0]             wb_next_pc_i,
-    input  logic               [        31:0]             wb_trap_cause_i,
-    input  logic               [        31:0]             wb_trap_tval_i,
-    input  logic                                          wb_rd_write_i,
-    input  logic               [        31:0]             wb_rd_value_i,
-    input  logic               [        31:0]             wb_rd_value_hi_i,
-    input  logic                                          wb_csr_we_i,
-    input  logic               [        31:0]             wb_csr_wdata_i,
-    input  logic                                          wb_redirect_i,
-    input  logic               [        31:0]             wb_redirect_pc_i,
-    output redirect_t                                     redirect_o,        // index 1
+    input logic wb_valid_i,
+    input logic [HartIdW-1:0] wb_hart_i,
+    input logic [31:0] wb_pc_i,
+    input dec_t wb_dec_i,
+    input logic wb_commit_i,
+    input logic wb_trap_i,
+    input logic wb_replay_i,
+    input logic wb_retry_i,  // commit withdrawn
+    input logic wb_stop_i,
+    input logic [RegAddrW-1:0] wb_perr_reg_i,  // the stop's register
+    input logic wb_perr_two_i,  // and a second one
+    input logic [RegAddrW-1:0] wb_perr_reg2_i,
+    input logic wb_dbg_halt_i,
+    input logic wb_skip_i,  // WB trigger skip
+    input logic [31:0] wb_next_pc_i,
+    input logic [31:0] wb_trap_cause_i,
+    input logic [31:0] wb_trap_tval_i,
+    input logic wb_rd_write_i,
+    input logic [31:0] wb_rd_value_i,
+    input logic [31:0] wb_rd_value_hi_i,
+    input logic wb_csr_we_i,
+    input logic [31:0] wb_csr_wdata_i,
+    input logic wb_redirect_i,
+    input logic [31:0] wb_redirect_pc_i,
+    output redirect_t redirect_o,  // index 1
     // Divider result write
-    input  logic                                          div_wb_i,
-    input  logic               [ HartIdW-1:0]             div_hart_i,
-    input  logic                                          div_rd_we_i,
-    input  logic               [RegAddrW-1:0]             div_rd_i,
-    input  logic               [        31:0]             div_result_i,
+    input logic div_wb_i,
+    input logic [HartIdW-1:0] div_hart_i,
+    input logic div_rd_we_i,
+    input logic [RegAddrW-1:0] div_rd_i,
+    input logic [31:0] div_result_i,
     // CSR state to WB and MEM
-    output priv_e              [NumHarts-1:0]             csr_priv_o,
-    output logic               [NumHarts-1:0][      31:0] csr_mtvec_o,
-    output logic               [NumHarts-1:0][      31:0] csr_mepc_o,
-    output logic               [NumHarts-1:0][      31:0] csr_rdata_o,
-    output logic               [NumHarts-1:0]             csr_irq_take_o,
-    output logic               [NumHarts-1:0][CauseW-1:0] csr_irq_cause_o,
+    output priv_e [NumHarts-1:0] csr_priv_o,
+    output logic [NumHarts-1:0][31:0] csr_mtvec_o,
+    output logic [NumHarts-1:0][31:0] csr_mepc_o,
+    output logic [NumHarts-1:0][31:0] csr_rdata_o,
+    output logic [NumHarts-1:0] csr_irq_take_o,
+    output logic [NumHarts-1:0][CauseW-1:0] csr_irq_cause_o,
     // Debug
-    input  idscp_dbg_req_t     [NumHarts-1:0]             dbg_req_i,
-    output idscp_dbg_rsp_t     [NumHarts-1:0]             dbg_rsp_o,
+    input idscp_dbg_req_t [NumHarts-1:0] dbg_req_i,
+    output idscp_dbg_rsp_t [NumHarts-1:0] dbg_rsp_o,
     // Register-file error injection
-    input  idscp_err_inj_t     [NumHarts-1:0]             inj_i,
-    output logic               [NumHarts-1:0]             inj_done_o
+    input idscp_err_inj_t [NumHarts-1:0] inj_i,
+    output logic [NumHarts-1:0] inj_done_o,
+    // Register-file scrubbers: event requests, held until granted
+    output logic [NumHarts-1:0] scrub_req_o,
+    output logic [NumHarts-1:0][RegAddrW-1:0] scrub_reg_o,
+    input logic [NumHarts-1:0] scrub_gnt_i
 );
 
   `include "idscp_assert.svh"
@@ -117,6 +126,7 @@ module idscp_cmp_harts
     logic                rf_wpair;
     logic [        31:0] rf_wdata;
     logic [        32:0] rf_wflip;
+    logic [        31:0] rf_mark;
     logic                dbg_rf_active;
     logic [RegAddrW-1:0] dbg_rf_addr;
     logic                dbg_rf_we;
@@ -147,6 +157,18 @@ module idscp_cmp_harts
     assign rf_wpair = wb_we && wb_dec_i.pair;
     assign rf_wdata = wb_we ? wb_rd_value_i : div_we ? div_result_i : dbg_rf_wdata;
 
+    // A parity stop of the hart names the registers its read found failing: the scrubber does
+    // not report them again (the stopped hart does not write them before its reset).
+    always_comb begin
+      rf_mark = '0;
+      if (wb_live && wb_stop_i) begin
+        rf_mark[wb_perr_reg_i] = 1'b1;
+        if (wb_perr_two_i) begin
+          rf_mark[wb_perr_reg2_i] = 1'b1;
+        end
+      end
+    end
+
     idscp_cmp_regfile u_regfile (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -164,7 +186,11 @@ module idscp_cmp_harts
         .wr_pair_i   (rf_wpair),
         .wr_data_i   (rf_wdata),
         .wr_data_hi_i(wb_rd_value_hi_i),
-        .wr_flip_i   (rf_wflip)
+        .wr_flip_i   (rf_wflip),
+        .scrub_req_o (scrub_req_o[h]),
+        .scrub_reg_o (scrub_reg_o[h]),
+        .scrub_gnt_i (scrub_gnt_i[h]),
+        .scrub_mark_i(rf_mark)
     );
 
     // The hart's next register write of x1 to x31 (WB, the divider or debug) stores its word

@@ -484,6 +484,10 @@ module idscp_cmp_pipeline
   // ------------------------------------------------------------------------------------------
   // Per-hart register files, CSRs and run state
   // ------------------------------------------------------------------------------------------
+  logic [NumHarts-1:0]               scrub_req;  // register-file scrubber event requests
+  logic [NumHarts-1:0][RegAddrW-1:0] scrub_reg;
+  logic [NumHarts-1:0]               scrub_gnt;
+
   idscp_cmp_harts #(
       .NumHarts(NumHarts)
   ) u_harts (
@@ -520,6 +524,9 @@ module idscp_cmp_pipeline
       .wb_replay_i     (wb_replay),
       .wb_retry_i      (wb_retry),
       .wb_stop_i       (wb_stop),
+      .wb_perr_reg_i   (wb_q.perr_reg),
+      .wb_perr_two_i   (wb_q.perr_both),
+      .wb_perr_reg2_i  (wb_q.perr_reg2),
       .wb_dbg_halt_i   (wb_dbg_halt),
       .wb_skip_i       (wb_trig_q.skip),
       .wb_next_pc_i    (wb_next_arch_pc),
@@ -547,7 +554,10 @@ module idscp_cmp_pipeline
       .wb_redirect_pc_i(wb_redirect_pc),
       .redirect_o      (redirect_o[1]),
       .inj_i           (inj_i),
-      .inj_done_o      (inj_done_o)
+      .inj_done_o      (inj_done_o),
+      .scrub_req_o     (scrub_req),
+      .scrub_reg_o     (scrub_reg),
+      .scrub_gnt_i     (scrub_gnt)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -590,20 +600,23 @@ module idscp_cmp_pipeline
   end
 
   // ------------------------------------------------------------------------------------------
-  // Error event: register parity error, registered once
+  // Error event: register parity error of a read (WB first) or of a scrubber, registered once
   // ------------------------------------------------------------------------------------------
   idscp_cmp_perr_event #(
       .NumHarts(NumHarts)
   ) u_perr_event (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .stop_i(wb_valid_q && wb_stop),
-      .hart_i(wb_q.hart),
-      .pc_i  (wb_q.pc),
-      .reg_i (wb_q.perr_reg),
-      .two_i (wb_q.perr_both),
-      .reg2_i(wb_q.perr_reg2),
-      .err_o (err_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .stop_i     (wb_valid_q && wb_stop),
+      .hart_i     (wb_q.hart),
+      .pc_i       (wb_q.pc),
+      .reg_i      (wb_q.perr_reg),
+      .two_i      (wb_q.perr_both),
+      .reg2_i     (wb_q.perr_reg2),
+      .scrub_req_i(scrub_req),
+      .scrub_reg_i(scrub_reg),
+      .scrub_gnt_o(scrub_gnt),
+      .err_o      (err_o)
   );
 
   // ------------------------------------------------------------------------------------------

@@ -1,5 +1,5 @@
 // Compute hart register file: x1 to x31, 32 bits plus one parity bit per word, in an even and
-// an odd bank (idscp_cmp_rf_bank), each with two read ports and one write port.
+// an odd bank (idscp_cmp_rf_bank), each with two read ports, a scrub read port and a write port.
 //
 // A register r is word r[4:1] of the bank r[0]. Read port A (rs1, or debug) reads both banks
 // at rd_a_addr_i[4:1] and selects by bit 0. Read port B reads both banks at rd_b_addr_i[4:1]:
@@ -9,7 +9,9 @@
 // wr_addr_i} (a Zilsd LD, wr_addr_i even): wr_data_i into the even bank and wr_data_hi_i into
 // the odd bank in the same cycle. Combinational reads; a write is seen by a read in the next
 // cycle. wr_flip_i inverts bits of the stored word of wr_addr_i (error injection). x0 reads as
-// zero and is never written. Parity errors are reported per word read.
+// zero and is never written. Parity errors are reported per word read. The scrubber
+// (idscp_cmp_rf_scrub) checks every word through a third read port of each bank and requests
+// an event per failing register (scrub_req_o, held until scrub_gnt_i).
 module idscp_cmp_regfile
   import idscp_cmp_pipe_pkg::*;
 (
@@ -32,7 +34,12 @@ module idscp_cmp_regfile
     input  logic                wr_pair_i,     // write wr_addr_i and wr_addr_i + 1
     input  logic [        31:0] wr_data_i,
     input  logic [        31:0] wr_data_hi_i,  // the word of wr_addr_i + 1
-    input  logic [        32:0] wr_flip_i      // bits of the stored word of wr_addr_i to invert
+    input  logic [        32:0] wr_flip_i,     // bits of the stored word of wr_addr_i to invert
+    // Scrubber event request, and the registers a read's stop event names in this cycle
+    output logic                scrub_req_o,
+    output logic [RegAddrW-1:0] scrub_reg_o,
+    input  logic                scrub_gnt_i,
+    input  logic [        31:0] scrub_mark_i
 );
 
   `include "idscp_assert.svh"
@@ -50,6 +57,9 @@ module idscp_cmp_regfile
   logic [31:0] odd_wdata;
   logic [32:0] even_flip;
   logic [32:0] odd_flip;
+  logic [ 3:0] scrub_idx;
+  logic        even_s_perr;
+  logic        odd_s_perr;
 
   // A pair writes both banks; a single write goes to the bank of its register.
   assign even_we   = wr_en_i && (wr_pair_i || !wr_addr_i[0]);
@@ -70,6 +80,8 @@ module idscp_cmp_regfile
       .rd_b_idx_i (rd_b_addr_i[RegAddrW-1:1]),
       .rd_b_data_o(even_b_data),
       .rd_b_perr_o(even_b_perr),
+      .rd_s_idx_i (scrub_idx),
+      .rd_s_perr_o(even_s_perr),
       .wr_en_i    (even_we),
       .wr_idx_i   (wr_addr_i[RegAddrW-1:1]),
       .wr_data_i  (wr_data_i),
@@ -88,10 +100,27 @@ module idscp_cmp_regfile
       .rd_b_idx_i (rd_b_addr_i[RegAddrW-1:1]),
       .rd_b_data_o(odd_b_data),
       .rd_b_perr_o(odd_b_perr),
+      .rd_s_idx_i (scrub_idx),
+      .rd_s_perr_o(odd_s_perr),
       .wr_en_i    (odd_we),
       .wr_idx_i   (wr_addr_i[RegAddrW-1:1]),
       .wr_data_i  (odd_wdata),
       .wr_flip_i  (odd_flip)
+  );
+
+  idscp_cmp_rf_scrub u_scrub (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (clear_i),
+      .rd_idx_o (scrub_idx),
+      .rd_perr_i({odd_s_perr, even_s_perr}),
+      .wr_en_i  (wr_en_i),
+      .wr_addr_i(wr_addr_i),
+      .wr_pair_i(wr_pair_i),
+      .mark_i   (scrub_mark_i),
+      .req_o    (scrub_req_o),
+      .req_reg_o(scrub_reg_o),
+      .gnt_i    (scrub_gnt_i)
   );
 
   assign rd_a_data_o = rd_a_addr_i[0] ? odd_a_data : even_a_data;

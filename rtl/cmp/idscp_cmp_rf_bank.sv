@@ -2,7 +2,8 @@
 //
 // The even bank holds x0, x2, ..., x30 (word i is x(2i); word 0 is x0, which has no storage,
 // reads as zero and is never written), the odd bank x1, x3, ..., x31 (word i is x(2i + 1)).
-// Flop array with two combinational read ports and one write port; a write is seen by a read
+// Flop array with two combinational read ports for the pipeline, a third for the scrubber (its
+// own multiplexer, nothing shared with A and B) and one write port; a write is seen by a read
 // in the next cycle (the pipeline forwards the value being written). Each word stores even
 // parity over its 32 data bits; a read reports a parity error when the stored word and its
 // parity bit disagree. A valid bit per word, reset and cleared by clear_i (hart reset), makes a
@@ -25,6 +26,9 @@ module idscp_cmp_rf_bank #(
     input  logic [ 3:0] rd_b_idx_i,
     output logic [31:0] rd_b_data_o,
     output logic        rd_b_perr_o,
+    // Scrub read port: the check only, no data
+    input  logic [ 3:0] rd_s_idx_i,
+    output logic        rd_s_perr_o,
     // Write port
     input  logic        wr_en_i,
     input  logic [ 3:0] wr_idx_i,
@@ -89,18 +93,23 @@ module idscp_cmp_rf_bank #(
   // The array index is guarded: x0 has no storage and is never selected (its valid bit is 0).
   logic [WordW-1:0] word_a;
   logic [WordW-1:0] word_b;
+  logic [WordW-1:0] word_s;
   logic             valid_a;
   logic             valid_b;
+  logic             valid_s;
 
   assign valid_a = valid_q[rd_a_idx_i];
   assign valid_b = valid_q[rd_b_idx_i];
   assign word_a = valid_a ? mem_q[rd_a_idx_i] : '0;
   assign word_b = valid_b ? mem_q[rd_b_idx_i] : '0;
+  assign valid_s = valid_q[rd_s_idx_i];
+  assign word_s = valid_s ? mem_q[rd_s_idx_i] : '0;
 
   assign rd_a_data_o = word_a[31:0];
   assign rd_a_perr_o = (^word_a) || (valid_a != valid2_q[rd_a_idx_i]);
   assign rd_b_data_o = word_b[31:0];
   assign rd_b_perr_o = (^word_b) || (valid_b != valid2_q[rd_b_idx_i]);
+  assign rd_s_perr_o = (^word_s) || (valid_s != valid2_q[rd_s_idx_i]);
 
   `IDSCP_ASSERT_KNOWN(WrEnKnown, wr_en_i)
   `IDSCP_ASSERT_KNOWN_IF(WrIdxKnown, wr_idx_i, wr_en_i)
@@ -108,5 +117,6 @@ module idscp_cmp_rf_bank #(
   `IDSCP_ASSERT_KNOWN_IF(WrFlipKnown, wr_flip_i, wr_en_i)
   `IDSCP_ASSERT_KNOWN(ValidKnown, valid_q)
   `IDSCP_ASSERT_KNOWN(Valid2Known, valid2_q)
+  `IDSCP_ASSERT_KNOWN(ScrubIdxKnown, rd_s_idx_i)
 
 endmodule

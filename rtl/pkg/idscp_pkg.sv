@@ -82,7 +82,7 @@ package idscp_pkg;
     SrcHart   = 3'd1,  // compute hart; the hart field names which
     SrcAxiSub = 3'd2,  // AXI4 subordinate (boot loading, register access)
     SrcDebug  = 3'd3,  // debug module system bus access
-    SrcScrub  = 3'd4,  // background scrubber (TCM or cache)
+    SrcScrub  = 3'd4,  // background scrubber (TCM, cache or register file)
     SrcCache  = 3'd5   // cache refill or write-back engines (no single hart)
   } idscp_src_kind_e;
 
