@@ -27,8 +27,10 @@
 // Every hart runs the program (+hex); each retirement is compared with that hart's model and
 // written to trace.log. The test passes when every running hart wrote tohost = 1 with no
 // mismatch. +test=cmp_rf_parity flips the parity bit of hart 0's x10 and expects the hart to
-// stop with an ErrSrcRegfile event while the other harts finish. The tests of restart, debug,
-// triggers and register-file injection are in the included test_cmp_*.svh files, the
+// stop with an ErrSrcRegfile event while the other harts finish; every register-file
+// scrubber event is checked against the upsets the tests made (tb_cmp_rf_scrub_check.svh).
+// The tests of restart, debug, triggers, register-file injection and the register-file
+// scrubber are in the included test_cmp_*.svh files, the
 // directed multi-hart tests (mispredicts on every hart, an interrupt to one hart, fetch_en
 // toggling with a hart reset) in test_cmp_mh.svh. The models predict mcycle, minstret and mip
 // from this testbench's cycle count and the interrupt lines it drives. The multi-hart random
@@ -595,8 +597,9 @@ module tb_cmp_core #(
         sb.error($sformatf(
                  "cycle %0d: fetch request of hart %0d after its parity stop", cycle, ic_req.hart));
       end
-      if (err.valid && (err.src == ErrSrcRegfile) && (32'(err.requester.hart) < NumHarts) &&
-          !rf_stopped[32'(err.requester.hart)]) begin
+      // A read's parity event (requester SrcHart) stops its hart; a scrubber's does not.
+      if (err.valid && (err.src == ErrSrcRegfile) && (err.requester.kind == SrcHart) &&
+          (32'(err.requester.hart) < NumHarts) && !rf_stopped[32'(err.requester.hart)]) begin
         int unsigned eh;
         eh = 32'(err.requester.hart);
         rf_stopped[eh] = 1'b1;
@@ -611,7 +614,9 @@ module tb_cmp_core #(
         end
       end
       if (err.valid) begin
-        if ((err.src == ErrSrcRegfile) && (err.sev == SevUncorrectable)) begin
+        if (err.requester.kind == SrcScrub) begin
+          scrub_event_check(err);
+        end else if ((err.src == ErrSrcRegfile) && (err.sev == SevUncorrectable)) begin
           rf_events++;
           if (rf_events == 2) begin
             rf_event_hart2 = 32'(err.requester.hart);
@@ -662,7 +667,9 @@ module tb_cmp_core #(
             last_wr_rd[h]    = 32'(trace.rd);
             last_wr_val[h]   = trace.rd_wdata;
             last_wr_cycle[h] = cycle;
+            rf_scrub_write(h, 32'(trace.rd));
           end
+          if (trace.rd_pair_we) rf_scrub_write(h, 32'(trace.rd) + 1);
           trig_learn(h, trace);
           if ((rf_events != 0) && (h == rf_event_hart)) retired_after_stop++;
           if ((h == 0) && !trace.trap && trace.rd_we && (trace.rd == 5'd10) &&
@@ -795,7 +802,7 @@ module tb_cmp_core #(
     if (test_kind.len() > 11 && (test_kind.substr(0, 10) == "cmp_restart"))
       test_kind = "cmp_restart";
     if (test_kind inside {"cmp_dbg", "cmp_trig", "cmp_rf_inject", "cmp_restart",
-                          "cmp_fetch_toggle"}) begin
+                          "cmp_fetch_toggle", "cmp_rf_scrub"}) begin
       dbg_checks_done = 1'b0;
     end
     rst_n = 1'b0;
@@ -814,6 +821,7 @@ module tb_cmp_core #(
           "cmp_dbg":       test_dbg();
           "cmp_trig":      test_trig();
           "cmp_rf_inject": test_rf_inject();
+          "cmp_rf_scrub":  test_rf_scrub();
           "cmp_restart": begin
             test_restart();
             if (restarts_done != 3) sb.error($sformatf("%0d restarts", restarts_done));
@@ -876,6 +884,7 @@ module tb_cmp_core #(
       reason = "register-file parity event without injection";
     end
     if (reason == "") reason = rf_verdict(test_kind);
+    if (reason == "") reason = scrub_verdict(test_kind);
     if ((reason == "") && (lsu_retry_pct != 0) && (lsu_retries == 0)) begin
       reason = "+lsu_retry given but no load-store response carried retry";
     end
@@ -891,7 +900,9 @@ module tb_cmp_core #(
   `include "test_cmp_restart.svh"
   `include "test_cmp_dbg.svh"
   `include "test_cmp_trig.svh"
+  `include "tb_cmp_rf_scrub_check.svh"
   `include "test_cmp_rf_inject.svh"
+  `include "test_cmp_rf_scrub.svh"
   `include "test_cmp_mh.svh"
 
 endmodule

@@ -19,6 +19,10 @@
 //   reported as a parity error of the next read (one event naming x10), as for a data bit;
 // For every stopped hart the testbench checks that no load-store request leaves it from its
 // marked instruction on and no fetch request from the cycle of the event on (tb_cmp_core).
+// Every upset is marked for the scrubber checks (tb_cmp_rf_scrub_check.svh): the background
+// scrubber may report the upset register once (requester SrcScrub) before or after the read's
+// stop; it may report x10 of cmp_rf_fwd once per corrupted value (the loop rewrites x10 and
+// the testbench corrupts it again), and the hart must still finish with no stop event.
 //
 // +test=cmp_rf_inject (program cmp_rf_parity): register-file error injection through inj_i as
 // the error management unit drives it (arm held until inj_done). Hart 0 is armed inside the
@@ -69,6 +73,7 @@ initial begin : rf_upset
         repeat (RfFwdCycles) begin
           v = u_dut.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.mem_q[5];
           u_dut.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.mem_q[5] = {~^v[31:0], v[31:0]};
+          rf_mark_upset(0, 10);
           rf_fwd_corrupted++;
           @(negedge clk);
         end
@@ -90,6 +95,7 @@ initial begin : rf_upset
           u_dut.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q = vv ^ flip;
         end
         parity_injected = 1'b1;
+        rf_mark_upset(0, 10);
         $display("tb_cmp_core: cycle %0d: valid bit of hart 0 x10 inverted in copy %0d (%08h)",
                  cycle, (t == "cmp_rf_valid") ? 1 : 2, vv);
         @(negedge clk);
@@ -107,7 +113,9 @@ initial begin : rf_upset
               u_dut.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.mem_q[7] ^ 33'h1_0000_0000;
           rf_expect_reg = 14;
           rf_expect_reg2 = 10;
+          rf_mark_upset(0, 14);
         end
+        rf_mark_upset(0, 10);
         parity_injected = 1'b1;
         $display("tb_cmp_core: cycle %0d: parity of hart 0 x10 inverted (%09h -> %09h)", cycle, v,
                  rf0_x10());
@@ -151,6 +159,7 @@ task automatic test_rf_inject();
           exp[5] = !exp[5];
           word = rf_word(0, r);
           rf_expect_reg = r;
+          rf_mark_upset(0, r);
         end else begin
           word = rf_word(1, r);
         end
