@@ -7,10 +7,13 @@
 // Array upsets: +seu_array=<array> +seu_array_bit=<n> +seu_array_cycle=<cycle>: from that
 // cycle on, at the first falling edge at which the array (SeuArr* below) is read, one stored
 // bit (n modulo the word width) of the word being read is inverted in the RAM model, so the
-// read returns it. The upset must then be logged: an error event from one of the array's
-// sources reaches the error management unit before the end, unless the design rewrote the word
-// first (masked, reported). An array that is not read again before the end gets no upset
-// (reported as not injected).
+// read returns it. A register file (checked by its background scrubber) needs no read: at the
+// first falling edge from that cycle on, stored bit n modulo 1,085 is inverted, of x1 to x31
+// ({parity, data} of each, then the first valid-bit copy of each, then the second). The upset
+// must then be logged: an error event from one of the array's sources (for a register file,
+// naming its hart and register) reaches the error management unit before the end, unless the
+// design rewrote the word first (masked, reported). An array that is not read again before the
+// end gets no upset (reported as not injected).
 // A flop upset in a control-core copy must give a control-core voter event, one in a context
 // queue copy a queue voter event.
 // +seu_tcm_cycle=<cycle>: at that cycle one stored bit (bit 0 of the codeword) of the ITCM word
@@ -30,15 +33,16 @@
 // at most <n> copies at a time. Every run prints one "SEU RESULT" line.
 // Probes (read-only): the error management unit's event inputs and bank valid bits, the
 // arrays' ports, the control core's stores to the testbench report word SeuReportAddr (the
-// firmware's count of hart restarts), the cache scrubbers' position steps and the caches' tag
-// valid bits.
-// Cache scrubbers: a run whose array upset is neither logged nor rewritten when the program
-// ends runs on (seu_drain) until each cache's scrubber has checked every position once more
-// (4 * sets steps), so that an upset of a line no hart reads again is found before the logging
-// rule is classified; more than SeuDrainMaxCycles fails the run. A data-word upset still
-// unlogged then, in a line whose tag is invalid at the end, is reported as dead: an invalid
-// line's data is used only after a refill rewrites it, and it carries no check (the line's
-// data parity or codes are not kept for invalid lines).
+// firmware's count of hart restarts), the cache and register-file scrubbers' position steps,
+// the caches' tag valid bits, and the register files' write ports, hart resets and valid bits.
+// Scrubbers: a run whose array upset is neither logged nor rewritten when the program ends runs
+// on (seu_drain) until each cache's scrubber has checked every position once more (4 * sets
+// steps) and the register-file scrubbers of harts 0 and 1 have swept once more (16 steps and
+// the two registers behind the read), so that an upset of a line or register no hart reads
+// again is found before the logging rule is classified; more than SeuDrainMaxCycles fails the
+// run. A data-word upset still unlogged then, in a cache line whose tag is invalid at the end
+// or in a register whose valid copies are both clear, is reported as dead: such data is used
+// only after a refill or write rewrites it, and carries no check.
 
 `include "tb_top_seu_targets.svh"
 
@@ -278,6 +282,11 @@ function automatic int unsigned seu_ic_tag_w();
   return seu_ic_meta_w() - idscp_icache_pkg::LineParW;
 endfunction
 localparam int unsigned SeuIcDataW = 64;  // the data RAM word (its parity is in the metadata)
+// A register-file word {parity, data}; the stored bits of x1 to x31: the words, then each
+// valid-bit copy.
+localparam int unsigned SeuRfWordW = 33;
+localparam int unsigned SeuRfRegs = 31;
+localparam int unsigned SeuRfBits = SeuRfRegs * (SeuRfWordW + 2);
 localparam int unsigned SeuDcCodeW = idscp_lsu_pkg::CodeW;
 
 function automatic string seu_arr_name(int a);
@@ -304,7 +313,7 @@ endfunction
 // Width of an array's word, data and check bits. icache_tag: the set's {parity, valid, tag}
 // in the metadata row; icache_data: the 8-byte data word with its two parity bits (in the
 // set's metadata); dcache_data<k>: SECDED code k of the line-wide data word; regfile: a bank
-// word {parity, data}.
+// word {parity, data} and the register's two valid bits (bits 33 and 34).
 function automatic int unsigned seu_arr_width(int a);
   case (a)
     SeuArrItcm:           return $bits(u_dut.u_tcm.u_itcm.u_ram.mem_q[0]);
@@ -313,7 +322,7 @@ function automatic int unsigned seu_arr_width(int a);
     SeuArrIcTag:          return seu_ic_tag_w();
     SeuArrIcData:         return SeuIcDataW + idscp_icache_pkg::DataParW;
     SeuArrDcTag:          return $bits(`SEU_DC_TAG.u_ram.mem_q[0]);
-    SeuArrRf0, SeuArrRf1: return $bits(`SEU_RF(0).u_odd.mem_q[0]);
+    SeuArrRf0, SeuArrRf1: return SeuRfWordW + 2;
     SeuArrBtb:            return $bits(`SEU_BP.btb_q[0]);
     SeuArrPht:            return $bits(`SEU_BP.cnt_q[0]) + 1;
     default:              return SeuDcCodeW;
@@ -321,8 +330,7 @@ function automatic int unsigned seu_arr_width(int a);
 endfunction
 
 // The word the array reads in this cycle, or -1: the TCM word, the instruction-cache set (tag)
-// or data RAM address {set, beat} (data), the data-cache set, the register (read port A's
-// register, x0 excluded: the register files are read combinationally).
+// or data RAM address {set, beat} (data), the data-cache set (the register files need no read).
 `define SEU_RD2P(P) return (P.rd_req_i) ? int'(P.rd_addr_i) : -1
 function automatic int seu_arr_read(int a);
   case (a)
@@ -342,14 +350,6 @@ function automatic int seu_arr_read(int a);
         int'(u_dut.u_icache.gen_way[0].u_way.rd_set_i) : -1;
     SeuArrIcData: `SEU_RD2P(`SEU_IC_DATA);
     SeuArrDcTag: `SEU_RD2P(`SEU_DC_TAG);
-    SeuArrRf0: begin
-      int r = int'(`SEU_RF(0).rd_a_addr_i);
-      return (r != 0) ? r : -1;
-    end
-    SeuArrRf1: begin
-      int r = int'(`SEU_RF(1).rd_a_addr_i);
-      return (r != 0) ? r : -1;
-    end
     // The predictor reads one BTB entry and one pattern-table row per cache answer (lookup).
     SeuArrBtb: return `SEU_BP.lookup_i ? int'(`SEU_BP.rd_btb_idx) : -1;
     SeuArrPht: return `SEU_BP.lookup_i ? int'(`SEU_BP.rd_row) : -1;
@@ -402,10 +402,20 @@ function automatic bit seu_arr_rewrites(int a, int w, int unsigned b);
       `SEU_WRM(`SEU_IC_META, (w >> idscp_icache_pkg::WordSelW) / 2, seu_ic_dpar_bit(w, b));
     end
     SeuArrDcTag: `SEU_WR2P(`SEU_DC_TAG, w);
+    // A write of the register rewrites its word and both valid bits; a hart reset rewrites the
+    // valid bits and leaves the word unused until its next write.
     SeuArrRf0:
-    return seu_rf_writes(`SEU_RF(0).wr_en_i, `SEU_RF(0).wr_pair_i, int'(`SEU_RF(0).wr_addr_i), w);
+    return
+    `SEU_RF(0).clear_i
+    || seu_rf_writes(
+        `SEU_RF(0).wr_en_i, `SEU_RF(0).wr_pair_i, int'(`SEU_RF(0).wr_addr_i), w
+    );
     SeuArrRf1:
-    return seu_rf_writes(`SEU_RF(1).wr_en_i, `SEU_RF(1).wr_pair_i, int'(`SEU_RF(1).wr_addr_i), w);
+    return
+    `SEU_RF(1).clear_i
+    || seu_rf_writes(
+        `SEU_RF(1).wr_en_i, `SEU_RF(1).wr_pair_i, int'(`SEU_RF(1).wr_addr_i), w
+    );
     // A BTB write replaces the whole entry; a counter update keeps an upset of its row (its
     // parity bit moves by the difference of the old and new counter).
     SeuArrBtb: return `SEU_BP.upd_btb_we && int'(`SEU_BP.upd_btb_idx) == w;
@@ -423,6 +433,13 @@ endfunction
 
 // Inverts stored bit b of word w of array a in the RAM model (R: the RAM row, B: its bit).
 `define SEU_FLIP(P, R, B) P.mem_q[R][B] = ~P.mem_q[R][B]
+`define SEU_RF_FLIP(P, I, B) \
+  case (1'b1) \
+    (B) < SeuRfWordW:  P.mem_q[I][B] = ~P.mem_q[I][B]; \
+    (B) == SeuRfWordW: P.valid_q = P.valid_q ^ (16'(1) << (I)); \
+    default:           P.valid2_q = P.valid2_q ^ (16'(1) << (I)); \
+  endcase
+
 function automatic void seu_arr_flip(int a, int w, int unsigned b);
   case (a)
     SeuArrItcm:  `SEU_FLIP(u_dut.u_tcm.u_itcm.u_ram, w, b);
@@ -437,14 +454,21 @@ function automatic void seu_arr_flip(int a, int w, int unsigned b);
       end
     end
     SeuArrDcTag: `SEU_FLIP(`SEU_DC_TAG.u_ram, w, b);
-    // Register r is word r >> 1 of bank r[0].
+    // Register r is word r >> 1 of bank r[0]; bit 33 is its first valid copy, bit 34 the
+    // second (the bank's whole valid vector is written with that one bit changed).
     SeuArrRf0: begin
-      if (w % 2 == 1) `SEU_FLIP(`SEU_RF(0).u_odd, w / 2, b);
-      else `SEU_FLIP(`SEU_RF(0).u_even, w / 2, b);
+      if (w % 2 == 1) begin
+        `SEU_RF_FLIP(`SEU_RF(0).u_odd, w / 2, b);
+      end else begin
+        `SEU_RF_FLIP(`SEU_RF(0).u_even, w / 2, b);
+      end
     end
     SeuArrRf1: begin
-      if (w % 2 == 1) `SEU_FLIP(`SEU_RF(1).u_odd, w / 2, b);
-      else `SEU_FLIP(`SEU_RF(1).u_even, w / 2, b);
+      if (w % 2 == 1) begin
+        `SEU_RF_FLIP(`SEU_RF(1).u_odd, w / 2, b);
+      end else begin
+        `SEU_RF_FLIP(`SEU_RF(1).u_even, w / 2, b);
+      end
     end
     // Pattern-table row: bits 2c+1:2c counter c, bit 8 the row's parity bit.
     SeuArrBtb:   `SEU_BP.btb_q[w][b] = ~`SEU_BP.btb_q[w][b];
@@ -463,24 +487,30 @@ function automatic void seu_arr_flip(int a, int w, int unsigned b);
   endcase
 endfunction
 `undef SEU_FLIP
+`undef SEU_RF_FLIP
 `undef SEU_IC_META
 `undef SEU_IC_DATA
 `undef SEU_DC_TAG
 `undef SEU_DC_DATA
-`undef SEU_RF
 `undef SEU_BP
 
-// Error sources that log an upset of the array, of a control-core copy or of a queue copy.
-function automatic bit seu_src_expected(idscp_err_src_e src);
+// Error sources that log an upset of the array, of a control-core copy or of a queue copy; a
+// register file's event must name the upset hart and register (syndrome {0, hart, register}).
+function automatic bit seu_src_expected(idscp_err_event_t e);
+  idscp_err_src_e src;
+  src = e.src;
   if (seu_target >= 0 && seu_target < int'(SeuCtrlEnd)) return src == ErrSrcCtrlVoter;
   if (seu_target >= int'(SeuCmpEnd)) return src == ErrSrcCtqVoter;
+  if (seu_array inside {SeuArrRf0, SeuArrRf1}) begin
+    return src == ErrSrcRegfile && int'(e.syndrome[4:0]) == seu_arr_word &&
+        int'(e.syndrome[6:5]) == seu_array - int'(SeuArrRf0);
+  end
   case (seu_array)
     SeuArrItcm:               return src inside {ErrSrcItcm, ErrSrcScrub};
     SeuArrDtcm0, SeuArrDtcm1: return src inside {ErrSrcDtcm, ErrSrcScrub};
     SeuArrIcTag:              return src == ErrSrcIcacheTag;
     SeuArrIcData:             return src == ErrSrcIcacheData;
     SeuArrDcTag:              return src == ErrSrcDcacheTag;
-    SeuArrRf0, SeuArrRf1:     return src == ErrSrcRegfile;
     SeuArrBtb, SeuArrPht:     return src == ErrSrcBtb;
     default:                  return seu_array >= 0 && src == ErrSrcDcacheData;
   endcase
@@ -492,24 +522,47 @@ function automatic bit seu_must_log();
   return seu_array >= 0;
 endfunction
 
-// The flip, at the first falling edge of a read of the array from the armed cycle on.
+// The register and bit (of seu_arr_width) of stored register-file bit n.
+function automatic void seu_rf_pick(int unsigned n, output int r, output int unsigned b);
+  int unsigned k;
+  k = n % SeuRfBits;
+  if (k < SeuRfRegs * SeuRfWordW) begin
+    r = int'(k / SeuRfWordW) + 1;
+    b = k % SeuRfWordW;
+  end else begin
+    k = k - SeuRfRegs * SeuRfWordW;
+    r = int'(k % SeuRfRegs) + 1;
+    b = SeuRfWordW + k / SeuRfRegs;
+  end
+endfunction
+
+// The flip, at the first falling edge of a read of the array from the armed cycle on (for a
+// register file, at the first falling edge from that cycle on).
 always @(negedge clk_core) begin
   if (running && !ended && seu_array >= 0 && !seu_arr_done && cycle >= seu_array_cycle) begin
-    automatic int w = seu_arr_read(seu_array);
+    automatic int w;
+    automatic int unsigned b;
+    if (seu_array inside {SeuArrRf0, SeuArrRf1}) begin
+      seu_rf_pick(seu_array_bit, w, b);
+    end else begin
+      w = seu_arr_read(seu_array);
+      b = seu_array_bit % seu_arr_width(seu_array);
+    end
     if (w >= 0) begin
       seu_arr_done   = 1'b1;
       seu_arr_word   = w;
-      seu_arr_bitpos = seu_array_bit % seu_arr_width(seu_array);
+      seu_arr_bitpos = b;
       seu_flip_cycle = longint'(cycle);
       seu_arr_flip(seu_array, w, seu_arr_bitpos);
       idscp_dv_report::info("top", $sformatf(
-                            "SEU inject %s word %0d bit %0d at cycle %0d (read)",
+                            "SEU inject %s word %0d bit %0d at cycle %0d%s",
                             seu_arr_name(
                                 seu_array
                             ),
                             w,
                             seu_arr_bitpos,
-                            cycle
+                            cycle,
+                            (seu_array inside {SeuArrRf0, SeuArrRf1}) ? "" : " (read)"
                             ));
     end
   end
@@ -521,7 +574,7 @@ always @(posedge clk_core) begin
   automatic bit flipped = seu_arr_done || (seu_done && seu_target >= 0);
   if (running && flipped && !seu_logged) begin
     for (int i = 0; i < $size(u_dut.emu_err_in); i++) begin
-      if (u_dut.emu_err_in[i].valid && seu_src_expected(u_dut.emu_err_in[i].src)) begin
+      if (u_dut.emu_err_in[i].valid && seu_src_expected(u_dut.emu_err_in[i])) begin
         seu_logged    = 1'b1;
         seu_log_cycle = longint'(cycle);
       end
@@ -543,52 +596,79 @@ always @(posedge clk_core) begin
 end
 
 // ---------------------------------------------------------------------------------------------
-// Cache scrubber sweep after the end
+// Cache and register-file scrubber sweeps after the end
 // ---------------------------------------------------------------------------------------------
 localparam int unsigned SeuIcSweep = 4 * Cfg.IcacheBytes / (Cfg.IcacheWays * Cfg.LineBytes);
 localparam int unsigned SeuDcSweep = 4 * Cfg.DcacheBytes / (Cfg.DcacheWays * Cfg.LineBytes);
+// A register-file sweep: 16 steps, then the check and event registers behind the last read and
+// the error management unit's input, with a cycle to spare.
+localparam int unsigned SeuRfSweep = 16 + 4;
 
 int unsigned seu_ic_steps = 0;
 int unsigned seu_dc_steps = 0;
+int unsigned seu_rf_steps[2] = '{0, 0};
 
 always @(posedge clk_core) begin
   if (ended) begin
     if (u_dut.u_icache.u_scrub.u_seq.advance) seu_ic_steps++;
     if (u_dut.u_lsu.u_mem.u_dcache.u_scrub.u_seq.advance) seu_dc_steps++;
+    if (`SEU_RF(0).u_scrub.advance) seu_rf_steps[0]++;
+    if (`SEU_RF(1).u_scrub.advance) seu_rf_steps[1]++;
   end
 end
+
+function automatic bit seu_sweeps_done();
+  return seu_ic_steps >= SeuIcSweep && seu_dc_steps >= SeuDcSweep &&
+      seu_rf_steps[0] >= SeuRfSweep && seu_rf_steps[1] >= SeuRfSweep;
+endfunction
 
 task automatic seu_drain();
   longint unsigned start = cycle;
   if (!(seu_array >= 0 && seu_arr_done && !seu_logged && !seu_masked)) return;
   seu_ic_steps = 0;
   seu_dc_steps = 0;
-  while ((seu_ic_steps < SeuIcSweep || seu_dc_steps < SeuDcSweep) && !seu_logged &&
-         cycle - start < SeuDrainMaxCycles) begin
+  seu_rf_steps = '{0, 0};
+  while (!seu_sweeps_done() && !seu_logged && cycle - start < SeuDrainMaxCycles) begin
     @(posedge clk_core);
   end
   checks++;
-  if (!seu_logged && (seu_ic_steps < SeuIcSweep || seu_dc_steps < SeuDcSweep)) begin
+  if (!seu_logged && !seu_sweeps_done()) begin
     idscp_dv_report::error("top", $sformatf(
                            {
                              "SEU: no full scrubber sweep in %0d cycles after the end ",
-                             "(%0d/%0d, %0d/%0d)"
+                             "(%0d/%0d, %0d/%0d, register files %0d/%0d/%0d)"
                            },
                            SeuDrainMaxCycles,
                            seu_ic_steps,
                            SeuIcSweep,
                            seu_dc_steps,
-                           SeuDcSweep
+                           SeuDcSweep,
+                           seu_rf_steps[0],
+                           seu_rf_steps[1],
+                           SeuRfSweep
                            ));
   end else begin
-    idscp_dv_report::info("top", $sformatf(
-                          "SEU: %0d cycles after the end for the cache scrubbers (logged %0d)",
-                          cycle - start,
-                          seu_logged
-                          ));
+    idscp_dv_report::info(
+        "top", $sformatf(
+        "SEU: %0d cycles after the end for the scrubbers (logged %0d)", cycle - start, seu_logged));
   end
-  if (!seu_logged && !seu_masked) seu_dead = seu_line_invalid(seu_array, seu_arr_word);
+  if (!seu_logged && !seu_masked) begin
+    seu_dead = seu_line_invalid(seu_array, seu_arr_word) ||
+        seu_rf_invalid(seu_array, seu_arr_word, seu_arr_bitpos);
+  end
 endtask
+
+// True when the upset is a data bit of a register whose valid copies are both clear (it reads
+// as zero with no check until its next write rewrites it).
+function automatic bit seu_rf_invalid(int a, int r, int unsigned b);
+  if (!(a inside {SeuArrRf0, SeuArrRf1}) || b >= SeuRfWordW) return 1'b0;
+  if (a == int'(SeuArrRf0)) begin
+    if (r % 2 == 1) return !`SEU_RF(0).u_odd.valid_q[r/2] && !`SEU_RF(0).u_odd.valid2_q[r/2];
+    return !`SEU_RF(0).u_even.valid_q[r/2] && !`SEU_RF(0).u_even.valid2_q[r/2];
+  end
+  if (r % 2 == 1) return !`SEU_RF(1).u_odd.valid_q[r/2] && !`SEU_RF(1).u_odd.valid2_q[r/2];
+  return !`SEU_RF(1).u_even.valid_q[r/2] && !`SEU_RF(1).u_even.valid2_q[r/2];
+endfunction
 
 // True when the upset data word's line (way 0) holds an invalid tag.
 function automatic bit seu_line_invalid(int a, int w);
@@ -731,3 +811,5 @@ function automatic void seu_end_checks();
     end
   end
 endfunction
+
+`undef SEU_RF

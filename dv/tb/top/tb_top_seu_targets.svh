@@ -4,12 +4,12 @@
 // An upset of an enumerated state register forces its bits, which may be no member
 // of the enumeration: that is the fault being modelled.
 /* verilator lint_off ENUMVALUE */
-localparam int unsigned SeuNumTargets = 626;
+localparam int unsigned SeuNumTargets = 637;
 localparam int unsigned SeuMaxWidth = 457;
 // Targets [0, SeuCtrlEnd) are control-core copies, [SeuCtrlEnd, SeuCmpEnd)
 // compute-core registers, [SeuCmpEnd, SeuNumTargets) context-queue copies.
 localparam int unsigned SeuCtrlEnd = 225;
-localparam int unsigned SeuCmpEnd = 566;
+localparam int unsigned SeuCmpEnd = 577;
 logic [SeuMaxWidth-1:0] seu_value;
 
 // Captures the target's value, inverts bit bit_idx and forces the result.
@@ -2872,852 +2872,918 @@ task automatic seu_force_target(int unsigned idx, int unsigned bit_idx);
       )'(seu_value);
     end
     482: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_plus_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_plus_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_plus_q
+      )'(seu_value);
+    end
+    483: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_q
       )'(seu_value);
     end
-    483: begin
+    484: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mip_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mip_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mip_q
       )'(seu_value);
     end
-    484: begin
+    485: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpie_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpie_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpie_q
       )'(seu_value);
     end
-    485: begin
+    486: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpp_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpp_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpp_q
       )'(seu_value);
     end
-    486: begin
+    487: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mscratch_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mscratch_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mscratch_q
       )'(seu_value);
     end
-    487: begin
+    488: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtval_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtval_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtval_q
       )'(seu_value);
     end
-    488: begin
+    489: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtvec_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtvec_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtvec_q
       )'(seu_value);
     end
-    489: begin
+    490: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q
       )'(seu_value);
     end
-    490: begin
+    491: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q
       )'(seu_value);
     end
-    491: begin
+    492: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q
       )'(seu_value);
     end
-    492: begin
+    493: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_waddr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_waddr_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_waddr_q
       )'(seu_value);
     end
-    493: begin
+    494: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_wdata_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_wdata_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_wdata_q
       )'(seu_value);
     end
-    494: begin
+    495: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_we_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_we_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_we_q
       )'(seu_value);
     end
-    495: begin
+    496: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q
       )'(seu_value);
     end
-    496: begin
+    497: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q
       )'(seu_value);
     end
-    497: begin
+    498: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q
       )'(seu_value);
     end
-    498: begin
+    499: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q
       )'(seu_value);
     end
-    499: begin
+    500: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q
       )'(seu_value);
     end
-    500: begin
+    501: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.retry_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.retry_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.retry_q
       )'(seu_value);
     end
-    501: begin
+    502: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q
       )'(seu_value);
     end
-    502: begin
+    503: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q
       )'(seu_value);
     end
-    503: begin
+    504: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q
       )'(seu_value);
     end
-    504: begin
+    505: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q
       )'(seu_value);
     end
-    505: begin
+    506: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q
       )'(seu_value);
     end
-    506: begin
+    507: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q
       )'(seu_value);
     end
-    507: begin
+    508: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q
       )'(seu_value);
     end
-    508: begin
+    509: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q
       )'(seu_value);
     end
-    509: begin
+    510: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q
       )'(seu_value);
     end
-    510: begin
+    511: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_scrub.chk_idx_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_scrub.chk_idx_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_scrub.chk_idx_q
+      )'(seu_value);
+    end
+    512: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_scrub.chk_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_scrub.chk_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_scrub.chk_q
+      )'(seu_value);
+    end
+    513: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_scrub.idx_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_scrub.idx_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_scrub.idx_q
+      )'(seu_value);
+    end
+    514: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_scrub.reported_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_scrub.reported_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_scrub.reported_q
+      )'(seu_value);
+    end
+    515: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q
       )'(seu_value);
     end
-    511: begin
+    516: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q
       )'(seu_value);
     end
-    512: begin
+    517: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q
       )'(seu_value);
     end
-    513: begin
+    518: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q
       )'(seu_value);
     end
-    514: begin
+    519: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q
       )'(seu_value);
     end
-    515: begin
+    520: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q
       )'(seu_value);
     end
-    516: begin
+    521: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q
       )'(seu_value);
     end
-    517: begin
+    522: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_plus_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_plus_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_plus_q
+      )'(seu_value);
+    end
+    523: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q
       )'(seu_value);
     end
-    518: begin
+    524: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q
       )'(seu_value);
     end
-    519: begin
+    525: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q
       )'(seu_value);
     end
-    520: begin
+    526: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q
       )'(seu_value);
     end
-    521: begin
+    527: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q
       )'(seu_value);
     end
-    522: begin
+    528: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q
       )'(seu_value);
     end
-    523: begin
+    529: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q
       )'(seu_value);
     end
-    524: begin
+    530: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q
       )'(seu_value);
     end
-    525: begin
+    531: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q
       )'(seu_value);
     end
-    526: begin
+    532: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q
       )'(seu_value);
     end
-    527: begin
+    533: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_waddr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_waddr_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_waddr_q
       )'(seu_value);
     end
-    528: begin
+    534: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_wdata_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_wdata_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_wdata_q
       )'(seu_value);
     end
-    529: begin
+    535: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_we_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_we_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_we_q
       )'(seu_value);
     end
-    530: begin
+    536: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q
       )'(seu_value);
     end
-    531: begin
+    537: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q
       )'(seu_value);
     end
-    532: begin
+    538: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q
       )'(seu_value);
     end
-    533: begin
+    539: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q
       )'(seu_value);
     end
-    534: begin
+    540: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q
       )'(seu_value);
     end
-    535: begin
+    541: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.retry_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.retry_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.retry_q
       )'(seu_value);
     end
-    536: begin
+    542: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q
       )'(seu_value);
     end
-    537: begin
+    543: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q
       )'(seu_value);
     end
-    538: begin
+    544: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q
       )'(seu_value);
     end
-    539: begin
+    545: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q
       )'(seu_value);
     end
-    540: begin
+    546: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q
       )'(seu_value);
     end
-    541: begin
+    547: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q
       )'(seu_value);
     end
-    542: begin
+    548: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q
       )'(seu_value);
     end
-    543: begin
+    549: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q
       )'(seu_value);
     end
-    544: begin
+    550: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q
       )'(seu_value);
     end
-    545: begin
+    551: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_scrub.chk_idx_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_scrub.chk_idx_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_scrub.chk_idx_q
+      )'(seu_value);
+    end
+    552: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_scrub.chk_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_scrub.chk_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_scrub.chk_q
+      )'(seu_value);
+    end
+    553: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_scrub.idx_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_scrub.idx_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_scrub.idx_q
+      )'(seu_value);
+    end
+    554: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_scrub.reported_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_scrub.reported_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_scrub.reported_q
+      )'(seu_value);
+    end
+    555: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q
       )'(seu_value);
     end
-    546: begin
+    556: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q
       )'(seu_value);
     end
-    547: begin
+    557: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q = $bits(
           u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q
       )'(seu_value);
     end
-    548: begin
+    558: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q = $bits(
           u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q
       )'(seu_value);
     end
-    549: begin
+    559: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_op) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_op = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_op
       )'(seu_value);
     end
-    550: begin
+    560: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh
       )'(seu_value);
     end
-    551: begin
+    561: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl
       )'(seu_value);
     end
-    552: begin
+    562: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh
       )'(seu_value);
     end
-    553: begin
+    563: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll
       )'(seu_value);
     end
-    554: begin
+    564: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.err_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_perr_event.err_q = $bits(
           u_dut.u_cmp.u_pipeline.u_perr_event.err_q
       )'(seu_value);
     end
-    555: begin
+    565: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0] = $bits(
           u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0]
       )'(seu_value);
     end
-    556: begin
+    566: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1] = $bits(
           u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1]
       )'(seu_value);
     end
-    557: begin
+    567: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pend_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_perr_event.pend_q = $bits(
           u_dut.u_cmp.u_pipeline.u_perr_event.pend_q
       )'(seu_value);
     end
-    558: begin
+    568: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0] = $bits(
           u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0]
       )'(seu_value);
     end
-    559: begin
+    569: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1] = $bits(
           u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1]
       )'(seu_value);
     end
-    560: begin
+    570: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.u_scrub_arb.mask_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_perr_event.u_scrub_arb.mask_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_perr_event.u_scrub_arb.mask_q
+      )'(seu_value);
+    end
+    571: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q = $bits(
           u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q
       )'(seu_value);
     end
-    561: begin
+    572: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q = $bits(
           u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q
       )'(seu_value);
     end
-    562: begin
+    573: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_mul_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.wb_mul_q = $bits(u_dut.u_cmp.u_pipeline.wb_mul_q)'(seu_value);
     end
-    563: begin
+    574: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.wb_q = $bits(u_dut.u_cmp.u_pipeline.wb_q)'(seu_value);
     end
-    564: begin
+    575: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_trig_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.wb_trig_q = $bits(u_dut.u_cmp.u_pipeline.wb_trig_q)'(seu_value);
     end
-    565: begin
+    576: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.wb_valid_q = $bits(
           u_dut.u_cmp.u_pipeline.wb_valid_q
       )'(seu_value);
     end
-    566: begin
+    577: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_a_q = $bits(
           u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_a_q
       )'(seu_value);
     end
-    567: begin
+    578: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_b_q = $bits(
           u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_b_q
       )'(seu_value);
     end
-    568: begin
+    579: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_c_q = $bits(
           u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_c_q
       )'(seu_value);
     end
-    569: begin
+    580: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_a_q = $bits(
           u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_a_q
       )'(seu_value);
     end
-    570: begin
+    581: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_b_q = $bits(
           u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_b_q
       )'(seu_value);
     end
-    571: begin
+    582: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_c_q = $bits(
           u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_c_q
       )'(seu_value);
     end
-    572: begin
+    583: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_a_q = $bits(
           u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_a_q
       )'(seu_value);
     end
-    573: begin
+    584: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_b_q = $bits(
           u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_b_q
       )'(seu_value);
     end
-    574: begin
+    585: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_c_q = $bits(
           u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_c_q
       )'(seu_value);
     end
-    575: begin
+    586: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_a_q = $bits(
           u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_a_q
       )'(seu_value);
     end
-    576: begin
+    587: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_b_q = $bits(
           u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_b_q
       )'(seu_value);
     end
-    577: begin
+    588: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_c_q = $bits(
           u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_c_q
       )'(seu_value);
     end
-    578: begin
+    589: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_err_q.copy_a_q = $bits(u_dut.u_ctq.u_err_q.copy_a_q)'(seu_value);
     end
-    579: begin
+    590: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_err_q.copy_b_q = $bits(u_dut.u_ctq.u_err_q.copy_b_q)'(seu_value);
     end
-    580: begin
+    591: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_err_q.copy_c_q = $bits(u_dut.u_ctq.u_err_q.copy_c_q)'(seu_value);
     end
-    581: begin
+    592: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_reader.u_state_q.copy_a_q = $bits(
           u_dut.u_ctq.u_reader.u_state_q.copy_a_q
       )'(seu_value);
     end
-    582: begin
+    593: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_reader.u_state_q.copy_b_q = $bits(
           u_dut.u_ctq.u_reader.u_state_q.copy_b_q
       )'(seu_value);
     end
-    583: begin
+    594: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_reader.u_state_q.copy_c_q = $bits(
           u_dut.u_ctq.u_reader.u_state_q.copy_c_q
       )'(seu_value);
     end
-    584: begin
+    595: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_cfg_q.copy_a_q = $bits(
           u_dut.u_ctq.u_regs.u_cfg_q.copy_a_q
       )'(seu_value);
     end
-    585: begin
+    596: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_cfg_q.copy_b_q = $bits(
           u_dut.u_ctq.u_regs.u_cfg_q.copy_b_q
       )'(seu_value);
     end
-    586: begin
+    597: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_cfg_q.copy_c_q = $bits(
           u_dut.u_ctq.u_regs.u_cfg_q.copy_c_q
       )'(seu_value);
     end
-    587: begin
+    598: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_ctl_q.copy_a_q = $bits(
           u_dut.u_ctq.u_regs.u_ctl_q.copy_a_q
       )'(seu_value);
     end
-    588: begin
+    599: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_ctl_q.copy_b_q = $bits(
           u_dut.u_ctq.u_regs.u_ctl_q.copy_b_q
       )'(seu_value);
     end
-    589: begin
+    600: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_ctl_q.copy_c_q = $bits(
           u_dut.u_ctq.u_regs.u_ctl_q.copy_c_q
       )'(seu_value);
     end
-    590: begin
+    601: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_rsp_q.copy_a_q = $bits(
           u_dut.u_ctq.u_regs.u_rsp_q.copy_a_q
       )'(seu_value);
     end
-    591: begin
+    602: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_rsp_q.copy_b_q = $bits(
           u_dut.u_ctq.u_regs.u_rsp_q.copy_b_q
       )'(seu_value);
     end
-    592: begin
+    603: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_rsp_q.copy_c_q = $bits(
           u_dut.u_ctq.u_regs.u_rsp_q.copy_c_q
       )'(seu_value);
     end
-    593: begin
+    604: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_a_q = $bits(
           u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_a_q
       )'(seu_value);
     end
-    594: begin
+    605: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_b_q = $bits(
           u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_b_q
       )'(seu_value);
     end
-    595: begin
+    606: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_c_q = $bits(
           u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_c_q
       )'(seu_value);
     end
-    596: begin
+    607: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_src_addr_q.copy_a_q = $bits(
           u_dut.u_ctq.u_regs.u_src_addr_q.copy_a_q
       )'(seu_value);
     end
-    597: begin
+    608: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_src_addr_q.copy_b_q = $bits(
           u_dut.u_ctq.u_regs.u_src_addr_q.copy_b_q
       )'(seu_value);
     end
-    598: begin
+    609: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_src_addr_q.copy_c_q = $bits(
           u_dut.u_ctq.u_regs.u_src_addr_q.copy_c_q
       )'(seu_value);
     end
-    599: begin
+    610: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_a_q
       )'(seu_value);
     end
-    600: begin
+    611: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_b_q
       )'(seu_value);
     end
-    601: begin
+    612: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_c_q
       )'(seu_value);
     end
-    602: begin
+    613: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_a_q
       )'(seu_value);
     end
-    603: begin
+    614: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_b_q
       )'(seu_value);
     end
-    604: begin
+    615: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_c_q
       )'(seu_value);
     end
-    605: begin
+    616: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_a_q
       )'(seu_value);
     end
-    606: begin
+    617: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_b_q
       )'(seu_value);
     end
-    607: begin
+    618: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_c_q
       )'(seu_value);
     end
-    608: begin
+    619: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_a_q
       )'(seu_value);
     end
-    609: begin
+    620: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_b_q
       )'(seu_value);
     end
-    610: begin
+    621: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_c_q
       )'(seu_value);
     end
-    611: begin
+    622: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_a_q
       )'(seu_value);
     end
-    612: begin
+    623: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_b_q
       )'(seu_value);
     end
-    613: begin
+    624: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_c_q
       )'(seu_value);
     end
-    614: begin
+    625: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_a_q
       )'(seu_value);
     end
-    615: begin
+    626: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_b_q
       )'(seu_value);
     end
-    616: begin
+    627: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_c_q
       )'(seu_value);
     end
-    617: begin
+    628: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_a_q
       )'(seu_value);
     end
-    618: begin
+    629: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_b_q
       )'(seu_value);
     end
-    619: begin
+    630: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_c_q
       )'(seu_value);
     end
-    620: begin
+    631: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_a_q
       )'(seu_value);
     end
-    621: begin
+    632: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_b_q
       )'(seu_value);
     end
-    622: begin
+    633: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_c_q
       )'(seu_value);
     end
-    623: begin
+    634: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.u_state_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.u_state_q.copy_a_q
       )'(seu_value);
     end
-    624: begin
+    635: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.u_state_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.u_state_q.copy_b_q
       )'(seu_value);
     end
-    625: begin
+    636: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.u_state_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.u_state_q.copy_c_q
@@ -4211,150 +4277,161 @@ task automatic seu_release_target(int unsigned idx);
     479: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mepc_q;
     480: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_bit_q;
     481: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_q;
-    482: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_q;
-    483: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mip_q;
-    484: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpie_q;
-    485: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpp_q;
-    486: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mscratch_q;
-    487: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtval_q;
-    488: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtvec_q;
-    489: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q;
-    490: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q;
-    491: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q;
-    492: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_waddr_q;
-    493: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_wdata_q;
-    494: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_we_q;
-    495: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q;
-    496: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q;
-    497: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q;
-    498: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q;
-    499: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q;
-    500: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.retry_q;
-    501: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q;
-    502: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q;
-    503: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q;
-    504: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q;
-    505: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q;
-    506: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q;
-    507: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q;
-    508: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q;
-    509: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q;
-    510: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q;
-    511: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q;
-    512: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q;
-    513: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q;
-    514: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q;
-    515: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q;
-    516: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q;
-    517: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q;
-    518: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q;
-    519: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q;
-    520: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q;
-    521: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q;
-    522: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q;
-    523: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q;
-    524: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q;
-    525: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q;
-    526: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q;
-    527: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_waddr_q;
-    528: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_wdata_q;
-    529: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_we_q;
-    530: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q;
-    531: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q;
-    532: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q;
-    533: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q;
-    534: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q;
-    535: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.retry_q;
-    536: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q;
-    537: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q;
-    538: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q;
-    539: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q;
-    540: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q;
-    541: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q;
-    542: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q;
-    543: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q;
-    544: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q;
-    545: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q;
-    546: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q;
-    547: release u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q;
-    548: release u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q;
-    549: release u_dut.u_cmp.u_pipeline.u_mul.mul_op;
-    550: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh;
-    551: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl;
-    552: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh;
-    553: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll;
-    554: release u_dut.u_cmp.u_pipeline.u_perr_event.err_q;
-    555: release u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0];
-    556: release u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1];
-    557: release u_dut.u_cmp.u_pipeline.u_perr_event.pend_q;
-    558: release u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0];
-    559: release u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1];
-    560: release u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q;
-    561: release u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q;
-    562: release u_dut.u_cmp.u_pipeline.wb_mul_q;
-    563: release u_dut.u_cmp.u_pipeline.wb_q;
-    564: release u_dut.u_cmp.u_pipeline.wb_trig_q;
-    565: release u_dut.u_cmp.u_pipeline.wb_valid_q;
-    566: release u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_a_q;
-    567: release u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_b_q;
-    568: release u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_c_q;
-    569: release u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_a_q;
-    570: release u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_b_q;
-    571: release u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_c_q;
-    572: release u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_a_q;
-    573: release u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_b_q;
-    574: release u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_c_q;
-    575: release u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_a_q;
-    576: release u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_b_q;
-    577: release u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_c_q;
-    578: release u_dut.u_ctq.u_err_q.copy_a_q;
-    579: release u_dut.u_ctq.u_err_q.copy_b_q;
-    580: release u_dut.u_ctq.u_err_q.copy_c_q;
-    581: release u_dut.u_ctq.u_reader.u_state_q.copy_a_q;
-    582: release u_dut.u_ctq.u_reader.u_state_q.copy_b_q;
-    583: release u_dut.u_ctq.u_reader.u_state_q.copy_c_q;
-    584: release u_dut.u_ctq.u_regs.u_cfg_q.copy_a_q;
-    585: release u_dut.u_ctq.u_regs.u_cfg_q.copy_b_q;
-    586: release u_dut.u_ctq.u_regs.u_cfg_q.copy_c_q;
-    587: release u_dut.u_ctq.u_regs.u_ctl_q.copy_a_q;
-    588: release u_dut.u_ctq.u_regs.u_ctl_q.copy_b_q;
-    589: release u_dut.u_ctq.u_regs.u_ctl_q.copy_c_q;
-    590: release u_dut.u_ctq.u_regs.u_rsp_q.copy_a_q;
-    591: release u_dut.u_ctq.u_regs.u_rsp_q.copy_b_q;
-    592: release u_dut.u_ctq.u_regs.u_rsp_q.copy_c_q;
-    593: release u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_a_q;
-    594: release u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_b_q;
-    595: release u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_c_q;
-    596: release u_dut.u_ctq.u_regs.u_src_addr_q.copy_a_q;
-    597: release u_dut.u_ctq.u_regs.u_src_addr_q.copy_b_q;
-    598: release u_dut.u_ctq.u_regs.u_src_addr_q.copy_c_q;
-    599: release u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_a_q;
-    600: release u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_b_q;
-    601: release u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_c_q;
-    602: release u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_a_q;
-    603: release u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_b_q;
-    604: release u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_c_q;
-    605: release u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_a_q;
-    606: release u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_b_q;
-    607: release u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_c_q;
-    608: release u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_a_q;
-    609: release u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_b_q;
-    610: release u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_c_q;
-    611: release u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_a_q;
-    612: release u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_b_q;
-    613: release u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_c_q;
-    614: release u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_a_q;
-    615: release u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_b_q;
-    616: release u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_c_q;
-    617: release u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_a_q;
-    618: release u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_b_q;
-    619: release u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_c_q;
-    620: release u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_a_q;
-    621: release u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_b_q;
-    622: release u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_c_q;
-    623: release u_dut.u_ctq.u_store.u_state_q.copy_a_q;
-    624: release u_dut.u_ctq.u_store.u_state_q.copy_b_q;
-    625: release u_dut.u_ctq.u_store.u_state_q.copy_c_q;
+    482: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_plus_q;
+    483: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_q;
+    484: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mip_q;
+    485: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpie_q;
+    486: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpp_q;
+    487: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mscratch_q;
+    488: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtval_q;
+    489: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtvec_q;
+    490: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q;
+    491: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q;
+    492: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q;
+    493: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_waddr_q;
+    494: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_wdata_q;
+    495: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_we_q;
+    496: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q;
+    497: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q;
+    498: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q;
+    499: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q;
+    500: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q;
+    501: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.retry_q;
+    502: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q;
+    503: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q;
+    504: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q;
+    505: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q;
+    506: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q;
+    507: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q;
+    508: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q;
+    509: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q;
+    510: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q;
+    511: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_scrub.chk_idx_q;
+    512: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_scrub.chk_q;
+    513: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_scrub.idx_q;
+    514: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_scrub.reported_q;
+    515: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q;
+    516: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q;
+    517: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q;
+    518: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q;
+    519: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q;
+    520: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q;
+    521: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q;
+    522: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_plus_q;
+    523: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q;
+    524: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q;
+    525: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q;
+    526: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q;
+    527: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q;
+    528: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q;
+    529: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q;
+    530: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q;
+    531: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q;
+    532: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q;
+    533: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_waddr_q;
+    534: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_wdata_q;
+    535: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_we_q;
+    536: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q;
+    537: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q;
+    538: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q;
+    539: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q;
+    540: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q;
+    541: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.retry_q;
+    542: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q;
+    543: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q;
+    544: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q;
+    545: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q;
+    546: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q;
+    547: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q;
+    548: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q;
+    549: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q;
+    550: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q;
+    551: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_scrub.chk_idx_q;
+    552: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_scrub.chk_q;
+    553: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_scrub.idx_q;
+    554: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_scrub.reported_q;
+    555: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q;
+    556: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q;
+    557: release u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q;
+    558: release u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q;
+    559: release u_dut.u_cmp.u_pipeline.u_mul.mul_op;
+    560: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh;
+    561: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl;
+    562: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh;
+    563: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll;
+    564: release u_dut.u_cmp.u_pipeline.u_perr_event.err_q;
+    565: release u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0];
+    566: release u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1];
+    567: release u_dut.u_cmp.u_pipeline.u_perr_event.pend_q;
+    568: release u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0];
+    569: release u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1];
+    570: release u_dut.u_cmp.u_pipeline.u_perr_event.u_scrub_arb.mask_q;
+    571: release u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q;
+    572: release u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q;
+    573: release u_dut.u_cmp.u_pipeline.wb_mul_q;
+    574: release u_dut.u_cmp.u_pipeline.wb_q;
+    575: release u_dut.u_cmp.u_pipeline.wb_trig_q;
+    576: release u_dut.u_cmp.u_pipeline.wb_valid_q;
+    577: release u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_a_q;
+    578: release u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_b_q;
+    579: release u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_c_q;
+    580: release u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_a_q;
+    581: release u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_b_q;
+    582: release u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_c_q;
+    583: release u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_a_q;
+    584: release u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_b_q;
+    585: release u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_c_q;
+    586: release u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_a_q;
+    587: release u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_b_q;
+    588: release u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_c_q;
+    589: release u_dut.u_ctq.u_err_q.copy_a_q;
+    590: release u_dut.u_ctq.u_err_q.copy_b_q;
+    591: release u_dut.u_ctq.u_err_q.copy_c_q;
+    592: release u_dut.u_ctq.u_reader.u_state_q.copy_a_q;
+    593: release u_dut.u_ctq.u_reader.u_state_q.copy_b_q;
+    594: release u_dut.u_ctq.u_reader.u_state_q.copy_c_q;
+    595: release u_dut.u_ctq.u_regs.u_cfg_q.copy_a_q;
+    596: release u_dut.u_ctq.u_regs.u_cfg_q.copy_b_q;
+    597: release u_dut.u_ctq.u_regs.u_cfg_q.copy_c_q;
+    598: release u_dut.u_ctq.u_regs.u_ctl_q.copy_a_q;
+    599: release u_dut.u_ctq.u_regs.u_ctl_q.copy_b_q;
+    600: release u_dut.u_ctq.u_regs.u_ctl_q.copy_c_q;
+    601: release u_dut.u_ctq.u_regs.u_rsp_q.copy_a_q;
+    602: release u_dut.u_ctq.u_regs.u_rsp_q.copy_b_q;
+    603: release u_dut.u_ctq.u_regs.u_rsp_q.copy_c_q;
+    604: release u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_a_q;
+    605: release u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_b_q;
+    606: release u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_c_q;
+    607: release u_dut.u_ctq.u_regs.u_src_addr_q.copy_a_q;
+    608: release u_dut.u_ctq.u_regs.u_src_addr_q.copy_b_q;
+    609: release u_dut.u_ctq.u_regs.u_src_addr_q.copy_c_q;
+    610: release u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_a_q;
+    611: release u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_b_q;
+    612: release u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_c_q;
+    613: release u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_a_q;
+    614: release u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_b_q;
+    615: release u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_c_q;
+    616: release u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_a_q;
+    617: release u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_b_q;
+    618: release u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_c_q;
+    619: release u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_a_q;
+    620: release u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_b_q;
+    621: release u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_c_q;
+    622: release u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_a_q;
+    623: release u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_b_q;
+    624: release u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_c_q;
+    625: release u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_a_q;
+    626: release u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_b_q;
+    627: release u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_c_q;
+    628: release u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_a_q;
+    629: release u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_b_q;
+    630: release u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_c_q;
+    631: release u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_a_q;
+    632: release u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_b_q;
+    633: release u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_c_q;
+    634: release u_dut.u_ctq.u_store.u_state_q.copy_a_q;
+    635: release u_dut.u_ctq.u_store.u_state_q.copy_b_q;
+    636: release u_dut.u_ctq.u_store.u_state_q.copy_c_q;
     default: ;
   endcase
 endtask
@@ -4844,150 +4921,165 @@ function automatic logic [SeuMaxWidth-1:0] seu_read_target(int unsigned idx);
     479: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mepc_q);
     480: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_bit_q);
     481: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_q);
-    482: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_q);
-    483: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mip_q);
-    484: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpie_q);
-    485: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpp_q);
-    486: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mscratch_q);
-    487: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtval_q);
-    488: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtvec_q);
-    489: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q);
-    490: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q);
-    491: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q);
-    492: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_waddr_q);
-    493: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_wdata_q);
-    494: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_we_q);
-    495: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q);
-    496: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q);
-    497: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q);
-    498: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q);
-    499: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q);
-    500: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.retry_q);
-    501: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q);
-    502: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q);
-    503: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q);
-    504: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q);
-    505: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q);
-    506: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q);
-    507: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q);
-    508: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q);
-    509: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q);
-    510: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q);
-    511: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q);
-    512: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q);
-    513: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q);
-    514: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q);
-    515: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q);
-    516: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q);
-    517: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q);
-    518: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q);
-    519: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q);
-    520: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q);
-    521: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q);
-    522: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q);
-    523: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q);
-    524: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q);
-    525: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q);
-    526: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q);
-    527: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_waddr_q);
-    528: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_wdata_q);
-    529: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_we_q);
-    530: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q);
-    531: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q);
-    532: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q);
-    533: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q);
-    534: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q);
-    535: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.retry_q);
-    536: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q);
-    537: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q);
-    538: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q);
-    539: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q);
-    540: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q);
-    541: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q);
-    542: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q);
-    543: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q);
-    544: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q);
-    545: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q);
-    546: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q);
-    547: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q);
-    548: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q);
-    549: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_op);
-    550: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh);
-    551: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl);
-    552: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh);
-    553: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll);
-    554: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.err_q);
-    555: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0]);
-    556: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1]);
-    557: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pend_q);
-    558: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0]);
-    559: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1]);
-    560: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q);
-    561: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q);
-    562: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_mul_q);
-    563: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_q);
-    564: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_trig_q);
-    565: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_valid_q);
-    566: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_a_q);
-    567: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_b_q);
-    568: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_c_q);
-    569: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_a_q);
-    570: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_b_q);
-    571: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_c_q);
-    572: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_a_q);
-    573: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_b_q);
-    574: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_c_q);
-    575: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_a_q);
-    576: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_b_q);
-    577: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_c_q);
-    578: return SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_a_q);
-    579: return SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_b_q);
-    580: return SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_c_q);
-    581: return SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_a_q);
-    582: return SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_b_q);
-    583: return SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_c_q);
-    584: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_a_q);
-    585: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_b_q);
-    586: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_c_q);
-    587: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_a_q);
-    588: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_b_q);
-    589: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_c_q);
-    590: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_a_q);
-    591: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_b_q);
-    592: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_c_q);
-    593: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_a_q);
-    594: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_b_q);
-    595: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_c_q);
-    596: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_a_q);
-    597: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_b_q);
-    598: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_c_q);
-    599: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_a_q);
-    600: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_b_q);
-    601: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_c_q);
-    602: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_a_q);
-    603: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_b_q);
-    604: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_c_q);
-    605: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_a_q);
-    606: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_b_q);
-    607: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_c_q);
-    608: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_a_q);
-    609: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_b_q);
-    610: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_c_q);
-    611: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_a_q);
-    612: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_b_q);
-    613: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_c_q);
-    614: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_a_q);
-    615: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_b_q);
-    616: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_c_q);
-    617: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_a_q);
-    618: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_b_q);
-    619: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_c_q);
-    620: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_a_q);
-    621: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_b_q);
-    622: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_c_q);
-    623: return SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_a_q);
-    624: return SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_b_q);
-    625: return SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_c_q);
+    482: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_plus_q);
+    483: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_q);
+    484: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mip_q);
+    485: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpie_q);
+    486: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpp_q);
+    487: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mscratch_q);
+    488: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtval_q);
+    489: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtvec_q);
+    490: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q);
+    491: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q);
+    492: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q);
+    493: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_waddr_q);
+    494: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_wdata_q);
+    495: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_we_q);
+    496: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q);
+    497: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q);
+    498: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q);
+    499: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q);
+    500: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q);
+    501: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.retry_q);
+    502: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q);
+    503: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q);
+    504: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q);
+    505: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q);
+    506: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q);
+    507: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q);
+    508: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q);
+    509: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q);
+    510: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q);
+    511:
+    return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_scrub.chk_idx_q);
+    512: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_scrub.chk_q);
+    513: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_scrub.idx_q);
+    514:
+    return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_scrub.reported_q);
+    515: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q);
+    516: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q);
+    517: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q);
+    518: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q);
+    519: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q);
+    520: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q);
+    521: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q);
+    522: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_plus_q);
+    523: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q);
+    524: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q);
+    525: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q);
+    526: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q);
+    527: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q);
+    528: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q);
+    529: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q);
+    530: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q);
+    531: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q);
+    532: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q);
+    533: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_waddr_q);
+    534: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_wdata_q);
+    535: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_we_q);
+    536: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q);
+    537: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q);
+    538: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q);
+    539: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q);
+    540: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q);
+    541: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.retry_q);
+    542: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q);
+    543: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q);
+    544: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q);
+    545: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q);
+    546: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q);
+    547: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q);
+    548: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q);
+    549: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q);
+    550: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q);
+    551:
+    return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_scrub.chk_idx_q);
+    552: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_scrub.chk_q);
+    553: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_scrub.idx_q);
+    554:
+    return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_scrub.reported_q);
+    555: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q);
+    556: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q);
+    557: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q);
+    558: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q);
+    559: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_op);
+    560: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh);
+    561: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl);
+    562: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh);
+    563: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll);
+    564: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.err_q);
+    565: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0]);
+    566: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1]);
+    567: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pend_q);
+    568: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0]);
+    569: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1]);
+    570: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.u_scrub_arb.mask_q);
+    571: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q);
+    572: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q);
+    573: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_mul_q);
+    574: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_q);
+    575: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_trig_q);
+    576: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_valid_q);
+    577: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_a_q);
+    578: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_b_q);
+    579: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_c_q);
+    580: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_a_q);
+    581: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_b_q);
+    582: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_c_q);
+    583: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_a_q);
+    584: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_b_q);
+    585: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_c_q);
+    586: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_a_q);
+    587: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_b_q);
+    588: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_c_q);
+    589: return SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_a_q);
+    590: return SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_b_q);
+    591: return SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_c_q);
+    592: return SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_a_q);
+    593: return SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_b_q);
+    594: return SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_c_q);
+    595: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_a_q);
+    596: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_b_q);
+    597: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_c_q);
+    598: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_a_q);
+    599: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_b_q);
+    600: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_c_q);
+    601: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_a_q);
+    602: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_b_q);
+    603: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_c_q);
+    604: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_a_q);
+    605: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_b_q);
+    606: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_c_q);
+    607: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_a_q);
+    608: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_b_q);
+    609: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_c_q);
+    610: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_a_q);
+    611: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_b_q);
+    612: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_c_q);
+    613: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_a_q);
+    614: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_b_q);
+    615: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_c_q);
+    616: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_a_q);
+    617: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_b_q);
+    618: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_c_q);
+    619: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_a_q);
+    620: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_b_q);
+    621: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_c_q);
+    622: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_a_q);
+    623: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_b_q);
+    624: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_c_q);
+    625: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_a_q);
+    626: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_b_q);
+    627: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_c_q);
+    628: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_a_q);
+    629: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_b_q);
+    630: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_c_q);
+    631: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_a_q);
+    632: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_b_q);
+    633: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_c_q);
+    634: return SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_a_q);
+    635: return SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_b_q);
+    636: return SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_c_q);
     default: return '0;
   endcase
 endfunction
