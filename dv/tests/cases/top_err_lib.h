@@ -181,6 +181,22 @@ static int emu_find(uint32_t src, uint32_t polls) {
   return -1;
 }
 
+/* Lowest bank holding a record of source src from requester kind kind, or -1 after polls
+ * attempts. */
+static int emu_find_kind(uint32_t src, uint32_t kind, uint32_t polls) {
+  for (uint32_t i = 0; i < polls; i++) {
+    for (uint32_t b = 0; b < err_nbanks; b++) {
+      uint32_t s = emu_rd(IDSCP_EMU_REC_SOURCE_OFFSET(b));
+      if ((s & IDSCP_EMU_REC_SOURCE_VALID_MASK) != 0 &&
+          (s & IDSCP_EMU_REC_SOURCE_SRC_MASK) == src &&
+          (emu_rd(IDSCP_EMU_REC_HART_OFFSET(b)) & IDSCP_EMU_REC_HART_KIND_MASK) == kind) {
+        return (int)b;
+      }
+    }
+  }
+  return -1;
+}
+
 /* Checks the record of bank b; ANY skips a field. */
 static int emu_check(int b, uint32_t src, uint32_t sev, uint32_t addr_hi, uint32_t addr,
                      uint32_t syn, uint32_t kind, uint32_t hart) {

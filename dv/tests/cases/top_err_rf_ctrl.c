@@ -7,7 +7,10 @@
  * (HART_STATUS.HALTED) while the others, released by their go flags, compute their CRC32
  * correctly; then each other hart, waiting again, is injected and stops the same way. Each stop
  * logs exactly one record: ErrSrcRegfile, uncorrectable, address the branch's pc, syndrome
- * {0, hart, register 6}, requester {SrcHart, hart}; no correctable count; ARM cleared.
+ * {0, hart, register 6}, requester {SrcHart, hart}; no correctable count; ARM cleared. The
+ * register-file scrubber may reach t1 between the injected write and the branch's read (compute
+ * pipeline page, "Register-file scrubber"): then one more record names it, ErrSrcRegfile,
+ * uncorrectable, address zero, the same syndrome, requester {SrcScrub, hart}; no other record.
  */
 #include "top_err_lib.h"
 #include "top_expected.h"
@@ -30,6 +33,7 @@ static int wait_marker(volatile struct err_res *res, uint32_t h, uint32_t marker
 static int stop_hart(volatile struct err_res *res, uint32_t h) {
   uint32_t v = 0;
   uint32_t i;
+  uint32_t n;
   int      rc;
   int      bank;
   con_puts("register file of hart ");
@@ -48,10 +52,20 @@ static int stop_hart(volatile struct err_res *res, uint32_t h) {
   }
   rc = emu_inj_done(INJ_RF0 + h);
   if (rc != 0) return rc;
-  bank = emu_find(SRC_RF, 100);
+  bank = emu_find_kind(SRC_RF, KIND_HART, 100);
   rc = emu_check(bank, SRC_RF, SEV_UNCORR, 0, res[h].value, (h << 5) | 6u, KIND_HART, h);
   if (rc != 0) return rc;
-  rc = emu_check_n(ANY, 1);
+  n = 1;
+  bank = emu_find_kind(SRC_RF, KIND_SCRUB, 1);
+  if (bank >= 0) {
+    rc = emu_check(bank, SRC_RF, SEV_UNCORR, 0, 0, (h << 5) | 6u, KIND_SCRUB, h);
+    if (rc != 0) return rc;
+    n = 2;
+  }
+  con_puts("records ");
+  con_hex(n);
+  con_putc('\n');
+  rc = emu_check_n(ANY, n);
   if (rc != 0) return rc;
   return emu_check_count(4, 0);
 }
