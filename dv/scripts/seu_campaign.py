@@ -27,13 +27,15 @@ necessary; no upset outside the compute core may raise a design assertion (the r
 past assertion messages, +verilator+error+limit, so that a compute-core run is judged by its
 results); a control-core or queue upset must give a voter event, an array upset an error
 event of that array (or be rewritten by the design before it is read: masked; or, for a cache
-data word, sit in a line that is invalid at the end of the run, after the cache scrubbers' sweep
-that the testbench runs past the end: dead) -- the campaign exits non-zero otherwise. --arrays
-restricts the array class to some arrays (a partial campaign). Compute-core P_FAIL is reported before watchdog recovery (a run
-that needed a hart restart, ended with a wrong result or hung counts as failed) and after it
-(the firmware restarted the timed-out hart with a context; a run counts as recovered when its
-final results are right). A run without a result line (wall-clock alarm, crash) fails the
-campaign: it is a check that could not run.
+data word, sit in a line that is invalid at the end of the run, or for a register-file data bit,
+in a register whose valid copies are clear at the end, after the cache and register-file
+scrubbers' sweeps that the testbench runs past the end: dead) -- the campaign exits non-zero
+otherwise. --arrays restricts the array class to some arrays (a partial campaign).
+Compute-core P_FAIL is reported before watchdog recovery (a run that needed a hart restart,
+ended with a wrong result or hung counts as failed) and after it (the firmware restarted the
+timed-out hart with a context; a run counts as recovered when its final results are right).
+A run without a result line (wall-clock alarm, crash) fails the campaign: it is a check that
+could not run.
 """
 
 import argparse
@@ -305,7 +307,7 @@ def main():
         dead = sum(1 for _, res in injected if not res["hang"] and res["dead"])
         print(f"      sample {n} of {nff * args.frames if nff else '-'} (bit, frame) pairs, one "
               f"injection per sampled pair; {masked} masked by a write, {dead} dead (data of "
-              f"a line invalid at the end)"
+              f"a line invalid or a register unwritten at the end)"
               f"{f', {not_read} arrays not read after the sampled cycle' if not_read else ''}")
         if asserted:
             print(f"      {asserted} runs with a design assertion message"

@@ -764,7 +764,9 @@ function automatic void seu_end_checks();
       end else if (seu_masked) begin
         idscp_dv_report::info("top", "SEU: upset rewritten by the design before it was read");
       end else if (seu_dead) begin
-        idscp_dv_report::info("top", "SEU: upset in the data of a line invalid at the end (dead)");
+        idscp_dv_report::info(
+            "top",
+            "SEU: upset in the data of a line invalid or a register unwritten at the end (dead)");
       end else begin
         idscp_dv_report::error("top", $sformatf("SEU: the upset of %s was not logged", core));
       end
