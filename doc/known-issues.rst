@@ -217,19 +217,17 @@ Limitations found in review and by the tests
   until firmware clears ``QUIESCE``, so that case is not measured.
 * SEU campaign, logging rule: the full campaign (``make seu``, 2,000 sampled runs,
   bringup-min, 2026-12-19, before the cache scrubbers) ended with a failure of its logging
-  rule on one latent data-cache upset. Both caches now have a background scrubber, and the
-  SEU testbench gives an unlogged array upset one full sweep of both after the end. An
-  array-only campaign after that (``dv/scripts/seu_campaign.py --no-build --jobs 2 --frames 10
-  --ctrl-per-frame 0 --cmp-per-frame 0 --ctq-per-frame 0 --array-per-frame 6 --seed 7``, 60
-  runs, every array of the list) logged or saw rewritten every TCM, cache and predictor upset,
-  and every result was right after recovery, but it still fails the rule on one register-file
-  upset: hart 1's register file, bit 954, at cycle 93,710 of 97,647, neither logged nor
-  rewritten. The register files are checked only when a register is read, and have no
-  scrubber, so a register not read again before the end stays latent. The full campaign was
-  not rerun after the scrubbers. Sampling within each frame replaces the method's
-  every-bit-in-every-frame sweep. The array upsets reach way 0 of each cache and the register
-  files of harts 0 and 1 only; a register-file upset hits read port A's register of that cycle,
-  which the hart may not be using.
+  rule on one latent data-cache upset, and the array-only campaign after the cache scrubbers
+  (``dv/scripts/seu_campaign.py --no-build --jobs 2 --frames 10 --ctrl-per-frame 0
+  --cmp-per-frame 0 --ctq-per-frame 0 --array-per-frame 6 --seed 7``) on one latent
+  register-file upset. Both caches and the register files now have a background scrubber, the
+  SEU testbench gives an unlogged upset one full sweep of each after the end, and that
+  array-only campaign, rerun with the register-file scrubbers, logged, saw rewritten or found
+  dead every one of its 60 upsets (test plan, "SEU campaign"). The full campaign has not been
+  rerun since the scrubbers, so its logging rule is not yet shown to pass. Sampling within each
+  frame replaces the method's every-bit-in-every-frame sweep. The array upsets reach way 0 of
+  each cache and the register files of harts 0 and 1 only; the campaign's register-file draws
+  reach the words, not the valid-bit copies (a sample line and a unit test cover those).
 * SEU campaign: an array upset is made on a word as it is read; a read whose result the cache
   discards (a miss, a replayed access) checks nothing, so such an upset is logged only at a
   later read, or never when the design rewrites the word first (reported as masked, which the

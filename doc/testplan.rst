@@ -224,11 +224,20 @@ memory and into the model, compare every retirement (``core_scoreboard``) and pa
   `TMR test bug`_ below;
 * ``+test=cmp_rf_parity``: the parity bit of hart 0's x10 (word 5 of its register file's even
   bank, ``u_harts.gen_hart[0].u_regfile.u_even.mem_q[5]``) is inverted after the program wrote it; the test needs one ``ErrSrcRegfile`` event naming
-  hart 0 and x10, no further retirement of hart 0, hart 0 reporting halted, and the other
-  harts passing; the other register-file upsets are listed under ``cmp_rf_<kind>`` below;
+  hart 0 and x10 from the read (requester ``SrcHart``), no further retirement of hart 0, hart 0
+  reporting halted, and the other harts passing; the other register-file upsets are listed
+  under ``cmp_rf_<kind>`` below;
 * every compute test: a hart stopped by a register parity error sends no load-store request
   from its marked instruction on (MEM, two cycles before the event) and no fetch request from
   the cycle of the event on; the divider fairness rule below holds on every claim;
+* every compute test: each register-file scrubber event (requester ``SrcScrub``) must have the
+  format of :doc:`units/cmp_pipeline` "Register-file scrubber" (``ErrSrcRegfile``,
+  uncorrectable, address zero, syndrome {0, hart, register}) and name a register whose stored
+  word the test upset (a write into the array or a completed injection) and that was not
+  rewritten since, or rewritten at most five cycles before the event (a failure registered
+  before the write is still reported); one upset gives at most one event; a scrubber event
+  never counts as a stop. In the upset tests below the scrubber may thus report the upset
+  register once, before or after the read's stop, depending on where its sweep is;
 * a cycle watchdog (``+max_cycles``, default 2,000,000).
 
 Directed checks by test name, besides the retirement comparison (expected values from
@@ -296,7 +305,8 @@ page):
   cycle after that write, and the parity check stops hart 0 with an ``ErrSrcRegfile`` event
   naming that register when it is next read, while the other harts finish. Hart 1 with
   ``bit_a`` = 40 (past the 33-bit word): stored unchanged, ``inj_done`` still pulses once, the
-  hart runs to its end with every commit checked.
+  hart runs to its end with every commit checked. The scrubber may report hart 0's injected
+  register once (above).
 ``cmp_rf_store``, ``cmp_rf_branch``, ``cmp_rf_jalr``, ``cmp_rf_div`` (programs ``cmp_rf_<kind>``)
   The workload ``cmp_rf_use.inc`` reads x10 in a loop by one kind of instruction only: store
   data, a branch's rs2, a JALR base, a divisor. The parity bit of hart 0's stored x10 is
@@ -309,14 +319,30 @@ page):
 ``cmp_rf_fwd`` (program ``cmp_rf_fwd``, one hart)
   x10 is written by ``li`` and read by the ``add`` right behind it, in the same fetch word, so
   every read is forwarded. For 300 cycles the stored x10 is given a wrong parity bit at every
-  falling clock edge. Expected: no parity event (a forwarded value is not checked) and the
-  program's sum.
+  falling clock edge. Expected: no parity event of a read (a forwarded value is not checked),
+  no stop, and the program's sum. The stored word is wrong whenever the scrubber reads it, so
+  the scrubber may report x10 once per corrupted value (each of the program's writes of x10 is
+  followed by a new corruption); the log prints their number.
 ``cmp_rf_valid``, ``cmp_rf_valid2`` (program ``cmp_rf_parity``)
   The valid bit of hart 0's x10 is inverted in the first copy (the one that selects the word,
   so x10 would read as zero) or in the second: the whole valid vector of that copy is written
   once with that one bit changed, as an upset of one flop changes it, and then left to the
   design. Expected: the disagreement of the copies reported as a parity error of the next
   read, as for ``cmp_rf_parity``. Both fail on today's design (see the known-issues list).
+``cmp_rf_scrub`` (program ``cmp_rf_scrub``, every hart), ``cmp_rf_scrub_clean``
+  The register-file scrubber on registers the program writes and never reads (s8, s9, t6),
+  expected from :doc:`units/cmp_pipeline` "Register-file scrubber": an upset is reported once,
+  within the bound of 17 cycles after it (18 counted from the testbench's falling-edge flip),
+  and the hart is not stopped. Hart 0: data bit 3 of s8 inverted in the array, one event naming
+  hart 0 x24 within the bound, hart 0 not halted and retiring 48 cycles later, no second event
+  in three more sweeps; then the second copy of the valid bit of s9 inverted, one event naming
+  x25, none more; the program's write of s8 ends its upset (no event in the 48 cycles after
+  it), and bit 17 of the rewritten s8 inverted gives one new event. Hart 1: its injection armed
+  (``bit_a`` = 7) when it writes a0 = 7 before a NOP sled, so that its next write, t6 = 0x70F,
+  stores bit 7 inverted (read back from the array, ``inj_done`` once); one event naming hart 1
+  x31 within the bound of ``inj_done``, hart 1 not stopped. At the end exactly those four events
+  (both configurations run hart 1), no read's parity event, every hart's result right.
+  ``cmp_rf_scrub_clean`` runs the program without upsets, compared with QEMU.
 ``cmp_zilsd``, ``cmp_zilsd_one_hart``, ``cmp_zilsd_stress`` (program ``cmp_zilsd``)
   Zilsd ``LD`` and ``SD`` (written with ``.insn``), checked by the program and by the model,
   from :doc:`units/cmp_pipeline` "Register-pair loads and stores (Zilsd)": the pair order, a
@@ -506,6 +532,10 @@ register-file parity          stop before commit, event contents,       cmp_rf_p
                                                                         cmp_rf_valid2
 register-file injection       inj_i bit inside and past the word,       cmp_rf_inject
                               inj_done, stop with event
+register-file scrubber        an unread register's data bit and valid   cmp_rf_scrub,
+                              copy reported once within the bound, no   cmp_rf_scrub_clean; event
+                              stop, none after a write, again after a   format and once-per-upset
+                              new upset; injection found by the sweep   in every compute test
 CRC32 (reference paper, V.C)  256-entry table, expected from zlib       ctrl_crc32, cmp_crc32,
                                                                         cmp_crc32_one_hart (Q, M)
 streaming loads               eight independent loads per iteration,    cmp_stream (Q, M)
@@ -1046,8 +1076,10 @@ except the benchmark.
   ``INJ_CTRL[7 + h]`` (parity bit, index 32) into each hart in turn while it waits in a loop
   whose only register write is a load of t1 read eight instructions later: the hart stops at
   the check branch (``HART_STATUS.HALTED``), the others compute their CRC32; one record each
-  (``ErrSrcRegfile``, uncorrectable, the branch's pc, syndrome {hart, register 6}), no
-  correctable count.
+  (``ErrSrcRegfile``, uncorrectable, the branch's pc, syndrome {hart, register 6}, requester
+  ``SrcHart``), no correctable count, and at most one more, the register-file scrubber's, when
+  its sweep reached t1 between the write and the read (``ErrSrcRegfile``, uncorrectable,
+  address zero, the same syndrome, requester ``SrcScrub``); no other record.
 ``top_err_badreg``
   Compute hart 0 writes ``CORR_THRESH[1]`` and ``INJ_CTRL[7]`` and reads ``STATUS`` of the error
   management unit: three access faults (7, 7, 5), nothing changed, ``ErrSrcPeriph`` records with
@@ -1261,8 +1293,13 @@ the number of restarts goes to a testbench report word and the run ends through 
   bits (64 bits in the data RAM, the parity bits in the set's metadata word); way 0 of the data
   cache: ``dcache_tag``, the set's tag entry, and ``dcache_data0`` to ``dcache_data7``, SECDED
   code *k* (39 bits) of the set's line-wide data word, one array number each; the register
-  files of harts 0 and 1 (read port A's register *r*, x0 excluded: word *r* >> 1 of the even
-  or odd bank, {parity, data}); the compute front end's ``btb`` (the entry read by a lookup, its
+  files of harts 0 and 1, whose background scrubber checks every word, so the upset needs no
+  read: at the first falling edge from the sampled cycle on, stored bit *n* modulo 1,085 of
+  x1 to x31 is inverted, counting {parity, data} of each register (word *r* >> 1 of the even or
+  odd bank, 33 bits), then the first valid-bit copy of each, then the second (the campaign
+  draws *n* below 1,024, so it reaches the 1,023 word bits and one valid bit; the valid copies
+  are reached with a larger ``+seu_array_bit``, as the sample's valid-copy line does); the
+  compute front end's ``btb`` (the entry read by a lookup, its
   stored word with parity) and ``pht`` (the pattern-table row read by a lookup: counter bits
   0-7, parity bit 8), flipped in the flop arrays (the target table leaves them out of the
   compute-core flop targets). An array not read again before the end gets no upset and is
@@ -1270,17 +1307,22 @@ the number of restarts goes to a testbench report word and the run ends through 
 * Logging rule: an upset of a control-core copy must give an ``ErrSrcCtrlVoter`` event, one of
   a queue copy an ``ErrSrcCtqVoter`` event, and an array upset an event of that array
   (``ErrSrcItcm``/``ErrSrcDtcm`` or ``ErrSrcScrub`` for the TCMs, the tag or data source for the
-  caches, ``ErrSrcRegfile``, ``ErrSrcBtb`` for the predictor) at the error management unit's
+  caches, ``ErrSrcRegfile`` naming the upset hart and register, ``ErrSrcBtb`` for the
+  predictor) at the error management unit's
 inputs before the end of the run,
   unless the design rewrote the upset bit before any event (a cache refill after a miss, a
-  register write, a pair write that includes the register; a masked write of a line or
-  metadata row counts only where its mask covers the bit): then the run reports the upset as
-  masked. An array upset neither logged nor masked when the program ends keeps the run going
-  (``seu_drain``) until each cache's background scrubber has checked all of its ``4 Sets``
-  positions once more (at most 100,000 cycles, else the run fails), so that an upset of a line
-  no hart reads again is found. A cache data-word upset still unlogged then, in a line whose
-  way-0 tag is invalid at the end, is reported as dead: an invalid line's data carries no check
-  and is used only after a refill rewrites it. Otherwise the test fails.
+  register write, a pair write that includes the register, a reset of the register file's
+  hart, which rewrites the valid bits and leaves the word unused until it is written; a masked
+  write of a line or metadata row counts only where its mask covers the bit): then the run
+  reports the upset as masked. An array upset neither logged nor masked when the program ends
+  keeps the run going (``seu_drain``) until each cache's background scrubber has checked all
+  of its ``4 Sets`` positions once more and the register-file scrubbers of harts 0 and 1 have
+  made 20 more steps (a 16-step sweep and the registers behind its last read) (at most 100,000
+  cycles, else the run fails), so that an upset of a line or register no hart reads again is
+  found. A data upset still unlogged then, in a cache line whose way-0 tag is invalid at the
+  end or in a register whose two valid copies are clear at the end, is reported as dead: such
+  data carries no check and is used only after a refill or a write rewrites it. Otherwise the
+  test fails.
 * Run (``make seu``, ``dv/scripts/seu_campaign.py``, bringup-min): one golden run gives the
   program's run time from fetch enable to tohost, split into m = 10 uniform frames. With a fixed
   seed, (bit, cycle) pairs are drawn per frame for each target class (the bit uniformly over the
@@ -1316,8 +1358,9 @@ inputs before the end of the run,
   pass with unchanged results and a voter event, two ITCM upsets that must be logged, one
   compute-core upset (hart 0's fetch PC, ``+seu_outcome_only``) whose outcome is classified as
   the campaign classifies it and printed as an "SEU class" line, and one upset each of a queue
-  copy, a DTCM bank, the instruction-cache data, the data-cache tag and hart 1's register file,
-  each of which must be logged, with right final results. The compute-core line carries the
+  copy, a DTCM bank, the instruction-cache data, the data-cache tag, hart 1's register file (a
+  data bit of x1) and hart 0's register file (the second valid copy of x7), each of which must
+  be logged, with right final results. The compute-core line carries the
   runner's ``cmp_upset`` mark, the campaign's rule for compute-core runs: the runner adds
   ``+verilator+error+limit+100000`` and ``+seu_cmp_upset``, so the run continues past design
   assertion messages (an assertion firing after an upset of an unprotected compute flop is an
@@ -1381,6 +1424,27 @@ which the watchdog recovered with right results. One register-file upset (hart 1
 cycle 93,710) was neither logged nor rewritten: a register not read again before the end, which
 no scrubber visits. The campaign therefore fails its logging rule (known-issues list); P_FAIL of
 the array class 0.0667 [0.0262, 0.1593] before and 0 [0, 0.0602] after recovery.
+
+With the register-file scrubbers (a register-file upset now flips any stored bit of x1 to x31,
+with no read needed; the drain waits one register-file sweep too), the same array-only
+campaign ran again: the SEU testbench built by ``IDSCP_NPROC=2 python3 dv/run_tests.py --tb
+seu --jobs 2`` (all 14 sample lines passed), then ``python3 dv/scripts/seu_campaign.py
+--no-build --jobs 2 --frames 10 --ctrl-per-frame 0 --cmp-per-frame 0 --ctq-per-frame 0
+--array-per-frame 6 --seed 7`` (the same 60 planned runs; golden run cycles 2,183 to 97,647,
+frames of 9,546 cycles, 38.3 s a run on average, 19.6 min of wall time on 2 jobs beside other
+work). No run was unlogged and no design assertion fired, so the campaign passes its logging
+rule. Per array (injected / logged / masked / dead): ITCM 1/1/0/0, DTCM 12/12/0/0,
+instruction-cache tag 5/5/0/0 and data 3/3/0/0, data-cache tag 4/4/0/0 and data (codes 0 to 7)
+22/4/18/0, register file of hart 0 4/4/0/0, of hart 1 5/3/0/2, BTB 3/3/0/0, pattern table
+1/1/0/0. The run that failed before (hart 1, drawn bit 954, cycle 93,710) now upsets bit 30 of
+x29 and was logged by the scrubber 14 cycles after the flip; the two dead upsets were data bits
+of hart 1's x27 and x31, never written by its program (both valid copies clear, so the word
+reads as zero with no check). One register-file upset (hart 0, x11 bit 2) was read, stopped the
+hart and was recovered by the watchdog and the firmware with right results. P_FAIL of the array
+class: 0.0167 [0.0029, 0.0886] before and 0 [0, 0.0602] after recovery. The campaign's draws
+(bits below 1,024) reach the 1,023 word bits of a register file and one valid bit; the valid
+copies are covered by the sample line ``top_seu_arr_regfile0_valid`` and by ``cmp_rf_scrub``.
+The full campaign (``make seu``) was not rerun.
 
 Earlier the same day a reduced campaign ran on the machine at a load average near 40:
 ``python3 dv/scripts/seu_campaign.py --no-build --jobs 2 --ctrl-per-frame 2 --cmp-per-frame 3

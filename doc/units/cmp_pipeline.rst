@@ -408,10 +408,13 @@ register file therefore has a background scrubber (``idscp_cmp_rf_scrub``, insid
   the next sweep like a natural upset, so a flipped register that is never read again is
   logged, once, within the bound.
 * Area, per hart: 42 flops (the 4-bit index, the 2-bit check register and its 4-bit index,
-  32 reported bits; one of them, x0's, is constant), two 16:1 multiplexers of 35 bits (word and
-  valid copies), two 33-input parity trees, the decode of the write port into 32 register
-  strobes, and 32 next-state terms of the reported bits; ``idscp_cmp_perr_event`` adds a
-  ``NumHarts``-bit round-robin mask and its select. Not yet confirmed by synthesis.
+  32 reported bits, of which x0's is never set; counted by Yosys after ``proc`` and ``opt`` of
+  ``idscp_cmp_rf_scrub``), two 16:1 multiplexers of 35 bits (word and valid copies) and two
+  16:1 multiplexers of the reported bits, two 33-input parity trees, the decode of the write
+  port into 32 register strobes, and 32 next-state terms of the reported bits;
+  ``idscp_cmp_perr_event`` adds a ``NumHarts``-bit round-robin mask and its select. For scale,
+  the register file itself holds 1,023 data and 64 valid flops per hart and two read ports of
+  the same multiplexer width per bank. Not yet confirmed by synthesis.
 * Timing: the scrub multiplexer (0.5 ns), the parity tree (0.4 ns) and the reported and written
   masks (0.2 ns) into ``chk_q``, about 1.1 ns from flops; the written mask follows WB's
   register-write enable, which carries the load-store response's ``retry`` (about 1.5 ns), plus
@@ -755,6 +758,31 @@ a machine at load average 80 to 95, so those three count as failed; they passed 
 before. The new ``IssueFieldsMatch`` assertion (stored issue fields equal to the full decode of
 every valid head) held in every line. Yosys (``read_slang``, ``hierarchy -check``, ``proc``,
 ``check -assert``, no latch) of ``idscp_cmp_core`` in server-main passes on the final RTL.
+
+Register-file scrubber (this page, "Register-file scrubber"):
+
+* ``IDSCP_NPROC=2 python3 dv/run_tests.py --tb cmp_core --jobs 2`` (both configurations): 156
+  passed, 0 failed. Every line now checks each scrubber event against the upsets its test
+  made (format, once per upset, never a stop); the lines without an upset had no scrubber
+  event, although their programs write registers in cycles in which the sweep reads them.
+  ``cmp_rf_scrub`` (both configurations): the
+  events came 9, 17, 9 and 14 cycles (server-main) and 15, 17, 7 and 11 cycles (bringup-min)
+  after the upsets of hart 0's s8, the valid copy of s9, s8 after its write, and hart 1's
+  injected t6, against the bound of 18 counted from the testbench's flip; no second event, no
+  stop. In the nine earlier upset tests per configuration (``cmp_rf_parity``, ``_both``,
+  ``cmp_rf_inject``, ``cmp_rf_store``, ``_branch``, ``_jalr``, ``_div``, ``cmp_rf_valid``,
+  ``_valid2``) the scrubber reported an upset register, beside the read's stop, in 12 of the
+  18 lines (one event each, two in ``cmp_rf_parity_both`` bringup-min), and reported x10 of
+  ``cmp_rf_fwd`` once (server-main) and three times (bringup-min).
+* SEU sample (``--tb seu``): 14 passed, 0 failed, with ``top_seu_arr_regfile1`` (hart 1's x1
+  data bit 20, logged 9 cycles after the flip) and the new ``top_seu_arr_regfile0_valid``
+  (the second valid copy of hart 0's x7, logged 2 cycles after it), both without a stop.
+  The array-only SEU campaign (test plan, "SEU campaign", seed 7, 60 runs): every upset logged,
+  rewritten or dead; the register-file upset that stayed latent before is now logged by the
+  scrubber 14 cycles after the flip.
+* Verilator ``--lint-only -Wall`` and slang of ``idscp_top`` in both configurations: clean;
+  ``make elab``: passes; Verible format: unchanged.
+* Not run: synthesis of the new logic, formal proofs of the hand-over.
 
 Not done: formal proofs, coverage, layout. Synthesis timing of the core alone: the
 ``idscp_cmp_core`` row of the synthesis page (``make synth UNIT=idscp_cmp_core``).

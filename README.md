@@ -50,9 +50,10 @@ Each item is in RTL, wired into `idscp_top` in both configurations and exercised
   buffers; a six-stage pipeline with per-hart scoreboard and forwarding, register-pair loads and
   stores (Zilsd `LD`/`SD`, written with `.insn`), back-to-back memory operations of one hart, a
   two-stage multiplier, a shared divider with per-hart ownership and kill on flush, even/odd
-  register-file banks with word parity that stop only the offending hart, parity on the BTB
-  and the pattern table (a bad entry is not used, repaired and logged), triggers, and debug
-  halt, step and abstract register access.
+  register-file banks with word parity that stop only the offending hart and a background
+  scrubber per hart that logs an upset of a register no instruction reads (16-cycle sweep),
+  parity on the BTB and the pattern table (a bad entry is not used, repaired and logged),
+  triggers, and debug halt, step and abstract register access.
 - **Caches and LSU**: instruction cache with parity, invalidate-and-refetch, LRU replacement,
   same-set refills in parallel and hit-under-miss across harts; a background scrubber in each
   cache that finds upsets in lines no hart reads again; write-through data cache with
@@ -151,8 +152,9 @@ into the protected arrays, by the time-frame method, from copies of the golden r
 
 Every cycle figure is counted in clk_core cycles by the top-level testbench in server-main at
 20-cycle AXI4 latency. The SEU figures carry their 95 % intervals; that campaign ran before the
-cache scrubbers and ended with one data-cache upset neither logged nor rewritten, and an
-array-only campaign after them with one latent register-file upset (see the known-issues list).
+cache scrubbers and ended with one data-cache upset neither logged nor rewritten; an
+array-only campaign (60 upsets) after the cache and register-file scrubbers logged, saw
+rewritten or found dead every upset (see the test plan and the known-issues list).
 Synthesis (`make synth`, slow corner, before placement; the synthesis page has the runs): the
 whole top meets the specified +250 ps setup margin in bringup-min (+410.2 ps) and misses it in
 server-main (+16.8 ps at the current RTL, +251.3 ps before the last features). No layout
