@@ -773,13 +773,21 @@ Register-file scrubber (this page, "Register-file scrubber"):
   ``cmp_rf_inject``, ``cmp_rf_store``, ``_branch``, ``_jalr``, ``_div``, ``cmp_rf_valid``,
   ``_valid2``) the scrubber reported an upset register, beside the read's stop, in 12 of the
   18 lines (one event each, two in ``cmp_rf_parity_both`` bringup-min), and reported x10 of
-  ``cmp_rf_fwd`` once (server-main) and three times (bringup-min).
+  ``cmp_rf_fwd`` once (server-main) and three times (bringup-min). On scratch copies of the
+  design (not in the product), ``cmp_rf_scrub`` fails in both configurations when a failure
+  no longer sets its reported bit ("second scrubber event for one upset of hart 0 x24") and
+  when a write no longer clears it ("no scrubber event for hart 0 x24 within 18 cycles").
 * SEU sample (``--tb seu``): 14 passed, 0 failed, with ``top_seu_arr_regfile1`` (hart 1's x1
   data bit 20, logged 9 cycles after the flip) and the new ``top_seu_arr_regfile0_valid``
   (the second valid copy of hart 0's x7, logged 2 cycles after it), both without a stop.
   The array-only SEU campaign (test plan, "SEU campaign", seed 7, 60 runs): every upset logged,
   rewritten or dead; the register-file upset that stayed latent before is now logged by the
   scrubber 14 cycles after the flip.
+* ``IDSCP_NPROC=2 python3 dv/run_tests.py --tb top --test top_err_rf --jobs 2`` (both
+  configurations): passes; in 4 of its 6 hart stops the scrubber had also reported the
+  injected register between its write and the stopping read (two records), as the test now
+  allows. No other top-level test injects into a register file; the other top-level tests
+  were not rerun.
 * Verilator ``--lint-only -Wall`` and slang of ``idscp_top`` in both configurations: clean;
   ``make elab``: passes; Verible format: unchanged.
 * Not run: synthesis of the new logic, formal proofs of the hand-over.

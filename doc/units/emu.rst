@@ -304,8 +304,8 @@ The requester of each record is the event's: the core or hart whose access saw t
 ``SrcScrub`` for the TCM, cache and register-file background scrubbers (a cache scrubber's
 events carry the cache's own tag or data source and severity, as a lookup's do, and count in the
 cache's group; a register-file scrubber's carry ``ErrSrcRegfile`` and the hart, see the compute
-pipeline page, "Register-file scrubber"), ``SrcCache`` for refill engines. Severity is decided by the
-reporting unit; the unit logs what it receives.
+pipeline page, "Register-file scrubber"), ``SrcCache`` for refill engines. Severity is decided
+by the reporting unit; the unit logs what it receives.
 
 Pipeline timing
 ---------------
