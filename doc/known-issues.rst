@@ -55,9 +55,6 @@ Features not yet built
   with their kernels on a fixed stack place, have not run against the DUT yet (the top-level
   testbench's build did not finish on the shared machine on 2026-12-19); the variants pass in
   QEMU.
-* Return-address stacks of the compute front end: no parity (the BTB and the pattern table
-  have it, the compute front end page, "Error events"); an upset of a stack entry goes
-  unlogged and costs a mispredicted return, which execute corrects.
 * Scan insertion: ``scan_en_i`` is reserved and unused.
 
 Missed targets
@@ -73,8 +70,9 @@ Missed targets
   the incremented counter in a register and a 2:1 select, is not built. Units alone:
   ``idscp_cmp_core`` +177.7 ps (its worst path ends at the testbench-only ``trace_o``, which
   the unit constraints exempt from commit ``cc20045`` on; not run since), ``idscp_tcm``
-  +226.0 ps with the 8-byte block access, ``idscp_cmp_frontend`` +848.9 ps,
-  ``idscp_ctrl_core`` +189.2 ps (``trace_o``).
+  +226.0 ps with the 8-byte block access, ``idscp_cmp_frontend`` +617.0 ps (with the
+  return-stack parity; +848.9 before, on the same input path), ``idscp_ctrl_core`` +189.2 ps
+  (``trace_o``).
 
 * Continuous integration: ``.ci/run`` (set-up, ``make lint``, ``make test``, ``make elab``) took
   18 minutes 21 seconds on an 8-core machine (2026-12-19, commit ``2771e71``), against the aim
@@ -136,19 +134,24 @@ Limitations found in review and by the tests
   equal access.
 * Compute front end: a writeback flush without a redirect (a debug halt by a trigger) leaves
   the branch update of the one younger instruction then in MEM in the committed return stack
-  and history, which the debug resume restores; no committed test checks the committed return
-  stack and history directly (the front-end unit page, "Status").
+  and history, which the debug resume restores; no committed test checks the committed
+  history directly, nor the committed return stack beyond the entry indices and predictions of
+  ``fe_ras_parity`` (the front-end unit page, "Status").
 * Predictor parity tests not yet run: ``top/server-main/top_fepar`` (the C++ build of the
   top-level testbench did not finish within the runner's limit on the loaded machine of
-  2026-12-19; the bringup-min line passed on a binary finished by hand) and the SEU sample lines ``top_seu_arr_btb`` and
-  ``top_seu_arr_pht``; ``fe_parity`` passed in its first version, not yet in the committed one
-  (parity-bit plants).
-* Compute front end, predictor parity: the check of an entry is a flop loaded with the parity
-  of the entry's next state, so an upset is seen one cycle after it reaches the entry; a lookup
-  in that cycle uses the entry unchecked (a wrong prediction that execute corrects, never a
-  wrong-path commit) and the upset is reported at the next lookup. A double-bit upset of an
-  entry or row is not detected. An upset of a BTB entry that the next write replaces before a
-  lookup is never reported (masked).
+  2026-12-19; the bringup-min line passed on a binary finished by hand; neither ran with the
+  return-stack parity and the check at lookup) and the SEU sample lines ``top_seu_arr_btb``
+  and ``top_seu_arr_pht``; no SEU run has upset the return stacks (array ``ras``).
+* Compute front end, predictor parity: a double-bit upset of an entry, row or return-stack
+  entry is not detected. An upset of a BTB entry that the next write replaces before a lookup
+  is never reported (masked), nor is one of a return-stack entry that leaves its stack unused:
+  popped from the resolved or committed stack (those pops read no entry), dropped by a hart
+  reset, overwritten by a restore or a push (an injected entry included), or older than the
+  first bad entry that a restore's cut drops.
+* Compute front end, return-stack events: the harts share one event output with a one-event
+  wait register per hart (front end page, "Error events"), so a second failed check of a hart
+  within ``NumHarts`` - 1 cycles of its first, while that first still waits (two upsets), is
+  not logged.
 * Compute front end: the prediction accuracy of ``fe_random``'s loop-heavy stream is printed
   only; its random loops, call depths beyond the return stack and random pipeline timing give
   no derivable bound (the bounds are checked by ``fe_accuracy`` on a fixed kernel).

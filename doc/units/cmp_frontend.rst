@@ -21,10 +21,12 @@ module                           function
                                  per-hart fetch pc, miss wait, kill of in-flight fetches, the
                                  commit stages of the branch updates
 ``idscp_cmp_fe_bpred``           gshare counters, BTB, per-hart speculative and committed
-                                 global histories, their parity checks, events and
-                                 injection
+                                 global histories, their parity checks and events, and the
+                                 injection into every predictor array
 ``idscp_cmp_fe_ras``             one hart's speculative, resolved and committed
-                                 return-address stacks
+                                 return-address stacks with their parity checks
+``idscp_cmp_fe_ras_err``         the return stacks' parity events of all harts onto one
+                                 event output
 ``idscp_cmp_fe_aligner``         one hart's fetch-word queue, aligner, predecode, prediction
                                  decision, issue-field decode and fetch buffer
 ``idscp_cmp_fe_predecode``       control-transfer decode of one 16- or 32-bit instruction
@@ -81,8 +83,8 @@ port                   dir    type                      description
 ``bp_update_i``        in     ``bp_update_t``           resolved control transfer from execute
 **errors**
 ``err_o``              out    ``idscp_err_event_t``     predictor parity events, from flops: 0
-                              ``[2]``                   BTB, 1 pattern table (see "Error
-                                                        events")
+                              ``[3]``                   BTB, 1 pattern table, 2 return-address
+                                                        stacks (see "Error events")
 ``inj_i``              in     ``idscp_err_inj_t``       ``INJ_CTRL[13]`` (``InjBtb``) of the
                                                         error management unit
 ``inj_done_o``         out    logic                     one-cycle pulse, from a flop, one cycle
@@ -136,13 +138,28 @@ misses, wakes and errors" for where else the redirect ends). IF1: BTB 32:1 read 
 compare (0.8 ns), the 4:1 counter select of the gshare row (0.2 ns), the early-redirect decision
 (0.2 ns) into the fetch pc select (0.3 ns), where the cache's late hit/miss selects the
 missed-word rewind with priority; the cache response enters the queue registers after a 2:1
-enable mux only. The parity checks add no tree to IF1: the entry's and the row's check bits are
-flops that pass the same selects as the fields and add one input to the hit and direction
-ANDs (the per-entry parity trees, from the arrays' flops, feed the check flops). IF2: 5:1 halfword select (0.3 ns), predecode (0.3 ns), taken decision and
+enable mux only. The parity checks add one input to the hit and direction ANDs: each BTB
+entry's parity tree (62 or 64 bits) and each row's (nine bits) work from the arrays' flops in
+parallel with the index decode, and their outputs pass the same selects as the fields (a tree
+after the select would add its levels behind the 32:1 select instead). Measured on the
+synthesized front end (server-main, slow corner, synthesis page "Compute front end"): the
+longest path from a BTB entry runs through its tree (seven XOR levels, 0.39 ns), the 32:1
+select, the hit and the early-redirect decision into the request address, 1.11 ns (slack
++1.38 ns); from a pattern-table row into the request address 1.05 ns. IF2: 5:1
+halfword select (0.3 ns), predecode (0.3 ns), taken decision and
 target select (0.4 ns) and the early-target compare (31 bits, 0.4 ns, in parallel) into the
 fetch pc; in parallel the 31-bit next-pc increment (0.7 ns), and the compressed expander (0.6 ns)
 followed by the issue-field decode (opcode, funct3 and the illegal-encoding terms that clear the
-use flags, about 0.5 ns) into the fetch buffer: about 1.4 ns, estimated.
+use flags, about 0.5 ns) into the fetch buffer: about 1.4 ns, estimated. The return stack's
+usable-top bit (not empty, top entry's parity good: four 32-bit parity trees of five levels
+from the entries' flops and the 4:1 pointer select) is ready in about 0.45 ns, before the
+predecode names a return (0.6 ns); measured, the longest path from a speculative stack entry
+(its tree, the pointer select, the return's prediction) ends at the request parcel after
+1.12 ns (slack +1.37 ns). A restore's check (the source stack's parity trees from flops, the
+cut of the count over four entries) starts at the registered restore flags and ends at the
+stacks' registers; the longest path from a resolved or committed entry ends at the event
+register after 1.02 ns. A pushed entry's parity bit is a tree behind the next-pc increment
+(about 1.0 ns) and ends at the stack's entry register.
 
 Latencies: a redirect in cycle *t* makes the first instruction at the new pc valid at the fetch
 buffer head in *t* + 4 (request *t* + 1, response *t* + 2, aligned *t* + 3) when the cache hits
@@ -281,7 +298,8 @@ Prediction
   taken when the BTB hit is for its slot and the counter's upper bit is set; JAL, C.J, C.JAL and
   indirect jumps are taken when the BTB hit is for their slot; a return (JALR or C.JR/C.JALR with
   rs1 = x1 or x5, and rd neither x1 nor x5 or rd different from rs1) is predicted taken to the RAS
-  top when the stack is not empty, else as an indirect jump. A BTB hit on an instruction that is
+  top when the stack is not empty and its top entry passes its parity check, else as an
+  indirect jump. A BTB hit on an instruction that is
   not a control transfer is ignored. A predicted-taken instruction carries ``pred_taken = 1`` and
   ``pred_target``; otherwise ``pred_target`` is the next sequential pc.
 
@@ -296,7 +314,8 @@ Return-address stack
   stack is copied from the resolved stack (every older instruction has passed execute, no
   younger one has); in the cycle after a writeback redirect (index 1) both the speculative and
   the resolved stacks are copied from the committed stack, so a flushed call or return leaves
-  no trace. Hart reset empties all three.
+  no trace. Hart reset empties all three. Every entry carries a parity bit, checked at a pop
+  and at a restore (see "Error events").
 
 Commit of branch updates
   The return-stack and history parts of a registered update (its instruction in MEM in cycle
@@ -372,14 +391,19 @@ that is not waiting, has no fetch error outstanding and has room, an aligned add
 exactly one cycle after acceptance with the hart of the request, at most one fetch in flight,
 no push into a full fetch-word queue, pop of at most one hart and only of a valid head,
 redirect harts in range, the leftover half only at parcel 3, no early parcel skipped by the
-aligner, no output while stopped, stack pointers and counts in range, known outputs (fetch
+aligner, no output while stopped, stack pointers and counts in range, no hit on a BTB entry
+and no taken direction from a row whose parity is wrong, at most one return-stack check per hart
+and cycle, a return-stack injection only with a push of that hart and into one hart, the
+return-stack event grant one-hot and given to a waiting event first, known outputs (fetch
 buffer data only while valid).
 
 Error events
 ------------
 
-The BTB and the gshare pattern table carry parity; the return-address stacks do not (see the
-known-issues list).
+The BTB, the gshare pattern table and the return-address stacks carry parity. Every entry is
+checked where it is used, from its stored bits: each entry has a parity tree fed by the
+array's flops, and the tree's output passes the same select as the entry's fields (see
+"Pipeline" for the timing), so an upset is seen by the first use of the entry after it.
 
 Stored words
   A BTB entry is stored as one word with even parity (the XOR of all its bits, parity bit
@@ -391,23 +415,17 @@ Stored words
   parity), so that the parity of an entry never written is defined. A row of the pattern table
   (the four counters of one fetch word, "gshare") is stored as nine bits with even parity:
   bits 2c+1:2c counter *c*, bit 8 the parity bit; reset value four weakly not-taken counters,
-  parity 0.
-
-Registered check
-  Each BTB entry and each pattern-table row has a check flop, loaded with the parity of the
-  entry's next state on the same edge as the entry: the XOR of its stored bits, with the
-  effect of a write, an invalidation or a repair of that cycle. A lookup selects the check bit
-  of its entry (and of its row) through the same multiplexer as the entry's fields, so the
-  prediction path gets one more input to the AND of the BTB hit (and of the direction) and no
-  parity tree. An upset reaches the check flop one cycle after it reaches the entry: a lookup
-  in that one cycle uses the entry unchecked (a wrong prediction, which execute corrects like
-  any mispredict) and the next lookup reports it.
+  parity 0. A return-stack entry (of the speculative, resolved and committed stacks alike) is
+  stored as 32 bits with even parity: bits 0-30 the return address (pc bits 31:1), bit 31 the
+  parity bit. A push writes the entry with the parity of its address; a restore copies entries
+  with their parity bits. The stack entries are not reset: only the entries from a stack's top
+  down to its count are ever read, and each of those has been written since the hart's reset.
 
 Lookup
   A lookup is every cycle in which the cache answers (IF1), whether or not the response is
   then dropped: it reads the BTB entry at the word's index and the pattern-table row of the
-  word. When the entry's check bit is set, there is no BTB hit (no early redirect, and the
-  aligner sees no entry for the word); when the row's check bit is set, the direction is not
+  word. When the entry's parity is wrong, there is no BTB hit (no early redirect, and the
+  aligner sees no entry for the word); when the row's parity is wrong, the direction is not
   taken. Either way only a mispredict can follow, never a wrong-path commit. The bad entry is
   repaired at the end of the lookup cycle: a BTB entry is invalidated and its parity bit
   rewritten to match its fields; a row is reset to four weakly not-taken counters with
@@ -428,16 +446,64 @@ Updates
   (new parity = old parity xor the parity of the old counter xor that of the new), so an error
   elsewhere in the row stays as well.
 
+Return-address stacks
+  A hart's stack entries are used, and checked, at two places:
+
+  * A pop of the speculative stack (a return aligned in IF2, the stack not empty) reads the top
+    entry. When its parity is wrong the entry is not used: the return is predicted as with an
+    empty stack (as an indirect jump, from the BTB, which never holds a return, so not taken),
+    and execute corrects it like any mispredict. The pop still removes the entry, which is the
+    repair: the entry is outside the stack until a push writes it again (a JALR that pops and
+    pushes writes it in the same cycle).
+  * A restore copies a whole stack: the resolved stack into the speculative one in the cycle
+    after an execute redirect, the committed stack into both others in the cycle after a
+    writeback redirect. The source's entries are checked from its top down to its count, as
+    they are after the source's own update of that cycle (an entry written in that cycle is
+    good). At the first bad entry the count of the source, and so of its copies, is cut to
+    the entries above it: the bad entry and every older one are dropped, and a return that
+    would have used them finds the stack empty (a mispredict at most). The cut is the repair
+    of the source stack: the dropped entries are outside every stack until pushes write them
+    again. Dropped entries are not checked further, so a second bad entry among them is not
+    reported.
+
+  A hart reset empties the three stacks and checks nothing. A hart makes at most one of these
+  checks in a cycle (the aligner pushes and pops nothing in a restore cycle, and a writeback
+  restore replaces an execute one). A failed check raises one correctable event: ``src`` =
+  ``ErrSrcBtb``, ``sev`` = correctable, ``addr`` = the index of the bad entry in its stack (0
+  to ``RasEntries`` - 1, zero-extended), ``syndrome`` = 0x03 for the speculative stack (a
+  pop), 0x04 for the resolved stack (a restore after an execute redirect), 0x05 for the
+  committed stack (a restore after a writeback redirect), requester ``{SrcHart, hart}``.
+
+  The events of all harts share ``err_o[2]``, which comes from flops and carries one event a
+  cycle: that of the lowest-numbered hart whose event is waiting, or, with none waiting, that
+  of the lowest-numbered hart with a new event; the new event of every other hart waits in a
+  one-event register of its hart. An event thus leaves in the cycle after its check when no
+  other hart's return-stack event is waiting or new, and at most ``NumHarts`` - 1 cycles
+  later otherwise. A new event of a hart whose previous event still waits is lost (two bad
+  entries of one hart found within ``NumHarts`` - 1 cycles, which needs two upsets; see the
+  known-issues list).
+
 Error injection (``INJ_CTRL[13]``, ``InjBtb``)
-  While ``arm`` is high and no injection has been performed since it rose: with ``bit_a``
-  below 64, the next BTB write is stored with bit ``bit_a`` of its word inverted (and
-  ``bit_b`` when ``double_err`` and ``bit_b`` is below 64); with ``bit_a`` of 64 or more, the
-  next pattern-table write (a counter update that is not dropped) is stored with bit
-  ``bit_a - 64`` of its row inverted (and ``bit_b - 64`` when ``double_err`` and ``bit_b`` is 64
-  or more). A bit past the word inverts nothing and the injection still completes.
-  ``inj_done_o`` pulses in the cycle after that write; a new injection needs ``arm`` to fall
-  first. A single inverted bit is reported at the entry's next lookup; a double one is not
-  detected by parity (it only costs predictions).
+  While ``arm`` is high and no injection has been performed since it rose, the range of
+  ``bit_a`` selects the array and the write:
+
+  * 0 to 63: the next BTB write is stored with bit ``bit_a`` of its word inverted;
+  * 64 to 95: the next pattern-table write (a counter update that is not dropped) is stored
+    with bit ``bit_a - 64`` of its row inverted;
+  * 96 to 127: the next push into a speculative return stack (a call aligned in IF2; the
+    lowest-numbered hart's when harts push in the same cycle) is stored with bit
+    ``bit_a - 96`` of its entry inverted.
+
+  With ``double_err``, bit ``bit_b`` is inverted too (relative to the same base) when it lies
+  in the same range as ``bit_a``. A bit past the word (past the BTB word, row bits 9 to 31)
+  inverts nothing and the injection still completes. ``inj_done_o`` pulses in the cycle after
+  that write; a new injection needs ``arm`` to fall first. A single inverted bit is reported at
+  the entry's next use; a double one is not detected by parity (it only costs predictions). A
+  restore that overwrites the injected return-stack entry before its return pops it (an
+  execute redirect or a trap of the hart between the call's alignment and the return, such as
+  the call's own mispredict when the BTB does not yet hold it) leaves the upset unused and
+  unreported: to exercise the path, inject while the hart runs a call that the BTB predicts,
+  with no redirect before its return.
 
 Status
 ------
@@ -462,7 +528,8 @@ Built as described above. What ran on this version:
   run to completion on these changes (their build did not finish on the loaded machine), so
   the IPC figures of this version are not measured.
 
-Predictor parity (this version, 2026-12-19): ``make lint`` and ``make elab`` clean;
+Predictor parity of the BTB and the pattern table with check flops (2026-12-19, the version
+before the return-stack parity): ``make lint`` and ``make elab`` clean;
 ``python3 dv/run_tests.py --tb frontend``: the fifteen lines pass, with the first version of
 ``fe_parity`` (random bits instead of the parity bits in its two hierarchy plants); ``--tb emu``:
 18 pass; ``--tb cmp_core``: 142 pass, ``cmp_mispred4`` the known failure, and ``cmp_mh_1`` and
@@ -483,16 +550,19 @@ more wrong-path instructions), ``fe_harts`` (a shared program from different sta
 frequent hart resets and the one-cycle wake of fetch enable), ``fe_rate`` and ``fe_accuracy``
 (the fetch-rate, redirect-latency and accuracy bounds of the test plan, "Compute front end
 bounds"), ``fe_straddle`` (both paths of a 32-bit instruction in parcel 3, with misses and
-fetch errors behind it); and ``dv/tb/rvc``, ``rvc_exhaustive``, all 49,152 compressed parcels against an
+fetch errors behind it), ``fe_parity`` and ``fe_ras_parity`` (the parity of this page's "Error
+events": the BTB and pattern table, and the return-address stacks); and ``dv/tb/rvc``, ``rvc_exhaustive``, all 49,152 compressed parcels against an
 independent expander written from the RISC-V C extension specification. The IPC at the top
 level is measured by ``make bench``.
 
 ``fe_accuracy`` checks the BTB invalidation after a hart reset and after a FENCE.I (on a copy of
 the design with the invalidation removed it fails). No committed test checks the committed
-return stack and history directly: the pipeline model sends the branch updates of the true path
-only, so the repair after a writeback redirect is exercised (by every trap of ``fe_random`` and
-``fe_redirect``) but checked through the popped stream only, which a wrong prediction cannot
-corrupt.
+history directly, and the committed return stack only through ``fe_ras_parity`` (the entry its
+event names agrees with a model of the committed stack's pointer, and the returns after its
+writeback restores are predicted as that model says): the pipeline model sends the branch
+updates of the true path only, so the repair after a writeback redirect is exercised (by every
+trap of ``fe_random`` and ``fe_redirect``) but checked through the popped stream only, which a
+wrong prediction cannot corrupt.
 
 Not built or limited:
 
@@ -504,4 +574,5 @@ Not built or limited:
   and history (see "Commit of branch updates"); a parity stop ends in a hart reset, which
   clears them.
 * One BTB entry per fetch word: a word with two taken control transfers keeps one of them.
-* The return-address stacks have no parity (see "Error events").
+* A second return-stack event of a hart while its first still waits for the shared event
+  output is lost (see "Error events").

@@ -526,9 +526,9 @@ inj_i[h]               in      idscp_err_inj_t, register-file injection (level)
 inj_done_o[h]          out     one-cycle pulse after the injected write, from a flop
 trace_o, trace_hart_o  out     retirement trace
 err_o                  out     register parity error event, from a register
-fe_err_o[1:0]          out     core only: the front end's predictor parity events (ErrSrcBtb;
-                               0 BTB, 1 pattern table), from flops (compute front end page,
-                               "Error events")
+fe_err_o[2:0]          out     core only: the front end's predictor parity events (ErrSrcBtb;
+                               0 BTB, 1 pattern table, 2 return-address stacks), from flops
+                               (compute front end page, "Error events")
 fe_inj_i               in      core only: predictor injection (InjBtb), to the front end
 fe_inj_done_o          out     core only: its one-cycle completion, from the front end's flop
 =====================  ======  ================================================================

@@ -123,7 +123,7 @@ Input map
 The unit does not depend on this map: allocation priority comes from the severity and a round
 robin among the inputs, and an input's position only sets its place in the round robin. The
 top level (``rtl/top/idscp_top.sv``, the ``Ev*`` constants) fills the inputs in this order;
-*H* is the number of compute harts, so ``NumErrIn`` = 30 + *H*: 34 in server-main, 32 in
+*H* is the number of compute harts, so ``NumErrIn`` = 31 + *H*: 35 in server-main, 33 in
 bringup-min.
 
 =========  ==============================================  ===================================
@@ -149,8 +149,8 @@ index      source unit and output                          sources carried
 26         watchdog ``err_access_o``                       refused watchdog access, early kick
 27         watchdog ``err_stage1_o``                       first-stage expiry
 28-31      watchdog ``err_o[h]``                           per-hart timeout
-28+H,      compute front end ``err_o[0..1]`` (through      BTB parity, pattern-table parity
-29+H       the compute core's ``fe_err_o``)
+28+H to    compute front end ``err_o[0..2]`` (through      BTB parity, pattern-table parity,
+30+H       the compute core's ``fe_err_o``)                return-stack parity
 =========  ==============================================  ===================================
 
 Registers
@@ -294,9 +294,12 @@ register access error  ``ErrSrcPeriph``       uncorrectable  register address   
 watchdog hart timeout  ``ErrSrcWatchdog``     uncorrectable  heartbeat register; hart  none
 watchdog first stage   ``ErrSrcWatchdog``     fatal          ``STATUS``; 0x80          none
 scrubber write-back    ``ErrSrcScrub``        correctable    word address; syndrome    7
-predictor parity       ``ErrSrcBtb``          correctable    BTB entry or row index;   7
-                                                             0x01 BTB, 0x02 pattern
-                                                             table
+predictor parity       ``ErrSrcBtb``          correctable    BTB entry, row or return  7
+                                                             stack entry index; 0x01
+                                                             BTB, 0x02 pattern table,
+                                                             0x03, 0x04, 0x05
+                                                             speculative, resolved,
+                                                             committed return stack
 =====================  =====================  =============  ========================  =====
 
 The requester of each record is the event's: the core or hart whose access saw the error,
@@ -403,10 +406,12 @@ k   array (``Inj*`` index)         owner (performs on its next write)  bits of t
     (``InjCtq``)
 12  control-core voted registers,  control core                        the copy-A register
     copy A (``InjCtrlVoter``)                                          bits
-13  predictor arrays (``InjBtb``)  compute front end (BTB write or     BIT_A 0-63: the BTB entry
-                                   counter update)                     word; 64-127: the
-                                                                       pattern-table row, bit
-                                                                       BIT_A minus 64
+13  predictor arrays (``InjBtb``)  compute front end (BTB write,       BIT_A 0-63: the BTB entry
+                                   counter update or speculative       word; 64-95: the
+                                   return-stack push)                  pattern-table row, bit
+                                                                       BIT_A minus 64; 96-127:
+                                                                       the return-stack entry,
+                                                                       bit BIT_A minus 96
 14  store buffer                   load-store unit                     entry and parity bits
     (``InjStoreBuf``)
 ==  =============================  ==================================  =========================

@@ -189,6 +189,7 @@ module idscp_cmp_core
   `IDSCP_ASSERT_KNOWN(LsuReqValidKnown, lsu_req_valid_o)
   `IDSCP_ASSERT_KNOWN(StatusKnown, hart_status_o)
   `IDSCP_ASSERT_KNOWN(ErrKnown, err_o)
-  `IDSCP_ASSERT_KNOWN(FeErrValidKnown, {fe_err_o[FeErrBtb].valid, fe_err_o[FeErrPht].valid})
+  `IDSCP_ASSERT_KNOWN(FeErrValidKnown, {fe_err_o[FeErrBtb].valid, fe_err_o[FeErrPht].valid,
+                                        fe_err_o[FeErrRas].valid})
 
 endmodule

@@ -44,7 +44,7 @@ module idscp_cmp_fe_aligner
     output logic                    ghr_taken_o,        // its predicted direction
     // Return-address stack
     input  logic     [        31:1] ras_top_i,
-    input  logic                    ras_valid_i,
+    input  logic                    ras_valid_i,        // the top may be used (parity good)
     output logic                    ras_push_o,
     output logic                    ras_pop_o,
     output logic     [        31:1] ras_push_addr_o,

@@ -9,13 +9,13 @@
 // branch (cmt_*) shifts; hart_clear_i zeroes both. Update: upd_valid_i with upd_i trains the
 // counter of a conditional branch and writes the BTB for a taken branch or jump that is not a
 // return; btb_flush_i[h] invalidates every BTB entry of hart h and blocks its write.
-// Parity: every BTB entry and pattern-table row has even parity and a check flop loaded with
-// the parity of its next state, so a lookup (lookup_i, a cycle the cache answers) selects a
-// registered check bit: a bad entry gives no hit, a bad row predicts not taken; the entry is
-// repaired at the end of the cycle and err_o[0] (BTB) or err_o[1] (row) pulses one cycle
-// later, from flops. inj_i (InjBtb) inverts bits of the next BTB word (bit_a < 64) or
-// pattern-table row (bit_a >= 64) written; inj_done_o pulses one cycle after that write.
-// Updates take effect on the next edge.
+// Parity: every BTB entry and pattern-table row has even parity, checked at a lookup (lookup_i,
+// a cycle the cache answers) by its own parity tree from the flops, selected with the fields:
+// a bad entry gives no hit, a bad row predicts not taken; the entry is repaired at the end of
+// the cycle and err_o[0] (BTB) or err_o[1] (row) pulses one cycle later, from flops. inj_i
+// (InjBtb) inverts bits of the next BTB word (bit_a < 64), pattern-table row (64 to 95) or
+// speculative return-stack entry pushed (96 to 127, ras_inj_o to the lowest hart pushing);
+// inj_done_o pulses one cycle after that write. Updates take effect on the next edge.
 module idscp_cmp_fe_bpred
   import idscp_pkg::*;
   import idscp_cmp_pkg::*;
@@ -25,37 +25,40 @@ module idscp_cmp_fe_bpred
     parameter int unsigned GshareEntries = 512,
     parameter int unsigned BtbEntries    = 32
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
     // Read in IF1
-    input  logic                            lookup_i,           // the cache answers
-    input  logic             [ HartIdW-1:0] rd_hart_i,
-    input  logic             [        31:3] rd_pc_i,            // fetch word address
-    output logic                            rd_btb_hit_o,
-    output logic             [   SlotW-1:0] rd_btb_slot_o,
-    output logic             [        31:1] rd_btb_target_o,
-    output logic                            rd_btb_cond_o,      // a conditional branch
-    output logic                            rd_dir_taken_o,
-    output logic             [    GhrW-1:0] rd_ghr_o,           // history of the index
+    input  logic                               lookup_i,           // the cache answers
+    input  logic             [    HartIdW-1:0] rd_hart_i,
+    input  logic             [           31:3] rd_pc_i,            // fetch word address
+    output logic                               rd_btb_hit_o,
+    output logic             [      SlotW-1:0] rd_btb_slot_o,
+    output logic             [           31:1] rd_btb_target_o,
+    output logic                               rd_btb_cond_o,      // a conditional branch
+    output logic                               rd_dir_taken_o,
+    output logic             [       GhrW-1:0] rd_ghr_o,           // history of the index
     // Speculative histories
-    input  logic             [NumHarts-1:0] hart_clear_i,
-    input  logic             [NumHarts-1:0] ghr_shift_i,
-    input  logic             [NumHarts-1:0] ghr_taken_i,
-    input  logic             [NumHarts-1:0] ghr_restore_i,
-    input  logic             [NumHarts-1:0] ghr_restore_cmt_i,
+    input  logic             [   NumHarts-1:0] hart_clear_i,
+    input  logic             [   NumHarts-1:0] ghr_shift_i,
+    input  logic             [   NumHarts-1:0] ghr_taken_i,
+    input  logic             [   NumHarts-1:0] ghr_restore_i,
+    input  logic             [   NumHarts-1:0] ghr_restore_cmt_i,
     // Committed conditional branches (one per cycle)
-    input  logic                            cmt_valid_i,
-    input  logic             [ HartIdW-1:0] cmt_hart_i,
-    input  logic                            cmt_taken_i,
+    input  logic                               cmt_valid_i,
+    input  logic             [    HartIdW-1:0] cmt_hart_i,
+    input  logic                               cmt_taken_i,
     // Update from the registered branch resolution
-    input  logic                            upd_valid_i,
-    input  bp_update_t                      upd_i,
+    input  logic                               upd_valid_i,
+    input  bp_update_t                         upd_i,
     // BTB invalidation per hart
-    input  logic             [NumHarts-1:0] btb_flush_i,
-    // Parity events (0 BTB, 1 pattern table) and error injection (InjBtb)
-    output idscp_err_event_t [FeNumErr-1:0] err_o,
-    input  idscp_err_inj_t                  inj_i,
-    output logic                            inj_done_o
+    input  logic             [   NumHarts-1:0] btb_flush_i,
+    // Parity events (0 BTB, 1 pattern table) and error injection (InjBtb), also into the
+    // speculative return stacks (a push of this cycle, bits to invert)
+    output idscp_err_event_t [BpredNumErr-1:0] err_o,
+    input  idscp_err_inj_t                     inj_i,
+    output logic                               inj_done_o,
+    input  logic             [   NumHarts-1:0] ras_push_i,
+    output ras_entry_t       [   NumHarts-1:0] ras_inj_o
 );
 
   `include "idscp_assert.svh"
@@ -67,7 +70,7 @@ module idscp_cmp_fe_bpred
   localparam int unsigned BtbTagW = 29 - BtbIdxW;  // pc bits 31 : 3 + BtbIdxW
   localparam int unsigned HartMixW = (BtbIdxW >= HartIdW) ? HartIdW : BtbIdxW;
   localparam int unsigned RowBitsW = 2 * HalfsPerWord;  // counter bits of a row
-  localparam int unsigned InjRowBase = 64;  // first injection bit index of the row
+  localparam int unsigned InjRangeW = InjRasBase - InjRowBase;  // bits of each injection range
 
   localparam logic [1:0] CntWeakNotTaken = 2'b01;
   localparam logic [1:0] CntStrongTaken = 2'b11;
@@ -110,13 +113,16 @@ module idscp_cmp_fe_bpred
     return idx;
   endfunction
 
-  // Injection mask of a stored word of W bits: bit a, and bit b when double (bits past W,
-  // or in the other array's range, invert nothing).
-  function automatic logic [InjRowBase-1:0] inj_mask(logic [6:0] a, logic [6:0] b, logic dbl);
+  // Injection bits of a range starting at base: bit a - base, and bit b - base when double
+  // and b lies in the same range (bits past the stored word invert nothing).
+  function automatic logic [InjRowBase-1:0] inj_mask(logic [6:0] a, logic [6:0] b, logic dbl,
+                                                     int unsigned base, int unsigned size);
     logic [InjRowBase-1:0] m;
-    m = '0;
+    logic                  b_in;
+    m    = '0;
+    b_in = dbl && (32'(b) >= base) && (32'(b) < base + size);
     for (int unsigned i = 0; i < InjRowBase; i++) begin
-      if ((32'(a) == i) || (dbl && (32'(b) == i))) begin
+      if ((i < size) && ((32'(a) == base + i) || (b_in && (32'(b) == base + i)))) begin
         m[i] = 1'b1;
       end
     end
@@ -135,16 +141,28 @@ module idscp_cmp_fe_bpred
   cnt_row_t [Rows-1:0] cnt_d;
   logic [Rows-1:0] row_par_q;
   logic [Rows-1:0] row_par_d;
-  logic [Rows-1:0] row_chk_q;  // parity of the row (registered)
-  logic [Rows-1:0] row_chk_d;
+  logic [Rows-1:0] row_chk;  // parity of the stored row (1: bad)
   btb_word_t [BtbEntries-1:0] btb_q;
   btb_word_t [BtbEntries-1:0] btb_d;
-  logic [BtbEntries-1:0] btb_chk_q;  // parity of the entry (registered)
-  logic [BtbEntries-1:0] btb_chk_d;
+  logic [BtbEntries-1:0] btb_dpar;  // parity of the stored fields below valid
+  logic [BtbEntries-1:0] btb_chk;  // parity of the stored entry (1: bad)
+
+  // Each entry's and row's parity tree works from the flops, in parallel with the index
+  // decode, so that its output is ready when the select passes it with the fields. The
+  // fields' tree also gives the parity bit of a repaired (invalidated) entry.
+  always_comb begin
+    for (int unsigned e = 0; e < BtbEntries; e++) begin
+      btb_dpar[e] = ^{btb_q[e].hart, btb_q[e].tag, btb_q[e].slot, btb_q[e].cond, btb_q[e].target};
+      btb_chk[e]  = btb_q[e].valid ^ btb_q[e].par ^ btb_dpar[e];
+    end
+    for (int unsigned r = 0; r < Rows; r++) begin
+      row_chk[r] = (^cnt_q[r]) ^ row_par_q[r];
+    end
+  end
 
   // ------------------------------------------------------------------------------------------
-  // Read. The check bits come from flops through the same selects as the fields, so the
-  // parity adds one input to the hit and direction ANDs and no XOR tree to the IF1 path.
+  // Read. The check bits pass the same selects as the fields, so the parity adds one input to
+  // the hit and direction ANDs; the selected fields still need the tag compare.
   // ------------------------------------------------------------------------------------------
   logic [HistW-1:0] rd_ghr;
   logic rd_hart_ok;
@@ -172,7 +190,7 @@ module idscp_cmp_fe_bpred
 
   assign rd_btb_idx = btb_index(rd_pc_i[3+:BtbIdxW], rd_hart_i);
   assign rd_btb = btb_q[rd_btb_idx];
-  assign rd_btb_chk = btb_chk_q[rd_btb_idx];
+  assign rd_btb_chk = btb_chk[rd_btb_idx];
   assign btb_bad = lookup_i && rd_btb_chk;
 
   assign rd_btb_hit_o    = rd_btb.valid && (rd_btb.hart == rd_hart_i) &&
@@ -184,7 +202,7 @@ module idscp_cmp_fe_bpred
   // The row of the word's four counters does not depend on the BTB; the slot selects in it.
   assign rd_row = rd_pc_i[3+:RowW] ^ rd_ghr[HistW-1:SlotW];
   assign rd_row_cnt = cnt_q[rd_row];
-  assign rd_row_chk = row_chk_q[rd_row];
+  assign rd_row_chk = row_chk[rd_row];
   assign row_bad = lookup_i && rd_row_chk;
   assign rd_col = rd_btb_slot_o ^ rd_ghr[SlotW-1:0];
   assign rd_dir_taken_o = rd_row_cnt[rd_col][1] && !rd_row_chk;
@@ -241,31 +259,48 @@ module idscp_cmp_fe_bpred
   end
 
   // ------------------------------------------------------------------------------------------
-  // Error injection: the next BTB write (bit_a below 64) or pattern-table write (64 and up).
+  // Error injection: the next BTB write (bit_a below 64), pattern-table write (64 to 95) or
+  // speculative return-stack push (96 to 127).
   // ------------------------------------------------------------------------------------------
   logic                       upd_btb_we;
   logic                       upd_cnt_wr;
   logic                       inj_to_btb;
+  logic                       inj_to_row;
+  logic                       inj_to_ras;
   logic                       inj_fire;
   logic                       inj_used_q;  // performed, arm not yet cleared
   logic                       inj_done_q;
   logic      [InjRowBase-1:0] inj_btb_bits;
   logic      [InjRowBase-1:0] inj_row_bits;
+  logic      [InjRowBase-1:0] inj_ras_bits;
+  logic      [  NumHarts-1:0] ras_first;  // the lowest hart pushing in this cycle
   btb_word_t                  btb_flip;
   logic      [    RowBitsW:0] row_flip;  // {parity, counters}
 
   assign inj_to_btb = (32'(inj_i.bit_a) < InjRowBase);
-  assign inj_fire = inj_i.arm && !inj_used_q && (inj_to_btb ? upd_btb_we : upd_cnt_wr);
-  assign inj_btb_bits = inj_mask(
-      inj_i.bit_a, inj_i.bit_b, inj_i.double_err && (32'(inj_i.bit_b) < InjRowBase)
-  );
-  assign inj_row_bits = inj_mask(
-      inj_i.bit_a - 7'(InjRowBase),
-      inj_i.bit_b - 7'(InjRowBase),
-      inj_i.double_err && (32'(inj_i.bit_b) >= InjRowBase)
-  );
+  assign inj_to_row = !inj_to_btb && (32'(inj_i.bit_a) < InjRasBase);
+  assign inj_to_ras = (32'(inj_i.bit_a) >= InjRasBase);
+  assign inj_fire = inj_i.arm && !inj_used_q &&
+                    ((inj_to_btb && upd_btb_we) || (inj_to_row && upd_cnt_wr) ||
+                     (inj_to_ras && (|ras_push_i)));
+  assign inj_btb_bits = inj_mask(inj_i.bit_a, inj_i.bit_b, inj_i.double_err, 0, InjRowBase);
+  assign inj_row_bits = inj_mask(inj_i.bit_a, inj_i.bit_b, inj_i.double_err, InjRowBase, InjRangeW);
+  assign inj_ras_bits = inj_mask(inj_i.bit_a, inj_i.bit_b, inj_i.double_err, InjRasBase, InjRangeW);
   assign btb_flip = (inj_fire && inj_to_btb) ? BtbWordW'(inj_btb_bits) : '0;
-  assign row_flip = (inj_fire && !inj_to_btb) ? inj_row_bits[RowBitsW:0] : '0;
+  assign row_flip = (inj_fire && inj_to_row) ? inj_row_bits[RowBitsW:0] : '0;
+
+  // The pushes come late in IF2 (the aligner's decision); they only select the hart here.
+  always_comb begin
+    ras_first = '0;
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      if (ras_push_i[h] && (ras_first == '0)) begin
+        ras_first[h] = 1'b1;
+      end
+    end
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      ras_inj_o[h] = (inj_fire && inj_to_ras && ras_first[h]) ? inj_ras_bits[RasEntryW-1:0] : '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -312,22 +347,18 @@ module idscp_cmp_fe_bpred
     end
   end
 
-  // The check of a row that is not written is the parity of its stored bits; a write keeps
-  // the row's parity except for the injected bits; a repair leaves a good row.
+  // A write keeps the row's parity except for the injected bits; a repair leaves a good row.
   always_comb begin
     for (int unsigned r = 0; r < Rows; r++) begin
       cnt_d[r]     = cnt_q[r];
       row_par_d[r] = row_par_q[r];
-      row_chk_d[r] = (^cnt_q[r]) ^ row_par_q[r];
       if (row_bad && (rd_row == RowW'(r))) begin
         cnt_d[r]     = RowReset;
         row_par_d[r] = RowResetPar;
-        row_chk_d[r] = 1'b0;
       end else if (upd_cnt_wr && (upd_row == RowW'(r))) begin
         cnt_d[r][upd_col] = upd_cnt_new;
         cnt_d[r]          = cnt_d[r] ^ row_flip[RowBitsW-1:0];
         row_par_d[r]      = upd_row_par;
-        row_chk_d[r]      = row_chk_d[r] ^ (^row_flip);
       end
     end
   end
@@ -337,21 +368,18 @@ module idscp_cmp_fe_bpred
     if (!rst_ni) begin
       cnt_q     <= {Rows{RowReset}};
       row_par_q <= {Rows{RowResetPar}};
-      row_chk_q <= '0;
     end else begin
       cnt_q     <= cnt_d;
       row_par_q <= row_par_d;
-      row_chk_q <= row_chk_d;
     end
   end
 
   // ------------------------------------------------------------------------------------------
   // BTB update: taken conditional branches and jumps other than returns.
   // ------------------------------------------------------------------------------------------
-  logic      [   BtbIdxW-1:0] upd_btb_idx;
-  logic                       upd_flushed;
-  btb_word_t                  btb_wr;
-  logic      [BtbEntries-1:0] btb_dpar;  // parity of the stored fields
+  logic      [BtbIdxW-1:0] upd_btb_idx;
+  logic                    upd_flushed;
+  btb_word_t               btb_wr;
 
   // A write of a hart whose entries are invalidated in this cycle belongs to an instruction
   // that the reset or the FENCE.I leaves behind: it is dropped.
@@ -382,12 +410,10 @@ module idscp_cmp_fe_bpred
   // Per entry: a write stores a new word (and the injected bits); otherwise a lookup that
   // found the entry bad invalidates it with a parity bit matching its fields; otherwise the
   // invalidation of its hart clears valid and inverts the parity bit, so that an error stays.
-  // The check is the parity of the next state, from the stored fields' parity.
   always_comb begin
     for (int unsigned e = 0; e < BtbEntries; e++) begin
       logic flushed;
-      btb_dpar[e] = ^{btb_q[e].hart, btb_q[e].tag, btb_q[e].slot, btb_q[e].cond, btb_q[e].target};
-      flushed     = 1'b0;
+      flushed = 1'b0;
       for (int unsigned h = 0; h < NumHarts; h++) begin
         if (btb_flush_i[h] && (32'(btb_q[e].hart) == h)) begin
           flushed = 1'b1;
@@ -403,22 +429,15 @@ module idscp_cmp_fe_bpred
         btb_d[e].valid = 1'b0;
         btb_d[e].par   = !btb_q[e].par;
       end
-      if (upd_btb_we && (upd_btb_idx == BtbIdxW'(e))) begin
-        btb_chk_d[e] = ^btb_flip;
-      end else begin
-        btb_chk_d[e] = btb_d[e].valid ^ btb_d[e].par ^ btb_dpar[e];
-      end
     end
   end
 
   // Every field is reset, so that the parity of an entry never written is defined.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      btb_q     <= '0;
-      btb_chk_q <= '0;
+      btb_q <= '0;
     end else begin
-      btb_q     <= btb_d;
-      btb_chk_q <= btb_chk_d;
+      btb_q <= btb_d;
     end
   end
 
@@ -426,8 +445,8 @@ module idscp_cmp_fe_bpred
   // Parity events, registered: one per bad entry read (the repair makes the next lookup good).
   // ------------------------------------------------------------------------------------------
   idscp_err_event_t err_base;
-  idscp_err_event_t [FeNumErr-1:0] err_d;
-  idscp_err_event_t [FeNumErr-1:0] err_q;
+  idscp_err_event_t [BpredNumErr-1:0] err_d;
+  idscp_err_event_t [BpredNumErr-1:0] err_q;
 
   always_comb begin
     err_base                 = ErrEventNone;
@@ -449,7 +468,7 @@ module idscp_cmp_fe_bpred
     if (!rst_ni) begin
       err_q <= '0;
     end else begin
-      for (int unsigned k = 0; k < FeNumErr; k++) begin
+      for (int unsigned k = 0; k < BpredNumErr; k++) begin
         err_q[k] <= err_d[k].valid ? err_d[k] : ErrEventNone;
       end
     end
@@ -461,12 +480,13 @@ module idscp_cmp_fe_bpred
   // Assertions
   // ------------------------------------------------------------------------------------------
   // Fields used elsewhere in the front end (return-address stack, redirect) or above the
-  // configured history width; injection bits past the BTB word or the row; the parity bit of
-  // the entry read (its check flop holds the parity).
+  // configured history width; injection bits past the BTB word, the row or the stack entry;
+  // the parity bit of the entry read (its parity tree includes it).
   logic unused_upd;
 
   assign unused_upd = ^{upd_i.valid, upd_i.mispredict, upd_i.is_call, upd_i.is_rvc,
-                        upd_i.target[0], upd_i.ghr, inj_btb_bits, inj_row_bits, rd_btb.par};
+                        upd_i.target[0], upd_i.ghr, inj_btb_bits, inj_row_bits, inj_ras_bits,
+                        rd_btb.par};
 
   `IDSCP_ASSERT(RdHartInRange, rd_hart_ok)
   `IDSCP_ASSERT(UpdHartInRange, upd_valid_i |-> upd_hart_ok)
@@ -477,6 +497,8 @@ module idscp_cmp_fe_bpred
   `IDSCP_ASSERT(NoHitOnBadEntry, rd_btb_chk |-> !rd_btb_hit_o)
   `IDSCP_ASSERT(NotTakenOnBadRow, rd_row_chk |-> !rd_dir_taken_o)
   `IDSCP_ASSERT(InjDoneAfterFire, inj_done_o |-> inj_used_q)
+  `IDSCP_ASSERT(RasInjOneHart, $onehot0(ras_first))
+  `IDSCP_ASSERT(RasInjOnPush, (ras_first & ~ras_push_i) == '0)
   `IDSCP_ASSERT_KNOWN(RdBtbHitKnown, rd_btb_hit_o)
   `IDSCP_ASSERT_KNOWN(RdGhrKnown, rd_ghr_o)
   `IDSCP_ASSERT_KNOWN_IF(RdBtbKnown, {rd_btb_slot_o, rd_btb_target_o, rd_btb_cond_o, rd_dir_taken_o

@@ -332,6 +332,16 @@ module idscp_cmp_frontend
   logic                      bpu_wb_kill;
   logic       [NumHarts-1:0] btb_flush;
   logic       [NumHarts-1:0] fencei_q;
+  // Predictor parity: the BTB's and pattern table's events, the return stacks' checks per hart
+  // and the injection into a speculative return-stack push.
+  localparam int unsigned RasPtrW = (Cfg.RasEntries > 1) ? $clog2(Cfg.RasEntries) : 1;
+  idscp_err_event_t [BpredNumErr-1:0]              bpred_err;
+  idscp_err_event_t                                ras_err;
+  logic             [   NumHarts-1:0]              ras_spec_push;
+  ras_entry_t       [   NumHarts-1:0]              ras_inj;
+  logic             [   NumHarts-1:0]              ras_chk_valid;
+  logic             [   NumHarts-1:0][        7:0] ras_chk_syndrome;
+  logic             [   NumHarts-1:0][RasPtrW-1:0] ras_chk_entry;
 
   assign bpu_wb_kill = redirect_i[1].valid && (redirect_i[1].hart == bp_update_i.hart);
 
@@ -474,9 +484,11 @@ module idscp_cmp_frontend
       .upd_valid_i      (bpu_valid_q),
       .upd_i            (bpu_q),
       .btb_flush_i      (btb_flush),
-      .err_o            (err_o),
+      .err_o            (bpred_err),
       .inj_i            (inj_i),
-      .inj_done_o       (inj_done_o)
+      .inj_done_o       (inj_done_o),
+      .ras_push_i       (ras_spec_push),
+      .ras_inj_o        (ras_inj)
   );
 
   fe_word_t if1_word;
@@ -561,6 +573,8 @@ module idscp_cmp_frontend
     assign res_upd = bpu_valid_q && !bpu_wb_kill_q && (32'(bpu_q.hart) == gh);
     assign cmt_upd = cmt2_live && (32'(cmt2_q.hart) == gh);
 
+    assign ras_spec_push[gh] = ras_push;
+
     idscp_cmp_fe_ras #(
         .Entries(Cfg.RasEntries)
     ) u_ras (
@@ -570,6 +584,7 @@ module idscp_cmp_frontend
         .spec_push_i     (ras_push),
         .spec_pop_i      (ras_pop),
         .spec_push_addr_i(ras_push_addr),
+        .spec_inj_i      (ras_inj[gh]),
         .top_o           (ras_top),
         .valid_o         (ras_valid),
         .res_push_i      (res_upd && bpu_q.is_call),
@@ -579,7 +594,10 @@ module idscp_cmp_frontend
         .cmt_pop_i       (cmt_upd && cmt2_q.is_ret),
         .cmt_push_addr_i (cmt2_q.ret_addr),
         .restore_res_i   (ras_restore_q[gh] && !redir1_q[gh]),
-        .restore_cmt_i   (redir1_q[gh])
+        .restore_cmt_i   (redir1_q[gh]),
+        .err_valid_o     (ras_chk_valid[gh]),
+        .err_syndrome_o  (ras_chk_syndrome[gh]),
+        .err_entry_o     (ras_chk_entry[gh])
     );
 
     // Fetch pc: reset or redirect, predicted target, return to a missed word, or advance. The
@@ -627,6 +645,23 @@ module idscp_cmp_frontend
       wait_d[gh] = flush[gh] ? 1'b0 : wait_next[gh];
     end
   end
+
+  // The return stacks' events of all harts onto one port, from flops.
+  idscp_cmp_fe_ras_err #(
+      .NumHarts(NumHarts),
+      .EntryW  (RasPtrW)
+  ) u_ras_err (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .chk_valid_i   (ras_chk_valid),
+      .chk_syndrome_i(ras_chk_syndrome),
+      .chk_entry_i   (ras_chk_entry),
+      .err_o         (ras_err)
+  );
+
+  assign err_o[FeErrBtb] = bpred_err[FeErrBtb];
+  assign err_o[FeErrPht] = bpred_err[FeErrPht];
+  assign err_o[FeErrRas] = ras_err;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -676,7 +711,8 @@ module idscp_cmp_frontend
   `IDSCP_ASSERT_KNOWN(IcReqValidKnown, ic_req_valid_o)
   `IDSCP_ASSERT_KNOWN_IF(IcReqKnown, ic_req_o, ic_req_valid_o)
   `IDSCP_ASSERT_KNOWN(FeValidKnown, fe_valid_o)
-  `IDSCP_ASSERT_KNOWN(ErrValidKnown, {err_o[FeErrBtb].valid, err_o[FeErrPht].valid})
+  `IDSCP_ASSERT_KNOWN(ErrValidKnown, {err_o[FeErrBtb].valid, err_o[FeErrPht].valid,
+                                      err_o[FeErrRas].valid})
   `IDSCP_ASSERT_KNOWN(InjDoneKnown, inj_done_o)
   // A hart that sleeps, is held in reset or is disabled in a cycle sends no request from the
   // next cycle on (the check register is loaded on the same edge as the request registers).

@@ -10,6 +10,19 @@ package idscp_cmp_frontend_pkg;
   localparam int unsigned SlotW = 2;  // parcel index within a fetch word
   localparam int unsigned WordQueueDepth = 3;  // fetch words queued or in flight per hart
 
+  // Predictor error injection (InjBtb): BIT_A selects the array by range.
+  localparam int unsigned InjRowBase = 64;  // 64 to 95: pattern-table row bit BIT_A - 64
+  localparam int unsigned InjRasBase = 96;  // 96 to 127: return-stack entry bit BIT_A - 96
+  localparam int unsigned BpredNumErr = 2;  // events of the BTB and the pattern table
+
+  // A return-stack entry as stored: the parity bit makes the XOR of the entry zero.
+  typedef struct packed {
+    logic        par;
+    logic [31:1] addr;
+  } ras_entry_t;
+
+  localparam int unsigned RasEntryW = $bits(ras_entry_t);
+
   // One fetch word as it leaves IF1: the cache data and the prediction read for it.
   typedef struct packed {
     logic [63:0]      data;         // parcel k in bits 16k+15:16k

@@ -12,11 +12,15 @@ package idscp_cmp_pkg;
   localparam int unsigned GhrW = 9;  // widest global history (log2 of 512 gshare entries)
 
   // Front-end error events (ErrSrcBtb): the port index and the syndrome name the array.
-  localparam int unsigned FeNumErr = 2;
+  localparam int unsigned FeNumErr = 3;
   localparam int unsigned FeErrBtb = 0;  // BTB entry parity; addr = entry index
   localparam int unsigned FeErrPht = 1;  // pattern-table row parity; addr = row index
+  localparam int unsigned FeErrRas = 2;  // return-stack entry parity; addr = entry index
   localparam logic [7:0] FeErrSynBtb = 8'h01;
   localparam logic [7:0] FeErrSynPht = 8'h02;
+  localparam logic [7:0] FeErrSynRasSpec = 8'h03;  // speculative stack, at a return's pop
+  localparam logic [7:0] FeErrSynRasRes = 8'h04;  // resolved stack, at its restore
+  localparam logic [7:0] FeErrSynRasCmt = 8'h05;  // committed stack, at its restore
 
   // ------------------------------------------------------------------------------------------
   // Front end -> instruction cache. One request per cycle; response exactly one cycle later.

@@ -50,8 +50,9 @@ Each item is in RTL, wired into `idscp_top` in both configurations and exercised
   buffers; a six-stage pipeline with per-hart scoreboard and forwarding, register-pair loads and
   stores (Zilsd `LD`/`SD`, written with `.insn`), back-to-back memory operations of one hart, a
   two-stage multiplier, a shared divider with per-hart ownership and kill on flush, even/odd
-  register-file banks with word parity that stop only the offending hart, parity on the BTB
-  and the pattern table (a bad entry is not used, repaired and logged), triggers, and debug
+  register-file banks with word parity that stop only the offending hart, parity on the BTB,
+  the pattern table and the return-address stacks (checked at use: a bad entry is not used,
+  repaired and logged), triggers, and debug
   halt, step and abstract register access.
 - **Caches and LSU**: instruction cache with parity, invalidate-and-refetch, LRU replacement,
   same-set refills in parallel and hit-under-miss across harts; a background scrubber in each
