@@ -25,6 +25,7 @@ task automatic bound_start(bit [3:0] mask);
     hart_boot_pc[h]  = prog[h].starts[0];
     redirect_hart(h, hart_boot_pc[h]);
     cstack[h].delete();
+    ras_model_clear(h);
     rst_left[h]    = 0;
     en_left[h]     = 0;
     sleep_left[h]  = 0;

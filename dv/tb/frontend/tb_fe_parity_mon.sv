@@ -10,11 +10,17 @@
 //    in cycle k, writes its entry at the end of k + 1, which makes the entry good, or bad when
 //    an armed injection with BIT_A below 64 takes that write (a single bit);
 //  * pattern-table writes: every conditional branch of bp_update_i writes the counter row of
-//    its pc and recorded history at the end of k + 1; an armed injection with BIT_A of 64 or
-//    more takes it and makes the row bad when bit BIT_A - 64 is in the row (0 to 8);
+//    its pc and recorded history at the end of k + 1; an armed injection with BIT_A of 64 to
+//    95 takes it and makes the row bad when bit BIT_A - 64 is in the row (0 to 8);
 //  * err_o[1]: every event must name a bad row, which it makes good (the model cannot compute
 //    the history of every lookup, so a test checks at its end that each bad row was reported);
-//  * inj_done: exactly in the cycle after the write that took the injection.
+//  * err_o[2] (return stacks): every event must have the page's fields (ErrSrcBtb,
+//    correctable, a hart, syndrome 0x03 to 0x05, an entry index below RasEntries) and come
+//    while a test allows one (par_ras_allow, set when it plants an upset); events are logged in
+//    par_ras_events for the test to compare with the entry it expects;
+//  * inj_done: exactly in the cycle after the write that took the injection; for BIT_A of 96
+//    or more (the next speculative return-stack push, which the ports do not show) in any
+//    cycle after one in which the injection was armed and not yet taken.
 
 localparam int unsigned PBtbIdxW = $clog2(Cfg.BtbEntries);
 localparam int unsigned PHistW = $clog2(Cfg.GshareEntries);
@@ -41,6 +47,16 @@ bit par_inj_used = 1'b0;
 bit par_inj_done_exp = 1'b0;
 int unsigned par_inj_last_idx;  // entry or row that the last injection went into
 bit par_inj_last_btb;
+bit par_ras_open = 1'b0;  // a return-stack injection was armed and not taken in the last cycle
+int unsigned par_n_ras_inj = 0;
+int unsigned par_ras_allow = 0;  // return-stack events a test expects
+typedef struct {
+  longint unsigned cyc;
+  int unsigned     hart;
+  bit [7:0]        syndrome;
+  int unsigned     entry;
+} par_ras_ev_t;
+par_ras_ev_t par_ras_events[$];
 
 function automatic int unsigned tb_btb_index(bit [31:0] addr, int unsigned h);
   int unsigned idx = (addr >> 3) & ((1 << PBtbIdxW) - 1);
@@ -114,11 +130,42 @@ always @(posedge clk) begin
       par_n_row++;
       par_row_events[r]++;
     end
-    void'(tb_check(
-        fe_inj_done == par_inj_done_exp,
-        $sformatf(
-            "inj_done_o %0b, expected %0b", fe_inj_done, par_inj_done_exp)
-    ));
+    if (fe_err[FeErrRas].valid) begin
+      void'(tb_check(
+          par_ras_allow > 0 && fe_err[FeErrRas].src == ErrSrcBtb &&
+              fe_err[FeErrRas].sev == SevCorrectable &&
+              fe_err[FeErrRas].requester.kind == SrcHart &&
+              32'(fe_err[FeErrRas].requester.hart) < NumHarts &&
+              fe_err[FeErrRas].syndrome inside {FeErrSynRasSpec, FeErrSynRasRes, FeErrSynRasCmt} &&
+              fe_err[FeErrRas].addr < PhysAddrW'(Cfg.RasEntries),
+          $sformatf(
+              {
+                "return-stack event (%0d allowed): src %0d sev %0d hart %0d syndrome %02h ",
+                "entry %0h"
+              },
+              par_ras_allow,
+              fe_err[FeErrRas].src,
+              fe_err[FeErrRas].sev,
+              fe_err[FeErrRas].requester.hart,
+              fe_err[FeErrRas].syndrome,
+              fe_err[FeErrRas].addr)
+      ));
+      if (par_ras_allow > 0) par_ras_allow--;
+      par_ras_events.push_back('{cyc: cyc, hart: int'(fe_err[FeErrRas].requester.hart),
+                               syndrome: fe_err[FeErrRas].syndrome,
+                               entry: int'(fe_err[FeErrRas].addr)});
+    end
+    if (fe_inj_done && !par_inj_done_exp && par_ras_open) begin
+      par_inj_used = 1'b1;
+      par_n_inj++;
+      par_n_ras_inj++;
+    end else begin
+      void'(tb_check(
+          fe_inj_done == par_inj_done_exp,
+          $sformatf(
+              "inj_done_o %0b, expected %0b", fe_inj_done, par_inj_done_exp)
+      ));
+    end
     par_inj_done_exp = 1'b0;
     // Lookup of this cycle (the response to the request accepted in the previous cycle), from
     // the state at the start of the cycle.
@@ -137,7 +184,8 @@ always @(posedge clk) begin
       bit fire_btb;
       bit fire_row;
       fire_btb = fe_inj.arm && !par_inj_used && (fe_inj.bit_a < 64) && tb_btb_writes(par_wr);
-      fire_row = fe_inj.arm && !par_inj_used && (fe_inj.bit_a >= 64) && par_wr.is_cond;
+      fire_row = fe_inj.arm && !par_inj_used && (fe_inj.bit_a >= 64) && (fe_inj.bit_a < 96) &&
+          par_wr.is_cond;
       if (tb_btb_writes(par_wr)) begin
         automatic int unsigned idx = tb_btb_index(par_wr.pc, int'(par_wr.hart));
         if (par_btb_bad.exists(idx)) par_btb_bad.delete(idx);
@@ -154,7 +202,8 @@ always @(posedge clk) begin
         automatic int unsigned r = tb_row_index(par_wr.pc, par_wr.ghr);
         automatic
         bit
-        one = !fe_inj.double_err || (fe_inj.bit_b < 64) || (fe_inj.bit_b == fe_inj.bit_a);
+        one = !fe_inj.double_err || (fe_inj.bit_b < 64) || (fe_inj.bit_b >= 96) ||
+            (fe_inj.bit_b == fe_inj.bit_a);
         if (one && (fe_inj.bit_a - 64) < PRowBits) par_row_bad[r] = 1'b1;
         par_inj_last_idx = r;
         par_inj_last_btb = 1'b0;
@@ -166,6 +215,7 @@ always @(posedge clk) begin
       end
     end
     if (!fe_inj.arm) par_inj_used = 1'b0;
+    par_ras_open   = fe_inj.arm && !par_inj_used && (fe_inj.bit_a >= 96);
     par_wr_valid   = bp_update.valid;
     par_wr         = bp_update;
     // The request accepted now is looked up in the next cycle.

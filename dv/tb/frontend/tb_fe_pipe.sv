@@ -9,7 +9,15 @@
 //    program at the pc where that hart's path must continue (the redirect target after a
 //    redirect), so that a lost or duplicated instruction is seen at once;
 //  * hart reset, fetch enable and sleep changes, FENCE.I pulses (rst_pm, en_pm, sleep_pm,
-//    fencei_pm per mille).
+//    fencei_pm per mille);
+//  * a directed redirect of a test (dredir_now: port, pc), also of a hart it holds out of the
+//    pop and resolve mask.
+// A model of the return stacks' pointers and counts on the true path, from the front end
+// page's push, pop and restore rules: the resolved stack (ras_res_*_m, which the speculative
+// stack equals at each true-path instruction) and the committed stack (ras_cmt_*_m, which a
+// writeback redirect copies into it; a test applies the cut of a restore it provokes). It names
+// the entry each resolved return pops (ret_log) and is exact while no trap or reset drops
+// updates that the model has applied.
 // Instructions popped after a mispredicted one are on the wrong path: they are checked against
 // the memory at their pc and dropped when the redirect comes.
 
@@ -74,6 +82,60 @@ bit [3:0] watch_done = '0;
 bit [3:0] watch_mispred = '0;
 bit [31:0] watch_pc[4];
 int unsigned n_fencei = 0;
+bit [3:0] dredir_now = '0;
+bit dredir_port[4];
+bit [31:0] dredir_pc[4];
+
+// Return-stack model (true path) and the log of resolved returns.
+typedef struct {
+  longint unsigned cyc;
+  bit [31:0]       pc;
+  int              idx;         // entry the return pops, -1 with the modelled stack empty
+  bit              pred_taken;  // predicted taken (from the return stack)
+  bit              mispred;
+} ret_log_t;
+
+int unsigned ras_res_ptr_m[4];
+int unsigned ras_res_cnt_m[4];
+int unsigned ras_cmt_ptr_m[4];
+int unsigned ras_cmt_cnt_m[4];
+int ras_pop_idx_m[4];  // resolved-stack entry popped by the last return resolved
+ret_log_t ret_log[4][$];
+
+function automatic void ras_model_clear(int h);
+  ras_res_ptr_m[h] = 0;
+  ras_res_cnt_m[h] = 0;
+  ras_cmt_ptr_m[h] = 0;
+  ras_cmt_cnt_m[h] = 0;
+endfunction
+
+// A writeback redirect copies the committed stack into the others.
+function automatic void ras_model_restore_cmt(int h);
+  ras_res_ptr_m[h] = ras_cmt_ptr_m[h];
+  ras_res_cnt_m[h] = ras_cmt_cnt_m[h];
+endfunction
+
+// Push, pop, or both (replace the top) on one stack's pointer and count; returns the entry a
+// pop reads, -1 for a pop of an empty stack or no pop.
+function automatic int ras_model_step(ref int unsigned ptr, ref int unsigned cnt, input bit push,
+                                      input bit pop);
+  int unsigned n = Cfg.RasEntries;
+  int          rd = (pop && cnt > 0) ? int'(ptr) : -1;
+  if (push && pop && cnt > 0) return rd;
+  if (push) begin
+    ptr = (ptr + 1) % n;
+    if (cnt < n) cnt++;
+  end else if (pop && cnt > 0) begin
+    ptr = (ptr + n - 1) % n;
+    cnt--;
+  end
+  return rd;
+endfunction
+
+function automatic void ras_model_op(int h, bit push, bit pop);
+  ras_pop_idx_m[h] = ras_model_step(ras_res_ptr_m[h], ras_res_cnt_m[h], push, pop);
+  void'(ras_model_step(ras_cmt_ptr_m[h], ras_cmt_cnt_m[h], push, pop));
+endfunction
 
 function automatic int unsigned total_pops();
   int unsigned s = 0;
@@ -113,6 +175,7 @@ function automatic bit [31:0] true_next(int h, bit [31:0] pc, output bp_update_t
       u.taken   = 1'b1;
       nxt       = prog[h].static_target(pc, is_br);
       if (u.is_call) cstack[h].push_back(seq);
+      ras_model_op(h, u.is_call, 1'b0);
     end
     7'b1100111: begin  // JALR
       u.valid   = 1'b1;
@@ -124,6 +187,7 @@ function automatic bit [31:0] true_next(int h, bit [31:0] pc, output bp_update_t
       else nxt = prog[h].jalr_tab[v%prog[h].jalr_tab.size()];
       if (u.is_call) cstack[h].push_back(seq);
       if (cstack[h].size() > 32) void'(cstack[h].pop_front());
+      ras_model_op(h, u.is_call, u.is_ret);
     end
     7'b1100011: begin  // conditional branch
       u.valid   = 1'b1;
@@ -254,6 +318,7 @@ task automatic pipe_step();
       hart_boot_pc[h] = rst_pc[h];
       redirect_hart(h, rst_pc[h]);
       cstack[h].delete();
+      ras_model_clear(h);
       lat_pending[h] = 1'b0;
       n_hart_rst++;
     end else if (rst_left[h] > 0) begin
@@ -268,6 +333,7 @@ task automatic pipe_step();
       hart_boot_pc[h] = prog[h].random_start();
       redirect_hart(h, hart_boot_pc[h]);
       cstack[h].delete();
+      ras_model_clear(h);
       n_hart_rst++;
     end
     if (en_left[h] > 0) begin
@@ -305,6 +371,7 @@ task automatic pipe_step();
     if (f.fetch_err) begin
       redirect[1] = '{valid: 1'b1, hart: HartIdW'(h), pc: prog[h].random_start()};
       redirect_hart(h, redirect[1].pc);
+      ras_model_restore_cmt(h);
       redir_h[h] = 1'b1;
       lat_from[h] = cyc;
       lat_pending[h] = !straddles(h, redirect[1].pc);
@@ -316,6 +383,10 @@ task automatic pipe_step();
         watch_armed[h]   = 1'b0;
         watch_done[h]    = 1'b1;
         watch_mispred[h] = (pred != nxt);
+      end
+      if (u.is_ret) begin
+        ret_log[h].push_back('{cyc: cyc, pc: f.pc, idx: ras_pop_idx_m[h],
+                             pred_taken: f.pred_taken, mispred: (pred != nxt)});
       end
       if (u.valid) begin
         n_ctrl++;
@@ -345,6 +416,7 @@ task automatic pipe_step();
       if (redirect[0].valid && redirect[0].hart == HartIdW'(h)) n_both_ports++;
       redirect[1] = '{valid: 1'b1, hart: HartIdW'(h), pc: prog[h].random_start()};
       redirect_hart(h, redirect[1].pc);
+      ras_model_restore_cmt(h);
       redir_h[h] = 1'b1;
       lat_from[h] = cyc;
       lat_pending[h] = !straddles(h, redirect[1].pc);
@@ -358,6 +430,7 @@ task automatic pipe_step();
       fencei_due[h] = 1'b0;
       redirect[1]   = '{valid: 1'b1, hart: HartIdW'(h), pc: fencei_pc[h]};
       redirect_hart(h, fencei_pc[h]);
+      ras_model_restore_cmt(h);
       cstack[h].delete();
       redir_h[h]     = 1'b1;
       lat_pending[h] = 1'b0;
@@ -366,6 +439,19 @@ task automatic pipe_step();
       fencei_due[h]  = 1'b1;
       hart_fencei[h] = 1'b1;
       n_fencei++;
+    end
+  end
+  // Directed redirects of a test, each when its port is free and the other port does not
+  // redirect the same hart in this cycle (two harts can take the two ports together).
+  for (int h = 0; h < NumHarts; h++) begin
+    if (dredir_now[h] && !redirect[dredir_port[h]].valid &&
+        !(redirect[!dredir_port[h]].valid && redirect[!dredir_port[h]].hart == HartIdW'(h))) begin
+      dredir_now[h] = 1'b0;
+      redirect[dredir_port[h]] = '{valid: 1'b1, hart: HartIdW'(h), pc: dredir_pc[h]};
+      redirect_hart(h, dredir_pc[h]);
+      if (dredir_port[h]) ras_model_restore_cmt(h);
+      redir_h[h]     = 1'b1;
+      lat_pending[h] = 1'b0;
     end
   end
   // Redirect latency: the first valid head after a redirect of the hart.

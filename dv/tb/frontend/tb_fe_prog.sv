@@ -339,6 +339,52 @@ class tb_fe_prog;
     jalr_tab.push_back(base);
   endfunction
 
+  // Nested calls for the return-stack tests (fe_ras_parity), with no conditional branch, so
+  // that a trained pass has no mispredict: an ALU instruction, a call to f1, body ALU
+  // instructions and a JAL back to the first; f1 is an ALU instruction, a call to f2, an ALU
+  // instruction and a return; f2 (the leaf) two ALU instructions and a return. The return
+  // stack is two entries deep in f2. call1_pc/call2_pc are the two calls, ret1_pc/ret2_pc the
+  // returns of f1 and f2, f2_pc the first instruction of f2.
+  bit [31:0] call1_pc;
+  bit [31:0] call2_pc;
+  bit [31:0] ret1_pc;
+  bit [31:0] ret2_pc;
+  bit [31:0] f2_pc;
+
+  function void gen_nested(bit [31:0] base, int body);
+    bit [31:0] a = base;
+    bit [31:0] f1;
+    bit [31:0] off;
+    this.base = base;
+    put_alu(a, 1'b0);
+    call1_pc = a;
+    put_jal(a, 32'h0, 5'd1);  // target patched below
+    for (int i = 0; i < body; i++) put_alu(a, i[0]);
+    back_pc = a;
+    put_jal(a, base, 5'd0);
+    f1 = a;
+    put_alu(a, 1'b0);
+    call2_pc = a;
+    put_jal(a, 32'h0, 5'd1);  // target patched below
+    put_alu(a, 1'b1);
+    ret1_pc = a;
+    starts.push_back(a);
+    put(a, {16'h0, 3'b100, 1'b0, 5'd1, 5'd0, 2'b10}, 2);  // C.JR x1: return
+    a += 2;
+    f2_pc = a;
+    put_alu(a, 1'b0);
+    put_alu(a, 1'b1);
+    ret2_pc = a;
+    starts.push_back(a);
+    put(a, {16'h0, 3'b100, 1'b0, 5'd1, 5'd0, 2'b10}, 2);  // C.JR x1: return
+    a += 2;
+    off = f1 - call1_pc;
+    put(call1_pc, tb_rvc_ref_pkg::fmt_j(off[20:0], 5'd1), 4);
+    off = f2_pc - call2_pc;
+    put(call2_pc, tb_rvc_ref_pkg::fmt_j(off[20:0], 5'd1), 4);
+    jalr_tab.push_back(base);
+  endfunction
+
   // The 32-bit form of the instruction at pc.
   function bit [31:0] insn32(bit [31:0] pc);
     bit [31:0] raw = raw_at(pc);

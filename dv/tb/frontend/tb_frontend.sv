@@ -12,7 +12,7 @@
 // random and on fetch errors. Hart reset, fetch enable and sleep change at random.
 // tb_fe_parity_mon.sv models the predictor's parity events and injection completions.
 // Tests: fe_random, fe_redirect, fe_harts (+pops=<n>), the bound tests fe_rate and
-// fe_accuracy, fe_straddle and fe_parity, one file each (test_fe_*.sv).
+// fe_accuracy, fe_straddle, fe_parity and fe_ras_parity, one file each (test_fe_*.sv).
 module tb_frontend #(
     parameter int unsigned Config = 0
 );
@@ -102,6 +102,7 @@ module tb_frontend #(
   `include "test_fe_straddle.sv"
   `include "tb_fe_parity_mon.sv"
   `include "test_fe_parity.sv"
+  `include "test_fe_ras_parity.sv"
 
   initial begin
     string test_name;
@@ -124,6 +125,7 @@ module tb_frontend #(
       "fe_accuracy", "fe_accuracy_long": test_fe_accuracy();
       "fe_straddle": test_fe_straddle();
       "fe_parity": test_fe_parity();
+      "fe_ras_parity": test_fe_ras_parity();
       default: idscp_dv_report::error("tb_frontend", {"unknown test ", test_name});
     endcase
     print_stats();

@@ -14,7 +14,8 @@
 //     the completion comes in the cycle after that write and the entry is reported once;
 //  4. injection input, pattern table: a random bit of the next row written (64 to 72); the
 //     row is reported once;
-//  5. injection past the row (bit 100): it completes and nothing is reported.
+//  5. injection past the row, inside its range (bit 90): it completes and nothing is reported.
+// The return stacks' parity has its own test (fe_ras_parity).
 // Every popped instruction is checked against the program throughout (tb_fe_pipe.sv).
 task automatic test_fe_parity();
   int unsigned        n;
@@ -110,7 +111,7 @@ task automatic test_fe_parity();
     int unsigned nr = par_n_row;
     int unsigned ni = par_n_inj;
     b = (part == 0) ?
-        $urandom_range(PBtbWordW - 1) : (part == 1) ? $urandom_range(64 + PRowBits - 1, 64) : 100;
+        $urandom_range(PBtbWordW - 1) : (part == 1) ? $urandom_range(64 + PRowBits - 1, 64) : 90;
     @(negedge clk);
     fe_inj = '{arm: 1'b1, double_err: 1'b0, bit_a: 7'(b), bit_b: 7'd0};
     for (int w = 0; w < 400 && par_n_inj == ni; w++) @(posedge clk);
