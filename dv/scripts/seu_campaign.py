@@ -8,8 +8,8 @@ the program's run time (fetch enable to the tohost store), split into --frames u
 frames. The targets (dv/tb/top/seu_targets.tsv, util/gen_seu_targets.py) are every flop bit of
 the control core (all three copies of every voted register), of the compute core and of the
 context transfer queue (its copies); besides them, the protected arrays (the TCM banks, way 0
-of both caches, the register files of harts 0 and 1, the predictor's BTB and pattern table:
-SeuArr* of dv/tb/top/tb_top_seu.svh).
+of both caches, the register files of harts 0 and 1, the predictor's BTB and pattern table,
+hart 0's speculative return stack: SeuArr* of dv/tb/top/tb_top_seu.svh).
 For each target class and frame, --<class>-per-frame (bit, cycle) pairs are drawn with a fixed
 seed (the bit uniformly over the class's flop bits without repetition inside a frame, the
 cycle uniformly inside the frame; for the arrays, the array uniformly and a random bit of the
@@ -53,7 +53,7 @@ TABLE = os.path.join(ROOT, "dv", "tb", "top", "seu_targets.tsv")
 PROG = [f"+hex_ctrl={os.path.join(ROOT, 'build', 'sw', 'top_seu_ctrl.hex')}",
         f"+hex_cmp={os.path.join(ROOT, 'build', 'sw', 'top_seu_cmp.hex')}"]
 CLASSES = ("ctrl", "cmp", "ctq", "array")
-NUM_ARRAYS = 18  # SeuNumArrays of tb_top_seu.svh
+NUM_ARRAYS = 19  # SeuNumArrays of tb_top_seu.svh
 # Defaults of a full campaign (make seu): planned at the per-run time measured by a reduced
 # campaign (see the test plan, "SEU campaign") to fit 4 h on 8 cores.
 DEFAULT_PER_FRAME = {"ctrl": 60, "cmp": 100, "ctq": 15, "array": 25}

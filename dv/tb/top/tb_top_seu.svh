@@ -54,7 +54,7 @@ localparam logic [31:0] SeuReportAddr = 32'h4000_0050;
 localparam longint unsigned SeuDrainMaxCycles = 100_000;
 
 // Protected arrays of the campaign, present in both configurations (way 0 of each cache,
-// harts 0 and 1, the predictor's BTB and pattern table).
+// harts 0 and 1, the predictor's BTB and pattern table, hart 0's speculative return stack).
 localparam int unsigned SeuArrItcm = 0;
 localparam int unsigned SeuArrDtcm0 = 1;
 localparam int unsigned SeuArrDtcm1 = 2;
@@ -66,7 +66,8 @@ localparam int unsigned SeuArrRf0 = 14;
 localparam int unsigned SeuArrRf1 = 15;
 localparam int unsigned SeuArrBtb = 16;  // BTB entries of the compute front end
 localparam int unsigned SeuArrPht = 17;  // gshare pattern-table rows
-localparam int unsigned SeuNumArrays = 18;
+localparam int unsigned SeuArrRas = 18;  // hart 0's speculative return-stack entries
+localparam int unsigned SeuNumArrays = 19;
 
 int                 seu_target = -1;
 int unsigned        seu_bit = 0;
@@ -268,6 +269,7 @@ end
 `define SEU_DC_DATA u_dut.u_lsu.u_mem.u_dcache.gen_way[0].u_way.u_data_ram
 `define SEU_RF(H) u_dut.u_cmp.u_pipeline.u_harts.gen_hart[H].u_regfile
 `define SEU_BP u_dut.u_cmp.u_frontend.u_bpred
+`define SEU_RAS u_dut.u_cmp.u_frontend.gen_hart[0].u_ras
 
 // Instruction-cache metadata: two set words per RAM row (set bit 0 selects the half), each
 // {data parity of the line's beats, parity, valid, tag}.
@@ -292,6 +294,7 @@ function automatic string seu_arr_name(int a);
     SeuArrRf1:    return "regfile1";
     SeuArrBtb:    return "btb";
     SeuArrPht:    return "pht";
+    SeuArrRas:    return "ras";
     default: begin
       if (a >= int'(SeuArrDcData) && a < int'(SeuArrDcData) + 8) begin
         return $sformatf("dcache_data%0d", a - int'(SeuArrDcData));
@@ -316,6 +319,7 @@ function automatic int unsigned seu_arr_width(int a);
     SeuArrRf0, SeuArrRf1: return $bits(`SEU_RF(0).u_odd.mem_q[0]);
     SeuArrBtb:            return $bits(`SEU_BP.btb_q[0]);
     SeuArrPht:            return $bits(`SEU_BP.cnt_q[0]) + 1;
+    SeuArrRas:            return $bits(`SEU_RAS.spec_stk_q[0]);
     default:              return SeuDcCodeW;
   endcase
 endfunction
@@ -353,6 +357,9 @@ function automatic int seu_arr_read(int a);
     // The predictor reads one BTB entry and one pattern-table row per cache answer (lookup).
     SeuArrBtb: return `SEU_BP.lookup_i ? int'(`SEU_BP.rd_btb_idx) : -1;
     SeuArrPht: return `SEU_BP.lookup_i ? int'(`SEU_BP.rd_row) : -1;
+    // A return's pop of a non-empty speculative stack reads its top entry.
+    SeuArrRas:
+    return (`SEU_RAS.spec_pop_i && `SEU_RAS.spec_cnt_q != '0) ? int'(`SEU_RAS.spec_ptr_q) : -1;
     default: begin
       if (a >= int'(SeuArrDcData) && a < int'(SeuArrDcData) + 8) `SEU_RD2P(`SEU_DC_DATA);
       return -1;
@@ -410,6 +417,14 @@ function automatic bit seu_arr_rewrites(int a, int w, int unsigned b);
     // parity bit moves by the difference of the old and new counter).
     SeuArrBtb: return `SEU_BP.upd_btb_we && int'(`SEU_BP.upd_btb_idx) == w;
     SeuArrPht: return 1'b0;
+    // A restore copies every entry; a push writes the entry above the top (the top itself
+    // when it pops in the same cycle).
+    SeuArrRas: begin
+      int unsigned p = 32'(`SEU_RAS.spec_ptr_q);
+      if (!(`SEU_RAS.spec_pop_i && `SEU_RAS.spec_cnt_q != '0)) p = (p + 1) % Cfg.RasEntries;
+      return `SEU_RAS.restore_res_i || `SEU_RAS.restore_cmt_i ||
+          (`SEU_RAS.spec_push_i && int'(p) == w);
+    end
     default: begin
       if (a >= int'(SeuArrDcData) && a < int'(SeuArrDcData) + 8) begin
         `SEU_WRM(`SEU_DC_DATA, w, (a - int'(SeuArrDcData)) * SeuDcCodeW + b);
@@ -448,6 +463,8 @@ function automatic void seu_arr_flip(int a, int w, int unsigned b);
     end
     // Pattern-table row: bits 2c+1:2c counter c, bit 8 the row's parity bit.
     SeuArrBtb:   `SEU_BP.btb_q[w][b] = ~`SEU_BP.btb_q[w][b];
+    // Return-stack entry: bits 0-30 the address, bit 31 the parity bit.
+    SeuArrRas:   `SEU_RAS.spec_stk_q[w][b] = ~`SEU_RAS.spec_stk_q[w][b];
     SeuArrPht: begin
       if (b < $bits(`SEU_BP.cnt_q[0])) begin
         `SEU_BP.cnt_q[w][b/2][b%2] = ~`SEU_BP.cnt_q[w][b/2][b%2];
@@ -469,20 +486,21 @@ endfunction
 `undef SEU_DC_DATA
 `undef SEU_RF
 `undef SEU_BP
+`undef SEU_RAS
 
 // Error sources that log an upset of the array, of a control-core copy or of a queue copy.
 function automatic bit seu_src_expected(idscp_err_src_e src);
   if (seu_target >= 0 && seu_target < int'(SeuCtrlEnd)) return src == ErrSrcCtrlVoter;
   if (seu_target >= int'(SeuCmpEnd)) return src == ErrSrcCtqVoter;
   case (seu_array)
-    SeuArrItcm:               return src inside {ErrSrcItcm, ErrSrcScrub};
-    SeuArrDtcm0, SeuArrDtcm1: return src inside {ErrSrcDtcm, ErrSrcScrub};
-    SeuArrIcTag:              return src == ErrSrcIcacheTag;
-    SeuArrIcData:             return src == ErrSrcIcacheData;
-    SeuArrDcTag:              return src == ErrSrcDcacheTag;
-    SeuArrRf0, SeuArrRf1:     return src == ErrSrcRegfile;
-    SeuArrBtb, SeuArrPht:     return src == ErrSrcBtb;
-    default:                  return seu_array >= 0 && src == ErrSrcDcacheData;
+    SeuArrItcm:                      return src inside {ErrSrcItcm, ErrSrcScrub};
+    SeuArrDtcm0, SeuArrDtcm1:        return src inside {ErrSrcDtcm, ErrSrcScrub};
+    SeuArrIcTag:                     return src == ErrSrcIcacheTag;
+    SeuArrIcData:                    return src == ErrSrcIcacheData;
+    SeuArrDcTag:                     return src == ErrSrcDcacheTag;
+    SeuArrRf0, SeuArrRf1:            return src == ErrSrcRegfile;
+    SeuArrBtb, SeuArrPht, SeuArrRas: return src == ErrSrcBtb;
+    default:                         return seu_array >= 0 && src == ErrSrcDcacheData;
   endcase
 endfunction
 

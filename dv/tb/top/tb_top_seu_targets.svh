@@ -4,12 +4,12 @@
 // An upset of an enumerated state register forces its bits, which may be no member
 // of the enumeration: that is the fault being modelled.
 /* verilator lint_off ENUMVALUE */
-localparam int unsigned SeuNumTargets = 626;
+localparam int unsigned SeuNumTargets = 478;
 localparam int unsigned SeuMaxWidth = 457;
 // Targets [0, SeuCtrlEnd) are control-core copies, [SeuCtrlEnd, SeuCmpEnd)
 // compute-core registers, [SeuCmpEnd, SeuNumTargets) context-queue copies.
 localparam int unsigned SeuCtrlEnd = 225;
-localparam int unsigned SeuCmpEnd = 566;
+localparam int unsigned SeuCmpEnd = 418;
 logic [SeuMaxWidth-1:0] seu_value;
 
 // Captures the target's value, inverts bit bit_idx and forces the result.
@@ -1530,2194 +1530,1306 @@ task automatic seu_force_target(int unsigned idx, int unsigned bit_idx);
       )'(seu_value);
     end
     255: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.cmt_stk_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.cmt_stk_q[0] = $bits(
-          u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.cmt_stk_q[0]
-      )'(seu_value);
-    end
-    256: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.cmt_stk_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.cmt_stk_q[1] = $bits(
-          u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.cmt_stk_q[1]
-      )'(seu_value);
-    end
-    257: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.cmt_stk_q[2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.cmt_stk_q[2] = $bits(
-          u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.cmt_stk_q[2]
-      )'(seu_value);
-    end
-    258: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.cmt_stk_q[3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.cmt_stk_q[3] = $bits(
-          u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.cmt_stk_q[3]
-      )'(seu_value);
-    end
-    259: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_cnt_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_cnt_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_cnt_q
       )'(seu_value);
     end
-    260: begin
+    256: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_ptr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_ptr_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_ptr_q
       )'(seu_value);
     end
-    261: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[0] = $bits(
-          u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[0]
-      )'(seu_value);
-    end
-    262: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[1] = $bits(
-          u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[1]
-      )'(seu_value);
-    end
-    263: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[2] = $bits(
-          u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[2]
-      )'(seu_value);
-    end
-    264: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[3] = $bits(
-          u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[3]
-      )'(seu_value);
-    end
-    265: begin
+    257: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_cnt_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_cnt_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_cnt_q
       )'(seu_value);
     end
-    266: begin
+    258: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_ptr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_ptr_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_ptr_q
       )'(seu_value);
     end
-    267: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[0] = $bits(
-          u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[0]
-      )'(seu_value);
-    end
-    268: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[1] = $bits(
-          u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[1]
-      )'(seu_value);
-    end
-    269: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[2] = $bits(
-          u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[2]
-      )'(seu_value);
-    end
-    270: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[3] = $bits(
-          u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[3]
-      )'(seu_value);
-    end
-    271: begin
+    259: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.al_pc_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.al_pc_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.al_pc_q
       )'(seu_value);
     end
-    272: begin
+    260: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.flush_pc_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.flush_pc_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.flush_pc_q
       )'(seu_value);
     end
-    273: begin
+    261: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.flush_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.flush_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.flush_q
       )'(seu_value);
     end
-    274: begin
+    262: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_btb_hit_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_btb_hit_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_btb_hit_q
       )'(seu_value);
     end
-    275: begin
+    263: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_dir_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_dir_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_dir_q
       )'(seu_value);
     end
-    276: begin
+    264: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_ghr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_ghr_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_ghr_q
       )'(seu_value);
     end
-    277: begin
+    265: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_half_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_half_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_half_q
       )'(seu_value);
     end
-    278: begin
+    266: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_target_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_target_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_target_q
       )'(seu_value);
     end
-    279: begin
+    267: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_valid_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_valid_q
       )'(seu_value);
     end
-    280: begin
+    268: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.stop_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.stop_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.stop_q
       )'(seu_value);
     end
-    281: begin
+    269: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.count_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.count_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.count_q
       )'(seu_value);
     end
-    282: begin
+    270: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.rd_ptr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.rd_ptr_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.rd_ptr_q
       )'(seu_value);
     end
-    283: begin
+    271: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.wr_ptr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.wr_ptr_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.wr_ptr_q
       )'(seu_value);
     end
-    284: begin
+    272: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.wq_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.wq_valid_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.wq_valid_q
       )'(seu_value);
     end
-    285: begin
+    273: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_cnt_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_cnt_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_cnt_q
       )'(seu_value);
     end
-    286: begin
+    274: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_ptr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_ptr_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_ptr_q
       )'(seu_value);
     end
-    287: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_stk_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_stk_q[0] = $bits(
-          u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_stk_q[0]
-      )'(seu_value);
-    end
-    288: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_stk_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_stk_q[1] = $bits(
-          u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_stk_q[1]
-      )'(seu_value);
-    end
-    289: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_stk_q[2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_stk_q[2] = $bits(
-          u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_stk_q[2]
-      )'(seu_value);
-    end
-    290: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_stk_q[3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_stk_q[3] = $bits(
-          u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_stk_q[3]
-      )'(seu_value);
-    end
-    291: begin
+    275: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_cnt_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_cnt_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_cnt_q
       )'(seu_value);
     end
-    292: begin
+    276: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_ptr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_ptr_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_ptr_q
       )'(seu_value);
     end
-    293: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[0] = $bits(
-          u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[0]
-      )'(seu_value);
-    end
-    294: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[1] = $bits(
-          u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[1]
-      )'(seu_value);
-    end
-    295: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[2] = $bits(
-          u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[2]
-      )'(seu_value);
-    end
-    296: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[3] = $bits(
-          u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[3]
-      )'(seu_value);
-    end
-    297: begin
+    277: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_cnt_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_cnt_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_cnt_q
       )'(seu_value);
     end
-    298: begin
+    278: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_ptr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_ptr_q = $bits(
           u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_ptr_q
       )'(seu_value);
     end
-    299: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[0] = $bits(
-          u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[0]
-      )'(seu_value);
-    end
-    300: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[1] = $bits(
-          u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[1]
-      )'(seu_value);
-    end
-    301: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[2] = $bits(
-          u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[2]
-      )'(seu_value);
-    end
-    302: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[3] = $bits(
-          u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[3]
-      )'(seu_value);
-    end
-    303: begin
+    279: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_hart_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.if1_hart_q = $bits(
           u_dut.u_cmp.u_frontend.if1_hart_q
       )'(seu_value);
     end
-    304: begin
+    280: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_kill_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.if1_kill_q = $bits(
           u_dut.u_cmp.u_frontend.if1_kill_q
       )'(seu_value);
     end
-    305: begin
+    281: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_pc_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.if1_pc_q = $bits(u_dut.u_cmp.u_frontend.if1_pc_q)'(seu_value);
     end
-    306: begin
+    282: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_slot_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.if1_slot_q = $bits(
           u_dut.u_cmp.u_frontend.if1_slot_q
       )'(seu_value);
     end
-    307: begin
+    283: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.if1_valid_q = $bits(
           u_dut.u_cmp.u_frontend.if1_valid_q
       )'(seu_value);
     end
-    308: begin
+    284: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.ras_restore_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.ras_restore_q = $bits(
           u_dut.u_cmp.u_frontend.ras_restore_q
       )'(seu_value);
     end
-    309: begin
+    285: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.redir1_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.redir1_q = $bits(u_dut.u_cmp.u_frontend.redir1_q)'(seu_value);
     end
-    310: begin
+    286: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.req_hart_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.req_hart_q = $bits(
           u_dut.u_cmp.u_frontend.req_hart_q
       )'(seu_value);
     end
-    311: begin
+    287: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.req_pc_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.req_pc_q = $bits(u_dut.u_cmp.u_frontend.req_pc_q)'(seu_value);
     end
-    312: begin
+    288: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.req_slot_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.req_slot_q = $bits(
           u_dut.u_cmp.u_frontend.req_slot_q
       )'(seu_value);
     end
-    313: begin
+    289: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.req_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.req_valid_q = $bits(
           u_dut.u_cmp.u_frontend.req_valid_q
       )'(seu_value);
     end
-    314: begin
+    290: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.rr_mask_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.rr_mask_q = $bits(u_dut.u_cmp.u_frontend.rr_mask_q)'(seu_value);
     end
-    315: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_chk_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.btb_chk_q = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.btb_chk_q
-      )'(seu_value);
-    end
-    316: begin
+    291: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[0]
       )'(seu_value);
     end
-    317: begin
+    292: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[1]
       )'(seu_value);
     end
-    318: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][0]
-      )'(seu_value);
-    end
-    319: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][1]
-      )'(seu_value);
-    end
-    320: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][2]
-      )'(seu_value);
-    end
-    321: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][3]
-      )'(seu_value);
-    end
-    322: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][0]
-      )'(seu_value);
-    end
-    323: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][1]
-      )'(seu_value);
-    end
-    324: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][2]
-      )'(seu_value);
-    end
-    325: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][3]
-      )'(seu_value);
-    end
-    326: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][0]
-      )'(seu_value);
-    end
-    327: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][1]
-      )'(seu_value);
-    end
-    328: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][2]
-      )'(seu_value);
-    end
-    329: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][3]
-      )'(seu_value);
-    end
-    330: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][0]
-      )'(seu_value);
-    end
-    331: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][1]
-      )'(seu_value);
-    end
-    332: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][2]
-      )'(seu_value);
-    end
-    333: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][3]
-      )'(seu_value);
-    end
-    334: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][0]
-      )'(seu_value);
-    end
-    335: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][1]
-      )'(seu_value);
-    end
-    336: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][2]
-      )'(seu_value);
-    end
-    337: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][3]
-      )'(seu_value);
-    end
-    338: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][0]
-      )'(seu_value);
-    end
-    339: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][1]
-      )'(seu_value);
-    end
-    340: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][2]
-      )'(seu_value);
-    end
-    341: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][3]
-      )'(seu_value);
-    end
-    342: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][0]
-      )'(seu_value);
-    end
-    343: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][1]
-      )'(seu_value);
-    end
-    344: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][2]
-      )'(seu_value);
-    end
-    345: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][3]
-      )'(seu_value);
-    end
-    346: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][0]
-      )'(seu_value);
-    end
-    347: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][1]
-      )'(seu_value);
-    end
-    348: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][2]
-      )'(seu_value);
-    end
-    349: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][3]
-      )'(seu_value);
-    end
-    350: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][0]
-      )'(seu_value);
-    end
-    351: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][1]
-      )'(seu_value);
-    end
-    352: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][2]
-      )'(seu_value);
-    end
-    353: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][3]
-      )'(seu_value);
-    end
-    354: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][0]
-      )'(seu_value);
-    end
-    355: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][1]
-      )'(seu_value);
-    end
-    356: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][2]
-      )'(seu_value);
-    end
-    357: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][3]
-      )'(seu_value);
-    end
-    358: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][0]
-      )'(seu_value);
-    end
-    359: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][1]
-      )'(seu_value);
-    end
-    360: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][2]
-      )'(seu_value);
-    end
-    361: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][3]
-      )'(seu_value);
-    end
-    362: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][0]
-      )'(seu_value);
-    end
-    363: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][1]
-      )'(seu_value);
-    end
-    364: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][2]
-      )'(seu_value);
-    end
-    365: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][3]
-      )'(seu_value);
-    end
-    366: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][0]
-      )'(seu_value);
-    end
-    367: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][1]
-      )'(seu_value);
-    end
-    368: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][2]
-      )'(seu_value);
-    end
-    369: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][3]
-      )'(seu_value);
-    end
-    370: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][0]
-      )'(seu_value);
-    end
-    371: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][1]
-      )'(seu_value);
-    end
-    372: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][2]
-      )'(seu_value);
-    end
-    373: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][3]
-      )'(seu_value);
-    end
-    374: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][0]
-      )'(seu_value);
-    end
-    375: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][1]
-      )'(seu_value);
-    end
-    376: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][2]
-      )'(seu_value);
-    end
-    377: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][3]
-      )'(seu_value);
-    end
-    378: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][0]
-      )'(seu_value);
-    end
-    379: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][1]
-      )'(seu_value);
-    end
-    380: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][2]
-      )'(seu_value);
-    end
-    381: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][3]
-      )'(seu_value);
-    end
-    382: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][0]
-      )'(seu_value);
-    end
-    383: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][1]
-      )'(seu_value);
-    end
-    384: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][2]
-      )'(seu_value);
-    end
-    385: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][3]
-      )'(seu_value);
-    end
-    386: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][0]
-      )'(seu_value);
-    end
-    387: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][1]
-      )'(seu_value);
-    end
-    388: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][2]
-      )'(seu_value);
-    end
-    389: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][3]
-      )'(seu_value);
-    end
-    390: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][0]
-      )'(seu_value);
-    end
-    391: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][1]
-      )'(seu_value);
-    end
-    392: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][2]
-      )'(seu_value);
-    end
-    393: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][3]
-      )'(seu_value);
-    end
-    394: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][0]
-      )'(seu_value);
-    end
-    395: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][1]
-      )'(seu_value);
-    end
-    396: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][2]
-      )'(seu_value);
-    end
-    397: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][3]
-      )'(seu_value);
-    end
-    398: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][0]
-      )'(seu_value);
-    end
-    399: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][1]
-      )'(seu_value);
-    end
-    400: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][2]
-      )'(seu_value);
-    end
-    401: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][3]
-      )'(seu_value);
-    end
-    402: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][0]
-      )'(seu_value);
-    end
-    403: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][1]
-      )'(seu_value);
-    end
-    404: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][2]
-      )'(seu_value);
-    end
-    405: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][3]
-      )'(seu_value);
-    end
-    406: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][0]
-      )'(seu_value);
-    end
-    407: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][1]
-      )'(seu_value);
-    end
-    408: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][2]
-      )'(seu_value);
-    end
-    409: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][3]
-      )'(seu_value);
-    end
-    410: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][0]
-      )'(seu_value);
-    end
-    411: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][1]
-      )'(seu_value);
-    end
-    412: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][2]
-      )'(seu_value);
-    end
-    413: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][3]
-      )'(seu_value);
-    end
-    414: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][0]
-      )'(seu_value);
-    end
-    415: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][1]
-      )'(seu_value);
-    end
-    416: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][2]
-      )'(seu_value);
-    end
-    417: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][3]
-      )'(seu_value);
-    end
-    418: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][0]
-      )'(seu_value);
-    end
-    419: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][1]
-      )'(seu_value);
-    end
-    420: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][2]
-      )'(seu_value);
-    end
-    421: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][3]
-      )'(seu_value);
-    end
-    422: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][0]
-      )'(seu_value);
-    end
-    423: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][1]
-      )'(seu_value);
-    end
-    424: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][2]
-      )'(seu_value);
-    end
-    425: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][3]
-      )'(seu_value);
-    end
-    426: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][0]
-      )'(seu_value);
-    end
-    427: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][1]
-      )'(seu_value);
-    end
-    428: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][2]
-      )'(seu_value);
-    end
-    429: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][3]
-      )'(seu_value);
-    end
-    430: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][0]
-      )'(seu_value);
-    end
-    431: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][1]
-      )'(seu_value);
-    end
-    432: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][2]
-      )'(seu_value);
-    end
-    433: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][3]
-      )'(seu_value);
-    end
-    434: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][0]
-      )'(seu_value);
-    end
-    435: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][1]
-      )'(seu_value);
-    end
-    436: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][2]
-      )'(seu_value);
-    end
-    437: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][3]
-      )'(seu_value);
-    end
-    438: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][0]
-      )'(seu_value);
-    end
-    439: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][1]
-      )'(seu_value);
-    end
-    440: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][2]
-      )'(seu_value);
-    end
-    441: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][3]
-      )'(seu_value);
-    end
-    442: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][0]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][0] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][0]
-      )'(seu_value);
-    end
-    443: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][1]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][1] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][1]
-      )'(seu_value);
-    end
-    444: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][2]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][2] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][2]
-      )'(seu_value);
-    end
-    445: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][3]) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][3] = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][3]
-      )'(seu_value);
-    end
-    446: begin
+    293: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.ghr_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.ghr_q[0] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.ghr_q[0]
       )'(seu_value);
     end
-    447: begin
+    294: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.ghr_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.ghr_q[1] = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.ghr_q[1]
       )'(seu_value);
     end
-    448: begin
+    295: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.inj_done_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.inj_done_q = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.inj_done_q
       )'(seu_value);
     end
-    449: begin
+    296: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.inj_used_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.u_bpred.inj_used_q = $bits(
           u_dut.u_cmp.u_frontend.u_bpred.inj_used_q
       )'(seu_value);
     end
-    450: begin
-      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.row_chk_q) ^ (SeuMaxWidth'(1) << bit_idx);
-      force u_dut.u_cmp.u_frontend.u_bpred.row_chk_q = $bits(
-          u_dut.u_cmp.u_frontend.u_bpred.row_chk_q
+    297: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_ras_err.err_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_frontend.u_ras_err.err_q = $bits(
+          u_dut.u_cmp.u_frontend.u_ras_err.err_q
       )'(seu_value);
     end
-    451: begin
+    298: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_ras_err.wait_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_frontend.u_ras_err.wait_q[0] = $bits(
+          u_dut.u_cmp.u_frontend.u_ras_err.wait_q[0]
+      )'(seu_value);
+    end
+    299: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_ras_err.wait_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_frontend.u_ras_err.wait_q[1] = $bits(
+          u_dut.u_cmp.u_frontend.u_ras_err.wait_q[1]
+      )'(seu_value);
+    end
+    300: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_ras_err.wait_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_frontend.u_ras_err.wait_valid_q = $bits(
+          u_dut.u_cmp.u_frontend.u_ras_err.wait_valid_q
+      )'(seu_value);
+    end
+    301: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_frontend.wait_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_frontend.wait_q = $bits(u_dut.u_cmp.u_frontend.wait_q)'(seu_value);
     end
-    452: begin
+    302: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.ex_q = $bits(u_dut.u_cmp.u_pipeline.ex_q)'(seu_value);
     end
-    453: begin
+    303: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_trig_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.ex_trig_q = $bits(u_dut.u_cmp.u_pipeline.ex_trig_q)'(seu_value);
     end
-    454: begin
+    304: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.ex_valid_q = $bits(
           u_dut.u_cmp.u_pipeline.ex_valid_q
       )'(seu_value);
     end
-    455: begin
+    305: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.mem_q = $bits(u_dut.u_cmp.u_pipeline.mem_q)'(seu_value);
     end
-    456: begin
+    306: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_trig_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.mem_trig_q = $bits(
           u_dut.u_cmp.u_pipeline.mem_trig_q
       )'(seu_value);
     end
-    457: begin
+    307: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.mem_valid_q = $bits(
           u_dut.u_cmp.u_pipeline.mem_valid_q
       )'(seu_value);
     end
-    458: begin
+    308: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.rr_q = $bits(u_dut.u_cmp.u_pipeline.rr_q)'(seu_value);
     end
-    459: begin
+    309: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_trig_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.rr_trig_q = $bits(u_dut.u_cmp.u_pipeline.rr_trig_q)'(seu_value);
     end
-    460: begin
+    310: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.rr_valid_q = $bits(
           u_dut.u_cmp.u_pipeline.rr_valid_q
       )'(seu_value);
     end
-    461: begin
+    311: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.committed_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.committed_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.committed_q
       )'(seu_value);
     end
-    462: begin
+    312: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.insn_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.insn_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.insn_q
       )'(seu_value);
     end
-    463: begin
+    313: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.own_hart_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.own_hart_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.own_hart_q
       )'(seu_value);
     end
-    464: begin
+    314: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.own_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.own_valid_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.own_valid_q
       )'(seu_value);
     end
-    465: begin
+    315: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.pc_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.pc_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.pc_q
       )'(seu_value);
     end
-    466: begin
+    316: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.rd_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.rd_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.rd_q
       )'(seu_value);
     end
-    467: begin
+    317: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.rd_we_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.rd_we_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.rd_we_q
       )'(seu_value);
     end
-    468: begin
+    318: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.cnt_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.u_div.cnt_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.u_div.cnt_q
       )'(seu_value);
     end
-    469: begin
+    319: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.divisor_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.u_div.divisor_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.u_div.divisor_q
       )'(seu_value);
     end
-    470: begin
+    320: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.done_late_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.u_div.done_late_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.u_div.done_late_q
       )'(seu_value);
     end
-    471: begin
+    321: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_neg_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_neg_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_neg_q
       )'(seu_value);
     end
-    472: begin
+    322: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_q
       )'(seu_value);
     end
-    473: begin
+    323: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_neg_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_neg_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_neg_q
       )'(seu_value);
     end
-    474: begin
+    324: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_q
       )'(seu_value);
     end
-    475: begin
+    325: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.state_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.u_div.state_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.u_div.state_q
       )'(seu_value);
     end
-    476: begin
+    326: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.want_rem_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_div_own.u_div.want_rem_q = $bits(
           u_dut.u_cmp.u_pipeline.u_div_own.u_div.want_rem_q
       )'(seu_value);
     end
-    477: begin
+    327: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcause_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcause_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcause_q
       )'(seu_value);
     end
-    478: begin
+    328: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcycle_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcycle_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcycle_q
       )'(seu_value);
     end
-    479: begin
+    329: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mepc_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mepc_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mepc_q
       )'(seu_value);
     end
-    480: begin
+    330: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_bit_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_bit_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_bit_q
       )'(seu_value);
     end
-    481: begin
+    331: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_q
       )'(seu_value);
     end
-    482: begin
+    332: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_plus_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_plus_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_plus_q
+      )'(seu_value);
+    end
+    333: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_q
       )'(seu_value);
     end
-    483: begin
+    334: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mip_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mip_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mip_q
       )'(seu_value);
     end
-    484: begin
+    335: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpie_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpie_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpie_q
       )'(seu_value);
     end
-    485: begin
+    336: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpp_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpp_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpp_q
       )'(seu_value);
     end
-    486: begin
+    337: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mscratch_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mscratch_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mscratch_q
       )'(seu_value);
     end
-    487: begin
+    338: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtval_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtval_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtval_q
       )'(seu_value);
     end
-    488: begin
+    339: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtvec_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtvec_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtvec_q
       )'(seu_value);
     end
-    489: begin
+    340: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q
       )'(seu_value);
     end
-    490: begin
+    341: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q
       )'(seu_value);
     end
-    491: begin
+    342: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q
       )'(seu_value);
     end
-    492: begin
+    343: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_waddr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_waddr_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_waddr_q
       )'(seu_value);
     end
-    493: begin
+    344: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_wdata_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_wdata_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_wdata_q
       )'(seu_value);
     end
-    494: begin
+    345: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_we_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_we_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_we_q
       )'(seu_value);
     end
-    495: begin
+    346: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q
       )'(seu_value);
     end
-    496: begin
+    347: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q
       )'(seu_value);
     end
-    497: begin
+    348: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q
       )'(seu_value);
     end
-    498: begin
+    349: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q
       )'(seu_value);
     end
-    499: begin
+    350: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q
       )'(seu_value);
     end
-    500: begin
+    351: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.retry_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.retry_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.retry_q
       )'(seu_value);
     end
-    501: begin
+    352: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q
       )'(seu_value);
     end
-    502: begin
+    353: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q
       )'(seu_value);
     end
-    503: begin
+    354: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q
       )'(seu_value);
     end
-    504: begin
+    355: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q
       )'(seu_value);
     end
-    505: begin
+    356: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q
       )'(seu_value);
     end
-    506: begin
+    357: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q
       )'(seu_value);
     end
-    507: begin
+    358: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q
       )'(seu_value);
     end
-    508: begin
+    359: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q
       )'(seu_value);
     end
-    509: begin
+    360: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q
       )'(seu_value);
     end
-    510: begin
+    361: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q
       )'(seu_value);
     end
-    511: begin
+    362: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q
       )'(seu_value);
     end
-    512: begin
+    363: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q
       )'(seu_value);
     end
-    513: begin
+    364: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q
       )'(seu_value);
     end
-    514: begin
+    365: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q
       )'(seu_value);
     end
-    515: begin
+    366: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q
       )'(seu_value);
     end
-    516: begin
+    367: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q
       )'(seu_value);
     end
-    517: begin
+    368: begin
+      seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_plus_q) ^ (SeuMaxWidth'(1) << bit_idx);
+      force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_plus_q = $bits(
+          u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_plus_q
+      )'(seu_value);
+    end
+    369: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q
       )'(seu_value);
     end
-    518: begin
+    370: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q
       )'(seu_value);
     end
-    519: begin
+    371: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q
       )'(seu_value);
     end
-    520: begin
+    372: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q
       )'(seu_value);
     end
-    521: begin
+    373: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q
       )'(seu_value);
     end
-    522: begin
+    374: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q
       )'(seu_value);
     end
-    523: begin
+    375: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q
       )'(seu_value);
     end
-    524: begin
+    376: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q
       )'(seu_value);
     end
-    525: begin
+    377: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q
       )'(seu_value);
     end
-    526: begin
+    378: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q
       )'(seu_value);
     end
-    527: begin
+    379: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_waddr_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_waddr_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_waddr_q
       )'(seu_value);
     end
-    528: begin
+    380: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_wdata_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_wdata_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_wdata_q
       )'(seu_value);
     end
-    529: begin
+    381: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_we_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_we_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_we_q
       )'(seu_value);
     end
-    530: begin
+    382: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q
       )'(seu_value);
     end
-    531: begin
+    383: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q
       )'(seu_value);
     end
-    532: begin
+    384: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q
       )'(seu_value);
     end
-    533: begin
+    385: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q
       )'(seu_value);
     end
-    534: begin
+    386: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q
       )'(seu_value);
     end
-    535: begin
+    387: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.retry_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.retry_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.retry_q
       )'(seu_value);
     end
-    536: begin
+    388: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q
       )'(seu_value);
     end
-    537: begin
+    389: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q
       )'(seu_value);
     end
-    538: begin
+    390: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q
       )'(seu_value);
     end
-    539: begin
+    391: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q
       )'(seu_value);
     end
-    540: begin
+    392: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q
       )'(seu_value);
     end
-    541: begin
+    393: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q
       )'(seu_value);
     end
-    542: begin
+    394: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q
       )'(seu_value);
     end
-    543: begin
+    395: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q
       )'(seu_value);
     end
-    544: begin
+    396: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q
       )'(seu_value);
     end
-    545: begin
+    397: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q
       )'(seu_value);
     end
-    546: begin
+    398: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q = $bits(
           u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q
       )'(seu_value);
     end
-    547: begin
+    399: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q = $bits(
           u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q
       )'(seu_value);
     end
-    548: begin
+    400: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q = $bits(
           u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q
       )'(seu_value);
     end
-    549: begin
+    401: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_op) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_op = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_op
       )'(seu_value);
     end
-    550: begin
+    402: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh
       )'(seu_value);
     end
-    551: begin
+    403: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl
       )'(seu_value);
     end
-    552: begin
+    404: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh
       )'(seu_value);
     end
-    553: begin
+    405: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll = $bits(
           u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll
       )'(seu_value);
     end
-    554: begin
+    406: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.err_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_perr_event.err_q = $bits(
           u_dut.u_cmp.u_pipeline.u_perr_event.err_q
       )'(seu_value);
     end
-    555: begin
+    407: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0] = $bits(
           u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0]
       )'(seu_value);
     end
-    556: begin
+    408: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1] = $bits(
           u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1]
       )'(seu_value);
     end
-    557: begin
+    409: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pend_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_perr_event.pend_q = $bits(
           u_dut.u_cmp.u_pipeline.u_perr_event.pend_q
       )'(seu_value);
     end
-    558: begin
+    410: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0] = $bits(
           u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0]
       )'(seu_value);
     end
-    559: begin
+    411: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1]) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1] = $bits(
           u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1]
       )'(seu_value);
     end
-    560: begin
+    412: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q = $bits(
           u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q
       )'(seu_value);
     end
-    561: begin
+    413: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q = $bits(
           u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q
       )'(seu_value);
     end
-    562: begin
+    414: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_mul_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.wb_mul_q = $bits(u_dut.u_cmp.u_pipeline.wb_mul_q)'(seu_value);
     end
-    563: begin
+    415: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.wb_q = $bits(u_dut.u_cmp.u_pipeline.wb_q)'(seu_value);
     end
-    564: begin
+    416: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_trig_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.wb_trig_q = $bits(u_dut.u_cmp.u_pipeline.wb_trig_q)'(seu_value);
     end
-    565: begin
+    417: begin
       seu_value = SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_valid_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_cmp.u_pipeline.wb_valid_q = $bits(
           u_dut.u_cmp.u_pipeline.wb_valid_q
       )'(seu_value);
     end
-    566: begin
+    418: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_a_q = $bits(
           u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_a_q
       )'(seu_value);
     end
-    567: begin
+    419: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_b_q = $bits(
           u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_b_q
       )'(seu_value);
     end
-    568: begin
+    420: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_c_q = $bits(
           u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_c_q
       )'(seu_value);
     end
-    569: begin
+    421: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_a_q = $bits(
           u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_a_q
       )'(seu_value);
     end
-    570: begin
+    422: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_b_q = $bits(
           u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_b_q
       )'(seu_value);
     end
-    571: begin
+    423: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_c_q = $bits(
           u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_c_q
       )'(seu_value);
     end
-    572: begin
+    424: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_a_q = $bits(
           u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_a_q
       )'(seu_value);
     end
-    573: begin
+    425: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_b_q = $bits(
           u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_b_q
       )'(seu_value);
     end
-    574: begin
+    426: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_c_q = $bits(
           u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_c_q
       )'(seu_value);
     end
-    575: begin
+    427: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_a_q = $bits(
           u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_a_q
       )'(seu_value);
     end
-    576: begin
+    428: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_b_q = $bits(
           u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_b_q
       )'(seu_value);
     end
-    577: begin
+    429: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_c_q = $bits(
           u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_c_q
       )'(seu_value);
     end
-    578: begin
+    430: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_err_q.copy_a_q = $bits(u_dut.u_ctq.u_err_q.copy_a_q)'(seu_value);
     end
-    579: begin
+    431: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_err_q.copy_b_q = $bits(u_dut.u_ctq.u_err_q.copy_b_q)'(seu_value);
     end
-    580: begin
+    432: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_err_q.copy_c_q = $bits(u_dut.u_ctq.u_err_q.copy_c_q)'(seu_value);
     end
-    581: begin
+    433: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_reader.u_state_q.copy_a_q = $bits(
           u_dut.u_ctq.u_reader.u_state_q.copy_a_q
       )'(seu_value);
     end
-    582: begin
+    434: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_reader.u_state_q.copy_b_q = $bits(
           u_dut.u_ctq.u_reader.u_state_q.copy_b_q
       )'(seu_value);
     end
-    583: begin
+    435: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_reader.u_state_q.copy_c_q = $bits(
           u_dut.u_ctq.u_reader.u_state_q.copy_c_q
       )'(seu_value);
     end
-    584: begin
+    436: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_cfg_q.copy_a_q = $bits(
           u_dut.u_ctq.u_regs.u_cfg_q.copy_a_q
       )'(seu_value);
     end
-    585: begin
+    437: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_cfg_q.copy_b_q = $bits(
           u_dut.u_ctq.u_regs.u_cfg_q.copy_b_q
       )'(seu_value);
     end
-    586: begin
+    438: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_cfg_q.copy_c_q = $bits(
           u_dut.u_ctq.u_regs.u_cfg_q.copy_c_q
       )'(seu_value);
     end
-    587: begin
+    439: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_ctl_q.copy_a_q = $bits(
           u_dut.u_ctq.u_regs.u_ctl_q.copy_a_q
       )'(seu_value);
     end
-    588: begin
+    440: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_ctl_q.copy_b_q = $bits(
           u_dut.u_ctq.u_regs.u_ctl_q.copy_b_q
       )'(seu_value);
     end
-    589: begin
+    441: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_ctl_q.copy_c_q = $bits(
           u_dut.u_ctq.u_regs.u_ctl_q.copy_c_q
       )'(seu_value);
     end
-    590: begin
+    442: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_rsp_q.copy_a_q = $bits(
           u_dut.u_ctq.u_regs.u_rsp_q.copy_a_q
       )'(seu_value);
     end
-    591: begin
+    443: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_rsp_q.copy_b_q = $bits(
           u_dut.u_ctq.u_regs.u_rsp_q.copy_b_q
       )'(seu_value);
     end
-    592: begin
+    444: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_rsp_q.copy_c_q = $bits(
           u_dut.u_ctq.u_regs.u_rsp_q.copy_c_q
       )'(seu_value);
     end
-    593: begin
+    445: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_a_q = $bits(
           u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_a_q
       )'(seu_value);
     end
-    594: begin
+    446: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_b_q = $bits(
           u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_b_q
       )'(seu_value);
     end
-    595: begin
+    447: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_c_q = $bits(
           u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_c_q
       )'(seu_value);
     end
-    596: begin
+    448: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_src_addr_q.copy_a_q = $bits(
           u_dut.u_ctq.u_regs.u_src_addr_q.copy_a_q
       )'(seu_value);
     end
-    597: begin
+    449: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_src_addr_q.copy_b_q = $bits(
           u_dut.u_ctq.u_regs.u_src_addr_q.copy_b_q
       )'(seu_value);
     end
-    598: begin
+    450: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_regs.u_src_addr_q.copy_c_q = $bits(
           u_dut.u_ctq.u_regs.u_src_addr_q.copy_c_q
       )'(seu_value);
     end
-    599: begin
+    451: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_a_q
       )'(seu_value);
     end
-    600: begin
+    452: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_b_q
       )'(seu_value);
     end
-    601: begin
+    453: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_c_q
       )'(seu_value);
     end
-    602: begin
+    454: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_a_q
       )'(seu_value);
     end
-    603: begin
+    455: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_b_q
       )'(seu_value);
     end
-    604: begin
+    456: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_c_q
       )'(seu_value);
     end
-    605: begin
+    457: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_a_q
       )'(seu_value);
     end
-    606: begin
+    458: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_b_q
       )'(seu_value);
     end
-    607: begin
+    459: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_c_q
       )'(seu_value);
     end
-    608: begin
+    460: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_a_q
       )'(seu_value);
     end
-    609: begin
+    461: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_b_q
       )'(seu_value);
     end
-    610: begin
+    462: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_c_q
       )'(seu_value);
     end
-    611: begin
+    463: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_a_q
       )'(seu_value);
     end
-    612: begin
+    464: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_b_q
       )'(seu_value);
     end
-    613: begin
+    465: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_c_q
       )'(seu_value);
     end
-    614: begin
+    466: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_a_q
       )'(seu_value);
     end
-    615: begin
+    467: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_b_q
       )'(seu_value);
     end
-    616: begin
+    468: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_c_q
       )'(seu_value);
     end
-    617: begin
+    469: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_a_q
       )'(seu_value);
     end
-    618: begin
+    470: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_b_q
       )'(seu_value);
     end
-    619: begin
+    471: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_c_q
       )'(seu_value);
     end
-    620: begin
+    472: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_a_q
       )'(seu_value);
     end
-    621: begin
+    473: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_b_q
       )'(seu_value);
     end
-    622: begin
+    474: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_c_q
       )'(seu_value);
     end
-    623: begin
+    475: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_a_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.u_state_q.copy_a_q = $bits(
           u_dut.u_ctq.u_store.u_state_q.copy_a_q
       )'(seu_value);
     end
-    624: begin
+    476: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_b_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.u_state_q.copy_b_q = $bits(
           u_dut.u_ctq.u_store.u_state_q.copy_b_q
       )'(seu_value);
     end
-    625: begin
+    477: begin
       seu_value = SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_c_q) ^ (SeuMaxWidth'(1) << bit_idx);
       force u_dut.u_ctq.u_store.u_state_q.copy_c_q = $bits(
           u_dut.u_ctq.u_store.u_state_q.copy_c_q
@@ -3984,377 +3096,229 @@ task automatic seu_release_target(int unsigned idx);
     252: release u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.wq_valid_q;
     253: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.cmt_cnt_q;
     254: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.cmt_ptr_q;
-    255: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.cmt_stk_q[0];
-    256: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.cmt_stk_q[1];
-    257: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.cmt_stk_q[2];
-    258: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.cmt_stk_q[3];
-    259: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_cnt_q;
-    260: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_ptr_q;
-    261: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[0];
-    262: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[1];
-    263: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[2];
-    264: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[3];
-    265: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_cnt_q;
-    266: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_ptr_q;
-    267: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[0];
-    268: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[1];
-    269: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[2];
-    270: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[3];
-    271: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.al_pc_q;
-    272: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.flush_pc_q;
-    273: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.flush_q;
-    274: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_btb_hit_q;
-    275: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_dir_q;
-    276: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_ghr_q;
-    277: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_half_q;
-    278: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_target_q;
-    279: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_valid_q;
-    280: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.stop_q;
-    281: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.count_q;
-    282: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.rd_ptr_q;
-    283: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.wr_ptr_q;
-    284: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.wq_valid_q;
-    285: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_cnt_q;
-    286: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_ptr_q;
-    287: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_stk_q[0];
-    288: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_stk_q[1];
-    289: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_stk_q[2];
-    290: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_stk_q[3];
-    291: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_cnt_q;
-    292: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_ptr_q;
-    293: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[0];
-    294: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[1];
-    295: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[2];
-    296: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[3];
-    297: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_cnt_q;
-    298: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_ptr_q;
-    299: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[0];
-    300: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[1];
-    301: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[2];
-    302: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[3];
-    303: release u_dut.u_cmp.u_frontend.if1_hart_q;
-    304: release u_dut.u_cmp.u_frontend.if1_kill_q;
-    305: release u_dut.u_cmp.u_frontend.if1_pc_q;
-    306: release u_dut.u_cmp.u_frontend.if1_slot_q;
-    307: release u_dut.u_cmp.u_frontend.if1_valid_q;
-    308: release u_dut.u_cmp.u_frontend.ras_restore_q;
-    309: release u_dut.u_cmp.u_frontend.redir1_q;
-    310: release u_dut.u_cmp.u_frontend.req_hart_q;
-    311: release u_dut.u_cmp.u_frontend.req_pc_q;
-    312: release u_dut.u_cmp.u_frontend.req_slot_q;
-    313: release u_dut.u_cmp.u_frontend.req_valid_q;
-    314: release u_dut.u_cmp.u_frontend.rr_mask_q;
-    315: release u_dut.u_cmp.u_frontend.u_bpred.btb_chk_q;
-    316: release u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[0];
-    317: release u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[1];
-    318: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][0];
-    319: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][1];
-    320: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][2];
-    321: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][3];
-    322: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][0];
-    323: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][1];
-    324: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][2];
-    325: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][3];
-    326: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][0];
-    327: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][1];
-    328: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][2];
-    329: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][3];
-    330: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][0];
-    331: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][1];
-    332: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][2];
-    333: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][3];
-    334: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][0];
-    335: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][1];
-    336: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][2];
-    337: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][3];
-    338: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][0];
-    339: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][1];
-    340: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][2];
-    341: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][3];
-    342: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][0];
-    343: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][1];
-    344: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][2];
-    345: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][3];
-    346: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][0];
-    347: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][1];
-    348: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][2];
-    349: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][3];
-    350: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][0];
-    351: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][1];
-    352: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][2];
-    353: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][3];
-    354: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][0];
-    355: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][1];
-    356: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][2];
-    357: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][3];
-    358: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][0];
-    359: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][1];
-    360: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][2];
-    361: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][3];
-    362: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][0];
-    363: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][1];
-    364: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][2];
-    365: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][3];
-    366: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][0];
-    367: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][1];
-    368: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][2];
-    369: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][3];
-    370: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][0];
-    371: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][1];
-    372: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][2];
-    373: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][3];
-    374: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][0];
-    375: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][1];
-    376: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][2];
-    377: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][3];
-    378: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][0];
-    379: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][1];
-    380: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][2];
-    381: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][3];
-    382: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][0];
-    383: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][1];
-    384: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][2];
-    385: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][3];
-    386: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][0];
-    387: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][1];
-    388: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][2];
-    389: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][3];
-    390: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][0];
-    391: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][1];
-    392: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][2];
-    393: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][3];
-    394: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][0];
-    395: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][1];
-    396: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][2];
-    397: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][3];
-    398: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][0];
-    399: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][1];
-    400: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][2];
-    401: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][3];
-    402: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][0];
-    403: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][1];
-    404: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][2];
-    405: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][3];
-    406: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][0];
-    407: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][1];
-    408: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][2];
-    409: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][3];
-    410: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][0];
-    411: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][1];
-    412: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][2];
-    413: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][3];
-    414: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][0];
-    415: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][1];
-    416: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][2];
-    417: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][3];
-    418: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][0];
-    419: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][1];
-    420: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][2];
-    421: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][3];
-    422: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][0];
-    423: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][1];
-    424: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][2];
-    425: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][3];
-    426: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][0];
-    427: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][1];
-    428: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][2];
-    429: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][3];
-    430: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][0];
-    431: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][1];
-    432: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][2];
-    433: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][3];
-    434: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][0];
-    435: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][1];
-    436: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][2];
-    437: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][3];
-    438: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][0];
-    439: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][1];
-    440: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][2];
-    441: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][3];
-    442: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][0];
-    443: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][1];
-    444: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][2];
-    445: release u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][3];
-    446: release u_dut.u_cmp.u_frontend.u_bpred.ghr_q[0];
-    447: release u_dut.u_cmp.u_frontend.u_bpred.ghr_q[1];
-    448: release u_dut.u_cmp.u_frontend.u_bpred.inj_done_q;
-    449: release u_dut.u_cmp.u_frontend.u_bpred.inj_used_q;
-    450: release u_dut.u_cmp.u_frontend.u_bpred.row_chk_q;
-    451: release u_dut.u_cmp.u_frontend.wait_q;
-    452: release u_dut.u_cmp.u_pipeline.ex_q;
-    453: release u_dut.u_cmp.u_pipeline.ex_trig_q;
-    454: release u_dut.u_cmp.u_pipeline.ex_valid_q;
-    455: release u_dut.u_cmp.u_pipeline.mem_q;
-    456: release u_dut.u_cmp.u_pipeline.mem_trig_q;
-    457: release u_dut.u_cmp.u_pipeline.mem_valid_q;
-    458: release u_dut.u_cmp.u_pipeline.rr_q;
-    459: release u_dut.u_cmp.u_pipeline.rr_trig_q;
-    460: release u_dut.u_cmp.u_pipeline.rr_valid_q;
-    461: release u_dut.u_cmp.u_pipeline.u_div_own.committed_q;
-    462: release u_dut.u_cmp.u_pipeline.u_div_own.insn_q;
-    463: release u_dut.u_cmp.u_pipeline.u_div_own.own_hart_q;
-    464: release u_dut.u_cmp.u_pipeline.u_div_own.own_valid_q;
-    465: release u_dut.u_cmp.u_pipeline.u_div_own.pc_q;
-    466: release u_dut.u_cmp.u_pipeline.u_div_own.rd_q;
-    467: release u_dut.u_cmp.u_pipeline.u_div_own.rd_we_q;
-    468: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.cnt_q;
-    469: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.divisor_q;
-    470: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.done_late_q;
-    471: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_neg_q;
-    472: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_q;
-    473: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_neg_q;
-    474: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_q;
-    475: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.state_q;
-    476: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.want_rem_q;
-    477: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcause_q;
-    478: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcycle_q;
-    479: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mepc_q;
-    480: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_bit_q;
-    481: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_q;
-    482: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_q;
-    483: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mip_q;
-    484: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpie_q;
-    485: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpp_q;
-    486: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mscratch_q;
-    487: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtval_q;
-    488: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtvec_q;
-    489: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q;
-    490: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q;
-    491: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q;
-    492: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_waddr_q;
-    493: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_wdata_q;
-    494: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_we_q;
-    495: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q;
-    496: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q;
-    497: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q;
-    498: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q;
-    499: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q;
-    500: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.retry_q;
-    501: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q;
-    502: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q;
-    503: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q;
-    504: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q;
-    505: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q;
-    506: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q;
-    507: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q;
-    508: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q;
-    509: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q;
-    510: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q;
-    511: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q;
-    512: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q;
-    513: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q;
-    514: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q;
-    515: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q;
-    516: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q;
-    517: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q;
-    518: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q;
-    519: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q;
-    520: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q;
-    521: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q;
-    522: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q;
-    523: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q;
-    524: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q;
-    525: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q;
-    526: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q;
-    527: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_waddr_q;
-    528: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_wdata_q;
-    529: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_we_q;
-    530: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q;
-    531: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q;
-    532: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q;
-    533: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q;
-    534: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q;
-    535: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.retry_q;
-    536: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q;
-    537: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q;
-    538: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q;
-    539: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q;
-    540: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q;
-    541: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q;
-    542: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q;
-    543: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q;
-    544: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q;
-    545: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q;
-    546: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q;
-    547: release u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q;
-    548: release u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q;
-    549: release u_dut.u_cmp.u_pipeline.u_mul.mul_op;
-    550: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh;
-    551: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl;
-    552: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh;
-    553: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll;
-    554: release u_dut.u_cmp.u_pipeline.u_perr_event.err_q;
-    555: release u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0];
-    556: release u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1];
-    557: release u_dut.u_cmp.u_pipeline.u_perr_event.pend_q;
-    558: release u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0];
-    559: release u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1];
-    560: release u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q;
-    561: release u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q;
-    562: release u_dut.u_cmp.u_pipeline.wb_mul_q;
-    563: release u_dut.u_cmp.u_pipeline.wb_q;
-    564: release u_dut.u_cmp.u_pipeline.wb_trig_q;
-    565: release u_dut.u_cmp.u_pipeline.wb_valid_q;
-    566: release u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_a_q;
-    567: release u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_b_q;
-    568: release u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_c_q;
-    569: release u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_a_q;
-    570: release u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_b_q;
-    571: release u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_c_q;
-    572: release u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_a_q;
-    573: release u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_b_q;
-    574: release u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_c_q;
-    575: release u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_a_q;
-    576: release u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_b_q;
-    577: release u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_c_q;
-    578: release u_dut.u_ctq.u_err_q.copy_a_q;
-    579: release u_dut.u_ctq.u_err_q.copy_b_q;
-    580: release u_dut.u_ctq.u_err_q.copy_c_q;
-    581: release u_dut.u_ctq.u_reader.u_state_q.copy_a_q;
-    582: release u_dut.u_ctq.u_reader.u_state_q.copy_b_q;
-    583: release u_dut.u_ctq.u_reader.u_state_q.copy_c_q;
-    584: release u_dut.u_ctq.u_regs.u_cfg_q.copy_a_q;
-    585: release u_dut.u_ctq.u_regs.u_cfg_q.copy_b_q;
-    586: release u_dut.u_ctq.u_regs.u_cfg_q.copy_c_q;
-    587: release u_dut.u_ctq.u_regs.u_ctl_q.copy_a_q;
-    588: release u_dut.u_ctq.u_regs.u_ctl_q.copy_b_q;
-    589: release u_dut.u_ctq.u_regs.u_ctl_q.copy_c_q;
-    590: release u_dut.u_ctq.u_regs.u_rsp_q.copy_a_q;
-    591: release u_dut.u_ctq.u_regs.u_rsp_q.copy_b_q;
-    592: release u_dut.u_ctq.u_regs.u_rsp_q.copy_c_q;
-    593: release u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_a_q;
-    594: release u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_b_q;
-    595: release u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_c_q;
-    596: release u_dut.u_ctq.u_regs.u_src_addr_q.copy_a_q;
-    597: release u_dut.u_ctq.u_regs.u_src_addr_q.copy_b_q;
-    598: release u_dut.u_ctq.u_regs.u_src_addr_q.copy_c_q;
-    599: release u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_a_q;
-    600: release u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_b_q;
-    601: release u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_c_q;
-    602: release u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_a_q;
-    603: release u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_b_q;
-    604: release u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_c_q;
-    605: release u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_a_q;
-    606: release u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_b_q;
-    607: release u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_c_q;
-    608: release u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_a_q;
-    609: release u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_b_q;
-    610: release u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_c_q;
-    611: release u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_a_q;
-    612: release u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_b_q;
-    613: release u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_c_q;
-    614: release u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_a_q;
-    615: release u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_b_q;
-    616: release u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_c_q;
-    617: release u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_a_q;
-    618: release u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_b_q;
-    619: release u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_c_q;
-    620: release u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_a_q;
-    621: release u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_b_q;
-    622: release u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_c_q;
-    623: release u_dut.u_ctq.u_store.u_state_q.copy_a_q;
-    624: release u_dut.u_ctq.u_store.u_state_q.copy_b_q;
-    625: release u_dut.u_ctq.u_store.u_state_q.copy_c_q;
+    255: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_cnt_q;
+    256: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_ptr_q;
+    257: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_cnt_q;
+    258: release u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_ptr_q;
+    259: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.al_pc_q;
+    260: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.flush_pc_q;
+    261: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.flush_q;
+    262: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_btb_hit_q;
+    263: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_dir_q;
+    264: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_ghr_q;
+    265: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_half_q;
+    266: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_target_q;
+    267: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_valid_q;
+    268: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.stop_q;
+    269: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.count_q;
+    270: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.rd_ptr_q;
+    271: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.wr_ptr_q;
+    272: release u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.wq_valid_q;
+    273: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_cnt_q;
+    274: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_ptr_q;
+    275: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_cnt_q;
+    276: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_ptr_q;
+    277: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_cnt_q;
+    278: release u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_ptr_q;
+    279: release u_dut.u_cmp.u_frontend.if1_hart_q;
+    280: release u_dut.u_cmp.u_frontend.if1_kill_q;
+    281: release u_dut.u_cmp.u_frontend.if1_pc_q;
+    282: release u_dut.u_cmp.u_frontend.if1_slot_q;
+    283: release u_dut.u_cmp.u_frontend.if1_valid_q;
+    284: release u_dut.u_cmp.u_frontend.ras_restore_q;
+    285: release u_dut.u_cmp.u_frontend.redir1_q;
+    286: release u_dut.u_cmp.u_frontend.req_hart_q;
+    287: release u_dut.u_cmp.u_frontend.req_pc_q;
+    288: release u_dut.u_cmp.u_frontend.req_slot_q;
+    289: release u_dut.u_cmp.u_frontend.req_valid_q;
+    290: release u_dut.u_cmp.u_frontend.rr_mask_q;
+    291: release u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[0];
+    292: release u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[1];
+    293: release u_dut.u_cmp.u_frontend.u_bpred.ghr_q[0];
+    294: release u_dut.u_cmp.u_frontend.u_bpred.ghr_q[1];
+    295: release u_dut.u_cmp.u_frontend.u_bpred.inj_done_q;
+    296: release u_dut.u_cmp.u_frontend.u_bpred.inj_used_q;
+    297: release u_dut.u_cmp.u_frontend.u_ras_err.err_q;
+    298: release u_dut.u_cmp.u_frontend.u_ras_err.wait_q[0];
+    299: release u_dut.u_cmp.u_frontend.u_ras_err.wait_q[1];
+    300: release u_dut.u_cmp.u_frontend.u_ras_err.wait_valid_q;
+    301: release u_dut.u_cmp.u_frontend.wait_q;
+    302: release u_dut.u_cmp.u_pipeline.ex_q;
+    303: release u_dut.u_cmp.u_pipeline.ex_trig_q;
+    304: release u_dut.u_cmp.u_pipeline.ex_valid_q;
+    305: release u_dut.u_cmp.u_pipeline.mem_q;
+    306: release u_dut.u_cmp.u_pipeline.mem_trig_q;
+    307: release u_dut.u_cmp.u_pipeline.mem_valid_q;
+    308: release u_dut.u_cmp.u_pipeline.rr_q;
+    309: release u_dut.u_cmp.u_pipeline.rr_trig_q;
+    310: release u_dut.u_cmp.u_pipeline.rr_valid_q;
+    311: release u_dut.u_cmp.u_pipeline.u_div_own.committed_q;
+    312: release u_dut.u_cmp.u_pipeline.u_div_own.insn_q;
+    313: release u_dut.u_cmp.u_pipeline.u_div_own.own_hart_q;
+    314: release u_dut.u_cmp.u_pipeline.u_div_own.own_valid_q;
+    315: release u_dut.u_cmp.u_pipeline.u_div_own.pc_q;
+    316: release u_dut.u_cmp.u_pipeline.u_div_own.rd_q;
+    317: release u_dut.u_cmp.u_pipeline.u_div_own.rd_we_q;
+    318: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.cnt_q;
+    319: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.divisor_q;
+    320: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.done_late_q;
+    321: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_neg_q;
+    322: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_q;
+    323: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_neg_q;
+    324: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_q;
+    325: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.state_q;
+    326: release u_dut.u_cmp.u_pipeline.u_div_own.u_div.want_rem_q;
+    327: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcause_q;
+    328: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcycle_q;
+    329: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mepc_q;
+    330: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_bit_q;
+    331: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_q;
+    332: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_plus_q;
+    333: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_q;
+    334: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mip_q;
+    335: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpie_q;
+    336: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpp_q;
+    337: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mscratch_q;
+    338: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtval_q;
+    339: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtvec_q;
+    340: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q;
+    341: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q;
+    342: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q;
+    343: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_waddr_q;
+    344: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_wdata_q;
+    345: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_we_q;
+    346: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q;
+    347: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q;
+    348: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q;
+    349: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q;
+    350: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q;
+    351: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.retry_q;
+    352: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q;
+    353: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q;
+    354: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q;
+    355: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q;
+    356: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q;
+    357: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q;
+    358: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q;
+    359: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q;
+    360: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q;
+    361: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q;
+    362: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q;
+    363: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q;
+    364: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q;
+    365: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q;
+    366: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q;
+    367: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q;
+    368: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_plus_q;
+    369: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q;
+    370: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q;
+    371: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q;
+    372: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q;
+    373: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q;
+    374: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q;
+    375: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q;
+    376: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q;
+    377: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q;
+    378: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q;
+    379: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_waddr_q;
+    380: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_wdata_q;
+    381: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_we_q;
+    382: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q;
+    383: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q;
+    384: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q;
+    385: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q;
+    386: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q;
+    387: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.retry_q;
+    388: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q;
+    389: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q;
+    390: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q;
+    391: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q;
+    392: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q;
+    393: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q;
+    394: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q;
+    395: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q;
+    396: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q;
+    397: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q;
+    398: release u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q;
+    399: release u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q;
+    400: release u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q;
+    401: release u_dut.u_cmp.u_pipeline.u_mul.mul_op;
+    402: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh;
+    403: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl;
+    404: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh;
+    405: release u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll;
+    406: release u_dut.u_cmp.u_pipeline.u_perr_event.err_q;
+    407: release u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0];
+    408: release u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1];
+    409: release u_dut.u_cmp.u_pipeline.u_perr_event.pend_q;
+    410: release u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0];
+    411: release u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1];
+    412: release u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q;
+    413: release u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q;
+    414: release u_dut.u_cmp.u_pipeline.wb_mul_q;
+    415: release u_dut.u_cmp.u_pipeline.wb_q;
+    416: release u_dut.u_cmp.u_pipeline.wb_trig_q;
+    417: release u_dut.u_cmp.u_pipeline.wb_valid_q;
+    418: release u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_a_q;
+    419: release u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_b_q;
+    420: release u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_c_q;
+    421: release u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_a_q;
+    422: release u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_b_q;
+    423: release u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_c_q;
+    424: release u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_a_q;
+    425: release u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_b_q;
+    426: release u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_c_q;
+    427: release u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_a_q;
+    428: release u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_b_q;
+    429: release u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_c_q;
+    430: release u_dut.u_ctq.u_err_q.copy_a_q;
+    431: release u_dut.u_ctq.u_err_q.copy_b_q;
+    432: release u_dut.u_ctq.u_err_q.copy_c_q;
+    433: release u_dut.u_ctq.u_reader.u_state_q.copy_a_q;
+    434: release u_dut.u_ctq.u_reader.u_state_q.copy_b_q;
+    435: release u_dut.u_ctq.u_reader.u_state_q.copy_c_q;
+    436: release u_dut.u_ctq.u_regs.u_cfg_q.copy_a_q;
+    437: release u_dut.u_ctq.u_regs.u_cfg_q.copy_b_q;
+    438: release u_dut.u_ctq.u_regs.u_cfg_q.copy_c_q;
+    439: release u_dut.u_ctq.u_regs.u_ctl_q.copy_a_q;
+    440: release u_dut.u_ctq.u_regs.u_ctl_q.copy_b_q;
+    441: release u_dut.u_ctq.u_regs.u_ctl_q.copy_c_q;
+    442: release u_dut.u_ctq.u_regs.u_rsp_q.copy_a_q;
+    443: release u_dut.u_ctq.u_regs.u_rsp_q.copy_b_q;
+    444: release u_dut.u_ctq.u_regs.u_rsp_q.copy_c_q;
+    445: release u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_a_q;
+    446: release u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_b_q;
+    447: release u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_c_q;
+    448: release u_dut.u_ctq.u_regs.u_src_addr_q.copy_a_q;
+    449: release u_dut.u_ctq.u_regs.u_src_addr_q.copy_b_q;
+    450: release u_dut.u_ctq.u_regs.u_src_addr_q.copy_c_q;
+    451: release u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_a_q;
+    452: release u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_b_q;
+    453: release u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_c_q;
+    454: release u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_a_q;
+    455: release u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_b_q;
+    456: release u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_c_q;
+    457: release u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_a_q;
+    458: release u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_b_q;
+    459: release u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_c_q;
+    460: release u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_a_q;
+    461: release u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_b_q;
+    462: release u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_c_q;
+    463: release u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_a_q;
+    464: release u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_b_q;
+    465: release u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_c_q;
+    466: release u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_a_q;
+    467: release u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_b_q;
+    468: release u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_c_q;
+    469: release u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_a_q;
+    470: release u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_b_q;
+    471: release u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_c_q;
+    472: release u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_a_q;
+    473: release u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_b_q;
+    474: release u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_c_q;
+    475: release u_dut.u_ctq.u_store.u_state_q.copy_a_q;
+    476: release u_dut.u_ctq.u_store.u_state_q.copy_b_q;
+    477: release u_dut.u_ctq.u_store.u_state_q.copy_c_q;
     default: ;
   endcase
 endtask
@@ -4617,377 +3581,229 @@ function automatic logic [SeuMaxWidth-1:0] seu_read_target(int unsigned idx);
     252: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_aligner.wq_valid_q);
     253: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.cmt_cnt_q);
     254: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.cmt_ptr_q);
-    255: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.cmt_stk_q[0]);
-    256: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.cmt_stk_q[1]);
-    257: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.cmt_stk_q[2]);
-    258: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.cmt_stk_q[3]);
-    259: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_cnt_q);
-    260: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_ptr_q);
-    261: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[0]);
-    262: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[1]);
-    263: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[2]);
-    264: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_stk_q[3]);
-    265: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_cnt_q);
-    266: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_ptr_q);
-    267: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[0]);
-    268: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[1]);
-    269: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[2]);
-    270: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_stk_q[3]);
-    271: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.al_pc_q);
-    272: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.flush_pc_q);
-    273: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.flush_q);
-    274: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_btb_hit_q);
-    275: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_dir_q);
-    276: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_ghr_q);
-    277: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_half_q);
-    278: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_target_q);
-    279: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_valid_q);
-    280: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.stop_q);
-    281: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.count_q);
-    282: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.rd_ptr_q);
-    283: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.wr_ptr_q);
-    284: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.wq_valid_q);
-    285: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_cnt_q);
-    286: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_ptr_q);
-    287: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_stk_q[0]);
-    288: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_stk_q[1]);
-    289: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_stk_q[2]);
-    290: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_stk_q[3]);
-    291: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_cnt_q);
-    292: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_ptr_q);
-    293: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[0]);
-    294: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[1]);
-    295: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[2]);
-    296: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_stk_q[3]);
-    297: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_cnt_q);
-    298: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_ptr_q);
-    299: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[0]);
-    300: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[1]);
-    301: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[2]);
-    302: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_stk_q[3]);
-    303: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_hart_q);
-    304: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_kill_q);
-    305: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_pc_q);
-    306: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_slot_q);
-    307: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_valid_q);
-    308: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.ras_restore_q);
-    309: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.redir1_q);
-    310: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.req_hart_q);
-    311: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.req_pc_q);
-    312: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.req_slot_q);
-    313: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.req_valid_q);
-    314: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.rr_mask_q);
-    315: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.btb_chk_q);
-    316: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[0]);
-    317: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[1]);
-    318: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][0]);
-    319: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][1]);
-    320: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][2]);
-    321: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[0][3]);
-    322: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][0]);
-    323: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][1]);
-    324: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][2]);
-    325: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[10][3]);
-    326: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][0]);
-    327: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][1]);
-    328: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][2]);
-    329: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[11][3]);
-    330: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][0]);
-    331: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][1]);
-    332: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][2]);
-    333: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[12][3]);
-    334: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][0]);
-    335: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][1]);
-    336: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][2]);
-    337: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[13][3]);
-    338: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][0]);
-    339: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][1]);
-    340: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][2]);
-    341: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[14][3]);
-    342: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][0]);
-    343: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][1]);
-    344: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][2]);
-    345: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[15][3]);
-    346: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][0]);
-    347: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][1]);
-    348: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][2]);
-    349: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[16][3]);
-    350: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][0]);
-    351: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][1]);
-    352: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][2]);
-    353: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[17][3]);
-    354: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][0]);
-    355: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][1]);
-    356: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][2]);
-    357: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[18][3]);
-    358: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][0]);
-    359: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][1]);
-    360: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][2]);
-    361: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[19][3]);
-    362: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][0]);
-    363: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][1]);
-    364: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][2]);
-    365: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[1][3]);
-    366: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][0]);
-    367: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][1]);
-    368: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][2]);
-    369: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[20][3]);
-    370: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][0]);
-    371: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][1]);
-    372: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][2]);
-    373: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[21][3]);
-    374: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][0]);
-    375: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][1]);
-    376: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][2]);
-    377: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[22][3]);
-    378: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][0]);
-    379: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][1]);
-    380: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][2]);
-    381: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[23][3]);
-    382: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][0]);
-    383: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][1]);
-    384: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][2]);
-    385: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[24][3]);
-    386: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][0]);
-    387: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][1]);
-    388: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][2]);
-    389: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[25][3]);
-    390: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][0]);
-    391: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][1]);
-    392: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][2]);
-    393: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[26][3]);
-    394: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][0]);
-    395: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][1]);
-    396: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][2]);
-    397: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[27][3]);
-    398: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][0]);
-    399: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][1]);
-    400: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][2]);
-    401: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[28][3]);
-    402: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][0]);
-    403: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][1]);
-    404: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][2]);
-    405: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[29][3]);
-    406: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][0]);
-    407: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][1]);
-    408: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][2]);
-    409: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[2][3]);
-    410: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][0]);
-    411: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][1]);
-    412: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][2]);
-    413: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[30][3]);
-    414: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][0]);
-    415: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][1]);
-    416: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][2]);
-    417: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[31][3]);
-    418: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][0]);
-    419: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][1]);
-    420: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][2]);
-    421: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[3][3]);
-    422: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][0]);
-    423: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][1]);
-    424: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][2]);
-    425: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[4][3]);
-    426: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][0]);
-    427: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][1]);
-    428: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][2]);
-    429: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[5][3]);
-    430: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][0]);
-    431: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][1]);
-    432: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][2]);
-    433: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[6][3]);
-    434: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][0]);
-    435: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][1]);
-    436: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][2]);
-    437: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[7][3]);
-    438: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][0]);
-    439: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][1]);
-    440: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][2]);
-    441: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[8][3]);
-    442: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][0]);
-    443: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][1]);
-    444: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][2]);
-    445: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cnt_q[9][3]);
-    446: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.ghr_q[0]);
-    447: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.ghr_q[1]);
-    448: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.inj_done_q);
-    449: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.inj_used_q);
-    450: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.row_chk_q);
-    451: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.wait_q);
-    452: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_q);
-    453: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_trig_q);
-    454: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_valid_q);
-    455: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_q);
-    456: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_trig_q);
-    457: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_valid_q);
-    458: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_q);
-    459: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_trig_q);
-    460: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_valid_q);
-    461: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.committed_q);
-    462: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.insn_q);
-    463: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.own_hart_q);
-    464: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.own_valid_q);
-    465: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.pc_q);
-    466: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.rd_q);
-    467: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.rd_we_q);
-    468: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.cnt_q);
-    469: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.divisor_q);
-    470: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.done_late_q);
-    471: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_neg_q);
-    472: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_q);
-    473: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_neg_q);
-    474: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_q);
-    475: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.state_q);
-    476: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.want_rem_q);
-    477: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcause_q);
-    478: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcycle_q);
-    479: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mepc_q);
-    480: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_bit_q);
-    481: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_q);
-    482: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_q);
-    483: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mip_q);
-    484: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpie_q);
-    485: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpp_q);
-    486: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mscratch_q);
-    487: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtval_q);
-    488: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtvec_q);
-    489: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q);
-    490: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q);
-    491: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q);
-    492: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_waddr_q);
-    493: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_wdata_q);
-    494: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_we_q);
-    495: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q);
-    496: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q);
-    497: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q);
-    498: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q);
-    499: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q);
-    500: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.retry_q);
-    501: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q);
-    502: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q);
-    503: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q);
-    504: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q);
-    505: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q);
-    506: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q);
-    507: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q);
-    508: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q);
-    509: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q);
-    510: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q);
-    511: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q);
-    512: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q);
-    513: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q);
-    514: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q);
-    515: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q);
-    516: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q);
-    517: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q);
-    518: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q);
-    519: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q);
-    520: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q);
-    521: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q);
-    522: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q);
-    523: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q);
-    524: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q);
-    525: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q);
-    526: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q);
-    527: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_waddr_q);
-    528: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_wdata_q);
-    529: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_we_q);
-    530: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q);
-    531: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q);
-    532: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q);
-    533: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q);
-    534: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q);
-    535: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.retry_q);
-    536: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q);
-    537: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q);
-    538: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q);
-    539: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q);
-    540: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q);
-    541: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q);
-    542: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q);
-    543: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q);
-    544: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q);
-    545: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q);
-    546: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q);
-    547: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q);
-    548: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q);
-    549: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_op);
-    550: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh);
-    551: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl);
-    552: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh);
-    553: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll);
-    554: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.err_q);
-    555: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0]);
-    556: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1]);
-    557: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pend_q);
-    558: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0]);
-    559: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1]);
-    560: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q);
-    561: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q);
-    562: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_mul_q);
-    563: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_q);
-    564: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_trig_q);
-    565: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_valid_q);
-    566: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_a_q);
-    567: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_b_q);
-    568: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_c_q);
-    569: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_a_q);
-    570: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_b_q);
-    571: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_c_q);
-    572: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_a_q);
-    573: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_b_q);
-    574: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_c_q);
-    575: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_a_q);
-    576: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_b_q);
-    577: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_c_q);
-    578: return SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_a_q);
-    579: return SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_b_q);
-    580: return SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_c_q);
-    581: return SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_a_q);
-    582: return SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_b_q);
-    583: return SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_c_q);
-    584: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_a_q);
-    585: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_b_q);
-    586: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_c_q);
-    587: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_a_q);
-    588: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_b_q);
-    589: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_c_q);
-    590: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_a_q);
-    591: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_b_q);
-    592: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_c_q);
-    593: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_a_q);
-    594: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_b_q);
-    595: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_c_q);
-    596: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_a_q);
-    597: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_b_q);
-    598: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_c_q);
-    599: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_a_q);
-    600: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_b_q);
-    601: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_c_q);
-    602: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_a_q);
-    603: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_b_q);
-    604: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_c_q);
-    605: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_a_q);
-    606: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_b_q);
-    607: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_c_q);
-    608: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_a_q);
-    609: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_b_q);
-    610: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_c_q);
-    611: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_a_q);
-    612: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_b_q);
-    613: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_c_q);
-    614: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_a_q);
-    615: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_b_q);
-    616: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_c_q);
-    617: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_a_q);
-    618: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_b_q);
-    619: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_c_q);
-    620: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_a_q);
-    621: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_b_q);
-    622: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_c_q);
-    623: return SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_a_q);
-    624: return SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_b_q);
-    625: return SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_c_q);
+    255: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_cnt_q);
+    256: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.res_ptr_q);
+    257: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_cnt_q);
+    258: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[0].u_ras.spec_ptr_q);
+    259: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.al_pc_q);
+    260: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.flush_pc_q);
+    261: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.flush_q);
+    262: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_btb_hit_q);
+    263: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_dir_q);
+    264: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_ghr_q);
+    265: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_half_q);
+    266: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_target_q);
+    267: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.lo_valid_q);
+    268: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.stop_q);
+    269: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.count_q);
+    270: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.rd_ptr_q);
+    271: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.u_fetch_buffer.wr_ptr_q);
+    272: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_aligner.wq_valid_q);
+    273: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_cnt_q);
+    274: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.cmt_ptr_q);
+    275: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_cnt_q);
+    276: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.res_ptr_q);
+    277: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_cnt_q);
+    278: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.gen_hart[1].u_ras.spec_ptr_q);
+    279: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_hart_q);
+    280: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_kill_q);
+    281: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_pc_q);
+    282: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_slot_q);
+    283: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.if1_valid_q);
+    284: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.ras_restore_q);
+    285: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.redir1_q);
+    286: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.req_hart_q);
+    287: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.req_pc_q);
+    288: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.req_slot_q);
+    289: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.req_valid_q);
+    290: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.rr_mask_q);
+    291: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[0]);
+    292: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.cmt_ghr_q[1]);
+    293: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.ghr_q[0]);
+    294: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.ghr_q[1]);
+    295: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.inj_done_q);
+    296: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_bpred.inj_used_q);
+    297: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_ras_err.err_q);
+    298: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_ras_err.wait_q[0]);
+    299: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_ras_err.wait_q[1]);
+    300: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.u_ras_err.wait_valid_q);
+    301: return SeuMaxWidth'(u_dut.u_cmp.u_frontend.wait_q);
+    302: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_q);
+    303: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_trig_q);
+    304: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.ex_valid_q);
+    305: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_q);
+    306: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_trig_q);
+    307: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.mem_valid_q);
+    308: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_q);
+    309: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_trig_q);
+    310: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.rr_valid_q);
+    311: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.committed_q);
+    312: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.insn_q);
+    313: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.own_hart_q);
+    314: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.own_valid_q);
+    315: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.pc_q);
+    316: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.rd_q);
+    317: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.rd_we_q);
+    318: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.cnt_q);
+    319: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.divisor_q);
+    320: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.done_late_q);
+    321: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_neg_q);
+    322: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.quo_q);
+    323: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_neg_q);
+    324: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.rem_q);
+    325: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.state_q);
+    326: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_div_own.u_div.want_rem_q);
+    327: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcause_q);
+    328: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mcycle_q);
+    329: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mepc_q);
+    330: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_bit_q);
+    331: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mie_q);
+    332: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_plus_q);
+    333: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.minstret_q);
+    334: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mip_q);
+    335: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpie_q);
+    336: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mpp_q);
+    337: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mscratch_q);
+    338: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtval_q);
+    339: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.mtvec_q);
+    340: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.priv_q);
+    341: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_csr.retire_q);
+    342: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.cause_q);
+    343: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_waddr_q);
+    344: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_wdata_q);
+    345: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_csr_we_q);
+    346: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.dbg_state_q);
+    347: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.park_q);
+    348: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.pc_q);
+    349: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_ack_q);
+    350: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.reg_rdata_q);
+    351: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.retry_q);
+    352: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.skip_q);
+    353: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.sleep_q);
+    354: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.step_q);
+    355: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.stop_q);
+    356: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_hart_ctl.wfi_q);
+    357: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid2_q);
+    358: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_even.valid_q);
+    359: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid2_q);
+    360: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_regfile.u_odd.valid_q);
+    361: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.done_q);
+    362: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[0].u_rf_inj.used_q);
+    363: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcause_q);
+    364: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mcycle_q);
+    365: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mepc_q);
+    366: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_bit_q);
+    367: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mie_q);
+    368: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_plus_q);
+    369: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.minstret_q);
+    370: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mip_q);
+    371: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpie_q);
+    372: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mpp_q);
+    373: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mscratch_q);
+    374: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtval_q);
+    375: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.mtvec_q);
+    376: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.priv_q);
+    377: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_csr.retire_q);
+    378: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.cause_q);
+    379: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_waddr_q);
+    380: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_wdata_q);
+    381: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_csr_we_q);
+    382: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.dbg_state_q);
+    383: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.park_q);
+    384: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.pc_q);
+    385: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_ack_q);
+    386: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.reg_rdata_q);
+    387: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.retry_q);
+    388: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.skip_q);
+    389: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.sleep_q);
+    390: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.step_q);
+    391: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.stop_q);
+    392: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_hart_ctl.wfi_q);
+    393: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid2_q);
+    394: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_even.valid_q);
+    395: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid2_q);
+    396: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_regfile.u_odd.valid_q);
+    397: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.done_q);
+    398: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_harts.gen_hart[1].u_rf_inj.used_q);
+    399: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_arb.mask_q);
+    400: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_issue.u_div_arb.mask_q);
+    401: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_op);
+    402: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hh);
+    403: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_hl);
+    404: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_lh);
+    405: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_mul.mul_pp_ll);
+    406: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.err_q);
+    407: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[0]);
+    408: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pc_q[1]);
+    409: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.pend_q);
+    410: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[0]);
+    411: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_perr_event.reg_q[1]);
+    412: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[0].hit_q);
+    413: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.u_trig.gen_hit[1].hit_q);
+    414: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_mul_q);
+    415: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_q);
+    416: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_trig_q);
+    417: return SeuMaxWidth'(u_dut.u_cmp.u_pipeline.wb_valid_q);
+    418: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_a_q);
+    419: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_b_q);
+    420: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_state_q.copy_c_q);
+    421: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_a_q);
+    422: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_b_q);
+    423: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[0].u_loader.u_wdata_q.copy_c_q);
+    424: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_a_q);
+    425: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_b_q);
+    426: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_state_q.copy_c_q);
+    427: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_a_q);
+    428: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_b_q);
+    429: return SeuMaxWidth'(u_dut.u_ctq.gen_hart[1].u_loader.u_wdata_q.copy_c_q);
+    430: return SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_a_q);
+    431: return SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_b_q);
+    432: return SeuMaxWidth'(u_dut.u_ctq.u_err_q.copy_c_q);
+    433: return SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_a_q);
+    434: return SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_b_q);
+    435: return SeuMaxWidth'(u_dut.u_ctq.u_reader.u_state_q.copy_c_q);
+    436: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_a_q);
+    437: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_b_q);
+    438: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_cfg_q.copy_c_q);
+    439: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_a_q);
+    440: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_b_q);
+    441: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_ctl_q.copy_c_q);
+    442: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_a_q);
+    443: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_b_q);
+    444: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_q.copy_c_q);
+    445: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_a_q);
+    446: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_b_q);
+    447: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_rsp_valid_q.copy_c_q);
+    448: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_a_q);
+    449: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_b_q);
+    450: return SeuMaxWidth'(u_dut.u_ctq.u_regs.u_src_addr_q.copy_c_q);
+    451: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_a_q);
+    452: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_b_q);
+    453: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_data_q.copy_c_q);
+    454: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_a_q);
+    455: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_b_q);
+    456: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[0].u_mask_q.copy_c_q);
+    457: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_a_q);
+    458: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_b_q);
+    459: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_data_q.copy_c_q);
+    460: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_a_q);
+    461: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_b_q);
+    462: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[1].u_mask_q.copy_c_q);
+    463: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_a_q);
+    464: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_b_q);
+    465: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_data_q.copy_c_q);
+    466: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_a_q);
+    467: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_b_q);
+    468: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[2].u_mask_q.copy_c_q);
+    469: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_a_q);
+    470: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_b_q);
+    471: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_data_q.copy_c_q);
+    472: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_a_q);
+    473: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_b_q);
+    474: return SeuMaxWidth'(u_dut.u_ctq.u_store.gen_entry[3].u_mask_q.copy_c_q);
+    475: return SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_a_q);
+    476: return SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_b_q);
+    477: return SeuMaxWidth'(u_dut.u_ctq.u_store.u_state_q.copy_c_q);
     default: return '0;
   endcase
 endfunction
