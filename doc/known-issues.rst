@@ -137,11 +137,6 @@ Limitations found in review and by the tests
   and history, which the debug resume restores; no committed test checks the committed
   history directly, nor the committed return stack beyond the entry indices and predictions of
   ``fe_ras_parity`` (the front-end unit page, "Status").
-* Predictor parity tests not yet run: ``top/server-main/top_fepar`` (the C++ build of the
-  top-level testbench did not finish within the runner's limit on the loaded machine of
-  2026-12-19; the bringup-min line passed on a binary finished by hand; neither ran with the
-  return-stack parity and the check at lookup) and the SEU sample lines ``top_seu_arr_btb``
-  and ``top_seu_arr_pht``; no SEU run has upset the return stacks (array ``ras``).
 * Compute front end, predictor parity: a double-bit upset of an entry, row or return-stack
   entry is not detected. An upset of a BTB entry that the next write replaces before a lookup
   is never reported (masked), nor is one of a return-stack entry that leaves its stack unused:
@@ -229,7 +224,8 @@ Limitations found in review and by the tests
   upset: hart 1's register file, bit 954, at cycle 93,710 of 97,647, neither logged nor
   rewritten. The register files are checked only when a register is read, and have no
   scrubber, so a register not read again before the end stays latent. The full campaign was
-  not rerun after the scrubbers. Sampling within each frame replaces the method's
+  not rerun after the scrubbers, nor with the return-stack array (``ras``), which only the
+  sample line ``top_seu_arr_ras`` has upset. Sampling within each frame replaces the method's
   every-bit-in-every-frame sweep. The array upsets reach way 0 of each cache and the register
   files of harts 0 and 1 only; a register-file upset hits read port A's register of that cycle,
   which the hart may not be using.

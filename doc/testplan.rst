@@ -1269,8 +1269,8 @@ the number of restarts goes to a testbench report word and the run ends through 
   stored word with parity), ``pht`` (the pattern-table row read by a lookup: counter bits
   0-7, parity bit 8) and ``ras`` (hart 0's speculative return-stack entry read by a pop of a
   non-empty stack: address bits 0-30, parity bit 31), flipped in the flop arrays (the target
-  table leaves them out of the compute-core flop targets). An array not read again before the end gets no upset and is
-  reported.
+  table leaves them out of the compute-core flop targets). An array not read again before the
+  end gets no upset and is reported.
 * Logging rule: an upset of a control-core copy must give an ``ErrSrcCtrlVoter`` event, one of
   a queue copy an ``ErrSrcCtqVoter`` event, and an array upset an event of that array
   (``ErrSrcItcm``/``ErrSrcDtcm`` or ``ErrSrcScrub`` for the TCMs, the tag or data source for the
@@ -1443,6 +1443,18 @@ hart 0's register file twice rewritten before it was read (masked); ``dcache_dat
 line) logged, 2 and 83 cycles after the flip, codes 0 to 5 rewritten first;
 codes 0 to 7 at cycle 40,000, and codes 0, 3 and 7 at other bits or cycles, were all
 rewritten first.
+
+With the return-stack parity and the predictor's check at lookup (``IDSCP_NPROC=2 python3
+dv/run_tests.py --tb seu --jobs 2``, 2026-12-19, after ``make seu-targets``): the fourteen
+lines pass, among them the new ``top_seu_arr_ras`` (hart 0's speculative return-stack entry 3,
+bit 9, flipped at the pop of cycle 46,585 that reads it and logged in the next cycle, results
+unchanged) and ``top_seu_ctq_entry`` under its new target index 458 (the same register, logged
+one cycle after the upset). The BTB and pattern-table lines are logged in the cycle after the
+flipped lookup (the check at lookup sees the flip in its own cycle). ``top_seu_cmp_fetch_pc``
+is classified failed, as the known-issues list describes for an unexpected trap of the upset
+hart (hart 0 ended with code 0x402 108 cycles after the upset); the line is judged by its
+checks and passes. The same line on commit ``60d3beb``, before these changes, ended the same
+way at the same cycle.
 
 ``top_seu_cmp_fetch_pc`` with the campaign's error limit (2026-12-19, bringup-min, the SEU
 testbench as it was before the "SEU class" line was added, the line's plusargs and
@@ -2591,11 +2603,11 @@ it is bad): one event and the call mispredicted; the parity bit of the row read 
 loop-closing branch predicted taken with history *g*: one event for that row and the next
 instance of the branch with history *g* predicted not taken. Then through ``inj_i``: a random
 bit of the next BTB word written (one event for that entry), a random bit 64-72 (one event for
-the written row) and bit 90 (past the row, inside its range: completes, no event). Every popped instruction is
-checked as in every test. An earlier version of the test, which inverted a random bit of the
-call's entry, passed on a copy of the design with the BTB check removed from the hit (most
-bits of an entry already spoil the prediction without the check); the parity-bit plants above
-were written for that, and have not yet been run against such copies.
+the written row) and bit 90 (past the row, inside its range: completes, no event). Every popped
+instruction is checked as in every test. An earlier version of the test, which inverted a random
+bit of the call's entry, passed on a copy of the design with the BTB check removed from the hit
+(most bits of an entry already spoil the prediction without the check); the parity-bit plants
+above were written for that, and have not yet been run against such copies.
 
 ``fe_ras_parity`` (both configurations) checks the return-stack parity of the same page ("Error
 events", "Return-address stacks") on hart 0 alone running a kernel of nested calls with no

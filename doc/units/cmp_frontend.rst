@@ -529,7 +529,7 @@ Built as described above. What ran on this version:
   the IPC figures of this version are not measured.
 
 Predictor parity of the BTB and the pattern table with check flops (2026-12-19, the version
-before the return-stack parity): ``make lint`` and ``make elab`` clean;
+before the next paragraph's): ``make lint`` and ``make elab`` clean;
 ``python3 dv/run_tests.py --tb frontend``: the fifteen lines pass, with the first version of
 ``fe_parity`` (random bits instead of the parity bits in its two hierarchy plants); ``--tb emu``:
 18 pass; ``--tb cmp_core``: 142 pass, ``cmp_mispred4`` the known failure, and ``cmp_mh_1`` and
@@ -541,6 +541,44 @@ list line's arguments: both rounds, one BTB and one pattern-table event, two com
 server-main was not run. The SEU sample lines of the predictor
 arrays (``top_seu_arr_btb``, ``top_seu_arr_pht``) were not run.
 
+Return-stack parity and the check at use (this version, 2026-12-19): a parity bit on every
+entry of the three return-address stacks, checked at a pop and at a restore, with the events on
+``err_o[2]`` and injection bits 96 to 127; the BTB and the pattern table checked at lookup by
+the entries' own parity trees instead of check flops, which closes the previous version's
+one-cycle unchecked window. What ran on it:
+
+* ``make lint`` (Verilator ``-Wall``, slang and Verible, both configurations) and ``make elab``:
+  clean. ``make seu-targets``: the regenerated table (478 targets) leaves out the protected
+  flop arrays, including the pattern-table counters, which the earlier table listed.
+* ``IDSCP_NPROC=2 python3 dv/run_tests.py --tb frontend --jobs 2``: the seventeen lines pass
+  (``fe_ras_parity`` new; ``fe_parity``'s injection past the row moved from bit 100, now a
+  return-stack bit, to bit 90). ``fe_ras_parity`` also passed at ten further seeds in each
+  configuration, run by hand with the same binaries.
+* On scratch copies of the design with one fault each, ``fe_ras_parity`` (server-main) failed
+  for all five: a bad top still used for the prediction, no cut at an execute restore, no cut
+  at a writeback restore, a cut that keeps the bad entry, and a waiting event sent with the new
+  check's fields.
+* ``IDSCP_NPROC=2 python3 dv/run_tests.py --tb cmp_core --jobs 2``: the 153 lines pass (both
+  configurations; the testbench fails on any predictor event without an upset), among them the
+  44 whose programs have calls, returns, traps, interrupts, FENCE.I, mispredicts or hart
+  restarts (``cmp_jump``, ``cmp_branch*``, ``cmp_mispred*``, ``cmp_trap``, ``cmp_crc32*``,
+  ``cmp_rand_1*``, ``cmp_fencei*``, ``cmp_irq*``, ``cmp_restart*``, ``cmp_divflush*``), which
+  were run first on their own.
+* ``make synth UNIT=idscp_cmp_frontend NUM_CORES=1``: the fourth front-end row of the synthesis
+  page, with the paths from the protected arrays read by hand.
+* ``IDSCP_NPROC=2 python3 dv/run_tests.py --tb top --test top_fepar --jobs 2``: both lines pass
+  (server-main for the first time): one BTB and one pattern-table event, no return-stack event,
+  two completions.
+* ``IDSCP_NPROC=2 python3 dv/run_tests.py --tb seu --jobs 2``: the fourteen lines pass, with the
+  new ``top_seu_arr_ras`` (hart 0's speculative entry 3, bit 9, inverted at the pop of cycle
+  46,585 that reads it, logged in the next cycle, results unchanged); ``top_seu_arr_btb`` and
+  ``top_seu_arr_pht`` are now logged in the cycle after the flipped lookup.
+
+Not run on this version: the full SEU campaign (``make seu``) and the other top-level tests.
+``fe_ras_parity``, the return-stack parts of the parity monitor and of the pipeline model, and
+the SEU testbench's ``ras`` array were written from this page by the engineer who built the
+return-stack parity, not by a separate verification engineer.
+
 The committed tests that cover this page (run by ``make test``; written separately from this
 specification) are ``dv/tb/frontend``, the front end between an instruction-cache model and a
 pipeline model that checks every popped instruction: ``fe_random`` (random programs on every hart
@@ -551,9 +589,9 @@ frequent hart resets and the one-cycle wake of fetch enable), ``fe_rate`` and ``
 (the fetch-rate, redirect-latency and accuracy bounds of the test plan, "Compute front end
 bounds"), ``fe_straddle`` (both paths of a 32-bit instruction in parcel 3, with misses and
 fetch errors behind it), ``fe_parity`` and ``fe_ras_parity`` (the parity of this page's "Error
-events": the BTB and pattern table, and the return-address stacks); and ``dv/tb/rvc``, ``rvc_exhaustive``, all 49,152 compressed parcels against an
-independent expander written from the RISC-V C extension specification. The IPC at the top
-level is measured by ``make bench``.
+events": the BTB and pattern table, and the return-address stacks); and ``dv/tb/rvc``,
+``rvc_exhaustive``, all 49,152 compressed parcels against an independent expander written from
+the RISC-V C extension specification. The IPC at the top level is measured by ``make bench``.
 
 ``fe_accuracy`` checks the BTB invalidation after a hart reset and after a FENCE.I (on a copy of
 the design with the invalidation removed it fails). No committed test checks the committed

@@ -430,6 +430,13 @@ registers (the front-end unit page, "Thread select"); one run each:
      - +848.9
      - not read
      - ``ic_req_ready_i`` to ``req_pc_q`` (as above)
+   * - return-stack parity, every predictor array checked at use (no check flops)
+     - 59,420 (0)
+     - 8,123
+     - +617.0
+     - +1196.8
+     - ``ic_req_ready_i`` to ``req_pc_q[30]``: the same input path, the next-fetch-pc increment
+       mapped as a ripple of OR3 cells
 
 In the second version ``ic_req_valid_o`` leaves a flop and arrives 202.2 ps after the clock
 edge, ``ic_req_o`` at most 139.9 ps (OpenSTA ``report_checks`` to those ports on the same
@@ -442,6 +449,22 @@ the version with predictor parity: 10,987 more cells and 1,364 square micrometre
 (the check flops, the per-entry parity trees, the reset BTB fields and the repair and
 injection logic); the worst path is the same input path as before, and the slack of the IF1
 prediction path (BTB read to the fetch pc) was not read from this run.
+The fourth run (2026-12-19, one run, machine load about 17) has the return-stack parity (a
+parity bit per entry of the three stacks of each hart, the checks at a pop and at a restore,
+the per-hart event registers) and checks the BTB and the pattern table at lookup from the
+entries' own parity trees instead of check flops: 847 more cells and 196 square micrometres
+more area. Its worst path is the same input path; the 231.9 ps less slack than the third run
+come from that path's mapping (its next-pc increment became a ripple of OR3 cells), which the
+change does not touch. Paths from the protected arrays, read by hand from the same netlist with
+OpenSTA (``report_checks -from`` the registers, the same libraries and ``syn/unit.sdc``; not a
+make target): from a BTB entry, through its parity tree (seven XOR levels, 0.39 ns), the 32:1
+select, the hit and the early redirect into ``req_pc_q``, 1107.9 ps (slack +1382.0); from a
+pattern-table row into the pattern table's repair (``cnt_q``), 1164.0 ps (+1296.8), into
+``req_pc_q`` 1052.6 ps; from a speculative return-stack entry through its tree, the pointer
+select and the return's prediction into ``req_slot_q``, 1116.1 ps (+1373.9); from a resolved or
+committed entry into the event register, 1019.3 ps (+1467.8). The register-to-register worst,
++1196.8 ps, runs from the lookup's hart register (``if1_hart_q``: history select, row index,
+row select and check) into the pattern table's repair.
 
 Failing paths
 -------------
