@@ -52,8 +52,9 @@ Each item is in RTL, wired into `idscp_top` in both configurations and exercised
   two-stage multiplier, a shared divider with per-hart ownership and kill on flush, even/odd
   register-file banks with word parity that stop only the offending hart and a background
   scrubber per hart that logs an upset of a register no instruction reads (16-cycle sweep),
-  parity on the BTB and the pattern table (a bad entry is not used, repaired and logged),
-  triggers, and debug halt, step and abstract register access.
+  parity on the BTB, the pattern table and the return-address stacks (checked at use: a bad
+  entry is not used, repaired and logged), triggers, and debug halt, step and abstract
+  register access.
 - **Caches and LSU**: instruction cache with parity, invalidate-and-refetch, LRU replacement,
   same-set refills in parallel and hit-under-miss across harts; a background scrubber in each
   cache that finds upsets in lines no hart reads again, with a bounded wait (after 64 busy
