@@ -946,7 +946,11 @@ rising edges of each hart's synchronized watchdog timeout are counted; in every 
   The hart run controller page's corner cases under CRC32 traffic: hart 0 halted by the debug
   module (APB agent) and restarted (the reset ends the halt); hart 1 put in reset with
   ``HART_CTRL.RST`` and restarted from there (no quiesce phase); hart 0 given two ``RESTART``
-  writes back to back (one restart) and a ``RESTART`` while ``HELD``; the last hart tries a push
+  writes with ``RESTART_HOLD`` back to back (one restart whether the second arrives in
+  ``QUIESCE``, ``RESET`` or ``HELD``; without the hold, a restart sequence of four cycles ended
+  before the second write and it started a second one, as the page allows, so the pair without
+  the hold is checked only by ``hrc_restart``, where the write cycles are placed) and a
+  ``RESTART`` while ``HELD``; the last hart tries a push
   and a ``CONFIG`` write to the queue at every start, each a store access fault. Every register
   access of the control core must answer without err; expected cancel rises: hart 0 three,
   hart 1 one.

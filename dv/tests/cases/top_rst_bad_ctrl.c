@@ -3,9 +3,12 @@
  * hart. Hart 0 is halted by the debug module (the testbench's APB agent, asked through
  * RST_DBG_HALT) and then restarted: the reset ends the halt and the hart runs from
  * HART_RESTART_PC. Hart 1 is put in reset with HART_CTRL.RST and restarted from there (no
- * quiesce phase; the release clears RST). Hart 0 then gets two RESTART writes back to back
- * (the second, in QUIESCE or RESET, is ignored without err: one restart), and a RESTART while
- * HELD (the reset phase again) before its release. The last hart tries a push and a CONFIG
+ * quiesce phase; the release clears RST). Hart 0 then gets two RESTART writes with
+ * RESTART_HOLD back to back (the second, in QUIESCE or RESET, is ignored without err, or in
+ * HELD runs the reset phase again: one restart either way, and the hart stays held whatever
+ * the sequence's length, which a pair without RESTART_HOLD would race: a sequence shorter than
+ * the gap between the writes lets the second start a new one), and a RESTART while HELD (the
+ * reset phase again) before its release. The last hart tries a push and a CONFIG
  * write to the queue at every start: both must take a store access fault. Every register
  * access here must be answered without err (an err would trap and end the test). At the end
  * every hart's CRC32 and start count are checked.
@@ -73,10 +76,14 @@ int main(void) {
   rc = rst_wait_starts(&s, 1, starts[1]);
   if (rc != 0) return rc;
 
-  /* Two restarts back to back: one restart. */
+  /* Two restarts back to back: one restart, the hart held until HOLD clears. */
   hrc_wr(IDSCP_HRC_HART_RESTART_PC_OFFSET(0), TOP_CMP_ENTRY);
-  hrc_wr(IDSCP_HRC_HART_CTRL_OFFSET(0), run | restart);
-  hrc_wr(IDSCP_HRC_HART_CTRL_OFFSET(0), run | restart);
+  hrc_wr(IDSCP_HRC_HART_CTRL_OFFSET(0), run | restart | hold);
+  hrc_wr(IDSCP_HRC_HART_CTRL_OFFSET(0), run | restart | hold);
+  rc = hrc_wait_state(0, RST_STATE_HELD);
+  if (rc != 0) return rc;
+  if (rst_starts(&s, 0) != starts[0]) return RST_ERR_STARTS;
+  hrc_wr(IDSCP_HRC_HART_CTRL_OFFSET(0), run);
   rc = hrc_wait_state(0, RST_STATE_IDLE);
   if (rc != 0) return rc;
   starts[0]++;
