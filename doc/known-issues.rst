@@ -45,20 +45,6 @@ Features not yet built
 Missed targets
 --------------
 
-* Setup margin at 400 MHz: the specification's synthesis target for this release is a worst
-  setup slack of at least +250 ps before placement in both configurations (synthesis page,
-  "Whole top level, registered instruction-cache metadata write"). bringup-min +410.2 ps at
-  commit ``9884570`` with the top-level constraints of ``230a45a`` (met). server-main: best
-  +251.3 ps at ``137de71`` (met there), +16.8 ps at ``9884570`` with the same constraints
-  (missed by 233 ps; earlier runs of the day -118.0 and -648.2 ps). The worst path adds the
-  late retirement bit to ``minstret`` in the CSR read view with a 64-bit carry chain; the fix,
-  the incremented counter in a register and a 2:1 select, is not built. Units alone:
-  ``idscp_cmp_core`` +177.7 ps (its worst path ends at the testbench-only ``trace_o``, which
-  the unit constraints exempt from commit ``cc20045`` on; not run since), ``idscp_tcm``
-  +226.0 ps with the 8-byte block access, ``idscp_cmp_frontend`` +617.0 ps (with the
-  return-stack parity; +848.9 before, on the same input path), ``idscp_ctrl_core`` +189.2 ps
-  (``trace_o``).
-
 * Continuous integration: ``.ci/run`` (set-up, ``make lint``, ``make test``, ``make elab``) took
   18 minutes 21 seconds on an 8-core machine (2026-12-19, commit ``2771e71``), against the aim
   of ten; most of it is
@@ -67,6 +53,14 @@ Missed targets
 Limitations found in review and by the tests
 --------------------------------------------
 
+* Synthesis: the last whole-top runs (synthesis page) meet the +250 ps setup target in both
+  configurations, server-main +498.1 ps at ``1a60dce`` and bringup-min +410.2 ps at
+  ``9884570``; the cache scrubbers' bounded wait, the register-file scrubbers and the
+  return-stack parity came later and have not been synthesized at the whole top (the front
+  end alone with the return-stack parity: +617.0 ps). Units alone: ``idscp_cmp_core`` +177.7
+  ps (its worst path ends at the testbench-only ``trace_o``, which the unit constraints exempt
+  from commit ``cc20045`` on; not run since), ``idscp_tcm`` +226.0 ps with the 8-byte block
+  access, ``idscp_ctrl_core`` +189.2 ps (``trace_o``).
 * Data-cache scrubber: an urgent read is dropped, like any scrubber read, when its set is
   written in its read or check cycle, so stores (or refills) of the scrubbed set in the read or
   check cycle of each of its turns, such as stores to one set in every cycle, postpone the

@@ -290,8 +290,44 @@ by hand, not through ``make synth``):
 
 Server-main therefore misses the +250 ps target again after the day's features (+251.3 ps at
 ``137de71``): the read view adds the late retirement bit to the 64-bit counter with a carry
-chain. The fix is in the RTL: keep the incremented counter in a register beside it, so that
-the read view is a 2:1 select by ``retire_q``; not built yet (known-issues list).
+chain. The fix, the incremented counter in a register beside it so that the read view is a
+2:1 select by ``retire_q``, is measured in the next section.
+
+Whole top level, ``minstret`` read view from registers
+------------------------------------------------------
+
+The compute CSRs keep ``minstret_q + 1`` in a register beside the counter, so that the read
+view of a pending retirement is a 2:1 select by ``retire_q`` between two registers (the
+compute pipeline page, counters). ``make synth NUM_CORES=2``, server-main, one run each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - commit
+     - cells (macros)
+     - area: cells + macros
+     - worst slack (ps)
+     - critical path
+   * - ``46b0248``: the incremented register loaded with the next value plus one
+     - 345,142 (70)
+     - 44,687 + 93,200
+     - +122.8 (TNS 0)
+     - a WB pipeline register (the CSR write) through the written ``minstret`` value into
+       the 64-bit incrementer of hart 3's ``minstret_plus_q``: the write select runs into
+       the carry chain
+   * - ``1a60dce``: the incremented register loaded with the read view plus one (a write
+       leaves no pending retirement behind it, so the stale value is never selected)
+     - 346,042 (70)
+     - 44,866 + 93,200
+     - **+498.1** (TNS 0)
+     - an ITCM macro's read data through a compute load's answer into an odd register-file
+       bank word of hart 3
+
+At ``1a60dce`` server-main meets the specification's +250 ps before placement; with
+bringup-min's +410.2 ps at ``9884570`` (above), both configurations meet it at their last
+runs. Not in these figures, and not synthesized at the whole top yet: the cache scrubbers'
+bounded wait, the register-file scrubbers and the return-stack parity, merged after
+``1a60dce`` (the front end alone with the return-stack parity is in the unit rows below).
 
 Control core and TCM subsystem, 2026-12-19
 ------------------------------------------
