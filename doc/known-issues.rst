@@ -35,20 +35,19 @@ Features not yet built
   multi-hart directed tests (progress stores into the DTCM inside the kernel loop, which
   QEMU's spike machine has no memory for), the restart tests and the error tests whose harts
   meet the injected error or read device registers; outside the windows, the start-up code
-  and the reports of every compared hart. The ``qemu`` marks of ``top_dbg``,
-  ``top_err_poison``, ``top_err_cache`` and the two IPC benchmarks, and those three programs
-  with their kernels on a fixed stack place, have not run against the DUT yet (the top-level
-  testbench's build did not finish on the shared machine on 2026-12-19); the variants pass in
-  QEMU.
+  and the reports of every compared hart. The ``qemu`` marks of ``top_dbg``, ``top_err_poison``,
+  ``top_err_cache`` and the two IPC benchmarks ran against the DUT and QEMU in ``.ci/run`` of
+  commit ``460dcbc`` (passed).
 * Scan insertion: ``scan_en_i`` is reserved and unused.
 
 Missed targets
 --------------
 
 * Continuous integration: ``.ci/run`` (set-up, ``make lint``, ``make test``, ``make elab``) took
-  18 minutes 21 seconds on an 8-core machine (2026-12-19, commit ``2771e71``), against the aim
-  of ten; most of it is
-  the C++ build of the testbenches and the top-level tests' run time.
+  23 minutes 47 seconds on an 8-core machine that was also running a synthesis job
+  (2026-12-19, commit ``460dcbc``: 582 passed, 0 failed, 1 known failure), against the aim
+  of ten (18 minutes 21 seconds at ``2771e71``); most of it is the C++ build of the
+  testbenches and the top-level tests' run time.
 
 Limitations found in review and by the tests
 --------------------------------------------

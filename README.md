@@ -121,9 +121,10 @@ hart 0, which computes a CRC32 from the caches, and prints the control core's co
 `make lint` and `make elab` are the other two CI checks; `make bench` prints the measured
 figures; `make seu` runs the SEU time-frame campaign (bringup-min; P_FAIL per core with its
 sample size and confidence interval; a fixed sample of it runs in `make test`); `make synth`
-and `make pnr` run the asap7 flow (outside CI). `make test` runs 526 tests (three of them are
-known failures, listed in the known-issues list); `.ci/run` (set-up, lint, test and
-elaboration on a clean clone) took 17 minutes on an 8-core machine.
+and `make pnr` run the asap7 flow (outside CI). `make test` runs 583 tests (one of them is a
+known failure, listed in the known-issues list); `.ci/run` (set-up, lint, test and
+elaboration on a clean clone) took 24 minutes on an 8-core machine that was also running a
+synthesis job.
 
 QEMU stands in for Spike: Spike is not served by any package registry this project can reach,
 so `qemu-system-riscv32` is the independent instruction-set simulator whose commit stream the
