@@ -176,8 +176,10 @@ memory window    uncached, single beats               through the caches (write-
 ===============  ===================================  =========================================
 
 The firewall in the TCM subsystem enforces the compute column for the TCMs in hardware: a
-compute write to the ITCM, or any compute access to the private window, is blocked, answered with
-``err`` and reported as a ``ErrSrcFirewall`` event. The control core's own PMP regions and its
+compute write to the ITCM, or any compute load, store or AMO to the private window, is blocked,
+answered with ``err`` and reported as a ``ErrSrcFirewall`` event. A compute fetch outside the
+ITCM and the memory window never reaches the TCM: it takes an instruction access fault in the
+instruction cache, without a record. The control core's own PMP regions and its
 machine/user split apply on top of this.
 
 Internal interfaces

@@ -156,7 +156,8 @@ Properties:
   aligned); uncached accesses and the store buffer's write-through are single beats of 1, 2,
   4 or 8 bytes with the strobes of the bytes. No burst crosses a 4 KB boundary.
 * ``awlock`` / ``arlock`` are always 0: the complex issues no exclusive access (its LR/SC and
-  AMOs are performed in the TCM or refused for the memory window; see the load-store unit page).
+  AMOs are performed in the DTCM or in the data cache, never as AXI4 exclusives; see the
+  load-store unit page).
 * ``awcache`` / ``arcache``: 0b0000 (Device Non-bufferable) for the compute harts' uncached
   accesses and every device-window access; 0b0011 (Normal Non-cacheable Bufferable) for the
   control core's and the debugger's memory-window accesses; 0b1111 (Write-back, read and write
@@ -178,7 +179,7 @@ class  client                                  index
 0      control core, uncached                  0
 1      instruction cache line refill           compute hart
 2      data cache line refill                  MSHR
-3      store buffer (write-through)            0 (write order per hart)
+3      store buffer (write-through)            compute hart            
 4      compute hart, uncached                  compute hart
 5      debug module system bus access          0
 =====  ======================================  =========================

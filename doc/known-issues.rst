@@ -85,9 +85,9 @@ Features not yet built
   ``top_err_cache`` and the two IPC benchmarks ran against the DUT and QEMU in ``.ci/run`` of
   commit ``460dcbc`` (passed).
 * Scan insertion: ``scan_en_i`` is reserved and unused.
-* Compute harts' ``dcsr``: read only (``cause``, ``prv``); ``ebreakm`` and ``step`` are built for
-  the control core only, so an EBREAK on a compute hart always traps and a compute hart is
-  single-stepped through the debug module's ``STEP`` only.
+* Compute harts' ``dcsr``: ``stepie`` is its only writable field; ``ebreakm``, ``ebreaku`` and
+  ``step`` are built for the control core only, so an EBREAK on a compute hart always traps and a
+  compute hart is single-stepped through the debug module's ``STEP`` only.
 * Halt on reset applies to the release of ``NDMRESET`` only, not to ``rst_core_ni`` (the debug
   module is reset with it); the RISC-V debug specification's ``hartreset`` is not built.
 * Checkpoint and rollback of a compute hart (next release): specified on the checkpoint page

@@ -373,24 +373,18 @@ number   register                  control core            compute harts
 =======  ========================  ======================  ======================================
 
 A CSR number accesses that CSR with the core's own CSR write rules (read-only fields and
-locked PMP entries are not written). ``dcsr`` of the control core: bits 31:28 ``xdebugver`` =
-15 (external debug that does not follow the RISC-V debug specification's register map), 15
-``ebreakm`` and 12 ``ebreaku`` (rw: an EBREAK in machine or user mode enters debug mode at the
-EBREAK's own pc instead of raising a breakpoint exception), 8:6 ``cause`` of the last halt (1
-EBREAK, 2 trigger, 3 halt request, also halt on reset, 4 step; a trigger wins over an EBREAK,
-an EBREAK over a halt request, a halt request over a step), 2 ``step`` (rw: every resume runs
-one instruction, with interrupts masked, and halts again), 1:0 ``prv`` (the privilege the hart
-halted in, read only). The writable fields are written only by an abstract write while the
-core is halted, and reset to 0. Both cores implement the whole table for their kind (the
-compute harts' ``dcsr`` is read only: ``xdebugver``, ``cause`` and ``prv``; its writes are
-ignored).
-locked PMP entries are not written). ``dcsr``: bits 31:28 ``xdebugver`` = 15 (external debug
-that does not follow the RISC-V debug specification), 11 ``stepie`` (read and written, reset
-0), 8:6 ``cause`` of the last halt (1 EBREAK, unused here; 2 trigger; 3 halt request; 4 step;
-7 stopped by a register parity error, compute harts only), 1:0 ``prv`` (the privilege the
-hart halted in); a write changes ``stepie`` only. The control core implements the whole table; the compute pipeline
-implements 0-32 today and is to add 33-48 (until then a read of those returns zero and a write
-is ignored).
+locked PMP entries are not written). ``dcsr`` of both kinds of hart: bits 31:28 ``xdebugver`` =
+15 (external debug that does not follow the RISC-V debug specification's register map), 11
+``stepie`` (rw: interrupts are taken during a single step only while it is set), 8:6 ``cause`` of
+the last halt (1 EBREAK, 2 trigger, 3 halt request, also halt on reset, 4 step, 7 stopped by a
+register parity error, compute harts only; a trigger wins over an EBREAK, an EBREAK over a halt
+request, a halt request over a step), 1:0 ``prv`` (the privilege the hart halted in, read only).
+The control core's ``dcsr`` also has 15 ``ebreakm`` and 12 ``ebreaku`` (rw: an EBREAK in machine
+or user mode enters debug mode at the EBREAK's own pc instead of raising a breakpoint exception)
+and 2 ``step`` (rw: every resume runs one instruction and halts again); a compute hart's
+``dcsr`` has these three bits at zero, its EBREAK always traps, and it is single-stepped through
+the debug module's ``STEP``. The writable fields are written only by an abstract write while the
+hart is halted, and reset to 0. Both cores implement the whole table for their kind.
 
 System bus access
 -----------------

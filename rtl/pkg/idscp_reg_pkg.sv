@@ -286,7 +286,7 @@ package idscp_reg_pkg;
 
   // HART_STATUS (in group HART)
   localparam logic [15:0] HrcHartStatusOffs = 16'h0008;
-  localparam logic [31:0] HrcHartStatusReset = 32'h00000000;
+  localparam logic [31:0] HrcHartStatusReset = 32'h00000004;
   localparam logic [31:0] HrcHartStatusWrMask = 32'h00000000;
   localparam logic [31:0] HrcHartStatusRdMask = 32'h000000FF;
   localparam logic [7:0] HrcHartStatusRdSrcMask = 8'b00001101;
@@ -302,7 +302,7 @@ package idscp_reg_pkg;
   localparam int unsigned HrcHartStatusQuiescedLsb = 2;
   localparam int unsigned HrcHartStatusQuiescedWidth = 1;
   localparam logic [31:0] HrcHartStatusQuiescedMask = 32'h00000004;
-  localparam logic [31:0] HrcHartStatusQuiescedReset = 32'h00000000;
+  localparam logic [31:0] HrcHartStatusQuiescedReset = 32'h00000001;
   localparam int unsigned HrcHartStatusHaltedLsb = 3;
   localparam int unsigned HrcHartStatusHaltedWidth = 1;
   localparam logic [31:0] HrcHartStatusHaltedMask = 32'h00000008;
