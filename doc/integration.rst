@@ -179,7 +179,7 @@ class  client                                  index
 0      control core, uncached                  0
 1      instruction cache line refill           compute hart
 2      data cache line refill                  MSHR
-3      store buffer (write-through)            compute hart            
+3      store buffer (write-through)            compute hart
 4      compute hart, uncached                  compute hart
 5      debug module system bus access          0
 =====  ======================================  =========================
