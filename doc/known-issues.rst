@@ -106,9 +106,6 @@ Features not yet built
   source reader's bounded wait against AXI4 subordinate traffic (and its broadcast figure under
   continuous subordinate traffic), and the hand-over after an abort recovered by a restart are
   not built.
-* Shared assertion macros on the outputs of the control core's ALU, decoders, PMP and trigger
-  unit and of the TCM AMO unit, and parameter checks in its fetch and memory stages, are not
-  written.
 
 Missed targets
 --------------

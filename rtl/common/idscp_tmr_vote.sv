@@ -22,4 +22,10 @@ module idscp_tmr_vote #(
 
   assign y_o = (a_i & b_i) | (a_i & c_i) | (b_i & c_i);
 
+  // Wherever two copies agree the output is their value (the single-upset guarantee), written
+  // per pair of copies rather than as the sum of products above.
+  `IDSCP_ASSERT_COMB(VoteAbAgree, ((~(a_i ^ b_i)) & (y_o ^ a_i)) == '0)
+  `IDSCP_ASSERT_COMB(VoteAcAgree, ((~(a_i ^ c_i)) & (y_o ^ a_i)) == '0)
+  `IDSCP_ASSERT_COMB(VoteBcAgree, ((~(b_i ^ c_i)) & (y_o ^ b_i)) == '0)
+
 endmodule

@@ -69,4 +69,12 @@ module idscp_ctrl_alu
     endcase
   end
 
+  // Each output is known for known inputs; the compare results against the operators' own
+  // definitions (the subtract and comparisons are built from the shared adder and the tree).
+  `IDSCP_ASSERT_COMB_KNOWN_IF(AluResultKnown, {result_o, sum_o}, !$isunknown({op_i, a_i, b_i}))
+  `IDSCP_ASSERT_COMB_KNOWN_IF(AluBranchKnown, br_true_o, !$isunknown({br_cond_i, rs1_i, rs2_i}))
+  `IDSCP_ASSERT_COMB(AluSubMatches, (op_i != AluSub) || (result_o == (a_i - b_i)))
+  `IDSCP_ASSERT_COMB(AluSltOneBit, !(op_i inside {AluSlt, AluSltu}) || (result_o[31:1] == '0))
+  `IDSCP_ASSERT_COMB(AluBrNeMatches, (br_cond_i != BrNe) || (br_true_o == (rs1_i != rs2_i)))
+
 endmodule

@@ -164,4 +164,11 @@ module idscp_ctrl_compressed
     end
   end
 
+  // A non-compressed parcel passes unchanged; a legal expansion is a 32-bit encoding; the
+  // outputs are known for a known parcel.
+  `IDSCP_ASSERT_COMB(RvcPassThrough, compressed_o || ((insn_o == insn_i) && !illegal_o))
+  `IDSCP_ASSERT_COMB(RvcLegalIs32, !compressed_o || illegal_o || (insn_o[1:0] == 2'b11))
+  `IDSCP_ASSERT_COMB(RvcZeroIllegal, (insn_i[15:0] != 16'h0000) || illegal_o)
+  `IDSCP_ASSERT_COMB_KNOWN_IF(RvcKnown, {insn_o, compressed_o, illegal_o}, !$isunknown(insn_i))
+
 endmodule

@@ -253,4 +253,29 @@ module idscp_ctrl_decoder
     end
   end
 
+  // An excepting instruction has no side effect; a side effect is at most one kind of
+  // operation; rd_we never names x0; the decode is known for known inputs.
+  logic [9:0] chk_kinds;  // the kinds of operation the decode selects
+  logic       chk_effect;  // the decode has some side effect
+  assign chk_kinds = {
+    dec_o.load,
+    dec_o.store,
+    dec_o.branch,
+    dec_o.jal,
+    dec_o.jalr,
+    dec_o.mul,
+    dec_o.div,
+    dec_o.mret,
+    dec_o.wfi,
+    dec_o.fence_i
+  };
+  assign chk_effect = (|chk_kinds) || dec_o.rd_we || dec_o.csr_write || (dec_o.csr_op != CsrOpNone);
+  `IDSCP_ASSERT_COMB(DecExcNoEffect, !dec_o.exc || !chk_effect)
+  `IDSCP_ASSERT_COMB(DecOneKind, $countones(chk_kinds) <= 1)
+  `IDSCP_ASSERT_COMB(DecNoX0Write, !dec_o.rd_we || (dec_o.rd != '0))
+  `IDSCP_ASSERT_COMB(DecFetchFaultWins,
+                     !fetch_fault_i || (dec_o.exc && (dec_o.exc_cause == ExcInsnAccess)))
+  `IDSCP_ASSERT_COMB_KNOWN_IF(DecKnown, dec_o, !$isunknown({insn_i, rvc_illegal_i, fetch_fault_i,
+                                                            fetch_fault_hi_i, priv_i, tw_i}))
+
 endmodule

@@ -73,6 +73,10 @@ module idscp_ctrl_fetch
   logic [NumMm-1:0] mm;
 
   `IDSCP_PARAM_CHECK(gen_mm_width, NumMm == MmFetchW, "idscp_ctrl_fetch: MmFetchW is not the count")
+  `IDSCP_PARAM_CHECK(gen_cfg_check, idscp_cfg_pkg::cfg_is_legal(Cfg),
+                     "idscp_ctrl_fetch: illegal configuration")
+  `IDSCP_PARAM_CHECK(gen_itcm_check, (Cfg.ItcmBytes >= 1024) && (Cfg.ItcmBytes % 8 == 0),
+                     "idscp_ctrl_fetch: the ITCM is fetched in whole 64-bit words")
 
   // ------------------------------------------------------------------------------------------
   // Registers

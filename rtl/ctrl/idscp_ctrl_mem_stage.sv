@@ -103,6 +103,9 @@ module idscp_ctrl_mem_stage
 
   `include "idscp_assert.svh"
 
+  `IDSCP_PARAM_CHECK(gen_cfg_check, idscp_cfg_pkg::cfg_is_legal(Cfg),
+                     "idscp_ctrl_mem_stage: illegal configuration")
+
   // Mismatch outputs of the register instances and of the port drivers, one slot each.
   localparam int unsigned MmState = 0;
   localparam int unsigned MmInsn = 1;

@@ -113,4 +113,19 @@ module idscp_ctrl_pmp
     end
   end
 
+  // Rules of the RISC-V privileged specification, "Physical Memory Protection", as this unit
+  // applies them: no match allows machine mode only; machine mode is refused only by a locked
+  // entry that matches; an OFF entry never matches; the decision is known for known inputs.
+  `IDSCP_ASSERT_COMB(PmpNoMatchRule, (|match) || (allow_o == (priv_i == PrivMachine)))
+  logic [NumPmp-1:0] locked;  // the lock bit of each entry, for the checks below
+  for (genvar i = 0; i < NumPmp; i++) begin : g_locked
+    assign locked[i] = cfg_i[i].lock;
+  end
+  `IDSCP_ASSERT_COMB(PmpMachineUnlocked, (priv_i != PrivMachine) || (|(match & locked)) || allow_o)
+  for (genvar i = 0; i < NumPmp; i++) begin : g_assert_off
+    `IDSCP_ASSERT_COMB(PmpOffNoMatch, (cfg_i[i].mode != PmpOff) || !match[i])
+  end
+  `IDSCP_ASSERT_COMB_KNOWN_IF(PmpAllowKnown, allow_o, !$isunknown({cfg_i, addr_i, care_i, priv_i,
+                                                                   grain_i, acc_i}))
+
 endmodule

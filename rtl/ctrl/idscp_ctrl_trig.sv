@@ -20,6 +20,8 @@ module idscp_ctrl_trig
     output logic            [NumTrig-1:0] data_hit_o
 );
 
+  `include "idscp_assert.svh"
+
   always_comb begin : p_match
     for (int unsigned t = 0; t < NumTrig; t++) begin
       logic word_eq;
@@ -35,5 +37,16 @@ module idscp_ctrl_trig
   // The action is applied by MEM/WB.
   logic unused_action;
   assign unused_action = ^trig_i.action_exc;
+
+  // A hit needs its trigger enabled for that kind of access; the hits are known for known
+  // inputs.
+  for (genvar t = 0; t < NumTrig; t++) begin : g_assert
+    `IDSCP_ASSERT_COMB(TrigExecEnabled, !exec_hit_o[t] || trig_i.exec_en[t])
+    `IDSCP_ASSERT_COMB(
+        TrigDataEnabled,
+        !data_hit_o[t] || (trig_i.load_en[t] && load_i) || (trig_i.store_en[t] && store_i))
+  end
+  `IDSCP_ASSERT_COMB_KNOWN_IF(TrigHitKnown, {exec_hit_o, data_hit_o}, !$isunknown
+                              ({trig_i, pc_i, addr_i, load_i, store_i, bytes_i}))
 
 endmodule

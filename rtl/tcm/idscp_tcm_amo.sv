@@ -42,4 +42,16 @@ module idscp_tcm_amo
     endcase
   end
 
+  // Each result against the A extension's definition of the operation, written independently
+  // of the shared compare above; known for known inputs.
+  `IDSCP_ASSERT_COMB(AmoAddMatches, (op_i != AmoAdd) || (result_o == old_i + operand_i))
+  `IDSCP_ASSERT_COMB(AmoSwapMatches, (op_i != AmoSwap) || (result_o == operand_i))
+  `IDSCP_ASSERT_COMB(AmoMinMatches, (op_i != AmoMin) || (result_o == (($signed(old_i) < $signed
+                     (operand_i)) ? old_i : operand_i)))
+  `IDSCP_ASSERT_COMB(AmoMaxMatches, (op_i != AmoMax) || (result_o == (($signed(old_i) < $signed
+                     (operand_i)) ? operand_i : old_i)))
+  `IDSCP_ASSERT_COMB(AmoMinuMatches,
+                     (op_i != AmoMinu) || (result_o == ((old_i < operand_i) ? old_i : operand_i)))
+  `IDSCP_ASSERT_COMB_KNOWN_IF(AmoResultKnown, result_o, !$isunknown({op_i, old_i, operand_i}))
+
 endmodule
