@@ -70,6 +70,9 @@ task automatic rst_tmr_voter_upset();
   logic [2:0] exp = 3'b111 & ~(3'b001 << v);
   @(posedge clk);
   #10ps;
+  // The forced output breaks the voter's own agreement checks on purpose: they are off for the
+  // 20 ps of the force and on again before the next edge.
+  $assertoff;
   case (v)
     0: force u_rst_sync_tmr.gen_vote[0].u_vote.y_o = 1'b0;
     1: force u_rst_sync_tmr.gen_vote[1].u_vote.y_o = 1'b0;
@@ -85,6 +88,7 @@ task automatic rst_tmr_voter_upset();
   release u_rst_sync_tmr.gen_vote[1].u_vote.y_o;
   release u_rst_sync_tmr.gen_vote[2].u_vote.y_o;
   #10ps;
+  $asserton;
   void'(tb_check(rt_rst_tmr_no == 3'b111, "voter force released: outputs not all high"));
 endtask
 
