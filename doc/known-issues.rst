@@ -391,12 +391,8 @@ Limitations found in review and by the tests
   not upset them.
 * Assertions of the combinational cells and stages (``IDSCP_ASSERT_COMB``): the known-value
   checks act only in a four-state simulator (Verilator is two-state); with no valid input,
-  the invariants are limited to those true for every input. A reference check of the
-  compute multiplier's product against the simulator's own multiply fired in
-  ``cmp_amo``, ``cmp_hazard`` and other compute tests and was removed without its cause
-  being found (the multiply results those tests use are checked by the model); an invariant of
-  the register-read stage's second parity flag was wrong for inputs of an empty stage and was
-  removed.
+  the invariants are limited to those true for every input. An invariant of the register-read
+  stage's second parity flag was wrong for inputs of an empty stage and was removed.
 * QEMU stands in for Spike as the independent instruction-set simulator. Programs whose
   behaviour is outside QEMU's model (the RV32E register limit, trapping misaligned accesses,
   poison, the firewall, testbench devices, interrupts) are compared with the reference model

@@ -10,6 +10,7 @@ module idscp_cmp_mul
   import idscp_cmp_pipe_pkg::*;
 (
     input  logic           clk_i,
+    input  logic           rst_ni,   // for the assertions only: the registers have no reset
     // Stage 1
     input  logic           en_i,     // a multiply is in EX
     input  mul_op_e        op_i,
@@ -78,6 +79,22 @@ module idscp_cmp_mul
   // and a known stage-2 word after known operands.
   // ------------------------------------------------------------------------------------------
   `IDSCP_ASSERT_KNOWN_IF(MulOpKnown, op_i, en_i, clk_i, 1'b1)
+
+  // The product word against the M extension's definition, computed on 33-bit operands
+  // extended by the operation's signedness (the partial-product split above is not used).
+`ifndef SYNTHESIS
+  function automatic logic [31:0] ref_product(mul_op_e op, logic [31:0] a, logic [31:0] b);
+    logic signed [32:0] a_ext;
+    logic signed [32:0] b_ext;
+    logic signed [63:0] full;
+    a_ext = $signed({((op == MulH) || (op == MulHsu)) && a[31], a});
+    b_ext = $signed({(op == MulH) && b[31], b});
+    full  = 64'(a_ext) * 64'(b_ext);
+    return (op == MulLo) ? full[31:0] : full[63:32];
+  endfunction
+`endif
+  `IDSCP_ASSERT(MulProductMatches, $past(en_i) |-> (result_o == ref_product(
+                                   $past(op_i), $past(a_i), $past(b_i))))
   `IDSCP_ASSERT_KNOWN_IF(MulResultKnown, result_o, $past(en_i) && !$isunknown($past({a_i, b_i})),
                          clk_i, 1'b1)
 

@@ -288,6 +288,7 @@ module idscp_cmp_pipeline
   // Multiplier: stage 1 loads in EX, stage 2 result in MEM, registered into WB.
   idscp_cmp_mul u_mul (
       .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
       .en_i    (ex_valid_q && ex_q.dec.is_mul),
       .op_i    (ex_q.dec.mul_op),
       .a_i     (ex_q.opa),
