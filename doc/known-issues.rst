@@ -415,10 +415,12 @@ Limitations found in review and by the tests
   reset anyway. Ratios of clk_core to clk_aon other than 4:1 are not tested.
 * Driver coverage: the top-level programs exercise ``idscp_tcm_init_wait``,
   ``idscp_doorbell``, ``idscp_intc_msip``, ``idscp_set_windows``, ``idscp_hart_release``,
-  ``idscp_hart_hold`` (of a running hart in ``top_demo``, of a hart in reset in ``top_integ``)
-  and ``idscp_hart_status``; the watchdog, interrupt claim, error-record, context hand-over
-  and restart functions are built with ``-Werror`` for both cores but run in no test. The
-  product start-up code and linker scripts are linked (``make -C sw product``) but not run.
+  ``idscp_hart_hold`` (of a running hart in ``top_demo``, of a hart in reset in ``top_integ``),
+  ``idscp_hart_status``, and ``idscp_hart_restart`` with and without hold and
+  ``idscp_hart_restart_release`` (``top_rst_pc``); the watchdog, interrupt claim, error-record
+  and context hand-over functions are built with ``-Werror`` for both cores but run in no
+  test. The product start-up code and linker scripts are linked (``make -C sw product``) but
+  not run.
   ``idscp_hart_hold``'s forced reset after a quiesce time-out is not tested.
 * The integration guide's table of logical memories was read from an elaboration of the asap7
   wrappers, not generated; a change of an array's shape must be copied into it.

@@ -971,7 +971,7 @@ testbench (``ctrl_crc32`` and the programs marked ``Q`` above).
 Restart, hand-over and watchdog tests (``tests_restart.list``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-One compute image, ``top_rst_cmp.c``, serves every test: each released hart clears its done
+One compute image, ``top_rst_cmp.c``, serves every test but ``top_rst_pc``: each released hart clears its done
 word, counts its start, builds its CRC32 table and buffer (byte *i* = (7 *i* + 3 + *h*) mod
 256) and runs ``rst_args.passes`` passes, with a heartbeat to the watchdog every 64 bytes when
 asked; a restart by reset enters at ``_start`` and redoes everything, a restart with a context
@@ -1034,6 +1034,27 @@ rising edges of each hart's synchronized watchdog timeout are counted; in every 
   continue. Held harts are recovered alternately by a new hand-over of their own context and by
   a restart; either must clear ``HELD``. The program fails if the abort left no hart held. The
   cancel count is not compared.
+``top_rst_pc`` (both configurations; ``top_rst_pc_ctrl.c``, ``top_rst_pc_cmp.c``)
+  The start pc of each kind of release, with ``HART_BOOT_PC`` (the image's entry, 0x8000_0000,
+  where ``main`` stores 0xA to the hart's mailbox result word in the DTCM and spins) and
+  ``HART_RESTART_PC`` (``rst_pc_entry``, a 64-byte block of its own, which stores 0xB to the
+  same word and spins) different: hart 0 released through ``RST``; hart 0 restarted by
+  ``RESTART`` alone (``HART_CTRL`` = 0x0A); hart 0 restarted with ``RESTART_HOLD`` and released
+  by clearing it in ``HELD`` (the word stays 0 while held); the last hart, never released,
+  restarted from ``RST`` = 1 (no quiesce phase); then the driver's ``idscp_hart_restart`` on
+  hart 0 with hold (released by ``idscp_hart_restart_release``) and on the running last hart
+  without. The program clears the word before each
+  restart and checks the word each start leaves, ``HART_CTRL`` = ``FETCH_EN`` and ``RUNNING``
+  after each release. The testbench (``tb_top_restart.svh``) keeps its own shadow of the
+  controller's pc registers from the control core's stores (the hart run controller page,
+  "Restart sequence": ``HART_RESTART_PC`` after a restart sequence, ``HART_BOOT_PC`` after a
+  release by ``RST``) and checks, at every fall of a hart's ``rst_req`` from the controller, that
+  the hart's first instruction-cache request that the cache accepts is at that pc, and that
+  each store of the hart to its result word is 0xB after a restart and 0xA after a release at
+  the boot pc; hart 0 must show four releases, the last hart two, with three cancel rises on
+  hart 0, one on the last hart and none elsewhere. On the design before the compute core registered ``boot_pc`` with
+  ``rst_req`` it failed in bringup-min with ``start pc: hart 0 first fetch at 80000000 after its
+  restart, expected 800000c0``, the word 0xA and the retirement comparison's mismatches.
 ``top_rst_bench_bcast``, ``top_rst_bench_restart`` (server-main, ``+bench``)
   The two restart benchmarks below. ``top_rst_bench_bcast``: a 32-word context from the
   private DTCM window to every hart (``CONFIG``: all harts, COUNT 32, BCAST, LOAD, SRC), once

@@ -106,7 +106,7 @@ $(OUT)/product_cmp_%.elf: $(ROOT)/sw/crt/idscp_start.S $(ROOT)/sw/link/idscp_cmp
 
 # Whole-complex programs whose control-core part uses the driver: linked with it, unused
 # driver functions dropped (the ITCM of bringup-min is 4 KB).
-DRV_CTRL_PROGS := top_demo_ctrl top_integ_ctrl top_ndm_ctrl
+DRV_CTRL_PROGS := top_demo_ctrl top_integ_ctrl top_ndm_ctrl top_rst_pc_ctrl
 $(addprefix $(OUT)/,$(addsuffix .elf,$(DRV_CTRL_PROGS))): $(OUT)/%.elf: $(CASES)/%.c $(DEPS) \
     $(OUT)/top_expected.h $(DRV_DEPS) | $(OUT)
 	$(CC) $(COMMON_FLAGS) $(CTRL_FLAGS) -ffunction-sections -Wl,--gc-sections -o $@ $(CRT0) $< \

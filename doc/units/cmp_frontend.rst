@@ -53,7 +53,9 @@ port                   dir    type                      description
 **hart control**
 ``hart_rst_i``         in     [NumHarts]                hart held in reset: its fetch state is
                                                         dropped, pc <= ``hart_boot_pc_i``
-``hart_boot_pc_i``     in     [NumHarts][32]            pc taken while in reset
+``hart_boot_pc_i``     in     [NumHarts][32]            pc taken while in reset; from the
+                                                        compute core's boundary register,
+                                                        paired with ``hart_rst_i``
 ``hart_fetch_en_i``    in     [NumHarts]                fetch gate; fetch starts the cycle
                                                         after it rises and stops the cycle
                                                         after it falls

@@ -12,13 +12,18 @@ scoreboard and forwarding so that a hart running alone also issues back to back.
 
 ``idscp_cmp_core`` instantiates the front end (``idscp_cmp_frontend``, :doc:`cmp_frontend`)
 and the pipeline (``idscp_cmp_pipeline``), which this page describes, and has no logic of its
-own but one decode and one register per hart: a hart's fetch is in flight while the
+own but one decode and two registers per hart: a hart's fetch is in flight while the
 instruction cache's response of the cycle is the hart's (the front end has one fetch in flight
-at most, answered one cycle after acceptance), which ``hart_status.quiesced`` excludes; and
-each hart's ``rst_req`` is registered at the core boundary (the flop is set by ``rst_ni``), so
-the hart reset reaches every stage kill, register file, CSR and the front end from a flop, one
-cycle after the hart run controller changes it. The boot pc and fetch enable of the hart
-control go straight to the front end.
+at most, answered one cycle after acceptance), which ``hart_status.quiesced`` excludes; each
+hart's ``rst_req`` is registered at the core boundary (the flop is set by ``rst_ni``), so the
+hart reset reaches every stage kill, register file, CSR and the front end from a flop, one
+cycle after the hart run controller changes it; and its ``boot_pc`` is registered in the same
+stage, loaded while the controller's ``rst_req`` is high (reset value 0x8000_0000, the reset
+value of ``HART_BOOT_PC``). The hart and its front end take the registered pc in every cycle of
+their reset, so in the last one, the cycle after the controller dropped ``rst_req``, they take
+the pc the controller presented with its last cycle of reset (``HART_RESTART_PC`` at the end of
+a restart sequence, although the controller's select has already returned to
+``HART_BOOT_PC``). The fetch enable goes straight to the front end.
 
 Files
 -----
@@ -519,8 +524,9 @@ Hart control and debug
 ``hart_ctrl_i[h].rst_req`` holds the hart in reset, from the cycle after it is raised (it is
 registered at the core boundary) to the cycle after it falls: its instructions in every stage
 and its division are killed, its CSRs, register valid bits, run state and architectural pc (=
-``boot_pc``) are reset. ``quiesce_req`` stops issue and sleeps fetch (the front end sends no
-new request for the hart from the cycle after it sees the request; the one presented in that
+the registered ``boot_pc``, see above) are reset. ``quiesce_req`` stops issue and sleeps fetch
+(the front end sends no new request for the hart from the cycle after it sees the request; the
+one presented in that
 cycle is answered in the next, and a miss leaves the refill to the instruction cache, whose
 ``ic_hart_idle`` the hart run controller adds); ``hart_status.quiesced`` is high when issue is
 stopped (quiesce, reset, stop or debug halt), nothing of the hart is in RR to WB or owns the

@@ -121,8 +121,12 @@ state         behaviour
 
 Release: at the end of the cycle that leaves ``RESET`` or ``HELD``, ``HART_CTRL.RST`` and
 ``QUIESCE`` are cleared and ``FETCH_EN`` is set (a ``HART_CTRL`` write accepted in the same
-cycle is applied after this update). ``rst_req`` falls in the next cycle and the hart starts at
-``HART_RESTART_PC``, which it took while in reset. The outputs during the sequence are
+cycle is applied after this update). ``rst_req`` falls in the next cycle, and so does the
+``boot_pc`` select, back to ``HART_BOOT_PC``; the hart starts at ``HART_RESTART_PC``, which the
+compute core registered with each cycle of ``rst_req`` (:doc:`cmp_pipeline`: the core's last
+reset cycle is one cycle after the fall and takes the pc of the controller's last reset
+cycle). The same holds for every release from reset: the hart starts at the pc that
+``boot_pc`` showed in the controller's last cycle of ``rst_req``. The outputs during the sequence are
 ``rst_req`` = ``RST`` or ``RESET`` or ``HELD``, ``quiesce_req`` = ``QUIESCE`` or ``QUIESCE``
 phase, ``fetch_en`` = ``FETCH_EN``.
 
@@ -243,4 +247,7 @@ release, abstract register writes) is tested in ``dv/tb/cmp_core`` (:doc:`cmp_pi
 top level ``hart_cancel_o`` and the idle inputs connect to the instruction cache and the
 load-store unit, and the restart tests of the top-level testbench (``top_rst_*``, see the test
 plan) run the sequence under other harts' traffic, with and without a register-load hand-over,
-with random restarts, and in the watchdog recovery.
+with random restarts, and in the watchdog recovery; ``top_rst_pc`` checks, with
+``HART_BOOT_PC`` and ``HART_RESTART_PC`` different, the first fetch and the code run after a
+release through ``RST``, a ``RESTART``, a release from ``HELD`` and a restart of a hart held in
+reset, in both configurations.

@@ -15,8 +15,11 @@
 // HART_STATUS.QUIESCED excludes; a FENCE.I request of a hart to the load-store unit tells the
 // front end to invalidate the hart's BTB entries. Each hart's rst_req is registered here first
 // (set by rst_ni), so the hart reset reaches the pipeline and the front end from a flop, one
-// cycle after the hart run controller raises or drops it. The front end's predictor parity
-// events and injection pass through. No other logic besides those decodes.
+// cycle after the hart run controller raises or drops it; its boot_pc is registered in the
+// same stage, loaded while the controller's rst_req is high, so the pc the hart and the front
+// end take in each reset cycle is the one the controller presented with that cycle's reset.
+// The front end's predictor parity events and injection pass through. No other logic besides
+// those decodes.
 module idscp_cmp_core
   import idscp_cfg_pkg::*;
   import idscp_pkg::*;
@@ -103,9 +106,15 @@ module idscp_cmp_core
   end
 
   // The hart reset, from a flop at the core boundary (it fans out to every stage's kill, the
-  // register files, the CSRs and the front end).
-  idscp_hart_ctrl_t [NumHarts-1:0] hart_ctrl;
-  logic             [NumHarts-1:0] hart_rst_q;
+  // register files, the CSRs and the front end), and the boot pc through the same stage. The
+  // hart and its front end load the pc in every cycle of their reset, the last one included,
+  // which is the cycle after the controller dropped rst_req: in that cycle the controller's
+  // boot_pc may already have changed (a restart sequence shows HART_RESTART_PC only while it
+  // holds the hart in reset). The registered pc is loaded only while the controller's rst_req
+  // is high, so it pairs each registered reset with the pc presented together with it.
+  idscp_hart_ctrl_t [NumHarts-1:0]       hart_ctrl;
+  logic             [NumHarts-1:0]       hart_rst_q;
+  logic             [NumHarts-1:0][31:0] hart_boot_pc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -117,15 +126,29 @@ module idscp_cmp_core
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hart_boot_pc_q <= {NumHarts{idscp_reg_pkg::HrcHartBootPcReset}};
+    end else begin
+      for (int unsigned h = 0; h < NumHarts; h++) begin
+        if (hart_ctrl_i[h].rst_req) begin
+          hart_boot_pc_q[h] <= hart_ctrl_i[h].boot_pc;
+        end
+      end
+    end
+  end
+
   for (genvar h = 0; h < NumHarts; h++) begin : gen_hart_ctrl
     always_comb begin
       hart_ctrl[h]         = hart_ctrl_i[h];
       hart_ctrl[h].rst_req = hart_rst_q[h];
+      hart_ctrl[h].boot_pc = hart_boot_pc_q[h];
     end
     assign hart_rst[h]      = hart_rst_q[h];
-    assign hart_boot_pc[h]  = hart_ctrl_i[h].boot_pc;
+    assign hart_boot_pc[h]  = hart_boot_pc_q[h];
     assign hart_fetch_en[h] = hart_ctrl_i[h].fetch_en;
   end
+
 
   idscp_cmp_frontend #(
       .Cfg(Cfg)

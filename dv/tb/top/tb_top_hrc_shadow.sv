@@ -57,6 +57,11 @@ class tb_top_hrc_shadow;
     endcase
   endfunction
 
+  // The pc of hart h's next start, as the registers written so far give it.
+  function logic [31:0] release_pc(int unsigned h);
+    return restart_seq[h] ? restart_pc[h] : boot_pc[h];
+  endfunction
+
   // The pc of hart h's start after its latest release; called at the hart's first record.
   function logic [31:0] take_release_pc(int unsigned h);
     logic [31:0] pc;

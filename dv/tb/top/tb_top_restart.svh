@@ -13,6 +13,13 @@
 //   write to the last destination hart's first instruction-cache request at that pc;
 //   hart_restart_cycles from the acceptance of a HART_CTRL write with RESTART to the
 //   restarted hart's first request at that pc.
+// - Start pc (top_rst_pc): at each fall of a hart's reset line from the hart run controller,
+//   the hart's first instruction-cache request that the cache accepts must be at the pc that
+//   the controller's registers, as the control core wrote them (tb_top_hrc_shadow), give for
+//   that release: HART_RESTART_PC after a restart sequence, else HART_BOOT_PC. Every store of
+//   the hart to its mailbox's result word must then be the word of the code at that pc
+//   (RstPcRestartWord at the restart entry, RstPcBootWord at the image's entry:
+//   top_rst_pc.h), and the count of both checks per hart must match the program's releases.
 
 localparam logic [31:0] RstDbgHaltAddr = 32'h4000_0040;
 localparam logic [31:0] RstBenchPcAddr = 32'h4000_0044;
@@ -37,6 +44,20 @@ logic [3:0] rst_bench_wait = '0;  // one bit per hart, four wide in every config
 longint unsigned rst_bench_last = 0;
 longint unsigned rst_bcast_cycles[$];
 longint unsigned rst_restart_cycles[$];
+
+// Start pc state (top_rst_pc).
+localparam logic [31:0] RstPcBootWord = 32'hA;
+localparam logic [31:0] RstPcRestartWord = 32'hB;
+tb_top_hrc_shadow rst_pc_hrc;
+logic [NumHarts-1:0] rst_pc_rst_q = '1;
+bit rst_pc_wait[NumHarts];  // the hart's first fetch after a release is still to come
+bit rst_pc_restarted[NumHarts];  // its latest release ended a restart sequence
+int unsigned rst_pc_fetches[NumHarts];
+int unsigned rst_pc_words[NumHarts];
+
+function automatic bit rst_pc_test();
+  return test_name == "top_rst_pc";
+endfunction
 
 function automatic bit rst_test();
   return test_name.len() >= 8 && test_name.substr(0, 7) == "top_rst_";
@@ -78,8 +99,76 @@ always @(posedge clk_core) begin
       end
     end
     if (bench_on) rst_bench_sample();
+    if (rst_pc_test()) rst_pc_sample();
   end
 end
+
+// The first accepted fetch after each release, and the result-word stores of the compute
+// harts (retirement records), against the shadow of the controller's registers.
+function automatic void rst_pc_sample();
+  if (rst_pc_hrc == null) begin
+    rst_pc_hrc = new(NumHarts);
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      rst_pc_wait[h]      = 1'b0;
+      rst_pc_restarted[h] = 1'b0;
+      rst_pc_fetches[h]   = 0;
+      rst_pc_words[h]     = 0;
+    end
+  end
+  if (is_store(ctrl_tr)) begin
+    rst_pc_hrc.ctrl_store(ctrl_tr.mem_addr, ctrl_tr.mem_wdata, tb_top_trace::store_bytes(
+                          ctrl_tr.insn));
+  end
+  for (int unsigned h = 0; h < NumHarts; h++) begin
+    if (!u_dut.hart_ctrl[h].rst_req && rst_pc_rst_q[h]) rst_pc_wait[h] = 1'b1;
+    rst_pc_rst_q[h] = u_dut.hart_ctrl[h].rst_req;
+  end
+  if (u_dut.ic_req_valid && u_dut.ic_req_ready && rst_pc_wait[int'(u_dut.ic_req.hart)]) begin
+    int unsigned h = int'(u_dut.ic_req.hart);
+    logic [31:0] pc = rst_pc_hrc.release_pc(h);
+    rst_pc_restarted[h] = rst_pc_hrc.restart_seq[h];
+    void'(rst_pc_hrc.take_release_pc(h));
+    rst_pc_wait[h] = 1'b0;
+    rst_pc_fetches[h]++;
+    checks++;
+    if (u_dut.ic_req.addr != {pc[31:3], 3'b000}) begin
+      idscp_dv_report::error("top", $sformatf(
+                             "start pc: hart %0d first fetch at %08h after its %s, expected %08h",
+                             h,
+                             u_dut.ic_req.addr,
+                             rst_pc_restarted[h] ? "restart" : "release",
+                             {
+                               pc[31:3], 3'b000
+                             }
+                             ));
+    end else begin
+      idscp_dv_report::info("top", $sformatf(
+                            "start pc: hart %0d first fetch at %08h after its %s",
+                            h,
+                            pc,
+                            rst_pc_restarted[h] ? "restart" : "release"
+                            ));
+    end
+  end
+  if (is_store(cmp_tr) && int'(cmp_hart) < NumHarts) begin
+    int unsigned h = int'(cmp_hart);
+    if (cmp_tr.mem_addr == MboxBase + 32'(MboxStride * h + MboxResultOff)) begin
+      logic [31:0] want = rst_pc_restarted[h] ? RstPcRestartWord : RstPcBootWord;
+      rst_pc_words[h]++;
+      checks++;
+      if (cmp_tr.mem_wdata != want) begin
+        idscp_dv_report::error("top", $sformatf(
+                               "start pc: hart %0d stored %08h at %08h (pc %08h), expected %08h",
+                               h,
+                               cmp_tr.mem_wdata,
+                               cmp_tr.mem_addr,
+                               cmp_tr.pc,
+                               want
+                               ));
+      end
+    end
+  end
+endfunction
 
 // Crossbar acceptance of a control-core write and the compute core's fetch requests.
 function automatic void rst_bench_sample();
@@ -132,6 +221,9 @@ function automatic int rst_expected_cancels(int unsigned h);
   // hart 0: from the debug halt, the back-to-back pair, the restart held twice; hart 1 once.
   if (test_name == "top_rst_bad") return (h == 0) ? 3 : ((h == 1) ? 1 : 0);
   if (test_name == "top_rst_bench_restart") return (h == 0) ? 1 : 0;
+  // hart 0 by RESTART and twice with RESTART_HOLD; the last hart once from running (its
+  // cancel stays high from the complex's reset through its first restart).
+  if (test_name == "top_rst_pc") return (h == 0) ? 3 : ((h == NumHarts - 1) ? 1 : 0);
   return -1;
 endfunction
 
@@ -156,6 +248,22 @@ function automatic void restart_end_checks();
   end
   checks++;
   if (rst_sys_reset_seen) idscp_dv_report::error("top", "restart: sys_reset_req_o rose");
+  if (rst_pc_test()) begin
+    for (int unsigned h = 0; h < NumHarts; h++) begin
+      // hart 0: the release at HART_BOOT_PC and three restarts; the last hart: two restarts.
+      int unsigned want = (h == 0) ? 4 : ((h == NumHarts - 1) ? 2 : 0);
+      checks++;
+      if (rst_pc_hrc == null || rst_pc_fetches[h] != want || rst_pc_words[h] != want) begin
+        idscp_dv_report::error("top", $sformatf(
+                               "start pc: hart %0d: %0d fetches, %0d words, expected %0d each",
+                               h,
+                               (rst_pc_hrc == null) ? 0 : rst_pc_fetches[h],
+                               (rst_pc_hrc == null) ? 0 : rst_pc_words[h],
+                               want
+                               ));
+      end
+    end
+  end
   if (test_name == "top_rst_wdt") begin
     for (int unsigned h = 0; h < NumHarts; h++) begin
       checks++;
