@@ -557,6 +557,11 @@ access time-out               mtimeout reset value, late register       ctrl_tim
                               never answers, time-out disabled
 firewall and map (compute)    ITCM write, private window, AMO regions,  cmp_firewall
                               fetch from DTCM/device, unmapped
+fence reserved fields         FENCE and FENCE.I with rs1 = x9 holding   cmp_fence_rs1,
+                              0x1234_5677, and with rd = x9 too,        cmp_fence_rs1_stress
+                              between stores and loads of the memory    (server-main)
+                              window and the DTCM; no register change,
+                              no fault, no assertion (``LsuReqAligned``)
 hazards                       ALU/load/mul/div/CSR/link forwarding,     cmp_hazard (Q, M),
                               younger write wins, store data            cmp_hazard_no_replay
                               forwarding

@@ -514,7 +514,9 @@ hart compared with the instruction's pc (a 32-bit compare of registers into the 
 unit's request register), so the load-store unit gives a held uncached result only to the
 re-issue of the instruction it was performed for (:doc:`lsu`, "Uncached accesses").
 ``fault``: precise access fault. FENCE goes as ``LsuFence``, FENCE.I as ``LsuFenceI`` (refetch
-after it completes without replay). The aq and rl bits of LR, SC and AMOs are not acted upon in
+after it completes without replay), each as a word-size request with address 0: the decode
+ignores their rs1, rd and immediate fields (no register is read or written) and has the ALU
+add zero to zero. The aq and rl bits of LR, SC and AMOs are not acted upon in
 the pipeline: the load-store unit keeps one hart's accesses in order. SC's result (0 success, 1
 failure) comes in ``rdata``.
 

@@ -163,7 +163,8 @@ unmapped        access fault
 ==============  ==========================================================================
 
 AMOs, LR and SC outside the DTCM and the memory window fault. ``LsuFence`` and ``LsuFenceI``
-carry no address.
+carry no address (the compute pipeline sends them with address 0, and the unit does not route
+them by address).
 
 Request timing
 --------------

@@ -193,11 +193,15 @@ module idscp_cmp_decode
           dec_o.illegal = (funct7 != F7Base);
         end
       end
-      // FENCE and FENCE.I go to the load-store unit
+      // FENCE and FENCE.I go to the load-store unit as requests without an address: their
+      // rs1, rd and immediate fields are ignored, and the ALU adds zero to zero, so the
+      // request's address is 0 and no register is read.
       OpcMiscMem: begin
         dec_o.is_lsu   = 1'b1;
         dec_o.lsu_op   = (funct3 == F3FenceI) ? LsuFenceI : LsuFence;
         dec_o.lsu_size = LsuSizeWord;
+        dec_o.opa_sel  = OpaZero;
+        dec_o.imm      = '0;
         dec_o.illegal  = (funct3 != F3Fence) && (funct3 != F3FenceI);
       end
       // LR, SC and AMOs: address rs1, data rs2, result from the load-store unit
