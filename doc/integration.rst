@@ -160,9 +160,11 @@ Properties:
 * ``awcache`` / ``arcache``: 0b0000 (Device Non-bufferable) for the compute harts' uncached
   accesses and every device-window access; 0b0011 (Normal Non-cacheable Bufferable) for the
   control core's and the debugger's memory-window accesses; 0b1111 (Write-back, read and write
-  allocate) for cache refills and the store buffer. ``awprot`` / ``arprot``: bit 0 privileged
-  when the access is made in machine mode (the refills and the store buffer: as the unit pages
-  state), bit 1 secure, bit 2 set for instruction refills. ``awqos`` / ``arqos``: 0.
+  allocate) for cache refills and the store buffer. ``awprot`` / ``arprot``: the control core's
+  accesses 001 with machine privilege and 000 with user privilege (user mode, or machine mode
+  under ``mstatus.MPRV`` with MPP = U); the debug module's 001; the compute core's unprivileged
+  and non-secure, 110 for instruction refills and 010 for its data accesses (the AXI4 manager
+  page, "AxPROT"). ``awqos`` / ``arqos``: 0.
 * ``m_axi_ruser_i[0]`` (``RUserPoison``) marks a read beat whose data the SoC knows to be
   uncorrectable: the requesting hart takes a precise access fault and the manager logs an
   ``ErrSrcBusRead`` record (syndrome bit 2). Tie it to 0 where the SoC has no poison.

@@ -99,8 +99,9 @@ Features not yet built
   crossbar page, "Access rights").
 * Access-rights tests at the top level: no top-level test runs the table of the crossbar page
   row by row, and no test sends a compute access out of the AXI4 manager and back through the
-  subordinate; the manager's AxPROT per client is checked by no test (the subordinate's
-  register firewall is tested in ``dv/tb/axi_sub``, ``sub_reg_fw``).
+  subordinate (the subordinate's register firewall is tested in ``dv/tb/axi_sub``,
+  ``sub_reg_fw``); the manager's AxPROT per client is checked in ``top_axprot`` only, where
+  the compute clients and the debug module make no access.
 * Watchdog per-hart timeout interrupt lines to the control core, the watchdog's pause under a
   debug halt, the protocol of ``sys_reset_req_o`` across a core-only reset, the context queue
   source reader's bounded wait against AXI4 subordinate traffic (and its broadcast figure under

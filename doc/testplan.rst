@@ -885,6 +885,20 @@ Tests
   100 control-core writes to the block fall between the first and the last block read. The
   retirement comparison takes the block's loads from the design (volatile range). Compared with
   the reference model only (QEMU and gcc here predate Zilsd).
+``top_axprot`` (both configurations; ``top_axprot_ctrl.c``, control core alone)
+  AxPROT of the control core's AXI4 accesses (the integration guide, "AXI4 manager"; the
+  control-core page, ``mstatus.MPRV``): the control core stores a word to the device window
+  (``0x4006_0000`` + *off*) and to the memory window (``0x8006_0000`` + *off*) and loads each
+  back, in machine mode (*off* 0x00), in machine mode with ``mstatus.MPRV`` = 1 and MPP = U
+  (0x10) and in user mode (0x20, entered by MRET, left by ECALL), with PMP entries giving user
+  mode R and W over 64 bytes at each address and R and X over the ITCM. The program checks
+  each load and the ECALL. The testbench (``tb_top_axprot.svh``) checks AxPROT of every AR and
+  AW at the manager port against the AXI4 manager page: the control core's ID class 001, but
+  000 at the four words accessed with user privilege; the instruction refills 110, the
+  load-store unit's classes 010, the debug module 001; and exactly one AR and one AW at each
+  of the six words. On the design before the manager passed the control core's bit 0 it
+  failed in both configurations with ``axprot: AW id 00 at 1040060010 prot 001, expected 000``
+  (the MPRV store to the device word) and the same for the other seven user-privilege accesses.
 ``top_bench_ipc1``, ``top_bench_ipc4``, ``top_stream_bench``, ``top_stream_ld_bench`` (server-main, ``+bench``)
   ``top_demo``, ``top_crc4``, ``top_stream`` and ``top_stream_ld`` at 20-cycle AXI4 latency
   without back-pressure, with the benchmark lines below. A wrong result fails these tests, and

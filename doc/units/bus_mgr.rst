@@ -196,11 +196,16 @@ evaluate the checks of two clients on wrong samples.
 AxPROT
 ------
 
-The manager drives AxPROT by client, whatever the client drives: the control core and the debug
-module 001 (privileged, secure, data); instruction refills 110 (unprivileged, non-secure,
-instruction); the load-store unit 010 (unprivileged, non-secure, data). The compute core is not
-trusted on the control plane: a compute access that the SoC routes back to the AXI4 subordinate
-is non-secure there and meets both of its firewalls (the AXI4 subordinate page, "Firewall").
+The manager drives AxPROT by client. The control core's accesses are secure data accesses
+(bits 2:1 = 00) whose bit 0 is the control core's own: 1 when the access is made with machine
+privilege, 0 with user privilege, the privilege being that of the load or store (MPP while
+``mstatus.MPRV`` is set in machine mode; the control-core page, ``mstatus.MPRV``); so 001 in
+machine mode and 000 in user mode or under MPRV with MPP = U. The other clients get a constant,
+whatever they drive: the debug module 001 (privileged, secure, data); instruction refills 110
+(unprivileged, non-secure, instruction); the load-store unit 010 (unprivileged, non-secure,
+data). The compute core is not trusted on the control plane: a compute access that the SoC
+routes back to the AXI4 subordinate is non-secure there and meets both of its firewalls (the
+AXI4 subordinate page, "Firewall").
 
 Verification status
 -------------------
@@ -225,6 +230,10 @@ latch) of the manager alone and the Verible format check ran in both configurati
 
 ``python3 dv/run_tests.py --tb lsu``: every test passes in both configurations except the
 8-byte ones (known-issues list), which do not involve the manager's change.
+
+``top_axprot`` (both configurations) checks AxPROT of every AR and AW at the top-level port
+while the control core accesses a device-window and a memory-window word in machine mode,
+under ``mstatus.MPRV`` with MPP = U and in user mode (the test plan).
 
 Not run: a testbench of the manager alone with four clients; write bursts of more than one beat
 (no client issues them); the credit limit at eight

@@ -528,8 +528,9 @@ reach the control core's interrupt context (0x9000 to 0x90FF, reads included: a 
 an effect) or write its timer context (0xC100 to 0xC10F), or access the watchdog at all. "SoC
 non-secure": a subordinate burst with a non-secure AxPROT reaches no register, locked or not.
 The AXI4 manager marks every compute access (instruction refill, load-store unit) unprivileged and
-non-secure (AxPROT 110 for a refill, 010 for data) and the control core's and the debug module's
-privileged and secure (001), whatever the client drives (the AXI4 manager page), so a compute
+non-secure (AxPROT 110 for a refill, 010 for data) whatever the client drives, the debug module's
+privileged and secure (001), and the control core's secure with bit 0 the privilege of the
+access (the AXI4 manager page, "AxPROT"), so a compute
 access that the SoC routes back to the subordinate meets both firewalls as non-secure: it reaches
 neither a register nor the ITCM or the control core's private DTCM window.
 

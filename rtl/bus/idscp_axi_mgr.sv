@@ -54,27 +54,36 @@ module idscp_axi_mgr
                      "idscp_axi_mgr: NumClients must be 1 to 8")
 
   // ------------------------------------------------------------------------------------------
-  // AxPROT by client, whatever the client drives: the control core and the debug module are
-  // privileged and secure data accesses; the compute core's traffic (instruction refills, the
-  // load-store unit) is unprivileged and non-secure, so that a compute access that the SoC
-  // routes back to the AXI4 subordinate meets the subordinate's firewall as non-secure.
+  // AxPROT by client. The control core's accesses are secure data accesses whose bit 0
+  // (privileged) is the control core's own: it follows the privilege of the access (machine
+  // mode, or MPP under mstatus.MPRV). The debug module's system bus accesses are privileged,
+  // secure data accesses. The compute core's traffic (instruction refills, the load-store
+  // unit) is unprivileged and non-secure whatever it drives, so that a compute access that the
+  // SoC routes back to the AXI4 subordinate meets the subordinate's firewall as non-secure.
   // ------------------------------------------------------------------------------------------
-  localparam logic [2:0] ProtCtrl = 3'b001;  // {instruction, non-secure, privileged}
+  localparam int unsigned ProtPrivBit = 0;
+  localparam logic [2:0] ProtCtrl = 3'b000;  // {instruction, non-secure, privileged}: bit 0 added
+  localparam logic [2:0] ProtDebug = 3'b001;
   localparam logic [2:0] ProtCmpFetch = 3'b110;
   localparam logic [2:0] ProtCmpData = 3'b010;
 
-  function automatic logic [2:0] client_prot(logic [ClientW-1:0] c);
+  function automatic logic [2:0] client_prot(logic [ClientW-1:0] c, logic [2:0] prot);
     if (32'(c) == ClientIcache) return ProtCmpFetch;
     if (32'(c) == ClientLsu) return ProtCmpData;
-    return ProtCtrl;
+    if (32'(c) == ClientCtrl) return ProtCtrl | {2'b00, prot[ProtPrivBit]};
+    return ProtDebug;
   endfunction
 
-  // The clients' own AxPROT is replaced.
+  // Only the control core's privilege bit is taken from a client.
   logic unused_client_prot;
   always_comb begin
     unused_client_prot = 1'b0;
     for (int unsigned c = 0; c < NumClients; c++) begin
-      unused_client_prot ^= ^{client_req_i[c].ar.prot, client_req_i[c].aw.prot};
+      if (c == ClientCtrl) begin
+        unused_client_prot ^= ^{client_req_i[c].ar.prot[2:1], client_req_i[c].aw.prot[2:1]};
+      end else begin
+        unused_client_prot ^= ^{client_req_i[c].ar.prot, client_req_i[c].aw.prot};
+      end
     end
   end
 
@@ -182,7 +191,7 @@ module idscp_axi_mgr
   always_comb begin
     ar_out      = ar_sel;
     ar_out.addr = addr_window(ar_sel.addr[31:0], win_cfg_i);
-    ar_out.prot = client_prot(ar_idx);
+    ar_out.prot = client_prot(ar_idx, ar_sel.prot);
   end
 
   idscp_fifo_sync #(
@@ -293,7 +302,7 @@ module idscp_axi_mgr
   always_comb begin
     aw_out      = aw_sel;
     aw_out.addr = addr_window(aw_sel.addr[31:0], win_cfg_i);
-    aw_out.prot = client_prot(aw_idx);
+    aw_out.prot = client_prot(aw_idx, aw_sel.prot);
   end
 
   // AW register towards the bus: loaded when empty or when the bus takes its AW in this cycle,

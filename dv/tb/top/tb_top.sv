@@ -468,6 +468,7 @@ module tb_top #(
   `include "tb_top_wdt_race.svh"
   `include "tb_top_refill_rst.svh"
   `include "tb_top_tmr.svh"
+  `include "tb_top_axprot.svh"
   // The upset injection forces design registers, which slows every simulation several times:
   // only the SEU testbench (dv/tb/seu) compiles it.
 `ifdef TB_TOP_SEU
@@ -672,6 +673,7 @@ module tb_top #(
     wdt_race_end_checks();
     refill_rst_end_checks();
     devcnt_end_checks();
+    axprot_end_checks();
     seu_end_checks();
     if (bench_on) begin
       bench.report();
