@@ -427,7 +427,8 @@ Limitations found in review and by the tests
   wrappers, not generated; a change of an array's shape must be copied into it.
 * The SEU target table and campaign predate the SoC-facing registers (``DOORBELL``,
   ``TIMEBASE_CTRL``, ``DBG_CTRL``, the control core's ``dcsr`` control, the debug TCM
-  multiplexer's routing flop): those flops are not upset. Synthesis and timing have not been
+  multiplexer's routing flop) and the compute core's boot-pc registers (``hart_boot_pc_q``):
+  those flops are not upset. Synthesis and timing have not been
   rerun with them; the debug TCM multiplexer adds one 2:1 select ahead of the subordinate's
   input of the TCM sub port.
 * Runs of the SoC-facing tests on this branch. With the testbench and RTL of the branch head

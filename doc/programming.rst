@@ -62,9 +62,9 @@ The SoC's boot master loads it through the AXI4 subordinate after the release of
 1. Optionally poll ``TCM_INIT_STATUS.DONE`` (system control, 0x0200_0044) over s_axi; accesses
    issued earlier simply wait for the fill.
 2. Write every record with INCR bursts of 4-byte beats (size 2; strobes for a partial first or
-   last word), AxPROT = 0b000 (privileged, secure), at most 4 KB per burst and not across a
-   memory's end. Each burst answers OKAY; SLVERR or DECERR means a wrong address or a locked
-   firewall.
+   last word), AxPROT = 0b000 (unprivileged, secure, data), at most 4 KB per burst and not
+   across a memory's end. Each burst answers OKAY; SLVERR or DECERR means a wrong address or a
+   locked firewall.
 3. Optionally read the image back.
 4. Write ``DEV_WIN_BASE`` / ``MEM_WIN_BASE`` if the firmware expects them set, then raise
    ``ctrl_fetch_en_i``. The control core starts at ``boot_addr_i`` (``_start``).

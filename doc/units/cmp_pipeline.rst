@@ -745,6 +745,16 @@ specifies):
   contract end to end.
 * Not run: parity injection into the odd bank or into rs2 + 1 of an SD, formal proofs.
 
+Boot-pc register and fences without an address (2026-12-20; ``python3 dv/run_tests.py`` with
+``--tb cmp_core`` and ``--tb top``): ``cmp_fence_rs1`` (both configurations) and
+``cmp_fence_rs1_stress`` (server-main), FENCE and FENCE.I with x9 = 0x1234_5677 in rs1 (and in
+rd) between stores and loads, compared with the reference model, pass, and failed on the
+assertion ``LsuReqAligned`` before the decode zeroed their address; ``cmp_fencei``,
+``cmp_restart``, ``cmp_mh``, ``cmp_ldst`` and ``cmp_rand`` lines pass; at the top level
+``top_rst_pc`` (the start pc after each kind of release, the hart run controller page) and
+every other line of ``tests_restart.list`` but the known failure ``top_rst_refill``,
+``top_hart_ctl``, ``top_dbg`` and ``top_demo`` pass in both configurations.
+
 Restart, debug, triggers and injection (``dv/tb/cmp_core``, both configurations, all pass;
 expected values from the reference model or from this page and the debug module page):
 

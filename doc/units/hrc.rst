@@ -126,9 +126,9 @@ cycle is applied after this update). ``rst_req`` falls in the next cycle, and so
 compute core registered with each cycle of ``rst_req`` (:doc:`cmp_pipeline`: the core's last
 reset cycle is one cycle after the fall and takes the pc of the controller's last reset
 cycle). The same holds for every release from reset: the hart starts at the pc that
-``boot_pc`` showed in the controller's last cycle of ``rst_req``. The outputs during the sequence are
-``rst_req`` = ``RST`` or ``RESET`` or ``HELD``, ``quiesce_req`` = ``QUIESCE`` or ``QUIESCE``
-phase, ``fetch_en`` = ``FETCH_EN``.
+``boot_pc`` showed in the controller's last cycle of ``rst_req``. The outputs during the
+sequence are ``rst_req`` = ``RST`` or ``RESET`` or ``HELD``, ``quiesce_req`` = ``QUIESCE`` or
+``QUIESCE`` phase, ``fetch_en`` = ``FETCH_EN``.
 
 Restart with a context (register-load hand-over): write ``HART_CTRL`` with ``RESTART``,
 ``RESTART_HOLD`` and ``FETCH_EN``; wait for ``STATE`` = ``HELD``; write the context into its

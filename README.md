@@ -96,7 +96,8 @@ Each item is in RTL, wired into `idscp_top` in both configurations and exercised
   for ``mtime``, and the TCM zero-fill status.
 - **Bus interfaces**: AXI4 manager (64-bit, 40-bit addresses through window registers, per-hart
   IDs, 8 outstanding, non-blocking responses per client, RLAST checks, compute traffic marked
-  unprivileged and non-secure in AxPROT) and AXI4 subordinate (bursts, narrow transfers, SLVERR
+  unprivileged and non-secure in AxPROT, the control core's AxPROT[0] following the privilege
+  of its access) and AXI4 subordinate (bursts, narrow transfers, SLVERR
   and DECERR, a firewall with a lock bit and AxPROT rules, and a register firewall that keeps
   non-secure bursts off the registers and, after `SUB_LOCK`, the SoC off the hart run
   controller, the windows, the control core's interrupt context and the watchdog).
