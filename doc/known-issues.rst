@@ -99,8 +99,9 @@ Features not yet built
   crossbar page, "Access rights").
 * Access-rights tests at the top level: no top-level test runs the table of the crossbar page
   row by row, and no test sends a compute access out of the AXI4 manager and back through the
-  subordinate; the manager's AxPROT per client is checked by no test (the subordinate's
-  register firewall is tested in ``dv/tb/axi_sub``, ``sub_reg_fw``).
+  subordinate (the subordinate's register firewall is tested in ``dv/tb/axi_sub``,
+  ``sub_reg_fw``); the manager's AxPROT per client is checked in ``top_axprot`` only, where
+  the compute clients and the debug module make no access.
 * Watchdog per-hart timeout interrupt lines to the control core, the watchdog's pause under a
   debug halt, the protocol of ``sys_reset_req_o`` across a core-only reset, the context queue
   source reader's bounded wait against AXI4 subordinate traffic (and its broadcast figure under
@@ -408,16 +409,19 @@ Limitations found in review and by the tests
   reset anyway. Ratios of clk_core to clk_aon other than 4:1 are not tested.
 * Driver coverage: the top-level programs exercise ``idscp_tcm_init_wait``,
   ``idscp_doorbell``, ``idscp_intc_msip``, ``idscp_set_windows``, ``idscp_hart_release``,
-  ``idscp_hart_hold`` (of a running hart in ``top_demo``, of a hart in reset in ``top_integ``)
-  and ``idscp_hart_status``; the watchdog, interrupt claim, error-record, context hand-over
-  and restart functions are built with ``-Werror`` for both cores but run in no test. The
-  product start-up code and linker scripts are linked (``make -C sw product``) but not run.
+  ``idscp_hart_hold`` (of a running hart in ``top_demo``, of a hart in reset in ``top_integ``),
+  ``idscp_hart_status``, and ``idscp_hart_restart`` with and without hold and
+  ``idscp_hart_restart_release`` (``top_rst_pc``); the watchdog, interrupt claim, error-record
+  and context hand-over functions are built with ``-Werror`` for both cores but run in no
+  test. The product start-up code and linker scripts are linked (``make -C sw product``) but
+  not run.
   ``idscp_hart_hold``'s forced reset after a quiesce time-out is not tested.
 * The integration guide's table of logical memories was read from an elaboration of the asap7
   wrappers, not generated; a change of an array's shape must be copied into it.
 * The SEU target table and campaign predate the SoC-facing registers (``DOORBELL``,
   ``TIMEBASE_CTRL``, ``DBG_CTRL``, the control core's ``dcsr`` control, the debug TCM
-  multiplexer's routing flop): those flops are not upset. Synthesis and timing have not been
+  multiplexer's routing flop) and the compute core's boot-pc registers (``hart_boot_pc_q``):
+  those flops are not upset. Synthesis and timing have not been
   rerun with them; the debug TCM multiplexer adds one 2:1 select ahead of the subordinate's
   input of the TCM sub port.
 * Runs of the SoC-facing tests on this branch. With the testbench and RTL of the branch head
