@@ -39,20 +39,6 @@ Each item is ``<testbench>/<config>/<test>``: reason.
   reached there; ``cmp_divissue`` in bringup-min and ``cmp_divissue_stress`` in server-main
   reach it (kills counted) and pass. The stimulus needs a hart alone ready with a division at
   its head while its load is in writeback; with four harts another one is usually ready.
-* ``icache/server-main/icache_random.ram_rdw``: the instruction cache relies on old data for a read
-  of a RAM word written in the same cycle, which the RAM wrappers do not guarantee (common
-  cells, "RAM wrappers"): a metadata RAM row holds two sets and the way's forwarding covers
-  only the same set, not the other half of the row. With the same-word read poisoned
-  ``icache_random`` failed (server-main: assertion ``WayHitOneHot``; bringup-min: unexpected
-  ``ErrSrcIcacheTag`` correctable events); without it, it passed. The fix needs the other
-  half's data or a held-off write, not a small change.
-* ``icache/bringup-min/icache_random.ram_rdw``: the instruction cache relies on old data for a read
-  of a RAM word written in the same cycle, which the RAM wrappers do not guarantee (common
-  cells, "RAM wrappers"): a metadata RAM row holds two sets and the way's forwarding covers
-  only the same set, not the other half of the row. With the same-word read poisoned
-  ``icache_random`` failed (server-main: assertion ``WayHitOneHot``; bringup-min: unexpected
-  ``ErrSrcIcacheTag`` correctable events); without it, it passed. The fix needs the other
-  half's data or a held-off write, not a small change.
 * ``lsu/server-main/lsu_random.ram_rdw``: the data cache way reads the entry being written
   expecting the old contents (load-store unit page), which the RAM wrappers do not guarantee;
   with both RAM poisonings on, nearly every load-store test failed (unexpected

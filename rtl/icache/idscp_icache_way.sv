@@ -1,18 +1,21 @@
 // One way of the instruction cache: metadata RAM and data RAM with parity.
 //
-// Metadata RAM (idscp_ram_2p_mask): one word per set, {data parity of the line's four 8-byte
-// words (8 bits), parity, valid, tag}, even parity over valid and tag; two sets share a RAM row
-// (set bit 0 selects the half, written through the bit mask). Data RAM (idscp_ram_2p): Sets * 4
-// 8-byte words. Read: rd_req_i in cycle 0 gives the tag of rd_set_i and the data word
-// rd_set_i/rd_word_i in cycle 1, with the parity checks (tag_perr_o, data_perr_o: the word's two
-// parity bits from the metadata) combinational on the RAM outputs. Writes: one metadata write
-// (a whole set word: tag, valid and the line's data parity) and one data write per cycle through
-// the RAMs' write ports; a read of the entry being written returns the old value, a read in any
-// later cycle the new one. The metadata write is registered before the macro (address, data and
-// the half-row bit mask leave flops, since each mask bit drives a macro pin per row half), and a
-// read of the set held in that register takes the registered word instead of the RAM row.
-// Contents are not reset. meta_wr_flip_i inverts bits of the written {parity, valid, tag} (error
-// injection; data injection is applied by the caller to the data word and its parity bits).
+// Metadata RAM (idscp_ram_2p): one row per set, {data parity of the line's four 8-byte words
+// (8 bits), parity, valid, tag}, even parity over valid and tag, written whole. Data RAM
+// (idscp_ram_2p): Sets * 4 8-byte words. Read: rd_req_i in cycle 0 gives the tag of rd_set_i
+// and the data word rd_set_i/rd_word_i in cycle 1, with the parity checks (tag_perr_o,
+// data_perr_o: the word's two parity bits from the metadata) combinational on the RAM outputs.
+// Writes: one metadata write (a whole set word: tag, valid and the line's data parity) and one
+// data write per cycle. The metadata write is registered before the RAM (address and data
+// leave flops) and reaches it one cycle after meta_we_i; a read in the cycle of meta_we_i
+// returns the word before the write, a read in any later cycle the written word. The RAMs'
+// output for a read of the row being written is undefined: a metadata read of the set whose
+// registered write reaches the RAM takes the registered word instead (the whole row, since a
+// row holds one set), and the data RAM's word being written belongs to a line whose metadata
+// is invalid (the refill invalidates its victim before the first beat), so a lookup and the
+// scrubber ignore it. Contents are not reset. meta_wr_flip_i inverts bits of the written
+// {parity, valid, tag} (error injection; data injection is applied by the caller to the data
+// word and its parity bits).
 module idscp_icache_way
   import idscp_icache_pkg::*;
 #(
@@ -49,7 +52,6 @@ module idscp_icache_way
 
   localparam int unsigned TagWordW = TagW + 2;
   localparam int unsigned MetaW = TagWordW + LineParW;
-  localparam int unsigned RowW = (IdxW > 1) ? IdxW - 1 : 1;
 
   `IDSCP_PARAM_CHECK(gen_sets_check, (Sets >= 2) && idscp_cfg_pkg::is_pow2(Sets),
                      "idscp_icache_way: Sets must be a power of two, 2 or more")
@@ -57,30 +59,24 @@ module idscp_icache_way
                      "idscp_icache_way: IdxW is derived and must not be overridden")
 
   logic [   MetaW-1:0] meta_wr_word;
-  logic [ 2*MetaW-1:0] meta_wr_row;
-  logic [ 2*MetaW-1:0] meta_wr_mask;
-  logic [ 2*MetaW-1:0] meta_rd_row;
+  logic [   MetaW-1:0] meta_ram_word;  // RAM output: the set word of the last read
   logic [   MetaW-1:0] meta_rd_word;
   logic [TagWordW-1:0] tag_wr_word;
   logic [TagWordW-1:0] tag_rd_word;
   logic [LineParW-1:0] line_par;
   logic [DataParW-1:0] word_par;
-  logic                rd_half_q;  // set bit 0 of the last read: half of the metadata row
   logic [WordSelW-1:0] rd_word_q;  // word of the last read: its data parity bits
-  logic                meta_wr_pend_q;  // metadata write registered, reaching the macro now
+  logic                meta_wr_pend_q;  // metadata write registered, reaching the RAM now
   logic [    IdxW-1:0] meta_wr_set_q;
   logic [   MetaW-1:0] meta_wr_word_q;
-  logic [ 2*MetaW-1:0] meta_wr_mask_q;
   logic                rd_fwd_q;  // the last read was of the set of the registered write
   logic [   MetaW-1:0] rd_fwd_word_q;
 
   assign tag_wr_word  = {^{meta_wr_valid_i, meta_wr_tag_i}, meta_wr_valid_i, meta_wr_tag_i} ^
                         meta_wr_flip_i;
   assign meta_wr_word = {meta_wr_dpar_i, tag_wr_word};
-  assign meta_wr_mask = meta_wr_set_i[0] ? {{MetaW{1'b1}}, {MetaW{1'b0}}} :
-                                           {{MetaW{1'b0}}, {MetaW{1'b1}}};
 
-  // Metadata write register: the write reaches the macro one cycle after meta_we_i.
+  // Metadata write register: the write reaches the RAM one cycle after meta_we_i.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       meta_wr_pend_q <= 1'b0;
@@ -93,14 +89,12 @@ module idscp_icache_way
     if (meta_we_i) begin
       meta_wr_set_q  <= meta_wr_set_i;
       meta_wr_word_q <= meta_wr_word;
-      meta_wr_mask_q <= meta_wr_mask;
     end
   end
 
-  assign meta_wr_row = {meta_wr_word_q, meta_wr_word_q};
-
-  // A read in the cycle in which the registered write reaches the macro would see the old row:
-  // it takes the registered word. The select and the word are held with the RAM output.
+  // A read in the cycle in which the registered write reaches the RAM gets an undefined row
+  // when it reads that set: it takes the registered word, which is the whole row. Reads of
+  // other sets read other rows. The select and the word are held with the RAM output.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_fwd_q <= 1'b0;
@@ -115,18 +109,17 @@ module idscp_icache_way
     end
   end
 
-  idscp_ram_2p_mask #(
-      .Width(2 * MetaW),
-      .Depth(Sets / 2)
+  idscp_ram_2p #(
+      .Width(MetaW),
+      .Depth(Sets)
   ) u_meta_ram (
       .clk_i    (clk_i),
       .rd_req_i (rd_req_i),
-      .rd_addr_i(RowW'(rd_set_i >> 1)),
-      .rd_data_o(meta_rd_row),
+      .rd_addr_i(rd_set_i),
+      .rd_data_o(meta_ram_word),
       .wr_req_i (meta_wr_pend_q),
-      .wr_addr_i(RowW'(meta_wr_set_q >> 1)),
-      .wr_data_i(meta_wr_row),
-      .wr_mask_i(meta_wr_mask_q)
+      .wr_addr_i(meta_wr_set_q),
+      .wr_data_i(meta_wr_word_q)
   );
 
   idscp_ram_2p #(
@@ -142,16 +135,14 @@ module idscp_icache_way
       .wr_data_i(data_wr_i)
   );
 
-  // Row half and word of the last read (datapath, held with the RAM outputs).
+  // Word of the last read (datapath, held with the RAM outputs).
   always_ff @(posedge clk_i) begin
     if (rd_req_i) begin
-      rd_half_q <= rd_set_i[0];
       rd_word_q <= rd_word_i;
     end
   end
 
-  assign meta_rd_word   = rd_fwd_q  ? rd_fwd_word_q :
-                          rd_half_q ? meta_rd_row[MetaW+:MetaW] : meta_rd_row[MetaW-1:0];
+  assign meta_rd_word = rd_fwd_q ? rd_fwd_word_q : meta_ram_word;
   assign tag_rd_word = meta_rd_word[TagWordW-1:0];
   assign line_par = meta_rd_word[MetaW-1:TagWordW];
   assign word_par = line_par[rd_word_q*DataParW+:DataParW];
@@ -161,6 +152,12 @@ module idscp_icache_way
   assign data_perr_o[1] = word_par[1] ^ (^data_o[63:32]);
   assign data_perr_o[0] = word_par[0] ^ (^data_o[31:0]);
 
+  // A data word read in the cycle in which it is written (undefined output) belongs to a line
+  // whose metadata reads as invalid, or fails its parity, so no lookup or scrubber check uses
+  // it.
+  `IDSCP_ASSERT(DataRdwUnused, $past
+                               (rd_req_i && data_we_i && (data_wr_addr_i == {rd_set_i, rd_word_i}))
+                               |-> !(tag_valid_o && !tag_perr_o), clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(MetaWeKnown, meta_we_i, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN_IF(MetaWrSetKnown, meta_wr_set_i, meta_we_i, clk_i, rst_ni)
   `IDSCP_ASSERT_KNOWN(DataWeKnown, data_we_i, clk_i, rst_ni)

@@ -436,13 +436,12 @@ module tb_icache #(
 
   // ------------------------------------------------------------------------------------------
   // Parity upsets: one bit of a tag or data word of one way, flipped at a negative edge in the
-  // arrays of the unit page ("Arrays"): the metadata RAM holds two sets per row (set bit 0
-  // selects the half), each half {data parity of words 3..0, parity, valid, tag}, the data
-  // parity of word k in bits TagRamW + 2k (bits 31:0) and TagRamW + 2k + 1 (bits 63:32); the data
-  // RAM holds the 64-bit words. A data bit index is one of the injection word {parity 63:32,
-  // parity 31:0, data}: 0 to 63 in the data RAM, 64 and 65 in the metadata.
+  // arrays of the unit page ("Arrays"): the metadata RAM holds one set per row, {data parity of
+  // words 3..0, parity, valid, tag}, the data parity of word k in bits TagRamW + 2k (bits 31:0)
+  // and TagRamW + 2k + 1 (bits 63:32); the data RAM holds the 64-bit words. A data bit index is
+  // one of the injection word {parity 63:32, parity 31:0, data}: 0 to 63 in the data RAM, 64
+  // and 65 in the metadata.
   // ------------------------------------------------------------------------------------------
-  localparam int unsigned MetaW = TagRamW + 8;
 
   bit                        inj_req = 1'b0;
   bit                        inj_data;
@@ -453,8 +452,7 @@ module tb_icache #(
   logic        [TagRamW-1:0] peek_tag       [Ways];
 
   for (genvar gw = 0; gw < Ways; gw++) begin : g_ram
-    assign peek_tag[gw] =
-        u_dut.gen_way[gw].u_way.u_meta_ram.mem_q[peek_set/2][(peek_set%2)*MetaW+:TagRamW];
+    assign peek_tag[gw] = u_dut.gen_way[gw].u_way.u_meta_ram.u_ram.mem_q[peek_set][TagRamW-1:0];
     always @(negedge clk) begin
       if (inj_req && inj_way == gw) begin
         automatic int unsigned set = inj_data ? inj_idx / 4 : inj_idx;
@@ -464,9 +462,8 @@ module tb_icache #(
               ~u_dut.gen_way[gw].u_way.u_data_ram.u_ram.mem_q[inj_idx][inj_bit];
         end else begin
           mbit = inj_data ? TagRamW + 2 * (inj_idx % 4) + (inj_bit - 64) : inj_bit;
-          mbit = (set % 2) * MetaW + mbit;
-          u_dut.gen_way[gw].u_way.u_meta_ram.mem_q[set/2][mbit] =
-              ~u_dut.gen_way[gw].u_way.u_meta_ram.mem_q[set/2][mbit];
+          u_dut.gen_way[gw].u_way.u_meta_ram.u_ram.mem_q[set][mbit] =
+              ~u_dut.gen_way[gw].u_way.u_meta_ram.u_ram.mem_q[set][mbit];
         end
       end
     end

@@ -40,7 +40,7 @@ task automatic scrub_plant();
   bit   [           1:0] resp;
   @(negedge clk_core);
   for (int s = 0; s < ScrIcSets && ic_set < 0; s++) begin
-    meta = u_dut.u_icache.gen_way[0].u_way.u_meta_ram.mem_q[s/2][(s%2)*ScrIcMetaW+:ScrIcMetaW];
+    meta = u_dut.u_icache.gen_way[0].u_way.u_meta_ram.u_ram.mem_q[s];
     if (meta[ScrIcTagW] && !(^meta[ScrIcTagW+1:0])) begin
       ic_set = s;
       scrub_exp_ic = {1'b1, meta[ScrIcTagW-1:0], ScrIcTagLsb'(s << 5)} | 32'h8;

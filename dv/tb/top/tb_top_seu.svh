@@ -267,10 +267,10 @@ end
 `define SEU_BP u_dut.u_cmp.u_frontend.u_bpred
 `define SEU_RAS(H) u_dut.u_cmp.u_frontend.gen_hart[H].u_ras
 
-// Instruction-cache metadata: two set words per RAM row (set bit 0 selects the half), each
-// {data parity of the line's beats, parity, valid, tag}.
+// Instruction-cache metadata: one set word per RAM row, {data parity of the line's beats,
+// parity, valid, tag}.
 function automatic int unsigned seu_ic_meta_w();
-  return $bits(`SEU_IC(0).u_meta_ram.mem_q[0]) / 2;
+  return $bits(`SEU_IC(0).u_meta_ram.u_ram.mem_q[0]);
 endfunction
 function automatic int unsigned seu_ic_tag_w();
   return seu_ic_meta_w() - idscp_icache_pkg::LineParW;
@@ -413,17 +413,11 @@ initial begin
   end
 end
 
-// Bit of the instruction-cache metadata row that holds bit b of set s's word.
-function automatic int unsigned seu_ic_meta_bit(int s, int unsigned b);
-  return (s % 2) * seu_ic_meta_w() + b;
-endfunction
-
 // Bit b (< SeuIcDataW + 2) of data word w ({set, beat}) that lives in the metadata: the beat's
 // parity bits follow the set's {parity, valid, tag}.
 function automatic int unsigned seu_ic_dpar_bit(int w, int unsigned b);
-  int s = w >> idscp_icache_pkg::WordSelW;
   int beat = w % idscp_icache_pkg::BeatsPerLine;
-  return seu_ic_meta_bit(s, seu_ic_tag_w() + beat * idscp_icache_pkg::DataParW + b - SeuIcDataW);
+  return seu_ic_tag_w() + beat * idscp_icache_pkg::DataParW + b - SeuIcDataW;
 endfunction
 
 // True when a register-file write (the register, or a pair from it) writes register r.
@@ -556,8 +550,7 @@ for (genvar g = 0; g < Cfg.IcacheWays; g++) begin : g_seu_ic
     automatic int unsigned m;
     if (seu_arr_due(ATag)) begin
       seu_arr_pick(ATag, seu_array_bit, w, b);
-      m = seu_ic_meta_bit(w, b);
-      `SEU_IC(g).u_meta_ram.mem_q[w/2][m] = ~`SEU_IC(g).u_meta_ram.mem_q[w/2][m];
+      `SEU_IC(g).u_meta_ram.u_ram.mem_q[w][b] = ~`SEU_IC(g).u_meta_ram.u_ram.mem_q[w][b];
       seu_arr_flipped(ATag, w, b);
     end
     if (seu_arr_due(AData)) begin
@@ -566,9 +559,9 @@ for (genvar g = 0; g < Cfg.IcacheWays; g++) begin : g_seu_ic
         `SEU_IC(g).u_data_ram.u_ram.mem_q[w][b] = ~`SEU_IC(g).u_data_ram.u_ram.mem_q[w][b];
       end else begin
         m = seu_ic_dpar_bit(w, b);
-        `SEU_IC(g).u_meta_ram.mem_q[(w>>idscp_icache_pkg::WordSelW)/2][m]
+        `SEU_IC(g).u_meta_ram.u_ram.mem_q[w>>idscp_icache_pkg::WordSelW][m]
         = ~
-        `SEU_IC(g).u_meta_ram.mem_q[(w>>idscp_icache_pkg::WordSelW)/2][m];
+        `SEU_IC(g).u_meta_ram.u_ram.mem_q[w>>idscp_icache_pkg::WordSelW][m];
       end
       seu_arr_flipped(AData, w, b);
     end
@@ -579,8 +572,7 @@ for (genvar g = 0; g < Cfg.IcacheWays; g++) begin : g_seu_ic
     automatic int s = w >> idscp_icache_pkg::WordSelW;
     if (seu_arr_watch(ATag)) begin
       seu_arr_note(`SEU_IC(g).rd_req_i && int'(`SEU_IC(g).rd_set_i) == w,
-                   `SEU_IC(g).u_meta_ram.wr_req_i && int'(`SEU_IC(g).u_meta_ram.wr_addr_i
-                   ) == w / 2 && `SEU_IC(g).u_meta_ram.wr_mask_i[seu_ic_meta_bit(w, b)]);
+                   `SEU_IC(g).u_meta_ram.wr_req_i && int'(`SEU_IC(g).u_meta_ram.wr_addr_i) == w);
     end
     if (seu_arr_watch(AData)) begin
       if (b < SeuIcDataW) begin
@@ -588,15 +580,14 @@ for (genvar g = 0; g < Cfg.IcacheWays; g++) begin : g_seu_ic
                      `SEU_IC(g).u_data_ram.wr_req_i && int'(`SEU_IC(g).u_data_ram.wr_addr_i) == w);
       end else begin
         seu_arr_note(`SEU_IC(g).u_data_ram.rd_req_i && int'(`SEU_IC(g).u_data_ram.rd_addr_i) == w,
-                     `SEU_IC(g).u_meta_ram.wr_req_i && int'(`SEU_IC(g).u_meta_ram.wr_addr_i
-                     ) == s / 2 && `SEU_IC(g).u_meta_ram.wr_mask_i[seu_ic_dpar_bit(w, b)]);
+                     `SEU_IC(g).u_meta_ram.wr_req_i && int'(`SEU_IC(g).u_meta_ram.wr_addr_i) == s);
       end
     end
   end
   // The line of data word w ({set, beat}) is invalid: {parity, valid, tag}.
   function automatic bit line_invalid(int w);
     automatic int s = w >> idscp_icache_pkg::WordSelW;
-    return !`SEU_IC(g).u_meta_ram.mem_q[s/2][seu_ic_meta_bit(s, seu_ic_tag_w()-2)];
+    return !`SEU_IC(g).u_meta_ram.u_ram.mem_q[s][seu_ic_tag_w()-2];
   endfunction
 end
 
