@@ -17,13 +17,6 @@ Each item is ``<testbench>/<config>/<test>``: reason.
   restarted hart into a way another hart was hitting``, ``make test`` of 2026-12-20). The
   stimulus (random restarts at 30-cycle AXI4 latency) needs aiming at a refill in flight.
 * ``top/bringup-min/top_rst_refill``: as the previous item.
-* ``icache/server-main/icache_inv.hostile1`` (new this release): ``line 80000068 still cached
-  after the invalidation`` (cycle 1325). The test lets hart 0 request at random during the
-  invalidation walk, and its random addresses come from the same hot lines that it then checks;
-  under the hostile memory's extra latency a request of hart 0 that reaches the cache after the
-  walk has passed its set can refill a checked line legitimately. Not analysed further: whether
-  the line was refilled after the walk (a test flaw) or survived it (a design bug) is not yet
-  shown.
 * ``top/bringup-min/top_xbar`` (passed before this release): ``xbar: 2 requests accepted after
   waiting for their destination, expected 3`` (cycle 61107). The crossbar's per-target
   response time-out and one-request-per-target rule, added this release, change which waiting
