@@ -354,7 +354,8 @@ wrappers (``syn/ram``) tile an array of more than 4,096 bits from the platform m
 cost (``idscp_ram_macro_pkg``) and keep smaller arrays in flops; a one-port macro has no write
 mask (the TCM banks do their partial writes as read-modify-write). For another library,
 replace the three wrappers (same ports and behaviour as the models in ``rtl/common``: a read
-returns the word in the next cycle and the output holds until the next read).
+returns the word in the next cycle only; the output is undefined in any other cycle and for a
+read of the word written at the same edge, as the common cells page, "RAM wrappers", states).
 
 server-main:
 
@@ -364,7 +365,7 @@ array             count     words   bits  ports/mask  asap7, per instance
 ITCM              1         8,192   72    1RW, none   8 x fakeram7_2048x39
 DTCM bank         2         16,384  39    1RW, none   8 x fakeram7_2048x39
 I-cache data      2 (ways)  1,024   64    1R1W, none  8 x fakeregfile_128x64
-I-cache metadata  2 (ways)  128     56    1R1W, bit   1 x fakeregfile_128x64
+I-cache metadata  2 (ways)  256     28    1R1W, none  2 x fakeregfile_128x64
 D-cache data      2 (ways)  256     312   1R1W, bit   10 x fakeregfile_128x64
 D-cache tags      2 (ways)  256     21    1R1W, none  2 x fakeregfile_128x64
 ================  ========  ======  ====  ==========  ========================
@@ -377,7 +378,7 @@ array             count     words   bits  ports/mask  asap7, per instance
 ITCM              1         512     72    1RW, none   2 x fakeram_256x128
 DTCM bank         2         512     39    1RW, none   2 x fakeram_256x64
 I-cache data      1         128     64    1R1W, none  1 x fakeregfile_128x64
-I-cache metadata  1         16      62    1R1W, bit   flops
+I-cache metadata  1         32      31    1R1W, none  flops
 D-cache data      1         32      312   1R1W, bit   5 x fakeregfile_64x64
 D-cache tags      1         32      24    1R1W, none  flops
 ================  ========  ======  ====  ==========  ========================

@@ -1494,7 +1494,7 @@ the number of restarts goes to a testbench report word and the run ends through 
   bank or hart; the testbench lists them with their words and widths at time 0, and the
   campaign takes the list from the golden run): the ITCM (0) and both DTCM banks (8, 9), one
   codeword a word; every way of the instruction cache's tag array (16 + way: the set's
-  {parity, valid, tag} in its half of the metadata row) and data array (24 + way: the 8-byte
+  {parity, valid, tag} in its metadata row) and data array (24 + way: the 8-byte
   word {set, beat} with its two parity bits in the set's metadata); every way of the data
   cache's tag array (32 + way) and data array (40 + way: the set's line-wide word, SECDED code
   *k* protecting 32-bit word *k* of the line); every hart's register file (48 + hart: x1 to
@@ -1996,7 +1996,10 @@ the word being written in the same cycle (:doc:`units/common`, "RAM wrappers"). 
 models enforce it under plusargs: ``+ram_poison=1`` (random output in every cycle that does not
 follow a read) and ``+ram_rdw_poison=1`` (also a random same-word read during a write). The lines
 ``icache_random.ram_poison``, ``icache_random.ram_rdw``, ``lsu_random.ram_poison`` and
-``lsu_random.ram_rdw`` (both configurations) run them. The macros' own behavioural models
+``lsu_random.ram_rdw`` (both configurations) run them, and for the instruction cache also
+``icache_random.hostile_rdw`` (with the hostile memory), ``icache_inv.ram_rdw`` (the walk),
+``icache_errors.ram_rdw`` (parity invalidations) and ``icache_scrub_traffic.ram_rdw`` (the
+scrubber under traffic), each in both configurations. The macros' own behavioural models
 (``syn/ram/models``) follow the LIB in the same way, and ``dv/tb/ram`` (``ram_macros``) drives
 the asap7 wrappers on them at random against a reference array, checking each read and that a
 macro-backed output does not hold.
@@ -3042,7 +3045,7 @@ invalidation                        ``inv_busy_o`` from *i* to *i* + Sets, ready
                                     is not validated (the retry misses, two refills)
 parity upsets                       one bit of a tag or data word flipped by hierarchical
                                     reference into the arrays of the unit page's layout
-                                    (``gen_way[w].u_way.u_meta_ram/u_data_ram.mem_q``; a data
+                                    (``gen_way[w].u_way.u_meta_ram/u_data_ram.u_ram.mem_q``; a data
                                     word's parity bits are in the metadata word):
                                     tag of the hit way, data of the hit way, tag of the other
                                     way; exactly one ``SevCorrectable`` event of

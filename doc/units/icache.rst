@@ -19,8 +19,8 @@ module                     function
                            invalidation walk, replacement state, failed-refill records
 ``idscp_icache_refill``    one refill engine per hart, AXI4 read address and data channels,
                            data RAM writes
-``idscp_icache_way``       one way: metadata RAM (``idscp_ram_2p_mask``) and data RAM
-                           (``idscp_ram_2p``) with parity generation and check
+``idscp_icache_way``       one way: metadata RAM and data RAM (``idscp_ram_2p`` each) with
+                           parity generation and check
 ``idscp_icache_inj``       error injection: the bits inverted in the next tag validation or
                            refill beat, the done pulses
 ``idscp_icache_scrub``     background scrubber: position, gap timer, check of a set's words,
@@ -158,30 +158,34 @@ synthesis. The memory-window RAM address comes from the same select without the 
 Arrays
 ------
 
-Per way one metadata RAM (``idscp_ram_2p_mask``) and one data RAM (``idscp_ram_2p``).
+Per way one metadata RAM and one data RAM (``idscp_ram_2p`` each, words written whole).
 
 * Metadata word of a set, ``TagW + 10`` bits: bits ``TagW - 1`` to 0 the tag (address bits 30
   down to 5 + log2(Sets); bit 31 is 1 for every cacheable address), bit ``TagW`` valid, bit
   ``TagW + 1`` even parity over valid and tag, then two parity bits per 8-byte word of the line:
   bit ``TagW + 2 + 2k`` the parity of bits 31:0 of word *k*, bit ``TagW + 3 + 2k`` that of bits
   63:32. The tag parity covers the valid bit, so an upset of an invalid entry is found as well.
-  Two sets share a RAM row (``Sets / 2`` rows of ``2 (TagW + 10)`` bits): set bit 0 selects the
-  half, and a write changes only its half through the RAM's bit mask.
+  One set per RAM row (``Sets`` rows of ``TagW + 10`` bits), so a row is written whole and a
+  read of one set never reads the row of another set's write.
 * Metadata write register: a metadata write (``meta_we``, its set and word) is registered in
-  the way and reaches the macro one cycle later, so the macro's address, data and bit-mask
-  pins are driven from flops. At the asap7 macros one half-row mask bit drives 28 mask pins of
-  about 5 fF each; from a gate deep in the write-port arbitration that net alone took 1.5 ns
-  in the whole-top synthesis of commit ``c1689c5`` (synthesis page). A lookup read issued in
-  the cycle in which the registered write reaches the macro would read the old row, so the
-  way compares the read's set with the registered write's set and, when they are equal,
-  returns the registered word instead of the RAM row (a flop selects it with the RAM output,
-  one 2:1 multiplexer on the tag path). Seen from the ports, a write is visible to every read
-  issued after the write's cycle, as before.
+  the way and reaches the RAM one cycle later, so the macro's address and data pins are
+  driven from flops, not from the write-port arbitration (a gate deep in that arbitration
+  driving the macro pins took 1.5 ns in the whole-top synthesis of commit ``c1689c5``,
+  synthesis page). The RAM's output for a read of the row being written is undefined (common
+  cells, "RAM wrappers"), so the way compares a read's set with the registered write's set
+  and, when they are equal, returns the registered word instead of the RAM output (a flop
+  selects it with the RAM output, one 2:1 multiplexer on the tag path); the registered word
+  is the whole row. A read in the cycle of ``meta_we`` reads the word before the write. Seen
+  from the ports, a write is visible to every read issued after the write's cycle.
 * Data RAM: ``4 Sets`` words of 64 bits (set, word). Data parity is per 32 bits, kept in the
   metadata word.
 
-Lookups use the read ports; refills, invalidations and the walk use the write ports. A write and
-a read of the same entry in one cycle return the old value; the rules below make that harmless.
+Lookups and the scrubber use the read ports; refills, invalidations and the walk use the write
+ports. No read relies on a RAM output for the word written at the same edge: the metadata
+read of that set takes the registered word (above), and a data word written by a refill beat
+belongs to a victim whose metadata was written invalid before the first beat, so a lookup or
+scrubber read of it in that cycle finds the way invalid and uses no data (assertion
+``DataRdwUnused``). The replacement bits and the other state are flops.
 A line's data parity reaches the metadata with its tag validation: the refill engine keeps the
 parity of each beat it writes and writes the whole word (tag, valid, the eight parity bits) in
 Valid, so a line's tag and data parity become visible together.
@@ -193,26 +197,33 @@ parity invalidation of that way, then the refill engines that write that way, in
 engine validating way 0 and another invalidating way 1, or a parity invalidation of way 1, are
 written in the same cycle. Data writes come only from R beats, at most one per cycle.
 
-RAM macros (asap7, ``syn/ram/idscp_ram_macro_pkg.sv``): the metadata RAM, 128 x 56 bits at
+RAM macros (asap7, ``syn/ram/idscp_ram_macro_pkg.sv``): the metadata RAM, 256 x 28 bits at
 server-main, and the data RAM, 1,024 x 64 bits, map to the 1R1W register file
-``fakeregfile_128x64``, which has a bit write mask: one macro for the metadata and eight for
-the data of each way. Counted by a Yosys elaboration of ``idscp_icache`` with the asap7 RAM
-wrappers (``syn/ram/ram.f``) and the macros as black boxes:
+``fakeregfile_128x64``: two macros for the metadata (two banks of 128 rows; a flop holding the
+bank of the last read drives the 2:1 output select ahead of the forwarding multiplexer) and
+eight for the data of each way. Both are written whole, so the macros' mask pins are
+constants. Counted by a Yosys elaboration of ``idscp_icache`` with the asap7 RAM wrappers
+(``syn/ram/ram.f``) and the macros as black boxes:
 
 =============  ===========================  =================  ===============================
 config         macros                       macro bits         bits used
 =============  ===========================  =================  ===============================
-server-main    18                           147,456            145,408 (98.6 %)
+server-main    20                           163,840            145,408 (88.8 %)
 bringup-min    1 (data); the metadata,      8,192              8,192 (100 %)
-               16 x 62 bits, stays in
+               32 x 31 bits, stays in
                flops (below the wrappers'
                macro threshold)
 =============  ===========================  =================  ===============================
 
 Why this layout: a data word carrying its own parity (66 bits) needs two 64-bit macro columns,
 and a tag RAM of 256 x 20 bits per way two macros of 128 x 64; counted the same way, that
-layout takes 36 macros at server-main (2 at bringup-min) with 49.3 % of their bits used.
-Synthesis (``make synth UNIT=idscp_icache``) was not rerun with this layout.
+layout takes 36 macros at server-main (2 at bringup-min) with 49.3 % of their bits used. Two
+sets per metadata row (one 128 x 64 macro per way, 18 macros in all) would save two macros
+(550 square microns of library area) but make a lookup of one set read the row that a write of
+the neighbouring set changes in the same cycle: its output is undefined there, and the write
+does not hold the other half (every metadata write is a whole set word), so such a lookup
+would have to be answered ``hit = 0`` and retried, against the hit-under-miss rule of this
+page. Synthesis (``make synth UNIT=idscp_icache``) was not run with this layout.
 
 Refill
 ------
@@ -309,9 +320,10 @@ refills it). When a tag and a data error occur in one lookup, both are reported,
 port, in the same cycle. ``err_o[IcacheErrRefill]``: see `Refill`_.
 
 One upset gives one event. A failing way found in C1 of cycle *t* (tag or data) is written
-invalid in *t* + 1; a lookup of the same set whose RAM read is in *t* (its C1 is the cycle of
-the write) or in *t* + 1 (read during the write) gets the old word and would find the same
-upset again, whether from the same hart or another. In C0 each memory-window request's set
+invalid in *t* + 1 (on the way's write port; the RAM is written in *t* + 2); a lookup of the
+same set whose RAM read is in *t* (its C1 is the cycle of the write) or in *t* + 1 gets the
+word before the invalidation and would find the same upset again, whether from the same hart
+or another. In C0 each memory-window request's set
 is compared with the set of the current C1 (its failing ways are written in the next cycle)
 and with the set of the parity invalidation written in this cycle; the matching ways are
 registered as ``c1_inv_ways`` and count as invalid in that lookup's C1: no hit, no tag or
@@ -437,7 +449,9 @@ written in the lookup's C1 or was written in its C0 (``NoRepeatPerrInvInC1``,
 ``NoRepeatPerrInvInC0``, per way, from the tag write registers; these, the metadata-write
 grant checks and ``ScrubInvLowest`` are in ``idscp_icache_wport``, the wake checks in
 ``idscp_icache_wake``). One-hot way hit, one-hot tag-write,
-allocation and AR grants, AR held until ready, R beats only for an engine in Data with ``last`` on
+allocation and AR grants, AR held until ready, a data RAM word read in the cycle a refill beat
+writes it followed by an invalid or failing metadata word (``DataRdwUnused``, in
+``idscp_icache_way``), R beats only for an engine in Data with ``last`` on
 the fourth, TCM response exactly when a request was granted, a wake pending after every ``hit = 0``,
 request hart in range and address aligned, known outputs; no wake, TCM request, allocation or
 AR for a cancelled hart; per way one-hot metadata-write grants, a grant only to a requesting

@@ -6,14 +6,13 @@
 // this way, in hart order (eng_tag_req_i held until eng_tag_gnt_o). An engine waiting for its
 // way's port does not hold up the writes of the other ways. A lookup's failing ways of C1
 // (lk_tag_err_ways_i, lk_data_err_ways_i) are registered and written invalid in the next cycle.
-// A write of cycle t reaches the RAM in t + 1 (the way's write register), so a lookup whose
-// read is in the cycle of C1 or of that write reads the word before the invalidation and would
-// see the failing word again: in C0 its set (lk_set_i) is compared with C1's set and with the
-// set written in this cycle, and the matching ways, with the scrubber's (scr_lk_skip_ways_i),
-// are registered with the lookup (lk_mem_accept_i) and given in its C1 as lk_inv_ways_o, from
-// a register. scr_rd_skip_o is the same compare for the scrubber's read set. Latency: a granted
-// engine write and a scrubber write are on the way's write port in the same cycle; a parity
-// invalidation one cycle after C1.
+// A write reaches the RAM a cycle later (the way's write register), so a lookup reading in the
+// cycle of C1 or of that write gets the word before it and would see the failing word again:
+// in C0 its set (lk_set_i) is compared with C1's set and with the set written in this cycle,
+// and the matching ways, with the scrubber's (scr_lk_skip_ways_i), are registered with the
+// lookup (lk_mem_accept_i) and given in its C1 as lk_inv_ways_o, from a register. scr_rd_skip_o
+// is the same compare for the scrubber's read set. Latency: engine and scrubber writes are on
+// the way's write port in the cycle of their grant; a parity invalidation a cycle after C1.
 module idscp_icache_wport
   import idscp_icache_pkg::*;
 #(
@@ -169,9 +168,9 @@ module idscp_icache_wport
   // ------------------------------------------------------------------------------------------
   // Parity invalidations not yet visible to a lookup
   // ------------------------------------------------------------------------------------------
-  // A failing way found in C1 of cycle t is written invalid in t + 1 (perr_inv_valid_q), which
-  // reaches the RAM in t + 2 through the way's write register. A lookup whose RAM read is in t
-  // or in t + 1 gets the word before the invalidation and would report the same upset again. In C0 the request's set is compared with the set of
+  // A failing way found in C1 of cycle t is written invalid in t + 1 (perr_inv_valid_q; the RAM
+  // in t + 2). A lookup whose RAM read is in t or t + 1 gets the word before the invalidation
+  // and would report the same upset again. In C0 the request's set is compared with the set of
   // the current C1 (its failing ways are written in the next cycle) and with the set written in
   // this cycle; the matching ways are registered with the lookup and count as invalid in its C1,
   // without an event and without a second invalidation. The compares use registered sets and
