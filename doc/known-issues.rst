@@ -169,9 +169,10 @@ Limitations found in review and by the tests
   ``mismatch_o``; as library cells they stay in the netlist (two majority cells per such bit).
 * Synthesis: the last whole-top runs (synthesis page) meet the +250 ps setup target in both
   configurations, server-main +498.1 ps at ``1a60dce`` and bringup-min +410.2 ps at
-  ``9884570``; the cache scrubbers' bounded wait, the register-file scrubbers and the
-  return-stack parity came later and have not been synthesized at the whole top (the front
-  end alone with the return-stack parity: +617.0 ps). Units alone: ``idscp_cmp_core`` +177.7
+  ``9884570``; the cache scrubbers' bounded wait, the register-file scrubbers, the
+  return-stack parity and the instruction cache's one set per metadata row came later and have
+  not been synthesized at the whole top (the front end alone with the return-stack parity:
+  +617.0 ps; the instruction cache alone with its metadata layout: +601.7 ps). Units alone: ``idscp_cmp_core`` +177.7
   ps (its worst path ends at the testbench-only ``trace_o``, which the unit constraints exempt
   from commit ``cc20045`` on; not run since), ``idscp_tcm`` +226.0 ps with the 8-byte block
   access, ``idscp_ctrl_core`` +189.2 ps (``trace_o``).

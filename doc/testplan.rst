@@ -1774,6 +1774,12 @@ hart 0's register file twice rewritten before it was read (masked); ``dcache_dat
 line) logged, 2 and 83 cycles after the flip, codes 0 to 5 rewritten first;
 codes 0 to 7 at cycle 40,000, and codes 0, 3 and 7 at other bits or cycles, were all
 rewritten first.
+With one set per instruction-cache metadata row (2026-12-20, bringup-min):
+``top_seu_arr_icache_data`` passed (logged 1,323 cycles after the flip), and by hand on the
+same binary ``icache_tag`` bit 119 (set 5, tag bit 4, cycle 35,000, seed 777) was logged three
+cycles after the flip, and ``icache_data`` bit 1,450 (word 21, parity bit 64 in set 5's
+metadata, seed 778) was rewritten by a metadata write of the set three cycles after it, both
+with results unchanged.
 
 With the return-stack parity and the predictor's check at lookup (``IDSCP_NPROC=2 python3
 dv/run_tests.py --tb seu --jobs 2``, 2026-12-19, after ``make seu-targets``): the fourteen
@@ -2021,6 +2027,19 @@ the macro-backed outputs changed in 8,066 to 14,570 unchecked cycles). On a copy
 former model of ``fakeram7_2048x39`` (output held after writes and idle cycles) it failed:
 ``tb_ram: 1p 72x4096: output held after every write and idle cycle``. The TCM, front-end and
 compute-core testbenches have not run under ``+ram_poison=1``.
+
+With one set per instruction-cache metadata row (2026-12-20, ``--tb icache``): every
+instruction-cache line passes, the ``.ram_rdw`` and ``.hostile_rdw`` lines included. On the
+design with two sets per row (a copy of the tree at the commit before) those ten lines failed
+in both configurations: ``icache_random.ram_rdw`` with ``cycle 6911: unexpected event on port
+0: ErrSrcIcacheTag ... addr 00800001e0 syndrome 02 hart 1/1`` (server-main) and ``cycle 2993:
+unexpected event on port 0: ErrSrcIcacheTag ... addr 0080000480`` (bringup-min), the other
+lines with ``ErrSrcIcacheTag`` events as well, except ``icache_scrub_traffic.ram_rdw``:
+``WayHitOneHot`` (server-main) and ``cycle 229: unexpected event on port 1: ErrSrcIcacheData
+... addr 00d1929e98 ... hart 4/0`` (bringup-min, a scrubber event on a garbage tag). The
+data RAM's same-word case (a refill beat written while a lookup or the scrubber reads that
+word, 60 times in a server-main ``icache_random`` run of 30,000 fetches) is checked by
+``DataRdwUnused``; it did not fire.
 
 Coverage
 ~~~~~~~~

@@ -223,7 +223,7 @@ sets per metadata row (one 128 x 64 macro per way, 18 macros in all) would save 
 the neighbouring set changes in the same cycle: its output is undefined there, and the write
 does not hold the other half (every metadata write is a whole set word), so such a lookup
 would have to be answered ``hit = 0`` and retried, against the hit-under-miss rule of this
-page. Synthesis (``make synth UNIT=idscp_icache``) was not run with this layout.
+page. Synthesis of the unit with this layout: `Status`_.
 
 Refill
 ------
@@ -465,6 +465,24 @@ urgent cycle outside the walk (``UrgentNeedsReq``, ``WaitBounded``, ``UrgentGran
 
 Status
 ------
+
+One set per metadata RAM row (`Arrays`_) is built. What ran on it (2026-12-20): ``make lint``
+and ``make elab`` in both configurations; ``IDSCP_NPROC=2 python3 dv/run_tests.py --tb icache
+--jobs 2``, 49 passed (every line of the list, with and without ``+axi_hostile``, among them
+the ten ``.ram_rdw`` and ``.hostile_rdw`` lines, which read random data for every RAM read of
+a word written at the same edge; test plan, "RAM models that behave like the macros"); at the
+top level ``top_crc4``, ``top_demo`` (with their hostile lines and the QEMU comparison of
+``top_demo``) and ``top_scrub`` in both configurations, and the SEU sample line
+``top_seu_arr_icache_data``. The same ``.ram_rdw`` and ``.hostile_rdw`` lines failed on the
+design with two sets per row (unexpected ``ErrSrcIcacheTag`` events, in the scrubber's line
+an ``ErrSrcIcacheData`` event of the scrubber at a garbage address, and ``WayHitOneHot``).
+``make synth UNIT=idscp_icache NUM_CORES=1`` (server-main): 10,066 cells with 20 macros,
+6,794 square microns (standard cells 1,290, macros 5,504), worst setup slack +601.7 ps at the
+slow corner (``hart_cancel_i`` into the data macros' read address, the last gate driving 20
+macro pins unbuffered before placement), register to register +1,267.8 ps; the target then
+fails its triplication check, which finds no triplicated register in this unit (synthesis
+page, "Triplication on the netlist"). Not run with it: the whole-top synthesis, formal
+proofs, the other top-level tests.
 
 The scrubber's bounded wait (`Background scrubber`_) is built. What ran on it (2026-12-19):
 ``make lint`` and ``make elab`` in both configurations; ``IDSCP_NPROC=2 python3
