@@ -3060,8 +3060,12 @@ hit under miss                      with an 80-cycle latency, every fetch of the
                                     hits after its wake without a second refill
 invalidation                        ``inv_busy_o`` from *i* to *i* + Sets, ready low from *i* + 1
                                     to *i* + Sets, back at *i* + Sets + 1; every line cached
-                                    before misses afterwards; a refill in flight during the walk
-                                    is not validated (the retry misses, two refills)
+                                    before misses afterwards, except a line that missed in a
+                                    fetch accepted after *i* + Sets and whose refill AR followed
+                                    (may be cached; at most half of the checked lines); no fetch
+                                    accepted after the walk hits a line without such a refill; a
+                                    refill in flight during the walk is not validated (the retry
+                                    misses, two refills)
 parity upsets                       one bit of a tag or data word flipped by hierarchical
                                     reference into the arrays of the unit page's layout
                                     (``gen_way[w].u_way.u_meta_ram/u_data_ram.u_ram.mem_q``; a data
