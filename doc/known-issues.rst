@@ -17,13 +17,6 @@ Each item is ``<testbench>/<config>/<test>``: reason.
   restarted hart into a way another hart was hitting``, ``make test`` of 2026-12-20). The
   stimulus (random restarts at 30-cycle AXI4 latency) needs aiming at a refill in flight.
 * ``top/bringup-min/top_rst_refill``: as the previous item.
-* ``icache/server-main/icache_inv.hostile1`` (new this release): ``line 80000068 still cached
-  after the invalidation`` (cycle 1325). The test lets hart 0 request at random during the
-  invalidation walk, and its random addresses come from the same hot lines that it then checks;
-  under the hostile memory's extra latency a request of hart 0 that reaches the cache after the
-  walk has passed its set can refill a checked line legitimately. Not analysed further: whether
-  the line was refilled after the walk (a test flaw) or survived it (a design bug) is not yet
-  shown.
 * ``top/bringup-min/top_xbar`` (passed before this release): ``xbar: 2 requests accepted after
   waiting for their destination, expected 3`` (cycle 61107). The crossbar's per-target
   response time-out and one-request-per-target rule, added this release, change which waiting
@@ -39,20 +32,6 @@ Each item is ``<testbench>/<config>/<test>``: reason.
   reached there; ``cmp_divissue`` in bringup-min and ``cmp_divissue_stress`` in server-main
   reach it (kills counted) and pass. The stimulus needs a hart alone ready with a division at
   its head while its load is in writeback; with four harts another one is usually ready.
-* ``icache/server-main/icache_random.ram_rdw``: the instruction cache relies on old data for a read
-  of a RAM word written in the same cycle, which the RAM wrappers do not guarantee (common
-  cells, "RAM wrappers"): a metadata RAM row holds two sets and the way's forwarding covers
-  only the same set, not the other half of the row. With the same-word read poisoned
-  ``icache_random`` failed (server-main: assertion ``WayHitOneHot``; bringup-min: unexpected
-  ``ErrSrcIcacheTag`` correctable events); without it, it passed. The fix needs the other
-  half's data or a held-off write, not a small change.
-* ``icache/bringup-min/icache_random.ram_rdw``: the instruction cache relies on old data for a read
-  of a RAM word written in the same cycle, which the RAM wrappers do not guarantee (common
-  cells, "RAM wrappers"): a metadata RAM row holds two sets and the way's forwarding covers
-  only the same set, not the other half of the row. With the same-word read poisoned
-  ``icache_random`` failed (server-main: assertion ``WayHitOneHot``; bringup-min: unexpected
-  ``ErrSrcIcacheTag`` correctable events); without it, it passed. The fix needs the other
-  half's data or a held-off write, not a small change.
 * ``lsu/server-main/lsu_random.ram_rdw``: the data cache way reads the entry being written
   expecting the old contents (load-store unit page), which the RAM wrappers do not guarantee;
   with both RAM poisonings on, nearly every load-store test failed (unexpected
@@ -188,9 +167,10 @@ Limitations found in review and by the tests
   ``mismatch_o``; as library cells they stay in the netlist (two majority cells per such bit).
 * Synthesis: the last whole-top runs (synthesis page) meet the +250 ps setup target in both
   configurations, server-main +498.1 ps at ``1a60dce`` and bringup-min +410.2 ps at
-  ``9884570``; the cache scrubbers' bounded wait, the register-file scrubbers and the
-  return-stack parity came later and have not been synthesized at the whole top (the front
-  end alone with the return-stack parity: +617.0 ps). Units alone: ``idscp_cmp_core`` +177.7
+  ``9884570``; the cache scrubbers' bounded wait, the register-file scrubbers, the
+  return-stack parity and the instruction cache's one set per metadata row came later and have
+  not been synthesized at the whole top (the front end alone with the return-stack parity:
+  +617.0 ps; the instruction cache alone with its metadata layout: +601.7 ps). Units alone: ``idscp_cmp_core`` +177.7
   ps (its worst path ends at the testbench-only ``trace_o``, which the unit constraints exempt
   from commit ``cc20045`` on; not run since), ``idscp_tcm`` +226.0 ps with the 8-byte block
   access, ``idscp_ctrl_core`` +189.2 ps (``trace_o``).

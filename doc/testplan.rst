@@ -1534,7 +1534,7 @@ the number of restarts goes to a testbench report word and the run ends through 
   bank or hart; the testbench lists them with their words and widths at time 0, and the
   campaign takes the list from the golden run): the ITCM (0) and both DTCM banks (8, 9), one
   codeword a word; every way of the instruction cache's tag array (16 + way: the set's
-  {parity, valid, tag} in its half of the metadata row) and data array (24 + way: the 8-byte
+  {parity, valid, tag} in its metadata row) and data array (24 + way: the 8-byte
   word {set, beat} with its two parity bits in the set's metadata); every way of the data
   cache's tag array (32 + way) and data array (40 + way: the set's line-wide word, SECDED code
   *k* protecting 32-bit word *k* of the line); every hart's register file (48 + hart: x1 to
@@ -1814,6 +1814,12 @@ hart 0's register file twice rewritten before it was read (masked); ``dcache_dat
 line) logged, 2 and 83 cycles after the flip, codes 0 to 5 rewritten first;
 codes 0 to 7 at cycle 40,000, and codes 0, 3 and 7 at other bits or cycles, were all
 rewritten first.
+With one set per instruction-cache metadata row (2026-12-20, bringup-min):
+``top_seu_arr_icache_data`` passed (logged 1,323 cycles after the flip), and by hand on the
+same binary ``icache_tag`` bit 119 (set 5, tag bit 4, cycle 35,000, seed 777) was logged three
+cycles after the flip, and ``icache_data`` bit 1,450 (word 21, parity bit 64 in set 5's
+metadata, seed 778) was rewritten by a metadata write of the set three cycles after it, both
+with results unchanged.
 
 With the return-stack parity and the predictor's check at lookup (``IDSCP_NPROC=2 python3
 dv/run_tests.py --tb seu --jobs 2``, 2026-12-19, after ``make seu-targets``): the fourteen
@@ -2036,7 +2042,10 @@ the word being written in the same cycle (:doc:`units/common`, "RAM wrappers"). 
 models enforce it under plusargs: ``+ram_poison=1`` (random output in every cycle that does not
 follow a read) and ``+ram_rdw_poison=1`` (also a random same-word read during a write). The lines
 ``icache_random.ram_poison``, ``icache_random.ram_rdw``, ``lsu_random.ram_poison`` and
-``lsu_random.ram_rdw`` (both configurations) run them. The macros' own behavioural models
+``lsu_random.ram_rdw`` (both configurations) run them, and for the instruction cache also
+``icache_random.hostile_rdw`` (with the hostile memory), ``icache_inv.ram_rdw`` (the walk),
+``icache_errors.ram_rdw`` (parity invalidations) and ``icache_scrub_traffic.ram_rdw`` (the
+scrubber under traffic), each in both configurations. The macros' own behavioural models
 (``syn/ram/models``) follow the LIB in the same way, and ``dv/tb/ram`` (``ram_macros``) drives
 the asap7 wrappers on them at random against a reference array, checking each read and that a
 macro-backed output does not hold.
@@ -2058,6 +2067,19 @@ the macro-backed outputs changed in 8,066 to 14,570 unchecked cycles). On a copy
 former model of ``fakeram7_2048x39`` (output held after writes and idle cycles) it failed:
 ``tb_ram: 1p 72x4096: output held after every write and idle cycle``. The TCM, front-end and
 compute-core testbenches have not run under ``+ram_poison=1``.
+
+With one set per instruction-cache metadata row (2026-12-20, ``--tb icache``): every
+instruction-cache line passes, the ``.ram_rdw`` and ``.hostile_rdw`` lines included. On the
+design with two sets per row (a copy of the tree at the commit before) those ten lines failed
+in both configurations: ``icache_random.ram_rdw`` with ``cycle 6911: unexpected event on port
+0: ErrSrcIcacheTag ... addr 00800001e0 syndrome 02 hart 1/1`` (server-main) and ``cycle 2993:
+unexpected event on port 0: ErrSrcIcacheTag ... addr 0080000480`` (bringup-min), the other
+lines with ``ErrSrcIcacheTag`` events as well, except ``icache_scrub_traffic.ram_rdw``:
+``WayHitOneHot`` (server-main) and ``cycle 229: unexpected event on port 1: ErrSrcIcacheData
+... addr 00d1929e98 ... hart 4/0`` (bringup-min, a scrubber event on a garbage tag). The
+data RAM's same-word case (a refill beat written while a lookup or the scrubber reads that
+word, 60 times in a server-main ``icache_random`` run of 30,000 fetches) is checked by
+``DataRdwUnused``; it did not fire.
 
 Coverage
 ~~~~~~~~
@@ -3078,11 +3100,15 @@ hit under miss                      with an 80-cycle latency, every fetch of the
                                     hits after its wake without a second refill
 invalidation                        ``inv_busy_o`` from *i* to *i* + Sets, ready low from *i* + 1
                                     to *i* + Sets, back at *i* + Sets + 1; every line cached
-                                    before misses afterwards; a refill in flight during the walk
-                                    is not validated (the retry misses, two refills)
+                                    before misses afterwards, except a line that missed in a
+                                    fetch accepted after *i* + Sets and whose refill AR followed
+                                    (may be cached; at most half of the checked lines); no fetch
+                                    accepted after the walk hits a line without such a refill; a
+                                    refill in flight during the walk is not validated (the retry
+                                    misses, two refills)
 parity upsets                       one bit of a tag or data word flipped by hierarchical
                                     reference into the arrays of the unit page's layout
-                                    (``gen_way[w].u_way.u_meta_ram/u_data_ram.mem_q``; a data
+                                    (``gen_way[w].u_way.u_meta_ram/u_data_ram.u_ram.mem_q``; a data
                                     word's parity bits are in the metadata word):
                                     tag of the hit way, data of the hit way, tag of the other
                                     way; exactly one ``SevCorrectable`` event of
