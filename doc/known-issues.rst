@@ -53,14 +53,6 @@ Each item is ``<testbench>/<config>/<test>``: reason.
   ``icache_random`` failed (server-main: assertion ``WayHitOneHot``; bringup-min: unexpected
   ``ErrSrcIcacheTag`` correctable events); without it, it passed. The fix needs the other
   half's data or a held-off write, not a small change.
-* ``lsu/server-main/lsu_random.ram_rdw``: the data cache way reads the entry being written
-  expecting the old contents (load-store unit page), which the RAM wrappers do not guarantee;
-  with both RAM poisonings on, nearly every load-store test failed (unexpected
-  ``ErrSrcDcacheData`` correctable events, wrong load data).
-* ``lsu/bringup-min/lsu_random.ram_rdw``: the data cache way reads the entry being written
-  expecting the old contents (load-store unit page), which the RAM wrappers do not guarantee;
-  with both RAM poisonings on, nearly every load-store test failed (unexpected
-  ``ErrSrcDcacheData`` correctable events, wrong load data).
 
 Features not yet built
 ----------------------

@@ -1995,8 +1995,12 @@ The RAM wrappers guarantee read data only in the cycle after a read, and nothing
 the word being written in the same cycle (:doc:`units/common`, "RAM wrappers"). The simulation
 models enforce it under plusargs: ``+ram_poison=1`` (random output in every cycle that does not
 follow a read) and ``+ram_rdw_poison=1`` (also a random same-word read during a write). The lines
-``icache_random.ram_poison``, ``icache_random.ram_rdw``, ``lsu_random.ram_poison`` and
-``lsu_random.ram_rdw`` (both configurations) run them. The macros' own behavioural models
+``icache_random.ram_poison``, ``icache_random.ram_rdw``, ``lsu_random.ram_poison``,
+``lsu_random.ram_rdw``, ``lsu_conflict.ram_rdw``, ``lsu_scrub_traffic.ram_rdw``,
+``lsu_random_zilsd.ram_rdw`` and ``lsu_ecc_stress.ram_rdw`` (both configurations) run them; the
+last four exercise the data cache's row registers and tag rules (:doc:`units/lsu`, "Data
+cache", reads of an entry written in the same cycle) with many harts on few sets, the
+scrubber's reads among stores, 8-byte accesses and stores beside single-bit upsets. The macros' own behavioural models
 (``syn/ram/models``) follow the LIB in the same way, and ``dv/tb/ram`` (``ram_macros``) drives
 the asap7 wrappers on them at random against a reference array, checking each read and that a
 macro-backed output does not hold.

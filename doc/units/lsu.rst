@@ -20,8 +20,8 @@ idscp_lsu_pkg.sv             unit-local types: wait reasons, error-event indices
                              MSHR request structs, helper functions (lane formatting, alignment)
 idscp_lsu_amo.sv             32-bit AMO arithmetic for memory-window AMOs (combinational)
 idscp_lsu_dcache.sv          tag, shadow-tag and line-wide data arrays, hit/ECC/parity check, write
-                             port scheduling, write-pipeline forwarding, LRU bits, prefetched-line
-                             bits, invalidation sweep
+                             port scheduling, write-register forwarding, row registers, LRU bits,
+                             prefetched-line bits, invalidation sweep
 idscp_lsu_dcache_scrub.sv    background scrubber of the data cache: position, gap timer, check of
                              a set's tag entries and one block, its events and its waiting
                              invalidation
@@ -174,7 +174,7 @@ cycle    work
 0        region decode; tag RAMs (all ways) and the data RAMs (the whole line, all ways) read
          from ``lsu_req_i``; TCM request; the request is registered (request stage ``rq_``)
 1        tag compare and parity, SECDED decode of both words of the addressed 8-byte block of
-         each way, way select, forwarding from the cache write pipeline, decisions (hit, merge,
+         each way, way select, forwarding from the cache write register, decisions (hit, merge,
          allocate, replay reason), alignment and sign extension, response; store-buffer write,
          MSHR allocation, reservation update and cache write data registered at the end of the
          cycle
@@ -228,10 +228,34 @@ Stores: a store hit merges its bytes into the corrected words of its 8-byte bloc
 and written in cycle 2 through the bit mask. The write register is loaded for every store hit;
 when the decode finds an ECC error in a word the store writes, its valid bit is not set (the
 store goes to memory through the store buffer and the line is invalidated), so the store
-decision does not wait for the decode. Loads issued in the two cycles before the RAM holds the
-new value take the words from the write pipeline (the block waiting to be written and the block
-written in the previous cycle, per word), so a load always sees the youngest data of every
-hart's store hit.
+decision does not wait for the decode. A lookup whose read comes before the write takes the
+written words from the write register (the block waiting to be written, per word); a lookup
+whose read is in the write cycle reads the row register (next section); so a load always sees
+the youngest data of every hart's store hit.
+
+Reads of an entry written in the same cycle: the RAM wrappers leave such a read undefined
+(:doc:`common`, "RAM wrappers"), so no lookup, scrubber read or probe relies on it:
+
+* data RAM, written by the write register (store or AMO): the row registers. ``row_base_q``
+  holds the hit row of a store hit (end of cycle 1) or an AMO hit (end of its cycle 1; nothing
+  writes that row in its cycle 2) as the RAM holds it before the write: the RAM's line, or the
+  row register of a write the lookup's own read met, or the row as written in the lookup's
+  cycle 1 when that write is to the same row. In the write cycle the row as written
+  (``row_base_q`` merged with the written codes by the write mask, injected bits included) is
+  loaded into ``row_prev_q``; a read of that row and way in the write cycle (lookup or
+  scrubber, any block) is flagged, and its cycle 1 decodes the block from ``row_prev_q`` in
+  place of the RAM's output (a 2:1 multiplexer of registers ahead of the decoders), with the
+  write register's forwarding on top. No request replays for it, so throughput is unchanged;
+  the cost is two 312-bit registers;
+* data RAM, written by a refill: the lookup replays (a line of its set written in its cycle
+  0), and the way counts as invalid (below); the scrubber does not check the way;
+* tag RAMs, written by an invalidation, a refill, the scrubber's invalidation or the sweep: the
+  way counts as invalid in the lookup's cycle 1 (no hit, no parity event); what is written is
+  an invalid way or a line whose write replays the request. The scrubber does not check such
+  a way or drops the read (`Background scrubber`_);
+* shadow tag RAMs: a probe whose read meets a tag write of its set is void (the prefetch is
+  dropped);
+* LRU bits, prefetched-line bits, the store buffer and the MSHRs' fill buffers are flops.
 
 ECC: a correctable data error is corrected in the response and reported (``SevCorrectable``);
 the line is invalidated (the memory holds the data, the cache is write-through). A double-bit
@@ -324,16 +348,16 @@ refill waits for the buffered stores of its line), so a later access refills it 
   checked in that read: its RAM words are older than the array, and an invalidation decided
   from them could hit the line a refill just wrote; what is written is new (a refilled line, an
   invalid way), so the read counts for that way, and the position advances. A store's or AMO's
-  write of the read's block reaches the check through the write-pipeline forwarding, as for a
-  lookup (the block being written in the read cycle and the block waiting to be written in the
-  check cycle; the forwarded words are fresh codes and checked as clean), and writes of other
-  blocks do not touch the checked block; so store and AMO writes never drop or skip a read.
+  write reaches the check as it reaches a lookup: a write of the read's row in the read cycle
+  through the row register (the row as written, its codes checked as the RAM holds them), the
+  block waiting to be written in the check cycle through the write register's forwarding (fresh
+  codes, checked as clean); so store and AMO writes never drop or skip a read.
   Only a read in the sweep, or in a cycle in which the scrubber's own invalidation is written,
   is dropped without a check or an event and repeated at its next turn. So no store pattern
   postpones the sweep: stores to one set in every cycle leave the bound above intact
   (``lsu_scrub_store``). A way refilled or invalidated in the read or check cycle of each of
   its turns is rewritten each time, so it holds no old upset for the scrubber to find.
-* Check (the cycle after the read; no lookup is in cycle 1 then, and the write-pipeline
+* Check (the cycle after the read; no lookup is in cycle 1 then, and the write-register
   forwarding compares the check's set and block): a way whose tag entry fails its parity is a
   tag error; a way that is
   valid with good parity and whose block has a SECDED error (single or double) in either word is
@@ -504,7 +528,7 @@ answered after the drop returns the lost value. A load answered in the drop cycl
 earlier may return it: the store was performed and visible before it was lost.
 
 Loads do not forward from the store buffer: a store hit has already updated the cache, so a load
-hit reads the youngest data from the cache (with the write-pipeline forwarding above). A load,
+hit reads the youngest data from the cache (with the write-register and row forwarding above). A load,
 LR or AMO miss whose line has store-buffer entries allocates its MSHR at once; the MSHR's AR
 waits for those entries (see Miss handling), so a refill never reads memory older than a
 buffered store. FENCE and FENCE.I
@@ -720,8 +744,10 @@ cycle 0         nothing registered in the unit: region decode (range compares) a
                 array addresses are bits of ``lsu_req_i``; about 0.5 ns before the TCM's ready
                 logic
 request stage   the request, region, TCM grant, DTCM SC reservation result, the discard
-(cycle 1)       register. Data path: RAM clock-to-output, 4:1 block select, SECDED decode of
-                two words, forwarding and way multiplexers, alignment and sign extension
+(cycle 1)       register. Data path: RAM clock-to-output, 4:1 block select, the row
+                register's 2:1 multiplexer (select and data from registers), SECDED decode
+                of two words, the write register's forwarding and way multiplexers,
+                alignment and sign extension
                 (about 2 ns, the unit's critical path). Decision path
                 (``idscp_lsu_decide``): tag compare (19 bits) or the registered
                 MSHR/store-buffer compares (27 to 29 bits), a priority chain, the enables of
@@ -734,7 +760,10 @@ request stage   the request, region, TCM grant, DTCM SC reservation result, the 
                 (29-bit block and hart, in parallel) and selects the one marked youngest of
                 its block
 write register  merged store block, the words it writes, set, block, way; two SECDED encoders
-(cycle 2)       into the data RAM write port and its bit mask
+(cycle 2)       into the data RAM write port and its bit mask, and through the masked merge
+                with ``row_base_q`` into ``row_prev_q`` (the row register); ``row_base_q``
+                is loaded in cycle 1 through a 3:1 row select per way (registers) and the
+                hit-way select (the tag compare)
 AMO stage       old value, operand, address, way; 32-bit AMO arithmetic (compare or add, then
 (cycle 2)       a result multiplexer, about 1.3 ns) into the write register and the store
                 buffer
@@ -765,6 +794,9 @@ server-main    data: 2 x 312 x 256 (line-wide, bit mask)  20 ``fakeregfile_128x6
 bringup-min    data: 1 x 312 x 32                         5 ``fakeregfile_64x64`` (48.8 %)
                tags, shadow tags: 2 x 24 x 32             flops (under 4,096 bits)
 =============  =========================================  ==================================
+
+Beside the arrays, the data cache's row registers (see `Data cache`_, reads of an entry
+written in the same cycle) are two 312-bit registers in both configurations.
 
 Before the line-wide data arrays (one 39 x 256 RAM per way and word), server-main used 32 data
 macros (``fakeregfile_128x64``, 60.9 % of their bits used) and 40 in all; bringup-min kept its

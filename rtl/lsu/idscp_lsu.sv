@@ -400,6 +400,7 @@ module idscp_lsu
       .ms_alloc_i       (dec.ms_alloc),
       .ms_way_i         (dec.ms_way),
       .ms_pf_req_i      (dec.ms_pf_req),
+      .amo_lk_i         (dec.amo_start),
       .amo_pend_i       (amo_valid_q),
       .amo_en_i         (amo_wr),
       .amo_addr_i       (amo_addr_q),

@@ -6,18 +6,18 @@
 // forwarding from the write pipeline, way select. A store hit (st_en_i, end of cycle 1) or an
 // AMO (amo_en_i, end of its cycle 2) loads the write register with the merged block; a store
 // whose touched words have an ECC error is dropped there (registered), so st_en_i does not
-// wait for the decode. The words are encoded and written in the next cycle through the mask;
-// loads of the two cycles before the RAM returns them take them from the write register or the
-// block written last cycle. A refill writes a whole line and its tag in one cycle when granted
-// (fill_req_i / fill_gnt_o): never with a write-register write or an invalidation of that way,
-// a sweep, or an AMO not yet in the write register. Invalidations (inv_i, end of cycle 1) are
-// written in the next cycle; a lookup whose read could not see one treats those ways as
-// invalid, so one upset is reported once. The sweep writes every set invalid, one per cycle,
-// after reset and sweep_start_i. Replacement: one LRU bit per set (flops), pointing away from a
-// way at each lookup hit and refill of it. An armed injection inverts bits of the next refill's
-// tag word, or of the next data word written (word 0 of a refill, else the lowest word a store
-// or AMO writes). The background scrubber (idscp_lsu_dcache_scrub; events scr_ev_*_o) reads in
-// idle lookup cycles, or after its wait bound in place of a request (lk_scr_slot_o: it replays).
+// wait for the decode. The words are encoded and written in the next cycle through the mask
+// (a lookup read before takes them from the write register); the row register holds the hit
+// row as that write leaves it, which a read of the row in the write cycle decodes in place of
+// the RAM's undefined output. A refill writes a line and its tag in one cycle (fill_req_i /
+// fill_gnt_o): never with a write-register write or an invalidation of that way, a sweep, or
+// an AMO not yet in the write register. Invalidations (inv_i, end of cycle 1) are written in
+// the next cycle. A tag read beside a write of its entry (invalidation, refill, sweep) counts
+// that way invalid, so one upset is reported once and no garbage hits. The sweep writes every
+// set invalid, one per cycle, after reset and sweep_start_i. One LRU bit per set (flops). An
+// injection inverts bits of the next refill's tag, or of the next data word written (word 0 of
+// a refill, else the lowest word of a store or AMO). The scrubber (idscp_lsu_dcache_scrub)
+// reads in idle lookup cycles, or after its wait bound in place of a request (lk_scr_slot_o).
 module idscp_lsu_dcache
   import idscp_lsu_pkg::*;
 #(
@@ -60,6 +60,7 @@ module idscp_lsu_dcache
     input logic [31:0] amo_addr_i,
     input logic amo_way_i,
     input logic [31:0] amo_data_i,
+    input logic amo_lk_i,  // an AMO hit in its cycle 1: its row is registered
     // Invalidation of ways of the lookup set, end of cycle 1
     input logic [Ways-1:0] inv_i,
     // Refill line write
@@ -75,6 +76,7 @@ module idscp_lsu_dcache
     input logic [IdxW-1:0] pf_rd_set_i,
     input logic [LineAddrW-1:0] pf_lk_line_i,  // the probed line, cycle B
     output logic pf_lk_hit_o,
+    output logic pf_lk_void_o,  // a tag of the probed set was written in cycle A
     output logic [Ways-1:0] pf_lk_way_valid_o,
     output logic pf_lk_lru_way_o,  // LRU way of the probed set
     // Prefetched-line bits of the lookup
@@ -212,10 +214,8 @@ module idscp_lsu_dcache
   // ------------------------------------------------------------------------------------------
   logic             wr_valid_q;
   logic             wr_valid_d;
-  logic             wr_prev_valid_q;
   wr_entry_t        wr_q;
   wr_entry_t        wr_d;
-  wr_entry_t        wr_prev_q;
   logic      [63:0] st_merged;
   logic      [38:0] wr_code_lo;
   logic      [38:0] wr_code_hi;
@@ -250,20 +250,15 @@ module idscp_lsu_dcache
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_valid_q      <= 1'b0;
-      wr_prev_valid_q <= 1'b0;
+      wr_valid_q <= 1'b0;
     end else begin
-      wr_valid_q      <= wr_valid_d;
-      wr_prev_valid_q <= wr_valid_q;
+      wr_valid_q <= wr_valid_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (st_en_i || amo_en_i) begin
       wr_q <= wr_d;
-    end
-    if (wr_valid_q) begin
-      wr_prev_q <= wr_q;
     end
   end
 
@@ -276,6 +271,80 @@ module idscp_lsu_dcache
       .data_i(wr_q.data[63:32]),
       .code_o(wr_code_hi)
   );
+
+  // The codes of the write register and their bit mask in the line (the same for every way).
+  logic [LineCodeW-1:0] wr_line_data;
+  logic [LineCodeW-1:0] wr_line_mask;
+  logic [LineCodeW-1:0] wr_code_flip;  // the write register's lowest written word
+
+  always_comb begin
+    wr_line_data = {(LineWords / 2) {wr_code_hi, wr_code_lo}} ^ wr_code_flip;
+    wr_line_mask = '0;
+    wr_line_mask[{wr_q.blk, 1'b0}*CodeW+:CodeW] = {CodeW{wr_q.words[0]}};
+    wr_line_mask[{wr_q.blk, 1'b1}*CodeW+:CodeW] = {CodeW{wr_q.words[1]}};
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Row registers: a read of the data row that the write register writes in the same cycle
+  // ------------------------------------------------------------------------------------------
+  // The RAM output of such a read is undefined, and the read's block need not be the block
+  // written. row_base_q holds the hit row of a store hit (end of cycle 1) or an AMO hit (end of
+  // its cycle 1; no write of that row comes in its cycle 2) as the RAM holds it before the
+  // write; row_wr is that row after the write (the same masked merge the RAM makes, injected
+  // bits included), and row_prev_q holds row_wr of the cycle before. coll_q marks, per way, a
+  // read that met the write of its row: its cycle 1 decodes row_prev_q. A store hit's own row
+  // is the current write's row_wr (the same row written in its cycle 1), else row_prev_q
+  // (its read met a write), else the RAM's line. The set compares run on registers and the
+  // cycle-0 read set; only the final way select waits for the tag compare, into registers.
+  logic [LineCodeW-1:0]                row_base_q;
+  logic [LineCodeW-1:0]                row_base_d;
+  logic [LineCodeW-1:0]                row_wr;
+  logic [LineCodeW-1:0]                row_prev_q;
+  logic [     Ways-1:0]                coll_d;
+  logic [     Ways-1:0]                coll_q;
+  logic [     Ways-1:0][LineCodeW-1:0] way_line;  // per way: the RAM's line
+  logic [     Ways-1:0][LineCodeW-1:0] way_row;  // per way: the lookup row as the RAM holds it
+
+  assign row_wr = (row_base_q & ~wr_line_mask) | (wr_line_data & wr_line_mask);
+
+  always_comb begin
+    for (int unsigned w = 0; w < Ways; w++) begin
+      coll_d[w] = way_rd && wr_valid_q && (wr_q.way == 1'(w)) && (wr_q.set == way_rd_set);
+      if (wr_valid_q && (wr_q.way == 1'(w)) && (wr_q.set == lk_set)) begin
+        way_row[w] = row_wr;
+      end else if (coll_q[w]) begin
+        way_row[w] = row_prev_q;
+      end else begin
+        way_row[w] = way_line[w];
+      end
+    end
+  end
+
+  always_comb begin
+    row_base_d = '0;
+    for (int unsigned w = 0; w < Ways; w++) begin
+      if (lk_way_hit_o[w]) begin
+        row_base_d = row_base_d | way_row[w];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coll_q <= '0;
+    end else begin
+      coll_q <= coll_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (st_en_i || amo_lk_i) begin
+      row_base_q <= row_base_d;
+    end
+    if (wr_valid_q) begin
+      row_prev_q <= row_wr;
+    end
+  end
 
   // ------------------------------------------------------------------------------------------
   // Invalidation registers (one per way, written in the cycle after the request)
@@ -297,11 +366,13 @@ module idscp_lsu_dcache
     end
   end
 
-  // Invalidations a lookup's RAM read cannot see: the ways invalidated at the end of the current
-  // cycle 1 (written in the next cycle, when this read returns the old word) and the ways being
-  // written in this cycle. They count as invalid in the lookup's cycle 1: no hit, no parity
-  // error, no second event. The set compares use registered sets and the read address; inv_i
-  // (late in cycle 1) only enters an AND gate into the register.
+  // Tag writes a lookup's RAM read cannot see: the ways invalidated at the end of the current
+  // cycle 1 (written in the next cycle), and the ways whose entry of the read set is written in
+  // this cycle (an invalidation, a refill, the sweep), whose read is undefined. They count as
+  // invalid in the lookup's cycle 1: no hit, no parity error, no second event (what is written
+  // is an invalid way, or a refilled line whose set write replays the request). The set
+  // compares use registers, the refill grant and the read address; inv_i (late in cycle 1)
+  // only enters an AND gate into the register.
   logic [Ways-1:0] rd_inv_ways;
   logic [Ways-1:0] lk_inv_ways_q;
 
@@ -320,6 +391,14 @@ module idscp_lsu_dcache
     end
     if (inv_set_q == rd_set) begin
       rd_inv_ways = rd_inv_ways | inv_q;
+    end
+    for (int unsigned w = 0; w < Ways; w++) begin
+      if (fill_gnt_o && (fill_way_i == 1'(w)) && (fill_set_i == rd_set)) begin
+        rd_inv_ways[w] = 1'b1;
+      end
+    end
+    if (sweep_busy_o && (sweep_set_q == rd_set)) begin
+      rd_inv_ways = '1;
     end
   end
 
@@ -382,7 +461,6 @@ module idscp_lsu_dcache
   logic [TagEntryW-1:0]                 inj_tag_flip;
   logic [    CodeW-1:0]                 inj_data_flip;
   logic [LineCodeW-1:0]                 fill_code_flip;  // a refill's line: word 0
-  logic [LineCodeW-1:0]                 wr_code_flip;  // the write register's lowest written word
 
   assign inj_tag_fire  = inj_tag_i.arm && !inj_tag_used_q && fill_gnt_o;
   assign inj_data_fire = inj_data_i.arm && !inj_data_used_q && (fill_gnt_o || wr_valid_q);
@@ -432,6 +510,7 @@ module idscp_lsu_dcache
   end
 
   logic [Ways-1:0] pf_bit;  // prefetched bit of the lookup set, per way
+  logic [Ways-1:0] pf_tag_coll;  // the probe's shadow read meets a tag write of its set
 
   for (genvar w = 0; w < Ways; w++) begin : gen_way
     logic                 tag_wr_req;
@@ -443,7 +522,6 @@ module idscp_lsu_dcache
     logic [LineCodeW-1:0] data_wr_data;
     logic [LineCodeW-1:0] data_wr_mask;
     logic                 fwd_wr_blk;
-    logic                 fwd_prev_blk;
     logic                 scr_inv_this_way;
 
     assign fill_this_way = fill_gnt_o && (fill_way_i == 1'(w));
@@ -483,6 +561,10 @@ module idscp_lsu_dcache
 
     assign tag_inv_o[w] = !sweep_busy_o && (inv_q[w] || scr_inv_we[w]);
 
+    // The shadow copy is written with the tags: a probe read of a set written in cycle A is
+    // undefined, and the probe is void (the prefetch is dropped, which is always safe).
+    assign pf_tag_coll[w] = tag_wr_req && (tag_wr_set == pf_rd_set_i);
+
     // Data write: a refill writes all eight codes, the write register the codes of the words it
     // holds (bit mask).
     always_comb begin
@@ -490,68 +572,78 @@ module idscp_lsu_dcache
         data_wr_data = fill_data_i ^ fill_code_flip;
         data_wr_mask = '1;
       end else begin
-        data_wr_data = {(LineWords / 2) {wr_code_hi, wr_code_lo}} ^ wr_code_flip;
-        data_wr_mask = '0;
-        data_wr_mask[{wr_q.blk, 1'b0}*CodeW+:CodeW] = {CodeW{wr_q.words[0]}};
-        data_wr_mask[{wr_q.blk, 1'b1}*CodeW+:CodeW] = {CodeW{wr_q.words[1]}};
+        data_wr_data = wr_line_data;
+        data_wr_mask = wr_line_mask;
       end
     end
 
-    // Forwarding: the write register or the block written last cycle, same way, set and block,
-    // for a lookup and for a scrubber check alike (a check takes the set and block of its read):
-    // the words a store or AMO writes are fresh codes, so a check is never dropped for them.
-    assign fwd_wr_blk   = wr_valid_q && (wr_q.way == 1'(w)) && (wr_q.set == fwd_set) &&
-                          (wr_q.blk == fwd_blk);
-    assign fwd_prev_blk = wr_prev_valid_q && (wr_prev_q.way == 1'(w)) &&
-                          (wr_prev_q.set == fwd_set) && (wr_prev_q.blk == fwd_blk);
+    // Forwarding of the write register, same way, set and block, for a lookup and for a
+    // scrubber check alike (a check takes the set and block of its read): the words a store or
+    // AMO writes are fresh codes, so a check is never dropped for them. A read of the row in
+    // its write cycle decodes the row register (coll_q), so no store or AMO write drops it.
+    assign fwd_wr_blk = wr_valid_q && (wr_q.way == 1'(w)) && (wr_q.set == fwd_set) &&
+                        (wr_q.blk == fwd_blk);
 
     idscp_lsu_dcache_way #(
         .Sets(Sets)
     ) u_way (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .rd_valid_i     (way_rd),
-        .rd_set_i       (way_rd_set),
-        .tag_wr_req_i   (tag_wr_req),
-        .tag_wr_set_i   (tag_wr_set),
-        .tag_wr_data_i  (tag_wr_data),
-        .tag_inj_flip_i ((fill_this_way && !sweep_busy_o && !inv_q[w]) ? inj_tag_flip : '0),
-        .tag_wr_pf_i    (tag_wr_pf),
-        .data_wr_req_i  (fill_this_way || wr_this_way),
-        .data_wr_set_i  (fill_this_way ? fill_set_i : wr_q.set),
-        .data_wr_data_i (data_wr_data),
-        .data_wr_mask_i (data_wr_mask),
-        .pf_rd_valid_i  (pf_rd_valid_i),
-        .pf_rd_set_i    (pf_rd_set_i),
-        .pf_lk_tag_i    (pf_lk_line_i[LineAddrW-1-:TagW]),
-        .pf_way_valid_o (pf_lk_way_valid_o[w]),
-        .pf_way_hit_o   (pf_way_hit[w]),
-        .lk_set_i       (lk_set),
-        .lk_tag_i       (lk_tag),
-        .lk_blk_i       (scr_chk ? scr_chk_blk : lk_blk),
-        .lk_inv_i       (lk_inv_ways_q[w]),
-        .lk_tag_perr_o  (lk_tag_perr_o[w]),
-        .lk_tag_o       (way_tag[w]),
-        .lk_way_valid_o (lk_way_valid_o[w]),
-        .lk_way_hit_o   (lk_way_hit_o[w]),
-        .lk_pf_bit_o    (pf_bit[w]),
-        .pf_clear_i     (lk_pf_clear_i && (lk_hit_way_o == 1'(w))),
-        .fwd_wr_i       ({2{fwd_wr_blk}} & wr_q.words),
-        .fwd_wr_data_i  (wr_q.data),
-        .fwd_prev_i     ({2{fwd_prev_blk}} & wr_prev_q.words),
-        .fwd_prev_data_i(wr_prev_q.data),
-        .word_o         (way_word[w]),
-        .single_o       (way_single[w]),
-        .double_o       (way_double[w]),
-        .syndrome_o     (way_syndrome[w])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .rd_valid_i    (way_rd),
+        .rd_set_i      (way_rd_set),
+        .tag_wr_req_i  (tag_wr_req),
+        .tag_wr_set_i  (tag_wr_set),
+        .tag_wr_data_i (tag_wr_data),
+        .tag_inj_flip_i((fill_this_way && !sweep_busy_o && !inv_q[w]) ? inj_tag_flip : '0),
+        .tag_wr_pf_i   (tag_wr_pf),
+        .data_wr_req_i (fill_this_way || wr_this_way),
+        .data_wr_set_i (fill_this_way ? fill_set_i : wr_q.set),
+        .data_wr_data_i(data_wr_data),
+        .data_wr_mask_i(data_wr_mask),
+        .pf_rd_valid_i (pf_rd_valid_i),
+        .pf_rd_set_i   (pf_rd_set_i),
+        .pf_lk_tag_i   (pf_lk_line_i[LineAddrW-1-:TagW]),
+        .pf_way_valid_o(pf_lk_way_valid_o[w]),
+        .pf_way_hit_o  (pf_way_hit[w]),
+        .lk_set_i      (lk_set),
+        .lk_tag_i      (lk_tag),
+        .lk_blk_i      (scr_chk ? scr_chk_blk : lk_blk),
+        .lk_inv_i      (lk_inv_ways_q[w]),
+        .lk_tag_perr_o (lk_tag_perr_o[w]),
+        .lk_tag_o      (way_tag[w]),
+        .lk_way_valid_o(lk_way_valid_o[w]),
+        .lk_way_hit_o  (lk_way_hit_o[w]),
+        .lk_pf_bit_o   (pf_bit[w]),
+        .pf_clear_i    (lk_pf_clear_i && (lk_hit_way_o == 1'(w))),
+        .fwd_wr_i      ({2{fwd_wr_blk}} & wr_q.words),
+        .fwd_wr_data_i (wr_q.data),
+        .lk_row_fwd_i  (coll_q[w]),
+        .lk_row_i      (row_prev_q),
+        .line_o        (way_line[w]),
+        .word_o        (way_word[w]),
+        .single_o      (way_single[w]),
+        .double_o      (way_double[w]),
+        .syndrome_o    (way_syndrome[w])
     );
   end
 
   assign tag_inv_set_o = (inv_q != '0) ? inv_set_q : scr_inv_set;
   assign pf_lk_hit_o   = |pf_way_hit;
 
+  logic pf_void_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_void_q <= 1'b0;
+    end else begin
+      pf_void_q <= pf_rd_valid_i && (pf_tag_coll != '0);
+    end
+  end
+
+  assign pf_lk_void_o = pf_void_q;
+
   // The hit line was prefetched and not yet used.
-  assign lk_pf_bit_o   = |(lk_way_hit_o & pf_bit);
+  assign lk_pf_bit_o  = |(lk_way_hit_o & pf_bit);
 
   // Byte offsets and the bits above the set index are not needed for the arrays.
   logic unused_addr;
@@ -563,11 +655,12 @@ module idscp_lsu_dcache
   // ------------------------------------------------------------------------------------------
   // A way of the scrubber's set whose tag entry or line is written in the read or the check
   // cycle (a refill's line write, a lookup's invalidation) is not checked in that read: its RAM
-  // words are older than the array, and what is written is new (a refilled line, an invalid
-  // way), so the read counts for it. The other ways are checked, and the read is not repeated.
-  // Store and AMO writes reach the check through the forwarding. Only the sweep and the
-  // scrubber's own invalidation drop a read. All are registers or the refill grant, so the
-  // compares run early; they only enter the scrubber's registers.
+  // words are undefined or older than the array, and what is written is new (a refilled line,
+  // an invalid way), so the read counts for it. The other ways are checked, and the read is
+  // not repeated. Store and AMO writes reach the check through the write register's forwarding
+  // and the row register. Only the sweep and the scrubber's own invalidation drop a read. All
+  // are registers or the refill grant, so the compares run early; they only enter the
+  // scrubber's registers.
   function automatic logic [Ways-1:0] ways_written(logic [IdxW-1:0] set);
     logic [Ways-1:0] ways;
     ways = '0;
@@ -711,6 +804,12 @@ module idscp_lsu_dcache
   `IDSCP_ASSERT(StoreNeedsHit, st_en_i |-> lk_hit_o)
   `IDSCP_ASSERT(FillNotWithWrite, !(fill_gnt_o && wr_valid_q && (wr_q.way == fill_way_i)))
   `IDSCP_ASSERT(FillGntNeedsReq, fill_gnt_o |-> fill_req_i)
+  // The row register of an AMO is taken in its cycle 1 and written in its cycle 3: no write
+  // comes between, and no store hit or other AMO takes the register meanwhile.
+  `IDSCP_ASSERT(AmoRowNoWriteBetween, amo_lk_i |=> !wr_valid_q)
+  `IDSCP_ASSERT(AmoRowKept, amo_pend_i |-> !(st_en_i || amo_lk_i))
+  `IDSCP_ASSERT(AmoRowNeedsHit, amo_lk_i |-> lk_hit_o)
+  `IDSCP_ASSERT(AmoWriteHasRow, amo_en_i |-> $past(amo_lk_i))
   // A line is never in two ways: a refill is only allocated after a miss in every way.
   `IDSCP_ASSERT(OneWayHits, lk_valid_q |-> $onehot0(lk_way_hit_o))
   `IDSCP_ASSERT_KNOWN(SweepBusyKnown, sweep_busy_o)

@@ -5,12 +5,15 @@
 // prefetched-line bits (flops, one per set). Cycle 0: rd_valid_i reads the tag and the whole
 // line of rd_set_i. Cycle 1: tag parity check and compare with lk_tag_i (a way the caller marks
 // lk_inv_i counts as invalid), SECDED decode of both words of block lk_blk_i, each replaced by
-// the forwarded word of the write pipeline when the caller's fwd_* compare matched. Writes
+// the forwarded word of the write register when the caller's fwd_wr_i compare matched. Writes
 // (chosen by the caller: sweep, invalidation or refill for the tag; refill or write register
-// for the data) take effect at the end of their cycle; a read of the entry being written
-// returns the old contents. Every tag write also writes the set's prefetched bit (tag_wr_pf_i);
-// pf_clear_i clears the lookup set's bit. The probe (pf_rd_*) compares the shadow tag in the
-// cycle after its read; a shadow parity error counts as a valid, matching line.
+// for the data) take effect at the end of their cycle. A read of an entry written in the same
+// cycle returns undefined data (RAM wrappers): the caller marks such a tag read lk_inv_i, and
+// such a data read lk_row_fwd_i, which decodes the block from lk_row_i (the row as written, a
+// register of the caller) in place of the RAM's output. line_o is the RAM's line. Every tag
+// write also writes the set's prefetched bit (tag_wr_pf_i); pf_clear_i clears the lookup set's
+// bit. The probe (pf_rd_*) compares the shadow tag in the cycle after its read; a shadow parity
+// error counts as a valid, matching line.
 module idscp_lsu_dcache_way
   import idscp_lsu_pkg::*;
 #(
@@ -57,8 +60,11 @@ module idscp_lsu_dcache_way
     // Forwarding of the write pipeline, per word of the block
     input logic [1:0] fwd_wr_i,
     input logic [63:0] fwd_wr_data_i,
-    input logic [1:0] fwd_prev_i,
-    input logic [63:0] fwd_prev_data_i,
+    // The read of cycle 0 met a write of its row: the row as written, a register
+    input logic lk_row_fwd_i,
+    input logic [LineCodeW-1:0] lk_row_i,
+    // The RAM's line (the caller's row register takes it for a store hit)
+    output logic [LineCodeW-1:0] line_o,
     // Lower and upper word of the block, corrected or forwarded
     output logic [1:0][31:0] word_o,
     output logic [1:0] single_o,
@@ -123,6 +129,8 @@ module idscp_lsu_dcache_way
       .wr_mask_i(data_wr_mask_i)
   );
 
+  assign line_o = line_code;
+
   for (genvar k = 0; k < 2; k++) begin : gen_dec
     logic [CodeW-1:0] sel_code;
     logic [     31:0] dec_data;
@@ -130,7 +138,10 @@ module idscp_lsu_dcache_way
     logic             dec_single;
     logic             dec_double;
 
-    assign sel_code = line_code[{lk_blk_i, 1'(k)}*CodeW+:CodeW];
+    // The row register's block, selected by registers, meets the RAM output in one 2:1
+    // multiplexer ahead of the decoder.
+    assign sel_code = lk_row_fwd_i ? lk_row_i[{lk_blk_i, 1'(k)}*CodeW+:CodeW] :
+                                     line_code[{lk_blk_i, 1'(k)}*CodeW+:CodeW];
 
     idscp_secded_39_32_dec u_dec (
         .code_i      (sel_code),
@@ -140,7 +151,7 @@ module idscp_lsu_dcache_way
         .err_double_o(dec_double)
     );
 
-    // The write register is younger than the block written last cycle.
+    // The write register is younger than every word of the RAM or the row register.
     always_comb begin
       word_o[k]     = dec_data;
       single_o[k]   = dec_single;
@@ -148,10 +159,6 @@ module idscp_lsu_dcache_way
       syndrome_o[k] = dec_syndrome;
       if (fwd_wr_i[k]) begin
         word_o[k]   = fwd_wr_data_i[32*k+:32];
-        single_o[k] = 1'b0;
-        double_o[k] = 1'b0;
-      end else if (fwd_prev_i[k]) begin
-        word_o[k]   = fwd_prev_data_i[32*k+:32];
         single_o[k] = 1'b0;
         double_o[k] = 1'b0;
       end

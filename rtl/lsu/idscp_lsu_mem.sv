@@ -62,6 +62,7 @@ module idscp_lsu_mem
     input logic ms_way_i,
     input logic ms_pf_req_i,
     // AMO write (cycle 2)
+    input logic amo_lk_i,  // an AMO hit in its cycle 1 (its row is registered)
     input logic amo_pend_i,
     input logic amo_en_i,
     input logic [31:0] amo_addr_i,
@@ -149,6 +150,7 @@ module idscp_lsu_mem
   logic                       sb_pf_line_hit;
   logic                       pf_stbuf_hit;
   logic                       sweep_start;
+  logic                       pf_void;  // a tag of the probed set was written in cycle A
 
   // A prefetch must not read memory older than a buffered store, nor one written in this cycle.
   assign pf_stbuf_hit = sb_pf_line_hit ||
@@ -188,6 +190,7 @@ module idscp_lsu_mem
       .st_en_i          (st_en_i),
       .st_be_i          (st_be_i),
       .st_wdata_i       (st_wdata_i),
+      .amo_lk_i         (amo_lk_i),
       .amo_pend_i       (amo_pend_i),
       .amo_en_i         (amo_en_i),
       .amo_addr_i       (amo_addr_i),
@@ -205,6 +208,7 @@ module idscp_lsu_mem
       .pf_rd_set_i      (ms_pf_probe_set),
       .pf_lk_line_i     (ms_pf_line),
       .pf_lk_hit_o      (pf_hit),
+      .pf_lk_void_o     (pf_void),
       .pf_lk_way_valid_o(pf_way_valid),
       .pf_lk_lru_way_o  (pf_lru_way),
       .lk_pf_bit_o      (lk_pf_bit_o),
@@ -250,7 +254,7 @@ module idscp_lsu_mem
       .pf_probe_hit_i      (pf_hit),
       .pf_probe_way_valid_i(pf_way_valid),
       .pf_probe_lru_way_i  (pf_lru_way),
-      .pf_fill_prev_i      (fill_prev_valid_o && (fill_prev_set_o == ms_pf_line[IdxW-1:0])),
+      .pf_set_written_i    (pf_void),
       .pf_prot_excl_i      (pf_excl_way_i),
       .pf_stbuf_hit_i      (pf_stbuf_hit),
       .sweep_start_i       (sweep_start),

@@ -61,8 +61,8 @@ module idscp_lsu_mshr
     input logic pf_probe_hit_i,
     input logic [Ways-1:0] pf_probe_way_valid_i,
     input logic pf_probe_lru_way_i,  // LRU way of the probed set
-    input logic pf_fill_prev_i,  // a line of that set was
-                                 // written in cycle A
+    input logic pf_set_written_i,  // a tag of that set was written in cycle A (the shadow
+                                   // read is undefined)
     input logic [Ways-1:0] pf_prot_excl_i,  // protected ways of that set
     input logic pf_stbuf_hit_i,  // store buffer holds the line
                                  // or takes a store of it
@@ -269,8 +269,9 @@ module idscp_lsu_mshr
     end
   end
 
-  // The probe is void if a line of its set was written while it read (cycle A).
-  assign pfb_alloc = pfb_valid_q && !pf_probe_hit_i && !pf_fill_prev_i && !pfb_dup &&
+  // The probe is void if a tag of its set was written while it read (cycle A): a refill, an
+  // invalidation or the sweep.
+  assign pfb_alloc = pfb_valid_q && !pf_probe_hit_i && !pf_set_written_i && !pfb_dup &&
                      !pf_stbuf_hit_i && (|pfb_cand) && (|pfb_free) && !sweep_start_i;
 
   assign pf_line_o = pfb_line_q;
