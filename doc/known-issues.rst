@@ -231,12 +231,6 @@ Limitations found in review and by the tests
   ``9145dd21``, model ``20598036``), and so do ``lsu_ecc_store`` and ``lsu_ecc_stress``: the
   stimulus reaches the case, and the reported load is not explained by it. The report stays
   open until its stimulus is known.
-* Load-store unit: an uncached access abandoned by the pipeline between its first issue and
-  its re-issue (a trigger exception on the re-issue, a debug halt resumed at another pc) was
-  performed on the bus once; when its instruction is executed again after another load-store
-  response of the hart it is a new access, so a device with read side effects sees two reads
-  for it. No result is ever returned to another access (load-store unit page, "Uncached
-  accesses").
 * Compute front end: a writeback flush without a redirect (a debug halt by a trigger) leaves
   the branch update of the one younger instruction then in MEM in the committed return stack
   and history, which the debug resume restores; no committed test checks the committed

@@ -869,6 +869,20 @@ Tests
   hart 1 rewrites a two-instruction function in the memory window three times, executes
   ``FENCE.I`` and calls it, which must return the value just written (the model fetches from
   its own memory, so the comparison checks the new code too). Every kernel result right.
+``top_devcnt_dbg`` (both configurations)
+  A device access is performed only for an instruction that retires it (:doc:`units/lsu`,
+  "Uncached accesses"; :doc:`units/cmp_pipeline`, "Hart control and debug"). Every compute hart
+  reads its ``top_devcnt`` counter register (a device behind the AXI4 memory agent, here at
+  24 cycles of latency, whose every accepted AR returns a new count) 160 times through one
+  uncompressed load, whose pc it stores to a mark word; the debugger halts hart 0 at random
+  times (0 to 150 cycles after each resume, at most 80 halts), and a halt whose ``dpc`` is that
+  load is resumed past it with its destination ``a5`` written 0 through abstract writes (the
+  instruction skipped, as a debugger that resumes elsewhere does; the retirement comparison
+  follows the writes). Expected: every
+  hart's values 1 to its last one read exactly once (program: a bus read made for a skipped
+  instruction leaves a value unseen), the last value equal to the bus reads of the counter
+  (testbench, ``tb_top_devcnt.svh``), at least 12 halts, and at least 4 halts requested while
+  hart 0's counter read was on the SoC port (``tb_top_devcnt_dbg.svh``).
 ``top_dtcm64`` (both configurations, ``tests_dtcm64.list``)
   Compute hart 0 reads one DTCM block 1,500 times with a Zilsd ``LD`` (written with ``.insn``)
   while the control core rewrites the block's two words with 32-bit stores, word 0 = *k* first,
@@ -938,6 +952,8 @@ test (configurations)       QEMU comparison
                             kernel loop stores its progress into its DTCM log each unit
 ``top_hart_ctl``            not compared: the same DTCM progress stores in the loop; the
                             control core resets and pauses harts during the run
+``top_devcnt``,             not compared: the harts read a testbench device (the counter
+``top_devcnt_dbg``          registers), and the debugger skips loads of ``top_devcnt_dbg``
 ``top_irq``,                not compared: interrupts taken inside every hart's kernel
 ``top_irq_bench``
 ``top_err_rf``              not compared: every hart is stopped by a register parity error
@@ -2527,6 +2543,16 @@ Directed tests (server-main and bringup-min, one file each, ``test_lsu_<name>.sv
   store between; a counter load held while LR, SC, an AMO to the device window and an 8-byte
   register-bus load fault, then re-issued: its own read, one bus read. The testbench's issue
   sets ``reissue`` from a per-operation replay record.
+``lsu_unc_halt``
+  No uncached access for an instruction that does not retire ("Uncached accesses" of
+  :doc:`units/lsu`), three rounds on hart 0: with ``hart_unc_hold_i`` raised before the first
+  issue, a load of the counter register of ``lsu_unc_abandon``, a device store and a
+  register-bus load, each issued three times: answered replay and woken every time, no bus
+  access of the word, ``hart_unc_pend_o`` low; then abandoned (the debugger resumes
+  elsewhere), the hold dropped, and a counter load performed once. With the hold raised after
+  the first issue (a counter load, a device store, a register-bus load): ``hart_unc_pend_o``
+  high from the replay until the re-issue, made with the hold still raised, takes the held
+  result; one bus access each. Every response checked against ``lsu_model``.
 ``lsu_fault_replay``
   A pending refill fault survives a replay ("Miss handling" of :doc:`units/lsu`): six loads,
   each of the last line of a page whose refill carries RUSER poison on one beat (the R modifier,

@@ -533,7 +533,13 @@ front end's fetch request through one gate. Restarting a hart (quiesce, reset, r
 harts running; the hart run controller's page gives the sequence.
 
 Debug (``dbg_req_i`` / ``dbg_rsp_o``): ``halt_req`` stops issue and reports halted once the
-hart is drained. A ``halt_req`` that is already high while the hart is held in reset blocks
+hart is drained. While the load-store unit holds an uncached access of the hart that its
+re-issue has not yet taken (``lsu_unc_pend_i[h]``, the access performed or in flight for the
+replayed instruction), the halt waits and the hart runs on, so that instruction retires before
+the halt; a stopped or quiesced hart halts at once (it cannot re-issue). From the halt request
+on (and while halting) ``lsu_unc_hold_o[h]`` keeps the load-store unit from starting a new
+uncached access of the hart, so the wait ends and an access is never performed for an
+instruction the debugger then skips (load-store unit page, "Uncached accesses"). A ``halt_req`` that is already high while the hart is held in reset blocks
 its first issue after the release, so the hart halts before its first instruction with
 ``dpc`` = its boot pc (the register loader of the context transfer queue relies on this).
 
@@ -604,10 +610,13 @@ Triggers (``trig_i[h]``, ``idscp_dbg_trig_t``, levels from the debug module): fo
   taken on the instruction instead.
 * ``trig_hit_o[h][t]``: a one-cycle pulse, from a flop, the cycle after WB took the action of
   trigger *t* (the triggers of the action taken; none when an interrupt displaced a breakpoint).
-* A trigger does not fire on the instruction a resume or step starts with: the hart's skip flag
-  is set by the resume, taken by the first instruction that issues, and set again when that
-  instruction is replayed by the load-store unit (it issues again as the first one). Resuming
-  at a trigger therefore executes the instruction and makes progress.
+* A trigger does not fire on the instruction a resume or step starts with, nor on the re-issue
+  of a replayed instruction: the hart's skip flag is set by the resume and by every replay of
+  the load-store unit, and taken by the first instruction that issues (the re-issue is the
+  hart's next issue); a retry restores the skip its instruction carried. Resuming at a trigger
+  therefore executes the instruction and makes progress, and a replayed instruction, checked
+  at its first issue, is not trapped or halted after its access was performed (an uncached
+  one).
 
 Register-file error injection (``inj_i[h]``, ``idscp_err_inj_t``, register ``InjRegfile0`` +
 *h* of the error management unit): while ``arm`` is high, the hart's next register write (x1
@@ -637,6 +646,8 @@ clk_i, rst_ni          in      clock, asynchronous active-low reset
 hart_ctrl_i[h]         in      idscp_hart_ctrl_t from the hart run controller
 hart_status_o[h]       out     idscp_hart_status_t
 lsu_hart_idle_i[h]     in      the load-store unit holds nothing of the hart
+lsu_unc_pend_i[h]      in      an uncached access of the hart awaits its re-issue (a halt waits)
+lsu_unc_hold_o[h]      out     the hart halts: the load-store unit starts no uncached access
 ic_* (core only)       in/out  instruction cache port of the front end, passed through
 lsu_req_valid_o        out     load-store request from MEM, always accepted
 lsu_req_o              out     lsu_req_t

@@ -322,7 +322,11 @@ the port works again.
 * A halt request is honoured in every state of the hart: running, stopped, waiting in WFI,
   in a step whose instruction has not issued (the step ends with ``dcsr.cause`` 3), in a step
   whose instruction is in flight (the hart halts when it leaves the pipeline), and while a
-  resume waits for its redirect (the hart halts after it, before its first instruction).
+  resume waits for its redirect (the hart halts after it, before its first instruction). A
+  compute hart whose device or peripheral access is performed or in flight for an instruction
+  that has not yet retired halts after that instruction retires (its re-issue takes the held
+  result), and no new such access starts once the halt is requested, so the debugger never
+  sees a hart halted before an instruction whose access the device has already seen.
 * Interrupts during a step follow ``dcsr.stepie`` (*RISC-V External Debug Support*, ``dcsr``
   field ``stepie``, and "Step Bit In Dcsr"): with 0 (the reset value) both cores take no
   interrupt while a step is in progress, so the step executes the next instruction; with 1 a

@@ -99,6 +99,11 @@ Hart control
   access in flight other than an orphaned one, no store-buffer entry waiting for its B, no AMO in
   its second cycle and no request of the hart (when not cancelled) in cycle 0 or the request
   stage. While the hart is cancelled it rises within two cycles unless stores are draining.
+  ``hart_unc_hold_i[NumHarts]`` (level, from the pipeline): the hart halts (a debug halt is
+  requested or in progress); no uncached access of the hart starts (see `Uncached accesses`_).
+  ``hart_unc_pend_o[NumHarts]``: the hart's uncached slot holds an access captured, in flight
+  or with its result held for the re-issue (an orphaned one excluded), from the slot's state
+  registers; the pipeline holds off a halt of the hart while it is high.
 
 Instruction cache invalidate (FENCE.I)
   ``ic_inv_req_o``: one-cycle pulse. ``ic_inv_busy_i``: the instruction cache must raise it in
@@ -600,15 +605,30 @@ instruction's pc). The rules:
   a caller that runs other uncached accesses between an access's first issue and its re-issue.
   A younger parked result replaces the parked one; a cancel drops both.
 
-The compute pipeline never runs a handler between a memory instruction's replay and its
-re-issue: an interrupt is taken only on an instruction that is not a load-store operation, and
-the replayed instruction is the hart's next one. So at any depth of nested interrupts a device
-access is performed once and its result is taken by its own re-issue; the parked register is
-not used by the pipeline. An access that the pipeline abandons after its first issue was
-performed on the bus once (the first issue's access) without an architectural effect, and the
-instruction, when executed again, is a new access; when it is executed again at the same pc
-before any other load-store response to the hart (a handler without memory accesses), it is
-still the re-issue and takes the result, so the device sees one access.
+A device or peripheral access is performed only for an instruction that retires it: an access
+performed for an instruction that then does not execute (the debugger resumes the hart
+elsewhere, or a trap is taken before it) would be a device access with no architectural access
+behind it. Between a memory instruction's replay and its re-issue the compute pipeline
+(compute pipeline page, "Hart control and debug" and "Triggers"):
+
+* runs no handler: an interrupt is taken only on an instruction that is not a load-store
+  operation, and the replayed instruction is the hart's next one;
+* takes no trigger on the re-issue: a replay sets the hart's trigger skip, since the
+  instruction matched no trigger at its first issue (a trigger written meanwhile applies from
+  the next instruction);
+* does not halt: a halt request stops the hart only while ``hart_unc_pend_o`` of the hart is
+  low (or the hart is stopped by a parity error or quiesced, and cannot re-issue), so the
+  re-issue runs and takes the result before the halt;
+* starts no new access while the hart halts: with ``hart_unc_hold_i`` high, a device or
+  peripheral first issue that would start an access (after the held-result, busy-slot and
+  drain checks) is answered ``replay`` with a wake in the next cycle and performs nothing, so
+  the halt ends the wait above and the debugger may resume the hart anywhere.
+
+So at any depth of nested interrupts and across debug halts a device access is performed once,
+for the instruction that retires it, and its result is taken by its own re-issue; the parked
+register is not used by the pipeline. A hart restart (``hart_cancel_i``) discards the context
+and orphans an access in flight, and a register parity error on the re-issue stops the hart
+until such a restart.
 
 Wake reasons
 ------------
@@ -617,7 +637,8 @@ Wake reasons
 wait                   wake
 =====================  ================================================================
 next cycle             TCM not granted (also a TCM access behind one of its hart), an AMO
-                       between its read and its write,
+                       between its read and its write, an uncached first issue while the
+                       hart halts,
                        a line of the set written in cycle 0, a store or AMO hit while a
                        refill waits for the write port, the scrubber's urgent read in
                        cycle 0 (`Background scrubber`_)
@@ -947,10 +968,6 @@ Not yet built
 * AXI4 exclusive accesses for AMOs and LR/SC to the memory window (later release).
 * Coherence with other SoC managers writing the memory window: the cache is invalidated only by
   ``dc_inv_req_i``.
-* An uncached access abandoned by the pipeline between its first issue and its re-issue (a
-  trigger exception on the re-issue, a debug halt resumed elsewhere) has been performed on the
-  bus once; its instruction, executed again after another load-store response of the hart, is
-  performed again (see `Uncached accesses`_).
 * The scrubber's DTCM write-backs are not snooped (they rewrite the same data) and do not break
   reservations.
 * A store-buffer parity error loses the store (reported uncorrectable); loads answered before

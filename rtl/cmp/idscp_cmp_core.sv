@@ -32,6 +32,10 @@ module idscp_cmp_core
     input  idscp_hart_ctrl_t   [NumHarts-1:0]              hart_ctrl_i,
     output idscp_hart_status_t [NumHarts-1:0]              hart_status_o,
     input  logic               [NumHarts-1:0]              lsu_hart_idle_i,
+    input  logic               [NumHarts-1:0]              lsu_unc_pend_i,   // uncached access
+                                                                             // awaits re-issue
+    output logic               [NumHarts-1:0]              lsu_unc_hold_o,   // hart halts: no
+                                                                             // uncached start
     // Instruction cache
     output logic                                           ic_req_valid_o,
     input  logic                                           ic_req_ready_i,
@@ -161,6 +165,8 @@ module idscp_cmp_core
       .hart_ctrl_i    (hart_ctrl),
       .hart_status_o  (hart_status_o),
       .lsu_hart_idle_i(lsu_hart_idle_i),
+      .lsu_unc_pend_i (lsu_unc_pend_i),
+      .lsu_unc_hold_o (lsu_unc_hold_o),
       .fe_idle_i      (fe_idle),
       .fe_valid_i     (fe_valid),
       .fe_insn_i      (fe_insn),

@@ -1,25 +1,22 @@
 // Compute hart run state (one instance per hart).
 //
-// Holds the state that decides whether the hart may issue: WFI sleep, park after a load-store
-// replay, retry after a withdrawn commit, stop after a register parity error, and the debug
-// state (halt, resume, single step, abstract access to GPRs, pc, dcsr and CSRs while halted,
-// halt by a trigger). A halt request already high when the hart leaves reset blocks its first
-// issue. Keeps the architectural pc (of the next instruction to commit), updated by WB. Builds
-// the hart's status and its sleep request to the front end (from a flop, or the quiesce).
-//
-// Timing: every event from WB takes effect on the edge, so issue is blocked from the next
-// cycle; WB has already flushed the hart's younger instructions, except after a retry (a commit
-// that the load-store response withdrew late), whose flush comes from retry_q (retry_o). An
-// abstract register access is answered one cycle after its request (reg_ack pulse), taken only
-// while halted, once per request. Resume, and a retry, ask the pipeline for a redirect to the
-// pc and continue once it is granted (a halt or reset drops a retry). The sleep request covers
-// WFI, stop, halt and quiesce; a parked hart keeps fetching. A single step lets one instruction
-// issue, then waits until it commits, traps or stops (parity); one that was killed, replayed or
-// retried lets the next issue. A step of a stopped hart ends at once, and a halt request also
-// ends a step whose instruction has not issued, so every step ends halted. Interrupts are
-// masked during a step unless dcsr.stepie (the only writable dcsr field) is set. The trigger
-// skip flag marks the first instruction issued after a resume (again after its replay or
-// retry).
+// Holds what decides whether the hart may issue: WFI sleep, park after a load-store replay,
+// retry after a withdrawn commit, stop after a register parity error, and the debug state
+// (halt, resume, single step, abstract access to GPRs, pc, dcsr and CSRs while halted, halt by
+// a trigger). A halt request already high when the hart leaves reset blocks its first issue.
+// Keeps the architectural pc (updated by WB), the hart's status and its sleep request (from a
+// flop, or the quiesce). Timing: every event from WB takes effect on the edge, so issue is
+// blocked from the next cycle; WB has already flushed the hart's younger instructions, except
+// after a retry, whose flush comes from retry_q (retry_o). An abstract register access is
+// answered one cycle after its request (reg_ack), taken only while halted, once per request.
+// Resume and a retry ask for a redirect to the pc (a halt or reset drops a retry). A parked
+// hart keeps fetching. A single step lets one instruction issue, then waits until it commits,
+// traps or stops; one killed, replayed or retried lets the next issue; a step of a stopped
+// hart, or one whose instruction has not issued when a halt comes, ends at once, so every step
+// ends halted. A halt request waits while an uncached access of the hart is performed but not
+// yet taken by its re-issue (lsu_unc_pend_i); no uncached access starts while the hart halts
+// (unc_hold_o). Interrupts are masked during a step unless dcsr.stepie is set. The trigger
+// skip flag marks the first instruction issued after a resume and a replay's re-issue.
 module idscp_cmp_hart_ctl
   import idscp_pkg::*;
   import idscp_cmp_pipe_pkg::*;
@@ -30,6 +27,8 @@ module idscp_cmp_hart_ctl
     input idscp_hart_ctrl_t hart_ctrl_i,
     output idscp_hart_status_t hart_status_o,
     input logic lsu_idle_i,  // the load-store unit holds nothing of the hart
+    input logic lsu_unc_pend_i,  // an uncached access of the hart awaits its re-issue
+    output logic unc_hold_o,  // the hart halts: the load-store unit starts no uncached access
     // Events from WB and the pipeline
     input logic pc_we_i,  // a commit or trap: the next pc is pc_wdata_i
     input logic [31:0] pc_wdata_i,
@@ -45,7 +44,7 @@ module idscp_cmp_hart_ctl
     input logic trig_halt_i,  // WB: a trigger halts the hart before its instruction
     input logic retry_i,  // WB: the commit is withdrawn (load data unusable)
     output logic retry_o,  // flush the hart; its redirect to pc_q is pending
-    input logic replay_skip_i,  // WB: the replayed or retried instruction carried the skip
+    input logic replay_skip_i,  // WB: a replay, or a retry of an instruction with the skip
     output logic trig_skip_o,  // the next issued instruction matches no trigger
     output logic irq_mask_o,  // a single step with dcsr.stepie = 0: take no interrupt
     // Issue permission and front end sleep
@@ -122,9 +121,20 @@ module idscp_cmp_hart_ctl
   logic              in_reset;
   logic              reg_take;
   logic              halted;
+  logic              halt_take;  // a halt request stops issue now
+
+  // A device or peripheral access already performed (or in flight) for the replayed
+  // instruction is architectural only when that instruction retires: a halt then would let
+  // the debugger resume elsewhere, and the access would have been performed for an
+  // instruction that never executed. So a halt request waits while the load-store unit holds
+  // such an access of the hart, and the hart runs on until its re-issue has taken the result
+  // (an interrupt is never taken on that re-issue); the unit starts no new uncached access
+  // while a halt is requested or in progress (unc_hold_o), so the wait ends. A stopped or
+  // quiesced hart cannot re-issue and halts at once (its context is discarded by a restart).
+  assign halt_take = dbg_req_i.halt_req && !(lsu_unc_pend_i && !stop_q && !hart_ctrl_i.quiesce_req);
 
   assign in_reset = hart_ctrl_i.rst_req;
-  assign halted   = (dbg_state_q == DbgHalted);
+  assign halted = (dbg_state_q == DbgHalted);
 
   // Debug state machine.
   always_comb begin
@@ -133,7 +143,7 @@ module idscp_cmp_hart_ctl
     unique case (dbg_state_q)
       // Running; a halt request stops issue.
       DbgRun: begin
-        if (dbg_req_i.halt_req) begin
+        if (halt_take) begin
           dbg_state_d = DbgHalting;
         end
       end
@@ -164,7 +174,7 @@ module idscp_cmp_hart_ctl
           dbg_state_d = DbgHalting;
         end else if (issued_i) begin
           dbg_state_d = DbgStepRun;
-        end else if (dbg_req_i.halt_req) begin
+        end else if (halt_take) begin
           dbg_state_d = DbgHalting;
         end
       end
@@ -222,7 +232,7 @@ module idscp_cmp_hart_ctl
       cause_d = CauseTrigger;
     end else if ((dbg_state_q == DbgStepRun) && pc_we_i) begin
       cause_d = CauseStep;
-    end else if (((dbg_state_q == DbgRun) || (dbg_state_q == DbgStep)) && dbg_req_i.halt_req) begin
+    end else if (((dbg_state_q == DbgRun) || (dbg_state_q == DbgStep)) && halt_take) begin
       cause_d = CauseHaltReq;
     end
   end
@@ -240,8 +250,10 @@ module idscp_cmp_hart_ctl
   // reaches WB in DbgStepRun), unless stepie.
   assign irq_mask_o = ((dbg_state_q == DbgStep) || (dbg_state_q == DbgStepRun)) && !stepie_q;
 
-  // Trigger skip: set by the resume, taken by the first instruction that issues, restored when
-  // that instruction is replayed (it issues again as the first one).
+  // Trigger skip: set by the resume, taken by the first instruction that issues. A replay sets
+  // it for the re-issue: the replayed instruction matched no trigger at its first issue, and
+  // its access may already be performed (an uncached one), so a trigger written meanwhile
+  // must not trap or halt it before it retires. A retry restores the skip it carried.
   assign skip_d = !in_reset && ((resume_gnt_i && !retry_q) || replay_skip_i ||
                                 (skip_q && !issue_take_i));
 
@@ -359,7 +371,9 @@ module idscp_cmp_hart_ctl
   assign issue_allow_o = !in_reset && !wfi_q && !park_q && !stop_q && !retry_q &&
                          !hart_ctrl_i.quiesce_req &&
                          ((dbg_state_q == DbgRun) || (dbg_state_q == DbgStep)) &&
-                         !dbg_req_i.halt_req;
+                         !halt_take;
+
+  assign unc_hold_o = dbg_req_i.halt_req || (dbg_state_q == DbgHalting);
 
   // A parked hart keeps fetching: only its issue waits for the load-store wake.
   assign sleep_o = sleep_q || hart_ctrl_i.quiesce_req;
@@ -390,7 +404,9 @@ module idscp_cmp_hart_ctl
   `IDSCP_ASSERT(StepEndsWhenStopped,
                 stop_q && (dbg_state_q == DbgStep) |=> (dbg_state_q != DbgStep))
   `IDSCP_ASSERT(StepHaltHonoured,
-                dbg_req_i.halt_req && (dbg_state_q == DbgStep) |=> (dbg_state_q != DbgStep))
+                halt_take && (dbg_state_q == DbgStep) |=> (dbg_state_q != DbgStep))
+  // A halt waits only for a pending uncached access of a hart that can still re-issue it.
+  `IDSCP_ASSERT(HaltWaitsForUnc, (dbg_req_i.halt_req && !halt_take) |-> (lsu_unc_pend_i && !stop_q))
   `IDSCP_ASSERT_KNOWN(IrqMaskKnown, irq_mask_o)
   `IDSCP_ASSERT(DbgCsrWriteHalted, dbg_csr_we_q |-> halted || in_reset)
   `IDSCP_ASSERT(SleepMatchesState, sleep_q == (wfi_q || stop_q || halted))

@@ -26,6 +26,8 @@ module idscp_cmp_harts
     input idscp_hart_ctrl_t [NumHarts-1:0] hart_ctrl_i,
     output idscp_hart_status_t [NumHarts-1:0] hart_status_o,
     input logic [NumHarts-1:0] lsu_hart_idle_i,
+    input logic [NumHarts-1:0] lsu_unc_pend_i,  // an uncached access awaits its re-issue
+    output logic [NumHarts-1:0] lsu_unc_hold_o,  // the hart halts: start no uncached access
     input logic [NumHarts-1:0] fe_idle_i,
     input logic [NumHarts-1:0] lsu_wake_i,
     input idscp_irq_t [NumHarts-1:0] irq_i,
@@ -245,6 +247,8 @@ module idscp_cmp_harts
         .hart_ctrl_i     (hart_ctrl_i[h]),
         .hart_status_o   (hart_status_o[h]),
         .lsu_idle_i      (lsu_hart_idle_i[h]),
+        .lsu_unc_pend_i  (lsu_unc_pend_i[h]),
+        .unc_hold_o      (lsu_unc_hold_o[h]),
         .pc_we_i         (wb_live && ((wb_commit_i && !wb_retry_i) || wb_trap_i)),
         .pc_wdata_i      (wb_next_pc_i),
         .wfi_i           (wb_live && wb_commit_i && wb_dec_i.is_wfi),
@@ -259,7 +263,7 @@ module idscp_cmp_harts
         .trig_halt_i     (wb_live && wb_dbg_halt_i),
         .retry_i         (wb_live && wb_retry_i),
         .retry_o         (retry_o[h]),
-        .replay_skip_i   (wb_live && (wb_replay_i || wb_retry_i) && wb_skip_i),
+        .replay_skip_i   (wb_live && (wb_replay_i || (wb_retry_i && wb_skip_i))),
         .trig_skip_o     (trig_skip_o[h]),
         .irq_mask_o      (irq_step_mask),
         .issue_allow_o   (issue_allow_o[h]),

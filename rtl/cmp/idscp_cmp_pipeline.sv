@@ -30,6 +30,8 @@ module idscp_cmp_pipeline
     input idscp_hart_ctrl_t [NumHarts-1:0] hart_ctrl_i,
     output idscp_hart_status_t [NumHarts-1:0] hart_status_o,
     input logic [NumHarts-1:0] lsu_hart_idle_i,
+    input logic [NumHarts-1:0] lsu_unc_pend_i,  // an uncached access awaits its re-issue
+    output logic [NumHarts-1:0] lsu_unc_hold_o,  // the hart halts: start no uncached access
     input logic [NumHarts-1:0] fe_idle_i,  // no fetch of the hart in flight
     // Front end: fetch buffer heads, redirects, branch updates, sleep
     input logic [NumHarts-1:0] fe_valid_i,
@@ -501,6 +503,8 @@ module idscp_cmp_pipeline
       .hart_ctrl_i     (hart_ctrl_i),
       .hart_status_o   (hart_status_o),
       .lsu_hart_idle_i (lsu_hart_idle_i),
+      .lsu_unc_pend_i  (lsu_unc_pend_i),
+      .lsu_unc_hold_o  (lsu_unc_hold_o),
       .fe_idle_i       (fe_idle_i),
       .lsu_wake_i      (lsu_wake_i),
       .irq_i           (irq_i),

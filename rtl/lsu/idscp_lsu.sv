@@ -39,6 +39,9 @@ module idscp_lsu
     input logic [NumHarts-1:0] hart_cancel_i,  // drop the hart's outstanding requests
     output logic [NumHarts-1:0] hart_idle_o,  // nothing of the hart outstanding (orphaned
                                               // uncached accesses excepted)
+    input logic [NumHarts-1:0] hart_unc_hold_i,  // the hart halts: start no uncached access
+    output logic [NumHarts-1:0] hart_unc_pend_o,  // an uncached access of the hart is
+                                                  // performed or in flight, not yet taken
     // Instruction cache invalidate (FENCE.I)
     output logic ic_inv_req_o,  // one-cycle pulse
     input logic ic_inv_busy_i,  // high from the next cycle until done
@@ -216,6 +219,7 @@ module idscp_lsu
   logic             [NumHarts-1:0]                un_orphan;
   logic             [NumHarts-1:0]                un_ready;
   logic             [NumHarts-1:0]                un_busy;
+  logic             [NumHarts-1:0]                un_held;
   // Harts
   logic                                           wait_set;
   lsu_wait_e                                      wait_reason;
@@ -273,6 +277,7 @@ module idscp_lsu
       .tcm_rsp_i       (tcm_rsp_i),
       .un_held_match_i (un_held_match),
       .un_busy_i       (un_busy_lk),
+      .un_hold_i       (hart_unc_hold_i[rq_h]),
       .un_rdata_i      (un_rdata),
       .un_rdata_hi_i   (un_rdata_hi),
       .un_err_i        (un_err),
@@ -474,6 +479,7 @@ module idscp_lsu
       .un_ready_o      (un_ready),
       .un_busy_hart_o  (un_busy),
       .un_orphan_o     (un_orphan),
+      .un_held_o       (un_held),
       .mshr_ar_valid_i (ms_ar_valid),
       .mshr_ar_i       (ms_ar),
       .mshr_ar_ready_o (ms_ar_ready),
@@ -570,6 +576,9 @@ module idscp_lsu
                        !(rq_valid_q && (rq_q.hart == HartIdW'(h)) && !hart_cancel_i[h]) &&
                        !(amo_valid_q && (amo_hart_q == HartIdW'(h))) &&
                        !(lsu_req_valid_i && (lsu_req_i.hart == HartIdW'(h)) && !hart_cancel_i[h]);
+      // An access captured, sent or held for its re-issue (an orphaned one is not the hart's
+      // any more): the pipeline lets that re-issue retire before it halts the hart.
+      hart_unc_pend_o[h] = (un_busy[h] && !un_orphan[h]) || un_held[h];
     end
   end
 
@@ -587,6 +596,9 @@ module idscp_lsu
                 (rq_valid_q && rq_discard) |-> (!rq_tcm_gnt_q || (rq_q.op == LsuLoad)))
   `IDSCP_ASSERT_KNOWN(WakeKnown, lsu_wake_o)
   `IDSCP_ASSERT_KNOWN(IdleKnown, hart_idle_o)
+  `IDSCP_ASSERT_KNOWN(UncPendKnown, hart_unc_pend_o)
+  // No uncached access starts for a hart that halts.
+  `IDSCP_ASSERT(NoUncStartOnHold, dec.un_start |-> !hart_unc_hold_i[rq_h])
   `IDSCP_ASSERT_KNOWN(RegReqValidKnown, reg_req_valid_o)
   `IDSCP_ASSERT_KNOWN(IcInvReqKnown, ic_inv_req_o)
   `IDSCP_ASSERT_KNOWN(DcInvBusyKnown, dc_inv_busy_o)

@@ -37,6 +37,7 @@ module idscp_lsu_bus
     output logic [NumHarts-1:0] un_ready_o,
     output logic [NumHarts-1:0] un_busy_hart_o,
     output logic [NumHarts-1:0] un_orphan_o,
+    output logic [NumHarts-1:0] un_held_o,
     // Refill reads and store-buffer writes
     input logic mshr_ar_valid_i,
     input axi_mgr_ax_t mshr_ar_i,
@@ -117,6 +118,7 @@ module idscp_lsu_bus
       .ready_o        (un_ready_o),
       .busy_o         (un_busy_hart_o),
       .orphan_o       (un_orphan_o),
+      .held_o         (un_held_o),
       .ar_valid_o     (un_ar_valid),
       .ar_o           (un_ar),
       .ar_ready_i     (un_ar_ready),

@@ -9,9 +9,10 @@
 // consume, reservation updates, FENCE.I start and done clear, AMO start). Priority: a
 // cancelled hart or a discarded request (the previous response to the hart replayed, faulted
 // or completed a FENCE.I), FENCE/FENCE.I, then per region: the TCM response; the held uncached
-// result, busy slot, store drain; for the memory window the sweep, the AMO, same-set fill and
-// scrubber-slot hazards, a pending refill or ECC fault, then hit, merge into an MSHR,
-// allocation or a wait for resources. Victim: an invalid way, else the set's LRU way. No registers.
+// result, busy slot, store drain, the hart's halt (no uncached start); for the memory window
+// the sweep, the AMO, same-set fill and scrubber-slot hazards, a pending refill or ECC fault,
+// then hit, merge into an MSHR, allocation or a wait for resources. Victim: an invalid way,
+// else the set's LRU way. No registers.
 module idscp_lsu_decide
   import idscp_pkg::*;
   import idscp_cmp_pkg::*;
@@ -47,6 +48,7 @@ module idscp_lsu_decide
     // Uncached slot of the hart
     input logic un_held_match_i,
     input logic un_busy_i,
+    input logic un_hold_i,  // the hart halts: no uncached access may start
     input logic [31:0] un_rdata_i,
     input logic [31:0] un_rdata_hi_i,
     input logic un_err_i,
@@ -217,6 +219,12 @@ module idscp_lsu_decide
               dec_o.replay  = 1'b1;
               dec_o.wait_set    = 1'b1;
               dec_o.wait_reason = WaitDrain;
+            end else if (un_hold_i) begin
+              // The hart halts before this instruction: the access is not performed, so that
+              // the debugger may resume the hart anywhere (the instruction did not execute).
+              dec_o.replay  = 1'b1;
+              dec_o.wait_set    = 1'b1;
+              dec_o.wait_reason = WaitNext;
             end else begin
               dec_o.un_start    = 1'b1;
               dec_o.replay  = 1'b1;

@@ -57,6 +57,7 @@ module idscp_lsu_unc
     output logic [NumHarts-1:0] ready_o,  // slot free or result held
     output logic [NumHarts-1:0] busy_o,  // access captured, in flight or dropping
     output logic [NumHarts-1:0] orphan_o,  // cancelled in flight: its response is dropped
+    output logic [NumHarts-1:0] held_o,  // result held for the hart's re-issue
     // AXI4 read and write sources
     output logic ar_valid_o,
     output axi_mgr_ax_t ar_o,
@@ -458,6 +459,7 @@ module idscp_lsu_unc
       ready_o[h]  = (state_q[h] == UncIdle) || (state_q[h] == UncHeld);
       busy_o[h]   = !ready_o[h];
       orphan_o[h] = (state_q[h] == UncDrop);
+      held_o[h]   = (state_q[h] == UncHeld);
     end
   end
 

@@ -387,6 +387,8 @@ module idscp_top
   idscp_hart_ctrl_t [NumHarts-1:0] hart_ctrl;
   idscp_hart_status_t [NumHarts-1:0] hart_status;
   logic [NumHarts-1:0] lsu_hart_idle;
+  logic [NumHarts-1:0] lsu_unc_pend;  // a hart's uncached access awaits its re-issue
+  logic [NumHarts-1:0] lsu_unc_hold;  // a hart halts: its uncached accesses do not start
   logic ic_req_valid;
   logic ic_req_ready;
   ic_req_t ic_req;
@@ -1070,6 +1072,8 @@ module idscp_top
       .hart_ctrl_i    (hart_ctrl),
       .hart_status_o  (hart_status),
       .lsu_hart_idle_i(lsu_hart_idle),
+      .lsu_unc_pend_i (lsu_unc_pend),
+      .lsu_unc_hold_o (lsu_unc_hold),
       .ic_req_valid_o (ic_req_valid),
       .ic_req_ready_i (ic_req_ready),
       .ic_req_o       (ic_req),
@@ -1151,6 +1155,8 @@ module idscp_top
       .lsu_wake_o      (lsu_wake),
       .hart_cancel_i   (hart_cancel),
       .hart_idle_o     (lsu_hart_idle),
+      .hart_unc_hold_i (lsu_unc_hold),
+      .hart_unc_pend_o (lsu_unc_pend),
       .ic_inv_req_o    (lsu_ic_inv_req),
       .ic_inv_busy_i   (ic_inv_busy),
       .dc_inv_req_i    (sysctrl_dc_inv_req),

@@ -91,6 +91,8 @@ module tb_cmp_core #(
       .hart_ctrl_i    (hart_ctrl),
       .hart_status_o  (hart_status),
       .lsu_hart_idle_i(lsu_idle),
+      .lsu_unc_pend_i ('0),
+      .lsu_unc_hold_o (),
       .ic_req_valid_o (ic_req_valid),
       .ic_req_ready_i (ic_req_ready),
       .ic_req_o       (ic_req),

@@ -9,10 +9,10 @@
 // lsu_snoop, lsu_mgr, lsu_ecc_store, lsu_unc_irq, lsu_pf_victim, lsu_sb_merge, lsu_probe_merge,
 // lsu_mgr_wlate, lsu_mgr_wgrant, lsu_unc_handler, lsu_ecc_stuck, lsu_sb_perr_window,
 // lsu_b2b_discard, lsu_zilsd, lsu_lru, lsu_ecc_stress, lsu_ecc_b2b, lsu_scrub,
-// lsu_scrub_traffic, lsu_scrub_busy, lsu_unc_abandon, lsu_fault_replay, lsu_tcm_b2b,
-// lsu_scrub_store, lsu_pf_error (one file each, test_lsu_<name>.sv). +zilsd adds 8-byte loads
-// and stores to the random streams; a random stream's name may end in _s<N> (a list line
-// pinning +verilator+seed+N). Each issue carries the pipeline's reissue bit (rp_ops).
+// lsu_scrub_traffic, lsu_scrub_busy, lsu_unc_abandon, lsu_unc_halt, lsu_fault_replay,
+// lsu_tcm_b2b, lsu_scrub_store, lsu_pf_error (one file each, test_lsu_<name>.sv). +zilsd adds
+// 8-byte loads and stores to the random streams; a random stream's name may end in _s<N> (a
+// list line pinning +verilator+seed+N). Each issue carries the pipeline's reissue bit (rp_ops).
 module tb_lsu #(
     parameter int unsigned Config = 0
 );
@@ -45,6 +45,9 @@ module tb_lsu #(
   logic [NumHarts-1:0] lsu_wake;
   logic [NumHarts-1:0] hart_cancel;
   logic [NumHarts-1:0] hart_idle;
+  // The pipeline's halt (driven by lsu_unc_halt) and the unit's pending uncached accesses
+  logic [NumHarts-1:0] unc_hold;
+  logic [NumHarts-1:0] unc_pend;
   logic ic_inv_req;
   logic ic_inv_busy;
   logic dc_inv_req;
@@ -103,6 +106,8 @@ module tb_lsu #(
       .lsu_wake_o      (lsu_wake),
       .hart_cancel_i   (hart_cancel),
       .hart_idle_o     (hart_idle),
+      .hart_unc_hold_i (unc_hold),
+      .hart_unc_pend_o (unc_pend),
       .ic_inv_req_o    (ic_inv_req),
       .ic_inv_busy_i   (ic_inv_busy),
       .dc_inv_req_i    (dc_inv_req),
@@ -652,6 +657,7 @@ module tb_lsu #(
   `include "test_lsu_scrub.sv"
   `include "test_lsu_scrub_busy.sv"
   `include "test_lsu_unc_abandon.sv"
+  `include "test_lsu_unc_halt.sv"
   `include "test_lsu_fault_replay.sv"
   `include "test_lsu_tcm_b2b.sv"
   `include "test_lsu_scrub_store.sv"
@@ -670,6 +676,7 @@ module tb_lsu #(
     lsu_req_valid            = 1'b0;
     lsu_req                  = '0;
     hart_cancel              = '0;
+    unc_hold                 = '0;
     ctrl_d_valid             = 1'b0;
     cl0_req                  = '0;
     cl1_req                  = '0;
@@ -731,6 +738,7 @@ module tb_lsu #(
       "lsu_scrub_traffic":                        test_lsu_scrub_traffic(ops);
       "lsu_scrub_busy":                           test_lsu_scrub_busy();
       "lsu_unc_abandon":                          test_lsu_unc_abandon();
+      "lsu_unc_halt":                             test_lsu_unc_halt();
       "lsu_fault_replay":                         test_lsu_fault_replay();
       "lsu_tcm_b2b":                              test_lsu_tcm_b2b();
       "lsu_scrub_store":                          test_lsu_scrub_store();

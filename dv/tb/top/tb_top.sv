@@ -458,6 +458,7 @@ module tb_top #(
   `include "tb_top_restart.svh"
   `include "tb_top_errors.svh"
   `include "tb_top_irq_dbg.svh"
+  `include "tb_top_devcnt_dbg.svh"
   `include "tb_top_mh.svh"
   `include "tb_top_fepar.svh"
   `include "tb_top_dtcm64.svh"
@@ -672,6 +673,7 @@ module tb_top #(
     wdt_race_end_checks();
     refill_rst_end_checks();
     devcnt_end_checks();
+    devcnt_dbg_end_checks();
     seu_end_checks();
     if (bench_on) begin
       bench.report();

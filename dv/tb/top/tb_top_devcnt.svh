@@ -5,16 +5,21 @@
 // (SoC address: the device window's base 0x10_4000_0000 plus the offset). Every AR of that word
 // accepted at the SoC port increments the hart's count and writes it into the agent's memory
 // before the agent takes the read data (its read latency), so each bus read returns a new
-// value. End checks for top_devcnt: every hart reported DEVCNT_PASS with its last value equal
-// to the bus reads of its counter (every architectural read performed on the bus exactly once,
-// none answered from an older access), and took software and nested timer interrupts.
+// value. End checks for top_devcnt and top_devcnt_dbg: every hart reported DEVCNT_PASS with
+// its last value equal to the bus reads of its counter (every architectural read performed on
+// the bus exactly once, none answered from an older access); the control core's part checks
+// the interrupts of top_devcnt, tb_top_devcnt_dbg.svh the debugger's halts of top_devcnt_dbg.
 localparam logic [31:0] DevCntBase = 32'h4000_0800;
 localparam longint unsigned DevCntSocBase = 64'h10_4000_0800;
 
 int unsigned devcnt_reads[4];
 
+function automatic bit devcnt_test();
+  return (test_name == "top_devcnt") || (test_name == "top_devcnt_dbg");
+endfunction
+
 always @(posedge clk_core) begin
-  if (rst_core_n && (test_name == "top_devcnt") && m_if.ar_valid && m_if.ar_ready) begin
+  if (rst_core_n && devcnt_test() && m_if.ar_valid && m_if.ar_ready) begin
     for (int unsigned h = 0; h < NumHarts; h++) begin
       if (m_if.ar_addr[39:3] == 37'((DevCntSocBase + 64'(8 * h)) >> 3)) begin
         devcnt_reads[h]++;
@@ -28,7 +33,7 @@ always @(posedge clk_core) begin
 end
 
 function automatic void devcnt_end_checks();
-  if (test_name != "top_devcnt") return;
+  if (!devcnt_test()) return;
   for (int unsigned h = 0; h < NumHarts; h++) begin
     checks++;
     if (!hart_reported[h]) begin
