@@ -30,8 +30,9 @@ Each item is ``<testbench>/<config>/<test>``: reason.
   requests the test's rounds see accepted; whether the crossbar or the test's expected count
   is wrong is not yet analysed.
 * ``lsu/server-main/lsu_stream``: the load-store unit alone, four streams at 20-cycle AXI4
-  latency, measures 3.964 refill bytes per cycle against the specified 4 (``make test``, at the
-  runner's seed; ``.ci/run`` of 2026-12-19); the four streams are 32 KB apart and compete for
+  latency, measures 3.990 refill bytes per cycle against the specified 4 (``dv/run_tests.py
+  --tb lsu`` at the runner's seed, 2026-12-20; 3.964 in ``.ci/run`` of 2026-12-19); the four
+  streams are 32 KB apart and compete for
   the same sets of the two ways. The streaming target itself is met at the top level by the
   register-pair kernel (test plan, ``stream_bytes_per_cycle``).
 * ``cmp_core/server-main/cmp_divissue``: with four harts at the runner's seed no division is
@@ -282,6 +283,14 @@ Limitations found in review and by the tests
   return stack before that redirect (a prediction cost, as after a debug halt by a trigger; not
   measured). The top level was not synthesized after the change (the unit alone shows no path
   from the data RAM to ``replay``, ``fault`` or ``poison``).
+* Load-store unit timing (synthesis page, "Load-store unit", the unit alone, 2026-12-20): the
+  worst path, ``hart_cancel_i`` through the decision's cancel gating and the load alignment
+  into the sign-extension bits of ``lsu_rsp_o``, has +177.6 ps with the unit constraints' 750 ps
+  port delays at both ends, below the +250 ps margin (it was +213.9 ps before); the data RAM
+  reaches the response with +298.8 ps. The whole top has not been synthesized at this RTL.
+* Uncached accesses: a register parity error found on the re-issue of a device or peripheral
+  access stops the hart after the access was performed (the instruction never retires); the
+  hart then needs a restart, which discards its context. Found by reasoning, not tested.
 * Load-store unit: a TCM store, SC or AMO sent in the cycle after an access of the same hart
   (back to back) is not sent to the TCM and replays with a wake in the next cycle, so that a
   request the unit must discard has no TCM side effect; loads are sent (load-store unit page,

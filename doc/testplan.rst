@@ -882,7 +882,12 @@ Tests
   hart's values 1 to its last one read exactly once (program: a bus read made for a skipped
   instruction leaves a value unseen), the last value equal to the bus reads of the counter
   (testbench, ``tb_top_devcnt.svh``), at least 12 halts, and at least 4 halts requested while
-  hart 0's counter read was on the SoC port (``tb_top_devcnt_dbg.svh``).
+  hart 0's counter read was on the SoC port (``tb_top_devcnt_dbg.svh``). Ran 2026-12-20 (both
+  configurations, with ``top_devcnt`` and the ``top_stream`` lines): passed, 80 halts, 7
+  (server-main) and 12 (bringup-min) with the read on the bus, 10 and 8 loads skipped. The
+  design before the rule (the data-cache change only, with this testbench and these programs)
+  fails it in server-main: ``devcnt: hart 0 result bad00013 (values read twice or never)``
+  (19 values unseen for 22 skips), the control core exiting with code 40.
 ``top_dtcm64`` (both configurations, ``tests_dtcm64.list``)
   Compute hart 0 reads one DTCM block 1,500 times with a Zilsd ``LD`` (written with ``.insn``)
   while the control core rewrites the block's two words with 32-bit stores, word 0 = *k* first,
@@ -2039,6 +2044,17 @@ former model of ``fakeram7_2048x39`` (output held after writes and idle cycles) 
 ``tb_ram: 1p 72x4096: output held after every write and idle cycle``. The TCM, front-end and
 compute-core testbenches have not run under ``+ram_poison=1``.
 
+With the data cache's row registers and tag rules (2026-12-20): the ``.ram_rdw`` lines of
+``dv/tb/lsu/tests.list`` pass in both configurations through the runner (118 passed, the known
+``lsu_stream`` failure apart); every other line of that list, run by hand with
+``+ram_rdw_poison=1`` added, passed except ``lsu_stream`` (its known throughput figure) and
+server-main ``lsu_ecc_b2b`` (its stimulus-strength check: 39 data events in 160 rounds, the
+poisoning's random draws changing the stream). The design before them fails
+``lsu_random.ram_rdw`` (server-main ``err_sb: unexpected error event ErrSrcDcacheData
+sev=SevCorrectable addr=80000014 syndrome=54 req=1/0``) and the other new ``.ram_rdw`` lines
+(for example bringup-min ``lsu_scrub_traffic``: ``unexpected error event ErrSrcDcacheTag``).
+The instruction cache's lines remain in the known-issues list.
+
 Coverage
 ~~~~~~~~
 
@@ -2552,7 +2568,9 @@ Directed tests (server-main and bringup-min, one file each, ``test_lsu_<name>.sv
   elsewhere), the hold dropped, and a counter load performed once. With the hold raised after
   the first issue (a counter load, a device store, a register-bus load): ``hart_unc_pend_o``
   high from the replay until the re-issue, made with the hold still raised, takes the held
-  result; one bus access each. Every response checked against ``lsu_model``.
+  result; one bus access each. Every response checked against ``lsu_model``. A copy of the
+  design whose decision ignores the hold fails it (server-main): ``round A 0 load: 1 bus
+  accesses while the hart halts, expected 0``.
 ``lsu_fault_replay``
   A pending refill fault survives a replay ("Miss handling" of :doc:`units/lsu`): six loads,
   each of the last line of a page whose refill carries RUSER poison on one beat (the R modifier,

@@ -799,6 +799,23 @@ is registered, so no AXI4 input reaches an output or a decision combinationally 
 buffer's merge exclusion of the entry being issued (FIFO ready, a registered signal, and the write
 arbiter).
 
+Load response timing (decided): the response stays in cycle 1, with no register between the
+lookup and ``lsu_rsp_o``. A response register would move every load's data one cycle later
+(the compute pipeline's load-use gap from two issue slots to three) and every ``replay``,
+``fault`` and FENCE.I answer with it, and with them the pipeline's flush and redirect, the
+wake and the discard of a hart's request sent in the answer's cycle, on which the port's
+one-cycle contract (:doc:`../architecture`, "Load-store port") and the back-to-back rules
+(`Request after a replay or fault`_) are built; the CRC32 and streaming loops load in every
+iteration. The path is closed by its structure instead: the response's control bits and every
+side-effect enable come from registers and the tag compare; the SECDED decoders reach only the
+load data, the data-like ``retry`` and registers of this unit; and the pipeline takes the data
+and ``retry`` only into data-like endpoints (compute pipeline page, "Timing of each stage",
+WB: the register-file write with its parity, its write enable, the retirement count's pending
+bit, the trace and ``retry_q``). What that leaves at the top level is the data path (RAM,
+row-register multiplexer, decoders, forwarding and way multiplexers, alignment) followed by
+the WB register write with parity generation; its synthesis figures are in `Verification
+status`_.
+
 RAM use
 -------
 
@@ -956,7 +973,24 @@ known-issues list.
   with 31), ``lsu_pf_error`` ("unexpected error event ErrSrcBusRead sev=SevUncorrectable addr=
   800d0020") and ``lsu_conflict_zilsd_s7``. ``make lint`` and ``make elab`` passed.
 
-Not run: formal proofs; coverage closure; synthesis of the changed unit; ``lsu_stream`` with
+* 2026-12-20, the row registers and the tag rules (reads of an entry written in the same
+  cycle) and the uncached hold and pending outputs: ``IDSCP_NPROC=2 python3 dv/run_tests.py
+  --tb lsu --jobs 2``, 118 passed, 1 known failure (``lsu_stream``, 3.990 refill bytes per
+  cycle), among them the ``.ram_rdw`` lines and ``lsu_unc_halt``. On a build with the row
+  registers and tag rules alone, every line of the list run by hand with ``+ram_rdw_poison=1``
+  added passed in both configurations except ``lsu_stream`` (3.966) and server-main
+  ``lsu_ecc_b2b``, whose stimulus-strength check found 39 data events in 160 rounds (the
+  poisoning model's random draws change the test's stream; without the plusarg it passes with
+  44). The design before the row registers fails ``lsu_random.ram_rdw`` (server-main:
+  ``err_sb: unexpected error event ErrSrcDcacheData sev=SevCorrectable addr=80000014``;
+  bringup-min: ``cycle 1167 hart 0 LsuLoad size 2 addr 80000004: rdata 5a0b668f, model
+  c9fd7509``) and the four other ``.ram_rdw`` lines in both configurations (unexpected
+  ``ErrSrcDcacheData`` and ``ErrSrcDcacheTag`` events, wrong load data). A copy whose decision
+  ignores ``hart_unc_hold_i`` fails ``lsu_unc_halt`` (see the test plan). ``make synth
+  UNIT=idscp_lsu NUM_CORES=1`` (synthesis page, "Load-store unit"): worst slack +177.6 ps, the
+  data RAM to the response data +298.8 ps and to ``retry`` +532.5 ps.
+
+Not run: formal proofs; coverage closure; ``lsu_stream`` with
 the scrubber on, and the top-level tests other than ``top_scrub`` and the benchmarks with the
 scrubber built in (on by default at the top level). No test targets a
 second lookup of a set inside the two-cycle invalidation window (the single-event check is
@@ -972,12 +1006,5 @@ Not yet built
   reservations.
 * A store-buffer parity error loses the store (reported uncorrectable); loads answered before
   the drop (from the store's cache write on) see the lost value.
-* Timing: the data path through the load-store response (data RAM, SECDED decode, way and
-  forwarding multiplexers, alignment into ``lsu_rsp_o``) has not been closed against the
-  2.5 ns clock at the top level. The response's control bits (``replay``, ``fault``,
-  ``poison``) and every side-effect enable are decided from registered state and the tag
-  compare; the decoder reaches the response only through the data-like ``retry``, which the
-  pipeline takes into data-like endpoints and a register (see `Verification status`_ for the
-  synthesis run of the unit).
 * The write-through SLVERR/DECERR is reported twice: by ``LsuErrBus`` (hart address, hart) and
   by the AXI4 manager (SoC address, requester ``SrcHart`` with the hart).

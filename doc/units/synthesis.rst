@@ -599,6 +599,26 @@ pipeline page), so the response ends at that register; the whole top has not bee
 since. The other unit rows above were measured before the latest control-core, TCM,
 compute-pipeline and load-store changes and have not been rerun.
 
+Load-store unit
+~~~~~~~~~~~~~~~
+
+``make synth UNIT=idscp_lsu NUM_CORES=1`` (server-main, ``syn/unit.sdc``), run on 2026-12-20
+at the RTL with the data cache's row registers and the uncached hold: 60,844 cells (28 RAM
+macros), 7,822 + 7,710 square microns, worst slack **+177.6 ps** and register-to-register
++905.8 ps. The worst path runs from ``hart_cancel_i`` through the cancel gating of the
+decision and the load alignment into the upper load-data bits (``lsu_rsp_o[63:54]``, the
+sign extension), combinational through the unit with the 750 ps port delays at both ends
+(+213.9 ps on the same path in the unit's run with the data-like ``retry``, load-store unit
+page, "Verification status"). With OpenSTA on the same netlist (``report_checks -from`` the data
+RAM macros, the same libraries and constraints): to the load data +298.8 ps (the
+sign-extension bits; bit 0 +465.4 ps), to ``retry`` +532.5 ps (+587.2 ps in that run), to a register +905.8 ps (a reservation); into the row registers +1,071.5 ps
+(``row_base_q``) and +1,263.0 ps (``row_prev_q``), and from ``row_prev_q`` to the response
++415.5 ps; from ``hart_unc_hold_i`` +1,119.2 ps (registers only). The target's triplication
+check reports a failure for this unit, which holds no triplicated register, and the make
+target ends with it. Not run: bringup-min, and the whole top with this RTL, so the path from
+the data RAM through the response into the compute pipeline's register write is measured
+only in parts (the compute core's worst from ``lsu_rsp_i`` is in the next section).
+
 Compute core
 ~~~~~~~~~~~~
 
