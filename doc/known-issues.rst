@@ -291,6 +291,12 @@ Limitations found in review and by the tests
 * Uncached accesses: a register parity error found on the re-issue of a device or peripheral
   access stops the hart after the access was performed (the instruction never retires); the
   hart then needs a restart, which discards its context. Found by reasoning, not tested.
+* Debug halt of a compute hart with a device access outstanding: the halt waits until the
+  access's instruction retires (load-store unit page, "Uncached accesses"), so a device-window
+  read or write that never gets its AXI4 response keeps the hart from halting (the AXI4 port has
+  no response time-out; a register-bus access is ended by the crossbar's time-out); a hart
+  restart recovers it. The control core's halts with a device access outstanding were not
+  analysed.
 * Load-store unit: a TCM store, SC or AMO sent in the cycle after an access of the same hart
   (back to back) is not sent to the TCM and replays with a wake in the next cycle, so that a
   request the unit must discard has no TCM side effect; loads are sent (load-store unit page,
