@@ -986,7 +986,12 @@ known-issues list.
   bringup-min: ``cycle 1167 hart 0 LsuLoad size 2 addr 80000004: rdata 5a0b668f, model
   c9fd7509``) and the four other ``.ram_rdw`` lines in both configurations (unexpected
   ``ErrSrcDcacheData`` and ``ErrSrcDcacheTag`` events, wrong load data). A copy whose decision
-  ignores ``hart_unc_hold_i`` fails ``lsu_unc_halt`` (see the test plan). ``make synth
+  ignores ``hart_unc_hold_i`` fails ``lsu_unc_halt`` (see the test plan). At the top level
+  (``dv/run_tests.py --tb top`` with ``--test top_devcnt``, ``top_stream``, ``top_dbg`` and
+  ``top_irq``): 4, 10, 2 and 3 passed; the compute-core testbench's ``cmp_dbg`` lines
+  through the runner and 33 lines of ``cmp_trig``, ``cmp_stepie``, ``cmp_axi``, ``cmp_irq``,
+  ``cmp_ldst``, ``cmp_zilsd`` and ``cmp_zl_b2b`` by hand passed (both configurations). ``make
+  synth
   UNIT=idscp_lsu NUM_CORES=1`` (synthesis page, "Load-store unit"): worst slack +177.6 ps, the
   data RAM to the response data +298.8 ps and to ``retry`` +532.5 ps.
 
