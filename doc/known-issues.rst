@@ -23,8 +23,9 @@ Each item is ``<testbench>/<config>/<test>``: reason.
   requests the test's rounds see accepted; whether the crossbar or the test's expected count
   is wrong is not yet analysed.
 * ``lsu/server-main/lsu_stream``: the load-store unit alone, four streams at 20-cycle AXI4
-  latency, measures 3.964 refill bytes per cycle against the specified 4 (``make test``, at the
-  runner's seed; ``.ci/run`` of 2026-12-19); the four streams are 32 KB apart and compete for
+  latency, measures 3.990 refill bytes per cycle against the specified 4 (``dv/run_tests.py
+  --tb lsu`` at the runner's seed, 2026-12-20; 3.964 in ``.ci/run`` of 2026-12-19); the four
+  streams are 32 KB apart and compete for
   the same sets of the two ways. The streaming target itself is met at the top level by the
   register-pair kernel (test plan, ``stream_bytes_per_cycle``).
 * ``cmp_core/server-main/cmp_divissue``: with four harts at the runner's seed no division is
@@ -32,14 +33,6 @@ Each item is ``<testbench>/<config>/<test>``: reason.
   reached there; ``cmp_divissue`` in bringup-min and ``cmp_divissue_stress`` in server-main
   reach it (kills counted) and pass. The stimulus needs a hart alone ready with a division at
   its head while its load is in writeback; with four harts another one is usually ready.
-* ``lsu/server-main/lsu_random.ram_rdw``: the data cache way reads the entry being written
-  expecting the old contents (load-store unit page), which the RAM wrappers do not guarantee;
-  with both RAM poisonings on, nearly every load-store test failed (unexpected
-  ``ErrSrcDcacheData`` correctable events, wrong load data).
-* ``lsu/bringup-min/lsu_random.ram_rdw``: the data cache way reads the entry being written
-  expecting the old contents (load-store unit page), which the RAM wrappers do not guarantee;
-  with both RAM poisonings on, nearly every load-store test failed (unexpected
-  ``ErrSrcDcacheData`` correctable events, wrong load data).
 
 Features not yet built
 ----------------------
@@ -217,12 +210,6 @@ Limitations found in review and by the tests
   ``9145dd21``, model ``20598036``), and so do ``lsu_ecc_store`` and ``lsu_ecc_stress``: the
   stimulus reaches the case, and the reported load is not explained by it. The report stays
   open until its stimulus is known.
-* Load-store unit: an uncached access abandoned by the pipeline between its first issue and
-  its re-issue (a trigger exception on the re-issue, a debug halt resumed at another pc) was
-  performed on the bus once; when its instruction is executed again after another load-store
-  response of the hart it is a new access, so a device with read side effects sees two reads
-  for it. No result is ever returned to another access (load-store unit page, "Uncached
-  accesses").
 * Compute front end: a writeback flush without a redirect (a debug halt by a trigger) leaves
   the branch update of the one younger instruction then in MEM in the committed return stack
   and history, which the debug resume restores; no committed test checks the committed
@@ -274,6 +261,20 @@ Limitations found in review and by the tests
   return stack before that redirect (a prediction cost, as after a debug halt by a trigger; not
   measured). The top level was not synthesized after the change (the unit alone shows no path
   from the data RAM to ``replay``, ``fault`` or ``poison``).
+* Load-store unit timing (synthesis page, "Load-store unit", the unit alone, 2026-12-20): the
+  worst path, ``hart_cancel_i`` through the decision's cancel gating and the load alignment
+  into the sign-extension bits of ``lsu_rsp_o``, has +177.6 ps with the unit constraints' 750 ps
+  port delays at both ends, below the +250 ps margin (it was +213.9 ps before); the data RAM
+  reaches the response with +298.8 ps. The whole top has not been synthesized at this RTL.
+* Uncached accesses: a register parity error found on the re-issue of a device or peripheral
+  access stops the hart after the access was performed (the instruction never retires); the
+  hart then needs a restart, which discards its context. Found by reasoning, not tested.
+* Debug halt of a compute hart with a device access outstanding: the halt waits until the
+  access's instruction retires (load-store unit page, "Uncached accesses"), so a device-window
+  read or write that never gets its AXI4 response keeps the hart from halting (the AXI4 port has
+  no response time-out; a register-bus access is ended by the crossbar's time-out); a hart
+  restart recovers it. The control core's halts with a device access outstanding were not
+  analysed.
 * Load-store unit: a TCM store, SC or AMO sent in the cycle after an access of the same hart
   (back to back) is not sent to the TCM and replays with a wake in the next cycle, so that a
   request the unit must discard has no TCM side effect; loads are sent (load-store unit page,

@@ -874,6 +874,25 @@ Tests
   hart 1 rewrites a two-instruction function in the memory window three times, executes
   ``FENCE.I`` and calls it, which must return the value just written (the model fetches from
   its own memory, so the comparison checks the new code too). Every kernel result right.
+``top_devcnt_dbg`` (both configurations)
+  A device access is performed only for an instruction that retires it (:doc:`units/lsu`,
+  "Uncached accesses"; :doc:`units/cmp_pipeline`, "Hart control and debug"). Every compute hart
+  reads its ``top_devcnt`` counter register (a device behind the AXI4 memory agent, here at
+  24 cycles of latency, whose every accepted AR returns a new count) 160 times through one
+  uncompressed load, whose pc it stores to a mark word; the debugger halts hart 0 at random
+  times (0 to 150 cycles after each resume, at most 80 halts), and a halt whose ``dpc`` is that
+  load is resumed past it with its destination ``a5`` written 0 through abstract writes (the
+  instruction skipped, as a debugger that resumes elsewhere does; the retirement comparison
+  follows the writes). Expected: every
+  hart's values 1 to its last one read exactly once (program: a bus read made for a skipped
+  instruction leaves a value unseen), the last value equal to the bus reads of the counter
+  (testbench, ``tb_top_devcnt.svh``), at least 12 halts, and at least 4 halts requested while
+  hart 0's counter read was on the SoC port (``tb_top_devcnt_dbg.svh``). Ran 2026-12-20 (both
+  configurations, with ``top_devcnt`` and the ``top_stream`` lines): passed, 80 halts, 7
+  (server-main) and 12 (bringup-min) with the read on the bus, 10 and 8 loads skipped. The
+  design before the rule (the data-cache change only, with this testbench and these programs)
+  fails it in server-main: ``devcnt: hart 0 result bad00013 (values read twice or never)``
+  (19 values unseen for 22 skips), the control core exiting with code 40.
 ``top_dtcm64`` (both configurations, ``tests_dtcm64.list``)
   Compute hart 0 reads one DTCM block 1,500 times with a Zilsd ``LD`` (written with ``.insn``)
   while the control core rewrites the block's two words with 32-bit stores, word 0 = *k* first,
@@ -957,6 +976,8 @@ test (configurations)       QEMU comparison
                             kernel loop stores its progress into its DTCM log each unit
 ``top_hart_ctl``            not compared: the same DTCM progress stores in the loop; the
                             control core resets and pauses harts during the run
+``top_devcnt``,             not compared: the harts read a testbench device (the counter
+``top_devcnt_dbg``          registers), and the debugger skips loads of ``top_devcnt_dbg``
 ``top_irq``,                not compared: interrupts taken inside every hart's kernel
 ``top_irq_bench``
 ``top_err_rf``              not compared: every hart is stopped by a register parity error
@@ -2041,11 +2062,16 @@ The RAM wrappers guarantee read data only in the cycle after a read, and nothing
 the word being written in the same cycle (:doc:`units/common`, "RAM wrappers"). The simulation
 models enforce it under plusargs: ``+ram_poison=1`` (random output in every cycle that does not
 follow a read) and ``+ram_rdw_poison=1`` (also a random same-word read during a write). The lines
-``icache_random.ram_poison``, ``icache_random.ram_rdw``, ``lsu_random.ram_poison`` and
-``lsu_random.ram_rdw`` (both configurations) run them, and for the instruction cache also
-``icache_random.hostile_rdw`` (with the hostile memory), ``icache_inv.ram_rdw`` (the walk),
-``icache_errors.ram_rdw`` (parity invalidations) and ``icache_scrub_traffic.ram_rdw`` (the
-scrubber under traffic), each in both configurations. The macros' own behavioural models
+``icache_random.ram_poison``, ``icache_random.ram_rdw``, ``lsu_random.ram_poison``,
+``lsu_random.ram_rdw``, ``lsu_conflict.ram_rdw``, ``lsu_scrub_traffic.ram_rdw``,
+``lsu_random_zilsd.ram_rdw`` and ``lsu_ecc_stress.ram_rdw`` (both configurations) run them; the
+last four exercise the data cache's row registers and tag rules (:doc:`units/lsu`, "Data
+cache", reads of an entry written in the same cycle) with many harts on few sets, the
+scrubber's reads among stores, 8-byte accesses and stores beside single-bit upsets. For the
+instruction cache ``icache_random.hostile_rdw`` (with the hostile memory), ``icache_inv.ram_rdw``
+(the walk), ``icache_errors.ram_rdw`` (parity invalidations) and ``icache_scrub_traffic.ram_rdw``
+(the scrubber under traffic) run them too, each in both configurations. The macros' own
+behavioural models
 (``syn/ram/models``) follow the LIB in the same way, and ``dv/tb/ram`` (``ram_macros``) drives
 the asap7 wrappers on them at random against a reference array, checking each read and that a
 macro-backed output does not hold.
@@ -2080,6 +2106,16 @@ lines with ``ErrSrcIcacheTag`` events as well, except ``icache_scrub_traffic.ram
 data RAM's same-word case (a refill beat written while a lookup or the scrubber reads that
 word, 60 times in a server-main ``icache_random`` run of 30,000 fetches) is checked by
 ``DataRdwUnused``; it did not fire.
+
+With the data cache's row registers and tag rules (2026-12-20): the ``.ram_rdw`` lines of
+``dv/tb/lsu/tests.list`` pass in both configurations through the runner (118 passed, the known
+``lsu_stream`` failure apart); every other line of that list, run by hand with
+``+ram_rdw_poison=1`` added, passed except ``lsu_stream`` (its known throughput figure) and
+server-main ``lsu_ecc_b2b`` (its stimulus-strength check: 39 data events in 160 rounds, the
+poisoning's random draws changing the stream). The design before them fails
+``lsu_random.ram_rdw`` (server-main ``err_sb: unexpected error event ErrSrcDcacheData
+sev=SevCorrectable addr=80000014 syndrome=54 req=1/0``) and the other new ``.ram_rdw`` lines
+(for example bringup-min ``lsu_scrub_traffic``: ``unexpected error event ErrSrcDcacheTag``).
 
 Coverage
 ~~~~~~~~
@@ -2585,6 +2621,18 @@ Directed tests (server-main and bringup-min, one file each, ``test_lsu_<name>.sv
   store between; a counter load held while LR, SC, an AMO to the device window and an 8-byte
   register-bus load fault, then re-issued: its own read, one bus read. The testbench's issue
   sets ``reissue`` from a per-operation replay record.
+``lsu_unc_halt``
+  No uncached access for an instruction that does not retire ("Uncached accesses" of
+  :doc:`units/lsu`), three rounds on hart 0: with ``hart_unc_hold_i`` raised before the first
+  issue, a load of the counter register of ``lsu_unc_abandon``, a device store and a
+  register-bus load, each issued three times: answered replay and woken every time, no bus
+  access of the word, ``hart_unc_pend_o`` low; then abandoned (the debugger resumes
+  elsewhere), the hold dropped, and a counter load performed once. With the hold raised after
+  the first issue (a counter load, a device store, a register-bus load): ``hart_unc_pend_o``
+  high from the replay until the re-issue, made with the hold still raised, takes the held
+  result; one bus access each. Every response checked against ``lsu_model``. A copy of the
+  design whose decision ignores the hold fails it (server-main): ``round A 0 load: 1 bus
+  accesses while the hart halts, expected 0``.
 ``lsu_fault_replay``
   A pending refill fault survives a replay ("Miss handling" of :doc:`units/lsu`): six loads,
   each of the last line of a page whose refill carries RUSER poison on one beat (the R modifier,

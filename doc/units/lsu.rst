@@ -20,8 +20,8 @@ idscp_lsu_pkg.sv             unit-local types: wait reasons, error-event indices
                              MSHR request structs, helper functions (lane formatting, alignment)
 idscp_lsu_amo.sv             32-bit AMO arithmetic for memory-window AMOs (combinational)
 idscp_lsu_dcache.sv          tag, shadow-tag and line-wide data arrays, hit/ECC/parity check, write
-                             port scheduling, write-pipeline forwarding, LRU bits, prefetched-line
-                             bits, invalidation sweep
+                             port scheduling, write-register forwarding, row registers, LRU bits,
+                             prefetched-line bits, invalidation sweep
 idscp_lsu_dcache_scrub.sv    background scrubber of the data cache: position, gap timer, check of
                              a set's tag entries and one block, its events and its waiting
                              invalidation
@@ -99,6 +99,11 @@ Hart control
   access in flight other than an orphaned one, no store-buffer entry waiting for its B, no AMO in
   its second cycle and no request of the hart (when not cancelled) in cycle 0 or the request
   stage. While the hart is cancelled it rises within two cycles unless stores are draining.
+  ``hart_unc_hold_i[NumHarts]`` (level, from the pipeline): the hart halts (a debug halt is
+  requested or in progress); no uncached access of the hart starts (see `Uncached accesses`_).
+  ``hart_unc_pend_o[NumHarts]``: the hart's uncached slot holds an access captured, in flight
+  or with its result held for the re-issue (an orphaned one excluded), from the slot's state
+  registers; the pipeline holds off a halt of the hart while it is high.
 
 Instruction cache invalidate (FENCE.I)
   ``ic_inv_req_o``: one-cycle pulse. ``ic_inv_busy_i``: the instruction cache must raise it in
@@ -175,7 +180,7 @@ cycle    work
 0        region decode; tag RAMs (all ways) and the data RAMs (the whole line, all ways) read
          from ``lsu_req_i``; TCM request; the request is registered (request stage ``rq_``)
 1        tag compare and parity, SECDED decode of both words of the addressed 8-byte block of
-         each way, way select, forwarding from the cache write pipeline, decisions (hit, merge,
+         each way, way select, forwarding from the cache write register, decisions (hit, merge,
          allocate, replay reason), alignment and sign extension, response; store-buffer write,
          MSHR allocation, reservation update and cache write data registered at the end of the
          cycle
@@ -229,10 +234,34 @@ Stores: a store hit merges its bytes into the corrected words of its 8-byte bloc
 and written in cycle 2 through the bit mask. The write register is loaded for every store hit;
 when the decode finds an ECC error in a word the store writes, its valid bit is not set (the
 store goes to memory through the store buffer and the line is invalidated), so the store
-decision does not wait for the decode. Loads issued in the two cycles before the RAM holds the
-new value take the words from the write pipeline (the block waiting to be written and the block
-written in the previous cycle, per word), so a load always sees the youngest data of every
-hart's store hit.
+decision does not wait for the decode. A lookup whose read comes before the write takes the
+written words from the write register (the block waiting to be written, per word); a lookup
+whose read is in the write cycle reads the row register (next section); so a load always sees
+the youngest data of every hart's store hit.
+
+Reads of an entry written in the same cycle: the RAM wrappers leave such a read undefined
+(:doc:`common`, "RAM wrappers"), so no lookup, scrubber read or probe relies on it:
+
+* data RAM, written by the write register (store or AMO): the row registers. ``row_base_q``
+  holds the hit row of a store hit (end of cycle 1) or an AMO hit (end of its cycle 1; nothing
+  writes that row in its cycle 2) as the RAM holds it before the write: the RAM's line, or the
+  row register of a write the lookup's own read met, or the row as written in the lookup's
+  cycle 1 when that write is to the same row. In the write cycle the row as written
+  (``row_base_q`` merged with the written codes by the write mask, injected bits included) is
+  loaded into ``row_prev_q``; a read of that row and way in the write cycle (lookup or
+  scrubber, any block) is flagged, and its cycle 1 decodes the block from ``row_prev_q`` in
+  place of the RAM's output (a 2:1 multiplexer of registers ahead of the decoders), with the
+  write register's forwarding on top. No request replays for it, so throughput is unchanged;
+  the cost is two 312-bit registers;
+* data RAM, written by a refill: the lookup replays (a line of its set written in its cycle
+  0), and the way counts as invalid (below); the scrubber does not check the way;
+* tag RAMs, written by an invalidation, a refill, the scrubber's invalidation or the sweep: the
+  way counts as invalid in the lookup's cycle 1 (no hit, no parity event); what is written is
+  an invalid way or a line whose write replays the request. The scrubber does not check such
+  a way or drops the read (`Background scrubber`_);
+* shadow tag RAMs: a probe whose read meets a tag write of its set is void (the prefetch is
+  dropped);
+* LRU bits, prefetched-line bits, the store buffer and the MSHRs' fill buffers are flops.
 
 ECC: a correctable data error is corrected in the response and reported (``SevCorrectable``);
 the line is invalidated (the memory holds the data, the cache is write-through). A double-bit
@@ -325,16 +354,16 @@ refill waits for the buffered stores of its line), so a later access refills it 
   checked in that read: its RAM words are older than the array, and an invalidation decided
   from them could hit the line a refill just wrote; what is written is new (a refilled line, an
   invalid way), so the read counts for that way, and the position advances. A store's or AMO's
-  write of the read's block reaches the check through the write-pipeline forwarding, as for a
-  lookup (the block being written in the read cycle and the block waiting to be written in the
-  check cycle; the forwarded words are fresh codes and checked as clean), and writes of other
-  blocks do not touch the checked block; so store and AMO writes never drop or skip a read.
+  write reaches the check as it reaches a lookup: a write of the read's row in the read cycle
+  through the row register (the row as written, its codes checked as the RAM holds them), the
+  block waiting to be written in the check cycle through the write register's forwarding (fresh
+  codes, checked as clean); so store and AMO writes never drop or skip a read.
   Only a read in the sweep, or in a cycle in which the scrubber's own invalidation is written,
   is dropped without a check or an event and repeated at its next turn. So no store pattern
   postpones the sweep: stores to one set in every cycle leave the bound above intact
   (``lsu_scrub_store``). A way refilled or invalidated in the read or check cycle of each of
   its turns is rewritten each time, so it holds no old upset for the scrubber to find.
-* Check (the cycle after the read; no lookup is in cycle 1 then, and the write-pipeline
+* Check (the cycle after the read; no lookup is in cycle 1 then, and the write-register
   forwarding compares the check's set and block): a way whose tag entry fails its parity is a
   tag error; a way that is
   valid with good parity and whose block has a SECDED error (single or double) in either word is
@@ -505,7 +534,7 @@ answered after the drop returns the lost value. A load answered in the drop cycl
 earlier may return it: the store was performed and visible before it was lost.
 
 Loads do not forward from the store buffer: a store hit has already updated the cache, so a load
-hit reads the youngest data from the cache (with the write-pipeline forwarding above). A load,
+hit reads the youngest data from the cache (with the write-register and row forwarding above). A load,
 LR or AMO miss whose line has store-buffer entries allocates its MSHR at once; the MSHR's AR
 waits for those entries (see Miss handling), so a refill never reads memory older than a
 buffered store. FENCE and FENCE.I
@@ -577,15 +606,30 @@ instruction's pc). The rules:
   a caller that runs other uncached accesses between an access's first issue and its re-issue.
   A younger parked result replaces the parked one; a cancel drops both.
 
-The compute pipeline never runs a handler between a memory instruction's replay and its
-re-issue: an interrupt is taken only on an instruction that is not a load-store operation, and
-the replayed instruction is the hart's next one. So at any depth of nested interrupts a device
-access is performed once and its result is taken by its own re-issue; the parked register is
-not used by the pipeline. An access that the pipeline abandons after its first issue was
-performed on the bus once (the first issue's access) without an architectural effect, and the
-instruction, when executed again, is a new access; when it is executed again at the same pc
-before any other load-store response to the hart (a handler without memory accesses), it is
-still the re-issue and takes the result, so the device sees one access.
+A device or peripheral access is performed only for an instruction that retires it: an access
+performed for an instruction that then does not execute (the debugger resumes the hart
+elsewhere, or a trap is taken before it) would be a device access with no architectural access
+behind it. Between a memory instruction's replay and its re-issue the compute pipeline
+(compute pipeline page, "Hart control and debug" and "Triggers"):
+
+* runs no handler: an interrupt is taken only on an instruction that is not a load-store
+  operation, and the replayed instruction is the hart's next one;
+* takes no trigger on the re-issue: a replay sets the hart's trigger skip, since the
+  instruction matched no trigger at its first issue (a trigger written meanwhile applies from
+  the next instruction);
+* does not halt: a halt request stops the hart only while ``hart_unc_pend_o`` of the hart is
+  low (or the hart is stopped by a parity error or quiesced, and cannot re-issue), so the
+  re-issue runs and takes the result before the halt;
+* starts no new access while the hart halts: with ``hart_unc_hold_i`` high, a device or
+  peripheral first issue that would start an access (after the held-result, busy-slot and
+  drain checks) is answered ``replay`` with a wake in the next cycle and performs nothing, so
+  the halt ends the wait above and the debugger may resume the hart anywhere.
+
+So at any depth of nested interrupts and across debug halts a device access is performed once,
+for the instruction that retires it, and its result is taken by its own re-issue; the parked
+register is not used by the pipeline. A hart restart (``hart_cancel_i``) discards the context
+and orphans an access in flight, and a register parity error on the re-issue stops the hart
+until such a restart.
 
 Wake reasons
 ------------
@@ -594,7 +638,8 @@ Wake reasons
 wait                   wake
 =====================  ================================================================
 next cycle             TCM not granted (also a TCM access behind one of its hart), an AMO
-                       between its read and its write,
+                       between its read and its write, an uncached first issue while the
+                       hart halts,
                        a line of the set written in cycle 0, a store or AMO hit while a
                        refill waits for the write port, the scrubber's urgent read in
                        cycle 0 (`Background scrubber`_)
@@ -721,8 +766,10 @@ cycle 0         nothing registered in the unit: region decode (range compares) a
                 array addresses are bits of ``lsu_req_i``; about 0.5 ns before the TCM's ready
                 logic
 request stage   the request, region, TCM grant, DTCM SC reservation result, the discard
-(cycle 1)       register. Data path: RAM clock-to-output, 4:1 block select, SECDED decode of
-                two words, forwarding and way multiplexers, alignment and sign extension
+(cycle 1)       register. Data path: RAM clock-to-output, 4:1 block select, the row
+                register's 2:1 multiplexer (select and data from registers), SECDED decode
+                of two words, the write register's forwarding and way multiplexers,
+                alignment and sign extension
                 (about 2 ns, the unit's critical path). Decision path
                 (``idscp_lsu_decide``): tag compare (19 bits) or the registered
                 MSHR/store-buffer compares (27 to 29 bits), a priority chain, the enables of
@@ -735,7 +782,10 @@ request stage   the request, region, TCM grant, DTCM SC reservation result, the 
                 (29-bit block and hart, in parallel) and selects the one marked youngest of
                 its block
 write register  merged store block, the words it writes, set, block, way; two SECDED encoders
-(cycle 2)       into the data RAM write port and its bit mask
+(cycle 2)       into the data RAM write port and its bit mask, and through the masked merge
+                with ``row_base_q`` into ``row_prev_q`` (the row register); ``row_base_q``
+                is loaded in cycle 1 through a 3:1 row select per way (registers) and the
+                hit-way select (the tag compare)
 AMO stage       old value, operand, address, way; 32-bit AMO arithmetic (compare or add, then
 (cycle 2)       a result multiplexer, about 1.3 ns) into the write register and the store
                 buffer
@@ -749,6 +799,23 @@ into the RAM write ports. The AXI4 outputs leave two-entry FIFOs (``idscp_fifo_s
 is registered, so no AXI4 input reaches an output or a decision combinationally except the store
 buffer's merge exclusion of the entry being issued (FIFO ready, a registered signal, and the write
 arbiter).
+
+Load response timing (decided): the response stays in cycle 1, with no register between the
+lookup and ``lsu_rsp_o``. A response register would move every load's data one cycle later
+(the compute pipeline's load-use gap from two issue slots to three) and every ``replay``,
+``fault`` and FENCE.I answer with it, and with them the pipeline's flush and redirect, the
+wake and the discard of a hart's request sent in the answer's cycle, on which the port's
+one-cycle contract (:doc:`../architecture`, "Load-store port") and the back-to-back rules
+(`Request after a replay or fault`_) are built; the CRC32 and streaming loops load in every
+iteration. The path is closed by its structure instead: the response's control bits and every
+side-effect enable come from registers and the tag compare; the SECDED decoders reach only the
+load data, the data-like ``retry`` and registers of this unit; and the pipeline takes the data
+and ``retry`` only into data-like endpoints (compute pipeline page, "Timing of each stage",
+WB: the register-file write with its parity, its write enable, the retirement count's pending
+bit, the trace and ``retry_q``). What that leaves at the top level is the data path (RAM,
+row-register multiplexer, decoders, forwarding and way multiplexers, alignment) followed by
+the WB register write with parity generation; its synthesis figures are in `Verification
+status`_.
 
 RAM use
 -------
@@ -766,6 +833,9 @@ server-main    data: 2 x 312 x 256 (line-wide, bit mask)  20 ``fakeregfile_128x6
 bringup-min    data: 1 x 312 x 32                         5 ``fakeregfile_64x64`` (48.8 %)
                tags, shadow tags: 2 x 24 x 32             flops (under 4,096 bits)
 =============  =========================================  ==================================
+
+Beside the arrays, the data cache's row registers (see `Data cache`_, reads of an entry
+written in the same cycle) are two 312-bit registers in both configurations.
 
 Before the line-wide data arrays (one 39 x 256 RAM per way and word), server-main used 32 data
 macros (``fakeregfile_128x64``, 60.9 % of their bits used) and 40 in all; bringup-min kept its
@@ -904,7 +974,29 @@ known-issues list.
   with 31), ``lsu_pf_error`` ("unexpected error event ErrSrcBusRead sev=SevUncorrectable addr=
   800d0020") and ``lsu_conflict_zilsd_s7``. ``make lint`` and ``make elab`` passed.
 
-Not run: formal proofs; coverage closure; synthesis of the changed unit; ``lsu_stream`` with
+* 2026-12-20, the row registers and the tag rules (reads of an entry written in the same
+  cycle) and the uncached hold and pending outputs: ``IDSCP_NPROC=2 python3 dv/run_tests.py
+  --tb lsu --jobs 2``, 118 passed, 1 known failure (``lsu_stream``, 3.990 refill bytes per
+  cycle), among them the ``.ram_rdw`` lines and ``lsu_unc_halt``. On a build with the row
+  registers and tag rules alone, every line of the list run by hand with ``+ram_rdw_poison=1``
+  added passed in both configurations except ``lsu_stream`` (3.966) and server-main
+  ``lsu_ecc_b2b``, whose stimulus-strength check found 39 data events in 160 rounds (the
+  poisoning model's random draws change the test's stream; without the plusarg it passes with
+  44). The design before the row registers fails ``lsu_random.ram_rdw`` (server-main:
+  ``err_sb: unexpected error event ErrSrcDcacheData sev=SevCorrectable addr=80000014``;
+  bringup-min: ``cycle 1167 hart 0 LsuLoad size 2 addr 80000004: rdata 5a0b668f, model
+  c9fd7509``) and the four other ``.ram_rdw`` lines in both configurations (unexpected
+  ``ErrSrcDcacheData`` and ``ErrSrcDcacheTag`` events, wrong load data). A copy whose decision
+  ignores ``hart_unc_hold_i`` fails ``lsu_unc_halt`` (see the test plan). At the top level
+  (``dv/run_tests.py --tb top`` with ``--test top_devcnt``, ``top_stream``, ``top_dbg`` and
+  ``top_irq``): 4, 10, 2 and 3 passed; the compute-core testbench's ``cmp_dbg`` lines
+  through the runner and 33 lines of ``cmp_trig``, ``cmp_stepie``, ``cmp_axi``, ``cmp_irq``,
+  ``cmp_ldst``, ``cmp_zilsd`` and ``cmp_zl_b2b`` by hand passed (both configurations). ``make
+  synth
+  UNIT=idscp_lsu NUM_CORES=1`` (synthesis page, "Load-store unit"): worst slack +177.6 ps, the
+  data RAM to the response data +298.8 ps and to ``retry`` +532.5 ps.
+
+Not run: formal proofs; coverage closure; ``lsu_stream`` with
 the scrubber on, and the top-level tests other than ``top_scrub`` and the benchmarks with the
 scrubber built in (on by default at the top level). No test targets a
 second lookup of a set inside the two-cycle invalidation window (the single-event check is
@@ -916,20 +1008,9 @@ Not yet built
 * AXI4 exclusive accesses for AMOs and LR/SC to the memory window (later release).
 * Coherence with other SoC managers writing the memory window: the cache is invalidated only by
   ``dc_inv_req_i``.
-* An uncached access abandoned by the pipeline between its first issue and its re-issue (a
-  trigger exception on the re-issue, a debug halt resumed elsewhere) has been performed on the
-  bus once; its instruction, executed again after another load-store response of the hart, is
-  performed again (see `Uncached accesses`_).
 * The scrubber's DTCM write-backs are not snooped (they rewrite the same data) and do not break
   reservations.
 * A store-buffer parity error loses the store (reported uncorrectable); loads answered before
   the drop (from the store's cache write on) see the lost value.
-* Timing: the data path through the load-store response (data RAM, SECDED decode, way and
-  forwarding multiplexers, alignment into ``lsu_rsp_o``) has not been closed against the
-  2.5 ns clock at the top level. The response's control bits (``replay``, ``fault``,
-  ``poison``) and every side-effect enable are decided from registered state and the tag
-  compare; the decoder reaches the response only through the data-like ``retry``, which the
-  pipeline takes into data-like endpoints and a register (see `Verification status`_ for the
-  synthesis run of the unit).
 * The write-through SLVERR/DECERR is reported twice: by ``LsuErrBus`` (hart address, hart) and
   by the AXI4 manager (SoC address, requester ``SrcHart`` with the hart).
