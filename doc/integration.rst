@@ -145,7 +145,8 @@ awlen, awsize, awburst, awlock, awcache, awprot, awqos, awvalid, awready; wdata,
 wvalid, wready; bid, bresp, bvalid, bready; arid, araddr, arlen, arsize, arburst, arlock,
 arcache, arprot, arqos, arvalid, arready; rid, rdata, rresp, rlast, rvalid, ruser, rready.
 Outputs are flops; ``*valid_o`` reset to 0, ``bready_o`` and ``rready_o`` may be high from
-reset. Inputs are sampled at the clk_core edge.
+reset. Inputs are sampled at the clk_core edge. The port is reset by ``rst_core_ni`` only, not
+by ``NDMRESET`` (`AXI4 ports across NDMRESET`_).
 
 Properties:
 
@@ -170,7 +171,11 @@ Properties:
   precise access fault on the hart, a write error an imprecise record.
 * When a compute hart is restarted, its outstanding transactions are orphaned: their responses
   are still accepted and dropped, and their IDs are not reused for that hart until the last
-  response has returned.
+  response has returned. ``NDMRESET`` orphans every outstanding transaction in the manager
+  itself (`AXI4 ports across NDMRESET`_).
+* A response that matches no outstanding transaction (an ID never issued, or one response too
+  many) is accepted, dropped and logged: one ``ErrSrcBusRead`` record per R beat, one
+  ``ErrSrcBusWrite`` record per B.
 
 =====  ======================================  =========================
 class  client                                  index
@@ -191,15 +196,22 @@ AXI4 subordinate (s_axi, clk_core)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 32-bit data, 32-bit addresses, 4-bit IDs; the same signal names with the prefix ``s_axi_``
-(no user signals). Outputs are flops (``awready_o``, ``wready_o``, ``arready_o`` are the
-channel FIFOs' not-full flags and may be high from reset; ``bvalid_o`` and ``rvalid_o`` reset to
-0). Properties:
+(no user signals). Outputs are flops (``bvalid_o`` and ``rvalid_o`` reset to 0). The ready
+outputs are the channel FIFOs' not-full flags, held low by flops: all three are low while
+``rst_core_ni`` is asserted; ``wready_o`` may first be high after the third or fourth clk_core
+edge after its release, ``awready_o`` and ``arready_o`` once the whole complex has left reset,
+after the seventh or eighth edge (and while ``NDMRESET`` holds the complex, they are low,
+`AXI4 ports across NDMRESET`_). A transfer is taken at the first edge at which its valid and
+its ready are both high; nothing is taken earlier. Properties:
 
 * Reaches the ITCM, the DTCM and the peripheral registers at their hart addresses
   (:doc:`architecture`, "Memory map"); any other start address answers DECERR.
 * Bursts: INCR, WRAP and FIXED, sizes 1, 2 and 4 bytes, AXI4 lengths; an INCR burst may not
-  cross a 4 KB boundary or a region boundary (SLVERR). Up to three read and three write bursts
-  accepted at a time; each direction serves its bursts in order, so responses come back in
+  cross a 4 KB boundary or a region boundary (SLVERR). Accepted and not yet answered at a
+  time: at most four write bursts (two in the AW FIFO, two holding a B entry: in the write
+  engine or answered in the B FIFO); read bursts: two in the AR FIFO, one in the read engine
+  and those whose beats all wait in the four-beat R FIFO (up to seven single-beat reads while
+  ``rready_i`` is low). Each direction serves its bursts in order, so responses come back in
   request order.
 * ``lock`` (exclusive) is not supported: an exclusive access is performed as a normal one and
   answered OKAY, which tells the manager the exclusive failed.
@@ -292,8 +304,12 @@ reset             what it clears
                   pending halts), the control and compute cores, caches, TCMs (refilled with
                   zero), AXI4 ports, crossbar, every register block, and the watchdog's register
                   interface. Not the watchdog's always-on counters, configuration and status.
+                  Every AXI4 transaction in flight is abandoned: the SoC resets its side of
+                  ``m_axi`` and ``s_axi`` with it (AXI4: no transfer across a shared reset).
 ``NDMRESET``      (``DBG_CTRL`` of the debug module) the same as ``rst_core_ni`` except the debug
-                  module: its registers, triggers and pending halts (``HALT_ON_RESET``) stay.
+                  module and the AXI4 ports' logic: the debug module's registers, triggers and
+                  pending halts (``HALT_ON_RESET``) stay; the ports finish or orphan the SoC's
+                  transactions in flight (`AXI4 ports across NDMRESET`_).
 ``rst_aon_ni``    the watchdog's always-on side: counters, ``CTRL`` (including ``EN``, ``RST_EN``
                   and ``LOCK``, which are set-only), ``TIMEOUT``, ``SECOND_STAGE``, ``WINDOW``,
                   ``STATUS``, and ``sys_reset_req_o``. A register access of the core in flight is
@@ -323,6 +339,42 @@ Order:
    run controller (``HART_BOOT_PC``, then ``HART_CTRL``).
 6. When boot is done the control core sets ``SUB_LOCK``; from then on the subordinate can no
    longer write the ITCM or the private DTCM window.
+
+AXI4 ports across NDMRESET
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The SoC shares no reset with ``NDMRESET`` and does not see it, so the logic of both AXI4 ports
+(``idscp_axi_sub``, ``idscp_axi_mgr``) is reset by ``rst_core_ni`` only (the debug module's
+reset synchronizer), and each port is told that the complex behind it is in reset: from the
+edge at which ``NDMRESET`` is written 1 until the complex's reset release has passed its
+synchronizer, four to five clk_core edges after ``NDMRESET`` is written 0. Meanwhile every
+AXI4 rule holds on both ports: no handshake that the port cannot serve, every accepted transfer
+answered, no valid withdrawn, and no response given to a transaction other than its own.
+
+``s_axi``:
+
+* ``awready_o`` and ``arready_o`` are low: no new burst is accepted until the complex is out of
+  reset; bursts accepted afterwards wait for the TCM zero fill like any other.
+* Every burst accepted earlier and not yet answered in full is answered during the reset: its
+  beats performed before the reset keep their response (and read data), every other beat is
+  answered SLVERR without reaching a TCM or register (a write still takes all its W beats;
+  ``wready_o`` stays high as the W FIFO allows, and B is SLVERR). R and B beats already in the
+  response FIFOs stay valid until taken. No error record is made for them.
+
+``m_axi``:
+
+* No new AR or AW is granted; one already granted (held in the channel registers) is sent.
+  Every AW sent or held gets all its W beats: the beats that the reset removed from the
+  clients' write buffers go out with ``wstrb`` 0 (no byte written) and ``wlast`` on the
+  burst's last beat.
+* Every outstanding transaction keeps its entry in the outstanding table and is orphaned: its
+  responses are accepted with the usual readiness, dropped, and release the entry and its
+  credit, without an error record. A transaction issued after the release with the ID of an
+  orphaned one is matched only to the responses after the orphaned one's (AXI4 order per
+  ID), so a late response never reaches a new transaction.
+* An orphaned transaction that the SoC never answers keeps its entry and credit until
+  ``rst_core_ni`` (one outstanding transaction fewer for the complex), and the later
+  transactions of its ID wait behind it, as AXI4 ordering requires.
 
 Each compute hart also has a synchronous reset owned by the control core (hart run controller
 ``HART_CTRL.RST`` and the restart sequence); it clears the hart's pipeline state, its

@@ -42,7 +42,13 @@ Ports
 -----
 
 ``clk_i``, ``rst_ni``
-  Core clock, asynchronous active-low reset.
+  Core clock, asynchronous active-low reset of the manager; at the top level ``rst_core_ni``
+  through the debug module's reset synchronizer, which ``NDMRESET`` does not assert.
+
+``cli_rst_i``
+  The clients are in reset (at the top level: from the edge that sets ``NDMRESET`` until the
+  complex's reset release has passed its synchronizer); a level from flops. See `Reset of the
+  clients`_.
 
 ``win_cfg_i`` (``idscp_win_cfg_t``)
   Window bases from system control; sampled when an address is granted.
@@ -69,7 +75,8 @@ Client ports ``client_req_i[NumClients]`` (``axi_mgr_req_t``), ``client_rsp_o[Nu
   it again and gets its own record (load-store unit page, "Miss handling"). With the SoC address (the hart address for a local DECERR) and in
   the syndrome the first error resp in bits 1:0 and, for reads, RUSER poison in bit 2 (or, for
   a dropped response, the ID). A read is reported once, at its last beat, when any beat had an
-  error resp or the poison bit. The requester is ``SrcHart`` with the ID index for the
+  error resp or the poison bit; a response that matches no entry once per beat (`Function`_,
+  "Outstanding table"); a response of an orphaned entry not at all. The requester is ``SrcHart`` with the ID index for the
   per-hart classes (``IdClassIcacheRefill``, ``IdClassCmpUncached``, ``IdClassStoreBuf``),
   ``SrcCtrl`` for the control core, ``SrcDebug`` for the debug module and ``SrcCache`` for the
   data cache refills (their ID index is an MSHR). One-cycle pulses from registers.
@@ -141,7 +148,10 @@ direction and ID. A response matches the entry of its direction and ID with orde
 (the oldest: AXI4 returns responses of one ID in order); its release decrements the order numbers
 of the other entries of that ID. The table gives the address for the error record. A response
 whose ID class is not a known class or that matches no entry is dropped (``ready`` high, not
-forwarded, no credit returned) and reported.
+forwarded, no credit returned) and reported: one ``ErrSrcBusRead`` event per R beat (syndrome
+the ID), one ``ErrSrcBusWrite`` event per B. Each entry also has an orphan bit (`Reset of the
+clients`_): a response that matches an orphaned entry releases it and its credit like any other
+but is not forwarded and raises no event.
 
 Response routing. B and R go to the client named by the ID class (control core
 ``IdClassCtrlUncached`` to client 0, ``IdClassIcacheRefill`` to 1, ``IdClassDcacheRefill``,
@@ -192,6 +202,34 @@ and R payloads (``client_rsp_o``) while their valid is high, and the error event
 the whole event while ``valid`` is high). The per-client checks read packed per-client vectors built
 at module level: a copy of a client's struct declared inside the generate loop made Verilator 5.052
 evaluate the checks of two clients on wrong samples.
+
+Reset of the clients
+--------------------
+
+While ``cli_rst_i`` is high the clients are in reset (the debug module's system bus access has
+abandoned its access), while the SoC keeps every transaction the manager has sent. The manager
+stays out of reset and:
+
+* grants no AR or AW (the clients' requests are ignored, and the client-side handshake
+  assumptions are not checked); ARs and AWs already granted leave from the channel registers
+  as usual;
+* empties the client side: the write buffers (AWs not granted and their W beats), the buffered
+  clients' response FIFOs and their room counts, and the local DECERR engines (no local answer
+  is given);
+* completes on W every AW it has granted: while ``cli_rst_i`` is high, and afterwards until the
+  W order FIFO is empty, the beats of the W order head come from a filler (``wdata`` 0,
+  ``wstrb`` 0, ``wlast`` on the beat counted from the AW's length), and no AW is granted until
+  then; an unmapped write's entry is popped after its beats are counted, without a B;
+* sets the orphan bit of every valid table entry (an entry is allocated without it); the
+  orphaned transactions' responses are dropped as they come, each releasing its entry and
+  credit when complete, and no event is raised (the clients that would log or use them are
+  reset);
+* raises no error event.
+
+A transaction granted after ``cli_rst_i`` falls has no orphan bit and takes the order number
+after the orphaned entries of its ID, so the SoC's late responses of that ID are matched to the
+orphaned entries first. An orphaned entry that the SoC never answers stays valid until
+``rst_ni``: it holds one credit, and later transactions of its ID wait behind it.
 
 AxPROT
 ------

@@ -28,7 +28,13 @@ Ports
 -----
 
 ``clk_i``, ``rst_ni``
-  Core clock, asynchronous active-low reset.
+  Core clock, asynchronous active-low reset of the port; at the top level ``rst_core_ni``
+  through the debug module's reset synchronizer, which ``NDMRESET`` does not assert.
+
+``tgt_rst_i``
+  The TCM subsystem and the register bus are in reset (at the top level: from the edge that
+  sets ``NDMRESET`` until the complex's reset release has passed its synchronizer); a level
+  from flops. See `Reset of the targets`_.
 
 ``sub_lock_i``
   Firewall lock, a level from system control's ``SUB_LOCK.LOCK`` register (set by the control
@@ -59,9 +65,18 @@ Channel registers and outstanding transactions
 
 Every AXI channel goes through an ``idscp_fifo_sync`` without fall-through: AW and AR depth 2,
 W depth 2, B depth 2, R depth 4. ``aw_ready``, ``w_ready`` and ``ar_ready`` are the FIFOs' "not
-full" flags and B and R come from FIFO registers, so no combinational path runs from an AXI
-input to an AXI output, and back-pressure is honoured on every channel. With the burst in its
-engine, up to three read and three write bursts are accepted at a time.
+full" flags ANDed with a flop that the first edge after the release of ``rst_ni`` sets, so they
+are low while the port is in reset (and a FIFO in reset discards no handshaken transfer); the
+same flop gates the FIFOs' pushes. ``aw_ready`` and ``ar_ready`` are also low while
+``tgt_rst_i`` is high. B and R come from FIFO registers, so no combinational path runs from an
+AXI input to an AXI output, and back-pressure is honoured on every channel.
+
+Bursts accepted and not yet answered: a write burst is loaded into its engine only with one of
+the two B FIFO entries reserved, and keeps it until its B is taken, so at most four write
+bursts (two in the AW FIFO, two in the engine or answered in the B FIFO); a read burst leaves
+the engine once its last beat is issued, so besides the two in the AR FIFO and the one in the
+engine, every burst whose beats all wait in the four-beat R FIFO (up to seven single-beat
+reads while ``r_ready`` is low).
 
 Reads and writes have separate engines that progress independently. Each engine serves its
 bursts one at a time in acceptance order, so responses of one ID (and of all IDs) come back in
@@ -182,6 +197,32 @@ outstanding at a time; an engine issues its next beat after the register respons
 Write responses: B carries the worst response of the burst's beats (DECERR above SLVERR above
 OKAY) once the last beat's response is back.
 
+Reset of the targets
+--------------------
+
+While ``tgt_rst_i`` is high the TCMs and the register bus cannot answer, but the SoC keeps its
+bursts: the subordinate stays out of reset and answers every burst it has accepted.
+
+* No TCM or register request is offered (``tcm_req_valid_o`` and ``reg_req_valid_o`` are low
+  from the first cycle of ``tgt_rst_i``), and no ITCM word is held for write combining (a held
+  word is dropped and written by neither half of its pair).
+* The request in flight, whose answer would come at an edge at which ``tgt_rst_i`` is high (a
+  TCM beat accepted at the edge that raised it, or the outstanding register request), is
+  answered SLVERR with read data zero; a response that the target gave before keeps its value.
+* The burst in each engine, and every burst loaded while ``tgt_rst_i`` is high (those still in
+  the address FIFOs), becomes an error burst: each beat not yet issued is answered SLVERR in the
+  engine, reads return their remaining beats, writes take their W beats and answer one B with
+  the worst response of the burst (SLVERR at least). No ``rd_err_o`` or ``wr_err_o`` event is
+  raised for them.
+* No burst is accepted (``aw_ready``, ``ar_ready`` low); ``w_ready`` follows the W FIFO, so the
+  W beats of accepted bursts keep flowing. R and B already in their FIFOs stay valid until
+  taken.
+
+When ``tgt_rst_i`` falls, new bursts are accepted and served as usual (TCM beats then wait for
+the TCM zero fill). The first edge of ``tgt_rst_i`` may be the edge at which the targets are
+reset asynchronously: every target input is ignored at that edge and after it until
+``tgt_rst_i`` falls, which it does only after the targets have left reset.
+
 Timing
 ------
 
@@ -206,8 +247,10 @@ Assertions
 ----------
 
 Assumptions on the inputs (checked in simulation): the AXI4 manager holds AW, W and AR valid
-with a stable payload until ready; a TCM response comes exactly in the cycle after a TCM
-acceptance; a register response only while a register request is outstanding. Assertions: B and
+with a stable payload until ready; out of ``tgt_rst_i``, a TCM response comes exactly in the
+cycle after a TCM acceptance and a register response only while a register request is
+outstanding. Assertions on the reset of the targets: no TCM or register request while
+``tgt_rst_i``, no ready while the port is in reset, no accepted address while ``tgt_rst_i``. Assertions: B and
 R held with a stable payload until ready; a return never meets a full R or B FIFO; R credits
 plus stored and in-flight beats equal the FIFO depth; B credits never exceed the free entries;
 at most one register request outstanding; an engine's TCM beat is answered in the next cycle;

@@ -94,6 +94,7 @@ signal                 dir  width   when it may change
                                     other units; a flop); any time
 ``ndmreset_o``         out  1       ``DBG_CTRL.NDMRESET`` from its flop; the top level ANDs
                                     its inverse into the complex's reset synchronizer input
+                                    and tells the AXI4 ports from it
 =====================  ===  ======  ==========================================================
 
 APB4 debug port (the top-level ``apb_*`` ports of ``doc/integration.rst``)
@@ -269,20 +270,25 @@ and debug"):
 Reset control
 -------------
 
-``DBG_CTRL.NDMRESET`` = 1 resets every unit of the complex except the debug module: the top
-level ANDs ``rst_core_ni``'s synchronized reset with ``!ndmreset_o`` into a second triplicated
-reset synchronizer, whose output resets the control core, the compute core, the caches, the
-TCMs (which fill with zero again after the release), the AXI4 ports, the peripheral crossbar
-and every register block, and the core side of the watchdog. The watchdog's always-on side
-(counters, ``CTRL``, ``STATUS``) is on ``rst_aon_ni`` and is not reset. The reset asserts in
-the cycle after the write and is released two to three cycles after ``NDMRESET`` is written 0.
-The debug module's own registers (``SB_ADDR``, ``SB_DATA``, triggers, ``STEP``, ``DBG_CTRL``)
-keep their values.
+``DBG_CTRL.NDMRESET`` = 1 resets every unit of the complex except the debug module and the
+logic of the two AXI4 ports: the top level ANDs ``rst_core_ni``'s synchronized reset with
+``!ndmreset_o`` into a second triplicated reset synchronizer, whose output resets the control
+core, the compute core, the caches, the TCMs (which fill with zero again after the release),
+the peripheral crossbar and every register block, and the core side of the watchdog. The
+watchdog's always-on side (counters, ``CTRL``, ``STATUS``) is on ``rst_aon_ni`` and is not
+reset. The reset asserts in the cycle after the write and is released two to three cycles after
+``NDMRESET`` is written 0. The AXI4 subordinate and manager are reset by ``rst_core_ni`` only:
+the SoC shares no reset with ``NDMRESET``, so they are told that the complex is in reset (from
+the edge of the write of 1 until four to five edges after the write of 0) and answer, finish or
+orphan the SoC's transactions in flight (integration guide, "AXI4 ports across NDMRESET"). The
+debug module's own registers (``SB_ADDR``, ``SB_DATA``, triggers, ``STEP``, ``DBG_CTRL``) keep
+their values.
 
 While the complex is in reset (``NDMRESET`` set, or its synchronized reset not yet released,
 ``sys_rst_i``), ``SB_CMD`` is refused with kind 2; a system bus access in flight when
-``NDMRESET`` is written 1 ends at once with kind 1 (the path it waits on is reset and will not
-answer). An abstract access to a hart in reset is refused with kind 1, as always.
+``NDMRESET`` is written 1 ends at once with kind 1 (the path it waits on is reset; an AXI4 read
+or write left outstanding is orphaned in the AXI4 manager, so its late response reaches no
+later access). An abstract access to a hart in reset is refused with kind 1, as always.
 
 ``DBG_CTRL.HALT_ON_RESET[c]``: when ``NDMRESET`` is written from 1 to 0, a halt request is made
 for every selected hart, as a ``HALT`` write would make it; it stays pending through the rest of
