@@ -14,7 +14,11 @@
 // two-entry FIFOs (idscp_axi_mgr_resp): every AXI4 output is a register and no input reaches an
 // output combinationally. Latency: one cycle per direction (two for a buffered client's
 // responses). Responses return to the client of their ID class without waiting for any other
-// client; errors are reported by idscp_axi_mgr_resp.
+// client; errors are reported by idscp_axi_mgr_resp. While cli_rst_i is high (the clients in
+// reset; the manager is not) nothing is granted, the client side (write buffers, response
+// buffers, local engines) is emptied, every AW already granted is completed on W with WSTRB-0
+// beats from a filler (until the W order is empty), and the outstanding transactions are
+// orphaned: their responses are dropped as they come.
 module idscp_axi_mgr
   import idscp_pkg::*;
   import idscp_axi_pkg::*;
@@ -28,6 +32,8 @@ module idscp_axi_mgr
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
+    // The clients are in reset (a level from flops)
+    input  logic             cli_rst_i,
     // Window bases from system control
     input  idscp_win_cfg_t   win_cfg_i,
     // Client ports
@@ -130,6 +136,10 @@ module idscp_axi_mgr
     if (!rst_ni) begin
       buf_r_pend_q <= '0;
       buf_b_pend_q <= '0;
+    end else if (cli_rst_i) begin
+      // The response buffers are emptied and orphaned responses never reach them.
+      buf_r_pend_q <= '0;
+      buf_b_pend_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NumClients; c++) begin
         if (RspBuffered[c]) begin
@@ -159,7 +169,7 @@ module idscp_axi_mgr
   always_comb begin
     for (int unsigned c = 0; c < NumClients; c++) begin
       ar_mapped[c] = addr_mapped(client_req_i[c].ar.addr[MgrAddrW-1:30]);
-      ar_elig[c]   = client_req_i[c].ar_valid && ar_room[c] &&
+      ar_elig[c]   = client_req_i[c].ar_valid && ar_room[c] && !cli_rst_i &&
                      (ar_mapped[c] ? (ar_credit && ar_push_ready) : !lr_busy);
     end
   end
@@ -205,8 +215,9 @@ module idscp_axi_mgr
   // ------------------------------------------------------------------------------------------
   // AW arbitration and W order
   // ------------------------------------------------------------------------------------------
-  // W order entry: client, local answer (unmapped), ID and address for the local engine.
-  localparam int unsigned WoW = ClientW + 1 + $bits(axi_mgr_id_t) + MgrAddrW;
+  // W order entry: client, local answer (unmapped), ID and address for the local engine, burst
+  // length for the W filler.
+  localparam int unsigned WoW = ClientW + 1 + $bits(axi_mgr_id_t) + MgrAddrW + 8;
 
   logic        [NumClients-1:0] aw_mapped;
   logic        [NumClients-1:0] aw_elig;
@@ -230,6 +241,12 @@ module idscp_axi_mgr
   logic                         w_discard;
   axi_mgr_id_t                  w_id;
   logic        [  MgrAddrW-1:0] w_addr;
+  logic        [           7:0] w_len;
+  logic                         w_fill;  // W beats of the W order head come from the filler
+  logic                         fill_q;
+  logic        [           7:0] w_beat_q;  // beats of the W order head already taken
+  axi_mgr_w_t                   w_sel;
+  axi_mgr_w_t                   w_filler;
   logic                         w_valid;
   logic                         w_accept;
   logic                         w_last_accept;
@@ -252,6 +269,7 @@ module idscp_axi_mgr
     idscp_axi_mgr_wbuf u_wbuf (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
+        .flush_i      (cli_rst_i),
         .aw_valid_i   (client_req_i[gc].aw_valid),
         .aw_i         (client_req_i[gc].aw),
         .aw_ready_o   (wb_aw_ready[gc]),
@@ -270,7 +288,7 @@ module idscp_axi_mgr
   always_comb begin
     for (int unsigned c = 0; c < NumClients; c++) begin
       aw_mapped[c] = addr_mapped(wb_aw[c].addr[MgrAddrW-1:30]);
-      aw_elig[c]   = wb_offer[c] && wo_push_ready && aw_room[c] &&
+      aw_elig[c]   = wb_offer[c] && wo_push_ready && aw_room[c] && !w_fill &&
                      (aw_mapped[c] ? (aw_credit && aw_push_ready) : !lb_pend_q);
     end
   end
@@ -330,29 +348,65 @@ module idscp_axi_mgr
       .flush_i     (1'b0),
       .push_valid_i(aw_any),
       .push_ready_o(wo_push_ready),
-      .push_data_i ({aw_idx, !aw_mapped[aw_idx], aw_sel.id, aw_sel.addr}),
+      .push_data_i ({aw_idx, !aw_mapped[aw_idx], aw_sel.id, aw_sel.addr, aw_sel.len}),
       .pop_valid_o (wo_valid),
       .pop_ready_i (w_last_accept),
       .pop_data_o  (wo_data),
       .count_o     (wo_count)
   );
 
-  assign {w_client, w_discard, w_id, w_addr} = wo_data;
+  assign {w_client, w_discard, w_id, w_addr, w_len} = wo_data;
 
-  assign w_valid                             = wo_valid && wb_w_valid[w_client];
-  assign w_accept                            = w_valid && (w_discard || w_push_ready);
-  assign w_push                              = w_valid && !w_discard && w_push_ready;
-  assign w_last_accept                       = w_accept && wb_w[w_client].last;
-  assign lb_start                            = w_last_accept && w_discard;
+  // W filler. The clients' reset empties their write buffers, but every AW granted must get its
+  // W beats: while cli_rst_i is high, and then until the W order is empty (no AW is granted
+  // meanwhile), the head's remaining beats are made here, with no byte strobed and WLAST on the
+  // beat its length gives.
+  assign w_fill = cli_rst_i || fill_q;
 
-  always_comb begin
-    for (int unsigned c = 0; c < NumClients; c++) begin
-      wb_w_pop[c] = w_accept && (w_client == ClientW'(c));
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_q <= 1'b0;
+    end else if (cli_rst_i) begin
+      fill_q <= 1'b1;
+    end else if (!wo_valid) begin
+      fill_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      w_beat_q <= '0;
+    end else if (w_last_accept) begin
+      w_beat_q <= '0;
+    end else if (w_accept) begin
+      w_beat_q <= w_beat_q + 8'd1;
+    end
+  end
+
+  always_comb begin
+    w_filler      = '0;
+    w_filler.last = (w_beat_q == w_len);
+  end
+
+  assign w_sel         = w_fill ? w_filler : wb_w[w_client];
+  assign w_valid       = wo_valid && (w_fill || wb_w_valid[w_client]);
+  assign w_accept      = w_valid && (w_discard || w_push_ready);
+  assign w_push        = w_valid && !w_discard && w_push_ready;
+  assign w_last_accept = w_accept && w_sel.last;
+  assign lb_start      = w_last_accept && w_discard && !w_fill;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      wb_w_pop[c] = w_accept && !w_fill && (w_client == ClientW'(c));
+    end
+  end
+
+  // A local write between its AW grant and its B: the clients' reset drops its B (the filler
+  // takes its W order entry, and no AW is granted before that entry has left).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lb_pend_q <= 1'b0;
+    end else if (cli_rst_i) begin
       lb_pend_q <= 1'b0;
     end else if (aw_any && !aw_mapped[aw_idx]) begin
       lb_pend_q <= 1'b1;
@@ -371,7 +425,7 @@ module idscp_axi_mgr
       .flush_i     (1'b0),
       .push_valid_i(w_push),
       .push_ready_o(w_push_ready),
-      .push_data_i (wb_w[w_client]),
+      .push_data_i (w_sel),
       .pop_valid_o (w_pop_valid),
       .pop_ready_i (mgr_rsp_i.w_ready),
       .pop_data_o  (w_pop_data),
@@ -409,6 +463,7 @@ module idscp_axi_mgr
   ) u_resp (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .flush_i         (cli_rst_i),
       .ar_alloc_i      (ar_take),
       .ar_alloc_id_i   (ar_sel.id),
       .ar_alloc_addr_i (ar_out.addr),
@@ -496,6 +551,10 @@ module idscp_axi_mgr
   `IDSCP_ASSERT(NoTakeBeyondLimit, ((32'(credit_out) + 32'(ar_take) + 32'(aw_take)) <= MaxOut))
   `IDSCP_ASSERT(LocalWrOnePending, (aw_any && !aw_mapped[aw_idx]) |-> !lb_pend_q)
   `IDSCP_ASSERT(WOnlyHeadClient, (w_accept |-> wo_valid))
+  `IDSCP_ASSERT(NoGrantInClientReset, cli_rst_i |-> !(ar_any || aw_any))
+  `IDSCP_ASSERT(NoAwGrantWhileFilling, w_fill |-> !aw_any)
+  // The W beats of a burst never outnumber its length.
+  `IDSCP_ASSERT(WBeatsWithinLen, (wo_valid && !w_discard) |-> (w_beat_q <= w_len))
   `IDSCP_ASSERT(MgrAwHeld, aw_stall |=> (mgr_req_o.aw_valid && $stable(mgr_req_o.aw)))
   `IDSCP_ASSERT(MgrWHeld, w_stall |=> (mgr_req_o.w_valid && $stable(mgr_req_o.w)))
   `IDSCP_ASSERT(MgrArHeld, ar_stall |=> (mgr_req_o.ar_valid && $stable(mgr_req_o.ar)))
@@ -545,12 +604,21 @@ module idscp_axi_mgr
     end
   end
 
+  // The client-side handshakes start again after the clients' reset: not checked across it.
+  logic cl_run;
+
+  assign cl_run = rst_ni && !cli_rst_i;
+
   for (genvar c = 0; c < NumClients; c++) begin : gen_client_checks
-    `IDSCP_ASSUME(ClientArHeld, cl_ar_stall[c] |=> (cl_ar_valid[c] && $stable(cl_ar[c])))
-    `IDSCP_ASSUME(ClientAwHeld, cl_aw_stall[c] |=> (cl_aw_valid[c] && $stable(cl_aw[c])))
-    `IDSCP_ASSUME(ClientWHeld, cl_w_stall[c] |=> (cl_w_valid[c] && $stable(cl_w[c])))
-    `IDSCP_ASSERT(ClientBHeld, cl_b_stall[c] |=> (cl_b_out_valid[c] && $stable(cl_b_out[c])))
-    `IDSCP_ASSERT(ClientRHeld, cl_r_stall[c] |=> (cl_r_out_valid[c] && $stable(cl_r_out[c])))
+    `IDSCP_ASSUME(ClientArHeld, cl_ar_stall[c] |=> (cl_ar_valid[c] && $stable(cl_ar[c])), clk_i,
+                  cl_run)
+    `IDSCP_ASSUME(ClientAwHeld, cl_aw_stall[c] |=> (cl_aw_valid[c] && $stable(cl_aw[c])), clk_i,
+                  cl_run)
+    `IDSCP_ASSUME(ClientWHeld, cl_w_stall[c] |=> (cl_w_valid[c] && $stable(cl_w[c])), clk_i, cl_run)
+    `IDSCP_ASSERT(ClientBHeld, cl_b_stall[c] |=> (cl_b_out_valid[c] && $stable(cl_b_out[c])), clk_i,
+                  cl_run)
+    `IDSCP_ASSERT(ClientRHeld, cl_r_stall[c] |=> (cl_r_out_valid[c] && $stable(cl_r_out[c])), clk_i,
+                  cl_run)
     `IDSCP_ASSERT_KNOWN_IF(ClientBKnown, cl_b_out[c], cl_b_out_valid[c])
     `IDSCP_ASSERT_KNOWN_IF(ClientRKnown, cl_r_out[c], cl_r_out_valid[c])
     if (RspBuffered[c]) begin : gen_buf_checks

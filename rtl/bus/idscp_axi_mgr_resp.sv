@@ -11,7 +11,10 @@
 // unmapped read (len + 1 beats) and one unmapped write (one B) at a time; a local beat and a bus
 // beat for the same client in one cycle take turns (the loser wins the next cycle), so neither
 // starves the other. Error events (SLVERR, DECERR, RUSER poison, dropped responses) leave from
-// registers one cycle later; a read burst is reported once, at its last beat.
+// registers one cycle later; a read burst is reported once, at its last beat, a response
+// without an entry once per beat. flush_i (the clients in reset) orphans every entry: an
+// orphaned entry's responses are matched and release it as usual but go to no client and raise
+// no event; it also empties the client buffers and stops the local engines.
 module idscp_axi_mgr_resp
   import idscp_pkg::*;
   import idscp_axi_pkg::*;
@@ -25,6 +28,7 @@ module idscp_axi_mgr_resp
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic flush_i,  // the clients are in reset
     // Table allocation (mapped grants)
     input logic ar_alloc_i,
     input axi_mgr_id_t ar_alloc_id_i,
@@ -143,6 +147,8 @@ module idscp_axi_mgr_resp
   logic        [MaxOut-1:0][  OrderW-1:0] order_q;
   axi_resp_e   [MaxOut-1:0]               err_resp_q;
   logic        [MaxOut-1:0]               poison_q;
+  logic        [MaxOut-1:0]               orphan_q;  // issued before the clients' last reset
+  logic        [MaxOut-1:0]               orphan;
   logic        [MaxOut-1:0]               b_match;
   logic        [MaxOut-1:0]               r_match;
   logic        [ SlotW-1:0]               b_slot;
@@ -172,11 +178,21 @@ module idscp_axi_mgr_resp
   logic                      r_known;
   logic        [ClientW-1:0] b_cl;
   logic        [ClientW-1:0] r_cl;
+  logic                      b_orph;
+  logic                      r_orph;
+  logic                      b_fwd;  // the bus beat goes to its client
+  logic                      r_fwd;
 
   assign b_client = class_client(b.id.class_);
   assign r_client = class_client(r.id.class_);
   assign b_known  = (|b_match) && (b_client < NumClients);
   assign r_known  = (|r_match) && (r_client < NumClients);
+  // Orphaned entries, and every entry while the clients are in reset: matched, not forwarded.
+  assign orphan   = orphan_q | {MaxOut{flush_i}};
+  assign b_orph   = |(b_match & orphan);
+  assign r_orph   = |(r_match & orphan);
+  assign b_fwd    = b_known && !b_orph;
+  assign r_fwd    = r_known && !r_orph;
   assign b_cl     = ClientW'(b_client);
   assign r_cl     = ClientW'(r_client);
 
@@ -201,10 +217,10 @@ module idscp_axi_mgr_resp
   // Every sink (client or its buffer) takes a beat in every cycle, so a beat leaves unless the
   // other source of its client has the turn.
   assign lr_last = (lr_left_q == '0);
-  assign b_same  = b_valid && b_known && lb_valid_q && (lb_client_q == b_cl);
-  assign r_same  = r_valid && r_known && lr_valid_q && (lr_client_q == r_cl);
-  assign lb_fire = lb_valid_q && (!b_same || lb_turn_q);
-  assign lr_fire = lr_valid_q && (!r_same || lr_turn_q);
+  assign b_same  = b_valid && b_fwd && lb_valid_q && (lb_client_q == b_cl);
+  assign r_same  = r_valid && r_fwd && lr_valid_q && (lr_client_q == r_cl);
+  assign lb_fire = lb_valid_q && !flush_i && (!b_same || lb_turn_q);
+  assign lr_fire = lr_valid_q && !flush_i && (!r_same || lr_turn_q);
   assign b_pop   = b_valid && !(b_same && lb_fire);
   assign r_pop   = r_valid && !(r_same && lr_fire);
 
@@ -213,6 +229,12 @@ module idscp_axi_mgr_resp
       lb_valid_q <= 1'b0;
       lr_valid_q <= 1'b0;
       lr_left_q  <= '0;
+      lb_turn_q  <= 1'b0;
+      lr_turn_q  <= 1'b0;
+    end else if (flush_i) begin
+      // The local answers are for clients in reset.
+      lb_valid_q <= 1'b0;
+      lr_valid_q <= 1'b0;
       lb_turn_q  <= 1'b0;
       lr_turn_q  <= 1'b0;
     end else begin
@@ -274,14 +296,14 @@ module idscp_axi_mgr_resp
         sink_b_valid[c] = 1'b1;
         sink_b[c]       = lb_beat;
       end else begin
-        sink_b_valid[c] = b_pop && b_known && (b_cl == ClientW'(c));
+        sink_b_valid[c] = b_pop && b_fwd && (b_cl == ClientW'(c));
         sink_b[c]       = b;
       end
       if (lr_fire && (lr_client_q == ClientW'(c))) begin
         sink_r_valid[c] = 1'b1;
         sink_r[c]       = lr_beat;
       end else begin
-        sink_r_valid[c] = r_pop && r_known && (r_cl == ClientW'(c));
+        sink_r_valid[c] = r_pop && r_fwd && (r_cl == ClientW'(c));
         sink_r[c]       = r;
       end
     end
@@ -305,7 +327,7 @@ module idscp_axi_mgr_resp
       ) u_cl_b_fifo (
           .clk_i       (clk_i),
           .rst_ni      (rst_ni),
-          .flush_i     (1'b0),
+          .flush_i     (flush_i),
           .push_valid_i(sink_b_valid[gc]),
           .push_ready_o(buf_b_ready[gc]),
           .push_data_i (sink_b[gc]),
@@ -322,7 +344,7 @@ module idscp_axi_mgr_resp
       ) u_cl_r_fifo (
           .clk_i       (clk_i),
           .rst_ni      (rst_ni),
-          .flush_i     (1'b0),
+          .flush_i     (flush_i),
           .push_valid_i(sink_r_valid[gc]),
           .push_ready_o(buf_r_ready[gc]),
           .push_data_i (sink_r[gc]),
@@ -412,7 +434,11 @@ module idscp_axi_mgr_resp
       order_q    <= '0;
       err_resp_q <= '{default: RespOkay};
       poison_q   <= '0;
+      orphan_q   <= '0;
     end else begin
+      if (flush_i) begin
+        orphan_q <= '1;
+      end
       for (int unsigned e = 0; e < MaxOut; e++) begin
         // Younger entries of the released ID move up in order.
         if (b_rel && valid_q[e] && write_q[e] && (id_q[e] == b.id) && !leaving[e]) begin
@@ -438,12 +464,14 @@ module idscp_axi_mgr_resp
         order_q[ar_slot]    <= order_of(1'b0, ar_alloc_id_i, leaving);
         err_resp_q[ar_slot] <= RespOkay;
         poison_q[ar_slot]   <= 1'b0;
+        orphan_q[ar_slot]   <= 1'b0;
       end
       if (aw_alloc_i) begin
         valid_q[aw_slot]    <= 1'b1;
         order_q[aw_slot]    <= order_of(1'b1, aw_alloc_id_i, leaving);
         err_resp_q[aw_slot] <= RespOkay;
         poison_q[aw_slot]   <= 1'b0;
+        orphan_q[aw_slot]   <= 1'b0;
       end
     end
   end
@@ -485,11 +513,13 @@ module idscp_axi_mgr_resp
     err_rd_d     = ErrEventNone;
     err_rd_d.src = ErrSrcBusRead;
     err_rd_d.sev = SevUncorrectable;
-    if (r_pop && !r_known) begin
+    if (flush_i) begin
+      err_rd_d.valid = 1'b0;
+    end else if (r_pop && !r_known) begin
       err_rd_d.valid     = 1'b1;
       err_rd_d.syndrome  = {2'b00, r.id};
       err_rd_d.requester = id_requester(r.id);
-    end else if (r_rel && (is_err(r_first_err) || r_poisoned)) begin
+    end else if (r_rel && !r_orph && (is_err(r_first_err) || r_poisoned)) begin
       err_rd_d.valid     = 1'b1;
       // A data-cache prefetch's read (ID bit RefillIdPrefetch) serves no access: its error
       // loses no data and is logged as correctable; the access that later needs the line reads
@@ -510,11 +540,13 @@ module idscp_axi_mgr_resp
     err_wr_d     = ErrEventNone;
     err_wr_d.src = ErrSrcBusWrite;
     err_wr_d.sev = SevUncorrectable;
-    if (b_pop && !b_known) begin
+    if (flush_i) begin
+      err_wr_d.valid = 1'b0;
+    end else if (b_pop && !b_known) begin
       err_wr_d.valid     = 1'b1;
       err_wr_d.syndrome  = {2'b00, b.id};
       err_wr_d.requester = id_requester(b.id);
-    end else if (b_rel && is_err(b.resp)) begin
+    end else if (b_rel && !b_orph && is_err(b.resp)) begin
       err_wr_d.valid     = 1'b1;
       err_wr_d.addr      = addr_q[b_slot];
       err_wr_d.syndrome  = {6'b0, b.resp};
@@ -552,6 +584,9 @@ module idscp_axi_mgr_resp
   `IDSCP_ASSERT(ArAllocFree, ar_alloc_i |-> !valid_q[ar_slot])
   `IDSCP_ASSERT(AwAllocFree, aw_alloc_i |-> !valid_q[aw_slot])
   `IDSCP_ASSERT(TwoAllocsTwoSlots, (ar_alloc_i && aw_alloc_i) |-> (ar_slot != aw_slot))
+  `IDSCP_ASSERT(NoAllocInFlush, flush_i |-> !(ar_alloc_i || aw_alloc_i))
+  // Nothing reaches a client while the clients are in reset.
+  `IDSCP_ASSERT(NoSinkInFlush, flush_i |-> ((sink_b_valid == '0) && (sink_r_valid == '0)))
   `IDSCP_ASSERT(LocalStartsWhenFree, !(lr_start_i && lr_valid_q) && !(lb_start_i && lb_valid_q))
   `IDSCP_ASSERT(LocalRdClientInRange, lr_valid_q |-> (32'(lr_client_q) < NumClients))
   `IDSCP_ASSERT(LocalWrClientInRange, lb_valid_q |-> (32'(lb_client_q) < NumClients))

@@ -10,12 +10,15 @@
 // manager granted it and put it into its W order); w_pop_i takes the W head (arriving beat when
 // empty) while the manager's W order points at this client. Latency: an AW offered with its W is
 // issued in the cycle it arrives; a write not granted then waits in the FIFOs, and the client
-// sees aw_ready low until it is issued.
+// sees aw_ready low until it is issued. flush_i (the client in reset) empties both FIFOs and
+// the burst counts, takes nothing from the client and offers nothing; the manager makes the W
+// beats of an AW it has issued by then.
 module idscp_axi_mgr_wbuf
   import idscp_axi_pkg::*;
 (
     input  logic        clk_i,
     input  logic        rst_ni,
+    input  logic        flush_i,        // the client is in reset: drop everything buffered
     // Client write channels
     input  logic        aw_valid_i,
     input  axi_mgr_ax_t aw_i,
@@ -52,6 +55,11 @@ module idscp_axi_mgr_wbuf
   logic [    1:0] lasts_d;
   logic           open_q;  // an issued AW's burst still lacks its last beat
   logic           open_d;
+  logic           aw_fifo_ready;
+  logic           w_fifo_ready;
+
+  assign aw_ready_o = aw_fifo_ready && !flush_i;
+  assign w_ready_o  = w_fifo_ready && !flush_i;
 
   idscp_fifo_sync #(
       .Width      (AxW),
@@ -60,9 +68,9 @@ module idscp_axi_mgr_wbuf
   ) u_aw_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
+      .flush_i     (flush_i),
       .push_valid_i(aw_valid_i),
-      .push_ready_o(aw_ready_o),
+      .push_ready_o(aw_fifo_ready),
       .push_data_i (aw_i),
       .pop_valid_o (aw_head_valid),
       .pop_ready_i (issue_i),
@@ -77,9 +85,9 @@ module idscp_axi_mgr_wbuf
   ) u_w_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
+      .flush_i     (flush_i),
       .push_valid_i(w_valid_i),
-      .push_ready_o(w_ready_o),
+      .push_ready_o(w_fifo_ready),
       .push_data_i (w_i),
       .pop_valid_o (w_valid_o),
       .pop_ready_i (w_pop_i),
@@ -87,16 +95,17 @@ module idscp_axi_mgr_wbuf
       .count_o     (w_count)
   );
 
-  assign w_full        = (32'(w_count) == WDepth);
-  assign w_in          = w_valid_i && w_ready_o;
-  assign w_last_in     = w_in && w_i.last;
-  assign issue_aw_o    = axi_mgr_ax_t'(aw_head);
-  assign w_o           = axi_mgr_w_t'(w_head);
+  assign w_full = (32'(w_count) == WDepth);
+  assign w_in = w_valid_i && w_ready_o;
+  assign w_last_in = w_in && w_i.last;
+  assign issue_aw_o = axi_mgr_ax_t'(aw_head);
+  assign w_o = axi_mgr_w_t'(w_head);
 
   // Bursts complete in order, so while an issued burst is open no later burst is complete: the
   // offer needs no open burst and a complete one (counting a last beat arriving now, which ends
   // the head AW's burst when none is complete), or a W FIFO full of the head burst's beats.
-  assign issue_valid_o = aw_head_valid && !open_q && ((lasts_q != '0) || w_last_in || w_full);
+  assign issue_valid_o = aw_head_valid && !open_q && !flush_i &&
+                         ((lasts_q != '0) || w_last_in || w_full);
   assign issue_partial = issue_i && (lasts_q == '0);
 
   always_comb begin
@@ -121,6 +130,9 @@ module idscp_axi_mgr_wbuf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      lasts_q <= '0;
+      open_q  <= 1'b0;
+    end else if (flush_i) begin
       lasts_q <= '0;
       open_q  <= 1'b0;
     end else begin

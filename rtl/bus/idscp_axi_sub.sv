@@ -11,7 +11,10 @@
 // to the ITCM or the control core's private DTCM window, and while sub_lock_i is set any write
 // or unprivileged read there). Every AXI channel is registered in a FIFO: no combinational
 // path runs from an AXI input to an AXI output. tcm_req_valid_o and reg_req_valid_o do not
-// depend on the ready inputs.
+// depend on the ready inputs. The ready outputs are low until the first edge after the release
+// of rst_ni. While tgt_rst_i is high (the TCMs and the register bus in reset) no burst is
+// accepted, no target request is offered, the request in flight is answered SLVERR and every
+// accepted burst is finished as an error burst, so that each is answered.
 module idscp_axi_sub
   import idscp_pkg::*;
   import idscp_axi_pkg::*;
@@ -21,6 +24,8 @@ module idscp_axi_sub
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
+    // The TCM subsystem and the register bus are in reset (a level from flops)
+    input  logic             tgt_rst_i,
     // Firewall lock (system control SUB_LOCK.LOCK), a level from a register
     input  logic             sub_lock_i,
     // AXI4 subordinate port
@@ -55,6 +60,24 @@ module idscp_axi_sub
   localparam idscp_src_t SubSrc = '{kind: SrcAxiSub, hart: '0};
 
   // ------------------------------------------------------------------------------------------
+  // Port open: a FIFO held in reset has room, so its ready (and its push) waits for this flop,
+  // which the first edge after the release sets; the address channels also close while the
+  // targets are in reset.
+  // ------------------------------------------------------------------------------------------
+  logic run_q;
+  logic ax_open;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  assign ax_open = run_q && !tgt_rst_i;
+
+  // ------------------------------------------------------------------------------------------
   // Engines
   // ------------------------------------------------------------------------------------------
   logic      [NumEng-1:0] eng_tcm_valid;
@@ -69,6 +92,8 @@ module idscp_axi_sub
   ) u_rd (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .tgt_rst_i      (tgt_rst_i),
+      .ax_open_i      (ax_open),
       .lock_i         (sub_lock_i),
       .ar_valid_i     (axi_req_i.ar_valid),
       .ar_ready_o     (axi_rsp_o.ar_ready),
@@ -93,6 +118,9 @@ module idscp_axi_sub
   ) u_wr (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .tgt_rst_i      (tgt_rst_i),
+      .ax_open_i      (ax_open),
+      .w_open_i       (run_q),
       .lock_i         (sub_lock_i),
       .aw_valid_i     (axi_req_i.aw_valid),
       .aw_ready_o     (axi_rsp_o.aw_ready),
@@ -184,13 +212,16 @@ module idscp_axi_sub
     reg_req_o.src   = SubSrc;
   end
 
-  // The outstanding register request and the engine its response belongs to.
+  // The outstanding register request and the engine its response belongs to. A reset of the
+  // register bus ends it: its engine answers it with SLVERR.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reg_busy_q  <= 1'b0;
       reg_owner_q <= 1'b0;
     end else begin
-      if (reg_accept) begin
+      if (tgt_rst_i) begin
+        reg_busy_q <= 1'b0;
+      end else if (reg_accept) begin
         reg_busy_q  <= 1'b1;
         reg_owner_q <= reg_sel_idx;
       end else if (reg_rsp_valid_i) begin
@@ -199,8 +230,8 @@ module idscp_axi_sub
     end
   end
 
-  assign eng_reg_rsp_valid[EngRd] = reg_rsp_valid_i && (reg_owner_q == 1'(EngRd));
-  assign eng_reg_rsp_valid[EngWr] = reg_rsp_valid_i && (reg_owner_q == 1'(EngWr));
+  assign eng_reg_rsp_valid[EngRd] = reg_rsp_valid_i && !tgt_rst_i && (reg_owner_q == 1'(EngRd));
+  assign eng_reg_rsp_valid[EngWr] = reg_rsp_valid_i && !tgt_rst_i && (reg_owner_q == 1'(EngWr));
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -225,10 +256,16 @@ module idscp_axi_sub
   `IDSCP_ASSUME(ar_hold_m,
                 (axi_req_i.ar_valid && !axi_rsp_o.ar_ready) |=> (axi_req_i.ar_valid && $stable
                 (axi_req_i.ar)))
-  // Targets: a TCM response exactly one cycle after acceptance, register responses only for
-  // the outstanding request.
-  `IDSCP_ASSUME(tcm_rsp_timing_m, tcm_rsp_valid_i == tcm_accept_q)
-  `IDSCP_ASSUME(reg_rsp_outstanding_m, !reg_rsp_valid_i || reg_busy_q)
+  // Targets out of reset: a TCM response exactly one cycle after acceptance, register responses
+  // only for the outstanding request.
+  `IDSCP_ASSUME(tcm_rsp_timing_m, tgt_rst_i || (tcm_rsp_valid_i == tcm_accept_q))
+  `IDSCP_ASSUME(reg_rsp_outstanding_m, tgt_rst_i || !reg_rsp_valid_i || reg_busy_q)
+  // The reset of the targets: no request offered, no address accepted, no ready before the
+  // port has left its own reset.
+  `IDSCP_ASSERT_EXPR(no_req_in_tgt_rst_a, !(tgt_rst_i && (tcm_req_valid_o || reg_req_valid_o)))
+  `IDSCP_ASSERT_EXPR(no_ax_in_tgt_rst_a, !(tgt_rst_i && (axi_rsp_o.aw_ready || axi_rsp_o.ar_ready)))
+  `IDSCP_ASSERT_EXPR(no_ready_before_run_a,
+                     run_q || !(axi_rsp_o.aw_ready || axi_rsp_o.w_ready || axi_rsp_o.ar_ready))
   // Our requests and the one-outstanding rule of the register bus.
   `IDSCP_ASSERT_EXPR(tcm_sel_onehot_a, $onehot0(tcm_sel))
   `IDSCP_ASSERT_EXPR(reg_sel_onehot_a, $onehot0(reg_sel))
@@ -244,5 +281,6 @@ module idscp_axi_sub
                       })
   `IDSCP_ASSERT_KNOWN(axi_valid_known_a, {axi_rsp_o.b_valid, axi_rsp_o.r_valid})
   `IDSCP_ASSERT_KNOWN(err_valid_known_a, {rd_err_o.valid, wr_err_o.valid})
+  `IDSCP_ASSERT_KNOWN(tgt_rst_known_a, tgt_rst_i)
 
 endmodule

@@ -9,7 +9,9 @@
 // peripheral region with a non-secure AxPROT, or while lock_i is set a locked register window,
 // see the register firewall below); any of
 // these makes the burst an error burst (tgt_o = SubTgtErr) and raises err_o one cycle later.
-// next_i advances to the next beat (INCR, WRAP or FIXED address rule). Outputs are registers.
+// next_i advances to the next beat (INCR, WRAP or FIXED address rule). While cut_i is high (the
+// targets are in reset) the burst in progress and every burst loaded become error bursts with
+// at least SLVERR, and no event is raised. Outputs are registers.
 // Longest path: at load, the 16-bit end-offset add and two region decodes of the FIFO head.
 module idscp_axi_sub_burst
   import idscp_pkg::*;
@@ -21,6 +23,8 @@ module idscp_axi_sub_burst
 ) (
     input logic clk_i,
     input logic rst_ni,
+    // The targets are in reset: the bursts are answered here
+    input logic cut_i,
     // Firewall lock (system control SUB_LOCK), a level from a register
     input logic lock_i,
     // Address channel head
@@ -178,7 +182,7 @@ module idscp_axi_sub_burst
     if (ld_unmapped) begin
       ld_tgt      = SubTgtErr;
       ld_err_resp = RespDecErr;
-    end else if (ld_malformed || ld_refused) begin
+    end else if (ld_malformed || ld_refused || cut_i) begin
       ld_tgt      = SubTgtErr;
       ld_err_resp = RespSlvErr;
     end else if (ld_region == RegionPeriph) begin
@@ -233,6 +237,8 @@ module idscp_axi_sub_burst
       beats_left_q <= beats_left_d;
       if (load_i) begin
         tgt_q <= ld_tgt;
+      end else if (cut_i) begin
+        tgt_q <= SubTgtErr;
       end
     end
   end
@@ -257,11 +263,20 @@ module idscp_axi_sub_burst
       bytes_q      <= ld_bytes;
       burst_q      <= ld_burst_bad ? BurstFixed : ax_i.burst;
       wrap_mask_q  <= ld_wrap_mask;
-      err_resp_q   <= ld_err_resp;
       itcm_q       <= (ld_region == RegionItcm);
       word_beats_q <= (ax_i.size == MaxSize);
     end else if (next_i) begin
       addr_q[11:0] <= next_off;
+    end
+  end
+
+  // The response of an error burst; the targets' reset turns the burst in progress into one
+  // (SLVERR, or DECERR where it already had it).
+  always_ff @(posedge clk_i) begin
+    if (load_i) begin
+      err_resp_q <= ld_err_resp;
+    end else if (cut_i && active_q && (err_resp_q != RespDecErr)) begin
+      err_resp_q <= RespSlvErr;
     end
   end
 
@@ -285,7 +300,7 @@ module idscp_axi_sub_burst
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
     end else begin
-      err_valid_q <= load_i && (ld_tgt == SubTgtErr);
+      err_valid_q <= load_i && (ld_tgt == SubTgtErr) && !cut_i;
     end
   end
 

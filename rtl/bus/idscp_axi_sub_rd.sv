@@ -7,8 +7,10 @@
 // of an error burst is issued at once and returns its error in the next cycle. Returned beats go
 // into the R FIFO (four entries); a credit counter reserves a FIFO entry for every issued beat,
 // so returns are never refused. R comes from the FIFO registers, ar_ready from the AR FIFO's
-// "not full" flag: no combinational path from AXI inputs to outputs. Beats, and so bursts and
-// IDs, return in issue order.
+// "not full" flag (while ax_open_i): no combinational path from AXI inputs to outputs. Beats,
+// and so bursts and IDs, return in issue order. While tgt_rst_i is high no target beat is
+// offered, the beat in flight is answered SLVERR (its target's answer is lost) and the burst
+// tracker turns the bursts into error bursts, whose beats return SLVERR.
 module idscp_axi_sub_rd
   import idscp_pkg::*;
   import idscp_axi_pkg::*;
@@ -18,6 +20,9 @@ module idscp_axi_sub_rd
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
+    // The targets are in reset; the AR channel may take a burst
+    input  logic             tgt_rst_i,
+    input  logic             ax_open_i,
     // Firewall lock (system control SUB_LOCK)
     input  logic             lock_i,
     // AXI4 read address and read data channels
@@ -63,6 +68,9 @@ module idscp_axi_sub_rd
   sub_tgt_e                             tgt;
   axi_resp_e                            err_resp;
   logic                                 unused_pair;
+  logic                                 ar_push_ready;
+
+  assign ar_ready_o = ar_push_ready && ax_open_i;
 
   idscp_fifo_sync #(
       .Width      (AxW),
@@ -72,8 +80,8 @@ module idscp_axi_sub_rd
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(ar_valid_i),
-      .push_ready_o(ar_ready_o),
+      .push_valid_i(ar_valid_i && ax_open_i),
+      .push_ready_o(ar_push_ready),
       .push_data_i (ar_i),
       .pop_valid_o (ar_head_valid),
       .pop_ready_i (load),
@@ -87,6 +95,7 @@ module idscp_axi_sub_rd
   ) u_burst (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .cut_i      (tgt_rst_i),
       .lock_i     (lock_i),
       .load_i     (load),
       .ax_i       (axi_sub_ax_t'(ar_head_bits)),
@@ -122,8 +131,8 @@ module idscp_axi_sub_rd
   assign reg_wait = inflight_valid_q && (inflight_tgt_q == SubTgtReg);
   assign can_issue = active && (credit_q != '0) && !reg_wait;
 
-  assign tcm_valid_o = can_issue && (tgt == SubTgtTcm);
-  assign reg_valid_o = can_issue && (tgt == SubTgtReg);
+  assign tcm_valid_o = can_issue && !tgt_rst_i && (tgt == SubTgtTcm);
+  assign reg_valid_o = can_issue && !tgt_rst_i && (tgt == SubTgtReg);
   assign issue       = can_issue && ((tgt == SubTgtErr) ||
                                      ((tgt == SubTgtTcm) && tcm_gnt_i) ||
                                      ((tgt == SubTgtReg) && reg_gnt_i));
@@ -140,9 +149,14 @@ module idscp_axi_sub_rd
   end
 
   // ------------------------------------------------------------------------------------------
-  // Beat in flight and return
+  // Beat in flight and return. A target beat whose answer is due while the targets are in reset
+  // is answered here: SLVERR, data zero.
   // ------------------------------------------------------------------------------------------
-  assign inflight_done = inflight_valid_q && ((inflight_tgt_q != SubTgtReg) || reg_rsp_valid_i);
+  logic inflight_lost;
+
+  assign inflight_lost = inflight_valid_q && tgt_rst_i && (inflight_tgt_q != SubTgtErr);
+  assign inflight_done = inflight_valid_q &&
+                         ((inflight_tgt_q != SubTgtReg) || reg_rsp_valid_i || tgt_rst_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -176,19 +190,23 @@ module idscp_axi_sub_rd
     r_push      = '0;
     r_push.id   = inflight_id_q;
     r_push.last = inflight_last_q;
-    unique case (inflight_tgt_q)
-      SubTgtTcm: begin
-        r_push.data = inflight_half_q ? tcm_rsp_i.rdata[63:32] : tcm_rsp_i.rdata[31:0];
-        r_push.resp = (tcm_rsp_i.err || tcm_rsp_i.poison) ? RespSlvErr : RespOkay;
-      end
-      SubTgtReg: begin
-        r_push.data = reg_rsp_i.rdata;
-        r_push.resp = reg_rsp_i.err ? RespSlvErr : RespOkay;
-      end
-      default: begin
-        r_push.resp = inflight_resp_q;
-      end
-    endcase
+    if (inflight_lost) begin
+      r_push.resp = RespSlvErr;
+    end else begin
+      unique case (inflight_tgt_q)
+        SubTgtTcm: begin
+          r_push.data = inflight_half_q ? tcm_rsp_i.rdata[63:32] : tcm_rsp_i.rdata[31:0];
+          r_push.resp = (tcm_rsp_i.err || tcm_rsp_i.poison) ? RespSlvErr : RespOkay;
+        end
+        SubTgtReg: begin
+          r_push.data = reg_rsp_i.rdata;
+          r_push.resp = reg_rsp_i.err ? RespSlvErr : RespOkay;
+        end
+        default: begin
+          r_push.resp = inflight_resp_q;
+        end
+      endcase
+    end
   end
 
   idscp_fifo_sync #(
@@ -239,9 +257,11 @@ module idscp_axi_sub_rd
   `IDSCP_ASSERT_EXPR(credit_covers_fifo_a,
                      32'(credit_q) + 32'(r_count) + 32'(inflight_valid_q) == SubRDepth)
   `IDSCP_ASSERT_EXPR(r_push_fits_a, !inflight_done || r_push_ready)
-  `IDSCP_ASSERT_EXPR(tcm_rsp_expected_a,
-                     !(inflight_valid_q && (inflight_tgt_q == SubTgtTcm)) || tcm_rsp_valid_i)
+  `IDSCP_ASSERT_EXPR(
+      tcm_rsp_expected_a,
+      tgt_rst_i || !(inflight_valid_q && (inflight_tgt_q == SubTgtTcm)) || tcm_rsp_valid_i)
   `IDSCP_ASSERT_EXPR(reg_rsp_expected_a, !reg_rsp_valid_i || reg_wait)
+  `IDSCP_ASSERT_EXPR(no_ar_closed_a, ax_open_i || !ar_ready_o)
   `IDSCP_ASSERT_EXPR(one_request_a, !(tcm_valid_o && reg_valid_o))
   `IDSCP_ASSERT_EXPR(tcm_gnt_needs_valid_a, !(tcm_gnt_i && !tcm_valid_o))
   `IDSCP_ASSERT_EXPR(reg_gnt_needs_valid_a, !(reg_gnt_i && !reg_valid_o))

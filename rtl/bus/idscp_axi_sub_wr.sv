@@ -11,7 +11,11 @@
 // WLAST is checked against the burst length: on an early or missing WLAST the beat is not
 // written, the burst ends its W data at the W beat with WLAST (early: its remaining beats take
 // no W beat; missing: W beats are discarded up to WLAST), B is SLVERR and err_o is raised.
-// aw_ready and w_ready are FIFO "not full" flags and B comes from the B FIFO registers.
+// aw_ready and w_ready are FIFO "not full" flags (while ax_open_i, w_open_i) and B comes from
+// the B FIFO registers. While tgt_rst_i is high no target beat is offered and no ITCM word is
+// held, the beat in flight is answered SLVERR (its target's answer is lost) and the burst
+// tracker turns the bursts into error bursts: their beats take their W beats and answer
+// SLVERR, no WLAST event is raised.
 module idscp_axi_sub_wr
   import idscp_pkg::*;
   import idscp_axi_pkg::*;
@@ -21,6 +25,10 @@ module idscp_axi_sub_wr
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
+    // The targets are in reset; the AW and the W channel may take a transfer
+    input  logic             tgt_rst_i,
+    input  logic             ax_open_i,
+    input  logic             w_open_i,
     // Firewall lock (system control SUB_LOCK)
     input  logic             lock_i,
     // AXI4 write address, write data and write response channels
@@ -80,6 +88,11 @@ module idscp_axi_sub_wr
   logic             [                    31:0] burst_addr_q;  // start address (WLAST event)
   axi_sub_ax_t                                 aw_head;
   idscp_err_event_t                            burst_err;  // burst tracker's event
+  logic                                        aw_push_ready;
+  logic                                        w_push_ready;
+
+  assign aw_ready_o = aw_push_ready && ax_open_i;
+  assign w_ready_o  = w_push_ready && w_open_i;
 
   idscp_fifo_sync #(
       .Width      (AxW),
@@ -89,8 +102,8 @@ module idscp_axi_sub_wr
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(aw_valid_i),
-      .push_ready_o(aw_ready_o),
+      .push_valid_i(aw_valid_i && ax_open_i),
+      .push_ready_o(aw_push_ready),
       .push_data_i (aw_i),
       .pop_valid_o (aw_head_valid),
       .pop_ready_i (load),
@@ -106,8 +119,8 @@ module idscp_axi_sub_wr
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(w_valid_i),
-      .push_ready_o(w_ready_o),
+      .push_valid_i(w_valid_i && w_open_i),
+      .push_ready_o(w_push_ready),
       .push_data_i (w_i),
       .pop_valid_o (w_head_valid),
       .pop_ready_i (w_pop),
@@ -124,6 +137,7 @@ module idscp_axi_sub_wr
   ) u_burst (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .cut_i      (tgt_rst_i),
       .lock_i     (lock_i),
       .load_i     (load),
       .ax_i       (aw_head),
@@ -182,7 +196,7 @@ module idscp_axi_sub_wr
   assign do_pair = beat_ok && hold_valid_q && pair_ok;
   assign do_alone = beat_ok && hold_valid_q && !pair_ok;
   assign do_hold   = beat_ok && !hold_valid_q && (wsync_q == WSyncAligned) && itcm_pair &&
-                     full_strb && !w_mis;
+                     full_strb && !w_mis && !tgt_rst_i;
 
   always_comb begin
     beat_o = '0;
@@ -198,8 +212,8 @@ module idscp_axi_sub_wr
     end
   end
 
-  assign tcm_valid_o = beat_ok && !do_hold && !own_err && (tgt == SubTgtTcm);
-  assign reg_valid_o = beat_ok && !own_err && (tgt == SubTgtReg);
+  assign tcm_valid_o = beat_ok && !do_hold && !own_err && !tgt_rst_i && (tgt == SubTgtTcm);
+  assign reg_valid_o = beat_ok && !own_err && !tgt_rst_i && (tgt == SubTgtReg);
   assign issue       = (beat_ok && ((tgt == SubTgtErr) || own_err)) ||
                        (tcm_valid_o && tcm_gnt_i) || (reg_valid_o && reg_gnt_i);
 
@@ -258,9 +272,11 @@ module idscp_axi_sub_wr
     if (!rst_ni) begin
       hold_valid_q <= 1'b0;
     end else begin
+      // A word held when the targets enter reset is dropped: the rest of its burst is answered
+      // with SLVERR.
       if (do_hold) begin
         hold_valid_q <= 1'b1;
-      end else if (issue) begin
+      end else if (issue || tgt_rst_i) begin
         hold_valid_q <= 1'b0;
       end
     end
@@ -296,7 +312,12 @@ module idscp_axi_sub_wr
   // An engine-answered beat gets SLVERR, or the burst's own error if that is worse.
   assign own_resp = (err_resp > RespSlvErr) ? err_resp : RespSlvErr;
 
-  assign inflight_done = inflight_valid_q && ((inflight_tgt_q != SubTgtReg) || reg_rsp_valid_i);
+  // A target beat whose answer is due while the targets are in reset is answered here: SLVERR.
+  logic inflight_lost;
+
+  assign inflight_lost = inflight_valid_q && tgt_rst_i && (inflight_tgt_q != SubTgtErr);
+  assign inflight_done = inflight_valid_q &&
+                         ((inflight_tgt_q != SubTgtReg) || reg_rsp_valid_i || tgt_rst_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -321,11 +342,15 @@ module idscp_axi_sub_wr
   end
 
   always_comb begin
-    unique case (inflight_tgt_q)
-      SubTgtTcm: beat_resp = (tcm_rsp_i.err || tcm_rsp_i.poison) ? RespSlvErr : RespOkay;
-      SubTgtReg: beat_resp = reg_rsp_i.err ? RespSlvErr : RespOkay;
-      default:   beat_resp = inflight_resp_q;
-    endcase
+    if (inflight_lost) begin
+      beat_resp = RespSlvErr;
+    end else begin
+      unique case (inflight_tgt_q)
+        SubTgtTcm: beat_resp = (tcm_rsp_i.err || tcm_rsp_i.poison) ? RespSlvErr : RespOkay;
+        SubTgtReg: beat_resp = reg_rsp_i.err ? RespSlvErr : RespOkay;
+        default:   beat_resp = inflight_resp_q;
+      endcase
+    end
   end
 
   // DECERR over SLVERR over OKAY: the encodings are ordered.
@@ -393,7 +418,7 @@ module idscp_axi_sub_wr
   idscp_err_event_t wl_err_q;
   logic             wl_err_raise;
 
-  assign wl_err_raise = wlast_err && (tgt != SubTgtErr);
+  assign wl_err_raise = wlast_err && (tgt != SubTgtErr) && !tgt_rst_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -445,8 +470,11 @@ module idscp_axi_sub_wr
   `IDSCP_ASSERT_EXPR(burst_ends_on_wlast_a, !(w_pop && next && beat_last) || w_head.last)
   `IDSCP_ASSERT_EXPR(skip_takes_no_w_a, !((wsync_q == WSyncSkip) && w_pop))
   `IDSCP_ASSERT_EXPR(err_events_apart_a, !(burst_err.valid && wl_err_valid_q))
-  `IDSCP_ASSERT_EXPR(tcm_rsp_expected_a,
-                     !(inflight_valid_q && (inflight_tgt_q == SubTgtTcm)) || tcm_rsp_valid_i)
+  `IDSCP_ASSERT_EXPR(
+      tcm_rsp_expected_a,
+      tgt_rst_i || !(inflight_valid_q && (inflight_tgt_q == SubTgtTcm)) || tcm_rsp_valid_i)
+  `IDSCP_ASSERT_EXPR(no_aw_closed_a, ax_open_i || !aw_ready_o)
+  `IDSCP_ASSERT_EXPR(no_w_closed_a, w_open_i || !w_ready_o)
   `IDSCP_ASSERT_EXPR(reg_rsp_expected_a, !reg_rsp_valid_i || reg_wait)
   `IDSCP_ASSERT_EXPR(one_request_a, !(tcm_valid_o && reg_valid_o))
   `IDSCP_ASSERT_EXPR(tcm_gnt_needs_valid_a, !(tcm_gnt_i && !tcm_valid_o))

@@ -9,8 +9,10 @@
 // are merged per hart from the interrupt controller, the error management unit, the watchdog
 // and the context transfer queue. Latency and handshakes: see the integration guide; all AXI4
 // and APB ports are in the clk_core domain, sys_reset_req_o and mtime_tick_i in the clk_aon
-// domain. rst_core_ni resets the debug module; the rest of the complex is reset by it or by
-// the debug module's NDMRESET, each through a reset synchronizer.
+// domain. rst_core_ni resets the debug module and the two AXI4 ports, which the SoC shares no
+// other reset with; the rest of the complex is reset by it or by the debug module's NDMRESET,
+// each through a reset synchronizer. While NDMRESET holds the complex the AXI4 ports finish
+// or orphan the SoC's transactions.
 `include "idscp_assert.svh"
 
 module idscp_top
@@ -216,6 +218,9 @@ module idscp_top
   // ------------------------------------------------------------------------------------------
   logic [2:0] rst_dbg_tmr_n;  // the debug module's reset (rst_core_ni only), one per copy
   logic       rst_dbg_n;  // bit 0: every flop of the debug module
+  logic       rst_port_n;  // the AXI4 ports: rst_core_ni only, like the SoC's side of them
+  logic       ndmreset_q;  // NDMRESET one cycle later
+  logic       cpx_in_rst;  // the complex behind the AXI4 ports is in reset
   logic       rst_sys_in_n;  // rst_dbg_n and no NDMRESET, into the complex's synchronizer
   logic [2:0] rst_core_tmr_n;  // the complex's reset, one per copy of its triplicated registers
   logic       rst_core_n;  // bit 0: every other flop of the core domain
@@ -254,6 +259,7 @@ module idscp_top
   );
 
   assign rst_core_n = rst_core_tmr_n[0];
+  assign rst_port_n = rst_dbg_n;
   // The complex's reset state as a level of the debug module's domain (system bus access is
   // refused until it reads released), and the debug-enable input.
   idscp_sync_2ff #(
@@ -278,6 +284,22 @@ module idscp_top
   );
 
   assign mtime_inc = timebase_sel ? mtime_tick : 1'b1;
+
+  // The AXI4 ports stay out of NDMRESET and are told that the complex is in reset: from the
+  // edge that sets NDMRESET (the complex's reset asserts after that edge, so every input from
+  // it sampled at the next edge is void) until the release of the complex's reset has passed
+  // u_sync_dbg (its units have left reset by then). The delayed copy of NDMRESET bridges the
+  // two cycles before u_sync_dbg sees the reset, whatever the length of the NDMRESET pulse.
+  // Test mode keeps NDMRESET out, as at the synchronizer. A level from flops, used as data.
+  always_ff @(posedge clk_core_i or negedge rst_dbg_n) begin
+    if (!rst_dbg_n) begin
+      ndmreset_q <= 1'b0;
+    end else begin
+      ndmreset_q <= ndmreset;
+    end
+  end
+
+  assign cpx_in_rst = ((ndmreset || ndmreset_q) && !test_mode_i) || !sys_out_of_rst;
 
   idscp_rst_sync u_rst_sync_aon (
       .clk_i      (clk_aon_i),
@@ -783,7 +805,8 @@ module idscp_top
       .Cfg(Cfg)
   ) u_axi_sub (
       .clk_i          (clk_core_i),
-      .rst_ni         (rst_core_n),
+      .rst_ni         (rst_port_n),
+      .tgt_rst_i      (cpx_in_rst),
       .sub_lock_i     (sub_lock),
       .axi_req_i      (s_axi_req),
       .axi_rsp_o      (s_axi_rsp),
@@ -1183,7 +1206,8 @@ module idscp_top
       .NumClients(NumClients)
   ) u_axi_mgr (
       .clk_i       (clk_core_i),
-      .rst_ni      (rst_core_n),
+      .rst_ni      (rst_port_n),
+      .cli_rst_i   (cpx_in_rst),
       .win_cfg_i   (win_cfg),
       .client_req_i(axi_client_req),
       .client_rsp_o(axi_client_rsp),
@@ -1259,14 +1283,17 @@ module idscp_top
   // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
-  `IDSCP_ASSERT_KNOWN(m_axi_awvalid_known, m_axi_awvalid_o, clk_core_i, rst_core_n)
-  `IDSCP_ASSERT_KNOWN(m_axi_wvalid_known, m_axi_wvalid_o, clk_core_i, rst_core_n)
-  `IDSCP_ASSERT_KNOWN(m_axi_arvalid_known, m_axi_arvalid_o, clk_core_i, rst_core_n)
-  `IDSCP_ASSERT_KNOWN(m_axi_bready_known, m_axi_bready_o, clk_core_i, rst_core_n)
-  `IDSCP_ASSERT_KNOWN(m_axi_rready_known, m_axi_rready_o, clk_core_i, rst_core_n)
+  `IDSCP_ASSERT_KNOWN(m_axi_awvalid_known, m_axi_awvalid_o, clk_core_i, rst_port_n)
+  `IDSCP_ASSERT_KNOWN(m_axi_wvalid_known, m_axi_wvalid_o, clk_core_i, rst_port_n)
+  `IDSCP_ASSERT_KNOWN(m_axi_arvalid_known, m_axi_arvalid_o, clk_core_i, rst_port_n)
+  `IDSCP_ASSERT_KNOWN(m_axi_bready_known, m_axi_bready_o, clk_core_i, rst_port_n)
+  `IDSCP_ASSERT_KNOWN(m_axi_rready_known, m_axi_rready_o, clk_core_i, rst_port_n)
   `IDSCP_ASSERT_KNOWN(s_axi_ready_known, {s_axi_awready_o, s_axi_wready_o, s_axi_arready_o},
-                      clk_core_i, rst_core_n)
-  `IDSCP_ASSERT_KNOWN(s_axi_valid_known, {s_axi_bvalid_o, s_axi_rvalid_o}, clk_core_i, rst_core_n)
+                      clk_core_i, rst_port_n)
+  `IDSCP_ASSERT_KNOWN(s_axi_valid_known, {s_axi_bvalid_o, s_axi_rvalid_o}, clk_core_i, rst_port_n)
+  `IDSCP_ASSERT_KNOWN(cpx_in_rst_known, cpx_in_rst, clk_core_i, rst_port_n)
+  // The ports are told of the complex's reset for as long as any unit behind them is in it.
+  `IDSCP_ASSERT(cpx_rst_told, !rst_core_n |-> cpx_in_rst, clk_core_i, rst_port_n)
   `IDSCP_ASSERT_KNOWN(err_out_known, {err_uncorrectable_o, err_fatal_o}, clk_core_i, rst_core_n)
   `IDSCP_ASSERT_KNOWN(irq_known, {ctrl_irq, cmp_irq}, clk_core_i, rst_core_n)
   `IDSCP_ASSERT_KNOWN(apb_known, {apb_pready_o, apb_pslverr_o}, clk_core_i, rst_core_n)

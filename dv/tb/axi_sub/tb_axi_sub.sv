@@ -89,6 +89,7 @@ module tb_axi_sub #(
   ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .tgt_rst_i      (1'b0),
       .sub_lock_i     (sub_lock || sc_lock),
       .axi_req_i      (axi_req),
       .axi_rsp_o      (axi_rsp),

@@ -147,6 +147,7 @@ module tb_lsu #(
   ) u_mgr (
       .clk_i       (clk),
       .rst_ni      (rst_n),
+      .cli_rst_i   (1'b0),
       .win_cfg_i   (WinCfgReset),
       .client_req_i(client_req),
       .client_rsp_o(client_rsp),
