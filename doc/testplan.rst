@@ -1378,6 +1378,39 @@ reference-model comparison is off (a debugger-driven halt changes the commit str
   the first run wrote reads zero; the testbench boot-loads the image again and resumes the core,
   whose second run checks the fill length through the driver and ends the test.
 
+The AXI4 ports across a reset that the SoC does not share (probes and checks in
+``tb_top_ndm_axi.svh``; integration guide, "AXI4 ports across NDMRESET" and "AXI4 subordinate").
+In these tests an AXI4 protocol monitor checks, on ``s_axi``, B and R held with a stable payload
+until their ready, every accepted AR and AW answered by ID and in order (R beats up to RLAST) and
+no response without a request, and on ``m_axi`` AW, W and AR held with a stable payload until
+their ready. The requester agent and the memory agent, standing for the SoC, are reset by
+``rst_core_ni`` only.
+
+``top_ndm_sub_hold`` (both configurations)
+  ``NDMRESET`` is set; 10 cycles later the SoC presents a read of ``ID`` and a write of a
+  public DTCM word; no address is taken while ``NDMRESET`` is set (checked at every edge); 200
+  cycles later ``NDMRESET`` is cleared; both transfers are answered (``ID`` = 0x1D5C_0100,
+  OKAY; OKAY after the zero fill) and the word reads back as written.
+``top_ndm_sub_cut`` (both configurations)
+  With ``rready`` low a 16-beat INCR read of DTCM words written before, with ``bready`` low a
+  4-beat write, and a 2-beat write whose W beats are withheld; all three addresses taken, then
+  ``NDMRESET`` for 20 cycles, then the readies high and the W beats sent: the read returns 16
+  beats with RLAST on the last, a prefix of at most four OKAY beats (the R FIFO) carrying the
+  words written, SLVERR after it; the 4-beat write OKAY or SLVERR; the write whose W beats
+  followed the reset SLVERR.
+``top_rst_sub_edge`` (both configurations)
+  Before the boot load, three times: ``rst_core_ni`` low for 10 cycles, then a read of ``ID``
+  and a write of ``DOORBELL`` presented from the first, second and third edge after the
+  release: both answered (``ID`` value, OKAY), ``doorbell_o`` high; the first edge at which
+  each ready output is high is printed and must not precede the integration guide's (fourth
+  for ``wready``, seventh for ``awready`` and ``arready``).
+``top_ndm_mgr_orphan`` (both configurations)
+  The memory agent holds every R; a system bus read of a memory-window word is taken by the SoC
+  on ``m_axi``; ``NDMRESET`` ends it (``SB_STATUS`` kind 1); after the release a system bus
+  read of a device-window word with the same ID (class 5, index 0) is taken; the SoC then
+  answers both in the ID's order: ``SB_DATA`` holds the second word (0xBBBB_0002), not the
+  first (0xAAAA_0001), ``SB_STATUS`` shows no error, and both R beats were accepted.
+
 Benchmarks
 ~~~~~~~~~~
 

@@ -468,6 +468,7 @@ module tb_top #(
   `include "tb_top_wdt_race.svh"
   `include "tb_top_refill_rst.svh"
   `include "tb_top_tmr.svh"
+  `include "tb_top_ndm_axi.svh"
   // The upset injection forces design registers, which slows every simulation several times:
   // only the SEU testbench (dv/tb/seu) compiles it.
 `ifdef TB_TOP_SEU
@@ -629,6 +630,7 @@ module tb_top #(
     rst_core_n = 1'b1;
     repeat (5) @(posedge clk_core);
     running = 1'b1;
+    ndm_axi_pre_boot();
 
     // Boot load (the TCMs accept once their initialization sweep is done), then fetch.
     boot_load(tcm_img);
@@ -672,6 +674,7 @@ module tb_top #(
     wdt_race_end_checks();
     refill_rst_end_checks();
     devcnt_end_checks();
+    ndm_axi_end_checks();
     seu_end_checks();
     if (bench_on) begin
       bench.report();
