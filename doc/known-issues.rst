@@ -133,6 +133,16 @@ Missed targets
 Limitations found in review and by the tests
 --------------------------------------------
 
+* AXI4 ports across ``NDMRESET`` (integration guide, "AXI4 ports across NDMRESET"): the ports,
+  on ``rst_core_ni`` only, sample the complex's outputs at the edge after the one that sets
+  ``NDMRESET`` and ignore them then; the path from the ``NDMRESET`` flop through the complex's
+  reset synchronizer and the reset pins to those inputs is a reset-domain crossing that the SDC
+  does not constrain (reset paths are not timed before clock-tree synthesis), and the design with
+  this change was not synthesized. An AW that the manager granted before the reset is completed
+  with WSTRB-0 beats even where the client's data had reached the manager. A manager write burst
+  cut by the reset with more beats than the write buffer holds is completed by the filler but no
+  client issues one, so no test covers it; the manager alone has no testbench of the reset.
+
 * Synthesis of the whole top (synthesis page, "Whole top level, server-main, with the voter
   cells", commit ``df5b2ce``): one endpoint fails setup by 104.9 ns, because the top level
   samples the complex's reset net ``rst_core_n`` as data into the debug module's synchronizer

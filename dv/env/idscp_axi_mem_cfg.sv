@@ -12,6 +12,9 @@ class idscp_axi_mem_cfg;
   int unsigned r_valid_pct = 100;  // probability of presenting a due R beat in a cycle
   bit reorder = 1'b1;  // responses out of order across IDs
   int unsigned max_outstanding = 16;  // per direction; AxREADY low beyond it
+  // Hold the R of every read of one ID (taken, not answered) while hold_r is set.
+  bit hold_r = 1'b0;
+  bit [7:0] hold_r_id = '0;
 
   idscp_axi_err_range err_ranges[$];
 

@@ -7,7 +7,8 @@
 // after acceptance; the read data is taken from memory when the burst starts. Due responses
 // are returned in order per ID and, with reorder set, in random order across IDs; a read
 // burst is returned whole before the next one starts. Errors come from the configuration's
-// address ranges. WLAST placement and the strobes of narrow writes are checked here.
+// address ranges, and cfg.hold_r holds back the reads of one ID (cfg.hold_r_id) while set.
+// WLAST placement and the strobes of narrow writes are checked here.
 // With cfg.hostile set (idscp_axi_mem_hostile, +axi_hostile) the hostile_* methods change
 // these choices to the least convenient legal ones: read data sampled at AR acceptance, writes
 // applied at their B handshake, random extra latency, stall runs on every channel and R bursts
@@ -146,7 +147,10 @@ class idscp_axi_mem_driver extends idscp_dv_driver #(idscp_axi_txn);
       for (int j = 0; j < i; j++) begin
         if (q[j].id == q[i].id) older_same_id = 1'b1;
       end
-      if (!older_same_id && q[i].due_cycle <= cycle) cand.push_back(i);
+      if (!older_same_id && q[i].due_cycle <= cycle &&
+          !(!q[i].is_write && cfg.hold_r && q[i].id == cfg.hold_r_id)) begin
+        cand.push_back(i);
+      end
       if (!cfg.reorder) break;
     end
     if (cand.size() == 0) return -1;

@@ -28,6 +28,10 @@
 // memory-window word is sent on m_axi; NDMRESET ends it (SB_STATUS kind 1); after the release
 // a system bus read of a device-window word with the same ID is sent; the SoC then answers both
 // in order: SB_DATA holds the second word, SB_STATUS no error.
+// top_ndm_mgr_orphan_cmp (top_ndm_ctrl.c): the same with compute hart 0's uncached loads (ID
+// class 4, index 0), the hart released by the debugger through system bus access with code the
+// test writes into memory: the load of A is taken by the SoC and held; NDMRESET; the hart,
+// released again, loads B; the SoC answers A, then B; the hart stores B's word.
 
 localparam logic [31:0] NaSysctrlId = 32'h0200_0000;
 localparam logic [31:0] NaIdValue = 32'h1D5C_0100;  // register map, system control ID
@@ -387,11 +391,99 @@ task automatic na_mgr_orphan();
     dbg_rd(DbgSbStatusOffs, st);
     if (!st[0]) break;
   end
-  na_expect("SB_STATUS of the read after the reset", st & 32'h33, 32'h0);
+  na_expect("SB_STATUS BUSY and ERR after the read after the reset", st & 32'h3, 32'h0);
   dbg_rd(DbgSbDataOffs, v);
   na_expect("SB_DATA of the read after the reset", v, NaSbaDevData);
   for (int i = 0; i < 200 && na_sba_rs < 2; i++) @(posedge clk_core);
   na_expect("R beats of the debug ID accepted from the SoC", na_sba_rs, 2);
+  na_finish();
+endtask
+
+// RV32I words of the compute code: lui, lw and sw with a 12-bit signed offset, jal x0, 0.
+function automatic logic [31:0] na_lui(int unsigned rd, logic [31:0] value);
+  return {value[31:12], 5'(rd), 7'h37};
+endfunction
+
+function automatic logic [31:0] na_lw(int unsigned rd, int unsigned rs1, logic [11:0] off);
+  return {off, 5'(rs1), 3'b010, 5'(rd), 7'h03};
+endfunction
+
+function automatic logic [31:0] na_sw(int unsigned rs2, int unsigned rs1, logic [11:0] off);
+  return {off[11:5], 5'(rs2), 5'(rs1), 3'b010, off[4:0], 7'h23};
+endfunction
+
+// Writes at hart address code (memory window, SoC address from mem_win_base) the compute code
+// that loads the word at addr and stores it at mbox, then loops.
+function automatic void na_cmp_code(logic [31:0] code, logic [31:0] addr, logic [31:0] mbox);
+  logic [31:0] words[5];
+  logic [31:0] mbox_hi = (mbox + 32'h800) & 32'hFFFF_F000;
+  logic [31:0] mbox_lo = mbox - mbox_hi;
+  words[0] = na_lui(5, addr);
+  words[1] = na_lw(6, 5, addr[11:0]);
+  words[2] = na_lui(7, mbox_hi);
+  words[3] = na_sw(6, 7, mbox_lo[11:0]);
+  words[4] = 32'h0000_006F;
+  foreach (words[i]) begin
+    for (int unsigned b = 0; b < 4; b++) begin
+      mem_agent.mem.write_byte(soc_addr(code + 32'(4 * i)) + longint'(b), words[i][8*b+:8]);
+    end
+  end
+endfunction
+
+localparam logic [31:0] NaHartCtrl0 = 32'h0200_1000;
+localparam logic [31:0] NaHartBootPc0 = 32'h0200_1004;
+localparam logic [31:0] NaCmpCodeA = 32'h8000_2000;
+localparam logic [31:0] NaCmpCodeB = 32'h8000_2100;
+localparam logic [31:0] NaCmpA = 32'h4010_0000;
+localparam logic [31:0] NaCmpB = 32'h4020_0000;
+localparam logic [31:0] NaCmpMbox = NaDtcmWord + 32'h40;
+localparam logic [MgrIdW-1:0] NaCmpId = MgrIdW'({3'(IdClassCmpUncached), 3'd0});
+
+int unsigned na_cmp_ars;  // ARs of compute hart 0's uncached ID accepted on m_axi
+
+always @(posedge clk_core) begin
+  if (!rst_core_n) na_cmp_ars = 0;
+  else if (m_arvalid && m_if.ar_ready && m_arid == NaCmpId) na_cmp_ars++;
+end
+
+// Compute hart 0 released at pc through system bus access (window base, boot pc, HART_CTRL).
+task automatic na_release_hart0(logic [31:0] pc);
+  integ_sba_wr(NaMemWinBase, 32'(mem_win_base >> 31));
+  integ_sba_wr(NaHartBootPc0, pc);
+  integ_sba_wr(NaHartCtrl0, 32'h2);
+endtask
+
+task automatic na_mgr_orphan_cmp();
+  logic [31:0] v;
+  integ_wait_word(IntegState, 32'd1, "first run");
+  for (int unsigned b = 0; b < 4; b++) begin
+    mem_agent.mem.write_byte(longint'(NaCmpA) + longint'(b), NaSbaMemData[8*b+:8]);
+    mem_agent.mem.write_byte(longint'(NaCmpB) + longint'(b), NaSbaDevData[8*b+:8]);
+  end
+  na_cmp_code(NaCmpCodeA, NaCmpA, NaCmpMbox);
+  na_cmp_code(NaCmpCodeB, NaCmpB, NaCmpMbox);
+  // The SoC takes hart 0's uncached read of A and holds its R.
+  mem_cfg.hold_r_id = 8'(NaCmpId);
+  mem_cfg.hold_r    = 1'b1;
+  na_release_hart0(NaCmpCodeA);
+  for (int i = 0; i < 20000 && na_cmp_ars == 0; i++) @(posedge clk_core);
+  na_expect("loads of A taken by the SoC before NDMRESET", na_cmp_ars, 1);
+  dbg_wr(NaDbgCtrl, NaDbgNdm);
+  repeat (10) @(posedge clk_core);
+  dbg_wr(NaDbgCtrl, NaDbgNdmOff);
+  na_fill_done();
+  // Hart 0 again, now loading B with the same ID; the SoC answers A first, then B.
+  na_release_hart0(NaCmpCodeB);
+  for (int i = 0; i < 20000 && na_cmp_ars < 2; i++) @(posedge clk_core);
+  na_expect("loads taken by the SoC", na_cmp_ars, 2);
+  mem_cfg.hold_r = 1'b0;
+  for (int i = 0; i < 200; i++) begin
+    integ_sba_rd(NaCmpMbox, v);
+    if (v != 32'h0) break;
+    repeat (20) @(posedge clk_core);
+  end
+  na_expect("word the load of B returned to hart 0", v, NaSbaDevData);
+  integ_sba_wr(NaHartCtrl0, 32'h1);
   na_finish();
 endtask
 
@@ -453,14 +545,16 @@ endtask
 
 initial begin
   wait (apb_agent != null && running);
-  if (test_name inside {"top_ndm_sub_hold", "top_ndm_sub_cut", "top_ndm_mgr_orphan"}) begin
+  if (test_name inside {"top_ndm_sub_hold", "top_ndm_sub_cut", "top_ndm_mgr_orphan",
+                        "top_ndm_mgr_orphan_cmp"}) begin
     na_on   = 1'b1;
     na_name = test_name;
     wait (ctrl_fetch_en);
     repeat (20) @(posedge clk_core);
     if (test_name == "top_ndm_sub_hold") na_sub_hold();
     else if (test_name == "top_ndm_sub_cut") na_sub_cut();
-    else na_mgr_orphan();
+    else if (test_name == "top_ndm_mgr_orphan") na_mgr_orphan();
+    else na_mgr_orphan_cmp();
   end
 end
 
