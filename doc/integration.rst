@@ -200,9 +200,10 @@ AXI4 subordinate (s_axi, clk_core)
 outputs are the channel FIFOs' not-full flags, held low by flops: all three are low while
 ``rst_core_ni`` is asserted; ``wready_o`` may first be high after the third or fourth clk_core
 edge after its release, ``awready_o`` and ``arready_o`` once the whole complex has left reset,
-after the seventh or eighth edge (and while ``NDMRESET`` holds the complex, they are low,
+after the sixth or seventh edge (and while ``NDMRESET`` holds the complex, they are low,
 `AXI4 ports across NDMRESET`_). A transfer is taken at the first edge at which its valid and
-its ready are both high; nothing is taken earlier. Properties:
+its ready are both high: a W beat at the fourth edge after the release at the earliest, an
+address at the seventh; a valid raised earlier waits. Properties:
 
 * Reaches the ITCM, the DTCM and the peripheral registers at their hart addresses
   (:doc:`architecture`, "Memory map"); any other start address answers DECERR.
