@@ -301,6 +301,13 @@ What was run
   unchanged. ``python3 dv/run_tests.py --tb axi_sub``: all ten pass (the eight earlier ones and
   ``sub_firewall`` in both configurations). Not run on the whole design: the top level does not
   connect ``sub_lock_i`` yet. No test sets the lock through system control's register.
+* After the reset of the targets (``tgt_rst_i``) and the ready flop were added: ``make lint``
+  and ``make elab`` pass; ``python3 dv/run_tests.py --tb axi_sub``: all fourteen pass (the unit
+  testbench ties ``tgt_rst_i`` low: the reset of the targets is tested at the top level only);
+  the top-level tests ``top_ndm_sub_hold``, ``top_ndm_sub_cut`` and ``top_rst_sub_edge`` (test
+  plan) pass in both configurations and fail on the design before the change (an address taken
+  during ``NDMRESET`` and never answered; a B withdrawn before BREADY; a read taken at the first
+  edge after the release and never answered). Not synthesized with the change.
 * Not run: formal proofs, coverage, layout. Synthesis timing of the unit alone: the
   ``idscp_axi_sub`` row of the synthesis page (``make synth UNIT=idscp_axi_sub``).
 

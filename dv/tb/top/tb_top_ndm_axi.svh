@@ -24,7 +24,9 @@
 // cycles, then a read of ID and a write of DOORBELL presented from the k-th edge after the
 // release (k = 1, 2, 3); both answered (ID value, OKAY) and doorbell_o high; the first edge at
 // which each ready output is high is printed and checked against the integration guide.
-// top_ndm_mgr_orphan (top_ndm_ctrl.c): the SoC holds every R; a system bus read of a
+// top_ndm_mgr_orphan (top_ndm_ctrl.c): first a system bus write whose W beat the SoC does not
+// take; NDMRESET ends it (kind 1); the W beat stays valid, and once the SoC takes it its B is
+// taken and reaches no access. Then the SoC holds every R; a system bus read of a
 // memory-window word is sent on m_axi; NDMRESET ends it (SB_STATUS kind 1); after the release
 // a system bus read of a device-window word with the same ID is sent; the SoC then answers both
 // in order: SB_DATA holds the second word, SB_STATUS no error.
@@ -74,6 +76,8 @@ logic [63:0] na_mar_prev;
 bit na_ax_closed;  // the test expects awready and arready low
 int unsigned na_sba_ars;  // ARs of the debug ID accepted on m_axi
 int unsigned na_sba_rs;  // R beats of the debug ID accepted on m_axi
+int unsigned na_sba_ws;  // W beats accepted on m_axi
+int unsigned na_sba_bs;  // B of the debug ID accepted on m_axi
 // Readiness after a release of rst_core_ni: edges counted and the first edge of each ready.
 int unsigned na_rel_edge;
 int unsigned na_first_aw;
@@ -86,6 +90,8 @@ initial begin
   na_ax_closed = 1'b0;
   na_sba_ars   = 0;
   na_sba_rs    = 0;
+  na_sba_ws    = 0;
+  na_sba_bs    = 0;
   na_rel_edge  = 0;
   na_first_aw  = 0;
   na_first_w   = 0;
@@ -186,6 +192,8 @@ always @(posedge clk_core) begin
     na_mar_prev  = 64'({m_arid, m_araddr, m_arlen});
     if (m_arvalid && m_if.ar_ready && m_arid == NaSbaId) na_sba_ars++;
     if (m_if.r_valid && m_rready && m_if.r_id[MgrIdW-1:0] == NaSbaId) na_sba_rs++;
+    if (m_wvalid && m_if.w_ready) na_sba_ws++;
+    if (m_if.b_valid && m_bready && m_if.b_id[MgrIdW-1:0] == NaSbaId) na_sba_bs++;
   end
   // Readiness after a release: edges counted from the first edge with rst_core_ni high.
   if (rst_core_n) begin
@@ -367,6 +375,27 @@ task automatic na_mgr_orphan();
     mem_agent.mem.write_byte(soc_addr(NaSbaMem) + longint'(b), NaSbaMemData[8*b+:8]);
     mem_agent.mem.write_byte(longint'(NaSbaDev) + longint'(b), NaSbaDevData[8*b+:8]);
   end
+  // A system bus write whose W beat the SoC does not take: NDMRESET ends the access; the W
+  // beat stays valid until WREADY, and the write's B is taken from the SoC afterwards.
+  mem_cfg.w_ready_pct = 0;
+  dbg_wr(DbgSbAddrOffs, NaSbaMem + 32'h40);
+  dbg_wr(DbgSbDataOffs, 32'h1234_5678);
+  dbg_wr(DbgSbCmdOffs, 32'h12);
+  for (int i = 0; i < 2000 && !m_wvalid; i++) @(posedge clk_core);
+  na_expect("m_axi W valid of the system bus write", 32'(m_wvalid), 32'h1);
+  dbg_wr(NaDbgCtrl, NaDbgNdm);
+  dbg_rd(DbgSbStatusOffs, st);
+  na_expect("SB_STATUS of the write after NDMRESET (ERR, kind 1, not busy)", st & 32'h33, 32'h12);
+  dbg_wr(DbgSbStatusOffs, 32'h2);
+  repeat (20) @(posedge clk_core);
+  dbg_wr(NaDbgCtrl, NaDbgNdmOff);
+  repeat (20) @(posedge clk_core);
+  mem_cfg.w_ready_pct = 100;
+  for (int i = 0; i < 2000 && na_sba_bs == 0; i++) @(posedge clk_core);
+  na_expect("W beats of the system bus write taken by the SoC", na_sba_ws, 1);
+  na_expect("B of the system bus write taken from the SoC", na_sba_bs, 1);
+  dbg_rd(DbgSbStatusOffs, st);
+  na_expect("SB_STATUS after the late B (no error, not busy)", st & 32'h3, 32'h0);
   // The SoC takes the first read and holds its R.
   mem_cfg.r_valid_pct = 0;
   dbg_wr(DbgSbAddrOffs, NaSbaMem);
