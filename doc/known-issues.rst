@@ -138,7 +138,8 @@ Limitations found in review and by the tests
   ``NDMRESET`` and ignore them then; the path from the ``NDMRESET`` flop through the complex's
   reset synchronizer and the reset pins to those inputs is a reset-domain crossing that the SDC
   does not constrain (reset paths are not timed before clock-tree synthesis), and the design with
-  this change was not synthesized. An AW that the manager granted before the reset is completed
+  this change was not synthesized. The ports learn the end of the complex's reset from
+  ``u_sync_dbg``, the synchronizer whose input is the failing endpoint of the next item. An AW that the manager granted before the reset is completed
   with WSTRB-0 beats even where the client's data had reached the manager. A manager write burst
   cut by the reset with more beats than the write buffer holds is completed by the filler but no
   client issues one, so no test covers it; the manager alone has no testbench of the reset.
