@@ -1405,11 +1405,21 @@ their ready. The requester agent and the memory agent, standing for the SoC, are
   each ready output is high is printed and must not precede the integration guide's (fourth
   for ``wready``, seventh for ``awready`` and ``arready``).
 ``top_ndm_mgr_orphan`` (both configurations)
-  The memory agent holds every R; a system bus read of a memory-window word is taken by the SoC
+  A system bus write whose W beat the memory agent does not take is ended by ``NDMRESET``
+  (``SB_STATUS`` kind 1); its W beat stays valid until WREADY, the SoC takes it after the
+  release and its B is taken from the SoC without reaching the debug module (no error, not
+  busy). Then the memory agent holds every R; a system bus read of a memory-window word is taken by the SoC
   on ``m_axi``; ``NDMRESET`` ends it (``SB_STATUS`` kind 1); after the release a system bus
   read of a device-window word with the same ID (class 5, index 0) is taken; the SoC then
   answers both in the ID's order: ``SB_DATA`` holds the second word (0xBBBB_0002), not the
   first (0xAAAA_0001), ``SB_STATUS`` shows no error, and both R beats were accepted.
+``top_ndm_mgr_orphan_cmp`` (both configurations)
+  The same with compute hart 0's uncached loads (ID class 4, index 0): the debugger releases
+  the hart through system bus access (``MEM_WIN_BASE``, ``HART_BOOT_PC``, ``HART_CTRL``) at
+  code the test writes into memory (load a device-window word, store it to a DTCM word); the
+  memory agent holds the reads of that ID; the load of A (0x4010_0000) is taken, ``NDMRESET``
+  for 10 cycles; after the zero fill the hart, released again, loads B (0x4020_0000), which is
+  taken; the agent then answers A and B in order: the DTCM word holds B's word (0xBBBB_0002).
 
 Benchmarks
 ~~~~~~~~~~
