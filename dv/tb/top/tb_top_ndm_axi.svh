@@ -366,6 +366,7 @@ task automatic na_sub_cut();
 endtask
 
 task automatic na_mgr_orphan();
+  int unsigned ws0;
   logic [31:0] st;
   logic [31:0] v;
   integ_wait_word(IntegState, 32'd1, "first run");
@@ -378,6 +379,7 @@ task automatic na_mgr_orphan();
   // A system bus write whose W beat the SoC does not take: NDMRESET ends the access; the W
   // beat stays valid until WREADY, and the write's B is taken from the SoC afterwards.
   mem_cfg.w_ready_pct = 0;
+  ws0                 = na_sba_ws;
   dbg_wr(DbgSbAddrOffs, NaSbaMem + 32'h40);
   dbg_wr(DbgSbDataOffs, 32'h1234_5678);
   dbg_wr(DbgSbCmdOffs, 32'h12);
@@ -392,7 +394,7 @@ task automatic na_mgr_orphan();
   repeat (20) @(posedge clk_core);
   mem_cfg.w_ready_pct = 100;
   for (int i = 0; i < 2000 && na_sba_bs == 0; i++) @(posedge clk_core);
-  na_expect("W beats of the system bus write taken by the SoC", na_sba_ws, 1);
+  na_expect("W beats of the system bus write taken by the SoC", na_sba_ws - ws0, 1);
   na_expect("B of the system bus write taken from the SoC", na_sba_bs, 1);
   dbg_rd(DbgSbStatusOffs, st);
   na_expect("SB_STATUS after the late B (no error, not busy)", st & 32'h3, 32'h0);
