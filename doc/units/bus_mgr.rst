@@ -273,14 +273,15 @@ and ``top_err_poison`` in both configurations and the benchmarks (``--tb top --t
 pass; ``top_err_cache`` fails in bringup-min, its data-cache injection landing on a prefetch
 refill that the changed timing put first (known-issues list).
 
-Reset of the clients: ``top_ndm_mgr_orphan`` (a late response of the debug module's system
-bus read) and ``top_ndm_mgr_orphan_cmp`` (of compute hart 0's uncached load) pass in both
-configurations and fail on the manager before the change (the late response was given to the
-new transaction of the same ID); ``lsu_mgr``, ``lsu_mgr_wlate``, ``lsu_mgr_wgrant`` and
+Reset of the clients: ``top_ndm_mgr_orphan`` (a system bus write whose W beat the SoC holds
+over ``NDMRESET``, then a late response of a system bus read) and ``top_ndm_mgr_orphan_cmp``
+(a late response of compute hart 0's uncached load) pass in both configurations and fail on
+the manager before the change (the W beat withdrawn; the late response given to the new
+transaction of the same ID); ``lsu_mgr``, ``lsu_mgr_wlate``, ``lsu_mgr_wgrant`` and
 ``lsu_burst`` (``cli_rst_i`` tied low) and the top-level ``top_dbg``, ``top_err_poison``,
-``top_crc4`` pass in both configurations. Not run: the W filler on a write granted before the
-reset (no test holds a granted write's W beats over ``NDMRESET``), the manager alone; not
-synthesized with the change.
+``top_crc4`` pass in both configurations. Not run: the W filler (no test has a granted
+write's W beat still in a client's write buffer at ``NDMRESET``; the held write above waits in
+the bus W FIFO), the manager alone; not synthesized with the change.
 
 Not yet built
 -------------
