@@ -30,6 +30,8 @@ module                     function
                            scrubber's read cannot yet see (``c1_inv_ways``)
 ``idscp_icache_wake``      the wake of each hart after ``hit = 0``: its wait, line and
                            blocking condition
+``idscp_icache_itcm``      ITCM bypass: one fetch entry per hart, the round-robin head of
+                           the waiting entries, the TCM request and the ITCM answer
 =========================  ===================================================================
 
 Parameters
@@ -63,7 +65,8 @@ port                   dir    type                    description
 ``inv_req_i``          in     logic                   pulse: invalidate every line
 ``inv_busy_o``         out    logic                   from the pulse to the end of the walk
 **TCM requester**
-``tcm_req_valid_o``    out    logic                   ITCM-region fetch, in the request cycle
+``tcm_req_valid_o``    out    logic                   a waiting entry's read, or an ITCM-region
+                                                      fetch in its request cycle
 ``tcm_req_ready_i``    in     logic                   grant
 ``tcm_req_o``          out    ``idscp_tcm_req_t``     read of the 64-bit lane, src SrcHart/hart
 ``tcm_rsp_valid_i``    in     logic                   one cycle after the grant
@@ -93,8 +96,9 @@ Cycle 0: a request is accepted when ``ic_req_valid_i && ic_req_ready_o``. Cycle 
   unmapped, an ITCM ``err`` or ``poison``, or a bus error on the refill of this line by this
   hart);
 * ``hit = 0``: not served. ``ic_wake_o[hart]`` pulses for one cycle, at the earliest in the
-  cycle after the response, once the condition that blocked the fetch is gone: the ITCM was
-  not granted (wake in cycle 2), the line missed, a refill of the line ran, both ways of the set
+  cycle after the response, once the condition that blocked the fetch is gone: the ITCM did
+  not serve the fetch (wake once the hart's ITCM entry no longer waits, see `ITCM bypass`_),
+  the line missed, a refill of the line ran, both ways of the set
   were being refilled, the hart's engine was busy, or the invalidation walk ran (for a
   memory-window fetch the wake comes when the hart's engine is Idle, no engine refills the line,
   at least one way of its set is not being refilled and no walk runs). Every ``hit = 0`` is followed by a later wake; two ``hit = 0``
@@ -151,9 +155,9 @@ adds one input, from the ``c1_inv_ways`` register, to the AND gate that forms ea
 valid-and-good term in C1; there is no compare in C1 for it.
 
 Cross-unit path: the ITCM request is combinational from the front end's thread select (about
-0.7 ns) through the region decode (0.4 ns) into the TCM subsystem's arbiter and RAM address
-in the same cycle, as the TCM port's one-cycle response requires; it is the path to watch in
-synthesis. The memory-window RAM address comes from the same select without the decode.
+0.7 ns) through the region decode (0.4 ns), or from the waiting entry's registers, into the
+TCM subsystem's arbiter and RAM address in the same cycle, as the TCM port's one-cycle
+response requires; it is the path to watch in synthesis. The memory-window RAM address comes from the same select without the decode.
 
 Arrays
 ------
@@ -424,10 +428,54 @@ are not detectable by parity.
 ITCM bypass
 -----------
 
-A fetch in the configured ITCM is sent to the TCM port in cycle 0 (``we = 0``, ``be = FF``,
-src ``{SrcHart, hart}``). Granted: the cycle-1 response carries the TCM data, ``err`` =
-``err | poison``. Not granted: ``hit = 0`` and a wake in cycle 2. The request is not held
-after a refusal (the front end re-requests after the wake).
+Fetches in the configured ITCM go to the TCM subsystem's compute fetch port (``cmp_if``) as
+reads of the 64-bit lane (``we = 0``, ``be = FF``, src ``{SrcHart, hart}``), through one
+*entry* per hart (``idscp_icache_itcm``): Idle, Wait (a fetch of the hart was not served; its
+word waits for the port), Fill (the TCM took the entry's read in the cycle before; the data
+come in this one) or Ready (the word is held for the hart's next fetch of it).
+
+* The port, cycle 0: while some entry waits, the request is the read of the *head* entry, from
+  registers, in every cycle until the TCM takes it. The head is a round-robin pointer over the
+  waiting entries: it stays on its entry until that entry leaves Wait (its grant, or the
+  hart's cancel), then moves to the next waiting entry after it in hart order. While no entry
+  waits, the request is the accepted fetch itself, in its cycle 0, if its hart's entry is Idle.
+* The answer, cycle 1: ``hit = 1`` with the TCM data when the TCM took the fetch in cycle 0,
+  or with the entry's word when the hart's entry was in Fill or Ready with the fetch's address
+  in cycle 0 (the entry then becomes Idle); ``err`` = ``err | poison`` of the read. Any other
+  ITCM fetch is answered ``hit = 0``: refused by the TCM, not sent because an entry waits or
+  because its hart's entry holds another word.
+* A fetch answered ``hit = 0`` makes its hart's entry wait for its word (the address of the
+  fetch), unless the entry already waits (for the word the hart asked for before; the hart
+  asks for it again after its wake), or it is in Fill or Ready with the same word. The entry
+  takes the TCM's response in the cycle after its grant (Fill, then Ready). The hart's wake
+  comes in the first cycle after the ``hit = 0`` answer in which its entry does not wait; the
+  front end's fetch of the word after the wake is then served from the entry.
+* ``hart_cancel_i[h]`` drops the hart's entry (Idle) and withdraws its read in that cycle;
+  ``inv_req_i`` drops every entry in Fill or Ready (a read taken in the cycle of the pulse is
+  kept: it reads the ITCM after the invalidation's point in order), so no word read before a
+  FENCE.I is answered after it.
+
+Bound: let *W* be the longest wait of a compute fetch request that is presented in every cycle
+(TCM subsystem page, "Arbitration": with *L* = ``TCM_STARVE_LIMIT`` (0 taken as 1), *W* = *L*
++ 1 plus the ITCM's busy cycles and urgent scrubber reads during the wait, doubled while the
+load-store unit also reads the ITCM, since ``cmp_d`` and ``cmp_if`` alternate). A fetch answered ``hit = 0`` in cycle 1
+(request in cycle 0) has its entry waiting from the end of cycle 1; at most ``NumHarts`` - 1
+other entries are taken before it, one after the other, each within *W* cycles of being the
+head, so its read is taken at the latest in cycle 1 + ``NumHarts`` *W*, and its wake comes at
+the latest in cycle 2 + ``NumHarts`` *W*: 42 cycles in server-main and 22 in bringup-min at
+the reset value *L* = 8 with no busy cycle, no compute data read of the ITCM and at most one
+urgent scrubber read in the wait (*W* = 10). This holds whatever the phase of the other
+requesters' (the control core's) use of the ITCM, because the waiting read is presented in
+every cycle until it is taken and the turn moves only with a grant. Harts fetching from the
+memory window are not held up by the entries (hit under miss).
+
+Timing: the TCM request valid is the OR of a register term (some entry waits, its hart not
+cancelled) and the fetch term of before, ANDed with two register terms (no entry waits; the
+hart's entry is Idle, a 4:1 select on the request's hart); the address and hart pass a 2:1
+multiplexer whose select is a register (about 0.1 ns added ahead of the TCM's decode). The
+TCM's ready enters only the entry and head registers, through the last select of each (the
+round-robin pick over the other waiting entries does not depend on it). The entry compare (29
+address bits, about 0.4 ns after the request registers) ends in a cycle-1 register.
 
 Assertions
 ----------
@@ -436,7 +484,9 @@ No failing way (event or invalidation) is found for a set and way whose parity i
 written in the lookup's C1 or was written in its C0 (``NoRepeatPerrInvInC1``,
 ``NoRepeatPerrInvInC0``, per way, from the tag write registers; these, the metadata-write
 grant checks and ``ScrubInvLowest`` are in ``idscp_icache_wport``, the wake checks in
-``idscp_icache_wake``). One-hot way hit, one-hot tag-write,
+``idscp_icache_wake``, the ITCM entry checks in ``idscp_icache_itcm``: the head on a waiting
+entry, at most one entry in Fill, a TCM response exactly after each grant, a waiting entry
+presented until it is taken, no request for a cancelled hart). One-hot way hit, one-hot tag-write,
 allocation and AR grants, AR held until ready, R beats only for an engine in Data with ``last`` on
 the fourth, TCM response exactly when a request was granted, a wake pending after every ``hit = 0``,
 request hart in range and address aligned, known outputs; no wake, TCM request, allocation or
@@ -490,8 +540,6 @@ in bringup-min, passes its instruction-cache rounds and fails in a data-cache ro
 
 Not built or limited:
 
-* The ITCM path does not hold a refused TCM request; the front end retries after the wake
-  (the TCM subsystem accepts withdrawn requests and keeps its anti-starvation count).
 * A cancelled hart's fetch gets ``hit = 0`` without a wake, an exception to the front-end port
   rule; the hart is held in reset while it is cancelled.
 * An orphaned refill still writes its beats into its (invalid) victim way; the line is never

@@ -259,6 +259,19 @@ until the fixed group has been granted in a cycle where both groups request. So:
 
 Within the compute group of the ITCM, ``cmp_d`` and ``cmp_if`` alternate (``idscp_arb_rr``).
 
+These bounds are per port: the counter does not know which hart a request comes from, and a
+compute grant clears it whatever hart it serves. The compute ports are shared by the harts, so
+a hart's bound needs the requester's help:
+
+* ``cmp_if``: the instruction cache presents a refused ITCM fetch again in every cycle until
+  the ITCM takes it, and takes the waiting harts in round-robin order (instruction cache page,
+  "ITCM bypass"). With *W* the port's bound above for a request presented in every cycle
+  (*L* + 1 plus the busy cycles and urgent scrubber reads of the wait, doubled while ``cmp_d``
+  also requests the ITCM), a hart's refused fetch is taken within ``NumHarts`` *W* cycles.
+* ``cmp_d``: the load-store unit withdraws a refused request and the pipeline replays it
+  (load-store unit page); nothing bounds the wait of one hart's access while other harts'
+  accesses to the same bank take the compute grants (known-issues list).
+
 8-byte compute accesses
 ~~~~~~~~~~~~~~~~~~~~~~~
 

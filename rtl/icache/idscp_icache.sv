@@ -1,12 +1,12 @@
 // Instruction cache of the compute core.
 //
 // Caches the memory window in Cfg.IcacheWays ways of 32-byte lines with parity on tags and on
-// each 32-bit half of the data; passes ITCM-region fetches to the TCM port uncached; answers
-// fetches from any other region with err. C0: a request is accepted when valid and ready (low
-// in the walk and the scrubber's urgent cycle); the RAMs are read, or the TCM request is driven.
+// each 32-bit half of the data; passes ITCM-region fetches to the TCM port uncached through
+// per-hart entries (idscp_icache_itcm); answers fetches from any other region with err. C0: a
+// request is accepted when valid and ready (low in the walk and the scrubber's urgent cycle).
 // C1 (one cycle after acceptance): tag compare, parity check, way select and the response;
 // hit = 0 when the fetch was not served (miss, line or engine busy, set's ways all refilling,
-// TCM not granted, walk), followed by one ic_wake_o pulse for the hart (idscp_icache_wake),
+// ITCM word not served, walk), followed by one ic_wake_o pulse for the hart (idscp_icache_wake),
 // never in the response cycle, once the hart may retry. A miss allocates the hart's refill
 // engine (idscp_icache_refill) into the first invalid way, else the least recently used one
 // (one bit per set), among the ways of the set no other refill fills; other harts keep hitting.
@@ -136,35 +136,20 @@ module idscp_icache
   assign c0_set = ic_req_i.addr[LineOffW+:IdxW];
   assign c0_cancel = (32'(ic_req_i.hart) >= NumHarts) || hart_cancel_i[HartSelW'(ic_req_i.hart)];
 
-  assign tcm_req_valid_o = req_accept && c0_itcm && !c0_cancel;
-
-  always_comb begin
-    tcm_req_o          = '0;
-    tcm_req_o.addr     = ic_req_i.addr;
-    tcm_req_o.we       = 1'b0;
-    tcm_req_o.be       = '1;
-    tcm_req_o.amo      = AmoNone;
-    tcm_req_o.src.kind = SrcHart;
-    tcm_req_o.src.hart = ic_req_i.hart;
-  end
-
   logic                        c1_valid_q;
   logic          [HartIdW-1:0] c1_hart_q;
   logic          [       31:3] c1_addr_q;
   idscp_region_e               c1_region_q;
-  logic                        c1_tcm_gnt_q;
   logic                        c1_cancel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      c1_valid_q   <= 1'b0;
-      c1_hart_q    <= '0;
-      c1_region_q  <= RegionNone;
-      c1_tcm_gnt_q <= 1'b0;
-      c1_cancel_q  <= 1'b0;
+      c1_valid_q  <= 1'b0;
+      c1_hart_q   <= '0;
+      c1_region_q <= RegionNone;
+      c1_cancel_q <= 1'b0;
     end else begin
-      c1_valid_q   <= req_accept;
-      c1_tcm_gnt_q <= tcm_req_valid_o && tcm_req_ready_i;
+      c1_valid_q <= req_accept;
       if (req_accept) begin
         c1_hart_q   <= ic_req_i.hart;
         c1_region_q <= c0_region;
@@ -178,6 +163,40 @@ module idscp_icache
       c1_addr_q <= ic_req_i.addr[31:3];
     end
   end
+
+  // ------------------------------------------------------------------------------------------
+  // ITCM bypass (idscp_icache_itcm): per-hart entries and the TCM request
+  // ------------------------------------------------------------------------------------------
+  logic                c1_itcm_hit;
+  logic [        63:0] c1_itcm_rdata;
+  logic                c1_itcm_err;
+  logic [NumHarts-1:0] itcm_wait;
+  logic [NumHarts-1:0] itcm_busy;
+
+  idscp_icache_itcm #(
+      .NumHarts(NumHarts)
+  ) u_itcm (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .fe_valid_i     (req_accept && c0_itcm && !c0_cancel),
+      .fe_hart_i      (ic_req_i.hart),
+      .fe_addr_i      (ic_req_i.addr[31:3]),
+      .c1_valid_i     (c1_valid_q && (c1_region_q == RegionItcm) && !c1_cancel_q),
+      .c1_hart_i      (c1_hart_q),
+      .c1_addr_i      (c1_addr_q),
+      .c1_hit_o       (c1_itcm_hit),
+      .c1_rdata_o     (c1_itcm_rdata),
+      .c1_err_o       (c1_itcm_err),
+      .hart_cancel_i  (hart_cancel_i),
+      .inv_i          (inv_req_i),
+      .wait_o         (itcm_wait),
+      .busy_o         (itcm_busy),
+      .tcm_req_valid_o(tcm_req_valid_o),
+      .tcm_req_ready_i(tcm_req_ready_i),
+      .tcm_req_o      (tcm_req_o),
+      .tcm_rsp_valid_i(tcm_rsp_valid_i),
+      .tcm_rsp_i      (tcm_rsp_i)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Ways
@@ -577,10 +596,10 @@ module idscp_icache
         end
       end
       RegionItcm: begin
-        ic_rsp_o.rdata = tcm_rsp_i.rdata;
-        ic_rsp_o.hit   = c1_tcm_gnt_q;
-        ic_rsp_o.err   = c1_tcm_gnt_q && (tcm_rsp_i.err || tcm_rsp_i.poison);
-        rsp_not_served = !c1_tcm_gnt_q;
+        ic_rsp_o.rdata = c1_itcm_rdata;
+        ic_rsp_o.hit   = c1_itcm_hit;
+        ic_rsp_o.err   = c1_itcm_hit && c1_itcm_err;
+        rsp_not_served = !c1_itcm_hit;
       end
       default: begin  // device window, DTCM, peripherals, unmapped: access fault
         ic_rsp_o.hit = !c1_cancel_q;
@@ -618,6 +637,7 @@ module idscp_icache
       .eng_line_i      (eng_line),
       .eng_way_i       (eng_way),
       .hart_cancel_i   (hart_cancel_i),
+      .itcm_wait_i     (itcm_wait),
       .wake_o          (ic_wake_o),
       .wake_pend_o     (wake_pend)
   );
@@ -685,7 +705,7 @@ module idscp_icache
   // ------------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned h = 0; h < NumHarts; h++) begin
-      hart_idle_o[h] = !(eng_busy[h] && !eng_orphan[h]) && !wake_pend[h] &&
+      hart_idle_o[h] = !(eng_busy[h] && !eng_orphan[h]) && !wake_pend[h] && !itcm_busy[h] &&
                        !fail_rec_valid_q[h] && !(c1_valid_q && !c1_cancel_q && c1_hart_dec[h]);
     end
   end
@@ -695,11 +715,10 @@ module idscp_icache
   // ------------------------------------------------------------------------------------------
   logic unused_signals;
 
-  assign unused_signals = ^{c1_addr_q[4:3], tcm_rsp_valid_i};
+  assign unused_signals = ^c1_addr_q[4:3];
 
   `IDSCP_ASSERT(WayHitOneHot, $onehot0(way_hit))
   `IDSCP_ASSERT(AllocOneHot, $onehot0(alloc))
-  `IDSCP_ASSERT(TcmRspWhenGranted, tcm_rsp_valid_i == c1_tcm_gnt_q)
   `IDSCP_ASSERT(ReqHartInRange, ic_req_valid_i |-> (32'(ic_req_i.hart) < NumHarts))
   `IDSCP_ASSERT(ReqAligned, ic_req_valid_i |-> (ic_req_i.addr[2:0] == 3'b000))
   // Not ready in the walk, or for single cycles when the scrubber's wait ran out.
@@ -720,7 +739,6 @@ module idscp_icache
   `IDSCP_ASSERT_KNOWN_IF(ErrDataKnown, err_o[IcacheErrData], err_o[IcacheErrData].valid)
   `IDSCP_ASSERT_KNOWN(IdleKnown, hart_idle_o)
   `IDSCP_ASSERT_KNOWN(InjDoneKnown, {inj_done_o[IcacheInjTag], inj_done_o[IcacheInjData]})
-  `IDSCP_ASSERT(NoTcmWhileCancelled, tcm_req_valid_o |-> !c0_cancel)
   // Two refills never fill one line, nor one way of a set.
   `IDSCP_ASSERT(AllocLineFree, (|alloc) |-> !c1_line_busy)
   `IDSCP_ASSERT(AllocWayFree, (|alloc) |-> !c1_way_filling[victim_way])

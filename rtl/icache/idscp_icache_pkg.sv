@@ -1,7 +1,7 @@
 // Instruction cache internal definitions.
 //
-// Line geometry shared by the cache's submodules and the refill engine states. The cache's
-// external interfaces use idscp_cmp_pkg, idscp_pkg and idscp_axi_pkg.
+// Line geometry shared by the cache's submodules, the refill engine and ITCM entry states. The
+// cache's external interfaces use idscp_cmp_pkg, idscp_pkg and idscp_axi_pkg.
 package idscp_icache_pkg;
 
   localparam int unsigned LineOffW = 5;  // 32-byte lines
@@ -35,5 +35,13 @@ package idscp_icache_pkg;
     RfValid = 3'd4,  // write the tag valid
     RfDone  = 3'd5   // one cycle in which the set still counts as busy
   } rf_state_e;
+
+  // ITCM fetch entry (one per hart, idscp_icache_itcm).
+  typedef enum logic [1:0] {
+    ItIdle  = 2'd0,  // nothing held
+    ItWait  = 2'd1,  // a fetch not served: its read waits for the TCM port
+    ItFill  = 2'd2,  // the TCM took the read in the last cycle: the data come in this one
+    ItReady = 2'd3   // the data are held for the hart's next fetch of the word
+  } itcm_state_e;
 
 endpackage

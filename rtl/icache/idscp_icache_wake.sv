@@ -1,13 +1,13 @@
 // Instruction cache wake: one ic_wake pulse per not-served response, once the hart may retry.
 //
 // not_served_i[h] (C1, the response cycle) sets the hart's wait, with its line and whether the
-// fetch was of the memory window (not_served_mem_i). A wait outside the memory window (TCM not
-// granted) ends in the next cycle. A memory-window wait ends when the hart's refill engine is
-// free, no refill fetches the line, a way of the line's set is free of refills and no
-// invalidation walk runs: the retry can then hit or allocate. wake_o comes at the earliest one
-// cycle after the response, never in it, and is combinational from registered state and the
-// engine state. hart_cancel_i[h] (level) drops the wait and holds wake_o[h] low.
-// wake_pend_o[h]: a wake of the hart is pending (for the hart's idle flag).
+// fetch was of the memory window (not_served_mem_i). An ITCM wait ends in the first cycle after
+// the response in which the hart's ITCM entry does not wait (itcm_wait_i). A memory-window wait
+// ends when the hart's refill engine is free, no refill fetches the line, a way of the line's
+// set is free of refills and no invalidation walk runs: the retry can then hit or allocate.
+// wake_o comes at the earliest one cycle after the response, never in it, and is combinational
+// from registered state and the engine state. hart_cancel_i[h] (level) drops the wait and holds
+// wake_o[h] low. wake_pend_o[h]: a wake of the hart is pending (for the hart's idle flag).
 module idscp_icache_wake
   import idscp_icache_pkg::*;
 #(
@@ -31,6 +31,7 @@ module idscp_icache_wake
     input logic [NumHarts-1:0][WayW-1:0] eng_way_i,
     // Hart control and front end
     input logic [NumHarts-1:0] hart_cancel_i,  // level: drop the hart's wait
+    input logic [NumHarts-1:0] itcm_wait_i,  // the hart's ITCM entry waits for the TCM
     output logic [NumHarts-1:0] wake_o,  // the hart may retry
     output logic [NumHarts-1:0] wake_pend_o
 );
@@ -64,7 +65,8 @@ module idscp_icache_wake
       if (&wake_filling[h]) begin
         wake_ready[h] = 1'b0;
       end
-      wake_o[h] = wake_pend_q[h] && (!wake_mem_q[h] || wake_ready[h]) && !hart_cancel_i[h];
+      wake_o[h] = wake_pend_q[h] && (wake_mem_q[h] ? wake_ready[h] : !itcm_wait_i[h]) &&
+                  !hart_cancel_i[h];
     end
   end
 
