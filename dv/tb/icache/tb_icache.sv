@@ -6,7 +6,8 @@
 // got hit = 0 requests again only after its ic_wake pulse (or, as the front end may, once in
 // the response cycle itself when spec_issue_pct allows it). The AXI4 memory agent (random
 // latency, back-pressure, reordering, error lines) serves refills from a memory preloaded with
-// random words; a TCM responder grants ITCM fetches at random and injects err and poison. Every
+// random words; a TCM responder grants ITCM reads at random and injects err and poison, and a
+// model of the ITCM bypass gives the expected TCM request, answer and wake of each cycle. Every
 // hit is compared with tb_icache_ref; fetches outside the ITCM and memory window must fault;
 // AR requests, TCM requests, wakes, the invalidation timing and the error events are checked.
 // Parity upsets flip one bit of a tag or data RAM word (mem_q of the RAM model) by hierarchical
@@ -14,7 +15,8 @@
 // early, extends it past four beats or sets the RUSER poison bit on one beat. Hart cancel and
 // error injection are driven by the tests. Tests: icache_random, icache_errors, icache_inv,
 // icache_hum, icache_cancel, icache_inject, icache_burst, icache_lru, icache_same_set,
-// icache_tag_port, icache_perr_both, icache_scrub, icache_scrub_traffic, icache_scrub_busy.
+// icache_tag_port, icache_perr_both, icache_scrub, icache_scrub_traffic, icache_scrub_busy,
+// icache_itcm_wait.
 module tb_icache #(
     parameter int unsigned Config = 0
 );
@@ -215,53 +217,130 @@ module tb_icache #(
   endfunction
 
   // ------------------------------------------------------------------------------------------
-  // TCM responder: random grant; a granted read is answered in the next cycle with the ITCM
-  // word, err and poison at random. The request must be driven exactly for accepted ITCM
-  // fetches, in the request cycle.
+  // TCM responder: grants at random (or, with tcm_grant_period > 0, only in one cycle of every
+  // tcm_grant_period); a granted read is answered in the next cycle with the ITCM word, err and
+  // poison at random.
+  // ITCM bypass model (unit page, "ITCM bypass"), updated at the end of every cycle: one entry
+  // per hart (idle, wait, fill, ready) and the round-robin head over the waiting entries. The
+  // TCM request must be the head entry's read while one waits, else exactly the accepted ITCM
+  // fetch of a hart that is not cancelled and whose entry is idle. The answer of each ITCM fetch
+  // (m_c1_*) and the cycle of each wake after an ITCM hit = 0 come from the model.
   // ------------------------------------------------------------------------------------------
-  int unsigned        tcm_grant_pct = 70;
-  int unsigned        tcm_err_pct = 0;
-  bit                 tcm_sent_err;
-  bit                 tcm_sent_poison;
-  bit          [63:0] tcm_sent_data;
-  int unsigned        tcm_grants = 0;
-  int unsigned        tcm_refusals = 0;
+  typedef enum int {
+    MIdle,
+    MWait,
+    MFill,
+    MReady
+  } m_state_e;
+
+  longint unsigned exp_wake_cycle[4];  // the driver's cycle of the next expected wake
+  int unsigned tcm_grant_pct = 70;
+  int unsigned tcm_grant_period = 0;
+  int unsigned tcm_err_pct = 0;
+  bit tcm_sent_err;
+  bit tcm_sent_poison;
+  bit [63:0] tcm_sent_data;
+  int unsigned tcm_grants = 0;
+  int unsigned tcm_refusals = 0;
+  longint unsigned tcm_cyc = 0;
+  m_state_e m_st[4];
+  bit [31:0] m_addr[4];
+  bit m_err[4];
+  int unsigned m_head = 0;
+  bit m_c1_valid = 1'b0;  // an ITCM fetch of a hart that is not cancelled
+  int unsigned m_c1_hart;
+  bit [31:0] m_c1_addr;
+  bit m_c1_hit;  // served (the model's answer)
+  bit m_c1_err;
+  bit m_wake_due[4];  // an ITCM hit = 0 whose wake the model has to place
+  int unsigned n_itcm_ent_hit = 0;  // fetches served from their entry
+  int unsigned n_itcm_wait = 0;  // entries that started to wait
+
+  initial begin
+    for (int h = 0; h < 4; h++) begin
+      m_st[h]       = MIdle;
+      m_wake_due[h] = 1'b0;
+    end
+  end
+
+  function automatic void model_reset();
+    for (int h = 0; h < 4; h++) begin
+      m_st[h]       = MIdle;
+      m_wake_due[h] = 1'b0;
+    end
+    m_head     = 0;
+    m_c1_valid = 1'b0;
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tcm_rsp_valid <= 1'b0;
       tcm_req_ready <= 1'b0;
+      model_reset();
     end else begin
-      tcm_rsp_valid <= tcm_req_valid && tcm_req_ready;
+      automatic bit                 f_valid;
+      automatic int unsigned        f_h;
+      automatic bit          [31:0] f_addr;
+      automatic bit                 any_wait = 1'b0;
+      automatic bit                 exp_valid;
+      automatic bit          [31:0] exp_addr;
+      automatic int unsigned        exp_hart;
+      automatic bit                 gnt;
+      automatic bit                 ent_gnt;
+      automatic bit                 fe_gnt;
+      automatic bit                 fe_hit;
+      automatic bit                 c1_miss;
+      automatic m_state_e           nx              [4];
+      tcm_cyc++;
+      f_h = int'(ic_req.hart);
+      f_addr = ic_req.addr;
+      f_valid = ic_req_valid && ic_req_ready &&
+          ref_m.region(ic_req.addr) == tb_icache_ref::RegItcm && !cancel_of(f_h) && f_h < NumHarts;
+      for (int h = 0; h < NumHarts; h++) if (m_st[h] == MWait) any_wait = 1'b1;
+      if (any_wait) begin
+        exp_valid = !cancel_of(int'(m_head));
+        exp_addr  = m_addr[m_head];
+        exp_hart  = m_head;
+      end else begin
+        exp_valid = f_valid && m_st[f_h] == MIdle;
+        exp_addr  = f_addr;
+        exp_hart  = f_h;
+      end
       void'(tb_check(
-          tcm_req_valid == (ic_req_valid && ic_req_ready && ref_m.region(
-              ic_req.addr
-          ) == tb_icache_ref::RegItcm && !cancel_of(
-              int'(ic_req.hart)
-          )),
+          tcm_req_valid === exp_valid,
           $sformatf(
-              "TCM request valid %0b for fetch %08h (valid %0b ready %0b)",
+              "TCM request valid %0b, expected %0b (fetch %08h of hart %0d valid %0b ready %0b)",
               tcm_req_valid,
+              exp_valid,
               ic_req.addr,
+              ic_req.hart,
               ic_req_valid,
               ic_req_ready)
       ));
-      if (tcm_req_valid) begin
+      if (tcm_req_valid && exp_valid) begin
         void'(tb_check(
             tcm_req.we == 1'b0 && tcm_req.be == 8'hFF && tcm_req.amo == AmoNone &&
-                       tcm_req.src.kind == SrcHart && tcm_req.src.hart == ic_req.hart &&
-                       tcm_req.addr == ic_req.addr,
+                       tcm_req.src.kind == SrcHart && int'(tcm_req.src.hart) == exp_hart &&
+                       tcm_req.addr == exp_addr,
             $sformatf(
-                "TCM request fields: addr %08h we %0b be %02h src %0d/%0d",
+                "TCM request fields: addr %08h we %0b be %02h src %0d/%0d, expected %08h hart %0d",
                 tcm_req.addr,
                 tcm_req.we,
                 tcm_req.be,
                 tcm_req.src.kind,
-                tcm_req.src.hart)
+                tcm_req.src.hart,
+                exp_addr,
+                exp_hart)
         ));
         if (tcm_req_ready) tcm_grants++;
         else tcm_refusals++;
       end
+      // The responder answers the request presented; the model follows its own expectation
+      // (a difference has failed the check above).
+      gnt     = exp_valid && tcm_req_ready;
+      ent_gnt = any_wait && gnt;
+      fe_gnt  = !any_wait && gnt;
+      tcm_rsp_valid <= tcm_req_valid && tcm_req_ready;
       if (tcm_req_valid && tcm_req_ready) begin
         tcm_sent_data   = ref_m.read_itcm(tcm_req.addr);
         tcm_sent_err    = ($urandom_range(99) < tcm_err_pct);
@@ -272,7 +351,60 @@ module tb_icache #(
       end else begin
         tcm_rsp <= '{rdata: {$urandom, $urandom}, err: 1'($urandom), poison: 1'($urandom)};
       end
-      tcm_req_ready <= ($urandom_range(99) < tcm_grant_pct);
+      if (tcm_grant_period > 0) tcm_req_ready <= ((tcm_cyc + 1) % tcm_grant_period) == 0;
+      else tcm_req_ready <= ($urandom_range(99) < tcm_grant_pct);
+      // The fetch of this cycle: served from its entry, or by the TCM's grant.
+      fe_hit  = f_valid && (m_st[f_h] == MFill || m_st[f_h] == MReady) && m_addr[f_h] == f_addr;
+      // The fetch in C1 (accepted in the last cycle) that was not served.
+      c1_miss = m_c1_valid && !m_c1_hit;
+      // Entries.
+      for (int h = 0; h < NumHarts; h++) begin
+        automatic bit mine = c1_miss && m_c1_hart == h;
+        nx[h] = m_st[h];
+        case (m_st[h])
+          MIdle: if (mine) nx[h] = MWait;
+          MWait: if (ent_gnt && m_head == h) nx[h] = MFill;
+          default: begin
+            if (mine && m_c1_addr != m_addr[h]) nx[h] = MWait;
+            else if (inv_req || (fe_hit && f_h == h)) nx[h] = MIdle;
+            else nx[h] = MReady;
+          end
+        endcase
+        if (cancel_of(h)) nx[h] = MIdle;
+        if (nx[h] == MWait && m_st[h] != MWait) begin
+          m_addr[h] = m_c1_addr;
+          n_itcm_wait++;
+        end
+        if (mine && !cancel_of(h)) m_wake_due[h] = 1'b1;
+      end
+      if (ent_gnt) m_err[m_head] = tcm_sent_err || tcm_sent_poison;
+      for (int h = 0; h < NumHarts; h++) m_st[h] = nx[h];
+      // Head: kept while its entry waits, else the next waiting entry after it.
+      if (m_st[m_head] != MWait) begin
+        for (int k = 1; k < NumHarts; k++) begin
+          automatic int unsigned i = (m_head + k) % NumHarts;
+          if (m_st[i] == MWait) begin
+            m_head = i;
+            break;
+          end
+        end
+      end
+      // Wakes after an ITCM hit = 0: in the first cycle whose entry state is not wait.
+      for (int h = 0; h < NumHarts; h++) begin
+        if (cancel_of(h)) m_wake_due[h] = 1'b0;
+        if (m_wake_due[h] && m_st[h] != MWait) begin
+          exp_wake_cycle[h] = cyc + 1;
+          m_wake_due[h] = 1'b0;
+        end
+      end
+      // The answer of this cycle's ITCM fetch, checked in the next cycle.
+      m_c1_valid = f_valid;
+      m_c1_hart  = f_h;
+      m_c1_addr  = f_addr;
+      m_c1_hit   = fe_gnt || fe_hit;
+      if (fe_gnt) m_c1_err = tcm_sent_err || tcm_sent_poison;
+      else if (fe_hit) m_c1_err = m_err[f_h];
+      if (fe_hit) n_itcm_ent_hit++;
     end
   end
 
@@ -506,6 +638,7 @@ module tb_icache #(
   `include "test_icache_perr_both.sv"
   `include "test_icache_scrub.sv"
   `include "test_icache_scrub_busy.sv"
+  `include "test_icache_itcm_wait.sv"
 
   initial begin
     string            test_name;
@@ -543,6 +676,7 @@ module tb_icache #(
       "icache_scrub": test_icache_scrub();
       "icache_scrub_traffic": test_icache_scrub_traffic();
       "icache_scrub_busy": test_icache_scrub_busy();
+      "icache_itcm_wait": test_icache_itcm_wait();
       default: idscp_dv_report::error("tb_icache", {"unknown test ", test_name});
     endcase
     drain();

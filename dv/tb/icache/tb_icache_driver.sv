@@ -17,7 +17,6 @@ bit waiting[4];
 longint unsigned wait_since[4];
 bit cur_valid[4];
 bit [31:0] cur_addr[4];
-longint unsigned exp_wake_cycle[4];
 bit dir_mode[4];
 bit [31:0] dq[4][$];
 bit dir_first[4];  // no response yet for the head of dq
@@ -145,18 +144,24 @@ function automatic void check_rsp(ic_req_t r);
       n_fault++;
     end
     tb_icache_ref::RegItcm: begin
+      // The model's answer (tb_icache.sv, "ITCM bypass model"): served when the TCM took the
+      // fetch or its hart's entry held the word; a hit = 0 is woken when the model says.
       n_itcm++;
-      if (tcm_rsp_valid) begin
+      void'(tb_check(
+          m_c1_valid && ic_rsp.hit == m_c1_hit,
+          $sformatf(
+              "hart %0d ITCM fetch %08h: hit %0b, model %0b (model valid %0b)",
+              h,
+              a,
+              ic_rsp.hit,
+              m_c1_hit,
+              m_c1_valid)
+      ));
+      if (ic_rsp.hit && m_c1_hit) begin
         void'(tb_check(
-            ic_rsp.hit && ic_rsp.err == (tcm_sent_err || tcm_sent_poison),
+            ic_rsp.err == m_c1_err,
             $sformatf(
-                "hart %0d ITCM fetch %08h granted: hit %0b err %0b, TCM err %0b poison %0b",
-                h,
-                a,
-                ic_rsp.hit,
-                ic_rsp.err,
-                tcm_sent_err,
-                tcm_sent_poison)
+                "hart %0d ITCM fetch %08h: err %0b, model %0b", h, a, ic_rsp.err, m_c1_err)
         ));
         if (!ic_rsp.err) begin
           void'(tb_check(
@@ -173,15 +178,9 @@ function automatic void check_rsp(ic_req_t r);
                   ))
           ));
         end
-      end else begin
-        void'(tb_check(
-            !ic_rsp.hit, $sformatf("hart %0d ITCM fetch %08h not granted but answered hit", h, a)
-        ));
-        if (!ic_rsp.hit) exp_wake_cycle[h] = cyc + 1;
       end
     end
     default: begin
-      void'(tb_check(!tcm_rsp_valid, $sformatf("TCM answered a memory-window fetch %08h", a)));
       if (ic_rsp.hit) begin
         if (ref_m.is_err_line(a)) begin
           void'(tb_check(
@@ -305,7 +304,7 @@ task automatic step();
         void'(tb_check(
             ic_wake[h] === 1'b1,
             $sformatf(
-                "hart %0d: no wake in the cycle after an ITCM refusal", h)
+                "hart %0d: no wake in the cycle the model expects after an ITCM hit = 0", h)
         ));
       end
       exp_wake_cycle[h] = 0;
