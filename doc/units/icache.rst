@@ -445,9 +445,12 @@ come in this one) or Ready (the word is held for the hart's next fetch of it).
   ITCM fetch is answered ``hit = 0``: refused by the TCM, not sent because an entry waits or
   because its hart's entry holds another word.
 * A fetch answered ``hit = 0`` makes its hart's entry wait for its word (the address of the
-  fetch), unless the entry already waits (for the word the hart asked for before; the hart
-  asks for it again after its wake), or it is in Fill or Ready with the same word. The entry
-  takes the TCM's response in the cycle after its grant (Fill, then Ready). The hart's wake
+  fetch; an entry that already waits takes the newer word and keeps its turn), unless the
+  entry is in Fill or Ready with the same word, or the fetch was sent in the cycle of its
+  hart's own ``hit = 0`` answer: the front end drops that request (front end page, "Redirects,
+  misses, wakes and errors"), and it must not take the entry from the word the hart asks for
+  again after its wake. The entry takes the TCM's response in the cycle after its grant (Fill,
+  then Ready). The hart's wake
   comes in the first cycle after the ``hit = 0`` answer in which its entry does not wait; the
   front end's fetch of the word after the wake is then served from the entry.
 * ``hart_cancel_i[h]`` drops the hart's entry (Idle) and withdraws its read in that cycle;

@@ -6,9 +6,10 @@
 // cancel). Otherwise the request is the accepted front-end fetch (fe_valid_i) of a hart whose
 // entry is idle. A front-end fetch that matches its hart's entry in ItFill or ItReady is served
 // from the entry (fe_hit). C1: the fetch is served when the TCM took it in C0 or it hit its
-// entry; a fetch not served makes its hart's entry wait for its word, unless the entry already
-// waits or holds (or is about to hold) that word. The entry of a granted read takes the TCM's
-// response in the cycle after the grant (ItFill, then ItReady). wait_o[h] (registers): the
+// entry; a fetch not served makes its hart's entry wait for its word (a waiting entry takes the
+// newer word), unless the entry holds or is about to hold that word, or the fetch came in the
+// cycle of its hart's own unserved answer (which the front end drops). A granted read's entry
+// takes the TCM's response in the next cycle (ItFill, then ItReady). wait_o[h] (registers): the
 // hart's entry waits; the hart's wake follows its fall. inv_i drops the entries that hold data
 // or whose data are in flight (a read granted in the cycle of inv_i reads after it and is
 // kept); hart_cancel_i[h] (level) drops the hart's entry and withdraws its request. The
@@ -74,6 +75,7 @@ module idscp_icache_itcm
   logic                             c1_fe_gnt_q;
   logic                             c1_hit_q;
   logic                             ent_rsp_q;  // the head's read was granted in the last cycle
+  logic                             c1_shadow_q;  // sent in the cycle of its hart's hit = 0
 
   // Hart numbers past NumHarts do not reach the cache (its assertion); the index is forced
   // into range so that no dynamic index leaves the arrays.
@@ -122,10 +124,12 @@ module idscp_icache_itcm
       c1_fe_gnt_q <= 1'b0;
       c1_hit_q    <= 1'b0;
       ent_rsp_q   <= 1'b0;
+      c1_shadow_q <= 1'b0;
     end else begin
       c1_fe_gnt_q <= fe_gnt;
       c1_hit_q    <= fe_hit;
       ent_rsp_q   <= ent_gnt;
+      c1_shadow_q <= fe_valid_i && c1_live_miss && (fe_h == c1_h);
     end
   end
 
@@ -138,28 +142,33 @@ module idscp_icache_itcm
   // ------------------------------------------------------------------------------------------
   // Entries
   // ------------------------------------------------------------------------------------------
-  // The fetch in C1 was not served: its entry waits for that word, unless it waits already
-  // (for the word the hart asked before; the hart asks again after its wake) or holds that
-  // word or is about to (a read granted in the cycle of the fetch).
+  // The fetch in C1 was not served: its entry waits for that word (a waiting entry's read
+  // changes to it, keeping its turn), unless the entry holds that word or is about to (a read
+  // granted in the cycle of the fetch). A fetch sent in the cycle of its hart's own unserved
+  // answer is dropped by the front end (its request of that cycle is discarded), so it changes
+  // no entry: else the dropped next word would take the entry from the word the hart asks for
+  // again after its wake.
   logic c1_miss;
   logic c1_same;
+  logic c1_live_miss;
 
-  assign c1_miss = c1_valid_i && !c1_fe_gnt_q && !c1_hit_q;
-  assign c1_same = (addr_q[c1_h] == c1_addr_i);
+  assign c1_miss      = c1_valid_i && !c1_fe_gnt_q && !c1_hit_q;
+  assign c1_live_miss = c1_miss && !c1_shadow_q;
+  assign c1_same      = (addr_q[c1_h] == c1_addr_i);
 
   always_comb begin
     for (int unsigned h = 0; h < NumHarts; h++) begin
       logic is_head;
       logic c1_mine;
       is_head = (32'(head_q) == h);
-      c1_mine = c1_miss && (32'(c1_h) == h);
+      c1_mine = c1_live_miss && (32'(c1_h) == h);
       st_d[h] = st_q[h];
       unique case (st_q[h])
         ItIdle: begin
           if (c1_mine) st_d[h] = ItWait;
         end
         ItWait: begin
-          if (is_head && ent_gnt) st_d[h] = ItFill;
+          if (is_head && ent_gnt && !(c1_mine && !c1_same)) st_d[h] = ItFill;
         end
         ItFill, ItReady: begin
           if (c1_mine && !c1_same) begin
@@ -214,7 +223,7 @@ module idscp_icache_itcm
   // next state, so that a hit taken in that cycle answers with them).
   always_ff @(posedge clk_i) begin
     for (int unsigned h = 0; h < NumHarts; h++) begin
-      if ((st_d[h] == ItWait) && (st_q[h] != ItWait)) begin
+      if ((st_d[h] == ItWait) && (32'(c1_h) == h) && c1_live_miss) begin
         addr_q[h] <= c1_addr_i;
       end
       if (st_q[h] == ItFill) begin

@@ -252,6 +252,7 @@ module tb_icache #(
   bit [31:0] m_c1_addr;
   bit m_c1_hit;  // served (the model's answer)
   bit m_c1_err;
+  bit m_c1_shadow = 1'b0;  // sent in the cycle of its hart's own unserved answer
   bit m_wake_due[4];  // an ITCM hit = 0 whose wake the model has to place
   int unsigned n_itcm_ent_hit = 0;  // fetches served from their entry
   int unsigned n_itcm_wait = 0;  // entries that started to wait
@@ -268,8 +269,9 @@ module tb_icache #(
       m_st[h]       = MIdle;
       m_wake_due[h] = 1'b0;
     end
-    m_head     = 0;
-    m_c1_valid = 1'b0;
+    m_head      = 0;
+    m_c1_valid  = 1'b0;
+    m_c1_shadow = 1'b0;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -290,6 +292,7 @@ module tb_icache #(
       automatic bit                 fe_gnt;
       automatic bit                 fe_hit;
       automatic bit                 c1_miss;
+      automatic bit                 live_miss;
       automatic m_state_e           nx              [4];
       tcm_cyc++;
       f_h = int'(ic_req.hart);
@@ -354,16 +357,21 @@ module tb_icache #(
       if (tcm_grant_period > 0) tcm_req_ready <= ((tcm_cyc + 1) % tcm_grant_period) == 0;
       else tcm_req_ready <= ($urandom_range(99) < tcm_grant_pct);
       // The fetch of this cycle: served from its entry, or by the TCM's grant.
-      fe_hit  = f_valid && (m_st[f_h] == MFill || m_st[f_h] == MReady) && m_addr[f_h] == f_addr;
+      fe_hit = f_valid && (m_st[f_h] == MFill || m_st[f_h] == MReady) && m_addr[f_h] == f_addr;
       // The fetch in C1 (accepted in the last cycle) that was not served.
+      // A fetch sent in the cycle of its hart's own unserved answer changes no entry (the front
+      // end drops it); a waiting entry takes the word of a newer unserved fetch.
       c1_miss = m_c1_valid && !m_c1_hit;
+      live_miss = c1_miss && !m_c1_shadow;
       // Entries.
       for (int h = 0; h < NumHarts; h++) begin
-        automatic bit mine = c1_miss && m_c1_hart == h;
+        automatic bit mine = live_miss && m_c1_hart == h;
         nx[h] = m_st[h];
         case (m_st[h])
           MIdle: if (mine) nx[h] = MWait;
-          MWait: if (ent_gnt && m_head == h) nx[h] = MFill;
+          MWait: begin
+            if (ent_gnt && m_head == h && !(mine && m_c1_addr != m_addr[h])) nx[h] = MFill;
+          end
           default: begin
             if (mine && m_c1_addr != m_addr[h]) nx[h] = MWait;
             else if (inv_req || (fe_hit && f_h == h)) nx[h] = MIdle;
@@ -371,11 +379,11 @@ module tb_icache #(
           end
         endcase
         if (cancel_of(h)) nx[h] = MIdle;
-        if (nx[h] == MWait && m_st[h] != MWait) begin
+        if (nx[h] == MWait && mine) begin
+          if (m_st[h] != MWait) n_itcm_wait++;
           m_addr[h] = m_c1_addr;
-          n_itcm_wait++;
         end
-        if (mine && !cancel_of(h)) m_wake_due[h] = 1'b1;
+        if (c1_miss && m_c1_hart == h && !cancel_of(h)) m_wake_due[h] = 1'b1;
       end
       if (ent_gnt) m_err[m_head] = tcm_sent_err || tcm_sent_poison;
       for (int h = 0; h < NumHarts; h++) m_st[h] = nx[h];
@@ -398,10 +406,11 @@ module tb_icache #(
         end
       end
       // The answer of this cycle's ITCM fetch, checked in the next cycle.
+      m_c1_shadow = f_valid && live_miss && m_c1_hart == f_h;
       m_c1_valid = f_valid;
-      m_c1_hart  = f_h;
-      m_c1_addr  = f_addr;
-      m_c1_hit   = fe_gnt || fe_hit;
+      m_c1_hart = f_h;
+      m_c1_addr = f_addr;
+      m_c1_hit = fe_gnt || fe_hit;
       if (fe_gnt) m_c1_err = tcm_sent_err || tcm_sent_poison;
       else if (fe_hit) m_c1_err = m_err[f_h];
       if (fe_hit) n_itcm_ent_hit++;
