@@ -76,6 +76,9 @@ module idscp_icache_itcm
   logic                             c1_hit_q;
   logic                             ent_rsp_q;  // the head's read was granted in the last cycle
   logic                             c1_shadow_q;  // sent in the cycle of its hart's hit = 0
+  logic                             c1_miss;  // the fetch in C1 is not served
+  logic                             c1_live_miss;  // ... and the front end keeps its answer
+  logic                             c1_same;  // it asks for its entry's word
 
   // Hart numbers past NumHarts do not reach the cache (its assertion); the index is forced
   // into range so that no dynamic index leaves the arrays.
@@ -135,9 +138,9 @@ module idscp_icache_itcm
 
   // A granted front-end fetch takes the TCM's response; a hit on the entry its held word (the
   // word of an entry in ItFill at the hit is loaded at the end of that cycle, below).
-  assign c1_hit_o   = c1_valid_i && (c1_fe_gnt_q || c1_hit_q);
-  assign c1_rdata_o = c1_fe_gnt_q ? tcm_rsp_i.rdata : data_q[c1_h];
-  assign c1_err_o   = c1_fe_gnt_q ? (tcm_rsp_i.err || tcm_rsp_i.poison) : err_q[c1_h];
+  assign c1_hit_o     = c1_valid_i && (c1_fe_gnt_q || c1_hit_q);
+  assign c1_rdata_o   = c1_fe_gnt_q ? tcm_rsp_i.rdata : data_q[c1_h];
+  assign c1_err_o     = c1_fe_gnt_q ? (tcm_rsp_i.err || tcm_rsp_i.poison) : err_q[c1_h];
 
   // ------------------------------------------------------------------------------------------
   // Entries
@@ -148,10 +151,6 @@ module idscp_icache_itcm
   // answer is dropped by the front end (its request of that cycle is discarded), so it changes
   // no entry: else the dropped next word would take the entry from the word the hart asks for
   // again after its wake.
-  logic c1_miss;
-  logic c1_same;
-  logic c1_live_miss;
-
   assign c1_miss      = c1_valid_i && !c1_fe_gnt_q && !c1_hit_q;
   assign c1_live_miss = c1_miss && !c1_shadow_q;
   assign c1_same      = (addr_q[c1_h] == c1_addr_i);
