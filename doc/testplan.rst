@@ -880,6 +880,23 @@ Tests
   100 control-core writes to the block fall between the first and the last block read. The
   retirement comparison takes the block's loads from the design (volatile range). Compared with
   the reference model only (QEMU and gcc here predate Zilsd).
+``top_itcm_fair`` (both configurations, ``tests_itcm.list``, ``+no_retire_cmp``)
+  Every compute hart fetches from the ITCM while the control core does. The testbench writes
+  the TCM image itself (``tb_top_itcm_fair.svh``): the control core's ``j .`` at ITCM address 0
+  and, for hart *h*, at ``0x2000 + 0x800 h`` (``0x400 + 0x200 h`` in the 4 KB ITCM of
+  bringup-min) a prologue that points ``s1`` at a DTCM word of the hart's own and clears
+  ``s2``, then the loop ``addi s2, s2, 1; sw s2, 0(s1); j loop``; the requester agent writes
+  each hart's ``HART_BOOT_PC`` and releases it over the subordinate; ``TCM_STARVE_LIMIT`` keeps
+  its reset value *L* = 8. Expected, from the retirement records: every store of a hart to its
+  word carries the value of the one before plus 1, and each hart's stores in the 10,000 cycles
+  that start 5,000 cycles after the release reach the least progress the bounds allow:
+  10,000 / (3 *F* + 3 ``NumHarts``) iterations, *F* = 2 + ``NumHarts`` *W* + ``NumHarts`` + 2
+  with *W* = *L* + 2 (:doc:`units/icache`, "ITCM bypass": the wake within 2 + ``NumHarts``
+  *W* cycles; the front end's new request within ``NumHarts`` + 1 cycles and its answer one
+  cycle later; two fetch words per iteration and one more after a mispredicted jump; one issue
+  slot in ``NumHarts`` cycles per instruction): 64 in server-main, 119 in bringup-min. The
+  reference model does not see the subordinate's register writes, so the retirement comparison
+  is off.
 ``top_bench_ipc1``, ``top_bench_ipc4``, ``top_stream_bench``, ``top_stream_ld_bench`` (server-main, ``+bench``)
   ``top_demo``, ``top_crc4``, ``top_stream`` and ``top_stream_ld`` at 20-cycle AXI4 latency
   without back-pressure, with the benchmark lines below. A wrong result fails these tests, and
@@ -3008,7 +3025,9 @@ Instruction cache at its ports (``dv/tb/icache``)
 random latency 1-30 cycles and back-pressure changed every 500 cycles, reordering across IDs,
 SLVERR/DECERR lines; an R-channel modifier between them can end a chosen burst early, extend it past
 four beats or set the RUSER poison bit on one beat), a TCM responder on its TCM port (random grant,
-random ``err`` and ``poison``) and a front-end driver that keeps the port contract: at most one
+or one grant cycle in a fixed period; random ``err`` and ``poison``) with a model of the ITCM
+bypass (:doc:`units/icache`, "ITCM bypass": the per-hart entries and their round-robin head), and
+a front-end driver that keeps the port contract: at most one
 request per cycle, the response checked exactly one cycle after acceptance, after ``hit = 0`` the
 hart requests again only after its ``ic_wake`` pulse (and, as the front end may, once in the
 response cycle itself). ``tb_icache_ref`` holds the memory map and contents.
@@ -3020,10 +3039,13 @@ memory-window hit                   ``rdata`` equals the reference word of the a
 other regions (DTCM, peripherals,   ``hit = 1, err = 1``; no TCM request, no AR
 device window, unmapped, ITCM past
 its size)
-ITCM granted / refused              TCM request exactly for accepted ITCM fetches, fields
-                                    (``we = 0``, ``be = FF``, src hart); granted: TCM data,
-                                    ``err = err | poison``; refused: ``hit = 0`` and the wake
-                                    in the next cycle
+ITCM granted / refused              the TCM request of every cycle is the model's: the head
+                                    entry's read while an entry waits, else exactly the accepted
+                                    ITCM fetch of a hart whose entry is idle; fields (``we = 0``,
+                                    ``be = FF``, src hart, address); served (granted, or from the
+                                    hart's entry): the ITCM word, ``err = err | poison``; not
+                                    served: ``hit = 0`` and the wake in the cycle the model
+                                    gives (the first in which the hart's entry does not wait)
 AR requests                         ID class and hart, line address, ``len = 3``, ``size = 3``,
                                     INCR, ``cache = 1111``, ``prot = 100``; only for a line the
                                     hart missed on; one refill per hart; no AW/W
@@ -3128,6 +3150,15 @@ lines), ``icache_inv`` and ``icache_hum`` (measured counts printed), and:
   CacheScrubMaxWait`` cycles; every answer checked against the reference model; then each
   upset line misses once and hits with the memory's data. A copy of the design whose urgent
   flag never rises (its two wait assertions removed) fails it: no event within the bound.
+
+``icache_itcm_wait``
+  The bounded wait of ITCM fetches (:doc:`units/icache`, "ITCM bypass"): every hart fetches
+  random ITCM words only, with a request in every cycle, each word again after the wake of its
+  ``hit = 0``; the TCM responder grants in one cycle of every four only, so that the grant
+  cycles keep one phase against the harts' turns. Besides the model's checks of every cycle:
+  each ``hit = 0`` woken within 1 + ``NumHarts`` x 4 cycles (the page's bound, *W* = 4), the
+  hart's next fetch of the word after that wake served, and every hart at least 50 words
+  served in 6,000 answers.
 
 What ran with the scrubber (2026-12-19): ``IDSCP_NPROC=2 python3 dv/run_tests.py --tb icache
 --jobs 2``: the 20 earlier lines passed with the scrubber built in (off in those tests), and

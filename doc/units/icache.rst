@@ -505,6 +505,18 @@ urgent cycle outside the walk (``UrgentNeedsReq``, ``WaitBounded``, ``UrgentGran
 Status
 ------
 
+The ITCM entries (`ITCM bypass`_) are built. What ran on them (2026-12-20): ``make
+lint-verilator``, ``lint-slang``, ``lint-format`` and ``make elab`` in both configurations;
+``IDSCP_NPROC=2 python3 dv/run_tests.py --tb icache --jobs 2``: 40 passed, 3 known failures
+(known-issues list), among them ``icache_itcm_wait`` (longest wake 13 cycles against the bound
+17 in server-main, 6 against 9 in bringup-min; 749 to 750 words served per hart in
+server-main); at the top level ``top_itcm_fair``, ``top_boot``, ``top_demo``, ``top_crc4``
+(both configurations), ``top_bench_ipc1`` and ``top_bench_ipc4`` (``crc32_ipc_1hart`` 0.768,
+``crc32_ipc_4hart`` 1.000). In ``top_itcm_fair`` each of the four harts of server-main made 145
+iterations in the window (at least 64 required), 580 in all; before the entries one hart made
+867 and the three others none. Not run with them: synthesis, formal proofs, the other
+top-level tests.
+
 The scrubber's bounded wait (`Background scrubber`_) is built. What ran on it (2026-12-19):
 ``make lint`` and ``make elab`` in both configurations; ``IDSCP_NPROC=2 python3
 dv/run_tests.py --tb icache --jobs 2``, 26 passed, among them ``icache_scrub_busy`` (test

@@ -468,6 +468,7 @@ module tb_top #(
   `include "tb_top_wdt_race.svh"
   `include "tb_top_refill_rst.svh"
   `include "tb_top_tmr.svh"
+  `include "tb_top_itcm_fair.svh"
   // The upset injection forces design registers, which slows every simulation several times:
   // only the SEU testbench (dv/tb/seu) compiles it.
 `ifdef TB_TOP_SEU
@@ -594,13 +595,18 @@ module tb_top #(
     // Images: the TCM part goes over the subordinate, the memory-window part into memory.
     tcm_img = new();
     mem_img = new();
-    if (hex_ctrl == "") begin
-      idscp_dv_report::error("top", "no control image (+hex_ctrl= or +hex=)");
-      idscp_dv_report::finish_test(checks);
+    if (fair_test()) begin
+      // top_itcm_fair: the testbench writes the TCM image (tb_top_itcm_fair.svh).
+      itcm_fair_image(tcm_img);
+    end else begin
+      if (hex_ctrl == "") begin
+        idscp_dv_report::error("top", "no control image (+hex_ctrl= or +hex=)");
+        idscp_dv_report::finish_test(checks);
+      end
+      img_ctrl = tb_top_image::load(hex_ctrl);
+      tb_top_image::split(img_ctrl, tcm_img, 1'b0);
+      tb_top_image::split(img_ctrl, mem_img, 1'b1);
     end
-    img_ctrl = tb_top_image::load(hex_ctrl);
-    tb_top_image::split(img_ctrl, tcm_img, 1'b0);
-    tb_top_image::split(img_ctrl, mem_img, 1'b1);
     if (hex_cmp != "") begin
       img_cmp = tb_top_image::load(hex_cmp);
       tb_top_image::split(img_cmp, mem_img, 1'b1);
@@ -672,6 +678,7 @@ module tb_top #(
     wdt_race_end_checks();
     refill_rst_end_checks();
     devcnt_end_checks();
+    itcm_fair_end_checks();
     seu_end_checks();
     if (bench_on) begin
       bench.report();
