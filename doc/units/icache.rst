@@ -157,7 +157,8 @@ valid-and-good term in C1; there is no compare in C1 for it.
 Cross-unit path: the ITCM request is combinational from the front end's thread select (about
 0.7 ns) through the region decode (0.4 ns), or from the waiting entry's registers, into the
 TCM subsystem's arbiter and RAM address in the same cycle, as the TCM port's one-cycle
-response requires; it is the path to watch in synthesis. The memory-window RAM address comes from the same select without the decode.
+response requires; it is the path to watch in synthesis. The memory-window RAM address comes
+from the same select without the decode.
 
 Arrays
 ------
@@ -436,8 +437,10 @@ come in this one) or Ready (the word is held for the hart's next fetch of it).
 
 * The port, cycle 0: while some entry waits, the request is the read of the *head* entry, from
   registers, in every cycle until the TCM takes it. The head is a round-robin pointer over the
-  waiting entries: it stays on its entry until that entry leaves Wait (its grant, or the
-  hart's cancel), then moves to the next waiting entry after it in hart order. While no entry
+  waiting entries: it stays on its entry until the TCM takes that entry's read or the hart is
+  cancelled, then moves to the next waiting entry after it in hart order (to itself when no
+  other waits; an entry whose hart's newer word came with its grant waits again, behind the
+  others). While no entry
   waits, the request is the accepted fetch itself, in its cycle 0, if its hart's entry is Idle.
 * The answer, cycle 1: ``hit = 1`` with the TCM data when the TCM took the fetch in cycle 0,
   or with the entry's word when the hart's entry was in Fill or Ready with the fetch's address
@@ -450,9 +453,9 @@ come in this one) or Ready (the word is held for the hart's next fetch of it).
   hart's own ``hit = 0`` answer: the front end drops that request (front end page, "Redirects,
   misses, wakes and errors"), and it must not take the entry from the word the hart asks for
   again after its wake. The entry takes the TCM's response in the cycle after its grant (Fill,
-  then Ready). The hart's wake
-  comes in the first cycle after the ``hit = 0`` answer in which its entry does not wait; the
-  front end's fetch of the word after the wake is then served from the entry.
+  then Ready). The hart's wake comes in the first cycle after the ``hit = 0`` answer in which
+  its entry does not wait; the front end's fetch of the word after the wake is then served
+  from the entry.
 * ``hart_cancel_i[h]`` drops the hart's entry (Idle) and withdraws its read in that cycle;
   ``inv_req_i`` drops every entry in Fill or Ready (a read taken in the cycle of the pulse is
   kept: it reads the ITCM after the invalidation's point in order), so no word read before a
@@ -461,10 +464,10 @@ come in this one) or Ready (the word is held for the hart's next fetch of it).
 Bound: let *W* be the longest wait of a compute fetch request that is presented in every cycle
 (TCM subsystem page, "Arbitration": with *L* = ``TCM_STARVE_LIMIT`` (0 taken as 1), *W* = *L*
 + 1 plus the ITCM's busy cycles and urgent scrubber reads during the wait, doubled while the
-load-store unit also reads the ITCM, since ``cmp_d`` and ``cmp_if`` alternate). A fetch answered ``hit = 0`` in cycle 1
-(request in cycle 0) has its entry waiting from the end of cycle 1; at most ``NumHarts`` - 1
-other entries are taken before it, one after the other, each within *W* cycles of being the
-head, so its read is taken at the latest in cycle 1 + ``NumHarts`` *W*, and its wake comes at
+load-store unit also reads the ITCM, since ``cmp_d`` and ``cmp_if`` alternate). A fetch
+answered ``hit = 0`` in cycle 1 (request in cycle 0) has its entry waiting from the end of
+cycle 1; at most ``NumHarts`` - 1 other entries are taken before it, one after the other, each
+within *W* cycles of being the head, so its read is taken at the latest in cycle 1 + ``NumHarts`` *W*, and its wake comes at
 the latest in cycle 2 + ``NumHarts`` *W*: 42 cycles in server-main and 22 in bringup-min at
 the reset value *L* = 8 with no busy cycle, no compute data read of the ITCM and at most one
 urgent scrubber read in the wait (*W* = 10). This holds whatever the phase of the other

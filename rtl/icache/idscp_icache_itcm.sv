@@ -184,7 +184,8 @@ module idscp_icache_itcm
     end
   end
 
-  // Head: stays on its entry while it waits, else the next waiting entry after it. The other
+  // Head: stays on its entry until its grant (or while it waits), then the next waiting entry
+  // after it, or itself when no other entry waits. The other
   // entries' next states do not depend on the TCM's ready, so the round-robin pick runs in
   // parallel with the grant, which only chooses between keeping the head and the pick.
   logic [NumHarts-1:0] others_d;
@@ -206,7 +207,9 @@ module idscp_icache_itcm
     end
   end
 
-  assign head_d = (st_d[head_q] == ItWait) ? head_q : rr_pick;
+  // A head granted in the cycle in which its hart's newer word arrives keeps waiting, but
+  // passes the turn on like any granted head.
+  assign head_d = ((st_d[head_q] == ItWait) && !ent_gnt) ? head_q : rr_pick;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

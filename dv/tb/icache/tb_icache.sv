@@ -387,8 +387,9 @@ module tb_icache #(
       end
       if (ent_gnt) m_err[m_head] = tcm_sent_err || tcm_sent_poison;
       for (int h = 0; h < NumHarts; h++) m_st[h] = nx[h];
-      // Head: kept while its entry waits, else the next waiting entry after it.
-      if (m_st[m_head] != MWait) begin
+      // Head: kept while its entry waits and was not granted, else the next waiting entry after
+      // it (itself when no other waits).
+      if (m_st[m_head] != MWait || ent_gnt) begin
         for (int k = 1; k < NumHarts; k++) begin
           automatic int unsigned i = (m_head + k) % NumHarts;
           if (m_st[i] == MWait) begin
