@@ -2,15 +2,20 @@
 //
 // The counters, configuration and status live in clk_aon (idscp_wdt_aon) and are reset only by
 // rst_aon_ni. The register target is in clk_core (idscp_wdt_regif); an allowed access crosses to
-// clk_aon through one idscp_cdc_handshake and its result comes back through a second one. The
-// core-side halves of both handshakes are reset by the always-on reset, released in clk_core,
-// so a core-domain reset never cuts a four-phase transfer; a late response is dropped. An
-// access in flight when the always-on side is reset (seen through a synchronizer), or not
-// answered within WdtAonTimeout core cycles, is answered with err. Status levels cross to
-// clk_core through idscp_sync_2ff (two to three core edges); the events are single-cycle pulses
-// from flops one cycle after the synchronized level rises, and irq_o.ferr is a registered OR of
-// the synchronized levels. Latency: refused access answered one cycle after acceptance, an
-// allowed one about 12 to 17 core cycles after it (clk_aon 100 MHz, clk_core 400 MHz).
+// clk_aon through one idscp_cdc_handshake and its result comes back through a second one.
+// Reset-domain crossings: the core-side halves of both handshakes are reset by the interface
+// reset, rst_aon_ni brought into clk_core by idscp_rdc_sync (asserted and released on clk_core
+// edges), never by the core reset, so a core reset does not cut a four-phase transfer, and the
+// register interface, which reads those halves and the same reset as a level, sees an
+// always-on reset only as a change launched by a clk_core edge. The request handshake raises
+// its request one clk_core edge after it captures the access, from a flag that the core reset
+// clears, so a core reset asserting as the access is handed over hands over a whole access or
+// none. An access in flight when the always-on side is reset, or not answered within
+// WdtAonTimeout core cycles, is answered with err. Status levels cross to clk_core through
+// idscp_sync_2ff (two to three core edges); the events are single-cycle pulses from flops one
+// cycle after the synchronized level rises, and irq_o.ferr is a registered OR of the
+// synchronized levels. Latency: refused access answered one cycle after acceptance, an allowed
+// one about 14 to 19 core cycles after it (clk_aon 100 MHz, clk_core 400 MHz).
 // sys_reset_req_o comes from an always-on flop.
 module idscp_wdt
   import idscp_pkg::*;
@@ -52,30 +57,20 @@ module idscp_wdt
                      "idscp_wdt: NumHarts is derived from Cfg and must not be overridden")
 
   // ------------------------------------------------------------------------------------------
-  // Interface reset: the always-on reset, released in clk_core
+  // Interface reset: the always-on reset in clk_core, asserted and released on clk_core edges.
+  // It resets the core-side halves of both handshakes and is the register interface's level of
+  // the always-on side (low two to three core edges after rst_aon_ni falls, at least until
+  // four core edges after it rises, so every always-on reset is seen).
   // ------------------------------------------------------------------------------------------
   logic rst_if_n;
+  logic if_up;
 
-  idscp_rst_sync u_rst_sync_if (
+  idscp_rdc_sync u_rst_if (
       .clk_i      (clk_core_i),
       .rst_ni     (rst_aon_ni),
       .test_mode_i(test_mode_i),
-      .rst_no     (rst_if_n)
-  );
-
-  // The interface reset as a level in clk_core, for the register interface: it asserts
-  // asynchronously, so it is synchronized; it stays low for at least two core edges after the
-  // always-on reset rises, so the synchronizer sees every always-on reset.
-  logic if_up;
-
-  idscp_sync_2ff #(
-      .Width   (1),
-      .ResetVal(1'b1)
-  ) u_if_sync (
-      .clk_i (clk_core_i),
-      .rst_ni(rst_core_ni),
-      .d_i   (rst_if_n),
-      .q_o   (if_up)
+      .rst_no     (rst_if_n),
+      .up_o       (if_up)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -117,35 +112,40 @@ module idscp_wdt
   wdt_aon_rsp_t                  aon_rsp;
   logic         [WdtAonRspW-1:0] core_rsp_bits;
 
+  // The access comes from the register interface, reset by the core reset.
   idscp_cdc_handshake #(
-      .Width(WdtAonReqW)
+      .Width       (WdtAonReqW),
+      .SrcUserReset(1'b1)
   ) u_req_hs (
-      .src_clk_i  (clk_core_i),
-      .src_rst_ni (rst_if_n),
-      .src_valid_i(core_req_valid),
-      .src_ready_o(core_req_ready),
-      .src_data_i (core_req),
-      .dst_clk_i  (clk_aon_i),
-      .dst_rst_ni (rst_aon_ni),
-      .dst_valid_o(aon_req_valid),
-      .dst_ready_i(aon_req_ready),
-      .dst_data_o (aon_req_bits)
+      .src_clk_i      (clk_core_i),
+      .src_rst_ni     (rst_if_n),
+      .src_user_rst_ni(rst_core_ni),
+      .src_valid_i    (core_req_valid),
+      .src_ready_o    (core_req_ready),
+      .src_data_i     (core_req),
+      .dst_clk_i      (clk_aon_i),
+      .dst_rst_ni     (rst_aon_ni),
+      .dst_valid_o    (aon_req_valid),
+      .dst_ready_i    (aon_req_ready),
+      .dst_data_o     (aon_req_bits)
   );
 
   // The core side always takes a response; one that no access waits for is dropped.
   idscp_cdc_handshake #(
-      .Width(WdtAonRspW)
+      .Width       (WdtAonRspW),
+      .SrcUserReset(1'b0)
   ) u_rsp_hs (
-      .src_clk_i  (clk_aon_i),
-      .src_rst_ni (rst_aon_ni),
-      .src_valid_i(aon_rsp_valid),
-      .src_ready_o(aon_rsp_ready),
-      .src_data_i (aon_rsp),
-      .dst_clk_i  (clk_core_i),
-      .dst_rst_ni (rst_if_n),
-      .dst_valid_o(core_rsp_valid),
-      .dst_ready_i(1'b1),
-      .dst_data_o (core_rsp_bits)
+      .src_clk_i      (clk_aon_i),
+      .src_rst_ni     (rst_aon_ni),
+      .src_user_rst_ni(rst_aon_ni),
+      .src_valid_i    (aon_rsp_valid),
+      .src_ready_o    (aon_rsp_ready),
+      .src_data_i     (aon_rsp),
+      .dst_clk_i      (clk_core_i),
+      .dst_rst_ni     (rst_if_n),
+      .dst_valid_o    (core_rsp_valid),
+      .dst_ready_i    (1'b1),
+      .dst_data_o     (core_rsp_bits)
   );
 
   assign core_rsp = wdt_aon_rsp_t'(core_rsp_bits);

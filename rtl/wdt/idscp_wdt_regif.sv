@@ -7,12 +7,16 @@
 // the response. A refused access, a KICK read by the control core, a HEARTBEAT read by its own
 // hart and a crossing access while the always-on side is unavailable are answered here, one
 // cycle after acceptance; every other access is handed to the request handshake in the
-// accepting cycle and answered one cycle after the response handshake delivers the always-on
-// result. The unit waits at most WdtAonTimeout cycles for the always-on side: a waiting access
-// is answered with err when the always-on reset is seen (if_up_i low) or at the time-out, and
-// after a time-out the side counts as unavailable until the request handshake is idle again. A
-// response that no access waits for is dropped. Every err answer also raises err_access_o, a
-// single-cycle event from flops in the cycle of the response.
+// accepting cycle and answered two cycles after the response handshake delivers the always-on
+// result: the result is held one cycle and given only if the always-on side is still up
+// (if_up_i), otherwise the access is answered as unavailable, so a result launched as the
+// always-on reset asserts is never given. The unit waits at most WdtAonTimeout cycles for the
+// always-on side: a waiting access is answered with err when the always-on reset is seen
+// (if_up_i low) or at the time-out, and after a time-out the side counts as unavailable until
+// the request handshake is idle again. A response that no access waits for is dropped. Every
+// err answer also raises err_access_o, a single-cycle event from flops in the cycle of the
+// response. if_up_i and the handshake outputs read here change only on clk_i edges (the
+// interface reset is asserted and released on clk_i edges).
 module idscp_wdt_regif
   import idscp_pkg::*;
   import idscp_reg_pkg::*;
@@ -37,7 +41,7 @@ module idscp_wdt_regif
     // Response handshake, destination side (always taken)
     input  logic             aon_rsp_valid_i,
     input  wdt_aon_rsp_t     aon_rsp_i,
-    // The interface reset, synchronized: low while the always-on side is in reset
+    // The interface reset, a clk_i level: low while the always-on side is in reset
     input  logic             if_up_i,
     // Refused-access event
     output idscp_err_event_t err_access_o
@@ -185,6 +189,9 @@ module idscp_wdt_regif
   logic accept_local;
   logic local_err;
   logic rsp_from_aon;
+  logic rsp_confirm;
+  logic rsp_lost;
+  logic arrived_q;
   logic wait_abort;
   logic ready_q;
   logic wait_q;
@@ -197,10 +204,15 @@ module idscp_wdt_regif
   assign local_err = refuse || to_aon;  // refused, or to cross while unavailable
   assign aon_req_valid_o = accept && do_cross;
   assign rsp_from_aon = wait_q && aon_rsp_valid_i;
+  // The result that arrived last cycle is given if the always-on side is still up; a response
+  // launched as the always-on reset asserted can arrive before if_up_i falls (both cross
+  // through two flops), and is then replaced by the unavailable answer.
+  assign rsp_confirm = arrived_q && if_up_i;
+  assign rsp_lost = arrived_q && !if_up_i;
   // The always-on reset, or the time-out, ends a wait whose answer has not arrived.
   assign wait_abort = wait_q && !aon_rsp_valid_i && (!if_up_i || tmo_expired);
   assign wait_d = (wait_q && !aon_rsp_valid_i && !wait_abort) || aon_req_valid_o;
-  assign rsp_valid_d = accept_local || rsp_from_aon || wait_abort;
+  assign rsp_valid_d = accept_local || arrived_q || wait_abort;
 
   // The time-out counts the cycles of one wait for the always-on side: for the answer, then
   // for the request handshake's return to idle; it restarts at each of the two.
@@ -215,15 +227,17 @@ module idscp_wdt_regif
   // the always-on side counts as unavailable.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q <= 1'b0;
-      wait_q  <= 1'b0;
-      lost_q  <= 1'b0;
+      ready_q   <= 1'b0;
+      wait_q    <= 1'b0;
+      arrived_q <= 1'b0;
+      lost_q    <= 1'b0;
       tmo_q   <= '0;
     end else begin
-      ready_q <= !accept && !wait_d && !rsp_valid_d && (aon_req_ready_i || lost_d);
-      wait_q  <= wait_d;
-      lost_q  <= lost_d;
-      tmo_q   <= tmo_d;
+      ready_q <= !accept && !wait_d && !rsp_from_aon && !rsp_valid_d && (aon_req_ready_i || lost_d);
+      wait_q <= wait_d;
+      arrived_q <= rsp_from_aon;
+      lost_q <= lost_d;
+      tmo_q <= tmo_d;
     end
   end
 
@@ -247,7 +261,8 @@ module idscp_wdt_regif
   idscp_src_t        acc_src_q;
   logic              ev_valid_d;
 
-  assign ev_valid_d = (accept_local && local_err) || (rsp_from_aon && aon_rsp_i.err) || wait_abort;
+  assign ev_valid_d = (accept_local && local_err) || (rsp_confirm && rsp_err_q) || rsp_lost ||
+                      wait_abort;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -266,7 +281,7 @@ module idscp_wdt_regif
       rsp_err_q   <= local_err;
       rsp_rdata_q <= '0;
       ev_log_q    <= refuse ? refuse_log : (to_aon ? WdtLogNoAnswer : WdtLogNone);
-    end else if (wait_abort) begin
+    end else if (wait_abort || rsp_lost) begin
       rsp_err_q   <= 1'b1;
       rsp_rdata_q <= '0;
       ev_log_q    <= WdtLogNoAnswer;
@@ -308,7 +323,8 @@ module idscp_wdt_regif
   `IDSCP_ASSERT_KNOWN_IF(EventKnown, err_access_o, err_access_o.valid)
   // One access at a time: the request handshake is idle whenever a request is handed to it.
   `IDSCP_ASSERT(HandshakeIdleOnRequest, aon_req_valid_o |-> aon_req_ready_i)
-  `IDSCP_ASSERT(NoReadyWhileBusy, (wait_q || rsp_valid_q) |-> !req_ready_o)
+  `IDSCP_ASSERT(NoReadyWhileBusy, (wait_q || arrived_q || rsp_valid_q) |-> !req_ready_o)
+  `IDSCP_ASSERT(ArrivedAnsweredNext, arrived_q |=> rsp_valid_o)
   `IDSCP_ASSERT(LocalAnswerNextCycle, accept_local |=> rsp_valid_o)
   `IDSCP_ASSERT(RefusedNeverCrosses, (accept && refuse) |-> !aon_req_valid_o)
   `IDSCP_ASSERT(NoCrossingUnavailable, aon_req_valid_o |-> (if_up_i && !lost_q))

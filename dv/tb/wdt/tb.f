@@ -5,6 +5,9 @@
 -Wno-WIDTHCONCAT
 // The aon clock's edges come from a computed schedule, so its delays are variables.
 -Wno-ZERODLY
+// The timing model of wdt_rst_window forces the request handshake's source flops from the
+// testbench (force/release), which Verilator counts as a second writer of those flops.
+-Wno-MULTIDRIVEN
 +incdir+../../../rtl/common
 +incdir+../../env
 +incdir+.

@@ -5,7 +5,13 @@
 // kind and checks every answer, the synchronized status, ferr, the events and the system reset
 // request. Tests (+test=<name>): wdt_random (+accesses=<n>), wdt_alive, wdt_hart_timeout,
 // wdt_stages, wdt_window, wdt_lock, wdt_bad_access, wdt_kick_race,
-// wdt_core_reset, wdt_aon_reset, wdt_aon_stop.
+// wdt_core_reset, wdt_aon_reset, wdt_aon_stop, wdt_rst_window.
+// Timing model of the reset-domain crossings (every test): an input of the register interface
+// that comes from the crossings (the request handshake's ready, the response handshake's valid,
+// the always-on side's level) must change only on a clk_core edge, since a change at any other
+// time, as an asynchronous reset assertion makes, can fall inside the setup window of the next
+// edge; and wdt_rst_window models a core reset that asserts inside the setup window of an edge
+// (each flop outside the core reset that the edge loads keeps its new or its old value).
 module tb_wdt #(
     parameter int unsigned Config = 0
 );
@@ -34,6 +40,7 @@ module tb_wdt #(
   `include "test_wdt_core_reset.sv"
   `include "test_wdt_aon_reset.sv"
   `include "test_wdt_aon_stop.sv"
+  `include "test_wdt_rst_window.sv"
 
   logic            clk_core;
   logic            clk_aon_free;  // the scheduled clock
@@ -120,6 +127,51 @@ module tb_wdt #(
       .sys_reset_req_o(vif.sys_reset_req)
   );
 
+  // Probes of the access crossing, and the timing model's force of the request handshake's
+  // source flops (released 1 ps later: the flops keep the forced value until their next load).
+  assign vif.aon_ack  = u_dut.u_req_hs.dst_ack_q;
+  assign vif.aon_word = u_dut.u_req_hs.dst_data_o;
+  assign vif.src_req  = u_dut.u_req_hs.src_req_q;
+  assign vif.src_data = u_dut.u_req_hs.src_data_q;
+
+  always @(vif.tear_go) begin
+    if (vif.tear_go === 1'b1) begin
+      force u_dut.u_req_hs.src_req_q = vif.tear_req;
+      force u_dut.u_req_hs.src_data_q = vif.tear_data;
+    end else begin
+      release u_dut.u_req_hs.src_req_q;
+      release u_dut.u_req_hs.src_data_q;
+    end
+  end
+
+  // Register-interface inputs from the crossings change only on clk_core rising edges (the
+  // clock has a fixed period from core_phase_ps). Checked while the core domain is out of
+  // reset; a change at another time is reported with its distance from the last edge.
+  int unsigned n_async_changes = 0;
+
+  function automatic void check_launch(string what);
+    longint unsigned t = longint'($time);
+    longint unsigned off;
+    if (vif.rst_core_n !== 1'b1 || t < core_phase_ps) return;
+    off = (t - core_phase_ps) % CorePeriodPs;
+    if (off != 0) begin
+      n_async_changes++;
+      idscp_dv_report::error("tb_wdt", $sformatf(
+                             {
+                               "%s changed at %0d ps, %0d ps after a clk_core edge: not launched ",
+                               "by an edge, it can fall inside the setup window of the next one"
+                             },
+                             what,
+                             t,
+                             off
+                             ));
+    end
+  endfunction
+
+  always @(u_dut.u_regif.aon_req_ready_i) check_launch("aon_req_ready_i");
+  always @(u_dut.u_regif.aon_rsp_valid_i) check_launch("aon_rsp_valid_i");
+  always @(u_dut.u_regif.if_up_i) check_launch("if_up_i");
+
   initial begin
     string        test_name;
     int unsigned  n;
@@ -131,6 +183,9 @@ module tb_wdt #(
     vif.rst_core_n = 1'b0;
     vif.rst_aon_n = 1'b0;
     vif.aon_stop = 1'b0;
+    vif.tear_go = 1'b0;
+    vif.tear_req = 1'b0;
+    vif.tear_data = '0;
     reg_if.req_valid = 1'b0;
     reg_if.req = '0;
     #2;
@@ -194,6 +249,10 @@ module tb_wdt #(
         automatic test_wdt_aon_stop t = new(env, n);
         test = t;
       end
+      "wdt_rst_window": begin
+        automatic test_wdt_rst_window t = new(env, n);
+        test = t;
+      end
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $finish;
@@ -201,6 +260,11 @@ module tb_wdt #(
     endcase
     test.run();
     repeat (40) @(posedge clk_core);
+    void'(env.model.check(
+        n_async_changes == 0,
+        $sformatf(
+            "%0d register-interface inputs changed between clk_core edges", n_async_changes)
+    ));
     test.finish();
   end
 

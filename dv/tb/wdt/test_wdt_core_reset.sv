@@ -1,9 +1,10 @@
 // Test wdt_core_reset: a core-domain reset under traffic. The aon state is untouched by it:
 // counters keep counting and a set STATUS.HART_TIMEOUT survives it and raises its event once
-// more after the release. An access accepted a few cycles before the reset is still performed
-// in the aon domain (its write is read back) and its late answer is dropped (no response
-// without request); req_ready stays low until the request handshake is idle, and accesses
-// after the release are answered normally.
+// more after the release. An access handed to the request handshake (on the edge after its
+// acceptance) before the reset is still performed in the aon domain (its write is read back)
+// and its late answer is dropped (no response without request); a kick whose hand-over edge
+// comes after the reset is withdrawn and never performed; req_ready stays low until the
+// request handshake is idle, and accesses after the release are answered normally.
 class test_wdt_core_reset extends wdt_test_base;
 
   function new(wdt_env env_w);
@@ -49,14 +50,23 @@ class test_wdt_core_reset extends wdt_test_base;
         model.stage == wdt_model::StFirst && vif.sys_reset_req === 1'b0,
         "core reset disturbed the system stage"
     ));
-    // Reset in the cycle after acceptance of a kick
+    // Reset in the cycle after acceptance of a kick, before its hand-over edge: withdrawn
     kick(t);
     t = new(idscp_pkg::SrcCtrl, 2'd0, OffKick, 1'b1, KickKey);
     env_w.reg_drv.add(t);
     while (env_w.reg_drv.out_txn() != t) @(posedge vif.clk_core_i);
     core_reset(2);
+    wait_aon(8);
+    void'(check(!t.performed, "kick withdrawn before its hand-over performed"));
+    rd(OffCount, v);
+    // Reset in the cycle after the hand-over edge of a kick: performed
+    t = new(idscp_pkg::SrcCtrl, 2'd0, OffKick, 1'b1, KickKey);
+    env_w.reg_drv.add(t);
+    while (env_w.reg_drv.out_txn() != t) @(posedge vif.clk_core_i);
+    @(posedge vif.clk_core_i);
+    core_reset(2);
     while (!t.performed) @(posedge vif.clk_core_i);
-    void'(check(model.last_kick, "kick accepted before the core reset not performed"));
+    void'(check(model.last_kick, "kick handed over before the core reset not performed"));
     wr_ok(OffStatus, 32'h000F_010F);
     rd(OffStatus, v);
     void'(check(v == 0, $sformatf("STATUS %08h after the clear", v)));

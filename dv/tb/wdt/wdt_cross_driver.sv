@@ -1,10 +1,13 @@
 // Register-bus driver of the watchdog's register target: the shared register-bus driver
 // (one access at a time, held until req_ready) with the watchdog's clock crossing. At
 // acceptance the model's access check decides the answer (local in the next cycle, or
-// performed on the third aon edge after the accepting core edge: two synchronizer edges, then
-// the performing edge); each answer is checked for its latency (1 for a local answer, 12 to 17
-// cycles for a crossing one), err, the access-event code and read data, and err_access_o in
-// every cycle. aon_op() names the crossing access that an aon edge performs. Around an
+// performed on the third aon edge after the core edge that hands it to the request handshake,
+// the one after the accepting edge: two synchronizer edges, then the performing edge); each
+// answer is checked for its latency (1 for a local answer, 14 to 19 cycles for a crossing one),
+// err, the access-event code and read data, and err_access_o in every cycle. A core reset
+// asserted before the hand-over edge withdraws the access (never performed); one asserted
+// after it leaves it to be performed and its answer dropped. aon_op() names the crossing
+// access that an aon edge performs. Around an
 // always-on reset or a stopped clk_aon (the page, "Behaviour across an always-on reset") a
 // crossing access is not performed if a reset came before its performing edge, and its answer
 // may instead be err with code 7 (always-on side unavailable): locally while the side is
@@ -15,8 +18,8 @@
 class wdt_cross_driver extends idscp_reg_driver;
 
   localparam int unsigned LocalLat = 1;
-  localparam int unsigned CrossLatMin = 12;
-  localparam int unsigned CrossLatMax = 17;
+  localparam int unsigned CrossLatMin = 14;
+  localparam int unsigned CrossLatMax = 19;
   localparam int unsigned PerformEdge = 3;
   localparam int unsigned CodeNoAnswer = 7;
   // An access accepted up to this many core cycles after the always-on reset was last seen
@@ -48,6 +51,11 @@ class wdt_cross_driver extends idscp_reg_driver;
   int unsigned n_no_answer = 0;  // err answers with code 7
   int unsigned n_rst_normal = 0;  // accesses near a reset or stop answered normally
   int unsigned n_late = 0;  // accesses performed after their code-7 answer
+  event accepted;  // triggered 100 ps before the edge that accepts an access
+  int unsigned ae_now = 0;  // aon edges so far (set by the environment)
+  longint unsigned rst_fall_ps = 0;  // when the core reset last fell (set by the environment)
+  int unsigned n_withdrawn_cross = 0;  // crossing accesses withdrawn by a core reset
+  int unsigned n_dropped = 0;  // crossing accesses performed after a core reset
 
   function new(string name, virtual idscp_reg_if vif, virtual tb_wdt_if wvif, wdt_model model,
                wdt_aon_clock aon_clk);
@@ -67,12 +75,15 @@ class wdt_cross_driver extends idscp_reg_driver;
     return t;
   endfunction
 
-  function wdt_cross_txn aon_op(int unsigned edge_n);
+  // The crossing access that aon edge edge_n performs, or null; perf: the always-on side
+  // performs one on that edge (decides an access whose hand-over a core reset may have cut).
+  function wdt_cross_txn aon_op(int unsigned edge_n, bit perf);
     wdt_cross_txn out = out_txn();
-    if (out != null && !out.exp_local && !out.performed && !out.aon_rst &&
+    if (out != null && !out.exp_local && !out.performed && !out.aon_rst && out.acc_set &&
         out.acc_aon + PerformEdge == edge_n)
       return out;
-    if (dropped != null && !dropped.performed && dropped.acc_aon + PerformEdge == edge_n)
+    if (dropped != null && !dropped.performed && dropped.acc_aon + PerformEdge == edge_n &&
+        (!dropped.maybe || perf))
       return dropped;
     if (late != null && !late.performed && !late.aon_rst && late.acc_aon + PerformEdge == edge_n)
     begin
@@ -82,12 +93,55 @@ class wdt_cross_driver extends idscp_reg_driver;
     return null;
   endfunction
 
-  // Core-domain reset: an accepted crossing access is still performed in the aon domain,
-  // but its answer is dropped; a request not yet accepted is withdrawn.
+  // Core-domain reset: an accepted crossing access already handed over (the reset fell after
+  // its hand-over edge) is still performed in the aon domain, but its answer is dropped; one
+  // not yet handed over is withdrawn like a request not yet accepted.
   virtual function void reset();
     wdt_cross_txn out = out_txn();
-    if (out != null && !out.exp_local) dropped = out;
+    handed_over();
+    if (out != null && !out.exp_local) begin
+      if (rst_fall_ps > out.handover_ps) begin
+        dropped = out;
+        n_dropped++;
+      end else begin
+        n_withdrawn_cross++;
+      end
+    end
     super.reset();
+  endfunction
+
+  // Just after the hand-over edge of the access waiting for its answer: the aon edges before
+  // that edge (none is within 200 ps of a core edge).
+  function void handed_over();
+    wdt_cross_txn out = out_txn();
+    if (out != null && !out.exp_local && !out.acc_set && longint'($time) > out.handover_ps) begin
+      out.acc_aon = ae_now;
+      out.acc_set = 1'b1;
+    end
+  endfunction
+
+  // The access word the always-on side performs for t (the watchdog page, "Registers": the
+  // register, write flag, heartbeat index, byte enables and write data of the access).
+  function bit [idscp_wdt_pkg::WdtAonReqW-1:0] aon_word(wdt_cross_txn t);
+    idscp_wdt_pkg::wdt_aon_req_t w;
+    bit [11:0] o = t.off[11:0];
+    if (o[11:4] == wdt_model::OffBeat[11:4]) w.sel = idscp_wdt_pkg::WdtRegHeartbeat;
+    else begin
+      case (o)
+        wdt_model::OffCtrl:    w.sel = idscp_wdt_pkg::WdtRegCtrl;
+        wdt_model::OffTimeout: w.sel = idscp_wdt_pkg::WdtRegTimeout;
+        wdt_model::OffSecond:  w.sel = idscp_wdt_pkg::WdtRegSecond;
+        wdt_model::OffKick:    w.sel = idscp_wdt_pkg::WdtRegKick;
+        wdt_model::OffStatus:  w.sel = idscp_wdt_pkg::WdtRegStatus;
+        wdt_model::OffCount:   w.sel = idscp_wdt_pkg::WdtRegCount;
+        default:               w.sel = idscp_wdt_pkg::WdtRegWindow;
+      endcase
+    end
+    w.we    = t.we;
+    w.hart  = o[3:2];
+    w.be    = t.be;
+    w.wdata = t.wdata;
+    return w;
   endfunction
 
   // A crossing access whose wait overlapped an always-on reset or a stopped clk_aon, or that
@@ -114,7 +168,8 @@ class wdt_cross_driver extends idscp_reg_driver;
     longint unsigned hi;
     void'($cast(n, rt));
     if (n.perform_edge == 0) return PlaceFree;
-    next_edge = edge_ps + aon_clk.core_period_ps;
+    // The hand-over edge, one core edge after the accepting one
+    next_edge = edge_ps + 2 * aon_clk.core_period_ps;
     lo        = aon_clk.rise(n.perform_edge - PerformEdge);
     hi        = aon_clk.rise(n.perform_edge - PerformEdge + 1);
     if (next_edge > hi) begin
@@ -238,8 +293,10 @@ class wdt_cross_driver extends idscp_reg_driver;
 
   // 100 ps after the core edge that begins cycle kc.
   virtual function void drive(longint unsigned kc);
-    wdt_cross_txn out = out_txn();
+    wdt_cross_txn out;
     bit           exp_acc_ev;
+    handed_over();
+    out = out_txn();
     if (wvif.rst_aon_n !== 1'b1) begin
       aon_rst_seen = 1'b1;
       aon_rst_kc   = kc;
@@ -283,8 +340,12 @@ class wdt_cross_driver extends idscp_reg_driver;
     idscp_reg_txn rt = handshake(kc);
     if (rt == null) return;
     void'($cast(t, rt));
-    t.acc_aon = ae;
+    // Hand-over on the core edge after the accepting one; its aon edge count is taken just
+    // after that edge (handed_over)
+    t.handover_ps = longint'($time) + 100 + aon_clk.core_period_ps;
+    t.acc_aon     = ae;
     model.decide(t);
+    ->accepted;
     t.exp_valid = 1'b1;
     idscp_dv_report::debug(name, $sformatf(
                            "cycle %0d: accepted %s we %0b local %0b err %0b",

@@ -1,6 +1,9 @@
 // Environment of the watchdog testbench: the register-bus agent (with the watchdog's crossing
-// driver) and the reference model, with one engine per clock. run_aon(): at every clk_aon rising edge the model performs the
-// access of that edge and steps its counters; 1 ns later sys_reset_req_o is checked. run_core():
+// driver) and the reference model, with one engine per clock. run_aon(): 100 ps after every
+// clk_aon rising edge the model performs the access of that edge and steps its counters; the
+// access the always-on side performed on the edge (its acknowledge rose) must be that access,
+// with the word the access makes, and no access may be performed on any other edge; 1 ns
+// after the edge sys_reset_req_o is checked. run_core():
 // at every clk_core rising edge it records the model's status (what the aon flops hold at that
 // edge); 100 ps later it checks the synchronized status against that record with the page's
 // two to three core edges, irq_o.ferr and the per-hart and stage events against the
@@ -193,16 +196,63 @@ class wdt_env extends idscp_dv_env;
     return idscp_pkg::PeriphBase | 32'(idscp_pkg::PeriphWdtOffs);
   endfunction
 
+  int unsigned n_performed = 0;  // accesses the always-on side performed
+
+  // On the aon edge ae, 100 ps after it: the access it performed (the request handshake's
+  // acknowledge rose), checked against the model's access of the edge.
+  function wdt_cross_txn aon_performed(bit perf);
+    wdt_cross_txn op = reg_drv.aon_op(ae, perf);
+    if (perf) begin
+      n_performed++;
+      void'(model.check(
+          op != null,
+          $sformatf(
+              "aon edge %0d: the always-on side performed word %011h, no access made it",
+              ae,
+              vif.aon_word)
+      ));
+      if (op != null) begin
+        void'(model.check(
+            vif.aon_word == reg_drv.aon_word(
+                op
+            ),
+            $sformatf(
+                "aon edge %0d: the always-on side performed word %011h for %s, whose word is %011h",
+                ae,
+                vif.aon_word,
+                op.convert2string(),
+                reg_drv.aon_word(
+                    op
+                ))
+        ));
+      end
+    end else begin
+      void'(model.check(
+          op == null,
+          $sformatf(
+              "aon edge %0d: %s not performed on its edge",
+              ae,
+              (op == null) ? "" : op.convert2string())
+      ));
+    end
+    return op;
+  endfunction
+
   task run_aon();
+    bit ack_q = 1'b0;
     forever begin
       @(posedge vif.clk_aon_i);
       ae++;
+      reg_drv.ae_now = ae;
+      #100ps;
       if (vif.rst_aon_n !== 1'b1) begin
         model.reset_edge();
+        ack_q = 1'b0;
         continue;
       end
-      model.step(reg_drv.aon_op(ae));
-      #1ns;
+      model.step(aon_performed(vif.aon_ack === 1'b1 && !ack_q));
+      ack_q = (vif.aon_ack === 1'b1);
+      #900ps;
       void'(model.check(
           vif.sys_reset_req === model.sysrst,
           $sformatf(
@@ -250,10 +300,18 @@ class wdt_env extends idscp_dv_env;
     end
   endtask
 
+  task watch_core_reset();
+    forever begin
+      @(negedge vif.rst_core_n);
+      reg_drv.rst_fall_ps = longint'($time);
+    end
+  endtask
+
   task run();
     fork
       run_aon();
       run_core();
+      watch_core_reset();
     join_none
   endtask
 
