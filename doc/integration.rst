@@ -310,6 +310,17 @@ monitoring (``HART_EN`` can only be changed while ``LOCK`` is clear) or restarts
 before their counters expire. ``sys_reset_req_o`` is the SoC's signal to reset the whole die;
 the SoC asserts ``rst_core_ni`` and ``rst_aon_ni`` in response.
 
+Each reset may assert at any time, between clock edges, while the other domain runs; the two
+reset domains meet only in the watchdog, through common cells (the watchdog page, "Reset-domain
+crossings"). A watchdog register access in flight at a core-only reset is performed in the
+always-on domain, whole, if it was handed over (the core edge after its acceptance) before the
+reset asserted, and is withdrawn, never performed, otherwise; its answer is lost with the
+crossbar's reset. An access in flight at an always-on reset is answered once, with err
+(code 7) or, if its answer arrived and the always-on side was still up one cycle later, with
+that answer. Neither reset makes the always-on side perform an access that no firmware made.
+``clk_core`` must run while ``rst_aon_ni`` is low: the watchdog takes the always-on reset into
+its core-side logic on ``clk_core`` edges (two to three edges after ``rst_aon_ni`` falls).
+
 Order:
 
 1. Assert both resets (any order, asynchronously). Release ``rst_aon_ni`` and ``rst_core_ni``

@@ -316,6 +316,19 @@ Limitations found in review and by the tests
   specified 4:1 clock ratio: with ``clk_aon`` much slower than specified every crossing access
   would be answered with code 7. An access answered with code 7 after the time-out (not after
   a reset) may still be performed once ``clk_aon`` runs again; firmware reads back.
+* Watchdog reset-domain crossing: the handshake cell's proof (``dv/formal/cdc_handshake``)
+  applies both resets together; a reset of one side alone and a reset asserting inside a setup
+  window are checked by simulation with the testbench's timing model (``wdt_rst_window``),
+  not proved. The request flop of the request handshake can go metastable when the core reset
+  asserts inside the setup window of the hand-over edge; it has a clk_core cycle to resolve,
+  and either value hands over a whole access or none.
+* ``syn/idscp.sdc`` has no exception for the always-on inputs into ``clk_core``, on the
+  reasoning that under the case analysis of ``test_mode_i`` no path from ``rst_aon_ni`` or
+  ``mtime_tick_i`` ends in clk_core (the synthesis page, "Settings"); ``make synth`` of the
+  whole top has not been run since, only the watchdog unit's.
+* ``make synth UNIT=<module>`` fails its triplication check on a unit without triplicated
+  state (the watchdog: "no triplicated register or reset synchronizer found"), after its
+  timing report is written.
 * The watchdog's refused accesses are logged twice: by the crossbar (``ErrSrcPeriph``) and by the
   watchdog (``ErrSrcWatchdog`` access record). A write-through store that receives SLVERR or
   DECERR is likewise reported by the load-store unit and by the AXI4 manager.

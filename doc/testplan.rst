@@ -1265,7 +1265,7 @@ watchdog's next answer to a control-core write, for *W* periods, so that its req
 returns to idle later and the next request waits in the crossbar's slot meanwhile. The
 watchdog page bounds each wait of its register interface for the always-on side to 64 core
 cycles (from acceptance to answer, and from the answer to the return to idle, "Behaviour across
-an always-on reset"); 11 periods keep an allowed access (12 to 17 cycles) within it. The
+an always-on reset"); 11 periods keep an allowed access (14 to 19 cycles) within it. The
 testbench requires every paused read to be answered without err (a return past the bound would
 make the read answer with err and code 7), less than 64 cycles after the watchdog accepted it,
 and only after the control core abandoned it.
@@ -2742,14 +2742,23 @@ zero-delay simulation has no metastable window, so which edge comes first is nev
 simulator race). The model's ``decide()`` is the core-domain access check at acceptance
 (refusals and the two reads answered locally); ``step()`` is one aon edge: the crossing access
 of that edge, then reload, expiry or count of every counter. The environment runs one engine per
-clock: at every aon edge it steps the model and then checks ``sys_reset_req_o``; at every core
+clock: at every aon edge it steps the model, checks that the always-on side performed exactly
+the model's access of that edge (the request handshake's acknowledge rises on the performing
+edge) with the word that access makes (register, write flag, heartbeat index, byte enables,
+data, from the access itself), and then checks ``sys_reset_req_o``; at every core
 edge it checks the synchronized status against the model's status two to three core edges
 earlier (the page's synchronizer latency), ``irq_o.ferr`` and the per-hart and stage events, and
 runs the register-bus agent with the watchdog's crossing driver (``wdt_cross_driver``), which
-checks each answer (one cycle for a local answer, 12 to 17 for a crossing one, err, the
+checks each answer (one cycle for a local answer, 14 to 19 for a crossing one, err, the
 access-event code, read data) and ``err_access_o``; it notes the access that a core edge accepts
 100 ps before that edge, and a crossing access is performed on the third aon edge after its
-acceptance. Both configurations run every test.
+hand-over edge (the core edge after acceptance); a core reset withdraws an access whose
+hand-over edge comes after its assertion. Timing model of the reset-domain crossings, in every
+test: an input of the register interface that comes from the crossings (the request
+handshake's ready, the response handshake's valid, the always-on level) may change only on a
+``clk_core`` edge; a change at any other time, as an asynchronous reset assertion makes, could
+fall inside the setup window of the next edge, and fails the test. Both configurations run
+every test.
 
 ``wdt_random``
   500 (400 in bringup-min) random accesses from every requester kind (control core, each
@@ -2792,7 +2801,9 @@ acceptance. Both configurations run every test.
 ``wdt_core_reset``
   A core-domain reset under traffic: the aon state is untouched (counters keep counting, a set
   ``HART_TIMEOUT`` survives and raises its event once more after the release); an access
-  accepted just before the reset is still performed (read back) and its late answer dropped;
+  handed over before the reset is still performed (read back) and its late answer dropped; a
+  kick whose hand-over edge comes after the reset (reset in the cycle after acceptance) is
+  never performed, one reset in the cycle after its hand-over edge is performed;
   ``req_ready`` stays low until the request handshake is idle; later accesses are answered
   normally.
 ``wdt_aon_reset``
@@ -2813,6 +2824,25 @@ acceptance. Both configurations run every test.
   answered before its performing edge is performed on that edge once the clock runs (the
   model performs it late; its answer is dropped); after the last stop a written ``WINDOW``
   reads back. At least eight stops, one code-7 answer and one late performance.
+``wdt_rst_window``
+  Each reset alone, asserted between clock edges, under the same traffic (400 accesses, 300
+  in bringup-min), one reset every 30 to 230 core cycles: an always-on reset as in
+  ``wdt_aon_reset``, or a core reset of two to five cycles in the cycle of a crossing access's
+  acceptance or of its hand-over edge, either at a random time 100 to 2,400 ps after the edge
+  or, two times in three, inside the setup window of the accepting or the hand-over edge.
+  Timing model of the latter: the reset asserts 1 ps after the edge (every flop took the value
+  its inputs had before the reset), then each bit of the request handshake's source flops
+  (request and held access, outside the core reset) that the edge loaded keeps its new value
+  or goes back to its old one at random, as a flop whose input changed inside its setup window
+  may take either. Checks: every access answered exactly once within its bound (with the
+  model's value or, around an always-on reset, err and code 7); the always-on side performs
+  only words of accesses that were made, each once, and never one withdrawn before its
+  hand-over edge (at the hand-over edge the access may be performed or not, whole); the
+  crossing timing model above; after the last reset a written ``TIMEOUT`` reads back. At least
+  five always-on resets, five core resets in a setup window (two at the hand-over edge), one
+  withdrawn access and one code-7 answer. Fails on the design without the isolation (the
+  interface reset asserted asynchronously into the register interface's inputs, the request
+  raised on the accepting edge).
 
 Not covered: the system reset request's effect on the rest of the complex (``top_rst_*`` only
 check that it never rises).

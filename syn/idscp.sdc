@@ -73,11 +73,10 @@ set_max_delay $cdc_max_delay -ignore_clock_latency \
 set_false_path -hold -from [get_clocks clk_core] -to [get_clocks clk_aon]
 set_false_path -hold -from [get_clocks clk_aon] -to [get_clocks clk_core]
 
-# mtime_tick_i enters the clk_aon flop of its pulse synchronizer only.
-# Exception: the always-on reset input as a clk_core signal. rst_aon_ni reaches clk_core logic
-# only through the watchdog's interface reset synchronizer (idscp_rst_sync, whose output asserts
-# asynchronously) and the level synchronizer that samples that reset for the register
-# interface (u_if_sync, first flop sync_meta_q), which accepts a level that changes at any
-# time. The port's input delay is stated against clk_aon, so a bound into clk_core would
-# compare unrelated edges; those paths are not timed.
-set_false_path -from $aon_inputs -to [get_clocks clk_core]
+# The always-on inputs need no exception: rst_aon_ni reaches only the clk_aon flops of the
+# always-on reset synchronizer (its bypass is removed by the case analysis of test_mode_i) and
+# mtime_tick_i only the clk_aon flop of its pulse synchronizer. clk_core logic sees the
+# always-on reset only from flops: the watchdog's interface reset cell (idscp_rdc_sync) takes
+# the synchronized always-on reset at the asynchronous reset of its own reset synchronizer
+# (a clk_aon-to-clk_core path, within the bound above) and gives clk_core a reset asserted and
+# released on clk_core edges.

@@ -88,9 +88,11 @@ if {[llength $aon_clk_ports] > 0} {
     -from [get_clocks clk_aon] -to [get_clocks clk_core]
   set_false_path -hold -from [get_clocks clk_core] -to [get_clocks clk_aon]
   set_false_path -hold -from [get_clocks clk_aon] -to [get_clocks clk_core]
-  # The always-on reset input reaches clk_core logic only through the interface's reset
-  # synchronizer and level synchronizer (which accept a level that changes at any time); its
-  # delay is stated against clk_aon, so a bound into clk_core would compare unrelated edges.
+  # Exception: the always-on reset input reaches clk_core flops only at the asynchronous reset
+  # of the watchdog's interface reset synchronizer (in idscp_rdc_sync), which takes an assertion
+  # at any time and re-times the release on clk_core; every other clk_core flop sees that reset
+  # only as the cell's flop outputs. The input delay is stated against clk_aon, so a bound into
+  # clk_core would compare unrelated edges.
   set_false_path -from $aon_inputs -to [get_clocks clk_core]
 }
 

@@ -105,14 +105,44 @@ The port lists below are binding for the units that instantiate the cells.
   input reset. The top level connects bit 0 to copy A, 1 to B, 2 to C of every triplicated
   register of the control domain, and bit 0 to every other flop of the core domain.
 
+``idscp_rdc_sync``
+  ``clk_i, rst_ni, test_mode_i, rst_no, up_o``. Reset-domain crossing: the asynchronous reset
+  of another domain, brought into ``clk_i`` as a reset asserted and released on ``clk_i``
+  edges. An ``idscp_rst_sync`` (``u_rst_sync``, its bypass off) holds the assertion until the
+  second edge after ``rst_ni`` rises, so an assertion of any length is seen; two assertion
+  flops (``assert_meta_q``, ``assert_out_q``) take that level on ``clk_i`` edges. ``rst_no``
+  comes from ``assert_out_q`` (in test mode it is ``rst_ni``), ``up_o`` is the same level
+  from a twin flop, for logic that reads it as data, so that no net is both a reset and data.
+  The two assertion flops have no reset (a reset would make the assertion asynchronous
+  again); they take the reset state two edges after ``rst_ni`` falls, so ``clk_i`` must run
+  while ``rst_ni`` is low, as for any reset release. Use: logic of one domain that must see
+  another domain's reset only as a change launched by its own clock edges, with its flops
+  reset by ``rst_no`` and not by the other domain's reset directly (the watchdog's core-side
+  handshake halves and register interface, :doc:`wdt`, "Reset-domain crossings"). Only the
+  reset synchronizer's flops see ``rst_ni`` itself, at their asynchronous reset.
+
 ``idscp_pulse_sync``
   ``src_clk_i, src_rst_ni, src_pulse_i, dst_clk_i, dst_rst_ni, dst_pulse_o``. Toggle-based
   single-cycle pulse transfer; source pulses must be at least three destination cycles apart.
 
-``idscp_cdc_handshake #(Width)``
-  ``src_clk_i, src_rst_ni, src_valid_i, src_ready_o, src_data_i, dst_clk_i, dst_rst_ni,
-  dst_valid_o, dst_ready_i, dst_data_o``. Four-phase request/acknowledge transfer of a held
-  multi-bit value; one transfer at a time.
+``idscp_cdc_handshake #(Width, SrcUserReset)``
+  ``src_clk_i, src_rst_ni, src_user_rst_ni, src_valid_i, src_ready_o, src_data_i, dst_clk_i,
+  dst_rst_ni, dst_valid_o, dst_ready_i, dst_data_o``. Four-phase request/acknowledge transfer
+  of a held multi-bit value; one transfer at a time. ``src_rst_ni`` resets the source side's
+  transfer state (request, acknowledge synchronizer), ``dst_rst_ni`` the destination's; after
+  its reset the destination presents nothing until it has seen the request low, so a request
+  that a source not yet reset still holds is never taken as a new one. ``SrcUserReset = 0``:
+  the request rises on the accepting edge; ``src_user_rst_ni`` is unused (tie it to
+  ``src_rst_ni``). ``SrcUserReset = 1``: the logic that drives ``src_valid_i`` and
+  ``src_data_i`` has a reset of its own, ``src_user_rst_ni``, asserted asynchronously to
+  ``src_rst_ni``; the value is captured on the accepting edge, ``src_ready_o`` falls, and the
+  request rises on the next edge from a flag that ``src_user_rst_ni`` clears. A user reset
+  asserting inside the setup window of the accepting edge, which can tear the captured value,
+  clears the flag before the request could rise; one asserting inside the setup window of the
+  next edge meets a value held since the edge before, and only the request flop can take
+  either value: a whole value is transferred or none. The user's ``src_valid_i`` must be low
+  in the cycle after an acceptance and stay low through its reset (a valid qualified by the
+  user's own ready flop), so that the capture enable cannot change when its reset asserts.
 
 ``idscp_clk_gate``
   ``clk_i, en_i, test_en_i, clk_o``. Latch-based integrated clock gate model (latch
@@ -183,11 +213,14 @@ idscp_sync_2ff         two to three destination edges
 idscp_sync_2ff_tmr     as ``idscp_sync_2ff``, through the majority voter
 idscp_rst_sync         assertion immediate; release on the second edge after ``rst_ni`` rises
 idscp_rst_sync_tmr     as ``idscp_rst_sync``, each output through its own majority voter
+idscp_rdc_sync         ``rst_no`` falls two to three edges after ``rst_ni`` falls, rises four
+                       edges after it rises; from a flop
 idscp_pulse_sync       two to three destination edges; source pulses at least three
                        destination cycles apart
-idscp_cdc_handshake    source accept to ``dst_valid_o``: two to three destination edges;
-                       ``src_ready_o`` again after the acknowledge returns and falls (a full
-                       four-phase round trip, about four synchronizer delays)
+idscp_cdc_handshake    source accept to ``dst_valid_o``: two to three destination edges (one
+                       source edge more with ``SrcUserReset``); ``src_ready_o`` again after
+                       the acknowledge returns and falls (a full four-phase round trip, about
+                       four synchronizer delays)
 idscp_clk_gate         none; enable sampled while the clock is low
 idscp_cache_scrub_seq  read request from a register; check one cycle after the taken read;
                        a waiting invalidation is written at the earliest in the next cycle;
@@ -325,8 +358,11 @@ Every clocked cell asserts that its control inputs and outputs are known out of 
   through the fall-through path.
 * ``idscp_arb_rr``: ``gnt_o`` one-hot or zero, a grant only to a requester, some grant while
   any request is high.
-* ``idscp_cdc_handshake``: the source keeps ``src_data_i`` stable while it waits; destination
-  data known while ``dst_valid_o``.
+* ``idscp_cdc_handshake``: the source keeps ``src_data_i`` stable while it waits; the held
+  value changes only on an accepting edge; with ``SrcUserReset`` the request never rises on
+  the capturing edge; destination data known while ``dst_valid_o``.
+* ``idscp_rdc_sync``: both outputs known after the release, ``up_o`` equal to ``rst_no`` out
+  of test mode.
 * ``idscp_ram_1p`` / ``idscp_ram_2p``: request known, address known and in range when
   requested (checked on every clock edge; the RAMs have no reset).
 
@@ -364,6 +400,10 @@ fixed priority (``dv/tb/cells``, ``arb``); the pulse synchronizer and the four-p
 between unrelated clocks (``cdc``, ``cdc_fast_dst``), the reset synchronizer (``rst_sync``) and
 the triplicated reset synchronizer, with one chain forced wrong outvoted and two not
 (``rst_sync_tmr``).
+The handshake's protocol is proved by SymbiYosys with both resets applied together
+(``dv/formal/cdc_handshake``, tasks ``same_edge`` and ``user_reset``: the request raised on the
+accepting edge and one edge later); ``idscp_rdc_sync`` and the handshake's behaviour under one
+side's reset are checked in the watchdog testbench (:doc:`wdt`, "Checks run").
 ``dv/tb/ram`` (``ram_macros``) simulates the asap7 RAM wrappers on the macros' models against a
 reference array (test plan, "RAM models that behave like the macros"); it passed at its
 first run (2026-12-20).

@@ -104,7 +104,19 @@ Settings
   clock, a 320 ps transition limit, and ``test_mode_i`` held at 0 by case analysis (the scan
   bypass of the reset synchronizers is not timed); its comments say how each asynchronous
   input (resets, interrupt sources, fetch enable, boot address) is treated and why. No port
-  is exempted from timing except the testbench-only trace ports.
+  is exempted from timing except the testbench-only trace ports and, for the watchdog, the
+  always-on reset into ``clk_core`` (below).
+* Always-on reset into ``clk_core``. ``idscp.sdc`` has no exception for it: the port
+  ``rst_aon_ni`` reaches only the clk_aon flops of the always-on reset synchronizer (its test
+  bypass is removed by the case analysis), and clk_core logic sees the always-on reset only
+  from flops, the watchdog's interface reset cell (``idscp_rdc_sync``) taking the synchronized
+  reset at the asynchronous reset of its own reset synchronizer, a clk_aon-to-clk_core path
+  within the crossing bound. ``unit.sdc`` keeps ``set_false_path -from rst_aon_ni -to clk_core``
+  for the watchdog alone: there the port itself reaches those two clk_core flops, at their
+  asynchronous reset (an assertion at any time is their purpose, the release is re-timed by
+  them), and its input delay is stated against clk_aon, so a bound into clk_core would compare
+  unrelated edges. No other clk_core flop sees the port (`Watchdog unit, reset-domain
+  crossing`_).
 
 Triplication on the netlist
 ---------------------------
@@ -817,6 +829,19 @@ self-test gave a worst slack of +162.7 ps (59,000 cells, up from about 46,200); 
 of the control core and the TCM subsystem are in `Control core and TCM subsystem,
 2026-12-19`_. The specification's target for this release, at least +250 ps before placement
 in both configurations, is therefore not yet shown (known-issues list).
+
+Watchdog unit, reset-domain crossing
+------------------------------------
+
+``make synth UNIT=idscp_wdt NUM_CORES=1`` (server-main) on the watchdog with its reset-domain
+crossing (``idscp_rdc_sync`` for the interface reset, the request handshake's hand-over one
+edge after acceptance): worst setup slack +1,176.4 ps at the slow corner, TNS 0. The make
+target then fails in its triplication check, which finds no triplicated register in the
+watchdog (it has none). The same netlist timed by OpenSTA with ``unit.sdc`` less its
+``rst_aon_ni`` exception and with recovery and removal checks on: the only endpoints from
+``rst_aon_ni`` into ``clk_core`` are the asynchronous resets of
+``u_rst_if.u_rst_sync.rst_meta_q`` and ``rst_out_q`` (-484.2 ps each against the one-period
+crossing bound, from the 3,000 ps input delay against clk_aon), which the exception covers.
 
 What was not run
 ----------------

@@ -50,12 +50,12 @@ file                        contents
                             response, access event
 ``idscp_wdt_aon.sv``        aon domain: registers, system counter and stage FSM, per-hart
                             counters, status, reset request
-``idscp_wdt.sv``            top: the two handshakes, the interface reset synchronizer and its
-                            level synchronizer, the status synchronizer, interrupt and events
+``idscp_wdt.sv``            top: the two handshakes, the interface reset (``idscp_rdc_sync``),
+                            the status synchronizer, interrupt and events
 ==========================  ======================================================================
 
-No new common cell: the crossings use ``idscp_cdc_handshake``, ``idscp_sync_2ff`` and
-``idscp_rst_sync``.
+The crossings use the common cells ``idscp_cdc_handshake``, ``idscp_sync_2ff`` and
+``idscp_rdc_sync`` (`Reset-domain crossings`_).
 
 Parameters
 ----------
@@ -78,9 +78,10 @@ Clocks, resets and DFT
   registers and counters). Both resets are asynchronous active low and released synchronously
   in their own domain by the top level (``idscp_rst_sync``); the two clocks are asynchronous.
   ``test_mode_i``: bypass of the unit's own reset synchronizer (below), as for the top level's.
-  Inside, ``rst_aon_ni`` is released a second time in ``clk_core`` (``idscp_rst_sync``): this
-  interface reset resets the core-side halves of the two handshakes, so that a core-domain
-  reset never cuts a four-phase transfer (`Behaviour across a core-domain reset`_).
+  Inside, ``rst_aon_ni`` is brought into ``clk_core`` by ``idscp_rdc_sync``, asserted and
+  released on ``clk_core`` edges: this interface reset resets the core-side halves of the two
+  handshakes, so that a core-domain reset never cuts a four-phase transfer, and is the register
+  interface's level of the always-on side (`Reset-domain crossings`_).
 
 Register target (``clk_core``, from the crossbar's target slot ``PeriphTgtWdt``)
 
@@ -96,7 +97,7 @@ signal             dir  type                    when it may change
                                                 until the cycle after the response
 ``req_i``          in   ``idscp_reg_req_t``     stable while ``req_valid_i``
 ``rsp_valid_o``    out  logic                   one-cycle pulse from a flop: one cycle after a
-                                                refused access, 12 to 17 cycles after an
+                                                refused access, 14 to 19 cycles after an
                                                 allowed one (`Timing`_); never later than
                                                 ``WdtAonTimeout`` + 1 cycles (`Behaviour
                                                 across an always-on reset`_)
@@ -279,15 +280,19 @@ step                        where                                               
 ==========================  ======================================================  =========
 accept, access check        core: offset decode, kind and key compare, into the     1
                             handshake source register
+hand-over                   core: the request rises on the next edge (its flag      1
+                            reset by the core reset)
 request crossing, perform   aon: two synchronizer edges, then the performing edge   8 to 12
                             (register write or read, counter reload, response
                             loaded into the response handshake source)
 response crossing           core: two to three core edges                           2 to 3
+confirm                     core: the result is held one cycle and given if the     1
+                            always-on side is still up
 respond                     core: response flop                                     1
 ==========================  ======================================================  =========
 
-An allowed access is answered 12 to 17 core cycles after acceptance (measured in a scratch
-simulation at a 4:1 ratio: 12 to 15); a refused one in the next cycle. The request handshake
+An allowed access is answered 14 to 19 core cycles after acceptance (measured in the unit
+testbench at a 4:1 ratio with 3 % jitter: 14 to 18); a refused one in the next cycle. The request handshake
 must finish its four-phase return before the next access starts (another two synchronizer
 delays in each domain), so allowed accesses follow each other at most every 40 to 50 core
 cycles; the unit keeps ``req_ready_o`` low meanwhile and the crossbar's slot holds the next
@@ -307,15 +312,17 @@ Behaviour across a core-domain reset
 * Counters, ``CTRL``, ``TIMEOUT``, ``SECOND_STAGE``, ``WINDOW``, ``STATUS`` and
   ``sys_reset_req_o`` are not affected; a core reset is not a kick, so firmware must kick
   within ``TIMEOUT`` of leaving reset (boot code kicks first).
-* The core-side halves of both handshakes are reset by the interface reset (``rst_aon_ni``
-  released in ``clk_core``), not by ``rst_core_ni``. An access already handed to the request
-  handshake therefore completes its four-phase transfer and is performed in the aon domain;
-  its response arrives at the core side, which always takes it, and is dropped because no
-  access waits for it. An access accepted in the cycle of the reset either reached the
-  handshake source register or did not: it is performed completely or not at all. Limit: a
-  core reset whose assertion falls inside the setup window of the accepting edge may leave
-  the handshake source register partly loaded, as for any flop that is not in the reset
-  domain; once loaded, the held request cannot be torn.
+* The core-side halves of both handshakes are reset by the interface reset, not by
+  ``rst_core_ni``. An access is handed to the request handshake on the core edge after its
+  acceptance (the hand-over edge). An access already handed over therefore completes its
+  four-phase transfer and is performed in the aon domain; its response arrives at the core
+  side, which always takes it, and is dropped because no access waits for it. An access whose
+  hand-over edge comes after the reset's assertion is withdrawn: never performed, never
+  answered (the crossbar's slot is reset with the core domain). A reset asserting inside the
+  setup window of the hand-over edge hands over the whole access or nothing; one asserting
+  inside the setup window of the accepting edge, which can leave the held access torn,
+  withdraws it (`Reset-domain crossings`_). The always-on side never performs an access that
+  no firmware made.
 * After the core-side release ``req_ready_o`` stays low until the request handshake is idle
   again; the late response of the old access always arrives before that (it is launched on
   the same aon edge as the acknowledge, which must still travel to the core, fall, and travel
@@ -331,13 +338,16 @@ Behaviour across an always-on reset
 The register interface answers every access, also when the always-on side is reset alone or
 does not answer (its clock stopped), within a bounded number of core cycles:
 
-* The interface reset (``rst_aon_ni`` released in ``clk_core``) also reaches the register
-  interface as a level, through an ``idscp_sync_2ff`` in ``clk_core`` (``if_up``, two to three
-  core edges behind; the interface reset stays low for at least two core edges after
-  ``rst_aon_ni`` rises, so the synchronizer sees every always-on reset, however short).
+* The interface reset also reaches the register interface as a level (``if_up``, from a flop
+  of ``idscp_rdc_sync``): it falls two to three core edges after ``rst_aon_ni`` falls, on the
+  same edge as the reset of the core-side halves of the handshakes, and rises four core edges
+  after ``rst_aon_ni`` rises, so every always-on reset is seen, however short.
 * A crossing access that waits for its answer when ``if_up`` falls is answered in the next
   cycle with err and code 7 (always-on side unavailable): its request or its answer was lost
-  in the reset of the handshakes (performed and then wiped by the reset, or not performed). A
+  in the reset of the handshakes (performed and then wiped by the reset, or not performed). An
+  answer that arrives is held one cycle and given only if ``if_up`` is still high; otherwise
+  the access is answered with err and code 7 in its place, so an answer launched as the
+  always-on reset asserts (which can arrive before ``if_up`` falls) is never given. A
   crossing access accepted while ``if_up`` is low is answered one cycle after acceptance with
   err and code 7 and does not cross; refused accesses and the two reads that read 0 are
   answered as always.
@@ -358,6 +368,47 @@ does not answer (its clock stopped), within a bounded number of core cycles:
   still be performed later). Firmware treats code 7 as "state unknown" and reads back.
 * After the release, the always-on registers hold their reset values (``CTRL.EN`` clear, the
   lock open): firmware sees the reset in ``CTRL`` and configures the watchdog again.
+
+Reset-domain crossings
+----------------------
+
+The watchdog is where the core reset domain (``rst_core_ni``, and NDMRESET through it) and
+the always-on reset domain (``rst_aon_ni``) meet; each reset asserts asynchronously while the
+other domain runs. Every crossing between them goes through a common cell:
+
+==========================  ==================================================================
+crossing                    isolation
+==========================  ==================================================================
+always-on reset into        ``idscp_rdc_sync`` (instance ``u_rst_if``): a reset synchronizer
+``clk_core``                holds the assertion, two flops take it on ``clk_core`` edges. Its
+                            output, the interface reset, resets the core-side halves of both
+                            handshakes (request source, response destination); the same level
+                            from a twin flop is the register interface's ``if_up``. The
+                            register interface's inputs from the crossings (the request
+                            handshake's ready, the response handshake's valid and data,
+                            ``if_up``) therefore change only on ``clk_core`` edges and are timed
+                            like data; no always-on reset can change them inside a setup
+                            window.
+core reset into the         ``idscp_cdc_handshake`` with ``SrcUserReset`` (``u_req_hs``): the
+request handshake           register interface's access is captured on the accepting edge into
+                            the held register (no reset), and the request rises on the next
+                            edge from a flag that ``rst_core_ni`` clears. A core reset inside
+                            the setup window of the accepting edge (which can tear the held
+                            register) clears the flag before the next edge; one inside the
+                            setup window of the hand-over edge meets a held register loaded an
+                            edge earlier, and only the request flop can take either value. The
+                            capture enable does not change then: the register interface's valid
+                            is low in the cycle after acceptance and resets low.
+always-on reset into the    ``idscp_cdc_handshake``: after its reset the destination presents
+request handshake           nothing until it has seen the request low, so a request that the
+                            core side has not yet dropped is never taken as a new one.
+always-on reset into the    the register interface's confirm cycle (`Behaviour across an
+response                    always-on reset`_)
+==========================  ==================================================================
+
+The core-side halves of the handshakes are not in the core reset domain, so a core reset
+cannot cut a four-phase transfer; the only flop of the core reset domain that the crossing
+reads is the request flag, one bit whose value either way hands over a whole access.
 
 Error events
 ------------
@@ -437,10 +488,10 @@ Assertions
 
 Core side (``idscp_wdt_regif``): the request handshake is idle whenever a request is handed to
 it (one access at a time); ``req_ready_o`` low while an access waits or is answered; a local
-answer exactly one cycle after acceptance; a refused access never starts the handshake; no
-access crosses while the always-on side is unavailable; a wait shorter than the time-out; the
-unavailable state only while the handshake is busy; an access event exactly with each err
-response; known outputs. Top: events single cycle; known
+answer exactly one cycle after acceptance; an arrived result answered in the next cycle; a
+refused access never starts the handshake; no access crosses while the always-on side is
+unavailable; a wait shorter than the time-out; the unavailable state only while the handshake
+is busy; an access event exactly with each err response; known outputs. Top: events single cycle; known
 status, interrupt and events. Aon side (``idscp_wdt_aon``): known stage state and outputs;
 ``sys_reset_req_o`` never falls without reset; a kick in the first stage never sets ``STAGE1``
 on the next edge; the counter is never 0 while counting and is 0 after the expiry; a heartbeat
@@ -458,7 +509,17 @@ model of this page; ``wdt_aon_reset`` asserts the always-on reset alone at rando
 register accesses and checks that every access is answered once, with the model's value or
 with err and code 7, within the bound; ``wdt_aon_stop`` does the same with ``clk_aon`` stopped
 for longer than the time-out, and checks that an access answered with code 7 before its
-performing edge is performed late, on that edge, without a second answer.
+performing edge is performed late, on that edge, without a second answer. Every test checks
+the reset-domain crossings with a timing model: the register interface's inputs from the
+crossings change only on ``clk_core`` edges, and the always-on side performs exactly the
+accesses made, each with its own word. ``wdt_rst_window`` asserts each reset alone between
+clock edges at random points of crossing accesses, core resets also inside the setup window of
+the accepting or the hand-over edge (modelled by giving each bit of the request handshake's
+source flops that the edge loaded its old or its new value at random), and checks that every
+access is answered exactly once and that no access is performed that firmware did not make; on
+the design before the isolation it fails on both (an input of the register interface changed
+between edges at an always-on reset; a ``SECOND_STAGE`` write performed with a word assembled
+from two accesses). 24 tests, 12 per configuration, pass.
 
 At the top level, ``top_xbar`` (both configurations) pauses ``clk_aon`` from the testbench
 for up to 11 whole periods, at the unit's acceptance of a control-core read and after its

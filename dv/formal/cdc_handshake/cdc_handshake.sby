@@ -1,5 +1,9 @@
 # Proof of the CDC handshake (harness fv_cdc_handshake, checker idscp_cdc_handshake_chk) with
-# two free clocks.
+# two free clocks, with the request raised on the accepting edge and on the edge after it.
+[tasks]
+same_edge
+user_reset
+
 [options]
 mode prove
 multiclock on
@@ -8,7 +12,8 @@ multiclock on
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -I . --top fv_cdc_handshake idscp_sync_2ff.sv idscp_cdc_handshake.sv idscp_cdc_handshake_chk.sv fv_cdc_handshake.sv
+same_edge: read_slang -D SYNTHESIS -D FORMAL -I . --top fv_cdc_handshake -G SrcUserReset=0 idscp_sync_2ff.sv idscp_cdc_handshake.sv idscp_cdc_handshake_chk.sv fv_cdc_handshake.sv
+user_reset: read_slang -D SYNTHESIS -D FORMAL -I . --top fv_cdc_handshake -G SrcUserReset=1 idscp_sync_2ff.sv idscp_cdc_handshake.sv idscp_cdc_handshake_chk.sv fv_cdc_handshake.sv
 prep -top fv_cdc_handshake
 
 [files]

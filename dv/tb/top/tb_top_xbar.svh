@@ -43,7 +43,7 @@ localparam int unsigned XbarDstIntc = idscp_reg_pkg::PeriphTgtIntc;
 localparam int unsigned XbarNumTags = 1 << RegTagW;
 // The watchdog page's wait bound of its register interface (WdtAonTimeout), in core cycles.
 localparam int unsigned XbarWdtBound = 64;
-// Longest pause the device takes: an allowed access takes at most 17 core cycles, and each
+// Longest pause the device takes: an allowed access takes at most 19 core cycles, and each
 // left-out clk_aon period adds 4, so 11 periods stay within the bound.
 localparam int unsigned XbarPauseMax = 11;
 localparam int unsigned XbarPauseWrRounds = 24;  // rounds whose watchdog write is paused too
