@@ -316,10 +316,11 @@ Limitations found in review and by the tests
   specified 4:1 clock ratio: with ``clk_aon`` much slower than specified every crossing access
   would be answered with code 7. An access answered with code 7 after the time-out (not after
   a reset) may still be performed once ``clk_aon`` runs again; firmware reads back.
-* Watchdog reset-domain crossing: the handshake cell's proof (``dv/formal/cdc_handshake``)
-  applies both resets together; a reset of one side alone and a reset asserting inside a setup
-  window are checked by simulation with the testbench's timing model (``wdt_rst_window``),
-  not proved. The request flop of the request handshake can go metastable when the core reset
+* Watchdog reset-domain crossing: the handshake cell's proofs (``dv/formal/cdc_handshake``)
+  cover the source user's reset at any time; an always-on reset alone (the interface reset
+  cell, the destination's guard, the register interface's confirm cycle) is checked by
+  simulation with the testbench's timing model (``wdt_aon_reset``, ``wdt_rst_window``), not
+  proved. The request flop of the request handshake can go metastable when the core reset
   asserts inside the setup window of the hand-over edge; it has a clk_core cycle to resolve,
   and either value hands over a whole access or none.
 * ``syn/idscp.sdc`` has no exception for the always-on inputs into ``clk_core``, on the

@@ -3367,9 +3367,16 @@ credit counter,    MaxOut; both channels eligible only with
 MaxOut 8, 5, 1     two credits free; some channel eligible
                    with one free; with one free they alternate
 CDC handshake,     two free clocks: while the destination is    bound in ``cells``
-multiclock         valid exactly one accepted value is
-                   undelivered and it is the one presented;
-                   ready only when every value is delivered
+multiclock, the    valid exactly one accepted value is
+request raised on  undelivered and it is the one presented;
+the accepting      ready only when every value is delivered
+edge or the next
+CDC handshake,     the source user's reset asserting at any     bound to the watchdog's
+source user        time, and inside the setup window of a       request handshake in ``wdt``
+reset (watchdog's  source edge (the captured valid and data
+request)           then anything): the destination presents
+                   only the last accepted value, and only if
+                   that acceptance was not torn
 triplicated        an upset (any pattern into copy A through    ``secded/tmr_inj``
 register           inj_i, or a one-cycle reset pulse of any
                    one copy), one at a time with a fault-free
@@ -3391,8 +3398,10 @@ fixed arbiter; a write pointer that does not wrap at depth 3; AW eligible with o
 free whatever the turn; ``dst_valid_o`` without the acknowledge; copy C not scrubbed; banks of
 equal severity overwritten; the overflow count without saturation), each by the property
 named for it; one more planted bug (the overflow update kept on a clear) was equivalent, since
-a clear zeroes the count anyway. Ran: ``make formal``, 13 tasks, all PASS, about 13 s on a
-loaded machine. The bound checkers ran in ``cells`` (7 tests), ``emu`` (18), ``secded`` (4,
+a clear zeroes the count anyway. The source-user-reset proof fails on the handshake that raises
+its request on the accepting edge (the cell before ``SrcUserReset``, given the new port
+unused): the destination presents a torn value, step 12. Ran: ``make formal``, 14 tasks, all
+PASS, about one minute on a loaded machine. The bound checkers ran in ``cells`` (7 tests), ``emu`` (18), ``secded`` (4,
 with ``tmr_inj``) and one ``lsu`` test (``lsu_mgr``, bringup-min), all passing.
 
 Mutants (``make mutants``, ``dv/mutants``)

@@ -400,10 +400,13 @@ fixed priority (``dv/tb/cells``, ``arb``); the pulse synchronizer and the four-p
 between unrelated clocks (``cdc``, ``cdc_fast_dst``), the reset synchronizer (``rst_sync``) and
 the triplicated reset synchronizer, with one chain forced wrong outvoted and two not
 (``rst_sync_tmr``).
-The handshake's protocol is proved by SymbiYosys with both resets applied together
-(``dv/formal/cdc_handshake``, tasks ``same_edge`` and ``user_reset``: the request raised on the
-accepting edge and one edge later); ``idscp_rdc_sync`` and the handshake's behaviour under one
-side's reset are checked in the watchdog testbench (:doc:`wdt`, "Checks run").
+The handshake is proved by SymbiYosys (``dv/formal/cdc_handshake``): its protocol with both
+resets applied together (tasks ``same_edge`` and ``user_reset``: the request raised on the
+accepting edge and one edge later), and with ``SrcUserReset`` a source user's reset asserting at
+any time, also inside the setup window of a source edge, never lets the destination present a
+torn or stale value (task ``user_reset_window``). ``idscp_rdc_sync`` and the handshake's
+behaviour under one side's reset are checked in the watchdog testbench (:doc:`wdt`, "Checks
+run").
 ``dv/tb/ram`` (``ram_macros``) simulates the asap7 RAM wrappers on the macros' models against a
 reference array (test plan, "RAM models that behave like the macros"); it passed at its
 first run (2026-12-20).

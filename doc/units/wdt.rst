@@ -491,8 +491,11 @@ it (one access at a time); ``req_ready_o`` low while an access waits or is answe
 answer exactly one cycle after acceptance; an arrived result answered in the next cycle; a
 refused access never starts the handshake; no access crosses while the always-on side is
 unavailable; a wait shorter than the time-out; the unavailable state only while the handshake
-is busy; an access event exactly with each err response; known outputs. Top: events single cycle; known
-status, interrupt and events. Aon side (``idscp_wdt_aon``): known stage state and outputs;
+is busy; an access event exactly with each err response; known outputs. Top: events single
+cycle; known status, interrupt and events. The watchdog testbench binds the handshake's
+reset-domain checker (``idscp_cdc_handshake_rdc_chk``, proved in ``dv/formal/cdc_handshake``)
+to the request handshake: the always-on side is presented only the access handed over last,
+whole. Aon side (``idscp_wdt_aon``): known stage state and outputs;
 ``sys_reset_req_o`` never falls without reset; a kick in the first stage never sets ``STAGE1``
 on the next edge; the counter is never 0 while counting and is 0 after the expiry; a heartbeat
 access names a configured hart. The handshake and synchronizer cells carry their own

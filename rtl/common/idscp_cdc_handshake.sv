@@ -1,24 +1,21 @@
 // Four-phase request/acknowledge transfer of a multi-bit value between asynchronous domains.
 //
-// Source: a value is accepted when src_valid_i && src_ready_o; it is captured in a source
-// register that stays stable until the transfer completes, and a request level rises. The
-// request crosses through idscp_sync_2ff; the destination presents dst_valid_o with the held
-// value (dst_data_o is driven by the source register, stable while dst_valid_o is high) and
-// raises the acknowledge when dst_valid_o && dst_ready_i. The acknowledge crosses back, the
-// source drops the request, the destination drops the acknowledge when it sees the request
-// low, and src_ready_o rises again when the source sees the acknowledge low. One transfer at a
-// time; a round trip takes about two synchronizer delays in each domain (4 to 6 edges each).
-// After its reset the destination presents nothing until it has seen the request low, so a
-// request left high by a source not yet reset is never taken as a new one.
-// SrcUserReset = 1: the logic that drives src_valid_i and src_data_i is reset by
-// src_user_rst_ni, whose assertion is asynchronous to src_rst_ni. The value is then captured
-// on the accepting edge and the request rises on the next source edge, only if a flag reset by
-// src_user_rst_ni is still set: a user reset asserting in the setup window of the accepting
-// edge (which can tear the captured value) clears the flag before the request could rise, and
-// one asserting at the next edge meets a value held since the edge before (the flag may be
-// taken either way; the request is then raised for a whole value or not at all).
-// src_valid_i must then be low, and stay low through the user reset, in the cycle after it is
-// accepted (a valid qualified by the user's own ready flop, which resets low).
+// Source: a value is accepted when src_valid_i && src_ready_o and captured in a source
+// register that stays stable until the transfer completes; a request level rises and crosses
+// through idscp_sync_2ff. The destination presents dst_valid_o with the held value (dst_data_o
+// is the source register) and raises the acknowledge when dst_valid_o && dst_ready_i; it
+// crosses back, the source drops the request, the destination drops the acknowledge when it
+// sees the request low, and src_ready_o rises when the source sees the acknowledge low. One
+// transfer at a time; a round trip takes about two synchronizer delays in each domain. After
+// its reset the destination presents nothing until it has seen the request low, so a request
+// left high by a source not yet reset is never taken as a new one.
+// SrcUserReset = 1: src_valid_i and src_data_i come from logic reset by src_user_rst_ni,
+// asserted asynchronously to src_rst_ni. The request then rises one source edge after the
+// capture, from a flag that src_user_rst_ni clears: a user reset inside the setup window of
+// the accepting edge (which can tear the captured value) clears it before the request could
+// rise; one inside the window of the next edge meets a value held since the edge before. A
+// whole value crosses or none. src_valid_i must be low, through the user reset too, in the
+// cycle after an acceptance (a valid qualified by the user's own ready flop).
 module idscp_cdc_handshake #(
     parameter int unsigned Width        = 32,
     parameter bit          SrcUserReset = 1'b0

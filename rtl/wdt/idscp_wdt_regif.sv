@@ -222,22 +222,27 @@ module idscp_wdt_regif
                        tmo_q + WdtAonTimeoutW'(1);
   assign lost_d = (lost_q || tmo_expired) && !aon_req_ready_i;
 
-  // Ready again once nothing is accepted, waited for or answered, and the request handshake
-  // has finished its four-phase return (it only leaves idle by this unit's own request), or
-  // the always-on side counts as unavailable.
+  // Ready again once nothing is accepted, waited for, arrived or answered, and the request
+  // handshake has finished its four-phase return (it only leaves idle by this unit's own
+  // request), or the always-on side counts as unavailable.
+  logic ready_d;
+
+  assign ready_d = !accept && !wait_d && !rsp_from_aon && !rsp_valid_d &&
+                   (aon_req_ready_i || lost_d);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q   <= 1'b0;
       wait_q    <= 1'b0;
       arrived_q <= 1'b0;
       lost_q    <= 1'b0;
-      tmo_q   <= '0;
+      tmo_q     <= '0;
     end else begin
-      ready_q <= !accept && !wait_d && !rsp_from_aon && !rsp_valid_d && (aon_req_ready_i || lost_d);
-      wait_q <= wait_d;
+      ready_q   <= ready_d;
+      wait_q    <= wait_d;
       arrived_q <= rsp_from_aon;
-      lost_q <= lost_d;
-      tmo_q <= tmo_d;
+      lost_q    <= lost_d;
+      tmo_q     <= tmo_d;
     end
   end
 

@@ -162,16 +162,17 @@ module tb_cells #(
   idscp_cdc_handshake #(
       .Width(32)
   ) u_hs (
-      .src_clk_i  (clk),
-      .src_rst_ni (rst_n),
-      .src_valid_i(hs_src_valid),
-      .src_ready_o(hs_src_ready),
-      .src_data_i (hs_src_data),
-      .dst_clk_i  (clk_b),
-      .dst_rst_ni (rst_b_n),
-      .dst_valid_o(hs_dst_valid),
-      .dst_ready_i(hs_dst_ready),
-      .dst_data_o (hs_dst_data)
+      .src_clk_i      (clk),
+      .src_rst_ni     (rst_n),
+      .src_user_rst_ni(rst_n),
+      .src_valid_i    (hs_src_valid),
+      .src_ready_o    (hs_src_ready),
+      .src_data_i     (hs_src_data),
+      .dst_clk_i      (clk_b),
+      .dst_rst_ni     (rst_b_n),
+      .dst_valid_o    (hs_dst_valid),
+      .dst_ready_i    (hs_dst_ready),
+      .dst_data_o     (hs_dst_data)
   );
 
   // Reset synchronizer.

@@ -15,5 +15,7 @@
 -F ../../../rtl/common/common.f
 -F ../../../rtl/wdt/wdt.f
 -F ../../env/env.f
+../../formal/cdc_handshake/idscp_cdc_handshake_rdc_chk.sv
+wdt_rdc_bind.sv
 tb_wdt_if.sv
 tb_wdt.sv
