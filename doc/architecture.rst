@@ -97,7 +97,10 @@ a common cell: ``idscp_sync_2ff`` for levels, ``idscp_pulse_sync`` for events, a
 and released in their own domain (bypassed by ``test_mode_i``): the core reset through the
 triplicated ``idscp_rst_sync_tmr``, whose output asserts only when two of its three chains do,
 so that a single upset in a synchronizer flop cannot reset the control core; the always-on reset
-through ``idscp_rst_sync``. Each
+through ``idscp_rst_sync``. The two reset domains meet only in the watchdog, whose core-side
+logic takes the always-on reset through ``idscp_rdc_sync`` (asserted and released on clk_core
+edges) and whose request handshake raises a request only for a whole access (the watchdog page,
+"Reset-domain crossings"). Each
 compute hart has a further synchronous reset request owned by the control core through the hart
 run controller; after the complex reset every hart is held in reset with fetch disabled, and the
 control core releases harts by register write. The control core itself starts fetching at

@@ -411,8 +411,10 @@ puts an input and output delay of 30 % of its clock's period on every port (``rs
 ``clk_core``), and bounds every path between the two clocks with ``set_max_delay`` of one
 clk_core period (ignoring clock latency) and no hold check: those paths end in the first flop of
 a synchronizer cell (``idscp_sync_2ff``, ``idscp_pulse_sync``, ``idscp_cdc_handshake``,
-``idscp_rst_sync``, ``idscp_rst_sync_tmr``) or are a handshake's held data bus. The clocks are
-not declared as a clock group because the max-delay bounds must stay. The asynchronous inputs
+``idscp_rst_sync``, ``idscp_rst_sync_tmr``, ``idscp_rdc_sync``) or are a handshake's held data
+bus. The clocks are not declared as a clock group because the max-delay bounds must stay. No
+exception applies to the always-on inputs: they reach clk_aon flops only (the synthesis page,
+"Settings"). The asynchronous inputs
 (``rst_core_ni``, ``ctrl_fetch_en_i``, ``dbg_en_i``, ``irq_src_i``) carry a clk_core input
 delay and enter synchronizers only. Reset recovery and removal are not timed before clock-tree
 synthesis (the flow's floorplan step cannot buffer them). There is no generated clock and no

@@ -1312,6 +1312,9 @@ and only after the control core abandoned it.
   pass, with the same figures in each: paused reads answered 45 to 58 cycles after the
   watchdog's acceptance, 2 cycles with two arrivals at once, 66 cycles with two requests
   outstanding, 1,230 (bringup-min) and 1,920 (server-main) retired register accesses checked.
+  Run again on 2026-12-20 with the watchdog's reset-domain crossing (14 to 19 cycles per
+  allowed access): both configurations pass, paused reads answered 46 to 61 cycles after the
+  watchdog's acceptance, none with err.
   Planted bug, on a copy of the tree (bringup-min, the runner's seed and build command): the
   control core takes any register response as the answer of the waiting access
   (``reg_own_o = reg_rsp_valid_i``). Killed by the core's own assertion

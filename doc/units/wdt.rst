@@ -99,7 +99,7 @@ signal             dir  type                    when it may change
 ``rsp_valid_o``    out  logic                   one-cycle pulse from a flop: one cycle after a
                                                 refused access, 14 to 19 cycles after an
                                                 allowed one (`Timing`_); never later than
-                                                ``WdtAonTimeout`` + 1 cycles (`Behaviour
+                                                ``WdtAonTimeout`` + 2 cycles (`Behaviour
                                                 across an always-on reset`_)
 ``rsp_o``          out  ``idscp_reg_rsp_t``     valid with ``rsp_valid_o``, from flops
 =================  ===  ======================  ===============================================
@@ -526,8 +526,9 @@ from two accesses). 24 tests, 12 per configuration, pass.
 
 At the top level, ``top_xbar`` (both configurations) pauses ``clk_aon`` from the testbench
 for up to 11 whole periods, at the unit's acceptance of a control-core read and after its
-answer to a control-core write: all 26 paused reads were answered without err, 45 to 58 core
-cycles after acceptance, within ``WdtAonTimeout`` (the test plan, "Crossbar tests").
+answer to a control-core write: all 26 paused reads of each configuration were answered without
+err, 46 to 61 core cycles after acceptance, within ``WdtAonTimeout`` (the test plan, "Crossbar
+tests"); ``top_wdt_race`` and ``top_rst_wdt`` pass in both configurations.
 
 Not built
 ---------
