@@ -357,9 +357,10 @@ in this figure; their run follows.
 ``9884570`` (every change of the day merged), one run each. Both reported -617.3 ps on one
 path, from the ``rst_aon_ni`` port (input delay 3,000 ps against ``clk_aon``) through the
 watchdog's interface reset into the first flop of its level synchronizer ``u_if_sync``, timed
-against ``clk_core`` by the crossing bound. That path is a reset sampled by a synchronizer; the
-top-level constraints now exempt ``rst_aon_ni`` into ``clk_core`` with that reason (commit
-``230a45a``). The rows below are the same two netlists timed again with those constraints by
+against ``clk_core`` by the crossing bound, through the reset synchronizer's test bypass. The
+top-level constraints then exempted ``rst_aon_ni`` into ``clk_core`` (commit ``230a45a``); with
+the case analysis of ``test_mode_i`` that path no longer exists, and the exception is gone
+(`Settings`_). The rows below are the same two netlists timed again with those constraints by
 the make target's own timing step (``syn/sta.tcl`` through the flow's ``run`` target, started
 by hand, not through ``make synth``):
 

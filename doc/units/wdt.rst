@@ -402,8 +402,8 @@ request handshake           register interface's access is captured on the accep
 always-on reset into the    ``idscp_cdc_handshake``: after its reset the destination presents
 request handshake           nothing until it has seen the request low, so a request that the
                             core side has not yet dropped is never taken as a new one.
-always-on reset into the    the register interface's confirm cycle (`Behaviour across an
-response                    always-on reset`_)
+always-on reset into the    the register interface's confirm cycle
+response                    (`Behaviour across an always-on reset`_)
 ==========================  ==================================================================
 
 The core-side halves of the handshakes are not in the core reset domain, so a core reset
