@@ -385,10 +385,10 @@ always-on reset into        ``idscp_rdc_sync`` (instance ``u_rst_if``): a reset 
                             handshakes (request source, response destination); the same level
                             from a twin flop is the register interface's ``if_up``. The
                             register interface's inputs from the crossings (the request
-                            handshake's ready, the response handshake's valid and data,
-                            ``if_up``) therefore change only on ``clk_core`` edges and are timed
-                            like data; no always-on reset can change them inside a setup
-                            window.
+                            handshake's ready, the response handshake's valid, ``if_up``)
+                            therefore change only on ``clk_core`` edges and are timed like
+                            data, and the response data only while no answer is presented; no
+                            always-on reset can change them inside a setup window.
 core reset into the         ``idscp_cdc_handshake`` with ``SrcUserReset`` (``u_req_hs``): the
 request handshake           register interface's access is captured on the accepting edge into
                             the held register (no reset), and the request rises on the next
