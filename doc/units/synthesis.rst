@@ -857,10 +857,11 @@ What was not run
 Layout of bringup-min, unit by unit
 -----------------------------------
 
-``make pnr UNIT=idscp_wdt`` (bringup-min, ``syn/unit.sdc`` with both clocks, the RTL of commit
-``e310edc``, 2026-12-20), one run; the only unit laid out so far. The run's final report step
-was run a second time after the per-corner hook (``syn/pnr_corners.tcl``) was added, on the
-same routed design.
+``make pnr UNIT=idscp_wdt`` (bringup-min, ``syn/unit.sdc`` with both clocks), the only unit
+laid out so far: first on the RTL of commit ``e310edc`` (2026-12-20; its final report step run
+a second time after the per-corner hook ``syn/pnr_corners.tcl`` was added, on the same routed
+design), then on the RTL of commit ``0b665f9`` with the watchdog's reset-domain crossing (one
+run of 55 minutes with one core on a loaded machine).
 
 .. list-table::
    :header-rows: 1
@@ -873,7 +874,7 @@ same routed design.
      - TNS
      - router DRC
      - unrouted
-   * - ``idscp_wdt``
+   * - ``idscp_wdt`` (``e310edc``)
      - 3,021
      - 363
      - +1141.9 / +1447.0
@@ -881,9 +882,17 @@ same routed design.
      - 0
      - 0
      - 0
+   * - ``idscp_wdt`` (``0b665f9``)
+     - 3,079
+     - 369
+     - +1144.9 / +1452.5
+     - +47.2 / +18.8
+     - 0
+     - 0
+     - 0
 
 The floorplan's ``check_setup`` found no unclocked register pin and no unconstrained endpoint
-(both clocks defined, 397 flops). A run of ``idscp_emu`` was started and stopped in its
+in either run (both clocks defined; 397 flops, then 402). A run of ``idscp_emu`` was started and stopped in its
 floorplan to free the machine for the tests; the other units were not laid out. The
 netlist simulation of bringup-min (one top-level test on the flow's netlist, the X check from
 reset in Icarus) was not built.

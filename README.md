@@ -193,9 +193,10 @@ server-main run with them (commit `df5b2ce`) misses setup on one endpoint by 104
 the reset net is sampled as data into a synchronizer, and its netlist's triplication check
 fails on 5 of 5,332 voted bits; every other clk_core endpoint meets +250 ps (next worst
 +448.3 ps). Both are in the known-issues list. Layout (`make pnr UNIT=idscp_wdt`, bringup-min,
-RTL of commit `e310edc`): the watchdog, the one unit laid out so far, routed with no router
-DRC violation, setup slack +1141.9 ps (WC) and +1447.0 ps (BC), hold slack +48.8 ps (WC) and
-+17.7 ps (BC), 3,021 cells; the other units of `make pnr` were not laid out.
+RTL of commit `0b665f9`, with its reset-domain crossing): the watchdog, the one unit laid out so
+far, routed with no router DRC violation, setup slack +1144.9 ps (WC) and +1452.5 ps (BC), hold
+slack +47.2 ps (WC) and +18.8 ps (BC), 3,079 cells; the other units of `make pnr` were not laid
+out.
 
 ## Documentation
 
