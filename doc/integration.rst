@@ -330,6 +330,17 @@ monitoring (``HART_EN`` can only be changed while ``LOCK`` is clear) or restarts
 before their counters expire. ``sys_reset_req_o`` is the SoC's signal to reset the whole die;
 the SoC asserts ``rst_core_ni`` and ``rst_aon_ni`` in response.
 
+Each reset may assert at any time, between clock edges, while the other domain runs; the two
+reset domains meet only in the watchdog, through common cells (the watchdog page, "Reset-domain
+crossings"). A watchdog register access in flight at a core-only reset is performed in the
+always-on domain, whole, if it was handed over (the core edge after its acceptance) before the
+reset asserted, and is withdrawn, never performed, otherwise; its answer is lost with the
+crossbar's reset. An access in flight at an always-on reset is answered once, with err
+(code 7) or, if its answer arrived and the always-on side was still up one cycle later, with
+that answer. Neither reset makes the always-on side perform an access that no firmware made.
+``clk_core`` must run while ``rst_aon_ni`` is low: the watchdog takes the always-on reset into
+its core-side logic on ``clk_core`` edges (two to three edges after ``rst_aon_ni`` falls).
+
 Order:
 
 1. Assert both resets (any order, asynchronously). Release ``rst_aon_ni`` and ``rst_core_ni``
@@ -457,8 +468,10 @@ puts an input and output delay of 30 % of its clock's period on every port (``rs
 ``clk_core``), and bounds every path between the two clocks with ``set_max_delay`` of one
 clk_core period (ignoring clock latency) and no hold check: those paths end in the first flop of
 a synchronizer cell (``idscp_sync_2ff``, ``idscp_pulse_sync``, ``idscp_cdc_handshake``,
-``idscp_rst_sync``, ``idscp_rst_sync_tmr``) or are a handshake's held data bus. The clocks are
-not declared as a clock group because the max-delay bounds must stay. The asynchronous inputs
+``idscp_rst_sync``, ``idscp_rst_sync_tmr``, ``idscp_rdc_sync``) or are a handshake's held data
+bus. The clocks are not declared as a clock group because the max-delay bounds must stay. No
+exception applies to the always-on inputs: they reach clk_aon flops only (the synthesis page,
+"Settings"). The asynchronous inputs
 (``rst_core_ni``, ``ctrl_fetch_en_i``, ``dbg_en_i``, ``irq_src_i``) carry a clk_core input
 delay and enter synchronizers only. Reset recovery and removal are not timed before clock-tree
 synthesis (the flow's floorplan step cannot buffer them). There is no generated clock and no

@@ -104,7 +104,19 @@ Settings
   clock, a 320 ps transition limit, and ``test_mode_i`` held at 0 by case analysis (the scan
   bypass of the reset synchronizers is not timed); its comments say how each asynchronous
   input (resets, interrupt sources, fetch enable, boot address) is treated and why. No port
-  is exempted from timing except the testbench-only trace ports.
+  is exempted from timing except the testbench-only trace ports and, for the watchdog, the
+  always-on reset into ``clk_core`` (below).
+* Always-on reset into ``clk_core``. ``idscp.sdc`` has no exception for it: the port
+  ``rst_aon_ni`` reaches only the clk_aon flops of the always-on reset synchronizer (its test
+  bypass is removed by the case analysis), and clk_core logic sees the always-on reset only
+  from flops, the watchdog's interface reset cell (``idscp_rdc_sync``) taking the synchronized
+  reset at the asynchronous reset of its own reset synchronizer, a clk_aon-to-clk_core path
+  within the crossing bound. ``unit.sdc`` keeps ``set_false_path -from rst_aon_ni -to clk_core``
+  for the watchdog alone: there the port itself reaches those two clk_core flops, at their
+  asynchronous reset (an assertion at any time is their purpose, the release is re-timed by
+  them), and its input delay is stated against clk_aon, so a bound into clk_core would compare
+  unrelated edges. No other clk_core flop sees the port (`Watchdog unit, reset-domain
+  crossing`_).
 
 Triplication on the netlist
 ---------------------------
@@ -345,9 +357,10 @@ in this figure; their run follows.
 ``9884570`` (every change of the day merged), one run each. Both reported -617.3 ps on one
 path, from the ``rst_aon_ni`` port (input delay 3,000 ps against ``clk_aon``) through the
 watchdog's interface reset into the first flop of its level synchronizer ``u_if_sync``, timed
-against ``clk_core`` by the crossing bound. That path is a reset sampled by a synchronizer; the
-top-level constraints now exempt ``rst_aon_ni`` into ``clk_core`` with that reason (commit
-``230a45a``). The rows below are the same two netlists timed again with those constraints by
+against ``clk_core`` by the crossing bound, through the reset synchronizer's test bypass. The
+top-level constraints then exempted ``rst_aon_ni`` into ``clk_core`` (commit ``230a45a``); with
+the case analysis of ``test_mode_i`` that path no longer exists, and the exception is gone
+(`Settings`_). The rows below are the same two netlists timed again with those constraints by
 the make target's own timing step (``syn/sta.tcl`` through the flow's ``run`` target, started
 by hand, not through ``make synth``):
 
@@ -838,6 +851,19 @@ of the control core and the TCM subsystem are in `Control core and TCM subsystem
 2026-12-19`_. The specification's target for this release, at least +250 ps before placement
 in both configurations, is therefore not yet shown (known-issues list).
 
+Watchdog unit, reset-domain crossing
+------------------------------------
+
+``make synth UNIT=idscp_wdt NUM_CORES=1`` (server-main) on the watchdog with its reset-domain
+crossing (``idscp_rdc_sync`` for the interface reset, the request handshake's hand-over one
+edge after acceptance): worst setup slack +1,176.4 ps at the slow corner, TNS 0. The make
+target then fails in its triplication check, which finds no triplicated register in the
+watchdog (it has none). The same netlist timed by OpenSTA with ``unit.sdc`` less its
+``rst_aon_ni`` exception and with recovery and removal checks on: the only endpoints from
+``rst_aon_ni`` into ``clk_core`` are the asynchronous resets of
+``u_rst_if.u_rst_sync.rst_meta_q`` and ``rst_out_q`` (-484.2 ps each against the one-period
+crossing bound, from the 3,000 ps input delay against clk_aon), which the exception covers.
+
 What was not run
 ----------------
 
@@ -851,10 +877,11 @@ What was not run
 Layout of bringup-min, unit by unit
 -----------------------------------
 
-``make pnr UNIT=idscp_wdt`` (bringup-min, ``syn/unit.sdc`` with both clocks, the RTL of commit
-``e310edc``, 2026-12-20), one run; the only unit laid out so far. The run's final report step
-was run a second time after the per-corner hook (``syn/pnr_corners.tcl``) was added, on the
-same routed design.
+``make pnr UNIT=idscp_wdt`` (bringup-min, ``syn/unit.sdc`` with both clocks), the only unit
+laid out so far: first on the RTL of commit ``e310edc`` (2026-12-20; its final report step run
+a second time after the per-corner hook ``syn/pnr_corners.tcl`` was added, on the same routed
+design), then on the RTL of commit ``0b665f9`` with the watchdog's reset-domain crossing (one
+run of 55 minutes with one core on a loaded machine).
 
 .. list-table::
    :header-rows: 1
@@ -867,7 +894,7 @@ same routed design.
      - TNS
      - router DRC
      - unrouted
-   * - ``idscp_wdt``
+   * - ``idscp_wdt`` (``e310edc``)
      - 3,021
      - 363
      - +1141.9 / +1447.0
@@ -875,9 +902,17 @@ same routed design.
      - 0
      - 0
      - 0
+   * - ``idscp_wdt`` (``0b665f9``)
+     - 3,079
+     - 369
+     - +1144.9 / +1452.5
+     - +47.2 / +18.8
+     - 0
+     - 0
+     - 0
 
 The floorplan's ``check_setup`` found no unclocked register pin and no unconstrained endpoint
-(both clocks defined, 397 flops). A run of ``idscp_emu`` was started and stopped in its
+in either run (both clocks defined; 397 flops, then 402). A run of ``idscp_emu`` was started and stopped in its
 floorplan to free the machine for the tests; the other units were not laid out. The
 netlist simulation of bringup-min (one top-level test on the flow's netlist, the X check from
 reset in Icarus) was not built.

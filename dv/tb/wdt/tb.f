@@ -5,6 +5,9 @@
 -Wno-WIDTHCONCAT
 // The aon clock's edges come from a computed schedule, so its delays are variables.
 -Wno-ZERODLY
+// The timing model of wdt_rst_window forces the request handshake's source flops from the
+// testbench (force/release), which Verilator counts as a second writer of those flops.
+-Wno-MULTIDRIVEN
 +incdir+../../../rtl/common
 +incdir+../../env
 +incdir+.
@@ -12,5 +15,7 @@
 -F ../../../rtl/common/common.f
 -F ../../../rtl/wdt/wdt.f
 -F ../../env/env.f
+../../formal/cdc_handshake/idscp_cdc_handshake_rdc_chk.sv
+wdt_rdc_bind.sv
 tb_wdt_if.sv
 tb_wdt.sv
