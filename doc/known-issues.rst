@@ -24,11 +24,6 @@ Each item is ``<testbench>/<config>/<test>``: reason.
   walk has passed its set can refill a checked line legitimately. Not analysed further: whether
   the line was refilled after the walk (a test flaw) or survived it (a design bug) is not yet
   shown.
-* ``top/bringup-min/top_xbar`` (passed before this release): ``xbar: 2 requests accepted after
-  waiting for their destination, expected 3`` (cycle 61107). The crossbar's per-target
-  response time-out and one-request-per-target rule, added this release, change which waiting
-  requests the test's rounds see accepted; whether the crossbar or the test's expected count
-  is wrong is not yet analysed.
 * ``lsu/server-main/lsu_stream``: the load-store unit alone, four streams at 20-cycle AXI4
   latency, measures 3.964 refill bytes per cycle against the specified 4 (``make test``, at the
   runner's seed; ``.ci/run`` of 2026-12-19); the four streams are 32 KB apart and compete for

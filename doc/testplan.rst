@@ -1277,7 +1277,7 @@ and only after the control core abandoned it.
   records ``mcause`` and ``mtval``, sets ``mtimeout`` for the next read and resumes after the
   faulting load, 0 to 15 nops later), so that the reads after an abandoned one reach the
   crossbar while its late answer is owed. Each round starts with a paused watchdog read
-  (``TIMEOUT`` or ``WINDOW``) under ``mtimeout`` = 2, in 24 rounds after a watchdog write whose
+  (``TIMEOUT`` or ``WINDOW``) under ``mtimeout`` = 2, in 25 rounds after a watchdog write whose
   return is paused too. It times out after acceptance: load access fault (mcause 5, mtval the
   address, the destination register unchanged) and one ``ErrSrcPeriph`` record, uncorrectable,
   syndrome 0xFF, requester {``SrcCtrl``, 0}. Then, by round kind:
@@ -1292,7 +1292,13 @@ and only after the control core abandoned it.
     takes the third;
   * "wait" (3 rounds): the next watchdog read (``SECOND_STAGE``) follows with ``mtimeout`` =
     200; it waits in the crossbar until the late answer has arrived, is accepted then and
-    returns ``SECOND_STAGE``, not the late value;
+    returns ``SECOND_STAGE``, not the late value. Each of these rounds has the paused watchdog
+    write, so that the abandoned read waits in the crossbar's slot first and its late answer
+    comes about 15 cycles after the next read reaches the crossbar; without the write the trap
+    path (about 56 cycles) and the late answer (56 to 60 cycles after the abandonment, by the
+    phase of ``clk_aon``) end within a cycle or two of each other, and the next read may come
+    after the answer and need not wait (so it went in bringup-min once the crossbar's response
+    time-out was added: 2 waits instead of 3, the crossbar answering as its page states);
   * "request-phase" (3 rounds): the next watchdog read follows with ``mtimeout`` still 2; it
     waits in the crossbar and times out before acceptance (the same fault and record); the
     other blocks follow as in "others"; then ``0x0200_5000`` (no block) is answered by the
@@ -1302,16 +1308,18 @@ and only after the control core abandoned it.
   normally and no record left. At the end ``TIMEOUT`` is written and read back and
   ``mtimeout`` is 200. The testbench requires 28 abandoned requests (26 to the watchdog, 2 to
   the interrupt controller), each delivered late with its tag; 26 read pauses answered late
-  within the bound and 24 write pauses; 3 request-phase time-outs, each of a request that
+  within the bound and 25 write pauses; 3 request-phase time-outs, each of a request that
   waited for its destination, and 3 requests accepted after waiting for their destination;
   at least one cycle with two requests outstanding, tags 0 to 2 used (tag 3 would need three
   abandoned requests owed at once, more than one slow target can leave; the control-core
   testbench has all four owed), at least one cycle in which two responses arrived for the
   control core at once, nothing outstanding at the end and ``clk_aon`` running.
-  Run on 2026-12-19 (``python3 dv/run_tests.py --tb top --test top_xbar``): both configurations
-  pass, with the same figures in each: paused reads answered 45 to 58 cycles after the
-  watchdog's acceptance, 2 cycles with two arrivals at once, 66 cycles with two requests
-  outstanding, 1,230 (bringup-min) and 1,920 (server-main) retired register accesses checked.
+  Run on 2026-12-20, with the crossbar's response time-out (``python3 dv/run_tests.py --tb top
+  --test top_xbar``): both configurations pass, with the same figures in each: paused reads
+  answered 45 to 56 cycles after the watchdog's acceptance, 3 waits, 2 cycles with two arrivals
+  at once, 66 cycles with two requests outstanding, 1,231 (bringup-min) and 1,921 (server-main)
+  retired register accesses checked; the same simulations at four other seeds (other
+  ``clk_aon`` phases: 11, 222, 3333, 44444) pass in both configurations with 3 waits each.
   Planted bug, on a copy of the tree (bringup-min, the runner's seed and build command): the
   control core takes any register response as the answer of the waiting access
   (``reg_own_o = reg_rsp_valid_i``). Killed by the core's own assertion

@@ -451,9 +451,12 @@ target's data and no err, no time-out. ``xbar_upset``: the same traffic with one
 one copy of a triplicated register every 20 to 60 cycles (over a hundred upsets per run): no
 response changes and the voter output rises exactly once per upset. At the top level:
 ``top_boot`` passed in both configurations on an intermediate version of the crossbar (the slot
-offered only while no answer is owed, not yet in the cycle of the owed answer); ``top_xbar``, the
-other top-level tests and the SEU sample lines of the test plan ("Supervisory-path voters") were
-not run after the change. Not run: formal proofs of the new assertions, synthesis timing of the
+offered only while no answer is owed, not yet in the cycle of the owed answer); ``top_xbar``
+passes in both configurations (the test plan, "Crossbar tests"; its "wait" rounds now pause the
+watchdog write before the abandoned read, so that the next read reaches the crossbar while the
+late answer is owed, which the earlier stimulus left to a cycle or two of margin); the other
+top-level tests and the SEU sample lines of the test plan ("Supervisory-path voters") were not
+run after the change. Not run: formal proofs of the new assertions, synthesis timing of the
 crossbar.
 
 Access rights

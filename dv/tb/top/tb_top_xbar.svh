@@ -46,7 +46,7 @@ localparam int unsigned XbarWdtBound = 64;
 // Longest pause the device takes: an allowed access takes at most 17 core cycles, and each
 // left-out clk_aon period adds 4, so 11 periods stay within the bound.
 localparam int unsigned XbarPauseMax = 11;
-localparam int unsigned XbarPauseWrRounds = 24;  // rounds whose watchdog write is paused too
+localparam int unsigned XbarPauseWrRounds = 25;  // rounds whose watchdog write is paused too
 // The program (top_xbar_ctrl.c): rounds, each with one paused watchdog read abandoned; rounds
 // of the "wait" kind, whose next watchdog read waits in the crossbar for the late response and
 // is then accepted; rounds of the "request-phase" kind, whose next watchdog read times out

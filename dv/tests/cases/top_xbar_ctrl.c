@@ -67,8 +67,13 @@ enum xbar_kind { XBAR_OTHERS, XBAR_WAIT, XBAR_REQ_PHASE };
  * first XBAR_MIXED rounds mix the kinds; the rest are "others" rounds that step the delay by
  * one instruction each, so that the late answer meets the other reads' responses at every
  * offset of their period (the testbench requires one cycle with two arrivals). The testbench
- * expects 3 "wait" rounds, 3 "request-phase" rounds, 24 written rounds and 2 CLAIM reads
- * (tb_top_xbar.svh). */
+ * expects 3 "wait" rounds, 3 "request-phase" rounds, 25 written rounds and 2 CLAIM reads
+ * (tb_top_xbar.svh). Every "wait" round has a watchdog write: the abandoned read then waits
+ * in the crossbar's slot before the watchdog takes it, so that its late answer comes some 15
+ * cycles after the next read has reached the crossbar. Without the write the trap path (about
+ * 56 cycles from the abandonment to the next read) and the late answer (56 to 60 cycles, by
+ * the phase of clk_aon) end within a cycle or two of each other, and the next read need not
+ * wait. */
 struct xbar_round_cfg {
   uint8_t kind;  /* enum xbar_kind */
   uint8_t pause;
@@ -79,7 +84,7 @@ struct xbar_round_cfg {
 #define XBAR_MIXED 10u
 
 static const struct xbar_round_cfg xbar_rounds[XBAR_MIXED] = {
-    {XBAR_OTHERS, 10u, 7u, 1u}, {XBAR_WAIT, 11u, 0u, 0u}, {XBAR_REQ_PHASE, 11u, 6u, 0u},
+    {XBAR_OTHERS, 10u, 7u, 1u}, {XBAR_WAIT, 11u, 7u, 0u}, {XBAR_REQ_PHASE, 11u, 6u, 0u},
     {XBAR_OTHERS, 9u, 8u, 0u},  {XBAR_WAIT, 10u, 6u, 0u}, {XBAR_REQ_PHASE, 10u, 7u, 0u},
     {XBAR_OTHERS, 11u, 9u, 1u}, {XBAR_OTHERS, 8u, 0u, 0u}, {XBAR_WAIT, 11u, 9u, 0u},
     {XBAR_REQ_PHASE, 9u, 6u, 0u},
