@@ -29,11 +29,6 @@ Each item is ``<testbench>/<config>/<test>``: reason.
   runner's seed; ``.ci/run`` of 2026-12-19); the four streams are 32 KB apart and compete for
   the same sets of the two ways. The streaming target itself is met at the top level by the
   register-pair kernel (test plan, ``stream_bytes_per_cycle``).
-* ``cmp_core/server-main/cmp_divissue``: with four harts at the runner's seed no division is
-  killed at issue (the test requires one), so the claim-order check of such a kill is not
-  reached there; ``cmp_divissue`` in bringup-min and ``cmp_divissue_stress`` in server-main
-  reach it (kills counted) and pass. The stimulus needs a hart alone ready with a division at
-  its head while its load is in writeback; with four harts another one is usually ready.
 * ``icache/server-main/icache_random.ram_rdw``: the instruction cache relies on old data for a read
   of a RAM word written in the same cycle, which the RAM wrappers do not guarantee (common
   cells, "RAM wrappers"): a metadata RAM row holds two sets and the way's forwarding covers
@@ -145,6 +140,10 @@ Limitations found in review and by the tests
   until the next write, delay a grant, or change one response to a requester outside the control
   core or the content of one record. A first-stage flop of the fetch-enable synchronizer is
   outvoted but not reported (the common cells page), and is not a target of the SEU table.
+* Divider claim turn: no test reaches a division killed at issue while another hart waits for
+  the divider (``cmp_divissue``: hundreds of kills at issue in every line, none with another
+  hart waiting), so the rule that such a kill leaves the claim turn where it was is checked
+  only where no other hart competes for the turn.
 * Supervisory voter event: two sources rising in the same cycle make one record (two syndrome
   bits); an upset that lands on a copy already disagreeing is not counted again.
 * Peripheral crossbar: one request at a time is at each target (the target-side tag rule), so

@@ -453,6 +453,14 @@ page):
   its hart's load is in writeback and the load's replay kills it at issue; the test needs at
   least one such kill (counted by the testbench, which also prints how many came while another
   hart waited for the divider), the claim order above on every claim, and each hart's sums.
+  Such a kill needs the hart alone ready with the divider free; with every hart dividing back
+  to back four harts keep the divider busy (server-main: no kill at the runner's seed), so
+  every hart but hart 0 sleeps about 200 cycles before each iteration (WFI, woken by its own
+  msip line, which its store to the testbench register raises after that delay; no interrupt
+  is taken). Run on 2026-12-20 (``--tb cmp_core --test cmp_divissue``): 565 kills at issue in
+  server-main, 652 in the stress line, 644 in bringup-min, none of them while another hart
+  waited for the divider, so the rule that such a kill leaves the claim turn where it was is
+  checked only where no other hart competes for it.
 
 Planted-bug checks
 ~~~~~~~~~~~~~~~~~~
