@@ -10,13 +10,6 @@ Known failing tests
 
 Each item is ``<testbench>/<config>/<test>``: reason.
 
-* ``top/server-main/top_rst_refill`` (a corner case of the requirements, new this release; the
-  same in ``top/bringup-min/top_rst_refill``, the next item): the test requires, in both caches, a refill cancelled by
-  its hart's restart while another hart hits the way being filled; at the runner's seeds the
-  instruction-cache half is never reached (``refill restart: no instruction-cache refill of a
-  restarted hart into a way another hart was hitting``, ``make test`` of 2026-12-20). The
-  stimulus (random restarts at 30-cycle AXI4 latency) needs aiming at a refill in flight.
-* ``top/bringup-min/top_rst_refill``: as the previous item.
 * ``icache/server-main/icache_inv.hostile1`` (new this release): ``line 80000068 still cached
   after the invalidation`` (cycle 1325). The test lets hart 0 request at random during the
   invalidation walk, and its random addresses come from the same hot lines that it then checks;
@@ -140,6 +133,9 @@ Limitations found in review and by the tests
   until the next write, delay a grant, or change one response to a requester outside the control
   core or the content of one record. A first-stage flop of the fetch-enable synchronizer is
   outvoted but not reported (the common cells page), and is not a target of the SEU table.
+* ``top_rst_refill``: no trial has another hart hit the set of the refill being cancelled
+  (its other way); only the same way in other sets is reached at the top level, in both
+  caches (the instruction cache's ``icache_cancel`` covers the same set).
 * Divider claim turn: no test reaches a division killed at issue while another hart waits for
   the divider (``cmp_divissue``: hundreds of kills at issue in every line, none with another
   hart waiting), so the rule that such a kill leaves the claim turn where it was is checked

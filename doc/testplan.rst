@@ -656,7 +656,9 @@ Testbench
   programs program into ``MEM_WIN_BASE``). Read and write latency ``+axi_lat`` (default 3
   cycles, 20 with ``+bench``); random ready/valid back-pressure on every channel with
   probability ``+axi_bp`` percent (default 80, 100 = none with ``+bench``); responses out of
-  order across IDs.
+  order across IDs. A test may have the agent hold one chosen burst after its first beat while
+  the other IDs' bursts go on (read data of different IDs interleaved, as AXI4 allows), until
+  the testbench releases it (``top_rst_refill``).
 * ``s_axi``: the AXI4 requester agent boot-loads the TCM part of the control image (addresses
   below ``0x8000_0000``) while ``ctrl_fetch_en_i`` is low. The image is padded with zero bytes
   to whole, aligned 8-byte words, so that every beat has full strobes and the subordinate can
@@ -2995,18 +2997,34 @@ Verilator for bringup-min, not yet compiled or run)
   one edge after it to have occurred at least once each; the program requires ``STAGE1`` clear
   in some trials and set in others.
 
-``top_rst_refill`` (``tests_corner.list``, both configurations; written 2026-12-20, elaborated
-by Verilator for bringup-min, not yet compiled or run)
+``top_rst_refill`` (``tests_corner.list``, both configurations; ``top_rst_refill_ctrl.c``)
   The corner case "a hart restart while its refill is filling a way another hart is hitting"
-  in both caches: ``top_rst_rand`` (random restarts, restarts with hold and hand-overs during
-  the harts' CRC32 runs, every result, start count and context count checked by the control
-  core, every record by the retirement comparison) at a 30-cycle AXI4 latency, so that
-  refills are long. ``tb_top_refill_rst.svh`` follows each refill from its allocation until it
-  is free again: an instruction-cache engine (it refills for its own hart) or a data-cache MSHR
-  (it refills for the harts that wait on it). The test fails unless, in each cache, at least
-  one refill was cancelled by its hart's restart (the hart run controller's cancel line while
-  the engine was busy, or while the hart waited on the MSHR) and another hart hit the way being
-  filled during that refill; hits in the same set are counted and printed as well.
+  in both caches, aimed at a refill in flight, at a 30-cycle AXI4 latency. Every hart runs
+  four CRC32 passes with heartbeats (``top_rst_cmp.c``). Trials: the instruction cache for
+  every hart, then, once hart 0's heartbeats show its passes under way, the data cache for
+  every hart but hart 0 (whose first data load comes after its start count). A trial
+  invalidates the cache (``ICACHE_CTRL`` or ``DCACHE_CTRL``), lets the harts run on, arms the
+  testbench device ``RR_ARM`` (``0x4000_0090``, ``tb_top_refill_rst.svh``) and restarts the
+  hart; its first refill in that cache (its entry line, or its first load, of ``__bss_done``,
+  which no hart has read since the invalidation) is held by the memory agent after its first
+  beat while the other bursts go on, and the testbench raises interrupt source 5. The program
+  sees the source in ``PENDING_LO``, waits 60 loop iterations, holds the hart in reset
+  (``HART_CTRL.RST``: the cancel rises at once, no quiesce phase) while its refill is filling
+  the victim way, and restarts it from reset (``RESTART``); the testbench ends the hold 8
+  cycles after the cancel. Expected values: the hart run controller page (no time-out flag:
+  an orphaned refill counts as idle, the instruction-cache and load-store unit pages, "Hart
+  cancel"), one start per trial, every hart's CRC32 against the zlib value, every record
+  against the reference model. The testbench requires every arming to be held and ended by
+  the hart's cancel within 4,000 cycles, and in each cache at least one refill cancelled
+  while busy (the engine's hart, or a hart waiting on the MSHR) during which another hart hit
+  the way being filled (hits in the same set, the other way, are counted and printed).
+  Run on 2026-12-20 (``--tb top --test top_rst_refill``): both configurations pass;
+  server-main 4 instruction-cache and 3 data-cache trials, each cancelled with another hart
+  hitting the way (306,329 cycles, 377,059 records compared); bringup-min 2 and 1 (217,893
+  cycles); the same at seeds 7, 999 and 4242 in both configurations. No trial reached a hit
+  of another hart in the same set (the other way of the set being filled; with one way in
+  bringup-min a hit in the way being filled cannot happen, its tag is invalid); the unit test
+  ``icache_cancel`` covers that case in the instruction cache. No design fault was found.
 
 Instruction fetch
 -----------------

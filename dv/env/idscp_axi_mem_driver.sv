@@ -11,7 +11,8 @@
 // With cfg.hostile set (idscp_axi_mem_hostile, +axi_hostile) the hostile_* methods change
 // these choices to the least convenient legal ones: read data sampled at AR acceptance, writes
 // applied at their B handshake, random extra latency, stall runs on every channel and R bursts
-// of different IDs interleaved.
+// of different IDs interleaved. A testbench may hold a chosen burst after its first beat while
+// other IDs' bursts go on (r_hold_ids, r_held; friendly mode only).
 class idscp_axi_mem_driver extends idscp_dv_driver #(idscp_axi_txn);
 
   virtual idscp_axi_if vif;
@@ -38,6 +39,19 @@ class idscp_axi_mem_driver extends idscp_dv_driver #(idscp_axi_txn);
   idscp_axi_txn r_open[$];
   int unsigned r_open_beat[$];
   int r_open_idx;  // entry of r_open whose beat is on the bus
+  // Mid-burst hold, a testbench's stimulus (friendly mode only): at the handshake of the
+  // first beat of a burst of more than one beat whose ID is set in r_hold_ids, the burst is
+  // parked (r_parked), r_held is set and r_hold_ids cleared. While r_held is set the parked
+  // burst presents no beat and other IDs' bursts go on (AXI4 lets a responder space the beats
+  // of a burst as it likes and interleave the read data of different IDs); no later burst of
+  // the parked burst's ID starts. Once the testbench clears r_held, the parked burst resumes
+  // when no other burst is on the bus.
+  bit [255:0] r_hold_ids = '0;
+  bit r_held = 1'b0;
+  bit [7:0] r_held_id = '0;
+  int unsigned r_holds = 0;
+  idscp_axi_txn r_parked;
+  int unsigned r_parked_beat;
 
   function new(string name, virtual idscp_axi_if vif, idscp_axi_mem_cfg cfg,
                idscp_dv_sparse_mem mem);
@@ -83,6 +97,8 @@ class idscp_axi_mem_driver extends idscp_dv_driver #(idscp_axi_txn);
     b_cur       = null;
     r_cur       = null;
     r_showing   = 1'b0;
+    r_held      = 1'b0;
+    r_parked    = null;
     writes_open = 0;
     reads_open  = 0;
   endfunction
@@ -138,15 +154,18 @@ class idscp_axi_mem_driver extends idscp_dv_driver #(idscp_axi_txn);
     end
   endfunction
 
-  // Index of a due response to present, or -1: the oldest of its ID, random across IDs.
-  function int pick(ref idscp_axi_txn q[$]);
+  // Index of a due response to present, or -1: the oldest of its ID, random across IDs; none
+  // of ID blocked_id (an unfinished burst of that ID is parked).
+  function int pick(ref idscp_axi_txn q[$], input int blocked_id = -1);
     int cand[$];
     for (int i = 0; i < q.size(); i++) begin
       bit older_same_id = 1'b0;
       for (int j = 0; j < i; j++) begin
         if (q[j].id == q[i].id) older_same_id = 1'b1;
       end
-      if (!older_same_id && q[i].due_cycle <= cycle) cand.push_back(i);
+      if (!older_same_id && int'(q[i].id) != blocked_id && q[i].due_cycle <= cycle) begin
+        cand.push_back(i);
+      end
       if (!cfg.reorder) break;
     end
     if (cand.size() == 0) return -1;
@@ -235,7 +254,15 @@ class idscp_axi_mem_driver extends idscp_dv_driver #(idscp_axi_txn);
     end else if (vif.r_valid && vif.r_ready) begin
       r_showing = 1'b0;
       r_beat++;
-      if (r_beat == r_cur.num_beats()) begin
+      if (r_beat == 1 && r_cur.num_beats() > 1 && r_hold_ids[r_cur.id]) begin
+        r_held        = 1'b1;
+        r_held_id     = r_cur.id;
+        r_hold_ids    = '0;
+        r_parked      = r_cur;
+        r_parked_beat = r_beat;
+        r_cur         = null;
+        r_holds++;
+      end else if (r_beat == r_cur.num_beats()) begin
         r_cur = null;
         reads_open--;
         reads_done++;
@@ -280,8 +307,13 @@ class idscp_axi_mem_driver extends idscp_dv_driver #(idscp_axi_txn);
       hostile_drive_r();
       return;
     end
+    if (r_cur == null && r_parked != null && !r_held) begin
+      r_cur    = r_parked;
+      r_beat   = r_parked_beat;
+      r_parked = null;
+    end
     if (r_cur == null && chance(cfg.r_valid_pct)) begin
-      idx = pick(r_pend);
+      idx = pick(r_pend, (r_parked != null) ? int'(r_parked.id) : -1);
       if (idx >= 0) begin
         r_cur = r_pend[idx];
         r_pend.delete(idx);
