@@ -17,11 +17,6 @@ Each item is ``<testbench>/<config>/<test>``: reason.
   walk has passed its set can refill a checked line legitimately. Not analysed further: whether
   the line was refilled after the walk (a test flaw) or survived it (a design bug) is not yet
   shown.
-* ``lsu/server-main/lsu_stream``: the load-store unit alone, four streams at 20-cycle AXI4
-  latency, measures 3.964 refill bytes per cycle against the specified 4 (``make test``, at the
-  runner's seed; ``.ci/run`` of 2026-12-19); the four streams are 32 KB apart and compete for
-  the same sets of the two ways. The streaming target itself is met at the top level by the
-  register-pair kernel (test plan, ``stream_bytes_per_cycle``).
 * ``icache/server-main/icache_random.ram_rdw``: the instruction cache relies on old data for a read
   of a RAM word written in the same cycle, which the RAM wrappers do not guarantee (common
   cells, "RAM wrappers"): a metadata RAM row holds two sets and the way's forwarding covers
@@ -210,7 +205,9 @@ Limitations found in review and by the tests
   stream_lw_bytes_per_cycle``, no target) measures 1.775 bytes per cycle (``make bench``), 2.126
   before the data cache's LRU replacement: a word load moves 4 bytes per issue slot, and the four
   harts' regions map to the same sets of the two ways, a cyclic pattern for which LRU evicts the
-  line needed next.
+  line needed next. The load-store unit alone takes one request per cycle, so word loads reach
+  at most 4 bytes per cycle there (measured: 3.964); ``lsu_stream`` measures the target with
+  8-byte loads (4.128).
 * Data cache: a design review reported that a load right after a store hit to a word with a
   corrected single-bit error returned stale data (``d581d12d`` read where ``cafe0000`` had been
   stored). Not reproduced. ``lsu_ecc_store`` and ``lsu_ecc_stress`` did not, nor does

@@ -2376,11 +2376,19 @@ harts wrote must be in the memory agent's storage.
   As ``lsu_random`` with an AXI4 read-error line (loads, LR and AMOs there fault) and a
   write-error range (imprecise write errors; bus error events allowed).
 ``lsu_stream``
-  Every hart loads consecutive words of its own region at 20-cycle AXI4 latency without
-  back-pressure (server-main only); the refill bandwidth (R bytes on data-cache refill IDs per
-  cycle, counted as the top-level benchmark counts it, between 10 % and 90 % of the loads done)
-  is printed as ``BENCH lsu_stream_refill_bytes_per_cycle`` and the test fails below the
-  specified 4 bytes per cycle.
+  Every hart loads consecutive 8-byte blocks (register-pair loads, the width of the top-level
+  kernel that ``stream_bytes_per_cycle`` is measured with) of its own region, the regions 32
+  KB apart, at 20-cycle AXI4 latency without back-pressure (server-main only); the refill
+  bandwidth (R bytes on data-cache refill IDs per cycle, counted as the top-level benchmark
+  counts it, between 10 % and 90 % of the loads done) is printed as ``BENCH
+  lsu_stream_refill_bytes_per_cycle`` and the test fails below the specified 4 bytes per
+  cycle. Word loads are not a fair stimulus for that target here: the unit takes one request
+  per cycle, so a word stream consumes at most 4 bytes per cycle and any replay cycle keeps it
+  below (word loads measured 3.964 with the regions 32 KB apart, ``.ci/run`` of 2026-12-19,
+  and 3.924 on 2026-12-20 with the regions 4 KB apart beyond 64 KB, so the aliased sets were
+  not the limit). Run on 2026-12-20 (``--tb lsu --test lsu_stream``):
+  4.128 bytes per cycle (8,004 operations in 15,674 cycles, 3,088 replays); 4.128 also with
+  the regions of the top-level plan (15,655 cycles).
 
 Directed tests (server-main and bringup-min, one file each, ``test_lsu_<name>.sv``):
 

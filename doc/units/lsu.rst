@@ -783,11 +783,12 @@ What ran, in the repository:
   from this page, with the AXI4 manager and an AXI4 memory agent. ``lsu_random``,
   ``lsu_conflict`` and ``lsu_errors`` pass in server-main, ``lsu_random`` and ``lsu_conflict``
   in bringup-min. ``lsu_stream`` measures the refill bandwidth (R bytes on refill IDs per
-  cycle) of four harts whose streams are 32 KB apart, so that all four map to the same sets of
-  the two ways: 3.966 bytes per cycle against the specified 4 at the runner's seed (3.996
-  before LRU replacement and the discard rule; which of the two costs it was not measured);
-  it is in the known-issues list. The conflicts of four aliased streams in two ways, not the
-  MSHRs, limit it.
+  cycle) of four harts streaming 8-byte loads from regions 32 KB apart: 4.128 bytes per cycle
+  against the specified 4 at the runner's seed (2026-12-20; 4.128 also with the regions 4 KB
+  apart beyond 64 KB, the top-level plan). With word loads the same streams measured 3.964
+  (32 KB apart, 2026-12-19) and 3.924 (the top-level plan): the unit takes one request per
+  cycle, so word loads consume at most 4 bytes per cycle, and every replay cycle keeps such a
+  stream below the target; the set conflicts of the aliased layout do not limit it.
 * Directed tests of the same testbench, both configurations: ``lsu_unc_repeat`` (repeated
   uncached stores and loads, each performed once, and a cancel dropping a held result),
   ``lsu_store_pressure`` (a polling load completes within a stated bound while another hart

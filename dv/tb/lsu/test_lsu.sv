@@ -8,11 +8,19 @@
 //                 conflicts between harts, stores hitting lines under refill;
 //   lsu_errors    lsu_random plus an AXI4 read-error line (loads, LR and AMOs there fault) and
 //                 a write-error range (imprecise write errors, events allowed);
-//   lsu_stream    every hart loads consecutive words of its own region at 20-cycle AXI
-//                 latency without back-pressure; the refill bandwidth (AXI4 R bytes on
-//                 data-cache refill IDs per cycle, as the top-level benchmark counts it,
-//                 between 10 % and 90 % of the loads done) is measured against the specified
-//                 4 bytes per cycle.
+//   lsu_stream    every hart loads consecutive 8-byte blocks (register-pair loads) of its
+//                 own region at 20-cycle AXI latency without back-pressure; the refill
+//                 bandwidth (AXI4 R bytes on data-cache refill IDs per cycle, as the top-level
+//                 benchmark counts it, between 10 % and 90 % of the loads done) is measured
+//                 against the specified 4 bytes per cycle. The width is that of the top-level
+//                 streaming kernel that the target is measured with (test plan,
+//                 stream_bytes_per_cycle): the unit takes one request per cycle, so word loads
+//                 could consume at most 4 bytes per cycle, and every replay cycle would leave
+//                 the stream below the target whatever the refill path does.
+// lsu_stream: hart h streams from StreamBase + h * StreamStride.
+localparam logic [31:0] StreamBase = 32'h8010_0000;
+localparam logic [31:0] StreamStride = 32'h0000_8000;
+
 task automatic gen_ops(int h, int unsigned n, bit conflict_only, bit errors);
   bit [31:0] mem_base = 32'h8001_0000;
   bit [31:0] way_step = 32'(Cfg.DcacheBytes / Cfg.DcacheWays);
@@ -134,7 +142,7 @@ task automatic run_test(string full_name, int unsigned ops);
     for (int h = 0; h < NumHarts; h++) begin
       for (int unsigned i = 0; i < ops; i++) begin
         hart_op[h].push_back(
-            mk(h, LsuLoad, 32'h8010_0000 + 32'(h * 32'h8000) + 32'(i * 4), LsuSizeWord, '0));
+            mk(h, LsuLoad, StreamBase + 32'(h) * StreamStride + 32'(i * 8), LsuSizeDouble, '0));
       end
     end
   end else begin
