@@ -10,29 +10,6 @@ Known failing tests
 
 Each item is ``<testbench>/<config>/<test>``: reason.
 
-* ``top/server-main/top_rst_refill`` (a corner case of the requirements, new this release; the
-  same in ``top/bringup-min/top_rst_refill``, the next item): the test requires, in both caches, a refill cancelled by
-  its hart's restart while another hart hits the way being filled; at the runner's seeds the
-  instruction-cache half is never reached (``refill restart: no instruction-cache refill of a
-  restarted hart into a way another hart was hitting``, ``make test`` of 2026-12-20). The
-  stimulus (random restarts at 30-cycle AXI4 latency) needs aiming at a refill in flight.
-* ``top/bringup-min/top_rst_refill``: as the previous item.
-* ``top/bringup-min/top_xbar`` (passed before this release): ``xbar: 2 requests accepted after
-  waiting for their destination, expected 3`` (cycle 61107). The crossbar's per-target
-  response time-out and one-request-per-target rule, added this release, change which waiting
-  requests the test's rounds see accepted; whether the crossbar or the test's expected count
-  is wrong is not yet analysed.
-* ``lsu/server-main/lsu_stream``: the load-store unit alone, four streams at 20-cycle AXI4
-  latency, measures 3.990 refill bytes per cycle against the specified 4 (``dv/run_tests.py
-  --tb lsu`` at the runner's seed, 2026-12-20; 3.964 in ``.ci/run`` of 2026-12-19); the four
-  streams are 32 KB apart and compete for
-  the same sets of the two ways. The streaming target itself is met at the top level by the
-  register-pair kernel (test plan, ``stream_bytes_per_cycle``).
-* ``cmp_core/server-main/cmp_divissue``: with four harts at the runner's seed no division is
-  killed at issue (the test requires one), so the claim-order check of such a kill is not
-  reached there; ``cmp_divissue`` in bringup-min and ``cmp_divissue_stress`` in server-main
-  reach it (kills counted) and pass. The stimulus needs a hart alone ready with a division at
-  its head while its load is in writeback; with four harts another one is usually ready.
 
 Features not yet built
 ----------------------
@@ -140,6 +117,13 @@ Limitations found in review and by the tests
   until the next write, delay a grant, or change one response to a requester outside the control
   core or the content of one record. A first-stage flop of the fetch-enable synchronizer is
   outvoted but not reported (the common cells page), and is not a target of the SEU table.
+* ``top_rst_refill``: no trial has another hart hit the set of the refill being cancelled
+  (its other way); only the same way in other sets is reached at the top level, in both
+  caches (the instruction cache's ``icache_cancel`` covers the same set).
+* Divider claim turn: no test reaches a division killed at issue while another hart waits for
+  the divider (``cmp_divissue``: hundreds of kills at issue in every line, none with another
+  hart waiting), so the rule that such a kill leaves the claim turn where it was is checked
+  only where no other hart competes for the turn.
 * Supervisory voter event: two sources rising in the same cycle make one record (two syndrome
   bits); an upset that lands on a copy already disagreeing is not counted again.
 * Peripheral crossbar: one request at a time is at each target (the target-side tag rule), so
@@ -211,7 +195,9 @@ Limitations found in review and by the tests
   stream_lw_bytes_per_cycle``, no target) measures 1.775 bytes per cycle (``make bench``), 2.126
   before the data cache's LRU replacement: a word load moves 4 bytes per issue slot, and the four
   harts' regions map to the same sets of the two ways, a cyclic pattern for which LRU evicts the
-  line needed next.
+  line needed next. The load-store unit alone takes one request per cycle, so word loads reach
+  at most 4 bytes per cycle there (measured: 3.964); ``lsu_stream`` measures the target with
+  8-byte loads (4.128).
 * Data cache: a design review reported that a load right after a store hit to a word with a
   corrected single-bit error returned stale data (``d581d12d`` read where ``cafe0000`` had been
   stored). Not reproduced. ``lsu_ecc_store`` and ``lsu_ecc_stress`` did not, nor does

@@ -453,6 +453,14 @@ page):
   its hart's load is in writeback and the load's replay kills it at issue; the test needs at
   least one such kill (counted by the testbench, which also prints how many came while another
   hart waited for the divider), the claim order above on every claim, and each hart's sums.
+  Such a kill needs the hart alone ready with the divider free; with every hart dividing back
+  to back four harts keep the divider busy (server-main: no kill at the runner's seed), so
+  every hart but hart 0 sleeps about 200 cycles before each iteration (WFI, woken by its own
+  msip line, which its store to the testbench register raises after that delay; no interrupt
+  is taken). Run on 2026-12-20 (``--tb cmp_core --test cmp_divissue``): 565 kills at issue in
+  server-main, 652 in the stress line, 644 in bringup-min, none of them while another hart
+  waited for the divider, so the rule that such a kill leaves the claim turn where it was is
+  checked only where no other hart competes for it.
 
 Planted-bug checks
 ~~~~~~~~~~~~~~~~~~
@@ -653,7 +661,9 @@ Testbench
   programs program into ``MEM_WIN_BASE``). Read and write latency ``+axi_lat`` (default 3
   cycles, 20 with ``+bench``); random ready/valid back-pressure on every channel with
   probability ``+axi_bp`` percent (default 80, 100 = none with ``+bench``); responses out of
-  order across IDs.
+  order across IDs. A test may have the agent hold one chosen burst after its first beat while
+  the other IDs' bursts go on (read data of different IDs interleaved, as AXI4 allows), until
+  the testbench releases it (``top_rst_refill``).
 * ``s_axi``: the AXI4 requester agent boot-loads the TCM part of the control image (addresses
   below ``0x8000_0000``) while ``ctrl_fetch_en_i`` is low. The image is padded with zero bytes
   to whole, aligned 8-byte words, so that every beat has full strobes and the subordinate can
@@ -1355,7 +1365,7 @@ and only after the control core abandoned it.
   records ``mcause`` and ``mtval``, sets ``mtimeout`` for the next read and resumes after the
   faulting load, 0 to 15 nops later), so that the reads after an abandoned one reach the
   crossbar while its late answer is owed. Each round starts with a paused watchdog read
-  (``TIMEOUT`` or ``WINDOW``) under ``mtimeout`` = 2, in 24 rounds after a watchdog write whose
+  (``TIMEOUT`` or ``WINDOW``) under ``mtimeout`` = 2, in 25 rounds after a watchdog write whose
   return is paused too. It times out after acceptance: load access fault (mcause 5, mtval the
   address, the destination register unchanged) and one ``ErrSrcPeriph`` record, uncorrectable,
   syndrome 0xFF, requester {``SrcCtrl``, 0}. Then, by round kind:
@@ -1370,7 +1380,13 @@ and only after the control core abandoned it.
     takes the third;
   * "wait" (3 rounds): the next watchdog read (``SECOND_STAGE``) follows with ``mtimeout`` =
     200; it waits in the crossbar until the late answer has arrived, is accepted then and
-    returns ``SECOND_STAGE``, not the late value;
+    returns ``SECOND_STAGE``, not the late value. Each of these rounds has the paused watchdog
+    write, so that the abandoned read waits in the crossbar's slot first and its late answer
+    comes about 15 cycles after the next read reaches the crossbar; without the write the trap
+    path (about 56 cycles) and the late answer (56 to 60 cycles after the abandonment, by the
+    phase of ``clk_aon``) end within a cycle or two of each other, and the next read may come
+    after the answer and need not wait (so it went in bringup-min once the crossbar's response
+    time-out was added: 2 waits instead of 3, the crossbar answering as its page states);
   * "request-phase" (3 rounds): the next watchdog read follows with ``mtimeout`` still 2; it
     waits in the crossbar and times out before acceptance (the same fault and record); the
     other blocks follow as in "others"; then ``0x0200_5000`` (no block) is answered by the
@@ -1380,12 +1396,18 @@ and only after the control core abandoned it.
   normally and no record left. At the end ``TIMEOUT`` is written and read back and
   ``mtimeout`` is 200. The testbench requires 28 abandoned requests (26 to the watchdog, 2 to
   the interrupt controller), each delivered late with its tag; 26 read pauses answered late
-  within the bound and 24 write pauses; 3 request-phase time-outs, each of a request that
+  within the bound and 25 write pauses; 3 request-phase time-outs, each of a request that
   waited for its destination, and 3 requests accepted after waiting for their destination;
   at least one cycle with two requests outstanding, tags 0 to 2 used (tag 3 would need three
   abandoned requests owed at once, more than one slow target can leave; the control-core
   testbench has all four owed), at least one cycle in which two responses arrived for the
   control core at once, nothing outstanding at the end and ``clk_aon`` running.
+  Run on 2026-12-20, with the crossbar's response time-out (``python3 dv/run_tests.py --tb top
+  --test top_xbar``): both configurations pass, with the same figures in each: paused reads
+  answered 45 to 56 cycles after the watchdog's acceptance, 3 waits, 2 cycles with two arrivals
+  at once, 66 cycles with two requests outstanding, 1,231 (bringup-min) and 1,921 (server-main)
+  retired register accesses checked; the same simulations at four other seeds (other
+  ``clk_aon`` phases: 11, 222, 3333, 44444) pass in both configurations with 3 waits each.
   Run on 2026-12-19 (``python3 dv/run_tests.py --tb top --test top_xbar``): both configurations
   pass, with the same figures in each: paused reads answered 45 to 58 cycles after the
   watchdog's acceptance, 2 cycles with two arrivals at once, 66 cycles with two requests
@@ -2519,11 +2541,19 @@ harts wrote must be in the memory agent's storage.
   As ``lsu_random`` with an AXI4 read-error line (loads, LR and AMOs there fault) and a
   write-error range (imprecise write errors; bus error events allowed).
 ``lsu_stream``
-  Every hart loads consecutive words of its own region at 20-cycle AXI4 latency without
-  back-pressure (server-main only); the refill bandwidth (R bytes on data-cache refill IDs per
-  cycle, counted as the top-level benchmark counts it, between 10 % and 90 % of the loads done)
-  is printed as ``BENCH lsu_stream_refill_bytes_per_cycle`` and the test fails below the
-  specified 4 bytes per cycle.
+  Every hart loads consecutive 8-byte blocks (register-pair loads, the width of the top-level
+  kernel that ``stream_bytes_per_cycle`` is measured with) of its own region, the regions 32
+  KB apart, at 20-cycle AXI4 latency without back-pressure (server-main only); the refill
+  bandwidth (R bytes on data-cache refill IDs per cycle, counted as the top-level benchmark
+  counts it, between 10 % and 90 % of the loads done) is printed as ``BENCH
+  lsu_stream_refill_bytes_per_cycle`` and the test fails below the specified 4 bytes per
+  cycle. Word loads are not a fair stimulus for that target here: the unit takes one request
+  per cycle, so a word stream consumes at most 4 bytes per cycle and any replay cycle keeps it
+  below (word loads measured 3.964 with the regions 32 KB apart, ``.ci/run`` of 2026-12-19,
+  and 3.924 on 2026-12-20 with the regions 4 KB apart beyond 64 KB, so the aliased sets were
+  not the limit). Run on 2026-12-20 (``--tb lsu --test lsu_stream``):
+  4.128 bytes per cycle (8,004 operations in 15,674 cycles, 3,088 replays); 4.128 also with
+  the regions of the top-level plan (15,655 cycles).
 
 Directed tests (server-main and bringup-min, one file each, ``test_lsu_<name>.sv``):
 
@@ -3182,18 +3212,34 @@ Verilator for bringup-min, not yet compiled or run)
   one edge after it to have occurred at least once each; the program requires ``STAGE1`` clear
   in some trials and set in others.
 
-``top_rst_refill`` (``tests_corner.list``, both configurations; written 2026-12-20, elaborated
-by Verilator for bringup-min, not yet compiled or run)
+``top_rst_refill`` (``tests_corner.list``, both configurations; ``top_rst_refill_ctrl.c``)
   The corner case "a hart restart while its refill is filling a way another hart is hitting"
-  in both caches: ``top_rst_rand`` (random restarts, restarts with hold and hand-overs during
-  the harts' CRC32 runs, every result, start count and context count checked by the control
-  core, every record by the retirement comparison) at a 30-cycle AXI4 latency, so that
-  refills are long. ``tb_top_refill_rst.svh`` follows each refill from its allocation until it
-  is free again: an instruction-cache engine (it refills for its own hart) or a data-cache MSHR
-  (it refills for the harts that wait on it). The test fails unless, in each cache, at least
-  one refill was cancelled by its hart's restart (the hart run controller's cancel line while
-  the engine was busy, or while the hart waited on the MSHR) and another hart hit the way being
-  filled during that refill; hits in the same set are counted and printed as well.
+  in both caches, aimed at a refill in flight, at a 30-cycle AXI4 latency. Every hart runs
+  four CRC32 passes with heartbeats (``top_rst_cmp.c``). Trials: the instruction cache for
+  every hart, then, once hart 0's heartbeats show its passes under way, the data cache for
+  every hart but hart 0 (whose first data load comes after its start count). A trial
+  invalidates the cache (``ICACHE_CTRL`` or ``DCACHE_CTRL``), lets the harts run on, arms the
+  testbench device ``RR_ARM`` (``0x4000_0090``, ``tb_top_refill_rst.svh``) and restarts the
+  hart; its first refill in that cache (its entry line, or its first load, of ``__bss_done``,
+  which no hart has read since the invalidation) is held by the memory agent after its first
+  beat while the other bursts go on, and the testbench raises interrupt source 5. The program
+  sees the source in ``PENDING_LO``, waits 60 loop iterations, holds the hart in reset
+  (``HART_CTRL.RST``: the cancel rises at once, no quiesce phase) while its refill is filling
+  the victim way, and restarts it from reset (``RESTART``); the testbench ends the hold 8
+  cycles after the cancel. Expected values: the hart run controller page (no time-out flag:
+  an orphaned refill counts as idle, the instruction-cache and load-store unit pages, "Hart
+  cancel"), one start per trial, every hart's CRC32 against the zlib value, every record
+  against the reference model. The testbench requires every arming to be held and ended by
+  the hart's cancel within 4,000 cycles, and in each cache at least one refill cancelled
+  while busy (the engine's hart, or a hart waiting on the MSHR) during which another hart hit
+  the way being filled (hits in the same set, the other way, are counted and printed).
+  Run on 2026-12-20 (``--tb top --test top_rst_refill``): both configurations pass;
+  server-main 4 instruction-cache and 3 data-cache trials, each cancelled with another hart
+  hitting the way (306,329 cycles, 377,059 records compared); bringup-min 2 and 1 (217,893
+  cycles); the same at seeds 7, 999 and 4242 in both configurations. No trial reached a hit
+  of another hart in the same set (the other way of the set being filled; with one way in
+  bringup-min a hit in the way being filled cannot happen, its tag is invalid); the unit test
+  ``icache_cancel`` covers that case in the instruction cache. No design fault was found.
 
 Instruction fetch
 -----------------
