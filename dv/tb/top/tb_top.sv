@@ -469,6 +469,7 @@ module tb_top #(
   `include "tb_top_refill_rst.svh"
   `include "tb_top_tmr.svh"
   `include "tb_top_axprot.svh"
+  `include "tb_top_subrd.svh"
   // The upset injection forces design registers, which slows every simulation several times:
   // only the SEU testbench (dv/tb/seu) compiles it.
 `ifdef TB_TOP_SEU
@@ -674,6 +675,7 @@ module tb_top #(
     refill_rst_end_checks();
     devcnt_end_checks();
     axprot_end_checks();
+    subrd_end_checks();
     seu_end_checks();
     if (bench_on) begin
       bench.report();
