@@ -121,12 +121,9 @@ Missed targets
   (the machine's load was 80 to 100), so the 90 % line and branch target has a figure only for
   ``rtl/emu`` (97.1 % of lines, 98.3 % of branches, its own testbench alone); ``make coverage``
   is not in ``.ci/run``.
-* Mutants (test plan, "Sign-off targets"): three mutants survive their tests and have no
-  killing test yet: M09 (the control core's register requests carry hart 1s; ``top_err_badreg``
-  passes), M27 (the instruction-cache invalidate is the AND of the LSU's and the system
-  control's requests; ``top_hart_ctl`` passes) and M28 (the AXI4 subordinate's read errors are
-  not logged; ``top_err_lock`` passes). ``make mutants`` therefore fails and is not in
-  ``.ci/run``; its aim of about eight minutes is not measured.
+* Mutants (test plan, "Sign-off targets"): ``make mutants`` is not in ``.ci/run``, the whole
+  table has not been run in one pass on the current tree (its rows ran in batches, the last
+  four on 2026-12-20), and its aim of about eight minutes is not measured.
 
 Limitations found in review and by the tests
 --------------------------------------------

@@ -874,6 +874,20 @@ Tests
   hart 1 rewrites a two-instruction function in the memory window three times, executes
   ``FENCE.I`` and calls it, which must return the value just written (the model fetches from
   its own memory, so the comparison checks the new code too). Every kernel result right.
+``top_fencei`` (both configurations)
+  Rewritten code in the memory window (cacheable; the instruction cache serves it) made
+  visible to compute hart 0, the only hart released. Hart 0 calls a two-instruction function
+  ``addi a0, zero, v; jalr zero, 0(ra)`` in a code buffer eight times, with a new *v* each
+  round. Rounds 0 to 3: the hart rewrites the buffer with its own stores and executes
+  ``FENCE.I`` before the call. Rounds 4 to 7: no ``FENCE.I``; the control core rewrites the
+  buffer over its uncached AXI4 path (reading it back until the new words are there), writes
+  ``ICACHE_CTRL.INV``, waits for ``BUSY`` to fall, then lets the hart call. The rounds run back
+  to back from one function whose lines fall into other cache sets than the buffer's in both
+  configurations, so the buffer's old line stays cached from one round to the next and only an
+  invalidation removes it. Expected, from the RISC-V unprivileged specification ("Zifencei")
+  and the register description (``ICACHE_CTRL``): every round returns its own *v*; the
+  retirement comparison (the model fetches from its own memory) checks every executed
+  instruction too.
 ``top_dtcm64`` (both configurations, ``tests_dtcm64.list``)
   Compute hart 0 reads one DTCM block 1,500 times with a Zilsd ``LD`` (written with ``.insn``)
   while the control core rewrites the block's two words with 32-bit stores, word 0 = *k* first,
@@ -948,7 +962,8 @@ test (configurations)       QEMU comparison
 ``top_err_ue6_bench``,
 ``top_err_voter``,
 ``top_err_scrub``,
-``top_err_lock``
+``top_err_lock``,
+``top_err_subrd``
 ``top_stream``,             not compared: the harts load the memory agent's background
 ``top_stream_bench``        pattern, which no image holds, and report to the DTCM
 ``top_stream_ld``,          not compared: Zilsd (QEMU here has none)
@@ -957,6 +972,8 @@ test (configurations)       QEMU comparison
                             kernel loop stores its progress into its DTCM log each unit
 ``top_hart_ctl``            not compared: the same DTCM progress stores in the loop; the
                             control core resets and pauses harts during the run
+``top_fencei``              not compared: the control core rewrites the code that hart 0
+                            runs, and the two hand over the rounds through the DTCM
 ``top_irq``,                not compared: interrupts taken inside every hart's kernel
 ``top_irq_bench``
 ``top_err_rf``              not compared: every hart is stopped by a register parity error
@@ -1189,6 +1206,20 @@ except the benchmark.
   lands; subordinate writes to ``CORR_THRESH`` and to ``SUB_LOCK`` answer SLVERR and log
   ``ErrSrcPeriph``. The testbench requires six subordinate writes, each with its announced
   response.
+``top_err_subrd`` (feature file ``tb_top_subrd.svh``)
+  Subordinate reads that the subordinate itself answers (the AXI4 subordinate page, "Bursts"
+  and "Firewall"): the program stores the address to ``SUBRD_ADDR`` (``0x4000_0090``) and the
+  AxPROT and the expected response to ``SUBRD_GO`` (``0x4000_0094``); the requester agent
+  performs one 32-bit read with that AxPROT, checks the response and writes the read data and a
+  reply word into the public DTCM. Unlocked: a secure unprivileged ITCM read answers OKAY with
+  the word; a non-secure ITCM read answers SLVERR; reads past the configured ITCM and of the
+  memory window answer DECERR. After the control core sets ``SUB_LOCK``: a secure privileged
+  ITCM read answers OKAY with the word; a secure unprivileged read of the private window
+  answers SLVERR; an unprivileged public DTCM read answers OKAY with the word. Each SLVERR or
+  DECERR read logs exactly one record (the error management unit page, subordinate error:
+  ``ErrSrcSubordinate``, uncorrectable, the burst's start address, syndrome the response code
+  2 or 3, requester ``SrcAxiSub``); an OKAY read logs none. The testbench requires seven
+  subordinate reads, each with its announced response.
 ``top_err_poison``
   RUSER poison on the refill beat of a compute hart 0 load: a precise load access fault
   (mcause 5, mtval the address), the reload returns memory data, every hart's CRC32 right,
@@ -3424,11 +3455,19 @@ time-out or pass is no kill. Rows run in parallel (``--jobs``), the top-level bu
 Two rows are waived as equivalent, with the reason in the table: M02 (an encoding of
 ``sub_tgt_e`` that is only assigned and compared by name) and M26 (``DataW > 32`` for
 ``DataW == 64``, where DataW is checked at elaboration to be 32 or 64); eqy did not finish on
-the TCM bank within five minutes. Eight rows need the top-level testbench (lines in the debug
-module, the system control block, the top level and the control core's register port).
+the TCM bank within five minutes. M09 (the control core's register requests with hart 1s) is
+proved equivalent by eqy (``dv/mutants/m09_ctrl_reg_hart.eqy``): the peripheral crossbar
+forwards ``src.hart`` only for the load-store unit's port and zero for the control core's (the
+peripheral crossbar page, "src forwarding"), so no target, record or response sees the field.
+The proof's scope is ``idscp_top`` of bringup-min with the path from the fault to the crossbar
+flattened into it (the control core's own logic, its memory stage and ports, the crossbar's
+own logic) and every other module, the same in both designs, a black box; the request nets
+between the fault and the crossbar's forced field are left unmatched, everything after them
+is proved. Seven rows need the top-level testbench (lines in the debug module, the system
+control block and the top level).
 
 Ran (2026-12-20, ``run_mutants.py --id ...`` in batches, the machine's load falling from 100
-to 20): the draw; the search of every row's old text (each found exactly once, at its line);
+to 20): the draw; the search of every row's old text;
 and the rows below, each killed by its named test with the failing line shown:
 
 ======  ==========================  ==================================================================
@@ -3458,13 +3497,34 @@ M30     ``wdt/wdt_bad_access``      ``wdt_model: ... read 0004 ... not answered 
 
 The unit-testbench builds took 2 to 4 minutes each at a load of about 20 (12 minutes at a load
 of 80). Every row on a unit testbench (20) is killed. Top level (bringup-min, builds of about 7.5
-minutes at a load of about 35): M10 (``top_dbg``: ``a step left dpc at 0000009c``), M11 and M12
-(``top_dbg``: the cycle watchdog), M23 (``top_err_cache``) and M24 (``top_scrub``: the control
-core's exit codes 27 and 20) are killed; M09 (``top_err_badreg``), M27 (``top_hart_ctl``) and
-M28 (``top_err_lock``) survive their tests and need new tests (known issues). So
-``make mutants`` fails and is not in ``.ci/run``; its time is not measured. The copy-checks of the bound
-checkers in simulation (the round-robin fairness bug against ``cells/arb``, copy A not
-scrubbed against ``secded/tmr_inj``) stopped at the runner's build limit on the loaded machine.
+minutes at a load of about 35): M11 and M12 (``top_dbg``: the cycle watchdog), M23
+(``top_err_cache``) and M24 (``top_scrub``: the control core's exit codes 27 and 20) are killed.
+The copy-checks of the bound checkers in simulation (the round-robin fairness bug against
+``cells/arb``, copy A not scrubbed against ``secded/tmr_inj``) stopped at the runner's build
+limit on the loaded machine.
+
+Ran later on 2026-12-20 (``run_mutants.py --id`` for each row, the load falling from 45 to 11):
+the search of every row's old text on the current tree: 29 found exactly once; M10's was gone
+(the debug stage's resume now also takes ``dcsr.step``) and is now
+``step_d = dbg_req_i.step || dstep_q`` with ``step_done_d = 1'b0`` set to ``1'b1``, the same
+fault; the line hints of 15 rows were updated. Then:
+
+======  ==========================  ==================================================================
+row     test                        failing line or result (abridged)
+======  ==========================  ==================================================================
+M09     eqy                         ``Successfully proved designs equivalent``: 11,671 partitions, all
+                                    proved by the ``sat`` strategy; 31 minutes, the partition step
+                                    alone 15 minutes and 13 GB
+M10     ``top/top_dbg``             ``top_dbg: hart 0: a step left dpc at 0000009c``
+M27     ``top/top_fencei``          ``retire: ... pc 80010a00 insn 10100513 (dut/model):
+                                    insn 10100513/1d400513``: round 1 ran round 0's code; every
+                                    later round too, the four after ``ICACHE_CTRL.INV`` included
+M28     ``top/top_err_subrd``       ``record of source ffffffff expected 0000000d`` after the
+                                    non-secure ITCM read, then ``control core exit code 20``
+======  ==========================  ==================================================================
+
+``top_fencei`` and ``top_err_subrd`` pass on the design in both configurations. With these, every
+row is killed, proved or waived; the whole table has not been run in one pass (known issues).
 
 Coverage (``make coverage``, ``dv/coverage``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
