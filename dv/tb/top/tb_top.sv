@@ -472,6 +472,7 @@ module tb_top #(
   `include "tb_top_axprot.svh"
   `include "tb_top_ndm_axi.svh"
   `include "tb_top_itcm_fair.svh"
+  `include "tb_top_subrd.svh"
   // The upset injection forces design registers, which slows every simulation several times:
   // only the SEU testbench (dv/tb/seu) compiles it.
 `ifdef TB_TOP_SEU
@@ -686,6 +687,7 @@ module tb_top #(
     devcnt_dbg_end_checks();
     ndm_axi_end_checks();
     itcm_fair_end_checks();
+    subrd_end_checks();
     seu_end_checks();
     if (bench_on) begin
       bench.report();
