@@ -1,7 +1,8 @@
 # Idaho-SCP timing constraints (asap7: times in picoseconds).
 # clk_core 400 MHz and clk_aon 100 MHz are asynchronous; every crossing between them passes
 # through the synchronizer and handshake cells and is constrained in the section "Clock-domain
-# crossings" below. Every port has a delay against its own clock (30 % of the period).
+# crossings" below. Every port has a maximum and a minimum delay against its own clock, a
+# driving cell (inputs) and a load (outputs): section "Ports" below.
 
 set core_period 2500
 set aon_period  10000
@@ -35,10 +36,35 @@ set core_inputs  [delete_from_list $core_inputs [get_ports test_mode_i]]
 # ctrl_fetch_en_i reach a two-flop synchronizer first (idscp_sync_2ff), and the port delay
 # bounds the path to its first flop like any input; boot_addr_i is a strap, stable while the
 # core leaves reset. No input is exempted.
-set_input_delay  [expr {$io_fraction * $core_period}] -clock clk_core $core_inputs
-set_output_delay [expr {$io_fraction * $core_period}] -clock clk_core $core_outputs
-set_input_delay  [expr {$io_fraction * $aon_period}]  -clock clk_aon  $aon_inputs
-set_output_delay [expr {$io_fraction * $aon_period}]  -clock clk_aon  $aon_outputs
+#
+# Ports. Maximum delays (setup): the neighbour's share of the cycle, 30 % of the period of the
+# port's clock on each side of the boundary, so that the complex's own port-to-flop and
+# flop-to-port logic fits in the remaining 70 %. Minimum delays (hold) are separate, the
+# fastest a neighbour can really be: an input may change right at the clock edge (a neighbour's
+# flop with no logic behind it, on a clock that arrives earlier than ours), so its minimum
+# delay is 0; an output must hold its value for the receiving flop's hold time after the edge
+# (under 10 ps in the asap7 flop models at the fast corner) plus the skew between the two
+# blocks' clock trees, which the SoC's clock tree keeps within 40 ps: 50 ps, a minimum output
+# delay of -50. Driving cell: every input is driven by an asap7 BUFx2 (the neighbour's output
+# stage, the flow's own driver cell for synthesis), so an input's transition and the load of
+# its fan-out are timed. Load: every output drives 4 fF, the input pins of about four BUFx2
+# (0.5 fF each) plus the wire to them, the load the flow's synthesis step assumes per output.
+set io_min_input_delay  0
+set io_output_hold      50
+set io_driving_cell     BUFx2_ASAP7_75t_R
+set io_load             4
+
+set_input_delay  -max [expr {$io_fraction * $core_period}] -clock clk_core $core_inputs
+set_input_delay  -min $io_min_input_delay                  -clock clk_core $core_inputs
+set_output_delay -max [expr {$io_fraction * $core_period}] -clock clk_core $core_outputs
+set_output_delay -min [expr {-$io_output_hold}]            -clock clk_core $core_outputs
+set_input_delay  -max [expr {$io_fraction * $aon_period}]  -clock clk_aon  $aon_inputs
+set_input_delay  -min $io_min_input_delay                  -clock clk_aon  $aon_inputs
+set_output_delay -max [expr {$io_fraction * $aon_period}]  -clock clk_aon  $aon_outputs
+set_output_delay -min [expr {-$io_output_hold}]            -clock clk_aon  $aon_outputs
+set_driving_cell -lib_cell $io_driving_cell -pin Y \
+  [delete_from_list [all_inputs] $clock_ports]
+set_load $io_load [all_outputs]
 
 # ------------------------------------------------------------------------------------------------
 # Clock-domain crossings

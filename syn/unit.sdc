@@ -4,9 +4,10 @@
 #
 # Clocks: the core clock port is clk_i or clk_core_i (clk_core, 400 MHz); a unit with a
 # clk_aon_i port (the watchdog) also gets clk_aon (100 MHz). Any other input whose name starts
-# with clk_ is an error. Every other port has a delay of 30 % of the period against the clock
-# of its domain, the budget the top-level constraints give the complex's ports, so that a
-# unit's port-to-flop logic is held to the same share of the cycle.
+# with clk_ is an error. Every other port has a maximum delay of 30 % of the period against the
+# clock of its domain, the budget the top-level constraints give the complex's ports, so that a
+# unit's port-to-flop logic is held to the same share of the cycle, and a minimum delay, a
+# driving cell and a load as in the top-level constraints (section "Ports" below).
 
 set core_period 2500
 set aon_period  10000
@@ -57,14 +58,34 @@ set core_inputs  [delete_from_list $core_inputs $aon_inputs]
 set core_inputs  [delete_from_list $core_inputs $test_ports]
 set core_outputs [delete_from_list [all_outputs] $aon_outputs]
 
-set_input_delay  [expr {$io_fraction * $core_period}] -clock clk_core $core_inputs
-set_output_delay [expr {$io_fraction * $core_period}] -clock clk_core $core_outputs
+# Ports. Maximum delays (setup): 30 % of the period of the port's clock. Minimum delays
+# (hold), the fastest a neighbouring unit can really be: an input may change right at the
+# clock edge (a neighbour's flop with nothing behind it, on a clock that arrives earlier), so
+# its minimum delay is 0; an output must hold for the receiving flop's hold time (under 10 ps
+# in the asap7 flop models at the fast corner) plus the skew between the two units' clock
+# trees (up to 40 ps before the units share one tree): 50 ps, a minimum output delay of -50.
+# Driving cell: an asap7 BUFx2 on every input (a neighbour's output stage, the flow's driver
+# cell for synthesis). Load: 4 fF on every output, about four BUFx2 inputs (0.5 fF each) and
+# the wire to them, the load the flow's synthesis step assumes per output.
+set io_min_input_delay 0
+set io_output_hold     50
+set io_driving_cell    BUFx2_ASAP7_75t_R
+set io_load            4
+
+set_input_delay  -max [expr {$io_fraction * $core_period}] -clock clk_core $core_inputs
+set_input_delay  -min $io_min_input_delay                  -clock clk_core $core_inputs
+set_output_delay -max [expr {$io_fraction * $core_period}] -clock clk_core $core_outputs
+set_output_delay -min [expr {-$io_output_hold}]            -clock clk_core $core_outputs
 if {[llength $aon_clk_ports] > 0} {
-  set_input_delay  [expr {$io_fraction * $aon_period}] -clock clk_aon $aon_inputs
-  set_output_delay [expr {$io_fraction * $aon_period}] -clock clk_aon $aon_outputs
+  set_input_delay  -max [expr {$io_fraction * $aon_period}] -clock clk_aon $aon_inputs
+  set_input_delay  -min $io_min_input_delay                 -clock clk_aon $aon_inputs
+  set_output_delay -max [expr {$io_fraction * $aon_period}] -clock clk_aon $aon_outputs
+  set_output_delay -min [expr {-$io_output_hold}]           -clock clk_aon $aon_outputs
 } elseif {[llength $aon_inputs] + [llength $aon_outputs] > 0} {
   error "unit.sdc: always-on ports without a clk_aon_i port"
 }
+set_driving_cell -lib_cell $io_driving_cell -pin Y [delete_from_list [all_inputs] $clock_ports]
+set_load $io_load [all_outputs]
 
 # Asynchronous inputs. The resets (rst_ni, rst_core_ni, rst_aon_ni, rst_tmr_ni) assert
 # asynchronously and are released synchronously by the reset synchronizers at the top level;

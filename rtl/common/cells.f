@@ -17,6 +17,7 @@ idscp_sync_2ff.sv
 idscp_sync_2ff_tmr.sv
 idscp_rst_sync.sv
 idscp_rst_sync_tmr.sv
+idscp_rst_state.sv
 idscp_pulse_sync.sv
 idscp_cdc_handshake.sv
 idscp_clk_gate.sv

@@ -254,15 +254,27 @@ module idscp_top
   );
 
   assign rst_core_n = rst_core_tmr_n[0];
+
   // The complex's reset state as a level of the debug module's domain (system bus access is
-  // refused until it reads released), and the debug-enable input.
+  // refused until it reads released), and the debug-enable input. The reset state comes from a
+  // flop of the complex's domain (u_sys_rst_state), not from the reset net, which is no data
+  // path: the flop falls with rst_core_n and rises one edge after its release, and the
+  // synchronizer, reset by the debug module's own reset, takes it like any level.
+  logic sys_released;
+
+  idscp_rst_state u_sys_rst_state (
+      .clk_i     (clk_core_i),
+      .rst_ni    (rst_core_n),
+      .released_o(sys_released)
+  );
+
   idscp_sync_2ff #(
       .Width   (2),
       .ResetVal(2'b00)
   ) u_sync_dbg (
       .clk_i (clk_core_i),
       .rst_ni(rst_dbg_n),
-      .d_i   ({rst_core_n, dbg_en_i}),
+      .d_i   ({sys_released, dbg_en_i}),
       .q_o   ({sys_out_of_rst, dbg_en})
   );
 
