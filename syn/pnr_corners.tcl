@@ -14,3 +14,24 @@ foreach corner $::env(CORNERS) {
     puts [format "pnr_corners.tcl: %s %s worst slack %.1f, TNS %.1f" $corner $kind $ws $tns]
   }
 }
+
+# Unrouted nets of the routed design, counted here rather than assumed from the flow's own stop
+# on an unrouted net: every signal net (not power, ground or a special net) with two or more
+# pins that has no routed wire and is not connected by abutment. Recorded as the metric
+# finish__route__net__unrouted, which syn/report.py requires to be 0.
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2 || [$net getWire] ne "NULL" || [$net isConnectedByAbutment]} {
+    continue
+  }
+  if {$unrouted < 20} {
+    puts "pnr_corners.tcl: unrouted net [$net getName] ($pins pins)"
+  }
+  incr unrouted
+}
+utl::metric_int "route__net__unrouted" $unrouted
+puts "pnr_corners.tcl: $unrouted unrouted nets"

@@ -3,12 +3,14 @@
 
 synth STAT TIMING TMR: reads the Yosys statistics (synth_stat.txt), the OpenSTA report of
 syn/sta.tcl and the triplication check of the netlist (syn/check_tmr.py's report) and prints
-cells, area (RAM macros apart), the worst setup path and the check's summary; exits 1 when the
-check failed.
+cells, area (RAM macros apart), the worst setup path, the named paths of syn/sta.tcl, the
+check_setup counts and the triplication summary; exits 1 when the worst setup slack is below
+the pre-placement margin (SETUP_MARGIN_PS), when check_setup counts any unclocked register pin
+or unconstrained endpoint or port, or when the triplication check failed.
 pnr LOG_DIR REPORT_DIR: reads one unit's layout metrics (the logs' JSON files) and the
 floorplan's check_setup, and prints one tab-separated row: cells, area, setup and hold WNS/TNS
-at the slow (WC) and fast (BC) corners, router DRC count, unrouted nets (the flow itself stops
-on an unrouted net); exits 1 when a release check fails.
+at the slow (WC) and fast (BC) corners, router DRC count, unrouted nets (counted on the routed
+design by syn/pnr_corners.tcl); exits 1 when a release check fails.
 pnr-table ROWS: prints the rows of every unit as one table; exits 1 when a row failed.
 Either mode exits 1 when a report or one of its sections is missing: a check that cannot
 run fails.
@@ -21,6 +23,13 @@ import re
 import sys
 
 MACRO = re.compile(r"^fakeram|^fakeregfile")
+# Setup margin before placement: the netlist has no wires, no clock tree and unbuffered
+# high-fan-out nets, which placement, buffering and clock-tree synthesis add; the synthesis
+# page ("Running") gives the margin that the synthesized netlist must keep for them.
+SETUP_MARGIN_PS = 250.0
+CHECK_SETUP = re.compile(r"There (?:is|are) (\d+) (unclocked register/latch pins?|"
+                         r"unconstrained endpoints?|input ports? missing set_input_delay|"
+                         r"output ports? missing set_output_delay)")
 
 
 def fail(message):
@@ -56,7 +65,8 @@ def synth(stat_path, timing_path, tmr_path):
             macros += int(count)
             macro_area += float(cell_area)
     for section in ("== Worst setup slack", "== Critical path", "== Worst endpoints",
-                    "== Worst register-to-register paths", "== End of report"):
+                    "== Worst register-to-register paths", "== Named paths",
+                    "== Unclocked and unconstrained checks", "== End of report"):
         if section not in timing:
             fail("section '%s' missing in %s" % (section, timing_path))
     slack = re.search(r"^worst slack (?:max )?(\S+)", timing, re.M)
@@ -73,6 +83,16 @@ def synth(stat_path, timing_path, tmr_path):
     if not slack or not tns or not paths:
         fail("worst slack, TNS or critical path missing in " + timing_path)
     _, start_name, end_name = min(paths)
+    problems = []
+    worst = float(slack.group(1))
+    if worst < SETUP_MARGIN_PS:
+        problems.append("worst setup slack %.1f ps below the +%.0f ps margin"
+                        % (worst, SETUP_MARGIN_PS))
+    checks = section_text(timing, "Unclocked and unconstrained checks")
+    setup_counts = CHECK_SETUP.findall(checks)
+    for count, what in setup_counts:
+        problems.append("check_setup: %s %s" % (count, what))
+    named = named_paths(timing, timing_path)
     print("design            %s" % area.group(1))
     print("cells             %s (%d RAM macros)" % (total.group(1), macros))
     print("area              %.0f um2 (standard cells %.0f, RAM macros %.0f)"
@@ -81,17 +101,45 @@ def synth(stat_path, timing_path, tmr_path):
     print("TNS               %s ps" % tns.group(1))
     print("critical path     %s" % start_name)
     print("               -> %s" % end_name)
+    for title, path_slack, path_start, path_end in named:
+        print("named path        %s: %s ps" % (title, path_slack))
+        print("                  %s -> %s" % (path_start, path_end))
+    print("setup margin      +%.0f ps: %s" % (SETUP_MARGIN_PS,
+                                              "met" if worst >= SETUP_MARGIN_PS else "MISSED"))
+    print("check_setup       %s" % ("; ".join("%s %s" % c for c in setup_counts)
+                                    if setup_counts else "no unclocked or unconstrained pin"))
     print("triplication      %s" % tmr_line.group(0).split(": ", 1)[1])
     for line in re.findall(r"^TMR CHECK FAILED: .* in all$", tmr, re.M):
         print("                  %s" % line)
     if tmr_line.group(0).endswith("FAILED"):
+        problems.append("triplication check failed")
+    print("synth checks      " + ("; ".join(problems) if problems else "passed"))
+    if problems:
         sys.exit(1)
 
 
+def section_text(text, name):
+    """The body of one '== name' section of a report written by syn/sta.tcl."""
+    return text.split("== " + name, 1)[1].split("\n== ", 1)[0]
+
+
+def named_paths(timing, timing_path):
+    """The paths of the section 'Named paths': (title, slack, start, end) each; a title whose
+    path was not found in the netlist fails, since the check it stands for did not run."""
+    body = section_text(timing, "Named paths")
+    found = []
+    for part in body.split("-- path: ")[1:]:
+        title = part.split("\n", 1)[0].strip()
+        path_slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)", part, re.M)
+        start = re.search(r"^Startpoint: (.*)$", part, re.M)
+        end = re.search(r"^Endpoint: (.*)$", part, re.M)
+        if not path_slack or not start or not end:
+            fail("named path '%s' not found in %s" % (title, timing_path))
+        found.append((title, path_slack.group(1), start.group(1), end.group(1)))
+    return found
+
+
 CORNERS = ("WC", "BC")
-CHECK_SETUP = re.compile(r"There (?:is|are) (\d+) (unclocked register/latch pins?|"
-                         r"unconstrained endpoints?|input ports? missing set_input_delay|"
-                         r"output ports? missing set_output_delay)")
 
 
 def pnr_metrics(log_dir):
@@ -131,14 +179,17 @@ def pnr(log_dir, report_dir):
                 if value == "ws" and float(metrics[key]) < 0:
                     problems.append("%s slack %s at %s" % (kind, metrics[key], corner))
     for key in ("detailedroute__route__drc_errors", "finish__design__instance__count",
-                "finish__design__instance__area"):
+                "finish__design__instance__area", "finish__route__net__unrouted"):
         if key not in metrics:
             fail("metric %s missing in %s" % (key, log_dir))
     drc = int(metrics["detailedroute__route__drc_errors"])
     if drc != 0:
         problems.append("%d router DRC violations" % drc)
-    # The flow's detailed-route step stops with an error on an unrouted net, so a finished
-    # run (6_finish.rpt present) has every net routed.
+    # Counted on the routed design by syn/pnr_corners.tcl (nets of two or more pins without
+    # a routed wire), not taken from the flow's own stop on an unrouted net.
+    unrouted = int(metrics["finish__route__net__unrouted"])
+    if unrouted != 0:
+        problems.append("%d unrouted nets" % unrouted)
     cells = int(metrics["finish__design__instance__count"])
     area = float(metrics["finish__design__instance__area"])
     fields = [str(cells), "%.0f" % area]
@@ -146,7 +197,7 @@ def pnr(log_dir, report_dir):
         for corner in CORNERS:
             fields.append("%.1f/%.1f" % (row["%s_ws_%s" % (kind, corner)],
                                          row["%s_tns_%s" % (kind, corner)]))
-    fields += [str(drc), "0", "; ".join(problems) if problems else "passed"]
+    fields += [str(drc), str(unrouted), "; ".join(problems) if problems else "passed"]
     print("\t".join(fields))
     sys.exit(1 if problems else 0)
 

@@ -90,10 +90,14 @@ syn-tmr:
 
 # The layout of bringup-min, unit by unit (the whole top is past the 40,000 cells up to which
 # a single layout is asked for): every unit of idscp_top once, the compute core as its two
-# sub-units. Each unit runs the whole flow with syn/unit.sdc, one unit at a time (a layout of
-# 40,000 cells takes about 15 GB); report.py reads each unit's reports into one row, and the
+# sub-units, and the top level's own cells: idscp_top_glue (reset synchronizers, the top's
+# crossings, voter-event and status registers) and the two cells the top instantiates beside
+# it (the target-side tag echo, once for its six instances, and the fetch-enable
+# synchronizer). Each unit runs the whole flow with syn/unit.sdc, one unit at a time (a layout
+# of 40,000 cells takes about 15 GB); report.py reads each unit's reports into one row, and the
 # table fails when any unit misses a check. UNIT=<module> lays out that unit alone.
-PNR_UNITS ?= idscp_ctrl_core idscp_tcm idscp_tcm_port_mux idscp_axi_sub idscp_periph_xbar \
+PNR_UNITS ?= idscp_top_glue idscp_periph_tag_echo idscp_sync_2ff_tmr \
+  idscp_ctrl_core idscp_tcm idscp_tcm_port_mux idscp_axi_sub idscp_periph_xbar \
   idscp_sysctrl idscp_hrc idscp_ctq idscp_wdt idscp_emu idscp_intc idscp_dbg \
   idscp_cmp_frontend idscp_cmp_pipeline idscp_icache idscp_lsu idscp_axi_mgr
 PNR_LIST  = $(if $(strip $(UNIT)),$(UNIT),$(PNR_UNITS))

@@ -49,9 +49,10 @@ if {[llength $test_ports] > 0} {
   set_case_analysis 0 $test_ports
 }
 
-# Ports of the always-on domain: its reset and the system reset request.
-set aon_inputs  [get_ports -quiet {rst_aon_ni}]
-set aon_outputs [get_ports -quiet {sys_reset_req_o}]
+# Ports of the always-on domain: its reset and the timebase tick in, the system reset request
+# and the synchronized always-on reset (of the top level's own cells) out.
+set aon_inputs  [get_ports -quiet {rst_aon_ni mtime_tick_i}]
+set aon_outputs [get_ports -quiet {sys_reset_req_o rst_aon_no}]
 
 set core_inputs  [delete_from_list [all_inputs] $clock_ports]
 set core_inputs  [delete_from_list $core_inputs $aon_inputs]
@@ -112,6 +113,8 @@ if {[llength $aon_clk_ports] > 0} {
   # The always-on reset input reaches clk_core logic only through the interface's reset
   # synchronizer and level synchronizer (which accept a level that changes at any time); its
   # delay is stated against clk_aon, so a bound into clk_core would compare unrelated edges.
+  # The timebase tick enters the clk_aon flop of its pulse synchronizer only, so the exception
+  # removes no path of it.
   set_false_path -from $aon_inputs -to [get_clocks clk_core]
 }
 

@@ -216,7 +216,6 @@ module idscp_top
   // ------------------------------------------------------------------------------------------
   logic [2:0] rst_dbg_tmr_n;  // the debug module's reset (rst_core_ni only), one per copy
   logic       rst_dbg_n;  // bit 0: every flop of the debug module
-  logic       rst_sys_in_n;  // rst_dbg_n and no NDMRESET, into the complex's synchronizer
   logic [2:0] rst_core_tmr_n;  // the complex's reset, one per copy of its triplicated registers
   logic       rst_core_n;  // bit 0: every other flop of the core domain
   logic       rst_aon_n;
@@ -224,83 +223,21 @@ module idscp_top
   logic       ndmreset;
   logic       dbg_en;
   logic       sys_out_of_rst;
-  logic       mtime_tick;
   logic       mtime_inc;
   logic       timebase_sel;
 
-  // The core-domain reset synchronizers are triplicated and have one voted output per copy:
-  // rst_core_tmr_n[0] resets copy A of every triplicated register of the control domain (the
-  // control core, the context transfer queue, the TCM and its port multiplexer), [1] copy B,
-  // [2] copy C, so a single upset in one of their flops or a transient in one of their voters
-  // cannot reset the domain's triplicated state. Every other flop of the core domain takes
-  // rst_core_n, which is bit 0. The complex's synchronizer takes the debug module's reset ANDed
-  // with NDMRESET (a flop of the debug module reset by rst_dbg_n): only one of the two changes
-  // at a time, so its input has no glitch; test mode keeps NDMRESET out.
-  idscp_rst_sync_tmr u_rst_sync_core (
-      .clk_i      (clk_core_i),
-      .rst_ni     (rst_core_ni),
-      .test_mode_i(test_mode_i),
-      .rst_tmr_no (rst_dbg_tmr_n)
-  );
-
-  assign rst_dbg_n    = rst_dbg_tmr_n[0];
-  assign rst_sys_in_n = rst_dbg_n && (!ndmreset || test_mode_i);
-
-  idscp_rst_sync_tmr u_rst_sync_sys (
-      .clk_i      (clk_core_i),
-      .rst_ni     (rst_sys_in_n),
-      .test_mode_i(test_mode_i),
-      .rst_tmr_no (rst_core_tmr_n)
-  );
-
-  assign rst_core_n = rst_core_tmr_n[0];
-
-  // The complex's reset state as a level of the debug module's domain (system bus access is
-  // refused until it reads released), and the debug-enable input. The reset state comes from a
-  // flop of the complex's domain (u_sys_rst_state), not from the reset net, which is no data
-  // path: the flop falls with rst_core_n and rises one edge after its release, and the
-  // synchronizer, reset by the debug module's own reset, takes it like any level.
-  logic sys_released;
-
-  idscp_rst_state u_sys_rst_state (
-      .clk_i     (clk_core_i),
-      .rst_ni    (rst_core_n),
-      .released_o(sys_released)
-  );
-
-  idscp_sync_2ff #(
-      .Width   (2),
-      .ResetVal(2'b00)
-  ) u_sync_dbg (
-      .clk_i (clk_core_i),
-      .rst_ni(rst_dbg_n),
-      .d_i   ({sys_released, dbg_en_i}),
-      .q_o   ({sys_out_of_rst, dbg_en})
-  );
-
-  // Timebase: each clk_aon tick becomes one clk_core cycle of mtime_tick (ticks at least
-  // three clk_core cycles apart, the pulse synchronizer's limit).
-  idscp_pulse_sync u_sync_mtime_tick (
-      .src_clk_i  (clk_aon_i),
-      .src_rst_ni (rst_aon_n),
-      .src_pulse_i(mtime_tick_i),
-      .dst_clk_i  (clk_core_i),
-      .dst_rst_ni (rst_core_n),
-      .dst_pulse_o(mtime_tick)
-  );
-
-  assign mtime_inc = timebase_sel ? mtime_tick : 1'b1;
-
-  idscp_rst_sync u_rst_sync_aon (
-      .clk_i      (clk_aon_i),
-      .rst_ni     (rst_aon_ni),
-      .test_mode_i(test_mode_i),
-      .rst_no     (rst_aon_n)
-  );
+  // The top level's own cells (idscp_top_glue): the reset synchronizers, the crossings of
+  // dbg_en_i, of the complex's reset state and of mtime_tick_i, the voter-event registers and
+  // the SoC status registers. The core-domain resets are triplicated with one voted output per
+  // copy: rst_core_tmr_n[0] resets copy A of every triplicated register of the control domain
+  // (the control core, the context transfer queue, the TCM and its port multiplexers), [1] copy
+  // B, [2] copy C. Every other flop of the core domain takes rst_core_n, which is bit 0; the
+  // debug module takes rst_dbg_n, the reset of rst_core_ni alone. The instance follows the
+  // declarations of the unit signals it connects ("Top level's own cells").
 
   // The fetch-enable strap decides whether the control core runs at all: its synchronizer is
   // triplicated, so a single upset of one of its flops can neither start nor stop the core.
-  logic fetch_en_mm;
+  logic       fetch_en_mm;
 
   idscp_sync_2ff_tmr #(
       .Width   (1),
@@ -471,14 +408,11 @@ module idscp_top
   logic hrc_mm;
   logic [NumRegTgt-1:0] echo_mm;
   logic [SupNumSrc-1:0] sup_mm;
-  logic [SupNumSrc-1:0] sup_mm_q;
-  logic [SupNumSrc-1:0] sup_err_rise_q;
   idscp_err_event_t sup_err;
 
   // Error events and injection
   idscp_err_event_t ctrl_err;
   idscp_err_event_t ctrl_timeout_err;
-  logic tcm_mux_err_valid_q;
   idscp_err_event_t tcm_mux_err;
   idscp_err_event_t ctq_err;
   idscp_err_event_t cmp_err;
@@ -591,6 +525,53 @@ module idscp_top
   assign s_axi_rresp_o   = s_axi_rsp.r.resp;
   assign s_axi_rlast_o   = s_axi_rsp.r.last;
   assign s_axi_rvalid_o  = s_axi_rsp.r_valid;
+
+  // ------------------------------------------------------------------------------------------
+  // Top level's own cells
+  // ------------------------------------------------------------------------------------------
+  logic [NumHarts-1:0] hart_halted;
+  logic [NumHarts-1:0] hart_sleeping;
+
+  idscp_top_glue #(
+      .Cfg      (Cfg),
+      .SupNumSrc(SupNumSrc)
+  ) u_glue (
+      .clk_core_i        (clk_core_i),
+      .rst_core_ni       (rst_core_ni),
+      .clk_aon_i         (clk_aon_i),
+      .rst_aon_ni        (rst_aon_ni),
+      .test_mode_i       (test_mode_i),
+      .ndmreset_i        (ndmreset),
+      .rst_dbg_tmr_no    (rst_dbg_tmr_n),
+      .rst_core_tmr_no   (rst_core_tmr_n),
+      .rst_aon_no        (rst_aon_n),
+      .dbg_en_i          (dbg_en_i),
+      .dbg_en_o          (dbg_en),
+      .sys_out_of_rst_o  (sys_out_of_rst),
+      .mtime_tick_i      (mtime_tick_i),
+      .timebase_sel_i    (timebase_sel),
+      .mtime_inc_o       (mtime_inc),
+      .tcm_mux_mismatch_i(tcm_mux_mismatch),
+      .tcm_mux_err_o     (tcm_mux_err),
+      .sup_mm_i          (sup_mm),
+      .sup_err_o         (sup_err),
+      .ctrl_halted_i     (dbg_rsp[0].halted),
+      .ctrl_sleeping_i   (ctrl_sleeping),
+      .hart_halted_i     (hart_halted),
+      .hart_sleeping_i   (hart_sleeping),
+      .ctrl_halted_o     (ctrl_halted_o),
+      .ctrl_sleeping_o   (ctrl_sleeping_o),
+      .hart_halted_o     (hart_halted_o),
+      .hart_sleeping_o   (hart_sleeping_o)
+  );
+
+  assign rst_dbg_n  = rst_dbg_tmr_n[0];
+  assign rst_core_n = rst_core_tmr_n[0];
+
+  for (genvar h = 0; h < NumHarts; h++) begin : gen_hart_status
+    assign hart_halted[h]   = hart_status[h].halted;
+    assign hart_sleeping[h] = hart_status[h].sleeping;
+  end
 
   // ------------------------------------------------------------------------------------------
   // Control core
@@ -733,32 +714,15 @@ module idscp_top
 
   assign tcm_mux_mismatch = port_mux_mismatch || dbg_tcm_mux_mismatch;
 
-  // The routing flop's voter disagreement, as a control-domain voter event: the valid comes
-  // from a flop, the other fields are constants.
-  always_ff @(posedge clk_core_i or negedge rst_core_n) begin
-    if (!rst_core_n) begin
-      tcm_mux_err_valid_q <= 1'b0;
-    end else begin
-      tcm_mux_err_valid_q <= tcm_mux_mismatch;
-    end
-  end
-
-  always_comb begin
-    tcm_mux_err          = ErrEventNone;
-    tcm_mux_err.valid    = tcm_mux_err_valid_q;
-    tcm_mux_err.src      = ErrSrcCtrlVoter;
-    tcm_mux_err.sev      = SevCorrectable;
-    tcm_mux_err.syndrome = 8'hFE;
-  end
+  // The routing flops' voter disagreement becomes a control-domain voter event in u_glue.
 
   // ------------------------------------------------------------------------------------------
   // Supervisory-path voters: the crossbar's slots, order FIFOs and control-core port, system
   // control's lock and scrubber enables, the hart run controller, the fetch-enable
   // synchronizer, the TCM banks' injection, read-source and event-valid registers and the
-  // target-side tag registers. Each source's disagreement level is registered; every rising
-  // edge of a source (a new disagreement) raises one control-domain voter event whose
-  // syndrome names the sources that rose (bit SupSrc*). The event's valid and syndrome come
-  // from flops, the other fields are constants.
+  // target-side tag registers. u_glue registers each source's disagreement level and raises
+  // one control-domain voter event per rising edge, whose syndrome names the sources that rose
+  // (bit SupSrc*).
   // ------------------------------------------------------------------------------------------
   always_comb begin
     sup_mm                = '0;
@@ -770,23 +734,6 @@ module idscp_top
     sup_mm[SupSrcTagEcho] = |echo_mm;
   end
 
-  always_ff @(posedge clk_core_i or negedge rst_core_n) begin
-    if (!rst_core_n) begin
-      sup_mm_q       <= '0;
-      sup_err_rise_q <= '0;
-    end else begin
-      sup_mm_q       <= sup_mm;
-      sup_err_rise_q <= sup_mm & ~sup_mm_q;
-    end
-  end
-
-  always_comb begin
-    sup_err          = ErrEventNone;
-    sup_err.valid    = |sup_err_rise_q;
-    sup_err.src      = ErrSrcCtrlVoter;
-    sup_err.sev      = SevCorrectable;
-    sup_err.syndrome = 8'(sup_err_rise_q);
-  end
 
   // ------------------------------------------------------------------------------------------
   // AXI4 subordinate (boot loading, register access)
@@ -1238,35 +1185,8 @@ module idscp_top
                            ctq_irq, intc_irq[0].handover, intc_irq[0].ferr,
                            periph_timeout, periph_late_drop};
 
-  // ------------------------------------------------------------------------------------------
-  // SoC status outputs: registered, so that each is a glitch-free flop output for the SoC's
-  // synchronizers (one cycle after the state it reports)
-  // ------------------------------------------------------------------------------------------
-  logic                ctrl_halted_q;
-  logic                ctrl_sleeping_q;
-  logic [NumHarts-1:0] hart_halted_q;
-  logic [NumHarts-1:0] hart_sleeping_q;
-
-  always_ff @(posedge clk_core_i or negedge rst_core_n) begin
-    if (!rst_core_n) begin
-      ctrl_halted_q   <= 1'b0;
-      ctrl_sleeping_q <= 1'b0;
-      hart_halted_q   <= '0;
-      hart_sleeping_q <= '0;
-    end else begin
-      ctrl_halted_q   <= dbg_rsp[0].halted;
-      ctrl_sleeping_q <= ctrl_sleeping;
-      for (int unsigned h = 0; h < NumHarts; h++) begin
-        hart_halted_q[h]   <= hart_status[h].halted;
-        hart_sleeping_q[h] <= hart_status[h].sleeping;
-      end
-    end
-  end
-
-  assign ctrl_halted_o   = ctrl_halted_q;
-  assign ctrl_sleeping_o = ctrl_sleeping_q;
-  assign hart_halted_o   = hart_halted_q;
-  assign hart_sleeping_o = hart_sleeping_q;
+  // The SoC status outputs are registered in u_glue, so that each is a glitch-free flop output
+  // for the SoC's synchronizers (one cycle after the state it reports).
 
   // ------------------------------------------------------------------------------------------
   // Assertions

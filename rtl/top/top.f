@@ -1,1 +1,2 @@
+idscp_top_glue.sv
 idscp_top.sv
