@@ -51,6 +51,63 @@ report_checks -path_delay max -from $regs -to $regs -group_path_count 10 \
 report_checks -path_delay max -from $regs -to $regs -format full \
   -fields {fanout input_pins} -digits 1 >> $rpt
 
+# Named paths of the whole top (none for a unit run): the worst path through each, found by
+# the cells and nets it starts from, runs through or ends at. A pattern that matches nothing
+# leaves its path without a slack, which syn/report.py reports as a failure.
+proc named_path { title from through to {from_ref {DFF|fakeram|fakeregfile}} } {
+  set fh [open $::rpt a]
+  puts $fh "-- path: $title"
+  close $fh
+  set args {}
+  foreach {option kind pattern} [list -from cells $from -through nets $through -to cells $to] {
+    if {$pattern eq ""} {
+      continue
+    }
+    set objects [get_$kind -quiet $pattern]
+    if {$option eq "-from"} {
+      set objects [filter_cells $objects $from_ref]
+    } elseif {$kind eq "cells"} {
+      set objects [filter_cells $objects {DFF|fakeram|fakeregfile}]
+    }
+    if {[llength $objects] == 0} {
+      set fh [open $::rpt a]
+      puts $fh "no $kind match $pattern"
+      close $fh
+      return
+    }
+    lappend args $option $objects
+  }
+  report_checks -path_delay max {*}$args -format full -fields {fanout cap slew} \
+    -digits 1 >> $::rpt
+}
+
+# The cells whose library cell matches a pattern: registers and RAM macros, where a path
+# starts or ends.
+proc filter_cells { cells ref_pattern } {
+  set found {}
+  foreach cell $cells {
+    if {[regexp $ref_pattern [get_property $cell ref_name]]} {
+      lappend found $cell
+    }
+  }
+  return $found
+}
+
+section "Named paths"
+if {$::env(DESIGN_NAME) eq "idscp_top"} {
+  # The compute core's branch resolution to issue: from the EX stage registers through the
+  # mispredict's per-hart flush of RR and the issue select.
+  named_path "compute branch resolve to issue" \
+    {u_cmp.u_pipeline.ex_q*} {u_cmp.u_pipeline.ex_flush_hart*} {}
+  # The load-store unit's response into the compute pipeline: from any register or RAM of the
+  # load-store unit to a register of the pipeline.
+  named_path "LSU response into the compute pipeline" \
+    {u_lsu.*} {} {u_cmp.u_pipeline.*}
+  # The data-cache lookup: from the data macros of the cache (RAM read), through the SECDED
+  # decoders, forwarding, way select and alignment, to wherever it ends.
+  named_path "data-cache lookup" {u_lsu.u_dcache.*} {} {} {fakeram|fakeregfile}
+}
+
 section "Unclocked and unconstrained checks"
 check_setup -verbose -unconstrained_endpoints -no_clock >> $rpt
 

@@ -121,3 +121,30 @@ pnr: syn-tools
 	done
 	python3 $(SYN_DIR)/report.py pnr-table $(PNR_ROWS) > $(PNR_TABLE); \
 	 status=$$?; cat $(PNR_TABLE); exit $$status
+
+# The netlist check from X (dv/tb/netlist/tb_netlist_x.sv) on the flow's netlist of idscp_top
+# in SYN_CFG (run make synth SYN_CFG=... first): Icarus Verilog with the platform's asap7 cell
+# models, read where they lie under $(FLOW_HOME), and the macro models of syn/ram/models.
+# Fails when a control output is unknown in any cycle after reset, or when the simulation does
+# not end with its result line.
+NETX_STDCELL = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+NETX_CELLS   = $(foreach k,AO_RVT_TT_201020 INVBUF_RVT_TT_201020 OA_RVT_TT_201020 \
+  SEQ_RVT_TT_220101 SIMPLE_RVT_TT_201020,$(NETX_STDCELL)/asap7sc7p5t_$(k).v)
+NETX_HARTS   = $(if $(filter bringup-min,$(SYN_CFG)),2,4)
+NETX_IRQS    = $(if $(filter bringup-min,$(SYN_CFG)),16,64)
+NETX_DIR     = $(SYN_BUILD)/netlist-x-$(SYN_CFG)
+
+.PHONY: netlist-x
+netlist-x: syn-tools
+	@command -v iverilog >/dev/null || { echo "netlist-x: iverilog not found"; exit 1; }
+	@for f in $(NETX_CELLS) $(call syn_dir,results,idscp_top,$(SYN_CFG))/1_2_yosys.v; do \
+	  test -f $$f || { echo "netlist-x: missing $$f"; exit 1; }; done
+	@mkdir -p $(NETX_DIR)
+	iverilog -g2012 -o $(NETX_DIR)/tb.vvp -s tb_netlist_x \
+	  -P tb_netlist_x.NumHarts=$(NETX_HARTS) -P tb_netlist_x.NumIrqSrc=$(NETX_IRQS) \
+	  $(SYN_ROOT)/dv/tb/netlist/tb_netlist_x.sv \
+	  $(call syn_dir,results,idscp_top,$(SYN_CFG))/1_2_yosys.v $(NETX_CELLS) \
+	  $(SYN_ROOT)/syn/ram/models/fake*.sv > $(NETX_DIR)/build.log 2>&1 || \
+	  { tail -20 $(NETX_DIR)/build.log; exit 1; }
+	vvp -n $(NETX_DIR)/tb.vvp > $(NETX_DIR)/sim.log 2>&1; \
+	 grep -E "^NETLIST X" $(NETX_DIR)/sim.log; grep -q "^NETLIST X CHECK PASSED" $(NETX_DIR)/sim.log
