@@ -395,9 +395,11 @@ Clocks and the SDC
 ------------------
 
 ``syn/idscp.sdc`` declares ``clk_core`` (2,500 ps) and ``clk_aon`` (10,000 ps) on their ports,
-puts an input and output delay of 30 % of its clock's period on every port (``rst_aon_ni``,
-``mtime_tick_i`` and ``sys_reset_req_o`` against ``clk_aon``, every other port against
-``clk_core``), and bounds every path between the two clocks with ``set_max_delay`` of one
+puts a maximum input and output delay of 30 % of its clock's period on every port
+(``rst_aon_ni``, ``mtime_tick_i`` and ``sys_reset_req_o`` against ``clk_aon``, every other port
+against ``clk_core``), a minimum input delay of 0 and a minimum output delay of -50 ps (the
+receiving flop's hold time and 40 ps of clock skew between the complex and its neighbour),
+an asap7 ``BUFx2`` as the driving cell of every input and a 4 fF load on every output, and bounds every path between the two clocks with ``set_max_delay`` of one
 clk_core period (ignoring clock latency) and no hold check: those paths end in the first flop of
 a synchronizer cell (``idscp_sync_2ff``, ``idscp_pulse_sync``, ``idscp_cdc_handshake``,
 ``idscp_rst_sync``, ``idscp_rst_sync_tmr``) or are a handshake's held data bus. The clocks are

@@ -8,7 +8,13 @@ asap7 netlist read back). A voter is a cell whose type contains MAJ (the voter w
 library cell, a black box when no liberty is read). For every bit of every idscp_tmr_reg:
   * three flops drive copy_a_q, copy_b_q and copy_c_q of that bit (through at most one
     inverter or buffer, for flops with an inverted output), unless all three copies are the
-    same constant (a bit that synthesis removed, such as an unused field);
+    same constant (a bit that synthesis removed, such as an unused field), or no copy's net is
+    left in the netlist and the register's next state of that bit is a constant in the RTL
+    (the flow's netlist drops the nets of a removed constant bit);
+  * a copy whose net is gone from the netlist while the other two are flops is found as the
+    third input of the voters that read the other two: synthesis merges a copy with an
+    identical flop outside the register (same input, clock, reset net and reset value), which
+    keeps three distinct flops and three voters; such bits are counted as merged;
   * three distinct voter cells each read the three copies;
   * unless the register is loaded on every edge, the three flops have three distinct D nets,
     and each D net reaches its own voter within a few cells (a matching of copies to voters),
@@ -104,6 +110,21 @@ class Netlist:
             bit = ins[0]
         return None
 
+    def merged_copy(self, qbits):
+        """qbits with its one missing copy replaced by the third input common to the voters
+        that read the other two copies, when there are three such voters."""
+        known = [b for b in qbits if b is not None]
+        thirds = set()
+        count = 0
+        for ins, names in self.voters_of.items():
+            if len(ins) == 3 and all(b in ins for b in known):
+                thirds.update(ins - set(known))
+                count += len(names)
+        if len(thirds) != 1 or count != 3:
+            return qbits
+        third = thirds.pop()
+        return [third if b is None else b for b in qbits]
+
     def d_net(self, flop):
         conns = self.cells[flop]["connections"]
         for port in ("D", "d"):
@@ -164,7 +185,8 @@ def main():
         if match:
             inst = match.group("inst")
             en = rtl["netnames"].get(inst + ".en_i", {}).get("bits", [])
-            regs[inst] = (len(info["bits"]), en == ["1"])
+            d_in = rtl["netnames"].get(inst + ".d_i", {}).get("bits", [])
+            regs[inst] = (len(info["bits"]), en == ["1"], d_in)
     chains = sorted(m.group("inst") for n in rtl["netnames"] if (m := CHAIN_RE.match(n)))
 
     bad = collections.defaultdict(list)
@@ -172,13 +194,21 @@ def main():
     held_bits = 0
     loaded_bits = 0
     const_bits = 0
-    for inst, (width, loaded) in sorted(regs.items()):
+    merged_bits = []
+    for inst, (width, loaded, d_in) in sorted(regs.items()):
         for i in range(width):
             where = f"{inst}[{i}]"
             qbits = [net.bit(f"{inst}.copy_{c}_q", i) for c in COPIES]
             if all(b in ("0", "1") for b in qbits) and len(set(qbits)) == 1:
                 const_bits += 1
                 continue
+            if all(b is None for b in qbits) and i < len(d_in) and d_in[i] in ("0", "1"):
+                const_bits += 1
+                continue
+            if qbits.count(None) == 1:
+                qbits = net.merged_copy(qbits)
+                if None not in qbits:
+                    merged_bits.append(where)
             flops = [net.flop_of(b) if b is not None else None for b in qbits]
             if None in flops or len(set(flops)) != 3:
                 bad["three flops"].append(f"{where}: flops {flops}")
@@ -227,10 +257,12 @@ def main():
         for line in lines[:20]:
             print(f"TMR CHECK FAILED: {kind}: {line}")
         print(f"TMR CHECK FAILED: {kind}: {len(lines)} in all")
-    total = sum(w for w, _ in regs.values())
+    for line in merged_bits[:20]:
+        print(f"TMR note: copy merged with an identical flop outside the register: {line}")
+    total = sum(w for w, _, _ in regs.values())
     print(f"TMR check: {args.top}: {len(regs)} registers, {total} voted bits "
           f"({held_bits} with a hold select, {loaded_bits} loaded on every edge, "
-          f"{const_bits} constant), "
+          f"{const_bits} constant, {len(merged_bits)} with a merged copy), "
           f"{len(chains)} reset synchronizers: " + ("FAILED" if bad else "passed"))
     return 1 if bad else 0
 

@@ -105,6 +105,15 @@ The port lists below are binding for the units that instantiate the cells.
   input reset. The top level connects bit 0 to copy A, 1 to B, 2 to C of every triplicated
   register of the control domain, and bit 0 to every other flop of the core domain.
 
+``idscp_rst_state``
+  ``clk_i, rst_ni, released_o``. A flop cleared asynchronously by ``rst_ni`` and set on the
+  first ``clk_i`` edge after its release: the reset state of a domain as data. A reader never
+  samples a reset net itself (it drives every flop of its domain and is unbuffered until
+  clock-tree synthesis, so as data it has no bounded delay); ``released_o`` falls
+  asynchronously with the reset, so a reader in another reset domain takes it through
+  ``idscp_sync_2ff``. The top level's glue uses it for the complex's reset state that the
+  debug module waits for.
+
 ``idscp_pulse_sync``
   ``src_clk_i, src_rst_ni, src_pulse_i, dst_clk_i, dst_rst_ni, dst_pulse_o``. Toggle-based
   single-cycle pulse transfer; source pulses must be at least three destination cycles apart.
@@ -183,6 +192,8 @@ idscp_sync_2ff         two to three destination edges
 idscp_sync_2ff_tmr     as ``idscp_sync_2ff``, through the majority voter
 idscp_rst_sync         assertion immediate; release on the second edge after ``rst_ni`` rises
 idscp_rst_sync_tmr     as ``idscp_rst_sync``, each output through its own majority voter
+idscp_rst_state        falls with ``rst_ni`` (asynchronous); rises on the first edge after
+                       its release
 idscp_pulse_sync       two to three destination edges; source pulses at least three
                        destination cycles apart
 idscp_cdc_handshake    source accept to ``dst_valid_o``: two to three destination edges;

@@ -558,8 +558,10 @@ Integration
   (``u_dbg_tcm_mux``), whose second requester is the AXI4 subordinate and whose output is the
   first requester of the TCM sub port's ``idscp_tcm_port_mux`` (``u_tcm_port_mux``).
 * ``dbg_en_i``: the top-level ``dbg_en_i`` through ``idscp_sync_2ff``; ``sys_rst_i``: the
-  complex's reset through the same synchronizer (inverted); ``ndmreset_o``: into the complex's
-  reset synchronizer input.
+  complex's reset state, a flop of the complex's reset domain (``idscp_rst_state``, released
+  one edge after the complex's reset), through the same synchronizer (inverted);
+  ``ndmreset_o``: into the complex's reset synchronizer input. These cells sit in the top
+  level's glue unit (``idscp_top_glue``, instance ``u_glue``).
 * ``axi_req_o`` / ``axi_rsp_i``: AXI4 manager client index 3 (``ClientDbg``).
 * ``reg_req_*`` / ``reg_rsp_*``: crossbar requester port ``PeriphReqDebug`` (``ReqDbg``).
 

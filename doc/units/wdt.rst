@@ -145,9 +145,9 @@ Top-level connection
 port                       connect to
 =========================  ==================================================================
 ``clk_core_i``             ``clk_core_i`` of the top level
-``rst_core_ni``            ``rst_core_n``, the synchronized core reset (``u_rst_sync_core``)
+``rst_core_ni``            ``rst_core_n``, the synchronized core reset (``u_glue.u_rst_sync_sys``)
 ``clk_aon_i``              ``clk_aon_i`` of the top level
-``rst_aon_ni``             ``rst_aon_n``, the synchronized always-on reset (``u_rst_sync_aon``)
+``rst_aon_ni``             ``rst_aon_n``, the synchronized always-on reset (``u_glue.u_rst_sync_aon``)
 ``test_mode_i``            ``test_mode_i`` of the top level
 ``req_*``, ``rsp_*``       the crossbar's target port ``PeriphTgtWdt``; set that bit of the
                            crossbar's ``TargetPresent``
