@@ -84,6 +84,12 @@ Features not yet built
   and the reports of every compared hart. The ``qemu`` marks of ``top_dbg``, ``top_err_poison``,
   ``top_err_cache`` and the two IPC benchmarks ran against the DUT and QEMU in ``.ci/run`` of
   commit ``460dcbc`` (passed).
+* Netlist simulation: one top-level test on the flow's netlist of bringup-min is not built.
+  The top-level testbench is class-based SystemVerilog for Verilator, which does not read the
+  asap7 cell models' UDP tables, and Icarus Verilog, which reads them, does not run the
+  testbench's classes; a netlist test needs a plain driver of the AXI4 subordinate's boot load
+  and of the program's result check. Only the check from X runs on the netlist
+  (``make netlist-x``; synthesis page, "Results").
 * Scan insertion: ``scan_en_i`` is reserved and unused.
 * Compute harts' ``dcsr``: read only (``cause``, ``prv``); ``ebreakm`` and ``step`` are built for
   the control core only, so an EBREAK on a compute hart always traps and a compute hart is

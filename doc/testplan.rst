@@ -3449,6 +3449,27 @@ test); the report on the ``emu`` run alone (``--allow-partial``): ``rtl/emu`` 20
 (97.1 %), 59 of 60 branches (98.3 %). Not run: the full coverage run, so there is no figure for
 the other units or overall, and ``make coverage`` is not in ``.ci/run``.
 
+Netlist check from X (``make netlist-x``, ``dv/tb/netlist``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tb/netlist/tb_netlist_x.sv`` simulates the flow's netlist of ``idscp_top`` in Icarus
+Verilog with the platform's asap7 cell models (UDP flops, which start at X) and the macro
+models of ``syn/ram/models`` (contents not initialised). Both resets are held low for 16
+clk_core cycles with both clocks running and every input idle (no AXI4, APB or interrupt
+traffic, the subordinate's response ready high), then released with ``ctrl_fetch_en_i`` and
+``dbg_en_i`` high; for 2,000 cycles every control output must be 0 or 1 at each falling clk_core
+edge: the valid, ready and last-response lines of both AXI4 ports, the subordinate's response
+codes while their valid is high, ``apb_pready_o`` and ``apb_pslverr_o``, the error outputs,
+``sys_reset_req_o``, ``doorbell_o`` and the halted and sleeping status. Expected values: the
+integration guide's port table (every control output is defined after reset), not the design.
+Copy-check: against a stand-in for the netlist that drives ``m_axi_awvalid_o`` unknown, the
+check fails (``NETLIST X: cycle 0 after reset: m_axi_awvalid_o unknown``, ``NETLIST X CHECK
+FAILED``); against one that drives every output 0 it passes.
+
+RESULT_NETX
+
+Not built: one top-level test (a program run with checked results) on the flow's netlist.
+
 Build time
 ~~~~~~~~~~
 

@@ -13,16 +13,23 @@ file                contents
 ==================  ==========================================================================
 ``synth.mk``        the ``synth`` and ``pnr`` targets, included by the top ``Makefile``
 ``config.mk``       the ORFS design configuration: platform, sources, corners, RAM macros
-``idscp.sdc``       the top-level constraints (clk_core 2500 ps, clk_aon 10000 ps, port delays)
+``idscp.sdc``       the top-level constraints (clk_core 2500 ps, clk_aon 10000 ps, port delays,
+                    driving cell and load)
 ``unit.sdc``        the constraints of every unit built or laid out alone: ``clk_i`` or
                     ``clk_core_i`` at 2500 ps, ``clk_aon_i`` at 10000 ps where the unit has
-                    it, every other port delayed by 30 % of its clock's period, as at the top
+                    it, every other port with the same delays, driving cell and load as at the
+                    top
+``units/``          settings of single units (those without a ``Cfg`` parameter)
 ``pre_cts.tcl``     the hook of the layout steps before clock-tree synthesis (data pins only)
-``sta.tcl``         OpenSTA setup report of a synthesized netlist at the slow corner
+``pnr_corners.tcl`` the hook after the layout's final report: setup and hold slack per corner
+                    and the count of unrouted nets, as metrics
+``sta.tcl``         OpenSTA setup report of a synthesized netlist at the slow corner, with the
+                    named paths of the whole top
 ``flist.py``        flattens ``rtl/idscp.f`` for ORFS, reading ``syn/ram/ram.f`` (the asap7 RAM
                     wrappers) in place of ``rtl/common/ram.f`` (the simulation models)
-``report.py``       summarizes the reports and fails on a missing report or section, or on
-                    a failed triplication check
+``report.py``       summarizes the reports and fails on a missing report, section or named
+                    path, on a missed setup margin, on an unclocked or unconstrained pin, on a
+                    failed triplication check, and in the layout table on any failed check
 ``check_tmr.py``    the triplication check of a mapped netlist (`Triplication on the netlist`_)
 ``cells/``          the asap7 voter wrapper ``idscp_tmr_vote`` (one ``MAJx2`` per bit) and its
                     file list ``vote.f``, read in place of ``rtl/common/vote.f``
@@ -39,7 +46,13 @@ on ``PATH``. The flow uses at most ``NUM_CORES`` (default 4) threads.
 
 ``make synth``
   Synthesizes ``idscp_top`` in server-main (``Config = 0``), reports setup timing at the
-  slow corner with ``syn/idscp.sdc`` and checks triplication on the netlist (``syn-tmr``).
+  slow corner with ``syn/idscp.sdc`` (``sta.tcl``) and checks triplication on the netlist
+  (``syn-tmr``). It fails when the worst setup slack is below **+250 ps**, the margin that a
+  netlist before placement must keep for what placement, buffering, wires and the clock tree
+  add (ideal clocks, no wires, unbuffered high-fan-out nets before it); when OpenSTA's
+  ``check_setup`` counts any unclocked register pin, unconstrained endpoint or port without a
+  delay; when a named path of ``sta.tcl`` is not found in the netlist; or when the
+  triplication check fails.
 
 ``make synth UNIT=<module>``
   The same for one unit alone (its ``Cfg`` parameter set to ``idscp_cfg_pkg::ServerMain``)
@@ -53,22 +66,51 @@ on ``PATH``. The flow uses at most ``NUM_CORES`` (default 4) threads.
   as its front end and its pipeline, since the core alone is past what one layout on a 24 GB
   machine can route) runs the whole ORFS flow (synthesis, floorplan, placement, clock tree,
   routing, finishing) with its ``Cfg`` set to ``idscp_cfg_pkg::BringupMin`` and
-  ``syn/unit.sdc``, one unit at a time. ``report.py`` reads each unit's reports into one row
-  of a table: cells, area, setup and hold WNS/TNS at the slow (WC) and fast (BC) corners,
-  router DRC count, unrouted nets, and the result. A unit fails on a router DRC violation,
-  negative setup or hold slack at either corner, an unclocked register pin, an unconstrained
-  endpoint or port (the floorplan's ``check_setup``), or a missing report or metric; the
-  table fails when any unit fails. ``UNIT=<module>`` lays out that unit alone. It runs
-  outside CI; a unit of about 40,000 cells takes two hours and 15 GB.
+  ``syn/unit.sdc``, one unit at a time. The top level's own cells are units too:
+  ``idscp_top_glue`` (the reset synchronizers, the top's crossings, the voter-event and status
+  registers), and the two cells the top instantiates beside it, ``idscp_periph_tag_echo`` (laid
+  out once for its six instances) and ``idscp_sync_2ff_tmr`` (the fetch-enable synchronizer).
+  ``report.py`` reads each unit's reports into one row of a table: cells, area, setup and
+  hold WNS/TNS at the slow (WC) and fast (BC) corners, router DRC count, unrouted nets, and
+  the result. The unrouted count is taken on the routed design by ``pnr_corners.tcl``: every
+  signal net with two or more pins and no routed wire (and no connection by abutment). A unit
+  fails on a router DRC violation, an unrouted net, negative setup or hold slack at either
+  corner, an unclocked register pin, an unconstrained endpoint or port (the floorplan's
+  ``check_setup``), or a missing report or metric; the table fails when any unit fails.
+  ``UNIT=<module>`` lays out that unit alone. It runs outside CI; a unit of about 40,000
+  cells takes two hours and 15 GB.
+
+``make netlist-x SYN_CFG=bringup-min``
+  The flow's netlist of ``idscp_top`` (run ``make synth`` of that configuration first) from X
+  in Icarus Verilog, with the platform's asap7 cell models read where they lie under
+  ``FLOW_HOME`` and the macro models of ``syn/ram/models``: the testbench
+  ``dv/tb/netlist/tb_netlist_x.sv`` holds both resets low for 16 clk_core cycles with both
+  clocks running and every input idle, releases them with the control core's fetch enabled,
+  and fails when a control output (every valid, ready and response-error line of the AXI4 and
+  APB ports, the error, reset-request, doorbell and status outputs) is unknown at any
+  falling clk_core edge of the next 2,000 cycles.
 
 Reports go to ``build/synth/``: ``<design>-<config>.rpt`` (cells, area, worst setup slack and
-the critical path's end points) and ``<design>-<config>.timing.rpt`` (the full critical path,
-the 30 worst endpoints, the 10 worst register-to-register paths, unconstrained endpoints), and
-``pnr-bringup-min.rpt`` (the layout table; ``pnr-<unit>.log`` holds each unit's flow output).
-ORFS's own logs, reports and results sit under
-``build/synth/{logs,reports,results}/asap7/<design>/<config>/``. A target fails when a tool, a
-flow step, a report or a report section is missing; negative slack is reported, and fails
-only ``make pnr``.
+the critical path's end points, the named paths, the ``check_setup`` counts, the result of
+each check) and ``<design>-<config>.timing.rpt`` (the full critical path, the 30 worst
+endpoints, the 10 worst register-to-register paths, the named paths in full, unconstrained
+endpoints), ``pnr-bringup-min.rpt`` (the layout table; ``pnr-<unit>.log`` holds each unit's
+flow output) and ``netlist-x-<config>/sim.log``. ORFS's own logs, reports and results sit
+under ``build/synth/{logs,reports,results}/asap7/<design>/<config>/``. A target fails when a
+tool, a flow step, a report or a report section is missing.
+
+Named paths
+~~~~~~~~~~~
+
+``sta.tcl`` reports the worst path of each of these in the whole top (found by the cells and
+nets it starts from, runs through or ends at; a pattern that matches nothing fails):
+
+* compute branch resolution to issue: from the EX stage registers (``u_cmp.u_pipeline.ex_q``)
+  through the mispredict's per-hart flush of RR and the issue select (``ex_flush_hart``);
+* the load-store unit's response into the compute pipeline: from any register or RAM of
+  ``u_lsu`` to a register of ``u_cmp.u_pipeline``;
+* the data-cache lookup: from the data-cache RAM macros (``u_lsu.u_dcache``) through the SECDED
+  decoders, forwarding, way select and alignment, to wherever it ends.
 
 Settings
 --------
@@ -100,6 +142,14 @@ Settings
 * ``GDS_ALLOW_EMPTY = fakeram.*|fakeregfile.*``: the platform ships no GDS for its
   fakeregfile macros (nor real layouts for its fakeram macros), so the final merge keeps
   those abstract cells empty instead of failing.
+* Ports, in ``idscp.sdc`` and ``unit.sdc`` alike: a maximum input and output delay of 30 % of
+  the port's clock period (the neighbour's share of the cycle); a minimum input delay of 0 (a
+  neighbour's flop with nothing behind it, on a clock that arrives earlier) and a minimum
+  output delay of -50 ps (the receiving flop's hold time, under 10 ps in the asap7 flop
+  models at the fast corner, and 40 ps of clock skew between the two blocks), so that a port
+  path's hold check starts with no margin from the port; an asap7 ``BUFx2`` driving every
+  input and a 4 fF load on every output (about four ``BUFx2`` inputs and their wire, the load
+  the flow's synthesis step assumes per output).
 * ``unit.sdc`` adds a setup uncertainty of 50 ps and a hold uncertainty of 10 ps on each
   clock, a 320 ps transition limit, and ``test_mode_i`` held at 0 by case analysis (the scan
   bypass of the reset synchronizers is not timed); its comments say how each asynchronous
@@ -120,7 +170,18 @@ whose ``en_i`` is tied high) and the netlist. For every voted bit of every insta
 
 * three flops drive ``copy_a_q``, ``copy_b_q``, ``copy_c_q`` of the bit (through at most one
   inverter or buffer, for flops with an inverted output), unless the three copies are the same
-  constant (a field that synthesis removed);
+  constant (a field that synthesis removed), or no copy's net is left in the netlist and the
+  register's next state of that bit is a constant in the RTL (the RTL is read with constants
+  folded; the flow's netlist drops the nets of a removed constant bit, such as the AMO bit of
+  the ITCM bank's pipeline control, which has no AMO unit);
+* a copy whose net is gone while the other two are flops is taken as the third input of the
+  three voters that read the other two: synthesis merges a kept copy with an identical flop
+  outside the register (same input, clock, reset net and reset value; ``opt_merge`` does not
+  honour keep on flops), which leaves three distinct flops and three voters. Such bits pass
+  and are counted and listed as merged: copy A of the context queue's ``rst_prev`` bits (its
+  previous-cycle copy of each hart's reset request) is the compute core's own register of the
+  same request (``hart_rst_q``), since copy A takes bit 0 of the complex's reset like every
+  other core-domain flop;
 * three distinct voter cells (type ``MAJ...``) each read the three copies;
 * unless the register is loaded on every edge: three distinct D nets, each reaching its own
   voter within six cells (a matching of copies to voters), so each copy has its own voter and
@@ -158,6 +219,34 @@ and only their wires carried keep), so one flop upset would have reset the domai
 each chain's process as well the three chains stay, and the check passes. Run 2026-12-20: all
 four units pass (control core 77 registers, 2,434 voted bits; context queue 48 registers, 975
 bits; TCM 9 registers, 62 bits, one of them a constant; one reset synchronizer).
+
+Paths the unit-by-unit layout leaves unchecked
+----------------------------------------------
+
+``make pnr`` lays out every unit against its port budgets, so what lies between the units is
+never placed, routed or timed after placement:
+
+* Every path that crosses a unit boundary is checked as two halves, each against the 30 %
+  budget of the other side: a unit may spend 1,700 ps from a flop to its output and the next
+  unit 1,700 ps from its input to a flop, 3,400 ps in all against the 2,500 ps period. The
+  sum is timed only by ``make synth`` of the whole top, before placement (ideal clocks, no
+  wires). The longest such chains go through the units' combinational port-to-port paths:
+  the compute pipeline's requests through the load-store unit, the AXI4 manager's client
+  ports and the TCM's compute ports to the ready and response signals, the peripheral
+  crossbar's request to its ready, the control core's data request through the TCM port
+  multiplexers into the TCM macros.
+* The wires between units, and the top level's own combinational logic between unit ports:
+  the per-hart interrupt merge of the interrupt controller, error management unit, watchdog
+  and context queue lines, the OR of the TCM multiplexers' voter levels and the assembly of
+  the supervisory disagreement vector, the debug request routing and the struct packing of the
+  AXI4 ports.
+* The reset distribution from the glue unit to every unit: each unit takes its reset as a
+  port with the budgets above, so recovery and removal at its flops are checked against those
+  budgets, not against the glue's reset synchronizer and a real reset tree across the die.
+* Clock skew between units: each unit has its own clock tree, balanced to its own flops only,
+  while the minimum port delays assume at most 40 ps between two blocks' trees.
+* The compute core's own flops outside its two laid-out sub-units (``hart_rst_q``, the
+  registered hart reset request, one per hart), which are in no unit of ``PNR_UNITS``.
 
 Results
 -------

@@ -143,7 +143,9 @@ lint, formal, elab and test); `make bench` prints the measured figures; `make se
 SEU campaign by the time-frame method (bringup-min; per class of flops and for the arrays,
 sampled (bit, frame) pairs with four faults each, P_FAIL with its 95 % interval; a fixed
 sample of it runs in `make test`); `make synth` and `make pnr` run the asap7 flow (outside
-CI; `make pnr` lays out bringup-min unit by unit into one table). `make coverage` and
+CI; `make pnr` lays out bringup-min unit by unit into one table, the top level's own cells as
+a unit of their own), and `make netlist-x` simulates the flow's netlist from X in Icarus
+Verilog. `make coverage` and
 `make mutants` exist but do not pass yet and are not in `.ci/run` (known-issues list). `make test`
 runs 707 tests, 10 of them known failures listed in the known-issues list; `.ci/run` on a
 clean clone took 25 minutes on an 8-core machine that was also running a synthesis job. The
