@@ -6,15 +6,11 @@ before any optimization: it names every idscp_tmr_reg instance and tells which a
 every edge, en_i tied high) and NETLIST.json (after synth -flatten, generic gates, or the flow's
 asap7 netlist read back). A voter is a cell whose type contains MAJ (the voter wrapper's
 library cell, a black box when no liberty is read). For every bit of every idscp_tmr_reg:
-  * three flops drive copy_a_q, copy_b_q and copy_c_q of that bit (through at most one
-    inverter or buffer, for flops with an inverted output), unless all three copies are the
-    same constant (a bit that synthesis removed, such as an unused field), or no copy's net is
-    left in the netlist and the register's next state of that bit is a constant in the RTL
-    (the flow's netlist drops the nets of a removed constant bit);
-  * a copy whose net is gone from the netlist while the other two are flops is found as the
-    third input of the voters that read the other two: synthesis merges a copy with an
-    identical flop outside the register (same input, clock, reset net and reset value), which
-    keeps three distinct flops and three voters; such bits are counted as merged;
+  * three flops drive copy_a_q, copy_b_q and copy_c_q of that bit (through inverters and
+    buffers only: an inverted flop output, and the buffer tree the flow builds on a copy of
+    large fan-out), unless all three copies are the same constant (a bit that synthesis
+    removed, such as an unused field: a constant net, or in the flow's netlist a net that
+    inverters and buffers drive from a TIELO or TIEHI cell);
   * three distinct voter cells each read the three copies;
   * unless the register is loaded on every edge, the three flops have three distinct D nets,
     and each D net reaches its own voter within a few cells (a matching of copies to voters),
@@ -43,6 +39,9 @@ VOTER_RE = re.compile(r"MAJ")
 # copy-A injection XOR and the enable logic mapped with them; inverters and buffers are free.
 CONE_DEPTH = 6
 PASS_TYPES = re.compile(r"^(\$_NOT_|\$_BUF_|INVx|BUFx|HB\dx)")
+# Longest chain of inverters and buffers walked from a copy's net back to its flop or tie cell.
+PASS_DEPTH = 16
+TIE_TYPES = {"TIELOx1_ASAP7_75t_R": "0", "TIEHIx1_ASAP7_75t_R": "1"}
 
 
 def load(path, top):
@@ -92,38 +91,40 @@ class Netlist:
             return None
         return bits[index]
 
-    def flop_of(self, bit):
-        """The flop driving a bit, directly or through one inverter or buffer."""
-        for _ in range(2):
+    def source_of(self, bit):
+        """(cell, inversions): the cell that drives a bit through inverters and buffers only,
+        and the number of inverters on the way; (None, 0) when there is none."""
+        inversions = 0
+        for _ in range(PASS_DEPTH + 1):
             if bit not in self.driver:
-                return None
+                return None, 0
             name, _port = self.driver[bit]
             cell = self.cells[name]
-            if is_flop(cell):
-                return name
             if not PASS_TYPES.match(cell["type"]):
-                return None
+                return name, inversions
+            if re.match(r"^(\$_NOT_|INVx)", cell["type"]):
+                inversions += 1
             ins = [b for p, bs in cell["connections"].items()
                    if cell.get("port_directions", {}).get(p) == "input" for b in bs]
-            if len(ins) != 1:
-                return None
+            if len(ins) != 1 or ins[0] in ("0", "1"):
+                return None, 0
             bit = ins[0]
-        return None
+        return None, 0
 
-    def merged_copy(self, qbits):
-        """qbits with its one missing copy replaced by the third input common to the voters
-        that read the other two copies, when there are three such voters."""
-        known = [b for b in qbits if b is not None]
-        thirds = set()
-        count = 0
-        for ins, names in self.voters_of.items():
-            if len(ins) == 3 and all(b in ins for b in known):
-                thirds.update(ins - set(known))
-                count += len(names)
-        if len(thirds) != 1 or count != 3:
-            return qbits
-        third = thirds.pop()
-        return [third if b is None else b for b in qbits]
+    def flop_of(self, bit):
+        """The flop driving a bit, directly or through inverters and buffers."""
+        name, _ = self.source_of(bit)
+        return name if name is not None and is_flop(self.cells[name]) else None
+
+    def const_of(self, bit):
+        """'0' or '1' for a constant bit or one driven from a tie cell through inverters and
+        buffers, else None."""
+        if bit in ("0", "1"):
+            return bit
+        name, inversions = self.source_of(bit)
+        if name is None or self.cells[name]["type"] not in TIE_TYPES:
+            return None
+        return str(int(TIE_TYPES[self.cells[name]["type"]]) ^ (inversions & 1))
 
     def d_net(self, flop):
         conns = self.cells[flop]["connections"]
@@ -185,8 +186,7 @@ def main():
         if match:
             inst = match.group("inst")
             en = rtl["netnames"].get(inst + ".en_i", {}).get("bits", [])
-            d_in = rtl["netnames"].get(inst + ".d_i", {}).get("bits", [])
-            regs[inst] = (len(info["bits"]), en == ["1"], d_in)
+            regs[inst] = (len(info["bits"]), en == ["1"])
     chains = sorted(m.group("inst") for n in rtl["netnames"] if (m := CHAIN_RE.match(n)))
 
     bad = collections.defaultdict(list)
@@ -194,21 +194,14 @@ def main():
     held_bits = 0
     loaded_bits = 0
     const_bits = 0
-    merged_bits = []
-    for inst, (width, loaded, d_in) in sorted(regs.items()):
+    for inst, (width, loaded) in sorted(regs.items()):
         for i in range(width):
             where = f"{inst}[{i}]"
             qbits = [net.bit(f"{inst}.copy_{c}_q", i) for c in COPIES]
-            if all(b in ("0", "1") for b in qbits) and len(set(qbits)) == 1:
+            consts = [net.const_of(b) if b is not None else None for b in qbits]
+            if None not in consts and len(set(consts)) == 1:
                 const_bits += 1
                 continue
-            if all(b is None for b in qbits) and i < len(d_in) and d_in[i] in ("0", "1"):
-                const_bits += 1
-                continue
-            if qbits.count(None) == 1:
-                qbits = net.merged_copy(qbits)
-                if None not in qbits:
-                    merged_bits.append(where)
             flops = [net.flop_of(b) if b is not None else None for b in qbits]
             if None in flops or len(set(flops)) != 3:
                 bad["three flops"].append(f"{where}: flops {flops}")
@@ -257,12 +250,10 @@ def main():
         for line in lines[:20]:
             print(f"TMR CHECK FAILED: {kind}: {line}")
         print(f"TMR CHECK FAILED: {kind}: {len(lines)} in all")
-    for line in merged_bits[:20]:
-        print(f"TMR note: copy merged with an identical flop outside the register: {line}")
-    total = sum(w for w, _, _ in regs.values())
+    total = sum(w for w, _ in regs.values())
     print(f"TMR check: {args.top}: {len(regs)} registers, {total} voted bits "
           f"({held_bits} with a hold select, {loaded_bits} loaded on every edge, "
-          f"{const_bits} constant, {len(merged_bits)} with a merged copy), "
+          f"{const_bits} constant), "
           f"{len(chains)} reset synchronizers: " + ("FAILED" if bad else "passed"))
     return 1 if bad else 0
 

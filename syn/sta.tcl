@@ -95,17 +95,19 @@ proc filter_cells { cells ref_pattern } {
 
 section "Named paths"
 if {$::env(DESIGN_NAME) eq "idscp_top"} {
-  # The compute core's branch resolution to issue: from the EX stage registers through the
-  # mispredict's per-hart flush of RR and the issue select.
-  named_path "compute branch resolve to issue" \
-    {u_cmp.u_pipeline.ex_q*} {u_cmp.u_pipeline.ex_flush_hart*} {}
+  # The compute core's branch resolution to issue: from the EX stage registers (operands,
+  # branch compare, mispredict and the per-hart flush of RR and issue) to the registers the
+  # issue select loads (the RR stage and the issue arbiters). The flattened netlist keeps no
+  # net of the flush itself, so the path is found by its ends.
+  named_path "compute branch resolve to issue" {u_cmp.u_pipeline.ex_q*} {} \
+    {u_cmp.u_pipeline.rr_q* u_cmp.u_pipeline.rr_valid_q* u_cmp.u_pipeline.u_issue.*}
   # The load-store unit's response into the compute pipeline: from any register or RAM of the
   # load-store unit to a register of the pipeline.
-  named_path "LSU response into the compute pipeline" \
-    {u_lsu.*} {} {u_cmp.u_pipeline.*}
-  # The data-cache lookup: from the data macros of the cache (RAM read), through the SECDED
-  # decoders, forwarding, way select and alignment, to wherever it ends.
-  named_path "data-cache lookup" {u_lsu.u_dcache.*} {} {} {fakeram|fakeregfile}
+  named_path "LSU response into the compute pipeline" {u_lsu.*} {} {u_cmp.u_pipeline.*}
+  # The data-cache lookup: from the data RAM macros of the cache (the RAM read), through the
+  # SECDED decoders, forwarding, way select and alignment, to wherever it ends.
+  named_path "data-cache lookup" {u_lsu.u_mem.u_dcache.*u_data_ram*} {} {} \
+    {fakeram|fakeregfile}
 }
 
 section "Unclocked and unconstrained checks"

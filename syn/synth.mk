@@ -80,7 +80,7 @@ syn-tmr:
 	yosys -q -l $(SYN_RPT).tmr_rtl.log -p "read_liberty -lib $(SYN_LIBS); \
 	  read_slang -D SYNTHESIS --top $(SYN_DESIGN) $(SYN_PARAM) -F $(SYN_RPT).f \
 	  $(foreach m,$(SYN_MACROS),--blackboxed-module $(m)); hierarchy -check -top $(SYN_DESIGN); \
-	  proc; opt_expr; opt_clean; write_json $(SYN_RPT).rtl.json"
+	  proc; opt_clean; write_json $(SYN_RPT).rtl.json"
 	yosys -q -l $(SYN_RPT).tmr_net.log -p "read_liberty -lib $(SYN_LIBS); \
 	  read_verilog $(call syn_dir,results,$(SYN_DESIGN),$(SYN_CFG))/1_2_yosys.v; \
 	  hierarchy -check -top $(SYN_DESIGN); write_json $(SYN_RPT).net.json"

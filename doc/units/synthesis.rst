@@ -168,20 +168,13 @@ and ``syn/check_tmr.py`` checks the mapped netlist. It reads two Yosys JSON file
 flattened design: the RTL after ``proc`` (which names every ``idscp_tmr_reg`` instance and shows
 whose ``en_i`` is tied high) and the netlist. For every voted bit of every instance:
 
-* three flops drive ``copy_a_q``, ``copy_b_q``, ``copy_c_q`` of the bit (through at most one
-  inverter or buffer, for flops with an inverted output), unless the three copies are the same
-  constant (a field that synthesis removed), or no copy's net is left in the netlist and the
-  register's next state of that bit is a constant in the RTL (the RTL is read with constants
-  folded; the flow's netlist drops the nets of a removed constant bit, such as the AMO bit of
-  the ITCM bank's pipeline control, which has no AMO unit);
-* a copy whose net is gone while the other two are flops is taken as the third input of the
-  three voters that read the other two: synthesis merges a kept copy with an identical flop
-  outside the register (same input, clock, reset net and reset value; ``opt_merge`` does not
-  honour keep on flops), which leaves three distinct flops and three voters. Such bits pass
-  and are counted and listed as merged: copy A of the context queue's ``rst_prev`` bits (its
-  previous-cycle copy of each hart's reset request) is the compute core's own register of the
-  same request (``hart_rst_q``), since copy A takes bit 0 of the complex's reset like every
-  other core-domain flop;
+* three flops drive ``copy_a_q``, ``copy_b_q``, ``copy_c_q`` of the bit, through inverters and
+  buffers only (an inverted flop output, and the inverters and buffers that the flow's mapping
+  puts after a flop: six of them on copy A of the context queue's ``rst_prev`` bits in
+  server-main), unless the three copies are the same constant (a
+  field that synthesis removed: a constant net, or in the flow's netlist a net driven from a
+  ``TIELO`` or ``TIEHI`` cell through inverters and buffers, such as the AMO bit of the ITCM
+  bank's pipeline control, which has no AMO unit);
 * three distinct voter cells (type ``MAJ...``) each read the three copies;
 * unless the register is loaded on every edge: three distinct D nets, each reaching its own
   voter within six cells (a matching of copies to voters), so each copy has its own voter and
