@@ -119,6 +119,11 @@ Features not yet built
 Missed targets
 --------------
 
+* Layout (``make pnr``, synthesis page, "Layout of bringup-min, unit by unit"): only the top
+  level's glue unit, the tag echo and the fetch-enable synchronizer (this release) and the
+  watchdog (commit ``e310edc``) were laid out; the other 17 units of ``PNR_UNITS`` were not, so
+  ``make pnr`` as a whole has not run and the release's layout checks are not shown.
+
 * Continuous integration: ``.ci/run`` (set-up, ``make lint``, ``make formal``, ``make elab``,
   ``make test``) on a clean clone with an empty HOME took 25 minutes on an 8-core machine that
   was also running a synthesis job (2026-12-20, commit ``a1217dd``: 697 passed, 0 failed, 10
@@ -138,16 +143,6 @@ Missed targets
 
 Limitations found in review and by the tests
 --------------------------------------------
-
-* Synthesis of the whole top (synthesis page, "Whole top level, server-main, with the voter
-  cells", commit ``df5b2ce``): one endpoint fails setup by 104.9 ns, because the top level
-  samples the complex's reset net ``rst_core_n`` as data into the debug module's synchronizer
-  (``u_sync_dbg``); the reset state needs a flop of its own. Every other clk_core endpoint meets
-  the +250 ps margin (next worst +448.3 ps). The triplication check of the flow's netlist fails
-  on 5 bits: copy A of bits 2 to 5 of the context queue's ``u_ctl_q`` is missing from the flow's
-  netlist (not analysed: merged or removed by the flow's optimization), and bit 2 of the ITCM
-  bank's ``u_ctl`` is constant (no flop in any copy), which the whole-top form of the check
-  reports as a failure. bringup-min was not synthesized at this RTL.
 
 * Supervisory-path single registers left: system control's AXI4 window bases and TCM
   starvation limit, the crossbar's round-robin priorities, the untagged requester ports (load-store
@@ -194,14 +189,18 @@ Limitations found in review and by the tests
   then lost (as specified).
 * The voters of copies B and C of a register whose ``en_i`` is tied high drive only
   ``mismatch_o``; as library cells they stay in the netlist (two majority cells per such bit).
-* Synthesis: the last whole-top runs (synthesis page) meet the +250 ps setup target in both
-  configurations, server-main +498.1 ps at ``1a60dce`` and bringup-min +410.2 ps at
-  ``9884570``; the cache scrubbers' bounded wait, the register-file scrubbers and the
-  return-stack parity came later and have not been synthesized at the whole top (the front
-  end alone with the return-stack parity: +617.0 ps). Units alone: ``idscp_cmp_core`` +177.7
-  ps (its worst path ends at the testbench-only ``trace_o``, which the unit constraints exempt
-  from commit ``cc20045`` on; not run since), ``idscp_tcm`` +226.0 ps with the 8-byte block
-  access, ``idscp_ctrl_core`` +189.2 ps (``trace_o``).
+* Synthesis of single units (synthesis page, "Last runs of single units"): at their last
+  runs, before this release's port constraints and not rerun, ``idscp_cmp_core`` (+177.7 ps,
+  to its testbench-only ``trace_o``), ``idscp_tcm`` (+226.0 ps), ``idscp_lsu`` (+226.8 ps) and
+  ``idscp_axi_mgr`` (+171.1 ps) are below the +250 ps margin alone, the last three on
+  port-to-port paths that spend 60 % of the period on the two port budgets. The whole top
+  meets it in both configurations.
+* Layout unit by unit (synthesis page, "Paths the unit-by-unit layout leaves unchecked"): the
+  paths between units (each half held only to its port budget, which together allow more than
+  a period), the wires between units, the top level's combinational merges, the reset
+  distribution from the glue unit and the skew between the units' clock trees are not placed,
+  routed or timed after placement; the compute core's own ``hart_rst_q`` flops are in no laid-out
+  unit.
 * Data-cache scrubber: a double error that stays in the RAM (stuck cells) is reported as a
   correctable event at every sweep that finds the refilled line failing again; only a
   lookup's second failure escalates it to uncorrectable with a poison fault.

@@ -3466,7 +3466,7 @@ Copy-check: against a stand-in for the netlist that drives ``m_axi_awvalid_o`` u
 check fails (``NETLIST X: cycle 0 after reset: m_axi_awvalid_o unknown``, ``NETLIST X CHECK
 FAILED``); against one that drives every output 0 it passes.
 
-RESULT_NETX
+Not run yet.
 
 Not built: one top-level test (a program run with checked results) on the flow's netlist.
 

@@ -186,18 +186,17 @@ Every cycle figure is counted in clk_core cycles by the top-level testbench in s
 cache scrubbers and ended with one data-cache upset neither logged nor rewritten; an
 array-only campaign (60 upsets) after the cache and register-file scrubbers logged, saw
 rewritten or found dead every upset (see the test plan and the known-issues list).
-Synthesis (`make synth`, slow corner, before placement; the synthesis page has the runs): the
-whole top meets the specified +250 ps setup margin at its last run in each configuration,
-server-main +498.1 ps and bringup-min +410.2 ps; the register-file scrubbers, the return-stack
-parity and the cache scrubbers' bounded wait came after those runs and are not in them, nor
-are this release's voter cells, supervisory triplication and load-store changes. A
-server-main run with them (commit `df5b2ce`) misses setup on one endpoint by 104.9 ns, where
-the reset net is sampled as data into a synchronizer, and its netlist's triplication check
-fails on 5 of 5,332 voted bits; every other clk_core endpoint meets +250 ps (next worst
-+448.3 ps). Both are in the known-issues list. Layout (`make pnr UNIT=idscp_wdt`, bringup-min,
-RTL of commit `e310edc`): the watchdog, the one unit laid out so far, routed with no router
-DRC violation, setup slack +1141.9 ps (WC) and +1447.0 ps (BC), hold slack +48.8 ps (WC) and
-+17.7 ps (BC), 3,021 cells; the other units of `make pnr` were not laid out.
+Synthesis (`make synth`, slow corner, before placement, one run each; the synthesis page has
+the runs): the whole top meets the specified +250 ps setup margin in both configurations,
+server-main +409.3 ps (396,539 cells; worst path a DTCM macro through SECDED correction and the
+AMO arithmetic into the bank's pending write data) and bringup-min was not measured; named there:
+the compute branch resolution to issue +624.4 ps, the load-store response into the compute
+pipeline +536.1 ps, the data-cache lookup +565.3 ps (server-main). Both netlists pass the
+triplication check and OpenSTA's `check_setup`. Layout (`make pnr UNIT=...`, bringup-min): the
+top level's glue unit, the tag echo and the fetch-enable synchronizer routed with no router
+DRC violation, no unrouted net and no negative setup or hold slack at WC and BC (glue unit:
+hold +18.3 ps WC, +2.8 ps BC); the watchdog was laid out at an earlier commit; the other 17
+units were not laid out.
 
 ## Documentation
 
