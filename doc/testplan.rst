@@ -3466,7 +3466,9 @@ Copy-check: against a stand-in for the netlist that drives ``m_axi_awvalid_o`` u
 check fails (``NETLIST X: cycle 0 after reset: m_axi_awvalid_o unknown``, ``NETLIST X CHECK
 FAILED``); against one that drives every output 0 it passes.
 
-Not run yet.
+Ran: ``make netlist-x SYN_CFG=bringup-min`` on the flow's netlist of commit ``530efb8``
+(``NETLIST X CHECK PASSED: every control output known in each of 2000 cycles``) and the same
+on the server-main netlist of commit ``b95b5c9`` (passed).
 
 Not built: one top-level test (a program run with checked results) on the flow's netlist.
 

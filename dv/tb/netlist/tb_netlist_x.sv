@@ -230,6 +230,10 @@ module tb_netlist_x;
         end
       end
       cycle = cycle + 1;
+      if (cycle % 250 == 0) begin
+        $display("netlist-x: %0d cycles after reset", cycle);
+        $fflush();
+      end
     end
   end
 

@@ -189,14 +189,17 @@ rewritten or found dead every upset (see the test plan and the known-issues list
 Synthesis (`make synth`, slow corner, before placement, one run each; the synthesis page has
 the runs): the whole top meets the specified +250 ps setup margin in both configurations,
 server-main +409.3 ps (396,539 cells; worst path a DTCM macro through SECDED correction and the
-AMO arithmetic into the bank's pending write data) and bringup-min was not measured; named there:
-the compute branch resolution to issue +624.4 ps, the load-store response into the compute
-pipeline +536.1 ps, the data-cache lookup +565.3 ps (server-main). Both netlists pass the
+AMO arithmetic into the bank's pending write data) and bringup-min +488.6 ps (277,834 cells);
+named there: the compute branch resolution to issue +624.4 / +804.7 ps, the load-store
+response into the compute pipeline +536.1 / +597.1 ps, the data-cache lookup +565.3 /
++646.8 ps (server-main / bringup-min). Both netlists pass the
 triplication check and OpenSTA's `check_setup`. Layout (`make pnr UNIT=...`, bringup-min): the
 top level's glue unit, the tag echo and the fetch-enable synchronizer routed with no router
 DRC violation, no unrouted net and no negative setup or hold slack at WC and BC (glue unit:
 hold +18.3 ps WC, +2.8 ps BC); the watchdog was laid out at an earlier commit; the other 17
-units were not laid out.
+units were not laid out. The bringup-min netlist, started from X in Icarus
+Verilog (`make netlist-x SYN_CFG=bringup-min`), leaves reset with every control output known
+over 2,000 cycles; no top-level test has run on a netlist yet (known-issues list).
 
 ## Documentation
 
