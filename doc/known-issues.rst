@@ -121,7 +121,7 @@ Missed targets
 
 * Layout (``make pnr``, synthesis page, "Layout of bringup-min, unit by unit"): only the top
   level's glue unit, the tag echo and the fetch-enable synchronizer (this release) and the
-  watchdog (commit ``e310edc``) were laid out; the other 17 units of ``PNR_UNITS`` were not, so
+  watchdog (commit ``e310edc``) were laid out; the other 16 units of ``PNR_UNITS`` were not, so
   ``make pnr`` as a whole has not run and the release's layout checks are not shown.
 
 * Continuous integration: ``.ci/run`` (set-up, ``make lint``, ``make formal``, ``make elab``,

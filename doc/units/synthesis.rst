@@ -8,35 +8,35 @@ and for a release lays out the bringup-min configuration.
 Files
 -----
 
-==================  ==========================================================================
-file                contents
-==================  ==========================================================================
-``synth.mk``        the ``synth`` and ``pnr`` targets, included by the top ``Makefile``
-``config.mk``       the ORFS design configuration: platform, sources, corners, RAM macros
-``idscp.sdc``       the top-level constraints (clk_core 2500 ps, clk_aon 10000 ps, port delays,
-                    driving cell and load)
-``unit.sdc``        the constraints of every unit built or laid out alone: ``clk_i`` or
-                    ``clk_core_i`` at 2500 ps, ``clk_aon_i`` at 10000 ps where the unit has
-                    it, every other port with the same delays, driving cell and load as at the
-                    top
-``units/``          settings of single units (those without a ``Cfg`` parameter)
-``pre_cts.tcl``     the hook of the layout steps before clock-tree synthesis (data pins only)
-``pnr_corners.tcl`` the hook after the layout's final report: setup and hold slack per corner
-                    and the count of unrouted nets, as metrics
-``sta.tcl``         OpenSTA setup report of a synthesized netlist at the slow corner, with the
-                    named paths of the whole top
-``flist.py``        flattens ``rtl/idscp.f`` for ORFS, reading ``syn/ram/ram.f`` (the asap7 RAM
-                    wrappers) in place of ``rtl/common/ram.f`` (the simulation models)
-``report.py``       summarizes the reports and fails on a missing report, section or named
-                    path, on a missed setup margin, on an unclocked or unconstrained pin, on a
-                    failed triplication check, and in the layout table on any failed check
-``check_tmr.py``    the triplication check of a mapped netlist (`Triplication on the netlist`_)
-``cells/``          the asap7 voter wrapper ``idscp_tmr_vote`` (one ``MAJx2`` per bit) and its
-                    file list ``vote.f``, read in place of ``rtl/common/vote.f``
-``ram/``            the asap7 versions of ``idscp_ram_1p`` and ``idscp_ram_2p_mask`` (the
-                    list takes ``idscp_ram_2p`` from ``rtl/common``) and the macro models
-                    for netlist simulation
-==================  ==========================================================================
+====================  ==========================================================================
+file                  contents
+====================  ==========================================================================
+``synth.mk``          the ``synth`` and ``pnr`` targets, included by the top ``Makefile``
+``config.mk``         the ORFS design configuration: platform, sources, corners, RAM macros
+``idscp.sdc``         the top-level constraints (clk_core 2500 ps, clk_aon 10000 ps, port delays,
+                      driving cell and load)
+``unit.sdc``          the constraints of every unit built or laid out alone: ``clk_i`` or
+                      ``clk_core_i`` at 2500 ps, ``clk_aon_i`` at 10000 ps where the unit has
+                      it, every other port with the same delays, driving cell and load as at the
+                      top
+``units/``            settings of single units (those without a ``Cfg`` parameter)
+``pre_cts.tcl``       the hook of the layout steps before clock-tree synthesis (data pins only)
+``pnr_corners.tcl``   the hook after the layout's final report: setup and hold slack per corner
+                      and the count of unrouted nets, as metrics
+``sta.tcl``           OpenSTA setup report of a synthesized netlist at the slow corner, with the
+                      named paths of the whole top
+``flist.py``          flattens ``rtl/idscp.f`` for ORFS, reading ``syn/ram/ram.f`` (the asap7 RAM
+                      wrappers) in place of ``rtl/common/ram.f`` (the simulation models)
+``report.py``         summarizes the reports and fails on a missing report, section or named
+                      path, on a missed setup margin, on an unclocked or unconstrained pin, on a
+                      failed triplication check, and in the layout table on any failed check
+``check_tmr.py``      the triplication check of a mapped netlist (`Triplication on the netlist`_)
+``cells/``            the asap7 voter wrapper ``idscp_tmr_vote`` (one ``MAJx2`` per bit) and its
+                      file list ``vote.f``, read in place of ``rtl/common/vote.f``
+``ram/``              the asap7 versions of ``idscp_ram_1p`` and ``idscp_ram_2p_mask`` (the
+                      list takes ``idscp_ram_2p`` from ``rtl/common``) and the macro models
+                      for netlist simulation
+====================  ==========================================================================
 
 Running
 -------
@@ -367,8 +367,8 @@ estimated from global routing), TNS 0 in every column.
      - not counted (the column was a constant then)
 
 Each of the first three passed every check of the table (the floorplan's ``check_setup`` found
-no unclocked or unconstrained pin). The other 17 units of ``PNR_UNITS`` were not laid out, so
-``make pnr`` as a whole has not run.
+no unclocked or unconstrained pin). The other 16 units of ``PNR_UNITS`` were not laid out (nor
+the watchdog at this RTL), so ``make pnr`` as a whole has not run.
 
 The checks shown failing once, each on a case that must fail:
 
@@ -442,10 +442,11 @@ those paths are timed end to end, and the whole-top runs above meet the margin.
 What was not run
 ~~~~~~~~~~~~~~~~
 
-* ``make pnr`` of the 17 other units, so no figure of the control core, the compute core, the
-  caches, the TCM or the bus units is after placement, and the release check "every net
-  routed, no router DRC violation, no negative setup or hold slack at either corner" is shown
-  for the four units above only.
+* ``make pnr`` of the 16 other units (and of the watchdog at this RTL), so no figure of the
+  control core, the compute core, the caches, the TCM or the bus units is after placement,
+  and the release check "every net routed, no router DRC violation, no negative setup or hold
+  slack at either corner" is shown for the three small units above only (and for the
+  watchdog at an earlier RTL, before the unrouted count existed).
 * One top-level test on the flow's netlist (not built; known-issues list): the check from X
   is the only simulation of a netlist.
 * Any single-unit synthesis at the current RTL.

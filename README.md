@@ -196,7 +196,7 @@ response into the compute pipeline +536.1 / +597.1 ps, the data-cache lookup +56
 triplication check and OpenSTA's `check_setup`. Layout (`make pnr UNIT=...`, bringup-min): the
 top level's glue unit, the tag echo and the fetch-enable synchronizer routed with no router
 DRC violation, no unrouted net and no negative setup or hold slack at WC and BC (glue unit:
-hold +18.3 ps WC, +2.8 ps BC); the watchdog was laid out at an earlier commit; the other 17
+hold +18.3 ps WC, +2.8 ps BC); the watchdog was laid out at an earlier commit; the other 16
 units were not laid out. The bringup-min netlist, started from X in Icarus
 Verilog (`make netlist-x SYN_CFG=bringup-min`), leaves reset with every control output known
 over 2,000 cycles; no top-level test has run on a netlist yet (known-issues list).
