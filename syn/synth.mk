@@ -148,3 +148,29 @@ netlist-x: syn-tools
 	  { tail -20 $(NETX_DIR)/build.log; exit 1; }
 	vvp -n $(NETX_DIR)/tb.vvp > $(NETX_DIR)/sim.log 2>&1; \
 	 grep -E "^NETLIST X" $(NETX_DIR)/sim.log; grep -q "^NETLIST X CHECK PASSED" $(NETX_DIR)/sim.log
+
+# One top-level test on the flow's netlist (dv/tb/netlist/tb_netlist_boot.sv): the program
+# dv/tests/cases/netlist_boot.S, assembled for the control core, is boot-loaded through the AXI4
+# subordinate and run from X; fails unless the test ends with its PASSED line.
+NETB_DIR = $(SYN_BUILD)/netlist-boot-$(SYN_CFG)
+NETB_CC  = riscv64-unknown-elf-gcc -march=rv32e -mabi=ilp32e -nostdlib -nostartfiles -Ttext=0
+
+.PHONY: netlist-boot
+netlist-boot: syn-tools
+	@command -v iverilog >/dev/null || { echo "netlist-boot: iverilog not found"; exit 1; }
+	@for f in $(NETX_CELLS) $(call syn_dir,results,idscp_top,$(SYN_CFG))/1_2_yosys.v; do \
+	  test -f $$f || { echo "netlist-boot: missing $$f"; exit 1; }; done
+	@mkdir -p $(NETB_DIR)
+	$(NETB_CC) -o $(NETB_DIR)/prog.elf $(SYN_ROOT)/dv/tests/cases/netlist_boot.S
+	riscv64-unknown-elf-objcopy -O binary $(NETB_DIR)/prog.elf $(NETB_DIR)/prog.bin
+	od -An -tx4 -v $(NETB_DIR)/prog.bin | tr -s ' ' '\n' | grep -v '^$$' > $(NETB_DIR)/prog.hex
+	iverilog -g2012 -o $(NETB_DIR)/tb.vvp -s tb_netlist_boot \
+	  -P tb_netlist_boot.NumHarts=$(NETX_HARTS) -P tb_netlist_boot.NumIrqSrc=$(NETX_IRQS) \
+	  -P tb_netlist_boot.ProgWords=$$(wc -l < $(NETB_DIR)/prog.hex) \
+	  $(SYN_ROOT)/dv/tb/netlist/tb_netlist_boot.sv \
+	  $(call syn_dir,results,idscp_top,$(SYN_CFG))/1_2_yosys.v $(NETX_CELLS) \
+	  $(SYN_ROOT)/syn/ram/models/fake*.sv > $(NETB_DIR)/build.log 2>&1 || \
+	  { tail -20 $(NETB_DIR)/build.log; exit 1; }
+	vvp -n $(NETB_DIR)/tb.vvp +prog=$(NETB_DIR)/prog.hex > $(NETB_DIR)/sim.log 2>&1; \
+	 grep -E "^NETLIST BOOT|^netlist-boot" $(NETB_DIR)/sim.log; \
+	 grep -q "^NETLIST BOOT TEST PASSED" $(NETB_DIR)/sim.log
