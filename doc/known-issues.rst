@@ -29,6 +29,12 @@ Each item is ``<testbench>/<config>/<test>``: reason.
   response time-out and one-request-per-target rule, added this release, change which waiting
   requests the test's rounds see accepted; whether the crossbar or the test's expected count
   is wrong is not yet analysed.
+* ``netlist/bringup-min/netlist_boot`` (``make netlist-boot SYN_CFG=bringup-min``, new this
+  release; the top-level test on the flow's netlist): the AXI4 subordinate accepts the first
+  boot-load write (ITCM address 0, during the TCMs' zero fill) but sends no write response in
+  the 3,250 cycles the run was given (the fill takes 512), so the program is never loaded; the
+  RTL answers such a write after the fill (``top_integ``). Not analysed: whether the netlist,
+  an unknown value in its simulation or the testbench's AXI4 driving is the cause.
 * ``lsu/server-main/lsu_stream``: the load-store unit alone, four streams at 20-cycle AXI4
   latency, measures 3.964 refill bytes per cycle against the specified 4 (``make test``, at the
   runner's seed; ``.ci/run`` of 2026-12-19); the four streams are 32 KB apart and compete for
@@ -84,12 +90,6 @@ Features not yet built
   and the reports of every compared hart. The ``qemu`` marks of ``top_dbg``, ``top_err_poison``,
   ``top_err_cache`` and the two IPC benchmarks ran against the DUT and QEMU in ``.ci/run`` of
   commit ``460dcbc`` (passed).
-* Netlist simulation: one top-level test on the flow's netlist of bringup-min is not built.
-  The top-level testbench is class-based SystemVerilog for Verilator, which does not read the
-  asap7 cell models' UDP tables, and Icarus Verilog, which reads them, does not run the
-  testbench's classes; a netlist test needs a plain driver of the AXI4 subordinate's boot load
-  and of the program's result check. Only the check from X runs on the netlist
-  (``make netlist-x``; synthesis page, "Results").
 * Scan insertion: ``scan_en_i`` is reserved and unused.
 * Compute harts' ``dcsr``: read only (``cause``, ``prv``); ``ebreakm`` and ``step`` are built for
   the control core only, so an EBREAK on a compute hart always traps and a compute hart is

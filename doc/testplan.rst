@@ -3470,7 +3470,14 @@ Ran: ``make netlist-x SYN_CFG=bringup-min`` on the flow's netlist of commit ``53
 (``NETLIST X CHECK PASSED: every control output known in each of 2000 cycles``) and the same
 on the server-main netlist of commit ``b95b5c9`` (passed).
 
-Not built: one top-level test (a program run with checked results) on the flow's netlist.
+Top-level test on the netlist (``make netlist-boot``, ``dv/tb/netlist/tb_netlist_boot.sv``,
+program ``dv/tests/cases/netlist_boot.S``): the same netlist, cell models and simulator; the
+program is boot-loaded through the AXI4 subordinate with single-beat writes (AxPROT 0, each
+answer checked OKAY), then ``ctrl_fetch_en_i`` rises; the program sums 1 to 10, stores the sum
+at 0x0010_0800 and sets ``DOORBELL`` only when the sum is 55. Checked: ``doorbell_o`` high
+within 30,000 cycles and the word read back through the subordinate equal to 55 (expected
+values from the program's arithmetic and the register map). Ran once in bringup-min: failed,
+the first write accepted and never answered within 3,250 cycles (known-issues list).
 
 Build time
 ~~~~~~~~~~

@@ -80,6 +80,13 @@ on ``PATH``. The flow uses at most ``NUM_CORES`` (default 4) threads.
   ``UNIT=<module>`` lays out that unit alone. It runs outside CI; a unit of about 40,000
   cells takes two hours and 15 GB.
 
+``make netlist-boot SYN_CFG=bringup-min``
+  One top-level test on the same netlist in the same simulator: the testbench
+  ``dv/tb/netlist/tb_netlist_boot.sv`` boot-loads the program ``dv/tests/cases/netlist_boot.S``
+  into the ITCM through the AXI4 subordinate (single-beat writes, each answered OKAY), raises
+  ``ctrl_fetch_en_i``, waits for ``doorbell_o`` (which the program sets only when its sum of 1
+  to 10 is 55) and reads the stored sum back through the subordinate.
+
 ``make netlist-x SYN_CFG=bringup-min``
   The flow's netlist of ``idscp_top`` (run ``make synth`` of that configuration first) from X
   in Icarus Verilog, with the platform's asap7 cell models read where they lie under
@@ -394,6 +401,10 @@ compile and 7.5 minutes to simulate. The same check on the server-main netlist
 was still unknown, and how far the control core got after the TCMs' zero fill, was not
 examined.
 
+``make netlist-boot SYN_CFG=bringup-min`` on the same netlist fails (known-issues list): the
+subordinate accepts the first write (its address and data handshakes at the first cycles
+after reset) and gives no write response in the 3,250 cycles of the run.
+
 Last runs of single units
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -447,6 +458,6 @@ What was not run
   and the release check "every net routed, no router DRC violation, no negative setup or hold
   slack at either corner" is shown for the three small units above only (and for the
   watchdog at an earlier RTL, before the unrouted count existed).
-* One top-level test on the flow's netlist (not built; known-issues list): the check from X
-  is the only simulation of a netlist.
+* A passing top-level test on the flow's netlist: ``make netlist-boot`` fails (known-issues
+  list), so the check from X is the only netlist simulation that passes.
 * Any single-unit synthesis at the current RTL.
