@@ -90,10 +90,14 @@ syn-tmr:
 
 # The layout of bringup-min, unit by unit (the whole top is past the 40,000 cells up to which
 # a single layout is asked for): every unit of idscp_top once, the compute core as its two
-# sub-units. Each unit runs the whole flow with syn/unit.sdc, one unit at a time (a layout of
-# 40,000 cells takes about 15 GB); report.py reads each unit's reports into one row, and the
+# sub-units, and the top level's own cells: idscp_top_glue (reset synchronizers, the top's
+# crossings, voter-event and status registers) and the two cells the top instantiates beside
+# it (the target-side tag echo, once for its six instances, and the fetch-enable
+# synchronizer). Each unit runs the whole flow with syn/unit.sdc, one unit at a time (a layout
+# of 40,000 cells takes about 15 GB); report.py reads each unit's reports into one row, and the
 # table fails when any unit misses a check. UNIT=<module> lays out that unit alone.
-PNR_UNITS ?= idscp_ctrl_core idscp_tcm idscp_tcm_port_mux idscp_axi_sub idscp_periph_xbar \
+PNR_UNITS ?= idscp_top_glue idscp_periph_tag_echo idscp_sync_2ff_tmr \
+  idscp_ctrl_core idscp_tcm idscp_tcm_port_mux idscp_axi_sub idscp_periph_xbar \
   idscp_sysctrl idscp_hrc idscp_ctq idscp_wdt idscp_emu idscp_intc idscp_dbg \
   idscp_cmp_frontend idscp_cmp_pipeline idscp_icache idscp_lsu idscp_axi_mgr
 PNR_LIST  = $(if $(strip $(UNIT)),$(UNIT),$(PNR_UNITS))
@@ -117,3 +121,56 @@ pnr: syn-tools
 	done
 	python3 $(SYN_DIR)/report.py pnr-table $(PNR_ROWS) > $(PNR_TABLE); \
 	 status=$$?; cat $(PNR_TABLE); exit $$status
+
+# The netlist check from X (dv/tb/netlist/tb_netlist_x.sv) on the flow's netlist of idscp_top
+# in SYN_CFG (run make synth SYN_CFG=... first): Icarus Verilog with the platform's asap7 cell
+# models, read where they lie under $(FLOW_HOME), and the macro models of syn/ram/models.
+# Fails when a control output is unknown in any cycle after reset, or when the simulation does
+# not end with its result line.
+NETX_STDCELL = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+NETX_CELLS   = $(foreach k,AO_RVT_TT_201020 INVBUF_RVT_TT_201020 OA_RVT_TT_201020 \
+  SEQ_RVT_TT_220101 SIMPLE_RVT_TT_201020,$(NETX_STDCELL)/asap7sc7p5t_$(k).v)
+NETX_HARTS   = $(if $(filter bringup-min,$(SYN_CFG)),2,4)
+NETX_IRQS    = $(if $(filter bringup-min,$(SYN_CFG)),16,64)
+NETX_DIR     = $(SYN_BUILD)/netlist-x-$(SYN_CFG)
+
+.PHONY: netlist-x
+netlist-x: syn-tools
+	@command -v iverilog >/dev/null || { echo "netlist-x: iverilog not found"; exit 1; }
+	@for f in $(NETX_CELLS) $(call syn_dir,results,idscp_top,$(SYN_CFG))/1_2_yosys.v; do \
+	  test -f $$f || { echo "netlist-x: missing $$f"; exit 1; }; done
+	@mkdir -p $(NETX_DIR)
+	iverilog -g2012 -o $(NETX_DIR)/tb.vvp -s tb_netlist_x \
+	  -P tb_netlist_x.NumHarts=$(NETX_HARTS) -P tb_netlist_x.NumIrqSrc=$(NETX_IRQS) \
+	  $(SYN_ROOT)/dv/tb/netlist/tb_netlist_x.sv \
+	  $(call syn_dir,results,idscp_top,$(SYN_CFG))/1_2_yosys.v $(NETX_CELLS) \
+	  $(SYN_ROOT)/syn/ram/models/fake*.sv > $(NETX_DIR)/build.log 2>&1 || \
+	  { tail -20 $(NETX_DIR)/build.log; exit 1; }
+	vvp -n $(NETX_DIR)/tb.vvp > $(NETX_DIR)/sim.log 2>&1; \
+	 grep -E "^NETLIST X" $(NETX_DIR)/sim.log; grep -q "^NETLIST X CHECK PASSED" $(NETX_DIR)/sim.log
+
+# One top-level test on the flow's netlist (dv/tb/netlist/tb_netlist_boot.sv): the program
+# dv/tests/cases/netlist_boot.S, assembled for the control core, is boot-loaded through the AXI4
+# subordinate and run from X; fails unless the test ends with its PASSED line.
+NETB_DIR = $(SYN_BUILD)/netlist-boot-$(SYN_CFG)
+NETB_CC  = riscv64-unknown-elf-gcc -march=rv32e -mabi=ilp32e -nostdlib -nostartfiles -Ttext=0
+
+.PHONY: netlist-boot
+netlist-boot: syn-tools
+	@command -v iverilog >/dev/null || { echo "netlist-boot: iverilog not found"; exit 1; }
+	@for f in $(NETX_CELLS) $(call syn_dir,results,idscp_top,$(SYN_CFG))/1_2_yosys.v; do \
+	  test -f $$f || { echo "netlist-boot: missing $$f"; exit 1; }; done
+	@mkdir -p $(NETB_DIR)
+	$(NETB_CC) -o $(NETB_DIR)/prog.elf $(SYN_ROOT)/dv/tests/cases/netlist_boot.S
+	riscv64-unknown-elf-objcopy -O binary $(NETB_DIR)/prog.elf $(NETB_DIR)/prog.bin
+	od -An -tx4 -v $(NETB_DIR)/prog.bin | tr -s ' ' '\n' | grep -v '^$$' > $(NETB_DIR)/prog.hex
+	iverilog -g2012 -o $(NETB_DIR)/tb.vvp -s tb_netlist_boot \
+	  -P tb_netlist_boot.NumHarts=$(NETX_HARTS) -P tb_netlist_boot.NumIrqSrc=$(NETX_IRQS) \
+	  -P tb_netlist_boot.ProgWords=$$(wc -l < $(NETB_DIR)/prog.hex) \
+	  $(SYN_ROOT)/dv/tb/netlist/tb_netlist_boot.sv \
+	  $(call syn_dir,results,idscp_top,$(SYN_CFG))/1_2_yosys.v $(NETX_CELLS) \
+	  $(SYN_ROOT)/syn/ram/models/fake*.sv > $(NETB_DIR)/build.log 2>&1 || \
+	  { tail -20 $(NETB_DIR)/build.log; exit 1; }
+	vvp -n $(NETB_DIR)/tb.vvp +prog=$(NETB_DIR)/prog.hex > $(NETB_DIR)/sim.log 2>&1; \
+	 grep -E "^NETLIST BOOT|^netlist-boot" $(NETB_DIR)/sim.log; \
+	 grep -q "^NETLIST BOOT TEST PASSED" $(NETB_DIR)/sim.log

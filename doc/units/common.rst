@@ -121,6 +121,15 @@ The port lists below are binding for the units that instantiate the cells.
   handshake halves and register interface, :doc:`wdt`, "Reset-domain crossings"). Only the
   reset synchronizer's flops see ``rst_ni`` itself, at their asynchronous reset.
 
+``idscp_rst_state``
+  ``clk_i, rst_ni, released_o``. A flop cleared asynchronously by ``rst_ni`` and set on the
+  first ``clk_i`` edge after its release: the reset state of a domain as data. A reader never
+  samples a reset net itself (it drives every flop of its domain and is unbuffered until
+  clock-tree synthesis, so as data it has no bounded delay); ``released_o`` falls
+  asynchronously with the reset, so a reader in another reset domain takes it through
+  ``idscp_sync_2ff``. The top level's glue uses it for the complex's reset state that the
+  debug module waits for.
+
 ``idscp_pulse_sync``
   ``src_clk_i, src_rst_ni, src_pulse_i, dst_clk_i, dst_rst_ni, dst_pulse_o``. Toggle-based
   single-cycle pulse transfer; source pulses must be at least three destination cycles apart.
@@ -215,6 +224,8 @@ idscp_rst_sync         assertion immediate; release on the second edge after ``r
 idscp_rst_sync_tmr     as ``idscp_rst_sync``, each output through its own majority voter
 idscp_rdc_sync         ``rst_no`` falls two to three edges after ``rst_ni`` falls, rises four
                        edges after it rises; from a flop
+idscp_rst_state        falls with ``rst_ni`` (asynchronous); rises on the first edge after
+                       its release
 idscp_pulse_sync       two to three destination edges; source pulses at least three
                        destination cycles apart
 idscp_cdc_handshake    source accept to ``dst_valid_o``: two to three destination edges (one

@@ -144,9 +144,10 @@ lint, formal, elab and test); `make bench` prints the measured figures; `make se
 SEU campaign by the time-frame method (bringup-min; per class of flops and for the arrays,
 sampled (bit, frame) pairs with four faults each, P_FAIL with its 95 % interval; a fixed
 sample of it runs in `make test`); `make synth` and `make pnr` run the asap7 flow (outside
-CI; `make pnr` lays out bringup-min unit by unit into one table). `make coverage` does not
-pass yet and `make mutants` has not run in one pass; neither is in `.ci/run` (known-issues
-list). `make test`
+CI; `make pnr` lays out bringup-min unit by unit into one table, the top level's own cells as
+a unit of their own), and `make netlist-x` simulates the flow's netlist from X in Icarus
+Verilog. `make coverage` does not pass yet and `make mutants` has not run in one pass; neither
+is in `.ci/run` (known-issues list). `make test`
 runs 707 tests, 10 of them known failures listed in the known-issues list; `.ci/run` on a
 clean clone took 25 minutes on an 8-core machine that was also running a synthesis job. The
 regression runs the load-store unit, instruction-cache and top-level random tests also
@@ -186,19 +187,21 @@ Every cycle figure is counted in clk_core cycles by the top-level testbench in s
 cache scrubbers and ended with one data-cache upset neither logged nor rewritten; an
 array-only campaign (60 upsets) after the cache and register-file scrubbers logged, saw
 rewritten or found dead every upset (see the test plan and the known-issues list).
-Synthesis (`make synth`, slow corner, before placement; the synthesis page has the runs): the
-whole top meets the specified +250 ps setup margin at its last run in each configuration,
-server-main +498.1 ps and bringup-min +410.2 ps; the register-file scrubbers, the return-stack
-parity and the cache scrubbers' bounded wait came after those runs and are not in them, nor
-are this release's voter cells, supervisory triplication and load-store changes. A
-server-main run with them (commit `df5b2ce`) misses setup on one endpoint by 104.9 ns, where
-the reset net is sampled as data into a synchronizer, and its netlist's triplication check
-fails on 5 of 5,332 voted bits; every other clk_core endpoint meets +250 ps (next worst
-+448.3 ps). Both are in the known-issues list. Layout (`make pnr UNIT=idscp_wdt`, bringup-min,
-RTL of commit `0b665f9`, with its reset-domain crossing): the watchdog, the one unit laid out so
-far, routed with no router DRC violation, setup slack +1144.9 ps (WC) and +1452.5 ps (BC), hold
-slack +47.2 ps (WC) and +18.8 ps (BC), 3,079 cells; the other units of `make pnr` were not laid
-out.
+Synthesis (`make synth`, slow corner, before placement, one run each; the synthesis page has
+the runs): the whole top meets the specified +250 ps setup margin in both configurations,
+server-main +409.3 ps (396,539 cells; worst path a DTCM macro through SECDED correction and the
+AMO arithmetic into the bank's pending write data) and bringup-min +488.6 ps (277,834 cells);
+named there: the compute branch resolution to issue +624.4 / +804.7 ps, the load-store
+response into the compute pipeline +536.1 / +597.1 ps, the data-cache lookup +565.3 /
++646.8 ps (server-main / bringup-min). Both netlists pass the
+triplication check and OpenSTA's `check_setup`. Layout (`make pnr UNIT=...`, bringup-min): the
+top level's glue unit, the tag echo and the fetch-enable synchronizer routed with no router
+DRC violation, no unrouted net and no negative setup or hold slack at WC and BC (glue unit:
+hold +18.3 ps WC, +2.8 ps BC); the watchdog was laid out at an earlier commit; the other 16
+units were not laid out. The bringup-min netlist, started from X in Icarus
+Verilog (`make netlist-x SYN_CFG=bringup-min`), leaves reset with every control output known
+over 2,000 cycles; the top-level test on that netlist (`make netlist-boot`) fails: its first
+boot-load write through the AXI4 subordinate is never answered (known-issues list).
 
 ## Documentation
 
