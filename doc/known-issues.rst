@@ -124,15 +124,13 @@ Limitations found in review and by the tests
   bank's ``u_ctl`` is constant (no flop in any copy), which the whole-top form of the check
   reports as a failure. bringup-min was not synthesized at this RTL.
 
-* TCM compute data port (``cmp_d``, TCM subsystem page, "Arbitration"): the anti-starvation
-  counter bounds the wait of the port, not of a hart. The load-store unit withdraws a refused
-  DTCM or ITCM request and the pipeline replays the access after the hart's wake, while other
-  harts' accesses to the same bank are presented in their own cycles; when the control core's
-  free cycles of a bank (or the starvation grants) recur with the period of the harts' accesses,
-  the grants can fall on the same harts each time and nothing bounds the wait of the others. No
-  test measures a hart's wait there. A hold of the refused access with a per-hart turn, as
-  the instruction cache's ITCM bypass has, is not built: a held store would be performed before
-  the pipeline replays it, which the replay and trap rules do not yet allow.
+* TCM compute data port (``cmp_d``; load-store unit page, "TCM turn"): the bound of a hart's
+  wait counts only the turn hart's presentations that meet a free bank. A control core (or the
+  AXI4 subordinate) streaming sub-word DTCM stores, whose read-modify-write writes make the
+  bank busy, in phase with the turn hart's replay loop can still deny it; and in the ITCM a
+  waiting ``cmp_if`` fetch can take every compute grant while the turn hart's ITCM load is
+  between presentations. No test covers either. Both DTCM banks share one turn, so while a hart
+  waits for one bank the other harts' accesses to the other bank wait too.
 * Supervisory-path single registers left: system control's AXI4 window bases and TCM
   starvation limit, the crossbar's round-robin priorities, the untagged requester ports (load-store
   unit, AXI4 subordinate, debug module) and the crossbar's error-event registers are not

@@ -2704,6 +2704,14 @@ Directed tests (server-main and bringup-min, one file each, ``test_lsu_<name>.sv
   word loads and 32 8-byte loads issued in consecutive cycles: no replay, at most the count
   plus 4 cycles each (``BENCH lsu_dtcm_b2b_word_cycles``, ``_double_cycles``), values from the
   model.
+``lsu_tcm_fair``
+  Each hart's TCM wait is bounded ("TCM turn" of :doc:`units/lsu`): the control core's data
+  port requests DTCM bank 0 in three of every four cycles, every hart runs 96 stores and loads
+  of its own bank-0 words, issued in round-robin order so that the bank's free cycles recur
+  with the period of the harts' accesses. Every hart must complete all its accesses within
+  20,000 cycles, each within ``NumHarts`` (*L* + 1) (``NumHarts`` + 3) + 8 cycles of its
+  first issue (the page's bound with the testbench's re-issue period); values from the model;
+  the longest wait per hart is printed.
 ``lsu_conflict_zilsd``, ``lsu_conflict_zilsd_s<N>``, ``lsu_random_zilsd_s<N>``
   ``lsu_conflict`` with 8-byte accesses (``+zilsd``) at the runner's seed and at seeds 7, 51,
   52 and 53, and ``lsu_random_zilsd`` at seeds 77, 7 and 51 (``+verilator+seed+N`` on the list

@@ -38,6 +38,7 @@ idscp_lsu_decide.sv          cycle-1 decision (combinational, from registered st
 idscp_lsu_resp.sv            the response with its data-like ``retry`` bit, the discard of a
                              request after a replay, retry or fault, the stuck-error record, AMO
                              stage, store-buffer write select, cache invalidation and error events
+idscp_lsu_tcm_turn.sv        TCM turn: per-TCM mask of refused harts, round-robin turn, time-out
 idscp_lsu_front.sv           cycle 0 (region decode, DTCM SC reservation check, TCM request) and
                              the request-stage registers
 idscp_lsu.sv                 top: submodules, DTCM reservation updates, idle
@@ -125,7 +126,8 @@ TCM compute data port
   of the pipeline request (combinationally from the memory-stage registers); the response comes
   one cycle after acceptance, which is the load-store response cycle. ``src`` is ``SrcHart`` with
   the hart. A request not granted in its cycle is withdrawn and answered with ``replay``; the
-  hart's wake pulses in the next cycle. ``tcm_wr_snoop_i`` (``idscp_tcm_snoop_t [1:0]``, one per
+  hart's wake pulses in the next cycle. A request held back by the TCM turn (`TCM turn`_) is
+  not presented and is answered the same way. ``tcm_wr_snoop_i`` (``idscp_tcm_snoop_t [1:0]``, one per
   DTCM bank, from the TCM subsystem's ``wr_snoop_o``): a DTCM write or AMO of the control core or
   the AXI4 subordinate, one cycle after its acceptance; it breaks every hart's reservation of
   that word (see `LR/SC and AMOs`_).
@@ -753,6 +755,47 @@ and the request's operation only), and is answered ``replay`` with a wake in the
 unless it is discarded. So a hart running alone streams back-to-back DTCM loads at one per
 cycle (``lsu_tcm_b2b``: 64 word loads and 32 8-byte loads, each in at most its count plus 4
 cycles, no replay), while a store right behind a request of its hart costs one replay.
+
+TCM turn
+--------
+
+The TCM compute data port is shared by the harts, and the TCM arbiter's anti-starvation counter
+bounds the wait of the port, not of a hart (:doc:`tcm`, "Arbitration"). A refused TCM access is
+withdrawn, never held (a store is performed only in the cycle the pipeline issues it), so the
+unit bounds each hart's wait by admission (``idscp_lsu_tcm_turn``). Per TCM (ITCM; DTCM, both
+banks together) it keeps in registers a mask of the harts whose request to that TCM was refused
+(not granted, or held back by the turn) and a turn among them:
+
+* While the mask of a TCM is empty, every request to it is presented. While it is not, only
+  the turn hart's requests to that TCM are presented; another hart's request to it is not
+  presented, is answered ``replay`` with a wake in the next cycle (it performs nothing), and
+  the hart enters the mask.
+* The turn hart leaves the mask when the TCM grants its request (not when the request stage
+  holds a request of the same hart that the TCM did not take: that younger request is
+  discarded), when it is cancelled, or when it has presented no request to that TCM for
+  ``TcmTurnTimeout`` (64) cycles in a row (a trap, a redirect, a halt, another wait); the turn
+  then goes to the next hart of the mask in round-robin order.
+* The gate is one register bit per hart and TCM (the allow mask: all ones, or the one-hot
+  turn), selected by the request's hart and target and ANDed into ``tcm_req_valid_o``; the
+  grant enters only the next-state masks and the round-robin pick.
+
+Bound. Let *L* be the TCM's starvation limit (0 taken as 1). While the mask is not empty only
+the turn hart presents compute data requests to that TCM, so a bank's counter counts its
+denied presentations and holds in the cycles between them (its replay loop); after at most *L*
+denied presentations the compute group goes first and stays first until a compute grant, and a
+turn owed to the fixed group is paid by a denied presentation. The turn hart is therefore
+granted at the latest at its *L* + 1-th presentation, not counting presentations that meet a
+busy bank (a pending read-modify-write write) or an urgent scrubber read, and, in the ITCM,
+presentations in which ``cmp_if`` takes the compute grant (known-issues list). A hart that
+enters the mask gets the turn after at most ``NumHarts`` - 1 other turns. With *P* the cycles
+from a presentation of the turn hart to its next (its replay loop, at most ``TcmTurnTimeout``
+for the turn to stay), a refused access is granted within ``NumHarts`` (*L* + 1) *P* cycles of
+its first refusal (``lsu_tcm_fair``: four harts, *L* = 8, the testbench's round-robin issue with
+*P* at most 7).
+
+Cost: while a hart waits for a TCM, the other harts' accesses to that TCM wait for it too,
+including accesses to the other DTCM bank; a hart running alone or without refusals is
+unaffected (``lsu_tcm_b2b``).
 
 Pipeline timing
 ---------------

@@ -268,9 +268,14 @@ a hart's bound needs the requester's help:
   "ITCM bypass"). With *W* the port's bound above for a request presented in every cycle
   (*L* + 1 plus the busy cycles and urgent scrubber reads of the wait, doubled while ``cmp_d``
   also requests the ITCM), a hart's refused fetch is taken within ``NumHarts`` *W* cycles.
-* ``cmp_d``: the load-store unit withdraws a refused request and the pipeline replays it
-  (load-store unit page); nothing bounds the wait of one hart's access while other harts'
-  accesses to the same bank take the compute grants (known-issues list).
+* ``cmp_d``: the load-store unit withdraws a refused request and the pipeline replays it, so
+  the port's request is intermittent (present one cycle per replay loop). The load-store unit
+  presents, while a hart waits for a TCM, only the requests of the hart holding the turn, and
+  passes the turn on its grant in round-robin order (load-store unit page, "TCM turn"). The
+  counter holds in the cycles between the turn hart's presentations, so its request is granted
+  at the latest at its *L* + 1-th presentation, not counting presentations that meet a busy
+  bank or an urgent scrubber read, or in the ITCM a ``cmp_if`` grant; with *P* the hart's
+  replay loop, a hart's refused access is granted within ``NumHarts`` (*L* + 1) *P* cycles.
 
 8-byte compute accesses
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -8,7 +8,9 @@
 // request stage (hart index forced into range, line, set, cancel, strobes and data) leave
 // combinationally from those registers. An 8-byte TCM access is one request with all eight
 // byte enables (an ITCM word, or a DTCM block that both DTCM banks serve in the same cycle).
-// No handshake besides the TCM's ready.
+// No handshake besides the TCM's ready. The TCM turn (idscp_lsu_tcm_turn) gates the request:
+// while a hart's request to the same TCM waits for its turn, only the turn hart's request is
+// presented; a request held back is answered like a refused one (replay, wake next cycle).
 module idscp_lsu_front
   import idscp_pkg::*;
   import idscp_cmp_pkg::*;
@@ -73,6 +75,9 @@ module idscp_lsu_front
   logic req_resv_ok;
   logic req_resv_hazard;
   logic req_tcm_try;
+  logic req_tcm_want;  // the request would be presented, before the turn
+  logic req_tcm_allow;  // the turn lets it be presented
+  logic req_pass_ok;
   logic [7:0] req_block_be;
   logic [63:0] req_block_wdata;
   logic req_b2b;
@@ -106,11 +111,31 @@ module idscp_lsu_front
                            ((rq_q.op == LsuLr) || (rq_q.op == LsuSc));
 
   // An SC without its reservation, and atomics outside the DTCM, never reach the TCM.
-  assign req_tcm_try = lsu_req_valid_i && !req_fence && !req_cancel && !req_b2b &&
+  assign req_tcm_want = lsu_req_valid_i && !req_fence && !req_cancel && !req_b2b &&
                        ((req_region == RegionItcm) || (req_region == RegionDtcm)) &&
                        (!req_atomic || (req_region == RegionDtcm)) &&
                        ((lsu_req_i.op != LsuSc) || (req_resv_ok && !req_resv_hazard));
+  assign req_tcm_try = req_tcm_want && req_tcm_allow;
   assign req_tcm_gnt_o = req_tcm_try && tcm_req_ready_i;
+
+  // A grant passes the hart's turn unless the request stage holds a request of the same hart
+  // that the TCM did not take: that request replays, so this younger one is discarded in
+  // cycle 1 (registered state only).
+  assign req_pass_ok = !(rq_valid_q && (rq_q.hart == lsu_req_i.hart) && !rq_tcm_gnt_q);
+
+  idscp_lsu_tcm_turn #(
+      .NumHarts(NumHarts)
+  ) u_tcm_turn (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .hart_cancel_i(hart_cancel_i),
+      .req_want_i   (req_tcm_want),
+      .req_h_i      (req_h),
+      .req_itcm_i   (req_region == RegionItcm),
+      .req_gnt_i    (req_tcm_gnt_o),
+      .req_pass_ok_i(req_pass_ok),
+      .req_allow_o  (req_tcm_allow)
+  );
 
   always_comb begin
     tcm_req_o          = '0;
@@ -171,6 +196,7 @@ module idscp_lsu_front
   // ------------------------------------------------------------------------------------------
   `IDSCP_ASSERT(ReqHartInRange, lsu_req_valid_i |-> (32'(lsu_req_i.hart) < NumHarts))
   `IDSCP_ASSERT(TcmGntNeedsTry, req_tcm_gnt_o |-> tcm_req_valid_o)
+  `IDSCP_ASSERT(TcmTryWanted, tcm_req_valid_o |-> req_tcm_want)
   `IDSCP_ASSERT_KNOWN(TcmReqValidKnown, tcm_req_valid_o)
   `IDSCP_ASSERT_KNOWN_IF(TcmReqKnown, tcm_req_o, tcm_req_valid_o)
   `IDSCP_ASSERT_KNOWN(RqValidKnown, rq_valid_o)

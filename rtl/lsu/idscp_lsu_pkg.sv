@@ -42,6 +42,10 @@ package idscp_lsu_pkg;
   // A refilled line is protected from eviction for the hart it woke for at most this long.
   localparam int unsigned ProtectCycles = 64;
   localparam int unsigned ProtectCntW = 7;
+  // TCM turn: a turn hart that presents no request to its target for this many cycles in a row
+  // (it trapped, was redirected, halted or waits for something else) loses the turn.
+  localparam int unsigned TcmTurnTimeout = 64;
+  localparam int unsigned TcmTurnCntW = 6;
   // Lines a prefetch may run ahead of the demand line that requested it.
   localparam int unsigned PrefetchDepth = 3;
 

@@ -13,5 +13,6 @@ idscp_lsu_decide.sv
 idscp_lsu_resp.sv
 idscp_lsu_mem.sv
 idscp_lsu_bus.sv
+idscp_lsu_tcm_turn.sv
 idscp_lsu_front.sv
 idscp_lsu.sv

@@ -10,9 +10,10 @@
 // lsu_mgr_wlate, lsu_mgr_wgrant, lsu_unc_handler, lsu_ecc_stuck, lsu_sb_perr_window,
 // lsu_b2b_discard, lsu_zilsd, lsu_lru, lsu_ecc_stress, lsu_ecc_b2b, lsu_scrub,
 // lsu_scrub_traffic, lsu_scrub_busy, lsu_unc_abandon, lsu_unc_halt, lsu_fault_replay,
-// lsu_tcm_b2b, lsu_scrub_store, lsu_pf_error (one file each, test_lsu_<name>.sv). +zilsd adds
-// 8-byte loads and stores to the random streams; a random stream's name may end in _s<N> (a
-// list line pinning +verilator+seed+N). Each issue carries the pipeline's reissue bit (rp_ops).
+// lsu_tcm_b2b, lsu_scrub_store, lsu_pf_error, lsu_tcm_fair (one file each,
+// test_lsu_<name>.sv). +zilsd adds 8-byte loads and stores to the random streams; a random
+// stream's name may end in _s<N> (a list line pinning +verilator+seed+N). Each issue carries
+// the pipeline's reissue bit (rp_ops).
 module tb_lsu #(
     parameter int unsigned Config = 0
 );
@@ -337,6 +338,13 @@ module tb_lsu #(
   int issued_hart;
   lsu_req_t issued_req;
   int unsigned issue_pct = 90;
+  // Directed tests: issue_rr picks the next candidate hart after the last one issued (the
+  // pipeline's round-robin thread select) instead of a random one. acc_start is the cycle of an
+  // operation's first issue, acc_wait_max the longest first-issue-to-completion wait per hart.
+  bit issue_rr = 1'b0;
+  int unsigned rr_last = 0;
+  longint unsigned acc_start[4];
+  longint unsigned acc_wait_max[4];
   bit zilsd_en = 1'b0;  // +zilsd: the random streams include 8-byte loads and stores
   bit [31:0] hot[8];
   // Directed tests: a held hart is not issued; a replay of a hart with hold_on_replay set holds
@@ -491,6 +499,9 @@ module tb_lsu #(
         // the unit discards one sent in this cycle: the hart is not issued in this cycle.
         if (lsu_rsp.fault || issued_req.op == LsuFenceI) flush_now[issued_hart] = 1'b1;
         rp_forget(issued_hart, issued_req);
+        if (cyc - acc_start[issued_hart] > acc_wait_max[issued_hart]) begin
+          acc_wait_max[issued_hart] = cyc - acc_start[issued_hart];
+        end
         check_done(issued_hart, issued_req);
       end
     end else begin
@@ -530,8 +541,19 @@ module tb_lsu #(
       end
       if (cand.size() > 0) begin
         issued_hart = cand[$urandom_range(cand.size()-1)];
+        if (issue_rr) begin
+          issued_hart = cand[0];
+          foreach (cand[i]) begin
+            if (cand[i] > int'(rr_last)) begin
+              issued_hart = cand[i];
+              break;
+            end
+          end
+          rr_last = issued_hart;
+        end
         issued_req = hart_op[issued_hart][0];
         issued_req.reissue = (rp_find(issued_hart, issued_req) >= 0);
+        if (!issued_req.reissue) acc_start[issued_hart] = cyc;
         issued = 1'b1;
         issued_cancel = (hart_cancel[issued_hart] === 1'b1);
         lsu_req_valid = 1'b1;
@@ -663,6 +685,7 @@ module tb_lsu #(
   `include "test_lsu_tcm_b2b.sv"
   `include "test_lsu_scrub_store.sv"
   `include "test_lsu_pf_error.sv"
+  `include "test_lsu_tcm_fair.sv"
 
   initial begin
     string test_name;
@@ -695,6 +718,8 @@ module tb_lsu #(
       force_poison[h]   = 1'b0;
       hart_hold[h]      = 1'b0;
       hold_on_replay[h] = 1'b0;
+      acc_start[h]      = 0;
+      acc_wait_max[h]   = 0;
     end
     {axi.aw_ready, axi.w_ready, axi.ar_ready, axi.b_valid, axi.r_valid} = '0;
     mcfg = new();
@@ -744,6 +769,7 @@ module tb_lsu #(
       "lsu_tcm_b2b":                              test_lsu_tcm_b2b();
       "lsu_scrub_store":                          test_lsu_scrub_store();
       "lsu_pf_error":                             test_lsu_pf_error();
+      "lsu_tcm_fair":                             test_lsu_tcm_fair();
       default:                                    run_test(test_name, ops);
     endcase
     err_sb.final_check();
