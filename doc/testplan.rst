@@ -935,6 +935,16 @@ Tests
   slot in ``NumHarts`` cycles per instruction): 64 in server-main, 119 in bringup-min. The
   reference model does not see the subordinate's register writes, so the retirement comparison
   is off.
+``top_itcm_fair_dtcm`` (both configurations, ``tests_itcm.list``, ``+no_retire_cmp``)
+  ``top_itcm_fair`` with DTCM traffic: the control core runs ``sw zero, 64(a0); j 1b`` (a
+  word store to DTCM bank 0 in every loop, ``a0`` the DTCM base), and each hart's loop loads
+  its word back (``addi s2, s2, 1; sw s2, 0(s1); lw s3, 0(s1); j loop``). Expected: the
+  stores as in ``top_itcm_fair``, and each hart's iterations in the window reach 10,000 /
+  (3 *F* + 4 ``NumHarts`` + 2 *D*), *D* = ``NumHarts`` (*L* + 2) *P* the bound of a refused
+  DTCM access (:doc:`units/lsu`, "TCM turn"; one more presentation per turn for an urgent
+  scrubber read, no busy bank from word stores) with the replay loop *P* = *F* +
+  ``NumHarts`` + 4 (the replay response and the wake, the re-fetch, the thread select and the
+  two stages to the memory stage): 2 in server-main, 7 in bringup-min.
 ``top_bench_ipc1``, ``top_bench_ipc4``, ``top_stream_bench``, ``top_stream_ld_bench`` (server-main, ``+bench``)
   ``top_demo``, ``top_crc4``, ``top_stream`` and ``top_stream_ld`` at 20-cycle AXI4 latency
   without back-pressure, with the benchmark lines below. A wrong result fails these tests, and

@@ -127,8 +127,8 @@ TCM compute data port
   one cycle after acceptance, which is the load-store response cycle. ``src`` is ``SrcHart`` with
   the hart. A request not granted in its cycle is withdrawn and answered with ``replay``; the
   hart's wake pulses in the next cycle. A request held back by the TCM turn (`TCM turn`_) is
-  not presented and is answered the same way. ``tcm_wr_snoop_i`` (``idscp_tcm_snoop_t [1:0]``, one per
-  DTCM bank, from the TCM subsystem's ``wr_snoop_o``): a DTCM write or AMO of the control core or
+  not presented and is answered the same way. ``tcm_wr_snoop_i`` (``idscp_tcm_snoop_t
+  [1:0]``, one per DTCM bank, from the TCM subsystem's ``wr_snoop_o``): a DTCM write or AMO of the control core or
   the AXI4 subordinate, one cycle after its acceptance; it breaks every hart's reservation of
   that word (see `LR/SC and AMOs`_).
 
@@ -1038,6 +1038,18 @@ known-issues list.
   synth
   UNIT=idscp_lsu NUM_CORES=1`` (synthesis page, "Load-store unit"): worst slack +177.6 ps, the
   data RAM to the response data +298.8 ps and to ``retry`` +532.5 ps.
+
+* 2026-12-20, the TCM turn (`TCM turn`_): ``IDSCP_NPROC=2 python3 dv/run_tests.py --tb lsu
+  --jobs 2``, 120 passed, 1 known failure (``lsu_stream``, 3.990); ``lsu_tcm_fair``: longest
+  wait 97 cycles per hart in server-main (bound 260), 19 in bringup-min (bound 98);
+  ``lsu_tcm_b2b`` 65 and 33 cycles, no replay. The design before fails ``lsu_tcm_fair``
+  (server-main: ``hart 1: a DTCM access waited 388 cycles, bound 260``, hart 0 taking every
+  grant until its accesses ended; bringup-min: ``hart 1: a DTCM access waited 401 cycles, bound
+  98``). At the top level, by hand with the runner's command line: ``top_demo``,
+  ``top_crc4`` and ``top_itcm_fair`` (both configurations), ``top_itcm_fair_dtcm`` (server-main
+  244 iterations per hart, at least 2; it passes on the design before as well, 246 to 249),
+  ``top_bench_ipc4`` (``crc32_ipc_4hart`` 1.000, target 0.85). ``make lint`` and ``make elab``
+  passed; ``make synth UNIT=idscp_lsu NUM_CORES=1`` (synthesis page, "Load-store unit").
 
 Not run: formal proofs; coverage closure; ``lsu_stream`` with
 the scrubber on, and the top-level tests other than ``top_scrub`` and the benchmarks with the

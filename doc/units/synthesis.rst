@@ -618,6 +618,11 @@ check reports a failure for this unit, which holds no triplicated register, and 
 target ends with it. Not run: bringup-min, and the whole top with this RTL, so the path from
 the data RAM through the response into the compute pipeline's register write is measured
 only in parts (the compute core's worst from ``lsu_rsp_i`` is in the next section).
+At the RTL with the TCM turn (load-store unit page, "TCM turn"), the same target on the same
+day: 60,844 cells, 7,827 + 7,710 square microns, worst slack +157.2 ps on the same path
+(``hart_cancel_i`` to ``lsu_rsp_o[54]``); with OpenSTA on that netlist, from
+``tcm_req_ready_i`` +1,181.5 ps (into the turn's registers), to ``tcm_req_valid_o`` +349.1 ps
+(port delays at both ends), and through the turn module at worst +598.9 ps.
 
 Compute core
 ~~~~~~~~~~~~

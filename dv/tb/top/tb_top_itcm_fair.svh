@@ -1,5 +1,5 @@
-// Top-level testbench, included in module tb_top: top_itcm_fair, every compute hart fetching
-// from the ITCM while the control core fetches from it too. The testbench writes the TCM image
+// Top-level testbench, included in module tb_top: top_itcm_fair (and top_itcm_fair_dtcm,
+// below), every compute hart fetching from the ITCM while the control core fetches from it too. The testbench writes the TCM image
 // itself (no program files): the control core's `j .` at ITCM address 0, and for each hart h
 // at FairCode + FairStride * h the loop `addi s2, s2, 1; sw s2, 0(s1); j loop` behind a
 // prologue that sets s1 to the hart's own DTCM word (FairWord + 4 h) and s2 to 0. After the
@@ -22,6 +22,19 @@
 // answered one cycle later. One iteration takes two fetch words, and at most one more after a
 // mispredicted jump; its three instructions take at most one issue slot in NumHarts cycles each.
 // So an iteration takes at most 3 F + 3 NumHarts cycles, F = 2 + NumHarts * W + NumHarts + 2.
+//
+// top_itcm_fair_dtcm: the same with DTCM traffic. The control core runs
+// `lui a0, %hi(DtcmBase); 1: sw zero, 64(a0); j 1b` (a word store to DTCM bank 0 in every
+// loop), and each hart's loop loads its word back: `addi s2, s2, 1; sw s2, 0(s1);
+// lw s3, 0(s1); j loop`. Bound (load-store unit page, "TCM turn"): a refused DTCM access is
+// granted within NumHarts (L + 1) P cycles, P the turn hart's replay loop; full-word stores
+// make no bank busy, and the urgent scrubber reads are covered by one more presentation per
+// turn, (L + 2). P: the replay response one cycle after the presentation, the wake one cycle
+// later, the re-fetch of the replayed instruction (F), the thread select (NumHarts) and the
+// two stages to the memory stage: P = F + NumHarts + 4 (below TcmTurnTimeout, so no turn is
+// lost). One iteration: 3 F + 4 NumHarts cycles of fetch and issue plus two DTCM accesses of
+// at most D = NumHarts (L + 2) P cycles each.
+
 
 localparam logic [31:0] FairCode = (Cfg.ItcmBytes >= 32'h4000) ? 32'h2000 : Cfg.ItcmBytes / 4;
 localparam logic [31:0] FairStride = (Cfg.ItcmBytes >= 32'h4000) ? 32'h800 : Cfg.ItcmBytes / 8;
@@ -33,6 +46,10 @@ localparam int unsigned FairW = Cfg.StarveLimitReset + 2;
 localparam int unsigned FairF = 2 + NumHarts * FairW + NumHarts + 2;
 localparam int unsigned FairIterMax = 3 * FairF + 3 * NumHarts;
 localparam int unsigned FairMinIter = int'(FairWindow) / FairIterMax;
+localparam int unsigned FairP = FairF + NumHarts + 4;
+localparam int unsigned FairD = NumHarts * (Cfg.StarveLimitReset + 2) * FairP;
+localparam int unsigned FairIterMaxDtcm = 3 * FairF + 4 * NumHarts + 2 * FairD;
+localparam int unsigned FairMinIterDtcm = int'(FairWindow) / FairIterMaxDtcm;
 
 bit                     fair_released = 1'b0;
 longint unsigned        fair_start = 0;
@@ -42,7 +59,11 @@ int unsigned            fair_bad = 0;
 int unsigned            fair_sub_bad = 0;
 
 function automatic bit fair_test();
-  return test_name == "top_itcm_fair";
+  return (test_name == "top_itcm_fair") || (test_name == "top_itcm_fair_dtcm");
+endfunction
+
+function automatic bit fair_dtcm();
+  return test_name == "top_itcm_fair_dtcm";
 endfunction
 
 function automatic void fair_put_word(idscp_hex_image img, logic [31:0] addr, logic [31:0] w);
@@ -55,7 +76,13 @@ endfunction
 
 // The TCM image: the control core's loop and every hart's prologue and loop.
 function automatic void itcm_fair_image(idscp_hex_image img);
-  fair_put_word(img, 32'h0, 32'h0000_006F);  // j .
+  if (fair_dtcm()) begin
+    fair_put_word(img, 32'h0, {DtcmBase[31:12], 5'd10, 7'b0110111});  // lui a0, %hi(DtcmBase)
+    fair_put_word(img, 32'h4, 32'h0400_2023 | (32'd10 << 15));  // 1: sw zero, 64(a0)
+    fair_put_word(img, 32'h8, 32'hFFDF_F06F);  // j 1b
+  end else begin
+    fair_put_word(img, 32'h0, 32'h0000_006F);  // j .
+  end
   for (int unsigned h = 0; h < NumHarts; h++) begin
     logic [31:0] pc;
     logic [31:0] word;
@@ -70,7 +97,12 @@ function automatic void itcm_fair_image(idscp_hex_image img);
     fair_put_word(img, pc + 8, 32'h0000_0913);  // li s2, 0
     fair_put_word(img, pc + 12, 32'h0019_0913);  // loop: addi s2, s2, 1
     fair_put_word(img, pc + 16, 32'h0124_A023);  // sw s2, 0(s1)
-    fair_put_word(img, pc + 20, 32'hFF9F_F06F);  // j loop
+    if (fair_dtcm()) begin
+      fair_put_word(img, pc + 20, 32'h0004_A983);  // lw s3, 0(s1)
+      fair_put_word(img, pc + 24, 32'hFF5F_F06F);  // j loop
+    end else begin
+      fair_put_word(img, pc + 20, 32'hFF9F_F06F);  // j loop
+    end
   end
 endfunction
 
@@ -134,10 +166,12 @@ always @(posedge clk_core) begin
 end
 
 function automatic void itcm_fair_end_checks();
+  int unsigned min_iter;
   if (!fair_test()) return;
+  min_iter = fair_dtcm() ? FairMinIterDtcm : FairMinIter;
   for (int unsigned h = 0; h < NumHarts; h++) begin
     checks++;
-    if (fair_count[h] < FairMinIter) begin
+    if (fair_count[h] < min_iter) begin
       idscp_dv_report::error("top", $sformatf(
                              {
                                "top_itcm_fair: hart %0d made %0d iterations in %0d cycles, ",
@@ -146,7 +180,7 @@ function automatic void itcm_fair_end_checks();
                              h,
                              fair_count[h],
                              FairWindow,
-                             FairMinIter
+                             min_iter
                              ));
     end else begin
       idscp_dv_report::info("top", $sformatf(
@@ -157,7 +191,7 @@ function automatic void itcm_fair_end_checks();
                             h,
                             fair_count[h],
                             FairWindow,
-                            FairMinIter
+                            min_iter
                             ));
     end
   end
