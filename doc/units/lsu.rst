@@ -1048,7 +1048,7 @@ known-issues list.
   98``). At the top level, by hand with the runner's command line: ``top_demo``,
   ``top_crc4`` and ``top_itcm_fair`` (both configurations), ``top_itcm_fair_dtcm`` (server-main
   244 iterations per hart, at least 2; it passes on the design before as well, 246 to 249),
-  ``top_bench_ipc4`` (``crc32_ipc_4hart`` 1.000, target 0.85). ``make lint`` and ``make elab``
+  ``top_dtcm64`` and ``top_scrub`` (server-main), ``top_bench_ipc4`` (``crc32_ipc_4hart`` 1.000, target 0.85). ``make lint`` and ``make elab``
   passed; ``make synth UNIT=idscp_lsu NUM_CORES=1`` (synthesis page, "Load-store unit").
 
 Not run: formal proofs; coverage closure; ``lsu_stream`` with
