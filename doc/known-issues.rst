@@ -99,15 +99,13 @@ Limitations found in review and by the tests
   cut by the reset with more beats than the write buffer holds is completed by the filler but no
   client issues one, so no test covers it; the manager alone has no testbench of the reset.
 
-* TCM compute data port (``cmp_d``, TCM subsystem page, "Arbitration"): the anti-starvation
-  counter bounds the wait of the port, not of a hart. The load-store unit withdraws a refused
-  DTCM or ITCM request and the pipeline replays the access after the hart's wake, while other
-  harts' accesses to the same bank are presented in their own cycles; when the control core's
-  free cycles of a bank (or the starvation grants) recur with the period of the harts' accesses,
-  the grants can fall on the same harts each time and nothing bounds the wait of the others. No
-  test measures a hart's wait there. A hold of the refused access with a per-hart turn, as
-  the instruction cache's ITCM bypass has, is not built: a held store would be performed before
-  the pipeline replays it, which the replay and trap rules do not yet allow.
+* TCM compute data port (``cmp_d``; load-store unit page, "TCM turn"): the bound of a hart's
+  wait counts only the turn hart's presentations that meet a free bank. A control core (or the
+  AXI4 subordinate) streaming sub-word DTCM stores, whose read-modify-write writes make the
+  bank busy, in phase with the turn hart's replay loop can still deny it; and in the ITCM a
+  waiting ``cmp_if`` fetch can take every compute grant while the turn hart's ITCM load is
+  between presentations. No test covers either. Both DTCM banks share one turn, so while a hart
+  waits for one bank the other harts' accesses to the other bank wait too.
 * Supervisory-path single registers left: system control's AXI4 window bases and TCM
   starvation limit, the crossbar's round-robin priorities, the untagged requester ports (load-store
   unit, AXI4 subordinate, debug module) and the crossbar's error-event registers are not
@@ -161,11 +159,11 @@ Limitations found in review and by the tests
 * The voters of copies B and C of a register whose ``en_i`` is tied high drive only
   ``mismatch_o``; as library cells they stay in the netlist (two majority cells per such bit).
 * Synthesis of single units (synthesis page, "Last runs of single units"): at their last
-  runs, before this release's port constraints and not rerun, ``idscp_cmp_core`` (+177.7 ps,
-  to its testbench-only ``trace_o``), ``idscp_tcm`` (+226.0 ps), ``idscp_lsu`` (+226.8 ps) and
-  ``idscp_axi_mgr`` (+171.1 ps) are below the +250 ps margin alone, the last three on
+  runs, before this release's port constraints, ``idscp_cmp_core`` (+177.7 ps, to its
+  testbench-only ``trace_o``), ``idscp_tcm`` (+226.0 ps), ``idscp_lsu`` (+157.2 ps, the next
+  item) and ``idscp_axi_mgr`` (+171.1 ps) are below the +250 ps margin alone, the last three on
   port-to-port paths that spend 60 % of the period on the two port budgets. The whole top
-  meets it in both configurations.
+  meets it in both configurations (at the RTL before this release's last unit changes).
 * Layout unit by unit (synthesis page, "Paths the unit-by-unit layout leaves unchecked"): the
   paths between units (each half held only to its port budget, which together allow more than
   a period), the wires between units, the top level's combinational merges, the reset
@@ -270,9 +268,10 @@ Limitations found in review and by the tests
   from the data RAM to ``replay``, ``fault`` or ``poison``).
 * Load-store unit timing (synthesis page, "Load-store unit", the unit alone, 2026-12-20): the
   worst path, ``hart_cancel_i`` through the decision's cancel gating and the load alignment
-  into the sign-extension bits of ``lsu_rsp_o``, has +177.6 ps with the unit constraints' 750 ps
-  port delays at both ends, below the +250 ps margin (it was +213.9 ps before); the data RAM
-  reaches the response with +298.8 ps. The whole top has not been synthesized at this RTL.
+  into the sign-extension bits of ``lsu_rsp_o``, has +157.2 ps with the TCM turn (+177.6 ps
+  before it, +213.9 ps before the data cache's row registers) with the unit constraints' 750 ps
+  port delays at both ends, below the +250 ps margin; the data RAM reaches the response with
+  +298.8 ps. The whole top has not been synthesized at this RTL.
 * Uncached accesses: a register parity error found on the re-issue of a device or peripheral
   access stops the hart after the access was performed (the instruction never retires); the
   hart then needs a restart, which discards its context. Found by reasoning, not tested.

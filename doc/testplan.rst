@@ -959,6 +959,16 @@ Tests
   slot in ``NumHarts`` cycles per instruction): 64 in server-main, 119 in bringup-min. The
   reference model does not see the subordinate's register writes, so the retirement comparison
   is off.
+``top_itcm_fair_dtcm`` (both configurations, ``tests_itcm.list``, ``+no_retire_cmp``)
+  ``top_itcm_fair`` with DTCM traffic: the control core runs ``sw zero, 64(a0); j 1b`` (a
+  word store to DTCM bank 0 in every loop, ``a0`` the DTCM base), and each hart's loop loads
+  its word back (``addi s2, s2, 1; sw s2, 0(s1); lw s3, 0(s1); j loop``). Expected: the
+  stores as in ``top_itcm_fair``, and each hart's iterations in the window reach 10,000 /
+  (3 *F* + 4 ``NumHarts`` + 2 *D*), *D* = ``NumHarts`` (*L* + 2) *P* the bound of a refused
+  DTCM access (:doc:`units/lsu`, "TCM turn"; one more presentation per turn for an urgent
+  scrubber read, no busy bank from word stores) with the replay loop *P* = *F* +
+  ``NumHarts`` + 4 (the replay response and the wake, the re-fetch, the thread select and the
+  two stages to the memory stage): 2 in server-main, 7 in bringup-min.
 ``top_bench_ipc1``, ``top_bench_ipc4``, ``top_stream_bench``, ``top_stream_ld_bench`` (server-main, ``+bench``)
   ``top_demo``, ``top_crc4``, ``top_stream`` and ``top_stream_ld`` at 20-cycle AXI4 latency
   without back-pressure, with the benchmark lines below. A wrong result fails these tests, and
@@ -2768,6 +2778,14 @@ Directed tests (server-main and bringup-min, one file each, ``test_lsu_<name>.sv
   word loads and 32 8-byte loads issued in consecutive cycles: no replay, at most the count
   plus 4 cycles each (``BENCH lsu_dtcm_b2b_word_cycles``, ``_double_cycles``), values from the
   model.
+``lsu_tcm_fair``
+  Each hart's TCM wait is bounded ("TCM turn" of :doc:`units/lsu`): the control core's data
+  port requests DTCM bank 0 in three of every four cycles, every hart runs 96 stores and loads
+  of its own bank-0 words, issued in round-robin order so that the bank's free cycles recur
+  with the period of the harts' accesses. Every hart must complete all its accesses within
+  20,000 cycles, each within ``NumHarts`` (*L* + 1) (``NumHarts`` + 3) + 8 cycles of its
+  first issue (the page's bound with the testbench's re-issue period); values from the model;
+  the longest wait per hart is printed.
 ``lsu_conflict_zilsd``, ``lsu_conflict_zilsd_s<N>``, ``lsu_random_zilsd_s<N>``
   ``lsu_conflict`` with 8-byte accesses (``+zilsd``) at the runner's seed and at seeds 7, 51,
   52 and 53, and ``lsu_random_zilsd`` at seeds 77, 7 and 51 (``+verilator+seed+N`` on the list

@@ -455,11 +455,13 @@ current RTL.
      - +601.7
      - ``hart_cancel_i`` into the data macros' read address (the last gate driving 20 macro pins
        unbuffered before placement); register to register +1,267.8
-   * - ``idscp_lsu``, data-cache row registers and the uncached hold (2026-12-20)
-     - +177.6
+   * - ``idscp_lsu``, data-cache row registers, the uncached hold and the TCM turn (2026-12-20)
+     - +157.2
      - ``hart_cancel_i`` through the decision and the load alignment into ``lsu_rsp_o[63:54]``,
-       port to port at the 750 ps budgets; register to register +905.8; from the data RAM
-       macros to the load data +298.8, to ``retry`` +532.5
+       port to port at the 750 ps budgets (+177.6 before the TCM turn); register to register
+       +905.8 and from the data RAM macros to the load data +298.8, to ``retry`` +532.5 (before
+       the TCM turn); from ``tcm_req_ready_i`` into the turn's registers +1,181.5, through the
+       turn module +598.9
    * - ``idscp_axi_mgr``, 2026-12-18
      - +171.1
      - ``client_req_i`` to ``client_rsp_o``, port to port
