@@ -31,7 +31,8 @@ CMP_FLAGS    := -march=rv32imac_zicsr_zifencei -mabi=ilp32 -DIDSCP_CMP \
 CRT0         := $(ROOT)/sw/crt/crt0.S
 LIBS         := -lgcc -Wl,--no-warn-rwx-segments
 
-SRCS  := $(wildcard $(CASES)/*.S $(CASES)/*.c)
+# The netlist test's program (netlist_*.S) is built by its own make target (syn/synth.mk).
+SRCS  := $(filter-out $(CASES)/netlist_%,$(wildcard $(CASES)/*.S $(CASES)/*.c))
 NAMES := $(sort $(basename $(notdir $(SRCS))))
 HEXES := $(addprefix $(OUT)/,$(addsuffix .hex,$(NAMES)))
 
