@@ -75,12 +75,20 @@ module idscp_lsu_tcm_turn
 
     // Round-robin: the turn stays while its hart waits, else it goes to the next waiting hart
     // after it (and stays where it is while no hart waits).
+    // The candidate k places after the turn wraps past the last hart by one subtraction (no
+    // modulo on the turn register); the nearest waiting candidate is written last and wins.
     always_comb begin
+      int unsigned cand;
       turn_d[t] = turn_q[t];
+      cand      = 0;
       if (!wait_d[t][turn_q[t]]) begin
         for (int unsigned k = NumHarts; k >= 1; k--) begin
-          if (wait_d[t][(32'(turn_q[t])+k)%NumHarts]) begin
-            turn_d[t] = HartW'((32'(turn_q[t]) + k) % NumHarts);
+          cand = 32'(turn_q[t]) + k;
+          if (cand >= NumHarts) begin
+            cand = cand - NumHarts;
+          end
+          if (wait_d[t][cand]) begin
+            turn_d[t] = HartW'(cand);
           end
         end
       end
