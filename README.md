@@ -67,7 +67,12 @@ Each item is in RTL, wired into `idscp_top` in both configurations and exercised
   SECDED data and parity tags, LRU replacement, MSHRs with a next-line prefetcher, 8-byte
   accesses, an 8-entry merging store buffer with parity, per-hart LR/SC reservations broken by every TCM writer,
   poisoned loads (TCM, or RUSER from the SoC) taking a precise access fault on that hart only,
-  per-hart cancel with late AXI4 responses dropped by ID.
+  per-hart cancel with late AXI4 responses dropped by ID; no cache relies on the read of a RAM
+  word written in the same cycle (one set per instruction-cache metadata row, the data cache's
+  row registers); a bounded wait for every hart on the TCMs (per-hart ITCM fetch entries with a
+  round-robin turn in the instruction cache, a turn among refused harts on the load-store
+  unit's TCM port); a device access performed only for an instruction that retires it (a debug
+  halt waits for it, a halt request holds new ones back).
 - **TCM subsystem**: 64-bit ITCM and two-bank DTCM with SECDED, a compute hart's 8-byte DTCM
   access granted by both banks in one cycle (single-copy atomic), a background scrubber with a
   bounded wait, corrected words written back on read, error injection, protected control and
@@ -78,11 +83,14 @@ Each item is in RTL, wired into `idscp_top` in both configurations and exercised
   and a per-hart register loader through the debug path.
 - **Hart run controller**: per-hart reset, fetch gating and a restart sequence that quiesces the
   hart, cancels what is left after a programmable time-out, and releases it at its restart pc
-  or into a register-load hand-over, while the other harts run.
+  (the pc is registered with the hart's reset, so the release always starts there) or into a
+  register-load hand-over, while the other harts run.
 - **Watchdog** (clk_aon): per-hart heartbeats that only compute harts can set, a kick only from
   the control core's private port, windowed mode, lock, per-hart timeout interrupt and a second
   stage that requests system reset; register access through CDC handshake cells, every access
-  answered (an error when the always-on side is in reset or does not answer).
+  answered (an error when the always-on side is in reset or does not answer), the crossing
+  isolated from either side's reset (the always-on reset re-timed into clk_core by a
+  reset-domain crossing cell, a request handed over one edge after its data is captured).
 - **Error management unit**: every error event of the complex ends here; record banks with
   overflow counts, correctable counters with thresholds, firmware-first interrupt, the
   uncorrectable and fatal outputs, and one injection register per protected array.
@@ -100,7 +108,10 @@ Each item is in RTL, wired into `idscp_top` in both configurations and exercised
   of its access) and AXI4 subordinate (bursts, narrow transfers, SLVERR
   and DECERR, a firewall with a lock bit and AxPROT rules, and a register firewall that keeps
   non-secure bursts off the registers and, after `SUB_LOCK`, the SoC off the hart run
-  controller, the windows, the control core's interrupt context and the watchdog).
+  controller, the windows, the control core's interrupt context and the watchdog). Both ports
+  stay out of ``NDMRESET``: the subordinate takes nothing while the complex is in reset and
+  answers every burst it accepted, the manager completes the writes it granted and orphans its
+  outstanding transactions, whose late responses reach no later transaction.
 - **Supervisory path**: the peripheral crossbar's slots, order FIFO and the control core's
   response buffer, system control's lock and scrubber enables, the hart run controller's state,
   the TCM's injection and event flops and the fetch-enable synchronizer are triplicated, their
@@ -188,7 +199,9 @@ cache scrubbers and ended with one data-cache upset neither logged nor rewritten
 array-only campaign (60 upsets) after the cache and register-file scrubbers logged, saw
 rewritten or found dead every upset (see the test plan and the known-issues list).
 Synthesis (`make synth`, slow corner, before placement, one run each; the synthesis page has
-the runs): the whole top meets the specified +250 ps setup margin in both configurations,
+the runs, at commits before this release's last changes to the caches, the TCM arbitration
+paths, the AXI4 ports and the watchdog, which were synthesized as units only): the whole top
+meets the specified +250 ps setup margin in both configurations,
 server-main +409.3 ps (396,539 cells; worst path a DTCM macro through SECDED correction and the
 AMO arithmetic into the bank's pending write data) and bringup-min +488.6 ps (277,834 cells);
 named there: the compute branch resolution to issue +624.4 / +804.7 ps, the load-store
