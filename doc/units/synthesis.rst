@@ -268,8 +268,8 @@ Whole top level
 
 ``make synth NUM_CORES=2`` (server-main) and ``make synth SYN_CFG=bringup-min NUM_CORES=2``,
 slow corner (WC), before placement (ideal clocks, no wires, reset nets unbuffered), with the
-port constraints above; one run each on a machine at a load average of 20 to 50 (server-main
-69 minutes of synthesis, bringup-min 19). Cells include
+port constraints above; one run each (server-main 69 minutes of synthesis at a load average of
+20 to 50, bringup-min 21 at 2 to 13). Cells include
 the RAM macros; area is the library area in square microns, standard cells and RAM macros
 apart. The worst path is over all paths, ports included; none of them ends at a
 testbench-only port (the top has none).
@@ -293,26 +293,26 @@ testbench-only port (the top has none).
        (``wr_data_b_q[31]``): arrival 2,020.7 ps, 218 ps of it the macro's read
      - passed: 192 registers, 5,332 voted bits (1 constant), 2 reset synchronizers; no
        unclocked or unconstrained pin
-   * - bringup-min, commit ``530efb8`` (with the glue unit)
-     - 277,834 (12)
-     - 37,545 + 6,922
-     - **+488.6** (TNS 0)
-     - copy C of the control core's memory-stage instruction register (``u_mw_insn_q``),
-       through its voter, across the control core into copy A of the context queue's
-       source-reader state (``u_ctq.u_reader.u_state_q``): arrival 1,919.3 ps
+   * - bringup-min, commit ``06e4881`` (the AXI4 ports on ``rst_core_ni`` only, the
+       subordinate's readies behind its port-open flop)
+     - 281,526 (12)
+     - 38,070 + 6,922
+     - **+448.0** (TNS 0)
+     - copy B of the control core's memory-stage instruction register (``u_mw_insn_q``, bit
+       97), through its voter and the control core's logic into copy A of the same register
+       (bit 94): arrival 1,990.0 ps
      - passed: 162 registers, 4,518 voted bits (1 constant), 2 reset synchronizers; no
        unclocked or unconstrained pin
 
 Both meet the +250 ps margin. The endpoint that failed by 104.9 ns before (the reset net
-``rst_core_n`` sampled as data into the debug module's synchronizer ``u_sync_dbg``) now
-starts at the reset-state flop ``u_sys_rst_state``: the worst path into that synchronizer
-(OpenSTA on the bringup-min netlist, ``report_checks -to`` its first flops, not a make target)
-comes from the ``dbg_en_i`` port, +1,664.8 ps. The
-triplication check of the flow's netlist passes after two corrections of the check itself:
-copy A of the context queue's ``rst_prev`` bits is its own flop, behind six inverters and
-buffers that the check did not walk through, and the ITCM bank's AMO bit (no AMO unit in that
-bank) is tied off by a ``TIELO`` cell in all three copies, which the check now reads as a
-constant.
+``rst_core_n`` sampled as data into the debug module's synchronizer ``u_sync_dbg``) now starts at
+the reset-state flop ``u_sys_rst_state``: the worst path into that synchronizer (OpenSTA on the
+bringup-min netlist of ``530efb8``, ``report_checks -to`` its first flops, not a make target) comes
+from the ``dbg_en_i`` port, +1,664.8 ps. The triplication check of the flow's netlist passes after
+two corrections of the check itself: copy A of the context queue's ``rst_prev`` bits is its own
+flop, behind six inverters and buffers that the check did not walk through, and the ITCM bank's AMO
+bit (no AMO unit in that bank) is tied off by a ``TIELO`` cell in all three copies, which the check
+now reads as a constant.
 
 The named paths (``sta.tcl``; slack in ps):
 
@@ -326,17 +326,17 @@ The named paths (``sta.tcl``; slack in ps):
        branch compare, the mispredict and the per-hart flush to the RR stage register
        (``rr_q``), arrival 1,806.2 ps in server-main
      - +624.4
-     - +804.7 (arrival 1,636.7)
+     - +756.5 (arrival 1,685.1)
    * - load-store response into the compute pipeline: from a load-store request register
        (``u_lsu.u_front.rq_o``) through the response decision and the buffer trees of its
        fan-out into a register-file scrubber flag of hart 0, arrival 1,902.5 ps
      - +536.1
-     - +597.1 (from the store buffer's ``iss_q``, arrival 1,819.7)
+     - +579.0 (arrival 1,851.5)
    * - data-cache lookup: a data RAM macro of way 1 through the lookup (SECDED decode, way
        select, alignment) and the load result's writeback into a register-file word of hart 1
        (``u_odd``), arrival 1,875.9 ps
      - +565.3
-     - +646.8 (way 0, arrival 1,784.1)
+     - +714.2 (way 0, arrival 1,716.3)
 
 Layout of bringup-min, unit by unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
