@@ -190,10 +190,10 @@ rewritten or found dead every upset (see the test plan and the known-issues list
 Synthesis (`make synth`, slow corner, before placement, one run each; the synthesis page has
 the runs): the whole top meets the specified +250 ps setup margin in both configurations,
 server-main +409.3 ps (396,539 cells; worst path a DTCM macro through SECDED correction and the
-AMO arithmetic into the bank's pending write data) and bringup-min +488.6 ps (277,834 cells);
-named there: the compute branch resolution to issue +624.4 / +804.7 ps, the load-store
-response into the compute pipeline +536.1 / +597.1 ps, the data-cache lookup +565.3 /
-+646.8 ps (server-main / bringup-min). Both netlists pass the
+AMO arithmetic into the bank's pending write data) and bringup-min +448.0 ps (281,526 cells);
+named there: the compute branch resolution to issue +624.4 / +756.5 ps, the load-store
+response into the compute pipeline +536.1 / +579.0 ps, the data-cache lookup +565.3 /
++714.2 ps (server-main / bringup-min). Both netlists pass the
 triplication check and OpenSTA's `check_setup`. Layout (`make pnr UNIT=...`, bringup-min): the
 top level's glue unit, the tag echo and the fetch-enable synchronizer routed with no router
 DRC violation, no unrouted net and no negative setup or hold slack at WC and BC (glue unit:
