@@ -10,14 +10,7 @@ Known failing tests
 
 Each item is ``<testbench>/<config>/<test>``: reason.
 
-* ``netlist/bringup-min/netlist_boot`` (``make netlist-boot SYN_CFG=bringup-min``): failed on
-  the flow's netlist of ``530efb8``, whose subordinate's readies were high while its FIFOs were
-  still held in reset: the first boot-load write, presented at the first clk_core edge after
-  the release, was handshaken at that edge and never answered. The same testbench on the RTL
-  in Verilator (not a make target) fails the same way at ``530efb8`` (``NETLIST BOOT TEST
-  FAILED: no write response``) and passes at the current RTL (W beat taken at the fourth edge
-  after the release, the address at the eighth, the write answered OKAY after the TCMs' zero
-  fill). Not yet run on a netlist of the current RTL.
+None.
 
 Features not yet built
 ----------------------

@@ -3802,7 +3802,7 @@ Copy-check: against a stand-in for the netlist that drives ``m_axi_awvalid_o`` u
 check fails (``NETLIST X: cycle 0 after reset: m_axi_awvalid_o unknown``, ``NETLIST X CHECK
 FAILED``); against one that drives every output 0 it passes.
 
-Ran: ``make netlist-x SYN_CFG=bringup-min`` on the flow's netlist of commit ``530efb8``
+Ran: ``make netlist-x SYN_CFG=bringup-min`` on the flow's netlist of commit ``06e4881``
 (``NETLIST X CHECK PASSED: every control output known in each of 2000 cycles``) and the same
 on the server-main netlist of commit ``b95b5c9`` (passed).
 
@@ -3812,8 +3812,13 @@ program is boot-loaded through the AXI4 subordinate with single-beat writes (AxP
 answer checked OKAY), then ``ctrl_fetch_en_i`` rises; the program sums 1 to 10, stores the sum
 at 0x0010_0800 and sets ``DOORBELL`` only when the sum is 55. Checked: ``doorbell_o`` high
 within 30,000 cycles and the word read back through the subordinate equal to 55 (expected
-values from the program's arithmetic and the register map). Ran once in bringup-min: failed,
-the first write accepted and never answered within 3,250 cycles (known-issues list).
+values from the program's arithmetic and the register map). The first write is presented at the
+first clk_core edge after the release of the resets, as an AXI4 manager may. Ran in
+bringup-min on the flow's netlist of commit ``06e4881``: ``NETLIST BOOT TEST PASSED: doorbell_o
+set, sum 55`` (16 writes answered OKAY, ``doorbell_o`` 79 cycles after the fetch enable). Shown
+failing: the same testbench on the RTL of commit ``530efb8`` in Verilator (the subordinate's
+readies high while its FIFOs were still held in reset) fails with ``NETLIST BOOT TEST FAILED:
+no write response``, as it did on that commit's netlist. Not run: server-main.
 
 Build time
 ~~~~~~~~~~

@@ -97,14 +97,14 @@ on ``PATH``. The flow uses at most ``NUM_CORES`` (default 4) threads.
   APB ports, the error, reset-request, doorbell and status outputs) is unknown at any
   falling clk_core edge of the next 2,000 cycles.
 
-Reports go to ``build/synth/``: ``<design>-<config>.rpt`` (cells, area, worst setup slack and
-the critical path's end points, the named paths, the ``check_setup`` counts, the result of
-each check) and ``<design>-<config>.timing.rpt`` (the full critical path, the 30 worst
-endpoints, the 10 worst register-to-register paths, the named paths in full, unconstrained
-endpoints), ``pnr-bringup-min.rpt`` (the layout table; ``pnr-<unit>.log`` holds each unit's
-flow output) and ``netlist-x-<config>/sim.log``. ORFS's own logs, reports and results sit
-under ``build/synth/{logs,reports,results}/asap7/<design>/<config>/``. A target fails when a
-tool, a flow step, a report or a report section is missing.
+Reports go to ``build/synth/``: ``<design>-<config>.rpt`` (cells, area, worst setup slack and the
+critical path's end points, the named paths, the ``check_setup`` counts, the result of each check)
+and ``<design>-<config>.timing.rpt`` (the full critical path, the 30 worst endpoints, the 10 worst
+register-to-register paths, the named paths in full, unconstrained endpoints),
+``pnr-bringup-min.rpt`` (the layout table; ``pnr-<unit>.log`` holds each unit's flow output),
+``netlist-x-<config>/sim.log`` and ``netlist-boot-<config>/sim.log``. ORFS's own logs, reports and
+results sit under ``build/synth/{logs,reports,results}/asap7/<design>/<config>/``. A target fails
+when a tool, a flow step, a report or a report section is missing.
 
 Named paths
 ~~~~~~~~~~~
@@ -413,17 +413,23 @@ The checks shown failing once, each on a case that must fail:
 Netlist check from X
 ~~~~~~~~~~~~~~~~~~~~
 
-``make netlist-x SYN_CFG=bringup-min`` on the netlist of the bringup-min run above (277,834
+``make netlist-x SYN_CFG=bringup-min`` on the netlist of the bringup-min run above (281,526
 cells, the asap7 cell models and the macro models; Icarus Verilog 13): every control output
-known in each of the 2,000 cycles after reset, ``NETLIST X CHECK PASSED``; 1.5 minutes to
-compile and 7.5 minutes to simulate. The same check on the server-main netlist
+known in each of the 2,000 cycles after reset, ``NETLIST X CHECK PASSED``; 45 s to compile
+and 10 minutes to simulate. The same check on the server-main netlist of ``b95b5c9``
 (``SYN_CFG=server-main``) passed too. The check watches the ports only: which internal state
 was still unknown, and how far the control core got after the TCMs' zero fill, was not
 examined.
 
-``make netlist-boot SYN_CFG=bringup-min`` on the same netlist fails (known-issues list): the
-subordinate accepts the first write (its address and data handshakes at the first cycles
-after reset) and gives no write response in the 3,250 cycles of the run.
+``make netlist-boot SYN_CFG=bringup-min`` on the same netlist: ``NETLIST BOOT TEST PASSED:
+doorbell_o set, sum 55``. Each of the 16 boot-load writes is answered OKAY, the first presented
+at the first clk_core edge after the release; ``doorbell_o`` rises 79 cycles after the fetch
+enable, as with the same testbench on the RTL in Verilator (not a make target; there the first
+write's W beat is taken at the fourth edge after the release, its address at the eighth, and
+its answer comes after the TCMs' zero fill); 45 s to compile and 3.5 minutes to simulate. Shown failing: on the netlist of ``530efb8``, whose subordinate's readies were high
+while its FIFOs were still held in reset, the first write was taken at the first edge after the
+release and never answered; the same testbench on the RTL of ``530efb8`` in Verilator fails
+the same way (``NETLIST BOOT TEST FAILED: no write response``).
 
 Last runs of single units
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -485,6 +491,7 @@ What was not run
   and the release check "every net routed, no router DRC violation, no negative setup or hold
   slack at either corner" is shown for the three small units above only (and for the
   watchdog at an earlier RTL, before the unrouted count existed).
-* A passing top-level test on the flow's netlist: ``make netlist-boot`` fails (known-issues
-  list), so the check from X is the only netlist simulation that passes.
+* ``make netlist-boot`` and ``make netlist-x`` in server-main at the current RTL (its netlist is
+  of ``b95b5c9``, before the subordinate's port-open flop), and any top-level test on the
+  netlist other than ``netlist_boot``.
 * Any single-unit synthesis at the current RTL.

@@ -200,8 +200,8 @@ DRC violation, no unrouted net and no negative setup or hold slack at WC and BC 
 hold +18.3 ps WC, +2.8 ps BC); the watchdog was laid out at an earlier commit; the other 16
 units were not laid out. The bringup-min netlist, started from X in Icarus
 Verilog (`make netlist-x SYN_CFG=bringup-min`), leaves reset with every control output known
-over 2,000 cycles; the top-level test on that netlist (`make netlist-boot`) fails: its first
-boot-load write through the AXI4 subordinate is never answered (known-issues list).
+over 2,000 cycles, and the top-level test on that netlist (`make netlist-boot`: a program
+boot-loaded through the AXI4 subordinate, run by the control core, its sum read back) passes.
 
 ## Documentation
 
