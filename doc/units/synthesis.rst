@@ -425,11 +425,12 @@ examined.
 doorbell_o set, sum 55``. Each of the 16 boot-load writes is answered OKAY, the first presented
 at the first clk_core edge after the release; ``doorbell_o`` rises 79 cycles after the fetch
 enable, as with the same testbench on the RTL in Verilator (not a make target; there the first
-write's W beat is taken at the fourth edge after the release, its address at the eighth, and
-its answer comes after the TCMs' zero fill); 45 s to compile and 3.5 minutes to simulate. Shown failing: on the netlist of ``530efb8``, whose subordinate's readies were high
-while its FIFOs were still held in reset, the first write was taken at the first edge after the
-release and never answered; the same testbench on the RTL of ``530efb8`` in Verilator fails
-the same way (``NETLIST BOOT TEST FAILED: no write response``).
+write's W beat is taken at the fourth edge after the release, its address at the eighth, and its
+answer comes after the TCMs' zero fill); 45 s to compile and 3.5 minutes to simulate. Shown
+failing: on the netlist of ``530efb8``, whose subordinate's readies were high while its FIFOs
+were still held in reset, the first write was taken at the first edge after the release and
+never answered; the same testbench on the RTL of ``530efb8`` in Verilator fails the same way
+(``NETLIST BOOT TEST FAILED: no write response``).
 
 Last runs of single units
 ~~~~~~~~~~~~~~~~~~~~~~~~~
