@@ -10,12 +10,7 @@ Known failing tests
 
 Each item is ``<testbench>/<config>/<test>``: reason.
 
-* ``netlist/bringup-min/netlist_boot`` (``make netlist-boot SYN_CFG=bringup-min``, new this
-  release; the top-level test on the flow's netlist): the AXI4 subordinate accepts the first
-  boot-load write (ITCM address 0, during the TCMs' zero fill) but sends no write response in
-  the 3,250 cycles the run was given (the fill takes 512), so the program is never loaded; the
-  RTL answers such a write after the fill (``top_integ``). Not analysed: whether the netlist,
-  an unknown value in its simulation or the testbench's AXI4 driving is the cause.
+None.
 
 Features not yet built
 ----------------------

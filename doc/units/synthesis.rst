@@ -97,14 +97,14 @@ on ``PATH``. The flow uses at most ``NUM_CORES`` (default 4) threads.
   APB ports, the error, reset-request, doorbell and status outputs) is unknown at any
   falling clk_core edge of the next 2,000 cycles.
 
-Reports go to ``build/synth/``: ``<design>-<config>.rpt`` (cells, area, worst setup slack and
-the critical path's end points, the named paths, the ``check_setup`` counts, the result of
-each check) and ``<design>-<config>.timing.rpt`` (the full critical path, the 30 worst
-endpoints, the 10 worst register-to-register paths, the named paths in full, unconstrained
-endpoints), ``pnr-bringup-min.rpt`` (the layout table; ``pnr-<unit>.log`` holds each unit's
-flow output) and ``netlist-x-<config>/sim.log``. ORFS's own logs, reports and results sit
-under ``build/synth/{logs,reports,results}/asap7/<design>/<config>/``. A target fails when a
-tool, a flow step, a report or a report section is missing.
+Reports go to ``build/synth/``: ``<design>-<config>.rpt`` (cells, area, worst setup slack and the
+critical path's end points, the named paths, the ``check_setup`` counts, the result of each check)
+and ``<design>-<config>.timing.rpt`` (the full critical path, the 30 worst endpoints, the 10 worst
+register-to-register paths, the named paths in full, unconstrained endpoints),
+``pnr-bringup-min.rpt`` (the layout table; ``pnr-<unit>.log`` holds each unit's flow output),
+``netlist-x-<config>/sim.log`` and ``netlist-boot-<config>/sim.log``. ORFS's own logs, reports and
+results sit under ``build/synth/{logs,reports,results}/asap7/<design>/<config>/``. A target fails
+when a tool, a flow step, a report or a report section is missing.
 
 Named paths
 ~~~~~~~~~~~
@@ -268,8 +268,8 @@ Whole top level
 
 ``make synth NUM_CORES=2`` (server-main) and ``make synth SYN_CFG=bringup-min NUM_CORES=2``,
 slow corner (WC), before placement (ideal clocks, no wires, reset nets unbuffered), with the
-port constraints above; one run each on a machine at a load average of 20 to 50 (server-main
-69 minutes of synthesis, bringup-min 19). Cells include
+port constraints above; one run each (server-main 69 minutes of synthesis at a load average of
+20 to 50, bringup-min 21 at 2 to 13). Cells include
 the RAM macros; area is the library area in square microns, standard cells and RAM macros
 apart. The worst path is over all paths, ports included; none of them ends at a
 testbench-only port (the top has none).
@@ -293,26 +293,26 @@ testbench-only port (the top has none).
        (``wr_data_b_q[31]``): arrival 2,020.7 ps, 218 ps of it the macro's read
      - passed: 192 registers, 5,332 voted bits (1 constant), 2 reset synchronizers; no
        unclocked or unconstrained pin
-   * - bringup-min, commit ``530efb8`` (with the glue unit)
-     - 277,834 (12)
-     - 37,545 + 6,922
-     - **+488.6** (TNS 0)
-     - copy C of the control core's memory-stage instruction register (``u_mw_insn_q``),
-       through its voter, across the control core into copy A of the context queue's
-       source-reader state (``u_ctq.u_reader.u_state_q``): arrival 1,919.3 ps
+   * - bringup-min, commit ``06e4881`` (the AXI4 ports on ``rst_core_ni`` only, the
+       subordinate's readies behind its port-open flop)
+     - 281,526 (12)
+     - 38,070 + 6,922
+     - **+448.0** (TNS 0)
+     - copy B of the control core's memory-stage instruction register (``u_mw_insn_q``, bit
+       97), through its voter and the control core's logic into copy A of the same register
+       (bit 94): arrival 1,990.0 ps
      - passed: 162 registers, 4,518 voted bits (1 constant), 2 reset synchronizers; no
        unclocked or unconstrained pin
 
 Both meet the +250 ps margin. The endpoint that failed by 104.9 ns before (the reset net
-``rst_core_n`` sampled as data into the debug module's synchronizer ``u_sync_dbg``) now
-starts at the reset-state flop ``u_sys_rst_state``: the worst path into that synchronizer
-(OpenSTA on the bringup-min netlist, ``report_checks -to`` its first flops, not a make target)
-comes from the ``dbg_en_i`` port, +1,664.8 ps. The
-triplication check of the flow's netlist passes after two corrections of the check itself:
-copy A of the context queue's ``rst_prev`` bits is its own flop, behind six inverters and
-buffers that the check did not walk through, and the ITCM bank's AMO bit (no AMO unit in that
-bank) is tied off by a ``TIELO`` cell in all three copies, which the check now reads as a
-constant.
+``rst_core_n`` sampled as data into the debug module's synchronizer ``u_sync_dbg``) now starts at
+the reset-state flop ``u_sys_rst_state``: the worst path into that synchronizer (OpenSTA on the
+bringup-min netlist of ``530efb8``, ``report_checks -to`` its first flops, not a make target) comes
+from the ``dbg_en_i`` port, +1,664.8 ps. The triplication check of the flow's netlist passes after
+two corrections of the check itself: copy A of the context queue's ``rst_prev`` bits is its own
+flop, behind six inverters and buffers that the check did not walk through, and the ITCM bank's AMO
+bit (no AMO unit in that bank) is tied off by a ``TIELO`` cell in all three copies, which the check
+now reads as a constant.
 
 The named paths (``sta.tcl``; slack in ps):
 
@@ -326,17 +326,17 @@ The named paths (``sta.tcl``; slack in ps):
        branch compare, the mispredict and the per-hart flush to the RR stage register
        (``rr_q``), arrival 1,806.2 ps in server-main
      - +624.4
-     - +804.7 (arrival 1,636.7)
+     - +756.5 (arrival 1,685.1)
    * - load-store response into the compute pipeline: from a load-store request register
        (``u_lsu.u_front.rq_o``) through the response decision and the buffer trees of its
        fan-out into a register-file scrubber flag of hart 0, arrival 1,902.5 ps
      - +536.1
-     - +597.1 (from the store buffer's ``iss_q``, arrival 1,819.7)
+     - +579.0 (arrival 1,851.5)
    * - data-cache lookup: a data RAM macro of way 1 through the lookup (SECDED decode, way
        select, alignment) and the load result's writeback into a register-file word of hart 1
        (``u_odd``), arrival 1,875.9 ps
      - +565.3
-     - +646.8 (way 0, arrival 1,784.1)
+     - +714.2 (way 0, arrival 1,716.3)
 
 Layout of bringup-min, unit by unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -413,17 +413,24 @@ The checks shown failing once, each on a case that must fail:
 Netlist check from X
 ~~~~~~~~~~~~~~~~~~~~
 
-``make netlist-x SYN_CFG=bringup-min`` on the netlist of the bringup-min run above (277,834
+``make netlist-x SYN_CFG=bringup-min`` on the netlist of the bringup-min run above (281,526
 cells, the asap7 cell models and the macro models; Icarus Verilog 13): every control output
-known in each of the 2,000 cycles after reset, ``NETLIST X CHECK PASSED``; 1.5 minutes to
-compile and 7.5 minutes to simulate. The same check on the server-main netlist
+known in each of the 2,000 cycles after reset, ``NETLIST X CHECK PASSED``; 45 s to compile
+and 10 minutes to simulate. The same check on the server-main netlist of ``b95b5c9``
 (``SYN_CFG=server-main``) passed too. The check watches the ports only: which internal state
 was still unknown, and how far the control core got after the TCMs' zero fill, was not
 examined.
 
-``make netlist-boot SYN_CFG=bringup-min`` on the same netlist fails (known-issues list): the
-subordinate accepts the first write (its address and data handshakes at the first cycles
-after reset) and gives no write response in the 3,250 cycles of the run.
+``make netlist-boot SYN_CFG=bringup-min`` on the same netlist: ``NETLIST BOOT TEST PASSED:
+doorbell_o set, sum 55``. Each of the 16 boot-load writes is answered OKAY, the first presented
+at the first clk_core edge after the release; ``doorbell_o`` rises 79 cycles after the fetch
+enable, as with the same testbench on the RTL in Verilator (not a make target; there the first
+write's W beat is taken at the fourth edge after the release, its address at the eighth, and its
+answer comes after the TCMs' zero fill); 45 s to compile and 3.5 minutes to simulate. Shown
+failing: on the netlist of ``530efb8``, whose subordinate's readies were high while its FIFOs
+were still held in reset, the first write was taken at the first edge after the release and
+never answered; the same testbench on the RTL of ``530efb8`` in Verilator fails the same way
+(``NETLIST BOOT TEST FAILED: no write response``).
 
 Last runs of single units
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -487,6 +494,7 @@ What was not run
   and the release check "every net routed, no router DRC violation, no negative setup or hold
   slack at either corner" is shown for the three small units above only (and for the
   watchdog at an earlier RTL, before the unrouted count existed).
-* A passing top-level test on the flow's netlist: ``make netlist-boot`` fails (known-issues
-  list), so the check from X is the only netlist simulation that passes.
+* ``make netlist-boot`` and ``make netlist-x`` in server-main at the current RTL (its netlist is
+  of ``b95b5c9``, before the subordinate's port-open flop), and any top-level test on the
+  netlist other than ``netlist_boot``.
 * Any single-unit synthesis at the current RTL.

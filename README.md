@@ -203,18 +203,18 @@ the runs, at commits before this release's last changes to the caches, the TCM a
 paths, the AXI4 ports and the watchdog, which were synthesized as units only): the whole top
 meets the specified +250 ps setup margin in both configurations,
 server-main +409.3 ps (396,539 cells; worst path a DTCM macro through SECDED correction and the
-AMO arithmetic into the bank's pending write data) and bringup-min +488.6 ps (277,834 cells);
-named there: the compute branch resolution to issue +624.4 / +804.7 ps, the load-store
-response into the compute pipeline +536.1 / +597.1 ps, the data-cache lookup +565.3 /
-+646.8 ps (server-main / bringup-min). Both netlists pass the
+AMO arithmetic into the bank's pending write data) and bringup-min +448.0 ps (281,526 cells);
+named there: the compute branch resolution to issue +624.4 / +756.5 ps, the load-store
+response into the compute pipeline +536.1 / +579.0 ps, the data-cache lookup +565.3 /
++714.2 ps (server-main / bringup-min). Both netlists pass the
 triplication check and OpenSTA's `check_setup`. Layout (`make pnr UNIT=...`, bringup-min): the
 top level's glue unit, the tag echo and the fetch-enable synchronizer routed with no router
 DRC violation, no unrouted net and no negative setup or hold slack at WC and BC (glue unit:
 hold +18.3 ps WC, +2.8 ps BC); the watchdog was laid out at an earlier commit; the other 16
 units were not laid out. The bringup-min netlist, started from X in Icarus
 Verilog (`make netlist-x SYN_CFG=bringup-min`), leaves reset with every control output known
-over 2,000 cycles; the top-level test on that netlist (`make netlist-boot`) fails: its first
-boot-load write through the AXI4 subordinate is never answered (known-issues list).
+over 2,000 cycles, and the top-level test on that netlist (`make netlist-boot`: a program
+boot-loaded through the AXI4 subordinate, run by the control core, its sum read back) passes.
 
 ## Documentation
 
