@@ -432,6 +432,19 @@ were still held in reset, the first write was taken at the first edge after the 
 never answered; the same testbench on the RTL of ``530efb8`` in Verilator fails the same way
 (``NETLIST BOOT TEST FAILED: no write response``).
 
+Watchdog unit, reset-domain crossing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth UNIT=idscp_wdt NUM_CORES=1`` (server-main) on the watchdog with its reset-domain
+crossing (``idscp_rdc_sync`` for the interface reset, the request handshake's hand-over one
+edge after acceptance): worst setup slack +1,176.4 ps at the slow corner, TNS 0. The make
+target then fails in its triplication check, which finds no triplicated register in the
+watchdog (it has none). The same netlist timed by OpenSTA with ``unit.sdc`` less its
+``rst_aon_ni`` exception and with recovery and removal checks on: the only endpoints from
+``rst_aon_ni`` into ``clk_core`` are the asynchronous resets of
+``u_rst_if.u_rst_sync.rst_meta_q`` and ``rst_out_q`` (-484.2 ps each against the one-period
+crossing bound, from the 3,000 ps input delay against clk_aon), which the exception covers.
+
 Last runs of single units
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
