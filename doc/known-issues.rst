@@ -88,11 +88,12 @@ Limitations found in review and by the tests
   ``NDMRESET`` and ignore them then; the path from the ``NDMRESET`` flop through the complex's
   reset synchronizer and the reset pins to those inputs is a reset-domain crossing that the SDC
   does not constrain (reset paths are not timed before clock-tree synthesis), and the design with
-  this change was not synthesized. The ports learn the end of the complex's reset from
-  ``u_sync_dbg`` in the top level's glue unit. An AW that the manager granted before the reset
-  is completed with WSTRB-0 beats even where the client's data had reached the manager. A manager write burst
-  cut by the reset with more beats than the write buffer holds is completed by the filler but no
-  client issues one, so no test covers it; the manager alone has no testbench of the reset.
+  this change was not synthesized at the whole top in server-main (bringup-min: synthesis
+  page). The ports learn the end of the complex's reset from ``u_sync_dbg`` in the top level's
+  glue unit. An AW that the manager granted before the reset is completed with WSTRB-0 beats
+  even where the client's data had reached the manager. A manager write burst cut by the reset
+  with more beats than the write buffer holds is completed by the filler but no client issues
+  one, so no test covers it; the manager alone has no testbench of the reset.
 
 * TCM compute data port (``cmp_d``; load-store unit page, "TCM turn"): the bound of a hart's
   wait counts only the turn hart's presentations that meet a free bank. A control core (or the

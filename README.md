@@ -63,10 +63,10 @@ Each item is in RTL, wired into `idscp_top` in both configurations and exercised
 - **Caches and LSU**: instruction cache with parity, invalidate-and-refetch, LRU replacement,
   same-set refills in parallel and hit-under-miss across harts; a background scrubber in each
   cache that finds upsets in lines no hart reads again, with a bounded wait (after 64 busy
-  cycles it takes one lookup slot); write-through data cache with
-  SECDED data and parity tags, LRU replacement, MSHRs with a next-line prefetcher, 8-byte
-  accesses, an 8-entry merging store buffer with parity, per-hart LR/SC reservations broken by every TCM writer,
-  poisoned loads (TCM, or RUSER from the SoC) taking a precise access fault on that hart only,
+  cycles it takes one lookup slot); write-through data cache with SECDED data and parity
+  tags, LRU replacement, MSHRs with a next-line prefetcher, 8-byte accesses, an 8-entry merging
+  store buffer with parity, per-hart LR/SC reservations broken by every TCM writer, poisoned
+  loads (TCM, or RUSER from the SoC) taking a precise access fault on that hart only,
   per-hart cancel with late AXI4 responses dropped by ID; no cache relies on the read of a RAM
   word written in the same cycle (one set per instruction-cache metadata row, the data cache's
   row registers); a bounded wait for every hart on the TCMs (per-hart ITCM fetch entries with a
