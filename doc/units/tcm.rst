@@ -225,57 +225,117 @@ Arbitration
 -----------
 
 Each bank has its own arbiter (``idscp_tcm_arb``) and grants at most one request per cycle.
-Requesters of a bank, in priority order:
+Requesters of a bank:
 
 ==========  =============================================  ==============================
 group       ITCM                                           DTCM (each bank)
 ==========  =============================================  ==============================
 fixed       ``ctrl_d``, ``ctrl_if``, ``sub``                ``ctrl_d``, ``sub``
-compute     ``cmp_d``, ``cmp_if`` (round-robin)            ``cmp_d``
-scrubber    background scrubber (last; first when urgent)  background scrubber
+compute     ``cmp_d``, ``cmp_if``                          ``cmp_d``
+scrubber    background scrubber                            background scrubber
 ==========  =============================================  ==============================
 
-The control core has fixed priority (its data port over its fetch port), then the AXI4 subordinate,
-then the compute ports. The group order of a cycle is a register, decided at the end of the cycle
-before from the next-state counter and owed turn, so a new ``starve_limit`` applies from the cycle
-after it is presented and the configuration never reaches a ``req_ready``. The anti-starvation
-counter of a bank counts the cycles in which a compute request to that bank was denied since the
-last compute grant to that bank (cycles without a compute request leave it unchanged, so a requester
-that withdraws and retries keeps its count); a compute grant clears it. The counter saturates at
-255. Let *L* be ``cfg_i.starve_limit``, where 0 is taken as 1 (a limit of 0 would let a streaming
-compute port deny the control core without bound). While the counter is at or above *L*, the compute
-group is served before the fixed group, except that after a compute grant that beat a fixed request
-(a *starvation grant*) the fixed group is owed a turn: the compute group does not go first again
-until the fixed group has been granted in a cycle where both groups request. So:
+Inside the fixed group the control core has fixed priority (its data port over its fetch
+port), then the AXI4 subordinate. The compute group and the scrubber are protected against
+starvation by a *reservation* of the bank, which at most one of them holds at a time, and by
+a starvation count kept for each compute requester rather than for the group. A compute
+requester that is present in every cycle (``cmp_if``, whose waiting fetches the instruction
+cache presents in every cycle until taken) therefore cannot clear the count of one that is
+present intermittently (``cmp_d``, whose refused requests the load-store unit withdraws and
+presents again once per replay loop), and no pattern of the other requesters' requests can
+keep the reservation holder's presentations denied.
 
-* a compute port waits at most *L* denied cycles in which the bank is free, plus the cycles the
-  bank is busy with a pending write and the cycles taken by urgent scrubber reads (at most one
-  in every ``TcmScrubMaxWait`` + 1 cycles, see below);
-* starvation grants are at least *L* + 1 cycles apart (the counter restarts from 0 at each), and
-  between two of them the fixed group gets a grant: ``ctrl_d`` loses at most one cycle to
-  starvation in every *L* + 1 cycles and never two free cycles in a row while it requests; with
-  the pending writes of read-modify-writes (at most two busy cycles in a row) it waits at most
-  three cycles in a row. With *L* = 1 the two groups alternate on a contested bank.
+Let *L* be ``cfg_i.starve_limit``, where 0 is taken as 1 (a limit of 0 would let a streaming
+compute port deny the control core without bound).
 
-Within the compute group of the ITCM, ``cmp_d`` and ``cmp_if`` alternate (``idscp_arb_rr``).
+* *Starvation count*, one per compute requester: counts the cycles in which the requester
+  requests the bank and is not granted, whatever the reason (a higher requester, a busy bank,
+  the other compute requester); the requester's grant clears it; cycles in which it does not
+  request leave it unchanged, so a requester that withdraws and retries keeps its count. It
+  saturates at 255.
+* *Candidates* for the reservation: each compute requester whose count is at or above *L*,
+  and the scrubber while its read is urgent (``TcmScrubMaxWait`` denied cycles, see
+  `Background scrubber`_).
+* *Reservation*: a register naming at most one candidate, the *holder*. At the end of a cycle
+  in which the reservation is free (nobody holds it, or the holder was granted or released in
+  that cycle) it goes to a candidate of the next cycle, in round-robin order over the compute
+  requesters and the scrubber after the last holder. The holder is released by its grant, a
+  compute holder also after ``TcmRsvTimeout`` (64, ``idscp_tcm_pkg``) cycles in a row in
+  which it does not request (its count is then cleared), the scrubber when it withdraws its
+  request. The time-out equals the load-store unit's ``TcmTurnTimeout``: a compute data port
+  that has not presented for that long has passed its turn to another hart or stopped.
+* The fixed group's *turn*: a grant of the holder that beats a fixed request owes the fixed
+  group a turn, which the next fixed-group grant in a cycle where a compute or scrubber request
+  competes pays.
+* *Read-modify-write hold*: while a compute requester holds the reservation, the bank grants no
+  fixed request that would make the bank busy two cycles later (a partial write, whose pending
+  write takes the RAM in cycle 2; `Writes, read-modify-write and forwarding`_). Such a request
+  is not a fixed request for the rules below in that cycle and waits. Fixed reads, full-word
+  writes and ``ctrl_if`` fetches are not held. Without this hold, a control core or a
+  subordinate streaming sub-word stores could keep the bank busy in exactly the cycles in which
+  an intermittent compute requester presents.
 
-These bounds are per port: the counter does not know which hart a request comes from, and a
-compute grant clears it whatever hart it serves. The compute ports are shared by the harts, so
-a hart's bound needs the requester's help:
+In a cycle in which the bank is not busy, the grant goes to the first of:
+
+1. the holder, if it requests, unless the fixed group's turn is owed and a fixed request is
+   present;
+2. the fixed group;
+3. the compute group (in the ITCM ``cmp_d`` and ``cmp_if`` in round-robin order,
+   ``idscp_arb_rr``, whose pointer moves on every compute grant);
+4. the scrubber.
+
+All of this is decided from registers: the counts' comparison with *L*, the holder and the
+owed turn are registers decided at the end of the cycle before from next-state values (so a
+new ``starve_limit`` applies from the cycle after it is presented and the configuration never
+reaches a ``req_ready``), and the read-modify-write hold is the holder register ANDed with the
+decode of a fixed request's write enable and byte enables.
+
+Bounds. A requester's *presentations* are the cycles in which it requests the bank. Let *E* be
+the number of the bank's busy cycles caused by write-backs of corrected single-bit errors (of a
+port read or a scrubber read) during the wait; no other busy cycle can reach a holder after
+its first two cycles as holder.
+
+* A holder is granted at its first presentation that comes after its first two cycles as
+  holder (in which a read-modify-write granted before the hold may still write), does not meet
+  the owed turn and does not meet a busy cycle of *E*. It meets the turn at most once: only the
+  grant before its holding can have owed it, and nothing else owes it while it holds. For a
+  holder presented in every cycle (``cmp_if``, the scrubber) the holding lasts at most 4 + *E*
+  cycles (two busy, one turn, the grant; 2 when the bank has no writes); for ``cmp_d``, with *P*
+  the longest time between two of its presentations (at most ``TcmRsvTimeout``), at most
+  2 *P* + 2 + *E* cycles.
+* A candidate gets the reservation once the candidates before it in round-robin order have
+  been served: at most ``NumCmp`` holdings (the other compute requester of the ITCM and the
+  scrubber).
+* So ``cmp_d`` is granted within (*L* + 2) *P* + *R* cycles of its first denied presentation,
+  where *R*, the wait for the reservation, is at most 4 + *E* in a DTCM bank (the scrubber's
+  holding) and 8 + 2 *E* in the ITCM (``cmp_if``'s and the scrubber's): *L* denied
+  presentations make it a candidate, then the reservation wait, then at most three
+  presentations as holder. This holds whatever the phase of the other requesters' use of the
+  bank, including a control core or subordinate streaming sub-word stores.
+* ``cmp_if``, presented in every cycle until granted, waits at most *W* = *L* + *R'* + 4 + *E*
+  cycles, where *R'* is the holdings before it: at most 4 + *E* for the scrubber and 2 *P* + 2
+  + *E* for ``cmp_d``. With no compute data request to the ITCM and no write to it,
+  *W* = *L* + 4.
+* The fixed group: only the holder beats a fixed request, and after it does the next contested
+  cycle goes to the fixed group (the owed turn binds every later holder). So ``ctrl_d`` loses at
+  most one non-busy cycle in a row while it requests (three in a DTCM bank, `8-byte compute
+  accesses`_), and with the pending writes of read-modify-writes (at most two busy cycles in a
+  row) it waits at most three cycles in a row. A holder's grants are at least *L* + 1 cycles
+  apart (its count restarts from 0 at each). A partial write of ``ctrl_d`` or ``sub`` also
+  waits while a compute requester holds the reservation: at most that holding (2 *P* + 2 + *E*
+  cycles for ``cmp_d``, or its time-out).
+
+These bounds are per port: the counts do not know which hart a request comes from. The compute
+ports are shared by the harts, so a hart's bound needs the requester's help:
 
 * ``cmp_if``: the instruction cache presents a refused ITCM fetch again in every cycle until
   the ITCM takes it, and takes the waiting harts in round-robin order (instruction cache page,
-  "ITCM bypass"). With *W* the port's bound above for a request presented in every cycle
-  (*L* + 1 plus the busy cycles and urgent scrubber reads of the wait, doubled while ``cmp_d``
-  also requests the ITCM), a hart's refused fetch is taken within ``NumHarts`` *W* cycles.
-* ``cmp_d``: the load-store unit withdraws a refused request and the pipeline replays it, so
-  the port's request is intermittent (present one cycle per replay loop). The load-store unit
-  presents, while a hart waits for a TCM, only the requests of the hart holding the turn, and
-  passes the turn on its grant in round-robin order (load-store unit page, "TCM turn"). The
-  counter holds in the cycles between the turn hart's presentations, so its request is granted
-  at the latest at its *L* + 1-th presentation, not counting presentations that meet a busy
-  bank or an urgent scrubber read, or in the ITCM a ``cmp_if`` grant; with *P* the hart's
-  replay loop, a hart's refused access is granted within ``NumHarts`` (*L* + 1) *P* cycles.
+  "ITCM bypass"). With *W* the port's bound above, a hart's refused fetch is taken within
+  ``NumHarts`` *W* cycles.
+* ``cmp_d``: the load-store unit presents, while a hart waits for a TCM, only the requests of
+  the hart holding the turn, and passes the turn on its grant in round-robin order (load-store
+  unit page, "TCM turn"). With *P* the turn hart's replay loop, a hart's refused access is
+  granted within ``NumHarts`` ((*L* + 2) *P* + *R*) cycles.
 
 8-byte compute accesses
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -286,57 +346,55 @@ Zilsd rule for an aligned 8-byte access): no write of the control core or the AX
 can land between its two words. It is the compute request of both DTCM arbiters, and it is
 granted in both or in neither: a bank that could take it while the other cannot does not take
 it, and that cycle changes no arbitration state of that bank other than what a denied compute
-cycle changes (the counter counts it as denied; no grant, turn or credit is lost).
+cycle changes (the count counts it as denied; no grant, turn or reservation is lost).
 
-Let *pair first* be the AND of the two banks' registered group orders (both counters at or above
-*L*, no fixed group owed a turn), a register term. In a cycle where the block access requests:
+Let *pair first* be the AND of the two banks' registered terms *compute first* (``cmp_d`` holds
+the bank's reservation and the bank's fixed group is not owed its turn), a register term. In a
+cycle where the block access requests:
 
-* it is granted when neither bank is busy (pending write or zero fill), neither bank's scrubber
-  is urgent, and either *pair first* holds or neither bank has a fixed request;
-* in each bank, the fixed group is held back for it (granted nothing) when *pair first* holds and
-  the other bank's scrubber is not urgent, also in a cycle where the access itself cannot be
-  granted because the other bank is busy: without this hold the fixed requesters of the two
-  banks could keep the banks busy in turn with read-modify-writes and starve the block access
-  without bound. Otherwise the block access never beats a fixed request, and a bank whose
-  fixed group wins grants it as before;
-* a bank's non-urgent scrubber is not granted (the bank has a port request);
+* it is granted when neither bank is busy (pending write or zero fill), neither bank's
+  reservation is held by its scrubber, and either *pair first* holds or neither bank has a
+  fixed request;
+* in each bank, the fixed group is held back for it (granted nothing) when *pair first* holds,
+  also in a cycle where the access itself cannot be granted because the other bank is busy:
+  without this hold the fixed requesters of the two banks could keep the banks busy in turn and
+  starve the block access. Otherwise the block access never beats a fixed request, and a bank
+  whose fixed group wins grants it as before;
+* a bank's scrubber is granted only as the holder (the bank has a port request);
 * a bank that is owed its fixed group's turn, is not busy and has no fixed request forfeits the
   turn (it is cleared), so that a turn owed in a bank that its fixed requesters no longer use
   cannot keep *pair first* low while the other bank streams.
 
-Both counters count the same denied cycles of the block access and both are cleared by its
-grant; a grant that beats a fixed request in a bank is a starvation grant of that bank and owes
-that bank's fixed group its turn, as for a single-word compute access.
+Both banks' counts count the denied cycles of the block access and both are cleared by its
+grant; a grant that beats a fixed request in a bank owes that bank's fixed group its turn, as
+for a single-word compute access. The read-modify-write hold of each bank applies while
+``cmp_d`` holds that bank's reservation.
 
 Bounds, with the block access presented in every cycle from cycle 1 on: it is granted at the
-latest in cycle *L* + 1 + *B* + 2 *U*, where *B* is the number of cycles of its wait in which
-either bank is busy and *U* the number of urgent scrubber reads of either bank during the wait
-(each urgent read can owe a fixed group a turn, paid or forfeited in the next free cycle of
-that bank). *B* is itself bounded: while *pair first* holds, the fixed groups are held back,
-so no new read-modify-write enters a bank except one granted in a cycle where the other bank's
-scrubber is urgent. The fixed groups' bound changes only in the DTCM banks and only while a block
-access waits under *pair first*: ``ctrl_d`` then loses at most three non-busy cycles in a row
-(at most two in which the other bank finishes its pending writes, then the starvation grant);
-starvation grants stay at least *L* + 1 cycles apart. The ITCM and single-word DTCM accesses
-keep the bounds above.
+latest in cycle *L* + 9 + *E*, *E* counted over both banks: at most *L* denied cycles before it
+is a candidate in both banks (each bank's count counts every denied cycle of it), at most 4 +
+*E* cycles in which a scrubber holds a bank's reservation (the two banks' holdings overlap),
+then, holding both, at most two cycles of pending writes granted before the holds, one turn
+paid in each bank, and the grant. The fixed groups' bound changes only in the DTCM banks and
+only while a block access waits under *pair first*: ``ctrl_d`` then loses at most three
+non-busy cycles in a row (at most two in which the other bank finishes its pending writes, then
+the grant of the block). The ITCM and single-word DTCM accesses keep the bounds above.
 
 The background scrubber's read (see `Background scrubber`_) is granted in a free cycle in which
-no port requests the bank. Its bounded wait: after ``TcmScrubMaxWait`` (16) denied cycles of one
-request it is *urgent* and goes before both groups, except that in a cycle where the fixed group
-is owed its turn and requests, the fixed group is granted (and the turn paid). An urgent grant
-that beats a fixed request owes the fixed group a turn, exactly like a starvation grant, and
-the turn is paid by a fixed grant in a cycle where a compute request or an urgent scrubber
-competes. So a scrubber read waits at most ``TcmScrubMaxWait`` + 1 denied free cycles however
-the ports stream (``TcmScrubMaxWait`` when no fixed requester owes it a turn), and the bounds on
-``ctrl_d`` above still hold: an urgent grant and a starvation grant are never in consecutive
-contested cycles without a fixed grant between them. The urgent flag and the scrubber's request
-are registers, so they enter the grants like the group order.
+no port requests the bank, or as the holder of the bank's reservation. After
+``TcmScrubMaxWait`` (16) denied cycles of one request it is *urgent* and a candidate for the
+reservation; as the holder it goes before both groups, except that in a cycle where the fixed
+group is owed its turn and requests, the fixed group is granted (and the turn paid). So a
+scrubber read waits at most ``TcmScrubMaxWait`` denied cycles, then the holdings of the compute
+requesters before it in round-robin order (at most ``NumCmp``: 4 + *E* cycles for ``cmp_if``,
+2 *P* + 2 + *E* for ``cmp_d``), then its own holding, at most 4 + *E* cycles; and the bounds on
+``ctrl_d`` above still hold. The urgent flag and the scrubber's request are registers.
 
 A bank is busy, for every requester, in each cycle its background write port uses the RAM: the
 cycle of a pending write (below) and every cycle of the zero fill after reset. A request to an
 erroring address is never held up by a busy bank (only by the zero fill, see above). A compute
-request that waits through the zero fill counts as denied, so the counter may saturate there;
-the compute group is then served first until its next grant, as after any long denial.
+request that waits through the zero fill counts as denied, so its count may saturate there and
+it becomes a candidate, as after any long denial.
 
 Initialization after reset
 --------------------------

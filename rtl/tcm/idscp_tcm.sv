@@ -276,10 +276,11 @@ module idscp_tcm
   logic                                      itcm_init_done;
   logic                                      itcm_busy;  // not used: no block access here
   logic                                      itcm_cmp_first;
-  logic                                      itcm_scrub_urgent;
+  logic                                      itcm_scrub_rsv;
+  logic                                      itcm_fixed_req;
   logic                                      unused_itcm_arb;
 
-  assign unused_itcm_arb = ^{itcm_busy, itcm_cmp_first, itcm_scrub_urgent};
+  assign unused_itcm_arb = ^{itcm_busy, itcm_cmp_first, itcm_scrub_rsv, itcm_fixed_req};
 
   logic [NumDtcmBanks:0] bank_sup_mm;  // per bank: ITCM, then the DTCM banks
 
@@ -333,7 +334,8 @@ module idscp_tcm
       .pair_gnt_i      (1'b0),
       .busy_o          (itcm_busy),
       .cmp_first_o     (itcm_cmp_first),
-      .scrub_urgent_o  (itcm_scrub_urgent),
+      .scrub_rsv_o     (itcm_scrub_rsv),
+      .fixed_req_o     (itcm_fixed_req),
       .rsp_valid_o     (itcm_rsp_valid),
       .rsp_rdata_o     (itcm_rsp_rdata),
       .rsp_poison_o    (itcm_rsp_poison),
@@ -356,7 +358,7 @@ module idscp_tcm
   logic [NumDtcmBanks-1:0]                  dtcm_bank_init_done;
   logic [NumDtcmBanks-1:0]                  dtcm_busy;
   logic [NumDtcmBanks-1:0]                  dtcm_cmp_first;
-  logic [NumDtcmBanks-1:0]                  dtcm_scrub_urgent;
+  logic [NumDtcmBanks-1:0]                  dtcm_scrub_rsv;
   logic [NumDtcmBanks-1:0]                  dtcm_fixed_req;
   logic [NumDtcmBanks-1:0]                  pair_hold;
   logic                                     pair_valid;
@@ -369,20 +371,20 @@ module idscp_tcm
 
   // ------------------------------------------------------------------------------------------
   // 8-byte block access (cmp_d): granted in both banks in the same cycle or in neither. It is
-  // granted when neither bank is busy or has an urgent scrubber (registers) and either both
-  // banks' group orders put the compute group first (pair_first, registers) or neither bank
-  // has a fixed request. Under pair_first each bank holds its fixed group back for it unless
-  // the other bank's scrubber is urgent (a register term): otherwise the fixed requesters of
-  // the two banks could keep the banks busy in turn with read-modify-writes. The fixed
-  // requests of one bank reach the other bank's compute grant only through this AND-OR; no
-  // fixed grant depends on the other bank.
+  // granted when neither bank is busy or has its scrubber holding the reservation (registers)
+  // and either both banks put the compute requester first (pair_first: cmp_d holds both
+  // banks' reservations and neither owes its fixed group a turn, registers) or neither bank
+  // has a fixed request that takes part (a fixed read-modify-write held back by a bank's
+  // reservation does not). Under pair_first each bank holds its fixed group back for it, also
+  // while the other bank is busy: otherwise the fixed requesters of the two banks could keep
+  // the banks busy in turn. The fixed requests of one bank reach the other bank's compute
+  // grant only through this AND-OR; no fixed grant depends on the other bank.
   // ------------------------------------------------------------------------------------------
   assign pair_valid = port_to_pair[TcmPortCmpD];
   assign pair_first = &dtcm_cmp_first;
-  assign pair_gnt = pair_valid && !(|dtcm_busy) && !(|dtcm_scrub_urgent) &&
+  assign pair_gnt = pair_valid && !(|dtcm_busy) && !(|dtcm_scrub_rsv) &&
                     (pair_first || !(|dtcm_fixed_req));
-  assign pair_hold[0] = pair_first && !dtcm_scrub_urgent[1];
-  assign pair_hold[1] = pair_first && !dtcm_scrub_urgent[0];
+  assign pair_hold = {NumDtcmBanks{pair_first}};
 
   for (genvar b = 0; b < NumDtcmBanks; b++) begin : gen_dtcm_bank
     logic       [DtcmNumReq-1:0]               req_valid;
@@ -413,8 +415,6 @@ module idscp_tcm
     assign req_wdata[DtcmNumReq-1] = '0;
     assign req_amo[DtcmNumReq-1]   = AmoNone;
     assign req_src[DtcmNumReq-1]   = '{kind: SrcScrub, hart: '0};
-
-    assign dtcm_fixed_req[b] = dtcm_port_req[b][TcmPortCtrlD] || dtcm_port_req[b][TcmPortSub];
 
     idscp_tcm_bank #(
         .DataW   (32),
@@ -447,7 +447,8 @@ module idscp_tcm
         .pair_gnt_i      (pair_gnt),
         .busy_o          (dtcm_busy[b]),
         .cmp_first_o     (dtcm_cmp_first[b]),
-        .scrub_urgent_o  (dtcm_scrub_urgent[b]),
+        .scrub_rsv_o     (dtcm_scrub_rsv[b]),
+        .fixed_req_o     (dtcm_fixed_req[b]),
         .rsp_valid_o     (dtcm_rsp_valid[b]),
         .rsp_rdata_o     (dtcm_rsp_rdata[b]),
         .rsp_poison_o    (dtcm_rsp_poison[b]),

@@ -1,44 +1,48 @@
-// TCM bank arbiter with anti-starvation.
+// TCM bank arbiter with a starvation reservation.
 //
 // Grants at most one of NumReq requesters of one bank per cycle. Requesters 0 to NumHigh-1 are
-// the fixed-priority group (index 0 highest), the next NumCmp the compute group (round-robin
-// among themselves), the last one the background scrubber (lowest priority). A starvation
-// counter counts the cycles in which a compute request was denied since the last compute grant;
-// once it reaches the limit (starve_limit_i, where 0 counts as 1) the compute group goes before
-// the fixed group. After a compute grant that beat a fixed request, the compute group does not
-// go first again before the fixed group is granted in a cycle where both groups request, so
-// starvation grants are at least limit + 1 cycles apart with a fixed grant between any two of
-// them. The scrubber's request goes before both groups while scrub_urgent_i is high (its
-// bounded wait ran out), except in a cycle where the fixed group is owed its turn and requests;
-// an urgent scrubber grant that beats a fixed request owes the fixed group a turn as well.
-// busy_i (the bank's RAM port is taken by its background write port) denies everybody. gnt_o is
-// combinational from req_i, busy_i and registers; priority terms come from registers only: the
-// group order (cmp_first_q) is decided a cycle ahead, so a new starve_limit_i applies from the
-// cycle after it is presented. With PairEn (a DTCM bank) the compute request may be an 8-byte
-// block access (pair_i) that needs both DTCM banks: its grant is pair_gnt_i, made outside for
-// both banks; it beats the fixed group only under pair_hold_i (both banks starved, a register
-// term), and a turn owed with no fixed request in a free cycle is forfeited.
-module idscp_tcm_arb #(
+// the fixed-priority group (index 0 highest), the next NumCmp the compute group, the last one
+// the background scrubber. Each compute requester has its own starvation count (cycles it
+// requested and was denied; cleared by its grant); at or above the limit (starve_limit_i, 0
+// counts as 1) it is a candidate for the bank's reservation, and so is the scrubber while
+// scrub_urgent_i. The reservation names at most one holder; when free it passes to the next
+// candidate in round-robin order. Priority in a cycle that is not busy: the holder (unless the
+// fixed group is owed its turn and requests), the fixed group, the compute group (round-robin),
+// the scrubber. A holder's grant over a fixed request owes the fixed group a turn, paid by the
+// next fixed grant in a cycle where a compute or scrubber request competes. While a compute
+// requester holds the reservation, fixed requests flagged rmw_i (partial writes, which make the
+// bank busy two cycles later) are not granted and take no part in the arbitration. A compute
+// holder that has not requested for TcmRsvTimeout cycles is released and its count cleared.
+// busy_i denies everybody. gnt_o is combinational from req_i, rmw_i, busy_i and registers; the
+// limit compare, the holder and the owed turn are registers decided a cycle ahead. With PairEn
+// (a DTCM bank) the compute request may be an 8-byte block access (pair_i) that needs both
+// DTCM banks: its grant is pair_gnt_i, made outside for both banks from cmp_first_o,
+// scrub_rsv_o and fixed_req_o of each; pair_hold_i holds the fixed group back for it.
+module idscp_tcm_arb
+  import idscp_tcm_pkg::*;
+#(
     parameter int unsigned NumHigh = 2,
     parameter int unsigned NumCmp = 1,
     parameter bit PairEn = 1'b0,  // the compute request may need both DTCM banks
     localparam int unsigned NumReq = NumHigh + NumCmp + 1
 ) (
-    input  logic              clk_i,
-    input  logic              rst_ni,
+    input  logic               clk_i,
+    input  logic               rst_ni,
     // Configuration
-    input  logic [       7:0] starve_limit_i,  // denied cycles before the compute group goes first
+    input  logic [        7:0] starve_limit_i,  // denied cycles before a compute candidate
     // Requests and grants
-    input  logic              busy_i,          // RAM port used by a background write: no grant
-    input  logic              scrub_urgent_i,  // registered: the scrubber's wait ran out
-    input  logic [NumReq-1:0] req_i,
-    output logic [NumReq-1:0] gnt_o,
+    input  logic               busy_i,          // RAM port used by a background write: no grant
+    input  logic               scrub_urgent_i,  // registered: the scrubber's wait ran out
+    input  logic [ NumReq-1:0] req_i,
+    input  logic [NumHigh-1:0] rmw_i,           // the fixed request is a read-modify-write
+    output logic [ NumReq-1:0] gnt_o,
     // 8-byte block access of the compute port (PairEn only; tie to zero otherwise)
-    input  logic              pair_i,          // the compute request is a block access
-    input  logic              pair_hold_i,     // registers: hold the fixed group back for it
-    input  logic              pair_gnt_i,      // it is granted in both DTCM banks
-    output logic              cmp_first_o,     // registered group order: compute first
-    output logic              scrub_urgent_o   // registers: the urgent scrubber requests
+    input  logic               pair_i,          // the compute request is a block access
+    input  logic               pair_hold_i,     // registers: hold the fixed group back for it
+    input  logic               pair_gnt_i,      // it is granted in both DTCM banks
+    output logic               cmp_first_o,     // register: a compute holder, no turn owed
+    output logic               scrub_rsv_o,     // registers: the scrubber holds and requests
+    output logic               fixed_req_o      // a fixed request takes part in this cycle
 );
 
   `include "idscp_assert.svh"
@@ -51,47 +55,79 @@ module idscp_tcm_arb #(
                      "idscp_tcm_arb: a block access needs a single compute requester")
 
   localparam int unsigned ScrubIdx = NumReq - 1;
+  localparam int unsigned NumRsv = NumCmp + 1;  // reservation candidates: compute, scrubber
+  localparam int unsigned RsvScrub = NumCmp;  // the scrubber's index among the candidates
   localparam logic [7:0] StarveMax = 8'hFF;
   localparam logic [7:0] StarveLimitMin = 8'd1;  // a limit of 0 is taken as 1
   localparam int unsigned HighIdxW = (NumHigh > 1) ? $clog2(NumHigh) : 1;
+  localparam int unsigned RsvIdxW = $clog2(NumRsv);
+  localparam int unsigned IdleW = $clog2(TcmRsvTimeout);
+  localparam logic [IdleW-1:0] IdleMax = IdleW'(TcmRsvTimeout - 1);
 
+  // ------------------------------------------------------------------------------------------
+  // Requests. While a compute requester holds the reservation, a fixed read-modify-write is
+  // masked: it would make the bank busy in the holder's next presentation.
+  // ------------------------------------------------------------------------------------------
   logic [ NumHigh-1:0] high_req;
   logic [ NumHigh-1:0] high_first;  // fixed-priority choice inside the fixed group
   logic [ NumHigh-1:0] high_gnt;
   logic [HighIdxW-1:0] high_gnt_idx;  // not used: the one-hot grant drives the mux
   logic [  NumCmp-1:0] cmp_req;
-  logic [  NumCmp-1:0] cmp_first_rr;  // round-robin choice inside the compute group
+  logic [  NumCmp-1:0] cmp_rr_req;  // the holder alone when it requests, else every request
+  logic [  NumCmp-1:0] cmp_pick;  // round-robin choice inside the compute group
   logic [  NumCmp-1:0] cmp_gnt;
   logic                scrub_req;
   logic                scrub_gnt;
   logic                any_high;
   logic                any_cmp;
-  logic [         7:0] starve_limit;
-  logic [         7:0] starve_limit_q;  // the limit cmp_first_q was decided with
-  logic                cmp_first_d;
-  logic                cmp_first_q;
-  logic                cmp_first;
-  logic                high_win;
-  logic                cmp_win;
-  logic                starve_win;
-  logic [         7:0] starve_cnt_d;
-  logic [         7:0] starve_cnt_q;
-  logic                high_turn_d;
-  logic                high_turn_q;
-  logic                scrub_urgent;
-  logic                scrub_first;
-  logic                scrub_beat_high;
-  logic                unused_gnt_idx;
   logic                pair;  // the compute request present is a block access
-  logic                cmp_first_eff;  // the compute group beats the fixed group
-  logic                cmp_gnt_single;
-  logic                turn_forfeit;
 
-  assign high_req  = req_i[NumHigh-1:0];
+  // Registers
+  logic [  NumCmp-1:0][7:0] cnt_q;  // starvation count per compute requester
+  logic [  NumCmp-1:0][7:0] cnt_d;
+  logic [  NumCmp-1:0]      starved_d;  // the next count at or above the limit
+  logic [  NumRsv-1:0]      rsv_q;  // reservation holder, one-hot or zero
+  logic [  NumRsv-1:0]      rsv_d;
+  logic [   IdleW-1:0]      idle_q;  // cycles the compute holder has not requested
+  logic [   IdleW-1:0]      idle_d;
+  logic                     high_turn_q;  // the fixed group is owed a turn
+  logic                     high_turn_d;
+  logic                     cmp_first_q;  // a compute holder and no owed turn
+  logic                     cmp_first_d;
+  logic [           7:0]    starve_limit;
+  logic [           7:0]    starve_limit_q;  // the limit of the cycle before (assertions)
+
+  logic rsv_cmp;  // a compute requester holds the reservation
+  logic rsv_scrub;  // the scrubber holds it
+  logic hold_cmp_req;  // the compute holder requests
+  logic hold_scrub_req;  // the scrubber holder requests
+  logic turn_block;  // the owed turn goes before the holder in this cycle
+  logic cmp_hold_first;  // the compute holder goes first
+  logic scrub_hold_first;  // the scrubber holder goes first
+  logic high_win;  // the fixed group's choice is granted
+  logic cmp_gnt_any;  // the compute group's choice is granted (single-word request)
+  logic cmp_win;  // some compute grant
+  logic starve_win;  // a compute grant that beat a fixed request
+  logic scrub_beat_high;  // a scrubber grant that beat a fixed request
+  logic turn_forfeit;
+  logic hold_gnt;  // the holder is granted
+  logic hold_timeout;  // the compute holder has not requested for TcmRsvTimeout cycles
+  logic rsv_free;  // the reservation passes on at the end of this cycle
+  logic [NumRsv-1:0] rsv_cand;  // candidates of the next cycle
+  logic [NumRsv-1:0] rsv_pick;
+  logic [RsvIdxW-1:0] rsv_pick_idx;
+  logic unused_idx;
+
+  assign high_req  = req_i[NumHigh-1:0] & ~(rmw_i & {NumHigh{rsv_cmp}});
   assign cmp_req   = req_i[NumHigh+:NumCmp];
   assign scrub_req = req_i[ScrubIdx];
   assign any_high  = |high_req;
   assign any_cmp   = |cmp_req;
+  assign pair      = PairEn && pair_i && any_cmp;
+  assign fixed_req_o = any_high;
+
+  assign rsv_cmp   = |rsv_q[NumCmp-1:0];
+  assign rsv_scrub = rsv_q[RsvScrub];
 
   // Fixed priority inside the control / subordinate group: depends on the fixed requests only.
   idscp_arb_fixed #(
@@ -102,8 +138,11 @@ module idscp_tcm_arb #(
       .gnt_idx_o(high_gnt_idx)
   );
 
-  // Round-robin inside the compute group; the pointer moves only on a compute grant. Depends on
-  // the compute requests only.
+  // Round-robin inside the compute group over the holder alone while it requests, so that the
+  // pointer moves past the requester actually granted; the pointer moves on a compute grant.
+  assign hold_cmp_req = |(rsv_q[NumCmp-1:0] & cmp_req);
+  assign cmp_rr_req   = hold_cmp_req ? (rsv_q[NumCmp-1:0] & cmp_req) : cmp_req;
+
   if (NumCmp > 1) begin : gen_cmp_rr
     logic [$clog2(NumCmp)-1:0] cmp_gnt_idx;
 
@@ -112,96 +151,127 @@ module idscp_tcm_arb #(
     ) u_cmp_arb (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
-        .req_i    (cmp_req),
+        .req_i    (cmp_rr_req),
         .advance_i(cmp_win),
-        .gnt_o    (cmp_first_rr),
+        .gnt_o    (cmp_pick),
         .gnt_idx_o(cmp_gnt_idx)
     );
 
-    assign unused_gnt_idx = ^{high_gnt_idx, cmp_gnt_idx};
+    assign unused_idx = ^{high_gnt_idx, cmp_gnt_idx, rsv_pick_idx};
   end else begin : gen_cmp_single
-    assign cmp_first_rr   = cmp_req;
-    assign unused_gnt_idx = ^high_gnt_idx;
+    assign cmp_pick   = cmp_rr_req;
+    assign unused_idx = ^{high_gnt_idx, rsv_pick_idx};
   end
 
-  // Group order, a register: the compute group goes first while it is starved (the counter at
-  // or above the limit), unless the fixed group is owed the next contested cycle. Decided from
-  // the next-state counter and turn, so cmp_first_q equals (starve_cnt_q >= limit) &&
-  // !high_turn_q with the limit of the cycle before.
-  assign starve_limit = (starve_limit_i < StarveLimitMin) ? StarveLimitMin : starve_limit_i;
-  assign cmp_first_d = (starve_cnt_d >= starve_limit) && !high_turn_d;
-  assign cmp_first = cmp_first_q;
-  assign cmp_first_o = cmp_first_q;
+  // ------------------------------------------------------------------------------------------
+  // Grants. The holder goes first unless the owed turn and a fixed request stand against it;
+  // then the fixed group, the compute group, the scrubber. Every priority term is a register
+  // ANDed with the requests of the group it orders. A block access is granted by pair_gnt_i
+  // alone, which already holds this bank's terms.
+  // ------------------------------------------------------------------------------------------
+  assign hold_scrub_req   = rsv_scrub && scrub_req;
+  assign turn_block       = high_turn_q && any_high;
+  assign cmp_hold_first   = hold_cmp_req && !turn_block;
+  assign scrub_hold_first = hold_scrub_req && !turn_block;
 
-  // A block access beats the fixed group only while it is held back for it (pair_hold_i, from
-  // registers); a single-word compute request while the bank's own group order says so. The
-  // select is the block decode of the request fields, so no fixed grant sees the other bank.
-  assign pair = PairEn && pair_i && any_cmp;
-  assign cmp_first_eff = pair ? pair_hold_i : cmp_first;
-
-  // Grants. A fixed request is beaten only by a higher fixed request (inside idscp_arb_fixed)
-  // or, while cmp_first, by a compute request; a compute request only by another compute
-  // request (round-robin) or, unless cmp_first, by a fixed request; the scrubber by everybody.
-  // Each request therefore enters the other requesters' grants through one AND with a register
-  // term and the final AND of its group.
-  // An urgent scrubber beats the compute group always and the fixed group unless that group is
-  // owed its turn (then a fixed request wins this cycle and pays the turn). The fixed grants
-  // see only registers here: a fixed grant implies a fixed request, so the owed turn alone
-  // decides.
-  // A block access is granted by pair_gnt_i alone, which already holds this bank's terms (not
-  // busy, no urgent scrubber, and pair first or no fixed request in either bank).
-  assign scrub_urgent = scrub_urgent_i && scrub_req;
-  assign scrub_urgent_o = scrub_urgent;
-  assign scrub_first = scrub_urgent && !(high_turn_q && any_high);
-  assign high_win = !busy_i && !(cmp_first_eff && any_cmp) && !(scrub_urgent && !high_turn_q);
-  assign cmp_gnt_single = !busy_i && (cmp_first || !any_high) && !scrub_urgent;
-  assign cmp_win = pair ? pair_gnt_i : (any_cmp && cmp_gnt_single);
+  assign high_win = !busy_i && !(pair ? pair_hold_i : cmp_hold_first) && !scrub_hold_first;
+  assign cmp_gnt_any = !busy_i && !scrub_hold_first && (cmp_hold_first || !any_high);
+  assign cmp_win = pair ? pair_gnt_i : (any_cmp && cmp_gnt_any);
   assign high_gnt = high_first & {NumHigh{high_win}};
-  assign cmp_gnt = cmp_first_rr & {NumCmp{pair ? pair_gnt_i : cmp_gnt_single}};
-  assign scrub_gnt = scrub_req && !busy_i && (scrub_first || (!any_high && !any_cmp));
+  assign cmp_gnt = cmp_pick & {NumCmp{pair ? pair_gnt_i : cmp_gnt_any}};
+  assign scrub_gnt = scrub_req && !busy_i && (scrub_hold_first || (!any_high && !any_cmp));
 
   assign gnt_o = {scrub_gnt, cmp_gnt, high_gnt};
 
-  // A compute grant that beat a fixed request, and an urgent scrubber grant that did.
+  // A compute or scrubber grant that beat a fixed request (only a holder can), and a grant of
+  // the holder.
   assign starve_win = cmp_win && any_high;
   assign scrub_beat_high = scrub_gnt && any_high;
+  assign hold_gnt = |(rsv_q & {scrub_gnt, cmp_gnt});
 
-  // Starvation counter: cleared by a compute grant, counts denied compute cycles, holds in
-  // cycles without a compute request, saturates.
+  // ------------------------------------------------------------------------------------------
+  // Starvation counts: each counts its requester's denied cycles, holds in cycles without a
+  // request, saturates; cleared by the requester's grant and by its holding's time-out.
+  // ------------------------------------------------------------------------------------------
+  assign starve_limit = (starve_limit_i < StarveLimitMin) ? StarveLimitMin : starve_limit_i;
+  assign hold_timeout = rsv_cmp && !hold_cmp_req && (idle_q == IdleMax);
+
+  for (genvar c = 0; c < NumCmp; c++) begin : gen_cnt
+    always_comb begin
+      cnt_d[c] = cnt_q[c];
+      if (cmp_gnt[c] || (hold_timeout && rsv_q[c])) begin
+        cnt_d[c] = '0;
+      end else if (cmp_req[c] && (cnt_q[c] != StarveMax)) begin
+        cnt_d[c] = cnt_q[c] + 8'd1;
+      end
+    end
+
+    assign starved_d[c] = cnt_d[c] >= starve_limit;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Reservation: released by the holder's grant, the compute holder's time-out, or the
+  // scrubber withdrawing; then given to a candidate of the next cycle in round-robin order
+  // after the last holder. The scrubber stays a candidate while urgent and not granted.
+  // ------------------------------------------------------------------------------------------
+  assign rsv_free = (rsv_q == '0) || hold_gnt || hold_timeout || (rsv_scrub && !scrub_req);
+  assign rsv_cand = {scrub_urgent_i && scrub_req && !scrub_gnt, starved_d};
+
+  idscp_arb_rr #(
+      .N(NumRsv)
+  ) u_rsv_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (rsv_cand),
+      .advance_i(rsv_free),
+      .gnt_o    (rsv_pick),
+      .gnt_idx_o(rsv_pick_idx)
+  );
+
+  assign rsv_d = rsv_free ? rsv_pick : rsv_q;
+
   always_comb begin
-    starve_cnt_d = starve_cnt_q;
-    if (cmp_win) begin
-      starve_cnt_d = '0;
-    end else if (any_cmp && (starve_cnt_q != StarveMax)) begin
-      starve_cnt_d = starve_cnt_q + 8'd1;
+    idle_d = idle_q;
+    if (rsv_free || hold_cmp_req) begin
+      idle_d = '0;
+    end else if (rsv_cmp && (idle_q != IdleMax)) begin
+      idle_d = idle_q + IdleW'(1);
     end
   end
 
-  // Fixed-group turn: owed after a starvation grant or an urgent scrubber grant over a fixed
-  // request, paid by the next fixed-group grant in a cycle where a compute request or an urgent
-  // scrubber competes. While it is owed, busy cycles (which the counter counts as denials)
-  // cannot hand the compute group or the scrubber a second grant in a row. A waiting block
-  // access in a free cycle without a fixed request forfeits the turn: a turn owed in this bank
-  // must not keep the pair order of both banks low while the other bank streams.
+  // ------------------------------------------------------------------------------------------
+  // Fixed-group turn: owed after a grant that beat a fixed request, paid by the next fixed
+  // grant in a cycle where a compute or scrubber request competes. A waiting block access in a
+  // free cycle without a fixed request forfeits the turn: a turn owed in this bank must not
+  // keep the pair order of both banks low while the other bank streams.
+  // ------------------------------------------------------------------------------------------
   assign turn_forfeit = pair && !any_high && !busy_i;
 
   always_comb begin
     high_turn_d = high_turn_q;
     if (starve_win || scrub_beat_high) begin
       high_turn_d = 1'b1;
-    end else if ((any_high && (any_cmp || scrub_urgent) && high_win) || turn_forfeit) begin
+    end else if ((any_high && (any_cmp || scrub_req) && high_win) || turn_forfeit) begin
       high_turn_d = 1'b0;
     end
   end
 
+  assign cmp_first_d = (|rsv_d[NumCmp-1:0]) && !high_turn_d;
+  assign cmp_first_o = cmp_first_q;
+  assign scrub_rsv_o = hold_scrub_req;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      starve_cnt_q   <= '0;
+      cnt_q          <= '0;
+      rsv_q          <= '0;
+      idle_q         <= '0;
       high_turn_q    <= 1'b0;
       cmp_first_q    <= 1'b0;
       starve_limit_q <= StarveLimitMin;
     end else begin
-      starve_cnt_q   <= starve_cnt_d;
+      cnt_q          <= cnt_d;
+      rsv_q          <= rsv_d;
+      idle_q         <= idle_d;
       high_turn_q    <= high_turn_d;
       cmp_first_q    <= cmp_first_d;
       starve_limit_q <= starve_limit;
@@ -211,60 +281,84 @@ module idscp_tcm_arb #(
   // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
-  // History for the bound on the fixed group's wait: cycles since the last starvation grant
-  // (saturating; reset saturated, as if the last one were long ago), and the number of
-  // non-busy cycles in a row in which requester 0 (the control-core data port) was denied.
+  // History: cycles since each compute requester's last grant over a fixed request
+  // (saturating; reset saturated), the non-busy cycles in a row in which requester 0 (the
+  // control-core data port) was denied while it took part, and the non-busy single-word
+  // presentations of the holder denied during its holding.
   localparam logic [2:0] TopLostMax = PairEn ? 3'd3 : 3'd1;
 
-  logic [7:0] since_starve_q;
-  logic [2:0] top_lost_q;
+  logic [NumCmp-1:0][7:0] since_starve_q;
+  logic [         2:0]    top_lost_q;
+  logic [         2:0]    hold_lost_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      since_starve_q <= StarveMax;
+      since_starve_q <= {NumCmp{StarveMax}};
       top_lost_q     <= '0;
+      hold_lost_q    <= '0;
     end else begin
-      if (starve_win) begin
-        since_starve_q <= '0;
-      end else if (since_starve_q != StarveMax) begin
-        since_starve_q <= since_starve_q + 8'd1;
+      for (int unsigned c = 0; c < NumCmp; c++) begin
+        if (starve_win && cmp_gnt[c]) begin
+          since_starve_q[c] <= '0;
+        end else if (since_starve_q[c] != StarveMax) begin
+          since_starve_q[c] <= since_starve_q[c] + 8'd1;
+        end
       end
-      if (!req_i[0] || gnt_o[0]) begin
+      if (!high_req[0] || gnt_o[0]) begin
         top_lost_q <= '0;
       end else if (!busy_i && (top_lost_q != 3'd7)) begin
         top_lost_q <= top_lost_q + 3'd1;
       end
+      if (rsv_free) begin
+        hold_lost_q <= '0;
+      end else if ((hold_cmp_req || hold_scrub_req) && !hold_gnt && !busy_i && !pair &&
+                   (hold_lost_q != 3'd7)) begin
+        hold_lost_q <= hold_lost_q + 3'd1;
+      end
     end
   end
 
+  logic [NumReq-1:0] req_part;  // the requests that take part in this cycle
+  assign req_part = {scrub_req, cmp_req, high_req};
+
   `IDSCP_ASSERT_EXPR(gnt_onehot_a, $onehot0(gnt_o))
-  `IDSCP_ASSERT_EXPR(gnt_only_req_a, (gnt_o & ~req_i) == '0)
+  `IDSCP_ASSERT_EXPR(gnt_only_req_a, (gnt_o & ~req_part) == '0)
   `IDSCP_ASSERT_EXPR(busy_no_gnt_a, !(busy_i && (gnt_o != '0)))
+  `IDSCP_ASSERT_EXPR(rsv_onehot_a, $onehot0(rsv_q))
+  // No fixed read-modify-write is granted while a compute requester holds the reservation.
+  `IDSCP_ASSERT_EXPR(rmw_hold_a, !(rsv_cmp && ((gnt_o[NumHigh-1:0] & rmw_i) != '0)))
   // A refused block access may leave a free bank without a grant (held fixed group, scrubber
-  // behind the port request); otherwise some request is granted.
+  // behind the port request); otherwise some request that takes part is granted.
   `IDSCP_ASSERT_EXPR(work_conserving_a,
-                     busy_i || (req_i == '0) || (gnt_o != '0) || (pair && !pair_gnt_i))
-  logic cmp_turn;  // a free bank whose compute group is first, with no block access or urgency
-  assign cmp_turn = !busy_i && any_cmp && !pair && cmp_first && !scrub_urgent;
-  `IDSCP_ASSERT_EXPR(starved_cmp_wins_a, !cmp_turn || (gnt_o[NumHigh+:NumCmp] != '0))
+                     busy_i || (req_part == '0) || (gnt_o != '0) || (pair && !pair_gnt_i))
+  // The holder of a free bank is granted unless the owed turn stands against it.
+  `IDSCP_ASSERT_EXPR(holder_wins_a,
+                     busy_i || pair || !((hold_cmp_req || hold_scrub_req) && !turn_block)
+                     || hold_gnt)
+  // Only the holder beats a fixed request, never while the turn is owed (a block access under
+  // the pair order, which implies this bank's own, or with no fixed request in either bank).
+  `IDSCP_ASSERT_EXPR(only_holder_beats_high_a, !((starve_win || scrub_beat_high) && !hold_gnt))
+  `IDSCP_ASSERT_EXPR(starve_win_turn_a, !((starve_win || scrub_beat_high) && high_turn_q))
+  // A holder's single-word presentations are denied in a free bank at most once (the turn
+  // owed by the grant before its holding).
+  `IDSCP_ASSERT_EXPR(holder_lost_bound_a, hold_lost_q <= 3'd1)
   // A block access is granted only where this bank could take it, and the fixed group is held
   // back only under the pair order (which implies this bank's own).
-  `IDSCP_ASSERT_EXPR(
-      pair_gnt_bank_ok_a,
-      !(pair && pair_gnt_i) || (!busy_i && !scrub_urgent && (pair_hold_i || !any_high)))
-  `IDSCP_ASSERT_EXPR(pair_hold_order_a, !(pair && pair_hold_i) || cmp_first)
+  `IDSCP_ASSERT_EXPR(pair_gnt_bank_ok_a,
+                     !(pair && pair_gnt_i) || (!busy_i && !scrub_hold_first &&
+                                               (pair_hold_i || !any_high)))
+  `IDSCP_ASSERT_EXPR(pair_hold_order_a, !(pair && pair_hold_i) || cmp_first_q)
   `IDSCP_ASSERT_EXPR(pair_only_enabled_a, PairEn || !(pair_i || pair_hold_i || pair_gnt_i))
-  `IDSCP_ASSERT_EXPR(urgent_scrub_wins_a, !(!busy_i && scrub_first) || scrub_gnt)
-  `IDSCP_ASSERT_EXPR(scrub_turn_a, !(scrub_beat_high && high_turn_q))
-  // The fixed group's bound: starvation grants are at least limit + 1 cycles apart (the
-  // previous one at least limit cycles before the cycle before this one), never two without a
-  // fixed grant between them, and requester 0 loses at most one non-busy cycle in a row.
-  `IDSCP_ASSERT_EXPR(starve_win_spacing_a, !starve_win || (since_starve_q >= starve_limit_q))
-  `IDSCP_ASSERT_EXPR(cmp_first_reg_a,
-                     cmp_first_q == ((starve_cnt_q >= starve_limit_q) && !high_turn_q))
-  `IDSCP_ASSERT_EXPR(starve_win_turn_a, !(starve_win && high_turn_q))
+  `IDSCP_ASSERT_EXPR(cmp_first_reg_a, cmp_first_q == (rsv_cmp && !high_turn_q))
+  for (genvar c = 0; c < NumCmp; c++) begin : gen_cnt_assert
+    // A requester's grants over a fixed request are at least limit + 1 cycles apart.
+    `IDSCP_ASSERT_EXPR(starve_win_spacing_a,
+                       !(starve_win && cmp_gnt[c]) || (since_starve_q[c] >= starve_limit_q))
+  end
+  // The fixed group's bound: requester 0 loses at most TopLostMax non-busy cycles in a row.
   `IDSCP_ASSERT_EXPR(top_wait_bound_a, top_lost_q <= TopLostMax)
   `IDSCP_ASSERT_KNOWN(gnt_known_a, gnt_o)
+  `IDSCP_ASSERT_KNOWN(rmw_known_a, rmw_i & req_i[NumHigh-1:0])
   `IDSCP_ASSERT_KNOWN(scrub_urgent_known_a, scrub_urgent_i)
 
 endmodule

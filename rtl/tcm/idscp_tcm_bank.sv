@@ -56,8 +56,9 @@ module idscp_tcm_bank
     input logic pair_hold_i,  // registers: hold the fixed group back for it
     input logic pair_gnt_i,  // it is granted in both DTCM banks
     output logic busy_o,  // registers: the background write port takes the RAM
-    output logic cmp_first_o,  // registered group order: compute first
-    output logic scrub_urgent_o,  // registers: the urgent scrubber requests
+    output logic cmp_first_o,  // register: the compute requester holds, no turn owed
+    output logic scrub_rsv_o,  // registers: the scrubber holds the reservation and requests
+    output logic fixed_req_o,  // a fixed request takes part in the arbitration
     // Response to the request granted in the previous cycle
     output logic rsp_valid_o,
     output logic [DataW-1:0] rsp_rdata_o,  // corrected word; zero for writes
@@ -187,6 +188,16 @@ module idscp_tcm_bank
     slot_src[ScrubIdx]   = ScrubSrc;
   end
 
+  // Fixed requests that would make the bank busy two cycles later (a partial write or an AMO:
+  // its pending write); the arbiter holds them back while a compute requester holds the
+  // bank's reservation. The same decode as ac_rmw, from the request fields.
+  logic [NumHigh-1:0] high_rmw;
+
+  for (genvar i = 0; i < NumHigh; i++) begin : gen_high_rmw
+    assign high_rmw[i] = (AmoEn && (req_amo_i[i] != AmoNone)) ||
+                         (req_we_i[i] && (req_be_i[i] != '1));
+  end
+
   logic unused_scrub_slot_in;
   assign unused_scrub_slot_in = ^{
     req_valid_i[ScrubIdx],
@@ -209,12 +220,14 @@ module idscp_tcm_bank
       .busy_i        (bg_we),
       .scrub_urgent_i(scrub_urgent),
       .req_i         (slot_valid),
+      .rmw_i         (high_rmw),
       .gnt_o         (gnt),
       .pair_i        (pair_i),
       .pair_hold_i   (pair_hold_i),
       .pair_gnt_i    (pair_gnt_i),
       .cmp_first_o   (cmp_first_o),
-      .scrub_urgent_o(scrub_urgent_o)
+      .scrub_rsv_o   (scrub_rsv_o),
+      .fixed_req_o   (fixed_req_o)
   );
 
   assign busy_o = bg_we;

@@ -1,9 +1,9 @@
 // Idaho-SCP TCM subsystem definitions.
 //
 // Indices of the requester ports inside the TCM subsystem (also their priority order in the
-// banks' arbiters) and of its error-event outputs, the scrubber's wait bound, the response
-// target encoding and the states of the banks' sweep engines. The top level sizes the
-// error-event connection with TcmNumErr.
+// banks' arbiters) and of its error-event outputs, the scrubber's wait bound, the reservation
+// time-out, the response target encoding and the states of the banks' sweep engines. The top
+// level sizes the error-event connection with TcmNumErr.
 package idscp_tcm_pkg;
 
   // Requester ports of idscp_tcm, in bank arbitration order (fixed group first).
@@ -30,6 +30,9 @@ package idscp_tcm_pkg;
   // syndrome field of an uncorrectable event that reports an upset of a bank's held request or
   // pending-write state rather than a RAM word.
   localparam int unsigned TcmScrubMaxWait = 16;
+  // Cycles in a row without a request after which a compute requester's reservation of a bank
+  // is released (the load-store unit passes its TCM turn after as many idle cycles).
+  localparam int unsigned TcmRsvTimeout = 64;
   localparam logic [7:0] TcmSynHeldState = 8'hFF;
 
   // Target of an accepted request, kept for its response.
