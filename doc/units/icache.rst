@@ -474,16 +474,15 @@ come in this one) or Ready (the word is held for the hart's next fetch of it).
   FENCE.I is answered after it.
 
 Bound: let *W* be the longest wait of a compute fetch request that is presented in every cycle
-(TCM subsystem page, "Arbitration": with *L* = ``TCM_STARVE_LIMIT`` (0 taken as 1), *W* = *L*
-+ 1 plus the ITCM's busy cycles and urgent scrubber reads during the wait, doubled while the
-load-store unit also reads the ITCM, since ``cmp_d`` and ``cmp_if`` alternate). A fetch
-answered ``hit = 0`` in cycle 1 (request in cycle 0) has its entry waiting from the end of
-cycle 1; at most ``NumHarts`` - 1 other entries are taken before it, one after the other, each
-within *W* cycles of being the head, so its read is taken at the latest in cycle 1 + ``NumHarts`` *W*, and its wake comes at
-the latest in cycle 2 + ``NumHarts`` *W*: 42 cycles in server-main and 22 in bringup-min at
-the reset value *L* = 8 with no busy cycle, no compute data read of the ITCM and at most one
-urgent scrubber read in the wait (*W* = 10). This holds whatever the phase of the other
-requesters' (the control core's) use of the ITCM, because the waiting read is presented in
+(TCM subsystem page, "Arbitration": with *L* = ``TCM_STARVE_LIMIT`` (0 taken as 1), *W* = *L* +
+4 when no compute data request reads the ITCM and nothing writes it; more while ``cmp_d``
+holds the ITCM's reservation or the ITCM is busy). A fetch answered ``hit = 0`` in cycle 1
+(request in cycle 0) has its entry waiting from the end of cycle 1; at most ``NumHarts`` - 1
+other entries are taken before it, one after the other, each within *W* cycles of being the
+head, so its read is taken at the latest in cycle 1 + ``NumHarts`` *W*, and its wake comes at
+the latest in cycle 2 + ``NumHarts`` *W*: 50 cycles in server-main and 26 in bringup-min at the
+reset value *L* = 8 with no compute data read of the ITCM and no write to it (*W* = 12). This
+holds whatever the phase of the other requesters' (the control core's) use of the ITCM, because the waiting read is presented in
 every cycle until it is taken and the turn moves only with a grant. Harts fetching from the
 memory window are not held up by the entries (hit under miss).
 

@@ -780,18 +780,22 @@ banks together) it keeps in registers a mask of the harts whose request to that 
   grant enters only the next-state masks and the round-robin pick.
 
 Bound. Let *L* be the TCM's starvation limit (0 taken as 1). While the mask is not empty only
-the turn hart presents compute data requests to that TCM, so a bank's counter counts its
-denied presentations and holds in the cycles between them (its replay loop); after at most *L*
-denied presentations the compute group goes first and stays first until a compute grant, and a
-turn owed to the fixed group is paid by a denied presentation. The turn hart is therefore
-granted at the latest at its *L* + 1-th presentation, not counting presentations that meet a
-busy bank (a pending read-modify-write write) or an urgent scrubber read, and, in the ITCM,
-presentations in which ``cmp_if`` takes the compute grant (known-issues list). A hart that
-enters the mask gets the turn after at most ``NumHarts`` - 1 other turns. With *P* the cycles
-from a presentation of the turn hart to its next (its replay loop, at most ``TcmTurnTimeout``
-for the turn to stay), a refused access is granted within ``NumHarts`` (*L* + 1) *P* cycles of
-its first refusal (``lsu_tcm_fair``: four harts, *L* = 8, the testbench's round-robin issue with
-*P* at most 7).
+the turn hart presents compute data requests to that TCM, so a bank's count of ``cmp_d`` counts
+its denied presentations and holds in the cycles between them (its replay loop); other
+requesters' grants, ``cmp_if``'s included, do not clear it. After *L* denied presentations
+``cmp_d`` is a candidate for the bank's reservation, and once it holds the reservation its
+next presentations go before every other requester except one owed fixed turn, while the
+bank holds back the fixed group's partial writes (:doc:`tcm`, "Arbitration"). With *P* the
+cycles from a presentation of the turn hart to its next (its replay loop, at least 3 and at
+most ``TcmTurnTimeout``, which equals the TCM's reservation time-out), the turn hart is granted
+within (*L* + 2) *P* + *R* cycles of its first refusal, where *R* is the TCM's bound on the
+wait for the reservation (4 + *E* cycles in a DTCM bank, 8 + 2 *E* in the ITCM, *E* the busy
+cycles of write-backs of corrected errors). A hart that enters the mask gets the turn after at
+most ``NumHarts`` - 1 other turns, so a refused access is granted within ``NumHarts``
+((*L* + 2) *P* + *R*) cycles of its first refusal (``lsu_tcm_fair``: four harts, *L* = 8, the
+testbench's round-robin issue with *P* at most 7). This holds whatever the phase of the other
+requesters' use of the TCM: the control core's fetches and sub-word stores, the subordinate's
+writes and the instruction cache's waiting fetches.
 
 Cost: while a hart waits for a TCM, the other harts' accesses to that TCM wait for it too,
 including accesses to the other DTCM bank; a hart running alone or without refusals is
