@@ -95,13 +95,16 @@ Limitations found in review and by the tests
   with more beats than the write buffer holds is completed by the filler but no client issues
   one, so no test covers it; the manager alone has no testbench of the reset.
 
-* TCM compute data port (``cmp_d``; load-store unit page, "TCM turn"): the bound of a hart's
-  wait counts only the turn hart's presentations that meet a free bank. A control core (or the
-  AXI4 subordinate) streaming sub-word DTCM stores, whose read-modify-write writes make the
-  bank busy, in phase with the turn hart's replay loop can still deny it; and in the ITCM a
-  waiting ``cmp_if`` fetch can take every compute grant while the turn hart's ITCM load is
-  between presentations. No test covers either. Both DTCM banks share one turn, so while a hart
-  waits for one bank the other harts' accesses to the other bank wait too.
+* Load-store unit TCM turn (load-store unit page, "TCM turn"): both DTCM banks share one turn,
+  so while a hart waits for one bank the other harts' accesses to the other bank wait too (a
+  cost in throughput; every wait stays bounded).
+* TCM reservation and the control core (TCM page, "Arbitration"): while a compute requester
+  holds a bank's reservation, the control core's and the subordinate's partial writes to that
+  bank wait, for at most that holding (2 *P* + 2 cycles for the compute data port, plus
+  write-backs of corrected errors, or the 64-cycle time-out), so the control core's fixed
+  priority is not absolute for sub-word stores. The arbiter's registers (counts, holder,
+  owed turn) are single flops: an upset there can delay a grant or move the reservation, within
+  the same bounds, and is not reported.
 * Supervisory-path single registers left: system control's AXI4 window bases and TCM
   starvation limit, the crossbar's round-robin priorities, the untagged requester ports (load-store
   unit, AXI4 subordinate, debug module) and the crossbar's error-event registers are not

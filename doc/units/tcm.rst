@@ -16,12 +16,13 @@ Files
 file                  contents
 ====================  =====================================================================
 idscp_tcm_pkg.sv      port and error-event indices, the number of error-event outputs, the
-                      scrubber's wait bound, the held-state syndrome, the sweep engine's
-                      states
+                      scrubber's wait bound, the reservation time-out, the held-state
+                      syndrome, the sweep engine's states
 idscp_tcm_amo.sv      32-bit AMO arithmetic (combinational)
-idscp_tcm_arb.sv      per-bank arbiter: fixed priority, anti-starvation counter and the fixed
-                      group's owed turn, scrubber slot, the terms of a compute 8-byte block
-                      access that needs both DTCM banks
+idscp_tcm_arb.sv      per-bank arbiter: fixed priority, per-requester starvation counts,
+                      the reservation and the fixed group's owed turn, the read-modify-write
+                      hold, scrubber slot, the terms of a compute 8-byte block access that
+                      needs both DTCM banks
 idscp_tcm_sweep.sv    per-bank sweep engine: zero fill after reset, word address counter
 idscp_tcm_scrub.sv    per-bank scrubber: read interval timer, bounded-wait counter
 idscp_tcm_bank.sv     one SECDED bank: arbiter, sweep engine, scrubber, RAM, per-requester
@@ -123,10 +124,12 @@ depend on the other fixed requests below it, a compute grant on the compute requ
 the round-robin choice. Gate depth from any ``req_valid`` to any ``req_ready`` (a late valid,
 such as the control core's data valid after its PMP check, sees only this): the AND2 with its
 own target decode; in the bank arbiter the OR of the requests of the other group (at most three
-inputs), the OR2 or NAND2 with the registered group order and the AND of the grant; then the
-OR4 of the port's bank grants and its error accept: five gate levels, four from a fixed request
-to the ready of a lower fixed requester (``idscp_arb_fixed``'s AND-NOT, the AND with the group
-term, the OR4). No request is accepted before the memory it reaches
+inputs), the OR2 or NAND2 with the registered holder and turn terms and the AND of the grant;
+then the OR4 of the port's bank grants and its error accept: five gate levels, four from a fixed
+request to the ready of a lower fixed requester (``idscp_arb_fixed``'s AND-NOT, the AND with the
+group term, the OR4). A fixed request's write enable and byte enables add the
+read-modify-write decode (an AND of the byte enables, an AND-NOT with the write enable, the AND
+with the registered holder term) beside its target decode, in parallel with the valid. No request is accepted before the memory it reaches
 is initialized (`Initialization after reset`_).
 
 Withdrawn requests
@@ -144,9 +147,9 @@ this: they answer "not granted" to their own requester and retry later). It guar
 * A request that is presented but not accepted has no effect: no RAM read or write, no
   response, no ECC event and no firewall event. In the next cycle the requester may drop
   ``req_valid`` or change any field.
-* The only state a denied request changes is arbitration state: the bank's anti-starvation
-  counter counts the cycle as a denied compute cycle (for a compute port); a cycle without any
-  compute request holds the counter, so a compute requester that withdraws and retries keeps
+* The only state a denied request changes is arbitration state: a compute port's starvation
+  count counts the cycle as denied and may make it a candidate for the reservation; a cycle
+  without its request holds the count, so a compute requester that withdraws and retries keeps
   its count. The round-robin pointer of the ITCM compute group moves only on a grant.
 * The waiting bound of `Arbitration`_ counts cycles in which the compute port presents a
   request; a requester that withdraws gets no place reserved for the cycles it is absent.
@@ -518,8 +521,8 @@ cycle 1 and on ``err_o`` in cycle 2 (the "Meeting the 6-cycle target" table of
 :doc:`emu`).
 
 The 8-byte block access adds one term to each DTCM bank's compute grant: the grant of the
-block access, an AND of the other bank's fixed-request OR with register terms (busy, urgent
-scrubber, *pair first*), made once in ``idscp_tcm`` and given to both banks. A late fixed valid
+block access, an AND of the other bank's fixed-request OR with register terms (busy, scrubber
+holder, *pair first*), made once in ``idscp_tcm`` and given to both banks. A late fixed valid
 of one bank reaches the other bank's grant (and its RAM mux select) through the AND2 with its
 decode, the OR2 of the bank's fixed requests, this AND-OR and the bank's final AND: the same
 depth as the path to its own bank's compute grant. The hold of the fixed group is a register
@@ -649,8 +652,10 @@ An upset in a flop of the TCM's control must not change data silently. Three mea
   allowance and names the requester of a record) and the two event-valid flops (the event
   register's valid and the held-state event's) are triplicated as well: an upset of one copy of
   the arm or mask cannot corrupt a write, and one of an event valid can neither drop nor invent
-  a record. Their disagreement is ``sup_mismatch_o`` (below).
-  would zero-fill a bank.
+  a record. Their disagreement is ``sup_mismatch_o`` (below). The arbiters' registers
+  (starvation counts, reservation holder and its idle count, owed turn, round-robin pointers)
+  are single flops: an upset there changes which request is granted when, never the data of an
+  access, and the bounds of `Arbitration`_ hold again from the next grant of each requester.
 * Reporting of the triplicated registers: each ``idscp_tmr_reg`` of the subsystem (the response
   state, each bank's pipeline control and sweep state, and the two counting registers below; 9
   in all) gives one bit of a mismatch vector (high while its copies disagree). A register whose
@@ -690,8 +695,8 @@ enables come from request fields in cycle 0, off the grant path.
 
 Not covered: a transient in combinational logic (outside the single-flop upset model), and an
 upset in the RAM word itself, which SECDED handles. The scrubber's timer, wait counter and sweep
-counter and the arbitration counters are not protected: an upset there only moves a scrubber read
-or a grant by some cycles.
+counter and the arbitration registers are not protected: an upset there only moves a scrubber
+read or a grant by some cycles.
 
 DTCM write snoop
 ----------------
@@ -720,16 +725,17 @@ Assertions
 All written with the shared macros; the single-expression ones use ``IDSCP_ASSERT_EXPR`` so that
 the formal tools can take them.
 
-* ``idscp_tcm_arb``: grant one-hot or zero, only to a requester, none while busy; some grant
-  whenever there is a request and the bank is not busy; a starved compute group wins (unless the
-  fixed group is owed its turn); starvation grants at least *L* + 1 cycles apart (a history
-  counter of cycles since the last one, at least *L*), never one while the fixed group's turn is
-  owed, and requester 0 (``ctrl_d``) denied in at most one non-busy cycle in a row while it
-  requests (three in a DTCM bank, `8-byte compute accesses`_); some grant whenever there is a
-  request, the bank is not busy and no block access is refused; a starved single-word compute
-  group wins unless an urgent scrubber goes first; an urgent
-  scrubber wins unless the fixed group takes its owed turn, and never beats a fixed request
-  while that turn is owed.
+* ``idscp_tcm_arb``: grant one-hot or zero, only to a requester that takes part, none while
+  busy; the reservation one-hot or empty; no fixed read-modify-write granted while a compute
+  requester holds the reservation; some grant whenever a request takes part, the bank is not
+  busy and no block access is refused; the holder of a free bank granted unless the owed turn
+  and a fixed request stand against it; only the holder beats a fixed request, and never while
+  the turn is owed; a holder's single-word presentations denied in a free bank at most once per
+  holding; each compute requester's grants over a fixed request at least *L* + 1 cycles apart;
+  requester 0 (``ctrl_d``) denied in at most one non-busy cycle in a row while it takes part
+  (three in a DTCM bank, `8-byte compute accesses`_); a block access granted only where the bank
+  could take it, and the fixed group held back for it only under the bank's own compute-first
+  register.
 * ``idscp_tcm_scrub``: a grant only to a request; the wait counter in range and the urgent
   flag only at its bound; a request that is not granted stays until granted or disabled.
 * ``idscp_tcm_sweep``: the counter stays in range (below the bank depth); exactly one of
