@@ -40,7 +40,7 @@ module idscp_tcm_arb
     input  logic               pair_i,          // the compute request is a block access
     input  logic               pair_hold_i,     // registers: hold the fixed group back for it
     input  logic               pair_gnt_i,      // it is granted in both DTCM banks
-    output logic               cmp_first_o,     // register: a compute holder, no turn owed
+    output logic               cmp_first_o,     // registers: a compute holder, no turn owed
     output logic               scrub_rsv_o,     // registers: the scrubber holds and requests
     output logic               fixed_req_o      // a fixed request takes part in this cycle
 );
@@ -68,34 +68,36 @@ module idscp_tcm_arb
   // Requests. While a compute requester holds the reservation, a fixed read-modify-write is
   // masked: it would make the bank busy in the holder's next presentation.
   // ------------------------------------------------------------------------------------------
-  logic [ NumHigh-1:0] high_req;
-  logic [ NumHigh-1:0] high_first;  // fixed-priority choice inside the fixed group
-  logic [ NumHigh-1:0] high_gnt;
+  logic [NumHigh-1:0] high_req;
+  logic [NumHigh-1:0] high_first;  // fixed-priority choice inside the fixed group
+  logic [NumHigh-1:0] high_gnt;
   logic [HighIdxW-1:0] high_gnt_idx;  // not used: the one-hot grant drives the mux
-  logic [  NumCmp-1:0] cmp_req;
-  logic [  NumCmp-1:0] cmp_rr_req;  // the holder alone when it requests, else every request
-  logic [  NumCmp-1:0] cmp_pick;  // round-robin choice inside the compute group
-  logic [  NumCmp-1:0] cmp_gnt;
-  logic                scrub_req;
-  logic                scrub_gnt;
-  logic                any_high;
-  logic                any_cmp;
-  logic                pair;  // the compute request present is a block access
+  logic [NumCmp-1:0] cmp_req;
+  logic [NumCmp-1:0] cmp_rr_req;  // the holder alone when it requests, else every request
+  logic [NumCmp-1:0] cmp_pick;  // round-robin choice inside the compute group
+  logic [NumCmp-1:0] cmp_gnt;
+  logic scrub_req;
+  logic scrub_gnt;
+  logic any_high;
+  logic any_cmp;
+  logic pair;  // the compute request present is a block access
 
   // Registers
-  logic [  NumCmp-1:0][7:0] cnt_q;  // starvation count per compute requester
-  logic [  NumCmp-1:0][7:0] cnt_d;
-  logic [  NumCmp-1:0]      starved_d;  // the next count at or above the limit
-  logic [  NumRsv-1:0]      rsv_q;  // reservation holder, one-hot or zero
-  logic [  NumRsv-1:0]      rsv_d;
-  logic [   IdleW-1:0]      idle_q;  // cycles the compute holder has not requested
-  logic [   IdleW-1:0]      idle_d;
-  logic                     high_turn_q;  // the fixed group is owed a turn
-  logic                     high_turn_d;
-  logic                     cmp_first_q;  // a compute holder and no owed turn
-  logic                     cmp_first_d;
-  logic [           7:0]    starve_limit;
-  logic [           7:0]    starve_limit_q;  // the limit of the cycle before (assertions)
+  logic [NumCmp-1:0][7:0] cnt_q;  // starvation count per compute requester
+  logic [NumCmp-1:0][7:0] cnt_d;
+  logic [NumCmp-1:0] starved_d;  // the next count at or above the limit
+  logic [NumRsv-1:0] rsv_q;  // reservation holder, one-hot or zero
+  logic [NumRsv-1:0] rsv_d;
+  logic [IdleW-1:0] idle_q;  // cycles the compute holder has not requested
+  logic [IdleW-1:0] idle_d;
+  logic high_turn_q;  // the fixed group is owed a turn
+  logic high_turn_d;
+  logic [NumCmp-1:0] first_q;  // per compute requester: holds, no owed turn
+  logic [NumCmp-1:0] first_d;
+  logic scrub_first_q;  // the scrubber holds, no owed turn
+  logic scrub_first_d;
+  logic [7:0] starve_limit;
+  logic [7:0] starve_limit_q;  // the limit of the cycle before (assertions)
 
   logic rsv_cmp;  // a compute requester holds the reservation
   logic rsv_scrub;  // the scrubber holds it
@@ -104,6 +106,8 @@ module idscp_tcm_arb
   logic turn_block;  // the owed turn goes before the holder in this cycle
   logic cmp_hold_first;  // the compute holder goes first
   logic scrub_hold_first;  // the scrubber holder goes first
+  logic cmp_over_high;  // the compute holder requests with no owed turn: beats a fixed request
+  logic scrub_over_high;  // the same for the scrubber holder
   logic high_win;  // the fixed group's choice is granted
   logic cmp_gnt_any;  // the compute group's choice is granted (single-word request)
   logic cmp_win;  // some compute grant
@@ -118,16 +122,16 @@ module idscp_tcm_arb
   logic [RsvIdxW-1:0] rsv_pick_idx;
   logic unused_idx;
 
-  assign high_req  = req_i[NumHigh-1:0] & ~(rmw_i & {NumHigh{rsv_cmp}});
-  assign cmp_req   = req_i[NumHigh+:NumCmp];
-  assign scrub_req = req_i[ScrubIdx];
-  assign any_high  = |high_req;
-  assign any_cmp   = |cmp_req;
-  assign pair      = PairEn && pair_i && any_cmp;
+  assign high_req    = req_i[NumHigh-1:0] & ~(rmw_i &{NumHigh{rsv_cmp}});
+  assign cmp_req     = req_i[NumHigh+:NumCmp];
+  assign scrub_req   = req_i[ScrubIdx];
+  assign any_high    = |high_req;
+  assign any_cmp     = |cmp_req;
+  assign pair        = PairEn && pair_i && any_cmp;
   assign fixed_req_o = any_high;
 
-  assign rsv_cmp   = |rsv_q[NumCmp-1:0];
-  assign rsv_scrub = rsv_q[RsvScrub];
+  assign rsv_cmp     = |rsv_q[NumCmp-1:0];
+  assign rsv_scrub   = rsv_q[RsvScrub];
 
   // Fixed priority inside the control / subordinate group: depends on the fixed requests only.
   idscp_arb_fixed #(
@@ -166,20 +170,25 @@ module idscp_tcm_arb
   // ------------------------------------------------------------------------------------------
   // Grants. The holder goes first unless the owed turn and a fixed request stand against it;
   // then the fixed group, the compute group, the scrubber. Every priority term is a register
-  // ANDed with the requests of the group it orders. A block access is granted by pair_gnt_i
-  // alone, which already holds this bank's terms.
+  // ANDed with the requests of the group it orders: with a fixed request present the holder
+  // goes first only through first_q / scrub_first_q (holder and no owed turn), so a fixed
+  // grant sees a compute request through one AND-OR with registers. A block access is granted
+  // by pair_gnt_i alone, which already holds this bank's terms.
   // ------------------------------------------------------------------------------------------
-  assign hold_scrub_req   = rsv_scrub && scrub_req;
-  assign turn_block       = high_turn_q && any_high;
-  assign cmp_hold_first   = hold_cmp_req && !turn_block;
+  assign hold_scrub_req = rsv_scrub && scrub_req;
+  assign turn_block = high_turn_q && any_high;
+  assign cmp_hold_first = hold_cmp_req && !turn_block;
   assign scrub_hold_first = hold_scrub_req && !turn_block;
+  assign cmp_over_high = |(first_q & cmp_req);
+  assign scrub_over_high = scrub_req && scrub_first_q;
 
-  assign high_win = !busy_i && !(pair ? pair_hold_i : cmp_hold_first) && !scrub_hold_first;
-  assign cmp_gnt_any = !busy_i && !scrub_hold_first && (cmp_hold_first || !any_high);
+  assign high_win = !busy_i && !(pair ? pair_hold_i : cmp_over_high) && !scrub_over_high;
+  assign cmp_gnt_any = !busy_i && (any_high ? (cmp_over_high && !scrub_over_high) :
+                                              !hold_scrub_req);
   assign cmp_win = pair ? pair_gnt_i : (any_cmp && cmp_gnt_any);
   assign high_gnt = high_first & {NumHigh{high_win}};
   assign cmp_gnt = cmp_pick & {NumCmp{pair ? pair_gnt_i : cmp_gnt_any}};
-  assign scrub_gnt = scrub_req && !busy_i && (scrub_hold_first || (!any_high && !any_cmp));
+  assign scrub_gnt = scrub_req && !busy_i && (any_high ? scrub_first_q : (rsv_scrub || !any_cmp));
 
   assign gnt_o = {scrub_gnt, cmp_gnt, high_gnt};
 
@@ -187,7 +196,7 @@ module idscp_tcm_arb
   // the holder.
   assign starve_win = cmp_win && any_high;
   assign scrub_beat_high = scrub_gnt && any_high;
-  assign hold_gnt = |(rsv_q & {scrub_gnt, cmp_gnt});
+  assign hold_gnt = |(rsv_q &{scrub_gnt, cmp_gnt});
 
   // ------------------------------------------------------------------------------------------
   // Starvation counts: each counts its requester's denied cycles, holds in cycles without a
@@ -256,9 +265,10 @@ module idscp_tcm_arb
     end
   end
 
-  assign cmp_first_d = (|rsv_d[NumCmp-1:0]) && !high_turn_d;
-  assign cmp_first_o = cmp_first_q;
-  assign scrub_rsv_o = hold_scrub_req;
+  assign first_d       = rsv_d[NumCmp-1:0] & {NumCmp{!high_turn_d}};
+  assign scrub_first_d = rsv_d[RsvScrub] && !high_turn_d;
+  assign cmp_first_o   = |first_q;
+  assign scrub_rsv_o   = hold_scrub_req;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -266,14 +276,16 @@ module idscp_tcm_arb
       rsv_q          <= '0;
       idle_q         <= '0;
       high_turn_q    <= 1'b0;
-      cmp_first_q    <= 1'b0;
+      first_q        <= '0;
+      scrub_first_q  <= 1'b0;
       starve_limit_q <= StarveLimitMin;
     end else begin
       cnt_q          <= cnt_d;
       rsv_q          <= rsv_d;
       idle_q         <= idle_d;
       high_turn_q    <= high_turn_d;
-      cmp_first_q    <= cmp_first_d;
+      first_q        <= first_d;
+      scrub_first_q  <= scrub_first_d;
       starve_limit_q <= starve_limit;
     end
   end
@@ -288,8 +300,8 @@ module idscp_tcm_arb
   localparam logic [2:0] TopLostMax = PairEn ? 3'd3 : 3'd1;
 
   logic [NumCmp-1:0][7:0] since_starve_q;
-  logic [         2:0]    top_lost_q;
-  logic [         2:0]    hold_lost_q;
+  logic [       2:0]      top_lost_q;
+  logic [       2:0]      hold_lost_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -332,9 +344,9 @@ module idscp_tcm_arb
   `IDSCP_ASSERT_EXPR(work_conserving_a,
                      busy_i || (req_part == '0) || (gnt_o != '0) || (pair && !pair_gnt_i))
   // The holder of a free bank is granted unless the owed turn stands against it.
-  `IDSCP_ASSERT_EXPR(holder_wins_a,
-                     busy_i || pair || !((hold_cmp_req || hold_scrub_req) && !turn_block)
-                     || hold_gnt)
+  `IDSCP_ASSERT_EXPR(
+      holder_wins_a,
+      busy_i || pair || !((hold_cmp_req || hold_scrub_req) && !turn_block) || hold_gnt)
   // Only the holder beats a fixed request, never while the turn is owed (a block access under
   // the pair order, which implies this bank's own, or with no fixed request in either bank).
   `IDSCP_ASSERT_EXPR(only_holder_beats_high_a, !((starve_win || scrub_beat_high) && !hold_gnt))
@@ -344,12 +356,17 @@ module idscp_tcm_arb
   `IDSCP_ASSERT_EXPR(holder_lost_bound_a, hold_lost_q <= 3'd1)
   // A block access is granted only where this bank could take it, and the fixed group is held
   // back only under the pair order (which implies this bank's own).
-  `IDSCP_ASSERT_EXPR(pair_gnt_bank_ok_a,
-                     !(pair && pair_gnt_i) || (!busy_i && !scrub_hold_first &&
-                                               (pair_hold_i || !any_high)))
-  `IDSCP_ASSERT_EXPR(pair_hold_order_a, !(pair && pair_hold_i) || cmp_first_q)
+  `IDSCP_ASSERT_EXPR(
+      pair_gnt_bank_ok_a,
+      !(pair && pair_gnt_i) || (!busy_i && !scrub_hold_first && (pair_hold_i || !any_high)))
+  `IDSCP_ASSERT_EXPR(pair_hold_order_a, !(pair && pair_hold_i) || cmp_first_o)
   `IDSCP_ASSERT_EXPR(pair_only_enabled_a, PairEn || !(pair_i || pair_hold_i || pair_gnt_i))
-  `IDSCP_ASSERT_EXPR(cmp_first_reg_a, cmp_first_q == (rsv_cmp && !high_turn_q))
+  // The registered first terms are the holder without an owed turn; with a fixed request
+  // present, the holder's terms built on them equal the holder's request with no owed turn.
+  `IDSCP_ASSERT_EXPR(first_reg_a, first_q == (rsv_q[NumCmp-1:0] & {NumCmp{!high_turn_q}}))
+  `IDSCP_ASSERT_EXPR(scrub_first_reg_a, scrub_first_q == (rsv_scrub && !high_turn_q))
+  `IDSCP_ASSERT_EXPR(cmp_over_high_a, !any_high || (cmp_over_high == cmp_hold_first))
+  `IDSCP_ASSERT_EXPR(scrub_over_high_a, !any_high || (scrub_over_high == scrub_hold_first))
   for (genvar c = 0; c < NumCmp; c++) begin : gen_cnt_assert
     // A requester's grants over a fixed request are at least limit + 1 cycles apart.
     `IDSCP_ASSERT_EXPR(starve_win_spacing_a,
