@@ -324,8 +324,9 @@ its first two cycles as holder.
   most one non-busy cycle in a row while it requests (three in a DTCM bank, `8-byte compute
   accesses`_), and with the pending writes of read-modify-writes (at most two busy cycles in a
   row) it waits at most three cycles in a row. A holder's grants are at least *L* + 1 cycles
-  apart (its count restarts from 0 at each). A partial write of ``ctrl_d`` or ``sub`` also
-  waits while a compute requester holds the reservation: at most that holding (2 *P* + 2 + *E*
+  apart while *L* stays the same (its count restarts from 0 at each; a requester that became
+  the holder under a lower limit keeps the reservation when the limit rises). A partial write
+  of ``ctrl_d`` or ``sub`` also waits while a compute requester holds the reservation: at most that holding (2 *P* + 2 + *E*
   cycles for ``cmp_d``, or its time-out).
 
 These bounds are per port: the counts do not know which hart a request comes from. The compute

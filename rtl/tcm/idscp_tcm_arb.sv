@@ -300,20 +300,28 @@ module idscp_tcm_arb
   localparam logic [2:0] TopLostMax = PairEn ? 3'd3 : 3'd1;
 
   logic [NumCmp-1:0][7:0] since_starve_q;
+  logic [NumCmp-1:0]      limit_moved_q;  // the limit changed since that grant
   logic [       2:0]      top_lost_q;
   logic [       2:0]      hold_lost_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       since_starve_q <= {NumCmp{StarveMax}};
+      limit_moved_q  <= '0;
       top_lost_q     <= '0;
       hold_lost_q    <= '0;
     end else begin
       for (int unsigned c = 0; c < NumCmp; c++) begin
         if (starve_win && cmp_gnt[c]) begin
           since_starve_q[c] <= '0;
-        end else if (since_starve_q[c] != StarveMax) begin
-          since_starve_q[c] <= since_starve_q[c] + 8'd1;
+          limit_moved_q[c]  <= 1'b0;
+        end else begin
+          if (since_starve_q[c] != StarveMax) begin
+            since_starve_q[c] <= since_starve_q[c] + 8'd1;
+          end
+          if (starve_limit != starve_limit_q) begin
+            limit_moved_q[c] <= 1'b1;
+          end
         end
       end
       if (!high_req[0] || gnt_o[0]) begin
@@ -333,10 +341,10 @@ module idscp_tcm_arb
   logic [NumReq-1:0] req_part;  // the requests that take part in this cycle
   assign req_part = {scrub_req, cmp_req, high_req};
 
-  `IDSCP_ASSERT_EXPR(gnt_onehot_a, $onehot0(gnt_o))
+  `IDSCP_ASSERT_EXPR(gnt_onehot_a, $countones(gnt_o) <= 1)
   `IDSCP_ASSERT_EXPR(gnt_only_req_a, (gnt_o & ~req_part) == '0)
   `IDSCP_ASSERT_EXPR(busy_no_gnt_a, !(busy_i && (gnt_o != '0)))
-  `IDSCP_ASSERT_EXPR(rsv_onehot_a, $onehot0(rsv_q))
+  `IDSCP_ASSERT_EXPR(rsv_onehot_a, $countones(rsv_q) <= 1)
   // No fixed read-modify-write is granted while a compute requester holds the reservation.
   `IDSCP_ASSERT_EXPR(rmw_hold_a, !(rsv_cmp && ((gnt_o[NumHigh-1:0] & rmw_i) != '0)))
   // A refused block access may leave a free bank without a grant (held fixed group, scrubber
@@ -368,9 +376,11 @@ module idscp_tcm_arb
   `IDSCP_ASSERT_EXPR(cmp_over_high_a, !any_high || (cmp_over_high == cmp_hold_first))
   `IDSCP_ASSERT_EXPR(scrub_over_high_a, !any_high || (scrub_over_high == scrub_hold_first))
   for (genvar c = 0; c < NumCmp; c++) begin : gen_cnt_assert
-    // A requester's grants over a fixed request are at least limit + 1 cycles apart.
+    // A requester's grants over a fixed request are at least limit + 1 cycles apart while the
+    // limit stays the same (a holder chosen under a lower limit keeps the reservation).
     `IDSCP_ASSERT_EXPR(starve_win_spacing_a,
-                       !(starve_win && cmp_gnt[c]) || (since_starve_q[c] >= starve_limit_q))
+                       !(starve_win && cmp_gnt[c]) || limit_moved_q[c] ||
+                       (starve_limit != starve_limit_q) || (since_starve_q[c] >= starve_limit_q))
   end
   // The fixed group's bound: requester 0 loses at most TopLostMax non-busy cycles in a row.
   `IDSCP_ASSERT_EXPR(top_wait_bound_a, top_lost_q <= TopLostMax)
