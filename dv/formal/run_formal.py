@@ -61,7 +61,13 @@ def prove(block, sby, task, out_root):
         status = "NO-ASSERTIONS"
     detail = ""
     if status != "PASS":
-        fails = [l.strip() for l in out.splitlines() if "Assert failed" in l or "ERROR" in l]
+        fails = [l.strip() for l in out.splitlines() if "Assert failed" in l]
+        # A front-end error names its cause in the model log, not in the sby output.
+        design_log = os.path.join(workdir, "model", "design.log")
+        if not fails and os.path.isfile(design_log):
+            with open(design_log) as f:
+                fails = [l.strip() for l in f if re.search(r": error: ", l)]
+        fails += [l.strip() for l in out.splitlines() if "ERROR" in l]
         detail = fails[0] if fails else out.strip().splitlines()[-1:] and out.strip().splitlines()[-1]
     return name, status, elapsed, f"{asserts} assertions" + (f"; {detail}" if detail else "")
 
