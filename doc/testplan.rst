@@ -3675,6 +3675,17 @@ unit allocation,   severity; next-cycle banks, records, counts,
 banks              reference allocation (lowest free, else
                    lowest lower severity, else lost and
                    counted by the lowest same-source bank)
+TCM bank arbiter:  the arbiter's own assertions; against a      bound in ``tcm``
+the ITCM's (3      model of the TCM page's rules: each
+fixed, 2           starvation count and the holder's time-out
+compute), one      count; a holder granted at its first
+DTCM bank's (2,    presentation after its first two cycles
+1), both DTCM      that is not busy and does not meet the owed
+banks' with block  turn, and denied for the turn at most once;
+accesses; *L* 0    a candidate reserved after at most
+to 3               ``NumCmp`` holdings of others; ``ctrl_d``
+                   losing at most one non-busy cycle in a row
+                   (three with block accesses)
 =================  ===========================================  ================================
 
 The AXI4 manager's credit counter is its own module (``idscp_axi_mgr_credit``) so that it can
@@ -3689,6 +3700,34 @@ its request on the accepting edge (the cell before ``SrcUserReset``, given the n
 unused): the destination presents a torn value, step 12. Ran: ``make formal``, 14 tasks, all
 PASS, about one minute on a loaded machine. The bound checkers ran in ``cells`` (7 tests), ``emu`` (18), ``secded`` (4,
 with ``tmr_inj``) and one ``lsu`` test (``lsu_mgr``, bringup-min), all passing.
+
+The TCM bank arbiter's proof (``dv/formal/tcm_arb``, three tasks): ``fv_tcm_arb`` drives one
+arbiter with free requests, read-modify-write flags, busy and urgent flag; ``fv_tcm_arb_pair``
+drives both DTCM bank arbiters with the block access's grant and hold of the TCM page, and busy
+only where the page puts it (the zero fill after reset, ending in both banks together, and the
+pending write of a request the bank granted two cycles before). With busy free in each bank, or
+busy at most two cycles in a row in each bank independently, ``ctrl_d``'s bound of three
+cycles fails (the banks can then be busy in turn), so the pair task needs this environment.
+``starve_limit`` is 0 to 3 and stays the same after reset in all three: when it rises while a
+compute requester holds the reservation, the arbiter's ``starve_win_spacing_a`` fails (known
+issues). The checker reads the arbiter's reservation, counts and time-out count by name and
+compares the counts with its own model, which lets ``abc pdr`` prove the time-out rules without
+a bounded depth (without that comparison the ITCM task took 411 s in one run; with it,
+seconds). Copy-check, 2026-12-20, on copies of the arbiter (the proofs' own assertions of the
+arbiter removed where they fired first): the turn never paid (``holder_granted_a``), the turn
+never owed (``ctrl_d_lost_a``), the fixed groups held for every waiting block access
+(``ctrl_d_lost_a``, pair task), the reservation's round-robin pointer never moved
+(``candidate_wait_a`` of the ITCM's scrubber), one count cleared by any compute grant, the fault
+the reservation was built against (``count_rule_a``, and ``candidate_wait_a`` of ``cmp_d``
+without the count comparison), the time-out count not restarted by the holder's request
+(``timeout_rule_a``), and, in the ITCM, a compute request beating a fixed request while another
+compute requester holds (``holder_turn_once_a``). Ran: ``make formal`` (``--jobs 2``): the three
+tasks stop in Yosys's front end, which does not take the arbiter's ``$onehot0`` (known issues);
+on a copy of the tree whose arbiter writes those two assertions with ``$countones`` all 18
+tasks pass in 31 s, the three arbiter tasks in 7, 3 and 8 s. The bound checker ran in all 36
+``tcm`` tests of both configurations: it reported nothing (24 pass, 12 fail on their model's
+expected grants with or without the checker); on copies with the bugs above it reported
+``ctrl_d_lost_a``, ``holder_granted_a``, ``count_rule_a`` and ``candidate_wait_a``.
 
 Mutants (``make mutants``, ``dv/mutants``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

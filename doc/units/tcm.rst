@@ -888,4 +888,19 @@ What was run
   grant against the model's rule, then the block access denied for the whole run of each schedule
   (longest wait 300 cycles in server-main, 200 in bringup-min, one or two block grants per run, at
   its ends). No RTL change was needed. Not covered: the urgent-scrubber exception of the hold.
-* Not run: formal proofs, coverage, layout.
+* Formal proof of the bank arbiter (``dv/formal/tcm_arb``, test plan, "Formal proofs"): the
+  arbiter's own assertions and a checker written from `Arbitration`_ (each count and the
+  time-out follow their rules; a holder is granted at its first presentation after its first
+  two cycles as holder that is not busy and does not meet the owed turn, and is denied for the
+  turn at most once per holding; a candidate gets the reservation after at most ``NumCmp``
+  holdings of others; ``ctrl_d`` loses at most one non-busy cycle in a row, three with block
+  accesses), on the ITCM's arbiter, one DTCM bank's and both DTCM banks' with the block
+  access's rules of `8-byte compute accesses`_, *L* from 0 to 3, held after reset. ``make
+  formal`` does not reach the proof: Yosys's front end refuses ``$onehot0`` in two of the
+  arbiter's assertions (known issues). With those two written as ``$countones(x) <= 1`` in a
+  copy, every property is proved (``abc pdr``, unbounded, 3 to 8 s a task). With a limit that
+  changes under traffic, ``starve_win_spacing_a`` fails: a compute requester that became a
+  candidate under a smaller limit is granted over a fixed request before the new limit's
+  spacing (known issues); ``tcm_sup_upset`` (server-main) meets the same case in simulation.
+  The checker is bound in ``dv/tb/tcm`` and reported nothing in the 36 tests.
+* Not run: coverage, layout.

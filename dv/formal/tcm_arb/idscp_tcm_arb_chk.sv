@@ -43,7 +43,7 @@ module idscp_tcm_arb_chk
   `include "idscp_assert.svh"
 
   // "the holder is granted at its first such presentation": one presentation.
-  localparam logic [1:0] HolderPresMax = 2'd1;
+  localparam logic [2:0] HolderPresMax = 3'd1;
   // "It meets the turn at most once".
   localparam logic [1:0] HolderTurnMax = 2'd1;
   // "after its first two cycles as holder".
@@ -131,6 +131,7 @@ module idscp_tcm_arb_chk
   logic            hold_qual;  // a presentation the holder bound applies to
   logic [     1:0] hold_pres_q;
   logic [     1:0] hold_pres;
+  logic [     2:0] hold_pres_nr;  // the number of this presentation in the holding
   logic            hold_turn_lost;  // a non-busy single-word presentation denied for the turn
   logic [     1:0] hold_turn_q;
   logic [     1:0] hold_turn;
@@ -140,6 +141,7 @@ module idscp_tcm_arb_chk
   assign hold_age = hold_new ? 2'd0 : hold_age_q;
   assign hold_pres = hold_new ? 2'd0 : hold_pres_q;
   assign hold_turn = hold_new ? 2'd0 : hold_turn_q;
+  assign hold_pres_nr = 3'(hold_pres) + 3'd1;
   assign hold_qual = hold_req && !hold_pair && !busy_i && (hold_age >= HoldSettle) && !turn_against;
   assign hold_turn_lost = hold_req && !hold_pair && !busy_i && turn_against && !hold_gnt;
 
@@ -250,9 +252,8 @@ module idscp_tcm_arb_chk
 
   // "A holder is granted at its first presentation that comes after its first two cycles as
   // holder ..., does not meet the owed turn and does not meet a busy cycle": the
-  // HolderPresMax-th such presentation of a holding is granted.
-  `IDSCP_ASSERT_EXPR(holder_granted_a,
-                     !(hold_qual && (hold_pres >= HolderPresMax - 2'd1) && !hold_gnt))
+  // HolderPresMax-th such presentation of a holding (hold_pres_nr, counted from 1) is granted.
+  `IDSCP_ASSERT_EXPR(holder_granted_a, !(hold_qual && (hold_pres_nr >= HolderPresMax) && !hold_gnt))
   // "It meets the turn at most once".
   `IDSCP_ASSERT_EXPR(holder_turn_once_a, hold_turn_q <= HolderTurnMax)
   // "So ctrl_d loses at most one non-busy cycle in a row while it requests (three in a DTCM

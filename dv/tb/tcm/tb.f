@@ -11,4 +11,7 @@
 -F ../../../rtl/common/common.f
 -F ../../../rtl/tcm/tcm.f
 -F ../../env/env.f
+// Checker of the formally proved bank arbiter, bound to every instance (dv/formal).
+../../formal/tcm_arb/idscp_tcm_arb_chk.sv
+../../formal/tcm_arb/idscp_tcm_arb_bind.sv
 tb_tcm.sv
