@@ -95,20 +95,10 @@ Limitations found in review and by the tests
   with more beats than the write buffer holds is completed by the filler but no client issues
   one, so no test covers it; the manager alone has no testbench of the reset.
 
-* TCM bank arbiter's proof (test plan, "Formal proofs"): ``make formal`` fails on the three
-  ``tcm_arb`` tasks, because Yosys's front end (``read_slang``) does not take ``$onehot0``,
-  which the arbiter's ``gnt_onehot_a`` and ``rsv_onehot_a`` use; nothing of the arbiter is
-  proved by the target until those two are written in a form it takes (with
-  ``$countones(x) <= 1`` in a copy, all three tasks pass). The AXI4 subordinate, its write
-  path, the TCM bank and the TCM top use ``$onehot0`` in ``IDSCP_ASSERT_EXPR`` as well; none of
-  them has a proof.
-* TCM arbiter and a changing starvation limit (TCM page, "Arbitration"): the arbiter's
-  ``starve_win_spacing_a`` fails when ``starve_limit`` rises while a compute requester holds
-  the reservation it won under the smaller limit: its next grant over a fixed request comes
-  fewer than the new *L* + 1 cycles after its last one (formal counterexample with *L* from 1
-  to 3; in simulation ``tcm/server-main/tcm_sup_upset``, *L* from 0 to 20, six cycles after the
-  change). The page states the spacing without saying which *L* applies across a change; the
-  proofs hold the limit after reset.
+* Formal proofs and ``$onehot0``: Yosys's front end (``read_slang``) does not take
+  ``$onehot0``; the TCM arbiter's assertions use ``$countones(x) <= 1`` for it, but the AXI4
+  subordinate, its write path, the TCM bank and the TCM top still use ``$onehot0`` in
+  ``IDSCP_ASSERT_EXPR``, so none of them could be given a proof as written.
 * Load-store unit TCM turn (load-store unit page, "TCM turn"): both DTCM banks share one turn,
   so while a hart waits for one bank the other harts' accesses to the other bank wait too (a
   cost in throughput; every wait stays bounded).

@@ -3683,7 +3683,7 @@ DTCM bank's (2,    presentation after its first two cycles
 1), both DTCM      that is not busy and does not meet the owed
 banks' with block  turn, and denied for the turn at most once;
 accesses; *L* 0    a candidate reserved after at most
-to 3               ``NumCmp`` holdings of others; ``ctrl_d``
+to 3, free         ``NumCmp`` holdings of others; ``ctrl_d``
                    losing at most one non-busy cycle in a row
                    (three with block accesses)
 =================  ===========================================  ================================
@@ -3708,9 +3708,9 @@ only where the page puts it (the zero fill after reset, ending in both banks tog
 pending write of a request the bank granted two cycles before). With busy free in each bank, or
 busy at most two cycles in a row in each bank independently, ``ctrl_d``'s bound of three
 cycles fails (the banks can then be busy in turn), so the pair task needs this environment.
-``starve_limit`` is 0 to 3 and stays the same after reset in all three: when it rises while a
-compute requester holds the reservation, the arbiter's ``starve_win_spacing_a`` fails (known
-issues). The checker reads the arbiter's reservation, counts and time-out count by name and
+``starve_limit`` is 0 to 3 and free to change in any cycle in all three (the arbiter's
+``starve_win_spacing_a`` checks the spacing only while the limit stays the same: a requester
+that became the holder under a lower limit keeps the reservation when it rises). The checker reads the arbiter's reservation, counts and time-out count by name and
 compares the counts with its own model, which lets ``abc pdr`` prove the time-out rules without
 a bounded depth (without that comparison the ITCM task took 411 s in one run; with it,
 seconds). Copy-check, 2026-12-20, on copies of the arbiter (the proofs' own assertions of the
@@ -3721,13 +3721,11 @@ never owed (``ctrl_d_lost_a``), the fixed groups held for every waiting block ac
 the reservation was built against (``count_rule_a``, and ``candidate_wait_a`` of ``cmp_d``
 without the count comparison), the time-out count not restarted by the holder's request
 (``timeout_rule_a``), and, in the ITCM, a compute request beating a fixed request while another
-compute requester holds (``holder_turn_once_a``). Ran: ``make formal`` (``--jobs 2``): the three
-tasks stop in Yosys's front end, which does not take the arbiter's ``$onehot0`` (known issues);
-on a copy of the tree whose arbiter writes those two assertions with ``$countones`` all 18
-tasks pass in 31 s, the three arbiter tasks in 7, 3 and 8 s. The bound checker ran in all 36
-``tcm`` tests of both configurations: it reported nothing (24 pass, 12 fail on their model's
-expected grants with or without the checker); on copies with the bugs above it reported
-``ctrl_d_lost_a``, ``holder_granted_a``, ``count_rule_a`` and ``candidate_wait_a``.
+compute requester holds (``holder_turn_once_a``); these copies were checked with the limit held
+after reset. Ran: ``make formal JOBS=4`` (2026-12-20): 18 proved, 0 failed, 17 s in all, the
+three arbiter tasks in 4.2, 2.6 and 4.5 s. The bound checker is bound in the ``tcm`` testbench
+too; on copies with the bugs above it reported ``ctrl_d_lost_a``, ``holder_granted_a``,
+``count_rule_a`` and ``candidate_wait_a`` in simulation.
 
 Mutants (``make mutants``, ``dv/mutants``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

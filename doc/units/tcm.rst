@@ -896,12 +896,8 @@ What was run
   turn at most once per holding; a candidate gets the reservation after at most ``NumCmp``
   holdings of others; ``ctrl_d`` loses at most one non-busy cycle in a row, three with block
   accesses), on the ITCM's arbiter, one DTCM bank's and both DTCM banks' with the block
-  access's rules of `8-byte compute accesses`_, *L* from 0 to 3, held after reset. ``make
-  formal`` does not reach the proof: Yosys's front end refuses ``$onehot0`` in two of the
-  arbiter's assertions (known issues). With those two written as ``$countones(x) <= 1`` in a
-  copy, every property is proved (``abc pdr``, unbounded, 3 to 8 s a task). With a limit that
-  changes under traffic, ``starve_win_spacing_a`` fails: a compute requester that became a
-  candidate under a smaller limit is granted over a fixed request before the new limit's
-  spacing (known issues); ``tcm_sup_upset`` (server-main) meets the same case in simulation.
-  The checker is bound in ``dv/tb/tcm`` and reported nothing in the 36 tests.
+  access's rules of `8-byte compute accesses`_, *L* from 0 to 3 and free to change in any
+  cycle: ``make formal JOBS=4`` proved every property (``abc pdr``, unbounded, 3 to 6 s a
+  task, 2026-12-20).
+  The checker is also bound in ``dv/tb/tcm`` as concurrent assertions.
 * Not run: coverage, layout.

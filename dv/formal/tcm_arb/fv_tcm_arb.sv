@@ -1,9 +1,6 @@
 // Formal harness of one TCM bank arbiter (idscp_tcm_arb) without block accesses (PairEn = 0):
 // free requests, read-modify-write flags, busy and urgent scrubber; starve_limit_i is 0 to 3
-// (0 taken as 1) and, as a configuration register, stays the same after reset (a limit that
-// rises while a compute requester holds the reservation lets its next grant over a fixed
-// request come before the new limit's spacing: the arbiter's starve_win_spacing_a). The proof
-// starts in reset. The properties are the arbiter's own assertions and those of
+// (0 taken as 1) and may change in any cycle. The proof starts in reset. The properties are the arbiter's own assertions and those of
 // idscp_tcm_arb_chk (bound by idscp_tcm_arb_bind). The .sby tasks set NumHigh and NumCmp: the
 // ITCM (3, 2) and a DTCM bank without block accesses (2, 1).
 module fv_tcm_arb #(
@@ -27,13 +24,10 @@ module fv_tcm_arb #(
   logic              scrub_rsv;
   logic              fixed_req;
   logic              started_q = 1'b0;
-  logic [       7:0] limit_q = '0;
 
   always_ff @(posedge clk_i) started_q <= 1'b1;
-  always_ff @(posedge clk_i) limit_q <= starve_limit_i;
   always_comb if (!started_q) assume (!rst_ni);
   always_comb assume (starve_limit_i <= LimitMax);
-  always_comb if (started_q) assume (starve_limit_i == limit_q);
 
   idscp_tcm_arb #(
       .NumHigh(NumHigh),

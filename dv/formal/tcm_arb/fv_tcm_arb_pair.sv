@@ -11,7 +11,7 @@
 // the pending write of a request granted by that bank two cycles before (wb_i chooses whether
 // it writes: a partial write, an AMO or a corrected read). Fixed requests, read-modify-write
 // flags, scrubber requests and urgent flags are free per bank; starve_limit_i is 0 to 3 and
-// stays the same after reset (as in fv_tcm_arb). The proof starts in reset. The properties
+// may change in any cycle (as in fv_tcm_arb). The proof starts in reset. The properties
 // are both arbiters' own assertions and those of idscp_tcm_arb_chk (bound by
 // idscp_tcm_arb_bind).
 module fv_tcm_arb_pair
@@ -39,7 +39,6 @@ module fv_tcm_arb_pair
   localparam logic [7:0] LimitMax = 8'd3;
 
   logic                            started_q = 1'b0;
-  logic [         7:0]             limit_q = '0;
   logic                            fill_q;  // the zero fill of both banks runs
   logic [NumBanks-1:0]             gnt_any;  // the bank granted a request
   logic [NumBanks-1:0]             gnt_any_q;
@@ -55,10 +54,8 @@ module fv_tcm_arb_pair
   logic                            pair_gnt;
 
   always_ff @(posedge clk_i) started_q <= 1'b1;
-  always_ff @(posedge clk_i) limit_q <= starve_limit_i;
   always_comb if (!started_q) assume (!rst_ni);
   always_comb assume (starve_limit_i <= LimitMax);
-  always_comb if (started_q) assume (starve_limit_i == limit_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
