@@ -1,17 +1,18 @@
-// Testbench of the TCM subsystem (idscp_tcm) against the reference model tcm_model, written
-// from doc/units/tcm.rst. One engine drives the five ports every cycle (requests at the falling
-// edge, decided from the model), checks each port's ready against the model's arbitration,
+// Testbench of the TCM subsystem (idscp_tcm) against the reference model tcm_model (with its
+// arbitration model tcm_arb_model), written from the TCM subsystem page. One engine drives the
+// five ports every cycle (requests at the falling edge, decided from the model), checks each
+// port's ready and each bank's scrubber request and grant against the model's arbitration,
 // applies accepted requests to the model at the rising edge, checks the responses one cycle
-// later and every error event through the error-event scoreboard, and checks the starvation
-// bounds of the specification on every bank in every cycle, and the DTCM write snoop one cycle
-// after each acceptance. While a test lets the background scrubber run, a cycle in which a bank
-// grants no port may be a scrubber grant or write-back (scrub_relaxed).
+// later and every error event through the error-event scoreboard, the waiting bounds of the
+// specification on every bank in every cycle (tcm_bound_monitor), and the DTCM write snoop one
+// cycle after each acceptance. The scrubber's grants are predicted exactly while no word holds
+// an injected error (scrub_exact); otherwise a scrubber read may be followed by a write-back,
+// and while a test sets scrub_relaxed a cycle in which a bank grants nothing is not checked.
 // Tests: tcm_random, tcm_starve, tcm_ecc, tcm_reset, tcm_scrub, tcm_scrub_wait,
 // tcm_scrub_collide, tcm_inject, tcm_upset, tcm_upset_collide, tcm_sup_upset, tcm_voter,
-// tcm_fw_low, tcm_pair,
-// tcm_pair_torn, tcm_pair_ecc, tcm_pair_starve, tcm_pair_random (+cycles=<n>). A compute
-// 8-byte block access is checked against the model's two-bank rule, its wait bound and, under
-// the model's pair order, its wait of at most two cycles.
+// tcm_fw_low, tcm_pair, tcm_pair_torn, tcm_pair_ecc, tcm_pair_starve, tcm_pair_random,
+// tcm_intermittent (+cycles=<n>). A compute 8-byte block access is checked against the
+// model's two-bank rule and its wait bounds.
 module tb_tcm #(
     parameter int unsigned Config = 0
 );
@@ -24,7 +25,9 @@ module tb_tcm #(
   localparam int unsigned ItcmIdxW = $clog2(Cfg.ItcmBytes / 8);
   localparam int unsigned DtcmIdxW = $clog2(Cfg.DtcmBytes / 8);
 
+  `include "tcm_arb_model.sv"
   `include "tcm_model.sv"
+  `include "tcm_bound_monitor.sv"
 
   logic clk;
   logic rst_n;
@@ -126,38 +129,32 @@ module tb_tcm #(
   idscp_tcm_req_t dir_q[5][$];
   bit random_on = 1'b0;
   int unsigned valid_pct[5];
+  // Current and longest runs of denied cycles of each port (a run ends with a grant or a cycle
+  // without a request), and the longest of the compute ports.
   int unsigned deny_run[5];
+  int unsigned max_deny_port[5];
   int unsigned max_deny_cmp = 0;
-  // Starvation bounds, per bank: denied cycles of the compute group in which the bank was free
-  // since its last compute grant; the last starvation grant and whether the fixed group has
-  // since been granted in a contested cycle; ctrl_d's current run of denials to the bank and
-  // the free cycles in it.
-  int unsigned cmp_free_wait[3];
-  bit starve_seen[3];
-  longint unsigned starve_cyc[3];
-  bit fixed_turn[3];
-  int unsigned ctrl_run[3];
-  int unsigned ctrl_free_run[3];
-  int unsigned max_deny_ctrl = 0;
-  int unsigned max_free_deny_ctrl = 0;
-  int unsigned starve_grants = 0;
-  bit ctrl_pair_run[3];  // ctrl_d's current run of denials met a block access
-  // Block accesses: share of cmp_d's random requests, the current wait (denied cycles, and
-  // those in which a DTCM bank was busy), the longest wait and the grants.
+  // The waiting bounds of the specification, checked from the observed grants.
+  tcm_bound_monitor mon;
+  // Block accesses: share of cmp_d's random requests.
   int unsigned pair_pct = 0;
-  int unsigned pair_wait = 0;
-  int unsigned pair_wait_busy = 0;
-  int unsigned pair_wait_max = 0;
-  int unsigned pair_grants = 0;
-  // Cycles in which a free DTCM bank with a fixed request granted nothing while the block
-  // access was refused (the hold of the fixed group), in all and per bank; cycles in which a
-  // waiting block access let a fixed request through; the current and longest run of denials
-  // of the block access while the model's pair order holds (both banks' orders compute first).
+  // Cycles in which a free DTCM bank with a fixed request that the read-modify-write hold does
+  // not keep back granted nothing while the block access was refused (the hold of the fixed
+  // group for the block access), in all and per bank; cycles in which a waiting block access
+  // let a fixed request through; cycles in which a free bank did not grant a fixed
+  // read-modify-write that the model holds (the read-modify-write hold), per bank.
   int unsigned pair_hold_cycles = 0;
   int unsigned pair_hold_bank[2];
   int unsigned pair_fixed_pass = 0;
-  int unsigned pair_first_wait = 0;
-  int unsigned pair_first_wait_max = 0;
+  int unsigned rmw_hold_bank[3];
+  // Busy cycles of each bank from write-backs of corrected words (certain or possible), for
+  // the bounds' E.
+  bit wb_busy[3][longint unsigned];
+  // The scrubber is predicted exactly (its grants checked; no injected error in the banks, so
+  // its reads write nothing back); otherwise a scrubber grant may make the bank busy two cycles
+  // later.
+  bit scrub_exact = 1'b0;
+  int unsigned scrub_checks = 0;
   // Last response seen on each port.
   bit [63:0] last_rdata[5];
   bit last_err[5];
@@ -429,10 +426,49 @@ module tb_tcm #(
     end
   endtask
 
+  // The scrubber of bank b (0 ITCM, 1 and 2 the DTCM banks): its request and its grant in this
+  // cycle, observed in the bank.
+  function automatic bit scrub_req_of(int b);
+    case (b)
+      0: return u_dut.u_itcm.u_scrub.req_o === 1'b1;
+      1: return u_dut.gen_dtcm_bank[0].u_bank.u_scrub.req_o === 1'b1;
+      default: return u_dut.gen_dtcm_bank[1].u_bank.u_scrub.req_o === 1'b1;
+    endcase
+  endfunction
+
+  function automatic bit scrub_gnt_of(int b);
+    case (b)
+      0: return u_dut.u_itcm.u_scrub.gnt_i === 1'b1;
+      1: return u_dut.gen_dtcm_bank[0].u_bank.u_scrub.gnt_i === 1'b1;
+      default: return u_dut.gen_dtcm_bank[1].u_bank.u_scrub.gnt_i === 1'b1;
+    endcase
+  endfunction
+
+  function automatic string req_str(bit cand[5], bit sreq);
+    return $sformatf("%0b%0b%0b%0b%0b%0b", sreq, cand[4], cand[3], cand[2], cand[1], cand[0]);
+  endfunction
+
+  function automatic string arb_str(int b);
+    return $sformatf(
+        "holder %0d, counts %0d/%0d, owed %0b, scrubber wait %0d",
+        model.arb.holder[b],
+        model.arb.count[b][0],
+        model.arb.count[b][1],
+        model.arb.owed[b],
+        model.arb.scrub_wait[b]
+    );
+  endfunction
+
   // Checks the readies of the cycle against the model's arbitration and applies the accepted
-  // requests (called between the falling and the rising edge, inputs settled).
+  // requests (called between the falling and the rising edge, inputs settled). Grants are
+  // numbered by port, 5 for the scrubber; the message of a wrong grant lists the bank's
+  // requests as scrubber, cmp_if, cmp_d, sub, ctrl_if, ctrl_d and the model's registers.
   task automatic arbitrate_and_apply();
     bit cand[3][5];
+    bit rmw[3][5];
+    bit held[3][5];
+    bit sreq[3];
+    bit sgnt[3];
     bit acc[5];
     int win[3];
     bit pair = 1'b0;  // a block access requests both DTCM banks
@@ -440,7 +476,34 @@ module tb_tcm #(
     bit pair_unsure = 1'b0;
     int pair_win[2];
     bit unsure[3];
-    for (int b = 0; b < 3; b++) for (int p = 0; p < 5; p++) cand[b][p] = 1'b0;
+    bit first;
+    bit [7:0] lim_now = tcm_cfg.starve_limit;
+    for (int b = 0; b < 3; b++) begin
+      for (int p = 0; p < 5; p++) begin
+        cand[b][p] = 1'b0;
+        rmw[b][p]  = 1'b0;
+        held[b][p] = 1'b0;
+      end
+      sreq[b] = scrub_req_of(b);
+      sgnt[b] = scrub_gnt_of(b);
+      void'(tb_check(
+          sreq[b] == model.arb.scrub_request(
+              b, tcm_cfg.scrub_en
+          ),
+          $sformatf(
+              "cycle %0d bank %0d: scrubber request %0b, model %0b",
+              cyc,
+              b,
+              sreq[b],
+              model.arb.scrub_request(
+                  b, tcm_cfg.scrub_en
+              ))
+      ));
+    end
+    void'(tb_check(
+        !scrub_exact || model.flips.num() == 0,
+        "the scrubber is predicted exactly while words hold injected errors"
+    ));
     for (int p = 0; p < 5; p++) begin
       acc[p] = req_valid[p] && req_ready[p];
       if (req_valid[p]) begin
@@ -460,39 +523,57 @@ module tb_tcm #(
           pair = 1'b1;
         end else begin
           cand[b][p] = 1'b1;
+          rmw[b][p]  = model.is_rmw(p, req[p]);
+          held[b][p] = model.arb.held(b, p, rmw[b][p]);
         end
       end
     end
     // A turn that may have been forfeited in a cycle of unsure busy state makes the order of a
     // bank unsure until a grant settles it.
-    for (int b = 0; b < 3; b++) unsure[b] = (b > 0) && model.cmp_first_unsure(b);
+    for (int b = 0; b < 3; b++) unsure[b] = model.arb.owed_x[b];
+    first = model.arb.pair_first();
+    mon.cyc = cyc;
+    mon.relaxed = scrub_relaxed;
+    mon.scrub_on = mon.scrub_on || sreq[0] || sreq[1] || sreq[2];
     if (pair) begin
-      pair_gnt = model.pair_cycle(cand[1], cand[2], busy_sure[1].exists(cyc),
-                                  busy_sure[2].exists(cyc), pair_win);
+      pair_gnt = model.arb.pair_winners(
+          cand[1],
+          rmw[1],
+          sreq[1],
+          busy_sure[1].exists(
+              cyc
+          ),
+          cand[2],
+          rmw[2],
+          sreq[2],
+          busy_sure[2].exists(
+              cyc
+          ),
+          pair_win
+      );
       pair_unsure = busy_maybe[1].exists(cyc) || busy_maybe[2].exists(cyc) || scrub_relaxed ||
           unsure[1] || unsure[2];
       if (!pair_unsure) begin
         void'(tb_check(
             acc[3] == pair_gnt,
             $sformatf(
-                "cycle %0d: block access %08h granted %0b, model %0b (starve %0d/%0d, owed %0b%0b)",
+                "cycle %0d: block access %08h granted %0b, model %0b (bank 0: %s; bank 1: %s)",
                 cyc,
                 req[3].addr,
                 acc[3],
                 pair_gnt,
-                model.starve[1],
-                model.starve[2],
-                model.owed[1],
-                model.owed[2])
+                arb_str(
+                    1
+                ),
+                arb_str(
+                    2
+                ))
         ));
       end
-      check_pair_order_wait(acc[3], unsure[1] || unsure[2]);
-      check_pair_bound(acc[3], busy_sure[1].exists(cyc) || busy_sure[2].exists(cyc
-                       ) || busy_maybe[1].exists(cyc) || busy_maybe[2].exists(cyc));
+      mon.pair_cycle(acc[3], wb_busy[1].exists(cyc) || wb_busy[2].exists(cyc), first,
+                     unsure[1] || unsure[2], model.arb.limit_of(lim_now));
     end else begin
-      pair_wait = 0;
-      pair_wait_busy = 0;
-      pair_first_wait = 0;
+      mon.no_pair_cycle();
     end
     for (int b = 0; b < 3; b++) begin
       int n = 0;
@@ -506,62 +587,95 @@ module tb_tcm #(
           granted = p;
         end
       end
-      exp = bpair ? pair_win[b-1] : model.winner(b, cand[b]);
+      if (sgnt[b]) begin
+        void'(tb_check(
+            granted < 0 && sreq[b],
+            $sformatf(
+                "cycle %0d bank %0d: scrubber granted with port %0d, request %0b",
+                cyc,
+                b,
+                granted,
+                sreq[b])
+        ));
+        granted = tcm_arb_model::PScrub;
+      end
+      exp = bpair ? pair_win[b-1] :
+          model.arb.winner(b, cand[b], rmw[b], sreq[b], busy_sure[b].exists(cyc));
       if (bpair ? pair_unsure : unsure[b]) begin
         // Not predictable in this cycle: the model follows the observed grant.
       end else if (busy_sure[b].exists(cyc)) begin
         void'(tb_check(
             granted < 0,
             $sformatf(
-                "cycle %0d bank %0d: grant to port %0d while its pending write uses the RAM",
+                "cycle %0d bank %0d: grant to %0d while its pending write uses the RAM",
                 cyc,
                 b,
                 granted)
         ));
       end else if ((!busy_maybe[b].exists(cyc) && !scrub_relaxed) || granted >= 0) begin
+        if (exp == tcm_arb_model::PScrub || granted == tcm_arb_model::PScrub) scrub_checks++;
         void'(tb_check(
             granted == exp,
             $sformatf(
-                {
-                  "cycle %0d bank %0d: granted port %0d, model %0d ",
-                  "(requests %0b%0b%0b%0b%0b, starve %0d/%0d)"
-                },
+                "cycle %0d bank %0d: granted %0d, model %0d (requests %s, %s, L %0d)",
                 cyc,
                 b,
                 granted,
                 exp,
-                cand[b][4],
-                cand[b][3],
-                cand[b][2],
-                cand[b][1],
-                cand[b][0],
-                model.starve[b],
-                model.starve_limit)
+                req_str(
+                    cand[b], sreq[b]
+                ),
+                arb_str(
+                    b
+                ),
+                model.limit_eff())
         ));
       end
       // The hold as observed: a free bank with a fixed request and no grant while the block
       // access waits; and a fixed grant while it waits.
       if (bpair && !acc[3]) begin
         bit bank_free = !busy_sure[b].exists(cyc) && !busy_maybe[b].exists(cyc);
-        if (granted < 0 && (cand[b][0] || cand[b][2]) && bank_free) begin
+        if (granted < 0 && ((cand[b][0] && !held[b][0]) || (cand[b][2] && !held[b][2])) &&
+            bank_free) begin
           pair_hold_cycles++;
           pair_hold_bank[b-1]++;
         end
         if (granted == 0 || granted == 2) pair_fixed_pass++;
       end
-      if (n >= 2 && granted >= 0) cov.sample_conflict(b, n, granted);
-      if (granted >= 3 && (cand[b][0] || cand[b][1] || cand[b][2])) cov.sample_starve();
-      check_starve_bounds(b, cand[b], granted, bpair);
-      model.arb_update(b, cand[b], granted, bpair, busy_sure[b].exists(cyc
-                       ) ? 1 : (busy_maybe[b].exists(cyc) ? 2 : 0));
+      if (((held[b][0] && granted != 0) || (held[b][2] && granted != 2)) && !busy_sure[b].exists(
+              cyc
+          ) && !busy_maybe[b].exists(
+              cyc
+          )) begin
+        rmw_hold_bank[b]++;
+      end
+      if (n >= 2 && granted >= 0 && granted < 5) cov.sample_conflict(b, n, granted);
+      if (granted >= 3 && granted < 5 && (cand[b][0] || cand[b][1] || cand[b][2])) begin
+        cov.sample_starve();
+      end
+      mon.bank_cycle(b, cand[b], held[b], bpair, sreq[b], granted, busy_sure[b].exists(cyc),
+                     busy_maybe[b].exists(cyc), wb_busy[b].exists(cyc), model.arb.limit_of(lim_now
+                     ));
+      model.arb.update(b, cand[b], rmw[b], sreq[b], granted, bpair, busy_sure[b].exists(cyc
+                       ) ? 1 : (busy_maybe[b].exists(cyc) ? 2 : 0), lim_now, tcm_cfg.scrub_en,
+                       tcm_cfg.scrub_interval);
+      // A scrubber read not predicted exactly may correct its word: the write-back would make
+      // the bank busy two cycles later.
+      if (granted == tcm_arb_model::PScrub && !scrub_exact) begin
+        busy_maybe[b][cyc+2] = 1'b1;
+        wb_busy[b][cyc+2] = 1'b1;
+      end
       win[b] = granted;
     end
-    for (int b = 0; b < 3; b++) if (win[0] >= 0 && win[1] >= 0 && win[2] >= 0 && b == 0) par3++;
-    // Denial streaks of the compute ports.
-    for (int p = 3; p < 5; p++) begin
+    if (win[0] >= 0 && win[0] < 5 && win[1] >= 0 && win[1] < 5 && win[2] >= 0 && win[2] < 5) begin
+      par3++;
+    end
+    // Denial streaks of the ports.
+    for (int p = 0; p < 5; p++) begin
       if (req_valid[p] && !acc[p]) deny_run[p]++;
       else deny_run[p] = 0;
-      if (deny_run[p] > max_deny_cmp) max_deny_cmp = deny_run[p];
+      if (deny_run[p] > max_deny_port[p]) max_deny_port[p] = deny_run[p];
+      if (p >= 3 && deny_run[p] > max_deny_cmp) max_deny_cmp = deny_run[p];
     end
     for (int b = 0; b < 2; b++) exp_snoop_valid[b] = 1'b0;
     for (int p = 0; p < 5; p++) begin
@@ -569,144 +683,6 @@ module tb_tcm #(
       if (acc[p]) apply_one(p);
     end
   endtask
-
-  // The starvation bounds of the specification, from the observed grants alone (a cycle with a
-  // request and no grant is a busy cycle): the compute group is denied in at most L free cycles
-  // since its last grant; starvation grants are at least L + 1 cycles apart and the fixed group
-  // is granted in a contested cycle between two of them; ctrl_d is denied in at most one free
-  // cycle and at most three cycles in a row while it requests the bank.
-  // For a block access the per-bank compute bound is replaced by the block access's own
-  // (check_pair_bound), a free cycle without a fixed request counts as the fixed group's turn
-  // (it is forfeited), and ctrl_d may lose three free cycles in a row (five in all).
-  task automatic check_starve_bounds(int b, bit cand[5], int granted, bit pair);
-    bit          fixed_req = cand[0] || cand[1] || cand[2];
-    bit          cmp_req = cand[3] || cand[4];
-    int unsigned lim = model.limit_eff();
-    if (pair && !fixed_req && !busy_sure[b].exists(cyc)) fixed_turn[b] = 1'b1;
-    if (granted >= 3) begin
-      cmp_free_wait[b] = 0;
-      if (fixed_req) begin
-        starve_grants++;
-        if (starve_seen[b]) begin
-          void'(tb_check(
-              cyc - starve_cyc[b] >= 64'(lim + 1),
-              $sformatf(
-                  "cycle %0d bank %0d: starvation grants %0d cycles apart, limit %0d",
-                  cyc,
-                  b,
-                  cyc - starve_cyc[b],
-                  lim)
-          ));
-          void'(tb_check(
-              fixed_turn[b],
-              $sformatf(
-                  "cycle %0d bank %0d: two starvation grants without a fixed-group turn", cyc, b)
-          ));
-        end
-        starve_seen[b] = 1'b1;
-        starve_cyc[b]  = cyc;
-        fixed_turn[b]  = 1'b0;
-      end
-    end else if (granted >= 0 && cmp_req) begin
-      cmp_free_wait[b]++;
-      fixed_turn[b] = 1'b1;
-      void'(tb_check(
-          pair || cmp_free_wait[b] <= lim,
-          $sformatf(
-              "cycle %0d bank %0d: compute group denied in %0d free cycles, limit %0d",
-              cyc,
-              b,
-              cmp_free_wait[b],
-              lim)
-      ));
-    end
-    if (cand[0] && granted != 0) begin
-      ctrl_run[b]++;
-      if (pair) ctrl_pair_run[b] = 1'b1;
-      // A free cycle: a grant to another port, or a cycle of the block access's hold.
-      if (granted >= 0 || (pair && !busy_sure[b].exists(cyc) && !busy_maybe[b].exists(cyc))) begin
-        ctrl_free_run[b]++;
-      end
-      if (ctrl_run[b] > max_deny_ctrl) max_deny_ctrl = ctrl_run[b];
-      if (ctrl_free_run[b] > max_free_deny_ctrl) max_free_deny_ctrl = ctrl_free_run[b];
-      void'(tb_check(
-          ctrl_pair_run[b] ? (ctrl_free_run[b] <= 3 && ctrl_run[b] <= 5) :
-                             (ctrl_free_run[b] <= 1 && ctrl_run[b] <= 3),
-          $sformatf(
-              "cycle %0d bank %0d: ctrl_d denied %0d cycles in a row, %0d of them free",
-              cyc,
-              b,
-              ctrl_run[b],
-              ctrl_free_run[b])
-      ));
-    end else begin
-      ctrl_run[b] = 0;
-      ctrl_free_run[b] = 0;
-      ctrl_pair_run[b] = 1'b0;
-    end
-  endtask
-
-  // The block access's bound (specification "8-byte compute accesses"): presented in every cycle
-  // from cycle 1 on, it is granted at the latest in cycle L + 1 + B (no urgent scrubber here),
-  // B the cycles of its wait in which a DTCM bank was (or may have been) busy.
-  task automatic check_pair_bound(bit granted, bit busy);
-    int unsigned lim = model.limit_eff();
-    if (granted) begin
-      pair_grants++;
-      pair_wait = 0;
-      pair_wait_busy = 0;
-      return;
-    end
-    pair_wait++;
-    if (busy) pair_wait_busy++;
-    if (pair_wait > pair_wait_max) pair_wait_max = pair_wait;
-    if (scrub_relaxed) return;
-    void'(tb_check(
-        pair_wait <= lim + pair_wait_busy,
-        $sformatf(
-            "cycle %0d: block access denied %0d cycles, %0d of them busy, limit %0d",
-            cyc,
-            pair_wait,
-            pair_wait_busy,
-            lim)
-    ));
-  endtask
-
-  // The hold rule's bound (specification "8-byte compute accesses"): while the pair order holds
-  // (from the model's counters and owed turns, registers of the cycle), both fixed groups are
-  // held back, so no read-modify-write enters a bank and the block access waits at most for the
-  // pending writes of the two cycles before, two cycles (no urgent scrubber: not checked while
-  // the scrubber runs, nor while the model's order is unsure).
-  task automatic check_pair_order_wait(bit granted, bit unsure);
-    if (granted || unsure || scrub_relaxed || !(model.cmp_first(1) && model.cmp_first(2))) begin
-      pair_first_wait = 0;
-      return;
-    end
-    pair_first_wait++;
-    if (pair_first_wait > pair_first_wait_max) pair_first_wait_max = pair_first_wait;
-    void'(tb_check(
-        pair_first_wait <= 2,
-        $sformatf(
-            "cycle %0d: block access denied %0d cycles in a row under the pair order",
-            cyc,
-            pair_first_wait)
-    ));
-  endtask
-
-  // Clears the starvation-bound state (after reset the arbiters start afresh).
-  function automatic void clear_starve_bounds();
-    for (int b = 0; b < 3; b++) begin
-      cmp_free_wait[b] = 0;
-      starve_seen[b] = 1'b0;
-      fixed_turn[b] = 1'b0;
-      ctrl_run[b] = 0;
-      ctrl_free_run[b] = 0;
-      ctrl_pair_run[b] = 1'b0;
-    end
-    pair_wait = 0;
-    pair_wait_busy = 0;
-    pair_first_wait = 0;
-  endfunction
 
   task automatic apply_one(int p);
     bit              [63:0] rdata;
@@ -747,6 +723,7 @@ module tb_tcm #(
       rmw_cycle[b] = cyc;
       rmw_word[b] = req[p].addr & ~32'(model.in_itcm(req[p].addr) ? 7 : 3);
       busy_sure[b][cyc+2] = 1'b1;
+      wb_busy[b][cyc+2] = 1'b1;
     end
     exp_rdata[p]  = rdata;
     exp_err[p]    = e;
@@ -821,6 +798,7 @@ module tb_tcm #(
         rmw_cycle[w+1] = cyc;
         rmw_word[w+1] = a;
         busy_sure[w+1][cyc+2] = 1'b1;
+        wb_busy[w+1][cyc+2] = 1'b1;
       end
       if (ecc[w] != 0) begin
         x = err_sb.expect_event(
@@ -1016,9 +994,10 @@ module tb_tcm #(
     for (int b = 0; b < 3; b++) begin
       busy_sure[b].delete();
       busy_maybe[b].delete();
+      wb_busy[b].delete();
     end
     model.reset();
-    clear_starve_bounds();
+    mon.clear();
     repeat ($urandom_range(3, 1)) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -1036,6 +1015,7 @@ module tb_tcm #(
   `include "test_tcm_fw_low.sv"
   `include "test_tcm_pair.sv"
   `include "test_tcm_pair_starve.sv"
+  `include "test_tcm_intermittent.sv"
 
   initial begin
     string       test_name;
@@ -1058,6 +1038,7 @@ module tb_tcm #(
       exp_valid[p] = 1'b0;
       valid_pct[p] = 50;
       deny_run[p] = 0;
+      max_deny_port[p] = 0;
       grants[p] = 0;
     end
     for (int b = 0; b < 3; b++) rmw_cycle[b] = '1;
@@ -1067,9 +1048,9 @@ module tb_tcm #(
       scrub_gnts[b] = 0;
       inj_done_cnt[b] = 0;
     end
-    clear_starve_bounds();
-    for (int b = 0; b < 3; b++) ctrl_pair_run[b] = 1'b0;
+    mon = new();
     for (int b = 0; b < 2; b++) pair_hold_bank[b] = 0;
+    for (int b = 0; b < 3; b++) rmw_hold_bank[b] = 0;
     // Traffic windows: a slice of the ITCM and a slice of the DTCM across the end of the
     // control core's private window.
     priv_end = DtcmBase + Cfg.DtcmBytes / 4;
@@ -1105,6 +1086,7 @@ module tb_tcm #(
       "tcm_pair_torn": test_tcm_pair_torn(cycles);
       "tcm_pair_ecc": test_tcm_pair_ecc();
       "tcm_pair_starve": test_tcm_pair_starve(cycles);
+      "tcm_intermittent": test_tcm_intermittent(cycles);
       "tcm_pair_random": begin
         pair_pct = 40;
         test_tcm_random(cycles, 1'b0);
@@ -1112,7 +1094,7 @@ module tb_tcm #(
       default: idscp_dv_report::error("tb_tcm", {"unknown test ", test_name});
     endcase
     err_sb.final_check();
-    idscp_dv_report::finish_test(checks + err_sb.checks);
+    idscp_dv_report::finish_test(checks + err_sb.checks + mon.checks);
   end
 
 endmodule

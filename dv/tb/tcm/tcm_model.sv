@@ -1,13 +1,13 @@
 // Reference model of the TCM subsystem, written from its specification (doc/units/tcm.rst):
-// address decode and access rules, firewall, the per-bank arbitration with the anti-starvation
-// counter and the fixed group's owed turn, the memory contents in acceptance order
+// address decode and access rules, firewall, the per-bank arbitration (tcm_arb_model: the
+// reservation, per-requester starvation counts, the owed turn, the read-modify-write hold,
+// the scrubber's slot, the block access's two-bank rule), the memory contents in acceptance order
 // (read-modify-write, AMO, forwarding give the same results as applying each accepted request in
 // order), the repair of an uncorrectable word by a control-core or AXI4-subordinate partial
 // write, the ECC state of every word into which the testbench injected bit errors, the
 // write-back of a corrected word by a read or by the background scrubber, the error injection
 // of the error management unit, the DTCM write snoop, and the compute 8-byte block access of both
-// DTCM banks ("8-byte compute accesses": granted in both or neither, the pair order of both
-// banks, the hold of the fixed groups, the forfeited turn; both words in one response).
+// DTCM banks (both words in one response; its arbitration in tcm_arb_model).
 class tcm_model;
 
   // Port indices (idscp_tcm_pkg).
@@ -24,11 +24,8 @@ class tcm_model;
   bit [63:0] itcm[int unsigned];  // by word index
   bit [31:0] dtcm[int unsigned];  // by 32-bit word index (bank = index[0])
   bit [71:0] flips[string];  // injected bit errors by word key
-  int unsigned starve[3];
-  bit owed[3];
-  bit owed_x[3];  // the turn may have been forfeited in a cycle whose busy state was unsure
   int unsigned repairs = 0;  // repairs applied (for the tests' reports)
-  int rr_last;  // ITCM compute group: last granted compute port
+  tcm_arb_model arb;
   idscp_secded_model ecc64;
   idscp_secded_model ecc32;
 
@@ -37,14 +34,12 @@ class tcm_model;
     this.dtcm_bytes = dtcm_bytes;
     ecc64 = idscp_secded_model::create(64);
     ecc32 = idscp_secded_model::create(32);
+    arb = new();
     reset();
   endfunction
 
   function void reset();
-    foreach (starve[i]) starve[i] = 0;
-    foreach (owed[i]) owed[i] = 1'b0;
-    foreach (owed_x[i]) owed_x[i] = 1'b0;
-    rr_last = PCmpIf;  // the round-robin arbiter grants index 0 (cmp_d) first after reset
+    if (arb != null) arb.reset();
   endfunction
 
   // Denied cycles after which the scrubber's read goes before every other requester
@@ -126,36 +121,6 @@ class tcm_model;
     return r.addr[2] ? 2 : 1;
   endfunction
 
-  // The registered group order of a bank: the compute group first (counter at or above L, no
-  // turn owed); unsure when the turn is.
-  function bit cmp_first(int bank);
-    return starve[bank] >= limit_eff() && !owed[bank];
-  endfunction
-
-  function bit cmp_first_unsure(int bank);
-    return starve[bank] >= limit_eff() && owed_x[bank];
-  endfunction
-
-  // Expected cycle of a block access (specification "8-byte compute accesses"): the pair order
-  // is the AND of both banks' orders; it is granted when neither bank is busy and either the
-  // pair order holds or neither bank has a fixed request; otherwise, under the pair order, both
-  // fixed groups are held back (no urgent scrubber in these tests), else each bank's fixed group
-  // wins as usual. win[b] is the expected grant of DTCM bank b (model index b + 1).
-  function bit pair_cycle(bit cand1[5], bit cand2[5], bit busy1, bit busy2, output int win[2]);
-    bit fixed1 = cand1[PCtrlD] || cand1[PSub];
-    bit fixed2 = cand2[PCtrlD] || cand2[PSub];
-    bit first = cmp_first(1) && cmp_first(2);
-    bit gnt = !busy1 && !busy2 && (first || (!fixed1 && !fixed2));
-    for (int b = 0; b < 2; b++) begin
-      bit fixed = (b == 0) ? fixed1 : fixed2;
-      bit busy = (b == 0) ? busy1 : busy2;
-      if (gnt) win[b] = PCmpD;
-      else if (busy || first || !fixed) win[b] = -1;
-      else win[b] = ((b == 0) ? cand1[PCtrlD] : cand2[PCtrlD]) ? PCtrlD : PSub;
-    end
-    return gnt;
-  endfunction
-
   function string key_of(bit [31:0] a);
     if (in_itcm(a)) return $sformatf("i%0d", itcm_index(a));
     return $sformatf("d%0d", dtcm_index(a));
@@ -208,65 +173,19 @@ class tcm_model;
     flips[key_of(a)] = mask;
   endfunction
 
-  // The limit L of the anti-starvation rule: starve_limit, where 0 counts as 1.
+  // The limit L: starve_limit, where 0 counts as 1.
   function int unsigned limit_eff();
-    return (starve_limit == 0) ? 1 : 32'(starve_limit);
+    return tcm_arb_model::limit_of(starve_limit);
   endfunction
 
-  // Expected winner of a bank among the requesting ports (valid, not err, to this bank),
-  // or -1 when none requests.
-  function int winner(int bank, bit cand[5]);
-    int fixed_order[3] = '{PCtrlD, PCtrlIf, PSub};
-    int fixed_win = -1;
-    int cmp_win = -1;
-    foreach (fixed_order[i]) begin
-      if (cand[fixed_order[i]] && fixed_win < 0) fixed_win = fixed_order[i];
-    end
-    if (cand[PCmpD] && cand[PCmpIf]) cmp_win = (rr_last == PCmpD) ? PCmpIf : PCmpD;
-    else if (cand[PCmpD]) cmp_win = PCmpD;
-    else if (cand[PCmpIf]) cmp_win = PCmpIf;
-    // The compute group goes first while starved, unless the fixed group is owed its turn.
-    if (cmp_win >= 0 && (fixed_win < 0 || (starve[bank] >= limit_eff() && !owed[bank]))) begin
-      return cmp_win;
-    end
-    return fixed_win;
-  endfunction
-
-  // Anti-starvation counter, owed turn and compute round-robin after a cycle of a bank. A
-  // compute grant that beats a fixed request (a starvation grant) owes the fixed group a turn,
-  // which it takes with a grant in a cycle where both groups request.
-  // A waiting block access forfeits an owed turn in a cycle in which the bank is not busy and
-  // has no fixed request (pair, busy: whether the cycle is a block-access cycle and whether the
-  // bank is busy, 2 when unsure).
-  function void arb_update(int bank, bit cand[5], int granted, bit pair = 1'b0, int busy = 0);
-    bit fixed_req = cand[PCtrlD] || cand[PCtrlIf] || cand[PSub];
-    bit cmp_req = cand[PCmpD] || cand[PCmpIf];
-    if (granted == PCmpD || granted == PCmpIf) begin
-      starve[bank] = 0;
-      // A starvation grant owes a turn; a granted block access with no fixed request forfeits
-      // one (the bank was free).
-      if (fixed_req || pair) begin
-        owed[bank]   = fixed_req;
-        owed_x[bank] = 1'b0;
-      end
-      if (bank == 0) rr_last = granted;
-    end else if (cmp_req) begin
-      if (granted >= 0) begin
-        owed[bank]   = 1'b0;
-        owed_x[bank] = 1'b0;
-      end else if (pair && !fixed_req && busy == 0) begin
-        owed[bank]   = 1'b0;
-        owed_x[bank] = 1'b0;
-      end else if (pair && !fixed_req && busy == 2 && owed[bank]) begin
-        owed_x[bank] = 1'b1;
-      end
-      if (starve[bank] < 255) starve[bank]++;
-    end
-  endfunction
-
-  // True for a starvation grant: a compute port granted while a fixed port requests the bank.
-  function bit is_starve_grant(bit cand[5], int granted);
-    return is_cmp(granted) && (cand[PCtrlD] || cand[PCtrlIf] || cand[PSub]);
+  // A request that is a read-modify-write in its bank (a partial write or an AMO): its pending
+  // write makes the bank busy two cycles later.
+  function bit is_rmw(int port, idscp_pkg::idscp_tcm_req_t r);
+    if (bank_of(port, r) < 0 || is_pair(port, r)) return 1'b0;
+    if (r.amo != idscp_pkg::AmoNone) return 1'b1;
+    if (!r.we) return 1'b0;
+    if (in_itcm(r.addr)) return r.be != 8'hFF;
+    return r.be != (r.addr[2] ? 8'hF0 : 8'h0F);
   endfunction
 
   // A partial write (not an AMO) by the control core or the AXI4 subordinate repairs an

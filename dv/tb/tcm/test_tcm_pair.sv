@@ -20,7 +20,7 @@
 // block read is clean), the doubles kept until a block write.
 task automatic test_tcm_pair();
   bit [31:0] blk[4];
-  int unsigned g0 = pair_grants;
+  int unsigned g0 = mon.pair_grants;
   for (int i = 0; i < 4; i++) blk[i] = priv_end + 32'h100 + 32'(i * 8);
   init_windows();
   // Block writes, read back by block reads and by single-word reads of both words.
@@ -72,8 +72,10 @@ task automatic test_tcm_pair();
     dir_q[1].push_back(mk_req(1, itcm_lo + 32'(8 * i), 1'b0, 8'hFF, '0, AmoNone));
     drain();
   end
-  void'(tb_check(pair_grants >= g0 + 20, $sformatf("only %0d block grants", pair_grants - g0)));
-  idscp_dv_report::info("tb_tcm", $sformatf("tcm_pair: %0d block grants", pair_grants - g0));
+  void'(tb_check(
+      mon.pair_grants >= g0 + 20, $sformatf("only %0d block grants", mon.pair_grants - g0)
+  ));
+  idscp_dv_report::info("tb_tcm", $sformatf("tcm_pair: %0d block grants", mon.pair_grants - g0));
 endtask
 
 task automatic test_tcm_pair_torn(input int unsigned cycles);

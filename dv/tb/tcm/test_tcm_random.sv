@@ -25,6 +25,8 @@ task automatic test_tcm_random(input int unsigned cycles, input bit with_reset);
     end
     if (c % 2000 == 1000) begin
       starve_limit_next = limits[$urandom_range(4)];
+      idscp_dv_report::info("tb_tcm", $sformatf(
+                            "cycle %0d: starve_limit %0d", cyc, starve_limit_next));
     end
     if (with_reset && c % 3000 == 1500) request_reset();
     @(posedge clk);
@@ -51,7 +53,7 @@ task automatic test_tcm_random(input int unsigned cycles, input bit with_reset);
                         model.repairs,
                         err_sb.seen,
                         max_deny_cmp,
-                        max_deny_ctrl,
-                        starve_grants
+                        mon.max_deny_ctrl,
+                        mon.starve_grants
                         ));
 endtask

@@ -7,9 +7,13 @@
 // without writing it. Read back afterwards: the corrected words are clean with their data, the
 // double error is still there (poison).
 // tcm_scrub_wait: cmp_d streams reads into DTCM bank 0 and ctrl_if into the ITCM in every cycle
-// while the scrubber requests in every cycle: a scrubber request is denied at most
-// ScrubMaxWait cycles on the compute-only bank and ScrubMaxWait + 1 on the ITCM (the fixed
-// group's owed turn), and the streams keep flowing.
+// while the scrubber requests in every cycle (interval 1), with no injected error, so that the
+// engine predicts every scrubber request and grant exactly. After ScrubMaxWait denied cycles a
+// request is urgent and a candidate for the reservation, which it gets at once (no compute
+// requester is a candidate: cmp_d is granted in every other cycle, cmp_if is idle) and holds
+// for at most two cycles (the fixed group's owed turn, then its grant; no bank writes): a
+// request is denied exactly ScrubMaxWait cycles on the compute-only bank, between ScrubMaxWait
+// and ScrubMaxWait + 1 on the ITCM, never on the idle bank, and the streams keep flowing.
 // tcm_scrub_collide: a control-core store to a word accepted in the cycle after the scrubber
 // read that word with a single error (the write-back would land one cycle later): full and
 // partial stores, DTCM and ITCM. The store's data ends in the word with valid check bits (read
@@ -138,7 +142,7 @@ task automatic test_tcm_scrub_wait(input int unsigned cycles);
   int unsigned acc0 = grants[3];
   int unsigned acc1 = grants[1];
   init_windows();
-  scrub_relaxed = 1'b1;
+  scrub_exact = 1'b1;
   scrub_interval_next = 16'd1;
   scrub_en_next = 1'b1;
   for (int b = 0; b < 3; b++) begin
@@ -161,7 +165,7 @@ task automatic test_tcm_scrub_wait(input int unsigned cycles);
   dir_q[3].delete();
   scrub_en_next = 1'b0;
   drain();
-  scrub_relaxed = 1'b0;
+  scrub_exact = 1'b0;
   void'(tb_check(
       scrub_run_max[1] == model.ScrubMaxWait,
       $sformatf(
