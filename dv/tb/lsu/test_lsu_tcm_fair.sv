@@ -4,13 +4,14 @@
 // cycles of the bank. The control core requests DTCM bank 0 in three of every four cycles (word
 // reads); every hart runs stores and loads of its own words in bank 0; the harts are issued in
 // round-robin order (the pipeline's thread select), so the free cycles of the bank recur with
-// the period of the harts' accesses. Expected (from those pages): each hart's turn hart is
-// granted within L + 1 of its presentations (no busy bank, no urgent scrubber here) and a
-// waiting hart gets the turn after at most NumHarts - 1 others; with the testbench's re-issue
-// period of at most NumHarts + 3 cycles, every access completes within
-// NumHarts * (L + 1) * (NumHarts + 3) + 8 cycles of its first issue. Every hart must complete
-// all its operations (values checked against lsu_model); the longest wait of each hart is
-// printed.
+// the period of the harts' accesses. Expected (from those pages): the turn hart, re-presented
+// every P cycles (the testbench's re-issue period, at most NumHarts + 3), is granted within
+// (L + 2) P + R cycles of its first refusal, R = 4 + E in a DTCM bank (no write-back of a
+// corrected error here: E = 0), and a waiting hart gets the turn after at most NumHarts - 1
+// others; so every access completes within NumHarts ((L + 2) (NumHarts + 3) + 4) + 8 cycles of
+// its first issue (8 for the issue and response cycles around the waits). Every hart must
+// complete all its operations (values checked against lsu_model); the longest wait of each
+// hart is printed.
 task automatic test_lsu_tcm_fair();
   localparam int unsigned OpsPerHart = 96;
   localparam longint unsigned Limit = 20000;
@@ -18,7 +19,7 @@ task automatic test_lsu_tcm_fair();
   longint unsigned c0;
   bit ctrl_run;
   int unsigned lim = (Cfg.StarveLimitReset < 1) ? 1 : Cfg.StarveLimitReset;
-  bound = 64'(NumHarts) * 64'(lim + 1) * 64'(NumHarts + 3) + 64'd8;
+  bound = 64'(NumHarts) * (64'(lim + 2) * 64'(NumHarts + 3) + 64'd4) + 64'd8;
   issue_pct = 100;
   issue_rr = 1'b1;
   ctrl_run = 1'b1;
@@ -58,11 +59,12 @@ task automatic test_lsu_tcm_fair();
   repeat (4) @(posedge clk);
   for (int h = 0; h < NumHarts; h++) begin
     idscp_dv_report::info("tb_lsu", $sformatf(
-                          "hart %0d: %0d of %0d DTCM accesses left, longest wait %0d cycles",
+                          "hart %0d: %0d of %0d DTCM accesses left, longest wait %0d (bound %0d)",
                           h,
                           hart_op[h].size(),
                           OpsPerHart,
-                          acc_wait_max[h]
+                          acc_wait_max[h],
+                          bound
                           ));
     void'(tb_check(
         hart_op[h].size() == 0,
