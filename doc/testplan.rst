@@ -2370,30 +2370,42 @@ One engine drives all five ports in every cycle and checks them against ``tcm_mo
 decode and access rules (configured sizes, ports that cannot reach a TCM, AMOs to the ITCM,
 strobes outside the DTCM half, partial AMO strobes), the firewall (compute writes to the ITCM,
 compute accesses to the private window: ``err`` and an ``ErrSrcFirewall`` event with address,
-requester and zero syndrome), the per-bank arbitration (fixed order ``ctrl_d``, ``ctrl_if``,
-``sub``, then the compute group, ``cmp_d``/``cmp_if`` alternating, the anti-starvation counter
-against ``starve_limit``), the bank busy in the cycle of a read-modify-write's pending write,
+requester and zero syndrome), the per-bank arbitration (``tcm_arb_model``, from the TCM page's
+"Arbitration", "8-byte compute accesses" and "Background scrubber": fixed order ``ctrl_d``,
+``ctrl_if``, ``sub``, then the compute group, ``cmp_d``/``cmp_if`` alternating, then the
+scrubber; a starvation count per compute requester; the reservation, its candidates, its
+round-robin handover after the last holder and its release on the holder's grant, on 64 cycles
+in a row without a request of a compute holder or on the scrubber's withdrawal; the owed turn;
+the hold of fixed partial writes and AMOs while a compute requester holds; the scrubber's
+request timer and bounded wait), the bank busy in the cycle of a read-modify-write's pending write,
 every response exactly one cycle after acceptance (``err``, ``poison``, ``rdata`` in its lane),
 and the contents in acceptance order (partial writes, AMOs, forwarding). Error requests must be
 accepted at once. ECC errors are injected by flipping one or two bits of a stored code word;
 the model predicts the decode (corrected data or poison), the ECC event (source, severity,
 word address, requester, syndrome) and that a read does not write back while a partial write
 or AMO does. After every reset the banks zero-fill: no request may be accepted meanwhile, and
-every word reads zero afterwards. In every cycle the engine also checks the starvation bounds
-of the specification on every bank and, one cycle after each acceptance, the DTCM write snoop
-(valid and word address for an accepted write or AMO to a DTCM bank by any port but
-``cmp_d``). While a test lets the background scrubber run, a cycle in which a bank grants no
-port is allowed as a scrubber grant or write-back. A ``cmp_d`` request to the DTCM with all eight
-strobes and no AMO is the 8-byte block access of both DTCM banks: the model grants it in both
-banks or neither by the specification's rule ("8-byte compute accesses": the pair order of both
-banks, the hold of the fixed groups, the forfeited turn), applies both words at its acceptance
-(so a block read that saw half of another port's write would mismatch), and expects one event
-per corrected or uncorrectable word on that word's bank; the engine checks the block access's
-wait bound (*L* + 1 + *B*, no urgent scrubber in these tests), a wait of at most two cycles
-once the model's pair order of both banks holds (the fixed groups are then held back, so only
-the pending writes of the two cycles before remain; not checked while the scrubber runs) and
-``ctrl_d``'s three free cycles. Where a bank's busy state is uncertain (a pending write that
-may have been dropped), the model follows the observed grant for that cycle.
+every word reads zero afterwards. Each bank's scrubber request is checked against the model in
+every cycle, and its grants too while no word holds an injected error (otherwise a scrubber read
+may write a corrected word back, and the cycle two later may be busy). In every cycle
+``tcm_bound_monitor`` checks the waiting bounds of the specification from the observed grants:
+``cmp_d`` granted within (*L* + 2) *P* + *R* cycles of its first denied presentation (*R* = 4 +
+*E* in a DTCM bank, 8 + 2 *E* in the ITCM while ``cmp_if`` withdraws no refused fetch), ``cmp_if``
+presented in every cycle within *L* + *R'* + 4 + *E*, a starvation grant at least *L* + 1 cycles
+after the requester's previous grant and only after a fixed-group turn since the bank's previous
+one, ``ctrl_d`` (outside the read-modify-write hold) losing at most one free cycle and three
+cycles in a row; and one cycle after each acceptance the DTCM write snoop (valid and word
+address for an accepted write or AMO to a DTCM bank by any port but ``cmp_d``). While a test
+sets ``scrub_relaxed``, a cycle in which a bank grants nothing is not checked. A ``cmp_d``
+request to the DTCM with all eight strobes and no AMO is the 8-byte block access of both DTCM
+banks: the model grants it in both banks or neither by the specification's rule ("8-byte
+compute accesses": the pair order of both banks, the hold of the fixed groups, the scrubber as
+holder, the forfeited turn), applies both words at its acceptance (so a block read that saw
+half of another port's write would mismatch), and expects one event per corrected or
+uncorrectable word on that word's bank; the monitor checks the block access's bound when it is
+presented in every cycle (*L* + 4 + *E*, *L* + 8 + *E* while a scrubber runs), a wait of at
+most 2 + *E* cycles once the model's pair order of both banks holds and ``ctrl_d``'s three free
+cycles. Where a bank's busy state is uncertain (a pending write that may have been dropped), the
+model follows the observed grant for that cycle.
 
 ``tcm_random``
   Windows initialised with full-word writes; one cycle with a request on each of the three
@@ -2403,9 +2415,13 @@ may have been dropped), the model follows the observed grant for that cycle.
 ``tcm_reset``
   As ``tcm_random`` with resets under traffic.
 ``tcm_starve``
-  ``ctrl_d`` and ``sub`` read DTCM bank 0 and ``ctrl_if`` the ITCM in every cycle while
-  ``cmp_d`` and ``cmp_if`` request the same memories; for ``starve_limit`` 0, 1, 4, 8 and 30 the
-  longest run of denials of a compute port must not exceed ``starve_limit``.
+  Reads only, for ``starve_limit`` 0, 1, 4, 8 and 30. ``ctrl_d`` and ``sub`` read DTCM bank 0
+  and ``ctrl_if`` the ITCM in every cycle while ``cmp_d`` reads bank 0 and ``cmp_if`` the ITCM:
+  the longest run of denials of each compute port must be exactly *L*, starvation grants must
+  occur and ``ctrl_d`` and ``ctrl_if`` never lose two cycles in a row. Then ``ctrl_if``,
+  ``cmp_d`` and ``cmp_if`` all read the ITCM in every cycle: each compute port keeps its own
+  count; ``cmp_d`` is denied at most *L* + 10 cycles in a row, ``cmp_if`` at most *L* + 8, both
+  are granted and ``ctrl_if`` never loses two cycles in a row.
 ``tcm_ecc``
   Directed single and double errors on the ITCM and both DTCM banks: reads (twice: no
   write-back), partial writes and AMOs over single errors (merged word written clean), double
@@ -2419,9 +2435,11 @@ may have been dropped), the model follows the observed grant for that cycle.
   back afterwards, the corrected words are clean and the double error is still poisoned.
 ``tcm_scrub_wait``
   ``cmp_d`` streams reads into DTCM bank 0 and ``ctrl_if`` into the ITCM in every cycle while
-  the scrubber requests in every cycle: a scrubber request is denied at most ``ScrubMaxWait``
-  (16) cycles on the compute-only bank and 17 on the ITCM (the fixed group's owed turn), and
-  the streams keep flowing.
+  the scrubber requests in every cycle, with no injected error, so that every scrubber request
+  and grant is predicted: after ``ScrubMaxWait`` (16) denied cycles the request is urgent, a
+  candidate for the reservation, holds it from the next cycle and is granted there (on the ITCM
+  possibly one cycle later for the owed turn): denied exactly 16 cycles on the compute-only
+  bank, 16 or 17 on the ITCM, never on the idle bank, and the streams keep flowing.
 ``tcm_scrub_collide``
   The corner case "a scrubber write-back colliding with a control-core store to the same
   word": a control-core store to a word, accepted in the cycle after the scrubber read that
@@ -2485,23 +2503,43 @@ may have been dropped), the model follows the observed grant for that cycle.
   ``sub`` write, a quarter of them block writes of another block), for ``starve_limit`` 0, 1,
   4, 8 and 30, while ``ctrl_if`` fetches from the ITCM in every cycle. With reads of ``ctrl_d``
   on bank 0 and ``sub`` on bank 1 in every cycle (banks never busy) the longest wait of the
-  block access must be exactly *L* and ``ctrl_d`` may lose at most one cycle in a row. Then the
-  hold rule: read-modify-writes to one bank are presented only in cycles ``4k`` and ``4k + 1`` and
-  to the other only in ``4k + 2`` and ``4k + 3`` (withdrawn when not taken), so that each bank is
-  busy with its two pending writes while the other takes its two and one bank is busy in every
-  cycle; without the hold of the fixed groups the block access would never be granted. Three
+  block access must be exactly *L* and ``ctrl_d`` may lose at most one cycle in a row. Then
+  read-modify-writes to one bank are presented only in cycles ``4k`` and ``4k + 1`` and to the
+  other only in ``4k + 2`` and ``4k + 3`` (withdrawn when not taken), so that without the holds
+  each bank would be busy with its two pending writes while the other takes its two. Three
   schedules: ``ctrl_d`` partial writes on bank 0 and ``sub`` partial writes on bank 1; ``sub``
-  on bank 0 and ``ctrl_d`` AMOs on bank 1; ``ctrl_d`` alone on both banks. Besides the
-  engine's checks (each bank's grant against the model's rule, so that a fixed request is held
-  only where the rule holds it, the data, the bound *L* + *B*, ``ctrl_d``'s three free cycles)
-  each wait must end within max(*L*, 2) + 2 denied cycles and within two cycles once the
-  model's pair order holds; fixed requests must be held in some cycles and granted in others
-  while the block access waits, each bank's fixed group held in some run of each schedule, and
-  the ITCM fetch never held. On a copy of the design whose fixed groups are held back only in
-  a cycle where the block access is granted, the test fails (see the TCM page, "Status").
+  on bank 0 and ``ctrl_d`` AMOs on bank 1; ``ctrl_d`` alone on both banks: the read-modify-write
+  hold must be seen in every run and in both banks of each schedule. A fourth: ``ctrl_d``'s
+  read-modify-writes to bank 0 in cycles ``4k`` and ``4k + 1`` (reads otherwise) and ``sub``'s
+  reads of bank 1 in every cycle: for *L* of 2 or more bank 1's fixed group (a read, which the
+  read-modify-write hold does not keep back) must be held back for the block access while bank
+  0 finishes pending writes granted before the holds. Besides the engine's checks each wait
+  must end within *L* + 4 denied cycles, fixed requests must be granted in some cycles while the
+  block access waits, and the ITCM fetch is never held.
 ``tcm_pair_random``
   ``tcm_random`` with 40 % of ``cmp_d``'s requests block reads and writes (a few into the
   private window).
+``tcm_intermittent.<line>``
+  ``cmp_d`` presented as the load-store unit presents a refused access: one cycle every *P*
+  cycles (``+period``), withdrawn after a refusal, a new access after each grant; six accesses
+  for each ``starve_limit`` from 1 to 8. ``+scen=itcm``: ``cmp_if`` reads the ITCM in every
+  cycle, ``ctrl_if`` fetches in three cycles of every four and ``cmp_d``'s presentations meet
+  its fetches; with ``+scrub=I`` the scrubber runs at interval 7 or 8, so that its urgent reads
+  recur with a multiple of *P* (8, 24). ``+scen=dtcm``: ``ctrl_d`` presents a byte store to
+  ``cmp_d``'s DTCM bank two cycles before each of ``cmp_d``'s presentations (its pending write
+  lands in them), or streams byte stores from such a cycle on (``+stream``); ``block`` and
+  ``block2``: the same with 8-byte block reads, ``ctrl_d``'s stores on bank 0 and, for
+  ``block2``, ``sub``'s on bank 1. Lines for *P* = 3, 5, 8, 12, 16, 24 and 64. Each access must
+  be granted within (*L* + 2) *P* + *R* cycles of its first denied presentation (checked also
+  while it waits), every access must complete, ``ctrl_if`` never loses two cycles in a row,
+  a scrubber read waits at most 2 *P* + 25 cycles, and each store of ``ctrl_d`` or ``sub`` is
+  accepted within 2 *P* + 2 + 3 cycles (+ 2 where a block access waits), ``ctrl_d``'s held
+  stores within 2 *P* + 2. On the design before the bank reservation (9798474) every line
+  fails (its first error is a grant against the model's rules), and every DTCM line and every
+  ITCM line with *P* a multiple of 4 also fails the bound, in server-main ``itcm_p8`` for
+  example with "L 1 P 8: cmp_d access 000004b8 first denied in cycle 1546 not granted by cycle
+  1579, bound (L + 2) P + R = 32 cycles" and, for *L* = 8, "not granted by cycle 2139, bound
+  (L + 2) P + R = 88 cycles" (2026-12-20).
 ``tcm_fw_low``
   Compute writes to the lowest ITCM words, ``0x0000_0000`` to ``0x0000_003C``: on ``cmp_d``
   byte, half-word, word and double-word stores and an AMO to each word, on ``cmp_if`` a write to
@@ -2783,9 +2821,10 @@ Directed tests (server-main and bringup-min, one file each, ``test_lsu_<name>.sv
   port requests DTCM bank 0 in three of every four cycles, every hart runs 96 stores and loads
   of its own bank-0 words, issued in round-robin order so that the bank's free cycles recur
   with the period of the harts' accesses. Every hart must complete all its accesses within
-  20,000 cycles, each within ``NumHarts`` (*L* + 1) (``NumHarts`` + 3) + 8 cycles of its
-  first issue (the page's bound with the testbench's re-issue period); values from the model;
-  the longest wait per hart is printed.
+  20,000 cycles, each within ``NumHarts`` ((*L* + 2) (``NumHarts`` + 3) + 4) + 8 cycles of
+  its first issue (the page's bound ``NumHarts`` ((*L* + 2) *P* + *R*) with the testbench's
+  re-issue period as *P* and *R* = 4 in a DTCM bank); values from the model; the longest wait
+  per hart is printed.
 ``lsu_conflict_zilsd``, ``lsu_conflict_zilsd_s<N>``, ``lsu_random_zilsd_s<N>``
   ``lsu_conflict`` with 8-byte accesses (``+zilsd``) at the runner's seed and at seeds 7, 51,
   52 and 53, and ``lsu_random_zilsd`` at seeds 77, 7 and 51 (``+verilator+seed+N`` on the list

@@ -38,6 +38,24 @@ task automatic test_tcm_random(input int unsigned cycles, input bit with_reset);
   end
   void'(tb_check(injected > 10, $sformatf("only %0d ECC injections", injected)));
   void'(tb_check(model.repairs > 0, "no repair of an uncorrectable word"));
+  for (int b = 0; b < 3; b++) begin
+    idscp_dv_report::info("tb_tcm", $sformatf(
+                          {
+                            "bank %0d: reservations cmp_d %0d, cmp_if %0d, scrubber %0d, ",
+                            "time-outs %0d; cmp_d waits checked %0d (longest %0d), cmp_if %0d ",
+                            "(longest %0d)"
+                          },
+                          b,
+                          model.arb.holdings[b][0],
+                          model.arb.holdings[b][1],
+                          model.arb.holdings[b][2],
+                          model.arb.timeouts[b],
+                          mon.w_checked[b][0],
+                          mon.w_max[b][0],
+                          mon.w_checked[b][1],
+                          mon.w_max[b][1]
+                          ));
+  end
   idscp_dv_report::info("tb_tcm", $sformatf(
                         {
                           "grants %0d/%0d/%0d/%0d/%0d, %0d injections, %0d repairs, %0d error ",
