@@ -25,6 +25,8 @@ task automatic test_tcm_random(input int unsigned cycles, input bit with_reset);
     end
     if (c % 2000 == 1000) begin
       starve_limit_next = limits[$urandom_range(4)];
+      idscp_dv_report::info("tb_tcm", $sformatf(
+                            "cycle %0d: starve_limit %0d", cyc, starve_limit_next));
     end
     if (with_reset && c % 3000 == 1500) request_reset();
     @(posedge clk);
@@ -36,6 +38,24 @@ task automatic test_tcm_random(input int unsigned cycles, input bit with_reset);
   end
   void'(tb_check(injected > 10, $sformatf("only %0d ECC injections", injected)));
   void'(tb_check(model.repairs > 0, "no repair of an uncorrectable word"));
+  for (int b = 0; b < 3; b++) begin
+    idscp_dv_report::info("tb_tcm", $sformatf(
+                          {
+                            "bank %0d: reservations cmp_d %0d, cmp_if %0d, scrubber %0d, ",
+                            "time-outs %0d; cmp_d waits checked %0d (longest %0d), cmp_if %0d ",
+                            "(longest %0d)"
+                          },
+                          b,
+                          model.arb.holdings[b][0],
+                          model.arb.holdings[b][1],
+                          model.arb.holdings[b][2],
+                          model.arb.timeouts[b],
+                          mon.w_checked[b][0],
+                          mon.w_max[b][0],
+                          mon.w_checked[b][1],
+                          mon.w_max[b][1]
+                          ));
+  end
   idscp_dv_report::info("tb_tcm", $sformatf(
                         {
                           "grants %0d/%0d/%0d/%0d/%0d, %0d injections, %0d repairs, %0d error ",
@@ -51,7 +71,7 @@ task automatic test_tcm_random(input int unsigned cycles, input bit with_reset);
                         model.repairs,
                         err_sb.seen,
                         max_deny_cmp,
-                        max_deny_ctrl,
-                        starve_grants
+                        mon.max_deny_ctrl,
+                        mon.starve_grants
                         ));
 endtask
