@@ -104,8 +104,8 @@ Limitations found in review and by the tests
   cost in throughput; every wait stays bounded).
 * TCM reservation and the control core (TCM page, "Arbitration"): while a compute requester
   holds a bank's reservation, the control core's and the subordinate's partial writes to that
-  bank wait, for at most that holding (2 *P* + 2 cycles for the compute data port, plus
-  write-backs of corrected errors, or the 64-cycle time-out), so the control core's fixed
+  bank wait, for at most that holding ((2 + *E*) *P* + 2 cycles for the compute data port,
+  *E* its presentations that meet write-backs of corrected errors, or the 64-cycle time-out), so the control core's fixed
   priority is not absolute for sub-word stores. The arbiter's registers (counts, holder,
   owed turn) are single flops: an upset there can delay a grant or move the reservation, within
   the same bounds, and is not reported.

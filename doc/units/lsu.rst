@@ -788,11 +788,11 @@ next presentations go before every other requester except one owed fixed turn, w
 bank holds back the fixed group's partial writes (:doc:`tcm`, "Arbitration"). With *P* the
 cycles from a presentation of the turn hart to its next (its replay loop, at least 3 and at
 most ``TcmTurnTimeout``, which equals the TCM's reservation time-out), the turn hart is granted
-within (*L* + 2) *P* + *R* cycles of its first refusal, where *R* is the TCM's bound on the
-wait for the reservation (4 + *E* cycles in a DTCM bank, 8 + 2 *E* in the ITCM, *E* the busy
-cycles of write-backs of corrected errors). A hart that enters the mask gets the turn after at
-most ``NumHarts`` - 1 other turns, so a refused access is granted within ``NumHarts``
-((*L* + 2) *P* + *R*) cycles of its first refusal (``lsu_tcm_fair``: four harts, *L* = 8, the
+within (*L* + 2 + *E*) *P* + *R* cycles of its first refusal, where *E* counts its presentations
+that meet a write-back of a corrected error and *R* is the TCM's bound on the wait for the
+reservation (4 cycles in a DTCM bank, 8 in the ITCM, more by write-backs). A hart that enters
+the mask gets the turn after at most ``NumHarts`` - 1 other turns, so a refused access is
+granted within ``NumHarts`` ((*L* + 2 + *E*) *P* + *R*) cycles of its first refusal (``lsu_tcm_fair``: four harts, *L* = 8, the
 testbench's round-robin issue with *P* at most 7). This holds whatever the phase of the other
 requesters' use of the TCM: the control core's fetches and sub-word stores, the subordinate's
 writes and the instruction cache's waiting fetches.

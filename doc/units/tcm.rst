@@ -151,8 +151,10 @@ this: they answer "not granted" to their own requester and retry later). It guar
   count counts the cycle as denied and may make it a candidate for the reservation; a cycle
   without its request holds the count, so a compute requester that withdraws and retries keeps
   its count. The round-robin pointer of the ITCM compute group moves only on a grant.
-* The waiting bound of `Arbitration`_ counts cycles in which the compute port presents a
-  request; a requester that withdraws gets no place reserved for the cycles it is absent.
+* The waiting bounds of `Arbitration`_ for an intermittent requester count its presentations
+  and the time between them. A compute requester that holds the bank's reservation keeps it
+  while it is absent (until its time-out), and the bank holds back the fixed group's partial
+  writes for it meanwhile; no grant is made to it in a cycle it does not request.
 
 Response fields: ``rdata`` is the 64-bit lane. An ITCM read returns the whole corrected 64-bit
 word. A DTCM read returns the corrected 32-bit word in its half of the lane (``addr[2]`` = 0:
@@ -257,8 +259,9 @@ compute port deny the control core without bound).
   request leave it unchanged, so a requester that withdraws and retries keeps its count. It
   saturates at 255.
 * *Candidates* for the reservation: each compute requester whose count is at or above *L*,
-  and the scrubber while its read is urgent (``TcmScrubMaxWait`` denied cycles, see
-  `Background scrubber`_).
+  and the scrubber at the end of a cycle in which its read was urgent (its urgent flag, a
+  register, is set after ``TcmScrubMaxWait`` denied cycles, see `Background scrubber`_) and
+  was not granted.
 * *Reservation*: a register naming at most one candidate, the *holder*. At the end of a cycle
   in which the reservation is free (nobody holds it, or the holder was granted or released in
   that cycle) it goes to a candidate of the next cycle, in round-robin order over the compute
@@ -294,9 +297,10 @@ reaches a ``req_ready``), and the read-modify-write hold is the holder register 
 decode of a fixed request's write enable and byte enables.
 
 Bounds. A requester's *presentations* are the cycles in which it requests the bank. Let *E* be
-the number of the bank's busy cycles caused by write-backs of corrected single-bit errors (of a
-port read or a scrubber read) during the wait; no other busy cycle can reach a holder after
-its first two cycles as holder.
+the number of the requester's presentations during the wait that meet a busy cycle caused by
+the write-back of a corrected single-bit error (of a port read or a scrubber read); no other
+busy cycle can reach a holder after its first two cycles as holder. For a requester presented
+in every cycle, *E* is the number of such busy cycles.
 
 * A holder is granted at its first presentation that comes after its first two cycles as
   holder (in which a read-modify-write granted before the hold may still write), does not meet
@@ -305,19 +309,22 @@ its first two cycles as holder.
   holder presented in every cycle (``cmp_if``, the scrubber) the holding lasts at most 4 + *E*
   cycles (two busy, one turn, the grant; 2 when the bank has no writes); for ``cmp_d``, with *P*
   the longest time between two of its presentations (at most ``TcmRsvTimeout``), at most
-  2 *P* + 2 + *E* cycles.
+  (2 + *E*) *P* + 2 cycles.
 * A candidate gets the reservation once the candidates before it in round-robin order have
   been served: at most ``NumCmp`` holdings (the other compute requester of the ITCM and the
   scrubber).
-* So ``cmp_d`` is granted within (*L* + 2) *P* + *R* cycles of its first denied presentation,
-  where *R*, the wait for the reservation, is at most 4 + *E* in a DTCM bank (the scrubber's
-  holding) and 8 + 2 *E* in the ITCM (``cmp_if``'s and the scrubber's): *L* denied
-  presentations make it a candidate, then the reservation wait, then at most three
-  presentations as holder. This holds whatever the phase of the other requesters' use of the
-  bank, including a control core or subordinate streaming sub-word stores.
+* So ``cmp_d`` is granted within (*L* + 2 + *E*) *P* + *R* cycles of its first denied
+  presentation, where *R*, the wait for the reservation, is at most 4 + *E'* in a DTCM bank
+  (the scrubber's holding) and 8 + 2 *E'* in the ITCM (``cmp_if``'s and the scrubber's), *E'*
+  the write-back busy cycles during those holdings: *L* denied presentations make it a
+  candidate, then the reservation wait, then at most three presentations as holder and those
+  of *E*. This holds whatever the phase of the other requesters' use of the bank, including a
+  control core or subordinate streaming sub-word stores, and for a block access presented
+  intermittently (`8-byte compute accesses`_: the turns of both banks are paid or forfeited at
+  its first presentation as holder of both).
 * ``cmp_if``, presented in every cycle until granted, waits at most *W* = *L* + *R'* + 4 + *E*
-  cycles, where *R'* is the holdings before it: at most 4 + *E* for the scrubber and 2 *P* + 2
-  + *E* for ``cmp_d``. With no compute data request to the ITCM and no write to it,
+  cycles, where *R'* is the holdings before it: at most 4 + *E* for the scrubber and
+  (2 + *E*) *P* + 2 for ``cmp_d``. With no compute data request to the ITCM and no write to it,
   *W* = *L* + 4.
 * The fixed group: only the holder beats a fixed request, and after it does the next contested
   cycle goes to the fixed group (the owed turn binds every later holder). So ``ctrl_d`` loses at
@@ -326,8 +333,8 @@ its first two cycles as holder.
   row) it waits at most three cycles in a row. A holder's grants are at least *L* + 1 cycles
   apart while *L* stays the same (its count restarts from 0 at each; a requester that became
   the holder under a lower limit keeps the reservation when the limit rises). A partial write
-  of ``ctrl_d`` or ``sub`` also waits while a compute requester holds the reservation: at most that holding (2 *P* + 2 + *E*
-  cycles for ``cmp_d``, or its time-out).
+  of ``ctrl_d`` or ``sub`` also waits while a compute requester holds the reservation: at
+  most that holding ((2 + *E*) *P* + 2 cycles for ``cmp_d``, or its time-out).
 
 These bounds are per port: the counts do not know which hart a request comes from. The compute
 ports are shared by the harts, so a hart's bound needs the requester's help:
@@ -339,7 +346,7 @@ ports are shared by the harts, so a hart's bound needs the requester's help:
 * ``cmp_d``: the load-store unit presents, while a hart waits for a TCM, only the requests of
   the hart holding the turn, and passes the turn on its grant in round-robin order (load-store
   unit page, "TCM turn"). With *P* the turn hart's replay loop, a hart's refused access is
-  granted within ``NumHarts`` ((*L* + 2) *P* + *R*) cycles.
+  granted within ``NumHarts`` ((*L* + 2 + *E*) *P* + *R*) cycles.
 
 8-byte compute accesses
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -387,11 +394,12 @@ the grant of the block). The ITCM and single-word DTCM accesses keep the bounds 
 The background scrubber's read (see `Background scrubber`_) is granted in a free cycle in which
 no port requests the bank, or as the holder of the bank's reservation. After
 ``TcmScrubMaxWait`` (16) denied cycles of one request it is *urgent* and a candidate for the
-reservation; as the holder it goes before both groups, except that in a cycle where the fixed
-group is owed its turn and requests, the fixed group is granted (and the turn paid). So a
-scrubber read waits at most ``TcmScrubMaxWait`` denied cycles, then the holdings of the compute
-requesters before it in round-robin order (at most ``NumCmp``: 4 + *E* cycles for ``cmp_if``,
-2 *P* + 2 + *E* for ``cmp_d``), then its own holding, at most 4 + *E* cycles; and the bounds on
+reservation at the end of the first urgent cycle in which it is not granted; as the holder it
+goes before both groups, except that in a cycle where the fixed group is owed its turn and
+requests, the fixed group is granted (and the turn paid). So a scrubber read waits at most
+``TcmScrubMaxWait`` + 1 denied cycles, then the holdings of the compute requesters before it
+in round-robin order (at most ``NumCmp``: 4 + *E* cycles for ``cmp_if``, (2 + *E*) *P* + 2 for
+``cmp_d``), then its own holding, at most 4 + *E* cycles; and the bounds on
 ``ctrl_d`` above still hold. The urgent flag and the scrubber's request are registers.
 
 A bank is busy, for every requester, in each cycle its background write port uses the RAM: the

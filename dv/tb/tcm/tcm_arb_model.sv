@@ -181,6 +181,7 @@ class tcm_arb_model;
     bit fixed_gnt = granted == PCtrlD || granted == PCtrlIf || granted == PSub;
     bit other_gnt = granted == PCmpD || granted == PCmpIf || granted == PScrub;
     bit free;
+    bit scrub_cand;
     int unsigned lim = limit_of(starve_limit);
     int unsigned ivl = (scrub_interval == 0) ? 1 : 32'(scrub_interval);
     int order[$];
@@ -207,7 +208,10 @@ class tcm_arb_model;
       else if (req[p] && count[b][r] < CountMax) count[b][r]++;
     end
     if (b == 0 && (granted == PCmpD || granted == PCmpIf)) rr_last = granted;
-    // The scrubber's bounded wait: denied cycles of its current request.
+    // The scrubber's bounded wait: denied cycles of its current request. Its read is urgent in
+    // a cycle after ScrubMaxWait denied ones (a register), and it is a candidate for the
+    // reservation at the end of an urgent cycle in which it was not granted.
+    scrub_cand = sreq && granted != PScrub && scrub_wait[b] >= ScrubMaxWait;
     if (sreq && granted != PScrub) begin
       if (scrub_wait[b] < ScrubMaxWait) scrub_wait[b]++;
     end else begin
@@ -240,7 +244,7 @@ class tcm_arb_model;
         int r;
         foreach (order[k]) if (order[k] == last_holder[b]) pos = k;
         r = order[(pos+i)%order.size()];
-        if ((r == RScrub) ? (scrub_wait[b] >= ScrubMaxWait) : (count[b][r] >= lim)) begin
+        if ((r == RScrub) ? scrub_cand : (count[b][r] >= lim)) begin
           holder[b] = r;
           last_holder[b] = r;
           holdings[b][r]++;

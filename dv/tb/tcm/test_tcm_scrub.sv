@@ -9,11 +9,12 @@
 // tcm_scrub_wait: cmp_d streams reads into DTCM bank 0 and ctrl_if into the ITCM in every cycle
 // while the scrubber requests in every cycle (interval 1), with no injected error, so that the
 // engine predicts every scrubber request and grant exactly. After ScrubMaxWait denied cycles a
-// request is urgent and a candidate for the reservation, which it gets at once (no compute
-// requester is a candidate: cmp_d is granted in every other cycle, cmp_if is idle) and holds
-// for at most two cycles (the fixed group's owed turn, then its grant; no bank writes): a
-// request is denied exactly ScrubMaxWait cycles on the compute-only bank, between ScrubMaxWait
-// and ScrubMaxWait + 1 on the ITCM, never on the idle bank, and the streams keep flowing.
+// request is urgent; at the end of that urgent cycle, denied too, it is a candidate for the
+// reservation, which it gets at once (no compute requester is a candidate: cmp_d is granted
+// in every other cycle, cmp_if is idle) and holds for at most two cycles (the fixed group's
+// owed turn, then its grant; no bank writes): a request is denied exactly ScrubMaxWait + 1
+// cycles on the compute-only bank, between ScrubMaxWait + 1 and ScrubMaxWait + 2 on the ITCM,
+// never on the idle bank, and the streams keep flowing.
 // tcm_scrub_collide: a control-core store to a word accepted in the cycle after the scrubber
 // read that word with a single error (the write-back would land one cycle later): full and
 // partial stores, DTCM and ITCM. The store's data ends in the word with valid check bits (read
@@ -167,19 +168,19 @@ task automatic test_tcm_scrub_wait(input int unsigned cycles);
   drain();
   scrub_exact = 1'b0;
   void'(tb_check(
-      scrub_run_max[1] == model.ScrubMaxWait,
+      scrub_run_max[1] == model.ScrubMaxWait + 1,
       $sformatf(
           "DTCM bank 0 under compute streaming: scrubber denied up to %0d cycles, expected %0d",
           scrub_run_max[1],
-          model.ScrubMaxWait)
+          model.ScrubMaxWait + 1)
   ));
   void'(tb_check(
-      scrub_run_max[0] <= model.ScrubMaxWait + 1 && scrub_run_max[0] >= model.ScrubMaxWait,
+      scrub_run_max[0] <= model.ScrubMaxWait + 2 && scrub_run_max[0] >= model.ScrubMaxWait + 1,
       $sformatf(
           "ITCM under fetch streaming: scrubber denied up to %0d cycles, expected %0d or %0d",
           scrub_run_max[0],
-          model.ScrubMaxWait,
-          model.ScrubMaxWait + 1)
+          model.ScrubMaxWait + 1,
+          model.ScrubMaxWait + 2)
   ));
   void'(tb_check(
       scrub_run_max[2] == 0,
@@ -188,7 +189,7 @@ task automatic test_tcm_scrub_wait(input int unsigned cycles);
   ));
   for (int b = 0; b < 3; b++) begin
     void'(tb_check(
-        scrub_gnts[b] * (model.ScrubMaxWait + 2) >= cycles - 50,
+        scrub_gnts[b] * (model.ScrubMaxWait + 3) >= cycles - 50,
         $sformatf(
             "bank %0d: only %0d scrubber grants in %0d cycles", b, scrub_gnts[b], cycles)
     ));
