@@ -953,22 +953,61 @@ Tests
   word carries the value of the one before plus 1, and each hart's stores in the 10,000 cycles
   that start 5,000 cycles after the release reach the least progress the bounds allow:
   10,000 / (3 *F* + 3 ``NumHarts``) iterations, *F* = 2 + ``NumHarts`` *W* + ``NumHarts`` + 2
-  with *W* = *L* + 2 (:doc:`units/icache`, "ITCM bypass": the wake within 2 + ``NumHarts``
-  *W* cycles; the front end's new request within ``NumHarts`` + 1 cycles and its answer one
-  cycle later; two fetch words per iteration and one more after a mispredicted jump; one issue
-  slot in ``NumHarts`` cycles per instruction): 64 in server-main, 119 in bringup-min. The
-  reference model does not see the subordinate's register writes, so the retirement comparison
-  is off.
+  with *W* = *L* + 4 (:doc:`units/tcm`, "Arbitration": ``cmp_if`` with no compute data read
+  of the ITCM and no write to it; :doc:`units/icache`, "ITCM bypass": the wake within 2 +
+  ``NumHarts`` *W* cycles; the front end's new request within ``NumHarts`` + 1 cycles and its
+  answer one cycle later; two fetch words per iteration and one more after a mispredicted jump;
+  one issue slot in ``NumHarts`` cycles per instruction): 55 in server-main, 104 in
+  bringup-min. The reference model does not see the subordinate's register writes, so the
+  retirement comparison is off.
 ``top_itcm_fair_dtcm`` (both configurations, ``tests_itcm.list``, ``+no_retire_cmp``)
   ``top_itcm_fair`` with DTCM traffic: the control core runs ``sw zero, 64(a0); j 1b`` (a
   word store to DTCM bank 0 in every loop, ``a0`` the DTCM base), and each hart's loop loads
   its word back (``addi s2, s2, 1; sw s2, 0(s1); lw s3, 0(s1); j loop``). Expected: the
   stores as in ``top_itcm_fair``, and each hart's iterations in the window reach 10,000 /
-  (3 *F* + 4 ``NumHarts`` + 2 *D*), *D* = ``NumHarts`` (*L* + 2) *P* the bound of a refused
-  DTCM access (:doc:`units/lsu`, "TCM turn"; one more presentation per turn for an urgent
-  scrubber read, no busy bank from word stores) with the replay loop *P* = *F* +
-  ``NumHarts`` + 4 (the replay response and the wake, the re-fetch, the thread select and the
-  two stages to the memory stage): 2 in server-main, 7 in bringup-min.
+  (3 *F* + 4 ``NumHarts`` + 2 *D*), *D* = ``NumHarts`` ((*L* + 2) *P* + *R*) the bound of a
+  refused DTCM access (:doc:`units/tcm`, "Arbitration"; :doc:`units/lsu`, "TCM turn"; *R* = 4,
+  the urgent scrubber's holding, no busy bank from word stores) with the replay loop *P* = *F*
+  + ``NumHarts`` + 4 (the replay response and the wake, the re-fetch, the thread select and the
+  two stages to the memory stage; 64 in server-main, at most ``TcmTurnTimeout`` as the bound
+  needs) and *F* as above: 1 in server-main, 6 in bringup-min.
+``top_itcm_ld_fair`` (both configurations, ``tests_itcm.list``, ``+no_retire_cmp``)
+  A hart whose loop loads from the ITCM, its refused load presented only once per replay loop,
+  while the other harts fetch from the ITCM and the control core runs from it. The testbench
+  writes both images (``tb_top_ld_fair.svh``): hart 0 runs from the memory window, its code
+  served by the memory agent (``loop: lw t0, 0(t3); addi s2, s2, 1; sw s2, 0(s1); j loop`` at
+  ``0x8420_0000``, ``t3`` the ITCM word ``0x7F00``, ``0x700`` in bringup-min); the other harts
+  run ``top_itcm_fair``'s loop from the ITCM; the control core runs ``j .`` or one or two
+  ``nop`` and a jump at ITCM address 0. The requester agent writes ``MEM_WIN_BASE``, writes
+  ``TCM_STARVE_LIMIT`` (the lines: 1, 3, 5 and the reset value 8 in server-main; 1, 3 and 8 in
+  bringup-min; each with the three control-core loops), reads both back and releases the harts.
+  Expected: every store of a hart to its counter carries the one before plus 1, every load of
+  hart 0 returns the word the image holds, and each hart's iterations in the 8,000 cycles that
+  start 5,000 cycles after the release reach the least progress the bounds allow: for hart 0
+  8,000 / (*DI* + 4 *F0* + 4 ``NumHarts`` + 5), *DI* = (*L* + 2) *P0* + 8 (:doc:`units/tcm`,
+  "Arbitration", *R* = 8 in the ITCM; :doc:`units/lsu`, "TCM turn": hart 0 is the only compute
+  reader of the ITCM, so always its turn hart), the replay loop *P0* = ``NumHarts`` + 8 and a
+  fetch word from the cache *F0* = ``NumHarts`` + 4 (:doc:`units/cmp_frontend`, "Pipeline");
+  for the other harts 8,000 / (3 *F* + 3 ``NumHarts``) with *W* = *L* + 2 *P0* + 10 (``cmp_d``'s
+  and the scrubber's holdings before ``cmp_if``); their DTCM stores meet no other requester. At
+  *L* = 8 that is 44 and 14 iterations in server-main, 55 and 31 in bringup-min. On the design
+  before the bank reservation it failed ``TCM_STARVE_LIMIT`` 3, 5 and 8 with ``j .`` in
+  server-main (``ld_fair: hart 0 made 0 iterations in 8000 cycles, at least 44 expected (limit
+  8, 0 nops)``), and 1, 3 and 8 with ``j .`` and 1 with one ``nop`` in bringup-min.
+``top_dtcm_ld_fair`` (both configurations, ``tests_itcm.list``, ``+no_retire_cmp``)
+  ``top_itcm_ld_fair`` with hart 0's load from a word of DTCM bank 0 while the control core
+  streams byte stores (read-modify-writes, whose pending write makes the bank busy) to that
+  bank: ``lui a0, %hi(DtcmBase); 1: sb zero, 64(a0)``, zero to three ``nop`` and ``j 1b``, so
+  that the busy cycles fall in different phases of hart 0's replay loop (limits 1, 3, 5 and 8
+  in server-main, 1 and 8 in bringup-min, each with the four loops). Expected: the same
+  checks, with *W* = *L* + 4 and every DTCM access granted within *D* = ``NumHarts`` ((*L* + 2)
+  *P* + 4) cycles, *P* = *F* + ``NumHarts`` + 4 (:doc:`units/tcm`, "Arbitration";
+  :doc:`units/lsu`, "TCM turn"): 8,000 / (2 *D* + 4 *F0* + 4 ``NumHarts`` + 5) iterations for
+  hart 0 and 8,000 / (3 *F* + 3 ``NumHarts`` + *D*) for the others, 1 and 2 at *L* = 8 in
+  server-main, 5 and 9 in bringup-min. On the design before the bank reservation every line
+  with one ``nop`` failed in both configurations, every hart without an iteration (the others
+  wait behind hart 0's TCM turn): ``ld_fair: hart 0 made 0 iterations in 8000 cycles, at least
+  1 expected (limit 8, 1 nops)``.
 ``top_bench_ipc1``, ``top_bench_ipc4``, ``top_stream_bench``, ``top_stream_ld_bench`` (server-main, ``+bench``)
   ``top_demo``, ``top_crc4``, ``top_stream`` and ``top_stream_ld`` at 20-cycle AXI4 latency
   without back-pressure, with the benchmark lines below. A wrong result fails these tests, and

@@ -472,6 +472,7 @@ module tb_top #(
   `include "tb_top_axprot.svh"
   `include "tb_top_ndm_axi.svh"
   `include "tb_top_itcm_fair.svh"
+  `include "tb_top_ld_fair.svh"
   `include "tb_top_subrd.svh"
   // The upset injection forces design registers, which slows every simulation several times:
   // only the SEU testbench (dv/tb/seu) compiles it.
@@ -602,6 +603,9 @@ module tb_top #(
     if (fair_test()) begin
       // top_itcm_fair: the testbench writes the TCM image (tb_top_itcm_fair.svh).
       itcm_fair_image(tcm_img);
+    end else if (ld_fair_test()) begin
+      // top_itcm_ld_fair, top_dtcm_ld_fair: both images from the testbench (tb_top_ld_fair.svh).
+      ld_fair_image(tcm_img, mem_img);
     end else begin
       if (hex_ctrl == "") begin
         idscp_dv_report::error("top", "no control image (+hex_ctrl= or +hex=)");
@@ -687,6 +691,7 @@ module tb_top #(
     devcnt_dbg_end_checks();
     ndm_axi_end_checks();
     itcm_fair_end_checks();
+    ld_fair_end_checks();
     subrd_end_checks();
     seu_end_checks();
     if (bench_on) begin

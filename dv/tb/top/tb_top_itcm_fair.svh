@@ -1,40 +1,43 @@
 // Top-level testbench, included in module tb_top: top_itcm_fair (and top_itcm_fair_dtcm,
-// below), every compute hart fetching from the ITCM while the control core fetches from it too. The testbench writes the TCM image
-// itself (no program files): the control core's `j .` at ITCM address 0, and for each hart h
-// at FairCode + FairStride * h the loop `addi s2, s2, 1; sw s2, 0(s1); j loop` behind a
-// prologue that sets s1 to the hart's own DTCM word (FairWord + 4 h) and s2 to 0. After the
-// boot load and the control core's release, the requester agent writes each hart's
-// HART_BOOT_PC and releases it (HART_CTRL = FETCH_EN) over the subordinate; TCM_STARVE_LIMIT
-// keeps its reset value. From the retirement records: each of the hart's stores to its word
-// must carry the value of the one before plus 1 (the first 1); the stores of each hart retired
-// in the FairWindow cycles that start FairSkip cycles after the last release are counted, and
-// every hart must reach FairMinIter, the least progress that the specification's bounds allow
-// (below). The test ends after the window; the retirement comparison is off (+no_retire_cmp:
-// the reference model does not see the subordinate's register writes).
+// below), every compute hart fetching from the ITCM while the control core fetches from it
+// too. The testbench writes the TCM image itself (no program files): the control core's `j .`
+// at ITCM address 0, and for each hart h at FairCode + FairStride * h the loop
+// `addi s2, s2, 1; sw s2, 0(s1); j loop` behind a prologue that sets s1 to the hart's own DTCM
+// word (FairWord + 4 h) and s2 to 0. After the boot load and the control core's release, the
+// requester agent writes each hart's HART_BOOT_PC and releases it (HART_CTRL = FETCH_EN) over
+// the subordinate; TCM_STARVE_LIMIT keeps its reset value. From the retirement records: each
+// of the hart's stores to its word must carry the value of the one before plus 1 (the first
+// 1); the stores of each hart retired in the FairWindow cycles that start FairSkip cycles
+// after the last release are counted, and every hart must reach FairMinIter, the least
+// progress that the specification's bounds allow (below). The test ends after the window; the
+// retirement comparison is off (+no_retire_cmp: the reference model does not see the
+// subordinate's register writes).
 //
 // FairMinIter: W is the TCM subsystem's bound on a compute port request presented in every
-// cycle (TCM page, "Arbitration"): L = StarveLimitReset denied free cycles and the grant, plus
-// one urgent scrubber read (W is below TcmScrubMaxWait + 1); no busy cycles (nothing writes
-// the ITCM, no error is injected) and no compute data request to the ITCM. A fetch that the
-// ITCM does not take is answered hit = 0 and woken at the latest 2 + NumHarts * W cycles after
-// its request (instruction cache page, "ITCM bypass"); the front end requests it again within
-// NumHarts + 1 cycles (round robin over the harts, one scrubber cycle of the cache), and it is
-// answered one cycle later. One iteration takes two fetch words, and at most one more after a
-// mispredicted jump; its three instructions take at most one issue slot in NumHarts cycles each.
-// So an iteration takes at most 3 F + 3 NumHarts cycles, F = 2 + NumHarts * W + NumHarts + 2.
+// cycle (TCM page, "Arbitration"): W = L + 4 for cmp_if when no compute data request reads the
+// ITCM and nothing writes it, as here (L = StarveLimitReset; E = 0: no error is injected and
+// the zero fill leaves only code words, so no corrected word is written back). A fetch that
+// the ITCM does not take is answered hit = 0 and woken at the latest 2 + NumHarts * W cycles
+// after its request (instruction cache page, "ITCM bypass"); the front end requests it again
+// within NumHarts + 1 cycles (round robin over the harts, one scrubber cycle of the cache), and
+// it is answered one cycle later. One iteration takes two fetch words, and at most one more
+// after a mispredicted jump; its three instructions take at most one issue slot in NumHarts
+// cycles each. So an iteration takes at most 3 F + 3 NumHarts cycles,
+// F = 2 + NumHarts * W + NumHarts + 2.
 //
 // top_itcm_fair_dtcm: the same with DTCM traffic. The control core runs
 // `lui a0, %hi(DtcmBase); 1: sw zero, 64(a0); j 1b` (a word store to DTCM bank 0 in every
 // loop), and each hart's loop loads its word back: `addi s2, s2, 1; sw s2, 0(s1);
-// lw s3, 0(s1); j loop`. Bound (load-store unit page, "TCM turn"): a refused DTCM access is
-// granted within NumHarts (L + 1) P cycles, P the turn hart's replay loop; full-word stores
-// make no bank busy, and the urgent scrubber reads are covered by one more presentation per
-// turn, (L + 2). P: the replay response one cycle after the presentation, the wake one cycle
-// later, the re-fetch of the replayed instruction (F), the thread select (NumHarts) and the
-// two stages to the memory stage: P = F + NumHarts + 4 (below TcmTurnTimeout, so no turn is
-// lost). One iteration: 3 F + 4 NumHarts cycles of fetch and issue plus two DTCM accesses of
-// at most D = NumHarts (L + 2) P cycles each.
-
+// lw s3, 0(s1); j loop`. The ITCM is still neither read by cmp_d nor written: W = L + 4.
+// Bound (TCM page, "Arbitration"; load-store unit page, "TCM turn"): a refused DTCM access is
+// granted within NumHarts ((L + 2) P + R) cycles, R = 4 + E = 4 in a DTCM bank (the urgent
+// scrubber's holding; full-word stores make no bank busy), P the turn hart's replay loop: the
+// replay response one cycle after the presentation, the wake one cycle later, the re-fetch of
+// the replayed instruction (F), the thread select (NumHarts) and the two stages to the memory
+// stage: P = F + NumHarts + 4. The bound needs P up to TcmTurnTimeout (64, so that the turn is
+// not lost between presentations): 64 in server-main, 36 in bringup-min. One iteration:
+// 3 F + 4 NumHarts cycles of fetch and issue plus two DTCM accesses of at most
+// D = NumHarts ((L + 2) P + 4) cycles each.
 
 localparam logic [31:0] FairCode = (Cfg.ItcmBytes >= 32'h4000) ? 32'h2000 : Cfg.ItcmBytes / 4;
 localparam logic [31:0] FairStride = (Cfg.ItcmBytes >= 32'h4000) ? 32'h800 : Cfg.ItcmBytes / 8;
@@ -42,12 +45,12 @@ localparam logic [31:0] FairWord = MboxBase + 32'h1A0;
 localparam logic [31:0] FairHrcBase = 32'h0200_1000;
 localparam longint unsigned FairSkip = 5000;
 localparam longint unsigned FairWindow = 10000;
-localparam int unsigned FairW = Cfg.StarveLimitReset + 2;
+localparam int unsigned FairW = Cfg.StarveLimitReset + 4;
 localparam int unsigned FairF = 2 + NumHarts * FairW + NumHarts + 2;
 localparam int unsigned FairIterMax = 3 * FairF + 3 * NumHarts;
 localparam int unsigned FairMinIter = int'(FairWindow) / FairIterMax;
 localparam int unsigned FairP = FairF + NumHarts + 4;
-localparam int unsigned FairD = NumHarts * (Cfg.StarveLimitReset + 2) * FairP;
+localparam int unsigned FairD = NumHarts * ((Cfg.StarveLimitReset + 2) * FairP + 4);
 localparam int unsigned FairIterMaxDtcm = 3 * FairF + 4 * NumHarts + 2 * FairD;
 localparam int unsigned FairMinIterDtcm = int'(FairWindow) / FairIterMaxDtcm;
 
@@ -123,6 +126,9 @@ initial begin
     fair_count[h] = 0;
     fair_last[h]  = '0;
   end
+  // ctrl_fetch_en starts from a random value before the test sequence clears it at time 0, and
+  // the test name is read after time 0: both are known once the sequence is running.
+  wait (running);
   wait (ctrl_fetch_en === 1'b1);
   if (fair_test()) begin
     for (int unsigned h = 0; h < NumHarts; h++) begin
@@ -169,6 +175,14 @@ function automatic void itcm_fair_end_checks();
   int unsigned min_iter;
   if (!fair_test()) return;
   min_iter = fair_dtcm() ? FairMinIterDtcm : FairMinIter;
+  // The DTCM bound holds only for a replay loop up to TcmTurnTimeout (64); a minimum of 0 would
+  // check nothing.
+  checks++;
+  if ((fair_dtcm() && FairP > 64) || min_iter == 0) begin
+    idscp_dv_report::error(
+        "top", $sformatf(
+        "top_itcm_fair: no bound to check (replay loop %0d, minimum %0d)", FairP, min_iter));
+  end
   for (int unsigned h = 0; h < NumHarts; h++) begin
     checks++;
     if (fair_count[h] < min_iter) begin
