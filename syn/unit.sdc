@@ -73,10 +73,28 @@ set io_output_hold     50
 set io_driving_cell    BUFx2_ASAP7_75t_R
 set io_load            4
 
-set_input_delay  -max [expr {$io_fraction * $core_period}] -clock clk_core $core_inputs
-set_input_delay  -min $io_min_input_delay                  -clock clk_core $core_inputs
-set_output_delay -max [expr {$io_fraction * $core_period}] -clock clk_core $core_outputs
-set_output_delay -min [expr {-$io_output_hold}]            -clock clk_core $core_outputs
+# Reference of the port delays: the unit shares the complex's clock tree with its neighbours,
+# so a neighbour's flop and the unit's own flops see the clock edge at about the same time
+# (the skew between them is in the 50 ps output hold above). The port delays are therefore
+# taken against the clock's arrival at one of the unit's own flops (-reference_pin): before
+# clock-tree synthesis that is the ideal edge, after it the propagated insertion delay, which a
+# delay against the ideal edge would compare with an edge that no flop of the unit sees (every
+# input path into a flop would show a hold violation of the whole insertion delay). A unit
+# without a core-clock flop keeps the ideal edge.
+set core_ref_pins [all_registers -clock clk_core -clock_pins]
+set core_ref_args {}
+if {[llength $core_ref_pins] > 0} {
+  set core_ref_args [list -reference_pin [lindex $core_ref_pins 0]]
+}
+
+set_input_delay  -max [expr {$io_fraction * $core_period}] -clock clk_core {*}$core_ref_args \
+  $core_inputs
+set_input_delay  -min $io_min_input_delay                  -clock clk_core {*}$core_ref_args \
+  $core_inputs
+set_output_delay -max [expr {$io_fraction * $core_period}] -clock clk_core {*}$core_ref_args \
+  $core_outputs
+set_output_delay -min [expr {-$io_output_hold}]            -clock clk_core {*}$core_ref_args \
+  $core_outputs
 if {[llength $aon_clk_ports] > 0} {
   set_input_delay  -max [expr {$io_fraction * $aon_period}] -clock clk_aon $aon_inputs
   set_input_delay  -min $io_min_input_delay                 -clock clk_aon $aon_inputs
