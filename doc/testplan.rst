@@ -2306,6 +2306,9 @@ covergroup              cover points
                         ports requesting it in one cycle (2, 3, 4-5)
 ``cg_tcm_starve``       a compute port granted over a requesting control-core or subordinate
                         port (anti-starvation)
+``cg_tcm_rsv``          memory x reservation event: ``cmp_d``, ``cmp_if`` or the scrubber
+                        granted as the holder, a fixed partial write held back for a compute
+                        holder, a compute holder's time-out
 ======================  ======================================================================
 
 Runner (``dv/run_tests.py``)

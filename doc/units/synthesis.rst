@@ -448,9 +448,11 @@ crossing bound, from the 3,000 ps input delay against clk_aon), which the except
 Last runs of single units
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth UNIT=<unit>`` (server-main, ``syn/unit.sdc`` with one port delay for minimum and
-maximum, before the driving cell and load), the last run of each unit; none was rerun at the
-current RTL.
+``make synth UNIT=<unit>`` (server-main, ``syn/unit.sdc``), the last run of each unit. Only the
+TCM subsystem was run at the current RTL (with the minimum and maximum port delays, driving cell
+and load, before the port delays were taken against a flop's clock pin, which changes nothing
+before clock-tree synthesis); the other rows are of earlier RTL, with one port delay for minimum
+and maximum and before the driving cell and load.
 
 .. list-table::
    :header-rows: 1
@@ -468,9 +470,12 @@ current RTL.
    * - ``idscp_cmp_frontend``, return-stack parity (2026-12-19)
      - +617.0
      - ``ic_req_ready_i`` to ``req_pc_q[30]``
-   * - ``idscp_tcm``, 8-byte block access (2026-12-20)
-     - +226.0
-     - ``cmp_d_req_i`` (address) to ``sub_req_ready_o``, port to port at the 30 % budgets
+   * - ``idscp_tcm``, the bank reservation (2026-12-20; +226.0 before it)
+     - +198.2
+     - ``cmp_d_req_i`` (address) to ``sub_req_ready_o``, port to port at the 30 % budgets: the
+       address decode (about 200 ps), the arbiter's terms and the grant, whose fan-out into the
+       bank's request multiplexer is buffered in four stages (186 ps) before the ready's OR;
+       register to register and from the RAM macros +415.3
    * - ``idscp_icache``, one set per metadata row (2026-12-20)
      - +601.7
      - ``hart_cancel_i`` into the data macros' read address (the last gate driving 20 macro pins

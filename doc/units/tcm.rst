@@ -798,114 +798,32 @@ reservation on a reported word.
 What was run
 ------------
 
-* Verilator 5.052 ``--lint-only -Wall`` and slang 11, both configurations (through a wrapper
-  that sets ``Cfg = get_cfg(Config)``): no warning in this unit's files (warnings remain in
-  shared packages).
-* Yosys ``read_slang -D SYNTHESIS``, ``hierarchy -check``, ``proc``, ``check -assert``, both
-  configurations: no problem found.
-* ``verible-verilog-format`` with the project's flags leaves the files unchanged.
-* The committed tests (``dv/tb/tcm``, written from this page, run by ``make test``) cover the
-  behaviour of this page with a model of it: ``tcm_random``, all five ports with random
-  traffic, withdrawals, reads, full and partial writes, AMOs, firewall and out-of-range
-  requests, random ``starve_limit`` and single and double bit errors injected into idle words,
-  every response and event checked; ``tcm_reset``, the same with resets under traffic, each
-  followed by the zero fill (no request accepted and no response during the fill, every word
-  zero afterwards); ``tcm_starve``, the starvation bounds grant by grant; ``tcm_ecc``, the
-  directed ECC cases of every bank, including the repair of uncorrectable words by partial
-  writes. No committed test checks the exact cycle in which a held request is accepted after
-  the fill or in which ``init_done_o`` rises (`Initialization after reset`_).
-* After the starvation bound (*L* = 0 taken as 1, the fixed group's owed turn), the per-requester
-  encoders, the repair of uncorrectable words and the 1 MB decode were added:
+At the RTL with the bank reservation (2026-12-20):
 
-  - Verilator ``-Wall`` and slang on the unit (with the AXI4 subordinate) in server-main,
-    bringup-min and a legal configuration with a 1 MB ITCM and a 1 MB DTCM (through a wrapper
-    that sets ``Cfg``): no warning in this unit's files; Yosys ``read_slang``, ``hierarchy
-    -check``, ``proc``, ``check -assert`` and no latch, in the same three configurations: no
-    problem found. Verible format check: unchanged. ``make lint-verilator lint-slang elab`` on
-    the committed design with this unit's and the AXI4 subordinate's files: passing.
-  - The committed tests (``dv/tb/tcm``, both configurations; ``python3 dv/run_tests.py --tb
-    tcm``): all eight pass. Their reference model follows this page (the repair, *L* = 0 taken
-    as 1, the owed turn), and they check the starvation bounds of this page grant by grant.
-* After the scrubber, the write-back of corrected reads, error injection, the protection of the
-  control and held state and the DTCM write snoop were added:
-
-  - Verilator ``-Wall`` and slang on the unit (through a wrapper that sets ``Cfg``), server-main,
-    bringup-min and a 1 MB ITCM and DTCM configuration: no warning in this unit's files; Yosys
-    ``read_slang -D SYNTHESIS``, ``hierarchy -check``, ``proc``, ``check -assert`` and no latch
-    in the same three: no problem found. Verible format check: unchanged. Not run on the whole
-    design: the top level does not connect the new ports yet (``inj_i``, ``inj_done_o``,
-    ``wr_snoop_o``), so ``make lint`` warns about missing pins until it does. In a scratch copy
-    of the committed design with these ports tied off, ``top_boot`` passes in both
-    configurations; the other top-level tests stop before this unit matters (a compute hart
-    released by the control core never finishes, with or without these changes).
-  - ``python3 dv/run_tests.py --tb tcm``: all eighteen pass (the eight earlier tests, and per
-    configuration ``tcm_scrub``, ``tcm_scrub_wait``, ``tcm_scrub_collide``, ``tcm_inject``,
-    ``tcm_upset``). The model now predicts the write-back of every corrected read (the bank busy
-    two cycles later, the word clean afterwards; ``tcm_ecc`` expects one event where the second
-    read used to raise another) and the write snoop of every accepted request, checked in every
-    test. ``tcm_scrub``: four single errors and one double error per bank, one sweep at interval
-    2, each single logged exactly once with its syndrome and requester ``SrcScrub``, the double
-    as uncorrectable, then read back. ``tcm_scrub_wait``: streaming ``cmp_d`` and ``ctrl_if``
-    reads, the longest scrubber wait exactly 16 cycles on the DTCM bank and 17 on the ITCM (the
-    owed turn). ``tcm_scrub_collide``: a control-core store accepted in the cycle after the
-    scrubber's read of a corrupted word (full and partial, DTCM and ITCM): the store's data read
-    back clean, exactly one event. ``tcm_inject``: single, double and out-of-range injections on
-    each array. ``tcm_upset``: upsets deposited into the pending-word copy, the pending index,
-    the held write code word and the held index. The bringup-min ``tcm_reset`` runs 12,000
-    cycles (it ran 8,000), so that its random double errors meet a repairing write on its fixed
-    seed. Each new test was checked to fail on a one-line fault of the feature it covers (no
-    write-back, no supersede of a write-back, no urgent scrubber, no injection, snoop of every
-    port, no check-bit inversion).
-  - Not covered by a test: an injection armed during the zero fill, an injection into a
-    read-modify-write or write-back, the held-state parity of the byte enables and AMO
-    operation, and an upset of the triplicated registers (the voting cell has its own test).
-* After the held-state event register, the registered group order and the two new tests
-  (2026-12-19): ``python3 dv/run_tests.py --tb tcm`` (both configurations): all 22 pass, among
-  them ``tcm_upset_collide`` and ``tcm_fw_low``. ``tcm_upset_collide`` was run on a copy of the
-  tree with the bank of the day before (the pending-write upset taking the event register
-  before the access behind it) and failed in both configurations (B's correctable event not
-  seen), as it must. ``make lint`` and ``make elab``: passing.
-  ``make synth UNIT=idscp_tcm``: the rows of the synthesis page ("Control core and TCM
-  subsystem, 2026-12-19"): +201.6 ps with the registered group order, +311.1 ps after the
-  per-bank target decode was flattened (the same rules; all 22 tests pass on it).
-* After the 8-byte block access of the compute port (2026-12-19): ``make lint-verilator`` (both
-  configurations) and ``make elab`` (Yosys ``check -assert``, no latch, both configurations, and
-  the control core's TMR check): passing. ``make synth UNIT=idscp_tcm NUM_CORES=1``: worst setup
-  slack +226.0 ps at WC (it was +311.1 ps), critical path ``cmp_d_req_i`` (address) to
-  ``sub_req_ready_o``: the compute request's decode into the fixed group's grant, now through the
-  block decode's select of the group order. ``python3 dv/run_tests.py --tb tcm`` with the new
-  tests (``tcm_pair``, ``tcm_pair_torn``, ``tcm_pair_ecc``, ``tcm_pair_starve``,
-  ``tcm_pair_random``, both configurations): see the test plan and the known-issues list for
-  the state of each. ``tcm_pair_starve`` measured, with reads only, a longest block wait of
-  exactly *L* for *L* = 1, 4, 8, 30 (1 for *L* = 0) and ``ctrl_d`` losing at most one cycle in
-  a row. Not covered by a test: the urgent-scrubber terms of the block access's rules (the hold
-  exception and the 2 *U* of the bound): no block-access test runs the scrubber.
-* The hold of the fixed groups for a waiting block access (2026-12-19): ``tcm_pair_starve`` now
-  keeps the two DTCM banks busy in alternate cycles (read-modify-writes presented to one bank only
-  in cycles ``4k`` and ``4k + 1``, to the other only in ``4k + 2`` and ``4k + 3``; ``ctrl_d`` and
-  ``sub``, ``sub`` and ``ctrl_d`` AMOs, ``ctrl_d`` alone), so that one bank is busy in every
-  cycle. ``python3 dv/run_tests.py --tb tcm --jobs 2``: all 32 pass. In ``tcm_pair_starve``
-  (server-main; the same waits in bringup-min) the longest block wait was 4 for *L* = 0 and 1, and
-  *L* + 2 for *L* = 4, 8 and 30 (the test's bound max(*L*, 2) + 2), never more than two cycles
-  once both banks' orders put the compute group first; each bank's fixed group was held in 43
-  cycles of each 300-cycle run at *L* = 4 (27 at *L* = 8, 8 and 10 at *L* = 30, 2 in bank 0 only
-  at *L* = 0 and 1, where after the first hold the block access takes every other cycle and the
-  banks no longer alternate); ``ctrl_d`` lost at most two free cycles in a row. On a copy of the
-  design whose arbiter lets the block access beat the fixed group only in a cycle where it is
-  granted (``cmp_first_eff`` from ``pair_gnt_i`` instead of ``pair_hold_i``), the test failed in
-  both configurations by checked values, with no design assertion: the first hold cycle's fixed
-  grant against the model's rule, then the block access denied for the whole run of each schedule
-  (longest wait 300 cycles in server-main, 200 in bringup-min, one or two block grants per run, at
-  its ends). No RTL change was needed. Not covered: the urgent-scrubber exception of the hold.
-* Formal proof of the bank arbiter (``dv/formal/tcm_arb``, test plan, "Formal proofs"): the
-  arbiter's own assertions and a checker written from `Arbitration`_ (each count and the
-  time-out follow their rules; a holder is granted at its first presentation after its first
-  two cycles as holder that is not busy and does not meet the owed turn, and is denied for the
-  turn at most once per holding; a candidate gets the reservation after at most ``NumCmp``
-  holdings of others; ``ctrl_d`` loses at most one non-busy cycle in a row, three with block
-  accesses), on the ITCM's arbiter, one DTCM bank's and both DTCM banks' with the block
-  access's rules of `8-byte compute accesses`_, *L* from 0 to 3 and free to change in any
-  cycle: ``make formal JOBS=4`` proved every property (``abc pdr``, unbounded, 3 to 6 s a
-  task, 2026-12-20).
-  The checker is also bound in ``dv/tb/tcm`` as concurrent assertions.
-* Not run: coverage, layout.
+* ``make lint`` (Verilator ``-Wall``, slang, Verible format) and ``make elab`` (Yosys
+  ``check -assert``, no latch, the triplication check of the unit's mapped netlist), both
+  configurations: passing.
+* ``python3 dv/run_tests.py --tb tcm --jobs 3``: 58 passed, 0 failed, both configurations. The
+  tests and their reference model (``tcm_model``, ``tcm_arb_model``, ``tcm_bound_monitor``) are
+  written from this page; the model predicts every grant of every cycle whose outcome it can
+  know, and the monitor checks the bounds of `Arbitration`_ and `8-byte compute accesses`_ from
+  the observed grants. Per test, the test plan ("TCM subsystem") gives what each checks.
+  ``tcm_intermittent`` (22 lines: ``cmp_d`` presented once every *P* cycles, *P* from 3 to 64,
+  against ``cmp_if`` and ``ctrl_if`` in the ITCM, with the scrubber's urgent reads recurring
+  with a multiple of *P*, and against ``ctrl_d``'s and ``sub``'s byte stores whose pending
+  writes land in ``cmp_d``'s presentations, single-word and 8-byte) fails in every line on the
+  arbiter before the reservation, for example ``L 1 P 8: cmp_d access 000004b8 first denied in
+  cycle 1546 not granted by cycle 1579, bound (L + 2) P + R = 32 cycles``; on this RTL the
+  longest wait of ``cmp_d`` without the scrubber was *L* *P* cycles.
+* ``make formal``: the arbiter's proof (``dv/formal/tcm_arb``: the arbiter's own assertions and
+  a checker written from `Arbitration`_, on the ITCM's arbiter, one DTCM bank's and both DTCM
+  banks' with the block access's rules, *L* from 0 to 3 and free to change in any cycle)
+  proved in 3 to 6 s a task; each of its properties was shown to fail on a copy with a planted
+  fault (test plan, "Formal proofs"). The checker is also bound in ``dv/tb/tcm``.
+* ``make synth UNIT=idscp_tcm`` (server-main, ``syn/unit.sdc``): +198.2 ps, the path from
+  ``cmp_d_req_i`` (address) to ``sub_req_ready_o``, port to port at the 30 % budgets, below the
+  +250 ps margin (synthesis page, "Last runs of single units"; +226.0 ps before the
+  reservation); inside the whole top that path is timed end to end.
+* The top-level tests of the reservation: ``top_itcm_ld_fair`` and ``top_dtcm_ld_fair`` (test
+  plan), and ``lsu_tcm_fair`` through the load-store unit.
+* Not run: ``make coverage``.

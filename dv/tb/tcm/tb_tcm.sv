@@ -579,6 +579,7 @@ module tb_tcm #(
       int n = 0;
       int granted = -1;
       int exp;
+      int unsigned timeouts_before;
       bit bpair = pair && (b > 0);
       for (int p = 0; p < 5; p++) begin
         if (cand[b][p]) n++;
@@ -648,6 +649,12 @@ module tb_tcm #(
               cyc
           )) begin
         rmw_hold_bank[b]++;
+        cov.sample_rsv(b, 3);
+      end
+      if (model.arb.holder[b] != tcm_arb_model::RNone && granted == tcm_arb_model::holder_port(
+              model.arb.holder[b]
+          )) begin
+        cov.sample_rsv(b, model.arb.holder[b]);
       end
       if (n >= 2 && granted >= 0 && granted < 5) cov.sample_conflict(b, n, granted);
       if (granted >= 3 && granted < 5 && (cand[b][0] || cand[b][1] || cand[b][2])) begin
@@ -656,9 +663,11 @@ module tb_tcm #(
       mon.bank_cycle(b, cand[b], held[b], bpair, sreq[b], granted, busy_sure[b].exists(cyc),
                      busy_maybe[b].exists(cyc), wb_busy[b].exists(cyc), model.arb.limit_of(lim_now
                      ));
+      timeouts_before = model.arb.timeouts[b];
       model.arb.update(b, cand[b], rmw[b], sreq[b], granted, bpair, busy_sure[b].exists(cyc
                        ) ? 1 : (busy_maybe[b].exists(cyc) ? 2 : 0), lim_now, tcm_cfg.scrub_en,
                        tcm_cfg.scrub_interval);
+      if (model.arb.timeouts[b] != timeouts_before) cov.sample_rsv(b, 4);
       // A scrubber read not predicted exactly may correct its word: the write-back would make
       // the bank busy two cycles later.
       if (granted == tcm_arb_model::PScrub && !scrub_exact) begin
