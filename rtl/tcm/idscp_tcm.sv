@@ -487,10 +487,11 @@ module idscp_tcm
   // second input arrives early; the error decode is shorter than the arbitration path anyway.
   // A port's ready depends on another port's req_valid only through the arbiter of a bank both
   // address, and only where that port can beat it there (idscp_tcm_arb). Depth from any
-  // req_valid to any req_ready: the AND2 with the target decode, in the arbiter the OR of the
-  // other group's requests, the OR2 with the registered group order and the AND3 of the grant,
+  // req_valid to any req_ready: the AND2 with the target decode, in the arbiter the AND-OR of
+  // the other group's requests with the registered holder terms and the AND3 of the grant,
   // then this OR4 of the bank grants and the error accept: five gate levels (four from a fixed
-  // request to another fixed requester's ready).
+  // request to another fixed requester's ready; a fixed request's write and byte enables meet
+  // its valid in the AND with the registered read-modify-write hold).
   // ------------------------------------------------------------------------------------------
   logic [TcmNumPorts-1:0] itcm_port_gnt;
   logic                   unused_itcm_scrub_gnt;
