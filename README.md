@@ -76,8 +76,11 @@ Each item is in RTL, wired into `idscp_top` in both configurations and exercised
 - **TCM subsystem**: 64-bit ITCM and two-bank DTCM with SECDED, a compute hart's 8-byte DTCM
   access granted by both banks in one cycle (single-copy atomic), a background scrubber with a
   bounded wait, corrected words written back on read, error injection, protected control and
-  held state, AMO unit, fixed priority for the control core with an anti-starvation counter,
-  and a hardware firewall.
+  held state, AMO unit, fixed priority for the control core, a starvation count per compute
+  port and a per-bank reservation that bounds the wait of every compute port and of the
+  scrubber whatever the phase of the other requesters (a compute hart's intermittent TCM
+  loads against other harts' fetches and the control core's fetches or sub-word stores), and a
+  hardware firewall.
 - **Context transfer queue**: 16 triplicated entries (4 in bringup-min), destination mask, word
   count, broadcast and shared modes, abort, hand-over interrupts, a source reader from the TCM
   and a per-hart register loader through the debug path.
