@@ -157,6 +157,15 @@ Settings
   path's hold check starts with no margin from the port; an asap7 ``BUFx2`` driving every
   input and a 4 fF load on every output (about four ``BUFx2`` inputs and their wire, the load
   the flow's synthesis step assumes per output).
+* ``unit.sdc`` takes a unit's clk_core port delays against the clock's arrival at one of the
+  unit's own flops (``-reference_pin``, the first clk_core register's clock pin): a unit laid
+  out alone shares the complex's clock tree with its neighbours, so after clock-tree synthesis
+  a port is timed against the edge its flops see, not against the ideal edge that no flop
+  sees. With the ideal edge, every input path into a flop showed a hold violation of the whole
+  insertion delay (``make pnr UNIT=idscp_axi_sub``: 1,092 hold buffers inserted against
+  -122 ps on the FIFO inputs, then the flow stopped on the resizer's buffer limit); the skew
+  between the neighbours stays in the 50 ps of the minimum output delay. Before clock-tree
+  synthesis the reference is the ideal edge, so synthesis results are unchanged.
 * ``unit.sdc`` adds a setup uncertainty of 50 ps and a hold uncertainty of 10 ps on each
   clock, a 320 ps transition limit, and ``test_mode_i`` held at 0 by case analysis (the scan
   bypass of the reset synchronizers is not timed); its comments say how each asynchronous
