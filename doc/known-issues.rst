@@ -87,9 +87,7 @@ Limitations found in review and by the tests
   on ``rst_core_ni`` only, sample the complex's outputs at the edge after the one that sets
   ``NDMRESET`` and ignore them then; the path from the ``NDMRESET`` flop through the complex's
   reset synchronizer and the reset pins to those inputs is a reset-domain crossing that the SDC
-  does not constrain (reset paths are not timed before clock-tree synthesis), and the design with
-  this change was not synthesized at the whole top in server-main (bringup-min: synthesis
-  page). The ports learn the end of the complex's reset from ``u_sync_dbg`` in the top level's
+  does not constrain (reset paths are not timed before clock-tree synthesis). The ports learn the end of the complex's reset from ``u_sync_dbg`` in the top level's
   glue unit. An AW that the manager granted before the reset is completed with WSTRB-0 beats
   even where the client's data had reached the manager. A manager write burst cut by the reset
   with more beats than the write buffer holds is completed by the filler but no client issues
@@ -161,12 +159,15 @@ Limitations found in review and by the tests
   then lost (as specified).
 * The voters of copies B and C of a register whose ``en_i`` is tied high drive only
   ``mismatch_o``; as library cells they stay in the netlist (two majority cells per such bit).
-* Synthesis of single units (synthesis page, "Last runs of single units"): at their last
-  runs, before this release's port constraints, ``idscp_cmp_core`` (+177.7 ps, to its
-  testbench-only ``trace_o``), ``idscp_tcm`` (+226.0 ps), ``idscp_lsu`` (+157.2 ps, the next
-  item) and ``idscp_axi_mgr`` (+171.1 ps) are below the +250 ps margin alone, the last three on
-  port-to-port paths that spend 60 % of the period on the two port budgets. The whole top
-  meets it in both configurations (at the RTL before this release's last unit changes).
+* Synthesis of single units (synthesis page, "Last runs of single units"): ``idscp_tcm`` at
+  the current RTL (+198.2 ps; +226.0 ps before the bank reservation, two runs of the
+  reservation: +184.1 ps, then +198.2 ps with the fixed grants on registered holder terms) and,
+  at their last runs before this release's port constraints, ``idscp_cmp_core`` (+177.7 ps, to
+  its testbench-only ``trace_o``), ``idscp_lsu`` (+157.2 ps, the next item) and
+  ``idscp_axi_mgr`` (+171.1 ps) are below the +250 ps margin alone, the last three and the TCM
+  on port-to-port paths that spend 60 % of the period on the two port budgets. The whole top
+  meets it in both configurations at the current RTL (+430.7 ps server-main, +491.9 ps
+  bringup-min).
 * Layout unit by unit (synthesis page, "Paths the unit-by-unit layout leaves unchecked"): the
   paths between units (each half held only to its port budget, which together allow more than
   a period), the wires between units, the top level's combinational merges, the reset
@@ -267,14 +268,14 @@ Limitations found in review and by the tests
   load and asks for its redirect one cycle later through the debug resume's port, so the branch
   update of a younger instruction of the hart can reach the front end's committed history and
   return stack before that redirect (a prediction cost, as after a debug halt by a trigger; not
-  measured). The top level was not synthesized after the change (the unit alone shows no path
-  from the data RAM to ``replay``, ``fault`` or ``poison``).
+  measured). The unit alone shows no path from the data RAM to ``replay``, ``fault`` or
+  ``poison``.
 * Load-store unit timing (synthesis page, "Load-store unit", the unit alone, 2026-12-20): the
   worst path, ``hart_cancel_i`` through the decision's cancel gating and the load alignment
   into the sign-extension bits of ``lsu_rsp_o``, has +157.2 ps with the TCM turn (+177.6 ps
   before it, +213.9 ps before the data cache's row registers) with the unit constraints' 750 ps
   port delays at both ends, below the +250 ps margin; the data RAM reaches the response with
-  +298.8 ps. The whole top has not been synthesized at this RTL.
+  +298.8 ps. The whole top at this RTL meets the margin (synthesis page, "Whole top level").
 * Uncached accesses: a register parity error found on the re-issue of a device or peripheral
   access stops the hart after the access was performed (the instruction never retires); the
   hart then needs a restart, which discards its context. Found by reasoning, not tested.
@@ -314,7 +315,8 @@ Limitations found in review and by the tests
 * ``syn/idscp.sdc`` has no exception for the always-on inputs into ``clk_core``, on the
   reasoning that under the case analysis of ``test_mode_i`` no path from ``rst_aon_ni`` or
   ``mtime_tick_i`` ends in clk_core (the synthesis page, "Settings"); ``make synth`` of the
-  whole top has not been run since, only the watchdog unit's.
+  whole top at the current RTL passes ``check_setup`` with no unclocked or unconstrained pin in
+  both configurations.
 * ``make synth UNIT=<module>`` fails its triplication check on a unit without triplicated
   state (the watchdog: "no triplicated register or reset synchronizer found"), after its
   timing report is written.

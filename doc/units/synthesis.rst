@@ -277,11 +277,11 @@ Whole top level
 
 ``make synth NUM_CORES=2`` (server-main) and ``make synth SYN_CFG=bringup-min NUM_CORES=2``,
 slow corner (WC), before placement (ideal clocks, no wires, reset nets unbuffered), with the
-port constraints above; one run each (server-main 69 minutes of synthesis at a load average of
-20 to 50, bringup-min 21 at 2 to 13). Cells include
-the RAM macros; area is the library area in square microns, standard cells and RAM macros
-apart. The worst path is over all paths, ports included; none of them ends at a
-testbench-only port (the top has none).
+port constraints above; one run each, at the RTL with the TCM banks' reservation (server-main
+70 minutes of synthesis at a load average of 5 to 15, bringup-min 30). Cells include the RAM
+macros; area is the library area in square microns, standard cells and RAM macros apart. The
+worst path is over all paths, ports included; none of them ends at a testbench-only port (the
+top has none).
 
 .. list-table::
    :header-rows: 1
@@ -292,24 +292,23 @@ testbench-only port (the top has none).
      - worst setup slack (ps)
      - worst path
      - triplication, ``check_setup``
-   * - server-main, commit ``b95b5c9`` (the reset state from its own flop; the later split of
-       the top's own cells into ``idscp_top_glue`` moves no logic)
-     - 396,539 (70)
-     - 52,647 + 93,200
-     - **+409.3** (TNS 0)
-     - a DTCM bank's RAM macro (``u_tcm.gen_dtcm_bank[0]``) through the bank's SECDED
-       correction and the AMO unit's arithmetic into the pending write's second data copy
-       (``wr_data_b_q[31]``): arrival 2,020.7 ps, 218 ps of it the macro's read
+   * - server-main, commit ``7978905`` (the release's RTL but for two assertions of the TCM
+       arbiter and a comment, none of which reaches synthesis)
+     - 406,325 (72)
+     - 53,966 + 93,700
+     - **+430.7** (TNS 0)
+     - copy A of the control core's memory-stage instruction register (``u_mw_insn_q``, bit 97)
+       through its voter and the forwarding into the multiplier's partial-product register
+       (``u_partial_q``, copy C, bit 130): arrival 1,984.7 ps
      - passed: 192 registers, 5,332 voted bits (1 constant), 2 reset synchronizers; no
        unclocked or unconstrained pin
-   * - bringup-min, commit ``06e4881`` (the AXI4 ports on ``rst_core_ni`` only, the
-       subordinate's readies behind its port-open flop)
-     - 281,526 (12)
-     - 38,070 + 6,922
-     - **+448.0** (TNS 0)
-     - copy B of the control core's memory-stage instruction register (``u_mw_insn_q``, bit
-       97), through its voter and the control core's logic into copy A of the same register
-       (bit 94): arrival 1,990.0 ps
+   * - bringup-min, commit ``6753241`` (the release's RTL but for a comment)
+     - 281,228 (12)
+     - 38,063 + 6,922
+     - **+491.9** (TNS 0)
+     - copy B of the control core's memory-stage instruction register (bit 30) through its
+       voter and the control core's logic into copy A of the context queue's source-reader
+       state (``u_ctq.u_reader.u_state_q``, bit 37): arrival 1,915.9 ps
      - passed: 162 registers, 4,518 voted bits (1 constant), 2 reset synchronizers; no
        unclocked or unconstrained pin
 
@@ -323,7 +322,7 @@ flop, behind six inverters and buffers that the check did not walk through, and 
 bit (no AMO unit in that bank) is tied off by a ``TIELO`` cell in all three copies, which the check
 now reads as a constant.
 
-The named paths (``sta.tcl``; slack in ps):
+The named paths (``sta.tcl``; slack in ps, arrival in ps after it):
 
 .. list-table::
    :header-rows: 1
@@ -332,20 +331,17 @@ The named paths (``sta.tcl``; slack in ps):
      - server-main
      - bringup-min
    * - compute branch resolution to issue: from an EX operand register (``ex_q``) through the
-       branch compare, the mispredict and the per-hart flush to the RR stage register
-       (``rr_q``), arrival 1,806.2 ps in server-main
-     - +624.4
-     - +756.5 (arrival 1,685.1)
-   * - load-store response into the compute pipeline: from a load-store request register
-       (``u_lsu.u_front.rq_o``) through the response decision and the buffer trees of its
-       fan-out into a register-file scrubber flag of hart 0, arrival 1,902.5 ps
-     - +536.1
-     - +579.0 (arrival 1,851.5)
-   * - data-cache lookup: a data RAM macro of way 1 through the lookup (SECDED decode, way
-       select, alignment) and the load result's writeback into a register-file word of hart 1
-       (``u_odd``), arrival 1,875.9 ps
-     - +565.3
-     - +714.2 (way 0, arrival 1,716.3)
+       branch compare, the mispredict and the per-hart flush to the issue stage's state
+     - +739.4 (1,670.8, into the divider's claim turn)
+     - +820.4 (1,610.5, into ``rr_q``)
+   * - load-store response into the compute pipeline: from the load-store unit's state through
+       the response decision and the buffer trees of its fan-out into a register-file word
+     - +533.0 (1,897.5, from the data cache's scrubber)
+     - +567.7 (1,873.8, from ``u_lsu.u_front.rq_o``)
+   * - data-cache lookup: a data RAM macro through the lookup (SECDED decode, way select,
+       alignment) and the load result's writeback into a register-file word
+     - +571.7 (1,858.8)
+     - +657.2 (1,784.3)
 
 Layout of bringup-min, unit by unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
