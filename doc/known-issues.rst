@@ -258,8 +258,9 @@ Limitations found in review and by the tests
   256. An AXI4 request already presented is never withdrawn; the core's time-out covers only
   the wait for its response.
 * Peripheral crossbar: the tagged requester's response path (rank among same-cycle arrivals,
-  write-pointer add, buffer entry select) is estimated at about fifteen gate levels and has
-  not been synthesized for timing.
+  write-pointer add, buffer entry select) is estimated at about fifteen gate levels; the
+  crossbar alone was not synthesized at this RTL (the whole top meets the margin, every path
+  included).
 * Data cache: a store lost to a store-buffer parity error is visible to loads answered before
   the entry is dropped (from the store's cache write on); loads answered from the drop's error
   event on replay until the invalidation sweep has ended.
