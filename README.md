@@ -202,15 +202,12 @@ cache scrubbers and ended with one data-cache upset neither logged nor rewritten
 array-only campaign (60 upsets) after the cache and register-file scrubbers logged, saw
 rewritten or found dead every upset (see the test plan and the known-issues list).
 Synthesis (`make synth`, slow corner, before placement, one run each; the synthesis page has
-the runs): the whole top meets the specified +250 ps setup margin in both configurations,
-server-main +409.3 ps (396,539 cells, at a commit before this release's last changes to the
-caches, the TCM arbitration paths, the AXI4 ports and the watchdog, which were synthesized as
-units only; worst path a DTCM macro through SECDED correction and the AMO arithmetic into the
-bank's pending write data) and bringup-min +448.0 ps (281,526 cells, at this release's RTL
-but for the load-store unit's TCM turn);
-named there: the compute branch resolution to issue +624.4 / +756.5 ps, the load-store
-response into the compute pipeline +536.1 / +579.0 ps, the data-cache lookup +565.3 /
-+714.2 ps (server-main / bringup-min). Both netlists pass the
+the runs): the whole top meets the specified +250 ps setup margin in both configurations at
+this release's RTL, server-main +430.7 ps (406,325 cells) and bringup-min +491.9 ps (281,228
+cells), both worst paths from the control core's memory-stage instruction register through its
+voter; named there: the compute branch resolution to issue +739.4 / +820.4 ps, the load-store
+response into the compute pipeline +533.0 / +567.7 ps, the data-cache lookup +571.7 /
++657.2 ps (server-main / bringup-min). Both netlists pass the
 triplication check and OpenSTA's `check_setup`. Layout (`make pnr UNIT=...`, bringup-min): the
 top level's glue unit, the tag echo and the fetch-enable synchronizer routed with no router
 DRC violation, no unrouted net and no negative setup or hold slack at WC and BC (glue unit:
