@@ -2478,10 +2478,11 @@ model follows the observed grant for that cycle.
 ``tcm_scrub_wait``
   ``cmp_d`` streams reads into DTCM bank 0 and ``ctrl_if`` into the ITCM in every cycle while
   the scrubber requests in every cycle, with no injected error, so that every scrubber request
-  and grant is predicted: after ``ScrubMaxWait`` (16) denied cycles the request is urgent, a
-  candidate for the reservation, holds it from the next cycle and is granted there (on the ITCM
-  possibly one cycle later for the owed turn): denied exactly 16 cycles on the compute-only
-  bank, 16 or 17 on the ITCM, never on the idle bank, and the streams keep flowing.
+  and grant is predicted: after ``ScrubMaxWait`` (16) denied cycles the request is urgent; at
+  the end of that urgent cycle, denied too, it is a candidate for the reservation, holds it
+  from the next cycle and is granted there (on the ITCM possibly one cycle later for the owed
+  turn): denied exactly 17 cycles on the compute-only bank, 17 or 18 on the ITCM, never on the
+  idle bank, and the streams keep flowing.
 ``tcm_scrub_collide``
   The corner case "a scrubber write-back colliding with a control-core store to the same
   word": a control-core store to a word, accepted in the cycle after the scrubber read that
