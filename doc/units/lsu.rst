@@ -759,8 +759,8 @@ cycles, no replay), while a store right behind a request of its hart costs one r
 TCM turn
 --------
 
-The TCM compute data port is shared by the harts, and the TCM arbiter's anti-starvation counter
-bounds the wait of the port, not of a hart (:doc:`tcm`, "Arbitration"). A refused TCM access is
+The TCM compute data port is shared by the harts, and the TCM arbiter's starvation count and
+reservation bound the wait of the port, not of a hart (:doc:`tcm`, "Arbitration"). A refused TCM access is
 withdrawn, never held (a store is performed only in the cycle the pipeline issues it), so the
 unit bounds each hart's wait by admission (``idscp_lsu_tcm_turn``). Per TCM (ITCM; DTCM, both
 banks together) it keeps in registers a mask of the harts whose request to that TCM was refused
