@@ -3752,8 +3752,8 @@ register           inj_i, or a one-cycle reset pulse of any
                    fault-free register, the copies agree again
                    one cycle after the upset
 error management   grant one-hot, only held, highest held       bound in ``emu``
-unit allocation,   severity; next-cycle banks, records, counts,
-3 inputs, 2 and 3  lost and the SoC outputs against a
+unit allocation,   severity; next-cycle banks, records,
+3 inputs, 2 and 3  counts, lost and the SoC outputs against a
 banks              reference allocation (lowest free, else
                    lowest lower severity, else lost and
                    counted by the lowest same-source bank)
