@@ -418,24 +418,21 @@ The checks shown failing once, each on a case that must fail:
 Netlist check from X
 ~~~~~~~~~~~~~~~~~~~~
 
-``make netlist-x SYN_CFG=bringup-min`` on the netlist of the bringup-min run above (281,526
+``make netlist-x SYN_CFG=bringup-min`` on the netlist of the bringup-min run above (281,228
 cells, the asap7 cell models and the macro models; Icarus Verilog 13): every control output
-known in each of the 2,000 cycles after reset, ``NETLIST X CHECK PASSED``; 45 s to compile
-and 10 minutes to simulate. The same check on the server-main netlist of ``b95b5c9``
-(``SYN_CFG=server-main``) passed too. The check watches the ports only: which internal state
-was still unknown, and how far the control core got after the TCMs' zero fill, was not
-examined.
+known in each of the 2,000 cycles after reset, ``NETLIST X CHECK PASSED``; 35 s to compile and
+14 minutes to simulate on a loaded machine. The same check on the server-main netlist of the
+run above (``SYN_CFG=server-main``) passed too. The check watches the ports only: which
+internal state was still unknown, and how far the control core got after the TCMs' zero fill,
+was not examined.
 
 ``make netlist-boot SYN_CFG=bringup-min`` on the same netlist: ``NETLIST BOOT TEST PASSED:
-doorbell_o set, sum 55``. Each of the 16 boot-load writes is answered OKAY, the first presented
-at the first clk_core edge after the release; ``doorbell_o`` rises 79 cycles after the fetch
-enable, as with the same testbench on the RTL in Verilator (not a make target; there the first
-write's W beat is taken at the fourth edge after the release, its address at the eighth, and its
-answer comes after the TCMs' zero fill); 45 s to compile and 3.5 minutes to simulate. Shown
-failing: on the netlist of ``530efb8``, whose subordinate's readies were high while its FIFOs
-were still held in reset, the first write was taken at the first edge after the release and
-never answered; the same testbench on the RTL of ``530efb8`` in Verilator fails the same way
-(``NETLIST BOOT TEST FAILED: no write response``).
+doorbell_o set, sum 55``; ``doorbell_o`` rises 79 cycles after the fetch enable, as with the same
+testbench on the RTL in Verilator (not a make target); 45 s to compile and 3.5 minutes to
+simulate. Shown failing at an earlier commit: on the netlist of ``530efb8``, whose subordinate's
+readies were high while its FIFOs were still held in reset, the first write was taken at the
+first edge after the release and never answered; the same testbench on the RTL of ``530efb8`` in
+Verilator fails the same way (``NETLIST BOOT TEST FAILED: no write response``).
 
 Watchdog unit, reset-domain crossing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
