@@ -824,6 +824,10 @@ At the RTL with the bank reservation (2026-12-20):
   ``cmp_d_req_i`` (address) to ``sub_req_ready_o``, port to port at the 30 % budgets, below the
   +250 ps margin (synthesis page, "Last runs of single units"; +226.0 ps before the
   reservation); inside the whole top that path is timed end to end.
+* ``make pnr UNIT=idscp_tcm`` (bringup-min): 18,969 cells, every net routed, no router DRC
+  violation, setup +7.3 / +515.7 ps and hold +41.9 / +8.6 ps at WC / BC (synthesis page,
+  "Layout of bringup-min, unit by unit"); the WC setup path is the port-to-port path from
+  ``cmp_if_req_i`` to ``cmp_d_req_ready_o`` at the 30 % budgets, register to register +587.5 ps.
 * The top-level tests of the reservation: ``top_itcm_ld_fair`` and ``top_dtcm_ld_fair`` (test
   plan), and ``lsu_tcm_fair`` through the load-store unit.
 * Not run: ``make coverage``.
