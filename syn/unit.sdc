@@ -103,6 +103,15 @@ if {[llength $aon_clk_ports] > 0} {
 } elseif {[llength $aon_inputs] + [llength $aon_outputs] > 0} {
   error "unit.sdc: always-on ports without a clk_aon_i port"
 }
+# Exception: hold is not checked from an input port to an output port. Such a path runs from
+# a flop of one neighbour through this unit to a flop of another; the launching neighbour's
+# own output delay (the 50 ps minimum above) already keeps its data until 50 ps after its clock
+# edge, which covers the capturing flop's hold time and the skew between the two, so the path
+# through this unit needs no delay of its own. Checking it against the minimum input delay of
+# 0 would ask every feedthrough (a multiplexer of responses) for the whole 50 ps again.
+# Setup is checked on these paths like on any other.
+set_false_path -hold -from $core_inputs -to $core_outputs
+
 set_driving_cell -lib_cell $io_driving_cell -pin Y [delete_from_list [all_inputs] $clock_ports]
 set_load $io_load [all_outputs]
 
