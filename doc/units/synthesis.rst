@@ -166,6 +166,13 @@ Settings
   -122 ps on the FIFO inputs, then the flow stopped on the resizer's buffer limit); the skew
   between the neighbours stays in the 50 ps of the minimum output delay. Before clock-tree
   synthesis the reference is the ideal edge, so synthesis results are unchanged.
+* ``unit.sdc`` checks no hold from an input port to an output port: such a path runs from a
+  flop of one neighbour through the unit to a flop of another, and the launching neighbour's
+  own minimum output delay (50 ps after its clock edge) already covers the capturing flop's hold
+  time and the skew between them. Checked against the minimum input delay of 0, every
+  feedthrough asked for the whole 50 ps again (``make pnr UNIT=idscp_tcm_port_mux``: 254
+  response outputs at -48.9 ps, 143 hold buffers, then the resizer's buffer limit). Setup is
+  checked on these paths.
 * ``unit.sdc`` adds a setup uncertainty of 50 ps and a hold uncertainty of 10 ps on each
   clock, a 320 ps transition limit, and ``test_mode_i`` held at 0 by case analysis (the scan
   bypass of the reset synchronizers is not timed); its comments say how each asynchronous
