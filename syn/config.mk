@@ -73,6 +73,11 @@ export ADDITIONAL_LIBS = $(foreach m,$(IDSCP_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(
 # Floorplan and placement (make pnr).
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55
+# Hold repair aims 20 ps above the constraint: the flow repairs hold after clock-tree synthesis
+# and global routing with parasitics estimated from placement and global routes, and the
+# detailed routes' parasitics then moved registered outputs of idscp_axi_mgr by a few ps below
+# it (-2.7 ps at BC, a flop straight into err_o); the margin keeps the final check positive.
+export HOLD_SLACK_MARGIN ?= 20
 export MACRO_PLACE_HALO  = 2 2
 
 # Macros with no GDS in the platform: the fakeram and fakeregfile macros are abstract views,
