@@ -173,6 +173,11 @@ Settings
   feedthrough asked for the whole 50 ps again (``make pnr UNIT=idscp_tcm_port_mux``: 254
   response outputs at -48.9 ps, 143 hold buffers, then the resizer's buffer limit). Setup is
   checked on these paths.
+* ``HOLD_SLACK_MARGIN = 20``: the flow repairs hold after clock-tree synthesis and global
+  routing with parasitics estimated from placement and global routes; the detailed routes then
+  moved registered outputs of ``idscp_axi_mgr`` a few ps below the constraint (-2.7 ps at BC,
+  a flop straight into ``err_o``). Repairing to 20 ps above the constraint keeps the final
+  check positive.
 * ``unit.sdc`` adds a setup uncertainty of 50 ps and a hold uncertainty of 10 ps on each
   clock, a 320 ps transition limit, and ``test_mode_i`` held at 0 by case analysis (the scan
   bypass of the reset synchronizers is not timed); its comments say how each asynchronous
