@@ -61,10 +61,15 @@ Features not yet built
 Missed targets
 --------------
 
-* Layout (``make pnr``, synthesis page, "Layout of bringup-min, unit by unit"): only the top
-  level's glue unit, the tag echo and the fetch-enable synchronizer (this release) and the
-  watchdog (commit ``e310edc``) were laid out; the other 16 units of ``PNR_UNITS`` were not, so
-  ``make pnr`` as a whole has not run and the release's layout checks are not shown.
+* Layout (``make pnr``, synthesis page, "Layout of bringup-min, unit by unit"): 17 of the 20 units
+  of ``PNR_UNITS`` were laid out at this release's RTL and constraints and passed every check
+  (``idscp_axi_sub``, ``idscp_tcm``, ``idscp_tcm_port_mux``, ``idscp_intc``, ``idscp_emu``,
+  ``idscp_cmp_frontend``, ``idscp_periph_xbar``, ``idscp_dbg``, ``idscp_hrc``, ``idscp_icache``,
+  ``idscp_ctq``, ``idscp_wdt``, ``idscp_sync_2ff_tmr``, ``idscp_sysctrl``, ``idscp_top_glue``,
+  ``idscp_periph_tag_echo``, ``idscp_axi_mgr``); ``idscp_ctrl_core``, ``idscp_cmp_pipeline``,
+  ``idscp_lsu`` were not (the largest of them take one to three hours each and one at a time), so
+  ``make pnr`` as a whole has not run and the release's layout checks are not shown for those
+  units.
 
 * Continuous integration: ``.ci/run`` (set-up, ``make lint``, ``make formal``, ``make elab``,
   ``make test``) on a clean clone with an empty HOME took 46 minutes on an 8-core machine

@@ -358,9 +358,154 @@ The named paths (``sta.tcl``; slack in ps, arrival in ps after it):
 Layout of bringup-min, unit by unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr UNIT=<unit>`` (bringup-min, ``syn/unit.sdc``), one run each; the setup and hold
-columns are the worst slack at the slow (WC) and fast (BC) corners after routing (parasitics
-estimated from global routing), TNS 0 in every column.
+``make pnr UNIT=<unit>`` (bringup-min, ``syn/unit.sdc``), one run each; the setup and hold columns
+are the worst slack at the slow (WC) and fast (BC) corners after routing (parasitics estimated
+from global routing), TNS 0 in every column. At this release's RTL (commit ``6753241`` and later
+commits, whose RTL changes are comments), with the constraints of this release; the letters say
+which of its three layout settings a run had, each added when a run before it failed
+(`Settings`_): A, the port delays against a flop's clock pin; B, no hold check from an input port
+to an output port; C, hold repair with a 20 ps margin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit (settings)
+     - cells
+     - area (um2)
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - router DRC
+     - unrouted
+   * - ``idscp_axi_sub`` (A)
+     - 5,452
+     - 685
+     - +232.2 / +627.4
+     - +26.1 / +2.1
+     - 0
+     - 0
+   * - ``idscp_tcm`` (A)
+     - 18,969
+     - 7,892
+     - +7.3 / +515.7
+     - +41.9 / +8.6
+     - 0
+     - 0
+   * - ``idscp_tcm_port_mux`` (A, B)
+     - 717
+     - 53
+     - +559.2 / +768.8
+     - +25.8 / +5.0
+     - 0
+     - 0
+   * - ``idscp_intc`` (A, B)
+     - 7,601
+     - 926
+     - +516.8 / +1164.0
+     - +2.8 / +1.3
+     - 0
+     - 0
+   * - ``idscp_emu`` (A, B, C)
+     - 21,447
+     - 2,671
+     - +572.8 / +1184.4
+     - +46.0 / +13.1
+     - 0
+     - 0
+   * - ``idscp_cmp_frontend`` (A, B, C)
+     - 26,407
+     - 3,526
+     - +528.8 / +1157.6
+     - +45.6 / +15.3
+     - 0
+     - 0
+   * - ``idscp_periph_xbar`` (A, B, C)
+     - 17,046
+     - 2,130
+     - +230.9 / +619.9
+     - +55.2 / +13.6
+     - 0
+     - 0
+   * - ``idscp_dbg`` (A, B, C)
+     - 7,216
+     - 766
+     - +423.2 / +691.9
+     - +52.4 / +15.4
+     - 0
+     - 0
+   * - ``idscp_hrc`` (A, B, C)
+     - 6,324
+     - 830
+     - +904.4 / +1345.7
+     - +42.1 / +17.4
+     - 0
+     - 0
+   * - ``idscp_icache`` (A, B, C)
+     - 11,338
+     - 1,750
+     - +461.1 / +730.4
+     - +42.3 / +6.9
+     - 0
+     - 0
+   * - ``idscp_ctq`` (A, B, C)
+     - 11,372
+     - 1,405
+     - +650.5 / +1197.0
+     - +47.4 / +17.2
+     - 0
+     - 0
+   * - ``idscp_wdt`` (A, B, C)
+     - 3,401
+     - 394
+     - +992.4 / +1385.1
+     - +56.8 / +18.1
+     - 0
+     - 0
+   * - ``idscp_sync_2ff_tmr`` (A, B, C)
+     - 93
+     - 4
+     - +1510.9 / +1613.9
+     - +52.2 / +17.5
+     - 0
+     - 0
+   * - ``idscp_sysctrl`` (A, B, C)
+     - 2,414
+     - 292
+     - +1026.8 / +1407.0
+     - +51.2 / +17.2
+     - 0
+     - 0
+   * - ``idscp_top_glue`` (A, B, C)
+     - 484
+     - 41
+     - +763.4 / +863.9
+     - +52.2 / +18.2
+     - 0
+     - 0
+   * - ``idscp_periph_tag_echo`` (A, B, C)
+     - 141
+     - 14
+     - +1328.5 / +1529.1
+     - +53.4 / +19.0
+     - 0
+     - 0
+   * - ``idscp_axi_mgr`` (A, B, C)
+     - 18,809
+     - 2,432
+     - +134.4 / +566.2
+     - +48.4 / +14.5
+     - 0
+     - 0
+
+Each row passed every check of the table (the floorplan's ``check_setup`` found no unclocked or
+unconstrained pin). Failed runs on the way, all at this release's RTL: ``idscp_axi_sub`` with the
+port delays against the ideal edge (1,092 hold buffers against -122 ps on its FIFO inputs, then
+the resizer's buffer limit); ``idscp_tcm_port_mux`` with A only (254 response outputs of its
+feedthrough at -48.9 ps, 143 buffers, the buffer limit), and earlier with too small a core for its
+555 ports; ``idscp_periph_xbar`` with A only (-1.0 ps hold at BC, a feedthrough from ``tgt_rsp_i``
+to ``rsp_o``); ``idscp_axi_mgr`` with A and B (-2.7 ps hold at BC, a flop straight into
+``err_o``). Not laid out at this release's RTL and constraints: ``idscp_ctrl_core``,
+``idscp_cmp_pipeline``, ``idscp_lsu``; so ``make pnr`` as a whole has not run. The earlier runs of
+some of them, at earlier RTL and before the settings above:
 
 .. list-table::
    :header-rows: 1
@@ -409,10 +554,6 @@ estimated from global routing), TNS 0 in every column.
      - +47.2 / +18.8
      - 0
      - 0
-
-Each of the first three passed every check of the table (the floorplan's ``check_setup`` found
-no unclocked or unconstrained pin). The other 16 units of ``PNR_UNITS`` were not laid out, and
-the watchdog not with this release's port constraints, so ``make pnr`` as a whole has not run.
 
 The checks shown failing once, each on a case that must fail:
 
@@ -521,12 +662,9 @@ those paths are timed end to end, and the whole-top runs above meet the margin.
 What was not run
 ~~~~~~~~~~~~~~~~
 
-* ``make pnr`` of the 16 other units (and of the watchdog at this RTL), so no figure of the
-  control core, the compute core, the caches, the TCM or the bus units is after placement,
-  and the release check "every net routed, no router DRC violation, no negative setup or hold
-  slack at either corner" is shown for the three small units above only (and for the
-  watchdog at an earlier RTL, before the unrouted count existed).
-* ``make netlist-boot`` and ``make netlist-x`` in server-main at the current RTL (its netlist is
-  of ``b95b5c9``, before the subordinate's port-open flop), and any top-level test on the
-  netlist other than ``netlist_boot``.
-* Any single-unit synthesis at the current RTL.
+* ``make pnr`` of ``idscp_ctrl_core``, ``idscp_cmp_pipeline``, ``idscp_lsu`` at this release's RTL
+  and constraints, so the release check "every net routed, no router DRC violation, no negative
+  setup or hold slack at either corner" is shown for the 17 units of the table above only.
+* ``make netlist-boot`` in server-main, and any top-level test on a netlist other than
+  ``netlist_boot``.
+* Single-unit synthesis at the current RTL of any unit but the TCM subsystem.
