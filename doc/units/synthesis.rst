@@ -497,14 +497,12 @@ to an output port; C, hold repair with a 20 ps margin.
      - 0
 
 Each row passed every check of the table (the floorplan's ``check_setup`` found no unclocked or
-unconstrained pin). Failed runs on the way (at this release's RTL, or for a unit this release does
-not change at the commit before it): ``idscp_axi_sub`` with the port delays against the ideal edge
-(1,092 hold buffers against -122 ps on its FIFO inputs, then the resizer's buffer limit);
-``idscp_tcm_port_mux`` with A only (254 response outputs of its feedthrough at -48.9 ps, 143
-buffers, the buffer limit), and, at the commit before this release (the same RTL for that unit),
-with too small a core for its 555 ports; ``idscp_periph_xbar`` with A only (-1.0 ps hold at BC, a
-feedthrough from ``tgt_rsp_i`` to ``rsp_o``); ``idscp_axi_mgr`` with A and B (-2.7 ps hold at BC,
-a flop straight into ``err_o``). Not laid out at this release's RTL and constraints:
+unconstrained pin). The runs that failed on the way, each the reason of a setting (`Settings`_
+gives their figures): ``idscp_axi_sub`` with the port delays against the ideal edge;
+``idscp_tcm_port_mux`` with A only, and before that with too small a core for its 555 ports;
+``idscp_periph_xbar`` with A only (-1.0 ps hold at BC, a feedthrough from ``tgt_rsp_i`` to
+``rsp_o``); ``idscp_axi_mgr`` with A and B. For a unit this release does not change, a failed run
+was at the commit before it. Not laid out at this release's RTL and constraints:
 ``idscp_ctrl_core``, ``idscp_cmp_pipeline``, ``idscp_lsu``; so ``make pnr`` as a whole has not
 run. Earlier runs of four units of the table, at earlier RTL and before the settings above:
 
