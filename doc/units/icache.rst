@@ -475,8 +475,10 @@ come in this one) or Ready (the word is held for the hart's next fetch of it).
 
 Bound: let *W* be the longest wait of a compute fetch request that is presented in every cycle
 (TCM subsystem page, "Arbitration": with *L* = ``TCM_STARVE_LIMIT`` (0 taken as 1), *W* = *L* +
-4 when no compute data request reads the ITCM and nothing writes it; more while ``cmp_d``
-holds the ITCM's reservation or the ITCM is busy). A fetch answered ``hit = 0`` in cycle 1
+4 when no compute data request reads the ITCM and nothing writes it; in general *W* = *L* + 12
++ 3 *E*, *E* the write-back busy cycles, since a holding of ``cmp_d`` or the scrubber delays
+the port at most 4 + *E* cycles: while ``cmp_d`` holds and does not request, this port is
+granted in its place). A fetch answered ``hit = 0`` in cycle 1
 (request in cycle 0) has its entry waiting from the end of cycle 1; at most ``NumHarts`` - 1
 other entries are taken before it, one after the other, each within *W* cycles of being the
 head, so its read is taken at the latest in cycle 1 + ``NumHarts`` *W*, and its wake comes at

@@ -795,7 +795,16 @@ the mask gets the turn after at most ``NumHarts`` - 1 other turns, so a refused 
 granted within ``NumHarts`` ((*L* + 2 + *E*) *P* + *R*) cycles of its first refusal (``lsu_tcm_fair``: four harts, *L* = 8, the
 testbench's round-robin issue with *P* at most 7). This holds whatever the phase of the other
 requesters' use of the TCM: the control core's fetches and sub-word stores, the subordinate's
-writes and the instruction cache's waiting fetches.
+reads and writes and the instruction cache's waiting fetches.
+
+The replay loop includes the fetches of the replayed instructions (compute pipeline page,
+"Load-store interface"). When the hart's code is in the ITCM and its access goes to the ITCM,
+those fetches go through the ITCM's ``cmp_if`` port while ``cmp_d`` waits: before ``cmp_d``
+holds the reservation each waits as a compute fetch (at most *W*, instruction cache page, "ITCM
+bypass"), and while it holds they are granted in its place (:doc:`tcm`, "Arbitration"), each
+within 2 + *E* cycles of its presentation, so *P* as holder is the loop with no wait for the
+fixed group. A DTCM access gets no such help: its replay's ITCM fetches wait as compute
+fetches, and the DTCM bound above needs the loop with those waits within ``TcmTurnTimeout``.
 
 Cost: while a hart waits for a TCM, the other harts' accesses to that TCM wait for it too,
 including accesses to the other DTCM bank; a hart running alone or without refusals is

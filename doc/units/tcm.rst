@@ -20,9 +20,9 @@ idscp_tcm_pkg.sv      port and error-event indices, the number of error-event ou
                       syndrome, the sweep engine's states
 idscp_tcm_amo.sv      32-bit AMO arithmetic (combinational)
 idscp_tcm_arb.sv      per-bank arbiter: fixed priority, per-requester starvation counts,
-                      the reservation and the fixed group's owed turn, the read-modify-write
-                      hold, scrubber slot, the terms of a compute 8-byte block access that
-                      needs both DTCM banks
+                      the reservation, grants in the holder's place, the fixed group's
+                      owed turns, the read-modify-write hold, scrubber slot, the terms of
+                      a compute 8-byte block access that needs both DTCM banks
 idscp_tcm_sweep.sv    per-bank sweep engine: zero fill after reset, word address counter
 idscp_tcm_scrub.sv    per-bank scrubber: read interval timer, bounded-wait counter
 idscp_tcm_bank.sv     one SECDED bank: arbiter, sweep engine, scrubber, RAM, per-requester
@@ -124,7 +124,7 @@ depend on the other fixed requests below it, a compute grant on the compute requ
 the round-robin choice. Gate depth from any ``req_valid`` to any ``req_ready`` (a late valid,
 such as the control core's data valid after its PMP check, sees only this): the AND2 with its
 own target decode; in the bank arbiter the OR of the requests of the other group (at most three
-inputs), the OR2 or NAND2 with the registered holder and turn terms and the AND of the grant;
+inputs), the OR2 or NAND2 with the registered holder, place and turn terms and the AND of the grant;
 then the OR4 of the port's bank grants and its error accept: five gate levels, four from a fixed
 request to the ready of a lower fixed requester (``idscp_arb_fixed``'s AND-NOT, the AND with the
 group term, the OR4). A fixed request's write enable and byte enables add the
@@ -248,7 +248,11 @@ requester that is present in every cycle (``cmp_if``, whose waiting fetches the 
 cache presents in every cycle until taken) therefore cannot clear the count of one that is
 present intermittently (``cmp_d``, whose refused requests the load-store unit withdraws and
 presents again once per replay loop), and no pattern of the other requesters' requests can
-keep the reservation holder's presentations denied.
+keep the reservation holder's presentations denied. A compute holder's next presentation may
+need a grant to the bank's other compute requester: the compute pipeline fetches a replayed
+instruction again (compute pipeline page, "Load-store interface"), and when a hart's code is in
+the ITCM that fetch goes through ``cmp_if`` while ``cmp_d`` holds. So in the cycles in which a
+compute holder does not request, the bank's other compute requester is granted in its place.
 
 Let *L* be ``cfg_i.starve_limit``, where 0 is taken as 1 (a limit of 0 would let a streaming
 compute port deny the control core without bound).
@@ -270,9 +274,17 @@ compute port deny the control core without bound).
   which it does not request (its count is then cleared), the scrubber when it withdraws its
   request. The time-out equals the load-store unit's ``TcmTurnTimeout``: a compute data port
   that has not presented for that long has passed its turn to another hart or stopped.
-* The fixed group's *turn*: a grant of the holder that beats a fixed request owes the fixed
-  group a turn, which the next fixed-group grant in a cycle where a compute or scrubber request
-  competes pays.
+* *Grant in the holder's place* (the ITCM only: a DTCM bank has one compute requester): in a
+  cycle in which a compute requester holds the reservation and does not request, the bank's
+  other compute requester goes before the fixed group as the holder would. Such a grant does
+  not release the reservation and does not reset the holder's time-out; it clears the granted
+  requester's own count, as every grant does.
+* The fixed group's two *turns*, each a register. A grant of the holder that beats a fixed
+  request owes the *holder turn*; a grant in the holder's place that beats a fixed request owes
+  the *place turn*. The next fixed-group grant in a cycle where a compute or scrubber request
+  competes pays both. The holder turn binds the holder and grants in its place; the place turn
+  binds only grants in the holder's place, so that they can never make the holder's own
+  presentation meet an owed turn.
 * *Read-modify-write hold*: while a compute requester holds the reservation, the bank grants no
   fixed request that would make the bank busy two cycles later (a partial write, whose pending
   write takes the RAM in cycle 2; `Writes, read-modify-write and forwarding`_). Such a request
@@ -283,18 +295,23 @@ compute port deny the control core without bound).
 
 In a cycle in which the bank is not busy, the grant goes to the first of:
 
-1. the holder, if it requests, unless the fixed group's turn is owed and a fixed request is
-   present;
-2. the fixed group;
-3. the compute group (in the ITCM ``cmp_d`` and ``cmp_if`` in round-robin order,
+1. the holder, if it requests, unless the holder turn is owed and a fixed request is present;
+2. when a compute requester holds and does not request: the bank's other compute requester,
+   unless a turn (either) is owed and a fixed request is present;
+3. the fixed group;
+4. the compute group (in the ITCM ``cmp_d`` and ``cmp_if`` in round-robin order,
    ``idscp_arb_rr``, whose pointer moves on every compute grant);
-4. the scrubber.
+5. the scrubber.
 
-All of this is decided from registers: the counts' comparison with *L*, the holder and the
-owed turn are registers decided at the end of the cycle before from next-state values (so a
-new ``starve_limit`` applies from the cycle after it is presented and the configuration never
-reaches a ``req_ready``), and the read-modify-write hold is the holder register ANDed with the
-decode of a fixed request's write enable and byte enables.
+All of this is decided from registers: the counts' comparison with *L*, the holder, the owed
+turns and, per compute requester, the terms "holds, no holder turn owed" and "another compute
+requester holds, no turn owed" are registers decided at the end of the cycle before from
+next-state values (so a new ``starve_limit`` applies from the cycle after it is presented and
+the configuration never reaches a ``req_ready``). With a fixed request present, a compute
+request beats it through one AND-OR of those two terms with the compute requests: where the
+holder requests too, it is the one granted (the round-robin choice of the compute group is the
+holder alone while it requests). The read-modify-write hold is the holder register ANDed with
+the decode of a fixed request's write enable and byte enables.
 
 Bounds. A requester's *presentations* are the cycles in which it requests the bank. Let *E* be
 the number of the requester's presentations during the wait that meet a busy cycle caused by
@@ -304,12 +321,21 @@ in every cycle, *E* is the number of such busy cycles.
 
 * A holder is granted at its first presentation that comes after its first two cycles as
   holder (in which a read-modify-write granted before the hold may still write), does not meet
-  the owed turn and does not meet a busy cycle of *E*. It meets the turn at most once: only the
-  grant before its holding can have owed it, and nothing else owes it while it holds. For a
-  holder presented in every cycle (``cmp_if``, the scrubber) the holding lasts at most 4 + *E*
-  cycles (two busy, one turn, the grant; 2 when the bank has no writes); for ``cmp_d``, with *P*
-  the longest time between two of its presentations (at most ``TcmRsvTimeout``), at most
-  (2 + *E*) *P* + 2 cycles.
+  the holder turn and does not meet a busy cycle of *E*. It meets the holder turn at most once:
+  only the grant before its holding can have owed it, and nothing else owes it while it holds
+  (grants in its place owe the place turn, which does not bind it). For a holder presented in
+  every cycle (``cmp_if``, the scrubber) the holding lasts at most 4 + *E* cycles (two busy, one
+  turn, the grant; 2 when the bank has no writes); for ``cmp_d``, with *P* the longest time
+  between two of its presentations, at most (2 + *E*) *P* + 2 cycles, provided *P* is at most
+  ``TcmRsvTimeout`` (else the holding times out).
+* While a compute holder does not request, the other compute requester, presented in every
+  cycle, is granted in its place in every non-busy cycle except one that pays the holder turn
+  owed before the holding (once per holding) and one after each of its own grants over a fixed
+  request (the place turn): of two consecutive non-busy cycles at least one grants it. So a
+  fetch that ``cmp_d``'s replay needs through ``cmp_if`` while ``cmp_d`` holds waits at most
+  2 + *E* cycles (3 + *E* for the first of the holding), and the fixed group's requests do not
+  enter *P* while ``cmp_d`` holds the ITCM's reservation: *P* is then the replay loop with those
+  fetches (instruction cache page, "ITCM bypass"; load-store unit page, "TCM turn").
 * A candidate gets the reservation once the candidates before it in round-robin order have
   been served: at most ``NumCmp`` holdings (the other compute requester of the ITCM and the
   scrubber).
@@ -323,14 +349,18 @@ in every cycle, *E* is the number of such busy cycles.
   intermittently (`8-byte compute accesses`_: the turns of both banks are paid or forfeited at
   its first presentation as holder of both).
 * ``cmp_if``, presented in every cycle until granted, waits at most *W* = *L* + *R'* + 4 + *E*
-  cycles, where *R'* is the holdings before it: at most 4 + *E* for the scrubber and
-  (2 + *E*) *P* + 2 for ``cmp_d``. With no compute data request to the ITCM and no write to it,
-  *W* = *L* + 4.
-* The fixed group: only the holder beats a fixed request, and after it does the next contested
-  cycle goes to the fixed group (the owed turn binds every later holder). So ``ctrl_d`` loses at
-  most one non-busy cycle in a row while it requests (three in a DTCM bank, `8-byte compute
-  accesses`_), and with the pending writes of read-modify-writes (at most two busy cycles in a
-  row) it waits at most three cycles in a row. A holder's grants are at least *L* + 1 cycles
+  cycles, where *R'* is the holdings before it, at most two (the scrubber's and ``cmp_d``'s),
+  each at most 4 + *E* cycles as an obstacle: a holding of ``cmp_d`` ends with ``cmp_d``'s grant
+  or grants ``cmp_if`` in its place within its first 4 + *E* cycles. With no compute data
+  request to the ITCM and no write to it, *W* = *L* + 4.
+* The fixed group: only the holder and a requester in its place beat a fixed request. After the
+  holder beats it, the next contested cycle goes to the fixed group (the holder turn binds every
+  later holder); after a grant in the holder's place beats it, the next contested cycle goes to
+  the fixed group or to the holder. So ``ctrl_d`` loses at most one non-busy cycle in a row
+  while it requests in a DTCM bank (three there with 8-byte block accesses, `8-byte compute
+  accesses`_) and two in the ITCM, and with the pending writes of read-modify-writes (at most
+  two busy cycles in a row) it waits at most three cycles in a row in a DTCM bank and four in
+  the ITCM. A holder's grants are at least *L* + 1 cycles
   apart while *L* stays the same (its count restarts from 0 at each; a requester that became
   the holder under a lower limit keeps the reservation when the limit rises). A partial write
   of ``ctrl_d`` or ``sub`` also waits while a compute requester holds the reservation: at
@@ -360,7 +390,8 @@ it, and that cycle changes no arbitration state of that bank other than what a d
 cycle changes (the count counts it as denied; no grant, turn or reservation is lost).
 
 Let *pair first* be the AND of the two banks' registered terms *compute first* (``cmp_d`` holds
-the bank's reservation and the bank's fixed group is not owed its turn), a register term. In a
+the bank's reservation and the bank's fixed group is not owed its turn; a DTCM bank has one
+compute requester, so its only turn is the holder turn), a register term. In a
 cycle where the block access requests:
 
 * it is granted when neither bank is busy (pending write or zero fill), neither bank's
@@ -395,8 +426,8 @@ The background scrubber's read (see `Background scrubber`_) is granted in a free
 no port requests the bank, or as the holder of the bank's reservation. After
 ``TcmScrubMaxWait`` (16) denied cycles of one request it is *urgent* and a candidate for the
 reservation at the end of the first urgent cycle in which it is not granted; as the holder it
-goes before both groups, except that in a cycle where the fixed group is owed its turn and
-requests, the fixed group is granted (and the turn paid). So a scrubber read waits at most
+goes before both groups, except that in a cycle where the fixed group is owed the holder turn
+and requests, the fixed group is granted (and the turn paid); the place turn does not bind it. So a scrubber read waits at most
 ``TcmScrubMaxWait`` + 1 denied cycles, then the holdings of the compute requesters before it
 in round-robin order (at most ``NumCmp``: 4 + *E* cycles for ``cmp_if``, (2 + *E*) *P* + 2 for
 ``cmp_d``), then its own holding, at most 4 + *E* cycles; and the bounds on
@@ -662,7 +693,7 @@ An upset in a flop of the TCM's control must not change data silently. Three mea
   register's valid and the held-state event's) are triplicated as well: an upset of one copy of
   the arm or mask cannot corrupt a write, and one of an event valid can neither drop nor invent
   a record. Their disagreement is ``sup_mismatch_o`` (below). The arbiters' registers
-  (starvation counts, reservation holder and its idle count, owed turn, round-robin pointers)
+  (starvation counts, reservation holder and its idle count, owed turns, round-robin pointers)
   are single flops: an upset there changes which request is granted when, never the data of an
   access, and the bounds of `Arbitration`_ hold again from the next grant of each requester.
 * Reporting of the triplicated registers: each ``idscp_tmr_reg`` of the subsystem (the response
@@ -737,12 +768,14 @@ the formal tools can take them.
 * ``idscp_tcm_arb``: grant one-hot or zero, only to a requester that takes part, none while
   busy; the reservation one-hot or empty; no fixed read-modify-write granted while a compute
   requester holds the reservation; some grant whenever a request takes part, the bank is not
-  busy and no block access is refused; the holder of a free bank granted unless the owed turn
-  and a fixed request stand against it; only the holder beats a fixed request, and never while
-  the turn is owed; a holder's single-word presentations denied in a free bank at most once per
-  holding; each compute requester's grants over a fixed request at least *L* + 1 cycles apart;
-  requester 0 (``ctrl_d``) denied in at most one non-busy cycle in a row while it takes part
-  (three in a DTCM bank, `8-byte compute accesses`_); a block access granted only where the bank
+  busy and no block access is refused; the holder of a free bank granted unless the holder turn
+  and a fixed request stand against it; only the holder or a requester in its place beats a
+  fixed request, the holder never while the holder turn is owed, a requester in its place never
+  while either turn is owed; a holder's single-word presentations denied in a free bank at most
+  once per holding; each compute requester's grants as holder over a fixed request at least
+  *L* + 1 cycles apart; requester 0 (``ctrl_d``) denied in at most one non-busy cycle in a row
+  while it takes part in a DTCM bank (three with `8-byte compute accesses`_) and two in the
+  ITCM; a block access granted only where the bank
   could take it, and the fixed group held back for it only under the bank's own compute-first
   register.
 * ``idscp_tcm_scrub``: a grant only to a request; the wait counter in range and the urgent

@@ -1,23 +1,22 @@
 // TCM bank arbiter with a starvation reservation.
 //
-// Grants at most one of NumReq requesters of one bank per cycle. Requesters 0 to NumHigh-1 are
-// the fixed-priority group (index 0 highest), the next NumCmp the compute group, the last one
-// the background scrubber. Each compute requester has its own starvation count (cycles it
-// requested and was denied; cleared by its grant); at or above the limit (starve_limit_i, 0
-// counts as 1) it is a candidate for the bank's reservation, and so is the scrubber while
-// scrub_urgent_i. The reservation names at most one holder; when free it passes to the next
-// candidate in round-robin order. Priority in a cycle that is not busy: the holder (unless the
-// fixed group is owed its turn and requests), the fixed group, the compute group (round-robin),
-// the scrubber. A holder's grant over a fixed request owes the fixed group a turn, paid by the
-// next fixed grant in a cycle where a compute or scrubber request competes. While a compute
-// requester holds the reservation, fixed requests flagged rmw_i (partial writes, which make the
-// bank busy two cycles later) are not granted and take no part in the arbitration. A compute
-// holder that has not requested for TcmRsvTimeout cycles is released and its count cleared.
-// busy_i denies everybody. gnt_o is combinational from req_i, rmw_i, busy_i and registers; the
-// limit compare, the holder and the owed turn are registers decided a cycle ahead. With PairEn
-// (a DTCM bank) the compute request may be an 8-byte block access (pair_i) that needs both
-// DTCM banks: its grant is pair_gnt_i, made outside for both banks from cmp_first_o,
-// scrub_rsv_o and fixed_req_o of each; pair_hold_i holds the fixed group back for it.
+// Grants at most one of NumReq requesters of one bank per cycle: the fixed group (0 to NumHigh-1,
+// index 0 highest), the compute group (next NumCmp), the scrubber (last). Each compute requester
+// has its own starvation count of denied cycles; at or above starve_limit_i (0 counts as 1) it
+// is a candidate for the bank's reservation, and so is the scrubber while scrub_urgent_i; a free
+// reservation passes to the next candidate in round-robin order. In a cycle that is not busy:
+// the holder, unless the holder turn is owed and a fixed request is present; while a compute
+// holder does not request, another compute requester in its place, unless a turn is owed and a
+// fixed request is present; the fixed group; the compute group (round-robin); the scrubber. A
+// holder's grant over a fixed request owes the holder turn, a grant in its place the place turn
+// (not binding the holder); a fixed grant against a compute or scrubber request pays both. While
+// a compute requester holds, fixed read-modify-writes (rmw_i) take no part. A compute holder
+// idle for TcmRsvTimeout cycles is released, its count cleared. busy_i denies everybody. gnt_o
+// is combinational from req_i, rmw_i, busy_i and registers: the limit compare, the holder, the
+// turns and the first and place terms are decided a cycle ahead. With PairEn (a DTCM bank) the
+// compute request may be an 8-byte block access (pair_i) needing both DTCM banks, granted by
+// pair_gnt_i, made outside from cmp_first_o, scrub_rsv_o and fixed_req_o of each bank;
+// pair_hold_i holds the fixed group back for it.
 module idscp_tcm_arb
   import idscp_tcm_pkg::*;
 #(
@@ -90,10 +89,14 @@ module idscp_tcm_arb
   logic [NumRsv-1:0] rsv_d;
   logic [IdleW-1:0] idle_q;  // cycles the compute holder has not requested
   logic [IdleW-1:0] idle_d;
-  logic high_turn_q;  // the fixed group is owed a turn
+  logic high_turn_q;  // the fixed group is owed the holder turn
   logic high_turn_d;
-  logic [NumCmp-1:0] first_q;  // per compute requester: holds, no owed turn
+  logic place_turn_q;  // the fixed group is owed the place turn
+  logic place_turn_d;
+  logic [NumCmp-1:0] first_q;  // per compute requester: holds, no holder turn owed
   logic [NumCmp-1:0] first_d;
+  logic [NumCmp-1:0] place_q;  // per compute requester: another one holds, no turn owed
+  logic [NumCmp-1:0] place_d;
   logic scrub_first_q;  // the scrubber holds, no owed turn
   logic scrub_first_d;
   logic [7:0] starve_limit;
@@ -106,13 +109,17 @@ module idscp_tcm_arb
   logic turn_block;  // the owed turn goes before the holder in this cycle
   logic cmp_hold_first;  // the compute holder goes first
   logic scrub_hold_first;  // the scrubber holder goes first
-  logic cmp_over_high;  // the compute holder requests with no owed turn: beats a fixed request
+  logic cmp_over_high;  // a compute request that beats a fixed request (holder or in its place)
   logic scrub_over_high;  // the same for the scrubber holder
   logic high_win;  // the fixed group's choice is granted
   logic cmp_gnt_any;  // the compute group's choice is granted (single-word request)
   logic cmp_win;  // some compute grant
   logic starve_win;  // a compute grant that beat a fixed request
   logic scrub_beat_high;  // a scrubber grant that beat a fixed request
+  logic place_win;  // a compute grant in the place of the compute holder
+  logic place_beat_high;  // such a grant that beat a fixed request: owes the place turn
+  logic hold_beat_high;  // a grant of the holder that beat a fixed request: owes the holder turn
+  logic turn_paid;  // a fixed grant against a compute or scrubber request, or a forfeit
   logic turn_forfeit;
   logic hold_gnt;  // the holder is granted
   logic hold_timeout;  // the compute holder has not requested for TcmRsvTimeout cycles
@@ -168,18 +175,21 @@ module idscp_tcm_arb
   end
 
   // ------------------------------------------------------------------------------------------
-  // Grants. The holder goes first unless the owed turn and a fixed request stand against it;
-  // then the fixed group, the compute group, the scrubber. Every priority term is a register
-  // ANDed with the requests of the group it orders: with a fixed request present the holder
-  // goes first only through first_q / scrub_first_q (holder and no owed turn), so a fixed
-  // grant sees a compute request through one AND-OR with registers. A block access is granted
-  // by pair_gnt_i alone, which already holds this bank's terms.
+  // Grants. The holder goes first unless the holder turn and a fixed request stand against it;
+  // while a compute holder does not request, another compute requester goes in its place
+  // unless a turn and a fixed request stand against it; then the fixed group, the compute
+  // group, the scrubber. Every priority term is a register ANDed with the requests of the
+  // group it orders: with a fixed request present a compute request beats it only through
+  // first_q (holds, no holder turn) or place_q (another holds, no turn), one AND-OR with
+  // registers; where the holder and another compute requester both request, cmp_rr_req picks
+  // the holder. A block access is granted by pair_gnt_i alone, which already holds this bank's
+  // terms.
   // ------------------------------------------------------------------------------------------
   assign hold_scrub_req = rsv_scrub && scrub_req;
   assign turn_block = high_turn_q && any_high;
   assign cmp_hold_first = hold_cmp_req && !turn_block;
   assign scrub_hold_first = hold_scrub_req && !turn_block;
-  assign cmp_over_high = |(first_q & cmp_req);
+  assign cmp_over_high = |((first_q | place_q) & cmp_req);
   assign scrub_over_high = scrub_req && scrub_first_q;
 
   assign high_win = !busy_i && !(pair ? pair_hold_i : cmp_over_high) && !scrub_over_high;
@@ -192,11 +202,14 @@ module idscp_tcm_arb
 
   assign gnt_o = {scrub_gnt, cmp_gnt, high_gnt};
 
-  // A compute or scrubber grant that beat a fixed request (only a holder can), and a grant of
-  // the holder.
+  // A compute or scrubber grant that beat a fixed request (only the holder or a compute
+  // requester in its place can), a grant of the holder, a grant in the holder's place.
   assign starve_win = cmp_win && any_high;
   assign scrub_beat_high = scrub_gnt && any_high;
   assign hold_gnt = |(rsv_q &{scrub_gnt, cmp_gnt});
+  assign place_win = cmp_win && rsv_cmp && !hold_cmp_req;
+  assign place_beat_high = place_win && any_high;
+  assign hold_beat_high = (starve_win && !place_win) || scrub_beat_high;
 
   // ------------------------------------------------------------------------------------------
   // Starvation counts: each counts its requester's denied cycles, holds in cycles without a
@@ -249,26 +262,42 @@ module idscp_tcm_arb
   end
 
   // ------------------------------------------------------------------------------------------
-  // Fixed-group turn: owed after a grant that beat a fixed request, paid by the next fixed
-  // grant in a cycle where a compute or scrubber request competes. A waiting block access in a
-  // free cycle without a fixed request forfeits the turn: a turn owed in this bank must not
-  // keep the pair order of both banks low while the other bank streams.
+  // Fixed-group turns: the holder turn is owed after a grant of the holder that beat a fixed
+  // request, the place turn after a grant in the holder's place that did; the next fixed grant
+  // in a cycle where a compute or scrubber request competes pays both. The place turn does not
+  // bind the holder, so grants in its place cannot make the holder's presentation meet a turn;
+  // the fixed group then loses at most two contested cycles in a row (in its place, then the
+  // holder). A waiting block access in a free cycle without a fixed request forfeits the turn:
+  // a turn owed in this bank must not keep the pair order of both banks low while the other
+  // bank streams (a DTCM bank has one compute requester and no place turn).
   // ------------------------------------------------------------------------------------------
   assign turn_forfeit = pair && !any_high && !busy_i;
+  assign turn_paid = (any_high && (any_cmp || scrub_req) && high_win) || turn_forfeit;
 
   always_comb begin
     high_turn_d = high_turn_q;
-    if (starve_win || scrub_beat_high) begin
+    if (hold_beat_high) begin
       high_turn_d = 1'b1;
-    end else if ((any_high && (any_cmp || scrub_req) && high_win) || turn_forfeit) begin
+    end else if (turn_paid) begin
       high_turn_d = 1'b0;
     end
   end
 
-  assign first_d       = rsv_d[NumCmp-1:0] & {NumCmp{!high_turn_d}};
+  always_comb begin
+    place_turn_d = place_turn_q;
+    if (place_beat_high) begin
+      place_turn_d = 1'b1;
+    end else if (turn_paid) begin
+      place_turn_d = 1'b0;
+    end
+  end
+
+  assign first_d = rsv_d[NumCmp-1:0] & {NumCmp{!high_turn_d}};
+  assign place_d = ~rsv_d[NumCmp-1:0] &
+                   {NumCmp{(|rsv_d[NumCmp-1:0]) && !high_turn_d && !place_turn_d}};
   assign scrub_first_d = rsv_d[RsvScrub] && !high_turn_d;
-  assign cmp_first_o   = |first_q;
-  assign scrub_rsv_o   = hold_scrub_req;
+  assign cmp_first_o = |first_q;
+  assign scrub_rsv_o = hold_scrub_req;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -276,7 +305,9 @@ module idscp_tcm_arb
       rsv_q          <= '0;
       idle_q         <= '0;
       high_turn_q    <= 1'b0;
+      place_turn_q   <= 1'b0;
       first_q        <= '0;
+      place_q        <= '0;
       scrub_first_q  <= 1'b0;
       starve_limit_q <= StarveLimitMin;
     end else begin
@@ -284,7 +315,9 @@ module idscp_tcm_arb
       rsv_q          <= rsv_d;
       idle_q         <= idle_d;
       high_turn_q    <= high_turn_d;
+      place_turn_q   <= place_turn_d;
       first_q        <= first_d;
+      place_q        <= place_d;
       scrub_first_q  <= scrub_first_d;
       starve_limit_q <= starve_limit;
     end
@@ -293,11 +326,11 @@ module idscp_tcm_arb
   // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
-  // History: cycles since each compute requester's last grant over a fixed request
+  // History: cycles since each compute requester's last grant as holder over a fixed request
   // (saturating; reset saturated), the non-busy cycles in a row in which requester 0 (the
   // control-core data port) was denied while it took part, and the non-busy single-word
   // presentations of the holder denied during its holding.
-  localparam logic [2:0] TopLostMax = PairEn ? 3'd3 : 3'd1;
+  localparam logic [2:0] TopLostMax = PairEn ? 3'd3 : ((NumCmp > 1) ? 3'd2 : 3'd1);
 
   logic [NumCmp-1:0][7:0] since_starve_q;
   logic [NumCmp-1:0]      limit_moved_q;  // the limit changed since that grant
@@ -312,7 +345,7 @@ module idscp_tcm_arb
       hold_lost_q    <= '0;
     end else begin
       for (int unsigned c = 0; c < NumCmp; c++) begin
-        if (starve_win && cmp_gnt[c]) begin
+        if (hold_beat_high && cmp_gnt[c]) begin
           since_starve_q[c] <= '0;
           limit_moved_q[c]  <= 1'b0;
         end else begin
@@ -355,10 +388,16 @@ module idscp_tcm_arb
   `IDSCP_ASSERT_EXPR(
       holder_wins_a,
       busy_i || pair || !((hold_cmp_req || hold_scrub_req) && !turn_block) || hold_gnt)
-  // Only the holder beats a fixed request, never while the turn is owed (a block access under
-  // the pair order, which implies this bank's own, or with no fixed request in either bank).
-  `IDSCP_ASSERT_EXPR(only_holder_beats_high_a, !((starve_win || scrub_beat_high) && !hold_gnt))
-  `IDSCP_ASSERT_EXPR(starve_win_turn_a, !((starve_win || scrub_beat_high) && high_turn_q))
+  // Only the holder or a compute requester in its place beats a fixed request; the holder
+  // never while the holder turn is owed, a requester in its place never while a turn is owed (a
+  // block access under the pair order, which implies this bank's own, or with no fixed request
+  // in either bank).
+  `IDSCP_ASSERT_EXPR(only_holder_beats_high_a,
+                     !((starve_win || scrub_beat_high) && !hold_gnt && !place_win))
+  `IDSCP_ASSERT_EXPR(starve_win_turn_a, !(hold_beat_high && high_turn_q))
+  `IDSCP_ASSERT_EXPR(place_win_turn_a, !(place_beat_high && (high_turn_q || place_turn_q)))
+  // No compute requester is granted in the holder's place in a bank with one of them.
+  `IDSCP_ASSERT_EXPR(place_only_itcm_a, (NumCmp > 1) || !place_win)
   // A holder's single-word presentations are denied in a free bank at most once (the turn
   // owed by the grant before its holding).
   `IDSCP_ASSERT_EXPR(holder_lost_bound_a, hold_lost_q <= 3'd1)
@@ -369,20 +408,31 @@ module idscp_tcm_arb
       !(pair && pair_gnt_i) || (!busy_i && !scrub_hold_first && (pair_hold_i || !any_high)))
   `IDSCP_ASSERT_EXPR(pair_hold_order_a, !(pair && pair_hold_i) || cmp_first_o)
   `IDSCP_ASSERT_EXPR(pair_only_enabled_a, PairEn || !(pair_i || pair_hold_i || pair_gnt_i))
-  // The registered first terms are the holder without an owed turn; with a fixed request
-  // present, the holder's terms built on them equal the holder's request with no owed turn.
+  // The registered first and place terms are the holder without the holder turn owed and the
+  // other compute requesters without a turn owed; with a fixed request present, the compute
+  // terms built on them equal the holder's request with no holder turn, or a request in its
+  // place with no turn.
+  logic place_first;
+  assign place_first = rsv_cmp && !hold_cmp_req && any_cmp && !high_turn_q && !place_turn_q;
+
   `IDSCP_ASSERT_EXPR(first_reg_a, first_q == (rsv_q[NumCmp-1:0] & {NumCmp{!high_turn_q}}))
+  `IDSCP_ASSERT_EXPR(
+      place_reg_a,
+      place_q == (~rsv_q[NumCmp-1:0] & {NumCmp{rsv_cmp && !high_turn_q && !place_turn_q}}))
   `IDSCP_ASSERT_EXPR(scrub_first_reg_a, scrub_first_q == (rsv_scrub && !high_turn_q))
-  `IDSCP_ASSERT_EXPR(cmp_over_high_a, !any_high || (cmp_over_high == cmp_hold_first))
+  `IDSCP_ASSERT_EXPR(cmp_over_high_a,
+                     !any_high || (cmp_over_high == (cmp_hold_first || place_first)))
   `IDSCP_ASSERT_EXPR(scrub_over_high_a, !any_high || (scrub_over_high == scrub_hold_first))
   for (genvar c = 0; c < NumCmp; c++) begin : gen_cnt_assert
-    // A requester's grants over a fixed request are at least limit + 1 cycles apart while the
-    // limit stays the same (a holder chosen under a lower limit keeps the reservation).
+    // A requester's grants as holder over a fixed request are at least limit + 1 cycles apart
+    // while the limit stays the same (a holder chosen under a lower limit keeps the
+    // reservation).
     `IDSCP_ASSERT_EXPR(starve_win_spacing_a,
-                       !(starve_win && cmp_gnt[c]) || limit_moved_q[c] ||
+                       !(hold_beat_high && cmp_gnt[c]) || limit_moved_q[c] ||
                        (starve_limit != starve_limit_q) || (since_starve_q[c] >= starve_limit_q))
   end
-  // The fixed group's bound: requester 0 loses at most TopLostMax non-busy cycles in a row.
+  // The fixed group's bound: requester 0 loses at most TopLostMax non-busy cycles in a row (two
+  // with a second compute requester: one in the holder's place, then the holder).
   `IDSCP_ASSERT_EXPR(top_wait_bound_a, top_lost_q <= TopLostMax)
   `IDSCP_ASSERT_KNOWN(gnt_known_a, gnt_o)
   `IDSCP_ASSERT_KNOWN(rmw_known_a, rmw_i & req_i[NumHigh-1:0])
