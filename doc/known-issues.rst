@@ -110,9 +110,20 @@ Limitations found in review and by the tests
   holds a bank's reservation, the control core's and the subordinate's partial writes to that
   bank wait, for at most that holding ((2 + *E*) *P* + 2 cycles for the compute data port,
   *E* its presentations that meet write-backs of corrected errors, or the 64-cycle time-out), so the control core's fixed
-  priority is not absolute for sub-word stores. The arbiter's registers (counts, holder,
-  owed turn) are single flops: an upset there can delay a grant or move the reservation, within
-  the same bounds, and is not reported.
+  priority is not absolute for sub-word stores. In the ITCM, grants in the holder's place let
+  the control core's data and fetch ports lose two non-busy cycles in a row (one in a DTCM bank
+  with single-word accesses). The arbiter's registers (counts, holder, owed turns) are single
+  flops: an upset there can delay a grant or move the reservation, within the same bounds, and
+  is not reported.
+* DTCM reservation and code in the ITCM (TCM page, "Arbitration"; load-store unit page, "TCM
+  turn"): a hart's DTCM access is bounded only while its replay loop *P* stays within the
+  64-cycle reservation time-out. When the hart's code is in the ITCM, the loop includes the
+  fetches of its replayed instructions through the ITCM's compute fetch port, which the DTCM
+  holding does not help; by the instruction cache's bound (``NumHarts`` *W* for the fetch, *W*
+  = *L* + 4 on an ITCM the control core fetches from) the loop reaches 64 cycles in server-main
+  at the reset limit 8 and may pass it at a higher limit or with more ITCM traffic. The DTCM
+  holding then times out and clears the count, and no bound is stated for that case; no test
+  reaches it (``top_itcm_fair_dtcm`` runs at the reset limit, where its derived loop is 64).
 * Supervisory-path single registers left: system control's AXI4 window bases and TCM
   starvation limit, the crossbar's round-robin priorities, the untagged requester ports (load-store
   unit, AXI4 subordinate, debug module) and the crossbar's error-event registers are not

@@ -802,8 +802,8 @@ The replay loop includes the fetches of the replayed instructions (compute pipel
 those fetches go through the ITCM's ``cmp_if`` port while ``cmp_d`` waits: before ``cmp_d``
 holds the reservation each waits as a compute fetch (at most *W*, instruction cache page, "ITCM
 bypass"), and while it holds they are granted in its place (:doc:`tcm`, "Arbitration"), each
-within 2 + *E* cycles of its presentation, so *P* as holder is the loop with no wait for the
-fixed group. A DTCM access gets no such help: its replay's ITCM fetches wait as compute
+within 2 + *B* cycles of its presentation (3 + *B* for the first), *B* the ITCM's busy cycles
+it meets, so *P* as holder is the loop with no wait for the fixed group. A DTCM access gets no such help: its replay's ITCM fetches wait as compute
 fetches, and the DTCM bound above needs the loop with those waits within ``TcmTurnTimeout``.
 
 Cost: while a hart waits for a TCM, the other harts' accesses to that TCM wait for it too,

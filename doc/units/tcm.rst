@@ -329,13 +329,15 @@ in every cycle, *E* is the number of such busy cycles.
   between two of its presentations, at most (2 + *E*) *P* + 2 cycles, provided *P* is at most
   ``TcmRsvTimeout`` (else the holding times out).
 * While a compute holder does not request, the other compute requester, presented in every
-  cycle, is granted in its place in every non-busy cycle except one that pays the holder turn
-  owed before the holding (once per holding) and one after each of its own grants over a fixed
-  request (the place turn): of two consecutive non-busy cycles at least one grants it. So a
-  fetch that ``cmp_d``'s replay needs through ``cmp_if`` while ``cmp_d`` holds waits at most
-  2 + *E* cycles (3 + *E* for the first of the holding), and the fixed group's requests do not
-  enter *P* while ``cmp_d`` holds the ITCM's reservation: *P* is then the replay loop with those
-  fetches (instruction cache page, "ITCM bypass"; load-store unit page, "TCM turn").
+  cycle, is denied in at most one non-busy cycle in a row: the cycle that pays the holder turn
+  owed before the holding, or the one after its own grant over a fixed request, which pays the
+  place turn. So a fetch that ``cmp_d``'s replay needs through ``cmp_if`` while ``cmp_d`` holds
+  waits at most 2 + *B* cycles (3 + *B* for the first of the holding, which may have been
+  presented before it), *B* the busy cycles it meets: write-backs, and the pending writes of
+  read-modify-writes granted before the holding, in its first two cycles. The fixed group's
+  requests do not enter *P* while ``cmp_d`` holds the ITCM's reservation: *P* is then the
+  replay loop with those fetches (instruction cache page, "ITCM bypass"; load-store unit page,
+  "TCM turn").
 * A candidate gets the reservation once the candidates before it in round-robin order have
   been served: at most ``NumCmp`` holdings (the other compute requester of the ITCM and the
   scrubber).
