@@ -3758,16 +3758,31 @@ banks              reference allocation (lowest free, else
                    lowest lower severity, else lost and
                    counted by the lowest same-source bank)
 TCM bank arbiter:  the arbiter's own assertions; against a      bound in ``tcm``
-the ITCM's (3      model of the TCM page's rules: each
-fixed, 2           starvation count and the holder's time-out
-compute), one      count; a holder granted at its first
-DTCM bank's (2,    presentation after its first two cycles
-1), both DTCM      that is not busy and does not meet the owed
-banks' with block  turn, and denied for the turn at most once;
-accesses; *L* 0    a candidate reserved after at most
-to 3, free         ``NumCmp`` holdings of others; ``ctrl_d``
-                   losing at most one non-busy cycle in a row
-                   (three with block accesses)
+the ITCM's (3      model of the TCM page's rules with its two
+fixed, 2           turns: each starvation count and the
+compute), one      holder's time-out count; the reservation
+DTCM bank's (2,    kept until the holder's grant, time-out or
+1), both DTCM      the scrubber's withdrawal (a grant in the
+banks' with block  holder's place keeps it); only the holder
+accesses; *L* 0    or a grant in its place beating a fixed
+to 3, free         request, the holder turn binding both, the
+                   place turn only the latter; the other
+                   compute requester granted in the place of a
+                   compute holder that does not request unless
+                   a turn and a fixed request stand against
+                   it, denied in at most one non-busy cycle in
+                   a row, and a ``cmp_if`` fetch while
+                   ``cmp_d`` holds waiting at most 2 + *E*
+                   cycles (3 + *E* the first of the holding,
+                   *E* every busy cycle); a holder granted at
+                   its first presentation after its first two
+                   cycles that is not busy and does not meet
+                   the holder turn, and denied for that turn
+                   at most once; a candidate reserved after at
+                   most ``NumCmp`` holdings of others;
+                   ``ctrl_d`` losing at most one non-busy
+                   cycle in a row in a DTCM bank (three with
+                   block accesses) and two in the ITCM
 =================  ===========================================  ================================
 
 The AXI4 manager's credit counter is its own module (``idscp_axi_mgr_credit``) so that it can
@@ -3804,10 +3819,27 @@ the reservation was built against (``count_rule_a``, and ``candidate_wait_a`` of
 without the count comparison), the time-out count not restarted by the holder's request
 (``timeout_rule_a``), and, in the ITCM, a compute request beating a fixed request while another
 compute requester holds (``holder_turn_once_a``); these copies were checked with the limit held
-after reset. Ran: ``make formal JOBS=4`` (2026-12-20): 18 proved, 0 failed, 17 s in all, the
-three arbiter tasks in 4.2, 2.6 and 4.5 s. The bound checker is bound in the ``tcm`` testbench
-too; on copies with the bugs above it reported ``ctrl_d_lost_a``, ``holder_granted_a``,
-``count_rule_a`` and ``candidate_wait_a`` in simulation.
+after reset. Copy-check, 2026-12-21, on copies of the arbiter with grants in the holder's place
+and two turns, run with ``abc --keep-going pdr`` so that every failing property is named (the
+arbiter's own assertions left in; the checker's named here): the place turn binding the holder
+too (``holder_granted_a``); a grant in the holder's place releasing the reservation
+(``rsv_keep_a``, ``timeout_rule_a``, ``count_rule_a``); no place turn, so that grants in the
+holder's place beat a fixed request in every cycle (``place_turn_bind_a``, ``ctrl_d_lost_a``);
+no grants in the holder's place, the arbiter before them (``place_granted_a``,
+``place_lost_a``, ``fetch_wait_a``); the holder turn not binding the holder
+(``holder_turn_bind_a``, ``ctrl_d_lost_a``); compute requests beating a fixed request while the
+scrubber holds (``beat_fixed_a``, ``holder_granted_a``); no grant at all in a cycle where the
+holder turn stands against the holder (``holder_turn_once_a``, ``ctrl_d_lost_a``). On the same
+arbiter the earlier copies still fail: the holder turn never paid (``holder_granted_a``,
+``place_granted_a``), never owed (``ctrl_d_lost_a``, ``holder_turn_bind_a``), the
+reservation's pointer never moved (``candidate_wait_a``), one count cleared by any compute grant
+(``count_rule_a``), the time-out count not restarted (``timeout_rule_a``, ``rsv_keep_a``). The
+fetch bound counts every busy cycle in *E*, since ``busy_i`` is free in ``fv_tcm_arb``. Ran:
+``make formal JOBS=4`` (2026-12-21, twice): 18 proved, 0 failed, the three arbiter tasks in
+2.4 to 5.4 s each. The bound checker is bound in the ``tcm`` testbench too; on copies with the bugs of
+2026-12-20 it reported ``ctrl_d_lost_a``, ``holder_granted_a``, ``count_rule_a`` and
+``candidate_wait_a`` in simulation; with the present checker ``tcm_starve`` passed in both
+configurations with none of its assertions firing.
 
 Mutants (``make mutants``, ``dv/mutants``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
