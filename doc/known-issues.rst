@@ -110,20 +110,21 @@ Limitations found in review and by the tests
   holds a bank's reservation, the control core's and the subordinate's partial writes to that
   bank wait, for at most that holding ((2 + *E*) *P* + 2 cycles for the compute data port,
   *E* its presentations that meet write-backs of corrected errors, or the 64-cycle time-out), so the control core's fixed
-  priority is not absolute for sub-word stores. In the ITCM, grants in the holder's place let
-  the control core's data and fetch ports lose two non-busy cycles in a row (one in a DTCM bank
-  with single-word accesses). The arbiter's registers (counts, holder, owed turns) are single
+  priority is not absolute for sub-word stores. In the ITCM, grants in a compute holder's place
+  let the control core's data and fetch ports lose two non-busy cycles in a row (one in a DTCM
+  bank with single-word accesses), and up to six cycles in a row with write-backs of corrected
+  words. The arbiter's registers (counts, holder, owed turns) are single
   flops: an upset there can delay a grant or move the reservation, within the same bounds, and
   is not reported.
-* DTCM reservation and code in the ITCM (TCM page, "Arbitration"; load-store unit page, "TCM
-  turn"): a hart's DTCM access is bounded only while its replay loop *P* stays within the
-  64-cycle reservation time-out. When the hart's code is in the ITCM, the loop includes the
-  fetches of its replayed instructions through the ITCM's compute fetch port, which the DTCM
-  holding does not help; by the instruction cache's bound (``NumHarts`` *W* for the fetch, *W*
-  = *L* + 4 on an ITCM the control core fetches from) the loop reaches 64 cycles in server-main
-  at the reset limit 8 and may pass it at a higher limit or with more ITCM traffic. The DTCM
-  holding then times out and clears the count, and no bound is stated for that case; no test
-  reaches it (``top_itcm_fair_dtcm`` runs at the reset limit, where its derived loop is 64).
+* TCM turn and code in the ITCM (load-store unit page, "TCM turn"): a hart's bound there needs
+  its replay loop *P* within ``TcmTurnTimeout`` (64 cycles). While ``cmp_d`` holds a
+  reservation the ITCM grants the replay's fetches in a compute holder's place, so the loop
+  stays short; before the holding, each such fetch waits as any compute fetch (2 +
+  ``NumHarts`` *W*, *W* = *L* + 4 on an ITCM the control core fetches from), and at a
+  starvation limit above the reset value 8 with all harts fetching from the ITCM the loop can
+  pass 64 cycles. The turn then passes on between the hart's presentations and the page states
+  no per-hart bound for that case (the port's count and reservation still progress); no test
+  reaches it.
 * Supervisory-path single registers left: system control's AXI4 window bases and TCM
   starvation limit, the crossbar's round-robin priorities, the untagged requester ports (load-store
   unit, AXI4 subordinate, debug module) and the crossbar's error-event registers are not

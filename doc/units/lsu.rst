@@ -798,13 +798,17 @@ requesters' use of the TCM: the control core's fetches and sub-word stores, the 
 reads and writes and the instruction cache's waiting fetches.
 
 The replay loop includes the fetches of the replayed instructions (compute pipeline page,
-"Load-store interface"). When the hart's code is in the ITCM and its access goes to the ITCM,
-those fetches go through the ITCM's ``cmp_if`` port while ``cmp_d`` waits: before ``cmp_d``
-holds the reservation each waits as a compute fetch (at most *W*, instruction cache page, "ITCM
-bypass"), and while it holds they are granted in its place (:doc:`tcm`, "Arbitration"), each
-within 2 + *B* cycles of its presentation (3 + *B* for the first), *B* the ITCM's busy cycles
-it meets, so *P* as holder is the loop with no wait for the fixed group. A DTCM access gets no such help: its replay's ITCM fetches wait as compute
-fetches, and the DTCM bound above needs the loop with those waits within ``TcmTurnTimeout``.
+"Load-store interface"). When the hart's code is in the ITCM, those fetches go through the
+ITCM's ``cmp_if`` port while ``cmp_d`` waits, for the ITCM or the DTCM. Before ``cmp_d`` holds
+the reservation each waits as any compute fetch: the hart's refused fetch is woken within 2 +
+``NumHarts`` *W* cycles (instruction cache page, "ITCM bypass"). While ``cmp_d`` holds the
+reservation of the ITCM or of a DTCM bank, ``cmp_if`` is granted in a compute holder's place
+(:doc:`tcm`, "Arbitration"): the ITCM's fixed group takes at most every other contested cycle
+from it, and the hart's fetch is taken within ``NumHarts`` (3 + *B*) cycles, *B* the ITCM's
+busy cycles, plus an ITCM scrubber holding (4 + *E*) before them. So the fixed groups'
+requests do not lengthen *P* as holder, which the bounds above need within ``TcmTurnTimeout``:
+with one replayed fetch from the ITCM, *P* is at most the loop with that fetch hitting in the
+instruction cache plus ``NumHarts`` (3 + *B*) + 4 + *E* cycles.
 
 Cost: while a hart waits for a TCM, the other harts' accesses to that TCM wait for it too,
 including accesses to the other DTCM bank; a hart running alone or without refusals is

@@ -248,11 +248,12 @@ requester that is present in every cycle (``cmp_if``, whose waiting fetches the 
 cache presents in every cycle until taken) therefore cannot clear the count of one that is
 present intermittently (``cmp_d``, whose refused requests the load-store unit withdraws and
 presents again once per replay loop), and no pattern of the other requesters' requests can
-keep the reservation holder's presentations denied. A compute holder's next presentation may
-need a grant to the bank's other compute requester: the compute pipeline fetches a replayed
-instruction again (compute pipeline page, "Load-store interface"), and when a hart's code is in
-the ITCM that fetch goes through ``cmp_if`` while ``cmp_d`` holds. So in the cycles in which a
-compute holder does not request, the bank's other compute requester is granted in its place.
+keep the reservation holder's presentations denied. A holder's next presentation may need a
+grant to a compute requester of the ITCM: the compute pipeline fetches a replayed instruction
+again (compute pipeline page, "Load-store interface"), and when a hart's code is in the ITCM
+that fetch goes through ``cmp_if`` while ``cmp_d`` holds the ITCM's or a DTCM bank's
+reservation. So in the cycles in which a compute holder does not request, the ITCM grants the
+compute requester that may be waited for in the holder's place.
 
 Let *L* be ``cfg_i.starve_limit``, where 0 is taken as 1 (a limit of 0 would let a streaming
 compute port deny the control core without bound).
@@ -274,11 +275,15 @@ compute port deny the control core without bound).
   which it does not request (its count is then cleared), the scrubber when it withdraws its
   request. The time-out equals the load-store unit's ``TcmTurnTimeout``: a compute data port
   that has not presented for that long has passed its turn to another hart or stopped.
-* *Grant in the holder's place* (the ITCM only: a DTCM bank has one compute requester): in a
-  cycle in which a compute requester holds the reservation and does not request, the bank's
-  other compute requester goes before the fixed group as the holder would. Such a grant does
-  not release the reservation and does not reset the holder's time-out; it clears the granted
-  requester's own count, as every grant does.
+* *Grant in a compute holder's place* (the ITCM only: a DTCM bank has one compute requester).
+  A compute requester of the ITCM is *in a compute holder's place* in a cycle in which the
+  ITCM's other compute requester holds the ITCM's reservation, and ``cmp_if`` also in a cycle
+  that follows one in which ``cmp_d`` held a DTCM bank's reservation (a register of that bank,
+  so one cycle late at both ends of the holding); never while the ITCM's scrubber holds. In
+  such a cycle, unless the ITCM's compute holder requests, a requester in its place that
+  requests goes before the fixed group and the rest of the compute group, as the holder would.
+  Such a grant does not release a reservation and does not reset a holder's time-out; it
+  clears the granted requester's own count, as every grant does.
 * The fixed group's two *turns*, each a register. A grant of the holder that beats a fixed
   request owes the *holder turn*; a grant in the holder's place that beats a fixed request owes
   the *place turn*. The next fixed-group grant in a cycle where a compute or scrubber request
@@ -296,22 +301,22 @@ compute port deny the control core without bound).
 In a cycle in which the bank is not busy, the grant goes to the first of:
 
 1. the holder, if it requests, unless the holder turn is owed and a fixed request is present;
-2. when a compute requester holds and does not request: the bank's other compute requester,
-   unless a turn (either) is owed and a fixed request is present;
+2. a compute requester in a compute holder's place (ITCM), unless a turn (either) is owed and
+   a fixed request is present;
 3. the fixed group;
 4. the compute group (in the ITCM ``cmp_d`` and ``cmp_if`` in round-robin order,
    ``idscp_arb_rr``, whose pointer moves on every compute grant);
 5. the scrubber.
 
 All of this is decided from registers: the counts' comparison with *L*, the holder, the owed
-turns and, per compute requester, the terms "holds, no holder turn owed" and "another compute
-requester holds, no turn owed" are registers decided at the end of the cycle before from
-next-state values (so a new ``starve_limit`` applies from the cycle after it is presented and
-the configuration never reaches a ``req_ready``). With a fixed request present, a compute
-request beats it through one AND-OR of those two terms with the compute requests: where the
-holder requests too, it is the one granted (the round-robin choice of the compute group is the
-holder alone while it requests). The read-modify-write hold is the holder register ANDed with
-the decode of a fixed request's write enable and byte enables.
+turns and, per compute requester, the terms "holds, no holder turn owed", "in a compute holder's
+place" and "in a compute holder's place, no turn owed" are registers decided at the end of the
+cycle before from next-state values (so a new ``starve_limit`` applies from the cycle after it
+is presented and the configuration never reaches a ``req_ready``). With a fixed request present,
+a compute request beats it through one AND-OR of those two terms with the compute requests:
+where the holder requests too, it is the one granted (the round-robin choice of the compute
+group is the holder alone while it requests). The read-modify-write hold is the holder register
+ANDed with the decode of a fixed request's write enable and byte enables.
 
 Bounds. A requester's *presentations* are the cycles in which it requests the bank. Let *E* be
 the number of the requester's presentations during the wait that meet a busy cycle caused by
@@ -328,16 +333,18 @@ in every cycle, *E* is the number of such busy cycles.
   turn, the grant; 2 when the bank has no writes); for ``cmp_d``, with *P* the longest time
   between two of its presentations, at most (2 + *E*) *P* + 2 cycles, provided *P* is at most
   ``TcmRsvTimeout`` (else the holding times out).
-* While a compute holder does not request, the other compute requester, presented in every
-  cycle, is denied in at most one non-busy cycle in a row: the cycle that pays the holder turn
-  owed before the holding, or the one after its own grant over a fixed request, which pays the
-  place turn. So a fetch that ``cmp_d``'s replay needs through ``cmp_if`` while ``cmp_d`` holds
-  waits at most 2 + *B* cycles (3 + *B* for the first of the holding, which may have been
-  presented before it), *B* the busy cycles it meets: write-backs, and the pending writes of
-  read-modify-writes granted before the holding, in its first two cycles. The fixed group's
-  requests do not enter *P* while ``cmp_d`` holds the ITCM's reservation: *P* is then the
-  replay loop with those fetches (instruction cache page, "ITCM bypass"; load-store unit page,
-  "TCM turn").
+* While the ITCM's compute holder does not request, a requester in a compute holder's place
+  presented in every cycle is denied in at most one non-busy cycle in a row: the cycle that
+  pays the holder turn owed before, or the one after its own grant over a fixed request, which
+  pays the place turn. So a fetch that ``cmp_d``'s replay needs through ``cmp_if`` while
+  ``cmp_d`` holds the ITCM's or a DTCM bank's reservation waits at most 2 + *B* cycles (3 + *B*
+  for the first of the holding, which may have been presented before it; in the cycle after a
+  DTCM holding starts it is not yet in the holder's place), *B* the ITCM's busy cycles it
+  meets: write-backs, and the pending writes of read-modify-writes granted before an ITCM
+  holding, in its first two cycles; add the ITCM scrubber's holding (4 + *E*) where it comes
+  first. The ITCM's fixed group still gets at least every other contested cycle, and its
+  requests do not enter *P* while ``cmp_d`` holds: *P* is the replay loop with those fetches
+  (instruction cache page, "ITCM bypass"; load-store unit page, "TCM turn").
 * A candidate gets the reservation once the candidates before it in round-robin order have
   been served: at most ``NumCmp`` holdings (the other compute requester of the ITCM and the
   scrubber).
@@ -358,11 +365,12 @@ in every cycle, *E* is the number of such busy cycles.
 * The fixed group: only the holder and a requester in its place beat a fixed request. After the
   holder beats it, the next contested cycle goes to the fixed group (the holder turn binds every
   later holder); after a grant in the holder's place beats it, the next contested cycle goes to
-  the fixed group or to the holder. So ``ctrl_d`` loses at most one non-busy cycle in a row
+  the fixed group or to a holder. So ``ctrl_d`` loses at most one non-busy cycle in a row
   while it requests in a DTCM bank (three there with 8-byte block accesses, `8-byte compute
   accesses`_) and two in the ITCM, and with the pending writes of read-modify-writes (at most
   two busy cycles in a row) it waits at most three cycles in a row in a DTCM bank and four in
-  the ITCM. A holder's grants are at least *L* + 1 cycles
+  the ITCM; in the ITCM the write-backs of corrected words read by the two compute grants can
+  land between them, for at most six. A holder's grants are at least *L* + 1 cycles
   apart while *L* stays the same (its count restarts from 0 at each; a requester that became
   the holder under a lower limit keeps the reservation when the limit rises). A partial write
   of ``ctrl_d`` or ``sub`` also waits while a compute requester holds the reservation: at
@@ -374,7 +382,8 @@ ports are shared by the harts, so a hart's bound needs the requester's help:
 * ``cmp_if``: the instruction cache presents a refused ITCM fetch again in every cycle until
   the ITCM takes it, and takes the waiting harts in round-robin order (instruction cache page,
   "ITCM bypass"). With *W* the port's bound above, a hart's refused fetch is taken within
-  ``NumHarts`` *W* cycles.
+  ``NumHarts`` *W* cycles; while ``cmp_if`` is in a compute holder's place, within
+  ``NumHarts`` (3 + *B*) cycles (and a scrubber holding, 4 + *E*, before them).
 * ``cmp_d``: the load-store unit presents, while a hart waits for a TCM, only the requests of
   the hart holding the turn, and passes the turn on its grant in round-robin order (load-store
   unit page, "TCM turn"). With *P* the turn hart's replay loop, a hart's refused access is
@@ -425,15 +434,15 @@ non-busy cycles in a row (at most two in which the other bank finishes its pendi
 the grant of the block). The ITCM and single-word DTCM accesses keep the bounds above.
 
 The background scrubber's read (see `Background scrubber`_) is granted in a free cycle in which
-no port requests the bank, or as the holder of the bank's reservation. After
-``TcmScrubMaxWait`` (16) denied cycles of one request it is *urgent* and a candidate for the
-reservation at the end of the first urgent cycle in which it is not granted; as the holder it
-goes before both groups, except that in a cycle where the fixed group is owed the holder turn
-and requests, the fixed group is granted (and the turn paid); the place turn does not bind it. So a scrubber read waits at most
-``TcmScrubMaxWait`` + 1 denied cycles, then the holdings of the compute requesters before it
-in round-robin order (at most ``NumCmp``: 4 + *E* cycles for ``cmp_if``, (2 + *E*) *P* + 2 for
-``cmp_d``), then its own holding, at most 4 + *E* cycles; and the bounds on
-``ctrl_d`` above still hold. The urgent flag and the scrubber's request are registers.
+no port requests the bank, or as the holder of the bank's reservation. After ``TcmScrubMaxWait``
+(16) denied cycles of one request it is *urgent* and a candidate for the reservation at the end
+of the first urgent cycle in which it is not granted; as the holder it goes before both groups,
+except that in a cycle where the fixed group is owed the holder turn and requests, the fixed
+group is granted (and the turn paid); the place turn does not bind it. So a scrubber read waits
+at most ``TcmScrubMaxWait`` + 1 denied cycles, then the holdings of the compute requesters
+before it in round-robin order (at most ``NumCmp``: 4 + *E* cycles for ``cmp_if``, (2 + *E*) *P*
++ 2 for ``cmp_d``), then its own holding, at most 4 + *E* cycles; and the bounds on ``ctrl_d``
+above still hold. The urgent flag and the scrubber's request are registers.
 
 A bank is busy, for every requester, in each cycle its background write port uses the RAM: the
 cycle of a pending write (below) and every cycle of the zero fill after reset. A request to an

@@ -278,9 +278,12 @@ module idscp_tcm
   logic                                      itcm_cmp_first;
   logic                                      itcm_scrub_rsv;
   logic                                      itcm_fixed_req;
+  logic                                      itcm_cmp_rsv;
+  logic       [ItcmNumCmp-1:0]               itcm_ext_hold;
   logic                                      unused_itcm_arb;
 
-  assign unused_itcm_arb = ^{itcm_busy, itcm_cmp_first, itcm_scrub_rsv, itcm_fixed_req};
+  assign unused_itcm_arb = ^{itcm_busy, itcm_cmp_first, itcm_scrub_rsv, itcm_fixed_req,
+                             itcm_cmp_rsv};
 
   logic [NumDtcmBanks:0] bank_sup_mm;  // per bank: ITCM, then the DTCM banks
 
@@ -336,6 +339,8 @@ module idscp_tcm
       .cmp_first_o     (itcm_cmp_first),
       .scrub_rsv_o     (itcm_scrub_rsv),
       .fixed_req_o     (itcm_fixed_req),
+      .ext_hold_i      (itcm_ext_hold),
+      .cmp_rsv_o       (itcm_cmp_rsv),
       .rsp_valid_o     (itcm_rsp_valid),
       .rsp_rdata_o     (itcm_rsp_rdata),
       .rsp_poison_o    (itcm_rsp_poison),
@@ -360,10 +365,17 @@ module idscp_tcm
   logic [NumDtcmBanks-1:0]                  dtcm_cmp_first;
   logic [NumDtcmBanks-1:0]                  dtcm_scrub_rsv;
   logic [NumDtcmBanks-1:0]                  dtcm_fixed_req;
+  logic [NumDtcmBanks-1:0]                  dtcm_cmp_rsv;
   logic [NumDtcmBanks-1:0]                  pair_hold;
   logic                                     pair_valid;
   logic                                     pair_first;
   logic                                     pair_gnt;
+
+  // While the compute data port holds a DTCM bank's reservation, the ITCM's compute fetch port
+  // is granted as in the place of a compute holder (idscp_tcm_arb): the hart waiting for the
+  // DTCM may need its replayed instructions fetched again from the ITCM. Registers of the DTCM
+  // arbiters, so the term reaches only the ITCM arbiter's registered place terms.
+  assign itcm_ext_hold = {|dtcm_cmp_rsv, 1'b0};  // compute slots: cmp_d, cmp_if
 
   // A block access is the compute request of both banks.
   assign dtcm_port_req[0] = port_to_dtcm0 | port_to_pair;
@@ -449,6 +461,8 @@ module idscp_tcm
         .cmp_first_o     (dtcm_cmp_first[b]),
         .scrub_rsv_o     (dtcm_scrub_rsv[b]),
         .fixed_req_o     (dtcm_fixed_req[b]),
+        .ext_hold_i      (1'b0),
+        .cmp_rsv_o       (dtcm_cmp_rsv[b]),
         .rsp_valid_o     (dtcm_rsp_valid[b]),
         .rsp_rdata_o     (dtcm_rsp_rdata[b]),
         .rsp_poison_o    (dtcm_rsp_poison[b]),

@@ -5,17 +5,17 @@
 // has its own starvation count of denied cycles; at or above starve_limit_i (0 counts as 1) it
 // is a candidate for the bank's reservation, and so is the scrubber while scrub_urgent_i; a free
 // reservation passes to the next candidate in round-robin order. In a cycle that is not busy:
-// the holder, unless the holder turn is owed and a fixed request is present; while a compute
-// holder does not request, another compute requester in its place, unless a turn is owed and a
-// fixed request is present; the fixed group; the compute group (round-robin); the scrubber. A
-// holder's grant over a fixed request owes the holder turn, a grant in its place the place turn
-// (not binding the holder); a fixed grant against a compute or scrubber request pays both. While
-// a compute requester holds, fixed read-modify-writes (rmw_i) take no part. A compute holder
-// idle for TcmRsvTimeout cycles is released, its count cleared. busy_i denies everybody. gnt_o
-// is combinational from req_i, rmw_i, busy_i and registers: the limit compare, the holder, the
-// turns and the first and place terms are decided a cycle ahead. With PairEn (a DTCM bank) the
-// compute request may be an 8-byte block access (pair_i) needing both DTCM banks, granted by
-// pair_gnt_i, made outside from cmp_first_o, scrub_rsv_o and fixed_req_o of each bank;
+// the holder, unless the holder turn is owed and a fixed request is present; a compute requester
+// in the place of a compute holder that does not request (or of one holding another bank's
+// reservation, ext_hold_i), unless a turn is owed and a fixed request is present; the fixed
+// group; the compute group (round-robin); the scrubber. A holder's grant over a fixed request
+// owes the holder turn, a grant in its place the place turn (not binding the holder); a fixed
+// grant against a compute or scrubber request pays both. While a compute requester holds, fixed
+// read-modify-writes (rmw_i) take no part. A compute holder idle for TcmRsvTimeout cycles is
+// released, its count cleared. busy_i denies everybody. gnt_o is combinational from req_i,
+// rmw_i, busy_i and registers (limit compare, holder, turns, first and place terms). With PairEn
+// (a DTCM bank) the compute request may be an 8-byte block access (pair_i) needing both banks,
+// granted by pair_gnt_i, made outside from cmp_first_o, scrub_rsv_o and fixed_req_o of each bank;
 // pair_hold_i holds the fixed group back for it.
 module idscp_tcm_arb
   import idscp_tcm_pkg::*;
@@ -39,9 +39,14 @@ module idscp_tcm_arb
     input  logic               pair_i,          // the compute request is a block access
     input  logic               pair_hold_i,     // registers: hold the fixed group back for it
     input  logic               pair_gnt_i,      // it is granted in both DTCM banks
-    output logic               cmp_first_o,     // registers: a compute holder, no turn owed
+    output logic               cmp_first_o,     // registers: a compute holder, no holder turn
     output logic               scrub_rsv_o,     // registers: the scrubber holds and requests
-    output logic               fixed_req_o      // a fixed request takes part in this cycle
+    output logic               fixed_req_o,     // a fixed request takes part in this cycle
+    // Reservations of other banks: per compute requester of this bank, a register of another
+    // bank saying that a compute holder there may need this requester for its next presentation
+    // (the ITCM's fetch port for a DTCM holding); tie to zero where there is none
+    input  logic [ NumCmp-1:0] ext_hold_i,
+    output logic               cmp_rsv_o        // register: a compute requester holds this bank
 );
 
   `include "idscp_assert.svh"
@@ -72,7 +77,8 @@ module idscp_tcm_arb
   logic [NumHigh-1:0] high_gnt;
   logic [HighIdxW-1:0] high_gnt_idx;  // not used: the one-hot grant drives the mux
   logic [NumCmp-1:0] cmp_req;
-  logic [NumCmp-1:0] cmp_rr_req;  // the holder alone when it requests, else every request
+  logic [NumCmp-1:0] cmp_rr_req;  // the holder, else those in its place, else every request
+  logic [NumCmp-1:0] place_req;  // requests of compute requesters in a compute holder's place
   logic [NumCmp-1:0] cmp_pick;  // round-robin choice inside the compute group
   logic [NumCmp-1:0] cmp_gnt;
   logic scrub_req;
@@ -89,15 +95,17 @@ module idscp_tcm_arb
   logic [NumRsv-1:0] rsv_d;
   logic [IdleW-1:0] idle_q;  // cycles the compute holder has not requested
   logic [IdleW-1:0] idle_d;
-  logic high_turn_q;  // the fixed group is owed the holder turn
-  logic high_turn_d;
+  logic hold_turn_q;  // the fixed group is owed the holder turn
+  logic hold_turn_d;
   logic place_turn_q;  // the fixed group is owed the place turn
   logic place_turn_d;
   logic [NumCmp-1:0] first_q;  // per compute requester: holds, no holder turn owed
   logic [NumCmp-1:0] first_d;
-  logic [NumCmp-1:0] place_q;  // per compute requester: another one holds, no turn owed
+  logic [NumCmp-1:0] place_in_q;  // per compute requester: in a compute holder's place
+  logic [NumCmp-1:0] place_in_d;
+  logic [NumCmp-1:0] place_q;  // the same with no turn owed: beats a fixed request
   logic [NumCmp-1:0] place_d;
-  logic scrub_first_q;  // the scrubber holds, no owed turn
+  logic scrub_first_q;  // the scrubber holds, no holder turn owed
   logic scrub_first_d;
   logic [7:0] starve_limit;
   logic [7:0] starve_limit_q;  // the limit of the cycle before (assertions)
@@ -106,7 +114,7 @@ module idscp_tcm_arb
   logic rsv_scrub;  // the scrubber holds it
   logic hold_cmp_req;  // the compute holder requests
   logic hold_scrub_req;  // the scrubber holder requests
-  logic turn_block;  // the owed turn goes before the holder in this cycle
+  logic turn_block;  // the holder turn goes before the holder in this cycle
   logic cmp_hold_first;  // the compute holder goes first
   logic scrub_hold_first;  // the scrubber holder goes first
   logic cmp_over_high;  // a compute request that beats a fixed request (holder or in its place)
@@ -116,7 +124,7 @@ module idscp_tcm_arb
   logic cmp_win;  // some compute grant
   logic starve_win;  // a compute grant that beat a fixed request
   logic scrub_beat_high;  // a scrubber grant that beat a fixed request
-  logic place_win;  // a compute grant in the place of the compute holder
+  logic place_win;  // a compute grant in the place of a compute holder
   logic place_beat_high;  // such a grant that beat a fixed request: owes the place turn
   logic hold_beat_high;  // a grant of the holder that beat a fixed request: owes the holder turn
   logic turn_paid;  // a fixed grant against a compute or scrubber request, or a forfeit
@@ -149,10 +157,21 @@ module idscp_tcm_arb
       .gnt_idx_o(high_gnt_idx)
   );
 
-  // Round-robin inside the compute group over the holder alone while it requests, so that the
+  // Round-robin inside the compute group over the holder alone while it requests, else over the
+  // requesters in its place that request (priority before the rest of the group), so that the
   // pointer moves past the requester actually granted; the pointer moves on a compute grant.
   assign hold_cmp_req = |(rsv_q[NumCmp-1:0] & cmp_req);
-  assign cmp_rr_req   = hold_cmp_req ? (rsv_q[NumCmp-1:0] & cmp_req) : cmp_req;
+  assign place_req    = place_in_q & cmp_req;
+
+  always_comb begin
+    if (hold_cmp_req) begin
+      cmp_rr_req = rsv_q[NumCmp-1:0] & cmp_req;
+    end else if (place_req != '0) begin
+      cmp_rr_req = place_req;
+    end else begin
+      cmp_rr_req = cmp_req;
+    end
+  end
 
   if (NumCmp > 1) begin : gen_cmp_rr
     logic [$clog2(NumCmp)-1:0] cmp_gnt_idx;
@@ -176,17 +195,16 @@ module idscp_tcm_arb
 
   // ------------------------------------------------------------------------------------------
   // Grants. The holder goes first unless the holder turn and a fixed request stand against it;
-  // while a compute holder does not request, another compute requester goes in its place
+  // while a compute holder does not request, a compute requester in its place goes next
   // unless a turn and a fixed request stand against it; then the fixed group, the compute
   // group, the scrubber. Every priority term is a register ANDed with the requests of the
   // group it orders: with a fixed request present a compute request beats it only through
-  // first_q (holds, no holder turn) or place_q (another holds, no turn), one AND-OR with
-  // registers; where the holder and another compute requester both request, cmp_rr_req picks
-  // the holder. A block access is granted by pair_gnt_i alone, which already holds this bank's
-  // terms.
+  // first_q (holds, no holder turn) or place_q (in a holder's place, no turn), one AND-OR with
+  // registers; cmp_rr_req then picks the holder if it requests, else a requester in its place.
+  // A block access is granted by pair_gnt_i alone, which already holds this bank's terms.
   // ------------------------------------------------------------------------------------------
   assign hold_scrub_req = rsv_scrub && scrub_req;
-  assign turn_block = high_turn_q && any_high;
+  assign turn_block = hold_turn_q && any_high;
   assign cmp_hold_first = hold_cmp_req && !turn_block;
   assign scrub_hold_first = hold_scrub_req && !turn_block;
   assign cmp_over_high = |((first_q | place_q) & cmp_req);
@@ -207,9 +225,9 @@ module idscp_tcm_arb
   assign starve_win = cmp_win && any_high;
   assign scrub_beat_high = scrub_gnt && any_high;
   assign hold_gnt = |(rsv_q &{scrub_gnt, cmp_gnt});
-  assign place_win = cmp_win && rsv_cmp && !hold_cmp_req;
-  assign place_beat_high = place_win && any_high;
-  assign hold_beat_high = (starve_win && !place_win) || scrub_beat_high;
+  assign place_win = |(cmp_gnt & place_q) && !hold_gnt;
+  assign place_beat_high = starve_win && !hold_gnt;
+  assign hold_beat_high = (starve_win && hold_gnt) || scrub_beat_high;
 
   // ------------------------------------------------------------------------------------------
   // Starvation counts: each counts its requester's denied cycles, holds in cycles without a
@@ -275,11 +293,11 @@ module idscp_tcm_arb
   assign turn_paid = (any_high && (any_cmp || scrub_req) && high_win) || turn_forfeit;
 
   always_comb begin
-    high_turn_d = high_turn_q;
+    hold_turn_d = hold_turn_q;
     if (hold_beat_high) begin
-      high_turn_d = 1'b1;
+      hold_turn_d = 1'b1;
     end else if (turn_paid) begin
-      high_turn_d = 1'b0;
+      hold_turn_d = 1'b0;
     end
   end
 
@@ -292,21 +310,27 @@ module idscp_tcm_arb
     end
   end
 
-  assign first_d = rsv_d[NumCmp-1:0] & {NumCmp{!high_turn_d}};
-  assign place_d = ~rsv_d[NumCmp-1:0] &
-                   {NumCmp{(|rsv_d[NumCmp-1:0]) && !high_turn_d && !place_turn_d}};
-  assign scrub_first_d = rsv_d[RsvScrub] && !high_turn_d;
+  // A compute requester is in a compute holder's place when another compute requester of this
+  // bank holds, or when a compute holder of another bank may need it (ext_hold_i, a register
+  // there: one cycle late at both ends of that holding); never while the scrubber holds here.
+  assign first_d = rsv_d[NumCmp-1:0] & {NumCmp{!hold_turn_d}};
+  assign place_in_d = ~rsv_d[NumCmp-1:0] & ({NumCmp{|rsv_d[NumCmp-1:0]}} | ext_hold_i) &
+                      {NumCmp{!rsv_d[RsvScrub]}};
+  assign place_d = place_in_d & {NumCmp{!hold_turn_d && !place_turn_d}};
+  assign scrub_first_d = rsv_d[RsvScrub] && !hold_turn_d;
   assign cmp_first_o = |first_q;
   assign scrub_rsv_o = hold_scrub_req;
+  assign cmp_rsv_o = rsv_cmp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cnt_q          <= '0;
       rsv_q          <= '0;
       idle_q         <= '0;
-      high_turn_q    <= 1'b0;
+      hold_turn_q    <= 1'b0;
       place_turn_q   <= 1'b0;
       first_q        <= '0;
+      place_in_q     <= '0;
       place_q        <= '0;
       scrub_first_q  <= 1'b0;
       starve_limit_q <= StarveLimitMin;
@@ -314,9 +338,10 @@ module idscp_tcm_arb
       cnt_q          <= cnt_d;
       rsv_q          <= rsv_d;
       idle_q         <= idle_d;
-      high_turn_q    <= high_turn_d;
+      hold_turn_q    <= hold_turn_d;
       place_turn_q   <= place_turn_d;
       first_q        <= first_d;
+      place_in_q     <= place_in_d;
       place_q        <= place_d;
       scrub_first_q  <= scrub_first_d;
       starve_limit_q <= starve_limit;
@@ -336,6 +361,10 @@ module idscp_tcm_arb
   logic [NumCmp-1:0]      limit_moved_q;  // the limit changed since that grant
   logic [       2:0]      top_lost_q;
   logic [       2:0]      hold_lost_q;
+  logic [NumCmp-1:0]      ext_hold_q;  // ext_hold_i of the cycle before: the place terms' input
+  logic [NumCmp-1:0]      place_ok;  // the page's rule for place_in_q, from the cycle before
+  logic                   place_wait;  // such a requester requests and the holder does not
+  logic [       2:0]      place_lost_q;  // its non-busy denied cycles in a row
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -343,6 +372,8 @@ module idscp_tcm_arb
       limit_moved_q  <= '0;
       top_lost_q     <= '0;
       hold_lost_q    <= '0;
+      ext_hold_q     <= '0;
+      place_lost_q   <= '0;
     end else begin
       for (int unsigned c = 0; c < NumCmp; c++) begin
         if (hold_beat_high && cmp_gnt[c]) begin
@@ -362,6 +393,12 @@ module idscp_tcm_arb
       end else if (!busy_i && (top_lost_q != 3'd7)) begin
         top_lost_q <= top_lost_q + 3'd1;
       end
+      ext_hold_q <= ext_hold_i;
+      if (!place_wait || cmp_win) begin
+        place_lost_q <= '0;
+      end else if (!busy_i && (place_lost_q != 3'd7)) begin
+        place_lost_q <= place_lost_q + 3'd1;
+      end
       if (rsv_free) begin
         hold_lost_q <= '0;
       end else if ((hold_cmp_req || hold_scrub_req) && !hold_gnt && !busy_i && !pair &&
@@ -372,7 +409,9 @@ module idscp_tcm_arb
   end
 
   logic [NumReq-1:0] req_part;  // the requests that take part in this cycle
-  assign req_part = {scrub_req, cmp_req, high_req};
+  assign req_part   = {scrub_req, cmp_req, high_req};
+  assign place_ok   = ~rsv_q[NumCmp-1:0] & ({NumCmp{rsv_cmp}} | ext_hold_q) & {NumCmp{!rsv_scrub}};
+  assign place_wait = (place_req != '0) && !hold_cmp_req && !pair;
 
   `IDSCP_ASSERT_EXPR(gnt_onehot_a, $countones(gnt_o) <= 1)
   `IDSCP_ASSERT_EXPR(gnt_only_req_a, (gnt_o & ~req_part) == '0)
@@ -384,7 +423,7 @@ module idscp_tcm_arb
   // behind the port request); otherwise some request that takes part is granted.
   `IDSCP_ASSERT_EXPR(work_conserving_a,
                      busy_i || (req_part == '0) || (gnt_o != '0) || (pair && !pair_gnt_i))
-  // The holder of a free bank is granted unless the owed turn stands against it.
+  // The holder of a free bank is granted unless the holder turn stands against it.
   `IDSCP_ASSERT_EXPR(
       holder_wins_a,
       busy_i || pair || !((hold_cmp_req || hold_scrub_req) && !turn_block) || hold_gnt)
@@ -394,12 +433,17 @@ module idscp_tcm_arb
   // in either bank).
   `IDSCP_ASSERT_EXPR(only_holder_beats_high_a,
                      !((starve_win || scrub_beat_high) && !hold_gnt && !place_win))
-  `IDSCP_ASSERT_EXPR(starve_win_turn_a, !(hold_beat_high && high_turn_q))
-  `IDSCP_ASSERT_EXPR(place_win_turn_a, !(place_beat_high && (high_turn_q || place_turn_q)))
+  `IDSCP_ASSERT_EXPR(hold_beat_turn_a, !(hold_beat_high && hold_turn_q))
+  `IDSCP_ASSERT_EXPR(place_win_turn_a, !(place_beat_high && (hold_turn_q || place_turn_q)))
   // No compute requester is granted in the holder's place in a bank with one of them.
   `IDSCP_ASSERT_EXPR(place_only_itcm_a, (NumCmp > 1) || !place_win)
-  // A holder's single-word presentations are denied in a free bank at most once (the turn
-  // owed by the grant before its holding).
+  // A requester in a compute holder's place with no turn owed is granted in a free bank (or
+  // the holder is), and one that requests in every cycle is denied in at most one non-busy
+  // cycle in a row (the cycle that pays a turn).
+  `IDSCP_ASSERT_EXPR(place_wins_a, busy_i || pair || ((place_q & cmp_req) == '0) || cmp_win)
+  `IDSCP_ASSERT_EXPR(place_lost_bound_a, place_lost_q <= 3'd1)
+  // A holder's single-word presentations are denied in a free bank at most once (the holder
+  // turn owed by the grant before its holding).
   `IDSCP_ASSERT_EXPR(holder_lost_bound_a, hold_lost_q <= 3'd1)
   // A block access is granted only where this bank could take it, and the fixed group is held
   // back only under the pair order (which implies this bank's own).
@@ -409,17 +453,16 @@ module idscp_tcm_arb
   `IDSCP_ASSERT_EXPR(pair_hold_order_a, !(pair && pair_hold_i) || cmp_first_o)
   `IDSCP_ASSERT_EXPR(pair_only_enabled_a, PairEn || !(pair_i || pair_hold_i || pair_gnt_i))
   // The registered first and place terms are the holder without the holder turn owed and the
-  // other compute requesters without a turn owed; with a fixed request present, the compute
-  // terms built on them equal the holder's request with no holder turn, or a request in its
-  // place with no turn.
+  // requesters in a compute holder's place (without a turn owed); with a fixed request present,
+  // the compute terms built on them equal the holder's request with no holder turn, or a
+  // request in its place with no turn.
   logic place_first;
-  assign place_first = rsv_cmp && !hold_cmp_req && any_cmp && !high_turn_q && !place_turn_q;
+  assign place_first = (place_req != '0) && !hold_turn_q && !place_turn_q;
 
-  `IDSCP_ASSERT_EXPR(first_reg_a, first_q == (rsv_q[NumCmp-1:0] & {NumCmp{!high_turn_q}}))
-  `IDSCP_ASSERT_EXPR(
-      place_reg_a,
-      place_q == (~rsv_q[NumCmp-1:0] & {NumCmp{rsv_cmp && !high_turn_q && !place_turn_q}}))
-  `IDSCP_ASSERT_EXPR(scrub_first_reg_a, scrub_first_q == (rsv_scrub && !high_turn_q))
+  `IDSCP_ASSERT_EXPR(first_reg_a, first_q == (rsv_q[NumCmp-1:0] & {NumCmp{!hold_turn_q}}))
+  `IDSCP_ASSERT_EXPR(place_in_reg_a, place_in_q == place_ok)
+  `IDSCP_ASSERT_EXPR(place_reg_a, place_q == (place_ok & {NumCmp{!hold_turn_q && !place_turn_q}}))
+  `IDSCP_ASSERT_EXPR(scrub_first_reg_a, scrub_first_q == (rsv_scrub && !hold_turn_q))
   `IDSCP_ASSERT_EXPR(cmp_over_high_a,
                      !any_high || (cmp_over_high == (cmp_hold_first || place_first)))
   `IDSCP_ASSERT_EXPR(scrub_over_high_a, !any_high || (scrub_over_high == scrub_hold_first))
@@ -427,7 +470,7 @@ module idscp_tcm_arb
     // A requester's grants as holder over a fixed request are at least limit + 1 cycles apart
     // while the limit stays the same (a holder chosen under a lower limit keeps the
     // reservation).
-    `IDSCP_ASSERT_EXPR(starve_win_spacing_a,
+    `IDSCP_ASSERT_EXPR(hold_win_spacing_a,
                        !(hold_beat_high && cmp_gnt[c]) || limit_moved_q[c] ||
                        (starve_limit != starve_limit_q) || (since_starve_q[c] >= starve_limit_q))
   end
@@ -437,5 +480,6 @@ module idscp_tcm_arb
   `IDSCP_ASSERT_KNOWN(gnt_known_a, gnt_o)
   `IDSCP_ASSERT_KNOWN(rmw_known_a, rmw_i & req_i[NumHigh-1:0])
   `IDSCP_ASSERT_KNOWN(scrub_urgent_known_a, scrub_urgent_i)
+  `IDSCP_ASSERT_KNOWN(ext_hold_known_a, ext_hold_i)
 
 endmodule

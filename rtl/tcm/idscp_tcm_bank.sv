@@ -56,9 +56,12 @@ module idscp_tcm_bank
     input logic pair_hold_i,  // registers: hold the fixed group back for it
     input logic pair_gnt_i,  // it is granted in both DTCM banks
     output logic busy_o,  // registers: the background write port takes the RAM
-    output logic cmp_first_o,  // register: the compute requester holds, no turn owed
+    output logic cmp_first_o,  // register: the compute requester holds, no holder turn owed
     output logic scrub_rsv_o,  // registers: the scrubber holds the reservation and requests
     output logic fixed_req_o,  // a fixed request takes part in the arbitration
+    // Reservations of other banks (see idscp_tcm_arb)
+    input logic [NumCmp-1:0] ext_hold_i,  // registers: a compute holder elsewhere may need it
+    output logic cmp_rsv_o,  // register: a compute requester holds this bank's reservation
     // Response to the request granted in the previous cycle
     output logic rsp_valid_o,
     output logic [DataW-1:0] rsp_rdata_o,  // corrected word; zero for writes
@@ -227,7 +230,9 @@ module idscp_tcm_bank
       .pair_gnt_i    (pair_gnt_i),
       .cmp_first_o   (cmp_first_o),
       .scrub_rsv_o   (scrub_rsv_o),
-      .fixed_req_o   (fixed_req_o)
+      .fixed_req_o   (fixed_req_o),
+      .ext_hold_i    (ext_hold_i),
+      .cmp_rsv_o     (cmp_rsv_o)
   );
 
   assign busy_o = bg_we;

@@ -49,6 +49,7 @@ module fv_tcm_arb_pair
   logic [NumBanks-1:0]             cmp_first;
   logic [NumBanks-1:0]             scrub_rsv;
   logic [NumBanks-1:0]             fixed_req;
+  logic [NumBanks-1:0]             cmp_rsv;  // not used: no other bank holds for this one
   logic                            pair_valid;
   logic                            pair_first;
   logic                            pair_gnt;
@@ -100,7 +101,9 @@ module fv_tcm_arb_pair
         .pair_gnt_i    (pair_gnt),
         .cmp_first_o   (cmp_first[b]),
         .scrub_rsv_o   (scrub_rsv[b]),
-        .fixed_req_o   (fixed_req[b])
+        .fixed_req_o   (fixed_req[b]),
+        .ext_hold_i    (1'b0),
+        .cmp_rsv_o     (cmp_rsv[b])
     );
   end
 
