@@ -2308,7 +2308,10 @@ covergroup              cover points
                         port (anti-starvation)
 ``cg_tcm_rsv``          memory x reservation event: ``cmp_d``, ``cmp_if`` or the scrubber
                         granted as the holder, a fixed partial write held back for a compute
-                        holder, a compute holder's time-out
+                        holder, a compute holder's time-out; in the ITCM a grant in the
+                        holder's place with and without a fixed request, the place turn owed
+                        and paid, the holder granted over a fixed request while the place turn
+                        is owed
 ======================  ======================================================================
 
 Runner (``dv/run_tests.py``)
@@ -2417,8 +2420,9 @@ requester and zero syndrome), the per-bank arbitration (``tcm_arb_model``, from 
 ``ctrl_if``, ``sub``, then the compute group, ``cmp_d``/``cmp_if`` alternating, then the
 scrubber; a starvation count per compute requester; the reservation, its candidates, its
 round-robin handover after the last holder and its release on the holder's grant, on 64 cycles
-in a row without a request of a compute holder or on the scrubber's withdrawal; the owed turn;
-the hold of fixed partial writes and AMOs while a compute requester holds; the scrubber's
+in a row without a request of a compute holder or on the scrubber's withdrawal; in the ITCM the
+grant in the holder's place; the holder turn and the place turn; the hold of fixed partial
+writes and AMOs while a compute requester holds; the scrubber's
 request timer and bounded wait), the bank busy in the cycle of a read-modify-write's pending write,
 every response exactly one cycle after acceptance (``err``, ``poison``, ``rdata`` in its lane),
 and the contents in acceptance order (partial writes, AMOs, forwarding). Error requests must be
@@ -2430,12 +2434,15 @@ every word reads zero afterwards. Each bank's scrubber request is checked agains
 every cycle, and its grants too while no word holds an injected error (otherwise a scrubber read
 may write a corrected word back, and the cycle two later may be busy). In every cycle
 ``tcm_bound_monitor`` checks the waiting bounds of the specification from the observed grants:
-``cmp_d`` granted within (*L* + 2) *P* + *R* cycles of its first denied presentation (*R* = 4 +
-*E* in a DTCM bank, 8 + 2 *E* in the ITCM while ``cmp_if`` withdraws no refused fetch), ``cmp_if``
-presented in every cycle within *L* + *R'* + 4 + *E*, a starvation grant at least *L* + 1 cycles
-after the requester's previous grant and only after a fixed-group turn since the bank's previous
-one, ``ctrl_d`` (outside the read-modify-write hold) losing at most one free cycle and three
-cycles in a row; and one cycle after each acceptance the DTCM write snoop (valid and word
+``cmp_d`` granted within (*L* + 2 + *E*) *P* + *R* cycles of its first denied presentation (*R* =
+4 + *E* in a DTCM bank, 8 + 2 *E* in the ITCM while ``cmp_if`` withdraws no refused fetch),
+``cmp_if`` presented in every cycle within *L* + *R'* + 4 + *E* (each holding before it 4 + *E*),
+a starvation grant only to the holder or to a requester in its place (the model's holder), a
+holder's at least *L* + 1 cycles after the requester's previous grant, a holder's only after a
+fixed-group turn since the bank's previous starvation grant of a holder and one in the holder's
+place only after a turn since any previous one, ``ctrl_d`` (outside the read-modify-write hold)
+losing at most one free cycle and three cycles in a row in a DTCM bank, two and four in the
+ITCM; and one cycle after each acceptance the DTCM write snoop (valid and word
 address for an accepted write or AMO to a DTCM bank by any port but ``cmp_d``). While a test
 sets ``scrub_relaxed``, a cycle in which a bank grants nothing is not checked. A ``cmp_d``
 request to the DTCM with all eight strobes and no AMO is the 8-byte block access of both DTCM
@@ -2574,7 +2581,7 @@ model follows the observed grant for that cycle.
   ``block2``: the same with 8-byte block reads, ``ctrl_d``'s stores on bank 0 and, for
   ``block2``, ``sub``'s on bank 1. Lines for *P* = 3, 5, 8, 12, 16, 24 and 64. Each access must
   be granted within (*L* + 2) *P* + *R* cycles of its first denied presentation (checked also
-  while it waits), every access must complete, ``ctrl_if`` never loses two cycles in a row,
+  while it waits), every access must complete, ``ctrl_if`` never loses three cycles in a row,
   a scrubber read waits at most 2 *P* + 25 cycles, and each store of ``ctrl_d`` or ``sub`` is
   accepted within 2 *P* + 2 + 3 cycles (+ 2 where a block access waits), ``ctrl_d``'s held
   stores within 2 *P* + 2. On the design before the bank reservation (9798474) every line
@@ -2583,6 +2590,27 @@ model follows the observed grant for that cycle.
   example with "L 1 P 8: cmp_d access 000004b8 first denied in cycle 1546 not granted by cycle
   1579, bound (L + 2) P + R = 32 cycles" and, for *L* = 8, "not granted by cycle 2139, bound
   (L + 2) P + R = 88 cycles" (2026-12-20).
+``tcm_place.<line>``
+  The grant in the holder's place: ``cmp_d`` presents an ITCM read and presents again (the same
+  access after a refusal, a new one after a grant) only after *K* grants of ``cmp_if`` fetches
+  (``+k``, 1 or 2; each fetch presented in every cycle until granted) and *D* cycles after the
+  last (``+d``, 1 to 10), as a replayed load whose code is in the ITCM needs its instructions
+  fetched again; a fixed requester presents to the ITCM in every cycle (``+fixed``: ``sub``
+  reads, ``ctrl_if`` fetches, ``ctrl_d`` single-word reads, or ``ctrl_d`` byte stores with
+  ``sub`` reads), with ``+scrub`` the urgent scrubber too; lines for *L* = 1, 4, 8 and 40 in
+  both configurations. A fetch must wait at most *W* = *L* + *R'* + 4 + *E* cycles and, while
+  ``cmp_d`` holds, be denied at most 2 + *E* cycles (3 + *E* for the first of a holding); each
+  ``cmp_d`` access must be granted within (*L* + 2 + *E*) *P* + *R* cycles of its first denied
+  presentation with *P* = *K* (*W* + 1) + *D* (checked also while it waits; the bound monitor
+  checks it with the measured *P*), no holding may time out, every access must complete, grants
+  in ``cmp_d``'s place must occur, and the fixed group may lose at most two non-busy cycles in a
+  row (granted in at least a third of the non-busy cycles, counted over the run). Cover points:
+  ``cg_tcm_rsv``'s grants in the holder's place, place turn owed and paid. On the design before
+  the grant in the holder's place (6428eaf) every line fails, its first error the fetch's wait
+  in the holding and then the bound, in server-main ``sub_l1_k1_d3`` with "L 1 K 1 D 3: cmp_if
+  fetch presented in cycle 1545 denied 4 cycles while cmp_d holds (holding 1) by cycle 1548,
+  bound 3 + E (E 0)" and "L 1 K 1 D 3: cmp_d access 00000010 first denied in cycle 1544 not
+  granted by cycle 1592, bound (L + 2 + E) P + R = 47 cycles (P 13)" (2026-12-21).
 ``tcm_fw_low``
   Compute writes to the lowest ITCM words, ``0x0000_0000`` to ``0x0000_003C``: on ``cmp_d``
   byte, half-word, word and double-word stores and an AMO to each word, on ``cmp_if`` a write to

@@ -1,7 +1,8 @@
 // Coverage of TCM port conflicts: for each memory (ITCM, DTCM bank 0, bank 1), how many ports
 // requested it in one cycle and which port won; anti-starvation grants of the compute core over
 // the control core; and the bank reservation: which requester was granted as its holder, a
-// fixed partial write held back for a compute holder, a compute holder's time-out.
+// fixed partial write held back for a compute holder, a compute holder's time-out, and in the
+// ITCM the grants in the holder's place and the fixed group's place turn.
 class idscp_tcm_cov;
 
   int unsigned bank;
@@ -10,6 +11,10 @@ class idscp_tcm_cov;
   bit          starve_grant;
   int unsigned rsv_bank;
   int unsigned rsv_event;  // 0 cmp_d, 1 cmp_if, 2 scrubber granted as holder; 3 hold; 4 time-out
+  // ITCM: 1 a grant in the holder's place over a fixed request, 2 one without a fixed request;
+  // 3 the place turn owed, 4 paid; 5 the holder granted over a fixed request while the place
+  // turn is owed (it binds only grants in the holder's place).
+  int unsigned place_event;
 
   covergroup cg_tcm_conflict;
     cp_bank: coverpoint bank {bins itcm = {0}; bins bank0 = {1}; bins bank1 = {2};}
@@ -35,6 +40,13 @@ class idscp_tcm_cov;
       bins holder_timeout = {4};
     }
     x_bank_event: cross cp_bank, cp_event;
+    cp_place: coverpoint place_event {
+      bins place_over_fixed = {1};
+      bins place_no_fixed = {2};
+      bins place_turn_owed = {3};
+      bins place_turn_paid = {4};
+      bins holder_past_place_turn = {5};
+    }
   endgroup
 
   function new();
@@ -56,8 +68,17 @@ class idscp_tcm_cov;
   endfunction
 
   function void sample_rsv(int unsigned bank, int unsigned rsv_event);
-    this.rsv_bank  = bank;
-    this.rsv_event = rsv_event;
+    this.rsv_bank    = bank;
+    this.rsv_event   = rsv_event;
+    this.place_event = 0;
+    cg_tcm_rsv.sample();
+  endfunction
+
+  // An ITCM place event; the bank and reservation points take no bin from this sample.
+  function void sample_place(int unsigned place_event);
+    this.rsv_bank    = 3;
+    this.rsv_event   = 5;
+    this.place_event = place_event;
     cg_tcm_rsv.sample();
   endfunction
 

@@ -12,7 +12,8 @@
 // - Candidate: a candidate (a starved compute requester, the urgent scrubber) gets the
 //   reservation after at most NumCmp holdings of the others.
 // - Fixed group: ctrl_d (requester 0) loses at most one non-busy cycle in a row while it
-//   requests as a fixed request (three with block accesses, PairEn).
+//   requests as a fixed request in a DTCM bank (three with block accesses, PairEn) and two in
+//   the ITCM (two compute requesters: grants in the holder's place).
 // Used by the formal harness (immediate assertions) and bound in the unit testbench
 // (concurrent assertions), through IDSCP_ASSERT_EXPR.
 module idscp_tcm_arb_chk
@@ -51,9 +52,9 @@ module idscp_tcm_arb_chk
   // "A candidate gets the reservation once the candidates before it in round-robin order have
   // been served: at most NumCmp holdings".
   localparam logic [2:0] CandPassMax = 3'(NumCmp);
-  // "ctrl_d loses at most one non-busy cycle in a row while it requests (three in a DTCM bank,
-  // 8-byte compute accesses)".
-  localparam logic [2:0] TopLostMax = PairEn ? 3'd3 : 3'd1;
+  // "ctrl_d loses at most one non-busy cycle in a row while it requests in a DTCM bank (three
+  // there with 8-byte block accesses, 8-byte compute accesses) and two in the ITCM".
+  localparam logic [2:0] TopLostMax = PairEn ? 3'd3 : ((NumCmp > 1) ? 3'd2 : 3'd1);
   localparam logic [7:0] CountMax = 8'hFF;  // "It saturates at 255"
   localparam logic [IdleW-1:0] IdleLast = IdleW'(TcmRsvTimeout - 1);
 
@@ -256,8 +257,8 @@ module idscp_tcm_arb_chk
   `IDSCP_ASSERT_EXPR(holder_granted_a, !(hold_qual && (hold_pres_nr >= HolderPresMax) && !hold_gnt))
   // "It meets the turn at most once".
   `IDSCP_ASSERT_EXPR(holder_turn_once_a, hold_turn_q <= HolderTurnMax)
-  // "So ctrl_d loses at most one non-busy cycle in a row while it requests (three in a DTCM
-  // bank)".
+  // "So ctrl_d loses at most one non-busy cycle in a row while it requests in a DTCM bank ...
+  // and two in the ITCM".
   `IDSCP_ASSERT_EXPR(ctrl_d_lost_a, top_lost_q <= TopLostMax)
 
 endmodule

@@ -11,7 +11,7 @@
 // Tests: tcm_random, tcm_starve, tcm_ecc, tcm_reset, tcm_scrub, tcm_scrub_wait,
 // tcm_scrub_collide, tcm_inject, tcm_upset, tcm_upset_collide, tcm_sup_upset, tcm_voter,
 // tcm_fw_low, tcm_pair, tcm_pair_torn, tcm_pair_ecc, tcm_pair_starve, tcm_pair_random,
-// tcm_intermittent (+cycles=<n>). A compute 8-byte block access is checked against the
+// tcm_intermittent, tcm_place (+cycles=<n>). A compute 8-byte block access is checked against the
 // model's two-bank rule and its wait bounds.
 module tb_tcm #(
     parameter int unsigned Config = 0
@@ -450,13 +450,25 @@ module tb_tcm #(
 
   function automatic string arb_str(int b);
     return $sformatf(
-        "holder %0d, counts %0d/%0d, owed %0b, scrubber wait %0d",
+        "holder %0d, counts %0d/%0d, turns owed: holder %0b place %0b, scrubber wait %0d",
         model.arb.holder[b],
         model.arb.count[b][0],
         model.arb.count[b][1],
-        model.arb.owed[b],
+        model.arb.holder_turn[b],
+        model.arb.place_turn[b],
         model.arb.scrub_wait[b]
     );
+  endfunction
+
+  // Coverage of the ITCM's grants in the holder's place in this cycle (the model's registers
+  // before their update, the observed grant): over a fixed request or without one, and the
+  // holder granted over a fixed request while the place turn is owed.
+  function automatic void cover_place(bit cand[5], bit rmw[5], int granted);
+    int place = model.arb.place_port(0, cand);
+    bit fixed = model.arb.fixed_first(0, cand, rmw) >= 0;
+    int holder = tcm_arb_model::holder_port(model.arb.holder[0]);
+    if (place >= 0 && granted == place) cov.sample_place(fixed ? 1 : 2);
+    if (holder >= 0 && granted == holder && fixed && model.arb.place_turn[0]) cov.sample_place(5);
   endfunction
 
   // Checks the readies of the cycle against the model's arbitration and applies the accepted
@@ -530,7 +542,7 @@ module tb_tcm #(
     end
     // A turn that may have been forfeited in a cycle of unsure busy state makes the order of a
     // bank unsure until a grant settles it.
-    for (int b = 0; b < 3; b++) unsure[b] = model.arb.owed_x[b];
+    for (int b = 0; b < 3; b++) unsure[b] = model.arb.holder_turn_x[b];
     first = model.arb.pair_first();
     mon.cyc = cyc;
     mon.relaxed = scrub_relaxed;
@@ -580,6 +592,7 @@ module tb_tcm #(
       int granted = -1;
       int exp;
       int unsigned timeouts_before;
+      bit place_turn_before;
       bit bpair = pair && (b > 0);
       for (int p = 0; p < 5; p++) begin
         if (cand[b][p]) n++;
@@ -661,13 +674,17 @@ module tb_tcm #(
         cov.sample_starve();
       end
       mon.bank_cycle(b, cand[b], held[b], bpair, sreq[b], granted, busy_sure[b].exists(cyc),
-                     busy_maybe[b].exists(cyc), wb_busy[b].exists(cyc), model.arb.limit_of(lim_now
-                     ));
-      timeouts_before = model.arb.timeouts[b];
+                     busy_maybe[b].exists(cyc), wb_busy[b].exists(cyc), model.arb.limit_of(lim_now),
+                     tcm_arb_model::holder_port(model.arb.holder[b]));
+      timeouts_before   = model.arb.timeouts[b];
+      place_turn_before = model.arb.place_turn[b];
+      if (b == 0) cover_place(cand[b], rmw[b], granted);
       model.arb.update(b, cand[b], rmw[b], sreq[b], granted, bpair, busy_sure[b].exists(cyc
                        ) ? 1 : (busy_maybe[b].exists(cyc) ? 2 : 0), lim_now, tcm_cfg.scrub_en,
                        tcm_cfg.scrub_interval);
       if (model.arb.timeouts[b] != timeouts_before) cov.sample_rsv(b, 4);
+      if (model.arb.place_turn[b] && !place_turn_before) cov.sample_place(3);
+      if (!model.arb.place_turn[b] && place_turn_before) cov.sample_place(4);
       // A scrubber read not predicted exactly may correct its word: the write-back would make
       // the bank busy two cycles later.
       if (granted == tcm_arb_model::PScrub && !scrub_exact) begin
@@ -1025,6 +1042,7 @@ module tb_tcm #(
   `include "test_tcm_pair.sv"
   `include "test_tcm_pair_starve.sv"
   `include "test_tcm_intermittent.sv"
+  `include "test_tcm_place.sv"
 
   initial begin
     string       test_name;
@@ -1096,6 +1114,7 @@ module tb_tcm #(
       "tcm_pair_ecc": test_tcm_pair_ecc();
       "tcm_pair_starve": test_tcm_pair_starve(cycles);
       "tcm_intermittent": test_tcm_intermittent(cycles);
+      "tcm_place": test_tcm_place();
       "tcm_pair_random": begin
         pair_pct = 40;
         test_tcm_random(cycles, 1'b0);

@@ -3,9 +3,10 @@
 // fixed group in priority order, a starvation count per compute requester, the reservation
 // (candidates, round-robin handover after the last holder, release on the holder's grant, on
 // TcmRsvTimeout cycles in a row without a request of a compute holder, or on the scrubber's
-// withdrawal), the fixed group's owed turn, the read-modify-write hold of fixed partial writes
-// and AMOs while a compute requester holds, the ITCM compute round-robin, the scrubber's request
-// timer and bounded wait, and the two-bank rule of a compute 8-byte block access.
+// withdrawal), the grant in the holder's place (ITCM), the fixed group's two owed turns (holder
+// turn and place turn), the read-modify-write hold of fixed partial writes and AMOs while a
+// compute requester holds, the ITCM compute round-robin, the scrubber's request timer and
+// bounded wait, and the two-bank rule of a compute 8-byte block access.
 // winner() and pair_winners() give a cycle's expected grants from the model's registers and the
 // cycle's requests; update() then advances the registers with the grant the design made, so that
 // the model follows the design through cycles whose outcome it cannot know (a bank that may be
@@ -37,8 +38,9 @@ class tcm_arb_model;
   int holder[3];  // holder of the reservation (RNone, RCmpD, RCmpIf, RScrub)
   int last_holder[3];  // round-robin position: the last requester given the reservation
   int unsigned idle[3];  // cycles in a row in which a compute holder did not request
-  bit owed[3];  // the fixed group is owed its turn
-  bit owed_x[3];  // owed may have been forfeited in a cycle whose busy state was unsure
+  bit holder_turn[3];  // the fixed group is owed the holder turn
+  bit holder_turn_x[3];  // it may have been forfeited in a cycle whose busy state was unsure
+  bit place_turn[3];  // the fixed group is owed the place turn (ITCM only)
   int rr_last;  // ITCM compute group: last granted compute port
   // The scrubber of each bank: the cycles left until its next request after a grant, and the
   // denied cycles of its current request.
@@ -61,8 +63,9 @@ class tcm_arb_model;
       // No holder yet: the round-robin search starts at its first requester, cmp_d.
       last_holder[b] = RScrub;
       idle[b] = 0;
-      owed[b] = 1'b0;
-      owed_x[b] = 1'b0;
+      holder_turn[b] = 1'b0;
+      holder_turn_x[b] = 1'b0;
+      place_turn[b] = 1'b0;
       scrub_timer[b] = 0;
       scrub_wait[b] = 0;
     end
@@ -114,10 +117,19 @@ class tcm_arb_model;
     endcase
   endfunction
 
-  // The registered term "compute first" of a DTCM bank: cmp_d holds and no turn is owed; and
-  // the pair order, the AND of both banks' terms.
+  // The requester in the holder's place (the ITCM only: a DTCM bank has one compute requester):
+  // in a cycle in which a compute requester holds and does not request, the bank's other compute
+  // requester, if it requests; -1 otherwise.
+  function int place_port(int b, bit req[5]);
+    if (b != 0 || !holds_cmp(b) || holder_requests(b, req, 1'b0)) return -1;
+    if (holder[b] == RCmpD) return req[PCmpIf] ? PCmpIf : -1;
+    return req[PCmpD] ? PCmpD : -1;
+  endfunction
+
+  // The registered term "compute first" of a DTCM bank: cmp_d holds and the holder turn (the
+  // bank's only turn) is not owed; and the pair order, the AND of both banks' terms.
   function bit cmp_first(int b);
-    return holder[b] == RCmpD && !owed[b];
+    return holder[b] == RCmpD && !holder_turn[b];
   endfunction
 
   function bit pair_first();
@@ -129,18 +141,21 @@ class tcm_arb_model;
   // pending write or the fill using the RAM. Returns a port, PScrub or -1.
   function int winner(int b, bit req[5], bit rmw[5], bit sreq, bit busy);
     int fixed = fixed_first(b, req, rmw);
+    int place = place_port(b, req);
+    bit holder_req = holder[b] != RNone && holder_requests(b, req, sreq);
     if (busy) return -1;
-    // 1. The holder, unless the fixed group is owed its turn and requests.
-    if (holder[b] != RNone && holder_requests(b, req, sreq) && !(owed[b] && fixed >= 0)) begin
-      return holder_port(holder[b]);
-    end
-    // 2. The fixed group.
+    // 1. The holder, if it requests, unless the holder turn is owed and a fixed request is
+    // present.
+    if (holder_req && !(holder_turn[b] && fixed >= 0)) return holder_port(holder[b]);
+    // 2. In the holder's place, unless a turn (either) is owed and a fixed request is present.
+    if (place >= 0 && !((holder_turn[b] || place_turn[b]) && fixed >= 0)) return place;
+    // 3. The fixed group.
     if (fixed >= 0) return fixed;
-    // 3. The compute group, round-robin in the ITCM.
+    // 4. The compute group, round-robin in the ITCM.
     if (req[PCmpD] && req[PCmpIf]) return (rr_last == PCmpD) ? PCmpIf : PCmpD;
     if (req[PCmpD]) return PCmpD;
     if (req[PCmpIf]) return PCmpIf;
-    // 4. The scrubber.
+    // 5. The scrubber.
     if (sreq) return PScrub;
     return -1;
   endfunction
@@ -161,10 +176,12 @@ class tcm_arb_model;
         (first || (fixed[0] < 0 && fixed[1] < 0));
     for (int k = 0; k < 2; k++) begin
       int b = k + 1;
+      // The scrubber as holder, unless the holder turn is owed and a fixed request is present.
+      bit scrub_first = holder[b] == RScrub && sreq[k] && !(holder_turn[b] && fixed[k] >= 0);
       if (gnt) win[k] = PCmpD;
       else if (busy[k]) win[k] = -1;
       else if (first) win[k] = -1;  // the fixed group is held back for the block access
-      else if (holder[b] == RScrub && sreq[k] && !(owed[b] && fixed[k] >= 0)) win[k] = PScrub;
+      else if (scrub_first) win[k] = PScrub;
       else win[k] = fixed[k];  // the block access beats no fixed request; no scrubber grant
     end
     return gnt;
@@ -180,26 +197,33 @@ class tcm_arb_model;
     bit cmp_req = req[PCmpD] || req[PCmpIf];
     bit fixed_gnt = granted == PCtrlD || granted == PCtrlIf || granted == PSub;
     bit other_gnt = granted == PCmpD || granted == PCmpIf || granted == PScrub;
+    // A grant in the holder's place (decided from the holder before this cycle's update); any
+    // other compute or scrubber grant over a fixed request is the holder's.
+    bit place_gnt = granted >= 0 && granted == place_port(b, req);
     bit free;
     bit scrub_cand;
     int unsigned lim = limit_of(starve_limit);
     int unsigned ivl = (scrub_interval == 0) ? 1 : 32'(scrub_interval);
     int order[$];
     if (granted >= 0) busy = 0;
-    // The owed turn: owed by a grant that beats a fixed request, paid by a fixed grant in a
-    // cycle where a compute or scrubber request competes, forfeited by a bank that a block
-    // access requests while it is free and has no fixed request.
-    if (other_gnt && fixed >= 0) begin
-      owed[b]   = 1'b1;
-      owed_x[b] = 1'b0;
+    // The turns: the holder turn owed by a grant of the holder that beats a fixed request, the
+    // place turn by a grant in the holder's place that beats one; both paid by a fixed grant in
+    // a cycle where a compute or scrubber request competes; the holder turn forfeited by a bank
+    // that a block access requests while it is free and has no fixed request.
+    if (place_gnt && fixed >= 0) begin
+      place_turn[b] = 1'b1;
+    end else if (other_gnt && fixed >= 0) begin
+      holder_turn[b]   = 1'b1;
+      holder_turn_x[b] = 1'b0;
     end else if (fixed_gnt && (cmp_req || sreq)) begin
-      owed[b]   = 1'b0;
-      owed_x[b] = 1'b0;
+      holder_turn[b]   = 1'b0;
+      holder_turn_x[b] = 1'b0;
+      place_turn[b]    = 1'b0;
     end else if (pair && fixed < 0 && busy == 0) begin
-      owed[b]   = 1'b0;
-      owed_x[b] = 1'b0;
-    end else if (pair && fixed < 0 && busy == 2 && owed[b]) begin
-      owed_x[b] = 1'b1;
+      holder_turn[b]   = 1'b0;
+      holder_turn_x[b] = 1'b0;
+    end else if (pair && fixed < 0 && busy == 2 && holder_turn[b]) begin
+      holder_turn_x[b] = 1'b1;
     end
     // Starvation counts: a denied request counts, a grant clears, no request holds.
     for (int r = 0; r < 2; r++) begin
@@ -219,7 +243,8 @@ class tcm_arb_model;
     end
     // The reservation: released by the holder's grant, a compute holder's time-out (its count
     // cleared) or the scrubber's withdrawal; a free reservation goes to the first candidate of
-    // the next cycle after the last holder in round-robin order.
+    // the next cycle after the last holder in round-robin order. A grant in the holder's place
+    // neither releases it nor resets the holder's time-out (the holder did not request).
     free = (holder[b] == RNone);
     if (holder[b] != RNone && granted == holder_port(holder[b])) begin
       free = 1'b1;

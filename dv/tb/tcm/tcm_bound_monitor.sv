@@ -1,23 +1,28 @@
 // Waiting bounds of the TCM subsystem page ("Arbitration", "8-byte compute accesses"), checked
 // in every bank from the observed requests and grants, apart from the model's grant-by-grant
-// comparison. E is the number of the bank's busy cycles from write-backs of corrected words
-// during a wait (certain or possible ones), P the longest time between two presentations.
-// * cmp_d is granted within (L + 2) P + R cycles of its first denied presentation (L the
+// comparison; the reservation holder of each cycle is the model's. E is the number of the
+// bank's busy cycles from write-backs of corrected words during a wait (certain or possible
+// ones), P the longest time between two presentations.
+// * cmp_d is granted within (L + 2 + E) P + R cycles of its first denied presentation (L the
 //   largest limit of the wait), R = 4 + E in a DTCM bank and 8 + 2 E in the ITCM; checked when
 //   P is at most TcmRsvTimeout, in the ITCM only while cmp_if withdrew no refused request
 //   (the page's R takes cmp_if as presented in every cycle), in a DTCM bank only when the wait's
 //   presentations were all single-word or all block accesses.
 // * cmp_if, presented in every cycle of its wait, waits at most L + R' + 4 + E cycles, R' the
-//   holdings before it: 4 + E for the scrubber (when it runs) and 2 P + 2 + E for cmp_d (when
-//   it presented to the ITCM around the wait; P capped at TcmRsvTimeout).
-// * A starvation grant (a compute or scrubber grant over a fixed request that is not held)
-//   comes at least L + 1 cycles after the requester's previous grant (L the smallest limit
-//   since), and the fixed group has had its turn (a fixed grant in a contested cycle, or a turn
-//   forfeited by a free bank without a fixed request in a block-access cycle) since the bank's
-//   previous starvation grant.
+//   holdings before it, each at most 4 + E as an obstacle: the scrubber's (when it runs) and
+//   cmp_d's (when it presented to the ITCM around the wait).
+// * A starvation grant (a compute or scrubber grant over a fixed request that is not held) goes
+//   to the holder or to a requester in its place (a compute holder that does not request, the
+//   bank's other compute requester). A holder's starvation grant comes at least L + 1 cycles
+//   after the requester's previous grant (L the smallest limit since). The fixed group has had
+//   its turn (a fixed grant in a contested cycle, or a turn forfeited by a free bank without a
+//   fixed request in a block-access cycle) since the bank's previous starvation grant of a
+//   holder (the holder turn), and, before a starvation grant in the holder's place, since the
+//   previous starvation grant of either kind (the place turn).
 // * ctrl_d, in cycles its request is not held by the read-modify-write hold, loses at most one
-//   non-busy cycle in a row and waits at most three cycles in a row; three and five in a run
-//   that met a block access. Runs of held cycles are measured (held_max) for the tests.
+//   non-busy cycle in a row in a DTCM bank (three in a run that met a block access) and two in
+//   the ITCM, and waits at most three cycles in a row in a DTCM bank (five with a block access)
+//   and four in the ITCM. Runs of held cycles are measured (held_max) for the tests.
 // * A block access presented in every cycle is denied at most L + 4 + E cycles in a row
 //   (L + 8 + E while a scrubber runs: its holdings), and at most 2 + E cycles in a row while
 //   the pair order holds (both banks held by cmp_d, no turn owed).
@@ -50,12 +55,13 @@ class tcm_bound_monitor;
   longint unsigned if_withdraw_cyc = 0;
   bit if_denied_last = 1'b0;
   longint unsigned d_itcm_pres[$];
-  // Starvation grants per bank and requester (cmp_d, cmp_if, scrubber).
+  // Grants per bank and requester (cmp_d, cmp_if, scrubber); starvation grants of a holder and
+  // of any kind since the fixed group's last turn in each bank.
   bit g_seen[3][3];
   longint unsigned g_last[3][3];
   int unsigned g_lmin[3][3];
-  bit starve_seen[3];
-  bit fixed_turn[3];
+  bit holder_starve_since_turn[3];
+  bit starve_since_turn[3];
   int unsigned starve_grants = 0;
   // ctrl_d per bank.
   int unsigned ctrl_run[3];
@@ -89,8 +95,8 @@ class tcm_bound_monitor;
     foreach (w_on[b, r]) w_on[b][r] = 1'b0;
     foreach (g_seen[b, r]) g_seen[b][r] = 1'b0;
     for (int b = 0; b < 3; b++) begin
-      starve_seen[b] = 1'b0;
-      fixed_turn[b] = 1'b0;
+      holder_starve_since_turn[b] = 1'b0;
+      starve_since_turn[b] = 1'b0;
       ctrl_run[b] = 0;
       ctrl_free_run[b] = 0;
       ctrl_pair_run[b] = 1'b0;
@@ -108,23 +114,12 @@ class tcm_bound_monitor;
     return idscp_dv_report::check(cond, "tb_tcm", msg);
   endfunction
 
-  // The longest time between cmp_d's ITCM presentations in [from, cyc], counting the stretches
-  // from the window's start and up to now; 0 when it did not present there; capped at the
-  // time-out, after which a holder is released.
-  function int unsigned d_itcm_gap(longint unsigned from);
-    longint unsigned prev = from;
-    longint unsigned gap = 0;
-    bit seen = 1'b0;
+  // Whether cmp_d presented to the ITCM in [from, cyc] (it may then have held the reservation).
+  function bit d_itcm_seen(longint unsigned from);
     foreach (d_itcm_pres[i]) begin
-      if (d_itcm_pres[i] < from) continue;
-      if (d_itcm_pres[i] - prev > gap) gap = d_itcm_pres[i] - prev;
-      prev = d_itcm_pres[i];
-      seen = 1'b1;
+      if (d_itcm_pres[i] >= from) return 1'b1;
     end
-    if (!seen) return 0;
-    if (cyc - prev > gap) gap = cyc - prev;
-    if (gap < 1) gap = 1;
-    return (gap > 64'(RsvTimeout)) ? RsvTimeout : 32'(gap);
+    return 1'b0;
   endfunction
 
   // A granted wait of requester r in bank b: its bound.
@@ -142,14 +137,14 @@ class tcm_bound_monitor;
       if (p > RsvTimeout) valid = 1'b0;
       if (b == 0 && if_withdrew && if_withdraw_cyc >= from) valid = 1'b0;
       if (b != 0 && w_kind[b][r] == 3) valid = 1'b0;
-      bound = (64'(w_lim[b][r]) + 64'd2) * 64'(p) + ((b == 0) ? 64'(8 + 2 * e) : 64'(4 + e));
+      bound = (64'(w_lim[b][r]) + 64'd2 + 64'(e)) * 64'(p) +
+          ((b == 0) ? 64'(8 + 2 * e) : 64'(4 + e));
     end else begin
-      int unsigned pd = d_itcm_gap(from);
       what = "cmp_if";
       if (!w_every[b][r]) valid = 1'b0;
       bound = 64'(w_lim[b][r]) + 64'(4 + e);
       if (scrub_on) bound += 64'(4 + e);
-      if (pd != 0) bound += 64'(2 * pd + 2 + e);
+      if (d_itcm_seen(from)) bound += 64'(4 + e);
     end
     if (relaxed) valid = 1'b0;
     if (!valid) begin
@@ -179,11 +174,17 @@ class tcm_bound_monitor;
   // One cycle of bank b. req: ports requesting the bank; held: those held by the
   // read-modify-write hold; block: cmp_d's request is a block access; sreq: the scrubber's
   // request; granted: port, 5 (scrubber) or -1; busy: the bank is certainly busy; busy_x: it may
-  // be; wb: the cycle is (or may be) a write-back's; lim: the limit L presented in the cycle.
+  // be; wb: the cycle is (or may be) a write-back's; lim: the limit L presented in the cycle;
+  // holder: the port (5 the scrubber) holding the bank's reservation in the cycle, or -1.
   function void bank_cycle(int b, bit req[5], bit held[5], bit block, bit sreq, int granted,
-                           bit busy, bit busy_x, bit wb, int unsigned lim);
+                           bit busy, bit busy_x, bit wb, int unsigned lim, int holder);
     bit fixed_req = (req[0] && !held[0]) || req[1] || (req[2] && !held[2]);
     bit contested = req[3] || req[4] || sreq;
+    bit holder_req = holder >= 3 && ((holder == 5) ? sreq : req[holder]);
+    bit as_holder = granted >= 3 && granted == holder;
+    // In the holder's place: a compute holder that does not request, the other compute port.
+    bit in_place = b == 0 && (holder == 3 || holder == 4) && !holder_req &&
+        granted == ((holder == 3) ? 4 : 3);
     // Compute waits.
     for (int r = 0; r < 2; r++) begin
       int p = 3 + r;
@@ -224,14 +225,31 @@ class tcm_bound_monitor;
         void'(d_itcm_pres.pop_front());
       end
     end
-    // The fixed group's turn and the starvation grants.
-    if (granted >= 0 && granted <= 2 && contested) fixed_turn[b] = 1'b1;
-    if (block && !fixed_req && !busy && !busy_x) fixed_turn[b] = 1'b1;
+    // The fixed group's turns and the starvation grants.
+    if ((granted >= 0 && granted <= 2 && contested) || (block && !fixed_req && !busy && !busy_x))
+    begin
+      holder_starve_since_turn[b] = 1'b0;
+      starve_since_turn[b] = 1'b0;
+    end
     if (granted >= 3) begin
       int r = granted - 3;
       if (fixed_req) begin
         starve_grants++;
-        if (r < 2 && g_seen[b][r] && !relaxed) begin
+        if (!relaxed) begin
+          void'(chk(
+              as_holder || in_place,
+              $sformatf(
+                  {
+                    "cycle %0d bank %0d: port %0d granted over a fixed request, neither the ",
+                    "holder (%0d) nor in its place"
+                  },
+                  cyc,
+                  b,
+                  granted,
+                  holder)
+          ));
+        end
+        if (r < 2 && as_holder && g_seen[b][r] && !relaxed) begin
           void'(chk(
               cyc - g_last[b][r] >= 64'(g_lmin[b][r] + 1),
               $sformatf(
@@ -246,21 +264,23 @@ class tcm_bound_monitor;
                   g_lmin[b][r])
           ));
         end
-        if (starve_seen[b] && !relaxed) begin
+        if (!relaxed) begin
           void'(chk(
-              fixed_turn[b],
+              in_place ? !starve_since_turn[b] : !holder_starve_since_turn[b],
               $sformatf(
                   {
-                    "cycle %0d bank %0d: starvation grant to %0d without a fixed-group turn ",
-                    "since the last"
+                    "cycle %0d bank %0d: starvation grant to %0d (%s) without a fixed-group ",
+                    "turn since the last %s"
                   },
                   cyc,
                   b,
-                  granted)
+                  granted,
+                  in_place ? "in the holder's place" : "holder",
+                  in_place ? "starvation grant" : "starvation grant of a holder")
           ));
         end
-        starve_seen[b] = 1'b1;
-        fixed_turn[b]  = 1'b0;
+        if (!in_place) holder_starve_since_turn[b] = 1'b1;
+        starve_since_turn[b] = 1'b1;
       end
       g_seen[b][r] = 1'b1;
       g_last[b][r] = cyc;
@@ -285,9 +305,11 @@ class tcm_bound_monitor;
       if (ctrl_run[b] > max_deny_ctrl) max_deny_ctrl = ctrl_run[b];
       if (ctrl_free_run[b] > max_free_deny_ctrl) max_free_deny_ctrl = ctrl_free_run[b];
       if (!relaxed) begin
+        // Non-busy cycles lost in a row and cycles waited in a row.
+        int unsigned free_max = (b == 0) ? 2 : (ctrl_pair_run[b] ? 3 : 1);
+        int unsigned run_max = (b == 0) ? 4 : (ctrl_pair_run[b] ? 5 : 3);
         void'(chk(
-            ctrl_pair_run[b] ? (ctrl_free_run[b] <= 3 && ctrl_run[b] <= 5) :
-                      (ctrl_free_run[b] <= 1 && ctrl_run[b] <= 3),
+            ctrl_free_run[b] <= free_max && ctrl_run[b] <= run_max,
             $sformatf(
                 "cycle %0d bank %0d: ctrl_d denied %0d cycles in a row, %0d of them free",
                 cyc,

@@ -9,10 +9,11 @@
 //   grant); ctrl_if fetches in the cycles c with c mod 4 < 3 (none in the fourth); F mod 4 < 3,
 //   so that with P a multiple of 4 each presentation of cmp_d meets a fetch. +scrub=I turns on
 //   the scrubber at interval I, chosen so that its urgent reads (I + ScrubMaxWait cycles apart)
-//   recur with a multiple of P. Checked: ctrl_if, the only fixed requester, is never denied two
-//   cycles in a row; a scrubber read waits at most ScrubMaxWait + 1 denied cycles (it is a
-//   candidate from the end of its urgent cycle), the holdings before it (4 for cmp_if, 2 P + 2
-//   for cmp_d) and one cycle of its own holding (the turn): 2 P + 24.
+//   recur with a multiple of P. Checked: ctrl_if, the only fixed requester, is never denied
+//   three cycles in a row (the fixed group's bound in the ITCM); a scrubber read waits at most
+//   ScrubMaxWait + 1 denied cycles (it is a candidate from the end of its urgent cycle), the
+//   holdings before it (4 for cmp_if, 2 P + 2 for cmp_d) and one cycle of its own holding (the
+//   turn): 2 P + 24.
 // * dtcm: single-word reads of cmp_d in DTCM bank K (random per seed); ctrl_d presents a byte
 //   store (a read-modify-write) to bank K in the cycles c with c mod P = F - 2 and keeps it
 //   until accepted, so that its pending write lands in cmp_d's presentation cycle; with
@@ -239,7 +240,7 @@ task automatic test_tcm_intermittent(input int unsigned cycles);
     ));
     if (itcm) begin
       void'(tb_check(
-          max_deny_port[1] <= 1,
+          max_deny_port[1] <= 2,
           $sformatf(
               "L %0d P %0d: ctrl_if denied %0d cycles in a row", lim, per, max_deny_port[1])
       ));
