@@ -264,19 +264,29 @@ class tcm_bound_monitor;
                   g_lmin[b][r])
           ));
         end
-        if (!relaxed) begin
+        if (!relaxed && in_place) begin
           void'(chk(
-              in_place ? !starve_since_turn[b] : !holder_starve_since_turn[b],
+              !starve_since_turn[b],
               $sformatf(
                   {
-                    "cycle %0d bank %0d: starvation grant to %0d (%s) without a fixed-group ",
-                    "turn since the last %s"
+                    "cycle %0d bank %0d: starvation grant to %0d in the holder's place without ",
+                    "a fixed-group turn since the last starvation grant"
                   },
                   cyc,
                   b,
-                  granted,
-                  in_place ? "in the holder's place" : "holder",
-                  in_place ? "starvation grant" : "starvation grant of a holder")
+                  granted)
+          ));
+        end else if (!relaxed) begin
+          void'(chk(
+              !holder_starve_since_turn[b],
+              $sformatf(
+                  {
+                    "cycle %0d bank %0d: starvation grant to holder %0d without a fixed-group ",
+                    "turn since the last starvation grant of a holder"
+                  },
+                  cyc,
+                  b,
+                  granted)
           ));
         end
         if (!in_place) holder_starve_since_turn[b] = 1'b1;
