@@ -3762,19 +3762,27 @@ the ITCM's (3      model of the TCM page's rules with its two
 fixed, 2           turns: each starvation count and the
 compute), one      holder's time-out count; the reservation
 DTCM bank's (2,    kept until the holder's grant, time-out or
-1), both DTCM      the scrubber's withdrawal (a grant in the
-banks' with block  holder's place keeps it); only the holder
-accesses; *L* 0    or a grant in its place beating a fixed
-to 3, free         request, the holder turn binding both, the
-                   place turn only the latter; the other
-                   compute requester granted in the place of a
-                   compute holder that does not request unless
-                   a turn and a fixed request stand against
-                   it, denied in at most one non-busy cycle in
-                   a row, and a ``cmp_if`` fetch while
-                   ``cmp_d`` holds waiting at most 2 + *E*
-                   cycles (3 + *E* the first of the holding,
-                   *E* every busy cycle); a holder granted at
+1), both DTCM      the scrubber's withdrawal (a grant in a
+banks' with block  compute holder's place keeps it);
+accesses; *L* 0    ``cmp_rsv_o`` the compute holding; only the
+to 3, free; the    holder or a grant in its place beating a
+ITCM's             fixed request, the holder turn binding
+``ext_hold_i``     both, the place turn (owed by any compute
+free for           grant over a fixed request that is not the
+``cmp_if``         holder's) only the latter; a requester in a
+                   compute holder's place (the ITCM's other
+                   compute requester holds, or, for
+                   ``cmp_if``, ``cmp_d`` held a DTCM bank in
+                   the cycle before; never while the scrubber
+                   holds) granted before the fixed and compute
+                   groups while the ITCM's compute holder does
+                   not request, unless a turn and a fixed
+                   request stand against it, denied in at most
+                   one non-busy cycle in a row, and a
+                   ``cmp_if`` fetch while ``cmp_d`` holds the
+                   ITCM or a DTCM bank waiting at most 2 + *B*
+                   cycles (3 + *B* the first of the holding,
+                   *B* every busy cycle); a holder granted at
                    its first presentation after its first two
                    cycles that is not busy and does not meet
                    the holder turn, and denied for that turn
@@ -3782,7 +3790,9 @@ to 3, free         request, the holder turn binding both, the
                    most ``NumCmp`` holdings of others;
                    ``ctrl_d`` losing at most one non-busy
                    cycle in a row in a DTCM bank (three with
-                   block accesses) and two in the ITCM
+                   block accesses) and two in the ITCM; the
+                   fixed group, while no holder requests, at
+                   most one contested cycle in a row
 =================  ===========================================  ================================
 
 The AXI4 manager's credit counter is its own module (``idscp_axi_mgr_credit``) so that it can
@@ -3799,14 +3809,16 @@ PASS, about one minute on a loaded machine. The bound checkers ran in ``cells`` 
 with ``tmr_inj``) and one ``lsu`` test (``lsu_mgr``, bringup-min), all passing.
 
 The TCM bank arbiter's proof (``dv/formal/tcm_arb``, three tasks): ``fv_tcm_arb`` drives one
-arbiter with free requests, read-modify-write flags, busy and urgent flag; ``fv_tcm_arb_pair``
-drives both DTCM bank arbiters with the block access's grant and hold of the TCM page, and busy
-only where the page puts it (the zero fill after reset, ending in both banks together, and the
-pending write of a request the bank granted two cycles before). With busy free in each bank, or
-busy at most two cycles in a row in each bank independently, ``ctrl_d``'s bound of three
-cycles fails (the banks can then be busy in turn), so the pair task needs this environment.
+arbiter with free requests, read-modify-write flags, busy and urgent flag, and ``ext_hold_i``
+(another bank's compute holding) free for the last compute slot and 0 for the first;
+``fv_tcm_arb_pair`` drives both DTCM bank arbiters with the block access's grant and hold of the
+TCM page, ``ext_hold_i`` 0, and busy only where the page puts it (the zero fill after reset,
+ending in both banks together, and the pending write of a request the bank granted two cycles
+before). With busy free in each bank, or busy at most two cycles in a row in each bank
+independently, ``ctrl_d``'s bound of three cycles fails (the banks can then be busy in turn),
+so the pair task needs this environment.
 ``starve_limit`` is 0 to 3 and free to change in any cycle in all three (the arbiter's
-``starve_win_spacing_a`` checks the spacing only while the limit stays the same: a requester
+``hold_win_spacing_a`` checks the spacing only while the limit stays the same: a requester
 that became the holder under a lower limit keeps the reservation when it rises). The checker reads the arbiter's reservation, counts and time-out count by name and
 compares the counts with its own model, which lets ``abc pdr`` prove the time-out rules without
 a bounded depth (without that comparison the ITCM task took 411 s in one run; with it,
@@ -3833,10 +3845,29 @@ holder turn stands against the holder (``holder_turn_once_a``, ``ctrl_d_lost_a``
 arbiter the earlier copies still fail: the holder turn never paid (``holder_granted_a``,
 ``place_granted_a``), never owed (``ctrl_d_lost_a``, ``holder_turn_bind_a``), the
 reservation's pointer never moved (``candidate_wait_a``), one count cleared by any compute grant
-(``count_rule_a``), the time-out count not restarted (``timeout_rule_a``, ``rsv_keep_a``). The
-fetch bound counts every busy cycle in *E*, since ``busy_i`` is free in ``fv_tcm_arb``. Ran:
-``make formal JOBS=4`` (2026-12-21, twice): 18 proved, 0 failed, the three arbiter tasks in
-2.4 to 5.4 s each. The bound checker is bound in the ``tcm`` testbench too; on copies with the bugs of
+(``count_rule_a``), the time-out count not restarted (``timeout_rule_a``, ``rsv_keep_a``).
+The checker registers ``ext_hold_i`` itself: ``cmp_if`` is in a compute holder's place in the
+cycle after one with ``cmp_d``'s DTCM holding, so one cycle late at both ends. A ``cmp_if``
+fetch is its presentations in a row while ``cmp_d`` holds the ITCM or a DTCM bank, the
+ITCM's holder ``cmp_d`` does not request and the ITCM's scrubber does not hold (the page
+adds that holding before the bound). A holding starts where ``ext_hold_i`` rises or an ITCM
+holding of ``cmp_d`` starts, also without a gap between the two: the first proof, which
+counted back-to-back holdings as one, failed on a fetch denied once as the ITCM holding timed
+out and once more in the first cycle of the DTCM holding, where it is not yet in the place;
+the page gives that fetch 3 + *B*, so the checker was wrong. The fetch bound counts every busy
+cycle in *B*, since ``busy_i`` is free in ``fv_tcm_arb``. Copy-check, 2026-12-21, on copies of
+the arbiter with other banks' holdings, run as above: ``ext_hold_i`` ignored (the arbiter before
+it, the new ports added and not used: ``place_granted_a``, ``place_lost_a``, ``fetch_wait_a``);
+``cmp_if`` in the place while the ITCM's scrubber holds (``beat_fixed_a``); no preference for
+``cmp_if`` over ``cmp_d`` in the compute group (``place_granted_a``, ``beat_fixed_a``,
+``place_lost_a``, ``fetch_wait_a``); a grant in the place with no ITCM holder owing no turn
+(``place_turn_bind_a``, ``ctrl_d_lost_a``, ``fixed_every_other_a``); ``cmp_rsv_o`` also set
+while the scrubber holds (``cmp_rsv_a``, all three tasks). The twelve copies of 2026-12-21
+above, carried to this arbiter, still fail on the properties named for them, except
+that compute requests beating a fixed request while the scrubber holds now fail
+``beat_fixed_a`` alone (and ``ctrl_d_lost_a`` in the DTCM tasks). Ran:
+``make formal JOBS=4`` (2026-12-21): 18 proved, 0 failed, the three arbiter tasks in 2.9 to
+5.4 s each. The bound checker is bound in the ``tcm`` testbench too; on copies with the bugs of
 2026-12-20 it reported ``ctrl_d_lost_a``, ``holder_granted_a``, ``count_rule_a`` and
 ``candidate_wait_a`` in simulation; with the present checker ``tcm_starve`` passed in both
 configurations with none of its assertions firing.

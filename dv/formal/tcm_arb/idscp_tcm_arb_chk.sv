@@ -1,23 +1,23 @@
 // Checker of the TCM bank arbiter (idscp_tcm_arb): rules and bounds of the TCM subsystem
-// page, "Arbitration", written from its text. The fixed group's two turns (holder turn, place
-// turn), the counts, candidacy and the compute holder's time-out are modelled here from the
-// page's rules and the arbiter's ports; the holder is the arbiter's reservation register rsv_q
-// (one-hot or zero: compute requesters, then the scrubber), and the arbiter's counts (cnt_q)
-// and time-out count (idle_q) are compared with the model, all three connected by name.
-// - Rules: counts and time-out; the reservation kept until the holder's grant, its time-out or
-//   the scrubber's withdrawal (a grant in the holder's place keeps it); only the holder or a
-//   grant in its place beats a fixed request, the holder turn binding both, the place turn the
-//   latter only; while a compute holder does not request, the other compute requester granted
-//   unless a turn and a fixed request stand against it.
+// page, "Arbitration", written from its text. The two turns, the counts, candidacy, the time-out
+// and "in a compute holder's place" (the ITCM's other compute requester holds, or for cmp_if
+// cmp_d held a DTCM bank in the cycle before: ext_hold_i, registered here; never while the
+// scrubber holds) are modelled from the page and the ports; rsv_q, cnt_q and idle_q are the
+// arbiter's reservation, counts and time-out count, connected by name.
+// - Rules: counts, time-out, cmp_rsv_o; the reservation kept until the holder's grant, time-out
+//   or the scrubber's withdrawal; only the holder or a grant in its place beats a fixed request,
+//   the holder turn binding both, the place turn (owed by any compute grant over a fixed request
+//   that is not the holder's) the latter only; while the ITCM's compute holder does not request,
+//   a requester in its place granted before the fixed and compute groups unless a turn and a
+//   fixed request stand against it.
 // - Holder: granted at its first single-word presentation after its first two cycles as holder
-//   that is not busy and does not meet the holder turn; it meets the holder turn at most once.
-// - Candidate: reserved after at most NumCmp holdings of the others.
-// - In the holder's place: at most one non-busy denied cycle in a row; a cmp_if fetch while
-//   cmp_d holds waits at most 2 + E cycles (3 + E the first of the holding), E its busy cycles.
-// - Fixed group: ctrl_d (requester 0) loses at most one non-busy cycle in a row in a DTCM bank,
-//   three with block accesses (PairEn), two in the ITCM (two compute requesters).
-// Used by the formal harness (immediate assertions) and bound in the unit testbench
-// (concurrent assertions), through IDSCP_ASSERT_EXPR.
+//   that is not busy and does not meet the holder turn, which it meets at most once; a
+//   candidate reserved after at most NumCmp holdings of the others.
+// - In a holder's place: at most one non-busy denied cycle in a row; a cmp_if fetch while cmp_d
+//   holds the ITCM or a DTCM bank waits at most 2 + B (3 + B the first), B its busy cycles.
+// - ctrl_d loses at most 1 non-busy cycle in a row (DTCM), 3 (PairEn), 2 (ITCM); the fixed
+//   group, while no holder requests, at most one contested cycle in a row.
+// Formal harness (immediate) and unit testbench (concurrent), through IDSCP_ASSERT_EXPR.
 module idscp_tcm_arb_chk
   import idscp_tcm_pkg::*;
 #(
@@ -36,6 +36,10 @@ module idscp_tcm_arb_chk
     input logic [NumHigh-1:0]      rmw_i,
     input logic [ NumReq-1:0]      gnt_o,
     input logic                    pair_i,
+    // Other banks' compute holdings (per compute requester; the page's rule uses cmp_if's only)
+    // and this bank's own, a register.
+    input logic [ NumCmp-1:0]      ext_hold_i,
+    input logic                    cmp_rsv_o,
     // The arbiter's registers, connected by name: the reservation, the starvation counts and the
     // compute holder's cycles without a request.
     input logic [   NumCmp:0]      rsv_q,
@@ -62,10 +66,13 @@ module idscp_tcm_arb_chk
   // "ctrl_d loses at most one non-busy cycle in a row while it requests in a DTCM bank (three
   // there with 8-byte block accesses ...) and two in the ITCM".
   localparam logic [2:0] TopLostMax = PairEn ? 3'd3 : ((NumCmp > 1) ? 3'd2 : 3'd1);
-  // "of two consecutive non-busy cycles at least one grants it": one denied cycle in a row.
+  // "a requester in a compute holder's place presented in every cycle is denied in at most one
+  // non-busy cycle in a row".
   localparam logic [1:0] PlaceLostMax = 2'd1;
-  // "waits at most 2 + E cycles (3 + E for the first of the holding)": E busy cycles, the grant
-  // and one non-busy denied cycle (two for the first fetch of the holding).
+  // "The ITCM's fixed group still gets at least every other contested cycle".
+  localparam logic [1:0] FixedLostMax = 2'd1;
+  // "waits at most 2 + B cycles (3 + B for the first of the holding ...)": B busy cycles, the
+  // grant and one non-busy denied cycle (two for the first fetch of the holding).
   localparam logic [1:0] FetchLostMax = 2'd1;
   localparam logic [1:0] FetchLostFirstMax = 2'd2;
   localparam logic [7:0] CountMax = 8'hFF;  // "It saturates at 255"
@@ -82,35 +89,61 @@ module idscp_tcm_arb_chk
   logic               rsv_cmp;  // a compute requester holds the reservation
   logic               rsv_scrub;  // the scrubber holds it
   logic               hold_req;  // the holder presents
+  logic               hold_cmp_req;  // the compute holder presents
   logic               hold_pair;  // the compute holder presents a block access
   logic               hold_gnt;  // the holder is granted
-  logic               place_req;  // a compute holder does not request, another one does
-  logic               place_gnt;  // a grant in the holder's place
+  logic               ext_hold_q;  // cmp_d held a DTCM bank's reservation in the cycle before
+  logic [ NumCmp-1:0] in_place;  // per compute requester: in a compute holder's place
+  logic [ NumCmp-1:0] place_vec;  // requests in the place while the compute holder does not
+  logic               place_req;  // some requester in the place requests, the holder does not
+  logic               place_gnt;  // a grant in a compute holder's place
+  logic               cmp_gnt_not_hold;  // a compute grant that is not the holder's
   logic               other_gnt;  // a compute or scrubber grant
   logic               fixed_gnt;
+  logic               unused_ext_hold;
 
-  assign cmp_req     = req_i[NumHigh+:NumCmp];
-  assign cmp_gnt     = gnt_o[NumHigh+:NumCmp];
-  assign any_cmp     = |cmp_req;
-  assign scrub_req   = req_i[NumReq-1];
-  assign pair        = PairEn && pair_i && any_cmp;
-  assign rsv_cmp_vec = rsv_q[NumCmp-1:0];
-  assign rsv_cmp     = |rsv_cmp_vec;
-  assign rsv_scrub   = rsv_q[NumCmp];
+  assign cmp_req          = req_i[NumHigh+:NumCmp];
+  assign cmp_gnt          = gnt_o[NumHigh+:NumCmp];
+  assign any_cmp          = |cmp_req;
+  assign scrub_req        = req_i[NumReq-1];
+  assign pair             = PairEn && pair_i && any_cmp;
+  assign rsv_cmp_vec      = rsv_q[NumCmp-1:0];
+  assign rsv_cmp          = |rsv_cmp_vec;
+  assign rsv_scrub        = rsv_q[NumCmp];
   // "while a compute requester holds the reservation, the bank grants no fixed request that
   // would make the bank busy two cycles later ... Such a request is not a fixed request for the
   // rules below in that cycle and waits."
-  assign fixed_part  = req_i[NumHigh-1:0] & ~(rmw_i &{NumHigh{rsv_cmp}});
-  assign any_fixed   = |fixed_part;
-  assign hold_req    = |(rsv_q &{scrub_req, cmp_req});
-  assign hold_pair   = pair && rsv_cmp;
-  assign hold_gnt    = |(rsv_q & gnt_o[NumReq-1:NumHigh]);
-  // "in a cycle in which a compute requester holds the reservation and does not request, the
-  // bank's other compute requester goes before the fixed group as the holder would".
-  assign place_req   = rsv_cmp && !hold_req && any_cmp;
-  assign place_gnt   = rsv_cmp && !hold_req && (|cmp_gnt);
-  assign other_gnt   = |gnt_o[NumReq-1:NumHigh];
-  assign fixed_gnt   = |gnt_o[NumHigh-1:0];
+  assign fixed_part       = req_i[NumHigh-1:0] & ~(rmw_i &{NumHigh{rsv_cmp}});
+  assign any_fixed        = |fixed_part;
+  assign hold_req         = |(rsv_q &{scrub_req, cmp_req});
+  assign hold_cmp_req     = |(rsv_cmp_vec & cmp_req);
+  assign hold_pair        = pair && rsv_cmp;
+  assign hold_gnt         = |(rsv_q & gnt_o[NumReq-1:NumHigh]);
+  assign other_gnt        = |gnt_o[NumReq-1:NumHigh];
+  assign fixed_gnt        = |gnt_o[NumHigh-1:0];
+  assign cmp_gnt_not_hold = (|cmp_gnt) && !hold_gnt;
+  // Only the last compute slot's ext_hold_i (cmp_if) is named by the page.
+  assign unused_ext_hold  = ^ext_hold_i;
+
+  // "A compute requester of the ITCM is in a compute holder's place in a cycle in which the
+  // ITCM's other compute requester holds the ITCM's reservation, and cmp_if also in a cycle
+  // that follows one in which cmp_d held a DTCM bank's reservation ...; never while the ITCM's
+  // scrubber holds." A DTCM bank has one compute requester, so none is ever in the place there;
+  // the holder is not in its own place. "In such a cycle, unless the ITCM's compute holder
+  // requests, a requester in its place that requests goes before the fixed group and the rest
+  // of the compute group".
+  for (genvar c = 0; c < NumCmp; c++) begin : gen_place
+    logic other_holds;  // another compute requester of this bank holds
+    logic ext_place;  // cmp_if, after a cycle in which cmp_d held a DTCM bank
+
+    assign other_holds = |(rsv_cmp_vec & ~(NumCmp'(1) << c));
+    assign ext_place   = (NumCmp > 1) && (c == NumCmp - 1) && ext_hold_q;
+    assign in_place[c] = !rsv_q[c] && !rsv_scrub && (other_holds || ext_place);
+  end
+
+  assign place_vec = in_place & cmp_req & {NumCmp{!hold_cmp_req}};
+  assign place_req = |place_vec;
+  assign place_gnt = |(place_vec & cmp_gnt);
 
   // ------------------------------------------------------------------------------------------
   // The fixed group's two turns: "A grant of the holder that beats a fixed request owes the
@@ -119,7 +152,8 @@ module idscp_tcm_arb_chk
   // both"; with block accesses, "a bank that is owed its fixed group's turn, is not busy and
   // has no fixed request forfeits the turn" in a cycle where the block access requests. "The
   // holder turn binds the holder and grants in its place; the place turn binds only grants in
-  // the holder's place."
+  // the holder's place." The place turn is owed by any compute grant over a fixed request that
+  // is not the holder's: only grants in the place may be one (beat_fixed_a).
   // ------------------------------------------------------------------------------------------
   logic holder_turn_q;  // the holder turn is owed
   logic holder_turn_d;
@@ -142,7 +176,7 @@ module idscp_tcm_arb_chk
 
   always_comb begin
     place_turn_d = place_turn_q;
-    if (place_gnt && any_fixed) begin
+    if (cmp_gnt_not_hold && any_fixed) begin
       place_turn_d = 1'b1;
     end else if (turn_pay) begin
       place_turn_d = 1'b0;
@@ -150,8 +184,8 @@ module idscp_tcm_arb_chk
   end
 
   // "the holder, if it requests, unless the holder turn is owed and a fixed request is
-  // present"; "the bank's other compute requester, unless a turn (either) is owed and a fixed
-  // request is present".
+  // present"; "a compute requester in a compute holder's place (ITCM), unless a turn (either) is
+  // owed and a fixed request is present".
   assign turn_against  = holder_turn_q && any_fixed;
   assign place_against = (holder_turn_q || place_turn_q) && any_fixed;
 
@@ -191,13 +225,13 @@ module idscp_tcm_arb_chk
   // bank and is not granted, whatever the reason ...; the requester's grant clears it; cycles
   // in which it does not request leave it unchanged ... It saturates at 255"; "a compute
   // holder also [is released] after TcmRsvTimeout cycles in a row in which it does not request
-  // (its count is then cleared)"; a grant in the holder's place "does not reset the holder's
-  // time-out". A requester is a candidate when its count is at or above L, L = starve_limit (0
-  // taken as 1), decided at the end of the cycle before ("a new starve_limit applies from the
-  // cycle after it is presented"). The scrubber is a candidate "while its read is urgent": in
-  // the cycle after one in which its urgent read was not granted. cand_pass_q counts, per
-  // candidate (compute requesters, then the scrubber), the holdings of others that started
-  // while it was a candidate.
+  // (its count is then cleared)"; a grant in a compute holder's place "does not reset a
+  // holder's time-out". A requester is a candidate when its count is at or above L, L =
+  // starve_limit (0 taken as 1), decided at the end of the cycle before ("a new starve_limit
+  // applies from the cycle after it is presented"). The scrubber is a candidate "while its read
+  // is urgent": in the cycle after one in which its urgent read was not granted. cand_pass_q
+  // counts, per candidate (compute requesters, then the scrubber), the holdings of others that
+  // started while it was a candidate.
   // ------------------------------------------------------------------------------------------
   logic [       7:0]      limit;
   logic [NumCmp-1:0][7:0] cnt_ref_q;
@@ -214,7 +248,7 @@ module idscp_tcm_arb_chk
   assign idle = hold_new ? '0 : idle_ref_q;
   assign timeout = rsv_cmp && !hold_req && (idle == IdleLast);
   // "The holder is released by its grant, a compute holder also after TcmRsvTimeout cycles ...,
-  // the scrubber when it withdraws its request"; a grant in its place "does not release the
+  // the scrubber when it withdraws its request"; a grant in its place "does not release a
   // reservation".
   assign rsv_release = hold_gnt || timeout || (rsv_scrub && !scrub_req);
 
@@ -254,13 +288,20 @@ module idscp_tcm_arb_chk
   // ------------------------------------------------------------------------------------------
   // Lost cycles in a row. ctrl_d: non-busy cycles in which it takes part and is not granted; a
   // busy cycle leaves the count unchanged, a cycle without its fixed request or with its grant
-  // clears it. In the holder's place: non-busy cycles in which a compute holder does not
-  // request and the other compute requester does and is not granted; a busy cycle leaves it
-  // unchanged, a cycle without that request, with the holder's request or with its grant clears
-  // it.
+  // clears it. In a compute holder's place, per compute requester: non-busy cycles in which it
+  // is in the place and requests, the ITCM's compute holder does not request, and it is not
+  // granted; a busy cycle leaves the count unchanged, any other cycle (not in the place, no
+  // request, the holder's request, its grant) clears it. The fixed group: contested cycles
+  // (not busy, a fixed request that takes part and a compute or scrubber request) in which it is
+  // not granted; a cycle where a holder requests or the fixed group wins a contested cycle clears
+  // the count, other cycles leave it unchanged.
   // ------------------------------------------------------------------------------------------
-  logic [2:0] top_lost_q;
-  logic [1:0] place_lost_q;
+  logic                   contested;
+  logic [       2:0]      top_lost_q;
+  logic [NumCmp-1:0][1:0] place_lost_q;
+  logic [       1:0]      fixed_lost_q;
+
+  assign contested = !busy_i && any_fixed && (any_cmp || scrub_req);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -278,6 +319,8 @@ module idscp_tcm_arb_chk
       idle_ref_q      <= '0;
       top_lost_q      <= '0;
       place_lost_q    <= '0;
+      fixed_lost_q    <= '0;
+      ext_hold_q      <= 1'b0;
     end else begin
       holder_turn_q   <= holder_turn_d;
       place_turn_q    <= place_turn_d;
@@ -303,11 +346,19 @@ module idscp_tcm_arb_chk
       end else if (!busy_i && (top_lost_q != 3'd7)) begin
         top_lost_q <= top_lost_q + 3'd1;
       end
-      if (!place_req || place_gnt) begin
-        place_lost_q <= '0;
-      end else if (!busy_i && (place_lost_q != 2'd3)) begin
-        place_lost_q <= place_lost_q + 2'd1;
+      for (int unsigned c = 0; c < NumCmp; c++) begin
+        if (!place_vec[c] || cmp_gnt[c]) begin
+          place_lost_q[c] <= '0;
+        end else if (!busy_i && (place_lost_q[c] != 2'd3)) begin
+          place_lost_q[c] <= place_lost_q[c] + 2'd1;
+        end
       end
+      if (hold_req || (contested && fixed_gnt)) begin
+        fixed_lost_q <= '0;
+      end else if (contested && (fixed_lost_q != 2'd3)) begin
+        fixed_lost_q <= fixed_lost_q + 2'd1;
+      end
+      ext_hold_q <= ext_hold_i[NumCmp-1];
     end
   end
 
@@ -316,6 +367,8 @@ module idscp_tcm_arb_chk
   // ------------------------------------------------------------------------------------------
   // The reservation changes only where the page releases it.
   `IDSCP_ASSERT_EXPR(rsv_keep_a, !rsv_kept_q || (rsv_q == rsv_prev_q))
+  // cmp_rsv_o, the register another bank's place term reads: a compute requester holds.
+  `IDSCP_ASSERT_EXPR(cmp_rsv_a, cmp_rsv_o == rsv_cmp)
   // "only the holder and a requester in its place beat a fixed request".
   `IDSCP_ASSERT_EXPR(beat_fixed_a, !(other_gnt && any_fixed) || hold_gnt || place_gnt)
   // "The holder turn binds the holder": no grant of the holder over a fixed request while the
@@ -323,8 +376,9 @@ module idscp_tcm_arb_chk
   `IDSCP_ASSERT_EXPR(holder_turn_bind_a, !(hold_gnt && turn_against))
   // The holder turn and the place turn bind grants in the holder's place.
   `IDSCP_ASSERT_EXPR(place_turn_bind_a, !(place_gnt && place_against))
-  // "when a compute requester holds and does not request: the bank's other compute requester,
-  // unless a turn (either) is owed and a fixed request is present", in a cycle that is not busy.
+  // "2. a compute requester in a compute holder's place (ITCM), unless a turn (either) is owed
+  // and a fixed request is present", in a cycle that is not busy and where the compute holder
+  // does not request: the requester in the place is granted, not another compute requester.
   `IDSCP_ASSERT_EXPR(place_granted_a, !(place_req && !busy_i && !place_against) || place_gnt)
 
   // ------------------------------------------------------------------------------------------
@@ -337,35 +391,52 @@ module idscp_tcm_arb_chk
   `IDSCP_ASSERT_EXPR(holder_granted_a, !(hold_qual && (hold_pres_nr >= HolderPresMax) && !hold_gnt))
   // "It meets the holder turn at most once".
   `IDSCP_ASSERT_EXPR(holder_turn_once_a, hold_turn_q <= HolderTurnMax)
-  // "While a compute holder does not request, the other compute requester, presented in every
-  // cycle, is granted in its place ...: of two consecutive non-busy cycles at least one grants
-  // it."
-  `IDSCP_ASSERT_EXPR(place_lost_a, place_lost_q <= PlaceLostMax)
+  // "While the ITCM's compute holder does not request, a requester in a compute holder's place
+  // presented in every cycle is denied in at most one non-busy cycle in a row".
+  for (genvar c = 0; c < NumCmp; c++) begin : gen_place_lost
+    `IDSCP_ASSERT_EXPR(place_lost_a, place_lost_q[c] <= PlaceLostMax)
+  end
   // "So ctrl_d loses at most one non-busy cycle in a row while it requests in a DTCM bank (three
   // there with 8-byte block accesses) and two in the ITCM".
   `IDSCP_ASSERT_EXPR(ctrl_d_lost_a, top_lost_q <= TopLostMax)
+  // "The ITCM's fixed group still gets at least every other contested cycle" while grants in a
+  // compute holder's place go: in cycles where no holder requests ("after a grant in the
+  // holder's place beats it, the next contested cycle goes to the fixed group or to a holder").
+  `IDSCP_ASSERT_EXPR(fixed_every_other_a, fixed_lost_q <= FixedLostMax)
 
   // ------------------------------------------------------------------------------------------
-  // "a fetch that cmp_d's replay needs through cmp_if while cmp_d holds waits at most 2 + E
-  // cycles (3 + E for the first of the holding)", E its busy cycles (for a requester presented
-  // in every cycle, the busy cycles of its wait; the formal harness's busy is free, so every
-  // busy cycle is one of E). A fetch is cmp_if's presentations in a row while cmp_d holds and
-  // does not request, up to its grant; fetch_lost_q counts its non-busy denied cycles before
-  // this one, fetch_done_q whether a fetch was granted earlier in this holding.
+  // "a fetch that cmp_d's replay needs through cmp_if while cmp_d holds the ITCM's or a DTCM
+  // bank's reservation waits at most 2 + B cycles (3 + B for the first of the holding, which may
+  // have been presented before it; in the cycle after a DTCM holding starts it is not yet in the
+  // holder's place), B the ITCM's busy cycles it meets ...; add the ITCM scrubber's holding
+  // (4 + E) where it comes first." cmp_d holds the ITCM (rsv_q) or a DTCM bank (ext_hold_i, that
+  // bank's register, in this cycle). A fetch is cmp_if's presentations in a row while cmp_d
+  // holds, the ITCM's compute holder cmp_d does not request ("While the ITCM's compute holder
+  // does not request") and the ITCM's scrubber does not hold (its holding comes before the
+  // bound), up to its grant; busy_i is free in the formal harness, so every busy cycle is one of
+  // B. fetch_lost_q counts the fetch's non-busy denied cycles before this one, fetch_done_q
+  // whether a fetch was granted earlier in the holding. A holding starts where a DTCM holding
+  // of cmp_d starts (ext_hold_i rises) or an ITCM holding of cmp_d starts, also where it follows
+  // the other without a gap.
   // ------------------------------------------------------------------------------------------
   if (NumCmp > 1) begin : gen_fetch
     localparam int unsigned CmpD = 0;  // compute requesters of the ITCM: cmp_d, cmp_if
     localparam int unsigned CmpIf = 1;
 
-    logic       fetch_req;  // cmp_d holds and does not request, cmp_if presents
+    logic       cmp_d_hold;  // cmp_d holds the ITCM's or a DTCM bank's reservation
+    logic       hold_first;  // a holding of cmp_d starts in this cycle
+    logic       fetch_req;
     logic       fetch_gnt;
     logic       fetch_done_q;
     logic       fetch_done;
     logic [1:0] fetch_lost_q;
 
-    assign fetch_req  = rsv_q[CmpD] && !cmp_req[CmpD] && cmp_req[CmpIf];
-    assign fetch_gnt  = fetch_req && cmp_gnt[CmpIf];
-    assign fetch_done = hold_new ? 1'b0 : fetch_done_q;
+    assign cmp_d_hold = rsv_q[CmpD] || ext_hold_i[CmpIf];
+    assign hold_first = (ext_hold_i[CmpIf] && !ext_hold_q) || (rsv_q[CmpD] && hold_new);
+    assign fetch_req  = cmp_d_hold && cmp_req[CmpIf] && !(rsv_q[CmpD] && cmp_req[CmpD]) &&
+                        !rsv_scrub;
+    assign fetch_gnt = fetch_req && cmp_gnt[CmpIf];
+    assign fetch_done = hold_first ? 1'b0 : fetch_done_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
