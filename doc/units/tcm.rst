@@ -342,8 +342,8 @@ in every cycle, *E* is the number of such busy cycles.
   DTCM holding starts it is not yet in the holder's place), *B* the ITCM's busy cycles it
   meets: write-backs, and the pending writes of read-modify-writes granted before an ITCM
   holding, in its first two cycles; add the ITCM scrubber's holding (4 + *E*) where it comes
-  first. The ITCM's fixed group still gets at least every other contested cycle, and its
-  requests do not enter *P* while ``cmp_d`` holds: *P* is the replay loop with those fetches
+  first. While no holder requests, the ITCM's fixed group still gets at least every other
+  contested cycle, and its requests do not enter *P* while ``cmp_d`` holds: *P* is the replay loop with those fetches
   (instruction cache page, "ITCM bypass"; load-store unit page, "TCM turn").
 * A candidate gets the reservation once the candidates before it in round-robin order have
   been served: at most ``NumCmp`` holdings (the other compute requester of the ITCM and the
