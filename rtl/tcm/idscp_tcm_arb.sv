@@ -46,7 +46,11 @@ module idscp_tcm_arb
     // bank saying that a compute holder there may need this requester for its next presentation
     // (the ITCM's fetch port for a DTCM holding); tie to zero where there is none
     input  logic [ NumCmp-1:0] ext_hold_i,
-    output logic               cmp_rsv_o        // register: a compute requester holds this bank
+    output logic               cmp_rsv_o,       // register: a compute requester holds this bank
+    // Select of the bank's request multiplexer: the fixed group's choice and whether it is the
+    // request taken, both exact whenever some request is granted (don't care otherwise)
+    output logic [NumHigh-1:0] fixed_first_o,
+    output logic               fixed_side_o
 );
 
   `include "idscp_assert.svh"
@@ -120,6 +124,7 @@ module idscp_tcm_arb
   logic cmp_over_high;  // a compute request that beats a fixed request (holder or in its place)
   logic scrub_over_high;  // the same for the scrubber holder
   logic high_win;  // the fixed group's choice is granted
+  logic high_pick;  // the same without the busy term
   logic cmp_gnt_any;  // the compute group's choice is granted (single-word request)
   logic cmp_win;  // some compute grant
   logic starve_win;  // a compute grant that beat a fixed request
@@ -210,7 +215,8 @@ module idscp_tcm_arb
   assign cmp_over_high = |((first_q | place_q) & cmp_req);
   assign scrub_over_high = scrub_req && scrub_first_q;
 
-  assign high_win = !busy_i && !(pair ? pair_hold_i : cmp_over_high) && !scrub_over_high;
+  assign high_pick = !(pair ? pair_hold_i : cmp_over_high) && !scrub_over_high;
+  assign high_win = !busy_i && high_pick;
   assign cmp_gnt_any = !busy_i && (any_high ? (cmp_over_high && !scrub_over_high) :
                                               !hold_scrub_req);
   assign cmp_win = pair ? pair_gnt_i : (any_cmp && cmp_gnt_any);
@@ -219,6 +225,12 @@ module idscp_tcm_arb
   assign scrub_gnt = scrub_req && !busy_i && (any_high ? scrub_first_q : (rsv_scrub || !any_cmp));
 
   assign gnt_o = {scrub_gnt, cmp_gnt, high_gnt};
+
+  // The request multiplexer selects the fixed group's choice with these instead of high_gnt:
+  // they leave out busy_i (nothing is granted while busy), so the multiplexer's select tree
+  // is not the net of the fixed grants and their ready paths stay off its fan-out.
+  assign fixed_first_o = high_first;
+  assign fixed_side_o = any_high && high_pick;
 
   // A compute or scrubber grant that beat a fixed request (only the holder or a compute
   // requester in its place can), a grant of the holder, a grant in the holder's place.
@@ -466,6 +478,10 @@ module idscp_tcm_arb
   `IDSCP_ASSERT_EXPR(cmp_over_high_a,
                      !any_high || (cmp_over_high == (cmp_hold_first || place_first)))
   `IDSCP_ASSERT_EXPR(scrub_over_high_a, !any_high || (scrub_over_high == scrub_hold_first))
+  // The multiplexer's select: with a grant, the fixed side is taken exactly when the grant is
+  // a fixed one, and then its choice is the fixed grant.
+  `IDSCP_ASSERT_EXPR(fixed_side_a, (gnt_o == '0) || (fixed_side_o == (high_gnt != '0)))
+  `IDSCP_ASSERT_EXPR(fixed_first_a, !(fixed_side_o && (gnt_o != '0)) || (high_first == high_gnt))
   for (genvar c = 0; c < NumCmp; c++) begin : gen_cnt_assert
     // A requester's grants as holder over a fixed request are at least limit + 1 cycles apart
     // while the limit stays the same (a holder chosen under a lower limit keeps the

@@ -139,40 +139,42 @@ module idscp_tcm_bank
   // ------------------------------------------------------------------------------------------
   // Cycle 0: scrubber slot, arbitration and request mux
   // ------------------------------------------------------------------------------------------
-  logic       [  IdxW-1:0]            wr_idx_q;
-  logic       [ DataW-1:0]            wr_data_q;
+  logic       [   IdxW-1:0]            wr_idx_q;
+  logic       [  DataW-1:0]            wr_data_q;
 
-  logic       [NumReq-1:0]            gnt;
-  logic                               bg_we;
-  logic                               ac_valid;
-  logic       [  IdxW-1:0]            ac_idx;
-  logic                               ac_we;
-  logic       [   BeW-1:0]            ac_be;
-  logic       [  AmoW-1:0]            ac_amo_bits;
-  logic       [  SrcW-1:0]            ac_src_bits;
-  logic                               ac_idx_par;
-  logic                               ac_ctl_par;
-  logic                               ac_is_amo;
-  logic                               ac_full_wr;
-  logic                               ac_rmw;
-  logic                               ac_ret_data;
-  logic                               ac_scrub;
+  logic       [ NumReq-1:0]            gnt;
+  logic       [NumHigh-1:0]            fixed_first;  // the fixed group's choice (mux select)
+  logic                                fixed_side;  // it is the request taken, if any is
+  logic                                bg_we;
+  logic                                ac_valid;
+  logic       [   IdxW-1:0]            ac_idx;
+  logic                                ac_we;
+  logic       [    BeW-1:0]            ac_be;
+  logic       [   AmoW-1:0]            ac_amo_bits;
+  logic       [   SrcW-1:0]            ac_src_bits;
+  logic                                ac_idx_par;
+  logic                                ac_ctl_par;
+  logic                                ac_is_amo;
+  logic                                ac_full_wr;
+  logic                                ac_rmw;
+  logic                                ac_ret_data;
+  logic                                ac_scrub;
 
-  logic                               init_we;
-  logic                               init_done;
-  logic       [  IdxW-1:0]            sweep_idx;
-  logic                               scrub_req;
-  logic                               scrub_urgent;
+  logic                                init_we;
+  logic                                init_done;
+  logic       [   IdxW-1:0]            sweep_idx;
+  logic                                scrub_req;
+  logic                                scrub_urgent;
 
   // The request slots as the bank sees them: the last one is the scrubber's read of the word
   // under the sweep counter.
-  logic       [NumReq-1:0]            slot_valid;
-  logic       [NumReq-1:0][ IdxW-1:0] slot_idx;
-  logic       [NumReq-1:0]            slot_we;
-  logic       [NumReq-1:0][  BeW-1:0] slot_be;
-  logic       [NumReq-1:0][DataW-1:0] slot_wdata;
-  idscp_amo_e [NumReq-1:0]            slot_amo;
-  idscp_src_t [NumReq-1:0]            slot_src;
+  logic       [ NumReq-1:0]            slot_valid;
+  logic       [ NumReq-1:0][ IdxW-1:0] slot_idx;
+  logic       [ NumReq-1:0]            slot_we;
+  logic       [ NumReq-1:0][  BeW-1:0] slot_be;
+  logic       [ NumReq-1:0][DataW-1:0] slot_wdata;
+  idscp_amo_e [ NumReq-1:0]            slot_amo;
+  idscp_src_t [ NumReq-1:0]            slot_src;
 
   always_comb begin
     slot_valid           = req_valid_i;
@@ -232,7 +234,9 @@ module idscp_tcm_bank
       .scrub_rsv_o   (scrub_rsv_o),
       .fixed_req_o   (fixed_req_o),
       .ext_hold_i    (ext_hold_i),
-      .cmp_rsv_o     (cmp_rsv_o)
+      .cmp_rsv_o     (cmp_rsv_o),
+      .fixed_first_o (fixed_first),
+      .fixed_side_o  (fixed_side)
   );
 
   assign busy_o = bg_we;
@@ -251,7 +255,15 @@ module idscp_tcm_bank
     assign slot_ctl_par[i] = ^{slot_be[i] &{BeW{slot_we[i]}}, slot_amo[i]};
   end
 
-  // One-hot AND-OR mux of the granted request.
+  // One-hot AND-OR mux of the granted request. Its select is the grant for the compute and
+  // scrubber slots and, for the fixed slots, the fixed group's choice ANDed with fixed_side,
+  // which equal the fixed grants whenever a request is granted but leave out the busy term:
+  // the fixed grants (and the readies built on them) stay off this select's fan-out. Every
+  // use of the muxed request is qualified by ac_valid.
+  logic [NumReq-1:0] mux_sel;
+
+  assign mux_sel = {gnt[NumReq-1:NumHigh], fixed_first & {NumHigh{fixed_side}}};
+
   always_comb begin
     ac_idx      = '0;
     ac_we       = 1'b0;
@@ -261,13 +273,13 @@ module idscp_tcm_bank
     ac_idx_par  = 1'b0;
     ac_ctl_par  = 1'b0;
     for (int unsigned i = 0; i < NumReq; i++) begin
-      ac_idx |= slot_idx[i] & {IdxW{gnt[i]}};
-      ac_we |= slot_we[i] & gnt[i];
-      ac_be |= slot_be[i] & {BeW{gnt[i]}};
-      ac_amo_bits |= slot_amo[i] & {AmoW{gnt[i]}};
-      ac_src_bits |= slot_src[i] & {SrcW{gnt[i]}};
-      ac_idx_par |= slot_idx_par[i] & gnt[i];
-      ac_ctl_par |= slot_ctl_par[i] & gnt[i];
+      ac_idx |= slot_idx[i] & {IdxW{mux_sel[i]}};
+      ac_we |= slot_we[i] & mux_sel[i];
+      ac_be |= slot_be[i] & {BeW{mux_sel[i]}};
+      ac_amo_bits |= slot_amo[i] & {AmoW{mux_sel[i]}};
+      ac_src_bits |= slot_src[i] & {SrcW{mux_sel[i]}};
+      ac_idx_par |= slot_idx_par[i] & mux_sel[i];
+      ac_ctl_par |= slot_ctl_par[i] & mux_sel[i];
     end
   end
 
@@ -355,7 +367,7 @@ module idscp_tcm_bank
   always_comb begin
     ac_code = '0;
     for (int unsigned i = 0; i < NumReq; i++) begin
-      ac_code |= req_code[i] & {CodeW{gnt[i]}};
+      ac_code |= req_code[i] & {CodeW{mux_sel[i]}};
     end
   end
 
