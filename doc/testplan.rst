@@ -2309,9 +2309,10 @@ covergroup              cover points
 ``cg_tcm_rsv``          memory x reservation event: ``cmp_d``, ``cmp_if`` or the scrubber
                         granted as the holder, a fixed partial write held back for a compute
                         holder, a compute holder's time-out; in the ITCM a grant in the
-                        holder's place with and without a fixed request, the place turn owed
-                        and paid, the holder granted over a fixed request while the place turn
-                        is owed
+                        holder's place with and without a fixed request, one due to
+                        ``cmp_d``'s DTCM holding with no compute holder of the ITCM, the place
+                        turn owed and paid, the holder granted over a fixed request while the
+                        place turn is owed
 ======================  ======================================================================
 
 Runner (``dv/run_tests.py``)
@@ -2421,9 +2422,11 @@ requester and zero syndrome), the per-bank arbitration (``tcm_arb_model``, from 
 scrubber; a starvation count per compute requester; the reservation, its candidates, its
 round-robin handover after the last holder and its release on the holder's grant, on 64 cycles
 in a row without a request of a compute holder or on the scrubber's withdrawal; in the ITCM the
-grant in the holder's place; the holder turn and the place turn; the hold of fixed partial
-writes and AMOs while a compute requester holds; the scrubber's
-request timer and bounded wait), the bank busy in the cycle of a read-modify-write's pending write,
+grant in a compute holder's place, for the other compute requester of the ITCM's compute holder
+and for ``cmp_if`` in a cycle after one in which ``cmp_d`` held a DTCM bank's reservation, before
+the fixed group and the rest of the compute group; the holder turn and the place turn; the hold
+of fixed partial writes and AMOs while a compute requester holds; the scrubber's request timer
+and bounded wait), the bank busy in the cycle of a read-modify-write's pending write,
 every response exactly one cycle after acceptance (``err``, ``poison``, ``rdata`` in its lane),
 and the contents in acceptance order (partial writes, AMOs, forwarding). Error requests must be
 accepted at once. ECC errors are injected by flipping one or two bits of a stored code word;
@@ -2437,12 +2440,14 @@ may write a corrected word back, and the cycle two later may be busy). In every 
 ``cmp_d`` granted within (*L* + 2 + *E*) *P* + *R* cycles of its first denied presentation (*R* =
 4 + *E* in a DTCM bank, 8 + 2 *E* in the ITCM while ``cmp_if`` withdraws no refused fetch),
 ``cmp_if`` presented in every cycle within *L* + *R'* + 4 + *E* (each holding before it 4 + *E*),
-a starvation grant only to the holder or to a requester in its place (the model's holder), a
-holder's at least *L* + 1 cycles after the requester's previous grant, a holder's only after a
-fixed-group turn since the bank's previous starvation grant of a holder and one in the holder's
-place only after a turn since any previous one, ``ctrl_d`` (outside the read-modify-write hold)
-losing at most one free cycle and three cycles in a row in a DTCM bank, two and four in the
-ITCM; and one cycle after each acceptance the DTCM write snoop (valid and word
+a starvation grant only to the holder or to a requester in a compute holder's place (the
+model's holder and place), a requester in that place denied in at most one non-busy cycle in a
+row while it requests there, a holder's starvation grant at least *L* + 1 cycles after the
+requester's previous grant, a holder's only after a fixed-group turn since the bank's previous
+starvation grant of a holder and one in the holder's place only after a turn since any previous
+one, ``ctrl_d`` (outside the read-modify-write hold) losing at most one free cycle and three
+cycles in a row in a DTCM bank, two and four in the ITCM (four plus the run's write-back cycles,
+at most six); and one cycle after each acceptance the DTCM write snoop (valid and word
 address for an accepted write or AMO to a DTCM bank by any port but ``cmp_d``). While a test
 sets ``scrub_relaxed``, a cycle in which a bank grants nothing is not checked. A ``cmp_d``
 request to the DTCM with all eight strobes and no AMO is the 8-byte block access of both DTCM
@@ -2611,6 +2616,41 @@ model follows the observed grant for that cycle.
   fetch presented in cycle 1545 denied 4 cycles while cmp_d holds (holding 1) by cycle 1548,
   bound 3 + E (E 0)" and "L 1 K 1 D 3: cmp_d access 00000010 first denied in cycle 1544 not
   granted by cycle 1592, bound (L + 2 + E) P + R = 47 cycles (P 13)" (2026-12-21).
+``tcm_place_dtcm.<line>``
+  The grant in a compute holder's place for a DTCM holding: ``cmp_d`` presents a DTCM read
+  (``+dbank``: a word of bank 0 or bank 1, or an 8-byte block read) that the DTCM's fixed group
+  denies in every cycle (``+dfixed``: ``ctrl_d`` reads, ``sub`` reads or both, ``ctrl_d`` byte
+  stores alone or with ``sub`` reads; for a block ``ctrl_d`` on bank 0 and ``sub`` on bank 1),
+  and presents again only after *K* grants of ``cmp_if`` fetches (``+k``, 1 or 2; the first
+  ``+lag`` cycles after the presentation) and *D* cycles after the last (``+d``), while the
+  ITCM's fixed group requests in every cycle (``+ifixed``: ``sub`` reads, ``ctrl_if`` fetches or
+  both); lines for *L* = 1 (with ``+lag=2``, so that a fetch meets the first cycle in the
+  holder's place before its own count makes it a candidate), 8 and 40, nine in each
+  configuration. A fetch must wait at most *W* = *L* + 4 + *E* cycles and, in the cycles in
+  which ``cmp_d`` holds a DTCM bank's reservation, be denied at most 2 + *B* cycles (3 + *B* for
+  the first of a holding); each ``cmp_d`` access must be granted within (*L* + 2 + *E*) *P* + 4 +
+  *E* cycles of its first denied presentation with *P* = *K* (*W* + 1) + *D* + lag - 1 (checked
+  also while it waits; the bound monitor checks it with the measured *P* when *P* is at most
+  64), no holding of any bank may time out, every access must complete, ``cmp_if`` must be
+  granted at least once with no holder of the ITCM in a cycle after one in which ``cmp_d`` held,
+  and the ITCM's fixed group may lose at most two non-busy cycles in a row (granted in at least
+  a third of the non-busy cycles). Cover point: ``cg_tcm_rsv``'s grant in the holder's place due
+  to a DTCM holding. On the design before the DTCM term (bc3d0f6, with the model and monitor
+  that match it) every line fails: the *L* = 8 and 40 lines first on the fetch's wait, in
+  server-main ``b1_sub_ctrl_if_l8_k2_d5`` with "L 8 K 2 D 5: cmp_if fetch presented in cycle
+  1706 denied 4 cycles while cmp_d holds a DTCM bank (holding 1) by cycle 1709, bound 3 + B (B
+  0)", and at *L* = 40 also on the bound, the progress and the time-out, in
+  ``b0_ctrl_d_both_l40_k2_d4`` with "L 40 K 2 D 4: cmp_d access 00108a38 first denied in cycle
+  1544 not granted by cycle 5497, bound (L + 2 + E) P + R = 3952 cycles (P 94)" and "1 compute
+  holdings of bank 1 timed out"; the *L* = 1 lines, whose waits the old rule keeps within the
+  bounds (a fetch's own count makes it the ITCM's holder after one denial), only on "no cmp_if
+  fetch granted after a cycle of cmp_d's DTCM holding with no ITCM holder". On a copy of this
+  design with the DTCM term tied off every line fails on the model's grant ("cycle 1707 bank 0:
+  granted 1, model 4") and the monitor's "port 4, in a compute holder's place (holder -1),
+  denied 2 non-busy cycles in a row"; with the place term's priority over the rest of the
+  compute group removed, ``tcm_random`` fails on "granted 3, model 4"; with the place turn never
+  owed, ``tcm_place.ctrl_d_l4_k2_d1`` fails on "ctrl_d denied 3 cycles in a row, 3 free, bound 4"
+  (2026-12-21).
 ``tcm_fw_low``
   Compute writes to the lowest ITCM words, ``0x0000_0000`` to ``0x0000_003C``: on ``cmp_d``
   byte, half-word, word and double-word stores and an AMO to each word, on ``cmp_if`` a write to

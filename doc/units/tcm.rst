@@ -847,7 +847,13 @@ At the RTL with the bank reservation (2026-12-20):
 * ``make lint`` (Verilator ``-Wall``, slang, Verible format) and ``make elab`` (Yosys
   ``check -assert``, no latch, the triplication check of the unit's mapped netlist), both
   configurations: passing.
-* ``python3 dv/run_tests.py --tb tcm --jobs 3``: 58 passed, 0 failed, both configurations. The
+* ``python3 dv/run_tests.py --tb tcm --test tcm --jobs 2`` (2026-12-21, at the RTL with the
+  grant in the place of a DTCM holding): 94 lines in both configurations, 68 passed, 26 failed.
+  Every failure is the bound arbiter checker's ``beat_fixed_a`` (``dv/formal/tcm_arb``, then its
+  ``place_granted_a``), which does not yet take ``cmp_if`` as in a compute holder's place in a
+  cycle after one in which ``cmp_d`` held a DTCM bank's reservation: ``tcm_random``,
+  ``tcm_reset``, ``tcm_pair_random``, ``tcm_sup_upset`` and the 18 ``tcm_place_dtcm`` lines. Run
+  past the checker's messages, every one of the 94 lines passes the testbench's own checks. The
   tests and their reference model (``tcm_model``, ``tcm_arb_model``, ``tcm_bound_monitor``) are
   written from this page; the model predicts every grant of every cycle whose outcome it can
   know, and the monitor checks the bounds of `Arbitration`_ and `8-byte compute accesses`_ from

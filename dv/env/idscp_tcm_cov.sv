@@ -2,7 +2,8 @@
 // requested it in one cycle and which port won; anti-starvation grants of the compute core over
 // the control core; and the bank reservation: which requester was granted as its holder, a
 // fixed partial write held back for a compute holder, a compute holder's time-out, and in the
-// ITCM the grants in the holder's place and the fixed group's place turn.
+// ITCM the grants in a compute holder's place (one due to a DTCM holding of cmp_d among them)
+// and the fixed group's place turn.
 class idscp_tcm_cov;
 
   int unsigned bank;
@@ -11,9 +12,11 @@ class idscp_tcm_cov;
   bit          starve_grant;
   int unsigned rsv_bank;
   int unsigned rsv_event;  // 0 cmp_d, 1 cmp_if, 2 scrubber granted as holder; 3 hold; 4 time-out
-  // ITCM: 1 a grant in the holder's place over a fixed request, 2 one without a fixed request;
-  // 3 the place turn owed, 4 paid; 5 the holder granted over a fixed request while the place
-  // turn is owed (it binds only grants in the holder's place).
+  // ITCM: 1 a grant in a compute holder's place over a fixed request, 2 one without a fixed
+  // request; 3 the place turn owed, 4 paid; 5 the holder granted over a fixed request while the
+  // place turn is owed (it binds only grants in the holder's place); 6 a grant in the holder's
+  // place due to cmp_d's holding of a DTCM bank's reservation, with no compute holder of the
+  // ITCM.
   int unsigned place_event;
 
   covergroup cg_tcm_conflict;
@@ -46,6 +49,7 @@ class idscp_tcm_cov;
       bins place_turn_owed = {3};
       bins place_turn_paid = {4};
       bins holder_past_place_turn = {5};
+      bins place_dtcm_holding = {6};
     }
   endgroup
 

@@ -11,8 +11,8 @@
 // Tests: tcm_random, tcm_starve, tcm_ecc, tcm_reset, tcm_scrub, tcm_scrub_wait,
 // tcm_scrub_collide, tcm_inject, tcm_upset, tcm_upset_collide, tcm_sup_upset, tcm_voter,
 // tcm_fw_low, tcm_pair, tcm_pair_torn, tcm_pair_ecc, tcm_pair_starve, tcm_pair_random,
-// tcm_intermittent, tcm_place (+cycles=<n>). A compute 8-byte block access is checked against the
-// model's two-bank rule and its wait bounds.
+// tcm_intermittent, tcm_place, tcm_place_dtcm (+cycles=<n>). A compute 8-byte block access is
+// checked against the model's two-bank rule and its wait bounds.
 module tb_tcm #(
     parameter int unsigned Config = 0
 );
@@ -460,14 +460,16 @@ module tb_tcm #(
     );
   endfunction
 
-  // Coverage of the ITCM's grants in the holder's place in this cycle (the model's registers
-  // before their update, the observed grant): over a fixed request or without one, and the
-  // holder granted over a fixed request while the place turn is owed.
+  // Coverage of the ITCM's grants in a compute holder's place in this cycle (the model's
+  // registers before their update, the observed grant): over a fixed request or without one,
+  // one due to cmp_d's DTCM holding alone (no compute holder of the ITCM), and the holder
+  // granted over a fixed request while the place turn is owed.
   function automatic void cover_place(bit cand[5], bit rmw[5], int granted);
     int place = model.arb.place_port(0, cand);
     bit fixed = model.arb.fixed_first(0, cand, rmw) >= 0;
     int holder = tcm_arb_model::holder_port(model.arb.holder[0]);
     if (place >= 0 && granted == place) cov.sample_place(fixed ? 1 : 2);
+    if (place >= 0 && granted == place && holder < 0) cov.sample_place(6);
     if (holder >= 0 && granted == holder && fixed && model.arb.place_turn[0]) cov.sample_place(5);
   endfunction
 
@@ -593,6 +595,7 @@ module tb_tcm #(
       int exp;
       int unsigned timeouts_before;
       bit place_turn_before;
+      int place_now;  // the requester in a compute holder's place that requests, or -1
       bit bpair = pair && (b > 0);
       for (int p = 0; p < 5; p++) begin
         if (cand[b][p]) n++;
@@ -673,9 +676,10 @@ module tb_tcm #(
       if (granted >= 3 && granted < 5 && (cand[b][0] || cand[b][1] || cand[b][2])) begin
         cov.sample_starve();
       end
+      place_now = model.arb.place_port(b, cand[b]);
       mon.bank_cycle(b, cand[b], held[b], bpair, sreq[b], granted, busy_sure[b].exists(cyc),
                      busy_maybe[b].exists(cyc), wb_busy[b].exists(cyc), model.arb.limit_of(lim_now),
-                     tcm_arb_model::holder_port(model.arb.holder[b]));
+                     tcm_arb_model::holder_port(model.arb.holder[b]), place_now);
       timeouts_before   = model.arb.timeouts[b];
       place_turn_before = model.arb.place_turn[b];
       if (b == 0) cover_place(cand[b], rmw[b], granted);
@@ -693,6 +697,7 @@ module tb_tcm #(
       end
       win[b] = granted;
     end
+    model.arb.end_cycle();
     if (win[0] >= 0 && win[0] < 5 && win[1] >= 0 && win[1] < 5 && win[2] >= 0 && win[2] < 5) begin
       par3++;
     end
@@ -1043,6 +1048,7 @@ module tb_tcm #(
   `include "test_tcm_pair_starve.sv"
   `include "test_tcm_intermittent.sv"
   `include "test_tcm_place.sv"
+  `include "test_tcm_place_dtcm.sv"
 
   initial begin
     string       test_name;
@@ -1115,6 +1121,7 @@ module tb_tcm #(
       "tcm_pair_starve": test_tcm_pair_starve(cycles);
       "tcm_intermittent": test_tcm_intermittent(cycles);
       "tcm_place": test_tcm_place();
+      "tcm_place_dtcm": test_tcm_place_dtcm();
       "tcm_pair_random": begin
         pair_pct = 40;
         test_tcm_random(cycles, 1'b0);

@@ -3,14 +3,16 @@
 // fixed group in priority order, a starvation count per compute requester, the reservation
 // (candidates, round-robin handover after the last holder, release on the holder's grant, on
 // TcmRsvTimeout cycles in a row without a request of a compute holder, or on the scrubber's
-// withdrawal), the grant in the holder's place (ITCM), the fixed group's two owed turns (holder
-// turn and place turn), the read-modify-write hold of fixed partial writes and AMOs while a
-// compute requester holds, the ITCM compute round-robin, the scrubber's request timer and
-// bounded wait, and the two-bank rule of a compute 8-byte block access.
+// withdrawal), the grant in a compute holder's place (ITCM: for the ITCM's compute holder, and
+// for cmp_d holding a DTCM bank's reservation in the cycle before), the fixed group's two owed
+// turns (holder turn and place turn), the read-modify-write hold of fixed partial writes and
+// AMOs while a compute requester holds, the ITCM compute round-robin, the scrubber's request
+// timer and bounded wait, and the two-bank rule of a compute 8-byte block access.
 // winner() and pair_winners() give a cycle's expected grants from the model's registers and the
-// cycle's requests; update() then advances the registers with the grant the design made, so that
-// the model follows the design through cycles whose outcome it cannot know (a bank that may be
-// busy), while every cycle whose outcome it knows is checked.
+// cycle's requests; update() then advances one bank's registers with the grant the design made,
+// so that the model follows the design through cycles whose outcome it cannot know (a bank that
+// may be busy), while every cycle whose outcome it knows is checked; end_cycle(), after the
+// updates of all banks, moves the registers that one bank reads from another.
 // Banks: 0 ITCM, 1 DTCM bank 0, 2 DTCM bank 1.
 class tcm_arb_model;
 
@@ -41,6 +43,10 @@ class tcm_arb_model;
   bit holder_turn[3];  // the fixed group is owed the holder turn
   bit holder_turn_x[3];  // it may have been forfeited in a cycle whose busy state was unsure
   bit place_turn[3];  // the fixed group is owed the place turn (ITCM only)
+  // cmp_d held a DTCM bank's reservation in the cycle before (a register of that bank, read by
+  // the ITCM); dtcm_held_now collects the DTCM banks' holders of the current cycle for it.
+  bit dtcm_held_q;
+  bit dtcm_held_now[2];
   int rr_last;  // ITCM compute group: last granted compute port
   // The scrubber of each bank: the cycles left until its next request after a grant, and the
   // denied cycles of its current request.
@@ -69,6 +75,8 @@ class tcm_arb_model;
       scrub_timer[b] = 0;
       scrub_wait[b] = 0;
     end
+    dtcm_held_q = 1'b0;
+    dtcm_held_now = '{1'b0, 1'b0};
     rr_last = PCmpIf;  // the round-robin arbiter grants index 0 (cmp_d) first after reset
   endfunction
 
@@ -117,13 +125,26 @@ class tcm_arb_model;
     endcase
   endfunction
 
-  // The requester in the holder's place (the ITCM only: a DTCM bank has one compute requester):
-  // in a cycle in which a compute requester holds and does not request, the bank's other compute
-  // requester, if it requests; -1 otherwise.
+  // Whether compute port p of bank b is in a compute holder's place in this cycle (the ITCM
+  // only: a DTCM bank has one compute requester): the ITCM's other compute requester holds the
+  // ITCM's reservation, or, for cmp_if, cmp_d held a DTCM bank's reservation in the cycle
+  // before; never while the ITCM's scrubber holds.
+  function bit in_place(int b, int p);
+    if (b != 0 || holder[b] == RScrub) return 1'b0;
+    if (p == PCmpIf) return holder[b] == RCmpD || dtcm_held_q;
+    if (p == PCmpD) return holder[b] == RCmpIf;
+    return 1'b0;
+  endfunction
+
+  // The requester granted in a compute holder's place if no turn stands against it: a compute
+  // port in that place that requests, in a cycle in which the ITCM's compute holder does not
+  // request; -1 otherwise. At most one such port requests: cmp_d is in the place only of cmp_if
+  // as the ITCM's holder, and then cmp_if, in the place too, is the holder.
   function int place_port(int b, bit req[5]);
-    if (b != 0 || !holds_cmp(b) || holder_requests(b, req, 1'b0)) return -1;
-    if (holder[b] == RCmpD) return req[PCmpIf] ? PCmpIf : -1;
-    return req[PCmpD] ? PCmpD : -1;
+    if (b != 0 || (holds_cmp(b) && holder_requests(b, req, 1'b0))) return -1;
+    if (req[PCmpIf] && in_place(b, PCmpIf)) return PCmpIf;
+    if (req[PCmpD] && in_place(b, PCmpD)) return PCmpD;
+    return -1;
   endfunction
 
   // The registered term "compute first" of a DTCM bank: cmp_d holds and the holder turn (the
@@ -147,7 +168,8 @@ class tcm_arb_model;
     // 1. The holder, if it requests, unless the holder turn is owed and a fixed request is
     // present.
     if (holder_req && !(holder_turn[b] && fixed >= 0)) return holder_port(holder[b]);
-    // 2. In the holder's place, unless a turn (either) is owed and a fixed request is present.
+    // 2. In a compute holder's place, before the fixed group and the rest of the compute
+    // group, unless a turn (either) is owed and a fixed request is present.
     if (place >= 0 && !((holder_turn[b] || place_turn[b]) && fixed >= 0)) return place;
     // 3. The fixed group.
     if (fixed >= 0) return fixed;
@@ -197,14 +219,17 @@ class tcm_arb_model;
     bit cmp_req = req[PCmpD] || req[PCmpIf];
     bit fixed_gnt = granted == PCtrlD || granted == PCtrlIf || granted == PSub;
     bit other_gnt = granted == PCmpD || granted == PCmpIf || granted == PScrub;
-    // A grant in the holder's place (decided from the holder before this cycle's update); any
-    // other compute or scrubber grant over a fixed request is the holder's.
-    bit place_gnt = granted >= 0 && granted == place_port(b, req);
+    // A grant of the holder (decided from the holder before this cycle's update); in the ITCM a
+    // compute grant over a fixed request that is not the holder's is one in a compute holder's
+    // place.
+    bit holder_gnt = holder[b] != RNone && granted == holder_port(holder[b]);
+    bit place_gnt = b == 0 && (granted == PCmpD || granted == PCmpIf) && !holder_gnt;
     bit free;
     bit scrub_cand;
     int unsigned lim = limit_of(starve_limit);
     int unsigned ivl = (scrub_interval == 0) ? 1 : 32'(scrub_interval);
     int order[$];
+    if (b != 0) dtcm_held_now[b-1] = holder[b] == RCmpD;
     if (granted >= 0) busy = 0;
     // The turns: the holder turn owed by a grant of the holder that beats a fixed request, the
     // place turn by a grant in the holder's place that beats one; both paid by a fixed grant in
@@ -246,7 +271,7 @@ class tcm_arb_model;
     // the next cycle after the last holder in round-robin order. A grant in the holder's place
     // neither releases it nor resets the holder's time-out (the holder did not request).
     free = (holder[b] == RNone);
-    if (holder[b] != RNone && granted == holder_port(holder[b])) begin
+    if (holder_gnt) begin
       free = 1'b1;
     end else if (holds_cmp(b)) begin
       if (holder_requests(b, req, sreq)) idle[b] = 0;
@@ -282,6 +307,12 @@ class tcm_arb_model;
     if (!scrub_en) scrub_timer[b] = 0;
     else if (sreq && granted == PScrub) scrub_timer[b] = ivl - 1;
     else if (scrub_timer[b] > 0) scrub_timer[b]--;
+  endfunction
+
+  // The end of a cycle, after update() of every bank: the ITCM's view of the DTCM banks'
+  // reservations moves on.
+  function void end_cycle();
+    dtcm_held_q = dtcm_held_now[0] || dtcm_held_now[1];
   endfunction
 
   // The scrubber's request in a cycle with this scrub_en (the enable is a register of system

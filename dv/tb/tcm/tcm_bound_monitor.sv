@@ -1,31 +1,11 @@
 // Waiting bounds of the TCM subsystem page ("Arbitration", "8-byte compute accesses"), checked
 // in every bank from the observed requests and grants, apart from the model's grant-by-grant
-// comparison; the reservation holder of each cycle is the model's. E is the number of the
-// bank's busy cycles from write-backs of corrected words during a wait (certain or possible
-// ones), P the longest time between two presentations.
-// * cmp_d is granted within (L + 2 + E) P + R cycles of its first denied presentation (L the
-//   largest limit of the wait), R = 4 + E in a DTCM bank and 8 + 2 E in the ITCM; checked when
-//   P is at most TcmRsvTimeout, in the ITCM only while cmp_if withdrew no refused request
-//   (the page's R takes cmp_if as presented in every cycle), in a DTCM bank only when the wait's
-//   presentations were all single-word or all block accesses.
-// * cmp_if, presented in every cycle of its wait, waits at most L + R' + 4 + E cycles, R' the
-//   holdings before it, each at most 4 + E as an obstacle: the scrubber's (when it runs) and
-//   cmp_d's (when it presented to the ITCM around the wait).
-// * A starvation grant (a compute or scrubber grant over a fixed request that is not held) goes
-//   to the holder or to a requester in its place (a compute holder that does not request, the
-//   bank's other compute requester). A holder's starvation grant comes at least L + 1 cycles
-//   after the requester's previous grant (L the smallest limit since). The fixed group has had
-//   its turn (a fixed grant in a contested cycle, or a turn forfeited by a free bank without a
-//   fixed request in a block-access cycle) since the bank's previous starvation grant of a
-//   holder (the holder turn), and, before a starvation grant in the holder's place, since the
-//   previous starvation grant of either kind (the place turn).
-// * ctrl_d, in cycles its request is not held by the read-modify-write hold, loses at most one
-//   non-busy cycle in a row in a DTCM bank (three in a run that met a block access) and two in
-//   the ITCM, and waits at most three cycles in a row in a DTCM bank (five with a block access)
-//   and four in the ITCM. Runs of held cycles are measured (held_max) for the tests.
-// * A block access presented in every cycle is denied at most L + 4 + E cycles in a row
-//   (L + 8 + E while a scrubber runs: its holdings), and at most 2 + E cycles in a row while
-//   the pair order holds (both banks held by cmp_d, no turn owed).
+// comparison; the reservation holder and the requester in a compute holder's place of each
+// cycle are the model's. E is the number of the bank's busy cycles from write-backs of corrected
+// words during a wait (certain or possible ones), P the longest time between two presentations.
+// Checked: the waits of cmp_d and cmp_if (wait_done); the starvation grants, the fixed group's
+// turns, the grants in a compute holder's place and ctrl_d's runs of denied cycles
+// (bank_cycle); the runs of denied cycles of a block access (pair_cycle).
 class tcm_bound_monitor;
 
   localparam int unsigned RsvTimeout = 64;
@@ -68,6 +48,13 @@ class tcm_bound_monitor;
   int unsigned ctrl_free_run[3];
   bit ctrl_pair_run[3];
   int unsigned ctrl_held_run[3];
+  int unsigned ctrl_wb_run[3];  // write-back cycles of the current run
+  // ITCM: the requester in a compute holder's place of the cycle before and its non-busy denied
+  // cycles in a row.
+  int place_last = -1;
+  int unsigned place_run = 0;
+  int unsigned place_run_max = 0;
+  int unsigned place_cycles = 0;
   int unsigned max_deny_ctrl = 0;
   int unsigned max_free_deny_ctrl = 0;
   int unsigned held_max = 0;
@@ -101,7 +88,10 @@ class tcm_bound_monitor;
       ctrl_free_run[b] = 0;
       ctrl_pair_run[b] = 1'b0;
       ctrl_held_run[b] = 0;
+      ctrl_wb_run[b] = 0;
     end
+    place_last = -1;
+    place_run = 0;
     if_withdrew = 1'b0;
     if_denied_last = 1'b0;
     d_itcm_pres.delete();
@@ -123,6 +113,14 @@ class tcm_bound_monitor;
   endfunction
 
   // A granted wait of requester r in bank b: its bound.
+  // * cmp_d is granted within (L + 2 + E) P + R cycles of its first denied presentation (L the
+  //   largest limit of the wait), R = 4 + E in a DTCM bank and 8 + 2 E in the ITCM; checked when
+  //   P is at most TcmRsvTimeout, in the ITCM only while cmp_if withdrew no refused request
+  //   (the page's R takes cmp_if as presented in every cycle), in a DTCM bank only when the
+  //   wait's presentations were all single-word or all block accesses.
+  // * cmp_if, presented in every cycle of its wait, waits at most L + R' + 4 + E cycles, R' the
+  //   holdings before it, each at most 4 + E as an obstacle: the scrubber's (when it runs) and
+  //   cmp_d's (when it presented to the ITCM around the wait).
   function void wait_done(int b, int r);
     longint unsigned waited = cyc - w_first[b][r];
     longint unsigned from = (w_first[b][r] > 64'(Window)) ? w_first[b][r] - 64'(Window) : 0;
@@ -171,20 +169,36 @@ class tcm_bound_monitor;
     ));
   endfunction
 
+  // * A starvation grant (a compute or scrubber grant over a fixed request that is not held)
+  //   goes to the holder or to a requester in a compute holder's place (ITCM: the other compute
+  //   requester of the ITCM's compute holder, or cmp_if after a cycle in which cmp_d held a DTCM
+  //   bank's reservation, while the ITCM's compute holder does not request). Such a requester
+  //   that requests is denied in at most one non-busy cycle in a row. A holder's starvation
+  //   grant comes at least L + 1 cycles after the requester's previous grant (L the smallest
+  //   limit since). The fixed group has had its turn (a fixed grant in a contested cycle, or a
+  //   turn forfeited by a free bank without a fixed request in a block-access cycle) since the
+  //   bank's previous starvation grant of a holder (the holder turn), and, before a starvation
+  //   grant in the holder's place, since the previous starvation grant of either kind (the
+  //   place turn).
+  // * ctrl_d, in cycles its request is not held by the read-modify-write hold, loses at most one
+  //   non-busy cycle in a row in a DTCM bank (three in a run that met a block access) and two in
+  //   the ITCM, and waits at most three cycles in a row in a DTCM bank (five with a block access)
+  //   and four in the ITCM, plus the write-back cycles of the run there, at most six. Runs of
+  //   held cycles are measured (held_max) for the tests.
   // One cycle of bank b. req: ports requesting the bank; held: those held by the
   // read-modify-write hold; block: cmp_d's request is a block access; sreq: the scrubber's
   // request; granted: port, 5 (scrubber) or -1; busy: the bank is certainly busy; busy_x: it may
   // be; wb: the cycle is (or may be) a write-back's; lim: the limit L presented in the cycle;
-  // holder: the port (5 the scrubber) holding the bank's reservation in the cycle, or -1.
+  // holder: the port (5 the scrubber) holding the bank's reservation in the cycle, or -1; place:
+  // the port in a compute holder's place that requests while the ITCM's compute holder does not,
+  // or -1.
   function void bank_cycle(int b, bit req[5], bit held[5], bit block, bit sreq, int granted,
-                           bit busy, bit busy_x, bit wb, int unsigned lim, int holder);
+                           bit busy, bit busy_x, bit wb, int unsigned lim, int holder, int place);
     bit fixed_req = (req[0] && !held[0]) || req[1] || (req[2] && !held[2]);
     bit contested = req[3] || req[4] || sreq;
-    bit holder_req = holder >= 3 && ((holder == 5) ? sreq : req[holder]);
     bit as_holder = granted >= 3 && granted == holder;
-    // In the holder's place: a compute holder that does not request, the other compute port.
-    bit in_place = b == 0 && (holder == 3 || holder == 4) && !holder_req &&
-        granted == ((holder == 3) ? 4 : 3);
+    bit in_place = place >= 3 && granted == place;
+    bit free_cycle = granted >= 0 || (!busy && !busy_x);
     // Compute waits.
     for (int r = 0; r < 2; r++) begin
       int p = 3 + r;
@@ -224,6 +238,32 @@ class tcm_bound_monitor;
       while (d_itcm_pres.size() > 0 && d_itcm_pres[0] + 4 * Window < cyc) begin
         void'(d_itcm_pres.pop_front());
       end
+    end
+    // ITCM: a requester in a compute holder's place, in the cycles it requests there in a row,
+    // loses at most one non-busy cycle in a row (one that pays a turn).
+    if (b == 0) begin
+      if (place < 0 || granted == place || place != place_last) place_run = 0;
+      if (place >= 0) place_cycles++;
+      if (place >= 0 && granted != place && free_cycle) begin
+        place_run++;
+        if (place_run > place_run_max) place_run_max = place_run;
+        if (!relaxed) begin
+          void'(chk(
+              place_run <= 1,
+              $sformatf(
+                  {
+                    "cycle %0d ITCM: port %0d, in a compute holder's place (holder %0d), denied ",
+                    "%0d non-busy cycles in a row, granted %0d"
+                  },
+                  cyc,
+                  place,
+                  holder,
+                  place_run,
+                  granted)
+          ));
+        end
+      end
+      place_last = place;
     end
     // The fixed group's turns and the starvation grants.
     if ((granted >= 0 && granted <= 2 && contested) || (block && !fixed_req && !busy && !busy_x))
@@ -311,21 +351,25 @@ class tcm_bound_monitor;
       ctrl_held_run[b] = 0;
       ctrl_run[b]++;
       if (block) ctrl_pair_run[b] = 1'b1;
-      if (granted >= 0 || (!busy && !busy_x)) ctrl_free_run[b]++;
+      if (wb) ctrl_wb_run[b]++;
+      if (free_cycle) ctrl_free_run[b]++;
       if (ctrl_run[b] > max_deny_ctrl) max_deny_ctrl = ctrl_run[b];
       if (ctrl_free_run[b] > max_free_deny_ctrl) max_free_deny_ctrl = ctrl_free_run[b];
       if (!relaxed) begin
-        // Non-busy cycles lost in a row and cycles waited in a row.
+        // Non-busy cycles lost in a row and cycles waited in a row; in the ITCM the write-backs
+        // of the words read by the two compute grants may land between them.
         int unsigned free_max = (b == 0) ? 2 : (ctrl_pair_run[b] ? 3 : 1);
-        int unsigned run_max = (b == 0) ? 4 : (ctrl_pair_run[b] ? 5 : 3);
+        int unsigned run_max = (b == 0) ? ((ctrl_wb_run[b] >= 2) ? 6 : 4 + ctrl_wb_run[b]) :
+            (ctrl_pair_run[b] ? 5 : 3);
         void'(chk(
             ctrl_free_run[b] <= free_max && ctrl_run[b] <= run_max,
             $sformatf(
-                "cycle %0d bank %0d: ctrl_d denied %0d cycles in a row, %0d of them free",
+                "cycle %0d bank %0d: ctrl_d denied %0d cycles in a row, %0d free, bound %0d",
                 cyc,
                 b,
                 ctrl_run[b],
-                ctrl_free_run[b])
+                ctrl_free_run[b],
+                run_max)
         ));
       end
     end else begin
@@ -333,9 +377,13 @@ class tcm_bound_monitor;
       ctrl_run[b] = 0;
       ctrl_free_run[b] = 0;
       ctrl_pair_run[b] = 1'b0;
+      ctrl_wb_run[b] = 0;
     end
   endfunction
 
+  // A block access presented in every cycle is denied at most L + 4 + E cycles in a row
+  // (L + 8 + E while a scrubber runs: its holdings), and at most 2 + E cycles in a row while the
+  // pair order holds (both banks held by cmp_d, no turn owed).
   // A cycle in which cmp_d presents a block access: granted, whether a DTCM bank was (or may
   // have been) a write-back's, the model's pair order (and whether it is unsure), the limit.
   function void pair_cycle(bit granted, bit wb, bit first, bit first_x, int unsigned lim);
