@@ -1008,6 +1008,41 @@ Tests
   with one ``nop`` failed in both configurations, every hart without an iteration (the others
   wait behind hart 0's TCM turn): ``ld_fair: hart 0 made 0 iterations in 8000 cycles, at least
   1 expected (limit 8, 1 nops)``.
+``top_itcm_sub_stream`` (both configurations, ``tests_itcm.list``, ``+no_retire_cmp``)
+  A hart whose code and load are in the ITCM while the SoC reads the ITCM over the AXI4
+  subordinate in every cycle. The testbench writes the TCM image (``tb_top_sub_stream.svh``):
+  hart 0 at ``0x2000`` (``0x400`` in bringup-min) runs ``loop: lw t0, 0(t3); addi s2, s2, 1;
+  sw s2, 0(s1); j loop`` with ``t3`` the ITCM word ``0x7F00`` (``0x700``) and ``s1`` its DTCM
+  counter; with ``+sub_stream_harts`` the other harts run ``top_itcm_fair``'s loop from the
+  ITCM, else they stay in reset; the control core runs ``j .`` at ITCM address 0, or with
+  ``+sub_stream_no_ctrl`` is never started (``ctrl_fetch_en_i`` stays low and the harts are
+  released over the subordinate). The requester agent writes ``TCM_STARVE_LIMIT`` (1, 4 and 8,
+  each with and without the control core and the other harts: 12 lines per configuration),
+  reads it back, releases the harts and streams 16-beat INCR reads of 32-bit beats (AxPROT 0)
+  over ``0x6000`` to ``0x6FFF`` (``0x800`` to ``0xBFF``), which the boot load fills with a
+  pattern: a new AR whenever fewer than three are outstanding, no valid gaps, RREADY high, until
+  the window ends; then it quiesces the harts and the bursts drain. Expected: every beat returns
+  the image's word with OKAY, RLAST on the sixteenth; the subordinate's TCM port requests the
+  ITCM in every cycle of the window (:doc:`units/bus_sub`, "Timing"); every store of a hart to
+  its counter carries the one before plus 1, every load of hart 0 returns the image's word, a
+  hart left in reset retires nothing, and each running hart's iterations in the 8,000 cycles
+  that start 5,000 cycles after the release reach the least progress the bounds allow: for
+  hart 0 8,000 / (*DI* + 4 *Fw* + 4 ``NumHarts`` + 5), *DI* = (*L* + 2) *P* + 8
+  (:doc:`units/tcm`, "Arbitration", *R* = 8 in the ITCM; :doc:`units/lsu`, "TCM turn": hart 0
+  is the only compute reader of the ITCM), with the replay loop *P* = *F* + ``NumHarts`` + 5,
+  whose re-fetch waits as a compute fetch, *F* = 2 + ``NumHarts`` *W* + ``NumHarts`` + 2 and
+  *W* = *L* + 12 (``cmp_if`` behind the scrubber's and ``cmp_d``'s holdings;
+  :doc:`units/icache`, "ITCM bypass"), and a fetch word at the head within *Fw* = *F* +
+  ``NumHarts`` + 2 (:doc:`units/cmp_frontend`, "Pipeline"); while ``cmp_d`` holds, its
+  replay's fetches are granted in its place within 3 cycles, so its loop, 5 ``NumHarts`` + 9
+  cycles, is within ``TcmRsvTimeout`` as the bound needs (checked); for the other harts
+  8,000 / (3 (*Fw* + ``NumHarts``) + 2). At *L* = 1, 4 and 8 that is 16, 9 and 5 iterations for
+  hart 0 and 37, 32 and 27 for the others in server-main, 28, 17 and 10 and 68, 59 and 50 in
+  bringup-min. The specification bounds no share of the subordinate while the control core
+  fetches from the ITCM, so the stream's throughput is only reported. On the design before
+  grants in the holder's place every line failed in both configurations, hart 0 with at most
+  one iteration (``sub_stream: hart 0 made 0 iterations in 8000 cycles, at least 5 expected
+  (limit 8, control core at `j .`, hart 0 alone)``).
 ``top_bench_ipc1``, ``top_bench_ipc4``, ``top_stream_bench``, ``top_stream_ld_bench`` (server-main, ``+bench``)
   ``top_demo``, ``top_crc4``, ``top_stream`` and ``top_stream_ld`` at 20-cycle AXI4 latency
   without back-pressure, with the benchmark lines below. A wrong result fails these tests, and

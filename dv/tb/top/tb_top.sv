@@ -340,6 +340,8 @@ module tb_top #(
   bit                        running = 1'b0;
   bit                        ended = 1'b0;
   logic               [31:0] exit_word = '0;
+  // The boot load is done and verified.
+  bit                        boot_loaded = 1'b0;
   longint unsigned           end_cycle = 0;
   logic               [31:0] hart_result                                            [NumHarts];
   bit                        hart_reported                                          [NumHarts];
@@ -473,6 +475,7 @@ module tb_top #(
   `include "tb_top_ndm_axi.svh"
   `include "tb_top_itcm_fair.svh"
   `include "tb_top_ld_fair.svh"
+  `include "tb_top_sub_stream.svh"
   `include "tb_top_subrd.svh"
   // The upset injection forces design registers, which slows every simulation several times:
   // only the SEU testbench (dv/tb/seu) compiles it.
@@ -606,6 +609,9 @@ module tb_top #(
     end else if (ld_fair_test()) begin
       // top_itcm_ld_fair, top_dtcm_ld_fair: both images from the testbench (tb_top_ld_fair.svh).
       ld_fair_image(tcm_img, mem_img);
+    end else if (sub_stream_test()) begin
+      // top_itcm_sub_stream: the testbench writes the TCM image (tb_top_sub_stream.svh).
+      sub_stream_image(tcm_img);
     end else begin
       if (hex_ctrl == "") begin
         idscp_dv_report::error("top", "no control image (+hex_ctrl= or +hex=)");
@@ -648,8 +654,15 @@ module tb_top #(
     // Boot load (the TCMs accept once their initialization sweep is done), then fetch.
     boot_load(tcm_img);
     if (idscp_dv_report::errors != 0) idscp_dv_report::finish_test(checks);
-    idscp_dv_report::info("top", $sformatf("boot load done at cycle %0d; fetch enabled", cycle));
-    ctrl_fetch_en = 1'b1;
+    boot_loaded = 1'b1;
+    // top_itcm_sub_stream with +sub_stream_no_ctrl: the control core is never released.
+    if (sub_stream_ctrl_held()) begin
+      idscp_dv_report::info("top", $sformatf("boot load done at cycle %0d; control core held", cycle
+                            ));
+    end else begin
+      idscp_dv_report::info("top", $sformatf("boot load done at cycle %0d; fetch enabled", cycle));
+      ctrl_fetch_en = 1'b1;
+    end
 
     wait (ended);
     repeat (20) @(posedge clk_core);
@@ -692,6 +705,7 @@ module tb_top #(
     ndm_axi_end_checks();
     itcm_fair_end_checks();
     ld_fair_end_checks();
+    sub_stream_end_checks();
     subrd_end_checks();
     seu_end_checks();
     if (bench_on) begin
