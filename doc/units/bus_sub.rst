@@ -226,8 +226,10 @@ reset asynchronously: every target input is ignored at that edge and after it un
 Timing
 ------
 
-Each engine issues at most one beat per cycle. A TCM read burst streams one beat per cycle: the
-beat is accepted in cycle *t*, its data pushed into the R FIFO in *t* + 1 and presented on R in
+Each engine issues at most one beat per cycle. A TCM read burst streams one beat per cycle
+while the TCM takes every beat (the subordinate is the last requester of the TCM's fixed group
+and has no bound of its own against the control core and the compute core's reservations: TCM
+subsystem page, "Arbitration"; the known-issues list): the beat is accepted in cycle *t*, its data pushed into the R FIFO in *t* + 1 and presented on R in
 *t* + 2. The R FIFO space is reserved by a credit counter before a beat is issued, so TCM responses
 (which cannot be back-pressured) always find room; the credit loop is three cycles long and the
 FIFO four deep, so back-to-back beats do not wait for credits. An AR or AW burst reaches its

@@ -69,9 +69,9 @@ Each item is in RTL, wired into `idscp_top` in both configurations and exercised
   loads (TCM, or RUSER from the SoC) taking a precise access fault on that hart only,
   per-hart cancel with late AXI4 responses dropped by ID; no cache relies on the read of a RAM
   word written in the same cycle (one set per instruction-cache metadata row, the data cache's
-  row registers); a bounded wait for every hart on the TCMs (per-hart ITCM fetch entries with a
-  round-robin turn in the instruction cache, a turn among refused harts on the load-store
-  unit's TCM port); a device access performed only for an instruction that retires it (a debug
+  row registers); a bounded wait for every hart on the TCMs while its replay loop stays within
+  the 64-cycle turn time-out (per-hart ITCM fetch entries with a round-robin turn in the
+  instruction cache, a turn among refused harts on the load-store unit's TCM port); a device access performed only for an instruction that retires it (a debug
   halt waits for it, a halt request holds new ones back).
 - **TCM subsystem**: 64-bit ITCM and two-bank DTCM with SECDED, a compute hart's 8-byte DTCM
   access granted by both banks in one cycle (single-copy atomic), a background scrubber with a
@@ -79,8 +79,10 @@ Each item is in RTL, wired into `idscp_top` in both configurations and exercised
   held state, AMO unit, fixed priority for the control core, a starvation count per compute
   port and a per-bank reservation that bounds the wait of every compute port and of the
   scrubber whatever the phase of the other requesters (a compute hart's intermittent TCM
-  loads against other harts' fetches and the control core's fetches or sub-word stores), and a
-  hardware firewall.
+  loads against other harts' fetches, the control core's fetches or sub-word stores and the
+  SoC's reads through the subordinate), the ITCM's fetch port granted in a waiting compute
+  holder's place so that a hart's replayed instructions are fetched again from the ITCM while
+  its TCM access waits, and a hardware firewall.
 - **Context transfer queue**: 16 triplicated entries (4 in bringup-min), destination mask, word
   count, broadcast and shared modes, abort, hand-over interrupts, a source reader from the TCM
   and a per-hart register loader through the debug path.
