@@ -187,13 +187,14 @@ Limitations found in review and by the tests
 * The voters of copies B and C of a register whose ``en_i`` is tied high drive only
   ``mismatch_o``; as library cells they stay in the netlist (two majority cells per such bit).
 * Synthesis of single units (synthesis page, "Last runs of single units"): ``idscp_tcm`` at
-  the current RTL (+198.2 ps; +226.0 ps before the bank reservation, two runs of the
-  reservation: +184.1 ps, then +198.2 ps with the fixed grants on registered holder terms) and,
+  the current RTL (+141.1 ps; runs of the grants in a compute holder's place: +164.2 ps, +92.3
+  ps with the DTCM holding's term, then +141.1 ps with the request multiplexer's select off the
+  fixed grants; laid out at +163.0 ps) and,
   at their last runs before this release's port constraints, ``idscp_cmp_core`` (+177.7 ps, to
   its testbench-only ``trace_o``), ``idscp_lsu`` (+157.2 ps, the next item) and
   ``idscp_axi_mgr`` (+171.1 ps) are below the +250 ps margin alone, the last three and the TCM
   on port-to-port paths that spend 60 % of the period on the two port budgets. The whole top
-  meets it in both configurations at the current RTL (+430.7 ps server-main, +491.9 ps
+  meets it in both configurations at the current RTL (+431.1 ps server-main, +465.2 ps
   bringup-min).
 * Layout unit by unit (synthesis page, "Paths the unit-by-unit layout leaves unchecked"): the
   paths between units (each half held only to its port budget, which together allow more than

@@ -289,8 +289,8 @@ Whole top level
 
 ``make synth NUM_CORES=2`` (server-main) and ``make synth SYN_CFG=bringup-min NUM_CORES=2``,
 slow corner (WC), before placement (ideal clocks, no wires, reset nets unbuffered), with the
-port constraints above; one run each, at the RTL with the TCM banks' reservation (server-main
-70 minutes of synthesis at a load average of 5 to 15, bringup-min 30). Cells include the RAM
+port constraints above; one run each, at the RTL with the TCM's grants in a compute holder's
+place (server-main about 50 minutes of synthesis at a load average of 6 to 11, bringup-min about 33). Cells include the RAM
 macros; area is the library area in square microns, standard cells and RAM macros apart. The
 worst path is over all paths, ports included; none of them ends at a testbench-only port (the
 top has none).
@@ -304,23 +304,22 @@ top has none).
      - worst setup slack (ps)
      - worst path
      - triplication, ``check_setup``
-   * - server-main, commit ``7978905`` (the release's RTL but for two assertions of the TCM
-       arbiter and a comment, none of which reaches synthesis)
-     - 406,325 (72)
-     - 53,966 + 93,700
-     - **+430.7** (TNS 0)
-     - copy A of the control core's memory-stage instruction register (``u_mw_insn_q``, bit 97)
+   * - server-main, commit ``c9c0d0f`` (the release's RTL)
+     - 406,236 (72)
+     - 53,964 + 93,700
+     - **+431.1** (TNS 0)
+     - copy B of the control core's memory-stage instruction register (``u_mw_insn_q``, bit 63)
        through its voter and the forwarding into the multiplier's partial-product register
-       (``u_partial_q``, copy C, bit 130): arrival 1,984.7 ps
+       (``u_partial_q``, copy A, bit 66): arrival 1,984.2 ps
      - passed: 192 registers, 5,332 voted bits (1 constant), 2 reset synchronizers; no
        unclocked or unconstrained pin
-   * - bringup-min, commit ``6753241`` (the release's RTL but for a comment)
-     - 281,228 (12)
-     - 38,063 + 6,922
-     - **+491.9** (TNS 0)
-     - copy B of the control core's memory-stage instruction register (bit 30) through its
-       voter and the control core's logic into copy A of the context queue's source-reader
-       state (``u_ctq.u_reader.u_state_q``, bit 37): arrival 1,915.9 ps
+   * - bringup-min, commit ``c9c0d0f``
+     - 281,298 (12)
+     - 38,087 + 6,922
+     - **+465.2** (TNS 0)
+     - copy A of the control core's memory-stage instruction register (bit 97) through its
+       voter and the forwarding into copy A of the multiplier's partial-product register (bit
+       130): arrival 1,950.1 ps
      - passed: 162 registers, 4,518 voted bits (1 constant), 2 reset synchronizers; no
        unclocked or unconstrained pin
 
@@ -344,24 +343,25 @@ The named paths (``sta.tcl``; slack in ps, arrival in ps after it):
      - bringup-min
    * - compute branch resolution to issue: from an EX operand register (``ex_q``) through the
        branch compare, the mispredict and the per-hart flush to the issue stage's state
-     - +739.4 (1,670.8, into the divider's claim turn)
-     - +820.4 (1,610.5, into ``rr_q``)
+     - +647.9 (1,783.0, into ``rr_q``)
+     - +747.6 (1,694.0, into ``rr_q``)
    * - load-store response into the compute pipeline: from the load-store unit's state through
        the response decision and the buffer trees of its fan-out into a register-file word
-     - +533.0 (1,897.5, from the data cache's scrubber)
-     - +567.7 (1,873.8, from ``u_lsu.u_front.rq_o``)
+     - +517.7 (1,896.8, from ``u_lsu.u_front.rq_o``)
+     - +559.1 (1,882.4, from the data cache's scrubber)
    * - data-cache lookup: a data RAM macro through the lookup (SECDED decode, way select,
        alignment) and the load result's writeback into a register-file word
-     - +571.7 (1,858.8)
-     - +657.2 (1,784.3)
+     - +556.9 (1,873.7)
+     - +597.3 (1,844.1)
 
 Layout of bringup-min, unit by unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make pnr UNIT=<unit>`` (bringup-min, ``syn/unit.sdc``), one run each; the setup and hold columns
 are the worst slack at the slow (WC) and fast (BC) corners after routing (parasitics estimated
-from global routing), TNS 0 in every column. At this release's RTL (commit ``6753241`` and later
-commits, whose RTL changes are comments), with the constraints of this release; the letters say
+from global routing), TNS 0 in every column. At this release's RTL (``idscp_tcm`` at commit
+``c9c0d0f``; the other units at ``6753241``, whose RTL the later commits change only in
+``rtl/tcm`` and in comments), with the constraints of this release; the letters say
 which of its three layout settings a run had, each added when a run before it failed
 (`Settings`_): A, the port delays against a flop's clock pin; B, no hold check from an input port
 to an output port; C, hold repair with a 20 ps margin.
@@ -383,11 +383,11 @@ to an output port; C, hold repair with a 20 ps margin.
      - +26.1 / +2.1
      - 0
      - 0
-   * - ``idscp_tcm`` (A)
-     - 18,969
-     - 7,892
-     - +7.3 / +515.7
-     - +41.9 / +8.6
+   * - ``idscp_tcm`` (A, B, C)
+     - 19,680
+     - 7,964
+     - +163.0 / +580.4
+     - +66.8 / +13.3
      - 0
      - 0
    * - ``idscp_tcm_port_mux`` (A, B)
@@ -497,7 +497,8 @@ to an output port; C, hold repair with a 20 ps margin.
      - 0
 
 Each row passed every check of the table (the floorplan's ``check_setup`` found no unclocked or
-unconstrained pin). The runs that failed on the way, each the reason of a setting (`Settings`_
+unconstrained pin). The TCM subsystem's WC setup path is port to port, ``ctrl_d_req_i`` to
+``cmp_d_req_ready_o`` at the 30 % budgets; register to register +690.3 ps. The runs that failed on the way, each the reason of a setting (`Settings`_
 gives their figures): ``idscp_axi_sub`` with the port delays against the ideal edge;
 ``idscp_tcm_port_mux`` with A only, and before that with too small a core for its 555 ports;
 ``idscp_periph_xbar`` with A only (-1.0 ps hold at BC, a feedthrough from ``tgt_rsp_i`` to
@@ -570,17 +571,17 @@ The checks shown failing once, each on a case that must fail:
 Netlist check from X
 ~~~~~~~~~~~~~~~~~~~~
 
-``make netlist-x SYN_CFG=bringup-min`` on the netlist of the bringup-min run above (281,228
+``make netlist-x SYN_CFG=bringup-min`` on the netlist of the bringup-min run above (281,298
 cells, the asap7 cell models and the macro models; Icarus Verilog 13): every control output
-known in each of the 2,000 cycles after reset, ``NETLIST X CHECK PASSED``; 35 s to compile and
-14 minutes to simulate on a loaded machine. The same check on the server-main netlist of the
+known in each of the 2,000 cycles after reset, ``NETLIST X CHECK PASSED``; about 9 minutes to
+compile and simulate on a loaded machine. The same check on the server-main netlist of the
 run above (``SYN_CFG=server-main``) passed too. The check watches the ports only: which
 internal state was still unknown, and how far the control core got after the TCMs' zero fill,
 was not examined.
 
 ``make netlist-boot SYN_CFG=bringup-min`` on the same netlist: ``NETLIST BOOT TEST PASSED:
 doorbell_o set, sum 55``; ``doorbell_o`` rises 79 cycles after the fetch enable, as with the same
-testbench on the RTL in Verilator (not a make target); 45 s to compile and 3.5 minutes to
+testbench on the RTL in Verilator (not a make target); about 3 minutes to compile and
 simulate. Shown failing at an earlier commit: on the netlist of ``530efb8``, whose subordinate's
 readies were high while its FIFOs were still held in reset, the first write was taken at the
 first edge after the release and never answered; the same testbench on the RTL of ``530efb8`` in
@@ -603,10 +604,8 @@ Last runs of single units
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth UNIT=<unit>`` (server-main, ``syn/unit.sdc``), the last run of each unit. Only the
-TCM subsystem was run at the current RTL (with the minimum and maximum port delays, driving cell
-and load, before the port delays were taken against a flop's clock pin, which changes nothing
-before clock-tree synthesis); the other rows are of earlier RTL, with one port delay for minimum
-and maximum and before the driving cell and load.
+TCM subsystem was run at the current RTL and constraints; the other rows are of earlier RTL,
+with one port delay for minimum and maximum and before the driving cell and load.
 
 .. list-table::
    :header-rows: 1
@@ -624,12 +623,13 @@ and maximum and before the driving cell and load.
    * - ``idscp_cmp_frontend``, return-stack parity (2026-12-19)
      - +617.0
      - ``ic_req_ready_i`` to ``req_pc_q[30]``
-   * - ``idscp_tcm``, the bank reservation (2026-12-20; +226.0 before it)
-     - +198.2
+   * - ``idscp_tcm``, ``c9c0d0f``, the grants in a compute holder's place
+     - +141.1
      - ``cmp_d_req_i`` (address) to ``sub_req_ready_o``, port to port at the 30 % budgets: the
-       address decode (about 200 ps), the arbiter's terms and the grant, whose fan-out into the
-       bank's request multiplexer is buffered in four stages (186 ps) before the ready's OR;
-       register to register and from the RAM macros +415.3
+       address decode (about 250 ps), the arbiter's terms and the grant, then four buffer
+       stages of a fan-out of ten each (184 ps) before the ready's OR; register to register
+       +758.2. Laid out, the unit meets the same budgets with +163.0 ps (`Layout of
+       bringup-min, unit by unit`_)
    * - ``idscp_icache``, one set per metadata row (2026-12-20)
      - +601.7
      - ``hart_cancel_i`` into the data macros' read address (the last gate driving 20 macro pins

@@ -842,42 +842,39 @@ reservation on a reported word.
 What was run
 ------------
 
-At the RTL with the bank reservation (2026-12-20):
+At the RTL with the grants in a compute holder's place (commit ``c9c0d0f``, 2026-12-21):
 
-* ``make lint`` (Verilator ``-Wall``, slang, Verible format) and ``make elab`` (Yosys
-  ``check -assert``, no latch, the triplication check of the unit's mapped netlist), both
-  configurations: passing.
-* ``python3 dv/run_tests.py --tb tcm --test tcm --jobs 2`` (2026-12-21, at the RTL with the
-  grant in the place of a DTCM holding): 94 lines in both configurations, 68 passed, 26 failed.
-  Every failure is the bound arbiter checker's ``beat_fixed_a`` (``dv/formal/tcm_arb``, then its
-  ``place_granted_a``), which does not yet take ``cmp_if`` as in a compute holder's place in a
-  cycle after one in which ``cmp_d`` held a DTCM bank's reservation: ``tcm_random``,
-  ``tcm_reset``, ``tcm_pair_random``, ``tcm_sup_upset`` and the 18 ``tcm_place_dtcm`` lines. Run
-  past the checker's messages, every one of the 94 lines passes the testbench's own checks. The
-  tests and their reference model (``tcm_model``, ``tcm_arb_model``, ``tcm_bound_monitor``) are
-  written from this page; the model predicts every grant of every cycle whose outcome it can
-  know, and the monitor checks the bounds of `Arbitration`_ and `8-byte compute accesses`_ from
-  the observed grants. Per test, the test plan ("TCM subsystem") gives what each checks.
-  ``tcm_intermittent`` (22 lines: ``cmp_d`` presented once every *P* cycles, *P* from 3 to 64,
-  against ``cmp_if`` and ``ctrl_if`` in the ITCM, with the scrubber's urgent reads recurring
-  with a multiple of *P*, and against ``ctrl_d``'s and ``sub``'s byte stores whose pending
-  writes land in ``cmp_d``'s presentations, single-word and 8-byte) fails in every line on the
-  arbiter before the reservation, for example ``L 1 P 8: cmp_d access 000004b8 first denied in
-  cycle 1546 not granted by cycle 1579, bound (L + 2) P + R = 32 cycles``; on this RTL the
-  longest wait of ``cmp_d`` without the scrubber was *L* *P* cycles.
+* ``make lint-verilator lint-slang lint-format``, both configurations: passing.
+* ``python3 dv/run_tests.py --tb tcm --test tcm --jobs 3``: 94 passed, 0 failed, both
+  configurations. The tests and their reference model (``tcm_model``, ``tcm_arb_model``,
+  ``tcm_bound_monitor``) are written from this page; the model predicts every grant of every
+  cycle whose outcome it can know, and the monitor checks the bounds of `Arbitration`_ and
+  `8-byte compute accesses`_ from the observed grants. Per test, the test plan ("TCM
+  subsystem") gives what each checks. ``tcm_place`` (18 lines: ``cmp_d`` reading the ITCM and
+  presenting again only after *K* grants of ``cmp_if`` and a delay, against ``sub``'s reads,
+  ``ctrl_if``'s fetches, ``ctrl_d``'s reads or byte stores and the urgent scrubber) fails in
+  every line on the arbiter before grants in a holder's place, for example ``L 1 K 1 D 3: cmp_d
+  access 00000010 first denied in cycle 1544 not granted by cycle 1592, bound (L + 2 + E) P + R
+  = 47 cycles (P 13)``; ``tcm_place_dtcm`` (18 lines: the same for a DTCM access, a block
+  access included, while the ITCM's fixed group requests in every cycle) fails in every line
+  on the arbiter without the DTCM holding's term, for example ``L 8 K 2 D 5: cmp_if fetch
+  presented in cycle 1706 denied 4 cycles while cmp_d holds a DTCM bank (holding 1) by cycle
+  1709, bound 3 + B (B 0)``.
 * ``make formal``: the arbiter's proof (``dv/formal/tcm_arb``: the arbiter's own assertions and
-  a checker written from `Arbitration`_, on the ITCM's arbiter, one DTCM bank's and both DTCM
-  banks' with the block access's rules, *L* from 0 to 3 and free to change in any cycle)
-  proved in 3 to 6 s a task; each of its properties was shown to fail on a copy with a planted
-  fault (test plan, "Formal proofs"). The checker is also bound in ``dv/tb/tcm``.
-* ``make synth UNIT=idscp_tcm`` (server-main, ``syn/unit.sdc``): +198.2 ps, the path from
-  ``cmp_d_req_i`` (address) to ``sub_req_ready_o``, port to port at the 30 % budgets, below the
-  +250 ps margin (synthesis page, "Last runs of single units"; +226.0 ps before the
-  reservation); inside the whole top that path is timed end to end.
-* ``make pnr UNIT=idscp_tcm`` (bringup-min): 18,969 cells, every net routed, no router DRC
-  violation, setup +7.3 / +515.7 ps and hold +41.9 / +8.6 ps at WC / BC (synthesis page,
-  "Layout of bringup-min, unit by unit"); the WC setup path is the port-to-port path from
-  ``cmp_if_req_i`` to ``cmp_d_req_ready_o`` at the 30 % budgets, register to register +587.5 ps.
-* The top-level tests of the reservation: ``top_itcm_ld_fair`` and ``top_dtcm_ld_fair`` (test
-  plan), and ``lsu_tcm_fair`` through the load-store unit.
+  a checker written from `Arbitration`_, on the ITCM's arbiter with a free DTCM holding term,
+  one DTCM bank's and both DTCM banks' with the block access's rules, *L* from 0 to 3 and free
+  to change in any cycle) proved, 2 to 6 s a task; each of the checker's properties was shown
+  to fail on a copy with a planted fault (test plan, "Formal proofs"). The checker is also
+  bound in ``dv/tb/tcm``.
+* ``make synth UNIT=idscp_tcm`` (server-main, ``syn/unit.sdc``): +141.1 ps, below the +250 ps
+  margin (synthesis page, "Last runs of single units"), port to port at the 30 % budgets;
+  inside the whole top that path is timed end to end (``make synth``: +431.1 ps server-main,
+  +465.2 ps bringup-min).
+* ``make pnr UNIT=idscp_tcm`` (bringup-min): 19,680 cells, every net routed, no router DRC
+  violation, setup +163.0 / +580.4 ps and hold +66.8 / +13.3 ps at WC / BC (synthesis page,
+  "Layout of bringup-min, unit by unit").
+* The top-level tests of the reservation, every line passed: ``top_itcm_ld_fair``,
+  ``top_itcm_fair``, ``top_dtcm_ld_fair`` and ``top_itcm_sub_stream`` (test plan; the last fails
+  in every line on the arbiter before grants in a holder's place: ``sub_stream: hart 0 made 0
+  iterations in 8000 cycles, at least 5 expected``).
 * Not run: ``make coverage``.

@@ -206,14 +206,14 @@ array-only campaign (60 upsets) after the cache and register-file scrubbers logg
 rewritten or found dead every upset (see the test plan and the known-issues list).
 Synthesis (`make synth`, slow corner, before placement, one run each; the synthesis page has the
 runs): the whole top meets the specified +250 ps setup margin in both configurations at this
-release's RTL, server-main +430.7 ps (406,325 cells) and bringup-min +491.9 ps (281,228 cells),
+release's RTL, server-main +431.1 ps (406,236 cells) and bringup-min +465.2 ps (281,298 cells),
 both worst paths from the control core's memory-stage instruction register through its voter;
-named there: the compute branch resolution to issue +739.4 / +820.4 ps, the load-store response
-into the compute pipeline +533.0 / +567.7 ps, the data-cache lookup +571.7 / +657.2 ps
+named there: the compute branch resolution to issue +647.9 / +747.6 ps, the load-store response
+into the compute pipeline +517.7 / +559.1 ps, the data-cache lookup +556.9 / +597.3 ps
 (server-main / bringup-min). Both netlists pass the triplication check and OpenSTA's
 `check_setup`. Layout (`make pnr UNIT=...`, bringup-min): 17 of the 20 layout units routed at this
 release's RTL with no router DRC violation, no unrouted net and no negative setup or hold slack at
-WC and BC, among them the TCM subsystem (setup +7.3 ps WC, on a port-to-port path at the port
+WC and BC, among them the TCM subsystem (setup +163.0 ps WC, on a port-to-port path at the port
 budgets); the other 3 (`idscp_ctrl_core`, `idscp_cmp_pipeline`, `idscp_lsu`) were not laid out at
 this RTL. The bringup-min netlist, started from X in Icarus Verilog (`make netlist-x
 SYN_CFG=bringup-min`), leaves reset with every control output known over 2,000 cycles, and the
