@@ -304,7 +304,7 @@ top has none).
      - worst setup slack (ps)
      - worst path
      - triplication, ``check_setup``
-   * - server-main, commit ``c9c0d0f`` (the release's RTL)
+   * - server-main, commit ``c9c0d0f`` (the release's RTL but for a comment)
      - 406,236 (72)
      - 53,964 + 93,700
      - **+431.1** (TNS 0)
@@ -313,7 +313,7 @@ top has none).
        (``u_partial_q``, copy A, bit 66): arrival 1,984.2 ps
      - passed: 192 registers, 5,332 voted bits (1 constant), 2 reset synchronizers; no
        unclocked or unconstrained pin
-   * - bringup-min, commit ``c9c0d0f``
+   * - bringup-min, commit ``c9c0d0f`` (the same)
      - 281,298 (12)
      - 38,087 + 6,922
      - **+465.2** (TNS 0)
@@ -360,8 +360,8 @@ Layout of bringup-min, unit by unit
 ``make pnr UNIT=<unit>`` (bringup-min, ``syn/unit.sdc``), one run each; the setup and hold columns
 are the worst slack at the slow (WC) and fast (BC) corners after routing (parasitics estimated
 from global routing), TNS 0 in every column. At this release's RTL (``idscp_tcm`` at commit
-``c9c0d0f``; the other units at ``6753241``, whose RTL the later commits change only in
-``rtl/tcm`` and in comments), with the constraints of this release; the letters say
+``c9c0d0f``, whose RTL a later commit changes in a comment; the other units at ``6753241``,
+whose RTL the later commits change only in ``rtl/tcm`` and in comments), with the constraints of this release; the letters say
 which of its three layout settings a run had, each added when a run before it failed
 (`Settings`_): A, the port delays against a flop's clock pin; B, no hold check from an input port
 to an output port; C, hold repair with a 20 ps margin.

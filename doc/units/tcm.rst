@@ -547,7 +547,9 @@ zero word per cycle and no request enters the pipeline.
 
 Longest paths (estimated for the slow corner, 2.5 ns): cycle 0, request valid to the arbiter
 (see `Handshake`_ for the gate depth), the grant into the one-hot AND-OR mux of the requesters'
-code words and the 2:1 mux between the request and the background write port into the RAM
+code words (whose select for the fixed requesters is the fixed group's choice ANDed with the
+arbiter's term "the fixed group is taken", which leaves out the busy input, so that the fixed
+grants and the readies built on them are not the select tree's net) and the 2:1 mux between the request and the background write port into the RAM
 inputs. The SECDED encoders (about four XOR levels) are off that path: each bank encodes every
 requester's write data from the request fields, in parallel with decode and arbitration (five
 (72,64) encoders for the ITCM, three (39,32) per DTCM bank, plus one for the background word from

@@ -79,7 +79,7 @@ module idscp_tcm_arb
   logic [NumHigh-1:0] high_req;
   logic [NumHigh-1:0] high_first;  // fixed-priority choice inside the fixed group
   logic [NumHigh-1:0] high_gnt;
-  logic [HighIdxW-1:0] high_gnt_idx;  // not used: the one-hot grant drives the mux
+  logic [HighIdxW-1:0] high_gnt_idx;  // not used: the one-hot choice drives the mux
   logic [NumCmp-1:0] cmp_req;
   logic [NumCmp-1:0] cmp_rr_req;  // the holder, else those in its place, else every request
   logic [NumCmp-1:0] place_req;  // requests of compute requesters in a compute holder's place
