@@ -1035,6 +1035,7 @@ module tb_tcm #(
     wait_fill();
   endtask
 
+  `include "tcm_place_util.sv"
   `include "test_tcm_random.sv"
   `include "test_tcm_starve.sv"
   `include "test_tcm_ecc.sv"

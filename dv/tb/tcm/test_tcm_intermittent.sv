@@ -85,15 +85,12 @@ task automatic test_tcm_intermittent(input int unsigned cycles);
     int unsigned bound_c = (lim + 2) * per + (itcm ? 8 : 4);
     int unsigned bound_s = 2 * per + 2 + (block ? 5 : 3);
     int unsigned cap = Accesses * (bound_c + per) + 8 * per + 400;
-    int unsigned n_grant = 0;
-    int unsigned n_wait = 0;  // accesses denied at least once
-    int unsigned wait_max = 0;
+    string tag = $sformatf("L %0d P %0d: ", lim, per);
+    cmp_wait_t cw = '{default: '0};  // cmp_d's access and its wait
     int unsigned st_wait_max = 0;
     int unsigned e_max = 0;
-    bit waiting = 1'b0;
     bit failed = 1'b0;
     bit started = 1'b0;  // the stores' stream has begun
-    longint unsigned first_den = 0;
     bit st_on[3] = '{1'b0, 1'b0, 1'b0};  // a store of ctrl_d (0) or sub (2) waits
     longint unsigned st_start[3];
     idscp_tcm_req_t acc_req;
@@ -102,13 +99,10 @@ task automatic test_tcm_intermittent(input int unsigned cycles);
     starve_limit_next = 8'(lim);
     repeat (2) @(posedge clk);
     #2;
-    for (int p = 0; p < 5; p++) max_deny_port[p] = 0;
+    clear_run_maxima();
     for (int b = 0; b < 3; b++) scrub_run_max[b] = 0;
-    mon.held_max = 0;
-    mon.max_deny_ctrl = 0;
-    mon.max_free_deny_ctrl = 0;
     acc_req = intermittent_req(itcm, block, kb, base_d);
-    while (n_grant < Accesses && guard < cap && !failed) begin
+    while (cw.n_grant < Accesses && guard < cap && !failed) begin
       longint unsigned c = cyc;  // the cycle about to be driven
       int unsigned cm = 32'(c % 64'(per));
       bit pres = (cm == phi);
@@ -146,48 +140,14 @@ task automatic test_tcm_intermittent(input int unsigned cycles);
       #2;
       guard++;
       // The outcome of cycle c.
-      if (pres) begin
-        if (last_acc_cyc[3] == c) begin
-          if (waiting) begin
-            int unsigned w = 32'(c - first_den);
-            if (w > wait_max) wait_max = w;
-          end
-          waiting = 1'b0;
-          n_grant++;
-          acc_req = intermittent_req(itcm, block, kb, base_d);
-        end else if (!waiting) begin
-          waiting   = 1'b1;
-          first_den = c;
-          n_wait++;
-        end
-      end
+      if (pres && cmp_wait_pres(cw, c)) acc_req = intermittent_req(itcm, block, kb, base_d);
       // The bound, also for an access that still waits: its remaining presentations are P
       // apart, so a wait past the bound cannot end within it.
-      if (waiting) begin
-        int unsigned e = 0;
-        int unsigned bnd;
-        for (longint unsigned t = first_den; t <= c; t++) begin
-          if (wb_busy[mb].exists(t) || (block && wb_busy[2].exists(t))) e++;
-        end
+      if (cw.waiting) begin
+        int unsigned e = wb_cycles(mb, block ? 2 : -1, cw.first_den, c);
+        int unsigned bnd = bound_c + (itcm ? 2 * e : e);
         if (e > e_max) e_max = e;
-        bnd = bound_c + (itcm ? 2 * e : e);
-        if (c - first_den > 64'(bnd)) begin
-          void'(tb_check(
-              1'b0,
-              $sformatf(
-                  {
-                    "L %0d P %0d: cmp_d access %08h first denied in cycle %0d not ",
-                    "granted by cycle %0d, bound (L + 2) P + R = %0d cycles"
-                  },
-                  lim,
-                  per,
-                  acc_req.addr,
-                  first_den,
-                  c,
-                  bnd)
-          ));
-          failed = 1'b1;
-        end
+        if (cmp_wait_over(cw, c, bnd, acc_req.addr, tag, "(L + 2) P + R", 1'b0, 0)) failed = 1'b1;
       end
       // The stores' waits.
       for (int p = 0; p <= 2; p += 2) begin
@@ -226,18 +186,9 @@ task automatic test_tcm_intermittent(input int unsigned cycles);
     dir_q[1].delete();
     dir_q[4].delete();
     drain();
-    total_grants += n_grant;
-    total_denied += n_wait;
-    void'(tb_check(
-        n_grant == Accesses,
-        $sformatf(
-            "L %0d P %0d: %0d of %0d cmp_d accesses granted in %0d cycles",
-            lim,
-            per,
-            n_grant,
-            Accesses,
-            guard)
-    ));
+    total_grants += cw.n_grant;
+    total_denied += cw.n_wait;
+    check_cmp_granted(tag, cw, Accesses, guard);
     if (itcm) begin
       void'(tb_check(
           max_deny_port[1] <= 2,
@@ -277,9 +228,9 @@ task automatic test_tcm_intermittent(input int unsigned cycles);
                           scen,
                           lim,
                           per,
-                          n_grant,
-                          n_wait,
-                          wait_max,
+                          cw.n_grant,
+                          cw.n_wait,
+                          cw.wait_max,
                           bound_c,
                           max_deny_port[4],
                           max_deny_port[1],
