@@ -72,11 +72,11 @@ Missed targets
   units.
 
 * Continuous integration: ``.ci/run`` (set-up, ``make lint``, ``make formal``, ``make elab``,
-  ``make test``) on a clean clone with an empty HOME took 46 minutes on an 8-core machine
-  while a layout ran on four of its cores (2026-12-20, commit ``94209e0``: 825 passed, 0
-  failed, no known failure), past the aim of half an hour (the run before, 758 tests on an
-  unloaded machine, took 28 minutes); ``make coverage`` and ``make mutants`` are not in it
-  (below), so the six-target run is not measured.
+  ``make test``) on a clean clone with an empty HOME took 28 minutes on an 8-core machine
+  (2026-12-21, commit ``785b3c2``: 885 passed, 0 failed, no known failure), within the aim of
+  half an hour only because ``make coverage`` and ``make mutants`` are not in it (below), so the
+  six-target run is not measured; with a layout on four of the cores it took 46 minutes
+  (2026-12-20, 825 tests).
 
 * Coverage (test plan, "Sign-off targets"): the full ``make test COVERAGE=1`` run was not made
   (the machine's load was 80 to 100), so the 90 % line and branch target has a figure only for
