@@ -130,10 +130,8 @@ Limitations found in review and by the tests
   ITCM in every cycle it gets only the cycles its fetch port leaves, and grants in a compute
   holder's place take those too: in ``top_itcm_sub_stream`` at limit 1 with the control core
   at ``j .`` and the harts fetching from the ITCM, no ITCM beat of the stream completed in the
-  8,000-cycle window (in both configurations; the bursts completed once the harts stopped),
-  where the design before the grant in a holder's place gave it about 1,500 to 1,800 while hart
-  0 starved. An SoC read of a TCM that the control core keeps busy can therefore wait without
-  bound.
+  8,000-cycle window (in both configurations; the bursts completed once the harts stopped). An
+  SoC read of a TCM that the control core keeps busy can therefore wait without bound.
 * Supervisory-path single registers left: system control's AXI4 window bases and TCM
   starvation limit, the crossbar's round-robin priorities, the untagged requester ports (load-store
   unit, AXI4 subordinate, debug module) and the crossbar's error-event registers are not
