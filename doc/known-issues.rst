@@ -72,8 +72,8 @@ Missed targets
   units.
 
 * Continuous integration: ``.ci/run`` (set-up, ``make lint``, ``make formal``, ``make elab``,
-  ``make test``) on a clean clone with an empty HOME took 28 minutes on an 8-core machine
-  (2026-12-21, commit ``785b3c2``: 885 passed, 0 failed, no known failure), within the aim of
+  ``make test``) on a clean clone with an empty HOME took 24 minutes on an 8-core machine
+  (2026-12-21, commit ``f521bbb``: 885 passed, 0 failed, no known failure), within the aim of
   half an hour only because ``make coverage`` and ``make mutants`` are not in it (below), so the
   six-target run is not measured; with a layout on four of the cores it took 46 minutes
   (2026-12-20, 825 tests).

@@ -165,7 +165,7 @@ a unit of their own), and `make netlist-x` simulates the flow's netlist from X i
 Verilog. `make coverage` does not pass yet and `make mutants` has not run in one pass; neither
 is in `.ci/run` (known-issues list). `make test`
 runs 885 tests, none of them a known failure; `.ci/run` on a clean clone with an empty HOME
-took 28 minutes on an 8-core machine (commit `785b3c2`: 885 passed, 0 failed). The
+took 24 minutes on an 8-core machine (commit `f521bbb`: 885 passed, 0 failed). The
 regression runs the load-store unit, instruction-cache and top-level random tests also
 against a hostile legal AXI4 memory (`+axi_hostile`: read data at AR acceptance, writes
 visible at B, reordered and interleaved IDs, random latency and back-pressure) at several
